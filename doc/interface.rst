@@ -1,0 +1,686 @@
+Meldorf-RRM interface specification
+===================================
+
+Meldorf-RRM sits between the FTL read dispatcher, the 16 channel sequencers and the LDPC decoders. The dispatcher sends a read with a tag. The block looks up the history cache for the read's die, block and wordline zone, drives the die through op descriptors, collects hard-decoder results and steps through its recovery ladder until every codeword of the read has decoded or the ladder ends. It then returns exactly one completion for the tag.
+
+Everything here is seen at the ports of ``rrm_top`` and in its registers. Field positions are also given as ``localparam`` names in ``rtl/include/rrm_defs.vh``, and software sees the same values in ``sw/include/rrm_regs.h``.
+
+Clock, reset and build parameters
+---------------------------------
+
+The block has one clock (``clk``, 320 MHz target) and one synchronous active-low reset (``rst_n``). APB runs on the same clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - default
+     - meaning
+   * - ``DIE_COUNT``
+     - 128
+     - dies, die ``d`` sits on channel ``d mod 16``
+   * - ``CTX_COUNT``
+     - 256
+     - read contexts, equal to the number of FTL tags
+   * - ``CACHE_SETS``
+     - 1024
+     - history cache sets of 8 ways
+   * - ``CW_BITS``
+     - 36864
+     - codeword size in bits, four codewords per page
+   * - ``SOFT_EN``
+     - 1
+     - soft-sense path present
+   * - ``XOR_EN``
+     - 1
+     - die-stripe XOR recovery present
+
+The soft path, XOR recovery, the valley tracker and the health monitor are not built yet. Until they are, ``s_sense_tready``, ``s_sdec_ready`` and every ``m_axi`` ready and valid are held low, ``m_llr_tvalid`` is low, and the ladder goes from the table steps straight to UNCORRECTABLE in every build.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - protocol
+     - use
+   * - ``s_req``
+     - in
+     - AXI4-Stream, 128-bit TDATA
+     - read and abort requests
+   * - ``m_cpl``
+     - out
+     - AXI4-Stream, 128-bit TDATA
+     - one completion per accepted read
+   * - ``m_op``
+     - out
+     - AXI4-Stream, 128-bit TDATA, 4-bit TDEST, 32-bit TUSER, TLAST
+     - op descriptors to the channel sequencers
+   * - ``s_opst``
+     - in
+     - AXI4-Stream, 128-bit TDATA
+     - op status
+   * - ``s_sense``
+     - in
+     - AXI4-Stream, 256-bit TDATA, 16-bit TUSER, TLAST
+     - soft-sense data
+   * - ``m_llr``
+     - out
+     - AXI4-Stream, 256-bit TDATA, 96-bit TUSER, TLAST
+     - LLRs to the soft decoder
+   * - ``s_hdec``
+     - in
+     - valid/ready, 64 bits
+     - hard decoder results
+   * - ``s_sdec``
+     - in
+     - valid/ready, 64 bits
+     - soft decoder results
+   * - ``s_erase``
+     - in
+     - valid/ready, 24 bits
+     - erase notify
+   * - ``m_axi``
+     - out
+     - AXI4, 48-bit address, 256-bit data, 4-bit ID
+     - buffer memory
+   * - ``s_apb``
+     - in
+     - APB4, 16-bit address, 32-bit data
+     - registers and tables
+   * - ``usec_count``
+     - out
+     - 16 bits
+     - free-running microsecond count, the time base of decode deadlines
+   * - ``irq``
+     - out
+     - level
+     - interrupt
+
+Every valid/ready port follows the AXI4-Stream rule: once valid is raised, it stays raised with a stable payload until ready is seen. Unused and reserved bits are driven zero on outputs and ignored on inputs.
+
+Read and abort requests (``s_req``)
+-----------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - [7:0]
+     - tag
+     - the FTL's tag, also the context number
+   * - [9:8]
+     - kind
+     - 0 read, 1 abort, 2 and 3 reserved
+   * - [10]
+     - host
+     - 1 host read, 0 background read
+   * - [22:16]
+     - die
+     -
+   * - [25:24]
+     - plane
+     -
+   * - [27:26]
+     - page type
+     - 0 LSB, 1 CSB, 2 MSB, 3 TSB
+   * - [31:28]
+     - codeword mask
+     - codewords of the page to recover
+   * - [45:32]
+     - block
+     -
+   * - [57:48]
+     - wordline
+     -
+   * - [79:64]
+     - time budget
+     - microseconds, 0 takes ``TIME_BUDGET``
+   * - [127:80]
+     - buffer address
+     - byte address of codeword 0, codeword ``i`` at ``+ i * CW_BITS / 8``
+
+A read is accepted when its tag is not live. The block then allocates the context, steps its generation, binds it to the active table bank and sets its deadline to the current microsecond plus the time budget. The wordline zone comes from the three boundary registers: zone 3 if the wordline is at or above ``ZONE2``, else 2 at or above ``ZONE1``, else 1 at or above ``ZONE0``, else 0.
+
+A tag is live from the handshake of its read until the handshake of its completion on ``m_cpl``. A read whose tag is live is dropped. The live job is untouched, ``DUP_TAG`` counts and its interrupt is raised. An abort names a tag. It acts on a live job and is otherwise dropped and counted in ``BAD_REQ``, as is a request of a reserved kind.
+
+``s_req_tready`` is low during reset, during the history cache's reset sweep (about 1,100 cycles after reset at full size) and while the first-step buffer of the scheduler is full. Otherwise one request is accepted every cycle.
+
+Completions (``m_cpl``)
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - [7:0]
+     - tag
+     -
+   * - [11:8]
+     - status
+     - see the table below
+   * - [15:12]
+     - pass mask
+     - codewords that decoded
+   * - [18:16]
+     - method
+     - ladder stage of the last step: 0 first read, 1 defaults, 2 table, 3 valley, 4 soft, 5 XOR, 7 none
+   * - [19]
+     - hit
+     - the history cache hit at intake
+   * - [20]
+     - clamp
+     - a table value was clamped to its level's legal range
+   * - [21]
+     - untrusted
+     - a decode passed with more corrected bits than ``TRUST``
+   * - [31:24]
+     - read count
+     - die steps issued for the job
+   * - [37:32]
+     - table step
+     - last table step index used, 0 when none
+
+.. list-table::
+   :header-rows: 1
+
+   * - status
+     - value
+     - meaning
+   * - OK
+     - 0
+     - every codeword of the mask decoded
+   * - UNCORRECTABLE
+     - 1
+     - the ladder ended with codewords still failing
+   * - ERASED
+     - 2
+     - the ones count reached ``ERASED_ONES``
+   * - PROGRAM_INTERRUPTED
+     - 3
+     - the ones count was at or below ``PI_ONES``
+   * - ABORTED
+     - 4
+     - an abort request ended the job
+   * - OP_TIMEOUT
+     - 5
+     - an op of the job, or of its die, timed out
+   * - OP_ERROR
+     - 6
+     - a sequencer reported failure
+   * - DEADLINE
+     - 7
+     - the time budget ran out
+   * - BUS_ERROR
+     - 8
+     - an AXI4 error response (XOR recovery only)
+
+Every accepted read gets exactly one completion. A job completes within its time budget plus one ``OP_TIMEOUT``, one decode timeout (``DEC_DEADLINE`` plus 2 µs) and 1 µs.
+
+Op descriptors (``m_op``)
+-------------------------
+
+The header rides in TDEST and TUSER. TDEST is the channel (``die mod 16``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - TUSER bits
+     - field
+   * - [8:0]
+     - context (511 for a RESTORE that no job owns)
+   * - [12:9]
+     - generation
+   * - [16:13]
+     - op sequence number of the die
+   * - [19:17]
+     - op type: 0 SET_OFFSETS, 1 READ, 2 SENSE, 3 DATA_OUT, 4 RESTORE
+   * - [26:20]
+     - die
+
+The first beat carries byte slots 0 to 11 of the expanded template in TDATA[95:0] (slot ``i`` in ``[8i+7:8i]``) and the slot count in TDATA[100:96]. A second beat follows when the count is above 12 or the op is a DATA_OUT. TLAST marks the last beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - second beat bits
+     - field
+   * - [31:0]
+     - byte slots 12 to 15
+   * - [35:32]
+     - codewords to decode normally (DATA_OUT)
+   * - [39:36]
+     - codewords to decode syndrome-only (DATA_OUT)
+   * - [40]
+     - destination: 0 hard decoder, 1 soft slot
+   * - [43:41]
+     - soft slot
+   * - [47:44]
+     - soft slot generation
+   * - [50:48]
+     - sense index
+   * - [56:51]
+     - step number of the job
+   * - [111:64]
+     - buffer address of the first codeword in the masks
+   * - [127:112]
+     - decode deadline, in ``usec_count`` units
+
+The block issues at most one op per die at a time. The next op of a die is issued only after the status of the previous one returned OK.
+
+A hard die step is an optional SET_OFFSETS, a READ, and one DATA_OUT. SET_OFFSETS is issued when any level of the job's page type is not known to hold exactly the step's offset on the die. A READ or SENSE is issued only when every level of the job's page type is known to hold the step's offset. The decision is taken when the op issues. RESTORE sets all 15 levels to zero. It is issued when firmware asks for it through ``DIE_CMD``, and, with ``CTRL.auto_restore`` set, when a die goes idle with both its queues empty and a known non-zero level.
+
+Op status (``s_opst``)
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - [8:0]
+     - context, as in the descriptor
+   * - [12:9]
+     - generation
+   * - [16:13]
+     - op sequence number
+   * - [19:17]
+     - op type
+   * - [26:20]
+     - die
+   * - [28:27]
+     - result: 0 OK, 1 failure
+   * - [39:32]
+     - check byte
+
+The check byte is a CRC-8 with polynomial 0x07, initial value 0, no reflection and no final XOR, over the bytes [7:0], [15:8], [23:16] and [31:24] in that order. ``s_opst_tready`` is high whenever the block is out of reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - status received
+     - action
+   * - check byte wrong
+     - dropped, ``CORRUPT_STATUS`` counts, the op later times out
+   * - no op outstanding on the die, or context, generation, sequence or type differs
+     - dropped, ``STALE_STATUS`` counts
+   * - matches, OK
+     - the op is done. A SET_OFFSETS or RESTORE makes its levels known with their values
+   * - matches, failure
+     - every level of the die becomes unknown, the job completes OP_ERROR
+   * - none before ``OP_TIMEOUT`` µs
+     - every level of the die becomes unknown, the job completes OP_TIMEOUT, and the die goes out of service
+
+An op timer starts when the last beat of the descriptor is accepted and is checked once every 128 cycles. A die out of service gets no further op, because its channel may still hold the stuck descriptor and a beat on ``m_op`` cannot be withdrawn. Jobs queued for it, and jobs that arrive for it, complete OP_TIMEOUT without an op. The die returns to service when the late status of exactly that op arrives (it is consumed and its levels stay unknown) or when firmware writes ``DIE_CMD`` release, which states that the channel has discarded the op.
+
+Decoder results (``s_hdec`` and ``s_sdec``)
+-------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - [8:0]
+     - context
+   * - [12:9]
+     - generation
+   * - [18:13]
+     - step number
+   * - [20:19]
+     - codeword index
+   * - [21]
+     - pass (for a syndrome-only decode, syndrome weight zero)
+   * - [33:22]
+     - corrected bits, saturating at 4,095
+   * - [46:34]
+     - initial syndrome weight
+   * - [62:47]
+     - ones count of the hard-read data
+   * - [63]
+     - syndrome-only decode
+
+The decoder takes its data straight from the channel and writes corrected data to the buffer address of the DATA_OUT. A syndrome-only decode writes nothing. A result is classified in this order: ERASED when the ones count is at or above ``ERASED_ONES``, PROGRAM_INTERRUPTED when it is at or below ``PI_ONES``, UNTRUSTED when it passed with more corrected bits than ``TRUST``, then PASS or FAIL. Erased and program-interrupted pages are checked first because an all-zero page is a valid codeword. An untrusted pass counts as a failure and sets the completion's untrusted bit. A result whose context, generation or step is not the job's current step is dropped and counted in ``STALE_DECODE``.
+
+The soft decoder receives the id, buffer address and deadline in ``m_llr`` TUSER, so both decoders see the same deadline rule.
+
+Soft-sense data and LLRs
+------------------------
+
+These ports are idle until the soft path is built. Their formats are fixed now.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``s_sense`` TUSER bits
+     - field
+   * - [2:0]
+     - slot
+   * - [6:3]
+     - slot generation
+   * - [12:7]
+     - step number
+   * - [15:13]
+     - sense index
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``m_llr`` TUSER bits
+     - field
+   * - [8:0]
+     - context
+   * - [12:9]
+     - generation
+   * - [18:13]
+     - step number
+   * - [20:19]
+     - codeword index
+   * - [36:21]
+     - decode deadline
+   * - [84:37]
+     - buffer address
+
+Each ``m_llr`` beat carries 64 four-bit LLRs, and a packet is one codeword.
+
+Erase notify (``s_erase``)
+--------------------------
+
+Bits [6:0] carry the die and [20:7] the block. An erase bumps the block's generation in the history cache and invalidates every entry of that block. A cache update of a job that looked up the block before the erase is dropped, and ``UPDATE_DROP`` counts. ``s_erase_ready`` is low during reset and the cache sweep.
+
+Integration rules
+-----------------
+
+The block relies on its neighbours for the following. The testbench models obey them.
+
+* The channel side buffers at least one descriptor per die. With at most one op outstanding per die, ``m_op`` is then never held by one stuck channel.
+* A decoder never writes the buffer or reports a result after the DATA_OUT's decode deadline, compared with ``usec_count`` modulo 2^16, and reports only once its buffer write is visible on the buffer path. The block's decode timeout is 2 µs later than the deadline, so a job never completes while a write into its buffer can still land.
+* The FTL dispatcher, the channel sequencers, the decoders and the buffer path are reset with the block. Every tag is void after reset, and no completion is sent for a job that was live before it.
+* ``DEC_DEADLINE`` should be below ``OP_TIMEOUT``. The block does not depend on it.
+
+Registers
+---------
+
+All registers are 32 bits wide at the byte offsets below. Accesses take no wait states. APB accepts nothing during reset and works in the first cycle after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x52524D01
+     -
+   * - 0x004
+     - BUILD
+     - RO
+     -
+     - [15:0] ``DIE_COUNT``, [24] ``SOFT_EN``, [25] ``XOR_EN``
+   * - 0x008
+     - CTRL
+     - RW
+     - 0
+     - [0] auto-restore
+   * - 0x00C
+     - BANK
+     - RW
+     - 0
+     - read: [0] active bank, [1] shadow busy. Write [0] = 1 commits
+   * - 0x010
+     - STEP_BUDGET
+     - RW
+     - 8
+     - [5:0] table steps per job
+   * - 0x014
+     - TIME_BUDGET
+     - RW
+     - 10000
+     - [15:0] µs, used when the request gives 0
+   * - 0x018
+     - OP_TIMEOUT
+     - RW
+     - 200
+     - [15:0] µs
+   * - 0x01C
+     - DEC_DEADLINE
+     - RW
+     - 100
+     - [15:0] µs from DATA_OUT issue
+   * - 0x020
+     - TRUST
+     - RW
+     - 400
+     - [11:0] corrected bits above which a pass is untrusted
+   * - 0x024
+     - ERASED_ONES
+     - RW
+     - 36800
+     - [15:0]
+   * - 0x028
+     - PI_ONES
+     - RW
+     - 64
+     - [15:0]
+   * - 0x02C
+     - SCHED
+     - RW
+     - 0x1008
+     - [7:0] host grants in a row while background waits, [15:8] first-step aging bound in cycles
+   * - 0x030
+     - ZONE0
+     - RW
+     - 192
+     - [9:0] first wordline of zone 1
+   * - 0x034
+     - ZONE1
+     - RW
+     - 384
+     - [9:0] first wordline of zone 2
+   * - 0x038
+     - ZONE2
+     - RW
+     - 576
+     - [9:0] first wordline of zone 3
+   * - 0x03C
+     - USEC_DIV
+     - RW
+     - 320
+     - [9:0] clock cycles per microsecond
+   * - 0x040
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - interrupt bits below
+   * - 0x044
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - interrupt bits below
+   * - 0x048
+     - DIE_CMD
+     - WO
+     -
+     - [6:0] die, [9:8] command: 1 invalidate, 2 restore, 3 release
+   * - 0x04C
+     - STATUS
+     - RO
+     - 0
+     - reserved
+   * - 0x080 + 4n
+     - COUNTER n
+     - RO, write clears
+     - 0
+     - 32-bit saturating event counters
+
+``irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - interrupt bit
+     - set by
+   * - 0
+     - duplicate tag
+   * - 1
+     - op timeout
+   * - 2
+     - corrupt status
+   * - 3
+     - cache parity error
+   * - 4
+     - op error
+   * - 5
+     - untrusted pass
+   * - 6
+     - bad request
+   * - 7
+     - health event (not built yet)
+
+.. list-table::
+   :header-rows: 1
+
+   * - counter n
+     - event
+   * - 0
+     - reads accepted
+   * - 1
+     - completions sent
+   * - 2
+     - duplicate tags
+   * - 3
+     - bad requests
+   * - 4
+     - stale status
+   * - 5
+     - corrupt status
+   * - 6
+     - op timeouts
+   * - 7
+     - op errors
+   * - 8
+     - stale decoder results
+   * - 9
+     - untrusted passes
+   * - 10
+     - cache parity errors
+   * - 11
+     - clamped table values
+   * - 12
+     - cache hits
+   * - 13
+     - cache misses
+   * - 14
+     - dropped cache updates
+   * - 15
+     - stale sense packets
+
+A write gets PSLVERR and has no effect when it goes to an unmapped offset or a read-only register, when its PSTRB is not 0xF, when it goes to the table window while the shadow bank still has bound jobs, or when it commits while the shadow bank still has bound jobs. A read of an unmapped offset gets PSLVERR and reads 0.
+
+Table banks
+-----------
+
+The tables exist in two banks. A job binds at intake to the active bank and uses it to the end. Firmware writes the shadow bank through the table window and then commits, which makes the shadow bank active for new jobs. The old bank becomes the shadow bank and can be written once its count of bound jobs reaches zero (``BANK.shadow_busy`` clear). Scalar registers take effect at the next decision that reads them. Tables are write-only and read back as 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - table
+     - layout
+   * - 0x4000 + pt * 0x400 + step * 0x10 + w * 4
+     - retry steps, 48 per page type
+     - levels 4w to 4w+3 of the step, signed 7 bits in [6:0], [14:8], [22:16], [30:24]
+   * - 0x5000 + pt * 4
+     - table length per page type
+     - [5:0], 0 to 48
+   * - 0x5040 + L * 4
+     - level map, level L 0 to 14
+     - [1:0] page type, [2] polarity, [14:8] legal minimum, [22:16] legal maximum (signed 7 bits), [27:24] valley weight (signed 4 bits)
+   * - 0x5200 + t * 0x40 + s * 4
+     - template t, byte slot s
+     - slot word, below
+   * - 0x5400 + t * 4
+     - template length
+     - [4:0], 0 to 16 slots
+   * - 0x5500 + (pt * 8 + bin) * 4
+     - LLR table
+     - [3:0] signed LLR
+   * - 0x5580 + s * 4
+     - sense delta s, 0 to 4
+     - [6:0] signed DAC steps
+
+Templates 0 to 3 are SET_OFFSETS for page types 0 to 3, and templates 4, 5, 6 and 7 are READ, SENSE, DATA_OUT and RESTORE. A RESTORE template names all 15 levels, which the block fills with zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - slot word bits
+     - field
+   * - [7:0]
+     - value
+   * - [10:8]
+     - kind: 0 constant, 1 address byte, 2 level offset, 3 sense delta
+   * - [11]
+     - encoding: 0 two's complement, 1 sign and magnitude
+   * - [14:12]
+     - field width minus one
+   * - [17:15]
+     - left shift of the field in the byte
+
+A constant slot sends its value. An address slot sends the byte that value[2:0] selects: 0 to 3 the bytes of the row address {plane, block, wordline, page type} from the low byte up, 4 and 5 the low and high bytes of the column address (first codeword of the op times ``CW_BITS / 8``), 6 the die's index on its channel (die / 16) and 7 the plane. A level slot sends the op's offset of level value[3:0], and a sense-delta slot the op's sense delta, each encoded in the field's width and shifted left. Two's complement keeps the low bits of the value. Sign and magnitude puts the sign in the field's top bit and saturates the magnitude at the field's maximum.
+
+Ordering and races
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests that meet
+     - outcome
+   * - a read whose tag is live
+     - dropped and counted, the live job is untouched
+   * - two jobs on one die
+     - they run one after the other, host before background, in queue order within a queue. Each READ sees its own step's offsets
+   * - a cache lookup and an update of one set in one cycle
+     - the lookup sees the old or the new entry, both are correct
+   * - an erase and a lookup of that block
+     - an erase before the lookup makes it a miss. Otherwise the order is free
+   * - an erase and a later update of a job that looked up the block before it
+     - the update is dropped
+   * - an erase and a job of that block in flight
+     - the job runs on and completes normally, but sends no cache update
+   * - an abort and the job's completion
+     - an abort that arrives after the completion was queued is dropped as stale. Otherwise the job completes ABORTED
+   * - an abort of a queued job
+     - the job leaves its die queue and completes ABORTED at once
+   * - an abort of a job that holds its die or waits for decodes
+     - the job completes ABORTED when its step ends, that is when its op status returns or times out and every decode it started has reported or timed out
+   * - a deadline in any phase
+     - as an abort, with status DEADLINE
+   * - a commit and running jobs
+     - running jobs keep their bank. New jobs bind to the new one
+   * - a table write to a shadow bank with bound jobs
+     - PSLVERR, nothing written
+   * - a die-invalidate while an op of the die is outstanding
+     - every level becomes unknown and stays unknown when the status returns. The job's step is discarded and repeated at the same offsets under a new step number
+   * - a status after its op timed out
+     - consumed, the die returns to service with every level unknown
+   * - reset and anything
+     - reset wins. Every job is dropped without a completion
+
+Reset
+-----
+
+A reset clears every job without a completion, marks every level of every die unknown, clears the queues, counters, interrupt status and registers to their reset values, and starts the history cache sweep. No port accepts a transfer during reset. ``s_req`` and ``s_erase`` stay not ready until the sweep ends. ``s_opst``, ``s_hdec`` and APB accept in the first cycle after reset. Table contents are undefined after reset and must be loaded again, which firmware does because it is reset with the block.

@@ -1,0 +1,337 @@
+// Shared widths, field positions and encodings of the read-recovery manager.
+// Included inside each module body, so it carries no include guard.
+
+// IDENTITY WIDTHS
+localparam integer RRM_TAG_W = 8;
+localparam integer RRM_CTX_W = 9;
+localparam integer RRM_GEN_W = 4;
+localparam integer RRM_SEQ_W = 4;
+localparam integer RRM_STEP_W = 6;
+localparam integer RRM_DIE_W = 7;
+localparam integer RRM_CHAN_W = 4;
+localparam integer RRM_CW_COUNT = 4;
+localparam integer RRM_CW_IDX_W = 2;
+localparam integer RRM_SLOT_W = 3;
+localparam integer RRM_SLOTGEN_W = 4;
+localparam integer RRM_SENSE_W = 3;
+localparam integer RRM_SENSE_MAX = 5;
+localparam integer RRM_MEMBER_CTX = 16;
+localparam [8:0] RRM_CTX_NONE = 9'h1FF;
+
+// NAND ADDRESS WIDTHS
+localparam integer RRM_PLANE_W = 2;
+localparam integer RRM_BLOCK_W = 14;
+localparam integer RRM_WL_W = 10;
+localparam integer RRM_ZONE_W = 2;
+localparam integer RRM_PT_W = 2;
+localparam integer RRM_PT_COUNT = 4;
+localparam integer RRM_KEY_W = RRM_DIE_W + RRM_BLOCK_W + RRM_ZONE_W;
+localparam integer RRM_BUF_W = 48;
+
+// READ OFFSETS
+localparam integer RRM_LEVELS = 15;
+localparam integer RRM_LEVEL_IDX_W = 4;
+localparam integer RRM_OFS_W = 7;
+localparam integer RRM_OFFSETS_W = RRM_LEVELS * RRM_OFS_W;
+localparam integer RRM_OFS_MIN = -64;
+localparam integer RRM_OFS_MAX = 63;
+
+// DECODER RESULT FIELDS
+localparam integer RRM_CORR_W = 12;
+localparam integer RRM_SYND_W = 13;
+localparam integer RRM_ONES_W = 16;
+localparam integer RRM_METRIC_W = 16;
+localparam integer RRM_CONF_W = 4;
+localparam integer RRM_BLKGEN_W = 8;
+
+// TIME
+localparam integer RRM_USEC_W = 20;
+localparam integer RRM_USEC_PORT_W = 16;
+localparam integer RRM_BUDGET_W = 16;
+localparam integer RRM_DECODE_GUARD_US = 2;
+
+// S_REQ TDATA
+localparam integer RRM_REQ_W = 128;
+localparam integer RRM_REQ_TAG_LSB = 0;
+localparam integer RRM_REQ_KIND_LSB = 8;
+localparam integer RRM_REQ_KIND_W = 2;
+localparam integer RRM_REQ_HOST_BIT = 10;
+localparam integer RRM_REQ_DIE_LSB = 16;
+localparam integer RRM_REQ_PLANE_LSB = 24;
+localparam integer RRM_REQ_PT_LSB = 26;
+localparam integer RRM_REQ_CWMASK_LSB = 28;
+localparam integer RRM_REQ_BLOCK_LSB = 32;
+localparam integer RRM_REQ_WL_LSB = 48;
+localparam integer RRM_REQ_BUDGET_LSB = 64;
+localparam integer RRM_REQ_BUF_LSB = 80;
+
+localparam [1:0] RRM_KIND_READ = 2'd0;
+localparam [1:0] RRM_KIND_ABORT = 2'd1;
+
+// M_CPL TDATA
+localparam integer RRM_CPL_W = 128;
+localparam integer RRM_CPL_TAG_LSB = 0;
+localparam integer RRM_CPL_STATUS_LSB = 8;
+localparam integer RRM_CPL_STATUS_W = 4;
+localparam integer RRM_CPL_PASS_LSB = 12;
+localparam integer RRM_CPL_METHOD_LSB = 16;
+localparam integer RRM_CPL_METHOD_W = 3;
+localparam integer RRM_CPL_HIT_BIT = 19;
+localparam integer RRM_CPL_CLAMP_BIT = 20;
+localparam integer RRM_CPL_UNTRUSTED_BIT = 21;
+localparam integer RRM_CPL_READS_LSB = 24;
+localparam integer RRM_CPL_READS_W = 8;
+localparam integer RRM_CPL_STEP_LSB = 32;
+
+localparam [3:0] RRM_ST_OK = 4'd0;
+localparam [3:0] RRM_ST_UNCORRECTABLE = 4'd1;
+localparam [3:0] RRM_ST_ERASED = 4'd2;
+localparam [3:0] RRM_ST_PROGRAM_INTERRUPTED = 4'd3;
+localparam [3:0] RRM_ST_ABORTED = 4'd4;
+localparam [3:0] RRM_ST_OP_TIMEOUT = 4'd5;
+localparam [3:0] RRM_ST_OP_ERROR = 4'd6;
+localparam [3:0] RRM_ST_DEADLINE = 4'd7;
+localparam [3:0] RRM_ST_BUS_ERROR = 4'd8;
+
+localparam [2:0] RRM_METHOD_FIRST = 3'd0;
+localparam [2:0] RRM_METHOD_DEFAULT = 3'd1;
+localparam [2:0] RRM_METHOD_TABLE = 3'd2;
+localparam [2:0] RRM_METHOD_VALLEY = 3'd3;
+localparam [2:0] RRM_METHOD_SOFT = 3'd4;
+localparam [2:0] RRM_METHOD_XOR = 3'd5;
+localparam [2:0] RRM_METHOD_NONE = 3'd7;
+
+// M_OP TUSER HEADER
+localparam integer RRM_OPU_W = 32;
+localparam integer RRM_OPU_CTX_LSB = 0;
+localparam integer RRM_OPU_GEN_LSB = 9;
+localparam integer RRM_OPU_SEQ_LSB = 13;
+localparam integer RRM_OPU_TYPE_LSB = 17;
+localparam integer RRM_OPU_DIE_LSB = 20;
+localparam integer RRM_OP_TYPE_W = 3;
+
+localparam [2:0] RRM_OP_SET_OFFSETS = 3'd0;
+localparam [2:0] RRM_OP_READ = 3'd1;
+localparam [2:0] RRM_OP_SENSE = 3'd2;
+localparam [2:0] RRM_OP_DATA_OUT = 3'd3;
+localparam [2:0] RRM_OP_RESTORE = 3'd4;
+
+// M_OP TDATA
+localparam integer RRM_OP_W = 128;
+localparam integer RRM_OP_SLOTS = 16;
+localparam integer RRM_OP_BEAT0_SLOTS = 12;
+localparam integer RRM_OP_COUNT_LSB = 96;
+localparam integer RRM_OP_COUNT_W = 5;
+localparam integer RRM_OP_DO_MASK_LSB = 32;
+localparam integer RRM_OP_DO_SYN_LSB = 36;
+localparam integer RRM_OP_DO_SOFT_BIT = 40;
+localparam integer RRM_OP_DO_SLOT_LSB = 41;
+localparam integer RRM_OP_DO_SLOTGEN_LSB = 44;
+localparam integer RRM_OP_DO_SENSE_LSB = 48;
+localparam integer RRM_OP_DO_STEP_LSB = 51;
+localparam integer RRM_OP_DO_BUF_LSB = 64;
+localparam integer RRM_OP_DO_DEADLINE_LSB = 112;
+
+// S_OPST TDATA
+localparam integer RRM_OPST_W = 128;
+localparam integer RRM_OPST_CTX_LSB = 0;
+localparam integer RRM_OPST_GEN_LSB = 9;
+localparam integer RRM_OPST_SEQ_LSB = 13;
+localparam integer RRM_OPST_TYPE_LSB = 17;
+localparam integer RRM_OPST_DIE_LSB = 20;
+localparam integer RRM_OPST_RESULT_LSB = 27;
+localparam integer RRM_OPST_RESULT_W = 2;
+localparam integer RRM_OPST_CHECK_LSB = 32;
+localparam [7:0] RRM_CHECK_POLY = 8'h07;
+
+localparam [1:0] RRM_OPST_OK = 2'd0;
+localparam [1:0] RRM_OPST_FAIL = 2'd1;
+
+// S_SENSE TUSER
+localparam integer RRM_SENSE_DATA_W = 256;
+localparam integer RRM_SNS_USER_W = 16;
+localparam integer RRM_SNS_SLOT_LSB = 0;
+localparam integer RRM_SNS_SLOTGEN_LSB = 3;
+localparam integer RRM_SNS_STEP_LSB = 7;
+localparam integer RRM_SNS_SENSE_LSB = 13;
+
+// M_LLR TUSER
+localparam integer RRM_LLR_DATA_W = 256;
+localparam integer RRM_LLR_USER_W = 96;
+localparam integer RRM_LLR_CTX_LSB = 0;
+localparam integer RRM_LLR_GEN_LSB = 9;
+localparam integer RRM_LLR_STEP_LSB = 13;
+localparam integer RRM_LLR_CW_LSB = 19;
+localparam integer RRM_LLR_DEADLINE_LSB = 21;
+localparam integer RRM_LLR_BUF_LSB = 37;
+
+// S_HDEC AND S_SDEC
+localparam integer RRM_DEC_W = 64;
+localparam integer RRM_DEC_CTX_LSB = 0;
+localparam integer RRM_DEC_GEN_LSB = 9;
+localparam integer RRM_DEC_STEP_LSB = 13;
+localparam integer RRM_DEC_CW_LSB = 19;
+localparam integer RRM_DEC_PASS_BIT = 21;
+localparam integer RRM_DEC_CORR_LSB = 22;
+localparam integer RRM_DEC_SYND_LSB = 34;
+localparam integer RRM_DEC_ONES_LSB = 47;
+localparam integer RRM_DEC_SYNONLY_BIT = 63;
+
+// S_ERASE
+localparam integer RRM_ERASE_W = 24;
+localparam integer RRM_ERASE_DIE_LSB = 0;
+localparam integer RRM_ERASE_BLOCK_LSB = 7;
+
+// AXI4 BUFFER PORT
+localparam integer RRM_AXI_ADDR_W = 48;
+localparam integer RRM_AXI_DATA_W = 256;
+localparam integer RRM_AXI_ID_W = 4;
+
+// APB
+localparam integer RRM_APB_ADDR_W = 16;
+
+// STATIC DESCRIPTOR
+localparam integer RRM_DSC_DIE_LSB = 0;
+localparam integer RRM_DSC_PLANE_LSB = 7;
+localparam integer RRM_DSC_BLOCK_LSB = 9;
+localparam integer RRM_DSC_WL_LSB = 23;
+localparam integer RRM_DSC_ZONE_LSB = 33;
+localparam integer RRM_DSC_PT_LSB = 35;
+localparam integer RRM_DSC_CWMASK_LSB = 37;
+localparam integer RRM_DSC_HOST_BIT = 41;
+localparam integer RRM_DSC_BANK_BIT = 42;
+localparam integer RRM_DSC_DEADLINE_LSB = 43;
+localparam integer RRM_DSC_BUF_LSB = 63;
+localparam integer RRM_DSC_W = 111;
+
+// DIE STEP RESULTS (SCHEDULER TO POLICY)
+localparam integer RRM_STEP_RES_W = 3;
+localparam [2:0] RRM_STEP_DONE = 3'd0;
+localparam [2:0] RRM_STEP_OP_TIMEOUT = 3'd1;
+localparam [2:0] RRM_STEP_OP_ERROR = 3'd2;
+localparam [2:0] RRM_STEP_TAINTED = 3'd3;
+localparam [2:0] RRM_STEP_REMOVED = 3'd4;
+localparam [2:0] RRM_STEP_NOT_QUEUED = 3'd5;
+
+// DECODE CLASSES (DECODER ARBITER TO POLICY)
+localparam integer RRM_CLASS_W = 3;
+localparam [2:0] RRM_CLASS_PASS = 3'd0;
+localparam [2:0] RRM_CLASS_FAIL = 3'd1;
+localparam [2:0] RRM_CLASS_UNTRUSTED = 3'd2;
+localparam [2:0] RRM_CLASS_ERASED = 3'd3;
+localparam [2:0] RRM_CLASS_PROGRAM_INTERRUPTED = 3'd4;
+
+// TIMER EVENTS (CONTEXT SWEEP TO POLICY)
+localparam [0:0] RRM_TIMER_DEADLINE = 1'b0;
+localparam [0:0] RRM_TIMER_DECODE = 1'b1;
+
+// DIE COMMANDS
+localparam [1:0] RRM_DIE_CMD_INVALIDATE = 2'd1;
+localparam [1:0] RRM_DIE_CMD_RESTORE = 2'd2;
+localparam [1:0] RRM_DIE_CMD_RELEASE = 2'd3;
+
+// TEMPLATES
+localparam integer RRM_TPL_COUNT = 8;
+localparam integer RRM_TPL_IDX_W = 3;
+localparam integer RRM_TPL_SET_BASE = 0;
+localparam integer RRM_TPL_READ = 4;
+localparam integer RRM_TPL_SENSE = 5;
+localparam integer RRM_TPL_DATA_OUT = 6;
+localparam integer RRM_TPL_RESTORE = 7;
+localparam integer RRM_SLOT_DESC_W = 18;
+localparam integer RRM_SLOT_VALUE_LSB = 0;
+localparam integer RRM_SLOT_KIND_LSB = 8;
+localparam integer RRM_SLOT_KIND_W = 3;
+localparam integer RRM_SLOT_ENC_BIT = 11;
+localparam integer RRM_SLOT_WIDTH_LSB = 12;
+localparam integer RRM_SLOT_SHIFT_LSB = 15;
+
+localparam [2:0] RRM_SLOT_CONST = 3'd0;
+localparam [2:0] RRM_SLOT_ADDR = 3'd1;
+localparam [2:0] RRM_SLOT_LEVEL = 3'd2;
+localparam [2:0] RRM_SLOT_DELTA = 3'd3;
+
+localparam [2:0] RRM_ADDR_ROW0 = 3'd0;
+localparam [2:0] RRM_ADDR_ROW1 = 3'd1;
+localparam [2:0] RRM_ADDR_ROW2 = 3'd2;
+localparam [2:0] RRM_ADDR_ROW3 = 3'd3;
+localparam [2:0] RRM_ADDR_COL0 = 3'd4;
+localparam [2:0] RRM_ADDR_COL1 = 3'd5;
+localparam [2:0] RRM_ADDR_LUN = 3'd6;
+localparam [2:0] RRM_ADDR_PLANE = 3'd7;
+
+// REGISTER MAP (BYTE OFFSETS)
+localparam [15:0] RRM_REG_ID = 16'h0000;
+localparam [15:0] RRM_REG_BUILD = 16'h0004;
+localparam [15:0] RRM_REG_CTRL = 16'h0008;
+localparam [15:0] RRM_REG_BANK = 16'h000C;
+localparam [15:0] RRM_REG_STEP_BUDGET = 16'h0010;
+localparam [15:0] RRM_REG_TIME_BUDGET = 16'h0014;
+localparam [15:0] RRM_REG_OP_TIMEOUT = 16'h0018;
+localparam [15:0] RRM_REG_DEC_DEADLINE = 16'h001C;
+localparam [15:0] RRM_REG_TRUST = 16'h0020;
+localparam [15:0] RRM_REG_ERASED_ONES = 16'h0024;
+localparam [15:0] RRM_REG_PI_ONES = 16'h0028;
+localparam [15:0] RRM_REG_SCHED = 16'h002C;
+localparam [15:0] RRM_REG_ZONE0 = 16'h0030;
+localparam [15:0] RRM_REG_ZONE1 = 16'h0034;
+localparam [15:0] RRM_REG_ZONE2 = 16'h0038;
+localparam [15:0] RRM_REG_USEC_DIV = 16'h003C;
+localparam [15:0] RRM_REG_IRQ_STATUS = 16'h0040;
+localparam [15:0] RRM_REG_IRQ_ENABLE = 16'h0044;
+localparam [15:0] RRM_REG_DIE_CMD = 16'h0048;
+localparam [15:0] RRM_REG_STATUS = 16'h004C;
+localparam [15:0] RRM_REG_COUNTER_BASE = 16'h0080;
+localparam [15:0] RRM_REG_TABLE_BASE = 16'h4000;
+localparam [15:0] RRM_REG_TABLE_END = 16'h5FFF;
+
+localparam [31:0] RRM_ID_VALUE = 32'h52524D01;
+
+// TABLE WINDOW (BYTE OFFSETS IN THE SHADOW BANK)
+localparam [15:0] RRM_TBL_RETRY = 16'h4000;
+localparam [15:0] RRM_TBL_RETRY_LEN = 16'h5000;
+localparam [15:0] RRM_TBL_LEVEL_MAP = 16'h5040;
+localparam [15:0] RRM_TBL_TEMPLATE = 16'h5200;
+localparam [15:0] RRM_TBL_TEMPLATE_LEN = 16'h5400;
+localparam [15:0] RRM_TBL_LLR = 16'h5500;
+localparam [15:0] RRM_TBL_SENSE_DELTA = 16'h5580;
+localparam integer RRM_RETRY_STEPS = 48;
+localparam integer RRM_RETRY_STEP_IDX_W = 6;
+
+localparam integer RRM_LMAP_PT_LSB = 0;
+localparam integer RRM_LMAP_POLARITY_BIT = 2;
+localparam integer RRM_LMAP_MIN_LSB = 8;
+localparam integer RRM_LMAP_MAX_LSB = 16;
+localparam integer RRM_LMAP_WEIGHT_LSB = 24;
+localparam integer RRM_LMAP_WEIGHT_W = 4;
+
+// COUNTERS
+localparam integer RRM_CNT_REQUESTS = 0;
+localparam integer RRM_CNT_COMPLETIONS = 1;
+localparam integer RRM_CNT_DUP_TAG = 2;
+localparam integer RRM_CNT_BAD_REQ = 3;
+localparam integer RRM_CNT_STALE_STATUS = 4;
+localparam integer RRM_CNT_CORRUPT_STATUS = 5;
+localparam integer RRM_CNT_OP_TIMEOUT = 6;
+localparam integer RRM_CNT_OP_ERROR = 7;
+localparam integer RRM_CNT_STALE_DECODE = 8;
+localparam integer RRM_CNT_UNTRUSTED = 9;
+localparam integer RRM_CNT_PARITY = 10;
+localparam integer RRM_CNT_CLAMP = 11;
+localparam integer RRM_CNT_HIT = 12;
+localparam integer RRM_CNT_MISS = 13;
+localparam integer RRM_CNT_UPDATE_DROP = 14;
+localparam integer RRM_CNT_STALE_SENSE = 15;
+localparam integer RRM_CNT_COUNT = 16;
+
+// INTERRUPT BITS
+localparam integer RRM_IRQ_DUP_TAG = 0;
+localparam integer RRM_IRQ_OP_TIMEOUT = 1;
+localparam integer RRM_IRQ_CORRUPT_STATUS = 2;
+localparam integer RRM_IRQ_PARITY = 3;
+localparam integer RRM_IRQ_OP_ERROR = 4;
+localparam integer RRM_IRQ_UNTRUSTED = 5;
+localparam integer RRM_IRQ_BAD_REQ = 6;
+localparam integer RRM_IRQ_HEALTH = 7;
+localparam integer RRM_IRQ_W = 8;
+
