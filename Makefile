@@ -1,0 +1,57 @@
+# Meldorf-RRM build, lint and test targets.
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+
+include tools/tools.mk
+
+RTL_F := rtl/rrm.f
+RTL_SOURCES := $(wildcard rtl/*.v rtl/*/*.v rtl/*/*.f rtl/include/*.vh) $(RTL_F)
+CHECKERS := $(wildcard dv/checkers/*.sv)
+LEAN_PARAMS := -GSOFT_EN=0 -GXOR_EN=0
+
+TEST_TARGETS :=
+
+.PHONY: all lint lint-verilator lint-slang test elab model clean
+
+all: lint test elab
+
+# SIMULATION TEST FUNCTION
+# $(1) name, $(2) top module, $(3) C++ sources, $(4) extra Verilog sources and options, $(5) run arguments
+define sim_test
+$(BUILD)/$(1)/V$(2): $(RTL_SOURCES) $(CHECKERS) $(3) $(filter %.v %.sv,$(4))
+	$$(SIM_VERILATE) $$(SIM_VERILATE_FLAGS) -j $(JOBS) -Mdir $(BUILD)/$(1) --top-module $(2) \
+		-o V$(2) -f $(RTL_F) $(CHECKERS) $(4) $(3)
+
+.PHONY: test-$(1)
+test-$(1): $(BUILD)/$(1)/V$(2)
+	$(BUILD)/$(1)/V$(2) $(5)
+
+TEST_TARGETS += test-$(1)
+endef
+
+-include $(sort $(wildcard dv/unit/*/unit.mk))
+-include dv/top/top.mk
+-include dv/harness/tests/harness_tests.mk
+-include dv/model/model.mk
+
+# LINT
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(RTL_F) --top-module rrm_top
+	verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(RTL_F) --top-module rrm_top $(LEAN_PARAMS)
+
+lint-slang:
+	slang -q -f $(RTL_F) --top rrm_top
+	slang -q -f $(RTL_F) --top rrm_top $(LEAN_PARAMS)
+
+# TESTS
+test: $(TEST_TARGETS)
+
+# ELABORATION CHECK
+elab:
+	$(ELAB_LINT) --top rrm_top -f $(RTL_F)
+
+clean:
+	rm -rf $(BUILD)
