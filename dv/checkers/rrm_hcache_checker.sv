@@ -1,0 +1,154 @@
+// Handshake, latency and sweep checks for the history cache.
+module rrm_hcache_checker (
+    input wire         clk,
+    input wire         rst_n,
+    input wire         lookup_valid,
+    input wire [  8:0] lookup_ctx,
+    input wire [  3:0] lookup_gen,
+    input wire [  6:0] lookup_die,
+    input wire [  1:0] lookup_pt,
+    input wire         lookup_host,
+    input wire [  3:0] lookup_cwmask,
+    input wire         result_valid,
+    input wire [  8:0] result_ctx,
+    input wire [  3:0] result_gen,
+    input wire [  6:0] result_die,
+    input wire         result_host,
+    input wire [  1:0] result_pt,
+    input wire [  3:0] result_cwmask,
+    input wire         result_hit,
+    input wire [104:0] result_offsets,
+    input wire [  3:0] result_conf,
+    input wire         upd_valid,
+    input wire         upd_ready,
+    input wire [152:0] upd_payload,
+    input wire         s_erase_valid,
+    input wire         s_erase_ready,
+    input wire [ 23:0] s_erase_data,
+    input wire         cache_ready,
+    input wire         sweeping,
+    input wire         pipe_tag_wr_en,
+    input wire         pipe_gen_wr_en,
+    input wire         gen_b_rd_en,
+    input wire         cnt_hit,
+    input wire         cnt_miss,
+    input wire         cnt_parity,
+    input wire         health_parity_valid
+);
+
+  // LOOKUP LATENCY
+  a_result_after_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_valid |-> ##2 result_valid);
+
+  a_result_has_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> $past(lookup_valid, 2));
+
+  a_result_echo :
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> result_ctx == $past(
+      lookup_ctx, 2
+  ) && result_gen == $past(
+      lookup_gen, 2
+  ) && result_die == $past(
+      lookup_die, 2
+  ) && result_pt == $past(
+      lookup_pt, 2
+  ) && result_host == $past(
+      lookup_host, 2
+  ) && result_cwmask == $past(
+      lookup_cwmask, 2
+  ));
+
+  a_miss_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid && !result_hit |-> result_offsets == 105'd0 && result_conf == 4'd0);
+
+  // EVENT PULSES
+  a_hit_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) cnt_hit == (result_valid && result_hit));
+
+  a_miss_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) cnt_miss == (result_valid && !result_hit));
+
+  a_health_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) health_parity_valid == cnt_parity);
+
+  // INPUT HANDSHAKES
+  a_upd_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_valid && !upd_ready |=> upd_valid && $stable(
+      upd_payload
+  ));
+
+  a_erase_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_erase_valid && !s_erase_ready |=> s_erase_valid && $stable(
+      s_erase_data
+  ));
+
+  a_one_accept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(upd_valid && upd_ready && s_erase_valid && s_erase_ready));
+
+  // RESET SWEEP
+  a_ready_is_sweep_end :
+  assert property (@(posedge clk) disable iff (!rst_n) cache_ready == !sweeping);
+
+  a_ready_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) cache_ready |=> cache_ready);
+
+  a_no_accept_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cache_ready |-> !upd_ready && !s_erase_ready);
+
+  a_no_lookup_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) !cache_ready |-> !lookup_valid);
+
+  a_no_pipe_write_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweeping |-> !pipe_tag_wr_en && !pipe_gen_wr_en);
+
+  // The update pipeline does not forward generations, so no generation read
+  // may fall in the two cycles after a bump was issued.
+  a_no_generation_hazard :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_gen_wr_en |-> !gen_b_rd_en && !$past(
+      gen_b_rd_en
+  ));
+
+endmodule
+
+bind rrm_hcache rrm_hcache_checker u_rrm_hcache_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .lookup_valid(lookup_valid),
+    .lookup_ctx(lookup_ctx),
+    .lookup_gen(lookup_gen),
+    .lookup_die(lookup_die),
+    .lookup_pt(lookup_pt),
+    .lookup_host(lookup_host),
+    .lookup_cwmask(lookup_cwmask),
+    .result_valid(result_valid),
+    .result_ctx(result_ctx),
+    .result_gen(result_gen),
+    .result_die(result_die),
+    .result_host(result_host),
+    .result_pt(result_pt),
+    .result_cwmask(result_cwmask),
+    .result_hit(result_hit),
+    .result_offsets(result_offsets),
+    .result_conf(result_conf),
+    .upd_valid(upd_valid),
+    .upd_ready(upd_ready),
+    .upd_payload({upd_die, upd_block, upd_zone, upd_pt, upd_levels, upd_offsets, upd_blkgen}),
+    .s_erase_valid(s_erase_valid),
+    .s_erase_ready(s_erase_ready),
+    .s_erase_data(s_erase_data),
+    .cache_ready(cache_ready),
+    .sweeping(sweeping_reg),
+    .pipe_tag_wr_en(pipe_tag_wr_en),
+    .pipe_gen_wr_en(pipe_gen_wr_en),
+    .gen_b_rd_en(gen_b_rd_en),
+    .cnt_hit(cnt_hit),
+    .cnt_miss(cnt_miss),
+    .cnt_parity(cnt_parity),
+    .health_parity_valid(health_parity_valid)
+);

@@ -1,0 +1,127 @@
+// Test wrapper of the history cache that adds a parity-injection backdoor.
+module rrm_hcache_tb #(
+    parameter integer CACHE_SETS = 64
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire        lookup_valid,
+    input wire [ 8:0] lookup_ctx,
+    input wire [ 3:0] lookup_gen,
+    input wire [ 6:0] lookup_die,
+    input wire [13:0] lookup_block,
+    input wire [ 1:0] lookup_zone,
+    input wire [ 1:0] lookup_pt,
+    input wire        lookup_host,
+    input wire [ 3:0] lookup_cwmask,
+
+    output wire         result_valid,
+    output wire [  8:0] result_ctx,
+    output wire [  3:0] result_gen,
+    output wire [  6:0] result_die,
+    output wire         result_host,
+    output wire [  1:0] result_pt,
+    output wire [  3:0] result_cwmask,
+    output wire         result_hit,
+    output wire [104:0] result_offsets,
+    output wire [  3:0] result_conf,
+    output wire [  7:0] result_blkgen,
+
+    input  wire         upd_valid,
+    output wire         upd_ready,
+    input  wire [  6:0] upd_die,
+    input  wire [ 13:0] upd_block,
+    input  wire [  1:0] upd_zone,
+    input  wire [  1:0] upd_pt,
+    input  wire [ 14:0] upd_levels,
+    input  wire [104:0] upd_offsets,
+    input  wire [  7:0] upd_blkgen,
+
+    input  wire        s_erase_valid,
+    output wire        s_erase_ready,
+    input  wire [23:0] s_erase_data,
+
+    output wire cache_ready,
+    output wire cnt_hit,
+    output wire cnt_miss,
+    output wire cnt_parity,
+    output wire cnt_update_drop,
+    output wire health_parity_valid
+);
+
+  rrm_hcache #(
+      .CACHE_SETS(CACHE_SETS)
+  ) u_dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .lookup_valid       (lookup_valid),
+      .lookup_ctx         (lookup_ctx),
+      .lookup_gen         (lookup_gen),
+      .lookup_die         (lookup_die),
+      .lookup_block       (lookup_block),
+      .lookup_zone        (lookup_zone),
+      .lookup_pt          (lookup_pt),
+      .lookup_host        (lookup_host),
+      .lookup_cwmask      (lookup_cwmask),
+      .result_valid       (result_valid),
+      .result_ctx         (result_ctx),
+      .result_gen         (result_gen),
+      .result_die         (result_die),
+      .result_host        (result_host),
+      .result_pt          (result_pt),
+      .result_cwmask      (result_cwmask),
+      .result_hit         (result_hit),
+      .result_offsets     (result_offsets),
+      .result_conf        (result_conf),
+      .result_blkgen      (result_blkgen),
+      .upd_valid          (upd_valid),
+      .upd_ready          (upd_ready),
+      .upd_die            (upd_die),
+      .upd_block          (upd_block),
+      .upd_zone           (upd_zone),
+      .upd_pt             (upd_pt),
+      .upd_levels         (upd_levels),
+      .upd_offsets        (upd_offsets),
+      .upd_blkgen         (upd_blkgen),
+      .s_erase_valid      (s_erase_valid),
+      .s_erase_ready      (s_erase_ready),
+      .s_erase_data       (s_erase_data),
+      .cache_ready        (cache_ready),
+      .cnt_hit            (cnt_hit),
+      .cnt_miss           (cnt_miss),
+      .cnt_parity         (cnt_parity),
+      .cnt_update_drop    (cnt_update_drop),
+      .health_parity_valid(health_parity_valid)
+  );
+
+  // BACKDOOR
+  // Array 0 is tag copy A, 1 tag copy B, 2 data copy A and 3 data copy B
+  // (bank given by way).
+  export "DPI-C" task hcache_flip;
+
+  task automatic hcache_flip(input int array_id, input int way, input int address,
+                             input int bit_index);
+    case (array_id * 8 + ((array_id >= 2) ? way : 0))
+      0: u_dut.u_tag_a.u_flops.backdoor_flip(address, bit_index);
+      8: u_dut.u_tag_b.u_flops.backdoor_flip(address, bit_index);
+      16: u_dut.g_bank[0].u_data_a.u_flops.backdoor_flip(address, bit_index);
+      17: u_dut.g_bank[1].u_data_a.u_flops.backdoor_flip(address, bit_index);
+      18: u_dut.g_bank[2].u_data_a.u_flops.backdoor_flip(address, bit_index);
+      19: u_dut.g_bank[3].u_data_a.u_flops.backdoor_flip(address, bit_index);
+      20: u_dut.g_bank[4].u_data_a.u_flops.backdoor_flip(address, bit_index);
+      21: u_dut.g_bank[5].u_data_a.u_flops.backdoor_flip(address, bit_index);
+      22: u_dut.g_bank[6].u_data_a.u_flops.backdoor_flip(address, bit_index);
+      23: u_dut.g_bank[7].u_data_a.u_flops.backdoor_flip(address, bit_index);
+      24: u_dut.g_bank[0].u_data_b.u_flops.backdoor_flip(address, bit_index);
+      25: u_dut.g_bank[1].u_data_b.u_flops.backdoor_flip(address, bit_index);
+      26: u_dut.g_bank[2].u_data_b.u_flops.backdoor_flip(address, bit_index);
+      27: u_dut.g_bank[3].u_data_b.u_flops.backdoor_flip(address, bit_index);
+      28: u_dut.g_bank[4].u_data_b.u_flops.backdoor_flip(address, bit_index);
+      29: u_dut.g_bank[5].u_data_b.u_flops.backdoor_flip(address, bit_index);
+      30: u_dut.g_bank[6].u_data_b.u_flops.backdoor_flip(address, bit_index);
+      31: u_dut.g_bank[7].u_data_b.u_flops.backdoor_flip(address, bit_index);
+      default: $error("hcache_flip: no array %0d way %0d", array_id, way);
+    endcase
+  endtask
+
+endmodule

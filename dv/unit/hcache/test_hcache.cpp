@@ -1,0 +1,925 @@
+#include <cinttypes>
+#include <algorithm>
+#include <cstdarg>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <optional>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vrrm_hcache_tb.h"
+#include "Vrrm_hcache_tb__Dpi.h"
+#include "hcache_model.h"
+#include "svdpi.h"
+#include "verilated.h"
+
+using hcache::CacheModel;
+using hcache::Key;
+using hcache::kLevels;
+using hcache::kWays;
+using hcache::LookupResult;
+using hcache::Set;
+using hcache::Update;
+
+namespace {
+
+#ifndef HCACHE_SETS
+#define HCACHE_SETS 64
+#endif
+
+constexpr int kCacheSets = HCACHE_SETS;
+constexpr int kSweepCycles = 2048;
+constexpr int kTagWayBits = 33;
+// An op accepted in cycle a writes in cycle a+3 at the earliest, and a lookup
+// sees a write of its own cycle or later as old. Queueing can push the write
+// out, and this bound covers a full queue of erases.
+constexpr uint64_t kMinVisible = 3;
+constexpr uint64_t kMaxVisible = 32;
+
+constexpr int kArrayTagA = 0;
+constexpr int kArrayTagB = 1;
+constexpr int kArrayDataA = 2;
+constexpr int kArrayDataB = 3;
+
+// Every set operation on the model is logged with the set and generation it
+// touched, so that a lookup can be checked against any state its timing allows.
+struct Step {
+  uint64_t seq = 0;
+  uint64_t accept_cycle = 0;
+  int set_index = -1;
+  Set set_before;
+  int gen_index = -1;
+  uint8_t gen_before = 0;
+};
+
+struct PendingLookup {
+  uint64_t cycle = 0;
+  Key key;
+  int pt = 0;
+  int ctx = 0;
+  int gen = 0;
+  bool host = false;
+  int cwmask = 0;
+};
+
+struct LookupDrive {
+  Key key;
+  int pt = 0;
+};
+
+// Update blkgen taken from the model when the update is first offered.
+constexpr int kGenCurrent = -1;
+constexpr int kGenStale = -2;
+
+class Bench {
+ public:
+  explicit Bench(VerilatedContext* context)
+      : top_(new Vrrm_hcache_tb(context)), model_(kCacheSets) {
+    svSetScope(svGetScopeFromName("TOP.rrm_hcache_tb"));
+  }
+
+  ~Bench() { top_->final(); }
+
+  // Each test starts with its own seed and a clean error count.
+  void begin_test(uint32_t seed) {
+    rng_.seed(seed);
+    errors_ = 0;
+    gap_percent_ = 0;
+  }
+
+  CacheModel& model() { return model_; }
+  std::mt19937& rng() { return rng_; }
+  uint64_t cycle() const { return cycle_; }
+  int errors() const { return errors_; }
+  void set_gap_rate(int percent) { gap_percent_ = percent; }
+
+  void error(const char* fmt, ...) __attribute__((format(printf, 2, 3))) {
+    if (errors_ < 20) {
+      std::printf("  cycle %" PRIu64 ": ", cycle_);
+      va_list args;
+      va_start(args, fmt);
+      std::vprintf(fmt, args);
+      va_end(args);
+      std::printf("\n");
+    }
+    ++errors_;
+  }
+
+  void check(bool condition, const char* what) {
+    if (!condition) error("%s", what);
+  }
+
+  // RESET
+  bool reset() {
+    model_.reset();
+    steps_.clear();
+    floor_seq_ = step_seq_;
+    lookups_.clear();
+    updates_.clear();
+    erases_.clear();
+    upd_offered_ = false;
+    erase_offered_ = false;
+    top_->rst_n = 0;
+    idle_inputs();
+    for (int i = 0; i < 4; ++i) tick_raw();
+    top_->rst_n = 1;
+    int waited = 0;
+    while (true) {
+      top_->clk = 0;
+      top_->eval();
+      if (top_->cache_ready) break;
+      if (top_->upd_ready || top_->s_erase_ready) {
+        error("ready during the reset sweep");
+        return false;
+      }
+      top_->clk = 1;
+      top_->eval();
+      ++cycle_;
+      if (++waited > kSweepCycles + 16) {
+        error("cache_ready never rose");
+        return false;
+      }
+    }
+    idle_inputs();
+    top_->clk = 0;
+    top_->eval();
+    if (waited < kSweepCycles) error("sweep took %d cycles, expected at least %d", waited, kSweepCycles);
+    sweep_cycles_ = waited;
+    counts_ = Counts{};
+    return true;
+  }
+
+  int sweep_cycles() const { return sweep_cycles_; }
+
+  // STIMULUS QUEUES
+  void push_update(const Update& u) { updates_.push_back(u); }
+  void push_erase(const Key& block) { erases_.push_back(block); }
+  size_t queued() const { return updates_.size() + erases_.size() + upd_offered_ + erase_offered_; }
+
+  // One clock cycle, with an optional lookup.
+  void step(const std::optional<LookupDrive>& lookup = std::nullopt) {
+    idle_lookup();
+    if (lookup) drive_lookup(*lookup);
+    drive_update();
+    drive_erase();
+
+    top_->clk = 0;
+    top_->eval();
+
+    bool upd_accept = top_->upd_valid && top_->upd_ready;
+    bool erase_accept = top_->s_erase_valid && top_->s_erase_ready;
+    if (upd_accept) ++counts_.updates_accepted;
+    if (erase_accept) ++counts_.erases_accepted;
+    if (!top_->cache_ready) error("cache_ready fell");
+
+    observe_outputs();
+
+    if (upd_accept) {
+      accept_update(offered_update_);
+      upd_offered_ = false;
+    }
+    if (erase_accept) {
+      accept_erase(offered_erase_);
+      erase_offered_ = false;
+    }
+
+    top_->clk = 1;
+    top_->eval();
+    ++cycle_;
+    trim_steps();
+  }
+
+  // Runs idle cycles until the queues are empty and the pipeline has drained.
+  bool drain(uint64_t limit = 4000) {
+    uint64_t start = cycle_;
+    while (queued() > 0 || !lookups_.empty()) {
+      step();
+      if (cycle_ - start > limit) {
+        error("drain watchdog");
+        return false;
+      }
+    }
+    for (uint64_t i = 0; i < kMaxVisible + 8; ++i) step();
+    return true;
+  }
+
+  // Model result that the last checked lookup matched.
+  LookupResult last_result() const { return last_result_; }
+
+  struct Counts {
+    uint64_t lookups = 0;
+    uint64_t hits = 0;
+    uint64_t updates_accepted = 0;
+    uint64_t erases_accepted = 0;
+    uint64_t drops_expected = 0;
+    uint64_t drops_seen = 0;
+    uint64_t parity_expected = 0;
+    uint64_t parity_seen = 0;
+    uint64_t health_seen = 0;
+  };
+  const Counts& counts() const { return counts_; }
+
+  // BACKDOOR
+  void flip(int array_id, int way, uint32_t set_index, int bit) {
+    hcache_flip(array_id, way, int(set_index), bit);
+    Set& s = model_.set(set_index);
+    if (array_id == kArrayTagA) s.way[bit / kTagWayBits].tag_bad_a = true;
+    if (array_id == kArrayTagB) s.way[bit / kTagWayBits].tag_bad_b = true;
+    if (array_id == kArrayDataA) s.way[way].data_bad_a = true;
+    if (array_id == kArrayDataB) s.way[way].data_bad_b = true;
+  }
+
+ private:
+  void idle_lookup() {
+    top_->lookup_valid = 0;
+    top_->lookup_ctx = 0;
+    top_->lookup_gen = 0;
+    top_->lookup_die = 0;
+    top_->lookup_block = 0;
+    top_->lookup_zone = 0;
+    top_->lookup_pt = 0;
+    top_->lookup_host = 0;
+    top_->lookup_cwmask = 0;
+  }
+
+  void idle_inputs() {
+    idle_lookup();
+    top_->upd_valid = 0;
+    top_->s_erase_valid = 0;
+    top_->s_erase_data = 0;
+  }
+
+  void tick_raw() {
+    top_->clk = 0;
+    top_->eval();
+    top_->clk = 1;
+    top_->eval();
+    ++cycle_;
+  }
+
+  void drive_lookup(const LookupDrive& l) {
+    PendingLookup p;
+    p.cycle = cycle_;
+    p.key = l.key;
+    p.pt = l.pt;
+    p.ctx = int(rng_() % 272);
+    p.gen = int(rng_() % 16);
+    p.host = rng_() & 1;
+    p.cwmask = int(rng_() % 16);
+    top_->lookup_valid = 1;
+    top_->lookup_ctx = p.ctx;
+    top_->lookup_gen = p.gen;
+    top_->lookup_die = p.key.die;
+    top_->lookup_block = p.key.block;
+    top_->lookup_zone = p.key.zone;
+    top_->lookup_pt = p.pt;
+    top_->lookup_host = p.host;
+    top_->lookup_cwmask = p.cwmask;
+    lookups_.push_back(p);
+    ++counts_.lookups;
+  }
+
+  bool gap() { return gap_percent_ > 0 && int(rng_() % 100) < gap_percent_; }
+
+  void drive_update() {
+    if (!upd_offered_ && !updates_.empty() && !gap()) {
+      offered_update_ = updates_.front();
+      updates_.pop_front();
+      if (offered_update_.blkgen == kGenCurrent) {
+        offered_update_.blkgen = model_.gen_of(offered_update_.key);
+      } else if (offered_update_.blkgen == kGenStale) {
+        offered_update_.blkgen = uint8_t(model_.gen_of(offered_update_.key) - 1);
+      }
+      upd_offered_ = true;
+    }
+    top_->upd_valid = upd_offered_;
+    if (!upd_offered_) return;
+    const Update& u = offered_update_;
+    top_->upd_die = u.key.die;
+    top_->upd_block = u.key.block;
+    top_->upd_zone = u.key.zone;
+    top_->upd_pt = u.pt;
+    top_->upd_levels = u.levels;
+    top_->upd_blkgen = uint8_t(u.blkgen);
+    for (int i = 0; i < 4; ++i) top_->upd_offsets[i] = 0;
+    for (int l = 0; l < kLevels; ++l) {
+      for (int b = 0; b < 7; ++b) {
+        int bit = l * 7 + b;
+        if ((u.offsets[l] >> b) & 1u) top_->upd_offsets[bit / 32] |= 1u << (bit % 32);
+      }
+    }
+  }
+
+  void drive_erase() {
+    if (!erase_offered_ && !erases_.empty() && !gap()) {
+      offered_erase_ = erases_.front();
+      erases_.pop_front();
+      erase_offered_ = true;
+      erase_noise_ = rng_() & 7u;
+    }
+    top_->s_erase_valid = erase_offered_;
+    if (!erase_offered_) return;
+    // Reserved bits above the block are driven with noise.
+    top_->s_erase_data = uint32_t(offered_erase_.die) | (uint32_t(offered_erase_.block) << 7) |
+                         (erase_noise_ << 21);
+  }
+
+  void log_set(uint64_t accept, uint32_t set_index) {
+    Step s;
+    s.seq = ++step_seq_;
+    s.accept_cycle = accept;
+    s.set_index = int(set_index);
+    s.set_before = model_.set(set_index);
+    steps_.push_back(s);
+  }
+
+  void log_gen(uint64_t accept, uint32_t gen_index) {
+    Step s;
+    s.seq = ++step_seq_;
+    s.accept_cycle = accept;
+    s.gen_index = int(gen_index);
+    s.gen_before = model_.gen(gen_index);
+    steps_.push_back(s);
+  }
+
+  void accept_update(const Update& u) {
+    log_set(cycle_, model_.set_index(u.key));
+    auto r = model_.update(u);
+    if (r.dropped) ++counts_.drops_expected;
+    if (r.parity_error) ++counts_.parity_expected;
+  }
+
+  void accept_erase(const Key& block) {
+    log_gen(cycle_, model_.gen_index(block));
+    model_.erase_generation(block);
+    for (int z = 0; z < 4; ++z) {
+      Key k = block;
+      k.zone = z;
+      log_set(cycle_, model_.set_index(k));
+      auto r = model_.erase_zone(block, z);
+      if (r.parity_error) ++counts_.parity_expected;
+    }
+  }
+
+  void apply_scrub(uint32_t set_index, uint8_t mask) {
+    log_set(cycle_, set_index);
+    auto r = model_.scrub(set_index, mask);
+    if (r.parity_error) ++counts_.parity_expected;
+  }
+
+  void trim_steps() {
+    while (!steps_.empty() && steps_.front().accept_cycle + kMaxVisible + 8 < cycle_) {
+      steps_.pop_front();
+    }
+  }
+
+  // Results of the lookup for every state between the oldest op that may still
+  // be unwritten and the newest op that may already be written, newest first.
+  // Each is tagged with the number of steps applied in it.
+  struct Candidate {
+    uint64_t seq;
+    LookupResult result;
+  };
+
+  std::vector<Candidate> candidates(const PendingLookup& p) {
+    std::vector<Candidate> out;
+    uint64_t seq = step_seq_;
+    uint32_t si = model_.set_index(p.key);
+    uint32_t gi = model_.gen_index(p.key);
+    Set cur_set = model_.set(si);
+    uint8_t cur_gen = model_.gen(gi);
+    for (auto it = steps_.rbegin(); it != steps_.rend(); ++it) {
+      bool eligible = it->accept_cycle + kMinVisible <= p.cycle;
+      if (eligible && it->accept_cycle + kMaxVisible < p.cycle) break;
+      if (eligible) out.push_back({seq, hcache::lookup_in(cur_set, cur_gen, p.key, p.pt)});
+      if (it->set_index == int(si)) cur_set = it->set_before;
+      if (it->gen_index == int(gi)) cur_gen = it->gen_before;
+      seq = it->seq - 1;
+    }
+    out.push_back({seq, hcache::lookup_in(cur_set, cur_gen, p.key, p.pt)});
+    return out;
+  }
+
+  void observe_outputs() {
+    if (top_->cnt_update_drop) ++counts_.drops_seen;
+    if (top_->cnt_parity) ++counts_.parity_seen;
+    if (top_->health_parity_valid) ++counts_.health_seen;
+    if (top_->cnt_hit != (top_->result_valid && top_->result_hit)) error("cnt_hit pulse wrong");
+    if (top_->cnt_miss != (top_->result_valid && !top_->result_hit)) error("cnt_miss pulse wrong");
+    if (counts_.drops_seen > counts_.drops_expected) error("more update drops than the model allows");
+
+    bool expect = !lookups_.empty() && lookups_.front().cycle + 2 == cycle_;
+    if (!top_->result_valid) {
+      if (expect) error("no result two cycles after the lookup");
+      return;
+    }
+    if (!expect) {
+      error("result without a lookup two cycles earlier");
+      return;
+    }
+    PendingLookup p = lookups_.front();
+    lookups_.pop_front();
+    if (top_->result_ctx != p.ctx || top_->result_gen != p.gen || top_->result_die != p.key.die ||
+        top_->result_host != p.host || top_->result_pt != p.pt || top_->result_cwmask != p.cwmask) {
+      error("result identity fields differ from the lookup");
+    }
+    LookupResult seen;
+    seen.hit = top_->result_hit;
+    seen.conf = top_->result_conf;
+    seen.blkgen = top_->result_blkgen;
+    seen.parity_error = top_->cnt_parity && lookup_parity_possible(p);
+    for (int l = 0; l < kLevels; ++l) {
+      uint8_t v = 0;
+      for (int b = 0; b < 7; ++b) {
+        int bit = l * 7 + b;
+        if ((top_->result_offsets[bit / 32] >> (bit % 32)) & 1u) v |= uint8_t(1u << b);
+      }
+      seen.offsets[l] = v;
+    }
+    if (seen.hit) ++counts_.hits;
+    auto cands = candidates(p);
+    // Parity is matched when it can be, and counted in the totals in any case.
+    // Ops are written in order, so the arrays only move forward: a lookup
+    // may not match a state older than one an earlier lookup has proven.
+    const Candidate* match = nullptr;
+    bool older_match = false;
+    for (int pass = 0; pass < 2 && !match; ++pass) {
+      for (auto it = cands.rbegin(); it != cands.rend(); ++it) {
+        LookupResult cmp = it->result;
+        if (pass == 1) cmp.parity_error = seen.parity_error;
+        if (!(cmp == seen)) continue;
+        if (it->seq < floor_seq_) {
+          older_match = true;
+          continue;
+        }
+        match = &*it;
+        break;
+      }
+    }
+    if (!match && older_match) {
+      error("lookup die %d block %d zone %d pt %d saw a state older than an earlier lookup", p.key.die,
+            p.key.block, p.key.zone, p.pt);
+      return;
+    }
+    if (!match) {
+      const LookupResult& e = cands.front().result;
+      error("lookup die %d block %d zone %d pt %d: hit %d conf %d blkgen %d, model hit %d conf %d "
+            "blkgen %d (%zu candidates)",
+            p.key.die, p.key.block, p.key.zone, p.pt, seen.hit, seen.conf, seen.blkgen, e.hit, e.conf,
+            e.blkgen, cands.size());
+      return;
+    }
+    floor_seq_ = std::max(floor_seq_, match->seq);
+    last_result_ = match->result;
+    if (match->result.parity_error) {
+      ++counts_.parity_expected;
+      apply_scrub(model_.set_index(p.key), match->result.failed_mask);
+    }
+  }
+
+  // The parity pulse is shared with the update pipeline, so a pulse is
+  // attributed to the lookup only when some candidate state has a failed way.
+  bool lookup_parity_possible(const PendingLookup& p) {
+    for (const auto& c : candidates(p)) {
+      if (c.result.parity_error) return true;
+    }
+    return false;
+  }
+
+  std::unique_ptr<Vrrm_hcache_tb> top_;
+  CacheModel model_;
+  std::mt19937 rng_;
+  uint64_t cycle_ = 0;
+  int errors_ = 0;
+  int gap_percent_ = 0;
+  int sweep_cycles_ = 0;
+  std::deque<Step> steps_;
+  uint64_t step_seq_ = 0;
+  uint64_t floor_seq_ = 0;
+  std::deque<PendingLookup> lookups_;
+  std::deque<Update> updates_;
+  std::deque<Key> erases_;
+  bool upd_offered_ = false;
+  bool erase_offered_ = false;
+  Update offered_update_;
+  Key offered_erase_;
+  uint32_t erase_noise_ = 0;
+  LookupResult last_result_;
+  Counts counts_;
+};
+
+// HELPERS
+Update make_update(const Key& key, int pt, uint16_t levels, int seed_value, int blkgen = kGenCurrent) {
+  Update u;
+  u.key = key;
+  u.pt = pt;
+  u.levels = levels;
+  for (int l = 0; l < kLevels; ++l) u.offsets[l] = uint8_t((seed_value * 13 + l * 5 + pt) & 0x7f);
+  u.blkgen = blkgen;
+  return u;
+}
+
+// Page-type level masks of a QLC part with a 1-2-6-6 Gray code.
+constexpr uint16_t kPtLevels[4] = {0x0080, 0x0808, 0x2492, 0x5125};
+
+LookupResult lookup_now(Bench& b, const Key& key, int pt) {
+  b.step(LookupDrive{key, pt});
+  b.step();
+  b.step();
+  return b.last_result();
+}
+
+std::vector<Key> keys_in_set(const CacheModel& m, uint32_t set_index, int count, int die) {
+  std::vector<Key> keys;
+  for (int block = 0; block < (1 << 14) && int(keys.size()) < count; ++block) {
+    for (int zone = 0; zone < 4; ++zone) {
+      Key k{die, block, zone};
+      if (m.set_index(k) == set_index) {
+        keys.push_back(k);
+        break;
+      }
+    }
+  }
+  return keys;
+}
+
+bool finish(Bench& b, bool ok) {
+  if (!b.drain()) ok = false;
+  const auto& c = b.counts();
+  if (c.drops_seen != c.drops_expected) {
+    b.error("update drops: seen %" PRIu64 ", expected %" PRIu64, c.drops_seen, c.drops_expected);
+  }
+  if (c.parity_seen != c.parity_expected) {
+    b.error("parity events: seen %" PRIu64 ", expected %" PRIu64, c.parity_seen, c.parity_expected);
+  }
+  if (c.health_seen != c.parity_seen) b.error("health events differ from parity events");
+  return ok && b.errors() == 0;
+}
+
+// TESTS
+bool test_reset_sweep(Bench& b) {
+  b.check(b.sweep_cycles() >= kSweepCycles, "sweep shorter than the generation table");
+  for (int i = 0; i < 64; ++i) {
+    Key k{int(b.rng()() % 128), int(b.rng()() % 16384), int(b.rng()() % 4)};
+    LookupResult r = lookup_now(b, k, int(b.rng()() % 4));
+    b.check(!r.hit && r.blkgen == 0, "lookup after reset hit or saw a generation");
+  }
+  return finish(b, true);
+}
+
+bool test_basic_hit(Bench& b) {
+  Key k{3, 1234, 2};
+  b.push_update(make_update(k, 1, kPtLevels[1], 7));
+  b.drain();
+  LookupResult r = lookup_now(b, k, 1);
+  b.check(r.hit && r.conf == 1, "first update did not hit with confidence 1");
+  r = lookup_now(b, k, 0);
+  b.check(!r.hit, "other page type hit");
+  b.push_update(make_update(k, 1, kPtLevels[1], 7));
+  b.drain();
+  r = lookup_now(b, k, 1);
+  b.check(r.hit && r.conf == 2, "repeated update did not raise confidence");
+  b.push_update(make_update(k, 1, kPtLevels[1], 8));
+  b.drain();
+  r = lookup_now(b, k, 1);
+  b.check(r.hit && r.conf == 1, "changed offsets did not restart confidence");
+  for (int i = 0; i < 20; ++i) b.push_update(make_update(k, 1, kPtLevels[1], 8));
+  b.drain();
+  r = lookup_now(b, k, 1);
+  b.check(r.hit && r.conf == 15, "confidence did not saturate at 15");
+  return finish(b, true);
+}
+
+// Design review row 3: lookups alone never allocate.
+bool test_lookup_only(Bench& b) {
+  std::vector<Key> keys;
+  for (int i = 0; i < 200; ++i) keys.push_back({int(b.rng()() % 8), int(b.rng()() % 16384), int(b.rng()() % 4)});
+  for (int i = 0; i < 3000; ++i) {
+    b.step(LookupDrive{keys[b.rng()() % keys.size()], int(b.rng()() % 4)});
+  }
+  b.drain();
+  b.check(b.counts().hits == 0, "a lookup hit without any update");
+  for (const Key& k : keys) {
+    for (int pt = 0; pt < 4; ++pt) {
+      b.check(!lookup_now(b, k, pt).hit, "entry allocated by lookups");
+    }
+  }
+  b.push_update(make_update(keys[0], 2, kPtLevels[2], 3));
+  b.drain();
+  b.check(lookup_now(b, keys[0], 2).hit, "update after lookups did not allocate");
+  return finish(b, true);
+}
+
+// Design review row 2: page types of one zone updated back to back all survive.
+bool test_page_type_merge(Bench& b) {
+  Key k{9, 777, 1};
+  for (int pt = 0; pt < 4; ++pt) b.push_update(make_update(k, pt, kPtLevels[pt], 20 + pt));
+  for (int i = 0; i < 12; ++i) b.step(LookupDrive{k, i % 4});
+  b.drain();
+  std::array<uint8_t, kLevels> expected{};
+  for (int pt = 0; pt < 4; ++pt) {
+    Update u = make_update(k, pt, kPtLevels[pt], 20 + pt);
+    for (int l = 0; l < kLevels; ++l) {
+      if ((kPtLevels[pt] >> l) & 1u) expected[l] = u.offsets[l];
+    }
+  }
+  for (int pt = 0; pt < 4; ++pt) {
+    LookupResult r = lookup_now(b, k, pt);
+    b.check(r.hit, "page type lost after concurrent updates");
+    b.check(r.offsets == expected, "merged offsets wrong");
+  }
+  return finish(b, true);
+}
+
+// Back-to-back updates of one set, with lookups of that set every cycle.
+bool test_forwarding(Bench& b) {
+  auto keys = keys_in_set(b.model(), 5, 10, 2);
+  for (int round = 0; round < 30; ++round) {
+    for (int i = 0; i < 6; ++i) {
+      const Key& k = keys[b.rng()() % keys.size()];
+      int pt = int(b.rng()() % 4);
+      b.push_update(make_update(k, pt, kPtLevels[pt], int(b.rng()() % 3)));
+    }
+    if (round % 7 == 3) b.push_erase(keys[b.rng()() % keys.size()]);
+    for (int i = 0; i < 12; ++i) {
+      b.step(LookupDrive{keys[b.rng()() % keys.size()], int(b.rng()() % 4)});
+    }
+  }
+  b.drain();
+  for (const Key& k : keys) {
+    for (int pt = 0; pt < 4; ++pt) lookup_now(b, k, pt);
+  }
+  // Update then lookup of the same key on the next cycles.
+  b.push_update(make_update(keys[0], 3, kPtLevels[3], 5));
+  for (int i = 0; i < 8; ++i) b.step(LookupDrive{keys[0], 3});
+  b.drain();
+  b.check(lookup_now(b, keys[0], 3).hit, "update not visible after drain");
+  return finish(b, true);
+}
+
+bool test_generation_drop(Bench& b) {
+  Key k{4, 4000, 3};
+  b.push_update(make_update(k, 0, kPtLevels[0], 1));
+  b.drain();
+  LookupResult r = lookup_now(b, k, 0);
+  b.check(r.hit, "entry not written");
+  int gen_at_lookup = r.blkgen;
+  b.push_erase(Key{4, 4000, 0});
+  b.drain();
+  r = lookup_now(b, k, 0);
+  b.check(!r.hit && r.blkgen == ((gen_at_lookup + 1) & 0xff), "erase did not invalidate or bump");
+  b.push_update(make_update(k, 0, kPtLevels[0], 2, gen_at_lookup));
+  b.drain();
+  b.check(b.counts().drops_seen == 1, "late update not dropped");
+  b.check(!lookup_now(b, k, 0).hit, "late update revived the entry");
+  b.push_update(make_update(k, 0, kPtLevels[0], 2, (gen_at_lookup + 1) & 0xff));
+  b.drain();
+  b.check(lookup_now(b, k, 0).hit, "update with the new generation not applied");
+  // Erase arriving while the update waits behind it.
+  b.push_erase(Key{4, 4000, 0});
+  b.push_update(make_update(k, 1, kPtLevels[1], 3, kGenStale));
+  b.drain();
+  return finish(b, true);
+}
+
+bool test_lru_order(Bench& b) {
+  auto keys = keys_in_set(b.model(), 17, 10, 5);
+  for (int i = 0; i < 8; ++i) b.push_update(make_update(keys[i], 0, kPtLevels[0], i));
+  b.drain();
+  b.push_update(make_update(keys[8], 0, kPtLevels[0], 8));
+  b.drain();
+  b.check(!lookup_now(b, keys[0], 0).hit, "oldest key not evicted");
+  for (int i = 1; i < 9; ++i) b.check(lookup_now(b, keys[i], 0).hit, "younger key evicted");
+  // Refresh key 1, so key 2 is the oldest now.
+  b.push_update(make_update(keys[1], 0, kPtLevels[0], 1));
+  b.push_update(make_update(keys[9], 0, kPtLevels[0], 9));
+  b.drain();
+  b.check(lookup_now(b, keys[1], 0).hit, "refreshed key evicted");
+  b.check(!lookup_now(b, keys[2], 0).hit, "second oldest key not evicted");
+  // Back-to-back fill of a second set, no gaps.
+  auto more = keys_in_set(b.model(), 40, 12, 6);
+  for (const Key& k : more) b.push_update(make_update(k, 2, kPtLevels[2], 4));
+  b.drain();
+  for (int i = 0; i < 12; ++i) b.check(lookup_now(b, more[i], 2).hit == (i >= 4), "back-to-back fill order");
+  return finish(b, true);
+}
+
+// Design review row 17: 256 erases wrap the generation but the entry stays gone.
+bool test_generation_wrap(Bench& b) {
+  Key k{1, 99, 0};
+  b.push_update(make_update(k, 2, kPtLevels[2], 6));
+  b.drain();
+  LookupResult r = lookup_now(b, k, 2);
+  b.check(r.hit, "entry not written");
+  int gen0 = r.blkgen;
+  for (int i = 0; i < 256; ++i) b.push_erase(Key{1, 99, 0});
+  b.drain(8000);
+  r = lookup_now(b, k, 2);
+  b.check(r.blkgen == gen0, "generation did not wrap to its old value");
+  b.check(!r.hit, "wrapped generation revived the entry");
+  return finish(b, true);
+}
+
+Key fill_set(Bench& b, uint32_t set_index, std::vector<Key>& keys) {
+  keys = keys_in_set(b.model(), set_index, 9, 7);
+  for (int i = 0; i < 8; ++i) b.push_update(make_update(keys[i], 1, kPtLevels[1], i));
+  b.drain();
+  return keys[3];
+}
+
+bool test_parity_tag_a(Bench& b) {
+  std::vector<Key> keys;
+  Key k = fill_set(b, 21, keys);
+  uint32_t si = b.model().set_index(k);
+  int way = b.model().way_of(k);
+  b.flip(kArrayTagA, 0, si, way * kTagWayBits + 26);
+  LookupResult r = lookup_now(b, k, 1);
+  b.check(!r.hit && r.parity_error, "corrupt tag A not a parity miss");
+  b.drain();
+  b.check(!lookup_now(b, k, 1).hit, "scrubbed way still hits");
+  // The scrubbed way is taken ahead of the oldest way.
+  b.push_update(make_update(keys[8], 1, kPtLevels[1], 9));
+  b.drain();
+  b.check(b.model().way_of(keys[8]) == way, "model did not reuse the failed way");
+  b.check(lookup_now(b, keys[0], 1).hit, "oldest way evicted instead of the failed one");
+  b.check(lookup_now(b, keys[8], 1).hit, "new key missing");
+  return finish(b, true);
+}
+
+bool test_parity_data_a(Bench& b) {
+  std::vector<Key> keys;
+  Key k = fill_set(b, 22, keys);
+  uint32_t si = b.model().set_index(k);
+  int way = b.model().way_of(k);
+  b.flip(kArrayDataA, way, si, 110);
+  LookupResult r = lookup_now(b, k, 1);
+  b.check(!r.hit && r.parity_error, "corrupt data A not a parity miss");
+  b.drain();
+  b.check(lookup_now(b, keys[5], 1).hit, "neighbour lost");
+  b.check(!lookup_now(b, k, 1).hit, "scrubbed way still hits");
+  b.push_update(make_update(k, 1, kPtLevels[1], 3));
+  b.drain();
+  r = lookup_now(b, k, 1);
+  b.check(r.hit && r.conf == 1, "reallocated entry wrong");
+  return finish(b, true);
+}
+
+bool test_parity_tag_b(Bench& b) {
+  std::vector<Key> keys;
+  Key k = fill_set(b, 23, keys);
+  uint32_t si = b.model().set_index(k);
+  int way = b.model().way_of(k);
+  b.flip(kArrayTagB, 0, si, way * kTagWayBits + 30);
+  b.check(lookup_now(b, k, 1).hit, "copy A lookup hurt by a copy B fault");
+  b.push_update(make_update(keys[8], 1, kPtLevels[1], 9));
+  b.drain();
+  b.check(b.counts().parity_seen == 1, "copy B fault not counted by the update pipeline");
+  b.check(!lookup_now(b, k, 1).hit, "failed way not cleared");
+  b.check(lookup_now(b, keys[0], 1).hit, "oldest way evicted instead of the failed one");
+  return finish(b, true);
+}
+
+bool test_parity_data_b(Bench& b) {
+  std::vector<Key> keys;
+  Key k = fill_set(b, 24, keys);
+  uint32_t si = b.model().set_index(k);
+  int way = b.model().way_of(k);
+  b.flip(kArrayDataB, way, si, 3);
+  b.push_update(make_update(k, 2, kPtLevels[2], 4));
+  b.drain();
+  b.check(!lookup_now(b, k, 1).hit, "merge kept levels of a failed data word");
+  LookupResult r = lookup_now(b, k, 2);
+  b.check(r.hit && r.conf == 1, "reallocated entry wrong");
+  // Erase also clears a failed way of another block in its sets.
+  b.flip(kArrayTagB, 0, si, b.model().way_of(keys[6]) * kTagWayBits + 2);
+  b.push_erase(Key{k.die, k.block, 0});
+  b.drain();
+  b.check(!lookup_now(b, keys[6], 1).hit, "erase did not clear the failed way");
+  b.check(!lookup_now(b, k, 2).hit, "erase did not clear the block");
+  return finish(b, true);
+}
+
+// Random traffic on a small key pool, one lookup per cycle, updates and erases mixed.
+bool run_random(Bench& b, int cycles, int update_percent, int erase_per_mille, int gap_percent) {
+  std::vector<Key> blocks;
+  for (int i = 0; i < 160; ++i) blocks.push_back({int(b.rng()() % 4), int(b.rng()() % 16384), 0});
+  b.set_gap_rate(gap_percent);
+  for (int i = 0; i < cycles; ++i) {
+    if (b.queued() < 2 && int(b.rng()() % 100) < update_percent) {
+      Key k = blocks[b.rng()() % blocks.size()];
+      k.zone = int(b.rng()() % 4);
+      int pt = int(b.rng()() % 4);
+      int gen = (b.rng()() % 10 == 0) ? kGenStale : kGenCurrent;
+      b.push_update(make_update(k, pt, kPtLevels[pt], int(b.rng()() % 3), gen));
+    }
+    if (int(b.rng()() % 1000) < erase_per_mille) b.push_erase(blocks[b.rng()() % blocks.size()]);
+    if (b.rng()() % 10 != 0) {
+      Key k = blocks[b.rng()() % blocks.size()];
+      k.zone = int(b.rng()() % 4);
+      b.step(LookupDrive{k, int(b.rng()() % 4)});
+    } else {
+      b.step();
+    }
+  }
+  b.set_gap_rate(0);
+  bool ok = finish(b, true);
+  const auto& c = b.counts();
+  std::printf("  %" PRIu64 " lookups (%" PRIu64 " hits), %" PRIu64 " updates, %" PRIu64
+              " erases, %" PRIu64 " drops\n",
+              c.lookups, c.hits, c.updates_accepted, c.erases_accepted, c.drops_seen);
+  if (c.hits == 0 || c.drops_seen == 0) {
+    b.error("random run did not reach hits and drops");
+    ok = false;
+  }
+  return ok && b.errors() == 0;
+}
+
+bool test_random_a(Bench& b) { return run_random(b, 20000, 70, 10, 20); }
+bool test_random_b(Bench& b) { return run_random(b, 20000, 95, 3, 0); }
+
+// Design review row 14: one lookup and one update every cycle, erases mixed in.
+bool test_sustained(Bench& b) {
+  std::vector<Key> blocks;
+  for (int i = 0; i < 100; ++i) blocks.push_back({int(b.rng()() % 4), int(b.rng()() % 16384), 0});
+  const int cycles = 10000;
+  uint64_t start_updates = b.counts().updates_accepted;
+  uint64_t start_erases = b.counts().erases_accepted;
+  for (int i = 0; i < cycles; ++i) {
+    while (b.queued() < 3) {
+      Key k = blocks[b.rng()() % blocks.size()];
+      k.zone = int(b.rng()() % 4);
+      int pt = int(b.rng()() % 4);
+      b.push_update(make_update(k, pt, kPtLevels[pt], int(b.rng()() % 2)));
+    }
+    if (i % 100 == 50) b.push_erase(blocks[b.rng()() % blocks.size()]);
+    Key k = blocks[b.rng()() % blocks.size()];
+    k.zone = int(b.rng()() % 4);
+    b.step(LookupDrive{k, int(b.rng()() % 4)});
+  }
+  uint64_t updates = b.counts().updates_accepted - start_updates;
+  uint64_t erases = b.counts().erases_accepted - start_erases;
+  std::printf("  %d cycles: %" PRIu64 " updates and %" PRIu64 " erases accepted\n", cycles, updates,
+              erases);
+  b.check(updates + 5 * erases + 8 >= uint64_t(cycles), "update throughput below one per free slot");
+  b.check(erases >= uint64_t(cycles / 100) - 1, "erases starved");
+  return finish(b, true);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  struct Test {
+    const char* name;
+    std::function<bool(Bench&)> run;
+  };
+  const std::vector<Test> tests = {
+      {"reset_sweep", test_reset_sweep},
+      {"basic_hit", test_basic_hit},
+      {"lookup_only_never_allocates", test_lookup_only},
+      {"page_type_merge", test_page_type_merge},
+      {"forwarding", test_forwarding},
+      {"generation_drop", test_generation_drop},
+      {"lru_order", test_lru_order},
+      {"generation_wrap", test_generation_wrap},
+      {"parity_tag_a", test_parity_tag_a},
+      {"parity_data_a", test_parity_data_a},
+      {"parity_tag_b", test_parity_tag_b},
+      {"parity_data_b", test_parity_data_b},
+      {"random_mixed_a", test_random_a},
+      {"random_mixed_b", test_random_b},
+      {"sustained_throughput", test_sustained},
+  };
+  const char* only = std::getenv("HCACHE_TEST");
+  std::string coverage_file = "coverage.dat";
+  for (int i = 1; i < argc; ++i) {
+    if (std::string(argv[i]) == "--coverage-file" && i + 1 < argc) coverage_file = argv[++i];
+  }
+  int passed = 0;
+  int failed = 0;
+  {
+    Bench bench(Verilated::threadContextp());
+    uint32_t seed = 1;
+    for (const auto& t : tests) {
+      ++seed;
+      if (only && std::string(only) != t.name) continue;
+      bench.begin_test(seed * 7919u);
+      bool ok = bench.reset() && t.run(bench);
+      std::printf("%s %s\n", ok ? "PASS" : "FAIL", t.name);
+      if (ok) {
+        ++passed;
+      } else {
+        ++failed;
+      }
+    }
+#if VM_COVERAGE
+    Verilated::threadContextp()->coveragep()->write(coverage_file.c_str());
+#endif
+  }
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return (failed == 0 && passed > 0) ? 0 : 1;
+}
