@@ -1,0 +1,2 @@
+rtl/units/rrm_regs.v
+rtl/units/rrm_timebase.v

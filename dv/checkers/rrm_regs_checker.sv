@@ -1,0 +1,138 @@
+// APB4 protocol and shadow-bank rules for every rrm_regs instance.
+module rrm_regs_checker #(
+    parameter integer BOUND_W = 9
+) (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        s_apb_psel,
+    input wire        s_apb_penable,
+    input wire        s_apb_pwrite,
+    input wire [15:0] s_apb_paddr,
+    input wire [31:0] s_apb_pwdata,
+    input wire [ 3:0] s_apb_pstrb,
+    input wire        s_apb_pready,
+    input wire        s_apb_pslverr,
+    input wire        active_bank,
+    input wire        tbl_wr_valid,
+    input wire        tbl_wr_bank,
+    input wire        die_cmd_valid,
+    input wire        bind_valid,
+    input wire        bind_bank,
+    input wire        release_valid,
+    input wire        release_bank
+);
+
+  reg  [BOUND_W-1:0] bound_reg   [0:1];
+  wire               setup;
+  wire               access;
+  wire               shadow_busy;
+
+  assign setup = s_apb_psel && !s_apb_penable;
+  assign access = s_apb_psel && s_apb_penable;
+  assign shadow_busy = (bound_reg[!active_bank] != 0) ||
+                       (bind_valid && (bind_bank == !active_bank));
+
+  // JOB COUNT MIRROR
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bound_reg[0] <= {BOUND_W{1'b0}};
+      bound_reg[1] <= {BOUND_W{1'b0}};
+    end else begin
+      bound_reg[0] <= bound_reg[0] + (bind_valid && !bind_bank) - (release_valid && !release_bank);
+      bound_reg[1] <= bound_reg[1] + (bind_valid && bind_bank) - (release_valid && release_bank);
+    end
+  end
+
+  // APB4 MASTER RULES
+  a_enable_needs_select :
+  assert property (@(posedge clk) disable iff (!rst_n) s_apb_penable |-> s_apb_psel);
+
+  a_setup_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n) setup |=> access);
+
+  a_request_stable_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) setup |=> $stable(
+      s_apb_paddr
+  ) && $stable(
+      s_apb_pwrite
+  ) && (!s_apb_pwrite || ($stable(
+      s_apb_pwdata
+  ) && $stable(
+      s_apb_pstrb
+  ))));
+
+  a_request_stable_while_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access && !s_apb_pready |=> access && $stable(
+      s_apb_paddr
+  ) && $stable(
+      s_apb_pwrite
+  ) && (!s_apb_pwrite || ($stable(
+      s_apb_pwdata
+  ) && $stable(
+      s_apb_pstrb
+  ))));
+
+  // APB4 SLAVE RULES
+  a_error_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) s_apb_pslverr |-> access && s_apb_pready);
+
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_apb_pready && !s_apb_pslverr);
+
+  // SHADOW BANK
+  a_release_has_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_valid |-> (bound_reg[release_bank] != 0) ||
+                        (bind_valid && (bind_bank == release_bank)));
+
+  a_table_write_to_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_wr_valid |-> tbl_wr_bank != active_bank);
+
+  a_table_write_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access && s_apb_pwrite && s_apb_pready && !s_apb_pslverr &&
+      (s_apb_paddr[15:13] == 3'b010) |-> !shadow_busy);
+
+  a_table_write_from_access :
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_wr_valid |-> $past(
+      access && s_apb_pwrite && !s_apb_pslverr && !shadow_busy
+  ));
+
+  a_commit_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && (active_bank != $past(
+      active_bank
+  )) |-> $past(
+      !shadow_busy
+  ));
+
+  a_single_pulses :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tbl_wr_valid || die_cmd_valid |=> !tbl_wr_valid && !die_cmd_valid);
+
+endmodule
+
+bind rrm_regs rrm_regs_checker #(
+    .BOUND_W(BOUND_W)
+) u_rrm_regs_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_apb_psel   (s_apb_psel),
+    .s_apb_penable(s_apb_penable),
+    .s_apb_pwrite (s_apb_pwrite),
+    .s_apb_paddr  (s_apb_paddr),
+    .s_apb_pwdata (s_apb_pwdata),
+    .s_apb_pstrb  (s_apb_pstrb),
+    .s_apb_pready (s_apb_pready),
+    .s_apb_pslverr(s_apb_pslverr),
+    .active_bank  (active_bank),
+    .tbl_wr_valid (tbl_wr_valid),
+    .tbl_wr_bank  (tbl_wr_bank),
+    .die_cmd_valid(die_cmd_valid),
+    .bind_valid   (bind_valid),
+    .bind_bank    (bind_bank),
+    .release_valid(release_valid),
+    .release_bank (release_bank)
+);

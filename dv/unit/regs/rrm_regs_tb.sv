@@ -1,0 +1,122 @@
+// Register file and time base as wired at the top, with a counter preload for the saturation test.
+module rrm_regs_tb #(
+    parameter integer DIE_COUNT = 128,
+    parameter integer CTX_COUNT = 256,
+    parameter integer SOFT_EN = 1,
+    parameter integer XOR_EN = 1
+) (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        s_apb_psel,
+    input  wire        s_apb_penable,
+    input  wire        s_apb_pwrite,
+    input  wire [15:0] s_apb_paddr,
+    input  wire [31:0] s_apb_pwdata,
+    input  wire [ 3:0] s_apb_pstrb,
+    input  wire [ 2:0] s_apb_pprot,
+    output wire        s_apb_pready,
+    output wire [31:0] s_apb_prdata,
+    output wire        s_apb_pslverr,
+    output wire        cfg_auto_restore,
+    output wire [ 5:0] cfg_step_budget,
+    output wire [15:0] cfg_time_budget,
+    output wire [15:0] cfg_op_timeout,
+    output wire [15:0] cfg_dec_deadline,
+    output wire [11:0] cfg_trust,
+    output wire [15:0] cfg_erased_ones,
+    output wire [15:0] cfg_pi_ones,
+    output wire [ 7:0] cfg_host_burst,
+    output wire [ 7:0] cfg_first_age,
+    output wire [ 9:0] cfg_zone0,
+    output wire [ 9:0] cfg_zone1,
+    output wire [ 9:0] cfg_zone2,
+    output wire [ 9:0] cfg_usec_div,
+    output wire        active_bank,
+    output wire        tbl_wr_valid,
+    output wire        tbl_wr_bank,
+    output wire [15:0] tbl_wr_addr,
+    output wire [31:0] tbl_wr_data,
+    output wire        die_cmd_valid,
+    output wire [ 6:0] die_cmd_die,
+    output wire [ 1:0] die_cmd_op,
+    input  wire        bind_valid,
+    input  wire        bind_bank,
+    input  wire        release_valid,
+    input  wire        release_bank,
+    input  wire [15:0] cnt_event,
+    input  wire        health_valid,
+    output wire        irq,
+    output wire        usec_tick,
+    output wire [19:0] usec_now,
+    input  wire        preload_valid,
+    input  wire [ 3:0] preload_index,
+    input  wire [31:0] preload_value
+);
+
+  rrm_regs #(
+      .DIE_COUNT(DIE_COUNT),
+      .CTX_COUNT(CTX_COUNT),
+      .SOFT_EN  (SOFT_EN),
+      .XOR_EN   (XOR_EN)
+  ) u_regs (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_apb_psel      (s_apb_psel),
+      .s_apb_penable   (s_apb_penable),
+      .s_apb_pwrite    (s_apb_pwrite),
+      .s_apb_paddr     (s_apb_paddr),
+      .s_apb_pwdata    (s_apb_pwdata),
+      .s_apb_pstrb     (s_apb_pstrb),
+      .s_apb_pprot     (s_apb_pprot),
+      .s_apb_pready    (s_apb_pready),
+      .s_apb_prdata    (s_apb_prdata),
+      .s_apb_pslverr   (s_apb_pslverr),
+      .cfg_auto_restore(cfg_auto_restore),
+      .cfg_step_budget (cfg_step_budget),
+      .cfg_time_budget (cfg_time_budget),
+      .cfg_op_timeout  (cfg_op_timeout),
+      .cfg_dec_deadline(cfg_dec_deadline),
+      .cfg_trust       (cfg_trust),
+      .cfg_erased_ones (cfg_erased_ones),
+      .cfg_pi_ones     (cfg_pi_ones),
+      .cfg_host_burst  (cfg_host_burst),
+      .cfg_first_age   (cfg_first_age),
+      .cfg_zone0       (cfg_zone0),
+      .cfg_zone1       (cfg_zone1),
+      .cfg_zone2       (cfg_zone2),
+      .cfg_usec_div    (cfg_usec_div),
+      .active_bank     (active_bank),
+      .tbl_wr_valid    (tbl_wr_valid),
+      .tbl_wr_bank     (tbl_wr_bank),
+      .tbl_wr_addr     (tbl_wr_addr),
+      .tbl_wr_data     (tbl_wr_data),
+      .die_cmd_valid   (die_cmd_valid),
+      .die_cmd_die     (die_cmd_die),
+      .die_cmd_op      (die_cmd_op),
+      .bind_valid      (bind_valid),
+      .bind_bank       (bind_bank),
+      .release_valid   (release_valid),
+      .release_bank    (release_bank),
+      .cnt_event       (cnt_event),
+      .health_valid    (health_valid),
+      .irq             (irq)
+  );
+
+  rrm_timebase u_timebase (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg_usec_div(cfg_usec_div),
+      .usec_tick   (usec_tick),
+      .usec_now    (usec_now)
+  );
+
+  // COUNTER PRELOAD
+  // Counting to 2^32 is out of reach in simulation, so the testbench loads a
+  // counter on the falling edge, after the rising-edge update.
+  always @(negedge clk) begin
+    if (preload_valid) begin
+      u_regs.counter_reg[preload_index] = preload_value;
+    end
+  end
+
+endmodule

@@ -1,0 +1,902 @@
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vrrm_regs_tb.h"
+#include "verilated.h"
+
+#include "../../../sw/include/rrm_regs.h"
+#include "../../harness/tests/test_check.h"
+
+using rrm_dv::TestCount;
+
+namespace {
+
+struct Scalar {
+  unsigned address;
+  uint32_t mask;
+  uint32_t reset;
+};
+
+const Scalar kScalars[] = {
+    {RRM_REG_CTRL, RRM_CTRL_AUTO_RESTORE, 0},
+    {RRM_REG_STEP_BUDGET, RRM_STEP_BUDGET_MASK, RRM_STEP_BUDGET_RESET},
+    {RRM_REG_TIME_BUDGET, RRM_TIME_BUDGET_MASK, RRM_TIME_BUDGET_RESET},
+    {RRM_REG_OP_TIMEOUT, RRM_OP_TIMEOUT_MASK, RRM_OP_TIMEOUT_RESET},
+    {RRM_REG_DEC_DEADLINE, RRM_DEC_DEADLINE_MASK, RRM_DEC_DEADLINE_RESET},
+    {RRM_REG_TRUST, RRM_TRUST_MASK, RRM_TRUST_RESET},
+    {RRM_REG_ERASED_ONES, RRM_ERASED_ONES_MASK, RRM_ERASED_ONES_RESET},
+    {RRM_REG_PI_ONES, RRM_PI_ONES_MASK, RRM_PI_ONES_RESET},
+    {RRM_REG_SCHED, 0xFFFFu,
+     (RRM_HOST_BURST_RESET << RRM_SCHED_HOST_BURST_SHIFT) |
+         (RRM_FIRST_AGE_RESET << RRM_SCHED_FIRST_AGE_SHIFT)},
+    {RRM_REG_ZONE0, RRM_ZONE_MASK, RRM_ZONE0_RESET},
+    {RRM_REG_ZONE1, RRM_ZONE_MASK, RRM_ZONE1_RESET},
+    {RRM_REG_ZONE2, RRM_ZONE_MASK, RRM_ZONE2_RESET},
+    {RRM_REG_USEC_DIV, RRM_USEC_DIV_MASK, RRM_USEC_DIV_RESET},
+    {RRM_REG_IRQ_ENABLE, RRM_IRQ_ALL, 0},
+};
+constexpr unsigned kScalarCount = sizeof kScalars / sizeof kScalars[0];
+
+// Interrupt bit raised by each counter event, or none.
+uint32_t irqForCounter(unsigned counter) {
+  switch (counter) {
+    case RRM_CNT_DUP_TAG: return RRM_IRQ_DUP_TAG;
+    case RRM_CNT_OP_TIMEOUT: return RRM_IRQ_OP_TIMEOUT;
+    case RRM_CNT_CORRUPT_STATUS: return RRM_IRQ_CORRUPT_STATUS;
+    case RRM_CNT_PARITY: return RRM_IRQ_PARITY;
+    case RRM_CNT_OP_ERROR: return RRM_IRQ_OP_ERROR;
+    case RRM_CNT_UNTRUSTED: return RRM_IRQ_UNTRUSTED;
+    case RRM_CNT_BAD_REQ: return RRM_IRQ_BAD_REQ;
+    default: return 0;
+  }
+}
+
+struct Inputs {
+  bool rst_n = true;
+  bool psel = false, penable = false, pwrite = false;
+  unsigned paddr = 0;
+  uint32_t pwdata = 0;
+  unsigned pstrb = 0xF;
+  bool bind_valid = false, bind_bank = false, release_valid = false, release_bank = false;
+  uint32_t cnt_event = 0;
+  bool health_valid = false;
+  bool preload_valid = false;
+  unsigned preload_index = 0;
+  uint32_t preload_value = 0;
+};
+
+struct Outputs {
+  bool pready = false;
+  uint32_t prdata = 0;
+  bool pslverr = false;
+  bool irq = false;
+  bool active_bank = false;
+  bool tbl_wr_valid = false, tbl_wr_bank = false;
+  unsigned tbl_wr_addr = 0;
+  uint32_t tbl_wr_data = 0;
+  bool die_cmd_valid = false;
+  unsigned die_cmd_die = 0, die_cmd_op = 0;
+  bool usec_tick = false;
+  unsigned usec_now = 0;
+  uint32_t scalar[kScalarCount] = {};
+};
+
+// REFERENCE MODEL
+class Model {
+ public:
+  Model(unsigned die_count, bool soft_en, bool xor_en)
+      : die_count_(die_count), soft_en_(soft_en), xor_en_(xor_en) {
+    reset();
+  }
+
+  void reset() {
+    for (unsigned i = 0; i < kScalarCount; ++i) scalar_[i] = kScalars[i].reset;
+    for (auto& c : counter_) c = 0;
+    irq_status_ = 0;
+    active_ = false;
+    bound_[0] = bound_[1] = 0;
+    tbl_valid_ = false;
+    die_valid_ = false;
+    div_count_ = 0;
+    usec_now_ = 0;
+    tick_ = false;
+  }
+
+  unsigned bound(unsigned bank) const { return bound_[bank]; }
+  bool active() const { return active_; }
+  uint32_t counter(unsigned n) const { return counter_[n]; }
+
+  int scalarIndex(unsigned address) const {
+    for (unsigned i = 0; i < kScalarCount; ++i)
+      if (kScalars[i].address == address) return int(i);
+    return -1;
+  }
+
+  bool shadowBusy(const Inputs& in) const {
+    const bool shadow = !active_;
+    return bound_[shadow] != 0 || (in.bind_valid && in.bind_bank == shadow);
+  }
+
+  static bool isTable(unsigned a) { return a >= RRM_REG_TABLE_BASE && a <= RRM_REG_TABLE_END; }
+  static bool isCounter(unsigned a) {
+    return a >= RRM_REG_COUNTER(0) && a < RRM_REG_COUNTER(RRM_CNT_COUNT);
+  }
+
+  bool error(const Inputs& in) const {
+    const unsigned a = in.paddr;
+    const bool mapped = (a & 3) == 0 && (a <= RRM_REG_STATUS || isCounter(a) || isTable(a));
+    if (!mapped) return true;
+    if (!in.pwrite) return false;
+    if (in.pstrb != 0xF) return true;
+    if (a == RRM_REG_ID || a == RRM_REG_BUILD || a == RRM_REG_STATUS) return true;
+    if (a == RRM_REG_BANK && (in.pwdata & RRM_BANK_COMMIT) && shadowBusy(in)) return true;
+    if (isTable(a) && shadowBusy(in)) return true;
+    if (a == RRM_REG_DIE_CMD) {
+      const unsigned die = (in.pwdata >> RRM_DIE_CMD_DIE_SHIFT) & RRM_DIE_CMD_DIE_MASK;
+      const unsigned op = (in.pwdata >> RRM_DIE_CMD_OP_SHIFT) & RRM_DIE_CMD_OP_MASK;
+      if (op == 0 || die >= die_count_) return true;
+    }
+    return false;
+  }
+
+  uint32_t readValue(const Inputs& in) const {
+    const unsigned a = in.paddr;
+    if (isCounter(a)) return counter_[(a - RRM_REG_COUNTER_BASE) / 4];
+    const int index = scalarIndex(a);
+    if (index >= 0) return scalar_[index];
+    switch (a) {
+      case RRM_REG_ID: return RRM_ID_VALUE;
+      case RRM_REG_BUILD:
+        return (die_count_ & RRM_BUILD_DIE_COUNT_MASK) | (soft_en_ ? RRM_BUILD_SOFT_EN : 0) |
+               (xor_en_ ? RRM_BUILD_XOR_EN : 0);
+      case RRM_REG_BANK:
+        return (active_ ? RRM_BANK_ACTIVE : 0) | (shadowBusy(in) ? RRM_BANK_SHADOW_BUSY : 0);
+      case RRM_REG_IRQ_STATUS: return irq_status_;
+      default: return 0;
+    }
+  }
+
+  Outputs outputs(const Inputs& in) const {
+    Outputs out;
+    const bool access = in.rst_n && in.psel && in.penable;
+    out.pready = in.rst_n;
+    out.pslverr = access && error(in);
+    out.prdata = (access && !in.pwrite && !out.pslverr) ? readValue(in) : 0;
+    out.irq = (irq_status_ & scalar_[scalarIndex(RRM_REG_IRQ_ENABLE)]) != 0;
+    out.active_bank = active_;
+    out.tbl_wr_valid = tbl_valid_;
+    out.tbl_wr_bank = tbl_bank_;
+    out.tbl_wr_addr = tbl_addr_;
+    out.tbl_wr_data = tbl_data_;
+    out.die_cmd_valid = die_valid_;
+    out.die_cmd_die = die_die_;
+    out.die_cmd_op = die_op_;
+    out.usec_tick = tick_;
+    out.usec_now = usec_now_;
+    for (unsigned i = 0; i < kScalarCount; ++i) out.scalar[i] = scalar_[i];
+    return out;
+  }
+
+  void step(const Inputs& in) {
+    if (!in.rst_n) {
+      reset();
+      return;
+    }
+    const bool access = in.psel && in.penable;
+    const bool write_ok = access && in.pwrite && !error(in);
+    const unsigned a = in.paddr;
+
+    // TIME BASE
+    const unsigned div = scalar_[scalarIndex(RRM_REG_USEC_DIV)];
+    const bool wrap = div_count_ + 1 >= div;
+    tick_ = wrap;
+    if (wrap) {
+      div_count_ = 0;
+      usec_now_ = (usec_now_ + 1) & 0xFFFFF;
+    } else {
+      ++div_count_;
+    }
+
+    // BROADCASTS
+    tbl_valid_ = write_ok && isTable(a);
+    if (tbl_valid_) {
+      tbl_bank_ = !active_;
+      tbl_addr_ = a;
+      tbl_data_ = in.pwdata;
+    }
+    die_valid_ = write_ok && a == RRM_REG_DIE_CMD;
+    if (die_valid_) {
+      die_die_ = (in.pwdata >> RRM_DIE_CMD_DIE_SHIFT) & RRM_DIE_CMD_DIE_MASK;
+      die_op_ = (in.pwdata >> RRM_DIE_CMD_OP_SHIFT) & RRM_DIE_CMD_OP_MASK;
+    }
+
+    // INTERRUPTS
+    uint32_t set = in.health_valid ? RRM_IRQ_HEALTH : 0;
+    for (unsigned n = 0; n < RRM_CNT_COUNT; ++n)
+      if ((in.cnt_event >> n) & 1) set |= irqForCounter(n);
+    if (write_ok && a == RRM_REG_IRQ_STATUS) irq_status_ &= ~in.pwdata;
+    irq_status_ = (irq_status_ | set) & RRM_IRQ_ALL;
+
+    // COUNTERS
+    for (unsigned n = 0; n < RRM_CNT_COUNT; ++n) {
+      const bool event = (in.cnt_event >> n) & 1;
+      if (write_ok && a == RRM_REG_COUNTER(n)) {
+        counter_[n] = event ? 1 : 0;
+      } else if (event && counter_[n] != 0xFFFFFFFFu) {
+        ++counter_[n];
+      }
+    }
+    if (in.preload_valid) counter_[in.preload_index] = in.preload_value;
+
+    // BANKS
+    for (unsigned bank = 0; bank < 2; ++bank) {
+      if (in.bind_valid && in.bind_bank == bank) ++bound_[bank];
+      if (in.release_valid && in.release_bank == bank) --bound_[bank];
+    }
+    if (write_ok && a == RRM_REG_BANK && (in.pwdata & RRM_BANK_COMMIT)) active_ = !active_;
+
+    // SCALARS
+    const int index = scalarIndex(a);
+    if (write_ok && index >= 0) scalar_[index] = in.pwdata & kScalars[index].mask;
+  }
+
+ private:
+  unsigned die_count_;
+  bool soft_en_, xor_en_;
+  uint32_t scalar_[kScalarCount];
+  uint32_t counter_[RRM_CNT_COUNT];
+  uint32_t irq_status_;
+  bool active_;
+  unsigned bound_[2];
+  bool tbl_valid_, tbl_bank_ = false;
+  unsigned tbl_addr_ = 0;
+  uint32_t tbl_data_ = 0;
+  bool die_valid_;
+  unsigned die_die_ = 0, die_op_ = 0;
+  unsigned div_count_;
+  unsigned usec_now_;
+  bool tick_;
+};
+
+struct Transfer {
+  bool write = false;
+  unsigned address = 0;
+  uint32_t data = 0;
+  unsigned strobe = 0xF;
+  // Results.
+  bool done = false;
+  uint32_t read_data = 0;
+  bool error = false;
+  uint64_t setup_cycle = 0;
+  uint64_t done_cycle = 0;
+};
+
+// TESTBENCH
+class Bench {
+ public:
+  Bench(VerilatedContext* context, unsigned die_count, bool soft_en, bool xor_en, uint32_t seed)
+      : top_(new Vrrm_regs_tb{context}), model_(die_count, soft_en, xor_en), rng(seed) {
+    top_->clk = 0;
+    top_->rst_n = 0;
+    top_->eval();
+  }
+  ~Bench() { top_->final(); }
+
+  TestCount count;
+  std::mt19937 rng;
+  uint64_t cycle = 0;
+  uint64_t transfers = 0;
+  uint64_t errors_seen = 0;
+
+  // Random side traffic, in events per 1000 cycles.
+  unsigned event_rate = 0;
+  unsigned bind_rate = 0;
+  unsigned release_rate = 0;
+  unsigned shadow_bind_rate = 0;
+  unsigned gap_max = 0;
+
+  // Inputs forced by a directed step.
+  uint32_t force_events = 0;
+  bool force_health = false;
+  bool force_bind = false, force_bind_bank = false;
+  bool force_release = false, force_release_bank = false;
+  bool force_preload = false;
+  unsigned preload_index = 0;
+  uint32_t preload_value = 0;
+
+  Model& model() { return model_; }
+  Vrrm_regs_tb& dut() { return *top_; }
+
+  unsigned random(unsigned limit) { return unsigned(rng() % limit); }
+
+  // One clock cycle with the given reset level.
+  void cycleOnce(bool rst_n) {
+    Inputs in;
+    in.rst_n = rst_n;
+    driveApb(in);
+    driveSide(in);
+    apply(in);
+    top_->eval();
+    compare(in);
+
+    if (rst_n && in.psel && in.penable && top_->s_apb_pready && current_) {
+      current_->done = true;
+      current_->read_data = top_->s_apb_prdata;
+      current_->error = top_->s_apb_pslverr;
+      current_->done_cycle = cycle;
+      errors_seen += current_->error;
+      ++transfers;
+      current_.reset();
+      phase_ = Phase::kIdle;
+      gap_ = gap_max ? random(gap_max + 1) : 0;
+    } else if (in.psel && !in.penable) {
+      phase_ = Phase::kAccess;
+    }
+    model_.step(in);
+    tick();
+  }
+
+  // Runs one transfer to completion and returns it.
+  Transfer run(Transfer t, unsigned limit = 100) {
+    auto shared = std::make_shared<Transfer>(t);
+    queue_.push_back(shared);
+    for (unsigned i = 0; i < limit && !shared->done; ++i) cycleOnce(true);
+    count.check(shared->done, "transfer completes");
+    return *shared;
+  }
+
+  uint32_t read(unsigned address, bool expect_error = false) {
+    Transfer t;
+    t.address = address;
+    const Transfer r = run(t);
+    count.check(r.error == expect_error, "read response " + std::to_string(address));
+    count.check(r.done_cycle == r.setup_cycle + 1, "read has no wait state");
+    return r.read_data;
+  }
+
+  bool write(unsigned address, uint32_t data, unsigned strobe = 0xF) {
+    Transfer t;
+    t.write = true;
+    t.address = address;
+    t.data = data;
+    t.strobe = strobe;
+    const Transfer r = run(t);
+    count.check(r.done_cycle == r.setup_cycle + 1, "write has no wait state");
+    return !r.error;
+  }
+
+  void queue(const Transfer& t) { queue_.push_back(std::make_shared<Transfer>(t)); }
+  bool busy() const { return current_ != nullptr || !queue_.empty(); }
+
+  void idle(unsigned cycles) {
+    for (unsigned i = 0; i < cycles; ++i) cycleOnce(true);
+  }
+
+  // Reset with the APB master in one of three states: idle, in a setup
+  // phase, or in an access phase that it holds through the reset.
+  void reset(unsigned cycles, unsigned apb_state) {
+    current_.reset();
+    queue_.clear();
+    phase_ = Phase::kIdle;
+    gap_ = 0;
+    if (apb_state != 0) {
+      auto held = std::make_shared<Transfer>();
+      held->address = RRM_REG_ID;
+      current_ = held;
+      phase_ = apb_state == 1 ? Phase::kSetup : Phase::kAccess;
+      held_in_reset_ = held;
+    }
+    for (unsigned i = 0; i < cycles; ++i) {
+      cycleOnce(false);
+      if (apb_state == 1) phase_ = Phase::kSetup;
+    }
+  }
+
+  std::shared_ptr<Transfer> held_in_reset_;
+
+ private:
+  enum class Phase { kIdle, kSetup, kAccess };
+
+  void driveApb(Inputs& in) {
+    if (phase_ == Phase::kIdle) {
+      if (gap_ > 0) {
+        --gap_;
+      } else if (!current_ && !queue_.empty()) {
+        current_ = queue_.front();
+        queue_.pop_front();
+        phase_ = Phase::kSetup;
+      }
+    }
+    if (phase_ == Phase::kIdle || !current_) {
+      in.psel = false;
+      in.penable = false;
+      in.paddr = rng() & 0xFFFF;
+      in.pwrite = random(2);
+      in.pwdata = rng();
+      in.pstrb = random(16);
+      return;
+    }
+    in.psel = true;
+    in.penable = phase_ == Phase::kAccess;
+    in.pwrite = current_->write;
+    in.paddr = current_->address;
+    in.pwdata = current_->write ? current_->data : rng();
+    in.pstrb = current_->write ? current_->strobe : 0;
+    if (phase_ == Phase::kSetup) current_->setup_cycle = cycle;
+  }
+
+  void driveSide(Inputs& in) {
+    in.cnt_event = force_events;
+    in.health_valid = force_health;
+    for (unsigned n = 0; n < RRM_CNT_COUNT; ++n)
+      if (event_rate && random(1000) < event_rate) in.cnt_event |= 1u << n;
+    if (event_rate && random(1000) < event_rate) in.health_valid = true;
+
+    const bool active = model_.active();
+    in.bind_valid = force_bind;
+    in.bind_bank = force_bind_bank;
+    if (!force_bind && bind_rate && random(1000) < bind_rate) {
+      in.bind_valid = true;
+      in.bind_bank = (shadow_bind_rate && random(1000) < shadow_bind_rate) ? !active : active;
+    }
+    in.release_valid = force_release;
+    in.release_bank = force_release_bank;
+    if (!force_release && release_rate && random(1000) < release_rate) {
+      const bool bank = random(2);
+      if (model_.bound(bank) > 0) {
+        in.release_valid = true;
+        in.release_bank = bank;
+      }
+    }
+    in.preload_valid = force_preload;
+    in.preload_index = preload_index;
+    in.preload_value = preload_value;
+  }
+
+  void apply(const Inputs& in) {
+    top_->rst_n = in.rst_n;
+    top_->s_apb_psel = in.psel;
+    top_->s_apb_penable = in.penable;
+    top_->s_apb_pwrite = in.pwrite;
+    top_->s_apb_paddr = in.paddr;
+    top_->s_apb_pwdata = in.pwdata;
+    top_->s_apb_pstrb = in.pstrb;
+    top_->s_apb_pprot = random(8);
+    top_->bind_valid = in.bind_valid;
+    top_->bind_bank = in.bind_bank;
+    top_->release_valid = in.release_valid;
+    top_->release_bank = in.release_bank;
+    top_->cnt_event = in.cnt_event;
+    top_->health_valid = in.health_valid;
+    top_->preload_valid = in.preload_valid;
+    top_->preload_index = in.preload_index;
+    top_->preload_value = in.preload_value;
+  }
+
+  void compare(const Inputs& in) {
+    const Outputs want = model_.outputs(in);
+    Vrrm_regs_tb& d = *top_;
+    // State before the first reset edge is random and is not compared.
+    if (!initialized_) {
+      count.check(!d.s_apb_pready && !d.s_apb_pslverr, "no response before the first reset");
+      if (!in.rst_n) initialized_ = true;
+      return;
+    }
+    bool ok = true;
+    auto expect = [&](bool good, const char* what) {
+      if (!good && mismatches_ < 20) {
+        std::printf("cycle %llu: %s differs (addr %04x write %d)\n", (unsigned long long)cycle,
+                    what, in.paddr, in.pwrite);
+        ++mismatches_;
+      }
+      ok = ok && good;
+    };
+    expect(bool(d.s_apb_pready) == want.pready, "pready");
+    expect(bool(d.s_apb_pslverr) == want.pslverr, "pslverr");
+    if (in.psel && in.penable && !in.pwrite && in.rst_n) expect(d.s_apb_prdata == want.prdata, "prdata");
+    expect(bool(d.irq) == want.irq, "irq");
+    expect(bool(d.active_bank) == want.active_bank, "active_bank");
+    expect(bool(d.tbl_wr_valid) == want.tbl_wr_valid, "tbl_wr_valid");
+    if (want.tbl_wr_valid) {
+      expect(bool(d.tbl_wr_bank) == want.tbl_wr_bank, "tbl_wr_bank");
+      expect(d.tbl_wr_addr == want.tbl_wr_addr, "tbl_wr_addr");
+      expect(d.tbl_wr_data == want.tbl_wr_data, "tbl_wr_data");
+    }
+    expect(bool(d.die_cmd_valid) == want.die_cmd_valid, "die_cmd_valid");
+    if (want.die_cmd_valid) {
+      expect(d.die_cmd_die == want.die_cmd_die, "die_cmd_die");
+      expect(d.die_cmd_op == want.die_cmd_op, "die_cmd_op");
+    }
+    expect(bool(d.usec_tick) == want.usec_tick, "usec_tick");
+    expect(d.usec_now == want.usec_now, "usec_now");
+
+    // Configuration outputs against the register values.
+    const uint32_t* s = want.scalar;
+    expect(d.cfg_auto_restore == s[0], "cfg_auto_restore");
+    expect(d.cfg_step_budget == s[1], "cfg_step_budget");
+    expect(d.cfg_time_budget == s[2], "cfg_time_budget");
+    expect(d.cfg_op_timeout == s[3], "cfg_op_timeout");
+    expect(d.cfg_dec_deadline == s[4], "cfg_dec_deadline");
+    expect(d.cfg_trust == s[5], "cfg_trust");
+    expect(d.cfg_erased_ones == s[6], "cfg_erased_ones");
+    expect(d.cfg_pi_ones == s[7], "cfg_pi_ones");
+    expect(d.cfg_host_burst == ((s[8] >> RRM_SCHED_HOST_BURST_SHIFT) & RRM_SCHED_HOST_BURST_MASK),
+           "cfg_host_burst");
+    expect(d.cfg_first_age == ((s[8] >> RRM_SCHED_FIRST_AGE_SHIFT) & RRM_SCHED_FIRST_AGE_MASK),
+           "cfg_first_age");
+    expect(d.cfg_zone0 == s[9], "cfg_zone0");
+    expect(d.cfg_zone1 == s[10], "cfg_zone1");
+    expect(d.cfg_zone2 == s[11], "cfg_zone2");
+    expect(d.cfg_usec_div == s[12], "cfg_usec_div");
+    ++compared_;
+    if (!ok) ++cycle_failures_;
+  }
+
+ public:
+  bool finishCompare() {
+    return count.check(cycle_failures_ == 0,
+                       "cycle model agrees on " + std::to_string(compared_) + " cycles");
+  }
+
+ private:
+  void tick() {
+    top_->clk = 1;
+    top_->eval();
+    top_->clk = 0;
+    top_->eval();
+    ++cycle;
+  }
+
+  std::unique_ptr<Vrrm_regs_tb> top_;
+  Model model_;
+  std::deque<std::shared_ptr<Transfer>> queue_;
+  std::shared_ptr<Transfer> current_;
+  Phase phase_ = Phase::kIdle;
+  unsigned gap_ = 0;
+  uint64_t compared_ = 0;
+  uint64_t cycle_failures_ = 0;
+  unsigned mismatches_ = 0;
+  bool initialized_ = false;
+};
+
+unsigned randomAddress(Bench& bench) {
+  const unsigned pick = bench.random(100);
+  if (pick < 35) return bench.random(20) * 4;
+  if (pick < 50) return RRM_REG_COUNTER(bench.random(RRM_CNT_COUNT));
+  if (pick < 80) return RRM_REG_TABLE_BASE + 4 * bench.random(0x800);
+  if (pick < 85) return RRM_REG_TABLE_BASE + bench.random(0x2000);
+  if (pick < 90) return 0x50 + 4 * bench.random(12);
+  if (pick < 95) return RRM_REG_COUNTER(RRM_CNT_COUNT) + 4 * bench.random(64);
+  return bench.rng() & 0xFFFF;
+}
+
+uint32_t randomData(Bench& bench, unsigned address) {
+  if (address == RRM_REG_IRQ_STATUS || bench.random(4) == 0) return bench.rng();
+  if (address == RRM_REG_BANK) return bench.random(4);
+  if (address == RRM_REG_DIE_CMD) return bench.rng() & 0x3FF;
+  return bench.rng();
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  unsigned die_count = 128;
+  bool soft_en = true;
+  bool xor_en = true;
+  uint32_t seed = 1;
+  unsigned random_transfers = 40000;
+  for (int i = 1; i + 1 < argc; i += 2) {
+    const std::string option = argv[i];
+    const unsigned value = unsigned(std::strtoul(argv[i + 1], nullptr, 0));
+    if (option == "--die-count") die_count = value;
+    if (option == "--soft") soft_en = value != 0;
+    if (option == "--xor") xor_en = value != 0;
+    if (option == "--seed") seed = value;
+    if (option == "--transfers") random_transfers = value;
+  }
+
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  context->randReset(2);
+  Bench bench(context.get(), die_count, soft_en, xor_en, seed);
+  TestCount& count = bench.count;
+  constexpr uint64_t kWatchdog = 3000000;
+
+  // RESET, FIRST ACCESS IN THE FIRST CYCLE AFTER RESET
+  bench.reset(5, 0);
+  count.check(bench.read(RRM_REG_ID) == RRM_ID_VALUE, "ID in the first access after reset");
+
+  // RESET VALUES
+  {
+    const uint32_t build = bench.read(RRM_REG_BUILD);
+    count.check((build & RRM_BUILD_DIE_COUNT_MASK) == die_count, "BUILD die count");
+    count.check(bool(build & RRM_BUILD_SOFT_EN) == soft_en, "BUILD soft");
+    count.check(bool(build & RRM_BUILD_XOR_EN) == xor_en, "BUILD xor");
+    count.check(bench.read(RRM_REG_CTRL) == 0, "CTRL reset");
+    count.check(bench.read(RRM_REG_BANK) == 0, "BANK reset");
+    count.check(bench.read(RRM_REG_STEP_BUDGET) == 8, "STEP_BUDGET reset");
+    count.check(bench.read(RRM_REG_TIME_BUDGET) == 10000, "TIME_BUDGET reset");
+    count.check(bench.read(RRM_REG_OP_TIMEOUT) == 200, "OP_TIMEOUT reset");
+    count.check(bench.read(RRM_REG_DEC_DEADLINE) == 100, "DEC_DEADLINE reset");
+    count.check(bench.read(RRM_REG_TRUST) == 400, "TRUST reset");
+    count.check(bench.read(RRM_REG_ERASED_ONES) == 36800, "ERASED_ONES reset");
+    count.check(bench.read(RRM_REG_PI_ONES) == 64, "PI_ONES reset");
+    count.check(bench.read(RRM_REG_SCHED) == (8u | (16u << 8)), "SCHED reset");
+    count.check(bench.read(RRM_REG_ZONE0) == 192, "ZONE0 reset");
+    count.check(bench.read(RRM_REG_ZONE1) == 384, "ZONE1 reset");
+    count.check(bench.read(RRM_REG_ZONE2) == 576, "ZONE2 reset");
+    count.check(bench.read(RRM_REG_USEC_DIV) == 320, "USEC_DIV reset");
+    count.check(bench.read(RRM_REG_IRQ_STATUS) == 0, "IRQ_STATUS reset");
+    count.check(bench.read(RRM_REG_IRQ_ENABLE) == 0, "IRQ_ENABLE reset");
+    count.check(bench.read(RRM_REG_DIE_CMD) == 0, "DIE_CMD reads zero");
+    count.check(bench.read(RRM_REG_STATUS) == 0, "STATUS reset");
+    for (unsigned n = 0; n < RRM_CNT_COUNT; ++n)
+      count.check(bench.read(RRM_REG_COUNTER(n)) == 0, "counter reset " + std::to_string(n));
+    count.check(bench.read(RRM_TBL_TEMPLATE) == 0, "table window reads zero");
+  }
+
+  // READ AND WRITE OF EVERY SCALAR
+  for (const Scalar& s : kScalars) {
+    count.check(bench.write(s.address, 0xFFFFFFFFu), "scalar write all ones");
+    count.check(bench.read(s.address) == s.mask, "scalar keeps its field bits");
+    const uint32_t value = bench.rng();
+    count.check(bench.write(s.address, value), "scalar write random");
+    count.check(bench.read(s.address) == (value & s.mask), "scalar reads back");
+    count.check(bench.write(s.address, s.reset), "scalar restore");
+  }
+  count.check(bench.write(RRM_REG_USEC_DIV, RRM_USEC_DIV_RESET), "USEC_DIV restore");
+
+  // READ-ONLY, UNMAPPED AND PARTIAL STROBES
+  count.check(!bench.write(RRM_REG_ID, 0), "write to ID refused");
+  count.check(!bench.write(RRM_REG_BUILD, 0), "write to BUILD refused");
+  count.check(!bench.write(RRM_REG_STATUS, 0), "write to STATUS refused");
+  count.check(bench.read(RRM_REG_ID) == RRM_ID_VALUE, "ID unchanged");
+  bench.read(0x0050, true);
+  bench.read(0x007C, true);
+  bench.read(RRM_REG_COUNTER(RRM_CNT_COUNT), true);
+  bench.read(0x3FFC, true);
+  bench.read(0x6000, true);
+  bench.read(0xFFFC, true);
+  bench.read(RRM_REG_TRUST + 2, true);
+  count.check(!bench.write(0x0050, 1), "write to unmapped refused");
+  count.check(!bench.write(0x6000, 1), "write past the table window refused");
+  count.check(!bench.write(RRM_REG_TRUST + 1, 1), "unaligned write refused");
+  count.check(!bench.write(RRM_REG_TRUST, 0x123, 0x3), "partial strobe refused");
+  count.check(!bench.write(RRM_REG_TRUST, 0x123, 0x0), "empty strobe refused");
+  count.check(bench.read(RRM_REG_TRUST) == 400, "refused writes change nothing");
+  count.check(!bench.write(RRM_TBL_TEMPLATE, 0x55, 0x7), "partial table write refused");
+
+  // COUNTERS, SATURATION AND CLEAR
+  for (unsigned n = 0; n < RRM_CNT_COUNT; ++n) {
+    const unsigned pulses = 1 + n;
+    for (unsigned i = 0; i < pulses; ++i) {
+      bench.force_events = 1u << n;
+      bench.idle(1);
+      bench.force_events = 0;
+      bench.idle(bench.random(3));
+    }
+    count.check(bench.read(RRM_REG_COUNTER(n)) == pulses, "counter counts " + std::to_string(n));
+  }
+  bench.force_events = 0xFFFF;
+  bench.idle(10);
+  bench.force_events = 0;
+  count.check(bench.read(RRM_REG_COUNTER(3)) == 14, "counters count together");
+  bench.preload_index = 5;
+  bench.preload_value = 0xFFFFFFFDu;
+  bench.force_preload = true;
+  bench.idle(1);
+  bench.force_preload = false;
+  count.check(bench.read(RRM_REG_COUNTER(5)) == 0xFFFFFFFDu, "counter preload");
+  bench.force_events = 1u << 5;
+  bench.idle(5);
+  bench.force_events = 0;
+  count.check(bench.read(RRM_REG_COUNTER(5)) == 0xFFFFFFFFu, "counter saturates");
+  count.check(bench.write(RRM_REG_COUNTER(5), 0x1234), "counter write accepted");
+  count.check(bench.read(RRM_REG_COUNTER(5)) == 0, "counter write clears");
+  count.check(bench.read(RRM_REG_COUNTER(4)) == 15, "other counters untouched");
+  {
+    // An event in the cycle of the clearing write is kept.
+    Transfer t;
+    t.write = true;
+    t.address = RRM_REG_COUNTER(6);
+    bench.queue(t);
+    bench.force_events = 1u << 6;
+    while (bench.busy()) bench.idle(1);
+    bench.force_events = 0;
+    count.check(bench.read(RRM_REG_COUNTER(6)) == 1, "event during clear counted");
+  }
+
+  // INTERRUPTS
+  count.check(bench.write(RRM_REG_IRQ_STATUS, RRM_IRQ_ALL), "clear all interrupts");
+  count.check(bench.read(RRM_REG_IRQ_STATUS) == 0, "interrupts clear");
+  count.check(!bench.dut().irq, "irq low with nothing pending");
+  {
+    struct Source {
+      unsigned counter;
+      uint32_t bit;
+    };
+    const Source sources[] = {
+        {RRM_CNT_DUP_TAG, RRM_IRQ_DUP_TAG},       {RRM_CNT_OP_TIMEOUT, RRM_IRQ_OP_TIMEOUT},
+        {RRM_CNT_CORRUPT_STATUS, RRM_IRQ_CORRUPT_STATUS}, {RRM_CNT_PARITY, RRM_IRQ_PARITY},
+        {RRM_CNT_OP_ERROR, RRM_IRQ_OP_ERROR},     {RRM_CNT_UNTRUSTED, RRM_IRQ_UNTRUSTED},
+        {RRM_CNT_BAD_REQ, RRM_IRQ_BAD_REQ},
+    };
+    for (const Source& source : sources) {
+      bench.force_events = 1u << source.counter;
+      bench.idle(1);
+      bench.force_events = 0;
+      count.check(bench.read(RRM_REG_IRQ_STATUS) == source.bit, "interrupt source sets its bit");
+      count.check(!bench.dut().irq, "masked interrupt keeps irq low");
+      count.check(bench.write(RRM_REG_IRQ_ENABLE, source.bit), "enable one interrupt");
+      bench.idle(1);
+      count.check(bench.dut().irq, "enabled interrupt raises irq");
+      count.check(bench.write(RRM_REG_IRQ_STATUS, ~source.bit), "W1C of other bits");
+      count.check(bench.dut().irq, "W1C of other bits keeps irq");
+      count.check(bench.write(RRM_REG_IRQ_STATUS, source.bit), "W1C of the bit");
+      bench.idle(1);
+      count.check(!bench.dut().irq, "irq drops after W1C");
+      count.check(bench.write(RRM_REG_IRQ_ENABLE, 0), "disable");
+    }
+    const unsigned quiet[] = {RRM_CNT_REQUESTS, RRM_CNT_COMPLETIONS, RRM_CNT_STALE_STATUS,
+                              RRM_CNT_STALE_DECODE, RRM_CNT_CLAMP, RRM_CNT_HIT, RRM_CNT_MISS,
+                              RRM_CNT_UPDATE_DROP, RRM_CNT_STALE_SENSE};
+    for (unsigned counter : quiet) bench.force_events |= 1u << counter;
+    bench.idle(1);
+    bench.force_events = 0;
+    count.check(bench.read(RRM_REG_IRQ_STATUS) == 0, "other counters raise no interrupt");
+    bench.force_health = true;
+    bench.idle(1);
+    bench.force_health = false;
+    count.check(bench.read(RRM_REG_IRQ_STATUS) == RRM_IRQ_HEALTH, "health sets its bit");
+    count.check(bench.write(RRM_REG_IRQ_ENABLE, RRM_IRQ_ALL), "enable all");
+    bench.idle(1);
+    count.check(bench.dut().irq, "health raises irq");
+    count.check(bench.write(RRM_REG_IRQ_STATUS, RRM_IRQ_ALL), "clear health");
+    count.check(bench.write(RRM_REG_IRQ_ENABLE, 0), "disable all");
+  }
+
+  // DIE COMMANDS
+  count.check(bench.write(RRM_REG_DIE_CMD, RRM_DIE_CMD(die_count - 1, RRM_DIE_CMD_RESTORE)),
+              "die command accepted");
+  count.check(!bench.write(RRM_REG_DIE_CMD, RRM_DIE_CMD(3, 0)), "die command op 0 refused");
+  if (die_count < 128)
+    count.check(!bench.write(RRM_REG_DIE_CMD, RRM_DIE_CMD(die_count, RRM_DIE_CMD_RELEASE)),
+                "die command past the die count refused");
+
+  // BANK COMMIT AND SHADOW WRITES
+  count.check(bench.write(RRM_TBL_TEMPLATE_SLOT(1, 2), 0xABCDE), "table write to idle shadow");
+  count.check(bench.write(RRM_REG_BANK, 0), "BANK write without commit");
+  count.check(bench.read(RRM_REG_BANK) == 0, "no commit without bit 0");
+  count.check(bench.write(RRM_REG_BANK, RRM_BANK_COMMIT), "commit with idle shadow");
+  count.check(bench.read(RRM_REG_BANK) == RRM_BANK_ACTIVE, "bank 1 active");
+  bench.force_bind = true;
+  bench.force_bind_bank = true;
+  bench.idle(3);
+  bench.force_bind = false;
+  count.check(bench.write(RRM_REG_BANK, RRM_BANK_COMMIT), "commit with jobs on the active bank");
+  count.check(bench.read(RRM_REG_BANK) == RRM_BANK_SHADOW_BUSY, "bank 0 active, shadow busy");
+  count.check(!bench.write(RRM_TBL_TEMPLATE, 1), "table write to busy shadow refused");
+  count.check(!bench.write(RRM_REG_BANK, RRM_BANK_COMMIT), "commit while shadow busy refused");
+  count.check(bench.read(RRM_REG_BANK) == RRM_BANK_SHADOW_BUSY, "refused commit changes nothing");
+  bench.force_release = true;
+  bench.force_release_bank = true;
+  bench.force_bind = true;
+  bench.force_bind_bank = false;
+  bench.idle(2);
+  bench.force_bind = false;
+  bench.force_release = false;
+  count.check(bench.read(RRM_REG_BANK) == RRM_BANK_SHADOW_BUSY, "bind and release together");
+  bench.force_release = true;
+  bench.idle(1);
+  bench.force_release = false;
+  count.check(bench.read(RRM_REG_BANK) == 0, "shadow idle after the last release");
+  count.check(bench.write(RRM_TBL_TEMPLATE, 7), "table write after release");
+  {
+    // A bind to the shadow bank in the cycle of the write refuses it.
+    Transfer t;
+    t.write = true;
+    t.address = RRM_TBL_SENSE_DELTA;
+    bench.queue(t);
+    bench.idle(1);
+    bench.force_bind = true;
+    bench.force_bind_bank = true;
+    bench.idle(1);
+    bench.force_bind = false;
+    while (bench.busy()) bench.idle(1);
+    count.check(bench.model().bound(1) == 1, "bind to the shadow counted");
+    bench.force_release = true;
+    bench.force_release_bank = true;
+    bench.idle(1);
+    bench.force_release = false;
+  }
+
+  // TIME BASE
+  {
+    const unsigned divisors[] = {320, 1, 0, 2, 7, 1023};
+    for (unsigned div : divisors) {
+      count.check(bench.write(RRM_REG_USEC_DIV, div), "USEC_DIV write");
+      bench.idle(1100);
+      uint64_t last = 0;
+      unsigned ticks = 0;
+      bool periodic = true;
+      for (unsigned i = 0; i < 4 * (div > 1 ? div : 1) + 2; ++i) {
+        if (bench.dut().usec_tick) {
+          if (ticks > 0) periodic = periodic && (bench.cycle - last) == (div > 1 ? div : 1);
+          last = bench.cycle;
+          ++ticks;
+        }
+        bench.idle(1);
+      }
+      count.check(periodic && ticks >= 4, "usec_tick period " + std::to_string(div));
+    }
+    count.check(bench.write(RRM_REG_USEC_DIV, 320), "USEC_DIV back to 320");
+  }
+
+  // RANDOM TRAFFIC WITH RESETS
+  bench.event_rate = 20;
+  bench.bind_rate = 150;
+  bench.release_rate = 300;
+  bench.shadow_bind_rate = 20;
+  bench.gap_max = 3;
+  unsigned resets = 0;
+  unsigned reset_access_checks = 0;
+  uint64_t issued = 0;
+  while (issued < random_transfers && bench.cycle < kWatchdog) {
+    for (unsigned i = 0; i < 64; ++i) {
+      Transfer t;
+      t.write = bench.random(2);
+      t.address = randomAddress(bench);
+      t.data = randomData(bench, t.address);
+      t.strobe = bench.random(10) == 0 ? bench.random(16) : 0xF;
+      bench.queue(t);
+      ++issued;
+    }
+    if (bench.random(4) == 0) {
+      Transfer t;
+      t.write = true;
+      t.address = RRM_REG_BANK;
+      t.data = RRM_BANK_COMMIT;
+      bench.queue(t);
+    }
+    const unsigned phase = bench.random(3);
+    bench.bind_rate = phase == 0 ? 0 : 150;
+    bench.release_rate = phase == 2 ? 50 : 300;
+    while (bench.busy()) bench.idle(1);
+
+    if (bench.random(6) == 0) {
+      // Reset in mid-traffic, then an access starting in the first cycle after it.
+      const unsigned apb_state = bench.random(3);
+      bench.reset(1 + bench.random(4), apb_state);
+      ++resets;
+      if (apb_state == 2) {
+        bench.idle(1);
+        count.check(bench.held_in_reset_->done && bench.held_in_reset_->read_data == RRM_ID_VALUE,
+                    "access held through reset completes in the first cycle after it");
+      } else if (apb_state == 1) {
+        bench.idle(2);
+        count.check(bench.held_in_reset_->done && bench.held_in_reset_->read_data == RRM_ID_VALUE,
+                    "setup held through reset completes without a wait state");
+      } else {
+        count.check(bench.read(RRM_REG_STEP_BUDGET) == 8, "first access after reset");
+      }
+      ++reset_access_checks;
+    }
+  }
+  bench.event_rate = 0;
+  bench.bind_rate = 0;
+  bench.idle(10);
+  count.check(bench.cycle < kWatchdog, "random traffic within the cycle watchdog");
+  count.check(resets > 0 && reset_access_checks == resets, "resets under traffic exercised");
+  bench.finishCompare();
+
+  std::printf("regs: %llu transfers, %llu error responses, %llu cycles, %u resets\n",
+              (unsigned long long)bench.transfers, (unsigned long long)bench.errors_seen,
+              (unsigned long long)bench.cycle, resets);
+  return count.finish();
+}

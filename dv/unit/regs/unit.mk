@@ -1,0 +1,2 @@
+$(eval $(call sim_test,regs,rrm_regs_tb,dv/unit/regs/test_regs.cpp,dv/unit/regs/rrm_regs_tb.sv,--seed 1))
+$(eval $(call sim_test,regs_lean,rrm_regs_tb,dv/unit/regs/test_regs.cpp,dv/unit/regs/rrm_regs_tb.sv -GDIE_COUNT=64 -GSOFT_EN=0 -GXOR_EN=0,--seed 5 --die-count 64 --soft 0 --xor 0))

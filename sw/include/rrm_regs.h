@@ -1,0 +1,188 @@
+#ifndef RRM_REGS_H
+#define RRM_REGS_H
+
+/* REGISTER OFFSETS */
+#define RRM_REG_ID 0x0000u
+#define RRM_REG_BUILD 0x0004u
+#define RRM_REG_CTRL 0x0008u
+#define RRM_REG_BANK 0x000Cu
+#define RRM_REG_STEP_BUDGET 0x0010u
+#define RRM_REG_TIME_BUDGET 0x0014u
+#define RRM_REG_OP_TIMEOUT 0x0018u
+#define RRM_REG_DEC_DEADLINE 0x001Cu
+#define RRM_REG_TRUST 0x0020u
+#define RRM_REG_ERASED_ONES 0x0024u
+#define RRM_REG_PI_ONES 0x0028u
+#define RRM_REG_SCHED 0x002Cu
+#define RRM_REG_ZONE0 0x0030u
+#define RRM_REG_ZONE1 0x0034u
+#define RRM_REG_ZONE2 0x0038u
+#define RRM_REG_USEC_DIV 0x003Cu
+#define RRM_REG_IRQ_STATUS 0x0040u
+#define RRM_REG_IRQ_ENABLE 0x0044u
+#define RRM_REG_DIE_CMD 0x0048u
+#define RRM_REG_STATUS 0x004Cu
+#define RRM_REG_COUNTER_BASE 0x0080u
+#define RRM_REG_COUNTER(n) (RRM_REG_COUNTER_BASE + 4u * (unsigned)(n))
+#define RRM_REG_TABLE_BASE 0x4000u
+#define RRM_REG_TABLE_END 0x5FFFu
+
+#define RRM_ID_VALUE 0x52524D01u
+
+/* REGISTER FIELDS */
+#define RRM_BUILD_DIE_COUNT_MASK 0x0000FFFFu
+#define RRM_BUILD_SOFT_EN (1u << 24)
+#define RRM_BUILD_XOR_EN (1u << 25)
+
+#define RRM_CTRL_AUTO_RESTORE (1u << 0)
+
+#define RRM_BANK_ACTIVE (1u << 0)
+#define RRM_BANK_SHADOW_BUSY (1u << 1)
+#define RRM_BANK_COMMIT (1u << 0)
+
+#define RRM_STEP_BUDGET_MASK 0x3Fu
+#define RRM_TIME_BUDGET_MASK 0xFFFFu
+#define RRM_OP_TIMEOUT_MASK 0xFFFFu
+#define RRM_DEC_DEADLINE_MASK 0xFFFFu
+#define RRM_TRUST_MASK 0xFFFu
+#define RRM_ERASED_ONES_MASK 0xFFFFu
+#define RRM_PI_ONES_MASK 0xFFFFu
+#define RRM_ZONE_MASK 0x3FFu
+#define RRM_USEC_DIV_MASK 0x3FFu
+
+#define RRM_SCHED_HOST_BURST_SHIFT 0
+#define RRM_SCHED_HOST_BURST_MASK 0xFFu
+#define RRM_SCHED_FIRST_AGE_SHIFT 8
+#define RRM_SCHED_FIRST_AGE_MASK 0xFFu
+
+#define RRM_DIE_CMD_DIE_SHIFT 0
+#define RRM_DIE_CMD_DIE_MASK 0x7Fu
+#define RRM_DIE_CMD_OP_SHIFT 8
+#define RRM_DIE_CMD_OP_MASK 0x3u
+#define RRM_DIE_CMD_INVALIDATE 1u
+#define RRM_DIE_CMD_RESTORE 2u
+#define RRM_DIE_CMD_RELEASE 3u
+#define RRM_DIE_CMD(die, op) \
+  ((((unsigned)(die) & RRM_DIE_CMD_DIE_MASK) << RRM_DIE_CMD_DIE_SHIFT) | \
+   (((unsigned)(op) & RRM_DIE_CMD_OP_MASK) << RRM_DIE_CMD_OP_SHIFT))
+
+/* RESET VALUES */
+#define RRM_STEP_BUDGET_RESET 8u
+#define RRM_TIME_BUDGET_RESET 10000u
+#define RRM_OP_TIMEOUT_RESET 200u
+#define RRM_DEC_DEADLINE_RESET 100u
+#define RRM_TRUST_RESET 400u
+#define RRM_ERASED_ONES_RESET 36800u
+#define RRM_PI_ONES_RESET 64u
+#define RRM_HOST_BURST_RESET 8u
+#define RRM_FIRST_AGE_RESET 16u
+#define RRM_ZONE0_RESET 192u
+#define RRM_ZONE1_RESET 384u
+#define RRM_ZONE2_RESET 576u
+#define RRM_USEC_DIV_RESET 320u
+
+/* INTERRUPT BITS */
+#define RRM_IRQ_DUP_TAG (1u << 0)
+#define RRM_IRQ_OP_TIMEOUT (1u << 1)
+#define RRM_IRQ_CORRUPT_STATUS (1u << 2)
+#define RRM_IRQ_PARITY (1u << 3)
+#define RRM_IRQ_OP_ERROR (1u << 4)
+#define RRM_IRQ_UNTRUSTED (1u << 5)
+#define RRM_IRQ_BAD_REQ (1u << 6)
+#define RRM_IRQ_HEALTH (1u << 7)
+#define RRM_IRQ_ALL 0xFFu
+
+/* COUNTERS */
+#define RRM_CNT_REQUESTS 0u
+#define RRM_CNT_COMPLETIONS 1u
+#define RRM_CNT_DUP_TAG 2u
+#define RRM_CNT_BAD_REQ 3u
+#define RRM_CNT_STALE_STATUS 4u
+#define RRM_CNT_CORRUPT_STATUS 5u
+#define RRM_CNT_OP_TIMEOUT 6u
+#define RRM_CNT_OP_ERROR 7u
+#define RRM_CNT_STALE_DECODE 8u
+#define RRM_CNT_UNTRUSTED 9u
+#define RRM_CNT_PARITY 10u
+#define RRM_CNT_CLAMP 11u
+#define RRM_CNT_HIT 12u
+#define RRM_CNT_MISS 13u
+#define RRM_CNT_UPDATE_DROP 14u
+#define RRM_CNT_STALE_SENSE 15u
+#define RRM_CNT_COUNT 16u
+
+/* TABLE WINDOW (SHADOW BANK, WRITE ONLY) */
+#define RRM_TBL_RETRY 0x4000u
+#define RRM_TBL_RETRY_LEN 0x5000u
+#define RRM_TBL_LEVEL_MAP 0x5040u
+#define RRM_TBL_TEMPLATE 0x5200u
+#define RRM_TBL_TEMPLATE_LEN 0x5400u
+#define RRM_TBL_LLR 0x5500u
+#define RRM_TBL_SENSE_DELTA 0x5580u
+
+#define RRM_RETRY_STEPS 48u
+#define RRM_LEVELS 15u
+#define RRM_PAGE_TYPES 4u
+
+#define RRM_LMAP_PT_SHIFT 0
+#define RRM_LMAP_PT_MASK 0x3u
+#define RRM_LMAP_POLARITY (1u << 2)
+#define RRM_LMAP_MIN_SHIFT 8
+#define RRM_LMAP_MAX_SHIFT 16
+#define RRM_LMAP_WEIGHT_SHIFT 24
+#define RRM_LMAP_WEIGHT_MASK 0xFu
+
+/* TEMPLATES */
+#define RRM_TPL_COUNT 8u
+#define RRM_TPL_SLOTS 16u
+#define RRM_TPL_SET_OFFSETS(pt) ((unsigned)(pt))
+#define RRM_TPL_READ 4u
+#define RRM_TPL_SENSE 5u
+#define RRM_TPL_DATA_OUT 6u
+#define RRM_TPL_RESTORE 7u
+#define RRM_SENSE_DELTAS 5u
+
+#define RRM_TBL_TEMPLATE_SLOT(t, s) \
+  (RRM_TBL_TEMPLATE + 0x40u * (unsigned)(t) + 4u * (unsigned)(s))
+#define RRM_TBL_TEMPLATE_LENGTH(t) (RRM_TBL_TEMPLATE_LEN + 4u * (unsigned)(t))
+#define RRM_TBL_SENSE_DELTA_ENTRY(s) (RRM_TBL_SENSE_DELTA + 4u * (unsigned)(s))
+
+/* TEMPLATE SLOT WORD */
+#define RRM_SLOT_VALUE_SHIFT 0
+#define RRM_SLOT_VALUE_MASK 0xFFu
+#define RRM_SLOT_KIND_SHIFT 8
+#define RRM_SLOT_KIND_MASK 0x7u
+#define RRM_SLOT_ENC_SHIFT 11
+#define RRM_SLOT_WIDTH_SHIFT 12
+#define RRM_SLOT_WIDTH_MASK 0x7u
+#define RRM_SLOT_SHIFT_SHIFT 15
+#define RRM_SLOT_SHIFT_MASK 0x7u
+
+#define RRM_SLOT_CONST 0u
+#define RRM_SLOT_ADDR 1u
+#define RRM_SLOT_LEVEL 2u
+#define RRM_SLOT_DELTA 3u
+
+#define RRM_ENC_TWOS 0u
+#define RRM_ENC_SIGN_MAGNITUDE 1u
+
+#define RRM_ADDR_ROW0 0u
+#define RRM_ADDR_ROW1 1u
+#define RRM_ADDR_ROW2 2u
+#define RRM_ADDR_ROW3 3u
+#define RRM_ADDR_COL0 4u
+#define RRM_ADDR_COL1 5u
+#define RRM_ADDR_LUN 6u
+#define RRM_ADDR_PLANE 7u
+
+/* Field width is given in bits (1 to 8) and stored as width minus one. */
+#define RRM_SLOT_WORD(value, kind, enc, width, shift) \
+  ((((unsigned)(value) & RRM_SLOT_VALUE_MASK) << RRM_SLOT_VALUE_SHIFT) | \
+   (((unsigned)(kind) & RRM_SLOT_KIND_MASK) << RRM_SLOT_KIND_SHIFT) | \
+   (((unsigned)(enc) & 1u) << RRM_SLOT_ENC_SHIFT) | \
+   ((((unsigned)(width) - 1u) & RRM_SLOT_WIDTH_MASK) << RRM_SLOT_WIDTH_SHIFT) | \
+   (((unsigned)(shift) & RRM_SLOT_SHIFT_MASK) << RRM_SLOT_SHIFT_SHIFT))
+#define RRM_SLOT_CONST_BYTE(byte) RRM_SLOT_WORD((byte), RRM_SLOT_CONST, 0u, 1u, 0u)
+#define RRM_SLOT_ADDR_BYTE(select) RRM_SLOT_WORD((select), RRM_SLOT_ADDR, 0u, 1u, 0u)
+
+#endif
