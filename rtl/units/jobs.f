@@ -1,0 +1,4 @@
+rtl/units/rrm_intake.v
+rtl/units/rrm_ctx.v
+rtl/units/rrm_cpl.v
+rtl/units/rrm_jobs.v

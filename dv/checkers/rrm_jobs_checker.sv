@@ -1,0 +1,211 @@
+// Handshake, liveness and exactly-once checks for the job intake and completion unit.
+module rrm_jobs_checker #(
+    parameter integer CTX_COUNT = 256,
+    parameter integer CTX_TOTAL = 272
+) (
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire                   s_req_tvalid,
+    input wire                   s_req_tready,
+    input wire [          127:0] s_req_tdata,
+    input wire                   m_cpl_tvalid,
+    input wire                   m_cpl_tready,
+    input wire [          127:0] m_cpl_tdata,
+    input wire                   cache_ready,
+    input wire                   first_room,
+    input wire                   mreq_ready,
+    input wire                   xcpl_valid,
+    input wire                   xcpl_ready,
+    input wire [            8:0] xcpl_ctx,
+    input wire                   upd_valid,
+    input wire                   upd_ready,
+    input wire [            6:0] upd_die,
+    input wire [           13:0] upd_block,
+    input wire                   tev_valid,
+    input wire                   tev_ready,
+    input wire [            8:0] tev_ctx,
+    input wire                   tev_kind,
+    input wire                   abt_valid,
+    input wire                   abt_ready,
+    input wire [            8:0] abt_ctx,
+    input wire [            3:0] abt_gen,
+    input wire                   cmp_valid,
+    input wire [            8:0] cmp_ctx,
+    input wire [            3:0] cmp_gen,
+    input wire                   desc_wr_valid,
+    input wire                   lookup_valid,
+    input wire                   bind_valid,
+    input wire                   release_valid,
+    input wire [  CTX_TOTAL-1:0] live_vector,
+    input wire [4*CTX_TOTAL-1:0] gen_vector,
+    input wire                   alloc_valid,
+    input wire [            8:0] alloc_ctx,
+    input wire                   free_valid,
+    input wire [            8:0] free_ctx
+);
+
+  `include "rrm_defs.vh"
+
+  localparam integer INDEX_SPAN = 1 << RRM_CTX_W;
+  localparam [RRM_CTX_W-1:0] MEMBER_FIRST = CTX_COUNT[RRM_CTX_W-1:0];
+  localparam [RRM_CTX_W:0] CTX_LIMIT = CTX_TOTAL[RRM_CTX_W:0];
+
+  wire [INDEX_SPAN-1:0] live_padded = {{(INDEX_SPAN - CTX_TOTAL) {1'b0}}, live_vector};
+  wire [4*INDEX_SPAN-1:0] gen_padded = {{(4 * (INDEX_SPAN - CTX_TOTAL)) {1'b0}}, gen_vector};
+  wire [3:0] cmp_ctx_gen = gen_padded[{cmp_ctx, 2'b00}+:4];
+  wire m_cpl_take = m_cpl_tvalid && m_cpl_tready;
+  wire xcpl_take = xcpl_valid && xcpl_ready;
+
+  // COMPLETIONS QUEUED PER CONTEXT
+  reg [INDEX_SPAN-1:0] queued_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      queued_reg <= {INDEX_SPAN{1'b0}};
+    end else begin
+      if (free_valid) begin
+        queued_reg[free_ctx] <= 1'b0;
+      end
+      if (cmp_valid) begin
+        queued_reg[cmp_ctx] <= 1'b1;
+      end
+    end
+  end
+
+  // STREAM RULES
+  a_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_req_tvalid && !s_req_tready |=> s_req_tvalid && $stable(
+      s_req_tdata
+  ));
+
+  a_cpl_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_cpl_tvalid && !m_cpl_tready |=> m_cpl_tvalid && $stable(
+      m_cpl_tdata
+  ));
+
+  a_xcpl_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xcpl_valid && !xcpl_ready |=> xcpl_valid && $stable(
+      xcpl_ctx
+  ));
+
+  a_upd_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_valid && !upd_ready |=> upd_valid && $stable(
+      upd_die
+  ) && $stable(
+      upd_block
+  ));
+
+  a_tev_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tev_valid && !tev_ready |=> tev_valid && $stable(
+      tev_ctx
+  ) && $stable(
+      tev_kind
+  ));
+
+  a_abt_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abt_valid && !abt_ready |=> abt_valid && $stable(
+      abt_ctx
+  ) && $stable(
+      abt_gen
+  ));
+
+  // ADMISSION
+  a_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_req_tready && !mreq_ready);
+
+  a_ready_waits_for_cache :
+  assert property (@(posedge clk) !cache_ready |-> !s_req_tready && !mreq_ready);
+
+  a_ready_waits_for_room :
+  assert property (@(posedge clk) !first_room |-> !s_req_tready && !mreq_ready);
+
+  // ALLOCATION
+  a_alloc_free_context :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> !live_padded[alloc_ctx]);
+
+  a_broadcast_after_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid |=> desc_wr_valid && lookup_valid && bind_valid);
+
+  a_broadcast_only_after_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_wr_valid |-> $past(alloc_valid));
+
+  // COMPLETION
+  a_cmp_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmp_valid |-> live_padded[cmp_ctx] && (cmp_gen == cmp_ctx_gen));
+
+  a_cmp_once :
+  assert property (@(posedge clk) disable iff (!rst_n) cmp_valid |-> !queued_reg[cmp_ctx]);
+
+  a_cpl_live :
+  assert property (@(posedge clk) disable iff (!rst_n) m_cpl_tvalid |-> live_padded[{
+    1'b0, m_cpl_tdata[RRM_CPL_TAG_LSB+:RRM_TAG_W]
+  }]);
+
+  a_xcpl_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xcpl_valid |-> live_padded[xcpl_ctx] && (xcpl_ctx >= MEMBER_FIRST));
+
+  a_free_after_completion :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_valid |-> queued_reg[free_ctx] && live_padded[free_ctx] && (m_cpl_take || xcpl_take));
+
+  a_release_after_free :
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid |=> release_valid);
+
+  a_abort_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) abt_valid |-> {1'b0, abt_ctx} < CTX_LIMIT);
+
+endmodule
+
+bind rrm_jobs rrm_jobs_checker #(
+    .CTX_COUNT(CTX_COUNT),
+    .CTX_TOTAL(CTX_TOTAL)
+) u_rrm_jobs_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_req_tvalid (s_req_tvalid),
+    .s_req_tready (s_req_tready),
+    .s_req_tdata  (s_req_tdata),
+    .m_cpl_tvalid (m_cpl_tvalid),
+    .m_cpl_tready (m_cpl_tready),
+    .m_cpl_tdata  (m_cpl_tdata),
+    .cache_ready  (cache_ready),
+    .first_room   (first_room),
+    .mreq_ready   (mreq_ready),
+    .xcpl_valid   (xcpl_valid),
+    .xcpl_ready   (xcpl_ready),
+    .xcpl_ctx     (xcpl_ctx),
+    .upd_valid    (upd_valid),
+    .upd_ready    (upd_ready),
+    .upd_die      (upd_die),
+    .upd_block    (upd_block),
+    .tev_valid    (tev_valid),
+    .tev_ready    (tev_ready),
+    .tev_ctx      (tev_ctx),
+    .tev_kind     (tev_kind),
+    .abt_valid    (abt_valid),
+    .abt_ready    (abt_ready),
+    .abt_ctx      (abt_ctx),
+    .abt_gen      (abt_gen),
+    .cmp_valid    (cmp_valid),
+    .cmp_ctx      (cmp_ctx),
+    .cmp_gen      (cmp_gen),
+    .desc_wr_valid(desc_wr_valid),
+    .lookup_valid (lookup_valid),
+    .bind_valid   (bind_valid),
+    .release_valid(release_valid),
+    .live_vector  (live_vector),
+    .gen_vector   (gen_vector),
+    .alloc_valid  (alloc_valid),
+    .alloc_ctx    (alloc_ctx),
+    .free_valid   (free_valid),
+    .free_ctx     (free_ctx)
+);

@@ -1,0 +1,1262 @@
+#include <cstdarg>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vrrm_jobs.h"
+#include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
+
+namespace {
+
+// ENCODINGS FROM THE SPECIFICATION
+constexpr int kHostContexts = 256;
+constexpr int kMemberContexts = 16;
+constexpr int kUsecBits = 20;
+constexpr uint32_t kUsecMask = (1u << kUsecBits) - 1;
+constexpr int kDecodeGuard = 2;
+constexpr int kKindRead = 0;
+constexpr int kKindAbort = 1;
+constexpr int kTimerDeadline = 0;
+constexpr int kTimerDecode = 1;
+constexpr int kStatusAborted = 4;
+constexpr int kStatusDeadline = 7;
+
+struct Bits {
+  uint32_t w[4] = {0, 0, 0, 0};
+  void set(int lsb, int width, uint64_t value) {
+    for (int i = 0; i < width; i++) {
+      int b = lsb + i;
+      uint32_t bit = (value >> i) & 1u;
+      w[b / 32] = (w[b / 32] & ~(1u << (b % 32))) | (bit << (b % 32));
+    }
+  }
+  uint64_t get(int lsb, int width) const {
+    uint64_t value = 0;
+    for (int i = 0; i < width; i++) {
+      int b = lsb + i;
+      value |= static_cast<uint64_t>((w[b / 32] >> (b % 32)) & 1u) << i;
+    }
+    return value;
+  }
+  bool operator==(const Bits& other) const {
+    return std::memcmp(w, other.w, sizeof(w)) == 0;
+  }
+  std::string hex() const {
+    char text[48];
+    std::snprintf(text, sizeof(text), "%08x_%08x_%08x_%08x", w[3], w[2], w[1], w[0]);
+    return text;
+  }
+};
+
+template <typename Wide>
+Bits from_wide(const Wide& wide, int words) {
+  Bits bits;
+  for (int i = 0; i < words; i++) bits.w[i] = wide[i];
+  return bits;
+}
+
+template <typename Wide>
+void to_wide(Wide& wide, const Bits& bits, int words) {
+  for (int i = 0; i < words; i++) wide[i] = bits.w[i];
+}
+
+// Request fields as the FTL writes them.
+struct Request {
+  int tag = 0;
+  int kind = kKindRead;
+  int host = 1;
+  int die = 0;
+  int plane = 0;
+  int pt = 0;
+  int cwmask = 0xF;
+  int block = 0;
+  int wl = 0;
+  int budget = 0;
+  uint64_t buffer = 0;
+
+  Bits encode() const {
+    Bits bits;
+    bits.set(0, 8, tag);
+    bits.set(8, 2, kind);
+    bits.set(10, 1, host);
+    bits.set(16, 7, die);
+    bits.set(24, 2, plane);
+    bits.set(26, 2, pt);
+    bits.set(28, 4, cwmask);
+    bits.set(32, 14, block);
+    bits.set(48, 10, wl);
+    bits.set(64, 16, budget);
+    bits.set(80, 48, buffer);
+    return bits;
+  }
+};
+
+struct Config {
+  int zone0 = 100;
+  int zone1 = 400;
+  int zone2 = 800;
+  int time_budget = 200;
+  int dec_deadline = 20;
+  int bank = 0;
+};
+
+int zone_of(int wl, const Config& cfg) {
+  if (wl >= cfg.zone2) return 3;
+  if (wl >= cfg.zone1) return 2;
+  if (wl >= cfg.zone0) return 1;
+  return 0;
+}
+
+struct Completion {
+  int ctx = 0;
+  int gen = 0;
+  int status = 0;
+  int pass = 0;
+  int method = 0;
+  int hit = 0;
+  int clamp = 0;
+  int untrusted = 0;
+  int reads = 0;
+  int step = 0;
+  int update = 0;
+  int levels = 0;
+  Bits offsets;
+  int blkgen = 0;
+  // from the allocating request
+  int die = 0;
+  int block = 0;
+  int zone = 0;
+  int pt = 0;
+  int bank = 0;
+};
+
+struct Update {
+  int die, block, zone, pt, levels, blkgen;
+  Bits offsets;
+};
+
+struct Context {
+  bool live = false;
+  int gen = 0;
+  Request req;
+  int zone = 0;
+  int bank = 0;
+  uint32_t deadline = 0;
+  bool deadline_fired = false;
+  bool armed = false;
+  uint32_t stamp = 0;
+  int step = 0;
+  bool completing = false;
+  uint64_t alloc_cycle = 0;
+  uint64_t deadline_wait = 0;  // sweep cycles since the deadline became due
+  uint64_t decode_wait = 0;
+};
+
+struct Options {
+  uint32_t seed = 1;
+  int cycles = 20000;
+  bool lean = false;  // build without XOR member contexts
+  std::string coverage_file = "coverage.dat";
+};
+
+class Bench {
+ public:
+  explicit Bench(const Options& options)
+      : options_(options),
+        top_(new Vrrm_jobs),
+        total_(kHostContexts + (options.lean ? 0 : kMemberContexts)) {
+    ctx_.resize(total_);
+  }
+
+  ~Bench() { top_->final(); }
+
+  // PHASES
+  void run_all() {
+    reset(4);
+    phase("basic_read_complete", [&] { test_basic(); });
+    phase("duplicate_and_bad_requests", [&] { test_duplicates(); });
+    phase("tag_reuse_at_free", [&] { test_reuse_at_free(); });
+    phase("random_traffic", [&] { test_random(options_.seed, options_.cycles, false); });
+    phase("update_backpressure", [&] { test_update_backpressure(); });
+    phase("deadline_events", [&] { test_deadlines(); });
+    phase("decode_timeout_arm_disarm", [&] { test_decode_timeout(); });
+    phase("usec_wrap", [&] { test_usec_wrap(); });
+    if (!options_.lean)
+      phase("member_jobs", [&] { test_random(options_.seed + 7, options_.cycles / 2, true); });
+    phase("admission_gating", [&] { test_admission(); });
+    phase("reset_mid_traffic", [&] { test_reset_mid_traffic(); });
+    std::printf("%d passed, %d failed\n", passed_, failed_);
+  }
+
+  int failed() const { return failed_; }
+
+ private:
+  // CHECK REPORTING
+  void error(const char* format, ...) __attribute__((format(printf, 2, 3))) {
+    errors_++;
+    if (errors_ <= 20) {
+      va_list args;
+      va_start(args, format);
+      std::printf("  cycle %llu: ", static_cast<unsigned long long>(cycle_));
+      std::vprintf(format, args);
+      std::printf("\n");
+      va_end(args);
+    }
+  }
+
+  template <typename Body>
+  void phase(const char* name, Body body) {
+    errors_ = 0;
+    uint64_t start = cycle_;
+    body();
+    if (errors_ == 0) {
+      passed_++;
+      std::printf("PASS %s (%llu cycles, %llu jobs)\n", name,
+                  static_cast<unsigned long long>(cycle_ - start),
+                  static_cast<unsigned long long>(phase_jobs_));
+    } else {
+      failed_++;
+      std::printf("FAIL %s (%d errors)\n", name, errors_);
+    }
+    phase_jobs_ = 0;
+  }
+
+  // STIMULUS STATE
+  struct Pending {
+    bool valid = false;
+    Request req;
+    int member_ctx = 0;
+  };
+
+  void set_idle_inputs() {
+    top_->s_req_tvalid = 0;
+    top_->mreq_valid = 0;
+    top_->cmp_valid = 0;
+    top_->arm_valid = 0;
+  }
+
+  void apply_inputs() {
+    top_->rst_n = rst_n_;
+    top_->cache_ready = cache_ready_;
+    top_->first_room = first_room_;
+    top_->m_cpl_tready = cpl_ready_;
+    top_->xcpl_ready = xcpl_ready_;
+    top_->upd_ready = upd_ready_;
+    top_->tev_ready = tev_ready_;
+    top_->abt_ready = abt_ready_;
+    top_->cfg_zone0 = cfg_.zone0;
+    top_->cfg_zone1 = cfg_.zone1;
+    top_->cfg_zone2 = cfg_.zone2;
+    top_->cfg_time_budget = cfg_.time_budget;
+    top_->cfg_dec_deadline = cfg_.dec_deadline;
+    top_->active_bank = cfg_.bank;
+    top_->usec_now = usec_;
+
+    top_->s_req_tvalid = host_.valid;
+    to_wide(top_->s_req_tdata, host_.req.encode(), 4);
+    top_->mreq_valid = member_.valid;
+    top_->mreq_ctx = member_.member_ctx;
+    to_wide(top_->mreq_data, member_.req.encode(), 4);
+
+    top_->cmp_valid = cmp_.has;
+    const Completion& c = cmp_.record;
+    top_->cmp_ctx = c.ctx;
+    top_->cmp_gen = c.gen;
+    top_->cmp_status = c.status;
+    top_->cmp_pass = c.pass;
+    top_->cmp_method = c.method;
+    top_->cmp_hit = c.hit;
+    top_->cmp_clamp = c.clamp;
+    top_->cmp_untrusted = c.untrusted;
+    top_->cmp_reads = c.reads;
+    top_->cmp_step = c.step;
+    top_->cmp_update = c.update;
+    top_->cmp_upd_levels = c.levels;
+    to_wide(top_->cmp_upd_offsets, c.offsets, 4);
+    top_->cmp_upd_blkgen = c.blkgen;
+
+    top_->arm_valid = arm_.has;
+    top_->arm_ctx = arm_.ctx;
+    top_->arm_step = arm_.step;
+    top_->arm_on = arm_.on;
+  }
+
+  // One clock: settle the inputs, check and update the model, then the rising edge.
+  void step() {
+    apply_inputs();
+    top_->clk = 0;
+    top_->eval();
+    if (rst_n_) {
+      observe();
+    } else {
+      observe_reset();
+    }
+    top_->clk = 1;
+    top_->eval();
+    cycle_++;
+    if (usec_period_ > 0 && (cycle_ % usec_period_) == 0) usec_ = (usec_ + 1) & kUsecMask;
+    cmp_.has = false;
+    arm_.has = false;
+  }
+
+  void reset(int cycles) {
+    rst_n_ = 0;
+    host_.valid = false;
+    member_.valid = false;
+    for (int i = 0; i < cycles; i++) step();
+    rst_n_ = 1;
+    model_reset();
+  }
+
+  void model_reset() {
+    for (auto& c : ctx_) c = Context();
+    abt_queue_.clear();
+    cpl_queue_.clear();
+    upd_queue_.clear();
+    completions_wanted_.clear();
+    abort_events_.clear();
+    timer_events_.clear();
+    expect_ = Expect();
+    tev_was_valid_ = false;
+    tev_taken_last_ = false;
+    cpl_shown_ = false;
+  }
+
+  // Every check of one cycle, in port order. The model holds the state before this edge.
+  struct Expect {
+    bool desc = false;
+    int ctx = 0;
+    int gen = 0;
+    Bits data;
+    bool requests = false;
+    bool dup = false;
+    bool bad = false;
+    bool release = false;
+    int release_bank = 0;
+    bool completions = false;
+  };
+
+  void observe_reset() {
+    if (top_->s_req_tready) error("s_req_tready high in reset");
+    if (top_->mreq_ready) error("mreq_ready high in reset");
+    if (top_->m_cpl_tvalid) error("m_cpl_tvalid high in reset");
+    if (top_->xcpl_valid) error("xcpl_valid high in reset");
+  }
+
+  void observe() {
+    check_registered_outputs();
+    Expect next;
+
+    // A new timer event is judged against the state before this cycle's frees.
+    bool hold = top_->tev_valid && !top_->tev_ready;
+    if (top_->tev_valid && (!tev_was_valid_ || tev_taken_last_)) judge_timer_event();
+
+    // ADMISSION
+    bool expect_base = cache_ready_ && first_room_ && abt_queue_.size() < static_cast<size_t>(total_);
+    bool expect_member_ready = expect_base && !options_.lean;
+    bool expect_host_ready = expect_base && !(member_.valid && !options_.lean);
+    if (top_->s_req_tready != expect_host_ready)
+      error("s_req_tready %d, model %d", top_->s_req_tready, expect_host_ready);
+    if (top_->mreq_ready != expect_member_ready)
+      error("mreq_ready %d, model %d", top_->mreq_ready, expect_member_ready);
+    bool host_take = host_.valid && top_->s_req_tready;
+    bool member_take = member_.valid && top_->mreq_ready;
+
+    // ABORT QUEUE OUTPUT
+    bool abt_take = false;
+    if (top_->abt_valid != !abt_queue_.empty()) {
+      error("abt_valid %d with %zu aborts queued in the model", top_->abt_valid, abt_queue_.size());
+    } else if (top_->abt_valid) {
+      const auto& head = abt_queue_.front();
+      if (top_->abt_ctx != head.first || top_->abt_gen != head.second)
+        error("abt ctx %d gen %d, model ctx %d gen %d", top_->abt_ctx, top_->abt_gen, head.first,
+              head.second);
+      abt_take = top_->abt_ready;
+    }
+
+    // REQUEST
+    if (host_take || member_take) {
+      const Request& req = member_take ? member_.req : host_.req;
+      int ctx = member_take ? member_.member_ctx : req.tag;
+      bool in_range = !member_take || (ctx >= kHostContexts && ctx < total_);
+      bool live = in_range && ctx_[ctx].live;
+      if (req.kind == kKindRead && in_range && !live) {
+        allocate(ctx, req, next);
+        if (host_take) next.requests = true;
+      } else if (req.kind == kKindRead && in_range) {
+        next.dup = true;
+        dup_seen_++;
+      } else if (req.kind == kKindAbort && live) {
+        abt_queue_.push_back({ctx, ctx_[ctx].gen});
+        aborts_seen_++;
+      } else {
+        next.bad = true;
+        bad_seen_++;
+      }
+      if (member_take) member_.valid = false;
+      if (host_take) host_.valid = false;
+    }
+
+    // HOST COMPLETION
+    if (top_->m_cpl_tvalid) {
+      if (cpl_queue_.empty() || cpl_queue_.front().ctx >= kHostContexts) {
+        error("m_cpl_tvalid with no host completion at the model queue head");
+      } else {
+        const Completion& head = cpl_queue_.front();
+        Bits want = cpl_bits(head);
+        Bits got = from_wide(top_->m_cpl_tdata, 4);
+        if (!(want == got)) error("m_cpl_tdata %s, model %s", got.hex().c_str(), want.hex().c_str());
+        if (head.update && !cpl_shown_ && !top_->upd_ready)
+          error("update completion shown while upd_ready is low");
+        if (head.update && top_->m_cpl_tready && !top_->upd_ready) late_updates_++;
+        cpl_shown_ = !top_->m_cpl_tready;
+        if (top_->m_cpl_tready) {
+          if (head.update) {
+            upd_queue_.push_back(Update{head.die, head.block, head.zone, head.pt, head.levels,
+                                        head.blkgen, head.offsets});
+            if (!top_->upd_valid) error("update completion taken without upd_valid in that cycle");
+          }
+          next.completions = true;
+          free_context(head, next);
+        }
+      }
+    } else {
+      cpl_shown_ = false;
+    }
+
+    // MEMBER COMPLETION
+    if (top_->xcpl_valid) {
+      if (cpl_queue_.empty() || cpl_queue_.front().ctx < kHostContexts) {
+        error("xcpl_valid with no member completion at the model queue head");
+      } else {
+        const Completion& head = cpl_queue_.front();
+        if (top_->xcpl_ctx != head.ctx || top_->xcpl_gen != head.gen ||
+            top_->xcpl_status != head.status || top_->xcpl_pass != head.pass)
+          error("xcpl ctx %d gen %d status %d pass %d, model %d %d %d %d", top_->xcpl_ctx,
+                top_->xcpl_gen, top_->xcpl_status, top_->xcpl_pass, head.ctx, head.gen,
+                head.status, head.pass);
+        if (top_->xcpl_ready) free_context(head, next);
+      }
+    }
+
+    // CACHE UPDATE
+    if (top_->upd_valid && top_->upd_ready) {
+      if (upd_queue_.empty()) {
+        error("upd handshake with no update due");
+      } else {
+        const Update& want = upd_queue_.front();
+        Bits offsets = from_wide(top_->upd_offsets, 4);
+        if (top_->upd_die != want.die || top_->upd_block != want.block ||
+            top_->upd_zone != want.zone || top_->upd_pt != want.pt ||
+            top_->upd_levels != want.levels || top_->upd_blkgen != want.blkgen ||
+            !(offsets == want.offsets))
+          error("upd die %d block %d zone %d pt %d levels %x blkgen %d, model %d %d %d %d %x %d",
+                top_->upd_die, top_->upd_block, top_->upd_zone, top_->upd_pt, top_->upd_levels,
+                top_->upd_blkgen, want.die, want.block, want.zone, want.pt, want.levels,
+                want.blkgen);
+        upd_queue_.pop_front();
+        updates_seen_++;
+      }
+    } else if (top_->upd_valid && upd_queue_.empty()) {
+      error("upd_valid with no update due");
+    }
+
+    // TIMER EVENTS
+    tev_was_valid_ = top_->tev_valid;
+    tev_taken_last_ = top_->tev_valid && top_->tev_ready;
+    if (tev_taken_last_) {
+      timer_events_.push_back({top_->tev_ctx, top_->tev_gen, top_->tev_kind});
+    }
+
+    if (abt_take) {
+      auto head = abt_queue_.front();
+      abt_queue_.pop_front();
+      abort_events_.push_back(head);
+    }
+
+    // POLICY INPUTS OF THIS CYCLE
+    if (cmp_.has) {
+      Context& c = ctx_[cmp_.record.ctx];
+      if (!c.live || c.completing || c.gen != cmp_.record.gen) error("testbench completes a dead job");
+      c.completing = true;
+      cpl_queue_.push_back(cmp_.record);
+    }
+    if (arm_.has) {
+      Context& c = ctx_[arm_.ctx];
+      c.armed = arm_.on;
+      c.decode_wait = 0;
+      c.deadline_wait = 0;
+      if (arm_.on) {
+        c.stamp = usec_;
+        c.step = arm_.step;
+      }
+    }
+
+    // SWEEP BOUND
+    // Each context is visited once per pass of every context. A write to a context restarts
+    // its count because the sweep drops the visit in flight.
+    if (!hold) {
+      uint64_t bound = static_cast<uint64_t>(total_) + 8;
+      for (int i = 0; i < total_; i++) {
+        Context& c = ctx_[i];
+        if (!c.live) continue;
+        if (deadline_past(c, usec_) && !c.deadline_fired) {
+          if (++c.deadline_wait > bound) {
+            error("deadline event missing for ctx %d", i);
+            c.deadline_fired = true;
+          }
+        }
+        if (c.armed && decode_late(c, usec_)) {
+          // A due deadline goes first and delays the decode event by one pass.
+          if (++c.decode_wait > 2 * bound) {
+            error("decode timeout event missing for ctx %d", i);
+            c.armed = false;
+          }
+        }
+      }
+    }
+
+    expect_ = next;
+  }
+
+  void check_registered_outputs() {
+    const Expect& e = expect_;
+    if (top_->desc_wr_valid != e.desc) error("desc_wr_valid %d, model %d", top_->desc_wr_valid, e.desc);
+    if (top_->lookup_valid != e.desc) error("lookup_valid %d, model %d", top_->lookup_valid, e.desc);
+    if (top_->bind_valid != e.desc) error("bind_valid %d, model %d", top_->bind_valid, e.desc);
+    if (e.desc) {
+      Bits got = from_wide(top_->desc_wr_data, 4);
+      if (top_->desc_wr_ctx != e.ctx) error("desc_wr_ctx %d, model %d", top_->desc_wr_ctx, e.ctx);
+      if (!(got == e.data)) error("desc_wr_data %s, model %s", got.hex().c_str(), e.data.hex().c_str());
+      const Context& c = ctx_[e.ctx];
+      if (top_->lookup_ctx != e.ctx || top_->lookup_gen != e.gen || top_->lookup_die != c.req.die ||
+          top_->lookup_block != c.req.block || top_->lookup_zone != c.zone ||
+          top_->lookup_pt != c.req.pt || top_->lookup_host != c.req.host ||
+          top_->lookup_cwmask != c.req.cwmask)
+        error("lookup fields differ for ctx %d", e.ctx);
+      if (top_->bind_bank != c.bank) error("bind_bank %d, model %d", top_->bind_bank, c.bank);
+    }
+    if (top_->cnt_requests != e.requests) error("cnt_requests %d, model %d", top_->cnt_requests, e.requests);
+    if (top_->cnt_dup_tag != e.dup) error("cnt_dup_tag %d, model %d", top_->cnt_dup_tag, e.dup);
+    if (top_->cnt_bad_req != e.bad) error("cnt_bad_req %d, model %d", top_->cnt_bad_req, e.bad);
+    if (top_->cnt_completions != e.completions)
+      error("cnt_completions %d, model %d", top_->cnt_completions, e.completions);
+    if (top_->release_valid != e.release) error("release_valid %d, model %d", top_->release_valid, e.release);
+    if (e.release && top_->release_bank != e.release_bank)
+      error("release_bank %d, model %d", top_->release_bank, e.release_bank);
+  }
+
+  // MODEL ACTIONS
+  void allocate(int ctx, const Request& req, Expect& next) {
+    Context& c = ctx_[ctx];
+    c.live = true;
+    c.gen = (c.gen + 1) & 0xF;
+    c.req = req;
+    c.zone = zone_of(req.wl, cfg_);
+    c.bank = cfg_.bank;
+    uint32_t budget = req.budget != 0 ? req.budget : cfg_.time_budget;
+    c.deadline = (usec_ + budget) & kUsecMask;
+    c.deadline_fired = false;
+    c.armed = false;
+    c.completing = false;
+    c.alloc_cycle = cycle_;
+    c.deadline_wait = 0;
+    c.decode_wait = 0;
+    allocs_++;
+    phase_jobs_++;
+
+    next.desc = true;
+    next.ctx = ctx;
+    next.gen = c.gen;
+    Bits d;
+    d.set(0, 7, req.die);
+    d.set(7, 2, req.plane);
+    d.set(9, 14, req.block);
+    d.set(23, 10, req.wl);
+    d.set(33, 2, c.zone);
+    d.set(35, 2, req.pt);
+    d.set(37, 4, req.cwmask);
+    d.set(41, 1, req.host);
+    d.set(42, 1, c.bank);
+    d.set(43, 20, c.deadline);
+    d.set(63, 48, req.buffer);
+    next.data = d;
+  }
+
+  void free_context(const Completion& head, Expect& next) {
+    Context& c = ctx_[head.ctx];
+    if (!c.live || c.gen != head.gen) error("completion for a context that is not live");
+    c.live = false;
+    c.completing = false;
+    next.release = true;
+    next.release_bank = c.bank;
+    completions_++;
+    cpl_queue_.pop_front();
+  }
+
+  static Bits cpl_bits(const Completion& c) {
+    Bits bits;
+    bits.set(0, 8, c.ctx & 0xFF);
+    bits.set(8, 4, c.status);
+    bits.set(12, 4, c.pass);
+    bits.set(16, 3, c.method);
+    bits.set(19, 1, c.hit);
+    bits.set(20, 1, c.clamp);
+    bits.set(21, 1, c.untrusted);
+    bits.set(24, 8, c.reads);
+    bits.set(32, 6, c.step);
+    return bits;
+  }
+
+  static bool deadline_past(const Context& c, uint32_t now) {
+    uint32_t diff = (now - c.deadline) & kUsecMask;
+    return diff != 0 && diff < (1u << (kUsecBits - 1));
+  }
+
+  bool decode_late(const Context& c, uint32_t now) const {
+    uint32_t elapsed = (now - c.stamp) & kUsecMask;
+    return elapsed > static_cast<uint32_t>(cfg_.dec_deadline + kDecodeGuard);
+  }
+
+  void judge_timer_event() {
+    int ctx = top_->tev_ctx;
+    if (ctx >= total_) {
+      error("timer event for ctx %d out of range", ctx);
+      return;
+    }
+    Context& c = ctx_[ctx];
+    if (!c.live || c.gen != top_->tev_gen) {
+      error("timer event for ctx %d gen %d that is not live (live %d gen %d)", ctx, top_->tev_gen,
+            c.live, c.gen);
+      return;
+    }
+    if (top_->tev_kind == kTimerDeadline) {
+      if (c.deadline_fired) error("second deadline event for ctx %d", ctx);
+      if (!deadline_past(c, usec_))
+        error("deadline event for ctx %d before its deadline (now %u deadline %u)", ctx, usec_,
+              c.deadline);
+      c.deadline_fired = true;
+      deadline_events_++;
+    } else {
+      if (!c.armed) error("decode event for ctx %d that is not armed", ctx);
+      if (top_->tev_step != c.step) error("decode event step %d, model %d", top_->tev_step, c.step);
+      if (!decode_late(c, usec_))
+        error("decode event for ctx %d too early (now %u stamp %u)", ctx, usec_, c.stamp);
+      c.armed = false;
+      decode_events_++;
+    }
+  }
+
+  // POLICY STAND-IN
+  struct CmpDrive {
+    bool has = false;
+    Completion record;
+  };
+  struct ArmDrive {
+    bool has = false;
+    int ctx = 0;
+    int step = 0;
+    bool on = false;
+  };
+
+  Completion make_completion(int ctx, int status) {
+    const Context& c = ctx_[ctx];
+    Completion r;
+    r.ctx = ctx;
+    r.gen = c.gen;
+    r.status = status >= 0 ? status : static_cast<int>(rng_() % 9);
+    r.pass = rng_() & 0xF;
+    r.method = rng_() & 0x7;
+    r.hit = rng_() & 1;
+    r.clamp = rng_() & 1;
+    r.untrusted = rng_() & 1;
+    r.reads = rng_() & 0xFF;
+    r.step = rng_() & 0x3F;
+    r.update = (ctx < kHostContexts) && (rng_() % 3 == 0);
+    r.levels = rng_() & 0x7FFF;
+    for (int i = 0; i < 4; i++) r.offsets.w[i] = rng_();
+    r.offsets.w[3] &= 0x1FF;
+    r.blkgen = rng_() & 0xFF;
+    r.die = c.req.die;
+    r.block = c.req.block;
+    r.zone = c.zone;
+    r.pt = c.req.pt;
+    r.bank = c.bank;
+    return r;
+  }
+
+  // Picks this cycle's completion: first a reaction to an abort or deadline, else at random.
+  void drive_policy(int complete_percent, int arm_percent) {
+    while (!abort_events_.empty()) {
+      auto ev = abort_events_.front();
+      abort_events_.pop_front();
+      const Context& c = ctx_[ev.first];
+      if (c.live && c.gen == ev.second && !c.completing) completions_wanted_.push_back({ev.first, kStatusAborted});
+    }
+    while (!timer_events_.empty()) {
+      auto ev = timer_events_.front();
+      timer_events_.pop_front();
+      const Context& c = ctx_[ev.ctx];
+      if (ev.kind == kTimerDeadline && c.live && c.gen == ev.gen && !c.completing && react_to_deadline_)
+        completions_wanted_.push_back({ev.ctx, kStatusDeadline});
+    }
+    while (!completions_wanted_.empty()) {
+      auto want = completions_wanted_.front();
+      completions_wanted_.pop_front();
+      const Context& c = ctx_[want.first];
+      if (c.live && !c.completing && cycle_ > c.alloc_cycle) {
+        cmp_.has = true;
+        cmp_.record = make_completion(want.first, want.second);
+        break;
+      }
+    }
+    if (!cmp_.has && static_cast<int>(rng_() % 100) < complete_percent) {
+      int ctx = pick_live(true);
+      if (ctx >= 0) {
+        cmp_.has = true;
+        cmp_.record = make_completion(ctx, -1);
+      }
+    }
+    if (static_cast<int>(rng_() % 100) < arm_percent) {
+      int ctx = pick_live(false);
+      if (ctx >= 0) {
+        arm_.has = true;
+        arm_.ctx = ctx;
+        arm_.step = rng_() & 0x3F;
+        arm_.on = (rng_() % 4) != 0;
+      }
+    }
+  }
+
+  int pick_live(bool for_completion) {
+    int start = rng_() % total_;
+    for (int i = 0; i < total_; i++) {
+      int ctx = (start + i) % total_;
+      const Context& c = ctx_[ctx];
+      if (!c.live || c.completing) continue;
+      if (for_completion && cycle_ <= c.alloc_cycle) continue;
+      return ctx;
+    }
+    return -1;
+  }
+
+  // REQUEST SOURCE
+  Request random_request(int tag) {
+    Request r;
+    r.tag = tag;
+    r.kind = kKindRead;
+    r.host = rng_() & 1;
+    r.die = rng_() % 128;
+    r.plane = rng_() & 3;
+    r.pt = rng_() & 3;
+    r.cwmask = rng_() & 0xF;
+    r.block = rng_() & 0x3FFF;
+    int pick = rng_() % 8;
+    int edges[] = {cfg_.zone0, cfg_.zone1, cfg_.zone2};
+    if (pick < 3) {
+      r.wl = edges[pick] + static_cast<int>(rng_() % 3) - 1;
+      if (r.wl < 0) r.wl = 0;
+    } else {
+      r.wl = rng_() & 0x3FF;
+    }
+    r.budget = (rng_() % 4 == 0) ? 0 : static_cast<int>(budget_min_ + rng_() % budget_span_);
+    r.buffer = (static_cast<uint64_t>(rng_()) << 16) ^ rng_();
+    r.buffer &= (1ull << 48) - 1;
+    return r;
+  }
+
+  int random_free_tag() {
+    int start = rng_() % kHostContexts;
+    for (int i = 0; i < kHostContexts; i++) {
+      int tag = (start + i) % kHostContexts;
+      if (!ctx_[tag].live) return tag;
+    }
+    return -1;
+  }
+
+  void drive_host(int request_percent) {
+    if (host_.valid) return;
+    if (static_cast<int>(rng_() % 100) >= request_percent) return;
+    int roll = rng_() % 100;
+    Request r;
+    if (roll < 70) {
+      int tag = random_free_tag();
+      if (tag < 0) return;
+      r = random_request(tag);
+    } else if (roll < 78) {
+      r = random_request(last_tag_);  // back to back with the previous tag
+    } else if (roll < 84) {
+      r = random_request(rng_() % kHostContexts);
+    } else if (roll < 94) {
+      r = random_request(rng_() % kHostContexts);
+      r.kind = kKindAbort;
+    } else if (roll < 97 && !cpl_queue_.empty() && cpl_queue_.front().ctx < kHostContexts) {
+      r = random_request(cpl_queue_.front().ctx);  // the tag about to be freed
+    } else {
+      r = random_request(rng_() % kHostContexts);
+      r.kind = 2 + (rng_() & 1);
+    }
+    host_.valid = true;
+    host_.req = r;
+    last_tag_ = r.tag;
+  }
+
+  void drive_member(int request_percent) {
+    if (member_.valid || options_.lean) return;
+    if (static_cast<int>(rng_() % 100) >= request_percent) return;
+    int ctx = kHostContexts + static_cast<int>(rng_() % kMemberContexts);
+    if (rng_() % 20 == 0) ctx = rng_() % 512;  // out of the member range
+    member_.valid = true;
+    member_.member_ctx = ctx;
+    member_.req = random_request(rng_() & 0xFF);
+    if (rng_() % 8 == 0) member_.req.kind = kKindAbort;
+  }
+
+  void drive_readies(int cpl_percent, int upd_percent, int tev_percent, int abt_percent) {
+    cpl_ready_ = static_cast<int>(rng_() % 100) < cpl_percent;
+    xcpl_ready_ = static_cast<int>(rng_() % 100) < cpl_percent;
+    upd_ready_ = static_cast<int>(rng_() % 100) < upd_percent;
+    tev_ready_ = static_cast<int>(rng_() % 100) < tev_percent;
+    abt_ready_ = static_cast<int>(rng_() % 100) < abt_percent;
+  }
+
+  // Completes every live job and waits for the queues to empty. A request already shown is
+  // left to complete, as the stream rules require.
+  void drain() {
+    uint64_t limit = cycle_ + 40000;
+    while (cycle_ < limit) {
+      drive_readies(60, 70, 80, 80);
+      drive_policy(60, 0);
+      step();
+      bool busy = !cpl_queue_.empty() || !abt_queue_.empty() || !upd_queue_.empty() ||
+                  host_.valid || member_.valid;
+      for (const auto& c : ctx_) busy = busy || c.live;
+      if (!busy && !cmp_.has) break;
+    }
+    if (cycle_ >= limit) error("watchdog: drain did not finish");
+    for (int i = 0; i < 6; i++) {
+      drive_readies(100, 100, 100, 100);
+      step();
+    }
+    if (top_->m_cpl_tvalid || top_->xcpl_valid || top_->upd_valid)
+      error("outputs still valid after drain");
+    if (allocs_ != completions_) error("%llu allocations but %llu completions",
+                                       static_cast<unsigned long long>(allocs_),
+                                       static_cast<unsigned long long>(completions_));
+  }
+
+  // TESTS
+  void idle(int cycles) {
+    for (int i = 0; i < cycles; i++) step();
+  }
+
+  void send(const Request& r) {
+    host_.valid = true;
+    host_.req = r;
+    uint64_t limit = cycle_ + 1000;
+    while (host_.valid && cycle_ < limit) step();
+    if (host_.valid) error("watchdog: request not accepted");
+  }
+
+  void complete(int ctx, int update) {
+    cmp_.has = true;
+    cmp_.record = make_completion(ctx, 0);
+    cmp_.record.update = update;
+    step();
+  }
+
+  void wait_free(int ctx) {
+    uint64_t limit = cycle_ + 1000;
+    while (ctx_[ctx].live && cycle_ < limit) step();
+    if (ctx_[ctx].live) error("watchdog: ctx %d never completed", ctx);
+  }
+
+  void test_basic() {
+    usec_period_ = 8;
+    drive_readies(100, 100, 100, 100);
+    Request r = random_request(5);
+    send(r);
+    idle(2);
+    complete(5, 1);
+    wait_free(5);
+    r = random_request(6);
+    r.budget = 0;
+    send(r);
+    complete(6, 0);
+    wait_free(6);
+    idle(4);
+    if (updates_seen_ != 1) error("expected one cache update, saw %llu",
+                                  static_cast<unsigned long long>(updates_seen_));
+    // One request per cycle with no bubble.
+    for (int i = 0; i < 64; i++) {
+      host_.valid = true;
+      host_.req = random_request(64 + i);
+      step();
+      if (host_.valid) error("burst request %d not accepted in its cycle", i);
+    }
+    drain();
+  }
+
+  void test_duplicates() {
+    drive_readies(100, 100, 100, 100);
+    uint64_t dup_before = dup_seen_;
+    uint64_t bad_before = bad_seen_;
+    uint64_t abort_before = aborts_seen_;
+    // Back to back, same tag: the second sees the first as live.
+    host_.valid = true;
+    host_.req = random_request(9);
+    step();
+    host_.valid = true;
+    host_.req = random_request(9);
+    step();
+    idle(2);
+    send(random_request(9));
+    // Abort of a live and of a dead tag, and the reserved kinds.
+    Request abort = random_request(9);
+    abort.kind = kKindAbort;
+    send(abort);
+    Request dead = random_request(10);
+    dead.kind = kKindAbort;
+    send(dead);
+    Request reserved = random_request(11);
+    reserved.kind = 2;
+    send(reserved);
+    reserved.kind = 3;
+    send(reserved);
+    idle(4);
+    if (dup_seen_ - dup_before != 2) error("expected two duplicates");
+    if (bad_seen_ - bad_before != 3) error("expected three bad requests");
+    if (aborts_seen_ - abort_before != 1) error("expected one abort event");
+    // Duplicate aborts of one live tag each raise an event while abt_ready is low.
+    abt_ready_ = 0;
+    send(random_request(12));
+    for (int i = 0; i < 5; i++) {
+      Request again = random_request(12);
+      again.kind = kKindAbort;
+      send(again);
+    }
+    idle(3);
+    abt_ready_ = 1;
+    idle(10);
+    // A full abort queue stops intake instead of dropping an abort.
+    abt_ready_ = 0;
+    int stalled = 0;
+    for (int i = 0; i < total_ + 8; i++) {
+      if (!host_.valid) {
+        host_.valid = true;
+        host_.req = random_request(12);
+        host_.req.kind = kKindAbort;
+      }
+      step();
+      if (host_.valid) stalled++;
+    }
+    if (stalled == 0) error("intake never stopped on a full abort queue");
+    abt_ready_ = 1;
+    idle(total_ + 10);
+    drain();
+  }
+
+  // A request for a tag in the cycle of its m_cpl handshake is a duplicate, one cycle later it
+  // allocates with the next generation.
+  void test_reuse_at_free() {
+    drive_readies(0, 100, 100, 100);
+    send(random_request(20));
+    idle(1);
+    complete(20, 1);
+    idle(8);
+    for (int round = 0; round < 2; round++) {
+      host_.valid = true;
+      host_.req = random_request(20);
+      cpl_ready_ = 1;
+      step();
+      cpl_ready_ = 0;
+      if (ctx_[20].live) error("ctx 20 not freed by the handshake");
+      if (host_.valid) error("request at the free cycle not taken");
+      host_.valid = true;
+      host_.req = random_request(20);
+      step();
+      if (!ctx_[20].live) error("ctx 20 not reallocated in the cycle after the free");
+      idle(1);
+      complete(20, round);
+      idle(8);
+    }
+    cpl_ready_ = 1;
+    drain();
+  }
+
+  void test_random(uint32_t seed, int cycles, bool members) {
+    rng_.seed(seed);
+    usec_period_ = 3;
+    react_to_deadline_ = true;
+    for (int i = 0; i < cycles; i++) {
+      drive_readies(60, 85, 75, 70);
+      if (rng_() % 200 == 0) cfg_.bank ^= 1;
+      drive_host(70);
+      if (members) drive_member(15);
+      drive_policy(35, 10);
+      step();
+    }
+    drain();
+  }
+
+  void test_update_backpressure() {
+    rng_.seed(options_.seed + 3);
+    usec_period_ = 16;
+    uint64_t before = late_updates_;
+    for (int i = 0; i < options_.cycles / 2; i++) {
+      drive_readies(50, 30, 90, 90);
+      drive_host(60);
+      drive_policy(50, 0);
+      step();
+    }
+    drain();
+    if (late_updates_ == before) error("no completion left while the cache held off its update");
+  }
+
+  void test_deadlines() {
+    rng_.seed(options_.seed + 5);
+    usec_period_ = 2;
+    budget_min_ = 1;
+    budget_span_ = 60;
+    cfg_.time_budget = 30;
+    react_to_deadline_ = false;
+    uint64_t before = deadline_events_;
+    for (int i = 0; i < 200; i++) {
+      drive_readies(100, 100, 40, 100);
+      drive_host(90);
+      step();
+    }
+    host_.valid = false;
+    for (int i = 0; i < 1500; i++) {
+      drive_readies(100, 100, 40, 100);
+      step();
+    }
+    for (const auto& c : ctx_)
+      if (c.live && !c.deadline_fired) error("a live job passed its deadline with no event");
+    if (deadline_events_ - before < 50)
+      error("only %llu deadline events", static_cast<unsigned long long>(deadline_events_ - before));
+    react_to_deadline_ = true;
+    budget_min_ = 100;
+    budget_span_ = 400;
+    cfg_.time_budget = 200;
+    drain();
+  }
+
+  void test_decode_timeout() {
+    rng_.seed(options_.seed + 9);
+    usec_period_ = 2;
+    cfg_.dec_deadline = 12;
+    idle(2);
+    budget_min_ = 5000;
+    budget_span_ = 100;
+    uint64_t before = decode_events_;
+    for (int i = 0; i < 64; i++) send(random_request(100 + i));
+    // Arm everything, disarm a third, rearm some late so they stay quiet for a while.
+    for (int i = 0; i < 64; i++) {
+      arm_.has = true;
+      arm_.ctx = 100 + i;
+      arm_.step = i & 0x3F;
+      arm_.on = true;
+      step();
+    }
+    for (int i = 0; i < 64; i += 3) {
+      arm_.has = true;
+      arm_.ctx = 100 + i;
+      arm_.on = false;
+      step();
+    }
+    for (int i = 0; i < 3000; i++) {
+      drive_readies(100, 100, 50, 100);
+      if (i % 97 == 0 && i < 2400) {
+        arm_.has = true;
+        arm_.ctx = 100 + static_cast<int>(rng_() % 64);
+        arm_.step = rng_() & 0x3F;
+        arm_.on = true;
+      }
+      step();
+    }
+    for (const auto& c : ctx_)
+      if (c.live && c.armed && decode_late(c, usec_)) error("armed job late with no decode event");
+    if (decode_events_ - before < 40)
+      error("only %llu decode events", static_cast<unsigned long long>(decode_events_ - before));
+    budget_min_ = 100;
+    budget_span_ = 400;
+    drain();
+    cfg_.dec_deadline = 20;
+    idle(2);
+  }
+
+  void test_usec_wrap() {
+    usec_ = kUsecMask - 300;
+    rng_.seed(options_.seed + 11);
+    usec_period_ = 2;
+    budget_min_ = 20;
+    budget_span_ = 200;
+    react_to_deadline_ = true;
+    uint64_t before = deadline_events_;
+    for (int i = 0; i < 3000; i++) {
+      drive_readies(80, 90, 70, 90);
+      drive_host(40);
+      drive_policy(5, 8);
+      step();
+    }
+    if (deadline_events_ == before) error("no deadline event across the wrap");
+    budget_min_ = 100;
+    budget_span_ = 400;
+    drain();
+  }
+
+  void test_admission() {
+    drive_readies(100, 100, 100, 100);
+    host_.valid = true;
+    host_.req = random_request(30);
+    cache_ready_ = 0;
+    idle(5);
+    if (!host_.valid) error("request accepted while cache_ready is low");
+    cache_ready_ = 1;
+    first_room_ = 0;
+    idle(5);
+    if (!host_.valid) error("request accepted while first_room is low");
+    first_room_ = 1;
+    step();
+    if (host_.valid) error("request not accepted once admitted");
+    // Member requests take precedence over host requests.
+    if (options_.lean) {
+      drain();
+      return;
+    }
+    host_.valid = true;
+    host_.req = random_request(31);
+    member_.valid = true;
+    member_.member_ctx = kHostContexts + 3;
+    member_.req = random_request(0);
+    step();
+    if (member_.valid || !host_.valid) error("member request did not go first");
+    step();
+    if (host_.valid) error("host request not accepted after the member request");
+    drain();
+  }
+
+  void test_reset_mid_traffic() {
+    rng_.seed(options_.seed + 13);
+    usec_period_ = 3;
+    for (int i = 0; i < 3000; i++) {
+      drive_readies(50, 80, 70, 70);
+      drive_host(80);
+      drive_member(10);
+      drive_policy(20, 10);
+      step();
+    }
+    int live_tag = -1;
+    for (int i = 0; i < kHostContexts; i++)
+      if (ctx_[i].live) live_tag = i;
+    if (live_tag < 0) error("no live job before reset");
+    reset(3);
+    allocs_ = completions_ = 0;
+    // First cycle after reset: the tag that was live is void and allocates at generation 1.
+    drive_readies(100, 100, 100, 100);
+    host_.valid = true;
+    host_.req = random_request(live_tag < 0 ? 0 : live_tag);
+    step();
+    if (host_.valid) error("request in the first cycle after reset not accepted");
+    if (live_tag >= 0 && ctx_[live_tag].gen != 1) error("generation after reset is not 1");
+    idle(6);
+    if (tev_was_valid_ || top_->abt_valid) error("event from before the reset");
+    for (int i = 0; i < 2000; i++) {
+      drive_readies(60, 80, 70, 70);
+      drive_host(60);
+      drive_policy(30, 10);
+      step();
+    }
+    drain();
+  }
+
+  // STATE
+  Options options_;
+  std::unique_ptr<Vrrm_jobs> top_;
+  int total_;
+  std::vector<Context> ctx_;
+  std::mt19937 rng_{1};
+  Config cfg_;
+  uint64_t cycle_ = 0;
+  uint32_t usec_ = 1000;
+  int usec_period_ = 4;
+  int budget_min_ = 100;
+  int budget_span_ = 400;
+  bool react_to_deadline_ = true;
+
+  int rst_n_ = 0;
+  int cache_ready_ = 1;
+  int first_room_ = 1;
+  int cpl_ready_ = 1;
+  int xcpl_ready_ = 1;
+  int upd_ready_ = 1;
+  int tev_ready_ = 1;
+  int abt_ready_ = 1;
+  Pending host_;
+  Pending member_;
+  CmpDrive cmp_;
+  ArmDrive arm_;
+  int last_tag_ = 0;
+
+  Expect expect_;
+  std::deque<std::pair<int, int>> abt_queue_;
+  std::deque<Completion> cpl_queue_;
+  std::deque<Update> upd_queue_;
+  std::deque<std::pair<int, int>> abort_events_;
+  struct TimerEvent {
+    int ctx, gen, kind;
+  };
+  std::deque<TimerEvent> timer_events_;
+  std::deque<std::pair<int, int>> completions_wanted_;
+  bool tev_was_valid_ = false;
+  bool tev_taken_last_ = false;
+  bool cpl_shown_ = false;
+
+  int errors_ = 0;
+  int passed_ = 0;
+  int failed_ = 0;
+  uint64_t phase_jobs_ = 0;
+  uint64_t allocs_ = 0;
+  uint64_t completions_ = 0;
+  uint64_t dup_seen_ = 0;
+  uint64_t bad_seen_ = 0;
+  uint64_t aborts_seen_ = 0;
+  uint64_t updates_seen_ = 0;
+  uint64_t late_updates_ = 0;
+  uint64_t deadline_events_ = 0;
+  uint64_t decode_events_ = 0;
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  Options options;
+  for (int i = 1; i < argc; i++) {
+    std::string arg = argv[i];
+    if (arg == "--seed" && i + 1 < argc) options.seed = std::strtoul(argv[++i], nullptr, 0);
+    if (arg == "--cycles" && i + 1 < argc) options.cycles = std::atoi(argv[++i]);
+    if (arg == "--lean") options.lean = true;
+    if (arg == "--coverage-file" && i + 1 < argc) options.coverage_file = argv[++i];
+  }
+  int failed = 0;
+  {
+    Bench bench(options);
+    bench.run_all();
+    failed = bench.failed();
+  }
+#if VM_COVERAGE
+  Verilated::threadContextp()->coveragep()->write(options.coverage_file.c_str());
+#endif
+  return failed == 0 ? 0 : 1;
+}

@@ -1,0 +1,251 @@
+// Request intake stage: tag check, context allocation and descriptor broadcast.
+module rrm_intake #(
+    parameter integer CTX_COUNT = 256,
+    parameter integer XOR_EN = 1,
+    parameter integer CTX_TOTAL = 272
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // HOST REQUESTS
+    input  wire         s_req_tvalid,
+    output wire         s_req_tready,
+    input  wire [127:0] s_req_tdata,
+
+    // XOR MEMBER REQUESTS
+    input  wire         mreq_valid,
+    output wire         mreq_ready,
+    input  wire [  8:0] mreq_ctx,
+    input  wire [127:0] mreq_data,
+
+    // ADMISSION
+    input wire cache_ready,
+    input wire first_room,
+
+    // CONFIGURATION AND TIME
+    input wire [ 9:0] cfg_zone0,
+    input wire [ 9:0] cfg_zone1,
+    input wire [ 9:0] cfg_zone2,
+    input wire [15:0] cfg_time_budget,
+    input wire        active_bank,
+    input wire [19:0] usec_now,
+
+    // CONTEXT TABLE
+    input  wire [  CTX_TOTAL-1:0] live_vector,
+    input  wire [4*CTX_TOTAL-1:0] gen_vector,
+    output wire                   alloc_valid,
+    output wire [            8:0] alloc_ctx,
+    output wire [            3:0] alloc_gen,
+    output wire [           19:0] alloc_deadline,
+
+    // DESCRIPTOR BROADCAST
+    output wire         desc_wr_valid,
+    output wire [  8:0] desc_wr_ctx,
+    output wire [110:0] desc_wr_data,
+
+    // LOOKUP REQUEST
+    output wire        lookup_valid,
+    output wire [ 8:0] lookup_ctx,
+    output wire [ 3:0] lookup_gen,
+    output wire [ 6:0] lookup_die,
+    output wire [13:0] lookup_block,
+    output wire [ 1:0] lookup_zone,
+    output wire [ 1:0] lookup_pt,
+    output wire        lookup_host,
+    output wire [ 3:0] lookup_cwmask,
+
+    // BANK BINDING
+    output wire bind_valid,
+    output wire bind_bank,
+
+    // ABORT EVENTS
+    output wire       abt_valid,
+    input  wire       abt_ready,
+    output wire [8:0] abt_ctx,
+    output wire [3:0] abt_gen,
+
+    // EVENT COUNTS
+    output wire cnt_requests,
+    output wire cnt_dup_tag,
+    output wire cnt_bad_req
+);
+
+  `include "rrm_defs.vh"
+
+  localparam integer ABT_W = RRM_CTX_W + RRM_GEN_W;
+  localparam integer ABT_LEVEL_W = $clog2(CTX_TOTAL + 1);
+  localparam [RRM_CTX_W-1:0] MEMBER_FIRST = CTX_COUNT[RRM_CTX_W-1:0];
+  localparam [RRM_CTX_W:0] CTX_LIMIT = CTX_TOTAL[RRM_CTX_W:0];
+  localparam integer INDEX_SPAN = 1 << RRM_CTX_W;
+  localparam integer PAD_W = INDEX_SPAN - CTX_TOTAL;
+
+  // ADMISSION
+  wire abt_room;
+  wire admit;
+  wire member_take;
+  wire host_take;
+  wire take;
+
+  // Member requests go first because the XOR engine waits on them, and they are few.
+  assign admit = rst_n && cache_ready && first_room && abt_room;
+  assign mreq_ready = (XOR_EN != 0) && admit;
+  assign s_req_tready = admit && !((XOR_EN != 0) && mreq_valid);
+  assign member_take = mreq_valid && mreq_ready;
+  assign host_take = s_req_tvalid && s_req_tready;
+  assign take = member_take || host_take;
+
+  // REQUEST SELECT
+  wire [     RRM_REQ_W-1:0] req_data;
+  wire [     RRM_CTX_W-1:0] req_ctx;
+  wire [RRM_REQ_KIND_W-1:0] req_kind;
+  wire                      req_in_range;
+  wire                      req_live;
+  wire [     RRM_GEN_W-1:0] req_gen;
+
+  assign req_data = member_take ? mreq_data : s_req_tdata;
+  assign req_ctx = member_take ? mreq_ctx :
+      {{(RRM_CTX_W - RRM_TAG_W) {1'b0}}, s_req_tdata[RRM_REQ_TAG_LSB+:RRM_TAG_W]};
+  assign req_kind = req_data[RRM_REQ_KIND_LSB+:RRM_REQ_KIND_W];
+
+  // Padded copies let a 9-bit context index every vector without running off its end.
+  wire [          INDEX_SPAN-1:0] live_padded;
+  wire [RRM_GEN_W*INDEX_SPAN-1:0] gen_padded;
+
+  assign live_padded = {{PAD_W{1'b0}}, live_vector};
+  assign gen_padded = {{(RRM_GEN_W * PAD_W) {1'b0}}, gen_vector};
+
+  // A member request must name a reserved context, never a host tag.
+  assign req_in_range = !member_take ||
+      ((mreq_ctx >= MEMBER_FIRST) && ({1'b0, mreq_ctx} < CTX_LIMIT));
+  assign req_live = req_in_range && live_padded[req_ctx];
+  assign req_gen = gen_padded[req_ctx*RRM_GEN_W+:RRM_GEN_W];
+
+  // REQUEST CLASSES
+  wire is_read;
+  wire is_abort;
+  wire dup_read;
+  wire abort_live;
+  wire bad_request;
+
+  assign is_read = (req_kind == RRM_KIND_READ);
+  assign is_abort = (req_kind == RRM_KIND_ABORT);
+  assign alloc_valid = take && req_in_range && is_read && !req_live;
+  assign dup_read = take && req_in_range && is_read && req_live;
+  assign abort_live = take && is_abort && req_live;
+  assign bad_request = take && !(is_read && req_in_range) && !abort_live;
+
+  // DESCRIPTOR FIELDS
+  wire [   RRM_WL_W-1:0] req_wl;
+  wire [ RRM_ZONE_W-1:0] req_zone;
+  wire [RRM_BUDGET_W-1:0] req_budget;
+  wire [RRM_BUDGET_W-1:0] budget;
+  wire [ RRM_USEC_W-1:0] deadline;
+  wire [  RRM_DSC_W-1:0] descriptor;
+
+  assign req_wl = req_data[RRM_REQ_WL_LSB+:RRM_WL_W];
+  assign req_zone = (req_wl >= cfg_zone2) ? 2'd3 :
+                    (req_wl >= cfg_zone1) ? 2'd2 :
+                    (req_wl >= cfg_zone0) ? 2'd1 : 2'd0;
+  assign req_budget = req_data[RRM_REQ_BUDGET_LSB+:RRM_BUDGET_W];
+  assign budget = (req_budget != {RRM_BUDGET_W{1'b0}}) ? req_budget : cfg_time_budget;
+  assign deadline = usec_now + {{(RRM_USEC_W - RRM_BUDGET_W) {1'b0}}, budget};
+
+  assign descriptor[RRM_DSC_DIE_LSB+:RRM_DIE_W] = req_data[RRM_REQ_DIE_LSB+:RRM_DIE_W];
+  assign descriptor[RRM_DSC_PLANE_LSB+:RRM_PLANE_W] = req_data[RRM_REQ_PLANE_LSB+:RRM_PLANE_W];
+  assign descriptor[RRM_DSC_BLOCK_LSB+:RRM_BLOCK_W] = req_data[RRM_REQ_BLOCK_LSB+:RRM_BLOCK_W];
+  assign descriptor[RRM_DSC_WL_LSB+:RRM_WL_W] = req_wl;
+  assign descriptor[RRM_DSC_ZONE_LSB+:RRM_ZONE_W] = req_zone;
+  assign descriptor[RRM_DSC_PT_LSB+:RRM_PT_W] = req_data[RRM_REQ_PT_LSB+:RRM_PT_W];
+  assign descriptor[RRM_DSC_CWMASK_LSB+:RRM_CW_COUNT] = req_data[RRM_REQ_CWMASK_LSB+:RRM_CW_COUNT];
+  assign descriptor[RRM_DSC_HOST_BIT] = req_data[RRM_REQ_HOST_BIT];
+  assign descriptor[RRM_DSC_BANK_BIT] = active_bank;
+  assign descriptor[RRM_DSC_DEADLINE_LSB+:RRM_USEC_W] = deadline;
+  assign descriptor[RRM_DSC_BUF_LSB+:RRM_BUF_W] = req_data[RRM_REQ_BUF_LSB+:RRM_BUF_W];
+
+  // CONTEXT TABLE WRITE
+  assign alloc_ctx = req_ctx;
+  assign alloc_gen = req_gen + 1'b1;
+  assign alloc_deadline = deadline;
+
+  // BROADCAST REGISTERS
+  reg                 desc_valid_reg;
+  reg [RRM_CTX_W-1:0] desc_ctx_reg;
+  reg [RRM_GEN_W-1:0] desc_gen_reg;
+  reg [RRM_DSC_W-1:0] desc_data_reg;
+  reg                 cnt_requests_reg;
+  reg                 cnt_dup_tag_reg;
+  reg                 cnt_bad_req_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      desc_valid_reg   <= 1'b0;
+      cnt_requests_reg <= 1'b0;
+      cnt_dup_tag_reg  <= 1'b0;
+      cnt_bad_req_reg  <= 1'b0;
+    end else begin
+      desc_valid_reg   <= alloc_valid;
+      cnt_requests_reg <= alloc_valid && host_take;
+      cnt_dup_tag_reg  <= dup_read;
+      cnt_bad_req_reg  <= bad_request;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (alloc_valid) begin
+      desc_ctx_reg  <= alloc_ctx;
+      desc_gen_reg  <= alloc_gen;
+      desc_data_reg <= descriptor;
+    end
+  end
+
+  assign desc_wr_valid = desc_valid_reg;
+  assign desc_wr_ctx = desc_ctx_reg;
+  assign desc_wr_data = desc_data_reg;
+
+  assign lookup_valid = desc_valid_reg;
+  assign lookup_ctx = desc_ctx_reg;
+  assign lookup_gen = desc_gen_reg;
+  assign lookup_die = desc_data_reg[RRM_DSC_DIE_LSB+:RRM_DIE_W];
+  assign lookup_block = desc_data_reg[RRM_DSC_BLOCK_LSB+:RRM_BLOCK_W];
+  assign lookup_zone = desc_data_reg[RRM_DSC_ZONE_LSB+:RRM_ZONE_W];
+  assign lookup_pt = desc_data_reg[RRM_DSC_PT_LSB+:RRM_PT_W];
+  assign lookup_host = desc_data_reg[RRM_DSC_HOST_BIT];
+  assign lookup_cwmask = desc_data_reg[RRM_DSC_CWMASK_LSB+:RRM_CW_COUNT];
+
+  assign bind_valid = desc_valid_reg;
+  assign bind_bank = desc_data_reg[RRM_DSC_BANK_BIT];
+
+  assign cnt_requests = cnt_requests_reg;
+  assign cnt_dup_tag = cnt_dup_tag_reg;
+  assign cnt_bad_req = cnt_bad_req_reg;
+
+  // ABORT QUEUE
+  // Sized for one abort per context. Repeated aborts of one tag can still fill it, and intake
+  // then stops accepting requests until the policy drains it, so no abort is dropped.
+  wire                   abt_in_ready;
+  wire [      ABT_W-1:0] abt_data;
+  wire [ABT_LEVEL_W-1:0] abt_level;
+
+  assign abt_room = abt_in_ready;
+
+  rrm_fifo #(
+      .WIDTH(ABT_W),
+      .DEPTH(CTX_TOTAL)
+  ) u_abt_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (abort_live),
+      .in_ready (abt_in_ready),
+      .in_data  ({req_gen, req_ctx}),
+      .out_valid(abt_valid),
+      .out_ready(abt_ready),
+      .out_data (abt_data),
+      .level    (abt_level)
+  );
+
+  assign abt_ctx = abt_data[0+:RRM_CTX_W];
+  assign abt_gen = abt_data[RRM_CTX_W+:RRM_GEN_W];
+
+  wire unused_ok = ^abt_level;
+
+endmodule

@@ -1,0 +1,265 @@
+// Job intake, context table and completion, wired together.
+module rrm_jobs #(
+    parameter integer CTX_COUNT = 256,
+    parameter integer XOR_EN = 1
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // HOST REQUESTS
+    input  wire         s_req_tvalid,
+    output wire         s_req_tready,
+    input  wire [127:0] s_req_tdata,
+
+    // HOST COMPLETIONS
+    output wire         m_cpl_tvalid,
+    input  wire         m_cpl_tready,
+    output wire [127:0] m_cpl_tdata,
+
+    // ADMISSION
+    input wire cache_ready,
+    input wire first_room,
+
+    // DESCRIPTOR BROADCAST
+    output wire         desc_wr_valid,
+    output wire [  8:0] desc_wr_ctx,
+    output wire [110:0] desc_wr_data,
+
+    // LOOKUP REQUEST
+    output wire        lookup_valid,
+    output wire [ 8:0] lookup_ctx,
+    output wire [ 3:0] lookup_gen,
+    output wire [ 6:0] lookup_die,
+    output wire [13:0] lookup_block,
+    output wire [ 1:0] lookup_zone,
+    output wire [ 1:0] lookup_pt,
+    output wire        lookup_host,
+    output wire [ 3:0] lookup_cwmask,
+
+    // BANK ACCOUNTING
+    output wire bind_valid,
+    output wire bind_bank,
+    output wire release_valid,
+    output wire release_bank,
+
+    // TIMER EVENTS
+    output wire       tev_valid,
+    input  wire       tev_ready,
+    output wire [8:0] tev_ctx,
+    output wire [3:0] tev_gen,
+    output wire       tev_kind,
+    output wire [5:0] tev_step,
+
+    // DECODE TIMER ARM
+    input wire       arm_valid,
+    input wire [8:0] arm_ctx,
+    input wire [5:0] arm_step,
+    input wire       arm_on,
+
+    // ABORT EVENTS
+    output wire       abt_valid,
+    input  wire       abt_ready,
+    output wire [8:0] abt_ctx,
+    output wire [3:0] abt_gen,
+
+    // COMPLETIONS FROM THE POLICY
+    input wire         cmp_valid,
+    input wire [  8:0] cmp_ctx,
+    input wire [  3:0] cmp_gen,
+    input wire [  3:0] cmp_status,
+    input wire [  3:0] cmp_pass,
+    input wire [  2:0] cmp_method,
+    input wire         cmp_hit,
+    input wire         cmp_clamp,
+    input wire         cmp_untrusted,
+    input wire [  7:0] cmp_reads,
+    input wire [  5:0] cmp_step,
+    input wire         cmp_update,
+    input wire [ 14:0] cmp_upd_levels,
+    input wire [104:0] cmp_upd_offsets,
+    input wire [  7:0] cmp_upd_blkgen,
+
+    // CACHE UPDATE
+    output wire         upd_valid,
+    input  wire         upd_ready,
+    output wire [  6:0] upd_die,
+    output wire [ 13:0] upd_block,
+    output wire [  1:0] upd_zone,
+    output wire [  1:0] upd_pt,
+    output wire [ 14:0] upd_levels,
+    output wire [104:0] upd_offsets,
+    output wire [  7:0] upd_blkgen,
+
+    // CONFIGURATION AND TIME
+    input wire [ 9:0] cfg_zone0,
+    input wire [ 9:0] cfg_zone1,
+    input wire [ 9:0] cfg_zone2,
+    input wire [15:0] cfg_time_budget,
+    input wire [15:0] cfg_dec_deadline,
+    input wire        active_bank,
+    input wire [19:0] usec_now,
+
+    // EVENT COUNTS
+    output wire cnt_requests,
+    output wire cnt_completions,
+    output wire cnt_dup_tag,
+    output wire cnt_bad_req,
+
+    // XOR MEMBER JOBS
+    input  wire         mreq_valid,
+    output wire         mreq_ready,
+    input  wire [  8:0] mreq_ctx,
+    input  wire [127:0] mreq_data,
+    output wire         xcpl_valid,
+    input  wire         xcpl_ready,
+    output wire [  8:0] xcpl_ctx,
+    output wire [  3:0] xcpl_gen,
+    output wire [  3:0] xcpl_status,
+    output wire [  3:0] xcpl_pass
+);
+
+  `include "rrm_defs.vh"
+
+  localparam integer CTX_TOTAL = CTX_COUNT + ((XOR_EN != 0) ? RRM_MEMBER_CTX : 0);
+
+  // INTERNAL CHANNELS
+  wire [          CTX_TOTAL-1:0] live_vector;
+  wire [RRM_GEN_W*CTX_TOTAL-1:0] gen_vector;
+  wire                           alloc_valid;
+  wire [          RRM_CTX_W-1:0] alloc_ctx;
+  wire [          RRM_GEN_W-1:0] alloc_gen;
+  wire [         RRM_USEC_W-1:0] alloc_deadline;
+  wire                           free_valid;
+  wire [          RRM_CTX_W-1:0] free_ctx;
+
+  // INTAKE
+  rrm_intake #(
+      .CTX_COUNT(CTX_COUNT),
+      .XOR_EN   (XOR_EN),
+      .CTX_TOTAL(CTX_TOTAL)
+  ) u_intake (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_req_tvalid   (s_req_tvalid),
+      .s_req_tready   (s_req_tready),
+      .s_req_tdata    (s_req_tdata),
+      .mreq_valid     (mreq_valid),
+      .mreq_ready     (mreq_ready),
+      .mreq_ctx       (mreq_ctx),
+      .mreq_data      (mreq_data),
+      .cache_ready    (cache_ready),
+      .first_room     (first_room),
+      .cfg_zone0      (cfg_zone0),
+      .cfg_zone1      (cfg_zone1),
+      .cfg_zone2      (cfg_zone2),
+      .cfg_time_budget(cfg_time_budget),
+      .active_bank    (active_bank),
+      .usec_now       (usec_now),
+      .live_vector    (live_vector),
+      .gen_vector     (gen_vector),
+      .alloc_valid    (alloc_valid),
+      .alloc_ctx      (alloc_ctx),
+      .alloc_gen      (alloc_gen),
+      .alloc_deadline (alloc_deadline),
+      .desc_wr_valid  (desc_wr_valid),
+      .desc_wr_ctx    (desc_wr_ctx),
+      .desc_wr_data   (desc_wr_data),
+      .lookup_valid   (lookup_valid),
+      .lookup_ctx     (lookup_ctx),
+      .lookup_gen     (lookup_gen),
+      .lookup_die     (lookup_die),
+      .lookup_block   (lookup_block),
+      .lookup_zone    (lookup_zone),
+      .lookup_pt      (lookup_pt),
+      .lookup_host    (lookup_host),
+      .lookup_cwmask  (lookup_cwmask),
+      .bind_valid     (bind_valid),
+      .bind_bank      (bind_bank),
+      .abt_valid      (abt_valid),
+      .abt_ready      (abt_ready),
+      .abt_ctx        (abt_ctx),
+      .abt_gen        (abt_gen),
+      .cnt_requests   (cnt_requests),
+      .cnt_dup_tag    (cnt_dup_tag),
+      .cnt_bad_req    (cnt_bad_req)
+  );
+
+  // CONTEXT TABLE AND SWEEP
+  rrm_ctx #(
+      .CTX_TOTAL(CTX_TOTAL)
+  ) u_ctx (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .alloc_valid     (alloc_valid),
+      .alloc_ctx       (alloc_ctx),
+      .alloc_gen       (alloc_gen),
+      .alloc_deadline  (alloc_deadline),
+      .free_valid      (free_valid),
+      .free_ctx        (free_ctx),
+      .live_vector     (live_vector),
+      .gen_vector      (gen_vector),
+      .arm_valid       (arm_valid),
+      .arm_ctx         (arm_ctx),
+      .arm_step        (arm_step),
+      .arm_on          (arm_on),
+      .tev_valid       (tev_valid),
+      .tev_ready       (tev_ready),
+      .tev_ctx         (tev_ctx),
+      .tev_gen         (tev_gen),
+      .tev_kind        (tev_kind),
+      .tev_step        (tev_step),
+      .usec_now        (usec_now),
+      .cfg_dec_deadline(cfg_dec_deadline)
+  );
+
+  // COMPLETION
+  rrm_cpl #(
+      .CTX_COUNT(CTX_COUNT),
+      .CTX_TOTAL(CTX_TOTAL)
+  ) u_cpl (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .desc_wr_valid  (desc_wr_valid),
+      .desc_wr_ctx    (desc_wr_ctx),
+      .desc_wr_data   (desc_wr_data),
+      .cmp_valid      (cmp_valid),
+      .cmp_ctx        (cmp_ctx),
+      .cmp_gen        (cmp_gen),
+      .cmp_status     (cmp_status),
+      .cmp_pass       (cmp_pass),
+      .cmp_method     (cmp_method),
+      .cmp_hit        (cmp_hit),
+      .cmp_clamp      (cmp_clamp),
+      .cmp_untrusted  (cmp_untrusted),
+      .cmp_reads      (cmp_reads),
+      .cmp_step       (cmp_step),
+      .cmp_update     (cmp_update),
+      .cmp_upd_levels (cmp_upd_levels),
+      .cmp_upd_offsets(cmp_upd_offsets),
+      .cmp_upd_blkgen (cmp_upd_blkgen),
+      .m_cpl_tvalid   (m_cpl_tvalid),
+      .m_cpl_tready   (m_cpl_tready),
+      .m_cpl_tdata    (m_cpl_tdata),
+      .xcpl_valid     (xcpl_valid),
+      .xcpl_ready     (xcpl_ready),
+      .xcpl_ctx       (xcpl_ctx),
+      .xcpl_gen       (xcpl_gen),
+      .xcpl_status    (xcpl_status),
+      .xcpl_pass      (xcpl_pass),
+      .upd_valid      (upd_valid),
+      .upd_ready      (upd_ready),
+      .upd_die        (upd_die),
+      .upd_block      (upd_block),
+      .upd_zone       (upd_zone),
+      .upd_pt         (upd_pt),
+      .upd_levels     (upd_levels),
+      .upd_offsets    (upd_offsets),
+      .upd_blkgen     (upd_blkgen),
+      .free_valid     (free_valid),
+      .free_ctx       (free_ctx),
+      .release_valid  (release_valid),
+      .release_bank   (release_bank),
+      .cnt_completions(cnt_completions)
+  );
+
+endmodule
