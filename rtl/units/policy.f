@@ -1,0 +1,4 @@
+rtl/units/rrm_policy_tables.v
+rtl/units/rrm_policy_job.v
+rtl/units/rrm_policy.v
+rtl/units/rrm_dec_arb.v

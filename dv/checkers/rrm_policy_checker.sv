@@ -1,0 +1,158 @@
+// Pipeline, queue and completion checks for the retry policy engine.
+module rrm_policy_checker #(
+    parameter integer CTX_TOTAL = 272
+) (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       grant_valid,
+    input wire [8:0] pick_ctx,
+    input wire       s1_valid,
+    input wire [8:0] s1_ctx,
+    input wire       s2_valid,
+    input wire [8:0] s2_ctx,
+    input wire       s3_valid,
+    input wire [8:0] s3_ctx,
+    input wire       s3_dispatch,
+    input wire       s3_remove,
+    input wire       s3_complete,
+    input wire       stepq_in_ready,
+    input wire       rmq_in_ready,
+    input wire       first_push,
+    input wire       firstq_in_ready,
+    input wire       step_valid,
+    input wire       step_ready,
+    input wire [8:0] step_ctx,
+    input wire [5:0] step_num,
+    input wire       rm_valid,
+    input wire       rm_ready,
+    input wire [8:0] rm_ctx,
+    input wire [3:0] rm_gen,
+    input wire       result_valid,
+    input wire [8:0] result_ctx,
+    input wire       cmp_valid,
+    input wire [8:0] cmp_ctx,
+    input wire [3:0] cmp_gen,
+    input wire [3:0] cmp_status,
+    input wire       cmp_update
+);
+
+  `include "rrm_defs.vh"
+
+  // ONE EVENT PER JOB IN FLIGHT
+  a_no_overlap_s1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_valid && s1_valid |-> pick_ctx != s1_ctx);
+
+  a_no_overlap_s2 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_valid && s2_valid |-> pick_ctx != s2_ctx);
+
+  a_no_overlap_s3 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_valid && s3_valid |-> pick_ctx != s3_ctx);
+
+  // ONE MAIN ACTION PER EVENT
+  a_one_action :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {s3_dispatch, s3_remove, s3_complete}
+  ));
+
+  // OUTPUT QUEUES NEVER FULL
+  a_step_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_dispatch |-> stepq_in_ready);
+
+  a_rm_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_remove |-> rmq_in_ready);
+
+  a_first_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) first_push |-> firstq_in_ready);
+
+  // HANDSHAKES
+  a_step_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_valid && !step_ready |=> step_valid && $stable(
+      step_ctx
+  ) && $stable(
+      step_num
+  ));
+
+  a_rm_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rm_valid && !rm_ready |=> rm_valid && $stable(
+      rm_ctx
+  ) && $stable(
+      rm_gen
+  ));
+
+  // CACHE UPDATE ONLY ON SUCCESS
+  a_update_ok :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmp_valid && cmp_update |-> cmp_status == RRM_ST_OK);
+
+  // ONE COMPLETION PER ALLOCATION
+  // A start record marks a new allocation of the context and clears its entry.
+  localparam integer CTX_AW = $clog2(CTX_TOTAL);
+
+  reg [CTX_TOTAL-1:0] completed_reg;
+  reg [          3:0] completed_gen_reg[0:CTX_TOTAL-1];
+  reg                 repeat_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      completed_reg <= {CTX_TOTAL{1'b0}};
+      repeat_reg    <= 1'b0;
+    end else begin
+      repeat_reg <= 1'b0;
+      if (cmp_valid && (cmp_ctx < CTX_TOTAL)) begin
+        repeat_reg <= completed_reg[cmp_ctx[CTX_AW-1:0]] &&
+            (completed_gen_reg[cmp_ctx[CTX_AW-1:0]] == cmp_gen);
+        completed_reg[cmp_ctx[CTX_AW-1:0]] <= 1'b1;
+        completed_gen_reg[cmp_ctx[CTX_AW-1:0]] <= cmp_gen;
+      end
+      if (result_valid && (result_ctx < CTX_TOTAL)) begin
+        completed_reg[result_ctx[CTX_AW-1:0]] <= 1'b0;
+      end
+    end
+  end
+
+  a_once_per_allocation :
+  assert property (@(posedge clk) disable iff (!rst_n) !repeat_reg);
+
+endmodule
+
+bind rrm_policy rrm_policy_checker #(
+    .CTX_TOTAL(CTX_TOTAL)
+) u_rrm_policy_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .grant_valid    (grant_valid),
+    .pick_ctx       (pick_ctx),
+    .s1_valid       (s1_valid_reg),
+    .s1_ctx         (s1_ctx_reg),
+    .s2_valid       (s2_valid_reg),
+    .s2_ctx         (s2_ctx_reg),
+    .s3_valid       (s3_valid_reg),
+    .s3_ctx         (s3_ctx_reg),
+    .s3_dispatch    (s3_dispatch_reg),
+    .s3_remove      (s3_remove_reg),
+    .s3_complete    (s3_complete_reg),
+    .stepq_in_ready (stepq_in_ready),
+    .rmq_in_ready   (rmq_in_ready),
+    .first_push     (result_valid && first_in_range),
+    .firstq_in_ready(firstq_in_ready),
+    .step_valid     (step_valid),
+    .step_ready     (step_ready),
+    .step_ctx       (step_ctx),
+    .step_num       (step_num),
+    .rm_valid       (rm_valid),
+    .rm_ready       (rm_ready),
+    .rm_ctx         (rm_ctx),
+    .rm_gen         (rm_gen),
+    .result_valid   (result_valid),
+    .result_ctx     (result_ctx),
+    .cmp_valid      (cmp_valid),
+    .cmp_ctx        (cmp_ctx),
+    .cmp_gen        (cmp_gen),
+    .cmp_status     (cmp_status),
+    .cmp_update     (cmp_update)
+);
