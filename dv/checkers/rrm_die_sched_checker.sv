@@ -1,0 +1,197 @@
+// Op ordering, tracker and handshake checks for the die scheduler.
+module rrm_die_sched_checker #(
+    parameter integer DIE_COUNT = 128,
+    parameter integer DIE_IDX_W = 7
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire         opq_valid,
+    input wire         opq_ready,
+    input wire [  8:0] opq_ctx,
+    input wire [  3:0] opq_gen,
+    input wire [  3:0] opq_seq,
+    input wire [  2:0] opq_type,
+    input wire [  6:0] opq_die,
+    input wire [  1:0] opq_pt,
+    input wire         opq_bank,
+    input wire [  5:0] opq_step,
+    input wire [104:0] opq_offsets,
+    input wire [  3:0] opq_mask,
+    input wire [  3:0] opq_syn_mask,
+    input wire         opq_soft,
+    input wire [  2:0] opq_slot,
+    input wire [  3:0] opq_slot_gen,
+    input wire [  2:0] opq_sense,
+
+    input wire       sev_valid,
+    input wire       sev_ready,
+    input wire [8:0] sev_ctx,
+    input wire [3:0] sev_gen,
+    input wire [5:0] sev_step,
+    input wire [2:0] sev_result,
+
+    input wire s_opst_tready,
+
+    input wire                 issue_op_fire,
+    input wire [DIE_IDX_W-1:0] issue_die,
+    input wire [DIE_COUNT-1:0] wait_state,
+    input wire [DIE_COUNT-1:0] own_state,
+    input wire [DIE_COUNT-1:0] out_of_service,
+    input wire [DIE_COUNT-1:0] taint_state,
+    input wire                 pick_fire,
+    input wire [DIE_COUNT-1:0] grant,
+    input wire [DIE_COUNT-1:0] eligible,
+    input wire                 fb_push,
+    input wire                 fb_in_ready,
+    input wire                 ev_push,
+    input wire                 ev_in_ready,
+    input wire [         29:0] level_pt_map
+);
+
+`include "rrm_defs.vh"
+
+  // TRACKER VIEW OF THE REQUESTED DIE
+  wire [RRM_LEVELS-1:0] level_known;
+  wire [RRM_LEVELS-1:0] level_equal;
+  wire [RRM_LEVELS-1:0] level_used;
+  wire [DIE_IDX_W-1:0] opq_die_index;
+
+  assign opq_die_index = opq_die[DIE_IDX_W-1:0];
+
+  genvar level;
+  generate
+    for (level = 0; level < RRM_LEVELS; level = level + 1) begin : g_level
+      assign level_known[level] = u_track.g_level[level].known_reg[opq_die_index];
+      assign level_equal[level] = (u_track.g_level[level].value_reg[opq_die_index] ==
+                                   opq_offsets[level*RRM_OFS_W+:RRM_OFS_W]);
+      assign level_used[level] = (level_pt_map[level*RRM_PT_W+:RRM_PT_W] == opq_pt);
+    end
+  endgenerate
+
+  wire opq_first_cycle;
+  wire opq_access;
+
+  assign opq_access = (opq_type == RRM_OP_READ) || (opq_type == RRM_OP_SENSE);
+
+  reg opq_held_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      opq_held_reg <= 1'b0;
+    end else begin
+      opq_held_reg <= opq_valid && !opq_ready;
+    end
+  end
+  assign opq_first_cycle = opq_valid && !opq_held_reg;
+
+  // TRACKER INVARIANT
+  a_access_levels_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      opq_first_cycle && opq_access |-> &(~level_used | (level_known & level_equal)));
+
+  // A held access may only lose its levels to a die-invalidate, which taints the step.
+  a_held_access_tainted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      opq_valid && opq_access && !(&(~level_used | (level_known & level_equal)))
+      |-> taint_state[opq_die_index]);
+
+  // ONE OP PER DIE
+  a_one_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_op_fire |-> !wait_state[issue_die]);
+
+  a_outstanding_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) (wait_state & ~own_state) == '0);
+
+  a_no_op_out_of_service :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      opq_valid |-> !out_of_service[opq_die_index]);
+
+  a_request_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      opq_valid |-> wait_state[opq_die_index]);
+
+  a_die_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      opq_valid |-> ({1'b0, opq_die} < DIE_COUNT));
+
+  a_restore_identity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      opq_valid && (opq_type == RRM_OP_RESTORE) |-> (opq_ctx == RRM_CTX_NONE) && (opq_offsets == '0));
+
+  // PICKER
+  a_grant_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_fire |-> $onehot(grant));
+
+  a_grant_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_fire |-> (grant & ~eligible) == '0);
+
+  // BUFFERS NEVER OVERFLOW
+  a_first_buffer_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fb_push |-> fb_in_ready);
+
+  a_event_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_push |-> ev_in_ready);
+
+  // HANDSHAKES
+  a_opq_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      opq_valid && !opq_ready |=> opq_valid &&
+      $stable({opq_ctx, opq_gen, opq_seq, opq_type, opq_die, opq_pt, opq_bank, opq_step}) &&
+      $stable({opq_offsets, opq_mask, opq_syn_mask, opq_soft, opq_slot, opq_slot_gen, opq_sense}));
+
+  a_sev_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sev_valid && !sev_ready |=> sev_valid &&
+      $stable({sev_ctx, sev_gen, sev_step, sev_result}));
+
+  a_status_ready :
+  assert property (@(posedge clk) rst_n |-> s_opst_tready);
+
+endmodule
+
+bind rrm_die_sched rrm_die_sched_checker #(
+    .DIE_COUNT(DIE_COUNT),
+    .DIE_IDX_W(DIE_IDX_W)
+) u_rrm_die_sched_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .opq_valid     (opq_valid),
+    .opq_ready     (opq_ready),
+    .opq_ctx       (opq_ctx),
+    .opq_gen       (opq_gen),
+    .opq_seq       (opq_seq),
+    .opq_type      (opq_type),
+    .opq_die       (opq_die),
+    .opq_pt        (opq_pt),
+    .opq_bank      (opq_bank),
+    .opq_step      (opq_step),
+    .opq_offsets   (opq_offsets),
+    .opq_mask      (opq_mask),
+    .opq_syn_mask  (opq_syn_mask),
+    .opq_soft      (opq_soft),
+    .opq_slot      (opq_slot),
+    .opq_slot_gen  (opq_slot_gen),
+    .opq_sense     (opq_sense),
+    .sev_valid     (sev_valid),
+    .sev_ready     (sev_ready),
+    .sev_ctx       (sev_ctx),
+    .sev_gen       (sev_gen),
+    .sev_step      (sev_step),
+    .sev_result    (sev_result),
+    .s_opst_tready (s_opst_tready),
+    .issue_op_fire (issue_op_fire),
+    .issue_die     (issue_die_reg),
+    .wait_state    (wait_reg),
+    .own_state     (own_reg),
+    .out_of_service(out_of_service_reg),
+    .taint_state   (taint_reg),
+    .pick_fire     (pick_fire),
+    .grant         (grant),
+    .eligible      (eligible),
+    .fb_push       (u_enqueue.fb_push),
+    .fb_in_ready   (u_enqueue.fb_in_ready),
+    .ev_push       (ev_push),
+    .ev_in_ready   (ev_in_ready),
+    .level_pt_map  (level_pt[opq_bank])
+);

@@ -1,0 +1,1599 @@
+// Unit testbench of rrm_die_sched against a C++ model of the die-op protocol.
+#include "Vrrm_die_sched.h"
+#include "verilated.h"
+
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <functional>
+#include <map>
+#include <random>
+#include <string>
+#include <vector>
+
+#ifndef TB_DIE_COUNT
+#define TB_DIE_COUNT 16
+#endif
+#ifndef TB_CTX_TOTAL
+#define TB_CTX_TOTAL 80
+#endif
+
+namespace {
+
+// ENCODINGS FROM THE SHARED DEFINITIONS
+constexpr int kLevels = 15;
+constexpr int kCtxNone = 0x1FF;
+enum OpType { OP_SET = 0, OP_READ = 1, OP_SENSE = 2, OP_DATA_OUT = 3, OP_RESTORE = 4 };
+enum StepResult { SR_DONE = 0, SR_TIMEOUT = 1, SR_ERROR = 2, SR_TAINTED = 3, SR_REMOVED = 4, SR_NOT_QUEUED = 5 };
+enum DieCmd { CMD_INVALIDATE = 1, CMD_RESTORE = 2, CMD_RELEASE = 3 };
+constexpr uint16_t kLevelMapAddr = 0x5040;
+constexpr int kDies = TB_DIE_COUNT;
+constexpr int kContexts = TB_CTX_TOTAL;
+constexpr int kUsecPeriod = 4;
+constexpr int kChannels = 4;
+
+const char* op_name(int type) {
+  static const char* names[] = {"SET", "READ", "SENSE", "DATA_OUT", "RESTORE", "?", "?", "?"};
+  return names[type & 7];
+}
+
+uint8_t crc8(uint32_t word) {
+  uint8_t crc = 0;
+  for (int byte = 0; byte < 4; ++byte) {
+    crc ^= static_cast<uint8_t>(word >> (8 * byte));
+    for (int bit = 0; bit < 8; ++bit) crc = (crc & 0x80) ? static_cast<uint8_t>((crc << 1) ^ 0x07) : static_cast<uint8_t>(crc << 1);
+  }
+  return crc;
+}
+
+void put_bits(uint32_t* words, int lsb, int width, uint64_t value) {
+  for (int i = 0; i < width; ++i) {
+    int bit = lsb + i;
+    uint32_t mask = 1u << (bit % 32);
+    if ((value >> i) & 1) words[bit / 32] |= mask;
+    else words[bit / 32] &= ~mask;
+  }
+}
+
+uint64_t get_bits(const uint32_t* words, int lsb, int width) {
+  uint64_t value = 0;
+  for (int i = 0; i < width; ++i) {
+    int bit = lsb + i;
+    value |= static_cast<uint64_t>((words[bit / 32] >> (bit % 32)) & 1) << i;
+  }
+  return value;
+}
+
+struct Offsets {
+  int level[kLevels] = {};
+  bool operator==(const Offsets& other) const {
+    for (int i = 0; i < kLevels; ++i)
+      if (level[i] != other.level[i]) return false;
+    return true;
+  }
+};
+
+void pack_offsets(uint32_t* words, const Offsets& offsets) {
+  for (int i = 0; i < kLevels; ++i) put_bits(words, 7 * i, 7, static_cast<uint64_t>(offsets.level[i] & 0x7F));
+}
+
+Offsets unpack_offsets(const uint32_t* words) {
+  Offsets offsets;
+  for (int i = 0; i < kLevels; ++i) {
+    int raw = static_cast<int>(get_bits(words, 7 * i, 7));
+    offsets.level[i] = (raw & 0x40) ? raw - 128 : raw;
+  }
+  return offsets;
+}
+
+// MODEL RECORDS
+struct Step {
+  int num = 0;
+  int die = 0;
+  bool host = true;
+  int pt = 0;
+  Offsets offsets;
+  int mask = 0;
+  int syn = 0;
+  bool soft = false;
+  int senses = 0;
+  int slots[4] = {};
+  int slot_gens[4] = {};
+};
+
+struct Job {
+  bool live = false;
+  int gen = 0;
+  bool bank = false;
+  bool step_open = false;
+  bool step_submitted = false;
+  Step step;
+  int phase = 0;
+  int sense = 0;
+  int codeword = 0;
+  bool op_out = false;
+  int ops_issued = 0;
+  bool bad_read = false;
+  bool expect_done = false;
+  bool fail_sent = false;
+  bool withheld = false;
+  bool invalidated = false;
+  bool rm_sent = false;
+  bool oos_seen = false;
+  int steps_done = 0;
+  uint64_t result_cycle = 0;
+  bool measure = false;
+  bool first_op_seen = false;
+  bool fresh = false;
+  int last_result = -1;
+};
+
+struct Op {
+  uint64_t cycle;
+  int die, type, ctx, gen, seq, step, pt, bank, mask, syn, soft, slot, slot_gen, sense;
+  Offsets offsets;
+};
+
+struct PendingStatus {
+  uint64_t due;
+  Op op;
+  int result;  // 0 OK, 1 FAIL
+  bool corrupt;
+};
+
+struct Die {
+  Offsets real;
+  bool busy = false;
+  Op out{};
+  int last_seq = 0;
+  uint64_t continue_since = 0;
+  bool withheld = false;
+  bool out_of_service = false;
+  uint64_t service_cycle = 0;
+  bool restore_allowed = false;
+};
+
+struct Stats {
+  int passed = 0;
+  int failed = 0;
+};
+
+Stats g_stats;
+
+// TEST ENVIRONMENT
+class Env {
+ public:
+  explicit Env(uint32_t seed) : rng_(seed) {
+    dut_ = new Vrrm_die_sched;
+    for (int i = 0; i < kContexts; ++i) free_ctx_.push_back(i);
+    for (int die = 0; die < kDies; ++die)
+      for (int i = 0; i < kLevels; ++i) dies_[die].real.level[i] = rand_range(-60, 60);
+    for (int bank = 0; bank < 2; ++bank)
+      for (int i = 0; i < kLevels; ++i) level_pt_[bank][i] = (i + bank) % 4;
+  }
+  ~Env() {
+    dut_->final();
+    delete dut_;
+  }
+
+  // Configuration and knobs
+  int cfg_host_burst = 4;
+  int cfg_first_age = 8;
+  int cfg_op_timeout = 30;
+  bool cfg_auto_restore = false;
+  int opq_ready_pct = 100;
+  int sev_ready_pct = 100;
+  int status_min = 2;
+  int status_max = 12;
+  int fail_pct = 0;
+  int corrupt_pct = 0;
+  int withhold_pct = 0;
+  int stale_pct = 0;
+  int invalidate_pct = 0;
+  int rm_pct = 0;
+  int stuck_channel = -1;
+  bool policy_auto = true;
+  int max_steps = 6;
+  int soft_pct = 0;
+  int offset_variants = 3;
+  int force_bank = -1;
+  std::vector<int> held_dies;
+
+  // Results
+  std::vector<Op> op_log;
+  std::vector<std::string> errors;
+  std::vector<std::pair<int, int>> events;  // ctx, result
+  int count_stale = 0;
+  int count_corrupt = 0;
+  int count_timeout = 0;
+  int count_error = 0;
+  int expect_stale = 0;
+  int expect_corrupt = 0;
+  int expect_error = 0;
+  int jobs_done = 0;
+  std::vector<int> latencies;
+  int first_run = 0;
+  int first_run_max = 0;
+  uint64_t cycle = 0;
+
+  Vrrm_die_sched* dut() { return dut_; }
+
+  int rand_range(int low, int high) { return std::uniform_int_distribution<int>(low, high)(rng_); }
+  bool chance(int pct) { return rand_range(0, 99) < pct; }
+
+  void error(const std::string& text) {
+    if (errors.size() < 20) {
+      char buffer[64];
+      std::snprintf(buffer, sizeof(buffer), "cycle %llu: ", static_cast<unsigned long long>(cycle));
+      errors.push_back(buffer + text);
+    }
+  }
+
+  // Reset and table load
+  void reset() {
+    Vrrm_die_sched* d = dut_;
+    clear_inputs();
+    d->rst_n = 0;
+    for (int i = 0; i < 4; ++i) tick();
+    d->rst_n = 1;
+    load_tables();
+  }
+
+  // Firmware loads the level map of both banks after every reset
+  void load_tables() {
+    Vrrm_die_sched* d = dut_;
+    for (int bank = 0; bank < 2; ++bank) {
+      for (int level = 0; level < kLevels; ++level) {
+        d->tbl_wr_valid = 1;
+        d->tbl_wr_bank = bank;
+        d->tbl_wr_addr = kLevelMapAddr + 4 * level;
+        d->tbl_wr_data = 0xABCD0000u | (0x4u) | static_cast<uint32_t>(level_pt_[bank][level]);
+        tick();
+      }
+    }
+    d->tbl_wr_valid = 0;
+    tick();
+  }
+
+  // Reset in mid-traffic: every job and op is void, the dies keep their offsets.
+  void reset_midway(int cycles) {
+    for (int i = 0; i < kContexts; ++i) {
+      jobs_[i] = Job();
+      rm_outstanding_[i] = 0;
+      free_pending_[i] = false;
+    }
+    free_ctx_.clear();
+    for (int i = 0; i < kContexts; ++i) free_ctx_.push_back(i);
+    requests_.clear();
+    inflight_.clear();
+    step_queue_.clear();
+    rm_queue_.clear();
+    cmd_queue_.clear();
+    op_sent_.clear();
+    statuses_.clear();
+    withheld_.clear();
+    raw_status_.clear();
+    opq_held_ = false;
+    for (int die = 0; die < kDies; ++die) {
+      Offsets real = dies_[die].real;
+      dies_[die] = Die();
+      dies_[die].real = real;
+    }
+    Vrrm_die_sched* d = dut_;
+    clear_inputs();
+    d->rst_n = 0;
+    for (int i = 0; i < cycles; ++i) {
+      d->clk = 0;
+      d->eval();
+      if (d->s_opst_tready) error("s_opst_tready high in reset");
+      tick();
+    }
+    d->rst_n = 1;
+  }
+
+  // Level mask of a page type in a bank
+  int level_mask(bool bank, int pt) const {
+    int mask = 0;
+    for (int i = 0; i < kLevels; ++i)
+      if (level_pt_[bank][i] == pt) mask |= 1 << i;
+    return mask;
+  }
+
+  Offsets random_offsets(int variant_limit) {
+    Offsets offsets;
+    int variant = rand_range(0, variant_limit - 1);
+    for (int i = 0; i < kLevels; ++i) offsets.level[i] = (variant == 0) ? 0 : ((i * 7 + variant * 13) % 41) - 20;
+    return offsets;
+  }
+
+  // Start a job: the request is accepted when first_room is high, as the jobs unit does.
+  int start_job(int die, bool host, int pt, const Offsets& offsets, int mask, bool measure = false) {
+    if (free_ctx_.empty()) return -1;
+    Request request;
+    request.ctx = free_ctx_.front();
+    free_ctx_.pop_front();
+    request.die = die;
+    request.host = host;
+    request.pt = pt;
+    request.offsets = offsets;
+    request.mask = mask;
+    request.bank = (force_bank >= 0) ? (force_bank != 0) : chance(50);
+    request.measure = measure;
+    Job& job = jobs_[request.ctx];
+    job = Job();
+    job.live = true;
+    job.gen = (gen_[request.ctx] = (gen_[request.ctx] + 1) & 15);
+    job.bank = request.bank;
+    job.step_open = true;
+    job.step.num = 0;
+    job.step.die = die;
+    job.step.host = host;
+    job.step.pt = pt;
+    job.step.offsets = offsets;
+    job.step.mask = mask;
+    job.measure = measure;
+    requests_.push_back(request);
+    return request.ctx;
+  }
+
+  // Policy step through step_
+  void submit_step(int ctx, const Step& step) {
+    Job& job = jobs_[ctx];
+    job.step = step;
+    job.step_open = true;
+    job.phase = 0;
+    job.sense = 0;
+    job.codeword = 0;
+    job.op_out = false;
+    job.ops_issued = 0;
+    job.bad_read = false;
+    job.expect_done = false;
+    job.fail_sent = false;
+    job.withheld = false;
+    job.invalidated = false;
+    job.rm_sent = false;
+    job.oos_seen = false;
+    job.first_op_seen = false;
+    step_queue_.push_back(ctx);
+  }
+
+  Step next_step(int ctx, bool same_offsets) {
+    Job& job = jobs_[ctx];
+    Step step = job.step;
+    step.num = (job.step.num + 1) & 63;
+    if (!same_offsets) step.offsets = random_offsets(offset_variants);
+    step.soft = chance(soft_pct);
+    if (step.soft) {
+      step.mask = rand_range(1, 15);
+      step.syn = 0;
+      step.senses = rand_range(1, 5);
+      for (int i = 0; i < 4; ++i) {
+        step.slots[i] = rand_range(0, 7);
+        step.slot_gens[i] = rand_range(0, 15);
+      }
+    } else {
+      step.mask = rand_range(1, 15);
+      step.syn = rand_range(0, 15) & ~step.mask;
+      step.senses = 0;
+    }
+    return step;
+  }
+
+  void remove_job(int ctx) { rm_queue_.push_back(ctx); }
+  void die_command(int die, int op) { cmd_queue_.push_back({die, op}); }
+  void release_held(int die) {
+    for (auto it = held_dies.begin(); it != held_dies.end();)
+      if (*it == die) it = held_dies.erase(it);
+      else ++it;
+  }
+  void send_raw_status(const Op& op, int result, bool corrupt) { raw_status_.push_back({cycle, op, result, corrupt}); }
+  const Job& job(int ctx) const { return jobs_[ctx]; }
+  const Die& die_state(int die) const { return dies_[die]; }
+  std::vector<PendingStatus>& withheld_list() { return withheld_; }
+  void finish_job(int ctx) {
+    jobs_[ctx].live = false;
+    if (rm_outstanding_[ctx]) free_pending_[ctx] = true;
+    else free_ctx_.push_back(ctx);
+  }
+  bool idle() const {
+    for (int i = 0; i < kContexts; ++i)
+      if (jobs_[i].live && jobs_[i].step_open) return false;
+    return requests_.empty() && inflight_.empty() && step_queue_.empty() && rm_queue_.empty();
+  }
+  bool die_has_open_step(int die) const {
+    for (int i = 0; i < kContexts; ++i)
+      if (jobs_[i].live && jobs_[i].step_open && jobs_[i].step.die == die) return true;
+    return false;
+  }
+  void hold_withheld(int die) {
+    for (auto& status : withheld_)
+      if (status.op.die == die) status.due = ~0ull;
+  }
+  void deliver_withheld(int die) {
+    for (auto& status : withheld_)
+      if (status.op.die == die) status.due = cycle;
+  }
+  std::vector<uint64_t> accept_cycles;
+  int open_steps() const {
+    int count = 0;
+    for (int i = 0; i < kContexts; ++i) count += jobs_[i].live && jobs_[i].step_open;
+    return count;
+  }
+
+  // One clock cycle with all models
+  void step_cycle();
+
+  void run(int cycles) {
+    for (int i = 0; i < cycles; ++i) step_cycle();
+  }
+
+  bool run_until(const std::function<bool()>& done, int limit) {
+    for (int i = 0; i < limit; ++i) {
+      if (done()) return true;
+      step_cycle();
+    }
+    return done();
+  }
+
+ private:
+  struct Request {
+    int ctx, die, pt, mask;
+    bool host, bank, measure;
+    Offsets offsets;
+  };
+  struct Inflight {
+    uint64_t cycle;
+    Request request;
+  };
+
+  std::mt19937 rng_;
+  Vrrm_die_sched* dut_;
+  Job jobs_[kContexts];
+  int gen_[kContexts] = {};
+  int rm_outstanding_[kContexts] = {};
+  int rm_gen_[kContexts] = {};
+  bool free_pending_[kContexts] = {};
+  Die dies_[kDies];
+  int level_pt_[2][kLevels];
+  std::deque<int> free_ctx_;
+  std::deque<Request> requests_;
+  std::deque<Inflight> inflight_;
+  std::deque<int> step_queue_;
+  std::deque<int> rm_queue_;
+  std::deque<std::pair<int, int>> cmd_queue_;
+  std::deque<std::pair<uint64_t, int>> op_sent_;
+  std::vector<PendingStatus> statuses_;
+  std::vector<PendingStatus> withheld_;
+  std::vector<PendingStatus> raw_status_;
+  uint64_t usec_ = 0;
+  bool opq_held_ = false;
+
+  void clear_inputs() {
+    Vrrm_die_sched* d = dut_;
+    d->desc_wr_valid = 0;
+    d->result_valid = 0;
+    d->step_valid = 0;
+    d->rm_valid = 0;
+    d->opq_ready = 0;
+    d->sev_ready = 0;
+    d->op_sent_valid = 0;
+    d->s_opst_tvalid = 0;
+    d->die_cmd_valid = 0;
+    d->tbl_wr_valid = 0;
+    d->usec_tick = 0;
+  }
+
+  void tick() {
+    drive_config();
+    dut_->clk = 0;
+    dut_->eval();
+    dut_->clk = 1;
+    dut_->eval();
+    dut_->clk = 0;
+    dut_->eval();
+    ++cycle;
+  }
+
+  void drive_config() {
+    Vrrm_die_sched* d = dut_;
+    d->cfg_host_burst = cfg_host_burst;
+    d->cfg_first_age = cfg_first_age;
+    d->cfg_op_timeout = cfg_op_timeout;
+    d->cfg_auto_restore = cfg_auto_restore;
+    d->usec_tick = (cycle % kUsecPeriod) == 0;
+    if (d->usec_tick) usec_ = (usec_ + 1) & 0xFFFFF;
+    d->usec_now = static_cast<uint32_t>(usec_);
+  }
+
+  void drive_request_side();
+  void drive_policy_side();
+  void drive_channel_side();
+  void observe_opq();
+  void observe_sev();
+  void execute_status(PendingStatus& status);
+  void check_access(const Op& op, Job& job);
+  bool status_allowed(int die) const;
+  uint64_t safe_late_cycle(uint64_t sent) const {
+    return sent + static_cast<uint64_t>(cfg_op_timeout + 3) * kUsecPeriod + 2 * kDies + 16;
+  }
+};
+
+void Env::drive_request_side() {
+  Vrrm_die_sched* d = dut_;
+  // Cache result three cycles after the request handshake
+  d->desc_wr_valid = 0;
+  d->result_valid = 0;
+  for (auto& flight : inflight_) {
+    const Request& r = flight.request;
+    if (flight.cycle + 1 == cycle) {
+      d->desc_wr_valid = 1;
+      d->desc_wr_ctx = r.ctx;
+      uint32_t words[4] = {};
+      put_bits(words, 0, 7, static_cast<uint64_t>(r.die));
+      put_bits(words, 42, 1, r.bank);
+      for (int i = 0; i < 4; ++i) d->desc_wr_data[i] = words[i];
+    }
+    if (flight.cycle + 3 == cycle) {
+      d->result_valid = 1;
+      d->result_ctx = r.ctx;
+      d->result_gen = jobs_[r.ctx].gen;
+      d->result_die = r.die;
+      d->result_host = r.host;
+      d->result_pt = r.pt;
+      d->result_cwmask = r.mask;
+      d->result_hit = 1;
+      d->result_conf = 0;
+      d->result_blkgen = 0;
+      uint32_t words[4] = {};
+      pack_offsets(words, r.offsets);
+      for (int i = 0; i < 4; ++i) d->result_offsets[i] = words[i];
+      jobs_[r.ctx].result_cycle = cycle;
+      jobs_[r.ctx].fresh = true;
+      for (int other = 0; other < kContexts; ++other)
+        if (other != r.ctx && jobs_[other].live && jobs_[other].step_open && jobs_[other].step.die == r.die)
+          jobs_[r.ctx].fresh = false;
+      jobs_[r.ctx].step_submitted = true;
+    }
+  }
+  while (!inflight_.empty() && inflight_.front().cycle + 3 <= cycle) inflight_.pop_front();
+}
+
+void Env::drive_policy_side() {
+  Vrrm_die_sched* d = dut_;
+  if (!step_queue_.empty()) {
+    int ctx = step_queue_.front();
+    const Job& job = jobs_[ctx];
+    d->step_valid = 1;
+    d->step_ctx = ctx;
+    d->step_gen = job.gen;
+    d->step_num = job.step.num;
+    d->step_die = job.step.die;
+    d->step_host = job.step.host;
+    d->step_pt = job.step.pt;
+    uint32_t words[4] = {};
+    pack_offsets(words, job.step.offsets);
+    for (int i = 0; i < 4; ++i) d->step_offsets[i] = words[i];
+    d->step_mask = job.step.mask;
+    d->step_syn_mask = job.step.syn;
+    d->step_soft = job.step.soft;
+    d->step_senses = job.step.senses;
+    int slots = 0, gens = 0;
+    for (int i = 0; i < 4; ++i) {
+      slots |= job.step.slots[i] << (3 * i);
+      gens |= job.step.slot_gens[i] << (4 * i);
+    }
+    d->step_slots = slots;
+    d->step_slot_gens = gens;
+  } else {
+    d->step_valid = 0;
+  }
+  if (!rm_queue_.empty()) {
+    int ctx = rm_queue_.front();
+    d->rm_valid = 1;
+    d->rm_ctx = ctx;
+    d->rm_gen = jobs_[ctx].gen;
+  } else {
+    d->rm_valid = 0;
+  }
+  d->sev_ready = chance(sev_ready_pct);
+}
+
+bool Env::status_allowed(int die) const {
+  for (int held : held_dies)
+    if (held == die) return false;
+  return true;
+}
+
+void Env::drive_channel_side() {
+  Vrrm_die_sched* d = dut_;
+  // Op sent pulses
+  d->op_sent_valid = 0;
+  if (!op_sent_.empty() && op_sent_.front().first <= cycle) {
+    d->op_sent_valid = 1;
+    d->op_sent_die = op_sent_.front().second;
+    op_sent_.pop_front();
+  }
+
+  // Die commands
+  d->die_cmd_valid = 0;
+  if (!cmd_queue_.empty()) {
+    auto command = cmd_queue_.front();
+    cmd_queue_.pop_front();
+    d->die_cmd_valid = 1;
+    d->die_cmd_die = command.first;
+    d->die_cmd_op = command.second;
+    Die& die = dies_[command.first];
+    if (command.second == CMD_INVALIDATE) {
+      for (int i = 0; i < kLevels; ++i) die.real.level[i] = rand_range(-64, 63);
+      for (int ctx = 0; ctx < kContexts; ++ctx)
+        if (jobs_[ctx].live && jobs_[ctx].step_open && jobs_[ctx].step.die == command.first) jobs_[ctx].invalidated = true;
+    } else if (command.second == CMD_RESTORE) {
+      die.restore_allowed = true;
+    } else if (command.second == CMD_RELEASE) {
+      die.out_of_service = false;
+      die.service_cycle = cycle;
+      die.busy = false;
+      die.withheld = false;
+      for (auto it = withheld_.begin(); it != withheld_.end();)
+        if (it->op.die == command.first) it = withheld_.erase(it);
+        else ++it;
+    }
+  } else if (invalidate_pct && chance(invalidate_pct)) {
+    cmd_queue_.push_back({rand_range(0, kDies - 1), CMD_INVALIDATE});
+  }
+
+  // Status beats, one per cycle
+  d->s_opst_tvalid = 0;
+  PendingStatus* chosen = nullptr;
+  size_t chosen_index = 0;
+  bool from_raw = false;
+  if (!raw_status_.empty()) {
+    chosen = &raw_status_.front();
+    from_raw = true;
+  } else {
+    for (size_t i = 0; i < statuses_.size(); ++i) {
+      if (statuses_[i].due <= cycle && status_allowed(statuses_[i].op.die)) {
+        chosen = &statuses_[i];
+        chosen_index = i;
+        break;
+      }
+    }
+    if (!chosen) {
+      for (size_t i = 0; i < withheld_.size(); ++i) {
+        if (withheld_[i].due <= cycle && status_allowed(withheld_[i].op.die)) {
+          chosen = &withheld_[i];
+          chosen_index = i + 1000000;
+          break;
+        }
+      }
+    }
+  }
+  if (chosen) {
+    PendingStatus status = *chosen;
+    if (from_raw) raw_status_.erase(raw_status_.begin());
+    else if (chosen_index >= 1000000) withheld_.erase(withheld_.begin() + (chosen_index - 1000000));
+    else statuses_.erase(statuses_.begin() + chosen_index);
+
+    uint32_t low = 0;
+    low |= static_cast<uint32_t>(status.op.ctx & 0x1FF);
+    low |= static_cast<uint32_t>(status.op.gen & 15) << 9;
+    low |= static_cast<uint32_t>(status.op.seq & 15) << 13;
+    low |= static_cast<uint32_t>(status.op.type & 7) << 17;
+    low |= static_cast<uint32_t>(status.op.die & 127) << 20;
+    low |= static_cast<uint32_t>(status.result & 3) << 27;
+    uint8_t check = crc8(low);
+    if (status.corrupt) check ^= static_cast<uint8_t>(1u << rand_range(0, 7));
+    d->s_opst_tvalid = 1;
+    uint32_t words[4] = {low, check, 0, 0};
+    for (int i = 0; i < 4; ++i) d->s_opst_tdata[i] = words[i];
+    if (!from_raw) execute_status(status);
+  }
+}
+
+// The die executes the op when its status leaves the channel.
+void Env::execute_status(PendingStatus& status) {
+  const Op& op = status.op;
+  Die& die = dies_[op.die];
+  bool late = status.due == 0 ? false : die.withheld && die.out_of_service;
+  if (op.type == OP_SET && status.result == 0) {
+    int mask = level_mask(op.bank, op.pt);
+    for (int i = 0; i < kLevels; ++i)
+      if (mask & (1 << i)) die.real.level[i] = op.offsets.level[i];
+  } else if (op.type == OP_SET) {
+    for (int i = 0; i < kLevels; ++i) die.real.level[i] = rand_range(-64, 63);
+  } else if (op.type == OP_RESTORE && status.result == 0) {
+    for (int i = 0; i < kLevels; ++i) die.real.level[i] = 0;
+  }
+  if (status.corrupt) {
+    // Dropped by the scheduler: the op will time out.
+    die.withheld = true;
+    die.out_of_service = true;
+    ++expect_corrupt;
+    if (op.ctx != kCtxNone && jobs_[op.ctx].live && jobs_[op.ctx].gen == op.gen) jobs_[op.ctx].withheld = true;
+    PendingStatus again = status;
+    again.corrupt = false;
+    again.due = safe_late_cycle(cycle);
+    withheld_.push_back(again);
+    return;
+  }
+  if (late) {
+    // Late status of a timed-out op: consumed, die back in service
+    die.withheld = false;
+    die.out_of_service = false;
+    die.busy = false;
+    die.service_cycle = cycle;
+    return;
+  }
+  die.busy = false;
+  if (op.ctx == kCtxNone) {
+    if (status.result != 0) ++expect_error;
+    return;
+  }
+  Job& job = jobs_[op.ctx];
+  if (!job.live || job.gen != op.gen) return;
+  job.op_out = false;
+  if (status.result != 0) {
+    job.fail_sent = true;
+    ++expect_error;
+    return;
+  }
+  if (!job.expect_done) die.continue_since = cycle;
+  switch (op.type) {
+    case OP_SET:
+      break;
+    case OP_READ:
+    case OP_SENSE: {
+      int mask = level_mask(job.bank, job.step.pt);
+      for (int i = 0; i < kLevels; ++i)
+        if ((mask & (1 << i)) && die.real.level[i] != job.step.offsets.level[i]) job.bad_read = true;
+      job.phase = 1;
+      if (op.type == OP_SENSE) {
+        int first = -1;
+        for (int i = 0; i < 4; ++i)
+          if ((job.step.mask >> i) & 1) {
+            first = i;
+            break;
+          }
+        if (first >= 0) job.codeword = first;
+        else if (job.sense + 1 < job.step.senses) {
+          job.phase = 0;
+          ++job.sense;
+        } else {
+          job.expect_done = true;
+        }
+      }
+      break;
+    }
+    case OP_DATA_OUT:
+      if (!job.step.soft) {
+        job.expect_done = true;
+      } else {
+        int next = -1;
+        for (int i = job.codeword + 1; i < 4; ++i)
+          if ((job.step.mask >> i) & 1) {
+            next = i;
+            break;
+          }
+        if (next >= 0) job.codeword = next;
+        else if (job.sense + 1 < job.step.senses) {
+          job.phase = 0;
+          ++job.sense;
+        } else {
+          job.expect_done = true;
+        }
+      }
+      break;
+    default:
+      break;
+  }
+  if (job.expect_done) die.continue_since = 0;
+}
+
+void Env::check_access(const Op& op, Job& job) {
+  const Step& step = job.step;
+  char text[200];
+  if (op.step != step.num || op.pt != step.pt || op.bank != job.bank || !(op.offsets == step.offsets)) {
+    std::snprintf(text, sizeof(text), "op %s ctx %d carries step %d pt %d bank %d, expected step %d pt %d bank %d or other offsets",
+                  op_name(op.type), op.ctx, op.step, op.pt, op.bank, step.num, step.pt, job.bank);
+    error(text);
+  }
+  if (job.expect_done) {
+    std::snprintf(text, sizeof(text), "op %s ctx %d after the step's last op", op_name(op.type), op.ctx);
+    error(text);
+    return;
+  }
+  if (job.phase == 0) {
+    if (op.type == OP_SET) return;
+    int expected = step.soft ? OP_SENSE : OP_READ;
+    if (op.type != expected || (step.soft && op.sense != job.sense)) {
+      std::snprintf(text, sizeof(text), "ctx %d expected SET or %s(sense %d), got %s(sense %d)", op.ctx, op_name(expected),
+                    job.sense, op_name(op.type), op.sense);
+      error(text);
+    }
+    return;
+  }
+  if (op.type != OP_DATA_OUT) {
+    std::snprintf(text, sizeof(text), "ctx %d expected DATA_OUT, got %s", op.ctx, op_name(op.type));
+    error(text);
+    return;
+  }
+  if (!step.soft) {
+    if (op.mask != step.mask || op.syn != step.syn || op.soft) {
+      std::snprintf(text, sizeof(text), "ctx %d hard DATA_OUT mask %x syn %x soft %d, expected %x %x", op.ctx, op.mask, op.syn,
+                    op.soft, step.mask, step.syn);
+      error(text);
+    }
+  } else {
+    int cw = job.codeword;
+    if (op.mask != (1 << cw) || !op.soft || op.slot != step.slots[cw] || op.slot_gen != step.slot_gens[cw] ||
+        op.sense != job.sense) {
+      std::snprintf(text, sizeof(text), "ctx %d soft DATA_OUT mask %x slot %d gen %d sense %d, expected cw %d slot %d gen %d sense %d",
+                    op.ctx, op.mask, op.slot, op.slot_gen, op.sense, cw, step.slots[cw], step.slot_gens[cw], job.sense);
+      error(text);
+    }
+  }
+}
+
+void Env::observe_opq() {
+  Vrrm_die_sched* d = dut_;
+  if (d->opq_valid && !opq_held_) {
+    // First cycle of a request: latency of a measured first op
+    int ctx = d->opq_ctx;
+    if (ctx < kContexts && jobs_[ctx].live && jobs_[ctx].measure && !jobs_[ctx].first_op_seen && jobs_[ctx].step.num == 0) {
+      jobs_[ctx].first_op_seen = true;
+      latencies.push_back(static_cast<int>(cycle - jobs_[ctx].result_cycle));
+    }
+  }
+  if (!(d->opq_valid && d->opq_ready)) {
+    opq_held_ = d->opq_valid;
+    return;
+  }
+  opq_held_ = false;
+  Op op;
+  op.cycle = cycle;
+  op.die = d->opq_die;
+  op.type = d->opq_type;
+  op.ctx = d->opq_ctx;
+  op.gen = d->opq_gen;
+  op.seq = d->opq_seq;
+  op.step = d->opq_step;
+  op.pt = d->opq_pt;
+  op.bank = d->opq_bank;
+  op.mask = d->opq_mask;
+  op.syn = d->opq_syn_mask;
+  op.soft = d->opq_soft;
+  op.slot = d->opq_slot;
+  op.slot_gen = d->opq_slot_gen;
+  op.sense = d->opq_sense;
+  uint32_t words[4];
+  for (int i = 0; i < 4; ++i) words[i] = d->opq_offsets[i];
+  op.offsets = unpack_offsets(words);
+  op_log.push_back(op);
+
+  char text[200];
+  if (op.die >= kDies) {
+    error("op to a die out of range");
+    return;
+  }
+  Die& die = dies_[op.die];
+  if (die.busy) {
+    std::snprintf(text, sizeof(text), "die %d got %s while an op is outstanding", op.die, op_name(op.type));
+    error(text);
+  }
+  if (die.out_of_service) {
+    std::snprintf(text, sizeof(text), "die %d got %s while out of service", op.die, op_name(op.type));
+    error(text);
+  }
+  if (op.seq != ((die.last_seq + 1) & 15)) {
+    std::snprintf(text, sizeof(text), "die %d op seq %d after %d", op.die, op.seq, die.last_seq);
+    error(text);
+  }
+  die.last_seq = op.seq;
+  die.busy = true;
+  die.out = op;
+  die.continue_since = 0;
+
+  // Consecutive first ops while another die's next op waits
+  bool first_op = op.ctx < kContexts && jobs_[op.ctx].live && jobs_[op.ctx].step.num == 0 &&
+                  jobs_[op.ctx].ops_issued == 0 && jobs_[op.ctx].fresh;
+  bool waiting = false;
+  for (int other = 0; other < kDies; ++other)
+    if (dies_[other].continue_since && cycle > dies_[other].continue_since + 6) waiting = true;
+  if (!first_op) first_run = 0;
+  else if (waiting) first_run_max = std::max(first_run_max, ++first_run);
+
+  if (op.type == OP_RESTORE) {
+    if (op.ctx != kCtxNone) error("RESTORE with a context");
+    if (!die.restore_allowed && !cfg_auto_restore) error("RESTORE without a request");
+    die.restore_allowed = false;
+  } else {
+    if (op.ctx >= kContexts || !jobs_[op.ctx].live || jobs_[op.ctx].gen != op.gen || !jobs_[op.ctx].step_open ||
+        jobs_[op.ctx].step.die != op.die || jobs_[op.ctx].op_out) {
+      std::snprintf(text, sizeof(text), "op %s for ctx %d gen %d die %d has no matching open step", op_name(op.type), op.ctx,
+                    op.gen, op.die);
+      error(text);
+      return;
+    }
+    Job& job = jobs_[op.ctx];
+    check_access(op, job);
+    job.op_out = true;
+    ++job.ops_issued;
+  }
+
+  // Channel: op sent, then status unless faulted
+  op_sent_.push_back({cycle + static_cast<uint64_t>(rand_range(1, 3)), op.die});
+  PendingStatus status{cycle + static_cast<uint64_t>(rand_range(status_min, status_max)), op, 0, false};
+  bool stuck = (op.die % kChannels) == stuck_channel;
+  if (stuck || chance(withhold_pct)) {
+    die.withheld = true;
+    die.out_of_service = true;
+    if (op.ctx != kCtxNone) jobs_[op.ctx].withheld = true;
+    status.due = stuck ? ~0ull : safe_late_cycle(cycle + 3);
+    withheld_.push_back(status);
+    return;
+  }
+  if (chance(fail_pct)) status.result = 1;
+  else if (chance(corrupt_pct)) status.corrupt = true;
+  statuses_.push_back(status);
+  if (chance(stale_pct)) {
+    PendingStatus stale = status;
+    stale.op.gen ^= 8;
+    stale.corrupt = false;
+    stale.due += 1;
+    raw_status_.push_back(stale);
+    ++expect_stale;
+  }
+}
+
+void Env::observe_sev() {
+  Vrrm_die_sched* d = dut_;
+  if (!(d->sev_valid && d->sev_ready)) return;
+  int ctx = d->sev_ctx;
+  int gen = d->sev_gen;
+  int step = d->sev_step;
+  int result = d->sev_result;
+  events.push_back({ctx, result});
+  char text[200];
+  if (result == SR_NOT_QUEUED || result == SR_REMOVED) {
+    if (ctx >= kContexts || rm_outstanding_[ctx] == 0 || rm_gen_[ctx] != gen) {
+      std::snprintf(text, sizeof(text), "removal answer %d for ctx %d gen %d without a removal", result, ctx, gen);
+      error(text);
+      return;
+    }
+    if (--rm_outstanding_[ctx] == 0 && free_pending_[ctx]) {
+      free_pending_[ctx] = false;
+      free_ctx_.push_back(ctx);
+    }
+    if (result == SR_NOT_QUEUED) return;
+  }
+  if (ctx >= kContexts || !jobs_[ctx].live || jobs_[ctx].gen != gen) {
+    std::snprintf(text, sizeof(text), "event %d for ctx %d gen %d with no live job", result, ctx, gen);
+    error(text);
+    return;
+  }
+  Job& job = jobs_[ctx];
+  if (!job.step_open || step != job.step.num) {
+    std::snprintf(text, sizeof(text), "event %d for ctx %d step %d, open %d step %d", result, ctx, step, job.step_open,
+                  job.step.num);
+    error(text);
+    return;
+  }
+  const Die& die = dies_[job.step.die];
+  switch (result) {
+    case SR_DONE:
+      if (!job.expect_done) {
+        std::snprintf(text, sizeof(text), "DONE for ctx %d before its last op", ctx);
+        error(text);
+      }
+      if (job.bad_read) {
+        std::snprintf(text, sizeof(text), "DONE for ctx %d step %d that read at other offsets", ctx, step);
+        error(text);
+      }
+      ++jobs_done;
+      break;
+    case SR_TIMEOUT:
+      if (!job.withheld && !job.oos_seen) {
+        std::snprintf(text, sizeof(text), "OP_TIMEOUT for ctx %d with no lost status", ctx);
+        error(text);
+      }
+      if (!job.withheld && job.ops_issued) error("queued job on a stopped die issued ops before OP_TIMEOUT");
+      break;
+    case SR_ERROR:
+      if (!job.fail_sent) error("OP_ERROR without a failed status");
+      break;
+    case SR_TAINTED:
+      if (!job.invalidated) error("TAINTED without a die-invalidate");
+      break;
+    case SR_REMOVED:
+      if (!job.rm_sent) error("REMOVED without a removal");
+      if (job.ops_issued) error("REMOVED after the step issued ops");
+      job.rm_sent = false;
+      break;
+    default:
+      error("unknown step result");
+  }
+  if (job.op_out && result != SR_TIMEOUT) error("step ended with an op outstanding");
+  job.op_out = false;
+  job.step_open = false;
+  if (result != SR_REMOVED) dies_[job.step.die].continue_since = 0;
+  job.last_result = result;
+  ++job.steps_done;
+  if (!policy_auto) return;
+  if (result == SR_REMOVED || job.steps_done >= max_steps || chance(25)) {
+    finish_job(ctx);
+    return;
+  }
+  bool retry = (result != SR_DONE);
+  submit_step(ctx, next_step(ctx, retry));
+}
+
+void Env::step_cycle() {
+  Vrrm_die_sched* d = dut_;
+  drive_config();
+  drive_request_side();
+  drive_policy_side();
+  drive_channel_side();
+  d->opq_ready = chance(opq_ready_pct);
+  d->clk = 0;
+  d->eval();
+
+  // Jobs unit: a request is accepted while first_room is high.
+  if (!requests_.empty() && d->first_room) {
+    inflight_.push_back({cycle, requests_.front()});
+    accept_cycles.push_back(cycle);
+    requests_.pop_front();
+  }
+  if (d->step_valid && d->step_ready) {
+    jobs_[step_queue_.front()].step_submitted = true;
+    step_queue_.pop_front();
+  }
+  if (d->rm_valid && d->rm_ready) {
+    jobs_[rm_queue_.front()].rm_sent = true;
+    ++rm_outstanding_[rm_queue_.front()];
+    rm_gen_[rm_queue_.front()] = jobs_[rm_queue_.front()].gen;
+    rm_queue_.pop_front();
+  }
+  observe_opq();
+  observe_sev();
+  count_stale += d->cnt_stale_status;
+  count_corrupt += d->cnt_corrupt_status;
+  count_timeout += d->cnt_op_timeout;
+  count_error += d->cnt_op_error;
+
+  // Steps that waited on a die out of service may end in OP_TIMEOUT
+  for (int ctx = 0; ctx < kContexts; ++ctx)
+    if (jobs_[ctx].live && jobs_[ctx].step_open && dies_[jobs_[ctx].step.die].out_of_service) jobs_[ctx].oos_seen = true;
+
+  // Random removals of open steps
+  if (rm_pct && chance(rm_pct) && rm_queue_.empty()) {
+    int ctx = rand_range(0, kContexts - 1);
+    if (jobs_[ctx].live && jobs_[ctx].step_open && jobs_[ctx].step_submitted && !jobs_[ctx].rm_sent) rm_queue_.push_back(ctx);
+  }
+
+  d->clk = 1;
+  d->eval();
+  d->clk = 0;
+  d->eval();
+  ++cycle;
+}
+
+// TEST HELPERS
+void report(const char* name, Env& env, bool extra_ok, const std::string& note = "") {
+  bool ok = env.errors.empty() && extra_ok;
+  std::printf("%s %s%s%s\n", ok ? "PASS" : "FAIL", name, note.empty() ? "" : ": ", note.c_str());
+  for (const auto& text : env.errors) std::printf("    %s\n", text.c_str());
+  if (ok) ++g_stats.passed;
+  else ++g_stats.failed;
+}
+
+std::vector<int> ops_of(const Env& env, int ctx) {
+  std::vector<int> types;
+  for (const Op& op : env.op_log)
+    if (op.ctx == ctx) types.push_back(op.type);
+  return types;
+}
+
+std::string trace_text(const std::vector<int>& types) {
+  std::string text;
+  for (int type : types) {
+    if (!text.empty()) text += " ";
+    text += op_name(type);
+  }
+  return text;
+}
+
+Offsets flat_offsets(int value) {
+  Offsets offsets;
+  for (int i = 0; i < kLevels; ++i) offsets.level[i] = value;
+  return offsets;
+}
+
+// TESTS
+
+// A first step to an idle die reaches opq three cycles after the result.
+void test_latency_idle() {
+  Env env(11);
+  env.policy_auto = false;
+  env.reset();
+  std::vector<int> ctxs;
+  for (int i = 0; i < 12; ++i) {
+    ctxs.push_back(env.start_job(i % kDies, true, i % 4, env.random_offsets(3), 0xF, true));
+    env.run(30);
+  }
+  env.run(100);
+  bool ok = env.latencies.size() == 12;
+  int worst = 0;
+  for (int latency : env.latencies) {
+    worst = std::max(worst, latency);
+    ok = ok && latency == 3;
+  }
+  report("latency_idle", env, ok, "result to opq_valid " + std::to_string(worst) + " cycles");
+}
+
+// Review row 12: two hits to one idle die with different offsets.
+void test_back_to_back_hits() {
+  Env env(12);
+  env.policy_auto = false;
+  env.force_bank = 0;
+  env.reset();
+  // Warm the die to offsets A
+  Offsets a = flat_offsets(5), b = flat_offsets(-9);
+  int warm = env.start_job(3, true, 1, a, 0x3);
+  env.run_until([&] { return !env.job(warm).step_open; }, 400);
+  env.finish_job(warm);
+  int first = env.start_job(3, true, 1, a, 0x1);
+  int second = env.start_job(3, true, 1, b, 0x2);
+  int third = env.start_job(3, true, 1, a, 0x4);
+  env.run_until([&] { return env.idle(); }, 2000);
+  std::string note = trace_text(ops_of(env, first)) + " | " + trace_text(ops_of(env, second)) + " | " + trace_text(ops_of(env, third));
+  bool ok = env.job(first).last_result == SR_DONE && env.job(second).last_result == SR_DONE &&
+            env.job(third).last_result == SR_DONE;
+  ok = ok && ops_of(env, first).front() == OP_READ && ops_of(env, second).front() == OP_SET &&
+       ops_of(env, third).front() == OP_SET;
+  report("back_to_back_hits", env, ok, note);
+}
+
+// Host queue first, background after cfg_host_burst host grants.
+void test_host_burst() {
+  Env env(13);
+  env.policy_auto = false;
+  env.cfg_host_burst = 2;
+  env.reset();
+  env.held_dies.push_back(0);
+  int holder = env.start_job(0, true, 0, flat_offsets(0), 1);
+  env.run(20);
+  std::vector<int> host, bg;
+  for (int i = 0; i < 5; ++i) host.push_back(env.start_job(0, true, 0, flat_offsets(0), 1));
+  for (int i = 0; i < 3; ++i) bg.push_back(env.start_job(0, false, 0, flat_offsets(0), 1));
+  env.run(40);
+  env.release_held(0);
+  env.run_until([&] { return env.idle(); }, 3000);
+
+  // Model order: host first, background after the burst while it waits
+  std::vector<int> expected;
+  size_t h = 0, g = 0;
+  int burst = 0;
+  while (h < host.size() || g < bg.size()) {
+    bool use_bg = g < bg.size() && (h >= host.size() || burst >= env.cfg_host_burst);
+    if (use_bg) {
+      expected.push_back(bg[g++]);
+      burst = 0;
+    } else {
+      expected.push_back(host[h++]);
+      burst = (g < bg.size()) ? burst + 1 : 0;
+    }
+  }
+  std::vector<int> order;
+  for (const Op& op : env.op_log)
+    if (op.ctx != holder && op.die == 0 && op.ctx < kContexts) {
+      bool seen = false;
+      for (int ctx : order) seen = seen || ctx == op.ctx;
+      if (!seen) order.push_back(op.ctx);
+    }
+  std::string note;
+  for (int ctx : order) note += std::to_string(ctx) + " ";
+  report("host_burst", env, order == expected, "order " + note);
+}
+
+// Review row 9: unlink from head, middle and tail, and a removal of the owner.
+void test_unlink() {
+  Env env(14);
+  env.policy_auto = false;
+  env.reset();
+  env.held_dies.push_back(2);
+  int owner = env.start_job(2, true, 0, flat_offsets(1), 1);
+  env.run(20);
+  std::vector<int> queued;
+  for (int i = 0; i < 5; ++i) queued.push_back(env.start_job(2, true, 0, flat_offsets(1), 1));
+  env.run(20);
+  env.remove_job(queued[2]);
+  env.run(10);
+  env.remove_job(queued[0]);
+  env.run(10);
+  env.remove_job(queued[4]);
+  env.run(10);
+  env.remove_job(owner);
+  env.run(10);
+  // Enqueue behind the new tail
+  queued.push_back(env.start_job(2, true, 0, flat_offsets(1), 1));
+  queued.push_back(env.start_job(2, true, 0, flat_offsets(1), 1));
+  env.run(20);
+  env.release_held(2);
+  env.run_until([&] { return env.idle(); }, 2000);
+  bool ok = env.job(queued[2]).last_result == SR_REMOVED && env.job(queued[0]).last_result == SR_REMOVED &&
+            env.job(queued[4]).last_result == SR_REMOVED && env.job(owner).last_result == SR_DONE &&
+            env.job(queued[1]).last_result == SR_DONE && env.job(queued[3]).last_result == SR_DONE;
+  int not_queued = 0;
+  for (auto& event : env.events) not_queued += event.first == owner && event.second == SR_NOT_QUEUED;
+  ok = ok && not_queued == 1;
+  // Remaining jobs run in queue order
+  std::vector<int> order;
+  for (const Op& op : env.op_log)
+    if (op.ctx != owner && (order.empty() || order.back() != op.ctx)) order.push_back(op.ctx);
+  std::vector<int> expected = {queued[1], queued[3], queued[5], queued[6]};
+  ok = ok && order == expected;
+  report("unlink_head_middle_tail", env, ok);
+}
+
+// Review row 6: a SET_OFFSETS times out and its late OK must not satisfy the next one.
+void test_set_timeout_late_ok(bool release_first) {
+  Env env(15 + release_first);
+  env.policy_auto = false;
+  env.cfg_op_timeout = 20;
+  env.reset();
+  int die = 5;
+  env.withhold_pct = 100;
+  int ctx = env.start_job(die, true, 2, flat_offsets(7), 0x1);
+  env.run_until([&] { return !env.op_log.empty(); }, 100);
+  env.withhold_pct = 0;
+  env.hold_withheld(die);
+  env.run_until([&] { return !env.job(ctx).step_open; }, 2000);
+  bool ok = env.job(ctx).last_result == SR_TIMEOUT;
+  Op first_set = env.op_log.back();
+  ok = ok && first_set.type == OP_SET && first_set.ctx == ctx;
+
+  Step step = env.job(ctx).step;
+  step.num = 1;
+  step.offsets = flat_offsets(-3);
+  if (release_first) {
+    // Firmware confirms the op was discarded
+    env.die_command(die, CMD_RELEASE);
+    env.run(4);
+  } else {
+    // Still out of service: the step ends without an op
+    env.submit_step(ctx, step);
+    env.run_until([&] { return !env.job(ctx).step_open; }, 200);
+    ok = ok && env.job(ctx).last_result == SR_TIMEOUT && env.job(ctx).ops_issued == 0;
+    env.deliver_withheld(die);
+    env.run(6);
+    step.num = 2;
+  }
+  int stale_before = env.count_stale;
+  env.held_dies.push_back(die);
+  env.submit_step(ctx, step);
+  env.run(30);
+  // The next SET is outstanding when the first one's OK shows up again
+  Op second_set = env.op_log.back();
+  ok = ok && second_set.type == OP_SET && second_set.ctx == ctx && second_set.step == step.num;
+  env.send_raw_status(first_set, 0, false);
+  env.run(20);
+  bool no_read = env.op_log.back().seq == second_set.seq;
+  env.release_held(die);
+  env.run_until([&] { return !env.job(ctx).step_open; }, 500);
+  ok = ok && no_read && env.job(ctx).last_result == SR_DONE && env.count_stale == stale_before + 1;
+  report(release_first ? "row6_late_ok_after_release" : "row6_late_ok_out_of_service", env, ok,
+         trace_text(ops_of(env, ctx)));
+}
+
+// Review row 8: one channel stuck, its dies time out and leave service, others run.
+void test_stuck_channel() {
+  Env env(21);
+  env.cfg_op_timeout = 25;
+  env.stuck_channel = 1;
+  env.opq_ready_pct = 80;
+  env.sev_ready_pct = 80;
+  env.reset();
+  int started = 0;
+  for (int i = 0; i < 4000; ++i) {
+    if (env.chance(15)) started += env.start_job(env.rand_range(0, kDies - 1), env.chance(70), env.rand_range(0, 3),
+                                                 env.random_offsets(3), env.rand_range(1, 15)) >= 0;
+    env.step_cycle();
+  }
+  env.run_until([&] { return env.idle(); }, 5000);
+  // Each stuck die takes exactly one op, which times out
+  int stuck_ops[kDies] = {};
+  int stuck_dies = 0, extra = 0;
+  for (const Op& op : env.op_log)
+    if (op.die % kChannels == 1) ++stuck_ops[op.die];
+  for (int die = 1; die < kDies; die += kChannels) {
+    stuck_dies += stuck_ops[die] > 0;
+    extra += stuck_ops[die] > 1;
+  }
+  int done_other = env.jobs_done;
+  int timeouts_stuck = env.count_timeout;
+  bool ok = env.idle() && done_other > 200 && extra == 0 && stuck_dies > kDies / kChannels / 2 &&
+            timeouts_stuck == stuck_dies;
+  // Firmware releases the stuck dies and they run again
+  env.stuck_channel = -1;
+  for (int die = 1; die < kDies; die += kChannels) env.die_command(die, CMD_RELEASE);
+  env.run(10);
+  int before = env.jobs_done;
+  for (int i = 0; i < 8; ++i) env.start_job(1 + kChannels * (i % (kDies / kChannels)), true, 0, env.random_offsets(3), 1);
+  env.run_until([&] { return env.idle(); }, 5000);
+  ok = ok && env.jobs_done > before;
+  report("row8_stuck_channel", env, ok,
+         std::to_string(done_other) + " steps done elsewhere, " + std::to_string(timeouts_stuck) + " op timeouts");
+}
+
+// Corrupt and mismatched status, op error
+void test_bad_status() {
+  Env env(22);
+  env.cfg_op_timeout = 20;
+  env.corrupt_pct = 5;
+  env.stale_pct = 10;
+  env.fail_pct = 5;
+  env.reset();
+  for (int i = 0; i < 6000; ++i) {
+    if (env.chance(10)) env.start_job(env.rand_range(0, kDies - 1), env.chance(70), env.rand_range(0, 3), env.random_offsets(3),
+                                      env.rand_range(1, 15));
+    env.step_cycle();
+  }
+  env.run_until([&] { return env.idle(); }, 8000);
+  bool ok = env.idle() && env.count_stale == env.expect_stale && env.count_corrupt == env.expect_corrupt &&
+            env.count_error == env.expect_error && env.count_timeout == env.expect_corrupt;
+  char note[200];
+  std::snprintf(note, sizeof(note), "stale %d/%d corrupt %d/%d error %d/%d timeout %d", env.count_stale, env.expect_stale,
+                env.count_corrupt, env.expect_corrupt, env.count_error, env.expect_error, env.count_timeout);
+  report("corrupt_stale_error_status", env, ok, note);
+}
+
+// Soft die steps with 1, 2 and 4 codewords
+void test_soft() {
+  Env env(23);
+  env.policy_auto = false;
+  env.reset();
+  bool ok = true;
+  std::string note;
+  int masks[3] = {0x4, 0x9, 0xF};
+  for (int m = 0; m < 3; ++m) {
+    int ctx = env.start_job(4, true, 3, flat_offsets(2), 0xF);
+    env.run_until([&] { return !env.job(ctx).step_open; }, 500);
+    Step step = env.job(ctx).step;
+    step.num = 1;
+    step.soft = true;
+    step.mask = masks[m];
+    step.syn = 0;
+    step.senses = 3;
+    for (int i = 0; i < 4; ++i) {
+      step.slots[i] = (i + m) & 7;
+      step.slot_gens[i] = (3 * i + m) & 15;
+    }
+    size_t log_start = env.op_log.size();
+    env.submit_step(ctx, step);
+    env.run_until([&] { return !env.job(ctx).step_open; }, 2000);
+    int codewords = __builtin_popcount(masks[m]);
+    int ops = static_cast<int>(env.op_log.size() - log_start);
+    ok = ok && env.job(ctx).last_result == SR_DONE && ops == step.senses * (1 + codewords);
+    note += std::to_string(codewords) + " cw: " + std::to_string(ops) + " ops; ";
+    env.finish_job(ctx);
+  }
+  report("soft_step_1_2_4_codewords", env, ok, note);
+}
+
+// Die-invalidate during an outstanding SET_OFFSETS
+void test_invalidate_during_set() {
+  Env env(24);
+  env.policy_auto = false;
+  env.reset();
+  int die = 6;
+  env.held_dies.push_back(die);
+  int ctx = env.start_job(die, true, 1, flat_offsets(4), 0x3);
+  env.run(20);
+  bool ok = env.op_log.size() == 1 && env.op_log[0].type == OP_SET;
+  env.die_command(die, CMD_INVALIDATE);
+  env.run(4);
+  env.release_held(die);
+  env.run_until([&] { return !env.job(ctx).step_open; }, 400);
+  ok = ok && env.job(ctx).last_result == SR_TAINTED;
+  Step step = env.job(ctx).step;
+  step.num = 1;
+  size_t start = env.op_log.size();
+  env.submit_step(ctx, step);
+  env.run_until([&] { return !env.job(ctx).step_open; }, 400);
+  ok = ok && env.job(ctx).last_result == SR_DONE && env.op_log.size() > start && env.op_log[start].type == OP_SET;
+  report("invalidate_during_set", env, ok, trace_text(ops_of(env, ctx)));
+}
+
+// Firmware and automatic RESTORE
+void test_restore() {
+  Env env(25);
+  env.policy_auto = false;
+  env.reset();
+  env.die_command(7, CMD_RESTORE);
+  env.run(30);
+  bool ok = !env.op_log.empty() && env.op_log.back().type == OP_RESTORE && env.op_log.back().die == 7;
+  // All levels now known zero: a zero-offset job reads at once
+  int ctx = env.start_job(7, true, 0, flat_offsets(0), 1);
+  env.run_until([&] { return !env.job(ctx).step_open; }, 400);
+  ok = ok && ops_of(env, ctx).front() == OP_READ;
+  // Auto restore after a job left non-zero offsets on an idle die
+  env.cfg_auto_restore = true;
+  int other = env.start_job(8, true, 0, flat_offsets(3), 1);
+  env.run_until([&] { return !env.job(other).step_open; }, 400);
+  env.run(40);
+  ok = ok && env.op_log.back().type == OP_RESTORE && env.op_log.back().die == 8;
+  report("restore_firmware_and_auto", env, ok);
+}
+
+// Review row 13: first op latency under background traffic
+void test_latency_loaded() {
+  Env env(26);
+  env.soft_pct = 20;
+  env.max_steps = 2;
+  env.status_min = 4;
+  env.status_max = 30;
+  env.reset();
+  for (int i = 0; i < 6000; ++i) {
+    // Background traffic on half the dies, measured first steps on the other half
+    if (env.chance(40)) env.start_job(env.rand_range(0, kDies / 2 - 1), env.chance(50), env.rand_range(0, 3),
+                                      env.random_offsets(3), env.rand_range(1, 15));
+    if (env.chance(10)) {
+      int die = kDies / 2 + env.rand_range(0, kDies / 2 - 1);
+      if (!env.die_has_open_step(die)) env.start_job(die, true, env.rand_range(0, 3), env.random_offsets(3), 0xF, true);
+    }
+    env.step_cycle();
+  }
+  env.run_until([&] { return env.idle(); }, 8000);
+  int worst = 0;
+  int over = 0;
+  long total = 0;
+  for (int latency : env.latencies) {
+    worst = std::max(worst, latency);
+    over += latency > 3;
+    total += latency;
+  }
+  // A second first op picked in the same cycle waits one cycle, inside the budget's spare cycle.
+  char note[160];
+  std::snprintf(note, sizeof(note), "%zu first ops, worst %d cycles, %d above 3, mean %.2f", env.latencies.size(), worst, over,
+                env.latencies.empty() ? 0.0 : static_cast<double>(total) / env.latencies.size());
+  report("row13_first_op_latency_loaded", env, env.idle() && env.latencies.size() > 20 && worst <= 4, note);
+}
+
+// Bounded priority of first ops over waiting next ops
+void test_first_age() {
+  Env env(28);
+  env.cfg_first_age = 2;
+  env.status_min = 2;
+  env.status_max = 6;
+  env.max_steps = 1;
+  env.reset();
+  for (int i = 0; i < 8000; ++i) {
+    // Continuing steps on the low dies, a stream of first steps on the high ones
+    if (env.chance(30)) env.start_job(env.rand_range(0, kDies / 2 - 1), true, env.rand_range(0, 3), env.random_offsets(3), 3);
+    for (int tries = 0; tries < 2; ++tries) {
+      int die = kDies / 2 + env.rand_range(0, kDies / 2 - 1);
+      if (!env.die_has_open_step(die)) env.start_job(die, true, env.rand_range(0, 3), env.random_offsets(3), 1);
+    }
+    env.step_cycle();
+  }
+  env.run_until([&] { return env.idle(); }, 8000);
+  char note[120];
+  std::snprintf(note, sizeof(note), "longest run of first ops past a waiting die %d (bound %d)", env.first_run_max,
+                env.cfg_first_age);
+  report("first_op_aging_bound", env, env.idle() && env.first_run_max >= 1 && env.first_run_max <= env.cfg_first_age, note);
+}
+
+// Sustained first-step rate with every die busy
+void test_first_rate() {
+  Env env(27);
+  env.policy_auto = false;
+  env.status_min = 100;
+  env.status_max = 150;
+  env.cfg_op_timeout = 200;
+  env.reset();
+  int started = 0;
+  for (int i = 0; i < kContexts; ++i)
+    started += env.start_job(env.rand_range(0, kDies - 1), true, 0, env.random_offsets(3), 1) >= 0;
+  env.run_until([&] { return env.idle(); }, 40000);
+  double rate = 0.0;
+  if (env.accept_cycles.size() > 1)
+    rate = static_cast<double>(env.accept_cycles.size()) /
+           static_cast<double>(env.accept_cycles.back() - env.accept_cycles.front() + 1);
+  char note[120];
+  std::snprintf(note, sizeof(note), "%zu first steps accepted at %.2f per cycle", env.accept_cycles.size(), rate);
+  report("first_step_rate", env, env.idle() && started == kContexts && rate > 0.99, note);
+}
+
+// Reset under traffic, then a stale status in the first cycle after reset
+void test_reset_midway() {
+  Env env(29);
+  env.cfg_op_timeout = 30;
+  env.opq_ready_pct = 80;
+  env.soft_pct = 20;
+  env.rm_pct = 3;
+  env.reset();
+  for (int i = 0; i < 3000; ++i) {
+    if (env.chance(15)) env.start_job(env.rand_range(0, kDies - 1), env.chance(60), env.rand_range(0, 3),
+                                      env.random_offsets(3), env.rand_range(1, 15));
+    env.step_cycle();
+  }
+  int before = env.jobs_done;
+  env.reset_midway(5);
+  Op old{};
+  old.die = 3;
+  old.seq = 1;
+  old.type = OP_SET;
+  env.send_raw_status(old, 0, false);
+  int stale_before = env.count_stale;
+  env.run(4);
+  bool ok = env.count_stale == stale_before + 1;
+  env.load_tables();
+  for (int i = 0; i < 3000; ++i) {
+    if (env.chance(15)) env.start_job(env.rand_range(0, kDies - 1), env.chance(60), env.rand_range(0, 3),
+                                      env.random_offsets(3), env.rand_range(1, 15));
+    env.step_cycle();
+  }
+  env.run_until([&] { return env.idle(); }, 8000);
+  ok = ok && env.idle() && env.jobs_done > before + 100;
+  report("reset_under_traffic", env, ok);
+}
+
+// Random traffic with every fault, backpressure and removals
+void test_random(uint32_t seed) {
+  Env env(seed);
+  env.cfg_op_timeout = 30;
+  env.cfg_host_burst = 3;
+  env.cfg_first_age = 4;
+  env.opq_ready_pct = 70;
+  env.sev_ready_pct = 70;
+  env.fail_pct = 2;
+  env.corrupt_pct = 2;
+  env.withhold_pct = 2;
+  env.stale_pct = 3;
+  env.invalidate_pct = 1;
+  env.rm_pct = 5;
+  env.soft_pct = 25;
+  env.reset();
+  for (int i = 0; i < 15000; ++i) {
+    if (env.chance(12)) env.start_job(env.rand_range(0, kDies - 1), env.chance(60), env.rand_range(0, 3),
+                                      env.random_offsets(4), env.rand_range(1, 15));
+    if (i % 3000 == 2999) env.die_command(env.rand_range(0, kDies - 1), CMD_RESTORE);
+    env.step_cycle();
+  }
+  env.invalidate_pct = 0;
+  env.run_until([&] { return env.idle(); }, 20000);
+  char note[200];
+  std::snprintf(note, sizeof(note), "%d steps done, %zu ops, %zu events, timeouts %d, stale %d/%d corrupt %d/%d error %d/%d",
+                env.jobs_done, env.op_log.size(), env.events.size(), env.count_timeout, env.count_stale, env.expect_stale,
+                env.count_corrupt, env.expect_corrupt, env.count_error, env.expect_error);
+  bool ok = env.idle() && env.count_stale == env.expect_stale && env.count_corrupt == env.expect_corrupt &&
+            env.count_error == env.expect_error;
+  if (!env.idle()) env.errors.push_back("steps still open: " + std::to_string(env.open_steps()));
+  report(("random_seed_" + std::to_string(seed)).c_str(), env, ok, note);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  test_latency_idle();
+  test_back_to_back_hits();
+  test_host_burst();
+  test_unlink();
+  test_set_timeout_late_ok(false);
+  test_set_timeout_late_ok(true);
+  test_stuck_channel();
+  test_bad_status();
+  test_soft();
+  test_invalidate_during_set();
+  test_restore();
+  test_latency_loaded();
+  test_first_age();
+  test_first_rate();
+  test_reset_midway();
+  test_random(101);
+  test_random(202);
+  std::printf("%d passed, %d failed\n", g_stats.passed, g_stats.failed);
+  return g_stats.failed ? 1 : 0;
+}

@@ -1,0 +1,160 @@
+// Enqueue slot of the die scheduler, shared by first steps and policy steps.
+module rrm_die_enqueue #(
+    parameter integer DIE_COUNT = 128,
+    parameter integer DIE_IDX_W = (DIE_COUNT > 1) ? $clog2(DIE_COUNT) : 1
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // FIRST STEPS FROM THE LOOKUP
+    input  wire         result_valid,
+    input  wire [  8:0] result_ctx,
+    input  wire [  3:0] result_gen,
+    input  wire [  6:0] result_die,
+    input  wire         result_host,
+    input  wire [  1:0] result_pt,
+    input  wire [  3:0] result_cwmask,
+    input  wire [104:0] result_offsets,
+    output wire         first_room,
+
+    // POLICY STEPS
+    input  wire         step_valid,
+    output wire         step_ready,
+    input  wire [  8:0] step_ctx,
+    input  wire [  3:0] step_gen,
+    input  wire [  5:0] step_num,
+    input  wire [  6:0] step_die,
+    input  wire         step_host,
+    input  wire [  1:0] step_pt,
+    input  wire [104:0] step_offsets,
+    input  wire [  3:0] step_mask,
+    input  wire [  3:0] step_syn_mask,
+    input  wire         step_soft,
+    input  wire [  2:0] step_senses,
+    input  wire [ 11:0] step_slots,
+    input  wire [ 15:0] step_slot_gens,
+
+    // DIE BEING UNLINKED THIS CYCLE
+    input wire                 block_valid,
+    input wire [DIE_IDX_W-1:0] block_die,
+
+    input wire [7:0] cfg_first_age,
+
+    // ENQUEUE
+    output wire                 enq_valid,
+    output wire                 enq_first,
+    output wire [          8:0] enq_ctx,
+    output wire [DIE_IDX_W-1:0] enq_die,
+    output wire                 enq_bg,
+    output wire [          3:0] enq_gen,
+    output wire [          5:0] enq_step,
+    output wire [          1:0] enq_pt,
+    output wire [        104:0] enq_offsets,
+    output wire [          3:0] enq_mask,
+    output wire [          3:0] enq_syn_mask,
+    output wire                 enq_soft,
+    output wire [          2:0] enq_senses,
+    output wire [         11:0] enq_slots,
+    output wire [         15:0] enq_slot_gens
+);
+
+  `include "rrm_defs.vh"
+
+  // FIRST-STEP BUFFER WORD
+  localparam integer FB_OFFSETS_LSB = 0;
+  localparam integer FB_CTX_LSB = FB_OFFSETS_LSB + RRM_OFFSETS_W;
+  localparam integer FB_GEN_LSB = FB_CTX_LSB + RRM_CTX_W;
+  localparam integer FB_DIE_LSB = FB_GEN_LSB + RRM_GEN_W;
+  localparam integer FB_HOST_BIT = FB_DIE_LSB + RRM_DIE_W;
+  localparam integer FB_PT_LSB = FB_HOST_BIT + 1;
+  localparam integer FB_MASK_LSB = FB_PT_LSB + RRM_PT_W;
+  localparam integer FB_W = FB_MASK_LSB + RRM_CW_COUNT;
+  localparam integer FB_DEPTH = 8;
+  localparam integer FB_LEVEL_W = $clog2(FB_DEPTH + 1);
+  localparam integer FB_ROOM = 4;
+
+  wire                  fb_in_ready;
+  wire                  fb_valid;
+  wire [      FB_W-1:0] fb_data;
+  wire [FB_LEVEL_W-1:0] fb_level;
+  wire [      FB_W-1:0] result_word;
+  wire [      FB_W-1:0] first_word;
+  wire                  fb_push;
+  wire                  fb_pop;
+  wire                  fb_blocked;
+  wire                  result_blocked;
+  wire                  step_blocked;
+  wire                  first_candidate;
+  wire                  step_aged;
+  wire                  take_step;
+  wire                  take_first;
+  wire                  take_result;
+  reg  [           7:0] step_age_reg;
+
+  assign result_word = {
+    result_cwmask, result_pt, result_host, result_die, result_gen, result_ctx, result_offsets
+  };
+
+  // SLOT CHOICE
+  assign fb_blocked = block_valid && (fb_data[FB_DIE_LSB+:DIE_IDX_W] == block_die);
+  assign result_blocked = block_valid && (result_die[DIE_IDX_W-1:0] == block_die);
+  assign step_blocked = block_valid && (step_die[DIE_IDX_W-1:0] == block_die);
+
+  // First steps keep their order, so a result waits behind the buffer.
+  assign first_candidate = fb_valid ? !fb_blocked : (result_valid && !result_blocked);
+  assign step_aged = (step_age_reg >= cfg_first_age);
+  assign step_ready = !step_blocked && (step_aged || !first_candidate);
+  assign take_step = step_valid && step_ready;
+  assign take_first = first_candidate && !take_step;
+  assign take_result = take_first && !fb_valid;
+  assign fb_pop = take_first && fb_valid;
+  assign fb_push = result_valid && !take_result;
+  assign first_room = ((FB_DEPTH[FB_LEVEL_W-1:0] - fb_level) >= FB_ROOM[FB_LEVEL_W-1:0]);
+
+  // POLICY STEP AGE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      step_age_reg <= 8'd0;
+    end else if (!step_valid || step_ready) begin
+      step_age_reg <= 8'd0;
+    end else if (step_age_reg != 8'hFF) begin
+      step_age_reg <= step_age_reg + 8'd1;
+    end
+  end
+
+  // FIRST-STEP BUFFER
+  rrm_fifo #(
+      .WIDTH(FB_W),
+      .DEPTH(FB_DEPTH)
+  ) u_first_buffer (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fb_push),
+      .in_ready (fb_in_ready),
+      .in_data  (result_word),
+      .out_valid(fb_valid),
+      .out_ready(fb_pop),
+      .out_data (fb_data),
+      .level    (fb_level)
+  );
+
+  // ENQUEUE RECORD
+  assign first_word = fb_valid ? fb_data : result_word;
+
+  assign enq_valid = take_step || take_first;
+  assign enq_first = take_first;
+  assign enq_ctx = take_step ? step_ctx : first_word[FB_CTX_LSB+:RRM_CTX_W];
+  assign enq_die = take_step ? step_die[DIE_IDX_W-1:0] : first_word[FB_DIE_LSB+:DIE_IDX_W];
+  assign enq_bg = take_step ? !step_host : !first_word[FB_HOST_BIT];
+  assign enq_gen = take_step ? step_gen : first_word[FB_GEN_LSB+:RRM_GEN_W];
+  assign enq_step = take_step ? step_num : {RRM_STEP_W{1'b0}};
+  assign enq_pt = take_step ? step_pt : first_word[FB_PT_LSB+:RRM_PT_W];
+  assign enq_offsets = take_step ? step_offsets : first_word[FB_OFFSETS_LSB+:RRM_OFFSETS_W];
+  assign enq_mask = take_step ? step_mask : first_word[FB_MASK_LSB+:RRM_CW_COUNT];
+  assign enq_syn_mask = take_step ? step_syn_mask : {RRM_CW_COUNT{1'b0}};
+  assign enq_soft = take_step && step_soft;
+  assign enq_senses = take_step ? step_senses : {RRM_SENSE_W{1'b0}};
+  assign enq_slots = take_step ? step_slots : {(RRM_CW_COUNT * RRM_SLOT_W) {1'b0}};
+  assign enq_slot_gens = take_step ? step_slot_gens : {(RRM_CW_COUNT * RRM_SLOTGEN_W) {1'b0}};
+
+endmodule

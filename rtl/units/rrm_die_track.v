@@ -1,0 +1,102 @@
+// Per-die read offsets of the 15 levels with a known bit each.
+module rrm_die_track #(
+    parameter integer DIE_COUNT = 128,
+    parameter integer DIE_IDX_W = (DIE_COUNT > 1) ? $clog2(DIE_COUNT) : 1
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // SET_OFFSETS ISSUE
+    input wire                 wr_valid,
+    input wire [DIE_IDX_W-1:0] wr_die,
+    input wire [         14:0] wr_mask,
+    input wire [        104:0] wr_offsets,
+
+    // LEVELS CONFIRMED BY A STATUS OK
+    input wire                 ok_valid,
+    input wire [DIE_IDX_W-1:0] ok_die,
+    input wire [         14:0] ok_mask,
+
+    // WHOLE-DIE INVALIDATION
+    input wire                 error_clear_valid,
+    input wire [DIE_IDX_W-1:0] error_clear_die,
+    input wire                 timeout_clear_valid,
+    input wire [DIE_IDX_W-1:0] timeout_clear_die,
+    input wire                 command_clear_valid,
+    input wire [DIE_IDX_W-1:0] command_clear_die,
+
+    // COMPARE AT ISSUE
+    input  wire [DIE_IDX_W-1:0] cmp_die,
+    input  wire [         14:0] cmp_mask,
+    input  wire [        104:0] cmp_offsets,
+    output wire                 cmp_match,
+
+    // DIES HOLDING A KNOWN NON-ZERO LEVEL
+    output wire [DIE_COUNT-1:0] nonzero_known
+);
+
+  `include "rrm_defs.vh"
+
+  wire [ DIE_COUNT-1:0] wr_hit;
+  wire [ DIE_COUNT-1:0] ok_hit;
+  wire [ DIE_COUNT-1:0] clear_hit;
+  wire [RRM_LEVELS-1:0] level_match;
+  wire [RRM_LEVELS-1:0] level_nonzero[0:DIE_COUNT-1];
+
+  genvar die;
+  genvar level;
+
+  // DIE DECODE
+  generate
+    for (die = 0; die < DIE_COUNT; die = die + 1) begin : g_die_hit
+      assign wr_hit[die] = wr_valid && (wr_die == die);
+      assign ok_hit[die] = ok_valid && (ok_die == die);
+      assign clear_hit[die] = (error_clear_valid && (error_clear_die == die)) ||
+                              (timeout_clear_valid && (timeout_clear_die == die)) ||
+                              (command_clear_valid && (command_clear_die == die));
+      assign nonzero_known[die] = |level_nonzero[die];
+    end
+  endgenerate
+
+  // LEVEL ARRAYS
+  // A SET_OFFSETS writes its values at issue with the known bit clear, and the
+  // status OK only sets the known bits, so the status path keeps no offsets.
+  generate
+    for (level = 0; level < RRM_LEVELS; level = level + 1) begin : g_level
+      reg  [RRM_OFS_W-1:0] value_reg [0:DIE_COUNT-1];
+      reg  [DIE_COUNT-1:0] known_reg;
+      wire                 cmp_clear;
+      wire                 cmp_known;
+
+      for (die = 0; die < DIE_COUNT; die = die + 1) begin : g_entry
+        always @(posedge clk) begin
+          if (wr_hit[die] && wr_mask[level]) begin
+            value_reg[die] <= wr_offsets[level*RRM_OFS_W+:RRM_OFS_W];
+          end
+        end
+
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            known_reg[die] <= 1'b0;
+          end else if (clear_hit[die] || (wr_hit[die] && wr_mask[level])) begin
+            known_reg[die] <= 1'b0;
+          end else if (ok_hit[die] && ok_mask[level]) begin
+            known_reg[die] <= 1'b1;
+          end
+        end
+
+        assign level_nonzero[die][level] = known_reg[die] && (value_reg[die] != {RRM_OFS_W{1'b0}});
+      end
+
+      // A clear or confirm in the compare cycle is seen by the compare.
+      assign cmp_clear = clear_hit[cmp_die];
+      assign cmp_known = !cmp_clear && (known_reg[cmp_die] ||
+                         (ok_valid && (ok_die == cmp_die) && ok_mask[level]));
+      assign level_match[level] = !cmp_mask[level] || (cmp_known &&
+          (value_reg[cmp_die] == cmp_offsets[level*RRM_OFS_W+:RRM_OFS_W]));
+    end
+  endgenerate
+
+  assign cmp_match = &level_match;
+
+endmodule
