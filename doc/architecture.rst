@@ -82,7 +82,7 @@ Decode event ``dev_`` (decoder arbiter to policy)
    ``dev_valid``, ``dev_ready``, ``dev_ctx``, ``dev_gen``, ``dev_step``, ``dev_cw``, ``dev_class`` (``RRM_CLASS_*``), ``dev_soft``, ``dev_corr``, ``dev_synd``, ``dev_ones``, ``dev_synonly``.
 
 Decode expectation ``exp_`` (policy to decoder arbiter)
-   ``exp_valid``, ``exp_ctx``, ``exp_gen``, ``exp_step``, ``exp_open``. Written when the policy dispatches a step (open) and when it completes a job (closed). A result whose context is closed, or whose generation or step differs from the record, is dropped and counted.
+   ``exp_valid``, ``exp_ctx``, ``exp_gen``, ``exp_step``, ``exp_open``. Written when the policy dispatches a step (open) and when it completes a job (closed, step 0). The first step never passes through the policy's event pipeline, so the policy opens step 0 from the lookup result through a queue with room for every context. Closing writes go first, so a close always lands before the next allocation's open. A result whose context is closed, or whose generation or step differs from the record, is dropped and counted.
 
 Timer event ``tev_`` (jobs to policy)
    ``tev_valid``, ``tev_ready``, ``tev_ctx``, ``tev_gen``, ``tev_kind`` (``RRM_TIMER_*``), ``tev_step``. The sweep visits one context per cycle. A deadline event is raised once per allocation. A decode-timeout event is raised once per arming, when the armed time plus the decode deadline plus ``RRM_DECODE_GUARD_US`` has passed.

@@ -149,7 +149,9 @@ A read is accepted when its tag is not live. The block then allocates the contex
 
 A tag is live from the handshake of its read until the handshake of its completion on ``m_cpl``. A read whose tag is live is dropped. The live job is untouched, ``DUP_TAG`` counts and its interrupt is raised. An abort names a tag. It acts on a live job and is otherwise dropped and counted in ``BAD_REQ``, as is a request of a reserved kind.
 
-``s_req_tready`` is low during reset, during the history cache's reset sweep (about 1,100 cycles after reset at full size) and while the first-step buffer of the scheduler is full. Otherwise one request is accepted every cycle.
+``s_req_tready`` is low during reset, during the history cache's reset sweep (about 2,100 cycles after reset at full size), while the first-step buffer of the scheduler is full, while an XOR member read is being taken in, and while the abort queue is full. The abort queue holds one abort per context, so it fills only when aborts of live tags are repeated. Otherwise one request is accepted every cycle.
+
+A job's deadline has passed once the microsecond count is strictly later than the request's microsecond plus its budget, compared modulo 2^20.
 
 Completions (``m_cpl``)
 -----------------------
@@ -586,7 +588,15 @@ All registers are 32 bits wide at the byte offsets below. Accesses take no wait 
    * - 15
      - stale sense packets
 
-A write gets PSLVERR and has no effect when it goes to an unmapped offset or a read-only register, when its PSTRB is not 0xF, when it goes to the table window while the shadow bank still has bound jobs, or when it commits while the shadow bank still has bound jobs. A read of an unmapped offset gets PSLVERR and reads 0.
+A write gets PSLVERR and has no effect in these cases:
+
+* an unmapped or unaligned offset, or a read-only register;
+* a PSTRB other than 0xF;
+* a table write while the shadow bank still has bound jobs, including a job that binds in the same cycle;
+* a commit while the shadow bank still has bound jobs;
+* a ``DIE_CMD`` with command 0 or a die at or above ``DIE_COUNT``.
+
+A read of an unmapped or unaligned offset gets PSLVERR and reads 0. Reads of the table window and of ``DIE_CMD`` return 0 without an error. An event that arrives in the same cycle as a write that clears its interrupt bit or its counter is kept.
 
 Table banks
 -----------
@@ -639,7 +649,7 @@ Templates 0 to 3 are SET_OFFSETS for page types 0 to 3, and templates 4, 5, 6 an
    * - [17:15]
      - left shift of the field in the byte
 
-A constant slot sends its value. An address slot sends the byte that value[2:0] selects: 0 to 3 the bytes of the row address {plane, block, wordline, page type} from the low byte up, 4 and 5 the low and high bytes of the column address (first codeword of the op times ``CW_BITS / 8``), 6 the die's index on its channel (die / 16) and 7 the plane. A level slot sends the op's offset of level value[3:0], and a sense-delta slot the op's sense delta, each encoded in the field's width and shifted left. Two's complement keeps the low bits of the value. Sign and magnitude puts the sign in the field's top bit and saturates the magnitude at the field's maximum.
+A constant slot sends its value. An address slot sends the byte that value[2:0] selects: 0 to 3 the bytes of the row address {plane, block, wordline, page type} from the low byte up, 4 and 5 the low and high bytes of the column address (first codeword of the op times ``CW_BITS / 8``), 6 the die's index on its channel (die / 16) and 7 the plane. A level slot sends the op's offset of level value[3:0], and a sense-delta slot the op's sense delta, each encoded in the field's width and shifted left. Two's complement keeps the low bits of the value. Sign and magnitude puts the sign in the field's top bit and saturates the magnitude at the field's maximum. Slots past the template's length are sent as zero. The column address counts from the first codeword set in either mask of the op. A RESTORE has zero row and plane bytes, and the DATA_OUT fields of a second beat are zero on other ops.
 
 Ordering and races
 ------------------

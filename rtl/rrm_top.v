@@ -108,6 +108,735 @@ module rrm_top #(
     output wire        irq
 );
 
-`include "rrm_defs.vh"
+  `include "rrm_defs.vh"
+
+  // TIME BASE
+  wire                                  usec_tick;
+  wire [                RRM_USEC_W-1:0] usec_now;
+
+  // CONFIGURATION
+  wire                                  cfg_auto_restore;
+  wire [                RRM_STEP_W-1:0] cfg_step_budget;
+  wire [              RRM_BUDGET_W-1:0] cfg_time_budget;
+  wire [              RRM_BUDGET_W-1:0] cfg_op_timeout;
+  wire [              RRM_BUDGET_W-1:0] cfg_dec_deadline;
+  wire [                RRM_CORR_W-1:0] cfg_trust;
+  wire [                RRM_ONES_W-1:0] cfg_erased_ones;
+  wire [                RRM_ONES_W-1:0] cfg_pi_ones;
+  wire [                           7:0] cfg_host_burst;
+  wire [                           7:0] cfg_first_age;
+  wire [                  RRM_WL_W-1:0] cfg_zone0;
+  wire [                  RRM_WL_W-1:0] cfg_zone1;
+  wire [                  RRM_WL_W-1:0] cfg_zone2;
+  wire [                           9:0] cfg_usec_div;
+  wire                                  active_bank;
+
+  // TABLE WRITES AND DIE COMMANDS
+  wire                                  tbl_wr_valid;
+  wire                                  tbl_wr_bank;
+  wire [            RRM_APB_ADDR_W-1:0] tbl_wr_addr;
+  wire [                          31:0] tbl_wr_data;
+  wire                                  die_cmd_valid;
+  wire [                 RRM_DIE_W-1:0] die_cmd_die;
+  wire [                           1:0] die_cmd_op;
+
+  // BANK ACCOUNTING AND EVENT COUNTS
+  wire                                  bind_valid;
+  wire                                  bind_bank;
+  wire                                  release_valid;
+  wire                                  release_bank;
+  wire [             RRM_CNT_COUNT-1:0] cnt_event;
+  wire                                  cnt_requests;
+  wire                                  cnt_completions;
+  wire                                  cnt_dup_tag;
+  wire                                  cnt_bad_req;
+  wire                                  cnt_stale_status;
+  wire                                  cnt_corrupt_status;
+  wire                                  cnt_op_timeout;
+  wire                                  cnt_op_error;
+  wire                                  cnt_stale_decode;
+  wire                                  cnt_untrusted;
+  wire                                  cnt_parity;
+  wire                                  cnt_clamp;
+  wire                                  cnt_hit;
+  wire                                  cnt_miss;
+  wire                                  cnt_update_drop;
+
+  // DESCRIPTOR BROADCAST
+  wire                                  desc_wr_valid;
+  wire [                 RRM_CTX_W-1:0] desc_wr_ctx;
+  wire [                 RRM_DSC_W-1:0] desc_wr_data;
+
+  // LOOKUP
+  wire                                  cache_ready;
+  wire                                  first_room;
+  wire                                  lookup_valid;
+  wire [                 RRM_CTX_W-1:0] lookup_ctx;
+  wire [                 RRM_GEN_W-1:0] lookup_gen;
+  wire [                 RRM_DIE_W-1:0] lookup_die;
+  wire [               RRM_BLOCK_W-1:0] lookup_block;
+  wire [                RRM_ZONE_W-1:0] lookup_zone;
+  wire [                  RRM_PT_W-1:0] lookup_pt;
+  wire                                  lookup_host;
+  wire [              RRM_CW_COUNT-1:0] lookup_cwmask;
+  wire                                  result_valid;
+  wire [                 RRM_CTX_W-1:0] result_ctx;
+  wire [                 RRM_GEN_W-1:0] result_gen;
+  wire [                 RRM_DIE_W-1:0] result_die;
+  wire                                  result_host;
+  wire [                  RRM_PT_W-1:0] result_pt;
+  wire [              RRM_CW_COUNT-1:0] result_cwmask;
+  wire                                  result_hit;
+  wire [             RRM_OFFSETS_W-1:0] result_offsets;
+  wire [                RRM_CONF_W-1:0] result_conf;
+  wire [              RRM_BLKGEN_W-1:0] result_blkgen;
+
+  // CACHE UPDATE
+  wire                                  upd_valid;
+  wire                                  upd_ready;
+  wire [                 RRM_DIE_W-1:0] upd_die;
+  wire [               RRM_BLOCK_W-1:0] upd_block;
+  wire [                RRM_ZONE_W-1:0] upd_zone;
+  wire [                  RRM_PT_W-1:0] upd_pt;
+  wire [                RRM_LEVELS-1:0] upd_levels;
+  wire [             RRM_OFFSETS_W-1:0] upd_offsets;
+  wire [              RRM_BLKGEN_W-1:0] upd_blkgen;
+  wire                                  health_parity_valid;
+
+  // STEP ENQUEUE AND STEP EVENTS
+  wire                                  step_valid;
+  wire                                  step_ready;
+  wire [                 RRM_CTX_W-1:0] step_ctx;
+  wire [                 RRM_GEN_W-1:0] step_gen;
+  wire [                RRM_STEP_W-1:0] step_num;
+  wire [                 RRM_DIE_W-1:0] step_die;
+  wire                                  step_host;
+  wire [                  RRM_PT_W-1:0] step_pt;
+  wire [             RRM_OFFSETS_W-1:0] step_offsets;
+  wire [              RRM_CW_COUNT-1:0] step_mask;
+  wire [              RRM_CW_COUNT-1:0] step_syn_mask;
+  wire                                  step_soft;
+  wire [               RRM_SENSE_W-1:0] step_senses;
+  wire [   RRM_CW_COUNT*RRM_SLOT_W-1:0] step_slots;
+  wire [RRM_CW_COUNT*RRM_SLOTGEN_W-1:0] step_slot_gens;
+  wire                                  sev_valid;
+  wire                                  sev_ready;
+  wire [                 RRM_CTX_W-1:0] sev_ctx;
+  wire [                 RRM_GEN_W-1:0] sev_gen;
+  wire [                RRM_STEP_W-1:0] sev_step;
+  wire [            RRM_STEP_RES_W-1:0] sev_result;
+  wire                                  rm_valid;
+  wire                                  rm_ready;
+  wire [                 RRM_CTX_W-1:0] rm_ctx;
+  wire [                 RRM_GEN_W-1:0] rm_gen;
+
+  // OP REQUESTS
+  wire                                  opq_valid;
+  wire                                  opq_ready;
+  wire [                 RRM_CTX_W-1:0] opq_ctx;
+  wire [                 RRM_GEN_W-1:0] opq_gen;
+  wire [                 RRM_SEQ_W-1:0] opq_seq;
+  wire [             RRM_OP_TYPE_W-1:0] opq_type;
+  wire [                 RRM_DIE_W-1:0] opq_die;
+  wire [                  RRM_PT_W-1:0] opq_pt;
+  wire                                  opq_bank;
+  wire [                RRM_STEP_W-1:0] opq_step;
+  wire [             RRM_OFFSETS_W-1:0] opq_offsets;
+  wire [              RRM_CW_COUNT-1:0] opq_mask;
+  wire [              RRM_CW_COUNT-1:0] opq_syn_mask;
+  wire                                  opq_soft;
+  wire [                RRM_SLOT_W-1:0] opq_slot;
+  wire [             RRM_SLOTGEN_W-1:0] opq_slot_gen;
+  wire [               RRM_SENSE_W-1:0] opq_sense;
+  wire                                  op_sent_valid;
+  wire [                 RRM_DIE_W-1:0] op_sent_die;
+
+  // DECODE EVENTS
+  wire                                  dev_valid;
+  wire                                  dev_ready;
+  wire [                 RRM_CTX_W-1:0] dev_ctx;
+  wire [                 RRM_GEN_W-1:0] dev_gen;
+  wire [                RRM_STEP_W-1:0] dev_step;
+  wire [              RRM_CW_IDX_W-1:0] dev_cw;
+  wire [               RRM_CLASS_W-1:0] dev_class;
+  wire                                  dev_soft;
+  wire [                RRM_CORR_W-1:0] dev_corr;
+  wire [                RRM_SYND_W-1:0] dev_synd;
+  wire [                RRM_ONES_W-1:0] dev_ones;
+  wire                                  dev_synonly;
+  wire                                  exp_valid;
+  wire [                 RRM_CTX_W-1:0] exp_ctx;
+  wire [                 RRM_GEN_W-1:0] exp_gen;
+  wire [                RRM_STEP_W-1:0] exp_step;
+  wire                                  exp_open;
+
+  // TIMERS AND ABORTS
+  wire                                  tev_valid;
+  wire                                  tev_ready;
+  wire [                 RRM_CTX_W-1:0] tev_ctx;
+  wire [                 RRM_GEN_W-1:0] tev_gen;
+  wire                                  tev_kind;
+  wire [                RRM_STEP_W-1:0] tev_step;
+  wire                                  arm_valid;
+  wire [                 RRM_CTX_W-1:0] arm_ctx;
+  wire [                RRM_STEP_W-1:0] arm_step;
+  wire                                  arm_on;
+  wire                                  abt_valid;
+  wire                                  abt_ready;
+  wire [                 RRM_CTX_W-1:0] abt_ctx;
+  wire [                 RRM_GEN_W-1:0] abt_gen;
+
+  // COMPLETIONS
+  wire                                  cmp_valid;
+  wire [                 RRM_CTX_W-1:0] cmp_ctx;
+  wire [                 RRM_GEN_W-1:0] cmp_gen;
+  wire [          RRM_CPL_STATUS_W-1:0] cmp_status;
+  wire [              RRM_CW_COUNT-1:0] cmp_pass;
+  wire [          RRM_CPL_METHOD_W-1:0] cmp_method;
+  wire                                  cmp_hit;
+  wire                                  cmp_clamp;
+  wire                                  cmp_untrusted;
+  wire [           RRM_CPL_READS_W-1:0] cmp_reads;
+  wire [                RRM_STEP_W-1:0] cmp_step;
+  wire                                  cmp_update;
+  wire [                RRM_LEVELS-1:0] cmp_upd_levels;
+  wire [             RRM_OFFSETS_W-1:0] cmp_upd_offsets;
+  wire [              RRM_BLKGEN_W-1:0] cmp_upd_blkgen;
+
+  // VALLEY RECORDS
+  wire                                  vrec_valid;
+  wire [                 RRM_CTX_W-1:0] vrec_ctx;
+  wire [                 RRM_GEN_W-1:0] vrec_gen;
+  wire [                RRM_STEP_W-1:0] vrec_step;
+  wire [              RRM_METRIC_W-1:0] vrec_metric;
+  wire [             RRM_OFFSETS_W-1:0] vrec_offsets;
+
+  // XOR MEMBER PORTS
+  wire                                  mreq_ready;
+  wire                                  xcpl_valid;
+  wire [                 RRM_CTX_W-1:0] xcpl_ctx;
+  wire [                 RRM_GEN_W-1:0] xcpl_gen;
+  wire [          RRM_CPL_STATUS_W-1:0] xcpl_status;
+  wire [              RRM_CW_COUNT-1:0] xcpl_pass;
+
+  // COUNTER VECTOR
+  assign cnt_event[RRM_CNT_REQUESTS]       = cnt_requests;
+  assign cnt_event[RRM_CNT_COMPLETIONS]    = cnt_completions;
+  assign cnt_event[RRM_CNT_DUP_TAG]        = cnt_dup_tag;
+  assign cnt_event[RRM_CNT_BAD_REQ]        = cnt_bad_req;
+  assign cnt_event[RRM_CNT_STALE_STATUS]   = cnt_stale_status;
+  assign cnt_event[RRM_CNT_CORRUPT_STATUS] = cnt_corrupt_status;
+  assign cnt_event[RRM_CNT_OP_TIMEOUT]     = cnt_op_timeout;
+  assign cnt_event[RRM_CNT_OP_ERROR]       = cnt_op_error;
+  assign cnt_event[RRM_CNT_STALE_DECODE]   = cnt_stale_decode;
+  assign cnt_event[RRM_CNT_UNTRUSTED]      = cnt_untrusted;
+  assign cnt_event[RRM_CNT_PARITY]         = cnt_parity;
+  assign cnt_event[RRM_CNT_CLAMP]          = cnt_clamp;
+  assign cnt_event[RRM_CNT_HIT]            = cnt_hit;
+  assign cnt_event[RRM_CNT_MISS]           = cnt_miss;
+  assign cnt_event[RRM_CNT_UPDATE_DROP]    = cnt_update_drop;
+  assign cnt_event[RRM_CNT_STALE_SENSE]    = 1'b0;
+
+  assign usec_count                        = usec_now[RRM_USEC_PORT_W-1:0];
+
+  // REGISTERS AND TIME BASE
+  rrm_timebase u_timebase (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg_usec_div(cfg_usec_div),
+      .usec_tick   (usec_tick),
+      .usec_now    (usec_now)
+  );
+
+  rrm_regs #(
+      .DIE_COUNT(DIE_COUNT),
+      .CTX_COUNT(CTX_COUNT),
+      .SOFT_EN  (SOFT_EN),
+      .XOR_EN   (XOR_EN)
+  ) u_regs (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_apb_psel      (s_apb_psel),
+      .s_apb_penable   (s_apb_penable),
+      .s_apb_pwrite    (s_apb_pwrite),
+      .s_apb_paddr     (s_apb_paddr),
+      .s_apb_pwdata    (s_apb_pwdata),
+      .s_apb_pstrb     (s_apb_pstrb),
+      .s_apb_pprot     (s_apb_pprot),
+      .s_apb_pready    (s_apb_pready),
+      .s_apb_prdata    (s_apb_prdata),
+      .s_apb_pslverr   (s_apb_pslverr),
+      .cfg_auto_restore(cfg_auto_restore),
+      .cfg_step_budget (cfg_step_budget),
+      .cfg_time_budget (cfg_time_budget),
+      .cfg_op_timeout  (cfg_op_timeout),
+      .cfg_dec_deadline(cfg_dec_deadline),
+      .cfg_trust       (cfg_trust),
+      .cfg_erased_ones (cfg_erased_ones),
+      .cfg_pi_ones     (cfg_pi_ones),
+      .cfg_host_burst  (cfg_host_burst),
+      .cfg_first_age   (cfg_first_age),
+      .cfg_zone0       (cfg_zone0),
+      .cfg_zone1       (cfg_zone1),
+      .cfg_zone2       (cfg_zone2),
+      .cfg_usec_div    (cfg_usec_div),
+      .active_bank     (active_bank),
+      .tbl_wr_valid    (tbl_wr_valid),
+      .tbl_wr_bank     (tbl_wr_bank),
+      .tbl_wr_addr     (tbl_wr_addr),
+      .tbl_wr_data     (tbl_wr_data),
+      .die_cmd_valid   (die_cmd_valid),
+      .die_cmd_die     (die_cmd_die),
+      .die_cmd_op      (die_cmd_op),
+      .bind_valid      (bind_valid),
+      .bind_bank       (bind_bank),
+      .release_valid   (release_valid),
+      .release_bank    (release_bank),
+      .cnt_event       (cnt_event),
+      .health_valid    (1'b0),
+      .irq             (irq)
+  );
+
+  // JOB INTAKE, CONTEXTS AND COMPLETION
+  rrm_jobs #(
+      .CTX_COUNT(CTX_COUNT),
+      .XOR_EN   (XOR_EN)
+  ) u_jobs (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_req_tvalid    (s_req_tvalid),
+      .s_req_tready    (s_req_tready),
+      .s_req_tdata     (s_req_tdata),
+      .m_cpl_tvalid    (m_cpl_tvalid),
+      .m_cpl_tready    (m_cpl_tready),
+      .m_cpl_tdata     (m_cpl_tdata),
+      .cache_ready     (cache_ready),
+      .first_room      (first_room),
+      .desc_wr_valid   (desc_wr_valid),
+      .desc_wr_ctx     (desc_wr_ctx),
+      .desc_wr_data    (desc_wr_data),
+      .lookup_valid    (lookup_valid),
+      .lookup_ctx      (lookup_ctx),
+      .lookup_gen      (lookup_gen),
+      .lookup_die      (lookup_die),
+      .lookup_block    (lookup_block),
+      .lookup_zone     (lookup_zone),
+      .lookup_pt       (lookup_pt),
+      .lookup_host     (lookup_host),
+      .lookup_cwmask   (lookup_cwmask),
+      .bind_valid      (bind_valid),
+      .bind_bank       (bind_bank),
+      .release_valid   (release_valid),
+      .release_bank    (release_bank),
+      .tev_valid       (tev_valid),
+      .tev_ready       (tev_ready),
+      .tev_ctx         (tev_ctx),
+      .tev_gen         (tev_gen),
+      .tev_kind        (tev_kind),
+      .tev_step        (tev_step),
+      .arm_valid       (arm_valid),
+      .arm_ctx         (arm_ctx),
+      .arm_step        (arm_step),
+      .arm_on          (arm_on),
+      .abt_valid       (abt_valid),
+      .abt_ready       (abt_ready),
+      .abt_ctx         (abt_ctx),
+      .abt_gen         (abt_gen),
+      .cmp_valid       (cmp_valid),
+      .cmp_ctx         (cmp_ctx),
+      .cmp_gen         (cmp_gen),
+      .cmp_status      (cmp_status),
+      .cmp_pass        (cmp_pass),
+      .cmp_method      (cmp_method),
+      .cmp_hit         (cmp_hit),
+      .cmp_clamp       (cmp_clamp),
+      .cmp_untrusted   (cmp_untrusted),
+      .cmp_reads       (cmp_reads),
+      .cmp_step        (cmp_step),
+      .cmp_update      (cmp_update),
+      .cmp_upd_levels  (cmp_upd_levels),
+      .cmp_upd_offsets (cmp_upd_offsets),
+      .cmp_upd_blkgen  (cmp_upd_blkgen),
+      .upd_valid       (upd_valid),
+      .upd_ready       (upd_ready),
+      .upd_die         (upd_die),
+      .upd_block       (upd_block),
+      .upd_zone        (upd_zone),
+      .upd_pt          (upd_pt),
+      .upd_levels      (upd_levels),
+      .upd_offsets     (upd_offsets),
+      .upd_blkgen      (upd_blkgen),
+      .cfg_zone0       (cfg_zone0),
+      .cfg_zone1       (cfg_zone1),
+      .cfg_zone2       (cfg_zone2),
+      .cfg_time_budget (cfg_time_budget),
+      .cfg_dec_deadline(cfg_dec_deadline),
+      .active_bank     (active_bank),
+      .usec_now        (usec_now),
+      .cnt_requests    (cnt_requests),
+      .cnt_completions (cnt_completions),
+      .cnt_dup_tag     (cnt_dup_tag),
+      .cnt_bad_req     (cnt_bad_req),
+      .mreq_valid      (1'b0),
+      .mreq_ready      (mreq_ready),
+      .mreq_ctx        ({RRM_CTX_W{1'b0}}),
+      .mreq_data       ({RRM_REQ_W{1'b0}}),
+      .xcpl_valid      (xcpl_valid),
+      .xcpl_ready      (1'b1),
+      .xcpl_ctx        (xcpl_ctx),
+      .xcpl_gen        (xcpl_gen),
+      .xcpl_status     (xcpl_status),
+      .xcpl_pass       (xcpl_pass)
+  );
+
+  // HISTORY CACHE
+  rrm_hcache #(
+      .CACHE_SETS(CACHE_SETS)
+  ) u_hcache (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .lookup_valid       (lookup_valid),
+      .lookup_ctx         (lookup_ctx),
+      .lookup_gen         (lookup_gen),
+      .lookup_die         (lookup_die),
+      .lookup_block       (lookup_block),
+      .lookup_zone        (lookup_zone),
+      .lookup_pt          (lookup_pt),
+      .lookup_host        (lookup_host),
+      .lookup_cwmask      (lookup_cwmask),
+      .result_valid       (result_valid),
+      .result_ctx         (result_ctx),
+      .result_gen         (result_gen),
+      .result_die         (result_die),
+      .result_host        (result_host),
+      .result_pt          (result_pt),
+      .result_cwmask      (result_cwmask),
+      .result_hit         (result_hit),
+      .result_offsets     (result_offsets),
+      .result_conf        (result_conf),
+      .result_blkgen      (result_blkgen),
+      .upd_valid          (upd_valid),
+      .upd_ready          (upd_ready),
+      .upd_die            (upd_die),
+      .upd_block          (upd_block),
+      .upd_zone           (upd_zone),
+      .upd_pt             (upd_pt),
+      .upd_levels         (upd_levels),
+      .upd_offsets        (upd_offsets),
+      .upd_blkgen         (upd_blkgen),
+      .s_erase_valid      (s_erase_valid),
+      .s_erase_ready      (s_erase_ready),
+      .s_erase_data       (s_erase_data),
+      .cache_ready        (cache_ready),
+      .cnt_hit            (cnt_hit),
+      .cnt_miss           (cnt_miss),
+      .cnt_parity         (cnt_parity),
+      .cnt_update_drop    (cnt_update_drop),
+      .health_parity_valid(health_parity_valid)
+  );
+
+  // DIE SCHEDULER AND OFFSET TRACKER
+  rrm_die_sched #(
+      .DIE_COUNT(DIE_COUNT),
+      .CTX_COUNT(CTX_COUNT),
+      .XOR_EN   (XOR_EN)
+  ) u_sched (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .desc_wr_valid     (desc_wr_valid),
+      .desc_wr_ctx       (desc_wr_ctx),
+      .desc_wr_data      (desc_wr_data),
+      .result_valid      (result_valid),
+      .result_ctx        (result_ctx),
+      .result_gen        (result_gen),
+      .result_die        (result_die),
+      .result_host       (result_host),
+      .result_pt         (result_pt),
+      .result_cwmask     (result_cwmask),
+      .result_hit        (result_hit),
+      .result_offsets    (result_offsets),
+      .result_conf       (result_conf),
+      .result_blkgen     (result_blkgen),
+      .first_room        (first_room),
+      .step_valid        (step_valid),
+      .step_ready        (step_ready),
+      .step_ctx          (step_ctx),
+      .step_gen          (step_gen),
+      .step_num          (step_num),
+      .step_die          (step_die),
+      .step_host         (step_host),
+      .step_pt           (step_pt),
+      .step_offsets      (step_offsets),
+      .step_mask         (step_mask),
+      .step_syn_mask     (step_syn_mask),
+      .step_soft         (step_soft),
+      .step_senses       (step_senses),
+      .step_slots        (step_slots),
+      .step_slot_gens    (step_slot_gens),
+      .sev_valid         (sev_valid),
+      .sev_ready         (sev_ready),
+      .sev_ctx           (sev_ctx),
+      .sev_gen           (sev_gen),
+      .sev_step          (sev_step),
+      .sev_result        (sev_result),
+      .rm_valid          (rm_valid),
+      .rm_ready          (rm_ready),
+      .rm_ctx            (rm_ctx),
+      .rm_gen            (rm_gen),
+      .opq_valid         (opq_valid),
+      .opq_ready         (opq_ready),
+      .opq_ctx           (opq_ctx),
+      .opq_gen           (opq_gen),
+      .opq_seq           (opq_seq),
+      .opq_type          (opq_type),
+      .opq_die           (opq_die),
+      .opq_pt            (opq_pt),
+      .opq_bank          (opq_bank),
+      .opq_step          (opq_step),
+      .opq_offsets       (opq_offsets),
+      .opq_mask          (opq_mask),
+      .opq_syn_mask      (opq_syn_mask),
+      .opq_soft          (opq_soft),
+      .opq_slot          (opq_slot),
+      .opq_slot_gen      (opq_slot_gen),
+      .opq_sense         (opq_sense),
+      .op_sent_valid     (op_sent_valid),
+      .op_sent_die       (op_sent_die),
+      .s_opst_tvalid     (s_opst_tvalid),
+      .s_opst_tready     (s_opst_tready),
+      .s_opst_tdata      (s_opst_tdata),
+      .die_cmd_valid     (die_cmd_valid),
+      .die_cmd_die       (die_cmd_die),
+      .die_cmd_op        (die_cmd_op),
+      .tbl_wr_valid      (tbl_wr_valid),
+      .tbl_wr_bank       (tbl_wr_bank),
+      .tbl_wr_addr       (tbl_wr_addr),
+      .tbl_wr_data       (tbl_wr_data),
+      .cfg_host_burst    (cfg_host_burst),
+      .cfg_first_age     (cfg_first_age),
+      .cfg_op_timeout    (cfg_op_timeout),
+      .cfg_auto_restore  (cfg_auto_restore),
+      .usec_tick         (usec_tick),
+      .usec_now          (usec_now),
+      .cnt_stale_status  (cnt_stale_status),
+      .cnt_corrupt_status(cnt_corrupt_status),
+      .cnt_op_timeout    (cnt_op_timeout),
+      .cnt_op_error      (cnt_op_error)
+  );
+
+  // COMMAND BUILDER
+  rrm_cmd_build #(
+      .CTX_COUNT(CTX_COUNT),
+      .XOR_EN   (XOR_EN),
+      .CW_BITS  (CW_BITS)
+  ) u_cmd_build (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .opq_valid       (opq_valid),
+      .opq_ready       (opq_ready),
+      .opq_ctx         (opq_ctx),
+      .opq_gen         (opq_gen),
+      .opq_seq         (opq_seq),
+      .opq_type        (opq_type),
+      .opq_die         (opq_die),
+      .opq_pt          (opq_pt),
+      .opq_bank        (opq_bank),
+      .opq_step        (opq_step),
+      .opq_offsets     (opq_offsets),
+      .opq_mask        (opq_mask),
+      .opq_syn_mask    (opq_syn_mask),
+      .opq_soft        (opq_soft),
+      .opq_slot        (opq_slot),
+      .opq_slot_gen    (opq_slot_gen),
+      .opq_sense       (opq_sense),
+      .op_sent_valid   (op_sent_valid),
+      .op_sent_die     (op_sent_die),
+      .m_op_tvalid     (m_op_tvalid),
+      .m_op_tready     (m_op_tready),
+      .m_op_tdata      (m_op_tdata),
+      .m_op_tdest      (m_op_tdest),
+      .m_op_tuser      (m_op_tuser),
+      .m_op_tlast      (m_op_tlast),
+      .desc_wr_valid   (desc_wr_valid),
+      .desc_wr_ctx     (desc_wr_ctx),
+      .desc_wr_data    (desc_wr_data),
+      .tbl_wr_valid    (tbl_wr_valid),
+      .tbl_wr_bank     (tbl_wr_bank),
+      .tbl_wr_addr     (tbl_wr_addr),
+      .tbl_wr_data     (tbl_wr_data),
+      .usec_now        (usec_now),
+      .cfg_dec_deadline(cfg_dec_deadline)
+  );
+
+  // DECODER ARBITER
+  // The soft decoder port stays closed until the soft path is built.
+  rrm_dec_arb #(
+      .CTX_COUNT(CTX_COUNT),
+      .XOR_EN   (XOR_EN),
+      .SOFT_EN  (0)
+  ) u_dec_arb (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_hdec_valid    (s_hdec_valid),
+      .s_hdec_ready    (s_hdec_ready),
+      .s_hdec_data     (s_hdec_data),
+      .s_sdec_valid    (s_sdec_valid),
+      .s_sdec_ready    (s_sdec_ready),
+      .s_sdec_data     (s_sdec_data),
+      .exp_valid       (exp_valid),
+      .exp_ctx         (exp_ctx),
+      .exp_gen         (exp_gen),
+      .exp_step        (exp_step),
+      .exp_open        (exp_open),
+      .dev_valid       (dev_valid),
+      .dev_ready       (dev_ready),
+      .dev_ctx         (dev_ctx),
+      .dev_gen         (dev_gen),
+      .dev_step        (dev_step),
+      .dev_cw          (dev_cw),
+      .dev_class       (dev_class),
+      .dev_soft        (dev_soft),
+      .dev_corr        (dev_corr),
+      .dev_synd        (dev_synd),
+      .dev_ones        (dev_ones),
+      .dev_synonly     (dev_synonly),
+      .cfg_trust       (cfg_trust),
+      .cfg_erased_ones (cfg_erased_ones),
+      .cfg_pi_ones     (cfg_pi_ones),
+      .cnt_stale_decode(cnt_stale_decode),
+      .cnt_untrusted   (cnt_untrusted)
+  );
+
+  // RETRY POLICY ENGINE
+  rrm_policy #(
+      .CTX_COUNT(CTX_COUNT),
+      .XOR_EN   (XOR_EN),
+      .SOFT_EN  (SOFT_EN)
+  ) u_policy (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .result_valid   (result_valid),
+      .result_ctx     (result_ctx),
+      .result_gen     (result_gen),
+      .result_die     (result_die),
+      .result_host    (result_host),
+      .result_pt      (result_pt),
+      .result_cwmask  (result_cwmask),
+      .result_hit     (result_hit),
+      .result_offsets (result_offsets),
+      .result_conf    (result_conf),
+      .result_blkgen  (result_blkgen),
+      .desc_wr_valid  (desc_wr_valid),
+      .desc_wr_ctx    (desc_wr_ctx),
+      .desc_wr_data   (desc_wr_data),
+      .step_valid     (step_valid),
+      .step_ready     (step_ready),
+      .step_ctx       (step_ctx),
+      .step_gen       (step_gen),
+      .step_num       (step_num),
+      .step_die       (step_die),
+      .step_host      (step_host),
+      .step_pt        (step_pt),
+      .step_offsets   (step_offsets),
+      .step_mask      (step_mask),
+      .step_syn_mask  (step_syn_mask),
+      .step_soft      (step_soft),
+      .step_senses    (step_senses),
+      .step_slots     (step_slots),
+      .step_slot_gens (step_slot_gens),
+      .sev_valid      (sev_valid),
+      .sev_ready      (sev_ready),
+      .sev_ctx        (sev_ctx),
+      .sev_gen        (sev_gen),
+      .sev_step       (sev_step),
+      .sev_result     (sev_result),
+      .rm_valid       (rm_valid),
+      .rm_ready       (rm_ready),
+      .rm_ctx         (rm_ctx),
+      .rm_gen         (rm_gen),
+      .dev_valid      (dev_valid),
+      .dev_ready      (dev_ready),
+      .dev_ctx        (dev_ctx),
+      .dev_gen        (dev_gen),
+      .dev_step       (dev_step),
+      .dev_cw         (dev_cw),
+      .dev_class      (dev_class),
+      .dev_soft       (dev_soft),
+      .dev_corr       (dev_corr),
+      .dev_synd       (dev_synd),
+      .dev_ones       (dev_ones),
+      .dev_synonly    (dev_synonly),
+      .exp_valid      (exp_valid),
+      .exp_ctx        (exp_ctx),
+      .exp_gen        (exp_gen),
+      .exp_step       (exp_step),
+      .exp_open       (exp_open),
+      .tev_valid      (tev_valid),
+      .tev_ready      (tev_ready),
+      .tev_ctx        (tev_ctx),
+      .tev_gen        (tev_gen),
+      .tev_kind       (tev_kind),
+      .tev_step       (tev_step),
+      .arm_valid      (arm_valid),
+      .arm_ctx        (arm_ctx),
+      .arm_step       (arm_step),
+      .arm_on         (arm_on),
+      .abt_valid      (abt_valid),
+      .abt_ready      (abt_ready),
+      .abt_ctx        (abt_ctx),
+      .abt_gen        (abt_gen),
+      .cmp_valid      (cmp_valid),
+      .cmp_ctx        (cmp_ctx),
+      .cmp_gen        (cmp_gen),
+      .cmp_status     (cmp_status),
+      .cmp_pass       (cmp_pass),
+      .cmp_method     (cmp_method),
+      .cmp_hit        (cmp_hit),
+      .cmp_clamp      (cmp_clamp),
+      .cmp_untrusted  (cmp_untrusted),
+      .cmp_reads      (cmp_reads),
+      .cmp_step       (cmp_step),
+      .cmp_update     (cmp_update),
+      .cmp_upd_levels (cmp_upd_levels),
+      .cmp_upd_offsets(cmp_upd_offsets),
+      .cmp_upd_blkgen (cmp_upd_blkgen),
+      .tbl_wr_valid   (tbl_wr_valid),
+      .tbl_wr_bank    (tbl_wr_bank),
+      .tbl_wr_addr    (tbl_wr_addr),
+      .tbl_wr_data    (tbl_wr_data),
+      .cfg_step_budget(cfg_step_budget),
+      .cnt_clamp      (cnt_clamp),
+      .vrec_valid     (vrec_valid),
+      .vrec_ctx       (vrec_ctx),
+      .vrec_gen       (vrec_gen),
+      .vrec_step      (vrec_step),
+      .vrec_metric    (vrec_metric),
+      .vrec_offsets   (vrec_offsets)
+  );
+
+  // UNITS NOT BUILT YET
+  assign s_sense_tready = 1'b0;
+  assign m_llr_tvalid   = 1'b0;
+  assign m_llr_tdata    = {RRM_LLR_DATA_W{1'b0}};
+  assign m_llr_tuser    = {RRM_LLR_USER_W{1'b0}};
+  assign m_llr_tlast    = 1'b0;
+  assign m_axi_awid     = {RRM_AXI_ID_W{1'b0}};
+  assign m_axi_awaddr   = {RRM_AXI_ADDR_W{1'b0}};
+  assign m_axi_awlen    = 8'd0;
+  assign m_axi_awsize   = 3'd0;
+  assign m_axi_awburst  = 2'd0;
+  assign m_axi_awvalid  = 1'b0;
+  assign m_axi_wdata    = {RRM_AXI_DATA_W{1'b0}};
+  assign m_axi_wstrb    = {(RRM_AXI_DATA_W / 8) {1'b0}};
+  assign m_axi_wlast    = 1'b0;
+  assign m_axi_wvalid   = 1'b0;
+  assign m_axi_bready   = 1'b0;
+  assign m_axi_arid     = {RRM_AXI_ID_W{1'b0}};
+  assign m_axi_araddr   = {RRM_AXI_ADDR_W{1'b0}};
+  assign m_axi_arlen    = 8'd0;
+  assign m_axi_arsize   = 3'd0;
+  assign m_axi_arburst  = 2'd0;
+  assign m_axi_arvalid  = 1'b0;
+  assign m_axi_rready   = 1'b0;
 
 endmodule

@@ -1,4 +1,52 @@
 `verilator_config
 
-// Every module includes the whole table of shared encodings and uses a few of them.
-lint_off -rule UNUSEDPARAM -file "*rtl/include/rrm_defs.vh"
+// The register file grants every protection level the same access, so PPROT is not decoded.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_regs.v" -match "*s_apb_pprot*"
+
+// Every module includes the whole table of shared encodings and uses a few of them. A file-only waiver covers just the first
+// module that includes the table, so the names are matched too.
+lint_off -rule UNUSEDPARAM -file "*rtl/include/rrm_defs.vh" -match "*RRM_*"
+
+// The command builder keeps only plane, block, wordline and buffer address of each descriptor.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_cmd_build.v" -match "*desc_wr_data*"
+
+// The decode deadline is the low 16 bits of the microsecond count.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_cmd_build.v" -match "*usec_now*"
+
+// The credit count keeps room in the output queue, so its ready is only checked by the bound checker.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_cmd_build.v" -match "*queue_in_ready*"
+
+// History cache: the erase word carries reserved bits above the block field.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_hcache_update.v" -match "*'s_erase_data'*"
+// History cache: the op queue level is read only by the bound FIFO checker.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_hcache_update.v" -match "*'queue_level'*"
+
+// rrm_die_sched: lookup quality fields go to the policy, the scheduler only needs the offsets
+lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_sched.v" -match "*result_hit*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_sched.v" -match "*result_conf*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_sched.v" -match "*result_blkgen*"
+// rrm_die_sched: op timers compare usec_now directly and need no tick
+lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_sched.v" -match "*usec_tick*"
+// rrm_die_sched: the status beat carries its fields and check byte in the low 40 bits
+lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_sched.v" -match "*s_opst_tdata*"
+// rrm_die_sched: a level map word holds polarity and range beside the page type, read by the policy
+lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_sched.v" -match "*tbl_wr_data*"
+// rrm_die_sched and rrm_die_enqueue: buffers are sized never to fill, which the bound checker asserts
+lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_enqueue.v" -match "*fb_in_ready*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_sched.v" -match "*ev_level*"
+
+// rrm_top: inputs and internal channels of the soft path, XOR recovery, the valley tracker and the health monitor, which are not built yet
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rrm_top.v" -match "*'s_sense_t*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rrm_top.v" -match "*'m_llr_tready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rrm_top.v" -match "*'m_axi_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rrm_top.v" -match "*'health_parity_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rrm_top.v" -match "*'vrec_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rrm_top.v" -match "*'mreq_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rrm_top.v" -match "*'xcpl_*"
+
+// rrm_die_sched and rrm_die_queue: without XOR members there are 256 contexts, and the top context bit only travels in identities
+lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_sched.v" -match "*_ctx'?8?"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_queue.v" -match "*_ctx'?8?"
+
+// rrm_cmd_build: without XOR members the descriptor copy has 256 entries, and the top context bit only travels in identities
+lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_cmd_build.v" -match "*'desc_wr_ctx'*"
