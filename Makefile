@@ -47,7 +47,7 @@ lint-slang:
 	slang -q -f $(RTL_F) --top rrm_top $(LEAN_PARAMS)
 
 # TESTS
-test: $(TEST_TARGETS)
+test: $(TEST_TARGETS) harness-tests
 
 # ELABORATION CHECK
 elab:

@@ -1,0 +1,353 @@
+Test plan
+=========
+
+The harness drives the block through its ports and compares every completion with a
+transaction-level reference model. Behind the ports it carries models of the NAND channel,
+the LDPC decoders and the channel sequencers. This plan fixes those models, and the way
+each target of the requirements is measured, before the RTL is written. The models live
+in ``dv/harness`` (``qlc_channel.h``, ``ldpc.h``) and their own tests run with
+``make harness-tests``.
+
+Channel model
+-------------
+
+Every cell of a wordline holds one of 16 states, and its threshold voltage is drawn from
+a Gaussian in DAC steps. The data is scrambled, so the state of each cell is a uniform
+draw from a hash of the seed, the address and the block's erase count. Codeword ``k``
+(0 to 3) of a page is made of cells ``k*n`` to ``k*n + n - 1`` of the wordline, with ``n``
+the codeword size in bits. An erase writes new data and clears the retention.
+
+Fresh states
+~~~~~~~~~~~~
+
+State 0 is the erased state. The page bits follow an inverted binary-reflected Gray code,
+so the erased state reads all ones.
+
+===== ====== ====== ====== ====== ============ =============
+state LSB    CSB    MSB    TSB    mean (steps) sigma (steps)
+===== ====== ====== ====== ====== ============ =============
+0     1      1      1      1      -8           8.00
+1     1      1      1      0      36           5.04
+2     1      1      0      0      72           5.08
+3     1      1      0      1      108          5.12
+4     1      0      0      1      144          5.16
+5     1      0      0      0      180          5.20
+6     1      0      1      0      216          5.24
+7     1      0      1      1      252          5.28
+8     0      0      1      1      288          5.32
+9     0      0      1      0      324          5.36
+10    0      0      0      0      360          5.40
+11    0      0      0      1      396          5.44
+12    0      1      0      1      432          5.48
+13    0      1      0      0      468          5.52
+14    0      1      1      0      504          5.56
+15    0      1      1      1      540          5.60
+===== ====== ====== ====== ====== ============ =============
+
+Read level ``L`` lies between states ``L`` and ``L + 1``. Its default position is the
+fresh minimum-error point, rounded to a whole step: 18, 54, 90 and so on in steps of 36
+up to 522. A read at offset ``o`` senses level ``L`` at its default position plus ``o``,
+and a SENSE adds its transient delta to every level of the page. The level map that
+firmware loads is this one:
+
+========== ======================= ========================================
+page type  levels                  bit going upward through the level
+========== ======================= ========================================
+0 (LSB)    7                       1 to 0
+1 (CSB)    3, 11                   1 to 0, then 0 to 1
+2 (MSB)    1, 5, 9, 13             alternating, starting 1 to 0
+3 (TSB)    0, 2, 4, ... 14         alternating, starting 1 to 0
+========== ======================= ========================================
+
+A page bit is the erased state's bit, flipped once for each of the page's levels that
+the cell voltage lies above. Offsets that cross two levels are allowed and handled the
+same way.
+
+Retention law
+~~~~~~~~~~~~~
+
+Each block has a retention value ``r`` (dimensionless, 0 after an erase), which the
+harness sets. With ``g = ln(1 + r)``, the mean of state ``s`` moves by
+
+* ``-30 * (s / 15) * g * F + J(s) * min(g, 1)`` for ``s`` from 1 to 15,
+* ``+2 * g * F`` for the erased state,
+
+where ``F = f_block * f_zone * f_wordline``. The factors are uniform draws from a hash of
+the seed and the address: ``f_block`` is ``1 +- 0.15`` per die and block, ``f_zone`` is
+``1 +- 0.06`` per die, block and zone, and ``f_wordline`` is ``1 +- 0.02`` per wordline.
+``J(s)`` is a uniform draw in ``+-1`` step per die, block and state, so the per-level
+minima do not lie exactly on one line. Every programmed sigma grows by the factor
+``1 + 0.10 * g``.
+
+A block has 64 wordlines in four zones of 16 (zone boundaries 16, 32 and 48), which
+firmware loads into the zone boundary registers.
+
+Higher states lose more charge, so every level of a page moves down, roughly in
+proportion to ``L + 0.5``. The minimum-error offsets at the measurement settings, with all
+variation factors at 1, are these:
+
+===== ========================================================================
+``r`` minimum-error offsets of levels 0 to 14 (steps)
+===== ========================================================================
+1     0, -2, -4, -5, -6, -8, -9, -10, -12, -13, -15, -16, -17, -19, -20
+3     0, -4, -7, -10, -13, -15, -18, -21, -24, -26, -29, -32, -35, -37, -40
+5     -1, -5, -9, -13, -16, -20, -23, -27, -31, -34, -38, -41, -45, -48, -52
+===== ========================================================================
+
+Read noise
+~~~~~~~~~~
+
+A cell's voltage is its state mean plus its programmed deviation (fixed until the next
+erase) plus read noise with a sigma of 1.5 steps. The read noise is drawn from a hash of
+the address and a nonce that the harness passes with each read. The harness gives every
+SENSE of one soft step the same nonce, so that the senses see one voltage per cell, as
+the exact LLRs below assume. Every other op gets a new nonce.
+
+Minimum-error offsets
+~~~~~~~~~~~~~~~~~~~~~
+
+The minimum-error offset of a level at an address is computed from the Gaussians, with
+the read noise added to each state's variance. It is the whole offset in -64 to 63 that
+minimizes the expected fraction of cells misread across that level by all 16 states,
+ties going to the smaller magnitude. It depends on the die, block and wordline, not on
+the page type or codeword.
+
+Marked pages
+~~~~~~~~~~~~
+
+The harness can mark a wordline erased or program-interrupted. Its pages then read all
+ones or all zeros. Both are codewords of the LDPC code, so the decoder models pass them
+with no corrected bits, and the block must classify them from the ones count.
+
+LDPC code and decoders
+----------------------
+
+The code is a quasi-cyclic LDPC code with a base matrix of 16 rows and 144 columns and
+circulant size ``Z``. Each base column holds 4 circulant permutation matrices and each
+base row 36, so the design rate is 128/144 (0.889). ``Z`` is 256 for the 36,864-bit
+codeword and 32 for the 4,608-bit codeword of the fast tests. Because every row has even
+weight, the all-ones word is a codeword.
+
+The base matrix is generated by the ``LdpcCode`` constructor with the seed
+``0x52524D4C44504331``. The constructor places the four circulants of each column on the
+rows with the lowest weight so far, breaking ties on row-pair overlap and then on a
+splitmix64 draw, and draws each shift from the same generator, rejecting any shift that
+closes a four-cycle. The same routine and seed give the code at every ``Z``.
+
+There is no encoder. The channel model writes scrambled random data, and the decoder
+models decode the error pattern (read bits XOR written bits) against the all-zero
+codeword. For a linear code and a decoder whose updates are symmetric in the sign of the
+input, this gives the same result as decoding the read word against the written
+codeword. The only approximation is that the written data of a real page would be a
+codeword, where ours is random. Scrambled codewords look random to the channel, so we
+accept this.
+
+Decoding is layered normalized min-sum in integer arithmetic, with a normalization of 3/4
+and a cap of 20 iterations. It stops as soon as every check is satisfied. A hard input
+whose initial syndrome weight exceeds a third of the checks fails at once, with zero
+iterations, because min-sum never converges from there on this code. The results are
+exact and repeat from run to run and across threads.
+
+========================== ===========================================================
+result                     meaning
+========================== ===========================================================
+pass                       every check satisfied within the cap
+corrected bits             decoded bits that differ from the hard input
+initial syndrome weight    unsatisfied checks of the hard input, before iterating
+iterations                 iterations run
+miscorrected               passed onto a codeword other than the written one
+========================== ===========================================================
+
+A syndrome-only decode returns the initial syndrome weight, and the ones count comes from
+the channel read. The soft decoder takes one 4-bit LLR per bit, positive meaning that a
+0 is more likely. The hard decoder corrects every pattern of 0.3% random errors in our
+tests and none at 1.5%. The time of one full-size decode is measured by
+``make harness-tests`` (about 20 ms for a failing decode at the cap and 4 ms for a
+passing one at 0.6% errors, on one thread). The harness spreads decodes
+over the machine's cores with the models' thread pool.
+
+Firmware tables of the measurement runs
+---------------------------------------
+
+The measurement runs load one retry table for every page type, a valley direction and a
+soft-sense table. A table step or a valley estimate is a scalar shift ``t`` (the offset
+of level 14), and level ``L`` reads at ``round(t * w(L) / 32)``, rounding halves away
+from zero.
+
+================= =================================================================
+table             values
+================= =================================================================
+weights ``w(L)``  0, 3, 6, 8, 10, 12, 14, 17, 19, 21, 23, 25, 28, 30, 32
+retry steps       ``t`` = -8, -14, -20, -27, -34, -41, -48, -56
+sense deltas      -12, -6, 0, +6, +12 steps (bins 0 to 5)
+step budget       8
+================= =================================================================
+
+Sequencer model
+---------------
+
+Each channel sequencer buffers one descriptor per die and returns one status per op. In
+the random fault tests each op suffers at most one fault, drawn with these rates. The
+measurement runs use none.
+
+================ ======= ===========================================================
+fault            per op  behaviour
+================ ======= ===========================================================
+stall            2%      the op completes only after an extra 1 to 256 cycles
+timeout          0.5%    no status ever returns
+corrupt status   0.5%    the status returns with a wrong check byte
+late status      0.5%    a correct status returns between one and two op timeouts
+                         after issue
+================ ======= ===========================================================
+
+A decoder model never writes the buffer or reports after the decode deadline of its
+DATA_OUT. In the random fault tests 0.5% of decodes report in the last microsecond before
+that deadline, so their results often meet a job that has moved on or been aborted.
+
+Measuring the targets
+---------------------
+
+Every measurement run uses channel seed 1, the tables above, a trust threshold above any
+correct decode in the run, and no faults. A miscorrection counts as a failure.
+
+Latency
+~~~~~~~
+
+Latency is the number of cycles from the ``s_req`` handshake of a read to the first
+``m_op`` handshake that carries its context. It is recorded for every read that hits the
+history cache while its die is idle, under background op traffic on other dies. Every
+such read must meet 10 cycles. The run holds at least 1,000 such reads.
+
+Throughput
+~~~~~~~~~~
+
+All 128 dies are kept busy with ops whose status is held back. The dispatcher then
+offers a new read on every cycle. From the end of the reset sweep until the contexts run
+out, ``s_req`` must accept on every cycle that offers a read with a free tag.
+
+Recovery
+~~~~~~~~
+
+The recovery run ages blocks to ``r`` = 1, 3 and 5, in that order, and reads random
+addresses with all four codewords, every page type equally often. Each zone is read once,
+so every first read misses the cache and uses the default offsets. A codeword fails at
+default offsets when its first decode fails. It is recovered when it passes, trusted, at
+a table step or in the valley search, before any soft read or XOR recovery. The run
+collects at least 700 failing codewords at each setting, and at least 99.5% of them must
+be recovered at every setting.
+
+The settings were chosen with the models alone. ``make harness-tests`` checks that most
+codewords fail at default offsets at each setting and that at least 99.5% of the failing
+ones decode at their minimum-error offsets (all of them did in our runs). At ``r`` = 5
+about 4% of them pass at no table step, so the valley search is exercised.
+
+Warm cache
+~~~~~~~~~~
+
+A zone is warmed by one read of each of the four page types at one wordline of the zone,
+run after the block reaches its retention setting. Each warming read must complete
+successfully, which writes that page type's offsets into the entry. The measured reads
+then go to other wordlines of warmed zones, with random page types, one codeword each
+(4 KiB host reads), and only after every warming read of the zone has completed. A read
+succeeds on the first read when its codeword passes, trusted, at the cached offsets.
+At least 90% must, at each of ``r`` = 1, 3 and 5, with at least 500 measured reads per
+setting and fewer warmed zones than cache entries. The harness also reports the same
+figure for four-codeword reads, which is not held to the target.
+
+The per-wordline variation means that offsets learned on one wordline do not always fit
+its neighbours. ``make harness-tests`` checks on the models alone that the offsets which
+recovered one wordline decode another wordline of the zone in at least 90% of cases.
+
+Valley accuracy
+~~~~~~~~~~~~~~~
+
+The valley search is one-dimensional, so it is judged level by level. Each level of the
+job's page type in each completed valley search is one case. The estimate of a level is
+the offset at which the search's final read sensed it, taken from the SET_OFFSETS that
+preceded that read. The case is accurate when the estimate is within 2 steps of the
+level's minimum-error offset at the job's die, block and wordline. At least 95% of cases
+must be accurate.
+
+The cases come from every valley search of the recovery run and from a valley run, which
+loads a retry table of the single step ``t`` = -14 (step budget 1) at ``r`` = 3 and 5, so
+that most failing reads reach the search. The two runs together hold at least 400
+searches. ``make harness-tests`` checks on the models alone that the best shift along the
+team direction, found from the exact page error rate, puts at least 95% of levels within
+2 steps of their minima at each setting, so the one-dimensional search can meet the
+target (every level did in our runs).
+
+Soft path
+~~~~~~~~~
+
+In the soft run the hard decoder model fails every codeword, so every job reaches the
+soft read. The sequencer model keeps ``s_sense`` valid whenever it holds sense data, and
+``m_llr`` is always ready. The ingress rate is the number of accepted ``s_sense`` beats
+divided by the cycles from the first to the last beat of a window in which all 8 slots
+are in use. It must be at least 95%.
+
+LLR quantization bound
+~~~~~~~~~~~~~~~~~~~~~~
+
+An LLR table entry is 4-bit two's complement, one step being one nat, and firmware
+programs values in -7 to 7. The exact LLR of bin ``b`` (the number of senses that read
+one) is ``ln(P(bit 0, bin b) / P(bit 1, bin b))``, computed in double precision from the
+Gaussians for the job's address, the soft step's offsets and the sense deltas. Bins 6
+and 7 do not occur with five senses and are programmed 0.
+
+* A programmed entry must be within half a step of the exact LLR, clipped to +-7, at the
+  reference address from which firmware computed the table.
+* Every LLR on ``m_llr`` must equal the table entry of its bin, with the bin counted by
+  the harness from the senses it sent.
+* After a trusted soft pass, a refined entry of a bin holding at least 256 cells of each
+  decoded bit value must lie between the previous entry and the job's clipped exact LLR,
+  widened by one step on each side. Other entries must not change.
+
+Cover points
+------------
+
+==================================== ==============================================================
+name                                 meaning
+==================================== ==============================================================
+``hit_first_read_pass``              a history hit passes at its cached offsets
+``hit_worse_than_default``           a hit fails at cached offsets and passes at the defaults
+``miss_default_pass``                a miss passes at the defaults and allocates nothing
+``table_step_pass[1:8]``             a codeword first passes at table step n
+``valley_pass``                      a codeword first passes at the valley estimate
+``valley_fallback``                  a concave or degenerate fit falls back to the running minimum
+``valley_extension``                 the search adds an extension probe
+``pass_mid_search``                  a codeword passes during the valley search and goes syndrome-only
+``soft_pass``                        a codeword passes in soft decoding
+``soft_refinement``                  a trusted soft pass refines the LLR table
+``soft_wait``                        a job waits for soft slots
+``xor_pass``                         a codeword is recovered by XOR
+``xor_wait``                         a job waits for a stripe engine
+``uncorrectable``                    a job ends uncorrectable
+``erased_page``                      an all-ones page is classified as erased
+``interrupted_page``                 an all-zeros page is classified as program-interrupted
+``untrusted_pass``                   a pass above the trust threshold is treated as a failure
+``table_clamp``                      an illegal table value is clamped and flagged
+``erase_during_retry``               an erase of the block arrives while its retry is in flight
+``stale_update_dropped``             a cache update of an old block generation is dropped
+``parity_miss``                      a cache parity error counts as a miss
+``lru_eviction``                     an update evicts the oldest valid way
+``four_page_types_one_zone``         four page types of one zone recover at the same time
+``op_timeout``                       an op times out and the die's offsets become unknown
+``op_timeout_in_soft``               an op times out in the middle of a soft read
+``corrupt_status``                   a status with a bad check byte is dropped
+``late_status``                      a status after its op's timeout is dropped
+``late_decode``                      a decode result for an old step is dropped
+``stale_sense``                      a sense packet for a released slot is dropped
+``abort_queued``                     an abort removes a job from a die queue
+``abort_holding_die``                an abort arrives while the job holds its die
+``deadline``                         a job's deadline expires
+``background_aged``                  a background job is granted by the aging bound
+``restore``                          a RESTORE is issued
+``table_commit_in_retry``            a table bank is committed while retries run
+``shadow_write_refused``             a write to a shadow bank with bound jobs is refused
+``reset_in_retry``                   a reset arrives while retries run
+``live_tag_reuse``                   a request reuses a live tag and is dropped
+``all_dies_busy``                    a request is accepted while all 128 dies are busy
+``completion_backpressure``          ``m_cpl`` holds not ready while jobs complete
+``refresh_flag``                     a block is flagged for refresh
+``event_queue_overflow``             the health event queue overflows
+==================================== ==============================================================

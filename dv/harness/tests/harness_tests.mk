@@ -1,0 +1,24 @@
+HARNESS_DIR := dv/harness
+HARNESS_BUILD := build/harness_tests
+HARNESS_CXX ?= g++
+HARNESS_CXXFLAGS := -O2 -std=c++17 -pthread -Wall -Wextra
+HARNESS_MODELS := $(HARNESS_DIR)/ldpc.cpp $(HARNESS_DIR)/qlc_channel.cpp
+HARNESS_HEADERS := $(HARNESS_DIR)/ldpc.h $(HARNESS_DIR)/qlc_channel.h \
+  $(HARNESS_DIR)/tests/test_check.h
+HARNESS_TESTS := test_ldpc test_channel test_retention_setting
+HARNESS_BINARIES := $(addprefix $(HARNESS_BUILD)/,$(HARNESS_TESTS))
+
+.PHONY: harness-tests
+
+# Every test runs even after a failure, and the target fails if any did.
+harness-tests: $(HARNESS_BINARIES)
+	@status=0; \
+	for test in $(HARNESS_BINARIES); do \
+	  echo "== $$test"; \
+	  $$test || status=1; \
+	done; \
+	exit $$status
+
+$(HARNESS_BUILD)/%: $(HARNESS_DIR)/tests/%.cpp $(HARNESS_MODELS) $(HARNESS_HEADERS)
+	@mkdir -p $(HARNESS_BUILD)
+	$(HARNESS_CXX) $(HARNESS_CXXFLAGS) -o $@ $< $(HARNESS_MODELS)
