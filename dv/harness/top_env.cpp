@@ -1,0 +1,1326 @@
+#include "top_env.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <sstream>
+
+#include "Vrrm_top.h"
+#include "verilated.h"
+
+namespace rrm_dv {
+
+namespace {
+
+constexpr unsigned kChannels = 16;
+constexpr unsigned kServiceSlack = 96;  // cycles for a returned die to drain its queue
+
+enum Fault : unsigned {
+  kFaultNone,
+  kFaultStall,
+  kFaultTimeout,
+  kFaultCorrupt,
+  kFaultLate,
+  kFaultError,
+  kFaultDiscard,  // a timed-out op that the channel gives up
+};
+
+int16_t wrap16(uint64_t value) { return int16_t(uint16_t(value)); }
+
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
+// TEAM TEMPLATES
+// Byte values are the harness's own, and encode nothing of a real part.
+std::vector<Slot> makeTemplate(unsigned index, const QlcChannel& channel) {
+  auto constant = [](unsigned value) {
+    Slot s;
+    s.kind = kSlotConst;
+    s.value = value;
+    return s;
+  };
+  auto address = [](unsigned selector) {
+    Slot s;
+    s.kind = kSlotAddr;
+    s.value = selector;
+    return s;
+  };
+  auto level = [](unsigned which, bool sign_magnitude, unsigned width, unsigned shift) {
+    Slot s;
+    s.kind = kSlotLevel;
+    s.value = which;
+    s.sign_magnitude = sign_magnitude;
+    s.width = width;
+    s.shift = shift;
+    return s;
+  };
+  std::vector<Slot> slots;
+  if (index < 4) {
+    static const bool sign_magnitude[4] = {false, true, false, true};
+    static const unsigned width[4] = {8, 8, 7, 7};
+    static const unsigned shift[4] = {0, 0, 1, 0};
+    slots.push_back(constant(0xd5));
+    slots.push_back(constant(0x80 + index));
+    slots.push_back(address(6));
+    for (unsigned l : channel.pageLevels(index)) {
+      slots.push_back(level(l, sign_magnitude[index], width[index], shift[index]));
+    }
+  } else if (index == 4) {
+    slots = {constant(0x00), address(4), address(5), address(0), address(1),
+             address(2), address(3), address(6), constant(0x30)};
+  } else if (index == 5) {
+    Slot delta;
+    delta.kind = kSlotDelta;
+    slots = {constant(0x00), delta, address(0), address(1), address(2), address(3), constant(0x3a)};
+  } else if (index == 6) {
+    slots = {constant(0x05), address(4), address(5), address(0), address(1),
+             address(2), address(3), address(7), constant(0xe0)};
+  } else {
+    slots.push_back(constant(0xd4));
+    for (unsigned l = 0; l < kQlcLevels; ++l) slots.push_back(level(l, false, 8, 0));
+  }
+  return slots;
+}
+
+QlcSettings channelSettings(const EnvOptions& options) {
+  QlcSettings settings;
+  settings.seed = options.seed;
+  settings.codeword_bits = options.codeword_bits;
+  return settings;
+}
+
+}  // namespace
+
+// CONSTRUCTION
+TopEnv::TopEnv(const EnvOptions& opts)
+    : options(opts),
+      channel(channelSettings(opts)),
+      rng(opts.seed * 0x9e3779b97f4a7c15ULL + 7),
+      context_(new VerilatedContext),
+      code_(opts.codeword_bits),
+      decoder_(code_) {
+  context_->randReset(2);
+  context_->randSeed(int(opts.seed % 1000003) + 1);
+  context_->fatalOnError(false);
+  context_->errorLimit(1000000);
+  dut_.reset(new Vrrm_top(context_.get(), "TOP"));
+  for (unsigned t = 0; t < 8; ++t) templates_[t] = makeTemplate(t, channel);
+  dies_.resize(options.die_count);
+  for (Die& die : dies_) {
+    for (auto& offset : die.offsets) offset = int8_t(int(rng() % 41) - 20);
+  }
+  dut_->clk = 0;
+  dut_->rst_n = 0;
+  dut_->eval();
+}
+
+TopEnv::~TopEnv() { dut_->final(); }
+
+void TopEnv::error(const std::string& message) {
+  ++errors_;
+  if (errors_ <= 40) {
+    std::printf("  ERROR cycle %llu: %s\n", static_cast<unsigned long long>(cycle_), message.c_str());
+  }
+}
+
+unsigned TopEnv::pick(unsigned min, unsigned max) {
+  return max <= min ? min : min + unsigned(rng() % (max - min + 1));
+}
+
+bool TopEnv::chance(unsigned per_100000) { return per_100000 && rng() % 100000 < per_100000; }
+
+// CLOCK
+void TopEnv::drive() {
+  Vrrm_top& d = *dut_;
+  d.rst_n = in_reset_ ? 0 : 1;
+
+  // s_req
+  if (!req_valid_ && !in_reset_ && !req_queue_.empty() && (first_cycle_probe || percent() >= options.req_gap)) {
+    req_current_ = req_queue_.front();
+    req_queue_.pop_front();
+    req_valid_ = true;
+  }
+  d.s_req_tvalid = req_valid_;
+  toPort(d.s_req_tdata, req_valid_ ? req_current_.encode() : Beat128{});
+
+  // s_erase
+  if (!erase_valid_ && !in_reset_ && !erase_queue_.empty()) {
+    erase_current_ = erase_queue_.front();
+    erase_queue_.pop_front();
+    erase_valid_ = true;
+  }
+  d.s_erase_valid = erase_valid_;
+  d.s_erase_data = erase_valid_ ? (erase_current_.first & 0x7f) | ((erase_current_.second & 0x3fff) << 7) : 0;
+
+  // s_opst
+  if (!opst_valid_ && !in_reset_ && !status_queue_.empty() && (first_cycle_probe || percent() >= options.opst_gap)) {
+    opst_current_ = status_queue_.front();
+    status_queue_.pop_front();
+    opst_valid_ = true;
+  }
+  d.s_opst_tvalid = opst_valid_;
+  toPort(d.s_opst_tdata, opst_valid_ ? opst_current_.beat : Beat128{});
+
+  // s_hdec, never presented at or after the decode deadline
+  if (!hdec_valid_ && !in_reset_ && (first_cycle_probe || percent() >= options.hdec_gap)) {
+    for (size_t i = 0; i < reports_.size(); ++i) {
+      Report& r = reports_[i];
+      if (r.due > cycle_) continue;
+      if (wrap16(uint64_t(r.deadline) - usec_raw_) <= 0) continue;
+      hdec_current_ = r;
+      reports_.erase(reports_.begin() + long(i));
+      hdec_valid_ = true;
+      break;
+    }
+  }
+  d.s_hdec_valid = hdec_valid_;
+  d.s_hdec_data = hdec_valid_ ? hdec_current_.report.encode() : 0;
+
+  // idle soft decoder and sense ports
+  d.s_sdec_valid = 0;
+  d.s_sdec_data = 0;
+  d.s_sense_tvalid = 0;
+  d.s_sense_tlast = 0;
+  d.s_sense_tuser = 0;
+
+  // output readies
+  cpl_ready_ = percent() >= options.cpl_stall;
+  d.m_cpl_tready = cpl_ready_;
+  d.m_llr_tready = percent() >= 50;
+  d.m_axi_awready = percent() >= options.axi_stall;
+  d.m_axi_wready = percent() >= options.axi_stall;
+  d.m_axi_arready = percent() >= options.axi_stall;
+  d.m_axi_bvalid = 0;
+  d.m_axi_rvalid = 0;
+  d.m_axi_bid = 0;
+  d.m_axi_bresp = 0;
+  d.m_axi_rid = 0;
+  d.m_axi_rlast = 0;
+  d.m_axi_rresp = 0;
+
+  // APB
+  if (!apb_active_ && !in_reset_ && !apb_queue_.empty()) {
+    apb_current_ = apb_queue_.front();
+    apb_queue_.pop_front();
+    apb_active_ = true;
+    apb_access_ = false;
+  }
+  d.s_apb_psel = apb_active_;
+  d.s_apb_penable = apb_active_ && apb_access_;
+  d.s_apb_pwrite = apb_active_ && apb_current_.write;
+  d.s_apb_paddr = apb_active_ ? apb_current_.address : 0;
+  d.s_apb_pwdata = apb_active_ ? apb_current_.data : 0;
+  d.s_apb_pstrb = apb_active_ && apb_current_.write ? apb_current_.strobe : 0;
+  d.s_apb_pprot = 0;
+  first_cycle_probe = false;
+}
+
+void TopEnv::tick() {
+  Vrrm_top& d = *dut_;
+  drive();
+  d.clk = 0;
+  d.m_op_tready = 0;
+  d.eval();
+
+  // m_op ready depends on the die in the header: one free buffer per die
+  op_ready_ = false;
+  if (d.m_op_tvalid && !in_reset_) {
+    const OpHeader h = OpHeader::decode(d.m_op_tuser);
+    const bool die_free = h.die < dies_.size() && !dies_[h.die].buffer_full;
+    op_ready_ = (op_partial_ || die_free) && percent() >= options.op_stall;
+  }
+  d.m_op_tready = op_ready_;
+  d.eval();
+  sample();
+
+  context_->timeInc(1);
+  d.clk = 1;
+  d.eval();
+  context_->timeInc(1);
+  ++cycle_;
+
+  if (context_->errorCount() != 0 || context_->gotError()) {
+    context_->errorCount(0);
+    context_->gotError(false);
+    error("assertion failed in the bound checkers");
+  }
+
+  const unsigned raw = d.usec_count;
+  if (in_reset_) {
+    usec_raw_ = raw;
+  } else {
+    usec_ += uint16_t(raw - usec_raw_);
+    usec_raw_ = raw;
+  }
+  if (!in_reset_) advanceModels();
+  if ((cycle_ & 1023) == 0 && !in_reset_) checkBounds();
+}
+
+void TopEnv::run(uint64_t cycles) {
+  for (uint64_t i = 0; i < cycles; ++i) tick();
+}
+
+bool TopEnv::runUntil(const std::function<bool()>& done, uint64_t max_cycles, const char* what) {
+  const uint64_t limit = std::min(max_cycles, options.watchdog);
+  for (uint64_t i = 0; i < limit; ++i) {
+    if (done()) return true;
+    tick();
+  }
+  if (done()) return true;
+  error(std::string("watchdog: ") + what + " not reached");
+  return false;
+}
+
+// SAMPLING
+void TopEnv::sample() {
+  Vrrm_top& d = *dut_;
+  const bool out_of_reset = !in_reset_;
+
+  if (out_of_reset) {
+    if (d.m_llr_tvalid) error("m_llr valid while the soft path is not built");
+    if (d.m_axi_awvalid || d.m_axi_wvalid || d.m_axi_arvalid || d.m_axi_bready || d.m_axi_rready) {
+      error("m_axi active while XOR recovery is not built");
+    }
+    if (d.s_sense_tready || d.s_sdec_ready) error("soft input ready while the soft path is not built");
+    if (!d.s_opst_tready) error("s_opst not ready out of reset");
+  }
+
+  // erase before request: a same-cycle pair is left open by the model
+  if (erase_valid_ && d.s_erase_ready) {
+    if (in_reset_) error("s_erase accepted during reset");
+    model.erase(erase_current_.first, erase_current_.second, cycle_);
+    erase_valid_ = false;
+  }
+
+  if (req_valid_) {
+    if (d.s_req_tready) {
+      if (in_reset_) error("s_req accepted during reset");
+      const Request& r = req_current_;
+      const RefModel::Intake intake = model.request(r, cycle_, usec_);
+      if (intake == RefModel::Intake::kAccepted) {
+        accept_cycle[r.tag] = cycle_;
+        first_op_cycle.erase(r.tag);
+        if (r.die < dies_.size() && dies_[r.die].out_of_service) model.job(r.tag)->die_fault = true;
+      }
+      req_valid_ = false;
+    } else if (!in_reset_) {
+      ++req_stall_cycles;
+    }
+  }
+
+  if (opst_valid_ && d.s_opst_tready) {
+    if (in_reset_) error("s_opst accepted during reset");
+    if (opst_current_.good) {
+      OpHeader h;
+      h.ctx = unsigned(opst_current_.beat.get(0, 9));
+      h.gen = unsigned(opst_current_.beat.get(9, 4));
+      h.seq = unsigned(opst_current_.beat.get(13, 4));
+      h.type = unsigned(opst_current_.beat.get(17, 3));
+      h.die = unsigned(opst_current_.beat.get(20, 7));
+      if (h.die < dies_.size()) {
+        Die& die = dies_[h.die];
+        const bool matches = die.outstanding && die.issue_header.ctx == h.ctx &&
+                             die.issue_header.gen == h.gen && die.issue_header.seq == h.seq &&
+                             die.issue_header.type == h.type;
+        if (matches) {
+          die.outstanding = false;
+          if (opst_current_.beat.get(27, 2) != 0) {
+            die.known_mask = 0;
+          } else if (!die.issue_faulted) {
+            for (unsigned l = 0; l < kQlcLevels; ++l) {
+              if ((die.issue_mask >> l) & 1) die.known[l] = die.issue_values[l];
+            }
+            die.known_mask |= die.issue_mask;
+          }
+          if (opst_current_.beat.get(27, 2) == 1) ++model.count[kCntOpError];
+        } else {
+          ++model.count[kCntStaleStatus];
+        }
+        if (die.out_of_service && opst_current_.token == die.token) {
+          die.service_end = cycle_ + kServiceSlack;
+        }
+      }
+    } else {
+      ++model.count[kCntCorruptStatus];
+    }
+    opst_valid_ = false;
+  }
+
+  if (hdec_valid_ && d.s_hdec_ready) {
+    if (in_reset_) error("s_hdec accepted during reset");
+    const DecodeReport& r = hdec_current_.report;
+    auto key = std::make_pair(r.ctx, r.gen);
+    if (open_decodes_[key] > 0) --open_decodes_[key];
+    JobModel* j = r.ctx < 256 ? model.job(r.ctx) : nullptr;
+    if (j && j->generation == int(r.gen)) {
+      model.onDecode(r.ctx, r.codeword, hdec_current_.decode_class);
+    } else if (r.ctx < 256) {
+      ++model.count[kCntStaleDecode];
+    }
+    if (wrap16(uint64_t(hdec_current_.deadline) - usec_raw_) < 0) {
+      error("harness decoder reported past its deadline (s_hdec held not ready)");
+    }
+    hdec_valid_ = false;
+  }
+
+  if (d.m_op_tvalid && op_ready_) {
+    if (in_reset_) error("m_op transfer during reset");
+    onOpBeat(fromPort<4>(d.m_op_tdata), d.m_op_tuser, d.m_op_tdest, d.m_op_tlast);
+  }
+
+  if (d.m_cpl_tvalid && cpl_ready_) {
+    if (in_reset_) error("m_cpl transfer during reset");
+    const Completion c = Completion::decode(fromPort<4>(d.m_cpl_tdata));
+    JobModel* j = model.job(c.tag);
+    if (j) {
+      // No completion while a decode of the job can still write its buffer
+      for (const Report& r : reports_) {
+        if (r.report.ctx == c.tag && int(r.report.gen) == j->generation &&
+            wrap16(uint64_t(r.deadline) - usec_raw_) > 0) {
+          error("tag " + std::to_string(c.tag) + " completed while a decode of codeword " +
+                std::to_string(r.report.codeword) + " can still report before its deadline");
+          break;
+        }
+      }
+      if (hdec_valid_ && hdec_current_.report.ctx == c.tag && int(hdec_current_.report.gen) == j->generation) {
+        error("tag " + std::to_string(c.tag) + " completed while its decode result is on s_hdec");
+      }
+      if (c.status == kDeadline) {
+        const uint64_t late = usec_ > j->deadline_usec ? usec_ - j->deadline_usec : 0;
+        deadline_lateness_max = std::max(deadline_lateness_max, late);
+      }
+      if (c.status == kAborted && j->abort_seen) {
+        const uint64_t latency = cycle_ - j->abort_cycle;
+        abort_latency.push_back(latency);
+        abort_latency_max = std::max(abort_latency_max, latency);
+      }
+    }
+    const std::string why = model.onCompletion(c, cycle_, usec_);
+    if (!why.empty()) error("completion mismatch: " + why);
+    completions.push_back(c);
+    completion_cycles.push_back(cycle_);
+    bound_reported_.erase(c.tag);
+    if (options.verbose) {
+      std::printf("  cpl tag %u %s pass %x method %u hit %u reads %u step %u at %llu\n", c.tag,
+                  statusName(c.status), c.pass, c.method, c.hit, c.reads, c.table_step,
+                  static_cast<unsigned long long>(cycle_));
+    }
+  }
+
+  // APB access phase
+  if (apb_active_) {
+    if (apb_access_ && d.s_apb_pready) {
+      if (in_reset_) error("APB access completed during reset");
+      ApbOp op = apb_current_;
+      const uint32_t data = d.s_apb_prdata;
+      const bool slverr = d.s_apb_pslverr;
+      apb_active_ = false;
+      apb_access_ = false;
+      if (op.done) op.done(data, slverr);
+    } else {
+      apb_access_ = true;
+    }
+  }
+}
+
+// OP DESCRIPTORS
+void TopEnv::onOpBeat(const Beat128& data, uint32_t user, unsigned dest, bool last) {
+  const OpHeader h = OpHeader::decode(user);
+  if (!op_partial_) {
+    op_building_ = OpDescriptor();
+    op_building_.header = h;
+    op_building_.channel = dest;
+    op_building_.slot_count = unsigned(data.get(96, 5));
+    for (unsigned i = 0; i < 12; ++i) op_building_.bytes[i] = uint8_t(data.get(8 * i, 8));
+    op_building_.beats = 1;
+    if (data.get(101, 27) != 0) op_building_.reserved_clear = false;
+    for (unsigned i = std::min(op_building_.slot_count, 12u); i < 12; ++i) {
+      if (op_building_.bytes[i] != 0) op_building_.reserved_clear = false;
+    }
+    if (h.ctx < 256) first_op_cycle.emplace(h.ctx, cycle_);
+    ops.push_back({cycle_, h});
+  } else {
+    if (h.ctx != op_building_.header.ctx || h.gen != op_building_.header.gen ||
+        h.seq != op_building_.header.seq || h.type != op_building_.header.type ||
+        h.die != op_building_.header.die || dest != op_building_.channel) {
+      error("m_op header changes inside a descriptor");
+    }
+    for (unsigned i = 0; i < 4; ++i) op_building_.bytes[12 + i] = uint8_t(data.get(8 * i, 8));
+    op_building_.decode_mask = unsigned(data.get(32, 4));
+    op_building_.syndrome_mask = unsigned(data.get(36, 4));
+    op_building_.soft = data.get(40, 1);
+    op_building_.soft_fields = unsigned(data.get(41, 10));
+    op_building_.step = unsigned(data.get(51, 6));
+    op_building_.buffer = data.get(64, 48);
+    op_building_.deadline = unsigned(data.get(112, 16));
+    ++op_building_.beats;
+    if (data.get(57, 7) != 0) op_building_.reserved_clear = false;
+    if (h.type != kOpDataOut && data.get(32, 96) != 0) op_building_.reserved_clear = false;
+    for (unsigned i = std::max(op_building_.slot_count, 12u); i < 16; ++i) {
+      if (op_building_.bytes[i] != 0) op_building_.reserved_clear = false;
+    }
+  }
+  if (!last) {
+    if (op_building_.beats >= 2) {
+      error("m_op descriptor longer than two beats");
+    }
+    op_partial_ = true;
+    return;
+  }
+  op_partial_ = false;
+  const bool needs_second = op_building_.slot_count > 12 || h.type == kOpDataOut;
+  if (needs_second != (op_building_.beats == 2)) {
+    error("m_op descriptor of type " + std::to_string(h.type) + " with " +
+          std::to_string(op_building_.slot_count) + " slots has " +
+          std::to_string(op_building_.beats) + " beats");
+  }
+  acceptOp(op_building_);
+}
+
+void TopEnv::acceptOp(OpDescriptor& op) {
+  const OpHeader& h = op.header;
+  if (h.die >= dies_.size()) {
+    error("m_op for die " + std::to_string(h.die) + " outside the die count");
+    return;
+  }
+  Die& die = dies_[h.die];
+  if (op.channel != h.die % kChannels) error("m_op TDEST is not die mod 16");
+  if (!op.reserved_clear) error("m_op reserved or unused bits set");
+  if (die.outstanding && cycle_ - die.issue_cycle < usecCycles(model.config.op_timeout)) {
+    error("second op issued to die " + std::to_string(h.die) + " while one is outstanding");
+  }
+  if (die.buffer_full) error("m_op accepted into a full die buffer");
+  trackIssue(die, op, h.ctx < 256 ? model.job(h.ctx) : nullptr);
+  if (stuck_channel[h.die % kChannels]) {
+    die.known_mask = 0;
+    die.issue_faulted = true;
+    JobModel* stuck_job = h.ctx < 256 ? model.job(h.ctx) : nullptr;
+    if (stuck_job) stuck_job->op_fault = true;
+    markDieFault(h.die, 0);
+  }
+
+  if (h.type == kOpRestore) {
+    if (h.ctx != kCtxNone) error("RESTORE carries a context");
+  } else if (h.type > kOpRestore) {
+    error("m_op with reserved op type");
+  } else {
+    JobModel* j = h.ctx < 256 ? model.job(h.ctx) : nullptr;
+    if (!j) {
+      error("op type " + std::to_string(h.type) + " for context " + std::to_string(h.ctx) +
+            " that is not live");
+    } else {
+      if (j->request.die != h.die) error("op for the wrong die");
+      if (j->generation < 0) {
+        j->generation = int(h.gen);
+      } else if (j->generation != int(h.gen)) {
+        error("op generation changes within a job");
+      }
+    }
+  }
+  if (h.type == kOpDataOut) {
+    const uint64_t expected = uint64_t(model.config.dec_deadline) + usec_raw_;
+    const int16_t early = wrap16(expected - op.deadline);
+    if (early < 0 || early > 4) {
+      error("DATA_OUT deadline " + std::to_string(op.deadline) + ", expected about " +
+            std::to_string(expected & 0xffff));
+    }
+    JobModel* j = h.ctx < 256 ? model.job(h.ctx) : nullptr;
+    const unsigned masks = op.decode_mask | op.syndrome_mask;
+    if (j && masks) {
+      unsigned first = 0;
+      while (!((masks >> first) & 1)) ++first;
+      const uint64_t buffer = j->request.buffer + uint64_t(first) * (options.dut_codeword_bits / 8);
+      if (op.buffer != (buffer & ((1ULL << 48) - 1))) {
+        error("DATA_OUT buffer " + hex(op.buffer) + ", expected " + hex(buffer));
+      }
+    }
+    if (op.soft) error("DATA_OUT to a soft slot while the soft path is not built");
+    if (!op.soft && op.soft_fields != 0) error("DATA_OUT soft fields set for a hard decode");
+    if (op.decode_mask & op.syndrome_mask) error("DATA_OUT masks overlap");
+  }
+  die.buffer_full = true;
+  die.buffered = op;
+  die.outstanding = true;
+  die.issue_cycle = cycle_;
+  die.issue_header = h;
+}
+
+void TopEnv::checkSlots(const OpDescriptor& op, const JobModel* job, LevelOffsets* levels,
+                        unsigned* level_mask) {
+  unsigned index = 0;
+  switch (op.header.type) {
+    case kOpSetOffsets:
+      index = op.bytes[1] >= 0x80 && op.bytes[1] < 0x84 ? op.bytes[1] - 0x80 : 0;
+      if (job && index != job->request.page_type) error("SET_OFFSETS template of another page type");
+      break;
+    case kOpRead:
+      index = 4;
+      break;
+    case kOpSense:
+      index = 5;
+      break;
+    case kOpDataOut:
+      index = 6;
+      break;
+    default:
+      index = 7;
+      break;
+  }
+  const std::vector<Slot>& slots = templates_[index];
+  if (op.slot_count != slots.size()) {
+    std::string bytes;
+    for (unsigned i = 0; i < std::min(op.slot_count, 16u); ++i) bytes += " " + hex(op.bytes[i]);
+    error("op type " + std::to_string(op.header.type) + " has " + std::to_string(op.slot_count) +
+          " slots, template has " + std::to_string(slots.size()) + ", bytes" + bytes);
+    return;
+  }
+  unsigned first_cw = 0;
+  if (job) {
+    unsigned masks = op.header.type == kOpDataOut ? (op.decode_mask | op.syndrome_mask) : 0;
+    if (op.header.type == kOpRead) {
+      for (const Ladder& l : job->ladders) {
+        masks = l.failing | (l.failed_once ? l.passed : 0);
+        break;
+      }
+    }
+    while (masks && !((masks >> first_cw) & 1)) ++first_cw;
+  }
+  for (unsigned s = 0; s < slots.size(); ++s) {
+    const Slot& slot = slots[s];
+    const uint8_t byte = op.bytes[s];
+    std::string what;
+    if (slot.kind == kSlotConst) {
+      if (byte != slot.value) what = "constant";
+    } else if (slot.kind == kSlotAddr) {
+      if (!job) {
+        what = "address without a job";
+      } else {
+        const Request& r = job->request;
+        const uint32_t row = (uint32_t(r.plane & 3) << 26) | (uint32_t(r.block & 0x3fff) << 12) |
+                             (uint32_t(r.wordline & 0x3ff) << 2) | (r.page_type & 3);
+        const uint32_t column = first_cw * (options.dut_codeword_bits / 8);
+        unsigned expected = 0;
+        switch (slot.value & 7) {
+          case 0: case 1: case 2: case 3:
+            expected = (row >> (8 * (slot.value & 3))) & 0xff;
+            break;
+          case 4:
+            expected = column & 0xff;
+            break;
+          case 5:
+            expected = (column >> 8) & 0xff;
+            break;
+          case 6:
+            expected = r.die / kChannels;
+            break;
+          default:
+            expected = r.plane;
+            break;
+        }
+        const bool read_column = op.header.type == kOpRead && (slot.value & 7) >= 4 && (slot.value & 7) <= 5 && byte == 0;
+        if (byte != expected && !read_column) {
+          what = "address selector " + std::to_string(slot.value) + " expected " + hex(expected);
+        }
+      }
+    } else if (slot.kind == kSlotLevel) {
+      const unsigned mask = (1u << slot.width) - 1;
+      const unsigned value_field = (byte >> slot.shift) & mask;
+      if ((byte & ~(mask << slot.shift) & 0xff) != 0) what = "bits outside the level field";
+      int value = 0;
+      if (slot.sign_magnitude) {
+        const unsigned magnitude = value_field & (mask >> 1);
+        value = (value_field >> (slot.width - 1)) ? -int(magnitude) : int(magnitude);
+      } else {
+        value = signExtend(value_field, slot.width);
+      }
+      if (levels) (*levels)[slot.value & 15] = int8_t(value);
+      if (level_mask) *level_mask |= 1u << (slot.value & 15);
+    }
+    if (!what.empty()) {
+      error("op type " + std::to_string(op.header.type) + " slot " + std::to_string(s) + " byte " +
+            hex(byte) + ": " + what);
+    }
+  }
+}
+
+// SEQUENCERS
+void TopEnv::startOp(unsigned index) {
+  Die& die = dies_[index];
+  die.current = die.buffered;
+  die.buffer_full = false;
+  die.busy = true;
+  const OpDescriptor& op = die.current;
+  const OpHeader& h = op.header;
+  JobModel* j = h.ctx < 256 ? model.job(h.ctx) : nullptr;
+  if (j && j->generation != int(h.gen)) j = nullptr;
+
+  unsigned latency = 0;
+  switch (h.type) {
+    case kOpSetOffsets:
+    case kOpRestore:
+      latency = pick(options.set_min, options.set_max);
+      break;
+    case kOpRead:
+    case kOpSense:
+      latency = pick(options.read_min, options.read_max);
+      break;
+    default:
+      latency = pick(options.data_out_min, options.data_out_max);
+      break;
+  }
+
+  // Fault draw, at most one per op
+  die.fault = kFaultNone;
+  if (h.type != kOpRestore) {
+    const FaultRates& f = options.faults;
+    const uint64_t draw = rng() % 100000;
+    uint64_t edge = f.stall;
+    if (draw < edge) {
+      die.fault = kFaultStall;
+    } else if (draw < (edge += f.timeout)) {
+      die.fault = kFaultTimeout;
+    } else if (draw < (edge += f.corrupt)) {
+      die.fault = kFaultCorrupt;
+    } else if (draw < (edge += f.late)) {
+      die.fault = kFaultLate;
+    } else if (draw < (edge += f.error)) {
+      die.fault = kFaultError;
+    }
+  }
+  if (die.fault == kFaultStall) latency += pick(1, 4096);
+  die.finish = cycle_ + latency;
+  const bool faulted = die.fault != kFaultNone && die.fault != kFaultStall;
+  if (faulted) {
+    // the block will see an error or a timeout, after which nothing on the die is known
+    die.known_mask = 0;
+    die.issue_faulted = true;
+  }
+  if (faulted && j) {
+    if (die.fault == kFaultError) {
+      j->op_error = true;
+    } else {
+      j->op_fault = true;
+      markDieFault(index, 0);
+    }
+  } else if (faulted && die.fault != kFaultError) {
+    markDieFault(index, 0);
+  }
+
+  // Effects on the die
+  LevelOffsets written{};
+  unsigned written_mask = 0;
+  checkSlots(op, j, &written, &written_mask);
+  if (h.type == kOpSetOffsets || h.type == kOpRestore) {
+    if (h.type == kOpRestore) {
+      for (unsigned l = 0; l < kQlcLevels; ++l) {
+        if (written[l] != 0) error("RESTORE level " + std::to_string(l) + " not zero");
+      }
+      if (written_mask != 0x7fff) error("RESTORE does not name every level");
+    }
+    for (unsigned l = 0; l < kQlcLevels; ++l) {
+      if (!((written_mask >> l) & 1)) continue;
+      // A failed or unanswered op leaves the die in a state nobody knows
+      die.offsets[l] = faulted ? int8_t(int(rng() % 61) - 30) : written[l];
+    }
+  } else if (h.type == kOpRead) {
+    if (j) {
+      const std::string why = model.onRead(h.ctx, die.offsets);
+      if (!why.empty()) error("tag " + std::to_string(h.ctx) + ": " + why);
+      die.read_valid = true;
+      die.read_address.die = index;
+      die.read_address.plane = j->request.plane;
+      die.read_address.block = j->request.block;
+      die.read_address.wordline = j->request.wordline;
+      die.read_address.page_type = j->request.page_type;
+      die.read_offsets = die.offsets;
+      die.read_nonce = nonce_++;
+    }
+  } else if (h.type == kOpSense) {
+    error("SENSE issued while the soft path is not built");
+  } else if (h.type == kOpDataOut) {
+    if (j) {
+      const std::string why = model.onDataOut(h.ctx, op.decode_mask, op.syndrome_mask, op.step);
+      if (!why.empty()) error("tag " + std::to_string(h.ctx) + ": " + why);
+      // A data transfer that the sequencer reports as failed reaches no decoder
+      if (die.fault != kFaultError) startDecodes(index, op);
+    }
+  }
+}
+
+void TopEnv::markDieFault(unsigned index, uint64_t until) {
+  Die& die = dies_[index];
+  die.out_of_service = true;
+  die.service_end = until;
+  for (const auto& entry : model.jobs()) {
+    if (entry.second.request.die == index) model.job(entry.first)->die_fault = true;
+  }
+}
+
+void TopEnv::finishOp(unsigned index) {
+  Die& die = dies_[index];
+  const OpDescriptor& op = die.current;
+  OpStatus status;
+  status.ctx = op.header.ctx;
+  status.gen = op.header.gen;
+  status.seq = op.header.seq;
+  status.type = op.header.type;
+  status.die = op.header.die;
+  status.result = die.fault == kFaultError ? 1 : 0;
+  die.token = token_++;
+  const uint64_t timeout = usecCycles(model.config.op_timeout);
+  const uint64_t late_due = die.issue_cycle + timeout + 256 + (rng() % (timeout * 8 / 10 + 1));
+  auto push = [&](uint64_t due, bool corrupt) {
+    Pending p;
+    p.due = due;
+    p.beat = status.encode(corrupt);
+    p.good = !corrupt;
+    p.token = die.token;
+    status_pending_.push_back(p);
+  };
+  switch (die.fault) {
+    case kFaultTimeout:
+      ++timeouts_injected;
+      // the channel gives the op up later, and firmware then releases the die
+      die.finish = die.issue_cycle + 2 * timeout + 512;
+      die.fault = kFaultDiscard;
+      return;
+    case kFaultDiscard:
+      release_pending_.push_back(index);
+      break;
+    case kFaultCorrupt:
+      ++corrupt_injected;
+      push(cycle_, true);
+      push(late_due, false);
+      break;
+    case kFaultLate:
+      ++late_statuses;
+      push(late_due, false);
+      break;
+    case kFaultError:
+      ++errors_injected;
+      push(cycle_, false);
+      break;
+    default:
+      push(cycle_, false);
+      break;
+  }
+  die.busy = false;
+}
+
+// DECODER
+void TopEnv::startDecodes(unsigned index, const OpDescriptor& op) {
+  Die& die = dies_[index];
+  const JobModel* j = model.job(op.header.ctx);
+  if (!die.read_valid || !j) {
+    error("DATA_OUT with no READ of its page on the die");
+    return;
+  }
+  if (die.read_address.block != j->request.block || die.read_address.wordline != j->request.wordline ||
+      die.read_address.page_type != j->request.page_type) {
+    error("DATA_OUT for a page other than the last READ of the die");
+  }
+  const uint64_t deadline_usec = usec_ + uint64_t(std::max<int>(0, wrap16(uint64_t(op.deadline) - usec_raw_)));
+  for (unsigned cw = 0; cw < kCodewordsPerPage; ++cw) {
+    const bool normal = (op.decode_mask >> cw) & 1;
+    const bool syndrome = (op.syndrome_mask >> cw) & 1;
+    if (!normal && !syndrome) continue;
+    QlcAddress address = die.read_address;
+    address.codeword = cw;
+    const ReadResult read = channel.read(address, die.read_offsets, 0, die.read_nonce);
+    const std::vector<uint64_t>& input = read.state == PageState::kProgrammed ? read.errors : read.bits;
+    Report r;
+    r.report.ctx = op.header.ctx;
+    r.report.gen = op.header.gen;
+    r.report.step = op.step;
+    r.report.codeword = cw;
+    r.report.ones = read.ones_count;
+    r.report.syndrome_only = syndrome;
+    if (normal) {
+      const DecodeResult result = decoder_.decodeHard(input);
+      r.report.pass = result.pass;
+      r.report.corrected = result.corrected_bits;
+      r.report.syndrome = result.initial_syndrome_weight;
+    } else {
+      r.report.syndrome = decoder_.syndromeOnly(input);
+      r.report.pass = r.report.syndrome == 0;
+    }
+    r.decode_class = model.classify(r.report.pass, std::min(r.report.corrected, 4095u),
+                                    std::min(r.report.ones, 65535u), syndrome);
+    r.deadline = op.deadline;
+    r.due = cycle_ + pick(options.decode_min, options.decode_max);
+    if (chance(options.faults.decode_drop)) {
+      r.due = ~0ULL;
+      ++dropped_decodes;
+    } else if (chance(options.faults.decode_late)) {
+      // just inside the deadline
+      ++late_decodes;
+      if (deadline_usec > usec_ + 1) r.due = cycle_ + usecCycles(deadline_usec - usec_ - 1);
+    }
+    reports_.push_back(r);
+    ++open_decodes_[{r.report.ctx, r.report.gen}];
+  }
+}
+
+// MODEL ADVANCE
+void TopEnv::advanceModels() {
+  for (unsigned i = 0; i < dies_.size(); ++i) {
+    Die& die = dies_[i];
+    if (die.busy && cycle_ >= die.finish) finishOp(i);
+    if (!die.busy && die.buffer_full && !stuck_channel[i % kChannels]) startOp(i);
+    if (die.out_of_service && die.service_end != 0 && cycle_ >= die.service_end) {
+      die.out_of_service = false;
+      die.service_end = 0;
+    }
+  }
+
+  if (!hold_status) {
+    for (auto it = status_pending_.begin(); it != status_pending_.end();) {
+      if (it->due <= cycle_) {
+        status_queue_.push_back(*it);
+        it = status_pending_.erase(it);
+      } else {
+        ++it;
+      }
+    }
+  }
+
+  // Reports that missed their deadline are never sent
+  for (auto it = reports_.begin(); it != reports_.end();) {
+    if (wrap16(uint64_t(it->deadline) - usec_raw_) <= 0) {
+      JobModel* j = it->report.ctx < 256 ? model.job(it->report.ctx) : nullptr;
+      if (j && j->generation == int(it->report.gen)) {
+        model.onDecode(it->report.ctx, it->report.codeword, kClassFail);
+      }
+      auto key = std::make_pair(it->report.ctx, it->report.gen);
+      if (open_decodes_[key] > 0) --open_decodes_[key];
+      it = reports_.erase(it);
+    } else {
+      ++it;
+    }
+  }
+
+  for (unsigned index : release_pending_) {
+    apbWrite(reg::kDieCmd, (index & 0x7f) | (kDieRelease << 8), [this, index](bool slverr) {
+      if (slverr) error("DIE_CMD release refused");
+      dies_[index].service_end = cycle_ + kServiceSlack;
+    });
+  }
+  release_pending_.clear();
+}
+
+void TopEnv::checkBounds() {
+  const ScalarConfig& c = model.config;
+  for (const auto& entry : model.jobs()) {
+    const JobModel& j = entry.second;
+    uint64_t bound = j.deadline_usec + c.op_timeout + c.dec_deadline + 2 + 1 + 4;
+    if (j.die_fault || j.op_fault) bound += 2 * c.op_timeout + 64;  // a die back from a timeout
+    if (usec_ > bound && !bound_reported_[entry.first]) {
+      bound_reported_[entry.first] = true;
+      error("tag " + std::to_string(entry.first) + " not completed within its bound (accepted at " +
+            std::to_string(j.accept_usec) + " us, now " + std::to_string(usec_) + " us)");
+    }
+    if (j.abort_seen && !bound_reported_[entry.first]) {
+      const uint64_t abort_bound = usecCycles(c.op_timeout + c.dec_deadline + 2 + 1 + 4);
+      if (cycle_ > j.abort_cycle + abort_bound + (j.die_fault ? usecCycles(2 * c.op_timeout) : 0)) {
+        bound_reported_[entry.first] = true;
+        error("tag " + std::to_string(entry.first) + " not completed within the abort bound");
+      }
+    }
+  }
+}
+
+// RESET
+void TopEnv::clearOutsideModels() {
+  req_queue_.clear();
+  req_valid_ = false;
+  erase_queue_.clear();
+  erase_valid_ = false;
+  op_partial_ = false;
+  status_pending_.clear();
+  status_queue_.clear();
+  opst_valid_ = false;
+  reports_.clear();
+  hdec_valid_ = false;
+  open_decodes_.clear();
+  apb_queue_.clear();
+  apb_active_ = false;
+  apb_access_ = false;
+  release_pending_.clear();
+  bound_reported_.clear();
+  for (Die& die : dies_) {
+    // The die keeps its offsets through a reset; everything in flight is gone
+    die.buffer_full = false;
+    die.busy = false;
+    die.outstanding = false;
+    die.out_of_service = false;
+    die.service_end = 0;
+    die.read_valid = false;
+    die.known_mask = 0;
+  }
+  accept_cycle.clear();
+  first_op_cycle.clear();
+}
+
+void TopEnv::resetDut(unsigned cycles) {
+  in_reset_ = true;
+  clearOutsideModels();
+  const ScalarConfig keep_scalars = ScalarConfig();
+  model.reset();
+  model.config = keep_scalars;
+  model.active_bank = 0;
+  for (unsigned i = 0; i < cycles; ++i) tick();
+  in_reset_ = false;
+}
+
+bool TopEnv::waitReady(uint64_t max_cycles) {
+  return runUntil([this] { return dut_->s_req_tready != 0; }, max_cycles, "s_req ready after the sweep");
+}
+
+// APB
+void TopEnv::apbWrite(uint16_t address, uint32_t data, std::function<void(bool)> done, unsigned strobe) {
+  ApbOp op;
+  op.write = true;
+  op.address = address;
+  op.data = data;
+  op.strobe = strobe;
+  op.done = [this, address, data, strobe, done](uint32_t, bool slverr) {
+    if (!slverr && strobe == 0xf) {
+      ScalarConfig& c = model.config;
+      TableBank& shadow = model.banks[model.active_bank ^ 1];
+      switch (address) {
+        case reg::kCtrl: c.ctrl = data & 1; break;
+        case reg::kStepBudget: c.step_budget = data & 0x3f; break;
+        case reg::kTimeBudget: c.time_budget = data & 0xffff; break;
+        case reg::kOpTimeout: c.op_timeout = data & 0xffff; break;
+        case reg::kDecDeadline: c.dec_deadline = data & 0xffff; break;
+        case reg::kTrust: c.trust = data & 0xfff; break;
+        case reg::kErasedOnes: c.erased_ones = data & 0xffff; break;
+        case reg::kPiOnes: c.pi_ones = data & 0xffff; break;
+        case reg::kSched: c.sched = data & 0xffff; break;
+        case reg::kZone0: c.zone[0] = data & 0x3ff; break;
+        case reg::kZone1: c.zone[1] = data & 0x3ff; break;
+        case reg::kZone2: c.zone[2] = data & 0x3ff; break;
+        case reg::kUsecDiv: c.usec_div = data & 0x3ff; break;
+        case reg::kBank:
+          if (data & 1) model.active_bank ^= 1;
+          break;
+        default:
+          if (address >= reg::kRetry && address < reg::kRetryLength) {
+            const unsigned offset = address - reg::kRetry;
+            const unsigned pt = offset / 0x400;
+            const unsigned step = (offset % 0x400) / 0x10;
+            const unsigned word = (offset % 0x10) / 4;
+            for (unsigned k = 0; k < 4; ++k) {
+              const unsigned level = 4 * word + k;
+              if (level < kQlcLevels && step < 48) {
+                shadow.retry[pt][step][level] = int8_t(signExtend((data >> (8 * k)) & 0x7f, 7));
+              }
+            }
+          } else if (address >= reg::kRetryLength && address < reg::kRetryLength + 16) {
+            shadow.length[(address - reg::kRetryLength) / 4] = data & 0x3f;
+          } else if (address >= reg::kLevelMap && address < reg::kLevelMap + 60) {
+            LevelMapEntry& e = shadow.level_map[(address - reg::kLevelMap) / 4];
+            e.page_type = data & 3;
+            e.polarity = (data >> 2) & 1;
+            e.minimum = signExtend((data >> 8) & 0x7f, 7);
+            e.maximum = signExtend((data >> 16) & 0x7f, 7);
+            e.weight = signExtend((data >> 24) & 0xf, 4);
+          } else if (address >= reg::kTemplate && address < reg::kTemplate + 0x200) {
+            const unsigned t = (address - reg::kTemplate) / 0x40;
+            const unsigned s = ((address - reg::kTemplate) % 0x40) / 4;
+            std::vector<Slot>& slots = shadow.templates[t];
+            if (slots.size() <= s) slots.resize(s + 1);
+            Slot& slot = slots[s];
+            slot.value = data & 0xff;
+            slot.kind = (data >> 8) & 7;
+            slot.sign_magnitude = (data >> 11) & 1;
+            slot.width = ((data >> 12) & 7) + 1;
+            slot.shift = (data >> 15) & 7;
+          } else if (address >= reg::kTemplateLength && address < reg::kTemplateLength + 32) {
+            shadow.templates[(address - reg::kTemplateLength) / 4].resize(data & 0x1f);
+          }
+          break;
+      }
+    }
+    if (done) done(slverr);
+  };
+  apb_queue_.push_back(op);
+}
+
+void TopEnv::apbRead(uint16_t address, std::function<void(uint32_t, bool)> done) {
+  ApbOp op;
+  op.address = address;
+  op.done = done;
+  apb_queue_.push_back(op);
+}
+
+bool TopEnv::apbDrain(uint64_t max_cycles) {
+  return runUntil([this] { return apbIdle(); }, max_cycles, "APB queue drained");
+}
+
+uint32_t TopEnv::readRegister(uint16_t address, bool* slverr) {
+  uint32_t value = 0;
+  bool failed = false;
+  apbRead(address, [&](uint32_t data, bool e) {
+    value = data;
+    failed = e;
+  });
+  apbDrain();
+  if (slverr) *slverr = failed;
+  return value;
+}
+
+TableBank TopEnv::defaultTables() const {
+  TableBank bank;
+  for (unsigned l = 0; l < kQlcLevels; ++l) {
+    LevelMapEntry& e = bank.level_map[l];
+    e.page_type = channel.levelPageType(l);
+    e.polarity = channel.levelPolarity(l);
+    e.minimum = -60;
+    e.maximum = 60;
+    e.weight = std::min(7, kValleyWeight[l] / 5);
+  }
+  for (unsigned pt = 0; pt < kPageTypes; ++pt) {
+    bank.length[pt] = kRetrySteps;
+    for (unsigned s = 0; s < kRetrySteps; ++s) bank.retry[pt][s] = retryStep(s);
+  }
+  for (unsigned t = 0; t < 8; ++t) bank.templates[t] = templates_[t];
+  return bank;
+}
+
+void TopEnv::writeScalars(const ScalarConfig& c) {
+  apbWrite(reg::kUsecDiv, c.usec_div);
+  apbWrite(reg::kCtrl, c.ctrl);
+  apbWrite(reg::kStepBudget, c.step_budget);
+  apbWrite(reg::kTimeBudget, c.time_budget);
+  apbWrite(reg::kOpTimeout, c.op_timeout);
+  apbWrite(reg::kDecDeadline, c.dec_deadline);
+  apbWrite(reg::kTrust, c.trust);
+  apbWrite(reg::kErasedOnes, c.erased_ones);
+  apbWrite(reg::kPiOnes, c.pi_ones);
+  apbWrite(reg::kSched, c.sched);
+  apbWrite(reg::kZone0, c.zone[0]);
+  apbWrite(reg::kZone1, c.zone[1]);
+  apbWrite(reg::kZone2, c.zone[2]);
+}
+
+void TopEnv::loadTables(const TableBank& bank) {
+  auto refused = [this](bool slverr) {
+    if (slverr) error("table write refused");
+  };
+  for (unsigned pt = 0; pt < kPageTypes; ++pt) {
+    for (unsigned s = 0; s < bank.length[pt]; ++s) {
+      for (unsigned w = 0; w < 4; ++w) {
+        uint32_t data = 0;
+        for (unsigned k = 0; k < 4; ++k) {
+          const unsigned level = 4 * w + k;
+          if (level < kQlcLevels) data |= uint32_t(uint8_t(bank.retry[pt][s][level]) & 0x7f) << (8 * k);
+        }
+        apbWrite(uint16_t(reg::kRetry + pt * 0x400 + s * 0x10 + w * 4), data, refused);
+      }
+    }
+    apbWrite(uint16_t(reg::kRetryLength + pt * 4), bank.length[pt], refused);
+  }
+  for (unsigned l = 0; l < kQlcLevels; ++l) {
+    const LevelMapEntry& e = bank.level_map[l];
+    const uint32_t data = (e.page_type & 3) | (uint32_t(e.polarity) << 2) |
+                          ((uint32_t(e.minimum) & 0x7f) << 8) | ((uint32_t(e.maximum) & 0x7f) << 16) |
+                          ((uint32_t(e.weight) & 0xf) << 24);
+    apbWrite(uint16_t(reg::kLevelMap + l * 4), data, refused);
+  }
+  for (unsigned t = 0; t < 8; ++t) {
+    for (unsigned s = 0; s < bank.templates[t].size(); ++s) {
+      apbWrite(uint16_t(reg::kTemplate + t * 0x40 + s * 4), bank.templates[t][s].encode(), refused);
+    }
+    apbWrite(uint16_t(reg::kTemplateLength + t * 4), unsigned(bank.templates[t].size()), refused);
+  }
+}
+
+bool TopEnv::commitBank() {
+  bool ok = false;
+  apbWrite(reg::kBank, 1, [&ok](bool slverr) { ok = !slverr; });
+  apbDrain();
+  return ok;
+}
+
+bool TopEnv::loadFirmware() {
+  writeScalars(options.config);
+  loadTables(defaultTables());
+  if (!apbDrain(200000)) return false;
+  if (!commitBank()) {
+    error("bank commit refused");
+    return false;
+  }
+  return true;
+}
+
+// TRAFFIC
+void TopEnv::send(const Request& request) { req_queue_.push_back(request); }
+
+bool TopEnv::tagQueued(unsigned tag) const {
+  if (req_valid_ && req_current_.tag == tag) return true;
+  for (const Request& r : req_queue_) {
+    if (r.tag == tag) return true;
+  }
+  return false;
+}
+
+void TopEnv::injectStatus(const OpStatus& status, bool corrupt) {
+  Pending p;
+  p.beat = status.encode(corrupt);
+  p.good = !corrupt;
+  status_queue_.push_back(p);
+}
+
+void TopEnv::injectReport(const DecodeReport& report) {
+  Report r;
+  r.report = report;
+  r.decode_class = kClassFail;
+  r.deadline = (usec_raw_ + 1000) & 0xffff;
+  r.due = 0;
+  reports_.push_back(r);
+}
+
+void TopEnv::stickChannel(unsigned channel_index) {
+  stuck_channel[channel_index] = true;
+  for (unsigned d = channel_index; d < dies_.size(); d += kChannels) markDieFault(d, 0);
+}
+
+bool TopEnv::unstickChannel(unsigned channel_index) {
+  // Give every held descriptor time to time out in the block, then discard and release
+  const uint64_t wait = usecCycles(model.config.op_timeout) + 1024;
+  for (unsigned d = channel_index; d < dies_.size(); d += kChannels) {
+    if (dies_[d].buffer_full && dies_[d].issue_cycle + wait > cycle_) run(dies_[d].issue_cycle + wait - cycle_);
+  }
+  stuck_channel[channel_index] = false;
+  for (unsigned d = channel_index; d < dies_.size(); d += kChannels) {
+    Die& die = dies_[d];
+    if (die.buffer_full) {
+      die.buffer_full = false;
+      release_pending_.push_back(d);
+    } else if (die.out_of_service && die.service_end == 0) {
+      die.service_end = cycle_ + kServiceSlack;
+    }
+  }
+  return true;
+}
+
+bool TopEnv::dieIdle(unsigned die) const {
+  const Die& d = dies_[die];
+  if (d.buffer_full || d.busy || d.outstanding) return false;
+  for (const auto& entry : model.jobs()) {
+    if (entry.second.request.die == die) return false;
+  }
+  return true;
+}
+
+void TopEnv::scrambleDie(unsigned die) {
+  for (auto& offset : dies_[die].offsets) offset = int8_t(int(rng() % 41) - 20);
+  dies_[die].known_mask = 0;
+}
+
+unsigned TopEnv::decodeLevels(const OpDescriptor& op, LevelOffsets& values) const {
+  unsigned index = 7;
+  if (op.header.type == kOpSetOffsets) {
+    if (op.bytes[1] < 0x80 || op.bytes[1] >= 0x84) return 0;
+    index = op.bytes[1] - 0x80;
+  }
+  unsigned mask = 0;
+  const std::vector<Slot>& slots = templates_[index];
+  for (unsigned s = 0; s < slots.size() && s < 16; ++s) {
+    const Slot& slot = slots[s];
+    if (slot.kind != kSlotLevel) continue;
+    const unsigned width_mask = (1u << slot.width) - 1;
+    const unsigned value_field = (op.bytes[s] >> slot.shift) & width_mask;
+    int value = 0;
+    if (slot.sign_magnitude) {
+      const unsigned magnitude = value_field & (width_mask >> 1);
+      value = (value_field >> (slot.width - 1)) ? -int(magnitude) : int(magnitude);
+    } else {
+      value = signExtend(value_field, slot.width);
+    }
+    values[slot.value & 15] = int8_t(value);
+    mask |= 1u << (slot.value & 15);
+  }
+  return mask;
+}
+
+// Tracker rules seen at the port: a SET_OFFSETS only when a level is not known to hold the
+// step's value, and a READ only when every level of the page is known.
+void TopEnv::trackIssue(Die& die, const OpDescriptor& op, const JobModel* job) {
+  die.issue_mask = 0;
+  die.issue_faulted = false;
+  if (op.header.type == kOpSetOffsets || op.header.type == kOpRestore) {
+    LevelOffsets values{};
+    const unsigned mask = decodeLevels(op, values);
+    if (op.header.type == kOpSetOffsets && mask != 0 && (die.known_mask & mask) == mask) {
+      bool same = true;
+      for (unsigned l = 0; l < kQlcLevels; ++l) {
+        if ((mask >> l) & 1) same &= die.known[l] == values[l];
+      }
+      if (same) error("SET_OFFSETS to die " + std::to_string(op.header.die) + " that is known to hold its offsets");
+    }
+    die.known_mask &= ~mask;
+    die.issue_mask = mask;
+    die.issue_values = values;
+  } else if ((op.header.type == kOpRead || op.header.type == kOpSense) && job) {
+    for (unsigned level : model.banks[job->bank].pageLevels(job->request.page_type)) {
+      if (!((die.known_mask >> level) & 1)) {
+        error("READ on die " + std::to_string(op.header.die) + " with level " + std::to_string(level) +
+              " not known to the block");
+        break;
+      }
+    }
+  }
+}
+
+bool TopEnv::irq() const { return dut_->irq != 0; }
+
+bool TopEnv::sReqReady() const { return dut_->s_req_tready != 0; }
+
+void TopEnv::sendErase(unsigned die, unsigned block) { erase_queue_.push_back({die, block}); }
+
+bool TopEnv::drain(uint64_t max_cycles) {
+  // The last completion's cache update needs a few cycles before a lookup can rely on it
+  const bool done = runUntil(
+      [this] {
+        return req_queue_.empty() && !req_valid_ && erase_queue_.empty() && !erase_valid_ &&
+               model.jobs().empty() && apbIdle();
+      },
+      max_cycles, "every accepted read completed");
+  run(64);
+  return done;
+}
+
+bool TopEnv::checkCounters() {
+  std::array<uint32_t, kCounters> value{};
+  for (unsigned n = 0; n < kCounters; ++n) {
+    apbRead(uint16_t(reg::kCounterBase + 4 * n), [&value, n](uint32_t data, bool) { value[n] = data; });
+  }
+  apbDrain();
+  const unsigned before = errors_;
+  auto expect = [&](unsigned n, const char* name) {
+    if (value[n] != model.count[n]) {
+      error(std::string("counter ") + name + " reads " + std::to_string(value[n]) + ", model " +
+            std::to_string(model.count[n]));
+    }
+  };
+  expect(kCntRequests, "REQUESTS");
+  expect(kCntCompletions, "COMPLETIONS");
+  expect(kCntDupTag, "DUP_TAG");
+  expect(kCntBadReq, "BAD_REQ");
+  expect(kCntCorruptStatus, "CORRUPT_STATUS");
+  expect(kCntOpError, "OP_ERROR");
+  if (value[kCntHit] < model.count[kCntHit] ||
+      value[kCntHit] > model.count[kCntHit] + model.hit_or_miss_open ||
+      value[kCntHit] + value[kCntMiss] != model.count[kCntRequests]) {
+    error("counters HIT " + std::to_string(value[kCntHit]) + " MISS " + std::to_string(value[kCntMiss]) +
+          ", model HIT " + std::to_string(model.count[kCntHit]) + " MISS " +
+          std::to_string(model.count[kCntMiss]) + " open " + std::to_string(model.hit_or_miss_open));
+  }
+  return errors_ == before;
+}
+
+}  // namespace rrm_dv

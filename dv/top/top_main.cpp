@@ -1,0 +1,64 @@
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <string>
+
+#include "top_tests.h"
+#include "verilated.h"
+
+using namespace rrm_dv;
+
+// Arguments are test names, each optionally followed by :seed, --lean, --verbose or --list.
+namespace rrm_dv {
+extern bool g_lean_build;
+extern bool g_verbose;
+}
+
+int main(int argc, char** argv) {
+  int passed = 0;
+  int failed = 0;
+  int selected = 0;
+  for (int i = 1; i < argc; ++i) {
+    std::string arg = argv[i];
+    if (arg.rfind("+verilator", 0) == 0) continue;
+    if (arg == "--verbose") {
+      g_verbose = true;
+      continue;
+    }
+    if (arg == "--lean") {
+      g_lean_build = true;
+      continue;
+    }
+    if (arg == "--list") {
+      for (const TestEntry& t : topTests()) std::printf("%s\n", t.name);
+      return 0;
+    }
+    uint64_t seed = 1;
+    const size_t colon = arg.find(':');
+    std::string name = arg.substr(0, colon);
+    if (colon != std::string::npos) seed = std::strtoull(arg.c_str() + colon + 1, nullptr, 0);
+    const TestEntry* entry = nullptr;
+    for (const TestEntry& t : topTests()) {
+      if (name == t.name) entry = &t;
+    }
+    ++selected;
+    if (!entry) {
+      std::printf("FAIL %s: no such test\n", name.c_str());
+      ++failed;
+      continue;
+    }
+    std::fflush(stdout);
+    const TestResult result = entry->run(seed);
+    std::printf("%s %s seed %llu, %llu cycles%s%s\n", result.pass ? "PASS" : "FAIL", name.c_str(),
+                static_cast<unsigned long long>(seed), static_cast<unsigned long long>(result.cycles),
+                result.note.empty() ? "" : ", ", result.note.c_str());
+    std::fflush(stdout);
+    (result.pass ? passed : failed)++;
+  }
+  if (selected == 0) {
+    std::printf("no test selected\n");
+    failed = 1;
+  }
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}
