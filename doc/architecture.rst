@@ -67,13 +67,13 @@ Step enqueue ``step_`` (policy to scheduler)
    ``step_valid``, ``step_ready``, ``step_ctx``, ``step_gen``, ``step_num``, ``step_die``, ``step_host``, ``step_pt``, ``step_offsets``, ``step_mask`` (codewords decoded normally), ``step_syn_mask`` (codewords decoded syndrome-only), ``step_soft``, ``step_senses`` (number of senses, soft only), ``step_slots`` (slot of codeword i at ``[3i+2:3i]``), ``step_slot_gens`` (``[4i+3:4i]``).
 
 Step event ``sev_`` (scheduler to policy)
-   ``sev_valid``, ``sev_ready``, ``sev_ctx``, ``sev_gen``, ``sev_step``, ``sev_result`` (``RRM_STEP_*``). One event per die step: DONE when the last DATA_OUT status returned OK, OP_TIMEOUT, OP_ERROR, TAINTED (a die-invalidate arrived while the job held the die), and REMOVED or NOT_QUEUED as the answer to a removal request.
+   ``sev_valid``, ``sev_ready``, ``sev_ctx``, ``sev_gen``, ``sev_step``, ``sev_result`` (``RRM_STEP_*``), ``sev_issued``, ``sev_data_out``, ``sev_deadline``. One event per die step: DONE when the last DATA_OUT status returned OK, OP_TIMEOUT, OP_ERROR, TAINTED (a die-invalidate arrived while the job held the die), and REMOVED or NOT_QUEUED as the answer to a removal request. ``sev_issued`` is set when an op of the step went out, and ``sev_data_out`` when a DATA_OUT of the step went out. ``sev_deadline`` is the decode deadline of the step's last DATA_OUT and is valid only with ``sev_data_out``. Both flags are clear on REMOVED and NOT_QUEUED.
 
 Removal request ``rm_`` (policy to scheduler)
-   ``rm_valid``, ``rm_ready``, ``rm_ctx``, ``rm_gen``. The scheduler unlinks the job if it is still queued and answers REMOVED, otherwise NOT_QUEUED (its step then ends normally with a step event).
+   ``rm_valid``, ``rm_ready``, ``rm_ctx``, ``rm_gen``. The scheduler unlinks the job if it is queued and answers REMOVED. It answers NOT_QUEUED only while the job holds its die or sits in the issue stage, and the step then ends with its own event. Otherwise the job's step has not reached the die queues yet (it waits in the enqueue slot or in the policy's step queue) or has already ended. The scheduler then keeps a pending bit with the generation for the context, drops the context's next step of that generation at the enqueue slot, and answers REMOVED at that point. Any step of the context clears the bit, so a removal whose step had already ended is never answered and its bit goes with the next allocation's first step.
 
 Op request ``opq_`` (scheduler to command builder)
-   ``opq_valid``, ``opq_ready``, ``opq_ctx``, ``opq_gen``, ``opq_seq``, ``opq_type``, ``opq_die``, ``opq_pt``, ``opq_bank``, ``opq_step``, ``opq_offsets``, ``opq_mask``, ``opq_syn_mask``, ``opq_soft``, ``opq_slot``, ``opq_slot_gen``, ``opq_sense``. A RESTORE carries context ``RRM_CTX_NONE`` and zero offsets. The command builder takes one request per cycle while ``m_op`` moves.
+   ``opq_valid``, ``opq_ready``, ``opq_ctx``, ``opq_gen``, ``opq_seq``, ``opq_type``, ``opq_die``, ``opq_pt``, ``opq_bank``, ``opq_step``, ``opq_offsets``, ``opq_mask``, ``opq_syn_mask``, ``opq_soft``, ``opq_slot``, ``opq_slot_gen``, ``opq_sense``, ``opq_deadline``. A RESTORE carries context ``RRM_CTX_NONE`` and zero offsets. ``opq_deadline`` is the DATA_OUT's decode deadline, the low 16 bits of ``usec_now`` plus ``cfg_dec_deadline`` when the scheduler loads the request, and zero on other ops. The scheduler keeps it for the step event. The command builder takes one request per cycle while ``m_op`` moves.
 
 Op sent ``op_sent_`` (command builder to scheduler)
    ``op_sent_valid``, ``op_sent_die``. Pulsed when the last beat of a descriptor is accepted on ``m_op``. The scheduler starts the die's op timer then.
@@ -85,19 +85,19 @@ Decode expectation ``exp_`` (policy to decoder arbiter)
    ``exp_valid``, ``exp_ctx``, ``exp_gen``, ``exp_step``, ``exp_open``. Written when the policy dispatches a step (open) and when it completes a job (closed, step 0). The first step never passes through the policy's event pipeline, so the policy opens step 0 from the lookup result through a queue with room for every context. Closing writes go first, so a close always lands before the next allocation's open. A result whose context is closed, or whose generation or step differs from the record, is dropped and counted.
 
 Timer event ``tev_`` (jobs to policy)
-   ``tev_valid``, ``tev_ready``, ``tev_ctx``, ``tev_gen``, ``tev_kind`` (``RRM_TIMER_*``), ``tev_step``. The sweep visits one context per cycle. A deadline event is raised once per allocation. A decode-timeout event is raised once per arming, when the armed time plus the decode deadline plus ``RRM_DECODE_GUARD_US`` has passed.
+   ``tev_valid``, ``tev_ready``, ``tev_ctx``, ``tev_gen``, ``tev_kind`` (``RRM_TIMER_*``), ``tev_step``. The sweep visits one context per cycle. A deadline event is raised once per allocation. A decode-timeout event is raised once per arming, when the low 16 bits of ``usec_now`` are at or past the armed deadline plus ``RRM_DECODE_GUARD_US``, compared modulo 2^16.
 
 Decode timer arm ``arm_`` (policy to jobs)
-   ``arm_valid``, ``arm_ctx``, ``arm_step``, ``arm_on``. ``arm_on`` set stamps the current microsecond and arms the timer for that step. Clear disarms it.
+   ``arm_valid``, ``arm_ctx``, ``arm_step``, ``arm_on``, ``arm_deadline``. ``arm_on`` set arms the timer for that step against ``arm_deadline``, the ``sev_deadline`` of the step's die event. Clear disarms it. The policy arms only after a die event with ``sev_data_out`` set and codewords still undecoded. A die step without a DATA_OUT ends with its die event.
 
 Abort event ``abt_`` (jobs to policy)
    ``abt_valid``, ``abt_ready``, ``abt_ctx``, ``abt_gen``. Raised for an abort request whose tag is live.
 
 Completion ``cmp_`` (policy to jobs)
-   ``cmp_valid``, ``cmp_ctx``, ``cmp_gen``, ``cmp_status``, ``cmp_pass``, ``cmp_method``, ``cmp_hit``, ``cmp_clamp``, ``cmp_untrusted``, ``cmp_reads``, ``cmp_step``, ``cmp_update``, ``cmp_upd_levels`` (15-bit mask of the levels to merge), ``cmp_upd_offsets``, ``cmp_upd_blkgen``. No ready: the completion queue has room for every context.
+   ``cmp_valid``, ``cmp_ctx``, ``cmp_gen``, ``cmp_status``, ``cmp_pass``, ``cmp_method``, ``cmp_hit``, ``cmp_clamp``, ``cmp_untrusted``, ``cmp_reads``, ``cmp_step``, ``cmp_update``, ``cmp_upd_levels`` (15-bit mask of the levels to merge), ``cmp_upd_offsets``, ``cmp_upd_blkgen``. ``cmp_reads`` counts the job's die step events with ``sev_issued`` set. No ready: the completion queue has room for every context.
 
 Cache update ``upd_`` (jobs to cache)
-   ``upd_valid``, ``upd_ready``, ``upd_die``, ``upd_block``, ``upd_zone``, ``upd_pt``, ``upd_levels``, ``upd_offsets``, ``upd_blkgen``. Sent when a completion with ``cmp_update`` set leaves on ``m_cpl``.
+   ``upd_valid``, ``upd_ready``, ``upd_die``, ``upd_block``, ``upd_zone``, ``upd_pt``, ``upd_levels``, ``upd_offsets``, ``upd_blkgen``. Sent when a completion with ``cmp_update`` set leaves on ``m_cpl``. The cache grants ``upd_ready`` and ``s_erase_ready`` from registers a cycle ahead, to one side at a time, so neither ready depends on a valid of the same cycle and ``m_cpl_tvalid`` has no combinational path from ``s_erase_valid``.
 
 Bank accounting ``bind_`` and ``release_`` (jobs to registers)
    ``bind_valid``, ``bind_bank`` at allocation, ``release_valid``, ``release_bank`` when the context is freed.

@@ -145,7 +145,7 @@ Read and abort requests (``s_req``)
      - buffer address
      - byte address of codeword 0, codeword ``i`` at ``+ i * CW_BITS / 8``
 
-A read is accepted when its tag is not live. The block then allocates the context, steps its generation, binds it to the active table bank and sets its deadline to the current microsecond plus the time budget. The wordline zone comes from the three boundary registers: zone 3 if the wordline is at or above ``ZONE2``, else 2 at or above ``ZONE1``, else 1 at or above ``ZONE0``, else 0.
+A read is accepted when its tag is not live and its die is below ``DIE_COUNT``. A read whose die is at or above ``DIE_COUNT`` is dropped, counted in ``BAD_REQ`` and raises the bad-request interrupt, whether or not its tag is live. The block then allocates the context, steps its generation, binds it to the active table bank and sets its deadline to the current microsecond plus the time budget. The wordline zone comes from the three boundary registers: zone 3 if the wordline is at or above ``ZONE2``, else 2 at or above ``ZONE1``, else 1 at or above ``ZONE0``, else 0.
 
 A tag is live from the handshake of its read until the handshake of its completion on ``m_cpl``. A read whose tag is live is dropped. The live job is untouched, ``DUP_TAG`` counts and its interrupt is raised. An abort names a tag. It acts on a live job and is otherwise dropped and counted in ``BAD_REQ``, as is a request of a reserved kind.
 
@@ -185,7 +185,7 @@ Completions (``m_cpl``)
      - a decode passed with more corrected bits than ``TRUST``
    * - [31:24]
      - read count
-     - die steps issued for the job
+     - die steps of the job with at least one op sent on ``m_op``
    * - [37:32]
      - table step
      - last table step index used, 0 when none
@@ -224,7 +224,9 @@ Completions (``m_cpl``)
      - 8
      - an AXI4 error response (XOR recovery only)
 
-Every accepted read gets exactly one completion. A job completes within its time budget plus one ``OP_TIMEOUT``, one decode timeout (``DEC_DEADLINE`` plus 2 µs) and 1 µs.
+The method field gives the ladder stage of the last step that ran, whatever the status. Table step ``k`` (1 to N) reads retry table entry ``k - 1``, and the table step field reports the last ``k`` reached. When the job completes OK, its cache update carries the offsets of the step in which its last failing codeword passed.
+
+Every accepted read gets exactly one completion. A job completes within its time budget plus one ``OP_TIMEOUT``, one decode timeout (the ``DEC_DEADLINE`` in force at its last DATA_OUT, plus 2 µs) and 1 µs.
 
 Op descriptors (``m_op``)
 -------------------------
@@ -320,6 +322,8 @@ The check byte is a CRC-8 with polynomial 0x07, initial value 0, no reflection a
    * - none before ``OP_TIMEOUT`` µs
      - every level of the die becomes unknown, the job completes OP_TIMEOUT, and the die goes out of service
 
+A job whose step failed or timed out before any DATA_OUT of the step went out completes at once. Otherwise it completes after the step's decodes have reported or timed out.
+
 An op timer starts when the last beat of the descriptor is accepted and is checked once every 128 cycles. A die out of service gets no further op, because its channel may still hold the stuck descriptor and a beat on ``m_op`` cannot be withdrawn. Jobs queued for it, and jobs that arrive for it, complete OP_TIMEOUT without an op. The die returns to service when the late status of exactly that op arrives (it is consumed and its levels stay unknown) or when firmware writes ``DIE_CMD`` release, which states that the channel has discarded the op.
 
 Decoder results (``s_hdec`` and ``s_sdec``)
@@ -395,7 +399,7 @@ Each ``m_llr`` beat carries 64 four-bit LLRs, and a packet is one codeword.
 Erase notify (``s_erase``)
 --------------------------
 
-Bits [6:0] carry the die and [20:7] the block. An erase bumps the block's generation in the history cache and invalidates every entry of that block. A cache update of a job that looked up the block before the erase is dropped, and ``UPDATE_DROP`` counts. ``s_erase_ready`` is low during reset and the cache sweep.
+Bits [6:0] carry the die and [20:7] the block. An erase invalidates every entry of that block in the history cache and then bumps the block's generation. A lookup reads the generation together with the entry, so a lookup that still hits the erased entry reads the old generation, and its job's cache update is dropped (``UPDATE_DROP`` counts). ``s_erase_ready`` is low during reset and the cache sweep, and it does not depend on any valid in the same cycle.
 
 Integration rules
 -----------------
@@ -403,7 +407,7 @@ Integration rules
 The block relies on its neighbours for the following. The testbench models obey them.
 
 * The channel side buffers at least one descriptor per die. With at most one op outstanding per die, ``m_op`` is then never held by one stuck channel.
-* A decoder never writes the buffer or reports a result after the DATA_OUT's decode deadline, compared with ``usec_count`` modulo 2^16, and reports only once its buffer write is visible on the buffer path. The block's decode timeout is 2 µs later than the deadline, so a job never completes while a write into its buffer can still land.
+* A decoder never writes the buffer or reports a result after the DATA_OUT's decode deadline, compared with ``usec_count`` modulo 2^16, and reports only once its buffer write is visible on the buffer path. The block's decode timeout runs against the deadline that went out in the DATA_OUT and expires once ``usec_count`` is at or past that deadline plus 2 µs, so a job never completes while a write into its buffer can still land. A change of ``DEC_DEADLINE`` affects only DATA_OUTs issued after it.
 * The FTL dispatcher, the channel sequencers, the decoders and the buffer path are reset with the block. Every tag is void after reset, and no completion is sent for a job that was live before it.
 * ``DEC_DEADLINE`` should be below ``OP_TIMEOUT``. The block does not depend on it.
 
@@ -649,7 +653,7 @@ Templates 0 to 3 are SET_OFFSETS for page types 0 to 3, and templates 4, 5, 6 an
    * - [17:15]
      - left shift of the field in the byte
 
-A constant slot sends its value. An address slot sends the byte that value[2:0] selects: 0 to 3 the bytes of the row address {plane, block, wordline, page type} from the low byte up, 4 and 5 the low and high bytes of the column address (first codeword of the op times ``CW_BITS / 8``), 6 the die's index on its channel (die / 16) and 7 the plane. A level slot sends the op's offset of level value[3:0], and a sense-delta slot the op's sense delta, each encoded in the field's width and shifted left. Two's complement keeps the low bits of the value. Sign and magnitude puts the sign in the field's top bit and saturates the magnitude at the field's maximum. Slots past the template's length are sent as zero. The column address counts from the first codeword set in either mask of the op. A RESTORE has zero row and plane bytes, and the DATA_OUT fields of a second beat are zero on other ops.
+A constant slot sends its value. An address slot sends the byte that value[2:0] selects: 0 to 3 the bytes of the 28-bit row address from the low byte up (plane in bits [27:26], block in [25:12], wordline in [11:2] and page type in [1:0]), 4 and 5 the low and high bytes of the column address (first codeword of the op times ``CW_BITS / 8``), 6 the die's index on its channel (die / 16) and 7 the plane. A level slot sends the op's offset of level value[3:0], and a sense-delta slot the op's sense delta, each encoded in the field's width and shifted left. Two's complement keeps the low bits of the value. Sign and magnitude puts the sign in the field's top bit and saturates the magnitude at the field's maximum. Slots past the template's length are sent as zero. The column address counts from the first codeword set in either mask of the op. A RESTORE has zero row and plane bytes, and the DATA_OUT fields of a second beat are zero on other ops.
 
 Ordering and races
 ------------------
@@ -666,15 +670,15 @@ Ordering and races
    * - a cache lookup and an update of one set in one cycle
      - the lookup sees the old or the new entry, both are correct
    * - an erase and a lookup of that block
-     - an erase before the lookup makes it a miss. Otherwise the order is free
+     - the lookup may hit the old entry for up to 8 cycles after the erase handshake (more while updates are queued). Such a job's cache update is dropped
    * - an erase and a later update of a job that looked up the block before it
      - the update is dropped
    * - an erase and a job of that block in flight
      - the job runs on and completes normally, but sends no cache update
    * - an abort and the job's completion
      - an abort that arrives after the completion was queued is dropped as stale. Otherwise the job completes ABORTED
-   * - an abort of a queued job
-     - the job leaves its die queue and completes ABORTED at once
+   * - an abort of a job whose step waits for its die
+     - the job completes ABORTED at once, whether the step is linked in a die queue, waiting to be linked or still in the policy's queue. The step is dropped and issues no op
    * - an abort of a job that holds its die or waits for decodes
      - the job completes ABORTED when its step ends, that is when its op status returns or times out and every decode it started has reported or timed out
    * - a deadline in any phase
@@ -685,6 +689,8 @@ Ordering and races
      - PSLVERR, nothing written
    * - a die-invalidate while an op of the die is outstanding
      - every level becomes unknown and stays unknown when the status returns. The job's step is discarded and repeated at the same offsets under a new step number
+   * - a die-invalidate in the cycle the owner's last status releases the die
+     - no job is tainted. The next job on the die issues SET_OFFSETS as usual
    * - a status after its op timed out
      - consumed, the die returns to service with every level unknown
    * - reset and anything
@@ -693,4 +699,4 @@ Ordering and races
 Reset
 -----
 
-A reset clears every job without a completion, marks every level of every die unknown, clears the queues, counters, interrupt status and registers to their reset values, and starts the history cache sweep. No port accepts a transfer during reset. ``s_req`` and ``s_erase`` stay not ready until the sweep ends. ``s_opst``, ``s_hdec`` and APB accept in the first cycle after reset. Table contents are undefined after reset and must be loaded again, which firmware does because it is reset with the block.
+Every ready output is low from the first cycle in which ``rst_n`` is low, so no transfer is taken by logic that is being reset. A reset clears every job without a completion, marks every level of every die unknown, clears the queues, counters, interrupt status and registers to their reset values, and starts the history cache sweep. No port accepts a transfer during reset. ``s_req`` and ``s_erase`` stay not ready until the sweep ends. ``s_opst``, ``s_hdec`` and APB accept in the first cycle after reset. Table contents are undefined after reset and must be loaded again, which firmware does because it is reset with the block.

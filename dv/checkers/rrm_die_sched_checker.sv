@@ -23,13 +23,17 @@ module rrm_die_sched_checker #(
     input wire [  2:0] opq_slot,
     input wire [  3:0] opq_slot_gen,
     input wire [  2:0] opq_sense,
+    input wire [ 15:0] opq_deadline,
 
-    input wire       sev_valid,
-    input wire       sev_ready,
-    input wire [8:0] sev_ctx,
-    input wire [3:0] sev_gen,
-    input wire [5:0] sev_step,
-    input wire [2:0] sev_result,
+    input wire        sev_valid,
+    input wire        sev_ready,
+    input wire [ 8:0] sev_ctx,
+    input wire [ 3:0] sev_gen,
+    input wire [ 5:0] sev_step,
+    input wire [ 2:0] sev_result,
+    input wire        sev_issued,
+    input wire        sev_data_out,
+    input wire [15:0] sev_deadline,
 
     input wire s_opst_tready,
 
@@ -49,13 +53,13 @@ module rrm_die_sched_checker #(
     input wire [         29:0] level_pt_map
 );
 
-`include "rrm_defs.vh"
+  `include "rrm_defs.vh"
 
   // TRACKER VIEW OF THE REQUESTED DIE
   wire [RRM_LEVELS-1:0] level_known;
   wire [RRM_LEVELS-1:0] level_equal;
   wire [RRM_LEVELS-1:0] level_used;
-  wire [DIE_IDX_W-1:0] opq_die_index;
+  wire [ DIE_IDX_W-1:0] opq_die_index;
 
   assign opq_die_index = opq_die[DIE_IDX_W-1:0];
 
@@ -97,8 +101,7 @@ module rrm_die_sched_checker #(
 
   // ONE OP PER DIE
   a_one_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      issue_op_fire |-> !wait_state[issue_die]);
+  assert property (@(posedge clk) disable iff (!rst_n) issue_op_fire |-> !wait_state[issue_die]);
 
   a_outstanding_owned :
   assert property (@(posedge clk) disable iff (!rst_n) (wait_state & ~own_state) == '0);
@@ -108,12 +111,10 @@ module rrm_die_sched_checker #(
       opq_valid |-> !out_of_service[opq_die_index]);
 
   a_request_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      opq_valid |-> wait_state[opq_die_index]);
+  assert property (@(posedge clk) disable iff (!rst_n) opq_valid |-> wait_state[opq_die_index]);
 
   a_die_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      opq_valid |-> ({1'b0, opq_die} < DIE_COUNT));
+  assert property (@(posedge clk) disable iff (!rst_n) opq_valid |-> ({1'b0, opq_die} < DIE_COUNT));
 
   a_restore_identity :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -137,13 +138,34 @@ module rrm_die_sched_checker #(
   a_opq_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       opq_valid && !opq_ready |=> opq_valid &&
-      $stable({opq_ctx, opq_gen, opq_seq, opq_type, opq_die, opq_pt, opq_bank, opq_step}) &&
-      $stable({opq_offsets, opq_mask, opq_syn_mask, opq_soft, opq_slot, opq_slot_gen, opq_sense}));
+      $stable(
+      {opq_ctx, opq_gen, opq_seq, opq_type, opq_die, opq_pt, opq_bank, opq_step}
+  ) && $stable(
+      {opq_offsets, opq_mask, opq_syn_mask, opq_soft, opq_slot, opq_slot_gen, opq_sense}
+  ) && $stable(
+      opq_deadline
+  ));
 
   a_sev_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       sev_valid && !sev_ready |=> sev_valid &&
-      $stable({sev_ctx, sev_gen, sev_step, sev_result}));
+      $stable(
+      {sev_ctx, sev_gen, sev_step, sev_result, sev_issued, sev_data_out, sev_deadline}
+  ));
+
+  // STEP EVENT FLAGS
+  // A DATA_OUT is an op of its step, and a removal answer or a dropped step had none.
+  a_data_out_issued :
+  assert property (@(posedge clk) disable iff (!rst_n) sev_valid && sev_data_out |-> sev_issued);
+
+  a_removal_no_ops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sev_valid && ((sev_result == RRM_STEP_REMOVED) || (sev_result == RRM_STEP_NOT_QUEUED))
+      |-> !sev_issued);
+
+  a_done_after_data_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sev_valid && (sev_result == RRM_STEP_DONE) |-> sev_data_out);
 
   a_status_ready :
   assert property (@(posedge clk) rst_n |-> s_opst_tready);
@@ -173,12 +195,16 @@ bind rrm_die_sched rrm_die_sched_checker #(
     .opq_slot      (opq_slot),
     .opq_slot_gen  (opq_slot_gen),
     .opq_sense     (opq_sense),
+    .opq_deadline  (opq_deadline),
     .sev_valid     (sev_valid),
     .sev_ready     (sev_ready),
     .sev_ctx       (sev_ctx),
     .sev_gen       (sev_gen),
     .sev_step      (sev_step),
     .sev_result    (sev_result),
+    .sev_issued    (sev_issued),
+    .sev_data_out  (sev_data_out),
+    .sev_deadline  (sev_deadline),
     .s_opst_tready (s_opst_tready),
     .issue_op_fire (issue_op_fire),
     .issue_die     (issue_die_reg),

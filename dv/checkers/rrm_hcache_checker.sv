@@ -29,7 +29,15 @@ module rrm_hcache_checker (
     input wire         sweeping,
     input wire         pipe_tag_wr_en,
     input wire         pipe_gen_wr_en,
+    input wire         tag_b_rd_en,
     input wire         gen_b_rd_en,
+    input wire         gen_wr_en,
+    input wire [ 10:0] gen_wr_addr,
+    input wire [  7:0] gen_wr_data,
+    input wire         queue_in_ready,
+    input wire         update_compare,
+    input wire [ 10:0] update_gen_index,
+    input wire [  7:0] update_gen,
     input wire         cnt_hit,
     input wire         cnt_miss,
     input wire         cnt_parity,
@@ -107,12 +115,43 @@ module rrm_hcache_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       sweeping |-> !pipe_tag_wr_en && !pipe_gen_wr_en);
 
-  // The update pipeline does not forward generations, so no generation read
-  // may fall in the two cycles after a bump was issued.
+  // OP QUEUE
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (upd_valid && upd_ready) || (s_erase_valid && s_erase_ready) |-> queue_in_ready);
+
+  // ERASE ORDER
+  // The bump reads its generation two cycles before the write, and the four
+  // zone sets of its erase are read in the four cycles before that.
+  reg [6:1] tag_read_past;
+  reg [2:1] gen_read_past;
+
+  always @(posedge clk) begin
+    tag_read_past <= {tag_read_past[5:1], tag_b_rd_en};
+    gen_read_past <= {gen_read_past[1], gen_b_rd_en};
+  end
+
+  a_generation_bump_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pipe_gen_wr_en |-> gen_read_past[2] && (tag_read_past[6:2] == 5'b11110));
+
+  // GENERATION SHADOW
+  // An update compares against the newest generation of its block, including
+  // a bump that is being written in the same cycle.
+  reg [7:0] generation_shadow[0:2047];
+
+  always @(posedge clk) begin
+    if (gen_wr_en) begin
+      generation_shadow[gen_wr_addr] <= gen_wr_data;
+    end
+  end
+
+  wire [7:0] newest_generation = (gen_wr_en && (gen_wr_addr == update_gen_index)) ? gen_wr_data :
+      generation_shadow[update_gen_index];
+
   a_no_generation_hazard :
-  assert property (@(posedge clk) disable iff (!rst_n) pipe_gen_wr_en |-> !gen_b_rd_en && !$past(
-      gen_b_rd_en
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n || sweeping)
+      update_compare |-> update_gen == newest_generation);
 
 endmodule
 
@@ -146,7 +185,15 @@ bind rrm_hcache rrm_hcache_checker u_rrm_hcache_checker (
     .sweeping(sweeping_reg),
     .pipe_tag_wr_en(pipe_tag_wr_en),
     .pipe_gen_wr_en(pipe_gen_wr_en),
+    .tag_b_rd_en(tag_b_rd_en),
     .gen_b_rd_en(gen_b_rd_en),
+    .gen_wr_en(gen_wr_en),
+    .gen_wr_addr(gen_wr_addr),
+    .gen_wr_data(gen_wr_data),
+    .queue_in_ready(u_update.queue_in_ready),
+    .update_compare(u_update.is_update),
+    .update_gen_index(u_update.c_gen_index_reg),
+    .update_gen(u_update.gen_now),
     .cnt_hit(cnt_hit),
     .cnt_miss(cnt_miss),
     .cnt_parity(cnt_parity),

@@ -10,16 +10,13 @@ lint_off -rule UNUSEDPARAM -file "*rtl/include/rrm_defs.vh" -match "*RRM_*"
 // The command builder keeps only plane, block, wordline and buffer address of each descriptor.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_cmd_build.v" -match "*desc_wr_data*"
 
-// The decode deadline is the low 16 bits of the microsecond count.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_cmd_build.v" -match "*usec_now*"
-
 // The credit count keeps room in the output queue, so its ready is only checked by the bound checker.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_cmd_build.v" -match "*queue_in_ready*"
 
 // History cache: the erase word carries reserved bits above the block field.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_hcache_update.v" -match "*'s_erase_data'*"
-// History cache: the op queue level is read only by the bound FIFO checker.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_hcache_update.v" -match "*'queue_level'*"
+// History cache: the registered grants keep a free entry in the op queue, so its ready is read only by the bound checker.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_hcache_update.v" -match "*'queue_in_ready'*"
 
 // rrm_die_sched: lookup quality fields go to the policy, the scheduler only needs the offsets
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_sched.v" -match "*result_hit*"
@@ -44,9 +41,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rrm_top.v" -match "*'vrec_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rrm_top.v" -match "*'mreq_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rrm_top.v" -match "*'xcpl_*"
 
-// rrm_die_sched and rrm_die_queue: without XOR members there are 256 contexts, and the top context bit only travels in identities
+// rrm_die_sched, rrm_die_queue and rrm_die_enqueue: without XOR members there are 256 contexts, and the top context bit only travels in identities
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_sched.v" -match "*_ctx'?8?"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_queue.v" -match "*_ctx'?8?"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_enqueue.v" -match "*_ctx'?8?"
 
 // rrm_cmd_build: without XOR members the descriptor copy has 256 entries, and the top context bit only travels in identities
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_cmd_build.v" -match "*'desc_wr_ctx'*"

@@ -25,6 +25,7 @@ module rrm_cmd_build #(
     input  wire [  2:0] opq_slot,
     input  wire [  3:0] opq_slot_gen,
     input  wire [  2:0] opq_sense,
+    input  wire [ 15:0] opq_deadline,
 
     // OP SENT
     output wire       op_sent_valid,
@@ -47,11 +48,7 @@ module rrm_cmd_build #(
     input wire        tbl_wr_valid,
     input wire        tbl_wr_bank,
     input wire [15:0] tbl_wr_addr,
-    input wire [31:0] tbl_wr_data,
-
-    // TIME
-    input wire [19:0] usec_now,
-    input wire [15:0] cfg_dec_deadline
+    input wire [31:0] tbl_wr_data
 );
 
   `include "rrm_defs.vh"
@@ -283,7 +280,7 @@ module rrm_cmd_build #(
       build_sense_reg    <= opq_sense;
       build_ctx_none_reg <= ctx_none;
       build_column_reg   <= column_next;
-      build_deadline_reg <= usec_now[RRM_USEC_PORT_W-1:0] + cfg_dec_deadline;
+      build_deadline_reg <= opq_deadline;
     end
   end
 

@@ -18,10 +18,11 @@ module rrm_ctx #(
     output wire [4*CTX_TOTAL-1:0] gen_vector,
 
     // DECODE TIMER ARM
-    input wire       arm_valid,
-    input wire [8:0] arm_ctx,
-    input wire [5:0] arm_step,
-    input wire       arm_on,
+    input wire        arm_valid,
+    input wire [ 8:0] arm_ctx,
+    input wire [ 5:0] arm_step,
+    input wire        arm_on,
+    input wire [15:0] arm_deadline,
 
     // TIMER EVENTS
     output wire       tev_valid,
@@ -32,14 +33,13 @@ module rrm_ctx #(
     output wire [5:0] tev_step,
 
     // TIME
-    input wire [19:0] usec_now,
-    input wire [15:0] cfg_dec_deadline
+    input wire [19:0] usec_now
 );
 
   `include "rrm_defs.vh"
 
-  localparam integer STAMP_W = RRM_USEC_W + RRM_STEP_W;
-  localparam integer LIMIT_W = RRM_BUDGET_W + 1;
+  localparam integer EXPIRY_W = RRM_USEC_PORT_W;
+  localparam integer STAMP_W = EXPIRY_W + RRM_STEP_W;
   localparam integer ADDR_W = $clog2(CTX_TOTAL);
   localparam integer INDEX_SPAN = 1 << RRM_CTX_W;
   localparam integer PAD_W = INDEX_SPAN - CTX_TOTAL;
@@ -112,6 +112,7 @@ module rrm_ctx #(
   wire [    ADDR_W-1:0] read_ctx;
   wire [RRM_USEC_W-1:0] deadline_rd;
   wire [   STAMP_W-1:0] stamp_rd;
+  wire [  EXPIRY_W-1:0] arm_expiry;
 
   // Hold re-reads the context in stage 1, so the sweep never depends on a RAM keeping its output.
   assign read_ctx = hold ? s1_ctx_reg[ADDR_W-1:0] : sweep_ptr_reg[ADDR_W-1:0];
@@ -129,6 +130,10 @@ module rrm_ctx #(
       .wr_data(alloc_deadline)
   );
 
+  // The decoder may write its buffer until the deadline sent in the DATA_OUT,
+  // so the timer runs against that deadline and not against the register.
+  assign arm_expiry = arm_deadline + RRM_DECODE_GUARD_US[EXPIRY_W-1:0];
+
   rrm_ram_1r1w #(
       .WIDTH(STAMP_W),
       .DEPTH(CTX_TOTAL)
@@ -139,7 +144,7 @@ module rrm_ctx #(
       .rd_data(stamp_rd),
       .wr_en  (arm_valid && arm_on),
       .wr_addr(arm_ctx[ADDR_W-1:0]),
-      .wr_data({arm_step, usec_now})
+      .wr_data({arm_step, arm_expiry})
   );
 
   // STALE ENTRY KILL
@@ -160,25 +165,18 @@ module rrm_ctx #(
                    (free_valid && (free_ctx == s2_ctx_reg));
 
   // STAGE 1 COMPARE
-  reg  [   LIMIT_W-1:0] limit_reg;
   wire [RRM_USEC_W-1:0] deadline_diff;
-  wire [RRM_USEC_W-1:0] decode_elapsed;
+  wire [  EXPIRY_W-1:0] decode_diff;
   wire                  s1_deadline_past;
   wire                  s1_decode_late;
 
   // Deadline passed when now minus deadline is positive as a signed 20-bit number.
   assign deadline_diff = usec_now - deadline_rd;
   assign s1_deadline_past = !deadline_diff[RRM_USEC_W-1] && (deadline_diff != {RRM_USEC_W{1'b0}});
-  assign decode_elapsed = usec_now - stamp_rd[0+:RRM_USEC_W];
-  assign s1_decode_late = decode_elapsed > {{(RRM_USEC_W - LIMIT_W) {1'b0}}, limit_reg};
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      limit_reg <= {LIMIT_W{1'b0}};
-    end else begin
-      limit_reg <= {1'b0, cfg_dec_deadline} + RRM_DECODE_GUARD_US[LIMIT_W-1:0];
-    end
-  end
+  // Decode expiry reached when now minus expiry is zero or positive as a signed 16-bit number.
+  assign decode_diff = usec_now[EXPIRY_W-1:0] - stamp_rd[0+:EXPIRY_W];
+  assign s1_decode_late = !decode_diff[EXPIRY_W-1];
 
   // STAGE 2 DECISION
   reg                             s2_deadline_past_reg;
@@ -245,7 +243,7 @@ module rrm_ctx #(
       s2_ctx_reg           <= s1_ctx_reg;
       s2_deadline_past_reg <= s1_deadline_past;
       s2_decode_late_reg   <= s1_decode_late;
-      s2_step_reg          <= stamp_rd[RRM_USEC_W+:RRM_STEP_W];
+      s2_step_reg          <= stamp_rd[EXPIRY_W+:RRM_STEP_W];
     end
     if (load_event) begin
       tev_ctx_reg  <= s2_ctx_reg;

@@ -77,9 +77,9 @@ module rrm_dec_arb #(
 
   assign request = {s_sdec_valid && (SOFT_PORT == 1), s_hdec_valid};
   assign room = (out_level + {{(OUT_LEVEL_W - 1) {1'b0}}, a_valid_reg}) <= OUT_LAST_FREE;
-  assign take = room && grant_valid;
-  assign s_hdec_ready = room && grant[0];
-  assign s_sdec_ready = room && grant[1] && (SOFT_PORT == 1);
+  assign take = rst_n && room && grant_valid;
+  assign s_hdec_ready = rst_n && room && grant[0];
+  assign s_sdec_ready = rst_n && room && grant[1] && (SOFT_PORT == 1);
   assign take_data = grant[1] ? s_sdec_data : s_hdec_data;
   assign take_ctx = take_data[RRM_DEC_CTX_LSB+:RRM_CTX_W];
   assign take_addr = take_ctx[CTX_AW-1:0];

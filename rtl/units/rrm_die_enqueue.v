@@ -1,7 +1,9 @@
 // Enqueue slot of the die scheduler, shared by first steps and policy steps.
 module rrm_die_enqueue #(
     parameter integer DIE_COUNT = 128,
-    parameter integer DIE_IDX_W = (DIE_COUNT > 1) ? $clog2(DIE_COUNT) : 1
+    parameter integer CTX_TOTAL = 272,
+    parameter integer DIE_IDX_W = (DIE_COUNT > 1) ? $clog2(DIE_COUNT) : 1,
+    parameter integer CTX_IDX_W = $clog2(CTX_TOTAL)
 ) (
     input wire clk,
     input wire rst_n,
@@ -34,9 +36,22 @@ module rrm_die_enqueue #(
     input  wire [ 11:0] step_slots,
     input  wire [ 15:0] step_slot_gens,
 
-    // DIE BEING UNLINKED THIS CYCLE
+    // DIE AND CONTEXT IN THE REMOVAL STAGE
     input wire                 block_valid,
     input wire [DIE_IDX_W-1:0] block_die,
+    input wire [          8:0] block_ctx,
+
+    // REMOVALS WAITING FOR THEIR STEP
+    input wire       pend_set_valid,
+    input wire [8:0] pend_set_ctx,
+    input wire [3:0] pend_set_gen,
+
+    // STEPS DROPPED FOR A WAITING REMOVAL
+    input  wire       drop_ready,
+    output wire       drop_valid,
+    output wire [8:0] drop_ctx,
+    output wire [3:0] drop_gen,
+    output wire [5:0] drop_step,
 
     input wire [7:0] cfg_first_age,
 
@@ -72,6 +87,8 @@ module rrm_die_enqueue #(
   localparam integer FB_DEPTH = 8;
   localparam integer FB_LEVEL_W = $clog2(FB_DEPTH + 1);
   localparam integer FB_ROOM = 4;
+  localparam integer INDEX_SPAN = 1 << RRM_CTX_W;
+  localparam integer PAD_W = INDEX_SPAN - CTX_TOTAL;
 
   wire                  fb_in_ready;
   wire                  fb_valid;
@@ -79,29 +96,70 @@ module rrm_die_enqueue #(
   wire [FB_LEVEL_W-1:0] fb_level;
   wire [      FB_W-1:0] result_word;
   wire [      FB_W-1:0] first_word;
+  wire [ RRM_CTX_W-1:0] first_ctx;
+  wire [ RRM_GEN_W-1:0] first_gen;
   wire                  fb_push;
   wire                  fb_pop;
-  wire                  fb_blocked;
-  wire                  result_blocked;
+  wire                  first_valid;
+  wire                  first_drop;
+  wire                  first_blocked;
+  wire                  step_drop;
   wire                  step_blocked;
   wire                  first_candidate;
   wire                  step_aged;
   wire                  take_step;
   wire                  take_first;
   wire                  take_result;
+  wire                  take_drop;
   reg  [           7:0] step_age_reg;
 
   assign result_word = {
     result_cwmask, result_pt, result_host, result_die, result_gen, result_ctx, result_offsets
   };
 
-  // SLOT CHOICE
-  assign fb_blocked = block_valid && (fb_data[FB_DIE_LSB+:DIE_IDX_W] == block_die);
-  assign result_blocked = block_valid && (result_die[DIE_IDX_W-1:0] == block_die);
-  assign step_blocked = block_valid && (step_die[DIE_IDX_W-1:0] == block_die);
-
   // First steps keep their order, so a result waits behind the buffer.
-  assign first_candidate = fb_valid ? !fb_blocked : (result_valid && !result_blocked);
+  assign first_word = fb_valid ? fb_data : result_word;
+  assign first_valid = fb_valid || result_valid;
+  assign first_ctx = first_word[FB_CTX_LSB+:RRM_CTX_W];
+  assign first_gen = first_word[FB_GEN_LSB+:RRM_GEN_W];
+
+  // PENDING REMOVALS
+  // A removal that found no step of its job leaves a bit here, and the job's
+  // next step is dropped on arrival. Any step of the context clears the bit,
+  // so a bit left by a job whose step had already ended dies with the next
+  // allocation's first step, which carries a newer generation.
+  reg  [          CTX_TOTAL-1:0] pend_reg;
+  reg  [          RRM_GEN_W-1:0] pend_gen_reg  [0:CTX_TOTAL-1];
+  wire [RRM_GEN_W*CTX_TOTAL-1:0] pend_gen_flat;
+
+  genvar index;
+  generate
+    for (index = 0; index < CTX_TOTAL; index = index + 1) begin : g_pend_gen
+      assign pend_gen_flat[index*RRM_GEN_W+:RRM_GEN_W] = pend_gen_reg[index];
+    end
+  endgenerate
+
+  // Padded copies let a 9-bit context index the bits without running off their end.
+  wire [          INDEX_SPAN-1:0] pend_padded;
+  wire [RRM_GEN_W*INDEX_SPAN-1:0] pend_gen_padded;
+
+  assign pend_padded = {{PAD_W{1'b0}}, pend_reg};
+  assign pend_gen_padded = {{(RRM_GEN_W * PAD_W) {1'b0}}, pend_gen_flat};
+
+  assign step_drop = pend_padded[step_ctx] &&
+      (pend_gen_padded[step_ctx*RRM_GEN_W+:RRM_GEN_W] == step_gen);
+  assign first_drop = pend_padded[first_ctx] &&
+      (pend_gen_padded[first_ctx*RRM_GEN_W+:RRM_GEN_W] == first_gen);
+
+  // SLOT CHOICE
+  // The removal stage holds off steps of its die and of its context, and a
+  // step to be dropped waits while the previous drop answer is still out.
+  assign first_blocked = (block_valid && ((first_word[FB_DIE_LSB+:DIE_IDX_W] == block_die) ||
+      (first_ctx == block_ctx))) || (first_drop && !drop_ready);
+  assign step_blocked = (block_valid && ((step_die[DIE_IDX_W-1:0] == block_die) ||
+      (step_ctx == block_ctx))) || (step_drop && !drop_ready);
+
+  assign first_candidate = first_valid && !first_blocked;
   assign step_aged = (step_age_reg >= cfg_first_age);
   assign step_ready = !step_blocked && (step_aged || !first_candidate);
   assign take_step = step_valid && step_ready;
@@ -110,6 +168,29 @@ module rrm_die_enqueue #(
   assign fb_pop = take_first && fb_valid;
   assign fb_push = result_valid && !take_result;
   assign first_room = ((FB_DEPTH[FB_LEVEL_W-1:0] - fb_level) >= FB_ROOM[FB_LEVEL_W-1:0]);
+  assign take_drop = take_step ? step_drop : (take_first && first_drop);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pend_reg <= {CTX_TOTAL{1'b0}};
+    end else begin
+      if (take_step) begin
+        pend_reg[step_ctx[CTX_IDX_W-1:0]] <= 1'b0;
+      end
+      if (take_first) begin
+        pend_reg[first_ctx[CTX_IDX_W-1:0]] <= 1'b0;
+      end
+      if (pend_set_valid) begin
+        pend_reg[pend_set_ctx[CTX_IDX_W-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pend_set_valid) begin
+      pend_gen_reg[pend_set_ctx[CTX_IDX_W-1:0]] <= pend_set_gen;
+    end
+  end
 
   // POLICY STEP AGE
   always @(posedge clk) begin
@@ -139,14 +220,12 @@ module rrm_die_enqueue #(
   );
 
   // ENQUEUE RECORD
-  assign first_word = fb_valid ? fb_data : result_word;
-
-  assign enq_valid = take_step || take_first;
-  assign enq_first = take_first;
-  assign enq_ctx = take_step ? step_ctx : first_word[FB_CTX_LSB+:RRM_CTX_W];
+  assign enq_valid = (take_step || take_first) && !take_drop;
+  assign enq_first = take_first && !take_drop;
+  assign enq_ctx = take_step ? step_ctx : first_ctx;
   assign enq_die = take_step ? step_die[DIE_IDX_W-1:0] : first_word[FB_DIE_LSB+:DIE_IDX_W];
   assign enq_bg = take_step ? !step_host : !first_word[FB_HOST_BIT];
-  assign enq_gen = take_step ? step_gen : first_word[FB_GEN_LSB+:RRM_GEN_W];
+  assign enq_gen = take_step ? step_gen : first_gen;
   assign enq_step = take_step ? step_num : {RRM_STEP_W{1'b0}};
   assign enq_pt = take_step ? step_pt : first_word[FB_PT_LSB+:RRM_PT_W];
   assign enq_offsets = take_step ? step_offsets : first_word[FB_OFFSETS_LSB+:RRM_OFFSETS_W];
@@ -156,5 +235,11 @@ module rrm_die_enqueue #(
   assign enq_senses = take_step ? step_senses : {RRM_SENSE_W{1'b0}};
   assign enq_slots = take_step ? step_slots : {(RRM_CW_COUNT * RRM_SLOT_W) {1'b0}};
   assign enq_slot_gens = take_step ? step_slot_gens : {(RRM_CW_COUNT * RRM_SLOTGEN_W) {1'b0}};
+
+  // DROP ANSWER
+  assign drop_valid = take_drop;
+  assign drop_ctx = enq_ctx;
+  assign drop_gen = enq_gen;
+  assign drop_step = enq_step;
 
 endmodule

@@ -44,12 +44,15 @@ module rrm_die_sched #(
     input  wire [ 15:0] step_slot_gens,
 
     // STEP EVENTS
-    output wire       sev_valid,
-    input  wire       sev_ready,
-    output wire [8:0] sev_ctx,
-    output wire [3:0] sev_gen,
-    output wire [5:0] sev_step,
-    output wire [2:0] sev_result,
+    output wire        sev_valid,
+    input  wire        sev_ready,
+    output wire [ 8:0] sev_ctx,
+    output wire [ 3:0] sev_gen,
+    output wire [ 5:0] sev_step,
+    output wire [ 2:0] sev_result,
+    output wire        sev_issued,
+    output wire        sev_data_out,
+    output wire [15:0] sev_deadline,
 
     // REMOVAL REQUESTS
     input  wire       rm_valid,
@@ -75,6 +78,7 @@ module rrm_die_sched #(
     output wire [  2:0] opq_slot,
     output wire [  3:0] opq_slot_gen,
     output wire [  2:0] opq_sense,
+    output wire [ 15:0] opq_deadline,
 
     // OP SENT
     input wire       op_sent_valid,
@@ -100,6 +104,7 @@ module rrm_die_sched #(
     input wire [ 7:0] cfg_host_burst,
     input wire [ 7:0] cfg_first_age,
     input wire [15:0] cfg_op_timeout,
+    input wire [15:0] cfg_dec_deadline,
     input wire        cfg_auto_restore,
     input wire        usec_tick,
     input wire [19:0] usec_now,
@@ -135,7 +140,10 @@ module rrm_die_sched #(
 
   // STEP EVENT WORD
   localparam integer EV_RESULT_LSB = 0;
-  localparam integer EV_STEP_LSB = EV_RESULT_LSB + RRM_STEP_RES_W;
+  localparam integer EV_ISSUED_BIT = EV_RESULT_LSB + RRM_STEP_RES_W;
+  localparam integer EV_DATA_OUT_BIT = EV_ISSUED_BIT + 1;
+  localparam integer EV_DEADLINE_LSB = EV_DATA_OUT_BIT + 1;
+  localparam integer EV_STEP_LSB = EV_DEADLINE_LSB + RRM_USEC_PORT_W;
   localparam integer EV_GEN_LSB = EV_STEP_LSB + RRM_STEP_W;
   localparam integer EV_CTX_LSB = EV_GEN_LSB + RRM_GEN_W;
   localparam integer EV_W = EV_CTX_LSB + RRM_CTX_W;
@@ -242,6 +250,9 @@ module rrm_die_sched #(
   reg  [                 DIE_COUNT-1:0] restore_req_reg;
   reg  [                 DIE_COUNT-1:0] fresh_reg;
   reg  [                 DIE_COUNT-1:0] phase_reg;
+  reg  [                 DIE_COUNT-1:0] own_issued_reg;
+  reg  [                 DIE_COUNT-1:0] own_data_out_reg;
+  reg  [           RRM_USEC_PORT_W-1:0] own_deadline_reg   [0:DIE_COUNT-1];
   reg  [                 RRM_CTX_W-1:0] own_ctx_reg        [0:DIE_COUNT-1];
   reg  [                 RRM_GEN_W-1:0] own_gen_reg        [0:DIE_COUNT-1];
   reg  [                RRM_STEP_W-1:0] own_step_reg       [0:DIE_COUNT-1];
@@ -275,8 +286,19 @@ module rrm_die_sched #(
   reg  [                 RRM_GEN_W-1:0] rm_stage_gen_reg;
   reg  [                 DIE_IDX_W-1:0] rm_stage_die_reg;
   wire                                  rm_found;
+  wire                                  rm_moved;
+  wire                                  rm_answer;
   wire                                  rm_stage_done;
   wire [                 DIE_COUNT-1:0] rm_block;
+  wire                                  pend_set_valid;
+  wire                                  drop_valid;
+  wire [                 RRM_CTX_W-1:0] drop_ctx;
+  wire [                 RRM_GEN_W-1:0] drop_gen;
+  wire [                RRM_STEP_W-1:0] drop_step;
+  reg                                   drop_ev_valid_reg;
+  reg  [                 RRM_CTX_W-1:0] drop_ev_ctx_reg;
+  reg  [                 RRM_GEN_W-1:0] drop_ev_gen_reg;
+  reg  [                RRM_STEP_W-1:0] drop_ev_step_reg;
 
   // Event merge
   wire                                  ev_in_ready;
@@ -288,8 +310,10 @@ module rrm_die_sched #(
   wire [                      EV_W-1:0] issue_ev_data;
   wire                                  rm_ev_valid;
   wire [                      EV_W-1:0] rm_ev_data;
+  wire [                      EV_W-1:0] drop_ev_data;
   wire                                  sweep_ev_grant;
   wire                                  issue_ev_grant;
+  wire                                  drop_ev_grant;
   wire                                  rm_ev_grant;
 
   // ENQUEUE
@@ -312,7 +336,8 @@ module rrm_die_sched #(
   wire [                      ST_W-1:0] enq_word;
 
   rrm_die_enqueue #(
-      .DIE_COUNT(DIE_COUNT)
+      .DIE_COUNT(DIE_COUNT),
+      .CTX_TOTAL(CTX_TOTAL)
   ) u_enqueue (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -342,6 +367,15 @@ module rrm_die_sched #(
       .step_slot_gens(step_slot_gens),
       .block_valid   (rm_stage_valid_reg),
       .block_die     (rm_stage_die_reg),
+      .block_ctx     (rm_stage_ctx_reg),
+      .pend_set_valid(pend_set_valid),
+      .pend_set_ctx  (rm_stage_ctx_reg),
+      .pend_set_gen  (rm_stage_gen_reg),
+      .drop_ready    (!drop_ev_valid_reg),
+      .drop_valid    (drop_valid),
+      .drop_ctx      (drop_ctx),
+      .drop_gen      (drop_gen),
+      .drop_step     (drop_step),
       .cfg_first_age (cfg_first_age),
       .enq_valid     (enq_valid),
       .enq_first     (enq_first),
@@ -553,6 +587,7 @@ module rrm_die_sched #(
   reg  [                RRM_SLOT_W-1:0] opq_slot_reg;
   reg  [             RRM_SLOTGEN_W-1:0] opq_slot_gen_reg;
   reg  [               RRM_SENSE_W-1:0] opq_sense_reg;
+  reg  [           RRM_USEC_PORT_W-1:0] opq_deadline_reg;
 
   wire [             RRM_OFFSETS_W-1:0] issue_offsets;
   wire [              RRM_CW_COUNT-1:0] issue_mask;
@@ -579,6 +614,7 @@ module rrm_die_sched #(
   wire                                  issue_release;
   wire                                  opq_load_ok;
   wire [                 RRM_SEQ_W-1:0] issue_seq;
+  wire [           RRM_USEC_PORT_W-1:0] issue_deadline;
 
   assign issue_offsets = store_rd_data[ST_OFFSETS_LSB+:RRM_OFFSETS_W];
   assign issue_mask = store_rd_data[ST_MASK_LSB+:RRM_CW_COUNT];
@@ -609,6 +645,8 @@ module rrm_die_sched #(
       !issue_match ? RRM_OP_SET_OFFSETS : issue_soft ? RRM_OP_SENSE : RRM_OP_READ;
   assign issue_is_set = (issue_type == RRM_OP_SET_OFFSETS) || (issue_type == RRM_OP_RESTORE);
   assign issue_seq = seq_reg[issue_die_reg] + SEQ_ONE;
+  assign issue_deadline = (issue_type == RRM_OP_DATA_OUT) ?
+      usec_now[RRM_USEC_PORT_W-1:0] + cfg_dec_deadline : {RRM_USEC_PORT_W{1'b0}};
 
   assign opq_load_ok = !opq_valid_reg || opq_ready;
   assign issue_op_fire = issue_valid_reg && issue_is_op && opq_load_ok;
@@ -616,11 +654,17 @@ module rrm_die_sched #(
   assign issue_done = issue_op_fire || (issue_ev_valid && issue_ev_grant);
   assign issue_release = issue_ev_valid && issue_ev_grant && issue_tainted;
   assign issue_free = !issue_valid_reg || issue_done;
-  assign issue_ev_data = {
+  // A drained job never had an op, and a tainted one reports the ops it had.
+  assign issue_ev_data = (issue_kind_reg == KIND_DRAIN) ? {
+    issue_ctx_reg, issue_gen, issue_step, {RRM_USEC_PORT_W{1'b0}}, 2'b00, RRM_STEP_OP_TIMEOUT
+  } : {
     issue_ctx_reg,
     issue_gen,
     issue_step,
-    (issue_kind_reg == KIND_DRAIN) ? RRM_STEP_OP_TIMEOUT : RRM_STEP_TAINTED
+    own_deadline_reg[issue_die_reg],
+    own_data_out_reg[issue_die_reg],
+    own_issued_reg[issue_die_reg],
+    RRM_STEP_TAINTED
   };
 
   always @(posedge clk) begin
@@ -650,9 +694,10 @@ module rrm_die_sched #(
 
   always @(posedge clk) begin
     if (issue_op_fire) begin
-      opq_die_reg  <= issue_die_reg;
-      opq_type_reg <= issue_type;
-      opq_seq_reg  <= issue_seq;
+      opq_die_reg      <= issue_die_reg;
+      opq_type_reg     <= issue_type;
+      opq_seq_reg      <= issue_seq;
+      opq_deadline_reg <= issue_deadline;
       if (issue_kind_reg == KIND_RESTORE) begin
         opq_ctx_reg      <= RRM_CTX_NONE;
         opq_gen_reg      <= {RRM_GEN_W{1'b0}};
@@ -704,6 +749,7 @@ module rrm_die_sched #(
   assign opq_slot = opq_slot_reg;
   assign opq_slot_gen = opq_slot_gen_reg;
   assign opq_sense = opq_sense_reg;
+  assign opq_deadline = opq_deadline_reg;
 
   // STATUS INTAKE
 
@@ -829,7 +875,13 @@ module rrm_die_sched #(
       status_tainted ? RRM_STEP_TAINTED : RRM_STEP_DONE;
   assign status_ev_valid = status_release && !status_restore;
   assign status_ev_data = {
-    own_ctx_reg[status_die], own_gen_reg[status_die], own_step_reg[status_die], status_result
+    own_ctx_reg[status_die],
+    own_gen_reg[status_die],
+    own_step_reg[status_die],
+    own_deadline_reg[status_die],
+    own_data_out_reg[status_die],
+    own_issued_reg[status_die],
+    status_result
   };
 
   // OP TIMERS
@@ -851,7 +903,13 @@ module rrm_die_sched #(
       ((status_valid_reg && (status_die == sweep_reg)) || (sweep_ev_valid && !sweep_ev_grant));
   assign sweep_fire = sweep_expired && !sweep_hold;
   assign sweep_ev_data = {
-    own_ctx_reg[sweep_reg], own_gen_reg[sweep_reg], own_step_reg[sweep_reg], RRM_STEP_OP_TIMEOUT
+    own_ctx_reg[sweep_reg],
+    own_gen_reg[sweep_reg],
+    own_step_reg[sweep_reg],
+    own_deadline_reg[sweep_reg],
+    own_data_out_reg[sweep_reg],
+    own_issued_reg[sweep_reg],
+    RRM_STEP_OP_TIMEOUT
   };
 
   always @(posedge clk) begin
@@ -904,13 +962,34 @@ module rrm_die_sched #(
   );
 
   // REMOVAL
+  // NOT_QUEUED is answered only while the job holds its die or is in the issue
+  // stage. A job found nowhere has its step still on the way, or already ended,
+  // so the removal is left pending at the enqueue slot and answered when the
+  // step arrives. A job enqueued in the cycle its removal was accepted may sit
+  // on another die than the one blocked, and the stage then retries on that die.
+  wire rm_queued;
+  wire rm_owner;
+  wire rm_in_issue;
 
   assign rm_ready = !rm_stage_valid_reg || rm_stage_done;
-  assign rm_found = look_queued && (look_gen == rm_stage_gen_reg) && (look_die == rm_stage_die_reg);
-  assign rm_ev_valid = rm_stage_valid_reg;
-  assign rm_stage_done = rm_stage_valid_reg && rm_ev_grant;
+  assign rm_queued = look_queued && (look_gen == rm_stage_gen_reg);
+  assign rm_found = rm_queued && (look_die == rm_stage_die_reg);
+  assign rm_moved = rm_queued && (look_die != rm_stage_die_reg);
+  assign rm_owner = own_reg[look_die] && !own_restore_reg[look_die] &&
+      (own_ctx_reg[look_die] == rm_stage_ctx_reg);
+  assign rm_in_issue = issue_valid_reg && (issue_kind_reg != KIND_RESTORE) &&
+      (issue_ctx_reg == rm_stage_ctx_reg);
+  assign rm_answer = rm_found || (!rm_moved && (rm_owner || rm_in_issue));
+  assign rm_ev_valid = rm_stage_valid_reg && rm_answer;
+  assign rm_stage_done = rm_stage_valid_reg && (rm_answer ? rm_ev_grant : !rm_moved);
+  assign pend_set_valid = rm_stage_valid_reg && !rm_answer && !rm_moved;
   assign rm_ev_data = {
-    rm_stage_ctx_reg, rm_stage_gen_reg, look_step, rm_found ? RRM_STEP_REMOVED : RRM_STEP_NOT_QUEUED
+    rm_stage_ctx_reg,
+    rm_stage_gen_reg,
+    look_step,
+    {RRM_USEC_PORT_W{1'b0}},
+    2'b00,
+    rm_found ? RRM_STEP_REMOVED : RRM_STEP_NOT_QUEUED
   };
 
   always @(posedge clk) begin
@@ -926,8 +1005,38 @@ module rrm_die_sched #(
       rm_stage_ctx_reg <= rm_ctx;
       rm_stage_gen_reg <= rm_gen;
       rm_stage_die_reg <= accept_die;
+    end else if (rm_stage_valid_reg && rm_moved) begin
+      rm_stage_die_reg <= look_die;
     end
   end
+
+  // Answer for a step dropped at the enqueue slot
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drop_ev_valid_reg <= 1'b0;
+    end else if (drop_valid) begin
+      drop_ev_valid_reg <= 1'b1;
+    end else if (drop_ev_grant) begin
+      drop_ev_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (drop_valid) begin
+      drop_ev_ctx_reg  <= drop_ctx;
+      drop_ev_gen_reg  <= drop_gen;
+      drop_ev_step_reg <= drop_step;
+    end
+  end
+
+  assign drop_ev_data = {
+    drop_ev_ctx_reg,
+    drop_ev_gen_reg,
+    drop_ev_step_reg,
+    {RRM_USEC_PORT_W{1'b0}},
+    2'b00,
+    RRM_STEP_REMOVED
+  };
 
   generate
     for (die = 0; die < DIE_COUNT; die = die + 1) begin : g_rm_block
@@ -944,11 +1053,14 @@ module rrm_die_sched #(
 
   assign sweep_ev_grant = ev_in_ready && !status_ev_valid;
   assign issue_ev_grant = ev_in_ready && !status_ev_valid && !sweep_ev_valid;
-  assign rm_ev_grant = ev_in_ready && !status_ev_valid && !sweep_ev_valid && !issue_ev_valid;
+  assign drop_ev_grant = ev_in_ready && !status_ev_valid && !sweep_ev_valid && !issue_ev_valid;
+  assign rm_ev_grant = ev_in_ready && !status_ev_valid && !sweep_ev_valid && !issue_ev_valid &&
+      !drop_ev_valid_reg;
   assign ev_push = status_ev_valid || (sweep_ev_valid && sweep_ev_grant) ||
-      (issue_ev_valid && issue_ev_grant) || (rm_ev_valid && rm_ev_grant);
+      (issue_ev_valid && issue_ev_grant) || (drop_ev_valid_reg && drop_ev_grant) ||
+      (rm_ev_valid && rm_ev_grant);
   assign ev_in_data = status_ev_valid ? status_ev_data : sweep_ev_valid ? sweep_ev_data :
-      issue_ev_valid ? issue_ev_data : rm_ev_data;
+      issue_ev_valid ? issue_ev_data : drop_ev_valid_reg ? drop_ev_data : rm_ev_data;
 
   rrm_fifo #(
       .WIDTH(EV_W),
@@ -969,6 +1081,9 @@ module rrm_die_sched #(
   assign sev_gen = ev_out_data[EV_GEN_LSB+:RRM_GEN_W];
   assign sev_step = ev_out_data[EV_STEP_LSB+:RRM_STEP_W];
   assign sev_result = ev_out_data[EV_RESULT_LSB+:RRM_STEP_RES_W];
+  assign sev_issued = ev_out_data[EV_ISSUED_BIT];
+  assign sev_data_out = ev_out_data[EV_DATA_OUT_BIT];
+  assign sev_deadline = ev_out_data[EV_DEADLINE_LSB+:RRM_USEC_PORT_W];
 
   // PER-DIE STATE
 
@@ -1010,6 +1125,8 @@ module rrm_die_sched #(
           taint_reg[die]          <= 1'b0;
           restore_req_reg[die]    <= 1'b0;
           fresh_reg[die]          <= 1'b0;
+          own_issued_reg[die]     <= 1'b0;
+          own_data_out_reg[die]   <= 1'b0;
           phase_reg[die]          <= PHASE_ACCESS;
           sense_reg[die]          <= {RRM_SENSE_W{1'b0}};
           codeword_reg[die]       <= {RRM_CW_IDX_W{1'b0}};
@@ -1018,9 +1135,17 @@ module rrm_die_sched #(
         end else begin
           // Ownership
           if (pick_hit && (pick_kind == KIND_NEW)) begin
-            own_reg[die]   <= 1'b1;
-            phase_reg[die] <= PHASE_ACCESS;
-            sense_reg[die] <= {RRM_SENSE_W{1'b0}};
+            own_reg[die]          <= 1'b1;
+            own_issued_reg[die]   <= 1'b0;
+            own_data_out_reg[die] <= 1'b0;
+            phase_reg[die]        <= PHASE_ACCESS;
+            sense_reg[die]        <= {RRM_SENSE_W{1'b0}};
+          end
+          if (issue_op_hit && issue_is_job) begin
+            own_issued_reg[die] <= 1'b1;
+          end
+          if (issue_op_hit && issue_is_job && (issue_type == RRM_OP_DATA_OUT)) begin
+            own_data_out_reg[die] <= 1'b1;
           end
           if (pick_hit && (pick_kind == KIND_RESTORE)) begin
             own_reg[die]         <= 1'b1;
@@ -1065,11 +1190,13 @@ module rrm_die_sched #(
             out_of_service_reg[die] <= 1'b0;
           end
 
-          // Taint from a die-invalidate while a job or restore holds the die
+          // Taint from a die-invalidate while a job or restore holds the die.
+          // An owner released in the same cycle has already ended its step,
+          // so the taint must not carry over to the die's next job.
           if (release_hit) begin
             taint_reg[die] <= 1'b0;
           end
-          if (command_invalidate && (command_die == die) && own_reg[die]) begin
+          if (command_invalidate && (command_die == die) && own_reg[die] && !release_hit) begin
             taint_reg[die] <= 1'b1;
           end
 
@@ -1123,6 +1250,9 @@ module rrm_die_sched #(
           record_gen_reg[die]  <= (issue_kind_reg == KIND_RESTORE) ? {RRM_GEN_W{1'b0}} : issue_gen;
           record_type_reg[die] <= issue_type;
           set_mask_reg[die]    <= (issue_kind_reg == KIND_RESTORE) ? ALL_LEVELS : issue_level_mask;
+        end
+        if (issue_op_hit && (issue_type == RRM_OP_DATA_OUT)) begin
+          own_deadline_reg[die] <= issue_deadline;
         end
         if (timer_start) begin
           stamp_reg[die] <= usec_now;

@@ -95,28 +95,49 @@ module rrm_hcache_update #(
   localparam [1:0] KIND_INVALIDATE = 2'd2;
   localparam [1:0] KIND_SCRUB = 2'd3;
 
-  // An erase bumps the generation in its first slot and clears one zone set
-  // in each of the next four.
+  // An erase clears one zone set in each of its first four slots and bumps
+  // the generation in the last. A lookup that reads the new generation then
+  // also reads the cleared ways, and a lookup that still hits the erased
+  // entry reads the old generation, so its job's update is dropped.
   localparam integer SLOT_W = 3;
   localparam [SLOT_W-1:0] SLOT_LAST = 3'd4;
 
   // INPUT ARBITRATION
+  // Both readies come from registers, granted a cycle ahead to at most one
+  // side and only while the queue keeps a free entry. Neither then depends on
+  // the other side's valid in the same cycle, which keeps the completion port
+  // free of a combinational path from the erase port. An update gets the
+  // grant unless an erase is waiting and has the turn.
   wire                  queue_in_ready;
   wire                  queue_out_valid;
   wire                  queue_pop;
   wire [      OP_W-1:0] queue_in_data;
   wire [      OP_W-1:0] queue_out_data;
   wire [OP_LEVEL_W-1:0] queue_level;
-  wire                  room;
+  wire [OP_LEVEL_W-1:0] level_next;
+  wire                  room_next;
+  wire                  update_waiting;
+  wire                  erase_waiting;
+  wire                  turn_next;
+  wire                  erase_first;
   wire                  take_update;
   wire                  take_erase;
   reg                   erase_turn_reg;
+  reg                   upd_grant_reg;
+  reg                   erase_grant_reg;
 
-  assign room = queue_in_ready && enable;
-  assign s_erase_ready = room && (!upd_valid || erase_turn_reg);
-  assign upd_ready = room && (!s_erase_valid || !erase_turn_reg);
+  assign upd_ready = rst_n && upd_grant_reg && enable;
+  assign s_erase_ready = rst_n && erase_grant_reg && enable;
   assign take_update = upd_valid && upd_ready;
   assign take_erase = s_erase_valid && s_erase_ready;
+
+  assign level_next = queue_level + {{(OP_LEVEL_W - 1) {1'b0}}, take_update || take_erase} -
+      {{(OP_LEVEL_W - 1) {1'b0}}, queue_pop};
+  assign room_next = enable && (level_next < OP_QUEUE_DEPTH[OP_LEVEL_W-1:0]);
+  assign update_waiting = upd_valid && !take_update;
+  assign erase_waiting = s_erase_valid && !take_erase;
+  assign turn_next = take_update || (erase_turn_reg && !take_erase);
+  assign erase_first = erase_waiting && (turn_next || !update_waiting);
 
   assign queue_in_data = take_erase ?
       {{(OP_W - OP_ZONE_LSB) {1'b0}},
@@ -127,11 +148,13 @@ module rrm_hcache_update #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      erase_turn_reg <= 1'b0;
-    end else if (take_update) begin
-      erase_turn_reg <= 1'b1;
-    end else if (take_erase) begin
-      erase_turn_reg <= 1'b0;
+      erase_turn_reg  <= 1'b0;
+      upd_grant_reg   <= 1'b0;
+      erase_grant_reg <= 1'b0;
+    end else begin
+      erase_turn_reg  <= turn_next;
+      upd_grant_reg   <= room_next && !erase_first;
+      erase_grant_reg <= room_next && erase_first;
     end
   end
 
@@ -174,7 +197,7 @@ module rrm_hcache_update #(
   assign head_die   = queue_out_data[OP_DIE_LSB+:RRM_DIE_W];
   assign head_block = queue_out_data[OP_BLOCK_LSB+:RRM_BLOCK_W];
   assign head_zone  = queue_out_data[OP_ZONE_LSB+:RRM_ZONE_W];
-  assign hash_zone  = head_erase ? slot_reg[RRM_ZONE_W-1:0] - 1'b1 : head_zone;
+  assign hash_zone  = head_erase ? slot_reg[RRM_ZONE_W-1:0] : head_zone;
 
   rrm_hcache_hash #(
       .SET_W      (SET_W),
@@ -199,7 +222,7 @@ module rrm_hcache_update #(
       issue_kind = KIND_SCRUB;
     end else if (!head_erase) begin
       issue_kind = KIND_UPDATE;
-    end else if (slot_reg == {SLOT_W{1'b0}}) begin
+    end else if (slot_reg == SLOT_LAST) begin
       issue_kind = KIND_GEN_BUMP;
     end else begin
       issue_kind = KIND_INVALIDATE;
@@ -258,6 +281,8 @@ module rrm_hcache_update #(
   reg [         WAYS-1:0] c_mask_reg;
   reg                     c_near_set_reg;
   reg                     c_far_set_reg;
+  reg                     c_near_gen_reg;
+  reg                     c_far_gen_reg;
 
   // WRITE STAGE AND HOLD REGISTERS
   reg                     w_tag_we_reg;
@@ -274,6 +299,8 @@ module rrm_hcache_update #(
   reg [       LINE_W-1:0] h_line_reg;
   reg [         WAYS-1:0] h_data_we_reg;
   reg [       DATA_W-1:0] h_word_reg;
+  reg                     h_gen_we_reg;
+  reg [ RRM_BLKGEN_W-1:0] h_gen_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -296,13 +323,17 @@ module rrm_hcache_update #(
       c_mask_reg      <= scrub_mask_reg;
       c_near_set_reg  <= (c_set_reg == issue_set);
       c_far_set_reg   <= (w_set_reg == issue_set);
+      c_near_gen_reg  <= (c_gen_index_reg == hash_gen_index);
+      c_far_gen_reg   <= (w_gen_index_reg == hash_gen_index);
     end
   end
 
   // FORWARDING
   // Near is the op one stage ahead, which writes in the next cycle. Far is the
   // op writing now, held one more cycle because a read in its write cycle
-  // returns the old word. Both set compares are made at issue.
+  // returns the old word. Both set and generation compares are made at issue.
+  // Generations need it because the bump ends an erase, and an update of the
+  // same block can issue in the next two cycles.
   wire                       near_line;
   wire                       far_line;
   wire    [      LINE_W-1:0] line;
@@ -326,10 +357,8 @@ module rrm_hcache_update #(
     end
   end
 
-  // Generations need no forwarding. The four zone slots of an erase separate
-  // its generation write from the next generation read, which then finds the
-  // write in the array.
-  assign gen_now = gen_rd_data;
+  assign gen_now = (c_near_gen_reg && w_gen_we_reg) ? w_gen_reg :
+                   (c_far_gen_reg && h_gen_we_reg) ? h_gen_reg : gen_rd_data;
 
   // WAY STATE
   reg     [  TAG_WAY_W-1:0] tag_way;
@@ -495,6 +524,7 @@ module rrm_hcache_update #(
       w_parity_reg  <= 1'b0;
       h_tag_we_reg  <= 1'b0;
       h_data_we_reg <= {WAYS{1'b0}};
+      h_gen_we_reg  <= 1'b0;
     end else begin
       w_tag_we_reg  <= set_op && (apply || (|clear_ways));
       w_data_we_reg <= target & {WAYS{apply}};
@@ -503,6 +533,7 @@ module rrm_hcache_update #(
       w_parity_reg  <= set_op && (|failed);
       h_tag_we_reg  <= w_tag_we_reg;
       h_data_we_reg <= w_data_we_reg;
+      h_gen_we_reg  <= w_gen_we_reg;
     end
   end
 
@@ -514,6 +545,7 @@ module rrm_hcache_update #(
     w_gen_reg       <= gen_now + 1'b1;
     h_line_reg      <= w_line_reg;
     h_word_reg      <= w_word_reg;
+    h_gen_reg       <= w_gen_reg;
   end
 
   assign tag_wr_en = w_tag_we_reg;

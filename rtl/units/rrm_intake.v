@@ -1,5 +1,6 @@
 // Request intake stage: tag check, context allocation and descriptor broadcast.
 module rrm_intake #(
+    parameter integer DIE_COUNT = 128,
     parameter integer CTX_COUNT = 256,
     parameter integer XOR_EN = 1,
     parameter integer CTX_TOTAL = 272
@@ -76,6 +77,7 @@ module rrm_intake #(
   localparam integer ABT_LEVEL_W = $clog2(CTX_TOTAL + 1);
   localparam [RRM_CTX_W-1:0] MEMBER_FIRST = CTX_COUNT[RRM_CTX_W-1:0];
   localparam [RRM_CTX_W:0] CTX_LIMIT = CTX_TOTAL[RRM_CTX_W:0];
+  localparam [RRM_DIE_W:0] DIE_LIMIT = DIE_COUNT[RRM_DIE_W:0];
   localparam integer INDEX_SPAN = 1 << RRM_CTX_W;
   localparam integer PAD_W = INDEX_SPAN - CTX_TOTAL;
 
@@ -121,13 +123,17 @@ module rrm_intake #(
   assign req_gen = gen_padded[req_ctx*RRM_GEN_W+:RRM_GEN_W];
 
   // REQUEST CLASSES
+  // A read for a die the build does not have is refused like a reserved kind,
+  // because its die index would be truncated onto another die.
+  wire die_ok;
   wire is_read;
   wire is_abort;
   wire dup_read;
   wire abort_live;
   wire bad_request;
 
-  assign is_read = (req_kind == RRM_KIND_READ);
+  assign die_ok = ({1'b0, req_data[RRM_REQ_DIE_LSB+:RRM_DIE_W]} < DIE_LIMIT);
+  assign is_read = (req_kind == RRM_KIND_READ) && die_ok;
   assign is_abort = (req_kind == RRM_KIND_ABORT);
   assign alloc_valid = take && req_in_range && is_read && !req_live;
   assign dup_read = take && req_in_range && is_read && req_live;

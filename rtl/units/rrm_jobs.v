@@ -1,5 +1,6 @@
 // Job intake, context table and completion, wired together.
 module rrm_jobs #(
+    parameter integer DIE_COUNT = 128,
     parameter integer CTX_COUNT = 256,
     parameter integer XOR_EN = 1
 ) (
@@ -51,10 +52,11 @@ module rrm_jobs #(
     output wire [5:0] tev_step,
 
     // DECODE TIMER ARM
-    input wire       arm_valid,
-    input wire [8:0] arm_ctx,
-    input wire [5:0] arm_step,
-    input wire       arm_on,
+    input wire        arm_valid,
+    input wire [ 8:0] arm_ctx,
+    input wire [ 5:0] arm_step,
+    input wire        arm_on,
+    input wire [15:0] arm_deadline,
 
     // ABORT EVENTS
     output wire       abt_valid,
@@ -95,7 +97,6 @@ module rrm_jobs #(
     input wire [ 9:0] cfg_zone1,
     input wire [ 9:0] cfg_zone2,
     input wire [15:0] cfg_time_budget,
-    input wire [15:0] cfg_dec_deadline,
     input wire        active_bank,
     input wire [19:0] usec_now,
 
@@ -134,6 +135,7 @@ module rrm_jobs #(
 
   // INTAKE
   rrm_intake #(
+      .DIE_COUNT(DIE_COUNT),
       .CTX_COUNT(CTX_COUNT),
       .XOR_EN   (XOR_EN),
       .CTX_TOTAL(CTX_TOTAL)
@@ -188,28 +190,28 @@ module rrm_jobs #(
   rrm_ctx #(
       .CTX_TOTAL(CTX_TOTAL)
   ) u_ctx (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .alloc_valid     (alloc_valid),
-      .alloc_ctx       (alloc_ctx),
-      .alloc_gen       (alloc_gen),
-      .alloc_deadline  (alloc_deadline),
-      .free_valid      (free_valid),
-      .free_ctx        (free_ctx),
-      .live_vector     (live_vector),
-      .gen_vector      (gen_vector),
-      .arm_valid       (arm_valid),
-      .arm_ctx         (arm_ctx),
-      .arm_step        (arm_step),
-      .arm_on          (arm_on),
-      .tev_valid       (tev_valid),
-      .tev_ready       (tev_ready),
-      .tev_ctx         (tev_ctx),
-      .tev_gen         (tev_gen),
-      .tev_kind        (tev_kind),
-      .tev_step        (tev_step),
-      .usec_now        (usec_now),
-      .cfg_dec_deadline(cfg_dec_deadline)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .alloc_valid   (alloc_valid),
+      .alloc_ctx     (alloc_ctx),
+      .alloc_gen     (alloc_gen),
+      .alloc_deadline(alloc_deadline),
+      .free_valid    (free_valid),
+      .free_ctx      (free_ctx),
+      .live_vector   (live_vector),
+      .gen_vector    (gen_vector),
+      .arm_valid     (arm_valid),
+      .arm_ctx       (arm_ctx),
+      .arm_step      (arm_step),
+      .arm_on        (arm_on),
+      .arm_deadline  (arm_deadline),
+      .tev_valid     (tev_valid),
+      .tev_ready     (tev_ready),
+      .tev_ctx       (tev_ctx),
+      .tev_gen       (tev_gen),
+      .tev_kind      (tev_kind),
+      .tev_step      (tev_step),
+      .usec_now      (usec_now)
   );
 
   // COMPLETION

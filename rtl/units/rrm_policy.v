@@ -43,12 +43,15 @@ module rrm_policy #(
     output wire [ 15:0] step_slot_gens,
 
     // STEP EVENTS
-    input  wire       sev_valid,
-    output wire       sev_ready,
-    input  wire [8:0] sev_ctx,
-    input  wire [3:0] sev_gen,
-    input  wire [5:0] sev_step,
-    input  wire [2:0] sev_result,
+    input  wire        sev_valid,
+    output wire        sev_ready,
+    input  wire [ 8:0] sev_ctx,
+    input  wire [ 3:0] sev_gen,
+    input  wire [ 5:0] sev_step,
+    input  wire [ 2:0] sev_result,
+    input  wire        sev_issued,
+    input  wire        sev_data_out,
+    input  wire [15:0] sev_deadline,
 
     // REMOVAL REQUESTS
     output wire       rm_valid,
@@ -86,10 +89,11 @@ module rrm_policy #(
     input  wire [5:0] tev_step,
 
     // DECODE TIMER ARM
-    output wire       arm_valid,
-    output wire [8:0] arm_ctx,
-    output wire [5:0] arm_step,
-    output wire       arm_on,
+    output wire        arm_valid,
+    output wire [ 8:0] arm_ctx,
+    output wire [ 5:0] arm_step,
+    output wire        arm_on,
+    output wire [15:0] arm_deadline,
 
     // ABORTS
     input  wire       abt_valid,
@@ -139,7 +143,8 @@ module rrm_policy #(
   localparam integer CTX_AW = $clog2(CTX_TOTAL);
   localparam integer IN_DEPTH = 4;
   localparam integer SOURCES = 4;
-  localparam integer SEV_W = RRM_CTX_W + RRM_GEN_W + RRM_STEP_W + RRM_STEP_RES_W;
+  localparam integer SEV_ID_W = RRM_CTX_W + RRM_GEN_W + RRM_STEP_W + RRM_STEP_RES_W;
+  localparam integer SEV_W = SEV_ID_W + 2 + RRM_USEC_PORT_W;
   localparam integer DEV_W = RRM_CTX_W + RRM_GEN_W + RRM_STEP_W + RRM_CW_IDX_W + RRM_CLASS_W +
       RRM_SYND_W + 1;
   localparam integer TEV_W = RRM_CTX_W + RRM_GEN_W + 1 + RRM_STEP_W;
@@ -175,7 +180,7 @@ module rrm_policy #(
       .rst_n    (rst_n),
       .in_valid (sev_valid),
       .in_ready (sev_ready),
-      .in_data  ({sev_ctx, sev_gen, sev_step, sev_result}),
+      .in_data  ({sev_ctx, sev_gen, sev_step, sev_result, sev_issued, sev_data_out, sev_deadline}),
       .out_valid(head_valid[0]),
       .out_ready(head_pop[0]),
       .out_data (sev_head),
@@ -233,7 +238,7 @@ module rrm_policy #(
   wire [RRM_STEP_W-1:0] head_step[0:SOURCES-1];
   wire [           2:0] head_code[0:SOURCES-1];
 
-  assign {head_ctx[0], head_gen[0], head_step[0], head_code[0]} = sev_head;
+  assign {head_ctx[0], head_gen[0], head_step[0], head_code[0]} = sev_head[SEV_W-1-:SEV_ID_W];
   assign head_ctx[1] = dev_head[DEV_W-1-:RRM_CTX_W];
   assign head_gen[1] = dev_head[DEV_W-1-RRM_CTX_W-:RRM_GEN_W];
   assign head_step[1] = dev_head[DEV_W-1-RRM_CTX_W-RRM_GEN_W-:RRM_STEP_W];
@@ -330,14 +335,17 @@ module rrm_policy #(
   );
 
   // STAGE 1: DECISION
-  reg [             1:0] s1_source_reg;
-  reg [   RRM_GEN_W-1:0] s1_gen_reg;
-  reg [  RRM_STEP_W-1:0] s1_step_reg;
-  reg [             2:0] s1_code_reg;
-  reg [RRM_CW_IDX_W-1:0] s1_cw_reg;
-  reg [ RRM_CLASS_W-1:0] s1_class_reg;
-  reg [  RRM_SYND_W-1:0] s1_synd_reg;
-  reg                    s1_synonly_reg;
+  reg [                1:0] s1_source_reg;
+  reg [      RRM_GEN_W-1:0] s1_gen_reg;
+  reg [     RRM_STEP_W-1:0] s1_step_reg;
+  reg [                2:0] s1_code_reg;
+  reg [   RRM_CW_IDX_W-1:0] s1_cw_reg;
+  reg [    RRM_CLASS_W-1:0] s1_class_reg;
+  reg [     RRM_SYND_W-1:0] s1_synd_reg;
+  reg                       s1_synonly_reg;
+  reg                       s1_issued_reg;
+  reg                       s1_data_out_reg;
+  reg [RRM_USEC_PORT_W-1:0] s1_deadline_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -349,15 +357,18 @@ module rrm_policy #(
 
   always @(posedge clk) begin
     if (grant_valid) begin
-      s1_source_reg  <= pick_source;
-      s1_ctx_reg     <= pick_ctx;
-      s1_gen_reg     <= pick_gen;
-      s1_step_reg    <= pick_step;
-      s1_code_reg    <= pick_code;
-      s1_cw_reg      <= dev_head[RRM_SYND_W+1+RRM_CLASS_W+:RRM_CW_IDX_W];
-      s1_class_reg   <= dev_head[RRM_SYND_W+1+:RRM_CLASS_W];
-      s1_synd_reg    <= dev_head[1+:RRM_SYND_W];
-      s1_synonly_reg <= dev_head[0];
+      s1_source_reg   <= pick_source;
+      s1_ctx_reg      <= pick_ctx;
+      s1_gen_reg      <= pick_gen;
+      s1_step_reg     <= pick_step;
+      s1_code_reg     <= pick_code;
+      s1_cw_reg       <= dev_head[RRM_SYND_W+1+RRM_CLASS_W+:RRM_CW_IDX_W];
+      s1_class_reg    <= dev_head[RRM_SYND_W+1+:RRM_CLASS_W];
+      s1_synd_reg     <= dev_head[1+:RRM_SYND_W];
+      s1_synonly_reg  <= dev_head[0];
+      s1_issued_reg   <= sev_head[RRM_USEC_PORT_W+1];
+      s1_data_out_reg <= sev_head[RRM_USEC_PORT_W];
+      s1_deadline_reg <= sev_head[0+:RRM_USEC_PORT_W];
     end
   end
 
@@ -418,6 +429,8 @@ module rrm_policy #(
       .ev_gen         (s1_gen_reg),
       .ev_step        (s1_step_reg),
       .ev_code        (s1_code_reg),
+      .ev_issued      (s1_issued_reg),
+      .ev_data_out    (s1_data_out_reg),
       .ev_cw          (s1_cw_reg),
       .ev_class       (s1_class_reg),
       .ev_synd        (s1_synd_reg),
@@ -459,38 +472,39 @@ module rrm_policy #(
   );
 
   // STAGE 2: TABLE READ
-  reg                     s2_dispatch_reg;
-  reg [              1:0] s2_select_reg;
-  reg                     s2_new_first_reg;
-  reg [    RRM_GEN_W-1:0] s2_gen_reg;
-  reg [   RRM_STEP_W-1:0] s2_ev_step_reg;
-  reg [   RRM_STEP_W-1:0] s2_step_num_reg;
-  reg [   RRM_STEP_W-1:0] s2_tbl_index_reg;
-  reg [    RRM_DIE_W-1:0] s2_die_reg;
-  reg                     s2_host_reg;
-  reg [     RRM_PT_W-1:0] s2_pt_reg;
-  reg                     s2_bank_reg;
-  reg [ RRM_CW_COUNT-1:0] s2_mask_reg;
-  reg [ RRM_CW_COUNT-1:0] s2_syn_mask_reg;
-  reg                     s2_remove_reg;
-  reg                     s2_complete_reg;
-  reg [              3:0] s2_status_reg;
-  reg [ RRM_CW_COUNT-1:0] s2_pass_reg;
-  reg [              2:0] s2_method_reg;
-  reg                     s2_hit_reg;
-  reg                     s2_untrusted_reg;
-  reg [              7:0] s2_reads_reg;
-  reg [   RRM_STEP_W-1:0] s2_tbl_step_reg;
-  reg                     s2_update_reg;
-  reg [ RRM_BLKGEN_W-1:0] s2_blkgen_reg;
-  reg                     s2_exp_reg;
-  reg                     s2_exp_open_reg;
-  reg                     s2_arm_reg;
-  reg                     s2_arm_on_reg;
-  reg                     s2_vrec_reg;
-  reg [ RRM_METRIC_W-1:0] s2_metric_reg;
-  reg [RRM_OFFSETS_W-1:0] s2_ended_offsets_reg;
-  reg                     s2_clamp_old_reg;
+  reg                       s2_dispatch_reg;
+  reg [                1:0] s2_select_reg;
+  reg                       s2_new_first_reg;
+  reg [      RRM_GEN_W-1:0] s2_gen_reg;
+  reg [     RRM_STEP_W-1:0] s2_ev_step_reg;
+  reg [     RRM_STEP_W-1:0] s2_step_num_reg;
+  reg [     RRM_STEP_W-1:0] s2_tbl_index_reg;
+  reg [      RRM_DIE_W-1:0] s2_die_reg;
+  reg                       s2_host_reg;
+  reg [       RRM_PT_W-1:0] s2_pt_reg;
+  reg                       s2_bank_reg;
+  reg [   RRM_CW_COUNT-1:0] s2_mask_reg;
+  reg [   RRM_CW_COUNT-1:0] s2_syn_mask_reg;
+  reg                       s2_remove_reg;
+  reg                       s2_complete_reg;
+  reg [                3:0] s2_status_reg;
+  reg [   RRM_CW_COUNT-1:0] s2_pass_reg;
+  reg [                2:0] s2_method_reg;
+  reg                       s2_hit_reg;
+  reg                       s2_untrusted_reg;
+  reg [                7:0] s2_reads_reg;
+  reg [     RRM_STEP_W-1:0] s2_tbl_step_reg;
+  reg                       s2_update_reg;
+  reg [   RRM_BLKGEN_W-1:0] s2_blkgen_reg;
+  reg                       s2_exp_reg;
+  reg                       s2_exp_open_reg;
+  reg                       s2_arm_reg;
+  reg                       s2_arm_on_reg;
+  reg [RRM_USEC_PORT_W-1:0] s2_deadline_reg;
+  reg                       s2_vrec_reg;
+  reg [   RRM_METRIC_W-1:0] s2_metric_reg;
+  reg [  RRM_OFFSETS_W-1:0] s2_ended_offsets_reg;
+  reg                       s2_clamp_old_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -537,6 +551,7 @@ module rrm_policy #(
     s2_blkgen_reg        <= act_blkgen;
     s2_exp_open_reg      <= act_exp_open;
     s2_arm_on_reg        <= act_arm_on;
+    s2_deadline_reg      <= s1_deadline_reg;
     s2_metric_reg        <= act_metric;
     s2_ended_offsets_reg <= ended_first ? start_offsets : cur_rd[RRM_OFFSETS_W-1:0];
     s2_clamp_old_reg     <= !ended_first && cur_rd[RRM_OFFSETS_W];
@@ -566,36 +581,37 @@ module rrm_policy #(
   );
 
   // STAGE 3: OUTPUTS
-  reg                     s3_dispatch_reg;
-  reg [              1:0] s3_select_reg;
-  reg                     s3_new_first_reg;
-  reg [    RRM_GEN_W-1:0] s3_gen_reg;
-  reg [   RRM_STEP_W-1:0] s3_ev_step_reg;
-  reg [   RRM_STEP_W-1:0] s3_step_num_reg;
-  reg [    RRM_DIE_W-1:0] s3_die_reg;
-  reg                     s3_host_reg;
-  reg [     RRM_PT_W-1:0] s3_pt_reg;
-  reg [ RRM_CW_COUNT-1:0] s3_mask_reg;
-  reg [ RRM_CW_COUNT-1:0] s3_syn_mask_reg;
-  reg                     s3_remove_reg;
-  reg                     s3_complete_reg;
-  reg [              3:0] s3_status_reg;
-  reg [ RRM_CW_COUNT-1:0] s3_pass_reg;
-  reg [              2:0] s3_method_reg;
-  reg                     s3_hit_reg;
-  reg                     s3_untrusted_reg;
-  reg [              7:0] s3_reads_reg;
-  reg [   RRM_STEP_W-1:0] s3_tbl_step_reg;
-  reg                     s3_update_reg;
-  reg [ RRM_BLKGEN_W-1:0] s3_blkgen_reg;
-  reg                     s3_exp_reg;
-  reg                     s3_exp_open_reg;
-  reg                     s3_arm_reg;
-  reg                     s3_arm_on_reg;
-  reg                     s3_vrec_reg;
-  reg [ RRM_METRIC_W-1:0] s3_metric_reg;
-  reg [RRM_OFFSETS_W-1:0] s3_ended_offsets_reg;
-  reg                     s3_clamp_old_reg;
+  reg                       s3_dispatch_reg;
+  reg [                1:0] s3_select_reg;
+  reg                       s3_new_first_reg;
+  reg [      RRM_GEN_W-1:0] s3_gen_reg;
+  reg [     RRM_STEP_W-1:0] s3_ev_step_reg;
+  reg [     RRM_STEP_W-1:0] s3_step_num_reg;
+  reg [      RRM_DIE_W-1:0] s3_die_reg;
+  reg                       s3_host_reg;
+  reg [       RRM_PT_W-1:0] s3_pt_reg;
+  reg [   RRM_CW_COUNT-1:0] s3_mask_reg;
+  reg [   RRM_CW_COUNT-1:0] s3_syn_mask_reg;
+  reg                       s3_remove_reg;
+  reg                       s3_complete_reg;
+  reg [                3:0] s3_status_reg;
+  reg [   RRM_CW_COUNT-1:0] s3_pass_reg;
+  reg [                2:0] s3_method_reg;
+  reg                       s3_hit_reg;
+  reg                       s3_untrusted_reg;
+  reg [                7:0] s3_reads_reg;
+  reg [     RRM_STEP_W-1:0] s3_tbl_step_reg;
+  reg                       s3_update_reg;
+  reg [   RRM_BLKGEN_W-1:0] s3_blkgen_reg;
+  reg                       s3_exp_reg;
+  reg                       s3_exp_open_reg;
+  reg                       s3_arm_reg;
+  reg                       s3_arm_on_reg;
+  reg [RRM_USEC_PORT_W-1:0] s3_deadline_reg;
+  reg                       s3_vrec_reg;
+  reg [   RRM_METRIC_W-1:0] s3_metric_reg;
+  reg [  RRM_OFFSETS_W-1:0] s3_ended_offsets_reg;
+  reg                       s3_clamp_old_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -640,6 +656,7 @@ module rrm_policy #(
     s3_blkgen_reg        <= s2_blkgen_reg;
     s3_exp_open_reg      <= s2_exp_open_reg;
     s3_arm_on_reg        <= s2_arm_on_reg;
+    s3_deadline_reg      <= s2_deadline_reg;
     s3_metric_reg        <= s2_metric_reg;
     s3_ended_offsets_reg <= s2_ended_offsets_reg;
     s3_clamp_old_reg     <= s2_clamp_old_reg;
@@ -727,48 +744,49 @@ module rrm_policy #(
   assign {rm_ctx, rm_gen} = rmq_out;
 
   // SIDE OUTPUT REGISTERS
-  reg                      cmp_valid_reg;
-  reg  [    RRM_CTX_W-1:0] cmp_ctx_reg;
-  reg  [    RRM_GEN_W-1:0] cmp_gen_reg;
-  reg  [              3:0] cmp_status_reg;
-  reg  [ RRM_CW_COUNT-1:0] cmp_pass_reg;
-  reg  [              2:0] cmp_method_reg;
-  reg                      cmp_hit_reg;
-  reg                      cmp_clamp_reg;
-  reg                      cmp_untrusted_reg;
-  reg  [              7:0] cmp_reads_reg;
-  reg  [   RRM_STEP_W-1:0] cmp_step_reg;
-  reg                      cmp_update_reg;
-  reg  [   RRM_LEVELS-1:0] cmp_upd_levels_reg;
-  reg  [RRM_OFFSETS_W-1:0] cmp_upd_offsets_reg;
-  reg  [ RRM_BLKGEN_W-1:0] cmp_upd_blkgen_reg;
-  reg                      exp_valid_reg;
-  reg  [    RRM_CTX_W-1:0] exp_ctx_reg;
-  reg  [    RRM_GEN_W-1:0] exp_gen_reg;
-  reg  [   RRM_STEP_W-1:0] exp_step_reg;
-  reg                      exp_open_reg;
-  reg                      arm_valid_reg;
-  reg  [    RRM_CTX_W-1:0] arm_ctx_reg;
-  reg  [   RRM_STEP_W-1:0] arm_step_reg;
-  reg                      arm_on_reg;
-  reg                      vrec_valid_reg;
-  reg  [    RRM_CTX_W-1:0] vrec_ctx_reg;
-  reg  [    RRM_GEN_W-1:0] vrec_gen_reg;
-  reg  [   RRM_STEP_W-1:0] vrec_step_reg;
-  reg  [ RRM_METRIC_W-1:0] vrec_metric_reg;
-  reg  [RRM_OFFSETS_W-1:0] vrec_offsets_reg;
-  reg                      cnt_clamp_reg;
+  reg                        cmp_valid_reg;
+  reg  [      RRM_CTX_W-1:0] cmp_ctx_reg;
+  reg  [      RRM_GEN_W-1:0] cmp_gen_reg;
+  reg  [                3:0] cmp_status_reg;
+  reg  [   RRM_CW_COUNT-1:0] cmp_pass_reg;
+  reg  [                2:0] cmp_method_reg;
+  reg                        cmp_hit_reg;
+  reg                        cmp_clamp_reg;
+  reg                        cmp_untrusted_reg;
+  reg  [                7:0] cmp_reads_reg;
+  reg  [     RRM_STEP_W-1:0] cmp_step_reg;
+  reg                        cmp_update_reg;
+  reg  [     RRM_LEVELS-1:0] cmp_upd_levels_reg;
+  reg  [  RRM_OFFSETS_W-1:0] cmp_upd_offsets_reg;
+  reg  [   RRM_BLKGEN_W-1:0] cmp_upd_blkgen_reg;
+  reg                        exp_valid_reg;
+  reg  [      RRM_CTX_W-1:0] exp_ctx_reg;
+  reg  [      RRM_GEN_W-1:0] exp_gen_reg;
+  reg  [     RRM_STEP_W-1:0] exp_step_reg;
+  reg                        exp_open_reg;
+  reg                        arm_valid_reg;
+  reg  [      RRM_CTX_W-1:0] arm_ctx_reg;
+  reg  [     RRM_STEP_W-1:0] arm_step_reg;
+  reg                        arm_on_reg;
+  reg  [RRM_USEC_PORT_W-1:0] arm_deadline_reg;
+  reg                        vrec_valid_reg;
+  reg  [      RRM_CTX_W-1:0] vrec_ctx_reg;
+  reg  [      RRM_GEN_W-1:0] vrec_gen_reg;
+  reg  [     RRM_STEP_W-1:0] vrec_step_reg;
+  reg  [   RRM_METRIC_W-1:0] vrec_metric_reg;
+  reg  [  RRM_OFFSETS_W-1:0] vrec_offsets_reg;
+  reg                        cnt_clamp_reg;
 
   // FIRST STEP EXPECTATIONS
   // The first step goes from the cache straight to the scheduler, so its
   // expectation is opened here from the start record. Stage 3 writes go
   // first, which keeps a closing write ahead of the next allocation's open.
-  wire [        RMQ_W-1:0] firstq_out;
-  wire                     firstq_valid;
-  wire                     firstq_pop;
-  wire                     firstq_in_ready;
-  wire [  OUT_LEVEL_W-1:0] firstq_level;
-  wire                     first_in_range;
+  wire [          RMQ_W-1:0] firstq_out;
+  wire                       firstq_valid;
+  wire                       firstq_pop;
+  wire                       firstq_in_ready;
+  wire [    OUT_LEVEL_W-1:0] firstq_level;
+  wire                       first_in_range;
 
   assign first_in_range = ({1'b0, result_ctx} < CTX_TOTAL[RRM_CTX_W:0]);
   assign firstq_pop = firstq_valid && !s3_exp_reg;
@@ -832,6 +850,7 @@ module rrm_policy #(
     arm_ctx_reg      <= s3_ctx_reg;
     arm_step_reg     <= s3_ev_step_reg;
     arm_on_reg       <= s3_arm_on_reg;
+    arm_deadline_reg <= s3_deadline_reg;
     vrec_ctx_reg     <= s3_ctx_reg;
     vrec_gen_reg     <= s3_gen_reg;
     vrec_step_reg    <= s3_ev_step_reg;
@@ -863,6 +882,7 @@ module rrm_policy #(
   assign arm_ctx         = arm_ctx_reg;
   assign arm_step        = arm_step_reg;
   assign arm_on          = arm_on_reg;
+  assign arm_deadline    = arm_deadline_reg;
   assign vrec_valid      = vrec_valid_reg;
   assign vrec_ctx        = vrec_ctx_reg;
   assign vrec_gen        = vrec_gen_reg;

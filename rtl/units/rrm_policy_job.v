@@ -30,6 +30,8 @@ module rrm_policy_job #(
     input wire [ 3:0] ev_gen,
     input wire [ 5:0] ev_step,
     input wire [ 2:0] ev_code,
+    input wire        ev_issued,
+    input wire        ev_data_out,
     input wire [ 1:0] ev_cw,
     input wire [ 2:0] ev_class,
     input wire [12:0] ev_synd,
@@ -298,7 +300,7 @@ module rrm_policy_job #(
     {RRM_CW_COUNT{1'b0}},  // received
     1'b0,  // untrusted
     {RRM_CW_COUNT{1'b0}},  // passed
-    8'd1,  // reads
+    8'd0,  // reads
     {RRM_STEP_W{1'b0}},  // table step
     {RRM_STEP_W{1'b0}},  // step number
     STAGE_FIRST,
@@ -336,6 +338,7 @@ module rrm_policy_job #(
   reg                    decode_event;
   reg                    timer_event;
   reg                    removed;
+  reg                    no_decodes;
   reg                    ended;
   reg                    all_received;
   reg [  RRM_STEP_W-1:0] next_tbl;
@@ -370,6 +373,7 @@ module rrm_policy_job #(
     decode_event   = 1'b0;
     timer_event    = 1'b0;
     removed        = 1'b0;
+    no_decodes     = 1'b0;
     ended          = 1'b0;
     finish         = 1'b0;
     end_status     = RRM_ST_OK;
@@ -410,8 +414,12 @@ module rrm_policy_job #(
         end else if (ev_code == RRM_STEP_NOT_QUEUED) begin
           removed = 1'b0;
         end else if ((ev_step == step_num) && !die_done) begin
-          die_done  = 1'b1;
-          die_event = 1'b1;
+          die_done   = 1'b1;
+          die_event  = 1'b1;
+          no_decodes = !ev_data_out;
+          if (ev_issued && (reads != 8'hFF)) begin
+            reads = reads + 1'b1;
+          end
           case (ev_code)
             RRM_STEP_OP_TIMEOUT: fail = FAIL_TIMEOUT;
             RRM_STEP_OP_ERROR:   fail = FAIL_ERROR;
@@ -462,13 +470,15 @@ module rrm_policy_job #(
     endcase
 
     // STEP END
+    // A die step that never sent its DATA_OUT started no decode, so it ends
+    // with its die event and the decode timer stays off.
     all_received = ((received & job_mask) == job_mask);
-    if (die_event && !all_received) begin
+    if (die_event && !all_received && !no_decodes) begin
       armed      = 1'b1;
       act_arm    = 1'b1;
       act_arm_on = 1'b1;
     end
-    ended = timer_event || ((die_event || decode_event) && die_done && all_received);
+    ended = timer_event || no_decodes || ((die_event || decode_event) && die_done && all_received);
     if (ended && armed && !fired) begin
       act_arm = 1'b1;
     end
@@ -534,7 +544,6 @@ module rrm_policy_job #(
     // DISPATCH
     if (act_dispatch) begin
       step_num       = step_num + 1'b1;
-      reads          = (reads == 8'hFF) ? reads : reads + 1'b1;
       received       = {RRM_CW_COUNT{1'b0}};
       die_done       = 1'b0;
       fail           = FAIL_NONE;

@@ -69,7 +69,7 @@ std::string hex(const Word128& word) {
 struct Op {
   unsigned ctx = 0, gen = 0, seq = 0, type = 0, die = 0, pt = 0, bank = 0, step = 0;
   std::array<int, 15> offsets{};
-  unsigned mask = 0, syn_mask = 0, soft = 0, slot = 0, slot_gen = 0, sense = 0;
+  unsigned mask = 0, syn_mask = 0, soft = 0, slot = 0, slot_gen = 0, sense = 0, deadline = 0;
 };
 
 struct Descriptor {
@@ -172,7 +172,7 @@ struct Model {
     }
   }
 
-  std::vector<Beat> build(const Op& op, unsigned usec_now, unsigned dec_deadline) const {
+  std::vector<Beat> build(const Op& op) const {
     const Descriptor d = op.ctx == kCtxNone ? Descriptor{} : descriptors.at(op.ctx);
     const unsigned t = templateIndex(op);
     const unsigned count = length[op.bank][t];
@@ -205,7 +205,7 @@ struct Model {
         setField(second.data, 48, 3, op.sense);
         setField(second.data, 51, 6, op.step);
         setField(second.data, 64, 48, buffer);
-        setField(second.data, 112, 16, (usec_now + dec_deadline) & 0xFFFF);
+        setField(second.data, 112, 16, op.deadline);
       }
       beats.push_back(second);
     }
@@ -309,6 +309,7 @@ class Bench {
       op.slot = random(8);
       op.slot_gen = random(16);
       op.sense = random(5);
+      op.deadline = op.type == kTypeDataOut ? random(0x10000) : 0;
       if (mix == Mix::kOneBeat) {
         if (op.type == kTypeDataOut) continue;
         if (model_.length[op.bank][model_.templateIndex(op)] > kBeat0Slots) continue;
@@ -322,8 +323,6 @@ class Bench {
   size_t queued() const { return expected_.size(); }
   Model& model() { return model_; }
 
-  unsigned usec_now = 0;
-  unsigned dec_deadline = 100;
   bool check_ready_every_cycle = false;
   bool expect_exact_latency = true;
 
@@ -390,7 +389,7 @@ class Bench {
     // MODEL UPDATE, READS BEFORE THE WRITES OF THIS CYCLE
     if (accept) {
       Expected e;
-      e.beats = model_.build(*pending_, usec_now & 0xFFFF, dec_deadline);
+      e.beats = model_.build(*pending_);
       e.die = pending_->die;
       e.accept_cycle = cycle;
       expected_.push_back(e);
@@ -437,8 +436,6 @@ class Bench {
     top_->m_op_tready = 0;
     top_->tbl_wr_valid = 0;
     top_->desc_wr_valid = 0;
-    top_->usec_now = usec_now;
-    top_->cfg_dec_deadline = dec_deadline;
   }
 
   void drive() {
@@ -462,6 +459,7 @@ class Bench {
       top_->opq_slot = op.slot;
       top_->opq_slot_gen = op.slot_gen;
       top_->opq_sense = op.sense;
+      top_->opq_deadline = op.deadline;
     }
     top_->m_op_tready = random(100) < ready_percent ? 1 : 0;
 
@@ -480,8 +478,6 @@ class Bench {
       top_->desc_wr_ctx = w.ctx;
       for (unsigned i = 0; i < 4; ++i) top_->desc_wr_data[i] = w.data[i];
     }
-    top_->usec_now = usec_now & 0xFFFFF;
-    top_->cfg_dec_deadline = dec_deadline;
   }
 
   void checkStable() {
@@ -652,12 +648,8 @@ int main(int argc, char** argv) {
     if (phase % 5 == 1) loadTables(bench, bench.rng_() % 2, bench.rng_() % 2);
     if (phase % 3 == 0) loadDescriptors(bench, contexts, 20);
     if (phase % 4 == 2) noiseWrites(bench, 30);
-    if (phase % 7 == 3) bench.dec_deadline = bench.rng_() & 0xFFFF;
     const unsigned length = 200 + bench.rng_() % 800;
-    for (unsigned i = 0; i < length; ++i) {
-      if (bench.rng_() % 3 == 0) bench.usec_now = (bench.usec_now + 1 + bench.rng_() % 3000) & 0xFFFFF;
-      bench.step();
-    }
+    for (unsigned i = 0; i < length; ++i) bench.step();
     if (phase % 9 == 8) {
       // Reset in mid-traffic, then an op in the first cycle after reset.
       bench.table_writes.clear();

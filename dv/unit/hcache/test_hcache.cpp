@@ -169,6 +169,7 @@ class Bench {
 
     top_->clk = 0;
     top_->eval();
+    if (probe_readies_) probe_readies();
 
     bool upd_accept = top_->upd_valid && top_->upd_ready;
     bool erase_accept = top_->s_erase_valid && top_->s_erase_ready;
@@ -192,6 +193,43 @@ class Bench {
     ++cycle_;
     trim_steps();
   }
+
+  // Both readies must hold whatever the valids of this cycle, so each valid is
+  // flipped with the clock low and the readies compared. The clock edge is not
+  // touched, so the probe changes no state.
+  void probe_readies() {
+    const bool upd_ready = top_->upd_ready;
+    const bool erase_ready = top_->s_erase_ready;
+    const uint8_t upd_valid = top_->upd_valid;
+    const uint8_t erase_valid = top_->s_erase_valid;
+    for (int flip = 1; flip < 4; ++flip) {
+      top_->upd_valid = upd_valid ^ uint8_t(flip & 1);
+      top_->s_erase_valid = erase_valid ^ uint8_t(flip >> 1);
+      top_->eval();
+      if (bool(top_->upd_ready) != upd_ready) ++ready_changes_.upd;
+      if (bool(top_->s_erase_ready) != erase_ready) ++ready_changes_.erase;
+    }
+    top_->upd_valid = upd_valid;
+    top_->s_erase_valid = erase_valid;
+    top_->eval();
+    ++ready_changes_.probes;
+  }
+
+  struct ReadyChanges {
+    uint64_t probes = 0;
+    uint64_t upd = 0;
+    uint64_t erase = 0;
+  };
+  void set_probe_readies(bool on) { probe_readies_ = on; }
+  const ReadyChanges& ready_changes() const { return ready_changes_; }
+
+  // Lookup results as the design returned them, with the cycle of the request.
+  struct SeenLookup {
+    uint64_t cycle;
+    LookupResult result;
+  };
+  const std::vector<SeenLookup>& seen_lookups() const { return seen_lookups_; }
+  void clear_seen_lookups() { seen_lookups_.clear(); }
 
   // Runs idle cycles until the queues are empty and the pipeline has drained.
   bool drain(uint64_t limit = 4000) {
@@ -353,9 +391,8 @@ class Bench {
     if (r.parity_error) ++counts_.parity_expected;
   }
 
+  // The four zone sets are cleared before the generation moves on.
   void accept_erase(const Key& block) {
-    log_gen(cycle_, model_.gen_index(block));
-    model_.erase_generation(block);
     for (int z = 0; z < 4; ++z) {
       Key k = block;
       k.zone = z;
@@ -363,6 +400,8 @@ class Bench {
       auto r = model_.erase_zone(block, z);
       if (r.parity_error) ++counts_.parity_expected;
     }
+    log_gen(cycle_, model_.gen_index(block));
+    model_.erase_generation(block);
   }
 
   void apply_scrub(uint32_t set_index, uint8_t mask) {
@@ -441,6 +480,7 @@ class Bench {
       seen.offsets[l] = v;
     }
     if (seen.hit) ++counts_.hits;
+    seen_lookups_.push_back({p.cycle, seen});
     auto cands = candidates(p);
     // Parity is matched when it can be, and counted in the totals in any case.
     // Ops are written in order, so the arrays only move forward: a lookup
@@ -510,6 +550,9 @@ class Bench {
   uint32_t erase_noise_ = 0;
   LookupResult last_result_;
   Counts counts_;
+  bool probe_readies_ = false;
+  ReadyChanges ready_changes_;
+  std::vector<SeenLookup> seen_lookups_;
 };
 
 // HELPERS
@@ -869,6 +912,100 @@ bool test_sustained(Bench& b) {
   return finish(b, true);
 }
 
+// An erase, lookups of the erased entry at every cycle from its handshake to
+// eight cycles after, then each lookup's job sends its update. A lookup that
+// still hit the entry read the old generation, so its update must be dropped
+// and its stale offsets must not come back.
+bool test_erase_lookup_window(Bench& b) {
+  const Key k{6, 2222, 2};
+  const int pt = 1;
+  const int offsets_max = 8;
+  bool ok = true;
+  b.push_update(make_update(k, pt, kPtLevels[pt], 40));
+  b.drain();
+  const LookupResult before = lookup_now(b, k, pt);
+  b.check(before.hit, "entry not written before the erase");
+
+  // Lookups every cycle from the erase offer on, to find the handshake cycle.
+  b.clear_seen_lookups();
+  b.push_erase(Key{k.die, k.block, 0});
+  uint64_t handshake = 0;
+  bool accepted = false;
+  for (int i = 0; i < 40; ++i) {
+    const uint64_t erases = b.counts().erases_accepted;
+    const uint64_t cycle = b.cycle();
+    b.step(LookupDrive{k, pt});
+    if (!accepted && b.counts().erases_accepted != erases) {
+      accepted = true;
+      handshake = cycle;
+    }
+    if (accepted && cycle >= handshake + offsets_max) break;
+  }
+  b.step();
+  b.step();
+  b.check(accepted, "erase never accepted");
+
+  // Each job whose lookup came at offset 0 to 8 sends its update, carrying the
+  // generation and offsets it read. A job that missed sends fresh offsets.
+  int hits = 0;
+  int new_generation = 0;
+  std::vector<Update> stale;
+  for (const auto& seen : b.seen_lookups()) {
+    if (seen.cycle < handshake || seen.cycle > handshake + offsets_max) continue;
+    const int offset = int(seen.cycle - handshake);
+    if (seen.result.hit && seen.result.blkgen != before.blkgen) {
+      b.error("lookup at offset %d hit the erased entry with the new generation", offset);
+      ok = false;
+    }
+    if (seen.result.blkgen != before.blkgen) ++new_generation;
+    Update u = make_update(k, pt, kPtLevels[pt], 50 + offset, seen.result.blkgen);
+    if (seen.result.hit) {
+      ++hits;
+      u.offsets = seen.result.offsets;
+      stale.push_back(u);
+    }
+    b.push_update(u);
+  }
+  const uint64_t drops_before = b.counts().drops_seen;
+  b.drain();
+  const uint64_t old_generation = uint64_t(offsets_max + 1 - new_generation);
+  if (b.counts().drops_seen - drops_before != old_generation) {
+    b.error("%" PRIu64 " updates dropped, %" PRIu64 " jobs read the old generation",
+            b.counts().drops_seen - drops_before, old_generation);
+    ok = false;
+  }
+  const LookupResult after = lookup_now(b, k, pt);
+  for (const Update& u : stale) {
+    if (after.hit && after.offsets == u.offsets) {
+      b.error("stale offsets of the erased entry came back");
+      ok = false;
+    }
+  }
+  if (hits == 0 || new_generation == 0) {
+    b.error("window not covered: %d hits, %d lookups with the new generation", hits, new_generation);
+    ok = false;
+  }
+  std::printf("  %d of %d lookups hit the erased entry, %d read the new generation\n", hits,
+              offsets_max + 1, new_generation);
+  return finish(b, ok);
+}
+
+// Random traffic with both readies checked against flips of both valids in every cycle.
+bool test_ready_independent_of_valid(Bench& b) {
+  b.set_probe_readies(true);
+  bool ok = run_random(b, 4000, 80, 40, 10);
+  b.set_probe_readies(false);
+  const auto& r = b.ready_changes();
+  std::printf("  %" PRIu64 " cycles probed, upd_ready moved %" PRIu64 " times, s_erase_ready %" PRIu64
+              " times\n",
+              r.probes, r.upd, r.erase);
+  if (r.upd != 0 || r.erase != 0) {
+    b.error("a ready depends on a valid of the same cycle");
+    ok = false;
+  }
+  return ok && b.errors() == 0;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -893,6 +1030,8 @@ int main(int argc, char** argv) {
       {"random_mixed_a", test_random_a},
       {"random_mixed_b", test_random_b},
       {"sustained_throughput", test_sustained},
+      {"erase_lookup_window", test_erase_lookup_window},
+      {"ready_independent_of_valid", test_ready_independent_of_valid},
   };
   const char* only = std::getenv("HCACHE_TEST");
   std::string coverage_file = "coverage.dat";

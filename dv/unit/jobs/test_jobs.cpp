@@ -23,6 +23,7 @@ constexpr int kMemberContexts = 16;
 constexpr int kUsecBits = 20;
 constexpr uint32_t kUsecMask = (1u << kUsecBits) - 1;
 constexpr int kDecodeGuard = 2;
+constexpr uint32_t kPortMask = 0xFFFF;
 constexpr int kKindRead = 0;
 constexpr int kKindAbort = 1;
 constexpr int kTimerDeadline = 0;
@@ -153,7 +154,7 @@ struct Context {
   uint32_t deadline = 0;
   bool deadline_fired = false;
   bool armed = false;
-  uint32_t stamp = 0;
+  uint32_t expiry = 0;  // decode deadline of the DATA_OUT plus the guard, 16 bits
   int step = 0;
   bool completing = false;
   uint64_t alloc_cycle = 0;
@@ -165,6 +166,7 @@ struct Options {
   uint32_t seed = 1;
   int cycles = 20000;
   bool lean = false;  // build without XOR member contexts
+  int die_count = 128;
   std::string coverage_file = "coverage.dat";
 };
 
@@ -189,6 +191,8 @@ class Bench {
     phase("update_backpressure", [&] { test_update_backpressure(); });
     phase("deadline_events", [&] { test_deadlines(); });
     phase("decode_timeout_arm_disarm", [&] { test_decode_timeout(); });
+    phase("decode_timeout_sent_deadline", [&] { test_decode_sent_deadline(); });
+    phase("die_out_of_range", [&] { test_die_range(); });
     phase("usec_wrap", [&] { test_usec_wrap(); });
     if (!options_.lean)
       phase("member_jobs", [&] { test_random(options_.seed + 7, options_.cycles / 2, true); });
@@ -257,7 +261,6 @@ class Bench {
     top_->cfg_zone1 = cfg_.zone1;
     top_->cfg_zone2 = cfg_.zone2;
     top_->cfg_time_budget = cfg_.time_budget;
-    top_->cfg_dec_deadline = cfg_.dec_deadline;
     top_->active_bank = cfg_.bank;
     top_->usec_now = usec_;
 
@@ -288,6 +291,7 @@ class Bench {
     top_->arm_ctx = arm_.ctx;
     top_->arm_step = arm_.step;
     top_->arm_on = arm_.on;
+    top_->arm_deadline = arm_.deadline;
   }
 
   // One clock: settle the inputs, check and update the model, then the rising edge.
@@ -389,10 +393,11 @@ class Bench {
       int ctx = member_take ? member_.member_ctx : req.tag;
       bool in_range = !member_take || (ctx >= kHostContexts && ctx < total_);
       bool live = in_range && ctx_[ctx].live;
-      if (req.kind == kKindRead && in_range && !live) {
+      bool read = req.kind == kKindRead && req.die < options_.die_count;
+      if (read && in_range && !live) {
         allocate(ctx, req, next);
         if (host_take) next.requests = true;
-      } else if (req.kind == kKindRead && in_range) {
+      } else if (read && in_range) {
         next.dup = true;
         dup_seen_++;
       } else if (req.kind == kKindAbort && live) {
@@ -496,7 +501,7 @@ class Bench {
       c.decode_wait = 0;
       c.deadline_wait = 0;
       if (arm_.on) {
-        c.stamp = usec_;
+        c.expiry = (arm_.deadline + kDecodeGuard) & kPortMask;
         c.step = arm_.step;
       }
     }
@@ -622,9 +627,11 @@ class Bench {
     return diff != 0 && diff < (1u << (kUsecBits - 1));
   }
 
-  bool decode_late(const Context& c, uint32_t now) const {
-    uint32_t elapsed = (now - c.stamp) & kUsecMask;
-    return elapsed > static_cast<uint32_t>(cfg_.dec_deadline + kDecodeGuard);
+  // The decode timer runs against the deadline sent in the DATA_OUT, and is
+  // due once the low 16 bits of the time reach its expiry.
+  static bool decode_late(const Context& c, uint32_t now) {
+    uint32_t diff = (now - c.expiry) & kPortMask;
+    return diff < 0x8000u;
   }
 
   void judge_timer_event() {
@@ -650,7 +657,7 @@ class Bench {
       if (!c.armed) error("decode event for ctx %d that is not armed", ctx);
       if (top_->tev_step != c.step) error("decode event step %d, model %d", top_->tev_step, c.step);
       if (!decode_late(c, usec_))
-        error("decode event for ctx %d too early (now %u stamp %u)", ctx, usec_, c.stamp);
+        error("decode event for ctx %d too early (now %u expiry %u)", ctx, usec_, c.expiry);
       c.armed = false;
       decode_events_++;
     }
@@ -666,6 +673,7 @@ class Bench {
     int ctx = 0;
     int step = 0;
     bool on = false;
+    uint32_t deadline = 0;
   };
 
   Completion make_completion(int ctx, int status) {
@@ -733,8 +741,15 @@ class Bench {
         arm_.ctx = ctx;
         arm_.step = rng_() & 0x3F;
         arm_.on = (rng_() % 4) != 0;
+        arm_.deadline = random_deadline();
       }
     }
+  }
+
+  // Mostly ahead of now as a DATA_OUT deadline is, sometimes already past.
+  uint32_t random_deadline() {
+    int ahead = (rng_() % 8 == 0) ? -static_cast<int>(rng_() % 20) : static_cast<int>(rng_() % 40);
+    return (usec_ + static_cast<uint32_t>(ahead)) & kPortMask;
   }
 
   int pick_live(bool for_completion) {
@@ -755,7 +770,7 @@ class Bench {
     r.tag = tag;
     r.kind = kKindRead;
     r.host = rng_() & 1;
-    r.die = rng_() % 128;
+    r.die = static_cast<int>(rng_() % options_.die_count);
     r.plane = rng_() & 3;
     r.pt = rng_() & 3;
     r.cwmask = rng_() & 0xF;
@@ -805,6 +820,8 @@ class Bench {
       r = random_request(rng_() % kHostContexts);
       r.kind = 2 + (rng_() & 1);
     }
+    // Any die the request field can name, including those the build lacks
+    if (rng_() % 16 == 0) r.die = rng_() % 128;
     host_.valid = true;
     host_.req = r;
     last_tag_ = r.tag;
@@ -1066,6 +1083,7 @@ class Bench {
       arm_.ctx = 100 + i;
       arm_.step = i & 0x3F;
       arm_.on = true;
+      arm_.deadline = (usec_ + cfg_.dec_deadline) & kPortMask;
       step();
     }
     for (int i = 0; i < 64; i += 3) {
@@ -1081,6 +1099,7 @@ class Bench {
         arm_.ctx = 100 + static_cast<int>(rng_() % 64);
         arm_.step = rng_() & 0x3F;
         arm_.on = true;
+        arm_.deadline = random_deadline();
       }
       step();
     }
@@ -1093,6 +1112,101 @@ class Bench {
     drain();
     cfg_.dec_deadline = 20;
     idle(2);
+  }
+
+  // The timer runs against the deadline that went out in the DATA_OUT and fires
+  // in the microsecond it is reached. With a microsecond longer than a sweep
+  // pass, each event must come exactly at its expiry: one armed ahead, one
+  // armed past its deadline, and one across the wrap of the 16-bit time.
+  void test_decode_sent_deadline() {
+    drive_readies(100, 100, 100, 100);
+    usec_period_ = 400;
+    usec_ = (usec_ & ~kPortMask) | 0xFF00;
+    budget_min_ = 5000;
+    budget_span_ = 100;
+    const int ctxs[3] = {40, 41, 42};
+    const int ahead[3] = {100, -5, 300};
+    uint32_t expiry[3];
+    uint32_t armed_at[3];
+    uint32_t fired[3] = {0, 0, 0};
+    bool seen[3] = {false, false, false};
+    for (int i = 0; i < 3; i++) send(random_request(ctxs[i]));
+    // Arm at the start of a microsecond, so the first pass ends inside it.
+    while (cycle_ % usec_period_ != 0) step();
+    for (int i = 0; i < 3; i++) {
+      arm_.has = true;
+      arm_.ctx = ctxs[i];
+      arm_.step = 7 + i;
+      arm_.on = true;
+      arm_.deadline = (usec_ + static_cast<uint32_t>(ahead[i])) & kPortMask;
+      expiry[i] = (arm_.deadline + kDecodeGuard) & kPortMask;
+      armed_at[i] = usec_ & kPortMask;
+      step();
+    }
+    uint64_t limit = cycle_ + 400ull * 420;
+    while (cycle_ < limit && !(seen[0] && seen[1] && seen[2])) {
+      if (top_->tev_valid && top_->tev_ready && top_->tev_kind == kTimerDecode) {
+        for (int i = 0; i < 3; i++) {
+          if (top_->tev_ctx == ctxs[i] && !seen[i]) {
+            seen[i] = true;
+            fired[i] = usec_ & kPortMask;
+          }
+        }
+      }
+      step();
+    }
+    // An expiry already reached when armed fires in the first pass.
+    for (int i = 0; i < 3; i++) {
+      uint32_t want = ahead[i] + kDecodeGuard <= 0 ? armed_at[i] : expiry[i];
+      if (!seen[i]) {
+        error("no decode event for ctx %d", ctxs[i]);
+      } else if (fired[i] != want) {
+        error("decode event for ctx %d at %u, expected %u", ctxs[i], fired[i], want);
+      }
+    }
+    std::printf("  decode events at %u %u %u, expiries %u %u %u\n", fired[0], fired[1], fired[2], expiry[0],
+                expiry[1], expiry[2]);
+    budget_min_ = 100;
+    budget_span_ = 400;
+    usec_period_ = 4;
+    drain();
+  }
+
+  // A read for a die the build does not have is a bad request and allocates nothing.
+  void test_die_range() {
+    drive_readies(100, 100, 100, 100);
+    uint64_t bad_before = bad_seen_;
+    uint64_t allocs_before = allocs_;
+    Request last = random_request(50);
+    last.die = options_.die_count - 1;
+    send(last);
+    idle(2);
+    if (allocs_ != allocs_before + 1 || !ctx_[50].live) error("read for the last die not allocated");
+    int outside = 0;
+    std::vector<int> dies;
+    if (options_.die_count < 128) dies = {options_.die_count, (options_.die_count + 127) / 2, 127};
+    for (int die : dies) {
+      Request r = random_request(51 + outside);
+      r.die = die;
+      send(r);
+      // A live tag with a die out of range is refused too, not taken as a duplicate.
+      Request again = random_request(50);
+      again.die = die;
+      send(again);
+      outside += 2;
+    }
+    idle(4);
+    if (bad_seen_ - bad_before != static_cast<uint64_t>(outside))
+      error("%llu bad requests for %d reads out of range",
+            static_cast<unsigned long long>(bad_seen_ - bad_before), outside);
+    if (allocs_ != allocs_before + 1) error("a read out of range allocated a context");
+    if (options_.die_count < 128 && outside == 0) error("no die out of range was tried");
+    if (outside > 0) {
+      std::printf("  %d reads for dies %d to 127 refused\n", outside, options_.die_count);
+    } else {
+      std::printf("  every die the request field names exists in this build\n");
+    }
+    drain();
   }
 
   void test_usec_wrap() {
@@ -1247,6 +1361,7 @@ int main(int argc, char** argv) {
     if (arg == "--seed" && i + 1 < argc) options.seed = std::strtoul(argv[++i], nullptr, 0);
     if (arg == "--cycles" && i + 1 < argc) options.cycles = std::atoi(argv[++i]);
     if (arg == "--lean") options.lean = true;
+    if (arg == "--die-count" && i + 1 < argc) options.die_count = std::atoi(argv[++i]);
     if (arg == "--coverage-file" && i + 1 < argc) options.coverage_file = argv[++i];
   }
   int failed = 0;

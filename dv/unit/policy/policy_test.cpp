@@ -113,6 +113,7 @@ struct ExpCmp {
 struct ExpArm {
   int step;
   bool on;
+  int deadline;
 };
 struct ExpVrec {
   int gen, step, metric;
@@ -129,7 +130,7 @@ struct ModelJob {
   bool hit = false;
   Offsets start{};
   bool done = false;
-  int stage = kFirst, step = 0, table_step = 0, reads = 1, passed = 0;
+  int stage = kFirst, step = 0, table_step = 0, reads = 0, passed = 0;
   bool untrusted = false;
   int received = 0;
   bool die_done = false;
@@ -185,7 +186,9 @@ class Model {
     exps[ctx].push_back({gen, 0, true});
   }
 
-  void step_event(int ctx, int gen, int step, int result) {
+  // A die step counts as a read when one of its ops went out, and a step
+  // that never sent its DATA_OUT has no decode to wait for.
+  void step_event(int ctx, int gen, int step, int result, bool issued, bool data_out, int deadline) {
     ModelJob& j = job[ctx];
     if (!live(j, gen)) return;
     if (result == kRemoved) {
@@ -195,15 +198,16 @@ class Model {
     if (result == kNotQueued) return;
     if (step != j.step || j.die_done) return;
     j.die_done = true;
+    if (issued) j.reads = std::min(j.reads + 1, 255);
     j.fail = result == kTimeout ? kFailTimeout
              : result == kError ? kFailError
              : result == kTainted ? kFailTainted
                                   : kFailNone;
-    if ((j.received & j.mask) == j.mask) {
+    if (!data_out || (j.received & j.mask) == j.mask) {
       end_step(ctx);
     } else {
       j.armed = true;
-      arms[ctx].push_back({j.step, true});
+      arms[ctx].push_back({j.step, true, deadline});
     }
   }
 
@@ -247,7 +251,7 @@ class Model {
       if (cls == kClassPi) j.step_end = kEndPi;
     }
     if (j.die_done && (j.received & j.mask) == j.mask) {
-      if (j.armed && !j.fired) arms[ctx].push_back({j.step, false});
+      if (j.armed && !j.fired) arms[ctx].push_back({j.step, false, 0});
       end_step(ctx);
     }
   }
@@ -332,7 +336,6 @@ class Model {
   void dispatch(int ctx, const Offsets& o, int stage, int table_step) {
     ModelJob& j = job[ctx];
     j.step = (j.step + 1) & 0x3F;
-    j.reads = std::min(j.reads + 1, 255);
     j.stage = stage;
     j.table_step = table_step;
     j.current = o;
@@ -400,6 +403,9 @@ struct Scenario {
   int late_step = -1;
   bool soft_port = false;
   bool stale_gen_event = false;
+  std::set<int> fault_before_data_out;  // the die fault comes before the DATA_OUT went out
+  std::set<int> fault_no_ops;           // the die fault comes before any op went out
+  bool fault_reach_random = false;
 };
 
 enum EventKind { kEvStep, kEvDecode, kEvTimer, kEvAbort };
@@ -412,6 +418,9 @@ struct Event {
   bool soft;
   bool step_scoped;
   bool burst = false;
+  bool issued = false;
+  bool data_out = false;
+  int deadline = 0;
 };
 
 struct EnvJob {
@@ -430,6 +439,8 @@ struct EnvJob {
   std::map<int, int> step_syn;
   bool completed = false;
   int started_seq = 0;
+  bool die_event_sent = false;
+  bool rm_waiting = false;
 };
 
 class Bench {
@@ -655,11 +666,22 @@ class Bench {
     e.step = step;
     e.step_known = true;
     e.removed = false;
+    e.die_event_sent = false;
     e.step_offsets[step] = o;
     e.step_normal[step] = normal;
     e.step_syn[step] = syn;
     ++e.started_seq;
     uint64_t t = std::max(now, e.last_time) + kGap;
+
+    // A removal that found no step of the job takes this one as it arrives.
+    if (e.rm_waiting) {
+      e.rm_waiting = false;
+      e.removed = true;
+      e.step_start = t;
+      add_event(ctx, t, kEvStep, step, kRemoved, 0, false);
+      ++removed_answers;
+      return;
+    }
     bool stop_here = sc.stop_step == e.started_seq - 1;
     uint64_t delay = static_cast<uint64_t>(rand_int(0, 30));
     if (sc.queue_delay_step == step || (stop_here && sc.stop_queued)) delay = 3000;
@@ -678,7 +700,24 @@ class Bench {
     std::shuffle(cws.begin(), cws.end(), rng);
     if (sc.lost_decode.count(step) && !cws.empty()) cws.pop_back();
     int fault = sc.die_fault.count(step) ? sc.die_fault.at(step) : kDone;
+    // How far a failed die step got: no op at all, ops before the DATA_OUT, or the DATA_OUT too
+    bool issued = true;
+    bool data_out = true;
+    if (fault != kDone) {
+      int reach = 2;
+      if (sc.fault_no_ops.count(step)) {
+        reach = 0;
+      } else if (sc.fault_before_data_out.count(step)) {
+        reach = 1;
+      } else if (sc.fault_reach_random) {
+        reach = fault == kError ? rand_int(1, 2) : rand_int(0, 2);
+      }
+      issued = reach > 0;
+      data_out = reach > 1;
+    }
+    if (!data_out) cws.clear();
     if ((fault == kTimeout || fault == kError) && !cws.empty() && rand_int(0, 1)) cws.pop_back();
+    const int deadline = rand_int(0, 0xFFFF);
     int sev_pos = rand_int(0, static_cast<int>(cws.size()));
     bool stop_before_die = sc.stop_before_die >= 0 ? sc.stop_before_die == 1 : rand_int(0, 1) == 1;
     uint64_t when = e.step_start;
@@ -691,6 +730,9 @@ class Bench {
                     sc.stop_kind == kStopAbort ? 0 : kDeadlineTimer, 0, false);
         }
         add_event(ctx, when, kEvStep, step, fault, 0, true);
+        e.events.back().issued = issued;
+        e.events.back().data_out = data_out;
+        e.events.back().deadline = deadline;
         if (stop_after) {
           add_event(ctx, when, sc.stop_kind == kStopAbort ? kEvAbort : kEvTimer, step,
                     sc.stop_kind == kStopAbort ? 0 : kDeadlineTimer, 0, false);
@@ -698,6 +740,8 @@ class Bench {
         if (sc.stale_gen_event) {
           add_event(ctx, when, kEvStep, step, kDone, 0, true);
           e.events.back().gen = (e.gen + 15) & 0xF;
+          e.events.back().issued = true;
+          e.events.back().data_out = true;
         }
       }
       if (i < static_cast<int>(cws.size())) {
@@ -792,6 +836,11 @@ class Bench {
         ExpArm x = model.arms[ctx].front();
         model.arms[ctx].pop_front();
         check(static_cast<int>(top->arm_step) == x.step && top->arm_on == x.on, "arm fields");
+        if (x.on) {
+          check(static_cast<int>(top->arm_deadline) == x.deadline,
+                "arm deadline " + std::to_string(top->arm_deadline) + " want " +
+                    std::to_string(x.deadline));
+        }
         if (x.on) pending_arm.push_back({ctx, x.step});
         if (!x.on) disarm(ctx, x.step);
       }
@@ -856,7 +905,11 @@ class Bench {
       EnvJob& e = env[ctx];
       if (!e.active) continue;
       bool queued = e.step_known && now < e.step_start && !e.removed;
-      if (queued) {
+      if (!queued && e.die_event_sent) {
+        // The step has ended and the next one, if any, is still on its way.
+        e.rm_waiting = true;
+        ++waiting_removals;
+      } else if (queued) {
         e.removed = true;
         std::vector<Event> keep;
         for (const Event& ev : e.events) {
@@ -946,6 +999,9 @@ class Bench {
         top->sev_gen = busy.gen;
         top->sev_step = busy.step;
         top->sev_result = busy.code;
+        top->sev_issued = busy.issued;
+        top->sev_data_out = busy.data_out;
+        top->sev_deadline = busy.deadline;
         break;
       case kEvDecode:
         if (busy.soft) {
@@ -983,7 +1039,12 @@ class Bench {
     }
     if (!taken) return;
     switch (busy.kind) {
-      case kEvStep: model.step_event(busy_ctx, busy.gen, busy.step, busy.code); break;
+      case kEvStep:
+        model.step_event(busy_ctx, busy.gen, busy.step, busy.code, busy.issued, busy.data_out,
+                         busy.deadline);
+        if (busy.gen == env[busy_ctx].gen && busy.step == env[busy_ctx].step && busy.code <= kTainted)
+          env[busy_ctx].die_event_sent = true;
+        break;
       case kEvDecode: model.decode(busy.data); break;
       case kEvTimer: model.timer(busy_ctx, busy.gen, busy.code, busy.step); break;
       default: model.abort(busy_ctx, busy.gen); break;
@@ -1085,7 +1146,7 @@ class Bench {
   int passed = 0, failed = 0;
   long clamp_pulses = 0, stale_pulses = 0, untrusted_pulses = 0;
   int jobs_started = 0, jobs_done = 0, updates = 0;
-  int removed_answers = 0, not_queued_answers = 0;
+  int removed_answers = 0, not_queued_answers = 0, waiting_removals = 0;
   int backpressure = 20;
   int burst_copies = 0;
   int soft_ready_seen = 0;
@@ -1098,6 +1159,7 @@ struct Case {
   int want_status;
   int want_method;
   bool want_update;
+  int want_reads = -1;  // die steps with an op out, when the case pins it
 };
 
 std::vector<Case> directed_cases(Bench& b) {
@@ -1117,7 +1179,7 @@ std::vector<Case> directed_cases(Bench& b) {
     s.hit = true;
     s.start = b.random_offsets(1);
     s.target = s.start;
-    cases.push_back({s, kOk, kFirst, true});
+    cases.push_back({s, kOk, kFirst, true, 1});
   }
   {
     Scenario s = base("miss_pass_default", 2, 0);
@@ -1180,7 +1242,7 @@ std::vector<Case> directed_cases(Bench& b) {
     for (int& t : s.tolerance) t = 0;
     s.stop_step = 2;
     s.stop_queued = true;
-    cases.push_back({s, kAborted, kTable, false});
+    cases.push_back({s, kAborted, kTable, false, 2});
   }
   {
     Scenario s = base("abort_first_removed", 0, 1);
@@ -1189,7 +1251,7 @@ std::vector<Case> directed_cases(Bench& b) {
     s.target = s.start;
     s.stop_step = 0;
     s.stop_queued = true;
-    cases.push_back({s, kAborted, kFirst, false});
+    cases.push_back({s, kAborted, kFirst, false, 0});
   }
   {
     Scenario s = base("abort_not_queued", 3, 0);
@@ -1276,6 +1338,38 @@ std::vector<Case> directed_cases(Bench& b) {
     cases.push_back({s, kOk, kTable, true});
   }
   {
+    Scenario s = base("op_error_before_data_out", 2, 1);
+    s.target = b.table_offsets(1, 2, 4);
+    for (int& t : s.tolerance) t = 0;
+    s.die_fault[1] = kError;
+    s.fault_before_data_out.insert(1);
+    cases.push_back({s, kOpError, kTable, false, 2});
+  }
+  {
+    Scenario s = base("op_timeout_before_data_out", 0, 0);
+    s.target = b.table_offsets(0, 0, 4);
+    for (int& t : s.tolerance) t = 0;
+    s.die_fault[2] = kTimeout;
+    s.fault_before_data_out.insert(2);
+    cases.push_back({s, kOpTimeout, kTable, false});
+  }
+  {
+    Scenario s = base("tainted_before_data_out", 3, 0);
+    s.hit = true;
+    s.start = b.random_offsets(3);
+    s.target = s.start;
+    s.die_fault[0] = kTainted;
+    s.fault_before_data_out.insert(0);
+    cases.push_back({s, kOk, kFirst, true});
+  }
+  {
+    Scenario s = base("op_timeout_no_op_reads", 1, 0);
+    s.target = b.random_offsets(1);
+    s.die_fault[0] = kTimeout;
+    s.fault_no_ops.insert(0);
+    cases.push_back({s, kOpTimeout, kFirst, false, 0});
+  }
+  {
     Scenario s = base("partial_mask", 1, 1);
     s.mask = 0x5;
     s.target = b.table_offsets(1, 1, 1);
@@ -1319,6 +1413,11 @@ int main(int argc, char** argv) {
                  "case " + c.sc.name + " ends as intended (status " + std::to_string(got.status) +
                      " method " + std::to_string(got.method) + " update " +
                      std::to_string(got.update) + ")") && ok;
+    if (c.want_reads >= 0) {
+      ok = b.check(got.reads == c.want_reads, "case " + c.sc.name + " read count " +
+                                                  std::to_string(got.reads) + ", intended " +
+                                                  std::to_string(c.want_reads)) && ok;
+    }
     std::printf("case %-26s %s\n", c.sc.name.c_str(), ok ? "ok" : "FAILED");
   }
   b.settle_checks("directed");
@@ -1400,6 +1499,7 @@ int main(int argc, char** argv) {
         s.mode = mode == 0 ? 1 : mode == 1 ? 2 : 0;
         if (b.rand_int(0, 5) == 0) s.untrusted_step = b.rand_int(0, 3);
         if (b.rand_int(0, 5) == 0) s.die_fault[b.rand_int(0, 4)] = b.rand_int(kTimeout, kTainted);
+        s.fault_reach_random = true;
         if (b.rand_int(0, 4) == 0) s.lost_decode.insert(b.rand_int(0, 4));
         if (b.rand_int(0, 6) == 0) {
           s.stop_step = b.rand_int(0, 4);
@@ -1425,9 +1525,9 @@ int main(int argc, char** argv) {
   b.check(b.soft_ready_seen == 0, "soft port never ready in a build without it");
 
   std::printf(
-      "jobs %d, updates %d, removed %d, not queued %d, clamps %ld, stale %ld, untrusted %ld, "
-      "copies %d\n",
-      b.jobs_done, b.updates, b.removed_answers, b.not_queued_answers, b.clamp_pulses,
+      "jobs %d, updates %d, removed %d, not queued %d, waiting %d, clamps %ld, stale %ld, "
+      "untrusted %ld, copies %d\n",
+      b.jobs_done, b.updates, b.removed_answers, b.not_queued_answers, b.waiting_removals, b.clamp_pulses,
       b.stale_pulses, b.untrusted_pulses, b.burst_copies);
   for (auto& s : b.status_seen) std::printf("status %d: %d\n", s.first, s.second);
   for (auto& m : b.method_seen) std::printf("method %d: %d\n", m.first, m.second);

@@ -2,6 +2,7 @@
 #include "Vrrm_die_sched.h"
 #include "verilated.h"
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -127,11 +128,14 @@ struct Job {
   bool first_op_seen = false;
   bool fresh = false;
   int last_result = -1;
+  bool data_out = false;
+  int deadline = 0;
+  bool expect_removed = false;
 };
 
 struct Op {
   uint64_t cycle;
-  int die, type, ctx, gen, seq, step, pt, bank, mask, syn, soft, slot, slot_gen, sense;
+  int die, type, ctx, gen, seq, step, pt, bank, mask, syn, soft, slot, slot_gen, sense, deadline;
   Offsets offsets;
 };
 
@@ -152,6 +156,12 @@ struct Die {
   bool out_of_service = false;
   uint64_t service_cycle = 0;
   bool restore_allowed = false;
+};
+
+struct EventRecord {
+  int ctx, result, step;
+  bool issued, data_out;
+  int deadline;
 };
 
 struct Stats {
@@ -181,6 +191,7 @@ class Env {
   int cfg_host_burst = 4;
   int cfg_first_age = 8;
   int cfg_op_timeout = 30;
+  int cfg_dec_deadline = 100;
   bool cfg_auto_restore = false;
   int opq_ready_pct = 100;
   int sev_ready_pct = 100;
@@ -192,6 +203,7 @@ class Env {
   int stale_pct = 0;
   int invalidate_pct = 0;
   int rm_pct = 0;
+  bool hold_steps = false;
   int stuck_channel = -1;
   bool policy_auto = true;
   int max_steps = 6;
@@ -204,6 +216,8 @@ class Env {
   std::vector<Op> op_log;
   std::vector<std::string> errors;
   std::vector<std::pair<int, int>> events;  // ctx, result
+  std::vector<EventRecord> event_log;
+  int removals_unanswered = 0;
   int count_stale = 0;
   int count_corrupt = 0;
   int count_timeout = 0;
@@ -261,6 +275,7 @@ class Env {
     for (int i = 0; i < kContexts; ++i) {
       jobs_[i] = Job();
       rm_outstanding_[i] = 0;
+      rm_deferred_[i] = false;
       free_pending_[i] = false;
     }
     free_ctx_.clear();
@@ -275,6 +290,7 @@ class Env {
     withheld_.clear();
     raw_status_.clear();
     opq_held_ = false;
+    opq_first_usec_ = 0;
     for (int die = 0; die < kDies; ++die) {
       Offsets real = dies_[die].real;
       dies_[die] = Die();
@@ -308,11 +324,19 @@ class Env {
   }
 
   // Start a job: the request is accepted when first_room is high, as the jobs unit does.
-  int start_job(int die, bool host, int pt, const Offsets& offsets, int mask, bool measure = false) {
+  int start_job(int die, bool host, int pt, const Offsets& offsets, int mask, bool measure = false,
+                int want_ctx = -1) {
     if (free_ctx_.empty()) return -1;
     Request request;
     request.ctx = free_ctx_.front();
-    free_ctx_.pop_front();
+    if (want_ctx >= 0) {
+      auto it = std::find(free_ctx_.begin(), free_ctx_.end(), want_ctx);
+      if (it == free_ctx_.end()) return -1;
+      request.ctx = want_ctx;
+      free_ctx_.erase(it);
+    } else {
+      free_ctx_.pop_front();
+    }
     request.die = die;
     request.host = host;
     request.pt = pt;
@@ -342,6 +366,7 @@ class Env {
     Job& job = jobs_[ctx];
     job.step = step;
     job.step_open = true;
+    job.step_submitted = false;
     job.phase = 0;
     job.sense = 0;
     job.codeword = 0;
@@ -355,6 +380,17 @@ class Env {
     job.rm_sent = false;
     job.oos_seen = false;
     job.first_op_seen = false;
+    job.data_out = false;
+    job.deadline = 0;
+    job.expect_removed = false;
+    // A removal that found no step of the job waits for this one.
+    if (rm_deferred_[ctx]) {
+      rm_deferred_[ctx] = false;
+      job.rm_sent = true;
+      job.expect_removed = true;
+      ++rm_outstanding_[ctx];
+      rm_gen_[ctx] = job.gen;
+    }
     step_queue_.push_back(ctx);
   }
 
@@ -393,6 +429,7 @@ class Env {
   std::vector<PendingStatus>& withheld_list() { return withheld_; }
   void finish_job(int ctx) {
     jobs_[ctx].live = false;
+    rm_deferred_[ctx] = false;
     if (rm_outstanding_[ctx]) free_pending_[ctx] = true;
     else free_ctx_.push_back(ctx);
   }
@@ -415,6 +452,11 @@ class Env {
       if (status.op.die == die) status.due = cycle;
   }
   std::vector<uint64_t> accept_cycles;
+  size_t ops_of_count(int ctx) const {
+    size_t count = 0;
+    for (const Op& op : op_log) count += op.ctx == ctx;
+    return count;
+  }
   int open_steps() const {
     int count = 0;
     for (int i = 0; i < kContexts; ++i) count += jobs_[i].live && jobs_[i].step_open;
@@ -452,6 +494,7 @@ class Env {
   Job jobs_[kContexts];
   int gen_[kContexts] = {};
   int rm_outstanding_[kContexts] = {};
+  bool rm_deferred_[kContexts] = {};
   int rm_gen_[kContexts] = {};
   bool free_pending_[kContexts] = {};
   Die dies_[kDies];
@@ -468,6 +511,7 @@ class Env {
   std::vector<PendingStatus> raw_status_;
   uint64_t usec_ = 0;
   bool opq_held_ = false;
+  uint64_t opq_first_usec_ = 0;
 
   void clear_inputs() {
     Vrrm_die_sched* d = dut_;
@@ -500,6 +544,7 @@ class Env {
     d->cfg_host_burst = cfg_host_burst;
     d->cfg_first_age = cfg_first_age;
     d->cfg_op_timeout = cfg_op_timeout;
+    d->cfg_dec_deadline = cfg_dec_deadline;
     d->cfg_auto_restore = cfg_auto_restore;
     d->usec_tick = (cycle % kUsecPeriod) == 0;
     if (d->usec_tick) usec_ = (usec_ + 1) & 0xFFFFF;
@@ -561,7 +606,7 @@ void Env::drive_request_side() {
 
 void Env::drive_policy_side() {
   Vrrm_die_sched* d = dut_;
-  if (!step_queue_.empty()) {
+  if (!step_queue_.empty() && !hold_steps) {
     int ctx = step_queue_.front();
     const Job& job = jobs_[ctx];
     d->step_valid = 1;
@@ -838,6 +883,7 @@ void Env::check_access(const Op& op, Job& job) {
 void Env::observe_opq() {
   Vrrm_die_sched* d = dut_;
   if (d->opq_valid && !opq_held_) {
+    opq_first_usec_ = usec_;
     // First cycle of a request: latency of a measured first op
     int ctx = d->opq_ctx;
     if (ctx < kContexts && jobs_[ctx].live && jobs_[ctx].measure && !jobs_[ctx].first_op_seen && jobs_[ctx].step.num == 0) {
@@ -866,6 +912,7 @@ void Env::observe_opq() {
   op.slot = d->opq_slot;
   op.slot_gen = d->opq_slot_gen;
   op.sense = d->opq_sense;
+  op.deadline = d->opq_deadline;
   uint32_t words[4];
   for (int i = 0; i < 4; ++i) words[i] = d->opq_offsets[i];
   op.offsets = unpack_offsets(words);
@@ -875,6 +922,17 @@ void Env::observe_opq() {
   if (op.die >= kDies) {
     error("op to a die out of range");
     return;
+  }
+  // The decode deadline is taken when the request is loaded, a cycle before it shows.
+  if (op.type == OP_DATA_OUT) {
+    int newest = static_cast<int>((opq_first_usec_ + cfg_dec_deadline) & 0xFFFF);
+    int older = static_cast<int>((opq_first_usec_ + 0xFFFF + cfg_dec_deadline) & 0xFFFF);
+    if (op.deadline != newest && op.deadline != older) {
+      std::snprintf(text, sizeof(text), "DATA_OUT deadline %d, expected %d or %d", op.deadline, newest, older);
+      error(text);
+    }
+  } else if (op.deadline != 0) {
+    error("deadline on an op other than DATA_OUT");
   }
   Die& die = dies_[op.die];
   if (die.busy) {
@@ -919,6 +977,10 @@ void Env::observe_opq() {
     check_access(op, job);
     job.op_out = true;
     ++job.ops_issued;
+    if (op.type == OP_DATA_OUT) {
+      job.data_out = true;
+      job.deadline = op.deadline;
+    }
   }
 
   // Channel: op sent, then status unless faulted
@@ -953,9 +1015,14 @@ void Env::observe_sev() {
   int gen = d->sev_gen;
   int step = d->sev_step;
   int result = d->sev_result;
+  bool issued = d->sev_issued;
+  bool data_out = d->sev_data_out;
+  int deadline = d->sev_deadline;
   events.push_back({ctx, result});
+  event_log.push_back({ctx, result, step, issued, data_out, deadline});
   char text[200];
   if (result == SR_NOT_QUEUED || result == SR_REMOVED) {
+    if (issued || data_out) error("removal answer with ops of the step");
     if (ctx >= kContexts || rm_outstanding_[ctx] == 0 || rm_gen_[ctx] != gen) {
       std::snprintf(text, sizeof(text), "removal answer %d for ctx %d gen %d without a removal", result, ctx, gen);
       error(text);
@@ -980,6 +1047,28 @@ void Env::observe_sev() {
     return;
   }
   const Die& die = dies_[job.step.die];
+  if (result != SR_REMOVED) {
+    if (issued != (job.ops_issued > 0) || data_out != job.data_out) {
+      std::snprintf(text, sizeof(text), "event %d for ctx %d: issued %d data_out %d, model %d %d", result, ctx, issued,
+                    data_out, job.ops_issued > 0, job.data_out);
+      error(text);
+    }
+    if (data_out && deadline != job.deadline) {
+      std::snprintf(text, sizeof(text), "event %d for ctx %d: deadline %d, DATA_OUT carried %d", result, ctx, deadline,
+                    job.deadline);
+      error(text);
+    }
+    if (job.expect_removed) {
+      std::snprintf(text, sizeof(text), "ctx %d step %d ran although a removal waited for it", ctx, step);
+      error(text);
+    }
+    // A removal still unanswered when the step ends found nothing and waits for the job's next step.
+    if (rm_outstanding_[ctx] > 0) {
+      --rm_outstanding_[ctx];
+      rm_deferred_[ctx] = true;
+      ++removals_unanswered;
+    }
+  }
   switch (result) {
     case SR_DONE:
       if (!job.expect_done) {
@@ -1049,9 +1138,18 @@ void Env::step_cycle() {
     step_queue_.pop_front();
   }
   if (d->rm_valid && d->rm_ready) {
-    jobs_[rm_queue_.front()].rm_sent = true;
-    ++rm_outstanding_[rm_queue_.front()];
-    rm_gen_[rm_queue_.front()] = jobs_[rm_queue_.front()].gen;
+    // A removal of a job with no open step is never answered, or waits for its next step.
+    int ctx = rm_queue_.front();
+    Job& job = jobs_[ctx];
+    if (!job.live) {
+      ++removals_unanswered;
+    } else if (!job.step_open) {
+      rm_deferred_[ctx] = true;
+    } else {
+      job.rm_sent = true;
+      ++rm_outstanding_[ctx];
+      rm_gen_[ctx] = job.gen;
+    }
     rm_queue_.pop_front();
   }
   observe_opq();
@@ -1068,7 +1166,7 @@ void Env::step_cycle() {
   // Random removals of open steps
   if (rm_pct && chance(rm_pct) && rm_queue_.empty()) {
     int ctx = rand_range(0, kContexts - 1);
-    if (jobs_[ctx].live && jobs_[ctx].step_open && jobs_[ctx].step_submitted && !jobs_[ctx].rm_sent) rm_queue_.push_back(ctx);
+    if (jobs_[ctx].live && jobs_[ctx].step_open && !jobs_[ctx].rm_sent) rm_queue_.push_back(ctx);
   }
 
   d->clk = 1;
@@ -1563,14 +1661,172 @@ void test_random(uint32_t seed) {
   }
   env.invalidate_pct = 0;
   env.run_until([&] { return env.idle(); }, 20000);
-  char note[200];
-  std::snprintf(note, sizeof(note), "%d steps done, %zu ops, %zu events, timeouts %d, stale %d/%d corrupt %d/%d error %d/%d",
+  char note[320];
+  int removed = 0;
+  for (const auto& event : env.events) removed += event.second == SR_REMOVED;
+  std::snprintf(note, sizeof(note),
+                "%d steps done, %zu ops, %zu events, timeouts %d, stale %d/%d corrupt %d/%d error %d/%d, removed %d, "
+                "removals after the step ended %d",
                 env.jobs_done, env.op_log.size(), env.events.size(), env.count_timeout, env.count_stale, env.expect_stale,
-                env.count_corrupt, env.expect_corrupt, env.count_error, env.expect_error);
+                env.count_corrupt, env.expect_corrupt, env.count_error, env.expect_error, removed, env.removals_unanswered);
   bool ok = env.idle() && env.count_stale == env.expect_stale && env.count_corrupt == env.expect_corrupt &&
             env.count_error == env.expect_error;
   if (!env.idle()) env.errors.push_back("steps still open: " + std::to_string(env.open_steps()));
   report(("random_seed_" + std::to_string(seed)).c_str(), env, ok, note);
+}
+
+
+// A die-invalidate in the cycle the owner's last status releases the die
+// taints nothing, so the next job on the die runs its step.
+void test_invalidate_at_release() {
+  Env env(35);
+  env.policy_auto = false;
+  env.reset();
+  int die = 8;
+  int first = env.start_job(die, true, 0, flat_offsets(4), 0x1);
+  env.run_until([&] { return !env.op_log.empty() && env.op_log.back().ctx == first && env.op_log.back().type == OP_DATA_OUT; },
+                400);
+  env.held_dies.push_back(die);
+  int second = env.start_job(die, true, 0, flat_offsets(-4), 0x1);
+  env.run(20);
+  // Status beat in one cycle, its release and the command in the next
+  env.release_held(die);
+  env.step_cycle();
+  env.die_command(die, CMD_INVALIDATE);
+  env.run_until([&] { return !env.job(first).step_open && !env.job(second).step_open; }, 600);
+  bool ok = env.job(first).last_result == SR_DONE && env.job(second).last_result == SR_DONE &&
+            env.job(second).ops_issued > 0;
+  report("invalidate_at_release", env, ok, trace_text(ops_of(env, second)));
+}
+
+// Removal while the job's next step still sits in the policy's step queue:
+// the step is dropped when it arrives and the job is answered REMOVED then.
+void test_removal_step_in_policy_queue() {
+  Env env(31);
+  env.policy_auto = false;
+  env.reset();
+  int ctx = env.start_job(3, true, 1, flat_offsets(2), 0x3);
+  env.run_until([&] { return !env.job(ctx).step_open; }, 400);
+  bool ok = env.job(ctx).last_result == SR_DONE;
+  Step step = env.job(ctx).step;
+  step.num = 1;
+  step.offsets = flat_offsets(-5);
+  size_t ops_before = env.op_log.size();
+  env.hold_steps = true;
+  env.submit_step(ctx, step);
+  env.remove_job(ctx);
+  env.run(40);
+  int answers_while_held = 0;
+  for (const auto& event : env.event_log) answers_while_held += event.ctx == ctx && event.result == SR_NOT_QUEUED;
+  env.hold_steps = false;
+  env.run_until([&] { return !env.job(ctx).step_open; }, 400);
+  env.run(10);
+  ok = ok && answers_while_held == 0 && env.job(ctx).last_result == SR_REMOVED && env.op_log.size() == ops_before;
+  report("removal_step_in_policy_queue", env, ok,
+         "result " + std::to_string(env.job(ctx).last_result) + ", " +
+             std::to_string(env.op_log.size() - ops_before) + " ops after the removal");
+}
+
+// Removal while the job's next step waits in the enqueue slot behind a stream of first steps.
+void test_removal_step_behind_first_steps() {
+  Env env(32);
+  env.policy_auto = false;
+  env.cfg_first_age = 200;
+  env.reset();
+  int ctx = env.start_job(2, true, 0, flat_offsets(1), 0x1);
+  env.run_until([&] { return !env.job(ctx).step_open; }, 400);
+  bool ok = env.job(ctx).last_result == SR_DONE;
+  for (int i = 0; i < 48; ++i) env.start_job(3 + i % (kDies - 3), true, 0, flat_offsets(0), 0x1);
+  env.run(6);
+  Step step = env.job(ctx).step;
+  step.num = 1;
+  size_t ops_before = env.ops_of_count(ctx);
+  env.submit_step(ctx, step);
+  env.run(3);
+  env.remove_job(ctx);
+  bool waiting_at_removal = false;
+  for (int i = 0; i < 100 && !env.job(ctx).rm_sent; ++i) {
+    env.step_cycle();
+    if (env.job(ctx).rm_sent) waiting_at_removal = !env.job(ctx).step_submitted && env.dut()->step_valid;
+  }
+  env.run_until([&] { return !env.job(ctx).step_open; }, 1000);
+  ok = ok && waiting_at_removal && env.job(ctx).last_result == SR_REMOVED && env.ops_of_count(ctx) == ops_before;
+  report("removal_step_behind_first_steps", env, ok,
+         std::string(waiting_at_removal ? "step waiting" : "step not waiting") + " at the removal, result " +
+             std::to_string(env.job(ctx).last_result));
+}
+
+// A removal that arrives after the job's step ended leaves a pending bit. It
+// is never answered, and the next allocation of the context runs normally.
+void test_removal_after_step_end() {
+  Env env(33);
+  env.policy_auto = false;
+  env.reset();
+  int ctx = env.start_job(4, true, 2, flat_offsets(3), 0x5);
+  env.sev_ready_pct = 0;
+  env.run_until([&] { return env.dut()->sev_valid; }, 400);
+  env.remove_job(ctx);
+  env.run(30);
+  env.sev_ready_pct = 100;
+  env.run_until([&] { return !env.job(ctx).step_open; }, 400);
+  bool ok = env.job(ctx).last_result == SR_DONE;
+  env.finish_job(ctx);
+  env.run(10);
+  int answers = 0;
+  for (const auto& event : env.event_log)
+    answers += event.ctx == ctx && (event.result == SR_NOT_QUEUED || event.result == SR_REMOVED);
+  int again = env.start_job(4, true, 2, flat_offsets(3), 0x5, false, ctx);
+  env.run_until([&] { return !env.job(again).step_open; }, 400);
+  ok = ok && again == ctx && answers == 0 && env.job(ctx).last_result == SR_DONE && env.job(ctx).ops_issued > 0;
+  report("removal_after_step_end", env, ok, std::to_string(answers) + " answers to the late removal");
+}
+
+// Step event flags: a step that fails before its DATA_OUT, a job drained from a
+// die out of service, and a DATA_OUT deadline kept when the register changes.
+void test_step_event_flags() {
+  Env env(34);
+  env.policy_auto = false;
+  env.cfg_op_timeout = 20;
+  env.cfg_dec_deadline = 300;
+  env.reset();
+  auto last_event = [&](int ctx) {
+    EventRecord found{-1, -1, -1, false, false, 0};
+    for (const auto& event : env.event_log)
+      if (event.ctx == ctx) found = event;
+    return found;
+  };
+  // SET_OFFSETS fails: one op out, no DATA_OUT
+  env.fail_pct = 100;
+  int failed = env.start_job(5, true, 1, flat_offsets(9), 0xF);
+  env.run_until([&] { return !env.job(failed).step_open; }, 400);
+  env.fail_pct = 0;
+  EventRecord a = last_event(failed);
+  bool ok = a.result == SR_ERROR && a.issued && !a.data_out;
+  // The die stops answering: its job times out with an op out, the next is drained without one
+  env.withhold_pct = 100;
+  int stuck = env.start_job(6, true, 1, flat_offsets(9), 0xF);
+  env.run_until([&] { return !env.op_log.empty() && env.op_log.back().ctx == stuck; }, 400);
+  env.withhold_pct = 0;
+  env.hold_withheld(6);
+  int drained = env.start_job(6, true, 1, flat_offsets(9), 0xF);
+  env.run_until([&] { return !env.job(stuck).step_open && !env.job(drained).step_open; }, 2000);
+  EventRecord b = last_event(stuck);
+  EventRecord c = last_event(drained);
+  ok = ok && b.result == SR_TIMEOUT && b.issued && !b.data_out;
+  ok = ok && c.result == SR_TIMEOUT && !c.issued && !c.data_out && env.job(drained).ops_issued == 0;
+  // A full step: the event reports the DATA_OUT deadline even after the register drops
+  int full = env.start_job(7, true, 0, flat_offsets(0), 0x3);
+  env.run_until([&] { return !env.op_log.empty() && env.op_log.back().ctx == full && env.op_log.back().type == OP_DATA_OUT; },
+                400);
+  int sent = env.op_log.back().deadline;
+  env.cfg_dec_deadline = 5;
+  env.run_until([&] { return !env.job(full).step_open; }, 400);
+  EventRecord e = last_event(full);
+  ok = ok && e.result == SR_DONE && e.issued && e.data_out && e.deadline == sent;
+  char note[160];
+  std::snprintf(note, sizeof(note), "SET error %d/%d, timeout %d/%d, drained %d/%d, done %d/%d deadline %d", a.issued,
+                a.data_out, b.issued, b.data_out, c.issued, c.data_out, e.issued, e.data_out, e.deadline);
+  report("step_event_flags", env, ok, note);
 }
 
 }  // namespace
@@ -1592,6 +1848,11 @@ int main(int argc, char** argv) {
   test_first_age();
   test_first_rate();
   test_reset_midway();
+  test_invalidate_at_release();
+  test_removal_step_in_policy_queue();
+  test_removal_step_behind_first_steps();
+  test_removal_after_step_end();
+  test_step_event_flags();
   test_random(101);
   test_random(202);
   std::printf("%d passed, %d failed\n", g_stats.passed, g_stats.failed);
