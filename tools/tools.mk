@@ -6,3 +6,5 @@ SIM_VERILATE_FLAGS ?= --cc --exe --build --assert -Wno-fatal -Wno-lint -Wno-styl
 ELAB_LINT ?= gatesyn lint --rules chip --no-latches
 SYNTH ?= gatesyn
 EQUIV ?= eqcheck
+
+include tools/synth.mk
