@@ -324,7 +324,7 @@ The check byte is a CRC-8 with polynomial 0x07, initial value 0, no reflection a
 
 A job whose step failed or timed out before any DATA_OUT of the step went out completes at once. Otherwise it completes after the step's decodes have reported or timed out.
 
-An op timer starts when the last beat of the descriptor is accepted and is checked once every 128 cycles. A die out of service gets no further op, because its channel may still hold the stuck descriptor and a beat on ``m_op`` cannot be withdrawn. Jobs queued for it, and jobs that arrive for it, complete OP_TIMEOUT without an op. The die returns to service when the late status of exactly that op arrives (it is consumed and its levels stay unknown) or when firmware writes ``DIE_CMD`` release, which states that the channel has discarded the op.
+An op timer starts when the last beat of the descriptor is accepted and is checked once every 128 cycles. A die out of service gets no further op, because its channel may still hold the stuck descriptor and a beat on ``m_op`` cannot be withdrawn. Jobs queued for it, and jobs that arrive for it, complete OP_TIMEOUT without an op. The die returns to service when the late status of exactly that op arrives (it is consumed and its levels stay unknown) or when firmware writes ``DIE_CMD`` release, which states that the channel has discarded the op. A status dropped for a bad check byte is never seen again, so after it the die stays out of service until firmware releases it.
 
 Decoder results (``s_hdec`` and ``s_sdec``)
 -------------------------------------------
@@ -409,6 +409,8 @@ The block relies on its neighbours for the following. The testbench models obey 
 * The channel side buffers at least one descriptor per die. With at most one op outstanding per die, ``m_op`` is then never held by one stuck channel.
 * A decoder never writes the buffer or reports a result after the DATA_OUT's decode deadline, compared with ``usec_count`` modulo 2^16, and reports only once its buffer write is visible on the buffer path. The block's decode timeout runs against the deadline that went out in the DATA_OUT and expires once ``usec_count`` is at or past that deadline plus 2 µs, so a job never completes while a write into its buffer can still land. A change of ``DEC_DEADLINE`` affects only DATA_OUTs issued after it.
 * The FTL dispatcher, the channel sequencers, the decoders and the buffer path are reset with the block. Every tag is void after reset, and no completion is sent for a job that was live before it.
+* Firmware that resets a die must write ``DIE_CMD`` invalidate for it before the block can receive the status of any op that ran after the die reset. The block cannot check this.
+* Firmware releases a die that is out of service in this order: it makes the channel discard the op, reads that the die is out of service, and then writes ``DIE_CMD`` release. A release for a die in service is dropped.
 * ``DEC_DEADLINE`` should be below ``OP_TIMEOUT``. The block does not depend on it.
 
 Registers
