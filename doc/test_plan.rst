@@ -285,6 +285,12 @@ soft read. The sequencer model keeps ``s_sense`` valid whenever it holds sense d
 divided by the cycles from the first to the last beat of a window in which all 8 slots
 are in use. It must be at least 95%.
 
+The soft decoder model obeys the same deadline rule as the hard one, with the deadline it
+receives in ``m_llr`` TUSER compared with ``usec_count``. A directed test makes one soft
+decode slow, so that it reports and writes the buffer in the last microsecond before its
+deadline. The test checks that the job neither completes nor starts XOR recovery on that
+buffer before the deadline plus 2 µs. This test waits for the soft path.
+
 LLR quantization bound
 ~~~~~~~~~~~~~~~~~~~~~~
 

@@ -1,0 +1,129 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it and who worked concrete cases through it. A second review of the plan added cases 18 to 22. Each finding below was fixed in the plan or in the specification, and the last column names the test or run that covers it. A row whose test does not exist yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - A job's last codeword passes and needs both a cache update and a completion, but an event dispatched only one action, so the update was lost or the job hung.
+     - serious
+     - One main action per event plus fixed side outputs. The cache update travels with the completion.
+     - top test ``main_path`` (a recovered zone is read twice more and hits both times), policy unit test ``hit_pass`` (a passing hit sends its update). Confidence is not visible at the ports, and the cache unit test ``basic_hit`` checks that it counts up
+   * - 2
+     - LSB and MSB jobs of one zone recover at once, and whole-entry updates built from lookup-time copies overwrite each other.
+     - serious
+     - The update pipeline reads data copy B and merges only the job's page-type levels.
+     - top test ``four_page_types``, cache unit test ``page_type_merge``
+   * - 3
+     - Healthy reads that miss and pass at the defaults fill ways with zero offsets and evict recovered zones.
+     - serious
+     - A default-offset pass after a miss allocates nothing.
+     - cache unit test ``lookup_only_never_allocates``, policy unit test ``miss_pass_default``. The warm-cache measurement under mixed load is not run yet
+   * - 4
+     - A soft job with two failing codewords holds two slots, but each sense had one DATA_OUT naming one slot.
+     - serious
+     - One DATA_OUT per failing codeword after each SENSE, each naming its own slot.
+     - scheduler unit test ``soft_step_1_2_4_codewords``. The top-level soft test waits for the soft path
+   * - 5
+     - Both stripe engines are busy, a third job asks for XOR, and the policy stalls so that the members cannot report. Soft slots and full queues did the same.
+     - serious
+     - The policy never blocks. Every path out of it and every return FIFO has room for every context. Grants come from wait lists.
+     - policy and scheduler bound checkers (output FIFOs never full). The top-level stress with XOR and soft jobs waits for those units
+   * - 6
+     - A SET_OFFSETS times out and the next one goes out with the same id, so the late OK of the first is taken for the second.
+     - serious
+     - A per-die op sequence number in op ids and a step number in decode ids. A step ends only when its die step is done and its decodes have reported or timed out.
+     - scheduler unit tests ``row6_late_ok_out_of_service`` and ``row6_late_ok_after_release``, top tests ``faults`` and ``late_decodes``
+   * - 7
+     - A decode outlives the decode timeout, the job completes, and the late decode writes the freed buffer.
+     - serious
+     - A decode deadline in every DATA_OUT, an integration rule on decoders, and a block decode timeout later than the deadline.
+     - top test ``late_decodes`` (the decoder model enforces the deadline), context unit test ``decode_timeout_sent_deadline``
+   * - 8
+     - One channel stops accepting and its beat on ``m_op`` holds every other channel.
+     - serious
+     - One descriptor credit per die and an integration rule that the channel side buffers one descriptor per die.
+     - scheduler unit test ``row8_stuck_channel``, top test ``stuck_channel``
+   * - 9
+     - A job far back in a die queue is aborted or passes its deadline, and the flag waits for its turn.
+     - serious
+     - Doubly linked die queues and removal from wait lists.
+     - scheduler unit test ``unlink_head_middle_tail``, policy unit tests ``abort_queued_removed`` and ``deadline_queued``, top tests ``abort_deadline`` and ``deadlines`` (abort-to-completion and deadline-to-completion measured against the bound)
+   * - 10
+     - XOR accumulates onto stale buffer contents, and a read of the accumulator passes the previous write.
+     - serious
+     - The first member is copied. A range is not read before the write response of its last write.
+     - not built yet (XOR recovery)
+   * - 11
+     - An AXI error completes an XOR job while members and bursts are live, and orphans count toward the next stripe.
+     - serious
+     - Complete only after every response and member has returned. Member completions carry a stripe generation.
+     - not built yet (XOR recovery)
+   * - 12
+     - The tracker was compared before the pick, so a READ could go out at another job's offsets.
+     - serious
+     - SET_OFFSETS or READ is decided at issue from the tracker's current state.
+     - scheduler unit test ``back_to_back_hits``, top test ``back_to_back_hits``, tracker assertion in the scheduler's bound checker
+   * - 13
+     - A hit to an idle die is picked behind other dies' two-beat ops and misses the 10-cycle bound.
+     - serious
+     - First steps go first at the picker with an aging bound. The header rides in TDEST and TUSER.
+     - scheduler unit test ``row13_first_op_latency_loaded``, top test ``latency``
+   * - 14
+     - Ranking stale ways needs eight generation reads per update, so one update per cycle is impossible.
+     - serious
+     - Stale ways are not ranked. An erase invalidates the block's ways in its four zone sets.
+     - cache unit test ``sustained_throughput`` (one lookup and one update per cycle with erases mixed in)
+   * - 15
+     - Passing codewords left the mask, so later probes summed fewer syndrome weights and the fit saw a false slope.
+     - serious
+     - Passed codewords are decoded syndrome-only from the first failed read on.
+     - policy unit test ``one_cw_mid_ladder``. The valley accuracy measurement waits for the valley tracker
+   * - 16
+     - After a reset the FTL waits for completions of jobs that no longer exist.
+     - minor
+     - The dispatcher is reset with the block and every tag is void after reset.
+     - top tests ``reset_traffic`` and ``first_cycle``
+   * - 17
+     - An 8-bit block generation wraps and revives an entry of an erased block.
+     - minor
+     - Covered by the fix to 14.
+     - cache unit test ``generation_wrap`` (256 erases of one block, the old entry stays a miss)
+   * - 18
+     - After an op timeout the next descriptor for the stuck die waits on ``m_op`` behind the descriptor the channel still holds, and all channels stop.
+     - serious
+     - A timed-out die goes out of service until the late status of that op arrives or firmware releases it. Jobs for it complete OP_TIMEOUT without an op.
+     - scheduler unit tests ``row8_stuck_channel`` and ``row6_late_ok_after_release``, top test ``stuck_channel``
+   * - 19
+     - An abort completes a job in the cycle the scheduler picks it, and the picked step's decode writes a buffer that the FTL has reused.
+     - serious
+     - Removal is a request that the scheduler answers REMOVED or NOT_QUEUED. The job completes at once only on REMOVED, otherwise when its step ends.
+     - scheduler unit tests ``removal_step_in_policy_queue`` and ``removal_step_behind_first_steps``, policy unit tests ``abort_not_queued`` and ``abort_queued_removed``
+   * - 20
+     - The soft decoder receives no deadline, so a slow soft decode can write over data that XOR recovery rebuilt.
+     - serious
+     - ``m_llr`` TUSER carries the decode id, buffer address and deadline, and ``usec_count`` gives both decoders the block's time base.
+     - not built yet (soft path). The rule is in the interface specification.
+   * - 21
+     - A die-invalidate during an outstanding SET_OFFSETS is undone by the returning OK, so a READ runs at the wrong offsets.
+     - serious
+     - The invalidate taints the die. Levels stay unknown when the status returns, and the step is discarded and repeated under a new step number.
+     - scheduler unit tests ``invalidate_during_set`` and ``invalidate_at_release``, policy unit test ``tainted_step``
+   * - 22
+     - Erases of unrelated blocks bump shared generation counters and make valid entries stale, so the warm-cache figure falls.
+     - serious
+     - Lookups do not compare generations. The erase's invalidation of its own block's ways makes entries stale, and generations only drop late updates.
+     - cache unit test ``unrelated_erases_keep_entries``
+
+Notes that changed no part of the plan:
+
+- At full size the RAMs tile into several hundred register-file macros. Synthesis and timing run at full size and the layout at reduced sizes.
+- Measuring the recovery figure needs thousands of full-size decodes, so the harness spreads decodes over the machine's cores.
