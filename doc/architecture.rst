@@ -24,7 +24,7 @@ Units
      - ``rrm_die_track``
      - per die, an offset and a known bit for each of the 15 levels
    * - die scheduler
-     - ``rrm_die_sched``
+     - ``rrm_die_sched``, ``rrm_die_pick``, ``rrm_die_state``, ``rrm_die_queue``, ``rrm_die_enqueue``
      - per-die host and background queues, die ownership, op sequencing, op timers, status intake
    * - retry policy engine
      - ``rrm_policy``
@@ -48,6 +48,59 @@ Shared pieces
 * ``rrm_fifo`` is first-word-fall-through. Up to 4,096 bits it is built from flops and a pushed word is visible in the next cycle. Larger FIFOs sit in a RAM with a two-word prefetch stage, and a pushed word into an empty FIFO is visible three cycles later. Both sustain one push and one pop per cycle.
 * ``rrm_skid`` is a two-entry skid buffer that registers valid and ready.
 * ``rrm_rr_arb`` is a round-robin arbiter with a one-hot grant.
+
+First-op path
+-------------
+
+A read that hits the history cache on an idle die reaches ``m_op`` along this path. Cycle 0 is the ``s_req`` handshake.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - stage
+   * - 0
+     - request registered, tag checked against the live vector
+   * - 1
+     - descriptor broadcast, set index hashed, tag, data and generation copy A read
+   * - 2
+     - way compare, parity and page-type check
+   * - 3
+     - lookup result registered, first step written and linked in the die queue
+   * - 4
+     - die eligible, pick among dies with first-step priority, step store read
+   * - 5
+     - tracker compare, SET_OFFSETS or READ decided
+   * - 6
+     - op request registered, template and descriptor copy read
+   * - 7
+     - field insertion
+   * - 8
+     - ``m_op`` beat registered
+
+Two cycles are left for ops of other dies that the command builder has already taken. The top-level test ``latency`` measures the path under background traffic.
+
+Per-job state
+-------------
+
+Each unit keeps its own array indexed by context, so that no unit waits on another's RAM port:
+
+* the job unit holds the live vector, generations, deadlines, decode-timer stamps, the abort queue and the completion queue, which has room for every context;
+* the cache holds tags (valid, key and parity per way) and ages in copies A and B, eight data banks in two copies and the block generation table in two copies;
+* the scheduler holds per-context queue links, the step store and the per-die state, with the tracker's 15 level arrays in flops;
+* the policy holds the start record, the job state, the retry tables and its input queues;
+* the command builder holds its descriptor copy and the templates of both banks;
+* the decoder arbiter holds one expectation record per context.
+
+Arrays above 4,096 bits go through ``rrm_ram_1r1w`` and map to register-file macros. Smaller ones are flops.
+
+Ordering inside the block
+-------------------------
+
+* The policy handles one event per cycle, and two events of one job are never in its pipeline together. An event for a job whose previous event is still in flight waits in its queue.
+* A job has at most one step in the scheduler. The scheduler answers a removal with REMOVED while the step is queued or not yet linked, and with NOT_QUEUED while the job holds its die. A removal that finds the step not yet arrived leaves a pending bit with the job's generation, and the step is dropped when it arrives.
+* Every exit from the policy has room for every context, and every input queue of the policy is bounded by the number of contexts, so no cycle of full queues can form.
+* The cache's update pipeline is its only writer. Back-to-back operations on one set are forwarded inside it, and an erase clears the block's four zone sets before it bumps the block generation.
 
 Unit channels
 -------------
@@ -73,7 +126,10 @@ Removal request ``rm_`` (policy to scheduler)
    ``rm_valid``, ``rm_ready``, ``rm_ctx``, ``rm_gen``. The scheduler unlinks the job if it is queued and answers REMOVED. It answers NOT_QUEUED only while the job holds its die or sits in the issue stage, and the step then ends with its own event. Otherwise the job's step has not reached the die queues yet (it waits in the enqueue slot or in the policy's step queue) or has already ended. The scheduler then keeps a pending bit with the generation for the context, drops the context's next step of that generation at the enqueue slot, and answers REMOVED at that point. Any step of the context clears the bit, so a removal whose step had already ended is never answered and its bit goes with the next allocation's first step.
 
 Op request ``opq_`` (scheduler to command builder)
-   ``opq_valid``, ``opq_ready``, ``opq_ctx``, ``opq_gen``, ``opq_seq``, ``opq_type``, ``opq_die``, ``opq_pt``, ``opq_bank``, ``opq_step``, ``opq_offsets``, ``opq_mask``, ``opq_syn_mask``, ``opq_soft``, ``opq_slot``, ``opq_slot_gen``, ``opq_sense``, ``opq_deadline``. A RESTORE carries context ``RRM_CTX_NONE`` and zero offsets. ``opq_deadline`` is the DATA_OUT's decode deadline, the low 16 bits of ``usec_now`` plus ``cfg_dec_deadline`` when the scheduler loads the request, and zero on other ops. The scheduler keeps it for the step event. The command builder takes one request per cycle while ``m_op`` moves.
+   ``opq_valid``, ``opq_ready``, ``opq_ctx``, ``opq_gen``, ``opq_seq``, ``opq_type``, ``opq_die``, ``opq_pt``, ``opq_bank``, ``opq_step``, ``opq_offsets``, ``opq_mask``, ``opq_syn_mask``, ``opq_soft``, ``opq_slot``, ``opq_slot_gen``, ``opq_sense``, ``opq_deadline``. A RESTORE carries context ``RRM_CTX_NONE``, zero offsets and the bank active when it issues. ``opq_deadline`` is the DATA_OUT's decode deadline, the low 16 bits of ``usec_now`` plus ``cfg_dec_deadline`` when the scheduler loads the request, and zero on other ops. The scheduler keeps it for the step event. The command builder takes one request per cycle while ``m_op`` moves.
+
+Drain estimate ``cmd_drain`` (command builder to scheduler)
+   A registered count of the cycles ``m_op`` needs to send what the command builder holds. The picker adds the beats of the ops in its own stages and holds other picks while the total would exceed 6 cycles, so the first op of a new read never waits behind more than that. First ops are never held, and the aging bound counts dies held this way.
 
 Op sent ``op_sent_`` (command builder to scheduler)
    ``op_sent_valid``, ``op_sent_die``. Pulsed when the last beat of a descriptor is accepted on ``m_op``. The scheduler starts the die's op timer then.
@@ -109,7 +165,7 @@ Die commands ``die_cmd_`` (registers to scheduler)
    ``die_cmd_valid``, ``die_cmd_die``, ``die_cmd_op`` (``RRM_DIE_CMD_*``).
 
 Configuration ``cfg_`` (registers to units)
-   ``cfg_auto_restore``, ``cfg_step_budget``, ``cfg_time_budget``, ``cfg_op_timeout``, ``cfg_dec_deadline``, ``cfg_trust``, ``cfg_erased_ones``, ``cfg_pi_ones``, ``cfg_host_burst``, ``cfg_first_age``, ``cfg_zone0``, ``cfg_zone1``, ``cfg_zone2``, ``cfg_usec_div``, ``active_bank``.
+   ``cfg_auto_restore``, ``cfg_step_budget``, ``cfg_time_budget``, ``cfg_op_timeout``, ``cfg_dec_deadline``, ``cfg_trust``, ``cfg_erased_ones``, ``cfg_pi_ones``, ``cfg_host_burst``, ``cfg_first_age``, ``cfg_zone0``, ``cfg_zone1``, ``cfg_zone2``, ``cfg_usec_div``, ``active_bank`` (to the jobs unit and the scheduler).
 
 Time base (time base to units)
    ``usec_tick`` (one cycle per microsecond) and ``usec_now`` (``RRM_USEC_W`` bits, wrapping). Times are compared modulo the counter width.

@@ -277,7 +277,7 @@ The first beat carries byte slots 0 to 11 of the expanded template in TDATA[95:0
    * - [127:112]
      - decode deadline, in ``usec_count`` units
 
-The block issues at most one op per die at a time. The next op of a die is issued only after the status of the previous one returned OK.
+The block issues at most one op per die at a time. The next op of a die is issued only after the status of the previous one returned OK. Descriptors of other dies may wait inside the block so that the first op of a new read reaches ``m_op`` within its latency budget.
 
 A hard die step is an optional SET_OFFSETS, a READ, and one DATA_OUT. SET_OFFSETS is issued when any level of the job's page type is not known to hold exactly the step's offset on the die. A READ or SENSE is issued only when every level of the job's page type is known to hold the step's offset. The decision is taken when the op issues. RESTORE sets all 15 levels to zero. It is issued when firmware asks for it through ``DIE_CMD``, and, with ``CTRL.auto_restore`` set, when a die goes idle with both its queues empty and a known non-zero level.
 
@@ -637,7 +637,7 @@ The tables exist in two banks. A job binds at intake to the active bank and uses
      - sense delta s, 0 to 4
      - [6:0] signed DAC steps
 
-Templates 0 to 3 are SET_OFFSETS for page types 0 to 3, and templates 4, 5, 6 and 7 are READ, SENSE, DATA_OUT and RESTORE. A RESTORE template names all 15 levels, which the block fills with zero.
+Templates 0 to 3 are SET_OFFSETS for page types 0 to 3, and templates 4, 5, 6 and 7 are READ, SENSE, DATA_OUT and RESTORE. A RESTORE template names all 15 levels, which the block fills with zero. A RESTORE belongs to no job and expands the template of the bank that is active when it issues.
 
 .. list-table::
    :header-rows: 1
@@ -674,7 +674,7 @@ Ordering and races
    * - an erase and a lookup of that block
      - the lookup may hit the old entry for up to 8 cycles after the erase handshake (more while updates are queued). Such a job's cache update is dropped
    * - an erase and a later update of a job that looked up the block before it
-     - the update is dropped
+     - the update is dropped. Block generations are kept per hash of die and block in 2,048 slots, so an erase of another block in the same slot drops the update too
    * - an erase and a job of that block in flight
      - the job runs on and completes normally, but sends no cache update
    * - an abort and the job's completion

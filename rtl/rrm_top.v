@@ -254,6 +254,7 @@ module rrm_top #(
   wire [           RRM_USEC_PORT_W-1:0] opq_deadline;
   wire                                  op_sent_valid;
   wire [                 RRM_DIE_W-1:0] op_sent_die;
+  wire [                           2:0] cmd_drain;
 
   // DECODE EVENTS
   wire                                  dev_valid;
@@ -612,6 +613,7 @@ module rrm_top #(
       .opq_deadline      (opq_deadline),
       .op_sent_valid     (op_sent_valid),
       .op_sent_die       (op_sent_die),
+      .cmd_drain         (cmd_drain),
       .s_opst_tvalid     (s_opst_tvalid),
       .s_opst_tready     (s_opst_tready),
       .s_opst_tdata      (s_opst_tdata),
@@ -627,6 +629,7 @@ module rrm_top #(
       .cfg_op_timeout    (cfg_op_timeout),
       .cfg_dec_deadline  (cfg_dec_deadline),
       .cfg_auto_restore  (cfg_auto_restore),
+      .active_bank       (active_bank),
       .usec_tick         (usec_tick),
       .usec_now          (usec_now),
       .cnt_stale_status  (cnt_stale_status),
@@ -663,6 +666,7 @@ module rrm_top #(
       .opq_deadline (opq_deadline),
       .op_sent_valid(op_sent_valid),
       .op_sent_die  (op_sent_die),
+      .cmd_drain    (cmd_drain),
       .m_op_tvalid  (m_op_tvalid),
       .m_op_tready  (m_op_tready),
       .m_op_tdata   (m_op_tdata),

@@ -24,10 +24,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_sched.v" -match "*result_c
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_sched.v" -match "*result_blkgen*"
 // rrm_die_sched: op timers compare usec_now directly and need no tick
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_sched.v" -match "*usec_tick*"
-// rrm_die_sched: the status beat carries its fields and check byte in the low 40 bits
-lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_sched.v" -match "*s_opst_tdata*"
-// rrm_die_sched: a level map word holds polarity and range beside the page type, read by the policy
-lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_sched.v" -match "*tbl_wr_data*"
+// rrm_die_state: the status beat carries its fields and check byte in the low 40 bits
+lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_state.v" -match "*s_opst_tdata*"
+// rrm_die_pick: a level map word holds polarity and range beside the page type, read by the policy
+lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_pick.v" -match "*tbl_wr_data*"
 // rrm_die_sched and rrm_die_enqueue: buffers are sized never to fill, which the bound checker asserts
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_enqueue.v" -match "*fb_in_ready*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_sched.v" -match "*ev_level*"
@@ -41,8 +41,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rrm_top.v" -match "*'vrec_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rrm_top.v" -match "*'mreq_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rrm_top.v" -match "*'xcpl_*"
 
-// rrm_die_sched, rrm_die_queue and rrm_die_enqueue: without XOR members there are 256 contexts, and the top context bit only travels in identities
+// rrm_die_sched, rrm_die_pick, rrm_die_queue and rrm_die_enqueue: without XOR members there are 256 contexts, and the top context bit only travels in identities
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_sched.v" -match "*_ctx'?8?"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_pick.v" -match "*_ctx'?8?"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_queue.v" -match "*_ctx'?8?"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_enqueue.v" -match "*_ctx'?8?"
 

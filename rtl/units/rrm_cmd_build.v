@@ -27,9 +27,10 @@ module rrm_cmd_build #(
     input  wire [  2:0] opq_sense,
     input  wire [ 15:0] opq_deadline,
 
-    // OP SENT
+    // OP SENT AND DRAIN TIME
     output wire       op_sent_valid,
     output wire [6:0] op_sent_die,
+    output wire [2:0] cmd_drain,
 
     // OP DESCRIPTORS
     output wire         m_op_tvalid,
@@ -91,6 +92,9 @@ module rrm_cmd_build #(
   localparam integer Q_DEPTH = 3;
   localparam integer Q_LEVEL_W = 2;
   localparam [Q_LEVEL_W:0] Q_CREDITS = Q_DEPTH[Q_LEVEL_W:0];
+  localparam integer BEATS_W = 3;
+  localparam [BEATS_W-1:0] BEATS_ONE = 3'd1;
+  localparam [BEATS_W-1:0] BEATS_TWO = 3'd2;
 
   // TABLE WINDOW DECODE
   localparam integer TPL_REGION_LSB = 9;
@@ -115,6 +119,7 @@ module rrm_cmd_build #(
   reg                        build_ctx_none_reg;
   reg  [          COL_W-1:0] build_column_reg;
   reg  [RRM_USEC_PORT_W-1:0] build_deadline_reg;
+  reg                        build_two_reg;
 
   // TABLE COPIES
   wire                       slot_region;
@@ -150,10 +155,12 @@ module rrm_cmd_build #(
   wire                     accept;
   reg  [RRM_TPL_IDX_W-1:0] tpl_index;
   wire                     ctx_none;
+  wire                     accept_two;
   reg  [        COL_W-1:0] column_next;
 
-  assign accept   = opq_valid && opq_ready;
-  assign ctx_none = (opq_ctx == RRM_CTX_NONE);
+  assign accept     = opq_valid && opq_ready;
+  assign ctx_none   = (opq_ctx == RRM_CTX_NONE);
+  assign accept_two = (opq_type == RRM_OP_DATA_OUT) || (opq_type == RRM_OP_RESTORE);
 
   always @(*) begin
     case (opq_type)
@@ -281,6 +288,7 @@ module rrm_cmd_build #(
       build_ctx_none_reg <= ctx_none;
       build_column_reg   <= column_next;
       build_deadline_reg <= opq_deadline;
+      build_two_reg      <= accept_two;
     end
   end
 
@@ -405,5 +413,46 @@ module rrm_cmd_build #(
 
   assign op_sent_valid = m_op_tvalid && m_op_tready && m_op_tlast;
   assign op_sent_die   = queue_out[Q_USER_LSB+RRM_OPU_DIE_LSB+:RRM_DIE_W];
+
+  // DRAIN TIME
+  // Beats held count from an op's acceptance, as two for DATA_OUT and RESTORE and one
+  // otherwise, which is how the scheduler counts them. The build stage corrects the
+  // count once the template length is known, and every beat sent takes one off. An op
+  // in the build stage behind an empty queue reaches m_op a cycle later. The drain time
+  // is registered from the next state, so the scheduler's picker starts at a flop.
+  reg  [BEATS_W-1:0] beats_reg;
+  reg  [BEATS_W-1:0] drain_reg;
+  wire [BEATS_W-1:0] beats_in;
+  wire [BEATS_W-1:0] beats_next;
+  wire [Q_LEVEL_W:0] queue_count_next;
+  wire               beats_add;
+  wire               beats_remove;
+  wire               beat_sent;
+  wire               queue_popped;
+  wire               build_gap_next;
+
+  assign beats_in = accept ? (accept_two ? BEATS_TWO : BEATS_ONE) : {BEATS_W{1'b0}};
+  assign beats_add = build_valid_reg && two_beat && !build_two_reg;
+  assign beats_remove = build_valid_reg && !two_beat && build_two_reg;
+  assign beat_sent = m_op_tvalid && m_op_tready;
+  assign beats_next = beats_reg + beats_in + {{(BEATS_W - 1) {1'b0}}, beats_add} -
+      {{(BEATS_W - 1) {1'b0}}, beats_remove} - {{(BEATS_W - 1) {1'b0}}, beat_sent};
+
+  assign queue_popped = queue_valid && queue_pop;
+  assign queue_count_next = {1'b0, queue_level} + {{Q_LEVEL_W{1'b0}}, build_valid_reg} -
+      {{Q_LEVEL_W{1'b0}}, queue_popped};
+  assign build_gap_next = accept && (queue_count_next == {(Q_LEVEL_W + 1) {1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beats_reg <= {BEATS_W{1'b0}};
+      drain_reg <= {BEATS_W{1'b0}};
+    end else begin
+      beats_reg <= beats_next;
+      drain_reg <= beats_next + {{(BEATS_W - 1) {1'b0}}, build_gap_next};
+    end
+  end
+
+  assign cmd_drain = drain_reg;
 
 endmodule

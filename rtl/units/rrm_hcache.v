@@ -62,7 +62,7 @@ module rrm_hcache #(
   localparam integer SET_W = $clog2(CACHE_SETS);
   localparam integer GEN_ENTRIES = 2048;
   localparam integer GEN_INDEX_W = 11;
-  localparam integer TAG_WAY_W = RRM_KEY_W + RRM_BLKGEN_W + 2;
+  localparam integer TAG_WAY_W = RRM_KEY_W + 2;
   localparam integer TAG_LINE_W = WAYS * TAG_WAY_W;
   localparam integer LINE_W = TAG_LINE_W + WAYS * AGE_W;
   localparam integer DATA_W = RRM_OFFSETS_W + RRM_PT_COUNT + RRM_CONF_W + RRM_LEVELS + 2;

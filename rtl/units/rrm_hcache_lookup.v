@@ -20,7 +20,7 @@ module rrm_hcache_lookup #(
     // COPY A READ PORTS
     output wire                   tag_rd_en,
     output wire [      SET_W-1:0] tag_rd_addr,
-    input  wire [          263:0] tag_rd_data,
+    input  wire [          199:0] tag_rd_data,
     output wire                   data_rd_en,
     output wire [      SET_W-1:0] data_rd_addr,
     input  wire [         1039:0] data_rd_data,
@@ -58,8 +58,7 @@ module rrm_hcache_lookup #(
   localparam integer WAYS = 8;
   localparam integer TAG_VALID_BIT = 0;
   localparam integer TAG_KEY_LSB = 1;
-  localparam integer TAG_GEN_LSB = TAG_KEY_LSB + RRM_KEY_W;
-  localparam integer TAG_PARITY_BIT = TAG_GEN_LSB + RRM_BLKGEN_W;
+  localparam integer TAG_PARITY_BIT = TAG_KEY_LSB + RRM_KEY_W;
   localparam integer TAG_WAY_W = TAG_PARITY_BIT + 1;
   localparam integer DATA_PT_LSB = RRM_OFFSETS_W;
   localparam integer DATA_CONF_LSB = DATA_PT_LSB + RRM_PT_COUNT;

@@ -31,7 +31,7 @@ module rrm_hcache_update #(
     // COPY B READ PORTS
     output wire                   tag_rd_en,
     output wire [      SET_W-1:0] tag_rd_addr,
-    input  wire [          287:0] tag_rd_data,
+    input  wire [          223:0] tag_rd_data,
     output wire                   data_rd_en,
     output wire [      SET_W-1:0] data_rd_addr,
     input  wire [         1039:0] data_rd_data,
@@ -42,7 +42,7 @@ module rrm_hcache_update #(
     // WRITE PORTS OF BOTH COPIES
     output wire                   tag_wr_en,
     output wire [      SET_W-1:0] tag_wr_addr,
-    output wire [          287:0] tag_wr_data,
+    output wire [          223:0] tag_wr_data,
     output wire [            7:0] data_wr_en,
     output wire [      SET_W-1:0] data_wr_addr,
     output wire [          129:0] data_wr_data,
@@ -63,8 +63,7 @@ module rrm_hcache_update #(
   localparam [AGE_W-1:0] AGE_OLDEST = 3'd7;
   localparam integer TAG_VALID_BIT = 0;
   localparam integer TAG_KEY_LSB = 1;
-  localparam integer TAG_GEN_LSB = TAG_KEY_LSB + RRM_KEY_W;
-  localparam integer TAG_PARITY_BIT = TAG_GEN_LSB + RRM_BLKGEN_W;
+  localparam integer TAG_PARITY_BIT = TAG_KEY_LSB + RRM_KEY_W;
   localparam integer TAG_WAY_W = TAG_PARITY_BIT + 1;
   localparam integer TAG_LINE_W = WAYS * TAG_WAY_W;
   localparam integer LINE_W = TAG_LINE_W + WAYS * AGE_W;
@@ -477,7 +476,7 @@ module rrm_hcache_update #(
   end
 
   assign new_word = {new_parity, new_conf, new_pt_valid, new_offsets};
-  assign new_tag  = {^{gen_now, c_key_reg, 1'b1}, gen_now, c_key_reg, 1'b1};
+  assign new_tag  = {^{c_key_reg, 1'b1}, c_key_reg, 1'b1};
 
   // NEW LINE
   reg  [  WAYS-1:0] clear_ways;

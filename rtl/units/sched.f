@@ -1,4 +1,6 @@
 rtl/units/rrm_die_track.v
 rtl/units/rrm_die_queue.v
 rtl/units/rrm_die_enqueue.v
+rtl/units/rrm_die_state.v
+rtl/units/rrm_die_pick.v
 rtl/units/rrm_die_sched.v

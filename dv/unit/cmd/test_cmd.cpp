@@ -331,6 +331,25 @@ class Bench {
     drive();
     top_->eval();
 
+    // DRAIN TIME
+    // An op counts its beats still to send, except in the cycle after its
+    // acceptance, when its type gives the count. One cycle more when that op
+    // is the only one held, because the queue ahead of it is empty.
+    {
+      unsigned drain = 0;
+      for (size_t i = 0; i < expected_.size(); ++i) {
+        const Expected& e = expected_[i];
+        if (e.accept_cycle + 1 == cycle) {
+          const unsigned type = (e.beats.front().user >> 17) & 7;
+          drain += (type == kTypeDataOut || type == kTypeRestore) ? 2 : 1;
+          if (i == 0) ++drain;
+        } else {
+          drain += unsigned(e.beats.size()) - (i == 0 ? beat_index_ : 0);
+        }
+      }
+      count.check(top_->cmd_drain == drain, "cmd_drain follows the beats held");
+    }
+
     // REQUEST SIDE
     const bool ready_expected = outstanding_ < kQueueCredits;
     count.check(bool(top_->opq_ready) == ready_expected, "opq_ready follows credits");

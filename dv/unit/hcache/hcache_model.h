@@ -35,7 +35,6 @@ struct Update {
 struct Way {
   bool valid = false;
   uint32_t key = 0;
-  uint8_t blkgen = 0;
   std::array<uint8_t, kLevels> offsets{};
   uint8_t pt_valid = 0;
   uint8_t conf = 0;
@@ -181,7 +180,6 @@ class CacheModel {
       way.conf = same ? uint8_t(std::min(way.conf + 1, kConfMax)) : uint8_t(1);
       way.valid = true;
       way.key = u.key.packed();
-      way.blkgen = g;
       way.last_use = ++use_clock_;
       way.data_bad_a = false;
       way.data_bad_b = false;

@@ -33,7 +33,7 @@ namespace {
 
 constexpr int kCacheSets = HCACHE_SETS;
 constexpr int kSweepCycles = 2048;
-constexpr int kTagWayBits = 33;
+constexpr int kTagWayBits = 25;
 // An op accepted in cycle a writes in cycle a+3 at the earliest, and a lookup
 // sees a write of its own cycle or later as old. Queueing can push the write
 // out, and this bound covers a full queue of erases.
@@ -779,7 +779,7 @@ bool test_parity_tag_a(Bench& b) {
   Key k = fill_set(b, 21, keys);
   uint32_t si = b.model().set_index(k);
   int way = b.model().way_of(k);
-  b.flip(kArrayTagA, 0, si, way * kTagWayBits + 26);
+  b.flip(kArrayTagA, 0, si, way * kTagWayBits + 20);
   LookupResult r = lookup_now(b, k, 1);
   b.check(!r.hit && r.parity_error, "corrupt tag A not a parity miss");
   b.drain();
@@ -816,7 +816,7 @@ bool test_parity_tag_b(Bench& b) {
   Key k = fill_set(b, 23, keys);
   uint32_t si = b.model().set_index(k);
   int way = b.model().way_of(k);
-  b.flip(kArrayTagB, 0, si, way * kTagWayBits + 30);
+  b.flip(kArrayTagB, 0, si, way * kTagWayBits + 22);
   b.check(lookup_now(b, k, 1).hit, "copy A lookup hurt by a copy B fault");
   b.push_update(make_update(keys[8], 1, kPtLevels[1], 9));
   b.drain();
@@ -990,6 +990,130 @@ bool test_erase_lookup_window(Bench& b) {
   return finish(b, ok);
 }
 
+// Erases of other blocks bump every generation slot, the warm entries' slots
+// included, and must leave the entries valid. A job that looks up after those
+// erases reads the moved generation, so its update is kept.
+bool test_unrelated_erases_keep_entries(Bench& b) {
+  CacheModel& m = b.model();
+  const int warm_count = 64;
+  const int pt = 2;
+  bool ok = true;
+
+  // Warm entries of different blocks, never more than a set holds.
+  std::vector<Key> warm;
+  std::vector<int> set_fill(m.sets(), 0);
+  for (int i = 0; int(warm.size()) < warm_count; ++i) {
+    Key k{(i * 37) % 128, (300 + i * 211) % (1 << 14), i % 4};
+    if (set_fill[m.set_index(k)] == kWays) continue;
+    ++set_fill[m.set_index(k)];
+    warm.push_back(k);
+  }
+  auto is_warm_block = [&](int die, int block) {
+    for (const Key& k : warm) {
+      if (k.die == die && k.block == block) return true;
+    }
+    return false;
+  };
+  for (int i = 0; i < warm_count; ++i) b.push_update(make_update(warm[i], pt, kPtLevels[pt], i));
+  b.drain();
+  std::vector<uint8_t> warm_gen;
+  for (const Key& k : warm) {
+    b.check(lookup_now(b, k, pt).hit, "warm entry missing before the erases");
+    warm_gen.push_back(m.gen_of(k));
+  }
+
+  // One erase of another block for every generation slot.
+  std::vector<Key> erased(hcache::kGenEntries);
+  std::vector<bool> found(hcache::kGenEntries, false);
+  int slots = 0;
+  for (int die = 0; die < 128 && slots < hcache::kGenEntries; ++die) {
+    for (int block = 0; block < (1 << 14) && slots < hcache::kGenEntries; ++block) {
+      Key k{die, block, 0};
+      const uint32_t gi = m.gen_index(k);
+      if (found[gi] || is_warm_block(die, block)) continue;
+      found[gi] = true;
+      erased[gi] = k;
+      ++slots;
+    }
+  }
+  b.check(slots == hcache::kGenEntries, "no block found for some generation slot");
+  const uint64_t drops_before = b.counts().drops_seen;
+  for (const Key& k : erased) b.push_erase(k);
+  b.drain(30000);
+  int moved = 0;
+  for (size_t i = 0; i < warm.size(); ++i) moved += m.gen_of(warm[i]) != warm_gen[i];
+  b.check(moved == warm_count, "an erase missed the generation slot of a warm entry");
+
+  // Every warm entry hits, and each job updates with the generation it read.
+  // Hits and generations are taken from the design's results.
+  int hits = 0;
+  for (int i = 0; i < warm_count; ++i) {
+    b.clear_seen_lookups();
+    lookup_now(b, warm[i], pt);
+    const LookupResult r = b.seen_lookups().back().result;
+    if (r.hit) ++hits;
+    b.push_update(make_update(warm[i], pt, kPtLevels[pt], 100 + i, r.blkgen));
+  }
+  b.drain();
+  if (hits != warm_count) {
+    b.error("%d of %d warm entries hit after 2048 unrelated erases", hits, warm_count);
+    ok = false;
+  }
+  const uint64_t job_drops = b.counts().drops_seen - drops_before;
+  if (job_drops != 0) {
+    b.error("%" PRIu64 " updates of jobs whose blocks were not erased were dropped", job_drops);
+    ok = false;
+  }
+  for (int i = 0; i < warm_count; ++i) {
+    b.clear_seen_lookups();
+    lookup_now(b, warm[i], pt);
+    const LookupResult r = b.seen_lookups().back().result;
+    const Update u = make_update(warm[i], pt, kPtLevels[pt], 100 + i);
+    bool applied = r.hit;
+    for (int l = 0; l < kLevels; ++l) {
+      if (((kPtLevels[pt] >> l) & 1u) && r.offsets[l] != u.offsets[l]) applied = false;
+    }
+    if (!applied) {
+      b.error("update of warm entry %d not applied", i);
+      ok = false;
+    }
+  }
+
+  // A job looks up, then another block of its generation slot is erased, then
+  // the job updates. The slot moved, so the update is dropped although the
+  // job's own block was not erased, and the entry keeps its old offsets.
+  const Key& k = warm[0];
+  b.clear_seen_lookups();
+  lookup_now(b, k, pt);
+  const LookupResult before = b.seen_lookups().back().result;
+  Key other{};
+  bool other_found = false;
+  for (int die = 127; die >= 0 && !other_found; --die) {
+    for (int block = (1 << 14) - 1; block >= 0 && !other_found; --block) {
+      if (m.gen_index(Key{die, block, 0}) != m.gen_index(k) || is_warm_block(die, block)) continue;
+      other = Key{die, block, 0};
+      other_found = true;
+    }
+  }
+  b.check(other_found, "no other block shares the generation slot");
+  const uint64_t shared_before = b.counts().drops_seen;
+  b.push_erase(other);
+  b.drain();
+  b.push_update(make_update(k, pt, kPtLevels[pt], 200, before.blkgen));
+  b.drain();
+  const bool dropped = b.counts().drops_seen != shared_before;
+  b.clear_seen_lookups();
+  lookup_now(b, k, pt);
+  const LookupResult after = b.seen_lookups().back().result;
+  b.check(after.hit && after.offsets == before.offsets, "entry changed by the erase of another block");
+  std::printf("  %d of %d warm entries hit after %d erases of other blocks, %" PRIu64 " job updates dropped\n",
+              hits, warm_count, hcache::kGenEntries, job_drops);
+  std::printf("  update of die %d block %d after an erase of die %d block %d in its generation slot: %s\n",
+              k.die, k.block, other.die, other.block,
+              dropped ? "dropped (the slot is shared, known limitation)" : "applied");
+  return finish(b, ok);
+}
+
 // Random traffic with both readies checked against flips of both valids in every cycle.
 bool test_ready_independent_of_valid(Bench& b) {
   b.set_probe_readies(true);
@@ -1032,6 +1156,7 @@ int main(int argc, char** argv) {
       {"sustained_throughput", test_sustained},
       {"erase_lookup_window", test_erase_lookup_window},
       {"ready_independent_of_valid", test_ready_independent_of_valid},
+      {"unrelated_erases_keep_entries", test_unrelated_erases_keep_entries},
   };
   const char* only = std::getenv("HCACHE_TEST");
   std::string coverage_file = "coverage.dat";

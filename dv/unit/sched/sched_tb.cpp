@@ -210,6 +210,8 @@ class Env {
   int soft_pct = 0;
   int offset_variants = 3;
   int force_bank = -1;
+  int active_bank = 0;
+  int cmd_drain = 0;
   std::vector<int> held_dies;
 
   // Results
@@ -546,6 +548,8 @@ class Env {
     d->cfg_op_timeout = cfg_op_timeout;
     d->cfg_dec_deadline = cfg_dec_deadline;
     d->cfg_auto_restore = cfg_auto_restore;
+    d->active_bank = active_bank;
+    d->cmd_drain = cmd_drain;
     d->usec_tick = (cycle % kUsecPeriod) == 0;
     if (d->usec_tick) usec_ = (usec_ + 1) & 0xFFFFF;
     d->usec_now = static_cast<uint32_t>(usec_);
@@ -1524,6 +1528,70 @@ void test_restore() {
   report("restore_firmware_and_auto", env, ok);
 }
 
+// A RESTORE belongs to no job and takes the bank that is active when it issues.
+void test_restore_active_bank() {
+  Env env(31);
+  env.policy_auto = false;
+  env.force_bank = 1;
+  env.reset();
+  env.active_bank = 1;
+  env.die_command(7, CMD_RESTORE);
+  env.run(30);
+  const Op* idle_restore = nullptr;
+  for (const Op& op : env.op_log)
+    if (op.type == OP_RESTORE && op.die == 7) idle_restore = &op;
+  bool ok = idle_restore && idle_restore->bank == 1;
+  // Asked for while a job of bank 1 holds the die, issued after a commit to bank 0
+  env.held_dies.push_back(9);
+  int ctx = env.start_job(9, true, 0, flat_offsets(2), 1);
+  env.run(20);
+  env.die_command(9, CMD_RESTORE);
+  env.run(10);
+  env.active_bank = 0;
+  uint64_t commit_cycle = env.cycle;
+  env.release_held(9);
+  env.run_until([&] { return !env.job(ctx).step_open; }, 400);
+  env.run(40);
+  const Op* held_restore = nullptr;
+  for (const Op& op : env.op_log)
+    if (op.type == OP_RESTORE && op.die == 9) held_restore = &op;
+  bool job_bank = true;
+  for (const Op& op : env.op_log)
+    if (op.ctx == ctx && op.bank != 1) job_bank = false;
+  ok = ok && held_restore && held_restore->cycle > commit_cycle && held_restore->bank == 0 && job_bank &&
+       env.job(ctx).last_result == SR_DONE;
+  char note[120];
+  std::snprintf(note, sizeof(note), "idle die bank %d, after the job bank %d", idle_restore ? idle_restore->bank : -1,
+                held_restore ? held_restore->bank : -1);
+  report("restore_active_bank", env, ok, note);
+}
+
+// Other picks wait while the command builder's drain time leaves a first op no room.
+// At a drain of 5 cycles a one-beat op may still go and a DATA_OUT may not, at 7
+// only first ops go, and at 4 everything goes.
+void test_drain_limit() {
+  Env env(32);
+  env.policy_auto = false;
+  env.force_bank = 0;
+  env.reset();
+  env.cmd_drain = 5;
+  int ctx = env.start_job(4, true, 1, flat_offsets(3), 0x3);
+  env.run(120);
+  std::string held = trace_text(ops_of(env, ctx));
+  bool ok = ops_of(env, ctx) == std::vector<int>{OP_SET, OP_READ} && env.job(ctx).step_open;
+  env.cmd_drain = 7;
+  int other = env.start_job(5, true, 1, flat_offsets(3), 0x1);
+  env.run(120);
+  std::string blocked = trace_text(ops_of(env, other));
+  ok = ok && ops_of(env, other) == std::vector<int>{OP_SET} && ops_of(env, ctx).size() == 2;
+  env.cmd_drain = 4;
+  env.run_until([&] { return !env.job(ctx).step_open && !env.job(other).step_open; }, 400);
+  ok = ok && env.job(ctx).last_result == SR_DONE && env.job(other).last_result == SR_DONE &&
+       ops_of(env, ctx) == std::vector<int>{OP_SET, OP_READ, OP_DATA_OUT} &&
+       ops_of(env, other) == std::vector<int>{OP_SET, OP_READ, OP_DATA_OUT};
+  report("drain_limit", env, ok, "drain 5: " + held + " | drain 7, new job: " + blocked);
+}
+
 // Review row 13: first op latency under background traffic
 void test_latency_loaded() {
   Env env(26);
@@ -1844,9 +1912,11 @@ int main(int argc, char** argv) {
   test_soft();
   test_invalidate_during_set();
   test_restore();
+  test_restore_active_bank();
   test_latency_loaded();
   test_first_age();
   test_first_rate();
+  test_drain_limit();
   test_reset_midway();
   test_invalidate_at_release();
   test_removal_step_in_policy_queue();

@@ -1,0 +1,554 @@
+// Die picker, issue stage and op request register of the die scheduler.
+module rrm_die_pick #(
+    parameter integer DIE_COUNT = 128,
+    parameter integer CTX_TOTAL = 272,
+    parameter integer DIE_IDX_W = (DIE_COUNT > 1) ? $clog2(DIE_COUNT) : 1,
+    parameter integer CTX_IDX_W = $clog2(CTX_TOTAL)
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // DESCRIPTOR BANK BITS
+    input wire       desc_wr_valid,
+    input wire [8:0] desc_wr_ctx,
+    input wire       desc_wr_bank,
+
+    // TABLE WRITES
+    input wire        tbl_wr_valid,
+    input wire        tbl_wr_bank,
+    input wire [15:0] tbl_wr_addr,
+    input wire [31:0] tbl_wr_data,
+
+    // ENQUEUE RECORD
+    input wire         enq_valid,
+    input wire [  8:0] enq_ctx,
+    input wire [  3:0] enq_gen,
+    input wire [  5:0] enq_step,
+    input wire [  1:0] enq_pt,
+    input wire [104:0] enq_offsets,
+    input wire [  3:0] enq_mask,
+    input wire [  3:0] enq_syn_mask,
+    input wire         enq_soft,
+    input wire [  2:0] enq_senses,
+    input wire [ 11:0] enq_slots,
+    input wire [ 15:0] enq_slot_gens,
+
+    // DIE STATE
+    input wire [DIE_COUNT-1:0] own_state,
+    input wire [DIE_COUNT-1:0] pipe_state,
+    input wire [DIE_COUNT-1:0] wait_state,
+    input wire [DIE_COUNT-1:0] out_of_service,
+    input wire [DIE_COUNT-1:0] taint_state,
+    input wire [DIE_COUNT-1:0] fresh_state,
+    input wire [DIE_COUNT-1:0] restore_request,
+    input wire [DIE_COUNT-1:0] burst_full,
+    input wire [DIE_COUNT-1:0] phase_state,
+    input wire [DIE_COUNT-1:0] nonzero_known,
+    input wire [DIE_COUNT-1:0] host_valid,
+    input wire [DIE_COUNT-1:0] bg_valid,
+    input wire [DIE_COUNT-1:0] rm_block,
+
+    // PICK
+    output wire                 pick_fire,
+    output wire [DIE_IDX_W-1:0] pick_die,
+    output wire                 pick_new,
+    output wire                 pick_restore,
+    output wire                 pick_drain,
+    output wire                 pick_bg,
+    output wire                 pop_valid,
+    input  wire [          8:0] pop_ctx,
+    input  wire [          8:0] pick_own_ctx,
+
+    // ISSUE STAGE
+    output wire                 issue_valid,
+    output wire [DIE_IDX_W-1:0] issue_die,
+    output wire [          8:0] issue_ctx,
+    output wire                 issue_restore,
+    output wire                 issue_is_job,
+    output wire                 issue_done,
+    output wire                 issue_op_fire,
+    output wire                 issue_release,
+    output wire [          2:0] issue_type,
+    output wire [          3:0] issue_gen,
+    output wire [          5:0] issue_step,
+    output wire                 issue_soft,
+    output wire [          3:0] issue_mask,
+    output wire [          2:0] issue_senses,
+    output wire [          3:0] issue_seq,
+    output wire [         15:0] issue_deadline,
+    output wire [         14:0] issue_level_mask,
+    output wire [        104:0] issue_offsets,
+
+    // RECORD OF THE ISSUE DIE
+    input wire [ 2:0] issue_die_sense,
+    input wire [ 1:0] issue_die_codeword,
+    input wire [ 3:0] issue_die_seq,
+    input wire [15:0] issue_die_deadline,
+    input wire        issue_die_data_out,
+    input wire        issue_die_issued,
+
+    // TRACKER
+    input  wire         issue_match,
+    output wire         issue_set_valid,
+    output wire [ 14:0] issue_set_mask,
+    output wire [104:0] issue_set_offsets,
+
+    // ISSUE EVENTS
+    output wire        issue_ev_valid,
+    input  wire        issue_ev_grant,
+    output wire [ 8:0] issue_ev_ctx,
+    output wire [ 3:0] issue_ev_gen,
+    output wire [ 5:0] issue_ev_step,
+    output wire [15:0] issue_ev_deadline,
+    output wire        issue_ev_data_out,
+    output wire        issue_ev_issued,
+    output wire [ 2:0] issue_ev_result,
+
+    // OP REQUESTS
+    output wire         opq_valid,
+    input  wire         opq_ready,
+    output wire [  8:0] opq_ctx,
+    output wire [  3:0] opq_gen,
+    output wire [  3:0] opq_seq,
+    output wire [  2:0] opq_type,
+    output wire [  6:0] opq_die,
+    output wire [  1:0] opq_pt,
+    output wire         opq_bank,
+    output wire [  5:0] opq_step,
+    output wire [104:0] opq_offsets,
+    output wire [  3:0] opq_mask,
+    output wire [  3:0] opq_syn_mask,
+    output wire         opq_soft,
+    output wire [  2:0] opq_slot,
+    output wire [  3:0] opq_slot_gen,
+    output wire [  2:0] opq_sense,
+    output wire [ 15:0] opq_deadline,
+
+    // DRAIN TIME OF THE COMMAND BUILDER
+    input wire [2:0] cmd_drain,
+
+    // CONFIGURATION AND TIME
+    input wire        active_bank,
+    input wire [ 7:0] cfg_first_age,
+    input wire [15:0] cfg_dec_deadline,
+    input wire        cfg_auto_restore,
+    input wire [15:0] usec_low
+);
+
+  `include "rrm_defs.vh"
+
+  // STEP STORE WORD
+  localparam integer ST_OFFSETS_LSB = 0;
+  localparam integer ST_MASK_LSB = ST_OFFSETS_LSB + RRM_OFFSETS_W;
+  localparam integer ST_SYN_LSB = ST_MASK_LSB + RRM_CW_COUNT;
+  localparam integer ST_STEP_LSB = ST_SYN_LSB + RRM_CW_COUNT;
+  localparam integer ST_SOFT_BIT = ST_STEP_LSB + RRM_STEP_W;
+  localparam integer ST_SENSES_LSB = ST_SOFT_BIT + 1;
+  localparam integer ST_SLOTS_LSB = ST_SENSES_LSB + RRM_SENSE_W;
+  localparam integer ST_SLOTGENS_LSB = ST_SLOTS_LSB + RRM_CW_COUNT * RRM_SLOT_W;
+  localparam integer ST_PT_LSB = ST_SLOTGENS_LSB + RRM_CW_COUNT * RRM_SLOTGEN_W;
+  localparam integer ST_GEN_LSB = ST_PT_LSB + RRM_PT_W;
+  localparam integer ST_W = ST_GEN_LSB + RRM_GEN_W;
+
+  // ISSUE KINDS
+  localparam [1:0] KIND_NEW = 2'd0;
+  localparam [1:0] KIND_CONT = 2'd1;
+  localparam [1:0] KIND_RESTORE = 2'd2;
+  localparam [1:0] KIND_DRAIN = 2'd3;
+
+  // DRAIN LIMIT
+  // Cycles from a pick until m_op has sent everything picked so far, with one beat per
+  // cycle and each op no earlier than its stage allows. A first op picked in the next
+  // cycle reaches m_op in cycle 10 of its request budget while this is seven or less. The
+  // limit is six, because a full command builder can stall the issue stage for a cycle
+  // and a first op that misses that cycle may also lose one to another first op.
+  localparam integer DRAIN_W = 4;
+  localparam [DRAIN_W-1:0] DRAIN_LIMIT = 4'd6;
+  localparam [DRAIN_W-1:0] OPQ_AT = 4'd2;
+  localparam [DRAIN_W-1:0] ISSUE_AT = 4'd3;
+  localparam [DRAIN_W-1:0] PICK_AT = 4'd4;
+  localparam [DRAIN_W-1:0] BEAT_ONE = 4'd1;
+  localparam [DRAIN_W-1:0] BEAT_TWO = 4'd2;
+
+  localparam [RRM_LEVELS-1:0] ALL_LEVELS = {RRM_LEVELS{1'b1}};
+  localparam [RRM_SEQ_W-1:0] SEQ_ONE = 1;
+
+  // DESCRIPTOR BANK AND LEVEL MAP
+
+  reg  [          CTX_TOTAL-1:0] bank_reg;
+  wire [RRM_LEVELS*RRM_PT_W-1:0] level_pt [0:1];
+
+  always @(posedge clk) begin
+    if (desc_wr_valid) begin
+      bank_reg[desc_wr_ctx[CTX_IDX_W-1:0]] <= desc_wr_bank;
+    end
+  end
+
+  genvar level;
+  generate
+    for (level = 0; level < RRM_LEVELS; level = level + 1) begin : g_level_map
+      localparam [15:0] LEVEL_ADDR = RRM_TBL_LEVEL_MAP + 4 * level;
+      reg [RRM_PT_W-1:0] bank0_reg;
+      reg [RRM_PT_W-1:0] bank1_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          bank0_reg <= {RRM_PT_W{1'b0}};
+          bank1_reg <= {RRM_PT_W{1'b0}};
+        end else if (tbl_wr_valid && (tbl_wr_addr == LEVEL_ADDR)) begin
+          if (tbl_wr_bank) begin
+            bank1_reg <= tbl_wr_data[RRM_LMAP_PT_LSB+:RRM_PT_W];
+          end else begin
+            bank0_reg <= tbl_wr_data[RRM_LMAP_PT_LSB+:RRM_PT_W];
+          end
+        end
+      end
+
+      assign level_pt[0][level*RRM_PT_W+:RRM_PT_W] = bank0_reg;
+      assign level_pt[1][level*RRM_PT_W+:RRM_PT_W] = bank1_reg;
+    end
+  endgenerate
+
+  // STEP STORE
+
+  wire [     ST_W-1:0] enq_word;
+  wire                 store_rd_en;
+  wire [RRM_CTX_W-1:0] store_rd_ctx;
+  wire [     ST_W-1:0] store_rd_data;
+
+  assign enq_word = {
+    enq_gen,
+    enq_pt,
+    enq_slot_gens,
+    enq_slots,
+    enq_senses,
+    enq_soft,
+    enq_step,
+    enq_syn_mask,
+    enq_mask,
+    enq_offsets
+  };
+
+  rrm_ram_1r1w #(
+      .WIDTH (ST_W),
+      .DEPTH (CTX_TOTAL),
+      .ADDR_W(CTX_IDX_W)
+  ) u_step_store (
+      .clk    (clk),
+      .rd_en  (store_rd_en),
+      .rd_addr(store_rd_ctx[CTX_IDX_W-1:0]),
+      .rd_data(store_rd_data),
+      .wr_en  (enq_valid),
+      .wr_addr(enq_ctx[CTX_IDX_W-1:0]),
+      .wr_data(enq_word)
+  );
+
+  // STAGE REGISTERS
+
+  reg                        issue_valid_reg;
+  reg  [      DIE_IDX_W-1:0] issue_die_reg;
+  reg  [      RRM_CTX_W-1:0] issue_ctx_reg;
+  reg  [                1:0] issue_kind_reg;
+  reg                        issue_two_reg;
+
+  reg                        opq_valid_reg;
+  reg                        opq_two_reg;
+  reg  [      RRM_CTX_W-1:0] opq_ctx_reg;
+  reg  [      RRM_GEN_W-1:0] opq_gen_reg;
+  reg  [      RRM_SEQ_W-1:0] opq_seq_reg;
+  reg  [  RRM_OP_TYPE_W-1:0] opq_type_reg;
+  reg  [      DIE_IDX_W-1:0] opq_die_reg;
+  reg  [       RRM_PT_W-1:0] opq_pt_reg;
+  reg                        opq_bank_reg;
+  reg  [     RRM_STEP_W-1:0] opq_step_reg;
+  reg  [  RRM_OFFSETS_W-1:0] opq_offsets_reg;
+  reg  [   RRM_CW_COUNT-1:0] opq_mask_reg;
+  reg  [   RRM_CW_COUNT-1:0] opq_syn_mask_reg;
+  reg                        opq_soft_reg;
+  reg  [     RRM_SLOT_W-1:0] opq_slot_reg;
+  reg  [  RRM_SLOTGEN_W-1:0] opq_slot_gen_reg;
+  reg  [    RRM_SENSE_W-1:0] opq_sense_reg;
+  reg  [RRM_USEC_PORT_W-1:0] opq_deadline_reg;
+
+  // PICKER
+
+  wire [      DIE_COUNT-1:0] idle;
+  wire [      DIE_COUNT-1:0] use_bg;
+  wire [      DIE_COUNT-1:0] queue_any;
+  wire [      DIE_COUNT-1:0] restore_want;
+  wire [      DIE_COUNT-1:0] eligible_cont;
+  wire [      DIE_COUNT-1:0] eligible;
+  wire [      DIE_COUNT-1:0] eligible_first;
+  wire [      DIE_COUNT-1:0] two_beat;
+  wire [      DIE_COUNT-1:0] beat_room;
+  wire [      DIE_COUNT-1:0] first_grant;
+  wire [      DIE_COUNT-1:0] normal_grant;
+  wire [      DIE_COUNT-1:0] grant;
+  wire                       first_any;
+  wire [      DIE_COUNT-1:0] eligible_other;
+  wire                       other_any;
+  wire                       other_wait;
+  wire                       use_first;
+  wire                       pick_cont;
+  wire [                1:0] pick_kind;
+  wire [      RRM_CTX_W-1:0] pick_ctx;
+  reg  [      DIE_IDX_W-1:0] grant_index;
+  reg  [                7:0] first_age_reg;
+  wire                       issue_free;
+  wire [        DRAIN_W-1:0] drain_opq;
+  wire [        DRAIN_W-1:0] drain_issue;
+  wire [        DRAIN_W-1:0] drain_pick;
+  wire                       room_one;
+  wire                       room_two;
+
+  genvar die;
+  generate
+    for (die = 0; die < DIE_COUNT; die = die + 1) begin : g_eligible
+      assign use_bg[die] = bg_valid[die] && (!host_valid[die] || burst_full[die]);
+      assign eligible_first[die] = eligible[die] && idle[die] && fresh_state[die] &&
+          !out_of_service[die] && !restore_want[die];
+    end
+  endgenerate
+
+  assign idle = ~own_state & ~pipe_state & ~wait_state;
+  assign queue_any = host_valid | bg_valid;
+  assign restore_want = ~out_of_service &
+      (restore_request | ({DIE_COUNT{cfg_auto_restore}} & nonzero_known & ~queue_any));
+  assign eligible_cont = own_state & ~pipe_state & ~wait_state & ~out_of_service;
+  assign eligible = (eligible_cont | (idle & (restore_want | queue_any))) & ~rm_block;
+
+  // Drain limit for other picks
+  // First ops are never held here, and a drained or tainted job counts as one beat.
+  assign two_beat = (eligible_cont & phase_state) | (~eligible_cont & restore_want);
+  assign drain_opq = !opq_valid_reg ? {1'b0, cmd_drain} :
+      (({1'b0, cmd_drain} > OPQ_AT) ? {1'b0, cmd_drain} : OPQ_AT) +
+      (opq_two_reg ? BEAT_TWO : BEAT_ONE);
+  assign drain_issue = !issue_valid_reg ? drain_opq :
+      ((drain_opq > ISSUE_AT) ? drain_opq : ISSUE_AT) + (issue_two_reg ? BEAT_TWO : BEAT_ONE);
+  assign drain_pick = (drain_issue > PICK_AT) ? drain_issue : PICK_AT;
+  assign room_one = (drain_pick + BEAT_ONE <= DRAIN_LIMIT);
+  assign room_two = (drain_pick + BEAT_TWO <= DRAIN_LIMIT);
+  assign beat_room = {DIE_COUNT{room_two}} | ({DIE_COUNT{room_one}} & ~two_beat);
+
+  // Other dies held by the drain limit still age the first ops, and once the bound is
+  // reached the picker waits for the limit rather than take another first op.
+  assign eligible_other = eligible & ~eligible_first & beat_room;
+  assign other_wait = |(eligible & ~eligible_first);
+  assign use_first = first_any && ((first_age_reg < cfg_first_age) || !other_wait);
+  assign grant = use_first ? first_grant : normal_grant;
+  assign pick_fire = (use_first || other_any) && issue_free;
+
+  rrm_rr_arb #(
+      .N(DIE_COUNT)
+  ) u_first_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (eligible_first),
+      .advance    (pick_fire && use_first),
+      .grant      (first_grant),
+      .grant_valid(first_any)
+  );
+
+  rrm_rr_arb #(
+      .N(DIE_COUNT)
+  ) u_normal_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (eligible_other),
+      .advance    (pick_fire && !use_first),
+      .grant      (normal_grant),
+      .grant_valid(other_any)
+  );
+
+  // Bounded priority of first ops
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      first_age_reg <= 8'd0;
+    end else if (pick_fire) begin
+      if (!use_first) begin
+        first_age_reg <= 8'd0;
+      end else if (other_wait && (first_age_reg != 8'hFF)) begin
+        first_age_reg <= first_age_reg + 8'd1;
+      end
+    end
+  end
+
+  integer grant_bit;
+  always @(*) begin
+    grant_index = {DIE_IDX_W{1'b0}};
+    for (grant_bit = 0; grant_bit < DIE_COUNT; grant_bit = grant_bit + 1) begin
+      if (grant[grant_bit]) begin
+        grant_index = grant_index | grant_bit[DIE_IDX_W-1:0];
+      end
+    end
+  end
+
+  assign pick_die = grant_index;
+  assign pick_cont = eligible_cont[pick_die];
+  assign pick_restore = !pick_cont && restore_want[pick_die];
+  assign pick_bg = use_bg[pick_die];
+  assign pick_kind = pick_cont ? KIND_CONT : pick_restore ? KIND_RESTORE :
+      out_of_service[pick_die] ? KIND_DRAIN : KIND_NEW;
+  assign pick_new = (pick_kind == KIND_NEW);
+  assign pick_drain = (pick_kind == KIND_DRAIN);
+  assign pop_valid = pick_fire && !pick_cont && !pick_restore;
+  assign pick_ctx = pick_cont ? pick_own_ctx : pop_ctx;
+  assign store_rd_en = pick_fire && !pick_restore;
+  assign store_rd_ctx = pick_ctx;
+
+  // ISSUE
+
+  wire [              RRM_CW_COUNT-1:0] issue_syn_mask;
+  wire [   RRM_CW_COUNT*RRM_SLOT_W-1:0] issue_slots;
+  wire [RRM_CW_COUNT*RRM_SLOTGEN_W-1:0] issue_slot_gens;
+  wire [                  RRM_PT_W-1:0] issue_pt;
+  wire                                  issue_bank;
+  wire                                  issue_tainted;
+  wire                                  issue_is_op;
+  wire                                  issue_is_set;
+  wire                                  issue_data_out;
+  wire                                  opq_load_ok;
+
+  assign issue_offsets = store_rd_data[ST_OFFSETS_LSB+:RRM_OFFSETS_W];
+  assign issue_mask = store_rd_data[ST_MASK_LSB+:RRM_CW_COUNT];
+  assign issue_syn_mask = store_rd_data[ST_SYN_LSB+:RRM_CW_COUNT];
+  assign issue_step = store_rd_data[ST_STEP_LSB+:RRM_STEP_W];
+  assign issue_soft = store_rd_data[ST_SOFT_BIT];
+  assign issue_senses = store_rd_data[ST_SENSES_LSB+:RRM_SENSE_W];
+  assign issue_slots = store_rd_data[ST_SLOTS_LSB+:RRM_CW_COUNT*RRM_SLOT_W];
+  assign issue_slot_gens = store_rd_data[ST_SLOTGENS_LSB+:RRM_CW_COUNT*RRM_SLOTGEN_W];
+  assign issue_pt = store_rd_data[ST_PT_LSB+:RRM_PT_W];
+  assign issue_gen = store_rd_data[ST_GEN_LSB+:RRM_GEN_W];
+  assign issue_bank = bank_reg[issue_ctx_reg[CTX_IDX_W-1:0]];
+
+  generate
+    for (level = 0; level < RRM_LEVELS; level = level + 1) begin : g_issue_levels
+      assign issue_level_mask[level] = (level_pt[issue_bank][level*RRM_PT_W+:RRM_PT_W] == issue_pt);
+    end
+  endgenerate
+
+  assign issue_valid = issue_valid_reg;
+  assign issue_die = issue_die_reg;
+  assign issue_ctx = issue_ctx_reg;
+  assign issue_restore = (issue_kind_reg == KIND_RESTORE);
+  assign issue_is_job = (issue_kind_reg == KIND_NEW) || (issue_kind_reg == KIND_CONT);
+  assign issue_tainted = issue_is_job && taint_state[issue_die_reg];
+  assign issue_is_op = issue_restore || (issue_is_job && !issue_tainted);
+  assign issue_type = issue_restore ? RRM_OP_RESTORE :
+      phase_state[issue_die_reg] ? RRM_OP_DATA_OUT :
+      !issue_match ? RRM_OP_SET_OFFSETS : issue_soft ? RRM_OP_SENSE : RRM_OP_READ;
+  assign issue_is_set = (issue_type == RRM_OP_SET_OFFSETS) || (issue_type == RRM_OP_RESTORE);
+  assign issue_data_out = (issue_type == RRM_OP_DATA_OUT);
+  assign issue_seq = issue_die_seq + SEQ_ONE;
+  assign issue_deadline = issue_data_out ? usec_low + cfg_dec_deadline : {RRM_USEC_PORT_W{1'b0}};
+
+  assign opq_load_ok = !opq_valid_reg || opq_ready;
+  assign issue_op_fire = issue_valid_reg && issue_is_op && opq_load_ok;
+  assign issue_ev_valid = issue_valid_reg && !issue_is_op;
+  assign issue_done = issue_op_fire || (issue_ev_valid && issue_ev_grant);
+  assign issue_release = issue_ev_valid && issue_ev_grant && issue_tainted;
+  assign issue_free = !issue_valid_reg || issue_done;
+
+  // A RESTORE writes every level with zero.
+  assign issue_set_valid = issue_op_fire && issue_is_set;
+  assign issue_set_mask = issue_restore ? ALL_LEVELS : issue_level_mask;
+  assign issue_set_offsets = issue_restore ? {RRM_OFFSETS_W{1'b0}} : issue_offsets;
+
+  // A drained job never had an op, and a tainted one reports the ops it had.
+  assign issue_ev_ctx = issue_ctx_reg;
+  assign issue_ev_gen = issue_gen;
+  assign issue_ev_step = issue_step;
+  assign issue_ev_deadline = (issue_kind_reg == KIND_DRAIN) ? {RRM_USEC_PORT_W{1'b0}} :
+      issue_die_deadline;
+  assign issue_ev_data_out = (issue_kind_reg != KIND_DRAIN) && issue_die_data_out;
+  assign issue_ev_issued = (issue_kind_reg != KIND_DRAIN) && issue_die_issued;
+  assign issue_ev_result = (issue_kind_reg == KIND_DRAIN) ? RRM_STEP_OP_TIMEOUT : RRM_STEP_TAINTED;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      issue_valid_reg <= 1'b0;
+    end else if (issue_free) begin
+      issue_valid_reg <= pick_fire;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pick_fire && issue_free) begin
+      issue_die_reg  <= pick_die;
+      issue_ctx_reg  <= pick_ctx;
+      issue_kind_reg <= pick_kind;
+      issue_two_reg  <= two_beat[pick_die];
+    end
+  end
+
+  // OP REQUEST REGISTER
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      opq_valid_reg <= 1'b0;
+    end else if (opq_load_ok) begin
+      opq_valid_reg <= issue_op_fire;
+    end
+  end
+
+  // A RESTORE belongs to no job and takes the templates of the bank active when it issues.
+  always @(posedge clk) begin
+    if (issue_op_fire) begin
+      opq_die_reg      <= issue_die_reg;
+      opq_type_reg     <= issue_type;
+      opq_two_reg      <= issue_data_out || issue_restore;
+      opq_seq_reg      <= issue_seq;
+      opq_deadline_reg <= issue_deadline;
+      if (issue_restore) begin
+        opq_ctx_reg      <= RRM_CTX_NONE;
+        opq_gen_reg      <= {RRM_GEN_W{1'b0}};
+        opq_pt_reg       <= {RRM_PT_W{1'b0}};
+        opq_bank_reg     <= active_bank;
+        opq_step_reg     <= {RRM_STEP_W{1'b0}};
+        opq_offsets_reg  <= {RRM_OFFSETS_W{1'b0}};
+        opq_mask_reg     <= {RRM_CW_COUNT{1'b0}};
+        opq_syn_mask_reg <= {RRM_CW_COUNT{1'b0}};
+        opq_soft_reg     <= 1'b0;
+        opq_slot_reg     <= {RRM_SLOT_W{1'b0}};
+        opq_slot_gen_reg <= {RRM_SLOTGEN_W{1'b0}};
+        opq_sense_reg    <= {RRM_SENSE_W{1'b0}};
+      end else begin
+        opq_ctx_reg      <= issue_ctx_reg;
+        opq_gen_reg      <= issue_gen;
+        opq_pt_reg       <= issue_pt;
+        opq_bank_reg     <= issue_bank;
+        opq_step_reg     <= issue_step;
+        opq_offsets_reg  <= issue_offsets;
+        opq_soft_reg     <= issue_soft;
+        opq_sense_reg    <= issue_die_sense;
+        opq_slot_reg     <= issue_slots[issue_die_codeword*RRM_SLOT_W+:RRM_SLOT_W];
+        opq_slot_gen_reg <= issue_slot_gens[issue_die_codeword*RRM_SLOTGEN_W+:RRM_SLOTGEN_W];
+        if (issue_soft && issue_data_out) begin
+          opq_mask_reg     <= {{(RRM_CW_COUNT - 1) {1'b0}}, 1'b1} << issue_die_codeword;
+          opq_syn_mask_reg <= {RRM_CW_COUNT{1'b0}};
+        end else begin
+          opq_mask_reg     <= issue_mask;
+          opq_syn_mask_reg <= issue_syn_mask;
+        end
+      end
+    end
+  end
+
+  assign opq_valid = opq_valid_reg;
+  assign opq_ctx = opq_ctx_reg;
+  assign opq_gen = opq_gen_reg;
+  assign opq_seq = opq_seq_reg;
+  assign opq_type = opq_type_reg;
+  assign opq_die = {{(RRM_DIE_W - DIE_IDX_W) {1'b0}}, opq_die_reg};
+  assign opq_pt = opq_pt_reg;
+  assign opq_bank = opq_bank_reg;
+  assign opq_step = opq_step_reg;
+  assign opq_offsets = opq_offsets_reg;
+  assign opq_mask = opq_mask_reg;
+  assign opq_syn_mask = opq_syn_mask_reg;
+  assign opq_soft = opq_soft_reg;
+  assign opq_slot = opq_slot_reg;
+  assign opq_slot_gen = opq_slot_gen_reg;
+  assign opq_sense = opq_sense_reg;
+  assign opq_deadline = opq_deadline_reg;
+
+endmodule

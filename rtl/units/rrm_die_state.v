@@ -1,0 +1,604 @@
+// Per-die state of the die scheduler: ownership, op record, status intake, op timers and die commands.
+module rrm_die_state #(
+    parameter integer DIE_COUNT = 128,
+    parameter integer DIE_IDX_W = (DIE_COUNT > 1) ? $clog2(DIE_COUNT) : 1
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // PICK
+    input  wire                 pick_fire,
+    input  wire [DIE_IDX_W-1:0] pick_die,
+    input  wire                 pick_new,
+    input  wire                 pick_restore,
+    input  wire                 pick_drain,
+    input  wire                 pick_bg,
+    input  wire [          8:0] pop_ctx,
+    output wire [          8:0] pick_own_ctx,
+
+    // ISSUE
+    input wire                 issue_done,
+    input wire                 issue_op_fire,
+    input wire                 issue_release,
+    input wire [DIE_IDX_W-1:0] issue_die,
+    input wire [          8:0] issue_ctx,
+    input wire                 issue_restore,
+    input wire                 issue_is_job,
+    input wire [          2:0] issue_type,
+    input wire [          3:0] issue_gen,
+    input wire [          5:0] issue_step,
+    input wire                 issue_soft,
+    input wire [          3:0] issue_mask,
+    input wire [          2:0] issue_senses,
+    input wire [          3:0] issue_seq,
+    input wire [         15:0] issue_deadline,
+    input wire [         14:0] issue_set_mask,
+
+    // RECORD OF THE ISSUE DIE
+    output wire [ 2:0] issue_die_sense,
+    output wire [ 1:0] issue_die_codeword,
+    output wire [ 3:0] issue_die_seq,
+    output wire [15:0] issue_die_deadline,
+    output wire        issue_die_data_out,
+    output wire        issue_die_issued,
+
+    // OP REQUEST HANDSHAKE AND OP SENT
+    input wire       opq_valid,
+    input wire       opq_ready,
+    input wire [6:0] opq_die,
+    input wire       op_sent_valid,
+    input wire [6:0] op_sent_die,
+
+    // FIRST STEPS AND QUEUES
+    input wire                 enq_first,
+    input wire [DIE_IDX_W-1:0] enq_die,
+    input wire [DIE_COUNT-1:0] bg_valid,
+
+    // OP STATUS
+    input  wire         s_opst_tvalid,
+    output wire         s_opst_tready,
+    input  wire [127:0] s_opst_tdata,
+
+    // DIE COMMANDS
+    input wire       die_cmd_valid,
+    input wire [6:0] die_cmd_die,
+    input wire [1:0] die_cmd_op,
+
+    // DIE STATE
+    output wire [DIE_COUNT-1:0] own_state,
+    output wire [DIE_COUNT-1:0] pipe_state,
+    output wire [DIE_COUNT-1:0] wait_state,
+    output wire [DIE_COUNT-1:0] out_of_service,
+    output wire [DIE_COUNT-1:0] taint_state,
+    output wire [DIE_COUNT-1:0] fresh_state,
+    output wire [DIE_COUNT-1:0] restore_request,
+    output wire [DIE_COUNT-1:0] burst_full,
+    output wire [DIE_COUNT-1:0] phase_state,
+
+    // OWNER OF THE DIE IN THE REMOVAL STAGE
+    input  wire [DIE_IDX_W-1:0] look_die,
+    output wire                 look_own,
+    output wire                 look_own_restore,
+    output wire [          8:0] look_own_ctx,
+
+    // TRACKER UPDATES
+    output wire                 track_ok_valid,
+    output wire                 track_error_valid,
+    output wire [DIE_IDX_W-1:0] status_die,
+    output wire [         14:0] status_set_mask,
+    output wire                 sweep_fire,
+    output wire [DIE_IDX_W-1:0] sweep_die,
+    output wire                 command_invalidate,
+    output wire [DIE_IDX_W-1:0] command_die,
+
+    // DIE EVENTS
+    input  wire        ev_room,
+    output wire        die_ev_valid,
+    output wire [ 8:0] die_ev_ctx,
+    output wire [ 3:0] die_ev_gen,
+    output wire [ 5:0] die_ev_step,
+    output wire [15:0] die_ev_deadline,
+    output wire        die_ev_data_out,
+    output wire        die_ev_issued,
+    output wire [ 2:0] die_ev_result,
+
+    // CONFIGURATION AND TIME
+    input wire [ 7:0] cfg_host_burst,
+    input wire [15:0] cfg_op_timeout,
+    input wire [19:0] usec_now,
+
+    // EVENT COUNTS
+    output wire cnt_stale_status,
+    output wire cnt_corrupt_status,
+    output wire cnt_op_timeout,
+    output wire cnt_op_error
+);
+
+  `include "rrm_defs.vh"
+
+  localparam integer LAST_DIE_INDEX = DIE_COUNT - 1;
+  localparam [DIE_IDX_W-1:0] LAST_DIE = LAST_DIE_INDEX[DIE_IDX_W-1:0];
+  localparam [RRM_DIE_W:0] DIE_LIMIT = DIE_COUNT[RRM_DIE_W:0];
+
+  // DIE PHASES
+  localparam PHASE_ACCESS = 1'b0;
+  localparam PHASE_DATA_OUT = 1'b1;
+
+  // CRC-8 OF THE FIRST FOUR STATUS BYTES
+  function [7:0] status_crc;
+    input [31:0] data;
+    integer byte_index;
+    integer bit_index;
+    reg [7:0] crc;
+    begin
+      crc = 8'h00;
+      for (byte_index = 0; byte_index < 4; byte_index = byte_index + 1) begin
+        crc = crc ^ data[byte_index*8+:8];
+        for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1) begin
+          crc = crc[7] ? ((crc << 1) ^ RRM_CHECK_POLY) : (crc << 1);
+        end
+      end
+      status_crc = crc;
+    end
+  endfunction
+
+  // LOWEST CODEWORD ABOVE A POSITION
+  function [RRM_CW_COUNT:0] next_codeword;
+    input [RRM_CW_COUNT-1:0] mask;
+    input [RRM_CW_IDX_W:0] start;
+    integer index;
+    reg found;
+    begin
+      found = 1'b0;
+      next_codeword = {(RRM_CW_COUNT + 1) {1'b0}};
+      for (index = RRM_CW_COUNT - 1; index >= 0; index = index - 1) begin
+        if (mask[index] && (index >= start)) begin
+          found = 1'b1;
+          next_codeword[RRM_CW_IDX_W-1:0] = index[RRM_CW_IDX_W-1:0];
+        end
+      end
+      next_codeword[RRM_CW_COUNT] = found;
+    end
+  endfunction
+
+  // PER-DIE STATE
+  reg  [      DIE_COUNT-1:0] own_reg;
+  reg  [      DIE_COUNT-1:0] own_restore_reg;
+  reg  [      DIE_COUNT-1:0] pipe_reg;
+  reg  [      DIE_COUNT-1:0] wait_reg;
+  reg  [      DIE_COUNT-1:0] timer_run_reg;
+  reg  [      DIE_COUNT-1:0] record_valid_reg;
+  reg  [      DIE_COUNT-1:0] out_of_service_reg;
+  reg  [      DIE_COUNT-1:0] taint_reg;
+  reg  [      DIE_COUNT-1:0] restore_req_reg;
+  reg  [      DIE_COUNT-1:0] fresh_reg;
+  reg  [      DIE_COUNT-1:0] phase_reg;
+  reg  [      DIE_COUNT-1:0] own_issued_reg;
+  reg  [      DIE_COUNT-1:0] own_data_out_reg;
+  reg  [RRM_USEC_PORT_W-1:0] own_deadline_reg   [0:DIE_COUNT-1];
+  reg  [      RRM_CTX_W-1:0] own_ctx_reg        [0:DIE_COUNT-1];
+  reg  [      RRM_GEN_W-1:0] own_gen_reg        [0:DIE_COUNT-1];
+  reg  [     RRM_STEP_W-1:0] own_step_reg       [0:DIE_COUNT-1];
+  reg  [      DIE_COUNT-1:0] own_soft_reg;
+  reg  [   RRM_CW_COUNT-1:0] own_mask_reg       [0:DIE_COUNT-1];
+  reg  [    RRM_SENSE_W-1:0] own_senses_reg     [0:DIE_COUNT-1];
+  reg  [    RRM_SENSE_W-1:0] sense_reg          [0:DIE_COUNT-1];
+  reg  [   RRM_CW_IDX_W-1:0] codeword_reg       [0:DIE_COUNT-1];
+  reg  [      RRM_SEQ_W-1:0] seq_reg            [0:DIE_COUNT-1];
+  reg  [      RRM_CTX_W-1:0] record_ctx_reg     [0:DIE_COUNT-1];
+  reg  [      RRM_GEN_W-1:0] record_gen_reg     [0:DIE_COUNT-1];
+  reg  [  RRM_OP_TYPE_W-1:0] record_type_reg    [0:DIE_COUNT-1];
+  reg  [     RRM_LEVELS-1:0] set_mask_reg       [0:DIE_COUNT-1];
+  reg  [     RRM_USEC_W-1:0] stamp_reg          [0:DIE_COUNT-1];
+  reg  [                7:0] burst_reg          [0:DIE_COUNT-1];
+
+  wire [      DIE_COUNT-1:0] idle;
+
+  assign idle = ~own_reg & ~pipe_reg & ~wait_reg;
+
+  assign own_state = own_reg;
+  assign pipe_state = pipe_reg;
+  assign wait_state = wait_reg;
+  assign out_of_service = out_of_service_reg;
+  assign taint_state = taint_reg;
+  assign fresh_state = fresh_reg;
+  assign restore_request = restore_req_reg;
+  assign phase_state = phase_reg;
+
+  genvar die;
+  generate
+    for (die = 0; die < DIE_COUNT; die = die + 1) begin : g_burst_full
+      assign burst_full[die] = (burst_reg[die] >= cfg_host_burst);
+    end
+  endgenerate
+
+  // RECORD READS
+  assign pick_own_ctx = own_ctx_reg[pick_die];
+
+  assign issue_die_sense = sense_reg[issue_die];
+  assign issue_die_codeword = codeword_reg[issue_die];
+  assign issue_die_seq = seq_reg[issue_die];
+  assign issue_die_deadline = own_deadline_reg[issue_die];
+  assign issue_die_data_out = own_data_out_reg[issue_die];
+  assign issue_die_issued = own_issued_reg[issue_die];
+
+  assign look_own = own_reg[look_die];
+  assign look_own_restore = own_restore_reg[look_die];
+  assign look_own_ctx = own_ctx_reg[look_die];
+
+  // STATUS INTAKE
+
+  reg                       status_valid_reg;
+  reg  [              39:0] status_data_reg;
+  wire                      status_die_ok;
+  wire                      status_crc_ok;
+  wire                      status_match;
+  wire                      status_live;
+  wire                      status_ok;
+  wire [ RRM_OP_TYPE_W-1:0] status_type;
+  wire                      status_restore;
+  wire                      status_tainted;
+  wire                      status_release;
+  wire                      status_advance;
+  wire [RRM_STEP_RES_W-1:0] status_result;
+  wire [    RRM_CW_COUNT:0] status_first_cw;
+  wire [    RRM_CW_COUNT:0] status_next_cw;
+  wire                      status_more_senses;
+  wire                      status_ev_valid;
+
+  assign s_opst_tready = rst_n;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      status_valid_reg <= 1'b0;
+    end else begin
+      status_valid_reg <= s_opst_tvalid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_opst_tvalid) begin
+      status_data_reg <= s_opst_tdata[39:0];
+    end
+  end
+
+  assign status_die = status_data_reg[RRM_OPST_DIE_LSB+:DIE_IDX_W];
+  assign status_die_ok = ({1'b0, status_data_reg[RRM_OPST_DIE_LSB+:RRM_DIE_W]} < DIE_LIMIT);
+  assign status_type = status_data_reg[RRM_OPST_TYPE_LSB+:RRM_OP_TYPE_W];
+  assign status_crc_ok = (status_crc(
+      status_data_reg[31:0]
+  ) == status_data_reg[RRM_OPST_CHECK_LSB+:8]);
+  assign status_match = status_valid_reg && status_crc_ok && status_die_ok &&
+      record_valid_reg[status_die] &&
+      (record_ctx_reg[status_die] == status_data_reg[RRM_OPST_CTX_LSB+:RRM_CTX_W]) &&
+      (record_gen_reg[status_die] == status_data_reg[RRM_OPST_GEN_LSB+:RRM_GEN_W]) &&
+      (seq_reg[status_die] == status_data_reg[RRM_OPST_SEQ_LSB+:RRM_SEQ_W]) &&
+      (record_type_reg[status_die] == status_type);
+  assign status_live = status_match && !out_of_service_reg[status_die];
+  assign status_ok = (status_data_reg[RRM_OPST_RESULT_LSB+:RRM_OPST_RESULT_W] == RRM_OPST_OK);
+  assign status_restore = own_restore_reg[status_die];
+  assign status_tainted = taint_reg[status_die];
+  assign status_set_mask = set_mask_reg[status_die];
+
+  // Next position of a soft step
+  assign status_first_cw = next_codeword(own_mask_reg[status_die], {(RRM_CW_IDX_W + 1) {1'b0}});
+  assign status_next_cw = next_codeword(
+      own_mask_reg[status_die], {1'b0, codeword_reg[status_die]} + 1'b1
+  );
+  assign status_more_senses = ({1'b0, sense_reg[status_die]} + 1'b1) <
+      {1'b0, own_senses_reg[status_die]};
+
+  // Step ends here unless another op of the step follows
+  reg status_continue;
+  reg status_phase_value;
+  reg [RRM_SENSE_W-1:0] status_sense_value;
+  reg [RRM_CW_IDX_W-1:0] status_codeword_value;
+  always @(*) begin
+    status_continue       = 1'b0;
+    status_phase_value    = phase_reg[status_die];
+    status_sense_value    = sense_reg[status_die];
+    status_codeword_value = codeword_reg[status_die];
+    case (status_type)
+      RRM_OP_SET_OFFSETS: begin
+        status_continue = 1'b1;
+      end
+      RRM_OP_READ: begin
+        status_continue    = 1'b1;
+        status_phase_value = PHASE_DATA_OUT;
+      end
+      RRM_OP_SENSE: begin
+        if (status_first_cw[RRM_CW_COUNT]) begin
+          status_continue       = 1'b1;
+          status_phase_value    = PHASE_DATA_OUT;
+          status_codeword_value = status_first_cw[RRM_CW_IDX_W-1:0];
+        end else if (status_more_senses) begin
+          status_continue    = 1'b1;
+          status_sense_value = sense_reg[status_die] + 1'b1;
+        end
+      end
+      RRM_OP_DATA_OUT: begin
+        if (own_soft_reg[status_die] && status_next_cw[RRM_CW_COUNT]) begin
+          status_continue       = 1'b1;
+          status_codeword_value = status_next_cw[RRM_CW_IDX_W-1:0];
+        end else if (own_soft_reg[status_die] && status_more_senses) begin
+          status_continue    = 1'b1;
+          status_phase_value = PHASE_ACCESS;
+          status_sense_value = sense_reg[status_die] + 1'b1;
+        end
+      end
+      default: begin
+        status_continue = 1'b0;
+      end
+    endcase
+  end
+
+  assign status_advance = status_live && status_ok && !status_tainted && !status_restore &&
+      status_continue;
+  assign status_release = status_live && !status_advance;
+  assign track_ok_valid = status_live && status_ok && !status_tainted &&
+      ((status_type == RRM_OP_SET_OFFSETS) || (status_type == RRM_OP_RESTORE));
+  assign track_error_valid = status_live && !status_ok;
+
+  assign status_result = !status_ok ? RRM_STEP_OP_ERROR :
+      status_tainted ? RRM_STEP_TAINTED : RRM_STEP_DONE;
+  assign status_ev_valid = status_release && !status_restore;
+
+  // OP TIMERS
+
+  reg  [ DIE_IDX_W-1:0] sweep_reg;
+  wire [RRM_USEC_W-1:0] sweep_age;
+  wire                  sweep_expired;
+  wire                  sweep_ev_valid;
+  wire                  sweep_ev_grant;
+  wire                  sweep_hold;
+
+  assign sweep_die = sweep_reg;
+  assign sweep_age = usec_now - stamp_reg[sweep_reg];
+  assign sweep_expired = wait_reg[sweep_reg] && timer_run_reg[sweep_reg] &&
+      (sweep_age > {{(RRM_USEC_W - 16) {1'b0}}, cfg_op_timeout});
+
+  // A status for the swept die in the same cycle wins, and the sweep comes back to it.
+  assign sweep_ev_valid = sweep_expired && !own_restore_reg[sweep_reg] &&
+      !(status_valid_reg && (status_die == sweep_reg));
+  assign sweep_ev_grant = ev_room && !status_ev_valid;
+  assign sweep_hold = sweep_expired &&
+      ((status_valid_reg && (status_die == sweep_reg)) || (sweep_ev_valid && !sweep_ev_grant));
+  assign sweep_fire = sweep_expired && !sweep_hold;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_reg <= {DIE_IDX_W{1'b0}};
+    end else if (!sweep_hold) begin
+      sweep_reg <= (sweep_reg == LAST_DIE) ? {DIE_IDX_W{1'b0}} : sweep_reg + 1'b1;
+    end
+  end
+
+  // DIE EVENTS
+  // A status event always has room, and a timeout waits for it.
+  wire [DIE_IDX_W-1:0] event_die;
+
+  assign die_ev_valid = status_ev_valid || (sweep_ev_valid && sweep_ev_grant);
+  assign event_die = status_ev_valid ? status_die : sweep_reg;
+  assign die_ev_ctx = own_ctx_reg[event_die];
+  assign die_ev_gen = own_gen_reg[event_die];
+  assign die_ev_step = own_step_reg[event_die];
+  assign die_ev_deadline = own_deadline_reg[event_die];
+  assign die_ev_data_out = own_data_out_reg[event_die];
+  assign die_ev_issued = own_issued_reg[event_die];
+  assign die_ev_result = status_ev_valid ? status_result : RRM_STEP_OP_TIMEOUT;
+
+  // DIE COMMANDS
+
+  wire command_hit;
+  wire command_restore;
+  wire command_release;
+
+  assign command_die = die_cmd_die[DIE_IDX_W-1:0];
+  assign command_hit = die_cmd_valid && ({1'b0, die_cmd_die} < DIE_LIMIT);
+  assign command_invalidate = command_hit && (die_cmd_op == RRM_DIE_CMD_INVALIDATE);
+  assign command_restore = command_hit && (die_cmd_op == RRM_DIE_CMD_RESTORE);
+  assign command_release = command_hit && (die_cmd_op == RRM_DIE_CMD_RELEASE);
+
+  // PER-DIE UPDATES
+
+  wire opq_handshake;
+  assign opq_handshake = opq_valid && opq_ready;
+
+  generate
+    for (die = 0; die < DIE_COUNT; die = die + 1) begin : g_die
+      wire pick_hit;
+      wire issue_hit;
+      wire issue_op_hit;
+      wire status_hit;
+      wire sweep_hit;
+      wire release_hit;
+      wire timer_start;
+
+      assign pick_hit = pick_fire && (pick_die == die);
+      assign issue_hit = issue_done && (issue_die == die);
+      assign issue_op_hit = issue_op_fire && (issue_die == die);
+      assign status_hit = status_match && (status_die == die);
+      assign sweep_hit = sweep_fire && (sweep_reg == die);
+      assign release_hit = (issue_release && (issue_die == die)) ||
+          (status_release && (status_die == die)) || sweep_hit;
+      // The timer also starts at the request handshake, so an op whose sent
+      // pulse is lost still times out. The sent pulse restarts it.
+      assign timer_start = (opq_handshake && (opq_die == die)) ||
+          (op_sent_valid && (op_sent_die == die));
+
+      // Control
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          own_reg[die]            <= 1'b0;
+          own_restore_reg[die]    <= 1'b0;
+          pipe_reg[die]           <= 1'b0;
+          wait_reg[die]           <= 1'b0;
+          timer_run_reg[die]      <= 1'b0;
+          record_valid_reg[die]   <= 1'b0;
+          out_of_service_reg[die] <= 1'b0;
+          taint_reg[die]          <= 1'b0;
+          restore_req_reg[die]    <= 1'b0;
+          fresh_reg[die]          <= 1'b0;
+          own_issued_reg[die]     <= 1'b0;
+          own_data_out_reg[die]   <= 1'b0;
+          phase_reg[die]          <= PHASE_ACCESS;
+          sense_reg[die]          <= {RRM_SENSE_W{1'b0}};
+          codeword_reg[die]       <= {RRM_CW_IDX_W{1'b0}};
+          seq_reg[die]            <= {RRM_SEQ_W{1'b0}};
+          burst_reg[die]          <= 8'd0;
+        end else begin
+          // Ownership
+          if (pick_hit && pick_new) begin
+            own_reg[die]          <= 1'b1;
+            own_issued_reg[die]   <= 1'b0;
+            own_data_out_reg[die] <= 1'b0;
+            phase_reg[die]        <= PHASE_ACCESS;
+            sense_reg[die]        <= {RRM_SENSE_W{1'b0}};
+          end
+          if (issue_op_hit && issue_is_job) begin
+            own_issued_reg[die] <= 1'b1;
+          end
+          if (issue_op_hit && issue_is_job && (issue_type == RRM_OP_DATA_OUT)) begin
+            own_data_out_reg[die] <= 1'b1;
+          end
+          if (pick_hit && pick_restore) begin
+            own_reg[die]         <= 1'b1;
+            own_restore_reg[die] <= 1'b1;
+          end
+          if (release_hit) begin
+            own_reg[die]         <= 1'b0;
+            own_restore_reg[die] <= 1'b0;
+          end
+
+          // Pipeline and outstanding op
+          if (pick_hit) begin
+            pipe_reg[die] <= 1'b1;
+          end
+          if (issue_hit) begin
+            pipe_reg[die] <= 1'b0;
+          end
+          if (issue_op_hit) begin
+            wait_reg[die]         <= 1'b1;
+            record_valid_reg[die] <= 1'b1;
+            seq_reg[die]          <= issue_seq;
+          end
+          if (timer_start && wait_reg[die]) begin
+            timer_run_reg[die] <= 1'b1;
+          end
+          if (status_hit || sweep_hit || issue_op_hit) begin
+            timer_run_reg[die] <= 1'b0;
+          end
+          if (status_hit || sweep_hit) begin
+            wait_reg[die] <= 1'b0;
+          end
+          if (status_hit || (command_release && (command_die == die))) begin
+            record_valid_reg[die] <= 1'b0;
+          end
+
+          // Service
+          if (sweep_hit) begin
+            out_of_service_reg[die] <= 1'b1;
+          end
+          if ((status_hit && out_of_service_reg[die]) ||
+              (command_release && (command_die == die))) begin
+            out_of_service_reg[die] <= 1'b0;
+          end
+
+          // Taint from a die-invalidate while a job or restore holds the die.
+          // An owner released in the same cycle has already ended its step,
+          // so the taint must not carry over to the die's next job.
+          if (release_hit) begin
+            taint_reg[die] <= 1'b0;
+          end
+          if (command_invalidate && (command_die == die) && own_reg[die] && !release_hit) begin
+            taint_reg[die] <= 1'b1;
+          end
+
+          // Only a first step that finds its die idle gets priority at the picker,
+          // so first steps waiting behind busy dies do not delay a new one.
+          if (pick_hit) begin
+            fresh_reg[die] <= 1'b0;
+          end
+          if (enq_first && (enq_die == die) && idle[die]) begin
+            fresh_reg[die] <= 1'b1;
+          end
+
+          // Restore request
+          if (pick_hit && pick_restore) begin
+            restore_req_reg[die] <= 1'b0;
+          end
+          if (command_restore && (command_die == die)) begin
+            restore_req_reg[die] <= 1'b1;
+          end
+
+          // Step position
+          if (status_hit && status_advance) begin
+            phase_reg[die]    <= status_phase_value;
+            sense_reg[die]    <= status_sense_value;
+            codeword_reg[die] <= status_codeword_value;
+          end
+
+          // Host burst
+          if (pick_hit && (pick_new || pick_drain)) begin
+            if (pick_bg || !bg_valid[die]) begin
+              burst_reg[die] <= 8'd0;
+            end else if (burst_reg[die] != 8'hFF) begin
+              burst_reg[die] <= burst_reg[die] + 8'd1;
+            end
+          end
+        end
+      end
+
+      // Job and op record
+      always @(posedge clk) begin
+        if (pick_hit && pick_new) begin
+          own_ctx_reg[die] <= pop_ctx;
+        end
+        if (issue_op_hit) begin
+          own_gen_reg[die]     <= issue_gen;
+          own_step_reg[die]    <= issue_step;
+          own_soft_reg[die]    <= issue_soft;
+          own_mask_reg[die]    <= issue_mask;
+          own_senses_reg[die]  <= issue_senses;
+          record_ctx_reg[die]  <= issue_restore ? RRM_CTX_NONE : issue_ctx;
+          record_gen_reg[die]  <= issue_restore ? {RRM_GEN_W{1'b0}} : issue_gen;
+          record_type_reg[die] <= issue_type;
+          set_mask_reg[die]    <= issue_set_mask;
+        end
+        if (issue_op_hit && (issue_type == RRM_OP_DATA_OUT)) begin
+          own_deadline_reg[die] <= issue_deadline;
+        end
+        if (timer_start) begin
+          stamp_reg[die] <= usec_now;
+        end
+      end
+    end
+  endgenerate
+
+  // EVENT COUNTS
+
+  reg stale_reg;
+  reg corrupt_reg;
+  reg timeout_reg;
+  reg error_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stale_reg   <= 1'b0;
+      corrupt_reg <= 1'b0;
+      timeout_reg <= 1'b0;
+      error_reg   <= 1'b0;
+    end else begin
+      stale_reg   <= status_valid_reg && status_crc_ok && !status_match;
+      corrupt_reg <= status_valid_reg && !status_crc_ok;
+      timeout_reg <= sweep_fire;
+      error_reg   <= track_error_valid;
+    end
+  end
+
+  assign cnt_stale_status   = stale_reg;
+  assign cnt_corrupt_status = corrupt_reg;
+  assign cnt_op_timeout     = timeout_reg;
+  assign cnt_op_error       = error_reg;
+
+endmodule
