@@ -12,7 +12,7 @@ LEAN_PARAMS := -GSOFT_EN=0 -GXOR_EN=0
 
 TEST_TARGETS :=
 
-.PHONY: all lint lint-verilator lint-slang test elab model clean
+.PHONY: all lint lint-verilator lint-slang test elab model mutants clean
 
 all: lint test elab
 
@@ -48,6 +48,11 @@ lint-slang:
 
 # TESTS
 test: $(TEST_TARGETS) harness-tests
+
+# PLANTED FAULTS
+# Each row of dv/mutants/table.tsv is a deliberate test bug applied to a copy of rtl/.
+mutants:
+	dv/mutants/run.sh
 
 # ELABORATION CHECK
 elab:
