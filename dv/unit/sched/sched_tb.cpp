@@ -3,6 +3,8 @@
 #include "verilated.h"
 
 #include <algorithm>
+#include <array>
+#include <cstdarg>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -156,12 +158,21 @@ struct Die {
   bool out_of_service = false;
   uint64_t service_cycle = 0;
   bool restore_allowed = false;
+  bool reset_pending = false;  // die reset, block not told yet
 };
 
 struct EventRecord {
   int ctx, result, step;
   bool issued, data_out;
   int deadline;
+  uint64_t cycle = 0;
+};
+
+struct StatusBeat {
+  uint64_t cycle;
+  Op op;
+  int result;
+  bool corrupt;
 };
 
 struct Stats {
@@ -219,6 +230,8 @@ class Env {
   std::vector<std::string> errors;
   std::vector<std::pair<int, int>> events;  // ctx, result
   std::vector<EventRecord> event_log;
+  std::vector<StatusBeat> status_log;
+  std::vector<std::pair<uint64_t, int>> rm_log;  // cycle, ctx
   int removals_unanswered = 0;
   int count_stale = 0;
   int count_corrupt = 0;
@@ -419,6 +432,14 @@ class Env {
   }
 
   void remove_job(int ctx) { rm_queue_.push_back(ctx); }
+  // Firmware resets the die now and writes die-invalidate later. Until then the
+  // status of every op that runs on the die is held, as the ordering rule requires.
+  void die_reset(int die) {
+    for (int i = 0; i < kLevels; ++i) dies_[die].real.level[i] = rand_range(-64, 63);
+    dies_[die].reset_pending = true;
+  }
+  // The op's status races the timeout, so either end of the step is legal.
+  void accept_timeout(int ctx) { jobs_[ctx].withheld = true; }
   void die_command(int die, int op) { cmd_queue_.push_back({die, op}); }
   void release_held(int die) {
     for (auto it = held_dies.begin(); it != held_dies.end();)
@@ -649,6 +670,7 @@ void Env::drive_policy_side() {
 }
 
 bool Env::status_allowed(int die) const {
+  if (dies_[die].reset_pending) return false;
   for (int held : held_dies)
     if (held == die) return false;
   return true;
@@ -674,7 +696,10 @@ void Env::drive_channel_side() {
     d->die_cmd_op = command.second;
     Die& die = dies_[command.first];
     if (command.second == CMD_INVALIDATE) {
-      for (int i = 0; i < kLevels; ++i) die.real.level[i] = rand_range(-64, 63);
+      if (!die.reset_pending) {
+        for (int i = 0; i < kLevels; ++i) die.real.level[i] = rand_range(-64, 63);
+      }
+      die.reset_pending = false;
       for (int ctx = 0; ctx < kContexts; ++ctx)
         if (jobs_[ctx].live && jobs_[ctx].step_open && jobs_[ctx].step.die == command.first) jobs_[ctx].invalidated = true;
     } else if (command.second == CMD_RESTORE) {
@@ -736,6 +761,7 @@ void Env::drive_channel_side() {
     d->s_opst_tvalid = 1;
     uint32_t words[4] = {low, check, 0, 0};
     for (int i = 0; i < 4; ++i) d->s_opst_tdata[i] = words[i];
+    status_log.push_back({cycle, status.op, status.result, status.corrupt});
     if (!from_raw) execute_status(status);
   }
 }
@@ -1023,7 +1049,7 @@ void Env::observe_sev() {
   bool data_out = d->sev_data_out;
   int deadline = d->sev_deadline;
   events.push_back({ctx, result});
-  event_log.push_back({ctx, result, step, issued, data_out, deadline});
+  event_log.push_back({ctx, result, step, issued, data_out, deadline, cycle});
   char text[200];
   if (result == SR_NOT_QUEUED || result == SR_REMOVED) {
     if (issued || data_out) error("removal answer with ops of the step");
@@ -1145,6 +1171,7 @@ void Env::step_cycle() {
     // A removal of a job with no open step is never answered, or waits for its next step.
     int ctx = rm_queue_.front();
     Job& job = jobs_[ctx];
+    rm_log.push_back({cycle, ctx});
     if (!job.live) {
       ++removals_unanswered;
     } else if (!job.step_open) {
@@ -1181,12 +1208,16 @@ void Env::step_cycle() {
 }
 
 // TEST HELPERS
-void report(const char* name, Env& env, bool extra_ok, const std::string& note = "") {
-  bool ok = env.errors.empty() && extra_ok;
+void report(const char* name, const std::vector<std::string>& errors, bool extra_ok, const std::string& note = "") {
+  bool ok = errors.empty() && extra_ok;
   std::printf("%s %s%s%s\n", ok ? "PASS" : "FAIL", name, note.empty() ? "" : ": ", note.c_str());
-  for (const auto& text : env.errors) std::printf("    %s\n", text.c_str());
+  for (const auto& text : errors) std::printf("    %s\n", text.c_str());
   if (ok) ++g_stats.passed;
   else ++g_stats.failed;
+}
+
+void report(const char* name, Env& env, bool extra_ok, const std::string& note = "") {
+  report(name, env.errors, extra_ok, note);
 }
 
 std::vector<int> ops_of(const Env& env, int ctx) {
@@ -1897,6 +1928,870 @@ void test_step_event_flags() {
   report("step_event_flags", env, ok, note);
 }
 
+// PROTOCOL MODEL CASES
+
+const char* result_name(int result) {
+  static const char* names[] = {"DONE", "OP_TIMEOUT", "OP_ERROR", "TAINTED", "REMOVED", "NOT_QUEUED", "?", "?"};
+  return result < 0 ? "none" : names[result & 7];
+}
+
+std::string format(const char* pattern, ...) {
+  char buffer[400];
+  va_list args;
+  va_start(args, pattern);
+  std::vsnprintf(buffer, sizeof(buffer), pattern, args);
+  va_end(args);
+  return buffer;
+}
+
+void expect(std::vector<std::string>& errors, bool condition, const std::string& text) {
+  if (!condition) errors.push_back(text);
+}
+
+void merge_errors(std::vector<std::string>& into, const std::vector<std::string>& from, const std::string& prefix) {
+  for (const auto& text : from) into.push_back(prefix + text);
+}
+
+// Runs to an absolute cycle, calling each action at the start of its cycle
+using Action = std::pair<uint64_t, std::function<void()>>;
+
+void run_with(Env& env, std::vector<Action> actions, uint64_t end) {
+  std::stable_sort(actions.begin(), actions.end(), [](const Action& a, const Action& b) { return a.first < b.first; });
+  size_t next = 0;
+  while (env.cycle < end) {
+    while (next < actions.size() && actions[next].first <= env.cycle) actions[next++].second();
+    env.step_cycle();
+  }
+}
+
+std::vector<int> types_since(const Env& env, int ctx, size_t start) {
+  std::vector<int> types;
+  for (size_t i = start; i < env.op_log.size(); ++i)
+    if (env.op_log[i].ctx == ctx) types.push_back(env.op_log[i].type);
+  return types;
+}
+
+const Op* op_since(const Env& env, int ctx, int type, size_t start) {
+  for (size_t i = start; i < env.op_log.size(); ++i)
+    if (env.op_log[i].ctx == ctx && env.op_log[i].type == type) return &env.op_log[i];
+  return nullptr;
+}
+
+const StatusBeat* beat_of(const Env& env, int ctx, int type) {
+  const StatusBeat* found = nullptr;
+  for (const StatusBeat& beat : env.status_log)
+    if (beat.op.ctx == ctx && beat.op.type == type) found = &beat;
+  return found;
+}
+
+std::vector<EventRecord> events_of(const Env& env, int ctx) {
+  std::vector<EventRecord> found;
+  for (const EventRecord& event : env.event_log)
+    if (event.ctx == ctx) found.push_back(event);
+  return found;
+}
+
+std::vector<EventRecord> events_since(const Env& env, int ctx, uint64_t cycle) {
+  std::vector<EventRecord> found;
+  for (const EventRecord& event : env.event_log)
+    if (event.ctx == ctx && event.cycle >= cycle) found.push_back(event);
+  return found;
+}
+
+int count_results(const std::vector<EventRecord>& events, int result) {
+  int count = 0;
+  for (const EventRecord& event : events) count += event.result == result;
+  return count;
+}
+
+// Step-end events and REMOVED each complete the job in the policy, so exactly one
+// must arrive, and a NOT_QUEUED must come before it.
+void expect_one_completion(std::vector<std::string>& errors, const std::vector<EventRecord>& events) {
+  int ends = 0;
+  for (const EventRecord& event : events) {
+    if (event.result == SR_NOT_QUEUED) {
+      expect(errors, ends == 0, format("NOT_QUEUED at cycle %llu after the job's completion",
+                                       static_cast<unsigned long long>(event.cycle)));
+      continue;
+    }
+    ++ends;
+  }
+  expect(errors, ends == 1, format("%d completing events, expected exactly one", ends));
+}
+
+std::string events_text(const std::vector<EventRecord>& events) {
+  std::string text;
+  for (const EventRecord& event : events) text += (text.empty() ? "" : "+") + std::string(result_name(event.result));
+  return text.empty() ? "none" : text;
+}
+
+// One job on the die, run to its step end. Returns the result, -1 if the step did not end.
+int run_job(Env& env, int die, int pt, const Offsets& offsets, std::vector<int>* types) {
+  size_t start = env.op_log.size();
+  int ctx = env.start_job(die, true, pt, offsets, 0x1);
+  if (ctx < 0) return -1;
+  bool ended = env.run_until([&] { return !env.job(ctx).step_open; }, 2000);
+  if (types) *types = types_since(env, ctx, start);
+  int result = ended ? env.job(ctx).last_result : -1;
+  env.finish_job(ctx);
+  return result;
+}
+
+// Every level known at the offsets: in bank 0 the four page types cover the 15 levels.
+void warm_die(Env& env, int die, const Offsets& offsets) {
+  for (int pt = 0; pt < 4; ++pt) {
+    int result = run_job(env, die, pt, offsets, nullptr);
+    expect(env.errors, result == SR_DONE, format("warm-up of die %d page type %d ended %s", die, pt, result_name(result)));
+  }
+}
+
+// A job of each page type at offsets the tracker held before must start with SET_OFFSETS.
+void expect_all_unknown(Env& env, int die, const std::array<Offsets, 4>& offsets, int skip_pt = -1) {
+  for (int pt = 0; pt < 4; ++pt) {
+    if (pt == skip_pt) continue;
+    std::vector<int> types;
+    int result = run_job(env, die, pt, offsets[pt], &types);
+    expect(env.errors, result == SR_DONE && !types.empty() && types.front() == OP_SET,
+           format("die %d page type %d at its former offsets ran %s and ended %s, expected SET first and DONE", die, pt,
+                  trace_text(types).c_str(), result_name(result)));
+  }
+}
+
+// The same offsets under a new step number must start with SET_OFFSETS and finish.
+void expect_reissue_sets(Env& env, int ctx) {
+  Step step = env.job(ctx).step;
+  step.num = (step.num + 1) & 63;
+  size_t start = env.op_log.size();
+  env.submit_step(ctx, step);
+  env.run_until([&] { return !env.job(ctx).step_open; }, 1000);
+  std::vector<int> types = types_since(env, ctx, start);
+  expect(env.errors, env.job(ctx).last_result == SR_DONE && !types.empty() && types.front() == OP_SET,
+         format("re-issued step ran %s and ended %s, expected SET first and DONE", trace_text(types).c_str(),
+                result_name(env.job(ctx).step_open ? -1 : env.job(ctx).last_result)));
+}
+
+// Directed case 1: a stuck SET_OFFSETS takes the die out of service, queued and new
+// jobs end without an op, and the late OK brings it back with every level unknown.
+void test_stuck_set_late_status() {
+  Env env(41);
+  env.policy_auto = false;
+  env.force_bank = 0;
+  env.cfg_op_timeout = 20;
+  env.reset();
+  const int die = 5;
+  Offsets warm = flat_offsets(-2), a = flat_offsets(6);
+  warm_die(env, die, warm);
+
+  size_t mark = env.op_log.size();
+  env.withhold_pct = 100;
+  int j0 = env.start_job(die, true, 0, a, 0x1);
+  int j1 = env.start_job(die, true, 0, flat_offsets(0), 0x1);
+  env.run_until([&] { return !types_since(env, j0, mark).empty(); }, 200);
+  env.withhold_pct = 0;
+  env.hold_withheld(die);
+  size_t after_stuck = env.op_log.size();
+  Op stuck = env.op_log.back();
+  expect(env.errors, stuck.ctx == j0 && stuck.type == OP_SET, "J0's first op is not SET_OFFSETS");
+  env.run_until([&] { return !env.job(j0).step_open && !env.job(j1).step_open; }, 3000);
+  expect(env.errors, env.job(j0).last_result == SR_TIMEOUT, "J0 did not end OP_TIMEOUT");
+  expect(env.errors, env.job(j1).last_result == SR_TIMEOUT && types_since(env, j1, mark).empty(),
+         "J1 did not end OP_TIMEOUT without an op");
+
+  // New job while out of service
+  int j2 = env.start_job(die, true, 0, a, 0x1);
+  env.run_until([&] { return !env.job(j2).step_open; }, 400);
+  expect(env.errors, env.job(j2).last_result == SR_TIMEOUT && types_since(env, j2, mark).empty(),
+         "J2 did not end OP_TIMEOUT without an op");
+  int ops_to_die = 0;
+  for (size_t i = after_stuck; i < env.op_log.size(); ++i) ops_to_die += env.op_log[i].die == die;
+  expect(env.errors, ops_to_die == 0, format("%d descriptors to the die while out of service", ops_to_die));
+  expect(env.errors, env.count_timeout == 1, format("%d op timeouts counted, expected 1", env.count_timeout));
+  env.finish_job(j0);
+  env.finish_job(j1);
+  env.finish_job(j2);
+
+  // Late OK of the stuck op
+  int stale_before = env.count_stale;
+  size_t beats = env.status_log.size();
+  env.deliver_withheld(die);
+  env.run(10);
+  bool delivered = env.status_log.size() == beats + 1 && env.status_log.back().op.seq == stuck.seq;
+  expect(env.errors, delivered, "late status of the stuck op not sent");
+  expect(env.errors, env.count_stale == stale_before, "late status counted as stale");
+  expect_all_unknown(env, die, {a, warm, warm, warm});
+  report("pm1_stuck_set_late_status", env, true, "J3 and later page types start with SET");
+}
+
+// Directed case 2: the channel drops the stuck op and firmware releases the die.
+void test_stuck_op_release() {
+  Env env(42);
+  env.policy_auto = false;
+  env.force_bank = 0;
+  env.cfg_op_timeout = 20;
+  env.reset();
+  const int die = 6;
+  Offsets warm = flat_offsets(9), a = flat_offsets(-7);
+  warm_die(env, die, warm);
+
+  size_t mark = env.op_log.size();
+  env.withhold_pct = 100;
+  int j0 = env.start_job(die, true, 2, a, 0x1);
+  env.run_until([&] { return !types_since(env, j0, mark).empty(); }, 200);
+  env.withhold_pct = 0;
+  env.hold_withheld(die);
+  env.run_until([&] { return !env.job(j0).step_open; }, 3000);
+  expect(env.errors, env.job(j0).last_result == SR_TIMEOUT, "J0 did not end OP_TIMEOUT");
+  env.finish_job(j0);
+  env.run(3 * kUsecPeriod * env.cfg_op_timeout);
+  int j1 = env.start_job(die, true, 2, a, 0x1);
+  env.run_until([&] { return !env.job(j1).step_open; }, 400);
+  expect(env.errors, env.job(j1).last_result == SR_TIMEOUT && types_since(env, j1, mark).empty(),
+         "J1 did not end OP_TIMEOUT without an op before the release");
+  env.finish_job(j1);
+
+  int stale_before = env.count_stale;
+  env.die_command(die, CMD_RELEASE);
+  env.run(4);
+  expect_all_unknown(env, die, {warm, warm, a, warm});
+  expect(env.errors, env.count_stale == stale_before, "stale status after the release");
+  report("pm2_stuck_op_release", env, true);
+}
+
+// Directed case 3: a corrupt status is dropped, the op times out, and the die
+// stays out of service until firmware releases it.
+void test_corrupt_status_until_release() {
+  Env env(43);
+  env.policy_auto = false;
+  env.force_bank = 0;
+  env.cfg_op_timeout = 20;
+  env.reset();
+  const int die = 7;
+  Offsets warm = flat_offsets(1), a = flat_offsets(12);
+  warm_die(env, die, warm);
+
+  size_t mark = env.op_log.size();
+  size_t beats = env.status_log.size();
+  env.corrupt_pct = 100;
+  int j0 = env.start_job(die, true, 1, a, 0x1);
+  env.run_until([&] { return !types_since(env, j0, mark).empty(); }, 200);
+  env.corrupt_pct = 0;
+  env.run_until([&] { return env.status_log.size() > beats; }, 200);
+  // The channel never sends this status again.
+  env.hold_withheld(die);
+  bool corrupt_sent = env.status_log.size() == beats + 1 && env.status_log.back().corrupt &&
+                      env.status_log.back().op.type == OP_SET;
+  expect(env.errors, corrupt_sent, "no corrupt SET_OFFSETS status sent");
+  env.run_until([&] { return !env.job(j0).step_open; }, 3000);
+  expect(env.errors, env.job(j0).last_result == SR_TIMEOUT, "J0 did not end OP_TIMEOUT");
+  expect(env.errors, env.count_corrupt == 1 && env.count_timeout == 1,
+         format("corrupt %d timeouts %d, expected 1 and 1", env.count_corrupt, env.count_timeout));
+  env.finish_job(j0);
+
+  env.run(3 * kUsecPeriod * env.cfg_op_timeout);
+  int j1 = env.start_job(die, true, 1, a, 0x1);
+  env.run_until([&] { return !env.job(j1).step_open; }, 400);
+  expect(env.errors, env.job(j1).last_result == SR_TIMEOUT && types_since(env, j1, mark).empty(),
+         "J1 did not end OP_TIMEOUT without an op before the release");
+  env.finish_job(j1);
+
+  env.die_command(die, CMD_RELEASE);
+  env.run(4);
+  expect_all_unknown(env, die, {warm, a, warm, warm});
+  report("pm3_corrupt_status_until_release", env, true);
+}
+
+// Directed case 5: die reset and die-invalidate after the READ's OK status and
+// before the DATA_OUT issues. The command builder's drain time holds the DATA_OUT
+// until the invalidate is in, then a sweep places the invalidate around the status.
+void test_reset_between_read_and_data_out() {
+  const int die = 8;
+  const Offsets a = flat_offsets(-11);
+  std::vector<std::string> errors;
+  std::string note;
+
+  // Held DATA_OUT
+  {
+    Env env(44);
+    env.policy_auto = false;
+    env.force_bank = 0;
+    env.reset();
+    expect(env.errors, run_job(env, die, 1, a, nullptr) == SR_DONE, "warm-up step did not finish");
+    env.held_dies.push_back(die);
+    size_t mark = env.op_log.size();
+    int j0 = env.start_job(die, true, 1, a, 0x1);
+    env.run_until([&] { return !types_since(env, j0, mark).empty(); }, 200);
+    env.cmd_drain = 7;
+    env.release_held(die);
+    env.run_until([&] { return beat_of(env, j0, OP_READ) != nullptr; }, 200);
+    env.run(8);
+    expect(env.errors, types_since(env, j0, mark) == std::vector<int>{OP_READ} && env.job(j0).step_open,
+           "DATA_OUT not held by the drain time");
+    env.die_command(die, CMD_INVALIDATE);
+    env.run(4);
+    env.cmd_drain = 0;
+    env.run_until([&] { return !env.job(j0).step_open; }, 400);
+    std::vector<int> types = types_since(env, j0, mark);
+    int result = env.job(j0).last_result;
+    expect(env.errors, result == SR_TAINTED && types == std::vector<int>{OP_READ},
+           format("held DATA_OUT: ran %s, ended %s, expected READ only and TAINTED", trace_text(types).c_str(),
+                  result_name(result)));
+    expect_reissue_sets(env, j0);
+    merge_errors(errors, env.errors, "held: ");
+    note = "held: " + trace_text(types) + " " + result_name(result);
+  }
+
+  // Invalidate from two cycles before the READ status handshake to three after it
+  bool saw_without = false, saw_with = false;
+  note += ", sweep:";
+  for (int offset = -2; offset <= 3; ++offset) {
+    Env env(45);
+    env.policy_auto = false;
+    env.force_bank = 0;
+    env.reset();
+    expect(env.errors, run_job(env, die, 1, a, nullptr) == SR_DONE, "warm-up step did not finish");
+    env.held_dies.push_back(die);
+    size_t mark = env.op_log.size();
+    int j0 = env.start_job(die, true, 1, a, 0x1);
+    env.run_until([&] { return !types_since(env, j0, mark).empty(); }, 200);
+    uint64_t handshake = env.cycle + 16;
+    uint64_t invalidate = handshake + offset;
+    run_with(env, {{handshake, [&] { env.release_held(die); }}, {invalidate, [&] { env.die_command(die, CMD_INVALIDATE); }}},
+             handshake + 8);
+    env.run_until([&] { return !env.job(j0).step_open; }, 400);
+    const StatusBeat* read_beat = beat_of(env, j0, OP_READ);
+    expect(env.errors, read_beat && read_beat->cycle == handshake, "READ status not handshaken in the planned cycle");
+    expect(env.errors, env.job(j0).last_result == SR_TAINTED,
+           format("ended %s, expected TAINTED", result_name(env.job(j0).last_result)));
+    const Op* data_out = op_since(env, j0, OP_DATA_OUT, mark);
+    if (data_out) {
+      saw_with = true;
+      expect(env.errors, data_out->cycle <= invalidate + 1,
+             format("DATA_OUT requested in cycle %llu, decided after the invalidate of cycle %llu",
+                    static_cast<unsigned long long>(data_out->cycle), static_cast<unsigned long long>(invalidate)));
+    } else {
+      saw_without = true;
+    }
+    expect_reissue_sets(env, j0);
+    merge_errors(errors, env.errors, format("sweep offset %+d: ", offset));
+    note += format(" %+d:%s", offset, data_out ? "READ,DATA_OUT" : "READ");
+  }
+  expect(errors, saw_without && saw_with, "sweep did not reach both sides of the DATA_OUT issue");
+  report("pm5_reset_between_read_and_data_out", errors, true, note);
+}
+
+// Directed case 6: the SET_OFFSETS OK returns after the die reset and before its
+// die-invalidate. Firmware holds the READ's status until the invalidate is written.
+void test_invalidate_order_held_read() {
+  Env env(46);
+  env.policy_auto = false;
+  env.force_bank = 0;
+  env.reset();
+  const int die = 9;
+  const Offsets a = flat_offsets(4);
+  size_t mark = env.op_log.size();
+  int j0 = env.start_job(die, true, 2, a, 0x3);
+  env.run_until([&] { return beat_of(env, j0, OP_SET) != nullptr; }, 200);
+  expect(env.errors, beat_of(env, j0, OP_SET) && beat_of(env, j0, OP_SET)->result == 0, "no OK status of the SET_OFFSETS");
+  env.die_reset(die);
+  env.run(40);
+  std::vector<int> before = types_since(env, j0, mark);
+  expect(env.errors, before == std::vector<int>{OP_SET, OP_READ},
+         "ops before the invalidate: " + trace_text(before) + ", expected SET READ");
+  expect(env.errors, beat_of(env, j0, OP_READ) == nullptr, "READ status sent before the die-invalidate");
+  uint64_t invalidate = env.cycle;
+  env.die_command(die, CMD_INVALIDATE);
+  env.run_until([&] { return !env.job(j0).step_open; }, 400);
+  const StatusBeat* read_beat = beat_of(env, j0, OP_READ);
+  expect(env.errors, read_beat && read_beat->cycle >= invalidate, "READ status not after the die-invalidate");
+  std::vector<int> types = types_since(env, j0, mark);
+  int result = env.job(j0).last_result;
+  expect(env.errors, result == SR_TAINTED && types == std::vector<int>{OP_SET, OP_READ},
+         format("ran %s, ended %s, expected SET READ and TAINTED", trace_text(types).c_str(), result_name(result)));
+  expect_reissue_sets(env, j0);
+  report("pm6_invalidate_order_held_read", env, true, trace_text(types) + " " + result_name(result));
+}
+
+// Directed case 7: the op status handshake against the sweep that finds the op
+// expired, from two cycles before to two after. The sweep cycle is taken from a
+// run in which the status never comes.
+void test_status_against_sweep(bool failure) {
+  const int die = 3;
+  const uint32_t seed = failure ? 48 : 47;
+  struct Run {
+    std::vector<std::string> errors;
+    int result = -1;
+    uint64_t sweep = 0;
+  };
+  auto run = [&](bool deliver, uint64_t handshake) {
+    Run out;
+    Env env(seed);
+    env.policy_auto = false;
+    env.force_bank = 0;
+    env.cfg_op_timeout = 12;
+    env.reset();
+    env.held_dies.push_back(die);
+    env.fail_pct = failure ? 100 : 0;
+    size_t mark = env.op_log.size();
+    int j0 = env.start_job(die, true, 1, flat_offsets(3), 0x1);
+    env.run_until([&] { return !types_since(env, j0, mark).empty(); }, 200);
+    env.fail_pct = 0;
+    env.accept_timeout(j0);
+    for (int i = 0; i < 2000 && env.job(j0).step_open; ++i) {
+      if (deliver && env.cycle == handshake) env.release_held(die);
+      int timeouts = env.count_timeout;
+      env.step_cycle();
+      // The counter pulse follows the sweep cycle by one.
+      if (env.count_timeout > timeouts && !out.sweep) out.sweep = env.cycle - 2;
+      if (!deliver && out.sweep) return out;
+    }
+    env.run(30);
+    std::vector<EventRecord> events = events_of(env, j0);
+    out.result = events.empty() ? -1 : events.front().result;
+    const StatusBeat* beat = beat_of(env, j0, env.op_log[mark].type);
+    expect(out.errors, beat && beat->cycle == handshake, "status not handshaken in the planned cycle");
+    expect(out.errors, events.size() == 1, format("%zu step events, expected one: %s", events.size(), events_text(events).c_str()));
+    expect(out.errors, env.count_stale == 0, "status counted as stale");
+    if (out.result == SR_TIMEOUT) {
+      expect(out.errors, env.count_timeout == 1 && env.count_error == 0,
+             format("timeouts %d errors %d after OP_TIMEOUT", env.count_timeout, env.count_error));
+    } else {
+      int wanted = failure ? SR_ERROR : SR_DONE;
+      expect(out.errors, out.result == wanted && env.count_timeout == 0,
+             format("ended %s with %d timeouts, expected %s or OP_TIMEOUT", result_name(out.result), env.count_timeout,
+                    result_name(wanted)));
+    }
+    // Back in service: the next job runs its ops
+    env.finish_job(j0);
+    std::vector<int> types;
+    int next = run_job(env, die, 1, flat_offsets(-5), &types);
+    expect(out.errors, next == SR_DONE && !types.empty(),
+           format("next job ran %s and ended %s, expected ops and DONE", trace_text(types).c_str(), result_name(next)));
+    merge_errors(out.errors, env.errors, "");
+    return out;
+  };
+
+  std::vector<std::string> errors;
+  Run calibration = run(false, 0);
+  expect(errors, calibration.sweep != 0, "the op never timed out without its status");
+  std::string note = format("sweep in cycle %llu:", static_cast<unsigned long long>(calibration.sweep));
+  bool saw_status = false, saw_timeout = false;
+  for (int offset = -2; offset <= 2 && calibration.sweep; ++offset) {
+    Run out = run(true, calibration.sweep + offset);
+    saw_timeout = saw_timeout || out.result == SR_TIMEOUT;
+    saw_status = saw_status || (out.result >= 0 && out.result != SR_TIMEOUT);
+    merge_errors(errors, out.errors, format("handshake %+d: ", offset));
+    note += format(" %+d:%s", offset, result_name(out.result));
+  }
+  expect(errors, saw_status && saw_timeout, "sweep did not reach both outcomes");
+  report(failure ? "pm7_error_status_against_sweep" : "pm7_ok_status_against_sweep", errors, true, note);
+}
+
+// Sweep outcome of a removal: REMOVED alone before the critical cycle, the step's
+// own end from it on, either one at the critical cycle itself.
+void expect_removal_side(std::vector<std::string>& errors, int offset, const std::string& text, const char* late) {
+  bool removed = text == "REMOVED";
+  if (offset < -1) expect(errors, removed, format("got %s, expected REMOVED", text.c_str()));
+  if (offset >= 0) expect(errors, !removed, format("got %s, expected %s", text.c_str(), late));
+}
+
+// Directed case 8: removal of a first step around its pick, which per the first-op
+// path falls in the cycle after the lookup result. The removal stage acts in the
+// cycle after the handshake, so a handshake one cycle before the pick meets the
+// pick itself. The context is either new or comes from a step on the same die.
+void test_removal_in_pick_cycle() {
+  const int die = 6;
+  struct Run {
+    std::vector<std::string> errors;
+    std::string text;
+    uint64_t result_cycle = 0;
+    uint64_t first_op = 0;
+  };
+  auto run = [&](bool reused, bool remove, uint64_t removal) {
+    Run out;
+    Env env(49);
+    env.policy_auto = false;
+    env.force_bank = 0;
+    env.reset();
+    int previous = -1;
+    if (reused) {
+      previous = env.start_job(die, true, 0, flat_offsets(2), 0x1);
+      env.run_until([&] { return !env.job(previous).step_open; }, 400);
+      env.finish_job(previous);
+    }
+    env.run(5);
+    size_t mark = env.op_log.size();
+    uint64_t start = env.cycle;
+    int j0 = env.start_job(die, true, 0, flat_offsets(2), 0x1, false, previous);
+    std::vector<Action> actions;
+    if (remove) actions.push_back({removal, [&] { env.remove_job(j0); }});
+    run_with(env, actions, env.cycle + 30);
+    env.run_until([&] { return !env.job(j0).step_open; }, 400);
+    env.run(20);
+    out.result_cycle = env.job(j0).result_cycle;
+    out.first_op = env.op_log.size() > mark ? env.op_log[mark].cycle : 0;
+    std::vector<EventRecord> events = events_since(env, j0, start);
+    out.text = events_text(events);
+    if (remove) {
+      expect(out.errors, !env.rm_log.empty() && env.rm_log.front().first == removal, "removal not taken in the planned cycle");
+      expect_one_completion(out.errors, events);
+      if (count_results(events, SR_REMOVED)) {
+        expect(out.errors, events.size() == 1 && env.op_log.size() == mark, "REMOVED with ops or other events");
+      } else {
+        expect(out.errors, count_results(events, SR_NOT_QUEUED) == 1 && count_results(events, SR_DONE) == 1,
+               "expected NOT_QUEUED and DONE, got " + out.text);
+      }
+    }
+    merge_errors(out.errors, env.errors, "");
+    return out;
+  };
+
+  std::vector<std::string> errors;
+  std::string note;
+  for (int reused = 0; reused < 2; ++reused) {
+    Run calibration = run(reused, false, 0);
+    uint64_t pick = calibration.result_cycle + 1;
+    expect(errors, calibration.first_op == calibration.result_cycle + 3, "first op not three cycles after the result");
+    note += reused ? "; context from the same die:" : "new context:";
+    for (int offset = -2; offset <= 2; ++offset) {
+      Run out = run(reused, true, pick + offset);
+      expect_removal_side(out.errors, offset, out.text, "NOT_QUEUED and the step's DONE");
+      merge_errors(errors, out.errors, format("%s, removal %+d: ", reused ? "reused" : "new", offset));
+      note += format(" %+d:%s", offset, out.text.c_str());
+    }
+  }
+  report("pm8_removal_in_pick_cycle", errors, true, note);
+}
+
+// Directed case 9: removal of a job on a die out of service, around the pick that
+// flushes it with OP_TIMEOUT. The context is new or the one of the timed-out job.
+void test_removal_in_flush_cycle() {
+  const int die = 7;
+  struct Run {
+    std::vector<std::string> errors;
+    std::string text;
+    uint64_t result_cycle = 0;
+  };
+  auto run = [&](bool reused, bool remove, uint64_t removal) {
+    Run out;
+    Env env(50);
+    env.policy_auto = false;
+    env.force_bank = 0;
+    env.cfg_op_timeout = 12;
+    env.reset();
+    env.withhold_pct = 100;
+    int j0 = env.start_job(die, true, 0, flat_offsets(1), 0x1);
+    env.run_until([&] { return !env.op_log.empty(); }, 200);
+    env.withhold_pct = 0;
+    env.hold_withheld(die);
+    env.run_until([&] { return !env.job(j0).step_open; }, 2000);
+    expect(out.errors, env.job(j0).last_result == SR_TIMEOUT, "J0 did not time out");
+    env.finish_job(j0);
+    env.run(10);
+    size_t ops = env.op_log.size();
+    uint64_t start = env.cycle;
+    int j1 = env.start_job(die, true, 0, flat_offsets(1), 0x1, false, reused ? j0 : -1);
+    std::vector<Action> actions;
+    if (remove) actions.push_back({removal, [&] { env.remove_job(j1); }});
+    run_with(env, actions, env.cycle + 30);
+    env.run_until([&] { return !env.job(j1).step_open; }, 400);
+    env.run(20);
+    out.result_cycle = env.job(j1).result_cycle;
+    std::vector<EventRecord> events = events_since(env, j1, start);
+    out.text = events_text(events);
+    expect(out.errors, env.op_log.size() == ops, "op issued to the die out of service");
+    if (remove) {
+      expect(out.errors, !env.rm_log.empty() && env.rm_log.front().first == removal, "removal not taken in the planned cycle");
+      expect_one_completion(out.errors, events);
+      if (count_results(events, SR_REMOVED)) {
+        expect(out.errors, events.size() == 1, "REMOVED with other events: " + out.text);
+      } else {
+        expect(out.errors, count_results(events, SR_TIMEOUT) == 1, "expected one OP_TIMEOUT, got " + out.text);
+      }
+    }
+    merge_errors(out.errors, env.errors, "");
+    return out;
+  };
+
+  std::vector<std::string> errors;
+  std::string note;
+  for (int reused = 0; reused < 2; ++reused) {
+    Run calibration = run(reused, false, 0);
+    expect(errors, calibration.text == "OP_TIMEOUT", "flushed job ended " + calibration.text);
+    uint64_t pick = calibration.result_cycle + 1;
+    note += reused ? "; context of the timed-out job:" : "new context:";
+    for (int offset = -2; offset <= 2; ++offset) {
+      Run out = run(reused, true, pick + offset);
+      expect_removal_side(out.errors, offset, out.text, "OP_TIMEOUT and no REMOVED");
+      merge_errors(errors, out.errors, format("%s, removal %+d: ", reused ? "reused" : "new", offset));
+      note += format(" %+d:%s", offset, out.text.c_str());
+    }
+  }
+  report("pm9_removal_in_flush_cycle", errors, true, note);
+}
+
+// Directed case 10: die-invalidate around the intake of a SET_OFFSETS OK, the
+// intake itself being the cycle after the handshake.
+void test_invalidate_in_intake_cycle() {
+  const int die = 10;
+  const Offsets a = flat_offsets(-3), b = flat_offsets(5);
+  std::vector<std::string> errors;
+  std::string note = "invalidate against the handshake:";
+  for (int offset = -2; offset <= 2; ++offset) {
+    Env env(51);
+    env.policy_auto = false;
+    env.force_bank = 0;
+    env.reset();
+    warm_die(env, die, a);
+    env.held_dies.push_back(die);
+    size_t mark = env.op_log.size();
+    int j0 = env.start_job(die, true, 2, b, 0x3);
+    env.run_until([&] { return !types_since(env, j0, mark).empty(); }, 200);
+    uint64_t handshake = env.cycle + 16;
+    run_with(env,
+             {{handshake, [&] { env.release_held(die); }},
+              {handshake + offset, [&] { env.die_command(die, CMD_INVALIDATE); }}},
+             handshake + 8);
+    env.run_until([&] { return !env.job(j0).step_open; }, 400);
+    const StatusBeat* set_beat = beat_of(env, j0, OP_SET);
+    expect(env.errors, set_beat && set_beat->cycle == handshake && set_beat->result == 0,
+           "SET_OFFSETS OK not handshaken in the planned cycle");
+    std::vector<int> types = types_since(env, j0, mark);
+    expect(env.errors, env.job(j0).last_result == SR_TAINTED,
+           format("ran %s, ended %s, expected TAINTED", trace_text(types).c_str(), result_name(env.job(j0).last_result)));
+    note += format(" %+d:%s", offset, result_name(env.job(j0).last_result));
+    expect_reissue_sets(env, j0);
+    expect_all_unknown(env, die, {a, a, b, a}, 2);
+    merge_errors(errors, env.errors, format("invalidate %+d: ", offset));
+  }
+  report("pm10_invalidate_in_intake_cycle", errors, true, note);
+}
+
+// Directed case 11: die-invalidate around the tracker compare of a READ whose
+// level is known and equal. The compare is two cycles after the lookup result.
+void test_invalidate_in_compare_cycle() {
+  const int die = 11;
+  const Offsets a = flat_offsets(7);
+  struct Run {
+    std::vector<std::string> errors;
+    int first = -1;
+    int result = -1;
+    uint64_t result_cycle = 0;
+    uint64_t first_cycle = 0;
+  };
+  auto run = [&](bool invalidate, uint64_t when) {
+    Run out;
+    Env env(52);
+    env.policy_auto = false;
+    env.force_bank = 0;
+    env.reset();
+    expect(env.errors, run_job(env, die, 3, a, nullptr) == SR_DONE, "warm-up step did not finish");
+    env.run(4);
+    size_t mark = env.op_log.size();
+    int j0 = env.start_job(die, true, 3, a, 0x1);
+    std::vector<Action> actions;
+    if (invalidate) actions.push_back({when, [&] { env.die_command(die, CMD_INVALIDATE); }});
+    run_with(env, actions, env.cycle + 20);
+    env.run_until([&] { return !env.job(j0).step_open; }, 400);
+    out.result_cycle = env.job(j0).result_cycle;
+    out.result = env.job(j0).last_result;
+    if (env.op_log.size() > mark) {
+      out.first = env.op_log[mark].type;
+      out.first_cycle = env.op_log[mark].cycle;
+    }
+    if (invalidate && out.result == SR_TAINTED) expect_reissue_sets(env, j0);
+    merge_errors(out.errors, env.errors, "");
+    return out;
+  };
+
+  std::vector<std::string> errors;
+  Run calibration = run(false, 0);
+  expect(errors, calibration.first == OP_READ && calibration.first_cycle == calibration.result_cycle + 3,
+         "the known level did not give a READ three cycles after the result");
+  uint64_t compare = calibration.result_cycle + 2;
+  std::string note = "invalidate against the compare:";
+  for (int offset = -2; offset <= 2; ++offset) {
+    Run out = run(true, compare + offset);
+    // Before the compare the level is already unknown. In the compare cycle the
+    // bypass turns the READ into a SET_OFFSETS. After it the READ has gone out.
+    int wanted_first = offset <= 0 ? OP_SET : OP_READ;
+    expect(out.errors, out.first == wanted_first,
+           format("first op %s, expected %s", out.first < 0 ? "none" : op_name(out.first), op_name(wanted_first)));
+    if (offset >= 0) {
+      expect(out.errors, out.result == SR_TAINTED, format("ended %s, expected TAINTED", result_name(out.result)));
+    } else {
+      expect(out.errors, out.result == SR_DONE || out.result == SR_TAINTED,
+             format("ended %s, expected DONE or TAINTED", result_name(out.result)));
+    }
+    merge_errors(errors, out.errors, format("invalidate %+d: ", offset));
+    note += format(" %+d:%s,%s", offset, out.first < 0 ? "none" : op_name(out.first), result_name(out.result));
+  }
+  report("pm11_invalidate_in_compare_cycle", errors, true, note);
+}
+
+// Directed case 12: removal around the last DATA_OUT status of the step.
+void test_removal_after_last_status() {
+  const int die = 12 % kDies;
+  std::vector<std::string> errors;
+  std::string note = "removal against the handshake:";
+  for (int offset = -2; offset <= 2; ++offset) {
+    Env env(53);
+    env.policy_auto = false;
+    env.force_bank = 0;
+    env.reset();
+    size_t mark = env.op_log.size();
+    int j0 = env.start_job(die, true, 0, flat_offsets(1), 0x1);
+    env.run_until([&] { return beat_of(env, j0, OP_READ) != nullptr; }, 400);
+    env.held_dies.push_back(die);
+    env.run_until([&] { return op_since(env, j0, OP_DATA_OUT, mark) != nullptr; }, 400);
+    uint64_t handshake = env.cycle + 16;
+    run_with(env, {{handshake, [&] { env.release_held(die); }}, {handshake + offset, [&] { env.remove_job(j0); }}},
+             handshake + 8);
+    env.run_until([&] { return !env.job(j0).step_open; }, 400);
+    env.run(20);
+    const StatusBeat* beat = beat_of(env, j0, OP_DATA_OUT);
+    expect(env.errors, beat && beat->cycle == handshake, "DATA_OUT status not handshaken in the planned cycle");
+    expect(env.errors, !env.rm_log.empty() && env.rm_log.front().first == handshake + offset,
+           "removal not taken in the planned cycle");
+    std::vector<EventRecord> events = events_of(env, j0);
+    expect_one_completion(env.errors, events);
+    expect(env.errors, count_results(events, SR_DONE) == 1 && count_results(events, SR_REMOVED) == 0,
+           "expected DONE and no REMOVED, got " + events_text(events));
+    note += format(" %+d:%s", offset, events_text(events).c_str());
+    // The next allocation of the context is not touched by the removal.
+    env.finish_job(j0);
+    env.run(10);
+    size_t again_mark = env.op_log.size();
+    int again = env.start_job(die, true, 0, flat_offsets(1), 0x1, false, j0);
+    env.run_until([&] { return again >= 0 && !env.job(again).step_open; }, 400);
+    expect(env.errors, again == j0 && env.job(j0).last_result == SR_DONE && !types_since(env, j0, again_mark).empty(),
+           "next allocation of the context did not run");
+    merge_errors(errors, env.errors, format("removal %+d: ", offset));
+  }
+  report("pm12_removal_after_last_status", errors, true, note);
+}
+
+// Directed case 13: die reset and die-invalidate while the READ waits for opq_ready.
+void test_invalidate_in_opq_hold() {
+  Env env(54);
+  env.policy_auto = false;
+  env.force_bank = 0;
+  env.reset();
+  const int die = 13 % kDies;
+  const Offsets a = flat_offsets(-6);
+  expect(env.errors, run_job(env, die, 1, a, nullptr) == SR_DONE, "warm-up step did not finish");
+  env.opq_ready_pct = 0;
+  size_t mark = env.op_log.size();
+  int j0 = env.start_job(die, true, 1, a, 0x1);
+  env.run(12);
+  Vrrm_die_sched* d = env.dut();
+  expect(env.errors, d->opq_valid && d->opq_type == OP_READ && static_cast<int>(d->opq_ctx) == j0,
+         "J0's READ not held in the op request register");
+  env.die_command(die, CMD_INVALIDATE);
+  env.run(6);
+  env.opq_ready_pct = 100;
+  env.run_until([&] { return !env.job(j0).step_open; }, 400);
+  std::vector<int> types = types_since(env, j0, mark);
+  int result = env.job(j0).last_result;
+  expect(env.errors, result == SR_TAINTED && types == std::vector<int>{OP_READ},
+         format("ran %s, ended %s, expected READ and TAINTED", trace_text(types).c_str(), result_name(result)));
+  expect_reissue_sets(env, j0);
+  report("pm13_invalidate_in_opq_hold", env, true, trace_text(types) + " " + result_name(result));
+}
+
+// Directed case 14: automatic RESTORE against a new job, with the job's lookup
+// result swept around the cycle in which the die goes idle.
+void test_auto_restore_against_request() {
+  const int die = 14 % kDies;
+  const Offsets a = flat_offsets(4);
+  std::vector<std::string> errors;
+  std::string note = "result against the last status:";
+  bool saw_restore_first = false, saw_job_first = false;
+  for (int offset = -2; offset <= 3; ++offset) {
+    Env env(55);
+    env.policy_auto = false;
+    env.force_bank = 0;
+    env.cfg_auto_restore = true;
+    env.reset();
+    size_t mark = env.op_log.size();
+    int j0 = env.start_job(die, true, 0, a, 0x1);
+    env.run_until([&] { return beat_of(env, j0, OP_READ) != nullptr; }, 400);
+    env.held_dies.push_back(die);
+    env.run_until([&] { return op_since(env, j0, OP_DATA_OUT, mark) != nullptr; }, 400);
+    uint64_t handshake = env.cycle + 16;
+    int j1 = -1;
+    run_with(env,
+             {{handshake, [&] { env.release_held(die); }},
+              {handshake + offset - 3, [&] { j1 = env.start_job(die, true, 0, a, 0x1); }}},
+             handshake + 12);
+    env.run_until([&] { return !env.job(j0).step_open && !env.job(j1).step_open; }, 600);
+    env.run(40);
+    expect(env.errors, env.job(j1).result_cycle == handshake + offset, "J1's result not in the planned cycle");
+    expect(env.errors, env.job(j0).last_result == SR_DONE && env.job(j1).last_result == SR_DONE,
+           format("J0 ended %s and J1 %s, expected DONE", result_name(env.job(j0).last_result),
+                  result_name(env.job(j1).last_result)));
+
+    // Order on the die after J0's DATA_OUT
+    size_t first_j1 = 0, last_j1 = 0, restore = 0;
+    bool any_j1 = false, any_restore = false;
+    for (size_t i = mark; i < env.op_log.size(); ++i) {
+      const Op& op = env.op_log[i];
+      if (op.ctx == j1) {
+        if (!any_j1) first_j1 = i;
+        last_j1 = i;
+        any_j1 = true;
+      } else if (op.type == OP_RESTORE && !any_restore) {
+        restore = i;
+        any_restore = true;
+      }
+    }
+    expect(env.errors, any_j1, "J1 issued no op");
+    bool restore_first = any_restore && any_j1 && restore < first_j1;
+    if (any_j1) {
+      int wanted = restore_first ? OP_SET : OP_READ;
+      expect(env.errors, env.op_log[first_j1].type == wanted,
+             format("J1 starts with %s, expected %s", op_name(env.op_log[first_j1].type), op_name(wanted)));
+      for (size_t i = first_j1; i <= last_j1; ++i)
+        expect(env.errors, env.op_log[i].ctx == j1, format("%s inside J1's step", op_name(env.op_log[i].type)));
+    }
+    saw_restore_first = saw_restore_first || restore_first;
+    saw_job_first = saw_job_first || (any_j1 && !restore_first);
+    note += format(" %+d:%s", offset, restore_first ? "RESTORE,J1" : "J1");
+    merge_errors(errors, env.errors, format("result %+d: ", offset));
+  }
+  expect(errors, saw_restore_first && saw_job_first, "sweep did not reach both orders");
+  report("pm14_auto_restore_against_request", errors, true, note);
+}
+
+// Directed case 15: reset with J0's READ outstanding and J1 queued.
+void test_reset_mid_step() {
+  Env env(56);
+  env.policy_auto = false;
+  env.force_bank = 0;
+  env.reset();
+  const int die = 15 % kDies;
+  const Offsets a = flat_offsets(3);
+  warm_die(env, die, a);
+  env.held_dies.push_back(die);
+  size_t mark = env.op_log.size();
+  int j0 = env.start_job(die, true, 0, a, 0x1);
+  int j1 = env.start_job(die, true, 1, a, 0x1);
+  env.run_until([&] { return !types_since(env, j0, mark).empty(); }, 200);
+  env.run(10);
+  expect(env.errors, types_since(env, j0, mark) == std::vector<int>{OP_READ} && types_since(env, j1, mark).empty() &&
+                         env.job(j0).step_open && env.job(j1).step_open,
+         "J0's READ not outstanding with J1 queued");
+  size_t events = env.event_log.size();
+  env.reset_midway(5);
+  env.release_held(die);
+  env.load_tables();
+  env.run(60);
+  expect(env.errors, env.event_log.size() == events, "step event after reset");
+  size_t after = env.op_log.size();
+  expect_all_unknown(env, die, {a, a, a, a});
+  expect(env.errors, env.op_log.size() > after && env.op_log[after].type == OP_SET, "first op after reset is not SET_OFFSETS");
+  report("pm15_reset_mid_step", env, true);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1923,6 +2818,21 @@ int main(int argc, char** argv) {
   test_removal_step_behind_first_steps();
   test_removal_after_step_end();
   test_step_event_flags();
+  test_stuck_set_late_status();
+  test_stuck_op_release();
+  test_corrupt_status_until_release();
+  test_reset_between_read_and_data_out();
+  test_invalidate_order_held_read();
+  test_status_against_sweep(false);
+  test_status_against_sweep(true);
+  test_removal_in_pick_cycle();
+  test_removal_in_flush_cycle();
+  test_invalidate_in_intake_cycle();
+  test_invalidate_in_compare_cycle();
+  test_removal_after_last_status();
+  test_invalidate_in_opq_hold();
+  test_auto_restore_against_request();
+  test_reset_mid_step();
   test_random(101);
   test_random(202);
   std::printf("%d passed, %d failed\n", g_stats.passed, g_stats.failed);
