@@ -157,6 +157,13 @@ module rrm_top_checker (
   assert property (@(posedge clk) out_of_reset |-> s_opst_tready);
 
   // NOTHING MOVES DURING RESET
+  // Every ready is low from the first cycle of reset, because a transfer taken at
+  // the reset edge would be lost by the logic being reset.
+  a_reset_first_cycle_ready :
+  assert property (@(posedge clk) !rst_n |->
+      !s_req_tready && !s_opst_tready && !s_sense_tready && !s_hdec_ready
+      && !s_sdec_ready && !s_erase_ready && !s_apb_pready);
+
   a_reset_inputs :
   assert property (@(posedge clk) reset_held |->
       !s_req_tready && !s_opst_tready && !s_sense_tready && !s_hdec_ready
