@@ -100,7 +100,7 @@ Ordering inside the block
 * The policy handles one event per cycle, and two events of one job are never in its pipeline together. An event for a job whose previous event is still in flight waits in its queue.
 * A job has at most one step in the scheduler. The scheduler answers a removal with REMOVED while the step is queued or not yet linked, and with NOT_QUEUED while the job holds its die. A removal that finds the step not yet arrived leaves a pending bit with the job's generation, and the step is dropped when it arrives.
 * Every exit from the policy has room for every context, and every input queue of the policy is bounded by the number of contexts, so no cycle of full queues can form.
-* The cache's update pipeline is its only writer. Back-to-back operations on one set are forwarded inside it, and an erase clears the block's four zone sets before it bumps the block generation.
+* The cache's update pipeline is its only writer. Back-to-back operations on one set are forwarded inside it, and an erase clears the block's four zone sets before it bumps the block generation. The erase takes five consecutive pipeline slots, clearing zones 0, 1, 2 and 3 in that order and bumping the generation in the fifth, so zone z is written z cycles after zone 0 and the generation four cycles after it.
 
 Unit channels
 -------------

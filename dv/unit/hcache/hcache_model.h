@@ -16,6 +16,12 @@ constexpr int kKeyBits = 23;
 constexpr int kBlockKeyBits = 21;
 constexpr int kConfMax = 15;
 
+// Erase slots of the update pipeline, one per cycle: zone sets 0 to 3, then the
+// generation bump.
+constexpr int kEraseSlots = 5;
+constexpr int kEraseBumpSlot = kEraseSlots - 1;
+inline int erase_zone_slot(int zone) { return zone; }
+
 struct Key {
   int die = 0;
   int block = 0;

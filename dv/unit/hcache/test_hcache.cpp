@@ -50,6 +50,7 @@ constexpr int kArrayDataB = 3;
 struct Step {
   uint64_t seq = 0;
   uint64_t accept_cycle = 0;
+  uint64_t visible_cycle = 0;  // earliest lookup that may see the op
   int set_index = -1;
   Set set_before;
   int gen_index = -1;
@@ -366,19 +367,21 @@ class Bench {
                          (erase_noise_ << 21);
   }
 
-  void log_set(uint64_t accept, uint32_t set_index) {
+  void log_set(uint64_t accept, uint32_t set_index, int slot = 0) {
     Step s;
     s.seq = ++step_seq_;
     s.accept_cycle = accept;
+    s.visible_cycle = accept + kMinVisible + uint64_t(slot);
     s.set_index = int(set_index);
     s.set_before = model_.set(set_index);
     steps_.push_back(s);
   }
 
-  void log_gen(uint64_t accept, uint32_t gen_index) {
+  void log_gen(uint64_t accept, uint32_t gen_index, int slot) {
     Step s;
     s.seq = ++step_seq_;
     s.accept_cycle = accept;
+    s.visible_cycle = accept + kMinVisible + uint64_t(slot);
     s.gen_index = int(gen_index);
     s.gen_before = model_.gen(gen_index);
     steps_.push_back(s);
@@ -391,16 +394,17 @@ class Bench {
     if (r.parity_error) ++counts_.parity_expected;
   }
 
-  // The four zone sets are cleared before the generation moves on.
+  // The four zone sets are cleared before the generation moves on, each in
+  // its own slot, so no op of the erase is visible before its slot.
   void accept_erase(const Key& block) {
     for (int z = 0; z < 4; ++z) {
       Key k = block;
       k.zone = z;
-      log_set(cycle_, model_.set_index(k));
+      log_set(cycle_, model_.set_index(k), hcache::erase_zone_slot(z));
       auto r = model_.erase_zone(block, z);
       if (r.parity_error) ++counts_.parity_expected;
     }
-    log_gen(cycle_, model_.gen_index(block));
+    log_gen(cycle_, model_.gen_index(block), hcache::kEraseBumpSlot);
     model_.erase_generation(block);
   }
 
@@ -432,7 +436,7 @@ class Bench {
     Set cur_set = model_.set(si);
     uint8_t cur_gen = model_.gen(gi);
     for (auto it = steps_.rbegin(); it != steps_.rend(); ++it) {
-      bool eligible = it->accept_cycle + kMinVisible <= p.cycle;
+      bool eligible = it->visible_cycle <= p.cycle;
       if (eligible && it->accept_cycle + kMaxVisible < p.cycle) break;
       if (eligible) out.push_back({seq, hcache::lookup_in(cur_set, cur_gen, p.key, p.pt)});
       if (it->set_index == int(si)) cur_set = it->set_before;
@@ -990,6 +994,94 @@ bool test_erase_lookup_window(Bench& b) {
   return finish(b, ok);
 }
 
+// The erase clears zone sets 0 to 3 in consecutive slots and bumps the
+// generation in the fifth. One zone is looked up at every cycle from the erase
+// handshake on, once per zone with all four zones cached. Zone 0's first miss
+// is measured, and zone z and the new generation must follow by their slot
+// distance from zone 0.
+bool test_erase_zone_order(Bench& b) {
+  const Key block{11, 3030, 0};
+  const int pt = 2;
+  const int window = 16;
+  bool ok = true;
+  std::array<int, 4> first_miss{};
+  std::array<int, 4> first_new_gen{};
+  for (int zone = 0; zone < 4; ++zone) {
+    for (int z = 0; z < 4; ++z) {
+      b.push_update(make_update(Key{block.die, block.block, z}, pt, kPtLevels[pt], 60 + z));
+    }
+    b.drain();
+    int cached = 0;
+    for (int z = 0; z < 4; ++z) cached += lookup_now(b, Key{block.die, block.block, z}, pt).hit;
+    b.check(cached == 4, "zone entries not all cached before the erase");
+    b.clear_seen_lookups();
+    lookup_now(b, Key{block.die, block.block, zone}, pt);
+    const int old_gen = b.seen_lookups().back().result.blkgen;
+
+    // Lookups every cycle from the erase offer on, to find the handshake cycle.
+    const Key k{block.die, block.block, zone};
+    b.clear_seen_lookups();
+    b.push_erase(block);
+    uint64_t handshake = 0;
+    bool accepted = false;
+    for (int i = 0; i < 40; ++i) {
+      const uint64_t erases = b.counts().erases_accepted;
+      const uint64_t cycle = b.cycle();
+      b.step(LookupDrive{k, pt});
+      if (!accepted && b.counts().erases_accepted != erases) {
+        accepted = true;
+        handshake = cycle;
+      }
+      if (accepted && cycle >= handshake + window) break;
+    }
+    b.step();
+    b.step();
+    b.check(accepted, "erase never accepted");
+
+    // Hits and the old generation form a prefix of the window.
+    first_miss[zone] = -1;
+    first_new_gen[zone] = -1;
+    for (const auto& seen : b.seen_lookups()) {
+      if (seen.cycle < handshake || seen.cycle > handshake + window) continue;
+      const int offset = int(seen.cycle - handshake);
+      if (!seen.result.hit && first_miss[zone] < 0) first_miss[zone] = offset;
+      if (seen.result.hit && first_miss[zone] >= 0) {
+        b.error("zone %d hit again at offset %d after missing at %d", zone, offset, first_miss[zone]);
+        ok = false;
+      }
+      const bool new_gen = seen.result.blkgen != old_gen;
+      if (new_gen && first_new_gen[zone] < 0) first_new_gen[zone] = offset;
+      if (!new_gen && first_new_gen[zone] >= 0) {
+        b.error("zone %d read the old generation at offset %d after the new one", zone, offset);
+        ok = false;
+      }
+    }
+    if (first_miss[zone] <= 0 || first_new_gen[zone] < 0) {
+      b.error("zone %d: first miss at offset %d, new generation at %d, window not covered", zone,
+              first_miss[zone], first_new_gen[zone]);
+      ok = false;
+    }
+    b.drain();
+  }
+
+  const int base = first_miss[0] - hcache::erase_zone_slot(0);
+  for (int zone = 0; zone < 4; ++zone) {
+    const int want_miss = base + hcache::erase_zone_slot(zone);
+    const int want_gen = base + hcache::kEraseBumpSlot;
+    if (first_miss[zone] != want_miss) {
+      b.error("zone %d turned into a miss at offset %d, expected %d", zone, first_miss[zone], want_miss);
+      ok = false;
+    }
+    if (first_new_gen[zone] != want_gen) {
+      b.error("zone %d read the new generation from offset %d, expected %d", zone, first_new_gen[zone], want_gen);
+      ok = false;
+    }
+  }
+  std::printf("  first miss at offsets %d %d %d %d, new generation at %d\n", first_miss[0], first_miss[1],
+              first_miss[2], first_miss[3], first_new_gen[0]);
+  return finish(b, ok);
+}
+
 // Erases of other blocks bump every generation slot, the warm entries' slots
 // included, and must leave the entries valid. A job that looks up after those
 // erases reads the moved generation, so its update is kept.
@@ -1157,6 +1249,7 @@ int main(int argc, char** argv) {
       {"erase_lookup_window", test_erase_lookup_window},
       {"ready_independent_of_valid", test_ready_independent_of_valid},
       {"unrelated_erases_keep_entries", test_unrelated_erases_keep_entries},
+      {"erase_zone_order", test_erase_zone_order},
   };
   const char* only = std::getenv("HCACHE_TEST");
   std::string coverage_file = "coverage.dat";

@@ -2792,6 +2792,177 @@ void test_reset_mid_step() {
   report("pm15_reset_mid_step", env, true);
 }
 
+// Removal of jobs that hold their die with an op outstanding, under contexts
+// other than 0 and, at full size, above 127. Each removal must be answered
+// NOT_QUEUED while the op is out, and the step must then end with its own DONE,
+// exactly once each.
+void test_removal_of_owners() {
+  Env env(57);
+  env.policy_auto = false;
+  env.force_bank = 0;
+  env.reset();
+  std::vector<int> contexts;
+  for (int ctx : {1, 45, 127, 128, 200, 255, kContexts - 1})
+    if (ctx < kContexts && std::find(contexts.begin(), contexts.end(), ctx) == contexts.end()) contexts.push_back(ctx);
+
+  // One owner per die, its status held
+  std::vector<int> dies;
+  for (size_t i = 0; i < contexts.size(); ++i) {
+    int die = static_cast<int>(i + 1) % kDies;
+    dies.push_back(die);
+    env.held_dies.push_back(die);
+    int ctx = env.start_job(die, true, static_cast<int>(i % 4), flat_offsets(static_cast<int>(i) - 3), 0x1, false,
+                            contexts[i]);
+    expect(env.errors, ctx == contexts[i], format("context %d not allocated", contexts[i]));
+  }
+  bool all_out = env.run_until(
+      [&] {
+        for (int ctx : contexts)
+          if (!env.job(ctx).op_out) return false;
+        return true;
+      },
+      400);
+  expect(env.errors, all_out, "not every job has an op outstanding");
+
+  // Removals while every op is out
+  uint64_t start = env.cycle;
+  for (int ctx : contexts) env.remove_job(ctx);
+  env.run_until([&] { return env.rm_log.size() == contexts.size(); }, 200);
+  env.run(30);
+  for (int ctx : contexts) {
+    std::vector<EventRecord> events = events_since(env, ctx, start);
+    expect(env.errors, env.job(ctx).op_out && events.size() == 1 && events.front().result == SR_NOT_QUEUED,
+           format("context %d with its op out: %s, expected NOT_QUEUED", ctx, events_text(events).c_str()));
+  }
+
+  // Release the dies and let every step end
+  uint64_t release = env.cycle;
+  for (int die : dies) env.release_held(die);
+  env.run_until([&] { return env.idle(); }, 2000);
+  env.run(20);
+  std::string note;
+  for (int ctx : contexts) {
+    std::vector<EventRecord> events = events_since(env, ctx, start);
+    std::vector<std::string> errors;
+    expect_one_completion(errors, events);
+    expect(errors,
+           events.size() == 2 && events[0].result == SR_NOT_QUEUED && events[0].cycle < release &&
+               events[1].result == SR_DONE && events[1].cycle >= release,
+           "expected NOT_QUEUED before the release and DONE after it, got " + events_text(events));
+    merge_errors(env.errors, errors, format("context %d: ", ctx));
+    note += format("%s%d:%s", note.empty() ? "" : " ", ctx, events_text(events).c_str());
+  }
+  expect(env.errors, env.removals_unanswered == 0, format("%d removals unanswered", env.removals_unanswered));
+  report("removal_of_owning_contexts", env, true, note);
+}
+
+// Removal around the pick of an upper context, as in directed case 8. The
+// context ran a step on the die before, so its queue record names the die and
+// the removal stage blocks the pick in time from a handshake one cycle before
+// it. The context that differs from it only in one upper index bit waits
+// meanwhile in another die's queue. Each offset must give the same answer as
+// the run with the two contexts swapped. The pairs cover every index bit from
+// 64 up and the last context.
+void test_removal_in_pick_cycle_upper_contexts() {
+  const int die = 6;
+  const int other_die = 9;
+  struct Run {
+    std::vector<std::string> errors;
+    std::string text;
+    uint64_t result_cycle = 0;
+    uint64_t first_op = 0;
+  };
+  auto run = [&](int job_ctx, int queued_ctx, bool remove, uint64_t removal) {
+    Run out;
+    Env env(58);
+    env.policy_auto = false;
+    env.force_bank = 0;
+    env.reset();
+    int previous = env.start_job(die, true, 0, flat_offsets(2), 0x1, false, job_ctx);
+    env.run_until([&] { return !env.job(previous).step_open; }, 400);
+    env.finish_job(previous);
+
+    // Owner with its op out and the other context queued behind it
+    env.held_dies.push_back(other_die);
+    int owner = env.start_job(other_die, true, 1, flat_offsets(-4), 0x1);
+    int waiting = env.start_job(other_die, true, 1, flat_offsets(-4), 0x1, false, queued_ctx);
+    expect(out.errors, previous == job_ctx && waiting == queued_ctx, "contexts not allocated as planned");
+    env.run_until([&] { return env.job(owner).op_out; }, 400);
+    env.run(5);
+
+    size_t mark = env.op_log.size();
+    uint64_t start = env.cycle;
+    int j0 = env.start_job(die, true, 0, flat_offsets(2), 0x1, false, job_ctx);
+    std::vector<Action> actions;
+    if (remove) actions.push_back({removal, [&] { env.remove_job(j0); }});
+    run_with(env, actions, env.cycle + 30);
+    env.run_until([&] { return !env.job(j0).step_open; }, 400);
+    env.run(20);
+    out.result_cycle = env.job(j0).result_cycle;
+    for (size_t i = env.op_log.size(); i > mark; --i)
+      if (env.op_log[i - 1].ctx == j0) out.first_op = env.op_log[i - 1].cycle;
+    std::vector<EventRecord> events = events_since(env, j0, start);
+    out.text = events_text(events);
+    expect(out.errors, env.job(waiting).step_open && types_since(env, waiting, mark).empty(),
+           "the other context left its queue before the release");
+    if (remove) {
+      expect(out.errors, !env.rm_log.empty() && env.rm_log.front().first == removal, "removal not taken in the planned cycle");
+      expect_one_completion(out.errors, events);
+      if (count_results(events, SR_REMOVED)) {
+        expect(out.errors, events.size() == 1 && types_since(env, j0, mark).empty(), "REMOVED with ops or other events");
+      } else {
+        expect(out.errors, count_results(events, SR_NOT_QUEUED) == 1 && count_results(events, SR_DONE) == 1,
+               "expected NOT_QUEUED and DONE, got " + out.text);
+      }
+    }
+
+    // The other die runs its two jobs once released
+    env.release_held(other_die);
+    env.run_until([&] { return !env.job(owner).step_open && !env.job(waiting).step_open; }, 1000);
+    expect(out.errors, env.job(owner).last_result == SR_DONE && env.job(waiting).last_result == SR_DONE,
+           "jobs of the other die did not finish");
+    merge_errors(out.errors, env.errors, "");
+    return out;
+  };
+
+  std::vector<std::pair<int, int>> pairs;
+  int top_bit = 64;
+  for (int bit = 64; bit + 2 < kContexts; bit *= 2) {
+    pairs.push_back({bit + 2, 2});
+    top_bit = bit;
+  }
+  if (kContexts - 1 != top_bit + 2) pairs.push_back({kContexts - 1, kContexts - 1 - top_bit});
+
+  std::vector<std::string> errors;
+  std::string note;
+  for (const auto& pair : pairs) {
+    std::string text[2][5];
+    for (int swapped = 0; swapped < 2; ++swapped) {
+      int job_ctx = swapped ? pair.second : pair.first;
+      int queued_ctx = swapped ? pair.first : pair.second;
+      Run calibration = run(job_ctx, queued_ctx, false, 0);
+      merge_errors(errors, calibration.errors, format("context %d, no removal: ", job_ctx));
+      expect(errors, calibration.first_op == calibration.result_cycle + 3,
+             format("context %d: first op not three cycles after the result", job_ctx));
+      uint64_t pick = calibration.result_cycle + 1;
+      note += format("%scontext %d:", note.empty() ? "" : "; ", job_ctx);
+      for (int offset = -2; offset <= 2; ++offset) {
+        Run out = run(job_ctx, queued_ctx, true, pick + offset);
+        expect_removal_side(out.errors, offset, out.text, "NOT_QUEUED and the step's DONE");
+        if (offset == -1) expect(out.errors, out.text == "REMOVED", "got " + out.text + ", expected REMOVED");
+        merge_errors(errors, out.errors, format("context %d, removal %+d: ", job_ctx, offset));
+        text[swapped][offset + 2] = out.text;
+        note += format(" %+d:%s", offset, out.text.c_str());
+      }
+    }
+    for (int offset = -2; offset <= 2; ++offset)
+      expect(errors, text[0][offset + 2] == text[1][offset + 2],
+             format("removal %+d: context %d got %s, context %d got %s", offset, pair.first,
+                    text[0][offset + 2].c_str(), pair.second, text[1][offset + 2].c_str()));
+  }
+  report("removal_in_pick_cycle_upper_contexts", errors, true, note);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -2833,6 +3004,8 @@ int main(int argc, char** argv) {
   test_invalidate_in_opq_hold();
   test_auto_restore_against_request();
   test_reset_mid_step();
+  test_removal_of_owners();
+  test_removal_in_pick_cycle_upper_contexts();
   test_random(101);
   test_random(202);
   std::printf("%d passed, %d failed\n", g_stats.passed, g_stats.failed);
