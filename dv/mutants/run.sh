@@ -62,6 +62,22 @@ grep -v '^#' "$table" | tail -n +2 | while IFS=$'\t' read -r id file line old ne
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
 done | xargs -0 -n 6 -P "$jobs" bash -c 'run_row "$@"' _ | tee "$results"
 
+# EQUIVALENCE PROOFS
+# A survivor listed in equivalent.tsv counts only once the proof passes again.
+equivalent=dv/mutants/equivalent.tsv
+if [ -e "$equivalent" ]; then
+  while IFS=$'\t' read -r id status rest; do
+    if [ "$status" = survived ] && grep -v '^#' "$equivalent" | cut -f1 | grep -q -x -F "$id"; then
+      if dv/mutants/prove.sh "$id" > "build/mutants/$id.prove.log" 2>&1; then
+        status=equivalent
+      fi
+    fi
+    printf '%s\t%s\t%s\n' "$id" "$status" "$rest"
+  done < "$results" > "$results.proved"
+  mv "$results.proved" "$results"
+  grep -P '\tequivalent\t' "$results" || true
+fi
+
 # SUMMARY
 # Every survivor needs a waiver with a reason, and at most two rows may be waived.
 waived() { [ -e "$waivers" ] && grep -v '^#' "$waivers" | cut -f1 | grep -q -x -F "$1"; }
@@ -76,6 +92,7 @@ done < "$results"
 waiver_count=0
 [ -e "$waivers" ] && waiver_count=$(grep -v '^#' "$waivers" | grep -c .)
 timed_out=$(cut -f2 "$results" | grep -c -x "timed out")
-other=$(($(wc -l < "$results") - killed - survived - timed_out))
-echo "$killed killed, $survived survived ($unwaived without a waiver, $waiver_count waived), $timed_out timed out, $other not run (build error or line gone)"
+proved=$(cut -f2 "$results" | grep -c -x equivalent)
+other=$(($(wc -l < "$results") - killed - survived - timed_out - proved))
+echo "$killed killed, $proved proved equivalent, $survived survived ($unwaived without a waiver, $waiver_count waived), $timed_out timed out, $other not run (build error or line gone)"
 [ "$unwaived" -eq 0 ] && [ "$waiver_count" -le 2 ] && [ "$timed_out" -eq 0 ]

@@ -1,0 +1,49 @@
+#!/usr/bin/env bash
+# Proves a surviving mutant row equivalent to the design with the open equivalence checker (eqy).
+#
+#   dv/mutants/prove.sh m20
+#
+# Gold is the tree's RTL and gate the same RTL with the row applied. The top is the
+# module of the mutated file, read with the other files of its unit's file list. The
+# RAM wrapper is read as a black box on both sides, because its contents are the same
+# array in both and only its ports matter.
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+id=$1
+row=$(grep -v '^#' dv/mutants/table.tsv | awk -F'\t' -v id="$id" '$1 == id')
+[ -n "$row" ] || { echo "prove.sh: no row $id" >&2; exit 2; }
+IFS=$'\t' read -r _ file line old new _ <<< "$row"
+[ "$(sed -n "${line}p" "$file")" = "$old" ] || { echo "prove.sh: $id: line gone" >&2; exit 2; }
+
+dir=build/mutants/prove/$id
+rm -rf "$dir"
+mkdir -p "$dir"
+NEW_TEXT=$new awk -v n="$line" 'FNR == n { print ENVIRON["NEW_TEXT"]; next } { print }' \
+  "$file" > "$dir/gate.v"
+
+top=$(basename "$file" .v)
+list=$(grep -l -x -F "$file" rtl/units/*.f | head -n 1)
+others=$(grep -v -x -F "$file" "$list" | sed "s|^|$PWD/|" | tr '\n' ' ')
+lib="$PWD/rtl/lib/rrm_fifo.v $PWD/rtl/lib/rrm_rr_arb.v $PWD/rtl/lib/rrm_skid.v"
+read_ram="read_verilog -sv -lib $PWD/rtl/lib/rrm_ram_1r1w.v"
+read_rtl="read_verilog -sv -I$PWD/rtl/include $lib $others"
+
+cat > "$dir/$id.eqy" <<CONFIG
+[gold]
+$read_ram
+$read_rtl $PWD/$file
+prep -top $top
+
+[gate]
+$read_ram
+$read_rtl $PWD/$dir/gate.v
+prep -top $top
+
+[strategy sat]
+use sat
+depth 5
+CONFIG
+
+cd "$dir"
+eqy -f "$id.eqy" > eqy.log 2>&1 || { tail -n 20 eqy.log; echo "prove.sh: $id: not proved"; exit 1; }
+echo "prove.sh: $id: proved equivalent"
