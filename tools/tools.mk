@@ -1,5 +1,3 @@
-# Commands of the team's simulator, synthesis and equivalence tools.
-
 SIM_VERILATE ?= poppy verilate
 SIM_VERILATE_FLAGS ?= --cc --exe --build --assert -Wno-fatal -Wno-lint -Wno-style \
 	-CFLAGS "-O1 -std=c++17" -LDFLAGS "-pthread"
