@@ -1,5 +1,3 @@
-# Meldorf-RRM build, lint and test targets.
-
 BUILD ?= build
 JOBS ?= $(shell nproc)
 

@@ -1,5 +1,3 @@
--- Message-level model of the die-op protocol: one die, one level, two jobs.
-
 const
   JOB_COUNT: 2;
   VALUE_COUNT: 2;                 -- offset values, 0 is the default

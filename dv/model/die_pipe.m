@@ -1,5 +1,3 @@
--- Cycle model of the die scheduler's issue pipeline and status intake: one die, one level, two jobs.
-
 const
   JOB_COUNT: 2;
   VALUE_COUNT: 2;                 -- offset values, 0 is the default

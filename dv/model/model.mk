@@ -1,5 +1,3 @@
-# Murphi models of the die-op protocol, run from the repository root.
-
 BUILD       ?= build
 MODEL_DIR   := dv/model
 MODEL_BUILD := $(BUILD)/model

@@ -1,11 +1,4 @@
 #!/usr/bin/env bash
-# Draws RTL lines for the mutant table and picks each line's fault.
-#
-#   dv/mutants/draw.sh          first draw: 30 rows, half control, half datapath
-#   dv/mutants/draw.sh add N    later draw: N more rows, existing rows kept
-#
-# The random source is a SHA-256 stream of a fixed seed, so a draw of the same
-# tree gives the same rows on every machine.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -26,6 +19,7 @@ else
 fi
 
 # RANDOM SOURCE
+# A SHA-256 stream of a fixed seed, so a draw of the same tree gives the same rows on every machine.
 random=$work/random.bin
 if [ ! -s "$random" ]; then
   for ((i = 0; i < 1024; i++)); do printf '%s:%d' "$seed" "$i" | sha256sum; done |

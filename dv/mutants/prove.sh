@@ -1,12 +1,4 @@
 #!/usr/bin/env bash
-# Proves a surviving mutant row equivalent to the design with the open equivalence checker (eqy).
-#
-#   dv/mutants/prove.sh m20
-#
-# Gold is the tree's RTL and gate the same RTL with the row applied. The top is the
-# module of the mutated file, read with the other files of its unit's file list. The
-# RAM wrapper is read as a black box on both sides, because its contents are the same
-# array in both and only its ports matter.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 id=$1
@@ -25,6 +17,7 @@ top=$(basename "$file" .v)
 list=$(grep -l -x -F "$file" rtl/units/*.f | head -n 1)
 others=$(grep -v -x -F "$file" "$list" | sed "s|^|$PWD/|" | tr '\n' ' ')
 lib="$PWD/rtl/lib/rrm_fifo.v $PWD/rtl/lib/rrm_rr_arb.v $PWD/rtl/lib/rrm_skid.v"
+# The RAM wrapper is a black box on both sides, because only its ports can differ.
 read_ram="read_verilog -sv -lib $PWD/rtl/lib/rrm_ram_1r1w.v"
 read_rtl="read_verilog -sv -I$PWD/rtl/include $lib $others"
 

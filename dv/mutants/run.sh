@@ -1,13 +1,4 @@
 #!/usr/bin/env bash
-# Applies each mutant row to a copy of rtl/ and runs the row's test against the copy.
-#
-#   dv/mutants/run.sh            every row
-#   dv/mutants/run.sh m03 m17    the rows named
-#
-# The test fails, its assertions fire or its cycle watchdog fires: killed.
-# The test passes: survived. The prerequisites do not build: build error.
-# MUTANT_TIMEOUT (seconds) bounds a run that hangs the simulator itself, and
-# such a time-out is not a kill. Rows run in parallel, MUTANT_JOBS at a time.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 root=$PWD
@@ -45,6 +36,7 @@ run_row() {
       status="build error"
     else
       timeout "$MUTANT_TIMEOUT" make -C "$dir" BUILD=build "$test" < /dev/null >> "$log" 2>&1
+      # A failing test, assertion or cycle watchdog kills the row. A wall-clock time-out does not.
       case $? in
         0) status=survived ;;
         124) status="timed out" ;;

@@ -1,5 +1,4 @@
-// Shared widths, field positions and encodings of the read-recovery manager.
-// Included inside each module body, so it carries no include guard.
+// Shared widths, field positions and encodings, included inside each module body and so without a guard.
 
 // IDENTITY WIDTHS
 localparam integer RRM_TAG_W = 8;

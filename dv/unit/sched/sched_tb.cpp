@@ -1,4 +1,3 @@
-// Unit testbench of rrm_die_sched against a C++ model of the die-op protocol.
 #include "Vrrm_die_sched.h"
 #include "verilated.h"
 
