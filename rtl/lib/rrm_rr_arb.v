@@ -10,24 +10,66 @@ module rrm_rr_arb #(
     output wire         grant_valid
 );
 
-  reg  [N-1:0] mask_reg;
-  wire [N-1:0] masked;
-  wire [N-1:0] masked_grant;
-  wire [N-1:0] plain_grant;
+  localparam integer STAGES = (N > 1) ? $clog2(N) : 1;
+
+  reg  [           N-1:0] mask_reg;
+  wire [           N-1:0] masked;
+  wire                    masked_any;
+  wire [(STAGES+1)*N-1:0] masked_prefix;
+  wire [(STAGES+1)*N-1:0] request_prefix;
+  wire [           N-1:0] masked_below;
+  wire [           N-1:0] request_below;
+  wire [           N-1:0] masked_grant;
+  wire [           N-1:0] plain_grant;
+  wire [           N-1:0] mask_next;
+
+  genvar stage;
+  genvar i;
+
+  // PREFIX OR OF THE LOWER POSITIONS
+  // Bit i of the last stage is set when some request lies below position i.
+  // The trees replace the carry chains of a lowest-bit isolate and keep the
+  // depth at log2(N) gates.
+  assign masked = request & mask_reg;
+  assign masked_prefix[N-1:0] = masked << 1;
+  assign request_prefix[N-1:0] = request << 1;
+
+  generate
+    for (stage = 0; stage < STAGES; stage = stage + 1) begin : g_stage
+      for (i = 0; i < N; i = i + 1) begin : g_bit
+        if (i >= (1 << stage)) begin : g_merge
+          assign masked_prefix[(stage+1)*N+i] = masked_prefix[stage*N+i] |
+                                                masked_prefix[stage*N+i-(1<<stage)];
+          assign request_prefix[(stage+1)*N+i] = request_prefix[stage*N+i] |
+                                                 request_prefix[stage*N+i-(1<<stage)];
+        end else begin : g_pass
+          assign masked_prefix[(stage+1)*N+i]  = masked_prefix[stage*N+i];
+          assign request_prefix[(stage+1)*N+i] = request_prefix[stage*N+i];
+        end
+      end
+    end
+  endgenerate
+
+  assign masked_below  = masked_prefix[STAGES*N+:N];
+  assign request_below = request_prefix[STAGES*N+:N];
 
   // Lowest set bit above the last grant, else the lowest set bit overall
-  assign masked       = request & mask_reg;
-  assign masked_grant = masked & (~masked + 1'b1);
-  assign plain_grant  = request & (~request + 1'b1);
-  assign grant        = (masked != {N{1'b0}}) ? masked_grant : plain_grant;
-  assign grant_valid  = (request != {N{1'b0}});
+  assign masked_any    = (masked != {N{1'b0}});
+  assign masked_grant  = masked & ~masked_below;
+  assign plain_grant   = request & ~request_below;
+  assign grant         = masked_any ? masked_grant : plain_grant;
+  assign grant_valid   = (request != {N{1'b0}});
 
   // Thermometer of positions strictly above the granted one
+  // A position lies above the grant exactly when a request of the same set lies
+  // below it, so the next mask comes from the prefix and not from the grant.
+  assign mask_next     = masked_any ? masked_below : request_below;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       mask_reg <= {N{1'b1}};
     end else if (advance && grant_valid) begin
-      mask_reg <= ~((grant << 1) - 1'b1);
+      mask_reg <= mask_next;
     end
   end
 

@@ -41,7 +41,8 @@ module rrm_die_track #(
   wire [ DIE_COUNT-1:0] ok_hit;
   wire [ DIE_COUNT-1:0] clear_hit;
   wire [RRM_LEVELS-1:0] level_match;
-  wire [RRM_LEVELS-1:0] level_nonzero[0:DIE_COUNT-1];
+  wire [RRM_LEVELS-1:0] level_nonzero_next[0:DIE_COUNT-1];
+  reg  [ DIE_COUNT-1:0] nonzero_reg;
 
   genvar die;
   genvar level;
@@ -54,7 +55,6 @@ module rrm_die_track #(
       assign clear_hit[die] = (error_clear_valid && (error_clear_die == die)) ||
                               (timeout_clear_valid && (timeout_clear_die == die)) ||
                               (command_clear_valid && (command_clear_die == die));
-      assign nonzero_known[die] = |level_nonzero[die];
     end
   endgenerate
 
@@ -63,8 +63,9 @@ module rrm_die_track #(
   // status OK only sets the known bits, so the status path keeps no offsets.
   generate
     for (level = 0; level < RRM_LEVELS; level = level + 1) begin : g_level
-      reg  [RRM_OFS_W-1:0] value_reg [0:DIE_COUNT-1];
+      reg  [RRM_OFS_W-1:0] value_reg  [0:DIE_COUNT-1];
       reg  [DIE_COUNT-1:0] known_reg;
+      wire [DIE_COUNT-1:0] known_next;
       wire                 cmp_clear;
       wire                 cmp_known;
 
@@ -75,17 +76,20 @@ module rrm_die_track #(
           end
         end
 
+        assign known_next[die] = !clear_hit[die] && !(wr_hit[die] && wr_mask[level]) &&
+                                 (known_reg[die] || (ok_hit[die] && ok_mask[level]));
+
         always @(posedge clk) begin
           if (!rst_n) begin
             known_reg[die] <= 1'b0;
-          end else if (clear_hit[die] || (wr_hit[die] && wr_mask[level])) begin
-            known_reg[die] <= 1'b0;
-          end else if (ok_hit[die] && ok_mask[level]) begin
-            known_reg[die] <= 1'b1;
+          end else begin
+            known_reg[die] <= known_next[die];
           end
         end
 
-        assign level_nonzero[die][level] = known_reg[die] && (value_reg[die] != {RRM_OFS_W{1'b0}});
+        // A write clears the known bit, so the old value may stand in for the next one.
+        assign level_nonzero_next[die][level] = known_next[die] &&
+            (value_reg[die] != {RRM_OFS_W{1'b0}});
       end
 
       // A clear or confirm in the compare cycle is seen by the compare.
@@ -98,5 +102,22 @@ module rrm_die_track #(
   endgenerate
 
   assign cmp_match = &level_match;
+
+  // NON-ZERO FLAG
+  // The flag is taken from the next state of the levels, so it is registered
+  // without lagging them and auto-RESTORE never sees a level already cleared.
+  generate
+    for (die = 0; die < DIE_COUNT; die = die + 1) begin : g_nonzero
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          nonzero_reg[die] <= 1'b0;
+        end else begin
+          nonzero_reg[die] <= |level_nonzero_next[die];
+        end
+      end
+    end
+  endgenerate
+
+  assign nonzero_known = nonzero_reg;
 
 endmodule
