@@ -39,7 +39,7 @@ Targets
    * - soft path at 95% of the ingress rate with 8 soft jobs
      - not measured. It needs the soft path.
    * - 320 MHz on ASAP7
-     - met by the synthesis tool's layout estimate with 4.4 ps to spare (``make synth``). With the wide nets left unbuffered, the scheduler's pick path misses by 516 ps. It runs from the tracker's level flops through the two 128-wide round-robin arbiters, the pick mux and the queue pop into the head and next arrays in one cycle. Registering the pick would split it but costs one cycle of the first-op budget, which has one cycle to spare. Layout has not been run, so the figure is unconfirmed.
+     - met by the synthesis tool's layout estimate with 30.4 ps to spare (``make synth``). With the wide nets left unbuffered, the scheduler misses by 739 ps. Its worst unbuffered path runs from the removal stage's die register into the per-die queue heads over two nets of 80 and 127 loads, and the pick path from the tracker through the round-robin arbiters and the queue pop into the head and next arrays is close behind. Registering the pick would split the second path but costs one cycle of the first-op budget, which has one cycle to spare. Layout has not been run, so neither figure is confirmed.
 
 Weaknesses
 ----------

@@ -78,7 +78,7 @@ The commands of the team's simulator, synthesis and equivalence tools are kept i
 | request to first op on a history hit, idle die, background ops on other dies | 10 cycles or fewer | at most 9 cycles, mean 8.5, over 150 hits | `make test-top` (test `latency`) |
 | the same, full-size codewords | 10 cycles or fewer | at most 9 cycles, mean 8.5, over 1,000 hits | `make measure` (`latency_full`) |
 | requests accepted while all 128 dies are busy | one per cycle | 128 reads in 128 cycles, no refused cycle | `make test-top` (test `throughput`) |
-| synthesis of the full design, ASAP7 slow corner, 3.125 ns | setup met | 370,276 cells with 560 register-file macros, met by 4.4 ps by the tool's layout estimate. With the wide nets left unbuffered the worst path misses by 516 ps (see `doc/known_issues.rst`) | `make synth` |
+| synthesis of the full design, ASAP7 slow corner, 3.125 ns | setup met | 371,796 cells with 560 register-file macros, met by 30.4 ps by the tool's layout estimate. With the wide nets left unbuffered the worst path misses by 739 ps (see `doc/known_issues.rst`) | `make synth` |
 | planted faults (deliberate test bugs on copies of the RTL) | every fault killed, proved equivalent or waived, at most two waived | 30 drawn: 26 killed, 2 proved equivalent, 2 waived with reasons | `make mutants` |
 | die-op protocol model | no error | 3,706,276 states, no error, every cover point hit | `make model` |
 | die-op issue pipeline model | no error | 2,316,798 states, no error | `make model` |
