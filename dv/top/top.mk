@@ -9,7 +9,7 @@ TOP_TESTS := quiet:1 main_path:1 four_page_types:2 four_page_types:7 back_to_bac
 	restore:95 restore_both_banks:96 latency:101 latency_quiet:103 throughput:111
 TOP_LEAN_TESTS := --lean quiet:2 main_path:1 random:13 faults:23 registers:72 reset_traffic:83 first_cycle:92 \
 	latency:102 latency_quiet:104 throughput:112
-TOP_MEASURE_TESTS := latency_full:201 throughput:202
+TOP_MEASURE_TESTS := latency_full:201 throughput:202 warm_cache:1 table_recovery:1
 
 $(eval $(call sim_test,top,rrm_top,$(TOP_CPP),,$(TOP_TESTS)))
 $(eval $(call sim_test,top-lean,rrm_top,$(TOP_CPP),$(LEAN_PARAMS),$(TOP_LEAN_TESTS)))

@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <map>
 #include <sstream>
 
 #include "../harness/top_env.h"
@@ -912,6 +913,261 @@ TestResult testThroughput(uint64_t seed) {
   return finish(env, env.ops.size() >= 128, note);
 }
 
+// MEASUREMENT RUNS
+constexpr unsigned kFullCodewordBits = 36864;
+constexpr unsigned kCacheEntries = 1024 * 8;
+constexpr unsigned kZoneWordlines = 16;
+constexpr unsigned kSettings = 3;
+constexpr double kMeasureRetention[kSettings] = {1.0, 3.0, 5.0};
+
+EnvOptions measureOptions(uint64_t seed) {
+  EnvOptions o = baseOptions(seed);
+  o.codeword_bits = kFullCodewordBits;
+  o.req_gap = 0;
+  o.config.erased_ones = kFullCodewordBits - 64;
+  // A pass needs a syndrome weight under a third of the checks, which caps its corrected
+  // bits far below the largest threshold, so every correct decode is trusted.
+  o.config.trust = 4095;
+  return o;
+}
+
+// The test seed varies addresses and timing, while the channel keeps seed 1.
+void useMeasurementChannel(TopEnv& env) {
+  QlcSettings settings = env.channel.settings();
+  settings.seed = 1;
+  env.channel = QlcChannel(settings);
+}
+
+unsigned bitCount(unsigned mask) {
+  unsigned n = 0;
+  for (; mask; mask &= mask - 1) ++n;
+  return n;
+}
+
+double percentOf(unsigned part, unsigned whole) { return whole ? 100.0 * part / whole : 0.0; }
+
+// Runs until every read sent has completed. With first_failing given, it notes for each
+// tag the codewords that failed the job's first step.
+bool settle(TopEnv& env, std::map<unsigned, unsigned>* first_failing) {
+  const bool done = env.runUntil(
+      [&] {
+        if (first_failing) {
+          for (const auto& entry : env.model.jobs()) {
+            if (entry.second.ladders.empty() || first_failing->count(entry.first)) continue;
+            const Ladder& ladder = entry.second.ladders.front();
+            if (ladder.failed_once) (*first_failing)[entry.first] = ladder.failing;
+          }
+        }
+        return env.pendingRequests() == 0 && env.liveJobs() == 0;
+      },
+      3000000, "every measured read completed");
+  env.run(64);
+  return done;
+}
+
+struct WarmZone {
+  unsigned die = 0;
+  unsigned block = 0;
+  unsigned zone = 0;
+  unsigned wordline = 0;
+};
+
+struct WarmTally {
+  unsigned tried = 0;
+  unsigned warmed = 0;
+  unsigned passed_default = 0;  // warming reads that wrote nothing
+  unsigned failed = 0;          // warming reads that did not complete OK
+  unsigned single_reads = 0;
+  unsigned single_first = 0;
+  unsigned page_reads = 0;
+  unsigned page_first = 0;
+  unsigned misses = 0;
+};
+
+// Warms zones of fresh blocks aged to the setting until enough of them hold offsets for all
+// four page types. A warming read that passes at the defaults writes nothing, so its zone
+// is not counted as warmed.
+std::vector<WarmZone> warmZones(TopEnv& env, double retention, unsigned first_block, unsigned wanted,
+                                WarmTally& tally) {
+  const unsigned zones_per_batch = 32;
+  std::vector<WarmZone> warmed;
+  while (warmed.size() < wanted && tally.tried < 4 * wanted && env.errors() == 0) {
+    std::vector<WarmZone> batch;
+    while (batch.size() < zones_per_batch && warmed.size() + batch.size() < wanted) {
+      WarmZone z;
+      z.die = unsigned(env.rng() % 128);
+      z.block = first_block + tally.tried;
+      z.zone = unsigned(env.rng() % 4);
+      z.wordline = z.zone * kZoneWordlines + unsigned(env.rng() % kZoneWordlines);
+      env.channel.setRetention(z.die, z.block, retention);
+      const unsigned tag = unsigned(batch.size()) * kPageTypes;
+      for (unsigned pt = 0; pt < kPageTypes; ++pt) env.send(readRequest(tag + pt, z.die, z.block, z.wordline, pt));
+      batch.push_back(z);
+      ++tally.tried;
+    }
+    const size_t seen = env.completions.size();
+    settle(env, nullptr);
+
+    std::vector<unsigned> written(batch.size(), 0);
+    for (size_t n = seen; n < env.completions.size(); ++n) {
+      const Completion& c = env.completions[n];
+      const bool recovered = c.status == kOk && !c.untrusted && c.method != kMethodFirst;
+      if (recovered && c.tag / kPageTypes < batch.size()) ++written[c.tag / kPageTypes];
+      tally.passed_default += c.status == kOk && c.method == kMethodFirst ? 1 : 0;
+      tally.failed += c.status != kOk ? 1 : 0;
+    }
+    for (size_t i = 0; i < batch.size(); ++i) {
+      if (written[i] == kPageTypes) warmed.push_back(batch[i]);
+    }
+  }
+  tally.warmed = unsigned(warmed.size());
+  return warmed;
+}
+
+// Every read of a zone is sent in one burst, so each looks up the entry the warming left.
+void measureWarmZones(TopEnv& env, const std::vector<WarmZone>& zones, unsigned single_per_zone,
+                      unsigned page_per_zone, WarmTally& tally) {
+  const unsigned zones_per_batch = 256 / (single_per_zone + page_per_zone);
+  for (size_t first = 0; first < zones.size() && env.errors() == 0; first += zones_per_batch) {
+    std::map<unsigned, bool> single_codeword;
+    unsigned tag = 0;
+    for (size_t k = first; k < std::min(zones.size(), first + zones_per_batch); ++k) {
+      const WarmZone& z = zones[k];
+      std::vector<unsigned> others;
+      for (unsigned w = z.zone * kZoneWordlines; w < (z.zone + 1) * kZoneWordlines; ++w) {
+        if (w != z.wordline) others.push_back(w);
+      }
+      std::shuffle(others.begin(), others.end(), env.rng);
+      for (unsigned n = 0; n < single_per_zone; ++n) {
+        const unsigned page_type = unsigned(env.rng() % kPageTypes);
+        const unsigned codeword = unsigned(env.rng() % kCodewordsPerPage);
+        env.send(readRequest(tag, z.die, z.block, others[n], page_type, 1u << codeword));
+        single_codeword[tag++] = true;
+      }
+      std::shuffle(others.begin(), others.end(), env.rng);
+      for (unsigned n = 0; n < page_per_zone; ++n) {
+        const unsigned page_type = unsigned(env.rng() % kPageTypes);
+        env.send(readRequest(tag, z.die, z.block, others[n], page_type));
+        single_codeword[tag++] = false;
+      }
+    }
+    const size_t seen = env.completions.size();
+    settle(env, nullptr);
+
+    for (size_t n = seen; n < env.completions.size(); ++n) {
+      const Completion& c = env.completions[n];
+      const bool first_read = c.hit && c.status == kOk && c.method == kMethodFirst && !c.untrusted;
+      tally.misses += c.hit ? 0 : 1;
+      if (single_codeword[c.tag]) {
+        ++tally.single_reads;
+        tally.single_first += first_read ? 1 : 0;
+      } else {
+        ++tally.page_reads;
+        tally.page_first += first_read ? 1 : 0;
+      }
+    }
+  }
+}
+
+TestResult testWarmCache(uint64_t seed) {
+  TopEnv env(measureOptions(seed));
+  useMeasurementChannel(env);
+  if (!bringUp(env)) return finish(env, false, "bring-up");
+  const unsigned zones_per_setting = 64;
+  const unsigned single_per_zone = 10;
+  const unsigned page_per_zone = 8;
+  const unsigned reads_needed = 500;
+
+  bool met = true;
+  unsigned zones_total = 0;
+  std::ostringstream rates;
+  std::ostringstream reads;
+  std::ostringstream zones;
+  for (unsigned s = 0; s < kSettings; ++s) {
+    const double retention = kMeasureRetention[s];
+    WarmTally tally;
+    const std::vector<WarmZone> warmed = warmZones(env, retention, 1000 * (s + 1), zones_per_setting, tally);
+    measureWarmZones(env, warmed, single_per_zone, page_per_zone, tally);
+    zones_total += tally.warmed;
+
+    const double rate = percentOf(tally.single_first, tally.single_reads);
+    met &= tally.single_reads >= reads_needed && tally.single_first * 10 >= tally.single_reads * 9;
+    std::printf("  warm cache r = %.0f: %u of %u one-codeword reads decode on the first read (%.1f%%), "
+                "%u reads missed the cache\n",
+                retention, tally.single_first, tally.single_reads, rate, tally.misses);
+    std::printf("  warm cache r = %.0f: %u zones warmed of %u tried, of %u warming reads %u passed at default "
+                "offsets and wrote nothing, %u did not complete OK\n",
+                retention, tally.warmed, tally.tried, tally.tried * kPageTypes, tally.passed_default, tally.failed);
+    std::printf("  warm cache r = %.0f: %u of %u four-codeword reads decode on the first read (%.1f%%), "
+                "not held to the target\n",
+                retention, tally.page_first, tally.page_reads, percentOf(tally.page_first, tally.page_reads));
+    std::fflush(stdout);
+    char rate_text[16];
+    std::snprintf(rate_text, sizeof rate_text, "%.1f%%", rate);
+    const char* separator = s == 0 ? "" : ", ";
+    rates << separator << rate_text;
+    reads << separator << tally.single_reads;
+    zones << separator << tally.warmed;
+  }
+  met &= zones_total < kCacheEntries;
+  return finish(env, met,
+                "first-read rate " + rates.str() + " at r = 1, 3, 5 over " + reads.str() + " reads in " +
+                    zones.str() + " warmed zones, target 90%");
+}
+
+// Each zone is read once with all four codewords, so every first read uses the defaults.
+TestResult testTableRecovery(uint64_t seed) {
+  TopEnv env(measureOptions(seed));
+  useMeasurementChannel(env);
+  if (!bringUp(env)) return finish(env, false, "bring-up");
+  const unsigned failing_needed = 700;
+  const unsigned reads_per_batch = 128;
+  const unsigned reads_limit = 2048;
+
+  bool collected = true;
+  std::ostringstream fractions;
+  for (unsigned s = 0; s < kSettings; ++s) {
+    const double retention = kMeasureRetention[s];
+    unsigned block = 5000 + 1000 * s;
+    unsigned reads = 0;
+    unsigned failing = 0;
+    unsigned recovered = 0;
+    while (failing < failing_needed && reads < reads_limit && env.errors() == 0) {
+      for (unsigned tag = 0; tag < reads_per_batch; ++tag) {
+        const unsigned die = unsigned(env.rng() % 128);
+        const unsigned wordline = unsigned(env.rng() % 64);
+        env.channel.setRetention(die, block, retention);
+        env.send(readRequest(tag, die, block, wordline, tag % kPageTypes));
+        ++block;
+      }
+      reads += reads_per_batch;
+      std::map<unsigned, unsigned> first_failing;
+      const size_t seen = env.completions.size();
+      settle(env, &first_failing);
+
+      for (size_t n = seen; n < env.completions.size(); ++n) {
+        const Completion& c = env.completions[n];
+        const auto it = first_failing.find(c.tag);
+        const unsigned failed = it == first_failing.end() ? 0 : it->second;
+        failing += bitCount(failed);
+        if (!c.untrusted) recovered += bitCount(failed & c.pass);
+      }
+    }
+    collected &= failing >= failing_needed;
+    const double fraction = percentOf(recovered, failing);
+    std::printf("  table recovery r = %.0f: %u of %u codewords fail at default offsets, %u of them (%.2f%%) "
+                "recovered within 8 table steps (information only, the valley search is not built, so this "
+                "is not the requirement's figure)\n",
+                retention, failing, reads * kCodewordsPerPage, recovered, fraction);
+    std::fflush(stdout);
+    char fraction_text[16];
+    std::snprintf(fraction_text, sizeof fraction_text, "%.2f%%", fraction);
+    fractions << (s == 0 ? "" : ", ") << fraction_text;
+  }
+  return finish(env, collected,
+                "table recovery " + fractions.str() + " at r = 1, 3, 5, for information only");
+}
+
 TestResult testQuiet(uint64_t seed) {
   TopEnv env(baseOptions(seed));
   env.resetDut(8);
@@ -961,6 +1217,8 @@ const std::vector<TestEntry>& topTests() {
       {"latency_quiet", testLatencyQuiet},
       {"throughput", testThroughput},
       {"latency_full", testLatencyFull},
+      {"warm_cache", testWarmCache},
+      {"table_recovery", testTableRecovery},
   };
   return tests;
 }
