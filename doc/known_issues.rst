@@ -31,9 +31,9 @@ Targets
    * - target
      - state
    * - recovery of 99.5% of failing codewords within 8 table steps plus valley search
-     - not measured. It needs the valley tracker.
+     - not measured, because it needs the valley tracker. For information, ``make measure`` (``table_recovery``) recovers 100%, 100% and 94.2% of failing codewords with the 8 table steps alone at retention settings 1, 3 and 5.
    * - 90% first-read success with a warm cache
-     - not measured at the top level. The channel model's own runs decode 94% to 96% of single codewords at offsets learned on another wordline of the zone, so a read of four codewords may fall below 90%.
+     - met on one-codeword reads (99.7%, 98.8% and 96.7% at settings 1, 3 and 5, ``make measure``, ``warm_cache``). Four-codeword reads give 98.8%, 96.7% and 91.6%. Two caveats: the harness does not count miscorrections as failures yet, so the figures are an upper bound on that point, and at setting 1 only zones whose four page types all needed recovery can be warmed (64 of 224 tried), because a read that passes at the defaults writes no cache entry.
    * - valley estimate within 2 DAC steps in 95% of cases
      - not measured. It needs the valley tracker.
    * - soft path at 95% of the ingress rate with 8 soft jobs

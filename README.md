@@ -79,8 +79,9 @@ The commands of the team's simulator, synthesis and equivalence tools are kept i
 | the same, full-size codewords | 10 cycles or fewer | at most 9 cycles, mean 8.5, over 1,000 hits | `make measure` (`latency_full`) |
 | requests accepted while all 128 dies are busy | one per cycle | 128 reads in 128 cycles, no refused cycle | `make test-top` (test `throughput`) |
 | synthesis of the full design, ASAP7 slow corner, 3.125 ns | setup met | 371,796 cells with 560 register-file macros, met by 30.4 ps by the tool's layout estimate. With the wide nets left unbuffered the worst path misses by 739 ps (see `doc/known_issues.rst`) | `make synth` |
+| first-read decode rate on already-recovered zones (warm cache), one-codeword reads | 90% or more | 99.7%, 98.8% and 96.7% at the test plan's retention settings 1, 3 and 5, 640 reads in 64 zones each (caveats in `doc/known_issues.rst`) | `make measure` (`warm_cache`) |
 | planted faults (deliberate test bugs on copies of the RTL) | every fault killed, proved equivalent or waived, at most two waived | 30 drawn: 26 killed, 2 proved equivalent, 2 waived with reasons | `make mutants` |
 | die-op protocol model | no error | 3,706,276 states, no error, every cover point hit | `make model` |
 | die-op issue pipeline model | no error | 2,316,798 states, no error | `make model` |
 
-The recovery, warm-cache, valley-accuracy and soft-path targets are not measured yet, because they need units that are not built (`doc/known_issues.rst`).
+The recovery, valley-accuracy and soft-path targets are not measured yet, because they need units that are not built (`doc/known_issues.rst`).
