@@ -56,10 +56,11 @@ done | xargs -0 -n 6 -P "$jobs" bash -c 'run_row "$@"' _ | tee "$results"
 
 # EQUIVALENCE PROOFS
 # A survivor listed in equivalent.tsv counts only once the proof passes again.
+listed() { [ -e "$1" ] && grep -v '^#' "$1" | cut -f1 | grep -q -x -F "$2"; }
 equivalent=dv/mutants/equivalent.tsv
 if [ -e "$equivalent" ]; then
   while IFS=$'\t' read -r id status rest; do
-    if [ "$status" = survived ] && grep -v '^#' "$equivalent" | cut -f1 | grep -q -x -F "$id"; then
+    if [ "$status" = survived ] && listed "$equivalent" "$id"; then
       if dv/mutants/prove.sh "$id" > "build/mutants/$id.prove.log" 2>&1; then
         status=equivalent
       fi
@@ -72,14 +73,13 @@ fi
 
 # SUMMARY
 # Every survivor needs a waiver with a reason, and at most two rows may be waived.
-waived() { [ -e "$waivers" ] && grep -v '^#' "$waivers" | cut -f1 | grep -q -x -F "$1"; }
 killed=$(cut -f2 "$results" | grep -c -x killed)
 survived=0
 unwaived=0
 while IFS=$'\t' read -r id status _; do
   [ "$status" = survived ] || continue
   survived=$((survived + 1))
-  waived "$id" || unwaived=$((unwaived + 1))
+  listed "$waivers" "$id" || unwaived=$((unwaived + 1))
 done < "$results"
 waiver_count=0
 [ -e "$waivers" ] && waiver_count=$(grep -v '^#' "$waivers" | grep -c .)
