@@ -28,8 +28,8 @@ module rrm_rr_arb #(
 
   // PREFIX OR OF THE LOWER POSITIONS
   // Bit i of the last stage is set when some request lies below position i.
-  // The trees replace the carry chains of a lowest-bit isolate and keep the
-  // depth at log2(N) gates.
+  // The trees find the lowest set bit in log2(N) gates, without the carry chain
+  // of a subtract-and-mask.
   assign masked = request & mask_reg;
   assign masked_prefix[N-1:0] = masked << 1;
   assign request_prefix[N-1:0] = request << 1;
