@@ -172,3 +172,36 @@ Time base (time base to units)
 
 Event counts ``cnt_`` (units to registers)
    One pulse per event, one bit per counter of the register map (``RRM_CNT_*``).
+
+Valley record ``vrec_`` (policy to valley tracker)
+   ``vrec_valid``, ``vrec_kind`` (``RRM_VREC_*``), ``vrec_ctx``, ``vrec_gen``, ``vrec_step``, ``vrec_pt``, ``vrec_bank``, ``vrec_metric`` (sum of initial syndrome weights over the job's fixed codeword set), ``vrec_failbits`` (sum of corrected bits of the codewords that passed in the step), ``vrec_disparity`` (signed sum over the fixed set of the ones count minus ``CW_BITS / 2``), ``vrec_offsets`` (the step's offsets). No ready: the tracker takes one record per cycle. One record per ended hard step of a job from its first failed read on. STEP records feed the running minimum. START is the record of the job's last table step (or of its last step before the search when the budget ends the table early) and asks for the first proposal. PROBE is the record of a probe step and asks for the next proposal. A record whose generation differs from the tracker's entry for the context starts a new job there.
+
+Valley proposal ``vprop_`` (valley tracker to policy)
+   ``vprop_valid``, ``vprop_ready``, ``vprop_ctx``, ``vprop_gen``, ``vprop_kind`` (``RRM_VPROP_*``), ``vprop_offsets``, ``vprop_clamp`` (a level of the proposal was clamped to its legal range), ``vprop_fallback`` (the fit was concave or degenerate and the estimate is the running minimum). Exactly one proposal answers each START and PROBE record. PROBE asks for a probe step at the offsets, FINAL for the read at the estimate, NONE ends the valley stage without a read. A job has at most one proposal outstanding, and the tracker holds a proposal until ready, so its output needs no queue larger than its fit pipeline. The policy drops a proposal whose generation or stage does not match the job.
+
+Soft request ``sreq_`` (policy to soft path)
+   ``sreq_valid``, ``sreq_kind`` (``RRM_SREQ_*``), ``sreq_ctx``, ``sreq_gen``, ``sreq_mask`` (failing codewords, one slot each), ``sreq_pass`` (codewords that passed a trusted soft decode, REFINE only), ``sreq_pt``, ``sreq_bank``, ``sreq_buf`` (buffer address of codeword 0). No ready: the wait list has room for every context. ASK joins the wait list. RELEASE removes the job from the wait list or frees its slots at once and bumps their generations. REFINE refines the tables from the passing slots, then frees every slot of the job and raises RELEASED.
+
+Soft event ``sfev_`` (soft path to policy)
+   ``sfev_valid``, ``sfev_ready``, ``sfev_ctx``, ``sfev_gen``, ``sfev_kind`` (``RRM_SFEV_*``), ``sfev_slots`` (slot of codeword i at ``[3i+2:3i]``), ``sfev_slot_gens`` (``[4i+3:4i]``), ``sfev_failed`` (codewords whose slot got a packet of the wrong length), ``sfev_deadline`` (decode deadline carried on ``m_llr``). GRANT carries the slots, READOUT is raised once every slot of the job has all its senses and has queued for readout (failed slots are not read out), RELEASED once a REFINE has finished or timed out and the slots are free. The policy arms the decode timer with the READOUT deadline.
+
+Soft step fields on ``step_`` and ``opq_``
+   ``step_soft``, ``step_senses`` (senses per level, 1 to 5), ``step_slots``, ``step_slot_gens``. A soft die step is [SET_OFFSETS], then for each sense a SENSE at that sense's delta and one DATA_OUT per failing codeword naming its slot, slot generation, step and sense index.
+
+XOR request ``xreq_`` (policy to XOR recovery)
+   ``xreq_valid``, ``xreq_kind`` (``RRM_XREQ_*``), ``xreq_ctx``, ``xreq_gen``, ``xreq_status`` (ABORTED or DEADLINE, ABORT only), ``xreq_die``, ``xreq_plane``, ``xreq_block``, ``xreq_wl``, ``xreq_pt``, ``xreq_mask`` (failing codewords), ``xreq_buf``, ``xreq_bank``. No ready: the wait list has room for every context. START joins the wait list. ABORT removes the job from the wait list or stops its engine, and is always answered with DONE.
+
+XOR event ``xev_`` (XOR recovery to policy)
+   ``xev_valid``, ``xev_ready``, ``xev_ctx``, ``xev_gen``, ``xev_kind`` (``RRM_XEV_*``), ``xev_status`` (OK, UNCORRECTABLE, BUS_ERROR, ABORTED or DEADLINE), ``xev_pass`` (codewords rebuilt). GRANT tells the policy that an engine runs the job. DONE comes after every member completion and every AXI response of the stripe has returned.
+
+Member jobs ``mreq_`` and ``xcpl_`` (XOR recovery to and from the job unit)
+   ``mreq_valid``, ``mreq_ready``, ``mreq_ctx`` (256 to 271), ``mreq_data`` (an ``s_req`` word, kind read or abort). ``xcpl_valid``, ``xcpl_ready``, ``xcpl_ctx``, ``xcpl_gen``, ``xcpl_status``, ``xcpl_pass``: the completion of a member context, which never reaches ``m_cpl``. A member context is allocated by the XOR unit and is not reused before its completion returns.
+
+AXI clients ``axc<n>_`` (soft path and XOR recovery to the AXI master)
+   Each client has the five AXI4 channels without ID and without the fixed fields (``awsize``, ``awburst``, ``arsize``, ``arburst``). The master takes client 0 (refinement read-back) and client 1 (XOR), puts the client number in the top ID bit, arbitrates AR and AW round-robin, sends W beats in AW grant order and routes R and B by ID.
+
+Completion record ``hrec_`` (job unit to health monitor)
+   ``hrec_valid``, ``hrec_ctx``, ``hrec_die``, ``hrec_block``, ``hrec_status``, ``hrec_method``, ``hrec_reads``, ``hrec_hit``, ``hrec_conf`` (confidence read at lookup, 0 on a miss), ``hrec_clamp``, ``hrec_untrusted``. One record per completion handshake on ``m_cpl``.
+
+Health events ``hev_`` (units to health monitor)
+   Pulses with a die and a detail word: cache parity error (cache), corrupt status (scheduler), sense error (soft path). Completion statuses supply the rest of the event codes.

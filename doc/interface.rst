@@ -35,7 +35,7 @@ The block has one clock (``clk``, 320 MHz target) and one synchronous active-low
      - 1
      - die-stripe XOR recovery present
 
-The soft path, XOR recovery, the valley tracker and the health monitor are not built yet. Until they are, ``s_sense_tready``, ``s_sdec_ready`` and every ``m_axi`` ready and valid are held low, ``m_llr_tvalid`` is low, and the ladder goes from the table steps straight to UNCORRECTABLE in every build.
+With ``SOFT_EN=0``, ``s_sense_tready`` and ``s_sdec_ready`` are held low, ``m_llr_tvalid`` is low, and the ladder skips soft read. With ``XOR_EN=0`` the ladder skips XOR recovery, and ``m_axi`` is idle when the soft path is also left out.
 
 Ports
 -----
@@ -360,8 +360,6 @@ The soft decoder receives the id, buffer address and deadline in ``m_llr`` TUSER
 Soft-sense data and LLRs
 ------------------------
 
-These ports are idle until the soft path is built. Their formats are fixed now.
-
 .. list-table::
    :header-rows: 1
 
@@ -395,6 +393,69 @@ These ports are idle until the soft path is built. Their formats are fixed now.
      - buffer address
 
 Each ``m_llr`` beat carries 64 four-bit LLRs, and a packet is one codeword.
+
+History cache
+-------------
+
+The cache holds 8,192 entries in ``CACHE_SETS`` sets of 8 ways. An entry's key is the die, block and zone. The set index is an XOR fold of the 23-bit key ``{die, block, zone}`` (zone in the lowest bits): key bit ``i`` is XORed into index bit ``i mod 10``. The block generation slot is the XOR fold of the 21-bit ``{die, block}`` into 11 bits the same way.
+
+An entry holds 15 offsets, a valid bit per page type and a 4-bit confidence. A lookup hits when a valid way of the set has the key, its parity is good and the entry is valid for the job's page type. It then returns the entry's offsets for that page type's levels (the other levels of the result are the entry's own and are not used) and its confidence. Lookups do not change the ages.
+
+A job sends a cache update when it completes OK and it either hit at lookup or needed more than its first read. A job that missed and passed at the defaults on its first read sends nothing. The update carries the offsets of the page type's levels from the step in which the last failing codeword passed, and is dropped when the block's generation moved since the lookup. An update of a key that is present merges the page type's levels into the entry and keeps the other page types' levels. If the page type was valid with exactly these levels, the confidence counts up, saturating at 15. Otherwise it restarts at 1. An update of a key that is absent takes a victim way, which is the lowest-numbered invalid or parity-failed way, else the oldest way, and starts from zero offsets with only this page type valid. Every update makes its way the youngest (true LRU over the eight ways, ages 0 to 7, way ``w`` at age ``w`` after reset).
+
+An erase invalidates the ways of that block in its four zone sets and then steps the block's generation.
+
+Valley search
+-------------
+
+A job whose codewords still fail after its table steps (or as many as ``STEP_BUDGET`` allows) enters valley search, with ``VALLEY_CFG.enable`` set. The search moves one scalar shift ``t`` along the direction of the job's page type. Level ``L`` of the page type reads at ``base_L + round(t * w_L)``, where ``w_L`` is the level's valley weight from the level map and ``base`` is the offsets of the step with the lowest metric so far. The metric of a step is the sum of initial syndrome weights over the job's fixed codeword set (every codeword of the mask that failed its first read, including those that passed since, which are decoded syndrome-only).
+
+The search reads three to five probes (``VALLEY_CFG.probes``), equally spaced by ``VALLEY_CFG.spacing`` in ``t``. The ones-count disparity of the best step chooses the side of the first probe and of any extension probe. The estimate is the vertex of the parabola fitted through the probes' metrics. A concave or degenerate fit takes the running minimum instead. Each level of the estimate is clamped to its legal range, which sets the completion's clamp bit. The block then reads at the estimate. A pass there completes OK with method 3 (valley) and updates the cache with the estimate's offsets. Otherwise the job goes on to soft read where built, then to XOR recovery where built, and else completes UNCORRECTABLE. Step and time budgets cover the whole ladder. The exact probe positions and fit arithmetic are given in the valley tracker's description below.
+
+Soft read
+---------
+
+A job whose codewords still fail after valley search takes one soft slot per failing codeword, all or none, in request order. The block has 8 slots. The soft die step is an optional SET_OFFSETS to the offsets of the job's last hard step (the valley estimate where valley search ran), then for each of ``SOFT_CFG.senses`` senses a SENSE at sense delta ``s`` (sense delta table) and one DATA_OUT per failing codeword with destination soft slot, naming the slot, its generation, the step and the sense index. The channel returns each such DATA_OUT's data as one ``s_sense`` packet of ``CW_BITS / 256`` beats, beat ``j`` carrying cells ``256j`` to ``256j + 255`` (cell ``i`` in bit ``i mod 256``), a one meaning the cell read as one at that sense.
+
+Bin ``b`` of a cell is the number of its senses that read one. When every sense of a slot is in, the slot is read out on ``m_llr``: ``CW_BITS / 64`` beats, cell ``i`` in bits ``[4(i mod 64)+3 : 4(i mod 64)]`` of beat ``i / 64``, each the signed 4-bit LLR table entry of the job's bank for its page type and bin. A positive LLR favours zero. TUSER carries the decode id, the decode deadline (``usec_count`` when the slot's last sense completed, plus ``DEC_DEADLINE``) and the buffer address of the codeword. The soft decoder obeys the deadline rule of the integration rules.
+
+A packet whose slot generation is not the slot's current one, or whose slot is free, is consumed and dropped, and ``STALE_SENSE`` counts. A packet of the wrong length (TLAST early or late) marks the slot failed, raises a sense-error event, and the codeword counts as failed for the soft step.
+
+After a trusted soft pass of every failing codeword, and with ``SOFT_CFG.refine`` set, the block reads each decoded codeword back over ``m_axi``, counts per bin the cells ``n_b`` and the decoded ones ``k_b``, and blends an estimate into the LLR table of the job's bank as described in the soft path's description below. The job completes once refinement has finished, or after ``SOFT_CFG.refine_timeout`` µs, when refinement is dropped. A failed, aborted or timed-out job frees its slots at once and steps their generations.
+
+XOR recovery
+------------
+
+A job whose codewords still fail after soft read (or after valley search without the soft path) is rebuilt from its die stripe, when its die is in a stripe group. The stripe of die ``d`` is the group ``DIE_GROUP[d]`` and its member list. Every other member die of the group is read as a member job: same plane, block, wordline and page type, the job's failing codewords, background priority, and a buffer in the scratch region at ``XOR_SCRATCH + m * 4 * CW_BITS / 8`` for member context ``256 + m``. Member jobs run the normal ladder without soft read and XOR recovery and never appear on ``m_cpl``. The member list of a group includes the parity die, which the FTL writes so that the XOR of every member's codewords is zero.
+
+Two stripes run at once, each over its own engine. The job's buffer is rebuilt over ``m_axi``: the first member to complete is copied into the job's buffer, every later member is read, XORed with the buffer and written back. Bursts never cross a 4 KiB boundary. A range of the buffer is not read again before the write response of its last write. The job completes OK with method 5 once every member is in. A member that does not complete OK, an AXI error response, an abort or a deadline stops new bursts and aborts the remaining members. The job then completes UNCORRECTABLE, BUS_ERROR, ABORTED or DEADLINE only after every AXI response and every member completion has returned. A die with no stripe group (``DIE_GROUP`` valid clear) or a group with fewer than two members completes UNCORRECTABLE without XOR.
+
+``m_axi`` uses ID bit 3 to name the requester (0 soft refinement, 1 XOR). Every burst is INCR with 32-byte beats (``awsize`` and ``arsize`` 5) and full strobes.
+
+Health monitor
+--------------
+
+On every completion of a host job, the block is flagged for refresh when the job's read count is at or above the bank's depth threshold (0 disables it), or when the job hit with a lookup confidence at or below the confidence threshold and needed more than its first read. A filter of the 8 most recently flagged blocks drops repeats. A flag and every error event go into a 64-entry event queue, which firmware reads through ``EVENT_LO`` and ``EVENT_HI``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event bits
+     - field
+   * - [3:0]
+     - code: 1 refresh, 2 op timeout, 3 op error, 4 corrupt status, 5 cache parity error, 6 clamp, 7 untrusted pass, 8 uncorrectable, 9 sense error, 10 bus error
+   * - [10:4]
+     - die
+   * - [24:11]
+     - block (zero where the source has none)
+   * - [33:25]
+     - context (511 where the source has none)
+   * - [37:34]
+     - completion status
+   * - [45:38]
+     - read count
+
+Events of one completion enter in code order. A push to a full queue is dropped, ``EVENT_STATUS.overflow`` is set and stays set until written, and the overflow interrupt is raised.
 
 Erase notify (``s_erase``)
 --------------------------
@@ -526,6 +587,41 @@ All registers are 32 bits wide at the byte offsets below. Accesses take no wait 
      - RO
      - 0
      - reserved
+   * - 0x050
+     - SOFT_CFG
+     - RW
+     - 0x00320105
+     - [2:0] senses per level, 1 to 5 (0 is taken as 1, above 5 as 5), [8] refine, [31:16] refinement timeout in µs
+   * - 0x054
+     - VALLEY_CFG
+     - RW
+     - 0x00000123
+     - [2:0] probes, 3 to 5 (others are clamped to that range), [7:4] probe spacing in units of the shift ``t``, [8] enable
+   * - 0x058
+     - XOR_SCRATCH_LO
+     - RW
+     - 0
+     - [31:0] scratch region byte address, low bits (bits [4:0] read as zero)
+   * - 0x05C
+     - XOR_SCRATCH_HI
+     - RW
+     - 0
+     - [15:0] scratch region byte address, bits [47:32]
+   * - 0x070
+     - EVENT_STATUS
+     - RO, W1C on [16]
+     - 0
+     - [6:0] events queued, [16] overflow
+   * - 0x074
+     - EVENT_LO
+     - RO
+     - 0
+     - bits [31:0] of the oldest event, 0 when the queue is empty
+   * - 0x078
+     - EVENT_HI
+     - RO, read pops
+     - 0
+     - bits [63:32] of the oldest event. The read removes the event
    * - 0x080 + 4n
      - COUNTER n
      - RO, write clears
@@ -554,7 +650,15 @@ All registers are 32 bits wide at the byte offsets below. Accesses take no wait 
    * - 6
      - bad request
    * - 7
-     - health event (not built yet)
+     - an event entered the event queue
+   * - 8
+     - event queue overflow
+   * - 9
+     - sense error (a packet of the wrong length)
+   * - 10
+     - AXI error response
+   * - 11
+     - refinement timeout
 
 .. list-table::
    :header-rows: 1
@@ -593,6 +697,22 @@ All registers are 32 bits wide at the byte offsets below. Accesses take no wait 
      - dropped cache updates
    * - 15
      - stale sense packets
+   * - 16
+     - sense packets of the wrong length
+   * - 17
+     - refinement timeouts
+   * - 18
+     - AXI error responses
+   * - 19
+     - event queue overflows
+   * - 20
+     - blocks flagged for refresh
+   * - 21
+     - valley searches
+   * - 22
+     - soft reads
+   * - 23
+     - XOR recoveries
 
 A write gets PSLVERR and has no effect in these cases:
 
@@ -636,6 +756,15 @@ The tables exist in two banks. A job binds at intake to the active bank and uses
    * - 0x5580 + s * 4
      - sense delta s, 0 to 4
      - [6:0] signed DAC steps
+   * - 0x5600 + d * 4
+     - stripe group of die d
+     - [3:0] group, [8] valid
+   * - 0x5800 + g * 0x40 + m * 4
+     - group g, member m, 0 to 15
+     - [6:0] die, [8] valid
+   * - 0x5C00
+     - health thresholds
+     - [7:0] read-count depth (0 disables), [11:8] confidence
 
 Templates 0 to 3 are SET_OFFSETS for page types 0 to 3, and templates 4, 5, 6 and 7 are READ, SENSE, DATA_OUT and RESTORE. A RESTORE template names all 15 levels, which the block fills with zero. A RESTORE belongs to no job and expands the template of the bank that is active when it issues.
 

@@ -1,5 +1,4 @@
-TOP_CPP := dv/top/top_main.cpp dv/top/top_tests.cpp dv/harness/top_env.cpp dv/harness/ref_model.cpp \
-	dv/harness/qlc_channel.cpp dv/harness/ldpc.cpp
+TOP_CPP := $(sort $(wildcard dv/top/*.cpp dv/harness/*.cpp))
 TOP_DEPS := $(wildcard dv/top/*.h dv/harness/*.h)
 
 TOP_TESTS := quiet:1 main_path:1 four_page_types:2 four_page_types:7 back_to_back_hits:3 hit_worse:4 \

@@ -14,6 +14,21 @@ extern bool g_lean_build;
 extern bool g_verbose;
 }
 
+std::vector<TestEntry>& rrm_dv::registeredTests() {
+  static std::vector<TestEntry> tests;
+  return tests;
+}
+
+const TestEntry* rrm_dv::findTest(const std::string& name) {
+  for (const TestEntry& t : topTests()) {
+    if (name == t.name) return &t;
+  }
+  for (const TestEntry& t : registeredTests()) {
+    if (name == t.name) return &t;
+  }
+  return nullptr;
+}
+
 int main(int argc, char** argv) {
   int passed = 0;
   int failed = 0;
@@ -31,16 +46,14 @@ int main(int argc, char** argv) {
     }
     if (arg == "--list") {
       for (const TestEntry& t : topTests()) std::printf("%s\n", t.name);
+      for (const TestEntry& t : registeredTests()) std::printf("%s\n", t.name);
       return 0;
     }
     uint64_t seed = 1;
     const size_t colon = arg.find(':');
     std::string name = arg.substr(0, colon);
     if (colon != std::string::npos) seed = std::strtoull(arg.c_str() + colon + 1, nullptr, 0);
-    const TestEntry* entry = nullptr;
-    for (const TestEntry& t : topTests()) {
-      if (name == t.name) entry = &t;
-    }
+    const TestEntry* entry = findTest(name);
     ++selected;
     if (!entry) {
       std::printf("FAIL %s: no such test\n", name.c_str());

@@ -21,4 +21,13 @@ struct TestEntry {
 
 const std::vector<TestEntry>& topTests();
 
+// Tests kept in other files add themselves here through a static TestRegistration.
+std::vector<TestEntry>& registeredTests();
+
+struct TestRegistration {
+  TestRegistration(const char* name, TestFunction run) { registeredTests().push_back({name, run}); }
+};
+
+const TestEntry* findTest(const std::string& name);
+
 }  // namespace rrm_dv

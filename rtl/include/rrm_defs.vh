@@ -1,56 +1,57 @@
 // Shared widths, field positions and encodings, included inside each module body and so without a guard.
+`include "rrm_widths.vh"
 
 // IDENTITY WIDTHS
-localparam integer RRM_TAG_W = 8;
-localparam integer RRM_CTX_W = 9;
-localparam integer RRM_GEN_W = 4;
-localparam integer RRM_SEQ_W = 4;
-localparam integer RRM_STEP_W = 6;
-localparam integer RRM_DIE_W = 7;
-localparam integer RRM_CHAN_W = 4;
-localparam integer RRM_CW_COUNT = 4;
-localparam integer RRM_CW_IDX_W = 2;
-localparam integer RRM_SLOT_W = 3;
-localparam integer RRM_SLOTGEN_W = 4;
-localparam integer RRM_SENSE_W = 3;
+localparam integer RRM_TAG_W = `RRM_TAG_W;
+localparam integer RRM_CTX_W = `RRM_CTX_W;
+localparam integer RRM_GEN_W = `RRM_GEN_W;
+localparam integer RRM_SEQ_W = `RRM_SEQ_W;
+localparam integer RRM_STEP_W = `RRM_STEP_W;
+localparam integer RRM_DIE_W = `RRM_DIE_W;
+localparam integer RRM_CHAN_W = `RRM_CHAN_W;
+localparam integer RRM_CW_COUNT = `RRM_CW_COUNT;
+localparam integer RRM_CW_IDX_W = `RRM_CW_IDX_W;
+localparam integer RRM_SLOT_W = `RRM_SLOT_W;
+localparam integer RRM_SLOTGEN_W = `RRM_SLOTGEN_W;
+localparam integer RRM_SENSE_W = `RRM_SENSE_W;
 localparam integer RRM_SENSE_MAX = 5;
 localparam integer RRM_MEMBER_CTX = 16;
 localparam [8:0] RRM_CTX_NONE = 9'h1FF;
 
 // NAND ADDRESS WIDTHS
-localparam integer RRM_PLANE_W = 2;
-localparam integer RRM_BLOCK_W = 14;
-localparam integer RRM_WL_W = 10;
-localparam integer RRM_ZONE_W = 2;
-localparam integer RRM_PT_W = 2;
+localparam integer RRM_PLANE_W = `RRM_PLANE_W;
+localparam integer RRM_BLOCK_W = `RRM_BLOCK_W;
+localparam integer RRM_WL_W = `RRM_WL_W;
+localparam integer RRM_ZONE_W = `RRM_ZONE_W;
+localparam integer RRM_PT_W = `RRM_PT_W;
 localparam integer RRM_PT_COUNT = 4;
 localparam integer RRM_KEY_W = RRM_DIE_W + RRM_BLOCK_W + RRM_ZONE_W;
-localparam integer RRM_BUF_W = 48;
+localparam integer RRM_BUF_W = `RRM_BUF_W;
 
 // READ OFFSETS
-localparam integer RRM_LEVELS = 15;
+localparam integer RRM_LEVELS = `RRM_LEVELS;
 localparam integer RRM_LEVEL_IDX_W = 4;
-localparam integer RRM_OFS_W = 7;
-localparam integer RRM_OFFSETS_W = RRM_LEVELS * RRM_OFS_W;
+localparam integer RRM_OFS_W = `RRM_OFS_W;
+localparam integer RRM_OFFSETS_W = `RRM_OFFSETS_W;
 localparam integer RRM_OFS_MIN = -64;
 localparam integer RRM_OFS_MAX = 63;
 
 // DECODER RESULT FIELDS
-localparam integer RRM_CORR_W = 12;
-localparam integer RRM_SYND_W = 13;
-localparam integer RRM_ONES_W = 16;
-localparam integer RRM_METRIC_W = 16;
-localparam integer RRM_CONF_W = 4;
-localparam integer RRM_BLKGEN_W = 8;
+localparam integer RRM_CORR_W = `RRM_CORR_W;
+localparam integer RRM_SYND_W = `RRM_SYND_W;
+localparam integer RRM_ONES_W = `RRM_ONES_W;
+localparam integer RRM_METRIC_W = `RRM_METRIC_W;
+localparam integer RRM_CONF_W = `RRM_CONF_W;
+localparam integer RRM_BLKGEN_W = `RRM_BLKGEN_W;
 
 // TIME
-localparam integer RRM_USEC_W = 20;
-localparam integer RRM_USEC_PORT_W = 16;
-localparam integer RRM_BUDGET_W = 16;
+localparam integer RRM_USEC_W = `RRM_USEC_W;
+localparam integer RRM_USEC_PORT_W = `RRM_USEC_PORT_W;
+localparam integer RRM_BUDGET_W = `RRM_BUDGET_W;
 localparam integer RRM_DECODE_GUARD_US = 2;
 
 // S_REQ TDATA
-localparam integer RRM_REQ_W = 128;
+localparam integer RRM_REQ_W = `RRM_REQ_W;
 localparam integer RRM_REQ_TAG_LSB = 0;
 localparam integer RRM_REQ_KIND_LSB = 8;
 localparam integer RRM_REQ_KIND_W = 2;
@@ -68,18 +69,18 @@ localparam [1:0] RRM_KIND_READ = 2'd0;
 localparam [1:0] RRM_KIND_ABORT = 2'd1;
 
 // M_CPL TDATA
-localparam integer RRM_CPL_W = 128;
+localparam integer RRM_CPL_W = `RRM_CPL_W;
 localparam integer RRM_CPL_TAG_LSB = 0;
 localparam integer RRM_CPL_STATUS_LSB = 8;
-localparam integer RRM_CPL_STATUS_W = 4;
+localparam integer RRM_CPL_STATUS_W = `RRM_CPL_STATUS_W;
 localparam integer RRM_CPL_PASS_LSB = 12;
 localparam integer RRM_CPL_METHOD_LSB = 16;
-localparam integer RRM_CPL_METHOD_W = 3;
+localparam integer RRM_CPL_METHOD_W = `RRM_CPL_METHOD_W;
 localparam integer RRM_CPL_HIT_BIT = 19;
 localparam integer RRM_CPL_CLAMP_BIT = 20;
 localparam integer RRM_CPL_UNTRUSTED_BIT = 21;
 localparam integer RRM_CPL_READS_LSB = 24;
-localparam integer RRM_CPL_READS_W = 8;
+localparam integer RRM_CPL_READS_W = `RRM_CPL_READS_W;
 localparam integer RRM_CPL_STEP_LSB = 32;
 
 localparam [3:0] RRM_ST_OK = 4'd0;
@@ -101,13 +102,13 @@ localparam [2:0] RRM_METHOD_XOR = 3'd5;
 localparam [2:0] RRM_METHOD_NONE = 3'd7;
 
 // M_OP TUSER HEADER
-localparam integer RRM_OPU_W = 32;
+localparam integer RRM_OPU_W = `RRM_OPU_W;
 localparam integer RRM_OPU_CTX_LSB = 0;
 localparam integer RRM_OPU_GEN_LSB = 9;
 localparam integer RRM_OPU_SEQ_LSB = 13;
 localparam integer RRM_OPU_TYPE_LSB = 17;
 localparam integer RRM_OPU_DIE_LSB = 20;
-localparam integer RRM_OP_TYPE_W = 3;
+localparam integer RRM_OP_TYPE_W = `RRM_OP_TYPE_W;
 
 localparam [2:0] RRM_OP_SET_OFFSETS = 3'd0;
 localparam [2:0] RRM_OP_READ = 3'd1;
@@ -116,7 +117,7 @@ localparam [2:0] RRM_OP_DATA_OUT = 3'd3;
 localparam [2:0] RRM_OP_RESTORE = 3'd4;
 
 // M_OP TDATA
-localparam integer RRM_OP_W = 128;
+localparam integer RRM_OP_W = `RRM_OP_W;
 localparam integer RRM_OP_SLOTS = 16;
 localparam integer RRM_OP_BEAT0_SLOTS = 12;
 localparam integer RRM_OP_COUNT_LSB = 96;
@@ -132,7 +133,7 @@ localparam integer RRM_OP_DO_BUF_LSB = 64;
 localparam integer RRM_OP_DO_DEADLINE_LSB = 112;
 
 // S_OPST TDATA
-localparam integer RRM_OPST_W = 128;
+localparam integer RRM_OPST_W = `RRM_OPST_W;
 localparam integer RRM_OPST_CTX_LSB = 0;
 localparam integer RRM_OPST_GEN_LSB = 9;
 localparam integer RRM_OPST_SEQ_LSB = 13;
@@ -147,16 +148,16 @@ localparam [1:0] RRM_OPST_OK = 2'd0;
 localparam [1:0] RRM_OPST_FAIL = 2'd1;
 
 // S_SENSE TUSER
-localparam integer RRM_SENSE_DATA_W = 256;
-localparam integer RRM_SNS_USER_W = 16;
+localparam integer RRM_SENSE_DATA_W = `RRM_SENSE_DATA_W;
+localparam integer RRM_SNS_USER_W = `RRM_SNS_USER_W;
 localparam integer RRM_SNS_SLOT_LSB = 0;
 localparam integer RRM_SNS_SLOTGEN_LSB = 3;
 localparam integer RRM_SNS_STEP_LSB = 7;
 localparam integer RRM_SNS_SENSE_LSB = 13;
 
 // M_LLR TUSER
-localparam integer RRM_LLR_DATA_W = 256;
-localparam integer RRM_LLR_USER_W = 96;
+localparam integer RRM_LLR_DATA_W = `RRM_LLR_DATA_W;
+localparam integer RRM_LLR_USER_W = `RRM_LLR_USER_W;
 localparam integer RRM_LLR_CTX_LSB = 0;
 localparam integer RRM_LLR_GEN_LSB = 9;
 localparam integer RRM_LLR_STEP_LSB = 13;
@@ -165,7 +166,7 @@ localparam integer RRM_LLR_DEADLINE_LSB = 21;
 localparam integer RRM_LLR_BUF_LSB = 37;
 
 // S_HDEC AND S_SDEC
-localparam integer RRM_DEC_W = 64;
+localparam integer RRM_DEC_W = `RRM_DEC_W;
 localparam integer RRM_DEC_CTX_LSB = 0;
 localparam integer RRM_DEC_GEN_LSB = 9;
 localparam integer RRM_DEC_STEP_LSB = 13;
@@ -177,17 +178,17 @@ localparam integer RRM_DEC_ONES_LSB = 47;
 localparam integer RRM_DEC_SYNONLY_BIT = 63;
 
 // S_ERASE
-localparam integer RRM_ERASE_W = 24;
+localparam integer RRM_ERASE_W = `RRM_ERASE_W;
 localparam integer RRM_ERASE_DIE_LSB = 0;
 localparam integer RRM_ERASE_BLOCK_LSB = 7;
 
 // AXI4 BUFFER PORT
-localparam integer RRM_AXI_ADDR_W = 48;
-localparam integer RRM_AXI_DATA_W = 256;
-localparam integer RRM_AXI_ID_W = 4;
+localparam integer RRM_AXI_ADDR_W = `RRM_AXI_ADDR_W;
+localparam integer RRM_AXI_DATA_W = `RRM_AXI_DATA_W;
+localparam integer RRM_AXI_ID_W = `RRM_AXI_ID_W;
 
 // APB
-localparam integer RRM_APB_ADDR_W = 16;
+localparam integer RRM_APB_ADDR_W = `RRM_APB_ADDR_W;
 
 // STATIC DESCRIPTOR
 localparam integer RRM_DSC_DIE_LSB = 0;
@@ -201,10 +202,10 @@ localparam integer RRM_DSC_HOST_BIT = 41;
 localparam integer RRM_DSC_BANK_BIT = 42;
 localparam integer RRM_DSC_DEADLINE_LSB = 43;
 localparam integer RRM_DSC_BUF_LSB = 63;
-localparam integer RRM_DSC_W = 111;
+localparam integer RRM_DSC_W = `RRM_DSC_W;
 
 // DIE STEP RESULTS (SCHEDULER TO POLICY)
-localparam integer RRM_STEP_RES_W = 3;
+localparam integer RRM_STEP_RES_W = `RRM_STEP_RES_W;
 localparam [2:0] RRM_STEP_DONE = 3'd0;
 localparam [2:0] RRM_STEP_OP_TIMEOUT = 3'd1;
 localparam [2:0] RRM_STEP_OP_ERROR = 3'd2;
@@ -213,7 +214,7 @@ localparam [2:0] RRM_STEP_REMOVED = 3'd4;
 localparam [2:0] RRM_STEP_NOT_QUEUED = 3'd5;
 
 // DECODE CLASSES (DECODER ARBITER TO POLICY)
-localparam integer RRM_CLASS_W = 3;
+localparam integer RRM_CLASS_W = `RRM_CLASS_W;
 localparam [2:0] RRM_CLASS_PASS = 3'd0;
 localparam [2:0] RRM_CLASS_FAIL = 3'd1;
 localparam [2:0] RRM_CLASS_UNTRUSTED = 3'd2;
@@ -332,5 +333,100 @@ localparam integer RRM_IRQ_OP_ERROR = 4;
 localparam integer RRM_IRQ_UNTRUSTED = 5;
 localparam integer RRM_IRQ_BAD_REQ = 6;
 localparam integer RRM_IRQ_HEALTH = 7;
-localparam integer RRM_IRQ_W = 8;
+localparam integer RRM_IRQ_W = `RRM_IRQ_W;
 
+
+// VALLEY RECORDS (POLICY TO VALLEY TRACKER)
+localparam integer RRM_VREC_KIND_W = 2;
+localparam [1:0] RRM_VREC_STEP = 2'd0;
+localparam [1:0] RRM_VREC_START = 2'd1;
+localparam [1:0] RRM_VREC_PROBE = 2'd2;
+
+// VALLEY PROPOSALS (VALLEY TRACKER TO POLICY)
+localparam integer RRM_VPROP_KIND_W = 2;
+localparam [1:0] RRM_VPROP_PROBE = 2'd0;
+localparam [1:0] RRM_VPROP_FINAL = 2'd1;
+localparam [1:0] RRM_VPROP_NONE = 2'd2;
+
+// SOFT REQUESTS (POLICY TO SOFT PATH)
+localparam integer RRM_SREQ_KIND_W = 2;
+localparam [1:0] RRM_SREQ_ASK = 2'd0;
+localparam [1:0] RRM_SREQ_RELEASE = 2'd1;
+localparam [1:0] RRM_SREQ_REFINE = 2'd2;
+
+// SOFT EVENTS (SOFT PATH TO POLICY)
+localparam integer RRM_SFEV_KIND_W = 2;
+localparam [1:0] RRM_SFEV_GRANT = 2'd0;
+localparam [1:0] RRM_SFEV_READOUT = 2'd1;
+localparam [1:0] RRM_SFEV_RELEASED = 2'd2;
+
+// XOR REQUESTS (POLICY TO XOR RECOVERY)
+localparam integer RRM_XREQ_KIND_W = 1;
+localparam [0:0] RRM_XREQ_START = 1'b0;
+localparam [0:0] RRM_XREQ_ABORT = 1'b1;
+
+// XOR EVENTS (XOR RECOVERY TO POLICY)
+localparam integer RRM_XEV_KIND_W = 1;
+localparam [0:0] RRM_XEV_GRANT = 1'b0;
+localparam [0:0] RRM_XEV_DONE = 1'b1;
+
+// REGISTERS OF THE SOFT PATH, VALLEY, XOR AND HEALTH UNITS
+localparam [15:0] RRM_REG_SOFT_CFG = 16'h0050;
+localparam [15:0] RRM_REG_VALLEY_CFG = 16'h0054;
+localparam [15:0] RRM_REG_XOR_SCRATCH_LO = 16'h0058;
+localparam [15:0] RRM_REG_XOR_SCRATCH_HI = 16'h005C;
+localparam [15:0] RRM_REG_EVENT_STATUS = 16'h0070;
+localparam [15:0] RRM_REG_EVENT_LO = 16'h0074;
+localparam [15:0] RRM_REG_EVENT_HI = 16'h0078;
+localparam [31:0] RRM_SOFT_CFG_RESET = 32'h00320105;
+localparam [31:0] RRM_VALLEY_CFG_RESET = 32'h00000123;
+localparam integer RRM_SOFT_SENSES_LSB = 0;
+localparam integer RRM_SOFT_REFINE_BIT = 8;
+localparam integer RRM_SOFT_TIMEOUT_LSB = 16;
+localparam integer RRM_VALLEY_PROBES_LSB = 0;
+localparam integer RRM_VALLEY_SPACING_LSB = 4;
+localparam integer RRM_VALLEY_SPACING_W = 4;
+localparam integer RRM_VALLEY_ENABLE_BIT = 8;
+
+localparam [15:0] RRM_TBL_DIE_GROUP = 16'h5600;
+localparam [15:0] RRM_TBL_GROUP_MEMBER = 16'h5800;
+localparam [15:0] RRM_TBL_HEALTH = 16'h5C00;
+localparam integer RRM_GROUP_W = 4;
+localparam integer RRM_GROUP_VALID_BIT = 8;
+localparam integer RRM_GROUP_MEMBERS = 16;
+localparam integer RRM_HEALTH_DEPTH_W = 8;
+localparam integer RRM_HEALTH_CONF_LSB = 8;
+
+localparam integer RRM_CNT_BAD_SENSE = 16;
+localparam integer RRM_CNT_REFINE_TIMEOUT = 17;
+localparam integer RRM_CNT_AXI_ERROR = 18;
+localparam integer RRM_CNT_EVENT_OVERFLOW = 19;
+localparam integer RRM_CNT_REFRESH = 20;
+localparam integer RRM_CNT_VALLEY = 21;
+localparam integer RRM_CNT_SOFT = 22;
+localparam integer RRM_CNT_XOR = 23;
+
+localparam integer RRM_IRQ_EVENT_OVERFLOW = 8;
+localparam integer RRM_IRQ_SENSE_ERROR = 9;
+localparam integer RRM_IRQ_AXI_ERROR = 10;
+localparam integer RRM_IRQ_REFINE_TIMEOUT = 11;
+
+// HEALTH EVENT ENTRY
+localparam integer RRM_EV_CODE_LSB = 0;
+localparam integer RRM_EV_CODE_W = 4;
+localparam integer RRM_EV_DIE_LSB = 4;
+localparam integer RRM_EV_BLOCK_LSB = 11;
+localparam integer RRM_EV_CTX_LSB = 25;
+localparam integer RRM_EV_STATUS_LSB = 34;
+localparam integer RRM_EV_READS_LSB = 38;
+localparam [3:0] RRM_EV_REFRESH = 4'd1;
+localparam [3:0] RRM_EV_OP_TIMEOUT = 4'd2;
+localparam [3:0] RRM_EV_OP_ERROR = 4'd3;
+localparam [3:0] RRM_EV_CORRUPT_STATUS = 4'd4;
+localparam [3:0] RRM_EV_PARITY = 4'd5;
+localparam [3:0] RRM_EV_CLAMP = 4'd6;
+localparam [3:0] RRM_EV_UNTRUSTED = 4'd7;
+localparam [3:0] RRM_EV_UNCORRECTABLE = 4'd8;
+localparam [3:0] RRM_EV_SENSE_ERROR = 4'd9;
+localparam [3:0] RRM_EV_BUS_ERROR = 4'd10;
+localparam integer RRM_EVENT_DEPTH = 64;
