@@ -410,7 +410,11 @@ Valley search
 
 A job whose codewords still fail after its table steps (or as many as ``STEP_BUDGET`` allows) enters valley search, with ``VALLEY_CFG.enable`` set. The search moves one scalar shift ``t`` along the direction of the job's page type. Level ``L`` of the page type reads at ``base_L + round(t * w_L)``, where ``w_L`` is the level's valley weight from the level map and ``base`` is the offsets of the step with the lowest metric so far. The metric of a step is the sum of initial syndrome weights over the job's fixed codeword set (every codeword of the mask that failed its first read, including those that passed since, which are decoded syndrome-only).
 
-The search reads three to five probes (``VALLEY_CFG.probes``), equally spaced by ``VALLEY_CFG.spacing`` in ``t``. The ones-count disparity of the best step chooses the side of the first probe and of any extension probe. The estimate is the vertex of the parabola fitted through the probes' metrics. A concave or degenerate fit takes the running minimum instead. Each level of the estimate is clamped to its legal range, which sets the completion's clamp bit. The block then reads at the estimate. A pass there completes OK with method 3 (valley) and updates the cache with the estimate's offsets. Otherwise the job goes on to soft read where built, then to XOR recovery where built, and else completes UNCORRECTABLE. Step and time budgets cover the whole ladder. The exact probe positions and fit arithmetic are given in the valley tracker's description below.
+The search point ``t = 0`` is the base step itself, whose metric is known. Probes sit at whole multiples of the spacing ``s`` (``VALLEY_CFG.spacing``, 0 taken as 1). The disparity of a step is the sum over the fixed codeword set of the ones count minus ``CW_BITS / 2``. Firmware signs the weights so that a positive ``t`` lowers the ones count. The first probe goes to ``t = +s`` when the base step's disparity is positive, and to ``t = -s`` otherwise (zero counts as not positive). After each probe, the sampled point with the lowest metric (the earlier one on a tie) is the centre. While the centre lacks a sampled neighbour at ``centre - s`` or ``centre + s`` and probes remain (``VALLEY_CFG.probes``, clamped to 3 to 5), the next probe goes to the missing neighbour, the one on the side of the first probe when both are missing. The search ends when the centre has both neighbours or the probes run out.
+
+With metrics ``m-``, ``m0`` and ``m+`` at the centre ``c`` and its two neighbours, the curvature is ``m- - 2 m0 + m+``. If the centre has both neighbours and the curvature is positive, the estimate is ``t* = c + s (m- - m+) / (2 (m- - 2 m0 + m+))``, computed with 4 fraction bits and rounded to the nearest 1/16 (halves away from zero). Level ``L`` of the page type then reads at ``base_L + round(t* w_L)``, rounded to the nearest DAC step with halves away from zero. Otherwise (a missing neighbour, or a curvature of zero or less) the fit is degenerate and the estimate is the offsets of the step with the lowest metric of the whole job so far, table steps and probes included (the earliest on a tie). Each level of the estimate is clamped to its legal range, which sets the completion's clamp bit. Levels of other page types are not read and keep the base's values.
+
+The block then reads at the estimate, unless the estimate equals the offsets of a step already read, in which case the valley stage ends without that read. A pass at the estimate completes OK with method 3 (valley) and updates the cache with the estimate's offsets. A codeword that passes at a probe is decoded syndrome-only from then on, and a job whose last failing codeword passes at a probe completes OK with method 3 and the probe's offsets. Otherwise the job goes on to soft read where built, then to XOR recovery where built, and else completes UNCORRECTABLE. Step and time budgets cover the whole ladder: a job whose time budget runs out completes DEADLINE in any stage.
 
 Soft read
 ---------
