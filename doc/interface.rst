@@ -224,7 +224,7 @@ Completions (``m_cpl``)
      - 8
      - an AXI4 error response (XOR recovery only)
 
-The method field gives the ladder stage of the last step that ran, whatever the status. Table step ``k`` (1 to N) reads retry table entry ``k - 1``, and the table step field reports the last ``k`` reached. When the job completes OK, its cache update carries the offsets of the step in which its last failing codeword passed.
+The method field gives the ladder stage of the last step that ran, whatever the status. Table step ``k`` (1 to N) reads retry table entry ``k - 1``, and the table step field reports the last ``k`` reached. When the job completes OK, its cache update carries the offsets of the step in which its last failing codeword passed. A job recovered by soft read or XOR recovery sends no cache update, because its offsets alone did not decode.
 
 Every accepted read gets exactly one completion. A job completes within its time budget plus one ``OP_TIMEOUT``, one decode timeout (the ``DEC_DEADLINE`` in force at its last DATA_OUT, plus 2 µs) and 1 µs.
 

@@ -80,4 +80,27 @@
 `define RRM_IRQ_W 8
 `define RRM_HEALTH_EVENT_W 64
 
+// COMPLETION, SCHEDULER AND COMMAND FIELDS
+`define RRM_CPL_PASS_W 4
+`define RRM_OP_TIMEOUT_W 16
+`define RRM_DEC_DEADLINE_W 16
+`define RRM_HOST_BURST_W 8
+`define RRM_FIRST_AGE_W 8
+`define RRM_DRAIN_W 3
+`define RRM_BYTE_W 8
+`define RRM_SLOT_DESC_W 18
+`define RRM_ROW_ADDR_W 28
+`define RRM_COL_ADDR_W 16
+`define RRM_LUN_W 3
+
+// HISTORY CACHE LINES
+`define RRM_HC_WAYS 8
+`define RRM_HC_AGE_W 3
+`define RRM_HC_TAG_WAY_W 25
+`define RRM_HC_TAG_LINE_W 200
+`define RRM_HC_LINE_W 224
+`define RRM_HC_DATA_W 130
+`define RRM_HC_GEN_ENTRIES 2048
+`define RRM_HC_GEN_INDEX_W 11
+
 `endif
