@@ -1,0 +1,3 @@
+rtl/units/rrm_valley_lmap.v
+rtl/units/rrm_valley_fit.v
+rtl/units/rrm_valley.v
