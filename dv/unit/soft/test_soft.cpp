@@ -1,0 +1,1347 @@
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vrrm_soft.h"
+#include "verilated.h"
+
+#include "../../harness/tests/test_check.h"
+#include "soft_model.h"
+
+#ifndef SOFT_CW_BITS
+#define SOFT_CW_BITS 1024
+#endif
+
+using rrm_dv::TestCount;
+
+namespace {
+
+constexpr int kCwBits = SOFT_CW_BITS;
+constexpr int kLines = kCwBits / 256;
+constexpr int kLlrBeats = kCwBits / 64;
+constexpr uint64_t kCwBytes = kCwBits / 8;
+constexpr unsigned kAsk = 0;
+constexpr unsigned kRelease = 1;
+constexpr unsigned kRefine = 2;
+constexpr unsigned kGrant = 0;
+constexpr unsigned kReadout = 1;
+constexpr unsigned kReleased = 2;
+constexpr uint64_t kWatchdog = 4000000;
+
+using Words = std::array<uint32_t, 8>;
+
+struct Job;
+
+struct Request {
+  unsigned kind;
+  unsigned ctx;
+  unsigned gen;
+  unsigned mask;
+  unsigned pass;
+  unsigned pt;
+  unsigned bank;
+  uint64_t buf;
+};
+
+struct SenseBeat {
+  Words data;
+  unsigned user;
+  bool last;
+  Job* job;
+  int cw;
+};
+
+struct Event {
+  unsigned ctx;
+  unsigned gen;
+  unsigned kind;
+  unsigned slots;
+  unsigned gens;
+  unsigned failed;
+  unsigned deadline;
+  uint64_t cycle;
+};
+
+struct LlrPacket {
+  std::vector<Words> beats;
+  std::array<uint32_t, 3> user;
+  uint64_t end_cycle;
+};
+
+struct Burst {
+  uint64_t addr;
+  unsigned len;
+};
+
+struct TableWrite {
+  unsigned bank;
+  unsigned pt;
+  unsigned bin;
+  unsigned value;
+};
+
+struct Job {
+  unsigned ctx = 0;
+  unsigned gen = 0;
+  unsigned mask = 1;
+  unsigned pt = 0;
+  unsigned bank = 0;
+  uint64_t buf = 0;
+  std::array<int, 4> slot{{-1, -1, -1, -1}};
+  std::array<unsigned, 4> slot_gen{{0, 0, 0, 0}};
+  std::array<std::vector<std::vector<uint8_t>>, 4> data;
+  std::array<uint64_t, 4> done_cycle{{0, 0, 0, 0}};
+  unsigned bad_mask = 0;
+  unsigned step = 0;
+};
+
+uint32_t fieldOf(const std::array<uint32_t, 3>& w, int lsb, int width) {
+  uint64_t value = 0;
+  for (int i = 0; i < width; ++i) {
+    int bit = lsb + i;
+    value |= static_cast<uint64_t>((w[bit / 32] >> (bit % 32)) & 1u) << i;
+  }
+  return static_cast<uint32_t>(value);
+}
+
+uint64_t field64(const std::array<uint32_t, 3>& w, int lsb, int width) {
+  uint64_t value = 0;
+  for (int i = 0; i < width; ++i) {
+    int bit = lsb + i;
+    value |= static_cast<uint64_t>((w[bit / 32] >> (bit % 32)) & 1u) << i;
+  }
+  return value;
+}
+
+class Bench {
+ public:
+  explicit Bench(uint32_t seed) : rng(seed) {
+    // Event pointers handed to the tests stay valid while the run goes on.
+    events.reserve(1u << 20);
+    context = std::make_unique<VerilatedContext>();
+    top = std::make_unique<Vrrm_soft>(context.get());
+    for (auto& bank : table) {
+      for (auto& pt : bank) {
+        for (auto& bin : pt) bin = 0;
+      }
+    }
+  }
+
+  std::unique_ptr<VerilatedContext> context;
+  std::unique_ptr<Vrrm_soft> top;
+  std::mt19937 rng;
+  uint64_t cycle = 0;
+  bool in_reset = false;
+
+  // STIMULUS
+  std::deque<Request> requests;
+  std::deque<SenseBeat> sense;
+  std::deque<TableWrite> table_writes;
+  double sense_idle = 0.0;
+  double llr_ready = 1.0;
+  double event_ready = 1.0;
+  double ar_ready = 1.0;
+  double r_valid = 1.0;
+  uint64_t r_hold_until = 0;
+  bool r_error_next = false;
+
+  // CONFIGURATION AND TIME
+  unsigned senses = 5;
+  unsigned refine = 1;
+  unsigned refine_timeout = 2000;
+  unsigned dec_deadline = 100;
+  unsigned usec_div = 16;
+  uint32_t usec = 0;
+  unsigned usec_phase = 0;
+  std::vector<uint32_t> usec_at;
+
+  // OBSERVATIONS
+  std::vector<Event> events;
+  std::vector<LlrPacket> llr;
+  LlrPacket llr_open;
+  unsigned stale = 0;
+  unsigned bad = 0;
+  unsigned timeouts = 0;
+  std::vector<unsigned> sense_error_ctx;
+  uint64_t sense_beats = 0;
+  std::vector<Burst> bursts;
+  std::deque<Burst> r_pending;
+  unsigned r_index = 0;
+  std::map<uint64_t, Words> memory;
+  unsigned reset_ready_violations = 0;
+  unsigned r_beats = 0;
+
+  // MODEL STATE
+  int table[2][4][8];
+
+  double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng); }
+  unsigned random(unsigned n) { return std::uniform_int_distribution<unsigned>(0, n - 1)(rng); }
+
+  void tick() {
+    top->rst_n = in_reset ? 0 : 1;
+
+    // requests, one a cycle, no ready
+    if (!requests.empty() && !in_reset) {
+      const Request& r = requests.front();
+      top->sreq_valid = 1;
+      top->sreq_kind = r.kind;
+      top->sreq_ctx = r.ctx;
+      top->sreq_gen = r.gen;
+      top->sreq_mask = r.mask;
+      top->sreq_pass = r.pass;
+      top->sreq_pt = r.pt;
+      top->sreq_bank = r.bank;
+      top->sreq_buf = r.buf;
+      requests.pop_front();
+    } else {
+      top->sreq_valid = 0;
+      top->sreq_kind = random(4);
+      top->sreq_ctx = random(512);
+    }
+
+    // table writes
+    if (!table_writes.empty()) {
+      const TableWrite& w = table_writes.front();
+      top->tbl_wr_valid = 1;
+      top->tbl_wr_bank = w.bank;
+      top->tbl_wr_addr = 0x5500 + (w.pt * 8 + w.bin) * 4;
+      top->tbl_wr_data = (random(0x10000) << 4) | (w.value & 0xF);
+      table_writes.pop_front();
+    } else {
+      top->tbl_wr_valid = 0;
+    }
+
+    // sense data
+    bool give = !sense.empty() && uniform() >= sense_idle;
+    top->s_sense_tvalid = give;
+    if (give) {
+      const SenseBeat& b = sense.front();
+      for (int i = 0; i < 8; ++i) top->s_sense_tdata[i] = b.data[i];
+      top->s_sense_tuser = b.user;
+      top->s_sense_tlast = b.last;
+    }
+
+    top->m_llr_tready = uniform() < llr_ready;
+    top->sfev_ready = uniform() < event_ready;
+    top->axc0_arready = uniform() < ar_ready;
+
+    // read data
+    bool rv = !r_pending.empty() && cycle >= r_hold_until && uniform() < r_valid;
+    top->axc0_rvalid = rv;
+    if (rv) {
+      const Burst& b = r_pending.front();
+      uint64_t addr = b.addr + 32ull * r_index;
+      Words w{};
+      auto it = memory.find(addr);
+      if (it != memory.end()) w = it->second;
+      for (int i = 0; i < 8; ++i) top->axc0_rdata[i] = w[i];
+      top->axc0_rresp = r_error_next ? 2 : 0;
+      top->axc0_rlast = (r_index + 1 == b.len);
+    }
+
+    // time
+    ++usec_phase;
+    bool usec_tick = false;
+    if (usec_phase >= usec_div) {
+      usec_phase = 0;
+      usec = (usec + 1) & 0xFFFFF;
+      usec_tick = true;
+    }
+    top->usec_tick = usec_tick;
+    top->usec_now = usec;
+    top->cfg_soft_senses = senses;
+    top->cfg_refine = refine;
+    top->cfg_refine_timeout = refine_timeout;
+    top->cfg_dec_deadline = dec_deadline;
+
+    top->clk = 0;
+    top->eval();
+
+    if (in_reset) {
+      if (top->s_sense_tready) ++reset_ready_violations;
+    } else {
+      sample();
+    }
+    usec_at.push_back(usec);
+
+    top->clk = 1;
+    top->eval();
+    ++cycle;
+  }
+
+  void sample() {
+    if (top->s_sense_tvalid && top->s_sense_tready) {
+      const SenseBeat& b = sense.front();
+      if (b.last && b.job != nullptr) b.job->done_cycle[b.cw] = cycle;
+      sense.pop_front();
+      ++sense_beats;
+    }
+    if (top->m_llr_tvalid && top->m_llr_tready) {
+      Words w;
+      for (int i = 0; i < 8; ++i) w[i] = top->m_llr_tdata[i];
+      std::array<uint32_t, 3> user{{top->m_llr_tuser[0], top->m_llr_tuser[1], top->m_llr_tuser[2]}};
+      if (llr_open.beats.empty()) llr_open.user = user;
+      if (user != llr_open.user) ++llr_user_changes;
+      llr_open.beats.push_back(w);
+      if (top->m_llr_tlast) {
+        llr_open.end_cycle = cycle;
+        llr.push_back(llr_open);
+        llr_open = LlrPacket();
+      }
+    }
+    if (top->sfev_valid && top->sfev_ready) {
+      events.push_back({top->sfev_ctx, top->sfev_gen, top->sfev_kind, top->sfev_slots,
+                        top->sfev_slot_gens, top->sfev_failed, top->sfev_deadline, cycle});
+    }
+    if (top->axc0_arvalid && top->axc0_arready) {
+      Burst b{top->axc0_araddr, static_cast<unsigned>(top->axc0_arlen) + 1};
+      bursts.push_back(b);
+      r_pending.push_back(b);
+    }
+    if (top->axc0_rvalid && top->axc0_rready) {
+      ++r_beats;
+      r_error_next = false;
+      ++r_index;
+      if (r_index == r_pending.front().len) {
+        r_pending.pop_front();
+        r_index = 0;
+      }
+    }
+    if (top->cnt_stale_sense) ++stale;
+    if (top->cnt_bad_sense) ++bad;
+    if (top->cnt_refine_timeout) ++timeouts;
+    if (top->sense_error_valid) sense_error_ctx.push_back(top->sense_error_ctx);
+  }
+
+  unsigned llr_user_changes = 0;
+
+  void reset(unsigned cycles) {
+    in_reset = true;
+    for (unsigned i = 0; i < cycles; ++i) tick();
+    in_reset = false;
+    sense.clear();
+    requests.clear();
+    r_pending.clear();
+    r_index = 0;
+    llr_open = LlrPacket();
+  }
+
+  void run(unsigned cycles) {
+    for (unsigned i = 0; i < cycles; ++i) tick();
+  }
+
+  void writeTable(unsigned bank, unsigned pt, unsigned bin, int value) {
+    table[bank][pt][bin] = value;
+    table_writes.push_back({bank, pt, bin, static_cast<unsigned>(value) & 0xF});
+  }
+
+  void randomTables() {
+    for (unsigned bank = 0; bank < 2; ++bank) {
+      for (unsigned pt = 0; pt < 4; ++pt) {
+        for (unsigned bin = 0; bin < 8; ++bin) writeTable(bank, pt, bin, static_cast<int>(random(16)) - 8);
+      }
+    }
+    while (!table_writes.empty()) tick();
+  }
+
+  // Waits for an event of a job from index `from` on.
+  const Event* waitEvent(unsigned kind, const Job& job, size_t from, uint64_t limit) {
+    uint64_t end = cycle + limit;
+    while (cycle < end) {
+      for (size_t i = from; i < events.size(); ++i) {
+        const Event& e = events[i];
+        if (e.kind == kind && e.ctx == job.ctx && e.gen == job.gen) return &events[i];
+      }
+      tick();
+    }
+    return nullptr;
+  }
+
+  size_t countEvents(unsigned kind, const Job& job, size_t from) const {
+    size_t n = 0;
+    for (size_t i = from; i < events.size(); ++i) {
+      if (events[i].kind == kind && events[i].ctx == job.ctx && events[i].gen == job.gen) ++n;
+    }
+    return n;
+  }
+
+  void request(unsigned kind, const Job& job, unsigned pass = 0) {
+    requests.push_back({kind, job.ctx, job.gen, job.mask, pass, job.pt, job.bank, job.buf});
+  }
+
+  // Takes the slots of a GRANT event into the job.
+  void takeGrant(Job& job, const Event& e) {
+    for (int cw = 0; cw < 4; ++cw) {
+      if (job.mask & (1u << cw)) {
+        job.slot[cw] = (e.slots >> (3 * cw)) & 7;
+        job.slot_gen[cw] = (e.gens >> (4 * cw)) & 15;
+      }
+    }
+  }
+
+  static Words randomWords(std::mt19937& r) {
+    Words w;
+    for (auto& x : w) x = r();
+    return w;
+  }
+
+  // Queues one packet of cw's sense s. Length error: -1 early, +1 late.
+  void queuePacket(Job& job, int cw, unsigned s, int length_error = 0, bool record = true,
+                   int slot_gen_delta = 0) {
+    auto& data = job.data[cw];
+    if (record) {
+      if (data.size() <= s) data.resize(s + 1);
+      data[s].assign(kCwBits, 0);
+    }
+    int beats = kLines + length_error;
+    unsigned user = static_cast<unsigned>(job.slot[cw]) | (((job.slot_gen[cw] + slot_gen_delta) & 15) << 3) |
+                    ((job.step & 63) << 7) | ((s & 7) << 13);
+    for (int j = 0; j < beats; ++j) {
+      Words w = randomWords(rng);
+      if (record && j < kLines) {
+        for (int i = 0; i < 256; ++i) data[s][256 * j + i] = (w[i / 32] >> (i % 32)) & 1u;
+      }
+      sense.push_back({w, user, j == beats - 1, &job, cw});
+    }
+  }
+
+  void queueSenses(Job& job, unsigned count) {
+    for (unsigned s = 0; s < count; ++s) {
+      for (int cw = 0; cw < 4; ++cw) {
+        if (job.mask & (1u << cw)) queuePacket(job, cw, s);
+      }
+    }
+  }
+
+  void drainSense(uint64_t limit = 100000) {
+    uint64_t end = cycle + limit;
+    while (!sense.empty() && cycle < end) tick();
+  }
+
+  // The latest packet of the codeword, because contexts and generations of
+  // earlier tests come round again.
+  const LlrPacket* findLlr(const Job& job, int cw) const {
+    for (auto it = llr.rbegin(); it != llr.rend(); ++it) {
+      if (fieldOf(it->user, 0, 9) == job.ctx && fieldOf(it->user, 9, 4) == job.gen &&
+          fieldOf(it->user, 19, 2) == static_cast<unsigned>(cw)) {
+        return &*it;
+      }
+    }
+    return nullptr;
+  }
+
+  size_t countLlr(const Job& job, size_t from = 0) const {
+    size_t n = 0;
+    for (size_t i = from; i < llr.size(); ++i) {
+      if (fieldOf(llr[i].user, 0, 9) == job.ctx && fieldOf(llr[i].user, 9, 4) == job.gen) ++n;
+    }
+    return n;
+  }
+
+  // Compares one codeword's LLR packet with the bins and the model table.
+  bool checkLlr(const Job& job, int cw, const int tbl[2][4][8], std::string* why) const {
+    const LlrPacket* p = findLlr(job, cw);
+    if (p == nullptr) {
+      *why = "no packet";
+      return false;
+    }
+    if (p->beats.size() != static_cast<size_t>(kLlrBeats)) {
+      *why = "length " + std::to_string(p->beats.size());
+      return false;
+    }
+    auto bin = soft_model::bins(job.data[cw], kCwBits);
+    for (int i = 0; i < kCwBits; ++i) {
+      unsigned got = (p->beats[i / 64][(i % 64) / 8] >> (4 * (i % 8))) & 0xF;
+      unsigned want = static_cast<unsigned>(tbl[job.bank][job.pt][bin[i]]) & 0xF;
+      if (got != want) {
+        *why = "cell " + std::to_string(i) + " bin " + std::to_string(bin[i]) + " got " +
+               std::to_string(got) + " want " + std::to_string(want);
+        return false;
+      }
+    }
+    if (fieldOf(p->user, 13, 6) != job.step) {
+      *why = "step";
+      return false;
+    }
+    if (field64(p->user, 37, 48) != job.buf + kCwBytes * cw) {
+      *why = "buffer address";
+      return false;
+    }
+    if (fieldOf(p->user, 85, 11) != 0) {
+      *why = "reserved TUSER bits";
+      return false;
+    }
+    // Deadline: the microsecond at which the last sense completed, within the
+    // few cycles the unit takes to register the packet end.
+    unsigned deadline = fieldOf(p->user, 21, 16);
+    bool ok = false;
+    for (uint64_t c = job.done_cycle[cw]; c <= job.done_cycle[cw] + 4 && c < usec_at.size(); ++c) {
+      if (((usec_at[c] + dec_deadline) & 0xFFFF) == deadline) ok = true;
+    }
+    if (!ok) {
+      *why = "deadline " + std::to_string(deadline);
+      return false;
+    }
+    return true;
+  }
+};
+
+// Expected slots of a grant: codeword i takes the lowest free slot left.
+unsigned expectedSlots(unsigned mask, unsigned free_mask) {
+  unsigned slots = 0;
+  for (int cw = 0; cw < 4; ++cw) {
+    if (!(mask & (1u << cw))) continue;
+    for (int s = 0; s < 8; ++s) {
+      if (free_mask & (1u << s)) {
+        slots |= static_cast<unsigned>(s) << (3 * cw);
+        free_mask &= ~(1u << s);
+        break;
+      }
+    }
+  }
+  return slots;
+}
+
+unsigned slotsUsed(const Job& job) {
+  unsigned used = 0;
+  for (int cw = 0; cw < 4; ++cw) {
+    if (job.mask & (1u << cw)) used |= 1u << job.slot[cw];
+  }
+  return used;
+}
+
+// Runs a job from ASK to READOUT and the arrival of its LLR packets.
+bool runJob(Bench& bench, TestCount& count, Job& job, const std::string& name, unsigned expect_free = 0xFF,
+            bool check_slots = false) {
+  size_t from = bench.events.size();
+  size_t llr_from = bench.llr.size();
+  bench.request(kAsk, job);
+  const Event* g = bench.waitEvent(kGrant, job, from, 2000);
+  if (!count.check(g != nullptr, name + ": GRANT")) return false;
+  if (check_slots) {
+    unsigned field_mask = 0;
+    for (int cw = 0; cw < 4; ++cw) {
+      if (job.mask & (1u << cw)) field_mask |= 7u << (3 * cw);
+    }
+    count.check((g->slots & field_mask) == expectedSlots(job.mask, expect_free),
+                name + ": lowest free slots in codeword order");
+  }
+  bench.takeGrant(job, *g);
+  bench.queueSenses(job, bench.senses == 0 ? 1 : (bench.senses > 5 ? 5 : bench.senses));
+  const Event* r = bench.waitEvent(kReadout, job, from, 200000);
+  if (!count.check(r != nullptr, name + ": READOUT")) return false;
+  count.check(r->failed == job.bad_mask, name + ": READOUT failed codewords");
+  unsigned want_reads = 0;
+  for (int cw = 0; cw < 4; ++cw) {
+    if ((job.mask & (1u << cw)) && !(job.bad_mask & (1u << cw))) ++want_reads;
+  }
+  uint64_t end = bench.cycle + 20000 + 8ull * kLlrBeats * 8;
+  while (bench.countLlr(job, llr_from) < want_reads && bench.cycle < end) bench.tick();
+  bench.run(4 * kLlrBeats);
+  return count.check(bench.countLlr(job, llr_from) == want_reads, name + ": LLR packet count");
+}
+
+void checkJobLlrs(Bench& bench, TestCount& count, const Job& job, const std::string& name) {
+  for (int cw = 0; cw < 4; ++cw) {
+    if (!(job.mask & (1u << cw)) || (job.bad_mask & (1u << cw))) continue;
+    std::string why;
+    bool ok = bench.checkLlr(job, cw, bench.table, &why);
+    count.check(ok, name + ": LLRs of codeword " + std::to_string(cw) + (ok ? "" : " (" + why + ")"));
+  }
+}
+
+void releaseJob(Bench& bench, Job& job) {
+  bench.request(kRelease, job);
+  bench.run(4);
+}
+
+// BASIC FLOW
+void testBasic(Bench& bench, TestCount& count) {
+  Job a;
+  a.ctx = 5;
+  a.gen = 3;
+  a.mask = 0xB;
+  a.pt = 2;
+  a.bank = 1;
+  a.buf = 0x20000;
+  a.step = 17;
+  if (runJob(bench, count, a, "basic", 0xFF, true)) {
+    checkJobLlrs(bench, count, a, "basic");
+    const Event* r = bench.waitEvent(kReadout, a, 0, 1);
+    unsigned last = 0;
+    for (int cw = 0; cw < 4; ++cw) {
+      if (a.mask & (1u << cw)) last = std::max<unsigned>(last, static_cast<unsigned>(a.done_cycle[cw]));
+    }
+    bool ok = false;
+    for (uint64_t c = last; c <= last + 4; ++c) {
+      if (((bench.usec_at[c] + bench.dec_deadline) & 0xFFFF) == r->deadline) ok = true;
+    }
+    count.check(ok, "basic: READOUT deadline is that of the last sense");
+    for (int cw = 0; cw < 4; ++cw) {
+      if (a.mask & (1u << cw)) {
+        count.check(((r->slots >> (3 * cw)) & 7) == static_cast<unsigned>(a.slot[cw]) &&
+                        ((r->gens >> (4 * cw)) & 15) == a.slot_gen[cw],
+                    "basic: READOUT names the granted slot of codeword " + std::to_string(cw));
+      }
+    }
+  }
+  releaseJob(bench, a);
+
+  // The released slots come back with stepped generations.
+  Job b;
+  b.ctx = 6;
+  b.gen = 1;
+  b.mask = 0x1;
+  b.pt = 0;
+  b.bank = 0;
+  b.buf = 0x40000;
+  if (runJob(bench, count, b, "after release", 0xFF, true)) {
+    count.check(b.slot[0] == 0 && b.slot_gen[0] == 1, "after release: slot 0 generation stepped to 1");
+    checkJobLlrs(bench, count, b, "after release");
+  }
+  releaseJob(bench, b);
+}
+
+// BACK-TO-BACK PACKETS TO ONE SLOT AND INTERLEAVED SLOTS
+void testBackToBack(Bench& bench, TestCount& count) {
+  double idle = bench.sense_idle;
+  bench.sense_idle = 0.0;
+  for (unsigned mask : {0x1u, 0x3u, 0x7u, 0xFu}) {
+    Job j;
+    j.ctx = 20 + mask;
+    j.gen = mask & 15;
+    j.mask = mask;
+    j.pt = mask & 3;
+    j.bank = mask & 1;
+    j.buf = 0x100000 * mask;
+    std::string name = "back-to-back mask " + std::to_string(mask);
+    if (runJob(bench, count, j, name)) checkJobLlrs(bench, count, j, name);
+    releaseJob(bench, j);
+  }
+  bench.sense_idle = idle;
+}
+
+// STALE AND WRONG-LENGTH PACKETS
+void testBadPackets(Bench& bench, TestCount& count) {
+  Job j;
+  j.ctx = 40;
+  j.gen = 7;
+  j.mask = 0x7;
+  j.pt = 1;
+  j.bank = 0;
+  j.buf = 0x80000;
+  j.step = 33;
+  size_t from = bench.events.size();
+  unsigned stale0 = bench.stale;
+  unsigned bad0 = bench.bad;
+  size_t errors0 = bench.sense_error_ctx.size();
+  bench.request(kAsk, j);
+  const Event* g = bench.waitEvent(kGrant, j, from, 2000);
+  if (!count.check(g != nullptr, "bad packets: GRANT")) return;
+  bench.takeGrant(j, *g);
+
+  // stale generation, then a packet for a free slot
+  bench.queuePacket(j, 0, 0, 0, false, 1);
+  Job ghost = j;
+  ghost.slot[0] = 7;
+  ghost.slot_gen[0] = 0;
+  bench.queuePacket(ghost, 0, 0, 0, false);
+  bench.drainSense();
+  bench.run(6);
+  count.check(bench.stale == stale0 + 2, "stale generation and free slot packets counted");
+
+  // codeword 1 short (or long with one-beat packets), codeword 2 long
+  for (unsigned s = 0; s < bench.senses; ++s) {
+    bench.queuePacket(j, 0, s);
+    bench.queuePacket(j, 1, s, (s == 2) ? (kLines > 1 ? -1 : 1) : 0);
+    bench.queuePacket(j, 2, s, (s == 1) ? 1 : 0);
+  }
+  j.bad_mask = 0x6;
+  const Event* r = bench.waitEvent(kReadout, j, from, 100000);
+  if (count.check(r != nullptr, "bad packets: READOUT")) {
+    count.check(r->failed == 0x6, "bad packets: READOUT reports the failed codewords");
+  }
+  bench.run(40 + 2 * kLlrBeats);
+  count.check(bench.bad == bad0 + 2, "wrong-length packets counted once each");
+  count.check(bench.sense_error_ctx.size() == errors0 + 2 && bench.sense_error_ctx.back() == j.ctx,
+              "sense error raised with the job's context");
+  count.check(bench.countLlr(j) == 1, "failed codewords are not read out");
+  checkJobLlrs(bench, count, j, "bad packets");
+  count.check(bench.stale == stale0 + 2, "no stale count for the job's own packets");
+  releaseJob(bench, j);
+}
+
+// RELEASE IN EVERY PHASE
+void testReleasePhases(Bench& bench, TestCount& count) {
+  // waiting: X and Y take every slot, Z waits and is released
+  Job x;
+  x.ctx = 60;
+  x.gen = 1;
+  x.mask = 0xF;
+  x.buf = 0x1000000;
+  Job y = x;
+  y.ctx = 61;
+  y.buf = 0x1100000;
+  Job z = x;
+  z.ctx = 62;
+  z.mask = 0x1;
+  z.buf = 0x1200000;
+  size_t from = bench.events.size();
+  bench.request(kAsk, x);
+  bench.request(kAsk, y);
+  bench.request(kAsk, z);
+  const Event* gx = bench.waitEvent(kGrant, x, from, 2000);
+  const Event* gy = bench.waitEvent(kGrant, y, from, 2000);
+  count.check(gx != nullptr && gy != nullptr, "release: two four-slot jobs granted");
+  if (gx != nullptr) bench.takeGrant(x, *gx);
+  if (gy != nullptr) bench.takeGrant(y, *gy);
+  bench.run(50);
+  count.check(bench.countEvents(kGrant, z, from) == 0, "release: third job waits with every slot taken");
+  bench.request(kRelease, z);
+  bench.run(5);
+  bench.request(kRelease, x);
+  Job w = z;
+  w.ctx = 63;
+  w.buf = 0x1300000;
+  bench.request(kAsk, w);
+  const Event* gw = bench.waitEvent(kGrant, w, from, 2000);
+  count.check(gw != nullptr, "release: new job granted the freed slots");
+  count.check(bench.countEvents(kGrant, z, from) == 0, "release: job released while waiting is never granted");
+  if (gw != nullptr) {
+    bench.takeGrant(w, *gw);
+    count.check(w.slot_gen[0] == ((x.slot_gen[0] + 1) & 15), "release: freed slot generation stepped");
+  }
+
+  // collecting: y gets half its senses, then is released
+  unsigned stale0 = bench.stale;
+  for (unsigned s = 0; s < 2; ++s) {
+    for (int cw = 0; cw < 4; ++cw) bench.queuePacket(y, cw, s);
+  }
+  bench.drainSense();
+  bench.request(kRelease, y);
+  bench.run(4);
+  for (int cw = 0; cw < 4; ++cw) bench.queuePacket(y, cw, 2);
+  bench.drainSense();
+  bench.run(20);
+  count.check(bench.stale == stale0 + 4, "release: packets after a release in mid-collection are stale");
+  count.check(bench.countEvents(kReadout, y, from) == 0, "release: no READOUT for a released job");
+
+  // job w still completes normally next to the released slots
+  bench.queueSenses(w, bench.senses);
+  const Event* rw = bench.waitEvent(kReadout, w, from, 100000);
+  count.check(rw != nullptr, "release: other job reads out");
+  uint64_t end = bench.cycle + 20000;
+  while (bench.countLlr(w) < 1 && bench.cycle < end) bench.tick();
+  checkJobLlrs(bench, count, w, "release neighbour");
+  releaseJob(bench, w);
+
+  // reading out: m_llr held, release during the packet
+  Job r;
+  r.ctx = 64;
+  r.gen = 2;
+  r.mask = 0x3;
+  r.buf = 0x1400000;
+  double ready = bench.llr_ready;
+  bench.llr_ready = 0.0;
+  from = bench.events.size();
+  bench.request(kAsk, r);
+  const Event* gr = bench.waitEvent(kGrant, r, from, 2000);
+  if (gr != nullptr) {
+    bench.takeGrant(r, *gr);
+    bench.queueSenses(r, bench.senses);
+    bench.waitEvent(kReadout, r, from, 100000);
+    bench.run(10);
+    bench.llr_ready = 0.5;
+    bench.run(3);
+    size_t packets = bench.llr.size();
+    bench.request(kRelease, r);
+    // A new job takes free slots at once and writes them while the released
+    // codewords are still on their way out.
+    Job r2;
+    r2.ctx = 66;
+    r2.gen = 4;
+    r2.mask = 0x3;
+    r2.buf = 0x1480000;
+    bench.request(kAsk, r2);
+    const Event* g2 = bench.waitEvent(kGrant, r2, from, 200);
+    count.check(g2 != nullptr, "release in readout: next job granted during the drain");
+    if (g2 != nullptr) {
+      bench.takeGrant(r2, *g2);
+      bench.queueSenses(r2, bench.senses);
+    }
+    bench.llr_ready = 1.0;
+    bench.run(4 * kLlrBeats + 100);
+    bench.drainSense();
+    bench.waitEvent(kReadout, r2, from, 100000);
+    bench.run(4 * kLlrBeats + 100);
+    for (int cw = 0; cw < 2; ++cw) {
+      if (bench.findLlr(r, cw) == nullptr) continue;
+      std::string why;
+      bool ok = bench.checkLlr(r, cw, bench.table, &why);
+      count.check(ok, "release in readout: drained codeword keeps its own LLRs" + (ok ? "" : " (" + why + ")"));
+    }
+    if (g2 != nullptr) {
+      checkJobLlrs(bench, count, r2, "job granted during the drain");
+      releaseJob(bench, r2);
+    }
+    count.check(bench.llr_open.beats.empty(), "release in readout: started packet ends with TLAST");
+    // Lines already read when the release arrives still leave, at most one
+    // packet per codeword of the job.
+    size_t after_release = 0;
+    for (size_t i = packets; i < bench.llr.size(); ++i) {
+      if (fieldOf(bench.llr[i].user, 0, 9) == r.ctx) ++after_release;
+    }
+    count.check(after_release <= 2, "release in readout: no packet beyond the job's codewords");
+    for (size_t i = packets; i < bench.llr.size(); ++i) {
+      count.check(bench.llr[i].beats.size() == static_cast<size_t>(kLlrBeats),
+                  "release in readout: drained packet has full length");
+    }
+  }
+  bench.llr_ready = ready;
+
+  // the drained slots come back
+  Job after;
+  after.ctx = 65;
+  after.gen = 9;
+  after.mask = 0xF;
+  after.buf = 0x1500000;
+  if (runJob(bench, count, after, "after drain")) checkJobLlrs(bench, count, after, "after drain");
+
+  // held: after readout, before any REFINE
+  releaseJob(bench, after);
+  Job again = after;
+  again.gen = 10;
+  if (runJob(bench, count, again, "held then released")) checkJobLlrs(bench, count, again, "held then released");
+  releaseJob(bench, again);
+  bench.run(10);
+}
+
+// Fills the buffers of the job's codewords with decoded data that leans on the bins.
+void writeDecoded(Bench& bench, const Job& job) {
+  for (int cw = 0; cw < 4; ++cw) {
+    if (!(job.mask & (1u << cw))) continue;
+    auto bin = soft_model::bins(job.data[cw], kCwBits);
+    for (int beat = 0; beat < kLines; ++beat) {
+      Words w{};
+      for (int i = 0; i < 256; ++i) {
+        int b = bin[256 * beat + i];
+        bool one = bench.random(6) < static_cast<unsigned>(b + (bench.random(3) == 0 ? 1 : 0));
+        if (one) w[i / 32] |= 1u << (i % 32);
+      }
+      bench.memory[job.buf + kCwBytes * cw + 32ull * beat] = w;
+    }
+  }
+}
+
+// Applies the refinement of the specification to the model table.
+void modelRefine(Bench& bench, const Job& job, unsigned pass) {
+  uint32_t n[8] = {0};
+  uint32_t k[8] = {0};
+  for (int cw = 0; cw < 4; ++cw) {
+    if (!(job.mask & (1u << cw)) || !(pass & (1u << cw)) || (job.bad_mask & (1u << cw))) continue;
+    auto bin = soft_model::bins(job.data[cw], kCwBits);
+    for (int i = 0; i < kCwBits; ++i) {
+      const Words& w = bench.memory[job.buf + kCwBytes * cw + 32ull * (i / 256)];
+      ++n[bin[i]];
+      k[bin[i]] += (w[(i % 256) / 32] >> (i % 32)) & 1u;
+    }
+  }
+  for (int b = 0; b < 8; ++b) {
+    if (n[b] == 0) continue;
+    int& entry = bench.table[job.bank][job.pt][b];
+    entry = soft_model::blend(entry, soft_model::estimate(n[b], k[b]));
+  }
+}
+
+bool burstsCover(const Bench& bench, size_t from, const Job& job, unsigned pass, std::string* why) {
+  std::map<uint64_t, int> seen;
+  for (size_t i = from; i < bench.bursts.size(); ++i) {
+    const Burst& b = bench.bursts[i];
+    if ((b.addr & 31) != 0 || b.len == 0 || b.len > 256) {
+      *why = "burst shape";
+      return false;
+    }
+    if ((b.addr & 0xFFF) + 32ull * b.len > 0x1000) {
+      *why = "burst crosses 4 KiB";
+      return false;
+    }
+    for (unsigned j = 0; j < b.len; ++j) ++seen[b.addr + 32ull * j];
+  }
+  size_t want = 0;
+  for (int cw = 0; cw < 4; ++cw) {
+    if (!(pass & (1u << cw)) || !(job.mask & (1u << cw)) || (job.bad_mask & (1u << cw))) continue;
+    for (int beat = 0; beat < kLines; ++beat) {
+      ++want;
+      if (seen[job.buf + kCwBytes * cw + 32ull * beat] != 1) {
+        *why = "beat of codeword " + std::to_string(cw) + " read " +
+               std::to_string(seen[job.buf + kCwBytes * cw + 32ull * beat]) + " times";
+        return false;
+      }
+    }
+  }
+  size_t total = 0;
+  for (auto& kv : seen) total += kv.second;
+  if (total != want) {
+    *why = "extra beats read";
+    return false;
+  }
+  return true;
+}
+
+// Reads a fresh job out at (bank, pt) and compares with the model table.
+void probeTable(Bench& bench, TestCount& count, unsigned bank, unsigned pt, unsigned ctx, const std::string& name) {
+  Job p;
+  p.ctx = ctx;
+  p.gen = 5;
+  p.mask = 0x3;
+  p.pt = pt;
+  p.bank = bank;
+  p.buf = 0x7000000 + 0x10000 * ctx;
+  if (runJob(bench, count, p, name)) checkJobLlrs(bench, count, p, name);
+  releaseJob(bench, p);
+}
+
+// REFINEMENT
+void testRefine(Bench& bench, TestCount& count) {
+  // buffers straddle 4 KiB boundaries
+  Job j;
+  j.ctx = 80;
+  j.gen = 4;
+  j.mask = 0xB;
+  j.pt = 3;
+  j.bank = 1;
+  j.buf = 0x3000000 + 0x1000 - 0x60;
+  if (!runJob(bench, count, j, "refine")) return;
+  checkJobLlrs(bench, count, j, "refine");
+  writeDecoded(bench, j);
+  size_t from = bench.events.size();
+  size_t bursts0 = bench.bursts.size();
+  unsigned pass = 0x9;
+  bench.request(kRefine, j, pass);
+  const Event* rel = bench.waitEvent(kReleased, j, from, 200000);
+  count.check(rel != nullptr, "refine: RELEASED");
+  std::string why;
+  bool ok = burstsCover(bench, bursts0, j, pass, &why);
+  count.check(ok, "refine: each passing codeword read once in bursts within 4 KiB" + (ok ? "" : " (" + why + ")"));
+  modelRefine(bench, j, pass);
+  probeTable(bench, count, j.bank, j.pt, 81, "refined table");
+  probeTable(bench, count, j.bank ^ 1, j.pt, 82, "other bank untouched");
+
+  // a failed codeword is not read back
+  Job f;
+  f.ctx = 83;
+  f.gen = 2;
+  f.mask = 0x3;
+  f.pt = 1;
+  f.bank = 0;
+  f.buf = 0x3100000;
+  size_t from_f = bench.events.size();
+  bench.request(kAsk, f);
+  const Event* gf = bench.waitEvent(kGrant, f, from_f, 2000);
+  if (gf != nullptr) {
+    bench.takeGrant(f, *gf);
+    for (unsigned s = 0; s < bench.senses; ++s) {
+      bench.queuePacket(f, 0, s);
+      bench.queuePacket(f, 1, s, s == 0 ? 1 : 0);
+    }
+    f.bad_mask = 0x2;
+    bench.waitEvent(kReadout, f, from_f, 100000);
+    bench.run(4 * kLlrBeats + 50);
+    writeDecoded(bench, f);
+    size_t b0 = bench.bursts.size();
+    bench.request(kRefine, f, 0x3);
+    count.check(bench.waitEvent(kReleased, f, from_f, 200000) != nullptr, "refine with a failed slot: RELEASED");
+    ok = burstsCover(bench, b0, f, 0x3, &why);
+    count.check(ok, "refine with a failed slot: only the good codeword read" + (ok ? "" : " (" + why + ")"));
+    modelRefine(bench, f, 0x3);
+    probeTable(bench, count, f.bank, f.pt, 84, "refined from one codeword");
+  }
+
+  // refinement switched off
+  bench.refine = 0;
+  Job o;
+  o.ctx = 85;
+  o.gen = 1;
+  o.mask = 0x1;
+  o.pt = 0;
+  o.bank = 0;
+  o.buf = 0x3200000;
+  if (runJob(bench, count, o, "refine off")) {
+    writeDecoded(bench, o);
+    size_t b0 = bench.bursts.size();
+    size_t e0 = bench.events.size();
+    bench.request(kRefine, o, 0x1);
+    count.check(bench.waitEvent(kReleased, o, e0, 2000) != nullptr, "refine off: RELEASED at once");
+    count.check(bench.bursts.size() == b0, "refine off: no read-back");
+  }
+  bench.refine = 1;
+  probeTable(bench, count, 0, 0, 86, "refine off leaves the table");
+}
+
+void testRefineTimeoutAndError(Bench& bench, TestCount& count) {
+  // timeout: read data held back well past the refinement timeout
+  Job t;
+  t.ctx = 90;
+  t.gen = 6;
+  t.mask = 0x3;
+  t.pt = 2;
+  t.bank = 0;
+  t.buf = 0x4000000;
+  unsigned timeout_saved = bench.refine_timeout;
+  bench.refine_timeout = 40;
+  if (runJob(bench, count, t, "refine timeout")) {
+    writeDecoded(bench, t);
+    size_t from = bench.events.size();
+    unsigned timeouts0 = bench.timeouts;
+    bench.r_hold_until = bench.cycle + 200ull * bench.usec_div + 1000;
+    uint32_t start = bench.usec;
+    bench.request(kRefine, t, 0x3);
+    const Event* rel = bench.waitEvent(kReleased, t, from, 100ull * bench.usec_div + 4000);
+    count.check(rel != nullptr, "refine timeout: RELEASED");
+    if (rel != nullptr) {
+      uint32_t elapsed = (bench.usec_at[rel->cycle] - start) & 0xFFFFF;
+      count.check(elapsed >= bench.refine_timeout && elapsed <= bench.refine_timeout + 3,
+                  "refine timeout: RELEASED after the timeout (" + std::to_string(elapsed) + " us)");
+    }
+    bench.run(4);
+    count.check(bench.timeouts == timeouts0 + 1, "refine timeout: counted once");
+    // the slots are free at once, while the late data still drains
+    probeTable(bench, count, t.bank, t.pt, 91, "timeout leaves the table");
+    bench.run(200ull * bench.usec_div + 2000);
+    count.check(bench.r_pending.empty(), "refine timeout: late read data drained");
+    count.check(bench.countEvents(kReleased, t, from) == 1, "refine timeout: one RELEASED");
+  }
+  bench.r_hold_until = 0;
+  bench.refine_timeout = timeout_saved;
+
+  // AXI error response: no table write
+  Job e;
+  e.ctx = 92;
+  e.gen = 3;
+  e.mask = 0x1;
+  e.pt = 2;
+  e.bank = 0;
+  e.buf = 0x4100000;
+  if (runJob(bench, count, e, "axi error")) {
+    writeDecoded(bench, e);
+    size_t from = bench.events.size();
+    bench.r_error_next = true;
+    bench.request(kRefine, e, 0x1);
+    count.check(bench.waitEvent(kReleased, e, from, 100000) != nullptr, "axi error: RELEASED");
+    bench.run(100);
+    count.check(bench.r_pending.empty(), "axi error: bursts drained");
+    probeTable(bench, count, e.bank, e.pt, 93, "axi error leaves the table");
+  }
+
+  // release while refining, with the data held back
+  Job r;
+  r.ctx = 94;
+  r.gen = 8;
+  r.mask = 0x1;
+  r.pt = 2;
+  r.bank = 0;
+  r.buf = 0x4200000;
+  if (runJob(bench, count, r, "release in refinement")) {
+    writeDecoded(bench, r);
+    size_t from = bench.events.size();
+    bench.r_hold_until = bench.cycle + 500;
+    bench.request(kRefine, r, 0x1);
+    bench.run(50);
+    bench.request(kRelease, r);
+    bench.run(1000);
+    count.check(bench.countEvents(kReleased, r, from) == 0, "release in refinement: no RELEASED");
+    count.check(bench.r_pending.empty(), "release in refinement: bursts drained");
+    probeTable(bench, count, r.bank, r.pt, 95, "release in refinement leaves the table");
+  }
+  bench.r_hold_until = 0;
+
+  // release while waiting for the engine: a second job queues behind a held one
+  Job a;
+  a.ctx = 96;
+  a.gen = 1;
+  a.mask = 0x1;
+  a.pt = 1;
+  a.bank = 1;
+  a.buf = 0x4300000;
+  Job b = a;
+  b.ctx = 97;
+  b.buf = 0x4400000;
+  if (runJob(bench, count, a, "refine queue a") && runJob(bench, count, b, "refine queue b")) {
+    writeDecoded(bench, a);
+    writeDecoded(bench, b);
+    size_t from = bench.events.size();
+    bench.r_hold_until = bench.cycle + 300;
+    bench.request(kRefine, a, 0x1);
+    bench.request(kRefine, b, 0x1);
+    bench.run(20);
+    bench.request(kRelease, b);
+    count.check(bench.waitEvent(kReleased, a, from, 100000) != nullptr, "refine queue: first job RELEASED");
+    bench.run(200);
+    count.check(bench.countEvents(kReleased, b, from) == 0, "refine queue: released waiting job gets no RELEASED");
+    modelRefine(bench, a, 0x1);
+    probeTable(bench, count, a.bank, a.pt, 98, "refine queue table");
+  }
+  bench.r_hold_until = 0;
+}
+
+// RESET IN MID-TRAFFIC AND THE FIRST CYCLE AFTER IT
+void testReset(Bench& bench, TestCount& count) {
+  Job j;
+  j.ctx = 100;
+  j.gen = 2;
+  j.mask = 0xF;
+  j.buf = 0x5000000;
+  size_t from = bench.events.size();
+  bench.request(kAsk, j);
+  const Event* g = bench.waitEvent(kGrant, j, from, 2000);
+  if (g != nullptr) {
+    bench.takeGrant(j, *g);
+    bench.queueSenses(j, bench.senses);
+    bench.run(kLines * 7 + 3);
+  }
+  unsigned violations = bench.reset_ready_violations;
+  bench.reset(3);
+  count.check(bench.reset_ready_violations == violations, "reset: s_sense not ready during reset");
+
+  // first cycle after reset: a beat for a slot that is free now, and an ASK
+  Job k;
+  k.ctx = 101;
+  k.gen = 0;
+  k.mask = 0x1;
+  k.buf = 0x5100000;
+  k.slot[0] = 0;
+  k.slot_gen[0] = 0;
+  unsigned stale0 = bench.stale;
+  size_t from_k = bench.events.size();
+  bench.queuePacket(k, 0, 0, 0, false);
+  bench.request(kAsk, k);
+  uint64_t first = bench.cycle;
+  bench.tick();
+  count.check(bench.sense_beats > 0 && (kLines > 1 ? bench.sense.size() == static_cast<size_t>(kLines - 1)
+                                                   : bench.sense.empty()),
+              "reset: beat taken in the first cycle after reset");
+  bench.drainSense();
+  bench.run(5);
+  count.check(bench.stale == stale0 + 1, "reset: packet for a slot freed by reset is stale");
+  const Event* gk = bench.waitEvent(kGrant, k, from_k, 200);
+  count.check(gk != nullptr && gk->cycle < first + 20, "reset: ASK in the first cycle after reset is granted");
+  if (gk != nullptr) {
+    bench.takeGrant(k, *gk);
+    count.check(k.slot[0] == 0 && k.slot_gen[0] == 0, "reset: slots and generations restart");
+    bench.queueSenses(k, bench.senses);
+    bench.waitEvent(kReadout, k, from_k, 100000);
+    uint64_t end = bench.cycle + 10000;
+    while (bench.countLlr(k) < 1 && bench.cycle < end) bench.tick();
+    checkJobLlrs(bench, count, k, "after reset");
+  }
+  releaseJob(bench, k);
+}
+
+// RANDOM TRAFFIC WITH BACKPRESSURE
+void testRandom(Bench& bench, TestCount& count, unsigned jobs) {
+  bench.llr.clear();
+  bench.llr_ready = 0.4;
+  bench.event_ready = 0.6;
+  bench.sense_idle = 0.3;
+  // Every job is live at once, so each needs its own context.
+  if (jobs > 256) jobs = 256;
+  unsigned done = 0;
+  unsigned checked = 0;
+  unsigned failures = 0;
+  std::vector<Job> list(jobs);
+  size_t from = bench.events.size();
+  for (unsigned i = 0; i < jobs; ++i) {
+    Job& j = list[i];
+    j.ctx = i;
+    j.gen = bench.random(16);
+    j.mask = 1 + bench.random(15);
+    j.pt = bench.random(4);
+    j.bank = bench.random(2);
+    j.buf = 0x6000000ull + 0x10000ull * i;
+    j.step = bench.random(64);
+    bench.request(kAsk, j);
+  }
+  std::vector<int> phase(jobs, 0);
+  std::map<unsigned, unsigned> job_of_ctx;
+  for (unsigned i = 0; i < jobs; ++i) job_of_ctx[list[i].ctx] = i;
+  std::vector<unsigned> packets(jobs, 0);
+  size_t events_seen = from;
+  size_t llr_seen = bench.llr.size();
+  uint64_t end = bench.cycle + 400000;
+  while (done < jobs && bench.cycle < end) {
+    bench.tick();
+    for (; events_seen < bench.events.size(); ++events_seen) {
+      const Event& e = bench.events[events_seen];
+      auto it = job_of_ctx.find(e.ctx);
+      if (e.kind != kGrant || it == job_of_ctx.end()) continue;
+      Job& j = list[it->second];
+      if (phase[it->second] == 0 && e.gen == j.gen) {
+        bench.takeGrant(j, e);
+        bench.queueSenses(j, bench.senses);
+        phase[it->second] = 1;
+      }
+    }
+    for (; llr_seen < bench.llr.size(); ++llr_seen) {
+      auto it = job_of_ctx.find(fieldOf(bench.llr[llr_seen].user, 0, 9));
+      if (it == job_of_ctx.end()) continue;
+      unsigned i = it->second;
+      Job& j = list[i];
+      if (phase[i] != 1 || fieldOf(bench.llr[llr_seen].user, 9, 4) != j.gen) continue;
+      if (++packets[i] < static_cast<unsigned>(__builtin_popcount(j.mask))) continue;
+      for (int cw = 0; cw < 4; ++cw) {
+        if (!(j.mask & (1u << cw))) continue;
+        std::string why;
+        ++checked;
+        if (!bench.checkLlr(j, cw, bench.table, &why)) {
+          ++failures;
+          if (failures < 5) std::printf("random: ctx %u cw %d: %s\n", j.ctx, cw, why.c_str());
+        }
+      }
+      bench.request(kRelease, j);
+      phase[i] = 2;
+      ++done;
+    }
+  }
+  count.check(done == jobs, "random: every job read out (" + std::to_string(done) + " of " + std::to_string(jobs) + ")");
+  count.check(failures == 0 && checked > 0, "random: every LLR packet matches (" + std::to_string(checked) + " codewords)");
+  count.check(bench.llr_user_changes == 0, "random: TUSER constant within each packet");
+  bench.llr_ready = 1.0;
+  bench.event_ready = 1.0;
+  bench.sense_idle = 0.0;
+  bench.run(20);
+}
+
+// SUSTAINED INGRESS RATE WITH EIGHT SOFT JOBS IN FLIGHT
+double measureRate(Bench& bench, TestCount& count, unsigned rounds) {
+  bench.llr.clear();
+  bench.llr_ready = 1.0;
+  bench.event_ready = 1.0;
+  bench.sense_idle = 0.0;
+  bench.senses = 5;
+  std::vector<Job> jobs(8);
+  size_t from = bench.events.size();
+  for (unsigned i = 0; i < 8; ++i) {
+    jobs[i].ctx = 200 + i;
+    jobs[i].gen = 0;
+    jobs[i].mask = 1;
+    jobs[i].pt = i & 3;
+    jobs[i].bank = 0;
+    jobs[i].buf = 0x8000000ull + 0x10000ull * i;
+    bench.request(kAsk, jobs[i]);
+  }
+  // 0 waiting for grant, 1 collecting, 2 waiting for its LLR packet
+  std::vector<int> phase(8, 0);
+  std::vector<unsigned> next_sense(8, 0);
+  unsigned completed = 0;
+  uint64_t start_cycle = 0;
+  uint64_t start_beats = 0;
+  unsigned warmup = 16;
+  unsigned failures = 0;
+  uint64_t end = bench.cycle + 4000000;
+  unsigned rr = 0;
+  while (completed < rounds + warmup && bench.cycle < end) {
+    // keep the sense stream fed, one packet at a time in round-robin over collecting jobs
+    if (bench.sense.size() < static_cast<size_t>(2 * kLines)) {
+      for (unsigned n = 0; n < 8; ++n) {
+        unsigned i = (rr + n) % 8;
+        if (phase[i] == 1 && next_sense[i] < bench.senses) {
+          bench.queuePacket(jobs[i], 0, next_sense[i]);
+          ++next_sense[i];
+          rr = i + 1;
+          break;
+        }
+      }
+    }
+    bench.tick();
+    for (size_t e = from; e < bench.events.size(); ++e) {
+      const Event& ev = bench.events[e];
+      for (unsigned i = 0; i < 8; ++i) {
+        if (ev.ctx == jobs[i].ctx && ev.gen == jobs[i].gen && ev.kind == kGrant && phase[i] == 0) {
+          bench.takeGrant(jobs[i], ev);
+          phase[i] = 1;
+          next_sense[i] = 0;
+        }
+      }
+    }
+    from = bench.events.size();
+    for (unsigned i = 0; i < 8; ++i) {
+      if (phase[i] == 1 && next_sense[i] == bench.senses && bench.countLlr(jobs[i]) == 1) {
+        std::string why;
+        if (!bench.checkLlr(jobs[i], 0, bench.table, &why)) {
+          ++failures;
+          if (failures < 5) std::printf("rate: ctx %u gen %u: %s\n", jobs[i].ctx, jobs[i].gen, why.c_str());
+        }
+        bench.request(kRelease, jobs[i]);
+        jobs[i].gen = (jobs[i].gen + 1) & 15;
+        jobs[i].data[0].clear();
+        bench.llr.clear();
+        bench.request(kAsk, jobs[i]);
+        phase[i] = 0;
+        ++completed;
+        if (completed == warmup) {
+          start_cycle = bench.cycle;
+          start_beats = bench.sense_beats;
+        }
+      }
+    }
+  }
+  double rate = 0.0;
+  if (completed >= rounds + warmup && bench.cycle > start_cycle) {
+    rate = static_cast<double>(bench.sense_beats - start_beats) / static_cast<double>(bench.cycle - start_cycle);
+    std::printf("soft: rate window of %u codewords, %llu sense beats in %llu cycles\n", rounds,
+                static_cast<unsigned long long>(bench.sense_beats - start_beats),
+                static_cast<unsigned long long>(bench.cycle - start_cycle));
+  }
+  count.check(completed >= rounds + warmup, "rate: every round completed");
+  count.check(failures == 0, "rate: LLRs of every round match");
+  count.check(rate >= 0.95, "rate: sustained s_sense rate with 8 jobs in flight at least 95%");
+  for (unsigned i = 0; i < 8; ++i) bench.request(kRelease, jobs[i]);
+  bench.run(10);
+  return rate;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  uint32_t seed = 1;
+  unsigned random_jobs = 40;
+  unsigned rate_rounds = 256;
+  for (int i = 1; i < argc; ++i) {
+    std::string a = argv[i];
+    if (a == "--seed" && i + 1 < argc) seed = static_cast<uint32_t>(std::strtoul(argv[++i], nullptr, 0));
+    if (a == "--jobs" && i + 1 < argc) random_jobs = static_cast<unsigned>(std::strtoul(argv[++i], nullptr, 0));
+    if (a == "--rounds" && i + 1 < argc) rate_rounds = static_cast<unsigned>(std::strtoul(argv[++i], nullptr, 0));
+  }
+  Verilated::commandArgs(argc, argv);
+  TestCount count;
+  Bench bench(seed);
+  bench.reset(4);
+  bench.randomTables();
+
+  testBasic(bench, count);
+  testBackToBack(bench, count);
+  testBadPackets(bench, count);
+  testReleasePhases(bench, count);
+  testRefine(bench, count);
+  testRefineTimeoutAndError(bench, count);
+  testReset(bench, count);
+  bench.randomTables();
+  testRandom(bench, count, random_jobs);
+  double rate = measureRate(bench, count, rate_rounds);
+
+  count.check(bench.timeouts == 1, "refinement timed out only where the test holds the read data");
+  count.check(bench.cycle < kWatchdog, "within the cycle watchdog");
+  std::printf("soft: CW_BITS %d, %llu cycles, %llu sense beats, %u stale, %u wrong length, %u refine timeouts\n",
+              kCwBits, static_cast<unsigned long long>(bench.cycle),
+              static_cast<unsigned long long>(bench.sense_beats), bench.stale, bench.bad, bench.timeouts);
+  std::printf("soft: sustained s_sense rate with 8 jobs in flight %.4f of one beat a cycle\n", rate);
+  bench.top->final();
+  return count.finish();
+}
