@@ -1,4 +1,6 @@
 // APB4 protocol and shadow-bank rules for every rrm_regs instance.
+`include "rrm_widths.vh"
+
 module rrm_regs_checker #(
     parameter integer BOUND_W = 9
 ) (
@@ -7,9 +9,9 @@ module rrm_regs_checker #(
     input wire        s_apb_psel,
     input wire        s_apb_penable,
     input wire        s_apb_pwrite,
-    input wire [15:0] s_apb_paddr,
-    input wire [31:0] s_apb_pwdata,
-    input wire [ 3:0] s_apb_pstrb,
+    input wire [`RRM_APB_ADDR_W-1:0] s_apb_paddr,
+    input wire [`RRM_APB_DATA_W-1:0] s_apb_pwdata,
+    input wire [`RRM_APB_STRB_W-1:0] s_apb_pstrb,
     input wire        s_apb_pready,
     input wire        s_apb_pslverr,
     input wire        active_bank,
@@ -19,8 +21,14 @@ module rrm_regs_checker #(
     input wire        bind_valid,
     input wire        bind_bank,
     input wire        release_valid,
-    input wire        release_bank
+    input wire        release_bank,
+    input wire        event_valid,
+    input wire        event_pop,
+    input wire        irq
 );
+
+  localparam [`RRM_APB_ADDR_W-1:0] EVENT_HI = 16'h0078;
+  localparam [2:0] TABLE_WINDOW = 3'b010;
 
   reg  [BOUND_W-1:0] bound_reg   [0:1];
   wire               setup;
@@ -92,7 +100,7 @@ module rrm_regs_checker #(
   a_table_write_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       access && s_apb_pwrite && s_apb_pready && !s_apb_pslverr &&
-      (s_apb_paddr[15:13] == 3'b010) |-> !shadow_busy);
+      (s_apb_paddr[`RRM_APB_ADDR_W-1-:3] == TABLE_WINDOW) |-> !shadow_busy);
 
   a_table_write_from_access :
   assert property (@(posedge clk) disable iff (!rst_n) tbl_wr_valid |-> $past(
@@ -107,6 +115,18 @@ module rrm_regs_checker #(
   )) |-> $past(
       !shadow_busy
   ));
+
+  // EVENT QUEUE WINDOW
+  a_pop_from_read :
+  assert property (@(posedge clk) disable iff (!rst_n) event_pop |->
+      event_valid && access && !s_apb_pwrite && !s_apb_pslverr && (s_apb_paddr == EVENT_HI));
+
+  a_pop_every_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access && !s_apb_pwrite && (s_apb_paddr == EVENT_HI) && event_valid |-> event_pop);
+
+  a_irq_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(irq));
 
   a_single_pulses :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -134,5 +154,8 @@ bind rrm_regs rrm_regs_checker #(
     .bind_valid   (bind_valid),
     .bind_bank    (bind_bank),
     .release_valid(release_valid),
-    .release_bank (release_bank)
+    .release_bank (release_bank),
+    .event_valid  (event_valid),
+    .event_pop    (event_pop),
+    .irq          (irq)
 );

@@ -1,4 +1,6 @@
-// APB4 register file with bank commit, counters and interrupts.
+// APB4 register file with bank commit, counters, interrupts and the event queue window.
+`include "rrm_widths.vh"
+
 module rrm_regs #(
     parameter integer DIE_COUNT = 128,
     parameter integer CTX_COUNT = 256,
@@ -9,44 +11,51 @@ module rrm_regs #(
     input wire rst_n,
 
     // APB4 SLAVE
-    input  wire        s_apb_psel,
-    input  wire        s_apb_penable,
-    input  wire        s_apb_pwrite,
-    input  wire [15:0] s_apb_paddr,
-    input  wire [31:0] s_apb_pwdata,
-    input  wire [ 3:0] s_apb_pstrb,
-    input  wire [ 2:0] s_apb_pprot,
-    output wire        s_apb_pready,
-    output wire [31:0] s_apb_prdata,
-    output wire        s_apb_pslverr,
+    input  wire                        s_apb_psel,
+    input  wire                        s_apb_penable,
+    input  wire                        s_apb_pwrite,
+    input  wire [ `RRM_APB_ADDR_W-1:0] s_apb_paddr,
+    input  wire [ `RRM_APB_DATA_W-1:0] s_apb_pwdata,
+    input  wire [ `RRM_APB_STRB_W-1:0] s_apb_pstrb,
+    input  wire [ `RRM_APB_PROT_W-1:0] s_apb_pprot,
+    output wire                        s_apb_pready,
+    output wire [ `RRM_APB_DATA_W-1:0] s_apb_prdata,
+    output wire                        s_apb_pslverr,
 
     // CONFIGURATION
-    output wire        cfg_auto_restore,
-    output wire [ 5:0] cfg_step_budget,
-    output wire [15:0] cfg_time_budget,
-    output wire [15:0] cfg_op_timeout,
-    output wire [15:0] cfg_dec_deadline,
-    output wire [11:0] cfg_trust,
-    output wire [15:0] cfg_erased_ones,
-    output wire [15:0] cfg_pi_ones,
-    output wire [ 7:0] cfg_host_burst,
-    output wire [ 7:0] cfg_first_age,
-    output wire [ 9:0] cfg_zone0,
-    output wire [ 9:0] cfg_zone1,
-    output wire [ 9:0] cfg_zone2,
-    output wire [ 9:0] cfg_usec_div,
-    output wire        active_bank,
+    output wire                              cfg_auto_restore,
+    output wire [           `RRM_STEP_W-1:0] cfg_step_budget,
+    output wire [         `RRM_BUDGET_W-1:0] cfg_time_budget,
+    output wire [     `RRM_OP_TIMEOUT_W-1:0] cfg_op_timeout,
+    output wire [   `RRM_DEC_DEADLINE_W-1:0] cfg_dec_deadline,
+    output wire [           `RRM_CORR_W-1:0] cfg_trust,
+    output wire [           `RRM_ONES_W-1:0] cfg_erased_ones,
+    output wire [           `RRM_ONES_W-1:0] cfg_pi_ones,
+    output wire [     `RRM_HOST_BURST_W-1:0] cfg_host_burst,
+    output wire [      `RRM_FIRST_AGE_W-1:0] cfg_first_age,
+    output wire [       `RRM_ZONE_REG_W-1:0] cfg_zone0,
+    output wire [       `RRM_ZONE_REG_W-1:0] cfg_zone1,
+    output wire [       `RRM_ZONE_REG_W-1:0] cfg_zone2,
+    output wire [       `RRM_USEC_DIV_W-1:0] cfg_usec_div,
+    output wire [    `RRM_SOFT_SENSES_W-1:0] cfg_soft_senses,
+    output wire                              cfg_refine,
+    output wire [ `RRM_REFINE_TIMEOUT_W-1:0] cfg_refine_timeout,
+    output wire                              cfg_valley_enable,
+    output wire [  `RRM_VALLEY_PROBES_W-1:0] cfg_valley_probes,
+    output wire [ `RRM_VALLEY_SPACING_W-1:0] cfg_valley_spacing,
+    output wire [            `RRM_BUF_W-1:0] cfg_scratch,
+    output wire                              active_bank,
 
     // TABLE WRITES
-    output wire        tbl_wr_valid,
-    output wire        tbl_wr_bank,
-    output wire [15:0] tbl_wr_addr,
-    output wire [31:0] tbl_wr_data,
+    output wire                       tbl_wr_valid,
+    output wire                       tbl_wr_bank,
+    output wire [`RRM_APB_ADDR_W-1:0] tbl_wr_addr,
+    output wire [`RRM_APB_DATA_W-1:0] tbl_wr_data,
 
     // DIE COMMANDS
-    output wire       die_cmd_valid,
-    output wire [6:0] die_cmd_die,
-    output wire [1:0] die_cmd_op,
+    output wire                      die_cmd_valid,
+    output wire [    `RRM_DIE_W-1:0] die_cmd_die,
+    output wire [`RRM_DIE_CMD_W-1:0] die_cmd_op,
 
     // BANK ACCOUNTING
     input wire bind_valid,
@@ -54,108 +63,176 @@ module rrm_regs #(
     input wire release_valid,
     input wire release_bank,
 
+    // EVENT QUEUE
+    input  wire                           event_valid,
+    input  wire [`RRM_HEALTH_EVENT_W-1:0] event_head,
+    input  wire [  `RRM_EVENT_LEVEL_W-1:0] event_level,
+    input  wire                           event_push,
+    output wire                           event_pop,
+
     // EVENTS AND INTERRUPT
-    input  wire [15:0] cnt_event,
-    input  wire        health_valid,
-    output wire        irq
+    input  wire [`RRM_CNT_COUNT-1:0] cnt_event,
+    output wire                      irq
 );
 
   `include "rrm_defs.vh"
 
   localparam integer CTX_TOTAL = CTX_COUNT + ((XOR_EN != 0) ? RRM_MEMBER_CTX : 0);
   localparam integer BOUND_W = $clog2(CTX_TOTAL + 1);
-  localparam integer CNT_W = 32;
-  localparam integer CNT_IDX_W = 4;
+  localparam integer DATA_W = `RRM_APB_DATA_W;
+  localparam integer CNT_W = `RRM_CNT_VALUE_W;
+  localparam integer CNT_IDX_W = $clog2(RRM_CNT_COUNT);
+  localparam integer WORD_LSB = 2;
+  localparam integer DIE_CMD_W = `RRM_DIE_CMD_W;
   localparam integer DIE_OP_LSB = 8;
   localparam integer AGE_LSB = 8;
+  localparam integer BUILD_COUNT_W = 16;
   localparam integer BUILD_SOFT_BIT = 24;
   localparam integer BUILD_XOR_BIT = 25;
   localparam integer BANK_BUSY_BIT = 1;
-  localparam [15:0] COUNTER_END = RRM_REG_COUNTER_BASE + 16'd4 * RRM_CNT_COUNT[15:0] - 16'd1;
+  localparam integer SENSES_W = `RRM_SOFT_SENSES_W;
+  localparam integer REFINE_TIMEOUT_W = `RRM_REFINE_TIMEOUT_W;
+  localparam integer PROBES_W = `RRM_VALLEY_PROBES_W;
+  localparam integer SPACING_W = `RRM_VALLEY_SPACING_W;
+  localparam integer SCRATCH_ALIGN = 5;
+  localparam integer SCRATCH_LO_W = DATA_W - SCRATCH_ALIGN;
+  localparam integer SCRATCH_HI_W = RRM_BUF_W - DATA_W;
+  localparam integer EVENT_W = `RRM_HEALTH_EVENT_W;
+  localparam integer EVENT_LEVEL_W = `RRM_EVENT_LEVEL_W;
+  localparam integer EVENT_OVERFLOW_BIT = 16;
+  localparam [`RRM_APB_STRB_W-1:0] FULL_STROBE = {`RRM_APB_STRB_W{1'b1}};
+  localparam [RRM_DIE_W:0] DIE_LIMIT = DIE_COUNT[RRM_DIE_W:0];
+  localparam [`RRM_APB_ADDR_W-1:0] COUNTER_END = RRM_REG_COUNTER_BASE +
+      RRM_CNT_COUNT[`RRM_APB_ADDR_W-1:0] * 4 - 1;
 
   // RESET VALUES
-  localparam [5:0] STEP_BUDGET_RESET = 6'd8;
-  localparam [15:0] TIME_BUDGET_RESET = 16'd10000;
-  localparam [15:0] OP_TIMEOUT_RESET = 16'd200;
-  localparam [15:0] DEC_DEADLINE_RESET = 16'd100;
-  localparam [11:0] TRUST_RESET = 12'd400;
-  localparam [15:0] ERASED_ONES_RESET = 16'd36800;
-  localparam [15:0] PI_ONES_RESET = 16'd64;
-  localparam [7:0] HOST_BURST_RESET = 8'd8;
-  localparam [7:0] FIRST_AGE_RESET = 8'd16;
-  localparam [9:0] ZONE0_RESET = 10'd192;
-  localparam [9:0] ZONE1_RESET = 10'd384;
-  localparam [9:0] ZONE2_RESET = 10'd576;
-  localparam [9:0] USEC_DIV_RESET = 10'd320;
+  localparam [RRM_STEP_W-1:0] STEP_BUDGET_RESET = 8;
+  localparam [RRM_BUDGET_W-1:0] TIME_BUDGET_RESET = 10000;
+  localparam [`RRM_OP_TIMEOUT_W-1:0] OP_TIMEOUT_RESET = 200;
+  localparam [`RRM_DEC_DEADLINE_W-1:0] DEC_DEADLINE_RESET = 100;
+  localparam [RRM_CORR_W-1:0] TRUST_RESET = 400;
+  localparam [RRM_ONES_W-1:0] ERASED_ONES_RESET = 36800;
+  localparam [RRM_ONES_W-1:0] PI_ONES_RESET = 64;
+  localparam [`RRM_HOST_BURST_W-1:0] HOST_BURST_RESET = 8;
+  localparam [`RRM_FIRST_AGE_W-1:0] FIRST_AGE_RESET = 16;
+  localparam [`RRM_ZONE_REG_W-1:0] ZONE0_RESET = 192;
+  localparam [`RRM_ZONE_REG_W-1:0] ZONE1_RESET = 384;
+  localparam [`RRM_ZONE_REG_W-1:0] ZONE2_RESET = 576;
+  localparam [`RRM_USEC_DIV_W-1:0] USEC_DIV_RESET = 320;
+  localparam [SENSES_W-1:0] SENSES_RESET = RRM_SOFT_CFG_RESET[RRM_SOFT_SENSES_LSB+:SENSES_W];
+  localparam REFINE_RESET = RRM_SOFT_CFG_RESET[RRM_SOFT_REFINE_BIT];
+  localparam [REFINE_TIMEOUT_W-1:0] REFINE_TIMEOUT_RESET =
+      RRM_SOFT_CFG_RESET[RRM_SOFT_TIMEOUT_LSB+:REFINE_TIMEOUT_W];
+  localparam [PROBES_W-1:0] PROBES_RESET = RRM_VALLEY_CFG_RESET[RRM_VALLEY_PROBES_LSB+:PROBES_W];
+  localparam [SPACING_W-1:0] SPACING_RESET =
+      RRM_VALLEY_CFG_RESET[RRM_VALLEY_SPACING_LSB+:SPACING_W];
+  localparam VALLEY_ENABLE_RESET = RRM_VALLEY_CFG_RESET[RRM_VALLEY_ENABLE_BIT];
+
+  // LEGAL RANGES
+  localparam [SENSES_W-1:0] SENSES_MIN = 1;
+  localparam [SENSES_W-1:0] SENSES_MAX = RRM_SENSE_MAX[SENSES_W-1:0];
+  localparam [PROBES_W-1:0] PROBES_MIN = 3;
+  localparam [PROBES_W-1:0] PROBES_MAX = 5;
+  localparam [SPACING_W-1:0] SPACING_MIN = 1;
 
   // SCALAR REGISTERS
-  reg                       auto_restore_reg;
-  reg  [    RRM_STEP_W-1:0] step_budget_reg;
-  reg  [  RRM_BUDGET_W-1:0] time_budget_reg;
-  reg  [  RRM_BUDGET_W-1:0] op_timeout_reg;
-  reg  [  RRM_BUDGET_W-1:0] dec_deadline_reg;
-  reg  [    RRM_CORR_W-1:0] trust_reg;
-  reg  [    RRM_ONES_W-1:0] erased_ones_reg;
-  reg  [    RRM_ONES_W-1:0] pi_ones_reg;
-  reg  [               7:0] host_burst_reg;
-  reg  [               7:0] first_age_reg;
-  reg  [      RRM_WL_W-1:0] zone0_reg;
-  reg  [      RRM_WL_W-1:0] zone1_reg;
-  reg  [      RRM_WL_W-1:0] zone2_reg;
-  reg  [               9:0] usec_div_reg;
-  reg  [     RRM_IRQ_W-1:0] irq_status_reg;
-  reg  [     RRM_IRQ_W-1:0] irq_enable_reg;
+  reg                              auto_restore_reg;
+  reg  [           RRM_STEP_W-1:0] step_budget_reg;
+  reg  [         RRM_BUDGET_W-1:0] time_budget_reg;
+  reg  [    `RRM_OP_TIMEOUT_W-1:0] op_timeout_reg;
+  reg  [  `RRM_DEC_DEADLINE_W-1:0] dec_deadline_reg;
+  reg  [           RRM_CORR_W-1:0] trust_reg;
+  reg  [           RRM_ONES_W-1:0] erased_ones_reg;
+  reg  [           RRM_ONES_W-1:0] pi_ones_reg;
+  reg  [    `RRM_HOST_BURST_W-1:0] host_burst_reg;
+  reg  [     `RRM_FIRST_AGE_W-1:0] first_age_reg;
+  reg  [      `RRM_ZONE_REG_W-1:0] zone0_reg;
+  reg  [      `RRM_ZONE_REG_W-1:0] zone1_reg;
+  reg  [      `RRM_ZONE_REG_W-1:0] zone2_reg;
+  reg  [      `RRM_USEC_DIV_W-1:0] usec_div_reg;
+  reg  [             SENSES_W-1:0] senses_reg;
+  reg                              refine_reg;
+  reg  [     REFINE_TIMEOUT_W-1:0] refine_timeout_reg;
+  reg  [             PROBES_W-1:0] probes_reg;
+  reg  [            SPACING_W-1:0] spacing_reg;
+  reg                              valley_enable_reg;
+  reg  [         SCRATCH_LO_W-1:0] scratch_lo_reg;
+  reg  [         SCRATCH_HI_W-1:0] scratch_hi_reg;
+  reg  [            RRM_IRQ_W-1:0] irq_status_reg;
+  reg  [            RRM_IRQ_W-1:0] irq_enable_reg;
+  reg                              event_overflow_reg;
 
   // BANKS
-  reg                       active_bank_reg;
-  reg  [       BOUND_W-1:0] bound_count_reg   [              0:1];
-  wire                      shadow_bank;
-  wire                      shadow_busy;
+  reg                              active_bank_reg;
+  reg  [              BOUND_W-1:0] bound_count_reg    [            0:1];
+  wire                             shadow_bank;
+  wire                             shadow_busy;
 
   // OUTPUT PULSES
-  reg                       tbl_wr_valid_reg;
-  reg                       tbl_wr_bank_reg;
-  reg  [RRM_APB_ADDR_W-1:0] tbl_wr_addr_reg;
-  reg  [              31:0] tbl_wr_data_reg;
-  reg                       die_cmd_valid_reg;
-  reg  [     RRM_DIE_W-1:0] die_cmd_die_reg;
-  reg  [               1:0] die_cmd_op_reg;
+  reg                              tbl_wr_valid_reg;
+  reg                              tbl_wr_bank_reg;
+  reg  [       RRM_APB_ADDR_W-1:0] tbl_wr_addr_reg;
+  reg  [               DATA_W-1:0] tbl_wr_data_reg;
+  reg                              die_cmd_valid_reg;
+  reg  [            RRM_DIE_W-1:0] die_cmd_die_reg;
+  reg  [            DIE_CMD_W-1:0] die_cmd_op_reg;
 
   // COUNTERS
-  reg  [         CNT_W-1:0] counter_reg       [0:RRM_CNT_COUNT-1];
+  reg  [                CNT_W-1:0] counter_reg        [0:RRM_CNT_COUNT-1];
 
   // ACCESS DECODE
-  wire                      access;
-  wire                      wr_access;
-  wire                      rd_access;
-  wire                      aligned;
-  wire                      scalar_hit;
-  wire                      counter_hit;
-  wire                      table_hit;
-  wire                      read_only_hit;
-  wire                      bank_refused;
-  wire                      table_refused;
-  wire                      die_cmd_refused;
-  wire                      access_error;
-  wire                      wr_ok;
-  wire [     CNT_IDX_W-1:0] counter_index;
-  reg  [              31:0] read_data;
-  wire [     RRM_IRQ_W-1:0] irq_set;
+  wire                             access;
+  wire                             wr_access;
+  wire                             rd_access;
+  wire                             aligned;
+  reg                              register_hit;
+  reg                              read_only_hit;
+  wire                             counter_hit;
+  wire                             table_hit;
+  wire                             bank_refused;
+  wire                             table_refused;
+  wire                             die_cmd_refused;
+  wire                             access_error;
+  wire                             wr_ok;
+  wire                             rd_ok;
+  wire [            CNT_IDX_W-1:0] counter_index;
+  wire [            RRM_DIE_W-1:0] wr_die;
+  wire [            DIE_CMD_W-1:0] wr_die_op;
+  reg  [               DATA_W-1:0] read_data;
+  wire [  RRM_CNT_COUNT*CNT_W-1:0] counter_terms;
+  reg  [                CNT_W-1:0] counter_read;
+  wire [            RRM_IRQ_W-1:0] irq_set;
+  wire [             SENSES_W-1:0] senses_legal;
+  wire [             PROBES_W-1:0] probes_legal;
+  wire [            SPACING_W-1:0] spacing_legal;
 
   assign access = rst_n && s_apb_psel && s_apb_penable;
   assign wr_access = access && s_apb_pwrite;
   assign rd_access = access && !s_apb_pwrite;
 
-  assign aligned = (s_apb_paddr[1:0] == 2'b00);
-  assign scalar_hit = aligned && (s_apb_paddr <= RRM_REG_STATUS);
+  assign aligned = (s_apb_paddr[WORD_LSB-1:0] == {WORD_LSB{1'b0}});
   assign counter_hit = aligned && (s_apb_paddr >= RRM_REG_COUNTER_BASE) &&
                        (s_apb_paddr <= COUNTER_END);
   assign table_hit = aligned && (s_apb_paddr >= RRM_REG_TABLE_BASE) &&
                      (s_apb_paddr <= RRM_REG_TABLE_END);
-  assign counter_index = s_apb_paddr[CNT_IDX_W+1:2];
+  assign counter_index = s_apb_paddr[CNT_IDX_W+WORD_LSB-1:WORD_LSB];
 
-  assign read_only_hit = (s_apb_paddr == RRM_REG_ID) || (s_apb_paddr == RRM_REG_BUILD) ||
-                         (s_apb_paddr == RRM_REG_STATUS);
+  // REGISTER MAP
+  always @(*) begin
+    register_hit  = 1'b1;
+    read_only_hit = 1'b0;
+    case (s_apb_paddr)
+      RRM_REG_ID, RRM_REG_BUILD, RRM_REG_STATUS, RRM_REG_EVENT_LO, RRM_REG_EVENT_HI:
+      read_only_hit = 1'b1;
+      RRM_REG_CTRL, RRM_REG_BANK, RRM_REG_STEP_BUDGET, RRM_REG_TIME_BUDGET, RRM_REG_OP_TIMEOUT,
+      RRM_REG_DEC_DEADLINE, RRM_REG_TRUST, RRM_REG_ERASED_ONES, RRM_REG_PI_ONES, RRM_REG_SCHED,
+      RRM_REG_ZONE0, RRM_REG_ZONE1, RRM_REG_ZONE2, RRM_REG_USEC_DIV, RRM_REG_IRQ_STATUS,
+      RRM_REG_IRQ_ENABLE, RRM_REG_DIE_CMD, RRM_REG_SOFT_CFG, RRM_REG_VALLEY_CFG,
+      RRM_REG_XOR_SCRATCH_LO, RRM_REG_XOR_SCRATCH_HI, RRM_REG_EVENT_STATUS:
+      register_hit = 1'b1;
+      default: register_hit = 1'b0;
+    endcase
+  end
 
   // BANK STATE
   // A bind to the shadow bank in this cycle counts as busy, so a job that
@@ -164,29 +241,42 @@ module rrm_regs #(
   assign shadow_busy = (bound_count_reg[shadow_bank] != {BOUND_W{1'b0}}) ||
                        (bind_valid && (bind_bank == shadow_bank));
 
+  assign wr_die = s_apb_pwdata[RRM_DIE_W-1:0];
+  assign wr_die_op = s_apb_pwdata[DIE_OP_LSB+:DIE_CMD_W];
+
   assign bank_refused = (s_apb_paddr == RRM_REG_BANK) && s_apb_pwdata[0] && shadow_busy;
   assign table_refused = table_hit && shadow_busy;
   assign die_cmd_refused = (s_apb_paddr == RRM_REG_DIE_CMD) &&
-                           ((s_apb_pwdata[DIE_OP_LSB+1:DIE_OP_LSB] == 2'd0) ||
-                            ({25'd0, s_apb_pwdata[RRM_DIE_W-1:0]} >= DIE_COUNT));
+                           ((wr_die_op == {DIE_CMD_W{1'b0}}) || ({1'b0, wr_die} >= DIE_LIMIT));
 
   // ERROR RESPONSE
-  assign access_error = !(scalar_hit || counter_hit || table_hit) ||
-                        (s_apb_pwrite && ((s_apb_pstrb != 4'hF) || read_only_hit ||
+  assign access_error = !((aligned && register_hit) || counter_hit || table_hit) ||
+                        (s_apb_pwrite && ((s_apb_pstrb != FULL_STROBE) || read_only_hit ||
                                           bank_refused || table_refused || die_cmd_refused));
 
   assign wr_ok = wr_access && !access_error;
+  assign rd_ok = rd_access && !access_error;
 
   // READ MUX
+  // The counter index has room for 32 counters, so the counter read is an
+  // AND-OR over the counters that exist.
+  integer term;
   always @(*) begin
-    read_data = 32'd0;
+    counter_read = {CNT_W{1'b0}};
+    for (term = 0; term < RRM_CNT_COUNT; term = term + 1) begin
+      counter_read = counter_read | counter_terms[term*CNT_W+:CNT_W];
+    end
+  end
+
+  always @(*) begin
+    read_data = {DATA_W{1'b0}};
     if (counter_hit) begin
-      read_data = counter_reg[counter_index];
+      read_data = counter_read;
     end else begin
       case (s_apb_paddr)
         RRM_REG_ID: read_data = RRM_ID_VALUE;
         RRM_REG_BUILD: begin
-          read_data[15:0] = DIE_COUNT[15:0];
+          read_data[BUILD_COUNT_W-1:0] = DIE_COUNT[BUILD_COUNT_W-1:0];
           read_data[BUILD_SOFT_BIT] = (SOFT_EN != 0);
           read_data[BUILD_XOR_BIT] = (XOR_EN != 0);
         end
@@ -197,19 +287,48 @@ module rrm_regs #(
         end
         RRM_REG_STEP_BUDGET: read_data[RRM_STEP_W-1:0] = step_budget_reg;
         RRM_REG_TIME_BUDGET: read_data[RRM_BUDGET_W-1:0] = time_budget_reg;
-        RRM_REG_OP_TIMEOUT: read_data[RRM_BUDGET_W-1:0] = op_timeout_reg;
-        RRM_REG_DEC_DEADLINE: read_data[RRM_BUDGET_W-1:0] = dec_deadline_reg;
+        RRM_REG_OP_TIMEOUT: read_data[`RRM_OP_TIMEOUT_W-1:0] = op_timeout_reg;
+        RRM_REG_DEC_DEADLINE: read_data[`RRM_DEC_DEADLINE_W-1:0] = dec_deadline_reg;
         RRM_REG_TRUST: read_data[RRM_CORR_W-1:0] = trust_reg;
         RRM_REG_ERASED_ONES: read_data[RRM_ONES_W-1:0] = erased_ones_reg;
         RRM_REG_PI_ONES: read_data[RRM_ONES_W-1:0] = pi_ones_reg;
-        RRM_REG_SCHED: read_data[15:0] = {first_age_reg, host_burst_reg};
-        RRM_REG_ZONE0: read_data[RRM_WL_W-1:0] = zone0_reg;
-        RRM_REG_ZONE1: read_data[RRM_WL_W-1:0] = zone1_reg;
-        RRM_REG_ZONE2: read_data[RRM_WL_W-1:0] = zone2_reg;
-        RRM_REG_USEC_DIV: read_data[9:0] = usec_div_reg;
+        RRM_REG_SCHED: begin
+          read_data[`RRM_HOST_BURST_W-1:0] = host_burst_reg;
+          read_data[AGE_LSB+:`RRM_FIRST_AGE_W] = first_age_reg;
+        end
+        RRM_REG_ZONE0: read_data[`RRM_ZONE_REG_W-1:0] = zone0_reg;
+        RRM_REG_ZONE1: read_data[`RRM_ZONE_REG_W-1:0] = zone1_reg;
+        RRM_REG_ZONE2: read_data[`RRM_ZONE_REG_W-1:0] = zone2_reg;
+        RRM_REG_USEC_DIV: read_data[`RRM_USEC_DIV_W-1:0] = usec_div_reg;
         RRM_REG_IRQ_STATUS: read_data[RRM_IRQ_W-1:0] = irq_status_reg;
         RRM_REG_IRQ_ENABLE: read_data[RRM_IRQ_W-1:0] = irq_enable_reg;
-        default: read_data = 32'd0;
+        RRM_REG_SOFT_CFG: begin
+          read_data[RRM_SOFT_SENSES_LSB+:SENSES_W] = senses_reg;
+          read_data[RRM_SOFT_REFINE_BIT] = refine_reg;
+          read_data[RRM_SOFT_TIMEOUT_LSB+:REFINE_TIMEOUT_W] = refine_timeout_reg;
+        end
+        RRM_REG_VALLEY_CFG: begin
+          read_data[RRM_VALLEY_PROBES_LSB+:PROBES_W] = probes_reg;
+          read_data[RRM_VALLEY_SPACING_LSB+:SPACING_W] = spacing_reg;
+          read_data[RRM_VALLEY_ENABLE_BIT] = valley_enable_reg;
+        end
+        RRM_REG_XOR_SCRATCH_LO: read_data[DATA_W-1:SCRATCH_ALIGN] = scratch_lo_reg;
+        RRM_REG_XOR_SCRATCH_HI: read_data[SCRATCH_HI_W-1:0] = scratch_hi_reg;
+        RRM_REG_EVENT_STATUS: begin
+          read_data[EVENT_LEVEL_W-1:0] = event_level;
+          read_data[EVENT_OVERFLOW_BIT] = event_overflow_reg;
+        end
+        RRM_REG_EVENT_LO: begin
+          if (event_valid) begin
+            read_data = event_head[DATA_W-1:0];
+          end
+        end
+        RRM_REG_EVENT_HI: begin
+          if (event_valid) begin
+            read_data = event_head[EVENT_W-1:DATA_W];
+          end
+        end
+        default: read_data = {DATA_W{1'b0}};
       endcase
     end
   end
@@ -217,40 +336,60 @@ module rrm_regs #(
   // SCALAR WRITES
   always @(posedge clk) begin
     if (!rst_n) begin
-      auto_restore_reg <= 1'b0;
-      step_budget_reg  <= STEP_BUDGET_RESET;
-      time_budget_reg  <= TIME_BUDGET_RESET;
-      op_timeout_reg   <= OP_TIMEOUT_RESET;
-      dec_deadline_reg <= DEC_DEADLINE_RESET;
-      trust_reg        <= TRUST_RESET;
-      erased_ones_reg  <= ERASED_ONES_RESET;
-      pi_ones_reg      <= PI_ONES_RESET;
-      host_burst_reg   <= HOST_BURST_RESET;
-      first_age_reg    <= FIRST_AGE_RESET;
-      zone0_reg        <= ZONE0_RESET;
-      zone1_reg        <= ZONE1_RESET;
-      zone2_reg        <= ZONE2_RESET;
-      usec_div_reg     <= USEC_DIV_RESET;
-      irq_enable_reg   <= {RRM_IRQ_W{1'b0}};
+      auto_restore_reg   <= 1'b0;
+      step_budget_reg    <= STEP_BUDGET_RESET;
+      time_budget_reg    <= TIME_BUDGET_RESET;
+      op_timeout_reg     <= OP_TIMEOUT_RESET;
+      dec_deadline_reg   <= DEC_DEADLINE_RESET;
+      trust_reg          <= TRUST_RESET;
+      erased_ones_reg    <= ERASED_ONES_RESET;
+      pi_ones_reg        <= PI_ONES_RESET;
+      host_burst_reg     <= HOST_BURST_RESET;
+      first_age_reg      <= FIRST_AGE_RESET;
+      zone0_reg          <= ZONE0_RESET;
+      zone1_reg          <= ZONE1_RESET;
+      zone2_reg          <= ZONE2_RESET;
+      usec_div_reg       <= USEC_DIV_RESET;
+      senses_reg         <= SENSES_RESET;
+      refine_reg         <= REFINE_RESET;
+      refine_timeout_reg <= REFINE_TIMEOUT_RESET;
+      probes_reg         <= PROBES_RESET;
+      spacing_reg        <= SPACING_RESET;
+      valley_enable_reg  <= VALLEY_ENABLE_RESET;
+      scratch_lo_reg     <= {SCRATCH_LO_W{1'b0}};
+      scratch_hi_reg     <= {SCRATCH_HI_W{1'b0}};
+      irq_enable_reg     <= {RRM_IRQ_W{1'b0}};
     end else if (wr_ok) begin
       case (s_apb_paddr)
         RRM_REG_CTRL: auto_restore_reg <= s_apb_pwdata[0];
         RRM_REG_STEP_BUDGET: step_budget_reg <= s_apb_pwdata[RRM_STEP_W-1:0];
         RRM_REG_TIME_BUDGET: time_budget_reg <= s_apb_pwdata[RRM_BUDGET_W-1:0];
-        RRM_REG_OP_TIMEOUT: op_timeout_reg <= s_apb_pwdata[RRM_BUDGET_W-1:0];
-        RRM_REG_DEC_DEADLINE: dec_deadline_reg <= s_apb_pwdata[RRM_BUDGET_W-1:0];
+        RRM_REG_OP_TIMEOUT: op_timeout_reg <= s_apb_pwdata[`RRM_OP_TIMEOUT_W-1:0];
+        RRM_REG_DEC_DEADLINE: dec_deadline_reg <= s_apb_pwdata[`RRM_DEC_DEADLINE_W-1:0];
         RRM_REG_TRUST: trust_reg <= s_apb_pwdata[RRM_CORR_W-1:0];
         RRM_REG_ERASED_ONES: erased_ones_reg <= s_apb_pwdata[RRM_ONES_W-1:0];
         RRM_REG_PI_ONES: pi_ones_reg <= s_apb_pwdata[RRM_ONES_W-1:0];
         RRM_REG_SCHED: begin
-          host_burst_reg <= s_apb_pwdata[7:0];
-          first_age_reg  <= s_apb_pwdata[AGE_LSB+7:AGE_LSB];
+          host_burst_reg <= s_apb_pwdata[`RRM_HOST_BURST_W-1:0];
+          first_age_reg  <= s_apb_pwdata[AGE_LSB+:`RRM_FIRST_AGE_W];
         end
-        RRM_REG_ZONE0: zone0_reg <= s_apb_pwdata[RRM_WL_W-1:0];
-        RRM_REG_ZONE1: zone1_reg <= s_apb_pwdata[RRM_WL_W-1:0];
-        RRM_REG_ZONE2: zone2_reg <= s_apb_pwdata[RRM_WL_W-1:0];
-        RRM_REG_USEC_DIV: usec_div_reg <= s_apb_pwdata[9:0];
+        RRM_REG_ZONE0: zone0_reg <= s_apb_pwdata[`RRM_ZONE_REG_W-1:0];
+        RRM_REG_ZONE1: zone1_reg <= s_apb_pwdata[`RRM_ZONE_REG_W-1:0];
+        RRM_REG_ZONE2: zone2_reg <= s_apb_pwdata[`RRM_ZONE_REG_W-1:0];
+        RRM_REG_USEC_DIV: usec_div_reg <= s_apb_pwdata[`RRM_USEC_DIV_W-1:0];
         RRM_REG_IRQ_ENABLE: irq_enable_reg <= s_apb_pwdata[RRM_IRQ_W-1:0];
+        RRM_REG_SOFT_CFG: begin
+          senses_reg         <= s_apb_pwdata[RRM_SOFT_SENSES_LSB+:SENSES_W];
+          refine_reg         <= s_apb_pwdata[RRM_SOFT_REFINE_BIT];
+          refine_timeout_reg <= s_apb_pwdata[RRM_SOFT_TIMEOUT_LSB+:REFINE_TIMEOUT_W];
+        end
+        RRM_REG_VALLEY_CFG: begin
+          probes_reg        <= s_apb_pwdata[RRM_VALLEY_PROBES_LSB+:PROBES_W];
+          spacing_reg       <= s_apb_pwdata[RRM_VALLEY_SPACING_LSB+:SPACING_W];
+          valley_enable_reg <= s_apb_pwdata[RRM_VALLEY_ENABLE_BIT];
+        end
+        RRM_REG_XOR_SCRATCH_LO: scratch_lo_reg <= s_apb_pwdata[DATA_W-1:SCRATCH_ALIGN];
+        RRM_REG_XOR_SCRATCH_HI: scratch_hi_reg <= s_apb_pwdata[SCRATCH_HI_W-1:0];
         default: ;
       endcase
     end
@@ -264,7 +403,11 @@ module rrm_regs #(
   assign irq_set[RRM_IRQ_OP_ERROR] = cnt_event[RRM_CNT_OP_ERROR];
   assign irq_set[RRM_IRQ_UNTRUSTED] = cnt_event[RRM_CNT_UNTRUSTED];
   assign irq_set[RRM_IRQ_BAD_REQ] = cnt_event[RRM_CNT_BAD_REQ];
-  assign irq_set[RRM_IRQ_HEALTH] = health_valid;
+  assign irq_set[RRM_IRQ_HEALTH] = event_push;
+  assign irq_set[RRM_IRQ_EVENT_OVERFLOW] = cnt_event[RRM_CNT_EVENT_OVERFLOW];
+  assign irq_set[RRM_IRQ_SENSE_ERROR] = cnt_event[RRM_CNT_BAD_SENSE];
+  assign irq_set[RRM_IRQ_AXI_ERROR] = cnt_event[RRM_CNT_AXI_ERROR];
+  assign irq_set[RRM_IRQ_REFINE_TIMEOUT] = cnt_event[RRM_CNT_REFINE_TIMEOUT];
 
   // A new event wins over a clear in the same cycle, so no event is lost.
   always @(posedge clk) begin
@@ -279,6 +422,20 @@ module rrm_regs #(
 
   assign irq = |(irq_status_reg & irq_enable_reg);
 
+  // EVENT QUEUE STATUS
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      event_overflow_reg <= 1'b0;
+    end else if (cnt_event[RRM_CNT_EVENT_OVERFLOW]) begin
+      event_overflow_reg <= 1'b1;
+    end else if (wr_ok && (s_apb_paddr == RRM_REG_EVENT_STATUS) &&
+                 s_apb_pwdata[EVENT_OVERFLOW_BIT]) begin
+      event_overflow_reg <= 1'b0;
+    end
+  end
+
+  assign event_pop = rd_ok && (s_apb_paddr == RRM_REG_EVENT_HI) && event_valid;
+
   // EVENT COUNTERS
   genvar counter;
   generate
@@ -288,6 +445,8 @@ module rrm_regs #(
 
       assign clear = wr_ok && counter_hit && (counter_index == counter);
       assign saturated = &counter_reg[counter];
+      assign counter_terms[counter*CNT_W+:CNT_W] =
+          (counter_index == counter) ? counter_reg[counter] : {CNT_W{1'b0}};
 
       // A clearing write keeps an event of the same cycle.
       always @(posedge clk) begin
@@ -350,16 +509,25 @@ module rrm_regs #(
       tbl_wr_data_reg <= s_apb_pwdata;
     end
     if (wr_ok && (s_apb_paddr == RRM_REG_DIE_CMD)) begin
-      die_cmd_die_reg <= s_apb_pwdata[RRM_DIE_W-1:0];
-      die_cmd_op_reg  <= s_apb_pwdata[DIE_OP_LSB+1:DIE_OP_LSB];
+      die_cmd_die_reg <= wr_die;
+      die_cmd_op_reg  <= wr_die_op;
     end
   end
+
+  // LEGAL CONFIGURATION VALUES
+  // Out-of-range fields read back as written and are clamped on the way to the
+  // units, so every consumer sees the same value.
+  assign senses_legal = (senses_reg < SENSES_MIN) ? SENSES_MIN :
+                        (senses_reg > SENSES_MAX) ? SENSES_MAX : senses_reg;
+  assign probes_legal = (probes_reg < PROBES_MIN) ? PROBES_MIN :
+                        (probes_reg > PROBES_MAX) ? PROBES_MAX : probes_reg;
+  assign spacing_legal = (spacing_reg < SPACING_MIN) ? SPACING_MIN : spacing_reg;
 
   // OUTPUTS
   // PREADY follows the reset directly, so no transfer completes in reset and
   // the first access after reset sees no wait state.
   assign s_apb_pready = rst_n;
-  assign s_apb_prdata = rd_access ? read_data : 32'd0;
+  assign s_apb_prdata = rd_access ? read_data : {DATA_W{1'b0}};
   assign s_apb_pslverr = access && access_error;
 
   assign cfg_auto_restore = auto_restore_reg;
@@ -376,6 +544,13 @@ module rrm_regs #(
   assign cfg_zone1 = zone1_reg;
   assign cfg_zone2 = zone2_reg;
   assign cfg_usec_div = usec_div_reg;
+  assign cfg_soft_senses = senses_legal;
+  assign cfg_refine = refine_reg;
+  assign cfg_refine_timeout = refine_timeout_reg;
+  assign cfg_valley_enable = valley_enable_reg;
+  assign cfg_valley_probes = probes_legal;
+  assign cfg_valley_spacing = spacing_legal;
+  assign cfg_scratch = {scratch_hi_reg, scratch_lo_reg, {SCRATCH_ALIGN{1'b0}}};
   assign active_bank = active_bank_reg;
 
   assign tbl_wr_valid = tbl_wr_valid_reg;

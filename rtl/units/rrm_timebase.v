@@ -1,17 +1,19 @@
 // Microsecond tick and free-running microsecond count.
+`include "rrm_widths.vh"
+
 module rrm_timebase (
     input wire clk,
     input wire rst_n,
 
-    input wire [9:0] cfg_usec_div,
+    input wire [`RRM_USEC_DIV_W-1:0] cfg_usec_div,
 
-    output wire        usec_tick,
-    output wire [19:0] usec_now
+    output wire                  usec_tick,
+    output wire [`RRM_USEC_W-1:0] usec_now
 );
 
   `include "rrm_defs.vh"
 
-  localparam integer DIV_W = 10;
+  localparam integer DIV_W = `RRM_USEC_DIV_W;
 
   reg  [     DIV_W-1:0] div_count_reg;
   reg  [RRM_USEC_W-1:0] usec_now_reg;

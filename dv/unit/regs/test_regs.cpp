@@ -40,7 +40,15 @@ const Scalar kScalars[] = {
     {RRM_REG_ZONE2, RRM_ZONE_MASK, RRM_ZONE2_RESET},
     {RRM_REG_USEC_DIV, RRM_USEC_DIV_MASK, RRM_USEC_DIV_RESET},
     {RRM_REG_IRQ_ENABLE, RRM_IRQ_ALL, 0},
+    {RRM_REG_SOFT_CFG, 0xFFFF0107u, 0x00320105u},
+    {RRM_REG_VALLEY_CFG, 0x000001F7u, 0x00000123u},
+    {RRM_REG_XOR_SCRATCH_LO, 0xFFFFFFE0u, 0},
+    {RRM_REG_XOR_SCRATCH_HI, 0x0000FFFFu, 0},
 };
+constexpr unsigned kSoftCfg = 14;
+constexpr unsigned kValleyCfg = 15;
+constexpr unsigned kScratchLo = 16;
+constexpr unsigned kScratchHi = 17;
 constexpr unsigned kScalarCount = sizeof kScalars / sizeof kScalars[0];
 
 // Interrupt bit raised by each counter event, or none.
@@ -53,6 +61,10 @@ uint32_t irqForCounter(unsigned counter) {
     case RRM_CNT_OP_ERROR: return RRM_IRQ_OP_ERROR;
     case RRM_CNT_UNTRUSTED: return RRM_IRQ_UNTRUSTED;
     case RRM_CNT_BAD_REQ: return RRM_IRQ_BAD_REQ;
+    case RRM_CNT_EVENT_OVERFLOW: return RRM_IRQ_EVENT_OVERFLOW;
+    case RRM_CNT_BAD_SENSE: return RRM_IRQ_SENSE_ERROR;
+    case RRM_CNT_AXI_ERROR: return RRM_IRQ_AXI_ERROR;
+    case RRM_CNT_REFINE_TIMEOUT: return RRM_IRQ_REFINE_TIMEOUT;
     default: return 0;
   }
 }
@@ -65,7 +77,10 @@ struct Inputs {
   unsigned pstrb = 0xF;
   bool bind_valid = false, bind_bank = false, release_valid = false, release_bank = false;
   uint32_t cnt_event = 0;
-  bool health_valid = false;
+  bool event_push = false;
+  bool event_valid = false;
+  uint64_t event_head = 0;
+  unsigned event_level = 0;
   bool preload_valid = false;
   unsigned preload_index = 0;
   uint32_t preload_value = 0;
@@ -84,6 +99,7 @@ struct Outputs {
   unsigned die_cmd_die = 0, die_cmd_op = 0;
   bool usec_tick = false;
   unsigned usec_now = 0;
+  bool event_pop = false;
   uint32_t scalar[kScalarCount] = {};
 };
 
@@ -99,6 +115,7 @@ class Model {
     for (unsigned i = 0; i < kScalarCount; ++i) scalar_[i] = kScalars[i].reset;
     for (auto& c : counter_) c = 0;
     irq_status_ = 0;
+    overflow_ = false;
     active_ = false;
     bound_[0] = bound_[1] = 0;
     tbl_valid_ = false;
@@ -130,11 +147,15 @@ class Model {
 
   bool error(const Inputs& in) const {
     const unsigned a = in.paddr;
-    const bool mapped = (a & 3) == 0 && (a <= RRM_REG_STATUS || isCounter(a) || isTable(a));
+    const bool event_register =
+        a == RRM_REG_EVENT_STATUS || a == RRM_REG_EVENT_LO || a == RRM_REG_EVENT_HI;
+    const bool mapped = (a & 3) == 0 && (a <= RRM_REG_XOR_SCRATCH_HI || event_register ||
+                                         isCounter(a) || isTable(a));
     if (!mapped) return true;
     if (!in.pwrite) return false;
     if (in.pstrb != 0xF) return true;
     if (a == RRM_REG_ID || a == RRM_REG_BUILD || a == RRM_REG_STATUS) return true;
+    if (a == RRM_REG_EVENT_LO || a == RRM_REG_EVENT_HI) return true;
     if (a == RRM_REG_BANK && (in.pwdata & RRM_BANK_COMMIT) && shadowBusy(in)) return true;
     if (isTable(a) && shadowBusy(in)) return true;
     if (a == RRM_REG_DIE_CMD) {
@@ -158,6 +179,11 @@ class Model {
       case RRM_REG_BANK:
         return (active_ ? RRM_BANK_ACTIVE : 0) | (shadowBusy(in) ? RRM_BANK_SHADOW_BUSY : 0);
       case RRM_REG_IRQ_STATUS: return irq_status_;
+      case RRM_REG_EVENT_STATUS:
+        return (in.event_level & RRM_EVENT_STATUS_COUNT_MASK) |
+               (overflow_ ? RRM_EVENT_STATUS_OVERFLOW : 0);
+      case RRM_REG_EVENT_LO: return in.event_valid ? uint32_t(in.event_head) : 0;
+      case RRM_REG_EVENT_HI: return in.event_valid ? uint32_t(in.event_head >> 32) : 0;
       default: return 0;
     }
   }
@@ -179,6 +205,8 @@ class Model {
     out.die_cmd_op = die_op_;
     out.usec_tick = tick_;
     out.usec_now = usec_now_;
+    out.event_pop = access && !in.pwrite && !out.pslverr && in.paddr == RRM_REG_EVENT_HI &&
+                    in.event_valid;
     for (unsigned i = 0; i < kScalarCount; ++i) out.scalar[i] = scalar_[i];
     return out;
   }
@@ -217,7 +245,7 @@ class Model {
     }
 
     // INTERRUPTS
-    uint32_t set = in.health_valid ? RRM_IRQ_HEALTH : 0;
+    uint32_t set = in.event_push ? RRM_IRQ_HEALTH : 0;
     for (unsigned n = 0; n < RRM_CNT_COUNT; ++n)
       if ((in.cnt_event >> n) & 1) set |= irqForCounter(n);
     if (write_ok && a == RRM_REG_IRQ_STATUS) irq_status_ &= ~in.pwdata;
@@ -233,6 +261,11 @@ class Model {
       }
     }
     if (in.preload_valid) counter_[in.preload_index] = in.preload_value;
+
+    // EVENT QUEUE OVERFLOW, SET WINS OVER CLEAR
+    if (write_ok && a == RRM_REG_EVENT_STATUS && (in.pwdata & RRM_EVENT_STATUS_OVERFLOW))
+      overflow_ = false;
+    if ((in.cnt_event >> RRM_CNT_EVENT_OVERFLOW) & 1) overflow_ = true;
 
     // BANKS
     for (unsigned bank = 0; bank < 2; ++bank) {
@@ -252,6 +285,7 @@ class Model {
   uint32_t scalar_[kScalarCount];
   uint32_t counter_[RRM_CNT_COUNT];
   uint32_t irq_status_;
+  bool overflow_;
   bool active_;
   unsigned bound_[2];
   bool tbl_valid_, tbl_bank_ = false;
@@ -303,7 +337,9 @@ class Bench {
 
   // Inputs forced by a directed step.
   uint32_t force_events = 0;
-  bool force_health = false;
+  bool force_push = false;
+  std::deque<uint64_t> events;  // the event queue as the health monitor shows it
+  uint64_t pops = 0;
   bool force_bind = false, force_bind_bank = false;
   bool force_release = false, force_release_bank = false;
   bool force_preload = false;
@@ -337,6 +373,12 @@ class Bench {
       gap_ = gap_max ? random(gap_max + 1) : 0;
     } else if (in.psel && !in.penable) {
       phase_ = Phase::kAccess;
+    }
+    if (in.event_push && events.size() < RRM_EVENT_DEPTH)
+      events.push_back((uint64_t(rng()) << 32 | rng()) & 0x3FFFFFFFFFFFull);
+    if (bool(top_->event_pop) && !events.empty()) {
+      events.pop_front();
+      ++pops;
     }
     model_.step(in);
     tick();
@@ -433,10 +475,13 @@ class Bench {
 
   void driveSide(Inputs& in) {
     in.cnt_event = force_events;
-    in.health_valid = force_health;
+    in.event_push = force_push;
     for (unsigned n = 0; n < RRM_CNT_COUNT; ++n)
       if (event_rate && random(1000) < event_rate) in.cnt_event |= 1u << n;
-    if (event_rate && random(1000) < event_rate) in.health_valid = true;
+    if (event_rate && random(1000) < event_rate) in.event_push = true;
+    in.event_valid = !events.empty();
+    in.event_head = events.empty() ? (uint64_t(rng()) << 32 | rng()) : events.front();
+    in.event_level = unsigned(events.size());
 
     const bool active = model_.active();
     in.bind_valid = force_bind;
@@ -473,7 +518,10 @@ class Bench {
     top_->release_valid = in.release_valid;
     top_->release_bank = in.release_bank;
     top_->cnt_event = in.cnt_event;
-    top_->health_valid = in.health_valid;
+    top_->event_push = in.event_push;
+    top_->event_valid = in.event_valid;
+    top_->event_head = in.event_head;
+    top_->event_level = in.event_level;
     top_->preload_valid = in.preload_valid;
     top_->preload_index = in.preload_index;
     top_->preload_value = in.preload_value;
@@ -515,6 +563,7 @@ class Bench {
     }
     expect(bool(d.usec_tick) == want.usec_tick, "usec_tick");
     expect(d.usec_now == want.usec_now, "usec_now");
+    expect(bool(d.event_pop) == want.event_pop, "event_pop");
 
     // Configuration outputs against the register values.
     const uint32_t* s = want.scalar;
@@ -534,6 +583,22 @@ class Bench {
     expect(d.cfg_zone1 == s[10], "cfg_zone1");
     expect(d.cfg_zone2 == s[11], "cfg_zone2");
     expect(d.cfg_usec_div == s[12], "cfg_usec_div");
+
+    // Settings of the new stages: out-of-range values reach the units clamped.
+    const unsigned senses = (s[kSoftCfg] >> RRM_SOFT_CFG_SENSES_SHIFT) & RRM_SOFT_CFG_SENSES_MASK;
+    const unsigned probes =
+        (s[kValleyCfg] >> RRM_VALLEY_CFG_PROBES_SHIFT) & RRM_VALLEY_CFG_PROBES_MASK;
+    const unsigned spacing =
+        (s[kValleyCfg] >> RRM_VALLEY_CFG_SPACING_SHIFT) & RRM_VALLEY_CFG_SPACING_MASK;
+    expect(d.cfg_soft_senses == (senses == 0 ? 1u : senses > 5 ? 5u : senses), "cfg_soft_senses");
+    expect(bool(d.cfg_refine) == bool(s[kSoftCfg] & RRM_SOFT_CFG_REFINE), "cfg_refine");
+    expect(d.cfg_refine_timeout == (s[kSoftCfg] >> RRM_SOFT_CFG_TIMEOUT_SHIFT), "cfg_refine_timeout");
+    expect(bool(d.cfg_valley_enable) == bool(s[kValleyCfg] & RRM_VALLEY_CFG_ENABLE),
+           "cfg_valley_enable");
+    expect(d.cfg_valley_probes == (probes < 3 ? 3u : probes > 5 ? 5u : probes), "cfg_valley_probes");
+    expect(d.cfg_valley_spacing == (spacing == 0 ? 1u : spacing), "cfg_valley_spacing");
+    expect(uint64_t(d.cfg_scratch) == ((uint64_t(s[kScratchHi]) << 32) | s[kScratchLo]),
+           "cfg_scratch");
     ++compared_;
     if (!ok) ++cycle_failures_;
   }
@@ -636,6 +701,20 @@ int main(int argc, char** argv) {
     count.check(bench.read(RRM_REG_IRQ_ENABLE) == 0, "IRQ_ENABLE reset");
     count.check(bench.read(RRM_REG_DIE_CMD) == 0, "DIE_CMD reads zero");
     count.check(bench.read(RRM_REG_STATUS) == 0, "STATUS reset");
+    count.check(bench.read(RRM_REG_SOFT_CFG) == 0x00320105u, "SOFT_CFG reset");
+    count.check(bench.read(RRM_REG_VALLEY_CFG) == 0x00000123u, "VALLEY_CFG reset");
+    count.check(bench.read(RRM_REG_XOR_SCRATCH_LO) == 0, "XOR_SCRATCH_LO reset");
+    count.check(bench.read(RRM_REG_XOR_SCRATCH_HI) == 0, "XOR_SCRATCH_HI reset");
+    count.check(bench.read(RRM_REG_EVENT_STATUS) == 0, "EVENT_STATUS reset");
+    count.check(bench.read(RRM_REG_EVENT_LO) == 0, "EVENT_LO reset");
+    count.check(bench.read(RRM_REG_EVENT_HI) == 0, "EVENT_HI reset");
+    count.check(bench.dut().cfg_soft_senses == 5 && bench.dut().cfg_refine &&
+                    bench.dut().cfg_refine_timeout == 50,
+                "soft settings at reset: 5 senses, refine, 50 us");
+    count.check(bench.dut().cfg_valley_probes == 3 && bench.dut().cfg_valley_spacing == 2 &&
+                    bench.dut().cfg_valley_enable,
+                "valley settings at reset: 3 probes, spacing 2, enabled");
+    count.check(bench.dut().cfg_scratch == 0, "scratch address at reset");
     for (unsigned n = 0; n < RRM_CNT_COUNT; ++n)
       count.check(bench.read(RRM_REG_COUNTER(n)) == 0, "counter reset " + std::to_string(n));
     count.check(bench.read(RRM_TBL_TEMPLATE) == 0, "table window reads zero");
@@ -657,14 +736,20 @@ int main(int argc, char** argv) {
   count.check(!bench.write(RRM_REG_BUILD, 0), "write to BUILD refused");
   count.check(!bench.write(RRM_REG_STATUS, 0), "write to STATUS refused");
   count.check(bench.read(RRM_REG_ID) == RRM_ID_VALUE, "ID unchanged");
-  bench.read(0x0050, true);
+  bench.read(0x0060, true);
+  bench.read(0x0064, true);
+  bench.read(0x0068, true);
+  bench.read(0x006C, true);
   bench.read(0x007C, true);
+  bench.read(RRM_REG_EVENT_STATUS + 1, true);
   bench.read(RRM_REG_COUNTER(RRM_CNT_COUNT), true);
   bench.read(0x3FFC, true);
   bench.read(0x6000, true);
   bench.read(0xFFFC, true);
   bench.read(RRM_REG_TRUST + 2, true);
-  count.check(!bench.write(0x0050, 1), "write to unmapped refused");
+  count.check(!bench.write(0x0060, 1), "write to unmapped refused");
+  count.check(!bench.write(RRM_REG_EVENT_LO, 1), "write to EVENT_LO refused");
+  count.check(!bench.write(RRM_REG_EVENT_HI, 1), "write to EVENT_HI refused");
   count.check(!bench.write(0x6000, 1), "write past the table window refused");
   count.check(!bench.write(RRM_REG_TRUST + 1, 1), "unaligned write refused");
   count.check(!bench.write(RRM_REG_TRUST, 0x123, 0x3), "partial strobe refused");
@@ -683,7 +768,7 @@ int main(int argc, char** argv) {
     }
     count.check(bench.read(RRM_REG_COUNTER(n)) == pulses, "counter counts " + std::to_string(n));
   }
-  bench.force_events = 0xFFFF;
+  bench.force_events = (1u << RRM_CNT_COUNT) - 1;
   bench.idle(10);
   bench.force_events = 0;
   count.check(bench.read(RRM_REG_COUNTER(3)) == 14, "counters count together");
@@ -726,6 +811,8 @@ int main(int argc, char** argv) {
         {RRM_CNT_CORRUPT_STATUS, RRM_IRQ_CORRUPT_STATUS}, {RRM_CNT_PARITY, RRM_IRQ_PARITY},
         {RRM_CNT_OP_ERROR, RRM_IRQ_OP_ERROR},     {RRM_CNT_UNTRUSTED, RRM_IRQ_UNTRUSTED},
         {RRM_CNT_BAD_REQ, RRM_IRQ_BAD_REQ},
+        {RRM_CNT_EVENT_OVERFLOW, 1u << 8},        {RRM_CNT_BAD_SENSE, 1u << 9},
+        {RRM_CNT_AXI_ERROR, 1u << 10},            {RRM_CNT_REFINE_TIMEOUT, 1u << 11},
     };
     for (const Source& source : sources) {
       bench.force_events = 1u << source.counter;
@@ -745,20 +832,107 @@ int main(int argc, char** argv) {
     }
     const unsigned quiet[] = {RRM_CNT_REQUESTS, RRM_CNT_COMPLETIONS, RRM_CNT_STALE_STATUS,
                               RRM_CNT_STALE_DECODE, RRM_CNT_CLAMP, RRM_CNT_HIT, RRM_CNT_MISS,
-                              RRM_CNT_UPDATE_DROP, RRM_CNT_STALE_SENSE};
+                              RRM_CNT_UPDATE_DROP, RRM_CNT_STALE_SENSE, RRM_CNT_REFRESH,
+                              RRM_CNT_VALLEY, RRM_CNT_SOFT, RRM_CNT_XOR};
     for (unsigned counter : quiet) bench.force_events |= 1u << counter;
     bench.idle(1);
     bench.force_events = 0;
     count.check(bench.read(RRM_REG_IRQ_STATUS) == 0, "other counters raise no interrupt");
-    bench.force_health = true;
+    bench.force_push = true;
     bench.idle(1);
-    bench.force_health = false;
-    count.check(bench.read(RRM_REG_IRQ_STATUS) == RRM_IRQ_HEALTH, "health sets its bit");
-    count.check(bench.write(RRM_REG_IRQ_ENABLE, RRM_IRQ_ALL), "enable all");
+    bench.force_push = false;
+    count.check(bench.read(RRM_REG_IRQ_STATUS) == (1u << 7), "event push sets bit 7");
+    count.check(bench.write(RRM_REG_IRQ_ENABLE, 0xFFFFFFFFu), "enable all");
+    count.check(bench.read(RRM_REG_IRQ_ENABLE) == 0xFFFu, "IRQ_ENABLE holds 12 bits");
     bench.idle(1);
     count.check(bench.dut().irq, "health raises irq");
     count.check(bench.write(RRM_REG_IRQ_STATUS, RRM_IRQ_ALL), "clear health");
     count.check(bench.write(RRM_REG_IRQ_ENABLE, 0), "disable all");
+  }
+
+  // EVENT QUEUE WINDOW
+  count.check(bench.write(RRM_REG_EVENT_STATUS, RRM_EVENT_STATUS_OVERFLOW), "clear overflow");
+  count.check(bench.write(RRM_REG_IRQ_STATUS, RRM_IRQ_ALL), "clear interrupts");
+  {
+    const uint64_t first = 0x0000123456789ABCull;
+    const uint64_t second = 0x00003FEDCBA98765ull;
+    bench.events.clear();  // the push of the interrupt test left one event behind
+    bench.events.push_back(first);
+    bench.events.push_back(second);
+    bench.idle(1);
+    count.check(bench.read(RRM_REG_EVENT_STATUS) == 2, "EVENT_STATUS counts queued events");
+    count.check(bench.read(RRM_REG_EVENT_LO) == 0x56789ABCu, "EVENT_LO shows the oldest");
+    count.check(bench.read(RRM_REG_EVENT_LO) == 0x56789ABCu, "EVENT_LO read does not pop");
+    const uint64_t pops = bench.pops;
+    count.check(bench.read(RRM_REG_EVENT_HI) == 0x00001234u, "EVENT_HI shows the oldest");
+    count.check(bench.pops == pops + 1, "EVENT_HI read pops one event");
+    count.check(bench.read(RRM_REG_EVENT_LO) == 0xCBA98765u, "next event after the pop");
+    count.check(bench.read(RRM_REG_EVENT_HI) == 0x00003FEDu, "next EVENT_HI");
+    count.check(bench.events.empty(), "queue drained");
+    count.check(bench.read(RRM_REG_EVENT_LO) == 0 && bench.read(RRM_REG_EVENT_HI) == 0,
+                "empty queue reads zero");
+    count.check(bench.pops == pops + 2, "read of an empty EVENT_HI pops nothing");
+    count.check(!bench.write(RRM_REG_EVENT_HI, 0), "EVENT_HI is read-only");
+
+    // Overflow: sticky, cleared by writing one, an overflow in the clearing cycle is kept.
+    bench.force_events = 1u << RRM_CNT_EVENT_OVERFLOW;
+    bench.idle(1);
+    bench.force_events = 0;
+    bench.idle(3);
+    count.check(bench.read(RRM_REG_EVENT_STATUS) == RRM_EVENT_STATUS_OVERFLOW, "overflow sticky");
+    count.check(bench.write(RRM_REG_EVENT_STATUS, 0), "write of zero to EVENT_STATUS");
+    count.check(bench.read(RRM_REG_EVENT_STATUS) == RRM_EVENT_STATUS_OVERFLOW,
+                "write of zero keeps overflow");
+    count.check(bench.write(RRM_REG_EVENT_STATUS, RRM_EVENT_STATUS_OVERFLOW), "W1C overflow");
+    count.check(bench.read(RRM_REG_EVENT_STATUS) == 0, "overflow cleared");
+    Transfer t;
+    t.write = true;
+    t.address = RRM_REG_EVENT_STATUS;
+    t.data = RRM_EVENT_STATUS_OVERFLOW;
+    bench.queue(t);
+    bench.force_events = 1u << RRM_CNT_EVENT_OVERFLOW;
+    while (bench.busy()) bench.idle(1);
+    bench.force_events = 0;
+    count.check(bench.read(RRM_REG_EVENT_STATUS) == RRM_EVENT_STATUS_OVERFLOW,
+                "overflow in the clearing cycle is kept");
+    count.check(bench.write(RRM_REG_EVENT_STATUS, RRM_EVENT_STATUS_OVERFLOW), "W1C again");
+    count.check(bench.write(RRM_REG_IRQ_STATUS, RRM_IRQ_ALL), "clear interrupts again");
+  }
+
+  // CLAMPED SETTINGS
+  {
+    const unsigned senses_in[] = {0, 1, 3, 5, 6, 7};
+    const unsigned senses_out[] = {1, 1, 3, 5, 5, 5};
+    for (unsigned i = 0; i < 6; ++i) {
+      count.check(bench.write(RRM_REG_SOFT_CFG, senses_in[i]), "SOFT_CFG write");
+      count.check(bench.read(RRM_REG_SOFT_CFG) == senses_in[i], "SOFT_CFG reads as written");
+      count.check(bench.dut().cfg_soft_senses == senses_out[i], "senses clamped to 1 to 5");
+    }
+    const unsigned probes_in[] = {0, 2, 3, 4, 5, 6, 7};
+    const unsigned probes_out[] = {3, 3, 3, 4, 5, 5, 5};
+    for (unsigned i = 0; i < 7; ++i) {
+      count.check(bench.write(RRM_REG_VALLEY_CFG, probes_in[i] | (i << 4)), "VALLEY_CFG write");
+      count.check(bench.dut().cfg_valley_probes == probes_out[i], "probes clamped to 3 to 5");
+      count.check(bench.dut().cfg_valley_spacing == (i == 0 ? 1u : i), "spacing 0 taken as 1");
+    }
+    count.check(bench.write(RRM_REG_XOR_SCRATCH_LO, 0xFFFFFFFFu), "scratch low write");
+    count.check(bench.write(RRM_REG_XOR_SCRATCH_HI, 0xFFFFFFFFu), "scratch high write");
+    count.check(bench.read(RRM_REG_XOR_SCRATCH_LO) == 0xFFFFFFE0u, "scratch low bits read zero");
+    count.check(bench.dut().cfg_scratch == 0xFFFFFFFFFFE0ull, "scratch address is 32-byte aligned");
+    count.check(bench.write(RRM_REG_SOFT_CFG, 0x00320105u), "SOFT_CFG restore");
+    count.check(bench.write(RRM_REG_VALLEY_CFG, 0x00000123u), "VALLEY_CFG restore");
+    count.check(bench.write(RRM_REG_XOR_SCRATCH_LO, 0), "scratch restore");
+    count.check(bench.write(RRM_REG_XOR_SCRATCH_HI, 0), "scratch restore");
+  }
+
+  // NEW TABLES IN THE WINDOW
+  {
+    const unsigned tables[] = {RRM_TBL_DIE_GROUP + 4 * 127, RRM_TBL_GROUP_MEMBER + 0x40 * 15 + 60,
+                               RRM_TBL_HEALTH, RRM_TBL_LLR + 4 * 31};
+    for (unsigned address : tables) {
+      count.check(bench.write(address, 0x1234), "table write to idle shadow");
+      count.check(bench.read(address) == 0, "table reads zero");
+    }
   }
 
   // DIE COMMANDS
