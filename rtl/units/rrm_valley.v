@@ -31,6 +31,10 @@ module rrm_valley #(
     output wire                         vprop_clamp,
     output wire                         vprop_fallback,
 
+    // DESCRIPTOR BROADCAST
+    input wire                  desc_wr_valid,
+    input wire [`RRM_CTX_W-1:0] desc_wr_ctx,
+
     // TABLE WRITES
     input wire                       tbl_wr_valid,
     input wire                       tbl_wr_bank,
@@ -495,11 +499,18 @@ module rrm_valley #(
     s2_ctx_reg
   };
 
+  // A generation comes round again after 16 allocations, so an allocation
+  // clears the entry's valid bit and the next job never inherits its minimum.
   always @(posedge clk) begin
     if (!rst_n) begin
       ctx_valid_reg <= {CTX_TOTAL{1'b0}};
-    end else if (s2_valid_reg) begin
-      ctx_valid_reg[s2_ctx_reg[ADDR_W-1:0]] <= 1'b1;
+    end else begin
+      if (s2_valid_reg) begin
+        ctx_valid_reg[s2_ctx_reg[ADDR_W-1:0]] <= 1'b1;
+      end
+      if (desc_wr_valid) begin
+        ctx_valid_reg[desc_wr_ctx[ADDR_W-1:0]] <= 1'b0;
+      end
     end
   end
 

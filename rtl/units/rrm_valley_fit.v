@@ -335,10 +335,10 @@ module rrm_valley_fit #(
   end
 
   // STAGE F4: PRODUCTS
-  reg signed [PROD_W-1:0] f4_estimate_product[0:RRM_LEVELS-1];
-  reg signed [SUM_W-1:0] f4_sampled_product[0:CAND*RRM_LEVELS-1];
-  reg [CAND-1:0] f4_sampled_valid;
-  reg [RRM_LEVELS-1:0] f4_in_pt;
+  reg signed [PROD_W-1:0] f4_estimate_product_reg[0:RRM_LEVELS-1];
+  reg signed [SUM_W-1:0] f4_sampled_product_reg[0:CAND*RRM_LEVELS-1];
+  reg [CAND-1:0] f4_sampled_valid_reg;
+  reg [RRM_LEVELS-1:0] f4_in_pt_reg;
   reg [RRM_LEVELS*RRM_OFS_W-1:0] f4_min_level_reg;
   reg [RRM_LEVELS*RRM_OFS_W-1:0] f4_max_level_reg;
   reg f4_fallback_reg;
@@ -360,21 +360,21 @@ module rrm_valley_fit #(
   always @(posedge clk) begin
     if (move) begin
       for (p = 0; p < RRM_LEVELS; p = p + 1) begin
-        f4_estimate_product[p] <= estimate_product[p];
+        f4_estimate_product_reg[p] <= estimate_product[p];
       end
       for (p = 0; p < CAND * RRM_LEVELS; p = p + 1) begin
-        f4_sampled_product[p] <= sampled_product[p];
+        f4_sampled_product_reg[p] <= sampled_product[p];
       end
-      f4_sampled_valid <= sampled_valid;
-      f4_in_pt         <= level_in_pt;
-      f4_min_level_reg <= level_min;
-      f4_max_level_reg <= level_max;
-      f4_fallback_reg  <= f3_fallback_reg;
-      f4_type_reg      <= f3_type_reg;
-      f4_ctx_reg       <= f3_ctx_reg;
-      f4_gen_reg       <= f3_gen_reg;
-      f4_base_reg      <= f3_base_reg;
-      f4_min_reg       <= f3_min_reg;
+      f4_sampled_valid_reg <= sampled_valid;
+      f4_in_pt_reg         <= level_in_pt;
+      f4_min_level_reg     <= level_min;
+      f4_max_level_reg     <= level_max;
+      f4_fallback_reg      <= f3_fallback_reg;
+      f4_type_reg          <= f3_type_reg;
+      f4_ctx_reg           <= f3_ctx_reg;
+      f4_gen_reg           <= f3_gen_reg;
+      f4_base_reg          <= f3_base_reg;
+      f4_min_reg           <= f3_min_reg;
     end
   end
 
@@ -406,15 +406,15 @@ module rrm_valley_fit #(
       // Estimate lane
       lane_base = f4_fallback_reg ? f4_min_reg[level*RRM_OFS_W+:RRM_OFS_W] :
           f4_base_reg[level*RRM_OFS_W+:RRM_OFS_W];
-      if (f4_estimate_product[level] < 0) begin
-        magnitude = (-f4_estimate_product[level]) + 8;
+      if (f4_estimate_product_reg[level] < 0) begin
+        magnitude = (-f4_estimate_product_reg[level]) + 8;
         rounded   = -$signed(magnitude[PROD_W-1:4]);
       end else begin
-        magnitude = f4_estimate_product[level] + 8;
+        magnitude = f4_estimate_product_reg[level] + 8;
         rounded   = $signed(magnitude[PROD_W-1:4]);
       end
       sum = $signed({{(SUM_W - RRM_OFS_W) {lane_base[RRM_OFS_W-1]}}, lane_base}) + rounded;
-      if (!f4_in_pt[level]) begin
+      if (!f4_in_pt_reg[level]) begin
         estimate_ofs[level*RRM_OFS_W+:RRM_OFS_W] = f4_base_reg[level*RRM_OFS_W+:RRM_OFS_W];
       end else if (sum < low) begin
         estimate_ofs[level*RRM_OFS_W+:RRM_OFS_W] = low[RRM_OFS_W-1:0];
@@ -430,7 +430,7 @@ module rrm_valley_fit #(
       lane_base = f4_base_reg[level*RRM_OFS_W+:RRM_OFS_W];
       for (cand = 0; cand < CAND; cand = cand + 1) begin
         sum = $signed({{(SUM_W - RRM_OFS_W) {lane_base[RRM_OFS_W-1]}}, lane_base}) +
-            f4_sampled_product[cand*RRM_LEVELS+level];
+            f4_sampled_product_reg[cand*RRM_LEVELS+level];
         if (sum < low) begin
           sampled_ofs[cand*RRM_OFFSETS_W+level*RRM_OFS_W+:RRM_OFS_W] = low[RRM_OFS_W-1:0];
         end else if (sum > high) begin
@@ -466,10 +466,10 @@ module rrm_valley_fit #(
   always @(posedge clk) begin
     if (move) begin
       f5_estimate_reg      <= estimate_ofs;
-      f5_clamped_reg       <= estimate_clamped & f4_in_pt;
+      f5_clamped_reg       <= estimate_clamped & f4_in_pt_reg;
       f5_sampled_reg       <= sampled_ofs;
-      f5_sampled_valid_reg <= f4_sampled_valid;
-      f5_in_pt_reg         <= f4_in_pt;
+      f5_sampled_valid_reg <= f4_sampled_valid_reg;
+      f5_in_pt_reg         <= f4_in_pt_reg;
       f5_fallback_reg      <= f4_fallback_reg;
       f5_type_reg          <= f4_type_reg;
       f5_ctx_reg           <= f4_ctx_reg;

@@ -182,10 +182,12 @@ class Bench {
     job.ctx = ctx;
     job.gen = (gen_[ctx] + 1) & 15;
     gen_[ctx] = job.gen;
+    allocs_.push_back(ctx);
+    model.allocate(ctx);
     job.pt = uniform(0, 3);
     job.bank = uniform(0, 1);
     job.table_left = uniform(1, 6);
-    job.next_cycle = cycle_ + uniform(0, 3);
+    job.next_cycle = cycle_ + allocs_.size() + uniform(0, 3);
     const int pick = uniform(0, 9);
     job.shape = pick < 5 ? Shape::kParabola
                 : pick < 6 ? Shape::kLinear
@@ -339,6 +341,12 @@ class Bench {
  private:
   void drive() {
     top_->rst_n = rst_n_;
+    top_->desc_wr_valid = 0;
+    if (!allocs_.empty() && rst_n_) {
+      top_->desc_wr_valid = 1;
+      top_->desc_wr_ctx = allocs_.front();
+      allocs_.pop_front();
+    }
     top_->vrec_valid = rec_has_;
     top_->vrec_kind = rec_.kind;
     top_->vrec_ctx = rec_.ctx;
@@ -492,6 +500,7 @@ class Bench {
   uint64_t cycle_ = 0;
   bool rst_n_ = false;
   bool rec_has_ = false;
+  std::deque<int> allocs_;  // allocations to broadcast, one a cycle
   Record rec_;
   bool tbl_has_ = false;
   int tbl_bank_ = 0;
@@ -663,6 +672,47 @@ void testEarlierTableStep(Bench& b) {
   if (finished) script(81, {9000, 1000}, {estimate, base});
 }
 
+// Two searches on one context sixteen allocations apart, so both jobs carry the
+// same generation. The allocations between them send no record, and only the
+// allocation itself can tell the tracker that the second job starts afresh.
+void testGenerationWrap(Bench& b) {
+  b.setConfig(3, 2);
+  bool answered = false;
+  b.on_answer = [&](Job& j, const Proposal&) {
+    if (j.ctx == 83) answered = true;
+  };
+  auto search = [&](int metric, const Offsets& offsets) {
+    Job& j = b.newJob(83);
+    j.pt = 3;
+    j.bank = 0;
+    j.table_left = 1;
+    j.table_metrics = {metric};
+    j.table_disparity = {4};
+    j.table_offsets = {offsets};
+    j.shape = Shape::kParabola;
+    j.centre = 1.7;
+    j.curve = 30.0;
+    j.floor = 200;
+    j.noise = 0;
+    j.next_cycle = b.cycle() + 2;
+    for (int i = 0; i < 600 && b.jobLive(83); i++) {
+      b.traffic();
+      b.step();
+    }
+    b.dropJob(83);
+  };
+  search(100, b.randomOffsets());
+  for (int i = 0; i < 15; i++) {
+    b.newJob(83);
+    b.dropJob(83);
+    b.step();
+  }
+  answered = false;
+  search(9000, b.randomOffsets());
+  b.on_answer = nullptr;
+  b.tc.check(answered, "generation wrap: the second job was answered");
+}
+
 // Vertices exactly half-way between two 1/16 steps, on a map whose page type 3 holds
 // every level with weights -8 to 6, so a half rounded the wrong way moves a level.
 void testExactHalves(Bench& b) {
@@ -789,6 +839,7 @@ int main(int argc, char** argv) {
   testFallbacks(b);
   testOrphanProbe(b);
   testEarlierTableStep(b);
+  testGenerationWrap(b);
   testExactHalves(b);
 
   // Clamping at both ends of narrow ranges

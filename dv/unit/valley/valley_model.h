@@ -79,6 +79,9 @@ class Model {
   int cfg_probes = 3;
   int cfg_spacing = 2;
 
+  // An allocation of the context: its next record starts a new job, whatever its generation.
+  void allocate(int ctx) { jobs_.erase(ctx); }
+
   void reset() {
     jobs_.clear();
     for (auto& bank : lmap) bank.fill(LevelEntry{});
