@@ -110,6 +110,7 @@ module rrm_soft #(
 
   // SLOT PHASES AND FIELDS
   wire [                    SLOTS-1:0] slot_collect;
+  wire [                    SLOTS-1:0] slot_last;
   wire [                    SLOTS-1:0] slot_ready;
   wire [                    SLOTS-1:0] slot_read_owner;
   wire [                    SLOTS-1:0] slot_refine_wait;
@@ -258,6 +259,7 @@ module rrm_soft #(
       .rf_done_ctx       (rf_done_ctx),
       .rf_done_gen       (rf_done_gen),
       .slot_collect      (slot_collect),
+      .slot_last         (slot_last),
       .slot_ready        (slot_ready),
       .slot_read_owner   (slot_read_owner),
       .slot_refine_wait  (slot_refine_wait),
@@ -297,6 +299,7 @@ module rrm_soft #(
       .s_sense_tuser    (s_sense_tuser),
       .s_sense_tlast    (s_sense_tlast),
       .slot_collect     (slot_collect),
+      .slot_last        (slot_last),
       .slot_gen         (slot_gen),
       .slot_ctx         (slot_ctx),
       .rd_valid         (combine_rd_valid),

@@ -20,6 +20,7 @@ module rrm_soft_combine #(
 
     // SLOT PHASES
     input wire [               SLOTS-1:0] slot_collect,
+    input wire [               SLOTS-1:0] slot_last,
     input wire [SLOTS*`RRM_SLOTGEN_W-1:0] slot_gen,
     input wire [    SLOTS*`RRM_CTX_W-1:0] slot_ctx,
 
@@ -87,6 +88,7 @@ module rrm_soft_combine #(
   reg     [         BINS-1:0] s1_data_reg;
   reg                         drop_reg;
   reg                         bad_reg;
+  wire                        closing;
   wire                        slot_ok;
   wire                        drop_now;
   wire                        length_error;
@@ -178,11 +180,16 @@ module rrm_soft_combine #(
 
   // PACKET CHECKS
   // The first beat decides whether the packet is taken. Each later beat is
-  // checked again, so a release in mid-packet stops its writes.
-  assign slot_ok = slot_collect[s1_slot_reg] &&
+  // checked again, so a release in mid-packet stops its writes and its length
+  // error, which would otherwise name the slot's next owner.
+  // The end of a packet reaches the slot table two cycles after its last beat.
+  // A packet that starts right behind the one that completes its slot still
+  // sees the slot collecting, so the end in flight closes the slot here.
+  assign closing = end_valid_reg && (end_slot_reg == s1_slot_reg) && slot_last[s1_slot_reg];
+  assign slot_ok = slot_collect[s1_slot_reg] && !closing &&
       (slot_gen[RRM_SLOTGEN_W*s1_slot_reg+:RRM_SLOTGEN_W] == s1_gen_reg);
   assign drop_now = s1_first_reg ? !slot_ok : drop_reg;
-  assign length_error = s1_valid_reg && !drop_now && (s1_early_reg || s1_late_reg);
+  assign length_error = s1_valid_reg && !drop_now && slot_ok && (s1_early_reg || s1_late_reg);
   assign bad_now = (s1_first_reg ? 1'b0 : bad_reg) || length_error;
   assign write_now = s1_valid_reg && !drop_now && slot_ok && !s1_over_reg;
 

@@ -193,6 +193,8 @@ module rrm_soft_refine #(
   reg                                   stop_reg;
   reg                                   abort_reg;
   reg                                   error_reg;
+  reg                                   blend_started_reg;
+  wire                                  released;
   reg         [         RRM_SLOT_W-1:0] pick_slot;
   reg                                   pick_any;
   wire        [              SLOTS-1:0] pick_slots;
@@ -230,17 +232,17 @@ module rrm_soft_refine #(
   wire                                  busy;
   wire        [QUARTER_CELLS*BIN_W-1:0] quarter_bins;
   wire        [      QUARTER_CELLS-1:0] quarter_ones;
-  reg         [             HALF_W-1:0] cells_low         [0:BINS-1];
-  reg         [             HALF_W-1:0] cells_high        [0:BINS-1];
-  reg         [             HALF_W-1:0] ones_low          [0:BINS-1];
-  reg         [             HALF_W-1:0] ones_high         [0:BINS-1];
-  reg         [             HALF_W-1:0] count_cells_low   [0:BINS-1];
-  reg         [             HALF_W-1:0] count_cells_high  [0:BINS-1];
-  reg         [             HALF_W-1:0] count_ones_low    [0:BINS-1];
-  reg         [             HALF_W-1:0] count_ones_high   [0:BINS-1];
+  reg         [             HALF_W-1:0] cells_low           [0:BINS-1];
+  reg         [             HALF_W-1:0] cells_high          [0:BINS-1];
+  reg         [             HALF_W-1:0] ones_low            [0:BINS-1];
+  reg         [             HALF_W-1:0] ones_high           [0:BINS-1];
+  reg         [             HALF_W-1:0] count_cells_low_reg [0:BINS-1];
+  reg         [             HALF_W-1:0] count_cells_high_reg[0:BINS-1];
+  reg         [             HALF_W-1:0] count_ones_low_reg  [0:BINS-1];
+  reg         [             HALF_W-1:0] count_ones_high_reg [0:BINS-1];
   reg                                   count_valid_reg;
-  reg         [              ACC_W-1:0] cells_acc         [0:BINS-1];
-  reg         [              ACC_W-1:0] ones_acc          [0:BINS-1];
+  reg         [              ACC_W-1:0] cells_acc_reg       [0:BINS-1];
+  reg         [              ACC_W-1:0] ones_acc_reg        [0:BINS-1];
 
   // ESTIMATE PIPELINE
   reg         [          RRM_SENSE_W:0] est_next_reg;
@@ -519,10 +521,10 @@ module rrm_soft_refine #(
   always @(posedge clk) begin
     for (b = 0; b < BINS; b = b + 1) begin
       if (quarter_valid_reg) begin
-        count_cells_low[b]  <= cells_low[b];
-        count_cells_high[b] <= cells_high[b];
-        count_ones_low[b]   <= ones_low[b];
-        count_ones_high[b]  <= ones_high[b];
+        count_cells_low_reg[b]  <= cells_low[b];
+        count_cells_high_reg[b] <= cells_high[b];
+        count_ones_low_reg[b]   <= ones_low[b];
+        count_ones_high_reg[b]  <= ones_high[b];
       end
     end
   end
@@ -530,13 +532,13 @@ module rrm_soft_refine #(
   always @(posedge clk) begin
     for (b = 0; b < BINS; b = b + 1) begin
       if ((state_reg == ENGINE_IDLE) && pick_any) begin
-        cells_acc[b] <= {ACC_W{1'b0}};
-        ones_acc[b]  <= {ACC_W{1'b0}};
+        cells_acc_reg[b] <= {ACC_W{1'b0}};
+        ones_acc_reg[b]  <= {ACC_W{1'b0}};
       end else if (count_valid_reg) begin
-        cells_acc[b] <= cells_acc[b] + {{(ACC_W - HALF_W) {1'b0}}, count_cells_low[b]} +
-            {{(ACC_W - HALF_W) {1'b0}}, count_cells_high[b]};
-        ones_acc[b] <= ones_acc[b] + {{(ACC_W - HALF_W) {1'b0}}, count_ones_low[b]} +
-            {{(ACC_W - HALF_W) {1'b0}}, count_ones_high[b]};
+        cells_acc_reg[b] <= cells_acc_reg[b] + {{(ACC_W - HALF_W) {1'b0}}, count_cells_low_reg[b]} +
+            {{(ACC_W - HALF_W) {1'b0}}, count_cells_high_reg[b]};
+        ones_acc_reg[b] <= ones_acc_reg[b] + {{(ACC_W - HALF_W) {1'b0}}, count_ones_low_reg[b]} +
+            {{(ACC_W - HALF_W) {1'b0}}, count_ones_high_reg[b]};
       end
     end
   end
@@ -563,10 +565,10 @@ module rrm_soft_refine #(
 
   always @(posedge clk) begin
     e1_bin_reg <= est_next_reg[RRM_SENSE_W-1:0];
-    e1_nonzero_reg <= (cells_acc[est_next_reg[RRM_SENSE_W-1:0]] != {ACC_W{1'b0}});
-    e1_zeros_reg <= cells_acc[est_next_reg[RRM_SENSE_W-1:0]] - ones_acc[est_next_reg[RRM_SENSE_W-1:0]] +
+    e1_nonzero_reg <= (cells_acc_reg[est_next_reg[RRM_SENSE_W-1:0]] != {ACC_W{1'b0}});
+    e1_zeros_reg <= cells_acc_reg[est_next_reg[RRM_SENSE_W-1:0]] - ones_acc_reg[est_next_reg[RRM_SENSE_W-1:0]] +
         1'b1;
-    e1_ones_reg <= ones_acc[est_next_reg[RRM_SENSE_W-1:0]] + 1'b1;
+    e1_ones_reg <= ones_acc_reg[est_next_reg[RRM_SENSE_W-1:0]] + 1'b1;
 
     e2_bin_reg <= e1_bin_reg;
     e2_nonzero_reg <= e1_nonzero_reg;
@@ -606,11 +608,25 @@ module rrm_soft_refine #(
       {{LLR_W{1'b0}}, 1'b1}
   );
 
-  assign blend_valid = e4_valid_reg && e4_nonzero_reg && !error_reg && (state_reg == ENGINE_ESTIMATE);
+  // A release or timeout that lands before the first bin is written cancels the
+  // whole write, and one that lands later lets the eight bins finish together.
+  assign released = (job_slots_reg & ~slot_refining) != {SLOTS{1'b0}};
+  assign blend_valid = e4_valid_reg && e4_nonzero_reg && !error_reg && (state_reg == ENGINE_ESTIMATE) &&
+      (blend_started_reg || !released);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      blend_started_reg <= 1'b0;
+    end else if (state_reg != ENGINE_ESTIMATE) begin
+      blend_started_reg <= 1'b0;
+    end else if (blend_valid) begin
+      blend_started_reg <= 1'b1;
+    end
+  end
   assign blend_bank = bank_reg;
-  assign blend_pt = pt_reg;
-  assign blend_bin = e4_bin_reg;
-  assign blend_llr = blend_sum[LLR_W:1];
+  assign blend_pt   = pt_reg;
+  assign blend_bin  = e4_bin_reg;
+  assign blend_llr  = blend_sum[LLR_W:1];
 
   // The leading one and the bits below the fraction drop out of the shifted
   // values, and the AXI master closes every burst at its own count.

@@ -57,6 +57,7 @@ module rrm_soft_slots #(
 
     // SLOT PHASES AND FIELDS
     output wire [                    SLOTS-1:0] slot_collect,
+    output wire [                    SLOTS-1:0] slot_last,
     output wire [                    SLOTS-1:0] slot_ready,
     output wire [                    SLOTS-1:0] slot_read_owner,
     output wire [                    SLOTS-1:0] slot_refine_wait,
@@ -145,6 +146,7 @@ module rrm_soft_slots #(
   // PHASE VECTORS
   reg     [             SLOTS-1:0] is_free;
   reg     [             SLOTS-1:0] is_collect;
+  reg     [             SLOTS-1:0] is_last;
   reg     [             SLOTS-1:0] is_ready;
   reg     [             SLOTS-1:0] is_reading;
   reg     [             SLOTS-1:0] is_drain;
@@ -279,10 +281,16 @@ module rrm_soft_slots #(
   endgenerate
 
   always @* begin
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      is_last[s] = (count_reg[s] + 1'b1 == senses_reg[s]);
+    end
+  end
+
+  always @* begin
     pkt_complete = {SLOTS{1'b0}};
     sibling_complete = {SLOTS{1'b0}};
     for (s = 0; s < SLOTS; s = s + 1) begin
-      pkt_complete[s] = pkt_hit[s] && (count_reg[s] + 1'b1 == senses_reg[s]);
+      pkt_complete[s] = pkt_hit[s] && is_last[s];
     end
     for (s = 0; s < SLOTS; s = s + 1) begin
       for (t = 0; t < SLOTS; t = t + 1) begin
@@ -545,6 +553,7 @@ module rrm_soft_slots #(
   endgenerate
 
   assign slot_collect = is_collect;
+  assign slot_last = is_last;
   assign slot_ready = is_ready;
   assign slot_read_owner = is_reading | is_drain;
   assign slot_refine_wait = is_refine_wait;

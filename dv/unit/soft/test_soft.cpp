@@ -678,6 +678,43 @@ void testBadPackets(Bench& bench, TestCount& count) {
   releaseJob(bench, j);
 }
 
+// A PACKET RIGHT BEHIND THE LAST SENSE OF ITS SLOT
+// The last sense's end is still on its way to the slot table when the extra
+// packet starts, so only the end in flight can tell that the slot is full.
+void testExtraSense(Bench& bench, TestCount& count) {
+  double idle = bench.sense_idle;
+  bench.sense_idle = 0.0;
+  Job j;
+  j.ctx = 45;
+  j.gen = 3;
+  j.mask = 0x1;
+  j.pt = 2;
+  j.bank = 1;
+  j.buf = 0xC0000;
+  size_t from = bench.events.size();
+  size_t llr_from = bench.llr.size();
+  unsigned stale0 = bench.stale;
+  bench.request(kAsk, j);
+  const Event* g = bench.waitEvent(kGrant, j, from, 2000);
+  if (count.check(g != nullptr, "extra sense: GRANT")) {
+    bench.takeGrant(j, *g);
+    const unsigned senses = bench.senses == 0 ? 1 : (bench.senses > 5 ? 5 : bench.senses);
+    bench.queueSenses(j, senses);
+    bench.queuePacket(j, 0, senses - 1, 0, false);
+    bench.drainSense();
+    const Event* r = bench.waitEvent(kReadout, j, from, 200000);
+    if (count.check(r != nullptr, "extra sense: READOUT")) {
+      uint64_t end = bench.cycle + 20000 + 8ull * kLlrBeats;
+      while (bench.countLlr(j, llr_from) < 1 && bench.cycle < end) bench.tick();
+      bench.run(4 * kLlrBeats);
+      count.check(bench.stale == stale0 + 1, "extra sense: the packet behind the last sense is counted stale");
+      checkJobLlrs(bench, count, j, "extra sense");
+    }
+  }
+  releaseJob(bench, j);
+  bench.sense_idle = idle;
+}
+
 // RELEASE IN EVERY PHASE
 void testReleasePhases(Bench& bench, TestCount& count) {
   // waiting: X and Y take every slot, Z waits and is released
@@ -1328,6 +1365,7 @@ int main(int argc, char** argv) {
   testBasic(bench, count);
   testBackToBack(bench, count);
   testBadPackets(bench, count);
+  testExtraSense(bench, count);
   testReleasePhases(bench, count);
   testRefine(bench, count);
   testRefineTimeoutAndError(bench, count);
