@@ -1,0 +1,277 @@
+// Unit test top: XOR recovery on client 1 of the shared AXI master, client 0 driven by the testbench.
+`include "rrm_widths.vh"
+
+module xor_unit_top #(
+    parameter integer CTX_COUNT = 256,
+    parameter integer DIE_COUNT = 128,
+    parameter integer CW_BITS   = 4096
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // XOR REQUESTS AND EVENTS
+    input  wire                         xreq_valid,
+    input  wire                         xreq_kind,
+    input  wire [       `RRM_CTX_W-1:0] xreq_ctx,
+    input  wire [       `RRM_GEN_W-1:0] xreq_gen,
+    input  wire [`RRM_CPL_STATUS_W-1:0] xreq_status,
+    input  wire [       `RRM_DIE_W-1:0] xreq_die,
+    input  wire [     `RRM_PLANE_W-1:0] xreq_plane,
+    input  wire [     `RRM_BLOCK_W-1:0] xreq_block,
+    input  wire [        `RRM_WL_W-1:0] xreq_wl,
+    input  wire [        `RRM_PT_W-1:0] xreq_pt,
+    input  wire [    `RRM_CW_COUNT-1:0] xreq_mask,
+    input  wire [       `RRM_BUF_W-1:0] xreq_buf,
+    input  wire                         xreq_bank,
+    output wire                         xev_valid,
+    input  wire                         xev_ready,
+    output wire [       `RRM_CTX_W-1:0] xev_ctx,
+    output wire [       `RRM_GEN_W-1:0] xev_gen,
+    output wire                         xev_kind,
+    output wire [`RRM_CPL_STATUS_W-1:0] xev_status,
+    output wire [    `RRM_CW_COUNT-1:0] xev_pass,
+
+    // MEMBER JOBS
+    output wire                         mreq_valid,
+    input  wire                         mreq_ready,
+    output wire [       `RRM_CTX_W-1:0] mreq_ctx,
+    output wire [       `RRM_REQ_W-1:0] mreq_data,
+    input  wire                         xcpl_valid,
+    output wire                         xcpl_ready,
+    input  wire [       `RRM_CTX_W-1:0] xcpl_ctx,
+    input  wire [       `RRM_GEN_W-1:0] xcpl_gen,
+    input  wire [`RRM_CPL_STATUS_W-1:0] xcpl_status,
+    input  wire [  `RRM_CPL_PASS_W-1:0] xcpl_pass,
+
+    // TABLES AND CONFIGURATION
+    input wire                       tbl_wr_valid,
+    input wire                       tbl_wr_bank,
+    input wire [`RRM_APB_ADDR_W-1:0] tbl_wr_addr,
+    input wire [`RRM_APB_DATA_W-1:0] tbl_wr_data,
+    input wire [     `RRM_BUF_W-1:0] cfg_scratch,
+
+    // EVENT PULSES
+    output wire                  cnt_axi_error,
+    output wire                  cnt_xor,
+    output wire                  bus_error_valid,
+    output wire [`RRM_CTX_W-1:0] bus_error_ctx,
+
+    // AXI CLIENT 0
+    input  wire                       axc0_arvalid,
+    output wire                       axc0_arready,
+    input  wire [`RRM_AXI_ADDR_W-1:0] axc0_araddr,
+    input  wire [ `RRM_AXI_LEN_W-1:0] axc0_arlen,
+    output wire                       axc0_rvalid,
+    input  wire                       axc0_rready,
+    output wire [`RRM_AXI_DATA_W-1:0] axc0_rdata,
+    output wire [                1:0] axc0_rresp,
+    output wire                       axc0_rlast,
+    input  wire                       axc0_awvalid,
+    output wire                       axc0_awready,
+    input  wire [`RRM_AXI_ADDR_W-1:0] axc0_awaddr,
+    input  wire [ `RRM_AXI_LEN_W-1:0] axc0_awlen,
+    input  wire                       axc0_wvalid,
+    output wire                       axc0_wready,
+    input  wire [`RRM_AXI_DATA_W-1:0] axc0_wdata,
+    input  wire                       axc0_wlast,
+    output wire                       axc0_bvalid,
+    input  wire                       axc0_bready,
+    output wire [                1:0] axc0_bresp,
+
+    // AXI4 MASTER
+    output wire [  `RRM_AXI_ID_W-1:0] m_axi_awid,
+    output wire [`RRM_AXI_ADDR_W-1:0] m_axi_awaddr,
+    output wire [ `RRM_AXI_LEN_W-1:0] m_axi_awlen,
+    output wire [                2:0] m_axi_awsize,
+    output wire [                1:0] m_axi_awburst,
+    output wire                       m_axi_awvalid,
+    input  wire                       m_axi_awready,
+    output wire [`RRM_AXI_DATA_W-1:0] m_axi_wdata,
+    output wire [`RRM_AXI_STRB_W-1:0] m_axi_wstrb,
+    output wire                       m_axi_wlast,
+    output wire                       m_axi_wvalid,
+    input  wire                       m_axi_wready,
+    input  wire [  `RRM_AXI_ID_W-1:0] m_axi_bid,
+    input  wire [                1:0] m_axi_bresp,
+    input  wire                       m_axi_bvalid,
+    output wire                       m_axi_bready,
+    output wire [  `RRM_AXI_ID_W-1:0] m_axi_arid,
+    output wire [`RRM_AXI_ADDR_W-1:0] m_axi_araddr,
+    output wire [ `RRM_AXI_LEN_W-1:0] m_axi_arlen,
+    output wire [                2:0] m_axi_arsize,
+    output wire [                1:0] m_axi_arburst,
+    output wire                       m_axi_arvalid,
+    input  wire                       m_axi_arready,
+    input  wire [  `RRM_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [`RRM_AXI_DATA_W-1:0] m_axi_rdata,
+    input  wire [                1:0] m_axi_rresp,
+    input  wire                       m_axi_rlast,
+    input  wire                       m_axi_rvalid,
+    output wire                       m_axi_rready
+);
+
+  // CLIENT 1 WIRES
+  wire                       axc1_arvalid;
+  wire                       axc1_arready;
+  wire [`RRM_AXI_ADDR_W-1:0] axc1_araddr;
+  wire [ `RRM_AXI_LEN_W-1:0] axc1_arlen;
+  wire                       axc1_rvalid;
+  wire                       axc1_rready;
+  wire [`RRM_AXI_DATA_W-1:0] axc1_rdata;
+  wire [                1:0] axc1_rresp;
+  wire                       axc1_rlast;
+  wire                       axc1_awvalid;
+  wire                       axc1_awready;
+  wire [`RRM_AXI_ADDR_W-1:0] axc1_awaddr;
+  wire [ `RRM_AXI_LEN_W-1:0] axc1_awlen;
+  wire                       axc1_wvalid;
+  wire                       axc1_wready;
+  wire [`RRM_AXI_DATA_W-1:0] axc1_wdata;
+  wire                       axc1_wlast;
+  wire                       axc1_bvalid;
+  wire                       axc1_bready;
+  wire [                1:0] axc1_bresp;
+
+  rrm_xor #(
+      .CTX_COUNT(CTX_COUNT),
+      .DIE_COUNT(DIE_COUNT),
+      .CW_BITS  (CW_BITS)
+  ) u_xor (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .xreq_valid     (xreq_valid),
+      .xreq_kind      (xreq_kind),
+      .xreq_ctx       (xreq_ctx),
+      .xreq_gen       (xreq_gen),
+      .xreq_status    (xreq_status),
+      .xreq_die       (xreq_die),
+      .xreq_plane     (xreq_plane),
+      .xreq_block     (xreq_block),
+      .xreq_wl        (xreq_wl),
+      .xreq_pt        (xreq_pt),
+      .xreq_mask      (xreq_mask),
+      .xreq_buf       (xreq_buf),
+      .xreq_bank      (xreq_bank),
+      .xev_valid      (xev_valid),
+      .xev_ready      (xev_ready),
+      .xev_ctx        (xev_ctx),
+      .xev_gen        (xev_gen),
+      .xev_kind       (xev_kind),
+      .xev_status     (xev_status),
+      .xev_pass       (xev_pass),
+      .mreq_valid     (mreq_valid),
+      .mreq_ready     (mreq_ready),
+      .mreq_ctx       (mreq_ctx),
+      .mreq_data      (mreq_data),
+      .xcpl_valid     (xcpl_valid),
+      .xcpl_ready     (xcpl_ready),
+      .xcpl_ctx       (xcpl_ctx),
+      .xcpl_gen       (xcpl_gen),
+      .xcpl_status    (xcpl_status),
+      .xcpl_pass      (xcpl_pass),
+      .axc1_arvalid   (axc1_arvalid),
+      .axc1_arready   (axc1_arready),
+      .axc1_araddr    (axc1_araddr),
+      .axc1_arlen     (axc1_arlen),
+      .axc1_rvalid    (axc1_rvalid),
+      .axc1_rready    (axc1_rready),
+      .axc1_rdata     (axc1_rdata),
+      .axc1_rresp     (axc1_rresp),
+      .axc1_rlast     (axc1_rlast),
+      .axc1_awvalid   (axc1_awvalid),
+      .axc1_awready   (axc1_awready),
+      .axc1_awaddr    (axc1_awaddr),
+      .axc1_awlen     (axc1_awlen),
+      .axc1_wvalid    (axc1_wvalid),
+      .axc1_wready    (axc1_wready),
+      .axc1_wdata     (axc1_wdata),
+      .axc1_wlast     (axc1_wlast),
+      .axc1_bvalid    (axc1_bvalid),
+      .axc1_bready    (axc1_bready),
+      .axc1_bresp     (axc1_bresp),
+      .tbl_wr_valid   (tbl_wr_valid),
+      .tbl_wr_bank    (tbl_wr_bank),
+      .tbl_wr_addr    (tbl_wr_addr),
+      .tbl_wr_data    (tbl_wr_data),
+      .cfg_scratch    (cfg_scratch),
+      .cnt_axi_error  (cnt_axi_error),
+      .cnt_xor        (cnt_xor),
+      .bus_error_valid(bus_error_valid),
+      .bus_error_ctx  (bus_error_ctx)
+  );
+
+  rrm_axi u_axi (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .axc0_arvalid (axc0_arvalid),
+      .axc0_arready (axc0_arready),
+      .axc0_araddr  (axc0_araddr),
+      .axc0_arlen   (axc0_arlen),
+      .axc0_rvalid  (axc0_rvalid),
+      .axc0_rready  (axc0_rready),
+      .axc0_rdata   (axc0_rdata),
+      .axc0_rresp   (axc0_rresp),
+      .axc0_rlast   (axc0_rlast),
+      .axc0_awvalid (axc0_awvalid),
+      .axc0_awready (axc0_awready),
+      .axc0_awaddr  (axc0_awaddr),
+      .axc0_awlen   (axc0_awlen),
+      .axc0_wvalid  (axc0_wvalid),
+      .axc0_wready  (axc0_wready),
+      .axc0_wdata   (axc0_wdata),
+      .axc0_wlast   (axc0_wlast),
+      .axc0_bvalid  (axc0_bvalid),
+      .axc0_bready  (axc0_bready),
+      .axc0_bresp   (axc0_bresp),
+      .axc1_arvalid (axc1_arvalid),
+      .axc1_arready (axc1_arready),
+      .axc1_araddr  (axc1_araddr),
+      .axc1_arlen   (axc1_arlen),
+      .axc1_rvalid  (axc1_rvalid),
+      .axc1_rready  (axc1_rready),
+      .axc1_rdata   (axc1_rdata),
+      .axc1_rresp   (axc1_rresp),
+      .axc1_rlast   (axc1_rlast),
+      .axc1_awvalid (axc1_awvalid),
+      .axc1_awready (axc1_awready),
+      .axc1_awaddr  (axc1_awaddr),
+      .axc1_awlen   (axc1_awlen),
+      .axc1_wvalid  (axc1_wvalid),
+      .axc1_wready  (axc1_wready),
+      .axc1_wdata   (axc1_wdata),
+      .axc1_wlast   (axc1_wlast),
+      .axc1_bvalid  (axc1_bvalid),
+      .axc1_bready  (axc1_bready),
+      .axc1_bresp   (axc1_bresp),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready)
+  );
+
+endmodule
