@@ -1,31 +1,34 @@
 // Stream rules on m_op and op accounting for every rrm_cmd_build instance.
+`include "rrm_widths.vh"
+
 module rrm_cmd_build_checker (
-    input wire         clk,
-    input wire         rst_n,
-    input wire         opq_valid,
-    input wire         opq_ready,
-    input wire         op_sent_valid,
-    input wire [  6:0] op_sent_die,
-    input wire         m_op_tvalid,
-    input wire         m_op_tready,
-    input wire [127:0] m_op_tdata,
-    input wire [  3:0] m_op_tdest,
-    input wire [ 31:0] m_op_tuser,
-    input wire         m_op_tlast,
-    input wire         queue_push,
-    input wire         queue_in_ready
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire                   opq_valid,
+    input wire                   opq_ready,
+    input wire                   op_sent_valid,
+    input wire [ `RRM_DIE_W-1:0] op_sent_die,
+    input wire                   m_op_tvalid,
+    input wire                   m_op_tready,
+    input wire [  `RRM_OP_W-1:0] m_op_tdata,
+    input wire [`RRM_CHAN_W-1:0] m_op_tdest,
+    input wire [ `RRM_OPU_W-1:0] m_op_tuser,
+    input wire                   m_op_tlast,
+    input wire                   queue_push,
+    input wire                   queue_in_ready
 );
 
   `include "rrm_defs.vh"
 
   localparam integer CREDITS = 3;
+  localparam integer CREDIT_W = $clog2(CREDITS + 1) + 1;
 
-  reg         first_beat_reg;
-  reg  [31:0] header_reg;
-  reg  [ 2:0] outstanding_reg;
+  reg                  first_beat_reg;
+  reg  [RRM_OPU_W-1:0] header_reg;
+  reg  [ CREDIT_W-1:0] outstanding_reg;
 
-  wire        beat;
-  wire        accept;
+  wire                 beat;
+  wire                 accept;
 
   assign beat   = m_op_tvalid && m_op_tready;
   assign accept = opq_valid && opq_ready;
@@ -34,13 +37,14 @@ module rrm_cmd_build_checker (
   always @(posedge clk) begin
     if (!rst_n) begin
       first_beat_reg  <= 1'b1;
-      outstanding_reg <= 3'd0;
+      outstanding_reg <= {CREDIT_W{1'b0}};
     end else begin
       if (beat) begin
         first_beat_reg <= m_op_tlast;
         header_reg     <= m_op_tuser;
       end
-      outstanding_reg <= outstanding_reg + {2'd0, accept} - {2'd0, op_sent_valid};
+      outstanding_reg <= outstanding_reg + {{(CREDIT_W - 1) {1'b0}}, accept} -
+          {{(CREDIT_W - 1) {1'b0}}, op_sent_valid};
     end
   end
 
@@ -91,7 +95,7 @@ module rrm_cmd_build_checker (
       op_sent_valid |-> op_sent_die == m_op_tuser[RRM_OPU_DIE_LSB+:RRM_DIE_W]);
 
   a_sent_has_op :
-  assert property (@(posedge clk) disable iff (!rst_n) op_sent_valid |-> outstanding_reg != 3'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) op_sent_valid |-> outstanding_reg != {CREDIT_W{1'b0}});
 
   a_outstanding_bound :
   assert property (@(posedge clk) disable iff (!rst_n) outstanding_reg <= CREDITS);

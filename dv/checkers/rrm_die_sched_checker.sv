@@ -1,4 +1,6 @@
 // Op ordering, tracker and handshake checks for the die scheduler.
+`include "rrm_widths.vh"
+
 module rrm_die_sched_checker #(
     parameter integer DIE_COUNT = 128,
     parameter integer DIE_IDX_W = 7
@@ -6,51 +8,52 @@ module rrm_die_sched_checker #(
     input wire clk,
     input wire rst_n,
 
-    input wire         opq_valid,
-    input wire         opq_ready,
-    input wire [  8:0] opq_ctx,
-    input wire [  3:0] opq_gen,
-    input wire [  3:0] opq_seq,
-    input wire [  2:0] opq_type,
-    input wire [  6:0] opq_die,
-    input wire [  1:0] opq_pt,
-    input wire         opq_bank,
-    input wire [  5:0] opq_step,
-    input wire [104:0] opq_offsets,
-    input wire [  3:0] opq_mask,
-    input wire [  3:0] opq_syn_mask,
-    input wire         opq_soft,
-    input wire [  2:0] opq_slot,
-    input wire [  3:0] opq_slot_gen,
-    input wire [  2:0] opq_sense,
-    input wire [ 15:0] opq_deadline,
+    input wire                        opq_valid,
+    input wire                        opq_ready,
+    input wire [      `RRM_CTX_W-1:0] opq_ctx,
+    input wire [      `RRM_GEN_W-1:0] opq_gen,
+    input wire [      `RRM_SEQ_W-1:0] opq_seq,
+    input wire [  `RRM_OP_TYPE_W-1:0] opq_type,
+    input wire [      `RRM_DIE_W-1:0] opq_die,
+    input wire [       `RRM_PT_W-1:0] opq_pt,
+    input wire                        opq_bank,
+    input wire [     `RRM_STEP_W-1:0] opq_step,
+    input wire [  `RRM_OFFSETS_W-1:0] opq_offsets,
+    input wire [   `RRM_CW_COUNT-1:0] opq_mask,
+    input wire [   `RRM_CW_COUNT-1:0] opq_syn_mask,
+    input wire                        opq_soft,
+    input wire [     `RRM_SLOT_W-1:0] opq_slot,
+    input wire [  `RRM_SLOTGEN_W-1:0] opq_slot_gen,
+    input wire [    `RRM_SENSE_W-1:0] opq_sense,
+    input wire [`RRM_USEC_PORT_W-1:0] opq_deadline,
 
-    input wire        sev_valid,
-    input wire        sev_ready,
-    input wire [ 8:0] sev_ctx,
-    input wire [ 3:0] sev_gen,
-    input wire [ 5:0] sev_step,
-    input wire [ 2:0] sev_result,
-    input wire        sev_issued,
-    input wire        sev_data_out,
-    input wire [15:0] sev_deadline,
+    input wire                        sev_valid,
+    input wire                        sev_ready,
+    input wire [      `RRM_CTX_W-1:0] sev_ctx,
+    input wire [      `RRM_GEN_W-1:0] sev_gen,
+    input wire [     `RRM_STEP_W-1:0] sev_step,
+    input wire [ `RRM_STEP_RES_W-1:0] sev_result,
+    input wire                        sev_issued,
+    input wire                        sev_data_out,
+    input wire [`RRM_USEC_PORT_W-1:0] sev_deadline,
 
     input wire s_opst_tready,
 
-    input wire                 issue_op_fire,
-    input wire [DIE_IDX_W-1:0] issue_die,
-    input wire [DIE_COUNT-1:0] wait_state,
-    input wire [DIE_COUNT-1:0] own_state,
-    input wire [DIE_COUNT-1:0] out_of_service,
-    input wire [DIE_COUNT-1:0] taint_state,
-    input wire                 pick_fire,
-    input wire [DIE_COUNT-1:0] grant,
-    input wire [DIE_COUNT-1:0] eligible,
-    input wire                 fb_push,
-    input wire                 fb_in_ready,
-    input wire                 ev_push,
-    input wire                 ev_in_ready,
-    input wire [         29:0] level_pt_map
+    input wire                             issue_valid,
+    input wire                             issue_op_fire,
+    input wire [            DIE_IDX_W-1:0] issue_die,
+    input wire [            DIE_COUNT-1:0] wait_state,
+    input wire [            DIE_COUNT-1:0] own_state,
+    input wire [            DIE_COUNT-1:0] out_of_service,
+    input wire [            DIE_COUNT-1:0] taint_state,
+    input wire                             pick_fire,
+    input wire [            DIE_COUNT-1:0] grant,
+    input wire [            DIE_COUNT-1:0] eligible,
+    input wire                             fb_push,
+    input wire                             fb_in_ready,
+    input wire                             ev_push,
+    input wire                             ev_in_ready,
+    input wire [`RRM_LEVELS*`RRM_PT_W-1:0] level_pt_map
 );
 
   `include "rrm_defs.vh"
@@ -102,6 +105,10 @@ module rrm_die_sched_checker #(
   // ONE OP PER DIE
   a_one_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) issue_op_fire |-> !wait_state[issue_die]);
+
+  // The tracker leaves the op timeout clear out of its compare, which relies on this.
+  a_issue_not_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> !wait_state[issue_die]);
 
   a_outstanding_owned :
   assert property (@(posedge clk) disable iff (!rst_n) (wait_state & ~own_state) == '0);
@@ -206,6 +213,7 @@ bind rrm_die_sched rrm_die_sched_checker #(
     .sev_data_out  (sev_data_out),
     .sev_deadline  (sev_deadline),
     .s_opst_tready (s_opst_tready),
+    .issue_valid   (issue_valid),
     .issue_op_fire (issue_op_fire),
     .issue_die     (issue_die),
     .wait_state    (wait_state),

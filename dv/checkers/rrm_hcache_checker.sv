@@ -1,47 +1,49 @@
 // Handshake, latency and sweep checks for the history cache.
+`include "rrm_widths.vh"
+
 module rrm_hcache_checker (
-    input wire         clk,
-    input wire         rst_n,
-    input wire         lookup_valid,
-    input wire [  8:0] lookup_ctx,
-    input wire [  3:0] lookup_gen,
-    input wire [  6:0] lookup_die,
-    input wire [  1:0] lookup_pt,
-    input wire         lookup_host,
-    input wire [  3:0] lookup_cwmask,
-    input wire         result_valid,
-    input wire [  8:0] result_ctx,
-    input wire [  3:0] result_gen,
-    input wire [  6:0] result_die,
-    input wire         result_host,
-    input wire [  1:0] result_pt,
-    input wire [  3:0] result_cwmask,
-    input wire         result_hit,
-    input wire [104:0] result_offsets,
-    input wire [  3:0] result_conf,
-    input wire         upd_valid,
-    input wire         upd_ready,
-    input wire [152:0] upd_payload,
-    input wire         s_erase_valid,
-    input wire         s_erase_ready,
-    input wire [ 23:0] s_erase_data,
-    input wire         cache_ready,
-    input wire         sweeping,
-    input wire         pipe_tag_wr_en,
-    input wire         pipe_gen_wr_en,
-    input wire         tag_b_rd_en,
-    input wire         gen_b_rd_en,
-    input wire         gen_wr_en,
-    input wire [ 10:0] gen_wr_addr,
-    input wire [  7:0] gen_wr_data,
-    input wire         queue_in_ready,
-    input wire         update_compare,
-    input wire [ 10:0] update_gen_index,
-    input wire [  7:0] update_gen,
-    input wire         cnt_hit,
-    input wire         cnt_miss,
-    input wire         cnt_parity,
-    input wire         health_parity_valid
+    input wire clk,
+    input wire rst_n,
+    input wire lookup_valid,
+    input wire [`RRM_CTX_W-1:0] lookup_ctx,
+    input wire [`RRM_GEN_W-1:0] lookup_gen,
+    input wire [`RRM_DIE_W-1:0] lookup_die,
+    input wire [`RRM_PT_W-1:0] lookup_pt,
+    input wire lookup_host,
+    input wire [`RRM_CW_COUNT-1:0] lookup_cwmask,
+    input wire result_valid,
+    input wire [`RRM_CTX_W-1:0] result_ctx,
+    input wire [`RRM_GEN_W-1:0] result_gen,
+    input wire [`RRM_DIE_W-1:0] result_die,
+    input wire result_host,
+    input wire [`RRM_PT_W-1:0] result_pt,
+    input wire [`RRM_CW_COUNT-1:0] result_cwmask,
+    input wire result_hit,
+    input wire [`RRM_OFFSETS_W-1:0] result_offsets,
+    input wire [`RRM_CONF_W-1:0] result_conf,
+    input wire upd_valid,
+    input wire upd_ready,
+    input wire [`RRM_DIE_W+`RRM_BLOCK_W+`RRM_ZONE_W+`RRM_PT_W+`RRM_LEVELS+`RRM_OFFSETS_W+`RRM_BLKGEN_W-1:0] upd_payload,
+    input wire s_erase_valid,
+    input wire s_erase_ready,
+    input wire [`RRM_ERASE_W-1:0] s_erase_data,
+    input wire cache_ready,
+    input wire sweeping,
+    input wire pipe_tag_wr_en,
+    input wire pipe_gen_wr_en,
+    input wire tag_b_rd_en,
+    input wire gen_b_rd_en,
+    input wire gen_wr_en,
+    input wire [`RRM_HC_GEN_INDEX_W-1:0] gen_wr_addr,
+    input wire [`RRM_BLKGEN_W-1:0] gen_wr_data,
+    input wire queue_in_ready,
+    input wire update_compare,
+    input wire [`RRM_HC_GEN_INDEX_W-1:0] update_gen_index,
+    input wire [`RRM_BLKGEN_W-1:0] update_gen,
+    input wire cnt_hit,
+    input wire cnt_miss,
+    input wire cnt_parity,
+    input wire health_parity_valid
 );
 
   // LOOKUP LATENCY
@@ -138,7 +140,7 @@ module rrm_hcache_checker (
   // GENERATION SHADOW
   // An update compares against the newest generation of its block, including
   // a bump that is being written in the same cycle.
-  reg [7:0] generation_shadow[0:2047];
+  reg [`RRM_BLKGEN_W-1:0] generation_shadow[0:`RRM_HC_GEN_ENTRIES-1];
 
   always @(posedge clk) begin
     if (gen_wr_en) begin
@@ -146,7 +148,7 @@ module rrm_hcache_checker (
     end
   end
 
-  wire [7:0] newest_generation = (gen_wr_en && (gen_wr_addr == update_gen_index)) ? gen_wr_data :
+  wire [`RRM_BLKGEN_W-1:0] newest_generation = (gen_wr_en && (gen_wr_addr == update_gen_index)) ? gen_wr_data :
       generation_shadow[update_gen_index];
 
   a_no_generation_hazard :

@@ -1,47 +1,49 @@
 // Handshake, liveness and exactly-once checks for the job intake and completion unit.
+`include "rrm_widths.vh"
+
 module rrm_jobs_checker #(
     parameter integer CTX_COUNT = 256,
     parameter integer CTX_TOTAL = 272
 ) (
-    input wire                   clk,
-    input wire                   rst_n,
-    input wire                   s_req_tvalid,
-    input wire                   s_req_tready,
-    input wire [          127:0] s_req_tdata,
-    input wire                   m_cpl_tvalid,
-    input wire                   m_cpl_tready,
-    input wire [          127:0] m_cpl_tdata,
-    input wire                   cache_ready,
-    input wire                   first_room,
-    input wire                   mreq_ready,
-    input wire                   xcpl_valid,
-    input wire                   xcpl_ready,
-    input wire [            8:0] xcpl_ctx,
-    input wire                   upd_valid,
-    input wire                   upd_ready,
-    input wire [            6:0] upd_die,
-    input wire [           13:0] upd_block,
-    input wire                   tev_valid,
-    input wire                   tev_ready,
-    input wire [            8:0] tev_ctx,
-    input wire                   tev_kind,
-    input wire                   abt_valid,
-    input wire                   abt_ready,
-    input wire [            8:0] abt_ctx,
-    input wire [            3:0] abt_gen,
-    input wire                   cmp_valid,
-    input wire [            8:0] cmp_ctx,
-    input wire [            3:0] cmp_gen,
-    input wire                   desc_wr_valid,
-    input wire                   lookup_valid,
-    input wire                   bind_valid,
-    input wire                   release_valid,
-    input wire [  CTX_TOTAL-1:0] live_vector,
-    input wire [4*CTX_TOTAL-1:0] gen_vector,
-    input wire                   alloc_valid,
-    input wire [            8:0] alloc_ctx,
-    input wire                   free_valid,
-    input wire [            8:0] free_ctx
+    input wire                    clk,
+    input wire                    rst_n,
+    input wire                    s_req_tvalid,
+    input wire                    s_req_tready,
+    input wire [  `RRM_REQ_W-1:0] s_req_tdata,
+    input wire                    m_cpl_tvalid,
+    input wire                    m_cpl_tready,
+    input wire [  `RRM_CPL_W-1:0] m_cpl_tdata,
+    input wire                    cache_ready,
+    input wire                    first_room,
+    input wire                    mreq_ready,
+    input wire                    xcpl_valid,
+    input wire                    xcpl_ready,
+    input wire [  `RRM_CTX_W-1:0] xcpl_ctx,
+    input wire                    upd_valid,
+    input wire                    upd_ready,
+    input wire [  `RRM_DIE_W-1:0] upd_die,
+    input wire [`RRM_BLOCK_W-1:0] upd_block,
+    input wire                    tev_valid,
+    input wire                    tev_ready,
+    input wire [  `RRM_CTX_W-1:0] tev_ctx,
+    input wire                    tev_kind,
+    input wire                    abt_valid,
+    input wire                    abt_ready,
+    input wire [  `RRM_CTX_W-1:0] abt_ctx,
+    input wire [  `RRM_GEN_W-1:0] abt_gen,
+    input wire                    cmp_valid,
+    input wire [  `RRM_CTX_W-1:0] cmp_ctx,
+    input wire [  `RRM_GEN_W-1:0] cmp_gen,
+    input wire                    desc_wr_valid,
+    input wire                    lookup_valid,
+    input wire                    bind_valid,
+    input wire                    release_valid,
+    input wire [   CTX_TOTAL-1:0] live_vector,
+    input wire [ 4*CTX_TOTAL-1:0] gen_vector,
+    input wire                    alloc_valid,
+    input wire [  `RRM_CTX_W-1:0] alloc_ctx,
+    input wire                    free_valid,
+    input wire [  `RRM_CTX_W-1:0] free_ctx
 );
 
   `include "rrm_defs.vh"
@@ -51,8 +53,10 @@ module rrm_jobs_checker #(
   localparam [RRM_CTX_W:0] CTX_LIMIT = CTX_TOTAL[RRM_CTX_W:0];
 
   wire [INDEX_SPAN-1:0] live_padded = {{(INDEX_SPAN - CTX_TOTAL) {1'b0}}, live_vector};
-  wire [4*INDEX_SPAN-1:0] gen_padded = {{(4 * (INDEX_SPAN - CTX_TOTAL)) {1'b0}}, gen_vector};
-  wire [3:0] cmp_ctx_gen = gen_padded[{cmp_ctx, 2'b00}+:4];
+  wire [RRM_GEN_W*INDEX_SPAN-1:0] gen_padded = {
+    {(RRM_GEN_W * (INDEX_SPAN - CTX_TOTAL)) {1'b0}}, gen_vector
+  };
+  wire [RRM_GEN_W-1:0] cmp_ctx_gen = gen_padded[cmp_ctx*RRM_GEN_W+:RRM_GEN_W];
   wire m_cpl_take = m_cpl_tvalid && m_cpl_tready;
   wire xcpl_take = xcpl_valid && xcpl_ready;
 

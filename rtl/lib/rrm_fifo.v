@@ -20,6 +20,7 @@ module rrm_fifo #(
   localparam integer LAST_INDEX = DEPTH - 1;
   localparam [PTR_W-1:0] LAST_PTR = LAST_INDEX[PTR_W-1:0];
   localparam [LEVEL_W-1:0] FULL_LEVEL = DEPTH[LEVEL_W-1:0];
+  localparam [PTR_W:0] DEPTH_LIMIT = DEPTH[PTR_W:0];
 
   wire push;
   wire pop;
@@ -60,7 +61,7 @@ module rrm_fifo #(
 
       assign in_ready  = (count_reg != FULL_LEVEL);
       assign out_valid = (count_reg != {LEVEL_W{1'b0}});
-      assign out_data  = mem_reg[rd_ptr_reg];
+      assign out_data  = ({1'b0, rd_ptr_reg} < DEPTH_LIMIT) ? mem_reg[rd_ptr_reg] : {WIDTH{1'b0}};
       assign level     = count_reg;
 
     end else begin : g_ram
@@ -72,7 +73,7 @@ module rrm_fifo #(
       reg  [LEVEL_W-1:0] total_reg;
       reg                pending_reg;
       reg  [        1:0] out_count_reg;
-      reg  [  WIDTH-1:0] out_data_reg     [0:1];
+      reg  [  WIDTH-1:0] out_data_reg    [0:1];
       wire [  WIDTH-1:0] ram_rd_data;
       wire               fetch;
       wire [        1:0] out_count_after;

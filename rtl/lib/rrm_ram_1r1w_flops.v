@@ -1,7 +1,7 @@
 // Behavioural 1R1W array with a registered read, used for small arrays and in simulation.
 module rrm_ram_1r1w_flops #(
-    parameter integer WIDTH = 32,
-    parameter integer DEPTH = 64,
+    parameter integer WIDTH  = 32,
+    parameter integer DEPTH  = 64,
     parameter integer ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  wire              clk,
@@ -12,6 +12,8 @@ module rrm_ram_1r1w_flops #(
     input  wire [ADDR_W-1:0] wr_addr,
     input  wire [ WIDTH-1:0] wr_data
 );
+
+  localparam [ADDR_W:0] DEPTH_LIMIT = DEPTH[ADDR_W:0];
 
   reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
   reg [WIDTH-1:0] rd_data_reg;
@@ -24,7 +26,7 @@ module rrm_ram_1r1w_flops #(
 
   always @(posedge clk) begin
     if (rd_en) begin
-      rd_data_reg <= mem_reg[rd_addr];
+      rd_data_reg <= ({1'b0, rd_addr} < DEPTH_LIMIT) ? mem_reg[rd_addr] : {WIDTH{1'b0}};
     end
   end
 

@@ -49,3 +49,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_enqueue.v" -match "*_ctx'?
 
 // rrm_cmd_build: without XOR members the descriptor copy has 256 entries, and the top context bit only travels in identities
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_cmd_build.v" -match "*'desc_wr_ctx'*"
+
+// rrm_valley: without XOR members there are 256 contexts, and the top context bit only travels in identities
+lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_valley.v" -match "*'desc_wr_ctx'*"

@@ -1,4 +1,6 @@
 // Expansion of scheduler op requests into m_op descriptors from the firmware templates.
+`include "rrm_widths.vh"
+
 module rrm_cmd_build #(
     parameter integer CTX_COUNT = 256,
     parameter integer XOR_EN = 1,
@@ -8,48 +10,48 @@ module rrm_cmd_build #(
     input wire rst_n,
 
     // OP REQUESTS
-    input  wire         opq_valid,
-    output wire         opq_ready,
-    input  wire [  8:0] opq_ctx,
-    input  wire [  3:0] opq_gen,
-    input  wire [  3:0] opq_seq,
-    input  wire [  2:0] opq_type,
-    input  wire [  6:0] opq_die,
-    input  wire [  1:0] opq_pt,
-    input  wire         opq_bank,
-    input  wire [  5:0] opq_step,
-    input  wire [104:0] opq_offsets,
-    input  wire [  3:0] opq_mask,
-    input  wire [  3:0] opq_syn_mask,
-    input  wire         opq_soft,
-    input  wire [  2:0] opq_slot,
-    input  wire [  3:0] opq_slot_gen,
-    input  wire [  2:0] opq_sense,
-    input  wire [ 15:0] opq_deadline,
+    input  wire                        opq_valid,
+    output wire                        opq_ready,
+    input  wire [      `RRM_CTX_W-1:0] opq_ctx,
+    input  wire [      `RRM_GEN_W-1:0] opq_gen,
+    input  wire [      `RRM_SEQ_W-1:0] opq_seq,
+    input  wire [  `RRM_OP_TYPE_W-1:0] opq_type,
+    input  wire [      `RRM_DIE_W-1:0] opq_die,
+    input  wire [       `RRM_PT_W-1:0] opq_pt,
+    input  wire                        opq_bank,
+    input  wire [     `RRM_STEP_W-1:0] opq_step,
+    input  wire [  `RRM_OFFSETS_W-1:0] opq_offsets,
+    input  wire [   `RRM_CW_COUNT-1:0] opq_mask,
+    input  wire [   `RRM_CW_COUNT-1:0] opq_syn_mask,
+    input  wire                        opq_soft,
+    input  wire [     `RRM_SLOT_W-1:0] opq_slot,
+    input  wire [  `RRM_SLOTGEN_W-1:0] opq_slot_gen,
+    input  wire [    `RRM_SENSE_W-1:0] opq_sense,
+    input  wire [`RRM_USEC_PORT_W-1:0] opq_deadline,
 
     // OP SENT AND DRAIN TIME
-    output wire       op_sent_valid,
-    output wire [6:0] op_sent_die,
-    output wire [2:0] cmd_drain,
+    output wire                    op_sent_valid,
+    output wire [  `RRM_DIE_W-1:0] op_sent_die,
+    output wire [`RRM_DRAIN_W-1:0] cmd_drain,
 
     // OP DESCRIPTORS
-    output wire         m_op_tvalid,
-    input  wire         m_op_tready,
-    output reg  [127:0] m_op_tdata,
-    output wire [  3:0] m_op_tdest,
-    output wire [ 31:0] m_op_tuser,
-    output wire         m_op_tlast,
+    output wire                   m_op_tvalid,
+    input  wire                   m_op_tready,
+    output reg  [  `RRM_OP_W-1:0] m_op_tdata,
+    output wire [`RRM_CHAN_W-1:0] m_op_tdest,
+    output wire [ `RRM_OPU_W-1:0] m_op_tuser,
+    output wire                   m_op_tlast,
 
     // DESCRIPTOR BROADCAST
-    input wire         desc_wr_valid,
-    input wire [  8:0] desc_wr_ctx,
-    input wire [110:0] desc_wr_data,
+    input wire                  desc_wr_valid,
+    input wire [`RRM_CTX_W-1:0] desc_wr_ctx,
+    input wire [`RRM_DSC_W-1:0] desc_wr_data,
 
     // TABLE WRITES
-    input wire        tbl_wr_valid,
-    input wire        tbl_wr_bank,
-    input wire [15:0] tbl_wr_addr,
-    input wire [31:0] tbl_wr_data
+    input wire                       tbl_wr_valid,
+    input wire                       tbl_wr_bank,
+    input wire [`RRM_APB_ADDR_W-1:0] tbl_wr_addr,
+    input wire [`RRM_APB_DATA_W-1:0] tbl_wr_data
 );
 
   `include "rrm_defs.vh"

@@ -1,13 +1,15 @@
 // Expansion of one template slot into its command byte.
+`include "rrm_widths.vh"
+
 module rrm_cmd_slot (
-    input  wire [ 17:0] slot_word,
-    input  wire [ 27:0] row_address,
-    input  wire [ 15:0] column_address,
-    input  wire [  2:0] lun,
-    input  wire [  1:0] plane,
-    input  wire [104:0] offsets,
-    input  wire [  6:0] sense_delta,
-    output reg  [  7:0] slot_byte
+    input wire [`RRM_SLOT_DESC_W-1:0] slot_word,
+    input wire [`RRM_ROW_ADDR_W-1:0] row_address,
+    input wire [`RRM_COL_ADDR_W-1:0] column_address,
+    input wire [`RRM_LUN_W-1:0] lun,
+    input wire [`RRM_PLANE_W-1:0] plane,
+    input wire [`RRM_OFFSETS_W-1:0] offsets,
+    input wire [`RRM_OFS_W-1:0] sense_delta,
+    output reg [`RRM_BYTE_W-1:0] slot_byte
 );
 
   `include "rrm_defs.vh"

@@ -1,4 +1,6 @@
 // Completion queue with the descriptor copy that feeds cache updates and bank release.
+`include "rrm_widths.vh"
+
 module rrm_cpl #(
     parameter integer CTX_COUNT = 256,
     parameter integer CTX_TOTAL = 272
@@ -7,57 +9,57 @@ module rrm_cpl #(
     input wire rst_n,
 
     // DESCRIPTOR BROADCAST
-    input wire         desc_wr_valid,
-    input wire [  8:0] desc_wr_ctx,
-    input wire [110:0] desc_wr_data,
+    input wire                  desc_wr_valid,
+    input wire [`RRM_CTX_W-1:0] desc_wr_ctx,
+    input wire [`RRM_DSC_W-1:0] desc_wr_data,
 
     // COMPLETIONS FROM THE POLICY
-    input wire         cmp_valid,
-    input wire [  8:0] cmp_ctx,
-    input wire [  3:0] cmp_gen,
-    input wire [  3:0] cmp_status,
-    input wire [  3:0] cmp_pass,
-    input wire [  2:0] cmp_method,
-    input wire         cmp_hit,
-    input wire         cmp_clamp,
-    input wire         cmp_untrusted,
-    input wire [  7:0] cmp_reads,
-    input wire [  5:0] cmp_step,
-    input wire         cmp_update,
-    input wire [ 14:0] cmp_upd_levels,
-    input wire [104:0] cmp_upd_offsets,
-    input wire [  7:0] cmp_upd_blkgen,
+    input wire                         cmp_valid,
+    input wire [       `RRM_CTX_W-1:0] cmp_ctx,
+    input wire [       `RRM_GEN_W-1:0] cmp_gen,
+    input wire [`RRM_CPL_STATUS_W-1:0] cmp_status,
+    input wire [  `RRM_CPL_PASS_W-1:0] cmp_pass,
+    input wire [`RRM_CPL_METHOD_W-1:0] cmp_method,
+    input wire                         cmp_hit,
+    input wire                         cmp_clamp,
+    input wire                         cmp_untrusted,
+    input wire [ `RRM_CPL_READS_W-1:0] cmp_reads,
+    input wire [      `RRM_STEP_W-1:0] cmp_step,
+    input wire                         cmp_update,
+    input wire [      `RRM_LEVELS-1:0] cmp_upd_levels,
+    input wire [   `RRM_OFFSETS_W-1:0] cmp_upd_offsets,
+    input wire [    `RRM_BLKGEN_W-1:0] cmp_upd_blkgen,
 
     // HOST COMPLETIONS
-    output wire         m_cpl_tvalid,
-    input  wire         m_cpl_tready,
-    output wire [127:0] m_cpl_tdata,
+    output wire                  m_cpl_tvalid,
+    input  wire                  m_cpl_tready,
+    output wire [`RRM_CPL_W-1:0] m_cpl_tdata,
 
     // XOR MEMBER COMPLETIONS
-    output wire       xcpl_valid,
-    input  wire       xcpl_ready,
-    output wire [8:0] xcpl_ctx,
-    output wire [3:0] xcpl_gen,
-    output wire [3:0] xcpl_status,
-    output wire [3:0] xcpl_pass,
+    output wire                         xcpl_valid,
+    input  wire                         xcpl_ready,
+    output wire [       `RRM_CTX_W-1:0] xcpl_ctx,
+    output wire [       `RRM_GEN_W-1:0] xcpl_gen,
+    output wire [`RRM_CPL_STATUS_W-1:0] xcpl_status,
+    output wire [  `RRM_CPL_PASS_W-1:0] xcpl_pass,
 
     // CACHE UPDATE
-    output wire         upd_valid,
-    input  wire         upd_ready,
-    output wire [  6:0] upd_die,
-    output wire [ 13:0] upd_block,
-    output wire [  1:0] upd_zone,
-    output wire [  1:0] upd_pt,
-    output wire [ 14:0] upd_levels,
-    output wire [104:0] upd_offsets,
-    output wire [  7:0] upd_blkgen,
+    output wire                      upd_valid,
+    input  wire                      upd_ready,
+    output wire [    `RRM_DIE_W-1:0] upd_die,
+    output wire [  `RRM_BLOCK_W-1:0] upd_block,
+    output wire [   `RRM_ZONE_W-1:0] upd_zone,
+    output wire [     `RRM_PT_W-1:0] upd_pt,
+    output wire [   `RRM_LEVELS-1:0] upd_levels,
+    output wire [`RRM_OFFSETS_W-1:0] upd_offsets,
+    output wire [ `RRM_BLKGEN_W-1:0] upd_blkgen,
 
     // CONTEXT FREE AND BANK RELEASE
-    output wire       free_valid,
-    output wire [8:0] free_ctx,
-    output wire       release_valid,
-    output wire       release_bank,
-    output wire       cnt_completions
+    output wire                  free_valid,
+    output wire [`RRM_CTX_W-1:0] free_ctx,
+    output wire                  release_valid,
+    output wire                  release_bank,
+    output wire                  cnt_completions
 );
 
   `include "rrm_defs.vh"

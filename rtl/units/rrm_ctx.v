@@ -1,4 +1,6 @@
 // Context table: live bits, generations, and the deadline and decode-timeout sweep.
+`include "rrm_widths.vh"
+
 module rrm_ctx #(
     parameter integer CTX_TOTAL = 272
 ) (
@@ -6,34 +8,34 @@ module rrm_ctx #(
     input wire rst_n,
 
     // ALLOCATION AND FREE
-    input wire        alloc_valid,
-    input wire [ 8:0] alloc_ctx,
-    input wire [ 3:0] alloc_gen,
-    input wire [19:0] alloc_deadline,
-    input wire        free_valid,
-    input wire [ 8:0] free_ctx,
+    input wire                   alloc_valid,
+    input wire [ `RRM_CTX_W-1:0] alloc_ctx,
+    input wire [ `RRM_GEN_W-1:0] alloc_gen,
+    input wire [`RRM_USEC_W-1:0] alloc_deadline,
+    input wire                   free_valid,
+    input wire [ `RRM_CTX_W-1:0] free_ctx,
 
     // CONTEXT STATE
-    output wire [  CTX_TOTAL-1:0] live_vector,
-    output wire [4*CTX_TOTAL-1:0] gen_vector,
+    output wire [CTX_TOTAL-1:0] live_vector,
+    output wire [`RRM_GEN_W*CTX_TOTAL-1:0] gen_vector,
 
     // DECODE TIMER ARM
-    input wire        arm_valid,
-    input wire [ 8:0] arm_ctx,
-    input wire [ 5:0] arm_step,
-    input wire        arm_on,
-    input wire [15:0] arm_deadline,
+    input wire                        arm_valid,
+    input wire [      `RRM_CTX_W-1:0] arm_ctx,
+    input wire [     `RRM_STEP_W-1:0] arm_step,
+    input wire                        arm_on,
+    input wire [`RRM_USEC_PORT_W-1:0] arm_deadline,
 
     // TIMER EVENTS
-    output wire       tev_valid,
-    input  wire       tev_ready,
-    output wire [8:0] tev_ctx,
-    output wire [3:0] tev_gen,
-    output wire       tev_kind,
-    output wire [5:0] tev_step,
+    output wire                   tev_valid,
+    input  wire                   tev_ready,
+    output wire [ `RRM_CTX_W-1:0] tev_ctx,
+    output wire [ `RRM_GEN_W-1:0] tev_gen,
+    output wire                   tev_kind,
+    output wire [`RRM_STEP_W-1:0] tev_step,
 
     // TIME
-    input wire [19:0] usec_now
+    input wire [`RRM_USEC_W-1:0] usec_now
 );
 
   `include "rrm_defs.vh"

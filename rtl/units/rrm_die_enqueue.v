@@ -1,4 +1,6 @@
 // Enqueue slot of the die scheduler, shared by first steps and policy steps.
+`include "rrm_widths.vh"
+
 module rrm_die_enqueue #(
     parameter integer DIE_COUNT = 128,
     parameter integer CTX_TOTAL = 272,
@@ -9,68 +11,68 @@ module rrm_die_enqueue #(
     input wire rst_n,
 
     // FIRST STEPS FROM THE LOOKUP
-    input  wire         result_valid,
-    input  wire [  8:0] result_ctx,
-    input  wire [  3:0] result_gen,
-    input  wire [  6:0] result_die,
-    input  wire         result_host,
-    input  wire [  1:0] result_pt,
-    input  wire [  3:0] result_cwmask,
-    input  wire [104:0] result_offsets,
-    output wire         first_room,
+    input  wire                      result_valid,
+    input  wire [    `RRM_CTX_W-1:0] result_ctx,
+    input  wire [    `RRM_GEN_W-1:0] result_gen,
+    input  wire [    `RRM_DIE_W-1:0] result_die,
+    input  wire                      result_host,
+    input  wire [     `RRM_PT_W-1:0] result_pt,
+    input  wire [ `RRM_CW_COUNT-1:0] result_cwmask,
+    input  wire [`RRM_OFFSETS_W-1:0] result_offsets,
+    output wire                      first_room,
 
     // POLICY STEPS
-    input  wire         step_valid,
-    output wire         step_ready,
-    input  wire [  8:0] step_ctx,
-    input  wire [  3:0] step_gen,
-    input  wire [  5:0] step_num,
-    input  wire [  6:0] step_die,
-    input  wire         step_host,
-    input  wire [  1:0] step_pt,
-    input  wire [104:0] step_offsets,
-    input  wire [  3:0] step_mask,
-    input  wire [  3:0] step_syn_mask,
-    input  wire         step_soft,
-    input  wire [  2:0] step_senses,
-    input  wire [ 11:0] step_slots,
-    input  wire [ 15:0] step_slot_gens,
+    input  wire                        step_valid,
+    output wire                        step_ready,
+    input  wire [      `RRM_CTX_W-1:0] step_ctx,
+    input  wire [      `RRM_GEN_W-1:0] step_gen,
+    input  wire [     `RRM_STEP_W-1:0] step_num,
+    input  wire [      `RRM_DIE_W-1:0] step_die,
+    input  wire                        step_host,
+    input  wire [       `RRM_PT_W-1:0] step_pt,
+    input  wire [  `RRM_OFFSETS_W-1:0] step_offsets,
+    input  wire [   `RRM_CW_COUNT-1:0] step_mask,
+    input  wire [   `RRM_CW_COUNT-1:0] step_syn_mask,
+    input  wire                        step_soft,
+    input  wire [    `RRM_SENSE_W-1:0] step_senses,
+    input  wire [    `RRM_SLOTS_W-1:0] step_slots,
+    input  wire [`RRM_SLOT_GENS_W-1:0] step_slot_gens,
 
     // DIE AND CONTEXT IN THE REMOVAL STAGE
-    input wire                 block_valid,
-    input wire [DIE_IDX_W-1:0] block_die,
-    input wire [          8:0] block_ctx,
+    input wire                  block_valid,
+    input wire [ DIE_IDX_W-1:0] block_die,
+    input wire [`RRM_CTX_W-1:0] block_ctx,
 
     // REMOVALS WAITING FOR THEIR STEP
-    input wire       pend_set_valid,
-    input wire [8:0] pend_set_ctx,
-    input wire [3:0] pend_set_gen,
+    input wire                  pend_set_valid,
+    input wire [`RRM_CTX_W-1:0] pend_set_ctx,
+    input wire [`RRM_GEN_W-1:0] pend_set_gen,
 
     // STEPS DROPPED FOR A WAITING REMOVAL
-    input  wire       drop_ready,
-    output wire       drop_valid,
-    output wire [8:0] drop_ctx,
-    output wire [3:0] drop_gen,
-    output wire [5:0] drop_step,
+    input  wire                   drop_ready,
+    output wire                   drop_valid,
+    output wire [ `RRM_CTX_W-1:0] drop_ctx,
+    output wire [ `RRM_GEN_W-1:0] drop_gen,
+    output wire [`RRM_STEP_W-1:0] drop_step,
 
-    input wire [7:0] cfg_first_age,
+    input wire [`RRM_FIRST_AGE_W-1:0] cfg_first_age,
 
     // ENQUEUE
-    output wire                 enq_valid,
-    output wire                 enq_first,
-    output wire [          8:0] enq_ctx,
-    output wire [DIE_IDX_W-1:0] enq_die,
-    output wire                 enq_bg,
-    output wire [          3:0] enq_gen,
-    output wire [          5:0] enq_step,
-    output wire [          1:0] enq_pt,
-    output wire [        104:0] enq_offsets,
-    output wire [          3:0] enq_mask,
-    output wire [          3:0] enq_syn_mask,
-    output wire                 enq_soft,
-    output wire [          2:0] enq_senses,
-    output wire [         11:0] enq_slots,
-    output wire [         15:0] enq_slot_gens
+    output wire                        enq_valid,
+    output wire                        enq_first,
+    output wire [      `RRM_CTX_W-1:0] enq_ctx,
+    output wire [       DIE_IDX_W-1:0] enq_die,
+    output wire                        enq_bg,
+    output wire [      `RRM_GEN_W-1:0] enq_gen,
+    output wire [     `RRM_STEP_W-1:0] enq_step,
+    output wire [       `RRM_PT_W-1:0] enq_pt,
+    output wire [  `RRM_OFFSETS_W-1:0] enq_offsets,
+    output wire [   `RRM_CW_COUNT-1:0] enq_mask,
+    output wire [   `RRM_CW_COUNT-1:0] enq_syn_mask,
+    output wire                        enq_soft,
+    output wire [    `RRM_SENSE_W-1:0] enq_senses,
+    output wire [    `RRM_SLOTS_W-1:0] enq_slots,
+    output wire [`RRM_SLOT_GENS_W-1:0] enq_slot_gens
 );
 
   `include "rrm_defs.vh"
@@ -90,28 +92,28 @@ module rrm_die_enqueue #(
   localparam integer INDEX_SPAN = 1 << RRM_CTX_W;
   localparam integer PAD_W = INDEX_SPAN - CTX_TOTAL;
 
-  wire                  fb_in_ready;
-  wire                  fb_valid;
-  wire [      FB_W-1:0] fb_data;
-  wire [FB_LEVEL_W-1:0] fb_level;
-  wire [      FB_W-1:0] result_word;
-  wire [      FB_W-1:0] first_word;
-  wire [ RRM_CTX_W-1:0] first_ctx;
-  wire [ RRM_GEN_W-1:0] first_gen;
-  wire                  fb_push;
-  wire                  fb_pop;
-  wire                  first_valid;
-  wire                  first_drop;
-  wire                  first_blocked;
-  wire                  step_drop;
-  wire                  step_blocked;
-  wire                  first_candidate;
-  wire                  step_aged;
-  wire                  take_step;
-  wire                  take_first;
-  wire                  take_result;
-  wire                  take_drop;
-  reg  [           7:0] step_age_reg;
+  wire                        fb_in_ready;
+  wire                        fb_valid;
+  wire [            FB_W-1:0] fb_data;
+  wire [      FB_LEVEL_W-1:0] fb_level;
+  wire [            FB_W-1:0] result_word;
+  wire [            FB_W-1:0] first_word;
+  wire [       RRM_CTX_W-1:0] first_ctx;
+  wire [       RRM_GEN_W-1:0] first_gen;
+  wire                        fb_push;
+  wire                        fb_pop;
+  wire                        first_valid;
+  wire                        first_drop;
+  wire                        first_blocked;
+  wire                        step_drop;
+  wire                        step_blocked;
+  wire                        first_candidate;
+  wire                        step_aged;
+  wire                        take_step;
+  wire                        take_first;
+  wire                        take_result;
+  wire                        take_drop;
+  reg  [`RRM_FIRST_AGE_W-1:0] step_age_reg;
 
   assign result_word = {
     result_cwmask, result_pt, result_host, result_die, result_gen, result_ctx, result_offsets
@@ -195,11 +197,11 @@ module rrm_die_enqueue #(
   // POLICY STEP AGE
   always @(posedge clk) begin
     if (!rst_n) begin
-      step_age_reg <= 8'd0;
+      step_age_reg <= {`RRM_FIRST_AGE_W{1'b0}};
     end else if (!step_valid || step_ready) begin
-      step_age_reg <= 8'd0;
-    end else if (step_age_reg != 8'hFF) begin
-      step_age_reg <= step_age_reg + 8'd1;
+      step_age_reg <= {`RRM_FIRST_AGE_W{1'b0}};
+    end else if (step_age_reg != {`RRM_FIRST_AGE_W{1'b1}}) begin
+      step_age_reg <= step_age_reg + 1'b1;
     end
   end
 

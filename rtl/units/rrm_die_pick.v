@@ -1,4 +1,6 @@
 // Die picker, issue stage and op request register of the die scheduler.
+`include "rrm_widths.vh"
+
 module rrm_die_pick #(
     parameter integer DIE_COUNT = 128,
     parameter integer CTX_TOTAL = 272,
@@ -9,29 +11,29 @@ module rrm_die_pick #(
     input wire rst_n,
 
     // DESCRIPTOR BANK BITS
-    input wire       desc_wr_valid,
-    input wire [8:0] desc_wr_ctx,
-    input wire       desc_wr_bank,
+    input wire                  desc_wr_valid,
+    input wire [`RRM_CTX_W-1:0] desc_wr_ctx,
+    input wire                  desc_wr_bank,
 
     // TABLE WRITES
-    input wire        tbl_wr_valid,
-    input wire        tbl_wr_bank,
-    input wire [15:0] tbl_wr_addr,
-    input wire [31:0] tbl_wr_data,
+    input wire                       tbl_wr_valid,
+    input wire                       tbl_wr_bank,
+    input wire [`RRM_APB_ADDR_W-1:0] tbl_wr_addr,
+    input wire [`RRM_APB_DATA_W-1:0] tbl_wr_data,
 
     // ENQUEUE RECORD
-    input wire         enq_valid,
-    input wire [  8:0] enq_ctx,
-    input wire [  3:0] enq_gen,
-    input wire [  5:0] enq_step,
-    input wire [  1:0] enq_pt,
-    input wire [104:0] enq_offsets,
-    input wire [  3:0] enq_mask,
-    input wire [  3:0] enq_syn_mask,
-    input wire         enq_soft,
-    input wire [  2:0] enq_senses,
-    input wire [ 11:0] enq_slots,
-    input wire [ 15:0] enq_slot_gens,
+    input wire                        enq_valid,
+    input wire [      `RRM_CTX_W-1:0] enq_ctx,
+    input wire [      `RRM_GEN_W-1:0] enq_gen,
+    input wire [     `RRM_STEP_W-1:0] enq_step,
+    input wire [       `RRM_PT_W-1:0] enq_pt,
+    input wire [  `RRM_OFFSETS_W-1:0] enq_offsets,
+    input wire [   `RRM_CW_COUNT-1:0] enq_mask,
+    input wire [   `RRM_CW_COUNT-1:0] enq_syn_mask,
+    input wire                        enq_soft,
+    input wire [    `RRM_SENSE_W-1:0] enq_senses,
+    input wire [    `RRM_SLOTS_W-1:0] enq_slots,
+    input wire [`RRM_SLOT_GENS_W-1:0] enq_slot_gens,
 
     // DIE STATE
     input wire [DIE_COUNT-1:0] own_state,
@@ -49,90 +51,90 @@ module rrm_die_pick #(
     input wire [DIE_COUNT-1:0] rm_block,
 
     // PICK
-    output wire                 pick_fire,
-    output wire [DIE_IDX_W-1:0] pick_die,
-    output wire                 pick_new,
-    output wire                 pick_restore,
-    output wire                 pick_drain,
-    output wire                 pick_bg,
-    output wire                 pop_valid,
-    input  wire [          8:0] pop_ctx,
-    input  wire [          8:0] pick_own_ctx,
+    output wire                            pick_fire,
+    output wire [           DIE_COUNT-1:0] pick_grant,
+    output wire [           DIE_COUNT-1:0] pick_bg_select,
+    output wire [           DIE_COUNT-1:0] pick_new_select,
+    output wire [           DIE_COUNT-1:0] pick_restore_select,
+    output wire [           DIE_COUNT-1:0] pick_drain_select,
+    output wire                            pop_valid,
+    input  wire [DIE_COUNT*`RRM_CTX_W-1:0] die_head,
+    input  wire [DIE_COUNT*`RRM_CTX_W-1:0] own_ctx,
 
     // ISSUE STAGE
-    output wire                 issue_valid,
-    output wire [DIE_IDX_W-1:0] issue_die,
-    output wire [          8:0] issue_ctx,
-    output wire                 issue_restore,
-    output wire                 issue_is_job,
-    output wire                 issue_done,
-    output wire                 issue_op_fire,
-    output wire                 issue_release,
-    output wire [          2:0] issue_type,
-    output wire [          3:0] issue_gen,
-    output wire [          5:0] issue_step,
-    output wire                 issue_soft,
-    output wire [          3:0] issue_mask,
-    output wire [          2:0] issue_senses,
-    output wire [          3:0] issue_seq,
-    output wire [         15:0] issue_deadline,
-    output wire [         14:0] issue_level_mask,
-    output wire [        104:0] issue_offsets,
+    output wire                        issue_valid,
+    output wire [       DIE_IDX_W-1:0] issue_die,
+    output wire [      `RRM_CTX_W-1:0] issue_ctx,
+    output wire                        issue_restore,
+    output wire                        issue_is_job,
+    output wire                        issue_done,
+    output wire                        issue_op_fire,
+    output wire                        issue_release,
+    output wire [  `RRM_OP_TYPE_W-1:0] issue_type,
+    output wire [      `RRM_GEN_W-1:0] issue_gen,
+    output wire [     `RRM_STEP_W-1:0] issue_step,
+    output wire                        issue_soft,
+    output wire [   `RRM_CW_COUNT-1:0] issue_mask,
+    output wire [    `RRM_SENSE_W-1:0] issue_senses,
+    output wire [      `RRM_SEQ_W-1:0] issue_seq,
+    output wire [`RRM_USEC_PORT_W-1:0] issue_deadline,
+    output wire [     `RRM_LEVELS-1:0] issue_level_mask,
+    output wire [  `RRM_OFFSETS_W-1:0] issue_offsets,
 
     // RECORD OF THE ISSUE DIE
-    input wire [ 2:0] issue_die_sense,
-    input wire [ 1:0] issue_die_codeword,
-    input wire [ 3:0] issue_die_seq,
-    input wire [15:0] issue_die_deadline,
-    input wire        issue_die_data_out,
-    input wire        issue_die_issued,
+    input wire [    `RRM_SENSE_W-1:0] issue_die_sense,
+    input wire [   `RRM_CW_IDX_W-1:0] issue_die_codeword,
+    input wire [      `RRM_SEQ_W-1:0] issue_die_seq,
+    input wire [`RRM_USEC_PORT_W-1:0] issue_die_deadline,
+    input wire                        issue_die_data_out,
+    input wire                        issue_die_issued,
 
     // TRACKER
-    input  wire         issue_match,
-    output wire         issue_set_valid,
-    output wire [ 14:0] issue_set_mask,
-    output wire [104:0] issue_set_offsets,
+    input  wire                      issue_match,
+    output wire                      issue_set_valid,
+    output wire [   `RRM_LEVELS-1:0] issue_set_mask,
+    output wire [`RRM_OFFSETS_W-1:0] issue_set_offsets,
 
     // ISSUE EVENTS
-    output wire        issue_ev_valid,
-    input  wire        issue_ev_grant,
-    output wire [ 8:0] issue_ev_ctx,
-    output wire [ 3:0] issue_ev_gen,
-    output wire [ 5:0] issue_ev_step,
-    output wire [15:0] issue_ev_deadline,
-    output wire        issue_ev_data_out,
-    output wire        issue_ev_issued,
-    output wire [ 2:0] issue_ev_result,
+    output wire                        issue_ev_valid,
+    input  wire                        issue_ev_grant,
+    output wire [      `RRM_CTX_W-1:0] issue_ev_ctx,
+    output wire [      `RRM_GEN_W-1:0] issue_ev_gen,
+    output wire [     `RRM_STEP_W-1:0] issue_ev_step,
+    output wire [`RRM_USEC_PORT_W-1:0] issue_ev_deadline,
+    output wire                        issue_ev_data_out,
+    output wire                        issue_ev_issued,
+    output wire [ `RRM_STEP_RES_W-1:0] issue_ev_result,
 
     // OP REQUESTS
-    output wire         opq_valid,
-    input  wire         opq_ready,
-    output wire [  8:0] opq_ctx,
-    output wire [  3:0] opq_gen,
-    output wire [  3:0] opq_seq,
-    output wire [  2:0] opq_type,
-    output wire [  6:0] opq_die,
-    output wire [  1:0] opq_pt,
-    output wire         opq_bank,
-    output wire [  5:0] opq_step,
-    output wire [104:0] opq_offsets,
-    output wire [  3:0] opq_mask,
-    output wire [  3:0] opq_syn_mask,
-    output wire         opq_soft,
-    output wire [  2:0] opq_slot,
-    output wire [  3:0] opq_slot_gen,
-    output wire [  2:0] opq_sense,
-    output wire [ 15:0] opq_deadline,
+    output wire                        opq_valid,
+    input  wire                        opq_ready,
+    output wire [      `RRM_CTX_W-1:0] opq_ctx,
+    output wire [      `RRM_GEN_W-1:0] opq_gen,
+    output wire [      `RRM_SEQ_W-1:0] opq_seq,
+    output wire [  `RRM_OP_TYPE_W-1:0] opq_type,
+    output wire [      `RRM_DIE_W-1:0] opq_die,
+    output wire [       `RRM_PT_W-1:0] opq_pt,
+    output wire                        opq_bank,
+    output wire [     `RRM_STEP_W-1:0] opq_step,
+    output wire [  `RRM_OFFSETS_W-1:0] opq_offsets,
+    output wire [   `RRM_CW_COUNT-1:0] opq_mask,
+    output wire [   `RRM_CW_COUNT-1:0] opq_syn_mask,
+    output wire                        opq_soft,
+    output wire [     `RRM_SLOT_W-1:0] opq_slot,
+    output wire [  `RRM_SLOTGEN_W-1:0] opq_slot_gen,
+    output wire [    `RRM_SENSE_W-1:0] opq_sense,
+    output wire [`RRM_USEC_PORT_W-1:0] opq_deadline,
 
     // DRAIN TIME OF THE COMMAND BUILDER
-    input wire [2:0] cmd_drain,
+    input wire [`RRM_DRAIN_W-1:0] cmd_drain,
 
     // CONFIGURATION AND TIME
-    input wire        active_bank,
-    input wire [ 7:0] cfg_first_age,
-    input wire [15:0] cfg_dec_deadline,
-    input wire        cfg_auto_restore,
-    input wire [15:0] usec_low
+    input wire                        active_bank,
+    input wire [`RRM_FIRST_AGE_W-1:0] cfg_first_age,
+    input wire [`RRM_USEC_PORT_W-1:0] cfg_dec_deadline,
+    input wire                        cfg_auto_restore,
+    input wire [`RRM_USEC_PORT_W-1:0] usec_low
 );
 
   `include "rrm_defs.vh"
@@ -149,12 +151,14 @@ module rrm_die_pick #(
   localparam integer ST_PT_LSB = ST_SLOTGENS_LSB + RRM_CW_COUNT * RRM_SLOTGEN_W;
   localparam integer ST_GEN_LSB = ST_PT_LSB + RRM_PT_W;
   localparam integer ST_W = ST_GEN_LSB + RRM_GEN_W;
+  localparam [CTX_IDX_W:0] CTX_LIMIT = CTX_TOTAL[CTX_IDX_W:0];
 
   // ISSUE KINDS
-  localparam [1:0] KIND_NEW = 2'd0;
-  localparam [1:0] KIND_CONT = 2'd1;
-  localparam [1:0] KIND_RESTORE = 2'd2;
-  localparam [1:0] KIND_DRAIN = 2'd3;
+  localparam integer KIND_W = 2;
+  localparam [KIND_W-1:0] KIND_NEW = 2'd0;
+  localparam [KIND_W-1:0] KIND_CONT = 2'd1;
+  localparam [KIND_W-1:0] KIND_RESTORE = 2'd2;
+  localparam [KIND_W-1:0] KIND_DRAIN = 2'd3;
 
   // DRAIN LIMIT
   // Cycles from a pick until m_op has sent everything picked so far, with one beat per
@@ -245,61 +249,66 @@ module rrm_die_pick #(
 
   // STAGE REGISTERS
 
-  reg                        issue_valid_reg;
-  reg  [      DIE_IDX_W-1:0] issue_die_reg;
-  reg  [      RRM_CTX_W-1:0] issue_ctx_reg;
-  reg  [                1:0] issue_kind_reg;
-  reg                        issue_two_reg;
+  reg                         issue_valid_reg;
+  reg  [       DIE_IDX_W-1:0] issue_die_reg;
+  reg  [       RRM_CTX_W-1:0] issue_ctx_reg;
+  reg  [          KIND_W-1:0] issue_kind_reg;
+  reg                         issue_two_reg;
 
-  reg                        opq_valid_reg;
-  reg                        opq_two_reg;
-  reg  [      RRM_CTX_W-1:0] opq_ctx_reg;
-  reg  [      RRM_GEN_W-1:0] opq_gen_reg;
-  reg  [      RRM_SEQ_W-1:0] opq_seq_reg;
-  reg  [  RRM_OP_TYPE_W-1:0] opq_type_reg;
-  reg  [      DIE_IDX_W-1:0] opq_die_reg;
-  reg  [       RRM_PT_W-1:0] opq_pt_reg;
-  reg                        opq_bank_reg;
-  reg  [     RRM_STEP_W-1:0] opq_step_reg;
-  reg  [  RRM_OFFSETS_W-1:0] opq_offsets_reg;
-  reg  [   RRM_CW_COUNT-1:0] opq_mask_reg;
-  reg  [   RRM_CW_COUNT-1:0] opq_syn_mask_reg;
-  reg                        opq_soft_reg;
-  reg  [     RRM_SLOT_W-1:0] opq_slot_reg;
-  reg  [  RRM_SLOTGEN_W-1:0] opq_slot_gen_reg;
-  reg  [    RRM_SENSE_W-1:0] opq_sense_reg;
-  reg  [RRM_USEC_PORT_W-1:0] opq_deadline_reg;
+  reg                         opq_valid_reg;
+  reg                         opq_two_reg;
+  reg  [       RRM_CTX_W-1:0] opq_ctx_reg;
+  reg  [       RRM_GEN_W-1:0] opq_gen_reg;
+  reg  [       RRM_SEQ_W-1:0] opq_seq_reg;
+  reg  [   RRM_OP_TYPE_W-1:0] opq_type_reg;
+  reg  [       DIE_IDX_W-1:0] opq_die_reg;
+  reg  [        RRM_PT_W-1:0] opq_pt_reg;
+  reg                         opq_bank_reg;
+  reg  [      RRM_STEP_W-1:0] opq_step_reg;
+  reg  [   RRM_OFFSETS_W-1:0] opq_offsets_reg;
+  reg  [    RRM_CW_COUNT-1:0] opq_mask_reg;
+  reg  [    RRM_CW_COUNT-1:0] opq_syn_mask_reg;
+  reg                         opq_soft_reg;
+  reg  [      RRM_SLOT_W-1:0] opq_slot_reg;
+  reg  [   RRM_SLOTGEN_W-1:0] opq_slot_gen_reg;
+  reg  [     RRM_SENSE_W-1:0] opq_sense_reg;
+  reg  [ RRM_USEC_PORT_W-1:0] opq_deadline_reg;
 
   // PICKER
 
-  wire [      DIE_COUNT-1:0] idle;
-  wire [      DIE_COUNT-1:0] use_bg;
-  wire [      DIE_COUNT-1:0] queue_any;
-  wire [      DIE_COUNT-1:0] restore_want;
-  wire [      DIE_COUNT-1:0] eligible_cont;
-  wire [      DIE_COUNT-1:0] eligible;
-  wire [      DIE_COUNT-1:0] eligible_first;
-  wire [      DIE_COUNT-1:0] two_beat;
-  wire [      DIE_COUNT-1:0] beat_room;
-  wire [      DIE_COUNT-1:0] first_grant;
-  wire [      DIE_COUNT-1:0] normal_grant;
-  wire [      DIE_COUNT-1:0] grant;
-  wire                       first_any;
-  wire [      DIE_COUNT-1:0] eligible_other;
-  wire                       other_any;
-  wire                       other_wait;
-  wire                       use_first;
-  wire                       pick_cont;
-  wire [                1:0] pick_kind;
-  wire [      RRM_CTX_W-1:0] pick_ctx;
-  reg  [      DIE_IDX_W-1:0] grant_index;
-  reg  [                7:0] first_age_reg;
-  wire                       issue_free;
-  wire [        DRAIN_W-1:0] drain_opq;
-  wire [        DRAIN_W-1:0] drain_issue;
-  wire [        DRAIN_W-1:0] drain_pick;
-  wire                       room_one;
-  wire                       room_two;
+  wire [       DIE_COUNT-1:0] idle;
+  wire [       DIE_COUNT-1:0] use_bg;
+  wire [       DIE_COUNT-1:0] queue_any;
+  wire [       DIE_COUNT-1:0] restore_want;
+  wire [       DIE_COUNT-1:0] eligible_cont;
+  wire [       DIE_COUNT-1:0] eligible;
+  wire [       DIE_COUNT-1:0] eligible_first;
+  wire [       DIE_COUNT-1:0] two_beat;
+  wire [       DIE_COUNT-1:0] beat_room;
+  wire [       DIE_COUNT-1:0] first_grant;
+  wire [       DIE_COUNT-1:0] normal_grant;
+  wire [       DIE_COUNT-1:0] grant;
+  wire                        first_any;
+  wire [       DIE_COUNT-1:0] eligible_other;
+  wire                        other_any;
+  wire                        other_wait;
+  wire                        use_first;
+  wire                        pick_cont;
+  wire                        pick_restore;
+  wire [       DIE_COUNT-1:0] restore_kind;
+  wire [       DIE_COUNT-1:0] drain_kind;
+  wire [       DIE_COUNT-1:0] new_kind;
+  wire [          KIND_W-1:0] pick_kind;
+  reg  [       RRM_CTX_W-1:0] pick_ctx_any;
+  wire [       RRM_CTX_W-1:0] pick_ctx;
+  reg  [       DIE_IDX_W-1:0] grant_index;
+  reg  [`RRM_FIRST_AGE_W-1:0] first_age_reg;
+  wire                        issue_free;
+  wire [         DRAIN_W-1:0] drain_opq;
+  wire [         DRAIN_W-1:0] drain_issue;
+  wire [         DRAIN_W-1:0] drain_pick;
+  wire                        room_one;
+  wire                        room_two;
 
   genvar die;
   generate
@@ -363,12 +372,12 @@ module rrm_die_pick #(
   // Bounded priority of first ops
   always @(posedge clk) begin
     if (!rst_n) begin
-      first_age_reg <= 8'd0;
+      first_age_reg <= {`RRM_FIRST_AGE_W{1'b0}};
     end else if (pick_fire) begin
       if (!use_first) begin
-        first_age_reg <= 8'd0;
-      end else if (other_wait && (first_age_reg != 8'hFF)) begin
-        first_age_reg <= first_age_reg + 8'd1;
+        first_age_reg <= {`RRM_FIRST_AGE_W{1'b0}};
+      end else if (other_wait && (first_age_reg != {`RRM_FIRST_AGE_W{1'b1}})) begin
+        first_age_reg <= first_age_reg + 1'b1;
       end
     end
   end
@@ -383,16 +392,37 @@ module rrm_die_pick #(
     end
   end
 
-  assign pick_die = grant_index;
-  assign pick_cont = eligible_cont[pick_die];
-  assign pick_restore = !pick_cont && restore_want[pick_die];
-  assign pick_bg = use_bg[pick_die];
+  // The kind of a pick is known per die ahead of the grant. The one-hot grant
+  // then selects the flags and the queue heads directly, and the die state
+  // takes the per-die kinds, so no selected value is broadcast to all dies.
+  // The encoded index only goes into the issue stage register.
+  assign restore_kind = ~eligible_cont & restore_want;
+  assign drain_kind = ~eligible_cont & ~restore_want & out_of_service;
+  assign new_kind = ~eligible_cont & ~restore_want & ~out_of_service;
+
+  assign pick_grant = grant;
+  assign pick_bg_select = use_bg;
+  assign pick_new_select = new_kind;
+  assign pick_restore_select = restore_kind;
+  assign pick_drain_select = drain_kind;
+  assign pick_cont = |(grant & eligible_cont);
+  assign pick_restore = |(grant & restore_kind);
   assign pick_kind = pick_cont ? KIND_CONT : pick_restore ? KIND_RESTORE :
-      out_of_service[pick_die] ? KIND_DRAIN : KIND_NEW;
-  assign pick_new = (pick_kind == KIND_NEW);
-  assign pick_drain = (pick_kind == KIND_DRAIN);
+      |(grant & drain_kind) ? KIND_DRAIN : KIND_NEW;
   assign pop_valid = pick_fire && !pick_cont && !pick_restore;
-  assign pick_ctx = pick_cont ? pick_own_ctx : pop_ctx;
+  // Each die offers its owner context or its queue head ahead of the grant, so
+  // the picked context is one AND-OR over the dies.
+  integer ctx_die;
+  always @(*) begin
+    pick_ctx_any = {RRM_CTX_W{1'b0}};
+    for (ctx_die = 0; ctx_die < DIE_COUNT; ctx_die = ctx_die + 1) begin
+      pick_ctx_any = pick_ctx_any | ({RRM_CTX_W{grant[ctx_die]}} &
+          (eligible_cont[ctx_die] ? own_ctx[ctx_die*RRM_CTX_W+:RRM_CTX_W] :
+          die_head[ctx_die*RRM_CTX_W+:RRM_CTX_W]));
+    end
+  end
+
+  assign pick_ctx = pick_ctx_any;
   assign store_rd_en = pick_fire && !pick_restore;
   assign store_rd_ctx = pick_ctx;
 
@@ -419,7 +449,9 @@ module rrm_die_pick #(
   assign issue_slot_gens = store_rd_data[ST_SLOTGENS_LSB+:RRM_CW_COUNT*RRM_SLOTGEN_W];
   assign issue_pt = store_rd_data[ST_PT_LSB+:RRM_PT_W];
   assign issue_gen = store_rd_data[ST_GEN_LSB+:RRM_GEN_W];
-  assign issue_bank = bank_reg[issue_ctx_reg[CTX_IDX_W-1:0]];
+  // The bank bits have fewer rows than the index can address, so the read is guarded.
+  assign issue_bank = ({1'b0, issue_ctx_reg[CTX_IDX_W-1:0]} < CTX_LIMIT) ?
+      bank_reg[issue_ctx_reg[CTX_IDX_W-1:0]] : 1'b0;
 
   generate
     for (level = 0; level < RRM_LEVELS; level = level + 1) begin : g_issue_levels
@@ -474,10 +506,10 @@ module rrm_die_pick #(
 
   always @(posedge clk) begin
     if (pick_fire && issue_free) begin
-      issue_die_reg  <= pick_die;
+      issue_die_reg  <= grant_index;
       issue_ctx_reg  <= pick_ctx;
       issue_kind_reg <= pick_kind;
-      issue_two_reg  <= two_beat[pick_die];
+      issue_two_reg  <= |(grant & two_beat);
     end
   end
 

@@ -1,4 +1,6 @@
 // Host and background queues of every die as doubly linked lists through the contexts.
+`include "rrm_widths.vh"
+
 module rrm_die_queue #(
     parameter integer DIE_COUNT = 128,
     parameter integer CTX_TOTAL = 272,
@@ -9,31 +11,32 @@ module rrm_die_queue #(
     input wire rst_n,
 
     // ENQUEUE AT THE TAIL
-    input wire                 enq_valid,
-    input wire [          8:0] enq_ctx,
-    input wire [DIE_IDX_W-1:0] enq_die,
-    input wire                 enq_bg,
-    input wire [          3:0] enq_gen,
-    input wire [          5:0] enq_step,
+    input wire                   enq_valid,
+    input wire [ `RRM_CTX_W-1:0] enq_ctx,
+    input wire [  DIE_IDX_W-1:0] enq_die,
+    input wire                   enq_bg,
+    input wire [ `RRM_GEN_W-1:0] enq_gen,
+    input wire [`RRM_STEP_W-1:0] enq_step,
 
     // POP AT THE HEAD
-    input  wire                 pop_valid,
-    input  wire [DIE_IDX_W-1:0] pop_die,
-    input  wire                 pop_bg,
-    output wire [          8:0] pop_ctx,
+    input  wire                            pop_valid,
+    input  wire [           DIE_COUNT-1:0] pop_grant,
+    input  wire [           DIE_COUNT-1:0] pop_bg_select,
+    output wire [DIE_COUNT*`RRM_CTX_W-1:0] die_head,
+    output wire [           DIE_COUNT-1:0] pop_busy,
 
     // UNLINK FROM ANYWHERE
-    input wire       unlink_valid,
-    input wire [8:0] unlink_ctx,
+    input wire                  unlink_valid,
+    input wire [`RRM_CTX_W-1:0] unlink_ctx,
 
     // CONTEXT LOOKUPS FOR REMOVAL
-    input  wire [          8:0] accept_ctx,
-    output wire [DIE_IDX_W-1:0] accept_die,
-    input  wire [          8:0] look_ctx,
-    output wire                 look_queued,
-    output wire [DIE_IDX_W-1:0] look_die,
-    output wire [          3:0] look_gen,
-    output wire [          5:0] look_step,
+    input  wire [ `RRM_CTX_W-1:0] accept_ctx,
+    output wire [  DIE_IDX_W-1:0] accept_die,
+    input  wire [ `RRM_CTX_W-1:0] look_ctx,
+    output wire                   look_queued,
+    output wire [  DIE_IDX_W-1:0] look_die,
+    output wire [ `RRM_GEN_W-1:0] look_gen,
+    output wire [`RRM_STEP_W-1:0] look_step,
 
     // QUEUE STATE PER DIE
     output wire [DIE_COUNT-1:0] host_valid,
@@ -44,53 +47,112 @@ module rrm_die_queue #(
 
   localparam integer QUEUES = 2 * DIE_COUNT;
   localparam integer QUEUE_IDX_W = DIE_IDX_W + 1;
+  localparam [CTX_IDX_W:0] CTX_LIMIT = CTX_TOTAL[CTX_IDX_W:0];
 
   // PER-CONTEXT STATE
   reg  [  CTX_TOTAL-1:0] queued_reg;
-  reg  [  RRM_CTX_W-1:0] next_reg       [0:CTX_TOTAL-1];
-  reg  [  RRM_CTX_W-1:0] prev_reg       [0:CTX_TOTAL-1];
-  reg  [QUEUE_IDX_W-1:0] queue_reg      [0:CTX_TOTAL-1];
-  reg  [  RRM_GEN_W-1:0] gen_reg        [0:CTX_TOTAL-1];
-  reg  [ RRM_STEP_W-1:0] step_reg       [0:CTX_TOTAL-1];
+  reg  [  RRM_CTX_W-1:0] next_reg            [0:CTX_TOTAL-1];
+  reg  [  RRM_CTX_W-1:0] prev_reg            [0:CTX_TOTAL-1];
+  reg  [QUEUE_IDX_W-1:0] queue_reg           [0:CTX_TOTAL-1];
+  reg  [  RRM_GEN_W-1:0] gen_reg             [0:CTX_TOTAL-1];
+  reg  [ RRM_STEP_W-1:0] step_reg            [0:CTX_TOTAL-1];
 
   // PER-QUEUE STATE
   reg  [     QUEUES-1:0] valid_reg;
-  reg  [  RRM_CTX_W-1:0] head_reg       [   0:QUEUES-1];
-  reg  [  RRM_CTX_W-1:0] tail_reg       [   0:QUEUES-1];
+  reg  [  RRM_CTX_W-1:0] head_reg            [   0:QUEUES-1];
+  reg  [  RRM_CTX_W-1:0] tail_reg            [   0:QUEUES-1];
 
   wire [QUEUE_IDX_W-1:0] enq_queue;
-  wire [QUEUE_IDX_W-1:0] pop_queue;
+  wire [     QUEUES-1:0] pop_select;
   wire [QUEUE_IDX_W-1:0] unlink_queue;
   wire [  RRM_CTX_W-1:0] enq_tail;
   wire                   enq_empty;
-  wire [  RRM_CTX_W-1:0] pop_head;
-  wire                   pop_last;
   wire [  RRM_CTX_W-1:0] pop_next;
   wire [  RRM_CTX_W-1:0] unlink_prev;
   wire [  RRM_CTX_W-1:0] unlink_next;
   wire                   unlink_is_head;
   wire                   unlink_is_tail;
-  wire                   pop_with_enq;
+  wire [  CTX_IDX_W-1:0] unlink_index;
+  wire [  CTX_IDX_W-1:0] pop_index;
+  reg                    pop_move_reg;
+  reg  [     QUEUES-1:0] pop_move_select_reg;
+  reg  [  RRM_CTX_W-1:0] pop_move_head;
+  reg  [  DIE_COUNT-1:0] pop_busy_reg;
+  wire [  CTX_IDX_W-1:0] accept_index;
+  wire [  CTX_IDX_W-1:0] look_index;
 
-  assign enq_queue      = {enq_die, enq_bg};
-  assign pop_queue      = {pop_die, pop_bg};
-  assign unlink_queue   = queue_reg[unlink_ctx[CTX_IDX_W-1:0]];
+  // CONTEXT READS
+  // The per-context arrays have fewer rows than the index can address. Every
+  // read compares its index in place, so an index past the last row reads
+  // zero rather than an undefined value.
+  assign unlink_index = unlink_ctx[CTX_IDX_W-1:0];
+  assign pop_index = pop_move_head[CTX_IDX_W-1:0];
+  assign accept_index = accept_ctx[CTX_IDX_W-1:0];
+  assign look_index = look_ctx[CTX_IDX_W-1:0];
 
-  assign enq_tail       = tail_reg[enq_queue];
-  assign enq_empty      = !valid_reg[enq_queue];
-  assign pop_head       = head_reg[pop_queue];
-  assign pop_last       = (pop_head == tail_reg[pop_queue]);
-  assign pop_next       = next_reg[pop_head[CTX_IDX_W-1:0]];
-  assign pop_ctx        = pop_head;
-  assign unlink_prev    = prev_reg[unlink_ctx[CTX_IDX_W-1:0]];
-  assign unlink_next    = next_reg[unlink_ctx[CTX_IDX_W-1:0]];
+  assign enq_queue = {enq_die, enq_bg};
+  assign unlink_queue   = ({1'b0, unlink_index} < CTX_LIMIT) ? queue_reg[unlink_index] : {QUEUE_IDX_W{1'b0}};
+
+  assign enq_tail = tail_reg[enq_queue];
+  assign enq_empty = !valid_reg[enq_queue];
+  assign pop_next = ({1'b0, pop_index} < CTX_LIMIT) ? next_reg[pop_index] : {RRM_CTX_W{1'b0}};
+  assign unlink_prev    = ({1'b0, unlink_index} < CTX_LIMIT) ? prev_reg[unlink_index] : {RRM_CTX_W{1'b0}};
+  assign unlink_next    = ({1'b0, unlink_index} < CTX_LIMIT) ? next_reg[unlink_index] : {RRM_CTX_W{1'b0}};
   assign unlink_is_head = (head_reg[unlink_queue] == unlink_ctx);
   assign unlink_is_tail = (tail_reg[unlink_queue] == unlink_ctx);
-  assign pop_with_enq   = enq_valid && pop_valid && (enq_queue == pop_queue);
+
+  // POP SELECTION
+  // Each die names its queue ahead of the grant, so the picker selects the
+  // popped context from these heads with its one-hot grant.
+  genvar die;
+  generate
+    for (die = 0; die < DIE_COUNT; die = die + 1) begin : g_pop_select
+      assign pop_select[2*die] = pop_grant[die] && !pop_bg_select[die];
+      assign pop_select[2*die+1] = pop_grant[die] && pop_bg_select[die];
+      assign die_head[die*RRM_CTX_W+:RRM_CTX_W] = pop_bg_select[die] ? head_reg[2*die+1] :
+          head_reg[2*die];
+    end
+  endgenerate
+
+  // DEFERRED HEAD MOVE
+  // A pop takes its head in the pick cycle and moves the head to the successor
+  // in the next cycle, from registers, so the successor lookup is off the pick
+  // path. The membership bit of the popped context is cleared in that cycle
+  // too, and the lookup for removals masks it until then. The picked die is
+  // busy in that cycle and cannot pop again. A removal on that die waits for
+  // the move (pop_busy), and an enqueue to the queue is merged as with a pop in
+  // the same cycle.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pop_move_reg <= 1'b0;
+      pop_busy_reg <= {DIE_COUNT{1'b0}};
+    end else begin
+      pop_move_reg <= pop_valid;
+      pop_busy_reg <= {DIE_COUNT{pop_valid}} & pop_grant;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pop_valid) begin
+      pop_move_select_reg <= pop_select;
+    end
+  end
+
+  // The head of the popped queue still holds the popped context in this cycle.
+  integer move_queue;
+  always @(*) begin
+    pop_move_head = {RRM_CTX_W{1'b0}};
+    for (move_queue = 0; move_queue < QUEUES; move_queue = move_queue + 1) begin
+      pop_move_head = pop_move_head | ({RRM_CTX_W{pop_move_select_reg[move_queue]}} &
+          head_reg[move_queue]);
+    end
+  end
+
+  assign pop_busy = pop_busy_reg;
 
   // The head's prev and the tail's next are never read, so pop and enqueue
-  // leave them stale. The caller never unlinks on a die that pops or
-  // enqueues in the same cycle.
+  // leave them stale. The caller never unlinks on a die whose head moves or
+  // that enqueues in the same cycle.
 
   // LINKS
   always @(posedge clk) begin
@@ -116,8 +178,8 @@ module rrm_die_queue #(
     if (!rst_n) begin
       queued_reg <= {CTX_TOTAL{1'b0}};
     end else begin
-      if (pop_valid) begin
-        queued_reg[pop_head[CTX_IDX_W-1:0]] <= 1'b0;
+      if (pop_move_reg) begin
+        queued_reg[pop_move_head[CTX_IDX_W-1:0]] <= 1'b0;
       end
       if (unlink_valid) begin
         queued_reg[unlink_ctx[CTX_IDX_W-1:0]] <= 1'b0;
@@ -129,51 +191,74 @@ module rrm_die_queue #(
   end
 
   // HEADS AND TAILS
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      valid_reg <= {QUEUES{1'b0}};
-    end else begin
-      if (unlink_valid) begin
-        if (unlink_is_head && unlink_is_tail) begin
-          valid_reg[unlink_queue] <= 1'b0;
-        end else begin
-          if (unlink_is_head) begin
-            head_reg[unlink_queue] <= unlink_next;
-          end
-          if (unlink_is_tail) begin
-            tail_reg[unlink_queue] <= unlink_prev;
-          end
-        end
-      end
+  // Each queue compares its own head and tail, with each other and with the
+  // unlinked context, so its write enables need no mux through all queues.
+  genvar queue;
+  generate
+    for (queue = 0; queue < QUEUES; queue = queue + 1) begin : g_queue
+      wire enq_hit;
+      wire pop_hit;
+      wire unlink_hit;
+      wire unlink_head;
+      wire unlink_tail;
+      wire single;
 
-      if (pop_valid) begin
-        if (pop_last) begin
-          valid_reg[pop_queue] <= 1'b0;
-        end else begin
-          head_reg[pop_queue] <= pop_next;
-        end
-      end
+      assign enq_hit = enq_valid && (enq_queue == queue);
+      assign pop_hit = pop_move_reg && pop_move_select_reg[queue];
+      assign unlink_hit = unlink_valid && (unlink_queue == queue);
+      assign unlink_head = (head_reg[queue] == unlink_ctx);
+      assign unlink_tail = (tail_reg[queue] == unlink_ctx);
+      assign single = (head_reg[queue] == tail_reg[queue]);
 
-      // Enqueue last, so a pop of the only entry in the same cycle leaves the new one.
-      if (enq_valid) begin
-        valid_reg[enq_queue] <= 1'b1;
-        tail_reg[enq_queue]  <= enq_ctx;
-        if (enq_empty || (pop_with_enq && pop_last)) begin
-          head_reg[enq_queue] <= enq_ctx;
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          valid_reg[queue] <= 1'b0;
+        end else begin
+          if (unlink_hit) begin
+            if (unlink_head && unlink_tail) begin
+              valid_reg[queue] <= 1'b0;
+            end else begin
+              if (unlink_head) begin
+                head_reg[queue] <= unlink_next;
+              end
+              if (unlink_tail) begin
+                tail_reg[queue] <= unlink_prev;
+              end
+            end
+          end
+
+          if (pop_hit) begin
+            if (single) begin
+              valid_reg[queue] <= 1'b0;
+            end else begin
+              head_reg[queue] <= pop_next;
+            end
+          end
+
+          // Enqueue last, so a pop of the only entry in the same cycle leaves the new one.
+          if (enq_hit) begin
+            valid_reg[queue] <= 1'b1;
+            tail_reg[queue]  <= enq_ctx;
+            if (!valid_reg[queue] || (pop_hit && single)) begin
+              head_reg[queue] <= enq_ctx;
+            end
+          end
         end
       end
     end
-  end
+  endgenerate
 
   // LOOKUP
-  assign accept_die  = queue_reg[accept_ctx[CTX_IDX_W-1:0]][QUEUE_IDX_W-1:1];
-  assign look_queued = queued_reg[look_ctx[CTX_IDX_W-1:0]];
-  assign look_die    = queue_reg[look_ctx[CTX_IDX_W-1:0]][QUEUE_IDX_W-1:1];
-  assign look_gen    = gen_reg[look_ctx[CTX_IDX_W-1:0]];
-  assign look_step   = step_reg[look_ctx[CTX_IDX_W-1:0]];
+  assign accept_die = ({1'b0, accept_index} < CTX_LIMIT) ?
+      queue_reg[accept_index][QUEUE_IDX_W-1:1] : {DIE_IDX_W{1'b0}};
+  assign look_die = ({1'b0, look_index} < CTX_LIMIT) ?
+      queue_reg[look_index][QUEUE_IDX_W-1:1] : {DIE_IDX_W{1'b0}};
+  assign look_queued = ({1'b0, look_index} < CTX_LIMIT) ?
+      (queued_reg[look_index] && !(pop_move_reg && (pop_move_head == look_ctx))) : 1'b0;
+  assign look_gen = ({1'b0, look_index} < CTX_LIMIT) ? gen_reg[look_index] : {RRM_GEN_W{1'b0}};
+  assign look_step = ({1'b0, look_index} < CTX_LIMIT) ? step_reg[look_index] : {RRM_STEP_W{1'b0}};
 
   // PER-DIE VIEW
-  genvar die;
   generate
     for (die = 0; die < DIE_COUNT; die = die + 1) begin : g_die
       assign host_valid[die] = valid_reg[2*die];

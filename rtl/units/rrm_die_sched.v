@@ -1,4 +1,6 @@
 // Die scheduler: enqueue slot, per-die queues, removals and step events around the picker and die state.
+`include "rrm_widths.vh"
+
 module rrm_die_sched #(
     parameter integer DIE_COUNT = 128,
     parameter integer CTX_COUNT = 256,
@@ -8,108 +10,108 @@ module rrm_die_sched #(
     input wire rst_n,
 
     // DESCRIPTOR BROADCAST
-    input wire         desc_wr_valid,
-    input wire [  8:0] desc_wr_ctx,
-    input wire [110:0] desc_wr_data,
+    input wire                  desc_wr_valid,
+    input wire [`RRM_CTX_W-1:0] desc_wr_ctx,
+    input wire [`RRM_DSC_W-1:0] desc_wr_data,
 
     // LOOKUP RESULT (FIRST STEPS)
-    input  wire         result_valid,
-    input  wire [  8:0] result_ctx,
-    input  wire [  3:0] result_gen,
-    input  wire [  6:0] result_die,
-    input  wire         result_host,
-    input  wire [  1:0] result_pt,
-    input  wire [  3:0] result_cwmask,
-    input  wire         result_hit,
-    input  wire [104:0] result_offsets,
-    input  wire [  3:0] result_conf,
-    input  wire [  7:0] result_blkgen,
-    output wire         first_room,
+    input  wire                      result_valid,
+    input  wire [    `RRM_CTX_W-1:0] result_ctx,
+    input  wire [    `RRM_GEN_W-1:0] result_gen,
+    input  wire [    `RRM_DIE_W-1:0] result_die,
+    input  wire                      result_host,
+    input  wire [     `RRM_PT_W-1:0] result_pt,
+    input  wire [ `RRM_CW_COUNT-1:0] result_cwmask,
+    input  wire                      result_hit,
+    input  wire [`RRM_OFFSETS_W-1:0] result_offsets,
+    input  wire [   `RRM_CONF_W-1:0] result_conf,
+    input  wire [ `RRM_BLKGEN_W-1:0] result_blkgen,
+    output wire                      first_room,
 
     // POLICY STEPS
-    input  wire         step_valid,
-    output wire         step_ready,
-    input  wire [  8:0] step_ctx,
-    input  wire [  3:0] step_gen,
-    input  wire [  5:0] step_num,
-    input  wire [  6:0] step_die,
-    input  wire         step_host,
-    input  wire [  1:0] step_pt,
-    input  wire [104:0] step_offsets,
-    input  wire [  3:0] step_mask,
-    input  wire [  3:0] step_syn_mask,
-    input  wire         step_soft,
-    input  wire [  2:0] step_senses,
-    input  wire [ 11:0] step_slots,
-    input  wire [ 15:0] step_slot_gens,
+    input  wire                        step_valid,
+    output wire                        step_ready,
+    input  wire [      `RRM_CTX_W-1:0] step_ctx,
+    input  wire [      `RRM_GEN_W-1:0] step_gen,
+    input  wire [     `RRM_STEP_W-1:0] step_num,
+    input  wire [      `RRM_DIE_W-1:0] step_die,
+    input  wire                        step_host,
+    input  wire [       `RRM_PT_W-1:0] step_pt,
+    input  wire [  `RRM_OFFSETS_W-1:0] step_offsets,
+    input  wire [   `RRM_CW_COUNT-1:0] step_mask,
+    input  wire [   `RRM_CW_COUNT-1:0] step_syn_mask,
+    input  wire                        step_soft,
+    input  wire [    `RRM_SENSE_W-1:0] step_senses,
+    input  wire [    `RRM_SLOTS_W-1:0] step_slots,
+    input  wire [`RRM_SLOT_GENS_W-1:0] step_slot_gens,
 
     // STEP EVENTS
-    output wire        sev_valid,
-    input  wire        sev_ready,
-    output wire [ 8:0] sev_ctx,
-    output wire [ 3:0] sev_gen,
-    output wire [ 5:0] sev_step,
-    output wire [ 2:0] sev_result,
-    output wire        sev_issued,
-    output wire        sev_data_out,
-    output wire [15:0] sev_deadline,
+    output wire                        sev_valid,
+    input  wire                        sev_ready,
+    output wire [      `RRM_CTX_W-1:0] sev_ctx,
+    output wire [      `RRM_GEN_W-1:0] sev_gen,
+    output wire [     `RRM_STEP_W-1:0] sev_step,
+    output wire [ `RRM_STEP_RES_W-1:0] sev_result,
+    output wire                        sev_issued,
+    output wire                        sev_data_out,
+    output wire [`RRM_USEC_PORT_W-1:0] sev_deadline,
 
     // REMOVAL REQUESTS
-    input  wire       rm_valid,
-    output wire       rm_ready,
-    input  wire [8:0] rm_ctx,
-    input  wire [3:0] rm_gen,
+    input  wire                  rm_valid,
+    output wire                  rm_ready,
+    input  wire [`RRM_CTX_W-1:0] rm_ctx,
+    input  wire [`RRM_GEN_W-1:0] rm_gen,
 
     // OP REQUESTS
-    output wire         opq_valid,
-    input  wire         opq_ready,
-    output wire [  8:0] opq_ctx,
-    output wire [  3:0] opq_gen,
-    output wire [  3:0] opq_seq,
-    output wire [  2:0] opq_type,
-    output wire [  6:0] opq_die,
-    output wire [  1:0] opq_pt,
-    output wire         opq_bank,
-    output wire [  5:0] opq_step,
-    output wire [104:0] opq_offsets,
-    output wire [  3:0] opq_mask,
-    output wire [  3:0] opq_syn_mask,
-    output wire         opq_soft,
-    output wire [  2:0] opq_slot,
-    output wire [  3:0] opq_slot_gen,
-    output wire [  2:0] opq_sense,
-    output wire [ 15:0] opq_deadline,
+    output wire                        opq_valid,
+    input  wire                        opq_ready,
+    output wire [      `RRM_CTX_W-1:0] opq_ctx,
+    output wire [      `RRM_GEN_W-1:0] opq_gen,
+    output wire [      `RRM_SEQ_W-1:0] opq_seq,
+    output wire [  `RRM_OP_TYPE_W-1:0] opq_type,
+    output wire [      `RRM_DIE_W-1:0] opq_die,
+    output wire [       `RRM_PT_W-1:0] opq_pt,
+    output wire                        opq_bank,
+    output wire [     `RRM_STEP_W-1:0] opq_step,
+    output wire [  `RRM_OFFSETS_W-1:0] opq_offsets,
+    output wire [   `RRM_CW_COUNT-1:0] opq_mask,
+    output wire [   `RRM_CW_COUNT-1:0] opq_syn_mask,
+    output wire                        opq_soft,
+    output wire [     `RRM_SLOT_W-1:0] opq_slot,
+    output wire [  `RRM_SLOTGEN_W-1:0] opq_slot_gen,
+    output wire [    `RRM_SENSE_W-1:0] opq_sense,
+    output wire [`RRM_USEC_PORT_W-1:0] opq_deadline,
 
     // OP SENT AND DRAIN TIME OF THE COMMAND BUILDER
-    input wire       op_sent_valid,
-    input wire [6:0] op_sent_die,
-    input wire [2:0] cmd_drain,
+    input wire                    op_sent_valid,
+    input wire [  `RRM_DIE_W-1:0] op_sent_die,
+    input wire [`RRM_DRAIN_W-1:0] cmd_drain,
 
     // OP STATUS
-    input  wire         s_opst_tvalid,
-    output wire         s_opst_tready,
-    input  wire [127:0] s_opst_tdata,
+    input  wire                   s_opst_tvalid,
+    output wire                   s_opst_tready,
+    input  wire [`RRM_OPST_W-1:0] s_opst_tdata,
 
     // DIE COMMANDS
-    input wire       die_cmd_valid,
-    input wire [6:0] die_cmd_die,
-    input wire [1:0] die_cmd_op,
+    input wire                      die_cmd_valid,
+    input wire [    `RRM_DIE_W-1:0] die_cmd_die,
+    input wire [`RRM_DIE_CMD_W-1:0] die_cmd_op,
 
     // TABLE WRITES
-    input wire        tbl_wr_valid,
-    input wire        tbl_wr_bank,
-    input wire [15:0] tbl_wr_addr,
-    input wire [31:0] tbl_wr_data,
+    input wire                       tbl_wr_valid,
+    input wire                       tbl_wr_bank,
+    input wire [`RRM_APB_ADDR_W-1:0] tbl_wr_addr,
+    input wire [`RRM_APB_DATA_W-1:0] tbl_wr_data,
 
     // CONFIGURATION AND TIME
-    input wire [ 7:0] cfg_host_burst,
-    input wire [ 7:0] cfg_first_age,
-    input wire [15:0] cfg_op_timeout,
-    input wire [15:0] cfg_dec_deadline,
-    input wire        cfg_auto_restore,
-    input wire        active_bank,
-    input wire        usec_tick,
-    input wire [19:0] usec_now,
+    input wire [`RRM_HOST_BURST_W-1:0] cfg_host_burst,
+    input wire [ `RRM_FIRST_AGE_W-1:0] cfg_first_age,
+    input wire [`RRM_OP_TIMEOUT_W-1:0] cfg_op_timeout,
+    input wire [ `RRM_USEC_PORT_W-1:0] cfg_dec_deadline,
+    input wire                         cfg_auto_restore,
+    input wire                         active_bank,
+    input wire                         usec_tick,
+    input wire [      `RRM_USEC_W-1:0] usec_now,
 
     // EVENT COUNTS
     output wire cnt_stale_status,
@@ -157,7 +159,7 @@ module rrm_die_sched #(
   // Queues
   wire [                 DIE_COUNT-1:0] host_valid;
   wire [                 DIE_COUNT-1:0] bg_valid;
-  wire [                 RRM_CTX_W-1:0] pop_ctx;
+  wire [       DIE_COUNT*RRM_CTX_W-1:0] die_head;
   wire [                 DIE_IDX_W-1:0] accept_die;
   wire                                  look_queued;
   wire [                 DIE_IDX_W-1:0] look_die;
@@ -175,19 +177,20 @@ module rrm_die_sched #(
   wire [                 DIE_COUNT-1:0] burst_full;
   wire [                 DIE_COUNT-1:0] phase_state;
   wire [                 DIE_COUNT-1:0] nonzero_known;
-  wire [                 RRM_CTX_W-1:0] pick_own_ctx;
+  wire [       DIE_COUNT*RRM_CTX_W-1:0] own_ctx;
   wire                                  look_own;
   wire                                  look_own_restore;
   wire [                 RRM_CTX_W-1:0] look_own_ctx;
 
   // Pick and issue
   wire                                  pick_fire;
-  wire [                 DIE_IDX_W-1:0] pick_die;
-  wire                                  pick_new;
-  wire                                  pick_restore;
-  wire                                  pick_drain;
-  wire                                  pick_bg;
+  wire [                 DIE_COUNT-1:0] pick_grant;
+  wire [                 DIE_COUNT-1:0] pick_bg_select;
+  wire [                 DIE_COUNT-1:0] pick_new_select;
+  wire [                 DIE_COUNT-1:0] pick_restore_select;
+  wire [                 DIE_COUNT-1:0] pick_drain_select;
   wire                                  pop_valid;
+  wire [                 DIE_COUNT-1:0] pop_busy;
   wire                                  issue_valid;
   wire [                 DIE_IDX_W-1:0] issue_die;
   wire [                 RRM_CTX_W-1:0] issue_ctx;
@@ -236,7 +239,9 @@ module rrm_die_sched #(
   wire                                  rm_moved;
   wire                                  rm_answer;
   wire                                  rm_stage_done;
-  wire [                 DIE_COUNT-1:0] rm_block;
+  reg  [                 DIE_COUNT-1:0] rm_block_reg;
+  wire                                  rm_stage_valid_next;
+  wire [                 DIE_IDX_W-1:0] rm_stage_die_next;
   wire                                  pend_set_valid;
   wire                                  drop_valid;
   wire [                 RRM_CTX_W-1:0] drop_ctx;
@@ -337,29 +342,30 @@ module rrm_die_sched #(
       .DIE_COUNT(DIE_COUNT),
       .CTX_TOTAL(CTX_TOTAL)
   ) u_queue (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .enq_valid   (enq_valid),
-      .enq_ctx     (enq_ctx),
-      .enq_die     (enq_die),
-      .enq_bg      (enq_bg),
-      .enq_gen     (enq_gen),
-      .enq_step    (enq_step),
-      .pop_valid   (pop_valid),
-      .pop_die     (pick_die),
-      .pop_bg      (pick_bg),
-      .pop_ctx     (pop_ctx),
-      .unlink_valid(rm_stage_done && rm_found),
-      .unlink_ctx  (rm_stage_ctx_reg),
-      .accept_ctx  (rm_ctx),
-      .accept_die  (accept_die),
-      .look_ctx    (rm_stage_ctx_reg),
-      .look_queued (look_queued),
-      .look_die    (look_die),
-      .look_gen    (look_gen),
-      .look_step   (look_step),
-      .host_valid  (host_valid),
-      .bg_valid    (bg_valid)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .enq_valid    (enq_valid),
+      .enq_ctx      (enq_ctx),
+      .enq_die      (enq_die),
+      .enq_bg       (enq_bg),
+      .enq_gen      (enq_gen),
+      .enq_step     (enq_step),
+      .pop_valid    (pop_valid),
+      .pop_grant    (pick_grant),
+      .pop_bg_select(pick_bg_select),
+      .die_head     (die_head),
+      .pop_busy     (pop_busy),
+      .unlink_valid (rm_stage_done && rm_found),
+      .unlink_ctx   (rm_stage_ctx_reg),
+      .accept_ctx   (rm_ctx),
+      .accept_die   (accept_die),
+      .look_ctx     (rm_stage_ctx_reg),
+      .look_queued  (look_queued),
+      .look_die     (look_die),
+      .look_gen     (look_gen),
+      .look_step    (look_step),
+      .host_valid   (host_valid),
+      .bg_valid     (bg_valid)
   );
 
   // PICKER, ISSUE AND OP REQUESTS
@@ -368,110 +374,110 @@ module rrm_die_sched #(
       .DIE_COUNT(DIE_COUNT),
       .CTX_TOTAL(CTX_TOTAL)
   ) u_pick (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .desc_wr_valid     (desc_wr_valid),
-      .desc_wr_ctx       (desc_wr_ctx),
-      .desc_wr_bank      (desc_wr_data[RRM_DSC_BANK_BIT]),
-      .tbl_wr_valid      (tbl_wr_valid),
-      .tbl_wr_bank       (tbl_wr_bank),
-      .tbl_wr_addr       (tbl_wr_addr),
-      .tbl_wr_data       (tbl_wr_data),
-      .enq_valid         (enq_valid),
-      .enq_ctx           (enq_ctx),
-      .enq_gen           (enq_gen),
-      .enq_step          (enq_step),
-      .enq_pt            (enq_pt),
-      .enq_offsets       (enq_offsets),
-      .enq_mask          (enq_mask),
-      .enq_syn_mask      (enq_syn_mask),
-      .enq_soft          (enq_soft),
-      .enq_senses        (enq_senses),
-      .enq_slots         (enq_slots),
-      .enq_slot_gens     (enq_slot_gens),
-      .own_state         (own_state),
-      .pipe_state        (pipe_state),
-      .wait_state        (wait_state),
-      .out_of_service    (out_of_service),
-      .taint_state       (taint_state),
-      .fresh_state       (fresh_state),
-      .restore_request   (restore_request),
-      .burst_full        (burst_full),
-      .phase_state       (phase_state),
-      .nonzero_known     (nonzero_known),
-      .host_valid        (host_valid),
-      .bg_valid          (bg_valid),
-      .rm_block          (rm_block),
-      .pick_fire         (pick_fire),
-      .pick_die          (pick_die),
-      .pick_new          (pick_new),
-      .pick_restore      (pick_restore),
-      .pick_drain        (pick_drain),
-      .pick_bg           (pick_bg),
-      .pop_valid         (pop_valid),
-      .pop_ctx           (pop_ctx),
-      .pick_own_ctx      (pick_own_ctx),
-      .issue_valid       (issue_valid),
-      .issue_die         (issue_die),
-      .issue_ctx         (issue_ctx),
-      .issue_restore     (issue_restore),
-      .issue_is_job      (issue_is_job),
-      .issue_done        (issue_done),
-      .issue_op_fire     (issue_op_fire),
-      .issue_release     (issue_release),
-      .issue_type        (issue_type),
-      .issue_gen         (issue_gen),
-      .issue_step        (issue_step),
-      .issue_soft        (issue_soft),
-      .issue_mask        (issue_mask),
-      .issue_senses      (issue_senses),
-      .issue_seq         (issue_seq),
-      .issue_deadline    (issue_deadline),
-      .issue_level_mask  (issue_level_mask),
-      .issue_offsets     (issue_offsets),
-      .issue_die_sense   (issue_die_sense),
-      .issue_die_codeword(issue_die_codeword),
-      .issue_die_seq     (issue_die_seq),
-      .issue_die_deadline(issue_die_deadline),
-      .issue_die_data_out(issue_die_data_out),
-      .issue_die_issued  (issue_die_issued),
-      .issue_match       (issue_match),
-      .issue_set_valid   (issue_set_valid),
-      .issue_set_mask    (issue_set_mask),
-      .issue_set_offsets (issue_set_offsets),
-      .issue_ev_valid    (issue_ev_valid),
-      .issue_ev_grant    (issue_ev_grant),
-      .issue_ev_ctx      (issue_ev_ctx),
-      .issue_ev_gen      (issue_ev_gen),
-      .issue_ev_step     (issue_ev_step),
-      .issue_ev_deadline (issue_ev_deadline),
-      .issue_ev_data_out (issue_ev_data_out),
-      .issue_ev_issued   (issue_ev_issued),
-      .issue_ev_result   (issue_ev_result),
-      .opq_valid         (opq_valid),
-      .opq_ready         (opq_ready),
-      .opq_ctx           (opq_ctx),
-      .opq_gen           (opq_gen),
-      .opq_seq           (opq_seq),
-      .opq_type          (opq_type),
-      .opq_die           (opq_die),
-      .opq_pt            (opq_pt),
-      .opq_bank          (opq_bank),
-      .opq_step          (opq_step),
-      .opq_offsets       (opq_offsets),
-      .opq_mask          (opq_mask),
-      .opq_syn_mask      (opq_syn_mask),
-      .opq_soft          (opq_soft),
-      .opq_slot          (opq_slot),
-      .opq_slot_gen      (opq_slot_gen),
-      .opq_sense         (opq_sense),
-      .opq_deadline      (opq_deadline),
-      .cmd_drain         (cmd_drain),
-      .active_bank       (active_bank),
-      .cfg_first_age     (cfg_first_age),
-      .cfg_dec_deadline  (cfg_dec_deadline),
-      .cfg_auto_restore  (cfg_auto_restore),
-      .usec_low          (usec_now[RRM_USEC_PORT_W-1:0])
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .desc_wr_valid      (desc_wr_valid),
+      .desc_wr_ctx        (desc_wr_ctx),
+      .desc_wr_bank       (desc_wr_data[RRM_DSC_BANK_BIT]),
+      .tbl_wr_valid       (tbl_wr_valid),
+      .tbl_wr_bank        (tbl_wr_bank),
+      .tbl_wr_addr        (tbl_wr_addr),
+      .tbl_wr_data        (tbl_wr_data),
+      .enq_valid          (enq_valid),
+      .enq_ctx            (enq_ctx),
+      .enq_gen            (enq_gen),
+      .enq_step           (enq_step),
+      .enq_pt             (enq_pt),
+      .enq_offsets        (enq_offsets),
+      .enq_mask           (enq_mask),
+      .enq_syn_mask       (enq_syn_mask),
+      .enq_soft           (enq_soft),
+      .enq_senses         (enq_senses),
+      .enq_slots          (enq_slots),
+      .enq_slot_gens      (enq_slot_gens),
+      .own_state          (own_state),
+      .pipe_state         (pipe_state),
+      .wait_state         (wait_state),
+      .out_of_service     (out_of_service),
+      .taint_state        (taint_state),
+      .fresh_state        (fresh_state),
+      .restore_request    (restore_request),
+      .burst_full         (burst_full),
+      .phase_state        (phase_state),
+      .nonzero_known      (nonzero_known),
+      .host_valid         (host_valid),
+      .bg_valid           (bg_valid),
+      .rm_block           (rm_block_reg),
+      .pick_fire          (pick_fire),
+      .pick_grant         (pick_grant),
+      .pick_bg_select     (pick_bg_select),
+      .pick_new_select    (pick_new_select),
+      .pick_restore_select(pick_restore_select),
+      .pick_drain_select  (pick_drain_select),
+      .pop_valid          (pop_valid),
+      .die_head           (die_head),
+      .own_ctx            (own_ctx),
+      .issue_valid        (issue_valid),
+      .issue_die          (issue_die),
+      .issue_ctx          (issue_ctx),
+      .issue_restore      (issue_restore),
+      .issue_is_job       (issue_is_job),
+      .issue_done         (issue_done),
+      .issue_op_fire      (issue_op_fire),
+      .issue_release      (issue_release),
+      .issue_type         (issue_type),
+      .issue_gen          (issue_gen),
+      .issue_step         (issue_step),
+      .issue_soft         (issue_soft),
+      .issue_mask         (issue_mask),
+      .issue_senses       (issue_senses),
+      .issue_seq          (issue_seq),
+      .issue_deadline     (issue_deadline),
+      .issue_level_mask   (issue_level_mask),
+      .issue_offsets      (issue_offsets),
+      .issue_die_sense    (issue_die_sense),
+      .issue_die_codeword (issue_die_codeword),
+      .issue_die_seq      (issue_die_seq),
+      .issue_die_deadline (issue_die_deadline),
+      .issue_die_data_out (issue_die_data_out),
+      .issue_die_issued   (issue_die_issued),
+      .issue_match        (issue_match),
+      .issue_set_valid    (issue_set_valid),
+      .issue_set_mask     (issue_set_mask),
+      .issue_set_offsets  (issue_set_offsets),
+      .issue_ev_valid     (issue_ev_valid),
+      .issue_ev_grant     (issue_ev_grant),
+      .issue_ev_ctx       (issue_ev_ctx),
+      .issue_ev_gen       (issue_ev_gen),
+      .issue_ev_step      (issue_ev_step),
+      .issue_ev_deadline  (issue_ev_deadline),
+      .issue_ev_data_out  (issue_ev_data_out),
+      .issue_ev_issued    (issue_ev_issued),
+      .issue_ev_result    (issue_ev_result),
+      .opq_valid          (opq_valid),
+      .opq_ready          (opq_ready),
+      .opq_ctx            (opq_ctx),
+      .opq_gen            (opq_gen),
+      .opq_seq            (opq_seq),
+      .opq_type           (opq_type),
+      .opq_die            (opq_die),
+      .opq_pt             (opq_pt),
+      .opq_bank           (opq_bank),
+      .opq_step           (opq_step),
+      .opq_offsets        (opq_offsets),
+      .opq_mask           (opq_mask),
+      .opq_syn_mask       (opq_syn_mask),
+      .opq_soft           (opq_soft),
+      .opq_slot           (opq_slot),
+      .opq_slot_gen       (opq_slot_gen),
+      .opq_sense          (opq_sense),
+      .opq_deadline       (opq_deadline),
+      .cmd_drain          (cmd_drain),
+      .active_bank        (active_bank),
+      .cfg_first_age      (cfg_first_age),
+      .cfg_dec_deadline   (cfg_dec_deadline),
+      .cfg_auto_restore   (cfg_auto_restore),
+      .usec_low           (usec_now[RRM_USEC_PORT_W-1:0])
   );
 
   // DIE STATE, STATUS INTAKE AND OP TIMERS
@@ -479,89 +485,89 @@ module rrm_die_sched #(
   rrm_die_state #(
       .DIE_COUNT(DIE_COUNT)
   ) u_state (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .pick_fire         (pick_fire),
-      .pick_die          (pick_die),
-      .pick_new          (pick_new),
-      .pick_restore      (pick_restore),
-      .pick_drain        (pick_drain),
-      .pick_bg           (pick_bg),
-      .pop_ctx           (pop_ctx),
-      .pick_own_ctx      (pick_own_ctx),
-      .issue_done        (issue_done),
-      .issue_op_fire     (issue_op_fire),
-      .issue_release     (issue_release),
-      .issue_die         (issue_die),
-      .issue_ctx         (issue_ctx),
-      .issue_restore     (issue_restore),
-      .issue_is_job      (issue_is_job),
-      .issue_type        (issue_type),
-      .issue_gen         (issue_gen),
-      .issue_step        (issue_step),
-      .issue_soft        (issue_soft),
-      .issue_mask        (issue_mask),
-      .issue_senses      (issue_senses),
-      .issue_seq         (issue_seq),
-      .issue_deadline    (issue_deadline),
-      .issue_set_mask    (issue_set_mask),
-      .issue_die_sense   (issue_die_sense),
-      .issue_die_codeword(issue_die_codeword),
-      .issue_die_seq     (issue_die_seq),
-      .issue_die_deadline(issue_die_deadline),
-      .issue_die_data_out(issue_die_data_out),
-      .issue_die_issued  (issue_die_issued),
-      .opq_valid         (opq_valid),
-      .opq_ready         (opq_ready),
-      .opq_die           (opq_die),
-      .op_sent_valid     (op_sent_valid),
-      .op_sent_die       (op_sent_die),
-      .enq_first         (enq_first),
-      .enq_die           (enq_die),
-      .bg_valid          (bg_valid),
-      .s_opst_tvalid     (s_opst_tvalid),
-      .s_opst_tready     (s_opst_tready),
-      .s_opst_tdata      (s_opst_tdata),
-      .die_cmd_valid     (die_cmd_valid),
-      .die_cmd_die       (die_cmd_die),
-      .die_cmd_op        (die_cmd_op),
-      .own_state         (own_state),
-      .pipe_state        (pipe_state),
-      .wait_state        (wait_state),
-      .out_of_service    (out_of_service),
-      .taint_state       (taint_state),
-      .fresh_state       (fresh_state),
-      .restore_request   (restore_request),
-      .burst_full        (burst_full),
-      .phase_state       (phase_state),
-      .look_die          (look_die),
-      .look_own          (look_own),
-      .look_own_restore  (look_own_restore),
-      .look_own_ctx      (look_own_ctx),
-      .track_ok_valid    (track_ok_valid),
-      .track_error_valid (track_error_valid),
-      .status_die        (status_die),
-      .status_set_mask   (status_set_mask),
-      .sweep_fire        (sweep_fire),
-      .sweep_die         (sweep_die),
-      .command_invalidate(command_invalidate),
-      .command_die       (command_die),
-      .ev_room           (ev_in_ready),
-      .die_ev_valid      (die_ev_valid),
-      .die_ev_ctx        (die_ev_ctx),
-      .die_ev_gen        (die_ev_gen),
-      .die_ev_step       (die_ev_step),
-      .die_ev_deadline   (die_ev_deadline),
-      .die_ev_data_out   (die_ev_data_out),
-      .die_ev_issued     (die_ev_issued),
-      .die_ev_result     (die_ev_result),
-      .cfg_host_burst    (cfg_host_burst),
-      .cfg_op_timeout    (cfg_op_timeout),
-      .usec_now          (usec_now),
-      .cnt_stale_status  (cnt_stale_status),
-      .cnt_corrupt_status(cnt_corrupt_status),
-      .cnt_op_timeout    (cnt_op_timeout),
-      .cnt_op_error      (cnt_op_error)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .pick_fire          (pick_fire),
+      .pick_grant         (pick_grant),
+      .pick_new_select    (pick_new_select),
+      .pick_restore_select(pick_restore_select),
+      .pick_drain_select  (pick_drain_select),
+      .pick_bg_select     (pick_bg_select),
+      .die_head           (die_head),
+      .own_ctx            (own_ctx),
+      .issue_done         (issue_done),
+      .issue_op_fire      (issue_op_fire),
+      .issue_release      (issue_release),
+      .issue_die          (issue_die),
+      .issue_ctx          (issue_ctx),
+      .issue_restore      (issue_restore),
+      .issue_is_job       (issue_is_job),
+      .issue_type         (issue_type),
+      .issue_gen          (issue_gen),
+      .issue_step         (issue_step),
+      .issue_soft         (issue_soft),
+      .issue_mask         (issue_mask),
+      .issue_senses       (issue_senses),
+      .issue_seq          (issue_seq),
+      .issue_deadline     (issue_deadline),
+      .issue_set_mask     (issue_set_mask),
+      .issue_die_sense    (issue_die_sense),
+      .issue_die_codeword (issue_die_codeword),
+      .issue_die_seq      (issue_die_seq),
+      .issue_die_deadline (issue_die_deadline),
+      .issue_die_data_out (issue_die_data_out),
+      .issue_die_issued   (issue_die_issued),
+      .opq_valid          (opq_valid),
+      .opq_ready          (opq_ready),
+      .opq_die            (opq_die),
+      .op_sent_valid      (op_sent_valid),
+      .op_sent_die        (op_sent_die),
+      .enq_first          (enq_first),
+      .enq_die            (enq_die),
+      .bg_valid           (bg_valid),
+      .s_opst_tvalid      (s_opst_tvalid),
+      .s_opst_tready      (s_opst_tready),
+      .s_opst_tdata       (s_opst_tdata),
+      .die_cmd_valid      (die_cmd_valid),
+      .die_cmd_die        (die_cmd_die),
+      .die_cmd_op         (die_cmd_op),
+      .own_state          (own_state),
+      .pipe_state         (pipe_state),
+      .wait_state         (wait_state),
+      .out_of_service     (out_of_service),
+      .taint_state        (taint_state),
+      .fresh_state        (fresh_state),
+      .restore_request    (restore_request),
+      .burst_full         (burst_full),
+      .phase_state        (phase_state),
+      .look_die           (look_die),
+      .look_own           (look_own),
+      .look_own_restore   (look_own_restore),
+      .look_own_ctx       (look_own_ctx),
+      .track_ok_valid     (track_ok_valid),
+      .track_error_valid  (track_error_valid),
+      .status_die         (status_die),
+      .status_set_mask    (status_set_mask),
+      .sweep_fire         (sweep_fire),
+      .sweep_die          (sweep_die),
+      .command_invalidate (command_invalidate),
+      .command_die        (command_die),
+      .ev_room            (ev_in_ready),
+      .die_ev_valid       (die_ev_valid),
+      .die_ev_ctx         (die_ev_ctx),
+      .die_ev_gen         (die_ev_gen),
+      .die_ev_step        (die_ev_step),
+      .die_ev_deadline    (die_ev_deadline),
+      .die_ev_data_out    (die_ev_data_out),
+      .die_ev_issued      (die_ev_issued),
+      .die_ev_result      (die_ev_result),
+      .cfg_host_burst     (cfg_host_burst),
+      .cfg_op_timeout     (cfg_op_timeout),
+      .usec_now           (usec_now),
+      .cnt_stale_status   (cnt_stale_status),
+      .cnt_corrupt_status (cnt_corrupt_status),
+      .cnt_op_timeout     (cnt_op_timeout),
+      .cnt_op_error       (cnt_op_error)
   );
 
   // TRACKER
@@ -597,9 +603,12 @@ module rrm_die_sched #(
   // so the removal is left pending at the enqueue slot and answered when the
   // step arrives. A job enqueued in the cycle its removal was accepted may sit
   // on another die than the one blocked, and the stage then retries on that die.
+  // A stage whose die was picked in the cycle of the accept waits one cycle for
+  // the queue head to move, because an unlink must not meet that move.
   wire rm_queued;
   wire rm_owner;
   wire rm_in_issue;
+  wire rm_hold;
 
   assign rm_ready = !rm_stage_valid_reg || rm_stage_done;
   assign rm_queued = look_queued && (look_gen == rm_stage_gen_reg);
@@ -608,15 +617,20 @@ module rrm_die_sched #(
   assign rm_owner = look_own && !look_own_restore && (look_own_ctx == rm_stage_ctx_reg);
   assign rm_in_issue = issue_valid && !issue_restore && (issue_ctx == rm_stage_ctx_reg);
   assign rm_answer = rm_found || (!rm_moved && (rm_owner || rm_in_issue));
-  assign rm_ev_valid = rm_stage_valid_reg && rm_answer;
-  assign rm_stage_done = rm_stage_valid_reg && (rm_answer ? rm_ev_grant : !rm_moved);
-  assign pend_set_valid = rm_stage_valid_reg && !rm_answer && !rm_moved;
+  assign rm_hold = |(pop_busy & rm_block_reg);
+  assign rm_ev_valid = rm_stage_valid_reg && !rm_hold && rm_answer;
+  assign rm_stage_done = rm_stage_valid_reg && !rm_hold && (rm_answer ? rm_ev_grant : !rm_moved);
+  assign pend_set_valid = rm_stage_valid_reg && !rm_hold && !rm_answer && !rm_moved;
+
+  assign rm_stage_valid_next = rm_ready ? rm_valid : rm_stage_valid_reg;
+  assign rm_stage_die_next = (rm_valid && rm_ready) ? accept_die :
+      (rm_stage_valid_reg && !rm_hold && rm_moved) ? look_die : rm_stage_die_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       rm_stage_valid_reg <= 1'b0;
-    end else if (rm_ready) begin
-      rm_stage_valid_reg <= rm_valid;
+    end else begin
+      rm_stage_valid_reg <= rm_stage_valid_next;
     end
   end
 
@@ -624,10 +638,8 @@ module rrm_die_sched #(
     if (rm_valid && rm_ready) begin
       rm_stage_ctx_reg <= rm_ctx;
       rm_stage_gen_reg <= rm_gen;
-      rm_stage_die_reg <= accept_die;
-    end else if (rm_stage_valid_reg && rm_moved) begin
-      rm_stage_die_reg <= look_die;
     end
+    rm_stage_die_reg <= rm_stage_die_next;
   end
 
   // Answer for a step dropped at the enqueue slot
@@ -649,10 +661,19 @@ module rrm_die_sched #(
     end
   end
 
+  // The die of the removal stage is blocked at the picker. The block is decoded
+  // from the next state of the stage and registered, so the picker reads one
+  // flop per die instead of a compare on the wide die register.
   genvar die;
   generate
     for (die = 0; die < DIE_COUNT; die = die + 1) begin : g_rm_block
-      assign rm_block[die] = rm_stage_valid_reg && (rm_stage_die_reg == die);
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          rm_block_reg[die] <= 1'b0;
+        end else begin
+          rm_block_reg[die] <= rm_stage_valid_next && (rm_stage_die_next == die);
+        end
+      end
     end
   endgenerate
 

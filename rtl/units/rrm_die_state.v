@@ -1,4 +1,6 @@
 // Per-die state of the die scheduler: ownership, op record, status intake, op timers and die commands.
+`include "rrm_widths.vh"
+
 module rrm_die_state #(
     parameter integer DIE_COUNT = 128,
     parameter integer DIE_IDX_W = (DIE_COUNT > 1) ? $clog2(DIE_COUNT) : 1
@@ -7,47 +9,47 @@ module rrm_die_state #(
     input wire rst_n,
 
     // PICK
-    input  wire                 pick_fire,
-    input  wire [DIE_IDX_W-1:0] pick_die,
-    input  wire                 pick_new,
-    input  wire                 pick_restore,
-    input  wire                 pick_drain,
-    input  wire                 pick_bg,
-    input  wire [          8:0] pop_ctx,
-    output wire [          8:0] pick_own_ctx,
+    input  wire                            pick_fire,
+    input  wire [           DIE_COUNT-1:0] pick_grant,
+    input  wire [           DIE_COUNT-1:0] pick_new_select,
+    input  wire [           DIE_COUNT-1:0] pick_restore_select,
+    input  wire [           DIE_COUNT-1:0] pick_drain_select,
+    input  wire [           DIE_COUNT-1:0] pick_bg_select,
+    input  wire [DIE_COUNT*`RRM_CTX_W-1:0] die_head,
+    output wire [DIE_COUNT*`RRM_CTX_W-1:0] own_ctx,
 
     // ISSUE
-    input wire                 issue_done,
-    input wire                 issue_op_fire,
-    input wire                 issue_release,
-    input wire [DIE_IDX_W-1:0] issue_die,
-    input wire [          8:0] issue_ctx,
-    input wire                 issue_restore,
-    input wire                 issue_is_job,
-    input wire [          2:0] issue_type,
-    input wire [          3:0] issue_gen,
-    input wire [          5:0] issue_step,
-    input wire                 issue_soft,
-    input wire [          3:0] issue_mask,
-    input wire [          2:0] issue_senses,
-    input wire [          3:0] issue_seq,
-    input wire [         15:0] issue_deadline,
-    input wire [         14:0] issue_set_mask,
+    input wire                        issue_done,
+    input wire                        issue_op_fire,
+    input wire                        issue_release,
+    input wire [       DIE_IDX_W-1:0] issue_die,
+    input wire [      `RRM_CTX_W-1:0] issue_ctx,
+    input wire                        issue_restore,
+    input wire                        issue_is_job,
+    input wire [  `RRM_OP_TYPE_W-1:0] issue_type,
+    input wire [      `RRM_GEN_W-1:0] issue_gen,
+    input wire [     `RRM_STEP_W-1:0] issue_step,
+    input wire                        issue_soft,
+    input wire [   `RRM_CW_COUNT-1:0] issue_mask,
+    input wire [    `RRM_SENSE_W-1:0] issue_senses,
+    input wire [      `RRM_SEQ_W-1:0] issue_seq,
+    input wire [`RRM_USEC_PORT_W-1:0] issue_deadline,
+    input wire [     `RRM_LEVELS-1:0] issue_set_mask,
 
     // RECORD OF THE ISSUE DIE
-    output wire [ 2:0] issue_die_sense,
-    output wire [ 1:0] issue_die_codeword,
-    output wire [ 3:0] issue_die_seq,
-    output wire [15:0] issue_die_deadline,
-    output wire        issue_die_data_out,
-    output wire        issue_die_issued,
+    output wire [    `RRM_SENSE_W-1:0] issue_die_sense,
+    output wire [   `RRM_CW_IDX_W-1:0] issue_die_codeword,
+    output wire [      `RRM_SEQ_W-1:0] issue_die_seq,
+    output wire [`RRM_USEC_PORT_W-1:0] issue_die_deadline,
+    output wire                        issue_die_data_out,
+    output wire                        issue_die_issued,
 
     // OP REQUEST HANDSHAKE AND OP SENT
-    input wire       opq_valid,
-    input wire       opq_ready,
-    input wire [6:0] opq_die,
-    input wire       op_sent_valid,
-    input wire [6:0] op_sent_die,
+    input wire                  opq_valid,
+    input wire                  opq_ready,
+    input wire [`RRM_DIE_W-1:0] opq_die,
+    input wire                  op_sent_valid,
+    input wire [`RRM_DIE_W-1:0] op_sent_die,
 
     // FIRST STEPS AND QUEUES
     input wire                 enq_first,
@@ -55,14 +57,14 @@ module rrm_die_state #(
     input wire [DIE_COUNT-1:0] bg_valid,
 
     // OP STATUS
-    input  wire         s_opst_tvalid,
-    output wire         s_opst_tready,
-    input  wire [127:0] s_opst_tdata,
+    input  wire                   s_opst_tvalid,
+    output wire                   s_opst_tready,
+    input  wire [`RRM_OPST_W-1:0] s_opst_tdata,
 
     // DIE COMMANDS
-    input wire       die_cmd_valid,
-    input wire [6:0] die_cmd_die,
-    input wire [1:0] die_cmd_op,
+    input wire                      die_cmd_valid,
+    input wire [    `RRM_DIE_W-1:0] die_cmd_die,
+    input wire [`RRM_DIE_CMD_W-1:0] die_cmd_op,
 
     // DIE STATE
     output wire [DIE_COUNT-1:0] own_state,
@@ -76,36 +78,36 @@ module rrm_die_state #(
     output wire [DIE_COUNT-1:0] phase_state,
 
     // OWNER OF THE DIE IN THE REMOVAL STAGE
-    input  wire [DIE_IDX_W-1:0] look_die,
-    output wire                 look_own,
-    output wire                 look_own_restore,
-    output wire [          8:0] look_own_ctx,
+    input  wire [ DIE_IDX_W-1:0] look_die,
+    output wire                  look_own,
+    output wire                  look_own_restore,
+    output wire [`RRM_CTX_W-1:0] look_own_ctx,
 
     // TRACKER UPDATES
-    output wire                 track_ok_valid,
-    output wire                 track_error_valid,
-    output wire [DIE_IDX_W-1:0] status_die,
-    output wire [         14:0] status_set_mask,
-    output wire                 sweep_fire,
-    output wire [DIE_IDX_W-1:0] sweep_die,
-    output wire                 command_invalidate,
-    output wire [DIE_IDX_W-1:0] command_die,
+    output wire                   track_ok_valid,
+    output wire                   track_error_valid,
+    output wire [  DIE_IDX_W-1:0] status_die,
+    output wire [`RRM_LEVELS-1:0] status_set_mask,
+    output wire                   sweep_fire,
+    output wire [  DIE_IDX_W-1:0] sweep_die,
+    output wire                   command_invalidate,
+    output wire [  DIE_IDX_W-1:0] command_die,
 
     // DIE EVENTS
-    input  wire        ev_room,
-    output wire        die_ev_valid,
-    output wire [ 8:0] die_ev_ctx,
-    output wire [ 3:0] die_ev_gen,
-    output wire [ 5:0] die_ev_step,
-    output wire [15:0] die_ev_deadline,
-    output wire        die_ev_data_out,
-    output wire        die_ev_issued,
-    output wire [ 2:0] die_ev_result,
+    input  wire                        ev_room,
+    output wire                        die_ev_valid,
+    output wire [      `RRM_CTX_W-1:0] die_ev_ctx,
+    output wire [      `RRM_GEN_W-1:0] die_ev_gen,
+    output wire [     `RRM_STEP_W-1:0] die_ev_step,
+    output wire [`RRM_USEC_PORT_W-1:0] die_ev_deadline,
+    output wire                        die_ev_data_out,
+    output wire                        die_ev_issued,
+    output wire [ `RRM_STEP_RES_W-1:0] die_ev_result,
 
     // CONFIGURATION AND TIME
-    input wire [ 7:0] cfg_host_burst,
-    input wire [15:0] cfg_op_timeout,
-    input wire [19:0] usec_now,
+    input wire [`RRM_HOST_BURST_W-1:0] cfg_host_burst,
+    input wire [`RRM_OP_TIMEOUT_W-1:0] cfg_op_timeout,
+    input wire [`RRM_USEC_W-1:0] usec_now,
 
     // EVENT COUNTS
     output wire cnt_stale_status,
@@ -124,18 +126,24 @@ module rrm_die_state #(
   localparam PHASE_ACCESS = 1'b0;
   localparam PHASE_DATA_OUT = 1'b1;
 
+  // STATUS CHECK BYTE
+  localparam integer BYTE_W = `RRM_BYTE_W;
+  localparam integer CHECKED_W = RRM_OPST_CHECK_LSB;
+  localparam integer CHECKED_BYTES = CHECKED_W / BYTE_W;
+  localparam integer STATUS_KEPT_W = RRM_OPST_RESULT_LSB + RRM_OPST_RESULT_W;
+
   // CRC-8 OF THE FIRST FOUR STATUS BYTES
-  function [7:0] status_crc;
-    input [31:0] data;
+  function [BYTE_W-1:0] status_crc;
+    input [CHECKED_W-1:0] data;
     integer byte_index;
     integer bit_index;
-    reg [7:0] crc;
+    reg [BYTE_W-1:0] crc;
     begin
-      crc = 8'h00;
-      for (byte_index = 0; byte_index < 4; byte_index = byte_index + 1) begin
-        crc = crc ^ data[byte_index*8+:8];
-        for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1) begin
-          crc = crc[7] ? ((crc << 1) ^ RRM_CHECK_POLY) : (crc << 1);
+      crc = {BYTE_W{1'b0}};
+      for (byte_index = 0; byte_index < CHECKED_BYTES; byte_index = byte_index + 1) begin
+        crc = crc ^ data[byte_index*BYTE_W+:BYTE_W];
+        for (bit_index = 0; bit_index < BYTE_W; bit_index = bit_index + 1) begin
+          crc = crc[BYTE_W-1] ? ((crc << 1) ^ RRM_CHECK_POLY) : (crc << 1);
         end
       end
       status_crc = crc;
@@ -162,37 +170,37 @@ module rrm_die_state #(
   endfunction
 
   // PER-DIE STATE
-  reg  [      DIE_COUNT-1:0] own_reg;
-  reg  [      DIE_COUNT-1:0] own_restore_reg;
-  reg  [      DIE_COUNT-1:0] pipe_reg;
-  reg  [      DIE_COUNT-1:0] wait_reg;
-  reg  [      DIE_COUNT-1:0] timer_run_reg;
-  reg  [      DIE_COUNT-1:0] record_valid_reg;
-  reg  [      DIE_COUNT-1:0] out_of_service_reg;
-  reg  [      DIE_COUNT-1:0] taint_reg;
-  reg  [      DIE_COUNT-1:0] restore_req_reg;
-  reg  [      DIE_COUNT-1:0] fresh_reg;
-  reg  [      DIE_COUNT-1:0] phase_reg;
-  reg  [      DIE_COUNT-1:0] own_issued_reg;
-  reg  [      DIE_COUNT-1:0] own_data_out_reg;
-  reg  [RRM_USEC_PORT_W-1:0] own_deadline_reg   [0:DIE_COUNT-1];
-  reg  [      RRM_CTX_W-1:0] own_ctx_reg        [0:DIE_COUNT-1];
-  reg  [      RRM_GEN_W-1:0] own_gen_reg        [0:DIE_COUNT-1];
-  reg  [     RRM_STEP_W-1:0] own_step_reg       [0:DIE_COUNT-1];
-  reg  [      DIE_COUNT-1:0] own_soft_reg;
-  reg  [   RRM_CW_COUNT-1:0] own_mask_reg       [0:DIE_COUNT-1];
-  reg  [    RRM_SENSE_W-1:0] own_senses_reg     [0:DIE_COUNT-1];
-  reg  [    RRM_SENSE_W-1:0] sense_reg          [0:DIE_COUNT-1];
-  reg  [   RRM_CW_IDX_W-1:0] codeword_reg       [0:DIE_COUNT-1];
-  reg  [      RRM_SEQ_W-1:0] seq_reg            [0:DIE_COUNT-1];
-  reg  [      RRM_CTX_W-1:0] record_ctx_reg     [0:DIE_COUNT-1];
-  reg  [      RRM_GEN_W-1:0] record_gen_reg     [0:DIE_COUNT-1];
-  reg  [  RRM_OP_TYPE_W-1:0] record_type_reg    [0:DIE_COUNT-1];
-  reg  [     RRM_LEVELS-1:0] set_mask_reg       [0:DIE_COUNT-1];
-  reg  [     RRM_USEC_W-1:0] stamp_reg          [0:DIE_COUNT-1];
-  reg  [                7:0] burst_reg          [0:DIE_COUNT-1];
+  reg  [        DIE_COUNT-1:0] own_reg;
+  reg  [        DIE_COUNT-1:0] own_restore_reg;
+  reg  [        DIE_COUNT-1:0] pipe_reg;
+  reg  [        DIE_COUNT-1:0] wait_reg;
+  reg  [        DIE_COUNT-1:0] timer_run_reg;
+  reg  [        DIE_COUNT-1:0] record_valid_reg;
+  reg  [        DIE_COUNT-1:0] out_of_service_reg;
+  reg  [        DIE_COUNT-1:0] taint_reg;
+  reg  [        DIE_COUNT-1:0] restore_req_reg;
+  reg  [        DIE_COUNT-1:0] fresh_reg;
+  reg  [        DIE_COUNT-1:0] phase_reg;
+  reg  [        DIE_COUNT-1:0] own_issued_reg;
+  reg  [        DIE_COUNT-1:0] own_data_out_reg;
+  reg  [  RRM_USEC_PORT_W-1:0] own_deadline_reg   [0:DIE_COUNT-1];
+  reg  [        RRM_CTX_W-1:0] own_ctx_reg        [0:DIE_COUNT-1];
+  reg  [        RRM_GEN_W-1:0] own_gen_reg        [0:DIE_COUNT-1];
+  reg  [       RRM_STEP_W-1:0] own_step_reg       [0:DIE_COUNT-1];
+  reg  [        DIE_COUNT-1:0] own_soft_reg;
+  reg  [     RRM_CW_COUNT-1:0] own_mask_reg       [0:DIE_COUNT-1];
+  reg  [      RRM_SENSE_W-1:0] own_senses_reg     [0:DIE_COUNT-1];
+  reg  [      RRM_SENSE_W-1:0] sense_reg          [0:DIE_COUNT-1];
+  reg  [     RRM_CW_IDX_W-1:0] codeword_reg       [0:DIE_COUNT-1];
+  reg  [        RRM_SEQ_W-1:0] seq_reg            [0:DIE_COUNT-1];
+  reg  [        RRM_CTX_W-1:0] record_ctx_reg     [0:DIE_COUNT-1];
+  reg  [        RRM_GEN_W-1:0] record_gen_reg     [0:DIE_COUNT-1];
+  reg  [    RRM_OP_TYPE_W-1:0] record_type_reg    [0:DIE_COUNT-1];
+  reg  [       RRM_LEVELS-1:0] set_mask_reg       [0:DIE_COUNT-1];
+  reg  [       RRM_USEC_W-1:0] stamp_reg          [0:DIE_COUNT-1];
+  reg  [`RRM_HOST_BURST_W-1:0] burst_reg          [0:DIE_COUNT-1];
 
-  wire [      DIE_COUNT-1:0] idle;
+  wire [        DIE_COUNT-1:0] idle;
 
   assign idle = ~own_reg & ~pipe_reg & ~wait_reg;
 
@@ -213,7 +221,11 @@ module rrm_die_state #(
   endgenerate
 
   // RECORD READS
-  assign pick_own_ctx = own_ctx_reg[pick_die];
+  generate
+    for (die = 0; die < DIE_COUNT; die = die + 1) begin : g_own_ctx
+      assign own_ctx[die*RRM_CTX_W+:RRM_CTX_W] = own_ctx_reg[die];
+    end
+  endgenerate
 
   assign issue_die_sense = sense_reg[issue_die];
   assign issue_die_codeword = codeword_reg[issue_die];
@@ -229,8 +241,9 @@ module rrm_die_state #(
   // STATUS INTAKE
 
   reg                       status_valid_reg;
-  reg  [              39:0] status_data_reg;
+  reg  [ STATUS_KEPT_W-1:0] status_data_reg;
   wire                      status_die_ok;
+  reg                       status_crc_ok_reg;
   wire                      status_crc_ok;
   wire                      status_match;
   wire                      status_live;
@@ -256,18 +269,21 @@ module rrm_die_state #(
     end
   end
 
+  // The check byte is tested as the beat arrives, so the match logic starts
+  // from a register.
   always @(posedge clk) begin
     if (s_opst_tvalid) begin
-      status_data_reg <= s_opst_tdata[39:0];
+      status_data_reg <= s_opst_tdata[STATUS_KEPT_W-1:0];
+      status_crc_ok_reg <= (status_crc(
+          s_opst_tdata[CHECKED_W-1:0]
+      ) == s_opst_tdata[RRM_OPST_CHECK_LSB+:BYTE_W]);
     end
   end
 
   assign status_die = status_data_reg[RRM_OPST_DIE_LSB+:DIE_IDX_W];
   assign status_die_ok = ({1'b0, status_data_reg[RRM_OPST_DIE_LSB+:RRM_DIE_W]} < DIE_LIMIT);
   assign status_type = status_data_reg[RRM_OPST_TYPE_LSB+:RRM_OP_TYPE_W];
-  assign status_crc_ok = (status_crc(
-      status_data_reg[31:0]
-  ) == status_data_reg[RRM_OPST_CHECK_LSB+:8]);
+  assign status_crc_ok = status_crc_ok_reg;
   assign status_match = status_valid_reg && status_crc_ok && status_die_ok &&
       record_valid_reg[status_die] &&
       (record_ctx_reg[status_die] == status_data_reg[RRM_OPST_CTX_LSB+:RRM_CTX_W]) &&
@@ -414,7 +430,7 @@ module rrm_die_state #(
       wire release_hit;
       wire timer_start;
 
-      assign pick_hit = pick_fire && (pick_die == die);
+      assign pick_hit = pick_fire && pick_grant[die];
       assign issue_hit = issue_done && (issue_die == die);
       assign issue_op_hit = issue_op_fire && (issue_die == die);
       assign status_hit = status_match && (status_die == die);
@@ -445,10 +461,10 @@ module rrm_die_state #(
           sense_reg[die]          <= {RRM_SENSE_W{1'b0}};
           codeword_reg[die]       <= {RRM_CW_IDX_W{1'b0}};
           seq_reg[die]            <= {RRM_SEQ_W{1'b0}};
-          burst_reg[die]          <= 8'd0;
+          burst_reg[die]          <= {`RRM_HOST_BURST_W{1'b0}};
         end else begin
           // Ownership
-          if (pick_hit && pick_new) begin
+          if (pick_hit && pick_new_select[die]) begin
             own_reg[die]          <= 1'b1;
             own_issued_reg[die]   <= 1'b0;
             own_data_out_reg[die] <= 1'b0;
@@ -461,7 +477,7 @@ module rrm_die_state #(
           if (issue_op_hit && issue_is_job && (issue_type == RRM_OP_DATA_OUT)) begin
             own_data_out_reg[die] <= 1'b1;
           end
-          if (pick_hit && pick_restore) begin
+          if (pick_hit && pick_restore_select[die]) begin
             own_reg[die]         <= 1'b1;
             own_restore_reg[die] <= 1'b1;
           end
@@ -524,7 +540,7 @@ module rrm_die_state #(
           end
 
           // Restore request
-          if (pick_hit && pick_restore) begin
+          if (pick_hit && pick_restore_select[die]) begin
             restore_req_reg[die] <= 1'b0;
           end
           if (command_restore && (command_die == die)) begin
@@ -539,11 +555,11 @@ module rrm_die_state #(
           end
 
           // Host burst
-          if (pick_hit && (pick_new || pick_drain)) begin
-            if (pick_bg || !bg_valid[die]) begin
-              burst_reg[die] <= 8'd0;
-            end else if (burst_reg[die] != 8'hFF) begin
-              burst_reg[die] <= burst_reg[die] + 8'd1;
+          if (pick_hit && (pick_new_select[die] || pick_drain_select[die])) begin
+            if (pick_bg_select[die] || !bg_valid[die]) begin
+              burst_reg[die] <= {`RRM_HOST_BURST_W{1'b0}};
+            end else if (burst_reg[die] != {`RRM_HOST_BURST_W{1'b1}}) begin
+              burst_reg[die] <= burst_reg[die] + 1'b1;
             end
           end
         end
@@ -551,8 +567,8 @@ module rrm_die_state #(
 
       // Job and op record
       always @(posedge clk) begin
-        if (pick_hit && pick_new) begin
-          own_ctx_reg[die] <= pop_ctx;
+        if (pick_hit && pick_new_select[die]) begin
+          own_ctx_reg[die] <= die_head[die*RRM_CTX_W+:RRM_CTX_W];
         end
         if (issue_op_hit) begin
           own_gen_reg[die]     <= issue_gen;

@@ -1,4 +1,6 @@
 // Per-die read offsets of the 15 levels with a known bit each.
+`include "rrm_widths.vh"
+
 module rrm_die_track #(
     parameter integer DIE_COUNT = 128,
     parameter integer DIE_IDX_W = (DIE_COUNT > 1) ? $clog2(DIE_COUNT) : 1
@@ -7,15 +9,15 @@ module rrm_die_track #(
     input wire rst_n,
 
     // SET_OFFSETS ISSUE
-    input wire                 wr_valid,
-    input wire [DIE_IDX_W-1:0] wr_die,
-    input wire [         14:0] wr_mask,
-    input wire [        104:0] wr_offsets,
+    input wire                      wr_valid,
+    input wire [     DIE_IDX_W-1:0] wr_die,
+    input wire [   `RRM_LEVELS-1:0] wr_mask,
+    input wire [`RRM_OFFSETS_W-1:0] wr_offsets,
 
     // LEVELS CONFIRMED BY A STATUS OK
-    input wire                 ok_valid,
-    input wire [DIE_IDX_W-1:0] ok_die,
-    input wire [         14:0] ok_mask,
+    input wire                   ok_valid,
+    input wire [  DIE_IDX_W-1:0] ok_die,
+    input wire [`RRM_LEVELS-1:0] ok_mask,
 
     // WHOLE-DIE INVALIDATION
     input wire                 error_clear_valid,
@@ -26,10 +28,10 @@ module rrm_die_track #(
     input wire [DIE_IDX_W-1:0] command_clear_die,
 
     // COMPARE AT ISSUE
-    input  wire [DIE_IDX_W-1:0] cmp_die,
-    input  wire [         14:0] cmp_mask,
-    input  wire [        104:0] cmp_offsets,
-    output wire                 cmp_match,
+    input  wire [     DIE_IDX_W-1:0] cmp_die,
+    input  wire [   `RRM_LEVELS-1:0] cmp_mask,
+    input  wire [`RRM_OFFSETS_W-1:0] cmp_offsets,
+    output wire                      cmp_match,
 
     // DIES HOLDING A KNOWN NON-ZERO LEVEL
     output wire [DIE_COUNT-1:0] nonzero_known
@@ -39,7 +41,8 @@ module rrm_die_track #(
 
   wire [ DIE_COUNT-1:0] wr_hit;
   wire [ DIE_COUNT-1:0] ok_hit;
-  wire [ DIE_COUNT-1:0] clear_hit;
+  wire [ DIE_COUNT-1:0] status_clear_hit;
+  reg  [ DIE_COUNT-1:0] timeout_clear_reg;
   wire [RRM_LEVELS-1:0] level_match;
   wire [RRM_LEVELS-1:0] level_nonzero_next[0:DIE_COUNT-1];
   reg  [ DIE_COUNT-1:0] nonzero_reg;
@@ -52,9 +55,20 @@ module rrm_die_track #(
     for (die = 0; die < DIE_COUNT; die = die + 1) begin : g_die_hit
       assign wr_hit[die] = wr_valid && (wr_die == die);
       assign ok_hit[die] = ok_valid && (ok_die == die);
-      assign clear_hit[die] = (error_clear_valid && (error_clear_die == die)) ||
-                              (timeout_clear_valid && (timeout_clear_die == die)) ||
-                              (command_clear_valid && (command_clear_die == die));
+      assign status_clear_hit[die] = (error_clear_valid && (error_clear_die == die)) ||
+                                     (command_clear_valid && (command_clear_die == die));
+
+      // The timeout clear comes late in the cycle from the op timer sweep, so it
+      // is registered per die and applied to the known bits a cycle later. Until
+      // then the registered strobe masks the known bits and the non-zero flag,
+      // and every reader sees the values of an immediate clear.
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          timeout_clear_reg[die] <= 1'b0;
+        end else begin
+          timeout_clear_reg[die] <= timeout_clear_valid && (timeout_clear_die == die);
+        end
+      end
     end
   endgenerate
 
@@ -76,8 +90,8 @@ module rrm_die_track #(
           end
         end
 
-        assign known_next[die] = !clear_hit[die] && !(wr_hit[die] && wr_mask[level]) &&
-                                 (known_reg[die] || (ok_hit[die] && ok_mask[level]));
+        assign known_next[die] = !status_clear_hit[die] && !(wr_hit[die] && wr_mask[level]) &&
+            ((known_reg[die] && !timeout_clear_reg[die]) || (ok_hit[die] && ok_mask[level]));
 
         always @(posedge clk) begin
           if (!rst_n) begin
@@ -92,8 +106,10 @@ module rrm_die_track #(
             (value_reg[die] != {RRM_OFS_W{1'b0}});
       end
 
-      // A clear or confirm in the compare cycle is seen by the compare.
-      assign cmp_clear = clear_hit[cmp_die];
+      // A clear or confirm in the compare cycle is seen by the compare. A die in
+      // the issue stage never waits for an op, so the timeout clear never meets
+      // the compare, in this cycle or delayed, and is left out of it.
+      assign cmp_clear = status_clear_hit[cmp_die];
       assign cmp_known = !cmp_clear && (known_reg[cmp_die] ||
                          (ok_valid && (ok_die == cmp_die) && ok_mask[level]));
       assign level_match[level] = !cmp_mask[level] || (cmp_known &&
@@ -118,6 +134,6 @@ module rrm_die_track #(
     end
   endgenerate
 
-  assign nonzero_known = nonzero_reg;
+  assign nonzero_known = nonzero_reg & ~timeout_clear_reg;
 
 endmodule

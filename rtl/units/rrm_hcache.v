@@ -1,4 +1,6 @@
 // History cache of read offsets per die, block and zone, with block generations.
+`include "rrm_widths.vh"
+
 module rrm_hcache #(
     parameter integer CACHE_SETS = 1024
 ) (
@@ -6,44 +8,44 @@ module rrm_hcache #(
     input wire rst_n,
 
     // LOOKUP REQUEST
-    input wire        lookup_valid,
-    input wire [ 8:0] lookup_ctx,
-    input wire [ 3:0] lookup_gen,
-    input wire [ 6:0] lookup_die,
-    input wire [13:0] lookup_block,
-    input wire [ 1:0] lookup_zone,
-    input wire [ 1:0] lookup_pt,
-    input wire        lookup_host,
-    input wire [ 3:0] lookup_cwmask,
+    input wire                     lookup_valid,
+    input wire [   `RRM_CTX_W-1:0] lookup_ctx,
+    input wire [   `RRM_GEN_W-1:0] lookup_gen,
+    input wire [   `RRM_DIE_W-1:0] lookup_die,
+    input wire [ `RRM_BLOCK_W-1:0] lookup_block,
+    input wire [  `RRM_ZONE_W-1:0] lookup_zone,
+    input wire [    `RRM_PT_W-1:0] lookup_pt,
+    input wire                     lookup_host,
+    input wire [`RRM_CW_COUNT-1:0] lookup_cwmask,
 
     // LOOKUP RESULT
-    output wire         result_valid,
-    output wire [  8:0] result_ctx,
-    output wire [  3:0] result_gen,
-    output wire [  6:0] result_die,
-    output wire         result_host,
-    output wire [  1:0] result_pt,
-    output wire [  3:0] result_cwmask,
-    output wire         result_hit,
-    output wire [104:0] result_offsets,
-    output wire [  3:0] result_conf,
-    output wire [  7:0] result_blkgen,
+    output wire                      result_valid,
+    output wire [    `RRM_CTX_W-1:0] result_ctx,
+    output wire [    `RRM_GEN_W-1:0] result_gen,
+    output wire [    `RRM_DIE_W-1:0] result_die,
+    output wire                      result_host,
+    output wire [     `RRM_PT_W-1:0] result_pt,
+    output wire [ `RRM_CW_COUNT-1:0] result_cwmask,
+    output wire                      result_hit,
+    output wire [`RRM_OFFSETS_W-1:0] result_offsets,
+    output wire [   `RRM_CONF_W-1:0] result_conf,
+    output wire [ `RRM_BLKGEN_W-1:0] result_blkgen,
 
     // CACHE UPDATE
-    input  wire         upd_valid,
-    output wire         upd_ready,
-    input  wire [  6:0] upd_die,
-    input  wire [ 13:0] upd_block,
-    input  wire [  1:0] upd_zone,
-    input  wire [  1:0] upd_pt,
-    input  wire [ 14:0] upd_levels,
-    input  wire [104:0] upd_offsets,
-    input  wire [  7:0] upd_blkgen,
+    input  wire                      upd_valid,
+    output wire                      upd_ready,
+    input  wire [    `RRM_DIE_W-1:0] upd_die,
+    input  wire [  `RRM_BLOCK_W-1:0] upd_block,
+    input  wire [   `RRM_ZONE_W-1:0] upd_zone,
+    input  wire [     `RRM_PT_W-1:0] upd_pt,
+    input  wire [   `RRM_LEVELS-1:0] upd_levels,
+    input  wire [`RRM_OFFSETS_W-1:0] upd_offsets,
+    input  wire [ `RRM_BLKGEN_W-1:0] upd_blkgen,
 
     // ERASE NOTIFY
-    input  wire        s_erase_valid,
-    output wire        s_erase_ready,
-    input  wire [23:0] s_erase_data,
+    input  wire                    s_erase_valid,
+    output wire                    s_erase_ready,
+    input  wire [`RRM_ERASE_W-1:0] s_erase_data,
 
     // STATUS AND EVENTS
     output wire cache_ready,
@@ -57,11 +59,11 @@ module rrm_hcache #(
   `include "rrm_defs.vh"
 
   // ARRAY SIZES
-  localparam integer WAYS = 8;
-  localparam integer AGE_W = 3;
+  localparam integer WAYS = `RRM_HC_WAYS;
+  localparam integer AGE_W = `RRM_HC_AGE_W;
   localparam integer SET_W = $clog2(CACHE_SETS);
-  localparam integer GEN_ENTRIES = 2048;
-  localparam integer GEN_INDEX_W = 11;
+  localparam integer GEN_ENTRIES = `RRM_HC_GEN_ENTRIES;
+  localparam integer GEN_INDEX_W = `RRM_HC_GEN_INDEX_W;
   localparam integer TAG_WAY_W = RRM_KEY_W + 2;
   localparam integer TAG_LINE_W = WAYS * TAG_WAY_W;
   localparam integer LINE_W = TAG_LINE_W + WAYS * AGE_W;

@@ -1,13 +1,15 @@
 // Set and block-generation indexes of the history cache, each an XOR fold of the key bits.
+`include "rrm_widths.vh"
+
 module rrm_hcache_hash #(
     parameter integer SET_W = 10,
     parameter integer GEN_INDEX_W = 11
 ) (
-    input  wire [            6:0] die,
-    input  wire [           13:0] block,
-    input  wire [            1:0] zone,
-    output reg  [      SET_W-1:0] set_index,
-    output reg  [GEN_INDEX_W-1:0] gen_index
+    input  wire [  `RRM_DIE_W-1:0] die,
+    input  wire [`RRM_BLOCK_W-1:0] block,
+    input  wire [ `RRM_ZONE_W-1:0] zone,
+    output reg  [       SET_W-1:0] set_index,
+    output reg  [ GEN_INDEX_W-1:0] gen_index
 );
 
   `include "rrm_defs.vh"

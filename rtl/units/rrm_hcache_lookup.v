@@ -1,4 +1,6 @@
 // History cache lookup: reads tag and data copy A and returns the entry two cycles after the request.
+`include "rrm_widths.vh"
+
 module rrm_hcache_lookup #(
     parameter integer SET_W = 10,
     parameter integer GEN_INDEX_W = 11
@@ -7,39 +9,39 @@ module rrm_hcache_lookup #(
     input wire rst_n,
 
     // LOOKUP REQUEST
-    input wire        lookup_valid,
-    input wire [ 8:0] lookup_ctx,
-    input wire [ 3:0] lookup_gen,
-    input wire [ 6:0] lookup_die,
-    input wire [13:0] lookup_block,
-    input wire [ 1:0] lookup_zone,
-    input wire [ 1:0] lookup_pt,
-    input wire        lookup_host,
-    input wire [ 3:0] lookup_cwmask,
+    input wire                     lookup_valid,
+    input wire [   `RRM_CTX_W-1:0] lookup_ctx,
+    input wire [   `RRM_GEN_W-1:0] lookup_gen,
+    input wire [   `RRM_DIE_W-1:0] lookup_die,
+    input wire [ `RRM_BLOCK_W-1:0] lookup_block,
+    input wire [  `RRM_ZONE_W-1:0] lookup_zone,
+    input wire [    `RRM_PT_W-1:0] lookup_pt,
+    input wire                     lookup_host,
+    input wire [`RRM_CW_COUNT-1:0] lookup_cwmask,
 
     // COPY A READ PORTS
-    output wire                   tag_rd_en,
-    output wire [      SET_W-1:0] tag_rd_addr,
-    input  wire [          199:0] tag_rd_data,
-    output wire                   data_rd_en,
-    output wire [      SET_W-1:0] data_rd_addr,
-    input  wire [         1039:0] data_rd_data,
-    output wire                   gen_rd_en,
-    output wire [GEN_INDEX_W-1:0] gen_rd_addr,
-    input  wire [            7:0] gen_rd_data,
+    output wire                                   tag_rd_en,
+    output wire [                      SET_W-1:0] tag_rd_addr,
+    input  wire [         `RRM_HC_TAG_LINE_W-1:0] tag_rd_data,
+    output wire                                   data_rd_en,
+    output wire [                      SET_W-1:0] data_rd_addr,
+    input  wire [`RRM_HC_WAYS*`RRM_HC_DATA_W-1:0] data_rd_data,
+    output wire                                   gen_rd_en,
+    output wire [                GEN_INDEX_W-1:0] gen_rd_addr,
+    input  wire [              `RRM_BLKGEN_W-1:0] gen_rd_data,
 
     // LOOKUP RESULT
-    output reg         result_valid,
-    output reg [  8:0] result_ctx,
-    output reg [  3:0] result_gen,
-    output reg [  6:0] result_die,
-    output reg         result_host,
-    output reg [  1:0] result_pt,
-    output reg [  3:0] result_cwmask,
-    output reg         result_hit,
-    output reg [104:0] result_offsets,
-    output reg [  3:0] result_conf,
-    output reg [  7:0] result_blkgen,
+    output reg                      result_valid,
+    output reg [    `RRM_CTX_W-1:0] result_ctx,
+    output reg [    `RRM_GEN_W-1:0] result_gen,
+    output reg [    `RRM_DIE_W-1:0] result_die,
+    output reg                      result_host,
+    output reg [     `RRM_PT_W-1:0] result_pt,
+    output reg [ `RRM_CW_COUNT-1:0] result_cwmask,
+    output reg                      result_hit,
+    output reg [`RRM_OFFSETS_W-1:0] result_offsets,
+    output reg [   `RRM_CONF_W-1:0] result_conf,
+    output reg [ `RRM_BLKGEN_W-1:0] result_blkgen,
 
     // EVENTS
     output reg cnt_hit,
@@ -47,15 +49,15 @@ module rrm_hcache_lookup #(
     output reg parity_error,
 
     // SCRUB OF FAILED WAYS
-    output reg             scrub_valid,
-    output reg [SET_W-1:0] scrub_set,
-    output reg [      7:0] scrub_mask
+    output reg                    scrub_valid,
+    output reg [       SET_W-1:0] scrub_set,
+    output reg [`RRM_HC_WAYS-1:0] scrub_mask
 );
 
   `include "rrm_defs.vh"
 
   // ENTRY LAYOUT
-  localparam integer WAYS = 8;
+  localparam integer WAYS = `RRM_HC_WAYS;
   localparam integer TAG_VALID_BIT = 0;
   localparam integer TAG_KEY_LSB = 1;
   localparam integer TAG_PARITY_BIT = TAG_KEY_LSB + RRM_KEY_W;
@@ -67,19 +69,19 @@ module rrm_hcache_lookup #(
   localparam integer DATA_W = DATA_PARITY_LSB + DATA_FIELDS;
 
   // REQUEST STAGE
-  wire [      SET_W-1:0] set_index;
-  wire [GEN_INDEX_W-1:0] gen_index;
+  wire [       SET_W-1:0] set_index;
+  wire [ GEN_INDEX_W-1:0] gen_index;
 
-  reg                    req_valid_reg;
-  reg  [            8:0] req_ctx_reg;
-  reg  [            3:0] req_gen_reg;
-  reg  [            6:0] req_die_reg;
-  reg  [           13:0] req_block_reg;
-  reg  [            1:0] req_zone_reg;
-  reg  [            1:0] req_pt_reg;
-  reg                    req_host_reg;
-  reg  [            3:0] req_cwmask_reg;
-  reg  [      SET_W-1:0] req_set_reg;
+  reg                     req_valid_reg;
+  reg  [   RRM_CTX_W-1:0] req_ctx_reg;
+  reg  [   RRM_GEN_W-1:0] req_gen_reg;
+  reg  [   RRM_DIE_W-1:0] req_die_reg;
+  reg  [ RRM_BLOCK_W-1:0] req_block_reg;
+  reg  [  RRM_ZONE_W-1:0] req_zone_reg;
+  reg  [    RRM_PT_W-1:0] req_pt_reg;
+  reg                     req_host_reg;
+  reg  [RRM_CW_COUNT-1:0] req_cwmask_reg;
+  reg  [       SET_W-1:0] req_set_reg;
 
   rrm_hcache_hash #(
       .SET_W      (SET_W),

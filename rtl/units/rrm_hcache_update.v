@@ -1,4 +1,6 @@
 // History cache update pipeline: the only writer of tags, data, ages and block generations.
+`include "rrm_widths.vh"
+
 module rrm_hcache_update #(
     parameter integer SET_W = 10,
     parameter integer GEN_INDEX_W = 11
@@ -8,47 +10,47 @@ module rrm_hcache_update #(
     input wire enable,
 
     // CACHE UPDATE
-    input  wire         upd_valid,
-    output wire         upd_ready,
-    input  wire [  6:0] upd_die,
-    input  wire [ 13:0] upd_block,
-    input  wire [  1:0] upd_zone,
-    input  wire [  1:0] upd_pt,
-    input  wire [ 14:0] upd_levels,
-    input  wire [104:0] upd_offsets,
-    input  wire [  7:0] upd_blkgen,
+    input  wire                      upd_valid,
+    output wire                      upd_ready,
+    input  wire [    `RRM_DIE_W-1:0] upd_die,
+    input  wire [  `RRM_BLOCK_W-1:0] upd_block,
+    input  wire [   `RRM_ZONE_W-1:0] upd_zone,
+    input  wire [     `RRM_PT_W-1:0] upd_pt,
+    input  wire [   `RRM_LEVELS-1:0] upd_levels,
+    input  wire [`RRM_OFFSETS_W-1:0] upd_offsets,
+    input  wire [ `RRM_BLKGEN_W-1:0] upd_blkgen,
 
     // ERASE NOTIFY
-    input  wire        s_erase_valid,
-    output wire        s_erase_ready,
-    input  wire [23:0] s_erase_data,
+    input  wire                    s_erase_valid,
+    output wire                    s_erase_ready,
+    input  wire [`RRM_ERASE_W-1:0] s_erase_data,
 
     // SCRUB FROM THE LOOKUP
-    input wire             scrub_valid,
-    input wire [SET_W-1:0] scrub_set,
-    input wire [      7:0] scrub_mask,
+    input wire                    scrub_valid,
+    input wire [       SET_W-1:0] scrub_set,
+    input wire [`RRM_HC_WAYS-1:0] scrub_mask,
 
     // COPY B READ PORTS
-    output wire                   tag_rd_en,
-    output wire [      SET_W-1:0] tag_rd_addr,
-    input  wire [          223:0] tag_rd_data,
-    output wire                   data_rd_en,
-    output wire [      SET_W-1:0] data_rd_addr,
-    input  wire [         1039:0] data_rd_data,
-    output wire                   gen_rd_en,
-    output wire [GEN_INDEX_W-1:0] gen_rd_addr,
-    input  wire [            7:0] gen_rd_data,
+    output wire                                   tag_rd_en,
+    output wire [                      SET_W-1:0] tag_rd_addr,
+    input  wire [             `RRM_HC_LINE_W-1:0] tag_rd_data,
+    output wire                                   data_rd_en,
+    output wire [                      SET_W-1:0] data_rd_addr,
+    input  wire [`RRM_HC_WAYS*`RRM_HC_DATA_W-1:0] data_rd_data,
+    output wire                                   gen_rd_en,
+    output wire [                GEN_INDEX_W-1:0] gen_rd_addr,
+    input  wire [              `RRM_BLKGEN_W-1:0] gen_rd_data,
 
     // WRITE PORTS OF BOTH COPIES
-    output wire                   tag_wr_en,
-    output wire [      SET_W-1:0] tag_wr_addr,
-    output wire [          223:0] tag_wr_data,
-    output wire [            7:0] data_wr_en,
-    output wire [      SET_W-1:0] data_wr_addr,
-    output wire [          129:0] data_wr_data,
-    output wire                   gen_wr_en,
-    output wire [GEN_INDEX_W-1:0] gen_wr_addr,
-    output wire [            7:0] gen_wr_data,
+    output wire                      tag_wr_en,
+    output wire [         SET_W-1:0] tag_wr_addr,
+    output wire [`RRM_HC_LINE_W-1:0] tag_wr_data,
+    output wire [  `RRM_HC_WAYS-1:0] data_wr_en,
+    output wire [         SET_W-1:0] data_wr_addr,
+    output wire [`RRM_HC_DATA_W-1:0] data_wr_data,
+    output wire                      gen_wr_en,
+    output wire [   GEN_INDEX_W-1:0] gen_wr_addr,
+    output wire [ `RRM_BLKGEN_W-1:0] gen_wr_data,
 
     // EVENTS
     output wire update_drop,
@@ -58,9 +60,9 @@ module rrm_hcache_update #(
   `include "rrm_defs.vh"
 
   // ENTRY LAYOUT
-  localparam integer WAYS = 8;
-  localparam integer AGE_W = 3;
-  localparam [AGE_W-1:0] AGE_OLDEST = 3'd7;
+  localparam integer WAYS = `RRM_HC_WAYS;
+  localparam integer AGE_W = `RRM_HC_AGE_W;
+  localparam [AGE_W-1:0] AGE_OLDEST = {AGE_W{1'b1}};
   localparam integer TAG_VALID_BIT = 0;
   localparam integer TAG_KEY_LSB = 1;
   localparam integer TAG_PARITY_BIT = TAG_KEY_LSB + RRM_KEY_W;
@@ -89,10 +91,11 @@ module rrm_hcache_update #(
   localparam integer OP_LEVEL_W = 3;
 
   // PIPELINE OP KINDS
-  localparam [1:0] KIND_UPDATE = 2'd0;
-  localparam [1:0] KIND_GEN_BUMP = 2'd1;
-  localparam [1:0] KIND_INVALIDATE = 2'd2;
-  localparam [1:0] KIND_SCRUB = 2'd3;
+  localparam integer KIND_W = 2;
+  localparam [KIND_W-1:0] KIND_UPDATE = 2'd0;
+  localparam [KIND_W-1:0] KIND_GEN_BUMP = 2'd1;
+  localparam [KIND_W-1:0] KIND_INVALIDATE = 2'd2;
+  localparam [KIND_W-1:0] KIND_SCRUB = 2'd3;
 
   // An erase clears one zone set in each of its first four slots and bumps
   // the generation in the last. A lookup that reads the new generation then
@@ -188,7 +191,7 @@ module rrm_hcache_update #(
   wire                   issue_scrub;
   wire                   issue_head;
   wire                   issue_valid;
-  reg  [            1:0] issue_kind;
+  reg  [     KIND_W-1:0] issue_kind;
   wire [      SET_W-1:0] issue_set;
   wire                   issue_reads_set;
 
@@ -269,7 +272,7 @@ module rrm_hcache_update #(
 
   // COMPARE AND MERGE STAGE REGISTERS
   reg                     c_valid_reg;
-  reg [              1:0] c_kind_reg;
+  reg [       KIND_W-1:0] c_kind_reg;
   reg [        SET_W-1:0] c_set_reg;
   reg [  GEN_INDEX_W-1:0] c_gen_index_reg;
   reg [    RRM_KEY_W-1:0] c_key_reg;

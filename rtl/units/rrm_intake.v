@@ -1,4 +1,6 @@
 // Request intake stage: tag check, context allocation and descriptor broadcast.
+`include "rrm_widths.vh"
+
 module rrm_intake #(
     parameter integer DIE_COUNT = 128,
     parameter integer CTX_COUNT = 256,
@@ -9,61 +11,61 @@ module rrm_intake #(
     input wire rst_n,
 
     // HOST REQUESTS
-    input  wire         s_req_tvalid,
-    output wire         s_req_tready,
-    input  wire [127:0] s_req_tdata,
+    input  wire                  s_req_tvalid,
+    output wire                  s_req_tready,
+    input  wire [`RRM_REQ_W-1:0] s_req_tdata,
 
     // XOR MEMBER REQUESTS
-    input  wire         mreq_valid,
-    output wire         mreq_ready,
-    input  wire [  8:0] mreq_ctx,
-    input  wire [127:0] mreq_data,
+    input  wire                  mreq_valid,
+    output wire                  mreq_ready,
+    input  wire [`RRM_CTX_W-1:0] mreq_ctx,
+    input  wire [`RRM_REQ_W-1:0] mreq_data,
 
     // ADMISSION
     input wire cache_ready,
     input wire first_room,
 
     // CONFIGURATION AND TIME
-    input wire [ 9:0] cfg_zone0,
-    input wire [ 9:0] cfg_zone1,
-    input wire [ 9:0] cfg_zone2,
-    input wire [15:0] cfg_time_budget,
-    input wire        active_bank,
-    input wire [19:0] usec_now,
+    input wire [`RRM_ZONE_REG_W-1:0] cfg_zone0,
+    input wire [`RRM_ZONE_REG_W-1:0] cfg_zone1,
+    input wire [`RRM_ZONE_REG_W-1:0] cfg_zone2,
+    input wire [  `RRM_BUDGET_W-1:0] cfg_time_budget,
+    input wire                       active_bank,
+    input wire [    `RRM_USEC_W-1:0] usec_now,
 
     // CONTEXT TABLE
-    input  wire [  CTX_TOTAL-1:0] live_vector,
-    input  wire [4*CTX_TOTAL-1:0] gen_vector,
-    output wire                   alloc_valid,
-    output wire [            8:0] alloc_ctx,
-    output wire [            3:0] alloc_gen,
-    output wire [           19:0] alloc_deadline,
+    input  wire [           CTX_TOTAL-1:0] live_vector,
+    input  wire [`RRM_GEN_W*CTX_TOTAL-1:0] gen_vector,
+    output wire                            alloc_valid,
+    output wire [          `RRM_CTX_W-1:0] alloc_ctx,
+    output wire [          `RRM_GEN_W-1:0] alloc_gen,
+    output wire [         `RRM_USEC_W-1:0] alloc_deadline,
 
     // DESCRIPTOR BROADCAST
-    output wire         desc_wr_valid,
-    output wire [  8:0] desc_wr_ctx,
-    output wire [110:0] desc_wr_data,
+    output wire                  desc_wr_valid,
+    output wire [`RRM_CTX_W-1:0] desc_wr_ctx,
+    output wire [`RRM_DSC_W-1:0] desc_wr_data,
 
     // LOOKUP REQUEST
-    output wire        lookup_valid,
-    output wire [ 8:0] lookup_ctx,
-    output wire [ 3:0] lookup_gen,
-    output wire [ 6:0] lookup_die,
-    output wire [13:0] lookup_block,
-    output wire [ 1:0] lookup_zone,
-    output wire [ 1:0] lookup_pt,
-    output wire        lookup_host,
-    output wire [ 3:0] lookup_cwmask,
+    output wire                     lookup_valid,
+    output wire [   `RRM_CTX_W-1:0] lookup_ctx,
+    output wire [   `RRM_GEN_W-1:0] lookup_gen,
+    output wire [   `RRM_DIE_W-1:0] lookup_die,
+    output wire [ `RRM_BLOCK_W-1:0] lookup_block,
+    output wire [  `RRM_ZONE_W-1:0] lookup_zone,
+    output wire [    `RRM_PT_W-1:0] lookup_pt,
+    output wire                     lookup_host,
+    output wire [`RRM_CW_COUNT-1:0] lookup_cwmask,
 
     // BANK BINDING
     output wire bind_valid,
     output wire bind_bank,
 
     // ABORT EVENTS
-    output wire       abt_valid,
-    input  wire       abt_ready,
-    output wire [8:0] abt_ctx,
-    output wire [3:0] abt_gen,
+    output wire                  abt_valid,
+    input  wire                  abt_ready,
+    output wire [`RRM_CTX_W-1:0] abt_ctx,
+    output wire [`RRM_GEN_W-1:0] abt_gen,
 
     // EVENT COUNTS
     output wire cnt_requests,

@@ -1,4 +1,6 @@
 // Job intake, context table and completion, wired together.
+`include "rrm_widths.vh"
+
 module rrm_jobs #(
     parameter integer DIE_COUNT = 128,
     parameter integer CTX_COUNT = 256,
@@ -8,34 +10,34 @@ module rrm_jobs #(
     input wire rst_n,
 
     // HOST REQUESTS
-    input  wire         s_req_tvalid,
-    output wire         s_req_tready,
-    input  wire [127:0] s_req_tdata,
+    input  wire                  s_req_tvalid,
+    output wire                  s_req_tready,
+    input  wire [`RRM_REQ_W-1:0] s_req_tdata,
 
     // HOST COMPLETIONS
-    output wire         m_cpl_tvalid,
-    input  wire         m_cpl_tready,
-    output wire [127:0] m_cpl_tdata,
+    output wire                  m_cpl_tvalid,
+    input  wire                  m_cpl_tready,
+    output wire [`RRM_CPL_W-1:0] m_cpl_tdata,
 
     // ADMISSION
     input wire cache_ready,
     input wire first_room,
 
     // DESCRIPTOR BROADCAST
-    output wire         desc_wr_valid,
-    output wire [  8:0] desc_wr_ctx,
-    output wire [110:0] desc_wr_data,
+    output wire                  desc_wr_valid,
+    output wire [`RRM_CTX_W-1:0] desc_wr_ctx,
+    output wire [`RRM_DSC_W-1:0] desc_wr_data,
 
     // LOOKUP REQUEST
-    output wire        lookup_valid,
-    output wire [ 8:0] lookup_ctx,
-    output wire [ 3:0] lookup_gen,
-    output wire [ 6:0] lookup_die,
-    output wire [13:0] lookup_block,
-    output wire [ 1:0] lookup_zone,
-    output wire [ 1:0] lookup_pt,
-    output wire        lookup_host,
-    output wire [ 3:0] lookup_cwmask,
+    output wire                     lookup_valid,
+    output wire [   `RRM_CTX_W-1:0] lookup_ctx,
+    output wire [   `RRM_GEN_W-1:0] lookup_gen,
+    output wire [   `RRM_DIE_W-1:0] lookup_die,
+    output wire [ `RRM_BLOCK_W-1:0] lookup_block,
+    output wire [  `RRM_ZONE_W-1:0] lookup_zone,
+    output wire [    `RRM_PT_W-1:0] lookup_pt,
+    output wire                     lookup_host,
+    output wire [`RRM_CW_COUNT-1:0] lookup_cwmask,
 
     // BANK ACCOUNTING
     output wire bind_valid,
@@ -44,61 +46,61 @@ module rrm_jobs #(
     output wire release_bank,
 
     // TIMER EVENTS
-    output wire       tev_valid,
-    input  wire       tev_ready,
-    output wire [8:0] tev_ctx,
-    output wire [3:0] tev_gen,
-    output wire       tev_kind,
-    output wire [5:0] tev_step,
+    output wire                   tev_valid,
+    input  wire                   tev_ready,
+    output wire [ `RRM_CTX_W-1:0] tev_ctx,
+    output wire [ `RRM_GEN_W-1:0] tev_gen,
+    output wire                   tev_kind,
+    output wire [`RRM_STEP_W-1:0] tev_step,
 
     // DECODE TIMER ARM
-    input wire        arm_valid,
-    input wire [ 8:0] arm_ctx,
-    input wire [ 5:0] arm_step,
-    input wire        arm_on,
-    input wire [15:0] arm_deadline,
+    input wire                        arm_valid,
+    input wire [      `RRM_CTX_W-1:0] arm_ctx,
+    input wire [     `RRM_STEP_W-1:0] arm_step,
+    input wire                        arm_on,
+    input wire [`RRM_USEC_PORT_W-1:0] arm_deadline,
 
     // ABORT EVENTS
-    output wire       abt_valid,
-    input  wire       abt_ready,
-    output wire [8:0] abt_ctx,
-    output wire [3:0] abt_gen,
+    output wire                  abt_valid,
+    input  wire                  abt_ready,
+    output wire [`RRM_CTX_W-1:0] abt_ctx,
+    output wire [`RRM_GEN_W-1:0] abt_gen,
 
     // COMPLETIONS FROM THE POLICY
-    input wire         cmp_valid,
-    input wire [  8:0] cmp_ctx,
-    input wire [  3:0] cmp_gen,
-    input wire [  3:0] cmp_status,
-    input wire [  3:0] cmp_pass,
-    input wire [  2:0] cmp_method,
-    input wire         cmp_hit,
-    input wire         cmp_clamp,
-    input wire         cmp_untrusted,
-    input wire [  7:0] cmp_reads,
-    input wire [  5:0] cmp_step,
-    input wire         cmp_update,
-    input wire [ 14:0] cmp_upd_levels,
-    input wire [104:0] cmp_upd_offsets,
-    input wire [  7:0] cmp_upd_blkgen,
+    input wire                         cmp_valid,
+    input wire [       `RRM_CTX_W-1:0] cmp_ctx,
+    input wire [       `RRM_GEN_W-1:0] cmp_gen,
+    input wire [`RRM_CPL_STATUS_W-1:0] cmp_status,
+    input wire [  `RRM_CPL_PASS_W-1:0] cmp_pass,
+    input wire [`RRM_CPL_METHOD_W-1:0] cmp_method,
+    input wire                         cmp_hit,
+    input wire                         cmp_clamp,
+    input wire                         cmp_untrusted,
+    input wire [ `RRM_CPL_READS_W-1:0] cmp_reads,
+    input wire [      `RRM_STEP_W-1:0] cmp_step,
+    input wire                         cmp_update,
+    input wire [      `RRM_LEVELS-1:0] cmp_upd_levels,
+    input wire [   `RRM_OFFSETS_W-1:0] cmp_upd_offsets,
+    input wire [    `RRM_BLKGEN_W-1:0] cmp_upd_blkgen,
 
     // CACHE UPDATE
-    output wire         upd_valid,
-    input  wire         upd_ready,
-    output wire [  6:0] upd_die,
-    output wire [ 13:0] upd_block,
-    output wire [  1:0] upd_zone,
-    output wire [  1:0] upd_pt,
-    output wire [ 14:0] upd_levels,
-    output wire [104:0] upd_offsets,
-    output wire [  7:0] upd_blkgen,
+    output wire                      upd_valid,
+    input  wire                      upd_ready,
+    output wire [    `RRM_DIE_W-1:0] upd_die,
+    output wire [  `RRM_BLOCK_W-1:0] upd_block,
+    output wire [   `RRM_ZONE_W-1:0] upd_zone,
+    output wire [     `RRM_PT_W-1:0] upd_pt,
+    output wire [   `RRM_LEVELS-1:0] upd_levels,
+    output wire [`RRM_OFFSETS_W-1:0] upd_offsets,
+    output wire [ `RRM_BLKGEN_W-1:0] upd_blkgen,
 
     // CONFIGURATION AND TIME
-    input wire [ 9:0] cfg_zone0,
-    input wire [ 9:0] cfg_zone1,
-    input wire [ 9:0] cfg_zone2,
-    input wire [15:0] cfg_time_budget,
-    input wire        active_bank,
-    input wire [19:0] usec_now,
+    input wire [`RRM_ZONE_REG_W-1:0] cfg_zone0,
+    input wire [`RRM_ZONE_REG_W-1:0] cfg_zone1,
+    input wire [`RRM_ZONE_REG_W-1:0] cfg_zone2,
+    input wire [  `RRM_BUDGET_W-1:0] cfg_time_budget,
+    input wire                       active_bank,
+    input wire [    `RRM_USEC_W-1:0] usec_now,
 
     // EVENT COUNTS
     output wire cnt_requests,
@@ -107,16 +109,16 @@ module rrm_jobs #(
     output wire cnt_bad_req,
 
     // XOR MEMBER JOBS
-    input  wire         mreq_valid,
-    output wire         mreq_ready,
-    input  wire [  8:0] mreq_ctx,
-    input  wire [127:0] mreq_data,
-    output wire         xcpl_valid,
-    input  wire         xcpl_ready,
-    output wire [  8:0] xcpl_ctx,
-    output wire [  3:0] xcpl_gen,
-    output wire [  3:0] xcpl_status,
-    output wire [  3:0] xcpl_pass
+    input  wire                         mreq_valid,
+    output wire                         mreq_ready,
+    input  wire [       `RRM_CTX_W-1:0] mreq_ctx,
+    input  wire [       `RRM_REQ_W-1:0] mreq_data,
+    output wire                         xcpl_valid,
+    input  wire                         xcpl_ready,
+    output wire [       `RRM_CTX_W-1:0] xcpl_ctx,
+    output wire [       `RRM_GEN_W-1:0] xcpl_gen,
+    output wire [`RRM_CPL_STATUS_W-1:0] xcpl_status,
+    output wire [  `RRM_CPL_PASS_W-1:0] xcpl_pass
 );
 
   `include "rrm_defs.vh"
