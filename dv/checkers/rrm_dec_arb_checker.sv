@@ -1,20 +1,25 @@
 // Handshake and filter checks for the decoder arbiter.
+`include "rrm_widths.vh"
+
 module rrm_dec_arb_checker #(
-    parameter integer SOFT_EN = 1
+    parameter integer SOFT_EN = 1,
+    parameter integer DEV_W   = 67
 ) (
-    input wire        clk,
-    input wire        rst_n,
-    input wire        s_hdec_valid,
-    input wire        s_hdec_ready,
-    input wire        s_sdec_valid,
-    input wire        s_sdec_ready,
-    input wire        dev_valid,
-    input wire        dev_ready,
-    input wire [66:0] dev_bundle,
-    input wire        push,
-    input wire        push_ready,
-    input wire        cnt_stale_decode,
-    input wire        cnt_untrusted
+    input wire             clk,
+    input wire             rst_n,
+    input wire             s_hdec_valid,
+    input wire             s_hdec_ready,
+    input wire             s_sdec_valid,
+    input wire             s_sdec_ready,
+    input wire             dev_valid,
+    input wire             dev_ready,
+    input wire             dev_soft,
+    input wire             taken_soft,
+    input wire [DEV_W-1:0] dev_bundle,
+    input wire             push,
+    input wire             push_ready,
+    input wire             cnt_stale_decode,
+    input wire             cnt_untrusted
 );
 
   // ONE RESULT PER CYCLE
@@ -24,6 +29,16 @@ module rrm_dec_arb_checker #(
 
   a_soft_off :
   assert property (@(posedge clk) disable iff (!rst_n) (SOFT_EN == 0) |-> !s_sdec_ready);
+
+  a_soft_event_only_when_built :
+  assert property (@(posedge clk) disable iff (!rst_n) dev_valid && dev_soft |-> (SOFT_EN != 0));
+
+  // A result keeps the mark of the port it came from
+  a_soft_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) s_sdec_valid && s_sdec_ready |=> taken_soft);
+
+  a_hard_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) s_hdec_valid && s_hdec_ready |=> !taken_soft);
 
   // EVENT QUEUE NEVER REFUSES
   a_push_room :
@@ -48,7 +63,8 @@ module rrm_dec_arb_checker #(
 endmodule
 
 bind rrm_dec_arb rrm_dec_arb_checker #(
-    .SOFT_EN(SOFT_EN)
+    .SOFT_EN(SOFT_EN),
+    .DEV_W  (DEV_W)
 ) u_rrm_dec_arb_checker (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -58,6 +74,8 @@ bind rrm_dec_arb rrm_dec_arb_checker #(
     .s_sdec_ready    (s_sdec_ready),
     .dev_valid       (dev_valid),
     .dev_ready       (dev_ready),
+    .dev_soft        (dev_soft),
+    .taken_soft      (a_soft_reg),
     .dev_bundle      (out_data),
     .push            (push),
     .push_ready      (push_ready),

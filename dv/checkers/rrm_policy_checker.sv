@@ -1,44 +1,63 @@
 // Pipeline, queue and completion checks for the retry policy engine.
+`include "rrm_widths.vh"
+
 module rrm_policy_checker #(
-    parameter integer CTX_TOTAL = 272
+    parameter integer CTX_TOTAL = 272,
+    parameter integer SOFT_EN = 1,
+    parameter integer XOR_EN = 1
 ) (
-    input wire       clk,
-    input wire       rst_n,
-    input wire       grant_valid,
-    input wire [8:0] pick_ctx,
-    input wire       s1_valid,
-    input wire [8:0] s1_ctx,
-    input wire       s2_valid,
-    input wire [8:0] s2_ctx,
-    input wire       s3_valid,
-    input wire [8:0] s3_ctx,
-    input wire       s3_dispatch,
-    input wire       s3_remove,
-    input wire       s3_complete,
-    input wire       stepq_in_ready,
-    input wire       rmq_in_ready,
-    input wire       first_push,
-    input wire       firstq_in_ready,
-    input wire       step_valid,
-    input wire       step_ready,
-    input wire [8:0] step_ctx,
-    input wire [5:0] step_num,
-    input wire       rm_valid,
-    input wire       rm_ready,
-    input wire [8:0] rm_ctx,
-    input wire [3:0] rm_gen,
-    input wire       result_valid,
-    input wire [8:0] result_ctx,
-    input wire       cmp_valid,
-    input wire [8:0] cmp_ctx,
-    input wire [3:0] cmp_gen,
-    input wire [3:0] cmp_status,
-    input wire       cmp_update
+    input wire                         clk,
+    input wire                         rst_n,
+    input wire                         grant_valid,
+    input wire [       `RRM_CTX_W-1:0] pick_ctx,
+    input wire                         p_valid,
+    input wire [       `RRM_CTX_W-1:0] p_ctx,
+    input wire                         s1_valid,
+    input wire [       `RRM_CTX_W-1:0] s1_ctx,
+    input wire                         s2_valid,
+    input wire [       `RRM_CTX_W-1:0] s2_ctx,
+    input wire                         s3_valid,
+    input wire [       `RRM_CTX_W-1:0] s3_ctx,
+    input wire                         s3_dispatch,
+    input wire                         s3_remove,
+    input wire                         s3_complete,
+    input wire                         s3_sreq,
+    input wire                         s3_xreq,
+    input wire                         stepq_in_ready,
+    input wire                         rmq_in_ready,
+    input wire                         first_push,
+    input wire                         firstq_in_ready,
+    input wire                         step_valid,
+    input wire                         step_ready,
+    input wire [       `RRM_CTX_W-1:0] step_ctx,
+    input wire [      `RRM_STEP_W-1:0] step_num,
+    input wire                         step_soft,
+    input wire                         rm_valid,
+    input wire                         rm_ready,
+    input wire [       `RRM_CTX_W-1:0] rm_ctx,
+    input wire [       `RRM_GEN_W-1:0] rm_gen,
+    input wire                         result_valid,
+    input wire [       `RRM_CTX_W-1:0] result_ctx,
+    input wire                         cmp_valid,
+    input wire [       `RRM_CTX_W-1:0] cmp_ctx,
+    input wire [       `RRM_GEN_W-1:0] cmp_gen,
+    input wire [`RRM_CPL_STATUS_W-1:0] cmp_status,
+    input wire [`RRM_CPL_METHOD_W-1:0] cmp_method,
+    input wire                         cmp_update,
+    input wire                         sreq_valid,
+    input wire [ `RRM_SREQ_KIND_W-1:0] sreq_kind,
+    input wire                         xreq_valid,
+    input wire [ `RRM_XREQ_KIND_W-1:0] xreq_kind,
+    input wire [`RRM_CPL_STATUS_W-1:0] xreq_status,
+    input wire                         cnt_soft
 );
 
   `include "rrm_defs.vh"
 
   // ONE EVENT PER JOB IN FLIGHT
+  a_no_overlap_read :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid && p_valid |-> pick_ctx != p_ctx);
+
   a_no_overlap_s1 :
   assert property (@(posedge clk) disable iff (!rst_n)
       grant_valid && s1_valid |-> pick_ctx != s1_ctx);
@@ -54,8 +73,29 @@ module rrm_policy_checker #(
   // ONE MAIN ACTION PER EVENT
   a_one_action :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {s3_dispatch, s3_remove, s3_complete}
+      {s3_dispatch, s3_remove, s3_complete, s3_xreq}
   ));
+
+  // A soft request never travels with a step or a removal
+  a_soft_request_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_sreq |-> !s3_dispatch && !s3_remove);
+
+  // LATER STAGES ONLY WHERE BUILT
+  a_no_soft_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (SOFT_EN == 0) |-> !(step_valid && step_soft) && !sreq_valid);
+
+  a_no_xor :
+  assert property (@(posedge clk) disable iff (!rst_n) (XOR_EN == 0) |-> !xreq_valid);
+
+  a_soft_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cnt_soft == (sreq_valid && (sreq_kind == RRM_SREQ_ASK)));
+
+  a_xor_abort_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xreq_valid && (xreq_kind == RRM_XREQ_ABORT) |->
+      (xreq_status == RRM_ST_ABORTED) || (xreq_status == RRM_ST_DEADLINE));
 
   // OUTPUT QUEUES NEVER FULL
   a_step_queue_room :
@@ -89,12 +129,17 @@ module rrm_policy_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       cmp_valid && cmp_update |-> cmp_status == RRM_ST_OK);
 
+  // Offsets alone did not decode a soft or XOR recovery
+  a_no_update_soft_xor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmp_valid && cmp_update |-> (cmp_method != RRM_METHOD_SOFT) && (cmp_method != RRM_METHOD_XOR));
+
   // ONE COMPLETION PER ALLOCATION
   // A start record marks a new allocation of the context and clears its entry.
   localparam integer CTX_AW = $clog2(CTX_TOTAL);
 
   reg [CTX_TOTAL-1:0] completed_reg;
-  reg [          3:0] completed_gen_reg[0:CTX_TOTAL-1];
+  reg [RRM_GEN_W-1:0] completed_gen_reg[0:CTX_TOTAL-1];
   reg                 repeat_reg;
 
   always @(posedge clk) begin
@@ -121,12 +166,16 @@ module rrm_policy_checker #(
 endmodule
 
 bind rrm_policy rrm_policy_checker #(
-    .CTX_TOTAL(CTX_TOTAL)
+    .CTX_TOTAL(CTX_TOTAL),
+    .SOFT_EN  (SOFT_EN),
+    .XOR_EN   (XOR_EN)
 ) u_rrm_policy_checker (
     .clk            (clk),
     .rst_n          (rst_n),
     .grant_valid    (grant_valid),
     .pick_ctx       (pick_ctx),
+    .p_valid        (p_valid_reg),
+    .p_ctx          (p_ctx_reg),
     .s1_valid       (s1_valid_reg),
     .s1_ctx         (s1_ctx_reg),
     .s2_valid       (s2_valid_reg),
@@ -136,6 +185,8 @@ bind rrm_policy rrm_policy_checker #(
     .s3_dispatch    (s3_dispatch_reg),
     .s3_remove      (s3_remove_reg),
     .s3_complete    (s3_complete_reg),
+    .s3_sreq        (s3_sreq_reg),
+    .s3_xreq        (s3_xreq_reg),
     .stepq_in_ready (stepq_in_ready),
     .rmq_in_ready   (rmq_in_ready),
     .first_push     (result_valid && first_in_range),
@@ -144,6 +195,7 @@ bind rrm_policy rrm_policy_checker #(
     .step_ready     (step_ready),
     .step_ctx       (step_ctx),
     .step_num       (step_num),
+    .step_soft      (step_soft),
     .rm_valid       (rm_valid),
     .rm_ready       (rm_ready),
     .rm_ctx         (rm_ctx),
@@ -154,5 +206,12 @@ bind rrm_policy rrm_policy_checker #(
     .cmp_ctx        (cmp_ctx),
     .cmp_gen        (cmp_gen),
     .cmp_status     (cmp_status),
-    .cmp_update     (cmp_update)
+    .cmp_method     (cmp_method),
+    .cmp_update     (cmp_update),
+    .sreq_valid     (sreq_valid),
+    .sreq_kind      (sreq_kind),
+    .xreq_valid     (xreq_valid),
+    .xreq_kind      (xreq_kind),
+    .xreq_status    (xreq_status),
+    .cnt_soft       (cnt_soft)
 );

@@ -1,4 +1,6 @@
 // Decoder result intake: hard and soft merge, stale-id filter and classification.
+`include "rrm_widths.vh"
+
 module rrm_dec_arb #(
     parameter integer SOFT_EN = 1,
     parameter integer CTX_COUNT = 256,
@@ -8,40 +10,40 @@ module rrm_dec_arb #(
     input wire rst_n,
 
     // HARD DECODER RESULTS
-    input  wire        s_hdec_valid,
-    output wire        s_hdec_ready,
-    input  wire [63:0] s_hdec_data,
+    input  wire                  s_hdec_valid,
+    output wire                  s_hdec_ready,
+    input  wire [`RRM_DEC_W-1:0] s_hdec_data,
 
     // SOFT DECODER RESULTS
-    input  wire        s_sdec_valid,
-    output wire        s_sdec_ready,
-    input  wire [63:0] s_sdec_data,
+    input  wire                  s_sdec_valid,
+    output wire                  s_sdec_ready,
+    input  wire [`RRM_DEC_W-1:0] s_sdec_data,
 
     // EXPECTATION WRITES
-    input wire       exp_valid,
-    input wire [8:0] exp_ctx,
-    input wire [3:0] exp_gen,
-    input wire [5:0] exp_step,
-    input wire       exp_open,
+    input wire                   exp_valid,
+    input wire [ `RRM_CTX_W-1:0] exp_ctx,
+    input wire [ `RRM_GEN_W-1:0] exp_gen,
+    input wire [`RRM_STEP_W-1:0] exp_step,
+    input wire                   exp_open,
 
     // DECODE EVENTS
-    output wire        dev_valid,
-    input  wire        dev_ready,
-    output wire [ 8:0] dev_ctx,
-    output wire [ 3:0] dev_gen,
-    output wire [ 5:0] dev_step,
-    output wire [ 1:0] dev_cw,
-    output wire [ 2:0] dev_class,
-    output wire        dev_soft,
-    output wire [11:0] dev_corr,
-    output wire [12:0] dev_synd,
-    output wire [15:0] dev_ones,
-    output wire        dev_synonly,
+    output wire                     dev_valid,
+    input  wire                     dev_ready,
+    output wire [   `RRM_CTX_W-1:0] dev_ctx,
+    output wire [   `RRM_GEN_W-1:0] dev_gen,
+    output wire [  `RRM_STEP_W-1:0] dev_step,
+    output wire [`RRM_CW_IDX_W-1:0] dev_cw,
+    output wire [ `RRM_CLASS_W-1:0] dev_class,
+    output wire                     dev_soft,
+    output wire [  `RRM_CORR_W-1:0] dev_corr,
+    output wire [  `RRM_SYND_W-1:0] dev_synd,
+    output wire [  `RRM_ONES_W-1:0] dev_ones,
+    output wire                     dev_synonly,
 
     // CONFIGURATION
-    input wire [11:0] cfg_trust,
-    input wire [15:0] cfg_erased_ones,
-    input wire [15:0] cfg_pi_ones,
+    input wire [`RRM_CORR_W-1:0] cfg_trust,
+    input wire [`RRM_ONES_W-1:0] cfg_erased_ones,
+    input wire [`RRM_ONES_W-1:0] cfg_pi_ones,
 
     // EVENT COUNTS
     output wire cnt_stale_decode,
@@ -126,6 +128,11 @@ module rrm_dec_arb #(
     end
   end
 
+  // The open bits have fewer rows than the address reaches, so the read is guarded.
+  wire open_bit;
+
+  assign open_bit = ({{(RRM_CTX_W + 1 - CTX_AW) {1'b0}}, take_addr} < CTX_LIMIT) ? open_reg[take_addr] : 1'b0;
+
   // STAGE A: RECORD READ
   // The record RAM returns the old word when the policy writes the same
   // context in the cycle a result is taken, so that write is forwarded.
@@ -147,12 +154,12 @@ module rrm_dec_arb #(
 
   always @(posedge clk) begin
     if (take) begin
-      a_data_reg     <= take_data;
-      a_soft_reg     <= grant[1];
+      a_data_reg <= take_data;
+      a_soft_reg <= grant[1];
       a_in_range_reg <= take_in_range;
-      a_open_reg     <= take_in_range && open_reg[take_addr];
-      a_fwd_reg      <= exp_valid && (exp_ctx == take_ctx);
-      a_fwd_rec_reg  <= {exp_gen, exp_step};
+      a_open_reg <= take_in_range && open_bit;
+      a_fwd_reg <= exp_valid && (exp_ctx == take_ctx);
+      a_fwd_rec_reg <= {exp_gen, exp_step};
       a_fwd_open_reg <= exp_open;
     end
   end

@@ -1,87 +1,132 @@
 // Per-job recovery state of the policy engine and the decision for one event.
+`include "rrm_widths.vh"
+
 module rrm_policy_job #(
     parameter integer CTX_COUNT = 256,
-    parameter integer XOR_EN = 1
+    parameter integer XOR_EN = 1,
+    parameter integer SOFT_EN = 1,
+    parameter integer CW_BITS = 36864
 ) (
     input wire clk,
     input wire rst_n,
 
     // START RECORDS
-    input wire         result_valid,
-    input wire [  8:0] result_ctx,
-    input wire [  3:0] result_gen,
-    input wire         result_hit,
-    input wire [104:0] result_offsets,
-    input wire [  7:0] result_blkgen,
+    input wire                      result_valid,
+    input wire [    `RRM_CTX_W-1:0] result_ctx,
+    input wire [    `RRM_GEN_W-1:0] result_gen,
+    input wire                      result_hit,
+    input wire [`RRM_OFFSETS_W-1:0] result_offsets,
+    input wire [ `RRM_BLKGEN_W-1:0] result_blkgen,
 
     // DESCRIPTOR COPY
-    input wire         desc_wr_valid,
-    input wire [  8:0] desc_wr_ctx,
-    input wire [110:0] desc_wr_data,
+    input wire                  desc_wr_valid,
+    input wire [`RRM_CTX_W-1:0] desc_wr_ctx,
+    input wire [`RRM_DSC_W-1:0] desc_wr_data,
 
     // STATE READ
-    input wire       rd_en,
-    input wire [8:0] rd_ctx,
+    input wire                  rd_en,
+    input wire [`RRM_CTX_W-1:0] rd_ctx,
 
     // EVENT
-    input wire        ev_valid,
-    input wire [ 1:0] ev_source,
-    input wire [ 8:0] ev_ctx,
-    input wire [ 3:0] ev_gen,
-    input wire [ 5:0] ev_step,
-    input wire [ 2:0] ev_code,
-    input wire        ev_issued,
-    input wire        ev_data_out,
-    input wire [ 1:0] ev_cw,
-    input wire [ 2:0] ev_class,
-    input wire [12:0] ev_synd,
-    input wire        ev_synonly,
+    input wire                         ev_valid,
+    input wire                         ev_is_step,
+    input wire                         ev_is_decode,
+    input wire                         ev_is_timer,
+    input wire                         ev_is_abort,
+    input wire                         ev_is_proposal,
+    input wire                         ev_is_soft,
+    input wire                         ev_is_xor,
+    input wire [       `RRM_CTX_W-1:0] ev_ctx,
+    input wire [       `RRM_GEN_W-1:0] ev_gen,
+    input wire [      `RRM_STEP_W-1:0] ev_step,
+    input wire [  `RRM_STEP_RES_W-1:0] ev_result,
+    input wire                         ev_issued,
+    input wire                         ev_data_out,
+    input wire [    `RRM_CW_IDX_W-1:0] ev_cw,
+    input wire [     `RRM_CLASS_W-1:0] ev_class,
+    input wire [      `RRM_CORR_W-1:0] ev_corr,
+    input wire [      `RRM_SYND_W-1:0] ev_synd,
+    input wire [      `RRM_ONES_W-1:0] ev_ones,
+    input wire                         ev_synonly,
+    input wire                         ev_decode_timer,
+    input wire                         ev_probe,
+    input wire                         ev_final,
+    input wire                         ev_grant,
+    input wire                         ev_readout,
+    input wire                         ev_released,
+    input wire [    `RRM_CW_COUNT-1:0] ev_failed,
+    input wire                         ev_xor_done,
+    input wire [`RRM_CPL_STATUS_W-1:0] ev_xor_status,
+    input wire [    `RRM_CW_COUNT-1:0] ev_xor_pass,
 
-    // BUDGET AND TABLE LENGTH
-    input  wire [5:0] cfg_step_budget,
-    output wire       len_bank,
-    output wire [1:0] len_pt,
-    input  wire [5:0] len_steps,
+    // CONFIGURATION AND TABLE LENGTH
+    input  wire [`RRM_STEP_W-1:0] cfg_step_budget,
+    input  wire                   cfg_valley_enable,
+    input  wire                   cfg_refine,
+    output wire                   len_bank,
+    output wire [  `RRM_PT_W-1:0] len_pt,
+    input  wire [`RRM_STEP_W-1:0] len_steps,
 
     // JOB FIELDS
-    output wire [  6:0] job_die,
-    output wire         job_host,
-    output wire [  1:0] job_pt,
-    output wire         job_bank,
-    output wire [104:0] start_offsets,
-    output wire         ended_first,
+    output wire [    `RRM_DIE_W-1:0] job_die,
+    output wire                      job_host,
+    output wire [     `RRM_PT_W-1:0] job_pt,
+    output wire                      job_bank,
+    output wire [`RRM_OFFSETS_W-1:0] start_offsets,
+    output wire                      ended_first,
 
     // STEP DISPATCH
-    output reg       act_dispatch,
-    output reg [1:0] act_select,
-    output reg       act_new_first,
-    output reg [5:0] act_step_num,
-    output reg [5:0] act_tbl_index,
-    output reg [3:0] act_mask,
-    output reg [3:0] act_syn_mask,
+    output reg                     act_dispatch,
+    output reg                     act_sel_table,
+    output reg                     act_sel_same,
+    output reg                     act_sel_proposal,
+    output reg                     act_soft_step,
+    output reg                     act_new_first,
+    output reg [  `RRM_STEP_W-1:0] act_step_num,
+    output reg [  `RRM_STEP_W-1:0] act_tbl_index,
+    output reg [`RRM_CW_COUNT-1:0] act_mask,
+    output reg [`RRM_CW_COUNT-1:0] act_syn_mask,
 
     // REMOVAL
     output reg act_remove,
 
     // COMPLETION
-    output reg       act_complete,
-    output reg [3:0] act_status,
-    output reg [3:0] act_pass,
-    output reg [2:0] act_method,
-    output reg       act_hit,
-    output reg       act_untrusted,
-    output reg [7:0] act_reads,
-    output reg [5:0] act_tbl_step,
-    output reg       act_update,
-    output reg [7:0] act_blkgen,
+    output reg                         act_complete,
+    output reg [`RRM_CPL_STATUS_W-1:0] act_status,
+    output reg [    `RRM_CW_COUNT-1:0] act_pass,
+    output reg [`RRM_CPL_METHOD_W-1:0] act_method,
+    output reg                         act_hit,
+    output reg                         act_untrusted,
+    output reg [ `RRM_CPL_READS_W-1:0] act_reads,
+    output reg [      `RRM_STEP_W-1:0] act_tbl_step,
+    output reg                         act_update,
+    output reg [    `RRM_BLKGEN_W-1:0] act_blkgen,
 
-    // SIDE OUTPUTS
-    output reg        act_exp,
-    output reg        act_exp_open,
-    output reg        act_arm,
-    output reg        act_arm_on,
-    output reg        act_vrec,
-    output reg [15:0] act_metric
+    // DECODE EXPECTATION AND TIMER
+    output reg                   act_exp,
+    output reg                   act_exp_open,
+    output reg                   act_arm,
+    output reg                   act_arm_on,
+    output reg [`RRM_STEP_W-1:0] act_arm_step,
+
+    // VALLEY RECORD
+    output reg                        act_vrec,
+    output reg                        act_vrec_start,
+    output reg                        act_vrec_probe,
+    output reg [   `RRM_METRIC_W-1:0] act_metric,
+    output reg [ `RRM_FAILBITS_W-1:0] act_failbits,
+    output reg [`RRM_DISPARITY_W-1:0] act_disparity,
+
+    // SOFT AND XOR REQUESTS
+    output reg                         act_sreq,
+    output reg                         act_sreq_ask,
+    output reg                         act_sreq_refine,
+    output reg [    `RRM_CW_COUNT-1:0] act_sreq_mask,
+    output reg [    `RRM_CW_COUNT-1:0] act_sreq_pass,
+    output reg                         act_xreq,
+    output reg                         act_xreq_abort,
+    output reg [`RRM_CPL_STATUS_W-1:0] act_xreq_status,
+    output reg [    `RRM_CW_COUNT-1:0] act_xreq_mask
 );
 
   `include "rrm_defs.vh"
@@ -89,22 +134,30 @@ module rrm_policy_job #(
   localparam integer CTX_TOTAL = CTX_COUNT + ((XOR_EN != 0) ? RRM_MEMBER_CTX : 0);
   localparam integer CTX_AW = $clog2(CTX_TOTAL);
   localparam [RRM_CTX_W:0] CTX_LIMIT = CTX_TOTAL[RRM_CTX_W:0];
+  localparam [RRM_CTX_W:0] MEMBER_FIRST = CTX_COUNT[RRM_CTX_W:0];
+  localparam integer DISP_W = `RRM_DISPARITY_W;
+  localparam integer FAILBITS_W = `RRM_FAILBITS_W;
+  localparam integer HALF_CW = CW_BITS / 2;
+  localparam [DISP_W-1:0] DISP_HALF = HALF_CW[DISP_W-1:0];
+  localparam integer STAGE_W = RRM_CPL_METHOD_W;
+  localparam integer PHASE_W = 3;
+  localparam integer READS_W = RRM_CPL_READS_W;
+  localparam integer STATUS_W = RRM_CPL_STATUS_W;
+  localparam [READS_W-1:0] READS_MAX = {READS_W{1'b1}};
 
-  // EVENT SOURCES
-  localparam [1:0] SRC_STEP = 2'd0;
-  localparam [1:0] SRC_DECODE = 2'd1;
-  localparam [1:0] SRC_TIMER = 2'd2;
-  localparam [1:0] SRC_ABORT = 2'd3;
+  // LADDER STAGES (THE METHOD OF THEIR STEPS)
+  localparam [STAGE_W-1:0] STAGE_FIRST = RRM_METHOD_FIRST;
+  localparam [STAGE_W-1:0] STAGE_DEFAULT = RRM_METHOD_DEFAULT;
+  localparam [STAGE_W-1:0] STAGE_TABLE = RRM_METHOD_TABLE;
+  localparam [STAGE_W-1:0] STAGE_VALLEY = RRM_METHOD_VALLEY;
+  localparam [STAGE_W-1:0] STAGE_SOFT = RRM_METHOD_SOFT;
 
-  // OFFSET SELECT
-  localparam [1:0] SEL_ZERO = 2'd0;
-  localparam [1:0] SEL_TABLE = 2'd1;
-  localparam [1:0] SEL_SAME = 2'd2;
-
-  // LADDER STAGES
-  localparam [1:0] STAGE_FIRST = 2'd0;
-  localparam [1:0] STAGE_DEFAULT = 2'd1;
-  localparam [1:0] STAGE_TABLE = 2'd2;
+  // WAIT PHASES
+  localparam [PHASE_W-1:0] PHASE_STEP = 3'd0;
+  localparam [PHASE_W-1:0] PHASE_PROPOSAL = 3'd1;
+  localparam [PHASE_W-1:0] PHASE_SLOTS = 3'd2;
+  localparam [PHASE_W-1:0] PHASE_REFINE = 3'd3;
+  localparam [PHASE_W-1:0] PHASE_XOR = 3'd4;
 
   // DIE STEP FAILURES
   localparam [1:0] FAIL_NONE = 2'd0;
@@ -126,10 +179,11 @@ module rrm_policy_job #(
   localparam integer F_GEN = 0;
   localparam integer F_DONE = F_GEN + RRM_GEN_W;
   localparam integer F_STAGE = F_DONE + 1;
-  localparam integer F_STEP = F_STAGE + 2;
+  localparam integer F_PHASE = F_STAGE + STAGE_W;
+  localparam integer F_STEP = F_PHASE + PHASE_W;
   localparam integer F_TBL = F_STEP + RRM_STEP_W;
   localparam integer F_READS = F_TBL + RRM_STEP_W;
-  localparam integer F_PASSED = F_READS + 8;
+  localparam integer F_PASSED = F_READS + READS_W;
   localparam integer F_UNTR = F_PASSED + RRM_CW_COUNT;
   localparam integer F_RCVD = F_UNTR + 1;
   localparam integer F_DIE_DONE = F_RCVD + RRM_CW_COUNT;
@@ -137,15 +191,18 @@ module rrm_policy_job #(
   localparam integer F_ARMED = F_FAIL + 2;
   localparam integer F_FIRED = F_ARMED + 1;
   localparam integer F_METRIC = F_FIRED + 1;
-  localparam integer F_STEP_PASS = F_METRIC + RRM_METRIC_W;
+  localparam integer F_DISP = F_METRIC + RRM_METRIC_W;
+  localparam integer F_FAILBITS = F_DISP + DISP_W;
+  localparam integer F_STEP_PASS = F_FAILBITS + FAILBITS_W;
   localparam integer F_STEP_UNTR = F_STEP_PASS + RRM_CW_COUNT;
   localparam integer F_STEP_END = F_STEP_UNTR + 1;
-  localparam integer F_BEST = F_STEP_END + 2;
-  localparam integer F_BEST_STAGE = F_BEST + RRM_METRIC_W;
-  localparam integer F_BEST_TBL = F_BEST_STAGE + 2;
-  localparam integer F_STOP = F_BEST_TBL + RRM_STEP_W;
+  localparam integer F_STOP = F_STEP_END + 2;
   localparam integer F_RM_SENT = F_STOP + 2;
-  localparam integer STATE_W = F_RM_SENT + 1;
+  localparam integer F_FINAL = F_RM_SENT + 1;
+  localparam integer F_READOUT = F_FINAL + 1;
+  localparam integer F_FIXED = F_READOUT + 1;
+  localparam integer F_XOR_RAN = F_FIXED + RRM_CW_COUNT;
+  localparam integer STATE_W = F_XOR_RAN + 1;
 
   localparam integer START_W = RRM_GEN_W + 1 + RRM_OFFSETS_W + RRM_BLKGEN_W;
   localparam integer DESC_W = RRM_DIE_W + 1 + RRM_PT_W + RRM_CW_COUNT + 1;
@@ -167,6 +224,7 @@ module rrm_policy_job #(
   assign desc_in_range = ({1'b0, desc_wr_ctx} < CTX_LIMIT);
 
   // START RECORD ARRAY
+  wire [  START_W-1:0] start_ram_rd;
   wire [  START_W-1:0] start_rd;
   reg  [CTX_TOTAL-1:0] start_valid_reg;
 
@@ -177,7 +235,7 @@ module rrm_policy_job #(
       .clk    (clk),
       .rd_en  (rd_en),
       .rd_addr(rd_addr),
-      .rd_data(start_rd),
+      .rd_data(start_ram_rd),
       .wr_en  (result_valid && result_in_range),
       .wr_addr(result_addr),
       .wr_data({result_blkgen, result_offsets, result_hit, result_gen})
@@ -225,9 +283,26 @@ module rrm_policy_job #(
   );
 
   // VALID BITS
-  reg rd_in_range_reg;
-  reg start_valid_rd_reg;
-  reg state_valid_rd_reg;
+  reg               rd_in_range_reg;
+  reg               start_valid_rd_reg;
+  reg               state_valid_rd_reg;
+
+  // A start record written in the cycle of its read is forwarded, because the
+  // array returns the old word then. This keeps the lookup result out of the
+  // event arbitration path.
+  reg               start_fwd_reg;
+  reg [START_W-1:0] start_fwd_data_reg;
+
+  always @(posedge clk) begin
+    if (rd_en) begin
+      start_fwd_reg <= result_valid && result_in_range && (result_ctx == rd_ctx);
+    end
+    if (result_valid) begin
+      start_fwd_data_reg <= {result_blkgen, result_offsets, result_hit, result_gen};
+    end
+  end
+
+  assign start_rd = start_fwd_reg ? start_fwd_data_reg : start_ram_rd;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -243,11 +318,18 @@ module rrm_policy_job #(
     end
   end
 
+  // The valid bits have fewer rows than the address reaches, so reads are guarded.
+  wire start_valid_bit;
+  wire state_valid_bit;
+
+  assign start_valid_bit = ({{(RRM_CTX_W + 1 - CTX_AW) {1'b0}}, rd_addr} < CTX_LIMIT) ? start_valid_reg[rd_addr] : 1'b0;
+  assign state_valid_bit = ({{(RRM_CTX_W + 1 - CTX_AW) {1'b0}}, rd_addr} < CTX_LIMIT) ? state_valid_reg[rd_addr] : 1'b0;
+
   always @(posedge clk) begin
     if (rd_en) begin
-      rd_in_range_reg    <= rd_in_range;
-      start_valid_rd_reg <= rd_in_range && start_valid_reg[rd_addr];
-      state_valid_rd_reg <= rd_in_range && state_valid_reg[rd_addr];
+      rd_in_range_reg <= rd_in_range;
+      start_valid_rd_reg <= rd_in_range && (start_valid_bit || (result_valid && (result_ctx == rd_ctx)));
+      state_valid_rd_reg <= rd_in_range && state_valid_bit;
     end
   end
 
@@ -274,25 +356,30 @@ module rrm_policy_job #(
   // FRESH STATE
   // A job starts clean when its valid bit is clear or the stored generation
   // is an older allocation of the context.
-  wire live;
-  wire accept;
-  wire fresh;
+  wire               live;
+  wire               accept;
+  wire               fresh;
+  wire               member;
   wire [STATE_W-1:0] init;
   wire [STATE_W-1:0] cur;
 
   assign live = ev_valid && rd_in_range_reg && start_valid_rd_reg && (start_gen == ev_gen);
   assign fresh = !state_valid_rd_reg || (state_rd[F_GEN+:RRM_GEN_W] != ev_gen);
+  assign member = ({1'b0, ev_ctx} >= MEMBER_FIRST);
 
   assign init = {
+    1'b0,  // stripe engine granted
+    {RRM_CW_COUNT{1'b1}},  // fixed codeword set
+    1'b0,  // readout
+    1'b0,  // final read
     1'b0,  // rm sent
     STOP_NONE,
-    {RRM_STEP_W{1'b0}},  // best table step
-    STAGE_FIRST,
-    {RRM_METRIC_W{1'b1}},  // best metric
     END_NONE,
     1'b0,  // step untrusted
     {RRM_CW_COUNT{1'b0}},  // step passes
-    {RRM_METRIC_W{1'b0}},  // metric
+    {FAILBITS_W{1'b0}},
+    {DISP_W{1'b0}},
+    {RRM_METRIC_W{1'b0}},
     1'b0,  // fired
     1'b0,  // armed
     FAIL_NONE,
@@ -300,22 +387,24 @@ module rrm_policy_job #(
     {RRM_CW_COUNT{1'b0}},  // received
     1'b0,  // untrusted
     {RRM_CW_COUNT{1'b0}},  // passed
-    8'd0,  // reads
+    {READS_W{1'b0}},
     {RRM_STEP_W{1'b0}},  // table step
     {RRM_STEP_W{1'b0}},  // step number
+    PHASE_STEP,
     STAGE_FIRST,
     1'b0,  // done
     ev_gen
   };
   assign cur = fresh ? init : state_rd;
   assign accept = live && !cur[F_DONE];
-  assign ended_first = (cur[F_STAGE+:2] == STAGE_FIRST);
+  assign ended_first = (cur[F_STAGE+:STAGE_W] == STAGE_FIRST);
 
   // DECISION
-  reg [             1:0] stage;
+  reg [     STAGE_W-1:0] stage;
+  reg [     PHASE_W-1:0] phase;
   reg [  RRM_STEP_W-1:0] step_num;
   reg [  RRM_STEP_W-1:0] tbl_step;
-  reg [             7:0] reads;
+  reg [     READS_W-1:0] reads;
   reg [RRM_CW_COUNT-1:0] passed;
   reg                    untrusted;
   reg [RRM_CW_COUNT-1:0] received;
@@ -324,161 +413,231 @@ module rrm_policy_job #(
   reg                    armed;
   reg                    fired;
   reg [RRM_METRIC_W-1:0] metric;
+  reg [      DISP_W-1:0] disparity;
+  reg [  FAILBITS_W-1:0] failbits;
   reg [RRM_CW_COUNT-1:0] step_pass;
   reg                    step_untrusted;
   reg [             1:0] step_end;
-  reg [RRM_METRIC_W-1:0] best;
-  reg [             1:0] best_stage;
-  reg [  RRM_STEP_W-1:0] best_tbl;
   reg [             1:0] stop;
   reg                    rm_sent;
+  reg                    final_read;
+  reg                    readout;
+  reg [RRM_CW_COUNT-1:0] fixed;
+  reg                    first_step;
+  reg                    in_fixed;
+  reg                    xor_ran;
   reg                    done;
 
+  reg                    soft_step;
+  reg [RRM_CW_COUNT-1:0] step_set;
   reg                    die_event;
   reg                    decode_event;
   reg                    timer_event;
+  reg                    readout_event;
+  reg                    new_stop;
   reg                    removed;
   reg                    no_decodes;
   reg                    ended;
   reg                    all_received;
+  reg                    all_passed;
+  reg                    table_stage;
+  reg                    next_ladder;
+  reg                    after_valley;
+  reg                    after_soft;
+  reg                    release_slots;
   reg [  RRM_STEP_W-1:0] next_tbl;
-  reg [             5:0] table_limit;
-  reg [             3:0] end_status;
+  reg [  RRM_STEP_W-1:0] table_limit;
+  reg [    STATUS_W-1:0] end_status;
+  reg [     STAGE_W-1:0] end_method;
   reg                    finish;
 
   always @* begin
-    stage          = cur[F_STAGE+:2];
-    step_num       = cur[F_STEP+:RRM_STEP_W];
-    tbl_step       = cur[F_TBL+:RRM_STEP_W];
-    reads          = cur[F_READS+:8];
-    passed         = cur[F_PASSED+:RRM_CW_COUNT];
-    untrusted      = cur[F_UNTR];
-    received       = cur[F_RCVD+:RRM_CW_COUNT];
-    die_done       = cur[F_DIE_DONE];
-    fail           = cur[F_FAIL+:2];
-    armed          = cur[F_ARMED];
-    fired          = cur[F_FIRED];
-    metric         = cur[F_METRIC+:RRM_METRIC_W];
-    step_pass      = cur[F_STEP_PASS+:RRM_CW_COUNT];
-    step_untrusted = cur[F_STEP_UNTR];
-    step_end       = cur[F_STEP_END+:2];
-    best           = cur[F_BEST+:RRM_METRIC_W];
-    best_stage     = cur[F_BEST_STAGE+:2];
-    best_tbl       = cur[F_BEST_TBL+:RRM_STEP_W];
-    stop           = cur[F_STOP+:2];
-    rm_sent        = cur[F_RM_SENT];
-    done           = cur[F_DONE];
+    stage            = cur[F_STAGE+:STAGE_W];
+    phase            = cur[F_PHASE+:PHASE_W];
+    step_num         = cur[F_STEP+:RRM_STEP_W];
+    tbl_step         = cur[F_TBL+:RRM_STEP_W];
+    reads            = cur[F_READS+:READS_W];
+    passed           = cur[F_PASSED+:RRM_CW_COUNT];
+    untrusted        = cur[F_UNTR];
+    received         = cur[F_RCVD+:RRM_CW_COUNT];
+    die_done         = cur[F_DIE_DONE];
+    fail             = cur[F_FAIL+:2];
+    armed            = cur[F_ARMED];
+    fired            = cur[F_FIRED];
+    metric           = cur[F_METRIC+:RRM_METRIC_W];
+    disparity        = cur[F_DISP+:DISP_W];
+    failbits         = cur[F_FAILBITS+:FAILBITS_W];
+    step_pass        = cur[F_STEP_PASS+:RRM_CW_COUNT];
+    step_untrusted   = cur[F_STEP_UNTR];
+    step_end         = cur[F_STEP_END+:2];
+    stop             = cur[F_STOP+:2];
+    rm_sent          = cur[F_RM_SENT];
+    final_read       = cur[F_FINAL];
+    readout          = cur[F_READOUT];
+    fixed            = cur[F_FIXED+:RRM_CW_COUNT];
+    xor_ran          = cur[F_XOR_RAN];
+    done             = cur[F_DONE];
 
-    die_event      = 1'b0;
-    decode_event   = 1'b0;
-    timer_event    = 1'b0;
-    removed        = 1'b0;
-    no_decodes     = 1'b0;
-    ended          = 1'b0;
-    finish         = 1'b0;
-    end_status     = RRM_ST_OK;
-    next_tbl       = {RRM_STEP_W{1'b0}};
-    table_limit    = (len_steps < cfg_step_budget) ? len_steps : cfg_step_budget;
+    soft_step        = (stage == STAGE_SOFT);
+    first_step       = (stage == STAGE_FIRST);
+    step_set         = soft_step ? (job_mask & ~passed) : job_mask;
+    in_fixed         = 1'b0;
+    die_event        = 1'b0;
+    decode_event     = 1'b0;
+    timer_event      = 1'b0;
+    readout_event    = 1'b0;
+    new_stop         = 1'b0;
+    removed          = 1'b0;
+    no_decodes       = 1'b0;
+    ended            = 1'b0;
+    finish           = 1'b0;
+    next_ladder      = 1'b0;
+    after_valley     = 1'b0;
+    after_soft       = 1'b0;
+    release_slots    = 1'b0;
+    end_status       = RRM_ST_OK;
+    end_method       = stage;
+    table_stage      = (stage == STAGE_FIRST) || (stage == STAGE_DEFAULT) || (stage == STAGE_TABLE);
+    next_tbl         = {RRM_STEP_W{1'b0}};
+    table_limit      = (len_steps < cfg_step_budget) ? len_steps : cfg_step_budget;
 
-    act_dispatch   = 1'b0;
-    act_select     = SEL_ZERO;
-    act_new_first  = 1'b0;
-    act_step_num   = {RRM_STEP_W{1'b0}};
-    act_tbl_index  = {RRM_STEP_W{1'b0}};
-    act_mask       = {RRM_CW_COUNT{1'b0}};
-    act_syn_mask   = {RRM_CW_COUNT{1'b0}};
-    act_remove     = 1'b0;
-    act_complete   = 1'b0;
-    act_status     = RRM_ST_OK;
-    act_pass       = {RRM_CW_COUNT{1'b0}};
-    act_method     = RRM_METHOD_NONE;
-    act_hit        = start_hit;
-    act_untrusted  = 1'b0;
-    act_reads      = reads;
-    act_tbl_step   = tbl_step;
-    act_update     = 1'b0;
-    act_blkgen     = start_blkgen;
-    act_exp        = 1'b0;
-    act_exp_open   = 1'b0;
-    act_arm        = 1'b0;
-    act_arm_on     = 1'b0;
-    act_vrec       = 1'b0;
-    act_metric     = metric;
-    state_wr_en    = accept;
+    act_dispatch     = 1'b0;
+    act_sel_table    = 1'b0;
+    act_sel_same     = 1'b0;
+    act_sel_proposal = 1'b0;
+    act_soft_step    = 1'b0;
+    act_new_first    = 1'b0;
+    act_step_num     = {RRM_STEP_W{1'b0}};
+    act_tbl_index    = {RRM_STEP_W{1'b0}};
+    act_mask         = {RRM_CW_COUNT{1'b0}};
+    act_syn_mask     = {RRM_CW_COUNT{1'b0}};
+    act_remove       = 1'b0;
+    act_complete     = 1'b0;
+    act_status       = RRM_ST_OK;
+    act_pass         = {RRM_CW_COUNT{1'b0}};
+    act_method       = RRM_METHOD_NONE;
+    act_hit          = start_hit;
+    act_untrusted    = 1'b0;
+    act_reads        = reads;
+    act_tbl_step     = tbl_step;
+    act_update       = 1'b0;
+    act_blkgen       = start_blkgen;
+    act_exp          = 1'b0;
+    act_exp_open     = 1'b0;
+    act_arm          = 1'b0;
+    act_arm_on       = 1'b0;
+    act_arm_step     = step_num;
+    act_vrec         = 1'b0;
+    act_vrec_start   = 1'b0;
+    act_vrec_probe   = 1'b0;
+    act_metric       = metric;
+    act_failbits     = failbits;
+    act_disparity    = disparity;
+    act_sreq         = 1'b0;
+    act_sreq_ask     = 1'b0;
+    act_sreq_refine  = 1'b0;
+    act_sreq_mask    = {RRM_CW_COUNT{1'b0}};
+    act_sreq_pass    = {RRM_CW_COUNT{1'b0}};
+    act_xreq         = 1'b0;
+    act_xreq_abort   = 1'b0;
+    act_xreq_status  = RRM_ST_ABORTED;
+    act_xreq_mask    = {RRM_CW_COUNT{1'b0}};
+    state_wr_en      = accept;
 
     // EVENT
-    case (ev_source)
-      SRC_STEP: begin
-        if (ev_code == RRM_STEP_REMOVED) begin
-          removed = (stop != STOP_NONE);
-        end else if (ev_code == RRM_STEP_NOT_QUEUED) begin
-          removed = 1'b0;
-        end else if ((ev_step == step_num) && !die_done) begin
-          die_done   = 1'b1;
-          die_event  = 1'b1;
-          no_decodes = !ev_data_out;
-          if (ev_issued && (reads != 8'hFF)) begin
-            reads = reads + 1'b1;
-          end
-          case (ev_code)
-            RRM_STEP_OP_TIMEOUT: fail = FAIL_TIMEOUT;
-            RRM_STEP_OP_ERROR:   fail = FAIL_ERROR;
-            RRM_STEP_TAINTED:    fail = FAIL_TAINTED;
-            default:             fail = FAIL_NONE;
+    if (ev_is_step) begin
+      if (ev_result == RRM_STEP_REMOVED) begin
+        removed = (stop != STOP_NONE) && (phase == PHASE_STEP);
+      end else if (ev_result == RRM_STEP_NOT_QUEUED) begin
+        removed = 1'b0;
+      end else if ((phase == PHASE_STEP) && (ev_step == step_num) && !die_done) begin
+        die_done   = 1'b1;
+        die_event  = 1'b1;
+        no_decodes = !ev_data_out;
+        if (ev_issued && (reads != READS_MAX)) begin
+          reads = reads + 1'b1;
+        end
+        case (ev_result)
+          RRM_STEP_OP_TIMEOUT: fail = FAIL_TIMEOUT;
+          RRM_STEP_OP_ERROR:   fail = FAIL_ERROR;
+          RRM_STEP_TAINTED:    fail = FAIL_TAINTED;
+          default:             fail = FAIL_NONE;
+        endcase
+      end
+    end
+
+    if (ev_is_decode) begin
+      if ((phase == PHASE_STEP) && (ev_step == step_num) && !received[ev_cw] && step_set[ev_cw]) begin
+        received[ev_cw] = 1'b1;
+        decode_event    = 1'b1;
+        // The metric covers the fixed set, the codewords that failed the
+        // first read. Codewords that passed there are still decoded
+        // syndrome-only but stay out of the sums.
+        in_fixed = first_step ? (ev_class != RRM_CLASS_PASS) : fixed[ev_cw];
+        if (in_fixed) begin
+          metric    = metric + {{(RRM_METRIC_W - RRM_SYND_W) {1'b0}}, ev_synd};
+          disparity = disparity + {{(DISP_W - RRM_ONES_W) {1'b0}}, ev_ones} - DISP_HALF;
+        end
+        if (in_fixed && (ev_class == RRM_CLASS_PASS)) begin
+          failbits = failbits + {{(FAILBITS_W - RRM_CORR_W) {1'b0}}, ev_corr};
+        end
+        if (!ev_synonly) begin
+          case (ev_class)
+            RRM_CLASS_PASS: step_pass[ev_cw] = 1'b1;
+            RRM_CLASS_UNTRUSTED: step_untrusted = 1'b1;
+            RRM_CLASS_ERASED: step_end = END_ERASED;
+            RRM_CLASS_PROGRAM_INTERRUPTED: step_end = END_PI;
+            default: ;
           endcase
         end
       end
-      SRC_DECODE: begin
-        if ((ev_step == step_num) && !received[ev_cw] && job_mask[ev_cw]) begin
-          received[ev_cw] = 1'b1;
-          decode_event    = 1'b1;
-          metric          = metric + {{(RRM_METRIC_W - RRM_SYND_W) {1'b0}}, ev_synd};
-          if (!ev_synonly) begin
-            case (ev_class)
-              RRM_CLASS_PASS: step_pass[ev_cw] = 1'b1;
-              RRM_CLASS_UNTRUSTED: step_untrusted = 1'b1;
-              RRM_CLASS_ERASED: step_end = END_ERASED;
-              RRM_CLASS_PROGRAM_INTERRUPTED: step_end = END_PI;
-              default: ;
-            endcase
-          end
+    end
+
+    if (ev_is_timer) begin
+      if (ev_decode_timer) begin
+        if ((phase == PHASE_STEP) && (ev_step == step_num) && armed && !fired) begin
+          fired       = 1'b1;
+          timer_event = 1'b1;
         end
+      end else if (stop == STOP_NONE) begin
+        stop     = STOP_DEADLINE;
+        new_stop = 1'b1;
       end
-      SRC_TIMER: begin
-        if (ev_code[0] == RRM_TIMER_DECODE) begin
-          if ((ev_step == step_num) && armed && !fired) begin
-            fired       = 1'b1;
-            timer_event = 1'b1;
-          end
-        end else if (stop == STOP_NONE) begin
-          stop = STOP_DEADLINE;
-          if (!die_done && !rm_sent) begin
-            rm_sent    = 1'b1;
-            act_remove = 1'b1;
-          end
-        end
-      end
-      SRC_ABORT: begin
-        if (stop == STOP_NONE) begin
-          stop = STOP_ABORT;
-          if (!die_done && !rm_sent) begin
-            rm_sent    = 1'b1;
-            act_remove = 1'b1;
-          end
-        end
-      end
-    endcase
+    end
+
+    if (ev_is_abort && (stop == STOP_NONE)) begin
+      stop     = STOP_ABORT;
+      new_stop = 1'b1;
+    end
+
+    // A soft die step has no decode until its slots are read out. A failed
+    // slot is never read out, so it counts as a failed decode here.
+    if (ev_is_soft && ev_readout && soft_step && (phase == PHASE_STEP) && !readout) begin
+      readout       = 1'b1;
+      readout_event = 1'b1;
+      received      = received | (ev_failed & step_set);
+    end
 
     // STEP END
-    // A die step that never sent its DATA_OUT started no decode, so it ends
-    // with its die event and the decode timer stays off.
-    all_received = ((received & job_mask) == job_mask);
-    if (die_event && !all_received && !no_decodes) begin
-      armed      = 1'b1;
-      act_arm    = 1'b1;
-      act_arm_on = 1'b1;
+    all_received = ((received & step_set) == step_set);
+    if (soft_step) begin
+      if (readout_event && !all_received) begin
+        armed      = 1'b1;
+        act_arm    = 1'b1;
+        act_arm_on = 1'b1;
+      end
+      ended = timer_event || (die_event && !readout && ((fail != FAIL_NONE) || no_decodes)) ||
+          ((die_event || readout_event || decode_event) && die_done && readout && all_received);
+    end else begin
+      // A die step that never sent its DATA_OUT started no decode, so it
+      // ends with its die event and the decode timer stays off.
+      if (die_event && !all_received && !no_decodes) begin
+        armed      = 1'b1;
+        act_arm    = 1'b1;
+        act_arm_on = 1'b1;
+      end
+      ended = timer_event || no_decodes || ((die_event || decode_event) && die_done && all_received);
     end
-    ended = timer_event || no_decodes || ((die_event || decode_event) && die_done && all_received);
     if (ended && armed && !fired) begin
       act_arm = 1'b1;
     end
@@ -487,32 +646,41 @@ module rrm_policy_job #(
     if (ended && (fail == FAIL_NONE)) begin
       passed    = passed | step_pass;
       untrusted = untrusted | step_untrusted;
-      act_vrec  = 1'b1;
-      if (metric < best) begin
-        best       = metric;
-        best_stage = stage;
-        best_tbl   = tbl_step;
+      if (first_step) begin
+        fixed = job_mask & ~step_pass;
       end
     end
-    act_metric = metric;
+    all_passed    = ((passed & job_mask) == job_mask);
+    act_metric    = metric;
+    act_failbits  = failbits;
+    act_disparity = disparity;
+
+    // Every ended hard step from the first failed read on is a record,
+    // except a step that ends the job erased or program-interrupted.
+    if (ended && (fail == FAIL_NONE) && !soft_step && (step_end == END_NONE) &&
+        !(first_step && all_passed)) begin
+      act_vrec = 1'b1;
+    end
 
     // NEXT ACTION
     if (removed) begin
-      finish     = 1'b1;
-      end_status = (stop == STOP_ABORT) ? RRM_ST_ABORTED : RRM_ST_DEADLINE;
+      finish        = 1'b1;
+      release_slots = soft_step;
     end else if (ended) begin
+      release_slots = soft_step;
       if (stop != STOP_NONE) begin
-        finish     = 1'b1;
-        end_status = (stop == STOP_ABORT) ? RRM_ST_ABORTED : RRM_ST_DEADLINE;
+        finish = 1'b1;
       end else if (fail == FAIL_TIMEOUT) begin
         finish     = 1'b1;
         end_status = RRM_ST_OP_TIMEOUT;
       end else if (fail == FAIL_ERROR) begin
         finish     = 1'b1;
         end_status = RRM_ST_OP_ERROR;
+      end else if ((fail == FAIL_TAINTED) && soft_step) begin
+        after_soft = 1'b1;
       end else if (fail == FAIL_TAINTED) begin
         act_dispatch  = 1'b1;
-        act_select    = SEL_SAME;
+        act_sel_same  = 1'b1;
         act_new_first = (stage == STAGE_FIRST);
       end else if (step_end == END_ERASED) begin
         finish     = 1'b1;
@@ -520,75 +688,174 @@ module rrm_policy_job #(
       end else if (step_end == END_PI) begin
         finish     = 1'b1;
         end_status = RRM_ST_PROGRAM_INTERRUPTED;
-      end else if ((passed & job_mask) == job_mask) begin
-        finish     = 1'b1;
-        end_status = RRM_ST_OK;
+      end else if (all_passed && soft_step && cfg_refine) begin
+        release_slots   = 1'b0;
+        act_sreq        = 1'b1;
+        act_sreq_refine = 1'b1;
+        act_sreq_pass   = step_pass & step_set;
+        phase           = PHASE_REFINE;
+      end else if (all_passed) begin
+        finish = 1'b1;
+      end else if (soft_step) begin
+        after_soft = 1'b1;
       end else if ((stage == STAGE_FIRST) && start_hit) begin
         act_dispatch = 1'b1;
-        act_select   = SEL_ZERO;
         stage        = STAGE_DEFAULT;
+      end else if (table_stage) begin
+        next_ladder = 1'b1;
+      end else if (!final_read) begin
+        act_vrec_probe = 1'b1;
+        phase          = PHASE_PROPOSAL;
       end else begin
-        next_tbl = (stage == STAGE_TABLE) ? tbl_step + 1'b1 : {{(RRM_STEP_W - 1) {1'b0}}, 1'b1};
-        if (next_tbl <= table_limit) begin
-          act_dispatch = 1'b1;
-          act_select   = SEL_TABLE;
-          stage        = STAGE_TABLE;
-          tbl_step     = next_tbl;
-        end else begin
-          finish     = 1'b1;
-          end_status = RRM_ST_UNCORRECTABLE;
+        after_valley = 1'b1;
+      end
+    end else if (ev_is_proposal && (phase == PHASE_PROPOSAL)) begin
+      if (ev_probe || ev_final) begin
+        act_dispatch     = 1'b1;
+        act_sel_proposal = 1'b1;
+        stage            = STAGE_VALLEY;
+        final_read       = ev_final;
+      end else begin
+        after_valley = 1'b1;
+      end
+    end else if (ev_is_soft && ev_grant && (phase == PHASE_SLOTS)) begin
+      act_dispatch  = 1'b1;
+      act_sel_same  = 1'b1;
+      act_soft_step = 1'b1;
+      stage         = STAGE_SOFT;
+    end else if (ev_is_soft && ev_released && (phase == PHASE_REFINE)) begin
+      finish = 1'b1;
+    end else if (ev_is_xor && !ev_xor_done && (phase == PHASE_XOR)) begin
+      xor_ran = 1'b1;
+    end else if (ev_is_xor && ev_xor_done && (phase == PHASE_XOR)) begin
+      // The method is XOR only when an engine ran the stripe. A die without a
+      // stripe group is answered at once and keeps the method of its last step.
+      finish = 1'b1;
+      passed = passed | ev_xor_pass;
+      if (stop == STOP_NONE) begin
+        end_status = ev_xor_status;
+      end
+      if (xor_ran) begin
+        end_method = RRM_METHOD_XOR;
+      end
+    end else if (new_stop) begin
+      // Stops that need no step to end: a job waiting for a proposal, for
+      // slots or for its readout, or refining, holds nothing that must drain.
+      case (phase)
+        PHASE_STEP: begin
+          if (soft_step && die_done && !readout) begin
+            finish        = 1'b1;
+            release_slots = 1'b1;
+          end else if (!die_done && !rm_sent) begin
+            rm_sent    = 1'b1;
+            act_remove = 1'b1;
+          end
         end
+        PHASE_PROPOSAL: finish = 1'b1;
+        PHASE_SLOTS, PHASE_REFINE: begin
+          finish        = 1'b1;
+          release_slots = 1'b1;
+        end
+        PHASE_XOR: begin
+          act_xreq        = 1'b1;
+          act_xreq_abort  = 1'b1;
+          act_xreq_status = (stop == STOP_ABORT) ? RRM_ST_ABORTED : RRM_ST_DEADLINE;
+        end
+        default:        ;
+      endcase
+    end
+
+    // TABLE STEPS, THEN VALLEY SEARCH
+    if (next_ladder) begin
+      next_tbl = (stage == STAGE_TABLE) ? tbl_step + 1'b1 : {{(RRM_STEP_W - 1) {1'b0}}, 1'b1};
+      if (next_tbl <= table_limit) begin
+        // Entry next_tbl - 1, taken from the old step to keep the adder chain short
+        act_tbl_index = (stage == STAGE_TABLE) ? tbl_step : {RRM_STEP_W{1'b0}};
+        act_dispatch  = 1'b1;
+        act_sel_table = 1'b1;
+        stage         = STAGE_TABLE;
+        tbl_step      = next_tbl;
+      end else if (cfg_valley_enable) begin
+        act_vrec_start = 1'b1;
+        phase          = PHASE_PROPOSAL;
+      end else begin
+        after_valley = 1'b1;
       end
     end
+
+    // SOFT READ, THEN XOR RECOVERY
+    if (after_valley && (SOFT_EN != 0) && !member) begin
+      act_sreq     = 1'b1;
+      act_sreq_ask = 1'b1;
+      phase        = PHASE_SLOTS;
+    end else if ((after_valley || after_soft) && (XOR_EN != 0) && !member) begin
+      act_xreq = 1'b1;
+      phase    = PHASE_XOR;
+    end else if (after_valley || after_soft) begin
+      finish     = 1'b1;
+      end_status = RRM_ST_UNCORRECTABLE;
+    end
+
+    if (release_slots) begin
+      act_sreq = 1'b1;
+    end
+    act_sreq_mask = job_mask & ~passed;
+    act_xreq_mask = job_mask & ~passed;
 
     // DISPATCH
     if (act_dispatch) begin
       step_num       = step_num + 1'b1;
+      phase          = PHASE_STEP;
       received       = {RRM_CW_COUNT{1'b0}};
       die_done       = 1'b0;
       fail           = FAIL_NONE;
       armed          = 1'b0;
       fired          = 1'b0;
       metric         = {RRM_METRIC_W{1'b0}};
+      disparity      = {DISP_W{1'b0}};
+      failbits       = {FAILBITS_W{1'b0}};
       step_pass      = {RRM_CW_COUNT{1'b0}};
       step_untrusted = 1'b0;
       step_end       = END_NONE;
+      readout        = 1'b0;
       act_step_num   = step_num;
-      act_tbl_index  = tbl_step - 1'b1;
       act_mask       = job_mask & ~passed;
-      act_syn_mask   = job_mask & passed;
+      act_syn_mask   = act_soft_step ? {RRM_CW_COUNT{1'b0}} : (job_mask & passed);
       act_exp        = 1'b1;
       act_exp_open   = 1'b1;
     end
 
     // COMPLETE
     if (finish) begin
-      done          = 1'b1;
-      act_complete  = 1'b1;
-      act_status    = end_status;
-      act_pass      = passed & job_mask;
+      if (stop != STOP_NONE) begin
+        end_status = (stop == STOP_ABORT) ? RRM_ST_ABORTED : RRM_ST_DEADLINE;
+      end
+      done = 1'b1;
+      act_complete = 1'b1;
+      act_status = end_status;
+      act_pass = passed & job_mask;
       act_untrusted = untrusted;
-      act_reads     = reads;
-      act_tbl_step  = tbl_step;
-      act_update    = (end_status == RRM_ST_OK) && (start_hit || (stage != STAGE_FIRST));
-      act_exp       = 1'b1;
-      act_exp_open  = 1'b0;
-      case (stage)
-        STAGE_FIRST:   act_method = RRM_METHOD_FIRST;
-        STAGE_DEFAULT: act_method = RRM_METHOD_DEFAULT;
-        default:       act_method = RRM_METHOD_TABLE;
-      endcase
+      act_reads = reads;
+      act_tbl_step = tbl_step;
+      act_method = end_method;
+      act_update    = (end_status == RRM_ST_OK) && (end_method != RRM_METHOD_XOR) &&
+          (stage != STAGE_SOFT) && (start_hit || (stage != STAGE_FIRST));
+      act_exp = 1'b1;
+      act_exp_open = 1'b0;
     end
 
     state_wr = {
+      xor_ran,
+      fixed,
+      readout,
+      final_read,
       rm_sent,
       stop,
-      best_tbl,
-      best_stage,
-      best,
       step_end,
       step_untrusted,
       step_pass,
+      failbits,
+      disparity,
       metric,
       fired,
       armed,
@@ -600,6 +867,7 @@ module rrm_policy_job #(
       reads,
       tbl_step,
       step_num,
+      phase,
       stage,
       done,
       ev_gen
@@ -612,6 +880,8 @@ module rrm_policy_job #(
       act_exp      = 1'b0;
       act_arm      = 1'b0;
       act_vrec     = 1'b0;
+      act_sreq     = 1'b0;
+      act_xreq     = 1'b0;
     end
   end
 

@@ -1,69 +1,98 @@
 // Policy copy of the retry tables, step counts and level map, with the clamp on read.
+`include "rrm_widths.vh"
+
 module rrm_policy_tables (
     input wire clk,
     input wire rst_n,
 
     // TABLE WRITES
-    input wire        tbl_wr_valid,
-    input wire        tbl_wr_bank,
-    input wire [15:0] tbl_wr_addr,
-    input wire [31:0] tbl_wr_data,
+    input wire                       tbl_wr_valid,
+    input wire                       tbl_wr_bank,
+    input wire [`RRM_APB_ADDR_W-1:0] tbl_wr_addr,
+    input wire [`RRM_APB_DATA_W-1:0] tbl_wr_data,
 
     // STEP COUNT LOOKUP
-    input  wire       len_bank,
-    input  wire [1:0] len_pt,
-    output wire [5:0] len_steps,
+    input  wire                   len_bank,
+    input  wire [  `RRM_PT_W-1:0] len_pt,
+    output wire [`RRM_STEP_W-1:0] len_steps,
 
     // RETRY STEP READ
-    input  wire         rd_en,
-    input  wire         rd_bank,
-    input  wire [  1:0] rd_pt,
-    input  wire [  5:0] rd_index,
-    output wire [104:0] rd_offsets,
-    output wire         rd_clamp,
-    output wire [ 14:0] rd_levels
+    input  wire                      rd_en,
+    input  wire                      rd_bank,
+    input  wire [     `RRM_PT_W-1:0] rd_pt,
+    input  wire [   `RRM_STEP_W-1:0] rd_index,
+    output wire [`RRM_OFFSETS_W-1:0] rd_offsets,
+    output wire                      rd_clamp,
+    output wire [   `RRM_LEVELS-1:0] rd_levels
 );
 
   `include "rrm_defs.vh"
 
   localparam integer WORDS = 4;
+  localparam integer WORD_IDX_W = 2;
+  localparam integer LMAP_IDX_W = RRM_LEVEL_IDX_W + 1;
+  localparam integer STEP_IDX_W = RRM_RETRY_STEP_IDX_W;
   localparam integer WORD_LEVELS = 4;
   localparam integer WORD_W = WORD_LEVELS * RRM_OFS_W;
   localparam integer ENTRIES = 2 * RRM_PT_COUNT * RRM_RETRY_STEPS;
   localparam integer ENTRY_W = $clog2(ENTRIES);
-  localparam [5:0] STEPS_MAX = RRM_RETRY_STEPS[5:0];
+  localparam [STEP_IDX_W-1:0] STEPS_MAX = RRM_RETRY_STEPS[STEP_IDX_W-1:0];
   localparam [3:0] RETRY_PAGE = RRM_TBL_RETRY[15:12];
   localparam [11:0] LEN_PAGE = RRM_TBL_RETRY_LEN[15:4];
   localparam [9:0] LMAP_PAGE = RRM_TBL_LEVEL_MAP[15:6];
-  localparam [4:0] LMAP_BANK1 = RRM_LEVELS[4:0];
-  localparam [3:0] LMAP_LAST = RRM_LEVELS[3:0] - 1'b1;
+  localparam [LMAP_IDX_W-1:0] LMAP_BANK1 = RRM_LEVELS[LMAP_IDX_W-1:0];
+  localparam [RRM_LEVEL_IDX_W-1:0] LMAP_LAST = RRM_LEVELS[RRM_LEVEL_IDX_W-1:0] - 1'b1;
+
+  // WRITE REGISTER
+  // Table writes come from APB and take effect a cycle later, which keeps the
+  // port's input delay off the entry adder and the macro write enables.
+  reg                       wr_valid_reg;
+  reg                       wr_bank_reg;
+  reg [`RRM_APB_ADDR_W-1:0] wr_addr_reg;
+  reg [`RRM_APB_DATA_W-1:0] wr_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_valid_reg <= 1'b0;
+    end else begin
+      wr_valid_reg <= tbl_wr_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tbl_wr_valid) begin
+      wr_bank_reg <= tbl_wr_bank;
+      wr_addr_reg <= tbl_wr_addr;
+      wr_data_reg <= tbl_wr_data;
+    end
+  end
 
   // WRITE DECODE
-  wire                wr_retry;
-  wire                wr_len;
-  wire                wr_lmap;
-  wire [RRM_PT_W-1:0] wr_pt;
-  wire [         5:0] wr_step;
-  wire [         1:0] wr_word;
-  wire [ ENTRY_W-1:0] wr_entry;
-  wire [  WORD_W-1:0] wr_levels;
-  wire [         3:0] wr_level;
+  wire                       wr_retry;
+  wire                       wr_len;
+  wire                       wr_lmap;
+  wire [       RRM_PT_W-1:0] wr_pt;
+  wire [     STEP_IDX_W-1:0] wr_step;
+  wire [     WORD_IDX_W-1:0] wr_word;
+  wire [        ENTRY_W-1:0] wr_entry;
+  wire [         WORD_W-1:0] wr_levels;
+  wire [RRM_LEVEL_IDX_W-1:0] wr_level;
 
-  assign wr_pt = tbl_wr_addr[11:10];
-  assign wr_step = tbl_wr_addr[9:4];
-  assign wr_word = tbl_wr_addr[3:2];
-  assign wr_level = tbl_wr_addr[5:2];
-  assign wr_retry = tbl_wr_valid && (tbl_wr_addr[15:12] == RETRY_PAGE) && (wr_step < STEPS_MAX);
-  assign wr_len = tbl_wr_valid && (tbl_wr_addr[15:4] == LEN_PAGE);
-  assign wr_lmap = tbl_wr_valid && (tbl_wr_addr[15:6] == LMAP_PAGE) && (wr_level <= LMAP_LAST);
-  assign wr_levels = {tbl_wr_data[30:24], tbl_wr_data[22:16], tbl_wr_data[14:8], tbl_wr_data[6:0]};
+  assign wr_pt = wr_addr_reg[11:10];
+  assign wr_step = wr_addr_reg[9:4];
+  assign wr_word = wr_addr_reg[3:2];
+  assign wr_level = wr_addr_reg[5:2];
+  assign wr_retry = wr_valid_reg && (wr_addr_reg[15:12] == RETRY_PAGE) && (wr_step < STEPS_MAX);
+  assign wr_len = wr_valid_reg && (wr_addr_reg[15:4] == LEN_PAGE);
+  assign wr_lmap = wr_valid_reg && (wr_addr_reg[15:6] == LMAP_PAGE) && (wr_level <= LMAP_LAST);
+  assign wr_levels = {wr_data_reg[30:24], wr_data_reg[22:16], wr_data_reg[14:8], wr_data_reg[6:0]};
 
   // Entry is bank * 192 + page type * 48 + step, with the multiply by 48 as two shifts
   wire [ENTRY_W-1:0] wr_slice;
   wire [ENTRY_W-1:0] rd_slice;
   wire [ENTRY_W-1:0] rd_entry;
 
-  assign wr_slice = {{(ENTRY_W - 3) {1'b0}}, tbl_wr_bank, wr_pt};
+  assign wr_slice = {{(ENTRY_W - 3) {1'b0}}, wr_bank_reg, wr_pt};
   assign rd_slice = {{(ENTRY_W - 3) {1'b0}}, rd_bank, rd_pt};
   assign wr_entry = (wr_slice << 5) + (wr_slice << 4) + {{(ENTRY_W - RRM_RETRY_STEP_IDX_W) {1'b0}}, wr_step};
   assign rd_entry = (rd_slice << 5) + (rd_slice << 4) + {{(ENTRY_W - RRM_RETRY_STEP_IDX_W) {1'b0}}, rd_index};
@@ -90,20 +119,20 @@ module rrm_policy_tables (
   endgenerate
 
   // STEP COUNTS AND LEVEL MAP
-  reg [5:0] len_reg[0:2*RRM_PT_COUNT-1];
+  reg [STEP_IDX_W-1:0] len_reg[0:2*RRM_PT_COUNT-1];
   reg [RRM_PT_W-1:0] lmap_pt_reg[0:2*RRM_LEVELS-1];
   reg [RRM_OFS_W-1:0] lmap_min_reg[0:2*RRM_LEVELS-1];
   reg [RRM_OFS_W-1:0] lmap_max_reg[0:2*RRM_LEVELS-1];
 
-  wire [4:0] lmap_wr_index;
+  wire [LMAP_IDX_W-1:0] lmap_wr_index;
 
-  assign lmap_wr_index = {1'b0, wr_level} + (tbl_wr_bank ? LMAP_BANK1 : 5'd0);
+  assign lmap_wr_index = {1'b0, wr_level} + (wr_bank_reg ? LMAP_BANK1 : {LMAP_IDX_W{1'b0}});
 
   integer i;
   always @(posedge clk) begin
     if (!rst_n) begin
       for (i = 0; i < 2 * RRM_PT_COUNT; i = i + 1) begin
-        len_reg[i] <= 6'd0;
+        len_reg[i] <= {STEP_IDX_W{1'b0}};
       end
       for (i = 0; i < 2 * RRM_LEVELS; i = i + 1) begin
         lmap_pt_reg[i]  <= {RRM_PT_W{1'b0}};
@@ -112,17 +141,17 @@ module rrm_policy_tables (
       end
     end else begin
       if (wr_len) begin
-        len_reg[{tbl_wr_bank, tbl_wr_addr[3:2]}] <= tbl_wr_data[5:0];
+        len_reg[{wr_bank_reg, wr_addr_reg[3:2]}] <= wr_data_reg[STEP_IDX_W-1:0];
       end
       if (wr_lmap) begin
-        lmap_pt_reg[lmap_wr_index]  <= tbl_wr_data[RRM_LMAP_PT_LSB+:RRM_PT_W];
-        lmap_min_reg[lmap_wr_index] <= tbl_wr_data[RRM_LMAP_MIN_LSB+:RRM_OFS_W];
-        lmap_max_reg[lmap_wr_index] <= tbl_wr_data[RRM_LMAP_MAX_LSB+:RRM_OFS_W];
+        lmap_pt_reg[lmap_wr_index]  <= wr_data_reg[RRM_LMAP_PT_LSB+:RRM_PT_W];
+        lmap_min_reg[lmap_wr_index] <= wr_data_reg[RRM_LMAP_MIN_LSB+:RRM_OFS_W];
+        lmap_max_reg[lmap_wr_index] <= wr_data_reg[RRM_LMAP_MAX_LSB+:RRM_OFS_W];
       end
     end
   end
 
-  wire [5:0] len_raw;
+  wire [STEP_IDX_W-1:0] len_raw;
 
   assign len_raw   = len_reg[{len_bank, len_pt}];
   assign len_steps = (len_raw > STEPS_MAX) ? STEPS_MAX : len_raw;
@@ -142,7 +171,7 @@ module rrm_policy_tables (
   reg     [    RRM_OFS_W-1:0] raw;
   reg     [    RRM_OFS_W-1:0] low;
   reg     [    RRM_OFS_W-1:0] high;
-  reg     [              4:0] lmap_index;
+  reg     [   LMAP_IDX_W-1:0] lmap_index;
   integer                     level;
 
   always @* begin
@@ -152,9 +181,9 @@ module rrm_policy_tables (
     raw        = {RRM_OFS_W{1'b0}};
     low        = {RRM_OFS_W{1'b0}};
     high       = {RRM_OFS_W{1'b0}};
-    lmap_index = 5'd0;
+    lmap_index = {LMAP_IDX_W{1'b0}};
     for (level = 0; level < RRM_LEVELS; level = level + 1) begin
-      lmap_index = level[4:0] + (clamp_bank_reg ? LMAP_BANK1 : 5'd0);
+      lmap_index = level[LMAP_IDX_W-1:0] + (clamp_bank_reg ? LMAP_BANK1 : {LMAP_IDX_W{1'b0}});
       raw = rd_words[level*RRM_OFS_W+:RRM_OFS_W];
       low = lmap_min_reg[lmap_index];
       high = lmap_max_reg[lmap_index];
@@ -177,7 +206,7 @@ module rrm_policy_tables (
   assign rd_clamp   = |clamped;
   assign rd_levels  = levels;
 
-  wire unused_ok = ^{tbl_wr_addr[1:0], tbl_wr_data[31], tbl_wr_data[23], tbl_wr_data[15],
-                     tbl_wr_data[7]};
+  wire unused_ok = ^{wr_addr_reg[1:0], wr_data_reg[31], wr_data_reg[23], wr_data_reg[15],
+                     wr_data_reg[7]};
 
 endmodule

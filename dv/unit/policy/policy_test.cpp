@@ -20,13 +20,43 @@ namespace {
 constexpr int kCtxTotal = 32;
 int ctx_limit = kCtxTotal;
 bool soft_enabled = true;
+bool xor_enabled = true;
 constexpr int kLevels = 15;
 constexpr int kSteps = 48;
 constexpr int kGap = 10;
 constexpr uint64_t kWatchdog = 2000000;
 
-enum Status { kOk = 0, kUncorrectable, kErased, kProgInt, kAborted, kOpTimeout, kOpError, kDeadline };
-enum Method { kFirst = 0, kDefault = 1, kTable = 2 };
+enum Status {
+  kOk = 0,
+  kUncorrectable,
+  kErased,
+  kProgInt,
+  kAborted,
+  kOpTimeout,
+  kOpError,
+  kDeadline,
+  kBusError
+};
+enum Method { kFirst = 0, kDefault = 1, kTable = 2, kValley = 3, kSoft = 4, kXor = 5 };
+enum Phase { kPhStep = 0, kPhProposal, kPhSlots, kPhRefine, kPhXor };
+enum RecordKind { kRecStep = 0, kRecStart, kRecProbe };
+enum ProposalKind { kPropProbe = 0, kPropFinal, kPropNone };
+enum SoftKind { kGrant = 0, kReadout, kReleased };
+enum SoftRequest { kAsk = 0, kRelease, kRefine };
+enum XorRequest { kXorStart = 0, kXorAbort };
+enum XorEventKind { kXorGrant = 0, kXorDone };
+// Where a stop is sent in the later ladder stages
+enum StopPhase {
+  kSpNone = 0,
+  kSpProposal,
+  kSpSlots,
+  kSpSoftQueued,
+  kSpReadout,
+  kSpSoftDecodes,
+  kSpRefine,
+  kSpXorWait,
+  kSpXorHeld
+};
 enum StepResult { kDone = 0, kTimeout, kError, kTainted, kRemoved, kNotQueued };
 enum DecClass { kPass = 0, kFail, kUntrusted, kClassErased, kClassPi };
 enum TimerKind { kDeadlineTimer = 0, kDecodeTimer = 1 };
@@ -37,6 +67,8 @@ enum EndClass { kEndNone = 0, kEndErased, kEndPi };
 constexpr uint32_t kTrust = 90;
 constexpr uint32_t kErasedOnes = 30000;
 constexpr uint32_t kPiOnes = 200;
+constexpr int kMemberFirst = 16;
+constexpr int kHalfCw = 36864 / 2;
 
 using Offsets = std::array<int, kLevels>;
 
@@ -104,6 +136,7 @@ struct Tables {
 struct ExpStep {
   int gen, num, die, host, pt, mask, syn;
   Offsets offsets;
+  int soft = 0, senses = 0, slots = 0, gens = 0;
 };
 struct ExpCmp {
   int gen, status, pass, method, reads, step, levels, blkgen;
@@ -118,32 +151,46 @@ struct ExpArm {
 struct ExpVrec {
   int gen, step, metric;
   Offsets offsets;
+  int kind, pt, bank, failbits, disparity;
 };
 struct ExpExp {
   int gen, step;
   bool open;
 };
+struct ExpSreq {
+  int kind, gen, mask, pass, pt, bank;
+  uint64_t buf;
+};
+struct ExpXreq {
+  int kind, gen, status, mask, die, pt, bank, plane, block, wl;
+  uint64_t buf;
+};
 
 struct ModelJob {
   bool allocated = false;
   int gen = 0, blkgen = 0, die = 0, host = 0, pt = 0, mask = 0, bank = 0;
+  int plane = 0, block = 0, wl = 0;
+  uint64_t buf = 0;
+  bool member = false;
   bool hit = false;
   Offsets start{};
   bool done = false;
-  int stage = kFirst, step = 0, table_step = 0, reads = 0, passed = 0;
+  int stage = kFirst, phase = kPhStep, step = 0, table_step = 0, reads = 0, passed = 0;
   bool untrusted = false;
   int received = 0;
   bool die_done = false;
   int fail = kFailNone;
   bool armed = false, fired = false;
-  int metric = 0, step_pass = 0;
+  int metric = 0, disparity = 0, failbits = 0, step_pass = 0;
   bool step_untrusted = false;
   int step_end = kEndNone;
   int stop = kStopNone;
   bool rm_sent = false;
+  bool final_read = false, readout = false;
+  bool xor_ran = false;
+  int fixed = 0xF;  // codewords that failed the first read
   Offsets current{};
   bool clamp = false;
-  int best_metric = 0xFFFF;
 };
 
 struct DecodeRecord {
@@ -155,6 +202,9 @@ class Model {
  public:
   Tables* tables = nullptr;
   int budget = 8;
+  bool valley_enable = false;
+  bool refine = false;
+  int senses = 3;
   ModelJob job[kCtxTotal];
   // The arbiter's expectation record follows the design's checked exp_
   // writes at the cycle they happen, so that results racing a write are
@@ -166,7 +216,9 @@ class Model {
   std::deque<ExpArm> arms[kCtxTotal];
   std::deque<ExpVrec> vrecs[kCtxTotal];
   std::deque<ExpExp> exps[kCtxTotal];
-  long clamps = 0, stale = 0, untrusted_count = 0;
+  std::deque<ExpSreq> sreqs[kCtxTotal];
+  std::deque<ExpXreq> xreqs[kCtxTotal];
+  long clamps = 0, stale = 0, untrusted_count = 0, soft_reads = 0;
 
   void start(int ctx, int gen, bool hit, const Offsets& start, int blkgen, int die, int host, int pt,
              int mask, int bank) {
@@ -182,6 +234,7 @@ class Model {
     j.pt = pt;
     j.mask = mask;
     j.bank = bank;
+    j.member = xor_enabled && ctx >= kMemberFirst;
     job[ctx] = j;
     exps[ctx].push_back({gen, 0, true});
   }
@@ -192,18 +245,30 @@ class Model {
     ModelJob& j = job[ctx];
     if (!live(j, gen)) return;
     if (result == kRemoved) {
-      if (j.stop != kStopNone) complete(ctx, stop_status(j));
+      if (j.stop != kStopNone && j.phase == kPhStep) {
+        if (j.stage == kSoft) sreq(ctx, kRelease, 0);
+        complete(ctx, stop_status(j));
+      }
       return;
     }
     if (result == kNotQueued) return;
-    if (step != j.step || j.die_done) return;
+    if (j.phase != kPhStep || step != j.step || j.die_done) return;
     j.die_done = true;
     if (issued) j.reads = std::min(j.reads + 1, 255);
     j.fail = result == kTimeout ? kFailTimeout
              : result == kError ? kFailError
              : result == kTainted ? kFailTainted
                                   : kFailNone;
-    if (!data_out || (j.received & j.mask) == j.mask) {
+    if (j.stage == kSoft) {
+      // Soft decodes start only at readout, so a step without one ends here.
+      if (!j.readout) {
+        if (j.fail != kFailNone || !data_out) end_step(ctx);
+      } else if ((j.received & step_set(j)) == step_set(j)) {
+        end_step(ctx);
+      }
+      return;
+    }
+    if (!data_out || (j.received & step_set(j)) == step_set(j)) {
       end_step(ctx);
     } else {
       j.armed = true;
@@ -241,16 +306,26 @@ class Model {
 
     ModelJob& j = job[ctx];
     if (!live(j, gen)) return;
-    if (step != j.step || ((j.received >> cw) & 1) || !((j.mask >> cw) & 1)) return;
+    int set = step_set(j);
+    if (j.phase != kPhStep || step != j.step || ((j.received >> cw) & 1) || !((set >> cw) & 1)) {
+      return;
+    }
     j.received |= 1 << cw;
-    j.metric += synd;
+    // The metric covers the fixed set, the codewords that failed the first read.
+    bool in_fixed = j.stage == kFirst ? cls != kPass : ((j.fixed >> cw) & 1) != 0;
+    if (in_fixed) {
+      j.metric = (j.metric + synd) & 0xFFFF;
+      j.disparity += static_cast<int>(ones) - kHalfCw;
+      if (cls == kPass) j.failbits = (j.failbits + static_cast<int>(corr)) & 0x3FFF;
+    }
     if (!synonly) {
       if (cls == kPass) j.step_pass |= 1 << cw;
       if (cls == kUntrusted) j.step_untrusted = true;
       if (cls == kClassErased) j.step_end = kEndErased;
       if (cls == kClassPi) j.step_end = kEndPi;
     }
-    if (j.die_done && (j.received & j.mask) == j.mask) {
+    bool ready = j.stage == kSoft ? j.readout : true;
+    if (j.die_done && ready && (j.received & set) == set) {
       if (j.armed && !j.fired) arms[ctx].push_back({j.step, false, 0});
       end_step(ctx);
     }
@@ -260,7 +335,7 @@ class Model {
     ModelJob& j = job[ctx];
     if (!live(j, gen)) return;
     if (kind == kDecodeTimer) {
-      if (step == j.step && j.armed && !j.fired) {
+      if (j.phase == kPhStep && step == j.step && j.armed && !j.fired) {
         j.fired = true;
         end_step(ctx);
       }
@@ -274,6 +349,47 @@ class Model {
     stop(ctx, kStopAbort);
   }
 
+  void proposal(int ctx, int gen, int kind, const Offsets& o, bool clamp) {
+    ModelJob& j = job[ctx];
+    if (!live(j, gen) || j.phase != kPhProposal) return;
+    if (kind == kPropNone) return after_valley(ctx);
+    j.clamp = j.clamp || clamp;
+    dispatch(ctx, o, kValley, j.table_step);
+    j.final_read = kind == kPropFinal;
+  }
+
+  void soft_event(int ctx, int gen, int kind, int slots, int gens, int failed, int deadline) {
+    ModelJob& j = job[ctx];
+    if (!live(j, gen)) return;
+    if (kind == kGrant && j.phase == kPhSlots) {
+      dispatch(ctx, j.current, kSoft, j.table_step, slots, gens);
+    } else if (kind == kReadout && j.phase == kPhStep && j.stage == kSoft && !j.readout) {
+      j.readout = true;
+      int set = step_set(j);
+      j.received |= failed & set;
+      if ((j.received & set) != set) {
+        j.armed = true;
+        arms[ctx].push_back({j.step, true, deadline});
+      } else if (j.die_done) {
+        end_step(ctx);
+      }
+    } else if (kind == kReleased && j.phase == kPhRefine) {
+      complete(ctx, kOk);
+    }
+  }
+
+  void xor_event(int ctx, int gen, int kind, int status, int pass) {
+    ModelJob& j = job[ctx];
+    if (!live(j, gen) || j.phase != kPhXor) return;
+    if (kind == kXorGrant) {
+      j.xor_ran = true;
+      return;
+    }
+    j.passed |= pass;
+    // XOR recovery is the last stage when an engine ran the stripe.
+    complete(ctx, j.stop != kStopNone ? stop_status(j) : status, j.xor_ran ? kXor : j.stage);
+  }
+
   int level_mask(int bank, int pt) const {
     int m = 0;
     for (int l = 0; l < kLevels; ++l) {
@@ -285,36 +401,138 @@ class Model {
  private:
   static bool live(const ModelJob& j, int gen) { return j.allocated && j.gen == gen && !j.done; }
   static int stop_status(const ModelJob& j) { return j.stop == kStopAbort ? kAborted : kDeadline; }
+  static int step_set(const ModelJob& j) { return j.stage == kSoft ? j.mask & ~j.passed : j.mask; }
 
+  void sreq(int ctx, int kind, int pass) {
+    ModelJob& j = job[ctx];
+    sreqs[ctx].push_back({kind, j.gen, j.mask & ~j.passed, pass, j.pt, j.bank, j.buf});
+    if (kind == kAsk) ++soft_reads;
+  }
+
+  void xreq(int ctx, int kind, int status) {
+    ModelJob& j = job[ctx];
+    xreqs[ctx].push_back({kind, j.gen, status, j.mask & ~j.passed, j.die, j.pt, j.bank, j.plane,
+                          j.block, j.wl, j.buf});
+  }
+
+  // A stop that finds no step to drain ends the job at once.
   void stop(int ctx, int kind) {
     ModelJob& j = job[ctx];
     if (j.stop != kStopNone) return;
     j.stop = kind;
-    if (!j.die_done && !j.rm_sent) {
-      j.rm_sent = true;
-      removals[ctx].push_back(j.gen);
+    switch (j.phase) {
+      case kPhStep:
+        if (j.stage == kSoft && j.die_done && !j.readout) {
+          sreq(ctx, kRelease, 0);
+          complete(ctx, stop_status(j));
+        } else if (!j.die_done && !j.rm_sent) {
+          j.rm_sent = true;
+          removals[ctx].push_back(j.gen);
+        }
+        break;
+      case kPhProposal: complete(ctx, stop_status(j)); break;
+      case kPhSlots:
+      case kPhRefine:
+        sreq(ctx, kRelease, 0);
+        complete(ctx, stop_status(j));
+        break;
+      default: xreq(ctx, kXorAbort, stop_status(j)); break;
+    }
+  }
+
+  void after_valley(int ctx) {
+    ModelJob& j = job[ctx];
+    if (soft_enabled && !j.member) {
+      sreq(ctx, kAsk, 0);
+      j.phase = kPhSlots;
+    } else {
+      after_soft(ctx);
+    }
+  }
+
+  void after_soft(int ctx) {
+    ModelJob& j = job[ctx];
+    if (xor_enabled && !j.member) {
+      xreq(ctx, kXorStart, kAborted);
+      j.phase = kPhXor;
+    } else {
+      complete(ctx, kUncorrectable);
     }
   }
 
   void end_step(int ctx) {
     ModelJob& j = job[ctx];
+    bool soft = j.stage == kSoft;
+    int set = step_set(j);
     if (j.fail == kFailNone) {
       j.passed |= j.step_pass;
       j.untrusted = j.untrusted || j.step_untrusted;
-      vrecs[ctx].push_back({j.gen, j.step, j.metric, j.current});
-      j.best_metric = std::min(j.best_metric, j.metric);
+      if (j.stage == kFirst) j.fixed = j.mask & ~j.step_pass;
     }
-    if (j.stop != kStopNone) return complete(ctx, stop_status(j));
-    if (j.fail == kFailTimeout) return complete(ctx, kOpTimeout);
-    if (j.fail == kFailError) return complete(ctx, kOpError);
+    bool all = (j.passed & j.mask) == j.mask;
+    // Records start at the first failed read, so a job done at its first read
+    // sends none, and a step that ends the job erased or interrupted sends none.
+    bool first_ok = j.stage == kFirst && all;
+    bool record = j.fail == kFailNone && !soft && !first_ok && j.step_end == kEndNone;
+    int kind = kRecStep;
+    auto send_record = [&]() {
+      if (record) {
+        vrecs[ctx].push_back({j.gen, j.step, j.metric, j.current, kind, j.pt, j.bank, j.failbits,
+                              j.disparity});
+      }
+    };
+    auto finish = [&](int status) {
+      if (soft) sreq(ctx, kRelease, 0);
+      send_record();
+      complete(ctx, status);
+    };
+    if (j.stop != kStopNone) return finish(stop_status(j));
+    if (j.fail == kFailTimeout) return finish(kOpTimeout);
+    if (j.fail == kFailError) return finish(kOpError);
+    if (j.fail == kFailTainted && soft) {
+      sreq(ctx, kRelease, 0);
+      return after_soft(ctx);
+    }
     if (j.fail == kFailTainted) return dispatch(ctx, j.current, j.stage, j.table_step);
-    if (j.step_end == kEndErased) return complete(ctx, kErased);
-    if (j.step_end == kEndPi) return complete(ctx, kProgInt);
-    if ((j.passed & j.mask) == j.mask) return complete(ctx, kOk);
-    if (j.stage == kFirst && j.hit) return dispatch(ctx, zero_offsets(), kDefault, 0);
+    if (j.step_end == kEndErased) return finish(kErased);
+    if (j.step_end == kEndPi) return finish(kProgInt);
+    if (all && soft && refine) {
+      sreq(ctx, kRefine, j.step_pass & set);
+      j.phase = kPhRefine;
+      return;
+    }
+    if (all) return finish(kOk);
+    if (soft) {
+      sreq(ctx, kRelease, 0);
+      return after_soft(ctx);
+    }
+    if (j.stage == kFirst && j.hit) {
+      send_record();
+      return dispatch(ctx, zero_offsets(), kDefault, 0);
+    }
+    if (j.stage == kValley) {
+      if (j.final_read) {
+        send_record();
+        return after_valley(ctx);
+      }
+      kind = kRecProbe;
+      send_record();
+      j.phase = kPhProposal;
+      return;
+    }
     int next = j.stage == kTable ? j.table_step + 1 : 1;
     int limit = std::min(std::min(tables->length[j.bank][j.pt], kSteps), budget);
-    if (next > limit) return complete(ctx, kUncorrectable);
+    if (next > limit) {
+      if (valley_enable) {
+        kind = kRecStart;
+        send_record();
+        j.phase = kPhProposal;
+        return;
+      }
+      send_record();
+      return after_valley(ctx);
+    }
+    send_record();
     Offsets o = zero_offsets();
     for (int l = 0; l < kLevels; ++l) {
       if (tables->level_pt[j.bank][l] != j.pt) continue;
@@ -333,10 +551,11 @@ class Model {
     dispatch(ctx, o, kTable, next);
   }
 
-  void dispatch(int ctx, const Offsets& o, int stage, int table_step) {
+  void dispatch(int ctx, const Offsets& o, int stage, int table_step, int slots = 0, int gens = 0) {
     ModelJob& j = job[ctx];
     j.step = (j.step + 1) & 0x3F;
     j.stage = stage;
+    j.phase = kPhStep;
     j.table_step = table_step;
     j.current = o;
     j.received = 0;
@@ -344,15 +563,26 @@ class Model {
     j.fail = kFailNone;
     j.armed = j.fired = false;
     j.metric = 0;
+    j.disparity = 0;
+    j.failbits = 0;
     j.step_pass = 0;
     j.step_untrusted = false;
     j.step_end = kEndNone;
+    j.readout = false;
     exps[ctx].push_back({j.gen, j.step, true});
-    steps[ctx].push_back(
-        {j.gen, j.step, j.die, j.host, j.pt, j.mask & ~j.passed, j.mask & j.passed, o});
+    bool soft = stage == kSoft;
+    ExpStep s{j.gen, j.step, j.die, j.host, j.pt, j.mask & ~j.passed, soft ? 0 : j.mask & j.passed,
+              o};
+    if (soft) {
+      s.soft = 1;
+      s.senses = senses;
+      s.slots = slots;
+      s.gens = gens;
+    }
+    steps[ctx].push_back(s);
   }
 
-  void complete(int ctx, int status) {
+  void complete(int ctx, int status, int method = -1) {
     ModelJob& j = job[ctx];
     j.done = true;
     exps[ctx].push_back({j.gen, 0, false});
@@ -360,13 +590,14 @@ class Model {
     c.gen = j.gen;
     c.status = status;
     c.pass = j.passed & j.mask;
-    c.method = j.stage;
+    c.method = method >= 0 ? method : j.stage;
     c.hit = j.hit;
     c.clamp = j.clamp;
     c.untrusted = j.untrusted;
     c.reads = j.reads;
     c.step = j.table_step;
-    c.update = status == kOk && !(!j.hit && j.stage == kFirst);
+    c.update = status == kOk && c.method != kSoft && c.method != kXor &&
+               !(!j.hit && j.stage == kFirst);
     c.levels = level_mask(j.bank, j.pt);
     c.offsets = j.current;
     c.blkgen = j.blkgen;
@@ -406,9 +637,29 @@ struct Scenario {
   std::set<int> fault_before_data_out;  // the die fault comes before the DATA_OUT went out
   std::set<int> fault_no_ops;           // the die fault comes before any op went out
   bool fault_reach_random = false;
+  // Later ladder stages
+  struct Proposal {
+    int kind;
+    Offsets offsets;
+    bool clamp;
+  };
+  std::vector<Proposal> valley;  // answers to START and PROBE records in order, NONE after them
+  bool valley_on = false;
+  bool refine = false;
+  int member = 0;         // 1 a member context, 0 a host context, -1 either
+  int soft_pass = 0;      // failing codewords that pass their soft decode
+  int soft_failed = 0;    // slots that got a packet of the wrong length
+  int soft_fault = 0;     // die result of the soft step
+  bool soft_lost = false;  // one soft decode never reports
+  bool refine_answer = true;
+  int xor_status = kUncorrectable;
+  bool xor_grant = true;
+  int stop_phase = kSpNone;
+  bool late_answer = true;  // a stopped job still gets the answer it was waiting for
+  bool abort_at_start = false;
 };
 
-enum EventKind { kEvStep, kEvDecode, kEvTimer, kEvAbort };
+enum EventKind { kEvStep, kEvDecode, kEvTimer, kEvAbort, kEvProposal, kEvSoft, kEvXor };
 
 struct Event {
   uint64_t time;
@@ -421,6 +672,9 @@ struct Event {
   bool issued = false;
   bool data_out = false;
   int deadline = 0;
+  Offsets offsets{};
+  bool clamp = false;
+  int slots = 0, gens = 0, failed = 0, status = 0, pass = 0;
 };
 
 struct EnvJob {
@@ -441,6 +695,9 @@ struct EnvJob {
   int started_seq = 0;
   bool die_event_sent = false;
   bool rm_waiting = false;
+  size_t proposals_used = 0;
+  bool stop_sent = false;
+  bool soft_step = false;
 };
 
 class Bench {
@@ -510,6 +767,19 @@ class Bench {
     top->cfg_pi_ones = kPiOnes;
     top->step_ready = 1;
     top->rm_ready = 1;
+    top->vprop_valid = 0;
+    top->sfev_valid = 0;
+    top->xev_valid = 0;
+    top->cfg_valley_enable = model.valley_enable;
+    top->cfg_soft_senses = model.senses;
+    top->cfg_refine = model.refine;
+  }
+
+  void set_ladder(bool valley, bool refine) {
+    model.valley_enable = valley;
+    model.refine = refine;
+    top->cfg_valley_enable = valley;
+    top->cfg_refine = refine;
   }
 
   // TABLE LOAD
@@ -574,9 +844,11 @@ class Bench {
   }
 
   // JOB START
-  int free_ctx() {
+  int free_ctx(int member = -1) {
     std::vector<int> free;
     for (int c = 0; c < ctx_limit; ++c) {
+      bool is_member = xor_enabled && c >= kMemberFirst;
+      if (member >= 0 && is_member != (member == 1)) continue;
       if (!env[c].active) free.push_back(c);
     }
     if (free.empty()) return -1;
@@ -603,8 +875,25 @@ class Bench {
     put_bits(top->desc_wr_data, 41, 1, sc.host);
     put_bits(top->desc_wr_data, 42, 1, sc.bank);
     top->desc_wr_data[3] &= 0x7FFF;
+    std::array<uint32_t, 4> desc_words;
+    for (int i = 0; i < 4; ++i) desc_words[i] = top->desc_wr_data[i];
     cycle(backpressure);
     top->desc_wr_valid = 0;
+    auto model_start = [&]() {
+      model.start(ctx, gen, sc.hit, sc.start, sc.blkgen, sc.die, sc.host, sc.pt, sc.mask, sc.bank);
+      ModelJob& mj = model.job[ctx];
+      mj.plane = static_cast<int>(get_bits(desc_words, 7, 2));
+      mj.block = static_cast<int>(get_bits(desc_words, 9, 14));
+      mj.wl = static_cast<int>(get_bits(desc_words, 23, 10));
+      mj.buf = get_bits(desc_words, 63, 48);
+    };
+    // An abort pushed now reaches the head of its queue in the cycle the start
+    // record is written, which the design must see as the new job's.
+    if (sc.abort_at_start) {
+      model_start();
+      forced_abort_ctx = ctx;
+      forced_abort_gen = gen;
+    }
     cycle(backpressure);
     top->result_valid = 1;
     top->result_ctx = ctx;
@@ -613,11 +902,11 @@ class Bench {
     Offsets start = sc.hit ? sc.start : zero_offsets();
     put_offsets(top->result_offsets, start);
     top->result_blkgen = sc.blkgen;
-    model.start(ctx, gen, sc.hit, sc.start, sc.blkgen, sc.die, sc.host, sc.pt, sc.mask, sc.bank);
+    if (!sc.abort_at_start) model_start();
     cycle(backpressure);
     top->result_valid = 0;
     ++jobs_started;
-    begin_step(ctx, 0, start, sc.mask, 0);
+    begin_step(ctx, 0, start, sc.mask, 0, false);
   }
 
   // STEP BEHAVIOUR OF THE SCHEDULER AND DECODERS
@@ -632,7 +921,7 @@ class Bench {
     uint64_t synd = std::min(8191, 3 * dist + 7 * cw + rand_int(0, 5));
     uint64_t ones = rand_int(kPiOnes + 1, kErasedOnes - 1);
     if (sc.mode == 1) {
-      ones = rand_int(kErasedOnes, 65535);
+      ones = rand_int(kErasedOnes, 2 * kHalfCw);  // a ones count never exceeds the codeword
       pass = false;
     } else if (sc.mode == 2) {
       ones = rand_int(0, kPiOnes);
@@ -660,13 +949,82 @@ class Bench {
     e.events.push_back({time, kind, e.gen, step, code, data, e.sc.soft_port, scoped});
   }
 
-  void begin_step(int ctx, int step, const Offsets& o, int normal, int syn) {
+  void send_stop(int ctx, uint64_t when) {
+    EnvJob& e = env[ctx];
+    if (e.stop_sent) return;
+    e.stop_sent = true;
+    bool abort = e.sc.stop_kind == kStopAbort;
+    add_event(ctx, when, abort ? kEvAbort : kEvTimer, e.step, abort ? 0 : kDeadlineTimer, 0, false);
+  }
+
+  Event& add_answer(int ctx, int kind, int code) {
+    EnvJob& e = env[ctx];
+    add_event(ctx, std::max(now, e.last_time) + kGap + rand_int(0, 30), kind, e.step, code, 0, false);
+    return e.events.back();
+  }
+
+  uint64_t soft_decode_word(int ctx, int step, int cw) {
+    const Scenario& sc = env[ctx].sc;
+    bool pass = (sc.soft_pass >> cw) & 1;
+    uint64_t corr = pass ? rand_int(0, kTrust) : rand_int(0, 4095);
+    uint64_t d = static_cast<uint64_t>(ctx);
+    d |= static_cast<uint64_t>(env[ctx].gen) << 9;
+    d |= static_cast<uint64_t>(step) << 13;
+    d |= static_cast<uint64_t>(cw) << 19;
+    d |= static_cast<uint64_t>(pass) << 21;
+    d |= corr << 22;
+    d |= static_cast<uint64_t>(rand_int(0, 8191)) << 34;
+    d |= static_cast<uint64_t>(rand_int(kPiOnes + 1, kErasedOnes - 1)) << 47;
+    return d;
+  }
+
+  // A soft die step: the die result and the readout in either order, then
+  // the soft decodes of the slots that were read out.
+  void begin_soft_step(int ctx, int step, int normal, uint64_t t) {
+    EnvJob& e = env[ctx];
+    const Scenario& sc = e.sc;
+    bool queued_stop = sc.stop_phase == kSpSoftQueued;
+    e.step_start = t + (queued_stop ? 3000 : static_cast<uint64_t>(rand_int(0, 30)));
+    if (queued_stop) send_stop(ctx, t);
+    int fault = sc.soft_fault;
+    bool ok = fault == kDone;
+    bool readout_first = sc.stop_phase != kSpReadout && rand_int(0, 1) == 1;
+    uint64_t when = e.step_start;
+    int failed = sc.soft_failed & normal;
+    auto readout = [&]() {
+      add_event(ctx, when, kEvSoft, step, kReadout, 0, true);
+      e.events.back().failed = failed;
+      e.events.back().deadline = rand_int(0, 0xFFFF);
+    };
+    if (ok && readout_first) readout();
+    add_event(ctx, when, kEvStep, step, fault, 0, true);
+    e.events.back().issued = true;
+    e.events.back().data_out = ok || fault == kTainted || rand_int(0, 1);
+    e.events.back().deadline = rand_int(0, 0xFFFF);
+    if (sc.stop_phase == kSpReadout) send_stop(ctx, when);
+    if (ok && !readout_first) readout();
+    if (!ok) return;
+    if (sc.stop_phase == kSpSoftDecodes) send_stop(ctx, when);
+    std::vector<int> cws;
+    for (int cw = 0; cw < 4; ++cw) {
+      if (((normal & ~failed) >> cw) & 1) cws.push_back(cw);
+    }
+    std::shuffle(cws.begin(), cws.end(), rng);
+    if (sc.soft_lost && !cws.empty()) cws.pop_back();
+    for (int cw : cws) {
+      add_event(ctx, when, kEvDecode, step, 0, soft_decode_word(ctx, step, cw), true);
+      e.events.back().soft = true;
+    }
+  }
+
+  void begin_step(int ctx, int step, const Offsets& o, int normal, int syn, bool soft) {
     EnvJob& e = env[ctx];
     const Scenario& sc = e.sc;
     e.step = step;
     e.step_known = true;
     e.removed = false;
     e.die_event_sent = false;
+    e.soft_step = soft;
     e.step_offsets[step] = o;
     e.step_normal[step] = normal;
     e.step_syn[step] = syn;
@@ -682,6 +1040,7 @@ class Bench {
       ++removed_answers;
       return;
     }
+    if (soft) return begin_soft_step(ctx, step, normal, t);
     bool stop_here = sc.stop_step == e.started_seq - 1;
     uint64_t delay = static_cast<uint64_t>(rand_int(0, 30));
     if (sc.queue_delay_step == step || (stop_here && sc.stop_queued)) delay = 3000;
@@ -781,9 +1140,15 @@ class Bench {
                   std::to_string(got.syn) + " want " + std::to_string(x.mask) + "/" +
                   std::to_string(x.syn));
         check(got.die == x.die && got.host == x.host && got.pt == x.pt, "step job fields " + tag);
-        check(top->step_soft == 0, "step soft " + tag);
+        check(static_cast<int>(top->step_soft) == x.soft, "step soft " + tag);
+        if (x.soft) {
+          check(static_cast<int>(top->step_senses) == x.senses &&
+                    static_cast<int>(top->step_slots) == x.slots &&
+                    static_cast<int>(top->step_slot_gens) == x.gens,
+                "soft step fields " + tag);
+        }
         if (x.mask & x.syn) check(false, "mask overlap " + tag);
-        pending_steps.push_back({ctx, x.num, x.offsets, x.mask, x.syn});
+        pending_steps.push_back({ctx, x.num, x.offsets, x.mask, x.syn, x.soft != 0});
       }
     }
     if (top->rm_valid && top->rm_ready) {
@@ -857,8 +1222,63 @@ class Bench {
               "vrec metric ctx " + std::to_string(ctx) + " got " + std::to_string(top->vrec_metric) +
                   " want " + std::to_string(x.metric));
         check(get_offsets(top->vrec_offsets) == x.offsets, "vrec offsets ctx " + std::to_string(ctx));
+        int disparity = static_cast<int>(top->vrec_disparity);
+        if (disparity >= (1 << 17)) disparity -= 1 << 18;
+        check(static_cast<int>(top->vrec_kind) == x.kind,
+              "vrec kind ctx " + std::to_string(ctx) + " got " + std::to_string(top->vrec_kind) +
+                  " want " + std::to_string(x.kind));
+        check(static_cast<int>(top->vrec_pt) == x.pt && static_cast<int>(top->vrec_bank) == x.bank,
+              "vrec page type and bank ctx " + std::to_string(ctx));
+        check(static_cast<int>(top->vrec_failbits) == x.failbits,
+              "vrec failbits ctx " + std::to_string(ctx));
+        check(disparity == x.disparity, "vrec disparity ctx " + std::to_string(ctx) + " got " +
+                                            std::to_string(disparity) + " want " +
+                                            std::to_string(x.disparity));
+        if (x.kind != kRecStep) pending_records.push_back(ctx);
+        records_seen[x.kind]++;
       }
     }
+    if (top->sreq_valid) {
+      int ctx = top->sreq_ctx;
+      std::string tag = "ctx " + std::to_string(ctx);
+      if (check(ctx < kCtxTotal && !model.sreqs[ctx].empty(), "unexpected sreq " + tag)) {
+        ExpSreq x = model.sreqs[ctx].front();
+        model.sreqs[ctx].pop_front();
+        check(static_cast<int>(top->sreq_kind) == x.kind && static_cast<int>(top->sreq_gen) == x.gen,
+              "sreq kind " + tag + " got " + std::to_string(top->sreq_kind) + " want " +
+                  std::to_string(x.kind));
+        check(static_cast<int>(top->sreq_mask) == x.mask, "sreq mask " + tag);
+        if (x.kind == kRefine) check(static_cast<int>(top->sreq_pass) == x.pass, "sreq pass " + tag);
+        check(static_cast<int>(top->sreq_pt) == x.pt && static_cast<int>(top->sreq_bank) == x.bank &&
+                  top->sreq_buf == x.buf,
+              "sreq job fields " + tag);
+        pending_sreq.push_back({ctx, x.kind});
+        sreq_seen[x.kind]++;
+      }
+    }
+    if (top->xreq_valid) {
+      int ctx = top->xreq_ctx;
+      std::string tag = "ctx " + std::to_string(ctx);
+      if (check(ctx < kCtxTotal && !model.xreqs[ctx].empty(), "unexpected xreq " + tag)) {
+        ExpXreq x = model.xreqs[ctx].front();
+        model.xreqs[ctx].pop_front();
+        check(static_cast<int>(top->xreq_kind) == x.kind && static_cast<int>(top->xreq_gen) == x.gen,
+              "xreq kind " + tag);
+        if (x.kind == kXorAbort) {
+          check(static_cast<int>(top->xreq_status) == x.status, "xreq status " + tag);
+        }
+        check(static_cast<int>(top->xreq_mask) == x.mask, "xreq mask " + tag);
+        check(static_cast<int>(top->xreq_die) == x.die && static_cast<int>(top->xreq_pt) == x.pt &&
+                  static_cast<int>(top->xreq_bank) == x.bank &&
+                  static_cast<int>(top->xreq_plane) == x.plane &&
+                  static_cast<int>(top->xreq_block) == x.block &&
+                  static_cast<int>(top->xreq_wl) == x.wl && top->xreq_buf == x.buf,
+              "xreq job fields " + tag);
+        pending_xreq.push_back({ctx, x.kind, x.status, x.mask});
+        xreq_seen[x.kind]++;
+      }
+    }
+    soft_pulses += top->cnt_soft;
     clamp_pulses += top->cnt_clamp;
     stale_pulses += top->cnt_stale_decode;
     untrusted_pulses += top->cnt_untrusted;
@@ -883,7 +1303,17 @@ class Bench {
     int ctx, num;
     Offsets offsets;
     int mask, syn;
+    bool soft;
   };
+  struct PendingSreq {
+    int ctx, kind;
+  };
+  struct PendingXreq {
+    int ctx, kind, status, mask;
+  };
+  std::vector<int> pending_records;
+  std::vector<PendingSreq> pending_sreq;
+  std::vector<PendingXreq> pending_xreq;
   struct PendingArm {
     int ctx, step;
   };
@@ -895,12 +1325,74 @@ class Bench {
 
   void disarm(int ctx, int step) { disarmed[{ctx, step}] = true; }
 
+  // Answers of the valley tracker, the soft path and XOR recovery
+  void react_ladder() {
+    for (int ctx : pending_records) {
+      EnvJob& e = env[ctx];
+      if (!e.active) continue;
+      if (e.sc.stop_phase == kSpProposal) {
+        send_stop(ctx, now + kGap);
+        if (!e.sc.late_answer) continue;
+      }
+      Scenario::Proposal p{kPropNone, zero_offsets(), false};
+      if (e.proposals_used < e.sc.valley.size()) p = e.sc.valley[e.proposals_used];
+      ++e.proposals_used;
+      Event& ev = add_answer(ctx, kEvProposal, p.kind);
+      ev.offsets = p.offsets;
+      ev.clamp = p.clamp;
+    }
+    pending_records.clear();
+    for (const PendingSreq& r : pending_sreq) {
+      EnvJob& e = env[r.ctx];
+      if (!e.active) continue;
+      if (r.kind == kAsk) {
+        if (e.sc.stop_phase == kSpSlots) {
+          send_stop(r.ctx, now + kGap);
+          if (!e.sc.late_answer) continue;
+        }
+        Event& ev = add_answer(r.ctx, kEvSoft, kGrant);
+        ev.slots = rand_int(0, 0xFFF);
+        ev.gens = rand_int(0, 0xFFFF);
+      } else if (r.kind == kRefine) {
+        if (e.sc.stop_phase == kSpRefine) {
+          send_stop(r.ctx, now + kGap);
+          if (!e.sc.late_answer) continue;
+        }
+        if (e.sc.refine_answer) add_answer(r.ctx, kEvSoft, kReleased);
+      }
+    }
+    pending_sreq.clear();
+    for (const PendingXreq& r : pending_xreq) {
+      EnvJob& e = env[r.ctx];
+      if (!e.active) continue;
+      if (r.kind == kXorAbort) {
+        Event& ev = add_answer(r.ctx, kEvXor, kXorDone);
+        ev.status = r.status;
+        continue;
+      }
+      if (e.sc.stop_phase == kSpXorWait) {
+        send_stop(r.ctx, now + kGap);
+        continue;
+      }
+      if (e.sc.xor_grant || e.sc.stop_phase == kSpXorHeld) add_answer(r.ctx, kEvXor, kXorGrant);
+      if (e.sc.stop_phase == kSpXorHeld) {
+        send_stop(r.ctx, e.last_time + kGap);
+        continue;
+      }
+      Event& ev = add_answer(r.ctx, kEvXor, kXorDone);
+      ev.status = e.sc.xor_status;
+      ev.pass = e.sc.xor_status == kOk ? r.mask : 0;
+    }
+    pending_xreq.clear();
+  }
+
   // Reactions to DUT outputs, applied after the clock edge
   void react() {
     for (const PendingStep& p : pending_steps) {
-      if (env[p.ctx].active) begin_step(p.ctx, p.num, p.offsets, p.mask, p.syn);
+      if (env[p.ctx].active) begin_step(p.ctx, p.num, p.offsets, p.mask, p.syn, p.soft);
     }
     pending_steps.clear();
+    react_ladder();
     for (int ctx : pending_rm) {
       EnvJob& e = env[ctx];
       if (!e.active) continue;
@@ -969,6 +1461,15 @@ class Bench {
     top->s_sdec_valid = 0;
     top->tev_valid = 0;
     top->abt_valid = 0;
+    top->vprop_valid = 0;
+    top->sfev_valid = 0;
+    top->xev_valid = 0;
+    if (forced_abort_ctx >= 0) {
+      top->abt_valid = 1;
+      top->abt_ctx = forced_abort_ctx;
+      top->abt_gen = forced_abort_gen;
+      return;
+    }
     if (busy_ctx < 0 && rand_int(0, 1) == 0) {
       uint64_t best = UINT64_MAX;
       size_t best_index = 0;
@@ -1019,6 +1520,33 @@ class Bench {
         top->tev_kind = busy.code;
         top->tev_step = busy.step;
         break;
+      case kEvProposal:
+        top->vprop_valid = 1;
+        top->vprop_ctx = busy_ctx;
+        top->vprop_gen = busy.gen;
+        top->vprop_kind = busy.code;
+        put_offsets(top->vprop_offsets, busy.offsets);
+        top->vprop_clamp = busy.clamp;
+        top->vprop_fallback = rand_int(0, 1);
+        break;
+      case kEvSoft:
+        top->sfev_valid = 1;
+        top->sfev_ctx = busy_ctx;
+        top->sfev_gen = busy.gen;
+        top->sfev_kind = busy.code;
+        top->sfev_slots = busy.slots;
+        top->sfev_slot_gens = busy.gens;
+        top->sfev_failed = busy.failed;
+        top->sfev_deadline = busy.deadline;
+        break;
+      case kEvXor:
+        top->xev_valid = 1;
+        top->xev_ctx = busy_ctx;
+        top->xev_gen = busy.gen;
+        top->xev_kind = busy.code;
+        top->xev_status = busy.status;
+        top->xev_pass = busy.pass;
+        break;
       default:
         top->abt_valid = 1;
         top->abt_ctx = busy_ctx;
@@ -1027,14 +1555,27 @@ class Bench {
     }
   }
 
+  int forced_abort_ctx = -1;
+  int forced_abort_gen = 0;
+
   // Called after eval with clk low, before the edge: was the event taken?
   void accept() {
+    if (forced_abort_ctx >= 0) {
+      check(top->abt_ready, "abort queue takes the abort at job start");
+      model.abort(forced_abort_ctx, forced_abort_gen);
+      env[forced_abort_ctx].stop_sent = true;
+      forced_abort_ctx = -1;
+      return;
+    }
     if (busy_ctx < 0) return;
     bool taken = false;
     switch (busy.kind) {
       case kEvStep: taken = top->sev_ready; break;
       case kEvDecode: taken = busy.soft ? top->s_sdec_ready : top->s_hdec_ready; break;
       case kEvTimer: taken = top->tev_ready; break;
+      case kEvProposal: taken = top->vprop_ready; break;
+      case kEvSoft: taken = top->sfev_ready; break;
+      case kEvXor: taken = top->xev_ready; break;
       default: taken = top->abt_ready; break;
     }
     if (!taken) return;
@@ -1047,6 +1588,14 @@ class Bench {
         break;
       case kEvDecode: model.decode(busy.data); break;
       case kEvTimer: model.timer(busy_ctx, busy.gen, busy.code, busy.step); break;
+      case kEvProposal:
+        model.proposal(busy_ctx, busy.gen, busy.code, busy.offsets, busy.clamp);
+        break;
+      case kEvSoft:
+        model.soft_event(busy_ctx, busy.gen, busy.code, busy.slots, busy.gens, busy.failed,
+                         busy.deadline);
+        break;
+      case kEvXor: model.xor_event(busy_ctx, busy.gen, busy.code, busy.status, busy.pass); break;
       default: model.abort(busy_ctx, busy.gen); break;
     }
     // Copies of a taken result, sent without spacing, are dropped whatever
@@ -1112,12 +1661,13 @@ class Bench {
     for (int c = 0; c < kCtxTotal; ++c) {
       bool empty = model.steps[c].empty() && model.removals[c].empty() &&
                    model.completions[c].empty() && model.arms[c].empty() &&
-                   model.vrecs[c].empty() && model.exps[c].empty();
+                   model.vrecs[c].empty() && model.exps[c].empty() && model.sreqs[c].empty() &&
+                   model.xreqs[c].empty();
       if (!empty) {
-        std::printf("ctx %d left: steps %zu rm %zu cmp %zu arm %zu vrec %zu exp %zu\n", c,
-                    model.steps[c].size(), model.removals[c].size(),
+        std::printf("ctx %d left: steps %zu rm %zu cmp %zu arm %zu vrec %zu exp %zu sreq %zu xreq %zu\n",
+                    c, model.steps[c].size(), model.removals[c].size(),
                     model.completions[c].size(), model.arms[c].size(), model.vrecs[c].size(),
-                    model.exps[c].size());
+                    model.exps[c].size(), model.sreqs[c].size(), model.xreqs[c].size());
       }
       check(empty, phase + ": every expected output seen, ctx " + std::to_string(c));
     }
@@ -1126,6 +1676,9 @@ class Bench {
     check(stale_pulses == model.stale, phase + ": stale decode count " +
                                            std::to_string(stale_pulses) + " want " +
                                            std::to_string(model.stale));
+    check(soft_pulses == model.soft_reads, phase + ": soft read count " +
+                                              std::to_string(soft_pulses) + " want " +
+                                              std::to_string(model.soft_reads));
     check(untrusted_pulses == model.untrusted_count,
           phase + ": untrusted count " + std::to_string(untrusted_pulses) + " want " +
               std::to_string(model.untrusted_count));
@@ -1144,7 +1697,8 @@ class Bench {
   EnvJob env[kCtxTotal];
   uint64_t now = 0;
   int passed = 0, failed = 0;
-  long clamp_pulses = 0, stale_pulses = 0, untrusted_pulses = 0;
+  long clamp_pulses = 0, stale_pulses = 0, untrusted_pulses = 0, soft_pulses = 0;
+  std::map<int, int> records_seen, sreq_seen, xreq_seen;
   int jobs_started = 0, jobs_done = 0, updates = 0;
   int removed_answers = 0, not_queued_answers = 0, waiting_removals = 0;
   int backpressure = 20;
@@ -1160,6 +1714,9 @@ struct Case {
   int want_method;
   bool want_update;
   int want_reads = -1;  // die steps with an op out, when the case pins it
+  int lean_status = -1;  // the intent in a build without soft read and XOR recovery
+  int lean_method = -1;
+  bool needs_soft = false;
 };
 
 std::vector<Case> directed_cases(Bench& b) {
@@ -1206,7 +1763,7 @@ std::vector<Case> directed_cases(Bench& b) {
     s.target = b.table_offsets(1, 1, 1);
     s.target[1] = 120;
     for (int& t : s.tolerance) t = 0;
-    cases.push_back({s, kUncorrectable, kTable, false});
+    cases.push_back({s, kUncorrectable, kXor, false, -1, kUncorrectable, kTable});
   }
   {
     Scenario s = base("erased", 2, 1);
@@ -1288,6 +1845,7 @@ std::vector<Case> directed_cases(Bench& b) {
     s.stop_step = 0;
     s.stop_kind = kStopDeadline;
     s.stop_queued = false;
+    s.stop_before_die = 1;  // a deadline after the step's last result would meet the next step
     cases.push_back({s, kDeadline, kFirst, false});
   }
   {
@@ -1379,6 +1937,208 @@ std::vector<Case> directed_cases(Bench& b) {
   return cases;
 }
 
+// Cases of the valley, soft and XOR stages. Every table step misses the
+// target, which only a proposal can reach.
+std::vector<Case> ladder_cases(Bench& b) {
+  std::vector<Case> cases;
+  auto base = [&](const std::string& name, int pt, int bank) {
+    Scenario s;
+    s.name = name;
+    s.pt = pt;
+    s.bank = bank;
+    s.die = b.rand_int(0, 127);
+    s.blkgen = b.rand_int(0, 255);
+    s.mask = 0xF;
+    s.member = 0;
+    s.target = b.random_offsets(pt);
+    for (int& t : s.tolerance) t = 0;
+    return s;
+  };
+  auto miss = [&](const Scenario& s) {
+    Offsets o = s.target;
+    o[s.pt] += o[s.pt] > 0 ? -7 : 7;
+    return o;
+  };
+  {
+    Scenario s = base("valley_probe_pass", 1, 0);
+    s.valley_on = true;
+    s.valley = {{kPropProbe, miss(s), false}, {kPropProbe, s.target, false}};
+    cases.push_back({s, kOk, kValley, true});
+  }
+  {
+    Scenario s = base("valley_final_clamped", 2, 1);
+    s.valley_on = true;
+    s.valley = {{kPropProbe, miss(s), false}, {kPropFinal, s.target, true}};
+    cases.push_back({s, kOk, kValley, true});
+  }
+  {
+    Scenario s = base("valley_none_soft_pass", 0, 0);
+    s.valley_on = true;
+    s.soft_pass = 0xF;
+    cases.push_back({s, kOk, kSoft, false, -1, kUncorrectable, kTable});
+  }
+  {
+    Scenario s = base("valley_final_fail_refine", 3, 1);
+    s.valley_on = true;
+    s.refine = true;
+    s.soft_pass = 0xF;
+    s.valley = {{kPropProbe, miss(s), false}, {kPropFinal, miss(s), false}};
+    cases.push_back({s, kOk, kSoft, false, -1, kUncorrectable, kValley});
+  }
+  {
+    Scenario s = base("soft_fail_xor_ok", 1, 1);
+    s.xor_status = kOk;
+    cases.push_back({s, kOk, kXor, false, -1, kUncorrectable, kTable});
+  }
+  {
+    Scenario s = base("soft_partial_xor_bus_error", 2, 0);
+    s.soft_pass = 0x3;
+    s.soft_failed = 0x4;
+    s.xor_status = kBusError;
+    cases.push_back({s, kBusError, kXor, false, -1, kUncorrectable, kTable});
+  }
+  {
+    Scenario s = base("soft_lost_decode_xor_uncorrectable", 0, 1);
+    s.soft_pass = 0x1;
+    s.soft_lost = true;
+    s.xor_grant = false;
+    cases.push_back({s, kUncorrectable, kSoft, false, -1, kUncorrectable, kTable});
+  }
+  {
+    Scenario s = base("soft_op_timeout", 3, 0);
+    s.soft_fault = kTimeout;
+    cases.push_back({s, kOpTimeout, kSoft, false, -1, kUncorrectable, kTable});
+  }
+  {
+    Scenario s = base("soft_tainted_xor_ok", 1, 0);
+    s.soft_fault = kTainted;
+    s.xor_status = kOk;
+    cases.push_back({s, kOk, kXor, false, -1, kUncorrectable, kTable});
+  }
+  {
+    Scenario s = base("stop_waiting_proposal", 2, 1);
+    s.valley_on = true;
+    s.stop_phase = kSpProposal;
+    cases.push_back({s, kAborted, kTable, false});
+  }
+  {
+    Scenario s = base("stop_waiting_slots", 0, 0);
+    s.stop_phase = kSpSlots;
+    s.stop_kind = kStopDeadline;
+    Case c{s, kDeadline, kTable, false};
+    c.needs_soft = true;
+    cases.push_back(c);
+  }
+  {
+    Scenario s = base("stop_soft_step_queued", 3, 1);
+    s.stop_phase = kSpSoftQueued;
+    Case c{s, kAborted, kSoft, false};
+    c.needs_soft = true;
+    cases.push_back(c);
+  }
+  {
+    Scenario s = base("stop_waiting_readout", 1, 1);
+    s.stop_phase = kSpReadout;
+    Case c{s, kAborted, kSoft, false};
+    c.needs_soft = true;
+    cases.push_back(c);
+  }
+  {
+    Scenario s = base("stop_soft_decodes", 2, 0);
+    s.stop_phase = kSpSoftDecodes;
+    s.stop_kind = kStopDeadline;
+    s.soft_lost = true;
+    Case c{s, kDeadline, kSoft, false};
+    c.needs_soft = true;
+    cases.push_back(c);
+  }
+  {
+    Scenario s = base("stop_refining", 0, 1);
+    s.refine = true;
+    s.soft_pass = 0xF;
+    s.stop_phase = kSpRefine;
+    s.stop_kind = kStopDeadline;
+    s.refine_answer = false;
+    s.late_answer = false;
+    Case c{s, kDeadline, kSoft, false};
+    c.needs_soft = true;
+    cases.push_back(c);
+  }
+  {
+    Scenario s = base("stop_waiting_stripe", 3, 0);
+    s.stop_phase = kSpXorWait;
+    Case c{s, kAborted, kSoft, false};
+    c.needs_soft = true;
+    cases.push_back(c);
+  }
+  {
+    Scenario s = base("stop_holding_stripe", 1, 1);
+    s.stop_phase = kSpXorHeld;
+    s.stop_kind = kStopDeadline;
+    Case c{s, kDeadline, kXor, false};
+    c.needs_soft = true;
+    cases.push_back(c);
+  }
+  {
+    Scenario s = base("member_skips_soft_and_xor", 2, 1);
+    s.member = 1;
+    Case c{s, kUncorrectable, kTable, false};
+    c.needs_soft = true;
+    cases.push_back(c);
+  }
+  {
+    Scenario s = base("abort_in_start_record_cycle", 1, 0);
+    s.hit = true;
+    s.start = b.random_offsets(1);
+    s.abort_at_start = true;
+    cases.push_back({s, kAborted, kFirst, false, 0});
+  }
+  {
+    Scenario s = base("valley_probe_partial_then_final", 0, 0);
+    s.valley_on = true;
+    s.tolerance[1] = 10000;
+    s.tolerance[2] = 10000;
+    s.valley = {{kPropProbe, miss(s), true}, {kPropFinal, s.target, false}};
+    cases.push_back({s, kOk, kValley, true});
+  }
+  return cases;
+}
+
+void run_cases(Bench& b, const std::vector<Case>& cases) {
+  for (const Case& c : cases) {
+    bool full = soft_enabled && xor_enabled;
+    bool lean = !soft_enabled && !xor_enabled;
+    if (c.needs_soft && !full) continue;
+    int want_status = full || c.lean_status < 0 ? c.want_status : c.lean_status;
+    int want_method = full || c.lean_method < 0 ? c.want_method : c.lean_method;
+    // With only one of the two later stages built, the model alone judges a
+    // case whose end depends on them.
+    bool pinned = full || lean || c.lean_status < 0;
+    b.set_ladder(c.sc.valley_on, c.sc.refine);
+    int ctx = b.free_ctx(c.sc.member);
+    int before = b.jobs_done;
+    b.start_job(ctx, c.sc);
+    b.run_until_idle(200000);
+    const ExpCmp& got = b.model.last[ctx];
+    bool ok = b.check(b.jobs_done == before + 1, "case " + c.sc.name + " completed");
+    if (pinned) {
+      ok = b.check(got.status == want_status && got.method == want_method &&
+                       got.update == c.want_update,
+                   "case " + c.sc.name + " ends as intended (status " +
+                       std::to_string(got.status) + " method " + std::to_string(got.method) +
+                       " update " + std::to_string(got.update) + ")") &&
+           ok;
+    }
+    if (c.want_reads >= 0) {
+      ok = b.check(got.reads == c.want_reads, "case " + c.sc.name + " read count " +
+                                                  std::to_string(got.reads) + ", intended " +
+                                                  std::to_string(c.want_reads)) && ok;
+    }
+    std::printf("case %-34s %s\n", c.sc.name.c_str(), ok ? "ok" : "FAILED");
+  }
+  b.set_ladder(false, false);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1388,6 +2148,7 @@ int main(int argc, char** argv) {
     if (a.rfind("+seed=", 0) == 0) seed = static_cast<uint32_t>(std::stoul(a.substr(6)));
     if (a.rfind("+contexts=", 0) == 0) ctx_limit = std::min(kCtxTotal, std::stoi(a.substr(10)));
     if (a == "+nosoft") soft_enabled = false;
+    if (a == "+noxor") xor_enabled = false;
   }
   Verilated::commandArgs(argc, argv);
   Bench b(seed);
@@ -1401,33 +2162,35 @@ int main(int argc, char** argv) {
 
   // DIRECTED
   std::vector<Case> cases = directed_cases(b);
-  for (const Case& c : cases) {
-    int ctx = b.free_ctx();
-    int before = b.jobs_done;
-    b.start_job(ctx, c.sc);
-    b.run_until_idle(200000);
-    const ExpCmp& got = b.model.last[ctx];
-    bool ok = b.check(b.jobs_done == before + 1, "case " + c.sc.name + " completed");
-    ok = b.check(got.status == c.want_status && got.method == c.want_method &&
-                     got.update == c.want_update,
-                 "case " + c.sc.name + " ends as intended (status " + std::to_string(got.status) +
-                     " method " + std::to_string(got.method) + " update " +
-                     std::to_string(got.update) + ")") && ok;
-    if (c.want_reads >= 0) {
-      ok = b.check(got.reads == c.want_reads, "case " + c.sc.name + " read count " +
-                                                  std::to_string(got.reads) + ", intended " +
-                                                  std::to_string(c.want_reads)) && ok;
-    }
-    std::printf("case %-26s %s\n", c.sc.name.c_str(), ok ? "ok" : "FAILED");
-  }
+  for (Case& c : cases) c.sc.member = 0;
+  run_cases(b, cases);
   b.settle_checks("directed");
+  run_cases(b, ladder_cases(b));
+  b.settle_checks("ladder");
 
   // Case intents against the model, so a model fault cannot hide a design fault
   for (int s : {kOk, kUncorrectable, kErased, kProgInt, kAborted, kOpTimeout, kOpError, kDeadline}) {
     b.check(b.status_seen[s] > 0, "directed status covered " + std::to_string(s));
   }
-  for (int m : {kFirst, kDefault, kTable}) {
+  for (int m : {kFirst, kDefault, kTable, kValley}) {
     b.check(b.method_seen[m] > 0, "directed method covered " + std::to_string(m));
+  }
+  if (soft_enabled && xor_enabled) {
+    for (int m : {kSoft, kXor}) {
+      b.check(b.method_seen[m] > 0, "directed method covered " + std::to_string(m));
+    }
+    b.check(b.status_seen[kBusError] > 0, "directed status covered 8");
+    for (int k : {kAsk, kRelease, kRefine}) {
+      b.check(b.sreq_seen[k] > 0, "soft request kind covered " + std::to_string(k));
+    }
+    for (int k : {kXorStart, kXorAbort}) {
+      b.check(b.xreq_seen[k] > 0, "XOR request kind covered " + std::to_string(k));
+    }
+  }
+  if (!soft_enabled) b.check(b.sreq_seen.empty(), "no soft request in this build");
+  if (!xor_enabled) b.check(b.xreq_seen.empty(), "no XOR request in this build");
+  for (int k : {kRecStep, kRecStart, kRecProbe}) {
+    b.check(b.records_seen[k] > 0, "valley record kind covered " + std::to_string(k));
   }
 
   // BUDGET BELOW TABLE LENGTH
@@ -1441,7 +2204,7 @@ int main(int argc, char** argv) {
     s.target = b.table_offsets(0, 2, 5);
     for (int& t : s.tolerance) t = 0;
     b.backpressure = 0;
-    int ctx = b.free_ctx();
+    int ctx = b.free_ctx(0);
     b.start_job(ctx, s);
     b.run_until_idle(100000);
     b.check(b.model.last[ctx].status == kUncorrectable && b.model.last[ctx].step == 3,
@@ -1457,10 +2220,11 @@ int main(int argc, char** argv) {
     s.bank = 1;
     s.target = b.table_offsets(1, 0, 1);
     for (int& t : s.tolerance) t = 0;
-    int ctx = b.free_ctx();
+    int ctx = b.free_ctx(0);
     b.start_job(ctx, s);
     b.run_until_idle(100000);
-    b.check(b.model.last[ctx].status == kUncorrectable && b.model.last[ctx].method == kFirst,
+    int method = xor_enabled ? kXor : soft_enabled ? kSoft : kFirst;
+    b.check(b.model.last[ctx].status == kUncorrectable && b.model.last[ctx].method == method,
             "case budget_zero ends uncorrectable after the first read");
   }
   b.settle_checks("budget zero");
@@ -1469,6 +2233,7 @@ int main(int argc, char** argv) {
   b.model.budget = 8;
   b.top->cfg_step_budget = 8;
   b.backpressure = 30;
+  b.set_ladder(true, true);
   int total = 600;
   int started = 0;
   uint64_t end = b.now + 1500000;
@@ -1511,6 +2276,22 @@ int main(int argc, char** argv) {
         if (b.rand_int(0, 5) == 0) s.late_step = b.rand_int(0, 3);
         s.stale_gen_event = b.rand_int(0, 9) == 0;
         s.soft_port = b.rand_int(0, 3) == 0;
+        for (int i = b.rand_int(0, 3); i > 0; --i) {
+          Offsets o = b.rand_int(0, 2) == 0 ? s.target : b.random_offsets(s.pt);
+          s.valley.push_back({b.rand_int(0, 2), o, b.rand_int(0, 4) == 0});
+        }
+        s.soft_pass = b.rand_int(0, 15);
+        s.soft_failed = b.rand_int(0, 3) == 0 ? b.rand_int(0, 15) : 0;
+        s.soft_fault = b.rand_int(0, 9) == 0 ? b.rand_int(kTimeout, kTainted) : kDone;
+        s.soft_lost = b.rand_int(0, 5) == 0;
+        const int xor_statuses[3] = {kOk, kUncorrectable, kBusError};
+        s.xor_status = xor_statuses[b.rand_int(0, 2)];
+        s.xor_grant = b.rand_int(0, 1);
+        if (s.stop_step < 0 && b.rand_int(0, 4) == 0) {
+          s.stop_phase = b.rand_int(kSpProposal, kSpXorHeld);
+          s.stop_kind = b.rand_int(0, 1) ? kStopAbort : kStopDeadline;
+          s.late_answer = b.rand_int(0, 1);
+        }
         b.start_job(ctx, s);
         ++started;
       }
