@@ -11,5 +11,9 @@ rtl/lib/rrm_rr_arb.v
 -f rtl/units/sched.f
 -f rtl/units/cmd.f
 -f rtl/units/regs.f
+-f rtl/units/health.f
 -f rtl/units/policy.f
+-f rtl/units/xor.f
+-f rtl/units/valley.f
+-f rtl/units/soft.f
 rtl/rrm_top.v

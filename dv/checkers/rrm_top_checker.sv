@@ -1,76 +1,78 @@
 // Port protocol checks for the read-recovery manager top level.
+`include "rrm_widths.vh"
+
 module rrm_top_checker (
     input wire clk,
     input wire rst_n,
 
     input wire         s_req_tvalid,
     input wire         s_req_tready,
-    input wire [127:0] s_req_tdata,
+    input wire [`RRM_REQ_W-1:0] s_req_tdata,
 
     input wire         m_cpl_tvalid,
     input wire         m_cpl_tready,
-    input wire [127:0] m_cpl_tdata,
+    input wire [`RRM_CPL_W-1:0] m_cpl_tdata,
 
     input wire         m_op_tvalid,
     input wire         m_op_tready,
-    input wire [127:0] m_op_tdata,
-    input wire [  3:0] m_op_tdest,
-    input wire [ 31:0] m_op_tuser,
+    input wire [`RRM_OP_W-1:0] m_op_tdata,
+    input wire [`RRM_CHAN_W-1:0] m_op_tdest,
+    input wire [`RRM_OPU_W-1:0] m_op_tuser,
     input wire         m_op_tlast,
 
     input wire         s_opst_tvalid,
     input wire         s_opst_tready,
-    input wire [127:0] s_opst_tdata,
+    input wire [`RRM_OPST_W-1:0] s_opst_tdata,
 
     input wire         s_sense_tvalid,
     input wire         s_sense_tready,
-    input wire [255:0] s_sense_tdata,
-    input wire [ 15:0] s_sense_tuser,
+    input wire [`RRM_SENSE_DATA_W-1:0] s_sense_tdata,
+    input wire [`RRM_SNS_USER_W-1:0] s_sense_tuser,
     input wire         s_sense_tlast,
 
     input wire         m_llr_tvalid,
     input wire         m_llr_tready,
-    input wire [255:0] m_llr_tdata,
-    input wire [ 95:0] m_llr_tuser,
+    input wire [`RRM_LLR_DATA_W-1:0] m_llr_tdata,
+    input wire [`RRM_LLR_USER_W-1:0] m_llr_tuser,
     input wire         m_llr_tlast,
 
     input wire        s_hdec_valid,
     input wire        s_hdec_ready,
-    input wire [63:0] s_hdec_data,
+    input wire [`RRM_DEC_W-1:0] s_hdec_data,
     input wire        s_sdec_valid,
     input wire        s_sdec_ready,
-    input wire [63:0] s_sdec_data,
+    input wire [`RRM_DEC_W-1:0] s_sdec_data,
 
     input wire        s_erase_valid,
     input wire        s_erase_ready,
-    input wire [23:0] s_erase_data,
+    input wire [`RRM_ERASE_W-1:0] s_erase_data,
 
-    input wire [  3:0] m_axi_awid,
-    input wire [ 47:0] m_axi_awaddr,
-    input wire [  7:0] m_axi_awlen,
-    input wire [  2:0] m_axi_awsize,
-    input wire [  1:0] m_axi_awburst,
+    input wire [`RRM_AXI_ID_W-1:0] m_axi_awid,
+    input wire [`RRM_AXI_ADDR_W-1:0] m_axi_awaddr,
+    input wire [`RRM_AXI_LEN_W-1:0] m_axi_awlen,
+    input wire [`RRM_AXI_SIZE_W-1:0] m_axi_awsize,
+    input wire [`RRM_AXI_BURST_W-1:0] m_axi_awburst,
     input wire         m_axi_awvalid,
     input wire         m_axi_awready,
-    input wire [255:0] m_axi_wdata,
-    input wire [ 31:0] m_axi_wstrb,
+    input wire [`RRM_AXI_DATA_W-1:0] m_axi_wdata,
+    input wire [`RRM_AXI_STRB_W-1:0] m_axi_wstrb,
     input wire         m_axi_wlast,
     input wire         m_axi_wvalid,
     input wire         m_axi_wready,
-    input wire [  3:0] m_axi_bid,
-    input wire [  1:0] m_axi_bresp,
+    input wire [`RRM_AXI_ID_W-1:0] m_axi_bid,
+    input wire [`RRM_AXI_RESP_W-1:0] m_axi_bresp,
     input wire         m_axi_bvalid,
     input wire         m_axi_bready,
-    input wire [  3:0] m_axi_arid,
-    input wire [ 47:0] m_axi_araddr,
-    input wire [  7:0] m_axi_arlen,
-    input wire [  2:0] m_axi_arsize,
-    input wire [  1:0] m_axi_arburst,
+    input wire [`RRM_AXI_ID_W-1:0] m_axi_arid,
+    input wire [`RRM_AXI_ADDR_W-1:0] m_axi_araddr,
+    input wire [`RRM_AXI_LEN_W-1:0] m_axi_arlen,
+    input wire [`RRM_AXI_SIZE_W-1:0] m_axi_arsize,
+    input wire [`RRM_AXI_BURST_W-1:0] m_axi_arburst,
     input wire         m_axi_arvalid,
     input wire         m_axi_arready,
-    input wire [  3:0] m_axi_rid,
-    input wire [255:0] m_axi_rdata,
-    input wire [  1:0] m_axi_rresp,
+    input wire [`RRM_AXI_ID_W-1:0] m_axi_rid,
+    input wire [`RRM_AXI_DATA_W-1:0] m_axi_rdata,
+    input wire [`RRM_AXI_RESP_W-1:0] m_axi_rresp,
     input wire         m_axi_rlast,
     input wire         m_axi_rvalid,
     input wire         m_axi_rready,
@@ -78,12 +80,12 @@ module rrm_top_checker (
     input wire        s_apb_psel,
     input wire        s_apb_penable,
     input wire        s_apb_pwrite,
-    input wire [15:0] s_apb_paddr,
-    input wire [31:0] s_apb_pwdata,
-    input wire [ 3:0] s_apb_pstrb,
-    input wire [ 2:0] s_apb_pprot,
+    input wire [`RRM_APB_ADDR_W-1:0] s_apb_paddr,
+    input wire [`RRM_APB_DATA_W-1:0] s_apb_pwdata,
+    input wire [`RRM_APB_STRB_W-1:0] s_apb_pstrb,
+    input wire [`RRM_APB_PROT_W-1:0] s_apb_pprot,
     input wire        s_apb_pready,
-    input wire [31:0] s_apb_prdata,
+    input wire [`RRM_APB_DATA_W-1:0] s_apb_prdata,
     input wire        s_apb_pslverr,
 
     input wire irq
@@ -162,7 +164,7 @@ module rrm_top_checker (
   a_reset_first_cycle_ready :
   assert property (@(posedge clk) !rst_n |->
       !s_req_tready && !s_opst_tready && !s_sense_tready && !s_hdec_ready
-      && !s_sdec_ready && !s_erase_ready && !s_apb_pready);
+      && !s_sdec_ready && !s_erase_ready && !s_apb_pready && !m_axi_bready && !m_axi_rready);
 
   a_reset_inputs :
   assert property (@(posedge clk) reset_held |->
@@ -173,9 +175,6 @@ module rrm_top_checker (
   assert property (@(posedge clk) reset_held |->
       !m_cpl_tvalid && !m_op_tvalid && !m_llr_tvalid && !m_axi_awvalid
       && !m_axi_wvalid && !m_axi_arvalid);
-
-  a_reset_axi_responses :
-  assert property (@(posedge clk) reset_held |-> !m_axi_bready && !m_axi_rready);
 
   // OUTPUTS KNOWN
   a_irq_known :

@@ -322,7 +322,7 @@ localparam integer RRM_CNT_HIT = 12;
 localparam integer RRM_CNT_MISS = 13;
 localparam integer RRM_CNT_UPDATE_DROP = 14;
 localparam integer RRM_CNT_STALE_SENSE = 15;
-localparam integer RRM_CNT_COUNT = 16;
+localparam integer RRM_CNT_COUNT = `RRM_CNT_COUNT;
 
 // INTERRUPT BITS
 localparam integer RRM_IRQ_DUP_TAG = 0;
@@ -337,36 +337,36 @@ localparam integer RRM_IRQ_W = `RRM_IRQ_W;
 
 
 // VALLEY RECORDS (POLICY TO VALLEY TRACKER)
-localparam integer RRM_VREC_KIND_W = 2;
+localparam integer RRM_VREC_KIND_W = `RRM_VREC_KIND_W;
 localparam [1:0] RRM_VREC_STEP = 2'd0;
 localparam [1:0] RRM_VREC_START = 2'd1;
 localparam [1:0] RRM_VREC_PROBE = 2'd2;
 
 // VALLEY PROPOSALS (VALLEY TRACKER TO POLICY)
-localparam integer RRM_VPROP_KIND_W = 2;
+localparam integer RRM_VPROP_KIND_W = `RRM_VPROP_KIND_W;
 localparam [1:0] RRM_VPROP_PROBE = 2'd0;
 localparam [1:0] RRM_VPROP_FINAL = 2'd1;
 localparam [1:0] RRM_VPROP_NONE = 2'd2;
 
 // SOFT REQUESTS (POLICY TO SOFT PATH)
-localparam integer RRM_SREQ_KIND_W = 2;
+localparam integer RRM_SREQ_KIND_W = `RRM_SREQ_KIND_W;
 localparam [1:0] RRM_SREQ_ASK = 2'd0;
 localparam [1:0] RRM_SREQ_RELEASE = 2'd1;
 localparam [1:0] RRM_SREQ_REFINE = 2'd2;
 
 // SOFT EVENTS (SOFT PATH TO POLICY)
-localparam integer RRM_SFEV_KIND_W = 2;
+localparam integer RRM_SFEV_KIND_W = `RRM_SFEV_KIND_W;
 localparam [1:0] RRM_SFEV_GRANT = 2'd0;
 localparam [1:0] RRM_SFEV_READOUT = 2'd1;
 localparam [1:0] RRM_SFEV_RELEASED = 2'd2;
 
 // XOR REQUESTS (POLICY TO XOR RECOVERY)
-localparam integer RRM_XREQ_KIND_W = 1;
+localparam integer RRM_XREQ_KIND_W = `RRM_XREQ_KIND_W;
 localparam [0:0] RRM_XREQ_START = 1'b0;
 localparam [0:0] RRM_XREQ_ABORT = 1'b1;
 
 // XOR EVENTS (XOR RECOVERY TO POLICY)
-localparam integer RRM_XEV_KIND_W = 1;
+localparam integer RRM_XEV_KIND_W = `RRM_XEV_KIND_W;
 localparam [0:0] RRM_XEV_GRANT = 1'b0;
 localparam [0:0] RRM_XEV_DONE = 1'b1;
 
@@ -385,7 +385,7 @@ localparam integer RRM_SOFT_REFINE_BIT = 8;
 localparam integer RRM_SOFT_TIMEOUT_LSB = 16;
 localparam integer RRM_VALLEY_PROBES_LSB = 0;
 localparam integer RRM_VALLEY_SPACING_LSB = 4;
-localparam integer RRM_VALLEY_SPACING_W = 4;
+localparam integer RRM_VALLEY_SPACING_W = `RRM_VALLEY_SPACING_W;
 localparam integer RRM_VALLEY_ENABLE_BIT = 8;
 
 localparam [15:0] RRM_TBL_DIE_GROUP = 16'h5600;

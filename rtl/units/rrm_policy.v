@@ -128,12 +128,11 @@ module rrm_policy #(
     input wire [`RRM_APB_DATA_W-1:0] tbl_wr_data,
 
     // CONFIGURATION AND COUNTS
-    input  wire [       `RRM_STEP_W-1:0] cfg_step_budget,
-    input  wire                          cfg_valley_enable,
-    input  wire [`RRM_SOFT_SENSES_W-1:0] cfg_soft_senses,
-    input  wire                          cfg_refine,
-    output wire                          cnt_clamp,
-    output wire                          cnt_soft,
+    input  wire [`RRM_STEP_W-1:0] cfg_step_budget,
+    input  wire                   cfg_valley_enable,
+    input  wire                   cfg_refine,
+    output wire                   cnt_clamp,
+    output wire                   cnt_soft,
 
     // VALLEY RECORDS
     output wire                        vrec_valid,
@@ -179,6 +178,7 @@ module rrm_policy #(
     input  wire [`RRM_SLOT_GENS_W-1:0] sfev_slot_gens,
     input  wire [   `RRM_CW_COUNT-1:0] sfev_failed,
     input  wire [`RRM_USEC_PORT_W-1:0] sfev_deadline,
+    input  wire [    `RRM_SENSE_W-1:0] sfev_senses,
 
     // XOR REQUESTS
     output wire                         xreq_valid,
@@ -342,6 +342,13 @@ module rrm_policy #(
       .level    (vprop_level)
   );
 
+  // A GRANT has no deadline, so its sense count rides to stage 3 in the
+  // deadline field and sets the soft step's senses there.
+  wire [RRM_USEC_PORT_W-1:0] sfev_time;
+
+  assign sfev_time = (sfev_kind == RRM_SFEV_GRANT) ?
+      {{(RRM_USEC_PORT_W - RRM_SENSE_W) {1'b0}}, sfev_senses} : sfev_deadline;
+
   generate
     if (SOFT_EN != 0) begin : g_sfev
       rrm_fifo #(
@@ -353,7 +360,7 @@ module rrm_policy #(
           .in_valid(sfev_valid),
           .in_ready(sfev_ready),
           .in_data({
-            sfev_ctx, sfev_gen, sfev_kind, sfev_slots, sfev_slot_gens, sfev_failed, sfev_deadline
+            sfev_ctx, sfev_gen, sfev_kind, sfev_slots, sfev_slot_gens, sfev_failed, sfev_time
           }),
           .out_valid(head_valid[SRC_SOFT]),
           .out_ready(head_pop[SRC_SOFT]),
@@ -366,6 +373,7 @@ module rrm_policy #(
       assign sfev_head = {SFEV_W{1'b0}};
       assign sfev_level = {IN_LEVEL_W{1'b0}};
       wire unused_sfev = ^{
+        sfev_time,
         sfev_valid,
         sfev_ctx,
         sfev_gen,
@@ -373,7 +381,8 @@ module rrm_policy #(
         sfev_slots,
         sfev_slot_gens,
         sfev_failed,
-        sfev_deadline
+        sfev_deadline,
+        sfev_senses
       };
     end
 
@@ -1135,7 +1144,7 @@ module rrm_policy #(
     s3_mask_reg,
     s3_syn_mask_reg,
     s3_soft_step_reg,
-    s3_soft_step_reg ? cfg_soft_senses : {RRM_SENSE_W{1'b0}},
+    s3_soft_step_reg ? s3_deadline_reg[RRM_SENSE_W-1:0] : {RRM_SENSE_W{1'b0}},
     s3_soft_step_reg ? s3_slots_reg : {SLOTS_W{1'b0}},
     s3_soft_step_reg ? s3_slot_gens_reg : {SLOT_GENS_W{1'b0}}
   };

@@ -44,6 +44,7 @@ module rrm_soft #(
     output wire [   `RRM_SLOT_GENS_W-1:0] sfev_slot_gens,
     output wire [      `RRM_CW_COUNT-1:0] sfev_failed,
     output wire [`RRM_DEC_DEADLINE_W-1:0] sfev_deadline,
+    output wire [       `RRM_SENSE_W-1:0] sfev_senses,
 
     // AXI CLIENT 0, READ ONLY
     output wire                       axc0_arvalid,
@@ -284,6 +285,7 @@ module rrm_soft #(
       .sfev_slot_gens    (sfev_slot_gens),
       .sfev_failed       (sfev_failed),
       .sfev_deadline     (sfev_deadline),
+      .sfev_senses       (sfev_senses),
       .cnt_refine_timeout(cnt_refine_timeout)
   );
 

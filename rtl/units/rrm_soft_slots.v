@@ -84,6 +84,7 @@ module rrm_soft_slots #(
     output wire [   `RRM_SLOT_GENS_W-1:0] sfev_slot_gens,
     output wire [      `RRM_CW_COUNT-1:0] sfev_failed,
     output wire [`RRM_DEC_DEADLINE_W-1:0] sfev_deadline,
+    output wire [       `RRM_SENSE_W-1:0] sfev_senses,
 
     // COUNTS
     output wire cnt_refine_timeout
@@ -404,7 +405,7 @@ module rrm_soft_slots #(
         grant_slots,
         grant_gens,
         {RRM_CW_COUNT{1'b0}},
-        {DEADLINE_W{1'b0}}
+        {{(DEADLINE_W - RRM_SENSE_W) {1'b0}}, senses_now}
       };
     end
   end
@@ -433,7 +434,11 @@ module rrm_soft_slots #(
   assign sfev_slots = ev_out[EV_SLOTS_LSB+:`RRM_SLOTS_W];
   assign sfev_slot_gens = ev_out[EV_GENS_LSB+:`RRM_SLOT_GENS_W];
   assign sfev_failed = ev_out[EV_FAILED_LSB+:RRM_CW_COUNT];
-  assign sfev_deadline = ev_out[EV_DEADLINE_LSB+:DEADLINE_W];
+  // A GRANT carries the sense count in the queue's deadline field.
+  assign sfev_deadline = (sfev_kind == RRM_SFEV_GRANT) ? {DEADLINE_W{1'b0}} :
+      ev_out[EV_DEADLINE_LSB+:DEADLINE_W];
+  assign sfev_senses = (sfev_kind == RRM_SFEV_GRANT) ? ev_out[EV_DEADLINE_LSB+:RRM_SENSE_W] :
+      {RRM_SENSE_W{1'b0}};
 
   // PHASES
   // A release frees the slot at once and steps its generation. A slot whose

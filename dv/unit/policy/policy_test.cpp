@@ -771,7 +771,7 @@ class Bench {
     top->sfev_valid = 0;
     top->xev_valid = 0;
     top->cfg_valley_enable = model.valley_enable;
-    top->cfg_soft_senses = model.senses;
+    top->sfev_senses = model.senses;  // the count every GRANT carries
     top->cfg_refine = model.refine;
   }
 

@@ -128,10 +128,10 @@ module policy_unit_top #(
     output wire [ `RRM_FAILBITS_W-1:0] vrec_failbits,
     output wire [`RRM_DISPARITY_W-1:0] vrec_disparity,
 
-    input  wire                          cfg_valley_enable,
-    input  wire [`RRM_SOFT_SENSES_W-1:0] cfg_soft_senses,
-    input  wire                          cfg_refine,
-    output wire                          cnt_soft,
+    input  wire                    cfg_valley_enable,
+    input  wire [`RRM_SENSE_W-1:0] sfev_senses,
+    input  wire                    cfg_refine,
+    output wire                    cnt_soft,
 
     input  wire                         vprop_valid,
     output wire                         vprop_ready,
@@ -347,7 +347,7 @@ module policy_unit_top #(
       .vrec_failbits    (vrec_failbits),
       .vrec_disparity   (vrec_disparity),
       .cfg_valley_enable(cfg_valley_enable),
-      .cfg_soft_senses  (cfg_soft_senses),
+      .sfev_senses      (sfev_senses),
       .cfg_refine       (cfg_refine),
       .cnt_soft         (cnt_soft),
       .vprop_valid      (vprop_valid),

@@ -154,6 +154,7 @@ class Bench {
 
   // CONFIGURATION AND TIME
   unsigned senses = 5;
+  unsigned grant_sense_errors = 0;
   unsigned refine = 1;
   unsigned refine_timeout = 2000;
   unsigned dec_deadline = 100;
@@ -297,6 +298,9 @@ class Bench {
       }
     }
     if (top->sfev_valid && top->sfev_ready) {
+      // A GRANT carries the sense count its slots expect, the configured one clamped to 1..5.
+      const unsigned want_senses = top->sfev_kind == kGrant ? (senses == 0 ? 1 : (senses > 5 ? 5 : senses)) : 0;
+      if (top->sfev_senses != want_senses) ++grant_sense_errors;
       events.push_back({top->sfev_ctx, top->sfev_gen, top->sfev_kind, top->sfev_slots,
                         top->sfev_slot_gens, top->sfev_failed, top->sfev_deadline, cycle});
     }
@@ -1375,6 +1379,7 @@ int main(int argc, char** argv) {
   double rate = measureRate(bench, count, rate_rounds);
 
   count.check(bench.timeouts == 1, "refinement timed out only where the test holds the read data");
+  count.check(bench.grant_sense_errors == 0, "every GRANT carries the sense count of its slots");
   count.check(bench.cycle < kWatchdog, "within the cycle watchdog");
   std::printf("soft: CW_BITS %d, %llu cycles, %llu sense beats, %u stale, %u wrong length, %u refine timeouts\n",
               kCwBits, static_cast<unsigned long long>(bench.cycle),
