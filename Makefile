@@ -45,7 +45,7 @@ lint-slang:
 	slang -q -f $(RTL_F) --top rrm_top $(LEAN_PARAMS)
 
 # TESTS
-test: $(TEST_TARGETS) harness-tests
+test: $(filter-out test-top test-top-lean,$(TEST_TARGETS)) $(TOP_GROUP_TARGETS) harness-tests
 
 # PLANTED FAULTS
 # Each row of dv/mutants/table.tsv is a deliberate test bug applied to a copy of rtl/.
@@ -55,6 +55,7 @@ mutants:
 # ELABORATION CHECK
 elab:
 	$(ELAB_LINT) --top rrm_top -f $(RTL_F)
+	$(ELAB_LINT) --top rrm_top -f $(RTL_F) $(LEAN_PARAMS)
 
 clean:
 	rm -rf $(BUILD)

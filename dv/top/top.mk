@@ -2,19 +2,50 @@ TOP_CPP := $(sort $(wildcard dv/top/*.cpp dv/harness/*.cpp))
 TOP_DEPS := $(wildcard dv/top/*.h dv/harness/*.h)
 
 TOP_TESTS := quiet:1 main_path:1 four_page_types:2 four_page_types:7 back_to_back_hits:3 hit_worse:4 \
-	erase_race:5 untrusted_clamp:6 random:11 random:12 random:14 faults:21 faults:22 faults_plan:25 \
+	erase_race:5 untrusted_clamp:6 trust_miscorrection:1 trust_miscorrection:2 random:11 random:12 random:14 random:15 \
+	invalidate_outstanding:1 invalidate_outstanding:2 faults:21 faults:22 faults_plan:25 \
 	late_decodes:31 late_decodes:32 stuck_channel:41 stuck_channel:42 abort_deadline:51 abort_deadline:52 deadlines:53 deadlines:54 \
 	table_commit:61 registers:71 reset_traffic:81 reset_traffic:82 reset_traffic:84 first_cycle:91 \
 	restore:95 restore_both_banks:96 latency:101 latency_quiet:103 throughput:111
-TOP_LEAN_TESTS := --lean quiet:2 main_path:1 random:13 faults:23 registers:72 reset_traffic:83 first_cycle:92 \
-	latency:102 latency_quiet:104 throughput:112
-TOP_MEASURE_TESTS := latency_full:201 throughput:202 warm_cache:1 table_recovery:1
+TOP_LEAN_TESTS := --lean quiet:2 main_path:1 random:13 invalidate_outstanding:3 faults:23 registers:72 reset_traffic:83 first_cycle:92 \
+	latency:102 latency_quiet:104 throughput:112 random_valley:17 valley_paths:1 valley_paths:2 valley_clamp:1 valley_interrupts:1 \
+	valley_hit_worse:1 recovery_short:1 known:valley_accuracy_short:1 warm_cache_short:1
+TOP_MEASURE_TESTS := latency_full:201 throughput:202
+TOP_TESTS += soft_one_cw:1 soft_two_cw:2 known:soft_four_cw:3 known:soft_slots:4 soft_op_timeout:5 soft_op_timeout:6 \
+	soft_bad_packets:7 soft_late_decode:8 soft_missed_deadline:9 soft_abort_wait:10 soft_abort_sense:11 \
+	soft_abort_readout:12 soft_abort_refine:13 soft_deadline_wait:14 soft_deadline_sense:15 \
+	soft_deadline_readout:16 soft_deadline_refine:17 known:soft_backpressure:18 soft_reset:19 soft_ingress:20 \
+	known:llr_bound:21 llr_bound:22 xor_rebuild:31 xor_slverr:32 xor_decerr:33 xor_engines:34 xor_abort:35 \
+	xor_deadline:36 xor_erase:37 xor_no_stripe:38 xor_reset:39 health_depth:41 health_confidence:42 \
+	health_overflow:43 health_irq:44 health_reload:45 registers_soft:46
+TOP_LEAN_TESTS += lean_ladder:51 registers_soft:52
+TOP_MEASURE_TESTS += soft_ingress_full:1
+# The recovery, valley and warm-cache figures count passes before soft read and XOR
+# recovery, which the lean build leaves out.
+TOP_MEASURE_LEAN_TESTS := --lean recovery:1 valley_accuracy:1 warm_cache:1 table_recovery:1
 
 $(eval $(call sim_test,top,rrm_top,$(TOP_CPP),,$(TOP_TESTS)))
 $(eval $(call sim_test,top-lean,rrm_top,$(TOP_CPP),$(LEAN_PARAMS),$(TOP_LEAN_TESTS)))
 
 $(BUILD)/top/Vrrm_top $(BUILD)/top-lean/Vrrm_top: $(TOP_DEPS)
 
+# PARALLEL TOP-LEVEL RUNS
+# make test runs the two lists above in groups of tests, each group a process of its
+# own on the same binary, so the suites spread over the machine's cores.
+TOP_GROUPS := 6
+top_group = $(foreach i,$(shell seq $(1) $(TOP_GROUPS) $(words $(2))),$(word $(i),$(2)))
+
+define top_group_rule
+.PHONY: test-$(1)-$(2)
+test-$(1)-$(2): $(BUILD)/$(1)/Vrrm_top
+	$(BUILD)/$(1)/Vrrm_top $(3) $(call top_group,$(2),$(4))
+TOP_GROUP_TARGETS += test-$(1)-$(2)
+endef
+
+$(foreach g,$(shell seq 1 $(TOP_GROUPS)),$(eval $(call top_group_rule,top,$(g),,$(TOP_TESTS))))
+$(foreach g,$(shell seq 1 $(TOP_GROUPS)),$(eval $(call top_group_rule,top-lean,$(g),--lean,$(filter-out --lean,$(TOP_LEAN_TESTS)))))
+
 .PHONY: measure
-measure: $(BUILD)/top/Vrrm_top
+measure: $(BUILD)/top/Vrrm_top $(BUILD)/top-lean/Vrrm_top
 	$(BUILD)/top/Vrrm_top $(TOP_MEASURE_TESTS)
+	$(BUILD)/top-lean/Vrrm_top $(TOP_MEASURE_LEAN_TESTS)

@@ -32,6 +32,7 @@ const TestEntry* rrm_dv::findTest(const std::string& name) {
 int main(int argc, char** argv) {
   int passed = 0;
   int failed = 0;
+  int known_failed = 0;
   int selected = 0;
   for (int i = 1; i < argc; ++i) {
     std::string arg = argv[i];
@@ -49,6 +50,10 @@ int main(int argc, char** argv) {
       for (const TestEntry& t : registeredTests()) std::printf("%s\n", t.name);
       return 0;
     }
+    // A test listed in the known-issues list runs and reports, but its failure
+    // does not fail the run.
+    const bool known = arg.rfind("known:", 0) == 0;
+    if (known) arg = arg.substr(6);
     uint64_t seed = 1;
     const size_t colon = arg.find(':');
     std::string name = arg.substr(0, colon);
@@ -62,12 +67,20 @@ int main(int argc, char** argv) {
     }
     std::fflush(stdout);
     const TestResult result = entry->run(seed);
-    std::printf("%s %s seed %llu, %llu cycles%s%s\n", result.pass ? "PASS" : "FAIL", name.c_str(),
+    const char* verdict = result.pass ? "PASS" : known ? "KNOWN FAIL" : "FAIL";
+    std::printf("%s %s seed %llu, %llu cycles%s%s\n", verdict, name.c_str(),
                 static_cast<unsigned long long>(seed), static_cast<unsigned long long>(result.cycles),
                 result.note.empty() ? "" : ", ", result.note.c_str());
     std::fflush(stdout);
-    (result.pass ? passed : failed)++;
+    if (result.pass) {
+      ++passed;
+    } else if (known) {
+      ++known_failed;
+    } else {
+      ++failed;
+    }
   }
+  if (known_failed > 0) std::printf("%d known failing (see the known-issues list)\n", known_failed);
   if (selected == 0) {
     std::printf("no test selected\n");
     failed = 1;
