@@ -122,6 +122,53 @@ LdpcCode::LdpcCode(unsigned codeword_bits, uint64_t seed) {
   check_start_[checks()] = static_cast<uint32_t>(edge_variable_.size());
 }
 
+std::vector<uint64_t> LdpcCode::randomCodeword(uint64_t seed) const {
+  const unsigned n = codewordBits();
+  const unsigned words = codewordWords();
+  const unsigned m = checks();
+
+  // Parity-check rows as bit vectors, reduced to echelon form
+  std::vector<std::vector<uint64_t>> rows(m, std::vector<uint64_t>(words, 0));
+  for (unsigned check = 0; check < m; ++check) {
+    for (uint32_t e = check_start_[check]; e < check_start_[check + 1]; ++e) {
+      const uint32_t v = edge_variable_[e];
+      rows[check][v >> 6] ^= 1ULL << (v & 63);
+    }
+  }
+  std::vector<unsigned> pivot_column;
+  unsigned rank = 0;
+  for (unsigned column = 0; column < n && rank < m; ++column) {
+    unsigned found = rank;
+    while (found < m && !bitAt(rows[found], column)) ++found;
+    if (found == m) continue;
+    std::swap(rows[rank], rows[found]);
+    for (unsigned r = 0; r < m; ++r) {
+      if (r == rank || !bitAt(rows[r], column)) continue;
+      for (unsigned w = 0; w < words; ++w) rows[r][w] ^= rows[rank][w];
+    }
+    pivot_column.push_back(column);
+    ++rank;
+  }
+
+  // Random free bits, then each pivot bit from its reduced row
+  std::vector<uint64_t> word(words, 0);
+  std::vector<bool> pivot(n, false);
+  for (unsigned c : pivot_column) pivot[c] = true;
+  uint64_t state = seed;
+  for (unsigned v = 0; v < n; ++v) {
+    if (!pivot[v] && (splitMix(state) & 1)) word[v >> 6] |= 1ULL << (v & 63);
+  }
+  for (unsigned r = 0; r < rank; ++r) {
+    unsigned parity = 0;
+    for (unsigned w = 0; w < words; ++w) {
+      uint64_t x = rows[r][w] & word[w];
+      parity ^= unsigned(__builtin_popcountll(x) & 1);
+    }
+    if (parity) word[pivot_column[r] >> 6] |= 1ULL << (pivot_column[r] & 63);
+  }
+  return word;
+}
+
 uint32_t LdpcCode::syndromeWeight(const std::vector<uint64_t>& bits) const {
   if (bits.size() < codewordWords()) throw std::invalid_argument("bit vector too short");
   uint32_t weight = 0;

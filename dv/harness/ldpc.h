@@ -32,6 +32,10 @@ class LdpcCode {
   // Unsatisfied checks of a packed bit vector (bit i in word i / 64, position i % 64).
   uint32_t syndromeWeight(const std::vector<uint64_t>& bits) const;
 
+  // A codeword drawn uniformly from the code by solving the checks over GF(2). An error
+  // pattern near it makes a decoder miscorrect onto it.
+  std::vector<uint64_t> randomCodeword(uint64_t seed) const;
+
   // Expanded graph, one entry per edge, grouped by check.
   const std::vector<uint32_t>& checkStart() const { return check_start_; }
   const std::vector<uint32_t>& edgeVariable() const { return edge_variable_; }

@@ -80,7 +80,8 @@ LevelOffsets alongDirection(int shift);
 
 // Soft senses of the measurement runs, and the 4-bit LLR scale (one step is one nat)
 constexpr std::array<int, 5> kSenseDelta = {-12, -6, 0, 6, 12};
-constexpr double kLlrStep = 1.0;
+// One table step is one bit of log2(P(0) / P(1)), as the interface specification fixes it.
+constexpr double kLlrStep = 0.6931471805599453;
 constexpr int kLlrLimit = 7;
 // round(llr / kLlrStep) clipped to +-kLlrLimit, infinities included
 std::vector<int> quantizeLlr(const std::vector<double>& llr);

@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <cstdlib>
 #include <sstream>
 
 namespace rrm_dv {
@@ -31,13 +32,305 @@ std::string offsetsText(const LevelOffsets& offsets, const std::vector<unsigned>
 
 }  // namespace
 
+// HISTORY CACHE
+unsigned cacheKey(unsigned die, unsigned block, unsigned zone) {
+  return ((die & 0x7fu) << 16) | ((block & 0x3fffu) << 2) | (zone & 3u);
+}
+
+unsigned cacheSet(unsigned key) {
+  const unsigned mask = (1u << kCacheSetBits) - 1;
+  return (key ^ (key >> kCacheSetBits) ^ (key >> (2 * kCacheSetBits))) & mask;
+}
+
+unsigned generationSlot(unsigned die, unsigned block) {
+  const unsigned key = ((die & 0x7fu) << 14) | (block & 0x3fffu);
+  const unsigned mask = (1u << kGenerationSlotBits) - 1;
+  return (key ^ (key >> kGenerationSlotBits)) & mask;
+}
+
+namespace {
+
+constexpr size_t kCandidateLimit = 1024;
+constexpr uint64_t kNever = ~0ULL >> 2;
+
+void addUnique(std::vector<CacheSet>& states, const CacheSet& set) {
+  for (const CacheSet& s : states) {
+    if (s == set) return;
+  }
+  states.push_back(set);
+}
+
+void makeYoungest(CacheSet& set, unsigned way) {
+  const unsigned old = set[way].age;
+  for (CacheWay& w : set) {
+    if (w.age < old) ++w.age;
+  }
+  set[way].age = 0;
+}
+
+// Returns 1 when a valid way of another key was taken, 2 for a merge into another page type
+unsigned writeUpdate(CacheSet& set, const CacheOp& op) {
+  unsigned way = kCacheWays;
+  for (unsigned w = 0; w < kCacheWays; ++w) {
+    if (set[w].valid && set[w].key == op.key) way = w;
+  }
+  unsigned effect = 0;
+  if (way < kCacheWays) {
+    bool other = false;
+    for (unsigned pt = 0; pt < kPageTypes; ++pt) other |= pt != op.page_type && set[way].page_valid[pt];
+    effect = other && !set[way].page_valid[op.page_type] ? 2 : 0;
+  } else {
+    for (unsigned w = 0; w < kCacheWays && way == kCacheWays; ++w) {
+      if (!set[w].valid) way = w;
+    }
+    if (way == kCacheWays) {
+      for (unsigned w = 0; w < kCacheWays; ++w) {
+        if (set[w].age == kCacheWays - 1) way = w;
+      }
+      effect = 1;
+    }
+    set[way].valid = true;
+    set[way].key = op.key;
+    set[way].page_valid.fill(false);
+    set[way].offsets = LevelOffsets{};
+  }
+  for (unsigned level = 0; level < kQlcLevels; ++level) {
+    if ((op.levels >> level) & 1) set[way].offsets[level] = op.offsets[level];
+  }
+  set[way].page_valid[op.page_type] = true;
+  makeYoungest(set, way);
+  return effect;
+}
+
+unsigned writeErase(CacheSet& set, const CacheOp& op) {
+  unsigned cleared = 0;
+  const unsigned block_key = ((op.die & 0x7fu) << 14) | (op.block & 0x3fffu);
+  for (CacheWay& w : set) {
+    if (w.valid && (w.key >> 2) == block_key) {
+      w.valid = false;
+      ++cleared;
+    }
+  }
+  return cleared;
+}
+
+}  // namespace
+
+CacheSet CacheModel::freshSet() {
+  CacheSet set{};
+  for (unsigned w = 0; w < kCacheWays; ++w) set[w].age = w;
+  return set;
+}
+
+void CacheModel::reset() {
+  sets_.clear();
+  slot_erases_.clear();
+  drops = 0;
+  drops_open = 0;
+  evictions = 0;
+  merges = 0;
+  invalidations = 0;
+  largest_candidates = 1;
+  fault.clear();
+}
+
+CacheModel::SetLog& CacheModel::log(unsigned set) {
+  auto it = sets_.find(set);
+  if (it == sets_.end()) {
+    SetLog fresh;
+    fresh.base.push_back(freshSet());
+    it = sets_.emplace(set, fresh).first;
+  }
+  return it->second;
+}
+
+// An erase of the slot moves the generation between the job's lookup and the update's
+// landing for sure, maybe, or not at all.
+int CacheModel::dropState(const CacheOp& op) const {
+  auto it = slot_erases_.find(generationSlot(op.die, op.block));
+  if (it == slot_erases_.end()) return 0;
+  const uint64_t w = landing_window;
+  bool maybe = false;
+  for (uint64_t e : it->second) {
+    if (e >= op.lookup_time && e + w < op.time) return 1;
+    maybe |= e + w >= op.lookup_time && e <= op.time + w;
+  }
+  return maybe ? 2 : 0;
+}
+
+void CacheModel::apply(std::vector<CacheSet>& states, const CacheOp& op, bool) {
+  std::vector<CacheSet> next;
+  if (op.erase) {
+    for (CacheSet set : states) {
+      writeErase(set, op);
+      addUnique(next, set);
+    }
+  } else {
+    const int drop = dropState(op);
+    for (const CacheSet& set : states) {
+      if (drop != 0) addUnique(next, set);
+      if (drop != 1) {
+        CacheSet written = set;
+        writeUpdate(written, op);
+        addUnique(next, written);
+      }
+    }
+  }
+  states.swap(next);
+}
+
+// Replays the first count operations of the log in every order the landing delay allows.
+// Updates land in handshake order, and so do erases, but an update and an erase within
+// the landing window of each other may land either way round. With views given, it also
+// collects the contents a lookup at view_from may read.
+std::vector<CacheSet> CacheModel::replay(const SetLog& set_log, size_t count,
+                                         std::vector<std::vector<CacheSet>>* views, uint64_t view_from) {
+  std::vector<const CacheOp*> updates;
+  std::vector<const CacheOp*> erases;
+  for (size_t n = 0; n < count; ++n) {
+    (set_log.ops[n].erase ? erases : updates).push_back(&set_log.ops[n]);
+  }
+  const size_t nu = updates.size();
+  const size_t ne = erases.size();
+  const uint64_t w = landing_window;
+  size_t must_u = 0;
+  size_t must_e = 0;
+  for (const CacheOp* op : updates) must_u += op->time + w < view_from ? 1 : 0;
+  for (const CacheOp* op : erases) must_e += op->time + w < view_from ? 1 : 0;
+
+  std::vector<std::vector<CacheSet>> grid((nu + 1) * (ne + 1));
+  grid[0] = set_log.base;
+  for (size_t i = 0; i <= nu; ++i) {
+    for (size_t j = 0; j <= ne; ++j) {
+      std::vector<CacheSet>& here = grid[i * (ne + 1) + j];
+      if (here.empty()) continue;
+      largest_candidates = std::max(largest_candidates, here.size());
+      if (here.size() > kCandidateLimit && fault.empty()) {
+        fault = "cache model: more than " + std::to_string(kCandidateLimit) + " open contents of one set";
+        if (std::getenv("RRM_CACHE_DEBUG")) {
+          std::fprintf(stderr, "base %zu ops %zu at node %zu %zu\n", set_log.base.size(), set_log.ops.size(), i, j);
+          for (const CacheOp& op : set_log.ops) {
+            std::fprintf(stderr, "  %s t %llu key %x pt %u lookup %llu drop %d\n", op.erase ? "erase" : "update",
+                         (unsigned long long)op.time, op.erase ? (op.die << 14 | op.block) : op.key, op.page_type,
+                         (unsigned long long)op.lookup_time, op.erase ? -1 : dropState(op));
+          }
+        }
+      }
+      if (views && i >= must_u && j >= must_e) views->push_back(here);
+      if (i < nu && (j == ne || erases[j]->time + w >= updates[i]->time)) {
+        std::vector<CacheSet> next = here;
+        apply(next, *updates[i], false);
+        std::vector<CacheSet>& there = grid[(i + 1) * (ne + 1) + j];
+        for (const CacheSet& s : next) addUnique(there, s);
+      }
+      if (j < ne && (i == nu || updates[i]->time + w >= erases[j]->time)) {
+        std::vector<CacheSet> next = here;
+        apply(next, *erases[j], false);
+        std::vector<CacheSet>& there = grid[i * (ne + 1) + j + 1];
+        for (const CacheSet& s : next) addUnique(there, s);
+      }
+    }
+  }
+  return grid[nu * (ne + 1) + ne];
+}
+
+// Folds into the base every operation that has surely landed and that no later
+// operation can still overtake.
+void CacheModel::collapse(unsigned set, uint64_t now) {
+  SetLog& set_log = log(set);
+  const uint64_t w = landing_window;
+  size_t cut = 0;
+  for (size_t k = set_log.ops.size(); k > 0; --k) {
+    bool clean = set_log.ops[k - 1].time + w < now;
+    for (size_t p = 0; p < k && clean; ++p) {
+      for (size_t q = k; q < set_log.ops.size() && clean; ++q) {
+        const CacheOp& a = set_log.ops[p];
+        const CacheOp& b = set_log.ops[q];
+        if (a.erase != b.erase && b.time <= a.time + w) clean = false;
+      }
+    }
+    if (clean) {
+      cut = k;
+      break;
+    }
+  }
+  if (cut == 0) return;
+
+  // Coverage tallies along the handshake order of the first candidate
+  CacheSet tally = set_log.base.front();
+  for (size_t n = 0; n < cut; ++n) {
+    const CacheOp& op = set_log.ops[n];
+    if (op.erase) {
+      invalidations += writeErase(tally, op);
+      continue;
+    }
+    const int drop = dropState(op);
+    drops += drop == 1 ? 1 : 0;
+    drops_open += drop == 2 ? 1 : 0;
+    if (drop == 1) continue;
+    const unsigned effect = writeUpdate(tally, op);
+    evictions += effect == 1 ? 1 : 0;
+    merges += effect == 2 ? 1 : 0;
+  }
+
+  set_log.base = replay(set_log, cut, nullptr, 0);
+  set_log.ops.erase(set_log.ops.begin(), set_log.ops.begin() + long(cut));
+}
+
+std::vector<CacheLookup> CacheModel::lookup(unsigned key, unsigned page_type, uint64_t now) {
+  const unsigned set = cacheSet(key);
+  collapse(set, now);
+  std::vector<std::vector<CacheSet>> views;
+  replay(log(set), log(set).ops.size(), &views, now);
+  std::vector<CacheLookup> outcomes;
+  for (const std::vector<CacheSet>& states : views) {
+    for (const CacheSet& state : states) {
+      CacheLookup result;
+      for (const CacheWay& way : state) {
+        if (way.valid && way.key == key && way.page_valid[page_type]) {
+          result.hit = true;
+          result.offsets = way.offsets;
+        }
+      }
+      if (std::find(outcomes.begin(), outcomes.end(), result) == outcomes.end()) outcomes.push_back(result);
+    }
+  }
+  return outcomes;
+}
+
+void CacheModel::update(const CacheOp& op, uint64_t now) {
+  const unsigned set = cacheSet(op.key);
+  log(set).ops.push_back(op);
+  collapse(set, now);
+}
+
+void CacheModel::erase(unsigned die, unsigned block, uint64_t now) {
+  slot_erases_[generationSlot(die, block)].push_back(now);
+  std::vector<unsigned> sets;
+  for (unsigned zone = 0; zone < 4; ++zone) {
+    const unsigned set = cacheSet(cacheKey(die, block, zone));
+    if (std::find(sets.begin(), sets.end(), set) == sets.end()) sets.push_back(set);
+  }
+  for (unsigned set : sets) {
+    CacheOp op;
+    op.time = now;
+    op.erase = true;
+    op.die = die;
+    op.block = block;
+    log(set).ops.push_back(op);
+    collapse(set, now);
+  }
+}
+
+void CacheModel::settle() {
+  for (auto& entry : sets_) collapse(entry.first, kNever);
+}
+
 RefModel::RefModel() { reset(); }
 
 void RefModel::reset() {
   jobs_.clear();
-  cache_.clear();
-  block_generation_.clear();
-  erase_cycle_.clear();
+  cache.reset();
   generation_known_.fill(false);
   count.fill(0);
   hit_or_miss_open = 0;
@@ -86,49 +379,12 @@ RefModel::Intake RefModel::request(const Request& request, uint64_t cycle, uint6
   j.accept_cycle = cycle;
   j.accept_usec = usec;
   j.deadline_usec = usec + (request.budget ? request.budget : config.time_budget);
-  j.blkgen = block_generation_[{request.die, request.block}];
+  j.cache_key = cacheKey(request.die, request.block, j.zone);
 
-  // Lookup outcomes
-  struct Outcome {
-    bool hit;
-    LevelOffsets offsets;
-  };
-  std::vector<Outcome> outcomes;
-  const ZoneKey key{request.die, request.block, j.zone};
-  auto it = cache_.find(key);
-  bool hit_now = false;
-  if (it != cache_.end() && it->second.valid[request.page_type] && it->second.blkgen == j.blkgen) {
-    hit_now = true;
-    ++hit_expected;
-    outcomes.push_back({true, it->second.offsets});
-  } else {
-    outcomes.push_back({false, LevelOffsets{}});
-  }
-  if (it != cache_.end() && cycle < it->second.written_cycle + update_window) {
-    const CacheEntry& entry = it->second;
-    if (entry.had_previous && entry.previous_valid[request.page_type]) {
-      outcomes.push_back({true, entry.previous_offsets});
-    } else {
-      outcomes.push_back({false, LevelOffsets{}});
-    }
-  }
-  auto erased = erase_cycle_.find({request.die, request.block});
-  if (erased != erase_cycle_.end() && erased->second + 1 >= cycle) {
-    // An erase in the same cycle may land after the lookup
-    outcomes.push_back({true, LevelOffsets{}});
-    outcomes.back().hit = false;
-  }
-  if (hit_now && (allow_eviction_miss || cache_.size() > 8)) outcomes.push_back({false, LevelOffsets{}});
-
+  const std::vector<CacheLookup> outcomes = cache.lookup(j.cache_key, request.page_type, cycle);
   bool any_hit = false;
   bool any_miss = false;
-  for (const Outcome& outcome : outcomes) {
-    // Drop duplicates
-    bool seen = false;
-    for (const Ladder& l : j.ladders) {
-      seen |= l.hit == outcome.hit && (!outcome.hit || l.hit_offsets == outcome.offsets);
-    }
-    if (seen) continue;
+  for (const CacheLookup& outcome : outcomes) {
     Ladder ladder;
     ladder.hit = outcome.hit;
     ladder.hit_offsets = outcome.offsets;
@@ -138,10 +394,13 @@ RefModel::Intake RefModel::request(const Request& request, uint64_t cycle, uint6
     any_hit |= outcome.hit;
     any_miss |= !outcome.hit;
   }
+  j.lookup_open = any_hit && any_miss;
   if (any_hit && any_miss) {
     ++hit_or_miss_open;
+    ++lookups_open;
   } else if (any_hit) {
     ++count[kCntHit];
+    ++hit_expected;
   } else {
     ++count[kCntMiss];
   }
@@ -149,23 +408,7 @@ RefModel::Intake RefModel::request(const Request& request, uint64_t cycle, uint6
   return Intake::kAccepted;
 }
 
-void RefModel::erase(unsigned die, unsigned block, uint64_t cycle) {
-  unsigned& generation = block_generation_[{die, block}];
-  generation = (generation + 1) & 0xff;
-  erase_cycle_[{die, block}] = cycle;
-  for (auto it = cache_.begin(); it != cache_.end();) {
-    if (it->first.die == die && it->first.block == block) {
-      it = cache_.erase(it);
-    } else {
-      ++it;
-    }
-  }
-  for (auto& entry : jobs_) {
-    if (entry.second.request.die == die && entry.second.request.block == block) {
-      entry.second.erased_after_lookup = true;
-    }
-  }
-}
+void RefModel::erase(unsigned die, unsigned block, uint64_t cycle) { cache.erase(die, block, cycle); }
 
 // LADDER
 unsigned RefModel::classify(bool pass, unsigned corrected, unsigned ones,
@@ -181,6 +424,8 @@ LevelOffsets RefModel::stepOffsets(const Ladder& ladder, const JobModel& j) cons
   LevelOffsets offsets{};
   if (ladder.method == kMethodFirst) {
     if (ladder.hit) offsets = ladder.hit_offsets;
+  } else if (ladder.method == kMethodValley) {
+    offsets = ladder.valley_offsets;
   } else if (ladder.method == kMethodTable) {
     const TableBank& bank = banks[j.bank];
     const LevelOffsets& row = bank.retry[j.request.page_type][ladder.table_step - 1];
@@ -199,7 +444,10 @@ std::string RefModel::onRead(unsigned tag, const LevelOffsets& die_offsets) {
   const std::vector<unsigned> levels = bank.pageLevels(j->request.page_type);
   std::vector<Ladder> kept;
   std::string why;
+  bool front = true;
   for (Ladder ladder : j->ladders) {
+    const bool first_ladder = front;
+    front = false;
     if (ladder.terminal) {
       if (why.empty())
         why = "READ after the ladder ended (" + std::string(statusName(ladder.status)) + ")";
@@ -211,7 +459,7 @@ std::string RefModel::onRead(unsigned tag, const LevelOffsets& die_offsets) {
     }
     const LevelOffsets expected = stepOffsets(ladder, *j);
     bool same = true;
-    for (unsigned level : levels) same &= expected[level] == die_offsets[level];
+    for (unsigned level : levels) same &= expected[level] == die_offsets[level] || ladder.loose;
     if (!same) {
       if (why.empty()) {
         why = "READ at" + offsetsText(die_offsets, levels) + ", step expects" +
@@ -221,6 +469,9 @@ std::string RefModel::onRead(unsigned tag, const LevelOffsets& die_offsets) {
     }
     ladder.read_seen = true;
     ++ladder.reads;
+    if (first_ladder && ladder.in_valley && ladder.final_read) {
+      valley_estimates.push_back({j->request, die_offsets, ladder.fallback, true});
+    }
     ladder.ran_method = ladder.method;
     ladder.ran_table_step = ladder.table_step;
     if (ladder.method == kMethodTable) {
@@ -251,6 +502,7 @@ std::string RefModel::onDataOut(unsigned tag, unsigned mask, unsigned syndrome_m
       if (why.empty()) why = "DATA_OUT without its READ";
       continue;
     }
+    // every passed codeword is decoded syndrome-only from the first failed read on
     const unsigned expected_syndrome = ladder.failed_once ? ladder.passed : 0;
     if (mask != ladder.failing || syndrome_mask != expected_syndrome) {
       if (why.empty()) {
@@ -313,7 +565,189 @@ void RefModel::onDecode(unsigned tag, unsigned codeword, unsigned decode_class) 
   }
 }
 
-void RefModel::advance(Ladder& ladder, const JobModel& j) const {
+void RefModel::onTaint(unsigned tag, bool op_sent) {
+  JobModel* j = job(tag);
+  if (!j) return;
+  for (Ladder& ladder : j->ladders) {
+    if (ladder.terminal) continue;
+    if (op_sent && !ladder.read_seen) ++ladder.reads;
+    ladder.read_seen = false;
+    ladder.data_out_seen = false;
+    ladder.step_mask = 0;
+    ladder.resolved = 0;
+    ladder.metric_have = 0;
+  }
+}
+
+namespace {
+
+// Integer division rounded to nearest, halves away from zero
+int64_t roundDivide(int64_t numerator, int64_t denominator) {
+  if (denominator < 0) {
+    numerator = -numerator;
+    denominator = -denominator;
+  }
+  const int64_t magnitude = ((numerator < 0 ? -numerator : numerator) * 2 + denominator) / (2 * denominator);
+  return numerator < 0 ? -magnitude : magnitude;
+}
+
+}  // namespace
+
+void RefModel::onDecodeMetrics(unsigned tag, unsigned codeword, unsigned syndrome, unsigned ones) {
+  JobModel* j = job(tag);
+  if (!j) return;
+  const unsigned bit = 1u << codeword;
+  for (Ladder& ladder : j->ladders) {
+    if (!ladder.data_out_seen || !(ladder.step_mask & bit) || (ladder.resolved & bit)) continue;
+    ladder.syndrome[codeword] = std::min(syndrome, 8191u);
+    ladder.ones[codeword] = std::min(ones, 65535u);
+    ladder.metric_have |= bit;
+  }
+}
+
+// Offsets of a point t16 / 16 along the page type's direction from the base, clamped
+void RefModel::valleyOffsets(Ladder& ladder, const JobModel& j, const LevelOffsets& base, int t16, bool) {
+  const TableBank& bank = banks[j.bank];
+  LevelOffsets offsets = base;
+  for (unsigned level : bank.pageLevels(j.request.page_type)) {
+    const LevelMapEntry& map = bank.level_map[level];
+    int value = int(base[level]) + int(roundDivide(int64_t(t16) * map.weight, 16));
+    if (value < map.minimum || value > map.maximum) {
+      value = std::max(map.minimum, std::min(map.maximum, value));
+      ladder.clamp = true;
+      ladder.step_clamp = true;
+    }
+    offsets[level] = int8_t(value);
+  }
+  ladder.valley_offsets = offsets;
+}
+
+bool RefModel::startValley(Ladder& ladder, const JobModel& j, bool count) {
+  if (ladder.records.empty()) return false;
+  size_t base = 0;
+  for (size_t n = 0; n < ladder.records.size(); ++n) {
+    if (ladder.records[n].metric < ladder.records[base].metric) base = n;
+    if (!ladder.records[n].complete) ladder.loose = true;
+  }
+  ladder.in_valley = true;
+  ladder.valley_probes = config.valleyProbes();
+  ladder.valley_spacing = config.valleySpacing();
+  ladder.base_offsets = ladder.records[base].offsets;
+  ladder.samples.assign(1, {0, ladder.records[base].metric});
+  ladder.first_side = ladder.records[base].disparity > 0 ? 1 : -1;
+  ladder.probes_done = 0;
+  if (count) {
+    ++valley.searches;
+    ++(ladder.first_side > 0 ? valley.first_up : valley.first_down);
+  }
+  if (count && std::getenv("RRM_VALLEY_DEBUG")) {
+    std::fprintf(stderr, "tag %u valley start: base %zu disparity %lld records", j.request.tag, base,
+                 (long long)ladder.records[base].disparity);
+    for (const Ladder::StepRecord& r : ladder.records) {
+      std::fprintf(stderr, " %llu/%lld%s", (unsigned long long)r.metric, (long long)r.disparity, r.complete ? "" : "?");
+    }
+    std::fprintf(stderr, "\n");
+    for (const Ladder::StepRecord& r : ladder.records) {
+      std::fprintf(stderr, "   ");
+      for (unsigned level : banks[j.bank].pageLevels(j.request.page_type)) std::fprintf(stderr, " %d", int(r.offsets[level]));
+      std::fprintf(stderr, " | fixed %u decoded %u", ladder.fixed, r.decoded);
+      for (unsigned cw = 0; cw < kCodewordsPerPage; ++cw) std::fprintf(stderr, " cw%u %u/%u", cw, r.syndrome[cw], r.ones[cw]);
+      std::fprintf(stderr, "\n");
+    }
+  }
+  return nextValleyStep(ladder, j, count);
+}
+
+// Chooses the next probe, or the read at the estimate. Returns false when the stage ends
+// without a read.
+bool RefModel::nextValleyStep(Ladder& ladder, const JobModel& j, bool count) {
+  const int s = ladder.valley_spacing;
+  const std::vector<std::pair<int, uint64_t>>& samples = ladder.samples;
+  size_t centre = 0;
+  for (size_t n = 1; n < samples.size(); ++n) {
+    if (samples[n].second < samples[centre].second) centre = n;
+  }
+  const int c = samples[centre].first;
+  const std::pair<int, uint64_t>* minus = nullptr;
+  const std::pair<int, uint64_t>* plus = nullptr;
+  for (const auto& sample : samples) {
+    if (sample.first == c - s) minus = &sample;
+    if (sample.first == c + s) plus = &sample;
+  }
+  ladder.method = kMethodValley;
+  ladder.step_clamp = false;
+  if ((!minus || !plus) && ladder.probes_done < ladder.valley_probes) {
+    ladder.probe_t = !minus && !plus ? c + ladder.first_side * s : (!minus ? c - s : c + s);
+    ladder.final_read = false;
+    valleyOffsets(ladder, j, ladder.base_offsets, 16 * ladder.probe_t, count);
+    if (count && std::getenv("RRM_VALLEY_DEBUG")) {
+      std::fprintf(stderr, "tag %u probe t %d samples", j.request.tag, ladder.probe_t);
+      for (const auto& sample : samples) std::fprintf(stderr, " %d:%llu", sample.first, (unsigned long long)sample.second);
+      std::fprintf(stderr, "\n");
+    }
+    if (count) {
+      ++valley.probes;
+      valley.clamped += ladder.step_clamp ? 1 : 0;
+    }
+    return true;
+  }
+
+  // Fit, or the running minimum of the whole job
+  const int64_t curvature =
+      minus && plus ? int64_t(minus->second) - 2 * int64_t(samples[centre].second) + int64_t(plus->second) : 0;
+  const TableBank& bank = banks[j.bank];
+  const std::vector<unsigned> levels = bank.pageLevels(j.request.page_type);
+  size_t best = 0;
+  for (size_t n = 1; n < ladder.records.size(); ++n) {
+    if (ladder.records[n].metric < ladder.records[best].metric) best = n;
+  }
+  bool fallback = true;
+  if (count && std::getenv("RRM_VALLEY_DEBUG")) {
+    std::fprintf(stderr, "tag %u valley fit: s %d centre %d samples", j.request.tag, s, c);
+    for (const auto& sample : samples) std::fprintf(stderr, " %d:%llu", sample.first, (unsigned long long)sample.second);
+    std::fprintf(stderr, " records");
+    for (const Ladder::StepRecord& r : ladder.records) std::fprintf(stderr, " %llu%s", (unsigned long long)r.metric, r.complete ? "" : "?");
+    std::fprintf(stderr, "\n");
+  }
+  if (minus && plus && curvature > 0) {
+    const int64_t t16 = 16 * int64_t(c) +
+                        roundDivide(16 * int64_t(s) * (int64_t(minus->second) - int64_t(plus->second)), 2 * curvature);
+    if (count && std::getenv("RRM_VALLEY_DEBUG")) std::fprintf(stderr, "  t16 %lld\n", (long long)t16);
+    valleyOffsets(ladder, j, ladder.base_offsets, int(t16), count);
+    fallback = false;
+  } else {
+    valleyOffsets(ladder, j, ladder.records[best].offsets, 0, count);
+  }
+  if (count) {
+    ++valley.fits;
+    valley.concave += fallback && minus && plus ? 1 : 0;
+    valley.missing += fallback && !(minus && plus) ? 1 : 0;
+    valley.clamped += ladder.step_clamp ? 1 : 0;
+  }
+  ladder.final_read = true;
+  ladder.fallback = fallback;
+  // The tracker compares the estimate with the base, the probes and the running minimum
+  std::vector<const LevelOffsets*> compared = {&ladder.base_offsets, &ladder.records[best].offsets};
+  for (size_t n = ladder.records.size() - ladder.probes_done; n < ladder.records.size(); ++n) {
+    compared.push_back(&ladder.records[n].offsets);
+  }
+  for (const LevelOffsets* offsets : compared) {
+    bool same = true;
+    for (unsigned level : levels) same &= (*offsets)[level] == ladder.valley_offsets[level];
+    if (same) {
+      if (count) {
+        ++valley.no_read;
+        valley_estimates.push_back({j.request, ladder.valley_offsets, fallback, false});
+      }
+      return false;
+    }
+  }
+  return true;
+}
+
+void RefModel::advance(Ladder& ladder, const JobModel& j) {
+  const bool count = !j.ladders.empty() && &ladder == &j.ladders.front();
+  const bool first_step = !ladder.failed_once;
   ladder.failing &= ~ladder.passed;
   ladder.read_seen = false;
   ladder.data_out_seen = false;
@@ -322,15 +756,50 @@ void RefModel::advance(Ladder& ladder, const JobModel& j) const {
     ladder.status = ladder.erased ? kErased : kProgramInterrupted;
     return;
   }
+
+  // Metric record of the step, from the first failed read on
+  if (first_step) ladder.fixed = ladder.failing;
+  if (ladder.fixed) {
+    Ladder::StepRecord record;
+    record.offsets = stepOffsets(ladder, j);
+    record.complete = (ladder.metric_have & ladder.fixed) == ladder.fixed;
+    record.decoded = ladder.metric_have;
+    record.syndrome = ladder.syndrome;
+    record.ones = ladder.ones;
+    for (unsigned cw = 0; cw < kCodewordsPerPage; ++cw) {
+      if (!((ladder.fixed >> cw) & 1)) continue;
+      record.metric += ladder.syndrome[cw];
+      record.disparity += int64_t(ladder.ones[cw]) - int64_t(codeword_bits / 2);
+    }
+    ladder.records.push_back(record);
+    if (ladder.in_valley && !ladder.final_read) {
+      ladder.samples.push_back({ladder.probe_t, record.metric});
+      ++ladder.probes_done;
+      if (!record.complete) ladder.loose = true;
+    }
+  }
+  ladder.metric_have = 0;
+
   if (ladder.failing == 0) {
     ladder.terminal = true;
     ladder.status = kOk;
     ladder.pass_offsets = stepOffsets(ladder, j);
+    if (count && ladder.in_valley) ++(ladder.final_read ? valley.pass_final : valley.pass_probe);
     return;
   }
   ladder.failed_once = true;
+  const bool valley_on = valley_built && config.valleyEnabled();
+  if (ladder.in_valley) {
+    if (ladder.final_read || !nextValleyStep(ladder, j, count)) {
+      ladder.terminal = true;
+      ladder.status = kUncorrectable;
+    }
+    if (count && ladder.loose) ++valley.loose;
+    return;
+  }
   const TableBank& bank = banks[j.bank];
   const unsigned steps = std::min(bank.length[j.request.page_type], config.step_budget);
+  bool table_done = false;
   if (ladder.method == kMethodFirst && ladder.hit) {
     ladder.method = kMethodDefault;
   } else if (ladder.method == kMethodFirst || ladder.method == kMethodDefault) {
@@ -338,12 +807,14 @@ void RefModel::advance(Ladder& ladder, const JobModel& j) const {
       ladder.method = kMethodTable;
       ladder.table_step = 1;
     } else {
-      ladder.terminal = true;
-      ladder.status = kUncorrectable;
+      table_done = true;
     }
   } else if (ladder.method == kMethodTable && ladder.table_step < steps) {
     ++ladder.table_step;
   } else {
+    table_done = true;
+  }
+  if (table_done && !(valley_on && startValley(ladder, j, count))) {
     ladder.terminal = true;
     ladder.status = kUncorrectable;
   }
@@ -352,6 +823,7 @@ void RefModel::advance(Ladder& ladder, const JobModel& j) const {
 // COMPLETION
 bool RefModel::ladderMatches(const Ladder& l, const Completion& c, std::string& why) const {
   std::ostringstream text;
+  if (l.loose && c.hit == l.hit) return true;
   if (!l.terminal) {
     text << "ladder still running (method " << l.method << ", table step " << l.table_step
          << ", failing " << l.failing << ")";
@@ -379,28 +851,17 @@ bool RefModel::ladderMatches(const Ladder& l, const Completion& c, std::string& 
 }
 
 void RefModel::applyUpdate(const JobModel& j, const Ladder& l, uint64_t cycle) {
-  if (!l.hit && l.method == kMethodFirst) return;  // healthy read, allocates nothing
-  if (j.erased_after_lookup || block_generation_[{j.request.die, j.request.block}] != j.blkgen) {
-    ++count[kCntUpdateDrop];
-    return;
-  }
-  const ZoneKey key{j.request.die, j.request.block, j.zone};
-  CacheEntry& entry = cache_[key];
-  const bool existed = entry.written_cycle != 0 || entry.valid[0] || entry.valid[1] ||
-                       entry.valid[2] || entry.valid[3];
-  entry.had_previous = existed;
-  entry.previous_offsets = entry.offsets;
-  entry.previous_valid = entry.valid;
-  if (!existed) {
-    entry.valid.fill(false);
-    entry.offsets = LevelOffsets{};
-  }
-  for (unsigned level : banks[j.bank].pageLevels(j.request.page_type)) {
-    entry.offsets[level] = l.pass_offsets[level];
-  }
-  entry.valid[j.request.page_type] = true;
-  entry.blkgen = j.blkgen;
-  entry.written_cycle = cycle;
+  if (!l.hit && l.method == kMethodFirst) return;  // healthy read, sends nothing
+  CacheOp op;
+  op.time = cycle;
+  op.die = j.request.die;
+  op.block = j.request.block;
+  op.key = j.cache_key;
+  op.page_type = j.request.page_type;
+  for (unsigned level : banks[j.bank].pageLevels(j.request.page_type)) op.levels |= 1u << level;
+  op.offsets = l.pass_offsets;
+  op.lookup_time = j.accept_cycle;
+  cache.update(op, cycle);
 }
 
 std::string RefModel::onCompletion(const Completion& c, uint64_t cycle, uint64_t usec) {

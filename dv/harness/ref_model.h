@@ -1,9 +1,11 @@
 #pragma once
 
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <map>
 #include <string>
+#include <unordered_map>
 #include <vector>
 
 #include "qlc_channel.h"
@@ -41,6 +43,11 @@ struct ScalarConfig {
   unsigned sched = 0x1008;
   std::array<unsigned, 3> zone = {192, 384, 576};
   unsigned usec_div = 320;
+  unsigned valley_cfg = 0x123;
+
+  unsigned valleyProbes() const { return std::min(5u, std::max(3u, valley_cfg & 7u)); }
+  int valleySpacing() const { return (valley_cfg >> 4) & 15u ? int((valley_cfg >> 4) & 15u) : 1; }
+  bool valleyEnabled() const { return (valley_cfg >> 8) & 1u; }
 };
 
 enum DecodeClass : unsigned {
@@ -51,16 +58,88 @@ enum DecodeClass : unsigned {
   kClassInterrupted = 4,
 };
 
-// CACHE KEY
-struct ZoneKey {
+// HISTORY CACHE
+constexpr unsigned kCacheWays = 8;
+constexpr unsigned kCacheSetBits = 10;
+constexpr unsigned kGenerationSlotBits = 11;
+
+unsigned cacheKey(unsigned die, unsigned block, unsigned zone);
+unsigned cacheSet(unsigned key);
+unsigned generationSlot(unsigned die, unsigned block);
+
+struct CacheWay {
+  bool valid = false;
+  unsigned key = 0;
+  std::array<bool, kPageTypes> page_valid{};
+  LevelOffsets offsets{};
+  unsigned age = 0;
+  bool operator==(const CacheWay& o) const {
+    return valid == o.valid && key == o.key && page_valid == o.page_valid && offsets == o.offsets &&
+           age == o.age;
+  }
+};
+
+using CacheSet = std::array<CacheWay, kCacheWays>;
+
+struct CacheOp {
+  uint64_t time = 0;
+  bool erase = false;
   unsigned die = 0;
   unsigned block = 0;
-  unsigned zone = 0;
-  bool operator<(const ZoneKey& o) const {
-    if (die != o.die) return die < o.die;
-    if (block != o.block) return block < o.block;
-    return zone < o.zone;
-  }
+  // update fields
+  unsigned key = 0;
+  unsigned page_type = 0;
+  unsigned levels = 0;  // mask of the page type's levels
+  LevelOffsets offsets{};
+  uint64_t lookup_time = 0;
+};
+
+struct CacheLookup {
+  bool hit = false;
+  LevelOffsets offsets{};
+  bool operator==(const CacheLookup& o) const { return hit == o.hit && (!hit || offsets == o.offsets); }
+};
+
+// The cache of one build, kept as the set of contents that the specification allows.
+// Each set keeps the candidate contents before a short log of recent updates and erases,
+// and every order of that log which the landing delay allows is replayed on demand.
+class CacheModel {
+ public:
+  // Cycles an update or erase may take from its port handshake until it lands
+  unsigned landing_window = 24;
+
+  void reset();
+  std::vector<CacheLookup> lookup(unsigned key, unsigned page_type, uint64_t now);
+  void update(const CacheOp& op, uint64_t now);
+  void erase(unsigned die, unsigned block, uint64_t now);
+  // Lands every logged operation, for counter checks at the end of a run
+  void settle();
+
+  uint64_t drops = 0;          // updates dropped for a moved generation
+  uint64_t drops_open = 0;     // updates that the landing order may or may not drop
+  // Coverage tallies, taken along the handshake order
+  uint64_t evictions = 0;      // valid ways taken by an update of another key
+  uint64_t merges = 0;         // updates into a present key of another page type
+  uint64_t invalidations = 0;  // valid ways cleared by an erase
+  size_t largest_candidates = 1;
+  std::string fault;           // set when the model gives up on a set
+
+ private:
+  struct SetLog {
+    std::vector<CacheSet> base;
+    std::vector<CacheOp> ops;
+  };
+
+  static CacheSet freshSet();
+  SetLog& log(unsigned set);
+  int dropState(const CacheOp& op) const;  // 0 kept, 1 dropped, 2 either
+  void apply(std::vector<CacheSet>& states, const CacheOp& op, bool count);
+  std::vector<CacheSet> replay(const SetLog& log, size_t count, std::vector<std::vector<CacheSet>>* views,
+                               uint64_t view_from);
+  void collapse(unsigned set, uint64_t now);
+
+  std::unordered_map<unsigned, SetLog> sets_;
+  std::unordered_map<unsigned, std::vector<uint64_t>> slot_erases_;
 };
 
 // One way the job may be running. A job keeps several only while an outcome that the
@@ -84,6 +163,30 @@ struct Ladder {
   bool terminal = false;
   unsigned status = kOk;
   LevelOffsets pass_offsets{};
+  // valley search
+  unsigned fixed = 0;  // codewords of the mask that failed the first read
+  struct StepRecord {
+    LevelOffsets offsets{};
+    uint64_t metric = 0;
+    int64_t disparity = 0;
+    bool complete = true;
+    unsigned decoded = 0;  // codewords of the step with metrics
+    std::array<unsigned, kCodewordsPerPage> syndrome{};
+    std::array<unsigned, kCodewordsPerPage> ones{};
+  };
+  std::vector<StepRecord> records;  // every ended step from the first failed read on
+  bool in_valley = false;
+  bool final_read = false;
+  LevelOffsets base_offsets{};
+  std::vector<std::pair<int, uint64_t>> samples;  // (t, metric) in sampling order
+  int first_side = 1;
+  unsigned valley_probes = 3;  // VALLEY_CFG as the search started
+  int valley_spacing = 1;
+  int probe_t = 0;
+  unsigned probes_done = 0;
+  LevelOffsets valley_offsets{};
+  bool loose = false;  // a metric the model does not know decided the search
+  bool fallback = false;
   // current step
   bool read_seen = false;
   bool data_out_seen = false;
@@ -91,6 +194,9 @@ struct Ladder {
   unsigned resolved = 0;
   bool erased = false;
   bool interrupted = false;
+  std::array<unsigned, kCodewordsPerPage> syndrome{};
+  std::array<unsigned, kCodewordsPerPage> ones{};
+  unsigned metric_have = 0;
 };
 
 struct JobModel {
@@ -108,19 +214,8 @@ struct JobModel {
   bool op_fault = false;   // an op of this job timed out or was not answered in time
   bool op_error = false;   // a sequencer reported failure for an op of this job
   bool die_fault = false;  // its die was out of service while it lived
-  bool erased_after_lookup = false;
-  unsigned blkgen = 0;
-};
-
-struct CacheEntry {
-  LevelOffsets offsets{};
-  std::array<bool, kPageTypes> valid{};
-  unsigned blkgen = 0;
-  uint64_t written_cycle = 0;
-  // previous contents, visible to lookups inside the update window
-  bool had_previous = false;
-  LevelOffsets previous_offsets{};
-  std::array<bool, kPageTypes> previous_valid{};
+  unsigned cache_key = 0;
+  bool lookup_open = false;  // the lookup may have hit or missed
 };
 
 class RefModel {
@@ -132,10 +227,36 @@ class RefModel {
   std::array<TableBank, 2> banks;
   unsigned active_bank = 0;
 
-  // Cycles after an m_cpl handshake during which a lookup may see the old entry
-  unsigned update_window = 24;
-  // Lookups may miss where the test cannot rule out an eviction
-  bool allow_eviction_miss = false;
+  CacheModel cache;
+
+  // The valley search follows the table steps when VALLEY_CFG.enable is set. Clearing this
+  // ends the ladder after the table steps whatever the register holds, for a build
+  // without the valley tracker.
+  bool valley_built = true;
+  unsigned codeword_bits = 36864;  // CW_BITS of the block, for the disparity
+
+  // VALLEY OBSERVATIONS
+  struct ValleyEstimate {
+    Request request;
+    LevelOffsets offsets{};  // the offsets the die held at the final read
+    bool fallback = false;
+    bool read = true;  // false when the estimate equalled a step already read
+  };
+  std::vector<ValleyEstimate> valley_estimates;
+  struct ValleyTally {
+    unsigned searches = 0;
+    unsigned probes = 0;
+    unsigned first_up = 0;    // first probe at +s
+    unsigned first_down = 0;  // first probe at -s
+    unsigned fits = 0;
+    unsigned concave = 0;     // both neighbours, curvature zero or less
+    unsigned missing = 0;     // a neighbour missing when the probes ran out
+    unsigned clamped = 0;     // searches with a clamped probe or estimate
+    unsigned no_read = 0;     // estimate equal to a step already read
+    unsigned pass_probe = 0;  // last failing codeword passed at a probe
+    unsigned pass_final = 0;
+    unsigned loose = 0;
+  } valley;
 
   unsigned zoneOf(unsigned wordline) const;
   bool live(unsigned tag) const { return jobs_.count(tag) != 0; }
@@ -151,6 +272,11 @@ class RefModel {
   std::string onRead(unsigned tag, const LevelOffsets& die_offsets);
   std::string onDataOut(unsigned tag, unsigned mask, unsigned syndrome_mask, unsigned step);
   void onDecode(unsigned tag, unsigned codeword, unsigned decode_class);
+  // Initial syndrome weight and ones count of a decode, ahead of its onDecode
+  void onDecodeMetrics(unsigned tag, unsigned codeword, unsigned syndrome, unsigned ones);
+  // A die-invalidate met the job's step while an op of it was outstanding. The step is
+  // repeated at the same offsets, and counts as a read when an op of it had gone out.
+  void onTaint(unsigned tag, bool op_sent);
   std::string expectedDataOut(unsigned tag) const;
 
   // COMPLETION
@@ -160,20 +286,21 @@ class RefModel {
   // Expected register counters
   std::array<uint64_t, kCounters> count{};
   uint64_t hit_or_miss_open = 0;
-  uint64_t hit_expected = 0;  // lookups where the model held a valid entry
+  uint64_t hit_expected = 0;  // lookups that must hit
+  uint64_t lookups_open = 0;  // lookups that may hit or miss
 
   unsigned classify(bool pass, unsigned corrected, unsigned ones, bool syndrome_only) const;
   LevelOffsets stepOffsets(const Ladder& ladder, const JobModel& job) const;
 
  private:
-  void advance(Ladder& ladder, const JobModel& job) const;
+  void advance(Ladder& ladder, const JobModel& job);
+  bool startValley(Ladder& ladder, const JobModel& job, bool count);
+  bool nextValleyStep(Ladder& ladder, const JobModel& job, bool count);
+  void valleyOffsets(Ladder& ladder, const JobModel& job, const LevelOffsets& base, int t16, bool count);
   bool ladderMatches(const Ladder& ladder, const Completion& c, std::string& why) const;
   void applyUpdate(const JobModel& job, const Ladder& ladder, uint64_t cycle);
 
   std::map<unsigned, JobModel> jobs_;
-  std::map<ZoneKey, CacheEntry> cache_;
-  std::map<std::pair<unsigned, unsigned>, unsigned> block_generation_;
-  std::map<std::pair<unsigned, unsigned>, uint64_t> erase_cycle_;
   std::array<unsigned, 256> ctx_generation_{};
   std::array<bool, 256> generation_known_{};
 };

@@ -340,3 +340,10 @@ struct Slot {
 };
 
 }  // namespace rrm_dv
+
+// VALLEY SEARCH REGISTER
+namespace rrm_dv {
+namespace reg {
+constexpr uint16_t kValleyCfg = 0x054;
+}  // namespace reg
+}  // namespace rrm_dv

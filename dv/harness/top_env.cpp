@@ -9,6 +9,8 @@
 
 namespace rrm_dv {
 
+extern bool g_lean_build;
+
 namespace {
 
 constexpr unsigned kChannels = 16;
@@ -98,6 +100,8 @@ TopEnv::TopEnv(const EnvOptions& opts)
     : options(opts),
       channel(channelSettings(opts)),
       rng(opts.seed * 0x9e3779b97f4a7c15ULL + 7),
+      stripes(channel),
+      axi(opts.seed, AxiOptions{opts.axi_stall}),
       context_(new VerilatedContext),
       code_(opts.codeword_bits),
       decoder_(code_) {
@@ -108,6 +112,13 @@ TopEnv::TopEnv(const EnvOptions& opts)
   dut_.reset(new Vrrm_top(context_.get(), "TOP"));
   for (unsigned t = 0; t < 8; ++t) templates_[t] = makeTemplate(t, channel);
   dies_.resize(options.die_count);
+  die_sense_.resize(options.die_count);
+  soft_built = !g_lean_build;
+  xor_built = !g_lean_build;
+  soft_fw.reset();
+  slot_owner_.fill(-1);
+  slot_gen_.fill(-1);
+  axi.report = [this](const std::string& what) { error("m_axi: " + what); };
   for (Die& die : dies_) {
     for (auto& offset : die.offsets) offset = int8_t(int(rng() % 41) - 20);
   }
@@ -172,33 +183,26 @@ void TopEnv::drive() {
       hdec_current_ = r;
       reports_.erase(reports_.begin() + long(i));
       hdec_valid_ = true;
+      const Report& shown = hdec_current_;
+      if (shown.write_buffer && shown.report.pass) writeDecoded(shown.address, shown.buffer);
+      if (options.verbose && shown.report.ctx >= kMemberBase) {
+        std::printf("  member decode ctx %u die %u cw %u pass %u buffer %s at %llu\n", shown.report.ctx,
+                    shown.address.die, shown.report.codeword, unsigned(shown.report.pass), hex(shown.buffer).c_str(),
+                    static_cast<unsigned long long>(cycle_));
+      }
       break;
     }
   }
   d.s_hdec_valid = hdec_valid_;
   d.s_hdec_data = hdec_valid_ ? hdec_current_.report.encode() : 0;
 
-  // idle soft decoder and sense ports
-  d.s_sdec_valid = 0;
-  d.s_sdec_data = 0;
-  d.s_sense_tvalid = 0;
-  d.s_sense_tlast = 0;
-  d.s_sense_tuser = 0;
+  // soft sense data, soft decoder, buffer memory
+  driveSoft();
+  axi.drive(d, in_reset_);
 
   // output readies
   cpl_ready_ = percent() >= options.cpl_stall;
   d.m_cpl_tready = cpl_ready_;
-  d.m_llr_tready = percent() >= 50;
-  d.m_axi_awready = percent() >= options.axi_stall;
-  d.m_axi_wready = percent() >= options.axi_stall;
-  d.m_axi_arready = percent() >= options.axi_stall;
-  d.m_axi_bvalid = 0;
-  d.m_axi_rvalid = 0;
-  d.m_axi_bid = 0;
-  d.m_axi_bresp = 0;
-  d.m_axi_rid = 0;
-  d.m_axi_rlast = 0;
-  d.m_axi_rresp = 0;
 
   // APB
   if (!apb_active_ && !in_reset_ && !apb_queue_.empty()) {
@@ -279,13 +283,18 @@ void TopEnv::sample() {
   const bool out_of_reset = !in_reset_;
 
   if (out_of_reset) {
-    if (d.m_llr_tvalid) error("m_llr valid while the soft path is not built");
-    if (d.m_axi_awvalid || d.m_axi_wvalid || d.m_axi_arvalid || d.m_axi_bready || d.m_axi_rready) {
-      error("m_axi active while XOR recovery is not built");
+    if (!soft_built && d.m_llr_tvalid) error("m_llr valid in a build without the soft path");
+    if (!soft_built && !xor_built &&
+        (d.m_axi_awvalid || d.m_axi_wvalid || d.m_axi_arvalid || d.m_axi_bready || d.m_axi_rready)) {
+      error("m_axi active in a build without the soft path and XOR recovery");
     }
-    if (d.s_sense_tready || d.s_sdec_ready) error("soft input ready while the soft path is not built");
+    if (!soft_built && (d.s_sense_tready || d.s_sdec_ready)) {
+      error("soft input ready in a build without the soft path");
+    }
     if (!d.s_opst_tready) error("s_opst not ready out of reset");
   }
+  axi.sample(d, in_reset_, cycle_);
+  sampleSoft();
 
   // erase before request: a same-cycle pair is left open by the model
   if (erase_valid_ && d.s_erase_ready) {
@@ -355,6 +364,7 @@ void TopEnv::sample() {
     if (open_decodes_[key] > 0) --open_decodes_[key];
     JobModel* j = r.ctx < 256 ? model.job(r.ctx) : nullptr;
     if (j && j->generation == int(r.gen)) {
+      model.onDecodeMetrics(r.ctx, r.codeword, r.syndrome, r.ones);
       model.onDecode(r.ctx, r.codeword, hdec_current_.decode_class);
     } else if (r.ctx < 256) {
       ++model.count[kCntStaleDecode];
@@ -397,7 +407,7 @@ void TopEnv::sample() {
         abort_latency_max = std::max(abort_latency_max, latency);
       }
     }
-    const std::string why = model.onCompletion(c, cycle_, usec_);
+    const std::string why = checkSoftCompletion(c, j) ? "" : model.onCompletion(c, cycle_, usec_);
     if (!why.empty()) error("completion mismatch: " + why);
     completions.push_back(c);
     completion_cycles.push_back(cycle_);
@@ -492,6 +502,7 @@ void TopEnv::acceptOp(OpDescriptor& op) {
     error("second op issued to die " + std::to_string(h.die) + " while one is outstanding");
   }
   if (die.buffer_full) error("m_op accepted into a full die buffer");
+  const bool member = xor_built && h.ctx >= kMemberBase && h.ctx < kMemberBase + kMemberContexts;
   trackIssue(die, op, h.ctx < 256 ? model.job(h.ctx) : nullptr);
   if (stuck_channel[h.die % kChannels]) {
     die.known_mask = 0;
@@ -503,6 +514,8 @@ void TopEnv::acceptOp(OpDescriptor& op) {
 
   if (h.type == kOpRestore) {
     if (h.ctx != kCtxNone) error("RESTORE carries a context");
+  } else if (member) {
+    onMemberOp(h.die, op);
   } else if (h.type > kOpRestore) {
     error("m_op with reserved op type");
   } else {
@@ -528,7 +541,14 @@ void TopEnv::acceptOp(OpDescriptor& op) {
     }
     JobModel* j = h.ctx < 256 ? model.job(h.ctx) : nullptr;
     const unsigned masks = op.decode_mask | op.syndrome_mask;
-    if (j && masks) {
+    if (member && masks) {
+      unsigned first = 0;
+      while (!((masks >> first) & 1)) ++first;
+      const uint64_t buffer = soft_fw.scratch + uint64_t(h.ctx - kMemberBase) * 4 * dutBytes() + first * dutBytes();
+      if (op.buffer != (buffer & ((1ULL << 48) - 1))) {
+        error("member DATA_OUT buffer " + hex(op.buffer) + ", expected " + hex(buffer));
+      }
+    } else if (j && masks) {
       unsigned first = 0;
       while (!((masks >> first) & 1)) ++first;
       const uint64_t buffer = j->request.buffer + uint64_t(first) * (options.dut_codeword_bits / 8);
@@ -536,7 +556,7 @@ void TopEnv::acceptOp(OpDescriptor& op) {
         error("DATA_OUT buffer " + hex(op.buffer) + ", expected " + hex(buffer));
       }
     }
-    if (op.soft) error("DATA_OUT to a soft slot while the soft path is not built");
+    if (op.soft && (!soft_built || member)) error("DATA_OUT to a soft slot in a build or job without soft read");
     if (!op.soft && op.soft_fields != 0) error("DATA_OUT soft fields set for a hard decode");
     if (op.decode_mask & op.syndrome_mask) error("DATA_OUT masks overlap");
   }
@@ -655,6 +675,9 @@ void TopEnv::startOp(unsigned index) {
   const OpHeader& h = op.header;
   JobModel* j = h.ctx < 256 ? model.job(h.ctx) : nullptr;
   if (j && j->generation != int(h.gen)) j = nullptr;
+  auto member_it = members.find(h.ctx);
+  const bool member = h.ctx >= kMemberBase && member_it != members.end();
+  JobModel* slot_job = member ? &member_it->second.job : j;
 
   unsigned latency = 0;
   switch (h.type) {
@@ -689,6 +712,8 @@ void TopEnv::startOp(unsigned index) {
       die.fault = kFaultError;
     }
   }
+  unsigned forced = 0;
+  if (forcedFault(index, h.type, forced)) die.fault = forced;
   if (die.fault == kFaultStall) latency += pick(1, 4096);
   die.finish = cycle_ + latency;
   const bool faulted = die.fault != kFaultNone && die.fault != kFaultStall;
@@ -711,7 +736,7 @@ void TopEnv::startOp(unsigned index) {
   // Effects on the die
   LevelOffsets written{};
   unsigned written_mask = 0;
-  checkSlots(op, j, &written, &written_mask);
+  checkSlots(op, slot_job, &written, &written_mask);
   if (h.type == kOpSetOffsets || h.type == kOpRestore) {
     if (h.type == kOpRestore) {
       for (unsigned l = 0; l < kQlcLevels; ++l) {
@@ -724,7 +749,20 @@ void TopEnv::startOp(unsigned index) {
       // A failed or unanswered op leaves the die in a state nobody knows
       die.offsets[l] = faulted ? int8_t(int(rng() % 61) - 30) : written[l];
     }
+  } else if (h.type == kOpRead && member) {
+    die.read_valid = true;
+    const Request& r = member_it->second.job.request;
+    die.read_address.die = index;
+    die.read_address.plane = r.plane;
+    die.read_address.block = r.block;
+    die.read_address.wordline = r.wordline;
+    die.read_address.page_type = r.page_type;
+    die.read_offsets = die.offsets;
+    die.read_nonce = nonce_++;
+  } else if (h.type == kOpDataOut && member) {
+    if (die.fault != kFaultError) startDecodes(index, op);
   } else if (h.type == kOpRead) {
+    last_read_[h.ctx] = die.offsets;
     if (j) {
       const std::string why = model.onRead(h.ctx, die.offsets);
       if (!why.empty()) error("tag " + std::to_string(h.ctx) + ": " + why);
@@ -738,7 +776,10 @@ void TopEnv::startOp(unsigned index) {
       die.read_nonce = nonce_++;
     }
   } else if (h.type == kOpSense) {
-    error("SENSE issued while the soft path is not built");
+    if (!soft_built) error("SENSE issued in a build without the soft path");
+    onSense(index, op, j);
+  } else if (h.type == kOpDataOut && op.soft) {
+    if (j) onSoftDataOut(index, op, j);
   } else if (h.type == kOpDataOut) {
     if (j) {
       const std::string why = model.onDataOut(h.ctx, op.decode_mask, op.syndrome_mask, op.step);
@@ -769,6 +810,7 @@ void TopEnv::finishOp(unsigned index) {
   status.die = op.header.die;
   status.result = die.fault == kFaultError ? 1 : 0;
   die.token = token_++;
+  if (die.fault != kFaultNone && die.fault != kFaultStall) die_packet_.erase(index);
   const uint64_t timeout = usecCycles(model.config.op_timeout);
   const uint64_t late_due = die.issue_cycle + timeout + 256 + (rng() % (timeout * 8 / 10 + 1));
   auto push = [&](uint64_t due, bool corrupt) {
@@ -803,7 +845,17 @@ void TopEnv::finishOp(unsigned index) {
       push(cycle_, false);
       break;
     default:
-      push(cycle_, false);
+      if (die_packet_.count(index)) {
+        // the status follows the last beat of the op's sense data
+        SensePacket& packet = die_packet_[index];
+        packet.status.beat = status.encode(false);
+        packet.status.token = die.token;
+        packet.has_status = true;
+        sense_queue_.push_back(packet);
+        die_packet_.erase(index);
+      } else {
+        push(cycle_, false);
+      }
       break;
   }
   die.busy = false;
@@ -812,7 +864,8 @@ void TopEnv::finishOp(unsigned index) {
 // DECODER
 void TopEnv::startDecodes(unsigned index, const OpDescriptor& op) {
   Die& die = dies_[index];
-  const JobModel* j = model.job(op.header.ctx);
+  const bool member = op.header.ctx >= kMemberBase;
+  const JobModel* j = member ? &members[op.header.ctx].job : model.job(op.header.ctx);
   if (!die.read_valid || !j) {
     error("DATA_OUT with no READ of its page on the die");
     return;
@@ -820,6 +873,12 @@ void TopEnv::startDecodes(unsigned index, const OpDescriptor& op) {
   if (die.read_address.block != j->request.block || die.read_address.wordline != j->request.wordline ||
       die.read_address.page_type != j->request.page_type) {
     error("DATA_OUT for a page other than the last READ of the die");
+  }
+  unsigned forced_fail = hard_fail_die.count(index) ? hard_fail_die[index] : 0;
+  auto fail_count = hard_fail_count.find(index);
+  if (fail_count != hard_fail_count.end() && fail_count->second > 0) {
+    --fail_count->second;
+    forced_fail = 0xf;
   }
   const uint64_t deadline_usec = usec_ + uint64_t(std::max<int>(0, wrap16(uint64_t(op.deadline) - usec_raw_)));
   for (unsigned cw = 0; cw < kCodewordsPerPage; ++cw) {
@@ -829,16 +888,21 @@ void TopEnv::startDecodes(unsigned index, const OpDescriptor& op) {
     QlcAddress address = die.read_address;
     address.codeword = cw;
     const ReadResult read = channel.read(address, die.read_offsets, 0, die.read_nonce);
-    const std::vector<uint64_t>& input = read.state == PageState::kProgrammed ? read.errors : read.bits;
+    std::vector<uint64_t> input = read.state == PageState::kProgrammed ? read.errors : read.bits;
+    unsigned ones = read.ones_count;
+    if (read_hook) read_hook(address, die.read_offsets, input, ones);
     Report r;
     r.report.ctx = op.header.ctx;
     r.report.gen = op.header.gen;
     r.report.step = op.step;
     r.report.codeword = cw;
-    r.report.ones = read.ones_count;
+    r.report.ones = ones;
     r.report.syndrome_only = syndrome;
+    bool decoded_onto_other = false;
     if (normal) {
-      const DecodeResult result = decoder_.decodeHard(input);
+      DecodeResult result = decoder_.decodeHard(input);
+      decoded_onto_other = result.pass && result.miscorrected;
+      if ((forced_fail >> cw) & 1) result.pass = false;
       r.report.pass = result.pass;
       r.report.corrected = result.corrected_bits;
       r.report.syndrome = result.initial_syndrome_weight;
@@ -848,7 +912,15 @@ void TopEnv::startDecodes(unsigned index, const OpDescriptor& op) {
     }
     r.decode_class = model.classify(r.report.pass, std::min(r.report.corrected, 4095u),
                                     std::min(r.report.ones, 65535u), syndrome);
+    if (normal && decoded_onto_other && r.decode_class == kClassPass) miscorrected_passes[op.header.ctx] |= 1u << cw;
     r.deadline = op.deadline;
+    r.write_buffer = normal && member;
+    r.buffer = op.buffer + uint64_t(cw - [&] {
+                 unsigned first = 0;
+                 while (!(((op.decode_mask | op.syndrome_mask) >> first) & 1)) ++first;
+                 return first;
+               }()) * dutBytes();
+    r.address = address;
     r.due = cycle_ + pick(options.decode_min, options.decode_max);
     if (chance(options.faults.decode_drop)) {
       r.due = ~0ULL;
@@ -877,7 +949,7 @@ void TopEnv::advanceModels() {
 
   if (!hold_status) {
     for (auto it = status_pending_.begin(); it != status_pending_.end();) {
-      if (it->due <= cycle_) {
+      if (it->due <= cycle_ && !hold_die_status.count(unsigned(it->beat.get(20, 7)))) {
         status_queue_.push_back(*it);
         it = status_pending_.erase(it);
       } else {
@@ -961,6 +1033,23 @@ void TopEnv::clearOutsideModels() {
   }
   accept_cycle.clear();
   first_op_cycle.clear();
+  for (DieSense& s : die_sense_) s.valid = false;
+  sense_queue_.clear();
+  die_packet_.clear();
+  sense_valid_ = false;
+  sense_shown_ = false;
+  slot_owner_.fill(-1);
+  slot_gen_.fill(-1);
+  last_read_.clear();
+  llr_open_ = false;
+  soft_reports_.clear();
+  sdec_valid_ = false;
+  soft.clear();
+  members.clear();
+  axi.reset();
+  soft_fw.reset();
+  extra_count.fill(0);
+  member_allocations = 0;
 }
 
 void TopEnv::resetDut(unsigned cycles) {
@@ -1007,7 +1096,9 @@ void TopEnv::apbWrite(uint16_t address, uint32_t data, std::function<void(bool)>
           if (data & 1) model.active_bank ^= 1;
           break;
         default:
-          if (address >= reg::kRetry && address < reg::kRetryLength) {
+          if (soft_fw.write(address, data, model.active_bank ^ 1)) {
+            if (address == soft_reg::kValleyCfg) c.valley_cfg = data & 0x1f7;
+          } else if (address >= reg::kRetry && address < reg::kRetryLength) {
             const unsigned offset = address - reg::kRetry;
             const unsigned pt = offset / 0x400;
             const unsigned step = (offset % 0x400) / 0x10;
@@ -1148,6 +1239,7 @@ bool TopEnv::commitBank() {
 bool TopEnv::loadFirmware() {
   writeScalars(options.config);
   loadTables(defaultTables());
+  loadSoftFirmware();
   if (!apbDrain(200000)) return false;
   if (!commitBank()) {
     error("bank commit refused");
@@ -1214,6 +1306,11 @@ bool TopEnv::dieIdle(unsigned die) const {
     if (entry.second.request.die == die) return false;
   }
   return true;
+}
+
+void TopEnv::forgetLevels(unsigned die) {
+  dies_[die].known_mask = 0;
+  dies_[die].issue_faulted = true;
 }
 
 void TopEnv::scrambleDie(unsigned die) {
@@ -1313,9 +1410,14 @@ bool TopEnv::checkCounters() {
   expect(kCntBadReq, "BAD_REQ");
   expect(kCntCorruptStatus, "CORRUPT_STATUS");
   expect(kCntOpError, "OP_ERROR");
+  // XOR member reads look up the cache too, and a member aborted before its first op is not seen
+  const uint64_t members_seen = member_allocations;
+  const uint64_t members_unseen = 16 * extra_count[kCntXor];
+  const uint64_t lookups = value[kCntHit] + value[kCntMiss];
   if (value[kCntHit] < model.count[kCntHit] ||
-      value[kCntHit] > model.count[kCntHit] + model.hit_or_miss_open ||
-      value[kCntHit] + value[kCntMiss] != model.count[kCntRequests]) {
+      value[kCntHit] > model.count[kCntHit] + model.hit_or_miss_open + members_seen + members_unseen ||
+      lookups < model.count[kCntRequests] + members_seen ||
+      lookups > model.count[kCntRequests] + members_seen + members_unseen) {
     error("counters HIT " + std::to_string(value[kCntHit]) + " MISS " + std::to_string(value[kCntMiss]) +
           ", model HIT " + std::to_string(model.count[kCntHit]) + " MISS " +
           std::to_string(model.count[kCntMiss]) + " open " + std::to_string(model.hit_or_miss_open));

@@ -6,13 +6,16 @@
 #include <map>
 #include <memory>
 #include <random>
+#include <set>
 #include <string>
 #include <vector>
 
+#include "axi_mem.h"
 #include "ldpc.h"
 #include "qlc_channel.h"
 #include "ref_model.h"
 #include "rrm_fields.h"
+#include "soft_model.h"
 
 class Vrrm_top;
 class VerilatedContext;
@@ -42,6 +45,9 @@ struct EnvOptions {
   unsigned req_gap = 20;
   unsigned opst_gap = 10;
   unsigned hdec_gap = 10;
+  unsigned sense_gap = 10;  // percent of cycles s_sense idles while it holds data
+  unsigned llr_stall = 25;
+  unsigned sdec_gap = 10;
   // sequencer and decoder timing, cycles
   unsigned set_min = 4, set_max = 24;
   unsigned read_min = 20, read_max = 80;
@@ -51,6 +57,49 @@ struct EnvOptions {
   ScalarConfig config;
   uint64_t watchdog = 3000000;
   bool verbose = false;
+};
+
+// A fault forced onto the next ops of one type on one die
+struct ForcedFault {
+  unsigned die = 0;
+  unsigned type = 0;
+  unsigned fault = 0;  // 2 timeout, 5 error
+  unsigned count = 1;
+};
+
+// What the harness saw of one job after its hard ladder ended
+struct SoftTail {
+  int generation = -1;
+  unsigned bank = 0;
+  bool started = false;      // an op of the soft step went out
+  unsigned failing = 0;      // codewords that entered the soft read
+  LevelOffsets offsets{};    // offsets of the job's last hard READ
+  int step = -1;
+  unsigned senses = 0;       // senses of the step seen on m_op
+  uint64_t nonce = 0;
+  std::array<int, 4> slot{{-1, -1, -1, -1}};
+  std::array<int, 4> slot_gen{{-1, -1, -1, -1}};
+  std::array<unsigned, 4> packets{};           // good sense packets taken per codeword
+  std::array<std::vector<uint8_t>, 4> bins;    // per harness cell, senses that read one
+  std::array<unsigned, 4> last_sense_usec{};   // usec_count when the last packet ended
+  unsigned bad_length = 0;   // codewords whose slot got a packet of the wrong length
+  unsigned read_out = 0;     // codewords seen on m_llr
+  unsigned soft_pass = 0;    // trusted soft passes
+  unsigned soft_reported = 0;
+  bool soft_untrusted = false;
+  bool refine_open = false;
+  unsigned llr_mismatches = 0;
+  // XOR recovery
+  std::vector<std::pair<unsigned, int>> members;  // member contexts and generations seen for this job
+  uint64_t xor_cycle = 0;         // first member op
+};
+
+struct MemberJob {
+  int generation = -1;
+  unsigned owner = 0;  // tag of the job being rebuilt
+  bool owned = false;
+  std::vector<unsigned> candidates;  // jobs whose stripe holds the die, until the page tells them apart
+  JobModel job;        // the member's address, for the op checks
 };
 
 struct OpRecord {
@@ -102,6 +151,8 @@ class TopEnv {
   bool unstickChannel(unsigned channel_index);
   bool dieIdle(unsigned die) const;
   void scrambleDie(unsigned die);
+  // A die-invalidate: every level unknown, and the outstanding op makes none known
+  void forgetLevels(unsigned die);
   bool irq() const;
   bool opstAccepted() const { return !opst_valid_ && status_queue_.empty(); }
   bool hdecAccepted() const { return !hdec_valid_ && reports_.empty(); }
@@ -137,6 +188,56 @@ class TopEnv {
   unsigned corrupt_injected = 0;
   unsigned errors_injected = 0;
   bool hold_status = false;  // sequencers keep every status back
+  // Hard-decoder input of every DATA_OUT codeword (the error pattern of a programmed page)
+  // and its ones count, which a test may replace
+  std::function<void(const QlcAddress&, const LevelOffsets&, std::vector<uint64_t>&, unsigned&)> read_hook;
+  // Per context, codewords whose trusted hard pass decoded onto another codeword
+  std::map<unsigned, unsigned> miscorrected_passes;
+  const LdpcCode& code() const { return code_; }
+
+  // SOFT PATH, XOR RECOVERY AND BUFFER
+  bool soft_built = true;
+  bool xor_built = true;
+  bool strict_soft_tables = false;  // a refused write of a new table is an error
+  SoftFirmware soft_fw;
+  StripeData stripes;
+  AxiMemory axi;
+  std::map<unsigned, unsigned> hard_fail_die;   // die -> codewords whose hard decodes fail
+  std::map<unsigned, unsigned> soft_fail_die;   // die -> codewords whose soft decodes fail
+  std::map<unsigned, unsigned> hard_fail_count;  // die -> DATA_OUTs whose hard decodes all fail
+  std::vector<ForcedFault> forced_faults;
+  bool hold_sense = false;                 // s_sense offers nothing
+  std::set<unsigned> hold_die_status;      // dies whose statuses are held back
+  unsigned inject_stale_sense = 0;   // extra packets for a free slot or an old generation
+  unsigned inject_bad_length = 0;    // next packets end early or late
+  unsigned slow_soft = 0;            // next soft decodes report in the last microsecond
+  unsigned drop_soft = 0;            // next soft decodes miss their deadline and never report
+  std::map<unsigned, SoftTail> soft;  // tag -> soft and XOR stage
+  std::map<unsigned, MemberJob> members;
+  std::array<uint64_t, kAllCounters> extra_count{};  // expected counters 15 to 23
+  uint64_t sense_beats = 0;
+  uint64_t llr_beats = 0;
+  uint64_t soft_decodes = 0;
+  uint64_t xor_checked = 0;          // codewords rebuilt by XOR and compared byte for byte
+  uint64_t refinements = 0;
+  uint64_t member_allocations = 0;
+  unsigned slots_in_use_max = 0;
+  // ingress window: beats and cycles while all 8 slots are held
+  uint64_t full_window_beats = 0;
+  uint64_t full_window_cycles = 0;
+  uint64_t window_first = 0;   // first beat of the open window, 0 when none is open
+  uint64_t window_last = 0;
+  uint64_t window_beats = 0;
+  uint64_t late_soft_deadline = 0;   // deadline of the last slowed soft decode, in usec
+  unsigned late_soft_tag = 0;
+
+  void loadSoftFirmware();
+  void injectSensePacket(unsigned slot, unsigned slot_gen, unsigned step, unsigned sense);
+  void injectSoftReport(const DecodeReport& report);
+  void writeLlrTable(unsigned page_type, const std::array<int, kLlrBins>& table);
+  void writeStripe(unsigned group, const std::vector<unsigned>& dies);
+  unsigned slotsInUse() const;
+  void checkSoftCounters();
 
  private:
   struct Pending {
@@ -150,6 +251,9 @@ class TopEnv {
     DecodeReport report;
     unsigned decode_class = 0;
     unsigned deadline = 0;
+    bool write_buffer = false;  // a pass writes the codeword's data here before it reports
+    uint64_t buffer = 0;
+    QlcAddress address;
   };
   struct Die {
     LevelOffsets offsets{};
@@ -205,6 +309,64 @@ class TopEnv {
   void markDieFault(unsigned die, uint64_t until);
   uint64_t usecCycles(uint64_t us) const { return us * model.config.usec_div; }
   void clearOutsideModels();
+
+  // soft and XOR harness
+  struct SensePacket {
+    uint16_t user = 0;
+    int tag = -1;
+    unsigned codeword = 0;
+    unsigned beats = 0;
+    bool counted = true;   // a good packet for a live slot
+    bool bad = false;
+    std::vector<uint64_t> bits;
+    bool has_status = false;
+    Pending status;
+    unsigned sent = 0;
+  };
+  struct DieSense {
+    bool valid = false;
+    QlcAddress address;
+    LevelOffsets offsets{};
+    int delta = 0;
+    uint64_t nonce = 0;
+    unsigned index = 0;
+  };
+  void onSense(unsigned die_index, const OpDescriptor& op, JobModel* job);
+  void onSoftDataOut(unsigned die_index, const OpDescriptor& op, JobModel* job);
+  void onMemberOp(unsigned die_index, const OpDescriptor& op);
+  void onSenseBeat();
+  void onLlrBeat();
+  void finishLlrPacket();
+  void onSoftReport(const Report& report);
+  bool checkSoftCompletion(const Completion& c, JobModel* job);
+  void driveSoft();
+  void sampleSoft();
+  bool forcedFault(unsigned die_index, unsigned type, unsigned& fault);
+  unsigned dutBytes() const { return options.dut_codeword_bits / 8; }
+  QlcAddress jobAddress(const JobModel& job, unsigned codeword) const;
+  void writeDecoded(const QlcAddress& address, uint64_t buffer);
+
+  std::vector<DieSense> die_sense_;
+  std::deque<SensePacket> sense_queue_;
+  std::map<unsigned, SensePacket> die_packet_;  // die -> data of its soft DATA_OUT in progress
+  bool sense_valid_ = false;
+  bool sense_shown_ = false;
+  SensePacket sense_current_;
+  std::array<int, kSoftSlots> slot_owner_{};
+  std::array<int, kSoftSlots> slot_gen_{};
+  std::map<unsigned, LevelOffsets> last_read_;  // tag -> die offsets of its last READ
+  // m_llr packet being received
+  bool llr_open_ = false;
+  Wide<3> llr_user_;
+  unsigned llr_count_ = 0;
+  int llr_tag_ = -1;
+  unsigned llr_cw_ = 0;
+  std::vector<int8_t> llr_input_;
+  bool llr_ready_ = false;
+  // s_sdec
+  std::vector<Report> soft_reports_;
+  bool sdec_valid_ = false;
+  Report sdec_current_;
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vrrm_top> dut_;

@@ -31,10 +31,24 @@ EnvOptions baseOptions(uint64_t seed) {
   return o;
 }
 
+// VALLEY_CFG for the run. Tests that do not check the valley stage turn it off, so that
+// their ladders end after the table steps whether or not the block carries the tracker.
+bool writeValleyConfig(TopEnv& env, unsigned value) {
+  bool refused = true;
+  env.apbWrite(reg::kValleyCfg, value, [&env, &refused, value](bool slverr) {
+    refused = slverr;
+    if (!slverr) env.model.config.valley_cfg = value;
+  });
+  env.apbDrain();
+  return !refused;
+}
+
 bool bringUp(TopEnv& env) {
   env.resetDut(8);
   if (!env.waitReady()) return false;
-  return env.loadFirmware();
+  if (!env.loadFirmware()) return false;
+  writeValleyConfig(env, 0x023);
+  return true;
 }
 
 Request readRequest(unsigned tag, unsigned die, unsigned block, unsigned wordline, unsigned page_type,
@@ -73,10 +87,44 @@ unsigned countIf(const TopEnv& env, bool (*predicate)(const Completion&)) {
   return n;
 }
 
+unsigned bitCount(unsigned mask) {
+  unsigned n = 0;
+  for (; mask; mask &= mask - 1) ++n;
+  return n;
+}
+
+// Codewords of a completion whose trusted pass decoded onto a codeword other than the
+// written one. They count as failures in every figure.
+unsigned wrongPasses(const TopEnv& env, const Completion& c) {
+  auto it = env.miscorrected_passes.find(c.tag);
+  return it == env.miscorrected_passes.end() ? 0 : it->second & c.pass;
+}
+
+bool measurementValleyBringUp(TopEnv& env, bool single_step);
+
+// A read decodes on its first read when it completes OK at its first step, trusted and
+// without a miscorrected pass, whether it hit or missed.
+bool firstReadSuccess(const TopEnv& env, const Completion& c) {
+  return c.status == kOk && c.method == kMethodFirst && !c.untrusted && wrongPasses(env, c) == 0;
+}
+
 // Ends a test: drain, compare the counters and collect what the test saw.
+// UPDATE_DROP must lie between the updates the model drops for sure and those it may drop.
+void checkUpdateDrops(TopEnv& env) {
+  CacheModel& cache = env.model.cache;
+  cache.settle();
+  const uint32_t drops = env.readRegister(uint16_t(reg::kCounterBase + 4 * kCntUpdateDrop));
+  if (drops < cache.drops || drops > cache.drops + cache.drops_open) {
+    env.error("UPDATE_DROP reads " + std::to_string(drops) + ", model " + std::to_string(cache.drops) + " and " +
+              std::to_string(cache.drops_open) + " open");
+  }
+  if (!cache.fault.empty()) env.error(cache.fault);
+}
+
 TestResult finish(TopEnv& env, bool scenario, const std::string& note, uint64_t drain_cycles = 2000000) {
   env.drain(drain_cycles);
   env.checkCounters();
+  checkUpdateDrops(env);
   TestResult result;
   result.cycles = env.cycle();
   result.pass = env.errors() == 0 && scenario;
@@ -101,7 +149,44 @@ struct Traffic {
   unsigned budget = 0;
   unsigned reuse_percent = 40;  // reads that go back to a zone read before
   std::vector<Request> recent;
+  // Crowded sets: more keys than ways in a few cache sets, so that entries are evicted
+  unsigned crowd_percent = 0;  // reads that go to a crowded key
+  unsigned erase_permil = 0;   // erases of a crowded key's block, per request drawn
+  std::vector<unsigned> crowd_keys;
+  std::map<unsigned, Request> sent;  // last read sent per tag
 };
+
+// Keys of one cache set on the test's dies, in blocks from 256 up so that they meet no
+// other traffic. The set index folds {die, block, zone}, so the zone and the low bits of
+// the block follow from the die, the high block bits and the set.
+std::vector<unsigned> crowdKeys(std::mt19937_64& rng, unsigned set, unsigned count, unsigned dies) {
+  std::vector<unsigned> keys;
+  for (unsigned attempt = 0; keys.size() < count && attempt < 1000; ++attempt) {
+    const unsigned die = unsigned(rng() % dies);
+    const unsigned high = 1 + unsigned(rng() % 63);
+    const unsigned folded = set ^ high ^ ((die & 0xf) << 6) ^ (die >> 4);
+    const unsigned block = (high << 8) | (folded >> 2);
+    const unsigned key = cacheKey(die, block, folded & 3);
+    if (cacheSet(key) != set) continue;
+    if (std::find(keys.begin(), keys.end(), key) == keys.end()) keys.push_back(key);
+  }
+  return keys;
+}
+
+unsigned keyDie(unsigned key) { return (key >> 16) & 0x7f; }
+unsigned keyBlock(unsigned key) { return (key >> 2) & 0x3fff; }
+unsigned keyZone(unsigned key) { return key & 3; }
+
+void addCrowd(TopEnv& env, Traffic& t, unsigned sets, unsigned keys_per_set) {
+  for (unsigned n = 0; n < sets; ++n) {
+    const unsigned set = unsigned(env.rng() % (1u << kCacheSetBits));
+    for (unsigned key : crowdKeys(env.rng, set, keys_per_set, t.dies)) {
+      t.crowd_keys.push_back(key);
+      // mostly recovered by the early table steps, some deeper
+      env.channel.setRetention(keyDie(key), keyBlock(key), env.rng() % 4 ? 1.5 : 3.0);
+    }
+  }
+}
 
 double retentionOf(unsigned block) {
   static const double table[] = {0.0, 0.7, 1.5, 3.0, 0.0, 40.0};
@@ -139,6 +224,19 @@ unsigned liveTag(TopEnv& env) {
 void randomTraffic(TopEnv& env, Traffic& t, unsigned& sent) {
   while (sent < t.jobs && env.errors() < 20) {
     if (env.pendingRequests() < 4 && env.rng() % 100 < t.send_percent) {
+      if (!t.crowd_keys.empty() && env.rng() % 1000 < t.erase_permil) {
+        // mostly the block of a recent recovery, which is likely to hold an entry
+        unsigned key = t.crowd_keys[env.rng() % t.crowd_keys.size()];
+        for (size_t n = env.completions.size(), looked = 0; n > 0 && looked < 8; --n, ++looked) {
+          const Completion& c = env.completions[n - 1];
+          auto it = t.sent.find(c.tag);
+          if (c.status == kOk && it != t.sent.end() && it->second.block >= 256 && env.rng() % 4 != 0) {
+            key = cacheKey(it->second.die, it->second.block, env.model.zoneOf(it->second.wordline));
+            break;
+          }
+        }
+        env.sendErase(keyDie(key), keyBlock(key));
+      }
       const unsigned roll = unsigned(env.rng() % 1000);
       if (roll < t.duplicate_permil) {
         const unsigned tag = liveTag(env);
@@ -156,7 +254,12 @@ void randomTraffic(TopEnv& env, Traffic& t, unsigned& sent) {
           unsigned die = unsigned(env.rng() % t.dies);
           unsigned block = pickBlock(env.rng, t.blocks);
           unsigned wordline = unsigned(env.rng() % 64);
-          if (!t.recent.empty() && env.rng() % 100 < t.reuse_percent) {
+          if (!t.crowd_keys.empty() && env.rng() % 100 < t.crowd_percent) {
+            const unsigned key = t.crowd_keys[env.rng() % t.crowd_keys.size()];
+            die = keyDie(key);
+            block = keyBlock(key);
+            wordline = keyZone(key) * 16 + unsigned(env.rng() % 16);
+          } else if (!t.recent.empty() && env.rng() % 100 < t.reuse_percent) {
             const Request& old = t.recent[env.rng() % t.recent.size()];
             die = old.die;
             block = old.block;
@@ -166,6 +269,7 @@ void randomTraffic(TopEnv& env, Traffic& t, unsigned& sent) {
           const Request r = readRequest(tag, die, block, wordline, unsigned(env.rng() % 4), mask,
                                         env.rng() % 4 != 0, t.budget);
           env.send(r);
+          t.sent[tag] = r;
           if (t.recent.size() < 24) {
             t.recent.push_back(r);
           } else {
@@ -317,11 +421,8 @@ TestResult testEraseRace(uint64_t seed) {
   const Completion* after = completionOf(env, 1);
   const Completion* warmed = completionOf(env, 2);
   const Completion* erased = completionOf(env, 3);
+  env.model.cache.settle();
   const uint32_t drops = env.readRegister(uint16_t(reg::kCounterBase + 4 * kCntUpdateDrop));
-  if (drops != env.model.count[kCntUpdateDrop]) {
-    env.error("UPDATE_DROP reads " + std::to_string(drops) + ", model " +
-              std::to_string(env.model.count[kCntUpdateDrop]));
-  }
   const bool scenario = in_flight && in_flight->status == kOk && in_flight->method != kMethodFirst && after &&
                         !after->hit && warmed && warmed->status == kOk && erased && !erased->hit;
   return finish(env, scenario, std::to_string(drops) + " updates dropped");
@@ -338,8 +439,10 @@ TestResult testUntrustedClamp(uint64_t seed) {
   bank.level_map[13].minimum = -30;
   env.writeScalars(o.config);
   env.loadTables(bank);
+  env.loadSoftFirmware();
   env.apbDrain();
   env.commitBank();
+  writeValleyConfig(env, 0x023);
   env.channel.setRetention(13, 130, 0.4);
   env.channel.setRetention(13, 131, 3.0);
   env.apbWrite(reg::kIrqEnable, 1u << kIrqUntrusted);
@@ -360,21 +463,152 @@ TestResult testUntrustedClamp(uint64_t seed) {
                 std::to_string(untrusted) + " untrusted, " + std::to_string(clamped) + " clamped");
 }
 
+std::string valleyNote(const TopEnv& env);
+
+std::string cacheNote(const TopEnv& env) {
+  const CacheModel& cache = env.model.cache;
+  std::ostringstream text;
+  text << env.model.hit_expected << " sure hits, " << env.model.lookups_open << " open lookups, "
+       << cache.evictions << " evictions, " << cache.merges << " page-type merges, " << cache.invalidations
+       << " ways erased, " << cache.drops << " updates dropped, at most " << cache.largest_candidates
+       << " open contents of a set";
+  return text.str();
+}
+
+// Trust threshold against real miscorrections. At the default offsets the hard input of
+// two blocks is a codeword of the code other than the written data, with a few bits
+// flipped, and the min-sum decoder converges onto it. With the threshold below the flipped
+// count the pass is untrusted and the ladder goes on to the table steps, which read the
+// real data. With the threshold above it, the pass is trusted and the harness counts it as
+// a miscorrection.
+TestResult testTrustMiscorrection(uint64_t seed) {
+  EnvOptions o = baseOptions(seed);
+  o.config.trust = 20;
+  TopEnv env(o);
+  if (!bringUp(env)) return finish(env, false, "bring-up");
+  const unsigned die = 70;
+  const unsigned caught_block = 700;
+  const unsigned trusted_block = 701;
+  const unsigned flipped = 30;
+  env.channel.setRetention(die, caught_block, 1.0);
+  env.channel.setRetention(die, trusted_block, 1.0);
+  std::vector<std::vector<uint64_t>> other(kCodewordsPerPage);
+  for (unsigned cw = 0; cw < kCodewordsPerPage; ++cw) other[cw] = env.code().randomCodeword(seed * 8 + cw + 1);
+
+  MinSumDecoder decoder(env.code());
+  unsigned hooked = 0;
+  unsigned decoder_miscorrected = 0;
+  unsigned fewest_corrected = ~0u;
+  unsigned most_corrected = 0;
+  env.read_hook = [&](const QlcAddress& a, const LevelOffsets& offsets, std::vector<uint64_t>& input, unsigned&) {
+    if (a.die != die || (a.block != caught_block && a.block != trusted_block)) return;
+    for (unsigned level : env.channel.pageLevels(a.page_type)) {
+      if (offsets[level] != 0) return;
+    }
+    std::vector<uint64_t> word = other[a.codeword];
+    std::mt19937_64 draw(a.block * 4096 + a.wordline * 16 + a.page_type * 4 + a.codeword);
+    for (unsigned k = 0; k < flipped;) {
+      const unsigned bit = unsigned(draw() % env.code().codewordBits());
+      if ((word[bit / 64] ^ other[a.codeword][bit / 64]) >> (bit % 64) & 1) continue;
+      word[bit / 64] ^= 1ULL << (bit % 64);
+      ++k;
+    }
+    input = word;
+    ++hooked;
+    const DecodeResult check = decoder.decodeHard(input);
+    if (check.pass && check.miscorrected) {
+      ++decoder_miscorrected;
+      fewest_corrected = std::min(fewest_corrected, check.corrected_bits);
+      most_corrected = std::max(most_corrected, check.corrected_bits);
+    }
+  };
+  env.apbWrite(reg::kIrqEnable, 1u << kIrqUntrusted);
+
+  // Threshold below the flipped count
+  for (unsigned pt = 0; pt < kPageTypes; ++pt) env.send(readRequest(pt, die, caught_block, 5 + pt, pt));
+  env.drain(2000000);
+  unsigned caught = 0;
+  for (unsigned pt = 0; pt < kPageTypes; ++pt) {
+    const Completion* c = completionOf(env, pt);
+    caught += c && c->untrusted && c->method != kMethodFirst && env.miscorrected_passes.count(pt) == 0 ? 1 : 0;
+  }
+  if (caught && !env.irq()) env.error("untrusted miscorrection raised no interrupt");
+
+  // Threshold above it: the block trusts the pass, and only the harness can tell
+  env.apbWrite(reg::kTrust, flipped + 10);
+  env.apbDrain();
+  for (unsigned pt = 0; pt < kPageTypes; ++pt) env.send(readRequest(10 + pt, die, trusted_block, 40 + pt, pt));
+  env.drain(2000000);
+  unsigned counted = 0;
+  for (unsigned pt = 0; pt < kPageTypes; ++pt) {
+    const Completion* c = completionOf(env, 10 + pt);
+    if (c && c->status == kOk && c->method == kMethodFirst && bitCount(wrongPasses(env, *c)) == kCodewordsPerPage &&
+        !firstReadSuccess(env, *c)) {
+      ++counted;
+    }
+  }
+  std::ostringstream note;
+  note << hooked << " miscorrecting inputs, " << decoder_miscorrected << " decoded onto the other codeword with "
+       << fewest_corrected << " to " << most_corrected << " corrected bits, "
+       << caught << " of 4 jobs caught by the threshold, " << counted << " of 4 trusted miscorrections counted";
+  const bool scenario = decoder_miscorrected == hooked && hooked >= 32 && fewest_corrected > o.config.trust &&
+                        most_corrected < flipped + 10 && caught == 4 && counted == 4;
+  return finish(env, scenario, note.str());
+}
+
+// Random traffic with two crowded cache sets and erases of their blocks. Every lookup is
+// checked against the cache model, hits and misses alike.
 TestResult testRandom(uint64_t seed) {
   TopEnv env(baseOptions(seed));
   if (!bringUp(env)) return finish(env, false, "bring-up");
   Traffic t;
-  t.jobs = 300;
+  t.jobs = 500;
   t.dies = 32;
   t.send_percent = 8;
+  t.crowd_percent = 75;
+  t.erase_permil = 40;
   setRetention(env, t.dies, t.blocks);
+  addCrowd(env, t, 3, 12);
   unsigned sent = 0;
   randomTraffic(env, t, sent);
   env.drain(2000000);
+  env.model.cache.settle();
   const unsigned ok = countIf(env, [](const Completion& c) { return c.status == kOk; });
   const unsigned hits = countIf(env, [](const Completion& c) { return c.hit; });
-  return finish(env, ok > 100 && hits > 0, std::to_string(ok) + " OK, " + std::to_string(hits) + " hits of " +
-                                    std::to_string(env.model.hit_expected) + " entries found by the model");
+  const CacheModel& cache = env.model.cache;
+  const bool scenario = ok > 100 && env.model.hit_expected >= 40 && cache.evictions >= 10 && cache.merges >= 10 &&
+                        cache.invalidations >= 5;
+  return finish(env, scenario, std::to_string(ok) + " OK, " + std::to_string(hits) + " hits, " + cacheNote(env));
+}
+
+// The same traffic with the valley search on, in the build without soft read, so that
+// searches meet hits, evictions, erases, aborts and duplicate tags.
+TestResult testRandomValley(uint64_t seed) {
+  TopEnv env(baseOptions(seed));
+  if (!bringUp(env)) return finish(env, false, "bring-up");
+  if (!g_lean_build) env.error("the valley ladder of the model ends without soft read (--lean)");
+  env.model.valley_built = true;
+  if (!writeValleyConfig(env, 0x123)) env.error("VALLEY_CFG write refused");
+  Traffic t;
+  t.jobs = 500;
+  t.dies = 32;
+  t.send_percent = 8;
+  t.crowd_percent = 75;
+  t.erase_permil = 40;
+  setRetention(env, t.dies, t.blocks);
+  addCrowd(env, t, 3, 12);
+  // a third of the crowded blocks aged past the table's reach
+  for (size_t n = 0; n < t.crowd_keys.size(); n += 3) {
+    env.channel.setRetention(keyDie(t.crowd_keys[n]), keyBlock(t.crowd_keys[n]), 9.0);
+  }
+  unsigned sent = 0;
+  randomTraffic(env, t, sent);
+  env.drain(2000000);
+  env.model.cache.settle();
+  const unsigned ok = countIf(env, [](const Completion& c) { return c.status == kOk; });
+  const RefModel::ValleyTally& v = env.model.valley;
+  const bool scenario = ok > 100 && v.searches >= 5 && env.model.hit_expected >= 40 && env.model.cache.evictions >= 10;
+  return finish(env, scenario, std::to_string(ok) + " OK, " + cacheNote(env) + "; " + valleyNote(env));
 }
 
 TestResult testFaults(uint64_t seed) {
@@ -579,6 +813,7 @@ TestResult testTableCommit(uint64_t seed) {
     for (unsigned s = 0; s < kRetrySteps; ++s) bank.retry[pt][s] = retryStep(kRetrySteps - 1 - s);
   }
   env.loadTables(bank);
+  env.loadSoftFirmware();
   env.apbDrain();
   const bool committed = env.commitBank();
   bool refused_write = false;
@@ -623,6 +858,7 @@ TestResult testRegisters(uint64_t seed) {
       {reg::kZone1, 384, "ZONE1"},          {reg::kZone2, 576, "ZONE2"},
       {reg::kUsecDiv, 320, "USEC_DIV"},     {reg::kIrqStatus, 0, "IRQ_STATUS"},
       {reg::kIrqEnable, 0, "IRQ_ENABLE"},   {reg::kStatus, 0, "STATUS"},
+      {reg::kValleyCfg, 0x123, "VALLEY_CFG"},
   };
   for (const Reset& r : resets) {
     bool slverr = false;
@@ -670,7 +906,7 @@ TestResult testRegisters(uint64_t seed) {
                           {reg::kOpTimeout, 0xffff},  {reg::kDecDeadline, 0xffff}, {reg::kTrust, 0xfff},
                           {reg::kErasedOnes, 0xffff}, {reg::kPiOnes, 0xffff},   {reg::kSched, 0xffff},
                           {reg::kZone0, 0x3ff},       {reg::kZone1, 0x3ff},     {reg::kZone2, 0x3ff},
-                          {reg::kIrqEnable, 0xff}};
+                          {reg::kIrqEnable, 0xfff},   {reg::kValleyCfg, 0x1f7}};
   for (const Field& f : fields) {
     const uint32_t pattern = 0xa5a5a5a5u & f.mask;
     env.apbWrite(f.address, pattern | ~f.mask);
@@ -685,6 +921,7 @@ TestResult testRegisters(uint64_t seed) {
   // interrupt from a duplicate tag, cleared by W1C
   env.waitReady();
   env.loadFirmware();
+  writeValleyConfig(env, 0x023);
   env.apbWrite(reg::kIrqEnable, 1u << kIrqDupTag);
   env.apbDrain();
   if (env.irq()) env.error("irq high with nothing pending");
@@ -728,6 +965,7 @@ TestResult testResetTraffic(uint64_t seed) {
       if (env.liveJobs() > 0) ++resets;
       env.resetDut(2 + unsigned(env.rng() % 12));
       if (!env.waitReady() || !env.loadFirmware()) break;
+      writeValleyConfig(env, 0x023);
     }
   }
   return finish(env, resets >= 1, std::to_string(resets) + " resets with jobs live");
@@ -765,7 +1003,10 @@ TestResult testFirstCycle(uint64_t seed) {
   if (id != reg::kIdValue) env.error("ID read in the first cycle after reset gave " + std::to_string(id));
   env.writeScalars(o.config);
   env.loadTables(env.defaultTables());
+  env.loadSoftFirmware();
   env.apbWrite(reg::kBank, 1);
+  env.apbDrain();
+  writeValleyConfig(env, 0x023);
   env.apbDrain();
   env.waitReady();
   env.drain(1000000);
@@ -801,6 +1042,352 @@ TestResult testRestore(uint64_t seed, bool both_banks) {
   for (const OpRecord& op : env.ops) restores += op.header.type == kOpRestore ? 1 : 0;
   env.send(readRequest(3, 50, 500, 4, 2));
   return finish(env, restores >= 2, std::to_string(restores) + " RESTORE ops");
+}
+
+// A die-invalidate while an op of the job holding the die is outstanding. Every level
+// becomes unknown and stays unknown when the held status returns OK, and the step is
+// repeated at the same offsets under a new step number: SET_OFFSETS again, then READ.
+struct TaintCase {
+  unsigned tag = 0;
+  unsigned die = 0;
+  unsigned op_type = kOpSetOffsets;
+  unsigned op_index = 0;  // which op of that type in the job
+  size_t invalidate_op = 0;
+  bool reached = false;
+};
+
+void taintAt(TopEnv& env, TaintCase& t) {
+  const auto count_ops = [&] {
+    unsigned n = 0;
+    for (const OpRecord& op : env.ops) n += op.header.ctx == t.tag && op.header.type == t.op_type ? 1 : 0;
+    return n;
+  };
+  env.runUntil([&] { return env.accept_cycle.count(t.tag) != 0; }, 20000, "read accepted");
+  const bool seen = env.runUntil([&] { return count_ops() > t.op_index || !env.model.live(t.tag); }, 400000,
+                                 "op to taint");
+  if (!seen || !env.model.live(t.tag)) return;
+  env.hold_status = true;
+  bool refused = true;
+  env.apbWrite(reg::kDieCmd, t.die | (kDieInvalidate << 8), [&](bool slverr) {
+    refused = slverr;
+    env.forgetLevels(t.die);
+    env.model.onTaint(t.tag, true);
+  });
+  env.apbDrain();
+  if (refused) env.error("DIE_CMD invalidate refused");
+  t.invalidate_op = env.ops.size();
+  t.reached = env.model.live(t.tag);
+  env.run(200);
+  env.hold_status = false;
+}
+
+TestResult testInvalidateOutstanding(uint64_t seed) {
+  TopEnv env(baseOptions(seed));
+  if (!bringUp(env)) return finish(env, false, "bring-up");
+  std::vector<TaintCase> cases(3);
+  cases[0].tag = 0;
+  cases[0].die = 60;
+  cases[0].op_type = kOpSetOffsets;  // the first step's SET_OFFSETS
+  cases[1].tag = 1;
+  cases[1].die = 61;
+  cases[1].op_type = kOpRead;  // the READ of table step 2
+  cases[1].op_index = 2;
+  cases[2].tag = 2;
+  cases[2].die = 62;
+  cases[2].op_type = kOpSetOffsets;  // a table step's SET_OFFSETS
+  cases[2].op_index = 2;
+  for (TaintCase& t : cases) {
+    env.channel.setRetention(t.die, 600 + t.die, 3.0);
+    env.send(readRequest(t.tag, t.die, 600 + t.die, 21, 3));
+    taintAt(env, t);
+    env.drain(1000000);
+  }
+
+  unsigned reached = 0;
+  std::ostringstream note;
+  for (const TaintCase& t : cases) {
+    if (!t.reached) continue;
+    ++reached;
+    // The first op of the job after the invalidate must set the offsets again
+    unsigned first_type = 99;
+    for (size_t n = t.invalidate_op; n < env.ops.size() && first_type == 99; ++n) {
+      if (env.ops[n].header.ctx == t.tag) first_type = env.ops[n].header.type;
+    }
+    if (first_type != kOpSetOffsets) {
+      env.error("tag " + std::to_string(t.tag) + ": first op after the invalidate has type " +
+                std::to_string(first_type) + ", expected SET_OFFSETS");
+    }
+    const Completion* c = completionOf(env, t.tag);
+    if (!c) continue;
+    note << " tag " << t.tag << " " << statusName(c->status) << " reads " << c->reads << ";";
+  }
+  return finish(env, reached == cases.size(), std::to_string(reached) + " of 3 steps tainted;" + note.str());
+}
+
+// VALLEY STAGE
+// Synthetic channels for directed valley cases. On one die and block, the hard input of a
+// codeword is a fixed error pattern whose weight grows with the distance of the page's
+// levels from a target, so that the metric landscape along the search is known in shape.
+// The decoder and the block see ordinary reads; only the error pattern is made up.
+struct Landscape {
+  unsigned die = 0;
+  unsigned block = 0;
+  LevelOffsets target{};
+  unsigned floor = 30;  // error bits at the target
+  unsigned slope = 8;   // error bits per DAC step of distance
+  bool flat = false;
+  int ones_bias = 0;    // with use_ones, the ones count is CW_BITS / 2 plus this
+  bool use_ones = false;
+  unsigned easy = 0;    // codewords that pass everywhere, with ones count CW_BITS / 2 - 2000
+};
+
+void installLandscapes(TopEnv& env, std::vector<Landscape>* landscapes) {
+  env.read_hook = [&env, landscapes](const QlcAddress& a, const LevelOffsets& offsets, std::vector<uint64_t>& input,
+                                     unsigned& ones) {
+    for (const Landscape& l : *landscapes) {
+      if (a.die != l.die || a.block != l.block) continue;
+      unsigned distance = 0;
+      for (unsigned level : env.channel.pageLevels(a.page_type)) {
+        distance += unsigned(std::abs(int(offsets[level]) - int(l.target[level])));
+      }
+      const unsigned bits = env.code().codewordBits();
+      const bool easy = (l.easy >> a.codeword) & 1;
+      const unsigned weight = easy ? 4 : std::min(bits / 4, l.flat ? l.floor : l.floor + l.slope * distance);
+      std::vector<unsigned> order(bits);
+      for (unsigned i = 0; i < bits; ++i) order[i] = i;
+      std::mt19937_64 draw((uint64_t(a.die) << 40) ^ (uint64_t(a.block) << 20) ^ (a.wordline << 4) ^
+                           (a.page_type << 2) ^ a.codeword);
+      std::fill(input.begin(), input.end(), 0);
+      for (unsigned k = 0; k < weight; ++k) {
+        std::swap(order[k], order[k + unsigned(draw() % (bits - k))]);
+        input[order[k] / 64] |= 1ULL << (order[k] % 64);
+      }
+      if (l.use_ones) ones = unsigned(int(env.model.codeword_bits / 2) + (easy ? -2000 : l.ones_bias));
+      return;
+    }
+  };
+}
+
+LevelOffsets lsbTarget(int level7) {
+  LevelOffsets t{};
+  t[7] = int8_t(level7);
+  return t;
+}
+
+EnvOptions valleyOptions(uint64_t seed) {
+  EnvOptions o = baseOptions(seed);
+  o.config.erased_ones = 65535;  // the steering cases report ones counts near CW_BITS / 2
+  return o;
+}
+
+bool valleyBringUp(TopEnv& env, const TableBank* bank = nullptr) {
+  env.resetDut(8);
+  if (!env.waitReady()) return false;
+  env.writeScalars(env.options.config);
+  env.loadTables(bank ? *bank : env.defaultTables());
+  env.loadSoftFirmware();
+  env.apbDrain();
+  if (!env.commitBank()) env.error("bank commit refused");
+  env.model.valley_built = true;
+  if (!writeValleyConfig(env, 0x123)) env.error("VALLEY_CFG write refused");
+  return env.errors() == 0;
+}
+
+std::string valleyNote(const TopEnv& env) {
+  const RefModel::ValleyTally& v = env.model.valley;
+  std::ostringstream text;
+  text << v.searches << " searches, " << v.probes << " probes (first up " << v.first_up << ", down " << v.first_down
+       << "), " << v.fits << " estimates (" << v.concave << " flat or concave, " << v.missing
+       << " with a neighbour missing), " << v.clamped << " clamped, " << v.no_read << " ended without a read, passes "
+       << v.pass_probe << " at a probe and " << v.pass_final << " at the estimate";
+  if (v.loose) text << ", " << v.loose << " not checkable";
+  return text.str();
+}
+
+// Recovery at the estimate and at a probe, steering to both sides, a flat landscape and a
+// monotone one that runs out of probes. Every probe and estimate is checked on m_op
+// against the model, and every completion field on m_cpl.
+TestResult testValleyPaths(uint64_t seed) {
+  TopEnv env(valleyOptions(seed));
+  if (!valleyBringUp(env)) return finish(env, false, "bring-up");
+  std::vector<Landscape> landscapes;
+  auto add = [&](unsigned die, int level7, unsigned floor, unsigned slope) -> Landscape& {
+    Landscape l;
+    l.die = die;
+    l.block = 800 + die;
+    l.target = lsbTarget(level7);
+    l.floor = floor;
+    l.slope = slope;
+    landscapes.push_back(l);
+    return landscapes.back();
+  };
+  add(80, -39, 30, 8);                      // fit lands on the target
+  add(81, -36, 20, 8);                      // passes at the first probe
+  add(82, 0, 80, 0).flat = true;            // flat, estimate is the first failed read
+  add(83, -60, 30, 2);                      // better at every probe, runs out
+  Landscape& up = add(84, -24, 34, 10);     // first probe upward
+  up.use_ones = true;
+  up.ones_bias = 800;
+  Landscape& down = add(85, -39, 30, 8);    // first probe downward from a negative disparity
+  down.use_ones = true;
+  down.ones_bias = -800;
+  // Codeword 0 passes at the first read, so it is outside the fixed set: its syndrome and
+  // its low ones count must not enter the metrics or the disparity, which points upward.
+  Landscape& outside = add(86, -24, 34, 10);
+  outside.use_ones = true;
+  outside.ones_bias = 100;
+  outside.easy = 1;
+  installLandscapes(env, &landscapes);
+  for (size_t n = 0; n < landscapes.size(); ++n) {
+    env.send(readRequest(unsigned(n), landscapes[n].die, landscapes[n].block, 3 + unsigned(n), 0));
+  }
+  env.drain(3000000);
+  const RefModel::ValleyTally& v = env.model.valley;
+  const bool scenario = v.searches >= 7 && v.pass_final >= 1 && v.pass_probe >= 1 && v.first_up >= 2 &&
+                        v.first_down >= 1 && v.concave >= 1 && v.missing >= 1 && v.no_read >= 1 && v.loose == 0;
+  return finish(env, scenario, valleyNote(env));
+}
+
+// Legal ranges that cut the search at both ends. LSB level 7 may not go below -38, and CSB
+// starts from a table step at +10 with a first probe upward into a ceiling.
+TestResult testValleyClamp(uint64_t seed) {
+  TopEnv env(valleyOptions(seed));
+  TableBank bank = env.defaultTables();
+  bank.level_map[7].minimum = -38;
+  bank.level_map[3].maximum = 12;
+  bank.level_map[11].maximum = 14;
+  bank.length[1] = 1;
+  bank.retry[1][0] = LevelOffsets{};
+  bank.retry[1][0][3] = 10;
+  bank.retry[1][0][11] = 10;
+  if (!valleyBringUp(env, &bank)) return finish(env, false, "bring-up");
+  std::vector<Landscape> landscapes;
+  Landscape low;
+  low.die = 90;
+  low.block = 900;
+  low.target = lsbTarget(-44);
+  low.floor = 30;
+  low.slope = 8;
+  landscapes.push_back(low);
+  Landscape high;
+  high.die = 91;
+  high.block = 910;
+  high.target[3] = 20;
+  high.target[11] = 30;
+  high.floor = 30;
+  high.slope = 4;
+  high.use_ones = true;
+  high.ones_bias = 500;
+  landscapes.push_back(high);
+  installLandscapes(env, &landscapes);
+  env.send(readRequest(0, 90, 900, 5, 0));
+  env.send(readRequest(1, 91, 910, 5, 1));
+  env.drain(3000000);
+  const Completion* c_low = completionOf(env, 0);
+  const Completion* c_high = completionOf(env, 1);
+  const bool scenario = env.model.valley.clamped >= 2 && c_low && c_low->clamp && c_high && c_high->clamp;
+  return finish(env, scenario, valleyNote(env));
+}
+
+// An abort and a deadline that land while the job probes, and a table reload with a commit
+// while searches run. Running jobs keep their bank, later jobs take the new weights.
+TestResult testValleyInterrupts(uint64_t seed) {
+  EnvOptions o = valleyOptions(seed);
+  // Long steps with little jitter, so that a budget taken from one job lands inside the
+  // same probe of another
+  o.read_min = 400;
+  o.read_max = 420;
+  o.decode_min = 50;
+  o.decode_max = 60;
+  o.data_out_min = 10;
+  o.data_out_max = 12;
+  o.set_min = 10;
+  o.set_max = 12;
+  TopEnv env(o);
+  if (!valleyBringUp(env)) return finish(env, false, "bring-up");
+  std::vector<Landscape> landscapes;
+  for (unsigned die = 100; die < 108; ++die) {
+    Landscape l;
+    l.die = die;
+    l.block = 1000 + die;
+    l.floor = 80;
+    l.flat = true;
+    landscapes.push_back(l);
+  }
+  installLandscapes(env, &landscapes);
+  const auto reads_of = [&](unsigned tag) {
+    unsigned n = 0;
+    for (const OpRecord& op : env.ops) n += op.header.ctx == tag && op.header.type == kOpRead ? 1 : 0;
+    return n;
+  };
+
+  // Timing of a whole flat ladder, for the deadline case
+  env.send(readRequest(0, 100, 1100, 1, 0));
+  env.runUntil([&] { return env.accept_cycle.count(0) != 0; }, 20000, "read accepted");
+  const uint64_t start_usec = env.usec();
+  uint64_t probe_usec = 0;
+  env.runUntil([&] { return reads_of(0) >= 10 || !env.model.live(0); }, 2000000, "first probe of tag 0");
+  probe_usec = env.usec() - start_usec + 4;
+  env.drain(2000000);
+
+  // Abort after the first probe, deadline just after the first probe's READ
+  env.send(readRequest(1, 101, 1101, 1, 0));
+  env.send(readRequest(2, 102, 1102, 1, 0, 0xf, true, unsigned(probe_usec)));
+  env.runUntil([&] { return env.accept_cycle.count(1) != 0; }, 20000, "read accepted");
+  env.runUntil([&] { return reads_of(1) >= 10 || !env.model.live(1); }, 2000000, "first probe of tag 1");
+  env.send(abortRequest(1));
+
+  // Reload the tables while jobs search: steeper weights in the new bank
+  for (unsigned tag = 3; tag < 6; ++tag) env.send(readRequest(tag, 100 + tag, 1100 + tag, 1, 0));
+  env.runUntil([&] { return env.accept_cycle.count(3) != 0; }, 20000, "read accepted");
+  env.runUntil([&] { return reads_of(3) >= 10 || !env.model.live(3); }, 2000000, "first probe of tag 3");
+  TableBank bank = env.defaultTables();
+  for (unsigned level = 0; level < kQlcLevels; ++level) bank.level_map[level].weight = 7;
+  env.loadTables(bank);
+  env.loadSoftFirmware();
+  env.apbDrain();
+  const bool committed = env.commitBank();
+  const bool searching = env.model.live(3) && env.model.live(4);
+  for (unsigned tag = 6; tag < 8; ++tag) env.send(readRequest(tag, 100 + tag, 1100 + tag, 1, 0));
+  env.drain(3000000);
+
+  const Completion* aborted = completionOf(env, 1);
+  const Completion* expired = completionOf(env, 2);
+  const bool scenario = aborted && aborted->status == kAborted && aborted->method == kMethodValley && expired &&
+                        expired->status == kDeadline && expired->method == kMethodValley && committed && searching;
+  std::ostringstream note;
+  note << "abort " << (aborted ? statusName(aborted->status) : "none") << " method "
+       << (aborted ? aborted->method : 9) << ", deadline " << (expired ? statusName(expired->status) : "none")
+       << " method " << (expired ? expired->method : 9) << " at a " << probe_usec << " us budget, commit "
+       << (committed ? "taken" : "refused") << (searching ? " while searching" : "") << "; " << valleyNote(env);
+  return finish(env, scenario, note.str());
+}
+
+// A zone learned at one target, then the page moves: the next read hits, fails at the cached
+// offsets and at the defaults, runs the table, and recovers in the valley stage.
+TestResult testValleyHitWorse(uint64_t seed) {
+  TopEnv env(valleyOptions(seed));
+  if (!valleyBringUp(env)) return finish(env, false, "bring-up");
+  std::vector<Landscape> landscapes(1);
+  landscapes[0].die = 110;
+  landscapes[0].block = 1210;
+  landscapes[0].target = lsbTarget(-36);
+  landscapes[0].floor = 20;
+  landscapes[0].slope = 8;
+  installLandscapes(env, &landscapes);
+  env.send(readRequest(0, 110, 1210, 20, 0));
+  env.drain(2000000);
+  landscapes[0].target = lsbTarget(-39);
+  landscapes[0].floor = 30;
+  env.send(readRequest(1, 110, 1210, 21, 0));
+  env.drain(2000000);
+  const Completion* warm = completionOf(env, 0);
+  const Completion* worse = completionOf(env, 1);
+  const bool scenario = warm && warm->status == kOk && !warm->hit && worse && worse->hit &&
+                        worse->status == kOk && worse->method == kMethodValley;
+  std::ostringstream note;
+  if (worse) note << "second read " << statusName(worse->status) << " hit " << worse->hit << " method " << worse->method;
+  return finish(env, scenario, note.str() + "; " + valleyNote(env));
 }
 
 TestResult testLatency(uint64_t seed, unsigned measured_target, unsigned codeword_bits, bool background) {
@@ -938,13 +1525,9 @@ void useMeasurementChannel(TopEnv& env) {
   env.channel = QlcChannel(settings);
 }
 
-unsigned bitCount(unsigned mask) {
-  unsigned n = 0;
-  for (; mask; mask &= mask - 1) ++n;
-  return n;
-}
 
 double percentOf(unsigned part, unsigned whole) { return whole ? 100.0 * part / whole : 0.0; }
+
 
 // Runs until every read sent has completed. With first_failing given, it notes for each
 // tag the codewords that failed the job's first step.
@@ -974,19 +1557,22 @@ struct WarmZone {
 
 struct WarmTally {
   unsigned tried = 0;
-  unsigned warmed = 0;
-  unsigned passed_default = 0;  // warming reads that wrote nothing
-  unsigned failed = 0;          // warming reads that did not complete OK
+  unsigned warmed = 0;          // zones with at least one recovered warming read
+  unsigned warming_failed = 0;  // warming reads that did not complete OK
+  unsigned reads = 0;
+  unsigned first = 0;
   unsigned single_reads = 0;
   unsigned single_first = 0;
   unsigned page_reads = 0;
   unsigned page_first = 0;
-  unsigned misses = 0;
+  unsigned hits = 0;
+  unsigned miscorrected = 0;
 };
 
-// Warms zones of fresh blocks aged to the setting until enough of them hold offsets for all
-// four page types. A warming read that passes at the defaults writes nothing, so its zone
-// is not counted as warmed.
+
+// Warms zones of fresh blocks aged to the setting with one read of each page type at one
+// wordline. A zone counts once any of its warming reads was recovered past its first read,
+// which wrote the zone's entry.
 std::vector<WarmZone> warmZones(TopEnv& env, double retention, unsigned first_block, unsigned wanted,
                                 WarmTally& tally) {
   const unsigned zones_per_batch = 32;
@@ -1005,120 +1591,109 @@ std::vector<WarmZone> warmZones(TopEnv& env, double retention, unsigned first_bl
       batch.push_back(z);
       ++tally.tried;
     }
+    env.miscorrected_passes.clear();
     const size_t seen = env.completions.size();
     settle(env, nullptr);
 
-    std::vector<unsigned> written(batch.size(), 0);
+    std::vector<bool> recovered(batch.size(), false);
     for (size_t n = seen; n < env.completions.size(); ++n) {
       const Completion& c = env.completions[n];
-      const bool recovered = c.status == kOk && !c.untrusted && c.method != kMethodFirst;
-      if (recovered && c.tag / kPageTypes < batch.size()) ++written[c.tag / kPageTypes];
-      tally.passed_default += c.status == kOk && c.method == kMethodFirst ? 1 : 0;
-      tally.failed += c.status != kOk ? 1 : 0;
+      const bool good = c.status == kOk && !c.untrusted && c.method != kMethodFirst && wrongPasses(env, c) == 0;
+      if (good && c.tag / kPageTypes < batch.size()) recovered[c.tag / kPageTypes] = true;
+      tally.warming_failed += c.status != kOk ? 1 : 0;
     }
     for (size_t i = 0; i < batch.size(); ++i) {
-      if (written[i] == kPageTypes) warmed.push_back(batch[i]);
+      if (recovered[i]) warmed.push_back(batch[i]);
     }
   }
   tally.warmed = unsigned(warmed.size());
   return warmed;
 }
 
-// Every read of a zone is sent in one burst, so each looks up the entry the warming left.
-void measureWarmZones(TopEnv& env, const std::vector<WarmZone>& zones, unsigned single_per_zone,
-                      unsigned page_per_zone, WarmTally& tally) {
-  const unsigned zones_per_batch = 256 / (single_per_zone + page_per_zone);
+// Every read of a zone goes to another wordline of it, after every warming read of the
+// zone completed. Page types are random, and every other read takes all four codewords.
+void measureWarmZones(TopEnv& env, const std::vector<WarmZone>& zones, unsigned reads_per_zone, WarmTally& tally) {
+  const unsigned zones_per_batch = 256 / reads_per_zone;
   for (size_t first = 0; first < zones.size() && env.errors() == 0; first += zones_per_batch) {
     std::map<unsigned, bool> single_codeword;
     unsigned tag = 0;
     for (size_t k = first; k < std::min(zones.size(), first + zones_per_batch); ++k) {
       const WarmZone& z = zones[k];
-      std::vector<unsigned> others;
-      for (unsigned w = z.zone * kZoneWordlines; w < (z.zone + 1) * kZoneWordlines; ++w) {
-        if (w != z.wordline) others.push_back(w);
-      }
-      std::shuffle(others.begin(), others.end(), env.rng);
-      for (unsigned n = 0; n < single_per_zone; ++n) {
+      for (unsigned n = 0; n < reads_per_zone; ++n) {
+        unsigned wordline = z.zone * kZoneWordlines + unsigned(env.rng() % (kZoneWordlines - 1));
+        if (wordline >= z.wordline) ++wordline;
         const unsigned page_type = unsigned(env.rng() % kPageTypes);
-        const unsigned codeword = unsigned(env.rng() % kCodewordsPerPage);
-        env.send(readRequest(tag, z.die, z.block, others[n], page_type, 1u << codeword));
-        single_codeword[tag++] = true;
-      }
-      std::shuffle(others.begin(), others.end(), env.rng);
-      for (unsigned n = 0; n < page_per_zone; ++n) {
-        const unsigned page_type = unsigned(env.rng() % kPageTypes);
-        env.send(readRequest(tag, z.die, z.block, others[n], page_type));
-        single_codeword[tag++] = false;
+        const bool single = n % 2 == 0;
+        const unsigned mask = single ? 1u << unsigned(env.rng() % kCodewordsPerPage) : 0xfu;
+        env.send(readRequest(tag, z.die, z.block, wordline, page_type, mask));
+        single_codeword[tag++] = single;
       }
     }
+    env.miscorrected_passes.clear();
     const size_t seen = env.completions.size();
     settle(env, nullptr);
 
     for (size_t n = seen; n < env.completions.size(); ++n) {
       const Completion& c = env.completions[n];
-      const bool first_read = c.hit && c.status == kOk && c.method == kMethodFirst && !c.untrusted;
-      tally.misses += c.hit ? 0 : 1;
+      const bool success = firstReadSuccess(env, c);
+      tally.miscorrected += bitCount(wrongPasses(env, c));
+      tally.hits += c.hit ? 1 : 0;
+      ++tally.reads;
+      tally.first += success ? 1 : 0;
       if (single_codeword[c.tag]) {
         ++tally.single_reads;
-        tally.single_first += first_read ? 1 : 0;
+        tally.single_first += success ? 1 : 0;
       } else {
         ++tally.page_reads;
-        tally.page_first += first_read ? 1 : 0;
+        tally.page_first += success ? 1 : 0;
       }
     }
   }
 }
 
-TestResult testWarmCache(uint64_t seed) {
+// With a warm cache, at least 90% of the reads to zones that had a recovered read decode
+// on their first read, at each retention setting.
+TestResult warmCache(uint64_t seed, unsigned zones_per_setting, unsigned reads_per_zone, unsigned reads_needed) {
   TopEnv env(measureOptions(seed));
   useMeasurementChannel(env);
-  if (!bringUp(env)) return finish(env, false, "bring-up");
-  const unsigned zones_per_setting = 64;
-  const unsigned single_per_zone = 10;
-  const unsigned page_per_zone = 8;
-  const unsigned reads_needed = 500;
+  if (!g_lean_build) env.error("the warm-cache run uses the build without soft read and XOR recovery (--lean)");
+  if (!measurementValleyBringUp(env, false)) return finish(env, false, "bring-up");
 
   bool met = true;
   unsigned zones_total = 0;
   std::ostringstream rates;
-  std::ostringstream reads;
-  std::ostringstream zones;
   for (unsigned s = 0; s < kSettings; ++s) {
     const double retention = kMeasureRetention[s];
     WarmTally tally;
     const std::vector<WarmZone> warmed = warmZones(env, retention, 1000 * (s + 1), zones_per_setting, tally);
-    measureWarmZones(env, warmed, single_per_zone, page_per_zone, tally);
+    measureWarmZones(env, warmed, reads_per_zone, tally);
     zones_total += tally.warmed;
 
-    const double rate = percentOf(tally.single_first, tally.single_reads);
-    met &= tally.single_reads >= reads_needed && tally.single_first * 10 >= tally.single_reads * 9;
-    std::printf("  warm cache r = %.0f: %u of %u one-codeword reads decode on the first read (%.1f%%), "
-                "%u reads missed the cache\n",
-                retention, tally.single_first, tally.single_reads, rate, tally.misses);
-    std::printf("  warm cache r = %.0f: %u zones warmed of %u tried, of %u warming reads %u passed at default "
-                "offsets and wrote nothing, %u did not complete OK\n",
-                retention, tally.warmed, tally.tried, tally.tried * kPageTypes, tally.passed_default, tally.failed);
-    std::printf("  warm cache r = %.0f: %u of %u four-codeword reads decode on the first read (%.1f%%), "
-                "not held to the target\n",
-                retention, tally.page_first, tally.page_reads, percentOf(tally.page_first, tally.page_reads));
+    const double rate = percentOf(tally.first, tally.reads);
+    met &= tally.reads >= reads_needed && tally.first * 10 >= tally.reads * 9;
+    std::printf("  warm cache r = %.0f: %u of %u reads decode on the first read (%.1f%%), one-codeword %u of %u, "
+                "four-codeword %u of %u, %u hits, %u miscorrected passes counted as failures\n",
+                retention, tally.first, tally.reads, rate, tally.single_first, tally.single_reads, tally.page_first,
+                tally.page_reads, tally.hits, tally.miscorrected);
+    std::printf("  warm cache r = %.0f: %u zones with a recovered read of %u tried, %u warming reads not OK\n",
+                retention, tally.warmed, tally.tried, tally.warming_failed);
     std::fflush(stdout);
     char rate_text[16];
     std::snprintf(rate_text, sizeof rate_text, "%.1f%%", rate);
-    const char* separator = s == 0 ? "" : ", ";
-    rates << separator << rate_text;
-    reads << separator << tally.single_reads;
-    zones << separator << tally.warmed;
+    rates << (s == 0 ? "" : ", ") << rate_text << " of " << tally.reads;
   }
   met &= zones_total < kCacheEntries;
-  return finish(env, met,
-                "first-read rate " + rates.str() + " at r = 1, 3, 5 over " + reads.str() + " reads in " +
-                    zones.str() + " warmed zones, target 90%");
+  return finish(env, met, "first-read rate " + rates.str() + " reads at r = 1, 3, 5, target 90%");
 }
+
+TestResult testWarmCache(uint64_t seed) { return warmCache(seed, 64, 16, 500); }
+TestResult testWarmCacheShort(uint64_t seed) { return warmCache(seed, 6, 12, 60); }
 
 // Each zone is read once with all four codewords, so every first read uses the defaults.
 TestResult testTableRecovery(uint64_t seed) {
   TopEnv env(measureOptions(seed));
   useMeasurementChannel(env);
+  if (!g_lean_build) env.error("the table recovery run needs the build without soft read and XOR recovery (--lean)");
   if (!bringUp(env)) return finish(env, false, "bring-up");
   const unsigned failing_needed = 700;
   const unsigned reads_per_batch = 128;
@@ -1132,7 +1707,9 @@ TestResult testTableRecovery(uint64_t seed) {
     unsigned reads = 0;
     unsigned failing = 0;
     unsigned recovered = 0;
+    unsigned miscorrected = 0;
     while (failing < failing_needed && reads < reads_limit && env.errors() == 0) {
+      env.miscorrected_passes.clear();
       for (unsigned tag = 0; tag < reads_per_batch; ++tag) {
         const unsigned die = unsigned(env.rng() % 128);
         const unsigned wordline = unsigned(env.rng() % 64);
@@ -1150,15 +1727,17 @@ TestResult testTableRecovery(uint64_t seed) {
         const auto it = first_failing.find(c.tag);
         const unsigned failed = it == first_failing.end() ? 0 : it->second;
         failing += bitCount(failed);
-        if (!c.untrusted) recovered += bitCount(failed & c.pass);
+        const unsigned wrong = wrongPasses(env, c);
+        miscorrected += bitCount(wrong);
+        if (!c.untrusted) recovered += bitCount(failed & c.pass & ~wrong);
       }
     }
     collected &= failing >= failing_needed;
     const double fraction = percentOf(recovered, failing);
     std::printf("  table recovery r = %.0f: %u of %u codewords fail at default offsets, %u of them (%.2f%%) "
-                "recovered within 8 table steps (information only, the valley search is not built, so this "
-                "is not the requirement's figure)\n",
-                retention, failing, reads * kCodewordsPerPage, recovered, fraction);
+                "recovered within 8 table steps, %u miscorrected passes counted as failures (information only, "
+                "not the requirement's figure)\n",
+                retention, failing, reads * kCodewordsPerPage, recovered, fraction, miscorrected);
     std::fflush(stdout);
     char fraction_text[16];
     std::snprintf(fraction_text, sizeof fraction_text, "%.2f%%", fraction);
@@ -1167,6 +1746,188 @@ TestResult testTableRecovery(uint64_t seed) {
   return finish(env, collected,
                 "table recovery " + fractions.str() + " at r = 1, 3, 5, for information only");
 }
+
+// RECOVERY AND VALLEY ACCURACY
+// Firmware of the measurement runs with the valley search: the team table, the team
+// direction in 4-bit level-map weights, signed so that a positive shift lowers the levels,
+// and five probes one shift unit apart.
+constexpr unsigned kMeasureValleyConfig = 0x115;
+
+TableBank measurementTables(const TopEnv& env, bool single_step) {
+  TableBank bank = env.defaultTables();
+  for (unsigned level = 0; level < kQlcLevels; ++level) {
+    bank.level_map[level].weight = -int((7 * kValleyWeight[level] + 16) / 32);
+  }
+  if (single_step) {
+    for (unsigned pt = 0; pt < kPageTypes; ++pt) {
+      bank.length[pt] = 1;
+      bank.retry[pt][0] = alongDirection(-14);
+    }
+  }
+  return bank;
+}
+
+struct RecoveryTally {
+  unsigned reads = 0;
+  unsigned failing = 0;
+  unsigned recovered = 0;
+  unsigned miscorrected = 0;
+  unsigned cases = 0;
+  unsigned accurate = 0;
+  unsigned searches = 0;
+};
+
+// Reads of fresh zones aged to the setting, all four codewords. A codeword fails at default
+// offsets when its first decode fails, and is recovered when it passes, trusted and onto
+// the written data, in a hard step. The lean build has no soft read or XOR recovery, so
+// every pass of the completion is such a pass.
+void recoveryRun(TopEnv& env, double retention, unsigned first_block, unsigned failing_needed, unsigned reads_limit,
+                 RecoveryTally& tally) {
+  const unsigned reads_per_batch = std::min(128u, reads_limit);
+  unsigned block = first_block;
+  while (tally.failing < failing_needed && tally.reads < reads_limit && env.errors() == 0) {
+    env.miscorrected_passes.clear();
+    env.model.valley_estimates.clear();
+    for (unsigned tag = 0; tag < reads_per_batch; ++tag) {
+      const unsigned die = unsigned(env.rng() % 128);
+      const unsigned wordline = unsigned(env.rng() % 64);
+      env.channel.setRetention(die, block, retention);
+      env.send(readRequest(tag, die, block, wordline, tag % kPageTypes));
+      ++block;
+    }
+    tally.reads += reads_per_batch;
+    std::map<unsigned, unsigned> first_failing;
+    const size_t seen = env.completions.size();
+    settle(env, &first_failing);
+
+    for (size_t n = seen; n < env.completions.size(); ++n) {
+      const Completion& c = env.completions[n];
+      const auto it = first_failing.find(c.tag);
+      const unsigned failed = it == first_failing.end() ? 0 : it->second;
+      tally.failing += bitCount(failed);
+      const unsigned wrong = wrongPasses(env, c);
+      tally.miscorrected += bitCount(wrong);
+      if (!c.untrusted) tally.recovered += bitCount(failed & c.pass & ~wrong);
+    }
+
+    // Each level of every completed search against the channel's minimum-error offset
+    for (const RefModel::ValleyEstimate& e : env.model.valley_estimates) {
+      QlcAddress a;
+      a.die = e.request.die;
+      a.plane = e.request.plane;
+      a.block = e.request.block;
+      a.wordline = e.request.wordline;
+      a.page_type = e.request.page_type;
+      const LevelOffsets best = env.channel.minErrorOffsets(a);
+      ++tally.searches;
+      if (g_verbose) {
+        std::printf("  search die %u block %u wl %u pt %u %s%s:", a.die, a.block, a.wordline, a.page_type,
+                    e.fallback ? "fallback" : "fit", e.read ? "" : ", no read");
+        for (unsigned level : env.channel.pageLevels(a.page_type)) {
+          std::printf(" L%u %d/%d", level, int(e.offsets[level]), int(best[level]));
+        }
+        std::printf("\n");
+      }
+      for (unsigned level : env.channel.pageLevels(a.page_type)) {
+        ++tally.cases;
+        tally.accurate += std::abs(int(e.offsets[level]) - int(best[level])) <= 2 ? 1 : 0;
+      }
+    }
+  }
+}
+
+bool measurementValleyBringUp(TopEnv& env, bool single_step) {
+  env.resetDut(8);
+  if (!env.waitReady()) return false;
+  env.writeScalars(env.options.config);
+  if (single_step) env.apbWrite(reg::kStepBudget, 1);
+  env.loadTables(measurementTables(env, single_step));
+  env.loadSoftFirmware();
+  env.apbDrain();
+  if (single_step) env.model.config.step_budget = 1;
+  if (!env.commitBank()) env.error("bank commit refused");
+  env.model.valley_built = true;
+  if (!writeValleyConfig(env, kMeasureValleyConfig)) env.error("VALLEY_CFG write refused");
+  return env.errors() == 0;
+}
+
+// At least 99.5% of the codewords that fail at default offsets are recovered within the
+// table steps plus the valley search, at r = 1, 3 and 5.
+TestResult recovery(uint64_t seed, const std::vector<double>& settings, unsigned failing_needed, unsigned reads_limit) {
+  TopEnv env(measureOptions(seed));
+  useMeasurementChannel(env);
+  if (!g_lean_build) env.error("the recovery run needs the build without soft read and XOR recovery (--lean)");
+  if (!measurementValleyBringUp(env, false)) return finish(env, false, "bring-up");
+  bool met = true;
+  RecoveryTally all;
+  std::ostringstream fractions;
+  for (size_t s = 0; s < settings.size(); ++s) {
+    RecoveryTally tally;
+    recoveryRun(env, settings[s], 5000 + 1000 * unsigned(s), failing_needed, reads_limit, tally);
+    met &= tally.failing >= failing_needed && tally.recovered * 1000 >= tally.failing * 995;
+    all.cases += tally.cases;
+    all.accurate += tally.accurate;
+    all.searches += tally.searches;
+    const double fraction = percentOf(tally.recovered, tally.failing);
+    std::printf("  recovery r = %.0f: %u of %u codewords fail at default offsets, %u of them (%.2f%%) recovered "
+                "within 8 table steps plus valley search, %u miscorrected passes counted as failures, %u valley "
+                "searches\n",
+                settings[s], tally.failing, tally.reads * kCodewordsPerPage, tally.recovered, fraction,
+                tally.miscorrected, tally.searches);
+    std::fflush(stdout);
+    char text[16];
+    std::snprintf(text, sizeof text, "%.2f%%", fraction);
+    fractions << (s == 0 ? "" : ", ") << text;
+  }
+  std::ostringstream note;
+  note << "recovered " << fractions.str() << ", target 99.5%; " << valleyNote(env);
+  return finish(env, met, note.str());
+}
+
+// The valley estimate lies within 2 DAC steps of the level's minimum-error offset in at
+// least 95% of cases, over the recovery run's searches and a run with a one-step table.
+TestResult valleyAccuracy(uint64_t seed, unsigned recovery_reads, unsigned valley_reads, unsigned searches_needed) {
+  TopEnv env(measureOptions(seed));
+  useMeasurementChannel(env);
+  if (!g_lean_build) env.error("the valley accuracy run needs the build without soft read and XOR recovery (--lean)");
+  RecoveryTally total;
+  if (recovery_reads && measurementValleyBringUp(env, false)) {
+    for (unsigned s = 0; s < kSettings; ++s) {
+      RecoveryTally tally;
+      recoveryRun(env, kMeasureRetention[s], 5000 + 1000 * s, ~0u, recovery_reads, tally);
+      std::printf("  recovery run r = %.0f: %u searches, %u of %u levels within 2 steps (%.1f%%)\n",
+                  kMeasureRetention[s], tally.searches, tally.accurate, tally.cases,
+                  percentOf(tally.accurate, tally.cases));
+      std::fflush(stdout);
+      total.cases += tally.cases;
+      total.accurate += tally.accurate;
+      total.searches += tally.searches;
+    }
+  }
+  if (measurementValleyBringUp(env, true)) {
+    const double settings[] = {3.0, 5.0};
+    for (unsigned s = 0; s < 2; ++s) {
+      RecoveryTally tally;
+      recoveryRun(env, settings[s], 20000 + 1000 * s, ~0u, valley_reads, tally);
+      std::printf("  valley run r = %.0f: %u searches, %u of %u levels within 2 steps (%.1f%%)\n", settings[s],
+                  tally.searches, tally.accurate, tally.cases, percentOf(tally.accurate, tally.cases));
+      std::fflush(stdout);
+      total.cases += tally.cases;
+      total.accurate += tally.accurate;
+      total.searches += tally.searches;
+    }
+  }
+  const bool met = total.searches >= searches_needed && total.accurate * 100 >= total.cases * 95;
+  char note[200];
+  std::snprintf(note, sizeof note, "%u of %u levels within 2 steps (%.1f%%) over %u searches, target 95%%",
+                total.accurate, total.cases, percentOf(total.accurate, total.cases), total.searches);
+  return finish(env, met, note);
+}
+
+TestResult testRecovery(uint64_t seed) { return recovery(seed, {1.0, 3.0, 5.0}, 700, 2048); }
+TestResult testRecoveryShort(uint64_t seed) { return recovery(seed, {5.0}, 40, 16); }
+TestResult testValleyAccuracy(uint64_t seed) { return valleyAccuracy(seed, 512, 256, 400); }
+TestResult testValleyAccuracyShort(uint64_t seed) { return valleyAccuracy(seed, 0, 12, 12); }
 
 TestResult testQuiet(uint64_t seed) {
   TopEnv env(baseOptions(seed));
@@ -1200,7 +1961,9 @@ const std::vector<TestEntry>& topTests() {
       {"hit_worse", testHitWorse},
       {"erase_race", testEraseRace},
       {"untrusted_clamp", testUntrustedClamp},
+      {"trust_miscorrection", testTrustMiscorrection},
       {"random", testRandom},
+      {"random_valley", testRandomValley},
       {"faults", testFaults},
       {"faults_plan", testFaultsPlan},
       {"late_decodes", testLateDecodes},
@@ -1213,12 +1976,22 @@ const std::vector<TestEntry>& topTests() {
       {"first_cycle", testFirstCycle},
       {"restore", testRestoreActive},
       {"restore_both_banks", testRestoreBothBanks},
+      {"invalidate_outstanding", testInvalidateOutstanding},
+      {"valley_paths", testValleyPaths},
+      {"valley_clamp", testValleyClamp},
+      {"valley_interrupts", testValleyInterrupts},
+      {"valley_hit_worse", testValleyHitWorse},
       {"latency", testLatencyShort},
       {"latency_quiet", testLatencyQuiet},
       {"throughput", testThroughput},
       {"latency_full", testLatencyFull},
       {"warm_cache", testWarmCache},
+      {"warm_cache_short", testWarmCacheShort},
       {"table_recovery", testTableRecovery},
+      {"recovery", testRecovery},
+      {"recovery_short", testRecoveryShort},
+      {"valley_accuracy", testValleyAccuracy},
+      {"valley_accuracy_short", testValleyAccuracyShort},
   };
   return tests;
 }

@@ -1,0 +1,873 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+
+#include "Vrrm_top.h"
+#include "top_env.h"
+
+namespace rrm_dv {
+
+namespace {
+
+int16_t wrap16(uint64_t value) { return int16_t(uint16_t(value)); }
+
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
+unsigned lowestBit(unsigned mask) {
+  unsigned bit = 0;
+  while (mask && !((mask >> bit) & 1)) ++bit;
+  return bit;
+}
+
+unsigned bitCount(unsigned mask) {
+  unsigned n = 0;
+  for (; mask; mask &= mask - 1) ++n;
+  return n;
+}
+
+const Ladder* endedLadder(const JobModel& job) {
+  for (const Ladder& l : job.ladders) {
+    if (l.terminal && l.status == kUncorrectable) return &l;
+  }
+  return nullptr;
+}
+
+}  // namespace
+
+// FIRMWARE
+void TopEnv::writeLlrTable(unsigned page_type, const std::array<int, kLlrBins>& table) {
+  for (unsigned b = 0; b < kLlrBins; ++b) {
+    apbWrite(uint16_t(soft_reg::kLlr + (page_type * kLlrBins + b) * 4), uint32_t(table[b]) & 0xf,
+             [this](bool slverr) {
+               if (slverr && strict_soft_tables) error("LLR table write refused");
+             });
+  }
+}
+
+void TopEnv::loadSoftFirmware() {
+  auto refused = [this](bool slverr) {
+    if (slverr && strict_soft_tables) error("soft, XOR or health table write refused");
+  };
+  apbWrite(soft_reg::kHealth, 0, refused);
+  if (!soft_built && !xor_built) return;
+  apbWrite(soft_reg::kSoftCfg, soft_reg::kSoftCfgReset, refused);
+  const std::vector<int> deltas = senseDeltas(5);
+  for (unsigned s = 0; s < kSenseDeltas; ++s) {
+    apbWrite(uint16_t(soft_reg::kSenseDelta + 4 * s), uint32_t(deltas[s]) & 0x7f, refused);
+  }
+  // The table of a fresh block at the default offsets
+  for (unsigned pt = 0; pt < kPageTypes; ++pt) {
+    QlcAddress reference;
+    reference.die = 127;
+    reference.block = 16383;
+    reference.page_type = pt;
+    writeLlrTable(pt, llrTable(channel, reference, LevelOffsets{}, 5));
+  }
+  for (unsigned d = 0; d < 128; ++d) apbWrite(uint16_t(soft_reg::kDieGroup + 4 * d), 0, refused);
+  apbWrite(soft_reg::kScratchLo, 0x40000000u, refused);
+  apbWrite(soft_reg::kScratchHi, 0, refused);
+}
+
+void TopEnv::writeStripe(unsigned group, const std::vector<unsigned>& dies) {
+  auto refused = [this](bool slverr) {
+    if (slverr) error("stripe table write refused");
+  };
+  for (unsigned m = 0; m < kGroupMembers; ++m) {
+    const uint32_t entry = m < dies.size() ? (dies[m] & 0x7f) | 0x100 : 0;
+    apbWrite(uint16_t(soft_reg::kGroupMember + group * 0x40 + m * 4), entry, refused);
+  }
+  for (unsigned d : dies) apbWrite(uint16_t(soft_reg::kDieGroup + 4 * d), (group & 0xf) | 0x100, refused);
+  stripes.setStripe(dies);
+}
+
+// A packet for a slot the test knows to be free or of another generation
+void TopEnv::injectSensePacket(unsigned slot, unsigned slot_gen, unsigned step, unsigned sense) {
+  SensePacket p;
+  p.user = uint16_t((slot & 7) | ((slot_gen & 15) << 3) | ((step & 0x3f) << 7) | ((sense & 7) << 13));
+  p.counted = false;
+  p.beats = options.dut_codeword_bits / 256;
+  p.bits.assign(channel.codewordWords(), 0x5555aaaa5555aaaaULL);
+  sense_queue_.push_back(p);
+  ++extra_count[kCntStaleSense];
+}
+
+void TopEnv::injectSoftReport(const DecodeReport& report) {
+  Report r;
+  r.report = report;
+  r.decode_class = kClassFail;
+  r.deadline = (usec_raw_ + 1000) & 0xffff;
+  r.due = 0;
+  soft_reports_.push_back(r);
+}
+
+unsigned TopEnv::slotsInUse() const {
+  unsigned n = 0;
+  for (int owner : slot_owner_) n += owner >= 0 ? 1 : 0;
+  return n;
+}
+
+void TopEnv::checkSoftCounters() {
+  const unsigned checked[] = {kCntStaleSense, kCntBadSense, kCntSoft, kCntXor};
+  const char* names[] = {"STALE_SENSE", "BAD_SENSE", "SOFT", "XOR"};
+  for (unsigned i = 0; i < 4; ++i) {
+    const uint32_t value = readRegister(uint16_t(reg::kCounterBase + 4 * checked[i]));
+    if (value != extra_count[checked[i]]) {
+      error(std::string("counter ") + names[i] + " reads " + std::to_string(value) + ", model " +
+            std::to_string(extra_count[checked[i]]));
+    }
+  }
+}
+
+QlcAddress TopEnv::jobAddress(const JobModel& job, unsigned codeword) const {
+  QlcAddress a;
+  a.die = job.request.die;
+  a.plane = job.request.plane;
+  a.block = job.request.block;
+  a.wordline = job.request.wordline;
+  a.page_type = job.request.page_type;
+  a.codeword = codeword;
+  return a;
+}
+
+void TopEnv::writeDecoded(const QlcAddress& address, uint64_t buffer) {
+  const std::vector<uint8_t> bytes = stripes.codeword(address, dutBytes());
+  axi.write(buffer, bytes.data(), bytes.size());
+}
+
+bool TopEnv::forcedFault(unsigned index, unsigned type, unsigned& fault) {
+  for (ForcedFault& f : forced_faults) {
+    if (f.count == 0 || f.die != index || f.type != type) continue;
+    --f.count;
+    fault = f.fault;
+    return true;
+  }
+  return false;
+}
+
+// SOFT DIE STEP
+void TopEnv::onSense(unsigned index, const OpDescriptor& op, JobModel* j) {
+  const OpHeader& h = op.header;
+  if (!j) {
+    error("SENSE for context " + std::to_string(h.ctx) + " that is not live");
+    return;
+  }
+  SoftTail& t = soft[h.ctx];
+  if (!t.started || t.generation != j->generation) {
+    const Ladder* ended = endedLadder(*j);
+    if (!ended) {
+      error("tag " + std::to_string(h.ctx) + ": SENSE before its hard ladder ended | model " +
+            model.expectedDataOut(h.ctx));
+    }
+    t = SoftTail();
+    t.generation = j->generation;
+    t.bank = j->bank;
+    t.started = true;
+    t.failing = ended ? ended->failing : j->request.mask;
+    t.offsets = last_read_.count(h.ctx) ? last_read_[h.ctx] : dies_[index].offsets;
+    t.nonce = nonce_++;
+    ++extra_count[kCntSoft];
+  } else if (t.senses >= soft_fw.senses()) {
+    // a repeated soft step after a die-invalidate
+    t.senses = 0;
+    t.packets.fill(0);
+    for (auto& b : t.bins) b.clear();
+    t.nonce = nonce_++;
+  }
+  // the soft step reads at the last hard READ, or at a valley estimate that matched an earlier step
+  const Ladder* ended = endedLadder(*j);
+  bool at_estimate = ended && ended->in_valley;
+  for (unsigned level : channel.pageLevels(j->request.page_type)) {
+    at_estimate &= ended && dies_[index].offsets[level] == ended->valley_offsets[level];
+  }
+  if (at_estimate && t.senses == 0) t.offsets = dies_[index].offsets;
+  for (unsigned level : channel.pageLevels(j->request.page_type)) {
+    if (dies_[index].offsets[level] != t.offsets[level]) {
+      error("tag " + std::to_string(h.ctx) + ": SENSE with level " + std::to_string(level) + " at " +
+            std::to_string(dies_[index].offsets[level]) + ", last hard READ at " + std::to_string(t.offsets[level]));
+      break;
+    }
+  }
+  const int delta = int8_t(op.bytes[1]);
+  const int expected = soft_fw.delta[t.bank][std::min(t.senses, kSenseDeltas - 1)];
+  if (delta != expected) {
+    error("tag " + std::to_string(h.ctx) + ": SENSE " + std::to_string(t.senses) + " at delta " +
+          std::to_string(delta) + ", table holds " + std::to_string(expected));
+  }
+  if (t.senses >= soft_fw.senses()) error("tag " + std::to_string(h.ctx) + ": more SENSEs than SOFT_CFG.senses");
+  DieSense& s = die_sense_[index];
+  s.valid = true;
+  s.address = jobAddress(*j, 0);
+  s.offsets = dies_[index].offsets;
+  s.delta = delta;
+  s.nonce = t.nonce;
+  s.index = t.senses;
+  ++t.senses;
+}
+
+void TopEnv::onSoftDataOut(unsigned index, const OpDescriptor& op, JobModel* j) {
+  const OpHeader& h = op.header;
+  const std::string who = "tag " + std::to_string(h.ctx) + ": soft DATA_OUT ";
+  auto it = soft.find(h.ctx);
+  if (it == soft.end() || !it->second.started || it->second.generation != j->generation) {
+    error(who + "before any SENSE of the job");
+    return;
+  }
+  SoftTail& t = it->second;
+  const unsigned slot = op.soft_fields & 7;
+  const unsigned slot_gen = (op.soft_fields >> 3) & 15;
+  const unsigned sense = (op.soft_fields >> 7) & 7;
+  const DieSense& s = die_sense_[index];
+  if (!s.valid) error(who + "with no SENSE on the die");
+  if (sense != s.index) error(who + "names sense " + std::to_string(sense) + ", last SENSE was " + std::to_string(s.index));
+  if (bitCount(op.decode_mask) != 1 || op.syndrome_mask != 0) {
+    error(who + "masks " + std::to_string(op.decode_mask) + "/" + std::to_string(op.syndrome_mask) +
+          ", expected one codeword");
+    return;
+  }
+  const unsigned cw = lowestBit(op.decode_mask);
+  if (!((t.failing >> cw) & 1)) {
+    error(who + "for codeword " + std::to_string(cw) + " outside the failing set " + std::to_string(t.failing));
+  }
+  if (int(op.step) <= j->last_step_number) error(who + "step " + std::to_string(op.step) + " does not advance");
+  if (t.step >= 0 && int(op.step) != t.step && sense != 0) error(who + "step number changes within the step");
+  t.step = int(op.step);
+
+  // slots: one per failing codeword, held by one job, a new generation on reuse
+  if (t.slot[cw] < 0) {
+    const int owner = slot_owner_[slot];
+    if (owner >= 0 && owner != int(h.ctx)) {
+      auto other = soft.find(unsigned(owner));
+      const JobModel* oj = model.job(unsigned(owner));
+      const bool finished = other == soft.end() || !oj || oj->generation != other->second.generation ||
+                            (other->second.soft_reported | other->second.bad_length) ==
+                                (other->second.failing & (other->second.read_out | other->second.bad_length));
+      if (!finished) error(who + "takes slot " + std::to_string(slot) + " held by tag " + std::to_string(owner));
+      if (other != soft.end()) {
+        for (int& sl : other->second.slot) {
+          if (sl == int(slot)) sl = -1;
+        }
+      }
+    }
+    if (slot_gen_[slot] == int(slot_gen) && owner != int(h.ctx)) {
+      error(who + "reuses slot " + std::to_string(slot) + " without a new generation");
+    }
+    for (unsigned k = 0; k < 4; ++k) {
+      if (k != cw && t.slot[k] == int(slot)) error(who + "gives one slot to two codewords");
+    }
+    t.slot[cw] = int(slot);
+    t.slot_gen[cw] = int(slot_gen);
+    slot_owner_[slot] = int(h.ctx);
+    slot_gen_[slot] = int(slot_gen);
+    slots_in_use_max = std::max(slots_in_use_max, slotsInUse());
+  } else if (t.slot[cw] != int(slot) || t.slot_gen[cw] != int(slot_gen)) {
+    error(who + "changes the slot of codeword " + std::to_string(cw));
+  }
+  const uint64_t buffer = (j->request.buffer + uint64_t(cw) * dutBytes()) & ((1ULL << 48) - 1);
+  if (op.buffer != buffer) error(who + "buffer " + hex(op.buffer) + ", expected " + hex(buffer));
+
+  SensePacket p;
+  p.user = uint16_t(slot | (slot_gen << 3) | ((op.step & 0x3f) << 7) | (sense << 13));
+  p.tag = int(h.ctx);
+  p.codeword = cw;
+  p.beats = options.dut_codeword_bits / 256;
+  QlcAddress a = s.address;
+  a.codeword = cw;
+  p.bits = channel.read(a, s.offsets, s.delta, s.nonce).bits;
+  if (inject_bad_length > 0) {
+    --inject_bad_length;
+    p.bad = true;
+    p.beats = (rng() & 1) ? p.beats - 1 - unsigned(rng() % 40) : p.beats + 1;
+  }
+  die_packet_[index] = p;
+  if (inject_stale_sense > 0) {
+    --inject_stale_sense;
+    SensePacket stale = p;
+    stale.bad = false;
+    stale.counted = false;
+    stale.beats = options.dut_codeword_bits / 256;
+    stale.user = uint16_t((p.user & ~0x78u) | (((slot_gen + 8) & 15) << 3));
+    sense_queue_.push_back(stale);
+    ++extra_count[kCntStaleSense];
+  }
+}
+
+// XOR MEMBER JOBS
+void TopEnv::onMemberOp(unsigned die_index, const OpDescriptor& op) {
+  const OpHeader& h = op.header;
+  MemberJob& m = members[h.ctx];
+  if (m.generation != int(h.gen)) {
+    m = MemberJob();
+    ++member_allocations;
+    m.generation = int(h.gen);
+    m.job.generation = int(h.gen);
+    m.job.request.die = die_index;
+    for (auto& entry : soft) {
+      const JobModel* j = model.job(entry.first);
+      if (!j || j->generation != entry.second.generation) continue;
+      const std::vector<unsigned> others = soft_fw.stripeOthers(j->bank, j->request.die);
+      if (std::find(others.begin(), others.end(), die_index) != others.end()) m.candidates.push_back(entry.first);
+    }
+    if (m.candidates.empty()) {
+      error("member context " + std::to_string(h.ctx) + " reads die " + std::to_string(die_index) +
+            ", which is in the stripe of no job in recovery");
+    }
+  }
+  if (!m.owned && !m.candidates.empty()) {
+    // Two stripes of one group can run at once, so the page of the member's ops picks its job
+    std::vector<unsigned> fit;
+    for (unsigned tag : m.candidates) {
+      const JobModel* j = model.job(tag);
+      if (!j) continue;
+      const Request& r = j->request;
+      bool same = true;
+      if (h.type == kOpSetOffsets && op.bytes[1] >= 0x80 && op.bytes[1] < 0x84) same = r.page_type == op.bytes[1] - 0x80u;
+      if (h.type == kOpRead) {
+        const uint32_t row = uint32_t(op.bytes[3]) | (uint32_t(op.bytes[4]) << 8) | (uint32_t(op.bytes[5]) << 16) |
+                             (uint32_t(op.bytes[6]) << 24);
+        same = row == ((uint32_t(r.plane & 3) << 26) | (uint32_t(r.block & 0x3fff) << 12) |
+                       (uint32_t(r.wordline & 0x3ff) << 2) | (r.page_type & 3));
+      }
+      if (same) fit.push_back(tag);
+    }
+    if (fit.empty()) {
+      error("member context " + std::to_string(h.ctx) + " op type " + std::to_string(h.type) +
+            " fits the page of no job in recovery on its stripe");
+      fit = m.candidates;
+    }
+    m.candidates = fit;
+    SoftTail& owner = soft[fit.front()];
+    const JobModel* j = model.job(fit.front());
+    m.job.request = j->request;
+    m.job.request.die = die_index;
+    m.job.request.host = false;
+    m.job.request.mask = owner.failing & ~owner.soft_pass;
+    m.job.ladders.assign(1, Ladder());
+    m.job.ladders.front().failing = m.job.request.mask;
+    if (fit.size() == 1 || h.type == kOpRead) {
+      m.owned = true;
+      m.owner = fit.front();
+      if (owner.members.empty()) {
+        owner.xor_cycle = cycle_;
+        ++extra_count[kCntXor];
+      }
+      owner.members.push_back({h.ctx, m.generation});
+    }
+  }
+  if (options.verbose) {
+    std::printf("  member op ctx %u gen %u type %u die %u masks %x/%x step %u at %llu\n", h.ctx, h.gen, h.type, die_index,
+                op.decode_mask, op.syndrome_mask, op.step, static_cast<unsigned long long>(cycle_));
+  }
+  if (m.job.request.die != die_index) error("member context " + std::to_string(h.ctx) + " changes die");
+  if (h.type == kOpRead) {
+    // row address bytes of the READ template
+    const uint32_t row = uint32_t(op.bytes[3]) | (uint32_t(op.bytes[4]) << 8) | (uint32_t(op.bytes[5]) << 16) |
+                         (uint32_t(op.bytes[6]) << 24);
+    const Request& r = m.job.request;
+    const uint32_t expected = (uint32_t(r.plane & 3) << 26) | (uint32_t(r.block & 0x3fff) << 12) |
+                              (uint32_t(r.wordline & 0x3ff) << 2) | (r.page_type & 3);
+    if (row != expected) error("member READ row " + hex(row) + ", stripe page " + hex(expected));
+  }
+  if (h.type == kOpDataOut && ((op.decode_mask | op.syndrome_mask) & ~m.job.request.mask)) {
+    error("member DATA_OUT decodes codewords outside the job's failing set");
+  }
+  if (h.type == kOpSense) error("member context " + std::to_string(h.ctx) + " issues a SENSE");
+}
+
+// PORTS
+void TopEnv::driveSoft() {
+  Vrrm_top& d = *dut_;
+  const unsigned harness_bits = channel.codewordBits();
+
+  // s_sense
+  if (!sense_valid_ && !in_reset_ && !hold_sense && !sense_queue_.empty()) {
+    sense_current_ = sense_queue_.front();
+    sense_queue_.pop_front();
+    sense_valid_ = true;
+    sense_shown_ = false;
+  }
+  if (sense_valid_ && !sense_shown_) sense_shown_ = first_cycle_probe || percent() >= options.sense_gap;
+  d.s_sense_tvalid = sense_shown_;
+  Wide<8> data;
+  if (sense_shown_) {
+    const unsigned beat = sense_current_.sent;
+    for (unsigned k = 0; k < 256; ++k) {
+      const unsigned cell = (beat * 256 + k) % harness_bits;
+      if ((sense_current_.bits[cell / 64] >> (cell % 64)) & 1) data.word[k / 32] |= 1u << (k % 32);
+    }
+  }
+  toPort(d.s_sense_tdata, data);
+  d.s_sense_tuser = sense_shown_ ? sense_current_.user : 0;
+  d.s_sense_tlast = sense_shown_ && sense_current_.sent + 1 == sense_current_.beats;
+
+  // m_llr
+  llr_ready_ = !in_reset_ && percent() >= options.llr_stall;
+  d.m_llr_tready = llr_ready_;
+
+  // s_sdec, never presented at or after the decode deadline
+  for (auto it = soft_reports_.begin(); it != soft_reports_.end();) {
+    if (wrap16(uint64_t(it->deadline) - usec_raw_) <= 0) {
+      it = soft_reports_.erase(it);
+    } else {
+      ++it;
+    }
+  }
+  if (!sdec_valid_ && !in_reset_ && (first_cycle_probe || percent() >= options.sdec_gap)) {
+    for (size_t i = 0; i < soft_reports_.size(); ++i) {
+      if (soft_reports_[i].due > cycle_) continue;
+      sdec_current_ = soft_reports_[i];
+      soft_reports_.erase(soft_reports_.begin() + long(i));
+      sdec_valid_ = true;
+      if (sdec_current_.write_buffer && sdec_current_.report.pass) {
+        writeDecoded(sdec_current_.address, sdec_current_.buffer);
+      }
+      break;
+    }
+  }
+  d.s_sdec_valid = sdec_valid_;
+  d.s_sdec_data = sdec_valid_ ? sdec_current_.report.encode() : 0;
+}
+
+void TopEnv::sampleSoft() {
+  Vrrm_top& d = *dut_;
+  if (sense_shown_ && d.s_sense_tready) {
+    if (in_reset_) error("s_sense accepted during reset");
+    onSenseBeat();
+  }
+  if (d.m_llr_tvalid && llr_ready_) {
+    if (in_reset_) error("m_llr transfer during reset");
+    onLlrBeat();
+  }
+  if (sdec_valid_ && d.s_sdec_ready) {
+    if (in_reset_) error("s_sdec accepted during reset");
+    onSoftReport(sdec_current_);
+    if (wrap16(uint64_t(sdec_current_.deadline) - usec_raw_) < 0) {
+      error("harness soft decoder reported past its deadline (s_sdec held not ready)");
+    }
+    sdec_valid_ = false;
+  }
+}
+
+void TopEnv::onSenseBeat() {
+  SensePacket& p = sense_current_;
+  ++p.sent;
+  ++sense_beats;
+  sense_shown_ = false;
+  if (slotsInUse() == kSoftSlots) {
+    if (window_first == 0) {
+      window_first = cycle_;
+      window_beats = 0;
+    }
+    window_last = cycle_;
+    ++window_beats;
+  } else if (window_first != 0) {
+    // a window ends: count its beats over the cycles from its first to its last beat
+    full_window_beats += window_beats;
+    full_window_cycles += window_last - window_first + 1;
+    window_first = 0;
+  }
+  if (p.sent < p.beats) return;
+  sense_valid_ = false;
+  if (p.has_status) {
+    Pending status = p.status;
+    status.due = cycle_;
+    status.good = true;
+    status_pending_.push_back(status);
+  }
+  if (p.tag < 0) return;
+  auto it = soft.find(unsigned(p.tag));
+  if (it == soft.end()) return;
+  SoftTail& t = it->second;
+  const unsigned bit = 1u << p.codeword;
+  if (p.bad) {
+    t.bad_length |= bit;
+    ++extra_count[kCntBadSense];
+  } else if (p.counted) {
+    std::vector<uint8_t>& bins = t.bins[p.codeword];
+    bins.resize(channel.codewordBits(), 0);
+    for (unsigned cell = 0; cell < bins.size(); ++cell) bins[cell] += uint8_t((p.bits[cell / 64] >> (cell % 64)) & 1);
+    ++t.packets[p.codeword];
+    t.last_sense_usec[p.codeword] = usec_raw_;
+  }
+}
+
+void TopEnv::onLlrBeat() {
+  Vrrm_top& d = *dut_;
+  const Wide<3> user = fromPort<3>(d.m_llr_tuser);
+  const Wide<8> data = fromPort<8>(d.m_llr_tdata);
+  const unsigned harness_bits = channel.codewordBits();
+  if (!llr_open_) {
+    llr_open_ = true;
+    llr_user_ = user;
+    llr_count_ = 0;
+    llr_tag_ = -1;
+    llr_input_.assign(harness_bits, 0);
+    const unsigned ctx = unsigned(user.get(0, 9));
+    const unsigned gen = unsigned(user.get(9, 4));
+    const unsigned step = unsigned(user.get(13, 6));
+    const unsigned cw = unsigned(user.get(19, 2));
+    const unsigned deadline = unsigned(user.get(21, 16));
+    const uint64_t buffer = user.get(37, 48);
+    llr_cw_ = cw;
+    if (options.verbose) {
+      std::printf("  m_llr packet tag %u gen %u step %u cw %u deadline %u at %llu\n", ctx, gen, step, cw, deadline,
+                  static_cast<unsigned long long>(cycle_));
+    }
+    const JobModel* j = ctx < 256 ? model.job(ctx) : nullptr;
+    auto it = soft.find(ctx);
+    const std::string who = "m_llr packet of tag " + std::to_string(ctx) + " codeword " + std::to_string(cw) + ": ";
+    if (!j || int(gen) != j->generation || it == soft.end() || it->second.generation != j->generation) {
+      // a packet held on the port since before its job ended is dead once its deadline has passed
+      if (wrap16(uint64_t(deadline) - usec_raw_) > 0) error(who + "no job of that generation in soft read");
+    } else {
+      SoftTail& t = it->second;
+      llr_tag_ = int(ctx);
+      if (!((t.failing >> cw) & 1)) error(who + "codeword not in the failing set");
+      if ((t.bad_length >> cw) & 1) error(who + "read out after a sense packet of the wrong length");
+      if ((t.read_out >> cw) & 1) error(who + "read out twice");
+      if (t.packets[cw] != soft_fw.senses()) {
+        error(who + "read out after " + std::to_string(t.packets[cw]) + " of " + std::to_string(soft_fw.senses()) +
+              " senses");
+      }
+      if (int(step) != t.step) error(who + "step " + std::to_string(step) + ", soft step " + std::to_string(t.step));
+      const uint64_t expected_buffer = (j->request.buffer + uint64_t(cw) * dutBytes()) & ((1ULL << 48) - 1);
+      if (buffer != expected_buffer) error(who + "buffer " + hex(buffer) + ", expected " + hex(expected_buffer));
+      const int16_t slack = wrap16(uint64_t(deadline) - t.last_sense_usec[cw] - model.config.dec_deadline);
+      if (slack < 0 || slack > 2) {
+        error(who + "deadline " + std::to_string(deadline) + ", last sense at " + std::to_string(t.last_sense_usec[cw]) +
+              " us");
+      }
+      if (t.bins[cw].size() != harness_bits) llr_tag_ = -1;
+    }
+  } else if (user != llr_user_) {
+    error("m_llr TUSER changes inside a packet");
+  }
+  if (llr_tag_ >= 0 && (!model.job(unsigned(llr_tag_)) || !soft.count(unsigned(llr_tag_)))) llr_tag_ = -1;
+  if (llr_tag_ >= 0) {
+    SoftTail& t = soft[unsigned(llr_tag_)];
+    const JobModel* j = model.job(unsigned(llr_tag_));
+    const unsigned pt = j->request.page_type;
+    auto& low = soft_fw.llr_low[t.bank][pt];
+    auto& high = soft_fw.llr_high[t.bank][pt];
+    const bool settled = soft_fw.refine_open[t.bank][pt] == 0;
+    for (unsigned k = 0; k < 64; ++k) {
+      const unsigned cell = llr_count_ * 64 + k;
+      const int value = signExtend(data.get(4 * k, 4), 4);
+      const unsigned bin = t.bins[llr_cw_][cell % harness_bits];
+      if (value < low[bin] || value > high[bin]) {
+        if (++t.llr_mismatches <= 3) {
+          error("m_llr tag " + std::to_string(llr_tag_) + " cell " + std::to_string(cell) + " bin " + std::to_string(bin) +
+                " LLR " + std::to_string(value) + ", table allows " + std::to_string(low[bin]) + " to " +
+                std::to_string(high[bin]));
+        }
+      } else if (settled) {
+        low[bin] = value;
+        high[bin] = value;
+      }
+      if (cell < harness_bits) llr_input_[cell] = int8_t(value);
+    }
+  }
+  ++llr_count_;
+  ++llr_beats;
+  if (d.m_llr_tlast) finishLlrPacket();
+}
+
+void TopEnv::finishLlrPacket() {
+  llr_open_ = false;
+  const unsigned beats = options.dut_codeword_bits / 64;
+  if (llr_count_ != beats) {
+    error("m_llr packet of " + std::to_string(llr_count_) + " beats, expected " + std::to_string(beats));
+  }
+  if (llr_tag_ < 0) return;
+  SoftTail& t = soft[unsigned(llr_tag_)];
+  const JobModel* j = model.job(unsigned(llr_tag_));
+  t.read_out |= 1u << llr_cw_;
+  const QlcAddress address = jobAddress(*j, llr_cw_);
+  const std::vector<uint64_t> written = channel.writtenBits(address);
+  DecodeResult result = decoder_.decodeSoft(llr_input_, &written);
+  if (soft_fail_die.count(j->request.die) && ((soft_fail_die[j->request.die] >> llr_cw_) & 1)) result.pass = false;
+  unsigned ones = 0;
+  for (int8_t v : llr_input_) ones += v < 0 ? 1 : 0;
+  Report r;
+  r.report.ctx = unsigned(llr_tag_);
+  r.report.gen = unsigned(j->generation);
+  r.report.step = unsigned(llr_user_.get(13, 6));
+  r.report.codeword = llr_cw_;
+  r.report.pass = result.pass;
+  r.report.corrected = result.corrected_bits;
+  r.report.syndrome = result.initial_syndrome_weight;
+  r.report.ones = ones;
+  r.decode_class = model.classify(result.pass, std::min(result.corrected_bits, 4095u), ones, false);
+  r.deadline = unsigned(llr_user_.get(21, 16));
+  r.write_buffer = true;
+  r.buffer = llr_user_.get(37, 48);
+  r.address = address;
+  r.due = cycle_ + pick(options.decode_min, options.decode_max);
+  const uint64_t deadline_usec = usec_ + uint64_t(std::max<int>(0, wrap16(uint64_t(r.deadline) - usec_raw_)));
+  if (drop_soft > 0) {
+    --drop_soft;
+    r.due = ~0ULL;
+    late_soft_deadline = deadline_usec;
+    late_soft_tag = unsigned(llr_tag_);
+  } else if (slow_soft > 0) {
+    --slow_soft;
+    if (deadline_usec > usec_ + 1) r.due = cycle_ + usecCycles(deadline_usec - usec_ - 1) + 1;
+    late_soft_deadline = deadline_usec;
+    late_soft_tag = unsigned(llr_tag_);
+  }
+  soft_reports_.push_back(r);
+  ++soft_decodes;
+}
+
+void TopEnv::onSoftReport(const Report& r) {
+  const unsigned ctx = r.report.ctx;
+  JobModel* j = ctx < 256 ? model.job(ctx) : nullptr;
+  auto it = soft.find(ctx);
+  if (!j || j->generation != int(r.report.gen) || it == soft.end()) {
+    if (ctx < 256) ++model.count[kCntStaleDecode];
+    return;
+  }
+  SoftTail& t = it->second;
+  const unsigned bit = 1u << r.report.codeword;
+  if (options.verbose) {
+    std::printf("  soft result tag %u cw %u step %u pass %u corrected %u class %u at %llu\n", ctx, r.report.codeword,
+                r.report.step, unsigned(r.report.pass), r.report.corrected, r.decode_class,
+                static_cast<unsigned long long>(cycle_));
+  }
+  t.soft_reported |= bit;
+  if (r.decode_class == kClassPass) t.soft_pass |= bit;
+  if (r.decode_class == kClassUntrusted) t.soft_untrusted = true;
+  if ((t.failing & ~t.soft_pass) != 0 || !soft_fw.refine() || t.refine_open) return;
+
+  // The refined entries may move within the bound of the test plan until a later readout shows them
+  const unsigned pt = j->request.page_type;
+  std::vector<int> deltas;
+  for (unsigned s = 0; s < soft_fw.senses(); ++s) deltas.push_back(soft_fw.delta[t.bank][s]);
+  const std::vector<double> exact = channel.exactBinLlr(jobAddress(*j, 0), t.offsets, deltas);
+  std::array<uint64_t, kLlrBins> zeros{}, ones{};
+  for (unsigned cw = 0; cw < 4; ++cw) {
+    if (!((t.failing >> cw) & 1) || t.bins[cw].empty()) continue;
+    const std::vector<uint64_t> written = channel.writtenBits(jobAddress(*j, cw));
+    for (unsigned cell = 0; cell < t.bins[cw].size(); ++cell) {
+      const unsigned bin = t.bins[cw][cell];
+      const bool one = (written[cell / 64] >> (cell % 64)) & 1;
+      (one ? ones : zeros)[bin] += options.dut_codeword_bits / channel.codewordBits();
+    }
+  }
+  for (unsigned b = 0; b < kLlrBins && b < exact.size(); ++b) {
+    if (zeros[b] + ones[b] == 0) continue;
+    if (zeros[b] < 256 || ones[b] < 256) {
+      // Too few cells for the bound: the entry moves by the specification's blend
+      // of its old value with round(log2(zeros + 1) - log2(ones + 1)), whose
+      // fixed-point logarithm may round a near-half the other way.
+      const double x = std::log2(double(zeros[b] + 1)) - std::log2(double(ones[b] + 1));
+      const int est_low = std::max(-8, std::min(7, int(std::floor(x + 0.5 - 0.02))));
+      const int est_high = std::max(-8, std::min(7, int(std::floor(x + 0.5 + 0.02))));
+      int& low = soft_fw.llr_low[t.bank][pt][b];
+      int& high = soft_fw.llr_high[t.bank][pt][b];
+      low = int(std::floor((low + est_low + 1) / 2.0));
+      high = int(std::floor((high + est_high + 1) / 2.0));
+      continue;
+    }
+    const double e = std::max(-7.0, std::min(7.0, exact[b] / kLlrStep));
+    int& low = soft_fw.llr_low[t.bank][pt][b];
+    int& high = soft_fw.llr_high[t.bank][pt][b];
+    low = std::max(-8, int(std::floor(std::min(double(low), e))) - 1);
+    high = std::min(7, int(std::ceil(std::max(double(high), e))) + 1);
+  }
+  if (options.verbose) {
+    for (unsigned b = 0; b < kLlrBins; ++b) {
+      std::printf("  refine tag %u bank %u pt %u bin %u cells %llu/%llu exact %.2f range %d..%d\n", ctx, t.bank, pt, b,
+                  static_cast<unsigned long long>(zeros[b]), static_cast<unsigned long long>(ones[b]),
+                  b < exact.size() ? exact[b] : 0.0, soft_fw.llr_low[t.bank][pt][b], soft_fw.llr_high[t.bank][pt][b]);
+    }
+  }
+  ++soft_fw.refine_open[t.bank][pt];
+  t.refine_open = true;
+  ++refinements;
+}
+
+// COMPLETION OF A JOB THAT REACHED SOFT READ OR XOR RECOVERY
+bool TopEnv::checkSoftCompletion(const Completion& c, JobModel* j) {
+  if (!j) return false;
+  for (const Report& r : soft_reports_) {
+    if (r.report.ctx == c.tag && int(r.report.gen) == j->generation && wrap16(uint64_t(r.deadline) - usec_raw_) > 0) {
+      error("tag " + std::to_string(c.tag) + " completed while a soft decode of codeword " +
+            std::to_string(r.report.codeword) + " can still report before its deadline");
+      break;
+    }
+  }
+  if (sdec_valid_ && sdec_current_.report.ctx == c.tag && int(sdec_current_.report.gen) == j->generation) {
+    error("tag " + std::to_string(c.tag) + " completed while its soft result is on s_sdec");
+  }
+  if (llr_open_ && llr_tag_ == int(c.tag)) {
+    // harmless once the decoder can no longer report on these LLRs
+    if (wrap16(llr_user_.get(21, 16) + 2 - usec_raw_) > 0) {
+      error("tag " + std::to_string(c.tag) + " completed while LLRs on m_llr can still be decoded in time");
+    }
+    llr_tag_ = -1;
+  }
+  auto it = soft.find(c.tag);
+  const bool tail = it != soft.end() && it->second.started && it->second.generation == j->generation;
+  if (!tail) {
+    if (it != soft.end()) soft.erase(it);
+    if (soft_built && c.status == kUncorrectable && !j->op_fault && !j->op_error) {
+      error("tag " + std::to_string(c.tag) + " completed UNCORRECTABLE without a soft read");
+    }
+    return false;
+  }
+  SoftTail& t = it->second;
+  for (int slot : t.slot) {
+    if (slot >= 0 && slot_owner_[size_t(slot)] == int(c.tag)) slot_owner_[size_t(slot)] = -1;
+  }
+  if (t.refine_open) --soft_fw.refine_open[t.bank][j->request.page_type];
+
+  const Ladder* ended = endedLadder(*j);
+  const Ladder* any = ended ? ended : (j->ladders.empty() ? nullptr : &j->ladders.front());
+  std::string why;
+  const bool xor_ran = !t.members.empty();
+  const unsigned left = t.failing & ~t.soft_pass;
+  const bool stripe = xor_built && !soft_fw.stripeOthers(t.bank, j->request.die).empty();
+  auto methods = [&](std::initializer_list<unsigned> allowed) {
+    if (std::find(allowed.begin(), allowed.end(), c.method) == allowed.end() && why.empty()) {
+      why = "method " + std::to_string(c.method) + " after a soft read";
+    }
+  };
+  switch (c.status) {
+    case kOk:
+      if (c.method == kMethodSoft) {
+        if (left) why = "OK by soft read with codewords " + std::to_string(left) + " never passing a soft decode";
+      } else if (c.method == kMethodXor) {
+        if (!xor_ran) why = "OK by XOR without a member read";
+        for (unsigned cw = 0; cw < 4 && why.empty(); ++cw) {
+          if (!((left >> cw) & 1)) continue;
+          const uint64_t base = j->request.buffer + uint64_t(cw) * dutBytes();
+          const std::vector<uint8_t> expected = stripes.codeword(jobAddress(*j, cw), dutBytes());
+          const std::vector<uint8_t> seen = axi.read(base, dutBytes());
+          unsigned wrong = 0, first = 0;
+          for (unsigned i = 0; i < dutBytes(); ++i) {
+            if (seen[i] != expected[i] && wrong++ == 0) first = i;
+          }
+          if (wrong) {
+            why = "rebuilt codeword " + std::to_string(cw) + " differs from the written data in " + std::to_string(wrong) +
+                  " bytes, first at byte " + std::to_string(first);
+            if (options.verbose) {
+              // what the members left in the scratch region, and what reached the buffer
+              std::vector<uint8_t> folded(dutBytes(), 0);
+              for (const auto& member : t.members) {
+                const unsigned ctx = member.first;
+                const uint64_t area = soft_fw.scratch + uint64_t(ctx - kMemberBase) * 4 * dutBytes() + cw * dutBytes();
+                const std::vector<uint8_t> part = axi.read(area, dutBytes());
+                for (unsigned i = 0; i < dutBytes(); ++i) folded[i] ^= part[i];
+                QlcAddress member_address = jobAddress(members[ctx].job, cw);
+                const std::vector<uint8_t> own = stripes.codeword(member_address, dutBytes());
+                unsigned own_wrong = 0;
+                for (unsigned i = 0; i < dutBytes(); ++i) own_wrong += own[i] != part[i] ? 1 : 0;
+                std::printf("  member ctx %u die %u scratch %s, %u bytes differ from its data\n", ctx,
+                            members[ctx].job.request.die, hex(area).c_str(), own_wrong);
+              }
+              unsigned folded_wrong = 0;
+              for (unsigned i = 0; i < dutBytes(); ++i) folded_wrong += folded[i] != expected[i] ? 1 : 0;
+              std::printf("  XOR of the member scratch areas differs in %u bytes\n", folded_wrong);
+              for (const AxiMemory::Burst& burst : axi.history) {
+                if (burst.cycle >= t.xor_cycle) {
+                  std::printf("  %s id %u at %s beats %u cycle %llu resp %u\n", burst.write ? "W" : "R", burst.id,
+                              hex(burst.address).c_str(), burst.beats, static_cast<unsigned long long>(burst.cycle),
+                              burst.resp);
+                }
+              }
+            }
+          }
+          ++xor_checked;
+        }
+      } else {
+        why = "OK with method " + std::to_string(c.method) + " after a soft read";
+      }
+      if (c.pass != j->request.mask && why.empty()) why = "pass mask " + std::to_string(c.pass);
+      break;
+    case kUncorrectable:
+      if (!left) why = "UNCORRECTABLE after every failing codeword passed a soft decode";
+      if (stripe && !xor_ran && why.empty()) why = "UNCORRECTABLE with a stripe but no member read";
+      methods({kMethodSoft, kMethodXor});
+      break;
+    case kBusError:
+      if (!xor_ran || axi.errors_sent == 0) why = "BUS_ERROR without an error response";
+      methods({kMethodSoft, kMethodXor});
+      break;
+    case kAborted:
+      if (!j->abort_seen) why = "ABORTED without an abort";
+      methods({kMethodSoft, kMethodXor});
+      break;
+    case kDeadline:
+      if (usec_ + 2 < j->deadline_usec) why = "DEADLINE at " + std::to_string(usec_) + " us, deadline " +
+                                             std::to_string(j->deadline_usec) + " us";
+      methods({kMethodSoft, kMethodXor});
+      break;
+    case kOpTimeout:
+      if (!j->op_fault && !j->die_fault) why = "OP_TIMEOUT with no fault on its ops or die";
+      methods({kMethodSoft, kMethodXor});
+      break;
+    case kOpError:
+      if (!j->op_error) why = "OP_ERROR with no failed op";
+      methods({kMethodSoft, kMethodXor});
+      break;
+    default:
+      why = std::string("unexpected status ") + statusName(c.status);
+      break;
+  }
+  if (any && why.empty()) {
+    if (c.reads != any->reads + 1) {
+      why = "read count " + std::to_string(c.reads) + ", expected " + std::to_string(any->reads + 1);
+    } else if (c.hit != any->hit) {
+      why = "hit bit differs";
+    } else if (c.table_step != any->table_step) {
+      why = "table step " + std::to_string(c.table_step) + ", expected " + std::to_string(any->table_step);
+    } else if (c.clamp != any->clamp) {
+      why = "clamp bit differs";
+    } else if ((c.status == kOk || c.status == kUncorrectable) && c.untrusted != (any->untrusted || t.soft_untrusted)) {
+      why = "untrusted bit differs";
+    }
+  }
+  if ((c.pass & ~j->request.mask) && why.empty()) why = "pass mask outside the request mask";
+  if (!c.reserved_clear && why.empty()) why = "reserved completion bits set";
+  // every member and every buffer access of the stripe has ended
+  for (const auto& member : t.members) {
+    const unsigned ctx = member.first;
+    const MemberJob& m = members[ctx];
+    if (m.generation != member.second) continue;  // ended, and the context serves another stripe now
+    const Die& die = dies_[m.job.request.die];
+    // an op the block has already timed out no longer holds the member
+    const bool timed_out = cycle_ >= die.issue_cycle + usecCycles(model.config.op_timeout);
+    if (die.outstanding && !timed_out && die.issue_header.ctx == ctx && int(die.issue_header.gen) == m.generation) {
+      if (why.empty()) why = "completed while member context " + std::to_string(ctx) + " holds an op";
+    }
+    for (const Report& r : reports_) {
+      if (r.report.ctx == ctx && int(r.report.gen) == m.generation && why.empty()) {
+        why = "completed while a decode of member context " + std::to_string(ctx) + " is open";
+      }
+    }
+  }
+  if (!why.empty()) error("completion mismatch: tag " + std::to_string(c.tag) + " " + statusName(c.status) + ": " + why);
+
+  // The reference model checks the hard ladder up to its end
+  if (any) {
+    Completion hard = c;
+    if (c.status == kOk || c.status == kUncorrectable || c.status == kBusError) hard.status = kUncorrectable;
+    hard.pass = any->passed;
+    hard.method = c.status == kUncorrectable || hard.status == kUncorrectable ? any->method : any->ran_method;
+    hard.table_step = hard.status == kUncorrectable ? any->table_step : any->ran_table_step;
+    hard.untrusted = any->untrusted;
+    hard.reads = any->reads;
+    hard.hit = any->hit;
+    hard.clamp = any->clamp;
+    const std::string w = model.onCompletion(hard, cycle_, usec_);
+    if (!w.empty()) error("completion mismatch in the hard ladder: " + w);
+  }
+  soft.erase(it);
+  return true;
+}
+
+}  // namespace rrm_dv

@@ -1,0 +1,444 @@
+#include <algorithm>
+#include <cstdio>
+
+#include "../harness/soft_bench.h"
+#include "top_tests.h"
+
+namespace rrm_dv {
+
+namespace {
+
+bool setHealth(TopEnv& env, unsigned depth, unsigned confidence) {
+  return softCommit(env, [&] { env.apbWrite(soft_reg::kHealth, (depth & 0xff) | ((confidence & 0xf) << 8)); });
+}
+
+// One host read that fails `failures` DATA_OUTs first, so that its read count is failures + 1
+void retryRead(TopEnv& env, unsigned tag, unsigned die, unsigned block, unsigned wordline, unsigned failures,
+               bool host = true) {
+  if (failures) env.hard_fail_count[die] = failures;
+  env.send(softRead(tag, die, block, wordline, tag % 4, 0xf, host));
+  env.drain(1000000);
+}
+
+std::string eventText(const HealthEvent& e) {
+  char text[96];
+  std::snprintf(text, sizeof text, "code %u die %u block %u ctx %u status %u reads %u", e.code, e.die, e.block, e.ctx,
+                e.status, e.reads);
+  return text;
+}
+
+// REFRESH BY READ COUNT, AND THE REPEAT FILTER
+// With no table steps, a job whose first read is made to fail recovers in the soft read
+// with a read count of 2, and a job that passes its first read has a read count of 1.
+TestResult testHealthDepth(uint64_t seed) {
+  TopEnv env(softOptions(seed, 0));
+  if (!softBringUp(env)) return softFinish(env, false, "bring-up");
+  const bool firmware = softCommit(env, [&env] {
+    env.apbWrite(soft_reg::kHealth, 2);
+    env.apbWrite(soft_reg::kSoftCfg, 0x00320005);  // no refinement
+  });
+  if (!firmware) return softFinish(env, false, "firmware");
+  struct Expect {
+    unsigned tag, die, block;
+  };
+  std::vector<Expect> flagged;
+  unsigned tag = 0;
+  auto read = [&](unsigned die, unsigned block, bool fail, bool flag, bool host = true) {
+    retryRead(env, tag, die, block, 3 + tag % 10, fail ? 1 : 0, host);
+    if (flag) flagged.push_back({tag, die, block});
+    ++tag;
+  };
+  read(5, 100, true, true);          // two reads, flagged
+  read(7, 102, false, false);        // one read
+  read(8, 103, true, false, false);  // background, never flagged
+  read(5, 100, true, false);         // repeat, filtered
+  for (unsigned b = 0; b < 7; ++b) read(20 + b, 200 + b, true, true);
+  read(5, 100, true, false);         // still among the last 8 flagged
+  read(30, 300, true, true);
+  read(5, 100, true, true);          // pushed out of the filter by 8 newer flags
+  std::vector<HealthEvent> events;
+  for (const HealthEvent& e : popEvents(env)) {
+    if (e.code == kEvRefresh) events.push_back(e);
+  }
+  bool match = events.size() == flagged.size();
+  for (size_t i = 0; i < events.size() && i < flagged.size(); ++i) {
+    const HealthEvent& e = events[i];
+    const Expect& x = flagged[i];
+    if (e.die != x.die || e.block != x.block || e.ctx != x.tag || e.status != kOk || e.reads != 2) {
+      env.error("refresh event " + std::to_string(i) + ": " + eventText(e) + ", expected tag " + std::to_string(x.tag) +
+                " die " + std::to_string(x.die) + " block " + std::to_string(x.block) + " reads 2");
+      match = false;
+    }
+  }
+  if (events.size() != flagged.size()) {
+    env.error(std::to_string(events.size()) + " refresh events, expected " + std::to_string(flagged.size()));
+  }
+  if (counter(env, kCntRefresh) != flagged.size()) env.error("REFRESH counter differs from the flags expected");
+  return softFinish(env, match, std::to_string(flagged.size()) + " flags");
+}
+
+// REFRESH BY LOOKUP CONFIDENCE
+TestResult testHealthConfidence(uint64_t seed) {
+  TopEnv env(softOptions(seed, 2));
+  if (!softBringUp(env) || !setHealth(env, 0, 1)) return softFinish(env, false, "bring-up");
+  // A misses and recovers at table step 1, so its entry starts at confidence 1
+  retryRead(env, 0, 40, 50, 2, 1);
+  // B hits at confidence 1, fails its cached offsets and passes at the defaults: flagged
+  env.send(softRead(1, 40, 50, 5, 0));
+  env.hard_fail_count[40] = 1;
+  env.drain(1000000);
+  // C hits and passes its first read: not flagged
+  env.send(softRead(2, 40, 50, 6, 0));
+  env.drain(1000000);
+  const Completion* b = lastCompletion(env, 1);
+  const Completion* c = lastCompletion(env, 2);
+  const bool reached = b && b->hit && b->reads == 2 && c && c->hit && c->reads == 1;
+  const std::vector<HealthEvent> events = popEvents(env);
+  unsigned refresh = 0;
+  for (const HealthEvent& e : events) {
+    if (e.code != kEvRefresh) continue;
+    ++refresh;
+    if (e.ctx != 1 || e.die != 40 || e.block != 50) env.error("refresh event " + eventText(e) + ", expected tag 1");
+  }
+  if (reached && refresh != 1) env.error(std::to_string(refresh) + " refresh events, expected 1");
+  return softFinish(env, reached, "");
+}
+
+// EVENT QUEUE OVERFLOW
+// With a read-count threshold of 1 every host completion flags its block, and each read
+// goes to a block of its own, so every completion pushes one refresh event.
+TestResult testHealthOverflow(uint64_t seed) {
+  TopEnv env(softOptions(seed, 2));
+  if (!softBringUp(env) || !setHealth(env, 1, 0)) return softFinish(env, false, "bring-up");
+  env.apbWrite(reg::kIrqEnable, 1u << kIrqEventOverflow);
+  env.apbDrain();
+  const unsigned pushes = 70;
+  for (unsigned i = 0; i < pushes; ++i) env.send(softRead(i, i, 1000 + i, 1, i % 4));
+  env.drain(2000000);
+  env.run(200);
+  const uint32_t status = env.readRegister(soft_reg::kEventStatus);
+  if ((status & 0x7f) != 64 || !((status >> 16) & 1)) {
+    env.error("EVENT_STATUS reads " + std::to_string(status) + " after " + std::to_string(pushes) + " pushes");
+  }
+  if (!env.irq() || !((env.readRegister(reg::kIrqStatus) >> kIrqEventOverflow) & 1)) env.error("no overflow interrupt");
+  if (counter(env, kCntEventOverflow) != pushes - 64) env.error("EVENT_OVERFLOW counter differs");
+  if (counter(env, kCntRefresh) != pushes) env.error("REFRESH counter differs");
+  const std::vector<HealthEvent> events = popEvents(env);
+  bool order = events.size() == 64 && env.completions.size() == pushes;
+  for (size_t i = 0; order && i < events.size(); ++i) {
+    const Completion& c = env.completions[i];
+    if (events[i].code != kEvRefresh || events[i].ctx != c.tag || events[i].die != c.tag ||
+        events[i].block != 1000 + c.tag || events[i].reads != c.reads) {
+      env.error("event " + std::to_string(i) + ": " + eventText(events[i]) + ", completion " + std::to_string(i) +
+                " was tag " + std::to_string(c.tag));
+      order = false;
+    }
+  }
+  if (env.readRegister(soft_reg::kEventLo) != 0 || env.readRegister(soft_reg::kEventHi) != 0) {
+    env.error("empty event queue reads non-zero");
+  }
+  if (!((env.readRegister(soft_reg::kEventStatus) >> 16) & 1)) env.error("overflow did not stay set");
+  env.apbWrite(soft_reg::kEventStatus, 1u << 16);
+  env.apbDrain();
+  if (env.readRegister(soft_reg::kEventStatus) != 0) env.error("overflow not cleared by writing one");
+  return softFinish(env, order, "");
+}
+
+// EVERY INTERRUPT SOURCE SET, MASKED AND CLEARED
+TestResult testHealthIrq(uint64_t seed) {
+  TopEnv env(softOptions(seed, 2));
+  if (!softBringUp(env)) return softFinish(env, false, "bring-up");
+  const uint32_t stripes_ok = softCommit(env, [&env] {
+    env.writeStripe(1, {60, 76, 92});
+    env.apbWrite(soft_reg::kSoftCfg, 0x00010105u);  // refinement timeout of 1 us
+  });
+  if (!stripes_ok) return softFinish(env, false, "firmware");
+  // duplicate tag and bad request
+  env.hold_die_status.insert(1);
+  env.send(softRead(1, 1, 1, 1, 0));
+  env.send(softRead(1, 2, 1, 1, 0));
+  env.send(softAbort(77));
+  env.run(3000);
+  env.hold_die_status.clear();
+  env.drain(1000000);
+  // corrupt status
+  OpStatus s;
+  s.die = 4;
+  s.type = kOpRead;
+  env.injectStatus(s, true);
+  // op timeout and op error
+  env.forced_faults.push_back({10, kOpRead, 2, 1});
+  env.forced_faults.push_back({11, kOpRead, 5, 1});
+  env.send(softRead(2, 10, 1, 1, 0));
+  env.send(softRead(3, 11, 1, 1, 0));
+  // untrusted pass: every corrected bit is above the trust threshold, and the full retry
+  // table reaches offsets where the aged page decodes with a few errors
+  env.apbWrite(reg::kTrust, 0);
+  env.apbWrite(reg::kStepBudget, 8);
+  env.channel.setRetention(12, 1, 3.0);
+  env.send(softRead(4, 12, 1, 1, 2));
+  env.drain(3000000);
+  env.apbWrite(reg::kTrust, 400);
+  env.apbWrite(reg::kStepBudget, 2);
+  // event queue overflow: every corrupt status pushes an event
+  for (unsigned i = 0; i < 70; ++i) {
+    OpStatus corrupt;
+    corrupt.die = 100;
+    corrupt.type = kOpRead;
+    env.injectStatus(corrupt, true);
+  }
+  env.runUntil([&] { return env.opstAccepted(); }, 100000, "statuses taken");
+  // sense error
+  env.inject_bad_length = 1;
+  env.hard_fail_die[13] = 0x1;
+  env.send(softRead(5, 13, 1, 1, 0, 0x1));
+  env.drain(1000000);
+  // AXI error on an XOR stripe, and a refinement that times out against a stalled memory
+  env.hard_fail_die[60] = 0x1;
+  env.soft_fail_die[60] = 0x1;
+  AxiMemory::Injection inject;
+  inject.write = false;
+  inject.first = 0;
+  inject.last = ~0ULL;
+  inject.resp = kRespSlvErr;
+  env.axi.injections.push_back(inject);
+  env.send(softRead(6, 60, 1, 1, 0, 0x1));
+  env.drain(2000000);
+  env.hard_fail_die[14] = 0x1;
+  env.axi.options.stall = 100;
+  env.send(softRead(7, 14, 1, 1, 0, 0x1));
+  env.drain(2000000);
+  env.axi.options.stall = 30;
+  env.run(5000);
+
+  const uint32_t expected = 0xff7;  // every source but the cache parity error
+  const uint32_t status = env.readRegister(reg::kIrqStatus);
+  if ((status & expected) != expected) {
+    env.error("IRQ_STATUS reads " + std::to_string(status) + ", sources missing " + std::to_string(expected & ~status));
+  }
+  if (env.irq()) env.error("irq high with IRQ_ENABLE clear");
+  for (unsigned bit = 0; bit < kIrqSources; ++bit) {
+    if (!((expected >> bit) & 1)) continue;
+    env.apbWrite(reg::kIrqEnable, 1u << bit);
+    env.apbDrain();
+    env.run(2);
+    if (!env.irq() && ((status >> bit) & 1)) env.error("irq low with source " + std::to_string(bit) + " enabled");
+    env.apbWrite(reg::kIrqStatus, 1u << bit);
+    env.apbDrain();
+    env.run(2);
+    if (env.irq()) env.error("irq high after source " + std::to_string(bit) + " was cleared");
+    if ((env.readRegister(reg::kIrqStatus) >> bit) & 1) env.error("source " + std::to_string(bit) + " did not clear");
+  }
+  env.apbWrite(reg::kIrqEnable, 0);
+  return softFinish(env, (status & expected) == expected, "cache parity error has no port to raise it");
+}
+
+// A TABLE RELOAD AND A RESET WHILE RETRIES RUN
+TestResult testHealthReload(uint64_t seed) {
+  TopEnv env(softOptions(seed, 2));
+  if (!softBringUp(env) || !setHealth(env, 0, 0)) return softFinish(env, false, "bring-up");
+  // jobs bound to the bank with refresh off, still retrying when the new bank is committed
+  for (unsigned i = 0; i < 4; ++i) {
+    env.hard_fail_count[20 + i] = 2;
+    env.hold_die_status.insert(20 + i);
+    env.send(softRead(i, 20 + i, 30 + i, 3, i));
+  }
+  env.run(3000);
+  const bool running = env.liveJobs() == 4;
+  env.loadTables(env.defaultTables());
+  env.loadSoftFirmware();
+  env.apbWrite(soft_reg::kValleyCfg, 0x023);
+  env.apbWrite(soft_reg::kHealth, 1);
+  env.apbDrain();
+  if (!env.commitBank()) env.error("commit refused");
+  env.hold_die_status.clear();
+  env.drain(1000000);
+  retryRead(env, 10, 40, 41, 3, 1);  // bound to the new bank: flagged
+  std::vector<HealthEvent> events;
+  for (const HealthEvent& e : popEvents(env)) {
+    if (e.code == kEvRefresh) events.push_back(e);
+  }
+  if (events.size() != 1 || events[0].ctx != 10) {
+    env.error(std::to_string(events.size()) + " refresh events after the reload, expected one for tag 10");
+  }
+
+  // reset while retries run
+  for (unsigned i = 0; i < 4; ++i) {
+    env.hard_fail_count[50 + i] = 2;
+    env.send(softRead(20 + i, 50 + i, 60 + i, 3, i));
+  }
+  env.run(1500);
+  const bool retrying = env.liveJobs() > 0;
+  env.resetDut(5);
+  if (env.readRegister(soft_reg::kEventStatus) != 0 || env.readRegister(soft_reg::kEventLo) != 0 ||
+      env.readRegister(reg::kIrqStatus) != 0) {
+    env.error("event queue or interrupt status not clear after reset");
+  }
+  for (unsigned n = 0; n < kAllCounters; ++n) {
+    if (counter(env, n) != 0) env.error("counter " + std::to_string(n) + " not zero after reset");
+  }
+  if (!softFirmware(env) || !setHealth(env, 1, 0)) return softFinish(env, false, "firmware after reset");
+  retryRead(env, 30, 70, 71, 4, 0);
+  events.clear();
+  for (const HealthEvent& e : popEvents(env)) {
+    if (e.code == kEvRefresh) events.push_back(e);
+  }
+  const Completion* last = lastCompletion(env, 30);
+  if (events.size() != 1 || events[0].ctx != 30 || !last || events[0].reads != last->reads) {
+    env.error(std::to_string(events.size()) + " events after reset, expected one refresh of tag 30");
+  }
+  return softFinish(env, running && retrying, "");
+}
+
+// REGISTERS OF THE NEW UNITS: RESET VALUES AND READ-BACK OF EVERY FIELD
+TestResult testRegistersSoft(uint64_t seed) {
+  TopEnv env(softOptions(seed, 2));
+  env.resetDut(8);
+  struct Reset {
+    uint16_t address;
+    uint32_t value;
+    const char* name;
+  };
+  const Reset resets[] = {
+      {reg::kId, reg::kIdValue, "ID"},        {reg::kCtrl, 0, "CTRL"},
+      {reg::kBank, 0, "BANK"},                {reg::kStepBudget, 8, "STEP_BUDGET"},
+      {reg::kTimeBudget, 10000, "TIME_BUDGET"}, {reg::kOpTimeout, 200, "OP_TIMEOUT"},
+      {reg::kDecDeadline, 100, "DEC_DEADLINE"}, {reg::kTrust, 400, "TRUST"},
+      {reg::kErasedOnes, 36800, "ERASED_ONES"}, {reg::kPiOnes, 64, "PI_ONES"},
+      {reg::kSched, 0x1008, "SCHED"},         {reg::kZone0, 192, "ZONE0"},
+      {reg::kZone1, 384, "ZONE1"},            {reg::kZone2, 576, "ZONE2"},
+      {reg::kUsecDiv, 320, "USEC_DIV"},       {reg::kIrqStatus, 0, "IRQ_STATUS"},
+      {reg::kIrqEnable, 0, "IRQ_ENABLE"},     {reg::kStatus, 0, "STATUS"},
+      {soft_reg::kSoftCfg, soft_reg::kSoftCfgReset, "SOFT_CFG"},
+      {soft_reg::kValleyCfg, soft_reg::kValleyCfgReset, "VALLEY_CFG"},
+      {soft_reg::kScratchLo, 0, "XOR_SCRATCH_LO"}, {soft_reg::kScratchHi, 0, "XOR_SCRATCH_HI"},
+      {soft_reg::kEventStatus, 0, "EVENT_STATUS"}, {soft_reg::kEventLo, 0, "EVENT_LO"},
+      {soft_reg::kEventHi, 0, "EVENT_HI"},
+  };
+  for (const Reset& r : resets) {
+    bool slverr = false;
+    const uint32_t value = env.readRegister(r.address, &slverr);
+    if (value != r.value || slverr) {
+      env.error(std::string(r.name) + " reads " + std::to_string(value) + " after reset, expected " +
+                std::to_string(r.value) + (slverr ? " (PSLVERR)" : ""));
+    }
+  }
+  const uint32_t build = env.readRegister(reg::kBuild);
+  if (build != (128u | (g_lean_build ? 0 : 3u << 24))) env.error("BUILD reads " + std::to_string(build));
+  for (unsigned n = 0; n < kAllCounters; ++n) {
+    bool slverr = false;
+    if (env.readRegister(uint16_t(reg::kCounterBase + 4 * n), &slverr) != 0 || slverr) {
+      env.error("counter " + std::to_string(n) + " not zero after reset");
+    }
+  }
+
+  // read-write fields with two patterns each
+  struct Field {
+    uint16_t address;
+    uint32_t mask;
+    const char* name;
+  };
+  const Field fields[] = {{reg::kCtrl, 0x1, "CTRL"},
+                          {reg::kStepBudget, 0x3f, "STEP_BUDGET"},
+                          {reg::kTimeBudget, 0xffff, "TIME_BUDGET"},
+                          {reg::kOpTimeout, 0xffff, "OP_TIMEOUT"},
+                          {reg::kDecDeadline, 0xffff, "DEC_DEADLINE"},
+                          {reg::kTrust, 0xfff, "TRUST"},
+                          {reg::kErasedOnes, 0xffff, "ERASED_ONES"},
+                          {reg::kPiOnes, 0xffff, "PI_ONES"},
+                          {reg::kSched, 0xffff, "SCHED"},
+                          {reg::kZone0, 0x3ff, "ZONE0"},
+                          {reg::kZone1, 0x3ff, "ZONE1"},
+                          {reg::kZone2, 0x3ff, "ZONE2"},
+                          {reg::kIrqEnable, 0xfff, "IRQ_ENABLE"},
+                          {soft_reg::kScratchLo, 0xffffffe0u, "XOR_SCRATCH_LO"},
+                          {soft_reg::kScratchHi, 0xffff, "XOR_SCRATCH_HI"}};
+  for (const Field& f : fields) {
+    for (uint32_t pattern : {0xa5a5a5a5u, 0x5a5a5a5au}) {
+      env.apbWrite(f.address, pattern);
+      env.apbDrain();
+      const uint32_t value = env.readRegister(f.address);
+      if (value != (pattern & f.mask)) {
+        env.error(std::string(f.name) + " reads " + std::to_string(value) + " after writing " + std::to_string(pattern));
+      }
+    }
+  }
+  // fields whose legal range is narrower than the field: in-range values read back
+  struct Value {
+    uint16_t address;
+    uint32_t written;
+    const char* name;
+  };
+  const Value values[] = {{soft_reg::kSoftCfg, 0xbeef0103u, "SOFT_CFG"}, {soft_reg::kSoftCfg, 0x00070005u, "SOFT_CFG"},
+                          {soft_reg::kValleyCfg, 0x1a4, "VALLEY_CFG"},   {soft_reg::kValleyCfg, 0x053, "VALLEY_CFG"}};
+  for (const Value& v : values) {
+    env.apbWrite(v.address, v.written);
+    env.apbDrain();
+    const uint32_t value = env.readRegister(v.address);
+    if (value != v.written) {
+      env.error(std::string(v.name) + " reads " + std::to_string(value) + " after writing " + std::to_string(v.written));
+    }
+  }
+
+  // read-only registers refuse writes, tables read as zero
+  for (uint16_t address : {soft_reg::kEventLo, soft_reg::kEventHi, reg::kStatus}) {
+    bool slverr = false;
+    env.apbWrite(address, 1, [&](bool e) { slverr = e; });
+    env.apbDrain();
+    if (!slverr) env.error("write to read-only offset " + std::to_string(address) + " got no PSLVERR");
+  }
+  for (uint16_t address : {soft_reg::kLlr, soft_reg::kSenseDelta, soft_reg::kDieGroup, soft_reg::kGroupMember,
+                           soft_reg::kHealth}) {
+    bool slverr = false;
+    if (env.readRegister(address, &slverr) != 0 || slverr) {
+      env.error("table offset " + std::to_string(address) + " does not read 0 without error");
+    }
+  }
+  bool slverr = false;
+  env.apbWrite(soft_reg::kEventStatus, 1u << 16, [&](bool e) { slverr = e; });
+  env.apbDrain();
+  if (slverr) env.error("EVENT_STATUS write of the overflow bit refused");
+
+  // counters of the new units clear on write
+  if (g_lean_build) return softFinish(env, true, "");
+  env.waitReady();
+  if (!softFirmware(env)) return softFinish(env, false, "firmware");
+  env.inject_stale_sense = 0;
+  env.hard_fail_die[3] = 0x1;
+  env.send(softRead(1, 3, 4, 5, 0, 0x1));
+  env.drain(1000000);
+  if (counter(env, kCntSoft) != 1) env.error("SOFT counter reads " + std::to_string(counter(env, kCntSoft)));
+  env.apbWrite(uint16_t(reg::kCounterBase + 4 * kCntSoft), 0);
+  env.apbDrain();
+  if (counter(env, kCntSoft) != 0) env.error("SOFT counter not cleared by a write");
+  return softFinish(env, true, "");
+}
+
+// LEAN BUILD: NO SOFT READ, NO XOR, THE LADDER ENDS AFTER THE VALLEY SEARCH
+TestResult testLeanLadder(uint64_t seed) {
+  TopEnv env(softOptions(seed, 2));
+  env.resetDut(8);
+  if (!env.waitReady() || !env.loadFirmware()) return softFinish(env, false, "bring-up");
+  for (unsigned i = 0; i < 3; ++i) {
+    env.hard_fail_die[5 + 20 * i] = 0x1u << i;
+    env.send(softRead(i, 5 + 20 * i, 9, 9, i));
+  }
+  env.drain(2000000);
+  unsigned ok = 0;
+  for (unsigned i = 0; i < 3; ++i) ok += expectCompletion(env, i, kUncorrectable, kMethodValley) ? 1 : 0;
+  const uint32_t build = env.readRegister(reg::kBuild);
+  if ((build >> 24) & 3) env.error("BUILD shows the soft path or XOR in the lean build");
+  return softFinish(env, g_lean_build && ok == 3, g_lean_build ? "" : "needs --lean");
+}
+
+TestRegistration r1("health_depth", testHealthDepth);
+TestRegistration r2("health_confidence", testHealthConfidence);
+TestRegistration r3("health_overflow", testHealthOverflow);
+TestRegistration r4("health_irq", testHealthIrq);
+TestRegistration r5("health_reload", testHealthReload);
+TestRegistration r6("registers_soft", testRegistersSoft);
+TestRegistration r7("lean_ladder", testLeanLadder);
+
+}  // namespace
+
+}  // namespace rrm_dv

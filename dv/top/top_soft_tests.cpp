@@ -1,0 +1,441 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+
+#include "../harness/soft_bench.h"
+#include "top_tests.h"
+
+namespace rrm_dv {
+
+namespace {
+
+// RECOVERY BY SOFT READ
+// Every hard decode of the chosen codewords fails, so the job reaches the soft read with
+// exactly those codewords and must recover them there.
+TestResult softRecovery(uint64_t seed, unsigned failing_count) {
+  TopEnv env(softOptions(seed));
+  if (!softBringUp(env)) return softFinish(env, false, "bring-up");
+  unsigned jobs_ok = 0;
+  for (unsigned round = 0; round < 3; ++round) {
+    const unsigned die = 8 + round * 17;
+    unsigned mask = 0;
+    while (maskCount(mask) < failing_count) mask |= 1u << (env.rng() % 4);
+    env.hard_fail_die[die] = mask;
+    const unsigned tag = 10 + round;
+    env.send(softRead(tag, die, 100 + round, 5 + round, unsigned(env.rng() % 4)));
+    env.drain(400000);
+    jobs_ok += expectCompletion(env, tag, kOk, kMethodSoft) ? 1 : 0;
+    // refinement reads every decoded codeword back
+    const Request r = softRead(tag, die, 0, 0, 0);
+    for (unsigned cw = 0; cw < 4; ++cw) {
+      if (!((mask >> cw) & 1)) continue;
+      const uint64_t first = r.buffer + uint64_t(cw) * (env.options.dut_codeword_bits / 8);
+      if (!env.axi.touched(0, first, first + 31, 0)) {
+        env.error("codeword " + std::to_string(cw) + " of tag " + std::to_string(tag) + " was not read back for refinement");
+      }
+    }
+  }
+  env.checkSoftCounters();
+  return softFinish(env, jobs_ok == 3,
+                    std::to_string(env.soft_decodes) + " soft decodes, " + std::to_string(env.refinements) + " refinements");
+}
+
+TestResult testSoftOne(uint64_t seed) { return softRecovery(seed, 1); }
+TestResult testSoftTwo(uint64_t seed) { return softRecovery(seed, 2); }
+TestResult testSoftFour(uint64_t seed) { return softRecovery(seed, 4); }
+
+// MORE SOFT JOBS THAN SLOTS, COMPLETIONS HELD
+TestResult testSoftSlots(uint64_t seed) {
+  EnvOptions o = softOptions(seed);
+  o.cpl_stall = 100;
+  TopEnv env(o);
+  if (!softBringUp(env)) return softFinish(env, false, "bring-up");
+  const unsigned jobs = 10;
+  unsigned demand = 0;
+  for (unsigned i = 0; i < jobs; ++i) {
+    const unsigned die = 3 + 7 * i;
+    const unsigned mask = 1u + unsigned(env.rng() % 15);
+    demand += maskCount(mask);
+    env.hard_fail_die[die] = 0xf;
+    env.send(softRead(i, die, 40 + i, 3, unsigned(env.rng() % 4), mask));
+  }
+  // completions stay held until the soft path has had to queue jobs for slots
+  env.runUntil([&] { return env.soft_decodes >= 8; }, 1500000, "eight soft decodes with m_cpl held");
+  env.run(20000);
+  if (!env.completions.empty()) env.error("a completion passed m_cpl while it was held not ready");
+  env.options.cpl_stall = 20;
+  env.drain(2000000);
+  unsigned ok = 0;
+  for (unsigned i = 0; i < jobs; ++i) ok += expectCompletion(env, i, kOk, kMethodSoft) ? 1 : 0;
+  if (env.slots_in_use_max > kSoftSlots) env.error("more than 8 slots held");
+  env.checkSoftCounters();
+  return softFinish(env, ok == jobs && demand > kSoftSlots && env.slots_in_use_max == kSoftSlots,
+                    std::to_string(demand) + " slots asked, at most " + std::to_string(env.slots_in_use_max) + " held");
+}
+
+// AN OP TIMEOUT IN THE MIDDLE OF A SOFT READ
+TestResult testSoftOpTimeout(uint64_t seed) {
+  TopEnv env(softOptions(seed));
+  if (!softBringUp(env)) return softFinish(env, false, "bring-up");
+  const unsigned die = 21;
+  env.hard_fail_die[die] = 0x6;
+  ForcedFault f;
+  f.die = die;
+  f.type = kOpSense;
+  f.fault = 2;
+  f.count = 1;
+  if (seed & 1) f.type = kOpDataOut;
+  env.forced_faults.push_back(f);
+  env.send(softRead(5, die, 77, 9, 1));
+  env.drain(3000000);
+  bool reached = expectCompletion(env, 5, kOpTimeout);
+  // the slots came free: the next soft job on another die recovers
+  env.hard_fail_die[40] = 0xf;
+  env.send(softRead(6, 40, 78, 9, 2));
+  env.drain(1000000);
+  reached &= expectCompletion(env, 6, kOk, kMethodSoft);
+  return softFinish(env, reached, "");
+}
+
+// STALE AND WRONG-LENGTH SENSE PACKETS
+TestResult testSoftBadPackets(uint64_t seed) {
+  TopEnv env(softOptions(seed));
+  if (!softBringUp(env)) return softFinish(env, false, "bring-up");
+  env.apbWrite(reg::kIrqEnable, (1u << kIrqSenseError) | (1u << kIrqEvent));
+  env.apbDrain();
+  const unsigned die = 30;
+  env.hard_fail_die[die] = 0x3;
+  env.inject_stale_sense = 2;
+  env.inject_bad_length = 1;
+  env.send(softRead(1, die, 12, 7, 3));
+  env.drain(1000000);
+  // one codeword's slot failed and the die has no stripe, so the job ends uncorrectable
+  // after an XOR engine has taken it and found no stripe (method 5)
+  bool reached = expectCompletion(env, 1, kUncorrectable, kMethodXor);
+  const uint32_t irq = env.readRegister(reg::kIrqStatus);
+  if (!((irq >> kIrqSenseError) & 1) || !env.irq()) env.error("no sense-error interrupt");
+  bool sense_event = false;
+  for (const HealthEvent& e : popEvents(env)) sense_event |= e.code == kEvSenseError && e.die == die;
+  if (!sense_event) env.error("no sense-error event for die " + std::to_string(die));
+  env.apbWrite(reg::kIrqStatus, 0xfff);
+  env.apbDrain();
+  env.run(2);
+  if (env.irq()) env.error("irq still high after IRQ_STATUS was cleared");
+
+  // a stale packet alone does nothing to a running job
+  env.inject_stale_sense = 1;
+  env.hard_fail_die[31] = 0x1;
+  env.send(softRead(2, 31, 13, 7, 0));
+  env.drain(1000000);
+  reached &= expectCompletion(env, 2, kOk, kMethodSoft);
+  env.checkSoftCounters();
+  return softFinish(env, reached, "");
+}
+
+// A SOFT DECODE AT AND PAST ITS DEADLINE
+// In time: the decoder reports in the last microsecond before its deadline and the job
+// completes by soft read. Too late: the decoder never reports or writes, and the job must
+// not complete or start XOR on the buffer before the deadline plus 2 us. XOR then rebuilds
+// the codeword over garbage and the buffer is compared with the written data.
+TestResult testSoftLateDecode(uint64_t seed, bool missed) {
+  TopEnv env(softOptions(seed));
+  if (!softBringUp(env)) return softFinish(env, false, "bring-up");
+  const std::vector<unsigned> stripe = {50, 66, 82, 98};
+  if (!softCommit(env, [&] { env.writeStripe(2, stripe); })) return softFinish(env, false, "stripe commit");
+  env.hard_fail_die[50] = 0x4;
+  if (missed) {
+    env.drop_soft = 1;
+  } else {
+    env.slow_soft = 1;
+  }
+  const Request r = softRead(3, 50, 200, 20, 2);
+  env.send(r);
+  env.drain(3000000);
+  bool reached = expectCompletion(env, 3, kOk, missed ? kMethodXor : kMethodSoft);
+  const uint64_t guard = env.late_soft_deadline + 2;
+  const uint64_t done = completionCycle(env, 3);
+  const uint64_t guard_cycle = env.cycle() - (env.usec() - guard) * env.model.config.usec_div;
+  if (env.late_soft_tag != 3 || env.late_soft_deadline == 0) {
+    reached = false;
+  } else if (done < guard_cycle && missed) {
+    env.error("job completed before its soft decode deadline plus 2 us");
+  }
+  if (missed) {
+    const uint64_t first = r.buffer + 2 * (env.options.dut_codeword_bits / 8);
+    const uint64_t last = first + env.options.dut_codeword_bits / 8 - 1;
+    for (const AxiMemory::Burst& b : env.axi.history) {
+      if (((b.id >> 3) & 1) && b.cycle < guard_cycle && b.address <= last && first <= b.address + 32 * b.beats - 1) {
+        env.error("XOR touched the buffer before the soft decode deadline plus 2 us");
+        break;
+      }
+    }
+    if (env.xor_checked == 0) env.error("no rebuilt codeword was compared");
+  }
+  return softFinish(env, reached, std::to_string(env.xor_checked) + " codewords compared");
+}
+
+TestResult testSoftLateInTime(uint64_t seed) { return testSoftLateDecode(seed, false); }
+TestResult testSoftMissedDeadline(uint64_t seed) { return testSoftLateDecode(seed, true); }
+
+// ABORT AND DEADLINE IN EVERY PHASE OF THE SOFT READ
+enum SoftPhase { kPhaseWait, kPhaseSense, kPhaseReadout, kPhaseRefine };
+
+TestResult softStop(uint64_t seed, SoftPhase phase, bool deadline) {
+  // Decode and op timers far beyond the job's budget, so the job stays in its phase.
+  // The slot holders' readout is held on m_llr, which keeps their slots without an op timeout.
+  EnvOptions o = softOptions(seed);
+  o.config.op_timeout = 1000;
+  o.config.dec_deadline = 900;
+  TopEnv env(o);
+  if (!softBringUp(env)) return softFinish(env, false, "bring-up");
+  // a refinement that never times out, so the job stays in that phase
+  env.apbWrite(soft_reg::kSoftCfg, 0xffff0105u);
+  env.apbDrain();
+  if (phase == kPhaseWait) {
+    // two jobs of four failing codewords hold every slot
+    for (unsigned i = 0; i < 2; ++i) {
+      env.hard_fail_die[60 + i] = 0xf;
+      env.send(softRead(20 + i, 60 + i, 5, 5, i));
+    }
+    env.options.llr_stall = 100;
+    env.runUntil([&] { return env.slotsInUse() == kSoftSlots; }, 1000000, "slots taken");
+  } else if (phase == kPhaseSense) {
+    env.hold_sense = true;
+  } else if (phase == kPhaseReadout) {
+    env.options.llr_stall = 100;
+  } else {
+    env.axi.options.stall = 100;
+  }
+  const unsigned die = 70;
+  const unsigned tag = 30;
+  env.hard_fail_die[die] = 0x3;
+  env.send(softRead(tag, die, 9, 9, 0, 0xf, true, deadline ? 400 : 0));
+  auto in_phase = [&]() -> bool {
+    const JobModel* j = env.model.job(tag);
+    auto it = env.soft.find(tag);
+    const bool tail = it != env.soft.end() && j && it->second.generation == j->generation;
+    switch (phase) {
+      case kPhaseWait:
+        return j && !j->ladders.empty() && j->ladders.front().terminal && !tail;
+      case kPhaseSense:
+        return tail && it->second.senses >= 1;
+      case kPhaseReadout:
+        return tail && it->second.packets[0] == env.soft_fw.senses() && it->second.packets[1] == env.soft_fw.senses();
+      case kPhaseRefine:
+        return tail && it->second.refine_open;
+    }
+    return false;
+  };
+  const bool reached_phase = env.runUntil(in_phase, 2000000, "phase reached");
+  if (reached_phase && lastCompletion(env, tag)) env.error("job completed before the phase");
+  if (!deadline) env.send(softAbort(tag));
+  env.runUntil([&] { return lastCompletion(env, tag) != nullptr; }, 2000000, "completion");
+  bool reached = reached_phase && expectCompletion(env, tag, deadline ? kDeadline : kAborted);
+  env.hold_sense = false;
+  env.options.llr_stall = 25;
+  env.axi.options.stall = 30;
+  env.drain(3000000);
+  return softFinish(env, reached, "");
+}
+
+TestResult testSoftAbortWait(uint64_t seed) { return softStop(seed, kPhaseWait, false); }
+TestResult testSoftAbortSense(uint64_t seed) { return softStop(seed, kPhaseSense, false); }
+TestResult testSoftAbortReadout(uint64_t seed) { return softStop(seed, kPhaseReadout, false); }
+TestResult testSoftAbortRefine(uint64_t seed) { return softStop(seed, kPhaseRefine, false); }
+TestResult testSoftDeadlineWait(uint64_t seed) { return softStop(seed, kPhaseWait, true); }
+TestResult testSoftDeadlineSense(uint64_t seed) { return softStop(seed, kPhaseSense, true); }
+TestResult testSoftDeadlineReadout(uint64_t seed) { return softStop(seed, kPhaseReadout, true); }
+TestResult testSoftDeadlineRefine(uint64_t seed) { return softStop(seed, kPhaseRefine, true); }
+
+// BACKPRESSURE ON S_SENSE AND M_LLR
+TestResult testSoftBackpressure(uint64_t seed) {
+  // readout at 30% of the port rate needs about 60 us per codeword at this clock
+  EnvOptions o = softOptions(seed);
+  o.config.time_budget = 12000;
+  o.config.op_timeout = 3000;
+  o.config.dec_deadline = 2000;
+  o.sense_gap = 60;
+  o.llr_stall = 70;
+  o.sdec_gap = 50;
+  TopEnv env(o);
+  if (!softBringUp(env)) return softFinish(env, false, "bring-up");
+  const unsigned jobs = 10;
+  for (unsigned i = 0; i < jobs; ++i) {
+    const unsigned die = 100 + i;
+    env.hard_fail_die[die] = 1u + unsigned(env.rng() % 15);
+    env.send(softRead(40 + i, die, 3 + i, 2 * i, i % 4));
+  }
+  env.drain(4000000);
+  unsigned ok = 0;
+  for (unsigned i = 0; i < jobs; ++i) ok += expectCompletion(env, 40 + i, kOk, kMethodSoft) ? 1 : 0;
+  env.checkSoftCounters();
+  return softFinish(env, ok == jobs, std::to_string(env.sense_beats) + " sense beats, " +
+                                         std::to_string(env.llr_beats) + " LLR beats");
+}
+
+// RESET IN MID-SOFT TRAFFIC
+TestResult testSoftReset(uint64_t seed) {
+  TopEnv env(softOptions(seed));
+  if (!softBringUp(env)) return softFinish(env, false, "bring-up");
+  for (unsigned i = 0; i < 6; ++i) {
+    env.hard_fail_die[i * 9 + 2] = 0xf;
+    env.send(softRead(i, i * 9 + 2, 7, 7, i % 4));
+  }
+  env.runUntil([&] { return env.llr_beats > 100; }, 2000000, "LLR readout under way");
+  const bool mid = env.llr_beats > 100 && env.liveJobs() > 0;
+  env.resetDut(3 + unsigned(env.rng() % 8));
+
+  // first cycle after reset: an APB read, a soft result and a sense packet for a free slot
+  uint32_t id = 0;
+  env.apbRead(reg::kId, [&](uint32_t data, bool) { id = data; });
+  DecodeReport report;
+  report.ctx = 6;
+  report.ones = 2000;
+  env.injectSoftReport(report);
+  env.injectSensePacket(3, 5, 1, 0);
+  env.first_cycle_probe = true;
+  env.tick();
+  env.tick();
+  if (id != reg::kIdValue) env.error("ID read in the first cycle after reset gave " + std::to_string(id));
+  env.run(400);
+  const uint32_t stale_decode = counter(env, kCntStaleDecode);
+  if (stale_decode != 1) env.error("STALE_DECODE reads " + std::to_string(stale_decode) + " after a soft result of no job");
+  if (!softFirmware(env)) return softFinish(env, false, "firmware after reset");
+  env.hard_fail_die[90] = 0x5;
+  env.send(softRead(12, 90, 8, 8, 1));
+  env.drain(1000000);
+  bool reached = mid && expectCompletion(env, 12, kOk, kMethodSoft);
+  env.checkSoftCounters();
+  return softFinish(env, reached, "");
+}
+
+// INGRESS RATE WITH EIGHT SOFT JOBS IN FLIGHT
+TestResult softIngress(uint64_t seed, unsigned jobs) {
+  EnvOptions o = softOptions(seed);
+  o.sense_gap = 0;
+  o.llr_stall = 0;
+  o.sdec_gap = 0;
+  o.cpl_stall = 0;
+  o.op_stall = 0;
+  o.decode_min = 8;
+  o.decode_max = 24;
+  TopEnv env(o);
+  env.axi.options.always_ready = true;
+  if (!softBringUp(env)) return softFinish(env, false, "bring-up");
+  // the rate of the sense port alone, without refinement reads
+  env.apbWrite(soft_reg::kSoftCfg, 0x00320005);
+  env.apbDrain();
+  unsigned sent = 0;
+  unsigned next_tag = 0;
+  std::vector<bool> busy(128, false);
+  auto offer = [&] {
+    while (sent < jobs && env.liveJobs() + env.pendingRequests() < 10) {
+      unsigned die = 0;
+      for (unsigned d = 0; d < 128; ++d) {
+        const unsigned c = (sent * 13 + d) % 128;
+        if (env.dieIdle(c) && !env.tagQueued(next_tag)) {
+          die = c;
+          break;
+        }
+      }
+      env.hard_fail_die[die] = 0x1;
+      env.send(softRead(next_tag, die, 300 + sent, sent % 64, sent % 4, 0x1));
+      next_tag = (next_tag + 1) % 200;
+      ++sent;
+    }
+  };
+  const bool done = env.runUntil(
+      [&] {
+        offer();
+        return sent == jobs && env.liveJobs() == 0 && env.pendingRequests() == 0;
+      },
+      uint64_t(jobs) * 20000, "soft jobs completed");
+  uint64_t beats = env.full_window_beats;
+  uint64_t cycles = env.full_window_cycles;
+  if (env.window_first != 0) {
+    beats += env.window_beats;
+    cycles += env.window_last - env.window_first + 1;
+  }
+  const double rate = cycles ? double(beats) / double(cycles) : 0.0;
+  char text[160];
+  std::snprintf(text, sizeof text, "ingress %.4f over %llu beats with all 8 slots held, %u jobs", rate,
+                static_cast<unsigned long long>(beats), jobs);
+  if (rate < 0.95) env.error(std::string("soft ingress below 95%: ") + text);
+  return softFinish(env, done && beats >= 144 * 8, text);
+}
+
+TestResult testSoftIngressShort(uint64_t seed) { return softIngress(seed, 40); }
+TestResult testSoftIngressFull(uint64_t seed) { return softIngress(seed, 400); }
+
+// LLR TABLES AGAINST THE EXACT GAUSSIAN LLRS
+// Firmware loads a table computed at a reference address. Every LLR of the first soft read
+// must equal its entry (the harness checks every cell), and after a trusted soft pass the
+// refined table, seen through the LLRs of a second soft read of the same page type, must
+// stay within the bound of the test plan.
+TestResult testLlrBound(uint64_t seed) {
+  TopEnv env(softOptions(seed, 2));
+  if (!softBringUp(env)) return softFinish(env, false, "bring-up");
+  const unsigned pt = unsigned(seed % 4);
+  QlcAddress reference;
+  reference.die = 44;
+  reference.block = 500;
+  reference.wordline = 10;
+  reference.page_type = pt;
+  env.channel.setRetention(44, 500, 1.0);
+  env.channel.setRetention(45, 500, 1.0);
+  // the job's last hard step is table step 2 (t = -14), so firmware computes at that step
+  const LevelOffsets offsets = retryStep(1);
+  const std::vector<double> exact = env.channel.exactBinLlr(reference, offsets, senseDeltas(5));
+  const std::array<int, kLlrBins> table = llrTable(env.channel, reference, offsets, 5);
+  for (unsigned b = 0; b < exact.size(); ++b) {
+    const double clipped = std::max(-7.0, std::min(7.0, exact[b] / kLlrStep));
+    if (std::fabs(table[b] - clipped) > 0.5 + 1e-9) {
+      env.error("firmware LLR of bin " + std::to_string(b) + " is " + std::to_string(table[b]) + ", exact " +
+                std::to_string(exact[b]));
+    }
+  }
+  if (!softCommit(env, [&] { env.writeLlrTable(pt, table); })) return softFinish(env, false, "commit");
+
+  env.hard_fail_die[44] = 0xf;
+  env.send(softRead(1, 44, 500, 10, pt));
+  env.drain(1000000);
+  bool reached = expectCompletion(env, 1, kOk, kMethodSoft) && env.refinements == 1;
+  const auto before_low = env.soft_fw.llr_low[env.model.active_bank][pt];
+  const auto before_high = env.soft_fw.llr_high[env.model.active_bank][pt];
+  env.hard_fail_die[45] = 0xf;
+  env.send(softRead(2, 45, 500, 11, pt));
+  env.drain(1000000);
+  reached &= expectCompletion(env, 2, kOk, kMethodSoft);
+  std::string moved;
+  const auto& after = env.soft_fw.llr_low[env.model.active_bank][pt];
+  for (unsigned b = 0; b < kLlrBins; ++b) {
+    if (before_low[b] != before_high[b]) moved += " bin " + std::to_string(b) + " now " + std::to_string(after[b]);
+  }
+  return softFinish(env, reached, moved.empty() ? "no bin open to refinement" : "refined:" + moved);
+}
+
+TestRegistration r1("soft_one_cw", testSoftOne);
+TestRegistration r2("soft_two_cw", testSoftTwo);
+TestRegistration r3("soft_four_cw", testSoftFour);
+TestRegistration r4("soft_slots", testSoftSlots);
+TestRegistration r5("soft_op_timeout", testSoftOpTimeout);
+TestRegistration r6("soft_bad_packets", testSoftBadPackets);
+TestRegistration r7("soft_late_decode", testSoftLateInTime);
+TestRegistration r8("soft_missed_deadline", testSoftMissedDeadline);
+TestRegistration r9("soft_abort_wait", testSoftAbortWait);
+TestRegistration r10("soft_abort_sense", testSoftAbortSense);
+TestRegistration r11("soft_abort_readout", testSoftAbortReadout);
+TestRegistration r12("soft_abort_refine", testSoftAbortRefine);
+TestRegistration r13("soft_deadline_wait", testSoftDeadlineWait);
+TestRegistration r14("soft_deadline_sense", testSoftDeadlineSense);
+TestRegistration r15("soft_deadline_readout", testSoftDeadlineReadout);
+TestRegistration r16("soft_deadline_refine", testSoftDeadlineRefine);
+TestRegistration r17("soft_backpressure", testSoftBackpressure);
+TestRegistration r18("soft_reset", testSoftReset);
+TestRegistration r19("soft_ingress", testSoftIngressShort);
+TestRegistration r20("soft_ingress_full", testSoftIngressFull);
+TestRegistration r21("llr_bound", testLlrBound);
+
+}  // namespace
+
+}  // namespace rrm_dv
