@@ -10,13 +10,16 @@ mkdir -p "$work"
 if [ $# -eq 0 ]; then
   [ -e "$table" ] && { echo "draw.sh: $table exists, rows are drawn once (use: draw.sh add N)" >&2; exit 1; }
   count=30
-elif [ "$1" = add ] && [ $# -eq 2 ]; then
+elif [ "$1" = add ] && [ $# -ge 2 ]; then
   [ -e "$table" ] || { echo "draw.sh: no table to add to" >&2; exit 1; }
   count=$2
+  shift 2
 else
-  echo "usage: draw.sh [add N]" >&2
+  echo "usage: draw.sh [add N [FILE...]]" >&2
   exit 2
 fi
+# Files named after the count limit the draw to a new unit's own files.
+only_files=("$@")
 
 # RANDOM SOURCE
 # A SHA-256 stream of a fixed seed, so a draw of the same tree gives the same rows on every machine.
@@ -146,7 +149,11 @@ function mutate(op, s) {
 '
 
 candidates=$work/candidates.tsv
-find rtl -name '*.v' -not -path 'rtl/lib/*' | sort | while read -r file; do
+if [ ${#only_files[@]} -gt 0 ]; then
+  printf '%s\n' "${only_files[@]}" | sort
+else
+  find rtl -name '*.v' -not -path 'rtl/lib/*' | sort
+fi | while read -r file; do
   awk -v file="$file" "$mutate_awk"'
     NR == FNR { n = split($0, w, /[^A-Za-z0-9_]+/); for (i = 1; i <= n; i++) words[w[i]] = 1; next }
     /^[ \t]*always([^A-Za-z0-9_]|$)/ { in_always = 1; depth = 0; opened = 0 }

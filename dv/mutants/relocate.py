@@ -1,0 +1,80 @@
+#!/usr/bin/env python3
+"""Moves each planted-fault row to the line its text moved to since the rows last held.
+
+An edit above a drawn line moves it. The newest commit on which every row's line holds the
+row's old text is the tree the rows were drawn or last moved on, so a line that the diff from
+that tree to the work tree leaves unchanged is the same line, and its row follows it with its
+fault unchanged. A row whose line was changed or removed is left as it is, and run.sh reports
+it as line gone.
+"""
+import difflib
+import subprocess
+import sys
+from pathlib import Path
+
+TABLE = Path("dv/mutants/table.tsv")
+
+
+def git(*args):
+    return subprocess.run(["git", *args], check=True, capture_output=True, text=True).stdout
+
+
+def line_map(base, path):
+    old = git("show", f"{base}:{path}").splitlines()
+    new = Path(path).read_text().splitlines()
+    moves = {}
+    matcher = difflib.SequenceMatcher(None, old, new, autojunk=False)
+    for tag, i1, i2, j1, _ in matcher.get_opcodes():
+        if tag == "equal":
+            for k in range(i2 - i1):
+                moves[i1 + k + 1] = j1 + k + 1
+    return moves, new
+
+
+def rows_hold(commit, rows):
+    texts = {}
+    for _, path, line, old in rows:
+        if path not in texts:
+            try:
+                texts[path] = git("show", f"{commit}:{path}").splitlines()
+            except subprocess.CalledProcessError:
+                return False
+        lines = texts[path]
+        if line > len(lines) or lines[line - 1] != old:
+            return False
+    return True
+
+
+def main():
+    rows = []
+    for row in TABLE.read_text().splitlines():
+        fields = row.split("\t")
+        if not row.startswith("#") and fields[0] != "id":
+            rows.append((fields[0], fields[1], int(fields[2]), fields[3]))
+    base = next((c for c in git("rev-list", "HEAD").split() if rows_hold(c, rows)), None)
+    if base is None:
+        sys.exit("relocate.py: no commit holds every row")
+    maps = {}
+    out = []
+    for row in TABLE.read_text().splitlines():
+        fields = row.split("\t")
+        if row.startswith("#") or fields[0] == "id":
+            out.append(row)
+            continue
+        ident, path, line, old = fields[0], fields[1], int(fields[2]), fields[3]
+        if path not in maps:
+            maps[path] = line_map(base, path)
+        moves, new = maps[path]
+        target = moves.get(line)
+        if target and new[target - 1] == old:
+            if target != line:
+                print(f"{ident} {path}: line {line} -> {target}", file=sys.stderr)
+            fields[2] = str(target)
+        else:
+            print(f"{ident} {path}: line {line} changed, left as it is", file=sys.stderr)
+        out.append("\t".join(fields))
+    TABLE.write_text("\n".join(out) + "\n")
+
+
+if __name__ == "__main__":
+    main()
