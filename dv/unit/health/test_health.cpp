@@ -464,6 +464,20 @@ int main(int argc, char** argv) {
   Bench bench(context.get(), seed);
   TestCount& count = bench.count;
 
+  // THRESHOLDS AFTER RESET
+  // Both banks read as 0 until firmware loads the table, which disables both rules.
+  bench.reset();
+  count.check(bench.level() == 0, "queue empty after reset");
+  bench.allocate(1, makeJob(15, 105, true, false));
+  bench.allocate(2, makeJob(16, 106, true, true));
+  for (unsigned ctx = 1; ctx <= 2; ++ctx) bench.lookup(ctx, false, 0);
+  bench.drain();
+  bench.complete(makeCompletion(1, 255));
+  bench.complete(makeCompletion(2, 255));
+  bench.drain();
+  count.check(bench.model.flagged == 0, "model flags nothing before the table is loaded");
+  bench.compare("thresholds after reset");
+
   // DEPTH THRESHOLD
   bench.reset();
   count.check(bench.level() == 0, "queue empty after reset");

@@ -837,6 +837,7 @@ void testResetMidStripe(Bench& b) {
   b.runUntil(37, [] { return false; });
   b.resetFor(5);
   b.client0_on = false;
+  b.bus_error_ctx.clear();
 
   // First cycle after reset: a client 0 read, a table write and an abort of an unknown job.
   b.top->rst_n = 1;
@@ -860,6 +861,7 @@ void testResetMidStripe(Bench& b) {
   b.jobs.erase(77);
   b.start(62, 12, 0xF, bufferFor(62));
   checkDrain(b, name);
+  b.tc.check(b.bus_error_ctx.empty(), name + ": no bus error event after the reset");
   for (const auto& j : b.jobs) b.checkJob(j.second, name);
   b.checkModels(name);
 }
