@@ -35,6 +35,12 @@ prep -top $top
 [strategy sat]
 use sat
 depth 5
+
+# Partitions that hold a memory go to a k-induction proof instead.
+[strategy sby]
+use sby
+depth 5
+engine smtbmc yices
 CONFIG
 
 cd "$dir"
