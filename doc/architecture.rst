@@ -38,8 +38,18 @@ Units
    * - register file
      - ``rrm_regs``, ``rrm_timebase``
      - APB4 slave, scalar registers, bank commit, counters, interrupts, microsecond time base
-
-The valley tracker, the soft path, XOR recovery and the health monitor are not built yet. Their ports on ``rrm_top`` are present and idle (see the README).
+   * - valley tracker
+     - ``rrm_valley``, ``rrm_valley_fit``, ``rrm_valley_lmap``
+     - per-job running minimum and search state, the shared divider, its copy of the level map
+   * - soft-sense combiner and LLR builder (``SOFT_EN``)
+     - ``rrm_soft``, ``rrm_soft_wait``, ``rrm_soft_slots``, ``rrm_soft_combine``, ``rrm_soft_readout``, ``rrm_soft_refine``
+     - slot wait list, 8 slots with their bin banks, LLR tables of both banks, readout queue, refinement
+   * - XOR stripe recovery (``XOR_EN``)
+     - ``rrm_xor`` and its engines, ``rrm_axi``
+     - stripe wait list, two engines, member contexts, stripe tables, the AXI4 master shared with refinement
+   * - health monitor
+     - ``rrm_health``
+     - per-context block and lookup copies, refresh filter, event queue
 
 Shared pieces
 -------------
@@ -159,7 +169,7 @@ Bank accounting ``bind_`` and ``release_`` (jobs to registers)
    ``bind_valid``, ``bind_bank`` at allocation, ``release_valid``, ``release_bank`` when the context is freed.
 
 Table writes ``tbl_wr_`` (registers to every table owner)
-   ``tbl_wr_valid``, ``tbl_wr_bank``, ``tbl_wr_addr`` (the APB byte address, in ``RRM_REG_TABLE_BASE`` to ``RRM_REG_TABLE_END``), ``tbl_wr_data``. Each unit keeps a copy of the tables it reads: the policy holds retry steps, step counts and the level map, the scheduler holds the level map, and the command builder holds templates, template lengths and sense deltas.
+   ``tbl_wr_valid``, ``tbl_wr_bank``, ``tbl_wr_addr`` (the APB byte address, in ``RRM_REG_TABLE_BASE`` to ``RRM_REG_TABLE_END``), ``tbl_wr_data``. Each unit keeps a copy of the tables it reads: the policy holds retry steps, step counts and the level map, the scheduler holds the level map, the command builder holds templates, template lengths and sense deltas, the valley tracker holds the level map, the soft path holds the LLR tables (and writes its own copy when it refines them), XOR recovery holds the die groups and member lists, and the health monitor holds the thresholds.
 
 Die commands ``die_cmd_`` (registers to scheduler)
    ``die_cmd_valid``, ``die_cmd_die``, ``die_cmd_op`` (``RRM_DIE_CMD_*``).
@@ -177,7 +187,7 @@ Valley record ``vrec_`` (policy to valley tracker)
    ``vrec_valid``, ``vrec_kind`` (``RRM_VREC_*``), ``vrec_ctx``, ``vrec_gen``, ``vrec_step``, ``vrec_pt``, ``vrec_bank``, ``vrec_metric`` (sum of initial syndrome weights over the job's fixed codeword set), ``vrec_failbits`` (sum of corrected bits of the codewords that passed in the step), ``vrec_disparity`` (signed sum over the fixed set of the ones count minus ``CW_BITS / 2``), ``vrec_offsets`` (the step's offsets). No ready: the tracker takes one record per cycle. One record per ended hard step of a job from its first failed read on. STEP records feed the running minimum. START is the record of the job's last table step (or of its last step before the search when the budget ends the table early) and asks for the first proposal. PROBE is the record of a probe step and asks for the next proposal. A record whose generation differs from the tracker's entry for the context starts a new job there.
 
 Valley proposal ``vprop_`` (valley tracker to policy)
-   ``vprop_valid``, ``vprop_ready``, ``vprop_ctx``, ``vprop_gen``, ``vprop_kind`` (``RRM_VPROP_*``), ``vprop_offsets``, ``vprop_clamp`` (a level of the proposal was clamped to its legal range), ``vprop_fallback`` (the fit was concave or degenerate and the estimate is the running minimum). Exactly one proposal answers each START and PROBE record. PROBE asks for a probe step at the offsets, FINAL for the read at the estimate, NONE ends the valley stage without a read. A job has at most one proposal outstanding, and the tracker holds a proposal until ready, so its output needs no queue larger than its fit pipeline. The policy drops a proposal whose generation or stage does not match the job.
+   ``vprop_valid``, ``vprop_ready``, ``vprop_ctx``, ``vprop_gen``, ``vprop_kind`` (``RRM_VPROP_*``), ``vprop_offsets``, ``vprop_clamp`` (a level of the proposal was clamped to its legal range), ``vprop_fallback`` (the fit was concave or degenerate and the estimate is the running minimum). Exactly one proposal answers each START and PROBE record. PROBE asks for a probe step at the offsets, FINAL for the read at the estimate, NONE ends the valley stage without a read. A job has at most one proposal outstanding, so the tracker's queue of pending fits has one entry per context and the tracker holds a proposal until ready. The policy drops a proposal whose generation or stage does not match the job.
 
 Soft request ``sreq_`` (policy to soft path)
    ``sreq_valid``, ``sreq_kind`` (``RRM_SREQ_*``), ``sreq_ctx``, ``sreq_gen``, ``sreq_mask`` (failing codewords, one slot each), ``sreq_pass`` (codewords that passed a trusted soft decode, REFINE only), ``sreq_pt``, ``sreq_bank``, ``sreq_buf`` (buffer address of codeword 0). No ready: the wait list has room for every context. ASK joins the wait list. RELEASE removes the job from the wait list or frees its slots at once and bumps their generations. REFINE refines the tables from the passing slots, then frees every slot of the job and raises RELEASED.
@@ -200,8 +210,8 @@ Member jobs ``mreq_`` and ``xcpl_`` (XOR recovery to and from the job unit)
 AXI clients ``axc<n>_`` (soft path and XOR recovery to the AXI master)
    Each client has the five AXI4 channels without ID and without the fixed fields (``awsize``, ``awburst``, ``arsize``, ``arburst``). The master takes client 0 (refinement read-back) and client 1 (XOR), puts the client number in the top ID bit, arbitrates AR and AW round-robin, sends W beats in AW grant order and routes R and B by ID.
 
-Completion record ``hrec_`` (job unit to health monitor)
-   ``hrec_valid``, ``hrec_ctx``, ``hrec_die``, ``hrec_block``, ``hrec_status``, ``hrec_method``, ``hrec_reads``, ``hrec_hit``, ``hrec_conf`` (confidence read at lookup, 0 on a miss), ``hrec_clamp``, ``hrec_untrusted``. One record per completion handshake on ``m_cpl``.
+Health inputs (job unit, cache, scheduler, soft path and XOR recovery to the health monitor)
+   The monitor keeps its own per-context copy of die, block and bank from the descriptor broadcast and of hit and confidence from the lookup result, and reads each completion at its ``m_cpl`` handshake. Error pulses: ``parity_valid`` (cache), ``corrupt_valid`` (scheduler), ``sense_error_valid`` with ``sense_error_ctx`` (soft path) and ``bus_error_valid`` with ``bus_error_ctx`` (XOR recovery). Neither the cache nor the scheduler gives a die with its pulse, so those events carry die 0, block 0 and context 511.
 
-Health events ``hev_`` (units to health monitor)
-   Pulses with a die and a detail word: cache parity error (cache), corrupt status (scheduler), sense error (soft path). Completion statuses supply the rest of the event codes.
+Event queue ``event_`` (health monitor to registers)
+   ``event_valid``, ``event_head`` (the oldest entry), ``event_level``, ``event_push`` (an entry went in, for the interrupt) and ``event_pop`` (a read of ``EVENT_HI``).

@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and who worked concrete cases through it. A second review of the plan added cases 18 to 22. Each finding below was fixed in the plan or in the specification, and the last column names the test or run that covers it. A row whose test does not exist yet says so.
+The plan was reviewed before design work by reviewers who had no part in it and who worked concrete cases through it. A second review of the plan added cases 18 to 22. A code review of the landed RTL and harness added cases 23 to 26, and a review of the valley tracker and the soft path added cases 27 to 30. Each finding below was fixed in the plan or in the specification, and the last column names the test or run that covers it. A row whose test does not exist yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -26,17 +26,17 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Healthy reads that miss and pass at the defaults fill ways with zero offsets and evict recovered zones.
      - serious
      - A default-offset pass after a miss allocates nothing.
-     - cache unit test ``lookup_only_never_allocates``, policy unit test ``miss_pass_default``. The warm-cache measurement under mixed load is not run yet
+     - cache unit test ``lookup_only_never_allocates``, policy unit test ``miss_pass_default``, warm-cache measurement ``warm_cache`` in ``make measure`` with ``warm_cache_short`` in ``make test``
    * - 4
      - A soft job with two failing codewords holds two slots, but each sense had one DATA_OUT naming one slot.
      - serious
      - One DATA_OUT per failing codeword after each SENSE, each naming its own slot.
-     - scheduler unit test ``soft_step_1_2_4_codewords``. The top-level soft test waits for the soft path
+     - scheduler unit test ``soft_step_1_2_4_codewords``, top tests ``soft_one_cw``, ``soft_two_cw`` and ``soft_four_cw``
    * - 5
      - Both stripe engines are busy, a third job asks for XOR, and the policy stalls so that the members cannot report. Soft slots and full queues did the same.
      - serious
      - The policy never blocks. Every path out of it and every return FIFO has room for every context. Grants come from wait lists.
-     - policy and scheduler bound checkers (output FIFOs never full). The top-level stress with XOR and soft jobs waits for those units
+     - policy and scheduler bound checkers (output FIFOs never full), top tests ``soft_slots`` and ``xor_engines`` (more soft and XOR jobs than slots and engines while ``m_cpl`` is held not ready)
    * - 6
      - A SET_OFFSETS times out and the next one goes out with the same id, so the late OK of the first is taken for the second.
      - serious
@@ -56,17 +56,17 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - A job far back in a die queue is aborted or passes its deadline, and the flag waits for its turn.
      - serious
      - Doubly linked die queues and removal from wait lists.
-     - scheduler unit test ``unlink_head_middle_tail``, policy unit tests ``abort_queued_removed`` and ``deadline_queued``, top tests ``abort_deadline`` and ``deadlines`` (abort-to-completion and deadline-to-completion measured against the bound)
+     - scheduler unit test ``unlink_head_middle_tail``, policy unit tests ``abort_queued_removed`` and ``deadline_queued``, top tests ``abort_deadline`` and ``deadlines`` (abort-to-completion and deadline-to-completion measured against the bound), ``soft_abort_*`` and ``soft_deadline_*`` (waiting for slots, sensing, reading out and refining), ``xor_abort`` and ``xor_deadline``, ``valley_interrupts``
    * - 10
      - XOR accumulates onto stale buffer contents, and a read of the accumulator passes the previous write.
      - serious
      - The first member is copied. A range is not read before the write response of its last write.
-     - not built yet (XOR recovery)
+     - top test ``xor_rebuild`` (buffer pre-filled with garbage, memory model that serves reads ahead of earlier writes), XOR unit tests, AXI checker assertion on reads of a range with a write outstanding
    * - 11
      - An AXI error completes an XOR job while members and bursts are live, and orphans count toward the next stripe.
      - serious
-     - Complete only after every response and member has returned. Member completions carry a stripe generation.
-     - not built yet (XOR recovery)
+     - Complete only after every response and member has returned. A member context stays with its stripe until its completion has returned.
+     - top tests ``xor_slverr`` and ``xor_decerr`` (an error response in mid-stripe, then the next stripe on that engine), XOR unit tests of read and write errors followed by the next stripe
    * - 12
      - The tracker was compared before the pick, so a READ could go out at another job's offsets.
      - serious
@@ -86,7 +86,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Passing codewords left the mask, so later probes summed fewer syndrome weights and the fit saw a false slope.
      - serious
      - Passed codewords are decoded syndrome-only from the first failed read on.
-     - policy unit test ``one_cw_mid_ladder``. The valley accuracy measurement waits for the valley tracker
+     - policy unit test ``one_cw_mid_ladder``, top tests ``valley_paths`` (a codeword that passes mid-search) and ``random_valley``. The valley accuracy measurement misses its target (see the known issues)
    * - 16
      - After a reset the FTL waits for completions of jobs that no longer exist.
      - minor
@@ -111,17 +111,58 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - The soft decoder receives no deadline, so a slow soft decode can write over data that XOR recovery rebuilt.
      - serious
      - ``m_llr`` TUSER carries the decode id, buffer address and deadline, and ``usec_count`` gives both decoders the block's time base.
-     - not built yet (soft path). The rule is in the interface specification.
+     - top tests ``soft_late_decode`` and ``soft_missed_deadline`` (the decoder model keeps the deadline rule and the buffer is checked afterwards)
    * - 21
      - A die-invalidate during an outstanding SET_OFFSETS is undone by the returning OK, so a READ runs at the wrong offsets.
      - serious
      - The invalidate taints the die. Levels stay unknown when the status returns, and the step is discarded and repeated under a new step number.
-     - scheduler unit tests ``invalidate_during_set`` and ``invalidate_at_release``, policy unit test ``tainted_step``
+     - scheduler unit tests ``invalidate_during_set`` and ``invalidate_at_release``, policy unit test ``tainted_step``, top test ``invalidate_outstanding``
    * - 22
      - Erases of unrelated blocks bump shared generation counters and make valid entries stale, so the warm-cache figure falls.
      - serious
      - Lookups do not compare generations. The erase's invalidation of its own block's ways makes entries stale, and generations only drop late updates.
      - cache unit test ``unrelated_erases_keep_entries``
+
+   * - 23
+     - Unit ports give widths as numbers, because the shared include is read after the port list, so a port such as ``result_ctx`` keeps 9 bits whatever ``CTX_COUNT`` is.
+     - minor
+     - Guarded width macros in ``rtl/include/rrm_widths.vh``, included above every module, give every port and field width.
+     - lint of both builds (``make lint``)
+   * - 24
+     - The scheduler meets 3.125 ns only through the synthesis tool's wide-net buffering: with wide nets unbuffered, the removal stage's die register into the queue heads and the pick path miss by 739 ps.
+     - serious
+     - The per-die removal block is decoded and registered, the pick is one-hot to the queues, and the queue head moves a cycle after the pick.
+     - ``make synth`` (the removal and pick paths are gone from the worst endpoints; the remaining misses are in the known issues), top tests ``latency`` and ``throughput``
+   * - 25
+     - The top-level reference model has no set mapping or LRU, so random tests with more than eight live keys in a set accept a miss where a hit was due.
+     - serious
+     - The model follows the specified set hash, eight ways, victim order and true LRU, and allows freedom only in the stated window of a lookup against an update.
+     - top tests ``random`` (500 jobs on crowded sets, four seeds), ``four_page_types``, ``erase_race``
+   * - 26
+     - The elaboration check warns of reads past the end of the 272-entry context arrays.
+     - minor
+     - Reads of arrays that are not a power of two are guarded in place.
+     - ``make elab``
+   * - 27
+     - A sense packet that starts in the cycle after the packet that completes its slot sees the slot still collecting, and is added into the finished bins.
+     - serious
+     - The end of a packet in flight closes a slot whose next end completes it.
+     - soft unit test ``extra sense``
+   * - 28
+     - A context's generation comes round after 16 allocations, so a valley search can inherit the running minimum and base of an older job of the same context.
+     - serious
+     - An allocation clears the tracker's entry for its context.
+     - valley unit test ``generation wrap``
+   * - 29
+     - The soft path and the policy each read ``SOFT_CFG.senses``, so a write between the grant and the die step leaves a slot waiting for senses that never come.
+     - serious
+     - The GRANT event carries the sense count of its slots, and the policy builds the die step from it.
+     - soft unit test check on every GRANT, policy unit tests (the die step takes the GRANT's count)
+   * - 30
+     - A release or refinement timeout in the first cycles of the estimate stage still writes the LLR table, and a wrong-length packet of a released slot raises a sense error naming the slot's next owner.
+     - minor
+     - The table write starts only if the job still holds its slots, and a length error needs the slot's current generation.
+     - soft unit tests ``release in every phase`` and ``refine timeout and error`` for the table write. The length-error case has no directed test yet
 
 Notes that changed no part of the plan:
 

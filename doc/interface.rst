@@ -392,7 +392,9 @@ Soft-sense data and LLRs
    * - [84:37]
      - buffer address
 
-Each ``m_llr`` beat carries 64 four-bit LLRs, and a packet is one codeword.
+Each ``m_llr`` beat carries 64 four-bit LLRs, and a packet is one codeword. TUSER is the same on every beat of a packet, and its bits [95:85] are zero.
+
+In builds with the soft path, ``s_sense_tready`` is high whenever the block is out of reset, so a beat is taken in every cycle in which it is offered, the first cycle after reset included. The slot, slot generation, step and sense index of a packet are taken from its first beat.
 
 History cache
 -------------
@@ -408,13 +410,13 @@ An erase invalidates the ways of that block in its four zone sets and then steps
 Valley search
 -------------
 
-A job whose codewords still fail after its table steps (or as many as ``STEP_BUDGET`` allows) enters valley search, with ``VALLEY_CFG.enable`` set. The search moves one scalar shift ``t`` along the direction of the job's page type. Level ``L`` of the page type reads at ``base_L + round(t * w_L)``, where ``w_L`` is the level's valley weight from the level map and ``base`` is the offsets of the step with the lowest metric so far. The metric of a step is the sum of initial syndrome weights over the job's fixed codeword set (every codeword of the mask that failed its first read, including those that passed since, which are decoded syndrome-only).
+A job whose codewords still fail after its table steps (or as many as ``STEP_BUDGET`` allows) enters valley search, with ``VALLEY_CFG.enable`` set. The search moves one scalar shift ``t`` along the direction of the job's page type. Level ``L`` of the page type reads at ``base_L + round(t * w_L)``, where ``w_L`` is the level's valley weight from the level map and ``base`` is the offsets of the step with the lowest metric so far. The metric of a step is the sum of initial syndrome weights over the job's fixed codeword set (every codeword of the mask that failed its first read, including those that passed since, which are decoded syndrome-only). A codeword that passed at the job's first read is not decoded again.
 
 The search point ``t = 0`` is the base step itself, whose metric is known. Probes sit at whole multiples of the spacing ``s`` (``VALLEY_CFG.spacing``, 0 taken as 1). The disparity of a step is the sum over the fixed codeword set of the ones count minus ``CW_BITS / 2``. Firmware signs the weights so that a positive ``t`` lowers the ones count. The first probe goes to ``t = +s`` when the base step's disparity is positive, and to ``t = -s`` otherwise (zero counts as not positive). After each probe, the sampled point with the lowest metric (the earlier one on a tie) is the centre. While the centre lacks a sampled neighbour at ``centre - s`` or ``centre + s`` and probes remain (``VALLEY_CFG.probes``, clamped to 3 to 5), the next probe goes to the missing neighbour, the one on the side of the first probe when both are missing. The search ends when the centre has both neighbours or the probes run out.
 
 With metrics ``m-``, ``m0`` and ``m+`` at the centre ``c`` and its two neighbours, the curvature is ``m- - 2 m0 + m+``. If the centre has both neighbours and the curvature is positive, the estimate is ``t* = c + s (m- - m+) / (2 (m- - 2 m0 + m+))``, computed with 4 fraction bits and rounded to the nearest 1/16 (halves away from zero). Level ``L`` of the page type then reads at ``base_L + round(t* w_L)``, rounded to the nearest DAC step with halves away from zero. Otherwise (a missing neighbour, or a curvature of zero or less) the fit is degenerate and the estimate is the offsets of the step with the lowest metric of the whole job so far, table steps and probes included (the earliest on a tie). Each level of the estimate is clamped to its legal range, which sets the completion's clamp bit. Levels of other page types are not read and keep the base's values.
 
-The block then reads at the estimate, unless the estimate equals the offsets of a step already read, in which case the valley stage ends without that read. A pass at the estimate completes OK with method 3 (valley) and updates the cache with the estimate's offsets. A codeword that passes at a probe is decoded syndrome-only from then on, and a job whose last failing codeword passes at a probe completes OK with method 3 and the probe's offsets. Otherwise the job goes on to soft read where built, then to XOR recovery where built, and else completes UNCORRECTABLE. Step and time budgets cover the whole ladder: a job whose time budget runs out completes DEADLINE in any stage.
+Probes are clamped to the legal range like the estimate. The block then reads at the estimate, unless the estimate equals, on the page type's levels, the offsets of the base step, of a probe or of the step with the lowest metric so far, in which case the valley stage ends without that read. (A table step that is none of these is not compared, because the tracker keeps only the search's own steps.) ``VALLEY_CFG`` is read once per search, when it starts. A pass at the estimate completes OK with method 3 (valley) and updates the cache with the estimate's offsets. A codeword that passes at a probe is decoded syndrome-only from then on, and a job whose last failing codeword passes at a probe completes OK with method 3 and the probe's offsets. Otherwise the job goes on to soft read where built, then to XOR recovery where built, and else completes UNCORRECTABLE. Step and time budgets cover the whole ladder: a job whose time budget runs out completes DEADLINE in any stage.
 
 Soft read
 ---------
@@ -425,21 +427,118 @@ Bin ``b`` of a cell is the number of its senses that read one. When every sense 
 
 A packet whose slot generation is not the slot's current one, or whose slot is free, is consumed and dropped, and ``STALE_SENSE`` counts. A packet of the wrong length (TLAST early or late) marks the slot failed, raises a sense-error event, and the codeword counts as failed for the soft step.
 
-After a trusted soft pass of every failing codeword, and with ``SOFT_CFG.refine`` set, the block reads each decoded codeword back over ``m_axi``, counts per bin the cells ``n_b`` and the decoded ones ``k_b``, and blends an estimate into the LLR table of the job's bank as described in the soft path's description below. The job completes once refinement has finished, or after ``SOFT_CFG.refine_timeout`` µs, when refinement is dropped. A failed, aborted or timed-out job frees its slots at once and steps their generations.
+After a trusted soft pass of every failing codeword, and with ``SOFT_CFG.refine`` set, the block reads each decoded codeword back over ``m_axi``, counts per bin the cells ``n_b`` and the decoded ones ``k_b``, and blends an estimate into the LLR table of the job's bank as described under Refinement below. The job completes once refinement has finished, or after ``SOFT_CFG.refine_timeout`` µs, when refinement is dropped. A failed, aborted or timed-out job frees its slots at once and steps their generations.
+
+Slots
+~~~~~
+
+The block has 8 slots, each with a 4-bit generation that is 0 after reset. A job waits in a list with room for every context until enough slots are free, and the oldest job is served first, so a later job never overtakes a waiting one. Its codewords take the lowest-numbered free slots in codeword order. The number of senses is ``SOFT_CFG.senses`` when the slots are granted (0 taken as 1, above 5 as 5), and the policy must use the same value for the die step. A slot's generation steps whenever the slot is freed: on RELEASE, at the end of refinement and at a refinement timeout.
+
+Sense packets
+~~~~~~~~~~~~~
+
+A packet is taken when its slot is granted, its slot generation matches and the slot still waits for senses. Any other packet is dropped and counted in ``STALE_SENSE``, including a packet for a slot that already has all its senses. Sense index 0 writes the slot's bins and every later sense adds to them. A slot has all its senses after ``SOFT_CFG.senses`` packets, whatever their sense indices.
+
+A packet of the wrong length counts once in ``BAD_SENSE``, raises the sense-error interrupt and event, and marks the slot failed. It still counts as one of the slot's senses. A short packet has written its beats, and the beats of a long packet past the last line are dropped. Neither matters, because a failed slot is not read out.
+
+Readout
+~~~~~~~
+
+The READOUT event is raised when the last slot of the job has all its senses. Its deadline is that slot's decode deadline, and ``sfev_failed`` marks the codewords whose slot got a packet of the wrong length. Slots that did not fail are read out one codeword after another, round robin among the slots that are ready, at one beat per cycle while ``m_llr`` is ready. The LLR table entries of bins 6 and 7 are never used.
+
+A RELEASE frees the job's slots and steps their generations at once. A codeword whose readout has started still leaves complete with its TLAST, because beats on ``m_llr`` cannot be withdrawn, and its slot is free again once its last line is read. The decoder result of such a packet carries the old generation and is dropped as stale.
+
+Refinement
+~~~~~~~~~~
+
+A REFINE starts the job's refinement timer and queues the job for the refinement engine, which serves one job at a time. The codewords refined are those set in ``sreq_pass`` whose slot did not fail, provided ``SOFT_CFG.refine`` was set when the REFINE arrived. A job without such a codeword frees its slots and raises RELEASED without a read.
+
+Each refined codeword is read back from its buffer address, ``sreq_buf + i * CW_BITS / 8`` for codeword ``i``, in INCR bursts of 32-byte beats. A burst ends at the end of the codeword or at the next 4 KiB boundary, whichever comes first, so buffer addresses must be 32-byte aligned. Beat ``j`` carries cells ``256j`` to ``256j + 255`` with cell ``i`` in bit ``i mod 256``, a one meaning that the cell decoded as one.
+
+For each bin ``b``, ``n_b`` counts the cells of all refined codewords of the job that lie in the bin, and ``k_b`` those of them that decoded as one. The block uses a base-2 logarithm with 8 fraction bits, ``L(x) = 256 e + T(f)``, where ``e`` is the position of the leading one of ``x``, ``f`` the six bits below it (zeros below bit 0) and ``T(f) = round(256 log2(1 + f / 64))``. The estimate of bin ``b`` is
+
+``est_b = clamp(floor((L(n_b - k_b + 1) - L(k_b + 1) + 128) / 256), -8, 7)``
+
+which approximates ``round(log2(n_b - k_b + 1) - log2(k_b + 1))``, one LLR unit being one bit of ``log2(P(0) / P(1))``. The entry of the job's bank and page type for bin ``b`` becomes ``floor((old_b + est_b + 1) / 2)``, and bins with ``n_b = 0`` keep their entry. The slots are then freed and RELEASED is raised.
+
+An AXI error response ends the refinement without a table write. The bursts still in flight are drained, the slots freed and RELEASED raised.
+
+A job is dropped at the first microsecond tick at which more than ``SOFT_CFG.refine_timeout`` µs have passed since its REFINE. Its slots are freed, ``REFINE_TIMEOUT`` counts, the refinement-timeout interrupt is raised and RELEASED follows. Bursts in flight drain, and the table is not written, unless its write of the eight bins had already begun, in which case that write completes. A RELEASE during refinement drops it in the same way, without RELEASED.
+
+The engine counts one read beat every five cycles, so a full-size codeword takes about 720 cycles to read back.
 
 XOR recovery
 ------------
 
 A job whose codewords still fail after soft read (or after valley search without the soft path) is rebuilt from its die stripe, when its die is in a stripe group. The stripe of die ``d`` is the group ``DIE_GROUP[d]`` and its member list. Every other member die of the group is read as a member job: same plane, block, wordline and page type, the job's failing codewords, background priority, and a buffer in the scratch region at ``XOR_SCRATCH + m * 4 * CW_BITS / 8`` for member context ``256 + m``. Member jobs run the normal ladder without soft read and XOR recovery and never appear on ``m_cpl``. The member list of a group includes the parity die, which the FTL writes so that the XOR of every member's codewords is zero.
 
-Two stripes run at once, each over its own engine. The job's buffer is rebuilt over ``m_axi``: the first member to complete is copied into the job's buffer, every later member is read, XORed with the buffer and written back. Bursts never cross a 4 KiB boundary. A range of the buffer is not read again before the write response of its last write. The job completes OK with method 5 once every member is in. A member that does not complete OK, an AXI error response, an abort or a deadline stops new bursts and aborts the remaining members. The job then completes UNCORRECTABLE, BUS_ERROR, ABORTED or DEADLINE only after every AXI response and every member completion has returned. A die with no stripe group (``DIE_GROUP`` valid clear) or a group with fewer than two members completes UNCORRECTABLE without XOR.
+Two stripes run at once, each over its own engine. The job's buffer is rebuilt over ``m_axi``: the first member to complete is copied into the job's buffer, every later member is read, XORed with the buffer and written back. Bursts never cross a 4 KiB boundary. A range of the buffer is not read again before the write response of its last write. The job completes OK with method 5 once every member is in. A member that does not complete OK, an AXI error response, an abort or a deadline stops new bursts and aborts the remaining members. The job then completes UNCORRECTABLE, BUS_ERROR, ABORTED or DEADLINE only after every AXI response and every member completion has returned. A die with no stripe group (``DIE_GROUP`` valid clear) or a group with fewer than two members completes UNCORRECTABLE without member reads.
 
 ``m_axi`` uses ID bit 3 to name the requester (0 soft refinement, 1 XOR). Every burst is INCR with 32-byte beats (``awsize`` and ``arsize`` 5) and full strobes.
+
+Stripe members
+~~~~~~~~~~~~~~
+
+The members of a job are the valid entries of its group in the job's bank whose die differs from the job's die. The stripe is checked once an engine has taken the job, so the completion's method is 5 in every case below. The job completes UNCORRECTABLE without a member read or an AXI transfer when any of these holds:
+
+* ``DIE_GROUP`` of the job's die is not valid;
+* the group has fewer than two valid members, or no member on another die;
+* a valid member names a die at or above ``DIE_COUNT``, because the job unit would drop its read;
+* the job's buffer address is not a multiple of 32, because the rebuilt beats are written with full strobes;
+* the failing codeword mask is empty.
+
+The block keeps its own copy of both banks of ``DIE_GROUP`` and of the member lists, taken from the table writes. A member read is an ``s_req`` word of kind read with tag ``m`` (bits [7:0] of the member context), the host bit clear, the job's plane, block, wordline, page type and failing codewords, a time budget of 0 (so ``TIME_BUDGET`` applies) and the scratch buffer of its context.
+
+The 16 member contexts are shared by both engines and taken lowest free first. A context stays with its stripe until its completion has returned and, on success, until its scratch data has been read back over ``m_axi``, because the next member job of that context overwrites the same scratch buffer. A stripe that needs more contexts than are free waits for them. A member whose completion carries any status other than OK counts as failed.
+
+Bursts
+~~~~~~
+
+Members are taken in the order their completions return. For each failing codeword in ascending order, the job's buffer is cut at every 512-byte boundary of its own address, so a burst has at most 16 beats and never crosses 4 KiB. The scratch read of a piece is split once more at a 4 KiB boundary of the scratch address. The first member's pieces are read from scratch and written to the buffer. Every later piece reads scratch, then the buffer, and writes the XOR back. The buffer read of a piece waits for the write response of the same piece of the previous member.
+
+Every XOR burst carries ID 8 and every refinement burst ID 0. The block relies on the AXI4 rule that responses of one ID return in issue order. An error response (SLVERR or DECERR) on any read beat or on a write response stops the stripe with BUS_ERROR. Each failing burst counts once in the AXI error counter, and each job stopped by a bus error raises one bus-error event.
+
+Stops and answers
+~~~~~~~~~~~~~~~~~
+
+The first cause of a stop decides the status: the status carried by an ABORT request, BUS_ERROR for an AXI error response, or UNCORRECTABLE for a failed member or an unusable group. After a stop no AXI burst starts and no member read is sent. A burst whose address was already sent is finished, and each member whose completion is still out gets one abort request. The block holds ``xcpl_ready`` low for a member context while an abort of that context is offered on ``mreq``, so an abort never names a context that has just been freed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - events on ``xev``
+   * - job granted an engine
+     - GRANT, then DONE when the stripe has ended
+   * - ABORT of a job in the wait list
+     - DONE with the ABORT's status, at once and without GRANT
+   * - ABORT of a job in an engine
+     - DONE with the ABORT's status after every member completion and AXI response
+   * - ABORT that finds no job (it raced the job's DONE)
+     - a second DONE with the ABORT's status, which the policy drops
+   * - ABORT after the engine has raised its DONE
+     - none, the DONE keeps its status
+
+``xev_pass`` carries the failing codewords on DONE OK and zero otherwise. The XOR recoveries counter counts each stripe that passes the checks of its members and starts its member reads.
+
+Shared AXI master
+~~~~~~~~~~~~~~~~~
+
+``m_axi`` is shared by refinement read-back (client 0) and XOR recovery (client 1). The master arbitrates AR and AW round robin between the clients and sends W beats in the order of the AW grants. As AXI4 allows, the first W beat of a burst can be accepted by the memory before the burst's AW, so a memory model must hold early W beats until their address arrives or keep ``m_axi_wready`` low until then. R and B are returned to the client named by bit 3 of their ID. Every channel passes through a register stage in each direction. No ready is raised during reset, and no valid is raised in the cycle after a reset cycle.
+
+The codeword size must be a multiple of 256 bits and at least 4,096 bits, and ``CTX_COUNT`` a multiple of 16 and at least 32.
 
 Health monitor
 --------------
 
 On every completion of a host job, the block is flagged for refresh when the job's read count is at or above the bank's depth threshold (0 disables it), or when the job hit with a lookup confidence at or below the confidence threshold and needed more than its first read. A filter of the 8 most recently flagged blocks drops repeats. A flag and every error event go into a 64-entry event queue, which firmware reads through ``EVENT_LO`` and ``EVENT_HI``.
+
+The rules are applied as follows.
+
+* Every completion handshake on ``m_cpl`` is seen, whatever its status. Background jobs are never flagged, but their error events are queued.
+* The thresholds are those of the health table in the bank the job bound to at intake. Both thresholds read as 0 after reset until firmware loads the table.
+* "Needed more than its first read" means a read count above 1. The confidence is the one read at lookup, and a miss never meets the confidence rule.
+* The filter is keyed on die and block. A flag enters the filter and pushes the oldest entry out. A repeat raises no event and is not counted.
 
 .. list-table::
    :header-rows: 1
@@ -459,7 +558,39 @@ On every completion of a host job, the block is flagged for refresh when the job
    * - [45:38]
      - read count
 
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - raised by
+     - die, block, context
+     - status, read count
+   * - 1, 2, 3, 6, 7, 8
+     - a completion (flag, status OP_TIMEOUT, status OP_ERROR, clamp bit, untrusted bit, status UNCORRECTABLE)
+     - the job's
+     - the completion's
+   * - 4
+     - a status dropped for its check byte
+     - 0, 0, 511
+     - 0, 0
+   * - 5
+     - a cache parity error at lookup or update
+     - 0, 0, 511
+     - 0, 0
+   * - 9
+     - a soft-sense packet of the wrong length
+     - the job's
+     - 0, 0
+   * - 10
+     - an AXI error response during XOR recovery
+     - the job's
+     - 0, 0
+
+A corrupt status and a parity error carry no die, because neither source can name one it trusts. A completion with status BUS_ERROR raises no event of its own, because its bus error was queued when the response arrived. Bits [63:46] are zero.
+
 Events of one completion enter in code order. A push to a full queue is dropped, ``EVENT_STATUS.overflow`` is set and stays set until written, and the overflow interrupt is raised.
+
+The queue takes one event per cycle. Events wait for it in staging buffers: completion records in a buffer with one entry per context, up to 63 parity and 63 corrupt-status events, and 8 sense and 8 bus errors. An event lost because its staging buffer is full is treated as an overflow. Sources are served round-robin, so events of different sources may enter in another order than they were raised. ``COUNTER 19`` counts each cycle in which an event was lost, and ``COUNTER 20`` counts every flag that passed the filter, whether or not its event found room.
 
 Erase notify (``s_erase``)
 --------------------------
@@ -575,12 +706,12 @@ All registers are 32 bits wide at the byte offsets below. Accesses take no wait 
      - IRQ_STATUS
      - W1C
      - 0
-     - interrupt bits below
+     - [11:0] interrupt bits below
    * - 0x044
      - IRQ_ENABLE
      - RW
      - 0
-     - interrupt bits below
+     - [11:0] interrupt bits below
    * - 0x048
      - DIE_CMD
      - WO
@@ -605,7 +736,7 @@ All registers are 32 bits wide at the byte offsets below. Accesses take no wait 
      - XOR_SCRATCH_LO
      - RW
      - 0
-     - [31:0] scratch region byte address, low bits (bits [4:0] read as zero)
+     - [31:5] scratch region byte address, bits [31:5] (bits [4:0] read as zero)
    * - 0x05C
      - XOR_SCRATCH_HI
      - RW
@@ -625,14 +756,16 @@ All registers are 32 bits wide at the byte offsets below. Accesses take no wait 
      - EVENT_HI
      - RO, read pops
      - 0
-     - bits [63:32] of the oldest event. The read removes the event
+     - bits [63:32] of the oldest event, 0 when the queue is empty. The read removes the event
    * - 0x080 + 4n
      - COUNTER n
      - RO, write clears
      - 0
-     - 32-bit saturating event counters
+     - 32-bit saturating event counters, n 0 to 23
 
 ``irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set.
+
+``SOFT_CFG`` and ``VALLEY_CFG`` read back as written. The units see the senses and the probes clamped to their ranges and a spacing of 0 as 1. These registers and ``XOR_SCRATCH`` stay readable and writable in builds without the soft path or XOR. A write to ``EVENT_STATUS`` is accepted, and a one in bit 16 clears the overflow flag unless an event is lost in the same cycle. Firmware reads ``EVENT_LO`` before ``EVENT_HI``, because the read of ``EVENT_HI`` removes the event. A read of ``EVENT_HI`` with the queue empty returns 0 and removes nothing.
 
 .. list-table::
    :header-rows: 1
@@ -726,12 +859,14 @@ A write gets PSLVERR and has no effect in these cases:
 * a commit while the shadow bank still has bound jobs;
 * a ``DIE_CMD`` with command 0 or a die at or above ``DIE_COUNT``.
 
-A read of an unmapped or unaligned offset gets PSLVERR and reads 0. Reads of the table window and of ``DIE_CMD`` return 0 without an error. An event that arrives in the same cycle as a write that clears its interrupt bit or its counter is kept.
+A read of an unmapped or unaligned offset gets PSLVERR and reads 0. The offsets 0x060 to 0x06C, 0x07C and 0x0E0 to 0x3FFC are unmapped. The table window takes writes at every aligned offset from 0x4000 to 0x5FFF, and a write to an offset that no table uses is accepted and has no effect. Reads of the table window and of ``DIE_CMD`` return 0 without an error. An event that arrives in the same cycle as a write that clears its interrupt bit or its counter is kept.
 
 Table banks
 -----------
 
 The tables exist in two banks. A job binds at intake to the active bank and uses it to the end. Firmware writes the shadow bank through the table window and then commits, which makes the shadow bank active for new jobs. The old bank becomes the shadow bank and can be written once its count of bound jobs reaches zero (``BANK.shadow_busy`` clear). Scalar registers take effect at the next decision that reads them. Tables are write-only and read back as 0.
+
+Every unit that reads a table keeps its own copy of both banks and takes each write from a broadcast in the cycle after the APB access. A write therefore lands before a commit written in the next access can make its bank active.
 
 .. list-table::
    :header-rows: 1

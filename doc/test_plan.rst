@@ -170,15 +170,22 @@ Firmware tables of the measurement runs
 ---------------------------------------
 
 The measurement runs load one retry table for every page type, a valley direction and a
-soft-sense table. A table step or a valley estimate is a scalar shift ``t`` (the offset
-of level 14), and level ``L`` reads at ``round(t * w(L) / 32)``, rounding halves away
-from zero.
+soft-sense table. A table step is a scalar shift ``t`` (the offset of level 14), and
+level ``L`` reads at ``round(t * w(L) / 32)``, rounding halves away from zero.
+
+The valley direction is the same team direction in the 4-bit valley weights of the level
+map, ``-round(7 w(L) / 32)``. The weights are negative, so a positive valley shift moves
+every level down and lowers the ones count of the LSB page, as the interface
+specification asks of firmware. A valley shift of one moves level 14 by 7 steps, about
+the distance between two table steps.
 
 ================= =================================================================
 table             values
 ================= =================================================================
 weights ``w(L)``  0, 3, 6, 8, 10, 12, 14, 17, 19, 21, 23, 25, 28, 30, 32
+valley weights    0, -1, -1, -2, -2, -3, -3, -4, -4, -5, -5, -5, -6, -7, -7
 retry steps       ``t`` = -8, -14, -20, -27, -34, -41, -48, -56
+valley search     5 probes, spacing 1 (``VALLEY_CFG`` = 0x115)
 sense deltas      -12, -6, 0, +6, +12 steps (bins 0 to 5)
 step budget       8
 ================= =================================================================
@@ -208,7 +215,13 @@ Measuring the targets
 ---------------------
 
 Every measurement run uses channel seed 1, the tables above, a trust threshold above any
-correct decode in the run, and no faults. A miscorrection counts as a failure.
+correct decode in the run, and no faults. A miscorrection counts as a failure in every
+figure. The harness knows the written data, so it marks a hard pass as a miscorrection
+when the decoder model converged onto another codeword, and the figures drop that
+codeword from the completion's pass mask.
+
+Each figure has a long run in ``make measure`` and a short run of the same code in
+``make test``. The short run holds its smaller sample to the same target.
 
 Latency
 ~~~~~~~
@@ -236,6 +249,12 @@ a table step or in the valley search, before any soft read or XOR recovery. The 
 collects at least 700 failing codewords at each setting, and at least 99.5% of them must
 be recovered at every setting.
 
+The run uses the build without soft read and XOR recovery, where the ladder ends after
+the valley search, so every codeword in a completion's pass mask passed in a hard step.
+The long run is ``recovery`` and the short run ``recovery_short``, which reads 16 zones at
+``r`` = 5. The ``table_recovery`` run reports the same figure in the same build with the
+valley search turned off, for information.
+
 The settings were chosen with the models alone. ``make harness-tests`` checks that most
 codewords fail at default offsets at each setting and that at least 99.5% of the failing
 ones decode at their minimum-error offsets (all of them did in our runs). At ``r`` = 5
@@ -245,14 +264,24 @@ Warm cache
 ~~~~~~~~~~
 
 A zone is warmed by one read of each of the four page types at one wordline of the zone,
-run after the block reaches its retention setting. Each warming read must complete
-successfully, which writes that page type's offsets into the entry. The measured reads
-then go to other wordlines of warmed zones, with random page types, one codeword each
-(4 KiB host reads), and only after every warming read of the zone has completed. A read
-succeeds on the first read when its codeword passes, trusted, at the cached offsets.
-At least 90% must, at each of ``r`` = 1, 3 and 5, with at least 500 measured reads per
-setting and fewer warmed zones than cache entries. The harness also reports the same
-figure for four-codeword reads, which is not held to the target.
+run after the block reaches its retention setting. A zone counts as recovered when at
+least one of its warming reads completed OK, trusted, after more than its first read,
+which wrote that page type's offsets into the entry. A warming read that passes at the
+defaults writes nothing.
+
+The measured reads go to other wordlines of every recovered zone, only after every
+warming read of the zone has completed, with random page types. Every other read takes
+one codeword (a 4 KiB host read) and the others all four. Every measured read counts,
+whatever its page type and whether it hits or misses. A read decodes on the first read
+when it completes OK at its first step, trusted and without a miscorrection. At least 90%
+of the measured reads must, at each of ``r`` = 1, 3 and 5, with at least 500 measured
+reads per setting and fewer recovered zones than cache entries. The harness also reports
+the one-codeword and four-codeword figures apart.
+
+The run loads the measurement firmware with the valley search on and uses the build
+without soft read and XOR recovery, which never take part in a first read. The long run
+``warm_cache`` recovers 64 zones per setting and reads each 16 times. The short run
+``warm_cache_short`` uses 6 zones and 12 reads per zone.
 
 The per-wordline variation means that offsets learned on one wordline do not always fit
 its neighbours. ``make harness-tests`` checks on the models alone that the offsets which
@@ -264,17 +293,71 @@ Valley accuracy
 The valley search is one-dimensional, so it is judged level by level. Each level of the
 job's page type in each completed valley search is one case. The estimate of a level is
 the offset at which the search's final read sensed it, taken from the SET_OFFSETS that
-preceded that read. The case is accurate when the estimate is within 2 steps of the
-level's minimum-error offset at the job's die, block and wordline. At least 95% of cases
-must be accurate.
+preceded that read. The harness tracks every level of every die from the SET_OFFSETS it
+decodes, and reads the die's levels when the READ of the final step arrives. When the
+estimate equals the offsets of a step already read, the block skips the final read, and
+the estimate is the offsets of that earlier read. The case is accurate when the estimate
+is within 2 steps of the level's minimum-error offset (see "Minimum-error offsets" above)
+at the job's die, block and wordline. At least 95% of cases must be accurate.
 
 The cases come from every valley search of the recovery run and from a valley run, which
 loads a retry table of the single step ``t`` = -14 (step budget 1) at ``r`` = 3 and 5, so
 that most failing reads reach the search. The two runs together hold at least 400
-searches. ``make harness-tests`` checks on the models alone that the best shift along the
+searches. Both run in the build without soft read and XOR recovery. The long run is
+``valley_accuracy`` (512 recovery reads and 256 valley-run reads per setting) and the
+short run ``valley_accuracy_short`` (12 valley-run reads per setting, at least 12
+searches). ``make harness-tests`` checks on the models alone that the best shift along the
 team direction, found from the exact page error rate, puts at least 95% of levels within
 2 steps of their minima at each setting, so the one-dimensional search can meet the
 target (every level did in our runs).
+
+Valley tracker unit test
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit testbench drives ``rrm_valley`` on its own, with and without the XOR member
+contexts, and compares every proposal with a double-precision model of the rule in the
+interface section "Valley search". The model keeps every record of a job in plain lists
+and takes its vertex as ``t* = c + s (m- - m+) / (2 (m- - 2 m0 + m+))`` in doubles. It
+rounds ``16 t*`` and then each level with halves away from zero, and clamps the level to
+its legal range.
+
+Every proposal must match the model in generation, kind, fallback and clamp flags and in
+all 15 offsets. A fitted estimate must also lie close to the unrounded vertex. For every
+level of the page type that is not clamped:
+
+.. code-block:: none
+
+   | offset_L - (base_L + t* w_L) | <= 1/2 + |w_L| / 32
+
+The first term is the rounding of the level to a whole DAC step and the second the
+rounding of ``t*`` to 1/16.
+
+The model counts every step the job has read as already read, table steps included, so
+an estimate that equals an earlier table step other than the base must be answered NONE.
+
+The stimulus covers the following cases:
+
+* the running minimum over table steps, ties going to the earliest step;
+* a positive, a zero and a negative base disparity;
+* minima at and beyond the end of the sampled range, so that extension probes follow;
+* ``VALLEY_CFG.probes`` from 0 to 7 and ``spacing`` from 0 to 15;
+* flat metrics (curvature zero) and minima at a range end when the probes run out;
+* narrow legal ranges that clamp probes and estimates at both ends;
+* up to 272 jobs interleaved one record per cycle, with random and long ``vprop_ready``
+  low periods (200 to 3,000 cycles);
+* a new generation on a context while its proposal is still pending;
+* a PROBE record with no search in progress, which is answered NONE;
+* a reset in the middle of traffic and a START in the first cycle after it.
+
+The centre of a fit is the lowest sampled metric, so its curvature is never negative. The
+concave case therefore shows up only as a zero curvature.
+
+Like the policy, the stimulus never has more requests open than there are contexts,
+counting the PROBE records that a job still owes. The tracker takes ``VALLEY_CFG`` two
+cycles after the START record arrives, and the testbench delays the configuration ports
+by the same amount. The test ends with coverage checks on fits, fallbacks, clamps, both
+first-probe sides, extension probes, searches of 3, 4 and 5 probes, answers to replaced
+generations and long output stalls.
 
 Soft path
 ~~~~~~~~~
@@ -294,9 +377,10 @@ buffer before the deadline plus 2 µs. This test waits for the soft path.
 LLR quantization bound
 ~~~~~~~~~~~~~~~~~~~~~~
 
-An LLR table entry is 4-bit two's complement, one step being one nat, and firmware
-programs values in -7 to 7. The exact LLR of bin ``b`` (the number of senses that read
-one) is ``ln(P(bit 0, bin b) / P(bit 1, bin b))``, computed in double precision from the
+An LLR table entry is 4-bit two's complement, one step being one bit of
+``log2(P(0) / P(1))`` as the interface specification fixes it, and firmware programs
+values in -7 to 7. The exact LLR of bin ``b`` (the number of senses that read one) is
+``log2(P(bit 0, bin b) / P(bit 1, bin b))``, computed in double precision from the
 Gaussians for the job's address, the soft step's offsets and the sense deltas. Bins 6
 and 7 do not occur with five senses and are programmed 0.
 
@@ -306,7 +390,144 @@ and 7 do not occur with five senses and are programmed 0.
   the harness from the senses it sent.
 * After a trusted soft pass, a refined entry of a bin holding at least 256 cells of each
   decoded bit value must lie between the previous entry and the job's clipped exact LLR,
-  widened by one step on each side. Other entries must not change.
+  widened by one step on each side. An entry of a bin with fewer cells must equal the
+  specification's blend of its previous value with the estimate from the cell counts,
+  which the harness computes in double precision and allows to round either way within
+  0.02 of a half. An entry of an empty bin must not change.
+
+Soft path
+---------
+
+The harness models of the soft path sit behind ``s_sense``, ``m_llr`` and ``s_sdec``.
+The harness codeword (4,608 bits in the fast tests) is shorter than the block's, so cell
+``i`` of a block codeword is harness cell ``i mod 4608`` and the data repeats to fill it.
+
+* The sequencer model answers each soft DATA_OUT with one ``s_sense`` packet of
+  ``CW_BITS / 256`` beats, read from the channel model at the die's offsets plus the sense
+  delta that the preceding SENSE carried, with the nonce shared by every SENSE of the soft
+  step. The DATA_OUT's status follows the packet's last beat. The model idles ``s_sense``
+  at random between beats, and on request sends a copy of a packet with an old slot
+  generation or a packet that ends early or late.
+* The harness counts the bin of every cell from the packets the block accepted. Every
+  LLR on ``m_llr`` must equal the table entry of its bin, and every packet must carry the
+  job's context, generation and soft step, a codeword of the failing set, the codeword's
+  buffer address, and a deadline 0 to 2 µs after the slot's last packet plus
+  ``DEC_DEADLINE``.
+* The soft decoder model decodes the first 4,608 LLRs with the harness code, writes the
+  codeword's data to the buffer model when it passes, and reports on ``s_sdec`` before the
+  deadline of the packet, never after it.
+* A job enters the soft read only after the reference model's hard ladder has ended
+  UNCORRECTABLE. Its SENSEs must read at the offsets of its last hard READ with the sense
+  deltas of its bank, in order, and each failing codeword must hold one slot that no other
+  live job holds. A slot taken again must carry a new generation.
+
+The refined LLR tables are write-only, so the harness sees them through the LLRs of a
+later soft read. After a trusted soft pass each refined entry may take any value within
+the bound of the LLR quantization bound above, and the first readout that shows it fixes
+it for later checks. Entries are not fixed while a refinement of their page type may still
+be writing.
+
+The tests force hard decodes of chosen codewords to fail, so that the job reaches the
+soft read with a known failing set, and switch the valley search off unless it is under
+test. They run the microsecond at 32 cycles, so the readout of four codewords under
+``m_llr`` backpressure takes about 100 µs, and ``DEC_DEADLINE`` is set to 250 µs (900 µs
+where a test holds a job in one phase until its budget runs out).
+
+========================= ===========================================================
+test                      checks
+========================= ===========================================================
+``soft_one_cw``           recovery with 1, 2 and 4 failing codewords (also
+``soft_two_cw``           ``soft_two_cw`` and ``soft_four_cw``), OK with method 4, and a
+                          read-back of every decoded codeword for refinement
+``soft_slots``            10 jobs asking for more than 8 slots while ``m_cpl`` is held not
+                          ready, no completion passes the held port
+``soft_op_timeout``       a SENSE or soft DATA_OUT that times out ends the job OP_TIMEOUT,
+                          and the next soft job gets slots
+``soft_bad_packets``      stale packets are dropped and counted, a packet of the wrong
+                          length fails its codeword, raises the sense-error interrupt
+                          and event
+``soft_late_decode``      a soft decode that reports in the last microsecond before its
+                          deadline
+``soft_missed_deadline``  a soft decode that never reports: no completion and no XOR
+                          access to the buffer before the deadline plus 2 µs, then an XOR
+                          rebuild checked byte for byte
+``soft_abort_*``          abort while the job waits for slots, senses, is read out and
+                          refines (``wait``, ``sense``, ``readout``, ``refine``)
+``soft_deadline_*``       the same four phases ended by the time budget
+``soft_backpressure``     random gaps on ``s_sense`` and ``s_sdec``, ``m_llr`` ready 30% of
+                          cycles
+``soft_reset``            reset during LLR readout, an APB access in the first cycle
+                          after it, then a soft recovery
+``soft_ingress``          the ingress rate target with 8 single-codeword jobs in flight and
+                          refinement off, 40 jobs in ``make test`` and 400 in
+                          ``make measure`` (``soft_ingress_full``)
+``llr_bound``             the quantization bound for a table computed at a reference
+                          address, and the refined entries seen by a second soft read
+========================= ===========================================================
+
+XOR recovery
+------------
+
+The buffer model on ``m_axi`` is an AXI4 slave over a sparse memory that reads as
+garbage until written. Each ready is low on 30% of cycles by default and responses wait a
+random time. A write reaches memory only with its response, and a read takes its data
+when its beats are sent, so reads are served ahead of earlier writes whose response has
+not yet been sent. The model flags a burst that is not INCR with 32-byte beats, a burst
+across a 4 KiB boundary, partial strobes, a wrong WLAST, a payload that changes before its
+handshake, and a read of a range whose last write has no response yet. It returns SLVERR
+or DECERR for bursts in a chosen address range.
+
+Firmware loads stripe groups, and the harness writes each stripe's last die as parity, so
+its data is the XOR of the other members' data. A member context's ops are checked
+against the stripe of a job in recovery, and its hard decodes write the member's data
+into the scratch region. When a job completes OK with method 5, every rebuilt codeword in
+its buffer must equal the written data byte for byte. No job of a stripe may complete
+while a member still holds its die or has a decode open.
+
+=================== ===================================================================
+test                checks
+=================== ===================================================================
+``xor_rebuild``     four stripes over buffers of garbage, one and four codewords rebuilt
+``xor_slverr``      SLVERR on a write in mid-stripe ends the job BUS_ERROR, and the next
+                    stripe on that engine rebuilds correctly (``xor_decerr``: DECERR on
+                    a read)
+``xor_engines``     six XOR jobs for two engines while ``m_cpl`` is held not ready
+``xor_abort``       abort with the members' statuses held, completion only after every
+                    member has ended (``xor_deadline``: the time budget)
+``xor_erase``       an erase notify of the stripe's block during recovery
+``xor_no_stripe``   a die without a group and a group of one end UNCORRECTABLE without
+                    member reads, a failing member ends the job UNCORRECTABLE
+``xor_reset``       reset during XOR writes, an APB access in the first cycle after it,
+                    then a rebuild
+=================== ===================================================================
+
+Health and registers
+--------------------
+
+Events are read back through ``EVENT_STATUS``, ``EVENT_LO`` and ``EVENT_HI`` and
+compared with the completions and injected faults that caused them. A cache parity error
+cannot be raised from the ports, so its interrupt and event are covered by the unit
+tests only.
+
+===================== =================================================================
+test                  checks
+===================== =================================================================
+``health_depth``      refresh at the read-count threshold, host jobs only, the filter of
+                      the 8 most recently flagged blocks, event fields and the counter
+``health_confidence`` refresh of a hit at or below the confidence threshold that needed
+                      more than its first read
+``health_overflow``   70 events into the 64-entry queue, overflow flag, interrupt and
+                      counter, the order of the popped events, clear on write
+``health_irq``        every interrupt source but the parity error set with its enable
+                      clear, then enabled and cleared one at a time
+``health_reload``     a bank commit while retries run leaves running jobs on their
+                      thresholds, a reset while retries run clears queue, interrupts and
+                      counters
+``registers_soft``    reset value and read-back of every field of every register,
+                      read-only offsets, table reads, counters 0 to 23
+``lean_ladder``       lean build: soft and XOR ports idle and not ready, the ladder ends
+                      UNCORRECTABLE after the valley search
+===================== =================================================================
 
 Cover points
 ------------
