@@ -898,6 +898,12 @@ void Env::check_access(const Op& op, Job& job) {
                     op.soft, step.mask, step.syn);
       error(text);
     }
+    // A first step comes from the lookup result, which names no slot, and the
+    // slot fields of its hard DATA_OUT are unused and so zero.
+    if (step.num == 0 && (op.slot != 0 || op.slot_gen != 0)) {
+      std::snprintf(text, sizeof(text), "ctx %d first-step DATA_OUT names slot %d gen %d", op.ctx, op.slot, op.slot_gen);
+      error(text);
+    }
   } else {
     int cw = job.codeword;
     if (op.mask != (1 << cw) || !op.soft || op.slot != step.slots[cw] || op.slot_gen != step.slot_gens[cw] ||
