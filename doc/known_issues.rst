@@ -55,4 +55,4 @@ Weaknesses
 - Member reads of XOR recovery are looked up in the cache and counted in the hit and miss counters like host reads.
 - An XOR member that times out completes the stripe UNCORRECTABLE even when the job's own deadline falls later. Member reads take ``TIME_BUDGET``, not the job's remaining time.
 - Hold at the fast corner was checked before layout only (worst slack +7.6 ps at the enable pins of the scheduler's event-queue macros). Clock skew after layout will need hold buffers there.
-- Two planted faults are waived in ``dv/mutants/waivers.tsv``, with their reasons, because no port can see them and the open equivalence checker could not prove that.
+- Planted faults that no test can see and that the proof script could not prove equivalent are waived in ``dv/mutants/waivers.tsv``, with their reasons. Nine rows of the previous table left it because the width and scheduler edits changed their lines, and nine rows were drawn across the tree in their place.

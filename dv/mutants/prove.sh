@@ -21,16 +21,26 @@ lib="$PWD/rtl/lib/rrm_fifo.v $PWD/rtl/lib/rrm_rr_arb.v $PWD/rtl/lib/rrm_skid.v"
 read_ram="read_verilog -sv -lib $PWD/rtl/lib/rrm_ram_1r1w.v"
 read_rtl="read_verilog -sv -I$PWD/rtl/include $lib $others"
 
+nomatch=$(grep -oP '^\s*wire\b.*?\K[A-Za-z_][A-Za-z0-9_]*(?=\s*(\[[^]]*\])?\s*[;=])' "$file" | sort -u |
+  while read -r name; do printf 'gold-nomatch %s\ngate-nomatch %s\n' "$name" "$name"; done)
+
 cat > "$dir/$id.eqy" <<CONFIG
 [gold]
 $read_ram
 $read_rtl $PWD/$file
 prep -top $top
+memory_map
 
 [gate]
 $read_ram
 $read_rtl $PWD/$dir/gate.v
 prep -top $top
+memory_map
+
+# The module's own wires are not cut points, so each proof sees the whole cone
+# between registers instead of a free value at every named wire.
+[match *]
+$nomatch
 
 [strategy sat]
 use sat
