@@ -412,7 +412,8 @@ class Bench {
       if (record && j < kLines) {
         for (int i = 0; i < 256; ++i) data[s][256 * j + i] = (w[i / 32] >> (i % 32)) & 1u;
       }
-      sense.push_back({w, user, j == beats - 1, &job, cw});
+      // A packet the unit must drop does not end a sense of the job.
+      sense.push_back({w, user, j == beats - 1, record ? &job : nullptr, cw});
     }
   }
 
