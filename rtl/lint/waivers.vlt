@@ -32,14 +32,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_pick.v" -match "*tbl_wr_da
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_enqueue.v" -match "*fb_in_ready*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_sched.v" -match "*ev_level*"
 
-// rrm_top: inputs and internal channels of the soft path, XOR recovery, the valley tracker and the health monitor, which are not built yet
+// rrm_top: inputs of the soft path and of the AXI master, which the build without both leaves unread
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rrm_top.v" -match "*'s_sense_t*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rrm_top.v" -match "*'m_llr_tready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rrm_top.v" -match "*'m_axi_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/rrm_top.v" -match "*'health_parity_valid'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/rrm_top.v" -match "*'vrec_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/rrm_top.v" -match "*'mreq_ready'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/rrm_top.v" -match "*'xcpl_*"
 
 // rrm_die_sched, rrm_die_pick, rrm_die_queue and rrm_die_enqueue: without XOR members there are 256 contexts, and the top context bit only travels in identities
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_sched.v" -match "*_ctx'?8?"

@@ -106,4 +106,4 @@ The commands of the team's simulator, synthesis and equivalence tools are kept i
 | die-op protocol model | no error | 3,706,276 states, no error, every cover point hit | `make model` |
 | die-op issue pipeline model | no error | 2,316,798 states, no error | `make model` |
 
-The recovery, valley and warm-cache figures were measured on the working tree shortly before the last policy changes of this landing, and the soft ingress figure likewise. They were not measured again on the final tree.
+The recovery, valley, warm-cache and soft ingress figures were measured on the working tree shortly before the last policy and soft-path changes of this landing, and were not measured again on the final tree. The full-size latency figure is from the previous landing; the short `latency` test of `make test` (at most 9 cycles) runs on every landing.
