@@ -102,7 +102,7 @@ The commands of the team's simulator, synthesis and equivalence tools are kept i
 | first-read decode rate on already-recovered zones (warm cache), every read to every recovered zone, all page types, four-codeword reads included | 90% or more | 97.8%, 97.5% and 93.4% at settings 1, 3 and 5, 1,024 reads each | `make measure` (`warm_cache`, lean build) |
 | soft sense ingress with 8 soft jobs in flight, `m_llr` drained at full rate | 95% of the 256-bit rate | 99.96% over 258,270 beats | `make measure` (`soft_ingress_full`) |
 | synthesis of the full design, ASAP7 slow corner, 3.125 ns | setup met | 643,280 cells with 812 register-file macros, met by 18.4 ps by the tool's layout estimate. With the wide nets left unbuffered the worst path misses by 414 ps in XOR recovery (see `doc/known_issues.rst`). The largest units by timing endpoints are the history cache (57,782), the scheduler (52,158), the soft path (45,603), XOR recovery (29,171) and the policy (21,587) | `make synth` |
-| planted faults (deliberate test bugs on copies of the RTL) | every fault killed, proved equivalent or waived, at most two waived | see below | `make mutants` |
+| planted faults (deliberate test bugs on copies of the RTL) | every fault killed, proved equivalent or waived, at most two waived | 38 rows: 34 killed, 3 proved equivalent, 1 waived with its reason | `make mutants` |
 | die-op protocol model | no error | 3,706,276 states, no error, every cover point hit | `make model` |
 | die-op issue pipeline model | no error | 2,316,798 states, no error | `make model` |
 
