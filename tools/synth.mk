@@ -37,7 +37,7 @@ SYNTH_LIBS := $(call ASAP7_CORNER_LIBS,SS) $(ASAP7_MACRO_LIBS)
 
 # UNITS
 # Each unit top at the parameters the top level gives it.
-SYNTH_UNITS := timebase regs jobs hcache die_sched cmd_build dec_arb policy
+SYNTH_UNITS := timebase regs jobs hcache die_sched cmd_build dec_arb policy valley soft xor axi health
 SYNTH_UNIT_OPTIONS_dec_arb := -parameter SOFT_EN=0
 
 # SCRIPT
