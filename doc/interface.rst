@@ -451,7 +451,7 @@ A RELEASE frees the job's slots and steps their generations at once. A codeword 
 Refinement
 ~~~~~~~~~~
 
-A REFINE starts the job's refinement timer and queues the job for the refinement engine, which serves one job at a time. The codewords refined are those set in ``sreq_pass`` whose slot did not fail, provided ``SOFT_CFG.refine`` was set when the REFINE arrived. A job without such a codeword frees its slots and raises RELEASED without a read.
+A REFINE starts the job's refinement timer and queues the job for the refinement engine, which serves one job at a time. Waiting jobs are served in the order of their REFINE requests, oldest first, whatever slots they hold. The codewords refined are those set in ``sreq_pass`` whose slot did not fail, provided ``SOFT_CFG.refine`` was set when the REFINE arrived. A job without such a codeword frees its slots and raises RELEASED without a read.
 
 Each refined codeword is read back from its buffer address, ``sreq_buf + i * CW_BITS / 8`` for codeword ``i``, in INCR bursts of 32-byte beats. A burst ends at the end of the codeword or at the next 4 KiB boundary, whichever comes first, so buffer addresses must be 32-byte aligned. Beat ``j`` carries cells ``256j`` to ``256j + 255`` with cell ``i`` in bit ``i mod 256``, a one meaning that the cell decoded as one.
 
@@ -465,7 +465,7 @@ An AXI error response ends the refinement without a table write. The bursts stil
 
 A job is dropped at the first microsecond tick at which more than ``SOFT_CFG.refine_timeout`` µs have passed since its REFINE. Its slots are freed, ``REFINE_TIMEOUT`` counts, the refinement-timeout interrupt is raised and RELEASED follows. Bursts in flight drain, and the table is not written, unless its write of the eight bins had already begun, in which case that write completes. A RELEASE during refinement drops it in the same way, without RELEASED.
 
-The engine counts one read beat every five cycles, so a full-size codeword takes about 720 cycles to read back.
+The engine takes one read beat per cycle and keeps ``rready`` high while any of its bursts is outstanding, issuing the next burst without waiting for the data of earlier ones. A full-size codeword (144 beats) is therefore read back in about 144 cycles plus the memory's latency, and a job of four such codewords is refined in about 620 cycles with a read latency of 20 cycles.
 
 XOR recovery
 ------------

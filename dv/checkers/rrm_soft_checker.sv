@@ -28,7 +28,22 @@ module rrm_soft_checker #(
     input wire             line_push,
     input wire             line_room,
     input wire             offer_valid,
-    input wire             offer_take
+    input wire             offer_take,
+    input wire             refine_request,
+    input wire [SLOTS-1:0] refine_hit,
+    input wire [SLOTS-1:0] refine_waiting,
+    input wire [SLOTS-1:0] refine_running,
+    input wire [SLOTS-1:0] readout_busy,
+    input wire [SLOTS-1:0] readout_start,
+    input wire [SLOTS-1:0] slot_refine_wait,
+    input wire             rf_pick_valid,
+    input wire [SLOTS-1:0] rf_pick_slots,
+    input wire             r_fire,
+    input wire             r_stop,
+    input wire             r_line_open,
+    input wire             count_valid,
+    input wire [      8:0] count_cells     [8],
+    input wire [      8:0] count_ones      [8]
 );
 
   // READY IN RESET
@@ -100,36 +115,128 @@ module rrm_soft_checker #(
   a_take_offered :
   assert property (@(posedge clk) disable iff (!rst_n) offer_take |-> offer_valid);
 
+  // REFINEMENT READ-BACK
+  // The count never stalls, so a beat that is not drained must have a line of
+  // its codeword to pair with.
+  a_beat_has_line :
+  assert property (@(posedge clk) disable iff (!rst_n) r_fire && !r_stop |-> r_line_open);
+
+  // Every counted beat spreads its 256 cells over the bins.
+  logic [11:0] beat_cells_sum;
+  logic        beat_ones_over;
+  always_comb begin
+    beat_cells_sum = '0;
+    beat_ones_over = 1'b0;
+    for (int b = 0; b < 8; b++) begin
+      beat_cells_sum = beat_cells_sum + 12'(count_cells[b]);
+      if (count_ones[b] > count_cells[b]) beat_ones_over = 1'b1;
+    end
+  end
+
+  a_beat_cells :
+  assert property (@(posedge clk) disable iff (!rst_n) count_valid |-> beat_cells_sum == 12'd256);
+
+  a_beat_ones :
+  assert property (@(posedge clk) disable iff (!rst_n) count_valid |-> !beat_ones_over);
+
+  // REFINE ORDER
+  // Each slot is stamped with the number of its REFINE, and the engine takes
+  // a job only when no waiting slot carries an earlier stamp.
+  // A REFINE moves a slot into the wait unless it already waits or is
+  // refined, or its codeword is on its way out on m_llr, which frees it.
+  logic [SLOTS-1:0] refine_enter;
+  assign refine_enter = refine_hit & ~refine_waiting & ~refine_running & ~readout_busy & ~readout_start;
+
+  logic [31:0] refine_count;
+  logic [31:0] refine_stamp  [SLOTS];
+  logic [31:0] pick_stamp;
+  logic        pick_found;
+  logic        pick_mixed;
+  logic        older_waiting;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refine_count <= '0;
+    end else if (refine_request) begin
+      refine_count <= refine_count + 32'd1;
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      if (refine_enter[s]) refine_stamp[s] <= refine_count;
+    end
+  end
+
+  always_comb begin
+    pick_stamp = '0;
+    pick_found = 1'b0;
+    pick_mixed = 1'b0;
+    older_waiting = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (rf_pick_slots[s]) begin
+        if (pick_found && (refine_stamp[s] != pick_stamp)) pick_mixed = 1'b1;
+        pick_stamp = refine_stamp[s];
+        pick_found = 1'b1;
+      end
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot_refine_wait[s] && (refine_stamp[s] < pick_stamp)) older_waiting = 1'b1;
+    end
+  end
+
+  a_pick_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rf_pick_valid |-> pick_found && ((rf_pick_slots & ~slot_refine_wait) == '0));
+
+  a_pick_one_job :
+  assert property (@(posedge clk) disable iff (!rst_n) rf_pick_valid |-> !pick_mixed);
+
+  a_pick_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) rf_pick_valid |-> !older_waiting);
+
 endmodule
 
 bind rrm_soft rrm_soft_checker #(
     .SLOTS(SLOTS)
 ) u_rrm_soft_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .s_sense_tready (s_sense_tready),
-    .m_llr_tvalid   (m_llr_tvalid),
-    .m_llr_tready   (m_llr_tready),
-    .m_llr_tdata    (m_llr_tdata),
-    .m_llr_tuser    (m_llr_tuser),
-    .m_llr_tlast    (m_llr_tlast),
-    .sfev_valid     (sfev_valid),
-    .sfev_ready     (sfev_ready),
-    .sfev_ctx       (sfev_ctx),
-    .sfev_gen       (sfev_gen),
-    .sfev_kind      (sfev_kind),
-    .sfev_slots     (sfev_slots),
-    .sfev_slot_gens (sfev_slot_gens),
-    .axc0_arvalid   (axc0_arvalid),
-    .axc0_arready   (axc0_arready),
-    .axc0_araddr    (axc0_araddr),
-    .axc0_arlen     (axc0_arlen),
-    .axc0_rready    (axc0_rready),
-    .bank_wr_en     (bank_wr_en),
-    .slot_read_owner(slot_read_owner),
-    .slot_refining  (slot_refining),
-    .line_push      (u_readout.inflight_reg),
-    .line_room      (u_readout.lq_in_ready),
-    .offer_valid    (offer_valid),
-    .offer_take     (offer_take)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .s_sense_tready  (s_sense_tready),
+    .m_llr_tvalid    (m_llr_tvalid),
+    .m_llr_tready    (m_llr_tready),
+    .m_llr_tdata     (m_llr_tdata),
+    .m_llr_tuser     (m_llr_tuser),
+    .m_llr_tlast     (m_llr_tlast),
+    .sfev_valid      (sfev_valid),
+    .sfev_ready      (sfev_ready),
+    .sfev_ctx        (sfev_ctx),
+    .sfev_gen        (sfev_gen),
+    .sfev_kind       (sfev_kind),
+    .sfev_slots      (sfev_slots),
+    .sfev_slot_gens  (sfev_slot_gens),
+    .axc0_arvalid    (axc0_arvalid),
+    .axc0_arready    (axc0_arready),
+    .axc0_araddr     (axc0_araddr),
+    .axc0_arlen      (axc0_arlen),
+    .axc0_rready     (axc0_rready),
+    .bank_wr_en      (bank_wr_en),
+    .slot_read_owner (slot_read_owner),
+    .slot_refining   (slot_refining),
+    .line_push       (u_readout.inflight_reg),
+    .line_room       (u_readout.lq_in_ready),
+    .offer_valid     (offer_valid),
+    .offer_take      (offer_take),
+    .refine_request  (u_slots.req_refine),
+    .refine_hit      (u_slots.refine_hit),
+    .refine_waiting  (u_slots.is_refine_wait),
+    .refine_running  (u_slots.is_refining),
+    .readout_busy    (u_slots.is_reading),
+    .readout_start   (u_slots.ro_start_hit),
+    .slot_refine_wait(slot_refine_wait),
+    .rf_pick_valid   (rf_pick_valid),
+    .rf_pick_slots   (rf_pick_slots),
+    .r_fire          (u_refine.r_fire),
+    .r_stop          (u_refine.stop_reg),
+    .r_line_open     (u_refine.r_active_reg),
+    .count_valid     (u_refine.u_count.beat_valid_reg),
+    .count_cells     (u_refine.u_count.beat_cells_reg),
+    .count_ones      (u_refine.u_count.beat_ones_reg)
 );

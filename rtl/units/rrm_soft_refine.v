@@ -61,12 +61,7 @@ module rrm_soft_refine #(
 
   `include "rrm_defs.vh"
 
-  localparam integer BIN_W = RRM_SENSE_W;
   localparam integer BINS = 1 << RRM_SENSE_W;
-  localparam integer CELLS = RRM_AXI_DATA_W;
-  localparam integer QUARTER_CELLS = CELLS / 4;
-  localparam integer HALF_CELLS = QUARTER_CELLS / 2;
-  localparam integer HALF_W = $clog2(HALF_CELLS + 1);
   localparam integer ACC_W = $clog2(RRM_CW_COUNT * CW_BITS + 2);
   localparam integer EXP_W = $clog2(ACC_W);
   localparam integer FRAC_W = 6;
@@ -92,7 +87,6 @@ module rrm_soft_refine #(
   localparam [1:0] ENGINE_DONE = 2'd3;
 
   integer i;
-  integer b;
 
   // FIXED-POINT BASE-2 LOGARITHM TABLE
   // Entry f is round(256 * log2(1 + f / 64)).
@@ -181,111 +175,152 @@ module rrm_soft_refine #(
     end
   endfunction
 
+  function [COUNT_W-1:0] first_burst;
+    input [PAGE_BEATS_W-1:0] page_beat;
+    reg [COUNT_W-1:0] to_page;
+    begin
+      to_page = PAGE_BEATS - {{(COUNT_W - PAGE_BEATS_W) {1'b0}}, page_beat};
+      first_burst = (LINES_COUNT < to_page) ? LINES_COUNT : to_page;
+    end
+  endfunction
+
+  // JOB ORDER
+  reg         [         SLOTS-1:0] wait_seen_reg;
+  reg         [         SLOTS-1:0] older_reg         [0:SLOTS-1];
+  wire        [         SLOTS-1:0] entering;
+  reg         [         SLOTS-1:0] first_wait;
+
   // JOB
-  reg         [                    1:0] state_reg;
-  reg         [              SLOTS-1:0] job_slots_reg;
-  reg         [              SLOTS-1:0] ar_todo_reg;
-  reg         [              SLOTS-1:0] r_todo_reg;
-  reg         [          RRM_CTX_W-1:0] ctx_reg;
-  reg         [          RRM_GEN_W-1:0] gen_reg;
-  reg         [           RRM_PT_W-1:0] pt_reg;
-  reg                                   bank_reg;
-  reg                                   stop_reg;
-  reg                                   abort_reg;
-  reg                                   error_reg;
-  reg                                   blend_started_reg;
-  wire                                  released;
-  reg         [         RRM_SLOT_W-1:0] pick_slot;
-  reg                                   pick_any;
-  wire        [              SLOTS-1:0] pick_slots;
-  wire        [              SLOTS-1:0] pick_pass;
-  wire                                  abort_now;
+  reg         [               1:0] state_reg;
+  reg         [         SLOTS-1:0] job_slots_reg;
+  reg         [         SLOTS-1:0] ar_todo_reg;
+  reg         [         SLOTS-1:0] r_todo_reg;
+  reg         [     RRM_CTX_W-1:0] ctx_reg;
+  reg         [     RRM_GEN_W-1:0] gen_reg;
+  reg         [      RRM_PT_W-1:0] pt_reg;
+  reg                              bank_reg;
+  reg                              stop_reg;
+  reg                              abort_reg;
+  reg                              error_reg;
+  reg                              blend_started_reg;
+  wire                             released;
+  reg         [    RRM_SLOT_W-1:0] pick_slot;
+  reg                              pick_any;
+  wire        [         SLOTS-1:0] pick_slots;
+  wire        [         SLOTS-1:0] pick_pass;
+  wire                             pick_take;
+  wire                             abort_now;
+  wire                             drained;
 
   // ADDRESS CHANNEL
-  reg                                   ar_active_reg;
-  reg                                   ar_sized_reg;
-  reg         [            COUNT_W-1:0] burst_reg;
-  reg         [     RRM_AXI_ADDR_W-1:0] ar_addr_reg;
-  reg         [            COUNT_W-1:0] ar_left_reg;
-  reg         [         RRM_SLOT_W-1:0] ar_next;
-  wire        [            COUNT_W-1:0] page_beats;
-  wire        [            COUNT_W-1:0] burst_beats;
-  wire                                  ar_fire;
-  reg         [              OUT_W-1:0] outstanding_reg;
+  reg                              ar_valid_reg;
+  reg         [RRM_AXI_ADDR_W-1:0] ar_addr_reg;
+  reg         [       COUNT_W-1:0] ar_left_reg;
+  reg         [       COUNT_W-1:0] burst_reg;
+  reg         [    RRM_SLOT_W-1:0] ar_next;
+  wire        [       COUNT_W-1:0] left_after;
+  wire                             ar_fire;
+  wire                             ar_last;
+  wire                             ar_load;
+  reg         [         OUT_W-1:0] outstanding_reg;
 
   // DATA CHANNEL
-  reg                                   r_active_reg;
-  reg         [         RRM_SLOT_W-1:0] r_slot_reg;
-  reg         [        LINE_ADDR_W-1:0] r_line_reg;
-  reg         [         RRM_SLOT_W-1:0] r_next;
-  wire                                  r_fire;
-  wire                                  r_take;
-  wire                                  r_error;
+  reg                              r_active_reg;
+  reg         [    RRM_SLOT_W-1:0] r_slot_reg;
+  reg         [   LINE_ADDR_W-1:0] r_line_reg;
+  reg         [    RRM_SLOT_W-1:0] r_next;
+  wire                             r_fire;
+  wire                             r_take;
+  wire                             r_error;
 
-  // COUNTING PIPELINE
-  reg                                   load_reg;
-  reg         [         RRM_SLOT_W-1:0] load_slot_reg;
-  reg         [     RRM_AXI_DATA_W-1:0] data_reg;
-  reg         [             LINE_W-1:0] bins_reg;
-  reg                                   quarter_valid_reg;
-  reg         [                    1:0] quarter_reg;
-  wire                                  busy;
-  wire        [QUARTER_CELLS*BIN_W-1:0] quarter_bins;
-  wire        [      QUARTER_CELLS-1:0] quarter_ones;
-  reg         [             HALF_W-1:0] cells_low           [0:BINS-1];
-  reg         [             HALF_W-1:0] cells_high          [0:BINS-1];
-  reg         [             HALF_W-1:0] ones_low            [0:BINS-1];
-  reg         [             HALF_W-1:0] ones_high           [0:BINS-1];
-  reg         [             HALF_W-1:0] count_cells_low_reg [0:BINS-1];
-  reg         [             HALF_W-1:0] count_cells_high_reg[0:BINS-1];
-  reg         [             HALF_W-1:0] count_ones_low_reg  [0:BINS-1];
-  reg         [             HALF_W-1:0] count_ones_high_reg [0:BINS-1];
-  reg                                   count_valid_reg;
-  reg         [              ACC_W-1:0] cells_acc_reg       [0:BINS-1];
-  reg         [              ACC_W-1:0] ones_acc_reg        [0:BINS-1];
+  // BEAT PIPELINE
+  reg                              load_reg;
+  reg         [    RRM_SLOT_W-1:0] load_slot_reg;
+  reg         [RRM_AXI_DATA_W-1:0] data_reg;
+  reg                              beat_valid_reg;
+  reg         [        LINE_W-1:0] bins_reg;
+  reg         [RRM_AXI_DATA_W-1:0] ones_reg;
+  wire                             count_busy;
+  wire                             count_clear;
+  wire        [    BINS*ACC_W-1:0] cells_total;
+  wire        [    BINS*ACC_W-1:0] ones_total;
+  wire        [         ACC_W-1:0] est_cells;
+  wire        [         ACC_W-1:0] est_ones;
 
   // ESTIMATE PIPELINE
-  reg         [          RRM_SENSE_W:0] est_next_reg;
-  reg                                   e1_valid_reg;
-  reg         [        RRM_SENSE_W-1:0] e1_bin_reg;
-  reg                                   e1_nonzero_reg;
-  reg         [              ACC_W-1:0] e1_zeros_reg;
-  reg         [              ACC_W-1:0] e1_ones_reg;
-  reg                                   e2_valid_reg;
-  reg         [        RRM_SENSE_W-1:0] e2_bin_reg;
-  reg                                   e2_nonzero_reg;
-  reg         [              ACC_W-1:0] e2_zeros_reg;
-  reg         [              ACC_W-1:0] e2_ones_reg;
-  reg         [              EXP_W-1:0] e2_zeros_exp_reg;
-  reg         [              EXP_W-1:0] e2_ones_exp_reg;
-  reg                                   e3_valid_reg;
-  reg         [        RRM_SENSE_W-1:0] e3_bin_reg;
-  reg                                   e3_nonzero_reg;
-  reg         [              EXP_W-1:0] e3_zeros_exp_reg;
-  reg         [              EXP_W-1:0] e3_ones_exp_reg;
-  reg         [             FRAC_W-1:0] e3_zeros_frac_reg;
-  reg         [             FRAC_W-1:0] e3_ones_frac_reg;
-  reg                                   e4_valid_reg;
-  reg         [        RRM_SENSE_W-1:0] e4_bin_reg;
-  reg                                   e4_nonzero_reg;
-  reg         [              LOG_W-1:0] e4_zeros_log_reg;
-  reg         [              LOG_W-1:0] e4_ones_log_reg;
-  wire        [              ACC_W-1:0] zeros_shifted;
-  wire        [              ACC_W-1:0] ones_shifted;
-  wire signed [                LOG_W:0] log_ratio;
-  wire signed [                LOG_W:0] ratio_rounded;
-  wire signed [     LOG_W-LOG_FRAC_W:0] estimate_wide;
-  wire signed [     LOG_W-LOG_FRAC_W:0] estimate_clamped;
-  wire signed [              LLR_W-1:0] estimate;
-  wire signed [              LLR_W-1:0] old_llr;
-  wire signed [                LLR_W:0] blend_sum;
+  reg         [     RRM_SENSE_W:0] est_next_reg;
+  reg                              e1_valid_reg;
+  reg         [   RRM_SENSE_W-1:0] e1_bin_reg;
+  reg                              e1_nonzero_reg;
+  reg         [         ACC_W-1:0] e1_zeros_reg;
+  reg         [         ACC_W-1:0] e1_ones_reg;
+  reg                              e2_valid_reg;
+  reg         [   RRM_SENSE_W-1:0] e2_bin_reg;
+  reg                              e2_nonzero_reg;
+  reg         [         ACC_W-1:0] e2_zeros_reg;
+  reg         [         ACC_W-1:0] e2_ones_reg;
+  reg         [         EXP_W-1:0] e2_zeros_exp_reg;
+  reg         [         EXP_W-1:0] e2_ones_exp_reg;
+  reg                              e3_valid_reg;
+  reg         [   RRM_SENSE_W-1:0] e3_bin_reg;
+  reg                              e3_nonzero_reg;
+  reg         [         EXP_W-1:0] e3_zeros_exp_reg;
+  reg         [         EXP_W-1:0] e3_ones_exp_reg;
+  reg         [        FRAC_W-1:0] e3_zeros_frac_reg;
+  reg         [        FRAC_W-1:0] e3_ones_frac_reg;
+  reg                              e4_valid_reg;
+  reg         [   RRM_SENSE_W-1:0] e4_bin_reg;
+  reg                              e4_nonzero_reg;
+  reg         [         LOG_W-1:0] e4_zeros_log_reg;
+  reg         [         LOG_W-1:0] e4_ones_log_reg;
+  wire        [         ACC_W-1:0] zeros_shifted;
+  wire        [         ACC_W-1:0] ones_shifted;
+  wire signed [           LOG_W:0] log_ratio;
+  wire signed [           LOG_W:0] ratio_rounded;
+  wire signed [LOG_W-LOG_FRAC_W:0] estimate_wide;
+  wire signed [LOG_W-LOG_FRAC_W:0] estimate_clamped;
+  wire signed [         LLR_W-1:0] estimate;
+  wire signed [         LLR_W-1:0] old_llr;
+  wire signed [           LLR_W:0] blend_sum;
+
+  // JOB ORDER
+  // Each slot keeps the set of slots that were already waiting when it
+  // entered, so the oldest job is the one with no older slot still waiting.
+  // Slots of one job enter together and share that set. A slot is not picked
+  // in the cycle it enters, because its set is written at the end of it.
+  assign entering = slot_refine_wait & ~wait_seen_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wait_seen_reg <= {SLOTS{1'b0}};
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        older_reg[i] <= {SLOTS{1'b0}};
+      end
+    end else begin
+      wait_seen_reg <= slot_refine_wait;
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        if (entering[i]) begin
+          older_reg[i] <= slot_refine_wait & ~entering;
+        end else begin
+          older_reg[i] <= older_reg[i] & ~entering;
+        end
+      end
+    end
+  end
+
+  always @* begin
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      first_wait[i] = slot_refine_wait[i] && wait_seen_reg[i] &&
+          ((older_reg[i] & slot_refine_wait) == {SLOTS{1'b0}});
+    end
+  end
 
   // JOB PICK
   always @* begin
     pick_slot = {RRM_SLOT_W{1'b0}};
     pick_any  = 1'b0;
     for (i = SLOTS - 1; i >= 0; i = i - 1) begin
-      if (slot_refine_wait[i]) begin
+      if (first_wait[i]) begin
         pick_slot = i[RRM_SLOT_W-1:0];
         pick_any  = 1'b1;
       end
@@ -294,17 +329,14 @@ module rrm_soft_refine #(
 
   assign pick_slots = slot_group[SLOTS*pick_slot+:SLOTS] & slot_refine_wait;
   assign pick_pass = pick_slots & slot_pass;
-  assign rf_pick_valid = (state_reg == ENGINE_IDLE) && pick_any;
+  assign pick_take = (state_reg == ENGINE_IDLE) && pick_any;
+  assign rf_pick_valid = pick_take;
   assign rf_pick_slots = pick_slots;
 
   // A release or timeout frees the job's slots under the engine, which then
   // stops issuing and drains the reads it has in flight.
   assign abort_now = (state_reg == ENGINE_RUN) && ((job_slots_reg & ~slot_refining) != {SLOTS{1'b0}});
 
-  // ADDRESS CHANNEL
-  // Buffers are 32-byte aligned, so a burst that stops at the next 4 KiB
-  // boundary never crosses it. Each burst is sized in the cycle before it is
-  // offered, which keeps the length out of the address adder's path.
   always @* begin
     ar_next = {RRM_SLOT_W{1'b0}};
     r_next  = {RRM_SLOT_W{1'b0}};
@@ -318,25 +350,46 @@ module rrm_soft_refine #(
     end
   end
 
-  assign page_beats = PAGE_BEATS - {{(COUNT_W - PAGE_BEATS_W) {1'b0}},
-                                    ar_addr_reg[BEAT_BYTES_W+:PAGE_BEATS_W]};
-  assign burst_beats = (ar_left_reg < page_beats) ? ar_left_reg : page_beats;
+  // ADDRESS CHANNEL
+  // Buffers are 32-byte aligned, so only the first burst of a codeword can
+  // start inside a 4 KiB page. Every later burst starts on a page boundary and
+  // takes up to a whole page, which sizes it without the address adder.
   assign ar_fire = axc0_arvalid && axc0_arready;
-  assign axc0_arvalid = ar_active_reg && ar_sized_reg;
+  assign ar_last = (ar_left_reg == burst_reg);
+  assign left_after = ar_left_reg - burst_reg;
+  assign ar_load = (state_reg == ENGINE_RUN) && (ar_todo_reg != {SLOTS{1'b0}}) && !stop_reg &&
+      !abort_now && (!ar_valid_reg || (ar_fire && ar_last));
+  assign axc0_arvalid = ar_valid_reg;
   assign axc0_araddr = ar_addr_reg;
   assign axc0_arlen = burst_reg[`RRM_AXI_LEN_W-1:0] - 1'b1;
 
+  always @(posedge clk) begin
+    if (ar_load) begin
+      ar_addr_reg <= slot_buf[RRM_BUF_W*ar_next+:RRM_AXI_ADDR_W];
+      ar_left_reg <= LINES_COUNT;
+      burst_reg   <= first_burst(slot_buf[RRM_BUF_W*ar_next+BEAT_BYTES_W+:PAGE_BEATS_W]);
+    end else if (ar_fire) begin
+      ar_addr_reg <= ar_addr_reg + {{(RRM_AXI_ADDR_W - COUNT_W - BEAT_BYTES_W) {1'b0}},
+                                    burst_reg, {BEAT_BYTES_W{1'b0}}};
+      ar_left_reg <= left_after;
+      burst_reg <= (left_after < PAGE_BEATS) ? left_after : PAGE_BEATS;
+    end
+  end
+
   // DATA CHANNEL
-  assign busy = load_reg || (quarter_valid_reg && (quarter_reg != 2'd3));
-  assign axc0_rready = (state_reg == ENGINE_RUN) && (outstanding_reg != {OUT_W{1'b0}}) &&
-      (stop_reg || (r_active_reg && !busy));
+  // Every beat goes straight into the counting pipeline, so the data channel
+  // is ready whenever a burst is out and never waits on the count.
+  assign axc0_rready = (state_reg == ENGINE_RUN) && (outstanding_reg != {OUT_W{1'b0}});
   assign r_fire = axc0_rvalid && axc0_rready;
   assign r_error = r_fire && (axc0_rresp != {`RRM_AXI_RESP_W{1'b0}});
-  assign r_take = r_fire && !stop_reg && !r_error;
+  assign r_take = r_fire && !stop_reg && !abort_now && !r_error;
 
   assign rd_valid = r_take;
   assign rd_slot = r_slot_reg;
   assign rd_addr = r_line_reg;
+
+  assign drained = !ar_valid_reg && (outstanding_reg == {OUT_W{1'b0}}) && !load_reg &&
+      !beat_valid_reg && !count_busy;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -344,8 +397,7 @@ module rrm_soft_refine #(
       job_slots_reg   <= {SLOTS{1'b0}};
       ar_todo_reg     <= {SLOTS{1'b0}};
       r_todo_reg      <= {SLOTS{1'b0}};
-      ar_active_reg   <= 1'b0;
-      ar_sized_reg    <= 1'b0;
+      ar_valid_reg    <= 1'b0;
       r_active_reg    <= 1'b0;
       outstanding_reg <= {OUT_W{1'b0}};
       stop_reg        <= 1'b0;
@@ -375,30 +427,15 @@ module rrm_soft_refine #(
             error_reg <= 1'b1;
           end
 
-          // bursts of the next passing slot
-          if (!ar_active_reg && (ar_todo_reg != {SLOTS{1'b0}}) && !stop_reg && !abort_now) begin
-            ar_active_reg <= 1'b1;
-            ar_sized_reg <= 1'b0;
-            ar_addr_reg <= slot_buf[RRM_BUF_W*ar_next+:RRM_AXI_ADDR_W];
-            ar_left_reg <= LINES_COUNT;
+          // bursts, codeword after codeword with no gap between them
+          if (ar_load) begin
+            ar_valid_reg <= 1'b1;
             ar_todo_reg[ar_next] <= 1'b0;
-          end else if (ar_active_reg && !ar_sized_reg) begin
-            if (stop_reg || abort_now) begin
-              ar_active_reg <= 1'b0;
-            end else begin
-              ar_sized_reg <= 1'b1;
-            end
-          end else if (ar_fire) begin
-            ar_addr_reg <= ar_addr_reg + {{(RRM_AXI_ADDR_W - COUNT_W - BEAT_BYTES_W) {1'b0}},
-                                          burst_reg, {BEAT_BYTES_W{1'b0}}};
-            ar_left_reg <= ar_left_reg - burst_reg;
-            ar_sized_reg <= 1'b0;
-            if ((ar_left_reg == burst_reg) || stop_reg || abort_now) begin
-              ar_active_reg <= 1'b0;
-            end
+          end else if (ar_fire && (ar_last || stop_reg || abort_now)) begin
+            ar_valid_reg <= 1'b0;
           end
 
-          // beats of the next passing slot, in the order of the bursts
+          // beats, in the order of the bursts
           if (!r_active_reg && (r_todo_reg != {SLOTS{1'b0}})) begin
             r_active_reg <= 1'b1;
             r_slot_reg <= r_next;
@@ -407,7 +444,13 @@ module rrm_soft_refine #(
           end else if (r_take) begin
             r_line_reg <= r_line_reg + 1'b1;
             if (r_line_reg == LINE_LAST) begin
-              r_active_reg <= 1'b0;
+              r_line_reg <= {LINE_ADDR_W{1'b0}};
+              if (r_todo_reg != {SLOTS{1'b0}}) begin
+                r_slot_reg <= r_next;
+                r_todo_reg[r_next] <= 1'b0;
+              end else begin
+                r_active_reg <= 1'b0;
+              end
             end
           end
 
@@ -415,8 +458,7 @@ module rrm_soft_refine #(
               (ar_fire ? burst_reg[OUT_W-1:0] : {OUT_W{1'b0}}) -
               {{(OUT_W - 1) {1'b0}}, r_fire};
 
-          if (!ar_active_reg && (outstanding_reg == {OUT_W{1'b0}}) && !busy && !quarter_valid_reg &&
-              !count_valid_reg) begin
+          if (drained) begin
             if (stop_reg) begin
               r_todo_reg <= {SLOTS{1'b0}};
               ar_todo_reg <= {SLOTS{1'b0}};
@@ -447,13 +489,7 @@ module rrm_soft_refine #(
   end
 
   always @(posedge clk) begin
-    if (ar_active_reg && !ar_sized_reg) begin
-      burst_reg <= burst_beats;
-    end
-  end
-
-  always @(posedge clk) begin
-    if ((state_reg == ENGINE_IDLE) && pick_any) begin
+    if (pick_take) begin
       ctx_reg  <= slot_ctx[RRM_CTX_W*pick_slot+:RRM_CTX_W];
       gen_reg  <= slot_jgen[RRM_GEN_W*pick_slot+:RRM_GEN_W];
       pt_reg   <= slot_pt[RRM_PT_W*pick_slot+:RRM_PT_W];
@@ -461,93 +497,54 @@ module rrm_soft_refine #(
     end
   end
 
-  // BEAT CAPTURE
-  // A beat is counted a quarter at a time, so the data channel takes a new
-  // beat only when the last quarter of the previous one is being counted.
+  // BEAT PIPELINE
+  // The bin line of a beat comes out of its slot bank one cycle after the
+  // beat, and both are registered before the count.
   always @(posedge clk) begin
     if (!rst_n) begin
-      load_reg          <= 1'b0;
-      quarter_valid_reg <= 1'b0;
-      quarter_reg       <= 2'd0;
-      count_valid_reg   <= 1'b0;
+      load_reg       <= 1'b0;
+      beat_valid_reg <= 1'b0;
     end else begin
-      load_reg <= r_take;
-      if (load_reg) begin
-        quarter_valid_reg <= 1'b1;
-        quarter_reg <= 2'd0;
-      end else if (quarter_valid_reg) begin
-        quarter_reg <= quarter_reg + 1'b1;
-        if (quarter_reg == 2'd3) begin
-          quarter_valid_reg <= 1'b0;
-        end
-      end
-      count_valid_reg <= quarter_valid_reg;
+      load_reg       <= r_take;
+      beat_valid_reg <= load_reg;
     end
   end
 
   always @(posedge clk) begin
     if (r_take) begin
-      data_reg <= axc0_rdata;
+      data_reg      <= axc0_rdata;
       load_slot_reg <= r_slot_reg;
     end
     if (load_reg) begin
       bins_reg <= rd_data[LINE_W*load_slot_reg+:LINE_W];
+      ones_reg <= data_reg;
     end
   end
 
   // BIN COUNTS
-  assign quarter_bins = bins_reg[QUARTER_CELLS*BIN_W*quarter_reg+:QUARTER_CELLS*BIN_W];
-  assign quarter_ones = data_reg[QUARTER_CELLS*quarter_reg+:QUARTER_CELLS];
+  assign count_clear = pick_take;
 
-  always @* begin
-    for (b = 0; b < BINS; b = b + 1) begin
-      cells_low[b]  = {HALF_W{1'b0}};
-      cells_high[b] = {HALF_W{1'b0}};
-      ones_low[b]   = {HALF_W{1'b0}};
-      ones_high[b]  = {HALF_W{1'b0}};
-      for (i = 0; i < HALF_CELLS; i = i + 1) begin
-        if (quarter_bins[BIN_W*i+:BIN_W] == b[BIN_W-1:0]) begin
-          cells_low[b] = cells_low[b] + 1'b1;
-          ones_low[b]  = ones_low[b] + {{(HALF_W - 1) {1'b0}}, quarter_ones[i]};
-        end
-        if (quarter_bins[BIN_W*(i+HALF_CELLS)+:BIN_W] == b[BIN_W-1:0]) begin
-          cells_high[b] = cells_high[b] + 1'b1;
-          ones_high[b]  = ones_high[b] + {{(HALF_W - 1) {1'b0}}, quarter_ones[i+HALF_CELLS]};
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    for (b = 0; b < BINS; b = b + 1) begin
-      if (quarter_valid_reg) begin
-        count_cells_low_reg[b]  <= cells_low[b];
-        count_cells_high_reg[b] <= cells_high[b];
-        count_ones_low_reg[b]   <= ones_low[b];
-        count_ones_high_reg[b]  <= ones_high[b];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    for (b = 0; b < BINS; b = b + 1) begin
-      if ((state_reg == ENGINE_IDLE) && pick_any) begin
-        cells_acc_reg[b] <= {ACC_W{1'b0}};
-        ones_acc_reg[b]  <= {ACC_W{1'b0}};
-      end else if (count_valid_reg) begin
-        cells_acc_reg[b] <= cells_acc_reg[b] + {{(ACC_W - HALF_W) {1'b0}}, count_cells_low_reg[b]} +
-            {{(ACC_W - HALF_W) {1'b0}}, count_cells_high_reg[b]};
-        ones_acc_reg[b] <= ones_acc_reg[b] + {{(ACC_W - HALF_W) {1'b0}}, count_ones_low_reg[b]} +
-            {{(ACC_W - HALF_W) {1'b0}}, count_ones_high_reg[b]};
-      end
-    end
-  end
+  rrm_soft_count #(
+      .ACC_W(ACC_W)
+  ) u_count (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (count_clear),
+      .beat_valid (beat_valid_reg),
+      .beat_bins  (bins_reg),
+      .beat_ones  (ones_reg),
+      .busy       (count_busy),
+      .cells_total(cells_total),
+      .ones_total (ones_total)
+  );
 
   // ESTIMATE
   // For each bin, L(n - k + 1) - L(k + 1), where L(x) = 256 e + T[f] for x
   // with its leading one at bit e and the six bits below it f.
+  assign est_cells = cells_total[ACC_W*est_next_reg[RRM_SENSE_W-1:0]+:ACC_W];
+  assign est_ones = ones_total[ACC_W*est_next_reg[RRM_SENSE_W-1:0]+:ACC_W];
   assign zeros_shifted = e2_zeros_reg << (TOP_BIT - e2_zeros_exp_reg);
-  assign ones_shifted  = e2_ones_reg << (TOP_BIT - e2_ones_exp_reg);
+  assign ones_shifted = e2_ones_reg << (TOP_BIT - e2_ones_exp_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -565,10 +562,9 @@ module rrm_soft_refine #(
 
   always @(posedge clk) begin
     e1_bin_reg <= est_next_reg[RRM_SENSE_W-1:0];
-    e1_nonzero_reg <= (cells_acc_reg[est_next_reg[RRM_SENSE_W-1:0]] != {ACC_W{1'b0}});
-    e1_zeros_reg <= cells_acc_reg[est_next_reg[RRM_SENSE_W-1:0]] - ones_acc_reg[est_next_reg[RRM_SENSE_W-1:0]] +
-        1'b1;
-    e1_ones_reg <= ones_acc_reg[est_next_reg[RRM_SENSE_W-1:0]] + 1'b1;
+    e1_nonzero_reg <= (est_cells != {ACC_W{1'b0}});
+    e1_zeros_reg <= est_cells - est_ones + 1'b1;
+    e1_ones_reg <= est_ones + 1'b1;
 
     e2_bin_reg <= e1_bin_reg;
     e2_nonzero_reg <= e1_nonzero_reg;

@@ -78,6 +78,7 @@ struct LlrPacket {
 struct Burst {
   uint64_t addr;
   unsigned len;
+  uint64_t ready = 0;
 };
 
 struct TableWrite {
@@ -151,6 +152,10 @@ class Bench {
   double r_valid = 1.0;
   uint64_t r_hold_until = 0;
   bool r_error_next = false;
+  // Read memory latency in cycles from the AR handshake to the burst's first
+  // beat, and the index (in r_beats) of a beat that returns SLVERR.
+  unsigned r_latency = 0;
+  int64_t r_error_beat = -1;
 
   // CONFIGURATION AND TIME
   unsigned senses = 5;
@@ -178,6 +183,10 @@ class Bench {
   std::map<uint64_t, Words> memory;
   unsigned reset_ready_violations = 0;
   unsigned r_beats = 0;
+  std::vector<uint64_t> r_cycles;
+  std::vector<uint64_t> ar_cycles;
+  uint64_t r_stalls = 0;
+  uint64_t timeout_cycle = 0;
 
   // MODEL STATE
   int table[2][4][8];
@@ -234,7 +243,8 @@ class Bench {
     top->axc0_arready = uniform() < ar_ready;
 
     // read data
-    bool rv = !r_pending.empty() && cycle >= r_hold_until && uniform() < r_valid;
+    bool rv = !r_pending.empty() && cycle >= r_hold_until && cycle >= r_pending.front().ready &&
+              uniform() < r_valid;
     top->axc0_rvalid = rv;
     if (rv) {
       const Burst& b = r_pending.front();
@@ -243,7 +253,7 @@ class Bench {
       auto it = memory.find(addr);
       if (it != memory.end()) w = it->second;
       for (int i = 0; i < 8; ++i) top->axc0_rdata[i] = w[i];
-      top->axc0_rresp = r_error_next ? 2 : 0;
+      top->axc0_rresp = (r_error_next || static_cast<int64_t>(r_beats) == r_error_beat) ? 2 : 0;
       top->axc0_rlast = (r_index + 1 == b.len);
     }
 
@@ -305,11 +315,14 @@ class Bench {
                         top->sfev_slot_gens, top->sfev_failed, top->sfev_deadline, cycle});
     }
     if (top->axc0_arvalid && top->axc0_arready) {
-      Burst b{top->axc0_araddr, static_cast<unsigned>(top->axc0_arlen) + 1};
+      Burst b{top->axc0_araddr, static_cast<unsigned>(top->axc0_arlen) + 1, cycle + 1 + r_latency};
       bursts.push_back(b);
+      ar_cycles.push_back(cycle);
       r_pending.push_back(b);
     }
+    if (top->axc0_rvalid && !top->axc0_rready) ++r_stalls;
     if (top->axc0_rvalid && top->axc0_rready) {
+      r_cycles.push_back(cycle);
       ++r_beats;
       r_error_next = false;
       ++r_index;
@@ -320,7 +333,10 @@ class Bench {
     }
     if (top->cnt_stale_sense) ++stale;
     if (top->cnt_bad_sense) ++bad;
-    if (top->cnt_refine_timeout) ++timeouts;
+    if (top->cnt_refine_timeout) {
+      ++timeouts;
+      timeout_cycle = cycle;
+    }
     if (top->sense_error_valid) sense_error_ctx.push_back(top->sense_error_ctx);
   }
 
@@ -1133,6 +1149,302 @@ void testRefineTimeoutAndError(Bench& bench, TestCount& count) {
   bench.r_hold_until = 0;
 }
 
+// Sets the eight bins of one table to fresh random values, in the unit and the model.
+void reloadTable(Bench& bench, unsigned bank, unsigned pt) {
+  for (unsigned bin = 0; bin < 8; ++bin) bench.writeTable(bank, pt, bin, static_cast<int>(bench.random(16)) - 8);
+  while (!bench.table_writes.empty()) bench.tick();
+}
+
+unsigned passBeats(const Job& job, unsigned pass) {
+  unsigned n = 0;
+  for (int cw = 0; cw < 4; ++cw) {
+    if ((job.mask & pass & (1u << cw)) && !(job.bad_mask & (1u << cw))) n += kLines;
+  }
+  return n;
+}
+
+size_t beatsFrom(const Bench& bench, uint64_t from_cycle) {
+  size_t n = 0;
+  for (uint64_t c : bench.r_cycles) {
+    if (c >= from_cycle) ++n;
+  }
+  return n;
+}
+
+// READ-BACK AT FULL RATE
+// The memory returns one beat a cycle after a fixed latency, so every gap
+// between beats is one the engine made.
+void testRefineFullRate(Bench& bench, TestCount& count) {
+  const unsigned latency = 20;
+  bench.r_latency = latency;
+  bench.r_valid = 1.0;
+  bench.ar_ready = 1.0;
+  bench.event_ready = 1.0;
+  for (int round = 0; round < 2; ++round) {
+    Job j;
+    j.ctx = 110 + round;
+    j.gen = 2;
+    j.mask = 0xF;
+    j.pt = 1;
+    j.bank = round;
+    // round 0 straddles 4 KiB boundaries, round 1 starts on one
+    j.buf = round == 0 ? 0x5400000 + 0x1000 - 0x40 : 0x5600000;
+    std::string name = "full rate " + std::to_string(round);
+    if (!runJob(bench, count, j, name)) continue;
+    writeDecoded(bench, j);
+    size_t from = bench.events.size();
+    size_t bursts0 = bench.bursts.size();
+    size_t beats0 = bench.r_cycles.size();
+    uint64_t stalls0 = bench.r_stalls;
+    uint64_t start = bench.cycle;
+    bench.request(kRefine, j, 0xF);
+    const Event* rel = bench.waitEvent(kReleased, j, from, 100000);
+    if (!count.check(rel != nullptr, name + ": RELEASED")) continue;
+    const unsigned beats = passBeats(j, 0xF);
+    size_t got = bench.r_cycles.size() - beats0;
+    count.check(got == beats, name + ": every beat read (" + std::to_string(got) + ")");
+    if (got == beats && beats > 0) {
+      uint64_t first = bench.r_cycles[beats0];
+      uint64_t last = bench.r_cycles.back();
+      count.check(last - first + 1 == beats,
+                  name + ": one beat a cycle, " + std::to_string(beats) + " beats in " +
+                      std::to_string(last - first + 1) + " cycles");
+    }
+    count.check(bench.r_stalls == stalls0, name + ": read data never waits for rready");
+    uint64_t took = rel->cycle - start;
+    std::printf("soft: full-rate refinement of %u beats, REFINE to RELEASED in %llu cycles (memory latency %u)\n",
+                beats, static_cast<unsigned long long>(took), latency);
+    count.check(took <= beats + latency + 40, name + ": REFINE to RELEASED within the beats, the latency and 40 cycles");
+    std::string why;
+    bool ok = burstsCover(bench, bursts0, j, 0xF, &why);
+    count.check(ok, name + ": bursts within 4 KiB cover each codeword once" + (ok ? "" : " (" + why + ")"));
+    modelRefine(bench, j, 0xF);
+    probeTable(bench, count, j.bank, j.pt, 112 + round, name + " table");
+  }
+  bench.r_latency = 0;
+}
+
+// READ-BACK WITH RANDOM GAPS ON R AND RANDOM AR READY
+void testRefineGaps(Bench& bench, TestCount& count) {
+  for (int round = 0; round < 3; ++round) {
+    bench.r_latency = bench.random(12);
+    bench.r_valid = 0.3 + 0.2 * round;
+    bench.ar_ready = 0.5;
+    Job j;
+    j.ctx = 120 + round;
+    j.gen = 3 + round;
+    j.mask = 1 + bench.random(15);
+    j.pt = bench.random(4);
+    j.bank = bench.random(2);
+    j.buf = 0x5800000 + 0x100000ull * round + 32ull * bench.random(256);
+    std::string name = "gaps on R " + std::to_string(round);
+    if (!runJob(bench, count, j, name)) continue;
+    writeDecoded(bench, j);
+    unsigned pass = j.mask & (1u + bench.random(15));
+    if (pass == 0) pass = j.mask;
+    size_t from = bench.events.size();
+    size_t bursts0 = bench.bursts.size();
+    uint64_t stalls0 = bench.r_stalls;
+    bench.request(kRefine, j, pass);
+    count.check(bench.waitEvent(kReleased, j, from, 400000) != nullptr, name + ": RELEASED");
+    count.check(bench.r_stalls == stalls0, name + ": read data never waits for rready");
+    std::string why;
+    bool ok = burstsCover(bench, bursts0, j, pass, &why);
+    count.check(ok, name + ": bursts cover each passing codeword once" + (ok ? "" : " (" + why + ")"));
+    bench.r_valid = 1.0;
+    bench.ar_ready = 1.0;
+    modelRefine(bench, j, pass);
+    probeTable(bench, count, j.bank, j.pt, 123 + round, name + " table");
+  }
+  bench.r_latency = 0;
+  bench.r_valid = 1.0;
+  bench.ar_ready = 1.0;
+}
+
+// JOBS WAITING FOR THE ENGINE ARE SERVED IN REFINE ORDER
+// Job 0 holds slot 0, job 1 slots 1 and 2, job 2 slot 3 and job 3 slot 4. The
+// engine is held on job 2 while jobs 3, 1 and 0 send their REFINE, so the lowest
+// slot first would give 0, 1, 3. All four blend into the same table, so the
+// table also shows the order.
+void testRefineOrder(Bench& bench, TestCount& count) {
+  std::array<Job, 4> jobs;
+  const unsigned masks[4] = {0x1, 0x3, 0x1, 0x1};
+  for (int i = 0; i < 4; ++i) {
+    jobs[i].ctx = 130 + i;
+    jobs[i].gen = 6;
+    jobs[i].mask = masks[i];
+    jobs[i].pt = 2;
+    jobs[i].bank = 1;
+    jobs[i].buf = 0x5C00000 + 0x40000ull * i;
+    if (!runJob(bench, count, jobs[i], "refine order job " + std::to_string(i), 0xFF)) return;
+    writeDecoded(bench, jobs[i]);
+  }
+  count.check(jobs[0].slot[0] == 0 && jobs[1].slot[0] == 1 && jobs[1].slot[1] == 2 && jobs[2].slot[0] == 3 &&
+                  jobs[3].slot[0] == 4,
+              "refine order: slots 0, 1 and 2, 3, 4");
+  size_t from = bench.events.size();
+  bench.r_latency = 4;
+  bench.r_hold_until = bench.cycle + 300;
+  const int order[4] = {2, 3, 1, 0};
+  for (int i : order) bench.request(kRefine, jobs[i], jobs[i].mask);
+  for (int i : order) {
+    count.check(bench.waitEvent(kReleased, jobs[i], from, 200000) != nullptr,
+                "refine order: job " + std::to_string(i) + " RELEASED");
+  }
+  std::vector<unsigned> seen;
+  for (size_t e = from; e < bench.events.size(); ++e) {
+    if (bench.events[e].kind == kReleased) seen.push_back(bench.events[e].ctx);
+  }
+  bool in_order = seen.size() == 4;
+  for (int i = 0; in_order && i < 4; ++i) in_order = seen[i] == jobs[order[i]].ctx;
+  std::string got;
+  for (unsigned c : seen) got += " " + std::to_string(c);
+  count.check(in_order, "refine order: RELEASED in REFINE order (contexts" + got + ")");
+  // The bursts of each job follow each other in the same order.
+  std::vector<int> burst_job;
+  for (const Burst& b : bench.bursts) {
+    for (int i = 0; i < 4; ++i) {
+      if (b.addr >= jobs[i].buf && b.addr < jobs[i].buf + 4 * kCwBytes) {
+        if (burst_job.empty() || burst_job.back() != i) burst_job.push_back(i);
+      }
+    }
+  }
+  bool bursts_ordered = burst_job.size() == 4;
+  for (int i = 0; bursts_ordered && i < 4; ++i) bursts_ordered = burst_job[i] == order[i];
+  count.check(bursts_ordered, "refine order: bursts of the jobs in REFINE order");
+  for (int i : order) modelRefine(bench, jobs[i], jobs[i].mask);
+  bench.r_hold_until = 0;
+  bench.r_latency = 0;
+  probeTable(bench, count, 1, 2, 134, "refine order table");
+}
+
+// TIMEOUT WHILE BEATS STREAM AT FULL RATE
+// The microsecond tick runs every cycle here, and the timeout is moved until
+// it lands between the first and the last beat of the job.
+unsigned testRefineTimeoutStream(Bench& bench, TestCount& count) {
+  const unsigned div_saved = bench.usec_div;
+  const unsigned timeout_saved = bench.refine_timeout;
+  const unsigned latency = 6;
+  bench.r_latency = latency;
+  bench.r_valid = 1.0;
+  bench.ar_ready = 1.0;
+  bench.usec_div = 1;
+  unsigned timeouts_seen = 0;
+  bool hit = false;
+  int timeout = static_cast<int>(latency) + 6 + 2 * kLines;
+  for (int attempt = 0; attempt < 12 && !hit; ++attempt) {
+    Job j;
+    j.ctx = 140 + attempt;
+    j.gen = 1;
+    j.mask = 0xF;
+    j.pt = 3;
+    j.bank = 0;
+    j.buf = 0x6000000 + 0x100000ull * attempt;
+    std::string name = "timeout in stream";
+    if (!runJob(bench, count, j, name)) break;
+    writeDecoded(bench, j);
+    reloadTable(bench, j.bank, j.pt);
+    bench.refine_timeout = static_cast<unsigned>(std::max(timeout, 0));
+    size_t from = bench.events.size();
+    size_t beats0 = bench.r_cycles.size();
+    size_t bursts0 = bench.bursts.size();
+    uint64_t stalls0 = bench.r_stalls;
+    unsigned timeouts0 = bench.timeouts;
+    bench.request(kRefine, j, 0xF);
+    const Event* rel = bench.waitEvent(kReleased, j, from, 100000);
+    bench.run(4 * kLines + latency + 40);
+    if (!count.check(rel != nullptr, name + ": RELEASED")) break;
+    bool timed_out = bench.timeouts != timeouts0;
+    if (!timed_out) {
+      // finished before the timeout, so the table was written: try earlier
+      timeout -= std::max(1, static_cast<int>(kLines));
+      continue;
+    }
+    ++timeouts_seen;
+    uint64_t at = bench.timeout_cycle;
+    size_t before = 0;
+    size_t after = 0;
+    for (size_t i = beats0; i < bench.r_cycles.size(); ++i) {
+      if (bench.r_cycles[i] <= at) {
+        ++before;
+      } else {
+        ++after;
+      }
+    }
+    if (before == 0) {
+      timeout += std::max(1, static_cast<int>(kLines));
+      continue;
+    }
+    if (after == 0) {
+      timeout -= 1;
+      continue;
+    }
+    hit = true;
+    count.check(bench.countEvents(kReleased, j, from) == 1, name + ": one RELEASED");
+    count.check(before + after == passBeats(j, 0xF), name + ": every issued beat drained");
+    count.check(bench.r_pending.empty(), name + ": no burst left in flight");
+    count.check(bench.r_stalls == stalls0, name + ": beats after the timeout taken at full rate");
+    size_t late_bursts = 0;
+    for (size_t b = bursts0; b < bench.ar_cycles.size(); ++b) {
+      if (bench.ar_cycles[b] > at + 1) ++late_bursts;
+    }
+    count.check(late_bursts == 0, name + ": no burst starts after the timeout");
+    std::printf("soft: timeout in stream after %zu of %zu beats\n", before, before + after);
+    bench.usec_div = div_saved;
+    probeTable(bench, count, j.bank, j.pt, 152, name + ": table not written");
+  }
+  count.check(hit, "timeout in stream: a timeout landed between the first and the last beat");
+  bench.usec_div = div_saved;
+  bench.refine_timeout = timeout_saved;
+  bench.r_latency = 0;
+  reloadTable(bench, 0, 3);
+  return timeouts_seen;
+}
+
+// ERROR RESPONSE IN MID-BURST
+void testRefineErrorMidBurst(Bench& bench, TestCount& count) {
+  bench.r_latency = 10;
+  Job j;
+  j.ctx = 160;
+  j.gen = 4;
+  j.mask = 0xF;
+  j.pt = 0;
+  j.bank = 1;
+  j.buf = 0x7000000;
+  std::string name = "error in mid-burst";
+  if (runJob(bench, count, j, name)) {
+    writeDecoded(bench, j);
+    size_t from = bench.events.size();
+    size_t beats0 = bench.r_cycles.size();
+    size_t bursts0 = bench.bursts.size();
+    uint64_t stalls0 = bench.r_stalls;
+    // the third beat of the second codeword's first burst
+    const unsigned offset = kLines + std::min(2, kLines - 1);
+    bench.r_error_beat = static_cast<int64_t>(bench.r_beats) + offset;
+    bench.request(kRefine, j, 0xF);
+    const Event* rel = bench.waitEvent(kReleased, j, from, 100000);
+    count.check(rel != nullptr, name + ": RELEASED");
+    bench.run(4 * kLines + 40);
+    bench.r_error_beat = -1;
+    count.check(bench.countEvents(kReleased, j, from) == 1, name + ": one RELEASED");
+    count.check(bench.r_pending.empty(), name + ": bursts in flight drained");
+    count.check(bench.r_stalls == stalls0, name + ": drain at full rate");
+    if (bench.r_cycles.size() > beats0 + offset) {
+      uint64_t err_cycle = bench.r_cycles[beats0 + offset];
+      size_t late = 0;
+      for (size_t b = bursts0; b < bench.ar_cycles.size(); ++b) {
+        if (bench.ar_cycles[b] > err_cycle + 1) ++late;
+      }
+      count.check(late == 0, name + ": no burst starts after the error");
+      if (rel != nullptr) count.check(rel->cycle > bench.r_cycles.back(), name + ": RELEASED after the drain");
+    } else {
+      count.check(false, name + ": the error beat was read");
+    }
+    probeTable(bench, count, j.bank, j.pt, 161, name + ": table not written");
+  }
+  bench.r_latency = 0;
+}
+
 // RESET IN MID-TRAFFIC AND THE FIRST CYCLE AFTER IT
 void testReset(Bench& bench, TestCount& count) {
   Job j;
@@ -1374,12 +1686,19 @@ int main(int argc, char** argv) {
   testReleasePhases(bench, count);
   testRefine(bench, count);
   testRefineTimeoutAndError(bench, count);
+  testRefineFullRate(bench, count);
+  testRefineGaps(bench, count);
+  testRefineOrder(bench, count);
+  unsigned stream_timeouts = testRefineTimeoutStream(bench, count);
+  testRefineErrorMidBurst(bench, count);
   testReset(bench, count);
   bench.randomTables();
   testRandom(bench, count, random_jobs);
   double rate = measureRate(bench, count, rate_rounds);
 
-  count.check(bench.timeouts == 1, "refinement timed out only where the test holds the read data");
+  count.check(bench.timeouts == 1 + stream_timeouts,
+              "refinement timed out only where the test holds the read data or sets a short timeout");
+  count.check(bench.r_stalls == 0, "read data never waited for rready");
   count.check(bench.grant_sense_errors == 0, "every GRANT carries the sense count of its slots");
   count.check(bench.cycle < kWatchdog, "within the cycle watchdog");
   std::printf("soft: CW_BITS %d, %llu cycles, %llu sense beats, %u stale, %u wrong length, %u refine timeouts\n",
