@@ -202,14 +202,21 @@ bind rrm_xor_engine rrm_xor_engine_checker u_rrm_xor_engine_checker (
     .b_valid       (b_valid)
 );
 
-// Wait list: the answer queue never overflows.
-module rrm_xor_wait_checker (
-    input wire clk,
-    input wire rst_n,
-    input wire done_push,
-    input wire done_room,
-    input wire load_valid,
-    input wire pick_room
+// Wait list: the answer queue never overflows, and a pick names one waiting context.
+module rrm_xor_wait_checker #(
+    parameter integer CTX_COUNT = 256,
+    parameter integer CTX_AW = 8
+) (
+    input wire                 clk,
+    input wire                 rst_n,
+    input wire                 done_push,
+    input wire                 done_room,
+    input wire                 load_valid,
+    input wire                 pick_room,
+    input wire                 pick,
+    input wire [   CTX_AW-1:0] pick_index,
+    input wire [CTX_COUNT-1:0] pick_grant,
+    input wire [CTX_COUNT-1:0] waiting
 );
 
   a_done_room :
@@ -218,15 +225,30 @@ module rrm_xor_wait_checker (
   a_load_has_engine :
   assert property (@(posedge clk) disable iff (!rst_n) load_valid |-> pick_room);
 
+  a_pick_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) pick |-> waiting[pick_index]);
+
+  a_pick_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick ? (pick_grant == ({{(CTX_COUNT - 1) {1'b0}}, 1'b1} << pick_index)) :
+             (pick_grant == {CTX_COUNT{1'b0}}));
+
 endmodule
 
-bind rrm_xor_wait rrm_xor_wait_checker u_rrm_xor_wait_checker (
+bind rrm_xor_wait rrm_xor_wait_checker #(
+    .CTX_COUNT(CTX_COUNT),
+    .CTX_AW   (CTX_AW)
+) u_rrm_xor_wait_checker (
     .clk       (clk),
     .rst_n     (rst_n),
-    .done_push (done_push),
+    .done_push (done_push_reg),
     .done_room (done_room),
     .load_valid(load_valid),
-    .pick_room (pick_room)
+    .pick_room (pick_room),
+    .pick      (pick),
+    .pick_index(pick_index),
+    .pick_grant(pick_grant),
+    .waiting   (waiting_reg)
 );
 
 // Client order queues: R and B never arrive without a burst to route them to.

@@ -687,7 +687,6 @@ module rrm_xor_engine #(
         op_phase_reg <= PH_SCRATCH;
         op_job_addr_reg <= job_cursor_reg;
         op_scratch_addr_reg <= scratch_cursor_reg;
-        op_split_addr_reg   <= scratch_cursor_reg + {{(ADDR_W - COUNT_W - 5) {1'b0}}, emit_first_len, 5'd0};
         op_len_reg <= emit_len;
         op_first_len_reg <= emit_first_len;
         op_copy_reg <= gen_copy_reg;
@@ -759,6 +758,12 @@ module rrm_xor_engine #(
     if (state_reg == ST_CHECK) begin
       group_reg    <= group_index;
       group_ok_reg <= group_valid;
+    end
+
+    // The split read is the second read of an op at the earliest, so its
+    // address is added from the op register while the first read waits.
+    if (op_valid_reg && (op_phase_reg == PH_SCRATCH)) begin
+      op_split_addr_reg <= op_scratch_addr_reg + {{(ADDR_W - COUNT_W - 5) {1'b0}}, op_first_len_reg, 5'd0};
     end
 
     if (r_valid) begin

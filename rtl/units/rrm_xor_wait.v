@@ -56,8 +56,10 @@ module rrm_xor_wait #(
   reg     [ CTX_COUNT-1:0] waiting_reg;
   reg                      pipe_valid_reg;
   reg     [    CTX_AW-1:0] pipe_index_reg;
+  wire    [ CTX_COUNT-1:0] req_hot;
   wire    [ CTX_COUNT-1:0] pick_grant;
   wire                     pick_any;
+  wire                     pick_open;
   wire                     pick;
   wire    [    CTX_AW-1:0] pick_index;
   wire                     abort_waiting;
@@ -68,20 +70,56 @@ module rrm_xor_wait #(
   wire    [ CTX_COUNT-1:0] clear_hot;
 
   // Round robin over groups of 16 contexts, then within the granted group,
-  // because one arbiter across every context is too deep for the clock.
+  // because one arbiter across every context is too deep for the clock. Every
+  // group is arbitrated against the one lane pointer at the same time as the
+  // group arbiter runs, and the group grant only selects among the results.
   wire    [    GROUPS-1:0] group_request;
   wire    [    GROUPS-1:0] group_grant;
-  wire    [GROUP_SIZE-1:0] lane_request;
-  wire    [GROUP_SIZE-1:0] lane_grant;
-  wire                     lane_any;
+  wire    [ CTX_COUNT-1:0] group_lane_grant;
+  wire    [ CTX_COUNT-1:0] group_lane_next;
+  reg     [GROUP_SIZE-1:0] lane_mask_reg;
+  reg     [GROUP_SIZE-1:0] lane_grant_or;
+  reg     [GROUP_SIZE-1:0] lane_mask_next;
   reg     [  GROUP_AW-1:0] group_index_or;
   reg     [   LANE_AW-1:0] lane_index_or;
   integer                  index;
 
+  // Lanes with a set bit somewhere below them
+  function automatic [GROUP_SIZE-1:0] lanes_below;
+    input [GROUP_SIZE-1:0] lanes;
+    integer span;
+    begin
+      lanes_below = lanes << 1;
+      for (span = 1; span < GROUP_SIZE; span = span * 2) begin
+        lanes_below = lanes_below | (lanes_below << span);
+      end
+    end
+  endfunction
+
   genvar group;
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_group
-      assign group_request[group] = |waiting_reg[group*GROUP_SIZE+:GROUP_SIZE];
+      wire [GROUP_SIZE-1:0] lanes;
+      wire [GROUP_SIZE-1:0] masked;
+      wire [GROUP_SIZE-1:0] masked_below;
+      wire [GROUP_SIZE-1:0] lanes_below_any;
+      wire                  masked_any;
+
+      assign lanes = waiting_reg[group*GROUP_SIZE+:GROUP_SIZE];
+      assign masked = lanes & lane_mask_reg;
+      assign masked_below = lanes_below(masked);
+      assign lanes_below_any = lanes_below(lanes);
+      assign masked_any = |masked;
+
+      assign group_request[group] = |lanes;
+      assign group_lane_grant[group*GROUP_SIZE+:GROUP_SIZE] =
+          masked_any ? (masked & ~masked_below) : (lanes & ~lanes_below_any);
+      assign group_lane_next[group*GROUP_SIZE+:GROUP_SIZE] = masked_any ? masked_below : lanes_below_any;
+
+      // The enable comes before the lane select, so the pick signal does not fan out to every context.
+      assign pick_grant[group*GROUP_SIZE+:GROUP_SIZE] =
+          (group_grant[group] && pick_open) ? group_lane_grant[group*GROUP_SIZE+:GROUP_SIZE] :
+          {GROUP_SIZE{1'b0}};
     end
   endgenerate
 
@@ -98,49 +136,51 @@ module rrm_xor_wait #(
 
   always @(*) begin
     group_index_or = {GROUP_AW{1'b0}};
+    lane_grant_or  = {GROUP_SIZE{1'b0}};
+    lane_mask_next = {GROUP_SIZE{1'b0}};
     for (index = 0; index < GROUPS; index = index + 1) begin
       if (group_grant[index]) begin
         group_index_or = group_index_or | index[GROUP_AW-1:0];
+        lane_grant_or  = lane_grant_or | group_lane_grant[index*GROUP_SIZE+:GROUP_SIZE];
+        lane_mask_next = lane_mask_next | group_lane_next[index*GROUP_SIZE+:GROUP_SIZE];
       end
     end
   end
 
-  assign lane_request = waiting_reg[group_index_or*GROUP_SIZE+:GROUP_SIZE];
-
-  rrm_rr_arb #(
-      .N(GROUP_SIZE)
-  ) u_lane_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (lane_request),
-      .advance    (pick),
-      .grant      (lane_grant),
-      .grant_valid(lane_any)
-  );
-
   always @(*) begin
     lane_index_or = {LANE_AW{1'b0}};
     for (index = 0; index < GROUP_SIZE; index = index + 1) begin
-      if (lane_grant[index]) begin
+      if (lane_grant_or[index]) begin
         lane_index_or = lane_index_or | index[LANE_AW-1:0];
       end
     end
   end
 
+  // Lane pointer, moved past each picked lane
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lane_mask_reg <= {GROUP_SIZE{1'b1}};
+    end else if (pick) begin
+      lane_mask_reg <= lane_mask_next;
+    end
+  end
+
   assign pick_index = {group_index_or, lane_index_or};
-  assign pick_grant = {{(CTX_COUNT - 1) {1'b0}}, lane_any} << pick_index;
 
   // A pick needs a free engine that no earlier pick has claimed.
-  assign pick = rst_n && pick_any && pick_room && !pipe_valid_reg;
+  assign pick_open = rst_n && pick_room && !pipe_valid_reg;
+  assign pick = pick_open && pick_any;
 
+  // The picked context is always waiting, so a match with it needs no look at its bit.
+  assign req_hot = {{(CTX_COUNT - 1) {1'b0}}, 1'b1} << req_index;
   assign abort_waiting = abort_take && waiting_reg[req_index];
-  assign abort_picked = abort_waiting && pick && (pick_index == req_index);
+  assign abort_picked = abort_take && pick && (pick_index == req_index);
   assign abort_pipe = abort_take && pipe_valid_reg && (pipe_index_reg == req_index);
   assign abort_missed = abort_take && !waiting_reg[req_index] && !abort_pipe && !engine_abort_hit;
 
-  assign start_hot = start_take ? ({{(CTX_COUNT - 1) {1'b0}}, 1'b1} << req_index) : {CTX_COUNT{1'b0}};
-  assign clear_hot = (pick ? pick_grant : {CTX_COUNT{1'b0}}) |
-      (abort_waiting ? ({{(CTX_COUNT - 1) {1'b0}}, 1'b1} << req_index) : {CTX_COUNT{1'b0}});
+  // An abort clears its bit without a look at it either.
+  assign start_hot = start_take ? req_hot : {CTX_COUNT{1'b0}};
+  assign clear_hot = pick_grant | (abort_take ? req_hot : {CTX_COUNT{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -189,15 +229,35 @@ module rrm_xor_wait #(
 
   assign done_push = abort_waiting || abort_pipe || abort_missed;
 
+  // Answers are registered on their way into the queue. The waiting bit of the
+  // aborted context comes through a select over every context, which leaves no
+  // time for the queue's counters in the same cycle.
+  reg              done_push_reg;
+  reg [DONE_W-1:0] done_entry_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      done_push_reg <= 1'b0;
+    end else begin
+      done_push_reg <= done_push;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (done_push) begin
+      done_entry_reg <= {xreq_ctx, xreq_gen, xreq_status};
+    end
+  end
+
   rrm_fifo #(
       .WIDTH(DONE_W),
       .DEPTH(CTX_COUNT)
   ) u_done (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (done_push),
+      .in_valid (done_push_reg),
       .in_ready (done_room),
-      .in_data  ({xreq_ctx, xreq_gen, xreq_status}),
+      .in_data  (done_entry_reg),
       .out_valid(done_valid),
       .out_ready(done_ready),
       .out_data (done_data),
