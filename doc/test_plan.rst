@@ -423,9 +423,22 @@ The harness codeword (4,608 bits in the fast tests) is shorter than the block's,
 
 The refined LLR tables are write-only, so the harness sees them through the LLRs of a
 later soft read. After a trusted soft pass each refined entry may take any value within
-the bound of the LLR quantization bound above, and the first readout that shows it fixes
-it for later checks. Entries are not fixed while a refinement of their page type may still
-be writing.
+the LLR quantization bound above, and the first readout that shows it fixes it for later
+checks. A refinement can end in three ways:
+
+* it completes and writes every bin,
+* it is dropped by its timeout, a RELEASE or an AXI error response, and writes nothing,
+* it times out after its write of the eight bins has begun, and writes them all.
+
+The REFINE cannot come before the trusted pass that triggers it, so the refinement timer
+cannot fire before ``SOFT_CFG.refine_timeout`` µs after that pass. An OK completion before
+then, with no error response on the job's read-back, shows that the table was written, and
+the entries take their refined values. Otherwise each entry may hold its old or its
+refined value until a readout shows it. Entries are not fixed while a refinement of their
+page type may still be writing. The readout can run ahead of ``m_llr``, so a packet may
+carry any entry that the table could hold since its first beat. ``REFINE_TIMEOUT`` must
+not exceed the number of refinements that ended, or are still open, at least
+``refine_timeout`` µs after their trusted pass, and must read zero when there are none.
 
 The tests force hard decodes of chosen codewords to fail, so that the job reaches the
 soft read with a known failing set, and switch the valley search off unless it is under
@@ -463,6 +476,20 @@ test                      checks
                           ``make measure`` (``soft_ingress_full``)
 ``llr_bound``             the quantization bound for a table computed at a reference
                           address, and the refined entries seen by a second soft read
+``soft_lost_senses``      two jobs whose sense packets are lost while every status returns
+                          OK end their soft step from 1 µs before to 6 µs after
+                          ``DEC_DEADLINE`` past the last status, one UNCORRECTABLE without
+                          a stripe and one rebuilt by XOR, and a later job of four
+                          codewords gets their slots
+``soft_refine_timeout``   refinements against a held memory time out once each, raise the
+                          interrupt and complete OK with method 4, with the slots free and
+                          the table unchanged, then a short timeout on a running memory
+``soft_refine_order``     five jobs queue for refinement behind a held memory and are read
+                          back one at a time in the order of their trusted passes, one of
+                          them holding a lower slot than the job before it
+``soft_xor_axi``          refinement and XOR recovery of two stripes share ``m_axi`` under
+                          backpressure and reordering, with the rebuilt buffers compared
+                          and the refined tables read through a second soft read
 ========================= ===========================================================
 
 XOR recovery

@@ -17,6 +17,15 @@ std::string hex(uint64_t value) {
   return text;
 }
 
+std::string setText(LlrSet set) {
+  std::string text;
+  for (int v = -8; v <= 7; ++v) {
+    if (!((set >> (v + 8)) & 1)) continue;
+    text += (text.empty() ? "" : " ") + std::to_string(v);
+  }
+  return text.empty() ? "nothing" : text;
+}
+
 unsigned lowestBit(unsigned mask) {
   unsigned bit = 0;
   while (mask && !((mask >> bit) & 1)) ++bit;
@@ -119,6 +128,20 @@ void TopEnv::checkSoftCounters() {
       error(std::string("counter ") + names[i] + " reads " + std::to_string(value) + ", model " +
             std::to_string(extra_count[checked[i]]));
     }
+  }
+
+  // REFINE_TIMEOUT is checked against a range because the harness cannot see the REFINE.
+  // A refinement may have timed out only when it ended, or is still open, at least
+  // refine_timeout us after its trusted pass. One that ended later may equally have
+  // finished just in time, so the count may fall short of that number but never exceed it.
+  uint64_t possible = refine_timeouts_possible;
+  for (const auto& entry : soft) {
+    if (entry.second.refine_open && refineMayHaveTimedOut(entry.second)) ++possible;
+  }
+  const uint32_t timeouts = readRegister(uint16_t(reg::kCounterBase + 4 * kCntRefineTimeout));
+  if (timeouts > possible) {
+    error("counter REFINE_TIMEOUT reads " + std::to_string(timeouts) + ", at most " + std::to_string(possible) +
+          " of " + std::to_string(refine_log.size()) + " refinements can have timed out");
   }
 }
 
@@ -281,6 +304,11 @@ void TopEnv::onSoftDataOut(unsigned index, const OpDescriptor& op, JobModel* j) 
     --inject_bad_length;
     p.bad = true;
     p.beats = (rng() & 1) ? p.beats - 1 - unsigned(rng() % 40) : p.beats + 1;
+  }
+  if (lose_sense_tags.count(h.ctx)) {
+    // the channel answers the op with an OK status and no packet
+    ++lost_sense_packets;
+    return;
   }
   die_packet_[index] = p;
   if (inject_stale_sense > 0) {
@@ -525,6 +553,8 @@ void TopEnv::onLlrBeat() {
     } else {
       SoftTail& t = it->second;
       llr_tag_ = int(ctx);
+      llr_packet_set_.fill(0);
+      llr_packet_settled_ = true;
       if (!((t.failing >> cw) & 1)) error(who + "codeword not in the failing set");
       if ((t.bad_length >> cw) & 1) error(who + "read out after a sense packet of the wrong length");
       if ((t.read_out >> cw) & 1) error(who + "read out twice");
@@ -550,22 +580,23 @@ void TopEnv::onLlrBeat() {
     SoftTail& t = soft[unsigned(llr_tag_)];
     const JobModel* j = model.job(unsigned(llr_tag_));
     const unsigned pt = j->request.page_type;
-    auto& low = soft_fw.llr_low[t.bank][pt];
-    auto& high = soft_fw.llr_high[t.bank][pt];
-    const bool settled = soft_fw.refine_open[t.bank][pt] == 0;
+    // The readout can run ahead of the port, so a packet may carry any entry that the table
+    // could hold since the packet began. Only a packet with no refinement of its page type
+    // open from its first beat on fixes the entries it shows.
+    llr_packet_settled_ &= soft_fw.refine_open[t.bank][pt] == 0;
+    for (unsigned b = 0; b < kLlrBins; ++b) llr_packet_set_[b] |= soft_fw.llr_set[t.bank][pt][b];
     for (unsigned k = 0; k < 64; ++k) {
       const unsigned cell = llr_count_ * 64 + k;
       const int value = signExtend(data.get(4 * k, 4), 4);
       const unsigned bin = t.bins[llr_cw_][cell % harness_bits];
-      if (value < low[bin] || value > high[bin]) {
+      const LlrSet allowed = llr_packet_settled_ ? soft_fw.llr_set[t.bank][pt][bin] : llr_packet_set_[bin];
+      if (!((allowed >> (value + 8)) & 1)) {
         if (++t.llr_mismatches <= 3) {
           error("m_llr tag " + std::to_string(llr_tag_) + " cell " + std::to_string(cell) + " bin " + std::to_string(bin) +
-                " LLR " + std::to_string(value) + ", table allows " + std::to_string(low[bin]) + " to " +
-                std::to_string(high[bin]));
+                " LLR " + std::to_string(value) + ", table allows " + setText(allowed));
         }
-      } else if (settled) {
-        low[bin] = value;
-        high[bin] = value;
+      } else if (llr_packet_settled_) {
+        soft_fw.setEntry(t.bank, pt, bin, llrSpan(value, value));
       }
       if (cell < harness_bits) llr_input_[cell] = int8_t(value);
     }
@@ -642,7 +673,8 @@ void TopEnv::onSoftReport(const Report& r) {
   if (r.decode_class == kClassUntrusted) t.soft_untrusted = true;
   if ((t.failing & ~t.soft_pass) != 0 || !soft_fw.refine() || t.refine_open) return;
 
-  // The refined entries may move within the bound of the test plan until a later readout shows them
+  // The table takes the refined set if the refinement completes and keeps its entry if it
+  // is dropped. Until the completion tells them apart, both are allowed.
   const unsigned pt = j->request.page_type;
   std::vector<int> deltas;
   for (unsigned s = 0; s < soft_fw.senses(); ++s) deltas.push_back(soft_fw.delta[t.bank][s]);
@@ -657,8 +689,11 @@ void TopEnv::onSoftReport(const Report& r) {
       (one ? ones : zeros)[bin] += options.dut_codeword_bits / channel.codewordBits();
     }
   }
-  for (unsigned b = 0; b < kLlrBins && b < exact.size(); ++b) {
-    if (zeros[b] + ones[b] == 0) continue;
+  for (unsigned b = 0; b < kLlrBins; ++b) {
+    const LlrSet old = soft_fw.llr_set[t.bank][pt][b];
+    t.refined[b] = old;
+    if (zeros[b] + ones[b] == 0 || b >= exact.size()) continue;
+    LlrSet refined = 0;
     if (zeros[b] < 256 || ones[b] < 256) {
       // Too few cells for the bound: the entry moves by the specification's blend
       // of its old value with round(log2(zeros + 1) - log2(ones + 1)), whose
@@ -666,28 +701,76 @@ void TopEnv::onSoftReport(const Report& r) {
       const double x = std::log2(double(zeros[b] + 1)) - std::log2(double(ones[b] + 1));
       const int est_low = std::max(-8, std::min(7, int(std::floor(x + 0.5 - 0.02))));
       const int est_high = std::max(-8, std::min(7, int(std::floor(x + 0.5 + 0.02))));
-      int& low = soft_fw.llr_low[t.bank][pt][b];
-      int& high = soft_fw.llr_high[t.bank][pt][b];
-      low = int(std::floor((low + est_low + 1) / 2.0));
-      high = int(std::floor((high + est_high + 1) / 2.0));
-      continue;
+      for (int v = -8; v <= 7; ++v) {
+        if (!((old >> (v + 8)) & 1)) continue;
+        refined |= llrSpan(int(std::floor((v + est_low + 1) / 2.0)), int(std::floor((v + est_high + 1) / 2.0)));
+      }
+    } else {
+      const double e = std::max(-7.0, std::min(7.0, exact[b] / kLlrStep));
+      for (int v = -8; v <= 7; ++v) {
+        if (!((old >> (v + 8)) & 1)) continue;
+        refined |= llrSpan(int(std::floor(std::min(double(v), e))) - 1, int(std::ceil(std::max(double(v), e))) + 1);
+      }
     }
-    const double e = std::max(-7.0, std::min(7.0, exact[b] / kLlrStep));
-    int& low = soft_fw.llr_low[t.bank][pt][b];
-    int& high = soft_fw.llr_high[t.bank][pt][b];
-    low = std::max(-8, int(std::floor(std::min(double(low), e))) - 1);
-    high = std::min(7, int(std::ceil(std::max(double(high), e))) + 1);
+    t.refined[b] = refined;
+    soft_fw.setEntry(t.bank, pt, b, LlrSet(old | refined));
   }
   if (options.verbose) {
     for (unsigned b = 0; b < kLlrBins; ++b) {
-      std::printf("  refine tag %u bank %u pt %u bin %u cells %llu/%llu exact %.2f range %d..%d\n", ctx, t.bank, pt, b,
-                  static_cast<unsigned long long>(zeros[b]), static_cast<unsigned long long>(ones[b]),
-                  b < exact.size() ? exact[b] : 0.0, soft_fw.llr_low[t.bank][pt][b], soft_fw.llr_high[t.bank][pt][b]);
+      std::printf("  refine tag %u bank %u pt %u bin %u cells %llu/%llu exact %.2f range %d..%d set %04x\n", ctx, t.bank,
+                  pt, b, static_cast<unsigned long long>(zeros[b]), static_cast<unsigned long long>(ones[b]),
+                  b < exact.size() ? exact[b] : 0.0, soft_fw.llr_low[t.bank][pt][b], soft_fw.llr_high[t.bank][pt][b],
+                  soft_fw.llr_set[t.bank][pt][b]);
     }
   }
   ++soft_fw.refine_open[t.bank][pt];
+  t.refine_serial = ++soft_fw.refine_serial[t.bank][pt];
   t.refine_open = true;
+  t.pass_usec = usec_;
+  t.refine_timeout = soft_fw.refineTimeout();
+  RefineRecord record;
+  record.tag = ctx;
+  record.buffer = j->request.buffer;
+  record.pass_cycle = cycle_;
+  refine_log.push_back(record);
+  t.refine_record = refine_log.size() - 1;
   ++refinements;
+}
+
+// The refinement timer starts at the REFINE, which cannot come before the trusted pass that
+// triggered it, so it cannot fire before refine_timeout us after that pass
+bool TopEnv::refineMayHaveTimedOut(const SoftTail& t) const { return usec_ >= t.pass_usec + t.refine_timeout; }
+
+bool TopEnv::refineReadError(const RefineRecord& record) const {
+  const uint64_t first = record.buffer;
+  const uint64_t last = record.buffer + 4 * uint64_t(dutBytes()) - 1;
+  for (const AxiMemory::Burst& b : axi.history) {
+    if (b.write || ((b.id >> 3) & 1) || b.cycle < record.pass_cycle || b.resp == kRespOkay) continue;
+    if (b.address <= last && first <= b.address + uint64_t(kAxiBeatBytes) * b.beats - 1) return true;
+  }
+  return false;
+}
+
+// The end of a job's refinement. Only an OK completion before the timer could fire, with no
+// error response on its reads, proves that the table was written. Otherwise the entries keep
+// the union of their old and refined sets until a readout shows them.
+void TopEnv::closeRefinement(SoftTail& t, const JobModel& j, unsigned status) {
+  const unsigned pt = j.request.page_type;
+  RefineRecord& record = refine_log[t.refine_record];
+  record.may_time_out = refineMayHaveTimedOut(t);
+  record.written = status == kOk && !record.may_time_out && !refineReadError(record);
+  if (record.may_time_out) ++refine_timeouts_possible;
+  --soft_fw.refine_open[t.bank][pt];
+  t.refine_open = false;
+  // Another refinement of the page type opened since may write after this one, so the sets stay wide
+  if (record.written && soft_fw.refine_open[t.bank][pt] == 0 && soft_fw.refine_serial[t.bank][pt] == t.refine_serial) {
+    for (unsigned b = 0; b < kLlrBins; ++b) soft_fw.setEntry(t.bank, pt, b, t.refined[b]);
+  }
+  if (options.verbose) {
+    std::printf("  refinement of tag %u ends at %llu us, pass at %llu us, timeout %u us: %s\n", record.tag,
+                static_cast<unsigned long long>(usec_), static_cast<unsigned long long>(t.pass_usec), t.refine_timeout,
+                record.written ? "written" : "written or dropped");
+  }
 }
 
 // COMPLETION OF A JOB THAT REACHED SOFT READ OR XOR RECOVERY
@@ -723,7 +806,7 @@ bool TopEnv::checkSoftCompletion(const Completion& c, JobModel* j) {
   for (int slot : t.slot) {
     if (slot >= 0 && slot_owner_[size_t(slot)] == int(c.tag)) slot_owner_[size_t(slot)] = -1;
   }
-  if (t.refine_open) --soft_fw.refine_open[t.bank][j->request.page_type];
+  if (t.refine_open) closeRefinement(t, *j, c.status);
 
   const Ladder* ended = endedLadder(*j);
   const Ladder* any = ended ? ended : (j->ladders.empty() ? nullptr : &j->ladders.front());

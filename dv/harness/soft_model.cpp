@@ -12,7 +12,9 @@ void SoftFirmware::reset() {
   // Table contents are undefined after reset, so every entry accepts any value until written
   for (auto& bank : llr_low) for (auto& pt : bank) pt.fill(-8);
   for (auto& bank : llr_high) for (auto& pt : bank) pt.fill(7);
+  for (auto& bank : llr_set) for (auto& pt : bank) pt.fill(0xffff);
   for (auto& bank : refine_open) bank.fill(0);
+  for (auto& bank : refine_serial) bank.fill(0);
   soft_cfg = soft_reg::kSoftCfgReset;
   valley_cfg = soft_reg::kValleyCfgReset;
   scratch = 0;
@@ -29,8 +31,7 @@ bool SoftFirmware::write(uint16_t address, uint32_t data, unsigned shadow) {
   if (address >= soft_reg::kLlr && address < soft_reg::kLlr + 4 * kPageTypes * kLlrBins) {
     const unsigned index = (address - soft_reg::kLlr) / 4;
     const int value = signExtend(data & 0xf, 4);
-    llr_low[shadow][index / kLlrBins][index % kLlrBins] = value;
-    llr_high[shadow][index / kLlrBins][index % kLlrBins] = value;
+    setEntry(shadow, index / kLlrBins, index % kLlrBins, llrSpan(value, value));
     return true;
   }
   if (address >= soft_reg::kSenseDelta && address < soft_reg::kSenseDelta + 4 * kSenseDeltas) {
@@ -51,6 +52,18 @@ bool SoftFirmware::write(uint16_t address, uint32_t data, unsigned shadow) {
     return true;
   }
   return false;
+}
+
+void SoftFirmware::setEntry(unsigned bank, unsigned page_type, unsigned bin, LlrSet set) {
+  llr_set[bank][page_type][bin] = set;
+  int low = 7, high = -8;
+  for (int v = -8; v <= 7; ++v) {
+    if (!((set >> (v + 8)) & 1)) continue;
+    low = std::min(low, v);
+    high = std::max(high, v);
+  }
+  llr_low[bank][page_type][bin] = low;
+  llr_high[bank][page_type][bin] = high;
 }
 
 unsigned SoftFirmware::senses() const {

@@ -1,5 +1,6 @@
 #pragma once
 
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <map>
@@ -90,13 +91,24 @@ struct HealthEvent {
   }
 };
 
-// Firmware state of the new tables, as the harness wrote it. LLR entries carry a range
-// rather than a value, because a refinement may move an entry anywhere within the bound
-// of the test plan until a later readout shows where it went.
+// Values -8 to 7 of an LLR entry as a bit set, value v at bit v + 8
+using LlrSet = uint16_t;
+inline LlrSet llrSpan(int low, int high) {
+  LlrSet set = 0;
+  for (int v = std::max(low, -8); v <= std::min(high, 7); ++v) set = LlrSet(set | (1u << (v + 8)));
+  return set;
+}
+
+// Firmware state of the new tables, as the harness wrote it. LLR entries carry a set of
+// values rather than one, because a refinement may move an entry anywhere within the bound
+// of the test plan, or be dropped, until a later readout shows where it went. The low and
+// high arrays hold the span of each set.
 struct SoftFirmware {
   std::array<std::array<std::array<int, kLlrBins>, kPageTypes>, 2> llr_low{};
   std::array<std::array<std::array<int, kLlrBins>, kPageTypes>, 2> llr_high{};
+  std::array<std::array<std::array<LlrSet, kLlrBins>, kPageTypes>, 2> llr_set{};
   std::array<std::array<unsigned, kPageTypes>, 2> refine_open{};
+  std::array<std::array<unsigned, kPageTypes>, 2> refine_serial{};  // refinements opened so far
   std::array<std::array<int, kSenseDeltas>, 2> delta{};
   std::array<std::array<uint32_t, 128>, 2> die_group{};
   std::array<std::array<std::array<uint32_t, kGroupMembers>, kStripeGroups>, 2> member{};
@@ -108,6 +120,8 @@ struct SoftFirmware {
   void reset();
   // Applies a completed, accepted write. Returns false for an address this model does not own.
   bool write(uint16_t address, uint32_t data, unsigned shadow_bank);
+
+  void setEntry(unsigned bank, unsigned page_type, unsigned bin, LlrSet set);
 
   unsigned senses() const;
   bool refine() const { return (soft_cfg >> 8) & 1; }

@@ -335,6 +335,7 @@ void TopEnv::sample() {
                              die.issue_header.type == h.type;
         if (matches) {
           die.outstanding = false;
+          status_cycle[h.ctx] = cycle_;
           if (opst_current_.beat.get(27, 2) != 0) {
             die.known_mask = 0;
           } else if (!die.issue_faulted) {
@@ -1050,6 +1051,7 @@ void TopEnv::clearOutsideModels() {
   soft_fw.reset();
   extra_count.fill(0);
   member_allocations = 0;
+  refine_timeouts_possible = 0;
 }
 
 void TopEnv::resetDut(unsigned cycles) {

@@ -88,6 +88,11 @@ struct SoftTail {
   unsigned soft_reported = 0;
   bool soft_untrusted = false;
   bool refine_open = false;
+  uint64_t pass_usec = 0;         // trusted soft pass that opened the refinement
+  unsigned refine_timeout = 0;    // SOFT_CFG.refine_timeout at that pass
+  unsigned refine_serial = 0;
+  size_t refine_record = 0;
+  std::array<LlrSet, kLlrBins> refined{};  // entries if the refinement completes
   unsigned llr_mismatches = 0;
   // XOR recovery
   std::vector<std::pair<unsigned, int>> members;  // member contexts and generations seen for this job
@@ -100,6 +105,15 @@ struct MemberJob {
   bool owned = false;
   std::vector<unsigned> candidates;  // jobs whose stripe holds the die, until the page tells them apart
   JobModel job;        // the member's address, for the op checks
+};
+
+// One refinement as the harness saw it, from the trusted pass that opened it
+struct RefineRecord {
+  unsigned tag = 0;
+  uint64_t buffer = 0;
+  uint64_t pass_cycle = 0;
+  bool may_time_out = false;
+  bool written = false;  // the job completed OK before the timer could fire, with no read error
 };
 
 struct OpRecord {
@@ -220,6 +234,11 @@ class TopEnv {
   uint64_t soft_decodes = 0;
   uint64_t xor_checked = 0;          // codewords rebuilt by XOR and compared byte for byte
   uint64_t refinements = 0;
+  std::vector<RefineRecord> refine_log;
+  uint64_t refine_timeouts_possible = 0;  // refinements that ended when the timer could have fired
+  std::set<unsigned> lose_sense_tags;     // jobs whose soft DATA_OUTs return a status and no packet
+  uint64_t lost_sense_packets = 0;
+  std::map<unsigned, uint64_t> status_cycle;  // context -> cycle of its last op status taken
   uint64_t member_allocations = 0;
   unsigned slots_in_use_max = 0;
   // ingress window: beats and cycles while all 8 slots are held
@@ -338,6 +357,9 @@ class TopEnv {
   void onLlrBeat();
   void finishLlrPacket();
   void onSoftReport(const Report& report);
+  bool refineMayHaveTimedOut(const SoftTail& t) const;
+  bool refineReadError(const RefineRecord& record) const;
+  void closeRefinement(SoftTail& t, const JobModel& j, unsigned status);
   bool checkSoftCompletion(const Completion& c, JobModel* job);
   void driveSoft();
   void sampleSoft();
@@ -362,6 +384,8 @@ class TopEnv {
   int llr_tag_ = -1;
   unsigned llr_cw_ = 0;
   std::vector<int8_t> llr_input_;
+  std::array<LlrSet, kLlrBins> llr_packet_set_{};  // entries the table could hold since the packet began
+  bool llr_packet_settled_ = true;
   bool llr_ready_ = false;
   // s_sdec
   std::vector<Report> soft_reports_;

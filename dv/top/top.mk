@@ -11,13 +11,14 @@ TOP_LEAN_TESTS := --lean quiet:2 main_path:1 random:13 invalidate_outstanding:3 
 	latency:102 latency_quiet:104 throughput:112 random_valley:17 valley_paths:1 valley_paths:2 valley_clamp:1 valley_interrupts:1 \
 	valley_hit_worse:1 recovery_short:1 known:valley_accuracy_short:1 warm_cache_short:1
 TOP_MEASURE_TESTS := latency_full:201 throughput:202
-TOP_TESTS += soft_one_cw:1 soft_two_cw:2 known:soft_four_cw:3 known:soft_slots:4 soft_op_timeout:5 soft_op_timeout:6 \
+TOP_TESTS += soft_one_cw:1 soft_two_cw:2 soft_four_cw:3 soft_slots:4 soft_op_timeout:5 soft_op_timeout:6 \
 	soft_bad_packets:7 soft_late_decode:8 soft_missed_deadline:9 soft_abort_wait:10 soft_abort_sense:11 \
 	soft_abort_readout:12 soft_abort_refine:13 soft_deadline_wait:14 soft_deadline_sense:15 \
-	soft_deadline_readout:16 soft_deadline_refine:17 known:soft_backpressure:18 soft_reset:19 soft_ingress:20 \
-	known:llr_bound:21 llr_bound:22 xor_rebuild:31 xor_slverr:32 xor_decerr:33 xor_engines:34 xor_abort:35 \
+	soft_deadline_readout:16 soft_deadline_refine:17 soft_backpressure:18 soft_reset:19 soft_ingress:20 \
+	llr_bound:21 llr_bound:22 xor_rebuild:31 xor_slverr:32 xor_decerr:33 xor_engines:34 xor_abort:35 \
 	xor_deadline:36 xor_erase:37 xor_no_stripe:38 xor_reset:39 health_depth:41 health_confidence:42 \
-	health_overflow:43 health_irq:44 health_reload:45 registers_soft:46
+	health_overflow:43 health_irq:44 health_reload:45 registers_soft:46 known:soft_lost_senses:121 \
+	soft_refine_timeout:122 soft_refine_order:123 soft_xor_axi:124
 TOP_LEAN_TESTS += lean_ladder:51 registers_soft:52
 TOP_MEASURE_TESTS += soft_ingress_full:1
 # The recovery, valley and warm-cache figures count passes before soft read and XOR

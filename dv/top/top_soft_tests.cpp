@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <map>
 
 #include "../harness/soft_bench.h"
 #include "top_tests.h"
@@ -414,6 +415,298 @@ TestResult testLlrBound(uint64_t seed) {
   return softFinish(env, reached, moved.empty() ? "no bin open to refinement" : "refined:" + moved);
 }
 
+// SENSE PACKETS THAT NEVER ARRIVE
+// The channel answers every SENSE and soft DATA_OUT of two jobs with an OK status but sends
+// no packet. Once the die step has ended, the decode timer must end the soft step within
+// DEC_DEADLINE plus 2 us: the job without a stripe completes UNCORRECTABLE, the job on a
+// stripe goes on to XOR recovery, and their slots serve a later job.
+TestResult testSoftLostSenses(uint64_t seed) {
+  TopEnv env(softOptions(seed));
+  if (!softBringUp(env)) return softFinish(env, false, "bring-up");
+  const std::vector<unsigned> stripe = {52, 68, 84, 100};
+  if (!softCommit(env, [&] { env.writeStripe(3, stripe); })) return softFinish(env, false, "stripe commit");
+  const unsigned alone_tag = 4, alone_die = 37;
+  const unsigned stripe_tag = 9, stripe_die = 52;
+  for (unsigned tag : {alone_tag, stripe_tag}) {
+    const unsigned die = tag == alone_tag ? alone_die : stripe_die;
+    env.hard_fail_die[die] = 0xf;
+    env.lose_sense_tags.insert(tag);
+    env.send(softRead(tag, die, 120, 6, unsigned(env.rng() % 4)));
+  }
+  const bool held = env.runUntil([&] { return env.slotsInUse() == kSoftSlots; }, 1000000, "every slot held");
+
+  // a later job of four codewords needs the slots of one of them
+  const unsigned later_tag = 14;
+  env.hard_fail_die[45] = 0xf;
+  env.send(softRead(later_tag, 45, 121, 7, unsigned(env.rng() % 4)));
+  env.drain(3000000);
+
+  bool reached = held && env.lost_sense_packets >= 8;
+  reached &= expectCompletion(env, alone_tag, kUncorrectable, kAfterSoft);
+  reached &= expectCompletion(env, stripe_tag, kOk, kMethodXor);
+  reached &= expectCompletion(env, later_tag, kOk, kMethodSoft);
+
+  // The timer is armed when the last status is taken and runs in whole microseconds
+  const uint64_t usec = env.model.config.usec_div;
+  const uint64_t deadline = env.model.config.dec_deadline;
+  const uint64_t slack = 4;  // us for the release and the completion to leave the block
+  auto window = [&](unsigned tag, uint64_t seen, const std::string& what) {
+    const uint64_t last_status = env.status_cycle.count(tag) ? env.status_cycle[tag] : 0;
+    if (last_status == 0 || seen == 0) {
+      env.error("tag " + std::to_string(tag) + ": no last status or no " + what);
+      return;
+    }
+    if (seen < last_status + (deadline - 1) * usec || seen > last_status + (deadline + 2 + slack) * usec) {
+      env.error("tag " + std::to_string(tag) + ": " + what + " " + std::to_string(seen - last_status) +
+                " cycles after its last op status, expected DEC_DEADLINE from 1 us before to " +
+                std::to_string(2 + slack) + " us after");
+    }
+  };
+  if (g_verbose) {
+    for (const OpRecord& op : env.ops) {
+      if (op.header.ctx == alone_tag || op.header.ctx == stripe_tag) {
+        std::printf("  op tag %u type %u die %u at %llu\n", op.header.ctx, op.header.type, op.header.die,
+                    static_cast<unsigned long long>(op.cycle));
+      }
+    }
+    std::printf("  last status tag %u at %llu, tag %u at %llu\n", alone_tag,
+                static_cast<unsigned long long>(env.status_cycle[alone_tag]), stripe_tag,
+                static_cast<unsigned long long>(env.status_cycle[stripe_tag]));
+  }
+  window(alone_tag, completionCycle(env, alone_tag), "completion");
+  uint64_t first_member = 0;
+  for (const OpRecord& op : env.ops) {
+    if (op.header.ctx >= kMemberBase && op.cycle > env.status_cycle[stripe_tag]) {
+      first_member = op.cycle;
+      break;
+    }
+  }
+  window(stripe_tag, first_member, "first member op");
+  if (env.xor_checked == 0) env.error("no rebuilt codeword was compared");
+  if (env.slotsInUse() != 0) env.error(std::to_string(env.slotsInUse()) + " slots still held at the end");
+  env.checkSoftCounters();
+  return softFinish(env, reached, std::to_string(env.lost_sense_packets) + " sense packets lost");
+}
+
+// REFINEMENT TIMEOUT
+// With the memory holding every ready low, no read beat returns, so a refinement cannot
+// finish and must time out: each job counts once, raises the interrupt, completes OK with
+// method 4 and leaves the table as it was. Then with the memory running, a short timeout
+// may or may not drop the refinement, and the harness allows either.
+TestResult testSoftRefineTimeout(uint64_t seed) {
+  TopEnv env(softOptions(seed));
+  if (!softBringUp(env)) return softFinish(env, false, "bring-up");
+  const unsigned pt = unsigned(seed % 4);
+  const unsigned bank = env.model.active_bank;
+  env.apbWrite(soft_reg::kSoftCfg, (2u << 16) | 0x105);
+  env.apbDrain();
+
+  // two jobs of four codewords, the memory held
+  const auto table_before = env.soft_fw.llr_set[bank][pt];
+  env.axi.options.stall = 100;
+  const uint64_t read_beats = env.axi.read_beats;
+  for (unsigned i = 0; i < 2; ++i) {
+    env.hard_fail_die[10 + i] = 0xf;
+    env.send(softRead(20 + i, 10 + i, 60 + i, 4, pt));
+  }
+  env.runUntil([&] { return lastCompletion(env, 20) && lastCompletion(env, 21); }, 1500000, "both held jobs done");
+  bool reached = expectCompletion(env, 20, kOk, kMethodSoft) & expectCompletion(env, 21, kOk, kMethodSoft);
+  reached &= env.axi.read_beats == read_beats && env.refinements == 2;
+  const uint32_t held_timeouts = counter(env, kCntRefineTimeout);
+  if (held_timeouts != 2) {
+    env.error("REFINE_TIMEOUT reads " + std::to_string(held_timeouts) + " after two refinements against a held memory");
+  }
+  uint32_t irq = env.readRegister(reg::kIrqStatus);
+  if (!((irq >> kIrqRefineTimeout) & 1)) env.error("no refinement-timeout interrupt");
+  env.apbWrite(reg::kIrqStatus, 1u << kIrqRefineTimeout);
+  env.apbDrain();
+  if ((env.readRegister(reg::kIrqStatus) >> kIrqRefineTimeout) & 1) env.error("refinement-timeout interrupt not cleared");
+  // nothing was read, so nothing may have been written
+  for (unsigned b = 0; b < kLlrBins; ++b) env.soft_fw.setEntry(bank, pt, b, table_before[b]);
+  env.axi.options.stall = 30;
+  env.run(20000);
+
+  // every slot is free again: a job of four codewords reads the unchanged table, and its
+  // refinement against the running memory may complete or time out
+  env.apbWrite(soft_reg::kSoftCfg, (20u << 16) | 0x105);
+  env.apbDrain();
+  env.hard_fail_die[12] = 0xf;
+  env.send(softRead(22, 12, 62, 4, pt));
+  env.drain(1500000);
+  reached &= expectCompletion(env, 22, kOk, kMethodSoft);
+  env.hard_fail_die[13] = 0x3;
+  env.send(softRead(23, 13, 63, 4, pt, 0x3));
+  env.drain(1500000);
+  reached &= expectCompletion(env, 23, kOk, kMethodSoft);
+  const uint32_t timeouts = counter(env, kCntRefineTimeout);
+  irq = env.readRegister(reg::kIrqStatus);
+  if (((irq >> kIrqRefineTimeout) & 1) != (timeouts > held_timeouts ? 1u : 0u)) {
+    env.error("refinement-timeout interrupt " + std::to_string((irq >> kIrqRefineTimeout) & 1) + " with REFINE_TIMEOUT " +
+              std::to_string(held_timeouts) + " then " + std::to_string(timeouts));
+  }
+  if (env.slotsInUse() != 0) env.error(std::to_string(env.slotsInUse()) + " slots still held at the end");
+  env.checkSoftCounters();
+  return softFinish(env, reached, std::to_string(timeouts) + " refinement timeouts of " +
+                                      std::to_string(env.refinements) + " refinements");
+}
+
+// ORDER OF WAITING REFINEMENTS
+// The memory holds the first job's read-back while later jobs reach their trusted pass.
+// Once it runs again, the engine must serve the waiting jobs one at a time in the order of
+// their REFINE, seen as the order of their last soft passes. A job whose soft decode fails
+// frees a low slot between two of them, so that a later REFINE holds a lower slot.
+TestResult testSoftRefineOrder(uint64_t seed) {
+  EnvOptions o = softOptions(seed);
+  o.config.time_budget = 8000;
+  TopEnv env(o);
+  if (!softBringUp(env)) return softFinish(env, false, "bring-up");
+  env.apbWrite(soft_reg::kSoftCfg, 0xffff0105u);
+  env.apbDrain();
+  env.axi.options.stall = 100;
+  // tags out of numeric order, so that serving by context number would show
+  const std::vector<unsigned> tags = {12, 5, 17, 3, 9};
+  const unsigned failing_tag = 20;
+  std::map<unsigned, int> slot;
+  auto start = [&](unsigned tag, unsigned die) {
+    env.hard_fail_die[die] = 1u << (env.rng() % 4);
+    env.send(softRead(tag, die, 90 + die, 12, unsigned(env.rng() % 4)));
+  };
+  auto refining = [&](unsigned tag) {
+    const bool open = env.runUntil(
+        [&] {
+          auto it = env.soft.find(tag);
+          return it != env.soft.end() && it->second.refine_open;
+        },
+        600000, "trusted soft pass");
+    if (open) {
+      for (int s : env.soft[tag].slot) slot[tag] = std::max(slot[tag], s);
+    }
+    return open;
+  };
+  bool queued = true;
+  start(tags[0], 70);
+  queued &= refining(tags[0]);
+  env.soft_fail_die[71] = 0xf;
+  start(failing_tag, 71);
+  env.runUntil([&] { return env.slotsInUse() == 2; }, 600000, "slot of the failing job");
+  start(tags[1], 72);
+  queued &= refining(tags[1]);
+  env.runUntil([&] { return lastCompletion(env, failing_tag) != nullptr; }, 1500000, "failing job done");
+  for (size_t i = 2; i < tags.size(); ++i) {
+    start(tags[i], 70 + 3 * unsigned(i));
+    queued &= refining(tags[i]);
+  }
+  for (unsigned tag : tags) queued &= env.soft.count(tag) && env.soft[tag].refine_open;
+  const bool lower_slot = slot[tags[2]] < slot[tags[1]];
+  env.axi.options.stall = 30;
+  env.drain(3000000);
+  bool reached = queued && lower_slot && expectCompletion(env, failing_tag, kUncorrectable, kAfterSoft);
+  for (unsigned tag : tags) reached &= expectCompletion(env, tag, kOk, kMethodSoft);
+
+  // first read of each job's buffer, and no read of a job after the next one has started
+  const uint64_t span = 4ULL * (env.options.dut_codeword_bits / 8);
+  std::vector<unsigned> served;
+  for (const AxiMemory::Burst& b : env.axi.history) {
+    if (b.write || ((b.id >> 3) & 1)) continue;
+    for (unsigned tag : tags) {
+      const uint64_t buffer = softRead(tag, 0, 0, 0, 0).buffer;
+      if (b.address < buffer || b.address >= buffer + span) continue;
+      auto seen = std::find(served.begin(), served.end(), tag);
+      if (seen == served.end()) {
+        served.push_back(tag);
+      } else if (seen + 1 != served.end()) {
+        env.error("refinement read of tag " + std::to_string(tag) + " at cycle " + std::to_string(b.cycle) +
+                  " after the engine moved on to tag " + std::to_string(served.back()));
+      }
+    }
+  }
+  std::map<unsigned, uint64_t> pass;
+  for (const RefineRecord& r : env.refine_log) pass[r.tag] = r.pass_cycle;
+  // passes a few cycles apart may reach the engine either way round
+  const uint64_t tie = 8;
+  std::string order;
+  for (size_t i = 0; i < served.size(); ++i) {
+    order += (i ? " " : "") + std::to_string(served[i]);
+    for (size_t k = i + 1; k < served.size(); ++k) {
+      if (pass[served[k]] + tie < pass[served[i]]) {
+        env.error("tag " + std::to_string(served[i]) + " (pass at " + std::to_string(pass[served[i]]) +
+                  ") refined before tag " + std::to_string(served[k]) + " (pass at " + std::to_string(pass[served[k]]) + ")");
+      }
+    }
+  }
+  if (served.size() != tags.size()) env.error(std::to_string(served.size()) + " of " + std::to_string(tags.size()) + " jobs read back");
+  env.checkSoftCounters();
+  std::string slots;
+  for (unsigned tag : tags) slots += " " + std::to_string(slot[tag]);
+  return softFinish(env, reached, "served " + order + ", slots" + slots);
+}
+
+// REFINEMENT AND XOR RECOVERY ON THE SHARED M_AXI
+// Soft jobs refine while XOR jobs of two stripes rebuild, under the memory's backpressure
+// and its reordering of read bursts across IDs. A second wave of soft reads checks the
+// refined tables.
+TestResult testSoftXorAxi(uint64_t seed) {
+  EnvOptions o = softOptions(seed);
+  o.config.time_budget = 4000;
+  TopEnv env(o);
+  if (!softBringUp(env)) return softFinish(env, false, "bring-up");
+  if (!softCommit(env, [&] {
+        env.writeStripe(4, {20, 36, 52, 68});
+        env.writeStripe(5, {24, 40, 56, 72});
+        env.apbWrite(soft_reg::kSoftCfg, (1000u << 16) | 0x105);
+      })) {
+    return softFinish(env, false, "stripe commit");
+  }
+  std::vector<unsigned> xor_tags, soft_tags;
+  unsigned rebuilt = 0;
+  for (unsigned i = 0; i < 2; ++i) {
+    const unsigned die = i == 0 ? 36 : 56;
+    const unsigned mask = 1u + unsigned(env.rng() % 15);
+    env.hard_fail_die[die] = mask;
+    env.soft_fail_die[die] = mask;
+    rebuilt += maskCount(mask);
+    xor_tags.push_back(30 + i);
+    env.send(softRead(30 + i, die, 140 + i, 20, unsigned(env.rng() % 4)));
+  }
+  for (unsigned i = 0; i < 6; ++i) {
+    const unsigned die = 90 + i;
+    env.hard_fail_die[die] = 1u + unsigned(env.rng() % 15);
+    soft_tags.push_back(40 + i);
+    env.send(softRead(40 + i, die, 150 + i, 21, i % 4));
+  }
+  env.drain(3000000);
+  bool reached = true;
+  for (unsigned tag : xor_tags) reached &= expectCompletion(env, tag, kOk, kMethodXor);
+  for (unsigned tag : soft_tags) reached &= expectCompletion(env, tag, kOk, kMethodSoft);
+  if (env.xor_checked != rebuilt) {
+    env.error(std::to_string(env.xor_checked) + " rebuilt codewords compared, " + std::to_string(rebuilt) + " expected");
+  }
+  // refinement reads while XOR bursts were in flight
+  uint64_t xor_first = ~0ULL, xor_last = 0;
+  for (const AxiMemory::Burst& b : env.axi.history) {
+    if (!((b.id >> 3) & 1)) continue;
+    xor_first = std::min(xor_first, b.cycle);
+    xor_last = std::max(xor_last, b.cycle);
+  }
+  unsigned overlapped = 0;
+  for (const AxiMemory::Burst& b : env.axi.history) {
+    overlapped += !((b.id >> 3) & 1) && b.cycle > xor_first && b.cycle < xor_last ? 1 : 0;
+  }
+
+  // the refined tables through a second soft read of every page type
+  const uint64_t refined = env.refinements;
+  for (unsigned pt = 0; pt < 4; ++pt) {
+    env.hard_fail_die[100 + pt] = 0xf;
+    env.send(softRead(50 + pt, 100 + pt, 160 + pt, 22, pt));
+  }
+  env.drain(3000000);
+  for (unsigned pt = 0; pt < 4; ++pt) reached &= expectCompletion(env, 50 + pt, kOk, kMethodSoft);
+  env.checkSoftCounters();
+  return softFinish(env, reached && overlapped > 0 && refined >= soft_tags.size(),
+                    std::to_string(overlapped) + " refinement bursts among XOR bursts, " + std::to_string(refined) +
+                        " refinements in the first wave");
+}
+
 TestRegistration r1("soft_one_cw", testSoftOne);
 TestRegistration r2("soft_two_cw", testSoftTwo);
 TestRegistration r3("soft_four_cw", testSoftFour);
@@ -435,6 +728,10 @@ TestRegistration r18("soft_reset", testSoftReset);
 TestRegistration r19("soft_ingress", testSoftIngressShort);
 TestRegistration r20("soft_ingress_full", testSoftIngressFull);
 TestRegistration r21("llr_bound", testLlrBound);
+TestRegistration r22("soft_lost_senses", testSoftLostSenses);
+TestRegistration r23("soft_refine_timeout", testSoftRefineTimeout);
+TestRegistration r24("soft_refine_order", testSoftRefineOrder);
+TestRegistration r25("soft_xor_axi", testSoftXorAxi);
 
 }  // namespace
 
