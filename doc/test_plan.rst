@@ -359,6 +359,21 @@ by the same amount. The test ends with coverage checks on fits, fallbacks, clamp
 first-probe sides, extension probes, searches of 3, 4 and 5 probes, answers to replaced
 generations and long output stalls.
 
+Soft path unit tests
+~~~~~~~~~~~~~~~~~~~~
+
+Two testbenches drive ``rrm_soft`` on its own. The first (``test-soft``, ``test-soft_line``
+and ``test-soft_full``) was written with the unit and covers the combiner's forwarding at
+one-line codewords, full-rate read-back, refinement order, and timeouts and error
+responses in mid-stream. The second (``test-soft_check`` and ``test-soft_check_full``) was
+written from the interface sections alone, with a model of its own. It compares every
+GRANT, READOUT and RELEASED event, every ``m_llr`` beat with its TUSER, the read-back
+bursts and the counters with that model, and sees refined entries through later
+readouts. Its memory returns data after up to 80 cycles, with gaps on R of up to 70% and
+error responses, and its stimulus includes RELEASE in every phase, refinement timeouts and
+reset in mid-traffic. It leaves out the order of ready slots in the readout, the time a
+refinement takes, a RELEASE during a sense packet, and sense sequences without index 0.
+
 Soft path
 ~~~~~~~~~
 
