@@ -226,7 +226,7 @@ Completions (``m_cpl``)
 
 The method field gives the ladder stage of the last step that ran, whatever the status. Table step ``k`` (1 to N) reads retry table entry ``k - 1``, and the table step field reports the last ``k`` reached. When the job completes OK, its cache update carries the offsets of the step in which its last failing codeword passed. A job recovered by soft read or XOR recovery sends no cache update, because its offsets alone did not decode.
 
-Every accepted read gets exactly one completion. A job completes within its time budget plus one ``OP_TIMEOUT``, one decode timeout (the ``DEC_DEADLINE`` in force at its last DATA_OUT, plus 2 µs) and 1 µs.
+Every accepted read gets exactly one completion. A job completes within its time budget plus one ``OP_TIMEOUT``, one decode timeout (the ``DEC_DEADLINE`` in force at its last DATA_OUT, plus 2 µs) and 1 µs. Deadlines and decode timeouts are found by a sweep that visits the 272 contexts one per cycle, so a timer fires at most about 272 cycles after it expires. The 1 µs covers that sweep at ``USEC_DIV`` of 272 or more (320 at 320 MHz). A testbench that runs the microsecond faster must allow the sweep on top.
 
 Op descriptors (``m_op``)
 -------------------------
@@ -437,14 +437,16 @@ The block has 8 slots, each with a 4-bit generation that is 0 after reset. A job
 Sense packets
 ~~~~~~~~~~~~~
 
-A packet is taken when its slot is granted, its slot generation matches and the slot still waits for senses. Any other packet is dropped and counted in ``STALE_SENSE``, including a packet for a slot that already has all its senses. Sense index 0 writes the slot's bins and every later sense adds to them. A slot has all its senses after ``SOFT_CFG.senses`` packets, whatever their sense indices.
+A packet is taken when its slot is granted, its slot generation matches and the slot still waits for senses. Any other packet is dropped and counted in ``STALE_SENSE``, including a packet for a slot that already has all its senses. A dropped packet counts only in ``STALE_SENSE``, whatever its length. Sense index 0 writes the slot's bins and every later sense adds to them. A slot has all its senses after ``SOFT_CFG.senses`` packets, whatever their sense indices.
 
 A packet of the wrong length counts once in ``BAD_SENSE``, raises the sense-error interrupt and event, and marks the slot failed. It still counts as one of the slot's senses. A short packet has written its beats, and the beats of a long packet past the last line are dropped. Neither matters, because a failed slot is not read out.
 
 Readout
 ~~~~~~~
 
-The READOUT event is raised when the last slot of the job has all its senses. Its deadline is that slot's decode deadline, and ``sfev_failed`` marks the codewords whose slot got a packet of the wrong length. Slots that did not fail are read out one codeword after another, round robin among the slots that are ready, at one beat per cycle while ``m_llr`` is ready. The LLR table entries of bins 6 and 7 are never used.
+The READOUT event is raised when the last slot of the job has all its senses. Its deadline is that slot's decode deadline, and ``sfev_failed`` marks the codewords whose slot got a packet of the wrong length. Slots that did not fail are read out one codeword after another, round robin among the slots that are ready, at one beat per cycle while ``m_llr`` is ready. A codeword's LLRs come from the table as it stood when its readout started, so a refinement that writes the table while a packet is on its way shows only in later packets. The LLR table entries of bins 6 and 7 are never used.
+
+The soft step's decode timer is armed when its die step ends with every SENSE and DATA_OUT status OK and READOUT has not yet arrived, against the decode deadline of the step's last DATA_OUT. READOUT then re-arms it against READOUT's deadline, and a timeout of the earlier arming is ignored from then on. If the timer expires before READOUT, every codeword not yet received counts as failed, as if its soft decode had failed. The slots are released, and the job goes on to XOR recovery, or completes UNCORRECTABLE where XOR recovery is not built. A later READOUT is ignored. A channel that drops the sense packets while its op status returns OK therefore costs one decode timeout and not the job's time budget.
 
 A RELEASE frees the job's slots and steps their generations at once. A codeword whose readout has started still leaves complete with its TLAST, because beats on ``m_llr`` cannot be withdrawn, and its slot is free again once its last line is read. The decoder result of such a packet carries the old generation and is dropped as stale.
 
@@ -463,7 +465,7 @@ which approximates ``round(log2(n_b - k_b + 1) - log2(k_b + 1))``, one LLR unit 
 
 An AXI error response ends the refinement without a table write. The bursts still in flight are drained, the slots freed and RELEASED raised.
 
-A job is dropped at the first microsecond tick at which more than ``SOFT_CFG.refine_timeout`` µs have passed since its REFINE. Its slots are freed, ``REFINE_TIMEOUT`` counts, the refinement-timeout interrupt is raised and RELEASED follows. Bursts in flight drain, and the table is not written, unless its write of the eight bins had already begun, in which case that write completes. A RELEASE during refinement drops it in the same way, without RELEASED.
+A job is dropped at the first microsecond tick at which more than ``SOFT_CFG.refine_timeout`` µs have passed since its REFINE. Its slots are freed, ``REFINE_TIMEOUT`` counts, the refinement-timeout interrupt is raised and RELEASED follows. Bursts in flight drain (a burst already offered on the address channel stays offered until it is accepted), and the table is not written, unless its write of the eight bins had already begun, in which case that write completes. A RELEASE during refinement drops it in the same way, without RELEASED, without counting in ``REFINE_TIMEOUT`` and without the interrupt.
 
 The engine takes one read beat per cycle and keeps ``rready`` high while any of its bursts is outstanding, issuing the next burst without waiting for the data of earlier ones. A full-size codeword (144 beats) is therefore read back in about 144 cycles plus the memory's latency, and a job of four such codewords is refined in about 620 cycles with a read latency of 20 cycles.
 

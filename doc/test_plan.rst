@@ -492,8 +492,8 @@ test                      checks
 ``llr_bound``             the quantization bound for a table computed at a reference
                           address, and the refined entries seen by a second soft read
 ``soft_lost_senses``      two jobs whose sense packets are lost while every status returns
-                          OK end their soft step from 1 µs before to 6 µs after
-                          ``DEC_DEADLINE`` past the last status, one UNCORRECTABLE without
+                          OK end their soft step from 1 µs before to 6 µs and one
+                          context sweep after ``DEC_DEADLINE`` past the last status, one UNCORRECTABLE without
                           a stripe and one rebuilt by XOR, and a later job of four
                           codewords gets their slots
 ``soft_refine_timeout``   refinements against a held memory time out once each, raise the

@@ -215,3 +215,50 @@ bind rrm_policy rrm_policy_checker #(
     .xreq_status    (xreq_status),
     .cnt_soft       (cnt_soft)
 );
+
+// Job decision checks of a soft step between its die event and READOUT.
+module rrm_policy_job_checker (
+    input wire clk,
+    input wire rst_n,
+    input wire write,
+    input wire wait_before,
+    input wire wait_after,
+    input wire armed_after,
+    input wire fired_after,
+    input wire timer_fired,
+    input wire arm,
+    input wire arm_on,
+    input wire release_slots
+);
+
+  // SENSE WAIT BOUNDED BY ITS TIMER
+  a_sense_wait_armed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write && wait_after |-> armed_after && !fired_after);
+
+  a_sense_wait_arm_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write && wait_after && !wait_before |-> arm && arm_on);
+
+  a_sense_wait_timeout_ends :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write && wait_before && timer_fired |-> !wait_after && release_slots);
+
+endmodule
+
+bind rrm_policy_job rrm_policy_job_checker u_rrm_policy_job_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .write(state_wr_en),
+    .wait_before((cur[F_STAGE+:STAGE_W] == STAGE_SOFT) && (cur[F_PHASE+:PHASE_W] == PHASE_STEP) &&
+                 cur[F_DIE_DONE] && !cur[F_READOUT] && !cur[F_DONE]),
+    .wait_after((state_wr[F_STAGE+:STAGE_W] == STAGE_SOFT) &&
+                (state_wr[F_PHASE+:PHASE_W] == PHASE_STEP) && state_wr[F_DIE_DONE] &&
+                !state_wr[F_READOUT] && !state_wr[F_DONE]),
+    .armed_after(state_wr[F_ARMED]),
+    .fired_after(state_wr[F_FIRED]),
+    .timer_fired(timer_event),
+    .arm(act_arm),
+    .arm_on(act_arm_on),
+    .release_slots(act_sreq && !act_sreq_ask && !act_sreq_refine)
+);

@@ -17,7 +17,7 @@ TOP_TESTS += soft_one_cw:1 soft_two_cw:2 soft_four_cw:3 soft_slots:4 soft_op_tim
 	soft_deadline_readout:16 soft_deadline_refine:17 soft_backpressure:18 soft_reset:19 soft_ingress:20 \
 	llr_bound:21 llr_bound:22 xor_rebuild:31 xor_slverr:32 xor_decerr:33 xor_engines:34 xor_abort:35 \
 	xor_deadline:36 xor_erase:37 xor_no_stripe:38 xor_reset:39 health_depth:41 health_confidence:42 \
-	health_overflow:43 health_irq:44 health_reload:45 registers_soft:46 known:soft_lost_senses:121 \
+	health_overflow:43 health_irq:44 health_reload:45 registers_soft:46 soft_lost_senses:121 \
 	soft_refine_timeout:122 soft_refine_order:123 soft_xor_axi:124
 TOP_LEAN_TESTS += lean_ladder:51 registers_soft:52
 TOP_MEASURE_TESTS += soft_ingress_full:1

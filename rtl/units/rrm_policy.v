@@ -438,7 +438,7 @@ module rrm_policy #(
 
   // HOLD BACK AND ARBITRATION
   // An event waits while an earlier event of its context is in the read stage
-  // or in stages 1 to 3 (job state is written in stage 1, current offsets in
+  // or in stages 1 to 3 (job state is written in stage 2, current offsets in
   // stage 3).
   reg                  p_valid_reg;
   reg  [RRM_CTX_W-1:0] p_ctx_reg;
@@ -647,6 +647,7 @@ module rrm_policy #(
   wire [        RRM_PT_W-1:0] job_pt;
   wire                        job_bank;
   wire [   RRM_OFFSETS_W-1:0] start_offsets;
+  wire [    RRM_CW_COUNT-1:0] job_mask;
   wire                        ended_first;
   wire                        act_dispatch;
   wire                        act_sel_table;
@@ -657,7 +658,6 @@ module rrm_policy #(
   wire [      RRM_STEP_W-1:0] act_step_num;
   wire [      RRM_STEP_W-1:0] act_tbl_index;
   wire [    RRM_CW_COUNT-1:0] act_mask;
-  wire [    RRM_CW_COUNT-1:0] act_syn_mask;
   wire                        act_remove;
   wire                        act_complete;
   wire [        STATUS_W-1:0] act_status;
@@ -667,9 +667,7 @@ module rrm_policy #(
   wire                        act_untrusted;
   wire [ RRM_CPL_READS_W-1:0] act_reads;
   wire [      RRM_STEP_W-1:0] act_tbl_step;
-  wire                        act_update;
   wire [    RRM_BLKGEN_W-1:0] act_blkgen;
-  wire                        act_exp;
   wire                        act_exp_open;
   wire                        act_arm;
   wire                        act_arm_on;
@@ -750,6 +748,7 @@ module rrm_policy #(
       .job_pt           (job_pt),
       .job_bank         (job_bank),
       .start_offsets    (start_offsets),
+      .job_mask         (job_mask),
       .ended_first      (ended_first),
       .act_dispatch     (act_dispatch),
       .act_sel_table    (act_sel_table),
@@ -760,7 +759,6 @@ module rrm_policy #(
       .act_step_num     (act_step_num),
       .act_tbl_index    (act_tbl_index),
       .act_mask         (act_mask),
-      .act_syn_mask     (act_syn_mask),
       .act_remove       (act_remove),
       .act_complete     (act_complete),
       .act_status       (act_status),
@@ -770,9 +768,7 @@ module rrm_policy #(
       .act_untrusted    (act_untrusted),
       .act_reads        (act_reads),
       .act_tbl_step     (act_tbl_step),
-      .act_update       (act_update),
       .act_blkgen       (act_blkgen),
-      .act_exp          (act_exp),
       .act_exp_open     (act_exp_open),
       .act_arm          (act_arm),
       .act_arm_on       (act_arm_on),
@@ -811,7 +807,7 @@ module rrm_policy #(
   reg [        RRM_PT_W-1:0] s2_pt_reg;
   reg                        s2_bank_reg;
   reg [    RRM_CW_COUNT-1:0] s2_mask_reg;
-  reg [    RRM_CW_COUNT-1:0] s2_syn_mask_reg;
+  reg [    RRM_CW_COUNT-1:0] s2_job_mask_reg;
   reg                        s2_remove_reg;
   reg                        s2_complete_reg;
   reg [        STATUS_W-1:0] s2_status_reg;
@@ -821,9 +817,7 @@ module rrm_policy #(
   reg                        s2_untrusted_reg;
   reg [ RRM_CPL_READS_W-1:0] s2_reads_reg;
   reg [      RRM_STEP_W-1:0] s2_tbl_step_reg;
-  reg                        s2_update_reg;
   reg [    RRM_BLKGEN_W-1:0] s2_blkgen_reg;
-  reg                        s2_exp_reg;
   reg                        s2_exp_open_reg;
   reg                        s2_arm_reg;
   reg                        s2_arm_on_reg;
@@ -856,7 +850,6 @@ module rrm_policy #(
       s2_dispatch_reg <= 1'b0;
       s2_remove_reg   <= 1'b0;
       s2_complete_reg <= 1'b0;
-      s2_exp_reg      <= 1'b0;
       s2_arm_reg      <= 1'b0;
       s2_vrec_reg     <= 1'b0;
       s2_sreq_reg     <= 1'b0;
@@ -866,7 +859,6 @@ module rrm_policy #(
       s2_dispatch_reg <= act_dispatch;
       s2_remove_reg   <= act_remove;
       s2_complete_reg <= act_complete;
-      s2_exp_reg      <= act_exp;
       s2_arm_reg      <= act_arm;
       s2_vrec_reg     <= act_vrec;
       s2_sreq_reg     <= act_sreq;
@@ -891,7 +883,7 @@ module rrm_policy #(
     s2_pt_reg            <= job_pt;
     s2_bank_reg          <= job_bank;
     s2_mask_reg          <= act_mask;
-    s2_syn_mask_reg      <= act_syn_mask;
+    s2_job_mask_reg      <= job_mask;
     s2_status_reg        <= act_status;
     s2_pass_reg          <= act_pass;
     s2_method_reg        <= act_method;
@@ -899,7 +891,6 @@ module rrm_policy #(
     s2_untrusted_reg     <= act_untrusted;
     s2_reads_reg         <= act_reads;
     s2_tbl_step_reg      <= act_tbl_step;
-    s2_update_reg        <= act_update;
     s2_blkgen_reg        <= act_blkgen;
     s2_exp_open_reg      <= act_exp_open;
     s2_arm_on_reg        <= act_arm_on;
@@ -974,6 +965,21 @@ module rrm_policy #(
       })
   );
 
+  // STAGE 2 DERIVED FIELDS
+  // The syndrome-only mask, the cache update flag and the expectation write
+  // follow from stage 2 words, which keeps them off the state read loop. A
+  // completing job keeps the stage of its last step, so the method stands in
+  // for it.
+  wire [RRM_CW_COUNT-1:0] s2_syn_mask;
+  wire                    s2_update;
+  wire                    s2_exp;
+
+  assign s2_syn_mask = s2_soft_step_reg ? {RRM_CW_COUNT{1'b0}} : (s2_job_mask_reg & ~s2_mask_reg);
+  assign s2_update = s2_complete_reg && (s2_status_reg == RRM_ST_OK) &&
+      (s2_method_reg != RRM_METHOD_XOR) && (s2_method_reg != RRM_METHOD_SOFT) &&
+      (s2_hit_reg || (s2_method_reg != RRM_METHOD_FIRST));
+  assign s2_exp = s2_dispatch_reg || s2_complete_reg;
+
   // STAGE 3: OUTPUTS
   reg                        s3_dispatch_reg;
   reg                        s3_sel_table_reg;
@@ -1045,7 +1051,7 @@ module rrm_policy #(
       s3_dispatch_reg <= s2_dispatch_reg;
       s3_remove_reg   <= s2_remove_reg;
       s3_complete_reg <= s2_complete_reg;
-      s3_exp_reg      <= s2_exp_reg;
+      s3_exp_reg      <= s2_exp;
       s3_arm_reg      <= s2_arm_reg;
       s3_vrec_reg     <= s2_vrec_reg;
       s3_sreq_reg     <= s2_sreq_reg;
@@ -1069,7 +1075,7 @@ module rrm_policy #(
     s3_pt_reg            <= s2_pt_reg;
     s3_bank_reg          <= s2_bank_reg;
     s3_mask_reg          <= s2_mask_reg;
-    s3_syn_mask_reg      <= s2_syn_mask_reg;
+    s3_syn_mask_reg      <= s2_syn_mask;
     s3_status_reg        <= s2_status_reg;
     s3_pass_reg          <= s2_pass_reg;
     s3_method_reg        <= s2_method_reg;
@@ -1077,7 +1083,7 @@ module rrm_policy #(
     s3_untrusted_reg     <= s2_untrusted_reg;
     s3_reads_reg         <= s2_reads_reg;
     s3_tbl_step_reg      <= s2_tbl_step_reg;
-    s3_update_reg        <= s2_update_reg;
+    s3_update_reg        <= s2_update;
     s3_blkgen_reg        <= s2_blkgen_reg;
     s3_exp_open_reg      <= s2_exp_open_reg;
     s3_arm_on_reg        <= s2_arm_on_reg;

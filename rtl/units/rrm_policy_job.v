@@ -73,6 +73,7 @@ module rrm_policy_job #(
     output wire [     `RRM_PT_W-1:0] job_pt,
     output wire                      job_bank,
     output wire [`RRM_OFFSETS_W-1:0] start_offsets,
+    output wire [ `RRM_CW_COUNT-1:0] job_mask,
     output wire                      ended_first,
 
     // STEP DISPATCH
@@ -85,7 +86,6 @@ module rrm_policy_job #(
     output reg [  `RRM_STEP_W-1:0] act_step_num,
     output reg [  `RRM_STEP_W-1:0] act_tbl_index,
     output reg [`RRM_CW_COUNT-1:0] act_mask,
-    output reg [`RRM_CW_COUNT-1:0] act_syn_mask,
 
     // REMOVAL
     output reg act_remove,
@@ -99,11 +99,9 @@ module rrm_policy_job #(
     output reg                         act_untrusted,
     output reg [ `RRM_CPL_READS_W-1:0] act_reads,
     output reg [      `RRM_STEP_W-1:0] act_tbl_step,
-    output reg                         act_update,
     output reg [    `RRM_BLKGEN_W-1:0] act_blkgen,
 
     // DECODE EXPECTATION AND TIMER
-    output reg                   act_exp,
     output reg                   act_exp_open,
     output reg                   act_arm,
     output reg                   act_arm_on,
@@ -264,10 +262,29 @@ module rrm_policy_job #(
   );
 
   // JOB STATE ARRAY
+  // The decision's write is registered and lands while its event is in
+  // stage 2. The hold-back keeps the context's next event out of the read
+  // stage until stage 3 has passed, so no read sees the old word.
   wire [  STATE_W-1:0] state_rd;
   reg  [  STATE_W-1:0] state_wr;
   reg                  state_wr_en;
+  reg  [  STATE_W-1:0] state_wr_reg;
+  reg                  state_wr_en_reg;
+  reg  [   CTX_AW-1:0] state_wr_addr_reg;
   reg  [CTX_TOTAL-1:0] state_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_wr_en_reg <= 1'b0;
+    end else begin
+      state_wr_en_reg <= state_wr_en;
+    end
+  end
+
+  always @(posedge clk) begin
+    state_wr_reg      <= state_wr;
+    state_wr_addr_reg <= ev_addr;
+  end
 
   rrm_ram_1r1w #(
       .WIDTH(STATE_W),
@@ -277,9 +294,9 @@ module rrm_policy_job #(
       .rd_en  (rd_en),
       .rd_addr(rd_addr),
       .rd_data(state_rd),
-      .wr_en  (state_wr_en),
-      .wr_addr(ev_addr),
-      .wr_data(state_wr)
+      .wr_en  (state_wr_en_reg),
+      .wr_addr(state_wr_addr_reg),
+      .wr_data(state_wr_reg)
   );
 
   // VALID BITS
@@ -312,8 +329,8 @@ module rrm_policy_job #(
       if (result_valid && result_in_range) begin
         start_valid_reg[result_addr] <= 1'b1;
       end
-      if (state_wr_en) begin
-        state_valid_reg[ev_addr] <= 1'b1;
+      if (state_wr_en_reg) begin
+        state_valid_reg[state_wr_addr_reg] <= 1'b1;
       end
     end
   end
@@ -337,7 +354,6 @@ module rrm_policy_job #(
   wire [   RRM_GEN_W-1:0] start_gen;
   wire                    start_hit;
   wire [RRM_BLKGEN_W-1:0] start_blkgen;
-  wire [RRM_CW_COUNT-1:0] job_mask;
 
   assign start_gen = start_rd[0+:RRM_GEN_W];
   assign start_hit = start_rd[RRM_GEN_W];
@@ -399,6 +415,15 @@ module rrm_policy_job #(
   assign accept = live && !cur[F_DONE];
   assign ended_first = (cur[F_STAGE+:STAGE_W] == STAGE_FIRST);
 
+  // SENSE WAIT TIMER TAG
+  // The timer armed at the die event of a soft step carries the step number
+  // plus one. A soft step is the last step of its job, so no later step takes
+  // that number, and a timeout of that arming is told apart from one armed by
+  // READOUT. The decrement runs from the event register, off the state read.
+  wire [RRM_STEP_W-1:0] ev_step_before;
+
+  assign ev_step_before = ev_step - 1'b1;
+
   // DECISION
   reg [     STAGE_W-1:0] stage;
   reg [     PHASE_W-1:0] phase;
@@ -434,6 +459,8 @@ module rrm_policy_job #(
   reg                    decode_event;
   reg                    timer_event;
   reg                    readout_event;
+  reg                    sense_wait;
+  reg                    timer_match;
   reg                    new_stop;
   reg                    removed;
   reg                    no_decodes;
@@ -479,6 +506,8 @@ module rrm_policy_job #(
     done             = cur[F_DONE];
 
     soft_step        = (stage == STAGE_SOFT);
+    sense_wait       = soft_step && !readout;
+    timer_match      = sense_wait ? (ev_step_before == step_num) : (ev_step == step_num);
     first_step       = (stage == STAGE_FIRST);
     step_set         = soft_step ? (job_mask & ~passed) : job_mask;
     in_fixed         = 1'b0;
@@ -510,7 +539,6 @@ module rrm_policy_job #(
     act_step_num     = {RRM_STEP_W{1'b0}};
     act_tbl_index    = {RRM_STEP_W{1'b0}};
     act_mask         = {RRM_CW_COUNT{1'b0}};
-    act_syn_mask     = {RRM_CW_COUNT{1'b0}};
     act_remove       = 1'b0;
     act_complete     = 1'b0;
     act_status       = RRM_ST_OK;
@@ -520,9 +548,7 @@ module rrm_policy_job #(
     act_untrusted    = 1'b0;
     act_reads        = reads;
     act_tbl_step     = tbl_step;
-    act_update       = 1'b0;
     act_blkgen       = start_blkgen;
-    act_exp          = 1'b0;
     act_exp_open     = 1'b0;
     act_arm          = 1'b0;
     act_arm_on       = 1'b0;
@@ -595,7 +621,7 @@ module rrm_policy_job #(
 
     if (ev_is_timer) begin
       if (ev_decode_timer) begin
-        if ((phase == PHASE_STEP) && (ev_step == step_num) && armed && !fired) begin
+        if ((phase == PHASE_STEP) && timer_match && armed && !fired) begin
           fired       = 1'b1;
           timer_event = 1'b1;
         end
@@ -621,6 +647,15 @@ module rrm_policy_job #(
     // STEP END
     all_received = ((received & step_set) == step_set);
     if (soft_step) begin
+      // The die event arms the timer against the last DATA_OUT's deadline, so
+      // a step whose sense packets never arrive still ends. READOUT re-arms it
+      // against the deadline of the slots.
+      if (die_event && !readout && (fail == FAIL_NONE) && !no_decodes) begin
+        armed        = 1'b1;
+        act_arm      = 1'b1;
+        act_arm_on   = 1'b1;
+        act_arm_step = step_num + 1'b1;
+      end
       if (readout_event && !all_received) begin
         armed      = 1'b1;
         act_arm    = 1'b1;
@@ -820,8 +855,6 @@ module rrm_policy_job #(
       readout        = 1'b0;
       act_step_num   = step_num;
       act_mask       = job_mask & ~passed;
-      act_syn_mask   = act_soft_step ? {RRM_CW_COUNT{1'b0}} : (job_mask & passed);
-      act_exp        = 1'b1;
       act_exp_open   = 1'b1;
     end
 
@@ -838,9 +871,6 @@ module rrm_policy_job #(
       act_reads = reads;
       act_tbl_step = tbl_step;
       act_method = end_method;
-      act_update    = (end_status == RRM_ST_OK) && (end_method != RRM_METHOD_XOR) &&
-          (stage != STAGE_SOFT) && (start_hit || (stage != STAGE_FIRST));
-      act_exp = 1'b1;
       act_exp_open = 1'b0;
     end
 
@@ -877,7 +907,6 @@ module rrm_policy_job #(
       act_dispatch = 1'b0;
       act_remove   = 1'b0;
       act_complete = 1'b0;
-      act_exp      = 1'b0;
       act_arm      = 1'b0;
       act_vrec     = 1'b0;
       act_sreq     = 1'b0;

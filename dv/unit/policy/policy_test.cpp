@@ -57,6 +57,14 @@ enum StopPhase {
   kSpXorWait,
   kSpXorHeld
 };
+// When the READOUT of a soft step with an OK die result arrives
+enum ReadoutTiming {
+  kReadoutAny = 0,   // before or after the die result, in time
+  kReadoutAfterDie,  // after the die result, in time
+  kReadoutNever,     // the sense packets were lost
+  kReadoutLate,      // after the sense wait's timeout
+  kReadoutRace       // in the same cycle as the sense wait's timeout
+};
 enum StepResult { kDone = 0, kTimeout, kError, kTainted, kRemoved, kNotQueued };
 enum DecClass { kPass = 0, kFail, kUntrusted, kClassErased, kClassPi };
 enum TimerKind { kDeadlineTimer = 0, kDecodeTimer = 1 };
@@ -219,6 +227,7 @@ class Model {
   std::deque<ExpSreq> sreqs[kCtxTotal];
   std::deque<ExpXreq> xreqs[kCtxTotal];
   long clamps = 0, stale = 0, untrusted_count = 0, soft_reads = 0;
+  long sense_timeouts = 0;
 
   void start(int ctx, int gen, bool hit, const Offsets& start, int blkgen, int die, int host, int pt,
              int mask, int bank) {
@@ -261,8 +270,15 @@ class Model {
                                   : kFailNone;
     if (j.stage == kSoft) {
       // Soft decodes start only at readout, so a step without one ends here.
+      // Otherwise the timer is armed for a readout that may never come, under
+      // the sense wait's own step tag.
       if (!j.readout) {
-        if (j.fail != kFailNone || !data_out) end_step(ctx);
+        if (j.fail != kFailNone || !data_out) {
+          end_step(ctx);
+        } else {
+          j.armed = true;
+          arms[ctx].push_back({sense_tag(j), true, deadline});
+        }
       } else if ((j.received & step_set(j)) == step_set(j)) {
         end_step(ctx);
       }
@@ -335,7 +351,10 @@ class Model {
     ModelJob& j = job[ctx];
     if (!live(j, gen)) return;
     if (kind == kDecodeTimer) {
-      if (j.phase == kPhStep && step == j.step && j.armed && !j.fired) {
+      bool sense_wait = j.stage == kSoft && !j.readout;
+      int want = sense_wait ? sense_tag(j) : j.step;
+      if (j.phase == kPhStep && step == want && j.armed && !j.fired) {
+        if (sense_wait) ++sense_timeouts;
         j.fired = true;
         end_step(ctx);
       }
@@ -371,6 +390,7 @@ class Model {
         j.armed = true;
         arms[ctx].push_back({j.step, true, deadline});
       } else if (j.die_done) {
+        if (j.armed && !j.fired) arms[ctx].push_back({j.step, false, 0});
         end_step(ctx);
       }
     } else if (kind == kReleased && j.phase == kPhRefine) {
@@ -402,6 +422,8 @@ class Model {
   static bool live(const ModelJob& j, int gen) { return j.allocated && j.gen == gen && !j.done; }
   static int stop_status(const ModelJob& j) { return j.stop == kStopAbort ? kAborted : kDeadline; }
   static int step_set(const ModelJob& j) { return j.stage == kSoft ? j.mask & ~j.passed : j.mask; }
+  // No step follows a soft step, so the next step number is free to mark its sense wait.
+  static int sense_tag(const ModelJob& j) { return (j.step + 1) & 0x3F; }
 
   void sreq(int ctx, int kind, int pass) {
     ModelJob& j = job[ctx];
@@ -651,6 +673,8 @@ struct Scenario {
   int soft_failed = 0;    // slots that got a packet of the wrong length
   int soft_fault = 0;     // die result of the soft step
   bool soft_lost = false;  // one soft decode never reports
+  int readout = kReadoutAny;
+  bool race_after_timer = false;  // a stale decode timeout goes just ahead of the race
   bool refine_answer = true;
   int xor_status = kUncorrectable;
   bool xor_grant = true;
@@ -675,6 +699,7 @@ struct Event {
   Offsets offsets{};
   bool clamp = false;
   int slots = 0, gens = 0, failed = 0, status = 0, pass = 0;
+  int timer_step = -1;  // a decode timeout sent in the same cycle as this READOUT
 };
 
 struct EnvJob {
@@ -698,6 +723,8 @@ struct EnvJob {
   size_t proposals_used = 0;
   bool stop_sent = false;
   bool soft_step = false;
+  // READOUT and soft decodes held until the sense wait is armed
+  std::vector<Event> held;
 };
 
 class Bench {
@@ -988,13 +1015,23 @@ class Bench {
     if (queued_stop) send_stop(ctx, t);
     int fault = sc.soft_fault;
     bool ok = fault == kDone;
-    bool readout_first = sc.stop_phase != kSpReadout && rand_int(0, 1) == 1;
+    bool readout_first = sc.stop_phase != kSpReadout && sc.readout == kReadoutAny &&
+                         rand_int(0, 1) == 1;
+    bool held = sc.readout == kReadoutLate || sc.readout == kReadoutRace;
     uint64_t when = e.step_start;
     int failed = sc.soft_failed & normal;
+    e.held.clear();
     auto readout = [&]() {
-      add_event(ctx, when, kEvSoft, step, kReadout, 0, true);
-      e.events.back().failed = failed;
-      e.events.back().deadline = rand_int(0, 0xFFFF);
+      Event r{when, kEvSoft, e.gen, step, kReadout, 0, e.sc.soft_port, true};
+      r.failed = failed;
+      r.deadline = rand_int(0, 0xFFFF);
+      if (held) {
+        e.held.push_back(r);
+      } else if (sc.readout != kReadoutNever) {
+        add_event(ctx, when, kEvSoft, step, kReadout, 0, true);
+        e.events.back().failed = r.failed;
+        e.events.back().deadline = r.deadline;
+      }
     };
     if (ok && readout_first) readout();
     add_event(ctx, when, kEvStep, step, fault, 0, true);
@@ -1011,10 +1048,39 @@ class Bench {
     }
     std::shuffle(cws.begin(), cws.end(), rng);
     if (sc.soft_lost && !cws.empty()) cws.pop_back();
+    if (sc.readout == kReadoutNever) cws.clear();
     for (int cw : cws) {
-      add_event(ctx, when, kEvDecode, step, 0, soft_decode_word(ctx, step, cw), true);
-      e.events.back().soft = true;
+      Event d{when, kEvDecode, e.gen, step, 0, soft_decode_word(ctx, step, cw), true, true};
+      if (held) {
+        e.held.push_back(d);
+      } else {
+        add_event(ctx, when, kEvDecode, step, 0, d.data, true);
+        e.events.back().soft = true;
+      }
     }
+  }
+
+  // The READOUT held back for a late or racing readout goes out once the die
+  // event has armed the sense wait, after the timeout or in its cycle.
+  void release_held(int ctx, int timer_step) {
+    EnvJob& e = env[ctx];
+    bool race = e.sc.readout == kReadoutRace;
+    uint64_t t = e.last_time + kGap + rand_int(0, 40);
+    if (!race) add_event(ctx, t, kEvTimer, timer_step, kDecodeTimer, 0, false);
+    // A timeout of the step before leaves the arbiter past the timer queue, so
+    // the READOUT of the pair goes first.
+    if (race && e.sc.race_after_timer) {
+      add_event(ctx, t, kEvTimer, (e.step + 0x3F) & 0x3F, kDecodeTimer, 0, false);
+    }
+    for (const Event& h : e.held) {
+      add_event(ctx, t, h.kind, h.step, h.code, h.data, h.step_scoped);
+      Event& ev = e.events.back();
+      ev.soft = h.soft;
+      ev.failed = h.failed;
+      ev.deadline = h.deadline;
+      if (race && h.kind == kEvSoft) ev.timer_step = timer_step;
+    }
+    e.held.clear();
   }
 
   void begin_step(int ctx, int step, const Offsets& o, int normal, int syn, bool soft) {
@@ -1285,6 +1351,14 @@ class Bench {
   }
 
   void observe_exp() {
+    resolve_race();
+    if (top->dev_taken) {
+      int ctx = top->dev_taken_ctx;
+      if (check(ctx < kCtxTotal && decodes_on_way[ctx] > 0,
+                "decode taken by the policy was one the model let through")) {
+        --decodes_on_way[ctx];
+      }
+    }
     if (top->exp_valid) {
       int ctx = top->exp_ctx;
       if (check(ctx < kCtxTotal && !model.exps[ctx].empty(), "unexpected exp ctx " +
@@ -1421,6 +1495,10 @@ class Bench {
     for (const PendingArm& a : pending_arm) {
       EnvJob& e = env[a.ctx];
       if (!e.active) continue;
+      if (!e.held.empty() && e.soft_step && a.step == ((e.step + 1) & 0x3F)) {
+        release_held(a.ctx, a.step);
+        continue;
+      }
       uint64_t t = e.last_time + kGap + rand_int(0, 40);
       add_event(a.ctx, t, kEvTimer, a.step, kDecodeTimer, 0, false);
       e.events.back().code = kDecodeTimer;
@@ -1456,6 +1534,7 @@ class Bench {
   Event busy{};
 
   void drive() {
+    paired = false;
     top->sev_valid = 0;
     top->s_hdec_valid = 0;
     top->s_sdec_valid = 0;
@@ -1479,6 +1558,9 @@ class Bench {
         bool spaced = now >= e.last_send + kGap;
         for (size_t i = 0; i < e.events.size(); ++i) {
           const Event& ev = e.events[i];
+          // A decode can wait in the decoder arbiter's queues longer than the
+          // spacing, and the model takes events in the order that they are sent.
+          if (ev.kind != kEvDecode && decodes_on_way[c] > 0) continue;
           if (ev.time <= now && ev.time < best && (spaced || ev.burst)) {
             best = ev.time;
             busy_ctx = c;
@@ -1530,6 +1612,16 @@ class Bench {
         top->vprop_fallback = rand_int(0, 1);
         break;
       case kEvSoft:
+        if (busy.timer_step >= 0) {
+          // Both queues must take the pair in one cycle, so it waits for room in both.
+          if (!top->sfev_ready || !top->tev_ready) return;
+          paired = true;
+          top->tev_valid = 1;
+          top->tev_ctx = busy_ctx;
+          top->tev_gen = busy.gen;
+          top->tev_kind = kDecodeTimer;
+          top->tev_step = busy.timer_step;
+        }
         top->sfev_valid = 1;
         top->sfev_ctx = busy_ctx;
         top->sfev_gen = busy.gen;
@@ -1557,6 +1649,82 @@ class Bench {
 
   int forced_abort_ctx = -1;
   int forced_abort_gen = 0;
+  bool paired = false;
+  int decodes_on_way[kCtxTotal] = {};
+
+  // RACE OF READOUT AND THE SENSE WAIT TIMEOUT
+  // Either order through the arbiter is legal. The model runs both, and the
+  // design's first output for the job picks the one that it must then follow.
+  std::unique_ptr<Model> race_alt;
+  int race_ctx = -1;
+  int races_readout_first = 0, races_timer_first = 0;
+
+  void fork_race(int ctx, const Event& ev) {
+    bool quiet = model.arms[ctx].empty() && model.sreqs[ctx].empty() &&
+                 model.xreqs[ctx].empty() && model.completions[ctx].empty() &&
+                 model.exps[ctx].empty() && model.steps[ctx].empty();
+    check(quiet && !race_alt, "race starts with no output of the job pending");
+    race_alt = std::make_unique<Model>(model);
+    race_ctx = ctx;
+    model.soft_event(ctx, ev.gen, kReadout, ev.slots, ev.gens, ev.failed, ev.deadline);
+    model.timer(ctx, ev.gen, kDecodeTimer, ev.timer_step);
+    race_alt->timer(ctx, ev.gen, kDecodeTimer, ev.timer_step);
+    race_alt->soft_event(ctx, ev.gen, kReadout, ev.slots, ev.gens, ev.failed, ev.deadline);
+  }
+
+  // Whether every output of the race job in this cycle is the next one a model expects,
+  // and no channel that the model expects on is idle.
+  bool race_fits(const Model& m) {
+    int c = race_ctx;
+    bool arm = top->arm_valid && static_cast<int>(top->arm_ctx) == c;
+    bool sreq = top->sreq_valid && static_cast<int>(top->sreq_ctx) == c;
+    bool xreq = top->xreq_valid && static_cast<int>(top->xreq_ctx) == c;
+    bool cmp = top->cmp_valid && static_cast<int>(top->cmp_ctx) == c;
+    bool exp = top->exp_valid && static_cast<int>(top->exp_ctx) == c;
+    if (arm != !m.arms[c].empty() || sreq != !m.sreqs[c].empty() ||
+        xreq != !m.xreqs[c].empty() || cmp != !m.completions[c].empty() ||
+        exp != !m.exps[c].empty()) {
+      return false;
+    }
+    if (arm && (m.arms[c].front().on != static_cast<bool>(top->arm_on) ||
+                m.arms[c].front().step != static_cast<int>(top->arm_step))) {
+      return false;
+    }
+    if (sreq && m.sreqs[c].front().kind != static_cast<int>(top->sreq_kind)) return false;
+    if (xreq && m.xreqs[c].front().kind != static_cast<int>(top->xreq_kind)) return false;
+    if (cmp && m.completions[c].front().status != static_cast<int>(top->cmp_status)) return false;
+    return true;
+  }
+
+  void resolve_race() {
+    if (!race_alt) return;
+    int c = race_ctx;
+    bool any = (top->arm_valid && static_cast<int>(top->arm_ctx) == c) ||
+               (top->sreq_valid && static_cast<int>(top->sreq_ctx) == c) ||
+               (top->xreq_valid && static_cast<int>(top->xreq_ctx) == c) ||
+               (top->cmp_valid && static_cast<int>(top->cmp_ctx) == c) ||
+               (top->exp_valid && static_cast<int>(top->exp_ctx) == c);
+    if (!any) return;
+    if (!race_fits(model) && race_fits(*race_alt)) {
+      // Only the race job's state is taken over, since other jobs moved on meanwhile.
+      Model& a = *race_alt;
+      model.job[c] = a.job[c];
+      model.steps[c] = a.steps[c];
+      model.removals[c] = a.removals[c];
+      model.completions[c] = a.completions[c];
+      model.arms[c] = a.arms[c];
+      model.vrecs[c] = a.vrecs[c];
+      model.exps[c] = a.exps[c];
+      model.sreqs[c] = a.sreqs[c];
+      model.xreqs[c] = a.xreqs[c];
+      model.last[c] = a.last[c];
+      ++races_timer_first;
+    } else {
+      ++races_readout_first;
+    }
+    race_alt.reset();
+    race_ctx = -1;
+  }
 
   // Called after eval with clk low, before the edge: was the event taken?
   void accept() {
@@ -1574,11 +1742,20 @@ class Bench {
       case kEvDecode: taken = busy.soft ? top->s_sdec_ready : top->s_hdec_ready; break;
       case kEvTimer: taken = top->tev_ready; break;
       case kEvProposal: taken = top->vprop_ready; break;
-      case kEvSoft: taken = top->sfev_ready; break;
+      case kEvSoft:
+        taken = top->sfev_ready && (busy.timer_step < 0 || (paired && top->tev_ready));
+        break;
       case kEvXor: taken = top->xev_ready; break;
       default: taken = top->abt_ready; break;
     }
     if (!taken) return;
+    check(busy_ctx != race_ctx, "race resolved before the job's next event");
+    if (busy.kind == kEvSoft && busy.timer_step >= 0) {
+      fork_race(busy_ctx, busy);
+      env[busy_ctx].last_send = now;
+      busy_ctx = -1;
+      return;
+    }
     switch (busy.kind) {
       case kEvStep:
         model.step_event(busy_ctx, busy.gen, busy.step, busy.code, busy.issued, busy.data_out,
@@ -1586,7 +1763,13 @@ class Bench {
         if (busy.gen == env[busy_ctx].gen && busy.step == env[busy_ctx].step && busy.code <= kTainted)
           env[busy_ctx].die_event_sent = true;
         break;
-      case kEvDecode: model.decode(busy.data); break;
+      case kEvDecode: {
+        long stale = model.stale;
+        model.decode(busy.data);
+        int ctx = static_cast<int>(busy.data & 0x1FF);
+        if (model.stale == stale && ctx < kCtxTotal) ++decodes_on_way[ctx];
+        break;
+      }
       case kEvTimer: model.timer(busy_ctx, busy.gen, busy.code, busy.step); break;
       case kEvProposal:
         model.proposal(busy_ctx, busy.gen, busy.code, busy.offsets, busy.clamp);
@@ -1717,6 +1900,10 @@ struct Case {
   int lean_status = -1;  // the intent in a build without soft read and XOR recovery
   int lean_method = -1;
   bool needs_soft = false;
+  int soft_only_status = -1;  // the intent in a build with soft read but no XOR recovery
+  int soft_only_method = -1;
+  int race_status = -1;  // the intent when a racing timeout went through ahead of READOUT
+  int race_method = -1;
 };
 
 std::vector<Case> directed_cases(Bench& b) {
@@ -2094,6 +2281,81 @@ std::vector<Case> ladder_cases(Bench& b) {
     cases.push_back({s, kAborted, kFirst, false, 0});
   }
   {
+    Scenario s = base("soft_senses_lost_xor_ok", 2, 1);
+    s.readout = kReadoutNever;
+    s.xor_status = kOk;
+    Case c{s, kOk, kXor, false, -1, kUncorrectable, kTable};
+    c.soft_only_status = kUncorrectable;
+    c.soft_only_method = kSoft;
+    cases.push_back(c);
+  }
+  {
+    Scenario s = base("soft_senses_lost_no_stripe", 0, 1);
+    s.readout = kReadoutNever;
+    s.xor_grant = false;
+    s.xor_status = kUncorrectable;
+    Case c{s, kUncorrectable, kSoft, false, -1, kUncorrectable, kTable};
+    c.soft_only_status = kUncorrectable;
+    c.soft_only_method = kSoft;
+    cases.push_back(c);
+  }
+  {
+    Scenario s = base("soft_readout_after_timeout", 3, 0);
+    s.readout = kReadoutLate;
+    s.soft_pass = 0xF;
+    s.xor_status = kUncorrectable;
+    Case c{s, kUncorrectable, kXor, false, -1, kUncorrectable, kTable};
+    c.soft_only_status = kUncorrectable;
+    c.soft_only_method = kSoft;
+    cases.push_back(c);
+  }
+  for (int i = 0; i < 4; ++i) {
+    Scenario s = base("soft_readout_timeout_race", i, i & 1);
+    s.readout = kReadoutRace;
+    s.race_after_timer = (i & 1) != 0;
+    s.soft_pass = 0xF;
+    // Every slot failing makes READOUT end the step at once.
+    s.soft_failed = i == 3 ? 0xF : 0;
+    s.xor_status = kUncorrectable;
+    Case c{s, kOk, kSoft, false, -1, kUncorrectable, kTable};
+    c.race_status = kUncorrectable;
+    c.race_method = xor_enabled ? kXor : kSoft;
+    if (i == 3) {
+      c.want_status = c.race_status;
+      c.want_method = c.race_method;
+    }
+    cases.push_back(c);
+  }
+  {
+    Scenario s = base("soft_readout_after_die_pass", 1, 0);
+    s.readout = kReadoutAfterDie;
+    s.soft_pass = 0xF;
+    Case c{s, kOk, kSoft, false, -1, kUncorrectable, kTable};
+    c.soft_only_status = kOk;
+    c.soft_only_method = kSoft;
+    cases.push_back(c);
+  }
+  {
+    Scenario s = base("soft_readout_after_die_lost_decode", 2, 0);
+    s.readout = kReadoutAfterDie;
+    s.soft_pass = 0xF;
+    s.soft_lost = true;
+    s.xor_status = kOk;
+    Case c{s, kOk, kXor, false, -1, kUncorrectable, kTable};
+    c.soft_only_status = kUncorrectable;
+    c.soft_only_method = kSoft;
+    cases.push_back(c);
+  }
+  {
+    Scenario s = base("deadline_senses_lost", 0, 1);
+    s.readout = kReadoutNever;
+    s.stop_phase = kSpReadout;
+    s.stop_kind = kStopDeadline;
+    Case c{s, kDeadline, kSoft, false};
+    c.needs_soft = true;
+    cases.push_back(c);
+  }
+  {
     Scenario s = base("valley_probe_partial_then_final", 0, 0);
     s.valley_on = true;
     s.tolerance[1] = 10000;
@@ -2114,11 +2376,29 @@ void run_cases(Bench& b, const std::vector<Case>& cases) {
     // With only one of the two later stages built, the model alone judges a
     // case whose end depends on them.
     bool pinned = full || lean || c.lean_status < 0;
+    if (soft_enabled && !xor_enabled && c.soft_only_status >= 0) {
+      pinned = true;
+      want_status = c.soft_only_status;
+      want_method = c.soft_only_method;
+    }
     b.set_ladder(c.sc.valley_on, c.sc.refine);
     int ctx = b.free_ctx(c.sc.member);
     int before = b.jobs_done;
+    int timer_first = b.races_timer_first;
+    int races = b.races_timer_first + b.races_readout_first;
     b.start_job(ctx, c.sc);
     b.run_until_idle(200000);
+    if (c.sc.readout == kReadoutRace && soft_enabled) {
+      b.check(b.races_timer_first + b.races_readout_first == races + 1,
+              "case " + c.sc.name + " ran its race");
+      pinned = true;
+      want_status = c.want_status;
+      want_method = c.want_method;
+      if (b.races_timer_first > timer_first) {
+        want_status = c.race_status;
+        want_method = c.race_method;
+      }
+    }
     const ExpCmp& got = b.model.last[ctx];
     bool ok = b.check(b.jobs_done == before + 1, "case " + c.sc.name + " completed");
     if (pinned) {
@@ -2284,6 +2564,9 @@ int main(int argc, char** argv) {
         s.soft_failed = b.rand_int(0, 3) == 0 ? b.rand_int(0, 15) : 0;
         s.soft_fault = b.rand_int(0, 9) == 0 ? b.rand_int(kTimeout, kTainted) : kDone;
         s.soft_lost = b.rand_int(0, 5) == 0;
+        const int readouts[6] = {kReadoutAny, kReadoutAny, kReadoutAny, kReadoutAfterDie,
+                                 kReadoutNever, kReadoutLate};
+        s.readout = readouts[b.rand_int(0, 5)];
         const int xor_statuses[3] = {kOk, kUncorrectable, kBusError};
         s.xor_status = xor_statuses[b.rand_int(0, 2)];
         s.xor_grant = b.rand_int(0, 1);
@@ -2310,6 +2593,13 @@ int main(int argc, char** argv) {
       "untrusted %ld, copies %d\n",
       b.jobs_done, b.updates, b.removed_answers, b.not_queued_answers, b.waiting_removals, b.clamp_pulses,
       b.stale_pulses, b.untrusted_pulses, b.burst_copies);
+  std::printf("sense wait timeouts %ld, races won by READOUT %d, by the timeout %d\n",
+              b.model.sense_timeouts, b.races_readout_first, b.races_timer_first);
+  if (soft_enabled) {
+    b.check(b.model.sense_timeouts > 0, "a soft step ended at its sense wait timeout");
+    b.check(b.races_readout_first > 0 && b.races_timer_first > 0,
+            "READOUT and its timeout each went first in a race");
+  }
   for (auto& s : b.status_seen) std::printf("status %d: %d\n", s.first, s.second);
   for (auto& m : b.method_seen) std::printf("method %d: %d\n", m.first, m.second);
   return b.finish();

@@ -62,6 +62,8 @@ module policy_unit_top #(
     output wire                    dev_valid,
     output wire                    dev_ready,
     output wire [`RRM_CLASS_W-1:0] dev_class,
+    output wire                    dev_taken,
+    output wire [  `RRM_CTX_W-1:0] dev_taken_ctx,
 
     output wire                   exp_valid,
     output wire [ `RRM_CTX_W-1:0] exp_ctx,
@@ -397,5 +399,10 @@ module policy_unit_top #(
       .xev_status       (xev_status),
       .xev_pass         (xev_pass)
   );
+
+  // The policy takes a decode event from its queue. The bench holds the job's
+  // other events until then, so that the model sees them in the policy's order.
+  assign dev_taken     = u_policy.head_pop[1];
+  assign dev_taken_ctx = u_policy.head_ctx[1];
 
 endmodule
