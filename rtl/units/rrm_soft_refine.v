@@ -358,7 +358,7 @@ module rrm_soft_refine #(
   assign ar_last = (ar_left_reg == burst_reg);
   assign left_after = ar_left_reg - burst_reg;
   assign ar_load = (state_reg == ENGINE_RUN) && (ar_todo_reg != {SLOTS{1'b0}}) && !stop_reg &&
-      !abort_now && (!ar_valid_reg || (ar_fire && ar_last));
+      !abort_now && !r_error && (!ar_valid_reg || (ar_fire && ar_last));
   assign axc0_arvalid = ar_valid_reg;
   assign axc0_araddr = ar_addr_reg;
   assign axc0_arlen = burst_reg[`RRM_AXI_LEN_W-1:0] - 1'b1;
@@ -431,7 +431,7 @@ module rrm_soft_refine #(
           if (ar_load) begin
             ar_valid_reg <= 1'b1;
             ar_todo_reg[ar_next] <= 1'b0;
-          end else if (ar_fire && (ar_last || stop_reg || abort_now)) begin
+          end else if (ar_fire && (ar_last || stop_reg || abort_now || r_error)) begin
             ar_valid_reg <= 1'b0;
           end
 

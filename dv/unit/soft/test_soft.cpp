@@ -320,6 +320,9 @@ class Bench {
       ar_cycles.push_back(cycle);
       r_pending.push_back(b);
     }
+    if (top->axc0_rready && r_pending.empty()) ++rready_idle;
+    if (top->axc0_arvalid && !ar_prev_pending) ar_offer_cycles.push_back(cycle);
+    ar_prev_pending = top->axc0_arvalid && !top->axc0_arready;
     if (top->axc0_rvalid && !top->axc0_rready) ++r_stalls;
     if (top->axc0_rvalid && top->axc0_rready) {
       r_cycles.push_back(cycle);
@@ -341,6 +344,9 @@ class Bench {
   }
 
   unsigned llr_user_changes = 0;
+  bool ar_prev_pending = false;
+  uint64_t rready_idle = 0;
+  std::vector<uint64_t> ar_offer_cycles;
 
   void reset(unsigned cycles) {
     in_reset = true;
@@ -1445,6 +1451,201 @@ void testRefineErrorMidBurst(Bench& bench, TestCount& count) {
   bench.r_latency = 0;
 }
 
+// AN ERROR RESPONSE WHILE BURSTS ARE STILL BEING ISSUED
+// The address channel is slow, so the error beat often lands in the cycle in
+// which a burst is accepted. No burst may be offered after the error is seen.
+void testRefineErrorDuringIssue(Bench& bench, TestCount& count) {
+  unsigned attempts_with_late_offer = 0;
+  unsigned attempts_with_late_accept = 0;
+  unsigned attempts_run = 0;
+  for (int attempt = 0; attempt < 24; ++attempt) {
+    Job j;
+    j.ctx = 170 + attempt;
+    j.gen = 2;
+    j.mask = 0xF;
+    j.pt = attempt & 3;
+    j.bank = attempt & 1;
+    j.buf = 0x7400000 + 0x100000ull * attempt;
+    std::string name = "error during issue " + std::to_string(attempt);
+    if (!runJob(bench, count, j, name)) break;
+    writeDecoded(bench, j);
+    bench.ar_ready = 0.35;
+    bench.r_latency = 0;
+    size_t from = bench.events.size();
+    size_t beats0 = bench.r_cycles.size();
+    size_t offers0 = bench.ar_offer_cycles.size();
+    size_t accepts0 = bench.ar_cycles.size();
+    const unsigned offset = static_cast<unsigned>(attempt % 3);
+    bench.r_error_beat = static_cast<int64_t>(bench.r_beats) + offset;
+    bench.request(kRefine, j, 0xF);
+    const Event* rel = bench.waitEvent(kReleased, j, from, 100000);
+    bench.run(4 * kLines + 40);
+    bench.r_error_beat = -1;
+    bench.ar_ready = 1.0;
+    count.check(rel != nullptr, name + ": RELEASED");
+    count.check(bench.r_pending.empty(), name + ": bursts drained");
+    if (bench.r_cycles.size() <= beats0 + offset) {
+      count.check(false, name + ": the error beat was read");
+      continue;
+    }
+    ++attempts_run;
+    uint64_t err = bench.r_cycles[beats0 + offset];
+    unsigned late_offers = 0;
+    unsigned late_beats = 0;
+    for (size_t i = offers0; i < bench.ar_offer_cycles.size(); ++i) {
+      if (bench.ar_offer_cycles[i] > err) {
+        ++late_offers;
+        if (i < bench.bursts.size()) late_beats += bench.bursts[i].len;
+      }
+    }
+    if (late_offers) std::printf("soft: attempt %d reads %u beats in bursts offered after the error\n", attempt, late_beats);
+    unsigned late_accepts = 0;
+    for (size_t i = accepts0; i < bench.ar_cycles.size(); ++i) {
+      if (bench.ar_cycles[i] > err + 1) ++late_accepts;
+    }
+    if (late_offers) ++attempts_with_late_offer;
+    if (late_accepts) ++attempts_with_late_accept;
+    if (late_offers || late_accepts) {
+      std::printf("soft: attempt %d error beat at cycle %llu, %u burst(s) first offered after it, %u accepted after cycle %llu\n",
+                  attempt, static_cast<unsigned long long>(err), late_offers, late_accepts,
+                  static_cast<unsigned long long>(err + 1));
+    }
+    probeTable(bench, count, j.bank, j.pt, 200 + attempt, name + ": table not written");
+  }
+  std::printf("soft: %u attempts, %u with a burst first offered after the error beat, %u with an AR accepted later than one cycle after it\n",
+              attempts_run, attempts_with_late_offer, attempts_with_late_accept);
+  count.check(attempts_with_late_offer == 0, "error during issue: no burst first offered after the error beat");
+  // A burst offered before the error must stay offered until it is accepted,
+  // so a late accept alone is no fault and is only printed.
+}
+
+// Runs a one-codeword job to its LLR packets and fills its buffer.
+bool readyOneCodeword(Bench& bench, TestCount& count, Job& job, const std::string& name) {
+  if (!runJob(bench, count, job, name)) return false;
+  writeDecoded(bench, job);
+  return true;
+}
+
+std::vector<unsigned> releasedOrder(const Bench& bench, size_t from) {
+  std::vector<unsigned> seen;
+  for (size_t e = from; e < bench.events.size(); ++e) {
+    if (bench.events[e].kind == kReleased) seen.push_back(bench.events[e].ctx);
+  }
+  return seen;
+}
+
+std::string listOf(const std::vector<unsigned>& v) {
+  std::string s;
+  for (unsigned c : v) s += " " + std::to_string(c);
+  return s;
+}
+
+// REFINE ORDER ACROSS A RELEASE OF A WAITING JOB
+// H holds the engine. J3 (slot 1) and then J1 (slot 2) wait. J3 is released,
+// and J4 takes slot 1 and sends its REFINE after J1. Expected: H, J1, J4.
+void testRefineOrderRelease(Bench& bench, TestCount& count) {
+  Job h, j3, j1, j4;
+  Job* all[4] = {&h, &j3, &j1, &j4};
+  for (int i = 0; i < 4; ++i) {
+    all[i]->ctx = 220 + i;
+    all[i]->gen = 9;
+    all[i]->mask = 0x1;
+    all[i]->pt = 1;
+    all[i]->bank = 0;
+    all[i]->buf = 0x7C00000 + 0x40000ull * i;
+  }
+  if (!readyOneCodeword(bench, count, h, "order across a release H")) return;
+  if (!readyOneCodeword(bench, count, j3, "order across a release J3")) return;
+  if (!readyOneCodeword(bench, count, j1, "order across a release J1")) return;
+  count.check(h.slot[0] == 0 && j3.slot[0] == 1 && j1.slot[0] == 2, "order across a release: slots 0, 1, 2");
+  size_t from = bench.events.size();
+  bench.r_latency = 2;
+  bench.r_hold_until = bench.cycle + 30000;
+  bench.request(kRefine, h, 0x1);
+  bench.run(20);
+  bench.request(kRefine, j3, 0x1);
+  bench.run(5);
+  bench.request(kRefine, j1, 0x1);
+  bench.run(5);
+  bench.request(kRelease, j3);
+  bench.run(10);
+  if (!readyOneCodeword(bench, count, j4, "order across a release J4")) return;
+  count.check(j4.slot[0] == 1, "order across a release: J4 takes the released slot 1");
+  bench.request(kRefine, j4, 0x1);
+  bench.run(20);
+  bench.r_hold_until = 0;
+  for (Job* j : {&h, &j1, &j4}) {
+    count.check(bench.waitEvent(kReleased, *j, from, 200000) != nullptr,
+                "order across a release: ctx " + std::to_string(j->ctx) + " RELEASED");
+  }
+  bench.run(50);
+  std::vector<unsigned> seen = releasedOrder(bench, from);
+  std::vector<unsigned> want = {h.ctx, j1.ctx, j4.ctx};
+  count.check(seen == want, "order across a release: RELEASED in REFINE order (got" + listOf(seen) + ", want" + listOf(want) + ")");
+  for (Job* j : {&h, &j1, &j4}) modelRefine(bench, *j, 0x1);
+  bench.r_latency = 0;
+  probeTable(bench, count, 0, 1, 230, "order across a release table");
+}
+
+// REFINE ORDER ACROSS A TIMEOUT OF A WAITING JOB
+// H holds the engine and J3 (slot 1) waits; both time out. J1 (slot 2) sent its
+// REFINE before the timeout, J4 takes slot 0 and sends its REFINE after it.
+// Expected after the two timeouts: J1, then J4.
+unsigned testRefineOrderTimeout(Bench& bench, TestCount& count) {
+  const unsigned timeouts_start = bench.timeouts;
+  Job h, j3, j1, j4;
+  Job* all[4] = {&h, &j3, &j1, &j4};
+  for (int i = 0; i < 4; ++i) {
+    all[i]->ctx = 240 + i;
+    all[i]->gen = 10;
+    all[i]->mask = 0x1;
+    all[i]->pt = 2;
+    all[i]->bank = 1;
+    all[i]->buf = 0x7E00000 + 0x40000ull * i;
+  }
+  if (!readyOneCodeword(bench, count, h, "order across a timeout H")) return bench.timeouts - timeouts_start;
+  if (!readyOneCodeword(bench, count, j3, "order across a timeout J3")) return bench.timeouts - timeouts_start;
+  if (!readyOneCodeword(bench, count, j1, "order across a timeout J1")) return bench.timeouts - timeouts_start;
+  count.check(h.slot[0] == 0 && j3.slot[0] == 1 && j1.slot[0] == 2, "order across a timeout: slots 0, 1, 2");
+  size_t from = bench.events.size();
+  unsigned timeouts0 = bench.timeouts;
+  unsigned saved = bench.refine_timeout;
+  bench.refine_timeout = 60;
+  bench.r_latency = 2;
+  bench.r_hold_until = bench.cycle + 40000;
+  bench.request(kRefine, h, 0x1);
+  bench.run(20);
+  bench.request(kRefine, j3, 0x1);
+  bench.run(30 * bench.usec_div);
+  bench.request(kRefine, j1, 0x1);
+  uint64_t end = bench.cycle + 20000;
+  while (bench.timeouts < timeouts0 + 2 && bench.cycle < end) bench.tick();
+  bench.refine_timeout = 4000;
+  count.check(bench.timeouts == timeouts0 + 2, "order across a timeout: H and J3 timed out");
+  if (!readyOneCodeword(bench, count, j4, "order across a timeout J4")) return bench.timeouts - timeouts_start;
+  count.check(j4.slot[0] == 0, "order across a timeout: J4 takes slot 0");
+  bench.request(kRefine, j4, 0x1);
+  bench.run(20);
+  bench.r_hold_until = 0;
+  for (Job* j : {&j1, &j4}) {
+    count.check(bench.waitEvent(kReleased, *j, from, 200000) != nullptr,
+                "order across a timeout: ctx " + std::to_string(j->ctx) + " RELEASED");
+  }
+  bench.run(50);
+  std::vector<unsigned> seen = releasedOrder(bench, from);
+  std::vector<unsigned> tail;
+  for (unsigned c : seen) {
+    if (c == j1.ctx || c == j4.ctx) tail.push_back(c);
+  }
+  std::vector<unsigned> want = {j1.ctx, j4.ctx};
+  count.check(tail == want, "order across a timeout: J1 before J4 (all RELEASED" + listOf(seen) + ")");
+  for (Job* j : {&j1, &j4}) modelRefine(bench, *j, 0x1);
+  bench.refine_timeout = saved;
+  bench.r_latency = 0;
+  probeTable(bench, count, 1, 2, 250, "order across a timeout table");
+  return bench.timeouts - timeouts_start;
+}
+
 // RESET IN MID-TRAFFIC AND THE FIRST CYCLE AFTER IT
 void testReset(Bench& bench, TestCount& count) {
   Job j;
@@ -1691,14 +1892,18 @@ int main(int argc, char** argv) {
   testRefineOrder(bench, count);
   unsigned stream_timeouts = testRefineTimeoutStream(bench, count);
   testRefineErrorMidBurst(bench, count);
+  testRefineErrorDuringIssue(bench, count);
+  testRefineOrderRelease(bench, count);
+  const unsigned order_timeouts = testRefineOrderTimeout(bench, count);
   testReset(bench, count);
   bench.randomTables();
   testRandom(bench, count, random_jobs);
   double rate = measureRate(bench, count, rate_rounds);
 
-  count.check(bench.timeouts == 1 + stream_timeouts,
+  count.check(bench.timeouts == 1 + stream_timeouts + order_timeouts,
               "refinement timed out only where the test holds the read data or sets a short timeout");
   count.check(bench.r_stalls == 0, "read data never waited for rready");
+  count.check(bench.rready_idle == 0, "rready never high while no burst is outstanding");
   count.check(bench.grant_sense_errors == 0, "every GRANT carries the sense count of its slots");
   count.check(bench.cycle < kWatchdog, "within the cycle watchdog");
   std::printf("soft: CW_BITS %d, %llu cycles, %llu sense beats, %u stale, %u wrong length, %u refine timeouts\n",
