@@ -49,6 +49,12 @@ module rrm_die_sched_checker #(
     input wire                             pick_fire,
     input wire [            DIE_COUNT-1:0] grant,
     input wire [            DIE_COUNT-1:0] eligible,
+    input wire                             use_first,
+    input wire                             room_one,
+    input wire                             room_two,
+    input wire [            DIE_COUNT-1:0] two_beat,
+    input wire [            DIE_COUNT-1:0] track_ok_hit,
+    input wire [            DIE_COUNT-1:0] track_error_hit,
     input wire                             fb_push,
     input wire                             fb_in_ready,
     input wire                             ev_push,
@@ -134,6 +140,20 @@ module rrm_die_sched_checker #(
   a_grant_eligible :
   assert property (@(posedge clk) disable iff (!rst_n) pick_fire |-> (grant & ~eligible) == '0);
 
+  // A pick other than a first op fits its beats under the drain limit.
+  a_other_pick_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_fire && !use_first |-> room_two || (room_one && ((grant & two_beat) == '0)));
+
+  // STATUS INTAKE
+  a_status_one_die :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(track_ok_hit | track_error_hit));
+
+  // Only a die that waits for its op takes a status into the tracker.
+  a_status_die_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((track_ok_hit | track_error_hit) & ~wait_state) == '0);
+
   // BUFFERS NEVER OVERFLOW
   a_first_buffer_room :
   assert property (@(posedge clk) disable iff (!rst_n) fb_push |-> fb_in_ready);
@@ -183,49 +203,55 @@ bind rrm_die_sched rrm_die_sched_checker #(
     .DIE_COUNT(DIE_COUNT),
     .DIE_IDX_W(DIE_IDX_W)
 ) u_rrm_die_sched_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .opq_valid     (opq_valid),
-    .opq_ready     (opq_ready),
-    .opq_ctx       (opq_ctx),
-    .opq_gen       (opq_gen),
-    .opq_seq       (opq_seq),
-    .opq_type      (opq_type),
-    .opq_die       (opq_die),
-    .opq_pt        (opq_pt),
-    .opq_bank      (opq_bank),
-    .opq_step      (opq_step),
-    .opq_offsets   (opq_offsets),
-    .opq_mask      (opq_mask),
-    .opq_syn_mask  (opq_syn_mask),
-    .opq_soft      (opq_soft),
-    .opq_slot      (opq_slot),
-    .opq_slot_gen  (opq_slot_gen),
-    .opq_sense     (opq_sense),
-    .opq_deadline  (opq_deadline),
-    .sev_valid     (sev_valid),
-    .sev_ready     (sev_ready),
-    .sev_ctx       (sev_ctx),
-    .sev_gen       (sev_gen),
-    .sev_step      (sev_step),
-    .sev_result    (sev_result),
-    .sev_issued    (sev_issued),
-    .sev_data_out  (sev_data_out),
-    .sev_deadline  (sev_deadline),
-    .s_opst_tready (s_opst_tready),
-    .issue_valid   (issue_valid),
-    .issue_op_fire (issue_op_fire),
-    .issue_die     (issue_die),
-    .wait_state    (wait_state),
-    .own_state     (own_state),
-    .out_of_service(out_of_service),
-    .taint_state   (taint_state),
-    .pick_fire     (pick_fire),
-    .grant         (u_pick.grant),
-    .eligible      (u_pick.eligible),
-    .fb_push       (u_enqueue.fb_push),
-    .fb_in_ready   (u_enqueue.fb_in_ready),
-    .ev_push       (ev_push),
-    .ev_in_ready   (ev_in_ready),
-    .level_pt_map  (u_pick.level_pt[opq_bank])
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .opq_valid      (opq_valid),
+    .opq_ready      (opq_ready),
+    .opq_ctx        (opq_ctx),
+    .opq_gen        (opq_gen),
+    .opq_seq        (opq_seq),
+    .opq_type       (opq_type),
+    .opq_die        (opq_die),
+    .opq_pt         (opq_pt),
+    .opq_bank       (opq_bank),
+    .opq_step       (opq_step),
+    .opq_offsets    (opq_offsets),
+    .opq_mask       (opq_mask),
+    .opq_syn_mask   (opq_syn_mask),
+    .opq_soft       (opq_soft),
+    .opq_slot       (opq_slot),
+    .opq_slot_gen   (opq_slot_gen),
+    .opq_sense      (opq_sense),
+    .opq_deadline   (opq_deadline),
+    .sev_valid      (sev_valid),
+    .sev_ready      (sev_ready),
+    .sev_ctx        (sev_ctx),
+    .sev_gen        (sev_gen),
+    .sev_step       (sev_step),
+    .sev_result     (sev_result),
+    .sev_issued     (sev_issued),
+    .sev_data_out   (sev_data_out),
+    .sev_deadline   (sev_deadline),
+    .s_opst_tready  (s_opst_tready),
+    .issue_valid    (issue_valid),
+    .issue_op_fire  (issue_op_fire),
+    .issue_die      (issue_die),
+    .wait_state     (wait_state),
+    .own_state      (own_state),
+    .out_of_service (out_of_service),
+    .taint_state    (taint_state),
+    .pick_fire      (pick_fire),
+    .grant          (u_pick.grant),
+    .eligible       (u_pick.eligible),
+    .use_first      (u_pick.use_first),
+    .room_one       (u_pick.room_one),
+    .room_two       (u_pick.room_two),
+    .two_beat       (u_pick.two_beat),
+    .track_ok_hit   (track_ok_hit),
+    .track_error_hit(track_error_hit),
+    .fb_push        (u_enqueue.fb_push),
+    .fb_in_ready    (u_enqueue.fb_in_ready),
+    .ev_push        (ev_push),
+    .ev_in_ready    (ev_in_ready),
+    .level_pt_map   (u_pick.level_pt[opq_bank])
 );

@@ -284,12 +284,12 @@ module rrm_die_pick #(
   wire [       DIE_COUNT-1:0] eligible;
   wire [       DIE_COUNT-1:0] eligible_first;
   wire [       DIE_COUNT-1:0] two_beat;
-  wire [       DIE_COUNT-1:0] beat_room;
   wire [       DIE_COUNT-1:0] first_grant;
   wire [       DIE_COUNT-1:0] normal_grant;
   wire [       DIE_COUNT-1:0] grant;
   wire                        first_any;
-  wire [       DIE_COUNT-1:0] eligible_other;
+  wire [       DIE_COUNT-1:0] other_all;
+  wire [       DIE_COUNT-1:0] other_one;
   wire                        other_any;
   wire                        other_wait;
   wire                        use_first;
@@ -337,12 +337,12 @@ module rrm_die_pick #(
   assign drain_pick = (drain_issue > PICK_AT) ? drain_issue : PICK_AT;
   assign room_one = (drain_pick + BEAT_ONE <= DRAIN_LIMIT);
   assign room_two = (drain_pick + BEAT_TWO <= DRAIN_LIMIT);
-  assign beat_room = {DIE_COUNT{room_two}} | ({DIE_COUNT{room_one}} & ~two_beat);
 
   // Other dies held by the drain limit still age the first ops, and once the bound is
   // reached the picker waits for the limit rather than take another first op.
-  assign eligible_other = eligible & ~eligible_first & beat_room;
-  assign other_wait = |(eligible & ~eligible_first);
+  assign other_all = eligible & ~eligible_first;
+  assign other_one = other_all & ~two_beat;
+  assign other_wait = |other_all;
   assign use_first = first_any && ((first_age_reg < cfg_first_age) || !other_wait);
   assign grant = use_first ? first_grant : normal_grant;
   assign pick_fire = (use_first || other_any) && issue_free;
@@ -358,16 +358,61 @@ module rrm_die_pick #(
       .grant_valid(first_any)
   );
 
-  rrm_rr_arb #(
-      .N(DIE_COUNT)
-  ) u_normal_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (eligible_other),
-      .advance    (pick_fire && !use_first),
-      .grant      (normal_grant),
-      .grant_valid(other_any)
-  );
+  // Round robin of other picks
+  // Every other die, and the one-beat dies alone, are searched from one shared
+  // pointer, and the drain limit only selects between the two grants. The drain time
+  // of the command builder then reaches the final select and not the search. The
+  // result equals one round robin over the dies that have room.
+  reg  [DIE_COUNT-1:0] other_mask_reg;
+  wire [DIE_COUNT-1:0] all_masked;
+  wire [DIE_COUNT-1:0] all_masked_below;
+  wire [DIE_COUNT-1:0] all_below;
+  wire                 all_masked_any;
+  wire [DIE_COUNT-1:0] all_grant;
+  wire [DIE_COUNT-1:0] all_mask_next;
+  wire [DIE_COUNT-1:0] one_masked;
+  wire [DIE_COUNT-1:0] one_masked_below;
+  wire [DIE_COUNT-1:0] one_below;
+  wire                 one_masked_any;
+  wire [DIE_COUNT-1:0] one_grant;
+  wire [DIE_COUNT-1:0] one_mask_next;
+
+  // Bit i is set when a bit below position i is set, in log2(DIE_COUNT) OR stages.
+  function [DIE_COUNT-1:0] below_any;
+    input [DIE_COUNT-1:0] bits;
+    integer span;
+    begin
+      below_any = bits << 1;
+      for (span = 1; span < DIE_COUNT; span = span * 2) begin
+        below_any = below_any | (below_any << span);
+      end
+    end
+  endfunction
+
+  assign all_masked = other_all & other_mask_reg;
+  assign all_masked_below = below_any(all_masked);
+  assign all_below = below_any(other_all);
+  assign all_masked_any = |all_masked;
+  assign all_grant = all_masked_any ? (all_masked & ~all_masked_below) : (other_all & ~all_below);
+  assign all_mask_next = all_masked_any ? all_masked_below : all_below;
+
+  assign one_masked = other_one & other_mask_reg;
+  assign one_masked_below = below_any(one_masked);
+  assign one_below = below_any(other_one);
+  assign one_masked_any = |one_masked;
+  assign one_grant = one_masked_any ? (one_masked & ~one_masked_below) : (other_one & ~one_below);
+  assign one_mask_next = one_masked_any ? one_masked_below : one_below;
+
+  assign normal_grant = room_two ? all_grant : room_one ? one_grant : {DIE_COUNT{1'b0}};
+  assign other_any = room_two ? (|other_all) : (room_one && (|other_one));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      other_mask_reg <= {DIE_COUNT{1'b1}};
+    end else if (pick_fire && !use_first) begin
+      other_mask_reg <= room_two ? all_mask_next : one_mask_next;
+    end
+  end
 
   // Bounded priority of first ops
   always @(posedge clk) begin

@@ -221,9 +221,8 @@ module rrm_die_sched #(
   wire                                  issue_set_valid;
   wire [                RRM_LEVELS-1:0] issue_set_mask;
   wire [             RRM_OFFSETS_W-1:0] issue_set_offsets;
-  wire                                  track_ok_valid;
-  wire                                  track_error_valid;
-  wire [                 DIE_IDX_W-1:0] status_die;
+  wire [                 DIE_COUNT-1:0] track_ok_hit;
+  wire [                 DIE_COUNT-1:0] track_error_hit;
   wire [                RRM_LEVELS-1:0] status_set_mask;
   wire                                  sweep_fire;
   wire [                 DIE_IDX_W-1:0] sweep_die;
@@ -544,9 +543,8 @@ module rrm_die_sched #(
       .look_own           (look_own),
       .look_own_restore   (look_own_restore),
       .look_own_ctx       (look_own_ctx),
-      .track_ok_valid     (track_ok_valid),
-      .track_error_valid  (track_error_valid),
-      .status_die         (status_die),
+      .track_ok_hit       (track_ok_hit),
+      .track_error_hit    (track_error_hit),
       .status_set_mask    (status_set_mask),
       .sweep_fire         (sweep_fire),
       .sweep_die          (sweep_die),
@@ -581,11 +579,9 @@ module rrm_die_sched #(
       .wr_die             (issue_die),
       .wr_mask            (issue_set_mask),
       .wr_offsets         (issue_set_offsets),
-      .ok_valid           (track_ok_valid),
-      .ok_die             (status_die),
+      .ok_hit             (track_ok_hit),
       .ok_mask            (status_set_mask),
-      .error_clear_valid  (track_error_valid),
-      .error_clear_die    (status_die),
+      .error_clear_hit    (track_error_hit),
       .timeout_clear_valid(sweep_fire),
       .timeout_clear_die  (sweep_die),
       .command_clear_valid(command_invalidate),

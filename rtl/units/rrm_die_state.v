@@ -84,9 +84,8 @@ module rrm_die_state #(
     output wire [`RRM_CTX_W-1:0] look_own_ctx,
 
     // TRACKER UPDATES
-    output wire                   track_ok_valid,
-    output wire                   track_error_valid,
-    output wire [  DIE_IDX_W-1:0] status_die,
+    output wire [  DIE_COUNT-1:0] track_ok_hit,
+    output wire [  DIE_COUNT-1:0] track_error_hit,
     output wire [`RRM_LEVELS-1:0] status_set_mask,
     output wire                   sweep_fire,
     output wire [  DIE_IDX_W-1:0] sweep_die,
@@ -242,6 +241,7 @@ module rrm_die_state #(
 
   reg                       status_valid_reg;
   reg  [ STATUS_KEPT_W-1:0] status_data_reg;
+  wire [     DIE_IDX_W-1:0] status_die;
   wire                      status_die_ok;
   reg                       status_crc_ok_reg;
   wire                      status_crc_ok;
@@ -258,6 +258,9 @@ module rrm_die_state #(
   wire [    RRM_CW_COUNT:0] status_next_cw;
   wire                      status_more_senses;
   wire                      status_ev_valid;
+  wire                      status_checked;
+  wire                      status_set_type;
+  wire [     DIE_COUNT-1:0] status_record_hit;
 
   assign s_opst_tready = rst_n;
 
@@ -351,9 +354,26 @@ module rrm_die_state #(
   assign status_advance = status_live && status_ok && !status_tainted && !status_restore &&
       status_continue;
   assign status_release = status_live && !status_advance;
-  assign track_ok_valid = status_live && status_ok && !status_tainted &&
-      ((status_type == RRM_OP_SET_OFFSETS) || (status_type == RRM_OP_RESTORE));
-  assign track_error_valid = status_live && !status_ok;
+
+  // Tracker updates
+  // Each die compares the status with its own op record, so the level bits of the
+  // tracker do not wait for the record of the status die to be selected.
+  assign status_checked = status_valid_reg && status_crc_ok && status_die_ok;
+  assign status_set_type = (status_type == RRM_OP_SET_OFFSETS) || (status_type == RRM_OP_RESTORE);
+
+  generate
+    for (die = 0; die < DIE_COUNT; die = die + 1) begin : g_status_hit
+      assign status_record_hit[die] = status_checked && (status_die == die) &&
+          record_valid_reg[die] && !out_of_service_reg[die] &&
+          (record_ctx_reg[die] == status_data_reg[RRM_OPST_CTX_LSB+:RRM_CTX_W]) &&
+          (record_gen_reg[die] == status_data_reg[RRM_OPST_GEN_LSB+:RRM_GEN_W]) &&
+          (seq_reg[die] == status_data_reg[RRM_OPST_SEQ_LSB+:RRM_SEQ_W]) &&
+          (record_type_reg[die] == status_type);
+      assign track_ok_hit[die] = status_record_hit[die] && status_ok && !taint_reg[die] &&
+          status_set_type;
+      assign track_error_hit[die] = status_record_hit[die] && !status_ok;
+    end
+  endgenerate
 
   assign status_result = !status_ok ? RRM_STEP_OP_ERROR :
       status_tainted ? RRM_STEP_TAINTED : RRM_STEP_DONE;
@@ -608,7 +628,7 @@ module rrm_die_state #(
       stale_reg   <= status_valid_reg && status_crc_ok && !status_match;
       corrupt_reg <= status_valid_reg && !status_crc_ok;
       timeout_reg <= sweep_fire;
-      error_reg   <= track_error_valid;
+      error_reg   <= status_live && !status_ok;
     end
   end
 

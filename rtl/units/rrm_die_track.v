@@ -15,13 +15,11 @@ module rrm_die_track #(
     input wire [`RRM_OFFSETS_W-1:0] wr_offsets,
 
     // LEVELS CONFIRMED BY A STATUS OK
-    input wire                   ok_valid,
-    input wire [  DIE_IDX_W-1:0] ok_die,
+    input wire [  DIE_COUNT-1:0] ok_hit,
     input wire [`RRM_LEVELS-1:0] ok_mask,
 
     // WHOLE-DIE INVALIDATION
-    input wire                 error_clear_valid,
-    input wire [DIE_IDX_W-1:0] error_clear_die,
+    input wire [DIE_COUNT-1:0] error_clear_hit,
     input wire                 timeout_clear_valid,
     input wire [DIE_IDX_W-1:0] timeout_clear_die,
     input wire                 command_clear_valid,
@@ -40,7 +38,6 @@ module rrm_die_track #(
   `include "rrm_defs.vh"
 
   wire [ DIE_COUNT-1:0] wr_hit;
-  wire [ DIE_COUNT-1:0] ok_hit;
   wire [ DIE_COUNT-1:0] status_clear_hit;
   reg  [ DIE_COUNT-1:0] timeout_clear_reg;
   wire [RRM_LEVELS-1:0] level_match;
@@ -54,8 +51,7 @@ module rrm_die_track #(
   generate
     for (die = 0; die < DIE_COUNT; die = die + 1) begin : g_die_hit
       assign wr_hit[die] = wr_valid && (wr_die == die);
-      assign ok_hit[die] = ok_valid && (ok_die == die);
-      assign status_clear_hit[die] = (error_clear_valid && (error_clear_die == die)) ||
+      assign status_clear_hit[die] = error_clear_hit[die] ||
                                      (command_clear_valid && (command_clear_die == die));
 
       // The timeout clear comes late in the cycle from the op timer sweep, so it
@@ -110,8 +106,7 @@ module rrm_die_track #(
       // the issue stage never waits for an op, so the timeout clear never meets
       // the compare, in this cycle or delayed, and is left out of it.
       assign cmp_clear = status_clear_hit[cmp_die];
-      assign cmp_known = !cmp_clear && (known_reg[cmp_die] ||
-                         (ok_valid && (ok_die == cmp_die) && ok_mask[level]));
+      assign cmp_known = !cmp_clear && (known_reg[cmp_die] || (ok_hit[cmp_die] && ok_mask[level]));
       assign level_match[level] = !cmp_mask[level] || (cmp_known &&
           (value_reg[cmp_die] == cmp_offsets[level*RRM_OFS_W+:RRM_OFS_W]));
     end
