@@ -163,6 +163,26 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - minor
      - The table write starts only if the job still holds its slots, and a length error needs the slot's current generation.
      - soft unit tests ``release in every phase`` and ``refine timeout and error`` for the table write. The length-error case has no directed test yet
+   * - 31
+     - The refinement engine reads back one beat every five cycles, so four codewords take longer than the default refinement timeout at the test clock, and every refinement holds its job's slots five times as long as its reads need.
+     - serious
+     - The engine takes one beat per cycle through a pipelined bin count and keeps its bursts back to back. Jobs are served in the order of their REFINE.
+     - soft unit tests ``full rate``, ``gaps on R``, ``refine order``, ``order across a release``, ``order across a timeout``, top tests ``llr_bound``, ``soft_four_cw``, ``soft_refine_order``, ``soft_refine_timeout``
+   * - 32
+     - An error response in the cycle in which a burst is accepted lets the refinement offer one more burst, whose beats are then read and dropped.
+     - serious
+     - No burst is loaded or kept offered past its acceptance once an error response is seen.
+     - soft unit test ``error during issue`` (slow address channel, 24 attempts)
+   * - 33
+     - A soft step whose sense packets never arrive while the op status returns OK waits for the job's deadline.
+     - serious
+     - The policy arms the decode timer at the soft step's die event, and READOUT re-arms it.
+     - policy unit tests (senses lost, READOUT and timeout in one cycle), top test ``soft_lost_senses``
+   * - 34
+     - With wide nets unbuffered, the XOR wait list's two arbiters in series and the scheduler's drain limit ahead of its round robin miss 3.125 ns.
+     - serious
+     - Each XOR group is arbitrated beside the group arbiter, and the scheduler's drain limit selects between two finished grants. Both changes were checked with the equivalence checker against the previous netlists.
+     - ``make synth``, XOR and scheduler unit and top tests
 
 Notes that changed no part of the plan:
 
