@@ -6,3 +6,4 @@ SYNTH ?= gatesyn
 EQUIV ?= eqcheck
 
 include tools/synth.mk
+include tools/pnr.mk
