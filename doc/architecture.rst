@@ -184,7 +184,7 @@ Event counts ``cnt_`` (units to registers)
    One pulse per event, one bit per counter of the register map (``RRM_CNT_*``).
 
 Valley record ``vrec_`` (policy to valley tracker)
-   ``vrec_valid``, ``vrec_kind`` (``RRM_VREC_*``), ``vrec_ctx``, ``vrec_gen``, ``vrec_step``, ``vrec_pt``, ``vrec_bank``, ``vrec_metric`` (sum of initial syndrome weights over the job's fixed codeword set), ``vrec_failbits`` (sum of corrected bits of the codewords that passed in the step), ``vrec_disparity`` (signed sum over the fixed set of the ones count minus ``CW_BITS / 2``), ``vrec_offsets`` (the step's offsets). No ready: the tracker takes one record per cycle. One record per ended hard step of a job from its first failed read on. STEP records feed the running minimum. START is the record of the job's last table step (or of its last step before the search when the budget ends the table early) and asks for the first proposal. PROBE is the record of a probe step and asks for the next proposal. A record whose generation differs from the tracker's entry for the context starts a new job there.
+   ``vrec_valid``, ``vrec_kind`` (``RRM_VREC_*``), ``vrec_ctx``, ``vrec_gen``, ``vrec_step``, ``vrec_pt``, ``vrec_bank``, ``vrec_metric`` (sum of initial syndrome weights over the job's fixed codeword set, all ones when a decode of the fixed set timed out), ``vrec_failbits`` (sum of corrected bits of the codewords that passed in the step), ``vrec_disparity`` (signed sum over the fixed set of the ones count minus ``CW_BITS / 2``), ``vrec_offsets`` (the step's offsets). No ready: the tracker takes one record per cycle. One record per ended hard step of a job from its first failed read on. STEP records feed the running minimum. START is the record of the job's last table step (or of its last step before the search when the budget ends the table early) and asks for the first proposal. PROBE is the record of a probe step and asks for the next proposal. A record whose generation differs from the tracker's entry for the context starts a new job there.
 
 Valley proposal ``vprop_`` (valley tracker to policy)
    ``vprop_valid``, ``vprop_ready``, ``vprop_ctx``, ``vprop_gen``, ``vprop_kind`` (``RRM_VPROP_*``), ``vprop_offsets``, ``vprop_clamp`` (a level of the proposal was clamped to its legal range), ``vprop_fallback`` (the fit was concave or degenerate and the estimate is the running minimum). Exactly one proposal answers each START and PROBE record. PROBE asks for a probe step at the offsets, FINAL for the read at the estimate, NONE ends the valley stage without a read. A job has at most one proposal outstanding, so the tracker's queue of pending fits has one entry per context and the tracker holds a proposal until ready. The policy drops a proposal whose generation or stage does not match the job.

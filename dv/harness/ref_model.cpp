@@ -52,6 +52,7 @@ namespace {
 
 constexpr size_t kCandidateLimit = 1024;
 constexpr uint64_t kNever = ~0ULL >> 2;
+constexpr uint64_t kMetricMissing = 0xffff;  // all ones in the 16-bit record field
 
 void addUnique(std::vector<CacheSet>& states, const CacheSet& set) {
   for (const CacheSet& s : states) {
@@ -459,7 +460,7 @@ std::string RefModel::onRead(unsigned tag, const LevelOffsets& die_offsets) {
     }
     const LevelOffsets expected = stepOffsets(ladder, *j);
     bool same = true;
-    for (unsigned level : levels) same &= expected[level] == die_offsets[level] || ladder.loose;
+    for (unsigned level : levels) same &= expected[level] == die_offsets[level];
     if (!same) {
       if (why.empty()) {
         why = "READ at" + offsetsText(die_offsets, levels) + ", step expects" +
@@ -627,7 +628,6 @@ bool RefModel::startValley(Ladder& ladder, const JobModel& j, bool count) {
   size_t base = 0;
   for (size_t n = 0; n < ladder.records.size(); ++n) {
     if (ladder.records[n].metric < ladder.records[base].metric) base = n;
-    if (!ladder.records[n].complete) ladder.loose = true;
   }
   ladder.in_valley = true;
   ladder.valley_probes = config.valleyProbes();
@@ -771,11 +771,13 @@ void RefModel::advance(Ladder& ladder, const JobModel& j) {
       record.metric += ladder.syndrome[cw];
       record.disparity += int64_t(ladder.ones[cw]) - int64_t(codeword_bits / 2);
     }
+    // A codeword of the fixed set whose decode timed out leaves the step without a
+    // metric, and the block then records the largest metric of the field.
+    if (!record.complete) record.metric = kMetricMissing;
     ladder.records.push_back(record);
     if (ladder.in_valley && !ladder.final_read) {
       ladder.samples.push_back({ladder.probe_t, record.metric});
       ++ladder.probes_done;
-      if (!record.complete) ladder.loose = true;
     }
   }
   ladder.metric_have = 0;
@@ -794,7 +796,6 @@ void RefModel::advance(Ladder& ladder, const JobModel& j) {
       ladder.terminal = true;
       ladder.status = kUncorrectable;
     }
-    if (count && ladder.loose) ++valley.loose;
     return;
   }
   const TableBank& bank = banks[j.bank];
@@ -823,7 +824,6 @@ void RefModel::advance(Ladder& ladder, const JobModel& j) {
 // COMPLETION
 bool RefModel::ladderMatches(const Ladder& l, const Completion& c, std::string& why) const {
   std::ostringstream text;
-  if (l.loose && c.hit == l.hit) return true;
   if (!l.terminal) {
     text << "ladder still running (method " << l.method << ", table step " << l.table_step
          << ", failing " << l.failing << ")";

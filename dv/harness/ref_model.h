@@ -185,7 +185,6 @@ struct Ladder {
   int probe_t = 0;
   unsigned probes_done = 0;
   LevelOffsets valley_offsets{};
-  bool loose = false;  // a metric the model does not know decided the search
   bool fallback = false;
   // current step
   bool read_seen = false;
@@ -255,7 +254,6 @@ class RefModel {
     unsigned no_read = 0;     // estimate equal to a step already read
     unsigned pass_probe = 0;  // last failing codeword passed at a probe
     unsigned pass_final = 0;
-    unsigned loose = 0;
   } valley;
 
   unsigned zoneOf(unsigned wordline) const;

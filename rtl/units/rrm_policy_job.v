@@ -690,6 +690,13 @@ module rrm_policy_job #(
     act_failbits  = failbits;
     act_disparity = disparity;
 
+    // A step whose decode timer fired before a codeword of the fixed set
+    // reported has no metric, and its partial sum would look like a valley.
+    // Its record carries the largest metric, so it never becomes the minimum.
+    if ((fixed & job_mask & ~received) != {RRM_CW_COUNT{1'b0}}) begin
+      act_metric = {RRM_METRIC_W{1'b1}};
+    end
+
     // Every ended hard step from the first failed read on is a record,
     // except a step that ends the job erased or program-interrupted.
     if (ended && (fail == FAIL_NONE) && !soft_step && (step_end == END_NONE) &&

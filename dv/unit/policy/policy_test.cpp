@@ -228,6 +228,7 @@ class Model {
   std::deque<ExpXreq> xreqs[kCtxTotal];
   long clamps = 0, stale = 0, untrusted_count = 0, soft_reads = 0;
   long sense_timeouts = 0;
+  long records_missing = 0;  // valley-ladder records of a step with a lost decode
 
   void start(int ctx, int gen, bool hit, const Offsets& start, int blkgen, int die, int host, int pt,
              int mask, int bank) {
@@ -497,10 +498,14 @@ class Model {
     bool first_ok = j.stage == kFirst && all;
     bool record = j.fail == kFailNone && !soft && !first_ok && j.step_end == kEndNone;
     int kind = kRecStep;
+    // A step that lost the decode of a codeword of the fixed set has no metric
+    // and reports the largest one, so that no search can centre on it.
     auto send_record = [&]() {
       if (record) {
-        vrecs[ctx].push_back({j.gen, j.step, j.metric, j.current, kind, j.pt, j.bank, j.failbits,
-                              j.disparity});
+        const bool missing = (j.fixed & j.mask & ~j.received) != 0;
+        vrecs[ctx].push_back({j.gen, j.step, missing ? 0xFFFF : j.metric, j.current, kind, j.pt, j.bank,
+                              j.failbits, j.disparity});
+        if (missing && valley_enable) ++records_missing;
       }
     };
     auto finish = [&](int status) {
@@ -2363,6 +2368,15 @@ std::vector<Case> ladder_cases(Bench& b) {
     s.valley = {{kPropProbe, miss(s), true}, {kPropFinal, s.target, false}};
     cases.push_back({s, kOk, kValley, true});
   }
+  {
+    // The first read and a table step each lose a decode, so both end at the
+    // decode timer with part of the fixed set unreported.
+    Scenario s = base("valley_records_after_lost_decodes", 2, 0);
+    s.valley_on = true;
+    s.lost_decode = {0, 2};
+    s.valley = {{kPropProbe, miss(s), false}, {kPropFinal, s.target, false}};
+    cases.push_back({s, kOk, kValley, true});
+  }
   return cases;
 }
 
@@ -2595,6 +2609,8 @@ int main(int argc, char** argv) {
       b.stale_pulses, b.untrusted_pulses, b.burst_copies);
   std::printf("sense wait timeouts %ld, races won by READOUT %d, by the timeout %d\n",
               b.model.sense_timeouts, b.races_readout_first, b.races_timer_first);
+  std::printf("valley records of a step with a lost decode %ld\n", b.model.records_missing);
+  b.check(b.model.records_missing > 0, "a valley record came from a step with a lost decode");
   if (soft_enabled) {
     b.check(b.model.sense_timeouts > 0, "a soft step ended at its sense wait timeout");
     b.check(b.races_readout_first > 0 && b.races_timer_first > 0,
