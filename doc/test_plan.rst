@@ -257,7 +257,9 @@ valley search turned off, for information.
 
 The settings were chosen with the models alone. ``make harness-tests`` checks that most
 codewords fail at default offsets at each setting and that at least 99.5% of the failing
-ones decode at their minimum-error offsets (all of them did in our runs). At ``r`` = 5
+ones decode at their minimum-error offsets. That check draws its own codewords, and in the
+recovery run at ``r`` = 5 one codeword decoded in only 0 of 8 reads at its minimum-error
+offsets, so the check does not show that every codeword of the run can be recovered. At ``r`` = 5
 about 4% of them pass at no table step, so the valley search is exercised.
 
 Warm cache

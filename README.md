@@ -51,7 +51,7 @@ Meldorf-RRM is a NAND read-recovery and read-retry manager for a 16-channel ente
 - Command builder that expands firmware templates into one- and two-beat `m_op` descriptors.
 - Retry ladder: cached offsets, defaults after a failed hit, the page type's table steps up to the step budget, valley search, soft read, XOR recovery, then UNCORRECTABLE, with clamping, syndrome-only decodes of passed codewords, abort and deadline handling in every phase and cache updates only from successful, unaborted jobs of the current block generation.
 - Valley tracker: per-job running minimum of the syndrome-weight metric, three to five probes along a per-page-type direction steered by ones-count disparity, a fixed-point parabola fit with a shared iterative divider, fallback and clamping.
-- Soft path (`SOFT_EN`): 8 codeword slots granted all or none from a wait list, a read-modify-write combiner that takes one 256-bit sense beat per cycle, 3-bit bins, LLR readout through 4-bit tables of the job's bank and page type, and table refinement from read-back data after a trusted soft pass.
+- Soft path (`SOFT_EN`): 8 codeword slots granted all or none from a wait list, a read-modify-write combiner that takes one 256-bit sense beat per cycle, 3-bit bins, LLR readout through 4-bit tables of the job's bank and page type, and table refinement from read-back data after a trusted soft pass, one read beat per cycle, jobs in the order of their refinement requests. A soft step whose sense packets never arrive ends after one decode timeout.
 - XOR recovery (`XOR_EN`): two stripe engines, member reads in reserved contexts, accumulation over AXI4 with 4 KiB-safe bursts and read-after-write ordering, and error, abort and deadline draining.
 - Decoder arbiter for hard and soft results, with erased and program-interrupted detection, the trust threshold and stale-result drops.
 - Health monitor with refresh flags at read-count and confidence thresholds, a repeat filter and a 64-entry event queue read over APB.
@@ -76,6 +76,7 @@ Both builds are linted, elaborated and run through their own top-level suites in
 | `make mutants` | planted faults from `dv/mutants/table.tsv`, each applied to a copy of `rtl/` and run against its test |
 | `make measure` | full-size latency, throughput, soft ingress, recovery, valley accuracy and warm-cache runs (outside CI) |
 | `make synth` | synthesis of the full design on ASAP7 at 3.125 ns (outside CI) |
+| `make synth-unit-<unit>`, `make pnr-unit-<unit>`, `make pnr-units` | synthesis and layout of one unit, or layout of every unit, on ASAP7 (outside CI, see `doc/layout.rst`) |
 | `make model` | Murphi models of the die-op protocol (outside CI, needs the Debian package `rumur`) |
 
 CI runs `.ci/run`, which installs its packages and then runs `make lint test elab` and `make mutants`. Tests that the known-issues list names run in CI and report `KNOWN FAIL` without failing the run.
@@ -88,6 +89,7 @@ The commands of the team's simulator, synthesis and equivalence tools are kept i
 - `doc/architecture.rst`: units and the channels between them
 - `doc/test_plan.rst`: harness models, target measurements and cover points
 - `doc/design_review.rst`: review findings and the tests that cover them
+- `doc/layout.rst`: the layout flow and the figures of each unit
 - `doc/known_issues.rst`: targets missed, tests failing and weaknesses
 
 ## Measured results
@@ -95,15 +97,16 @@ The commands of the team's simulator, synthesis and equivalence tools are kept i
 | figure | target | measured | make target |
 |---|---|---|---|
 | request to first op on a history hit, idle die, background ops on other dies | 10 cycles or fewer | at most 9 cycles over 150 hits | `make test` (test `latency`) |
-| the same, full-size codewords | 10 cycles or fewer | at most 9 cycles, mean 8.5, over 1,000 hits | `make measure` (`latency_full`) |
+| the same, full-size codewords | 10 cycles or fewer | at most 9 cycles, mean 8.46, over 1,000 hits | `make measure` (`latency_full`) |
 | requests accepted while all 128 dies are busy | one per cycle | 128 reads in 128 cycles, no refused cycle | `make test` (test `throughput`) |
-| codewords failing at default offsets recovered within 8 table steps plus valley search | 99.5% or more | 100% at the test plan's retention settings 1, 3 and 5 (840, 1,024 and 1,024 codewords), miscorrections counted as failures | `make measure` (`recovery`, lean build) |
-| valley estimate within 2 DAC steps of the minimum-error offset | 95% of cases | 18.8% of levels over 309 searches: missed, see `doc/known_issues.rst` | `make measure` (`valley_accuracy`, lean build) |
-| first-read decode rate on already-recovered zones (warm cache), every read to every recovered zone, all page types, four-codeword reads included | 90% or more | 97.8%, 97.5% and 93.4% at settings 1, 3 and 5, 1,024 reads each | `make measure` (`warm_cache`, lean build) |
-| soft sense ingress with 8 soft jobs in flight, `m_llr` drained at full rate | 95% of the 256-bit rate | 99.96% over 258,270 beats | `make measure` (`soft_ingress_full`) |
-| synthesis of the full design, ASAP7 slow corner, 3.125 ns | setup met | 643,280 cells with 812 register-file macros, met by 18.4 ps by the tool's layout estimate. With the wide nets left unbuffered the worst path misses by 414 ps in XOR recovery (see `doc/known_issues.rst`). The largest units by timing endpoints are the history cache (57,782), the scheduler (52,158), the soft path (45,603), XOR recovery (29,171) and the policy (21,587) | `make synth` |
-| planted faults (deliberate test bugs on copies of the RTL) | every fault killed, proved equivalent or waived, at most two waived | 38 rows: 34 killed, 3 proved equivalent, 1 waived with its reason | `make mutants` |
+| codewords failing at default offsets recovered within 8 table steps plus valley search | 99.5% or more | 100%, 100% and 98.93% at the test plan's retention settings 1, 3 and 5 (835, 1,024 and 1,024 codewords), miscorrections counted as failures: missed at setting 5, see `doc/known_issues.rst` | `make measure` (`recovery`, lean build) |
+| valley estimate within 2 DAC steps of the minimum-error offset | 95% of cases | 22.3% of levels over 336 searches (264 of 264 in the searches of the recovery run): missed, see `doc/known_issues.rst` | `make measure` (`valley_accuracy`, lean build) |
+| first-read decode rate on already-recovered zones (warm cache), every read to every recovered zone, all page types, four-codeword reads included | 90% or more | 97.9%, 96.2% and 95.8% at settings 1, 3 and 5, 1,024 reads each | `make measure` (`warm_cache`, lean build) |
+| soft sense ingress with 8 soft jobs in flight, `m_llr` drained at full rate | 95% of the 256-bit rate | 99.96% over 257,842 beats | `make measure` (`soft_ingress_full`) |
+| synthesis of the full design, ASAP7 slow corner, 3.125 ns | setup met | 649,166 cells with 812 register-file macros, met by 5.7 ps by the tool's layout estimate. With the wide nets left unbuffered the worst path misses by 86.7 ps in the scheduler (see `doc/known_issues.rst`) | `make synth` |
+| layout of each unit on its own, ASAP7, 3.125 ns, slow and fast corners | setup and hold met | all 13 units meet setup and hold at both corners with no DRC fault, smallest setup margin 77.3 ps (history cache). The whole block is not laid out | `make pnr-units` |
+| planted faults (deliberate test bugs on copies of the RTL) | every fault killed, proved equivalent or waived, at most two waived | 41 rows: 38 killed, 2 proved equivalent, 1 waived with its reason | `make mutants` |
 | die-op protocol model | no error | 3,706,276 states, no error, every cover point hit | `make model` |
 | die-op issue pipeline model | no error | 2,316,798 states, no error | `make model` |
 
-The recovery, valley, warm-cache and soft ingress figures were measured on the working tree shortly before the last policy and soft-path changes of this landing, and were not measured again on the final tree. The full-size latency figure is from the previous landing; the short `latency` test of `make test` (at most 9 cycles) runs on every landing.
+The `make measure` and `make mutants` figures were measured on this landing's final RTL. Synthesis ran before its last change (the metric of a valley record after a decode timeout, one multiplexer in the policy). The unit layouts ran on the working tree while the last scheduler, soft-path and policy changes were being made, so some units were laid out before them. Neither was repeated. The model figures are from an earlier landing, and the protocol models have not changed since.
