@@ -410,7 +410,7 @@ An erase invalidates the ways of that block in its four zone sets and then steps
 Valley search
 -------------
 
-A job whose codewords still fail after its table steps (or as many as ``STEP_BUDGET`` allows) enters valley search, with ``VALLEY_CFG.enable`` set. The search moves one scalar shift ``t`` along the direction of the job's page type. Level ``L`` of the page type reads at ``base_L + round(t * w_L)``, where ``w_L`` is the level's valley weight from the level map and ``base`` is the offsets of the step with the lowest metric so far. The metric of a step is the sum of initial syndrome weights over the job's fixed codeword set (every codeword of the mask that failed its first read, including those that passed since, which are decoded syndrome-only). A codeword that passed at the job's first read is not decoded again. A step in which a codeword of the fixed set has not reported when its decode timer fires has no metric. Its record carries the largest metric (all ones), so it is never the base or the running minimum.
+A job whose codewords still fail after its table steps (or as many as ``STEP_BUDGET`` allows) enters valley search, with ``VALLEY_CFG.enable`` set. The search moves one scalar shift ``t`` along the direction of the job's page type. Level ``L`` of the page type reads at ``base_L + round(t * w_L)``, where ``w_L`` is the level's valley weight from the level map and ``base`` is the offsets of the step with the lowest metric so far. The metric of a step is the sum of initial syndrome weights over the job's fixed codeword set (every codeword of the mask that failed its first read, including those that passed since, which are decoded syndrome-only). A codeword that passed at the job's first read is not decoded again. A step in which a codeword of the fixed set has not reported when its decode timer fires has no metric. Its record carries the largest metric (all ones), so it is never the base or the running minimum. Its disparity counts only the codewords that reported.
 
 The search point ``t = 0`` is the base step itself, whose metric is known. Probes sit at whole multiples of the spacing ``s`` (``VALLEY_CFG.spacing``, 0 taken as 1). The disparity of a step is the sum over the fixed codeword set of the ones count minus ``CW_BITS / 2``. Firmware signs the weights so that a positive ``t`` lowers the ones count. The first probe goes to ``t = +s`` when the base step's disparity is positive, and to ``t = -s`` otherwise (zero counts as not positive). After each probe, the sampled point with the lowest metric (the earlier one on a tie) is the centre. While the centre lacks a sampled neighbour at ``centre - s`` or ``centre + s`` and probes remain (``VALLEY_CFG.probes``, clamped to 3 to 5), the next probe goes to the missing neighbour, the one on the side of the first probe when both are missing. The search ends when the centre has both neighbours or the probes run out.
 

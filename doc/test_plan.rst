@@ -334,8 +334,8 @@ level of the page type that is not clamped:
 The first term is the rounding of the level to a whole DAC step and the second the
 rounding of ``t*`` to 1/16.
 
-The model counts every step the job has read as already read, table steps included, so
-an estimate that equals an earlier table step other than the base must be answered NONE.
+The model compares the estimate only with the base, the probes and the running minimum,
+so an estimate that equals another earlier table step is answered FINAL.
 
 The stimulus covers the following cases:
 

@@ -769,7 +769,9 @@ void RefModel::advance(Ladder& ladder, const JobModel& j) {
     for (unsigned cw = 0; cw < kCodewordsPerPage; ++cw) {
       if (!((ladder.fixed >> cw) & 1)) continue;
       record.metric += ladder.syndrome[cw];
-      record.disparity += int64_t(ladder.ones[cw]) - int64_t(codeword_bits / 2);
+      if ((ladder.metric_have >> cw) & 1) {
+        record.disparity += int64_t(ladder.ones[cw]) - int64_t(codeword_bits / 2);
+      }
     }
     // A codeword of the fixed set whose decode timed out leaves the step without a
     // metric, and the block then records the largest metric of the field.
