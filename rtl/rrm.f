@@ -5,6 +5,7 @@ rtl/lib/rrm_ram_1r1w_macro.v
 rtl/lib/rrm_ram_1rw.v
 rtl/lib/rrm_fifo.v
 rtl/lib/rrm_skid.v
+rtl/lib/rrm_rr_search.v
 rtl/lib/rrm_rr_arb.v
 -f rtl/units/jobs.f
 -f rtl/units/hcache.f

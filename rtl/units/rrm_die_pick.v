@@ -364,44 +364,28 @@ module rrm_die_pick #(
   // of the command builder then reaches the final select and not the search. The
   // result equals one round robin over the dies that have room.
   reg  [DIE_COUNT-1:0] other_mask_reg;
-  wire [DIE_COUNT-1:0] all_masked;
-  wire [DIE_COUNT-1:0] all_masked_below;
-  wire [DIE_COUNT-1:0] all_below;
-  wire                 all_masked_any;
   wire [DIE_COUNT-1:0] all_grant;
   wire [DIE_COUNT-1:0] all_mask_next;
-  wire [DIE_COUNT-1:0] one_masked;
-  wire [DIE_COUNT-1:0] one_masked_below;
-  wire [DIE_COUNT-1:0] one_below;
-  wire                 one_masked_any;
   wire [DIE_COUNT-1:0] one_grant;
   wire [DIE_COUNT-1:0] one_mask_next;
 
-  // Bit i is set when a bit below position i is set, in log2(DIE_COUNT) OR stages.
-  function [DIE_COUNT-1:0] below_any;
-    input [DIE_COUNT-1:0] bits;
-    integer span;
-    begin
-      below_any = bits << 1;
-      for (span = 1; span < DIE_COUNT; span = span * 2) begin
-        below_any = below_any | (below_any << span);
-      end
-    end
-  endfunction
+  rrm_rr_search #(
+      .N(DIE_COUNT)
+  ) u_all_search (
+      .request  (other_all),
+      .mask     (other_mask_reg),
+      .grant    (all_grant),
+      .mask_next(all_mask_next)
+  );
 
-  assign all_masked = other_all & other_mask_reg;
-  assign all_masked_below = below_any(all_masked);
-  assign all_below = below_any(other_all);
-  assign all_masked_any = |all_masked;
-  assign all_grant = all_masked_any ? (all_masked & ~all_masked_below) : (other_all & ~all_below);
-  assign all_mask_next = all_masked_any ? all_masked_below : all_below;
-
-  assign one_masked = other_one & other_mask_reg;
-  assign one_masked_below = below_any(one_masked);
-  assign one_below = below_any(other_one);
-  assign one_masked_any = |one_masked;
-  assign one_grant = one_masked_any ? (one_masked & ~one_masked_below) : (other_one & ~one_below);
-  assign one_mask_next = one_masked_any ? one_masked_below : one_below;
+  rrm_rr_search #(
+      .N(DIE_COUNT)
+  ) u_one_search (
+      .request  (other_one),
+      .mask     (other_mask_reg),
+      .grant    (one_grant),
+      .mask_next(one_mask_next)
+  );
 
   assign normal_grant = room_two ? all_grant : room_one ? one_grant : {DIE_COUNT{1'b0}};
   assign other_any = room_two ? (|other_all) : (room_one && (|other_one));

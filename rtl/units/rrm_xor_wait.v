@@ -84,37 +84,22 @@ module rrm_xor_wait #(
   reg     [   LANE_AW-1:0] lane_index_or;
   integer                  index;
 
-  // Lanes with a set bit somewhere below them
-  function automatic [GROUP_SIZE-1:0] lanes_below;
-    input [GROUP_SIZE-1:0] lanes;
-    integer span;
-    begin
-      lanes_below = lanes << 1;
-      for (span = 1; span < GROUP_SIZE; span = span * 2) begin
-        lanes_below = lanes_below | (lanes_below << span);
-      end
-    end
-  endfunction
-
   genvar group;
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_group
       wire [GROUP_SIZE-1:0] lanes;
-      wire [GROUP_SIZE-1:0] masked;
-      wire [GROUP_SIZE-1:0] masked_below;
-      wire [GROUP_SIZE-1:0] lanes_below_any;
-      wire                  masked_any;
 
       assign lanes = waiting_reg[group*GROUP_SIZE+:GROUP_SIZE];
-      assign masked = lanes & lane_mask_reg;
-      assign masked_below = lanes_below(masked);
-      assign lanes_below_any = lanes_below(lanes);
-      assign masked_any = |masked;
-
       assign group_request[group] = |lanes;
-      assign group_lane_grant[group*GROUP_SIZE+:GROUP_SIZE] =
-          masked_any ? (masked & ~masked_below) : (lanes & ~lanes_below_any);
-      assign group_lane_next[group*GROUP_SIZE+:GROUP_SIZE] = masked_any ? masked_below : lanes_below_any;
+
+      rrm_rr_search #(
+          .N(GROUP_SIZE)
+      ) u_lane_search (
+          .request  (lanes),
+          .mask     (lane_mask_reg),
+          .grant    (group_lane_grant[group*GROUP_SIZE+:GROUP_SIZE]),
+          .mask_next(group_lane_next[group*GROUP_SIZE+:GROUP_SIZE])
+      );
 
       // The enable comes before the lane select, so the pick signal does not fan out to every context.
       assign pick_grant[group*GROUP_SIZE+:GROUP_SIZE] =
