@@ -57,7 +57,7 @@ Shared pieces
 * ``rrm_ram_1r1w`` and ``rrm_ram_1rw`` are the only places RAMs are inferred. Reads are registered (data in the cycle after the read), and a read of the address written in the same cycle returns the old word. Arrays above 4,096 bits map to 128 x 64 register-file macros when ``RRM_USE_MACROS`` is defined.
 * ``rrm_fifo`` is first-word-fall-through. Up to 4,096 bits it is built from flops and a pushed word is visible in the next cycle. Larger FIFOs sit in a RAM with a two-word prefetch stage, and a pushed word into an empty FIFO is visible three cycles later. Both sustain one push and one pop per cycle.
 * ``rrm_skid`` is a two-entry skid buffer that registers valid and ready.
-* ``rrm_rr_arb`` is a round-robin arbiter with a one-hot grant.
+* ``rrm_rr_arb`` is a round-robin arbiter with a one-hot grant, built on ``rrm_rr_search``, the combinational search from a pointer mask that the scheduler's picker and the XOR wait list also use with pointers of their own.
 
 First-op path
 -------------
