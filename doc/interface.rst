@@ -425,7 +425,7 @@ A job whose codewords still fail after valley search takes one soft slot per fai
 
 Bin ``b`` of a cell is the number of its senses that read one. When every sense of a slot is in, the slot is read out on ``m_llr``: ``CW_BITS / 64`` beats, cell ``i`` in bits ``[4(i mod 64)+3 : 4(i mod 64)]`` of beat ``i / 64``, each the signed 4-bit LLR table entry of the job's bank for its page type and bin. A positive LLR favours zero. TUSER carries the decode id, the decode deadline (``usec_count`` when the slot's last sense completed, plus ``DEC_DEADLINE``) and the buffer address of the codeword. The soft decoder obeys the deadline rule of the integration rules.
 
-A packet whose slot generation is not the slot's current one, or whose slot is free, is consumed and dropped, and ``STALE_SENSE`` counts. A packet of the wrong length (TLAST early or late) marks the slot failed, raises a sense-error event, and the codeword counts as failed for the soft step.
+A packet whose slot generation is not the slot's current one, or whose slot is free, is consumed and dropped, and ``STALE_SENSE`` counts. A bad packet (one of the wrong length, or one whose sense index repeats or is out of range, see Sense packets) marks the slot failed, raises a sense-error event, and the codeword counts as failed for the soft step.
 
 After a trusted soft pass of every failing codeword, and with ``SOFT_CFG.refine`` set, the block reads each decoded codeword back over ``m_axi``, counts per bin the cells ``n_b`` and the decoded ones ``k_b``, and blends an estimate into the LLR table of the job's bank as described under Refinement below. The job completes once refinement has finished, or after ``SOFT_CFG.refine_timeout`` µs, when refinement is dropped. A failed, aborted or timed-out job frees its slots at once and steps their generations.
 
@@ -437,14 +437,20 @@ The block has 8 slots, each with a 4-bit generation that is 0 after reset. A job
 Sense packets
 ~~~~~~~~~~~~~
 
-A packet is taken when its slot is granted, its slot generation matches and the slot still waits for senses. Any other packet is dropped and counted in ``STALE_SENSE``, including a packet for a slot that already has all its senses. A dropped packet counts only in ``STALE_SENSE``, whatever its length. Sense index 0 writes the slot's bins and every later sense adds to them. A slot has all its senses after ``SOFT_CFG.senses`` packets, whatever their sense indices.
+A packet is taken when its slot is granted, its slot generation matches and the slot still waits for senses. Any other packet is dropped and counted in ``STALE_SENSE``, including a packet for a slot that already has all its senses. A dropped packet counts only in ``STALE_SENSE``, whatever its length. The first packet that a slot takes after its grant writes the slot's bins, whatever its sense index, and every later packet adds to them. The bins therefore never hold a sense of the slot's previous owner. A slot has all its senses after ``SOFT_CFG.senses`` taken packets, bad ones included.
 
-A packet of the wrong length counts once in ``BAD_SENSE``, raises the sense-error interrupt and event, and marks the slot failed. It still counts as one of the slot's senses. A short packet has written its beats, and the beats of a long packet past the last line are dropped. Neither matters, because a failed slot is not read out.
+A taken packet is bad when any of these holds:
+
+- Its length is wrong (TLAST early or late).
+- An earlier taken packet of the same grant carried its sense index.
+- Its sense index is at or above the grant's number of senses.
+
+A bad packet counts once in ``BAD_SENSE``, even when it is bad in more than one way. It raises the sense-error interrupt and event, marks the slot failed, and still counts as one of the slot's senses. The job then goes on as for any failed slot. A failed slot is neither read out nor refined, so what its bins hold does not matter.
 
 Readout
 ~~~~~~~
 
-The READOUT event is raised when the last slot of the job has all its senses. Its deadline is that slot's decode deadline, and ``sfev_failed`` marks the codewords whose slot got a packet of the wrong length. Slots that did not fail are read out one codeword after another, round robin among the slots that are ready, at one beat per cycle while ``m_llr`` is ready. A codeword's LLRs come from the table as it stood when its readout started, so a refinement that writes the table while a packet is on its way shows only in later packets. The LLR table entries of bins 6 and 7 are never used.
+The READOUT event is raised when the last slot of the job has all its senses. Its deadline is that slot's decode deadline, and ``sfev_failed`` marks the codewords whose slot got a bad packet. Slots that did not fail are read out one codeword after another, round robin among the slots that are ready, at one beat per cycle while ``m_llr`` is ready. A codeword's LLRs come from the table as it stood when its readout started, so a refinement that writes the table while a packet is on its way shows only in later packets. The LLR table entries of bins 6 and 7 are never used.
 
 The soft step's decode timer is armed when its die step ends with every SENSE and DATA_OUT status OK and READOUT has not yet arrived, against the decode deadline of the step's last DATA_OUT. READOUT then re-arms it against READOUT's deadline, and a timeout of the earlier arming is ignored from then on. If the timer expires before READOUT, every codeword not yet received counts as failed, as if its soft decode had failed. The slots are released, and the job goes on to XOR recovery, or completes UNCORRECTABLE where XOR recovery is not built. A later READOUT is ignored. A channel that drops the sense packets while its op status returns OK therefore costs one decode timeout and not the job's time budget.
 
@@ -580,7 +586,7 @@ The rules are applied as follows.
      - 0, 0, 511
      - 0, 0
    * - 9
-     - a soft-sense packet of the wrong length
+     - a bad soft-sense packet (wrong length, or sense index repeated or out of range)
      - the job's
      - 0, 0
    * - 10
@@ -793,7 +799,7 @@ All registers are 32 bits wide at the byte offsets below. Accesses take no wait 
    * - 8
      - event queue overflow
    * - 9
-     - sense error (a packet of the wrong length)
+     - sense error (a bad soft-sense packet)
    * - 10
      - AXI error response
    * - 11
@@ -837,7 +843,7 @@ All registers are 32 bits wide at the byte offsets below. Accesses take no wait 
    * - 15
      - stale sense packets
    * - 16
-     - sense packets of the wrong length
+     - bad sense packets
    * - 17
      - refinement timeouts
    * - 18
