@@ -127,6 +127,7 @@ module rrm_soft #(
   wire [           SLOTS*RRM_PT_W-1:0] slot_pt;
   wire [                    SLOTS-1:0] slot_bank;
   wire [              SLOTS*SLOTS-1:0] slot_group;
+  wire [        SLOTS*RRM_SENSE_W-1:0] slot_senses;
 
   // COMBINER
   wire                                 pkt_end_valid;
@@ -276,6 +277,7 @@ module rrm_soft #(
       .slot_pt           (slot_pt),
       .slot_bank         (slot_bank),
       .slot_group        (slot_group),
+      .slot_senses       (slot_senses),
       .sfev_valid        (sfev_valid),
       .sfev_ready        (sfev_ready),
       .sfev_ctx          (sfev_ctx),
@@ -304,6 +306,7 @@ module rrm_soft #(
       .slot_last        (slot_last),
       .slot_gen         (slot_gen),
       .slot_ctx         (slot_ctx),
+      .slot_senses      (slot_senses),
       .rd_valid         (combine_rd_valid),
       .rd_slot          (combine_rd_slot),
       .rd_addr          (combine_rd_addr),

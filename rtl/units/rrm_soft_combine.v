@@ -23,6 +23,7 @@ module rrm_soft_combine #(
     input wire [               SLOTS-1:0] slot_last,
     input wire [SLOTS*`RRM_SLOTGEN_W-1:0] slot_gen,
     input wire [    SLOTS*`RRM_CTX_W-1:0] slot_ctx,
+    input wire [  SLOTS*`RRM_SENSE_W-1:0] slot_senses,
 
     // BANK READ REQUEST AND DATA
     output wire                    rd_valid,
@@ -57,6 +58,7 @@ module rrm_soft_combine #(
   localparam integer LAST_INDEX = LINES - 1;
   localparam [BEAT_W-1:0] BEAT_LAST = LAST_INDEX[BEAT_W-1:0];
   localparam [BEAT_W-1:0] BEAT_OVER = LINES[BEAT_W-1:0];
+  localparam integer SEEN_W = 1 << RRM_SENSE_W;
 
   integer                     i;
 
@@ -65,13 +67,25 @@ module rrm_soft_combine #(
   reg     [   RRM_SLOT_W-1:0] pkt_slot_reg;
   reg     [RRM_SLOTGEN_W-1:0] pkt_gen_reg;
   reg     [   RRM_STEP_W-1:0] pkt_step_reg;
-  reg                         pkt_sense0_reg;
+  reg     [  RRM_SENSE_W-1:0] pkt_index_reg;
+  reg                         pkt_fresh_reg;
   wire                        beat;
   wire                        first;
   wire    [   RRM_SLOT_W-1:0] head_slot;
   wire    [RRM_SLOTGEN_W-1:0] head_gen;
   wire    [   RRM_STEP_W-1:0] head_step;
-  wire                        head_sense0;
+  wire    [  RRM_SENSE_W-1:0] head_index;
+  wire                        head_fresh;
+  wire                        head_unseen;
+
+  // SENSE INDICES TAKEN PER SLOT
+  reg     [       SEEN_W-1:0] seen_reg      [0:SLOTS-1];
+  wire    [       SEEN_W-1:0] s1_seen;
+  wire    [  RRM_SENSE_W-1:0] s1_senses;
+  wire                        index_over;
+  wire                        index_repeat;
+  wire                        take_first;
+  wire                        mark_seen;
 
   // READ STAGE
   reg                         s1_valid_reg;
@@ -80,7 +94,8 @@ module rrm_soft_combine #(
   reg                         s1_over_reg;
   reg                         s1_early_reg;
   reg                         s1_late_reg;
-  reg                         s1_sense0_reg;
+  reg                         s1_fresh_reg;
+  reg     [  RRM_SENSE_W-1:0] s1_index_reg;
   reg     [   RRM_SLOT_W-1:0] s1_slot_reg;
   reg     [RRM_SLOTGEN_W-1:0] s1_gen_reg;
   reg     [   RRM_STEP_W-1:0] s1_step_reg;
@@ -91,7 +106,10 @@ module rrm_soft_combine #(
   wire                        closing;
   wire                        slot_ok;
   wire                        drop_now;
+  wire                        live;
+  wire                        was_bad;
   wire                        length_error;
+  wire                        index_error;
   wire                        bad_now;
   wire                        write_now;
   wire                        forward2;
@@ -126,8 +144,15 @@ module rrm_soft_combine #(
   assign head_slot = first ? s_sense_tuser[RRM_SNS_SLOT_LSB+:RRM_SLOT_W] : pkt_slot_reg;
   assign head_gen = first ? s_sense_tuser[RRM_SNS_SLOTGEN_LSB+:RRM_SLOTGEN_W] : pkt_gen_reg;
   assign head_step = first ? s_sense_tuser[RRM_SNS_STEP_LSB+:RRM_STEP_W] : pkt_step_reg;
-  assign head_sense0 = first ? (s_sense_tuser[RRM_SNS_SENSE_LSB+:RRM_SENSE_W] == {RRM_SENSE_W{1'b0}}) :
-      pkt_sense0_reg;
+  assign head_index = first ? s_sense_tuser[RRM_SNS_SENSE_LSB+:RRM_SENSE_W] : pkt_index_reg;
+
+  // FIRST PACKET OF A GRANT
+  // A slot that is not collecting yet can at most be granted before the
+  // packet reaches the checks, so its packet starts from zero. One-beat
+  // packets back to back need the mark that the checks make in this cycle.
+  assign head_unseen = !slot_collect[head_slot] ||
+      ((seen_reg[head_slot] == {SEEN_W{1'b0}}) && !(mark_seen && (s1_slot_reg == head_slot)));
+  assign head_fresh = first ? head_unseen : pkt_fresh_reg;
 
   assign rd_valid = beat && (beat_reg < BEAT_OVER);
   assign rd_slot = head_slot;
@@ -147,10 +172,11 @@ module rrm_soft_combine #(
 
   always @(posedge clk) begin
     if (beat && first) begin
-      pkt_slot_reg   <= head_slot;
-      pkt_gen_reg    <= head_gen;
-      pkt_step_reg   <= head_step;
-      pkt_sense0_reg <= head_sense0;
+      pkt_slot_reg  <= head_slot;
+      pkt_gen_reg   <= head_gen;
+      pkt_step_reg  <= head_step;
+      pkt_index_reg <= head_index;
+      pkt_fresh_reg <= head_fresh;
     end
   end
 
@@ -164,17 +190,18 @@ module rrm_soft_combine #(
 
   always @(posedge clk) begin
     if (beat) begin
-      s1_first_reg  <= first;
-      s1_last_reg   <= s_sense_tlast;
-      s1_over_reg   <= (beat_reg == BEAT_OVER);
-      s1_early_reg  <= s_sense_tlast && (beat_reg != BEAT_LAST) && (beat_reg != BEAT_OVER);
-      s1_late_reg   <= !s_sense_tlast && (beat_reg == BEAT_LAST);
-      s1_sense0_reg <= head_sense0;
-      s1_slot_reg   <= head_slot;
-      s1_gen_reg    <= head_gen;
-      s1_step_reg   <= head_step;
-      s1_line_reg   <= beat_reg[LINE_ADDR_W-1:0];
-      s1_data_reg   <= s_sense_tdata;
+      s1_first_reg <= first;
+      s1_last_reg  <= s_sense_tlast;
+      s1_over_reg  <= (beat_reg == BEAT_OVER);
+      s1_early_reg <= s_sense_tlast && (beat_reg != BEAT_LAST) && (beat_reg != BEAT_OVER);
+      s1_late_reg  <= !s_sense_tlast && (beat_reg == BEAT_LAST);
+      s1_fresh_reg <= head_fresh;
+      s1_index_reg <= head_index;
+      s1_slot_reg  <= head_slot;
+      s1_gen_reg   <= head_gen;
+      s1_step_reg  <= head_step;
+      s1_line_reg  <= beat_reg[LINE_ADDR_W-1:0];
+      s1_data_reg  <= s_sense_tdata;
     end
   end
 
@@ -189,9 +216,34 @@ module rrm_soft_combine #(
   assign slot_ok = slot_collect[s1_slot_reg] && !closing &&
       (slot_gen[RRM_SLOTGEN_W*s1_slot_reg+:RRM_SLOTGEN_W] == s1_gen_reg);
   assign drop_now = s1_first_reg ? !slot_ok : drop_reg;
-  assign length_error = s1_valid_reg && !drop_now && slot_ok && (s1_early_reg || s1_late_reg);
-  assign bad_now = (s1_first_reg ? 1'b0 : bad_reg) || length_error;
-  assign write_now = s1_valid_reg && !drop_now && slot_ok && !s1_over_reg;
+  assign live = s1_valid_reg && !drop_now && slot_ok;
+  assign write_now = live && !s1_over_reg;
+
+  // SENSE INDEX CHECKS
+  // Each index is taken once per grant and must lie below the grant's sense
+  // count. A packet that breaks either rule fails its slot like one of the
+  // wrong length, and one that is bad twice over still counts once.
+  assign s1_seen = seen_reg[s1_slot_reg];
+  assign s1_senses = slot_senses[RRM_SENSE_W*s1_slot_reg+:RRM_SENSE_W];
+  assign index_over = (s1_index_reg >= s1_senses);
+  assign index_repeat = !index_over && s1_seen[s1_index_reg];
+  assign take_first = live && s1_first_reg;
+  assign mark_seen = take_first && !index_over;
+
+  assign was_bad = !s1_first_reg && bad_reg;
+  assign length_error = live && (s1_early_reg || s1_late_reg);
+  assign index_error = take_first && (index_over || index_repeat);
+  assign bad_now = was_bad || length_error || index_error;
+
+  always @(posedge clk) begin
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      if (!rst_n || !slot_collect[i]) begin
+        seen_reg[i] <= {SEEN_W{1'b0}};
+      end else if (mark_seen && (s1_slot_reg == i[RRM_SLOT_W-1:0])) begin
+        seen_reg[i][s1_index_reg] <= 1'b1;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -212,7 +264,7 @@ module rrm_soft_combine #(
   assign forward3 = s3_we_reg && (s3_slot_reg == s1_slot_reg) && (s3_line_reg == s1_line_reg);
 
   always @* begin
-    if (s1_sense0_reg) begin
+    if (s1_fresh_reg) begin
       base_line = {LINE_W{1'b0}};
     end else if (forward2) begin
       base_line = s2_data_reg;
@@ -238,7 +290,7 @@ module rrm_soft_combine #(
       s3_we_reg     <= s2_we_reg;
       end_valid_reg <= s1_valid_reg && s1_last_reg && !drop_now;
       stale_reg     <= s1_valid_reg && s1_first_reg && !slot_ok;
-      error_reg     <= length_error;
+      error_reg     <= (length_error || index_error) && !was_bad;
     end
   end
 

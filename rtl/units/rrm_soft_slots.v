@@ -73,6 +73,7 @@ module rrm_soft_slots #(
     output wire [          SLOTS*`RRM_PT_W-1:0] slot_pt,
     output wire [                    SLOTS-1:0] slot_bank,
     output wire [              SLOTS*SLOTS-1:0] slot_group,
+    output wire [       SLOTS*`RRM_SENSE_W-1:0] slot_senses,
 
     // EVENTS TO THE POLICY
     output wire                           sfev_valid,
@@ -554,6 +555,7 @@ module rrm_soft_slots #(
       assign slot_buf[RRM_BUF_W*g+:RRM_BUF_W] = buf_reg[g];
       assign slot_pt[RRM_PT_W*g+:RRM_PT_W] = pt_reg[g];
       assign slot_group[SLOTS*g+:SLOTS] = group_reg[g];
+      assign slot_senses[RRM_SENSE_W*g+:RRM_SENSE_W] = senses_reg[g];
     end
   endgenerate
 
