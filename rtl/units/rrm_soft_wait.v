@@ -93,7 +93,12 @@ module rrm_soft_wait #(
       (wait_gen_reg[req_index] == req_gen);
   assign pop = offer_valid && offer_take;
   assign unlink = drop || pop;
-  assign unlink_ctx = drop ? req_index : head_reg;
+
+  // UNLINK NEIGHBOURS
+  // A pop is offered only in a cycle without a request, so the request valid
+  // picks the context whose links are read, and the drop decision, which
+  // needs its own list lookup, only enables the update.
+  assign unlink_ctx = req_valid ? req_index : head_reg;
   assign unlink_prev = prev_reg[unlink_ctx];
   assign unlink_next = next_reg[unlink_ctx];
   assign unlink_head = (unlink_ctx == head_reg);
