@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <cstdio>
@@ -146,6 +147,7 @@ class Bench {
   std::deque<SenseBeat> sense;
   std::deque<TableWrite> table_writes;
   double sense_idle = 0.0;
+  bool ones_data = false;
   double llr_ready = 1.0;
   double event_ready = 1.0;
   double ar_ready = 1.0;
@@ -431,6 +433,7 @@ class Bench {
                     ((job.step & 63) << 7) | ((s & 7) << 13);
     for (int j = 0; j < beats; ++j) {
       Words w = randomWords(rng);
+      if (ones_data) w.fill(0xFFFFFFFFu);
       if (record && j < kLines) {
         for (int i = 0; i < 256; ++i) data[s][256 * j + i] = (w[i / 32] >> (i % 32)) & 1u;
       }
@@ -439,10 +442,16 @@ class Bench {
     }
   }
 
-  void queueSenses(Job& job, unsigned count) {
-    for (unsigned s = 0; s < count; ++s) {
+  // Every codeword's senses, in index order or in an order of its own.
+  void queueSenses(Job& job, unsigned count, bool shuffle = false) {
+    std::array<std::vector<unsigned>, 4> order;
+    for (auto& o : order) {
+      for (unsigned s = 0; s < count; ++s) o.push_back(s);
+      if (shuffle) std::shuffle(o.begin(), o.end(), rng);
+    }
+    for (unsigned k = 0; k < count; ++k) {
       for (int cw = 0; cw < 4; ++cw) {
-        if (job.mask & (1u << cw)) queuePacket(job, cw, s);
+        if (job.mask & (1u << cw)) queuePacket(job, cw, order[cw][k]);
       }
     }
   }
@@ -739,6 +748,149 @@ void testExtraSense(Bench& bench, TestCount& count) {
     }
   }
   releaseJob(bench, j);
+  bench.sense_idle = idle;
+}
+
+// SENSE INDEX RULES
+// Fills every slot with all-ones senses and frees them again, so the next
+// owners find bins at the sense count.
+void dirtySlots(Bench& bench, TestCount& count, unsigned ctx) {
+  const unsigned senses_saved = bench.senses;
+  bench.senses = 5;
+  bench.ones_data = true;
+  std::array<Job, 2> dirty;
+  size_t from = bench.events.size();
+  for (unsigned half = 0; half < 2; ++half) {
+    dirty[half].ctx = ctx + half;
+    dirty[half].gen = 9;
+    dirty[half].mask = 0xF;
+    dirty[half].buf = 0x2000000 + 0x10000 * half;
+    bench.request(kAsk, dirty[half]);
+  }
+  for (auto& d : dirty) {
+    const Event* g = bench.waitEvent(kGrant, d, from, 2000);
+    if (!count.check(g != nullptr, "dirty slots: GRANT")) continue;
+    bench.takeGrant(d, *g);
+    bench.queueSenses(d, 5);
+  }
+  for (auto& d : dirty) {
+    const Event* r = bench.waitEvent(kReadout, d, from, 200000);
+    count.check(r != nullptr && r->failed == 0, "dirty slots: READOUT");
+  }
+  bench.run(8 * kLlrBeats + 20);
+  for (auto& d : dirty) releaseJob(bench, d);
+  bench.ones_data = false;
+  bench.senses = senses_saved;
+  bench.run(10);
+}
+
+// Runs one job whose codewords send the given sense indices, in that order,
+// packet k of every codeword before packet k + 1. A codeword whose list
+// breaks a rule must come back failed, and the others must read out.
+void runIndexJob(Bench& bench, TestCount& count, Job& job, const std::string& name,
+                 const std::array<std::vector<unsigned>, 4>& indices, unsigned want_bad, unsigned want_errors,
+                 int short_cw = -1, size_t short_at = 0) {
+  size_t from = bench.events.size();
+  size_t llr_from = bench.llr.size();
+  unsigned bad0 = bench.bad;
+  size_t errors0 = bench.sense_error_ctx.size();
+  unsigned stale0 = bench.stale;
+  bench.request(kAsk, job);
+  const Event* g = bench.waitEvent(kGrant, job, from, 2000);
+  if (!count.check(g != nullptr, name + ": GRANT")) return;
+  bench.takeGrant(job, *g);
+  size_t packets = 0;
+  for (const auto& list : indices) packets = std::max(packets, list.size());
+  for (size_t k = 0; k < packets; ++k) {
+    for (int cw = 0; cw < 4; ++cw) {
+      if (!(job.mask & (1u << cw)) || k >= indices[cw].size()) continue;
+      int length_error = (cw == short_cw && k == short_at) ? (kLines > 1 ? -1 : 1) : 0;
+      // Senses of a failed codeword are not modelled.
+      bench.queuePacket(job, cw, indices[cw][k], length_error, !(want_bad & (1u << cw)));
+    }
+  }
+  job.bad_mask = want_bad;
+  const Event* r = bench.waitEvent(kReadout, job, from, 200000);
+  if (count.check(r != nullptr, name + ": READOUT")) {
+    count.check(r->failed == want_bad, name + ": READOUT reports the failed codewords");
+  }
+  unsigned want_reads = 0;
+  for (int cw = 0; cw < 4; ++cw) {
+    if ((job.mask & (1u << cw)) && !(want_bad & (1u << cw))) ++want_reads;
+  }
+  uint64_t end = bench.cycle + 20000 + 8ull * kLlrBeats * 8;
+  while (bench.countLlr(job, llr_from) < want_reads && bench.cycle < end) bench.tick();
+  bench.run(4 * kLlrBeats + 10);
+  count.check(bench.countLlr(job, llr_from) == want_reads, name + ": only the codewords that did not fail read out");
+  checkJobLlrs(bench, count, job, name);
+  count.check(bench.bad == bad0 + want_errors, name + ": BAD_SENSE counts each bad packet once (" +
+                                                   std::to_string(bench.bad - bad0) + ")");
+  bool ctx_ok = bench.sense_error_ctx.size() == errors0 + want_errors;
+  for (size_t i = errors0; ctx_ok && i < bench.sense_error_ctx.size(); ++i) {
+    ctx_ok = bench.sense_error_ctx[i] == job.ctx;
+  }
+  count.check(ctx_ok, name + ": one sense error per bad packet, with the job's context");
+  count.check(bench.stale == stale0, name + ": no packet counted stale");
+  releaseJob(bench, job);
+}
+
+void testSenseIndices(Bench& bench, TestCount& count) {
+  const unsigned senses_saved = bench.senses;
+  const double idle = bench.sense_idle;
+  bench.sense_idle = 0.0;
+  using Lists = std::array<std::vector<unsigned>, 4>;
+  auto job = [](unsigned ctx, unsigned mask) {
+    Job j;
+    j.ctx = ctx;
+    j.gen = ctx & 15;
+    j.mask = mask;
+    j.pt = ctx & 3;
+    j.bank = (ctx >> 2) & 1;
+    j.buf = 0x3000000ull + 0x10000ull * ctx;
+    j.step = ctx & 63;
+    return j;
+  };
+
+  // first packets other than index 0, into bins of an earlier owner
+  dirtySlots(bench, count, 240);
+  bench.senses = 5;
+  Job a = job(242, 0xF);
+  runIndexJob(bench, count, a, "other index orders", Lists{{{4, 3, 2, 1, 0}, {2, 0, 4, 1, 3}, {1, 2, 3, 4, 0}, {3, 4, 0, 2, 1}}},
+              0, 0);
+
+  // one slot, packets back to back, the first not index 0
+  dirtySlots(bench, count, 240);
+  bench.senses = 3;
+  Job b = job(243, 0x1);
+  runIndexJob(bench, count, b, "one slot from index 2", Lists{{{2, 0, 1}, {}, {}, {}}}, 0, 0);
+  bench.senses = 1;
+  Job c = job(244, 0x1);
+  runIndexJob(bench, count, c, "one sense at index 0", Lists{{{0}, {}, {}, {}}}, 0, 0);
+
+  // a repeated index, right behind the first and later
+  dirtySlots(bench, count, 240);
+  bench.senses = 3;
+  Job d = job(245, 0x7);
+  runIndexJob(bench, count, d, "repeated sense", Lists{{{0, 1, 1}, {1, 1, 2}, {0, 2, 1}, {}}}, 0x3, 2);
+
+  // index 0 lost, another index repeated after it
+  Job e = job(246, 0x3);
+  runIndexJob(bench, count, e, "missing sense 0", Lists{{{1, 2, 1}, {2, 1, 0}, {}, {}}}, 0x1, 1);
+
+  // indices at and above the sense count
+  Job f = job(247, 0xF);
+  runIndexJob(bench, count, f, "index above the sense count",
+              Lists{{{0, 1, 3}, {7, 0, 1}, {2, 1, 0}, {0, 5, 2}}}, 0xB, 3);
+
+  // a repeated index in a packet of the wrong length counts once
+  Job h = job(248, 0x3);
+  runIndexJob(bench, count, h, "repeat of the wrong length", Lists{{{0, 0, 2}, {0, 1, 2}, {}, {}}}, 0x1, 1, 0, 1);
+
+  // an out-of-range index as the grant's first packet
+  Job k = job(249, 0x1);
+  runIndexJob(bench, count, k, "first packet out of range", Lists{{{6, 0, 1}, {}, {}, {}}}, 0x1, 1);
+
+  bench.senses = senses_saved;
   bench.sense_idle = idle;
 }
 
@@ -1739,7 +1891,7 @@ void testRandom(Bench& bench, TestCount& count, unsigned jobs) {
       Job& j = list[it->second];
       if (phase[it->second] == 0 && e.gen == j.gen) {
         bench.takeGrant(j, e);
-        bench.queueSenses(j, bench.senses);
+        bench.queueSenses(j, bench.senses, true);
         phase[it->second] = 1;
       }
     }
@@ -1884,6 +2036,7 @@ int main(int argc, char** argv) {
   testBackToBack(bench, count);
   testBadPackets(bench, count);
   testExtraSense(bench, count);
+  testSenseIndices(bench, count);
   testReleasePhases(bench, count);
   testRefine(bench, count);
   testRefineTimeoutAndError(bench, count);
