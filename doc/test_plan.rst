@@ -367,7 +367,16 @@ Soft path unit tests
 Two testbenches drive ``rrm_soft`` on its own. The first (``test-soft``, ``test-soft_line``
 and ``test-soft_full``) was written with the unit and covers the combiner's forwarding at
 one-line codewords, full-rate read-back, refinement order, and timeouts and error
-responses in mid-stream. The second (``test-soft_check`` and ``test-soft_check_full``) was
+responses in mid-stream. Its sense index cases first fill every slot with all-ones senses,
+so that the next owners find bins at the sense count, and then send senses in other
+orders (also back to back into one slot), a repeated index right behind the first packet
+and later, a lost index 0 followed by a repeat, indices at and above the sense count, an
+out-of-range first packet and a repeat in a packet of the wrong length. Its random traffic
+sends every codeword's senses in an order of its own. The soft checker keeps its own
+record of the indices and packets each slot has taken, and asserts that a repeated or
+out-of-range index raises exactly one sense error and ends the packet bad, that the first
+packet of a grant writes its own bits and nothing else, and that no bin of a slot without
+a packet of the wrong length exceeds the number of packets taken. The second (``test-soft_check`` and ``test-soft_check_full``) was
 written from the interface sections alone, with a model of its own. It compares every
 GRANT, READOUT and RELEASED event, every ``m_llr`` beat with its TUSER, the read-back
 bursts and the counters with that model, and sees refined entries through later
