@@ -2020,11 +2020,13 @@ int main(int argc, char** argv) {
   uint32_t seed = 1;
   unsigned random_jobs = 40;
   unsigned rate_rounds = 256;
+  std::string coverage_file = "coverage.dat";
   for (int i = 1; i < argc; ++i) {
     std::string a = argv[i];
     if (a == "--seed" && i + 1 < argc) seed = static_cast<uint32_t>(std::strtoul(argv[++i], nullptr, 0));
     if (a == "--jobs" && i + 1 < argc) random_jobs = static_cast<unsigned>(std::strtoul(argv[++i], nullptr, 0));
     if (a == "--rounds" && i + 1 < argc) rate_rounds = static_cast<unsigned>(std::strtoul(argv[++i], nullptr, 0));
+    if (a == "--coverage-file" && i + 1 < argc) coverage_file = argv[++i];
   }
   Verilated::commandArgs(argc, argv);
   TestCount count;
@@ -2064,5 +2066,8 @@ int main(int argc, char** argv) {
               static_cast<unsigned long long>(bench.sense_beats), bench.stale, bench.bad, bench.timeouts);
   std::printf("soft: sustained s_sense rate with 8 jobs in flight %.4f of one beat a cycle\n", rate);
   bench.top->final();
+#if VM_COVERAGE
+  bench.context->coveragep()->write(coverage_file.c_str());
+#endif
   return count.finish();
 }
