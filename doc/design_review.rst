@@ -183,6 +183,16 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - serious
      - Each XOR group is arbitrated beside the group arbiter, and the scheduler's drain limit selects between two finished grants. Both changes were checked with the equivalence checker against the previous netlists.
      - ``make synth``, XOR and scheduler unit and top tests
+   * - 35
+     - Only a packet with sense index 0 cleared a slot's bins, and a slot completed after its number of packets whatever their indices. A lost index-0 packet followed by a repeat, or a repeated or out-of-range index, completed the slot with bins that still held the previous owner's senses, and its LLRs and the refinement were built from them.
+     - serious
+     - The first packet a slot takes in its grant writes the bins, whatever its index. Each index is taken once per grant and must lie below the grant's sense count. A packet that breaks either rule fails the slot with one sense error, like a packet of the wrong length.
+     - soft unit tests ``other index orders``, ``one slot from index 2``, ``repeated sense``, ``missing sense 0``, ``index above the sense count``, ``repeat of the wrong length``, ``first packet out of range`` and shuffled sense orders in ``random``, soft checker rules on sense indices and bin writes. Top-level tests of these cases do not exist yet
+   * - 36
+     - With wide nets unbuffered, the soft wait list read a context's links through a context that the drop decision chose, so two lookups of the 272-entry list ran in series and the soft path missed 3.125 ns.
+     - serious
+     - The request valid chooses the context whose links are read, because a pop never shares a cycle with a request. The drop decision only enables the update. The new module was proved equivalent to the previous one with the list cut to 8 contexts.
+     - ``make synth-unit-soft``, ``make synth``, soft unit tests
 
 Notes that changed no part of the plan:
 
