@@ -855,8 +855,8 @@ void testSenseIndices(Bench& bench, TestCount& count) {
   dirtySlots(bench, count, 240);
   bench.senses = 5;
   Job a = job(242, 0xF);
-  runIndexJob(bench, count, a, "other index orders", Lists{{{4, 3, 2, 1, 0}, {2, 0, 4, 1, 3}, {1, 2, 3, 4, 0}, {3, 4, 0, 2, 1}}},
-              0, 0);
+  runIndexJob(bench, count, a, "other index orders",
+              Lists{{{4, 3, 2, 1, 0}, {2, 0, 4, 1, 3}, {1, 2, 3, 4, 0}, {3, 4, 0, 2, 1}}}, 0, 0);
 
   // one slot, packets back to back, the first not index 0
   dirtySlots(bench, count, 240);
