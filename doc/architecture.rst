@@ -193,7 +193,7 @@ Soft request ``sreq_`` (policy to soft path)
    ``sreq_valid``, ``sreq_kind`` (``RRM_SREQ_*``), ``sreq_ctx``, ``sreq_gen``, ``sreq_mask`` (failing codewords, one slot each), ``sreq_pass`` (codewords that passed a trusted soft decode, REFINE only), ``sreq_pt``, ``sreq_bank``, ``sreq_buf`` (buffer address of codeword 0). No ready: the wait list has room for every context. ASK joins the wait list. RELEASE removes the job from the wait list or frees its slots at once and bumps their generations. REFINE refines the tables from the passing slots, then frees every slot of the job and raises RELEASED.
 
 Soft event ``sfev_`` (soft path to policy)
-   ``sfev_valid``, ``sfev_ready``, ``sfev_ctx``, ``sfev_gen``, ``sfev_kind`` (``RRM_SFEV_*``), ``sfev_slots`` (slot of codeword i at ``[3i+2:3i]``), ``sfev_slot_gens`` (``[4i+3:4i]``), ``sfev_failed`` (codewords whose slot got a packet of the wrong length), ``sfev_deadline`` (decode deadline carried on ``m_llr``), ``sfev_senses`` (the sense count of the granted slots, GRANT only, zero otherwise). GRANT carries the slots, READOUT is raised once every slot of the job has all its senses and has queued for readout (failed slots are not read out), RELEASED once a REFINE has finished or timed out and the slots are free. The policy arms the decode timer at the soft step's die event and re-arms it with the READOUT deadline.
+   ``sfev_valid``, ``sfev_ready``, ``sfev_ctx``, ``sfev_gen``, ``sfev_kind`` (``RRM_SFEV_*``), ``sfev_slots`` (slot of codeword i at ``[3i+2:3i]``), ``sfev_slot_gens`` (``[4i+3:4i]``), ``sfev_failed`` (codewords whose slot got a bad packet), ``sfev_deadline`` (decode deadline carried on ``m_llr``), ``sfev_senses`` (the sense count of the granted slots, GRANT only, zero otherwise). GRANT carries the slots, READOUT is raised once every slot of the job has all its senses and has queued for readout (failed slots are not read out), RELEASED once a REFINE has finished or timed out and the slots are free. The policy arms the decode timer at the soft step's die event and re-arms it with the READOUT deadline.
 
 Soft step fields on ``step_`` and ``opq_``
    ``step_soft``, ``step_senses`` (senses per level, 1 to 5), ``step_slots``, ``step_slot_gens``. A soft die step is [SET_OFFSETS], then for each sense a SENSE at that sense's delta and one DATA_OUT per failing codeword naming its slot, slot generation, step and sense index.
