@@ -489,9 +489,9 @@ The members of a job are the valid entries of its group in the job's bank whose 
 * the job's buffer address is not a multiple of 32, because the rebuilt beats are written with full strobes;
 * the failing codeword mask is empty.
 
-The block keeps its own copy of both banks of ``DIE_GROUP`` and of the member lists, taken from the table writes. A member read is an ``s_req`` word of kind read with tag ``m`` (bits [7:0] of the member context), the host bit clear, the job's plane, block, wordline, page type and failing codewords, a time budget of 0 (so ``TIME_BUDGET`` applies) and the scratch buffer of its context.
+The block keeps its own copy of both banks of ``DIE_GROUP`` and of the member lists, taken from the table writes. A member read is an ``s_req`` word of kind read with tag ``m`` (bits [7:0] of the member context), the host bit clear, the job's plane, block, wordline, page type and failing codewords, and the scratch buffer of its context. Its time budget field is not used. A member job takes the job's own deadline instead of one computed from a budget, so a member can run exactly as long as the job it serves. A member sent after the job's deadline has passed is accepted and completes DEADLINE at the first visit of the deadline sweep, as any job does.
 
-The 16 member contexts are shared by both engines and taken lowest free first. A context stays with its stripe until its completion has returned and, on success, until its scratch data has been read back over ``m_axi``, because the next member job of that context overwrites the same scratch buffer. A stripe that needs more contexts than are free waits for them. A member whose completion carries any status other than OK counts as failed.
+The 16 member contexts are shared by both engines and taken lowest free first. A context stays with its stripe until its completion has returned and, on success, until its scratch data has been read back over ``m_axi``, because the next member job of that context overwrites the same scratch buffer. A stripe that needs more contexts than are free waits for them. A member whose completion carries any status other than OK counts as failed. A member that completes DEADLINE shows that the job's own deadline has passed, because both share it.
 
 Bursts
 ~~~~~~
@@ -503,7 +503,7 @@ Every XOR burst carries ID 8 and every refinement burst ID 0. The block relies o
 Stops and answers
 ~~~~~~~~~~~~~~~~~
 
-The first cause of a stop decides the status: the status carried by an ABORT request, BUS_ERROR for an AXI error response, or UNCORRECTABLE for a failed member or an unusable group. After a stop no AXI burst starts and no member read is sent. A burst whose address was already sent is finished, and each member whose completion is still out gets one abort request. The block holds ``xcpl_ready`` low for a member context while an abort of that context is offered on ``mreq``, so an abort never names a context that has just been freed.
+The first cause of a stop decides the status: the status carried by an ABORT request, BUS_ERROR for an AXI error response, DEADLINE for a member that completes DEADLINE, or UNCORRECTABLE for any other failed member or an unusable group. The stripe's outcome therefore follows the job's own deadline. A slow member that completes before that deadline leaves the stripe to finish normally, and once the deadline passes the job completes DEADLINE, whether the policy's deadline abort or a member's DEADLINE completion arrives first. After a stop no AXI burst starts and no member read is sent. A burst whose address was already sent is finished, and each member whose completion is still out gets one abort request. The block holds ``xcpl_ready`` low for a member context while an abort of that context is offered on ``mreq``, so an abort never names a context that has just been freed.
 
 .. list-table::
    :header-rows: 1
@@ -559,6 +559,10 @@ The rules are applied as follows.
      - completion status
    * - [45:38]
      - read count
+   * - [46]
+     - die unknown: the source names no die, and die and block are zero
+   * - [48:47]
+     - zone of the cache entry (code 5 only, zero otherwise)
 
 .. list-table::
    :header-rows: 1
@@ -573,11 +577,11 @@ The rules are applied as follows.
      - the completion's
    * - 4
      - a status dropped for its check byte
-     - 0, 0, 511
+     - die unknown, 511
      - 0, 0
    * - 5
-     - a cache parity error at lookup or update
-     - 0, 0, 511
+     - a cache parity error found by a lookup or by the update pipeline
+     - the key's die and block, the lookup's context or 511
      - 0, 0
    * - 9
      - a soft-sense packet of the wrong length
@@ -588,11 +592,22 @@ The rules are applied as follows.
      - the job's
      - 0, 0
 
-A corrupt status and a parity error carry no die, because neither source can name one it trusts. A completion with status BUS_ERROR raises no event of its own, because its bus error was queued when the response arrived. Bits [63:46] are zero.
+A corrupt status has no field that can be trusted, so its event sets the die-unknown bit with die 0 and block 0. Firmware must not take such an event for die 0. Every other event has the die-unknown bit clear.
+
+A parity error belongs to the key of the operation that found it, and its event carries that key's die, block and zone:
+
+* a lookup gives its own key and context;
+* a cache update gives its key and context 511;
+* an erase gives its die and block, the zone of the set being cleared and context 511;
+* the clean-up of the ways that a lookup found failed gives that lookup's key and context 511.
+
+The failed way itself may hold another key, because its tag cannot be trusted. A lookup and the update pipeline that both find a parity error in one cycle raise two events and count once in ``COUNTER 10``.
+
+A completion with status BUS_ERROR raises no event of its own, because its bus error was queued when the response arrived. Bits [63:49] are zero.
 
 Events of one completion enter in code order. A push to a full queue is dropped, ``EVENT_STATUS.overflow`` is set and stays set until written, and the overflow interrupt is raised.
 
-The queue takes one event per cycle. Events wait for it in staging buffers: completion records in a buffer with one entry per context, up to 63 parity and 63 corrupt-status events, and 8 sense and 8 bus errors. An event lost because its staging buffer is full is treated as an overflow. Sources are served round-robin, so events of different sources may enter in another order than they were raised. ``COUNTER 19`` counts each cycle in which an event was lost, and ``COUNTER 20`` counts every flag that passed the filter, whether or not its event found room.
+The queue takes one event per cycle. Events wait for it in staging buffers: completion records in a buffer with one entry per context, up to 32 parity errors found by lookups, 32 found by the update pipeline, 63 corrupt-status events, and 8 sense and 8 bus errors. An event lost because its staging buffer is full is treated as an overflow. Sources are served round-robin, so events of different sources may enter in another order than they were raised. ``COUNTER 19`` counts each cycle in which an event was lost, and ``COUNTER 20`` counts every flag that passed the filter, whether or not its event found room.
 
 Erase notify (``s_erase``)
 --------------------------
@@ -763,7 +778,7 @@ All registers are 32 bits wide at the byte offsets below. Accesses take no wait 
      - COUNTER n
      - RO, write clears
      - 0
-     - 32-bit saturating event counters, n 0 to 23
+     - 32-bit saturating event counters, n 0 to 25
 
 ``irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set.
 
@@ -852,6 +867,12 @@ All registers are 32 bits wide at the byte offsets below. Accesses take no wait 
      - soft reads
    * - 23
      - XOR recoveries
+   * - 24
+     - cache hits of XOR member reads
+   * - 25
+     - cache misses of XOR member reads
+
+Counters 12 and 13 count the lookups of host and background reads only, so they judge the cache as the FTL's reads see it. The lookups of XOR member reads count in 24 and 25 instead. Both stay zero in builds without XOR recovery.
 
 A write gets PSLVERR and has no effect in these cases:
 
@@ -861,7 +882,7 @@ A write gets PSLVERR and has no effect in these cases:
 * a commit while the shadow bank still has bound jobs;
 * a ``DIE_CMD`` with command 0 or a die at or above ``DIE_COUNT``.
 
-A read of an unmapped or unaligned offset gets PSLVERR and reads 0. The offsets 0x060 to 0x06C, 0x07C and 0x0E0 to 0x3FFC are unmapped. The table window takes writes at every aligned offset from 0x4000 to 0x5FFF, and a write to an offset that no table uses is accepted and has no effect. Reads of the table window and of ``DIE_CMD`` return 0 without an error. An event that arrives in the same cycle as a write that clears its interrupt bit or its counter is kept.
+A read of an unmapped or unaligned offset gets PSLVERR and reads 0. The offsets 0x060 to 0x06C, 0x07C and 0x0E8 to 0x3FFC are unmapped. The table window takes writes at every aligned offset from 0x4000 to 0x5FFF, and a write to an offset that no table uses is accepted and has no effect. Reads of the table window and of ``DIE_CMD`` return 0 without an error. An event that arrives in the same cycle as a write that clears its interrupt bit or its counter is kept.
 
 Table banks
 -----------
