@@ -172,6 +172,8 @@ module rrm_top #(
   wire                                  cnt_clamp;
   wire                                  cnt_hit;
   wire                                  cnt_miss;
+  wire                                  cnt_member_hit;
+  wire                                  cnt_member_miss;
   wire                                  cnt_update_drop;
   wire                                  cnt_event_overflow;
   wire                                  cnt_refresh;
@@ -226,7 +228,11 @@ module rrm_top #(
   wire [                RRM_LEVELS-1:0] upd_levels;
   wire [             RRM_OFFSETS_W-1:0] upd_offsets;
   wire [              RRM_BLKGEN_W-1:0] upd_blkgen;
-  wire                                  health_parity_valid;
+  wire                                  lookup_parity_valid;
+  wire [             `RRM_HC_KEY_W-1:0] lookup_parity_key;
+  wire [                 RRM_CTX_W-1:0] lookup_parity_ctx;
+  wire                                  update_parity_valid;
+  wire [             `RRM_HC_KEY_W-1:0] update_parity_key;
 
   // STEP ENQUEUE AND STEP EVENTS
   wire                                  step_valid;
@@ -491,6 +497,8 @@ module rrm_top #(
   assign cnt_event[RRM_CNT_VALLEY]         = cnt_valley;
   assign cnt_event[RRM_CNT_SOFT]           = cnt_soft;
   assign cnt_event[RRM_CNT_XOR]            = cnt_xor;
+  assign cnt_event[RRM_CNT_MEMBER_HIT]     = cnt_member_hit;
+  assign cnt_event[RRM_CNT_MEMBER_MISS]    = cnt_member_miss;
 
   assign usec_count                        = usec_now[RRM_USEC_PORT_W-1:0];
 
@@ -567,35 +575,39 @@ module rrm_top #(
   rrm_health #(
       .CTX_COUNT(CTX_COUNT)
   ) u_health (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .desc_wr_valid     (desc_wr_valid),
-      .desc_wr_ctx       (desc_wr_ctx),
-      .desc_wr_data      (desc_wr_data),
-      .result_valid      (result_valid),
-      .result_ctx        (result_ctx),
-      .result_hit        (result_hit),
-      .result_conf       (result_conf),
-      .m_cpl_tvalid      (m_cpl_tvalid),
-      .m_cpl_tready      (m_cpl_tready),
-      .m_cpl_tdata       (m_cpl_tdata),
-      .parity_valid      (health_parity_valid),
-      .corrupt_valid     (cnt_corrupt_status),
-      .sense_error_valid (sense_error_valid),
-      .sense_error_ctx   (sense_error_ctx),
-      .bus_error_valid   (bus_error_valid),
-      .bus_error_ctx     (bus_error_ctx),
-      .tbl_wr_valid      (tbl_wr_valid),
-      .tbl_wr_bank       (tbl_wr_bank),
-      .tbl_wr_addr       (tbl_wr_addr),
-      .tbl_wr_data       (tbl_wr_data),
-      .event_valid       (event_valid),
-      .event_head        (event_head),
-      .event_level       (event_level),
-      .event_push        (event_push),
-      .event_pop         (event_pop),
-      .cnt_event_overflow(cnt_event_overflow),
-      .cnt_refresh       (cnt_refresh)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .desc_wr_valid      (desc_wr_valid),
+      .desc_wr_ctx        (desc_wr_ctx),
+      .desc_wr_data       (desc_wr_data),
+      .result_valid       (result_valid),
+      .result_ctx         (result_ctx),
+      .result_hit         (result_hit),
+      .result_conf        (result_conf),
+      .m_cpl_tvalid       (m_cpl_tvalid),
+      .m_cpl_tready       (m_cpl_tready),
+      .m_cpl_tdata        (m_cpl_tdata),
+      .lookup_parity_valid(lookup_parity_valid),
+      .lookup_parity_key  (lookup_parity_key),
+      .lookup_parity_ctx  (lookup_parity_ctx),
+      .update_parity_valid(update_parity_valid),
+      .update_parity_key  (update_parity_key),
+      .corrupt_valid      (cnt_corrupt_status),
+      .sense_error_valid  (sense_error_valid),
+      .sense_error_ctx    (sense_error_ctx),
+      .bus_error_valid    (bus_error_valid),
+      .bus_error_ctx      (bus_error_ctx),
+      .tbl_wr_valid       (tbl_wr_valid),
+      .tbl_wr_bank        (tbl_wr_bank),
+      .tbl_wr_addr        (tbl_wr_addr),
+      .tbl_wr_data        (tbl_wr_data),
+      .event_valid        (event_valid),
+      .event_head         (event_head),
+      .event_level        (event_level),
+      .event_push         (event_push),
+      .event_pop          (event_pop),
+      .cnt_event_overflow (cnt_event_overflow),
+      .cnt_refresh        (cnt_refresh)
   );
 
   // JOB INTAKE, CONTEXTS AND COMPLETION
@@ -693,7 +705,8 @@ module rrm_top #(
 
   // HISTORY CACHE
   rrm_hcache #(
-      .CACHE_SETS(CACHE_SETS)
+      .CACHE_SETS(CACHE_SETS),
+      .CTX_COUNT (CTX_COUNT)
   ) u_hcache (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -732,9 +745,15 @@ module rrm_top #(
       .cache_ready        (cache_ready),
       .cnt_hit            (cnt_hit),
       .cnt_miss           (cnt_miss),
+      .cnt_member_hit     (cnt_member_hit),
+      .cnt_member_miss    (cnt_member_miss),
       .cnt_parity         (cnt_parity),
       .cnt_update_drop    (cnt_update_drop),
-      .health_parity_valid(health_parity_valid)
+      .lookup_parity_valid(lookup_parity_valid),
+      .lookup_parity_key  (lookup_parity_key),
+      .lookup_parity_ctx  (lookup_parity_ctx),
+      .update_parity_valid(update_parity_valid),
+      .update_parity_key  (update_parity_key)
   );
 
   // DIE SCHEDULER AND OFFSET TRACKER

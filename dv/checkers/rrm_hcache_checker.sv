@@ -1,7 +1,9 @@
 // Handshake, latency and sweep checks for the history cache.
 `include "rrm_widths.vh"
 
-module rrm_hcache_checker (
+module rrm_hcache_checker #(
+    parameter integer CTX_COUNT = 256
+) (
     input wire clk,
     input wire rst_n,
     input wire lookup_valid,
@@ -42,9 +44,16 @@ module rrm_hcache_checker (
     input wire [`RRM_BLKGEN_W-1:0] update_gen,
     input wire cnt_hit,
     input wire cnt_miss,
+    input wire cnt_member_hit,
+    input wire cnt_member_miss,
     input wire cnt_parity,
-    input wire health_parity_valid
+    input wire lookup_parity_valid,
+    input wire [`RRM_HC_KEY_W-1:0] lookup_parity_key,
+    input wire [`RRM_CTX_W-1:0] lookup_parity_ctx,
+    input wire update_parity_valid
 );
+
+  wire member_result = (result_ctx >= CTX_COUNT);
 
   // LOOKUP LATENCY
   a_result_after_lookup :
@@ -74,13 +83,36 @@ module rrm_hcache_checker (
 
   // EVENT PULSES
   a_hit_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) cnt_hit == (result_valid && result_hit));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cnt_hit == (result_valid && !member_result && result_hit));
 
   a_miss_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) cnt_miss == (result_valid && !result_hit));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cnt_miss == (result_valid && !member_result && !result_hit));
 
-  a_health_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) health_parity_valid == cnt_parity);
+  a_member_hit_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cnt_member_hit == (result_valid && member_result && result_hit));
+
+  a_member_miss_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cnt_member_miss == (result_valid && member_result && !result_hit));
+
+  a_parity_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cnt_parity == (lookup_parity_valid || update_parity_valid));
+
+  // A lookup's parity event names that lookup, which left two cycles earlier.
+  a_lookup_parity_key :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_parity_valid |-> result_valid && lookup_parity_ctx == result_ctx &&
+      lookup_parity_key[`RRM_HC_KEY_W-1-:`RRM_DIE_W] == result_die);
+
+  c_member_lookup :
+  cover property (@(posedge clk) disable iff (!rst_n) result_valid && member_result);
+
+  c_both_parity :
+  cover property (@(posedge clk) disable iff (!rst_n) lookup_parity_valid && update_parity_valid);
 
   // INPUT HANDSHAKES
   a_upd_held :
@@ -157,7 +189,9 @@ module rrm_hcache_checker (
 
 endmodule
 
-bind rrm_hcache rrm_hcache_checker u_rrm_hcache_checker (
+bind rrm_hcache rrm_hcache_checker #(
+    .CTX_COUNT(CTX_COUNT)
+) u_rrm_hcache_checker (
     .clk(clk),
     .rst_n(rst_n),
     .lookup_valid(lookup_valid),
@@ -198,6 +232,11 @@ bind rrm_hcache rrm_hcache_checker u_rrm_hcache_checker (
     .update_gen(u_update.gen_now),
     .cnt_hit(cnt_hit),
     .cnt_miss(cnt_miss),
+    .cnt_member_hit(cnt_member_hit),
+    .cnt_member_miss(cnt_member_miss),
     .cnt_parity(cnt_parity),
-    .health_parity_valid(health_parity_valid)
+    .lookup_parity_valid(lookup_parity_valid),
+    .lookup_parity_key(lookup_parity_key),
+    .lookup_parity_ctx(lookup_parity_ctx),
+    .update_parity_valid(update_parity_valid)
 );

@@ -7,7 +7,8 @@ module rrm_health_checker #(
     parameter integer LEVEL_W = 7,
     parameter integer QUEUE_DEPTH = 64,
     parameter integer PULSE_COUNT_W = 6,
-    parameter integer PULSE_DEPTH = 63
+    parameter integer PULSE_DEPTH = 63,
+    parameter integer EVENT_W = 64
 ) (
     input wire                            clk,
     input wire                            rst_n,
@@ -19,9 +20,15 @@ module rrm_health_checker #(
     input wire                            cpl_valid_reg,
     input wire [        FILTER_DEPTH-1:0] filter_valid_reg,
     input wire [FILTER_DEPTH*PLACE_W-1:0] filter_places,
-    input wire [       PULSE_COUNT_W-1:0] parity_pending_reg,
-    input wire [       PULSE_COUNT_W-1:0] corrupt_pending_reg
+    input wire [       PULSE_COUNT_W-1:0] corrupt_pending_reg,
+    input wire                            queue_push,
+    input wire [             EVENT_W-1:0] queue_in
 );
+
+  localparam [3:0] CODE_CORRUPT = 4'd4;
+  localparam [3:0] CODE_PARITY = 4'd5;
+
+  wire [3:0] push_code = queue_in[3:0];
 
   // EVENT QUEUE
   a_pop_needs_event :
@@ -57,10 +64,31 @@ module rrm_health_checker #(
     end
   endgenerate
 
-  // STAGING
-  a_parity_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) parity_pending_reg <= PULSE_DEPTH);
+  // EVENT FORMAT
+  // Only a corrupt status leaves its die unknown, and only parity events carry a zone.
+  a_die_unknown_only_corrupt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_push |-> queue_in[46] == (push_code == CODE_CORRUPT));
 
+  a_unknown_die_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_push && queue_in[46] |-> queue_in[24:4] == 21'd0);
+
+  a_zone_only_parity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_push && (push_code != CODE_PARITY) |-> queue_in[48:47] == 2'd0);
+
+  a_upper_bits_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_push |-> queue_in[EVENT_W-1:49] == {(EVENT_W - 49) {1'b0}});
+
+  c_corrupt_event :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_push && push_code == CODE_CORRUPT);
+
+  c_parity_event :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_push && push_code == CODE_PARITY);
+
+  // STAGING
   a_corrupt_bound :
   assert property (@(posedge clk) disable iff (!rst_n) corrupt_pending_reg <= PULSE_DEPTH);
 
@@ -72,7 +100,8 @@ bind rrm_health rrm_health_checker #(
     .LEVEL_W      (`RRM_EVENT_LEVEL_W),
     .QUEUE_DEPTH  (RRM_EVENT_DEPTH),
     .PULSE_COUNT_W(PULSE_COUNT_W),
-    .PULSE_DEPTH  (PULSE_DEPTH)
+    .PULSE_DEPTH  (PULSE_DEPTH),
+    .EVENT_W      (EVENT_W)
 ) u_rrm_health_checker (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -84,6 +113,7 @@ bind rrm_health rrm_health_checker #(
     .cpl_valid_reg      (cpl_valid_reg),
     .filter_valid_reg   (filter_valid_reg),
     .filter_places      (filter_places_reg),
-    .parity_pending_reg (parity_pending_reg),
-    .corrupt_pending_reg(corrupt_pending_reg)
+    .corrupt_pending_reg(corrupt_pending_reg),
+    .queue_push         (queue_push),
+    .queue_in           (queue_in)
 );

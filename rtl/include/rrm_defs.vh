@@ -405,6 +405,8 @@ localparam integer RRM_CNT_REFRESH = 20;
 localparam integer RRM_CNT_VALLEY = 21;
 localparam integer RRM_CNT_SOFT = 22;
 localparam integer RRM_CNT_XOR = 23;
+localparam integer RRM_CNT_MEMBER_HIT = 24;
+localparam integer RRM_CNT_MEMBER_MISS = 25;
 
 localparam integer RRM_IRQ_EVENT_OVERFLOW = 8;
 localparam integer RRM_IRQ_SENSE_ERROR = 9;
@@ -419,6 +421,8 @@ localparam integer RRM_EV_BLOCK_LSB = 11;
 localparam integer RRM_EV_CTX_LSB = 25;
 localparam integer RRM_EV_STATUS_LSB = 34;
 localparam integer RRM_EV_READS_LSB = 38;
+localparam integer RRM_EV_DIE_UNKNOWN_BIT = 46;
+localparam integer RRM_EV_ZONE_LSB = 47;
 localparam [3:0] RRM_EV_REFRESH = 4'd1;
 localparam [3:0] RRM_EV_OP_TIMEOUT = 4'd2;
 localparam [3:0] RRM_EV_OP_ERROR = 4'd3;

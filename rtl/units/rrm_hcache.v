@@ -2,7 +2,8 @@
 `include "rrm_widths.vh"
 
 module rrm_hcache #(
-    parameter integer CACHE_SETS = 1024
+    parameter integer CACHE_SETS = 1024,
+    parameter integer CTX_COUNT  = 256
 ) (
     input wire clk,
     input wire rst_n,
@@ -48,12 +49,18 @@ module rrm_hcache #(
     input  wire [`RRM_ERASE_W-1:0] s_erase_data,
 
     // STATUS AND EVENTS
-    output wire cache_ready,
-    output wire cnt_hit,
-    output wire cnt_miss,
-    output wire cnt_parity,
-    output wire cnt_update_drop,
-    output wire health_parity_valid
+    output wire                     cache_ready,
+    output wire                     cnt_hit,
+    output wire                     cnt_miss,
+    output wire                     cnt_member_hit,
+    output wire                     cnt_member_miss,
+    output wire                     cnt_parity,
+    output wire                     cnt_update_drop,
+    output wire                     lookup_parity_valid,
+    output wire [`RRM_HC_KEY_W-1:0] lookup_parity_key,
+    output wire [   `RRM_CTX_W-1:0] lookup_parity_ctx,
+    output wire                     update_parity_valid,
+    output wire [`RRM_HC_KEY_W-1:0] update_parity_key
 );
 
   `include "rrm_defs.vh"
@@ -126,48 +133,54 @@ module rrm_hcache #(
   wire                    scrub_valid;
   wire [       SET_W-1:0] scrub_set;
   wire [        WAYS-1:0] scrub_mask;
+  wire [   RRM_KEY_W-1:0] scrub_key;
 
   rrm_hcache_lookup #(
+      .CTX_COUNT  (CTX_COUNT),
       .SET_W      (SET_W),
       .GEN_INDEX_W(GEN_INDEX_W)
   ) u_lookup (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .lookup_valid  (lookup_valid),
-      .lookup_ctx    (lookup_ctx),
-      .lookup_gen    (lookup_gen),
-      .lookup_die    (lookup_die),
-      .lookup_block  (lookup_block),
-      .lookup_zone   (lookup_zone),
-      .lookup_pt     (lookup_pt),
-      .lookup_host   (lookup_host),
-      .lookup_cwmask (lookup_cwmask),
-      .tag_rd_en     (tag_a_rd_en),
-      .tag_rd_addr   (tag_a_rd_addr),
-      .tag_rd_data   (tag_a_rd_data),
-      .data_rd_en    (data_a_rd_en),
-      .data_rd_addr  (data_a_rd_addr),
-      .data_rd_data  (data_a_rd_data),
-      .gen_rd_en     (gen_a_rd_en),
-      .gen_rd_addr   (gen_a_rd_addr),
-      .gen_rd_data   (gen_a_rd_data),
-      .result_valid  (result_valid),
-      .result_ctx    (result_ctx),
-      .result_gen    (result_gen),
-      .result_die    (result_die),
-      .result_host   (result_host),
-      .result_pt     (result_pt),
-      .result_cwmask (result_cwmask),
-      .result_hit    (result_hit),
-      .result_offsets(result_offsets),
-      .result_conf   (result_conf),
-      .result_blkgen (result_blkgen),
-      .cnt_hit       (cnt_hit),
-      .cnt_miss      (cnt_miss),
-      .parity_error  (lookup_parity),
-      .scrub_valid   (scrub_valid),
-      .scrub_set     (scrub_set),
-      .scrub_mask    (scrub_mask)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .lookup_valid   (lookup_valid),
+      .lookup_ctx     (lookup_ctx),
+      .lookup_gen     (lookup_gen),
+      .lookup_die     (lookup_die),
+      .lookup_block   (lookup_block),
+      .lookup_zone    (lookup_zone),
+      .lookup_pt      (lookup_pt),
+      .lookup_host    (lookup_host),
+      .lookup_cwmask  (lookup_cwmask),
+      .tag_rd_en      (tag_a_rd_en),
+      .tag_rd_addr    (tag_a_rd_addr),
+      .tag_rd_data    (tag_a_rd_data),
+      .data_rd_en     (data_a_rd_en),
+      .data_rd_addr   (data_a_rd_addr),
+      .data_rd_data   (data_a_rd_data),
+      .gen_rd_en      (gen_a_rd_en),
+      .gen_rd_addr    (gen_a_rd_addr),
+      .gen_rd_data    (gen_a_rd_data),
+      .result_valid   (result_valid),
+      .result_ctx     (result_ctx),
+      .result_gen     (result_gen),
+      .result_die     (result_die),
+      .result_host    (result_host),
+      .result_pt      (result_pt),
+      .result_cwmask  (result_cwmask),
+      .result_hit     (result_hit),
+      .result_offsets (result_offsets),
+      .result_conf    (result_conf),
+      .result_blkgen  (result_blkgen),
+      .cnt_hit        (cnt_hit),
+      .cnt_miss       (cnt_miss),
+      .cnt_member_hit (cnt_member_hit),
+      .cnt_member_miss(cnt_member_miss),
+      .parity_error   (lookup_parity),
+      .error_key      (scrub_key),
+      .error_ctx      (lookup_parity_ctx),
+      .scrub_valid    (scrub_valid),
+      .scrub_set      (scrub_set),
+      .scrub_mask     (scrub_mask)
   );
 
   // UPDATE PIPELINE
@@ -190,6 +203,7 @@ module rrm_hcache #(
   wire [ GEN_INDEX_W-1:0] pipe_gen_wr_addr;
   wire [RRM_BLKGEN_W-1:0] pipe_gen_wr_data;
   wire                    update_parity;
+  wire [   RRM_KEY_W-1:0] update_key;
 
   rrm_hcache_update #(
       .SET_W      (SET_W),
@@ -213,6 +227,7 @@ module rrm_hcache #(
       .scrub_valid  (scrub_valid),
       .scrub_set    (scrub_set),
       .scrub_mask   (scrub_mask),
+      .scrub_key    (scrub_key),
       .tag_rd_en    (tag_b_rd_en),
       .tag_rd_addr  (tag_b_rd_addr),
       .tag_rd_data  (tag_b_rd_data),
@@ -232,12 +247,17 @@ module rrm_hcache #(
       .gen_wr_addr  (pipe_gen_wr_addr),
       .gen_wr_data  (pipe_gen_wr_data),
       .update_drop  (cnt_update_drop),
-      .parity_error (update_parity)
+      .parity_error (update_parity),
+      .parity_key   (update_key)
   );
 
-  // Both sources can fire in one cycle, and the pair then counts once.
+  // Both sources can fire in one cycle. The pair then counts once but raises
+  // an event each, because their keys differ.
   assign cnt_parity = lookup_parity || update_parity;
-  assign health_parity_valid = lookup_parity || update_parity;
+  assign lookup_parity_valid = lookup_parity;
+  assign lookup_parity_key = scrub_key;
+  assign update_parity_valid = update_parity;
+  assign update_parity_key = update_key;
 
   // WRITE PORTS
   wire                    tag_wr_en;

@@ -2,6 +2,7 @@
 `include "rrm_widths.vh"
 
 module rrm_hcache_lookup #(
+    parameter integer CTX_COUNT = 256,
     parameter integer SET_W = 10,
     parameter integer GEN_INDEX_W = 11
 ) (
@@ -44,9 +45,13 @@ module rrm_hcache_lookup #(
     output reg [ `RRM_BLKGEN_W-1:0] result_blkgen,
 
     // EVENTS
-    output reg cnt_hit,
-    output reg cnt_miss,
-    output reg parity_error,
+    output reg                     cnt_hit,
+    output reg                     cnt_miss,
+    output reg                     cnt_member_hit,
+    output reg                     cnt_member_miss,
+    output reg                     parity_error,
+    output reg [`RRM_HC_KEY_W-1:0] error_key,
+    output reg [   `RRM_CTX_W-1:0] error_ctx,
 
     // SCRUB OF FAILED WAYS
     output reg                    scrub_valid,
@@ -182,20 +187,29 @@ module rrm_hcache_lookup #(
   assign failed_ways = ~tag_ok | (hit_way & {WAYS{!data_ok}});
   assign any_error = |failed_ways;
 
+  // Lookups of XOR member reads count apart from those of the FTL's reads.
+  wire member_lookup;
+
+  assign member_lookup = (req_ctx_reg >= CTX_COUNT[RRM_CTX_W-1:0]);
+
   // RESULT REGISTER
   always @(posedge clk) begin
     if (!rst_n) begin
-      result_valid <= 1'b0;
-      cnt_hit      <= 1'b0;
-      cnt_miss     <= 1'b0;
-      parity_error <= 1'b0;
-      scrub_valid  <= 1'b0;
+      result_valid    <= 1'b0;
+      cnt_hit         <= 1'b0;
+      cnt_miss        <= 1'b0;
+      cnt_member_hit  <= 1'b0;
+      cnt_member_miss <= 1'b0;
+      parity_error    <= 1'b0;
+      scrub_valid     <= 1'b0;
     end else begin
-      result_valid <= req_valid_reg;
-      cnt_hit      <= req_valid_reg && hit;
-      cnt_miss     <= req_valid_reg && !hit;
-      parity_error <= req_valid_reg && any_error;
-      scrub_valid  <= req_valid_reg && any_error;
+      result_valid    <= req_valid_reg;
+      cnt_hit         <= req_valid_reg && !member_lookup && hit;
+      cnt_miss        <= req_valid_reg && !member_lookup && !hit;
+      cnt_member_hit  <= req_valid_reg && member_lookup && hit;
+      cnt_member_miss <= req_valid_reg && member_lookup && !hit;
+      parity_error    <= req_valid_reg && any_error;
+      scrub_valid     <= req_valid_reg && any_error;
     end
   end
 
@@ -213,6 +227,8 @@ module rrm_hcache_lookup #(
       result_blkgen  <= gen_rd_data;
       scrub_set      <= req_set_reg;
       scrub_mask     <= failed_ways;
+      error_key      <= req_key;
+      error_ctx      <= req_ctx_reg;
     end
   end
 

@@ -26,9 +26,10 @@ module rrm_hcache_update #(
     input  wire [`RRM_ERASE_W-1:0] s_erase_data,
 
     // SCRUB FROM THE LOOKUP
-    input wire                    scrub_valid,
-    input wire [       SET_W-1:0] scrub_set,
-    input wire [`RRM_HC_WAYS-1:0] scrub_mask,
+    input wire                     scrub_valid,
+    input wire [        SET_W-1:0] scrub_set,
+    input wire [ `RRM_HC_WAYS-1:0] scrub_mask,
+    input wire [`RRM_HC_KEY_W-1:0] scrub_key,
 
     // COPY B READ PORTS
     output wire                                   tag_rd_en,
@@ -53,8 +54,9 @@ module rrm_hcache_update #(
     output wire [ `RRM_BLKGEN_W-1:0] gen_wr_data,
 
     // EVENTS
-    output wire update_drop,
-    output wire parity_error
+    output wire                     update_drop,
+    output wire                     parity_error,
+    output wire [`RRM_HC_KEY_W-1:0] parity_key
 );
 
   `include "rrm_defs.vh"
@@ -181,6 +183,7 @@ module rrm_hcache_update #(
   reg                    scrub_pending_reg;
   reg  [      SET_W-1:0] scrub_set_reg;
   reg  [       WAYS-1:0] scrub_mask_reg;
+  reg  [  RRM_KEY_W-1:0] scrub_key_reg;
   wire                   head_erase;
   wire [  RRM_DIE_W-1:0] head_die;
   wire [RRM_BLOCK_W-1:0] head_block;
@@ -267,6 +270,7 @@ module rrm_hcache_update #(
     if (scrub_load) begin
       scrub_set_reg  <= scrub_set;
       scrub_mask_reg <= scrub_mask;
+      scrub_key_reg  <= scrub_key;
     end
   end
 
@@ -297,6 +301,7 @@ module rrm_hcache_update #(
   reg [ RRM_BLKGEN_W-1:0] w_gen_reg;
   reg                     w_drop_reg;
   reg                     w_parity_reg;
+  reg [    RRM_KEY_W-1:0] w_key_reg;
   reg                     h_tag_we_reg;
   reg [       LINE_W-1:0] h_line_reg;
   reg [         WAYS-1:0] h_data_we_reg;
@@ -317,7 +322,7 @@ module rrm_hcache_update #(
       c_kind_reg      <= issue_kind;
       c_set_reg       <= issue_set;
       c_gen_index_reg <= hash_gen_index;
-      c_key_reg       <= {head_die, head_block, head_zone};
+      c_key_reg       <= issue_scrub ? scrub_key_reg : {head_die, head_block, hash_zone};
       c_pt_reg        <= queue_out_data[OP_PT_LSB+:RRM_PT_W];
       c_levels_reg    <= queue_out_data[OP_LEVELS_LSB+:RRM_LEVELS];
       c_offsets_reg   <= queue_out_data[OP_OFFSETS_LSB+:RRM_OFFSETS_W];
@@ -545,6 +550,7 @@ module rrm_hcache_update #(
     w_word_reg      <= new_word;
     w_gen_index_reg <= c_gen_index_reg;
     w_gen_reg       <= gen_now + 1'b1;
+    w_key_reg       <= c_key_reg;
     h_line_reg      <= w_line_reg;
     h_word_reg      <= w_word_reg;
     h_gen_reg       <= w_gen_reg;
@@ -561,5 +567,6 @@ module rrm_hcache_update #(
   assign gen_wr_data = w_gen_reg;
   assign update_drop = w_drop_reg;
   assign parity_error = w_parity_reg;
+  assign parity_key = w_key_reg;
 
 endmodule

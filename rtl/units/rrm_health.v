@@ -23,8 +23,14 @@ module rrm_health #(
     input wire                  m_cpl_tready,
     input wire [`RRM_CPL_W-1:0] m_cpl_tdata,
 
+    // CACHE PARITY ERRORS
+    input wire                     lookup_parity_valid,
+    input wire [`RRM_HC_KEY_W-1:0] lookup_parity_key,
+    input wire [   `RRM_CTX_W-1:0] lookup_parity_ctx,
+    input wire                     update_parity_valid,
+    input wire [`RRM_HC_KEY_W-1:0] update_parity_key,
+
     // ERROR PULSES
-    input wire                  parity_valid,
     input wire                  corrupt_valid,
     input wire                  sense_error_valid,
     input wire [`RRM_CTX_W-1:0] sense_error_ctx,
@@ -63,7 +69,8 @@ module rrm_health #(
   localparam integer PULSE_DEPTH = 63;
   localparam integer PULSE_COUNT_W = $clog2(PULSE_DEPTH + 1);
   localparam integer ERROR_DEPTH = 8;
-  localparam integer SOURCES = 4;
+  localparam integer PARITY_DEPTH = 32;
+  localparam integer SOURCES = 5;
 
   // Completion events in code order.
   localparam integer CPL_KINDS = 6;
@@ -76,15 +83,17 @@ module rrm_health #(
 
   // Arbiter inputs.
   localparam integer SRC_COMPLETION = 0;
-  localparam integer SRC_PARITY = 1;
-  localparam integer SRC_CORRUPT = 2;
-  localparam integer SRC_ERROR = 3;
+  localparam integer SRC_LOOKUP_PARITY = 1;
+  localparam integer SRC_UPDATE_PARITY = 2;
+  localparam integer SRC_CORRUPT = 3;
+  localparam integer SRC_ERROR = 4;
 
   localparam integer DESC_W = 1 + 1 + RRM_BLOCK_W + RRM_DIE_W;
   localparam integer PLACE_W = RRM_BLOCK_W + RRM_DIE_W;
   localparam integer RECORD_W = CPL_KINDS + RRM_CPL_READS_W + RRM_CPL_STATUS_W + RRM_CTX_W +
       PLACE_W;
   localparam integer ERROR_W = CODE_W + RRM_CTX_W;
+  localparam integer LOOKUP_ERROR_W = RRM_KEY_W + RRM_CTX_W;
   localparam integer HEALTH_CONF_LSB = RRM_HEALTH_CONF_LSB;
   localparam [RRM_CTX_W-1:0] CTX_LIMIT = CTX_COUNT[RRM_CTX_W-1:0];
 
@@ -138,12 +147,24 @@ module rrm_health #(
   reg  [        CODE_W-1:0] record_code;
   wire [       EVENT_W-1:0] record_event;
 
-  // PULSE SOURCES
-  reg  [ PULSE_COUNT_W-1:0] parity_pending_reg;
+  // PARITY ERRORS
+  wire                      lookup_parity_ready;
+  wire                      lookup_parity_out_valid;
+  wire [LOOKUP_ERROR_W-1:0] lookup_parity_out;
+  wire [     RRM_KEY_W-1:0] lookup_parity_out_key;
+  wire [     RRM_CTX_W-1:0] lookup_parity_out_ctx;
+  wire                      update_parity_ready;
+  wire                      update_parity_out_valid;
+  wire [     RRM_KEY_W-1:0] update_parity_out_key;
+  wire [$clog2(PARITY_DEPTH+1)-1:0] lookup_parity_level;
+  wire [$clog2(PARITY_DEPTH+1)-1:0] update_parity_level;
+  wire [       EVENT_W-1:0] lookup_parity_event;
+  wire [       EVENT_W-1:0] update_parity_event;
+
+  // CORRUPT STATUS
   reg  [ PULSE_COUNT_W-1:0] corrupt_pending_reg;
-  wire                      parity_drop;
   wire                      corrupt_drop;
-  wire [       EVENT_W-1:0] placeless_event      [0:1];
+  wire [       EVENT_W-1:0] corrupt_event;
 
   // CONTEXT ERRORS
   wire                      sense_in_ready;
@@ -383,32 +404,86 @@ module rrm_health #(
     record_code
   };
 
-  // PULSE SOURCES
-  // Parity and corrupt-status events carry no die, block or context, so only
-  // their number is kept.
-  assign parity_drop = parity_valid && (parity_pending_reg == PULSE_DEPTH[PULSE_COUNT_W-1:0]);
+  // PARITY ERRORS
+  // Keys are {die, block, zone}, and events put the block above the die. A lookup and the update pipeline can both
+  // report in one cycle, so each has its own staging buffer.
+  rrm_fifo #(
+      .WIDTH(LOOKUP_ERROR_W),
+      .DEPTH(PARITY_DEPTH)
+  ) u_lookup_parity (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (lookup_parity_valid),
+      .in_ready (lookup_parity_ready),
+      .in_data  ({lookup_parity_ctx, lookup_parity_key}),
+      .out_valid(lookup_parity_out_valid),
+      .out_ready(grant_valid && grant[SRC_LOOKUP_PARITY]),
+      .out_data (lookup_parity_out),
+      .level    (lookup_parity_level)
+  );
+
+  rrm_fifo #(
+      .WIDTH(RRM_KEY_W),
+      .DEPTH(PARITY_DEPTH)
+  ) u_update_parity (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (update_parity_valid),
+      .in_ready (update_parity_ready),
+      .in_data  (update_parity_key),
+      .out_valid(update_parity_out_valid),
+      .out_ready(grant_valid && grant[SRC_UPDATE_PARITY]),
+      .out_data (update_parity_out_key),
+      .level    (update_parity_level)
+  );
+
+  assign lookup_parity_out_key = lookup_parity_out[RRM_KEY_W-1:0];
+  assign lookup_parity_out_ctx = lookup_parity_out[RRM_KEY_W+:RRM_CTX_W];
+
+  assign lookup_parity_event = {
+    {(EVENT_W - RRM_EV_ZONE_LSB - RRM_ZONE_W) {1'b0}},
+    lookup_parity_out_key[RRM_ZONE_W-1:0],
+    1'b0,
+    {(RRM_CPL_READS_W + RRM_CPL_STATUS_W) {1'b0}},
+    lookup_parity_out_ctx,
+    lookup_parity_out_key[RRM_ZONE_W+:RRM_BLOCK_W],
+    lookup_parity_out_key[RRM_KEY_W-1-:RRM_DIE_W],
+    RRM_EV_PARITY
+  };
+  assign update_parity_event = {
+    {(EVENT_W - RRM_EV_ZONE_LSB - RRM_ZONE_W) {1'b0}},
+    update_parity_out_key[RRM_ZONE_W-1:0],
+    1'b0,
+    {(RRM_CPL_READS_W + RRM_CPL_STATUS_W) {1'b0}},
+    RRM_CTX_NONE,
+    update_parity_out_key[RRM_ZONE_W+:RRM_BLOCK_W],
+    update_parity_out_key[RRM_KEY_W-1-:RRM_DIE_W],
+    RRM_EV_PARITY
+  };
+
+  // CORRUPT STATUS
+  // A corrupt status names no die that can be trusted, so only the number of
+  // such events is kept and each goes out with the die-unknown bit.
   assign corrupt_drop = corrupt_valid &&
                         (corrupt_pending_reg == PULSE_DEPTH[PULSE_COUNT_W-1:0]);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      parity_pending_reg  <= {PULSE_COUNT_W{1'b0}};
       corrupt_pending_reg <= {PULSE_COUNT_W{1'b0}};
     end else begin
-      parity_pending_reg <= parity_pending_reg + {{(PULSE_COUNT_W - 1) {1'b0}},
-                                                  parity_valid && !parity_drop} -
-                            {{(PULSE_COUNT_W - 1) {1'b0}}, grant_valid && grant[SRC_PARITY]};
       corrupt_pending_reg <= corrupt_pending_reg + {{(PULSE_COUNT_W - 1) {1'b0}},
                                                     corrupt_valid && !corrupt_drop} -
                              {{(PULSE_COUNT_W - 1) {1'b0}}, grant_valid && grant[SRC_CORRUPT]};
     end
   end
 
-  assign placeless_event[0] = {
-    {(EVENT_W - RRM_EV_STATUS_LSB) {1'b0}}, RRM_CTX_NONE, {PLACE_W{1'b0}}, RRM_EV_PARITY
-  };
-  assign placeless_event[1] = {
-    {(EVENT_W - RRM_EV_STATUS_LSB) {1'b0}}, RRM_CTX_NONE, {PLACE_W{1'b0}}, RRM_EV_CORRUPT_STATUS
+  assign corrupt_event = {
+    {(EVENT_W - RRM_EV_DIE_UNKNOWN_BIT - 1) {1'b0}},
+    1'b1,
+    {(RRM_CPL_READS_W + RRM_CPL_STATUS_W) {1'b0}},
+    RRM_CTX_NONE,
+    {PLACE_W{1'b0}},
+    RRM_EV_CORRUPT_STATUS
   };
 
   // CONTEXT ERRORS
@@ -484,7 +559,8 @@ module rrm_health #(
 
   // EVENT QUEUE
   assign request[SRC_COMPLETION] = record_valid;
-  assign request[SRC_PARITY] = (parity_pending_reg != {PULSE_COUNT_W{1'b0}});
+  assign request[SRC_LOOKUP_PARITY] = lookup_parity_out_valid;
+  assign request[SRC_UPDATE_PARITY] = update_parity_out_valid;
   assign request[SRC_CORRUPT] = (corrupt_pending_reg != {PULSE_COUNT_W{1'b0}});
   assign request[SRC_ERROR] = error_valid_reg;
 
@@ -500,10 +576,12 @@ module rrm_health #(
   );
 
   always @(*) begin
-    if (grant[SRC_PARITY]) begin
-      queue_in = placeless_event[0];
+    if (grant[SRC_LOOKUP_PARITY]) begin
+      queue_in = lookup_parity_event;
+    end else if (grant[SRC_UPDATE_PARITY]) begin
+      queue_in = update_parity_event;
     end else if (grant[SRC_CORRUPT]) begin
-      queue_in = placeless_event[1];
+      queue_in = corrupt_event;
     end else if (grant[SRC_ERROR]) begin
       queue_in = error_event;
     end else begin
@@ -531,7 +609,9 @@ module rrm_health #(
   // because firmware sees the same gap in the event stream.
   assign queue_push = grant_valid && queue_in_ready;
   assign queue_drop = grant_valid && !queue_in_ready;
-  assign staging_drop = (record_in_valid && !record_in_ready) || parity_drop || corrupt_drop ||
+  assign staging_drop = (record_in_valid && !record_in_ready) ||
+                        (lookup_parity_valid && !lookup_parity_ready) ||
+                        (update_parity_valid && !update_parity_ready) || corrupt_drop ||
                         (sense_error_valid && !sense_in_ready) ||
                         (bus_error_valid && !bus_in_ready);
 

@@ -41,12 +41,18 @@ module rrm_hcache_tb #(
     output wire        s_erase_ready,
     input  wire [23:0] s_erase_data,
 
-    output wire cache_ready,
-    output wire cnt_hit,
-    output wire cnt_miss,
-    output wire cnt_parity,
-    output wire cnt_update_drop,
-    output wire health_parity_valid
+    output wire        cache_ready,
+    output wire        cnt_hit,
+    output wire        cnt_miss,
+    output wire        cnt_member_hit,
+    output wire        cnt_member_miss,
+    output wire        cnt_parity,
+    output wire        cnt_update_drop,
+    output wire        lookup_parity_valid,
+    output wire [22:0] lookup_parity_key,
+    output wire [ 8:0] lookup_parity_ctx,
+    output wire        update_parity_valid,
+    output wire [22:0] update_parity_key
 );
 
   rrm_hcache #(
@@ -89,9 +95,15 @@ module rrm_hcache_tb #(
       .cache_ready        (cache_ready),
       .cnt_hit            (cnt_hit),
       .cnt_miss           (cnt_miss),
+      .cnt_member_hit     (cnt_member_hit),
+      .cnt_member_miss    (cnt_member_miss),
       .cnt_parity         (cnt_parity),
       .cnt_update_drop    (cnt_update_drop),
-      .health_parity_valid(health_parity_valid)
+      .lookup_parity_valid(lookup_parity_valid),
+      .lookup_parity_key  (lookup_parity_key),
+      .lookup_parity_ctx  (lookup_parity_ctx),
+      .update_parity_valid(update_parity_valid),
+      .update_parity_key  (update_parity_key)
   );
 
   // BACKDOOR

@@ -33,6 +33,7 @@ namespace {
 
 constexpr int kCacheSets = HCACHE_SETS;
 constexpr int kSweepCycles = 2048;
+constexpr uint32_t kHostContexts = 256;
 constexpr int kTagWayBits = 25;
 // An op accepted in cycle a writes in cycle a+3 at the earliest, and a lookup
 // sees a write of its own cycle or later as old. Queueing can push the write
@@ -258,7 +259,8 @@ class Bench {
     uint64_t drops_seen = 0;
     uint64_t parity_expected = 0;
     uint64_t parity_seen = 0;
-    uint64_t health_seen = 0;
+    uint64_t update_parity_seen = 0;
+    uint64_t member_lookups = 0;
   };
   const Counts& counts() const { return counts_; }
 
@@ -391,7 +393,7 @@ class Bench {
     log_set(cycle_, model_.set_index(u.key));
     auto r = model_.update(u);
     if (r.dropped) ++counts_.drops_expected;
-    if (r.parity_error) ++counts_.parity_expected;
+    if (r.parity_error) expect_update_parity(u.key);
   }
 
   // The four zone sets are cleared before the generation moves on, each in
@@ -402,16 +404,44 @@ class Bench {
       k.zone = z;
       log_set(cycle_, model_.set_index(k), hcache::erase_zone_slot(z));
       auto r = model_.erase_zone(block, z);
-      if (r.parity_error) ++counts_.parity_expected;
+      if (r.parity_error) expect_update_parity(k);
     }
     log_gen(cycle_, model_.gen_index(block), hcache::kEraseBumpSlot);
     model_.erase_generation(block);
   }
 
-  void apply_scrub(uint32_t set_index, uint8_t mask) {
+  // The clean-up of a lookup's failed ways reports under the lookup's key.
+  void apply_scrub(const Key& key, uint8_t mask) {
+    uint32_t set_index = model_.set_index(key);
     log_set(cycle_, set_index);
     auto r = model_.scrub(set_index, mask);
-    if (r.parity_error) ++counts_.parity_expected;
+    if (r.parity_error) expect_update_parity(key);
+  }
+
+  // The update pipeline may report its ops out of order, because a scrub
+  // overtakes queued ops, so its keys are matched as a multiset.
+  void expect_update_parity(const Key& key) {
+    ++counts_.parity_expected;
+    update_parity_keys_.push_back(key);
+  }
+
+  static Key unpack_key(uint32_t packed) {
+    return Key{int((packed >> 16) & 0x7f), int((packed >> 2) & 0x3fff), int(packed & 3)};
+  }
+
+  void observe_update_parity() {
+    if (!top_->update_parity_valid) return;
+    ++counts_.parity_seen;
+    ++counts_.update_parity_seen;
+    Key k = unpack_key(top_->update_parity_key);
+    for (auto it = update_parity_keys_.begin(); it != update_parity_keys_.end(); ++it) {
+      if (it->die == k.die && it->block == k.block && it->zone == k.zone) {
+        update_parity_keys_.erase(it);
+        return;
+      }
+    }
+    error("update parity event for die %d block %d zone %d that no op of the model raised", k.die,
+          k.block, k.zone);
   }
 
   void trim_steps() {
@@ -449,10 +479,23 @@ class Bench {
 
   void observe_outputs() {
     if (top_->cnt_update_drop) ++counts_.drops_seen;
-    if (top_->cnt_parity) ++counts_.parity_seen;
-    if (top_->health_parity_valid) ++counts_.health_seen;
-    if (top_->cnt_hit != (top_->result_valid && top_->result_hit)) error("cnt_hit pulse wrong");
-    if (top_->cnt_miss != (top_->result_valid && !top_->result_hit)) error("cnt_miss pulse wrong");
+    if (top_->cnt_parity != (top_->lookup_parity_valid || top_->update_parity_valid)) {
+      error("parity count pulse differs from the two event sources");
+    }
+    // Member contexts (256 and up) count apart from host and background reads.
+    bool member = top_->result_ctx >= kHostContexts;
+    bool valid = top_->result_valid;
+    if (top_->cnt_hit != (valid && !member && top_->result_hit)) error("cnt_hit pulse wrong");
+    if (top_->cnt_miss != (valid && !member && !top_->result_hit)) error("cnt_miss pulse wrong");
+    if (top_->cnt_member_hit != (valid && member && top_->result_hit)) {
+      error("cnt_member_hit pulse wrong");
+    }
+    if (top_->cnt_member_miss != (valid && member && !top_->result_hit)) {
+      error("cnt_member_miss pulse wrong");
+    }
+    if (valid && member) ++counts_.member_lookups;
+    if (top_->lookup_parity_valid && !valid) error("lookup parity event without a result");
+    observe_update_parity();
     if (counts_.drops_seen > counts_.drops_expected) error("more update drops than the model allows");
 
     bool expect = !lookups_.empty() && lookups_.front().cycle + 2 == cycle_;
@@ -474,7 +517,18 @@ class Bench {
     seen.hit = top_->result_hit;
     seen.conf = top_->result_conf;
     seen.blkgen = top_->result_blkgen;
-    seen.parity_error = top_->cnt_parity && lookup_parity_possible(p);
+    seen.parity_error = top_->lookup_parity_valid;
+    if (seen.parity_error) {
+      ++counts_.parity_seen;
+      Key k = unpack_key(top_->lookup_parity_key);
+      if (k.die != p.key.die || k.block != p.key.block || k.zone != p.key.zone ||
+          top_->lookup_parity_ctx != uint32_t(p.ctx)) {
+        error("lookup parity event names die %d block %d zone %d context %u, the lookup die %d "
+              "block %d zone %d context %d",
+              k.die, k.block, k.zone, top_->lookup_parity_ctx, p.key.die, p.key.block, p.key.zone,
+              p.ctx);
+      }
+    }
     for (int l = 0; l < kLevels; ++l) {
       uint8_t v = 0;
       for (int b = 0; b < 7; ++b) {
@@ -486,23 +540,18 @@ class Bench {
     if (seen.hit) ++counts_.hits;
     seen_lookups_.push_back({p.cycle, seen});
     auto cands = candidates(p);
-    // Parity is matched when it can be, and counted in the totals in any case.
     // Ops are written in order, so the arrays only move forward: a lookup
     // may not match a state older than one an earlier lookup has proven.
     const Candidate* match = nullptr;
     bool older_match = false;
-    for (int pass = 0; pass < 2 && !match; ++pass) {
-      for (auto it = cands.rbegin(); it != cands.rend(); ++it) {
-        LookupResult cmp = it->result;
-        if (pass == 1) cmp.parity_error = seen.parity_error;
-        if (!(cmp == seen)) continue;
-        if (it->seq < floor_seq_) {
-          older_match = true;
-          continue;
-        }
-        match = &*it;
-        break;
+    for (auto it = cands.rbegin(); it != cands.rend(); ++it) {
+      if (!(it->result == seen)) continue;
+      if (it->seq < floor_seq_) {
+        older_match = true;
+        continue;
       }
+      match = &*it;
+      break;
     }
     if (!match && older_match) {
       error("lookup die %d block %d zone %d pt %d saw a state older than an earlier lookup", p.key.die,
@@ -521,17 +570,8 @@ class Bench {
     last_result_ = match->result;
     if (match->result.parity_error) {
       ++counts_.parity_expected;
-      apply_scrub(model_.set_index(p.key), match->result.failed_mask);
+      apply_scrub(p.key, match->result.failed_mask);
     }
-  }
-
-  // The parity pulse is shared with the update pipeline, so a pulse is
-  // attributed to the lookup only when some candidate state has a failed way.
-  bool lookup_parity_possible(const PendingLookup& p) {
-    for (const auto& c : candidates(p)) {
-      if (c.result.parity_error) return true;
-    }
-    return false;
   }
 
   std::unique_ptr<Vrrm_hcache_tb> top_;
@@ -557,6 +597,7 @@ class Bench {
   bool probe_readies_ = false;
   ReadyChanges ready_changes_;
   std::vector<SeenLookup> seen_lookups_;
+  std::vector<Key> update_parity_keys_;
 };
 
 // HELPERS
@@ -603,7 +644,7 @@ bool finish(Bench& b, bool ok) {
   if (c.parity_seen != c.parity_expected) {
     b.error("parity events: seen %" PRIu64 ", expected %" PRIu64, c.parity_seen, c.parity_expected);
   }
-  if (c.health_seen != c.parity_seen) b.error("health events differ from parity events");
+  if (c.member_lookups == 0 && c.lookups > 500) b.error("no lookup of a member context was checked");
   return ok && b.errors() == 0;
 }
 
@@ -824,7 +865,7 @@ bool test_parity_tag_b(Bench& b) {
   b.check(lookup_now(b, k, 1).hit, "copy A lookup hurt by a copy B fault");
   b.push_update(make_update(keys[8], 1, kPtLevels[1], 9));
   b.drain();
-  b.check(b.counts().parity_seen == 1, "copy B fault not counted by the update pipeline");
+  b.check(b.counts().update_parity_seen == 1, "copy B fault not reported by the update pipeline");
   b.check(!lookup_now(b, k, 1).hit, "failed way not cleared");
   b.check(lookup_now(b, keys[0], 1).hit, "oldest way evicted instead of the failed one");
   return finish(b, true);
@@ -848,6 +889,46 @@ bool test_parity_data_b(Bench& b) {
   b.check(!lookup_now(b, keys[6], 1).hit, "erase did not clear the failed way");
   b.check(!lookup_now(b, k, 2).hit, "erase did not clear the block");
   return finish(b, true);
+}
+
+// Bit faults in both copies between bursts of traffic. Every parity event must
+// name the lookup, update or erase that found it, which the bench checks.
+bool test_parity_random_keys(Bench& b) {
+  std::vector<Key> blocks;
+  for (int i = 0; i < 48; ++i) blocks.push_back({int(b.rng()() % 4), int(b.rng()() % 16384), 0});
+  for (int round = 0; round < 40; ++round) {
+    b.drain();
+    Key target = blocks[b.rng()() % blocks.size()];
+    target.zone = int(b.rng()() % 4);
+    uint32_t si = b.model().set_index(target);
+    int array_id = int(b.rng()() % 4);
+    int way = int(b.rng()() % 8);
+    int bit = (array_id < kArrayDataA) ? way * kTagWayBits + int(b.rng()() % kTagWayBits)
+                                       : int(b.rng()() % 130);
+    b.flip(array_id, way, si, bit);
+    for (int i = 0; i < 120; ++i) {
+      if (b.queued() < 2 && b.rng()() % 100 < 30) {
+        Key k = blocks[b.rng()() % blocks.size()];
+        k.zone = int(b.rng()() % 4);
+        int pt = int(b.rng()() % 4);
+        b.push_update(make_update(k, pt, kPtLevels[pt], int(b.rng()() % 3)));
+      }
+      if (b.rng()() % 100 < 2) b.push_erase(blocks[b.rng()() % blocks.size()]);
+      if (b.rng()() % 4 != 0) {
+        Key k = (b.rng()() % 3 == 0) ? target : blocks[b.rng()() % blocks.size()];
+        if (k.die != target.die || k.block != target.block) k.zone = int(b.rng()() % 4);
+        b.step(LookupDrive{k, int(b.rng()() % 4)});
+      } else {
+        b.step();
+      }
+    }
+  }
+  bool ok = finish(b, true);
+  const auto& c = b.counts();
+  std::printf("  %" PRIu64 " parity events, %" PRIu64 " of them from the update pipeline\n",
+              c.parity_seen, c.update_parity_seen);
+  b.check(c.parity_seen > 20 && c.update_parity_seen > 5, "too few parity events to judge");
+  return ok && b.errors() == 0;
 }
 
 // Random traffic on a small key pool, one lookup per cycle, updates and erases mixed.
@@ -1243,6 +1324,7 @@ int main(int argc, char** argv) {
       {"parity_data_a", test_parity_data_a},
       {"parity_tag_b", test_parity_tag_b},
       {"parity_data_b", test_parity_data_b},
+      {"parity_random_keys", test_parity_random_keys},
       {"random_mixed_a", test_random_a},
       {"random_mixed_b", test_random_b},
       {"sustained_throughput", test_sustained},

@@ -33,11 +33,13 @@ constexpr unsigned kEvRefresh = 1, kEvOpTimeout = 2, kEvOpError = 3, kEvCorrupt 
 
 struct Event {
   unsigned code = 0, die = 0, block = 0, ctx = 0, status = 0, reads = 0;
+  unsigned die_unknown = 0, zone = 0, upper = 0;  // bits [46], [48:47] and [63:49]
 
   uint64_t word() const {
     return uint64_t(code & 0xF) | (uint64_t(die & 0x7F) << 4) | (uint64_t(block & 0x3FFF) << 11) |
            (uint64_t(ctx & 0x1FF) << 25) | (uint64_t(status & 0xF) << 34) |
-           (uint64_t(reads & 0xFF) << 38);
+           (uint64_t(reads & 0xFF) << 38) | (uint64_t(die_unknown & 1) << 46) |
+           (uint64_t(zone & 3) << 47) | (uint64_t(upper) << 49);
   }
   static Event from(uint64_t w) {
     Event e;
@@ -47,14 +49,24 @@ struct Event {
     e.ctx = (w >> 25) & 0x1FF;
     e.status = (w >> 34) & 0xF;
     e.reads = (w >> 38) & 0xFF;
+    e.die_unknown = (w >> 46) & 1;
+    e.zone = (w >> 47) & 3;
+    e.upper = unsigned(w >> 49);
     return e;
   }
   std::string text() const {
-    char buffer[96];
-    std::snprintf(buffer, sizeof buffer, "code %u die %u block %u ctx %u status %u reads %u", code,
-                  die, block, ctx, status, reads);
+    char buffer[160];
+    std::snprintf(buffer, sizeof buffer,
+                  "code %u die %u block %u zone %u ctx %u status %u reads %u unknown %u upper %u",
+                  code, die, block, zone, ctx, status, reads, die_unknown, upper);
     return buffer;
   }
+};
+
+// A cache key as the cache sends it: {die, block, zone}.
+struct CacheKey {
+  unsigned die = 0, block = 0, zone = 0;
+  uint32_t packed() const { return (die & 0x7F) << 16 | (block & 0x3FFF) << 2 | (zone & 3); }
 };
 
 struct Job {
@@ -80,7 +92,8 @@ class Model {
     conf_[0] = conf_[1] = 0;
     filter_.clear();
     completion_events.clear();
-    parity = corrupt = 0;
+    parity_events.clear();
+    corrupt = 0;
     sense_events.clear();
     bus_events.clear();
     flagged = 0;
@@ -132,6 +145,17 @@ class Model {
     if (c.status == kUncorrectable) add(kEvUncorrectable);
   }
 
+  // A lookup names its context, the update pipeline none.
+  void parityError(const CacheKey& key, unsigned ctx) {
+    Event e;
+    e.code = kEvParity;
+    e.die = key.die;
+    e.block = key.block;
+    e.zone = key.zone;
+    e.ctx = ctx;
+    parity_events.push_back(e);
+  }
+
   void contextError(unsigned code, unsigned ctx) {
     Event e;
     e.code = code;
@@ -146,7 +170,8 @@ class Model {
   std::vector<Event> completion_events;
   std::vector<Event> sense_events;
   std::vector<Event> bus_events;
-  unsigned parity = 0, corrupt = 0;
+  std::vector<Event> parity_events;  // in the order they were raised
+  unsigned corrupt = 0;
   unsigned flagged = 0;
 
  private:
@@ -209,8 +234,15 @@ class Bench {
   void complete(const Completion& c) { completions_.push_back(c); }
   void pulse(unsigned code, unsigned ctx = 0) {
     Pending p{Kind::kPulse, false, code, ctx};
+    if (code == kEvParity) {
+      // A random source, key and lookup context.
+      p.flag = random(2);
+      p.key = randomKey();
+      p.extra = random(g_contexts + 16);
+    }
     pending_.push_back(p);
   }
+  CacheKey randomKey() { return CacheKey{random(128), random(16384), random(4)}; }
   void pulseTogether() { pending_.push_back({Kind::kAllPulses, false, 0, 0}); }
 
   bool idle() const { return pending_.empty() && completions_.empty(); }
@@ -232,25 +264,30 @@ class Bench {
 
   // Compares every popped event against the model, source by source.
   void compare(const std::string& what) {
-    std::vector<Event> from_completions, sense, bus;
-    unsigned parity = 0, corrupt = 0;
+    std::vector<Event> from_completions, sense, bus, lookup_parity, update_parity;
+    unsigned corrupt = 0;
     bool fields_ok = true;
     for (const Event& e : popped) {
       switch (e.code) {
-        case kEvParity:
+        case kEvParity: (e.ctx == kCtxNone ? update_parity : lookup_parity).push_back(e); break;
         case kEvCorrupt:
-          (e.code == kEvParity ? parity : corrupt) += 1;
+          ++corrupt;
           fields_ok = fields_ok && e.die == 0 && e.block == 0 && e.ctx == kCtxNone &&
-                      e.status == 0 && e.reads == 0;
+                      e.status == 0 && e.reads == 0 && e.die_unknown == 1 && e.zone == 0 &&
+                      e.upper == 0;
           break;
         case kEvSense: sense.push_back(e); break;
         case kEvBus: bus.push_back(e); break;
         default: from_completions.push_back(e); break;
       }
     }
-    count.check(fields_ok, what + ": parity and corrupt events carry no place or context");
-    count.check(parity == model.parity, what + ": parity events " + std::to_string(parity) +
-                                            " of " + std::to_string(model.parity));
+    std::vector<Event> want_lookup, want_update;
+    for (const Event& e : model.parity_events) {
+      (e.ctx == kCtxNone ? want_update : want_lookup).push_back(e);
+    }
+    count.check(fields_ok, what + ": corrupt events carry the die-unknown bit and no place");
+    compareStream(lookup_parity, want_lookup, what + ": parity events of lookups");
+    compareStream(update_parity, want_update, what + ": parity events of the update pipeline");
     count.check(corrupt == model.corrupt, what + ": corrupt-status events " +
                                               std::to_string(corrupt) + " of " +
                                               std::to_string(model.corrupt));
@@ -270,6 +307,7 @@ class Bench {
     uint32_t value;
     unsigned extra;
     Job job;
+    CacheKey key;
   };
 
   void compareStream(const std::vector<Event>& got, const std::vector<Event>& want,
@@ -293,7 +331,8 @@ class Bench {
     top_->result_valid = 0;
     top_->m_cpl_tvalid = 0;
     top_->m_cpl_tready = 0;
-    top_->parity_valid = 0;
+    top_->lookup_parity_valid = 0;
+    top_->update_parity_valid = 0;
     top_->corrupt_valid = 0;
     top_->sense_error_valid = 0;
     top_->bus_error_valid = 0;
@@ -347,8 +386,7 @@ class Bench {
         break;
       case Kind::kPulse:
         if (p.value == kEvParity) {
-          top_->parity_valid = 1;
-          ++model.parity;
+          driveParity(p.flag, p.key, p.extra);
         } else if (p.value == kEvCorrupt) {
           top_->corrupt_valid = 1;
           ++model.corrupt;
@@ -363,17 +401,30 @@ class Bench {
         }
         break;
       case Kind::kAllPulses:
-        top_->parity_valid = 1;
+        driveParity(true, randomKey(), random(g_contexts + 16));
+        driveParity(false, randomKey(), 0);
         top_->corrupt_valid = 1;
         top_->sense_error_valid = 1;
         top_->sense_error_ctx = 3;
         top_->bus_error_valid = 1;
         top_->bus_error_ctx = 4;
-        ++model.parity;
         ++model.corrupt;
         model.contextError(kEvSense, 3);
         model.contextError(kEvBus, 4);
         break;
+    }
+  }
+
+  void driveParity(bool lookup, const CacheKey& key, unsigned ctx) {
+    if (lookup) {
+      top_->lookup_parity_valid = 1;
+      top_->lookup_parity_key = key.packed();
+      top_->lookup_parity_ctx = ctx;
+      model.parityError(key, ctx);
+    } else {
+      top_->update_parity_valid = 1;
+      top_->update_parity_key = key.packed();
+      model.parityError(key, kCtxNone);
     }
   }
 
@@ -606,7 +657,7 @@ int main(int argc, char** argv) {
   count.check(bench.overflow_pulses == 16, "16 events dropped and counted, got " +
                                                std::to_string(bench.overflow_pulses));
   bench.pop_rate = 1000;
-  bench.model.parity = 64;
+  bench.model.parity_events.resize(64);  // the first 64 entered, one every other cycle
   bench.drain();
   count.check(bench.level() == 0, "queue empties by pops");
   bench.compare("overflow");
@@ -614,7 +665,7 @@ int main(int argc, char** argv) {
     // Pops free room, so the next events are taken again.
     bench.pop_rate = 300;
     bench.popped.clear();
-    bench.model.parity = 0;
+    bench.model.parity_events.clear();
     const unsigned overflows = bench.overflow_pulses;
     for (unsigned i = 0; i < 30; ++i) {
       bench.pulse(kEvCorrupt);
@@ -726,7 +777,8 @@ int main(int argc, char** argv) {
       bench.model.completion_events.clear();
       bench.model.sense_events.clear();
       bench.model.bus_events.clear();
-      bench.model.parity = bench.model.corrupt = 0;
+      bench.model.parity_events.clear();
+      bench.model.corrupt = 0;
       bench.model.flagged = 0;
       bench.refresh_pulses = 0;
     }
