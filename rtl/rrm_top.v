@@ -438,6 +438,7 @@ module rrm_top #(
   wire                                  mreq_valid;
   wire [                 RRM_CTX_W-1:0] mreq_ctx;
   wire [                 RRM_REQ_W-1:0] mreq_data;
+  wire [                RRM_USEC_W-1:0] mreq_deadline;
   wire                                  xcpl_ready;
   // verilator lint_off UNUSEDSIGNAL
   wire                                  mreq_ready;
@@ -695,6 +696,7 @@ module rrm_top #(
       .mreq_ready     (mreq_ready),
       .mreq_ctx       (mreq_ctx),
       .mreq_data      (mreq_data),
+      .mreq_deadline  (mreq_deadline),
       .xcpl_valid     (xcpl_valid),
       .xcpl_ready     (xcpl_ready),
       .xcpl_ctx       (xcpl_ctx),
@@ -1263,6 +1265,10 @@ module rrm_top #(
           .mreq_ready     (mreq_ready),
           .mreq_ctx       (mreq_ctx),
           .mreq_data      (mreq_data),
+          .mreq_deadline  (mreq_deadline),
+          .desc_wr_valid  (desc_wr_valid),
+          .desc_wr_ctx    (desc_wr_ctx),
+          .desc_wr_data   (desc_wr_data),
           .xcpl_valid     (xcpl_valid),
           .xcpl_ready     (xcpl_ready),
           .xcpl_ctx       (xcpl_ctx),
@@ -1309,6 +1315,7 @@ module rrm_top #(
       assign mreq_valid      = 1'b0;
       assign mreq_ctx        = {RRM_CTX_W{1'b0}};
       assign mreq_data       = {RRM_REQ_W{1'b0}};
+      assign mreq_deadline   = {RRM_USEC_W{1'b0}};
       assign xcpl_ready      = 1'b1;
       assign axc1_arvalid    = 1'b0;
       assign axc1_araddr     = {RRM_AXI_ADDR_W{1'b0}};

@@ -16,10 +16,11 @@ module rrm_intake #(
     input  wire [`RRM_REQ_W-1:0] s_req_tdata,
 
     // XOR MEMBER REQUESTS
-    input  wire                  mreq_valid,
-    output wire                  mreq_ready,
-    input  wire [`RRM_CTX_W-1:0] mreq_ctx,
-    input  wire [`RRM_REQ_W-1:0] mreq_data,
+    input  wire                   mreq_valid,
+    output wire                   mreq_ready,
+    input  wire [ `RRM_CTX_W-1:0] mreq_ctx,
+    input  wire [ `RRM_REQ_W-1:0] mreq_data,
+    input  wire [`RRM_USEC_W-1:0] mreq_deadline,
 
     // ADMISSION
     input wire cache_ready,
@@ -87,6 +88,7 @@ module rrm_intake #(
   wire abt_room;
   wire admit;
   wire member_take;
+  wire member_sel;
   wire host_take;
   wire take;
 
@@ -98,6 +100,11 @@ module rrm_intake #(
   assign host_take = s_req_tvalid && s_req_tready;
   assign take = member_take || host_take;
 
+  // A waiting member request blocks the host port, so it alone selects the
+  // request fields. The admission inputs then reach only the enables, not the
+  // deadline adder behind the field multiplexers.
+  assign member_sel = (XOR_EN != 0) && mreq_valid;
+
   // REQUEST SELECT
   wire [     RRM_REQ_W-1:0] req_data;
   wire [     RRM_CTX_W-1:0] req_ctx;
@@ -106,8 +113,8 @@ module rrm_intake #(
   wire                      req_live;
   wire [     RRM_GEN_W-1:0] req_gen;
 
-  assign req_data = member_take ? mreq_data : s_req_tdata;
-  assign req_ctx = member_take ? mreq_ctx :
+  assign req_data = member_sel ? mreq_data : s_req_tdata;
+  assign req_ctx = member_sel ? mreq_ctx :
       {{(RRM_CTX_W - RRM_TAG_W) {1'b0}}, s_req_tdata[RRM_REQ_TAG_LSB+:RRM_TAG_W]};
   assign req_kind = req_data[RRM_REQ_KIND_LSB+:RRM_REQ_KIND_W];
 
@@ -119,7 +126,7 @@ module rrm_intake #(
   assign gen_padded = {{(RRM_GEN_W * PAD_W) {1'b0}}, gen_vector};
 
   // A member request must name a reserved context, never a host tag.
-  assign req_in_range = !member_take ||
+  assign req_in_range = !member_sel ||
       ((mreq_ctx >= MEMBER_FIRST) && ({1'b0, mreq_ctx} < CTX_LIMIT));
   assign req_live = req_in_range && live_padded[req_ctx];
   assign req_gen = gen_padded[req_ctx*RRM_GEN_W+:RRM_GEN_W];
@@ -145,8 +152,9 @@ module rrm_intake #(
   // DESCRIPTOR FIELDS
   wire [   RRM_WL_W-1:0] req_wl;
   wire [ RRM_ZONE_W-1:0] req_zone;
-  wire [RRM_BUDGET_W-1:0] req_budget;
+  wire [RRM_BUDGET_W-1:0] host_budget;
   wire [RRM_BUDGET_W-1:0] budget;
+  wire [ RRM_USEC_W-1:0] host_deadline;
   wire [ RRM_USEC_W-1:0] deadline;
   wire [  RRM_DSC_W-1:0] descriptor;
 
@@ -154,9 +162,11 @@ module rrm_intake #(
   assign req_zone = (req_wl >= cfg_zone2) ? 2'd3 :
                     (req_wl >= cfg_zone1) ? 2'd2 :
                     (req_wl >= cfg_zone0) ? 2'd1 : 2'd0;
-  assign req_budget = req_data[RRM_REQ_BUDGET_LSB+:RRM_BUDGET_W];
-  assign budget = (req_budget != {RRM_BUDGET_W{1'b0}}) ? req_budget : cfg_time_budget;
-  assign deadline = usec_now + {{(RRM_USEC_W - RRM_BUDGET_W) {1'b0}}, budget};
+  // A member read runs to the deadline of the job it serves.
+  assign host_budget = s_req_tdata[RRM_REQ_BUDGET_LSB+:RRM_BUDGET_W];
+  assign budget = (host_budget != {RRM_BUDGET_W{1'b0}}) ? host_budget : cfg_time_budget;
+  assign host_deadline = usec_now + {{(RRM_USEC_W - RRM_BUDGET_W) {1'b0}}, budget};
+  assign deadline = member_sel ? mreq_deadline : host_deadline;
 
   assign descriptor[RRM_DSC_DIE_LSB+:RRM_DIE_W] = req_data[RRM_REQ_DIE_LSB+:RRM_DIE_W];
   assign descriptor[RRM_DSC_PLANE_LSB+:RRM_PLANE_W] = req_data[RRM_REQ_PLANE_LSB+:RRM_PLANE_W];

@@ -34,10 +34,19 @@ module rrm_xor #(
     output wire [    `RRM_CW_COUNT-1:0] xev_pass,
 
     // MEMBER REQUESTS
-    output wire                  mreq_valid,
-    input  wire                  mreq_ready,
-    output wire [`RRM_CTX_W-1:0] mreq_ctx,
-    output wire [`RRM_REQ_W-1:0] mreq_data,
+    output wire                   mreq_valid,
+    input  wire                   mreq_ready,
+    output wire [ `RRM_CTX_W-1:0] mreq_ctx,
+    output wire [ `RRM_REQ_W-1:0] mreq_data,
+    output wire [`RRM_USEC_W-1:0] mreq_deadline,
+
+    // DESCRIPTOR BROADCAST
+    // Only the deadline of each host job is kept.
+    // verilator lint_off UNUSEDSIGNAL
+    input wire                  desc_wr_valid,
+    input wire [`RRM_CTX_W-1:0] desc_wr_ctx,
+    input wire [`RRM_DSC_W-1:0] desc_wr_data,
+    // verilator lint_on UNUSEDSIGNAL
 
     // MEMBER COMPLETIONS
     input  wire                         xcpl_valid,
@@ -204,6 +213,7 @@ module rrm_xor #(
   reg                             arrive_valid_reg;
   reg  [            MEMBER_W-1:0] arrive_member_reg;
   reg                             arrive_ok_reg;
+  reg                             arrive_deadline_reg;
   reg                             arrive_engine_reg;
 
   // TABLES
@@ -341,6 +351,7 @@ module rrm_xor #(
           .arrive_valid    (eng_arrive[engine]),
           .arrive_member   (arrive_member_reg),
           .arrive_ok       (arrive_ok_reg),
+          .arrive_deadline (arrive_deadline_reg),
           .release_mask    (eng_release[engine*MEMBERS+:MEMBERS]),
           .owned_any       (eng_owned[engine]),
           .ar_valid        (eng_ar_valid[engine]),
@@ -547,15 +558,40 @@ module rrm_xor #(
       mreq_data_reg <= abort_take ? abort_word : read_word;
     end
     if (xcpl_match) begin
-      arrive_member_reg <= xcpl_member;
-      arrive_ok_reg     <= xcpl_ok;
-      arrive_engine_reg <= member_owner_reg[xcpl_member];
+      arrive_member_reg   <= xcpl_member;
+      arrive_ok_reg       <= xcpl_ok;
+      arrive_deadline_reg <= (xcpl_status == RRM_ST_DEADLINE);
+      arrive_engine_reg   <= member_owner_reg[xcpl_member];
     end
   end
 
   assign mreq_valid = mreq_valid_reg;
   assign mreq_ctx   = mreq_ctx_reg;
   assign mreq_data  = mreq_data_reg;
+
+  // JOB DEADLINES
+  // A member read runs to its job's deadline. The read follows every free
+  // cycle of the request register, so the word is ready with a member read,
+  // and an abort does not use it.
+  localparam integer HOST_ADDR_W = $clog2(CTX_COUNT);
+  localparam [RRM_CTX_W-1:0] HOST_LIMIT = CTX_COUNT[RRM_CTX_W-1:0];
+
+  wire [HOST_ADDR_W-1:0] deadline_ctx;
+
+  assign deadline_ctx = eng_ctx[mread_engine*RRM_CTX_W+:HOST_ADDR_W];
+
+  rrm_ram_1r1w #(
+      .WIDTH(RRM_USEC_W),
+      .DEPTH(CTX_COUNT)
+  ) u_deadline (
+      .clk    (clk),
+      .rd_en  (mreq_free),
+      .rd_addr(deadline_ctx),
+      .rd_data(mreq_deadline),
+      .wr_en  (desc_wr_valid && (desc_wr_ctx < HOST_LIMIT)),
+      .wr_addr(desc_wr_ctx[HOST_ADDR_W-1:0]),
+      .wr_data(desc_wr_data[RRM_DSC_DEADLINE_LSB+:RRM_USEC_W])
+  );
 
   // EVENTS
   // Immediate answers and the two engines share the event register round robin.

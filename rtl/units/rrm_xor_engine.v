@@ -69,6 +69,7 @@ module rrm_xor_engine #(
     input  wire        arrive_valid,
     input  wire [ 3:0] arrive_member,
     input  wire        arrive_ok,
+    input  wire        arrive_deadline,
     output wire [15:0] release_mask,
     input  wire        owned_any,
 
@@ -495,7 +496,9 @@ module rrm_xor_engine #(
       (members_total_reg == {COUNT_W{1'b0}});
   assign stop_now = busy && (state_reg != ST_FINISH) &&
       (abort_valid || axi_fail || member_fail || unusable || no_members);
-  assign stop_status = abort_valid ? abort_status : axi_fail ? RRM_ST_BUS_ERROR : RRM_ST_UNCORRECTABLE;
+  // A member shares its job's deadline, so its DEADLINE is the job's own.
+  assign stop_status = abort_valid ? abort_status : axi_fail ? RRM_ST_BUS_ERROR :
+      (member_fail && arrive_deadline) ? RRM_ST_DEADLINE : RRM_ST_UNCORRECTABLE;
 
   // COMPLETION
   wire quiet;

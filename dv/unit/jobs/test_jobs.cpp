@@ -239,6 +239,7 @@ class Bench {
     bool valid = false;
     Request req;
     int member_ctx = 0;
+    uint32_t deadline = 0;  // a member read runs to its job's deadline
   };
 
   void set_idle_inputs() {
@@ -269,6 +270,7 @@ class Bench {
     top_->mreq_valid = member_.valid;
     top_->mreq_ctx = member_.member_ctx;
     to_wide(top_->mreq_data, member_.req.encode(), 4);
+    top_->mreq_deadline = member_.deadline;
 
     top_->cmp_valid = cmp_.has;
     const Completion& c = cmp_.record;
@@ -395,7 +397,7 @@ class Bench {
       bool live = in_range && ctx_[ctx].live;
       bool read = req.kind == kKindRead && req.die < options_.die_count;
       if (read && in_range && !live) {
-        allocate(ctx, req, next);
+        allocate(ctx, req, next, member_take, member_.deadline);
         if (host_take) next.requests = true;
       } else if (read && in_range) {
         next.dup = true;
@@ -561,7 +563,7 @@ class Bench {
   }
 
   // MODEL ACTIONS
-  void allocate(int ctx, const Request& req, Expect& next) {
+  void allocate(int ctx, const Request& req, Expect& next, bool member, uint32_t member_deadline) {
     Context& c = ctx_[ctx];
     c.live = true;
     c.gen = (c.gen + 1) & 0xF;
@@ -569,7 +571,7 @@ class Bench {
     c.zone = zone_of(req.wl, cfg_);
     c.bank = cfg_.bank;
     uint32_t budget = req.budget != 0 ? req.budget : cfg_.time_budget;
-    c.deadline = (usec_ + budget) & kUsecMask;
+    c.deadline = member ? member_deadline : (usec_ + budget) & kUsecMask;
     c.deadline_fired = false;
     c.armed = false;
     c.completing = false;
@@ -827,6 +829,12 @@ class Bench {
     last_tag_ = r.tag;
   }
 
+  // Mostly ahead of now, at times already past, and never from the budget field.
+  uint32_t random_member_deadline() {
+    if (rng_() % 8 == 0) return (usec_ - 1 - rng_() % 40) & kUsecMask;
+    return (usec_ + 1 + rng_() % 400) & kUsecMask;
+  }
+
   void drive_member(int request_percent) {
     if (member_.valid || options_.lean) return;
     if (static_cast<int>(rng_() % 100) >= request_percent) return;
@@ -836,6 +844,7 @@ class Bench {
     member_.member_ctx = ctx;
     member_.req = random_request(rng_() & 0xFF);
     if (rng_() % 8 == 0) member_.req.kind = kKindAbort;
+    member_.deadline = random_member_deadline();
   }
 
   void drive_readies(int cpl_percent, int upd_percent, int tev_percent, int abt_percent) {
@@ -1253,6 +1262,7 @@ class Bench {
     member_.valid = true;
     member_.member_ctx = kHostContexts + 3;
     member_.req = random_request(0);
+    member_.deadline = random_member_deadline();
     step();
     if (member_.valid || !host_.valid) error("member request did not go first");
     step();

@@ -73,6 +73,7 @@ struct Job {
   int mask = 0;
   uint64_t buf = 0;
   int bank = 0;
+  uint32_t deadline = 0;  // the job's own deadline, sent in its descriptor
   int expect_status = kStOk;
   bool any_status = false;    // the abort raced the job's own end
   bool abort_sent = false;    // a second DONE may answer an abort that found no job
@@ -128,6 +129,7 @@ class Bench {
   // Policy side
   std::map<int, Job> jobs;
   std::deque<std::array<uint64_t, 4>> xreq_queue;  // kind, ctx, status, unused
+  std::deque<std::pair<int, uint32_t>> desc_queue;  // ctx, deadline
   double xev_ready_p = 0.7;
   int grants = 0;
   int dones = 0;
@@ -135,6 +137,7 @@ class Bench {
   // Member side
   MemberCtx member[kMembers];
   std::set<int> fail_dies;
+  std::set<int> deadline_dies;  // members that complete DEADLINE
   std::set<int> hold_dies;
   double mreq_ready_p = 0.6;
   int member_latency_min = 20;
@@ -233,8 +236,10 @@ class Bench {
     job.expect_members = otherMembers(bank, die);
     job.expect_status = job.expect_members.empty() ? kStUncorrectable : kStOk;
     job.start_cycle = cycle;
+    job.deadline = uint32_t(uniform(0, (1 << 20) - 1));
     for (int i = 0; i < kCodewords * kCwBeats; i++) job.before.push_back(mem.read(buf + uint64_t(i) * 32));
     jobs[ctx] = job;
+    desc_queue.push_back({ctx, job.deadline});
     xreq_queue.push_back({uint64_t(kStartKind), uint64_t(ctx), 0, 0});
     return jobs[ctx];
   }
@@ -254,8 +259,22 @@ class Bench {
   // CYCLE
   void setInputs() {
     // XOR requests, one per cycle, no ready
+    // The descriptor of a job is broadcast at intake, long before its request.
+    top->desc_wr_valid = 0;
+    if (!desc_queue.empty() && top->rst_n) {
+      auto d = desc_queue.front();
+      desc_queue.pop_front();
+      top->desc_wr_valid = 1;
+      top->desc_wr_ctx = uint16_t(d.first);
+      for (int i = 0; i < 4; i++) top->desc_wr_data[i] = uint32_t(uniform(0, 0x7fffffff));
+      for (int b = 0; b < 20; b++) {
+        int bit = 43 + b;
+        uint32_t& word = top->desc_wr_data[bit / 32];
+        word = (word & ~(1u << (bit % 32))) | (((d.second >> b) & 1u) << (bit % 32));
+      }
+    }
     top->xreq_valid = 0;
-    if (!xreq_queue.empty() && top->rst_n) {
+    if (!xreq_queue.empty() && desc_queue.empty() && top->rst_n) {
       auto req = xreq_queue.front();
       xreq_queue.pop_front();
       const Job& job = jobs[int(req[1])];
@@ -507,6 +526,9 @@ class Bench {
     }
   }
 
+  int member_deadline_errors = 0;
+  int member_deadlines_checked = 0;
+
   void onMemberRequest() {
     uint32_t w[4];
     for (int i = 0; i < 4; i++) w[i] = top->mreq_data[i];
@@ -517,6 +539,7 @@ class Bench {
     };
     int ctx = top->mreq_ctx;
     int kind = int(field(8, 2));
+    uint32_t deadline = top->mreq_deadline;
     int m = ctx - kMemberFirst;
     if (!tc.check(m >= 0 && m < kMembers, "member request names a member context")) return;
     if (kind == kReqAbort) {
@@ -549,8 +572,8 @@ class Bench {
     c.wl = int(field(48, 10));
     c.buf = field(80, 48);
     c.hold = hold_dies.count(c.die) != 0;
-    c.fail = fail_dies.count(c.die) != 0;
-    c.status = c.fail ? kStUncorrectable : kStOk;
+    c.fail = fail_dies.count(c.die) != 0 || deadline_dies.count(c.die) != 0;
+    c.status = deadline_dies.count(c.die) ? kStDeadline : c.fail ? kStUncorrectable : kStOk;
     c.queued = false;
     c.due = cycle + uint64_t(uniform(member_latency_min, member_latency_max));
     int live = 0;
@@ -560,8 +583,10 @@ class Bench {
     if (field(64, 16) != 0) member_errors.push_back("member read with a time budget");
     if (c.buf != kScratch + uint64_t(m) * 4 * kCwBytes) member_errors.push_back("member buffer address");
 
-    // Attribute the read to the running job with the same address.
+    // Attribute the read to the running job with the same address. The
+    // deadline word is sampled with the request.
     bool found = false;
+    bool same_deadline = false;
     for (auto& entry : jobs) {
       Job& job = entry.second;
       if (job.done || job.plane != c.plane || job.block != c.block || job.wl != c.wl || job.pt != c.pt ||
@@ -570,8 +595,14 @@ class Bench {
       found = true;
       if (!job.expect_members.count(c.die)) member_errors.push_back("member read of a die outside the stripe");
       job.members_read.insert(c.die);
+      if (job.deadline == deadline) same_deadline = true;
     }
     if (!found) member_errors.push_back("member read for no running job");
+    ++member_deadlines_checked;
+    if (found && !same_deadline) {
+      member_errors.push_back("member read without its job's deadline");
+      ++member_deadline_errors;
+    }
   }
 
   // CONTROL
@@ -827,6 +858,30 @@ void testMemberFailure(Bench& b) {
   b.checkModels(name);
 }
 
+// A member shares its job's deadline, so a member that completes DEADLINE
+// stops the stripe with DEADLINE and not UNCORRECTABLE, whether or not the
+// policy's own deadline abort follows.
+void testMemberDeadline(Bench& b, bool policy_abort) {
+  const std::string name = policy_abort ? "member deadline before the job's abort" : "member deadline";
+  b.jobs.clear();
+  b.deadline_dies = {62};
+  b.hold_dies = {64, 66};
+  int ctx = policy_abort ? 51 : 52;
+  Job& job = b.start(ctx, 60, 0x9, bufferFor(ctx));
+  job.expect_status = kStDeadline;
+  if (policy_abort) {
+    b.runUntil(20000, [&] { return b.jobs[ctx].members_read.count(62) != 0; });
+    b.runUntil(200, [] { return false; });
+    b.abortJob(ctx, kStDeadline);
+  }
+  checkDrain(b, name);
+  b.checkJob(b.jobs[ctx], name);
+  b.tc.check(b.jobs[ctx].granted, name + ": job was running");
+  b.deadline_dies.clear();
+  b.hold_dies.clear();
+  b.checkModels(name);
+}
+
 void testResetMidStripe(Bench& b) {
   const std::string name = "reset in mid-stripe";
   b.jobs.clear();
@@ -941,11 +996,16 @@ int main(int argc, char** argv) {
   testAbortPassedOn(b, kStAborted);
   testAbortPassedOn(b, kStDeadline);
   testMemberFailure(b);
+  testMemberDeadline(b, false);
+  testMemberDeadline(b, true);
   testArbitration(b);
   testResetMidStripe(b);
   testRandom(b, rounds);
 
   std::printf("coverage: reads ahead of writes %d, interleaved read beats %d, member reads %d, aborts %d\n",
               b.axi.reads_ahead_of_writes, b.axi.interleaved_beats, b.member_reads, b.member_aborts);
+  b.tc.check(b.member_deadlines_checked > 100 && b.member_deadline_errors == 0,
+             "member reads carry their job's deadline (" + std::to_string(b.member_deadlines_checked) +
+                 " checked)");
   return b.tc.finish();
 }
