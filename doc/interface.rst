@@ -489,7 +489,7 @@ The members of a job are the valid entries of its group in the job's bank whose 
 * the job's buffer address is not a multiple of 32, because the rebuilt beats are written with full strobes;
 * the failing codeword mask is empty.
 
-The block keeps its own copy of both banks of ``DIE_GROUP`` and of the member lists, taken from the table writes. A member read is an ``s_req`` word of kind read with tag ``m`` (bits [7:0] of the member context), the host bit clear, the job's plane, block, wordline, page type and failing codewords, and the scratch buffer of its context. Its time budget field is not used. A member job takes the job's own deadline instead of one computed from a budget, so a member can run exactly as long as the job it serves. A member sent after the job's deadline has passed is accepted and completes DEADLINE at the first visit of the deadline sweep, as any job does.
+The block keeps its own copy of both banks of ``DIE_GROUP`` and of the member lists, taken from the table writes. A member read is an ``s_req`` word of kind read with tag ``m`` (bits [7:0] of the member context), the host bit clear, the job's plane, block, wordline, page type and failing codewords, and the scratch buffer of its context. Its time budget field is zero and not used. A member job takes the job's own deadline instead of one computed from a budget, so a member can run exactly as long as the job it serves. A member sent after the job's deadline has passed is accepted and completes DEADLINE at the first visit of the deadline sweep, as any job does.
 
 The 16 member contexts are shared by both engines and taken lowest free first. A context stays with its stripe until its completion has returned and, on success, until its scratch data has been read back over ``m_axi``, because the next member job of that context overwrites the same scratch buffer. A stripe that needs more contexts than are free waits for them. A member whose completion carries any status other than OK counts as failed. A member that completes DEADLINE shows that the job's own deadline has passed, because both share it.
 
