@@ -310,6 +310,32 @@ module rrm_die_pick #(
   wire                        room_one;
   wire                        room_two;
 
+  // AUTO-RESTORE COPIES
+  // CTRL.auto_restore reaches every die's pick. One copy per group of dies
+  // keeps that net short, so the pick starts from a local flop. A write
+  // therefore takes effect one cycle after the register changes. The copies
+  // are kept apart, because synthesis would otherwise join equal registers.
+  localparam integer RESTORE_GROUP = 16;
+  localparam integer RESTORE_COPIES = (DIE_COUNT + RESTORE_GROUP - 1) / RESTORE_GROUP;
+
+  (* keep *) reg [RESTORE_COPIES-1:0] auto_restore_reg;
+  wire [DIE_COUNT-1:0] auto_restore;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      auto_restore_reg <= {RESTORE_COPIES{1'b0}};
+    end else begin
+      auto_restore_reg <= {RESTORE_COPIES{cfg_auto_restore}};
+    end
+  end
+
+  genvar copy_die;
+  generate
+    for (copy_die = 0; copy_die < DIE_COUNT; copy_die = copy_die + 1) begin : g_auto_restore
+      assign auto_restore[copy_die] = auto_restore_reg[copy_die/RESTORE_GROUP];
+    end
+  endgenerate
+
   genvar die;
   generate
     for (die = 0; die < DIE_COUNT; die = die + 1) begin : g_eligible
@@ -322,7 +348,7 @@ module rrm_die_pick #(
   assign idle = ~own_state & ~pipe_state & ~wait_state;
   assign queue_any = host_valid | bg_valid;
   assign restore_want = ~out_of_service &
-      (restore_request | ({DIE_COUNT{cfg_auto_restore}} & nonzero_known & ~queue_any));
+      (restore_request | (auto_restore & nonzero_known & ~queue_any));
   assign eligible_cont = own_state & ~pipe_state & ~wait_state & ~out_of_service;
   assign eligible = (eligible_cont | (idle & (restore_want | queue_any))) & ~rm_block;
 
