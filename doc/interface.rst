@@ -279,7 +279,7 @@ The first beat carries byte slots 0 to 11 of the expanded template in TDATA[95:0
 
 The block issues at most one op per die at a time. The next op of a die is issued only after the status of the previous one returned OK. Descriptors of other dies may wait inside the block so that the first op of a new read reaches ``m_op`` within its latency budget.
 
-A hard die step is an optional SET_OFFSETS, a READ, and one DATA_OUT. SET_OFFSETS is issued when any level of the job's page type is not known to hold exactly the step's offset on the die. A READ or SENSE is issued only when every level of the job's page type is known to hold the step's offset. The decision is taken when the op issues. RESTORE sets all 15 levels to zero. It is issued when firmware asks for it through ``DIE_CMD``, and, with ``CTRL.auto_restore`` set, when a die goes idle with both its queues empty and a known non-zero level.
+A hard die step is an optional SET_OFFSETS, a READ, and one DATA_OUT. SET_OFFSETS is issued when any level of the job's page type is not known to hold exactly the step's offset on the die. A READ or SENSE is issued only when every level of the job's page type is known to hold the step's offset. The decision is taken when the op issues. RESTORE sets all 15 levels to zero. It is issued when firmware asks for it through ``DIE_CMD``, and, with ``CTRL.auto_restore`` set, when a die goes idle with both its queues empty and a known non-zero level. A write of ``CTRL.auto_restore`` reaches the scheduler one cycle after the APB access that writes it.
 
 Op status (``s_opst``)
 ----------------------
