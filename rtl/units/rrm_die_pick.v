@@ -299,9 +299,8 @@ module rrm_die_pick #(
   wire [       DIE_COUNT-1:0] drain_kind;
   wire [       DIE_COUNT-1:0] new_kind;
   wire [          KIND_W-1:0] pick_kind;
-  reg  [       RRM_CTX_W-1:0] pick_ctx_any;
   wire [       RRM_CTX_W-1:0] pick_ctx;
-  reg  [       DIE_IDX_W-1:0] grant_index;
+  wire [       DIE_IDX_W-1:0] grant_index;
   reg  [`RRM_FIRST_AGE_W-1:0] first_age_reg;
   wire                        issue_free;
   wire [         DRAIN_W-1:0] drain_opq;
@@ -437,16 +436,6 @@ module rrm_die_pick #(
     end
   end
 
-  integer grant_bit;
-  always @(*) begin
-    grant_index = {DIE_IDX_W{1'b0}};
-    for (grant_bit = 0; grant_bit < DIE_COUNT; grant_bit = grant_bit + 1) begin
-      if (grant[grant_bit]) begin
-        grant_index = grant_index | grant_bit[DIE_IDX_W-1:0];
-      end
-    end
-  end
-
   // The kind of a pick is known per die ahead of the grant. The one-hot grant
   // then selects the flags and the queue heads directly, and the die state
   // takes the per-die kinds, so no selected value is broadcast to all dies.
@@ -460,24 +449,64 @@ module rrm_die_pick #(
   assign pick_new_select = new_kind;
   assign pick_restore_select = restore_kind;
   assign pick_drain_select = drain_kind;
-  assign pick_cont = |(grant & eligible_cont);
-  assign pick_restore = |(grant & restore_kind);
-  assign pick_kind = pick_cont ? KIND_CONT : pick_restore ? KIND_RESTORE :
-      |(grant & drain_kind) ? KIND_DRAIN : KIND_NEW;
-  assign pop_valid = pick_fire && !pick_cont && !pick_restore;
-  // Each die offers its owner context or its queue head ahead of the grant, so
-  // the picked context is one AND-OR over the dies.
-  integer ctx_die;
-  always @(*) begin
-    pick_ctx_any = {RRM_CTX_W{1'b0}};
-    for (ctx_die = 0; ctx_die < DIE_COUNT; ctx_die = ctx_die + 1) begin
-      pick_ctx_any = pick_ctx_any | ({RRM_CTX_W{grant[ctx_die]}} &
-          (eligible_cont[ctx_die] ? own_ctx[ctx_die*RRM_CTX_W+:RRM_CTX_W] :
-          die_head[ctx_die*RRM_CTX_W+:RRM_CTX_W]));
-    end
-  end
 
-  assign pick_ctx = pick_ctx_any;
+  // CANDIDATE FIELDS
+  // The fields of the first-op grant and of the other grant are gathered
+  // apart, and use_first only chooses between the two finished words. It
+  // comes late and reaches every die, so it must not lie in front of the
+  // gathering. Each die offers its owner context or its queue head ahead of
+  // the grant, so a context is one AND-OR over the dies.
+  wire [2*DIE_COUNT-1:0] candidate_grant;
+  wire [            1:0] candidate_cont;
+  wire [            1:0] candidate_restore;
+  wire [            1:0] candidate_drain;
+  wire [            1:0] candidate_two;
+  wire [2*DIE_IDX_W-1:0] candidate_index;
+  wire [2*RRM_CTX_W-1:0] candidate_ctx;
+  wire                   choice;
+
+  assign candidate_grant = {normal_grant, first_grant};
+
+  genvar candidate;
+  generate
+    for (candidate = 0; candidate < 2; candidate = candidate + 1) begin : g_candidate
+      wire    [DIE_COUNT-1:0] one_hot;
+      reg     [DIE_IDX_W-1:0] index;
+      reg     [RRM_CTX_W-1:0] ctx;
+      integer                 bit_die;
+
+      assign one_hot = candidate_grant[candidate*DIE_COUNT+:DIE_COUNT];
+      assign candidate_cont[candidate] = |(one_hot & eligible_cont);
+      assign candidate_restore[candidate] = |(one_hot & restore_kind);
+      assign candidate_drain[candidate] = |(one_hot & drain_kind);
+      assign candidate_two[candidate] = |(one_hot & two_beat);
+
+      always @(*) begin
+        index = {DIE_IDX_W{1'b0}};
+        ctx   = {RRM_CTX_W{1'b0}};
+        for (bit_die = 0; bit_die < DIE_COUNT; bit_die = bit_die + 1) begin
+          if (one_hot[bit_die]) begin
+            index = index | bit_die[DIE_IDX_W-1:0];
+          end
+          ctx = ctx | ({RRM_CTX_W{one_hot[bit_die]}} &
+              (eligible_cont[bit_die] ? own_ctx[bit_die*RRM_CTX_W+:RRM_CTX_W] :
+              die_head[bit_die*RRM_CTX_W+:RRM_CTX_W]));
+        end
+      end
+
+      assign candidate_index[candidate*DIE_IDX_W+:DIE_IDX_W] = index;
+      assign candidate_ctx[candidate*RRM_CTX_W+:RRM_CTX_W]   = ctx;
+    end
+  endgenerate
+
+  assign choice = !use_first;
+  assign pick_cont = candidate_cont[choice];
+  assign pick_restore = candidate_restore[choice];
+  assign pick_kind = pick_cont ? KIND_CONT : pick_restore ? KIND_RESTORE :
+      candidate_drain[choice] ? KIND_DRAIN : KIND_NEW;
+  assign pop_valid = pick_fire && !pick_cont && !pick_restore;
+  assign grant_index = candidate_index[choice*DIE_IDX_W+:DIE_IDX_W];
+  assign pick_ctx = candidate_ctx[choice*RRM_CTX_W+:RRM_CTX_W];
   assign store_rd_en = pick_fire && !pick_restore;
   assign store_rd_ctx = pick_ctx;
 
@@ -564,7 +593,7 @@ module rrm_die_pick #(
       issue_die_reg  <= grant_index;
       issue_ctx_reg  <= pick_ctx;
       issue_kind_reg <= pick_kind;
-      issue_two_reg  <= |(grant & two_beat);
+      issue_two_reg  <= candidate_two[choice];
     end
   end
 
