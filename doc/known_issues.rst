@@ -27,7 +27,7 @@ Targets
    * - valley estimate within 2 DAC steps in 95% of cases
      - missed. ``make measure`` (``valley_accuracy``) lands 22.3% of levels within 2 steps over 336 searches. The searches that the recovery run starts by itself land 264 of 264 levels within 2 steps. Most searches come from the test plan's valley run, which starts the search from a table step 14 shifts away from the valley, and there only 9.5% and 8.2% of levels land within 2 steps at settings 3 and 5. At that distance the sum of initial syndrome weights sits near half the checks at the base and at every probe, so the probes see no slope and the fit falls back to the running minimum. The architecture's metric (the syndrome-weight sum) therefore cannot steer a search that starts outside the range where it has a slope. A metric with a slope further out, such as the ones-count disparity, would need an architecture change. The short run ``valley_accuracy_short`` fails in CI as a known failure. The figure of the previous landing (18.8% over 309 searches) was measured on an earlier working tree, and on that landing's final tree the run stopped with four disagreements between the reference model and the block, which the record fix above removed.
    * - 320 MHz on ASAP7
-     - met by the synthesis tool's layout estimate, with 5.7 ps to spare (``make synth``, 649,166 cells with 812 register-file macros). With the wide nets left unbuffered the worst path misses by 86.7 ps in the scheduler (276 failing endpoints, from the register bit ``CTRL.auto_restore`` through the pick into the queue's pop-select register), followed by the soft path (-52.1 ps, 3 endpoints) and the job unit (-43.9 ps, 6 endpoints). XOR recovery (+19.2 ps) and the policy (+91.6 ps) now meet it. This is the second attempt at the clock: the first left -414.0 ps in XOR recovery, -129.8 ps in the policy and -55.4 ps in the scheduler. After layout of each unit on its own, every unit meets setup and hold at both corners (``make pnr-units``, smallest setup margins 77.3 ps in the history cache and 90.4 ps in the scheduler). Paths between units are not laid out, so the block-level figure is not confirmed.
+     - met by the synthesis tool's layout estimate, with 16.6 ps to spare (``make synth``, 664,204 cells with 814 register-file macros, two of them the deadline copy of XOR recovery). With the wide nets left unbuffered the worst path misses by 96.4 ps in the scheduler (551 failing endpoints, -11.2 ns in all). It runs from the op-timer sweep register through the timer's subtraction and the event grant into the picker's round-robin mask, because a sweep event that takes the event port holds the issue stage and so the pick. Pipelining the sweep by one stage would take this path apart. Every other unit meets it, the policy by 2.2 ps and the job unit by 140.4 ps. The earlier paths are gone: the pick now starts from a local copy of ``CTRL.auto_restore`` (one kept flop per 16 dies) and gathers the fields of its two grants before the first-op choice, and intake selects a request's fields by the member's valid, so admission no longer reaches the deadline adder. Before these changes the estimate had 5.7 ps to spare, and unbuffered the scheduler missed by 86.7 ps (276 endpoints, from ``CTRL.auto_restore`` through the pick into the queue's pop-select register), the soft path by 52.1 ps and the job unit by 43.9 ps. After layout of each unit on its own, every unit meets setup and hold at both corners (``make pnr-units``, smallest setup margins 77.3 ps in the history cache and 90.4 ps in the scheduler). Paths between units are not laid out, so the block-level figure is not confirmed.
 
 Tests that fail
 ---------------
@@ -49,9 +49,7 @@ Weaknesses
 - Block generations are kept in 2,048 slots hashed from die and block. An erase of another block in the same slot drops the cache update of a job that looked up before it. The entry then keeps its older offsets. The cache unit test ``unrelated_erases_keep_entries`` shows this case.
 - The unit testbenches use C++ models written by the designer of the same unit, except the soft path, which has a second unit testbench written from the specification alone. The top-level reference model and its tests were written from the specification alone.
 - The protocol models answer every removal. The scheduler's pending-removal bit, for a removal that overtakes its step or arrives after the step ended, is covered by the scheduler's unit tests but not by the models.
-- Events of the health monitor for a corrupt status or a cache parity error carry die 0, block 0 and context 511, because neither source gives a die it can trust. No top-level test can raise a cache parity error, so the parity interrupt is covered by the cache and register unit tests only.
-- Member reads of XOR recovery are looked up in the cache and counted in the hit and miss counters like host reads.
-- An XOR member that times out completes the stripe UNCORRECTABLE even when the job's own deadline falls later. Member reads take ``TIME_BUDGET``, not the job's remaining time.
+- No top-level test can raise a cache parity error, so the parity event with its key and the parity interrupt are covered by the cache, health and register unit tests only.
 - The unit layouts time their ports against an ideal clock, while the clock tree inside a unit reaches 449 ps (scheduler) to about 1 ns (history cache). The router pads the inputs with hold buffers (about a fifth of the cells of the policy, the cache and the scheduler), which then sit on setup paths. The constraints need port delays that follow the clock tree before the block is laid out as a whole.
 - The register-file macro has a single typical timing view, which both corners read, so margins at macro pins are less certain than the others. The smallest hold margin after layout, 11.2 ps at the fast corner, is on a write into a soft-path bank macro.
 - The history cache needs a core of 742 µm at 26% utilization to fit its 480 macros, which the top-level floorplan must allow for.
