@@ -872,7 +872,7 @@ All registers are 32 bits wide at the byte offsets below. Accesses take no wait 
    * - 25
      - cache misses of XOR member reads
 
-Counters 12 and 13 count the lookups of host and background reads only, so they judge the cache as the FTL's reads see it. The lookups of XOR member reads count in 24 and 25 instead. Both stay zero in builds without XOR recovery.
+Counters 12 and 13 count the lookups of host and background reads only, so they judge the cache as the FTL's reads see it. The lookups of XOR member reads count in 24 and 25 instead, which stay zero in builds without XOR recovery.
 
 A write gets PSLVERR and has no effect in these cases:
 
