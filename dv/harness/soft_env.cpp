@@ -145,6 +145,23 @@ void TopEnv::checkSoftCounters() {
   }
 }
 
+// Member lookups count in their own two counters. A member seen on m_op was looked up in
+// the cache model when its page became known, and a member aborted before its first op
+// is not seen at all.
+void TopEnv::checkMemberLookups() {
+  const uint32_t hits = readRegister(uint16_t(reg::kCounterBase + 4 * kCntMemberHit));
+  const uint32_t misses = readRegister(uint16_t(reg::kCounterBase + 4 * kCntMemberMiss));
+  const uint64_t unseen = 16 * extra_count[kCntXor];
+  const uint64_t open = member_lookups_open + (member_allocations - member_lookups_judged);
+  const uint64_t lookups = uint64_t(hits) + misses;
+  if (hits < member_hits || hits > member_hits + open + unseen || lookups < member_allocations ||
+      lookups > member_allocations + unseen) {
+    error("member lookup counters HIT " + std::to_string(hits) + " MISS " + std::to_string(misses) + ", model " +
+          std::to_string(member_hits) + " hits of " + std::to_string(member_allocations) + " members seen, " +
+          std::to_string(open) + " open, up to " + std::to_string(unseen) + " unseen");
+  }
+}
+
 QlcAddress TopEnv::jobAddress(const JobModel& job, unsigned codeword) const {
   QlcAddress a;
   a.die = job.request.die;
@@ -192,11 +209,14 @@ void TopEnv::onSense(unsigned index, const OpDescriptor& op, JobModel* j) {
     t.failing = ended ? ended->failing : j->request.mask;
     t.offsets = last_read_.count(h.ctx) ? last_read_[h.ctx] : dies_[index].offsets;
     t.nonce = nonce_++;
+    t.senses_granted = soft_fw.senses();
     ++extra_count[kCntSoft];
   } else if (t.senses >= soft_fw.senses()) {
     // a repeated soft step after a die-invalidate
     t.senses = 0;
     t.packets.fill(0);
+    t.taken.fill(0);
+    t.indices.fill(0);
     for (auto& b : t.bins) b.clear();
     t.nonce = nonce_++;
   }
@@ -292,9 +312,17 @@ void TopEnv::onSoftDataOut(unsigned index, const OpDescriptor& op, JobModel* j) 
   const uint64_t buffer = (j->request.buffer + uint64_t(cw) * dutBytes()) & ((1ULL << 48) - 1);
   if (op.buffer != buffer) error(who + "buffer " + hex(op.buffer) + ", expected " + hex(buffer));
 
+  SenseAnswer answer;
+  answer.index = sense;
+  if (sense_answer) sense_answer(h.ctx, cw, sense, answer);
   SensePacket p;
-  p.user = uint16_t(slot | (slot_gen << 3) | ((op.step & 0x3f) << 7) | (sense << 13));
+  p.user = uint16_t(slot | (slot_gen << 3) | ((op.step & 0x3f) << 7) | ((answer.index & 7) << 13));
   p.tag = int(h.ctx);
+  p.job_gen = j->generation;
+  p.slot = slot;
+  p.slot_gen = slot_gen;
+  p.index = answer.index & 7;
+  p.copies = answer.copies;
   p.codeword = cw;
   p.beats = options.dut_codeword_bits / 256;
   QlcAddress a = s.address;
@@ -305,7 +333,7 @@ void TopEnv::onSoftDataOut(unsigned index, const OpDescriptor& op, JobModel* j) 
     p.bad = true;
     p.beats = (rng() & 1) ? p.beats - 1 - unsigned(rng() % 40) : p.beats + 1;
   }
-  if (lose_sense_tags.count(h.ctx)) {
+  if (lose_sense_tags.count(h.ctx) || answer.lost) {
     // the channel answers the op with an OK status and no packet
     ++lost_sense_packets;
     return;
@@ -378,6 +406,14 @@ void TopEnv::onMemberOp(unsigned die_index, const OpDescriptor& op) {
     if (fit.size() == 1 || h.type == kOpRead) {
       m.owned = true;
       m.owner = fit.front();
+      const Request& r = m.job.request;
+      const std::vector<CacheLookup> outcomes =
+          model.cache.lookup(cacheKey(r.die, r.block, model.zoneOf(r.wordline)), r.page_type, cycle_);
+      bool hit = false, miss = false;
+      for (const CacheLookup& outcome : outcomes) (outcome.hit ? hit : miss) = true;
+      if (hit && miss) ++member_lookups_open;
+      if (hit && !miss) ++member_hits;
+      ++member_lookups_judged;
       if (owner.members.empty()) {
         owner.xor_cycle = cycle_;
         ++extra_count[kCntXor];
@@ -505,21 +541,39 @@ void TopEnv::onSenseBeat() {
     status.good = true;
     status_pending_.push_back(status);
   }
-  if (p.tag < 0) return;
+  if (p.tag < 0 || !p.counted) return;
+
+  // A packet is taken while its slot is held by the job that the DATA_OUT named and still
+  // waits for senses. The slot is held until the job ends, because every packet of the
+  // directed tests arrives before the die step can end.
   auto it = soft.find(unsigned(p.tag));
-  if (it == soft.end()) return;
+  const JobModel* j = model.job(unsigned(p.tag));
+  const unsigned cw = p.codeword;
+  const bool held = it != soft.end() && j && j->generation == p.job_gen && it->second.generation == p.job_gen &&
+                    it->second.slot[cw] == int(p.slot) && it->second.slot_gen[cw] == int(p.slot_gen);
+  if (!held || it->second.taken[cw] >= it->second.senses_granted) {
+    ++extra_count[kCntStaleSense];
+    if (held) ++stale_after_senses;
+    return;
+  }
   SoftTail& t = it->second;
-  const unsigned bit = 1u << p.codeword;
-  if (p.bad) {
+  const unsigned bit = 1u << cw;
+  const bool index_bad = p.index >= t.senses_granted || ((t.indices[cw] >> p.index) & 1);
+  ++t.taken[cw];
+  t.indices[cw] |= 1u << p.index;
+  if (p.bad || index_bad) {
     t.bad_length |= bit;
     ++extra_count[kCntBadSense];
-  } else if (p.counted) {
-    std::vector<uint8_t>& bins = t.bins[p.codeword];
-    bins.resize(channel.codewordBits(), 0);
-    for (unsigned cell = 0; cell < bins.size(); ++cell) bins[cell] += uint8_t((p.bits[cell / 64] >> (cell % 64)) & 1);
-    ++t.packets[p.codeword];
-    t.last_sense_usec[p.codeword] = usec_raw_;
+    if (index_bad) ++bad_index_packets;
+    return;
   }
+
+  // the first packet taken after the grant writes the bins, whatever its index
+  std::vector<uint8_t>& bins = t.bins[cw];
+  bins.resize(channel.codewordBits(), 0);
+  for (unsigned cell = 0; cell < bins.size(); ++cell) bins[cell] += uint8_t((p.bits[cell / 64] >> (cell % 64)) & 1);
+  ++t.packets[cw];
+  t.last_sense_usec[cw] = usec_raw_;
 }
 
 void TopEnv::onLlrBeat() {

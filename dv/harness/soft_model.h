@@ -45,7 +45,9 @@ enum SoftCounter : unsigned {
   kCntValley = 21,
   kCntSoft = 22,
   kCntXor = 23,
-  kAllCounters = 24,
+  kCntMemberHit = 24,
+  kCntMemberMiss = 25,
+  kAllCounters = 26,
 };
 
 enum SoftIrq : unsigned {
@@ -77,6 +79,9 @@ struct HealthEvent {
   unsigned ctx = 511;
   unsigned status = 0;
   unsigned reads = 0;
+  bool die_unknown = false;
+  unsigned zone = 0;
+  uint32_t spare = 0;  // bits 63:49, zero
 
   static HealthEvent decode(uint32_t low, uint32_t high) {
     const uint64_t v = uint64_t(low) | (uint64_t(high) << 32);
@@ -87,6 +92,9 @@ struct HealthEvent {
     e.ctx = unsigned((v >> 25) & 0x1ff);
     e.status = unsigned((v >> 34) & 0xf);
     e.reads = unsigned((v >> 38) & 0xff);
+    e.die_unknown = (v >> 46) & 1;
+    e.zone = unsigned((v >> 47) & 3);
+    e.spare = uint32_t(v >> 49);
     return e;
   }
 };

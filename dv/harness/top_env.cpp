@@ -853,6 +853,14 @@ void TopEnv::finishOp(unsigned index) {
         packet.status.token = die.token;
         packet.has_status = true;
         sense_queue_.push_back(packet);
+        for (unsigned copy_index : packet.copies) {
+          SensePacket copy = packet;
+          copy.has_status = false;
+          copy.copies.clear();
+          copy.index = copy_index & 7;
+          copy.user = uint16_t((packet.user & 0x1fff) | (copy.index << 13));
+          sense_queue_.push_back(copy);
+        }
         die_packet_.erase(index);
       } else {
         push(cycle_, false);
@@ -1051,6 +1059,9 @@ void TopEnv::clearOutsideModels() {
   soft_fw.reset();
   extra_count.fill(0);
   member_allocations = 0;
+  member_hits = 0;
+  member_lookups_open = 0;
+  member_lookups_judged = 0;
   refine_timeouts_possible = 0;
 }
 
@@ -1412,18 +1423,15 @@ bool TopEnv::checkCounters() {
   expect(kCntBadReq, "BAD_REQ");
   expect(kCntCorruptStatus, "CORRUPT_STATUS");
   expect(kCntOpError, "OP_ERROR");
-  // XOR member reads look up the cache too, and a member aborted before its first op is not seen
-  const uint64_t members_seen = member_allocations;
-  const uint64_t members_unseen = 16 * extra_count[kCntXor];
+  // HIT and MISS count host and background lookups only
   const uint64_t lookups = value[kCntHit] + value[kCntMiss];
-  if (value[kCntHit] < model.count[kCntHit] ||
-      value[kCntHit] > model.count[kCntHit] + model.hit_or_miss_open + members_seen + members_unseen ||
-      lookups < model.count[kCntRequests] + members_seen ||
-      lookups > model.count[kCntRequests] + members_seen + members_unseen) {
+  if (value[kCntHit] < model.count[kCntHit] || value[kCntHit] > model.count[kCntHit] + model.hit_or_miss_open ||
+      lookups != model.count[kCntRequests]) {
     error("counters HIT " + std::to_string(value[kCntHit]) + " MISS " + std::to_string(value[kCntMiss]) +
           ", model HIT " + std::to_string(model.count[kCntHit]) + " MISS " +
           std::to_string(model.count[kCntMiss]) + " open " + std::to_string(model.hit_or_miss_open));
   }
+  checkMemberLookups();
   return errors_ == before;
 }
 

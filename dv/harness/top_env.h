@@ -80,9 +80,12 @@ struct SoftTail {
   std::array<int, 4> slot{{-1, -1, -1, -1}};
   std::array<int, 4> slot_gen{{-1, -1, -1, -1}};
   std::array<unsigned, 4> packets{};           // good sense packets taken per codeword
+  std::array<unsigned, 4> taken{};             // packets taken per codeword, bad ones included
+  std::array<unsigned, 4> indices{};           // sense indices taken per codeword, one bit each
   std::array<std::vector<uint8_t>, 4> bins;    // per harness cell, senses that read one
   std::array<unsigned, 4> last_sense_usec{};   // usec_count when the last packet ended
-  unsigned bad_length = 0;   // codewords whose slot got a packet of the wrong length
+  unsigned bad_length = 0;   // codewords whose slot got a bad packet
+  unsigned senses_granted = 0;  // SOFT_CFG.senses when the slots were granted
   unsigned read_out = 0;     // codewords seen on m_llr
   unsigned soft_pass = 0;    // trusted soft passes
   unsigned soft_reported = 0;
@@ -97,6 +100,14 @@ struct SoftTail {
   // XOR recovery
   std::vector<std::pair<unsigned, int>> members;  // member contexts and generations seen for this job
   uint64_t xor_cycle = 0;         // first member op
+};
+
+// How the channel answers one soft DATA_OUT: the sense index it puts in TUSER, whether the
+// packet is lost while the status returns OK, and the indices of copies sent after it
+struct SenseAnswer {
+  unsigned index = 0;
+  bool lost = false;
+  std::vector<unsigned> copies;
 };
 
 struct MemberJob {
@@ -237,9 +248,17 @@ class TopEnv {
   std::vector<RefineRecord> refine_log;
   uint64_t refine_timeouts_possible = 0;  // refinements that ended when the timer could have fired
   std::set<unsigned> lose_sense_tags;     // jobs whose soft DATA_OUTs return a status and no packet
+  // tag, codeword and sense of a soft DATA_OUT, and the channel's answer to it
+  std::function<void(unsigned, unsigned, unsigned, SenseAnswer&)> sense_answer;
+  uint64_t bad_index_packets = 0;         // taken packets with a repeated or out-of-range index
+  uint64_t stale_after_senses = 0;        // packets of a live slot that already had its senses
   uint64_t lost_sense_packets = 0;
   std::map<unsigned, uint64_t> status_cycle;  // context -> cycle of its last op status taken
   uint64_t member_allocations = 0;
+  // member lookups as the cache model sees them at the member's first op
+  uint64_t member_hits = 0;
+  uint64_t member_lookups_open = 0;
+  uint64_t member_lookups_judged = 0;
   unsigned slots_in_use_max = 0;
   // ingress window: beats and cycles while all 8 slots are held
   uint64_t full_window_beats = 0;
@@ -257,6 +276,7 @@ class TopEnv {
   void writeStripe(unsigned group, const std::vector<unsigned>& dies);
   unsigned slotsInUse() const;
   void checkSoftCounters();
+  void checkMemberLookups();
 
  private:
   struct Pending {
@@ -335,8 +355,13 @@ class TopEnv {
     int tag = -1;
     unsigned codeword = 0;
     unsigned beats = 0;
-    bool counted = true;   // a good packet for a live slot
-    bool bad = false;
+    bool counted = true;   // a packet of a job's soft DATA_OUT, judged when it ends
+    bool bad = false;      // wrong length
+    int job_gen = -1;
+    unsigned slot = 0;
+    unsigned slot_gen = 0;
+    unsigned index = 0;
+    std::vector<unsigned> copies;  // indices of copies the channel sends after it
     std::vector<uint64_t> bits;
     bool has_status = false;
     Pending status;
