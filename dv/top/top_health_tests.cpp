@@ -431,6 +431,59 @@ TestResult testLeanLadder(uint64_t seed) {
   return softFinish(env, g_lean_build && ok == 3, g_lean_build ? "" : "needs --lean");
 }
 
+// EVENTS THAT NAME NO DIE
+// A corrupt status names no die it can trust, so its event sets the die-unknown bit with
+// die 0, block 0 and context 511. An op error on die 0 raises an event that names die 0
+// with the bit clear, which firmware must be able to tell apart. A cache parity error has
+// no port that can raise it, so its event is left to the cache and health unit tests.
+TestResult testHealthDieUnknown(uint64_t seed) {
+  TopEnv env(softOptions(seed, 2));
+  if (!softBringUp(env)) return softFinish(env, false, "bring-up");
+  env.apbWrite(reg::kIrqEnable, 1u << kIrqCorruptStatus);
+  env.apbDrain();
+  env.forced_faults.push_back({0, kOpRead, 5, 1});
+  const unsigned block = 1 + unsigned(env.rng() % 16000);
+  env.send(softRead(3, 0, block, 2, 1));
+  env.drain(1000000);
+  bool reached = expectCompletion(env, 3, kOpError);
+  OpStatus corrupt;
+  corrupt.ctx = 5;
+  corrupt.die = 9 + unsigned(seed % 100);
+  corrupt.type = kOpRead;
+  env.injectStatus(corrupt, true);
+  env.runUntil([&] { return env.opstAccepted(); }, 100000, "corrupt status taken");
+  env.run(200);
+  if (!env.irq()) env.error("no corrupt-status interrupt");
+
+  unsigned corrupt_events = 0, error_events = 0;
+  for (const HealthEvent& e : popEvents(env)) {
+    if (e.code == kEvCorruptStatus) {
+      ++corrupt_events;
+      if (!e.die_unknown || e.die != 0 || e.block != 0 || e.ctx != 511 || e.status != 0 || e.reads != 0 || e.zone ||
+          e.spare) {
+        env.error("corrupt-status event: " + eventText(e) + " die unknown " + std::to_string(e.die_unknown) +
+                  " zone " + std::to_string(e.zone) + ", expected die unknown with die 0, block 0, context 511");
+      }
+    } else if (e.code == kEvOpError) {
+      ++error_events;
+      const Completion* c = lastCompletion(env, 3);
+      if (e.die_unknown || e.die != 0 || e.block != block || e.ctx != 3 || e.status != kOpError ||
+          (c && e.reads != c->reads) || e.zone || e.spare) {
+        env.error("op-error event: " + eventText(e) + " die unknown " + std::to_string(e.die_unknown) +
+                  ", expected die 0 named, block " + std::to_string(block) + ", context 3");
+      }
+    } else {
+      env.error("unexpected event " + eventText(e));
+    }
+  }
+  if (corrupt_events != 1 || error_events != 1) {
+    env.error(std::to_string(corrupt_events) + " corrupt-status and " + std::to_string(error_events) +
+              " op-error events, expected one of each");
+    reached = false;
+  }
+  return softFinish(env, reached, "cache parity error has no port to raise it");
+}
+
 TestRegistration r1("health_depth", testHealthDepth);
 TestRegistration r2("health_confidence", testHealthConfidence);
 TestRegistration r3("health_overflow", testHealthOverflow);
@@ -438,6 +491,7 @@ TestRegistration r4("health_irq", testHealthIrq);
 TestRegistration r5("health_reload", testHealthReload);
 TestRegistration r6("registers_soft", testRegistersSoft);
 TestRegistration r7("lean_ladder", testLeanLadder);
+TestRegistration r8("health_die_unknown", testHealthDieUnknown);
 
 }  // namespace
 

@@ -709,6 +709,200 @@ TestResult testSoftXorAxi(uint64_t seed) {
                         " refinements in the first wave");
 }
 
+// SLOT INTEGRITY
+// A first job of four codewords takes slots 0 to 3 and recovers by soft read, so its bins
+// stay behind in them. The job under test fails two codewords, which take the lowest of
+// those slots, and the channel answers the soft DATA_OUTs of the lower one as the case
+// asks. The harness takes packets as the specification does, starts each slot's bins
+// from zero at its grant and checks every LLR against them, so a readout that carries
+// the previous owner's bins fails.
+enum SenseCase { kSenseRepeat, kSenseLostFirst, kSenseOrder, kSenseIndexHigh };
+
+TestResult senseCase(uint64_t seed, SenseCase sense_case) {
+  TopEnv env(softOptions(seed));
+  if (!softBringUp(env)) return softFinish(env, false, "bring-up");
+  const unsigned die = 33;
+  const bool stripe = (seed & 1) != 0;
+  const unsigned senses = sense_case == kSenseIndexHigh && (seed & 2) ? 3 : 5;
+  if (!softCommit(env, [&] {
+        if (stripe) env.writeStripe(6, {die, 49, 65});
+        env.apbWrite(soft_reg::kSoftCfg, 0x00320100u | senses);
+        if (senses == 5) return;
+        // deltas and LLR tables of three senses
+        const std::vector<int> deltas = senseDeltas(senses);
+        for (unsigned k = 0; k < deltas.size(); ++k) {
+          env.apbWrite(uint16_t(soft_reg::kSenseDelta + 4 * k), uint32_t(deltas[k]) & 0x7f);
+        }
+        for (unsigned page_type = 0; page_type < kPageTypes; ++page_type) {
+          QlcAddress reference;
+          reference.die = 127;
+          reference.block = 16383;
+          reference.page_type = page_type;
+          env.writeLlrTable(page_type, llrTable(env.channel, reference, LevelOffsets{}, senses));
+        }
+      })) {
+    return softFinish(env, false, "firmware");
+  }
+  env.apbWrite(reg::kIrqEnable, 1u << kIrqSenseError);
+  env.apbDrain();
+  const unsigned pt = unsigned(seed % 4);
+
+  // previous owner of the low slots
+  const unsigned first_tag = 7;
+  env.hard_fail_die[20] = 0xf;
+  env.send(softRead(first_tag, 20, 310, 4, pt));
+  std::array<int, 4> first_slots{{-1, -1, -1, -1}};
+  env.runUntil(
+      [&] {
+        auto it = env.soft.find(first_tag);
+        if (it != env.soft.end()) first_slots = it->second.slot;
+        return it != env.soft.end() && it->second.packets[3] > 0;
+      },
+      1000000, "first job sensing");
+  env.drain(1000000);
+  bool reached = expectCompletion(env, first_tag, kOk, kMethodSoft);
+
+  // the case, on the lower failing codeword
+  const unsigned tag = 12;
+  const unsigned mask = seed & 4 ? 0x5 : 0x3;
+  const unsigned target = 0;
+  std::vector<unsigned> order(senses);
+  for (unsigned k = 0; k < senses; ++k) order[k] = k;
+  unsigned chosen = 0;
+  bool fails = true;
+  switch (sense_case) {
+    case kSenseRepeat:
+      // a copy after the slot's last sense is stale, not bad
+      chosen = unsigned(seed / 8 % senses);
+      fails = chosen + 1 < senses;
+      break;
+    case kSenseLostFirst:
+      chosen = 1 + unsigned(seed / 8 % (senses - 1));
+      break;
+    case kSenseOrder:
+      fails = false;
+      do {
+        std::shuffle(order.begin(), order.end(), env.rng);
+      } while (order[0] == 0);
+      break;
+    case kSenseIndexHigh:
+      chosen = unsigned(seed / 8 % senses);
+      break;
+  }
+  const unsigned high_index = senses + unsigned(seed % (8 - senses));
+  int target_slot = -1;
+  env.sense_answer = [&](unsigned t, unsigned cw, unsigned sense, SenseAnswer& answer) {
+    if (t != tag) return;
+    auto it = env.soft.find(t);
+    if (cw == target && it != env.soft.end()) target_slot = it->second.slot[cw];
+    if (sense_case == kSenseOrder) {
+      answer.index = order[sense];
+      return;
+    }
+    if (cw != target) return;
+    switch (sense_case) {
+      case kSenseRepeat:
+        if (sense == chosen) answer.copies.push_back(sense);
+        break;
+      case kSenseLostFirst:
+        answer.lost = sense == 0;
+        if (sense == chosen) answer.copies.push_back(sense);
+        break;
+      case kSenseIndexHigh:
+        if (sense == chosen) answer.index = high_index;
+        break;
+      default:
+        break;
+    }
+  };
+  const uint64_t bad_before = env.extra_count[kCntBadSense];
+  const uint64_t stale_before = env.extra_count[kCntStaleSense];
+  env.hard_fail_die[die] = mask;
+  env.send(softRead(tag, die, 311, 4, pt, 0xf));
+  env.drain(1500000);
+  env.sense_answer = nullptr;
+
+  // the slot failed or was read out, and the job went on as the specification says
+  if (fails) {
+    reached &= expectCompletion(env, tag, stripe ? kOk : kUncorrectable, kMethodXor);
+  } else {
+    reached &= expectCompletion(env, tag, kOk, kMethodSoft);
+  }
+  const uint64_t bad = env.extra_count[kCntBadSense] - bad_before;
+  const uint64_t stale = env.extra_count[kCntStaleSense] - stale_before;
+  // a repeat leaves one packet past the slot's senses, the lost packet's place is taken
+  const uint64_t expected_stale = sense_case == kSenseRepeat ? 1 : 0;
+  if (bad != (fails ? 1u : 0u) || stale != expected_stale) {
+    env.error("model takes " + std::to_string(bad) + " bad and " + std::to_string(stale) + " stale packets, case gives " +
+              std::to_string(fails ? 1 : 0) + " and " + std::to_string(expected_stale));
+  }
+  if (target_slot < 0 || std::find(first_slots.begin(), first_slots.end(), target_slot) == first_slots.end()) {
+    env.error("slot " + std::to_string(target_slot) + " of the case was not held by the first job");
+    reached = false;
+  }
+
+  // sense error: interrupt, event and counter, or none of them
+  const uint32_t irq = env.readRegister(reg::kIrqStatus);
+  if (((irq >> kIrqSenseError) & 1) != (fails ? 1u : 0u) || env.irq() != fails) {
+    env.error("sense-error interrupt " + std::to_string((irq >> kIrqSenseError) & 1) + ", expected " +
+              std::to_string(fails ? 1 : 0));
+  }
+  unsigned sense_events = 0;
+  for (const HealthEvent& e : popEvents(env)) {
+    if (e.code != kEvSenseError) continue;
+    ++sense_events;
+    if (e.die != die || e.ctx != tag || e.block != 0 || e.status != 0 || e.reads != 0 || e.die_unknown || e.zone ||
+        e.spare) {
+      env.error("sense-error event die " + std::to_string(e.die) + " ctx " + std::to_string(e.ctx) + " block " +
+                std::to_string(e.block) + ", expected die " + std::to_string(die) + " ctx " + std::to_string(tag));
+    }
+  }
+  if (sense_events != (fails ? 1u : 0u)) env.error(std::to_string(sense_events) + " sense-error events");
+
+  // A failed slot completes the slot's senses, so the job moves on without waiting for
+  // its decode timer
+  if (fails && env.status_cycle.count(tag)) {
+    uint64_t next = completionCycle(env, tag);
+    for (const OpRecord& op : env.ops) {
+      if (op.header.ctx >= kMemberBase && op.cycle > env.status_cycle[tag]) {
+        next = std::min(next, op.cycle);
+        break;
+      }
+    }
+    const uint64_t limit = env.model.config.dec_deadline / 2 * env.model.config.usec_div;
+    if (next > env.status_cycle[tag] + limit) {
+      env.error("the job moved on " + std::to_string(next - env.status_cycle[tag]) +
+                " cycles after its last soft status, as if it waited for its decode timer");
+    }
+  }
+
+  // refined entries, if any, through a later soft read of the page type
+  env.hard_fail_die[21] = 0xf;
+  env.send(softRead(14, 21, 312, 4, pt));
+  env.drain(1000000);
+  reached &= expectCompletion(env, 14, kOk, kMethodSoft);
+  env.checkSoftCounters();
+  if (env.slotsInUse() != 0) env.error(std::to_string(env.slotsInUse()) + " slots still held at the end");
+  std::string what = std::to_string(senses) + " senses, ";
+  switch (sense_case) {
+    case kSenseRepeat: what += "index " + std::to_string(chosen) + " repeated"; break;
+    case kSenseLostFirst: what += "index 0 lost, " + std::to_string(chosen) + " repeated"; break;
+    case kSenseOrder: {
+      what += "order";
+      for (unsigned k : order) what += " " + std::to_string(k);
+      break;
+    }
+    case kSenseIndexHigh: what += "index " + std::to_string(high_index) + " for sense " + std::to_string(chosen); break;
+  }
+  what += stripe ? ", stripe" : ", no stripe";
+  return softFinish(env, reached, what + ", slot " + std::to_string(target_slot));
+}
+
+TestResult testSenseRepeat(uint64_t seed) { return senseCase(seed, kSenseRepeat); }
+TestResult testSenseLostFirst(uint64_t seed) { return senseCase(seed, kSenseLostFirst); }
+TestResult testSenseOrder(uint64_t seed) { return senseCase(seed, kSenseOrder); }
+TestResult testSenseIndexHigh(uint64_t seed) { return senseCase(seed, kSenseIndexHigh); }
+
 TestRegistration r1("soft_one_cw", testSoftOne);
 TestRegistration r2("soft_two_cw", testSoftTwo);
 TestRegistration r3("soft_four_cw", testSoftFour);
@@ -734,6 +928,10 @@ TestRegistration r22("soft_lost_senses", testSoftLostSenses);
 TestRegistration r23("soft_refine_timeout", testSoftRefineTimeout);
 TestRegistration r24("soft_refine_order", testSoftRefineOrder);
 TestRegistration r25("soft_xor_axi", testSoftXorAxi);
+TestRegistration r26("soft_sense_repeat", testSenseRepeat);
+TestRegistration r27("soft_sense_lost_first", testSenseLostFirst);
+TestRegistration r28("soft_sense_order", testSenseOrder);
+TestRegistration r29("soft_sense_index_high", testSenseIndexHigh);
 
 }  // namespace
 

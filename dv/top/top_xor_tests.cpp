@@ -198,6 +198,122 @@ TestResult testXorReset(uint64_t seed) {
   return softFinish(env, reached, "");
 }
 
+// A SLOW MEMBER AND THE JOB'S OWN DEADLINE
+// One member's statuses are held, so that member ends late. A member runs to the job's own
+// deadline, not to TIME_BUDGET. Held past TIME_BUDGET but released before the job's
+// deadline, the member completes and the stripe rebuilds. Held past the job's deadline,
+// the job completes DEADLINE, and only once the slow member has ended.
+TestResult xorSlowMember(uint64_t seed, bool deadline_first) {
+  EnvOptions o = softOptions(seed);
+  o.config.op_timeout = 6000;
+  o.config.time_budget = deadline_first ? 6000 : 300;
+  TopEnv env(o);
+  if (!softBringUp(env) || !loadStripes(env)) return softFinish(env, false, "bring-up");
+  const std::vector<unsigned>& stripe = kStripes[unsigned(seed % 4)];
+  const unsigned die = stripe[0];
+  const unsigned slow = stripe[1 + unsigned(seed / 4 % 3)];
+  const unsigned tag = 6;
+  const unsigned budget = deadline_first ? 700 : 4000;
+  failEverywhere(env, die, 0x1u << (seed % 4));
+  env.hold_die_status.insert(slow);
+  env.send(softRead(tag, die, 520, 9, unsigned(seed % 4), 0xf, true, budget));
+
+  // the slow member holds its die
+  uint64_t member_op = 0;
+  const bool held = env.runUntil(
+      [&] {
+        for (const OpRecord& op : env.ops) {
+          if (op.header.ctx >= kMemberBase && op.header.die == slow) {
+            member_op = op.cycle;
+            return true;
+          }
+        }
+        return false;
+      },
+      2000000, "the slow member's first op");
+  const JobModel* j = env.model.job(tag);
+  const uint64_t job_deadline = j ? j->deadline_usec : 0;
+  const uint64_t member_usec = env.usec();
+  const uint64_t release_usec = deadline_first ? job_deadline + 150 : member_usec + o.config.time_budget + 400;
+  env.runUntil([&] { return env.usec() >= release_usec || lastCompletion(env, tag); }, 20000000, "release time");
+  if (lastCompletion(env, tag)) env.error("job completed while its slow member held its die");
+  const uint64_t release_cycle = env.cycle();
+  env.hold_die_status.clear();
+  env.drain(4000000);
+
+  // the stripe ran when the deadline passed, or the member ended past TIME_BUDGET with
+  // time left for the rebuild
+  bool reached = held && j;
+  if (deadline_first) {
+    reached &= member_usec < job_deadline;
+  } else {
+    reached &= release_usec + 500 < job_deadline;
+  }
+  if (deadline_first) {
+    reached &= expectCompletion(env, tag, kDeadline, kMethodXor);
+  } else {
+    reached &= expectCompletion(env, tag, kOk, kMethodXor);
+    if (env.xor_checked == 0) env.error("no rebuilt codeword was compared");
+  }
+  if (completionCycle(env, tag) <= release_cycle) env.error("job completed before its slow member was released");
+  env.checkSoftCounters();
+  char text[160];
+  std::snprintf(text, sizeof text, "member die %u held from %llu us to %llu us, job deadline %llu us, TIME_BUDGET %u us",
+                slow, static_cast<unsigned long long>(member_usec), static_cast<unsigned long long>(release_usec),
+                static_cast<unsigned long long>(job_deadline), o.config.time_budget);
+  return softFinish(env, reached, text);
+}
+
+TestResult testXorSlowMember(uint64_t seed) { return xorSlowMember(seed, false); }
+TestResult testXorMemberDeadline(uint64_t seed) { return xorSlowMember(seed, true); }
+
+// MEMBER LOOKUPS COUNT APART FROM HOST HITS AND MISSES
+// Two host reads recover at table step 1 and leave entries: one on a member die for the
+// stripe's page type, one on another member die for another page type. The rebuild then
+// sees one member hit and two member misses, which the cache model predicts, and HIT and
+// MISS show the host lookups alone.
+TestResult testXorMemberLookups(uint64_t seed) {
+  TopEnv env(softOptions(seed, 2));
+  if (!softBringUp(env) || !loadStripes(env)) return softFinish(env, false, "bring-up");
+  const std::vector<unsigned>& stripe = kStripes[unsigned(seed % 4)];
+  const unsigned pt = unsigned(seed % 4);
+  const unsigned block = 610;
+  const unsigned wordline = 21;
+  env.hard_fail_count[stripe[1]] = 1;
+  env.send(softRead(1, stripe[1], block, wordline, pt));
+  env.drain(1000000);
+  env.hard_fail_count[stripe[2]] = 1;
+  env.send(softRead(2, stripe[2], block, wordline, (pt + 1) % 4));
+  env.drain(1000000);
+  bool reached = expectCompletion(env, 1, kOk, kMethodTable) & expectCompletion(env, 2, kOk, kMethodTable);
+
+  failEverywhere(env, stripe[0], 0x6);
+  env.send(softRead(3, stripe[0], block, wordline, pt));
+  env.drain(3000000);
+  reached &= expectCompletion(env, 3, kOk, kMethodXor);
+  if (env.member_allocations != 3 || env.member_hits != 1 || env.member_lookups_open != 0) {
+    env.error("cache model sees " + std::to_string(env.member_hits) + " hits of " +
+              std::to_string(env.member_allocations) + " members, the case needs 1 of 3");
+    reached = false;
+  }
+  const uint32_t host_hits = counter(env, kCntHit);
+  const uint32_t host_misses = counter(env, kCntMiss);
+  const uint32_t member_hits = counter(env, kCntMemberHit);
+  const uint32_t member_misses = counter(env, kCntMemberMiss);
+  if (host_hits != env.model.count[kCntHit] || host_misses != env.model.count[kCntMiss] || env.model.hit_or_miss_open) {
+    env.error("HIT " + std::to_string(host_hits) + " MISS " + std::to_string(host_misses) + ", host lookups " +
+              std::to_string(env.model.count[kCntHit]) + " hits " + std::to_string(env.model.count[kCntMiss]) + " misses");
+  }
+  if (member_hits != env.member_hits || member_misses != env.member_allocations - env.member_hits) {
+    env.error("member HIT " + std::to_string(member_hits) + " MISS " + std::to_string(member_misses) + ", model " +
+              std::to_string(env.member_hits) + " and " + std::to_string(env.member_allocations - env.member_hits));
+  }
+  env.checkSoftCounters();
+  return softFinish(env, reached,
+                    "host " + std::to_string(host_hits) + "/" + std::to_string(host_misses) + ", members " +
+                        std::to_string(member_hits) + "/" + std::to_string(member_misses));
+}
+
 TestRegistration r1("xor_rebuild", testXorRebuild);
 TestRegistration r2("xor_slverr", testXorSlvErr);
 TestRegistration r3("xor_decerr", testXorDecErr);
@@ -207,6 +323,9 @@ TestRegistration r6("xor_deadline", testXorDeadline);
 TestRegistration r7("xor_erase", testXorErase);
 TestRegistration r8("xor_no_stripe", testXorNoStripe);
 TestRegistration r9("xor_reset", testXorReset);
+TestRegistration r10("xor_slow_member", testXorSlowMember);
+TestRegistration r11("xor_member_deadline", testXorMemberDeadline);
+TestRegistration r12("xor_member_lookups", testXorMemberLookups);
 
 }  // namespace
 
