@@ -178,9 +178,9 @@ void SlotBins::start(int cells) {
   known_ = false;
 }
 
-void SlotBins::packetBegin(int sense_index) {
-  sense_ = sense_index;
-  if (sense_index == 0) known_ = true;
+void SlotBins::packetBegin() {
+  writing_ = !known_;
+  known_ = true;
 }
 
 void SlotBins::beat(int beat_index, const uint32_t* data) {
@@ -189,7 +189,7 @@ void SlotBins::beat(int beat_index, const uint32_t* data) {
   for (int bit = 0; bit < kCellsPerSenseBeat; bit++) {
     const uint8_t one = (data[bit / 32] >> (bit % 32)) & 1;
     uint8_t& bin = bins_[first + size_t(bit)];
-    bin = sense_ == 0 ? one : uint8_t(bin + one);
+    bin = writing_ ? one : uint8_t(bin + one);
   }
 }
 

@@ -98,18 +98,19 @@ class SlotPool {
 };
 
 // BINS OF ONE SLOT
-// Sense index 0 writes the bins, every other index adds to them.
+// The first packet taken after the grant writes the bins, whatever its sense index, and
+// every later packet adds to them.
 class SlotBins {
  public:
   void start(int cells);
-  void packetBegin(int sense_index);
+  void packetBegin();
   void beat(int beat_index, const uint32_t* data);
   bool known() const { return known_; }
   const std::vector<uint8_t>& bins() const { return bins_; }
 
  private:
   std::vector<uint8_t> bins_;
-  int sense_ = 0;
+  bool writing_ = false;
   bool known_ = false;
 };
 

@@ -47,6 +47,7 @@ struct Codeword {
   int slot = -1;
   int slot_gen = 0;
   int taken = 0;
+  int indices = 0;  // sense indices taken since the grant, one bit each
   bool failed = false;
   bool complete = false;
   uint64_t complete_cycle = 0;
@@ -300,6 +301,12 @@ class Bench {
     std::printf("%s:", name.c_str());
     for (const auto& entry : cover_) std::printf(" %s %d,", entry.first.c_str(), entry.second);
     std::printf("\n");
+    for (const auto& entry : cover_) cover_total_[entry.first] += entry.second;
+  }
+
+  int covered(const std::string& point) const {
+    auto it = cover_total_.find(point);
+    return it == cover_total_.end() ? 0 : it->second;
   }
 
  private:
@@ -421,6 +428,7 @@ class Bench {
   int stat_refined_seen_ = 0;
   int stat_table_writes_ = 0;
   std::map<std::string, int> cover_;
+  std::map<std::string, int> cover_total_;
   bool refined_[2][4][kBins] = {};
 
   std::string where() const { return label + " cycle " + std::to_string(cycle_) + ": "; }
@@ -862,9 +870,21 @@ class Bench {
       for (int s = 0; s < j.senses; s++) list.push_back(s);
       if (chance(20)) {
         cover_["sense order shuffled"]++;
-        // Any sense indices, index 0 somewhere among them
-        for (int& s : list) s = uniform(1, 7);
-        list[size_t(uniform(0, j.senses - 1))] = 0;
+        std::shuffle(list.begin(), list.end(), rng_);
+      }
+      // A repeated or out-of-range index fails the slot like a packet of the wrong length
+      if (chance(s_.bad_chance)) {
+        const int place = uniform(0, j.senses - 1);
+        if (j.senses > 1 && chance(50)) {
+          int other = uniform(0, j.senses - 2);
+          if (other >= place) other++;
+          list[size_t(place)] = list[size_t(other)];
+          cover_["sense index repeated"]++;
+          if (std::find(list.begin(), list.end(), 0) == list.end()) cover_["sense index 0 missing"]++;
+        } else {
+          list[size_t(place)] = uniform(j.senses, 7);
+          cover_["sense index out of range"]++;
+        }
       }
     }
     for (int s = 0; s < j.senses; s++) {
@@ -1004,7 +1024,7 @@ class Bench {
       packet_beat_ = 0;
       packet_job_ = owner;
       packet_completes_ = completes;
-      if (owner >= 0) job(owner).cw[size_t(p.cw)].bins.packetBegin(p.sense);
+      if (owner >= 0) job(owner).cw[size_t(p.cw)].bins.packetBegin();
     } else if (!sense_valid_ && chance(s_.sense_gap)) {
       return;
     }
@@ -1043,7 +1063,9 @@ class Bench {
     Job& j = job(packet_job_);
     Codeword& w = j.cw[size_t(packet_.cw)];
     w.taken++;
-    if (packet_.beats != kSenseBeats) {
+    const bool index_bad = packet_.sense >= j.senses || ((w.indices >> packet_.sense) & 1);
+    w.indices |= 1 << packet_.sense;
+    if (packet_.beats != kSenseBeats || index_bad) {
       w.failed = true;
       expect_bad_++;
       expect_error_ctx_.push_back(j.ctx);
@@ -1301,7 +1323,7 @@ class Bench {
       seen_error_ctx_.push_back(int(top_->sense_error_ctx));
       matchErrors();
     }
-    tc.check(seen_bad_ <= expect_bad_ + 1, where() + "BAD_SENSE counts ahead of the packets of wrong length");
+    tc.check(seen_bad_ <= expect_bad_ + 1, where() + "BAD_SENSE counts ahead of the bad packets");
   }
 
   void matchErrors() {
@@ -1312,7 +1334,7 @@ class Bench {
       seen_error_ctx_.pop_front();
       expect_error_ctx_.pop_front();
     }
-    tc.check(seen_error_ctx_.size() <= 1, where() + "sense-error event without a packet of wrong length");
+    tc.check(seen_error_ctx_.size() <= 1, where() + "sense-error event without a bad packet");
   }
 
   // Events on sfev
@@ -1712,7 +1734,7 @@ class Bench {
     tc.check(seen_bad_ == expect_bad_, name + ": BAD_SENSE pulses " + std::to_string(seen_bad_) + ", expected " +
                                            std::to_string(expect_bad_));
     tc.check(seen_error_ctx_.empty() && expect_error_ctx_.empty(),
-             name + ": sense-error events match the packets of wrong length");
+             name + ": sense-error events match the bad packets");
     tc.check(seen_timeouts_ >= expect_timeouts_min_ && seen_timeouts_ <= expect_timeouts_max_,
              name + ": REFINE_TIMEOUT pulses " + std::to_string(seen_timeouts_) + ", expected " +
                  std::to_string(expect_timeouts_min_) + " to " + std::to_string(expect_timeouts_max_));
@@ -1783,6 +1805,9 @@ int main(int argc, char** argv) {
       b.reset(5);
       b.loadTables();
     }
+  }
+  for (const char* point : {"sense order shuffled", "sense index repeated", "sense index out of range"}) {
+    b.tc.check(b.covered(point) > 0, std::string("cover point ") + point + " hit");
   }
   return b.tc.finish();
 }
