@@ -235,6 +235,11 @@ TestResult xorSlowMember(uint64_t seed, bool deadline_first) {
   const uint64_t job_deadline = j ? j->deadline_usec : 0;
   const uint64_t member_usec = env.usec();
   const uint64_t release_usec = deadline_first ? job_deadline + 150 : member_usec + o.config.time_budget + 400;
+  uint64_t deadline_cycle = 0;
+  if (deadline_first) {
+    env.runUntil([&] { return env.usec() > job_deadline || lastCompletion(env, tag); }, 20000000, "job deadline");
+    deadline_cycle = env.cycle();
+  }
   env.runUntil([&] { return env.usec() >= release_usec || lastCompletion(env, tag); }, 20000000, "release time");
   if (lastCompletion(env, tag)) env.error("job completed while its slow member held its die");
   const uint64_t release_cycle = env.cycle();
@@ -251,6 +256,16 @@ TestResult xorSlowMember(uint64_t seed, bool deadline_first) {
   }
   if (deadline_first) {
     reached &= expectCompletion(env, tag, kDeadline, kMethodXor);
+    // no XOR burst starts once the sweep has found the deadline and the stop has gone
+    // through the policy and the AXI register stages
+    const uint64_t stop_slack = 600;
+    for (const AxiMemory::Burst& b : env.axi.history) {
+      if (((b.id >> 3) & 1) && b.cycle > deadline_cycle + stop_slack) {
+        env.error(std::string("XOR ") + (b.write ? "write" : "read") + " burst at cycle " + std::to_string(b.cycle) +
+                  ", the job's deadline passed at cycle " + std::to_string(deadline_cycle));
+        break;
+      }
+    }
   } else {
     reached &= expectCompletion(env, tag, kOk, kMethodXor);
     if (env.xor_checked == 0) env.error("no rebuilt codeword was compared");
