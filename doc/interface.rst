@@ -279,7 +279,7 @@ The first beat carries byte slots 0 to 11 of the expanded template in TDATA[95:0
 
 The block issues at most one op per die at a time. The next op of a die is issued only after the status of the previous one returned OK. Descriptors of other dies may wait inside the block so that the first op of a new read reaches ``m_op`` within its latency budget.
 
-A hard die step is an optional SET_OFFSETS, a READ, and one DATA_OUT. SET_OFFSETS is issued when any level of the job's page type is not known to hold exactly the step's offset on the die. A READ or SENSE is issued only when every level of the job's page type is known to hold the step's offset. The decision is taken when the op issues. RESTORE sets all 15 levels to zero. It is issued when firmware asks for it through ``DIE_CMD``, and, with ``CTRL.auto_restore`` set, when a die goes idle with both its queues empty and a known non-zero level.
+A hard die step is an optional SET_OFFSETS, a READ, and one DATA_OUT. SET_OFFSETS is issued when any level of the job's page type is not known to hold exactly the step's offset on the die. A READ or SENSE is issued only when every level of the job's page type is known to hold the step's offset. The decision is taken when the op issues. RESTORE sets all 15 levels to zero. It is issued when firmware asks for it through ``DIE_CMD``, and, with ``CTRL.auto_restore`` set, when a die goes idle with both its queues empty and a known non-zero level. A write of ``CTRL.auto_restore`` reaches the scheduler one cycle after the APB access that writes it.
 
 Op status (``s_opst``)
 ----------------------
@@ -425,7 +425,7 @@ A job whose codewords still fail after valley search takes one soft slot per fai
 
 Bin ``b`` of a cell is the number of its senses that read one. When every sense of a slot is in, the slot is read out on ``m_llr``: ``CW_BITS / 64`` beats, cell ``i`` in bits ``[4(i mod 64)+3 : 4(i mod 64)]`` of beat ``i / 64``, each the signed 4-bit LLR table entry of the job's bank for its page type and bin. A positive LLR favours zero. TUSER carries the decode id, the decode deadline (``usec_count`` when the slot's last sense completed, plus ``DEC_DEADLINE``) and the buffer address of the codeword. The soft decoder obeys the deadline rule of the integration rules.
 
-A packet whose slot generation is not the slot's current one, or whose slot is free, is consumed and dropped, and ``STALE_SENSE`` counts. A packet of the wrong length (TLAST early or late) marks the slot failed, raises a sense-error event, and the codeword counts as failed for the soft step.
+A packet whose slot generation is not the slot's current one, or whose slot is free, is consumed and dropped, and ``STALE_SENSE`` counts. A bad packet (one of the wrong length, or one whose sense index repeats or is out of range, see Sense packets) marks the slot failed, raises a sense-error event, and the codeword counts as failed for the soft step.
 
 After a trusted soft pass of every failing codeword, and with ``SOFT_CFG.refine`` set, the block reads each decoded codeword back over ``m_axi``, counts per bin the cells ``n_b`` and the decoded ones ``k_b``, and blends an estimate into the LLR table of the job's bank as described under Refinement below. The job completes once refinement has finished, or after ``SOFT_CFG.refine_timeout`` µs, when refinement is dropped. A failed, aborted or timed-out job frees its slots at once and steps their generations.
 
@@ -437,14 +437,20 @@ The block has 8 slots, each with a 4-bit generation that is 0 after reset. A job
 Sense packets
 ~~~~~~~~~~~~~
 
-A packet is taken when its slot is granted, its slot generation matches and the slot still waits for senses. Any other packet is dropped and counted in ``STALE_SENSE``, including a packet for a slot that already has all its senses. A dropped packet counts only in ``STALE_SENSE``, whatever its length. Sense index 0 writes the slot's bins and every later sense adds to them. A slot has all its senses after ``SOFT_CFG.senses`` packets, whatever their sense indices.
+A packet is taken when its slot is granted, its slot generation matches and the slot still waits for senses. Any other packet is dropped and counted in ``STALE_SENSE``, including a packet for a slot that already has all its senses. A dropped packet counts only in ``STALE_SENSE``, whatever its length. The first packet that a slot takes after its grant writes the slot's bins, whatever its sense index, and every later packet adds to them. The bins therefore never hold a sense of the slot's previous owner. A slot has all its senses after ``SOFT_CFG.senses`` taken packets, bad ones included.
 
-A packet of the wrong length counts once in ``BAD_SENSE``, raises the sense-error interrupt and event, and marks the slot failed. It still counts as one of the slot's senses. A short packet has written its beats, and the beats of a long packet past the last line are dropped. Neither matters, because a failed slot is not read out.
+A taken packet is bad when any of these holds:
+
+- Its length is wrong (TLAST early or late).
+- An earlier taken packet of the same grant carried its sense index.
+- Its sense index is at or above the grant's number of senses.
+
+A bad packet counts once in ``BAD_SENSE``, even when it is bad in more than one way. It raises the sense-error interrupt and event, marks the slot failed, and still counts as one of the slot's senses. The job then goes on as for any failed slot. A failed slot is neither read out nor refined, so what its bins hold does not matter.
 
 Readout
 ~~~~~~~
 
-The READOUT event is raised when the last slot of the job has all its senses. Its deadline is that slot's decode deadline, and ``sfev_failed`` marks the codewords whose slot got a packet of the wrong length. Slots that did not fail are read out one codeword after another, round robin among the slots that are ready, at one beat per cycle while ``m_llr`` is ready. A codeword's LLRs come from the table as it stood when its readout started, so a refinement that writes the table while a packet is on its way shows only in later packets. The LLR table entries of bins 6 and 7 are never used.
+The READOUT event is raised when the last slot of the job has all its senses. Its deadline is that slot's decode deadline, and ``sfev_failed`` marks the codewords whose slot got a bad packet. Slots that did not fail are read out one codeword after another, round robin among the slots that are ready, at one beat per cycle while ``m_llr`` is ready. A codeword's LLRs come from the table as it stood when its readout started, so a refinement that writes the table while a packet is on its way shows only in later packets. The LLR table entries of bins 6 and 7 are never used.
 
 The soft step's decode timer is armed when its die step ends with every SENSE and DATA_OUT status OK and READOUT has not yet arrived, against the decode deadline of the step's last DATA_OUT. READOUT then re-arms it against READOUT's deadline, and a timeout of the earlier arming is ignored from then on. If the timer expires before READOUT, every codeword not yet received counts as failed, as if its soft decode had failed. The slots are released, and the job goes on to XOR recovery, or completes UNCORRECTABLE where XOR recovery is not built. A later READOUT is ignored. A channel that drops the sense packets while its op status returns OK therefore costs one decode timeout and not the job's time budget.
 
@@ -489,9 +495,9 @@ The members of a job are the valid entries of its group in the job's bank whose 
 * the job's buffer address is not a multiple of 32, because the rebuilt beats are written with full strobes;
 * the failing codeword mask is empty.
 
-The block keeps its own copy of both banks of ``DIE_GROUP`` and of the member lists, taken from the table writes. A member read is an ``s_req`` word of kind read with tag ``m`` (bits [7:0] of the member context), the host bit clear, the job's plane, block, wordline, page type and failing codewords, a time budget of 0 (so ``TIME_BUDGET`` applies) and the scratch buffer of its context.
+The block keeps its own copy of both banks of ``DIE_GROUP`` and of the member lists, taken from the table writes. A member read is an ``s_req`` word of kind read with tag ``m`` (bits [7:0] of the member context), the host bit clear, the job's plane, block, wordline, page type and failing codewords, and the scratch buffer of its context. Its time budget field is zero and not used. A member job takes the job's own deadline instead of one computed from a budget, so a member can run exactly as long as the job it serves. A member sent after the job's deadline has passed is accepted and completes DEADLINE at the first visit of the deadline sweep, as any job does.
 
-The 16 member contexts are shared by both engines and taken lowest free first. A context stays with its stripe until its completion has returned and, on success, until its scratch data has been read back over ``m_axi``, because the next member job of that context overwrites the same scratch buffer. A stripe that needs more contexts than are free waits for them. A member whose completion carries any status other than OK counts as failed.
+The 16 member contexts are shared by both engines and taken lowest free first. A context stays with its stripe until its completion has returned and, on success, until its scratch data has been read back over ``m_axi``, because the next member job of that context overwrites the same scratch buffer. A stripe that needs more contexts than are free waits for them. A member whose completion carries any status other than OK counts as failed. A member that completes DEADLINE shows that the job's own deadline has passed, because both share it.
 
 Bursts
 ~~~~~~
@@ -503,7 +509,7 @@ Every XOR burst carries ID 8 and every refinement burst ID 0. The block relies o
 Stops and answers
 ~~~~~~~~~~~~~~~~~
 
-The first cause of a stop decides the status: the status carried by an ABORT request, BUS_ERROR for an AXI error response, or UNCORRECTABLE for a failed member or an unusable group. After a stop no AXI burst starts and no member read is sent. A burst whose address was already sent is finished, and each member whose completion is still out gets one abort request. The block holds ``xcpl_ready`` low for a member context while an abort of that context is offered on ``mreq``, so an abort never names a context that has just been freed.
+The first cause of a stop decides the status: the status carried by an ABORT request, BUS_ERROR for an AXI error response, DEADLINE for a member that completes DEADLINE, or UNCORRECTABLE for any other failed member or an unusable group. The stripe's outcome therefore follows the job's own deadline. A slow member that completes before that deadline leaves the stripe to finish normally, and once the deadline passes the job completes DEADLINE, whether the policy's deadline abort or a member's DEADLINE completion arrives first. After a stop no AXI burst starts and no member read is sent. A burst whose address was already sent is finished, and each member whose completion is still out gets one abort request. The block holds ``xcpl_ready`` low for a member context while an abort of that context is offered on ``mreq``, so an abort never names a context that has just been freed.
 
 .. list-table::
    :header-rows: 1
@@ -559,6 +565,10 @@ The rules are applied as follows.
      - completion status
    * - [45:38]
      - read count
+   * - [46]
+     - die unknown: the source names no die, and die and block are zero
+   * - [48:47]
+     - zone of the cache entry (code 5 only, zero otherwise)
 
 .. list-table::
    :header-rows: 1
@@ -573,14 +583,14 @@ The rules are applied as follows.
      - the completion's
    * - 4
      - a status dropped for its check byte
-     - 0, 0, 511
+     - die unknown, 511
      - 0, 0
    * - 5
-     - a cache parity error at lookup or update
-     - 0, 0, 511
+     - a cache parity error found by a lookup or by the update pipeline
+     - the key's die and block, the lookup's context or 511
      - 0, 0
    * - 9
-     - a soft-sense packet of the wrong length
+     - a bad soft-sense packet (wrong length, or sense index repeated or out of range)
      - the job's
      - 0, 0
    * - 10
@@ -588,11 +598,22 @@ The rules are applied as follows.
      - the job's
      - 0, 0
 
-A corrupt status and a parity error carry no die, because neither source can name one it trusts. A completion with status BUS_ERROR raises no event of its own, because its bus error was queued when the response arrived. Bits [63:46] are zero.
+A corrupt status has no field that can be trusted, so its event sets the die-unknown bit with die 0 and block 0. Firmware must not take such an event for die 0. Every other event has the die-unknown bit clear.
+
+A parity error belongs to the key of the operation that found it, and its event carries that key's die, block and zone:
+
+* a lookup gives its own key and context;
+* a cache update gives its key and context 511;
+* an erase gives its die and block, the zone of the set being cleared and context 511;
+* the clean-up of the ways that a lookup found failed gives that lookup's key and context 511.
+
+The failed way itself may hold another key, because its tag cannot be trusted. A lookup and the update pipeline that both find a parity error in one cycle raise two events and count once in ``COUNTER 10``.
+
+A completion with status BUS_ERROR raises no event of its own, because its bus error was queued when the response arrived. Bits [63:49] are zero.
 
 Events of one completion enter in code order. A push to a full queue is dropped, ``EVENT_STATUS.overflow`` is set and stays set until written, and the overflow interrupt is raised.
 
-The queue takes one event per cycle. Events wait for it in staging buffers: completion records in a buffer with one entry per context, up to 63 parity and 63 corrupt-status events, and 8 sense and 8 bus errors. An event lost because its staging buffer is full is treated as an overflow. Sources are served round-robin, so events of different sources may enter in another order than they were raised. ``COUNTER 19`` counts each cycle in which an event was lost, and ``COUNTER 20`` counts every flag that passed the filter, whether or not its event found room.
+The queue takes one event per cycle. Events wait for it in staging buffers: completion records in a buffer with one entry per context, up to 32 parity errors found by lookups, 32 found by the update pipeline, 63 corrupt-status events, and 8 sense and 8 bus errors. An event lost because its staging buffer is full is treated as an overflow. Sources are served round-robin, so events of different sources may enter in another order than they were raised. ``COUNTER 19`` counts each cycle in which an event was lost, and ``COUNTER 20`` counts every flag that passed the filter, whether or not its event found room.
 
 Erase notify (``s_erase``)
 --------------------------
@@ -763,7 +784,7 @@ All registers are 32 bits wide at the byte offsets below. Accesses take no wait 
      - COUNTER n
      - RO, write clears
      - 0
-     - 32-bit saturating event counters, n 0 to 23
+     - 32-bit saturating event counters, n 0 to 25
 
 ``irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set.
 
@@ -793,7 +814,7 @@ All registers are 32 bits wide at the byte offsets below. Accesses take no wait 
    * - 8
      - event queue overflow
    * - 9
-     - sense error (a packet of the wrong length)
+     - sense error (a bad soft-sense packet)
    * - 10
      - AXI error response
    * - 11
@@ -837,7 +858,7 @@ All registers are 32 bits wide at the byte offsets below. Accesses take no wait 
    * - 15
      - stale sense packets
    * - 16
-     - sense packets of the wrong length
+     - bad sense packets
    * - 17
      - refinement timeouts
    * - 18
@@ -852,6 +873,12 @@ All registers are 32 bits wide at the byte offsets below. Accesses take no wait 
      - soft reads
    * - 23
      - XOR recoveries
+   * - 24
+     - cache hits of XOR member reads
+   * - 25
+     - cache misses of XOR member reads
+
+Counters 12 and 13 count the lookups of host and background reads only, so they judge the cache as the FTL's reads see it. The lookups of XOR member reads count in 24 and 25 instead. Both stay zero in builds without XOR recovery.
 
 A write gets PSLVERR and has no effect in these cases:
 
@@ -861,7 +888,7 @@ A write gets PSLVERR and has no effect in these cases:
 * a commit while the shadow bank still has bound jobs;
 * a ``DIE_CMD`` with command 0 or a die at or above ``DIE_COUNT``.
 
-A read of an unmapped or unaligned offset gets PSLVERR and reads 0. The offsets 0x060 to 0x06C, 0x07C and 0x0E0 to 0x3FFC are unmapped. The table window takes writes at every aligned offset from 0x4000 to 0x5FFF, and a write to an offset that no table uses is accepted and has no effect. Reads of the table window and of ``DIE_CMD`` return 0 without an error. An event that arrives in the same cycle as a write that clears its interrupt bit or its counter is kept.
+A read of an unmapped or unaligned offset gets PSLVERR and reads 0. The offsets 0x060 to 0x06C, 0x07C and 0x0E8 to 0x3FFC are unmapped. The table window takes writes at every aligned offset from 0x4000 to 0x5FFF, and a write to an offset that no table uses is accepted and has no effect. Reads of the table window and of ``DIE_CMD`` return 0 without an error. An event that arrives in the same cycle as a write that clears its interrupt bit or its counter is kept.
 
 Table banks
 -----------
