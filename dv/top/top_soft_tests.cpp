@@ -764,6 +764,7 @@ TestResult senseCase(uint64_t seed, SenseCase sense_case) {
 
   // the case, on the lower failing codeword
   const unsigned tag = 12;
+  const unsigned block = 311;
   const unsigned mask = seed & 4 ? 0x5 : 0x3;
   const unsigned target = 0;
   std::vector<unsigned> order(senses);
@@ -818,7 +819,7 @@ TestResult senseCase(uint64_t seed, SenseCase sense_case) {
   const uint64_t bad_before = env.extra_count[kCntBadSense];
   const uint64_t stale_before = env.extra_count[kCntStaleSense];
   env.hard_fail_die[die] = mask;
-  env.send(softRead(tag, die, 311, 4, pt, 0xf));
+  env.send(softRead(tag, die, block, 4, pt, 0xf));
   env.drain(1500000);
   env.sense_answer = nullptr;
 
@@ -851,10 +852,11 @@ TestResult senseCase(uint64_t seed, SenseCase sense_case) {
   for (const HealthEvent& e : popEvents(env)) {
     if (e.code != kEvSenseError) continue;
     ++sense_events;
-    if (e.die != die || e.ctx != tag || e.block != 0 || e.status != 0 || e.reads != 0 || e.die_unknown || e.zone ||
+    if (e.die != die || e.ctx != tag || e.block != block || e.status != 0 || e.reads != 0 || e.die_unknown || e.zone ||
         e.spare) {
       env.error("sense-error event die " + std::to_string(e.die) + " ctx " + std::to_string(e.ctx) + " block " +
-                std::to_string(e.block) + ", expected die " + std::to_string(die) + " ctx " + std::to_string(tag));
+                std::to_string(e.block) + ", expected die " + std::to_string(die) + " ctx " + std::to_string(tag) +
+                " block " + std::to_string(block));
     }
   }
   if (sense_events != (fails ? 1u : 0u)) env.error(std::to_string(sense_events) + " sense-error events");
