@@ -863,6 +863,7 @@ TestResult senseCase(uint64_t seed, SenseCase sense_case) {
 
   // A failed slot completes the slot's senses, so the job moves on without waiting for
   // its decode timer
+  std::string moved;
   if (fails && env.status_cycle.count(tag)) {
     uint64_t next = completionCycle(env, tag);
     for (const OpRecord& op : env.ops) {
@@ -871,6 +872,7 @@ TestResult senseCase(uint64_t seed, SenseCase sense_case) {
         break;
       }
     }
+    moved = ", moved on " + std::to_string(next - env.status_cycle[tag]) + " cycles after the last status";
     const uint64_t limit = env.model.config.dec_deadline / 2 * env.model.config.usec_div;
     if (next > env.status_cycle[tag] + limit) {
       env.error("the job moved on " + std::to_string(next - env.status_cycle[tag]) +
@@ -897,7 +899,7 @@ TestResult senseCase(uint64_t seed, SenseCase sense_case) {
     case kSenseIndexHigh: what += "index " + std::to_string(high_index) + " for sense " + std::to_string(chosen); break;
   }
   what += stripe ? ", stripe" : ", no stripe";
-  return softFinish(env, reached, what + ", slot " + std::to_string(target_slot));
+  return softFinish(env, reached, what + ", slot " + std::to_string(target_slot) + moved);
 }
 
 TestResult testSenseRepeat(uint64_t seed) { return senseCase(seed, kSenseRepeat); }
