@@ -323,6 +323,7 @@ void TopEnv::onSoftDataOut(unsigned index, const OpDescriptor& op, JobModel* j) 
   p.slot_gen = slot_gen;
   p.index = answer.index & 7;
   p.copies = answer.copies;
+  p.short_copies = answer.short_copies;
   p.codeword = cw;
   p.beats = options.dut_codeword_bits / 256;
   QlcAddress a = s.address;

@@ -859,6 +859,10 @@ void TopEnv::finishOp(unsigned index) {
           copy.copies.clear();
           copy.index = copy_index & 7;
           copy.user = uint16_t((packet.user & 0x1fff) | (copy.index << 13));
+          if (packet.short_copies) {
+            copy.bad = true;
+            copy.beats = packet.beats - 1;
+          }
           sense_queue_.push_back(copy);
         }
         die_packet_.erase(index);

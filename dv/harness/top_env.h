@@ -108,6 +108,7 @@ struct SenseAnswer {
   unsigned index = 0;
   bool lost = false;
   std::vector<unsigned> copies;
+  bool short_copies = false;  // the copies end one beat early
 };
 
 struct MemberJob {
@@ -362,6 +363,7 @@ class TopEnv {
     unsigned slot_gen = 0;
     unsigned index = 0;
     std::vector<unsigned> copies;  // indices of copies the channel sends after it
+    bool short_copies = false;
     std::vector<uint64_t> bits;
     bool has_status = false;
     Pending status;

@@ -19,8 +19,8 @@ TOP_TESTS += soft_one_cw:1 soft_two_cw:2 soft_four_cw:3 soft_slots:4 soft_op_tim
 	xor_deadline:36 xor_erase:37 xor_no_stripe:38 xor_reset:39 health_depth:41 health_confidence:42 \
 	health_overflow:43 health_irq:44 health_reload:45 registers_soft:46 soft_lost_senses:121 \
 	soft_refine_timeout:122 soft_refine_order:123 soft_xor_axi:124
-TOP_TESTS += soft_sense_repeat:1 soft_sense_repeat:8 soft_sense_repeat:37 soft_sense_lost_first:1 \
-	soft_sense_lost_first:30 soft_sense_order:2 soft_sense_order:5 soft_sense_index_high:3 \
+TOP_TESTS += soft_sense_repeat:1 soft_sense_repeat:8 soft_sense_repeat:17 soft_sense_repeat:37 soft_sense_repeat:112 \
+	soft_sense_lost_first:1 soft_sense_lost_first:30 soft_sense_order:2 soft_sense_order:5 soft_sense_index_high:3 \
 	soft_sense_index_high:5 soft_sense_index_high:10 health_die_unknown:1 xor_member_lookups:1 \
 	xor_member_lookups:6 xor_slow_member:1 xor_slow_member:6 xor_member_deadline:1 xor_member_deadline:6
 TOP_LEAN_TESTS += lean_ladder:51 registers_soft:52 health_die_unknown:2

@@ -803,7 +803,9 @@ TestResult senseCase(uint64_t seed, SenseCase sense_case) {
     if (cw != target) return;
     switch (sense_case) {
       case kSenseRepeat:
+        // a copy that is also short still counts once
         if (sense == chosen) answer.copies.push_back(sense);
+        answer.short_copies = (seed & 16) != 0;
         break;
       case kSenseLostFirst:
         answer.lost = sense == 0;
@@ -889,7 +891,9 @@ TestResult senseCase(uint64_t seed, SenseCase sense_case) {
   if (env.slotsInUse() != 0) env.error(std::to_string(env.slotsInUse()) + " slots still held at the end");
   std::string what = std::to_string(senses) + " senses, ";
   switch (sense_case) {
-    case kSenseRepeat: what += "index " + std::to_string(chosen) + " repeated"; break;
+    case kSenseRepeat:
+      what += "index " + std::to_string(chosen) + " repeated" + (seed & 16 ? " in a short packet" : "");
+      break;
     case kSenseLostFirst: what += "index 0 lost, " + std::to_string(chosen) + " repeated"; break;
     case kSenseOrder: {
       what += "order";
