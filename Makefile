@@ -10,7 +10,7 @@ LEAN_PARAMS := -GSOFT_EN=0 -GXOR_EN=0
 
 TEST_TARGETS :=
 
-.PHONY: all lint lint-verilator lint-slang test elab model mutants clean
+.PHONY: all lint lint-verilator lint-slang test elab model mutants formal clean
 
 all: lint test elab
 
@@ -32,6 +32,7 @@ endef
 -include dv/top/top.mk
 -include dv/harness/tests/harness_tests.mk
 -include dv/model/model.mk
+include dv/formal/formal.mk
 
 # LINT
 lint: lint-verilator lint-slang

@@ -1,0 +1,4 @@
+.PHONY: formal
+
+formal:
+	dv/formal/run.sh $(BUILD)/formal
