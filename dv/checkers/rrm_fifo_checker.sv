@@ -36,6 +36,44 @@ module rrm_fifo_checker #(
       1'b1 |=> level == $past(level) + ($past(in_valid && in_ready) ? 1 : 0)
                                      - ($past(out_valid && out_ready) ? 1 : 0));
 
+  // TRACKED WORD
+  // The next word pushed while none is tracked is followed to the head. Its distance
+  // from the head counts down on every pop, and it must leave with its own data.
+  wire               push = in_valid && in_ready;
+  wire               pop = out_valid && out_ready;
+  reg                tracking_reg;
+  reg  [  WIDTH-1:0] track_data_reg;
+  reg  [LEVEL_W-1:0] ahead_reg;
+  wire               track_start = push && !tracking_reg;
+  wire               tracked_pop = tracking_reg && pop && (ahead_reg == {LEVEL_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tracking_reg <= 1'b0;
+    end else if (track_start) begin
+      tracking_reg   <= 1'b1;
+      track_data_reg <= in_data;
+      ahead_reg      <= level - {{(LEVEL_W - 1) {1'b0}}, pop};
+    end else if (tracking_reg && pop) begin
+      tracking_reg <= (ahead_reg != {LEVEL_W{1'b0}});
+      ahead_reg    <= ahead_reg - 1'b1;
+    end
+  end
+
+  a_tracked_data :
+  assert property (@(posedge clk) disable iff (!rst_n) tracked_pop |-> out_data == track_data_reg);
+
+  a_tracked_inside :
+  assert property (@(posedge clk) disable iff (!rst_n) tracking_reg |-> ahead_reg < level);
+
+  a_ready_unless_full :
+  assert property (@(posedge clk) disable iff (!rst_n) in_ready == (level != DEPTH));
+
+  // The RAM form shows a new head two cycles after the push that made it.
+  a_head_shown :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (level != 0 && !out_valid) [* 2] |=> level == 0 || out_valid);
+
 endmodule
 
 bind rrm_fifo rrm_fifo_checker #(

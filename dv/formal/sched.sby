@@ -1,0 +1,34 @@
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 12
+cover: mode cover
+cover: depth 20
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I . rrm_ram_1r1w.v rrm_ram_1r1w_flops.v rrm_fifo.v rrm_rr_search.v rrm_rr_arb.v rrm_die_track.v rrm_die_queue.v rrm_die_enqueue.v rrm_die_state.v rrm_die_pick.v rrm_die_sched.v sched_formal.sv --top sched_formal
+prep -top sched_formal
+memory_map
+opt_clean
+
+[files]
+../../rtl/include/rrm_widths.vh
+../../rtl/include/rrm_defs.vh
+../../rtl/lib/rrm_ram_1r1w.v
+../../rtl/lib/rrm_ram_1r1w_flops.v
+../../rtl/lib/rrm_fifo.v
+../../rtl/lib/rrm_rr_search.v
+../../rtl/lib/rrm_rr_arb.v
+../../rtl/units/rrm_die_track.v
+../../rtl/units/rrm_die_queue.v
+../../rtl/units/rrm_die_enqueue.v
+../../rtl/units/rrm_die_state.v
+../../rtl/units/rrm_die_pick.v
+../../rtl/units/rrm_die_sched.v
+sched_formal.sv
