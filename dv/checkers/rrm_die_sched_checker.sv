@@ -39,6 +39,26 @@ module rrm_die_sched_checker #(
 
     input wire s_opst_tready,
 
+    input wire                         desc_wr_valid,
+    input wire [       `RRM_CTX_W-1:0] desc_wr_ctx,
+    input wire                         rm_valid,
+    input wire                         rm_ready,
+    input wire [       `RRM_CTX_W-1:0] rm_ctx,
+    input wire                         s_opst_tvalid,
+    input wire [      `RRM_OPST_W-1:0] s_opst_tdata,
+    input wire                         op_sent_valid,
+    input wire [       `RRM_DIE_W-1:0] op_sent_die,
+    input wire                         die_cmd_valid,
+    input wire [       `RRM_DIE_W-1:0] die_cmd_die,
+    input wire [   `RRM_DIE_CMD_W-1:0] die_cmd_op,
+    input wire                         tbl_wr_valid,
+    input wire                         tbl_wr_bank,
+    input wire [  `RRM_APB_ADDR_W-1:0] tbl_wr_addr,
+    input wire [  `RRM_APB_DATA_W-1:0] tbl_wr_data,
+    input wire [`RRM_OP_TIMEOUT_W-1:0] cfg_op_timeout,
+    input wire [      `RRM_USEC_W-1:0] usec_now,
+    input wire                         cnt_op_timeout,
+
     input wire                             issue_valid,
     input wire                             issue_op_fire,
     input wire [            DIE_IDX_W-1:0] issue_die,
@@ -197,6 +217,244 @@ module rrm_die_sched_checker #(
   a_status_ready :
   assert property (@(posedge clk) rst_n |-> s_opst_tready);
 
+  // DIE MODEL FROM THE PORTS
+  // Each die's op as handed over, the levels it holds after the statuses seen, and
+  // the job that set or read it. The formal harness of the scheduler keeps the same
+  // model for one die and one level.
+  localparam integer SWEEP_LIMIT = DIE_COUNT + 2;
+
+  function [7:0] status_check;
+    input [31:0] word;
+    integer step;
+    reg [7:0] crc;
+    begin
+      crc = 8'd0;
+      for (step = 0; step < 32; step = step + 1) begin
+        crc = {crc[6:0], 1'b0} ^ ((crc[7] ^ word[(step/8)*8+7-(step%8)]) ? 8'h07 : 8'h00);
+      end
+      status_check = crc;
+    end
+  endfunction
+
+  reg [RRM_PT_W-1:0] map_reg[0:1][0:RRM_LEVELS-1];
+  reg [DIE_COUNT-1:0] out_valid_reg;
+  reg [DIE_COUNT-1:0] out_released_reg;
+  reg [RRM_CTX_W-1:0] out_ctx_reg[0:DIE_COUNT-1];
+  reg [RRM_GEN_W-1:0] out_gen_reg[0:DIE_COUNT-1];
+  reg [RRM_SEQ_W-1:0] out_seq_reg[0:DIE_COUNT-1];
+  reg [RRM_OP_TYPE_W-1:0] out_type_reg[0:DIE_COUNT-1];
+  reg [RRM_LEVELS-1:0] out_set_reg[0:DIE_COUNT-1];
+  reg [RRM_OFFSETS_W-1:0] out_value_reg[0:DIE_COUNT-1];
+  reg [RRM_USEC_W-1:0] out_stamp_reg[0:DIE_COUNT-1];
+  reg [RRM_LEVELS-1:0] known_reg[0:DIE_COUNT-1];
+  reg [RRM_OFFSETS_W-1:0] value_reg[0:DIE_COUNT-1];
+  reg [DIE_COUNT-1:0] held_reg;
+  reg [DIE_COUNT-1:0] taint_reg;
+  reg [RRM_CTX_W-1:0] held_ctx_reg[0:DIE_COUNT-1];
+  reg [RRM_GEN_W-1:0] held_gen_reg[0:DIE_COUNT-1];
+  reg [511:0] removed_reg;
+  reg timeout_seen_reg;
+  reg [DIE_COUNT-1:0] told_reg;
+  reg [7:0] overdue_reg[0:DIE_COUNT-1];
+
+  wire [31:0] status_word = s_opst_tdata[31:0];
+  wire [DIE_IDX_W-1:0] status_die = s_opst_tdata[RRM_OPST_DIE_LSB+:DIE_IDX_W];
+  wire [DIE_IDX_W-1:0] command_die = die_cmd_die[DIE_IDX_W-1:0];
+  wire [DIE_IDX_W-1:0] sent_die = op_sent_die[DIE_IDX_W-1:0];
+  wire status_good = s_opst_tvalid && (s_opst_tdata[RRM_OPST_CHECK_LSB+:8] == status_check(
+      status_word
+  )) && ({1'b0, s_opst_tdata[RRM_OPST_DIE_LSB+:RRM_DIE_W]} < DIE_COUNT);
+  wire                  status_matches = status_good && out_valid_reg[status_die] &&
+      (s_opst_tdata[RRM_OPST_CTX_LSB+:RRM_CTX_W] == out_ctx_reg[status_die]) &&
+      (s_opst_tdata[RRM_OPST_GEN_LSB+:RRM_GEN_W] == out_gen_reg[status_die]) &&
+      (s_opst_tdata[RRM_OPST_SEQ_LSB+:RRM_SEQ_W] == out_seq_reg[status_die]) &&
+      (s_opst_tdata[RRM_OPST_TYPE_LSB+:RRM_OP_TYPE_W] == out_type_reg[status_die]);
+  wire status_ok = (s_opst_tdata[RRM_OPST_RESULT_LSB+:2] == RRM_OPST_OK);
+  wire opq_take = opq_valid && opq_ready;
+  wire rm_take = rm_valid && rm_ready;
+  wire opq_sets = (opq_type == RRM_OP_SET_OFFSETS) || (opq_type == RRM_OP_RESTORE);
+  reg [RRM_LEVELS-1:0] opq_levels;
+  reg model_levels_ok;
+  integer level_index;
+  integer die_index;
+
+  always @* begin
+    model_levels_ok = 1'b1;
+    for (level_index = 0; level_index < RRM_LEVELS; level_index = level_index + 1) begin
+      opq_levels[level_index] = (map_reg[opq_bank][level_index] == opq_pt);
+      if (opq_levels[level_index] && !(known_reg[opq_die_index][level_index] &&
+          (value_reg[opq_die_index][level_index*RRM_OFS_W+:RRM_OFS_W] ==
+           opq_offsets[level_index*RRM_OFS_W+:RRM_OFS_W]))) begin
+        model_levels_ok = 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (level_index = 0; level_index < RRM_LEVELS; level_index = level_index + 1) begin
+        map_reg[0][level_index] <= {RRM_PT_W{1'b0}};
+        map_reg[1][level_index] <= {RRM_PT_W{1'b0}};
+      end
+    end else if (tbl_wr_valid && (tbl_wr_addr >= RRM_TBL_LEVEL_MAP) &&
+                 (tbl_wr_addr < RRM_TBL_LEVEL_MAP + 4 * RRM_LEVELS)) begin
+      map_reg[tbl_wr_bank][(tbl_wr_addr-RRM_TBL_LEVEL_MAP)>>2] <= tbl_wr_data[RRM_LMAP_PT_LSB+:RRM_PT_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_reg    <= {DIE_COUNT{1'b0}};
+      out_released_reg <= {DIE_COUNT{1'b0}};
+      held_reg         <= {DIE_COUNT{1'b0}};
+      taint_reg        <= {DIE_COUNT{1'b0}};
+      told_reg         <= {DIE_COUNT{1'b0}};
+      timeout_seen_reg <= 1'b0;
+      removed_reg      <= 512'd0;
+      for (die_index = 0; die_index < DIE_COUNT; die_index = die_index + 1) begin
+        known_reg[die_index]   <= {RRM_LEVELS{1'b0}};
+        overdue_reg[die_index] <= 8'd0;
+      end
+    end else begin
+      if (cnt_op_timeout) begin
+        timeout_seen_reg <= 1'b1;
+      end
+
+      // status
+      if (status_matches) begin
+        out_valid_reg[status_die] <= 1'b0;
+        if (status_ok) begin
+          known_reg[status_die] <= known_reg[status_die] | out_set_reg[status_die];
+          for (level_index = 0; level_index < RRM_LEVELS; level_index = level_index + 1) begin
+            if (out_set_reg[status_die][level_index]) begin
+              value_reg[status_die][level_index*RRM_OFS_W+:RRM_OFS_W] <=
+                  out_value_reg[status_die][level_index*RRM_OFS_W+:RRM_OFS_W];
+            end
+          end
+        end else begin
+          known_reg[status_die] <= {RRM_LEVELS{1'b0}};
+        end
+        held_reg[status_die] <= status_ok && !taint_reg[status_die] &&
+            !removed_reg[out_ctx_reg[status_die]] &&
+            !(rm_take && (rm_ctx == out_ctx_reg[status_die])) &&
+            (out_type_reg[status_die] != RRM_OP_DATA_OUT) &&
+            (out_type_reg[status_die] != RRM_OP_RESTORE);
+        held_ctx_reg[status_die] <= out_ctx_reg[status_die];
+        held_gen_reg[status_die] <= out_gen_reg[status_die];
+      end
+
+      // timer restarts when the last beat goes out
+      if (op_sent_valid && ({1'b0, op_sent_die} < DIE_COUNT)) begin
+        out_stamp_reg[sent_die] <= usec_now;
+      end
+
+      if (rm_take) begin
+        removed_reg[rm_ctx] <= 1'b1;
+      end
+      if (desc_wr_valid) begin
+        removed_reg[desc_wr_ctx] <= 1'b0;
+      end
+
+      // A removal ends the job's step after its present op. A job may own its die
+      // before its first op goes out, so a taint stays until the TAINTED event.
+      for (die_index = 0; die_index < DIE_COUNT; die_index = die_index + 1) begin
+        if (sev_valid && (sev_result == RRM_STEP_TAINTED) &&
+            (sev_ctx == out_ctx_reg[die_index])) begin
+          taint_reg[die_index] <= 1'b0;
+        end
+        if ((rm_take && (rm_ctx == held_ctx_reg[die_index])) ||
+            (desc_wr_valid && (desc_wr_ctx == held_ctx_reg[die_index]))) begin
+          held_reg[die_index] <= 1'b0;
+        end
+        if (rm_take && out_valid_reg[die_index] && (rm_ctx == out_ctx_reg[die_index])) begin
+          taint_reg[die_index] <= 1'b1;
+        end
+      end
+
+      // die commands
+      if (die_cmd_valid && ({1'b0, die_cmd_die} < DIE_COUNT)) begin
+        held_reg[command_die] <= 1'b0;
+        if (die_cmd_op == RRM_DIE_CMD_INVALIDATE) begin
+          known_reg[command_die] <= {RRM_LEVELS{1'b0}};
+          taint_reg[command_die] <= 1'b1;
+        end
+        if (die_cmd_op == RRM_DIE_CMD_RELEASE) begin
+          out_released_reg[command_die] <= 1'b1;
+        end
+      end
+
+      // op handed over
+      if (opq_take) begin
+        out_valid_reg[opq_die_index] <= 1'b1;
+        out_released_reg[opq_die_index] <= 1'b0;
+        out_ctx_reg[opq_die_index] <= opq_ctx;
+        out_gen_reg[opq_die_index] <= opq_gen;
+        out_seq_reg[opq_die_index] <= opq_seq;
+        out_type_reg[opq_die_index] <= opq_type;
+        out_stamp_reg[opq_die_index] <= usec_now;
+        out_set_reg[opq_die_index]      <= (opq_type == RRM_OP_RESTORE) ? {RRM_LEVELS{1'b1}} :
+            (opq_type == RRM_OP_SET_OFFSETS) ? opq_levels : {RRM_LEVELS{1'b0}};
+        out_value_reg[opq_die_index] <= opq_offsets;
+        held_reg[opq_die_index] <= 1'b0;
+        taint_reg[opq_die_index] <= (die_cmd_valid && (command_die == opq_die_index) &&
+            (die_cmd_op == RRM_DIE_CMD_INVALIDATE)) || (rm_take && (rm_ctx == opq_ctx)) ||
+            (taint_reg[opq_die_index] && (opq_type != RRM_OP_RESTORE));
+        told_reg[opq_die_index] <= 1'b0;
+        if (opq_type == RRM_OP_RESTORE) begin
+          known_reg[opq_die_index] <= {RRM_LEVELS{1'b0}};
+        end else if (opq_type == RRM_OP_SET_OFFSETS) begin
+          known_reg[opq_die_index] <= known_reg[opq_die_index] & ~opq_levels;
+        end
+      end
+
+      // progress
+      for (die_index = 0; die_index < DIE_COUNT; die_index = die_index + 1) begin
+        if ((opq_take && opq_die_index == die_index) || told_reg[die_index] ||
+            !out_valid_reg[die_index] || out_released_reg[die_index]) begin
+          overdue_reg[die_index] <= 8'd0;
+        end else if (sev_valid && (sev_result == RRM_STEP_OP_TIMEOUT) &&
+                     (sev_ctx == out_ctx_reg[die_index]) && (sev_gen == out_gen_reg[die_index])) begin
+          told_reg[die_index] <= 1'b1;
+        end else if ((out_ctx_reg[die_index] != RRM_CTX_NONE) && sev_ready && !sev_valid &&
+                     ((usec_now - out_stamp_reg[die_index]) >
+                      {{(RRM_USEC_W - `RRM_OP_TIMEOUT_W) {1'b0}}, cfg_op_timeout}) &&
+                     (overdue_reg[die_index] != 8'hFF)) begin
+          overdue_reg[die_index] <= overdue_reg[die_index] + 8'd1;
+        end
+      end
+    end
+  end
+
+  reg overdue_ok;
+
+  always @* begin
+    overdue_ok = 1'b1;
+    for (die_index = 0; die_index < DIE_COUNT; die_index = die_index + 1) begin
+      if (overdue_reg[die_index] > SWEEP_LIMIT) begin
+        overdue_ok = 1'b0;
+      end
+    end
+  end
+
+  a_port_levels :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      opq_first_cycle && opq_access |-> model_levels_ok);
+
+  a_port_one_op :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      opq_first_cycle |-> !out_valid_reg[opq_die_index] || out_released_reg[opq_die_index]);
+
+  a_port_owner_keeps_die :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      opq_first_cycle && held_reg[opq_die_index] && !timeout_seen_reg |->
+      (opq_ctx == held_ctx_reg[opq_die_index]) && (opq_gen == held_gen_reg[opq_die_index]) &&
+      (opq_type != RRM_OP_RESTORE));
+
+  // Counted only while the policy is ready and no step event waits, so a queue of
+  // events cannot hold the sweep back.
+  a_port_timeout_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) overdue_ok);
+
 endmodule
 
 bind rrm_die_sched rrm_die_sched_checker #(
@@ -233,6 +491,25 @@ bind rrm_die_sched rrm_die_sched_checker #(
     .sev_data_out   (sev_data_out),
     .sev_deadline   (sev_deadline),
     .s_opst_tready  (s_opst_tready),
+    .desc_wr_valid  (desc_wr_valid),
+    .desc_wr_ctx    (desc_wr_ctx),
+    .rm_valid       (rm_valid),
+    .rm_ready       (rm_ready),
+    .rm_ctx         (rm_ctx),
+    .s_opst_tvalid  (s_opst_tvalid),
+    .s_opst_tdata   (s_opst_tdata),
+    .op_sent_valid  (op_sent_valid),
+    .op_sent_die    (op_sent_die),
+    .die_cmd_valid  (die_cmd_valid),
+    .die_cmd_die    (die_cmd_die),
+    .die_cmd_op     (die_cmd_op),
+    .tbl_wr_valid   (tbl_wr_valid),
+    .tbl_wr_bank    (tbl_wr_bank),
+    .tbl_wr_addr    (tbl_wr_addr),
+    .tbl_wr_data    (tbl_wr_data),
+    .cfg_op_timeout (cfg_op_timeout),
+    .usec_now       (usec_now),
+    .cnt_op_timeout (cnt_op_timeout),
     .issue_valid    (issue_valid),
     .issue_op_fire  (issue_op_fire),
     .issue_die      (issue_die),

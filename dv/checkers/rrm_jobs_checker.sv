@@ -35,6 +35,7 @@ module rrm_jobs_checker #(
     input wire [  `RRM_CTX_W-1:0] cmp_ctx,
     input wire [  `RRM_GEN_W-1:0] cmp_gen,
     input wire                    desc_wr_valid,
+    input wire [  `RRM_CTX_W-1:0] desc_wr_ctx,
     input wire                    lookup_valid,
     input wire                    bind_valid,
     input wire                    release_valid,
@@ -167,6 +168,54 @@ module rrm_jobs_checker #(
   a_abort_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) abt_valid |-> {1'b0, abt_ctx} < CTX_LIMIT);
 
+  // CONTEXTS SEEN FROM THE PORTS
+  // A context is live from its descriptor broadcast to its completion handshake. The
+  // first context completed while none is tracked must leave within CTX_TOTAL + 4
+  // cycles in which the host, the cache and the member sink are all ready.
+  reg  [INDEX_SPAN-1:0] port_live_reg;
+  reg                   track_valid_reg;
+  reg  [ RRM_CTX_W-1:0] track_ctx_reg;
+  reg  [           9:0] track_wait_reg;
+  wire [ RRM_CTX_W-1:0] cpl_ctx = {1'b0, m_cpl_tdata[RRM_CPL_TAG_LSB+:RRM_TAG_W]};
+  wire                  out_take = m_cpl_take || xcpl_take;
+  wire [ RRM_CTX_W-1:0] out_ctx = m_cpl_take ? cpl_ctx : xcpl_ctx;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      port_live_reg   <= {INDEX_SPAN{1'b0}};
+      track_valid_reg <= 1'b0;
+      track_wait_reg  <= 10'd0;
+    end else begin
+      if (out_take) begin
+        port_live_reg[out_ctx] <= 1'b0;
+      end
+      if (desc_wr_valid) begin
+        port_live_reg[desc_wr_ctx] <= 1'b1;
+      end
+      if (track_valid_reg && out_take && (out_ctx == track_ctx_reg)) begin
+        track_valid_reg <= 1'b0;
+        track_wait_reg  <= 10'd0;
+      end else if (!track_valid_reg && cmp_valid) begin
+        track_valid_reg <= 1'b1;
+        track_ctx_reg   <= cmp_ctx;
+        track_wait_reg  <= 10'd0;
+      end else if (track_valid_reg && m_cpl_tready && upd_ready && xcpl_ready) begin
+        track_wait_reg <= track_wait_reg + 10'd1;
+      end
+    end
+  end
+
+  a_alloc_port_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_wr_valid |-> !port_live_reg[desc_wr_ctx]);
+
+  a_cpl_port_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_cpl_take |-> port_live_reg[cpl_ctx] && queued_reg[cpl_ctx]);
+
+  a_cpl_delivered :
+  assert property (@(posedge clk) disable iff (!rst_n) track_wait_reg <= CTX_TOTAL + 4);
+
 endmodule
 
 bind rrm_jobs rrm_jobs_checker #(
@@ -203,6 +252,7 @@ bind rrm_jobs rrm_jobs_checker #(
     .cmp_ctx      (cmp_ctx),
     .cmp_gen      (cmp_gen),
     .desc_wr_valid(desc_wr_valid),
+    .desc_wr_ctx  (desc_wr_ctx),
     .lookup_valid (lookup_valid),
     .bind_valid   (bind_valid),
     .release_valid(release_valid),

@@ -23,14 +23,19 @@ module rrm_xor_checker (
     input wire         xcpl_match,
 
     // AXI CLIENT
-    input wire axc1_arvalid,
-    input wire axc1_arready,
-    input wire axc1_awvalid,
-    input wire axc1_awready,
-    input wire axc1_wvalid,
-    input wire axc1_wready,
-    input wire axc1_rready,
-    input wire axc1_bready
+    input wire        axc1_arvalid,
+    input wire        axc1_arready,
+    input wire [47:0] axc1_araddr,
+    input wire [ 7:0] axc1_arlen,
+    input wire        axc1_awvalid,
+    input wire        axc1_awready,
+    input wire [47:0] axc1_awaddr,
+    input wire [ 7:0] axc1_awlen,
+    input wire        axc1_bvalid,
+    input wire        axc1_wvalid,
+    input wire        axc1_wready,
+    input wire        axc1_rready,
+    input wire        axc1_bready
 );
 
   localparam [1:0] KIND_READ = 2'd0;
@@ -117,6 +122,57 @@ module rrm_xor_checker (
     end
   end
 
+  a_member_one_stripe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mreq_valid && (mreq_data[9:8] == KIND_READ) |-> !outstanding[mreq_ctx[3:0]]);
+
+  // WRITES AWAITING THEIR RESPONSE
+  // Bursts wait here in address order until their B, and no read may cover a byte of
+  // one of them. The formal harness checks the same for one tracked beat address.
+  logic [47:0] write_base                                                              [0:15];
+  logic [48:0] write_end                                                               [0:15];
+  logic [ 4:0] write_count;
+  logic [ 3:0] write_head;
+  logic        read_overlaps;
+  wire  [48:0] read_end = {1'b0, axc1_araddr} + ({41'd0, axc1_arlen} + 49'd1) * 49'd32;
+  wire         write_take = axc1_awvalid && axc1_awready;
+  wire         response_take = axc1_bvalid && axc1_bready;
+
+  always @* begin
+    read_overlaps = 1'b0;
+    for (int entry = 0; entry < 16; entry++) begin
+      if ((entry < write_count) &&
+          ({1'b0, axc1_araddr} < write_end[4'(write_head+entry)]) &&
+          (read_end > {1'b0, write_base[4'(write_head+entry)]})) begin
+        read_overlaps = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_count <= 5'd0;
+      write_head  <= 4'd0;
+    end else begin
+      if (write_take) begin
+        write_base[4'(write_head+write_count)] <= axc1_awaddr;
+        write_end[4'(write_head+write_count)] <= {1'b0, axc1_awaddr} +
+            ({41'd0, axc1_awlen} + 49'd1) * 49'd32;
+      end
+      if (response_take) begin
+        write_head <= write_head + 4'd1;
+      end
+      write_count <= write_count + 5'(write_take) - 5'(response_take);
+    end
+  end
+
+  a_write_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) write_count <= 5'd16);
+
+  a_read_after_response :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axc1_arvalid && axc1_arready |-> !read_overlaps);
+
 endmodule
 
 bind rrm_xor rrm_xor_checker u_rrm_xor_checker (
@@ -139,8 +195,13 @@ bind rrm_xor rrm_xor_checker u_rrm_xor_checker (
     .xcpl_match  (xcpl_match),
     .axc1_arvalid(axc1_arvalid),
     .axc1_arready(axc1_arready),
+    .axc1_araddr (axc1_araddr),
+    .axc1_arlen  (axc1_arlen),
     .axc1_awvalid(axc1_awvalid),
     .axc1_awready(axc1_awready),
+    .axc1_awaddr (axc1_awaddr),
+    .axc1_awlen  (axc1_awlen),
+    .axc1_bvalid (axc1_bvalid),
     .axc1_wvalid (axc1_wvalid),
     .axc1_wready (axc1_wready),
     .axc1_rready (axc1_rready),

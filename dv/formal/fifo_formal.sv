@@ -43,26 +43,26 @@ module fifo_formal #(
       .level    (level)
   );
 
-  wire push = in_valid && in_ready;
-  wire pop = out_valid && out_ready;
+  wire               push = in_valid && in_ready;
+  wire               pop = out_valid && out_ready;
 
   // TRACKED WORD
   // One push, chosen freely, is followed through the queue. Its distance from the head
   // counts down on every pop, and it must leave with its own data when that reaches zero.
-  reg               tracking_reg = 1'b0;
-  reg               tracked_out_reg = 1'b0;
-  reg [  WIDTH-1:0] track_data_reg;
-  reg [LEVEL_W-1:0] ahead_reg;
-  reg               pop_seen_reg = 1'b0;
-  reg               pushed_reg = 1'b0;
-  reg               in_held_reg = 1'b0;
-  reg               out_held_reg = 1'b0;
-  reg [  WIDTH-1:0] out_data_last_reg;
-  reg [LEVEL_W-1:0] level_last_reg;
-  reg [        1:0] stall_reg = 2'd0;
+  reg                tracking_reg = 1'b0;
+  reg                tracked_out_reg = 1'b0;
+  reg  [  WIDTH-1:0] track_data_reg;
+  reg  [LEVEL_W-1:0] ahead_reg;
+  reg                pop_seen_reg = 1'b0;
+  reg                pushed_reg = 1'b0;
+  reg                in_held_reg = 1'b0;
+  reg                out_held_reg = 1'b0;
+  reg  [  WIDTH-1:0] out_data_last_reg;
+  reg  [LEVEL_W-1:0] level_last_reg;
+  reg  [        1:0] stall_reg = 2'd0;
 
-  wire              track_start = push && track_pick && !tracking_reg && !tracked_out_reg;
-  wire              tracked_pop = tracking_reg && pop && (ahead_reg == 0);
+  wire               track_start = push && track_pick && !tracking_reg && !tracked_out_reg;
+  wire               tracked_pop = tracking_reg && pop && (ahead_reg == 0);
 
   always @(posedge clk) begin
     if (!rst_n) begin

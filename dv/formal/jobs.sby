@@ -5,11 +5,11 @@ member bmc
 [options]
 prove: mode prove
 member: mode bmc
-member: depth 12
+member: depth 20
 
 [engines]
 prove: abc pdr
-member: smtbmc yices
+member: abc bmc3
 
 [script]
 prove: read_slang -I . rrm_ram_1r1w.v rrm_ram_1r1w_flops.v rrm_fifo.v rrm_intake.v rrm_ctx.v rrm_cpl.v rrm_jobs.v jobs_formal.sv --top jobs_formal

@@ -8,7 +8,7 @@ module jobs_formal #(
 ) (
     input wire                         clk,
     input wire                         reset_pulse,
-    input wire [`RRM_CTX_W-1:0] track_pick,
+    input wire [       `RRM_CTX_W-1:0] track_pick,
     input wire                         s_req_tvalid,
     input wire [       `RRM_REQ_W-1:0] s_req_tdata,
     input wire                         m_cpl_tready,
@@ -63,19 +63,19 @@ module jobs_formal #(
   end
 
   // OUTPUTS
-  wire                         s_req_tready;
-  wire                         m_cpl_tvalid;
-  wire [       `RRM_CPL_W-1:0] m_cpl_tdata;
-  wire                         desc_wr_valid;
-  wire [       `RRM_CTX_W-1:0] desc_wr_ctx;
-  wire [       `RRM_DSC_W-1:0] desc_wr_data;
-  wire                         lookup_valid;
-  wire [       `RRM_CTX_W-1:0] lookup_ctx;
-  wire [       `RRM_GEN_W-1:0] lookup_gen;
-  wire                         upd_valid;
-  wire                         xcpl_valid;
-  wire [       `RRM_CTX_W-1:0] xcpl_ctx;
-  wire                         mreq_ready;
+  wire                  s_req_tready;
+  wire                  m_cpl_tvalid;
+  wire [`RRM_CPL_W-1:0] m_cpl_tdata;
+  wire                  desc_wr_valid;
+  wire [`RRM_CTX_W-1:0] desc_wr_ctx;
+  wire [`RRM_DSC_W-1:0] desc_wr_data;
+  wire                  lookup_valid;
+  wire [`RRM_CTX_W-1:0] lookup_ctx;
+  wire [`RRM_GEN_W-1:0] lookup_gen;
+  wire                  upd_valid;
+  wire                  xcpl_valid;
+  wire [`RRM_CTX_W-1:0] xcpl_ctx;
+  wire                  mreq_ready;
 
   rrm_jobs #(
       .DIE_COUNT(DIE_COUNT),
@@ -172,17 +172,17 @@ module jobs_formal #(
   // CONTEXT MODEL FROM THE PORTS
   // A context is live from its descriptor broadcast to its completion handshake, and
   // completed from the policy's completion to the same handshake.
-  wire [RRM_CTX_W-1:0] cpl_ctx = {1'b0, m_cpl_tdata[RRM_CPL_TAG_LSB+:RRM_TAG_W]};
-  wire                 cpl_take = m_cpl_tvalid && m_cpl_tready;
-  wire                 xcpl_take = xcpl_valid && xcpl_ready;
-  wire                 out_take = cpl_take || xcpl_take;
-  wire [RRM_CTX_W-1:0] out_ctx = cpl_take ? cpl_ctx : xcpl_ctx;
+  wire    [RRM_CTX_W-1:0] cpl_ctx = {1'b0, m_cpl_tdata[RRM_CPL_TAG_LSB+:RRM_TAG_W]};
+  wire                    cpl_take = m_cpl_tvalid && m_cpl_tready;
+  wire                    xcpl_take = xcpl_valid && xcpl_ready;
+  wire                    out_take = cpl_take || xcpl_take;
+  wire    [RRM_CTX_W-1:0] out_ctx = cpl_take ? cpl_ctx : xcpl_ctx;
 
-  reg  [CTX_TOTAL-1:0] live_reg;
-  reg  [CTX_TOTAL-1:0] done_reg;
-  reg  [RRM_GEN_W-1:0] gen_reg                                          [0:CTX_TOTAL-1];
+  reg     [CTX_TOTAL-1:0] live_reg;
+  reg     [CTX_TOTAL-1:0] done_reg;
+  reg     [RRM_GEN_W-1:0] gen_reg                                                   [0:CTX_TOTAL-1];
 
-  integer index;
+  integer                 index;
   always @(posedge clk) begin
     if (!rst_n) begin
       live_reg <= {CTX_TOTAL{1'b0}};
@@ -222,8 +222,8 @@ module jobs_formal #(
   // TRACKED CONTEXT
   // Counts the cycles in which the host and the cache are both ready while the tracked
   // context waits with its completion in the queue.
-  reg  [RRM_CTX_W-1:0] track_ctx_reg;
-  reg  [          7:0] wait_reg;
+  reg [RRM_CTX_W-1:0] track_ctx_reg;
+  reg [          7:0] wait_reg;
 
   always @(posedge clk) begin
     track_ctx_reg <= started_reg ? track_ctx_reg : track_pick;
@@ -244,8 +244,8 @@ module jobs_formal #(
     if (rst_n && started_reg) begin
       a_alloc_free : assert (!desc_wr_valid || (desc_wr_ctx < CTX_TOTAL && !live_reg[desc_wr_ctx]));
       a_cpl_once : assert (!cpl_take || (cpl_ctx < CTX_COUNT && done_reg[cpl_ctx]));
-      a_xcpl_once : assert (!xcpl_take || (xcpl_ctx >= CTX_COUNT && xcpl_ctx < CTX_TOTAL &&
-                                            done_reg[xcpl_ctx]));
+      a_xcpl_once :
+      assert (!xcpl_take || (xcpl_ctx >= CTX_COUNT && xcpl_ctx < CTX_TOTAL && done_reg[xcpl_ctx]));
       a_cpl_delivered : assert (wait_reg <= WAIT_LIMIT);
     end
   end

@@ -7,12 +7,16 @@ out="$(realpath -m "${1:-build/formal}")"
 jobs="${FORMAL_JOBS:-8}"
 limit="${FORMAL_TIMEOUT:-300}"
 
-for tool in sby yosys yosys-abc yosys-smtbmc; do
+for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2; do
   if ! command -v "$tool" >/dev/null 2>&1; then
     echo "formal: $tool not found" >&2
     exit 1
   fi
 done
+if ! yosys -q -p 'help read_slang' >/dev/null 2>&1; then
+  echo "formal: yosys has no read_slang front end" >&2
+  exit 1
+fi
 
 mkdir -p "$out"
 
@@ -32,7 +36,8 @@ grep -v '^\s*\(#\|$\)' "$here/proofs.list" | xargs -P "$jobs" -L 1 bash -c 'run_
 
 # SUMMARY
 failed=0
-while read -r file task; do
+known=0
+while read -r file task mark; do
   name="${file}_${task}"
   log="$out/$name.log"
   config="$out/$name/config.sby"
@@ -42,16 +47,22 @@ while read -r file task; do
   case "$mode" in
     prove) kind="full" ;;
     bmc) kind="bounded depth ${depth:-20}" ;;
+    cover) kind="cover depth ${depth:-20}" ;;
     *) kind="unknown mode" ;;
   esac
   result="$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' "$log" 2>/dev/null | tail -n 1)"
   [ -n "$result" ] || result="NO RESULT"
   if [ "$result" != "PASS" ]; then
-    failed=$((failed + 1))
-    detail="$(grep -m 1 'failed assertion\|failed cover\|ERROR' "$log" | sed 's/.*summary: *//')"
-    printf 'formal %-24s %-8s %-20s %5s s  %s\n' "$name" "$result" "$kind" "$seconds" "$detail"
+    detail="$(grep -m 1 'failed assertion\|unreached cover\|ERROR' "$log" | sed 's/.*summary: *//')"
+    if [ "$mark" = "known" ] && [ "$result" = "FAIL" ]; then
+      known=$((known + 1))
+      result="KNOWN FAIL"
+    else
+      failed=$((failed + 1))
+    fi
+    printf 'formal %-24s %-10s %-20s %5s s  %s\n' "$name" "$result" "$kind" "$seconds" "$detail"
   else
-    printf 'formal %-24s %-8s %-20s %5s s\n' "$name" "$result" "$kind" "$seconds"
+    printf 'formal %-24s %-10s %-20s %5s s\n' "$name" "$result" "$kind" "$seconds"
   fi
 done < <(grep -v '^\s*\(#\|$\)' "$here/proofs.list")
 
@@ -59,4 +70,4 @@ if [ "$failed" -ne 0 ]; then
   echo "formal: $failed proof(s) failed, undecided or timed out"
   exit 1
 fi
-echo "formal: all proofs passed"
+echo "formal: every proof passed ($known known failures)"

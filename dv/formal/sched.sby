@@ -1,18 +1,29 @@
 [tasks]
-bmc
+levels
+one_op
+one_op_kept
+progress
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 12
+~cover: mode bmc
+levels: depth 14
+one_op: depth 14
+one_op_kept: depth 14
 cover: mode cover
 cover: depth 20
+progress: depth 14
 
 [engines]
-smtbmc yices
+~cover: abc bmc3
+cover: smtbmc yices
 
 [script]
-read_slang -I . rrm_ram_1r1w.v rrm_ram_1r1w_flops.v rrm_fifo.v rrm_rr_search.v rrm_rr_arb.v rrm_die_track.v rrm_die_queue.v rrm_die_enqueue.v rrm_die_state.v rrm_die_pick.v rrm_die_sched.v sched_formal.sv --top sched_formal
+levels: read_slang -I . rrm_ram_1r1w.v rrm_ram_1r1w_flops.v rrm_fifo.v rrm_rr_search.v rrm_rr_arb.v rrm_die_track.v rrm_die_queue.v rrm_die_enqueue.v rrm_die_state.v rrm_die_pick.v rrm_die_sched.v sched_formal.sv --top sched_formal -G CHECKS=1
+one_op: read_slang -I . rrm_ram_1r1w.v rrm_ram_1r1w_flops.v rrm_fifo.v rrm_rr_search.v rrm_rr_arb.v rrm_die_track.v rrm_die_queue.v rrm_die_enqueue.v rrm_die_state.v rrm_die_pick.v rrm_die_sched.v sched_formal.sv --top sched_formal -G CHECKS=6
+one_op_kept: read_slang -I . rrm_ram_1r1w.v rrm_ram_1r1w_flops.v rrm_fifo.v rrm_rr_search.v rrm_rr_arb.v rrm_die_track.v rrm_die_queue.v rrm_die_enqueue.v rrm_die_state.v rrm_die_pick.v rrm_die_sched.v sched_formal.sv --top sched_formal -G CHECKS=6 -G RELEASES=0
+progress: read_slang -I . rrm_ram_1r1w.v rrm_ram_1r1w_flops.v rrm_fifo.v rrm_rr_search.v rrm_rr_arb.v rrm_die_track.v rrm_die_queue.v rrm_die_enqueue.v rrm_die_state.v rrm_die_pick.v rrm_die_sched.v sched_formal.sv --top sched_formal -G CHECKS=8 -G RELEASES=0
+cover: read_slang -I . rrm_ram_1r1w.v rrm_ram_1r1w_flops.v rrm_fifo.v rrm_rr_search.v rrm_rr_arb.v rrm_die_track.v rrm_die_queue.v rrm_die_enqueue.v rrm_die_state.v rrm_die_pick.v rrm_die_sched.v sched_formal.sv --top sched_formal
 prep -top sched_formal
 memory_map
 opt_clean

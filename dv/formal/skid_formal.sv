@@ -50,15 +50,15 @@ module skid_formal #(
   end
 
   // TRACKED WORD
-  reg             tracking_reg;
-  reg             tracked_out_reg;
-  reg [WIDTH-1:0] track_data_reg;
-  reg [      1:0] ahead_reg;
-  reg             out_held_reg = 1'b0;
-  reg [WIDTH-1:0] out_data_last_reg;
+  reg              tracking_reg;
+  reg              tracked_out_reg;
+  reg  [WIDTH-1:0] track_data_reg;
+  reg  [      1:0] ahead_reg;
+  reg              out_held_reg = 1'b0;
+  reg  [WIDTH-1:0] out_data_last_reg;
 
-  wire            track_start = push && track_pick && !tracking_reg && !tracked_out_reg;
-  wire            tracked_pop = tracking_reg && pop && (ahead_reg == 2'd0);
+  wire             track_start = push && track_pick && !tracking_reg && !tracked_out_reg;
+  wire             tracked_pop = tracking_reg && pop && (ahead_reg == 2'd0);
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -6,7 +6,7 @@ module slots_formal #(
 ) (
     input wire                        clk,
     input wire                        reset_pulse,
-    input wire [`RRM_SLOT_W-1:0] track_pick,
+    input wire [     `RRM_SLOT_W-1:0] track_pick,
     input wire                        req_valid,
     input wire [`RRM_SREQ_KIND_W-1:0] req_kind,
     input wire [      `RRM_CTX_W-1:0] req_ctx,
@@ -16,23 +16,23 @@ module slots_formal #(
     input wire [      `RRM_CTX_W-1:0] offer_ctx,
     input wire [      `RRM_GEN_W-1:0] offer_gen,
     input wire [   `RRM_CW_COUNT-1:0] offer_mask,
-    input wire [ `RRM_SENSE_W-1:0]    cfg_soft_senses,
+    input wire [    `RRM_SENSE_W-1:0] cfg_soft_senses,
     input wire                        cfg_refine,
-    input wire [`RRM_BUDGET_W-1:0]    cfg_refine_timeout,
-    input wire [  `RRM_USEC_W-1:0]    usec_now,
+    input wire [   `RRM_BUDGET_W-1:0] cfg_refine_timeout,
+    input wire [     `RRM_USEC_W-1:0] usec_now,
     input wire                        usec_tick,
     input wire                        pkt_end_valid,
-    input wire [   `RRM_SLOT_W-1:0]   pkt_end_slot,
-    input wire [`RRM_SLOTGEN_W-1:0]   pkt_end_gen,
+    input wire [     `RRM_SLOT_W-1:0] pkt_end_slot,
+    input wire [  `RRM_SLOTGEN_W-1:0] pkt_end_gen,
     input wire                        pkt_end_bad,
     input wire                        ro_start_valid,
-    input wire [`RRM_SLOT_W-1:0]      ro_start_slot,
+    input wire [     `RRM_SLOT_W-1:0] ro_start_slot,
     input wire                        ro_end_valid,
-    input wire [`RRM_SLOT_W-1:0]      ro_end_slot,
+    input wire [     `RRM_SLOT_W-1:0] ro_end_slot,
     input wire                        rf_pick_valid,
-    input wire [     SLOTS-1:0]       rf_pick_slots,
+    input wire [           SLOTS-1:0] rf_pick_slots,
     input wire                        rf_done_valid,
-    input wire [     SLOTS-1:0]       rf_done_slots,
+    input wire [           SLOTS-1:0] rf_done_slots,
     input wire                        sfev_ready
 );
 
@@ -46,13 +46,13 @@ module slots_formal #(
     started_reg <= 1'b1;
   end
 
-  wire live = rst_n && started_reg;
+  wire                            live = rst_n && started_reg;
 
-  wire                             offer_take;
-  wire [                SLOTS-1:0] slot_collect;
-  wire [                SLOTS-1:0] slot_ready;
-  wire [                SLOTS-1:0] slot_refine_wait;
-  wire [                SLOTS-1:0] slot_refining;
+  wire                            offer_take;
+  wire [               SLOTS-1:0] slot_collect;
+  wire [               SLOTS-1:0] slot_ready;
+  wire [               SLOTS-1:0] slot_refine_wait;
+  wire [               SLOTS-1:0] slot_refining;
   wire [SLOTS*`RRM_SLOTGEN_W-1:0] slot_gen;
   wire [    SLOTS*`RRM_CTX_W-1:0] slot_ctx;
   wire [    SLOTS*`RRM_GEN_W-1:0] slot_jgen;
@@ -133,7 +133,7 @@ module slots_formal #(
   end
 
   // TRACKED SLOT
-  reg  [`RRM_SLOT_W-1:0] track_reg;
+  reg [`RRM_SLOT_W-1:0] track_reg;
 
   always @(posedge clk) begin
     track_reg <= started_reg ? track_reg : track_pick;
@@ -143,16 +143,16 @@ module slots_formal #(
     assume (track_reg < SLOTS);
   end
 
-  wire [SLOTS-1:0] owned = slot_collect | slot_ready | slot_refine_wait | slot_refining;
+  wire [        SLOTS-1:0] owned = slot_collect | slot_ready | slot_refine_wait | slot_refining;
   wire [RRM_SLOTGEN_W-1:0] track_gen = slot_gen[track_reg*RRM_SLOTGEN_W+:RRM_SLOTGEN_W];
-  wire [RRM_CTX_W-1:0] track_ctx = slot_ctx[track_reg*RRM_CTX_W+:RRM_CTX_W];
-  wire [RRM_GEN_W-1:0] track_jgen = slot_jgen[track_reg*RRM_GEN_W+:RRM_GEN_W];
+  wire [    RRM_CTX_W-1:0] track_ctx = slot_ctx[track_reg*RRM_CTX_W+:RRM_CTX_W];
+  wire [    RRM_GEN_W-1:0] track_jgen = slot_jgen[track_reg*RRM_GEN_W+:RRM_GEN_W];
 
   // Owner seen last in the slot's present generation.
-  reg                     seen_reg;
-  reg [RRM_SLOTGEN_W-1:0] seen_gen_reg;
-  reg [    RRM_CTX_W-1:0] seen_ctx_reg;
-  reg [    RRM_GEN_W-1:0] seen_jgen_reg;
+  reg                      seen_reg;
+  reg  [RRM_SLOTGEN_W-1:0] seen_gen_reg;
+  reg  [    RRM_CTX_W-1:0] seen_ctx_reg;
+  reg  [    RRM_GEN_W-1:0] seen_jgen_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -169,11 +169,11 @@ module slots_formal #(
 
   // Grant of the cycle before.
   reg                    took_reg;
-  reg [  RRM_CTX_W-1:0]  took_ctx_reg;
-  reg [  RRM_GEN_W-1:0]  took_gen_reg;
+  reg [   RRM_CTX_W-1:0] took_ctx_reg;
+  reg [   RRM_GEN_W-1:0] took_gen_reg;
   reg [RRM_CW_COUNT-1:0] took_mask_reg;
-  reg [      SLOTS-1:0]  collect_last_reg;
-  reg [      SLOTS-1:0]  owned_last_reg;
+  reg [       SLOTS-1:0] collect_last_reg;
+  reg [       SLOTS-1:0] owned_last_reg;
   reg                    after_reset_reg;
 
   always @(posedge clk) begin
@@ -186,11 +186,11 @@ module slots_formal #(
     after_reset_reg  <= live;
   end
 
-  wire [SLOTS-1:0] fresh = slot_collect & ~collect_last_reg;
-  reg  [      2:0] fresh_count;
-  reg  [      2:0] mask_count;
-  reg              fresh_owner_ok;
-  integer index;
+  wire    [SLOTS-1:0] fresh = slot_collect & ~collect_last_reg;
+  reg     [      2:0] fresh_count;
+  reg     [      2:0] mask_count;
+  reg                 fresh_owner_ok;
+  integer             index;
 
   always @* begin
     fresh_count = 3'd0;
@@ -211,7 +211,8 @@ module slots_formal #(
   // PROPERTIES
   always @* begin
     if (live && after_reset_reg) begin
-      a_one_owner_per_gen : assert (!(owned[track_reg] && seen_reg && track_gen == seen_gen_reg) ||
+      a_one_owner_per_gen :
+      assert (!(owned[track_reg] && seen_reg && track_gen == seen_gen_reg) ||
                                     (track_ctx == seen_ctx_reg && track_jgen == seen_jgen_reg));
       a_grant_all : assert (!took_reg || (fresh_count == mask_count && fresh_owner_ok));
       a_grant_none : assert (took_reg || fresh == {SLOTS{1'b0}});

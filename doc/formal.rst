@@ -1,0 +1,202 @@
+Formal proofs
+=============
+
+We prove with SymbiYosys the properties that random simulation reaches least easily:
+ordering in the FIFO and skid wrappers, the context table and completion queue, the die
+offset tracker and scheduler, the soft slot table and XOR recovery. ``make formal`` runs
+every proof listed in ``dv/formal/proofs.list`` in parallel, prints one line per proof
+with its kind, depth, result and run time, and fails on any proof that fails, stays
+undecided, errors or runs past its time limit (``FORMAL_TIMEOUT``, 300 s by default). A
+proof marked ``known`` in the list reports ``KNOWN FAIL`` while it fails on a fault of the
+known issues, and it fails the target again if it errors or times out.
+
+Harnesses
+---------
+
+Each harness in ``dv/formal`` instantiates one unit at reduced size, leaves its inputs
+free apart from the interface rules stated as assumptions, and rebuilds from the unit's
+ports the state that a property needs. A harness names no internal signal, so it follows
+the unit through renames of its internals. The properties are immediate assertions,
+because the Yosys front end takes no sequence operators. Where a property is about one
+item out of many, the harness follows one item chosen freely at the start (a tracked word,
+die, level, slot, context or beat address), which stands for every item of the run.
+
+Full proofs use ``abc pdr``. Bounded checks use ``abc bmc3``, and their reachability
+covers run on ``smtbmc`` with Yices. A bounded check is kept only with a cover run of the
+same harness that reaches the situation the property is about within the depth.
+
+Properties and results
+----------------------
+
+The sizes below are the ones proved. The times are from one ``make formal`` run with
+eight proofs at a time on the 8-core CI machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 34 14 14
+
+   * - proof
+     - unit and size
+     - property
+     - kind
+     - result
+   * - ``fifo_flop4``, ``fifo_flop5``
+     - ``rrm_fifo`` in flops, 4 bits, depth 4 and 5
+     - a tracked word leaves once, after the words ahead of it and unchanged. The level
+       counts pushes and pops, ready is low exactly when full, valid is low when empty,
+       the head holds until taken
+     - full
+     - pass
+   * - ``fifo_ram4``, ``fifo_ram5``
+     - ``rrm_fifo`` in RAM with its prefetch stage, depth 4 and 5
+     - the same, and a word in the queue is shown within two cycles
+     - full
+     - pass
+   * - ``skid_prove``
+     - ``rrm_skid``, 4 bits
+     - a tracked word leaves once, in order and unchanged. Valid is high exactly while a
+       word is held, and ready is low while two are
+     - full
+     - pass
+   * - ``jobs_prove``
+     - ``rrm_jobs``, 4 contexts, no XOR
+     - a descriptor is broadcast only for a context that is not live, a completion leaves
+       only for a live context whose policy completion has arrived (so once per
+       allocation), and a queued completion leaves within 8 cycles of host, cache and
+       member readiness
+     - full
+     - pass
+   * - ``jobs_member``
+     - ``rrm_jobs``, 2 host and 16 member contexts
+     - the same, with member completions on ``xcpl``
+     - bounded, 20
+     - pass
+   * - ``sched_levels``
+     - ``rrm_die_sched``, 2 dies, 2 contexts, no XOR
+     - a READ or SENSE goes out only when its die holds exactly the step's offset on every
+       level of the page type, for a tracked die and level
+     - bounded, 14
+     - pass
+   * - ``sched_one_op_kept``
+     - the same, firmware that never releases a die
+     - one op per die until its status, and a job that set or read the die owns it for its
+       next op, against a RESTORE too
+     - bounded, 14
+     - pass
+   * - ``sched_one_op``
+     - the same, with die releases
+     - the same two properties
+     - bounded, 14
+     - known fail
+   * - ``sched_progress``
+     - the same, policy always ready, no releases
+     - a job op without a status past the op timeout ends with an OP_TIMEOUT event within
+       one sweep of the dies plus two cycles
+     - bounded, 14
+     - pass
+   * - ``slots_prove``
+     - ``rrm_soft_slots``, 4 slots
+     - a slot shows one owner per generation, a grant takes one free slot per codeword of
+       the mask or none, and no slot starts collecting without a grant
+     - full
+     - pass
+   * - ``combine_prove``
+     - ``rrm_soft_combine``, 8 slots, 512-bit codeword
+     - a bin write lands only in the slot and generation its packet named
+     - full
+     - known fail
+   * - ``xor_bmc``
+     - ``rrm_xor``, 32 contexts, 4 dies, 4,096-bit codeword
+     - a member context is asked for again only after its completion returned, and a read
+       never covers a beat whose last write has no response yet
+     - bounded, 24
+     - pass
+
+Depths
+------
+
+A bounded check covers every run of the harness up to its depth, from reset. The cover
+runs give the shortest path to each situation:
+
+* The scheduler reaches a READ that follows the status of its own SET_OFFSETS at step 10,
+  a DATA_OUT of the job that holds the die at step 12, and an OP_TIMEOUT event at step 8.
+  Depth 14 checks each of these with at least two cycles of other traffic around it, on
+  both dies.
+* XOR recovery asks for its second member context at step 12 and reads back a beat it has
+  written at step 23. Depth 24 holds one such read.
+* The member build of the job unit completes a member context at step 6, and depth 20 lets
+  three completions queue behind one another.
+
+The bounded checks do not cover longer runs, such as a wrapped sequence number, a full
+completion queue of 272 contexts or a sweep of 128 dies. The full proofs hold at every
+depth for the sizes shown.
+
+Environment rules
+-----------------
+
+The harnesses assume only what the interface specification asks of the neighbours:
+
+* every harness starts in reset and may reset again at any cycle;
+* the job unit sees host tags below ``CTX_COUNT``, and policy completions only for a live
+  context of its current generation, once (the job checker asserts this of the policy in
+  simulation);
+* the scheduler sees a descriptor only for a context without a step, its first step as a
+  lookup result two cycles later, one step per job with at least one codeword and one to
+  five senses, steps and removals that hold until taken, an op sent only after its
+  handover, a status only for an op that was sent and once, table writes only to the
+  shadow bank with no job bound to it, and a microsecond count that steps by one;
+* XOR recovery sees one stripe request per job at a time, member completions only for a
+  member read in flight and held until taken, AXI responses in order and after the last
+  write beat, a buffer of its own for each tag and a scratch region apart from them.
+
+Simulation counterparts
+-----------------------
+
+Every property is also written as concurrent SVA in the bound checkers, which every
+``make test`` build compiles. The harness and the checker keep the same helper state, and
+a change to one is made in the other in the same commit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - harness
+     - checker
+     - assertions
+   * - ``fifo_formal.sv``
+     - ``rrm_fifo_checker.sv``
+     - ``a_tracked_data``, ``a_tracked_inside``, ``a_ready_unless_full``, ``a_head_shown``
+       and the existing level and hold checks
+   * - ``skid_formal.sv``
+     - ``rrm_skid_checker.sv``
+     - ``a_held_bound``, ``a_full_not_ready``, ``a_valid_when_held``, ``a_tracked_data``,
+       ``a_tracked_inside``
+   * - ``jobs_formal.sv``
+     - ``rrm_jobs_checker.sv``
+     - ``a_alloc_port_free``, ``a_cpl_port_once``, ``a_cpl_delivered``
+   * - ``sched_formal.sv``
+     - ``rrm_die_sched_checker.sv``
+     - ``a_port_levels``, ``a_port_one_op``, ``a_port_owner_keeps_die``,
+       ``a_port_timeout_in_sweep``
+   * - ``slots_formal.sv``
+     - ``rrm_soft_slots_checker.sv``
+     - ``a_one_owner_per_gen``, ``a_grant_all``, ``a_grant_none``, ``a_grant_free_slots``
+   * - ``xor_formal.sv``
+     - ``rrm_xor_checker.sv``
+     - ``a_member_one_stripe``, ``a_read_after_response``
+
+The simulator follows every word, die, level and slot where a harness follows one. The
+tracked word of the FIFO and skid checkers is the next one pushed while none is tracked.
+The scheduler checker counts the timeout only while the policy is ready and no step event
+waits, which the harness assumes throughout. The XOR checker keeps every write that awaits
+its response and checks each read against all of them. The combiner's bin-write property
+has no simulation counterpart yet, because it fails on a known fault (see the known
+issues) and would stop the soft path's unit tests.
+
+Tools
+-----
+
+``make formal`` needs ``sby``, Yosys with ``read_slang``, ``yosys-abc``, ``yosys-smtbmc``
+and ``yices-smt2`` on the path, and the runner stops with a message naming any that is
+missing. CI installs Debian's ``yosys`` package when Yosys or ABC is missing. Debian has no
+package for SymbiYosys, the ``read_slang`` front end or Yices, so those must come with the
+machine.
