@@ -7,8 +7,9 @@ offset tracker and scheduler, the soft slot table and XOR recovery. ``make forma
 every proof listed in ``dv/formal/proofs.list`` in parallel, prints one line per proof
 with its kind, depth, result and run time, and fails on any proof that fails, stays
 undecided, errors or runs past its time limit (``FORMAL_TIMEOUT``, 300 s by default). A
-proof marked ``known`` in the list reports ``KNOWN FAIL`` while it fails on a fault of the
-known issues, and it fails the target again if it errors or times out.
+proof marked ``known`` in the list with an assertion name reports ``KNOWN FAIL`` while
+that assertion fails on a fault of the known issues. It fails the target if another
+assertion fails, or if it errors or times out.
 
 Harnesses
 ---------
@@ -21,25 +22,27 @@ because the Yosys front end takes no sequence operators. Where a property is abo
 item out of many, the harness follows one item chosen freely at the start (a tracked word,
 die, level, slot, context or beat address), which stands for every item of the run.
 
-Full proofs use ``abc pdr``. Bounded checks use ``abc bmc3``, and their reachability
-covers run on ``smtbmc`` with Yices. A bounded check is kept only with a cover run of the
-same harness that reaches the situation the property is about within the depth.
+Full proofs use ``abc pdr``. Bounded checks use ``abc bmc3``, and each has a cover run of
+the same harness on ``smtbmc`` with Yices, which shows how deep the situations of its
+properties lie.
 
 Properties and results
 ----------------------
 
-The sizes below are the ones proved. The times are from one ``make formal`` run with
-eight proofs at a time on the 8-core CI machine.
+The sizes below are the ones proved. The times come from one ``make formal`` run with
+three proofs at a time on the shared 8-core machine, where the whole target took about
+7 minutes. CI runs eight at a time, so the target lasts about as long as its slowest proof.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 22 34 14 14
+   :widths: 15 20 35 11 10 9
 
    * - proof
      - unit and size
      - property
      - kind
      - result
+     - time
    * - ``fifo_flop4``, ``fifo_flop5``
      - ``rrm_fifo`` in flops, 4 bits, depth 4 and 5
      - a tracked word leaves once, after the words ahead of it and unchanged. The level
@@ -47,17 +50,20 @@ eight proofs at a time on the 8-core CI machine.
        the head holds until taken
      - full
      - pass
+     - 4 s, 10 s
    * - ``fifo_ram4``, ``fifo_ram5``
      - ``rrm_fifo`` in RAM with its prefetch stage, depth 4 and 5
      - the same, and a word in the queue is shown within two cycles
      - full
      - pass
+     - 4 s, 7 s
    * - ``skid_prove``
      - ``rrm_skid``, 4 bits
      - a tracked word leaves once, in order and unchanged. Valid is high exactly while a
        word is held, and ready is low while two are
      - full
      - pass
+     - 1 s
    * - ``jobs_prove``
      - ``rrm_jobs``, 4 contexts, no XOR
      - a descriptor is broadcast only for a context that is not live, a completion leaves
@@ -66,51 +72,71 @@ eight proofs at a time on the 8-core CI machine.
        member readiness
      - full
      - pass
+     - 116 s
    * - ``jobs_member``
      - ``rrm_jobs``, 2 host and 16 member contexts
      - the same, with member completions on ``xcpl``
-     - bounded, 20
+     - bounded, 12
      - pass
+     - 19 s
    * - ``sched_levels``
      - ``rrm_die_sched``, 2 dies, 2 contexts, no XOR
      - a READ or SENSE goes out only when its die holds exactly the step's offset on every
        level of the page type, for a tracked die and level
      - bounded, 14
      - pass
+     - 196 s
    * - ``sched_one_op_kept``
      - the same, firmware that never releases a die
      - one op per die until its status, and a job that set or read the die owns it for its
        next op, against a RESTORE too
      - bounded, 14
      - pass
+     - 53 s
    * - ``sched_one_op``
      - the same, with die releases
-     - the same two properties
+     - one op per die until its status or a release of the die
      - bounded, 14
      - known fail
+     - 48 s
    * - ``sched_progress``
      - the same, policy always ready, no releases
      - a job op without a status past the op timeout ends with an OP_TIMEOUT event within
        one sweep of the dies plus two cycles
      - bounded, 14
      - pass
+     - 48 s
    * - ``slots_prove``
      - ``rrm_soft_slots``, 4 slots
      - a slot shows one owner per generation, a grant takes one free slot per codeword of
        the mask or none, and no slot starts collecting without a grant
      - full
      - pass
+     - 30 s
    * - ``combine_prove``
      - ``rrm_soft_combine``, 8 slots, 512-bit codeword
      - a bin write lands only in the slot and generation its packet named
      - full
      - known fail
+     - 5 s
    * - ``xor_bmc``
      - ``rrm_xor``, 32 contexts, 4 dies, 4,096-bit codeword
      - a member context is asked for again only after its completion returned, and a read
        never covers a beat whose last write has no response yet
      - bounded, 24
      - pass
+     - 147 s
+
+The cover runs ``sched_cover``, ``jobs_member_cover`` and ``xor_cover`` took 39 s, 10 s
+and about 60 s. We also ran the proofs by hand against copies of the RTL with one planted fault
+each, and every fault was caught by the property aimed at it: a flop FIFO that reads its
+output at the write pointer (``fifo_flop4``), a RAM FIFO whose output stage fills the wrong
+register (``fifo_ram4``), a skid buffer that drops its held word (``skid_prove``), a
+completion queue that never pops host records (``jobs_prove``), a grant that takes a slot
+in use and a release that keeps the slot generation (``slots_prove``), a tracker compare
+that ignores the offset (``sched_levels``), a sweep that never visits die 0
+(``sched_progress``) and a member context freed while its read is in flight
+(``xor_bmc``). These runs are not part of the target.
 
 Depths
 ------
@@ -122,10 +148,15 @@ runs give the shortest path to each situation:
   a DATA_OUT of the job that holds the die at step 12, and an OP_TIMEOUT event at step 8.
   Depth 14 checks each of these with at least two cycles of other traffic around it, on
   both dies.
-* XOR recovery asks for its second member context at step 12 and reads back a beat it has
-  written at step 23. Depth 24 holds one such read.
-* The member build of the job unit completes a member context at step 6, and depth 20 lets
-  three completions queue behind one another.
+* XOR recovery asks for its second member context at step 12 and makes its first read at
+  step 17, so depth 24 checks member contexts through their grants. It writes nothing
+  within 24 cycles. A buffer read that follows the write of the same piece needs about 50
+  cycles with 16-beat bursts, which is beyond the depth that fits the time limit, so the
+  rule that such a read waits for the write response is never put to the test here, and
+  only the simulator checks it.
+* The member build of the job unit sends a host completion at step 5 and its third member
+  completion at step 7, so depth 20 holds many allocations, completions and reuses of a
+  context.
 
 The bounded checks do not cover longer runs, such as a wrapped sequence number, a full
 completion queue of 272 contexts or a sweep of 128 dies. The full proofs hold at every

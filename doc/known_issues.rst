@@ -11,7 +11,7 @@ Features not built
 
    * - feature
      - state
-   * - layout of the whole block and a top-level floorplan, equivalence of netlists in the flow, gate-level simulation, coverage and formal proofs
+   * - layout of the whole block and a top-level floorplan, equivalence of netlists in the flow, gate-level simulation and coverage
      - not built. Layout runs unit by unit (``make pnr-unit-<unit>``, ``make pnr-units``, see ``doc/layout.rst``). Synthesis and layout are not in CI.
 
 Targets
@@ -41,6 +41,10 @@ These run in CI and report ``KNOWN FAIL`` without failing the run.
      - case
    * - ``valley_accuracy_short:1`` (build without soft read and XOR)
      - the valley accuracy target above, 7.7% against 95%
+   * - ``make formal``: ``sched_one_op``
+     - a ``DIE_CMD`` release written in the cycle in which a die's op times out cancels the out-of-service state. In the counterexample a firmware RESTORE is handed over on die 0, the op timeout of 0 µs expires at the next sweep of die 0, and firmware writes a release for die 0 in that same cycle. The die stays in service, and 3 cycles later it takes the next RESTORE while the first has had no status, so the channel may hold two ops of one die. The RTL also clears the op's record on a release of a die in service, so the op's status is later dropped as stale, where the interface specification drops such a release
+   * - ``make formal``: ``combine_prove``
+     - a sense beat that passes the combiner's slot check in the cycle in which its slot is released writes its bins one cycle later, into the slot's new generation. The combiner checks each beat's slot and generation in its read stage, and the write stage does not check again. The same property in simulation stops ``test-soft`` (seed 1), so it is not in the bound checker yet. A new owner's sense-0 packet rewrites every line before any readout, so we know of no case in which the stale count reaches an LLR
 
 Weaknesses
 ----------
@@ -57,5 +61,8 @@ Weaknesses
 - The history cache needs a core of 742 µm at 26% utilization to fit its 480 macros, which the top-level floorplan must allow for.
 - A valley probe whose decode timed out enters the fit with the largest metric, as the specification says, which pulls the estimate about half a spacing away from it. A fit that leaves such a probe out would serve the search better.
 - The measurement runs tick the microsecond every 32 cycles, ten times faster than at 320 MHz, so decode deadlines are ten times shorter in cycles. Under the full load of the recovery run at setting 5 some decodes then time out, because the policy takes one event per job at a time. The runs count such codewords as any other.
+- The formal proofs run at reduced sizes (``doc/formal.rst``). The scheduler, the member build of the job unit and XOR recovery are checked to a bounded depth only, so longer runs (a wrapped sequence number, a full completion queue, a sweep of 128 dies) are not covered by them. The XOR harness does not reach, within its depth, a buffer read that follows the write of the same piece, so the rule that such a read waits for the write response is checked in simulation only (``a_read_after_response``).
+- The scheduler's ownership property is checked only while no op has timed out, and its harness treats a job as ending its step after a removal or a die-invalidate that could have reached it. A RESTORE that times out raises no step event, so the progress property covers job ops only.
+- The job unit accepts a host tag at or above ``CTX_COUNT`` in a build with fewer than 256 contexts. The harness assumes the FTL's tags stay below ``CTX_COUNT``, as the interface specification defines them.
 - A soft slot whose packets never carry sense index 0 adds its senses to the bins of the slot's previous owner, so its bins can reach 6 or 7. The refinement counts all eight bins, and the LLR entries of bins 6 and 7 are read out as they are.
 - Planted faults that no test can see and that the proof script could not prove equivalent are waived in ``dv/mutants/waivers.tsv``, with their reasons. Rows follow their lines when an edit moves them. The row on a line that the refinement engine's rewrite removed has left the table, and four rows were drawn in the refinement count, the refinement engine, the policy and the scheduler's picker.

@@ -250,4 +250,22 @@ module jobs_formal #(
     end
   end
 
+  // REACHABILITY
+  reg [1:0] member_done_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      member_done_reg <= 2'd0;
+    end else if (xcpl_take && member_done_reg != 2'd3) begin
+      member_done_reg <= member_done_reg + 2'd1;
+    end
+  end
+
+  always @* begin
+    if (rst_n && started_reg) begin
+      c_host_completion : cover (cpl_take);
+      c_three_members : cover (xcpl_take && member_done_reg == 2'd2);
+    end
+  end
+
 endmodule

@@ -4,7 +4,7 @@ set -uo pipefail
 
 here="$(cd "$(dirname "$0")" && pwd)"
 out="$(realpath -m "${1:-build/formal}")"
-jobs="${FORMAL_JOBS:-8}"
+jobs="${FORMAL_JOBS:-$(nproc)}"
 limit="${FORMAL_TIMEOUT:-300}"
 
 for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2; do
@@ -21,7 +21,7 @@ fi
 mkdir -p "$out"
 
 run_one() {
-  local file="$1" task="$2" dir="$out/$1_$2" start end status
+  local file="$1" task="$2" dir="$out/$1_$2" start end
   rm -rf "$dir"
   start=$(date +%s)
   (cd "$here" && timeout --kill-after=10 "$limit" sby -f -d "$dir" "$file.sby" "$task") \
@@ -54,7 +54,9 @@ while read -r file task mark; do
   [ -n "$result" ] || result="NO RESULT"
   if [ "$result" != "PASS" ]; then
     detail="$(grep -m 1 'failed assertion\|unreached cover\|ERROR' "$log" | sed 's/.*summary: *//')"
-    if [ "$mark" = "known" ] && [ "$result" = "FAIL" ]; then
+    # A known failure must fail on the assertion that the list names.
+    if [ "${mark%%:*}" = "known" ] && [ "$result" = "FAIL" ] &&
+      [[ "$detail" == *"${mark#known:}"* ]]; then
       known=$((known + 1))
       result="KNOWN FAIL"
     else

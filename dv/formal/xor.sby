@@ -6,7 +6,7 @@ cover
 bmc: mode bmc
 bmc: depth 24
 cover: mode cover
-cover: depth 30
+cover: depth 18
 
 [engines]
 bmc: abc bmc3

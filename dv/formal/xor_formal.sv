@@ -168,7 +168,6 @@ module xor_formal #(
   reg [                3:0] aw_open_reg;
   reg                       write_pending_reg;
   reg [                3:0] b_ahead_reg;
-  reg                       written_reg;
 
   always @(posedge clk) begin
     track_reg <= started_reg ? track_reg : track_pick;
@@ -192,11 +191,7 @@ module xor_formal #(
     if (!rst_n) begin
       aw_open_reg       <= 4'd0;
       write_pending_reg <= 1'b0;
-      written_reg       <= 1'b0;
     end else begin
-      if (aw_hits) begin
-        written_reg <= 1'b1;
-      end
       aw_open_reg <= aw_open_reg + {3'd0, aw_take} - {3'd0, b_take};
       if (aw_hits) begin
         write_pending_reg <= 1'b1;
@@ -325,7 +320,7 @@ module xor_formal #(
   always @* begin
     if (live) begin
       c_second_member : cover (mreq_take && mreq_read && in_use_reg != {MEMBERS{1'b0}});
-      c_read_written : cover (ar_hits && written_reg);
+      c_first_read : cover (ar_take);
     end
   end
 
