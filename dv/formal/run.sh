@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# Run every proof in proofs.list in parallel and print one line per proof.
 set -uo pipefail
 
 here="$(cd "$(dirname "$0")" && pwd)"
