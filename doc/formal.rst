@@ -30,8 +30,8 @@ Properties and results
 ----------------------
 
 The sizes below are the ones proved. The times come from one ``make formal`` run with
-three proofs at a time on the shared 8-core machine, where the whole target took about
-7 minutes. CI runs eight at a time, so the target lasts about as long as its slowest proof.
+three proofs at a time on the shared 8-core machine, where the whole target took 3 min
+20 s. CI runs eight at a time, so the target lasts about as long as its slowest proof.
 
 .. list-table::
    :header-rows: 1
@@ -50,13 +50,13 @@ three proofs at a time on the shared 8-core machine, where the whole target took
        the head holds until taken
      - full
      - pass
-     - 4 s, 10 s
+     - 2 s, 4 s
    * - ``fifo_ram4``, ``fifo_ram5``
      - ``rrm_fifo`` in RAM with its prefetch stage, depth 4 and 5
      - the same, and a word in the queue is shown within two cycles
      - full
      - pass
-     - 4 s, 7 s
+     - 2 s, 3 s
    * - ``skid_prove``
      - ``rrm_skid``, 4 bits
      - a tracked word leaves once, in order and unchanged. Valid is high exactly while a
@@ -72,63 +72,63 @@ three proofs at a time on the shared 8-core machine, where the whole target took
        member readiness
      - full
      - pass
-     - 116 s
+     - 75 s
    * - ``jobs_member``
      - ``rrm_jobs``, 2 host and 16 member contexts
      - the same, with member completions on ``xcpl``
      - bounded, 12
      - pass
-     - 19 s
+     - 18 s
    * - ``sched_levels``
      - ``rrm_die_sched``, 2 dies, 2 contexts, no XOR
      - a READ or SENSE goes out only when its die holds exactly the step's offset on every
        level of the page type, for a tracked die and level
      - bounded, 14
      - pass
-     - 196 s
+     - 127 s
    * - ``sched_one_op_kept``
      - the same, firmware that never releases a die
      - one op per die until its status, and a job that set or read the die owns it for its
        next op, against a RESTORE too
      - bounded, 14
      - pass
-     - 53 s
+     - 34 s
    * - ``sched_one_op``
      - the same, with die releases
      - one op per die until its status or a release of the die
      - bounded, 14
      - known fail
-     - 48 s
+     - 41 s
    * - ``sched_progress``
      - the same, policy always ready, no releases
      - a job op without a status past the op timeout ends with an OP_TIMEOUT event within
        one sweep of the dies plus two cycles
      - bounded, 14
      - pass
-     - 48 s
+     - 28 s
    * - ``slots_prove``
      - ``rrm_soft_slots``, 4 slots
      - a slot shows one owner per generation, a grant takes one free slot per codeword of
        the mask or none, and no slot starts collecting without a grant
      - full
      - pass
-     - 30 s
+     - 15 s
    * - ``combine_prove``
      - ``rrm_soft_combine``, 8 slots, 512-bit codeword
      - a bin write lands only in the slot and generation its packet named
      - full
      - known fail
-     - 5 s
+     - 2 s
    * - ``xor_bmc``
      - ``rrm_xor``, 32 contexts, 4 dies, 4,096-bit codeword
      - a member context is asked for again only after its completion returned, and a read
        never covers a beat whose last write has no response yet
      - bounded, 24
      - pass
-     - 147 s
+     - 100 s
 
-The cover runs ``sched_cover``, ``jobs_member_cover`` and ``xor_cover`` took 39 s, 10 s
-and about 60 s. We also ran the proofs by hand against copies of the RTL with one planted fault
+The cover runs ``sched_cover``, ``jobs_member_cover`` and ``xor_cover`` took 25 s, 9 s
+and 57 s. We also ran the proofs by hand against copies of the RTL with one planted fault
 each, and every fault was caught by the property aimed at it: a flop FIFO that reads its
 output at the write pointer (``fifo_flop4``), a RAM FIFO whose output stage fills the wrong
 register (``fifo_ram4``), a skid buffer that drops its held word (``skid_prove``), a
@@ -146,8 +146,8 @@ runs give the shortest path to each situation:
 
 * The scheduler reaches a READ that follows the status of its own SET_OFFSETS at step 10,
   a DATA_OUT of the job that holds the die at step 12, and an OP_TIMEOUT event at step 8.
-  Depth 14 checks each of these with at least two cycles of other traffic around it, on
-  both dies.
+  Depth 14 leaves two to six cycles beyond each of them. A sweep that skips a die breaks
+  the progress property at step 13, so the timeout bound can fail within the depth.
 * XOR recovery asks for its second member context at step 12 and makes its first read at
   step 17, so depth 24 checks member contexts through their grants. It writes nothing
   within 24 cycles. A buffer read that follows the write of the same piece needs about 50
@@ -155,8 +155,7 @@ runs give the shortest path to each situation:
   rule that such a read waits for the write response is never put to the test here, and
   only the simulator checks it.
 * The member build of the job unit sends a host completion at step 5 and its third member
-  completion at step 7, so depth 20 holds many allocations, completions and reuses of a
-  context.
+  completion at step 7, so depth 12 holds several allocations and completions.
 
 The bounded checks do not cover longer runs, such as a wrapped sequence number, a full
 completion queue of 272 contexts or a sweep of 128 dies. The full proofs hold at every
@@ -175,7 +174,11 @@ The harnesses assume only what the interface specification asks of the neighbour
   lookup result two cycles later, one step per job with at least one codeword and one to
   five senses, steps and removals that hold until taken, an op sent only after its
   handover, a status only for an op that was sent and once, table writes only to the
-  shadow bank with no job bound to it, and a microsecond count that steps by one;
+  shadow bank with no job bound to it, and a microsecond count that steps by one. The
+  progress check adds a policy that takes every step event and an op timeout that holds
+  its value, and it and ``sched_one_op_kept`` add firmware that never releases a die;
+* the soft slot table and the combiner see slot numbers below their slot count, and the
+  combiner sees slot generations that step by one at any cycle, as releases make them;
 * XOR recovery sees one stripe request per job at a time, member completions only for a
   member read in flight and held until taken, AXI responses in order and after the last
   write beat, a buffer of its own for each tag and a scratch region apart from them.
