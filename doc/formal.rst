@@ -75,7 +75,8 @@ three proofs at a time on the shared 8-core machine, where the whole target took
      - 75 s
    * - ``jobs_member``
      - ``rrm_jobs``, 2 host and 16 member contexts
-     - the same, with member completions on ``xcpl``
+     - the first two properties, with member completions on ``xcpl``. The delivery bound,
+       22 cycles at this size, lies beyond the depth
      - bounded, 12
      - pass
      - 18 s
