@@ -187,8 +187,8 @@ The harnesses assume only what the interface specification asks of the neighbour
 Simulation counterparts
 -----------------------
 
-Every property is also written as concurrent SVA in the bound checkers, which every
-``make test`` build compiles. The harness and the checker keep the same helper state, and
+Every property but the combiner's is also written as concurrent SVA in the bound
+checkers, which every ``make test`` build compiles. The harness and the checker keep the same helper state, and
 a change to one is made in the other in the same commit.
 
 .. list-table::
@@ -219,8 +219,8 @@ a change to one is made in the other in the same commit.
      - ``rrm_xor_checker.sv``
      - ``a_member_one_stripe``, ``a_read_after_response``
 
-The simulator follows every word, die, level and slot where a harness follows one. The
-tracked word of the FIFO and skid checkers is the next one pushed while none is tracked.
+The checkers follow every die, level, slot and write where a harness follows one, and the
+FIFO and skid checkers follow the next word pushed while none is tracked.
 The scheduler checker counts the timeout only while the policy is ready and no step event
 waits, which the harness assumes throughout. The XOR checker keeps every write that awaits
 its response and checks each read against all of them. The combiner's bin-write property
