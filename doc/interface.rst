@@ -410,13 +410,62 @@ An erase invalidates the ways of that block in its four zone sets and then steps
 Valley search
 -------------
 
-A job whose codewords still fail after its table steps (or as many as ``STEP_BUDGET`` allows) enters valley search, with ``VALLEY_CFG.enable`` set. The search moves one scalar shift ``t`` along the direction of the job's page type. Level ``L`` of the page type reads at ``base_L + round(t * w_L)``, where ``w_L`` is the level's valley weight from the level map and ``base`` is the offsets of the step with the lowest metric so far. The metric of a step is the sum of initial syndrome weights over the job's fixed codeword set (every codeword of the mask that failed its first read, including those that passed since, which are decoded syndrome-only). A codeword that passed at the job's first read is not decoded again. A step in which a codeword of the fixed set has not reported when its decode timer fires has no metric. Its record carries the largest metric (all ones), so it is never the base or the running minimum. Its disparity counts only the codewords that reported.
+A job whose codewords still fail after its table steps (or as many as ``STEP_BUDGET`` allows) enters valley search, with ``VALLEY_CFG.enable`` set. The search moves one scalar shift ``t`` along the direction of the job's page type, first in a steering phase on the ones-count disparity and then in a fit on the metric. ``VALLEY_CFG`` and ``VALLEY_SAT`` are read once per search, when it starts.
 
-The search point ``t = 0`` is the base step itself, whose metric is known. Probes sit at whole multiples of the spacing ``s`` (``VALLEY_CFG.spacing``, 0 taken as 1). The disparity of a step is the sum over the fixed codeword set of the ones count minus ``CW_BITS / 2``. Firmware signs the weights so that a positive ``t`` lowers the ones count. The first probe goes to ``t = +s`` when the base step's disparity is positive, and to ``t = -s`` otherwise (zero counts as not positive). After each probe, the sampled point with the lowest metric (the earlier one on a tie) is the centre. While the centre lacks a sampled neighbour at ``centre - s`` or ``centre + s`` and probes remain (``VALLEY_CFG.probes``, clamped to 3 to 5), the next probe goes to the missing neighbour, the one on the side of the first probe when both are missing. The search ends when the centre has both neighbours or the probes run out.
+Metric, disparity and saturation
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-With metrics ``m-``, ``m0`` and ``m+`` at the centre ``c`` and its two neighbours, the curvature is ``m- - 2 m0 + m+``. If the centre has both neighbours and the curvature is positive, the estimate is ``t* = c + s (m- - m+) / (2 (m- - 2 m0 + m+))``, computed with 4 fraction bits and rounded to the nearest 1/16 (halves away from zero). Level ``L`` of the page type then reads at ``base_L + round(t* w_L)``, rounded to the nearest DAC step with halves away from zero. Otherwise (a missing neighbour, or a curvature of zero or less) the fit is degenerate and the estimate is the offsets of the step with the lowest metric of the whole job so far, table steps and probes included (the earliest on a tie). Each level of the estimate is clamped to its legal range, which sets the completion's clamp bit. Levels of other page types are not read and keep the base's values.
+The metric of a step is the sum of initial syndrome weights over the job's fixed codeword set (every codeword of the mask that failed its first read, including those that passed since, which are decoded syndrome-only). A codeword that passed at the job's first read is not decoded again. The disparity of a step is the sum over the fixed set of the ones count minus ``CW_BITS / 2``. Firmware signs the valley weights so that a positive ``t`` lowers the ones count, so a positive disparity (too many ones) calls for a larger ``t``.
 
-Probes are clamped to the legal range like the estimate. The block then reads at the estimate, unless the estimate equals, on the page type's levels, the offsets of the base step, of a probe or of the step with the lowest metric so far, in which case the valley stage ends without that read. (A table step that is none of these is not compared, because the tracker keeps only the search's own steps.) ``VALLEY_CFG`` is read once per search, when it starts. A pass at the estimate completes OK with method 3 (valley) and updates the cache with the estimate's offsets. A codeword that passes at a probe is decoded syndrome-only from then on, and a job whose last failing codeword passes at a probe completes OK with method 3 and the probe's offsets. Otherwise the job goes on to soft read where built, then to XOR recovery where built, and else completes UNCORRECTABLE. Step and time budgets cover the whole ladder: a job whose time budget runs out completes DEADLINE in any stage.
+A step in which a codeword of the fixed set has not reported when its decode timer fires has no metric and no disparity. It is never the running minimum, the base of a fit, a bracket end, a secant point or a flanking point, and a steering read without a metric ends steering. The lowest metric so far is taken over the steps that have one, the earliest on a tie. Only when no step of the job has a metric is the job's first recorded step the base, with its disparity taken as zero.
+
+A step is saturated when its metric is at least ``VALLEY_SAT.threshold * n``, where ``n`` is the number of codewords in the job's fixed set (1 to 4).
+
+Search line and rounding
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+A point of the search line is a shift ``t``, a signed number in units of the valley shift with 4 fraction bits (steps of 1/16). Every shift that the search produces lies within -2048 to +2047.9375. The valley weight ``w_L`` of level ``L`` is a signed 7-bit field of the level map with 3 fraction bits (1/8 DAC step per unit of ``t``, -8 to +7.875). A point measured from an origin ``O`` reads level ``L`` of the page type at ``O_L + round(t * w_L)``. The product is formed at full precision (7 fraction bits) and rounded once, to the nearest DAC step with halves away from zero. The result is clamped to the level's legal range, and a read made with a clamped level sets the completion's clamp bit, as a clamped table value does. Levels of other page types are not read and keep the origin's values.
+
+The probe spacing ``s`` is ``VALLEY_CFG.spacing`` (0 taken as 1) in units of ``t``. The first jump ``J1`` and the largest jump ``JM`` are ``VALLEY_CFG`` fields in spacings (0 taken as 1). A move of steering never exceeds ``JM * s``, and the first move is ``min(J1, JM) * s``.
+
+Steering
+^^^^^^^^
+
+Steering starts at the step ``S`` with the lowest metric so far, which is the point ``t = 0`` with origin ``S``. It runs when ``VALLEY_CFG.steer`` is not zero, ``S`` has a metric, ``S`` is saturated and the disparity of ``S`` is not zero. Otherwise the search goes straight to the fit. Steering reads are numbered from 1, and read ``k`` is at the point ``t_k`` with origin ``S``. The point ``t_0 = 0`` is ``S`` itself.
+
+The first move goes to ``t_1 = min(J1, JM) * s`` when the disparity of ``S`` is positive and to ``-min(J1, JM) * s`` when it is negative. After read ``k`` has reported, steering ends when any of these holds:
+
+* read ``k`` has no metric;
+* read ``k`` is not saturated;
+* the disparity of read ``k`` is zero;
+* ``k`` equals ``VALLEY_CFG.steer``;
+* a bracket exists and its ends are 1/16 or less apart.
+
+Otherwise the next point is found from the newest point ``(t, D) = (t_k, D_k)`` and the one measured before it ``(t', D') = (t_(k-1), D_(k-1))``, as follows. All quantities are exact integers in units of 1/16, and ``M = 16 * JM * s`` is the largest move in those units.
+
+1. When ``D = D'`` or ``|D * (t - t')| >= M * |D - D'|``, the candidate is ``t + M`` for a positive ``D`` and ``t - M`` for a negative ``D``, and nothing is divided.
+2. Otherwise the candidate is ``t - q`` with ``q = D * (t - t') / (D - D')`` rounded to the nearest 1/16, halves away from zero. Then ``|q| <= M``.
+3. The bracket exists once two measured points of the search have disparities of opposite sign. Its ends are the newest point with a positive disparity and the newest point with a negative disparity, among ``t_0`` to ``t_k``, and ``lo`` and ``hi`` are the smaller and the larger of their shifts. When a bracket exists and the candidate is at or below ``lo`` or at or above ``hi``, the next point is ``floor((lo + hi) / 2)`` to 1/16 instead, which lies strictly inside. Otherwise the candidate is the next point.
+
+The next point's offsets are formed from ``S`` as above. When they equal, on every level of the page type, the offsets of read ``k`` (of ``S`` for the first move), the move changes no level and steering ends without that read. Otherwise read ``k + 1`` is made there.
+
+Fit
+^^^
+
+The base ``B`` of the fit is the step with the lowest metric of the whole job when steering ends (table steps, ``S`` and steering reads included). It is ``S`` or a steering read, at shift ``t_B`` of the steering line (0 when steering did not run). The lower flanking point is the measured steering point (``S`` included) with the largest shift below ``t_B``, and the upper flanking point the one with the smallest shift above ``t_B``. Points at ``t_B`` itself flank neither side. Probes sit at whole multiples of the spacing around the base, the probe at position ``p`` reading at the point ``p * s`` with origin ``B``. The position ``p = 0`` is ``B`` itself, whose metric is known.
+
+The first probe goes to the side of the flanking point with the lower metric: to ``p = -1`` for the lower flank and ``p = +1`` for the upper. With only one flanking point it goes to that side. With none, or with equal flanking metrics, it goes to ``p = +1`` when the disparity of ``B`` is positive and to ``p = -1`` otherwise.
+
+After each probe, the measured position with the lowest metric (the earlier one on a tie, the base before any probe) is the centre ``c``. A probe without a metric is read, so its position is never probed again, but it has no metric and is never the centre. While the centre lacks a read neighbour at ``c - 1`` or ``c + 1`` and probes remain (``VALLEY_CFG.probes``, clamped to 3 to 5), the next probe goes to the missing neighbour. Only one neighbour can be missing, because the first probe is a neighbour of the base and each new centre is a probe next to a read position. The search ends when the centre has both neighbours or the probes run out.
+
+With metrics ``m-``, ``m0`` and ``m+`` at the centre and its two neighbours, the curvature is ``m- - 2 m0 + m+``. When both neighbours have a metric and the curvature is positive, the estimate is the shift ``t* = c s + s (m- - m+) / (2 (m- - 2 m0 + m+))``, computed with 4 fraction bits and rounded to the nearest 1/16 (halves away from zero), and it reads at the point ``t*`` with origin ``B``. Otherwise (a missing neighbour, a neighbour without a metric, or a curvature of zero or less) the fit is degenerate and the estimate is the offsets of the step with the lowest metric of the whole job so far, table steps, steering reads and probes included (the earliest on a tie), clamped to the legal range.
+
+End of the search
+^^^^^^^^^^^^^^^^^
+
+The block then reads at the estimate, unless the estimate equals, on the page type's levels, the offsets of ``B``, of a probe or of the step with the lowest metric so far, in which case the valley stage ends without that read. (A table step or steering read that is none of these is not compared, because the tracker keeps only the fit's own points.) A pass at the estimate completes OK with method 3 (valley) and updates the cache with the estimate's offsets. A codeword that passes at a steering read or a probe is decoded syndrome-only from then on, and a job whose last failing codeword passes at a steering read or a probe completes OK with method 3 and that read's offsets. Otherwise the job goes on to soft read where built, then to XOR recovery where built, and else completes UNCORRECTABLE.
+
+Every steering read, probe and estimate read is a step of the valley stage with its own record. ``STEP_BUDGET`` limits the table steps only. The time budget covers the whole ladder, so a job whose time budget runs out completes DEADLINE in any stage. A job that waits for the tracker's next point holds no die, slot or engine, so an abort or deadline completes it at once, and the point that the tracker proposes later is dropped.
 
 Soft read
 ---------
@@ -733,7 +782,7 @@ All registers are 32 bits wide at the byte offsets below. Accesses take no wait 
      - VALLEY_CFG
      - RW
      - 0x00000123
-     - [2:0] probes, 3 to 5 (others are clamped to that range), [7:4] probe spacing in units of the shift ``t``, [8] enable
+     - [2:0] probes, 3 to 5 (others are clamped to that range), [7:4] probe spacing in units of the shift ``t``, [8] enable, [14:12] steering reads, 0 to 7 (0 turns steering off), [19:16] first steering jump in spacings, [27:24] largest steering jump in spacings
    * - 0x058
      - XOR_SCRATCH_LO
      - RW
@@ -744,6 +793,11 @@ All registers are 32 bits wide at the byte offsets below. Accesses take no wait 
      - RW
      - 0
      - [15:0] scratch region byte address, bits [47:32]
+   * - 0x060
+     - VALLEY_SAT
+     - RW
+     - 0x0000FFFF
+     - [15:0] saturation threshold of the valley search per codeword of the fixed set, in syndrome-weight units
    * - 0x070
      - EVENT_STATUS
      - RO, W1C on [16]
@@ -767,7 +821,7 @@ All registers are 32 bits wide at the byte offsets below. Accesses take no wait 
 
 ``irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set.
 
-``SOFT_CFG`` and ``VALLEY_CFG`` read back as written. The units see the senses and the probes clamped to their ranges and a spacing of 0 as 1. These registers and ``XOR_SCRATCH`` stay readable and writable in builds without the soft path or XOR. A write to ``EVENT_STATUS`` is accepted, and a one in bit 16 clears the overflow flag unless an event is lost in the same cycle. Firmware reads ``EVENT_LO`` before ``EVENT_HI``, because the read of ``EVENT_HI`` removes the event. A read of ``EVENT_HI`` with the queue empty returns 0 and removes nothing.
+``SOFT_CFG``, ``VALLEY_CFG`` and ``VALLEY_SAT`` read back their fields as written and other bits as zero. The units see the senses and the probes clamped to their ranges, and a spacing or a steering jump of 0 as 1. The reset values leave steering off. These registers and ``XOR_SCRATCH`` stay readable and writable in builds without the soft path or XOR. A write to ``EVENT_STATUS`` is accepted, and a one in bit 16 clears the overflow flag unless an event is lost in the same cycle. Firmware reads ``EVENT_LO`` before ``EVENT_HI``, because the read of ``EVENT_HI`` removes the event. A read of ``EVENT_HI`` with the queue empty returns 0 and removes nothing.
 
 .. list-table::
    :header-rows: 1
@@ -861,7 +915,7 @@ A write gets PSLVERR and has no effect in these cases:
 * a commit while the shadow bank still has bound jobs;
 * a ``DIE_CMD`` with command 0 or a die at or above ``DIE_COUNT``.
 
-A read of an unmapped or unaligned offset gets PSLVERR and reads 0. The offsets 0x060 to 0x06C, 0x07C and 0x0E0 to 0x3FFC are unmapped. The table window takes writes at every aligned offset from 0x4000 to 0x5FFF, and a write to an offset that no table uses is accepted and has no effect. Reads of the table window and of ``DIE_CMD`` return 0 without an error. An event that arrives in the same cycle as a write that clears its interrupt bit or its counter is kept.
+A read of an unmapped or unaligned offset gets PSLVERR and reads 0. The offsets 0x064 to 0x06C, 0x07C and 0x0E0 to 0x3FFC are unmapped. The table window takes writes at every aligned offset from 0x4000 to 0x5FFF, and a write to an offset that no table uses is accepted and has no effect. Reads of the table window and of ``DIE_CMD`` return 0 without an error. An event that arrives in the same cycle as a write that clears its interrupt bit or its counter is kept.
 
 Table banks
 -----------
@@ -884,7 +938,7 @@ Every unit that reads a table keeps its own copy of both banks and takes each wr
      - [5:0], 0 to 48
    * - 0x5040 + L * 4
      - level map, level L 0 to 14
-     - [1:0] page type, [2] polarity, [14:8] legal minimum, [22:16] legal maximum (signed 7 bits), [27:24] valley weight (signed 4 bits)
+     - [1:0] page type, [2] polarity, [14:8] legal minimum, [22:16] legal maximum (signed 7 bits), [30:24] valley weight (signed 7 bits with 3 fraction bits, in DAC steps per unit of ``t``)
    * - 0x5200 + t * 0x40 + s * 4
      - template t, byte slot s
      - slot word, below
@@ -951,6 +1005,8 @@ Ordering and races
      - an abort that arrives after the completion was queued is dropped as stale. Otherwise the job completes ABORTED
    * - an abort of a job whose step waits for its die
      - the job completes ABORTED at once, whether the step is linked in a die queue, waiting to be linked or still in the policy's queue. The step is dropped and issues no op
+   * - an abort of a job that waits for the valley tracker's next point
+     - the job completes ABORTED at once. The point proposed later is dropped and issues no op
    * - an abort of a job that holds its die or waits for decodes
      - the job completes ABORTED when its step ends, that is when its op status returns or times out and every decode it started has reported or timed out
    * - a deadline in any phase
