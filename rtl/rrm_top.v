@@ -134,6 +134,10 @@ module rrm_top #(
   wire                                  active_bank;
   wire [      `RRM_VALLEY_PROBES_W-1:0] cfg_valley_probes;
   wire [     `RRM_VALLEY_SPACING_W-1:0] cfg_valley_spacing;
+  wire [       `RRM_VALLEY_STEER_W-1:0] cfg_valley_steer;
+  wire [        `RRM_VALLEY_JUMP_W-1:0] cfg_valley_first_jump;
+  wire [        `RRM_VALLEY_JUMP_W-1:0] cfg_valley_max_jump;
+  wire [         `RRM_VALLEY_SAT_W-1:0] cfg_valley_sat;
   wire                                  cfg_valley_enable;
   // Settings read only by the soft path and XOR recovery, which a build may leave out.
   // verilator lint_off UNUSEDSIGNAL
@@ -346,6 +350,7 @@ module rrm_top #(
   wire                                  vrec_bank;
   wire [           `RRM_FAILBITS_W-1:0] vrec_failbits;
   wire [          `RRM_DISPARITY_W-1:0] vrec_disparity;
+  wire [           `RRM_CW_COUNT_W-1:0] vrec_codewords;
 
   // VALLEY PROPOSALS
   wire                                  vprop_valid;
@@ -541,6 +546,10 @@ module rrm_top #(
       .cfg_valley_enable (cfg_valley_enable),
       .cfg_valley_probes (cfg_valley_probes),
       .cfg_valley_spacing(cfg_valley_spacing),
+      .cfg_valley_steer  (cfg_valley_steer),
+      .cfg_valley_first_jump(cfg_valley_first_jump),
+      .cfg_valley_max_jump(cfg_valley_max_jump),
+      .cfg_valley_sat    (cfg_valley_sat),
       .cfg_scratch       (cfg_scratch),
       .active_bank       (active_bank),
       .tbl_wr_valid      (tbl_wr_valid),
@@ -1032,6 +1041,7 @@ module rrm_top #(
       .vrec_metric      (vrec_metric),
       .vrec_failbits    (vrec_failbits),
       .vrec_disparity   (vrec_disparity),
+      .vrec_codewords   (vrec_codewords),
       .vrec_offsets     (vrec_offsets),
       .vprop_valid      (vprop_valid),
       .vprop_ready      (vprop_ready),
@@ -1101,6 +1111,7 @@ module rrm_top #(
       .vrec_metric       (vrec_metric),
       .vrec_failbits     (vrec_failbits),
       .vrec_disparity    (vrec_disparity),
+      .vrec_codewords    (vrec_codewords),
       .vrec_offsets      (vrec_offsets),
       .vprop_valid       (vprop_valid),
       .vprop_ready       (vprop_ready),
@@ -1116,6 +1127,10 @@ module rrm_top #(
       .tbl_wr_data       (tbl_wr_data),
       .cfg_valley_probes (cfg_valley_probes),
       .cfg_valley_spacing(cfg_valley_spacing),
+      .cfg_valley_steer  (cfg_valley_steer),
+      .cfg_valley_first_jump(cfg_valley_first_jump),
+      .cfg_valley_max_jump(cfg_valley_max_jump),
+      .cfg_valley_sat    (cfg_valley_sat),
       .cnt_valley        (cnt_valley)
   );
 

@@ -20,8 +20,39 @@ module rrm_valley_checker #(
     input wire                      action_push,
     input wire                      action_in_ready,
     input wire                      divide_last,
-    input wire [              23:0] divide_rem,
-    input wire [              16:0] divide_den
+    input wire [              31:0] divide_rem,
+    input wire [              18:0] divide_den,
+    input wire [    `RRM_CTX_W-1:0] vrec_ctx,
+    // Steering in the job pipeline
+    input wire                      steer_result,
+    input wire                      steer_end,
+    input wire                      steer_no_metric,
+    input wire                      steer_unsaturated,
+    input wire                      steer_balanced,
+    input wire                      steer_reads_out,
+    input wire                      steer_narrow,
+    input wire                      steer_start,
+    // Steering in the fit engine
+    input wire                      divide_load,
+    input wire                      load_guard,
+    input wire                      load_secant,
+    input wire                      load_direct,
+    input wire                      load_divide,
+    input wire                      f4_valid,
+    input wire                      f4_steer,
+    input wire                      f4_direct,
+    input wire                      f4_bracket_taken,
+    input wire                      f4_bracket,
+    input wire signed [       15:0] f4_t,
+    input wire signed [       15:0] f4_t_newest,
+    input wire signed [       15:0] f4_bpos,
+    input wire signed [       15:0] f4_bneg,
+    input wire        [        3:0] f4_jump,
+    input wire        [        3:0] f4_spacing,
+    input wire                      wb_valid,
+    input wire [    `RRM_CTX_W-1:0] wb_ctx,
+    input wire                      wb_steer,
+    input wire                      wb_no_change
 );
 
   localparam [1:0] VREC_START = 2'd1;
@@ -84,13 +115,77 @@ module rrm_valley_checker #(
       rst_n, 2
   ) && $past(
       rst_n, 3
+  ) && $past(
+      rst_n, 4
   ) |-> action_push == $past(
-      vrec_valid && (vrec_kind == VREC_START || vrec_kind == VREC_PROBE), 3
+      vrec_valid && (vrec_kind == VREC_START || vrec_kind == VREC_PROBE), 4
   ));
 
   // DIVIDER
   a_remainder_below_divisor :
-  assert property (@(posedge clk) disable iff (!rst_n) divide_last |-> divide_rem < {7'd0, divide_den});
+  assert property (@(posedge clk) disable iff (!rst_n) divide_last |-> divide_rem < {13'd0, divide_den});
+
+  // STEERING
+  // The guard takes the largest jump and nothing is divided.
+  a_guard_no_divide :
+  assert property (@(posedge clk) disable iff (!rst_n) divide_load && load_guard |-> !load_divide);
+
+  a_secant_divides :
+  assert property (@(posedge clk) disable iff (!rst_n) divide_load && load_secant |-> load_divide);
+
+  a_direct_no_divide :
+  assert property (@(posedge clk) disable iff (!rst_n) divide_load && load_direct |-> !load_divide);
+
+  // A steering move never exceeds the largest jump.
+  wire [15:0] largest_move = {4'd0, f4_jump * f4_spacing, 4'd0};
+  wire signed [16:0] move_t = f4_direct ? {f4_t[15], f4_t} : {f4_t[15], f4_t} - {f4_t_newest[15], f4_t_newest};
+  wire [16:0] move_abs = move_t[16] ? -move_t : move_t;
+
+  a_move_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      f4_valid && f4_steer |-> move_abs <= {1'b0, largest_move});
+
+  // Once a bracket exists the next point lies strictly inside it.
+  wire signed [15:0] bracket_lo = (f4_bpos < f4_bneg) ? f4_bpos : f4_bneg;
+  wire signed [15:0] bracket_hi = (f4_bpos < f4_bneg) ? f4_bneg : f4_bpos;
+
+  a_bracket_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      f4_valid && f4_steer && f4_bracket |-> (f4_t > bracket_lo) && (f4_t < bracket_hi));
+
+  // The write-back of a proposal lands before the job's next probe record reads it.
+  a_writeback_before_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_valid && vrec_valid && (vrec_kind == VREC_PROBE) |-> vrec_ctx != wb_ctx);
+
+  // A steering result that ends steering names a reason.
+  a_steer_end_reason :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      steer_result && steer_end |->
+      steer_no_metric || steer_unsaturated || steer_balanced || steer_reads_out || steer_narrow);
+
+  // STEERING COVERAGE
+  c_steer_start : cover property (@(posedge clk) disable iff (!rst_n) steer_start);
+  c_first_jump : cover property (@(posedge clk) disable iff (!rst_n) divide_load && load_direct);
+  c_secant : cover property (@(posedge clk) disable iff (!rst_n) divide_load && load_secant);
+  c_guard_jump : cover property (@(posedge clk) disable iff (!rst_n) divide_load && load_guard);
+  c_bracket_midpoint :
+  cover property (@(posedge clk) disable iff (!rst_n) f4_valid && f4_steer && f4_bracket_taken);
+  c_bracket_secant_inside :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      f4_valid && f4_steer && f4_bracket && !f4_bracket_taken);
+  c_end_no_metric :
+  cover property (@(posedge clk) disable iff (!rst_n) steer_result && steer_no_metric);
+  c_end_unsaturated :
+  cover property (@(posedge clk) disable iff (!rst_n) steer_result && steer_end && steer_unsaturated);
+  c_end_balanced :
+  cover property (@(posedge clk) disable iff (!rst_n) steer_result && steer_end && steer_balanced);
+  c_end_reads_out :
+  cover property (@(posedge clk) disable iff (!rst_n) steer_result && steer_end && steer_reads_out);
+  c_end_narrow :
+  cover property (@(posedge clk) disable iff (!rst_n) steer_result && steer_end && steer_narrow);
+  c_end_no_change :
+  cover property (@(posedge clk) disable iff (!rst_n) wb_valid && wb_steer && wb_no_change);
 
 endmodule
 
@@ -110,9 +205,38 @@ bind rrm_valley rrm_valley_checker #(
     .vprop_clamp    (vprop_clamp),
     .vprop_fallback (vprop_fallback),
     .cnt_valley     (cnt_valley),
-    .action_push    (s3_act_valid_reg),
+    .action_push    (s4_act_valid_reg),
     .action_in_ready(action_in_ready),
-    .divide_last    (u_fit.f2_valid_reg && u_fit.f2_divide_reg && (u_fit.f2_steps_reg == 3'd0)),
+    .divide_last    (u_fit.f2_valid_reg && u_fit.f2_divide_reg && (u_fit.f2_steps_reg == 4'd0)),
     .divide_rem     (u_fit.f2_rem_reg),
-    .divide_den     (u_fit.f2_den_reg)
+    .divide_den     (u_fit.f2_den_reg),
+    .vrec_ctx       (vrec_ctx),
+    .steer_result   (s2_valid_reg && steer_rec),
+    .steer_end      (steer_end),
+    .steer_no_metric(!measured),
+    .steer_unsaturated(!steer_saturated),
+    .steer_balanced (disp_zero),
+    .steer_reads_out(e_reads == e_steer_limit),
+    .steer_narrow   (bracket_narrow),
+    .steer_start    (s2_valid_reg && (s2_kind_reg == RRM_VREC_START) && n_steer),
+    .divide_load    (u_fit.f2_take && u_fit.fc_valid_reg),
+    .load_guard     (u_fit.guard_jump),
+    .load_secant    (u_fit.secant),
+    .load_direct    (u_fit.fc_steer && u_fit.fc_direct),
+    .load_divide    (u_fit.fc_convex_reg || u_fit.secant),
+    .f4_valid       (u_fit.f4_valid_reg && u_fit.move),
+    .f4_steer       (u_fit.f4_steer),
+    .f4_direct      (u_fit.f4_action_reg[RRM_VACT_DIRECT]),
+    .f4_bracket_taken(u_fit.f4_bracket_reg),
+    .f4_bracket     (u_fit.f4_action_reg[RRM_VACT_BPOS_V] && u_fit.f4_action_reg[RRM_VACT_BNEG_V]),
+    .f4_t           (u_fit.f4_t16_reg),
+    .f4_t_newest    (u_fit.f4_action_reg[RRM_VACT_T+:16]),
+    .f4_bpos        (u_fit.f4_action_reg[RRM_VACT_BPOS+:16]),
+    .f4_bneg        (u_fit.f4_action_reg[RRM_VACT_BNEG+:16]),
+    .f4_jump        (u_fit.f4_action_reg[RRM_VACT_JUMP+:4]),
+    .f4_spacing     (u_fit.f4_action_reg[RRM_VACT_SPACING+:4]),
+    .wb_valid       (wb_valid),
+    .wb_ctx         (wb_ctx),
+    .wb_steer       (u_fit.f5_steer),
+    .wb_no_change   (u_fit.no_change)
 );

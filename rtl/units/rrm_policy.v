@@ -145,6 +145,7 @@ module rrm_policy #(
     output wire [   `RRM_METRIC_W-1:0] vrec_metric,
     output wire [ `RRM_FAILBITS_W-1:0] vrec_failbits,
     output wire [`RRM_DISPARITY_W-1:0] vrec_disparity,
+    output wire [  `RRM_CW_COUNT_W-1:0] vrec_codewords,
     output wire [  `RRM_OFFSETS_W-1:0] vrec_offsets,
 
     // VALLEY PROPOSALS
@@ -678,6 +679,7 @@ module rrm_policy #(
   wire [    RRM_METRIC_W-1:0] act_metric;
   wire [      FAILBITS_W-1:0] act_failbits;
   wire [          DISP_W-1:0] act_disparity;
+  wire [  RRM_CW_COUNT_W-1:0] act_codewords;
   wire                        act_sreq;
   wire                        act_sreq_ask;
   wire                        act_sreq_refine;
@@ -779,6 +781,7 @@ module rrm_policy #(
       .act_metric       (act_metric),
       .act_failbits     (act_failbits),
       .act_disparity    (act_disparity),
+      .act_codewords    (act_codewords),
       .act_sreq         (act_sreq),
       .act_sreq_ask     (act_sreq_ask),
       .act_sreq_refine  (act_sreq_refine),
@@ -828,6 +831,7 @@ module rrm_policy #(
   reg [    RRM_METRIC_W-1:0] s2_metric_reg;
   reg [      FAILBITS_W-1:0] s2_failbits_reg;
   reg [          DISP_W-1:0] s2_disparity_reg;
+  reg [  RRM_CW_COUNT_W-1:0] s2_codewords_reg;
   reg [   RRM_OFFSETS_W-1:0] s2_ended_offsets_reg;
   reg                        s2_clamp_old_reg;
   reg [   RRM_OFFSETS_W-1:0] s2_prop_offsets_reg;
@@ -900,6 +904,7 @@ module rrm_policy #(
     s2_metric_reg        <= act_metric;
     s2_failbits_reg      <= act_failbits;
     s2_disparity_reg     <= act_disparity;
+    s2_codewords_reg     <= act_codewords;
     s2_ended_offsets_reg <= ended_first ? start_offsets : cur_rd[RRM_OFFSETS_W-1:0];
     s2_clamp_old_reg     <= !ended_first && cur_rd[RRM_OFFSETS_W];
     s2_prop_offsets_reg  <= s1_prop_offsets_reg;
@@ -1019,6 +1024,7 @@ module rrm_policy #(
   reg [    RRM_METRIC_W-1:0] s3_metric_reg;
   reg [      FAILBITS_W-1:0] s3_failbits_reg;
   reg [          DISP_W-1:0] s3_disparity_reg;
+  reg [  RRM_CW_COUNT_W-1:0] s3_codewords_reg;
   reg [   RRM_OFFSETS_W-1:0] s3_ended_offsets_reg;
   reg                        s3_clamp_old_reg;
   reg [   RRM_OFFSETS_W-1:0] s3_prop_offsets_reg;
@@ -1093,6 +1099,7 @@ module rrm_policy #(
     s3_metric_reg        <= s2_metric_reg;
     s3_failbits_reg      <= s2_failbits_reg;
     s3_disparity_reg     <= s2_disparity_reg;
+    s3_codewords_reg     <= s2_codewords_reg;
     s3_ended_offsets_reg <= s2_ended_offsets_reg;
     s3_clamp_old_reg     <= s2_clamp_old_reg;
     s3_prop_offsets_reg  <= s2_prop_offsets_reg;
@@ -1231,6 +1238,7 @@ module rrm_policy #(
   reg  [    RRM_METRIC_W-1:0] vrec_metric_reg;
   reg  [      FAILBITS_W-1:0] vrec_failbits_reg;
   reg  [          DISP_W-1:0] vrec_disparity_reg;
+  reg  [  RRM_CW_COUNT_W-1:0] vrec_codewords_reg;
   reg  [   RRM_OFFSETS_W-1:0] vrec_offsets_reg;
   reg                         sreq_valid_reg;
   reg  [ RRM_SREQ_KIND_W-1:0] sreq_kind_reg;
@@ -1345,6 +1353,7 @@ module rrm_policy #(
     vrec_metric_reg    <= s3_metric_reg;
     vrec_failbits_reg  <= s3_failbits_reg;
     vrec_disparity_reg <= s3_disparity_reg;
+    vrec_codewords_reg <= s3_codewords_reg;
     vrec_offsets_reg   <= s3_ended_offsets_reg;
     if (s3_vrec_start_reg) begin
       vrec_kind_reg <= RRM_VREC_START;
@@ -1413,6 +1422,7 @@ module rrm_policy #(
   assign vrec_metric     = vrec_metric_reg;
   assign vrec_failbits   = vrec_failbits_reg;
   assign vrec_disparity  = vrec_disparity_reg;
+  assign vrec_codewords  = vrec_codewords_reg;
   assign vrec_offsets    = vrec_offsets_reg;
   assign sreq_valid      = sreq_valid_reg;
   assign sreq_kind       = sreq_kind_reg;

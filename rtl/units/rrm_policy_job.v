@@ -114,6 +114,7 @@ module rrm_policy_job #(
     output reg [   `RRM_METRIC_W-1:0] act_metric,
     output reg [ `RRM_FAILBITS_W-1:0] act_failbits,
     output reg [`RRM_DISPARITY_W-1:0] act_disparity,
+    output reg [  `RRM_CW_COUNT_W-1:0] act_codewords,
 
     // SOFT AND XOR REQUESTS
     output reg                         act_sreq,
@@ -478,6 +479,8 @@ module rrm_policy_job #(
   reg [     STAGE_W-1:0] end_method;
   reg                    finish;
 
+  integer cw;
+
   always @* begin
     stage            = cur[F_STAGE+:STAGE_W];
     phase            = cur[F_PHASE+:PHASE_W];
@@ -559,6 +562,7 @@ module rrm_policy_job #(
     act_metric       = metric;
     act_failbits     = failbits;
     act_disparity    = disparity;
+    act_codewords    = {`RRM_CW_COUNT_W{1'b0}};
     act_sreq         = 1'b0;
     act_sreq_ask     = 1'b0;
     act_sreq_refine  = 1'b0;
@@ -689,6 +693,11 @@ module rrm_policy_job #(
     act_metric    = metric;
     act_failbits  = failbits;
     act_disparity = disparity;
+
+    // Codewords of the fixed set, which scale the saturation threshold
+    for (cw = 0; cw < RRM_CW_COUNT; cw = cw + 1) begin
+      act_codewords = act_codewords + {{(`RRM_CW_COUNT_W - 1) {1'b0}}, fixed[cw] & job_mask[cw]};
+    end
 
     // A step whose decode timer fired before a codeword of the fixed set
     // reported has no metric, and its partial sum would look like a valley.

@@ -43,6 +43,10 @@ module rrm_regs #(
     output wire                              cfg_valley_enable,
     output wire [  `RRM_VALLEY_PROBES_W-1:0] cfg_valley_probes,
     output wire [ `RRM_VALLEY_SPACING_W-1:0] cfg_valley_spacing,
+    output wire [   `RRM_VALLEY_STEER_W-1:0] cfg_valley_steer,
+    output wire [    `RRM_VALLEY_JUMP_W-1:0] cfg_valley_first_jump,
+    output wire [    `RRM_VALLEY_JUMP_W-1:0] cfg_valley_max_jump,
+    output wire [     `RRM_VALLEY_SAT_W-1:0] cfg_valley_sat,
     output wire [            `RRM_BUF_W-1:0] cfg_scratch,
     output wire                              active_bank,
 
@@ -94,6 +98,9 @@ module rrm_regs #(
   localparam integer REFINE_TIMEOUT_W = `RRM_REFINE_TIMEOUT_W;
   localparam integer PROBES_W = `RRM_VALLEY_PROBES_W;
   localparam integer SPACING_W = `RRM_VALLEY_SPACING_W;
+  localparam integer STEER_W = `RRM_VALLEY_STEER_W;
+  localparam integer JUMP_W = `RRM_VALLEY_JUMP_W;
+  localparam integer SAT_W = `RRM_VALLEY_SAT_W;
   localparam integer SCRATCH_ALIGN = 5;
   localparam integer SCRATCH_LO_W = DATA_W - SCRATCH_ALIGN;
   localparam integer SCRATCH_HI_W = RRM_BUF_W - DATA_W;
@@ -127,6 +134,11 @@ module rrm_regs #(
   localparam [SPACING_W-1:0] SPACING_RESET =
       RRM_VALLEY_CFG_RESET[RRM_VALLEY_SPACING_LSB+:SPACING_W];
   localparam VALLEY_ENABLE_RESET = RRM_VALLEY_CFG_RESET[RRM_VALLEY_ENABLE_BIT];
+  localparam [STEER_W-1:0] STEER_RESET = RRM_VALLEY_CFG_RESET[RRM_VALLEY_STEER_LSB+:STEER_W];
+  localparam [JUMP_W-1:0] FIRST_JUMP_RESET =
+      RRM_VALLEY_CFG_RESET[RRM_VALLEY_FIRST_JUMP_LSB+:JUMP_W];
+  localparam [JUMP_W-1:0] MAX_JUMP_RESET = RRM_VALLEY_CFG_RESET[RRM_VALLEY_MAX_JUMP_LSB+:JUMP_W];
+  localparam [SAT_W-1:0] SAT_RESET = RRM_VALLEY_SAT_RESET[SAT_W-1:0];
 
   // LEGAL RANGES
   localparam [SENSES_W-1:0] SENSES_MIN = 1;
@@ -155,6 +167,10 @@ module rrm_regs #(
   reg  [     REFINE_TIMEOUT_W-1:0] refine_timeout_reg;
   reg  [             PROBES_W-1:0] probes_reg;
   reg  [            SPACING_W-1:0] spacing_reg;
+  reg  [              STEER_W-1:0] steer_reg;
+  reg  [               JUMP_W-1:0] first_jump_reg;
+  reg  [               JUMP_W-1:0] max_jump_reg;
+  reg  [                SAT_W-1:0] sat_reg;
   reg                              valley_enable_reg;
   reg  [         SCRATCH_LO_W-1:0] scratch_lo_reg;
   reg  [         SCRATCH_HI_W-1:0] scratch_hi_reg;
@@ -227,7 +243,7 @@ module rrm_regs #(
       RRM_REG_CTRL, RRM_REG_BANK, RRM_REG_STEP_BUDGET, RRM_REG_TIME_BUDGET, RRM_REG_OP_TIMEOUT,
       RRM_REG_DEC_DEADLINE, RRM_REG_TRUST, RRM_REG_ERASED_ONES, RRM_REG_PI_ONES, RRM_REG_SCHED,
       RRM_REG_ZONE0, RRM_REG_ZONE1, RRM_REG_ZONE2, RRM_REG_USEC_DIV, RRM_REG_IRQ_STATUS,
-      RRM_REG_IRQ_ENABLE, RRM_REG_DIE_CMD, RRM_REG_SOFT_CFG, RRM_REG_VALLEY_CFG,
+      RRM_REG_IRQ_ENABLE, RRM_REG_DIE_CMD, RRM_REG_SOFT_CFG, RRM_REG_VALLEY_CFG, RRM_REG_VALLEY_SAT,
       RRM_REG_XOR_SCRATCH_LO, RRM_REG_XOR_SCRATCH_HI, RRM_REG_EVENT_STATUS:
       register_hit = 1'b1;
       default: register_hit = 1'b0;
@@ -311,7 +327,11 @@ module rrm_regs #(
           read_data[RRM_VALLEY_PROBES_LSB+:PROBES_W] = probes_reg;
           read_data[RRM_VALLEY_SPACING_LSB+:SPACING_W] = spacing_reg;
           read_data[RRM_VALLEY_ENABLE_BIT] = valley_enable_reg;
+          read_data[RRM_VALLEY_STEER_LSB+:STEER_W] = steer_reg;
+          read_data[RRM_VALLEY_FIRST_JUMP_LSB+:JUMP_W] = first_jump_reg;
+          read_data[RRM_VALLEY_MAX_JUMP_LSB+:JUMP_W] = max_jump_reg;
         end
+        RRM_REG_VALLEY_SAT: read_data[SAT_W-1:0] = sat_reg;
         RRM_REG_XOR_SCRATCH_LO: read_data[DATA_W-1:SCRATCH_ALIGN] = scratch_lo_reg;
         RRM_REG_XOR_SCRATCH_HI: read_data[SCRATCH_HI_W-1:0] = scratch_hi_reg;
         RRM_REG_EVENT_STATUS: begin
@@ -356,6 +376,10 @@ module rrm_regs #(
       probes_reg         <= PROBES_RESET;
       spacing_reg        <= SPACING_RESET;
       valley_enable_reg  <= VALLEY_ENABLE_RESET;
+      steer_reg          <= STEER_RESET;
+      first_jump_reg     <= FIRST_JUMP_RESET;
+      max_jump_reg       <= MAX_JUMP_RESET;
+      sat_reg            <= SAT_RESET;
       scratch_lo_reg     <= {SCRATCH_LO_W{1'b0}};
       scratch_hi_reg     <= {SCRATCH_HI_W{1'b0}};
       irq_enable_reg     <= {RRM_IRQ_W{1'b0}};
@@ -387,7 +411,11 @@ module rrm_regs #(
           probes_reg        <= s_apb_pwdata[RRM_VALLEY_PROBES_LSB+:PROBES_W];
           spacing_reg       <= s_apb_pwdata[RRM_VALLEY_SPACING_LSB+:SPACING_W];
           valley_enable_reg <= s_apb_pwdata[RRM_VALLEY_ENABLE_BIT];
+          steer_reg         <= s_apb_pwdata[RRM_VALLEY_STEER_LSB+:STEER_W];
+          first_jump_reg    <= s_apb_pwdata[RRM_VALLEY_FIRST_JUMP_LSB+:JUMP_W];
+          max_jump_reg      <= s_apb_pwdata[RRM_VALLEY_MAX_JUMP_LSB+:JUMP_W];
         end
+        RRM_REG_VALLEY_SAT: sat_reg <= s_apb_pwdata[SAT_W-1:0];
         RRM_REG_XOR_SCRATCH_LO: scratch_lo_reg <= s_apb_pwdata[DATA_W-1:SCRATCH_ALIGN];
         RRM_REG_XOR_SCRATCH_HI: scratch_hi_reg <= s_apb_pwdata[SCRATCH_HI_W-1:0];
         default: ;
@@ -550,6 +578,12 @@ module rrm_regs #(
   assign cfg_valley_enable = valley_enable_reg;
   assign cfg_valley_probes = probes_legal;
   assign cfg_valley_spacing = spacing_legal;
+  assign cfg_valley_steer = steer_reg;
+  assign cfg_valley_first_jump = (first_jump_reg == {JUMP_W{1'b0}}) ? {{(JUMP_W - 1) {1'b0}}, 1'b1} :
+      first_jump_reg;
+  assign cfg_valley_max_jump = (max_jump_reg == {JUMP_W{1'b0}}) ? {{(JUMP_W - 1) {1'b0}}, 1'b1} :
+      max_jump_reg;
+  assign cfg_valley_sat = sat_reg;
   assign cfg_scratch = {scratch_hi_reg, scratch_lo_reg, {SCRATCH_ALIGN{1'b0}}};
   assign active_bank = active_bank_reg;
 

@@ -1,4 +1,4 @@
-// Valley tracker: per-job running minimum, probe placement and the fit that ends a search.
+// Valley tracker: per-job running minimum, steering on the disparity, probe placement and the fit.
 `include "rrm_widths.vh"
 
 module rrm_valley #(
@@ -20,6 +20,7 @@ module rrm_valley #(
     input wire [ `RRM_FAILBITS_W-1:0] vrec_failbits,
     input wire [`RRM_DISPARITY_W-1:0] vrec_disparity,
     input wire [  `RRM_OFFSETS_W-1:0] vrec_offsets,
+    input wire [  `RRM_CW_COUNT_W-1:0] vrec_codewords,
 
     // VALLEY PROPOSALS
     output wire                         vprop_valid,
@@ -44,6 +45,10 @@ module rrm_valley #(
     // CONFIGURATION
     input wire [ `RRM_VALLEY_PROBES_W-1:0] cfg_valley_probes,
     input wire [`RRM_VALLEY_SPACING_W-1:0] cfg_valley_spacing,
+    input wire [  `RRM_VALLEY_STEER_W-1:0] cfg_valley_steer,
+    input wire [   `RRM_VALLEY_JUMP_W-1:0] cfg_valley_first_jump,
+    input wire [   `RRM_VALLEY_JUMP_W-1:0] cfg_valley_max_jump,
+    input wire [    `RRM_VALLEY_SAT_W-1:0] cfg_valley_sat,
 
     // EVENT COUNT
     output wire cnt_valley
@@ -55,9 +60,16 @@ module rrm_valley #(
   localparam integer ADDR_W = $clog2(CTX_TOTAL);
   localparam integer FAILBITS_W = `RRM_FAILBITS_W;
   localparam integer DISPARITY_W = `RRM_DISPARITY_W;
-  localparam integer POS_W = 4;  // probe position in spacings, -5 to 5
+  localparam integer POS_W = RRM_VPOS_W;
   localparam integer SLOTS = 11;  // one sampled metric per position
   localparam integer METRICS_W = SLOTS * RRM_METRIC_W;
+  localparam integer T_W = RRM_VALLEY_T_W;  // shift in 1/16 valley shifts, signed
+  localparam integer POINTS = 8;  // steering start and up to 7 steering reads
+  localparam integer STEER_W = RRM_VALLEY_STEER_W;
+  localparam integer JUMP_W = RRM_VALLEY_JUMP_W;
+  localparam integer SAT_W = RRM_VALLEY_SAT_W + RRM_CW_COUNT_W;
+  localparam integer ACTION_W = RRM_VACT_W;
+  localparam integer WB_W = 2 + T_W;
 
   // JOB ENTRY FIELDS
   localparam integer E_GEN = 0;
@@ -78,35 +90,30 @@ module rrm_valley #(
   localparam integer E_MIN_OFS = E_MIN_FAIL + FAILBITS_W;
   localparam integer E_BASE = E_MIN_OFS + RRM_OFFSETS_W;
   localparam integer E_METRICS = E_BASE + RRM_OFFSETS_W;
-  localparam integer ENTRY_W = E_METRICS + METRICS_W;
-
-  // ACTION FIELDS
-  localparam integer A_CTX = 0;
-  localparam integer A_GEN = A_CTX + RRM_CTX_W;
-  localparam integer A_TYPE = A_GEN + RRM_GEN_W;
-  localparam integer A_PT = A_TYPE + 2;
-  localparam integer A_BANK = A_PT + RRM_PT_W;
-  localparam integer A_SPACING = A_BANK + 1;
-  localparam integer A_POS = A_SPACING + RRM_VALLEY_SPACING_W;
-  localparam integer A_LO = A_POS + POS_W;
-  localparam integer A_HI = A_LO + POS_W;
-  localparam integer A_MMINUS = A_HI + POS_W;
-  localparam integer A_MCENTRE = A_MMINUS + RRM_METRIC_W;
-  localparam integer A_MPLUS = A_MCENTRE + RRM_METRIC_W;
-  localparam integer A_BASE = A_MPLUS + RRM_METRIC_W;
-  localparam integer A_MIN = A_BASE + RRM_OFFSETS_W;
-  localparam integer ACTION_W = A_MIN + RRM_OFFSETS_W;
-
-  // ACTION TYPES
-  localparam [1:0] ACT_PROBE = 2'd0;
-  localparam [1:0] ACT_FIT = 2'd1;
-  localparam [1:0] ACT_FALLBACK = 2'd2;
-  localparam [1:0] ACT_ORPHAN = 2'd3;
+  localparam integer E_STEER = E_METRICS + METRICS_W;
+  localparam integer E_FIRST = E_STEER + 1;
+  localparam integer E_READS = E_FIRST + 1;
+  localparam integer E_STEER_LIMIT = E_READS + STEER_W;
+  localparam integer E_JUMP = E_STEER_LIMIT + STEER_W;
+  localparam integer E_SAT = E_JUMP + JUMP_W;
+  localparam integer E_T_MIN = E_SAT + SAT_W;
+  localparam integer E_T_LAST = E_T_MIN + T_W;
+  localparam integer E_D_LAST = E_T_LAST + T_W;
+  localparam integer E_BPOS = E_D_LAST + DISPARITY_W;
+  localparam integer E_BPOS_V = E_BPOS + T_W;
+  localparam integer E_BNEG = E_BPOS_V + 1;
+  localparam integer E_BNEG_V = E_BNEG + T_W;
+  localparam integer E_POINT_T = E_BNEG_V + 1;
+  localparam integer E_POINT_M = E_POINT_T + POINTS * T_W;
+  localparam integer E_POINT_V = E_POINT_M + POINTS * RRM_METRIC_W;
+  localparam integer ENTRY_W = E_POINT_V + POINTS;
 
   localparam [POS_W-1:0] POS_ZERO = {POS_W{1'b0}};
   localparam [POS_W-1:0] POS_ONE = {{(POS_W - 1) {1'b0}}, 1'b1};
   localparam [POS_W-1:0] POS_MINUS_ONE = {POS_W{1'b1}};
   localparam [POS_W-1:0] SLOT_ZERO = 4'd5;
+  localparam [RRM_METRIC_W-1:0] NO_METRIC = {RRM_METRIC_W{1'b1}};
+  localparam [T_W-1:0] T_ZERO = {T_W{1'b0}};
 
   // LEVEL MAP
   wire [2*RRM_LEVELS*RRM_PT_W-1:0] lmap_pt;
@@ -146,17 +153,42 @@ module rrm_valley #(
       .wr_data(ram_wr_data)
   );
 
+  // PROPOSAL WRITE-BACK RAM
+  // The fit engine leaves here what it proposed: a steering read's shift, or the
+  // side of a first probe. It writes when the proposal enters the output register,
+  // so the job's next record, which needs the proposal to have left, reads it.
+  wire              wb_valid;
+  wire [RRM_CTX_W-1:0] wb_ctx;
+  wire              wb_probe;
+  wire              wb_side;
+  wire [   T_W-1:0] wb_t;
+  wire [  WB_W-1:0] wb_rd_data;
+
+  rrm_ram_1r1w #(
+      .WIDTH(WB_W),
+      .DEPTH(CTX_TOTAL)
+  ) u_writeback (
+      .clk    (clk),
+      .rd_en  (vrec_valid),
+      .rd_addr(vrec_ctx[ADDR_W-1:0]),
+      .rd_data(wb_rd_data),
+      .wr_en  (wb_valid),
+      .wr_addr(wb_ctx[ADDR_W-1:0]),
+      .wr_data({wb_probe, wb_side, wb_t})
+  );
+
   // STAGE 1: RECORD, ENTRY ARRIVES
-  reg                     s1_valid_reg;
-  reg [    RRM_CTX_W-1:0] s1_ctx_reg;
-  reg [    RRM_GEN_W-1:0] s1_gen_reg;
-  reg [              1:0] s1_kind_reg;
-  reg [     RRM_PT_W-1:0] s1_pt_reg;
-  reg                     s1_bank_reg;
-  reg [ RRM_METRIC_W-1:0] s1_metric_reg;
-  reg [   FAILBITS_W-1:0] s1_failbits_reg;
-  reg [  DISPARITY_W-1:0] s1_disparity_reg;
-  reg [RRM_OFFSETS_W-1:0] s1_offsets_reg;
+  reg                      s1_valid_reg;
+  reg [     RRM_CTX_W-1:0] s1_ctx_reg;
+  reg [     RRM_GEN_W-1:0] s1_gen_reg;
+  reg [               1:0] s1_kind_reg;
+  reg [      RRM_PT_W-1:0] s1_pt_reg;
+  reg                      s1_bank_reg;
+  reg [  RRM_METRIC_W-1:0] s1_metric_reg;
+  reg [    FAILBITS_W-1:0] s1_failbits_reg;
+  reg [   DISPARITY_W-1:0] s1_disparity_reg;
+  reg [ RRM_OFFSETS_W-1:0] s1_offsets_reg;
+  reg [RRM_CW_COUNT_W-1:0] s1_codewords_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -176,6 +208,7 @@ module rrm_valley #(
     s1_failbits_reg  <= vrec_failbits;
     s1_disparity_reg <= vrec_disparity;
     s1_offsets_reg   <= vrec_offsets;
+    s1_codewords_reg <= vrec_codewords;
   end
 
   // ENTRY VALID BITS
@@ -209,16 +242,20 @@ module rrm_valley #(
   assign fwd_s3 = s3_valid_reg && (s3_ctx_reg == s1_ctx_reg);
 
   // STAGE 2: UPDATE
-  reg [    RRM_GEN_W-1:0] s2_gen_reg;
-  reg [              1:0] s2_kind_reg;
-  reg [     RRM_PT_W-1:0] s2_pt_reg;
-  reg                     s2_bank_reg;
-  reg [ RRM_METRIC_W-1:0] s2_metric_reg;
-  reg [   FAILBITS_W-1:0] s2_failbits_reg;
-  reg [  DISPARITY_W-1:0] s2_disparity_reg;
-  reg [RRM_OFFSETS_W-1:0] s2_offsets_reg;
-  reg                     s2_entry_valid_reg;
-  reg [      ENTRY_W-1:0] s2_entry_reg;
+  reg [     RRM_GEN_W-1:0] s2_gen_reg;
+  reg [               1:0] s2_kind_reg;
+  reg [      RRM_PT_W-1:0] s2_pt_reg;
+  reg                      s2_bank_reg;
+  reg [  RRM_METRIC_W-1:0] s2_metric_reg;
+  reg [    FAILBITS_W-1:0] s2_failbits_reg;
+  reg [   DISPARITY_W-1:0] s2_disparity_reg;
+  reg [ RRM_OFFSETS_W-1:0] s2_offsets_reg;
+  reg [RRM_CW_COUNT_W-1:0] s2_codewords_reg;
+  reg                      s2_entry_valid_reg;
+  reg [       ENTRY_W-1:0] s2_entry_reg;
+  reg                      s2_wb_probe_reg;
+  reg                      s2_wb_side_reg;
+  reg [           T_W-1:0] s2_wb_t_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -238,6 +275,8 @@ module rrm_valley #(
     s2_failbits_reg  <= s1_failbits_reg;
     s2_disparity_reg <= s1_disparity_reg;
     s2_offsets_reg   <= s1_offsets_reg;
+    s2_codewords_reg <= s1_codewords_reg;
+    {s2_wb_probe_reg, s2_wb_side_reg, s2_wb_t_reg} <= wb_rd_data;
     if (fwd_s2) begin
       s2_entry_valid_reg <= 1'b1;
       s2_entry_reg       <= s2_entry_next;
@@ -251,69 +290,183 @@ module rrm_valley #(
   end
 
   // Entry fields
-  wire [    RRM_GEN_W-1:0] e_gen;
-  wire                     e_active;
-  wire [     RRM_PT_W-1:0] e_pt;
-  wire                     e_bank;
-  wire [              3:0] e_spacing;
-  wire [              2:0] e_limit;
-  wire [              2:0] e_count;
-  wire [        POS_W-1:0] e_pending;
-  wire [        POS_W-1:0] e_lo;
-  wire [        POS_W-1:0] e_hi;
-  wire [        POS_W-1:0] e_centre;
-  wire [ RRM_METRIC_W-1:0] e_cmetric;
-  wire [ RRM_METRIC_W-1:0] e_min_metric;
-  wire [  DISPARITY_W-1:0] e_min_disp;
-  wire [   FAILBITS_W-1:0] e_min_fail;
-  wire [RRM_OFFSETS_W-1:0] e_min_ofs;
-  wire [RRM_OFFSETS_W-1:0] e_base;
-  wire [    METRICS_W-1:0] e_metrics;
+  wire [        RRM_GEN_W-1:0] e_gen;
+  wire                         e_active;
+  wire [         RRM_PT_W-1:0] e_pt;
+  wire                         e_bank;
+  wire [                  3:0] e_spacing;
+  wire [                  2:0] e_limit;
+  wire [                  2:0] e_count;
+  wire [            POS_W-1:0] e_pending;
+  wire [            POS_W-1:0] e_lo;
+  wire [            POS_W-1:0] e_hi;
+  wire [            POS_W-1:0] e_centre;
+  wire [     RRM_METRIC_W-1:0] e_cmetric;
+  wire [     RRM_METRIC_W-1:0] e_min_metric;
+  wire [      DISPARITY_W-1:0] e_min_disp;
+  wire [       FAILBITS_W-1:0] e_min_fail;
+  wire [    RRM_OFFSETS_W-1:0] e_min_ofs;
+  wire [    RRM_OFFSETS_W-1:0] e_base;
+  wire [        METRICS_W-1:0] e_metrics;
+  wire                         e_steer;
+  wire                         e_first;
+  wire [          STEER_W-1:0] e_reads;
+  wire [          STEER_W-1:0] e_steer_limit;
+  wire [           JUMP_W-1:0] e_jump;
+  wire [            SAT_W-1:0] e_sat;
+  wire [              T_W-1:0] e_t_min;
+  wire [              T_W-1:0] e_t_last;
+  wire [      DISPARITY_W-1:0] e_d_last;
+  wire [              T_W-1:0] e_bpos;
+  wire                         e_bpos_v;
+  wire [              T_W-1:0] e_bneg;
+  wire                         e_bneg_v;
+  wire [       POINTS*T_W-1:0] e_point_t;
+  wire [POINTS*RRM_METRIC_W-1:0] e_point_m;
+  wire [           POINTS-1:0] e_point_v;
 
-  assign e_gen        = s2_entry_reg[E_GEN+:RRM_GEN_W];
-  assign e_active     = s2_entry_reg[E_ACTIVE];
-  assign e_pt         = s2_entry_reg[E_PT+:RRM_PT_W];
-  assign e_bank       = s2_entry_reg[E_BANK];
-  assign e_spacing    = s2_entry_reg[E_SPACING+:RRM_VALLEY_SPACING_W];
-  assign e_limit      = s2_entry_reg[E_LIMIT+:3];
-  assign e_count      = s2_entry_reg[E_COUNT+:3];
-  assign e_pending    = s2_entry_reg[E_PENDING+:POS_W];
-  assign e_lo         = s2_entry_reg[E_LO+:POS_W];
-  assign e_hi         = s2_entry_reg[E_HI+:POS_W];
-  assign e_centre     = s2_entry_reg[E_CENTRE+:POS_W];
-  assign e_cmetric    = s2_entry_reg[E_CMETRIC+:RRM_METRIC_W];
-  assign e_min_metric = s2_entry_reg[E_MIN_METRIC+:RRM_METRIC_W];
-  assign e_min_disp   = s2_entry_reg[E_MIN_DISP+:DISPARITY_W];
-  assign e_min_fail   = s2_entry_reg[E_MIN_FAIL+:FAILBITS_W];
-  assign e_min_ofs    = s2_entry_reg[E_MIN_OFS+:RRM_OFFSETS_W];
-  assign e_base       = s2_entry_reg[E_BASE+:RRM_OFFSETS_W];
-  assign e_metrics    = s2_entry_reg[E_METRICS+:METRICS_W];
+  assign e_gen         = s2_entry_reg[E_GEN+:RRM_GEN_W];
+  assign e_active      = s2_entry_reg[E_ACTIVE];
+  assign e_pt          = s2_entry_reg[E_PT+:RRM_PT_W];
+  assign e_bank        = s2_entry_reg[E_BANK];
+  assign e_spacing     = s2_entry_reg[E_SPACING+:RRM_VALLEY_SPACING_W];
+  assign e_limit       = s2_entry_reg[E_LIMIT+:3];
+  assign e_count       = s2_entry_reg[E_COUNT+:3];
+  assign e_pending     = s2_entry_reg[E_PENDING+:POS_W];
+  assign e_lo          = s2_entry_reg[E_LO+:POS_W];
+  assign e_hi          = s2_entry_reg[E_HI+:POS_W];
+  assign e_centre      = s2_entry_reg[E_CENTRE+:POS_W];
+  assign e_cmetric     = s2_entry_reg[E_CMETRIC+:RRM_METRIC_W];
+  assign e_min_metric  = s2_entry_reg[E_MIN_METRIC+:RRM_METRIC_W];
+  assign e_min_disp    = s2_entry_reg[E_MIN_DISP+:DISPARITY_W];
+  assign e_min_fail    = s2_entry_reg[E_MIN_FAIL+:FAILBITS_W];
+  assign e_min_ofs     = s2_entry_reg[E_MIN_OFS+:RRM_OFFSETS_W];
+  assign e_base        = s2_entry_reg[E_BASE+:RRM_OFFSETS_W];
+  assign e_metrics     = s2_entry_reg[E_METRICS+:METRICS_W];
+  assign e_steer       = s2_entry_reg[E_STEER];
+  assign e_first       = s2_entry_reg[E_FIRST];
+  assign e_reads       = s2_entry_reg[E_READS+:STEER_W];
+  assign e_steer_limit = s2_entry_reg[E_STEER_LIMIT+:STEER_W];
+  assign e_jump        = s2_entry_reg[E_JUMP+:JUMP_W];
+  assign e_sat         = s2_entry_reg[E_SAT+:SAT_W];
+  assign e_t_min       = s2_entry_reg[E_T_MIN+:T_W];
+  assign e_t_last      = s2_entry_reg[E_T_LAST+:T_W];
+  assign e_d_last      = s2_entry_reg[E_D_LAST+:DISPARITY_W];
+  assign e_bpos        = s2_entry_reg[E_BPOS+:T_W];
+  assign e_bpos_v      = s2_entry_reg[E_BPOS_V];
+  assign e_bneg        = s2_entry_reg[E_BNEG+:T_W];
+  assign e_bneg_v      = s2_entry_reg[E_BNEG_V];
+  assign e_point_t     = s2_entry_reg[E_POINT_T+:POINTS*T_W];
+  assign e_point_m     = s2_entry_reg[E_POINT_M+:POINTS*RRM_METRIC_W];
+  assign e_point_v     = s2_entry_reg[E_POINT_V+:POINTS];
 
   // Configuration taken at START
-  wire [2:0] cfg_limit;
-  wire [3:0] cfg_spacing;
+  wire [        2:0] cfg_limit;
+  wire [        3:0] cfg_spacing;
+  wire [ JUMP_W-1:0] cfg_first;
+  wire [  SAT_W-1:0] cfg_sat_total;
+  wire [        7:0] first_move;
 
   assign cfg_limit = (cfg_valley_probes < 3'd3) ? 3'd3 :
                      (cfg_valley_probes > 3'd5) ? 3'd5 : cfg_valley_probes;
   assign cfg_spacing = (cfg_valley_spacing == 4'd0) ? 4'd1 : cfg_valley_spacing;
+  assign cfg_first = (cfg_valley_first_jump < cfg_valley_max_jump) ? cfg_valley_first_jump :
+      cfg_valley_max_jump;
+  assign first_move = cfg_first * cfg_spacing;
+
+  // Threshold times the codeword count, by shifts and adds
+  assign cfg_sat_total = ({SAT_W{s2_codewords_reg[0]}} & {3'b000, cfg_valley_sat}) +
+      ({SAT_W{s2_codewords_reg[1]}} & {2'b00, cfg_valley_sat, 1'b0}) +
+      ({SAT_W{s2_codewords_reg[2]}} & {1'b0, cfg_valley_sat, 2'b00});
+
+  // Record classes
+  wire new_job;
+  wire probe_ok;
+  wire steer_rec;
+  wire first_rec;
+  wire measured;
+
+  assign new_job   = !s2_entry_valid_reg || (e_gen != s2_gen_reg);
+  assign probe_ok  = (s2_kind_reg == RRM_VREC_PROBE) && !new_job && e_active;
+  assign steer_rec = probe_ok && e_steer && !s2_wb_probe_reg;
+  assign first_rec = probe_ok && (e_first || (e_steer && s2_wb_probe_reg));
+  assign measured  = (s2_metric_reg != NO_METRIC);
 
   // Running minimum, the earliest record on a tie
-  wire                     new_job;
   wire                     take_min;
   wire [ RRM_METRIC_W-1:0] min_metric;
   wire [  DISPARITY_W-1:0] min_disp;
   wire [   FAILBITS_W-1:0] min_fail;
   wire [RRM_OFFSETS_W-1:0] min_ofs;
+  wire [          T_W-1:0] min_t;
+  wire                     min_measured;
 
-  assign new_job    = !s2_entry_valid_reg || (e_gen != s2_gen_reg);
-  assign take_min   = new_job || (s2_metric_reg < e_min_metric);
-  assign min_metric = take_min ? s2_metric_reg : e_min_metric;
-  assign min_disp   = take_min ? s2_disparity_reg : e_min_disp;
-  assign min_fail   = take_min ? s2_failbits_reg : e_min_fail;
-  assign min_ofs    = take_min ? s2_offsets_reg : e_min_ofs;
+  assign take_min     = new_job || (s2_metric_reg < e_min_metric);
+  assign min_metric   = take_min ? s2_metric_reg : e_min_metric;
+  assign min_disp     = take_min ? s2_disparity_reg : e_min_disp;
+  assign min_fail     = take_min ? s2_failbits_reg : e_min_fail;
+  assign min_ofs      = take_min ? s2_offsets_reg : e_min_ofs;
+  assign min_t        = (take_min && steer_rec) ? s2_wb_t_reg : e_t_min;
+  assign min_measured = (min_metric != NO_METRIC);
 
-  // Probe result
-  wire                    probe_ok;
+  // Steering read result
+  wire                   disp_zero;
+  wire                   disp_plus;
+  wire [        T_W-1:0] bpos;
+  wire                   bpos_v;
+  wire [        T_W-1:0] bneg;
+  wire                   bneg_v;
+  wire signed [T_W:0]    bracket_span;
+  wire                   bracket_narrow;
+  wire                   steer_saturated;
+  wire                   steer_end;
+  wire [ POINTS*T_W-1:0] point_t_next;
+  wire [POINTS*RRM_METRIC_W-1:0] point_m_next;
+  wire [     POINTS-1:0] point_v_next;
+
+  assign disp_zero = (s2_disparity_reg == {DISPARITY_W{1'b0}});
+  assign disp_plus = !s2_disparity_reg[DISPARITY_W-1] && !disp_zero;
+  assign bpos = (measured && disp_plus) ? s2_wb_t_reg : e_bpos;
+  assign bpos_v = e_bpos_v || (measured && disp_plus);
+  assign bneg = (measured && s2_disparity_reg[DISPARITY_W-1]) ? s2_wb_t_reg : e_bneg;
+  assign bneg_v = e_bneg_v || (measured && s2_disparity_reg[DISPARITY_W-1]);
+  assign bracket_span = $signed({bpos[T_W-1], bpos}) - $signed({bneg[T_W-1], bneg});
+  assign bracket_narrow = bpos_v && bneg_v && (bracket_span >= -1) && (bracket_span <= 1);
+  assign steer_saturated = ({{(SAT_W - RRM_METRIC_W) {1'b0}}, s2_metric_reg} >= e_sat);
+  assign steer_end = !measured || !steer_saturated || disp_zero || (e_reads == e_steer_limit) ||
+      bracket_narrow;
+
+  genvar g;
+  generate
+    for (g = 0; g < POINTS; g = g + 1) begin : g_point
+      assign point_t_next[g*T_W+:T_W] = (e_reads == g) ? s2_wb_t_reg : e_point_t[g*T_W+:T_W];
+      assign point_m_next[g*RRM_METRIC_W+:RRM_METRIC_W] = (e_reads == g) ? s2_metric_reg :
+          e_point_m[g*RRM_METRIC_W+:RRM_METRIC_W];
+      assign point_v_next[g] = (e_reads == g) ? measured : e_point_v[g];
+    end
+  endgenerate
+
+  // Probe result, the first probe starting the fit from the base
+  wire [            POS_W-1:0] f_pending;
+  wire [            POS_W-1:0] f_lo;
+  wire [            POS_W-1:0] f_hi;
+  wire [            POS_W-1:0] f_centre;
+  wire [     RRM_METRIC_W-1:0] f_cmetric;
+  wire [            METRICS_W-1:0] f_metrics;
+  wire [                  2:0] f_count;
+  wire [    RRM_OFFSETS_W-1:0] f_base;
+
+  assign f_pending = first_rec ? (s2_wb_side_reg ? POS_ONE : POS_MINUS_ONE) : e_pending;
+  assign f_lo      = first_rec ? POS_ZERO : e_lo;
+  assign f_hi      = first_rec ? POS_ZERO : e_hi;
+  assign f_centre  = first_rec ? POS_ZERO : e_centre;
+  assign f_cmetric = first_rec ? e_min_metric : e_cmetric;
+  assign f_metrics = first_rec ? {
+    e_metrics[METRICS_W-1:6*RRM_METRIC_W], e_min_metric, e_metrics[5*RRM_METRIC_W-1:0]
+  } : e_metrics;
+  assign f_count   = first_rec ? 3'd1 : e_count;
+  assign f_base    = first_rec ? e_min_ofs : e_base;
+
   wire [       POS_W-1:0] probe_slot;
   wire [       POS_W-1:0] probe_lo;
   wire [       POS_W-1:0] probe_hi;
@@ -325,16 +478,15 @@ module rrm_valley #(
   wire                    probes_left;
   wire [       POS_W-1:0] next_pos;
 
-  assign probe_ok = (s2_kind_reg == RRM_VREC_PROBE) && !new_job && e_active;
-  assign probe_slot = e_pending + SLOT_ZERO;
-  assign probe_lo = ($signed(e_pending) < $signed(e_lo)) ? e_pending : e_lo;
-  assign probe_hi = ($signed(e_pending) > $signed(e_hi)) ? e_pending : e_hi;
-  assign probe_centre = (s2_metric_reg < e_cmetric);
-  assign probe_c = probe_centre ? e_pending : e_centre;
-  assign probe_cmetric = probe_centre ? s2_metric_reg : e_cmetric;
+  assign probe_slot = f_pending + SLOT_ZERO;
+  assign probe_lo = ($signed(f_pending) < $signed(f_lo)) ? f_pending : f_lo;
+  assign probe_hi = ($signed(f_pending) > $signed(f_hi)) ? f_pending : f_hi;
+  assign probe_centre = (s2_metric_reg < f_cmetric);
+  assign probe_c = probe_centre ? f_pending : f_centre;
+  assign probe_cmetric = probe_centre ? s2_metric_reg : f_cmetric;
   assign need_low = (probe_c == probe_lo);
   assign need_high = (probe_c == probe_hi);
-  assign probes_left = (e_count < e_limit);
+  assign probes_left = (f_count < e_limit);
   assign next_pos = need_low ? probe_lo - POS_ONE : probe_hi + POS_ONE;
 
   reg [METRICS_W-1:0] probe_metrics;
@@ -343,7 +495,7 @@ module rrm_valley #(
   integer slot;
 
   always @* begin
-    probe_metrics = e_metrics;
+    probe_metrics = f_metrics;
     metric_minus  = {RRM_METRIC_W{1'b0}};
     metric_plus   = {RRM_METRIC_W{1'b0}};
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
@@ -362,100 +514,207 @@ module rrm_valley #(
   end
 
   // Next entry and action
-  reg                     n_active;
-  reg [     RRM_PT_W-1:0] n_pt;
-  reg                     n_bank;
-  reg [              3:0] n_spacing;
-  reg [              2:0] n_limit;
-  reg [              2:0] n_count;
-  reg [        POS_W-1:0] n_pending;
-  reg [        POS_W-1:0] n_lo;
-  reg [        POS_W-1:0] n_hi;
-  reg [        POS_W-1:0] n_centre;
-  reg [ RRM_METRIC_W-1:0] n_cmetric;
-  reg [RRM_OFFSETS_W-1:0] n_base;
-  reg [    METRICS_W-1:0] n_metrics;
-  reg                     act_valid;
-  reg [              1:0] act_type;
-  reg [        POS_W-1:0] act_pos;
-  reg [RRM_OFFSETS_W-1:0] act_base;
+  reg                          n_active;
+  reg [          RRM_PT_W-1:0] n_pt;
+  reg                          n_bank;
+  reg [                   3:0] n_spacing;
+  reg [                   2:0] n_limit;
+  reg [                   2:0] n_count;
+  reg [             POS_W-1:0] n_pending;
+  reg [             POS_W-1:0] n_lo;
+  reg [             POS_W-1:0] n_hi;
+  reg [             POS_W-1:0] n_centre;
+  reg [      RRM_METRIC_W-1:0] n_cmetric;
+  reg [     RRM_OFFSETS_W-1:0] n_base;
+  reg [         METRICS_W-1:0] n_metrics;
+  reg                          n_steer;
+  reg                          n_first;
+  reg [           STEER_W-1:0] n_reads;
+  reg [           STEER_W-1:0] n_steer_limit;
+  reg [            JUMP_W-1:0] n_jump;
+  reg [             SAT_W-1:0] n_sat;
+  reg [               T_W-1:0] n_t_min;
+  reg [               T_W-1:0] n_t_last;
+  reg [       DISPARITY_W-1:0] n_d_last;
+  reg [               T_W-1:0] n_bpos;
+  reg                          n_bpos_v;
+  reg [               T_W-1:0] n_bneg;
+  reg                          n_bneg_v;
+  reg [        POINTS*T_W-1:0] n_point_t;
+  reg [POINTS*RRM_METRIC_W-1:0] n_point_m;
+  reg [            POINTS-1:0] n_point_v;
+  reg                          act_valid;
+  reg [   RRM_VACT_TYPE_W-1:0] act_type;
+  reg [             POS_W-1:0] act_pos;
+  reg [     RRM_OFFSETS_W-1:0] act_base;
+  reg                          act_first;
+  reg                          act_direct;
+  reg [               T_W-1:0] act_t;
+  reg [               T_W-1:0] act_t_prev;
+  reg [       DISPARITY_W-1:0] act_d_prev;
+  reg [     RRM_OFFSETS_W-1:0] act_last;
 
   always @* begin
-    n_active  = e_active && !new_job;
-    n_pt      = e_pt;
-    n_bank    = e_bank;
-    n_spacing = e_spacing;
-    n_limit   = e_limit;
-    n_count   = e_count;
-    n_pending = e_pending;
-    n_lo      = e_lo;
-    n_hi      = e_hi;
-    n_centre  = e_centre;
-    n_cmetric = e_cmetric;
-    n_base    = e_base;
-    n_metrics = e_metrics;
-    act_valid = 1'b0;
-    act_type  = ACT_PROBE;
-    act_pos   = POS_ZERO;
-    act_base  = e_base;
+    n_active      = e_active && !new_job;
+    n_pt          = e_pt;
+    n_bank        = e_bank;
+    n_spacing     = e_spacing;
+    n_limit       = e_limit;
+    n_count       = e_count;
+    n_pending     = e_pending;
+    n_lo          = e_lo;
+    n_hi          = e_hi;
+    n_centre      = e_centre;
+    n_cmetric     = e_cmetric;
+    n_base        = e_base;
+    n_metrics     = e_metrics;
+    n_steer       = e_steer && !new_job;
+    n_first       = e_first && !new_job;
+    n_reads       = e_reads;
+    n_steer_limit = e_steer_limit;
+    n_jump        = e_jump;
+    n_sat         = e_sat;
+    n_t_min       = min_t;
+    n_t_last      = e_t_last;
+    n_d_last      = e_d_last;
+    n_bpos        = e_bpos;
+    n_bpos_v      = e_bpos_v;
+    n_bneg        = e_bneg;
+    n_bneg_v      = e_bneg_v;
+    n_point_t     = e_point_t;
+    n_point_m     = e_point_m;
+    n_point_v     = e_point_v;
+    act_valid     = 1'b0;
+    act_type      = RRM_VACT_PROBE;
+    act_pos       = POS_ZERO;
+    act_base      = e_base;
+    act_first     = 1'b0;
+    act_direct    = 1'b0;
+    act_t         = s2_wb_t_reg;
+    act_t_prev    = e_t_last;
+    act_d_prev    = e_d_last;
+    act_last      = s2_offsets_reg;
     if (s2_kind_reg == RRM_VREC_START) begin
-      n_active                                = 1'b1;
-      n_pt                                    = s2_pt_reg;
-      n_bank                                  = s2_bank_reg;
-      n_spacing                               = cfg_spacing;
-      n_limit                                 = cfg_limit;
-      n_count                                 = 3'd1;
-      n_lo                                    = POS_ZERO;
-      n_hi                                    = POS_ZERO;
-      n_centre                                = POS_ZERO;
-      n_cmetric                               = min_metric;
-      n_base                                  = min_ofs;
-      n_metrics[5*RRM_METRIC_W+:RRM_METRIC_W] = min_metric;
-      // Zero disparity counts as not positive
-      if (!min_disp[DISPARITY_W-1] && (min_disp != {DISPARITY_W{1'b0}})) begin
-        n_pending = POS_ONE;
+      // The steering start is the running minimum, point 0 at shift 0
+      n_active      = 1'b1;
+      n_pt          = s2_pt_reg;
+      n_bank        = s2_bank_reg;
+      n_spacing     = cfg_spacing;
+      n_limit       = cfg_limit;
+      n_count       = 3'd1;
+      n_base        = min_ofs;
+      n_steer_limit = cfg_valley_steer;
+      n_jump        = cfg_valley_max_jump;
+      n_sat         = cfg_sat_total;
+      n_t_min       = T_ZERO;
+      n_t_last      = T_ZERO;
+      n_d_last      = min_disp;
+      n_bpos        = T_ZERO;
+      n_bneg        = T_ZERO;
+      n_bpos_v      = !min_disp[DISPARITY_W-1] && (min_disp != {DISPARITY_W{1'b0}});
+      n_bneg_v      = min_disp[DISPARITY_W-1];
+      n_point_t     = {(POINTS * T_W) {1'b0}};
+      n_point_m     = {{((POINTS - 1) * RRM_METRIC_W) {1'b0}}, min_metric};
+      n_point_v     = {{(POINTS - 1) {1'b0}}, min_measured};
+      n_reads       = {{(STEER_W - 1) {1'b0}}, 1'b1};
+      act_valid     = 1'b1;
+      act_base      = min_ofs;
+      act_last      = min_ofs;
+      if ((cfg_valley_steer != {STEER_W{1'b0}}) && min_measured &&
+          ({{(SAT_W - RRM_METRIC_W) {1'b0}}, min_metric} >= cfg_sat_total) &&
+          (min_disp != {DISPARITY_W{1'b0}})) begin
+        n_steer    = 1'b1;
+        n_first    = 1'b0;
+        act_type   = RRM_VACT_STEER;
+        act_direct = 1'b1;
+        act_t      = min_disp[DISPARITY_W-1] ? -{{(T_W - 12) {1'b0}}, first_move, 4'b0000} :
+            {{(T_W - 12) {1'b0}}, first_move, 4'b0000};
       end else begin
-        n_pending = POS_MINUS_ONE;
+        n_steer   = 1'b0;
+        n_first   = 1'b1;
+        act_type  = RRM_VACT_PROBE;
+        act_first = 1'b1;
       end
-      act_valid = 1'b1;
-      act_type  = ACT_PROBE;
-      act_pos   = n_pending;
-      act_base  = min_ofs;
     end else if (s2_kind_reg == RRM_VREC_PROBE) begin
       act_valid = 1'b1;
-      if (probe_ok) begin
+      if (steer_rec) begin
+        n_bpos    = bpos;
+        n_bpos_v  = bpos_v;
+        n_bneg    = bneg;
+        n_bneg_v  = bneg_v;
+        n_point_t = point_t_next;
+        n_point_m = point_m_next;
+        n_point_v = point_v_next;
+        if (steer_end) begin
+          n_steer   = 1'b0;
+          n_first   = 1'b1;
+          n_base    = min_ofs;
+          act_type  = RRM_VACT_PROBE;
+          act_first = 1'b1;
+          act_base  = min_ofs;
+        end else begin
+          n_reads  = e_reads + 1'b1;
+          n_t_last = s2_wb_t_reg;
+          n_d_last = s2_disparity_reg;
+          act_type = RRM_VACT_STEER;
+        end
+      end else if (probe_ok) begin
+        n_steer   = 1'b0;
+        n_first   = 1'b0;
+        n_base    = f_base;
         n_lo      = probe_lo;
         n_hi      = probe_hi;
         n_centre  = probe_c;
         n_cmetric = probe_cmetric;
         n_metrics = probe_metrics;
+        n_count   = f_count;
+        n_pending = f_pending;
         act_pos   = probe_c;
+        act_base  = f_base;
         if (need_low || need_high) begin
           if (probes_left) begin
             n_pending = next_pos;
-            n_count   = e_count + 3'd1;
-            act_type  = ACT_PROBE;
+            n_count   = f_count + 3'd1;
+            act_type  = RRM_VACT_PROBE;
             act_pos   = next_pos;
           end else begin
             n_active = 1'b0;
-            act_type = ACT_FALLBACK;
+            act_type = RRM_VACT_FALLBACK;
           end
         end else begin
           n_active = 1'b0;
-          act_type = ACT_FIT;
+          act_type = RRM_VACT_FIT;
         end
       end else begin
         // A probe record without a search in progress is answered with NONE.
         n_active = 1'b0;
+        n_steer  = 1'b0;
+        n_first  = 1'b0;
         n_pt     = s2_pt_reg;
         n_bank   = s2_bank_reg;
-        act_type = ACT_ORPHAN;
+        act_type = RRM_VACT_ORPHAN;
         act_base = min_ofs;
       end
     end
   end
 
   assign s2_entry_next = {
+    n_point_v,
+    n_point_m,
+    n_point_t,
+    n_bneg_v,
+    n_bneg,
+    n_bpos_v,
+    n_bpos,
+    n_d_last,
+    n_t_last,
+    n_t_min,
+    n_sat,
+    n_jump,
+    n_steer_limit,
+    n_reads,
+    n_first,
+    n_steer,
     n_metrics,
     n_base,
     min_ofs,
@@ -480,9 +739,23 @@ module rrm_valley #(
   assign ram_wr_addr = s2_ctx_reg[ADDR_W-1:0];
   assign ram_wr_data = s2_entry_next;
 
+  // The side fields are filled in at stage 4, once the flanks are known.
   wire [ACTION_W-1:0] action_next;
 
   assign action_next = {
+    act_last,
+    n_bneg_v,
+    n_bneg,
+    n_bpos_v,
+    n_bpos,
+    act_d_prev,
+    act_t_prev,
+    s2_disparity_reg,
+    act_t,
+    n_jump,
+    act_direct,
+    1'b0,
+    act_first,
     min_ofs,
     act_base,
     metric_plus,
@@ -514,7 +787,7 @@ module rrm_valley #(
     end
   end
 
-  // STAGE 3: WRITTEN ENTRY AND ACTION PUSH
+  // STAGE 3: WRITTEN ENTRY, FLANK COMPARES
   reg                s3_act_valid_reg;
   reg [ACTION_W-1:0] s3_action_reg;
   reg                cnt_valley_reg;
@@ -537,6 +810,66 @@ module rrm_valley #(
     s3_action_reg <= action_next;
   end
 
+  // A base without a metric has no disparity, so it counts as zero.
+  wire [DISPARITY_W-1:0] base_disparity;
+  wire side_plus;
+
+  assign base_disparity = (s3_entry_reg[E_MIN_METRIC+:RRM_METRIC_W] == NO_METRIC) ?
+      {DISPARITY_W{1'b0}} : s3_entry_reg[E_MIN_DISP+:DISPARITY_W];
+  wire flank_low_valid;
+  wire flank_high_valid;
+
+  rrm_valley_flank #(
+      .POINTS     (POINTS),
+      .T_W        (T_W),
+      .DISPARITY_W(DISPARITY_W)
+  ) u_flank (
+      .clk             (clk),
+      .point_t         (s3_entry_reg[E_POINT_T+:POINTS*T_W]),
+      .point_metric    (s3_entry_reg[E_POINT_M+:POINTS*RRM_METRIC_W]),
+      .point_valid     (s3_entry_reg[E_POINT_V+:POINTS]),
+      .base_t          (s3_entry_reg[E_T_MIN+:T_W]),
+      .base_disparity  (base_disparity),
+      .side_plus       (side_plus),
+      .flank_low_valid (flank_low_valid),
+      .flank_high_valid(flank_high_valid)
+  );
+
+  // STAGE 4: SIDE AND ACTION PUSH
+  reg                s4_act_valid_reg;
+  reg [ACTION_W-1:0] s4_action_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s4_act_valid_reg <= 1'b0;
+    end else begin
+      s4_act_valid_reg <= s3_act_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    s4_action_reg <= s3_action_reg;
+  end
+
+  // A first probe takes its position from the side. A steering action carries the
+  // side for the probe that replaces a move that changes no level.
+  reg [ACTION_W-1:0] action_sided;
+  wire [POS_W-1:0] side_pos;
+
+  assign side_pos = side_plus ? POS_ONE : POS_MINUS_ONE;
+
+  always @* begin
+    action_sided = s4_action_reg;
+    action_sided[RRM_VACT_SIDE] = side_plus;
+    if (s4_action_reg[RRM_VACT_FIRST]) begin
+      action_sided[RRM_VACT_POS+:POS_W] = side_pos;
+    end
+    if (s4_action_reg[RRM_VACT_TYPE+:RRM_VACT_TYPE_W] == RRM_VACT_STEER) begin
+      action_sided[RRM_VACT_LO+:POS_W] = side_pos;
+      action_sided[RRM_VACT_HI+:POS_W] = side_pos;
+    end
+  end
+
   // ACTION QUEUE
   // A job has at most one record awaiting an answer, so the queue never fills.
   wire                           action_in_ready;
@@ -551,9 +884,9 @@ module rrm_valley #(
   ) u_actions (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (s3_act_valid_reg),
+      .in_valid (s4_act_valid_reg),
       .in_ready (action_in_ready),
-      .in_data  (s3_action_reg),
+      .in_data  (action_sided),
       .out_valid(action_valid),
       .out_ready(action_ready),
       .out_data (action_data),
@@ -580,14 +913,20 @@ module rrm_valley #(
       .vprop_kind    (vprop_kind),
       .vprop_offsets (vprop_offsets),
       .vprop_clamp   (vprop_clamp),
-      .vprop_fallback(vprop_fallback)
+      .vprop_fallback(vprop_fallback),
+      .wb_valid      (wb_valid),
+      .wb_ctx        (wb_ctx),
+      .wb_probe      (wb_probe),
+      .wb_side       (wb_side),
+      .wb_t          (wb_t)
   );
 
   assign cnt_valley = cnt_valley_reg;
 
   // The step number and the fail-bit count travel for the checker and for
-  // debug only. The queue level and its ready are read by the bound checker.
+  // debug only. The queue level and its ready and the flank flags are read by
+  // the bound checker.
   wire unused_ok = ^{vrec_step, s3_entry_reg[E_MIN_FAIL+:FAILBITS_W], action_in_ready,
-                     action_level, vrec_ctx};
+                     action_level, vrec_ctx, wb_ctx, flank_low_valid, flank_high_valid, s3_entry_reg};
 
 endmodule

@@ -15,7 +15,7 @@ module rrm_valley_lmap (
     output wire [ 2*`RRM_LEVELS*`RRM_PT_W-1:0] lmap_pt,
     output wire [2*`RRM_LEVELS*`RRM_OFS_W-1:0] lmap_min,
     output wire [2*`RRM_LEVELS*`RRM_OFS_W-1:0] lmap_max,
-    output wire [         2*`RRM_LEVELS*4-1:0] lmap_weight
+    output wire [         2*`RRM_LEVELS*7-1:0] lmap_weight
 );
 
   `include "rrm_defs.vh"
@@ -67,6 +67,6 @@ module rrm_valley_lmap (
   endgenerate
 
   // Polarity and the reserved bits are read by the policy only.
-  wire unused_ok = ^{tbl_wr_addr[1:0], tbl_wr_data[31:28], tbl_wr_data[23], tbl_wr_data[15], tbl_wr_data[7:2]};
+  wire unused_ok = ^{tbl_wr_addr[1:0], tbl_wr_data[31], tbl_wr_data[23], tbl_wr_data[15], tbl_wr_data[7:2]};
 
 endmodule

@@ -1,3 +1,4 @@
 rtl/units/rrm_valley_lmap.v
+rtl/units/rrm_valley_flank.v
 rtl/units/rrm_valley_fit.v
 rtl/units/rrm_valley.v

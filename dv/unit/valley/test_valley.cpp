@@ -67,9 +67,27 @@ struct Job {
   std::vector<int> table_disparity;
   std::vector<Offsets> table_offsets;
   std::map<int, int> probe_metrics;  // scripted metric by shift, replaces the shape
+  int codewords = 1;
+  double balance = 0.0;     // shift of a balanced ones count
+  double slope = 2000.0;    // disparity per valley shift
+  int cap = 65534;          // saturated metric
+  double no_metric = 0.0;   // chance that a search read has no metric
+  std::vector<std::pair<int, int>> reads;  // scripted metric and disparity per search read
+  size_t read_index = 0;
+  bool last_steer = false;
 };
 
 struct Coverage {
+  int steer_starts = 0;
+  int steer_reads = 0;
+  int first_jumps = 0;
+  int guards = 0;
+  int secants = 0;
+  int midpoints = 0;
+  int inside = 0;
+  int ended[7] = {0, 0, 0, 0, 0, 0, 0};
+  int no_metric_steer = 0;
+  int no_metric_probe = 0;
   int starts = 0;
   int probes = 0;
   int finals = 0;
@@ -139,12 +157,25 @@ class Bench {
   void setConfig(int probes, int spacing) {
     model.cfg_probes = probes;
     model.cfg_spacing = spacing;
-    cfg_pipe_[0] = (probes << 4) | spacing;
+    cfg_pipe_[0].probes = probes;
+    cfg_pipe_[0].spacing = spacing;
+  }
+
+  // Steering fields as the registers hand them on, jumps of 0 already taken as 1
+  void setSteer(int reads, int first_jump, int max_jump, int sat) {
+    model.cfg_steer = reads;
+    model.cfg_first_jump = first_jump;
+    model.cfg_max_jump = max_jump;
+    model.cfg_sat = sat;
+    cfg_pipe_[0].steer = reads;
+    cfg_pipe_[0].first_jump = first_jump == 0 ? 1 : first_jump;
+    cfg_pipe_[0].max_jump = max_jump == 0 ? 1 : max_jump;
+    cfg_pipe_[0].sat = sat;
   }
 
   void writeLevel(int bank, int level, int pt, int min, int max, int weight) {
     const uint32_t data = uint32_t(pt & 3) | (uint32_t(min & 0x7f) << 8) |
-                          (uint32_t(max & 0x7f) << 16) | (uint32_t(weight & 0xf) << 24) |
+                          (uint32_t(max & 0x7f) << 16) | (uint32_t(weight & 0x7f) << 24) |
                           (uint32_t(uniform(0, 1)) << 2);
     tbl_has_ = true;
     tbl_bank_ = bank;
@@ -161,17 +192,17 @@ class Bench {
         const int pt = level < 4 ? level : uniform(0, 3);
         int min = narrow ? uniform(-20, 0) : uniform(-64, -30);
         int max = narrow ? uniform(0, 20) : uniform(30, 63);
-        writeLevel(bank, level, pt, min, max, uniform(-8, 7));
+        writeLevel(bank, level, pt, min, max, uniform(-64, 63));
       }
     }
   }
 
-  // The level map that firmware loads for the measurement runs, with small weights.
+  // A level map like the one firmware loads for the measurement runs, with fractional weights.
   void loadTeamMap() {
     static const int kPt[kLevels] = {3, 2, 3, 1, 3, 2, 3, 0, 3, 2, 3, 1, 3, 2, 3};
     for (int bank = 0; bank < 2; bank++) {
       for (int level = 0; level < kLevels; level++) {
-        writeLevel(bank, level, kPt[level], -64, 63, -std::min(7, level / 2 + 1));
+        writeLevel(bank, level, kPt[level], -64, 63, -std::min(56, 5 * level + 6));
       }
     }
   }
@@ -198,6 +229,11 @@ class Bench {
     job.centre = uniform(-80, 80) + uniform(0, 15) / 16.0;
     job.floor = uniform(0, 60000);
     job.noise = chance(0.5) ? 0 : uniform(1, 200);
+    job.codewords = uniform(1, 4);
+    job.balance = job.centre + uniform(-40, 40) / 8.0;
+    job.slope = uniform(50, 4000);
+    job.cap = uniform(20000, 65534);
+    job.no_metric = chance(0.3) ? 0.1 : 0.0;
     jobs_[ctx] = job;
     return jobs_[ctx];
   }
@@ -209,6 +245,7 @@ class Bench {
   int probeMetric(const Job& job, double t) {
     auto scripted = job.probe_metrics.find(int(std::lround(t)));
     if (scripted != job.probe_metrics.end()) return scripted->second;
+    if (job.no_metric > 0.0 && chance(job.no_metric)) return valley::kNoMetric;
     double m = 0.0;
     switch (job.shape) {
       case Shape::kParabola: m = job.floor + job.curve * (t - job.centre) * (t - job.centre); break;
@@ -218,7 +255,12 @@ class Bench {
       case Shape::kSaturated: m = 65535.0 - job.curve * (t - job.centre) * (t - job.centre); break;
     }
     if (job.noise) m += uniform(0, job.noise);
-    return int(std::max(0.0, std::min(65535.0, std::round(m))));
+    return int(std::max(0.0, std::min(double(job.cap), std::round(m))));
+  }
+
+  int probeDisparity(const Job& job, double t) {
+    const double d = job.slope * (job.balance - t) + (job.noise ? uniform(-job.noise, job.noise) : 0);
+    return int(std::max(-131071.0, std::min(131071.0, std::round(d))));
   }
 
   Offsets randomOffsets() {
@@ -237,10 +279,21 @@ class Bench {
     r->pt = job.pt;
     r->bank = job.bank;
     r->failbits = uniform(0, 16383);
+    r->codewords = job.codewords;
     if (job.has_probe) {
       r->kind = valley::kRecProbe;
-      r->metric = probeMetric(job, job.probe_t);
-      r->disparity = uniform(-100000, 100000);
+      if (job.read_index < job.reads.size()) {
+        r->metric = job.reads[job.read_index].first;
+        r->disparity = job.reads[job.read_index].second;
+        job.read_index++;
+      } else {
+        r->metric = probeMetric(job, job.probe_t);
+        r->disparity = probeDisparity(job, job.probe_t);
+      }
+      if (r->metric == valley::kNoMetric) {
+        if (job.last_steer) cov.no_metric_steer++;
+        else cov.no_metric_probe++;
+      }
       r->offsets = job.probe_offsets;
       job.has_probe = false;
       job.waiting = true;
@@ -279,8 +332,8 @@ class Bench {
         cov.starts++;
         pulses_.push_back(cycle_ + 3);
         probe_count_[r.ctx] = 0;
-        if (p.probe_t > 0) cov.first_plus++;
-        if (p.probe_t < 0) cov.first_minus++;
+        if (!p.steer && p.probe_pos > 0) cov.first_plus++;
+        if (!p.steer && p.probe_pos < 0) cov.first_minus++;
       }
     }
   }
@@ -357,6 +410,7 @@ class Bench {
     top_->vrec_metric = rec_.metric;
     top_->vrec_failbits = rec_.failbits;
     top_->vrec_disparity = uint32_t(rec_.disparity) & 0x3ffff;
+    top_->vrec_codewords = rec_.codewords;
     for (int w = 0; w < 4; w++) top_->vrec_offsets[w] = 0;
     for (int l = 0; l < kLevels; l++) {
       const uint32_t v = uint32_t(rec_.offsets[l]) & 0x7f;
@@ -387,8 +441,12 @@ class Bench {
     }
     top_->vprop_ready = ready;
 
-    top_->cfg_valley_probes = cfg_pipe_[2] >> 4;
-    top_->cfg_valley_spacing = cfg_pipe_[2] & 15;
+    top_->cfg_valley_probes = cfg_pipe_[2].probes;
+    top_->cfg_valley_spacing = cfg_pipe_[2].spacing;
+    top_->cfg_valley_steer = cfg_pipe_[2].steer;
+    top_->cfg_valley_first_jump = cfg_pipe_[2].first_jump;
+    top_->cfg_valley_max_jump = cfg_pipe_[2].max_jump;
+    top_->cfg_valley_sat = cfg_pipe_[2].sat;
   }
 
   Offsets outputOffsets() const {
@@ -464,12 +522,20 @@ class Bench {
       default: cov.nones++; break;
     }
     if (p.fitted) cov.fits++;
+    if (p.steer) cov.steer_reads++;
+    if (p.first_jump && p.steer) cov.steer_starts++;
+    if (p.first_jump) cov.first_jumps++;
+    if (p.guard) cov.guards++;
+    if (p.secant) cov.secants++;
+    if (p.midpoint) cov.midpoints++;
+    if (p.bracket && !p.midpoint) cov.inside++;
+    cov.ended[int(p.ended)]++;
     if (p.fallback && !p.orphan) cov.fallbacks++;
     if (p.orphan) cov.orphans++;
     if (p.clamp) cov.clamps++;
-    if (p.kind == valley::kPropProbe && std::abs(p.probe_t) > 0) {
+    if (p.kind == valley::kPropProbe && !p.steer) {
       probe_count_[ctx]++;
-      if (probe_count_[ctx] >= 2 && std::abs(p.probe_t) >= 2 * model.cfg_spacing) cov.extensions++;
+      if (probe_count_[ctx] >= 2 && std::abs(p.probe_pos) >= 2) cov.extensions++;
     } else if (!p.orphan) {
       const int used = probe_count_[ctx];
       if (used >= 1 && used <= 5) cov.searches_by_probes[used]++;
@@ -485,7 +551,8 @@ class Bench {
     j.waiting = false;
     if (p.kind == valley::kPropProbe) {
       j.has_probe = true;
-      j.probe_t = p.probe_t;
+      j.probe_t = p.x;
+      j.last_steer = p.steer;
       j.probe_offsets = p.offsets;
       j.next_cycle = cycle_ + uniform(0, 20);
     } else {
@@ -507,7 +574,15 @@ class Bench {
   unsigned tbl_addr_ = 0;
   uint32_t tbl_data_ = 0;
   int ready_mode_ = kReadyAlways;
-  int cfg_pipe_[3] = {0x32, 0x32, 0x32};
+  struct Config {
+    int probes = 3;
+    int spacing = 2;
+    int steer = 0;
+    int first_jump = 1;
+    int max_jump = 1;
+    int sat = 0xffff;
+  };
+  Config cfg_pipe_[3];
   int stall_left_ = 0;
   int last_metric_ = 0;
   std::map<int, std::deque<Proposal>> expect_;
@@ -718,7 +793,7 @@ void testGenerationWrap(Bench& b) {
 void testExactHalves(Bench& b) {
   b.quiesce();
   for (int bank = 0; bank < 2; bank++) {
-    for (int level = 0; level < kLevels; level++) b.writeLevel(bank, level, 3, -64, 63, level - 8);
+    for (int level = 0; level < kLevels; level++) b.writeLevel(bank, level, 3, -64, 63, (level - 8) * 8);
   }
   struct Case {
     int spacing;

@@ -4,6 +4,7 @@
 #include <array>
 #include <cmath>
 #include <cstdint>
+#include <cstdlib>
 #include <map>
 #include <vector>
 
@@ -16,6 +17,7 @@ constexpr int kRecProbe = 2;
 constexpr int kPropProbe = 0;
 constexpr int kPropFinal = 1;
 constexpr int kPropNone = 2;
+constexpr int kNoMetric = 65535;
 
 using Offsets = std::array<int, kLevels>;
 
@@ -23,7 +25,7 @@ struct LevelEntry {
   int pt = 0;
   int min = 0;
   int max = 0;
-  int weight = 0;
+  int weight = 0;  // eighths of a DAC step per unit of t
 };
 
 struct Record {
@@ -36,8 +38,12 @@ struct Record {
   int metric = 0;
   int failbits = 0;
   int disparity = 0;
+  int codewords = 1;
   Offsets offsets{};
 };
+
+// How steering ended, for coverage
+enum class SteerEnd { kNone, kNoMetric, kUnsaturated, kBalanced, kReadsOut, kNarrow, kNoChange };
 
 struct Proposal {
   int ctx = 0;
@@ -49,15 +55,22 @@ struct Proposal {
   // Fit details for the bound check
   bool fitted = false;
   bool orphan = false;
-  double t_exact = 0.0;   // vertex before rounding, in DAC shift units
-  std::array<double, kLevels> exact{};  // base + t_exact * w before clamping
-  std::array<bool, kLevels> read{};     // level belongs to the page type
+  double t_exact = 0.0;                     // vertex before rounding, in valley shifts
+  std::array<double, kLevels> exact{};      // base + t_exact * w before clamping
+  std::array<bool, kLevels> read{};         // level belongs to the page type
   std::array<double, kLevels> allowance{};  // 1/2 DAC step plus |w| / 32
   std::array<bool, kLevels> clamped{};
-  double probe_t = 0.0;            // shift of a PROBE proposal
+  // Search details for the stimulus and coverage
+  bool steer = false;   // a steering read
+  double x = 0.0;       // shift of the read on the steering line, in valley shifts
+  int probe_pos = 0;    // position of a probe in spacings
+  bool first_jump = false;
+  bool guard = false;
+  bool secant = false;
+  bool midpoint = false;
+  bool bracket = false;
+  SteerEnd ended = SteerEnd::kNone;  // steering ended before this proposal
 };
-
-inline int roundAway(double x) { return int(std::round(x)); }
 
 inline int clampLevel(int value, const LevelEntry& e, bool* clamped) {
   if (value < e.min) {
@@ -71,13 +84,25 @@ inline int clampLevel(int value, const LevelEntry& e, bool* clamped) {
   return value;
 }
 
-// The valley search rule of the interface specification (section "Valley search") in
-// double precision. Every step a job has read is kept, and samples are plain lists.
+// a / b rounded to the nearest integer, halves away from zero
+inline int64_t roundDiv(int64_t a, int64_t b) {
+  const bool negative = (a < 0) != (b < 0);
+  const int64_t mag = (2 * std::llabs(a) + std::llabs(b)) / (2 * std::llabs(b));
+  return negative ? -mag : mag;
+}
+
+// The valley search rule of the interface specification (section "Valley search").
+// The steering arithmetic is exact in integers as the rule defines it, and the
+// vertex is kept in double precision beside its exact rounding for the bound check.
 class Model {
  public:
   std::array<std::array<LevelEntry, kLevels>, 2> lmap{};
   int cfg_probes = 3;
   int cfg_spacing = 2;
+  int cfg_steer = 0;
+  int cfg_first_jump = 1;
+  int cfg_max_jump = 1;
+  int cfg_sat = 0xffff;
 
   // An allocation of the context: its next record starts a new job, whatever its generation.
   void allocate(int ctx) { jobs_.erase(ctx); }
@@ -95,7 +120,7 @@ class Model {
     e.pt = data & 3;
     e.min = signExtend((data >> 8) & 0x7f, 7);
     e.max = signExtend((data >> 16) & 0x7f, 7);
-    e.weight = signExtend((data >> 24) & 0xf, 4);
+    e.weight = signExtend((data >> 24) & 0x7f, 7);
   }
 
   static int signExtend(uint32_t value, int bits) {
@@ -103,24 +128,22 @@ class Model {
     return int(value << shift) >> shift;
   }
 
-  // Shift t (in DAC shift units) of the pending probe of a context, for the stimulus.
-  bool pendingShift(int ctx, int gen, double* t) const {
-    auto it = jobs_.find(ctx);
-    if (it == jobs_.end() || it->second.gen != gen || !it->second.active) return false;
-    *t = double(it->second.pending * it->second.spacing);
-    return true;
-  }
-
   // Apply one record. Returns true with the expected answer for START and PROBE.
   bool apply(const Record& r, Proposal* out) {
     Job& job = jobs_[r.ctx];
-    if (!job.valid || job.gen != r.gen) {
+    const bool fresh = !job.valid || job.gen != r.gen;
+    if (fresh) {
       job = Job{};
       job.valid = true;
       job.gen = r.gen;
+    }
+    const bool steer_rec = !fresh && r.kind == kRecProbe && job.active && job.steering;
+    if (fresh) {
       job.min = r;
+      job.t_min = 0;
     } else if (r.metric < job.min.metric) {
       job.min = r;
+      job.t_min = steer_rec ? job.pending_t : 0;
     }
 
     if (r.kind == kRecStep) return false;
@@ -135,28 +158,107 @@ class Model {
       job.bank = r.bank;
       job.spacing = cfg_spacing == 0 ? 1 : cfg_spacing;
       job.limit = std::min(5, std::max(3, cfg_probes));
-      job.base = job.min.offsets;
-      job.samples.clear();
-      job.samples.push_back({0, job.min.metric});
-      job.search_steps.clear();
-      job.search_steps.push_back(job.base);
-      job.first_side = job.min.disparity > 0 ? 1 : -1;
-      job.used = 1;
-      job.pending = job.first_side;
-      probeProposal(job, out);
+      job.steer_limit = cfg_steer;
+      job.max_jump = cfg_max_jump == 0 ? 1 : cfg_max_jump;
+      const int first = std::min(cfg_first_jump == 0 ? 1 : cfg_first_jump, job.max_jump);
+      job.sat = int64_t(cfg_sat) * r.codewords;
+      job.origin = job.min.offsets;
+      job.t_min = 0;
+      job.points.clear();
+      const bool measured = job.min.metric != kNoMetric;
+      job.points.push_back({0, job.min.metric, measured});
+      job.bpos_valid = measured && job.min.disparity > 0;
+      job.bneg_valid = measured && job.min.disparity < 0;
+      job.bpos = 0;
+      job.bneg = 0;
+      if (job.steer_limit > 0 && measured && job.min.metric >= job.sat && job.min.disparity != 0) {
+        job.steering = true;
+        job.reads = 1;
+        job.t_last = 0;
+        job.d_last = job.min.disparity;
+        const int64_t t1 = (job.min.disparity > 0 ? 1 : -1) * int64_t(16 * first * job.spacing);
+        out->first_jump = true;
+        steerProposal(job, t1, job.min.offsets, out);
+      } else {
+        job.steering = false;
+        startFit(job, out);
+      }
       return true;
     }
 
     // PROBE
-    if (!job.active) {
+    if (fresh || !job.active) {
       out->kind = kPropNone;
       out->fallback = true;
       out->orphan = true;
+      job.active = false;
       return true;
     }
-    job.samples.push_back({job.pending, r.metric});
 
-    // Centre: lowest metric, the earliest sample on a tie
+    if (job.steering) {
+      const int64_t t = job.pending_t;
+      const int64_t d = r.disparity;
+      const bool measured = r.metric != kNoMetric;
+      job.points.push_back({t, r.metric, measured});
+      if (measured && d > 0) {
+        job.bpos = t;
+        job.bpos_valid = true;
+      }
+      if (measured && d < 0) {
+        job.bneg = t;
+        job.bneg_valid = true;
+      }
+      const bool narrow =
+          job.bpos_valid && job.bneg_valid && std::llabs(job.bpos - job.bneg) <= 1;
+      SteerEnd end = SteerEnd::kNone;
+      if (!measured) {
+        end = SteerEnd::kNoMetric;
+      } else if (r.metric < job.sat) {
+        end = SteerEnd::kUnsaturated;
+      } else if (d == 0) {
+        end = SteerEnd::kBalanced;
+      } else if (job.reads == job.steer_limit) {
+        end = SteerEnd::kReadsOut;
+      } else if (narrow) {
+        end = SteerEnd::kNarrow;
+      }
+      if (end != SteerEnd::kNone) {
+        job.steering = false;
+        out->ended = end;
+        startFit(job, out);
+        return true;
+      }
+
+      // Next point: guard, secant, bracket
+      const int64_t move = 16 * int64_t(job.max_jump) * job.spacing;
+      const int64_t dd = d - job.d_last;
+      const int64_t num = d * (t - job.t_last);
+      int64_t cand;
+      if (dd == 0 || std::llabs(num) >= move * std::llabs(dd)) {
+        cand = t + (d > 0 ? move : -move);
+        out->guard = true;
+      } else {
+        cand = t - roundDiv(num, dd);
+        out->secant = true;
+      }
+      if (job.bpos_valid && job.bneg_valid) {
+        out->bracket = true;
+        const int64_t lo = std::min(job.bpos, job.bneg);
+        const int64_t hi = std::max(job.bpos, job.bneg);
+        if (cand <= lo || cand >= hi) {
+          cand = (lo + hi) >> 1;
+          out->midpoint = true;
+        }
+      }
+      job.t_last = t;
+      job.d_last = d;
+      job.reads++;
+      steerProposal(job, cand, r.offsets, out);
+      return true;
+    }
+
+    // Probe of the fit
+    job.samples.push_back({job.pending, r.metric});
     int centre = job.samples[0].pos;
     int centre_metric = job.samples[0].metric;
     for (const Sample& s : job.samples) {
@@ -169,11 +271,7 @@ class Model {
     const Sample* plus = find(job, centre + 1);
 
     if ((minus == nullptr || plus == nullptr) && job.used < job.limit) {
-      if (minus == nullptr && plus == nullptr) {
-        job.pending = centre + job.first_side;
-      } else {
-        job.pending = minus == nullptr ? centre - 1 : centre + 1;
-      }
+      job.pending = minus == nullptr ? centre - 1 : centre + 1;
       job.used++;
       probeProposal(job, out);
       return true;
@@ -183,30 +281,35 @@ class Model {
     const LevelMapRow& row = lmap[job.bank];
     bool fit = false;
     double t_exact = 0.0;
-    if (minus != nullptr && plus != nullptr) {
-      const double m_minus = minus->metric;
-      const double m_zero = centre_metric;
-      const double m_plus = plus->metric;
-      const double curvature = m_minus - 2.0 * m_zero + m_plus;
-      if (curvature > 0.0) {
+    int64_t t16 = 0;
+    if (minus != nullptr && plus != nullptr && minus->metric != kNoMetric &&
+        plus->metric != kNoMetric) {
+      const int64_t m_minus = minus->metric;
+      const int64_t m_zero = centre_metric;
+      const int64_t m_plus = plus->metric;
+      const int64_t curvature = m_minus - 2 * m_zero + m_plus;
+      if (curvature > 0) {
         fit = true;
-        t_exact = centre * job.spacing + job.spacing * (m_minus - m_plus) / (2.0 * curvature);
+        const int64_t s = job.spacing;
+        t_exact = double(centre * s) + double(s * (m_minus - m_plus)) / (2.0 * double(curvature));
+        t16 = roundDiv(16 * s * (int64_t(centre) * 2 * curvature + (m_minus - m_plus)),
+                       2 * curvature);
       }
     }
 
     Offsets estimate = job.base;
     out->fallback = !fit;
     if (fit) {
-      const double t16 = std::round(t_exact * 16.0) / 16.0;
       out->fitted = true;
       out->t_exact = t_exact;
       for (int l = 0; l < kLevels; l++) {
         if (row[l].pt != job.pt) continue;
         out->read[l] = true;
-        out->exact[l] = job.base[l] + t_exact * row[l].weight;
-        out->allowance[l] = 0.5 + std::abs(row[l].weight) / 32.0;
+        out->exact[l] = job.base[l] + t_exact * row[l].weight / 8.0;
+        out->allowance[l] = 0.5 + std::abs(row[l].weight) / 256.0;
         bool clamped = false;
-        estimate[l] = clampLevel(job.base[l] + roundAway(t16 * row[l].weight), row[l], &clamped);
+        estimate[l] = clampLevel(job.base[l] + int(roundDiv(t16 * row[l].weight, 128)), row[l],
+                                 &clamped);
         out->clamped[l] = clamped;
         out->clamp |= clamped;
       }
@@ -235,21 +338,43 @@ class Model {
     int metric;
   };
 
+  struct Point {
+    int64_t t;
+    int metric;
+    bool measured;
+  };
+
   struct Job {
     bool valid = false;
     int gen = 0;
     Record min;
+    int64_t t_min = 0;
     bool active = false;
     int pt = 0;
     int bank = 0;
     int spacing = 1;
     int limit = 3;
     int used = 0;
-    int first_side = 1;
     int pending = 0;
     Offsets base{};
     std::vector<Sample> samples;
     std::vector<Offsets> search_steps;  // base and probes, as read
+    // Steering
+    bool steering = false;
+    int steer_limit = 0;
+    int max_jump = 1;
+    int64_t sat = 0;
+    int reads = 0;
+    Offsets origin{};
+    int64_t pending_t = 0;
+    int64_t t_last = 0;
+    int64_t d_last = 0;
+    int64_t bpos = 0;
+    int64_t bneg = 0;
+    bool bpos_valid = false;
+    bool bneg_valid = false;
+    std::vector<Point> points;
+    int64_t t_base = 0;
   };
 
   static const Sample* find(const Job& job, int pos) {
@@ -266,17 +391,75 @@ class Model {
     return true;
   }
 
-  void probeProposal(Job& job, Proposal* out) {
+  // Offsets of the point t (1/16 shifts) from an origin
+  Offsets pointOffsets(const Job& job, const Offsets& origin, int64_t t16, bool* clamp) const {
     const LevelMapRow& row = lmap[job.bank];
-    const int t = job.pending * job.spacing;
-    out->kind = kPropProbe;
-    out->probe_t = t;
-    out->offsets = job.base;
+    Offsets o = origin;
     for (int l = 0; l < kLevels; l++) {
       if (row[l].pt != job.pt) continue;
-      out->read[l] = true;
-      out->offsets[l] = clampLevel(job.base[l] + t * row[l].weight, row[l], &out->clamp);
+      o[l] = clampLevel(origin[l] + int(roundDiv(t16 * row[l].weight, 128)), row[l], clamp);
     }
+    return o;
+  }
+
+  void steerProposal(Job& job, int64_t t16, const Offsets& last, Proposal* out) {
+    bool clamp = false;
+    const Offsets o = pointOffsets(job, job.origin, t16, &clamp);
+    if (sameRead(o, last, job)) {
+      job.steering = false;
+      out->ended = SteerEnd::kNoChange;
+      startFit(job, out);
+      return;
+    }
+    job.pending_t = t16;
+    out->kind = kPropProbe;
+    out->steer = true;
+    out->x = double(t16) / 16.0;
+    out->offsets = o;
+    out->clamp = clamp;
+    for (int l = 0; l < kLevels; l++) out->read[l] = lmap[job.bank][l].pt == job.pt;
+  }
+
+  // Fit from the running minimum, the first probe on the side of the lower flank
+  void startFit(Job& job, Proposal* out) {
+    job.base = job.min.offsets;
+    job.t_base = job.t_min;
+    job.samples.clear();
+    job.samples.push_back({0, job.min.metric});
+    job.search_steps.clear();
+    job.search_steps.push_back(job.base);
+    const Point* low = nullptr;
+    const Point* high = nullptr;
+    for (const Point& p : job.points) {
+      if (!p.measured) continue;
+      if (p.t < job.t_min && (low == nullptr || p.t > low->t)) low = &p;
+      if (p.t > job.t_min && (high == nullptr || p.t < high->t)) high = &p;
+    }
+    int side;
+    if (low != nullptr && high != nullptr && low->metric != high->metric) {
+      side = high->metric < low->metric ? 1 : -1;
+    } else if (low != nullptr && high == nullptr) {
+      side = -1;
+    } else if (low == nullptr && high != nullptr) {
+      side = 1;
+    } else {
+      side = job.min.disparity > 0 && job.min.metric != kNoMetric ? 1 : -1;
+    }
+    job.used = 1;
+    job.pending = side;
+    probeProposal(job, out);
+  }
+
+  void probeProposal(Job& job, Proposal* out) {
+    const int64_t t16 = int64_t(16) * job.pending * job.spacing;
+    bool clamp = false;
+    out->kind = kPropProbe;
+    out->steer = false;
+    out->probe_pos = job.pending;
+    out->x = double(job.t_base) / 16.0 + double(job.pending * job.spacing);
+    out->offsets = pointOffsets(job, job.base, t16, &clamp);
+    out->clamp = clamp;
+    for (int l = 0; l < kLevels; l++) out->read[l] = lmap[job.bank][l].pt == job.pt;
     job.search_steps.push_back(out->offsets);
   }
 
