@@ -137,7 +137,8 @@ module rrm_valley_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) divide_load && load_direct |-> !load_divide);
 
   // A steering move never exceeds the largest jump.
-  wire [15:0] largest_move = {4'd0, f4_jump * f4_spacing, 4'd0};
+  wire [7:0] jump_shifts = {4'd0, f4_jump} * {4'd0, f4_spacing};
+  wire [15:0] largest_move = {4'd0, jump_shifts, 4'd0};
   wire signed [16:0] move_t = f4_direct ? {f4_t[15], f4_t} : {f4_t[15], f4_t} - {f4_t_newest[15], f4_t_newest};
   wire [16:0] move_abs = move_t[16] ? -move_t : move_t;
 

@@ -118,6 +118,7 @@ class Bench {
   TestCount tc;
   valley::Model model;
   Coverage cov;
+  bool saturated_tables = false;  // table steps start saturated, so steering runs
 
   // CLOCK
   void step() {
@@ -305,7 +306,9 @@ class Bench {
       r->disparity = job.table_disparity[index];
       r->offsets = job.table_offsets[index];
     } else {
-      r->metric = chance(0.2) ? last_metric_ : uniform(0, 65535);
+      r->metric = chance(0.2) ? last_metric_
+                  : saturated_tables ? uniform(40000, 65534)
+                                     : uniform(0, 65535);
       const int sign = job.disparity_sign != 0 ? job.disparity_sign : uniform(-1, 1);
       r->disparity = sign * uniform(1, 131071);
       r->offsets = randomOffsets();
@@ -842,6 +845,146 @@ void testOrphanProbe(Bench& b) {
   b.tc.check(b.cov.orphans == before + 1, "orphan probe: NONE with fallback");
 }
 
+// STEERING CASES
+
+// One job on a context with a table step at shift 0, run until it is answered.
+Job& steerJob(Bench& b, int ctx, int metric, int disparity, int codewords) {
+  Job& j = b.newJob(ctx);
+  j.pt = 3;
+  j.bank = 0;
+  j.table_left = 1;
+  j.table_metrics = {metric};
+  j.table_disparity = {disparity};
+  j.table_offsets = {Offsets{}};
+  j.codewords = codewords;
+  j.noise = 0;
+  j.no_metric = 0.0;
+  j.next_cycle = b.cycle() + 2;
+  return j;
+}
+
+void runJob(Bench& b, int ctx, const std::string& name) {
+  for (int i = 0; i < 4000 && b.jobLive(ctx); i++) {
+    b.traffic();
+    b.step();
+  }
+  b.tc.check(!b.jobLive(ctx), name + ": search finished");
+  b.dropJob(ctx);
+}
+
+// A map whose page type 3 holds every level with fractional weights of one sign,
+// wide ranges, so that steering moves every level the same way.
+void loadSteerMap(Bench& b) {
+  b.quiesce();
+  for (int bank = 0; bank < 2; bank++) {
+    for (int level = 0; level < kLevels; level++) {
+      b.writeLevel(bank, level, 3, -64, 63, -(3 + 3 * level));
+    }
+  }
+}
+
+// Starts far from the valley on both sides: steering walks in from saturation.
+void testFarStarts(Bench& b) {
+  b.setConfig(3, 2);
+  b.setSteer(7, 2, 4, 4000);
+  for (int side = -1; side <= 1; side += 2) {
+    const int before = b.cov.ended[int(valley::SteerEnd::kUnsaturated)];
+    const int reads = b.cov.steer_reads;
+    Job& j = steerJob(b, 100, 60000, side * 20000, 2);
+    j.shape = Shape::kParabola;
+    j.centre = side * 40.0;
+    j.curve = 20.0;
+    j.floor = 500;
+    j.cap = 60000;
+    j.balance = side * 44.0;
+    j.slope = 400.0;
+    runJob(b, 100, "far start");
+    b.tc.check(b.cov.steer_reads >= reads + 2, "far start: several steering reads");
+    b.tc.check(b.cov.ended[int(valley::SteerEnd::kUnsaturated)] == before + 1,
+               "far start: steering ended below the threshold");
+  }
+}
+
+// Scripted reads: the disparities give a bracket, an overshoot, equal and nearly
+// equal pairs, and the largest jump at both signs.
+void testScriptedSteering(Bench& b) {
+  struct Case {
+    const char* name;
+    int start_disparity;
+    std::vector<std::pair<int, int>> reads;
+  };
+  const int sat = 50000;
+  const Case cases[] = {
+      {"bracket and overshoot", 9000, {{60000, 7000}, {60000, -20000}, {60000, 3000}, {60000, -100},
+                                       {60000, 50}, {1000, 10}}},
+      {"equal disparities", 9000, {{60000, 9000}, {60000, 9000}, {60000, 8999}, {1000, 5}}},
+      {"largest jump up", 9000, {{60000, 8990}, {60000, 8980}, {60000, 8970}, {1000, 5}}},
+      {"largest jump down", -9000, {{60000, -8990}, {60000, -8980}, {60000, -8970}, {1000, 5}}},
+      {"balanced read", 9000, {{60000, 0}}},
+      {"reads run out", -9000, {{60000, -8000}, {60000, -7000}, {60000, -6000}, {60000, -5000},
+                                {60000, -4000}, {60000, -3000}, {60000, -2000}}},
+      {"no metric while steering", 9000, {{60000, 5000}, {valley::kNoMetric, 100}}},
+      {"no metric at a probe", 9000, {{1000, 5000}, {valley::kNoMetric, 0}, {2000, 0}, {3000, 0}}},
+  };
+  for (const Case& c : cases) {
+    b.setConfig(4, 1);
+    b.setSteer(7, 1, 3, sat / 4);
+    Job& j = steerJob(b, 110, 60000, c.start_disparity, 4);
+    j.reads = c.reads;
+    j.shape = Shape::kFlat;
+    j.floor = 30000;
+    runJob(b, 110, c.name);
+  }
+  b.tc.check(b.cov.guards > 0, "scripted: the guard took the largest jump");
+  b.tc.check(b.cov.secants > 0, "scripted: a secant step");
+  b.tc.check(b.cov.midpoints > 0, "scripted: a midpoint kept the bracket");
+  b.tc.check(b.cov.ended[int(valley::SteerEnd::kBalanced)] > 0, "scripted: a balanced read");
+  b.tc.check(b.cov.ended[int(valley::SteerEnd::kReadsOut)] > 0, "scripted: reads ran out");
+  b.tc.check(b.cov.ended[int(valley::SteerEnd::kNoMetric)] > 0, "scripted: a read without metric");
+  b.tc.check(b.cov.no_metric_probe > 0, "scripted: a probe without metric");
+}
+
+// The threshold scales with the codeword count: the same start steers with one
+// codeword and does not with four.
+void testCodewordCount(Bench& b) {
+  b.setConfig(3, 2);
+  b.setSteer(3, 1, 2, 10000);
+  const int before = b.cov.steer_starts;
+  steerJob(b, 120, 20000, 5000, 1);
+  runJob(b, 120, "one codeword");
+  b.tc.check(b.cov.steer_starts == before + 1, "one codeword: steering ran");
+  steerJob(b, 121, 20000, 5000, 4);
+  runJob(b, 121, "four codewords");
+  b.tc.check(b.cov.steer_starts == before + 1, "four codewords: no steering");
+  b.setSteer(0, 1, 2, 0);
+  steerJob(b, 122, 20000, 5000, 1);
+  runJob(b, 122, "zero steering reads");
+  b.tc.check(b.cov.steer_starts == before + 1, "zero steering reads: no steering");
+}
+
+// Moves that change no level after clamping end steering without a read.
+void testClampedSteering(Bench& b) {
+  b.quiesce();
+  for (int bank = 0; bank < 2; bank++) {
+    for (int level = 0; level < kLevels; level++) b.writeLevel(bank, level, 3, -3, 3, -8);
+  }
+  b.setConfig(3, 1);
+  for (int side = -1; side <= 1; side += 2) {
+    b.setSteer(7, 4, 4, 1000);
+    Offsets start{};
+    start.fill(side * 3);
+    Job& j = steerJob(b, 130, 60000, -side * 9000, 1);
+    j.table_offsets = {start};
+    j.shape = Shape::kFlat;
+    j.floor = 60000;
+    j.cap = 60000;
+    j.balance = side * 100.0;
+    runJob(b, 130, "clamped steering");
+  }
+  b.tc.check(b.cov.ended[int(valley::SteerEnd::kNoChange)] >= 2,
+             "clamped steering: moves that changed no level ended steering at both ends");
+}
+
 // RANDOM TRAFFIC
 struct RandomSettings {
   int cycles = 20000;
@@ -850,6 +993,7 @@ struct RandomSettings {
   double abandon = 0.0;   // chance per cycle that a waiting job is replaced
   int reset_at = -1;      // cycle of a reset in the middle, or -1
   bool narrow_map = false;
+  bool steer = false;
 };
 
 void runRandom(Bench& b, const RandomSettings& s, const std::string& name) {
@@ -871,6 +1015,9 @@ void runRandom(Bench& b, const RandomSettings& s, const std::string& name) {
     }
     b.setConfig(b.chance(0.001) ? b.uniform(0, 7) : b.model.cfg_probes,
                 b.chance(0.001) ? b.uniform(0, 15) : b.model.cfg_spacing);
+    if (s.steer && b.chance(0.001)) {
+      b.setSteer(b.uniform(0, 7), b.uniform(0, 15), b.uniform(0, 15), b.uniform(2000, 12000));
+    }
 
     if (!reset_done && b.cycle() >= reset_cycle) {
       reset_done = true;
@@ -917,6 +1064,16 @@ int main(int argc, char** argv) {
   testGenerationWrap(b);
   testExactHalves(b);
 
+  // Steering
+  loadSteerMap(b);
+  testFarStarts(b);
+  testScriptedSteering(b);
+  testCodewordCount(b);
+  testClampedSteering(b);
+  b.setSteer(0, 1, 1, 0xffff);
+  b.quiesce();
+  b.loadRandomMap(false);
+
   // Clamping at both ends of narrow ranges
   b.quiesce();
   b.loadRandomMap(true);
@@ -949,6 +1106,27 @@ int main(int argc, char** argv) {
   stall.reset_at = 30000;
   runRandom(b, stall, "long stalls and reset");
 
+  // Steering under random traffic, every context busy, so the divider queues
+  b.quiesce();
+  b.loadRandomMap(false);
+  b.saturated_tables = true;
+  b.setSteer(5, 2, 6, 6000);
+  RandomSettings steer;
+  steer.cycles = 60000;
+  steer.ready_mode = kReadyRandom;
+  steer.abandon = 0.005;
+  steer.steer = true;
+  runRandom(b, steer, "steering");
+  b.quiesce();
+  b.loadRandomMap(true);
+  b.setSteer(7, 3, 8, 4000);
+  RandomSettings steer_narrow;
+  steer_narrow.cycles = 30000;
+  steer_narrow.contexts = 64;
+  steer_narrow.steer = true;
+  runRandom(b, steer_narrow, "steering, narrow ranges");
+  b.saturated_tables = false;
+
   // Coverage of the cases the test plan asks for
   const Coverage& c = b.cov;
   std::printf("coverage: starts %d probes %d finals %d nones %d fits %d fallbacks %d clamps %d\n",
@@ -960,6 +1138,21 @@ int main(int argc, char** argv) {
   std::printf("coverage: searches ending after 1..5 probes %d %d %d %d %d\n",
               c.searches_by_probes[1], c.searches_by_probes[2], c.searches_by_probes[3],
               c.searches_by_probes[4], c.searches_by_probes[5]);
+  std::printf("coverage: steering starts %d reads %d first jumps %d guards %d secants %d "
+              "midpoints %d inside %d\n",
+              c.steer_starts, c.steer_reads, c.first_jumps, c.guards, c.secants, c.midpoints,
+              c.inside);
+  std::printf("coverage: steering ended by no metric %d unsaturated %d balanced %d reads out %d "
+              "narrow %d no change %d; reads without metric at steering %d at probes %d\n",
+              c.ended[1], c.ended[2], c.ended[3], c.ended[4], c.ended[5], c.ended[6],
+              c.no_metric_steer, c.no_metric_probe);
+  b.tc.check(c.steer_reads > 1000, "coverage: steering reads");
+  b.tc.check(c.guards > 100 && c.secants > 100, "coverage: guard jumps and secant steps");
+  b.tc.check(c.midpoints > 20 && c.inside > 20, "coverage: bracket midpoints and secants inside");
+  for (int e = 1; e <= 6; e++) {
+    b.tc.check(c.ended[e] > 0, "coverage: steering ended by reason " + std::to_string(e));
+  }
+  b.tc.check(c.no_metric_steer > 20 && c.no_metric_probe > 20, "coverage: reads without metric");
   b.tc.check(c.fits > 100, "coverage: fits");
   b.tc.check(c.fallbacks > 100, "coverage: fallbacks");
   b.tc.check(c.finals > 50 && c.nones > 50, "coverage: FINAL and NONE");
