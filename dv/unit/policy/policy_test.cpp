@@ -160,6 +160,7 @@ struct ExpVrec {
   int gen, step, metric;
   Offsets offsets;
   int kind, pt, bank, failbits, disparity;
+  int codewords;  // codewords of the fixed set, which scale the saturation threshold
 };
 struct ExpExp {
   int gen, step;
@@ -504,7 +505,7 @@ class Model {
       if (record) {
         const bool missing = (j.fixed & j.mask & ~j.received) != 0;
         vrecs[ctx].push_back({j.gen, j.step, missing ? 0xFFFF : j.metric, j.current, kind, j.pt, j.bank,
-                              j.failbits, j.disparity});
+                              j.failbits, j.disparity, __builtin_popcount(j.fixed & j.mask)});
         if (missing && valley_enable) ++records_missing;
       }
     };
@@ -1300,6 +1301,9 @@ class Bench {
                   " want " + std::to_string(x.kind));
         check(static_cast<int>(top->vrec_pt) == x.pt && static_cast<int>(top->vrec_bank) == x.bank,
               "vrec page type and bank ctx " + std::to_string(ctx));
+        check(static_cast<int>(top->vrec_codewords) == x.codewords,
+              "vrec codewords ctx " + std::to_string(ctx) + " got " +
+                  std::to_string(top->vrec_codewords) + " expected " + std::to_string(x.codewords));
         check(static_cast<int>(top->vrec_failbits) == x.failbits,
               "vrec failbits ctx " + std::to_string(ctx));
         check(disparity == x.disparity, "vrec disparity ctx " + std::to_string(ctx) + " got " +

@@ -129,6 +129,7 @@ module policy_unit_top #(
     output wire                        vrec_bank,
     output wire [ `RRM_FAILBITS_W-1:0] vrec_failbits,
     output wire [`RRM_DISPARITY_W-1:0] vrec_disparity,
+    output wire [ `RRM_CW_COUNT_W-1:0] vrec_codewords,
 
     input  wire                    cfg_valley_enable,
     input  wire [`RRM_SENSE_W-1:0] sfev_senses,
@@ -348,6 +349,7 @@ module policy_unit_top #(
       .vrec_bank        (vrec_bank),
       .vrec_failbits    (vrec_failbits),
       .vrec_disparity   (vrec_disparity),
+      .vrec_codewords   (vrec_codewords),
       .cfg_valley_enable(cfg_valley_enable),
       .sfev_senses      (sfev_senses),
       .cfg_refine       (cfg_refine),

@@ -41,14 +41,16 @@ const Scalar kScalars[] = {
     {RRM_REG_USEC_DIV, RRM_USEC_DIV_MASK, RRM_USEC_DIV_RESET},
     {RRM_REG_IRQ_ENABLE, RRM_IRQ_ALL, 0},
     {RRM_REG_SOFT_CFG, 0xFFFF0107u, 0x00320105u},
-    {RRM_REG_VALLEY_CFG, 0x000001F7u, 0x00000123u},
+    {RRM_REG_VALLEY_CFG, 0x0F0F71F7u, 0x00000123u},
     {RRM_REG_XOR_SCRATCH_LO, 0xFFFFFFE0u, 0},
     {RRM_REG_XOR_SCRATCH_HI, 0x0000FFFFu, 0},
+    {RRM_REG_VALLEY_SAT, RRM_VALLEY_SAT_THRESHOLD_MASK, RRM_VALLEY_SAT_RESET},
 };
 constexpr unsigned kSoftCfg = 14;
 constexpr unsigned kValleyCfg = 15;
 constexpr unsigned kScratchLo = 16;
 constexpr unsigned kScratchHi = 17;
+constexpr unsigned kValleySat = 18;
 constexpr unsigned kScalarCount = sizeof kScalars / sizeof kScalars[0];
 
 // Interrupt bit raised by each counter event, or none.
@@ -149,7 +151,7 @@ class Model {
     const unsigned a = in.paddr;
     const bool event_register =
         a == RRM_REG_EVENT_STATUS || a == RRM_REG_EVENT_LO || a == RRM_REG_EVENT_HI;
-    const bool mapped = (a & 3) == 0 && (a <= RRM_REG_XOR_SCRATCH_HI || event_register ||
+    const bool mapped = (a & 3) == 0 && (a <= RRM_REG_VALLEY_SAT || event_register ||
                                          isCounter(a) || isTable(a));
     if (!mapped) return true;
     if (!in.pwrite) return false;
@@ -597,6 +599,16 @@ class Bench {
            "cfg_valley_enable");
     expect(d.cfg_valley_probes == (probes < 3 ? 3u : probes > 5 ? 5u : probes), "cfg_valley_probes");
     expect(d.cfg_valley_spacing == (spacing == 0 ? 1u : spacing), "cfg_valley_spacing");
+    const unsigned first_jump =
+        (s[kValleyCfg] >> RRM_VALLEY_CFG_FIRST_JUMP_SHIFT) & RRM_VALLEY_CFG_FIRST_JUMP_MASK;
+    const unsigned max_jump =
+        (s[kValleyCfg] >> RRM_VALLEY_CFG_MAX_JUMP_SHIFT) & RRM_VALLEY_CFG_MAX_JUMP_MASK;
+    expect(d.cfg_valley_steer ==
+               ((s[kValleyCfg] >> RRM_VALLEY_CFG_STEER_SHIFT) & RRM_VALLEY_CFG_STEER_MASK),
+           "cfg_valley_steer");
+    expect(d.cfg_valley_first_jump == (first_jump == 0 ? 1u : first_jump), "cfg_valley_first_jump");
+    expect(d.cfg_valley_max_jump == (max_jump == 0 ? 1u : max_jump), "cfg_valley_max_jump");
+    expect(d.cfg_valley_sat == s[kValleySat], "cfg_valley_sat");
     expect(uint64_t(d.cfg_scratch) == ((uint64_t(s[kScratchHi]) << 32) | s[kScratchLo]),
            "cfg_scratch");
     ++compared_;
@@ -736,7 +748,6 @@ int main(int argc, char** argv) {
   count.check(!bench.write(RRM_REG_BUILD, 0), "write to BUILD refused");
   count.check(!bench.write(RRM_REG_STATUS, 0), "write to STATUS refused");
   count.check(bench.read(RRM_REG_ID) == RRM_ID_VALUE, "ID unchanged");
-  bench.read(0x0060, true);
   bench.read(0x0064, true);
   bench.read(0x0068, true);
   bench.read(0x006C, true);
@@ -747,7 +758,7 @@ int main(int argc, char** argv) {
   bench.read(0x6000, true);
   bench.read(0xFFFC, true);
   bench.read(RRM_REG_TRUST + 2, true);
-  count.check(!bench.write(0x0060, 1), "write to unmapped refused");
+  count.check(!bench.write(0x0064, 1), "write to unmapped refused");
   count.check(!bench.write(RRM_REG_EVENT_LO, 1), "write to EVENT_LO refused");
   count.check(!bench.write(RRM_REG_EVENT_HI, 1), "write to EVENT_HI refused");
   count.check(!bench.write(0x6000, 1), "write past the table window refused");
