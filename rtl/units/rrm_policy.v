@@ -145,7 +145,7 @@ module rrm_policy #(
     output wire [   `RRM_METRIC_W-1:0] vrec_metric,
     output wire [ `RRM_FAILBITS_W-1:0] vrec_failbits,
     output wire [`RRM_DISPARITY_W-1:0] vrec_disparity,
-    output wire [  `RRM_CW_COUNT_W-1:0] vrec_codewords,
+    output wire [ `RRM_CW_COUNT_W-1:0] vrec_codewords,
     output wire [  `RRM_OFFSETS_W-1:0] vrec_offsets,
 
     // VALLEY PROPOSALS

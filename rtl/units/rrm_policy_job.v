@@ -114,7 +114,7 @@ module rrm_policy_job #(
     output reg [   `RRM_METRIC_W-1:0] act_metric,
     output reg [ `RRM_FAILBITS_W-1:0] act_failbits,
     output reg [`RRM_DISPARITY_W-1:0] act_disparity,
-    output reg [  `RRM_CW_COUNT_W-1:0] act_codewords,
+    output reg [ `RRM_CW_COUNT_W-1:0] act_codewords,
 
     // SOFT AND XOR REQUESTS
     output reg                         act_sreq,
@@ -426,60 +426,60 @@ module rrm_policy_job #(
   assign ev_step_before = ev_step - 1'b1;
 
   // DECISION
-  reg [     STAGE_W-1:0] stage;
-  reg [     PHASE_W-1:0] phase;
-  reg [  RRM_STEP_W-1:0] step_num;
-  reg [  RRM_STEP_W-1:0] tbl_step;
-  reg [     READS_W-1:0] reads;
-  reg [RRM_CW_COUNT-1:0] passed;
-  reg                    untrusted;
-  reg [RRM_CW_COUNT-1:0] received;
-  reg                    die_done;
-  reg [             1:0] fail;
-  reg                    armed;
-  reg                    fired;
-  reg [RRM_METRIC_W-1:0] metric;
-  reg [      DISP_W-1:0] disparity;
-  reg [  FAILBITS_W-1:0] failbits;
-  reg [RRM_CW_COUNT-1:0] step_pass;
-  reg                    step_untrusted;
-  reg [             1:0] step_end;
-  reg [             1:0] stop;
-  reg                    rm_sent;
-  reg                    final_read;
-  reg                    readout;
-  reg [RRM_CW_COUNT-1:0] fixed;
-  reg                    first_step;
-  reg                    in_fixed;
-  reg                    xor_ran;
-  reg                    done;
+  reg     [     STAGE_W-1:0] stage;
+  reg     [     PHASE_W-1:0] phase;
+  reg     [  RRM_STEP_W-1:0] step_num;
+  reg     [  RRM_STEP_W-1:0] tbl_step;
+  reg     [     READS_W-1:0] reads;
+  reg     [RRM_CW_COUNT-1:0] passed;
+  reg                        untrusted;
+  reg     [RRM_CW_COUNT-1:0] received;
+  reg                        die_done;
+  reg     [             1:0] fail;
+  reg                        armed;
+  reg                        fired;
+  reg     [RRM_METRIC_W-1:0] metric;
+  reg     [      DISP_W-1:0] disparity;
+  reg     [  FAILBITS_W-1:0] failbits;
+  reg     [RRM_CW_COUNT-1:0] step_pass;
+  reg                        step_untrusted;
+  reg     [             1:0] step_end;
+  reg     [             1:0] stop;
+  reg                        rm_sent;
+  reg                        final_read;
+  reg                        readout;
+  reg     [RRM_CW_COUNT-1:0] fixed;
+  reg                        first_step;
+  reg                        in_fixed;
+  reg                        xor_ran;
+  reg                        done;
 
-  reg                    soft_step;
-  reg [RRM_CW_COUNT-1:0] step_set;
-  reg                    die_event;
-  reg                    decode_event;
-  reg                    timer_event;
-  reg                    readout_event;
-  reg                    sense_wait;
-  reg                    timer_match;
-  reg                    new_stop;
-  reg                    removed;
-  reg                    no_decodes;
-  reg                    ended;
-  reg                    all_received;
-  reg                    all_passed;
-  reg                    table_stage;
-  reg                    next_ladder;
-  reg                    after_valley;
-  reg                    after_soft;
-  reg                    release_slots;
-  reg [  RRM_STEP_W-1:0] next_tbl;
-  reg [  RRM_STEP_W-1:0] table_limit;
-  reg [    STATUS_W-1:0] end_status;
-  reg [     STAGE_W-1:0] end_method;
-  reg                    finish;
+  reg                        soft_step;
+  reg     [RRM_CW_COUNT-1:0] step_set;
+  reg                        die_event;
+  reg                        decode_event;
+  reg                        timer_event;
+  reg                        readout_event;
+  reg                        sense_wait;
+  reg                        timer_match;
+  reg                        new_stop;
+  reg                        removed;
+  reg                        no_decodes;
+  reg                        ended;
+  reg                        all_received;
+  reg                        all_passed;
+  reg                        table_stage;
+  reg                        next_ladder;
+  reg                        after_valley;
+  reg                        after_soft;
+  reg                        release_slots;
+  reg     [  RRM_STEP_W-1:0] next_tbl;
+  reg     [  RRM_STEP_W-1:0] table_limit;
+  reg     [    STATUS_W-1:0] end_status;
+  reg     [     STAGE_W-1:0] end_method;
+  reg                        finish;
 
-  integer cw;
+  integer                    cw;
 
   always @* begin
     stage            = cur[F_STAGE+:STAGE_W];

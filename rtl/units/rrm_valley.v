@@ -20,7 +20,7 @@ module rrm_valley #(
     input wire [ `RRM_FAILBITS_W-1:0] vrec_failbits,
     input wire [`RRM_DISPARITY_W-1:0] vrec_disparity,
     input wire [  `RRM_OFFSETS_W-1:0] vrec_offsets,
-    input wire [  `RRM_CW_COUNT_W-1:0] vrec_codewords,
+    input wire [ `RRM_CW_COUNT_W-1:0] vrec_codewords,
 
     // VALLEY PROPOSALS
     output wire                         vprop_valid,
@@ -157,12 +157,12 @@ module rrm_valley #(
   // The fit engine leaves here what it proposed: a steering read's shift, or the
   // side of a first probe. It writes when the proposal enters the output register,
   // so the job's next record, which needs the proposal to have left, reads it.
-  wire              wb_valid;
+  wire                 wb_valid;
   wire [RRM_CTX_W-1:0] wb_ctx;
-  wire              wb_probe;
-  wire              wb_side;
-  wire [   T_W-1:0] wb_t;
-  wire [  WB_W-1:0] wb_rd_data;
+  wire                 wb_probe;
+  wire                 wb_side;
+  wire [      T_W-1:0] wb_t;
+  wire [     WB_W-1:0] wb_rd_data;
 
   rrm_ram_1r1w #(
       .WIDTH(WB_W),
@@ -266,16 +266,16 @@ module rrm_valley #(
   end
 
   always @(posedge clk) begin
-    s2_ctx_reg       <= s1_ctx_reg;
-    s2_gen_reg       <= s1_gen_reg;
-    s2_kind_reg      <= s1_kind_reg;
-    s2_pt_reg        <= s1_pt_reg;
-    s2_bank_reg      <= s1_bank_reg;
-    s2_metric_reg    <= s1_metric_reg;
-    s2_failbits_reg  <= s1_failbits_reg;
-    s2_disparity_reg <= s1_disparity_reg;
-    s2_offsets_reg   <= s1_offsets_reg;
-    s2_codewords_reg <= s1_codewords_reg;
+    s2_ctx_reg                                     <= s1_ctx_reg;
+    s2_gen_reg                                     <= s1_gen_reg;
+    s2_kind_reg                                    <= s1_kind_reg;
+    s2_pt_reg                                      <= s1_pt_reg;
+    s2_bank_reg                                    <= s1_bank_reg;
+    s2_metric_reg                                  <= s1_metric_reg;
+    s2_failbits_reg                                <= s1_failbits_reg;
+    s2_disparity_reg                               <= s1_disparity_reg;
+    s2_offsets_reg                                 <= s1_offsets_reg;
+    s2_codewords_reg                               <= s1_codewords_reg;
     {s2_wb_probe_reg, s2_wb_side_reg, s2_wb_t_reg} <= wb_rd_data;
     if (fwd_s2) begin
       s2_entry_valid_reg <= 1'b1;
@@ -290,40 +290,40 @@ module rrm_valley #(
   end
 
   // Entry fields
-  wire [        RRM_GEN_W-1:0] e_gen;
-  wire                         e_active;
-  wire [         RRM_PT_W-1:0] e_pt;
-  wire                         e_bank;
-  wire [                  3:0] e_spacing;
-  wire [                  2:0] e_limit;
-  wire [                  2:0] e_count;
-  wire [            POS_W-1:0] e_pending;
-  wire [            POS_W-1:0] e_lo;
-  wire [            POS_W-1:0] e_hi;
-  wire [            POS_W-1:0] e_centre;
-  wire [     RRM_METRIC_W-1:0] e_cmetric;
-  wire [     RRM_METRIC_W-1:0] e_min_metric;
-  wire [      DISPARITY_W-1:0] e_min_disp;
-  wire [       FAILBITS_W-1:0] e_min_fail;
-  wire [    RRM_OFFSETS_W-1:0] e_min_ofs;
-  wire [    RRM_OFFSETS_W-1:0] e_base;
-  wire [        METRICS_W-1:0] e_metrics;
-  wire                         e_steer;
-  wire                         e_first;
-  wire [          STEER_W-1:0] e_reads;
-  wire [          STEER_W-1:0] e_steer_limit;
-  wire [           JUMP_W-1:0] e_jump;
-  wire [            SAT_W-1:0] e_sat;
-  wire [              T_W-1:0] e_t_min;
-  wire [              T_W-1:0] e_t_last;
-  wire [      DISPARITY_W-1:0] e_d_last;
-  wire [              T_W-1:0] e_bpos;
-  wire                         e_bpos_v;
-  wire [              T_W-1:0] e_bneg;
-  wire                         e_bneg_v;
-  wire [       POINTS*T_W-1:0] e_point_t;
+  wire [          RRM_GEN_W-1:0] e_gen;
+  wire                           e_active;
+  wire [           RRM_PT_W-1:0] e_pt;
+  wire                           e_bank;
+  wire [                    3:0] e_spacing;
+  wire [                    2:0] e_limit;
+  wire [                    2:0] e_count;
+  wire [              POS_W-1:0] e_pending;
+  wire [              POS_W-1:0] e_lo;
+  wire [              POS_W-1:0] e_hi;
+  wire [              POS_W-1:0] e_centre;
+  wire [       RRM_METRIC_W-1:0] e_cmetric;
+  wire [       RRM_METRIC_W-1:0] e_min_metric;
+  wire [        DISPARITY_W-1:0] e_min_disp;
+  wire [         FAILBITS_W-1:0] e_min_fail;
+  wire [      RRM_OFFSETS_W-1:0] e_min_ofs;
+  wire [      RRM_OFFSETS_W-1:0] e_base;
+  wire [          METRICS_W-1:0] e_metrics;
+  wire                           e_steer;
+  wire                           e_first;
+  wire [            STEER_W-1:0] e_reads;
+  wire [            STEER_W-1:0] e_steer_limit;
+  wire [             JUMP_W-1:0] e_jump;
+  wire [              SAT_W-1:0] e_sat;
+  wire [                T_W-1:0] e_t_min;
+  wire [                T_W-1:0] e_t_last;
+  wire [        DISPARITY_W-1:0] e_d_last;
+  wire [                T_W-1:0] e_bpos;
+  wire                           e_bpos_v;
+  wire [                T_W-1:0] e_bneg;
+  wire                           e_bneg_v;
+  wire [         POINTS*T_W-1:0] e_point_t;
   wire [POINTS*RRM_METRIC_W-1:0] e_point_m;
-  wire [           POINTS-1:0] e_point_v;
+  wire [             POINTS-1:0] e_point_v;
 
   assign e_gen         = s2_entry_reg[E_GEN+:RRM_GEN_W];
   assign e_active      = s2_entry_reg[E_ACTIVE];
@@ -361,11 +361,11 @@ module rrm_valley #(
   assign e_point_v     = s2_entry_reg[E_POINT_V+:POINTS];
 
   // Configuration taken at START
-  wire [        2:0] cfg_limit;
-  wire [        3:0] cfg_spacing;
-  wire [ JUMP_W-1:0] cfg_first;
-  wire [  SAT_W-1:0] cfg_sat_total;
-  wire [        7:0] first_move;
+  wire [       2:0] cfg_limit;
+  wire [       3:0] cfg_spacing;
+  wire [JUMP_W-1:0] cfg_first;
+  wire [ SAT_W-1:0] cfg_sat_total;
+  wire [       7:0] first_move;
 
   assign cfg_limit = (cfg_valley_probes < 3'd3) ? 3'd3 :
                      (cfg_valley_probes > 3'd5) ? 3'd5 : cfg_valley_probes;
@@ -410,19 +410,19 @@ module rrm_valley #(
   assign min_measured = (min_metric != NO_METRIC);
 
   // Steering read result
-  wire                   disp_zero;
-  wire                   disp_plus;
-  wire [        T_W-1:0] bpos;
-  wire                   bpos_v;
-  wire [        T_W-1:0] bneg;
-  wire                   bneg_v;
-  wire signed [T_W:0]    bracket_span;
-  wire                   bracket_narrow;
-  wire                   steer_saturated;
-  wire                   steer_end;
-  wire [ POINTS*T_W-1:0] point_t_next;
-  wire [POINTS*RRM_METRIC_W-1:0] point_m_next;
-  wire [     POINTS-1:0] point_v_next;
+  wire                                  disp_zero;
+  wire                                  disp_plus;
+  wire        [                T_W-1:0] bpos;
+  wire                                  bpos_v;
+  wire        [                T_W-1:0] bneg;
+  wire                                  bneg_v;
+  wire signed [                  T_W:0] bracket_span;
+  wire                                  bracket_narrow;
+  wire                                  steer_saturated;
+  wire                                  steer_end;
+  wire        [         POINTS*T_W-1:0] point_t_next;
+  wire        [POINTS*RRM_METRIC_W-1:0] point_m_next;
+  wire        [             POINTS-1:0] point_v_next;
 
   assign disp_zero = (s2_disparity_reg == {DISPARITY_W{1'b0}});
   assign disp_plus = !s2_disparity_reg[DISPARITY_W-1] && !disp_zero;
@@ -447,25 +447,25 @@ module rrm_valley #(
   endgenerate
 
   // Probe result, the first probe starting the fit from the base
-  wire [            POS_W-1:0] f_pending;
-  wire [            POS_W-1:0] f_lo;
-  wire [            POS_W-1:0] f_hi;
-  wire [            POS_W-1:0] f_centre;
-  wire [     RRM_METRIC_W-1:0] f_cmetric;
-  wire [            METRICS_W-1:0] f_metrics;
-  wire [                  2:0] f_count;
-  wire [    RRM_OFFSETS_W-1:0] f_base;
+  wire [        POS_W-1:0] f_pending;
+  wire [        POS_W-1:0] f_lo;
+  wire [        POS_W-1:0] f_hi;
+  wire [        POS_W-1:0] f_centre;
+  wire [ RRM_METRIC_W-1:0] f_cmetric;
+  wire [    METRICS_W-1:0] f_metrics;
+  wire [              2:0] f_count;
+  wire [RRM_OFFSETS_W-1:0] f_base;
 
   assign f_pending = first_rec ? (s2_wb_side_reg ? POS_ONE : POS_MINUS_ONE) : e_pending;
-  assign f_lo      = first_rec ? POS_ZERO : e_lo;
-  assign f_hi      = first_rec ? POS_ZERO : e_hi;
-  assign f_centre  = first_rec ? POS_ZERO : e_centre;
+  assign f_lo = first_rec ? POS_ZERO : e_lo;
+  assign f_hi = first_rec ? POS_ZERO : e_hi;
+  assign f_centre = first_rec ? POS_ZERO : e_centre;
   assign f_cmetric = first_rec ? e_min_metric : e_cmetric;
   assign f_metrics = first_rec ? {
     e_metrics[METRICS_W-1:6*RRM_METRIC_W], e_min_metric, e_metrics[5*RRM_METRIC_W-1:0]
   } : e_metrics;
-  assign f_count   = first_rec ? 3'd1 : e_count;
-  assign f_base    = first_rec ? e_min_ofs : e_base;
+  assign f_count = first_rec ? 3'd1 : e_count;
+  assign f_base = first_rec ? e_min_ofs : e_base;
 
   wire [       POS_W-1:0] probe_slot;
   wire [       POS_W-1:0] probe_lo;
@@ -514,45 +514,45 @@ module rrm_valley #(
   end
 
   // Next entry and action
-  reg                          n_active;
-  reg [          RRM_PT_W-1:0] n_pt;
-  reg                          n_bank;
-  reg [                   3:0] n_spacing;
-  reg [                   2:0] n_limit;
-  reg [                   2:0] n_count;
-  reg [             POS_W-1:0] n_pending;
-  reg [             POS_W-1:0] n_lo;
-  reg [             POS_W-1:0] n_hi;
-  reg [             POS_W-1:0] n_centre;
-  reg [      RRM_METRIC_W-1:0] n_cmetric;
-  reg [     RRM_OFFSETS_W-1:0] n_base;
-  reg [         METRICS_W-1:0] n_metrics;
-  reg                          n_steer;
-  reg                          n_first;
-  reg [           STEER_W-1:0] n_reads;
-  reg [           STEER_W-1:0] n_steer_limit;
-  reg [            JUMP_W-1:0] n_jump;
-  reg [             SAT_W-1:0] n_sat;
-  reg [               T_W-1:0] n_t_min;
-  reg [               T_W-1:0] n_t_last;
-  reg [       DISPARITY_W-1:0] n_d_last;
-  reg [               T_W-1:0] n_bpos;
-  reg                          n_bpos_v;
-  reg [               T_W-1:0] n_bneg;
-  reg                          n_bneg_v;
-  reg [        POINTS*T_W-1:0] n_point_t;
+  reg                           n_active;
+  reg [           RRM_PT_W-1:0] n_pt;
+  reg                           n_bank;
+  reg [                    3:0] n_spacing;
+  reg [                    2:0] n_limit;
+  reg [                    2:0] n_count;
+  reg [              POS_W-1:0] n_pending;
+  reg [              POS_W-1:0] n_lo;
+  reg [              POS_W-1:0] n_hi;
+  reg [              POS_W-1:0] n_centre;
+  reg [       RRM_METRIC_W-1:0] n_cmetric;
+  reg [      RRM_OFFSETS_W-1:0] n_base;
+  reg [          METRICS_W-1:0] n_metrics;
+  reg                           n_steer;
+  reg                           n_first;
+  reg [            STEER_W-1:0] n_reads;
+  reg [            STEER_W-1:0] n_steer_limit;
+  reg [             JUMP_W-1:0] n_jump;
+  reg [              SAT_W-1:0] n_sat;
+  reg [                T_W-1:0] n_t_min;
+  reg [                T_W-1:0] n_t_last;
+  reg [        DISPARITY_W-1:0] n_d_last;
+  reg [                T_W-1:0] n_bpos;
+  reg                           n_bpos_v;
+  reg [                T_W-1:0] n_bneg;
+  reg                           n_bneg_v;
+  reg [         POINTS*T_W-1:0] n_point_t;
   reg [POINTS*RRM_METRIC_W-1:0] n_point_m;
-  reg [            POINTS-1:0] n_point_v;
-  reg                          act_valid;
-  reg [   RRM_VACT_TYPE_W-1:0] act_type;
-  reg [             POS_W-1:0] act_pos;
-  reg [     RRM_OFFSETS_W-1:0] act_base;
-  reg                          act_first;
-  reg                          act_direct;
-  reg [               T_W-1:0] act_t;
-  reg [               T_W-1:0] act_t_prev;
-  reg [       DISPARITY_W-1:0] act_d_prev;
-  reg [     RRM_OFFSETS_W-1:0] act_last;
+  reg [             POINTS-1:0] n_point_v;
+  reg                           act_valid;
+  reg [    RRM_VACT_TYPE_W-1:0] act_type;
+  reg [              POS_W-1:0] act_pos;
+  reg [      RRM_OFFSETS_W-1:0] act_base;
+  reg                           act_first;
+  reg                           act_direct;
+  reg [                T_W-1:0] act_t;
+  reg [                T_W-1:0] act_t_prev;
+  reg [        DISPARITY_W-1:0] act_d_prev;
+  reg [      RRM_OFFSETS_W-1:0] act_last;
 
   always @* begin
     n_active      = e_active && !new_job;
@@ -623,9 +623,9 @@ module rrm_valley #(
       if ((cfg_valley_steer != {STEER_W{1'b0}}) && min_measured &&
           ({{(SAT_W - RRM_METRIC_W) {1'b0}}, min_metric} >= cfg_sat_total) &&
           (min_disp != {DISPARITY_W{1'b0}})) begin
-        n_steer    = 1'b1;
-        n_first    = 1'b0;
-        act_type   = RRM_VACT_STEER;
+        n_steer = 1'b1;
+        n_first = 1'b0;
+        act_type = RRM_VACT_STEER;
         act_direct = 1'b1;
         act_t      = min_disp[DISPARITY_W-1] ? -{{(T_W - 12) {1'b0}}, first_move, 4'b0000} :
             {{(T_W - 12) {1'b0}}, first_move, 4'b0000};

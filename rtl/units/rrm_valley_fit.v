@@ -8,8 +8,8 @@ module rrm_valley_fit #(
     input wire rst_n,
 
     // ACTIONS FROM THE JOB PIPELINE
-    input  wire                   action_valid,
-    output wire                   action_ready,
+    input  wire                action_valid,
+    output wire                action_ready,
     input  wire [ACTION_W-1:0] action_data,
 
     // LEVEL MAP, BANK 1 ABOVE BANK 0
@@ -95,16 +95,16 @@ module rrm_valley_fit #(
     end
   end
 
-  wire [  TYPE_W-1:0] f1_type;
-  wire [         3:0] f1_spacing;
+  wire [      TYPE_W-1:0] f1_type;
+  wire [             3:0] f1_spacing;
   wire [RRM_METRIC_W-1:0] f1_mminus;
   wire [RRM_METRIC_W-1:0] f1_mcentre;
   wire [RRM_METRIC_W-1:0] f1_mplus;
-  wire [   JUMP_W-1:0] f1_jump;
-  wire [      T_W-1:0] f1_t;
-  wire [      D_W-1:0] f1_d;
-  wire [      T_W-1:0] f1_t_prev;
-  wire [      D_W-1:0] f1_d_prev;
+  wire [      JUMP_W-1:0] f1_jump;
+  wire [         T_W-1:0] f1_t;
+  wire [         D_W-1:0] f1_d;
+  wire [         T_W-1:0] f1_t_prev;
+  wire [         D_W-1:0] f1_d_prev;
 
   assign f1_type    = f1_action_reg[RRM_VACT_TYPE+:TYPE_W];
   assign f1_spacing = f1_action_reg[RRM_VACT_SPACING+:RRM_VALLEY_SPACING_W];
@@ -140,10 +140,10 @@ module rrm_valley_fit #(
   assign scaled = diff_abs * f1_spacing;
 
   // Secant differences and the largest move
-  wire signed [  T_W:0] delta_t;
-  wire signed [  D_W:0] delta_d;
-  wire [        D_W:0] delta_d_abs;
-  wire [          7:0] jump_shifts;
+  wire signed [T_W:0] delta_t;
+  wire signed [D_W:0] delta_d;
+  wire        [D_W:0] delta_d_abs;
+  wire        [  7:0] jump_shifts;
 
   assign delta_t = $signed({f1_t[T_W-1], f1_t}) - $signed({f1_t_prev[T_W-1], f1_t_prev});
   assign delta_d = $signed({f1_d[D_W-1], f1_d}) - $signed({f1_d_prev[D_W-1], f1_d_prev});
@@ -151,16 +151,16 @@ module rrm_valley_fit #(
   assign jump_shifts = f1_jump * f1_spacing;
 
   // STAGE FB: DIFFERENCES
-  reg [        ACTION_W-1:0] fb_action_reg;
-  reg                        fb_convex_reg;
-  reg [    RRM_METRIC_W+3:0] fb_scaled_reg;
-  reg                        fb_diff_negative_reg;
-  reg [    RRM_METRIC_W+1:0] fb_curvature_reg;
-  reg signed [        T_W:0] fb_delta_t_reg;
-  reg [               D_W:0] fb_delta_d_abs_reg;
-  reg                        fb_delta_d_negative_reg;
-  reg                        fb_delta_d_zero_reg;
-  reg [          MOVE_W-1:0] fb_move_reg;
+  reg        [    ACTION_W-1:0] fb_action_reg;
+  reg                           fb_convex_reg;
+  reg        [RRM_METRIC_W+3:0] fb_scaled_reg;
+  reg                           fb_diff_negative_reg;
+  reg        [RRM_METRIC_W+1:0] fb_curvature_reg;
+  reg signed [           T_W:0] fb_delta_t_reg;
+  reg        [           D_W:0] fb_delta_d_abs_reg;
+  reg                           fb_delta_d_negative_reg;
+  reg                           fb_delta_d_zero_reg;
+  reg        [      MOVE_W-1:0] fb_move_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -188,24 +188,24 @@ module rrm_valley_fit #(
   // Guard products
   wire signed [     D_W-1:0] fb_d;
   wire signed [    DD_W-1:0] dd_product;
-  wire [MOVE_W+D_W:0] limit_product;
+  wire        [MOVE_W+D_W:0] limit_product;
 
   assign fb_d = fb_action_reg[RRM_VACT_D+:D_W];
   assign dd_product = fb_d * fb_delta_t_reg;
   assign limit_product = fb_move_reg * fb_delta_d_abs_reg;
 
   // STAGE FC: PRODUCTS
-  reg [      ACTION_W-1:0] fc_action_reg;
-  reg                      fc_convex_reg;
-  reg [  RRM_METRIC_W+3:0] fc_scaled_reg;
-  reg                      fc_diff_negative_reg;
-  reg [  RRM_METRIC_W+1:0] fc_curvature_reg;
-  reg signed [  DD_W-1:0] fc_dd_reg;
-  reg [    MOVE_W+D_W:0] fc_limit_reg;
-  reg [            D_W:0] fc_delta_d_abs_reg;
-  reg                      fc_delta_d_negative_reg;
-  reg                      fc_delta_d_zero_reg;
-  reg [        MOVE_W-1:0] fc_move_reg;
+  reg        [    ACTION_W-1:0] fc_action_reg;
+  reg                           fc_convex_reg;
+  reg        [RRM_METRIC_W+3:0] fc_scaled_reg;
+  reg                           fc_diff_negative_reg;
+  reg        [RRM_METRIC_W+1:0] fc_curvature_reg;
+  reg signed [        DD_W-1:0] fc_dd_reg;
+  reg        [    MOVE_W+D_W:0] fc_limit_reg;
+  reg        [           D_W:0] fc_delta_d_abs_reg;
+  reg                           fc_delta_d_negative_reg;
+  reg                           fc_delta_d_zero_reg;
+  reg        [      MOVE_W-1:0] fc_move_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -232,17 +232,17 @@ module rrm_valley_fit #(
   end
 
   // Guard and divider operands
-  wire [  TYPE_W-1:0] fc_type;
-  wire                fc_steer;
-  wire                fc_direct;
-  wire [      T_W-1:0] fc_t;
-  wire                fc_d_negative;
-  wire [    DD_W-1:0] dd_abs;
-  wire                guard_jump;
-  wire                secant;
-  wire signed [T_W-1:0] jump_t;
-  wire signed [T_W-1:0] centre_t16;
-  wire [   POS_W-1:0] fc_pos;
+  wire        [TYPE_W-1:0] fc_type;
+  wire                     fc_steer;
+  wire                     fc_direct;
+  wire        [   T_W-1:0] fc_t;
+  wire                     fc_d_negative;
+  wire        [  DD_W-1:0] dd_abs;
+  wire                     guard_jump;
+  wire                     secant;
+  wire signed [   T_W-1:0] jump_t;
+  wire signed [   T_W-1:0] centre_t16;
+  wire        [ POS_W-1:0] fc_pos;
 
   assign fc_type = fc_action_reg[RRM_VACT_TYPE+:TYPE_W];
   assign fc_steer = (fc_type == RRM_VACT_STEER);
@@ -258,8 +258,11 @@ module rrm_valley_fit #(
       (fc_delta_d_zero_reg || ({{(NUM_W + 8 - DD_W) {1'b0}}, dd_abs} >=
                                {{(NUM_W + 8 - (MOVE_W + D_W + 1)) {1'b0}}, fc_limit_reg}));
   assign secant = fc_steer && !fc_direct && !guard_jump;
-  assign jump_t = fc_d_negative ? -$signed({{(T_W - MOVE_W) {1'b0}}, fc_move_reg}) :
-      $signed({{(T_W - MOVE_W) {1'b0}}, fc_move_reg});
+  assign jump_t = fc_d_negative ? -$signed(
+      {{(T_W - MOVE_W) {1'b0}}, fc_move_reg}
+  ) : $signed(
+      {{(T_W - MOVE_W) {1'b0}}, fc_move_reg}
+  );
   assign centre_t16 = $signed(
       fc_pos
   ) * $signed(
@@ -268,19 +271,19 @@ module rrm_valley_fit #(
 
   // STAGE F2: DIVIDER
   // One restoring step per cycle, 7 for a vertex and 12 for a secant.
-  reg        [        NUM_W-1:0] f2_rem_reg;
-  reg        [      SHIFT_W-1:0] f2_den_shift_reg;
-  reg        [        DEN_W-1:0] f2_den_reg;
-  reg        [       QUOT_W-1:0] f2_quot_reg;
-  reg        [              3:0] f2_steps_reg;
-  reg                            f2_divide_reg;
-  reg                            f2_secant_reg;
-  reg                            f2_guard_reg;
-  reg                            f2_negative_reg;
-  reg signed [          T_W-1:0] f2_t16_reg;
-  reg                            f2_fallback_reg;
-  reg        [     ACTION_W-1:0] f2_action_reg;
-  wire                           rem_fits;
+  reg        [   NUM_W-1:0] f2_rem_reg;
+  reg        [ SHIFT_W-1:0] f2_den_shift_reg;
+  reg        [   DEN_W-1:0] f2_den_reg;
+  reg        [  QUOT_W-1:0] f2_quot_reg;
+  reg        [         3:0] f2_steps_reg;
+  reg                       f2_divide_reg;
+  reg                       f2_secant_reg;
+  reg                       f2_guard_reg;
+  reg                       f2_negative_reg;
+  reg signed [     T_W-1:0] f2_t16_reg;
+  reg                       f2_fallback_reg;
+  reg        [ACTION_W-1:0] f2_action_reg;
+  wire                      rem_fits;
 
   assign f2_done  = !f2_divide_reg || (f2_steps_reg == 4'd0);
   assign rem_fits = ({{(NUM_W - SHIFT_W) {1'b0}}, f2_den_shift_reg} <= f2_rem_reg);
@@ -355,9 +358,11 @@ module rrm_valley_fit #(
   assign vertex_nonneg = !vertex_floor[T_W-1];
   assign vertex_nonpos = vertex_floor[T_W-1] || (vertex_floor == {T_W{1'b0}});
   assign quot_rounded = {1'b0, f2_quot_reg} + {{QUOT_W{1'b0}}, (rem_above || rem_half)};
-  assign secant_t16 = f2_negative_reg ?
-      f2_t16_reg + $signed({{(T_W - QUOT_W - 1) {1'b0}}, quot_rounded}) :
-      f2_t16_reg - $signed({{(T_W - QUOT_W - 1) {1'b0}}, quot_rounded});
+  assign secant_t16 = f2_negative_reg ? f2_t16_reg + $signed(
+      {{(T_W - QUOT_W - 1) {1'b0}}, quot_rounded}
+  ) : f2_t16_reg - $signed(
+      {{(T_W - QUOT_W - 1) {1'b0}}, quot_rounded}
+  );
 
   always @* begin
     vertex_t16 = vertex_floor;
@@ -375,12 +380,12 @@ module rrm_valley_fit #(
   end
 
   // STAGE F3: SHIFT OF THE PROPOSAL
-  reg signed [     T_W-1:0] f3_t16_reg;
-  reg                       f3_fallback_reg;
-  reg                       f3_secant_reg;
-  reg                       f3_guard_reg;
-  reg        [ACTION_W-1:0] f3_action_reg;
-  wire signed [    T_W-1:0] f2_shift;
+  reg signed  [     T_W-1:0] f3_t16_reg;
+  reg                        f3_fallback_reg;
+  reg                        f3_secant_reg;
+  reg                        f3_guard_reg;
+  reg         [ACTION_W-1:0] f3_action_reg;
+  wire signed [     T_W-1:0] f2_shift;
 
   // A probe sits at a whole position, a fallback reads the running minimum as it is.
   assign f2_shift = f2_fallback_reg ? {T_W{1'b0}} : f2_secant_reg ? secant_t16 :
@@ -650,8 +655,8 @@ module rrm_valley_fit #(
     end
   end
 
-  wire [  TYPE_W-1:0] f5_type;
-  wire                f5_steer;
+  wire [       TYPE_W-1:0] f5_type;
+  wire                     f5_steer;
   wire [RRM_OFFSETS_W-1:0] f5_base;
   wire [RRM_OFFSETS_W-1:0] f5_min;
   wire [RRM_OFFSETS_W-1:0] f5_last;
@@ -679,8 +684,7 @@ module rrm_valley_fit #(
     end
     equal_base = ((f5_estimate_reg ^ f5_base) & read_mask) == {RRM_OFFSETS_W{1'b0}};
     equal_min  = ((f5_estimate_reg ^ f5_min) & read_mask) == {RRM_OFFSETS_W{1'b0}};
-    no_change  = f5_steer &&
-        (((f5_estimate_reg ^ f5_last) & read_mask) == {RRM_OFFSETS_W{1'b0}});
+    no_change  = f5_steer && (((f5_estimate_reg ^ f5_last) & read_mask) == {RRM_OFFSETS_W{1'b0}});
     for (cand = 0; cand < CAND; cand = cand + 1) begin
       equal_sampled[cand] = f5_sampled_valid_reg[cand] &&
           (((f5_estimate_reg ^ f5_sampled_reg[cand*RRM_OFFSETS_W+:RRM_OFFSETS_W]) & read_mask) ==
@@ -730,11 +734,11 @@ module rrm_valley_fit #(
     end
   end
 
-  assign wb_valid = move && f5_valid_reg;
-  assign wb_ctx   = f5_action_reg[RRM_VACT_CTX+:RRM_CTX_W];
-  assign wb_probe = !f5_steer || no_change;
-  assign wb_side  = f5_steer ? f5_action_reg[RRM_VACT_SIDE] : !f5_t16_reg[T_W-1];
-  assign wb_t     = f5_t16_reg;
+  assign wb_valid       = move && f5_valid_reg;
+  assign wb_ctx         = f5_action_reg[RRM_VACT_CTX+:RRM_CTX_W];
+  assign wb_probe       = !f5_steer || no_change;
+  assign wb_side        = f5_steer ? f5_action_reg[RRM_VACT_SIDE] : !f5_t16_reg[T_W-1];
+  assign wb_t           = f5_t16_reg;
 
   assign vprop_valid    = out_valid_reg;
   assign vprop_ctx      = out_ctx_reg;

@@ -9,11 +9,11 @@ module rrm_valley_flank #(
     input wire clk,
 
     // STEERING POINTS AND BASE, STAGE IN
-    input wire [       POINTS*T_W-1:0] point_t,
+    input wire [          POINTS*T_W-1:0] point_t,
     input wire [POINTS*`RRM_METRIC_W-1:0] point_metric,
-    input wire [           POINTS-1:0] point_valid,
-    input wire [              T_W-1:0] base_t,
-    input wire [      DISPARITY_W-1:0] base_disparity,
+    input wire [              POINTS-1:0] point_valid,
+    input wire [                 T_W-1:0] base_t,
+    input wire [         DISPARITY_W-1:0] base_disparity,
 
     // SIDE, ONE CYCLE LATER
     output wire side_plus,
@@ -43,12 +43,18 @@ module rrm_valley_flank #(
       win_high[i] = above[i];
       for (j = 0; j < POINTS; j = j + 1) begin
         if (j != i) begin
-          if (below[j] && (($signed(point_t[j*T_W+:T_W]) > $signed(point_t[i*T_W+:T_W])) ||
-                           ((point_t[j*T_W+:T_W] == point_t[i*T_W+:T_W]) && (j < i)))) begin
+          if (below[j] && (($signed(
+                  point_t[j*T_W+:T_W]
+              ) > $signed(
+                  point_t[i*T_W+:T_W]
+              )) || ((point_t[j*T_W+:T_W] == point_t[i*T_W+:T_W]) && (j < i)))) begin
             win_low[i] = 1'b0;
           end
-          if (above[j] && (($signed(point_t[j*T_W+:T_W]) < $signed(point_t[i*T_W+:T_W])) ||
-                           ((point_t[j*T_W+:T_W] == point_t[i*T_W+:T_W]) && (j < i)))) begin
+          if (above[j] && (($signed(
+                  point_t[j*T_W+:T_W]
+              ) < $signed(
+                  point_t[i*T_W+:T_W]
+              )) || ((point_t[j*T_W+:T_W] == point_t[i*T_W+:T_W]) && (j < i)))) begin
             win_high[i] = 1'b0;
           end
         end
@@ -56,17 +62,16 @@ module rrm_valley_flank #(
     end
   end
 
-  reg [      POINTS-1:0] win_low_reg;
-  reg [      POINTS-1:0] win_high_reg;
+  reg [             POINTS-1:0] win_low_reg;
+  reg [             POINTS-1:0] win_high_reg;
   reg [POINTS*RRM_METRIC_W-1:0] metric_reg;
-  reg                    disparity_plus_reg;
+  reg                           disparity_plus_reg;
 
   always @(posedge clk) begin
-    win_low_reg        <= win_low;
-    win_high_reg       <= win_high;
-    metric_reg         <= point_metric;
-    disparity_plus_reg <= !base_disparity[DISPARITY_W-1] &&
-        (base_disparity != {DISPARITY_W{1'b0}});
+    win_low_reg <= win_low;
+    win_high_reg <= win_high;
+    metric_reg <= point_metric;
+    disparity_plus_reg <= !base_disparity[DISPARITY_W-1] && (base_disparity != {DISPARITY_W{1'b0}});
   end
 
   // FLANK METRICS AND SIDE
