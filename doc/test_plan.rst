@@ -317,11 +317,12 @@ Valley tracker unit test
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The unit testbench drives ``rrm_valley`` on its own, with and without the XOR member
-contexts, and compares every proposal with a double-precision model of the rule in the
-interface section "Valley search". The model keeps every record of a job in plain lists
-and takes its vertex as ``t* = c + s (m- - m+) / (2 (m- - 2 m0 + m+))`` in doubles. It
-rounds ``16 t*`` and then each level with halves away from zero, and clamps the level to
-its legal range.
+contexts, and compares every proposal with a model of the rule in the interface section
+"Valley search". The model keeps every record of a job in plain lists. Steering is exact
+integer arithmetic in 1/16 shifts as the rule defines it (guard, secant quotient rounded
+halves away from zero, bracket midpoint rounded down). The vertex is kept in double
+precision for the bound below, and its 1/16 rounding and each level's rounding are done
+on exact integers, halves away from zero, before the level is clamped to its legal range.
 
 Every proposal must match the model in generation, kind, fallback and clamp flags and in
 all 15 offsets. A fitted estimate must also lie close to the unrounded vertex. For every
@@ -332,7 +333,7 @@ level of the page type that is not clamped:
    | offset_L - (base_L + t* w_L) | <= 1/2 + |w_L| / 32
 
 The first term is the rounding of the level to a whole DAC step and the second the
-rounding of ``t*`` to 1/16.
+rounding of ``t*`` to 1/16, with ``w_L`` in DAC steps (the field over 8).
 
 The model compares the estimate only with the base, the probes and the running minimum,
 so an estimate that equals another earlier table step is answered FINAL.
@@ -349,7 +350,17 @@ The stimulus covers the following cases:
   low periods (200 to 3,000 cycles);
 * a new generation on a context while its proposal is still pending;
 * a PROBE record with no search in progress, which is answered NONE;
-* a reset in the middle of traffic and a START in the first cycle after it.
+* a reset in the middle of traffic and a START in the first cycle after it;
+* steering from saturated starts far below and far above the valley, ending below the
+  threshold;
+* scripted disparities for a bracket with overshoot and midpoints, equal and nearly equal
+  disparities, and the largest jump at both signs;
+* a balanced read, steering reads running out, a steering read without a metric and a
+  probe without a metric;
+* one and four codewords against one threshold, and zero steering reads;
+* moves that change no level at both ends of a narrow legal range;
+* random traffic on every context with steering on, random steering settings and
+  saturated table steps, so that secant divisions queue behind each other.
 
 The centre of a fit is the lowest sampled metric, so its curvature is never negative. The
 concave case therefore shows up only as a zero curvature.
@@ -359,7 +370,10 @@ counting the PROBE records that a job still owes. The tracker takes ``VALLEY_CFG
 cycles after the START record arrives, and the testbench delays the configuration ports
 by the same amount. The test ends with coverage checks on fits, fallbacks, clamps, both
 first-probe sides, extension probes, searches of 3, 4 and 5 probes, answers to replaced
-generations and long output stalls.
+generations, long output stalls, steering reads, guard jumps, secant steps, bracket
+midpoints and secants inside the bracket, every reason that ends steering, and reads
+without a metric at steering reads and at probes. The bound checker adds cover points for
+the same steering events.
 
 Soft path unit tests
 ~~~~~~~~~~~~~~~~~~~~
