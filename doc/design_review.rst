@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and who worked concrete cases through it. A second review of the plan added cases 18 to 22. A code review of the landed RTL and harness added cases 23 to 26, and a review of the valley tracker and the soft path added cases 27 to 30. Each finding below was fixed in the plan or in the specification, and the last column names the test or run that covers it. A row whose test does not exist yet says so.
+The plan was reviewed before design work by reviewers who had no part in it and who worked concrete cases through it. A second review of the plan added cases 18 to 22. A code review of the landed RTL and harness added cases 23 to 26, and a review of the valley tracker and the soft path added cases 27 to 30. A review of the valley search with steering added cases 35 to 40. Each finding below was fixed in the plan or in the specification, and the last column names the test or run that covers it. A row whose test does not exist yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -183,6 +183,36 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - serious
      - Each XOR group is arbitrated beside the group arbiter, and the scheduler's drain limit selects between two finished grants. Both changes were checked with the equivalence checker against the previous netlists.
      - ``make synth``, XOR and scheduler unit and top tests
+   * - 35
+     - Integer valley weights round 5.47 to 5 and 6.56 to 7. From t = -14 to a valley near t = -56, two levels of one weight stay 2 steps apart while their valleys are 7 apart.
+     - serious
+     - Valley weights carry three fraction bits, and each level is rounded once after the full-precision multiply.
+     - valley unit test (every proposal against the model on random fractional maps, ``exact halves``). The accuracy measurement has not been run on the steering search yet
+   * - 36
+     - A two-level page balances its ones past the error minimum, so a fit based at the balance point probes into saturation half the time.
+     - serious
+     - Steering runs only while the metric is saturated. The fit is based on the running minimum, and the first probe goes to the side of the lower flanking steering point.
+     - valley unit tests ``far start`` (both sides) and random steering traffic against the model
+   * - 37
+     - A flat stretch gives a secant quotient of 1,200 spacings, and equal disparities divide by zero.
+     - serious
+     - The largest jump is compared with the secant before any division and taken without dividing when the quotient would reach it or the disparities are equal.
+     - valley unit test ``equal disparities``, ``largest jump up`` and ``largest jump down``, checker assertions that a guard jump divides nothing and that no move exceeds the largest jump
+   * - 38
+     - Three of four decodes of a steering read time out, its disparity counts one codeword, and the read became the fit base.
+     - serious
+     - A step without a metric records no disparity, takes no part in the base, bracket, secant or flanks, and ends steering. A probe without a metric is left out of the fit.
+     - valley unit tests ``no metric while steering`` and ``no metric at a probe``. The top-level test with a decode timeout at a steering read belongs to the top-level suite and is not written yet
+   * - 39
+     - The balance threshold scaled with the codeword count while the data's own imbalance grows with its square root.
+     - minor
+     - The saturation threshold per codeword of the fixed set ends steering, and no balance threshold is used.
+     - valley unit tests ``one codeword`` and ``four codewords``, policy unit test (codeword count of every record)
+   * - 40
+     - An abort or deadline arrives while a job waits for a proposal behind up to 271 divisions.
+     - minor
+     - The job completes at once and the late proposal is dropped by generation.
+     - valley unit test ``random ready`` and ``steering`` (replaced generations while divisions queue). The top-level abort and deadline test during steering is not written yet
 
 Notes that changed no part of the plan:
 
