@@ -452,7 +452,7 @@ The next point's offsets are formed from ``S`` as above. When they equal, on eve
 Fit
 ^^^
 
-The base ``B`` of the fit is the step with the lowest metric of the whole job when steering ends (table steps, ``S`` and steering reads included). It is ``S`` or a steering read, at shift ``t_B`` of the steering line (0 when steering did not run). The lower flanking point is the measured steering point (``S`` included) with the largest shift below ``t_B``, and the upper flanking point the one with the smallest shift above ``t_B``. Points at ``t_B`` itself flank neither side. Probes sit at whole multiples of the spacing around the base, the probe at position ``p`` reading at the point ``p * s`` with origin ``B``. The position ``p = 0`` is ``B`` itself, whose metric is known.
+The base ``B`` of the fit is the step with the lowest metric of the whole job when steering ends (table steps, ``S`` and steering reads included). It is ``S`` or a steering read, at shift ``t_B`` of the steering line (0 when steering did not run). The lower flanking point is the measured steering point (``S`` included) with the largest shift below ``t_B``, and the upper flanking point the one with the smallest shift above ``t_B``. Of several such points at one shift, the earliest measured is the flank. Points at ``t_B`` itself flank neither side. Probes sit at whole multiples of the spacing around the base, the probe at position ``p`` reading at the point ``p * s`` with origin ``B``. The position ``p = 0`` is ``B`` itself, whose metric is known.
 
 The first probe goes to the side of the flanking point with the lower metric: to ``p = -1`` for the lower flank and ``p = +1`` for the upper. With only one flanking point it goes to that side. With none, or with equal flanking metrics, it goes to ``p = +1`` when the disparity of ``B`` is positive and to ``p = -1`` otherwise.
 
