@@ -25,7 +25,7 @@ Targets
    * - codewords failing at default offsets recovered within 8 table steps plus valley search, 99.5% or more
      - missed at retention setting 5. ``make measure`` (``recovery``, build without soft read and XOR) recovers 100% at settings 1 and 3 (835 and 1,024 codewords) and 98.93% at setting 5 (1,013 of 1,024). The 11 codewords lost belong to five jobs of page type 3. In four of them the minimum-error offset of level 14 lies at -61 to -63, outside the legal range of -60 to 60 that the measurement's firmware tables load, so the clamped probes and estimate decode only some of the codewords. In the fifth, one codeword does not decode even at its own minimum-error offsets (3 and 0 of 8 reads). The short run ``recovery_short`` passes in CI. The figure of the previous landing (100% at every setting) was measured on an earlier working tree. On that landing's final tree the run gave 98.24%, because a step whose decodes timed out sent a valley record with a partial metric that became the search base. That is now fixed.
    * - valley estimate within 2 DAC steps in 95% of cases
-     - missed. ``make measure`` (``valley_accuracy``) lands 22.3% of levels within 2 steps over 336 searches. The searches that the recovery run starts by itself land 264 of 264 levels within 2 steps. Most searches come from the test plan's valley run, which starts the search from a table step 14 shifts away from the valley, and there only 9.5% and 8.2% of levels land within 2 steps at settings 3 and 5. At that distance the sum of initial syndrome weights sits near half the checks at the base and at every probe, so the probes see no slope and the fit falls back to the running minimum. The architecture's metric (the syndrome-weight sum) therefore cannot steer a search that starts outside the range where it has a slope. A metric with a slope further out, such as the ones-count disparity, would need an architecture change. The short run ``valley_accuracy_short`` fails in CI as a known failure. The figure of the previous landing (18.8% over 309 searches) was measured on an earlier working tree, and on that landing's final tree the run stopped with four disagreements between the reference model and the block, which the record fix above removed.
+     - not measured on the search with steering. Before steering, ``make measure`` (``valley_accuracy``) landed 22.3% of levels within 2 steps over 336 searches, because a search that starts 14 shifts from the valley sees a saturated metric at the base and at every probe. The block now steers on the ones-count disparity while the metric is saturated, with fractional valley weights. The measurement needs the top-level reference model of the steering rule and the measurement firmware's steering settings, which are not on this branch. A model study of the whole search from the valley run's start (outside the block) puts 255 of 256 levels of page type 3 within 2 steps at setting 5 with a largest jump of 2 spacings, but only 227 of 256 with a largest jump of 3. The short run ``valley_accuracy_short`` stays a known failure until the measurement is run.
    * - 320 MHz on ASAP7
      - met by the synthesis tool's layout estimate, with 5.7 ps to spare (``make synth``, 649,166 cells with 812 register-file macros). With the wide nets left unbuffered the worst path misses by 86.7 ps in the scheduler (276 failing endpoints, from the register bit ``CTRL.auto_restore`` through the pick into the queue's pop-select register), followed by the soft path (-52.1 ps, 3 endpoints) and the job unit (-43.9 ps, 6 endpoints). XOR recovery (+19.2 ps) and the policy (+91.6 ps) now meet it. This is the second attempt at the clock: the first left -414.0 ps in XOR recovery, -129.8 ps in the policy and -55.4 ps in the scheduler. After layout of each unit on its own, every unit meets setup and hold at both corners (``make pnr-units``, smallest setup margins 77.3 ps in the history cache and 90.4 ps in the scheduler). Paths between units are not laid out, so the block-level figure is not confirmed.
 
@@ -55,7 +55,10 @@ Weaknesses
 - The unit layouts time their ports against an ideal clock, while the clock tree inside a unit reaches 449 ps (scheduler) to about 1 ns (history cache). The router pads the inputs with hold buffers (about a fifth of the cells of the policy, the cache and the scheduler), which then sit on setup paths. The constraints need port delays that follow the clock tree before the block is laid out as a whole.
 - The register-file macro has a single typical timing view, which both corners read, so margins at macro pins are less certain than the others. The smallest hold margin after layout, 11.2 ps at the fast corner, is on a write into a soft-path bank macro.
 - The history cache needs a core of 742 µm at 26% utilization to fit its 480 macros, which the top-level floorplan must allow for.
-- A valley probe whose decode timed out enters the fit with the largest metric, as the specification says, which pulls the estimate about half a spacing away from it. A fit that leaves such a probe out would serve the search better.
+- A valley probe without a metric is left out of the fit, so a fit whose centre has such a neighbour is degenerate and the estimate falls back to the running minimum, even when the other probes have a slope.
+- Steering starts at the step with the lowest metric so far. When every step before the search is saturated, that can be the first read at the defaults rather than the last table step, and a wrong-signed disparity there can send steering back and forth until its reads run out. Starting at the last table step when the best step is saturated would remove that dependence on the largest jump, but it is a change of the plan's rule.
+- The valley tracker's job entry grew from 484 to 863 bits per context with the steering points, and its action queue from 292 to 508 bits per entry. The unit's layout grew from 49,589 to 89,121 cells and from 39 to 69 macros.
+- On this tree the top-level reference model and the harness's firmware tables still follow the previous valley rule: 4-bit valley weights in bits [27:24], no steering fields in ``VALLEY_CFG``, and a probe without a metric kept in the fit. The lean groups therefore fail ``valley_paths:1``, ``valley_paths:2``, ``valley_clamp:1``, ``valley_interrupts:1``, ``valley_hit_worse:1``, ``random_valley:17``, ``lean_ladder:51``, ``registers:72`` (``VALLEY_CFG`` reads back its new fields) and ``recovery_short:1`` (95.31%, the old weight field read as a 7-bit weight), and the other 12 lean tests pass. The model and tables written from the new interface text replace them.
 - The measurement runs tick the microsecond every 32 cycles, ten times faster than at 320 MHz, so decode deadlines are ten times shorter in cycles. Under the full load of the recovery run at setting 5 some decodes then time out, because the policy takes one event per job at a time. The runs count such codewords as any other.
 - A soft slot whose packets never carry sense index 0 adds its senses to the bins of the slot's previous owner, so its bins can reach 6 or 7. The refinement counts all eight bins, and the LLR entries of bins 6 and 7 are read out as they are.
 - Planted faults that no test can see and that the proof script could not prove equivalent are waived in ``dv/mutants/waivers.tsv``, with their reasons. Rows follow their lines when an edit moves them. The row on a line that the refinement engine's rewrite removed has left the table, and four rows were drawn in the refinement count, the refinement engine, the policy and the scheduler's picker.
