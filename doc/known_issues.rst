@@ -58,7 +58,7 @@ Weaknesses
 - A valley probe without a metric is left out of the fit, so a fit whose centre has such a neighbour is degenerate and the estimate falls back to the running minimum, even when the other probes have a slope.
 - Steering starts at the step with the lowest metric so far. When every step before the search is saturated, that can be the first read at the defaults rather than the last table step, and a wrong-signed disparity there can send steering back and forth until its reads run out. Starting at the last table step when the best step is saturated would remove that dependence on the largest jump, but it is a change of the plan's rule.
 - The valley tracker's job entry grew from 484 to 863 bits per context with the steering points, and its action queue from 292 to 508 bits per entry. The unit's layout grew from 49,589 to 89,121 cells and from 39 to 69 macros.
-- On this tree the top-level reference model and the harness's firmware tables still follow the previous valley rule: 4-bit valley weights in bits [27:24], no steering fields in ``VALLEY_CFG``, and a probe without a metric kept in the fit. The lean groups therefore fail ``valley_paths:1``, ``valley_paths:2``, ``valley_clamp:1``, ``valley_interrupts:1``, ``valley_hit_worse:1``, ``random_valley:17``, ``lean_ladder:51``, ``registers:72`` (``VALLEY_CFG`` reads back its new fields) and ``recovery_short:1`` (95.31%, not analysed, most likely the old 4-bit weights read as 7-bit weights), and the other 12 lean tests pass. The model and tables written from the new interface text replace them.
+- On this tree the top-level reference model and the harness's firmware tables still follow the previous valley rule: 4-bit valley weights in bits [27:24], no steering fields in ``VALLEY_CFG``, and a probe without a metric kept in the fit. The lean groups therefore fail ``valley_paths:1``, ``valley_paths:2``, ``valley_clamp:1``, ``valley_interrupts:1``, ``valley_hit_worse:1``, ``random_valley:17``, ``lean_ladder:51``, ``registers:72`` (``VALLEY_CFG`` reads back its new fields) and ``recovery_short:1`` (95.31%, not analysed, most likely the old 4-bit weights read as 7-bit weights), and the other 12 lean tests pass. The default groups pass 78 tests and fail only ``registers:71``, for the same readback. The model and tables written from the new interface text replace them.
 - The measurement runs tick the microsecond every 32 cycles, ten times faster than at 320 MHz, so decode deadlines are ten times shorter in cycles. Under the full load of the recovery run at setting 5 some decodes then time out, because the policy takes one event per job at a time. The runs count such codewords as any other.
 - A soft slot whose packets never carry sense index 0 adds its senses to the bins of the slot's previous owner, so its bins can reach 6 or 7. The refinement counts all eight bins, and the LLR entries of bins 6 and 7 are read out as they are.
 - Planted faults that no test can see and that the proof script could not prove equivalent are waived in ``dv/mutants/waivers.tsv``, with their reasons. Rows follow their lines when an edit moves them. The row on a line that the refinement engine's rewrite removed has left the table, and four rows were drawn in the refinement count, the refinement engine, the policy and the scheduler's picker. Six rows were drawn for the valley search with steering, four in the valley tracker and two in the policy. Four are killed, the one on the probe limit's slice width is proved equivalent, and the one on the reset value of the policy's job-state write enable is waived, because no test yet resets between two jobs of one context and one generation.
