@@ -67,9 +67,27 @@ struct Job {
   std::vector<int> table_disparity;
   std::vector<Offsets> table_offsets;
   std::map<int, int> probe_metrics;  // scripted metric by shift, replaces the shape
+  int codewords = 1;
+  double balance = 0.0;     // shift of a balanced ones count
+  double slope = 2000.0;    // disparity per valley shift
+  int cap = 65534;          // saturated metric
+  double no_metric = 0.0;   // chance that a search read has no metric
+  std::vector<std::pair<int, int>> reads;  // scripted metric and disparity per search read
+  size_t read_index = 0;
+  bool last_steer = false;
 };
 
 struct Coverage {
+  int steer_starts = 0;
+  int steer_reads = 0;
+  int first_jumps = 0;
+  int guards = 0;
+  int secants = 0;
+  int midpoints = 0;
+  int inside = 0;
+  int ended[7] = {0, 0, 0, 0, 0, 0, 0};
+  int no_metric_steer = 0;
+  int no_metric_probe = 0;
   int starts = 0;
   int probes = 0;
   int finals = 0;
@@ -100,6 +118,7 @@ class Bench {
   TestCount tc;
   valley::Model model;
   Coverage cov;
+  bool saturated_tables = false;  // table steps start saturated, so steering runs
 
   // CLOCK
   void step() {
@@ -139,12 +158,25 @@ class Bench {
   void setConfig(int probes, int spacing) {
     model.cfg_probes = probes;
     model.cfg_spacing = spacing;
-    cfg_pipe_[0] = (probes << 4) | spacing;
+    cfg_pipe_[0].probes = probes;
+    cfg_pipe_[0].spacing = spacing;
+  }
+
+  // Steering fields as the registers hand them on, jumps of 0 already taken as 1
+  void setSteer(int reads, int first_jump, int max_jump, int sat) {
+    model.cfg_steer = reads;
+    model.cfg_first_jump = first_jump;
+    model.cfg_max_jump = max_jump;
+    model.cfg_sat = sat;
+    cfg_pipe_[0].steer = reads;
+    cfg_pipe_[0].first_jump = first_jump == 0 ? 1 : first_jump;
+    cfg_pipe_[0].max_jump = max_jump == 0 ? 1 : max_jump;
+    cfg_pipe_[0].sat = sat;
   }
 
   void writeLevel(int bank, int level, int pt, int min, int max, int weight) {
     const uint32_t data = uint32_t(pt & 3) | (uint32_t(min & 0x7f) << 8) |
-                          (uint32_t(max & 0x7f) << 16) | (uint32_t(weight & 0xf) << 24) |
+                          (uint32_t(max & 0x7f) << 16) | (uint32_t(weight & 0x7f) << 24) |
                           (uint32_t(uniform(0, 1)) << 2);
     tbl_has_ = true;
     tbl_bank_ = bank;
@@ -161,17 +193,17 @@ class Bench {
         const int pt = level < 4 ? level : uniform(0, 3);
         int min = narrow ? uniform(-20, 0) : uniform(-64, -30);
         int max = narrow ? uniform(0, 20) : uniform(30, 63);
-        writeLevel(bank, level, pt, min, max, uniform(-8, 7));
+        writeLevel(bank, level, pt, min, max, uniform(-64, 63));
       }
     }
   }
 
-  // The level map that firmware loads for the measurement runs, with small weights.
+  // A level map like the one firmware loads for the measurement runs, with fractional weights.
   void loadTeamMap() {
     static const int kPt[kLevels] = {3, 2, 3, 1, 3, 2, 3, 0, 3, 2, 3, 1, 3, 2, 3};
     for (int bank = 0; bank < 2; bank++) {
       for (int level = 0; level < kLevels; level++) {
-        writeLevel(bank, level, kPt[level], -64, 63, -std::min(7, level / 2 + 1));
+        writeLevel(bank, level, kPt[level], -64, 63, -std::min(56, 5 * level + 6));
       }
     }
   }
@@ -198,6 +230,11 @@ class Bench {
     job.centre = uniform(-80, 80) + uniform(0, 15) / 16.0;
     job.floor = uniform(0, 60000);
     job.noise = chance(0.5) ? 0 : uniform(1, 200);
+    job.codewords = uniform(1, 4);
+    job.balance = job.centre + uniform(-40, 40) / 8.0;
+    job.slope = uniform(50, 4000);
+    job.cap = uniform(20000, 65534);
+    job.no_metric = chance(0.3) ? 0.1 : 0.0;
     jobs_[ctx] = job;
     return jobs_[ctx];
   }
@@ -209,6 +246,7 @@ class Bench {
   int probeMetric(const Job& job, double t) {
     auto scripted = job.probe_metrics.find(int(std::lround(t)));
     if (scripted != job.probe_metrics.end()) return scripted->second;
+    if (job.no_metric > 0.0 && chance(job.no_metric)) return valley::kNoMetric;
     double m = 0.0;
     switch (job.shape) {
       case Shape::kParabola: m = job.floor + job.curve * (t - job.centre) * (t - job.centre); break;
@@ -218,7 +256,12 @@ class Bench {
       case Shape::kSaturated: m = 65535.0 - job.curve * (t - job.centre) * (t - job.centre); break;
     }
     if (job.noise) m += uniform(0, job.noise);
-    return int(std::max(0.0, std::min(65535.0, std::round(m))));
+    return int(std::max(0.0, std::min(double(job.cap), std::round(m))));
+  }
+
+  int probeDisparity(const Job& job, double t) {
+    const double d = job.slope * (job.balance - t) + (job.noise ? uniform(-job.noise, job.noise) : 0);
+    return int(std::max(-131071.0, std::min(131071.0, std::round(d))));
   }
 
   Offsets randomOffsets() {
@@ -237,10 +280,21 @@ class Bench {
     r->pt = job.pt;
     r->bank = job.bank;
     r->failbits = uniform(0, 16383);
+    r->codewords = job.codewords;
     if (job.has_probe) {
       r->kind = valley::kRecProbe;
-      r->metric = probeMetric(job, job.probe_t);
-      r->disparity = uniform(-100000, 100000);
+      if (job.read_index < job.reads.size()) {
+        r->metric = job.reads[job.read_index].first;
+        r->disparity = job.reads[job.read_index].second;
+        job.read_index++;
+      } else {
+        r->metric = probeMetric(job, job.probe_t);
+        r->disparity = probeDisparity(job, job.probe_t);
+      }
+      if (r->metric == valley::kNoMetric) {
+        if (job.last_steer) cov.no_metric_steer++;
+        else cov.no_metric_probe++;
+      }
       r->offsets = job.probe_offsets;
       job.has_probe = false;
       job.waiting = true;
@@ -252,7 +306,9 @@ class Bench {
       r->disparity = job.table_disparity[index];
       r->offsets = job.table_offsets[index];
     } else {
-      r->metric = chance(0.2) ? last_metric_ : uniform(0, 65535);
+      r->metric = chance(0.2) ? last_metric_
+                  : saturated_tables ? uniform(40000, 65534)
+                                     : uniform(0, 65535);
       const int sign = job.disparity_sign != 0 ? job.disparity_sign : uniform(-1, 1);
       r->disparity = sign * uniform(1, 131071);
       r->offsets = randomOffsets();
@@ -279,8 +335,8 @@ class Bench {
         cov.starts++;
         pulses_.push_back(cycle_ + 3);
         probe_count_[r.ctx] = 0;
-        if (p.probe_t > 0) cov.first_plus++;
-        if (p.probe_t < 0) cov.first_minus++;
+        if (!p.steer && p.probe_pos > 0) cov.first_plus++;
+        if (!p.steer && p.probe_pos < 0) cov.first_minus++;
       }
     }
   }
@@ -357,6 +413,7 @@ class Bench {
     top_->vrec_metric = rec_.metric;
     top_->vrec_failbits = rec_.failbits;
     top_->vrec_disparity = uint32_t(rec_.disparity) & 0x3ffff;
+    top_->vrec_codewords = rec_.codewords;
     for (int w = 0; w < 4; w++) top_->vrec_offsets[w] = 0;
     for (int l = 0; l < kLevels; l++) {
       const uint32_t v = uint32_t(rec_.offsets[l]) & 0x7f;
@@ -387,8 +444,12 @@ class Bench {
     }
     top_->vprop_ready = ready;
 
-    top_->cfg_valley_probes = cfg_pipe_[2] >> 4;
-    top_->cfg_valley_spacing = cfg_pipe_[2] & 15;
+    top_->cfg_valley_probes = cfg_pipe_[2].probes;
+    top_->cfg_valley_spacing = cfg_pipe_[2].spacing;
+    top_->cfg_valley_steer = cfg_pipe_[2].steer;
+    top_->cfg_valley_first_jump = cfg_pipe_[2].first_jump;
+    top_->cfg_valley_max_jump = cfg_pipe_[2].max_jump;
+    top_->cfg_valley_sat = cfg_pipe_[2].sat;
   }
 
   Offsets outputOffsets() const {
@@ -464,12 +525,20 @@ class Bench {
       default: cov.nones++; break;
     }
     if (p.fitted) cov.fits++;
+    if (p.steer) cov.steer_reads++;
+    if (p.first_jump && p.steer) cov.steer_starts++;
+    if (p.first_jump) cov.first_jumps++;
+    if (p.guard) cov.guards++;
+    if (p.secant) cov.secants++;
+    if (p.midpoint) cov.midpoints++;
+    if (p.bracket && !p.midpoint) cov.inside++;
+    cov.ended[int(p.ended)]++;
     if (p.fallback && !p.orphan) cov.fallbacks++;
     if (p.orphan) cov.orphans++;
     if (p.clamp) cov.clamps++;
-    if (p.kind == valley::kPropProbe && std::abs(p.probe_t) > 0) {
+    if (p.kind == valley::kPropProbe && !p.steer) {
       probe_count_[ctx]++;
-      if (probe_count_[ctx] >= 2 && std::abs(p.probe_t) >= 2 * model.cfg_spacing) cov.extensions++;
+      if (probe_count_[ctx] >= 2 && std::abs(p.probe_pos) >= 2) cov.extensions++;
     } else if (!p.orphan) {
       const int used = probe_count_[ctx];
       if (used >= 1 && used <= 5) cov.searches_by_probes[used]++;
@@ -485,7 +554,8 @@ class Bench {
     j.waiting = false;
     if (p.kind == valley::kPropProbe) {
       j.has_probe = true;
-      j.probe_t = p.probe_t;
+      j.probe_t = p.x;
+      j.last_steer = p.steer;
       j.probe_offsets = p.offsets;
       j.next_cycle = cycle_ + uniform(0, 20);
     } else {
@@ -507,7 +577,15 @@ class Bench {
   unsigned tbl_addr_ = 0;
   uint32_t tbl_data_ = 0;
   int ready_mode_ = kReadyAlways;
-  int cfg_pipe_[3] = {0x32, 0x32, 0x32};
+  struct Config {
+    int probes = 3;
+    int spacing = 2;
+    int steer = 0;
+    int first_jump = 1;
+    int max_jump = 1;
+    int sat = 0xffff;
+  };
+  Config cfg_pipe_[3];
   int stall_left_ = 0;
   int last_metric_ = 0;
   std::map<int, std::deque<Proposal>> expect_;
@@ -718,7 +796,7 @@ void testGenerationWrap(Bench& b) {
 void testExactHalves(Bench& b) {
   b.quiesce();
   for (int bank = 0; bank < 2; bank++) {
-    for (int level = 0; level < kLevels; level++) b.writeLevel(bank, level, 3, -64, 63, level - 8);
+    for (int level = 0; level < kLevels; level++) b.writeLevel(bank, level, 3, -64, 63, (level - 8) * 8);
   }
   struct Case {
     int spacing;
@@ -767,6 +845,146 @@ void testOrphanProbe(Bench& b) {
   b.tc.check(b.cov.orphans == before + 1, "orphan probe: NONE with fallback");
 }
 
+// STEERING CASES
+
+// One job on a context with a table step at shift 0, run until it is answered.
+Job& steerJob(Bench& b, int ctx, int metric, int disparity, int codewords) {
+  Job& j = b.newJob(ctx);
+  j.pt = 3;
+  j.bank = 0;
+  j.table_left = 1;
+  j.table_metrics = {metric};
+  j.table_disparity = {disparity};
+  j.table_offsets = {Offsets{}};
+  j.codewords = codewords;
+  j.noise = 0;
+  j.no_metric = 0.0;
+  j.next_cycle = b.cycle() + 2;
+  return j;
+}
+
+void runJob(Bench& b, int ctx, const std::string& name) {
+  for (int i = 0; i < 4000 && b.jobLive(ctx); i++) {
+    b.traffic();
+    b.step();
+  }
+  b.tc.check(!b.jobLive(ctx), name + ": search finished");
+  b.dropJob(ctx);
+}
+
+// A map whose page type 3 holds every level with fractional weights of one sign,
+// wide ranges, so that steering moves every level the same way.
+void loadSteerMap(Bench& b) {
+  b.quiesce();
+  for (int bank = 0; bank < 2; bank++) {
+    for (int level = 0; level < kLevels; level++) {
+      b.writeLevel(bank, level, 3, -64, 63, -(3 + 3 * level));
+    }
+  }
+}
+
+// Starts far from the valley on both sides: steering walks in from saturation.
+void testFarStarts(Bench& b) {
+  b.setConfig(3, 2);
+  b.setSteer(7, 2, 4, 4000);
+  for (int side = -1; side <= 1; side += 2) {
+    const int before = b.cov.ended[int(valley::SteerEnd::kUnsaturated)];
+    const int reads = b.cov.steer_reads;
+    Job& j = steerJob(b, 100, 60000, side * 20000, 2);
+    j.shape = Shape::kParabola;
+    j.centre = side * 40.0;
+    j.curve = 20.0;
+    j.floor = 500;
+    j.cap = 60000;
+    j.balance = side * 44.0;
+    j.slope = 400.0;
+    runJob(b, 100, "far start");
+    b.tc.check(b.cov.steer_reads >= reads + 2, "far start: several steering reads");
+    b.tc.check(b.cov.ended[int(valley::SteerEnd::kUnsaturated)] == before + 1,
+               "far start: steering ended below the threshold");
+  }
+}
+
+// Scripted reads: the disparities give a bracket, an overshoot, equal and nearly
+// equal pairs, and the largest jump at both signs.
+void testScriptedSteering(Bench& b) {
+  struct Case {
+    const char* name;
+    int start_disparity;
+    std::vector<std::pair<int, int>> reads;
+  };
+  const int sat = 50000;
+  const Case cases[] = {
+      {"bracket and overshoot", 9000, {{60000, 7000}, {60000, -20000}, {60000, 3000}, {60000, -100},
+                                       {60000, 50}, {1000, 10}}},
+      {"equal disparities", 9000, {{60000, 9000}, {60000, 9000}, {60000, 8999}, {1000, 5}}},
+      {"largest jump up", 9000, {{60000, 8990}, {60000, 8980}, {60000, 8970}, {1000, 5}}},
+      {"largest jump down", -9000, {{60000, -8990}, {60000, -8980}, {60000, -8970}, {1000, 5}}},
+      {"balanced read", 9000, {{60000, 0}}},
+      {"reads run out", -9000, {{60000, -8000}, {60000, -7000}, {60000, -6000}, {60000, -5000},
+                                {60000, -4000}, {60000, -3000}, {60000, -2000}}},
+      {"no metric while steering", 9000, {{60000, 5000}, {valley::kNoMetric, 100}}},
+      {"no metric at a probe", 9000, {{1000, 5000}, {valley::kNoMetric, 0}, {2000, 0}, {3000, 0}}},
+  };
+  for (const Case& c : cases) {
+    b.setConfig(4, 1);
+    b.setSteer(7, 1, 3, sat / 4);
+    Job& j = steerJob(b, 110, 60000, c.start_disparity, 4);
+    j.reads = c.reads;
+    j.shape = Shape::kFlat;
+    j.floor = 30000;
+    runJob(b, 110, c.name);
+  }
+  b.tc.check(b.cov.guards > 0, "scripted: the guard took the largest jump");
+  b.tc.check(b.cov.secants > 0, "scripted: a secant step");
+  b.tc.check(b.cov.midpoints > 0, "scripted: a midpoint kept the bracket");
+  b.tc.check(b.cov.ended[int(valley::SteerEnd::kBalanced)] > 0, "scripted: a balanced read");
+  b.tc.check(b.cov.ended[int(valley::SteerEnd::kReadsOut)] > 0, "scripted: reads ran out");
+  b.tc.check(b.cov.ended[int(valley::SteerEnd::kNoMetric)] > 0, "scripted: a read without metric");
+  b.tc.check(b.cov.no_metric_probe > 0, "scripted: a probe without metric");
+}
+
+// The threshold scales with the codeword count: the same start steers with one
+// codeword and does not with four.
+void testCodewordCount(Bench& b) {
+  b.setConfig(3, 2);
+  b.setSteer(3, 1, 2, 10000);
+  const int before = b.cov.steer_starts;
+  steerJob(b, 120, 20000, 5000, 1);
+  runJob(b, 120, "one codeword");
+  b.tc.check(b.cov.steer_starts == before + 1, "one codeword: steering ran");
+  steerJob(b, 121, 20000, 5000, 4);
+  runJob(b, 121, "four codewords");
+  b.tc.check(b.cov.steer_starts == before + 1, "four codewords: no steering");
+  b.setSteer(0, 1, 2, 0);
+  steerJob(b, 122, 20000, 5000, 1);
+  runJob(b, 122, "zero steering reads");
+  b.tc.check(b.cov.steer_starts == before + 1, "zero steering reads: no steering");
+}
+
+// Moves that change no level after clamping end steering without a read.
+void testClampedSteering(Bench& b) {
+  b.quiesce();
+  for (int bank = 0; bank < 2; bank++) {
+    for (int level = 0; level < kLevels; level++) b.writeLevel(bank, level, 3, -3, 3, -8);
+  }
+  b.setConfig(3, 1);
+  for (int side = -1; side <= 1; side += 2) {
+    b.setSteer(7, 4, 4, 1000);
+    Offsets start{};
+    start.fill(side * 3);
+    Job& j = steerJob(b, 130, 60000, -side * 9000, 1);
+    j.table_offsets = {start};
+    j.shape = Shape::kFlat;
+    j.floor = 60000;
+    j.cap = 60000;
+    j.balance = side * 100.0;
+    runJob(b, 130, "clamped steering");
+  }
+  b.tc.check(b.cov.ended[int(valley::SteerEnd::kNoChange)] >= 2,
+             "clamped steering: moves that changed no level ended steering at both ends");
+}
+
 // RANDOM TRAFFIC
 struct RandomSettings {
   int cycles = 20000;
@@ -775,6 +993,7 @@ struct RandomSettings {
   double abandon = 0.0;   // chance per cycle that a waiting job is replaced
   int reset_at = -1;      // cycle of a reset in the middle, or -1
   bool narrow_map = false;
+  bool steer = false;
 };
 
 void runRandom(Bench& b, const RandomSettings& s, const std::string& name) {
@@ -796,6 +1015,9 @@ void runRandom(Bench& b, const RandomSettings& s, const std::string& name) {
     }
     b.setConfig(b.chance(0.001) ? b.uniform(0, 7) : b.model.cfg_probes,
                 b.chance(0.001) ? b.uniform(0, 15) : b.model.cfg_spacing);
+    if (s.steer && b.chance(0.001)) {
+      b.setSteer(b.uniform(0, 7), b.uniform(0, 15), b.uniform(0, 15), b.uniform(2000, 12000));
+    }
 
     if (!reset_done && b.cycle() >= reset_cycle) {
       reset_done = true;
@@ -842,6 +1064,16 @@ int main(int argc, char** argv) {
   testGenerationWrap(b);
   testExactHalves(b);
 
+  // Steering
+  loadSteerMap(b);
+  testFarStarts(b);
+  testScriptedSteering(b);
+  testCodewordCount(b);
+  testClampedSteering(b);
+  b.setSteer(0, 1, 1, 0xffff);
+  b.quiesce();
+  b.loadRandomMap(false);
+
   // Clamping at both ends of narrow ranges
   b.quiesce();
   b.loadRandomMap(true);
@@ -874,6 +1106,27 @@ int main(int argc, char** argv) {
   stall.reset_at = 30000;
   runRandom(b, stall, "long stalls and reset");
 
+  // Steering under random traffic, every context busy, so the divider queues
+  b.quiesce();
+  b.loadRandomMap(false);
+  b.saturated_tables = true;
+  b.setSteer(5, 2, 6, 6000);
+  RandomSettings steer;
+  steer.cycles = 60000;
+  steer.ready_mode = kReadyRandom;
+  steer.abandon = 0.005;
+  steer.steer = true;
+  runRandom(b, steer, "steering");
+  b.quiesce();
+  b.loadRandomMap(true);
+  b.setSteer(7, 3, 8, 4000);
+  RandomSettings steer_narrow;
+  steer_narrow.cycles = 30000;
+  steer_narrow.contexts = 64;
+  steer_narrow.steer = true;
+  runRandom(b, steer_narrow, "steering, narrow ranges");
+  b.saturated_tables = false;
+
   // Coverage of the cases the test plan asks for
   const Coverage& c = b.cov;
   std::printf("coverage: starts %d probes %d finals %d nones %d fits %d fallbacks %d clamps %d\n",
@@ -885,6 +1138,21 @@ int main(int argc, char** argv) {
   std::printf("coverage: searches ending after 1..5 probes %d %d %d %d %d\n",
               c.searches_by_probes[1], c.searches_by_probes[2], c.searches_by_probes[3],
               c.searches_by_probes[4], c.searches_by_probes[5]);
+  std::printf("coverage: steering starts %d reads %d first jumps %d guards %d secants %d "
+              "midpoints %d inside %d\n",
+              c.steer_starts, c.steer_reads, c.first_jumps, c.guards, c.secants, c.midpoints,
+              c.inside);
+  std::printf("coverage: steering ended by no metric %d unsaturated %d balanced %d reads out %d "
+              "narrow %d no change %d; reads without metric at steering %d at probes %d\n",
+              c.ended[1], c.ended[2], c.ended[3], c.ended[4], c.ended[5], c.ended[6],
+              c.no_metric_steer, c.no_metric_probe);
+  b.tc.check(c.steer_reads > 1000, "coverage: steering reads");
+  b.tc.check(c.guards > 100 && c.secants > 100, "coverage: guard jumps and secant steps");
+  b.tc.check(c.midpoints > 20 && c.inside > 20, "coverage: bracket midpoints and secants inside");
+  for (int e = 1; e <= 6; e++) {
+    b.tc.check(c.ended[e] > 0, "coverage: steering ended by reason " + std::to_string(e));
+  }
+  b.tc.check(c.no_metric_steer > 20 && c.no_metric_probe > 20, "coverage: reads without metric");
   b.tc.check(c.fits > 100, "coverage: fits");
   b.tc.check(c.fallbacks > 100, "coverage: fallbacks");
   b.tc.check(c.finals > 50 && c.nones > 50, "coverage: FINAL and NONE");
