@@ -173,22 +173,27 @@ The measurement runs load one retry table for every page type, a valley directio
 soft-sense table. A table step is a scalar shift ``t`` (the offset of level 14), and
 level ``L`` reads at ``round(t * w(L) / 32)``, rounding halves away from zero.
 
-The valley direction is the same team direction in the 4-bit valley weights of the level
-map, ``-round(7 w(L) / 32)``. The weights are negative, so a positive valley shift moves
-every level down and lowers the ones count of the LSB page, as the interface
-specification asks of firmware. A valley shift of one moves level 14 by 7 steps, about
+The valley direction is the team direction with three fraction bits, ``7 w(L) / 32``
+rounded to the nearest eighth, halves away from zero, in the level map's valley weights.
+The sign of each page type's weights makes a positive valley shift lower that page's ones
+count on this channel. Level 7 of the LSB page lowers the ones count as it moves down, so
+its weight is negative. The CSB, MSB and TSB pages toggle at several levels, and moving
+all of them down raises their ones count, because their highest level misreads the most
+cells. Their weights are positive. A valley shift of one moves level 14 by 7 steps, about
 the distance between two table steps.
 
-================= =================================================================
-table             values
-================= =================================================================
-weights ``w(L)``  0, 3, 6, 8, 10, 12, 14, 17, 19, 21, 23, 25, 28, 30, 32
-valley weights    0, -1, -1, -2, -2, -3, -3, -4, -4, -5, -5, -5, -6, -7, -7
-retry steps       ``t`` = -8, -14, -20, -27, -34, -41, -48, -56
-valley search     5 probes, spacing 1 (``VALLEY_CFG`` = 0x115)
-sense deltas      -12, -6, 0, +6, +12 steps (bins 0 to 5)
-step budget       8
-================= =================================================================
+======================== ==========================================================
+table                    values
+======================== ==========================================================
+weights ``w(L)``         0, 3, 6, 8, 10, 12, 14, 17, 19, 21, 23, 25, 28, 30, 32
+valley weights (eighths) 0, 5, 11, 14, 18, 21, 25, -30, 33, 37, 40, 44, 49, 53, 56
+retry steps              ``t`` = -8, -14, -20, -27, -34, -41, -48, -56
+valley search            5 probes, spacing 1, 7 steering reads, first jump 2 and
+                         largest jump 2 spacings (``VALLEY_CFG`` = 0x02027115)
+saturation threshold     1,850 per codeword of the fixed set (``VALLEY_SAT``)
+sense deltas             -12, -6, 0, +6, +12 steps (bins 0 to 5)
+step budget              8
+======================== ==========================================================
 
 Sequencer model
 ---------------
@@ -312,6 +317,59 @@ searches). ``make harness-tests`` checks on the models alone that the best shift
 team direction, found from the exact page error rate, puts at least 95% of levels within
 2 steps of their minima at each setting, so the one-dimensional search can meet the
 target (every level did in our runs).
+
+Search study on the models
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The search values of the measurement firmware were chosen on the channel and decoder
+models alone, before the tracker was changed. ``test_valley_study`` in
+``make harness-tests`` runs a C++ model of the whole search of the architecture plan for
+24 addresses per page type at each of ``r`` = 1, 3 and 5, full-size codewords and
+channel seed 1. Each job reads all four codewords at the defaults and at the valley run's
+table step ``t`` = -14, and its fixed set is the codewords that fail at the defaults. The
+model then steers from the step with the lower metric by the secant rule, with the first
+jump, the largest jump, the bracket and the saturation threshold, fits five probes around
+the running minimum and reads the estimate. It decodes no read after the table step, so a
+job that would pass during its search still searches to the end, and jobs that the table
+step would pass (most of them at ``r`` = 1) search as well. The test fails when a page
+type at a setting lands fewer than 95% of its levels within 2 steps of their
+minimum-error offsets. With ``sweep`` as its argument it compares other values on one
+shared set of reads.
+
+================= ======= ========== ========== ========== ========== ===============
+setting           jobs    LSB        CSB        MSB        TSB        steering reads
+================= ======= ========== ========== ========== ========== ===============
+``r`` = 1         81      9 of 9     48 of 48   96 of 96   192 of 192 0.00 per search
+``r`` = 3         96      24 of 24   48 of 48   96 of 96   191 of 192 1.25 per search
+``r`` = 5         96      24 of 24   48 of 48   96 of 96   191 of 192 2.26 per search
+================= ======= ========== ========== ========== ========== ===============
+
+The cells give the levels within 2 steps. Every steering phase ended below the saturation
+threshold, none by running out of reads or by a move that changed no level, and no move
+needed the bracket. At ``r`` = 1 the table step itself is below the threshold, so the fit
+starts there. The study also scans four addresses per page type along the direction from
+the table step, a read every quarter shift. At ``r`` = 3 and 5 the disparity balances
+within 1.1 shifts of the lowest page error, where every level of the page lies within 7
+steps of its minimum, and the metric falls below the threshold up to 4.3 shifts from the
+table step (TSB at ``r`` = 5).
+
+The sweep over the first jump (1 to 3), the largest jump (2 to 4), the saturation
+threshold (1,700 to 1,950 per codeword) and 3 or 5 probes gave these findings:
+
+* The weights need the sign of each page type. With every weight negative, as the earlier
+  firmware loaded them, steering moves the CSB, MSB and TSB pages away from the valley and
+  the search lands 36% to 69% of their levels.
+* With 3 probes the single level of the LSB page lands 46% to 96% of its cases, and with
+  5 probes 100% in every combination.
+* The threshold between 1,700 and 1,950 changes almost nothing with five probes.
+* At ``r`` = 5 the two steps before the search are both saturated, so many of the
+  TSB searches (5 of 12 in one sample) steer from the first read at the defaults. Level 14 then sits more than a
+  state spacing above its valley and the disparity is small and unreliable. A largest jump
+  equal to the first jump keeps the guard jump in the sign of the disparity and carries
+  these searches past the table step (255 of 256 TSB levels at 32 reads per page type). A
+  largest jump of 3 lets the secant turn back and lands 227 of 256 (88.7%). Steering from
+  the job's last step whenever the best step is saturated would remove this dependence,
+  and lands 253 and 255 of 256 with a largest jump of 2 and 3.
 
 Valley tracker unit test
 ~~~~~~~~~~~~~~~~~~~~~~~~
