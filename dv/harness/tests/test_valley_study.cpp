@@ -158,44 +158,36 @@ SearchResult search(Reader& reader, Job& job, const SearchConfig& config) {
   std::vector<Point> line = {origin};
   line.front().t16 = 0;
   bool below = origin.metric < threshold;
-  while (!below && result.steering_reads < config.steer_reads) {
+  bool balanced = origin.disparity == 0;
+  int newest_positive = -1;  // newest points of each sign, for the bracket
+  int newest_negative = -1;
+  if (origin.disparity > 0) newest_positive = 0;
+  if (origin.disparity < 0) newest_negative = 0;
+  while (!below && !balanced && result.steering_reads < config.steer_reads) {
     const Point& newest = line.back();
     const int sign = newest.disparity > 0 ? 1 : -1;
-    int move = 0;
+    const int64_t limit = int64_t(std::max(1u, config.largest_jump)) * s16;
+    const bool bracket = newest_positive >= 0 && newest_negative >= 0;
+    const int low = bracket ? std::min(line[newest_positive].t16, line[newest_negative].t16) : 0;
+    const int high = bracket ? std::max(line[newest_positive].t16, line[newest_negative].t16) : 0;
+    if (bracket && high - low <= 1) break;
+    int next = 0;
     if (line.size() == 1) {
-      move = sign * int(config.first_jump) * s16;
+      next = sign * int(std::min<int64_t>(int64_t(std::max(1u, config.first_jump)) * s16, limit));
     } else {
       const Point& previous = line[line.size() - 2];
       const int64_t delta = newest.t16 - previous.t16;
       const int64_t change = newest.disparity - previous.disparity;
-      const int64_t limit = int64_t(config.largest_jump) * s16;
       if (change == 0 || std::llabs(newest.disparity * delta) >= limit * std::llabs(change)) {
-        move = sign * int(limit);
+        next = newest.t16 + sign * int(limit);
         ++result.guard_jumps;
       } else {
-        move = int(roundDivide(-newest.disparity * delta, change));
+        next = newest.t16 - int(roundDivide(newest.disparity * delta, change));
         ++result.secants;
       }
     }
-    int next = newest.t16 + move;
-
-    // Bracket of the nearest points with disparities of both signs
-    bool have_low = false;
-    bool have_high = false;
-    int low = 0;
-    int high = 0;
-    for (const Point& p : line) {
-      if (p.disparity > 0 && (!have_low || p.t16 > low)) {
-        low = p.t16;
-        have_low = true;
-      }
-      if (p.disparity <= 0 && (!have_high || p.t16 < high)) {
-        high = p.t16;
-        have_high = true;
-      }
-    }
-    if (have_low && have_high && low < high && (next <= low || next >= high)) {
-      next = low + (high - low) / 2;
+    if (bracket && (next <= low || next >= high)) {
+      next = int(std::floor((low + high) / 2.0));
       ++result.bracketed;
     }
 
@@ -206,6 +198,9 @@ SearchResult search(Reader& reader, Job& job, const SearchConfig& config) {
     }
     line.push_back(readStep(reader, job, offsets, next));
     ++result.steering_reads;
+    if (line.back().disparity > 0) newest_positive = int(line.size() - 1);
+    if (line.back().disparity < 0) newest_negative = int(line.size() - 1);
+    balanced = line.back().disparity == 0;
     below = line.back().metric < threshold;
     if (below && !result.below_seen) {
       result.below_seen = true;
@@ -235,12 +230,12 @@ SearchResult search(Reader& reader, Job& job, const SearchConfig& config) {
     }
   }
   int first_side = base.disparity > 0 ? 1 : -1;
-  if (left && right) {
+  if (left && right && left->metric != right->metric) {
     first_side = right->metric < left->metric ? 1 : -1;
-  } else if (left || right) {
-    first_side = right ? 1 : -1;
-    // The flank that is measured is the lower one only when it beats the base.
-    if ((right ? right : left)->metric >= base.metric) first_side = -first_side;
+  } else if (left && !right) {
+    first_side = -1;
+  } else if (right && !left) {
+    first_side = 1;
   }
 
   std::vector<std::pair<int, uint64_t>> samples = {{0, base.metric}};
