@@ -475,6 +475,7 @@ std::string RefModel::onRead(unsigned tag, const LevelOffsets& die_offsets) {
     }
     ladder.ran_method = ladder.method;
     ladder.ran_table_step = ladder.table_step;
+    if (ladder.method == kMethodValley) ladder.clamp |= ladder.step_clamp;
     if (ladder.method == kMethodTable) {
       const LevelOffsets& row = bank.retry[j->request.page_type][ladder.table_step - 1];
       for (unsigned level : levels) ladder.clamp |= row[level] != expected[level];
@@ -606,16 +607,17 @@ void RefModel::onDecodeMetrics(unsigned tag, unsigned codeword, unsigned syndrom
   }
 }
 
-// Offsets of a point t16 / 16 along the page type's direction from the base, clamped
-void RefModel::valleyOffsets(Ladder& ladder, const JobModel& j, const LevelOffsets& base, int t16, bool) {
+// Offsets of the point t16 / 16 from an origin: one rounding of the product at 7 fraction
+// bits, then the legal range
+void RefModel::valleyOffsets(Ladder& ladder, const JobModel& j, const LevelOffsets& origin, int t16) {
   const TableBank& bank = banks[j.bank];
-  LevelOffsets offsets = base;
+  LevelOffsets offsets = origin;
+  ladder.step_clamp = false;
   for (unsigned level : bank.pageLevels(j.request.page_type)) {
     const LevelMapEntry& map = bank.level_map[level];
-    int value = int(base[level]) + int(roundDivide(int64_t(t16) * map.weight, 16));
+    int value = int(origin[level]) + int(roundDivide(int64_t(t16) * map.weight, 128));
     if (value < map.minimum || value > map.maximum) {
       value = std::max(map.minimum, std::min(map.maximum, value));
-      ladder.clamp = true;
       ladder.step_clamp = true;
     }
     offsets[level] = int8_t(value);
@@ -623,131 +625,275 @@ void RefModel::valleyOffsets(Ladder& ladder, const JobModel& j, const LevelOffse
   ladder.valley_offsets = offsets;
 }
 
+namespace {
+
+// Lowest metric of the job, the earliest on a tie, or the first record when none has one
+size_t lowestRecord(const std::vector<Ladder::StepRecord>& records) {
+  size_t best = records.size();
+  for (size_t n = 0; n < records.size(); ++n) {
+    if (!records[n].complete) continue;
+    if (best == records.size() || records[n].metric < records[best].metric) best = n;
+  }
+  return best == records.size() ? 0 : best;
+}
+
+bool samePageLevels(const std::vector<unsigned>& levels, const LevelOffsets& a, const LevelOffsets& b) {
+  for (unsigned level : levels) {
+    if (a[level] != b[level]) return false;
+  }
+  return true;
+}
+
+}  // namespace
+
 bool RefModel::startValley(Ladder& ladder, const JobModel& j, bool count) {
   if (ladder.records.empty()) return false;
-  size_t base = 0;
-  for (size_t n = 0; n < ladder.records.size(); ++n) {
-    if (ladder.records[n].metric < ladder.records[base].metric) base = n;
-  }
   ladder.in_valley = true;
+  ladder.final_read = false;
   ladder.valley_probes = config.valleyProbes();
   ladder.valley_spacing = config.valleySpacing();
-  ladder.base_offsets = ladder.records[base].offsets;
-  ladder.samples.assign(1, {0, ladder.records[base].metric});
-  ladder.first_side = ladder.records[base].disparity > 0 ? 1 : -1;
-  ladder.probes_done = 0;
+  ladder.steer_reads = config.valleySteerReads();
+  ladder.first_jump = config.valleyFirstJump();
+  ladder.largest_jump = config.valleyLargestJump();
+  ladder.saturated_at = uint64_t(config.valley_sat & 0xffffu) * unsigned(__builtin_popcount(ladder.fixed));
+  if (count) ++valley.searches;
+
+  const size_t origin = lowestRecord(ladder.records);
+  const Ladder::StepRecord& start = ladder.records[origin];
+  ladder.steer_origin = start.offsets;
+  ladder.line.assign(1, {0, origin});
+  const bool saturated = start.complete && start.metric >= ladder.saturated_at;
+  if (count && std::getenv("RRM_VALLEY_DEBUG")) {
+    std::fprintf(stderr, "tag %u valley start: origin %zu metric %llu disparity %lld%s\n", j.request.tag, origin,
+                 (unsigned long long)start.metric, (long long)start.disparity, start.complete ? "" : " (no metric)");
+  }
+  if (ladder.steer_reads == 0 || !start.complete || !saturated || start.disparity == 0) {
+    return startFit(ladder, j, count);
+  }
+  ladder.steering = true;
   if (count) {
-    ++valley.searches;
+    ++valley.steered;
+    ++valley.first_jumps;
+  }
+  const int move = 16 * std::min(ladder.first_jump, ladder.largest_jump) * ladder.valley_spacing;
+  return proposeSteering(ladder, j, start.disparity > 0 ? move : -move, count);
+}
+
+// The next steering read at t16, or the fit when the move changes no level
+bool RefModel::proposeSteering(Ladder& ladder, const JobModel& j, int t16, bool count) {
+  const std::vector<unsigned> levels = banks[j.bank].pageLevels(j.request.page_type);
+  const LevelOffsets& newest = ladder.records[ladder.line.back().record].offsets;
+  valleyOffsets(ladder, j, ladder.steer_origin, t16);
+  if (samePageLevels(levels, ladder.valley_offsets, newest)) {
+    if (count) ++valley.end_no_change;
+    ladder.steering = false;
+    return startFit(ladder, j, count);
+  }
+  ladder.method = kMethodValley;
+  ladder.steer_t16 = t16;
+  if (count) {
+    ++valley.steering_reads;
+    valley.clamped += ladder.step_clamp ? 1 : 0;
+  }
+  if (count && std::getenv("RRM_VALLEY_DEBUG")) std::fprintf(stderr, "tag %u steer t16 %d\n", j.request.tag, t16);
+  return true;
+}
+
+// After steering read k has reported: the end conditions, then the secant, the guard jump
+// and the bracket
+bool RefModel::nextSteeringRead(Ladder& ladder, const JobModel& j, bool count) {
+  const Ladder::StepRecord& read = ladder.records.back();
+  ladder.line.push_back({ladder.steer_t16, ladder.records.size() - 1});
+  const unsigned k = unsigned(ladder.line.size() - 1);
+
+  int positive = -1;
+  int negative = -1;
+  for (size_t n = 0; n < ladder.line.size(); ++n) {
+    const Ladder::StepRecord& r = ladder.records[ladder.line[n].record];
+    if (!r.complete) continue;
+    if (r.disparity > 0) positive = int(n);
+    if (r.disparity < 0) negative = int(n);
+  }
+  const bool bracket = positive >= 0 && negative >= 0;
+  const int low = bracket ? std::min(ladder.line[positive].t16, ladder.line[negative].t16) : 0;
+  const int high = bracket ? std::max(ladder.line[positive].t16, ladder.line[negative].t16) : 0;
+
+  unsigned* end = nullptr;
+  if (!read.complete) {
+    end = &valley.end_no_metric;
+  } else if (read.metric < ladder.saturated_at) {
+    end = &valley.end_below;
+  } else if (read.disparity == 0) {
+    end = &valley.end_balanced;
+  } else if (k == ladder.steer_reads) {
+    end = &valley.end_reads;
+  } else if (bracket && high - low <= 1) {
+    end = &valley.end_bracket;
+  }
+  if (end) {
+    if (count) ++*end;
+    ladder.steering = false;
+    return startFit(ladder, j, count);
+  }
+
+  const Ladder::StepRecord& before = ladder.records[ladder.line[k - 1].record];
+  const int64_t t = ladder.line[k].t16;
+  const int64_t delta = t - ladder.line[k - 1].t16;
+  const int64_t d = read.disparity;
+  const int64_t change = d - before.disparity;
+  const int64_t largest = 16 * int64_t(ladder.largest_jump) * ladder.valley_spacing;
+  int64_t candidate = 0;
+  if (change == 0 || std::llabs(d * delta) >= largest * std::llabs(change)) {
+    candidate = d > 0 ? t + largest : t - largest;
+    if (count) ++valley.guard_jumps;
+  } else {
+    candidate = t - roundDivide(d * delta, change);
+    if (count) ++valley.secants;
+  }
+  if (bracket && (candidate <= low || candidate >= high)) {
+    const int64_t sum = int64_t(low) + int64_t(high);
+    candidate = sum >= 0 ? sum / 2 : -((-sum + 1) / 2);
+    if (count) ++valley.bracketed;
+  }
+  return proposeSteering(ladder, j, int(candidate), count);
+}
+
+// The fit's base is the running minimum when steering ends, and its first probe goes to
+// the side of the lower flanking point of the steering line
+bool RefModel::startFit(Ladder& ladder, const JobModel& j, bool count) {
+  ladder.steering = false;
+  const size_t base = lowestRecord(ladder.records);
+  const Ladder::StepRecord& b = ladder.records[base];
+  ladder.base_offsets = b.offsets;
+  ladder.samples.assign(1, {0, b.complete, b.metric, b.offsets});
+  ladder.probes_done = 0;
+
+  int base_t16 = 0;
+  for (const Ladder::LinePoint& p : ladder.line) {
+    if (p.record == base) base_t16 = p.t16;
+  }
+  const Ladder::StepRecord* lower = nullptr;
+  const Ladder::StepRecord* upper = nullptr;
+  int lower_t16 = 0;
+  int upper_t16 = 0;
+  for (const Ladder::LinePoint& p : ladder.line) {
+    const Ladder::StepRecord& r = ladder.records[p.record];
+    if (!r.complete || p.record == base) continue;
+    if (p.t16 < base_t16 && (!lower || p.t16 > lower_t16)) {
+      lower = &r;
+      lower_t16 = p.t16;
+    }
+    if (p.t16 > base_t16 && (!upper || p.t16 < upper_t16)) {
+      upper = &r;
+      upper_t16 = p.t16;
+    }
+  }
+  bool by_flank = true;
+  if (lower && upper && lower->metric != upper->metric) {
+    ladder.first_side = lower->metric < upper->metric ? -1 : 1;
+  } else if (lower && !upper) {
+    ladder.first_side = -1;
+  } else if (upper && !lower) {
+    ladder.first_side = 1;
+  } else {
+    by_flank = false;
+    ladder.first_side = b.complete && b.disparity > 0 ? 1 : -1;
+  }
+  if (count) {
     ++(ladder.first_side > 0 ? valley.first_up : valley.first_down);
+    ++(by_flank ? valley.first_by_flank : valley.first_by_disparity);
   }
   if (count && std::getenv("RRM_VALLEY_DEBUG")) {
-    std::fprintf(stderr, "tag %u valley start: base %zu disparity %lld records", j.request.tag, base,
-                 (long long)ladder.records[base].disparity);
-    for (const Ladder::StepRecord& r : ladder.records) {
+    std::fprintf(stderr, "tag %u fit base record %zu metric %llu t16 %d side %d records", j.request.tag, base,
+                 (unsigned long long)b.metric, base_t16, ladder.first_side);
+    for (const Ladder::StepRecord& r : ladder.records)
       std::fprintf(stderr, " %llu/%lld%s", (unsigned long long)r.metric, (long long)r.disparity, r.complete ? "" : "?");
-    }
     std::fprintf(stderr, "\n");
-    for (const Ladder::StepRecord& r : ladder.records) {
-      std::fprintf(stderr, "   ");
-      for (unsigned level : banks[j.bank].pageLevels(j.request.page_type)) std::fprintf(stderr, " %d", int(r.offsets[level]));
-      std::fprintf(stderr, " | fixed %u decoded %u", ladder.fixed, r.decoded);
-      for (unsigned cw = 0; cw < kCodewordsPerPage; ++cw) std::fprintf(stderr, " cw%u %u/%u", cw, r.syndrome[cw], r.ones[cw]);
-      std::fprintf(stderr, "\n");
-    }
   }
-  return nextValleyStep(ladder, j, count);
+  return nextProbe(ladder, j, count);
 }
 
 // Chooses the next probe, or the read at the estimate. Returns false when the stage ends
 // without a read.
-bool RefModel::nextValleyStep(Ladder& ladder, const JobModel& j, bool count) {
-  const int s = ladder.valley_spacing;
-  const std::vector<std::pair<int, uint64_t>>& samples = ladder.samples;
+bool RefModel::nextProbe(Ladder& ladder, const JobModel& j, bool count) {
+  const std::vector<Ladder::Probe>& samples = ladder.samples;
   size_t centre = 0;
-  for (size_t n = 1; n < samples.size(); ++n) {
-    if (samples[n].second < samples[centre].second) centre = n;
+  bool have_centre = false;
+  for (size_t n = 0; n < samples.size(); ++n) {
+    if (!samples[n].has_metric) continue;
+    if (!have_centre || samples[n].metric < samples[centre].metric) {
+      centre = n;
+      have_centre = true;
+    }
   }
-  const int c = samples[centre].first;
-  const std::pair<int, uint64_t>* minus = nullptr;
-  const std::pair<int, uint64_t>* plus = nullptr;
-  for (const auto& sample : samples) {
-    if (sample.first == c - s) minus = &sample;
-    if (sample.first == c + s) plus = &sample;
+  const int c = samples[centre].position;
+  const Ladder::Probe* minus = nullptr;
+  const Ladder::Probe* plus = nullptr;
+  for (const Ladder::Probe& sample : samples) {
+    if (sample.position == c - 1) minus = &sample;
+    if (sample.position == c + 1) plus = &sample;
   }
   ladder.method = kMethodValley;
-  ladder.step_clamp = false;
+  const int s = ladder.valley_spacing;
   if ((!minus || !plus) && ladder.probes_done < ladder.valley_probes) {
-    ladder.probe_t = !minus && !plus ? c + ladder.first_side * s : (!minus ? c - s : c + s);
+    ladder.probe_position = !minus && !plus ? c + ladder.first_side : (!minus ? c - 1 : c + 1);
     ladder.final_read = false;
-    valleyOffsets(ladder, j, ladder.base_offsets, 16 * ladder.probe_t, count);
-    if (count && std::getenv("RRM_VALLEY_DEBUG")) {
-      std::fprintf(stderr, "tag %u probe t %d samples", j.request.tag, ladder.probe_t);
-      for (const auto& sample : samples) std::fprintf(stderr, " %d:%llu", sample.first, (unsigned long long)sample.second);
-      std::fprintf(stderr, "\n");
-    }
+    valleyOffsets(ladder, j, ladder.base_offsets, 16 * s * ladder.probe_position);
     if (count) {
       ++valley.probes;
       valley.clamped += ladder.step_clamp ? 1 : 0;
+    }
+    if (count && std::getenv("RRM_VALLEY_DEBUG")) {
+      std::fprintf(stderr, "tag %u probe p %d samples", j.request.tag, ladder.probe_position);
+      for (const Ladder::Probe& sample : samples)
+        std::fprintf(stderr, " %d:%llu%s", sample.position, (unsigned long long)sample.metric, sample.has_metric ? "" : "?");
+      std::fprintf(stderr, "\n");
     }
     return true;
   }
 
   // Fit, or the running minimum of the whole job
+  const bool neighbours = minus && plus && minus->has_metric && plus->has_metric && have_centre;
   const int64_t curvature =
-      minus && plus ? int64_t(minus->second) - 2 * int64_t(samples[centre].second) + int64_t(plus->second) : 0;
+      neighbours ? int64_t(minus->metric) - 2 * int64_t(samples[centre].metric) + int64_t(plus->metric) : 0;
   const TableBank& bank = banks[j.bank];
   const std::vector<unsigned> levels = bank.pageLevels(j.request.page_type);
-  size_t best = 0;
-  for (size_t n = 1; n < ladder.records.size(); ++n) {
-    if (ladder.records[n].metric < ladder.records[best].metric) best = n;
-  }
+  const size_t best = lowestRecord(ladder.records);
   bool fallback = true;
-  if (count && std::getenv("RRM_VALLEY_DEBUG")) {
-    std::fprintf(stderr, "tag %u valley fit: s %d centre %d samples", j.request.tag, s, c);
-    for (const auto& sample : samples) std::fprintf(stderr, " %d:%llu", sample.first, (unsigned long long)sample.second);
-    std::fprintf(stderr, " records");
-    for (const Ladder::StepRecord& r : ladder.records) std::fprintf(stderr, " %llu%s", (unsigned long long)r.metric, r.complete ? "" : "?");
-    std::fprintf(stderr, "\n");
-  }
-  if (minus && plus && curvature > 0) {
-    const int64_t t16 = 16 * int64_t(c) +
-                        roundDivide(16 * int64_t(s) * (int64_t(minus->second) - int64_t(plus->second)), 2 * curvature);
-    if (count && std::getenv("RRM_VALLEY_DEBUG")) std::fprintf(stderr, "  t16 %lld\n", (long long)t16);
-    valleyOffsets(ladder, j, ladder.base_offsets, int(t16), count);
+  if (neighbours && curvature > 0) {
+    const int64_t t16 = 16 * int64_t(c) * s +
+                        roundDivide(16 * int64_t(s) * (int64_t(minus->metric) - int64_t(plus->metric)), 2 * curvature);
+    if (count && std::getenv("RRM_VALLEY_DEBUG")) std::fprintf(stderr, "tag %u estimate t16 %lld\n", j.request.tag, (long long)t16);
+    valleyOffsets(ladder, j, ladder.base_offsets, int(t16));
     fallback = false;
   } else {
-    valleyOffsets(ladder, j, ladder.records[best].offsets, 0, count);
+    valleyOffsets(ladder, j, ladder.records[best].offsets, 0);
   }
   if (count) {
     ++valley.fits;
-    valley.concave += fallback && minus && plus ? 1 : 0;
-    valley.missing += fallback && !(minus && plus) ? 1 : 0;
-    valley.clamped += ladder.step_clamp ? 1 : 0;
+    valley.concave += fallback && neighbours ? 1 : 0;
+    valley.missing += fallback && !neighbours ? 1 : 0;
   }
   ladder.final_read = true;
   ladder.fallback = fallback;
   // The tracker compares the estimate with the base, the probes and the running minimum
-  std::vector<const LevelOffsets*> compared = {&ladder.base_offsets, &ladder.records[best].offsets};
-  for (size_t n = ladder.records.size() - ladder.probes_done; n < ladder.records.size(); ++n) {
-    compared.push_back(&ladder.records[n].offsets);
-  }
-  for (const LevelOffsets* offsets : compared) {
-    bool same = true;
-    for (unsigned level : levels) same &= (*offsets)[level] == ladder.valley_offsets[level];
-    if (same) {
-      if (count) {
-        ++valley.no_read;
-        valley_estimates.push_back({j.request, ladder.valley_offsets, fallback, false});
-      }
-      return false;
+  bool earlier = samePageLevels(levels, ladder.valley_offsets, ladder.records[best].offsets);
+  for (const Ladder::Probe& sample : samples) earlier |= samePageLevels(levels, ladder.valley_offsets, sample.offsets);
+  if (earlier) {
+    if (count) {
+      ++valley.no_read;
+      valley_estimates.push_back({j.request, ladder.valley_offsets, fallback, false});
     }
+    return false;
   }
+  if (count) valley.clamped += ladder.step_clamp ? 1 : 0;
   return true;
 }
 
 void RefModel::advance(Ladder& ladder, const JobModel& j) {
   const bool count = !j.ladders.empty() && &ladder == &j.ladders.front();
   const bool first_step = !ladder.failed_once;
+  const unsigned failing_before = ladder.failing;
   ladder.failing &= ~ladder.passed;
   ladder.read_seen = false;
   ladder.data_out_seen = false;
@@ -775,26 +921,36 @@ void RefModel::advance(Ladder& ladder, const JobModel& j) {
     }
     // A codeword of the fixed set whose decode timed out leaves the step without a
     // metric, and the block then records the largest metric of the field.
-    if (!record.complete) record.metric = kMetricMissing;
+    if (!record.complete) {
+      record.metric = kMetricMissing;
+      record.disparity = 0;
+    }
     ladder.records.push_back(record);
-    if (ladder.in_valley && !ladder.final_read) {
-      ladder.samples.push_back({ladder.probe_t, record.metric});
+    if (ladder.in_valley && !ladder.final_read && !ladder.steering) {
+      ladder.samples.push_back({ladder.probe_position, record.complete, record.metric, record.offsets});
       ++ladder.probes_done;
     }
   }
   ladder.metric_have = 0;
 
+  if (count && ladder.in_valley && ladder.steering && (failing_before & ladder.passed)) ++valley.pass_steering;
   if (ladder.failing == 0) {
     ladder.terminal = true;
     ladder.status = kOk;
     ladder.pass_offsets = stepOffsets(ladder, j);
-    if (count && ladder.in_valley) ++(ladder.final_read ? valley.pass_final : valley.pass_probe);
+    if (count && ladder.in_valley) {
+      ++(ladder.final_read ? valley.pass_final : ladder.steering ? valley.pass_steering_last : valley.pass_probe);
+      if (!ladder.final_read) valley_estimates.push_back({j.request, ladder.pass_offsets, false, true, true});
+    }
     return;
   }
   ladder.failed_once = true;
   const bool valley_on = valley_built && config.valleyEnabled();
   if (ladder.in_valley) {
-    if (ladder.final_read || !nextValleyStep(ladder, j, count)) {
+    const bool more = ladder.final_read ? false
+                      : ladder.steering ? nextSteeringRead(ladder, j, count)
+                                        : nextProbe(ladder, j, count);
+    if (!more) {
       ladder.terminal = true;
       ladder.status = kUncorrectable;
     }

@@ -44,10 +44,14 @@ struct ScalarConfig {
   std::array<unsigned, 3> zone = {192, 384, 576};
   unsigned usec_div = 320;
   unsigned valley_cfg = 0x123;
+  unsigned valley_sat = 0xffff;
 
   unsigned valleyProbes() const { return std::min(5u, std::max(3u, valley_cfg & 7u)); }
   int valleySpacing() const { return (valley_cfg >> 4) & 15u ? int((valley_cfg >> 4) & 15u) : 1; }
   bool valleyEnabled() const { return (valley_cfg >> 8) & 1u; }
+  unsigned valleySteerReads() const { return (valley_cfg >> 12) & 7u; }
+  int valleyFirstJump() const { return (valley_cfg >> 16) & 15u ? int((valley_cfg >> 16) & 15u) : 1; }
+  int valleyLargestJump() const { return (valley_cfg >> 24) & 15u ? int((valley_cfg >> 24) & 15u) : 1; }
 };
 
 enum DecodeClass : unsigned {
@@ -177,12 +181,33 @@ struct Ladder {
   std::vector<StepRecord> records;  // every ended step from the first failed read on
   bool in_valley = false;
   bool final_read = false;
-  LevelOffsets base_offsets{};
-  std::vector<std::pair<int, uint64_t>> samples;  // (t, metric) in sampling order
-  int first_side = 1;
-  unsigned valley_probes = 3;  // VALLEY_CFG as the search started
+  // VALLEY_CFG and VALLEY_SAT as the search started
+  unsigned valley_probes = 3;
   int valley_spacing = 1;
-  int probe_t = 0;
+  unsigned steer_reads = 0;
+  int first_jump = 1;
+  int largest_jump = 1;
+  uint64_t saturated_at = 0;  // threshold times the fixed set's codeword count
+  // steering, t in sixteenths from the origin S
+  struct LinePoint {
+    int t16 = 0;
+    size_t record = 0;
+  };
+  bool steering = false;
+  LevelOffsets steer_origin{};
+  std::vector<LinePoint> line;
+  int steer_t16 = 0;
+  // fit around the base B, positions in spacings
+  struct Probe {
+    int position = 0;
+    bool has_metric = true;
+    uint64_t metric = 0;
+    LevelOffsets offsets{};
+  };
+  LevelOffsets base_offsets{};
+  std::vector<Probe> samples;  // the base first, then the probes in reading order
+  int first_side = 1;
+  int probe_position = 0;
   unsigned probes_done = 0;
   LevelOffsets valley_offsets{};
   bool fallback = false;
@@ -240,6 +265,7 @@ class RefModel {
     LevelOffsets offsets{};  // the offsets the die held at the final read
     bool fallback = false;
     bool read = true;  // false when the estimate equalled a step already read
+    bool passed_early = false;  // the job passed at a steering read or a probe, at these offsets
   };
   std::vector<ValleyEstimate> valley_estimates;
   struct ValleyTally {
@@ -247,13 +273,30 @@ class RefModel {
     unsigned probes = 0;
     unsigned first_up = 0;    // first probe at +s
     unsigned first_down = 0;  // first probe at -s
+    unsigned first_by_flank = 0;     // first probe side from the flanking metrics
+    unsigned first_by_disparity = 0;  // from the base's disparity
     unsigned fits = 0;
     unsigned concave = 0;     // both neighbours, curvature zero or less
-    unsigned missing = 0;     // a neighbour missing when the probes ran out
-    unsigned clamped = 0;     // searches with a clamped probe or estimate
+    unsigned missing = 0;     // a neighbour missing or without a metric
+    unsigned clamped = 0;     // searches with a clamped read
     unsigned no_read = 0;     // estimate equal to a step already read
     unsigned pass_probe = 0;  // last failing codeword passed at a probe
     unsigned pass_final = 0;
+    // steering
+    unsigned steered = 0;          // searches whose steering ran
+    unsigned steering_reads = 0;
+    unsigned first_jumps = 0;
+    unsigned secants = 0;
+    unsigned guard_jumps = 0;      // largest jump without a division
+    unsigned bracketed = 0;        // candidate outside the bracket, midpoint taken
+    unsigned end_below = 0;        // read under the saturation threshold
+    unsigned end_balanced = 0;     // disparity zero
+    unsigned end_reads = 0;        // steering reads used up
+    unsigned end_bracket = 0;      // bracket ends 1/16 apart
+    unsigned end_no_change = 0;    // move changes no level
+    unsigned end_no_metric = 0;    // steering read without a metric
+    unsigned pass_steering = 0;    // a codeword passed at a steering read
+    unsigned pass_steering_last = 0;  // the last failing codeword did
   } valley;
 
   unsigned zoneOf(unsigned wordline) const;
@@ -293,8 +336,11 @@ class RefModel {
  private:
   void advance(Ladder& ladder, const JobModel& job);
   bool startValley(Ladder& ladder, const JobModel& job, bool count);
-  bool nextValleyStep(Ladder& ladder, const JobModel& job, bool count);
-  void valleyOffsets(Ladder& ladder, const JobModel& job, const LevelOffsets& base, int t16, bool count);
+  bool nextSteeringRead(Ladder& ladder, const JobModel& job, bool count);
+  bool proposeSteering(Ladder& ladder, const JobModel& job, int t16, bool count);
+  bool startFit(Ladder& ladder, const JobModel& job, bool count);
+  bool nextProbe(Ladder& ladder, const JobModel& job, bool count);
+  void valleyOffsets(Ladder& ladder, const JobModel& job, const LevelOffsets& origin, int t16);
   bool ladderMatches(const Ladder& ladder, const Completion& c, std::string& why) const;
   void applyUpdate(const JobModel& job, const Ladder& ladder, uint64_t cycle);
 

@@ -345,5 +345,7 @@ struct Slot {
 namespace rrm_dv {
 namespace reg {
 constexpr uint16_t kValleyCfg = 0x054;
+constexpr uint16_t kValleySat = 0x060;
 }  // namespace reg
+constexpr uint32_t kValleyCfgFields = 0x0f0f71f7;  // probes, spacing, enable, steering reads and jumps
 }  // namespace rrm_dv

@@ -23,7 +23,7 @@ void SoftFirmware::reset() {
 bool SoftFirmware::write(uint16_t address, uint32_t data, unsigned shadow) {
   switch (address) {
     case soft_reg::kSoftCfg: soft_cfg = data & 0xffff0107u; return true;
-    case soft_reg::kValleyCfg: valley_cfg = data & 0x1f7; return true;
+    case soft_reg::kValleyCfg: valley_cfg = data & 0x0f0f71f7; return true;
     case soft_reg::kScratchLo: scratch = (scratch & ~0xffffffffULL) | (data & ~0x1fu); return true;
     case soft_reg::kScratchHi: scratch = (scratch & 0xffffffffULL) | (uint64_t(data & 0xffff) << 32); return true;
     default: break;

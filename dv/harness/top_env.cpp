@@ -923,7 +923,7 @@ void TopEnv::startDecodes(unsigned index, const OpDescriptor& op) {
                }()) * dutBytes();
     r.address = address;
     r.due = cycle_ + pick(options.decode_min, options.decode_max);
-    if (chance(options.faults.decode_drop)) {
+    if ((drop_decode_hook && !member && drop_decode_hook(op.header.ctx, cw)) || chance(options.faults.decode_drop)) {
       r.due = ~0ULL;
       ++dropped_decodes;
     } else if (chance(options.faults.decode_late)) {
@@ -1094,12 +1094,13 @@ void TopEnv::apbWrite(uint16_t address, uint32_t data, std::function<void(bool)>
         case reg::kZone1: c.zone[1] = data & 0x3ff; break;
         case reg::kZone2: c.zone[2] = data & 0x3ff; break;
         case reg::kUsecDiv: c.usec_div = data & 0x3ff; break;
+        case reg::kValleySat: c.valley_sat = data & 0xffff; break;
         case reg::kBank:
           if (data & 1) model.active_bank ^= 1;
           break;
         default:
           if (soft_fw.write(address, data, model.active_bank ^ 1)) {
-            if (address == soft_reg::kValleyCfg) c.valley_cfg = data & 0x1f7;
+            if (address == soft_reg::kValleyCfg) c.valley_cfg = data & kValleyCfgFields;
           } else if (address >= reg::kRetry && address < reg::kRetryLength) {
             const unsigned offset = address - reg::kRetry;
             const unsigned pt = offset / 0x400;
@@ -1119,7 +1120,7 @@ void TopEnv::apbWrite(uint16_t address, uint32_t data, std::function<void(bool)>
             e.polarity = (data >> 2) & 1;
             e.minimum = signExtend((data >> 8) & 0x7f, 7);
             e.maximum = signExtend((data >> 16) & 0x7f, 7);
-            e.weight = signExtend((data >> 24) & 0xf, 4);
+            e.weight = signExtend((data >> 24) & 0x7f, 7);
           } else if (address >= reg::kTemplate && address < reg::kTemplate + 0x200) {
             const unsigned t = (address - reg::kTemplate) / 0x40;
             const unsigned s = ((address - reg::kTemplate) % 0x40) / 4;
@@ -1173,7 +1174,7 @@ TableBank TopEnv::defaultTables() const {
     e.polarity = channel.levelPolarity(l);
     e.minimum = -60;
     e.maximum = 60;
-    e.weight = std::min(7, kValleyWeight[l] / 5);
+    e.weight = 8 * std::min(7, kValleyWeight[l] / 5);  // whole steps, in eighths
   }
   for (unsigned pt = 0; pt < kPageTypes; ++pt) {
     bank.length[pt] = kRetrySteps;
@@ -1220,7 +1221,7 @@ void TopEnv::loadTables(const TableBank& bank) {
     const LevelMapEntry& e = bank.level_map[l];
     const uint32_t data = (e.page_type & 3) | (uint32_t(e.polarity) << 2) |
                           ((uint32_t(e.minimum) & 0x7f) << 8) | ((uint32_t(e.maximum) & 0x7f) << 16) |
-                          ((uint32_t(e.weight) & 0xf) << 24);
+                          ((uint32_t(e.weight) & 0x7f) << 24);
     apbWrite(uint16_t(reg::kLevelMap + l * 4), data, refused);
   }
   for (unsigned t = 0; t < 8; ++t) {

@@ -205,6 +205,8 @@ class TopEnv {
   // Hard-decoder input of every DATA_OUT codeword (the error pattern of a programmed page)
   // and its ones count, which a test may replace
   std::function<void(const QlcAddress&, const LevelOffsets&, std::vector<uint64_t>&, unsigned&)> read_hook;
+  // A hard decode for which this returns true never reports, as if it missed its deadline
+  std::function<bool(unsigned ctx, unsigned codeword)> drop_decode_hook;
   // Per context, codewords whose trusted hard pass decoded onto another codeword
   std::map<unsigned, unsigned> miscorrected_passes;
   const LdpcCode& code() const { return code_; }
