@@ -43,6 +43,16 @@ bool writeValleyConfig(TopEnv& env, unsigned value) {
   return !refused;
 }
 
+bool writeValleySat(TopEnv& env, unsigned value) {
+  bool refused = true;
+  env.apbWrite(reg::kValleySat, value, [&env, &refused, value](bool slverr) {
+    refused = slverr;
+    if (!slverr) env.model.config.valley_sat = value & 0xffff;
+  });
+  env.apbDrain();
+  return !refused;
+}
+
 bool bringUp(TopEnv& env) {
   env.resetDut(8);
   if (!env.waitReady()) return false;
@@ -101,6 +111,14 @@ unsigned wrongPasses(const TopEnv& env, const Completion& c) {
 }
 
 bool measurementValleyBringUp(TopEnv& env, bool single_step);
+TableBank measurementTables(const TopEnv& env, bool single_step);
+void useMeasurementChannel(TopEnv& env);
+
+// Valley search of the measurement runs: five probes one shift apart, seven steering reads
+// with jumps of two shifts, and the saturation threshold per codeword of the fixed set.
+// The values come from the search study of the test plan.
+constexpr unsigned kMeasureValleyConfig = 0x02027115;
+constexpr unsigned kMeasureValleySat = 1850;
 
 // A read decodes on its first read when it completes OK at its first step, trusted and
 // without a miscorrected pass, whether it hit or missed.
@@ -858,7 +876,7 @@ TestResult testRegisters(uint64_t seed) {
       {reg::kZone1, 384, "ZONE1"},          {reg::kZone2, 576, "ZONE2"},
       {reg::kUsecDiv, 320, "USEC_DIV"},     {reg::kIrqStatus, 0, "IRQ_STATUS"},
       {reg::kIrqEnable, 0, "IRQ_ENABLE"},   {reg::kStatus, 0, "STATUS"},
-      {reg::kValleyCfg, 0x123, "VALLEY_CFG"},
+      {reg::kValleyCfg, 0x123, "VALLEY_CFG"},  {reg::kValleySat, 0xffff, "VALLEY_SAT"},
   };
   for (const Reset& r : resets) {
     bool slverr = false;
@@ -906,7 +924,8 @@ TestResult testRegisters(uint64_t seed) {
                           {reg::kOpTimeout, 0xffff},  {reg::kDecDeadline, 0xffff}, {reg::kTrust, 0xfff},
                           {reg::kErasedOnes, 0xffff}, {reg::kPiOnes, 0xffff},   {reg::kSched, 0xffff},
                           {reg::kZone0, 0x3ff},       {reg::kZone1, 0x3ff},     {reg::kZone2, 0x3ff},
-                          {reg::kIrqEnable, 0xfff},   {reg::kValleyCfg, 0x1f7}};
+                          {reg::kIrqEnable, 0xfff},   {reg::kValleyCfg, kValleyCfgFields},
+                          {reg::kValleySat, 0xffff}};
   for (const Field& f : fields) {
     const uint32_t pattern = 0xa5a5a5a5u & f.mask;
     env.apbWrite(f.address, pattern | ~f.mask);
@@ -1139,6 +1158,12 @@ struct Landscape {
   int ones_bias = 0;    // with use_ones, the ones count is CW_BITS / 2 plus this
   bool use_ones = false;
   unsigned easy = 0;    // codewords that pass everywhere, with ones count CW_BITS / 2 - 2000
+  // With ones_slope set, the ones count moves by ones_slope per DAC step that the page's
+  // levels lie below ones_target, at most ones_cap either way
+  int ones_slope = 0;
+  int ones_cap = 1 << 20;
+  LevelOffsets ones_target{};
+  std::array<unsigned, kCodewordsPerPage> extra{};  // error bits added per codeword
 };
 
 void installLandscapes(TopEnv& env, std::vector<Landscape>* landscapes) {
@@ -1152,7 +1177,8 @@ void installLandscapes(TopEnv& env, std::vector<Landscape>* landscapes) {
       }
       const unsigned bits = env.code().codewordBits();
       const bool easy = (l.easy >> a.codeword) & 1;
-      const unsigned weight = easy ? 4 : std::min(bits / 4, l.flat ? l.floor : l.floor + l.slope * distance);
+      const unsigned weight =
+          easy ? 4 : std::min(bits / 4, (l.flat ? l.floor : l.floor + l.slope * distance) + l.extra[a.codeword]);
       std::vector<unsigned> order(bits);
       for (unsigned i = 0; i < bits; ++i) order[i] = i;
       std::mt19937_64 draw((uint64_t(a.die) << 40) ^ (uint64_t(a.block) << 20) ^ (a.wordline << 4) ^
@@ -1162,7 +1188,10 @@ void installLandscapes(TopEnv& env, std::vector<Landscape>* landscapes) {
         std::swap(order[k], order[k + unsigned(draw() % (bits - k))]);
         input[order[k] / 64] |= 1ULL << (order[k] % 64);
       }
-      if (l.use_ones) ones = unsigned(int(env.model.codeword_bits / 2) + (easy ? -2000 : l.ones_bias));
+      int below = 0;
+      for (unsigned level : env.channel.pageLevels(a.page_type)) below += int(l.ones_target[level]) - int(offsets[level]);
+      const int tilt = std::max(-l.ones_cap, std::min(l.ones_cap, l.ones_slope * below));
+      if (l.use_ones) ones = unsigned(int(env.model.codeword_bits / 2) + (easy ? -2000 : l.ones_bias + tilt));
       return;
     }
   };
@@ -1341,7 +1370,7 @@ TestResult testValleyInterrupts(uint64_t seed) {
   env.runUntil([&] { return env.accept_cycle.count(3) != 0; }, 20000, "read accepted");
   env.runUntil([&] { return reads_of(3) >= 10 || !env.model.live(3); }, 2000000, "first probe of tag 3");
   TableBank bank = env.defaultTables();
-  for (unsigned level = 0; level < kQlcLevels; ++level) bank.level_map[level].weight = 7;
+  for (unsigned level = 0; level < kQlcLevels; ++level) bank.level_map[level].weight = 56;
   env.loadTables(bank);
   env.loadSoftFirmware();
   env.apbDrain();
@@ -1387,6 +1416,350 @@ TestResult testValleyHitWorse(uint64_t seed) {
   std::ostringstream note;
   if (worse) note << "second read " << statusName(worse->status) << " hit " << worse->hit << " method " << worse->method;
   return finish(env, scenario, note.str() + "; " + valleyNote(env));
+}
+
+// STEERING
+// VALLEY_CFG of the steering cases: five probes one shift apart, with steering reads and
+// jumps in shifts
+unsigned steeringConfig(unsigned reads, unsigned first_jump, unsigned largest_jump) {
+  return 0x115 | (reads << 12) | (first_jump << 16) | (largest_jump << 24);
+}
+
+constexpr unsigned kSteeringSat = 200;  // of 512 checks per 4,608-bit codeword
+
+// One table step with level 7 at +6, so that an LSB page far below it starts saturated
+TableBank steeringTables(const TopEnv& env) {
+  TableBank bank = env.defaultTables();
+  for (unsigned pt = 0; pt < kPageTypes; ++pt) {
+    bank.length[pt] = 1;
+    bank.retry[pt][0] = LevelOffsets{};
+    for (unsigned level : env.channel.pageLevels(pt)) bank.retry[pt][0][level] = 6;
+  }
+  return bank;
+}
+
+bool steeringBringUp(TopEnv& env, const TableBank& bank, unsigned config) {
+  if (!valleyBringUp(env, &bank)) return false;
+  if (!writeValleyConfig(env, config)) env.error("VALLEY_CFG write refused");
+  if (!writeValleySat(env, kSteeringSat)) env.error("VALLEY_SAT write refused");
+  return env.errors() == 0;
+}
+
+// A page whose metric is lowest with every level at target, and whose ones count balances
+// there too unless ones_target is moved
+Landscape steeringLandscape(unsigned die, unsigned page_type, const QlcChannel& channel, int target) {
+  Landscape l;
+  l.die = die;
+  l.block = 1300 + die;
+  for (unsigned level : channel.pageLevels(page_type)) {
+    l.target[level] = int8_t(target);
+    l.ones_target[level] = int8_t(target);
+  }
+  l.floor = 4;
+  l.slope = 6;
+  l.use_ones = true;
+  l.ones_slope = 20;
+  return l;
+}
+
+std::string steeringNote(const TopEnv& env) {
+  const RefModel::ValleyTally& v = env.model.valley;
+  std::ostringstream text;
+  text << v.steered << " steered, " << v.steering_reads << " steering reads (" << v.first_jumps << " first jumps, "
+       << v.secants << " secants, " << v.guard_jumps << " guard jumps, " << v.bracketed
+       << " bracket midpoints), ends: " << v.end_below << " below, " << v.end_balanced << " balanced, "
+       << v.end_reads << " reads used, " << v.end_bracket << " bracket closed, " << v.end_no_change
+       << " no change, " << v.end_no_metric << " no metric; passes " << v.pass_steering << " at a steering read ("
+       << v.pass_steering_last << " last); first probe by flank " << v.first_by_flank << ", by disparity "
+       << v.first_by_disparity << "; " << valleyNote(env);
+  return text.str();
+}
+
+// The front ladder of a live job, for hooks that act at one step of the search
+const Ladder* frontLadder(TopEnv& env, unsigned tag) {
+  JobModel* j = env.model.job(tag);
+  return j && !j->ladders.empty() ? &j->ladders.front() : nullptr;
+}
+
+void waitAccepted(TopEnv& env, unsigned tag) {
+  env.runUntil([&] { return env.accept_cycle.count(tag) != 0; }, 20000, "read accepted");
+}
+
+bool steeringNow(TopEnv& env, unsigned tag, size_t reads_done) {
+  const Ladder* l = frontLadder(env, tag);
+  return l && l->in_valley && l->steering && l->line.size() > reads_done;
+}
+
+// Steering cases one search at a time, each with its own VALLEY_CFG: secant and guard
+// jumps, a capped disparity that needs the bracket, a balance above a still saturated
+// valley, steering reads running out, a legal range that stops the moves, a codeword that
+// passes at a steering read, and a job whose last codeword does.
+TestResult testValleySteering(uint64_t seed) {
+  TopEnv env(valleyOptions(seed));
+  // The CSB levels move together and stop at -15
+  TableBank bank = steeringTables(env);
+  for (unsigned level : {3u, 11u}) {
+    bank.level_map[level].weight = 40;
+    bank.level_map[level].minimum = -15;
+  }
+  if (!steeringBringUp(env, bank, steeringConfig(7, 2, 4))) return finish(env, false, "bring-up");
+  std::vector<Landscape> landscapes;
+  landscapes.reserve(16);
+  installLandscapes(env, &landscapes);
+  unsigned tag = 0;
+  const auto search = [&](const Landscape& l, unsigned page_type, unsigned config, unsigned mask) {
+    landscapes.push_back(l);
+    if (!writeValleyConfig(env, config)) env.error("VALLEY_CFG write refused");
+    env.send(readRequest(tag, l.die, l.block, 3 + tag, page_type, mask));
+    env.drain(3000000);
+    return completionOf(env, tag++);
+  };
+
+  // secant and guard jumps from a linear disparity
+  search(steeringLandscape(120, 0, env.channel, -40), 0, steeringConfig(7, 2, 4), 0xf);
+  // a disparity that only gives its sign, on a page saturated everywhere: equal
+  // disparities, then a bracket and its midpoints
+  Landscape capped = steeringLandscape(121, 0, env.channel, -40);
+  capped.ones_cap = 20;
+  capped.ones_target[7] = -44;
+  capped.floor = 110;
+  search(capped, 0, steeringConfig(7, 2, 6), 0xf);
+  // balance at -20 while the metric is still saturated there
+  Landscape balance = steeringLandscape(122, 0, env.channel, -40);
+  balance.ones_target[7] = -20;
+  balance.slope = 8;
+  search(balance, 0, steeringConfig(7, 2, 4), 0xf);
+  // two steering reads, far from the valley
+  search(steeringLandscape(123, 0, env.channel, -55), 0, steeringConfig(2, 1, 1), 0xf);
+  // a CSB page whose legal range ends at -15 while its valley lies at -40
+  Landscape floor = steeringLandscape(124, 1, env.channel, -40);
+  search(floor, 1, steeringConfig(7, 2, 4), 0xf);
+  // codeword 0 passes at a steering read, the others never pass
+  Landscape partial = steeringLandscape(125, 0, env.channel, -40);
+  partial.extra = {0, 60, 60, 60};
+  search(partial, 0, steeringConfig(7, 2, 4), 0xf);
+  // a single codeword that passes at a steering read, completing the job there
+  const Completion* single = search(steeringLandscape(126, 0, env.channel, -40), 0, steeringConfig(7, 2, 4), 0x1);
+
+  const RefModel::ValleyTally& v = env.model.valley;
+  const bool scenario = v.steered >= 6 && v.first_jumps >= 6 && v.secants >= 1 && v.guard_jumps >= 1 &&
+                        v.bracketed >= 1 && v.end_below >= 1 && v.end_balanced >= 1 && v.end_reads >= 1 &&
+                        v.end_no_change >= 1 && v.pass_steering >= 2 && v.pass_steering_last >= 1 && single &&
+                        single->status == kOk && single->method == kMethodValley;
+  return finish(env, scenario, steeringNote(env));
+}
+
+// A decode that misses its deadline at the second steering read, and another at the first
+// probe of a search. Neither step has a metric, so the first ends steering and the second
+// leaves the fit without that neighbour.
+TestResult testValleySteeringTimeout(uint64_t seed) {
+  TopEnv env(valleyOptions(seed));
+  if (!steeringBringUp(env, steeringTables(env), steeringConfig(7, 2, 4))) return finish(env, false, "bring-up");
+  std::vector<Landscape> landscapes = {steeringLandscape(127, 0, env.channel, -40),
+                                       steeringLandscape(119, 0, env.channel, -40)};
+  installLandscapes(env, &landscapes);
+  bool at_steering = false;
+  bool at_probe = false;
+  env.drop_decode_hook = [&](unsigned ctx, unsigned codeword) {
+    const Ladder* l = frontLadder(env, ctx);
+    if (!l || !l->in_valley || l->final_read) return false;
+    if (ctx == 0 && !at_steering && codeword == 1 && l->steering && l->line.size() == 2) {
+      at_steering = true;
+      return true;
+    }
+    if (ctx == 1 && !at_probe && codeword == 2 && !l->steering && l->samples.size() == 1) {
+      at_probe = true;
+      return true;
+    }
+    return false;
+  };
+  env.send(readRequest(0, 127, 1427, 3, 0));
+  env.send(readRequest(1, 119, 1419, 4, 0));
+  env.drain(4000000);
+  const bool scenario = at_steering && at_probe && env.model.valley.end_no_metric >= 1 && env.model.valley.missing >= 1;
+  return finish(env, scenario, steeringNote(env));
+}
+
+// Abort, deadline and erase notify while a job steers. Steps are long and even, so that a
+// time budget taken from one job ends another in the same steering read.
+TestResult testValleySteeringInterrupts(uint64_t seed) {
+  EnvOptions o = valleyOptions(seed);
+  o.read_min = 400;
+  o.read_max = 420;
+  o.decode_min = 50;
+  o.decode_max = 60;
+  o.data_out_min = 10;
+  o.data_out_max = 12;
+  o.set_min = 10;
+  o.set_max = 12;
+  TopEnv env(o);
+  if (!steeringBringUp(env, steeringTables(env), steeringConfig(7, 1, 1))) return finish(env, false, "bring-up");
+  std::vector<Landscape> landscapes;
+  for (unsigned die = 100; die < 105; ++die) landscapes.push_back(steeringLandscape(die, 0, env.channel, -45));
+  installLandscapes(env, &landscapes);
+
+  // time from acceptance to the third steering read
+  env.send(readRequest(0, 100, 1400, 1, 0));
+  env.runUntil([&] { return env.accept_cycle.count(0) != 0; }, 20000, "read accepted");
+  const uint64_t start_usec = env.usec();
+  env.runUntil([&] { return steeringNow(env, 0, 3) || !env.model.live(0); }, 2000000, "third steering read of tag 0");
+  const uint64_t steer_usec = env.usec() - start_usec;
+  env.drain(2000000);
+
+  // abort at the second steering read
+  env.send(readRequest(1, 101, 1401, 1, 0));
+  waitAccepted(env, 1);
+  env.runUntil([&] { return steeringNow(env, 1, 2) || !env.model.live(1); }, 2000000, "steering of tag 1");
+  const bool abort_steering = steeringNow(env, 1, 2);
+  env.send(abortRequest(1));
+  env.drain(2000000);
+
+  // the time budget runs out in the third steering read
+  bool deadline_steering = false;
+  env.send(readRequest(2, 102, 1402, 1, 0, 0xf, true, unsigned(steer_usec + 2)));
+  waitAccepted(env, 2);
+  env.runUntil(
+      [&] {
+        if (env.model.live(2)) deadline_steering = steeringNow(env, 2, 1);
+        return !env.model.live(2);
+      },
+      2000000, "deadline of tag 2");
+  env.drain(2000000);
+
+  // an erase of the block while it steers, then a read of the same zone
+  env.send(readRequest(3, 103, 1403, 1, 0));
+  waitAccepted(env, 3);
+  env.runUntil([&] { return steeringNow(env, 3, 2) || !env.model.live(3); }, 2000000, "steering of tag 3");
+  const bool erase_steering = steeringNow(env, 3, 2);
+  env.sendErase(103, 1403);
+  env.drain(3000000);
+  env.send(readRequest(4, 103, 1403, 2, 0));
+  env.drain(3000000);
+
+  const Completion* aborted = completionOf(env, 1);
+  const Completion* expired = completionOf(env, 2);
+  const Completion* erased = completionOf(env, 3);
+  const bool scenario = abort_steering && aborted && aborted->status == kAborted &&
+                        aborted->method == kMethodValley && deadline_steering && expired &&
+                        expired->status == kDeadline && expired->method == kMethodValley && erase_steering &&
+                        erased && completionOf(env, 4);
+  std::ostringstream note;
+  note << "abort " << (abort_steering ? "while steering " : "") << (aborted ? statusName(aborted->status) : "none")
+       << ", deadline " << (deadline_steering ? "while steering " : "")
+       << (expired ? statusName(expired->status) : "none") << " at a " << steer_usec + 2
+       << " us budget, erase " << (erase_steering ? "while steering" : "not while steering") << " then " << (erased ? statusName(erased->status) : "none") << "; "
+       << steeringNote(env);
+  return finish(env, scenario, note.str());
+}
+
+// A bank commit while searches steer, with new weights for later jobs, then a reset while
+// searches run, an APB read and a request in the first cycle after it, and a search on the
+// fresh block.
+TestResult testValleySteeringReset(uint64_t seed) {
+  EnvOptions o = valleyOptions(seed);
+  o.req_gap = 0;
+  TopEnv env(o);
+  const TableBank first = steeringTables(env);
+  if (!steeringBringUp(env, first, steeringConfig(7, 2, 4))) return finish(env, false, "bring-up");
+  std::vector<Landscape> landscapes;
+  for (unsigned die = 100; die < 112; ++die) landscapes.push_back(steeringLandscape(die, 0, env.channel, -40));
+  installLandscapes(env, &landscapes);
+  for (unsigned tag = 0; tag < 4; ++tag) env.send(readRequest(tag, 100 + tag, 1400 + tag, 1, 0));
+  waitAccepted(env, 1);
+  env.runUntil([&] { return steeringNow(env, 0, 0) && steeringNow(env, 1, 0); }, 2000000, "steering of tags 0 and 1");
+  const bool commit_steering = steeringNow(env, 0, 0) && steeringNow(env, 1, 0);
+  TableBank second = first;
+  second.level_map[7].weight = 40;
+  env.loadTables(second);
+  env.loadSoftFirmware();
+  env.apbDrain();
+  const bool committed = env.commitBank();
+  for (unsigned tag = 4; tag < 6; ++tag) env.send(readRequest(tag, 100 + tag, 1400 + tag, 1, 0));
+  env.drain(3000000);
+  const unsigned before_reset = unsigned(env.completions.size());
+
+  for (unsigned tag = 6; tag < 10; ++tag) env.send(readRequest(tag, 100 + tag, 1400 + tag, 1, 0));
+  waitAccepted(env, 6);
+  env.runUntil([&] { return steeringNow(env, 6, 0) || !env.model.live(6); }, 2000000, "steering of tag 6");
+  const bool reset_steering = steeringNow(env, 6, 0);
+  env.resetDut(4);
+  // Tables are undefined after reset, so no request goes in before they are loaded again
+  uint32_t id = 0;
+  env.apbRead(reg::kId, [&](uint32_t data, bool) { id = data; });
+  env.first_cycle_probe = true;
+  env.tick();
+  env.tick();
+  if (env.apbBusy()) env.error("APB access not completed in the first two cycles after reset");
+  if (id != reg::kIdValue) env.error("ID read in the first cycle after reset gave " + std::to_string(id));
+  if (!env.waitReady()) env.error("s_req not ready after the reset sweep");
+  env.writeScalars(o.config);
+  env.loadTables(first);
+  env.loadSoftFirmware();
+  env.apbDrain();
+  if (!env.commitBank()) env.error("bank commit refused after reset");
+  if (!writeValleyConfig(env, steeringConfig(7, 2, 4))) env.error("VALLEY_CFG write refused");
+  if (!writeValleySat(env, kSteeringSat)) env.error("VALLEY_SAT write refused");
+  env.send(readRequest(10, 110, 1410, 1, 0));
+  env.send(readRequest(11, 111, 1411, 1, 0));
+  env.drain(3000000);
+  const Completion* after = completionOf(env, 11);
+  const bool scenario = commit_steering && committed && before_reset == 6 && reset_steering && after &&
+                        env.model.valley.steered >= 7;
+  std::ostringstream note;
+  note << "commit " << (committed ? "taken" : "refused") << (commit_steering ? " while steering" : "")
+       << ", reset " << (reset_steering ? "while steering" : "not while steering") << ", search after reset "
+       << (after ? statusName(after->status) : "none") << "; " << steeringNote(env);
+  return finish(env, scenario, note.str());
+}
+
+// Searches of the valley run's one-step table for every page type on the channel model, with
+// the measurement firmware's direction and steering. The saturation threshold keeps the
+// measurement's share of the checks of a 4,608-bit codeword.
+TestResult testValleyStart(uint64_t seed) {
+  EnvOptions o = valleyOptions(seed);
+  o.config.erased_ones = 4592;
+  TopEnv env(o);
+  if (!g_lean_build) env.error("the valley ladder of the model ends without soft read (--lean)");
+  useMeasurementChannel(env);
+  TableBank bank = measurementTables(env, true);
+  if (!valleyBringUp(env, &bank)) return finish(env, false, "bring-up");
+  env.apbWrite(reg::kStepBudget, 1);
+  env.apbDrain();
+  env.model.config.step_budget = 1;
+  if (!writeValleyConfig(env, kMeasureValleyConfig)) env.error("VALLEY_CFG write refused");
+  if (!writeValleySat(env, kMeasureValleySat * 512 / 4096)) env.error("VALLEY_SAT write refused");
+  std::array<unsigned, kPageTypes> searched{};
+  unsigned cases = 0;
+  unsigned near = 0;
+  for (unsigned round = 0; round < 2; ++round) {
+    for (unsigned tag = 0; tag < 16; ++tag) {
+      const unsigned die = unsigned(env.rng() % 128);
+      const unsigned block = 3000 + 16 * round + tag;
+      env.channel.setRetention(die, block, round == 0 ? 5.0 : 3.0);
+      env.send(readRequest(tag, die, block, unsigned(env.rng() % 64), tag % kPageTypes));
+    }
+    env.drain(6000000);
+  }
+  for (const RefModel::ValleyEstimate& e : env.model.valley_estimates) {
+    QlcAddress a;
+    a.die = e.request.die;
+    a.plane = e.request.plane;
+    a.block = e.request.block;
+    a.wordline = e.request.wordline;
+    a.page_type = e.request.page_type;
+    ++searched[a.page_type];
+    const LevelOffsets best = env.channel.minErrorOffsets(a);
+    for (unsigned level : env.channel.pageLevels(a.page_type)) {
+      ++cases;
+      near += std::abs(int(e.offsets[level]) - int(best[level])) <= 2 ? 1 : 0;
+    }
+  }
+  bool every_page = true;
+  for (unsigned pt = 0; pt < kPageTypes; ++pt) every_page &= searched[pt] >= 1;
+  std::ostringstream note;
+  note << "searches by page type " << searched[0] << "/" << searched[1] << "/" << searched[2] << "/" << searched[3]
+       << ", " << near << " of " << cases << " levels within 2 steps (information); " << steeringNote(env);
+  return finish(env, every_page && env.model.valley.steered >= 4, note.str());
 }
 
 TestResult testLatency(uint64_t seed, unsigned measured_target, unsigned codeword_bits, bool background) {
@@ -1747,16 +2120,18 @@ TestResult testTableRecovery(uint64_t seed) {
 }
 
 // RECOVERY AND VALLEY ACCURACY
-// Firmware of the measurement runs with the valley search: the team table, the team
-// direction in 4-bit level-map weights, signed so that a positive shift lowers the levels,
-// and five probes one shift unit apart.
-constexpr unsigned kMeasureValleyConfig = 0x115;
+// Firmware of the measurement runs with the valley search: the team table, and the team
+// direction in eighths, negative for the LSB level and positive for the others so that a
+// positive shift lowers each page's ones count.
+
+int measurementWeight(unsigned level) {
+  const int eighths = (7 * 8 * kValleyWeight[level] * 2 + 32) / 64;
+  return level == 7 ? -eighths : eighths;
+}
 
 TableBank measurementTables(const TopEnv& env, bool single_step) {
   TableBank bank = env.defaultTables();
-  for (unsigned level = 0; level < kQlcLevels; ++level) {
-    bank.level_map[level].weight = -int((7 * kValleyWeight[level] + 16) / 32);
-  }
+  for (unsigned level = 0; level < kQlcLevels; ++level) bank.level_map[level].weight = measurementWeight(level);
   if (single_step) {
     for (unsigned pt = 0; pt < kPageTypes; ++pt) {
       bank.length[pt] = 1;
@@ -1774,6 +2149,10 @@ struct RecoveryTally {
   unsigned cases = 0;
   unsigned accurate = 0;
   unsigned searches = 0;
+  // searches that ended on a pass at a steering read or a probe, included above
+  unsigned early_searches = 0;
+  unsigned early_cases = 0;
+  unsigned early_accurate = 0;
 };
 
 // Reads of fresh zones aged to the setting, all four codewords. A codeword fails at default
@@ -1821,15 +2200,19 @@ void recoveryRun(TopEnv& env, double retention, unsigned first_block, unsigned f
       ++tally.searches;
       if (g_verbose) {
         std::printf("  search die %u block %u wl %u pt %u %s%s:", a.die, a.block, a.wordline, a.page_type,
-                    e.fallback ? "fallback" : "fit", e.read ? "" : ", no read");
+                    e.passed_early ? "passed" : e.fallback ? "fallback" : "fit", e.read ? "" : ", no read");
         for (unsigned level : env.channel.pageLevels(a.page_type)) {
           std::printf(" L%u %d/%d", level, int(e.offsets[level]), int(best[level]));
         }
         std::printf("\n");
       }
+      tally.early_searches += e.passed_early ? 1 : 0;
       for (unsigned level : env.channel.pageLevels(a.page_type)) {
+        const unsigned near = std::abs(int(e.offsets[level]) - int(best[level])) <= 2 ? 1 : 0;
         ++tally.cases;
-        tally.accurate += std::abs(int(e.offsets[level]) - int(best[level])) <= 2 ? 1 : 0;
+        tally.accurate += near;
+        tally.early_cases += e.passed_early ? 1 : 0;
+        tally.early_accurate += e.passed_early ? near : 0;
       }
     }
   }
@@ -1847,6 +2230,7 @@ bool measurementValleyBringUp(TopEnv& env, bool single_step) {
   if (!env.commitBank()) env.error("bank commit refused");
   env.model.valley_built = true;
   if (!writeValleyConfig(env, kMeasureValleyConfig)) env.error("VALLEY_CFG write refused");
+  if (!writeValleySat(env, kMeasureValleySat)) env.error("VALLEY_SAT write refused");
   return env.errors() == 0;
 }
 
@@ -1894,13 +2278,18 @@ TestResult valleyAccuracy(uint64_t seed, unsigned recovery_reads, unsigned valle
     for (unsigned s = 0; s < kSettings; ++s) {
       RecoveryTally tally;
       recoveryRun(env, kMeasureRetention[s], 5000 + 1000 * s, ~0u, recovery_reads, tally);
-      std::printf("  recovery run r = %.0f: %u searches, %u of %u levels within 2 steps (%.1f%%)\n",
+      std::printf("  recovery run r = %.0f: %u searches, %u of %u levels within 2 steps (%.1f%%); %u of them "
+                  "passed at a steering read or probe, %u of %u levels within 2 steps\n",
                   kMeasureRetention[s], tally.searches, tally.accurate, tally.cases,
-                  percentOf(tally.accurate, tally.cases));
+                  percentOf(tally.accurate, tally.cases), tally.early_searches, tally.early_accurate,
+                  tally.early_cases);
       std::fflush(stdout);
       total.cases += tally.cases;
       total.accurate += tally.accurate;
       total.searches += tally.searches;
+      total.early_searches += tally.early_searches;
+      total.early_cases += tally.early_cases;
+      total.early_accurate += tally.early_accurate;
     }
   }
   if (measurementValleyBringUp(env, true)) {
@@ -1908,18 +2297,26 @@ TestResult valleyAccuracy(uint64_t seed, unsigned recovery_reads, unsigned valle
     for (unsigned s = 0; s < 2; ++s) {
       RecoveryTally tally;
       recoveryRun(env, settings[s], 20000 + 1000 * s, ~0u, valley_reads, tally);
-      std::printf("  valley run r = %.0f: %u searches, %u of %u levels within 2 steps (%.1f%%)\n", settings[s],
-                  tally.searches, tally.accurate, tally.cases, percentOf(tally.accurate, tally.cases));
+      std::printf("  valley run r = %.0f: %u searches, %u of %u levels within 2 steps (%.1f%%); %u of them passed "
+                  "at a steering read or probe, %u of %u levels within 2 steps\n",
+                  settings[s], tally.searches, tally.accurate, tally.cases, percentOf(tally.accurate, tally.cases),
+                  tally.early_searches, tally.early_accurate, tally.early_cases);
       std::fflush(stdout);
       total.cases += tally.cases;
       total.accurate += tally.accurate;
       total.searches += tally.searches;
+      total.early_searches += tally.early_searches;
+      total.early_cases += tally.early_cases;
+      total.early_accurate += tally.early_accurate;
     }
   }
   const bool met = total.searches >= searches_needed && total.accurate * 100 >= total.cases * 95;
-  char note[200];
-  std::snprintf(note, sizeof note, "%u of %u levels within 2 steps (%.1f%%) over %u searches, target 95%%",
-                total.accurate, total.cases, percentOf(total.accurate, total.cases), total.searches);
+  char note[320];
+  std::snprintf(note, sizeof note,
+                "%u of %u levels within 2 steps (%.1f%%) over %u searches, %u of them ended on a pass before the "
+                "estimate (%u of %u levels), target 95%%",
+                total.accurate, total.cases, percentOf(total.accurate, total.cases), total.searches,
+                total.early_searches, total.early_accurate, total.early_cases);
   return finish(env, met, note);
 }
 
@@ -1980,6 +2377,11 @@ const std::vector<TestEntry>& topTests() {
       {"valley_clamp", testValleyClamp},
       {"valley_interrupts", testValleyInterrupts},
       {"valley_hit_worse", testValleyHitWorse},
+      {"valley_steering", testValleySteering},
+      {"valley_steering_timeout", testValleySteeringTimeout},
+      {"valley_steering_interrupts", testValleySteeringInterrupts},
+      {"valley_steering_reset", testValleySteeringReset},
+      {"valley_start", testValleyStart},
       {"latency", testLatencyShort},
       {"latency_quiet", testLatencyQuiet},
       {"throughput", testThroughput},
