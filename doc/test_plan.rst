@@ -303,7 +303,10 @@ the offset at which the search's final read sensed it, taken from the SET_OFFSET
 preceded that read. The harness tracks every level of every die from the SET_OFFSETS it
 decodes, and reads the die's levels when the READ of the final step arrives. When the
 estimate equals the offsets of a step already read, the block skips the final read, and
-the estimate is the offsets of that earlier read. The case is accurate when the estimate
+the estimate is the offsets of that earlier read. A search whose last failing codeword
+passes at a steering read or a probe ends there, and that read is its final read. Most
+searches of the valley run end this way since steering was added, and the runs report
+them apart as well. The case is accurate when the estimate
 is within 2 steps of the level's minimum-error offset (see "Minimum-error offsets" above)
 at the job's die, block and wordline. At least 95% of cases must be accurate.
 
@@ -327,9 +330,10 @@ models alone, before the tracker was changed. ``test_valley_study`` in
 24 addresses per page type at each of ``r`` = 1, 3 and 5, full-size codewords and
 channel seed 1. Each job reads all four codewords at the defaults and at the valley run's
 table step ``t`` = -14, and its fixed set is the codewords that fail at the defaults. The
-model then steers from the step with the lower metric by the secant rule, with the first
-jump, the largest jump, the bracket and the saturation threshold, fits five probes around
-the running minimum and reads the estimate. It decodes no read after the table step, so a
+model then follows the interface section "Valley search": it steers from the step with
+the lower metric by the secant rule, with the first jump, the largest jump, the bracket
+and the saturation threshold, fits five probes around the running minimum with the first
+probe on the side of the lower flanking point, and reads the estimate. It decodes no read after the table step, so a
 job that would pass during its search still searches to the end, and jobs that the table
 step would pass (most of them at ``r`` = 1) search as well. The test fails when a page
 type at a setting lands fewer than 95% of its levels within 2 steps of their
@@ -341,7 +345,7 @@ setting           jobs    LSB        CSB        MSB        TSB        steering r
 ================= ======= ========== ========== ========== ========== ===============
 ``r`` = 1         81      9 of 9     48 of 48   96 of 96   192 of 192 0.00 per search
 ``r`` = 3         96      24 of 24   48 of 48   96 of 96   191 of 192 1.25 per search
-``r`` = 5         96      24 of 24   48 of 48   96 of 96   191 of 192 2.26 per search
+``r`` = 5         96      24 of 24   48 of 48   96 of 96   190 of 192 2.26 per search
 ================= ======= ========== ========== ========== ========== ===============
 
 The cells give the levels within 2 steps. Every steering phase ended below the saturation
@@ -362,14 +366,47 @@ threshold (1,700 to 1,950 per codeword) and 3 or 5 probes gave these findings:
 * With 3 probes the single level of the LSB page lands 46% to 96% of its cases, and with
   5 probes 100% in every combination.
 * The threshold between 1,700 and 1,950 changes almost nothing with five probes.
-* At ``r`` = 5 the two steps before the search are both saturated, so many of the
-  TSB searches (5 of 12 in one sample) steer from the first read at the defaults. Level 14 then sits more than a
-  state spacing above its valley and the disparity is small and unreliable. A largest jump
-  equal to the first jump keeps the guard jump in the sign of the disparity and carries
-  these searches past the table step (255 of 256 TSB levels at 32 reads per page type). A
-  largest jump of 3 lets the secant turn back and lands 227 of 256 (88.7%). Steering from
-  the job's last step whenever the best step is saturated would remove this dependence,
-  and lands 253 and 255 of 256 with a largest jump of 2 and 3.
+* At ``r`` = 5 the two steps before the search are both saturated, so many of the TSB
+  searches (5 of 12 in one sample) steer from the first read at the defaults. Level 14
+  then sits more than a state spacing above its valley, and the disparity there is small
+  and unreliable. A largest jump equal to the first jump keeps the guard jump in the sign
+  of the disparity and carries these searches past the table step (254 of 256 TSB levels
+  at 32 reads per page type). A largest jump of 3 lets the secant turn back and lands 227
+  of 256 (88.7%). Steering from the job's last step whenever the best step is saturated
+  would remove this dependence, and lands 252 and 255 of 256 with a largest jump of 2
+  and 3.
+
+Valley search at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reference model predicts every steering read, probe and estimate of a search from
+the interface section "Valley search", and the harness compares each READ's offsets and
+each completion with it. The directed cases use synthetic pages in the build without soft
+read and XOR recovery: the error weight of a codeword grows with the distance of the
+page's levels from a target, and the ones count moves with their distance from a second
+target, capped if the case asks for it. They load ``VALLEY_SAT`` = 200 against the 512
+checks of a 4,608-bit codeword.
+
+=============================== ============================================================
+test                            checks
+=============================== ============================================================
+``valley_steering``             secant and guard jumps, a disparity that gives only its sign
+                                (bracket midpoints), a balance while still saturated, reads
+                                used up, a legal range that stops the moves, a codeword that
+                                passes at a steering read and a job whose last codeword does
+``valley_steering_timeout``     a decode that misses its deadline at the second steering
+                                read, and one at the first probe
+``valley_steering_interrupts``  abort, deadline and an erase notify of the block while a job
+                                steers, then a read of the erased zone
+``valley_steering_reset``       a bank commit with new weights while searches steer, then a
+                                reset while they run, an APB read in the first cycle after it
+                                and a search after the reload
+``valley_start``                the valley run's one-step table for every page type on the
+                                channel model with the measurement direction, ``r`` = 5 and 3
+=============================== ============================================================
+
+No top-level case ends steering at a closed bracket, because the read between two
+points 1/16 apart changes no level first. The valley tracker unit test covers that end.
 
 Valley tracker unit test
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -659,6 +696,18 @@ name                                 meaning
 ``valley_fallback``                  a concave or degenerate fit falls back to the running minimum
 ``valley_extension``                 the search adds an extension probe
 ``pass_mid_search``                  a codeword passes during the valley search and goes syndrome-only
+``steer_first_jump``                 a saturated search makes its first steering move
+``steer_secant``                     a steering move from the secant of the last two points
+``steer_guard_jump``                 a steering move of the largest jump, with nothing divided
+``steer_bracket``                    a steering candidate outside the bracket is replaced by its midpoint
+``steer_end_below``                  steering ends at a read under the saturation threshold
+``steer_end_balanced``               steering ends at a read with a disparity of zero
+``steer_end_reads``                  steering ends when its reads are used up
+``steer_end_bracket``                steering ends with the bracket ends 1/16 apart
+``steer_end_no_change``              steering ends at a move that changes no level
+``steer_end_no_metric``              steering ends at a read without a metric
+``steer_pass``                       a codeword passes at a steering read
+``steer_timeout``                    a decode of a steering read times out
 ``soft_pass``                        a codeword passes in soft decoding
 ``soft_refinement``                  a trusted soft pass refines the LLR table
 ``soft_wait``                        a job waits for soft slots
