@@ -304,9 +304,10 @@ preceded that read. The harness tracks every level of every die from the SET_OFF
 decodes, and reads the die's levels when the READ of the final step arrives. When the
 estimate equals the offsets of a step already read, the block skips the final read, and
 the estimate is the offsets of that earlier read. A search whose last failing codeword
-passes at a steering read or a probe ends there, and that read is its final read. Most
-searches of the valley run end this way since steering was added, and the runs report
-them apart as well. The case is accurate when the estimate
+passes at a steering read or a probe has no estimate and gives no case. Most searches of
+the valley run end this way since steering was added, and the runs report them apart,
+with the offsets of the read that passed taken as their end point. The case is accurate
+when the estimate
 is within 2 steps of the level's minimum-error offset (see "Minimum-error offsets" above)
 at the job's die, block and wordline. At least 95% of cases must be accurate.
 

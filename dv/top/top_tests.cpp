@@ -2278,11 +2278,12 @@ TestResult valleyAccuracy(uint64_t seed, unsigned recovery_reads, unsigned valle
     for (unsigned s = 0; s < kSettings; ++s) {
       RecoveryTally tally;
       recoveryRun(env, kMeasureRetention[s], 5000 + 1000 * s, ~0u, recovery_reads, tally);
-      std::printf("  recovery run r = %.0f: %u searches, %u of %u levels within 2 steps (%.1f%%); %u of them "
-                  "passed at a steering read or probe, %u of %u levels within 2 steps\n",
-                  kMeasureRetention[s], tally.searches, tally.accurate, tally.cases,
-                  percentOf(tally.accurate, tally.cases), tally.early_searches, tally.early_accurate,
-                  tally.early_cases);
+      std::printf("  recovery run r = %.0f: %u searches with an estimate, %u of %u levels within 2 steps (%.1f%%); "
+                  "%u more passed at a steering read or probe, %u of %u levels within 2 steps\n",
+                  kMeasureRetention[s], tally.searches - tally.early_searches, tally.accurate - tally.early_accurate,
+                  tally.cases - tally.early_cases,
+                  percentOf(tally.accurate - tally.early_accurate, tally.cases - tally.early_cases),
+                  tally.early_searches, tally.early_accurate, tally.early_cases);
       std::fflush(stdout);
       total.cases += tally.cases;
       total.accurate += tally.accurate;
@@ -2297,9 +2298,11 @@ TestResult valleyAccuracy(uint64_t seed, unsigned recovery_reads, unsigned valle
     for (unsigned s = 0; s < 2; ++s) {
       RecoveryTally tally;
       recoveryRun(env, settings[s], 20000 + 1000 * s, ~0u, valley_reads, tally);
-      std::printf("  valley run r = %.0f: %u searches, %u of %u levels within 2 steps (%.1f%%); %u of them passed "
-                  "at a steering read or probe, %u of %u levels within 2 steps\n",
-                  settings[s], tally.searches, tally.accurate, tally.cases, percentOf(tally.accurate, tally.cases),
+      std::printf("  valley run r = %.0f: %u searches with an estimate, %u of %u levels within 2 steps (%.1f%%); "
+                  "%u more passed at a steering read or probe, %u of %u levels within 2 steps\n",
+                  settings[s], tally.searches - tally.early_searches, tally.accurate - tally.early_accurate,
+                  tally.cases - tally.early_cases,
+                  percentOf(tally.accurate - tally.early_accurate, tally.cases - tally.early_cases),
                   tally.early_searches, tally.early_accurate, tally.early_cases);
       std::fflush(stdout);
       total.cases += tally.cases;
@@ -2310,13 +2313,17 @@ TestResult valleyAccuracy(uint64_t seed, unsigned recovery_reads, unsigned valle
       total.early_accurate += tally.early_accurate;
     }
   }
-  const bool met = total.searches >= searches_needed && total.accurate * 100 >= total.cases * 95;
+  // Only searches that read an estimate count. Those that pass earlier are reported apart.
+  const unsigned searches = total.searches - total.early_searches;
+  const unsigned cases = total.cases - total.early_cases;
+  const unsigned accurate = total.accurate - total.early_accurate;
+  const bool met = searches >= searches_needed && accurate * 100 >= cases * 95;
   char note[320];
   std::snprintf(note, sizeof note,
-                "%u of %u levels within 2 steps (%.1f%%) over %u searches, %u of them ended on a pass before the "
-                "estimate (%u of %u levels), target 95%%",
-                total.accurate, total.cases, percentOf(total.accurate, total.cases), total.searches,
-                total.early_searches, total.early_accurate, total.early_cases);
+                "%u of %u levels within 2 steps (%.1f%%) over %u searches with an estimate, target 95%%; %u more "
+                "searches passed at a steering read or probe (%u of %u levels within 2 steps)",
+                accurate, cases, percentOf(accurate, cases), searches, total.early_searches, total.early_accurate,
+                total.early_cases);
   return finish(env, met, note);
 }
 
