@@ -192,7 +192,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - A two-level page balances its ones past the error minimum, so a fit based at the balance point probes into saturation half the time.
      - serious
      - Steering runs only while the metric is saturated. The fit is based on the running minimum, and the first probe goes to the side of the lower flanking steering point.
-     - valley unit tests ``far start`` (both sides) and random steering traffic against the model
+     - valley unit tests ``far start`` (both sides) and random steering traffic against the model, the search study of the models (``make harness-tests``, ``test_valley_study``) and the top-level ``valley_start`` for every page type
    * - 37
      - A flat stretch gives a secant quotient of 1,200 spacings, and equal disparities divide by zero.
      - serious
@@ -202,7 +202,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Three of four decodes of a steering read time out, its disparity counts one codeword, and the read became the fit base.
      - serious
      - A step without a metric records no disparity, takes no part in the base, bracket, secant or flanks, and ends steering. A probe without a metric is left out of the fit.
-     - valley unit tests ``no metric while steering`` and ``no metric at a probe``. The top-level test with a decode timeout at a steering read belongs to the top-level suite and is not written yet
+     - valley unit tests ``no metric while steering`` and ``no metric at a probe``, and the top-level ``valley_steering_timeout`` (a decode that misses its deadline at the second steering read and at the first probe)
    * - 39
      - The balance threshold scaled with the codeword count while the data's own imbalance grows with its square root.
      - minor
@@ -212,7 +212,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - An abort or deadline arrives while a job waits for a proposal behind up to 271 divisions.
      - minor
      - The job completes at once and the late proposal is dropped by generation.
-     - valley unit test ``random ready`` and ``steering`` (replaced generations while divisions queue). The top-level abort and deadline test during steering is not written yet
+     - valley unit test ``random ready`` and ``steering`` (replaced generations while divisions queue), and the top-level ``valley_steering_interrupts`` (abort, deadline and erase notify while a job steers)
 
 Notes that changed no part of the plan:
 

@@ -393,8 +393,10 @@ test                            checks
 =============================== ============================================================
 ``valley_steering``             secant and guard jumps, a disparity that gives only its sign
                                 (bracket midpoints), a balance while still saturated, reads
-                                used up, a legal range that stops the moves, a codeword that
-                                passes at a steering read and a job whose last codeword does
+                                used up, a legal range that stops the moves, a bracket
+                                closed to 1/16 (a weight of 63 eighths, so that neighbouring
+                                points read different offsets), a codeword that passes at a
+                                steering read and a job whose last codeword does
 ``valley_steering_timeout``     a decode that misses its deadline at the second steering
                                 read, and one at the first probe
 ``valley_steering_interrupts``  abort, deadline and an erase notify of the block while a job
@@ -405,9 +407,6 @@ test                            checks
 ``valley_start``                the valley run's one-step table for every page type on the
                                 channel model with the measurement direction, ``r`` = 5 and 3
 =============================== ============================================================
-
-No top-level case ends steering at a closed bracket, because the read between two
-points 1/16 apart changes no level first. The valley tracker unit test covers that end.
 
 Valley tracker unit test
 ~~~~~~~~~~~~~~~~~~~~~~~~

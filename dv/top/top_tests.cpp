@@ -1493,7 +1493,8 @@ bool steeringNow(TopEnv& env, unsigned tag, size_t reads_done) {
 // Steering cases one search at a time, each with its own VALLEY_CFG: secant and guard
 // jumps, a capped disparity that needs the bracket, a balance above a still saturated
 // valley, steering reads running out, a legal range that stops the moves, a codeword that
-// passes at a steering read, and a job whose last codeword does.
+// passes at a steering read, a bracket closed to 1/16, and a job whose last codeword
+// passes at a steering read.
 TestResult testValleySteering(uint64_t seed) {
   TopEnv env(valleyOptions(seed));
   // The CSB levels move together and stop at -15
@@ -1502,6 +1503,10 @@ TestResult testValleySteering(uint64_t seed) {
     bank.level_map[level].weight = 40;
     bank.level_map[level].minimum = -15;
   }
+  // The MSB page moves level 1 alone, by almost 8 steps per shift, so that points 1/16
+  // apart read different offsets
+  for (unsigned level : {5u, 9u, 13u}) bank.level_map[level].weight = 0;
+  bank.level_map[1].weight = 63;
   if (!steeringBringUp(env, bank, steeringConfig(7, 2, 4))) return finish(env, false, "bring-up");
   std::vector<Landscape> landscapes;
   landscapes.reserve(16);
@@ -1538,12 +1543,22 @@ TestResult testValleySteering(uint64_t seed) {
   Landscape partial = steeringLandscape(125, 0, env.channel, -40);
   partial.extra = {0, 60, 60, 60};
   search(partial, 0, steeringConfig(7, 2, 4), 0xf);
+  // a disparity of one sign below offset 30 and the other above, never zero, on a page
+  // saturated everywhere: bisection until the bracket ends are 1/16 apart
+  Landscape narrow = steeringLandscape(118, 2, env.channel, 0);
+  narrow.target[1] = -40;
+  narrow.ones_target[1] = 30;
+  narrow.ones_cap = 20;
+  narrow.ones_bias = 10;
+  narrow.floor = 130;
+  search(narrow, 2, steeringConfig(7, 1, 3), 0xf);
   // a single codeword that passes at a steering read, completing the job there
   const Completion* single = search(steeringLandscape(126, 0, env.channel, -40), 0, steeringConfig(7, 2, 4), 0x1);
 
   const RefModel::ValleyTally& v = env.model.valley;
   const bool scenario = v.steered >= 6 && v.first_jumps >= 6 && v.secants >= 1 && v.guard_jumps >= 1 &&
                         v.bracketed >= 1 && v.end_below >= 1 && v.end_balanced >= 1 && v.end_reads >= 1 &&
+                        v.end_bracket >= 1 &&
                         v.end_no_change >= 1 && v.pass_steering >= 2 && v.pass_steering_last >= 1 && single &&
                         single->status == kOk && single->method == kMethodValley;
   return finish(env, scenario, steeringNote(env));
