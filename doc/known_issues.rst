@@ -23,9 +23,9 @@ Targets
    * - target
      - state
    * - codewords failing at default offsets recovered within 8 table steps plus valley search, 99.5% or more
-     - missed at retention setting 5. ``make measure`` (``recovery``, build without soft read and XOR) recovers 100% at settings 1 and 3 (835 and 1,024 codewords) and 98.93% at setting 5 (1,013 of 1,024). The 11 codewords lost belong to five jobs of page type 3. In four of them the minimum-error offset of level 14 lies at -61 to -63, outside the legal range of -60 to 60 that the measurement's firmware tables load, so the clamped probes and estimate decode only some of the codewords. In the fifth, one codeword does not decode even at its own minimum-error offsets (3 and 0 of 8 reads). The short run ``recovery_short`` passes in CI. The figure of the previous landing (100% at every setting) was measured on an earlier working tree. On that landing's final tree the run gave 98.24%, because a step whose decodes timed out sent a valley record with a partial metric that became the search base. That is now fixed.
+     - missed at retention setting 5. ``make measure`` (``recovery``, build without soft read and XOR) recovers 100% at settings 1 and 3 (840 and 1,024 codewords) and 98.63% at setting 5 (1,010 of 1,024), with the valley search with steering and the firmware values of the test plan. The 14 codewords lost belong to eight TSB jobs. In each of them the search ends with level 14 clamped at -60, the legal minimum that the measurement's tables load, while its minimum-error offset lies at -60 to -64, so the estimate decodes only some of the codewords. The short run ``recovery_short`` fails in CI as a known failure (below). The previous landing's figure (98.93%) came from the search without steering.
    * - valley estimate within 2 DAC steps in 95% of cases
-     - missed. ``make measure`` (``valley_accuracy``) lands 22.3% of levels within 2 steps over 336 searches. The searches that the recovery run starts by itself land 264 of 264 levels within 2 steps. Most searches come from the test plan's valley run, which starts the search from a table step 14 shifts away from the valley, and there only 9.5% and 8.2% of levels land within 2 steps at settings 3 and 5. At that distance the sum of initial syndrome weights sits near half the checks at the base and at every probe, so the probes see no slope and the fit falls back to the running minimum. The architecture's metric (the syndrome-weight sum) therefore cannot steer a search that starts outside the range where it has a slope. A metric with a slope further out, such as the ones-count disparity, would need an architecture change. The short run ``valley_accuracy_short`` fails in CI as a known failure. The figure of the previous landing (18.8% over 309 searches) was measured on an earlier working tree, and on that landing's final tree the run stopped with four disagreements between the reference model and the block, which the record fix above removed.
+     - missed. ``make measure`` (``valley_accuracy``) lands 285 of 377 levels within 2 steps (75.6%) over 54 searches that read an estimate, short of the 400 searches the test plan asks for. With steering, most jobs of the valley run pass at a steering read or a probe and read no estimate (486 of 540 searches), so they give no case. The searches that the recovery run starts land 207 of 208 levels (26 searches), those of the valley run 2 of 25 at ``r`` = 3 (5 searches) and 76 of 144 at ``r`` = 5 (23 searches). The jobs that pass early land 1,301 of 1,781 levels within 2 steps at the read that passed, for information. The model study of the same search on the channel and decoder models, which decodes nothing during the search, lands 99% to 100% of levels at every setting and page type. The short run ``valley_accuracy_short`` fails in CI as a known failure.
    * - 320 MHz on ASAP7
      - met by the synthesis tool's layout estimate, with 5.7 ps to spare (``make synth``, 649,166 cells with 812 register-file macros). With the wide nets left unbuffered the worst path misses by 86.7 ps in the scheduler (276 failing endpoints, from the register bit ``CTRL.auto_restore`` through the pick into the queue's pop-select register), followed by the soft path (-52.1 ps, 3 endpoints) and the job unit (-43.9 ps, 6 endpoints). XOR recovery (+19.2 ps) and the policy (+91.6 ps) now meet it. This is the second attempt at the clock: the first left -414.0 ps in XOR recovery, -129.8 ps in the policy and -55.4 ps in the scheduler. After layout of each unit on its own, every unit meets setup and hold at both corners (``make pnr-units``, smallest setup margins 77.3 ps in the history cache and 90.4 ps in the scheduler). Paths between units are not laid out, so the block-level figure is not confirmed.
 
@@ -40,7 +40,9 @@ These run in CI and report ``KNOWN FAIL`` without failing the run.
    * - test
      - case
    * - ``valley_accuracy_short:1`` (build without soft read and XOR)
-     - the valley accuracy target above, 7.7% against 95%
+     - the valley accuracy target above. Of 24 valley-run jobs only one reads an estimate (8 of 8 levels within 2 steps), short of the 12 searches the run needs, because the others pass at a steering read or a probe
+   * - ``recovery_short:1`` (build without soft read and XOR)
+     - the recovery target above, 93.75% (60 of 64 codewords). One TSB job ends with level 14 clamped at the legal minimum of -60 while its minimum-error offset is -64
 
 Weaknesses
 ----------

@@ -317,7 +317,11 @@ that most failing reads reach the search. The two runs together hold at least 40
 searches. Both run in the build without soft read and XOR recovery. The long run is
 ``valley_accuracy`` (512 recovery reads and 256 valley-run reads per setting) and the
 short run ``valley_accuracy_short`` (12 valley-run reads per setting, at least 12
-searches). ``make harness-tests`` checks on the models alone that the best shift along the
+searches). For information, ``make measure`` also runs ``valley_whole_search``, the long
+run with every normal decode of the valley stage made to fail, so that each search reads
+its estimate as the search study's model does, and ``valley_whole_search_clock``, the same
+with the microsecond at 320 cycles, so that decode deadlines are as long in cycles as at
+320 MHz. ``make harness-tests`` checks on the models alone that the best shift along the
 team direction, found from the exact page error rate, puts at least 95% of levels within
 2 steps of their minima at each setting, so the one-dimensional search can meet the
 target (every level did in our runs).

@@ -881,6 +881,7 @@ void TopEnv::startDecodes(unsigned index, const OpDescriptor& op) {
     --fail_count->second;
     forced_fail = 0xf;
   }
+  if (fail_decode_hook && !member && fail_decode_hook(op.header.ctx)) forced_fail = 0xf;
   const uint64_t deadline_usec = usec_ + uint64_t(std::max<int>(0, wrap16(uint64_t(op.deadline) - usec_raw_)));
   for (unsigned cw = 0; cw < kCodewordsPerPage; ++cw) {
     const bool normal = (op.decode_mask >> cw) & 1;

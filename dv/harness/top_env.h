@@ -207,6 +207,9 @@ class TopEnv {
   std::function<void(const QlcAddress&, const LevelOffsets&, std::vector<uint64_t>&, unsigned&)> read_hook;
   // A hard decode for which this returns true never reports, as if it missed its deadline
   std::function<bool(unsigned ctx, unsigned codeword)> drop_decode_hook;
+  // Normal hard decodes of a context for which this returns true fail, with their
+  // syndrome weights and ones counts kept
+  std::function<bool(unsigned ctx)> fail_decode_hook;
   // Per context, codewords whose trusted hard pass decoded onto another codeword
   std::map<unsigned, unsigned> miscorrected_passes;
   const LdpcCode& code() const { return code_; }

@@ -24,7 +24,7 @@ TOP_LEAN_TESTS += lean_ladder:51 registers_soft:52
 TOP_MEASURE_TESTS += soft_ingress_full:1
 # The recovery, valley and warm-cache figures count passes before soft read and XOR
 # recovery, which the lean build leaves out.
-TOP_MEASURE_LEAN_TESTS := --lean recovery:1 valley_accuracy:1 warm_cache:1 table_recovery:1
+TOP_MEASURE_LEAN_TESTS := --lean recovery:1 valley_accuracy:1 valley_whole_search:1 valley_whole_search_clock:1 warm_cache:1 table_recovery:1
 
 $(eval $(call sim_test,top,rrm_top,$(TOP_CPP),,$(TOP_TESTS)))
 $(eval $(call sim_test,top-lean,rrm_top,$(TOP_CPP),$(LEAN_PARAMS),$(TOP_LEAN_TESTS)))

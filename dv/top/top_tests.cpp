@@ -2284,10 +2284,21 @@ TestResult recovery(uint64_t seed, const std::vector<double>& settings, unsigned
 
 // The valley estimate lies within 2 DAC steps of the level's minimum-error offset in at
 // least 95% of cases, over the recovery run's searches and a run with a one-step table.
-TestResult valleyAccuracy(uint64_t seed, unsigned recovery_reads, unsigned valley_reads, unsigned searches_needed) {
-  TopEnv env(measureOptions(seed));
+TestResult valleyAccuracy(uint64_t seed, unsigned recovery_reads, unsigned valley_reads, unsigned searches_needed,
+                          bool whole_search = false, unsigned usec_div = 0) {
+  EnvOptions o = measureOptions(seed);
+  if (usec_div) o.config.usec_div = usec_div;
+  TopEnv env(o);
   useMeasurementChannel(env);
   if (!g_lean_build) env.error("the valley accuracy run needs the build without soft read and XOR recovery (--lean)");
+  // For information, every normal decode of the valley stage can be made to fail, so that
+  // each search runs to its estimate as the search study's model does
+  if (whole_search) {
+    env.fail_decode_hook = [&env](unsigned ctx) {
+      const JobModel* j = env.model.job(ctx);
+      return j && !j->ladders.empty() && j->ladders.front().in_valley;
+    };
+  }
   RecoveryTally total;
   if (recovery_reads && measurementValleyBringUp(env, false)) {
     for (unsigned s = 0; s < kSettings; ++s) {
@@ -2346,6 +2357,10 @@ TestResult testRecovery(uint64_t seed) { return recovery(seed, {1.0, 3.0, 5.0}, 
 TestResult testRecoveryShort(uint64_t seed) { return recovery(seed, {5.0}, 40, 16); }
 TestResult testValleyAccuracy(uint64_t seed) { return valleyAccuracy(seed, 512, 256, 400); }
 TestResult testValleyAccuracyShort(uint64_t seed) { return valleyAccuracy(seed, 0, 12, 12); }
+TestResult testValleyWholeSearch(uint64_t seed) { return valleyAccuracy(seed, 512, 256, 400, true); }
+// The same with the microsecond at 320 cycles, as at 320 MHz, so that decode deadlines are
+// as long in cycles as on the chip
+TestResult testValleyWholeSearchClock(uint64_t seed) { return valleyAccuracy(seed, 512, 256, 400, true, 320); }
 
 TestResult testQuiet(uint64_t seed) {
   TopEnv env(baseOptions(seed));
@@ -2415,6 +2430,8 @@ const std::vector<TestEntry>& topTests() {
       {"recovery_short", testRecoveryShort},
       {"valley_accuracy", testValleyAccuracy},
       {"valley_accuracy_short", testValleyAccuracyShort},
+      {"valley_whole_search", testValleyWholeSearch},
+      {"valley_whole_search_clock", testValleyWholeSearchClock},
   };
   return tests;
 }
