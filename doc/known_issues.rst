@@ -57,7 +57,9 @@ Weaknesses
 - The unit layouts time their ports against an ideal clock, while the clock tree inside a unit reaches 449 ps (scheduler) to about 1 ns (history cache). The router pads the inputs with hold buffers (about a fifth of the cells of the policy, the cache and the scheduler), which then sit on setup paths. The constraints need port delays that follow the clock tree before the block is laid out as a whole.
 - The register-file macro has a single typical timing view, which both corners read, so margins at macro pins are less certain than the others. The smallest hold margin after layout, 11.2 ps at the fast corner, is on a write into a soft-path bank macro.
 - The history cache needs a core of 742 µm at 26% utilization to fit its 480 macros, which the top-level floorplan must allow for.
-- A valley probe whose decode timed out enters the fit with the largest metric, as the specification says, which pulls the estimate about half a spacing away from it. A fit that leaves such a probe out would serve the search better.
+- Steering starts at the step with the lowest metric. When the first read and the table step are both saturated, that is the first read about as often as not, and from the defaults at ``r`` = 5 the TSB disparity is small and points either way. The measurement firmware's largest jump, equal to its first jump, carries those searches past the table step in the search study (254 of 256 TSB levels). With a largest jump of 3 the study lands 227 of 256. Starting at the job's last step whenever the best step is saturated would remove this dependence.
+- A steering read without a metric ends steering, and the fit then takes its base from the earlier steps. In the valley run a decode timeout at the first steering read leaves the search at the first read or the table step, far from the valley (15 of the 23 valley-run searches that ended UNCORRECTABLE had a step without a metric).
+- With one flanking point, the first probe goes towards it although the base has the lower metric. The search study sees 8 of 24 LSB searches at ``r`` = 5 fall back to the running minimum this way, all still within 2 steps.
 - The measurement runs tick the microsecond every 32 cycles, ten times faster than at 320 MHz, so decode deadlines are ten times shorter in cycles. Under the full load of the recovery run at setting 5 some decodes then time out, because the policy takes one event per job at a time. The runs count such codewords as any other.
 - A soft slot whose packets never carry sense index 0 adds its senses to the bins of the slot's previous owner, so its bins can reach 6 or 7. The refinement counts all eight bins, and the LLR entries of bins 6 and 7 are read out as they are.
 - Planted faults that no test can see and that the proof script could not prove equivalent are waived in ``dv/mutants/waivers.tsv``, with their reasons. Rows follow their lines when an edit moves them. The row on a line that the refinement engine's rewrite removed has left the table, and four rows were drawn in the refinement count, the refinement engine, the policy and the scheduler's picker.
