@@ -187,7 +187,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Integer valley weights round 5.47 to 5 and 6.56 to 7. From t = -14 to a valley near t = -56, two levels of one weight stay 2 steps apart while their valleys are 7 apart.
      - serious
      - Valley weights carry three fraction bits, and each level is rounded once after the full-precision multiply.
-     - valley unit test (every proposal against the model on random fractional maps, ``exact halves``). The accuracy measurement has not been run on the steering search yet
+     - valley unit test (every proposal against the model on random fractional maps, ``exact halves``), the search study of the models (``make harness-tests``, ``test_valley_study``), and ``make measure`` (``valley_accuracy``, missed, and ``valley_whole_search_clock`` for information, see the known-issues list)
    * - 36
      - A two-level page balances its ones past the error minimum, so a fit based at the balance point probes into saturation half the time.
      - serious
