@@ -25,7 +25,7 @@ Targets
    * - codewords failing at default offsets recovered within 8 table steps plus valley search, 99.5% or more
      - missed at retention setting 5. ``make measure`` (``recovery``, build without soft read and XOR) recovers 100% at settings 1 and 3 (840 and 1,024 codewords) and 98.63% at setting 5 (1,010 of 1,024), with the valley search with steering and the firmware values of the test plan. The 14 codewords lost belong to eight TSB jobs. In each of them the search ends with level 14 clamped at -60, the legal minimum that the measurement's tables load, while its minimum-error offset lies at -60 to -64, so the estimate decodes only some of the codewords. The short run ``recovery_short`` fails in CI as a known failure (below). The previous landing's figure (98.93%) came from the search without steering.
    * - valley estimate within 2 DAC steps in 95% of cases
-     - missed. ``make measure`` (``valley_accuracy``) lands 285 of 377 levels within 2 steps (75.6%) over 54 searches that read an estimate, short of the 400 searches the test plan asks for. With steering, most jobs of the valley run pass at a steering read or a probe and read no estimate (486 of 540 searches), so they give no case. The searches that the recovery run starts land 207 of 208 levels (26 searches), those of the valley run 2 of 25 at ``r`` = 3 (5 searches) and 76 of 144 at ``r`` = 5 (23 searches). The jobs that pass early land 1,301 of 1,781 levels within 2 steps at the read that passed, for information. Most of the valley-run searches that do read an estimate had a decode time out at a steering read, because the measurement runs tick the microsecond every 32 cycles (see below). Two runs for information make every normal decode of the valley stage fail, so that every search reads its estimate: ``valley_whole_search`` lands 1,990 of 2,198 levels within 2 steps (90.5%, 545 searches), and ``valley_whole_search_clock``, the same at 320 cycles per microsecond, lands 2,151 of 2,182 (98.6%, 543 searches; 99.9% at ``r`` = 3 and 96.9% at ``r`` = 5 in the valley run). The model study of the same search, which decodes nothing during the search, lands 99% to 100% of levels at every setting and page type. The short run ``valley_accuracy_short`` fails in CI as a known failure.
+     - missed. ``make measure`` (``valley_accuracy``) lands 285 of 377 levels within 2 steps (75.6%) over 54 searches that read an estimate, short of the 400 searches the test plan asks for. With steering, most jobs of the valley run pass at a steering read or a probe and read no estimate (486 of 540 searches), so they give no case. The searches that the recovery run starts land 207 of 208 levels (26 searches), those of the valley run 2 of 25 at ``r`` = 3 (5 searches) and 76 of 144 at ``r`` = 5 (23 searches). The jobs that pass early land 1,301 of 1,781 levels within 2 steps at the read that passed, for information. Of the 23 valley-run searches that ended UNCORRECTABLE, 15 had a step without a metric, a decode that timed out because the measurement runs tick the microsecond every 32 cycles (see below). Two runs for information make every normal decode of the valley stage fail, so that every search reads its estimate: ``valley_whole_search`` lands 1,990 of 2,198 levels within 2 steps (90.5%, 545 searches), and ``valley_whole_search_clock``, the same at 320 cycles per microsecond, lands 2,151 of 2,182 (98.6%, 543 searches; 99.9% at ``r`` = 3 and 96.9% at ``r`` = 5 in the valley run). The model study of the same search, which decodes nothing during the search, lands 99% to 100% of levels at every setting and page type. The short run ``valley_accuracy_short`` fails in CI as a known failure.
    * - 320 MHz on ASAP7
      - met by the synthesis tool's layout estimate, with 5.7 ps to spare (``make synth``, 649,166 cells with 812 register-file macros). With the wide nets left unbuffered the worst path misses by 86.7 ps in the scheduler (276 failing endpoints, from the register bit ``CTRL.auto_restore`` through the pick into the queue's pop-select register), followed by the soft path (-52.1 ps, 3 endpoints) and the job unit (-43.9 ps, 6 endpoints). XOR recovery (+19.2 ps) and the policy (+91.6 ps) now meet it. This is the second attempt at the clock: the first left -414.0 ps in XOR recovery, -129.8 ps in the policy and -55.4 ps in the scheduler. After layout of each unit on its own, every unit meets setup and hold at both corners (``make pnr-units``, smallest setup margins 77.3 ps in the history cache and 90.4 ps in the scheduler). Paths between units are not laid out, so the block-level figure is not confirmed.
 
