@@ -679,7 +679,7 @@ module rrm_policy #(
   wire [    RRM_METRIC_W-1:0] act_metric;
   wire [      FAILBITS_W-1:0] act_failbits;
   wire [          DISP_W-1:0] act_disparity;
-  wire [  RRM_CW_COUNT_W-1:0] act_codewords;
+  wire [    RRM_CW_COUNT-1:0] act_fixed;
   wire                        act_sreq;
   wire                        act_sreq_ask;
   wire                        act_sreq_refine;
@@ -781,7 +781,7 @@ module rrm_policy #(
       .act_metric       (act_metric),
       .act_failbits     (act_failbits),
       .act_disparity    (act_disparity),
-      .act_codewords    (act_codewords),
+      .act_fixed        (act_fixed),
       .act_sreq         (act_sreq),
       .act_sreq_ask     (act_sreq_ask),
       .act_sreq_refine  (act_sreq_refine),
@@ -831,7 +831,7 @@ module rrm_policy #(
   reg [    RRM_METRIC_W-1:0] s2_metric_reg;
   reg [      FAILBITS_W-1:0] s2_failbits_reg;
   reg [          DISP_W-1:0] s2_disparity_reg;
-  reg [  RRM_CW_COUNT_W-1:0] s2_codewords_reg;
+  reg [    RRM_CW_COUNT-1:0] s2_fixed_reg;
   reg [   RRM_OFFSETS_W-1:0] s2_ended_offsets_reg;
   reg                        s2_clamp_old_reg;
   reg [   RRM_OFFSETS_W-1:0] s2_prop_offsets_reg;
@@ -904,7 +904,7 @@ module rrm_policy #(
     s2_metric_reg        <= act_metric;
     s2_failbits_reg      <= act_failbits;
     s2_disparity_reg     <= act_disparity;
-    s2_codewords_reg     <= act_codewords;
+    s2_fixed_reg         <= act_fixed;
     s2_ended_offsets_reg <= ended_first ? start_offsets : cur_rd[RRM_OFFSETS_W-1:0];
     s2_clamp_old_reg     <= !ended_first && cur_rd[RRM_OFFSETS_W];
     s2_prop_offsets_reg  <= s1_prop_offsets_reg;
@@ -986,60 +986,71 @@ module rrm_policy #(
   assign s2_exp = s2_dispatch_reg || s2_complete_reg;
 
   // STAGE 3: OUTPUTS
-  reg                        s3_dispatch_reg;
-  reg                        s3_sel_table_reg;
-  reg                        s3_sel_same_reg;
-  reg                        s3_sel_proposal_reg;
-  reg                        s3_soft_step_reg;
-  reg                        s3_new_first_reg;
-  reg [       RRM_GEN_W-1:0] s3_gen_reg;
-  reg [      RRM_STEP_W-1:0] s3_ev_step_reg;
-  reg [      RRM_STEP_W-1:0] s3_arm_step_reg;
-  reg [      RRM_STEP_W-1:0] s3_step_num_reg;
-  reg [       RRM_DIE_W-1:0] s3_die_reg;
-  reg                        s3_host_reg;
-  reg [        RRM_PT_W-1:0] s3_pt_reg;
-  reg                        s3_bank_reg;
-  reg [    RRM_CW_COUNT-1:0] s3_mask_reg;
-  reg [    RRM_CW_COUNT-1:0] s3_syn_mask_reg;
-  reg                        s3_remove_reg;
-  reg                        s3_complete_reg;
-  reg [        STATUS_W-1:0] s3_status_reg;
-  reg [    RRM_CW_COUNT-1:0] s3_pass_reg;
-  reg [RRM_CPL_METHOD_W-1:0] s3_method_reg;
-  reg                        s3_hit_reg;
-  reg                        s3_untrusted_reg;
-  reg [ RRM_CPL_READS_W-1:0] s3_reads_reg;
-  reg [      RRM_STEP_W-1:0] s3_tbl_step_reg;
-  reg                        s3_update_reg;
-  reg [    RRM_BLKGEN_W-1:0] s3_blkgen_reg;
-  reg                        s3_exp_reg;
-  reg                        s3_exp_open_reg;
-  reg                        s3_arm_reg;
-  reg                        s3_arm_on_reg;
-  reg [ RRM_USEC_PORT_W-1:0] s3_deadline_reg;
-  reg                        s3_vrec_reg;
-  reg                        s3_vrec_start_reg;
-  reg                        s3_vrec_probe_reg;
-  reg [    RRM_METRIC_W-1:0] s3_metric_reg;
-  reg [      FAILBITS_W-1:0] s3_failbits_reg;
-  reg [          DISP_W-1:0] s3_disparity_reg;
-  reg [  RRM_CW_COUNT_W-1:0] s3_codewords_reg;
-  reg [   RRM_OFFSETS_W-1:0] s3_ended_offsets_reg;
-  reg                        s3_clamp_old_reg;
-  reg [   RRM_OFFSETS_W-1:0] s3_prop_offsets_reg;
-  reg                        s3_prop_clamp_reg;
-  reg [         SLOTS_W-1:0] s3_slots_reg;
-  reg [     SLOT_GENS_W-1:0] s3_slot_gens_reg;
-  reg                        s3_sreq_reg;
-  reg                        s3_sreq_ask_reg;
-  reg                        s3_sreq_refine_reg;
-  reg [    RRM_CW_COUNT-1:0] s3_sreq_mask_reg;
-  reg [    RRM_CW_COUNT-1:0] s3_sreq_pass_reg;
-  reg                        s3_xreq_reg;
-  reg                        s3_xreq_abort_reg;
-  reg [        STATUS_W-1:0] s3_xreq_status_reg;
-  reg [    RRM_CW_COUNT-1:0] s3_xreq_mask_reg;
+  reg                            s3_dispatch_reg;
+  reg                            s3_sel_table_reg;
+  reg                            s3_sel_same_reg;
+  reg                            s3_sel_proposal_reg;
+  reg                            s3_soft_step_reg;
+  reg                            s3_new_first_reg;
+  reg     [       RRM_GEN_W-1:0] s3_gen_reg;
+  reg     [      RRM_STEP_W-1:0] s3_ev_step_reg;
+  reg     [      RRM_STEP_W-1:0] s3_arm_step_reg;
+  reg     [      RRM_STEP_W-1:0] s3_step_num_reg;
+  reg     [       RRM_DIE_W-1:0] s3_die_reg;
+  reg                            s3_host_reg;
+  reg     [        RRM_PT_W-1:0] s3_pt_reg;
+  reg                            s3_bank_reg;
+  reg     [    RRM_CW_COUNT-1:0] s3_mask_reg;
+  reg     [    RRM_CW_COUNT-1:0] s3_syn_mask_reg;
+  reg                            s3_remove_reg;
+  reg                            s3_complete_reg;
+  reg     [        STATUS_W-1:0] s3_status_reg;
+  reg     [    RRM_CW_COUNT-1:0] s3_pass_reg;
+  reg     [RRM_CPL_METHOD_W-1:0] s3_method_reg;
+  reg                            s3_hit_reg;
+  reg                            s3_untrusted_reg;
+  reg     [ RRM_CPL_READS_W-1:0] s3_reads_reg;
+  reg     [      RRM_STEP_W-1:0] s3_tbl_step_reg;
+  reg                            s3_update_reg;
+  reg     [    RRM_BLKGEN_W-1:0] s3_blkgen_reg;
+  reg                            s3_exp_reg;
+  reg                            s3_exp_open_reg;
+  reg                            s3_arm_reg;
+  reg                            s3_arm_on_reg;
+  reg     [ RRM_USEC_PORT_W-1:0] s3_deadline_reg;
+  reg                            s3_vrec_reg;
+  reg                            s3_vrec_start_reg;
+  reg                            s3_vrec_probe_reg;
+  reg     [    RRM_METRIC_W-1:0] s3_metric_reg;
+  reg     [      FAILBITS_W-1:0] s3_failbits_reg;
+  reg     [          DISP_W-1:0] s3_disparity_reg;
+  reg     [  RRM_CW_COUNT_W-1:0] s3_codewords_reg;
+
+  // Codewords of the fixed set, counted after the decision's register
+  reg     [  RRM_CW_COUNT_W-1:0] s2_codewords;
+  integer                        cw;
+
+  always @* begin
+    s2_codewords = {RRM_CW_COUNT_W{1'b0}};
+    for (cw = 0; cw < RRM_CW_COUNT; cw = cw + 1) begin
+      s2_codewords = s2_codewords + {{(RRM_CW_COUNT_W - 1) {1'b0}}, s2_fixed_reg[cw]};
+    end
+  end
+  reg [RRM_OFFSETS_W-1:0] s3_ended_offsets_reg;
+  reg                     s3_clamp_old_reg;
+  reg [RRM_OFFSETS_W-1:0] s3_prop_offsets_reg;
+  reg                     s3_prop_clamp_reg;
+  reg [      SLOTS_W-1:0] s3_slots_reg;
+  reg [  SLOT_GENS_W-1:0] s3_slot_gens_reg;
+  reg                     s3_sreq_reg;
+  reg                     s3_sreq_ask_reg;
+  reg                     s3_sreq_refine_reg;
+  reg [ RRM_CW_COUNT-1:0] s3_sreq_mask_reg;
+  reg [ RRM_CW_COUNT-1:0] s3_sreq_pass_reg;
+  reg                     s3_xreq_reg;
+  reg                     s3_xreq_abort_reg;
+  reg [     STATUS_W-1:0] s3_xreq_status_reg;
+  reg [ RRM_CW_COUNT-1:0] s3_xreq_mask_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1099,7 +1110,7 @@ module rrm_policy #(
     s3_metric_reg        <= s2_metric_reg;
     s3_failbits_reg      <= s2_failbits_reg;
     s3_disparity_reg     <= s2_disparity_reg;
-    s3_codewords_reg     <= s2_codewords_reg;
+    s3_codewords_reg     <= s2_codewords;
     s3_ended_offsets_reg <= s2_ended_offsets_reg;
     s3_clamp_old_reg     <= s2_clamp_old_reg;
     s3_prop_offsets_reg  <= s2_prop_offsets_reg;

@@ -114,7 +114,7 @@ module rrm_policy_job #(
     output reg [   `RRM_METRIC_W-1:0] act_metric,
     output reg [ `RRM_FAILBITS_W-1:0] act_failbits,
     output reg [`RRM_DISPARITY_W-1:0] act_disparity,
-    output reg [ `RRM_CW_COUNT_W-1:0] act_codewords,
+    output reg [   `RRM_CW_COUNT-1:0] act_fixed,
 
     // SOFT AND XOR REQUESTS
     output reg                         act_sreq,
@@ -426,60 +426,58 @@ module rrm_policy_job #(
   assign ev_step_before = ev_step - 1'b1;
 
   // DECISION
-  reg     [     STAGE_W-1:0] stage;
-  reg     [     PHASE_W-1:0] phase;
-  reg     [  RRM_STEP_W-1:0] step_num;
-  reg     [  RRM_STEP_W-1:0] tbl_step;
-  reg     [     READS_W-1:0] reads;
-  reg     [RRM_CW_COUNT-1:0] passed;
-  reg                        untrusted;
-  reg     [RRM_CW_COUNT-1:0] received;
-  reg                        die_done;
-  reg     [             1:0] fail;
-  reg                        armed;
-  reg                        fired;
-  reg     [RRM_METRIC_W-1:0] metric;
-  reg     [      DISP_W-1:0] disparity;
-  reg     [  FAILBITS_W-1:0] failbits;
-  reg     [RRM_CW_COUNT-1:0] step_pass;
-  reg                        step_untrusted;
-  reg     [             1:0] step_end;
-  reg     [             1:0] stop;
-  reg                        rm_sent;
-  reg                        final_read;
-  reg                        readout;
-  reg     [RRM_CW_COUNT-1:0] fixed;
-  reg                        first_step;
-  reg                        in_fixed;
-  reg                        xor_ran;
-  reg                        done;
+  reg [     STAGE_W-1:0] stage;
+  reg [     PHASE_W-1:0] phase;
+  reg [  RRM_STEP_W-1:0] step_num;
+  reg [  RRM_STEP_W-1:0] tbl_step;
+  reg [     READS_W-1:0] reads;
+  reg [RRM_CW_COUNT-1:0] passed;
+  reg                    untrusted;
+  reg [RRM_CW_COUNT-1:0] received;
+  reg                    die_done;
+  reg [             1:0] fail;
+  reg                    armed;
+  reg                    fired;
+  reg [RRM_METRIC_W-1:0] metric;
+  reg [      DISP_W-1:0] disparity;
+  reg [  FAILBITS_W-1:0] failbits;
+  reg [RRM_CW_COUNT-1:0] step_pass;
+  reg                    step_untrusted;
+  reg [             1:0] step_end;
+  reg [             1:0] stop;
+  reg                    rm_sent;
+  reg                    final_read;
+  reg                    readout;
+  reg [RRM_CW_COUNT-1:0] fixed;
+  reg                    first_step;
+  reg                    in_fixed;
+  reg                    xor_ran;
+  reg                    done;
 
-  reg                        soft_step;
-  reg     [RRM_CW_COUNT-1:0] step_set;
-  reg                        die_event;
-  reg                        decode_event;
-  reg                        timer_event;
-  reg                        readout_event;
-  reg                        sense_wait;
-  reg                        timer_match;
-  reg                        new_stop;
-  reg                        removed;
-  reg                        no_decodes;
-  reg                        ended;
-  reg                        all_received;
-  reg                        all_passed;
-  reg                        table_stage;
-  reg                        next_ladder;
-  reg                        after_valley;
-  reg                        after_soft;
-  reg                        release_slots;
-  reg     [  RRM_STEP_W-1:0] next_tbl;
-  reg     [  RRM_STEP_W-1:0] table_limit;
-  reg     [    STATUS_W-1:0] end_status;
-  reg     [     STAGE_W-1:0] end_method;
-  reg                        finish;
-
-  integer                    cw;
+  reg                    soft_step;
+  reg [RRM_CW_COUNT-1:0] step_set;
+  reg                    die_event;
+  reg                    decode_event;
+  reg                    timer_event;
+  reg                    readout_event;
+  reg                    sense_wait;
+  reg                    timer_match;
+  reg                    new_stop;
+  reg                    removed;
+  reg                    no_decodes;
+  reg                    ended;
+  reg                    all_received;
+  reg                    all_passed;
+  reg                    table_stage;
+  reg                    next_ladder;
+  reg                    after_valley;
+  reg                    after_soft;
+  reg                    release_slots;
+  reg [  RRM_STEP_W-1:0] next_tbl;
+  reg [  RRM_STEP_W-1:0] table_limit;
+  reg [    STATUS_W-1:0] end_status;
+  reg [     STAGE_W-1:0] end_method;
+  reg                    finish;
 
   always @* begin
     stage            = cur[F_STAGE+:STAGE_W];
@@ -562,7 +560,7 @@ module rrm_policy_job #(
     act_metric       = metric;
     act_failbits     = failbits;
     act_disparity    = disparity;
-    act_codewords    = {`RRM_CW_COUNT_W{1'b0}};
+    act_fixed        = {RRM_CW_COUNT{1'b0}};
     act_sreq         = 1'b0;
     act_sreq_ask     = 1'b0;
     act_sreq_refine  = 1'b0;
@@ -694,10 +692,7 @@ module rrm_policy_job #(
     act_failbits  = failbits;
     act_disparity = disparity;
 
-    // Codewords of the fixed set, which scale the saturation threshold
-    for (cw = 0; cw < RRM_CW_COUNT; cw = cw + 1) begin
-      act_codewords = act_codewords + {{(`RRM_CW_COUNT_W - 1) {1'b0}}, fixed[cw] & job_mask[cw]};
-    end
+    act_fixed     = fixed & job_mask;
 
     // A step whose decode timer fired before a codeword of the fixed set
     // reported has no metric, and its partial sum would look like a valley.
