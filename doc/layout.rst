@@ -171,17 +171,17 @@ Every figure below comes from ``make BUILD=<folder> PNR_CORES=3 pnr-unit-<unit>`
      - 351
      - ``make pnr-unit-valley``
    * - ``rrm_policy``
-     - 84,834
+     - 84,731
      - 45
      - 47,394
-     - 49.5%
-     - 945.5
-     - 21.3
-     - 1578.2
-     - 13.8
+     - 49.4%
+     - 933.6
+     - 40.7
+     - 1588.9
+     - 14.5
      - 0
-     - 542.1
-     - 348
+     - 514.0
+     - 203
      - ``make pnr-unit-policy``
    * - ``rrm_xor``
      - 121,299
@@ -248,6 +248,6 @@ Every unit laid out meets setup and hold at both corners after route.
 
 - The smallest setup margin is in the history cache, 77.3 ps at the slow corner, from the ``s_erase_valid`` input to a register of the update queue (``u_update.u_queue``). The 480 macros give this unit a core of 742 um on a side at 26% utilization, its clock tree has 548 ps of setup skew and an insertion delay near 1 ns, and the path runs through 79 hold buffers.
 - The next smallest is in the die scheduler, 90.4 ps at the slow corner, on the path from the ``usec_now`` input through a carry chain to the ``rm_ready`` output. Such port-to-port paths carry a 30% budget at each end, so they leave 40% of the period (1,250 ps) to the unit. Eight buffers that the flow added on ``usec_now[5]`` to meet hold take 309 ps of it. They are there because the port delays are given against the ideal clock while the registers inside see the clock tree, whose insertion delay reaches 449 ps at the slow corner in this unit, so a 5% minimum input delay falls short of hold. The next smallest margin is in the registers, 642.1 ps, from the APB address input to the read data output.
-- Hold repair adds many buffers where the clock tree is deep or skewed. Counted as the instances named as hold buffers in the routed netlists of these runs, they are 16,185 of 84,834 cells in the policy, 19,378 of 106,039 in the history cache, 24,901 of 292,491 in the die scheduler, 12,740 of 128,020 in the soft path, 11,789 of 89,121 in the valley tracker and 6,226 of 121,299 in XOR recovery, and under 100 in the registers, AXI master and decoder arbiter. Setup skew is 548 ps in the history cache, 295 ps in the die scheduler, 266 ps in the valley tracker and 219 ps in the policy, and under 20 ps in the units without macros.
+- Hold repair adds many buffers where the clock tree is deep or skewed. Counted as the instances named as hold buffers in the routed netlists of these runs, they are 16,780 of 84,731 cells in the policy, 19,378 of 106,039 in the history cache, 24,901 of 292,491 in the die scheduler, 12,740 of 128,020 in the soft path, 11,789 of 89,121 in the valley tracker and 6,226 of 121,299 in XOR recovery, and under 100 in the registers, AXI master and decoder arbiter. Setup skew is 548 ps in the history cache, 295 ps in the die scheduler, 266 ps in the valley tracker and 229 ps in the policy, and under 20 ps in the units without macros.
 - Hold margins are small but positive everywhere, 11 to 34 ps at the worse corner of each unit with macros and 31 to 41 ps in the others. The smallest is 11.2 ps in the soft path at the fast corner, on a write from the combiner's stage-2 data into a bank macro. In the policy it is 13.6 ps at the slow corner, from a macro's read data to a request buffer register. The macro's only timing view is typical, so its own hold and output delay do not follow the corner, and margins at macro pins are less certain than the others.
 - Synthesis estimated misses for the full design with its wide nets unbuffered, in XOR recovery (-414.0 ps), the policy (-129.8 ps) and the soft path (-42.3 ps). After route, the XOR recovery unit alone meets setup at the slow corner by 859.8 ps, the policy by 788.9 ps and the soft path by 790.2 ps. These runs time each unit against port budgets, not against its neighbours, so paths between units at the top level are still unconfirmed.
