@@ -27,7 +27,7 @@ Targets
    * - valley estimate within 2 DAC steps in 95% of cases
      - missed. ``make measure`` (``valley_accuracy``) lands 22.3% of levels within 2 steps over 336 searches. The searches that the recovery run starts by itself land 264 of 264 levels within 2 steps. Most searches come from the test plan's valley run, which starts the search from a table step 14 shifts away from the valley, and there only 9.5% and 8.2% of levels land within 2 steps at settings 3 and 5. At that distance the sum of initial syndrome weights sits near half the checks at the base and at every probe, so the probes see no slope and the fit falls back to the running minimum. The architecture's metric (the syndrome-weight sum) therefore cannot steer a search that starts outside the range where it has a slope. A metric with a slope further out, such as the ones-count disparity, would need an architecture change. The short run ``valley_accuracy_short`` fails in CI as a known failure. The figure of the previous landing (18.8% over 309 searches) was measured on an earlier working tree, and on that landing's final tree the run stopped with four disagreements between the reference model and the block, which the record fix above removed.
    * - 320 MHz on ASAP7
-     - met by the synthesis tool's layout estimate, with 16.6 ps to spare (``make synth``, 664,204 cells with 814 register-file macros, two of them the deadline copy of XOR recovery). With the wide nets left unbuffered the worst path misses by 96.4 ps in the scheduler (551 failing endpoints, -11.2 ns in all). It runs from the op-timer sweep register through the timer's subtraction and the event grant into the picker's round-robin mask, because a sweep event that takes the event port holds the issue stage and so the pick. Pipelining the sweep by one stage would take this path apart. Every other unit meets it, the policy by 2.2 ps and the job unit by 140.4 ps. The earlier paths are gone: the pick now starts from a local copy of ``CTRL.auto_restore`` (one kept flop per 16 dies) and gathers the fields of its two grants before the first-op choice, and intake selects a request's fields by the member's valid, so admission no longer reaches the deadline adder. Before these changes the estimate had 5.7 ps to spare, and unbuffered the scheduler missed by 86.7 ps (276 endpoints, from ``CTRL.auto_restore`` through the pick into the queue's pop-select register), the soft path by 52.1 ps and the job unit by 43.9 ps. After layout of each unit on its own, every unit meets setup and hold at both corners (``make pnr-units``, smallest setup margins 77.3 ps in the history cache and 90.4 ps in the scheduler). Paths between units are not laid out, so the block-level figure is not confirmed.
+     - met by the synthesis tool's layout estimate, with 16.6 ps to spare (``make synth``, 664,204 cells with 814 register-file macros, two of them the deadline copy of XOR recovery). With the wide nets left unbuffered the worst path misses by 96.4 ps in the scheduler (551 failing endpoints, -11.2 ns in all). It runs from the op-timer sweep register through the timer's subtraction and the event grant into the picker's round-robin mask, because a sweep event that takes the event port holds the issue stage and so the pick. Pipelining the sweep by one stage would take this path apart. Every other unit meets it, the policy by 2.2 ps and the job unit by 140.4 ps. The earlier paths are gone: the pick now starts from a local copy of ``CTRL.auto_restore`` (one kept flop per 16 dies) and gathers the fields of its two grants before the first-op choice, and intake selects a request's fields by the member's valid, so admission no longer reaches the deadline adder. Before these changes the estimate had 5.7 ps to spare, and unbuffered the scheduler missed by 86.7 ps (276 endpoints, from ``CTRL.auto_restore`` through the pick into the queue's pop-select register), the soft path by 52.1 ps and the job unit by 43.9 ps. After layout of each unit on its own, every unit meets setup and hold at both corners (``make pnr-units``). The history cache, health monitor, job unit, scheduler and XOR recovery were laid out again on this RTL (``make pnr-unit-<unit>``) and still meet both corners. Their smallest setup margins are 29.5 ps in the history cache, on the path from the ``s_erase_valid`` input into the update queue that gave 77.3 ps before, and 67.8 ps in the scheduler, from the ``usec_now`` input to a deadline register of the die state. Both are port paths behind hold buffers. Paths between units are not laid out, so the block-level figure is not confirmed.
 
 Tests that fail
 ---------------
