@@ -27,7 +27,7 @@ Targets
    * - valley estimate within 2 DAC steps in 95% of cases
      - missed. ``make measure`` (``valley_accuracy``) lands 285 of 377 levels within 2 steps (75.6%) over 54 searches that read an estimate, short of the 400 searches the test plan asks for. With steering, most jobs of the valley run pass at a steering read or a probe and read no estimate (486 of 540 searches), so they give no case. The searches that the recovery run starts land 207 of 208 levels (26 searches), those of the valley run 2 of 25 at ``r`` = 3 (5 searches) and 76 of 144 at ``r`` = 5 (23 searches). The jobs that pass early land 1,301 of 1,781 levels within 2 steps at the read that passed, for information. Of the 23 valley-run searches that ended UNCORRECTABLE, 15 had a step without a metric, a decode that timed out because the measurement runs tick the microsecond every 32 cycles (see below). Two runs for information make every normal decode of the valley stage fail, so that every search reads its estimate: ``valley_whole_search`` lands 1,990 of 2,198 levels within 2 steps (90.5%, 545 searches), and ``valley_whole_search_clock``, the same at 320 cycles per microsecond, lands 2,151 of 2,182 (98.6%, 543 searches; 99.9% at ``r`` = 3 and 96.9% at ``r`` = 5 in the valley run). The model study of the same search, which decodes nothing during the search, lands 99% to 100% of levels at every setting and page type. The short run ``valley_accuracy_short`` fails in CI as a known failure.
    * - 320 MHz on ASAP7
-     - met by the synthesis tool's layout estimate, with 16.6 ps to spare (``make synth``, 664,204 cells with 814 register-file macros, two of them the deadline copy of XOR recovery). With the wide nets left unbuffered the worst path misses by 96.4 ps in the scheduler (551 failing endpoints, -11.2 ns in all). It runs from the op-timer sweep register through the timer's subtraction and the event grant into the picker's round-robin mask, because a sweep event that takes the event port holds the issue stage and so the pick. Pipelining the sweep by one stage would take this path apart. Every other unit meets it, the policy by 2.2 ps and the job unit by 140.4 ps. The soft path, whose wait list no longer reads its links through the context that the drop decision picks, meets it (``make synth-unit-soft``: 250.7 ps unbuffered, 549.1 ps by the estimate). The earlier paths are gone: the pick now starts from a local copy of ``CTRL.auto_restore`` (one kept flop per 16 dies) and gathers the fields of its two grants before the first-op choice, and intake selects a request's fields by the member's valid, so admission no longer reaches the deadline adder. Before these changes the estimate had 5.7 ps to spare, and unbuffered the scheduler missed by 86.7 ps (276 endpoints, from ``CTRL.auto_restore`` through the pick into the queue's pop-select register), the soft path by 52.1 ps and the job unit by 43.9 ps. After layout of each unit on its own, every unit meets setup and hold at both corners (``make pnr-units``, smallest setup margins 77.3 ps in the history cache and 90.4 ps in the scheduler). Paths between units are not laid out, so the block-level figure is not confirmed.
+     - met by the synthesis tool's layout estimate, with 16.6 ps to spare (``make synth``, 664,204 cells with 814 register-file macros, two of them the deadline copy of XOR recovery). With the wide nets left unbuffered the worst path misses by 96.4 ps in the scheduler (551 failing endpoints, -11.2 ns in all). It runs from the op-timer sweep register through the timer's subtraction and the event grant into the picker's round-robin mask, because a sweep event that takes the event port holds the issue stage and so the pick. Pipelining the sweep by one stage would take this path apart. Every other unit meets it, the policy by 2.2 ps and the job unit by 140.4 ps. The soft path, whose wait list no longer reads its links through the context that the drop decision picks, meets it (``make synth-unit-soft``: 250.7 ps unbuffered, 549.1 ps by the estimate). The earlier paths are gone: the pick now starts from a local copy of ``CTRL.auto_restore`` (one kept flop per 16 dies) and gathers the fields of its two grants before the first-op choice, and intake selects a request's fields by the member's valid, so admission no longer reaches the deadline adder. Before these changes the estimate had 5.7 ps to spare, and unbuffered the scheduler missed by 86.7 ps (276 endpoints, from ``CTRL.auto_restore`` through the pick into the queue's pop-select register), the soft path by 52.1 ps and the job unit by 43.9 ps. After layout of each unit on its own, every unit meets setup and hold at both corners (``make pnr-units``). The history cache, health monitor, job unit, scheduler and XOR recovery were laid out again on this RTL (``make pnr-unit-<unit>``) and still meet both corners. Their smallest setup margins are 29.5 ps in the history cache, on the path from the ``s_erase_valid`` input into the update queue that gave 77.3 ps before, and 67.8 ps in the scheduler, from the ``usec_now`` input to a deadline register of the die state. Both are port paths behind hold buffers. Paths between units are not laid out, so the block-level figure is not confirmed.
 
 Tests that fail
 ---------------
