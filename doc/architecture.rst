@@ -211,7 +211,7 @@ AXI clients ``axc<n>_`` (soft path and XOR recovery to the AXI master)
    Each client has the five AXI4 channels without ID and without the fixed fields (``awsize``, ``awburst``, ``arsize``, ``arburst``). The master takes client 0 (refinement read-back) and client 1 (XOR), puts the client number in the top ID bit, arbitrates AR and AW round-robin, sends W beats in AW grant order and routes R and B by ID.
 
 Health inputs (job unit, cache, scheduler, soft path and XOR recovery to the health monitor)
-   The monitor keeps its own per-context copy of die, block and bank from the descriptor broadcast and of hit and confidence from the lookup result, and reads each completion at its ``m_cpl`` handshake. Error pulses: ``parity_valid`` (cache), ``corrupt_valid`` (scheduler), ``sense_error_valid`` with ``sense_error_ctx`` (soft path) and ``bus_error_valid`` with ``bus_error_ctx`` (XOR recovery). A parity pulse comes with the die, block and zone of the lookup or update that found the error, and the lookup's context (511 from the update pipeline). The scheduler gives no die it can trust with a corrupt status, so that event sets the die-unknown bit and carries die 0, block 0 and context 511.
+   The monitor keeps its own per-context copy of die, block and bank from the descriptor broadcast and of hit and confidence from the lookup result, and reads each completion at its ``m_cpl`` handshake. Error pulses: ``lookup_parity_valid`` and ``update_parity_valid`` with their keys (cache), ``corrupt_valid`` (scheduler), ``sense_error_valid`` with ``sense_error_ctx`` (soft path) and ``bus_error_valid`` with ``bus_error_ctx`` (XOR recovery). A parity pulse comes with the die, block and zone of the lookup or update that found the error, and the lookup's context (511 from the update pipeline). The scheduler gives no die it can trust with a corrupt status, so that event sets the die-unknown bit and carries die 0, block 0 and context 511.
 
 Event queue ``event_`` (health monitor to registers)
    ``event_valid``, ``event_head`` (the oldest entry), ``event_level``, ``event_push`` (an entry went in, for the interrupt) and ``event_pop`` (a read of ``EVENT_HI``).
