@@ -61,8 +61,10 @@ foreach row [$block getRows] {
     }
 }
 
-# WIRE LENGTH
+# WIRE LENGTH AND UNROUTED NETS
+# A signal net with two or more pins and no wire is unrouted.
 set wire_length 0
+set unrouted_nets 0
 foreach net [$block getNets] {
     if {[$net getSigType] in {POWER GROUND}} {
         continue
@@ -70,6 +72,17 @@ foreach net [$block getNets] {
     set wire [$net getWire]
     if {$wire ne "NULL" && $wire ne ""} {
         incr wire_length [$wire getLength]
+    } elseif {[llength [$net getITerms]] + [llength [$net getBTerms]] > 1} {
+        incr unrouted_nets
+    }
+}
+
+# HOLD BUFFERS
+# Hold repair names the buffers it inserts hold<n>.
+set hold_buffers 0
+foreach inst [$block getInsts] {
+    if {[regexp {^hold[0-9]+$} [$inst getName]]} {
+        incr hold_buffers
     }
 }
 
@@ -95,6 +108,7 @@ puts $figures "utilization_pct [format %.1f $utilization]"
 puts $figures "cells $cells"
 puts $figures "macros $macros"
 puts $figures "rows_without_taps $rows_without_taps"
+puts $figures "hold_buffers $hold_buffers"
 
 # TIMING
 # Slacks come in the units of the first library read, and are written in ps.
@@ -107,5 +121,6 @@ foreach corner $::env(CORNERS) {
 }
 
 puts $figures "drc_count $drc_count"
+puts $figures "unrouted_nets $unrouted_nets"
 puts $figures "wire_length_um [format %.0f [expr {$wire_length / double($dbu)}]]"
 close $figures
