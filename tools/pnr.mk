@@ -15,8 +15,8 @@ PNR_SETTINGS = $(PNR_CONFIG_DIR)/common.mk $(wildcard $(PNR_CONFIG_DIR)/*.tcl) $
 
 # Keys of the figures file, in the order of the summary.
 PNR_FIGURES := die_area_um2 core_area_um2 utilization_pct cells macros rows_without_taps \
-	setup_slack_WC_ps hold_slack_WC_ps setup_slack_BC_ps hold_slack_BC_ps \
-	drc_count wire_length_um
+	hold_buffers setup_slack_WC_ps hold_slack_WC_ps setup_slack_BC_ps hold_slack_BC_ps \
+	drc_count unrouted_nets wire_length_um
 
 # $(1) unit. The flow's own make runs without the variables of this one.
 pnr_work = $(abspath $(PNR_DIR)/unit/$(1)/flow)

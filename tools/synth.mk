@@ -95,7 +95,8 @@ set_reset_inputs rst_n
 set_design_rules -same_polarity
 read_sdc $sdc
 
-synthesize
+# The inner stages guide the equivalence check of the netlist.
+synthesize -stages $out/stages
 
 # REPORTS
 report_results > $out/results.txt
