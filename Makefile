@@ -57,5 +57,22 @@ elab:
 	$(ELAB_LINT) --top rrm_top -f $(RTL_F)
 	$(ELAB_LINT) --top rrm_top -f $(RTL_F) $(LEAN_PARAMS)
 
+# SIGN-OFF
+# Synthesis, layout and equivalence of every unit, then the check of the
+# flow's reports. The units go on after one of them fails, so that the check
+# lists every unit.
+SIGNOFF_UNITS ?= $(PNR_UNITS)
+
+.PHONY: pnr
+pnr:
+	$(MAKE) -k $(foreach unit,$(SIGNOFF_UNITS),$(EQUIV_DIR)/unit/$(unit)/result.txt); \
+	status=$$?; \
+	python3 syn/pnr/check_signoff.py --out $(PNR_DIR)/signoff.txt \
+		--reports '$(call pnr_reports,{unit})' \
+		--summary '$(PNR_DIR)/unit/{unit}/summary.txt' \
+		--equiv '$(EQUIV_DIR)/unit/{unit}/result.txt' $(SIGNOFF_UNITS); \
+	check=$$?; \
+	test $$status -eq 0 && test $$check -eq 0
+
 clean:
 	rm -rf $(BUILD)
