@@ -30,6 +30,7 @@ endef
 
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/top/top.mk
+-include dv/gate/gate.mk
 -include dv/harness/tests/harness_tests.mk
 -include dv/model/model.mk
 
