@@ -37,9 +37,16 @@ set_input_delay -clock clk -max $reset_max [get_ports rst_n]
 # reference pin), which stands for the outside register. Before the clock tree
 # the two sets are equal. Where the reference pin is not taken, as in
 # synthesis, which has no clock tree, the ideal delays above stay.
+#
+# The reference is a flip-flop. The clock tree reaches the register-file
+# macros some 500 ps ahead of the flip-flops in the history cache, and a macro
+# as the reference left that skew to hold repair on every input.
 set registers {}
 foreach pin [all_registers -clock_pins] {
-    lappend registers [get_full_name $pin]
+    set library_cell [get_lib_cells -of_objects [get_cells -of_objects $pin]]
+    if {![get_property $library_cell is_memory]} {
+        lappend registers [get_full_name $pin]
+    }
 }
 if {[llength $registers] > 0} {
     set reference [get_pins [lindex [lsort $registers] 0]]
