@@ -183,6 +183,11 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - serious
      - Each XOR group is arbitrated beside the group arbiter, and the scheduler's drain limit selects between two finished grants. Both changes were checked with the equivalence checker against the previous netlists.
      - ``make synth``, XOR and scheduler unit and top tests
+   * - 35
+     - The unit layouts timed their ports from the ideal clock edge while the registers inside saw 0.45 to 1 ns of clock tree, so hold repair padded every input with the insertion delay (about a fifth of the cells of the policy, the cache and the scheduler), and the buffers then sat on setup paths.
+     - moderate
+     - Port delays count from the clock's arrival at one flip-flop of the unit (``-reference_pin``), which stands for the register outside. A register-file macro is never the reference, because its clock arrives some 500 ps ahead of the flip-flops in the cache.
+     - ``make pnr`` (hold buffers of each unit before and after, in the layout notes)
 
 Notes that changed no part of the plan:
 

@@ -11,8 +11,8 @@ Features not built
 
    * - feature
      - state
-   * - layout of the whole block and a top-level floorplan, equivalence of netlists in the flow, gate-level simulation, coverage and formal proofs
-     - not built. Layout runs unit by unit (``make pnr-unit-<unit>``, ``make pnr-units``, see ``doc/layout.rst``). Synthesis and layout are not in CI.
+   * - layout of the whole block and a top-level floorplan, gate-level simulation at full size, coverage and formal proofs
+     - not built. Layout and the equivalence of the routed netlists run unit by unit (``make pnr``), and gate-level simulation runs on a netlist of reduced size (``make gls``), see ``doc/layout.rst``. Synthesis, layout, equivalence and gate-level simulation are not in CI.
 
 Targets
 -------
@@ -27,7 +27,7 @@ Targets
    * - valley estimate within 2 DAC steps in 95% of cases
      - missed. ``make measure`` (``valley_accuracy``) lands 22.3% of levels within 2 steps over 336 searches. The searches that the recovery run starts by itself land 264 of 264 levels within 2 steps. Most searches come from the test plan's valley run, which starts the search from a table step 14 shifts away from the valley, and there only 9.5% and 8.2% of levels land within 2 steps at settings 3 and 5. At that distance the sum of initial syndrome weights sits near half the checks at the base and at every probe, so the probes see no slope and the fit falls back to the running minimum. The architecture's metric (the syndrome-weight sum) therefore cannot steer a search that starts outside the range where it has a slope. A metric with a slope further out, such as the ones-count disparity, would need an architecture change. The short run ``valley_accuracy_short`` fails in CI as a known failure. The figure of the previous landing (18.8% over 309 searches) was measured on an earlier working tree, and on that landing's final tree the run stopped with four disagreements between the reference model and the block, which the record fix above removed.
    * - 320 MHz on ASAP7
-     - met by the synthesis tool's layout estimate, with 5.7 ps to spare (``make synth``, 649,166 cells with 812 register-file macros). With the wide nets left unbuffered the worst path misses by 86.7 ps in the scheduler (276 failing endpoints, from the register bit ``CTRL.auto_restore`` through the pick into the queue's pop-select register), followed by the soft path (-52.1 ps, 3 endpoints) and the job unit (-43.9 ps, 6 endpoints). XOR recovery (+19.2 ps) and the policy (+91.6 ps) now meet it. This is the second attempt at the clock: the first left -414.0 ps in XOR recovery, -129.8 ps in the policy and -55.4 ps in the scheduler. After layout of each unit on its own, every unit meets setup and hold at both corners (``make pnr-units``, smallest setup margins 77.3 ps in the history cache and 90.4 ps in the scheduler). Paths between units are not laid out, so the block-level figure is not confirmed.
+     - met by the synthesis tool's layout estimate, with 5.7 ps to spare (``make synth``, 649,166 cells with 812 register-file macros). With the wide nets left unbuffered the worst path misses by 86.7 ps in the scheduler (276 failing endpoints, from the register bit ``CTRL.auto_restore`` through the pick into the queue's pop-select register), followed by the soft path (-52.1 ps, 3 endpoints) and the job unit (-43.9 ps, 6 endpoints). XOR recovery (+19.2 ps) and the policy (+91.6 ps) now meet it. This is the second attempt at the clock: the first left -414.0 ps in XOR recovery, -129.8 ps in the policy and -55.4 ps in the scheduler. After layout of each unit on its own, every unit meets setup and hold at both corners (``make pnr``, smallest setup margins 255.2 ps in the scheduler and 386.8 ps in the history cache). Paths between units are not laid out, so the block-level figure is not confirmed.
 
 Tests that fail
 ---------------
@@ -52,8 +52,9 @@ Weaknesses
 - Events of the health monitor for a corrupt status or a cache parity error carry die 0, block 0 and context 511, because neither source gives a die it can trust. No top-level test can raise a cache parity error, so the parity interrupt is covered by the cache and register unit tests only.
 - Member reads of XOR recovery are looked up in the cache and counted in the hit and miss counters like host reads.
 - An XOR member that times out completes the stripe UNCORRECTABLE even when the job's own deadline falls later. Member reads take ``TIME_BUDGET``, not the job's remaining time.
-- The unit layouts time their ports against an ideal clock, while the clock tree inside a unit reaches 449 ps (scheduler) to about 1 ns (history cache). The router pads the inputs with hold buffers (about a fifth of the cells of the policy, the cache and the scheduler), which then sit on setup paths. The constraints need port delays that follow the clock tree before the block is laid out as a whole.
-- The register-file macro has a single typical timing view, which both corners read, so margins at macro pins are less certain than the others. The smallest hold margin after layout, 11.2 ps at the fast corner, is on a write into a soft-path bank macro.
+- The unit layouts count port delays from the clock's arrival at one flip-flop of the unit, which stands for the register outside. This holds only if the top-level clock tree reaches the registers on both sides of a unit's ports within the skew of the unit's own tree, which the top-level floorplan must confirm. A port path to a register clocked much later than the reference flip-flop still gets hold buffers.
+- Several arrays are read past their end where their size is not a power of two: the register-file wrapper's read-row select (``rd_row_reg``, not reset) when the number of macro rows is not a power of two, and the soft path's wait list of 272 entries (``rrm_soft_wait``). Simulation gives an unknown value there and the netlist any value. The equivalence check lets the netlist take any value at these reads, so the proofs of the units concerned say less there.
+- The register-file macro has a single typical timing view, which both corners read, so margins at macro pins are less certain than the others. The smallest hold margin after layout, 7.1 ps at the fast corner, is on a write into a soft-path bank macro.
 - The history cache needs a core of 742 µm at 26% utilization to fit its 480 macros, which the top-level floorplan must allow for.
 - A valley probe whose decode timed out enters the fit with the largest metric, as the specification says, which pulls the estimate about half a spacing away from it. A fit that leaves such a probe out would serve the search better.
 - The measurement runs tick the microsecond every 32 cycles, ten times faster than at 320 MHz, so decode deadlines are ten times shorter in cycles. Under the full load of the recovery run at setting 5 some decodes then time out, because the policy takes one event per job at a time. The runs count such codewords as any other.
