@@ -22,13 +22,13 @@ class ReportError(Exception):
     pass
 
 
-def read_pairs(path, keys):
+def read_pairs(path, keys, names=()):
     if not path.is_file():
         raise ReportError(f"{path} missing")
     values = {}
     for line in path.read_text().splitlines():
         words = line.split()
-        if not words:
+        if not words or (len(words) == 2 and words[0] in names):
             continue
         if len(words) != 2 or not NUMBER.match(words[1]):
             raise ReportError(f"{path}: unparsed line '{line}'")
@@ -97,7 +97,7 @@ def check_unit(unit, args):
     if verdict != "equivalent":
         faults.append(f"equivalence {verdict} ({tool})")
 
-    summary = read_pairs(Path(args.summary.format(unit=unit)), ["wall_time_s"])
+    summary = read_pairs(Path(args.summary.format(unit=unit)), ["wall_time_s"], names=("top",))
     row["wall_time_s"] = summary["wall_time_s"]
     return row, faults
 
