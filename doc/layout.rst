@@ -1,12 +1,22 @@
 Layout
 ======
 
-We lay the block out unit by unit on ASAP7. Each unit's netlist from synthesis (``make synth-unit-<unit>``) goes through the OpenROAD flow scripts, with the router standing in for ``openroad``: floorplan, macro placement, tap cells and power grid, placement, clock tree, global route, detailed route, fill and a final extraction of parasitics. The whole block (643,280 cells with 812 register-file macros) is too large for one run on the development machine, and the units have not yet been put together into a floorplan of the top level.
+We lay the block out unit by unit on ASAP7. After synthesis the block has 643,280 cells with 812 register-file macros. The largest unit alone, the scheduler, has some 270,000 cells after layout and takes half an hour of the shared development machine, so the whole block in one run is out of reach there. Each unit's netlist from synthesis goes through the OpenROAD flow scripts, with the router standing in for ``openroad``: floorplan, macro placement, tap cells and power grid, placement, clock tree, global route, detailed route, fill and a final extraction of parasitics. The units have not yet been put together into a floorplan of the top level.
 
-Running it
-----------
+Sign-off run
+------------
 
-``make BUILD=<folder> pnr-unit-<unit>`` lays out one unit, and ``make pnr-units`` lays out the units listed in ``PNR_UNITS`` (every unit by default, about 40 minutes in all). Synthesis of the unit runs first if its netlist is missing or older than the RTL. ``PNR_CORES`` sets the router's threads (3 by default, since the development machine is shared). The flow's own results, logs and reports go to ``<folder>/pnr/unit/<unit>/flow``, and the figures below to ``<folder>/pnr/unit/<unit>/summary.txt``, which the target prints.
+``make pnr`` is the sign-off run. For every unit it runs synthesis (``make synth-unit-<unit>``), layout (``make pnr-unit-<unit>``) and the equivalence check of the routed netlist against the RTL (``make equiv-unit-<unit>``), all from the one configuration in ``syn/pnr`` and the one constraint file ``syn/rrm_top.sdc``. A unit that fails does not stop the others. At the end ``syn/pnr/check_signoff.py`` reads the reports of every unit and fails the run when
+
+- a signal net with two or more pins has no wire,
+- the detailed route reports a DRC violation,
+- setup or hold slack is negative at the slow (WC) or the fast (BC) corner, or the final report counts a setup or hold violation,
+- the equivalence proof did not close (a difference, no answer within the time allowed, a refused input or a tool that could not run),
+- a report, one of its figures or a section of the final report is missing, or one of its lines cannot be read.
+
+The check writes its table to ``<folder>/pnr/signoff.txt``. ``make pnr`` is not part of CI. Every step is rebuilt from what changed, so ``make pnr`` after an RTL change repeats synthesis, layout and equivalence of the units concerned and needs no attention. ``PNR_UNITS`` narrows the list, ``PNR_CORES`` sets the router's threads (3 by default), and ``make -j2 pnr`` works on two units at a time.
+
+The flow's results, logs and reports go to ``<folder>/pnr/unit/<unit>/flow``, and the figures below to ``<folder>/pnr/unit/<unit>/summary.txt``, which ``make pnr-unit-<unit>`` prints.
 
 .. list-table::
    :header-rows: 1
@@ -21,10 +31,14 @@ Running it
      - logic cells after the repairs of the flow (buffers and hold cells included), and register-file macros
    * - ``rows_without_taps``
      - row pieces that hold no tap cell
+   * - ``hold_buffers``
+     - buffers inserted by hold repair (instances named ``hold<n>``)
    * - ``setup_slack_WC_ps``, ``hold_slack_WC_ps``, ``setup_slack_BC_ps``, ``hold_slack_BC_ps``
      - worst slack in ps after detailed route, with the extracted parasitics and the clock tree propagated, at the slow corner (WC) and the fast corner (BC)
    * - ``drc_count``
      - violations the detailed route left
+   * - ``unrouted_nets``
+     - signal nets with two or more pins and no wire
    * - ``wire_length_um``
      - routed signal and clock wire
    * - ``wall_time_s``
@@ -37,7 +51,7 @@ Settings
 
 Settings shared by every unit are in ``syn/pnr/common.mk``, and each unit's floorplan in ``syn/pnr/<unit>/config.mk``. ``syn/pnr/figures.tcl`` runs after the flow's final report and writes the figures.
 
-- The constraints are those of synthesis (``syn/rrm_top.sdc``): a 3.125 ns clock, and 30% of the period at each data port for the logic outside the unit (5% for hold).
+- The constraints are those of synthesis (``syn/rrm_top.sdc``): a 3.125 ns clock, and 30% of the period at each data port for the logic outside the unit (5% for hold). The port delays are discussed below.
 - Two corners are timed and repaired: WC (slow cells, 0.63 V, 100 C) and BC (fast cells, 0.77 V, 25 C). The register-file macro has a single timing view, so both corners read the same one, and its own timing does not change with the corner.
 - Macros are placed by the flow's macro placer, with a halo of 12 um at the sides and 4 um at the top and bottom. Rows stop 5 um short of each macro.
 - After macro placement, ``syn/pnr/macro_pin_access.tcl`` lays an M5 obstruction 0.06 um wide over the pin edge of every register-file macro, inside the macro. The macro's M4 pins are 0.024 um squares, 0.024 um in front of the ends of its own M4 supply rails. Without the obstruction, the router dropped the M4-to-M5 via inside a pin wherever an M5 track crossed it, the via's M4 landing came too close to the rails, and the route left hundreds of spacing faults and shorts along whole pin edges (49 on the command builder, 3,616 on the valley tracker, and 9,296 on the soft path when its route was stopped after 10 minutes). Whether a macro was hit depended on where the placer put it. With the obstruction the vias move just outside the macro. Neither wider halos (20 um, 448 faults on the command builder) nor routing up to M9 (1,861 on the valley tracker after seven iterations) cured it.
@@ -45,10 +59,28 @@ Settings shared by every unit are in ``syn/pnr/common.mk``, and each unit's floo
 - Routing uses M2 to M7.
 - Utilization is set per unit. Units dominated by macros need a low figure, because the macros with their halos take most of the core. The timebase and AXI units have a fixed die, since the power grid (timebase) or the pins (AXI, 1,980 port bits on 690 um^2 of cells) set their size.
 
+Port delays and the clock tree
+------------------------------
+
+Every port is taken to face a register of the same clock outside the unit. At the top level that register is clocked from the same tree as the unit's own registers, so its clock arrives with about the same insertion delay, which is 0.45 to 1 ns in the units with macros. The port delays were first given from the ideal edge at the clock port. After the clock tree was built, an input's hold check then compared data launched 5% of the period after the ideal edge with registers clocked up to 1 ns later, and hold repair padded the input paths with the whole insertion delay. These hold buffers then lay on setup paths, where they took 309 ps of the scheduler's tightest path.
+
+The constraint file now gives each port delay a second time, counted from the clock's arrival at one flip-flop of the design (``set_input_delay`` and ``set_output_delay`` with ``-reference_pin``, the clock pin of the first flip-flop by name). Before the clock tree the two are the same, and synthesis, which has no clock tree, keeps the delays from the ideal edge. After the clock tree the outside register is clocked like the reference flip-flop, and hold repair at a port covers only the skew between it and the register the path reaches. The figures are unchanged: 30% of the period at most and 5% at least at a data port, 10% at most on the reset.
+
+The register-file macros are not taken as the reference. In the first run with these constraints the history cache and the soft path took a macro's clock pin, which the clock tree reaches some 500 ps ahead of the flip-flops in the cache. Hold repair then still padded the cache's inputs by that skew, and one such path from ``upd_block[9]`` into the update queue missed hold by 4.5 ps at the slow corner after route.
+
+Two things follow. The reference register is one leaf of the unit's tree, so a port path to a register clocked much later than it still needs hold buffers. And the top-level clock tree must deliver the clock to the registers on either side of a unit's ports within that skew, which the top-level floorplan has to confirm.
+
+Equivalence
+-----------
+
+Each unit's routed netlist (``6_final.v``, with every buffer, hold cell and resized gate of the flow) is proved equal to its RTL, with the register-file macros compared at their pins and registers free to be merged or copied. The reference is written from the RTL by synthesis, and the inner stages of the unit's synthesis guide the search. An unknown value of the RTL must be matched whatever it holds, except where the reference names a read past the end of an array, an undriven net or a case without a default. There any value of the netlist passes, and the result file names the findings. Several units read past the end of an array (the register-file wrapper's row select when the number of rows is not a power of two, and the soft path's wait list of 272 entries). Without that allowance the proof of the job unit ended without an answer after 1,057 s. The equivalence tool and its settings are described in ``tools/README.rst``.
+
+A planted difference (one AND gate of a copy of the timebase's routed netlist changed to an OR) was reported as a difference, so the check can fail.
+
 Results
 -------
 
-Every figure below comes from ``make BUILD=<folder> PNR_CORES=3 pnr-unit-<unit>`` on the development machine while other jobs shared it, so the wall times are only a guide. No unit left a violation after detailed route or a row piece without a tap. Cells are counted after the repairs of the flow, so they exceed the counts of synthesis by the buffers and hold cells added. The decoder arbiter is built as synthesis builds it, without the soft path (``SOFT_EN=0``).
+Every figure below comes from ``make -j2 pnr PNR_CORES=2`` on the development machine while other jobs shared it, so the wall times are only a guide. The port delays of the previous section apply. The scheduler and the policy were laid out in the first run with these delays, where their reference was already a flip-flop, and the other units in a second run after the macros were left out of the reference. The scheduler's proof was run once outside make, with the same job and inputs, while the other layouts took the machine. Hold buffers before are those of the same flow with the port delays given from the ideal edge. Rows marked * come from an earlier RTL (before the round-robin search module), and n/a marks a unit for which the count was not taken. Cells are counted after the repairs of the flow, so they exceed the counts of synthesis by the buffers and hold cells added. The decoder arbiter is built as synthesis builds it, without the soft path (``SOFT_EN=0``).
 
 .. list-table::
    :header-rows: 1
@@ -56,198 +88,244 @@ Every figure below comes from ``make BUILD=<folder> PNR_CORES=3 pnr-unit-<unit>`
    * - unit
      - cells
      - macros
-     - core (um^2)
-     - utilization
+     - hold buffers before
+     - hold buffers after
      - setup WC (ps)
      - hold WC (ps)
      - setup BC (ps)
      - hold BC (ps)
      - DRC
-     - wire (mm)
-     - wall time (s)
-     - measured by
+     - unrouted nets
+     - equivalence
+     - layout wall time (s)
+     - target
    * - ``rrm_timebase``
      - 199
      - 0
-     - 665
-     - 3.4%
-     - 1035.4
+     - 0
+     - 0
+     - 1005.0
      - 91.4
-     - 1637.3
+     - 1619.5
      - 40.4
      - 0
-     - 0.4
-     - 29
+     - 0
+     - proved (eqcheck, 1 s)
+     - 52
      - ``make pnr-unit-timebase``
    * - ``rrm_regs``
-     - 6,464
+     - 6,448
      - 0
-     - 1,923
-     - 43.0%
-     - 642.1
-     - 87.0
-     - 954.5
-     - 41.1
+     - 14
      - 0
-     - 22.6
-     - 39
+     - 609.4
+     - 88.8
+     - 938.5
+     - 41.4
+     - 0
+     - 0
+     - proved (eqcheck, RTL unknowns free, 7 s)
+     - 64
      - ``make pnr-unit-regs``
    * - ``rrm_axi``
-     - 6,572
+     - 6,501
      - 0
-     - 4,326
-     - 19.3%
-     - 1063.6
-     - 78.2
-     - 1157.3
-     - 36.0
+     - under 100*
      - 0
-     - 26.1
-     - 41
+     - 1047.0
+     - 81.3
+     - 1147.1
+     - 35.9
+     - 0
+     - 0
+     - proved (eqcheck, 4 s)
+     - 61
      - ``make pnr-unit-axi``
    * - ``rrm_dec_arb``
-     - 13,443
+     - 13,349
      - 0
-     - 4,648
-     - 41.7%
-     - 1166.4
-     - 72.4
-     - 1208.0
-     - 31.4
+     - under 100*
      - 0
-     - 54.9
-     - 44
+     - 1153.6
+     - 74.3
+     - 1202.0
+     - 33.8
+     - 0
+     - 0
+     - proved (eqcheck, RTL unknowns free, 7 s)
+     - 72
      - ``make pnr-unit-dec_arb``
    * - ``rrm_health``
-     - 19,368
+     - 18,926
      - 6
-     - 10,394
-     - 42.2%
-     - 1083.6
-     - 36.6
-     - 1181.9
+     - n/a
+     - 0
+     - 1096.6
+     - 69.7
+     - 1178.3
      - 17.7
      - 0
-     - 87.5
-     - 50
+     - 0
+     - proved (eqcheck, 10 s)
+     - 90
      - ``make pnr-unit-health``
    * - ``rrm_cmd_build``
-     - 28,331
+     - 26,901
      - 6
-     - 11,519
-     - 47.7%
-     - 1075.0
-     - 18.7
-     - 1162.3
+     - n/a
+     - 0
+     - 1149.1
+     - 74.8
+     - 1200.3
      - 34.0
      - 0
-     - 135.4
-     - 43
+     - 0
+     - proved (eqcheck, RTL unknowns free, 15 s)
+     - 112
      - ``make pnr-unit-cmd_build``
    * - ``rrm_jobs``
-     - 32,670
+     - 30,744
      - 21
-     - 21,431
-     - 47.4%
-     - 799.8
-     - 59.1
-     - 1047.6
-     - 22.2
+     - 1,907
+     - 51
+     - 624.4
+     - 71.7
+     - 1121.8
+     - 20.9
      - 0
-     - 233.4
-     - 134
+     - 0
+     - proved (eqcheck, RTL unknowns free, 29 s)
+     - 147
      - ``make pnr-unit-jobs``
    * - ``rrm_valley``
-     - 49,589
+     - 43,482
      - 39
-     - 35,874
-     - 48.0%
-     - 1279.4
-     - 23.4
-     - 1793.0
-     - 17.4
+     - 6,544
+     - 398
+     - 1280.1
+     - 43.4
+     - 1745.7
+     - 13.8
      - 0
-     - 442.9
-     - 90
+     - 0
+     - proved (eqcheck, RTL unknowns free, 39 s)
+     - 275
      - ``make pnr-unit-valley``
    * - ``rrm_policy``
-     - 88,475
+     - 68,691
      - 45
-     - 47,382
-     - 50.2%
-     - 788.9
-     - 13.6
-     - 1516.3
-     - 17.4
+     - 20,245*
+     - 846
+     - 1151.6
+     - 44.4
+     - 1721.5
+     - 17.5
      - 0
-     - 505.8
-     - 105
+     - 0
+     - proved (eqcheck, RTL unknowns free, 155 s)
+     - 458
      - ``make pnr-unit-policy``
    * - ``rrm_xor``
-     - 121,299
+     - 114,986
      - 6
-     - 34,828
-     - 53.8%
-     - 859.8
-     - 55.6
-     - 1059.5
-     - 17.9
+     - 6,226*
+     - 7
+     - 994.1
+     - 73.8
+     - 1125.7
+     - 15.5
      - 0
-     - 575.8
-     - 282
+     - 0
+     - proved (eqcheck, RTL unknowns free, 84 s)
+     - 456
      - ``make pnr-unit-xor``
    * - ``rrm_soft``
-     - 128,020
+     - 116,492
      - 195
-     - 190,658
-     - 36.8%
-     - 790.2
-     - 52.3
-     - 1477.4
-     - 11.2
+     - 12,740*
+     - 1,157
+     - 888.3
+     - 46.9
+     - 1531.1
+     - 7.1
      - 0
-     - 2602.0
-     - 310
+     - 0
+     - proved (eqcheck, RTL unknowns free, 178 s)
+     - 882
      - ``make pnr-unit-soft``
    * - ``rrm_die_sched``
-     - 292,491
+     - 269,546
      - 14
-     - 75,771
-     - 55.1%
-     - 90.4
-     - 37.6
-     - 684.9
+     - 24,901*
+     - 50
+     - 255.2
+     - 65.5
+     - 757.9
      - 34.0
      - 0
-     - 1950.5
-     - 438
+     - 0
+     - proved (eqcheck, RTL unknowns free, 1,159 s)
+     - 1,845
      - ``make pnr-unit-die_sched``
    * - ``rrm_hcache``
-     - 106,039
+     - 89,248
      - 480
-     - 550,625
-     - 26.1%
-     - 77.3
-     - 50.1
-     - 1164.8
-     - 22.9
+     - 19,378
+     - 929
+     - 386.8
+     - 49.1
+     - 1281.4
+     - 15.2
      - 0
-     - 3818.6
-     - 565
+     - 0
+     - proved (eqcheck, 179 s)
+     - 1,711
      - ``make pnr-unit-hcache``
-
-Not laid out
-------------
-
-Every unit of the block has been laid out on its own. The block as a whole has not, because it is too large for one run on the development machine, and no floorplan of the top level exists yet to place the units and route the channels between them. Paths from one unit to another, the clock tree of the whole block and the block's own pins are therefore not measured.
 
 Timing after layout
 -------------------
 
-Every unit laid out meets setup and hold at both corners after route.
+Every unit meets setup and hold at both corners after route, with no DRC violation and no unrouted net, and every routed netlist was proved equal to its RTL, nine of them with the RTL's unknown values left free at the findings of the reference. ``make pnr`` passes.
 
-- The smallest setup margin is in the history cache, 77.3 ps at the slow corner, from the ``s_erase_valid`` input to a register of the update queue (``u_update.u_queue``). The 480 macros give this unit a core of 742 um on a side at 26% utilization, its clock tree has 548 ps of setup skew and an insertion delay near 1 ns, and the path runs through 79 hold buffers.
-- The next smallest is in the die scheduler, 90.4 ps at the slow corner, on the path from the ``usec_now`` input through a carry chain to the ``rm_ready`` output. Such port-to-port paths carry a 30% budget at each end, so they leave 40% of the period (1,250 ps) to the unit. Eight buffers that the flow added on ``usec_now[5]`` to meet hold take 309 ps of it. They are there because the port delays are given against the ideal clock while the registers inside see the clock tree, whose insertion delay reaches 449 ps at the slow corner in this unit, so a 5% minimum input delay falls short of hold. The next smallest margin is in the registers, 642.1 ps, from the APB address input to the read data output.
-- Hold repair adds many buffers where the clock tree is deep or skewed. Counted as the instances named as hold buffers in the routed netlists of these runs, they are 20,245 of 88,475 cells in the policy, 19,378 of 106,039 in the history cache, 24,901 of 292,491 in the die scheduler, 12,740 of 128,020 in the soft path, 6,544 of 49,589 in the valley tracker and 6,226 of 121,299 in XOR recovery, and under 100 in the registers, AXI master and decoder arbiter. Setup skew is 548 ps in the history cache, 295 ps in the die scheduler, 248 ps in the valley tracker and 226 ps in the policy, and under 20 ps in the units without macros.
-- Hold margins are small but positive everywhere, 11 to 34 ps at the worse corner of each unit with macros and 31 to 41 ps in the others. The smallest is 11.2 ps in the soft path at the fast corner, on a write from the combiner's stage-2 data into a bank macro. In the policy it is 13.6 ps at the slow corner, from a macro's read data to a request buffer register. The macro's only timing view is typical, so its own hold and output delay do not follow the corner, and margins at macro pins are less certain than the others.
-- Synthesis estimated misses for the full design with its wide nets unbuffered, in XOR recovery (-414.0 ps), the policy (-129.8 ps) and the soft path (-42.3 ps). After route, the XOR recovery unit alone meets setup at the slow corner by 859.8 ps, the policy by 788.9 ps and the soft path by 790.2 ps. These runs time each unit against port budgets, not against its neighbours, so paths between units at the top level are still unconfirmed.
+- With the port delays counted from the reference flip-flop, hold repair adds what the paths need. Hold buffers fell from 19,378 to 929 in the history cache, from 20,245 to 846 in the policy, from 24,901 to 50 in the scheduler, from 12,740 to 1,157 in the soft path, from 6,544 to 398 in the valley tracker and from 6,226 to 7 in XOR recovery (the counts before in the scheduler, the policy, the soft path and XOR recovery are from the RTL before the round-robin search module). The cells of these units fell with them (the cache from 106,039 to 89,248, the scheduler from 292,491 to 269,546).
+- Setup margins grew where those buffers had sat on setup paths. The smallest is now in the scheduler, 255.2 ps at the slow corner on the port-to-port path from ``usec_now`` to ``rm_ready`` (90.4 ps before, when eight hold buffers on ``usec_now[5]`` took 309 ps of it). The history cache has 386.8 ps (77.3 ps before).
+- Where hold buffers were few before, the setup margin fell a little, because every input is now launched with the reference flip-flop's insertion delay: from 799.8 to 624.4 ps in the job unit and by about 30 ps in the registers and the timebase.
+- Hold margins stay small but positive. The smallest is 7.1 ps in the soft path at the fast corner, on a write from the combiner's stage-2 data into a bank macro, as before. The macro's only timing view is typical, so its own hold and output delay do not follow the corner, and margins at macro pins are less certain than the others.
+- The history cache took two attempts. In the first, the reference was a macro's clock pin, some 500 ps ahead of the cache's flip-flops. Hold repair still inserted 14,366 buffers, and the input path from ``upd_block[9]`` into the update queue missed hold by 4.5 ps at the slow corner after route (setup 369.7 ps, DRC 0). The second attempt, with a flip-flop as the reference, gave the figures above. The soft path also had a macro as the reference in the first run, which was stopped before route and run again.
+- These runs time each unit against port budgets, not against its neighbours, so paths between units at the top level are still unconfirmed.
+
+Gate-level simulation
+---------------------
+
+``make gls`` runs two tests on the synthesized netlist of the whole top, beside ``make pnr`` and also outside CI. The netlist is synthesized at a reduced size of the same RTL (16 dies, 128 contexts and 128 cache sets, ``GATE_PARAMETERS``), which keeps every RAM that maps to macros at the macro's 128 words or more, as at full size. The standard cells run on the platform's own simulation models and the register-file macros on the model in ``dv/gate``, because the PDK has none for them.
+
+- ``make gls-test`` builds the C++ harness on the netlist, without the bound checkers, and runs the top-level tests ``main_path`` and ``quiet``. Every register starts at a random value.
+- ``make gls-reset`` runs the netlist in four states from unknown values, holds reset for 8 cycles with the inputs idle, and checks that every valid and ready, ``s_apb_pready``, ``s_apb_pslverr`` and ``irq`` are known at the end of reset and for 256 cycles after it. The same bench without reset fails, as it should.
+
+Results of ``make JOBS=2 gls`` on the development machine, at 16 dies, 128 contexts and 128 cache sets:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - result
+     - wall time
+   * - synthesis of the top (``make gls-synth``)
+     - 446,563 cells with 366 register-file macros
+     - 2.5 minutes (11 minutes on a busier machine)
+   * - build of the harness on the netlist
+     - built
+     - 22 s to 75 s
+   * - ``make gls-test``
+     - ``main_path`` passed (14,762 cycles, 23 completions, 8 of 8 warm reads hit, 4 table recoveries) and ``quiet`` passed (5,008 cycles), the same as the RTL at the same size
+     - 14 s to 50 s
+   * - ``make gls-reset``
+     - passed. All 17 control outputs were known from the first clock edge in reset and for 256 cycles after it
+     - 3 s to 9 s
+
+The full size was not simulated, because its synthesis belongs to the synthesis run of the whole block (``make synth``), which was not repeated here. At these run times it would very likely fit the simulator as well.
+
+Not laid out
+------------
+
+Every unit of the block has been laid out on its own. The block as a whole has not, and no floorplan of the top level exists yet to place the units and route the channels between them. Paths from one unit to another, the clock tree of the whole block and the block's own pins are therefore not measured.
