@@ -80,7 +80,7 @@ A planted difference (one AND gate of a copy of the timebase's routed netlist ch
 Results
 -------
 
-Every figure below comes from ``make -j2 pnr PNR_CORES=2`` on the development machine while other jobs shared it, so the wall times are only a guide. The port delays of the previous section apply. The scheduler and the policy were laid out in the first run with these delays, where their reference was already a flip-flop, and the other units in a second run after the macros were left out of the reference. The scheduler's proof was run once outside make, with the same job and inputs, while the other layouts took the machine. Hold buffers before are those of the same flow with the port delays given from the ideal edge. Rows marked * come from an earlier RTL (before the round-robin search module), and n/a marks a unit for which the count was not taken. Cells are counted after the repairs of the flow, so they exceed the counts of synthesis by the buffers and hold cells added. The decoder arbiter is built as synthesis builds it, without the soft path (``SOFT_EN=0``).
+Every figure below comes from ``make -j2 pnr PNR_CORES=2`` on the development machine while other jobs shared it, so the wall times are only a guide. The port delays of the previous section apply. The scheduler and the policy were laid out in the first run with these delays, where their reference was already a flip-flop, and the other units in a second run after the macros were left out of the reference. The scheduler's proof was run once outside make, with the same job and inputs, while the other layouts took the machine. Hold buffers before are those of the same flow with the port delays given from the ideal edge (for the history cache counted after global route, where hold repair ends). Rows marked * come from an earlier RTL (before the round-robin search module), and n/a marks a unit for which the count was not taken. Cells are counted after the repairs of the flow, so they exceed the counts of synthesis by the buffers and hold cells added. The decoder arbiter is built as synthesis builds it, without the soft path (``SOFT_EN=0``).
 
 .. list-table::
    :header-rows: 1
@@ -110,7 +110,7 @@ Every figure below comes from ``make -j2 pnr PNR_CORES=2`` on the development ma
      - 40.4
      - 0
      - 0
-     - proved (eqcheck, 1 s)
+     - proved (1 s)
      - 52
      - ``make pnr-unit-timebase``
    * - ``rrm_regs``
@@ -124,7 +124,7 @@ Every figure below comes from ``make -j2 pnr PNR_CORES=2`` on the development ma
      - 41.4
      - 0
      - 0
-     - proved (eqcheck, RTL unknowns free, 7 s)
+     - proved (RTL unknowns free, 7 s)
      - 64
      - ``make pnr-unit-regs``
    * - ``rrm_axi``
@@ -138,7 +138,7 @@ Every figure below comes from ``make -j2 pnr PNR_CORES=2`` on the development ma
      - 35.9
      - 0
      - 0
-     - proved (eqcheck, 4 s)
+     - proved (4 s)
      - 61
      - ``make pnr-unit-axi``
    * - ``rrm_dec_arb``
@@ -152,7 +152,7 @@ Every figure below comes from ``make -j2 pnr PNR_CORES=2`` on the development ma
      - 33.8
      - 0
      - 0
-     - proved (eqcheck, RTL unknowns free, 7 s)
+     - proved (RTL unknowns free, 7 s)
      - 72
      - ``make pnr-unit-dec_arb``
    * - ``rrm_health``
@@ -166,7 +166,7 @@ Every figure below comes from ``make -j2 pnr PNR_CORES=2`` on the development ma
      - 17.7
      - 0
      - 0
-     - proved (eqcheck, 10 s)
+     - proved (10 s)
      - 90
      - ``make pnr-unit-health``
    * - ``rrm_cmd_build``
@@ -180,7 +180,7 @@ Every figure below comes from ``make -j2 pnr PNR_CORES=2`` on the development ma
      - 34.0
      - 0
      - 0
-     - proved (eqcheck, RTL unknowns free, 15 s)
+     - proved (RTL unknowns free, 15 s)
      - 112
      - ``make pnr-unit-cmd_build``
    * - ``rrm_jobs``
@@ -194,7 +194,7 @@ Every figure below comes from ``make -j2 pnr PNR_CORES=2`` on the development ma
      - 20.9
      - 0
      - 0
-     - proved (eqcheck, RTL unknowns free, 29 s)
+     - proved (RTL unknowns free, 29 s)
      - 147
      - ``make pnr-unit-jobs``
    * - ``rrm_valley``
@@ -208,7 +208,7 @@ Every figure below comes from ``make -j2 pnr PNR_CORES=2`` on the development ma
      - 13.8
      - 0
      - 0
-     - proved (eqcheck, RTL unknowns free, 39 s)
+     - proved (RTL unknowns free, 39 s)
      - 275
      - ``make pnr-unit-valley``
    * - ``rrm_policy``
@@ -222,7 +222,7 @@ Every figure below comes from ``make -j2 pnr PNR_CORES=2`` on the development ma
      - 17.5
      - 0
      - 0
-     - proved (eqcheck, RTL unknowns free, 155 s)
+     - proved (RTL unknowns free, 155 s)
      - 458
      - ``make pnr-unit-policy``
    * - ``rrm_xor``
@@ -236,7 +236,7 @@ Every figure below comes from ``make -j2 pnr PNR_CORES=2`` on the development ma
      - 15.5
      - 0
      - 0
-     - proved (eqcheck, RTL unknowns free, 84 s)
+     - proved (RTL unknowns free, 84 s)
      - 456
      - ``make pnr-unit-xor``
    * - ``rrm_soft``
@@ -250,7 +250,7 @@ Every figure below comes from ``make -j2 pnr PNR_CORES=2`` on the development ma
      - 7.1
      - 0
      - 0
-     - proved (eqcheck, RTL unknowns free, 178 s)
+     - proved (RTL unknowns free, 178 s)
      - 882
      - ``make pnr-unit-soft``
    * - ``rrm_die_sched``
@@ -264,7 +264,7 @@ Every figure below comes from ``make -j2 pnr PNR_CORES=2`` on the development ma
      - 34.0
      - 0
      - 0
-     - proved (eqcheck, RTL unknowns free, 1,159 s)
+     - proved (RTL unknowns free, 1,159 s)
      - 1,845
      - ``make pnr-unit-die_sched``
    * - ``rrm_hcache``
@@ -278,7 +278,7 @@ Every figure below comes from ``make -j2 pnr PNR_CORES=2`` on the development ma
      - 15.2
      - 0
      - 0
-     - proved (eqcheck, 179 s)
+     - proved (179 s)
      - 1,711
      - ``make pnr-unit-hcache``
 
