@@ -30,6 +30,7 @@ endef
 
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/top/top.mk
+-include dv/gate/gate.mk
 -include dv/harness/tests/harness_tests.mk
 -include dv/model/model.mk
 include dv/formal/formal.mk
@@ -57,6 +58,23 @@ mutants:
 elab:
 	$(ELAB_LINT) --top rrm_top -f $(RTL_F)
 	$(ELAB_LINT) --top rrm_top -f $(RTL_F) $(LEAN_PARAMS)
+
+# SIGN-OFF
+# Synthesis, layout and equivalence of every unit, then the check of the
+# flow's reports. The units go on after one of them fails, so that the check
+# lists every unit.
+SIGNOFF_UNITS ?= $(PNR_UNITS)
+
+.PHONY: pnr
+pnr:
+	$(MAKE) -k $(foreach unit,$(SIGNOFF_UNITS),$(EQUIV_DIR)/unit/$(unit)/result.txt); \
+	status=$$?; \
+	python3 syn/pnr/check_signoff.py --out $(PNR_DIR)/signoff.txt \
+		--reports '$(call pnr_reports,{unit})' \
+		--summary '$(PNR_DIR)/unit/{unit}/summary.txt' \
+		--equiv '$(EQUIV_DIR)/unit/{unit}/result.txt' $(SIGNOFF_UNITS); \
+	check=$$?; \
+	test $$status -eq 0 && test $$check -eq 0
 
 clean:
 	rm -rf $(BUILD)

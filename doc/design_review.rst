@@ -223,6 +223,11 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - minor
      - The job completes at once and the late proposal is dropped by generation.
      - valley unit test ``random ready`` and ``steering`` (replaced generations while divisions queue), and the top-level ``valley_steering_interrupts`` (abort, deadline and erase notify while a job steers)
+   * - 43
+     - The unit layouts timed their ports from the ideal clock edge while the registers inside saw 0.45 to 1 ns of clock tree, so hold repair padded every input with the insertion delay (about a fifth of the cells of the policy, the cache and the scheduler), and the buffers then sat on setup paths.
+     - moderate
+     - Port delays count from the clock's arrival at one flip-flop of the unit (``-reference_pin``), which stands for the register outside. A register-file macro is never the reference, because its clock arrives some 500 ps ahead of the flip-flops in the cache.
+     - ``make pnr`` (hold buffers of each unit before and after, in the layout notes)
 
 Notes that changed no part of the plan:
 

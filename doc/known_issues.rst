@@ -11,8 +11,8 @@ Features not built
 
    * - feature
      - state
-   * - layout of the whole block and a top-level floorplan, equivalence of netlists in the flow, gate-level simulation and coverage
-     - not built. Layout runs unit by unit (``make pnr-unit-<unit>``, ``make pnr-units``, see ``doc/layout.rst``). Synthesis and layout are not in CI.
+   * - layout of the whole block and a top-level floorplan, gate-level simulation at full size, coverage in CI
+     - not built. Layout and the equivalence of the routed netlists run unit by unit (``make pnr``), and gate-level simulation runs on a netlist of reduced size (``make gls``), see ``doc/layout.rst``. Synthesis, layout, equivalence and gate-level simulation are not in CI.
 
 Targets
 -------
@@ -56,8 +56,9 @@ Weaknesses
 - The unit testbenches use C++ models written by the designer of the same unit, except the soft path, which has a second unit testbench written from the specification alone. The top-level reference model and its tests were written from the specification alone.
 - The protocol models answer every removal. The scheduler's pending-removal bit, for a removal that overtakes its step or arrives after the step ended, is covered by the scheduler's unit tests but not by the models.
 - No top-level test can raise a cache parity error, so the parity event with its key and the parity interrupt are covered by the cache, health and register unit tests only.
-- The unit layouts time their ports against an ideal clock, while the clock tree inside a unit reaches 449 ps (scheduler) to about 1 ns (history cache). The router pads the inputs with hold buffers (about a fifth of the cells of the policy, the cache and the scheduler), which then sit on setup paths. The constraints need port delays that follow the clock tree before the block is laid out as a whole.
-- The register-file macro has a single typical timing view, which both corners read, so margins at macro pins are less certain than the others. The smallest hold margin after layout, 8.4 ps at the fast corner, is on a write into the soft wait list's job macro.
+- The unit layouts count port delays from the clock's arrival at one flip-flop of the unit, which stands for the register outside. This holds only if the top-level clock tree reaches the registers on both sides of a unit's ports within the skew of the unit's own tree, which the top-level floorplan must confirm. A port path to a register clocked much later than the reference flip-flop still gets hold buffers.
+- Several arrays are read past their end where their size is not a power of two: the register-file wrapper's read-row select (``rd_row_reg``, not reset) when the number of macro rows is not a power of two, and the soft path's wait list of 272 entries (``rrm_soft_wait``). Simulation gives an unknown value there and the netlist any value. The equivalence check lets the netlist take any value at these reads, so the proofs of the units concerned say less there.
+- The register-file macro has a single typical timing view, which both corners read, so margins at macro pins are less certain than the others. The smallest hold margin after layout, 7.1 ps at the fast corner, is on a write into a soft-path bank macro.
 - The history cache needs a core of 742 µm at 26% utilization to fit its 480 macros, which the top-level floorplan must allow for.
 - Steering starts at the step with the lowest metric. When the first read and the table step are both saturated, that is the first read about as often as not, and from the defaults at ``r`` = 5 the TSB disparity is small and points either way. The measurement firmware's largest jump, equal to its first jump, carries those searches past the table step in the search study (254 of 256 TSB levels). With a largest jump of 3 the study lands 227 of 256. Starting at the job's last step whenever the best step is saturated would remove this dependence.
 - A steering read without a metric ends steering, and the fit then takes its base from the earlier steps. In the valley run a decode timeout at the first steering read leaves the search at the first read or the table step, far from the valley (15 of the 23 valley-run searches that ended UNCORRECTABLE had a step without a metric).
