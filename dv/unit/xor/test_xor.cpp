@@ -179,6 +179,8 @@ class Bench {
     clearTables();
   }
 
+  ~Bench() { top->final(); }
+
   bool chance(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng) < p; }
   int uniform(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); }
 
