@@ -10,7 +10,7 @@ LEAN_PARAMS := -GSOFT_EN=0 -GXOR_EN=0
 
 TEST_TARGETS :=
 
-.PHONY: all lint lint-verilator lint-slang test elab model mutants clean
+.PHONY: all lint lint-verilator lint-slang test elab model mutants coverage clean
 
 all: lint test elab
 
@@ -32,6 +32,7 @@ endef
 -include dv/top/top.mk
 -include dv/harness/tests/harness_tests.mk
 -include dv/model/model.mk
+include dv/coverage/coverage.mk
 
 # LINT
 lint: lint-verilator lint-slang
@@ -51,6 +52,9 @@ test: $(filter-out test-top test-top-lean,$(TEST_TARGETS)) $(TOP_GROUP_TARGETS) 
 # Each row of dv/mutants/table.tsv is a deliberate test bug applied to a copy of rtl/.
 mutants:
 	dv/mutants/run.sh
+
+# LINE, BRANCH AND COVER POINT COVERAGE
+coverage: coverage-report
 
 # ELABORATION CHECK
 elab:
