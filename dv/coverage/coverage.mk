@@ -67,4 +67,5 @@ coverage-report: $(COV_RUNS)
 	$(COV_MERGE) --annotate $(COV_BUILD)/annotated --annotate-min 1 $(COV_MERGED) > /dev/null
 	python3 dv/coverage/report.py --data $(COV_MERGED) --runs $(words $(COV_RUNS)) \
 		--exclusions dv/coverage/exclusions.tsv --checkers dv/checkers --test-plan doc/test_plan.rst \
-		--units $(sort $(wildcard rtl/units/*.f)) --out $(COV_BUILD)/report.txt
+		--units $(sort $(wildcard rtl/units/*.f)) --sources $(sort $(filter %.v,$(RTL_SOURCES))) \
+		--out $(COV_BUILD)/report.txt

@@ -7,7 +7,7 @@ import sys
 LINE_FIGURE = 90.0
 BRANCH_FIGURE = 90.0
 
-COVER_RE = re.compile(r"(?:\b(\w+)\s*:\s*)?\bcover\s+property\b")
+COVER_RE = re.compile(r"(?:\b(\w+)\s*:\s*)?\b(?P<keyword>cover)\s+property\b")
 TABLE_NAME_RE = re.compile(r"^``(\w+)(?:\[(\d+):(\d+)\])?``\s")
 
 
@@ -174,6 +174,13 @@ def percent(pair):
 
 
 # COVER POINTS
+def strip_comments(text):
+    def blank(match):
+        return re.sub(r"[^\n]", " ", match.group(0))
+
+    return re.sub(r"//[^\n]*|/\*.*?\*/", blank, text, flags=re.S)
+
+
 def checker_covers(folder):
     covers = []
     for name in sorted(os.listdir(folder)):
@@ -181,10 +188,10 @@ def checker_covers(folder):
             continue
         path = os.path.join(folder, name)
         with open(path, encoding="utf-8") as source:
-            for number, text in enumerate(source, 1):
-                code = text.split("//", 1)[0]
-                for match in COVER_RE.finditer(code):
-                    covers.append((path, number, match.group(1) or ""))
+            code = strip_comments(source.read())
+        for match in COVER_RE.finditer(code):
+            line = code.count("\n", 0, match.start("keyword")) + 1
+            covers.append((path, line, match.group(1) or ""))
     return covers
 
 
@@ -216,14 +223,24 @@ def plan_cover_names(path):
     return names
 
 
+# A labelled cover is found by its label, an unlabelled one by its line.
 def cover_hits(points, covers):
-    hits = {}
+    by_label = {}
+    by_line = {}
     for fields, count in points:
         if fields["t"] != "user":
             continue
-        position = (os.path.normpath(fields["f"]), int(fields["l"]))
-        hits[position] = hits.get(position, 0) + count
-    return [(path, line, label, hits.get((os.path.normpath(path), line))) for path, line, label in covers]
+        path = os.path.normpath(fields["f"])
+        by_label.setdefault((path, fields["o"]), 0)
+        by_label[(path, fields["o"])] += count
+        by_line.setdefault((path, int(fields["l"])), 0)
+        by_line[(path, int(fields["l"]))] += count
+    hits = []
+    for path, line, label in covers:
+        key = os.path.normpath(path)
+        count = by_label.get((key, label)) if label else by_line.get((key, line))
+        hits.append((path, line, label, count))
+    return hits
 
 
 # REPORT
@@ -235,6 +252,7 @@ def main():
     parser.add_argument("--checkers", required=True)
     parser.add_argument("--test-plan", required=True)
     parser.add_argument("--units", nargs="+", required=True)
+    parser.add_argument("--sources", nargs="*", default=[])
     parser.add_argument("--out", required=True)
     options = parser.parse_args()
 
@@ -267,6 +285,8 @@ def main():
         f"{branch_total[1]:>8} of {branch_total[0]:<6}{percent(branch_total):>8.2f}%"
     )
     out.append(f"excluded points: {sum(1 for entry in merged.values() if 'excluded' in entry)}")
+    pointless = sorted(set(options.sources) - {key[0] for key in merged})
+    out.append(f"sources without line or branch points: {' '.join(pointless) if pointless else 'none'}")
     if percent(line_total) < LINE_FIGURE:
         errors.append(f"line coverage {percent(line_total):.2f}% is below {LINE_FIGURE}%")
     if percent(branch_total) < BRANCH_FIGURE:
