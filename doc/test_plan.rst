@@ -622,3 +622,41 @@ name                                 meaning
 ``refresh_flag``                     a block is flagged for refresh
 ``event_queue_overflow``             the health event queue overflows
 ==================================== ==============================================================
+
+Each cover point is a ``cover property`` of the same name in a bound checker
+(``dv/checkers/rrm_*_cover.sv``), and ``table_step_pass[1:8]`` is eight of them,
+``table_step_pass_1`` to ``table_step_pass_8``. Most are taken at ``m_cpl``, at the event
+counter strobes or at the unit's own decision. Two are approximations: a job is taken to
+be in retry (``erase_during_retry``, ``reset_in_retry``) once a second READ of its context
+has been sent, and ``four_page_types_one_zone`` needs four jobs of one die, block and zone,
+one per page type, that all completed OK past their first read and were live together.
+
+Coverage
+--------
+
+``make coverage`` builds every unit test and both top-level suites with Verilator's own
+line, branch and user coverage, runs them, merges the data with ``verilator_coverage``
+and reports the figures of ``rtl/`` per unit and for the design. The test lists are the
+ones that ``make test`` runs, read from the same make fragments, so a new test is measured
+without further change. Top-level tests marked ``known:`` run and give their data, and any
+other failure fails the target.
+
+We count points as Verilator places them:
+
+* A line point is a block of procedural code (the body of an ``always`` block, an arm of an
+  ``if`` or a ``case`` item) and lists the source lines it holds.
+* A branch point is one arm of an ``if`` (an ``if`` without ``else`` has an ``else`` point
+  too) or of a ``?:`` inside procedural code.
+* Continuous assignments, and the ``?:`` in them, carry no point. A ``case`` item is a line
+  point only, and a ``case`` without ``default`` has no point for the missing default.
+* Points of every instance and of both builds are added up by source position.
+
+A line counts as covered when every point that lists it was reached. Code that no build
+elaborates (a generate branch that neither build takes) carries no point and is not
+counted. The target fails when lines or branches of the design are below 90%, when a data
+file or report section is missing, when a line of the data cannot be parsed, or when a
+``cover property`` in ``dv/checkers``, or a cover point of the table above, was not hit.
+
+Points that no stimulus can reach are listed, each with its reason, in
+``dv/coverage/exclusions.tsv``. An exclusion names the file, line and source text, so it
+fails once the line moves, and it fails when its point is reached.
