@@ -1,0 +1,23 @@
+// Cover points of the table banks.
+module rrm_regs_cover (
+    input wire clk,
+    input wire rst_n,
+    input wire commit_bound,
+    input wire write_refused
+);
+
+  table_commit_in_retry :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_bound);
+
+  shadow_write_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) write_refused);
+
+endmodule
+
+bind rrm_regs rrm_regs_cover u_rrm_regs_cover (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .commit_bound (wr_ok && (s_apb_paddr == RRM_REG_BANK) && s_apb_pwdata[0] &&
+                   (bound_count_reg[active_bank_reg] != 0)),
+    .write_refused(wr_access && table_refused)
+);
