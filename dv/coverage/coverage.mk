@@ -61,8 +61,12 @@ $(foreach g,$(shell seq 1 $(COV_TOP_GROUPS)),$(eval $(call coverage_run,top-lean
 # MERGE AND REPORT
 COV_MERGED := $(COV_BUILD)/merged.dat
 
+# The top-level runs come first so that make starts their long builds early.
+COV_TOP_RUNS := $(filter $(COV_DATA)/top-%,$(COV_RUNS))
+COV_ORDERED_RUNS := $(COV_TOP_RUNS) $(filter-out $(COV_TOP_RUNS),$(COV_RUNS))
+
 .PHONY: coverage-report
-coverage-report: $(COV_RUNS)
+coverage-report: $(COV_ORDERED_RUNS)
 	$(COV_MERGE) --write $(COV_MERGED) $(COV_RUNS)
 	$(COV_MERGE) --annotate $(COV_BUILD)/annotated --annotate-min 1 $(COV_MERGED) > /dev/null
 	python3 dv/coverage/report.py --data $(COV_MERGED) --runs $(words $(COV_RUNS)) \
