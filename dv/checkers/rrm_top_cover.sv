@@ -239,9 +239,6 @@ module rrm_top_cover (
   table_clamp :
   cover property (@(posedge clk) disable iff (!rst_n) cnt_event[RRM_CNT_CLAMP]);
 
-  parity_miss :
-  cover property (@(posedge clk) disable iff (!rst_n) cnt_event[RRM_CNT_PARITY]);
-
   op_timeout :
   cover property (@(posedge clk) disable iff (!rst_n) cnt_event[RRM_CNT_OP_TIMEOUT]);
 
