@@ -20,6 +20,8 @@ TOP_TESTS += soft_one_cw:1 soft_two_cw:2 soft_four_cw:3 soft_slots:4 soft_op_tim
 	health_overflow:43 health_irq:44 health_reload:45 registers_soft:46 soft_lost_senses:121 \
 	soft_refine_timeout:122 soft_refine_order:123 soft_xor_axi:124
 TOP_LEAN_TESTS += lean_ladder:51 registers_soft:52
+TOP_TESTS += decode_foreign_context:1
+TOP_LEAN_TESTS += decode_foreign_context:2
 TOP_MEASURE_TESTS += soft_ingress_full:1
 # The recovery, valley and warm-cache figures count passes before soft read and XOR
 # recovery, which the lean build leaves out.
