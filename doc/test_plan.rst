@@ -646,9 +646,9 @@ We count points as Verilator places them:
 * A line point is a block of procedural code (the body of an ``always`` block, an arm of an
   ``if`` or a ``case`` item) and lists the source lines it holds.
 * A branch point is one arm of an ``if`` (an ``if`` without ``else`` has an ``else`` point
-  too) or of a ``?:`` inside procedural code.
-* Continuous assignments, and the ``?:`` in them, carry no point. A ``case`` item is a line
-  point only, and a ``case`` without ``default`` has no point for the missing default.
+  too) or one arm of a ``?:``, in procedural code and in continuous assignments alike.
+* A continuous assignment has no line point of its own. A ``case`` item is a line point
+  only, and a ``case`` without ``default`` has no point for the missing default.
 * Points of every instance and of both builds are added up by source position.
 
 A line counts as covered when every point that lists it was reached. Code that no build
@@ -658,5 +658,6 @@ file or report section is missing, when a line of the data cannot be parsed, or 
 ``cover property`` in ``dv/checkers``, or a cover point of the table above, was not hit.
 
 Points that no stimulus can reach are listed, each with its reason, in
-``dv/coverage/exclusions.tsv``. An exclusion names the file, line and source text, so it
-fails once the line moves, and it fails when its point is reached.
+``dv/coverage/exclusions.tsv``. An exclusion names the file, line, point kind (such as
+``else`` or ``cond_else``) and source text, so it fails once the line moves, and it fails
+when its point is reached.

@@ -3,7 +3,8 @@ COV_DATA := $(COV_BUILD)/data
 COV_VERILATE ?= verilator
 COV_MERGE ?= verilator_coverage
 COV_VERILATE_FLAGS := --cc --exe --build --assert -Wno-fatal -Wno-lint -Wno-style \
-	--coverage-line --coverage-user -CFLAGS "-O1 -std=c++17" -LDFLAGS "-pthread"
+	--coverage-line --coverage-user -CFLAGS -std=c++17 -LDFLAGS -pthread \
+	-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 COV_SUPPORT := dv/coverage/rrm_coverage_dump.sv dv/coverage/coverage_collect.cpp
 COV_HEADERS := $(wildcard dv/harness/*.h dv/top/*.h dv/unit/*/*.h)
 COV_TOP_GROUPS ?= 8

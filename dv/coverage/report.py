@@ -8,6 +8,7 @@ LINE_FIGURE = 90.0
 BRANCH_FIGURE = 90.0
 
 COVER_RE = re.compile(r"(?:\b(\w+)\s*:\s*)?\b(?P<keyword>cover)\s+property\b")
+POINT_KINDS = ("block", "case", "if", "else", "cond_then", "cond_else")
 TABLE_NAME_RE = re.compile(r"^``(\w+)(?:\[(\d+):(\d+)\])?``\s")
 
 
@@ -86,8 +87,8 @@ def read_exclusions(path):
             if not text.strip() or text.startswith("#"):
                 continue
             columns = text.split("\t")
-            if len(columns) != 5 or not columns[1].isdigit() or columns[2] not in ("line", "branch"):
-                raise Failure(f"{path}:{number}: expected file, line, line or branch, source text and reason")
+            if len(columns) != 5 or not columns[1].isdigit() or columns[2] not in POINT_KINDS:
+                raise Failure(f"{path}:{number}: expected file, line, point kind, source text and reason")
             if not columns[4].strip():
                 raise Failure(f"{path}:{number}: exclusion without a reason")
             exclusions.append(
@@ -95,7 +96,7 @@ def read_exclusions(path):
                     "where": f"{path}:{number}",
                     "file": columns[0],
                     "line": int(columns[1]),
-                    "type": columns[2],
+                    "kind": columns[2],
                     "text": columns[3].strip(),
                     "reason": columns[4],
                 }
@@ -115,10 +116,10 @@ def apply_exclusions(merged, exclusions):
         keys = [
             key
             for key in merged
-            if key[0] == exclusion["file"] and key[1] == exclusion["line"] and key[3] == exclusion["type"]
+            if key[0] == exclusion["file"] and key[1] == exclusion["line"] and key[4] == exclusion["kind"]
         ]
         if not keys:
-            raise Failure(f"{exclusion['where']}: no {exclusion['type']} point at {exclusion['file']}:{exclusion['line']}")
+            raise Failure(f"{exclusion['where']}: no {exclusion['kind']} point at {exclusion['file']}:{exclusion['line']}")
         for key in keys:
             if merged[key]["count"] > 0:
                 raise Failure(f"{exclusion['where']}: excluded point {key[0]}:{key[1]} {key[4]} was reached")
