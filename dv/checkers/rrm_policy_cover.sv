@@ -19,8 +19,8 @@ endmodule
 // A codeword passing at a probe while others still fail is decoded syndrome-only from
 // the next step on.
 bind rrm_policy_job rrm_policy_cover u_rrm_policy_cover (
-    .clk                 (clk),
-    .rst_n               (rst_n),
+    .clk(clk),
+    .rst_n(rst_n),
     .valley_estimate_pass(act_complete && (act_status == RRM_ST_OK) &&
                           (act_method == RRM_METHOD_VALLEY) && cur[F_FINAL]),
     .probe_pass          (accept && ended && (fail == FAIL_NONE) &&

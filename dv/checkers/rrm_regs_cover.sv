@@ -15,8 +15,8 @@ module rrm_regs_cover (
 endmodule
 
 bind rrm_regs rrm_regs_cover u_rrm_regs_cover (
-    .clk          (clk),
-    .rst_n        (rst_n),
+    .clk(clk),
+    .rst_n(rst_n),
     .commit_bound (wr_ok && (s_apb_paddr == RRM_REG_BANK) && s_apb_pwdata[0] &&
                    (bound_count_reg[active_bank_reg] != 0)),
     .write_refused(wr_access && table_refused)

@@ -9,9 +9,9 @@ module rrm_top_cover (
     input wire                  m_cpl_tready,
     input wire [`RRM_CPL_W-1:0] m_cpl_tdata,
 
-    input wire                   m_op_tvalid,
-    input wire                   m_op_tready,
-    input wire                   m_op_tlast,
+    input wire                  m_op_tvalid,
+    input wire                  m_op_tready,
+    input wire                  m_op_tlast,
     input wire [`RRM_OPU_W-1:0] m_op_tuser,
 
     input wire                    s_erase_valid,
@@ -38,12 +38,12 @@ module rrm_top_cover (
   localparam integer CTX_SLOTS = 1 << `RRM_CTX_W;
 
   // COMPLETION FIELDS
-  wire                    cpl_fire;
+  wire                        cpl_fire;
   wire [RRM_CPL_STATUS_W-1:0] cpl_status;
   wire [RRM_CPL_METHOD_W-1:0] cpl_method;
-  wire                    cpl_hit;
+  wire                        cpl_hit;
   wire [      RRM_STEP_W-1:0] cpl_step;
-  wire                    cpl_ok;
+  wire                        cpl_ok;
 
   assign cpl_fire = m_cpl_tvalid && m_cpl_tready;
   assign cpl_status = m_cpl_tdata[RRM_CPL_STATUS_LSB+:RRM_CPL_STATUS_W];
@@ -54,23 +54,23 @@ module rrm_top_cover (
 
   // JOB RECORDS
   // A job is in retry once a second READ of its context has been sent.
-  reg            live     [0:CTX_SLOTS-1];
-  reg [     1:0] reads    [0:CTX_SLOTS-1];
-  reg [RRM_DIE_W-1:0] die [0:CTX_SLOTS-1];
-  reg [RRM_BLOCK_W-1:0] block[0:CTX_SLOTS-1];
-  reg [RRM_ZONE_W-1:0] zone[0:CTX_SLOTS-1];
-  reg [RRM_PT_W-1:0] page_type[0:CTX_SLOTS-1];
-  reg            recovered[0:CTX_SLOTS-1];
-  longint        started  [0:CTX_SLOTS-1];
-  longint        ended    [0:CTX_SLOTS-1];
-  longint        cycle;
+  reg                       live                [0:CTX_SLOTS-1];
+  reg     [            1:0] reads               [0:CTX_SLOTS-1];
+  reg     [  RRM_DIE_W-1:0] die                 [0:CTX_SLOTS-1];
+  reg     [RRM_BLOCK_W-1:0] block               [0:CTX_SLOTS-1];
+  reg     [ RRM_ZONE_W-1:0] zone                [0:CTX_SLOTS-1];
+  reg     [   RRM_PT_W-1:0] page_type           [0:CTX_SLOTS-1];
+  reg                       recovered           [0:CTX_SLOTS-1];
+  longint                   started             [0:CTX_SLOTS-1];
+  longint                   ended               [0:CTX_SLOTS-1];
+  longint                   cycle;
 
-  reg erase_in_retry;
-  reg reset_in_retry_seen;
-  reg four_types;
+  reg                       erase_in_retry;
+  reg                       reset_in_retry_seen;
+  reg                       four_types;
 
-  wire                 op_read;
-  wire [RRM_CTX_W-1:0] op_ctx;
+  wire                      op_read;
+  wire    [  RRM_CTX_W-1:0] op_ctx;
 
   assign op_read = m_op_tvalid && m_op_tready && m_op_tlast &&
       (m_op_tuser[RRM_OPU_TYPE_LSB+:RRM_OP_TYPE_W] == RRM_OP_READ);
@@ -96,7 +96,7 @@ module rrm_top_cover (
   end
 
   always @(posedge clk) begin
-    cycle <= cycle + 1;
+    cycle               <= cycle + 1;
     erase_in_retry      <= 1'b0;
     reset_in_retry_seen <= 1'b0;
     four_types          <= 1'b0;

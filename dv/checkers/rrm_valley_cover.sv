@@ -1,24 +1,30 @@
 // Cover points of the valley tracker.
 module rrm_valley_cover (
-    input wire clk,
-    input wire rst_n,
-    input wire fallback,
-    input wire extension
+    input wire       clk,
+    input wire       rst_n,
+    input wire       fallback,
+    input wire       probe_next,
+    input wire [3:0] next_pos
 );
+
+  wire signed [3:0] position;
+
+  assign position = next_pos;
 
   valley_fallback :
   cover property (@(posedge clk) disable iff (!rst_n) fallback);
 
+  // An extension probe lies two or more spacings from the start of the search.
   valley_extension :
-  cover property (@(posedge clk) disable iff (!rst_n) extension);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      probe_next && ((position >= 2) || (position <= -2)));
 
 endmodule
 
-// An extension probe lies two or more spacings from the start of the search.
 bind rrm_valley rrm_valley_cover u_rrm_valley_cover (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .fallback (vprop_valid && vprop_ready && vprop_fallback),
-    .extension(s2_valid_reg && probe_ok && (need_low || need_high) && probes_left &&
-               (($signed(next_pos) >= 2) || ($signed(next_pos) <= -2)))
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .fallback  (vprop_valid && vprop_ready && vprop_fallback),
+    .probe_next(s2_valid_reg && probe_ok && (need_low || need_high) && probes_left),
+    .next_pos  (next_pos)
 );
