@@ -31,7 +31,8 @@ $(COV_DATA)/$(1).dat: $(2)
 	@cd $(COV_BUILD)/run/$(1) && RRM_COVERAGE_FILE=$(abspath $(COV_DATA)/$(1).dat) \
 		$(abspath $(2)) $(3) > log.txt 2>&1; status=$$$$?; \
 		grep -E "^(KNOWN FAIL|FAIL)" log.txt || true; \
-		if [ $$$$status -ne 0 ]; then tail -20 log.txt; rm -f $(abspath $(COV_DATA)/$(1).dat); echo "coverage run $(1) failed"; exit 1; fi
+		if [ $$$$status -ne 0 ]; then tail -20 log.txt; rm -f $(abspath $(COV_DATA)/$(1).dat); echo "coverage run $(1) failed"; exit 1; fi; \
+		if [ ! -s $(abspath $(COV_DATA)/$(1).dat) ]; then echo "coverage run $(1) wrote no data"; exit 1; fi
 
 COV_RUNS += $(COV_DATA)/$(1).dat
 endef
