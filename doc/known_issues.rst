@@ -11,7 +11,7 @@ Features not built
 
    * - feature
      - state
-   * - layout of the whole block and a top-level floorplan, equivalence of netlists in the flow, gate-level simulation, coverage and formal proofs
+   * - layout of the whole block and a top-level floorplan, equivalence of netlists in the flow, gate-level simulation and formal proofs
      - not built. Layout runs unit by unit (``make pnr-unit-<unit>``, ``make pnr-units``, see ``doc/layout.rst``). Synthesis and layout are not in CI.
 
 Targets
@@ -58,4 +58,7 @@ Weaknesses
 - A valley probe whose decode timed out enters the fit with the largest metric, as the specification says, which pulls the estimate about half a spacing away from it. A fit that leaves such a probe out would serve the search better.
 - The measurement runs tick the microsecond every 32 cycles, ten times faster than at 320 MHz, so decode deadlines are ten times shorter in cycles. Under the full load of the recovery run at setting 5 some decodes then time out, because the policy takes one event per job at a time. The runs count such codewords as any other.
 - A soft slot whose packets never carry sense index 0 adds its senses to the bins of the slot's previous owner, so its bins can reach 6 or 7. The refinement counts all eight bins, and the LLR entries of bins 6 and 7 are read out as they are.
+- Line and branch coverage counts a point reached before the first reset. The top-level harness starts from random register values, so the index guards of the FIFO, the flop RAM and the scheduler's queues (the arm that returns zero for an index past the array) are reached that way, although no context or pointer past the array occurs after reset.
+- Coverage leaves 14 branches unreached and excludes none (``make coverage``, ``build/coverage/report.txt``). Long waits would reach the saturation of the scheduler's first-step age and host burst count, and of the XOR AXI error and stripe start counts. A deadline timer after an abort, a refinement done that waits for its handshake, the stripe engine waiting for its group read, a refine request for a slot already refining and a readout end on a free slot are not reached either. The soft slots clamp ``SOFT_SENSES`` themselves, but the registers clamp it first, so only the unit's own port can reach that arm, and no unit test drives it out of range. A SENSE status of a step with no codeword left, and a history cache set with no oldest way (a corrupted age order), may be unreachable.
+- ``rtl/lib/rrm_ram_1rw.v`` is in the file list but no module instantiates it, and ``rtl/lib/rrm_ram_1r1w_macro.v`` is built only for synthesis (``RRM_USE_MACROS``), so neither is measured by coverage.
 - Planted faults that no test can see and that the proof script could not prove equivalent are waived in ``dv/mutants/waivers.tsv``, with their reasons. Rows follow their lines when an edit moves them. The row on a line that the refinement engine's rewrite removed has left the table, and four rows were drawn in the refinement count, the refinement engine, the policy and the scheduler's picker.
