@@ -11,7 +11,7 @@ Features not built
 
    * - feature
      - state
-   * - layout of the whole block and a top-level floorplan, gate-level simulation at full size, coverage in CI
+   * - layout of the whole block and a top-level floorplan, gate-level simulation at full size
      - not built. Layout and the equivalence of the routed netlists run unit by unit (``make pnr``), and gate-level simulation runs on a netlist of reduced size (``make gls``), see ``doc/layout.rst``. Synthesis, layout, equivalence and gate-level simulation are not in CI.
 
 Targets
@@ -69,4 +69,7 @@ Weaknesses
 - The formal proofs run at reduced sizes (``doc/formal.rst``). The scheduler, the member build of the job unit and XOR recovery are checked to a bounded depth only, so longer runs (a wrapped sequence number, a full completion queue, a sweep of 128 dies) are not covered by them. The XOR harness does not reach, within its depth, a buffer read that follows the write of the same piece, so the rule that such a read waits for the write response is checked in simulation only (``a_read_after_response``).
 - The scheduler's ownership property is checked only while no op has timed out, and its harness treats a job as ending its step after a removal or a die-invalidate that could have reached it. A RESTORE that times out raises no step event, so the progress property covers job ops only.
 - The job unit accepts a host tag at or above ``CTX_COUNT`` in a build with fewer than 256 contexts. The harness assumes the FTL's tags stay below ``CTX_COUNT``, as the interface specification defines them.
+- Line and branch coverage counts a point reached before the first reset. The top-level harness starts from random register values, so the index guards of the FIFO, the flop RAM and the scheduler's queues (the arm that returns zero for an index past the array) are reached that way, although no context or pointer past the array occurs after reset.
+- Coverage leaves 14 branches unreached and excludes none (``make coverage``, ``build/coverage/report.txt``). Long waits would reach the saturation of the scheduler's first-step age and host burst count, and of the XOR AXI error and stripe start counts. A deadline timer after an abort, a refinement done that waits for its handshake, the stripe engine waiting for its group read, a refine request for a slot already refining and a readout end on a free slot are not reached either. The soft slots clamp ``SOFT_SENSES`` themselves, but the registers clamp it first, so only the unit's own port can reach that arm, and no unit test drives it out of range. A SENSE status of a step with no codeword left, and a history cache set with no oldest way (a corrupted age order), may be unreachable.
+- ``rtl/lib/rrm_ram_1rw.v`` is in the file list but no module instantiates it, and ``rtl/lib/rrm_ram_1r1w_macro.v`` is built only for synthesis (``RRM_USE_MACROS``), so neither is measured by coverage.
 - Planted faults that no test can see and that the proof script could not prove equivalent are waived in ``dv/mutants/waivers.tsv``, with their reasons. Rows follow their lines when an edit moves them. The row on a line that the refinement engine's rewrite removed has left the table, and four rows were drawn in the refinement count, the refinement engine, the policy and the scheduler's picker. Six rows were drawn for the valley search with steering, four in the valley tracker and two in the policy. Four are killed, the one on the probe limit's slice width is proved equivalent, and the one on the reset value of the policy's job-state write enable is waived, because no test yet resets between two jobs of one context and one generation.

@@ -25,6 +25,8 @@ TOP_TESTS += soft_sense_repeat:1 soft_sense_repeat:8 soft_sense_repeat:17 soft_s
 	soft_sense_index_high:5 soft_sense_index_high:10 health_die_unknown:1 xor_member_lookups:1 \
 	xor_member_lookups:6 xor_slow_member:1 xor_slow_member:6 xor_member_deadline:1 xor_member_deadline:6
 TOP_LEAN_TESTS += lean_ladder:51 registers_soft:52 health_die_unknown:2
+TOP_TESTS += decode_foreign_context:1
+TOP_LEAN_TESTS += decode_foreign_context:2
 TOP_MEASURE_TESTS += soft_ingress_full:1
 # The recovery, valley and warm-cache figures count passes before soft read and XOR
 # recovery, which the lean build leaves out.
