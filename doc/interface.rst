@@ -324,7 +324,7 @@ The check byte is a CRC-8 with polynomial 0x07, initial value 0, no reflection a
 
 A job whose step failed or timed out before any DATA_OUT of the step went out completes at once. Otherwise it completes after the step's decodes have reported or timed out.
 
-An op timer starts when the last beat of the descriptor is accepted and is checked once every 128 cycles. A die out of service gets no further op, because its channel may still hold the stuck descriptor and a beat on ``m_op`` cannot be withdrawn. Jobs queued for it, and jobs that arrive for it, complete OP_TIMEOUT without an op. The die returns to service when the late status of exactly that op arrives (it is consumed and its levels stay unknown) or when firmware writes ``DIE_CMD`` release, which states that the channel has discarded the op. A status dropped for a bad check byte is never seen again, so after it the die stays out of service until firmware releases it.
+An op timer starts when the last beat of the descriptor is accepted and is checked once every 128 cycles. A die out of service gets no further op, because its channel may still hold the stuck descriptor and a beat on ``m_op`` cannot be withdrawn. Jobs queued for it, and jobs that arrive for it, complete OP_TIMEOUT without an op. The die returns to service when the late status of exactly that op arrives (it is consumed and its levels stay unknown) or when firmware writes ``DIE_CMD`` release, which states that the channel has discarded the op. A release takes effect only on a die that is already out of service. A release of a die in service is dropped, so an op outstanding on it keeps its record and its status ends the step as usual. A status dropped for a bad check byte is never seen again, so after it the die stays out of service until firmware releases it.
 
 Decoder results (``s_hdec`` and ``s_sdec``)
 -------------------------------------------
@@ -1048,6 +1048,8 @@ Ordering and races
      - no job is tainted. The next job on the die issues SET_OFFSETS as usual
    * - a status after its op timed out
      - consumed, the die returns to service with every level unknown
+   * - a ``DIE_CMD`` release in the cycle in which the sweep times out the die's op
+     - the release is dropped, because the die is still in service when it is applied. The die goes out of service, and firmware must release it again once it has read that the die is out of service
    * - reset and anything
      - reset wins. Every job is dropped without a completion
 

@@ -448,6 +448,7 @@ module rrm_die_state #(
       wire status_hit;
       wire sweep_hit;
       wire release_hit;
+      wire command_release_hit;
       wire timer_start;
 
       assign pick_hit = pick_fire && pick_grant[die];
@@ -457,6 +458,11 @@ module rrm_die_state #(
       assign sweep_hit = sweep_fire && (sweep_reg == die);
       assign release_hit = (issue_release && (issue_die == die)) ||
           (status_release && (status_die == die)) || sweep_hit;
+      // A DIE_CMD release counts only for a die already out of service. One that
+      // meets the timeout's sweep is dropped, because firmware cannot yet have
+      // seen the die stop and the op may still sit in the channel.
+      assign command_release_hit = command_release && (command_die == die) &&
+          out_of_service_reg[die];
       // The timer also starts at the request handshake, so an op whose sent
       // pulse is lost still times out. The sent pulse restarts it.
       assign timer_start = (opq_handshake && (opq_die == die)) ||
@@ -527,7 +533,7 @@ module rrm_die_state #(
           if (status_hit || sweep_hit) begin
             wait_reg[die] <= 1'b0;
           end
-          if (status_hit || (command_release && (command_die == die))) begin
+          if (status_hit || command_release_hit) begin
             record_valid_reg[die] <= 1'b0;
           end
 
@@ -535,8 +541,7 @@ module rrm_die_state #(
           if (sweep_hit) begin
             out_of_service_reg[die] <= 1'b1;
           end
-          if ((status_hit && out_of_service_reg[die]) ||
-              (command_release && (command_die == die))) begin
+          if ((status_hit && out_of_service_reg[die]) || command_release_hit) begin
             out_of_service_reg[die] <= 1'b0;
           end
 

@@ -299,6 +299,7 @@ class Env {
     step_queue_.clear();
     rm_queue_.clear();
     cmd_queue_.clear();
+    raw_cmd_queue_.clear();
     op_sent_.clear();
     statuses_.clear();
     withheld_.clear();
@@ -440,6 +441,19 @@ class Env {
   // The op's status races the timeout, so either end of the step is legal.
   void accept_timeout(int ctx) { jobs_[ctx].withheld = true; }
   void die_command(int die, int op) { cmd_queue_.push_back({die, op}); }
+  // A command that the model does not follow, for a test that states the outcome itself.
+  void die_command_raw(int die, int op) { raw_cmd_queue_.push_back({die, op}); }
+  // The model's side of a release that took effect: the channel gave the op up.
+  void model_release(int die) {
+    Die& state = dies_[die];
+    state.out_of_service = false;
+    state.service_cycle = cycle;
+    state.busy = false;
+    state.withheld = false;
+    for (auto it = withheld_.begin(); it != withheld_.end();)
+      if (it->op.die == die) it = withheld_.erase(it);
+      else ++it;
+  }
   void release_held(int die) {
     for (auto it = held_dies.begin(); it != held_dies.end();)
       if (*it == die) it = held_dies.erase(it);
@@ -527,6 +541,7 @@ class Env {
   std::deque<int> step_queue_;
   std::deque<int> rm_queue_;
   std::deque<std::pair<int, int>> cmd_queue_;
+  std::deque<std::pair<int, int>> raw_cmd_queue_;
   std::deque<std::pair<uint64_t, int>> op_sent_;
   std::vector<PendingStatus> statuses_;
   std::vector<PendingStatus> withheld_;
@@ -687,7 +702,12 @@ void Env::drive_channel_side() {
 
   // Die commands
   d->die_cmd_valid = 0;
-  if (!cmd_queue_.empty()) {
+  if (!raw_cmd_queue_.empty()) {
+    d->die_cmd_valid = 1;
+    d->die_cmd_die = raw_cmd_queue_.front().first;
+    d->die_cmd_op = raw_cmd_queue_.front().second;
+    raw_cmd_queue_.pop_front();
+  } else if (!cmd_queue_.empty()) {
     auto command = cmd_queue_.front();
     cmd_queue_.pop_front();
     d->die_cmd_valid = 1;
@@ -704,13 +724,7 @@ void Env::drive_channel_side() {
     } else if (command.second == CMD_RESTORE) {
       die.restore_allowed = true;
     } else if (command.second == CMD_RELEASE) {
-      die.out_of_service = false;
-      die.service_cycle = cycle;
-      die.busy = false;
-      die.withheld = false;
-      for (auto it = withheld_.begin(); it != withheld_.end();)
-        if (it->op.die == command.first) it = withheld_.erase(it);
-        else ++it;
+      model_release(command.first);
     }
   } else if (invalidate_pct && chance(invalidate_pct)) {
     cmd_queue_.push_back({rand_range(0, kDies - 1), CMD_INVALIDATE});
@@ -2391,6 +2405,121 @@ void test_status_against_sweep(bool failure) {
   report(failure ? "pm7_error_status_against_sweep" : "pm7_ok_status_against_sweep", errors, true, note);
 }
 
+// Release against the timeout: firmware writes DIE_CMD release from two cycles before
+// the sweep that times the stuck op out to two after. A release that meets the die
+// in service, in the sweep's own cycle too, is dropped and the die stays out of
+// service. One written after the sweep brings it back.
+void test_release_against_sweep() {
+  const int die = 9 % kDies;
+  struct Run {
+    std::vector<std::string> errors;
+    bool back = false;
+    bool ran = false;
+    uint64_t sweep = 0;
+  };
+  auto run = [&](bool release, uint64_t command) {
+    Run out;
+    Env env(57);
+    env.policy_auto = false;
+    env.force_bank = 0;
+    env.cfg_op_timeout = 12;
+    env.reset();
+    size_t mark = env.op_log.size();
+    env.withhold_pct = 100;
+    int j0 = env.start_job(die, true, 1, flat_offsets(3), 0x1);
+    env.run_until([&] { return !types_since(env, j0, mark).empty(); }, 200);
+    env.withhold_pct = 0;
+    env.hold_withheld(die);
+    for (int i = 0; i < 2000 && env.job(j0).step_open; ++i) {
+      if (release && env.cycle == command) env.die_command_raw(die, CMD_RELEASE);
+      int timeouts = env.count_timeout;
+      env.step_cycle();
+      if (env.count_timeout > timeouts && !out.sweep) out.sweep = env.cycle - 2;
+      if (!release && out.sweep) return out;
+    }
+    env.run(10);
+    expect(out.errors, env.job(j0).last_result == SR_TIMEOUT && env.count_timeout == 1,
+           format("J0 ended %s with %d timeouts, expected OP_TIMEOUT and one", result_name(env.job(j0).last_result),
+                  env.count_timeout));
+    env.finish_job(j0);
+
+    // The next job shows whether the die came back. The model takes the release
+    // only where the specification applies it.
+    out.back = release && command > out.sweep;
+    if (out.back) env.model_release(die);
+    size_t after = env.op_log.size();
+    int j1 = env.start_job(die, true, 1, flat_offsets(-5), 0x1);
+    env.run_until([&] { return !env.job(j1).step_open; }, 2000);
+    std::vector<int> types = types_since(env, j1, after);
+    int result = env.job(j1).step_open ? -1 : env.job(j1).last_result;
+    out.ran = !types.empty();
+    if (out.back) {
+      expect(out.errors, result == SR_DONE && !types.empty(),
+             format("J1 ran %s and ended %s, expected ops and DONE", trace_text(types).c_str(), result_name(result)));
+    } else {
+      expect(out.errors, result == SR_TIMEOUT && types.empty(),
+             format("J1 ran %s and ended %s, expected OP_TIMEOUT without an op", trace_text(types).c_str(),
+                    result_name(result)));
+    }
+    env.finish_job(j1);
+
+    // A release of the die out of service always brings it back.
+    if (!out.back) {
+      env.die_command(die, CMD_RELEASE);
+      env.run(4);
+      std::vector<int> later;
+      int next = run_job(env, die, 1, flat_offsets(-5), &later);
+      expect(out.errors, next == SR_DONE && !later.empty(),
+             format("job after the second release ran %s and ended %s, expected ops and DONE", trace_text(later).c_str(),
+                    result_name(next)));
+    }
+    expect(out.errors, env.count_stale == 0, format("%d stale statuses", env.count_stale));
+    merge_errors(out.errors, env.errors, "");
+    return out;
+  };
+
+  std::vector<std::string> errors;
+  Run calibration = run(false, 0);
+  expect(errors, calibration.sweep != 0, "the op never timed out");
+  std::string note = format("sweep in cycle %llu:", static_cast<unsigned long long>(calibration.sweep));
+  for (int offset = -2; offset <= 2 && calibration.sweep; ++offset) {
+    Run out = run(true, calibration.sweep + offset);
+    expect(out.errors, out.sweep == calibration.sweep,
+           format("sweep moved to cycle %llu", static_cast<unsigned long long>(out.sweep)));
+    merge_errors(errors, out.errors, format("release %+d: ", offset));
+    note += format(" %+d:%s", offset, out.ran ? "released" : "dropped");
+  }
+  report("release_against_sweep", errors, true, note);
+}
+
+// A release of a die in service is dropped: the outstanding op keeps its record, so
+// its status ends the step and is not counted as stale.
+void test_release_in_service() {
+  Env env(58);
+  env.policy_auto = false;
+  env.force_bank = 0;
+  env.cfg_op_timeout = 200;
+  env.reset();
+  const int die = 10 % kDies;
+  size_t mark = env.op_log.size();
+  env.held_dies.push_back(die);
+  int j0 = env.start_job(die, true, 2, flat_offsets(8), 0x1);
+  env.run_until([&] { return !types_since(env, j0, mark).empty(); }, 200);
+  env.run(20);
+  expect(env.errors, types_since(env, j0, mark).size() == 1 && env.job(j0).step_open,
+         "J0's first op not outstanding");
+  env.die_command_raw(die, CMD_RELEASE);
+  env.run(4);
+  env.release_held(die);
+  env.run_until([&] { return !env.job(j0).step_open; }, 2000);
+  std::vector<int> types = types_since(env, j0, mark);
+  int result = env.job(j0).step_open ? -1 : env.job(j0).last_result;
+  expect(env.errors, result == SR_DONE && env.count_stale == 0 && env.count_timeout == 0,
+         format("J0 ran %s and ended %s with %d stale statuses and %d timeouts, expected DONE and none",
+                trace_text(types).c_str(), result_name(result), env.count_stale, env.count_timeout));
+  report("release_in_service", env, true, trace_text(types));
+}
+
 // Sweep outcome of a removal: REMOVED alone before the critical cycle, the step's
 // own end from it on, either one at the critical cycle itself.
 void expect_removal_side(std::vector<std::string>& errors, int offset, const std::string& text, const char* late) {
@@ -3001,6 +3130,8 @@ int main(int argc, char** argv) {
   test_invalidate_order_held_read();
   test_status_against_sweep(false);
   test_status_against_sweep(true);
+  test_release_against_sweep();
+  test_release_in_service();
   test_removal_in_pick_cycle();
   test_removal_in_flush_cycle();
   test_invalidate_in_intake_cycle();
