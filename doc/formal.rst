@@ -187,8 +187,8 @@ The harnesses assume only what the interface specification asks of the neighbour
 Simulation counterparts
 -----------------------
 
-Every property but the combiner's is also written as concurrent SVA in the bound
-checkers, which every ``make test`` build compiles. The harness and the checker keep the same helper state, and
+Every property is also written as concurrent SVA in the bound checkers, which every
+``make test`` build compiles. The harness and the checker keep the same helper state, and
 a change to one is made in the other in the same commit.
 
 .. list-table::
@@ -215,6 +215,9 @@ a change to one is made in the other in the same commit.
    * - ``slots_formal.sv``
      - ``rrm_soft_slots_checker.sv``
      - ``a_one_owner_per_gen``, ``a_grant_all``, ``a_grant_none``, ``a_grant_free_slots``
+   * - ``combine_formal.sv``
+     - ``rrm_soft_checker.sv``
+     - ``a_write_present_gen`` and the existing ``a_one_bank_write``
    * - ``xor_formal.sv``
      - ``rrm_xor_checker.sv``
      - ``a_member_one_stripe``, ``a_read_after_response``
@@ -223,9 +226,9 @@ The checkers follow every die, level, slot and write where a harness follows one
 FIFO and skid checkers follow the next word pushed while none is tracked.
 The scheduler checker counts the timeout only while the policy is ready and no step event
 waits, which the harness assumes throughout. The XOR checker keeps every write that awaits
-its response and checks each read against all of them. The combiner's bin-write property
-has no simulation counterpart yet, because it fails on a known fault (see the known
-issues) and would stop the soft path's unit tests.
+its response and checks each read against all of them. The soft checker rebuilds the
+packet headers from ``s_sense`` as the combiner's harness does and checks the bin writes
+of every slot.
 
 Tools
 -----

@@ -4,7 +4,10 @@ module rrm_soft_checker #(
 ) (
     input wire               clk,
     input wire               rst_n,
+    input wire               s_sense_tvalid,
     input wire               s_sense_tready,
+    input wire [       15:0] s_sense_tuser,
+    input wire               s_sense_tlast,
     input wire               m_llr_tvalid,
     input wire               m_llr_tready,
     input wire [      255:0] m_llr_tdata,
@@ -26,6 +29,7 @@ module rrm_soft_checker #(
     input wire [      767:0] bank_wr_data,
     input wire [  SLOTS-1:0] slot_collect,
     input wire [3*SLOTS-1:0] slot_senses,
+    input wire [4*SLOTS-1:0] slot_gen,
     input wire               sense_take,
     input wire               sense_write,
     input wire               sense_first_beat,
@@ -190,8 +194,65 @@ module rrm_soft_checker #(
   a_one_error_per_packet :
   assert property (@(posedge clk) disable iff (!rst_n) sense_error && !take_delayed |-> packet_errors == 2'd0);
 
-  // The first packet of a grant writes its own bits and nothing else, and no
-  // bin ever counts more senses than its slot has taken.
+  // BIN WRITES
+  // The beats of the last two cycles, from the packet headers on s_sense. A bin
+  // write names one slot, comes from a recent beat for that slot, and that beat's
+  // generation is the slot's generation when the write lands.
+  logic       beat;
+  logic       in_packet;
+  logic [2:0] packet_slot;
+  logic [3:0] packet_gen;
+  logic [2:0] beat_slot;
+  logic [3:0] beat_gen;
+  logic [1:0] recent_valid;
+  logic [2:0] recent_slot   [2];
+  logic [3:0] recent_gen    [2];
+  logic       write_owned;
+  logic       write_current;
+
+  assign beat      = s_sense_tvalid && s_sense_tready;
+  assign beat_slot = in_packet ? packet_slot : s_sense_tuser[2:0];
+  assign beat_gen  = in_packet ? packet_gen : s_sense_tuser[6:3];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_packet    <= 1'b0;
+      recent_valid <= '0;
+    end else begin
+      if (beat) begin
+        in_packet   <= !s_sense_tlast;
+        packet_slot <= beat_slot;
+        packet_gen  <= beat_gen;
+      end
+      recent_valid <= {recent_valid[0], beat};
+    end
+    recent_slot[0] <= beat_slot;
+    recent_gen[0]  <= beat_gen;
+    recent_slot[1] <= recent_slot[0];
+    recent_gen[1]  <= recent_gen[0];
+  end
+
+  always_comb begin
+    write_owned = 1'b1;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (bank_wr_en[s] && !((recent_valid[0] && (recent_slot[0] == 3'(s)) &&
+                              (recent_gen[0] == slot_gen[4*s+:4])) ||
+                             (recent_valid[1] && (recent_slot[1] == 3'(s)) &&
+                              (recent_gen[1] == slot_gen[4*s+:4])))) begin
+        write_owned = 1'b0;
+      end
+    end
+  end
+
+  a_write_present_gen :
+  assert property (@(posedge clk) disable iff (!rst_n) write_owned);
+
+  // The write stage holds the beat taken two cycles ago.
+  assign write_current = recent_gen[1] == slot_gen[4*recent_slot[1]+:4];
+
+  // The first packet of a grant writes its own bits and nothing else, unless its
+  // slot was released as it was taken, and no bin ever counts more senses than
+  // its slot has taken.
   logic         first_write;
   logic [255:0] first_data;
   logic         first_mismatch;
@@ -217,7 +278,8 @@ module rrm_soft_checker #(
   end
 
   a_first_packet_writes :
-  assert property (@(posedge clk) disable iff (!rst_n) first_write |-> (bank_wr_en != '0) && !first_mismatch);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_write && write_current |-> (bank_wr_en != '0) && !first_mismatch);
 
   a_bins_within_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -324,7 +386,10 @@ bind rrm_soft rrm_soft_checker #(
 ) u_rrm_soft_checker (
     .clk               (clk),
     .rst_n             (rst_n),
+    .s_sense_tvalid    (s_sense_tvalid),
     .s_sense_tready    (s_sense_tready),
+    .s_sense_tuser     (s_sense_tuser),
+    .s_sense_tlast     (s_sense_tlast),
     .m_llr_tvalid      (m_llr_tvalid),
     .m_llr_tready      (m_llr_tready),
     .m_llr_tdata       (m_llr_tdata),
@@ -346,6 +411,7 @@ bind rrm_soft rrm_soft_checker #(
     .bank_wr_data      (bank_wr_data),
     .slot_collect      (slot_collect),
     .slot_senses       (slot_senses),
+    .slot_gen          (slot_gen),
     .sense_take        (u_combine.take_first),
     .sense_write       (u_combine.write_now),
     .sense_first_beat  (u_combine.s1_first_reg),

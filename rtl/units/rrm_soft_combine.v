@@ -121,6 +121,8 @@ module rrm_soft_combine #(
   // WRITE STAGE AND THE WRITE BEFORE IT
   reg                         s2_we_reg;
   reg     [   RRM_SLOT_W-1:0] s2_slot_reg;
+  reg     [RRM_SLOTGEN_W-1:0] s2_gen_reg;
+  wire                        s2_write;
   reg     [  LINE_ADDR_W-1:0] s2_line_reg;
   reg     [       LINE_W-1:0] s2_data_reg;
   reg                         s3_we_reg;
@@ -260,7 +262,7 @@ module rrm_soft_combine #(
   // data: from the write stage if it writes now, else from the write of the
   // cycle before.
   assign old_line = rd_data[LINE_W*s1_slot_reg+:LINE_W];
-  assign forward2 = s2_we_reg && (s2_slot_reg == s1_slot_reg) && (s2_line_reg == s1_line_reg);
+  assign forward2 = s2_write && (s2_slot_reg == s1_slot_reg) && (s2_line_reg == s1_line_reg);
   assign forward3 = s3_we_reg && (s3_slot_reg == s1_slot_reg) && (s3_line_reg == s1_line_reg);
 
   always @* begin
@@ -287,7 +289,7 @@ module rrm_soft_combine #(
       error_reg     <= 1'b0;
     end else begin
       s2_we_reg     <= write_now;
-      s3_we_reg     <= s2_we_reg;
+      s3_we_reg     <= s2_write;
       end_valid_reg <= s1_valid_reg && s1_last_reg && !drop_now;
       stale_reg     <= s1_valid_reg && s1_first_reg && !slot_ok;
       error_reg     <= (length_error || index_error) && !was_bad;
@@ -296,6 +298,7 @@ module rrm_soft_combine #(
 
   always @(posedge clk) begin
     s2_slot_reg   <= s1_slot_reg;
+    s2_gen_reg    <= s1_gen_reg;
     s2_line_reg   <= s1_line_reg;
     s2_data_reg   <= sum_line;
     s3_slot_reg   <= s2_slot_reg;
@@ -308,11 +311,16 @@ module rrm_soft_combine #(
     error_ctx_reg <= slot_ctx[RRM_CTX_W*s1_slot_reg+:RRM_CTX_W];
   end
 
+  // WRITE CHECK
+  // A beat that passed the slot check in the cycle its slot was released would
+  // write into the next generation, so the write stage compares the generation again.
+  assign s2_write = s2_we_reg && (slot_gen[RRM_SLOTGEN_W*s2_slot_reg+:RRM_SLOTGEN_W] == s2_gen_reg);
+
   // OUTPUTS
   genvar g;
   generate
     for (g = 0; g < SLOTS; g = g + 1) begin : g_wr
-      assign wr_en[g] = s2_we_reg && (s2_slot_reg == g);
+      assign wr_en[g] = s2_write && (s2_slot_reg == g);
     end
   endgenerate
 

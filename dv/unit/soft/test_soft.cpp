@@ -1039,6 +1039,65 @@ void testReleasePhases(Bench& bench, TestCount& count) {
   bench.run(10);
 }
 
+// RELEASE AGAINST A SENSE BEAT
+// The release of a collecting slot is swept from before the packet's first beat to
+// past its end, so that in one run the beat in the combiner's checks meets the
+// release. No beat may write bins after its slot's generation stepped, which the
+// soft checker asserts, and the next owner's LLRs are its own.
+void testReleaseAgainstBeat(Bench& bench, TestCount& count) {
+  double idle = bench.sense_idle;
+  bench.sense_idle = 0.0;
+  unsigned stale_runs = 0;
+  unsigned taken_runs = 0;
+  std::string note;
+  for (int offset = -3; offset <= 6; ++offset) {
+    Job j;
+    j.ctx = 70;
+    j.gen = static_cast<unsigned>(offset + 8) & 15;
+    j.mask = 0x1;
+    j.buf = 0x1800000;
+    size_t from = bench.events.size();
+    bench.request(kAsk, j);
+    const Event* g = bench.waitEvent(kGrant, j, from, 2000);
+    if (!count.check(g != nullptr, "release against a beat: GRANT")) break;
+    bench.takeGrant(j, *g);
+    bench.run(8);
+    unsigned stale0 = bench.stale;
+    size_t errors0 = bench.sense_error_ctx.size();
+    if (offset < 0) {
+      bench.request(kRelease, j);
+      bench.run(static_cast<unsigned>(-offset));
+      bench.queuePacket(j, 0, 0);
+    } else {
+      bench.queuePacket(j, 0, 0);
+      bench.run(static_cast<unsigned>(offset));
+      bench.request(kRelease, j);
+    }
+    bench.drainSense();
+    bench.run(20);
+    bool stale = bench.stale != stale0;
+    stale_runs += stale;
+    taken_runs += !stale;
+    note += " " + std::to_string(offset) + (stale ? ":stale" : ":taken");
+    count.check(bench.sense_error_ctx.size() == errors0,
+                "release against a beat " + std::to_string(offset) + ": no sense error");
+    count.check(bench.countEvents(kReadout, j, from) == 0,
+                "release against a beat " + std::to_string(offset) + ": no READOUT");
+  }
+  count.check(stale_runs > 0 && taken_runs > 0, "release against a beat: sweep reached both sides (" + note + ")");
+  bench.sense_idle = idle;
+
+  Job next;
+  next.ctx = 71;
+  next.gen = 2;
+  next.mask = 0x1;
+  next.buf = 0x1900000;
+  if (runJob(bench, count, next, "after the release sweep")) {
+    checkJobLlrs(bench, count, next, "after the release sweep");
+  }
+  releaseJob(bench, next);
+}
+
 // Fills the buffers of the job's codewords with decoded data that leans on the bins.
 void writeDecoded(Bench& bench, const Job& job) {
   for (int cw = 0; cw < 4; ++cw) {
@@ -2040,6 +2099,7 @@ int main(int argc, char** argv) {
   testExtraSense(bench, count);
   testSenseIndices(bench, count);
   testReleasePhases(bench, count);
+  testReleaseAgainstBeat(bench, count);
   testRefine(bench, count);
   testRefineTimeoutAndError(bench, count);
   testRefineFullRate(bench, count);
