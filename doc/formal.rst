@@ -30,8 +30,8 @@ Properties and results
 ----------------------
 
 The sizes below are the ones proved. The times come from one ``make formal`` run with
-three proofs at a time on the shared 8-core machine, where the whole target took 3 min
-20 s. CI runs eight at a time, so the target lasts about as long as its slowest proof.
+three proofs at a time on the shared 8-core machine, where the whole target took 2 min
+56 s. CI runs eight at a time, so the target lasts about as long as its slowest proof.
 
 .. list-table::
    :header-rows: 1
@@ -50,13 +50,13 @@ three proofs at a time on the shared 8-core machine, where the whole target took
        the head holds until taken
      - full
      - pass
-     - 2 s, 4 s
+     - 2 s, 5 s
    * - ``fifo_ram4``, ``fifo_ram5``
      - ``rrm_fifo`` in RAM with its prefetch stage, depth 4 and 5
      - the same, and a word in the queue is shown within two cycles
      - full
      - pass
-     - 2 s, 3 s
+     - 3 s, 4 s
    * - ``skid_prove``
      - ``rrm_skid``, 4 bits
      - a tracked word leaves once, in order and unchanged. Valid is high exactly while a
@@ -72,53 +72,53 @@ three proofs at a time on the shared 8-core machine, where the whole target took
        member readiness
      - full
      - pass
-     - 75 s
+     - 110 s
    * - ``jobs_member``
      - ``rrm_jobs``, 2 host and 16 member contexts
      - the first two properties, with member completions on ``xcpl``. The delivery bound,
        22 cycles at this size, lies beyond the depth
      - bounded, 12
      - pass
-     - 18 s
+     - 21 s
    * - ``sched_levels``
      - ``rrm_die_sched``, 2 dies, 2 contexts, no XOR
      - a READ or SENSE goes out only when its die holds exactly the step's offset on every
        level of the page type, for a tracked die and level
      - bounded, 14
      - pass
-     - 127 s
+     - 66 s
    * - ``sched_one_op_kept``
      - the same, firmware that never releases a die
      - one op per die until its status, and a job that set or read the die owns it for its
        next op, against a RESTORE too
      - bounded, 14
      - pass
-     - 34 s
+     - 27 s
    * - ``sched_one_op``
      - the same, with die releases
      - one op per die until its status or a release of the die
      - bounded, 14
-     - known fail
-     - 41 s
+     - pass
+     - 25 s
    * - ``sched_progress``
      - the same, policy always ready, no releases
      - a job op without a status past the op timeout ends with an OP_TIMEOUT event within
        one sweep of the dies plus two cycles
      - bounded, 14
      - pass
-     - 28 s
+     - 22 s
    * - ``slots_prove``
      - ``rrm_soft_slots``, 4 slots
      - a slot shows one owner per generation, a grant takes one free slot per codeword of
        the mask or none, and no slot starts collecting without a grant
      - full
      - pass
-     - 15 s
+     - 16 s
    * - ``combine_prove``
      - ``rrm_soft_combine``, 8 slots, 512-bit codeword
      - a bin write lands only in the slot and generation its packet named
      - full
-     - known fail
+     - pass
      - 2 s
    * - ``xor_bmc``
      - ``rrm_xor``, 32 contexts, 4 dies, 4,096-bit codeword
@@ -126,10 +126,10 @@ three proofs at a time on the shared 8-core machine, where the whole target took
        never covers a beat whose last write has no response yet
      - bounded, 24
      - pass
-     - 100 s
+     - 87 s
 
-The cover runs ``sched_cover``, ``jobs_member_cover`` and ``xor_cover`` took 25 s, 9 s
-and 57 s. We also ran the proofs by hand against copies of the RTL with one planted fault
+The cover runs ``sched_cover``, ``jobs_member_cover`` and ``xor_cover`` took 20 s, 8 s
+and 47 s. We also ran the proofs by hand against copies of the RTL with one planted fault
 each, and every fault was caught by the property aimed at it: a flop FIFO that reads its
 output at the write pointer (``fifo_flop4``), a RAM FIFO whose output stage fills the wrong
 register (``fifo_ram4``), a skid buffer that drops its held word (``skid_prove``), a

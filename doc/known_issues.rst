@@ -43,10 +43,6 @@ These run in CI and report ``KNOWN FAIL`` without failing the run.
      - the valley accuracy target above. Of 24 valley-run jobs only one reads an estimate (8 of 8 levels within 2 steps), short of the 12 searches the run needs, because the others pass at a steering read or a probe
    * - ``recovery_short:1`` (build without soft read and XOR)
      - the recovery target above, 93.75% (60 of 64 codewords). One TSB job ends with level 14 clamped at the legal minimum of -60 while its minimum-error offset is -64
-   * - ``make formal``: ``sched_one_op``
-     - a ``DIE_CMD`` release written in the cycle in which a die's op times out cancels the out-of-service state. In the counterexample a firmware RESTORE is handed over on die 0, the op timeout of 0 µs expires at the next sweep of die 0, and firmware writes a release for die 0 in that same cycle. The die stays in service, and 3 cycles later it takes the next RESTORE while the first has had no status, so the channel may hold two ops of one die. The RTL also clears the op's record on a release of a die in service, so the op's status is later dropped as stale, where the interface specification drops such a release
-   * - ``make formal``: ``combine_prove``
-     - a sense beat that passes the combiner's slot check in the cycle in which its slot is released writes its bins one cycle later, into the slot's new generation. The combiner checks each beat's slot and generation in its read stage, and the write stage does not check again. The same property in simulation stops ``test-soft`` (seed 1), so it is not in the bound checker yet. A new owner's sense-0 packet rewrites every line before any readout, so we know of no case in which the stale count reaches an LLR
 
 Weaknesses
 ----------
