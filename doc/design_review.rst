@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and who worked concrete cases through it. A second review of the plan added cases 18 to 22. A code review of the landed RTL and harness added cases 23 to 26, and a review of the valley tracker and the soft path added cases 27 to 30. A review of the valley search with steering added cases 35 to 40. Each finding below was fixed in the plan or in the specification, and the last column names the test or run that covers it. A row whose test does not exist yet says so.
+The plan was reviewed before design work by reviewers who had no part in it and who worked concrete cases through it. A second review of the plan added cases 18 to 22. A code review of the landed RTL and harness added cases 23 to 26, and a review of the valley tracker and the soft path added cases 27 to 30. A review of the valley search with steering added cases 35 to 40, and the formal proofs found cases 43 and 44. Each finding below was fixed in the plan or in the specification, and the last column names the test or run that covers it. A row whose test does not exist yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -223,6 +223,16 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - minor
      - The job completes at once and the late proposal is dropped by generation.
      - valley unit test ``random ready`` and ``steering`` (replaced generations while divisions queue), and the top-level ``valley_steering_interrupts`` (abort, deadline and erase notify while a job steers)
+   * - 43
+     - Firmware writes ``DIE_CMD`` release in the cycle in which the sweep times out the die's op. The release cancelled the out-of-service state, so the die took its next op while the first could still sit in the channel. A release of a die in service also cleared the op's record, so its status was dropped as stale.
+     - serious
+     - A release takes effect only on a die that is out of service before the cycle in which it is applied. A release that meets the timeout's sweep is dropped like any release of a die in service, and the op keeps its record.
+     - scheduler unit tests ``release_against_sweep`` (release from two cycles before the sweep to two after) and ``release_in_service``, and the proof ``sched_one_op``
+   * - 44
+     - A sense beat passes the combiner's slot check in the cycle in which its slot is released and writes its bins a cycle later, into the slot's next generation.
+     - minor
+     - The write stage compares the beat's generation with the slot's present one again and drops the write, which then feeds no forwarding either.
+     - soft unit test ``release against a beat`` (release swept across a packet) with ``a_write_present_gen`` in the soft checker, and the proof ``combine_prove``
 
 Notes that changed no part of the plan:
 
