@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and who worked concrete cases through it. A second review of the plan added cases 18 to 22. A code review of the landed RTL and harness added cases 23 to 26, and a review of the valley tracker and the soft path added cases 27 to 30. A review of the valley search with steering added cases 35 to 40. Each finding below was fixed in the plan or in the specification, and the last column names the test or run that covers it. A row whose test does not exist yet says so.
+The plan was reviewed before design work by reviewers who had no part in it and who worked concrete cases through it. A second review of the plan added cases 18 to 22. A code review of the landed RTL and harness added cases 23 to 26, and a review of the valley tracker and the soft path added cases 27 to 30. A code review of the landed soft path, health events and XOR member reads added cases 35, 36, 46 and 47, a review of the valley search with steering added cases 37 to 42, the sign-off flow added case 43, and the formal proofs found cases 44 and 45. Each finding below was fixed in the plan or in the specification, and the last column names the test or run that covers it. A row whose test does not exist yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -187,7 +187,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Only a packet with sense index 0 cleared a slot's bins, and a slot completed after its number of packets whatever their indices. A lost index-0 packet followed by a repeat, or a repeated or out-of-range index, completed the slot with bins that still held the previous owner's senses, and its LLRs and the refinement were built from them.
      - serious
      - The first packet a slot takes in its grant writes the bins, whatever its index. Each index is taken once per grant and must lie below the grant's sense count. A packet that breaks either rule fails the slot with one sense error, like a packet of the wrong length.
-     - soft unit tests ``other index orders``, ``one slot from index 2``, ``repeated sense``, ``missing sense 0``, ``index above the sense count``, ``repeat of the wrong length``, ``first packet out of range`` and shuffled sense orders in ``random``, soft checker rules on sense indices and bin writes. Top-level tests of these cases do not exist yet
+     - soft unit tests ``other index orders``, ``one slot from index 2``, ``repeated sense``, ``missing sense 0``, ``index above the sense count``, ``repeat of the wrong length``, ``first packet out of range`` and shuffled sense orders in ``random``, soft checker rules on sense indices and bin writes, the independent soft unit check (``test-soft_check``, ``test-soft_check_full``), and the top-level ``soft_sense_repeat``, ``soft_sense_lost_first``, ``soft_sense_order`` and ``soft_sense_index_high``
    * - 36
      - With wide nets unbuffered, the soft wait list read a context's links through a context that the drop decision chose, so two lookups of the 272-entry list ran in series and the soft path missed 3.125 ns.
      - serious
@@ -228,6 +228,26 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - moderate
      - Port delays count from the clock's arrival at one flip-flop of the unit (``-reference_pin``), which stands for the register outside. A register-file macro is never the reference, because its clock arrives some 500 ps ahead of the flip-flops in the cache.
      - ``make pnr`` (hold buffers of each unit before and after, in the layout notes)
+   * - 44
+     - Firmware writes ``DIE_CMD`` release in the cycle in which the sweep times out the die's op. The release cancelled the out-of-service state, so the die took its next op while the first could still sit in the channel. A release of a die in service also cleared the op's record, so its status was dropped as stale.
+     - serious
+     - A release takes effect only on a die that is out of service before the cycle in which it is applied. A release that meets the timeout's sweep is dropped like any release of a die in service, and the op keeps its record.
+     - scheduler unit tests ``release_against_sweep`` (release from two cycles before the sweep to two after) and ``release_in_service``, and the proof ``sched_one_op``
+   * - 45
+     - A sense beat passes the combiner's slot check in the cycle in which its slot is released and writes its bins a cycle later, into the slot's next generation.
+     - minor
+     - The write stage compares the beat's generation with the slot's present one again and drops the write, which then feeds no forwarding either.
+     - soft unit test ``release against a beat`` (release swept across a packet) with ``a_write_present_gen`` in the soft checker, and the proof ``combine_prove``
+   * - 46
+     - Member reads of XOR recovery took ``TIME_BUDGET`` and not the time left to their job, so a member slower than that ended the stripe UNCORRECTABLE although the job's own deadline was later, and a job whose deadline came first completed DEADLINE with members still live.
+     - serious
+     - Each member read runs to its job's own deadline, and a member that completes DEADLINE stops the stripe with DEADLINE.
+     - XOR and job unit tests (random member deadlines, some already past, and two member-DEADLINE cases), top-level ``xor_slow_member`` and ``xor_member_deadline``
+   * - 47
+     - A cache parity error or a corrupt status raised a health event naming die 0 and block 0. Die 0 is a real die, so firmware would refresh the wrong block.
+     - moderate
+     - A parity event carries the die, block and zone of the lookup or update that found it. A corrupt-status event sets a die-unknown bit.
+     - cache unit tests ``parity_*`` (every event's key against the model), health unit tests, top-level ``health_die_unknown``. No top-level test can raise a parity error
 
 Notes that changed no part of the plan:
 
