@@ -19,7 +19,10 @@ others=$(grep -v -x -F "$file" "$list" | sed "s|^|$PWD/|" | tr '\n' ' ')
 lib="$PWD/rtl/lib/rrm_fifo.v $PWD/rtl/lib/rrm_rr_arb.v $PWD/rtl/lib/rrm_skid.v"
 # The RAM wrapper is a black box on both sides, because only its ports can differ.
 read_ram="read_verilog -sv -lib $PWD/rtl/lib/rrm_ram_1r1w.v"
-read_rtl="read_verilog -sv -I$PWD/rtl/include $lib $others"
+# The unit's other modules and the library sit below the mutated module and are the same on
+# both sides, so they are black boxes too. This keeps each proof to the mutated module's own logic.
+read_sub="read_verilog -sv -lib -I$PWD/rtl/include $lib $others"
+read_rtl="read_verilog -sv -I$PWD/rtl/include"
 
 nomatch=$(grep -oP '^\s*wire\b.*?\K[A-Za-z_][A-Za-z0-9_]*(?=\s*(\[[^]]*\])?\s*[;=])' "$file" | sort -u |
   while read -r name; do printf 'gold-nomatch %s\ngate-nomatch %s\n' "$name" "$name"; done)
@@ -27,12 +30,14 @@ nomatch=$(grep -oP '^\s*wire\b.*?\K[A-Za-z_][A-Za-z0-9_]*(?=\s*(\[[^]]*\])?\s*[;
 cat > "$dir/$id.eqy" <<CONFIG
 [gold]
 $read_ram
+$read_sub
 $read_rtl $PWD/$file
 prep -top $top
 memory_map
 
 [gate]
 $read_ram
+$read_sub
 $read_rtl $PWD/$dir/gate.v
 prep -top $top
 memory_map
