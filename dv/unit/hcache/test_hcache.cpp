@@ -261,6 +261,7 @@ class Bench {
     uint64_t parity_seen = 0;
     uint64_t update_parity_seen = 0;
     uint64_t member_lookups = 0;
+    uint64_t both_parity_seen = 0;
   };
   const Counts& counts() const { return counts_; }
 
@@ -495,6 +496,7 @@ class Bench {
     }
     if (valid && member) ++counts_.member_lookups;
     if (top_->lookup_parity_valid && !valid) error("lookup parity event without a result");
+    if (top_->lookup_parity_valid && top_->update_parity_valid) ++counts_.both_parity_seen;
     observe_update_parity();
     if (counts_.drops_seen > counts_.drops_expected) error("more update drops than the model allows");
 
@@ -931,6 +933,28 @@ bool test_parity_random_keys(Bench& b) {
   return ok && b.errors() == 0;
 }
 
+// A lookup and an update that find parity errors in one cycle raise two events and
+// one count pulse. The update is started at several distances ahead of a run of
+// lookups of the same bad way, until the two pulses meet.
+bool test_parity_both_sources(Bench& b) {
+  const Key k{1, 777, 2};
+  for (int delay = 0; delay < 12 && b.counts().both_parity_seen == 0; ++delay) {
+    b.drain();
+    b.push_update(make_update(k, 1, kPtLevels[1], 1));
+    b.drain();
+    uint32_t si = b.model().set_index(k);
+    int way = b.model().way_of(k);
+    b.flip(kArrayTagA, 0, si, way * kTagWayBits + 3);
+    b.flip(kArrayTagB, 0, si, way * kTagWayBits + 3);
+    b.push_update(make_update(k, 1, kPtLevels[1], 1));
+    for (int i = 0; i < delay; ++i) b.step();
+    for (int i = 0; i < 8; ++i) b.step(LookupDrive{k, 1});
+  }
+  bool ok = finish(b, true);
+  b.check(b.counts().both_parity_seen > 0, "no cycle with parity events from both sources");
+  return ok && b.errors() == 0;
+}
+
 // Random traffic on a small key pool, one lookup per cycle, updates and erases mixed.
 bool run_random(Bench& b, int cycles, int update_percent, int erase_per_mille, int gap_percent) {
   std::vector<Key> blocks;
@@ -1325,6 +1349,7 @@ int main(int argc, char** argv) {
       {"parity_tag_b", test_parity_tag_b},
       {"parity_data_b", test_parity_data_b},
       {"parity_random_keys", test_parity_random_keys},
+      {"parity_both_sources", test_parity_both_sources},
       {"random_mixed_a", test_random_a},
       {"random_mixed_b", test_random_b},
       {"sustained_throughput", test_sustained},
