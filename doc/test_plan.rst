@@ -719,7 +719,6 @@ name                                 meaning
 ``steer_end_bracket``                steering ends with the bracket ends 1/16 apart
 ``steer_end_no_change``              steering ends at a move that changes no level
 ``steer_end_no_metric``              steering ends at a read without a metric
-``steer_pass``                       a codeword passes at a steering read
 ``steer_timeout``                    a decode of a steering read times out
 ``soft_pass``                        a codeword passes in soft decoding
 ``soft_refinement``                  a trusted soft pass refines the LLR table
@@ -758,12 +757,19 @@ name                                 meaning
 ==================================== ==============================================================
 
 Each cover point is a ``cover property`` of the same name in a bound checker
-(``dv/checkers/rrm_*_cover.sv``), and ``table_step_pass[1:8]`` is eight of them,
+(``dv/checkers/rrm_*_cover.sv``, and ``rrm_valley_checker.sv`` for the steering points),
+and ``table_step_pass[1:8]`` is eight of them,
 ``table_step_pass_1`` to ``table_step_pass_8``. Most are taken at ``m_cpl``, at the event
 counter strobes or at the unit's own decision. Two are approximations: a job is taken to
 be in retry (``erase_during_retry``, ``reset_in_retry``) once a second READ of its context
 has been sent, and ``four_page_types_one_zone`` needs four jobs of one die, block and zone,
 one per page type, that all completed OK past their first read and were live together.
+
+One point is counted by the reference model instead, because no unit sees both the decode
+results and which valley step is a steering read. A codeword that passes at a steering read
+(``steer_pass``) is counted in the model's valley tally, and the top-level test
+``valley_steering`` fails unless it counts at least two such passes, one of them the job's
+last failing codeword.
 
 Coverage
 --------

@@ -168,28 +168,30 @@ module rrm_valley_checker #(
   // STEERING COVERAGE
   c_steer_start :
   cover property (@(posedge clk) disable iff (!rst_n) steer_start);
-  c_first_jump :
+  steer_first_jump :
   cover property (@(posedge clk) disable iff (!rst_n) divide_load && load_direct);
-  c_secant :
+  steer_secant :
   cover property (@(posedge clk) disable iff (!rst_n) divide_load && load_secant);
-  c_guard_jump :
+  steer_guard_jump :
   cover property (@(posedge clk) disable iff (!rst_n) divide_load && load_guard);
-  c_bracket_midpoint :
+  steer_bracket :
   cover property (@(posedge clk) disable iff (!rst_n) f4_valid && f4_steer && f4_bracket_taken);
   c_bracket_secant_inside :
   cover property (@(posedge clk) disable iff (!rst_n)
       f4_valid && f4_steer && f4_bracket && !f4_bracket_taken);
-  c_end_no_metric :
+  steer_timeout :
   cover property (@(posedge clk) disable iff (!rst_n) steer_result && steer_no_metric);
-  c_end_unsaturated :
+  steer_end_no_metric :
+  cover property (@(posedge clk) disable iff (!rst_n) steer_result && steer_end && steer_no_metric);
+  steer_end_below :
   cover property (@(posedge clk) disable iff (!rst_n) steer_result && steer_end && steer_unsaturated);
-  c_end_balanced :
+  steer_end_balanced :
   cover property (@(posedge clk) disable iff (!rst_n) steer_result && steer_end && steer_balanced);
-  c_end_reads_out :
+  steer_end_reads :
   cover property (@(posedge clk) disable iff (!rst_n) steer_result && steer_end && steer_reads_out);
-  c_end_narrow :
+  steer_end_bracket :
   cover property (@(posedge clk) disable iff (!rst_n) steer_result && steer_end && steer_narrow);
-  c_end_no_change :
+  steer_end_no_change :
   cover property (@(posedge clk) disable iff (!rst_n) wb_valid && wb_steer && wb_no_change);
 
 endmodule
