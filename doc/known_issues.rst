@@ -27,7 +27,7 @@ Targets
    * - valley estimate within 2 DAC steps in 95% of cases
      - missed. ``make measure`` (``valley_accuracy``) lands 285 of 377 levels within 2 steps (75.6%) over 54 searches that read an estimate, short of the 400 searches the test plan asks for. With steering, most jobs of the valley run pass at a steering read or a probe and read no estimate (486 of 540 searches), so they give no case. The searches that the recovery run starts land 207 of 208 levels (26 searches), those of the valley run 2 of 25 at ``r`` = 3 (5 searches) and 76 of 144 at ``r`` = 5 (23 searches). The jobs that pass early land 1,301 of 1,781 levels within 2 steps at the read that passed, for information. Of the 23 valley-run searches that ended UNCORRECTABLE, 15 had a step without a metric, a decode that timed out because the measurement runs tick the microsecond every 32 cycles (see below). Two runs for information make every normal decode of the valley stage fail, so that every search reads its estimate: ``valley_whole_search`` lands 1,990 of 2,198 levels within 2 steps (90.5%, 545 searches), and ``valley_whole_search_clock``, the same at 320 cycles per microsecond, lands 2,151 of 2,182 (98.6%, 543 searches; 99.9% at ``r`` = 3 and 96.9% at ``r`` = 5 in the valley run). The model study of the same search, which decodes nothing during the search, lands 99% to 100% of levels at every setting and page type. The short run ``valley_accuracy_short`` fails in CI as a known failure.
    * - 320 MHz on ASAP7
-     - met by the synthesis tool's layout estimate, with 16.6 ps to spare (``make synth``, 664,204 cells with 814 register-file macros, two of them the deadline copy of XOR recovery). With the wide nets left unbuffered the worst path misses by 96.4 ps in the scheduler (551 failing endpoints, -11.2 ns in all). It runs from the op-timer sweep register through the timer's subtraction and the event grant into the picker's round-robin mask, because a sweep event that takes the event port holds the issue stage and so the pick. Pipelining the sweep by one stage would take this path apart. Every other unit meets it, the policy by 2.2 ps and the job unit by 140.4 ps. The soft path, whose wait list no longer reads its links through the context that the drop decision picks, meets it (``make synth-unit-soft``: 250.7 ps unbuffered, 549.1 ps by the estimate). The earlier paths are gone: the pick now starts from a local copy of ``CTRL.auto_restore`` (one kept flop per 16 dies) and gathers the fields of its two grants before the first-op choice, and intake selects a request's fields by the member's valid, so admission no longer reaches the deadline adder. Before these changes the estimate had 5.7 ps to spare, and unbuffered the scheduler missed by 86.7 ps (276 endpoints, from ``CTRL.auto_restore`` through the pick into the queue's pop-select register), the soft path by 52.1 ps and the job unit by 43.9 ps. After layout of each unit on its own, every unit meets setup and hold at both corners (``make pnr-units``). The history cache, health monitor, job unit, scheduler and XOR recovery were laid out again on this RTL (``make pnr-unit-<unit>``) and still meet both corners. Their smallest setup margins are 29.5 ps in the history cache, on the path from the ``s_erase_valid`` input into the update queue that gave 77.3 ps before, and 67.8 ps in the scheduler, from the ``usec_now`` input to a deadline register of the die state. Both are port paths behind hold buffers. Paths between units are not laid out, so the block-level figure is not confirmed.
+     - met by the synthesis tool's layout estimate and missed with the wide nets left unbuffered. On the final RTL of this landing ``make synth`` gives 692,465 cells with 844 register-file macros, met by 9.9 ps on the estimate. Unbuffered, the worst path misses by 155.7 ps in the job unit (1,411 failing endpoints). It runs from ``s_req_tdata`` through the request decode, whose nets fan out to every context, into the context table's armed register. Every other unit meets the unbuffered figure (policy 3.8 ps, scheduler 18.4 ps, soft path 33.6 ps, valley tracker 121.1 ps). A run on the tree just before the die-release and combiner fixes, which touch neither the job unit nor the valley tracker, gave 691,126 cells, 11.0 ps on the estimate, and unbuffered misses of 48.8 ps in the valley tracker (2 endpoints) and 19.0 ps in the soft path (1 endpoint), with the job unit at +102.4 ps. The unbuffered figure of one unit thus moves by more than 200 ps between runs of the same RTL, so it is a guide and not a sign-off figure. The paths named by the code review are gone: the pick starts from a local copy of ``CTRL.auto_restore`` (one kept flop per 16 dies) and gathers the fields of its two grants before the first-op choice, intake selects a request's fields by the member's valid, and the soft wait list no longer reads its links through the context that the drop decision picks. This was the third attempt at the clock. The first left -414.0 ps in XOR recovery, and the second -86.7 ps in the scheduler, -52.1 ps in the soft path and -43.9 ps in the job unit. Registering the request decode of intake would take the job-unit path apart at the cost of a cycle of the first-op budget, which has one spare cycle. Unit layouts meet setup and hold at both corners (``make pnr``), on the RTL before this landing's changes. Paths between units are not laid out, so the block-level figure is not confirmed.
 
 Tests that fail
 ---------------
@@ -62,10 +62,13 @@ Weaknesses
 - A valley probe without a metric is left out of the fit, so a fit whose centre has such a neighbour is degenerate and the estimate falls back to the running minimum, even when the other probes have a slope.
 - The valley tracker's job entry grew from 484 to 863 bits per context with the steering points, and its action queue from 292 to 508 bits per entry. The unit's layout grew from 49,589 to 89,121 cells and from 39 to 69 macros.
 - The measurement runs tick the microsecond every 32 cycles, ten times faster than at 320 MHz, so decode deadlines are ten times shorter in cycles. Under the full load of the recovery run at setting 5 some decodes then time out, because the policy takes one event per job at a time. The runs count such codewords as any other.
+- ``rrm_valley.v`` (932 lines) and ``rrm_valley_fit.v`` (754 lines) are longer than the size at which the team splits a module. The steering update is the natural part to move out.
+- The scheduler's formal harness treats every ``DIE_CMD`` release as discarding the op, which is more lenient than the specification, and ``sched_one_op`` has no cover that shows a release bringing a die back within its depth. The scheduler unit tests ``release_against_sweep`` and ``release_in_service`` check both cases.
+- The top-level harness takes a sense packet as held for as long as its job lives, so it cannot see a release that races a packet, and the abort and deadline soft tests do not check ``STALE_SENSE``. The expected member lookup is taken from the cache model at the member's first op, not at its intake, and no top-level test sends a member after its job's deadline has passed.
 - The formal proofs run at reduced sizes (``doc/formal.rst``). The scheduler, the member build of the job unit and XOR recovery are checked to a bounded depth only, so longer runs (a wrapped sequence number, a full completion queue, a sweep of 128 dies) are not covered by them. The XOR harness does not reach, within its depth, a buffer read that follows the write of the same piece, so the rule that such a read waits for the write response is checked in simulation only (``a_read_after_response``).
 - The scheduler's ownership property is checked only while no op has timed out, and its harness treats a job as ending its step after a removal or a die-invalidate that could have reached it. A RESTORE that times out raises no step event, so the progress property covers job ops only.
 - The job unit accepts a host tag at or above ``CTX_COUNT`` in a build with fewer than 256 contexts. The harness assumes the FTL's tags stay below ``CTX_COUNT``, as the interface specification defines them.
 - Line and branch coverage counts a point reached before the first reset. The top-level harness starts from random register values, so the index guards of the FIFO, the flop RAM and the scheduler's queues (the arm that returns zero for an index past the array) are reached that way, although no context or pointer past the array occurs after reset.
-- Coverage leaves 14 branches unreached and excludes none (``make coverage``, ``build/coverage/report.txt``). Long waits would reach the saturation of the scheduler's first-step age and host burst count, and of the XOR AXI error and stripe start counts. A deadline timer after an abort, a refinement done that waits for its handshake, the stripe engine waiting for its group read, a refine request for a slot already refining and a readout end on a free slot are not reached either. The soft slots clamp ``SOFT_SENSES`` themselves, but the registers clamp it first, so only the unit's own port can reach that arm, and no unit test drives it out of range. A SENSE status of a step with no codeword left, and a history cache set with no oldest way (a corrupted age order), may be unreachable.
+- Coverage leaves 13 branches unreached and excludes none (``make coverage``, ``build/coverage/report.txt``). The causes below were read for an earlier run on this landing's RTL before the die-release fix, which left 14, and were not read again for the final run. Long waits would reach the saturation of the scheduler's first-step age and host burst count, and of the XOR AXI error and stripe start counts. A deadline timer after an abort, a refinement done that waits for its handshake, the stripe engine waiting for its group read, a refine request for a slot already refining and a readout end on a free slot are not reached either. The soft slots clamp ``SOFT_SENSES`` themselves, but the registers clamp it first, so only the unit's own port can reach that arm, and no unit test drives it out of range. A SENSE status of a step with no codeword left, and a history cache set with no oldest way (a corrupted age order), may be unreachable.
 - ``rtl/lib/rrm_ram_1rw.v`` is in the file list but no module instantiates it, and ``rtl/lib/rrm_ram_1r1w_macro.v`` is built only for synthesis (``RRM_USE_MACROS``), so neither is measured by coverage.
-- Planted faults that no test can see and that the proof script could not prove equivalent are waived in ``dv/mutants/waivers.tsv``, with their reasons. Rows follow their lines when an edit moves them. The row on a line that the refinement engine's rewrite removed has left the table, and four rows were drawn in the refinement count, the refinement engine, the policy and the scheduler's picker. Six rows were drawn for the valley search with steering, four in the valley tracker and two in the policy. Four are killed, the one on the probe limit's slice width is proved equivalent, and the one on the reset value of the policy's job-state write enable is waived, because no test yet resets between two jobs of one context and one generation.
+- Planted faults that no test can see and that the proof script could not prove equivalent are waived in ``dv/mutants/waivers.tsv``, with their reasons. Two rows are waived. One of them (the reset value of the policy's job-state write enable) could be seen by a policy unit test with a reset between two jobs of one context and generation, which does not exist yet. Rows follow their lines when an edit moves them. The rows drawn for this landing's changes (``m52`` to ``m64``) were drawn from whole files of the changed units, so not every one of them lies on a changed line.

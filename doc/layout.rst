@@ -80,7 +80,7 @@ A planted difference (one AND gate of a copy of the timebase's routed netlist ch
 Results
 -------
 
-Every figure below comes from ``make -j2 pnr PNR_CORES=2`` on the development machine while other jobs shared it, so the wall times are only a guide. The port delays of the previous section apply. The scheduler and the policy were laid out in the first run with these delays, where their reference was already a flip-flop, and the other units in a second run after the macros were left out of the reference. The scheduler's proof was run once outside make, with the same job and inputs, while the other layouts took the machine. Hold buffers before are those of the same flow with the port delays given from the ideal edge (for the history cache counted after global route, where hold repair ends). Counts marked * come from an earlier RTL (before the round-robin search module). Cells are counted after the repairs of the flow, so they exceed the counts of synthesis by the buffers and hold cells added. The decoder arbiter is built as synthesis builds it, without the soft path (``SOFT_EN=0``).
+Every figure below comes from ``make -j2 pnr PNR_CORES=2`` on the development machine while other jobs shared it, so the wall times are only a guide. The run was made on the RTL before the valley search with steering, the soft slot checks, the parity event keys, the member deadlines, the scheduler and job-unit timing changes and the die-release fix. ``make pnr`` has not been repeated on the RTL that holds them. The port delays of the previous section apply. The scheduler and the policy were laid out in the first run with these delays, where their reference was already a flip-flop, and the other units in a second run after the macros were left out of the reference. The scheduler's proof was run once outside make, with the same job and inputs, while the other layouts took the machine. Hold buffers before are those of the same flow with the port delays given from the ideal edge (for the history cache counted after global route, where hold repair ends). Counts marked * come from an earlier RTL (before the round-robin search module). Cells are counted after the repairs of the flow, so they exceed the counts of synthesis by the buffers and hold cells added. The decoder arbiter is built as synthesis builds it, without the soft path (``SOFT_EN=0``).
 
 .. list-table::
    :header-rows: 1

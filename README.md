@@ -50,12 +50,12 @@ Meldorf-RRM is a NAND read-recovery and read-retry manager for a 16-channel ente
 - Die offset tracker and die scheduler: host and background queues per die, first-op priority with an aging bound, one op per die at a time, SET_OFFSETS only when the die does not hold the step's offsets, op timers, out-of-service handling of a stuck die, and die-invalidate taint.
 - Command builder that expands firmware templates into one- and two-beat `m_op` descriptors.
 - Retry ladder: cached offsets, defaults after a failed hit, the page type's table steps up to the step budget, valley search, soft read, XOR recovery, then UNCORRECTABLE, with clamping, syndrome-only decodes of passed codewords, abort and deadline handling in every phase and cache updates only from successful, unaborted jobs of the current block generation.
-- Valley tracker: per-job running minimum of the syndrome-weight metric, three to five probes along a per-page-type direction steered by ones-count disparity, a fixed-point parabola fit with a shared iterative divider, fallback and clamping.
-- Soft path (`SOFT_EN`): 8 codeword slots granted all or none from a wait list, a read-modify-write combiner that takes one 256-bit sense beat per cycle, 3-bit bins, LLR readout through 4-bit tables of the job's bank and page type, and table refinement from read-back data after a trusted soft pass, one read beat per cycle, jobs in the order of their refinement requests. A soft step whose sense packets never arrive ends after one decode timeout.
-- XOR recovery (`XOR_EN`): two stripe engines, member reads in reserved contexts, accumulation over AXI4 with 4 KiB-safe bursts and read-after-write ordering, and error, abort and deadline draining.
+- Valley tracker: per-job running minimum of the syndrome-weight metric along a per-page-type direction with fractional valley weights. While the metric is saturated (`VALLEY_SAT`), up to seven steering reads move toward a balanced ones count, first by a set jump and then by secant steps kept inside the bracket and limited to a largest jump before any division. Then three to five probes around the running minimum, on the side of the lower flanking metric, and a fixed-point parabola fit on a shared iterative divider, with fallback and clamping. Steps without a metric take no part in steering or the fit.
+- Soft path (`SOFT_EN`): 8 codeword slots granted all or none from a wait list, a read-modify-write combiner that takes one 256-bit sense beat per cycle, 3-bit bins, LLR readout through 4-bit tables of the job's bank and page type, and table refinement from read-back data after a trusted soft pass, one read beat per cycle, jobs in the order of their refinement requests. A soft step whose sense packets never arrive ends after one decode timeout. The first packet of a grant writes the slot's bins, each sense index is taken once per grant, and a repeated or out-of-range index fails the codeword's slot.
+- XOR recovery (`XOR_EN`): two stripe engines, member reads in reserved contexts that run to their job's own deadline, accumulation over AXI4 with 4 KiB-safe bursts and read-after-write ordering, and error, abort and deadline draining.
 - Decoder arbiter for hard and soft results, with erased and program-interrupted detection, the trust threshold and stale-result drops.
-- Health monitor with refresh flags at read-count and confidence thresholds, a repeat filter and a 64-entry event queue read over APB.
-- APB4 registers with shadowed table banks, bank commit, 24 counters, 12 interrupt sources and a level interrupt, and a C register header in `sw/include/rrm_regs.h`.
+- Health monitor with refresh flags at read-count and confidence thresholds, a repeat filter and a 64-entry event queue read over APB. A cache parity event names the die, block and zone that found it, and a corrupt-status event sets a die-unknown bit.
+- APB4 registers with shadowed table banks, bank commit, 26 counters (member lookups counted apart from host hits and misses), 12 interrupt sources and a level interrupt, and a C register header in `sw/include/rrm_regs.h`.
 
 ## Builds
 
@@ -74,12 +74,16 @@ Both builds are linted, elaborated and run through their own top-level suites in
 | `make test` | unit tests, harness tests and the top-level suites of both builds, self-checking |
 | `make elab` | elaboration check of both builds: no latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | planted faults from `dv/mutants/table.tsv`, each applied to a copy of `rtl/` and run against its test |
+| `make formal` | SymbiYosys proofs at reduced sizes of the FIFO and skid wrappers, the context table, the tracker and scheduler, the soft slots and XOR recovery (see `doc/formal.rst`). It needs sby, Yosys with its slang front end, yosys-abc, yosys-smtbmc and yices-smt2 |
+| `make coverage` | line, branch and cover-point coverage of `rtl/` over the unit tests and both top-level suites, with Verilator's own build of the same harness (see `dv/coverage/README.rst`) |
 | `make measure` | full-size latency, throughput, soft ingress, recovery, valley accuracy and warm-cache runs (outside CI) |
 | `make synth` | synthesis of the full design on ASAP7 at 3.125 ns (outside CI) |
+| `make pnr` | sign-off of every unit: synthesis, layout at the slow and fast corners, equivalence of the routed netlist with its RTL, and a check of the flow's reports (outside CI, see `doc/layout.rst`) |
+| `make gls` | the synthesized top at a reduced size runs top-level tests of the harness, and a four-state run from unknown values checks that every control output is known after reset (outside CI) |
 | `make synth-unit-<unit>`, `make pnr-unit-<unit>`, `make pnr-units` | synthesis and layout of one unit, or layout of every unit, on ASAP7 (outside CI, see `doc/layout.rst`) |
 | `make model` | Murphi models of the die-op protocol (outside CI, needs the Debian package `rumur`) |
 
-CI runs `.ci/run`, which installs its packages and then runs `make lint test elab` and `make mutants`. Tests that the known-issues list names run in CI and report `KNOWN FAIL` without failing the run.
+CI runs `.ci/run`, which installs its packages and then runs `make lint test elab`, `make mutants`, `make formal` and `make coverage`. Tests that the known-issues list names run in CI and report `KNOWN FAIL` without failing the run.
 
 The commands of the team's simulator, synthesis and equivalence tools are kept in `tools/` (see `tools/README.rst`).
 
@@ -89,7 +93,8 @@ The commands of the team's simulator, synthesis and equivalence tools are kept i
 - `doc/architecture.rst`: units and the channels between them
 - `doc/test_plan.rst`: harness models, target measurements and cover points
 - `doc/design_review.rst`: review findings and the tests that cover them
-- `doc/layout.rst`: the layout flow and the figures of each unit
+- `doc/layout.rst`: the sign-off flow and the figures of each unit
+- `doc/formal.rst`: the formal proofs, their sizes and depths
 - `doc/known_issues.rst`: targets missed, tests failing and weaknesses
 
 ## Measured results
@@ -97,16 +102,19 @@ The commands of the team's simulator, synthesis and equivalence tools are kept i
 | figure | target | measured | make target |
 |---|---|---|---|
 | request to first op on a history hit, idle die, background ops on other dies | 10 cycles or fewer | at most 9 cycles over 150 hits | `make test` (test `latency`) |
-| the same, full-size codewords | 10 cycles or fewer | at most 9 cycles, mean 8.46, over 1,000 hits | `make measure` (`latency_full`) |
+| the same, full-size codewords | 10 cycles or fewer | at most 9 cycles, mean 8.46, over 1,008 hits | `make measure` (`latency_full`) |
 | requests accepted while all 128 dies are busy | one per cycle | 128 reads in 128 cycles, no refused cycle | `make test` (test `throughput`) |
-| codewords failing at default offsets recovered within 8 table steps plus valley search | 99.5% or more | 100%, 100% and 98.93% at the test plan's retention settings 1, 3 and 5 (835, 1,024 and 1,024 codewords), miscorrections counted as failures: missed at setting 5, see `doc/known_issues.rst` | `make measure` (`recovery`, lean build) |
-| valley estimate within 2 DAC steps of the minimum-error offset | 95% of cases | 22.3% of levels over 336 searches (264 of 264 in the searches of the recovery run): missed, see `doc/known_issues.rst` | `make measure` (`valley_accuracy`, lean build) |
-| first-read decode rate on already-recovered zones (warm cache), every read to every recovered zone, all page types, four-codeword reads included | 90% or more | 97.9%, 96.2% and 95.8% at settings 1, 3 and 5, 1,024 reads each | `make measure` (`warm_cache`, lean build) |
+| codewords failing at default offsets recovered within 8 table steps plus valley search | 99.5% or more | 100%, 100% and 98.63% at the test plan's retention settings 1, 3 and 5 (840, 1,024 and 1,024 codewords), miscorrections counted as failures: missed at setting 5, where level 14's minimum-error offset lies below the legal range, see `doc/known_issues.rst` | `make measure` (`recovery`, lean build) |
+| valley estimate within 2 DAC steps of the minimum-error offset | 95% of cases | 285 of 377 levels (75.6%) over the 54 searches that read an estimate: missed. With steering, 486 of 540 searches pass at a steering read or a probe and read no estimate, and 15 of the 23 valley-run searches that end uncorrectable lose a step to a decode timeout at the measurement's compressed microsecond, see `doc/known_issues.rst` | `make measure` (`valley_accuracy`, lean build) |
+| first-read decode rate on already-recovered zones (warm cache), every read to every recovered zone, all page types, four-codeword reads included | 90% or more | 99.3%, 97.4% and 93.1% at settings 1, 3 and 5, 1,024 reads each | `make measure` (`warm_cache`, lean build) |
 | soft sense ingress with 8 soft jobs in flight, `m_llr` drained at full rate | 95% of the 256-bit rate | 99.96% over 257,842 beats | `make measure` (`soft_ingress_full`) |
-| synthesis of the full design, ASAP7 slow corner, 3.125 ns | setup met | 649,166 cells with 812 register-file macros, met by 5.7 ps by the tool's layout estimate. With the wide nets left unbuffered the worst path misses by 86.7 ps in the scheduler (see `doc/known_issues.rst`) | `make synth` |
-| layout of each unit on its own, ASAP7, 3.125 ns, slow and fast corners | setup and hold met | all 13 units meet setup and hold at both corners with no DRC fault, smallest setup margin 77.3 ps (history cache). The whole block is not laid out | `make pnr-units` |
-| planted faults (deliberate test bugs on copies of the RTL) | every fault killed, proved equivalent or waived, at most two waived | 41 rows: 38 killed, 2 proved equivalent, 1 waived with its reason | `make mutants` |
+| synthesis of the full design, ASAP7 slow corner, 3.125 ns | setup met | 692,465 cells with 844 register-file macros, met by 9.9 ps by the tool's layout estimate. With the wide nets left unbuffered the worst path misses by 155.7 ps in the job unit, and that figure moves by more than 200 ps between runs of one RTL (see `doc/known_issues.rst`) | `make synth` |
+| sign-off of each unit on its own: layout at the slow and fast corners, routed netlist equal to its RTL | setup and hold met, no DRC fault or unrouted net, every proof closed | all 13 units met and proved, smallest setup margin 255.2 ps (scheduler), smallest hold margin 7.1 ps (soft path, fast corner), on the RTL before this landing's changes. The whole block is not laid out | `make pnr` |
+| gate-level simulation of the synthesized top at a reduced size (16 dies, 128 contexts, 128 cache sets) | passes a top-level test, every control output known after reset from unknown values | `main_path` and `quiet` pass, and 17 of 17 control outputs are known after reset, on the RTL before this landing's changes | `make gls` |
+| line and branch coverage of `rtl/`, both builds merged, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.76% of lines (3,765 of 3,774) and 99.06% of branches (1,363 of 1,376), nothing excluded, every unit above 90%, and 71 of 71 cover properties hit. The test plan's point `steer_pass` is counted by the reference model and required by `valley_steering` | `make coverage` |
+| formal proofs at reduced sizes | every proof closed | 14 proofs pass, 8 of them full and 6 bounded at the depth stated for each, and 3 cover runs reach their situations. No known failure (see `doc/formal.rst`) | `make formal` |
+| planted faults (deliberate test bugs on copies of the RTL) | every fault killed, proved equivalent or waived, at most two waived | 54 rows: 49 killed, 3 proved equivalent, 2 waived with their reasons | `make mutants` |
 | die-op protocol model | no error | 3,706,276 states, no error, every cover point hit | `make model` |
 | die-op issue pipeline model | no error | 2,316,798 states, no error | `make model` |
 
-The `make measure` and `make mutants` figures were measured on this landing's final RTL. Synthesis ran before its last change (the metric of a valley record after a decode timeout, one multiplexer in the policy). The unit layouts ran on the working tree while the last scheduler, soft-path and policy changes were being made, so some units were laid out before them. Neither was repeated. The model figures are from an earlier landing, and the protocol models have not changed since.
+The `make test`, `make measure`, `make synth`, `make formal`, `make coverage` and `make mutants` figures were measured on this landing's final RTL. `make pnr` and `make gls` ran on the RTL before the valley search with steering, the soft slot checks, the parity event keys, the member deadlines, the timing changes and the die-release fix, and were not repeated. The model figures are from an earlier landing, and the protocol models have not changed since. `make measure` also holds two runs for information that make every normal decode of the valley stage fail, so that each search reads its estimate (`valley_whole_search`, and `valley_whole_search_clock` at 320 cycles per microsecond). They ran on the merged steering RTL before the last changes of this landing and gave 90.5% and 98.6% of levels within 2 steps.
