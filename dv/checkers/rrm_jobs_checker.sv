@@ -15,6 +15,7 @@ module rrm_jobs_checker #(
     input wire [  `RRM_CPL_W-1:0] m_cpl_tdata,
     input wire                    cache_ready,
     input wire                    first_room,
+    input wire                    mreq_valid,
     input wire                    mreq_ready,
     input wire                    xcpl_valid,
     input wire                    xcpl_ready,
@@ -44,7 +45,13 @@ module rrm_jobs_checker #(
     input wire                    alloc_valid,
     input wire [  `RRM_CTX_W-1:0] alloc_ctx,
     input wire                    free_valid,
-    input wire [  `RRM_CTX_W-1:0] free_ctx
+    input wire [  `RRM_CTX_W-1:0] free_ctx,
+    input wire                    alloc_take,
+    input wire                    dup_read,
+    input wire                    bad_request,
+    input wire                    abort_live,
+    input wire                    abort_push,
+    input wire                    abort_room
 );
 
   `include "rrm_defs.vh"
@@ -130,16 +137,47 @@ module rrm_jobs_checker #(
   a_ready_waits_for_room :
   assert property (@(posedge clk) !first_room |-> !s_req_tready && !mreq_ready);
 
+  // TAG CHECK AND BROADCAST REGISTERS
+  // A request is judged in its handshake cycle. The context table, the broadcast
+  // and the abort queue take the result from registers in the next cycle.
+  wire host_take = s_req_tvalid && s_req_tready;
+  wire member_take = mreq_valid && mreq_ready;
+  wire request_take = host_take || member_take;
+
+  a_one_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) request_take |-> $onehot(
+      {alloc_take, dup_read, bad_request, abort_live}
+  ));
+
+  a_no_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !request_take |-> !alloc_take && !dup_read && !bad_request && !abort_live);
+
+  a_broadcast_after_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_take |=> desc_wr_valid && lookup_valid && bind_valid);
+
+  a_broadcast_only_after_take :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_wr_valid |-> $past(alloc_take));
+
+  a_broadcast_host_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_take && host_take |=> desc_wr_ctx == $past(
+      {1'b0, s_req_tdata[RRM_REQ_TAG_LSB+:RRM_TAG_W]}
+  ));
+
+  a_abort_after_take :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_push |-> $past(abort_live));
+
+  a_abort_room :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_push |-> abort_room);
+
   // ALLOCATION
   a_alloc_free_context :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> !live_padded[alloc_ctx]);
 
-  a_broadcast_after_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_valid |=> desc_wr_valid && lookup_valid && bind_valid);
-
-  a_broadcast_only_after_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_wr_valid |-> $past(alloc_valid));
+  a_table_with_broadcast :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid == desc_wr_valid);
 
   // COMPLETION
   a_cmp_live :
@@ -205,6 +243,14 @@ module rrm_jobs_checker #(
     end
   end
 
+  // A request whose tag is live at its handshake, from the cycle of its broadcast up
+  // to the cycle of its completion handshake, allocates nothing.
+  wire [RRM_CTX_W-1:0] req_tag = {1'b0, s_req_tdata[RRM_REQ_TAG_LSB+:RRM_TAG_W]};
+  wire tag_live = port_live_reg[req_tag] || (desc_wr_valid && (desc_wr_ctx == req_tag));
+
+  a_live_tag_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) host_take && tag_live |=> !desc_wr_valid);
+
   a_alloc_port_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       desc_wr_valid |-> !port_live_reg[desc_wr_ctx]);
@@ -232,6 +278,7 @@ bind rrm_jobs rrm_jobs_checker #(
     .m_cpl_tdata  (m_cpl_tdata),
     .cache_ready  (cache_ready),
     .first_room   (first_room),
+    .mreq_valid   (mreq_valid),
     .mreq_ready   (mreq_ready),
     .xcpl_valid   (xcpl_valid),
     .xcpl_ready   (xcpl_ready),
@@ -261,5 +308,11 @@ bind rrm_jobs rrm_jobs_checker #(
     .alloc_valid  (alloc_valid),
     .alloc_ctx    (alloc_ctx),
     .free_valid   (free_valid),
-    .free_ctx     (free_ctx)
+    .free_ctx     (free_ctx),
+    .alloc_take   (u_intake.alloc_take),
+    .dup_read     (u_intake.dup_read),
+    .bad_request  (u_intake.bad_request),
+    .abort_live   (u_intake.abort_live),
+    .abort_push   (u_intake.abt_push_reg),
+    .abort_room   (u_intake.abt_in_ready)
 );

@@ -1,4 +1,4 @@
-// Request intake stage: tag check, context allocation and descriptor broadcast.
+// Request intake: tag check at the port, then allocation and descriptor broadcast from registers.
 `include "rrm_widths.vh"
 
 module rrm_intake #(
@@ -83,6 +83,8 @@ module rrm_intake #(
   localparam [RRM_DIE_W:0] DIE_LIMIT = DIE_COUNT[RRM_DIE_W:0];
   localparam integer INDEX_SPAN = 1 << RRM_CTX_W;
   localparam integer PAD_W = INDEX_SPAN - CTX_TOTAL;
+  localparam integer ABT_ADMIT_COUNT = CTX_TOTAL - 1;
+  localparam [ABT_LEVEL_W-1:0] ABT_ADMIT_LEVEL = ABT_ADMIT_COUNT[ABT_LEVEL_W-1:0];
 
   // ADMISSION
   wire abt_room;
@@ -101,15 +103,26 @@ module rrm_intake #(
   assign take = member_take || host_take;
 
   // A waiting member request blocks the host port, so it alone selects the
-  // request fields. The admission inputs then reach only the enables, not the
+  // request fields. The admission inputs then reach only the valid bits, not the
   // deadline adder behind the field multiplexers.
   assign member_sel = (XOR_EN != 0) && mreq_valid;
+
+  // BROADCAST AND ABORT STATE
+  reg                       desc_valid_reg;
+  reg  [     RRM_CTX_W-1:0] desc_ctx_reg;
+  reg  [     RRM_GEN_W-1:0] desc_gen_reg;  // generation before the allocation
+  reg  [     RRM_DSC_W-1:0] desc_data_reg;
+  reg                       abt_push_reg;
+  reg                       cnt_requests_reg;
+  reg                       cnt_dup_tag_reg;
+  reg                       cnt_bad_req_reg;
 
   // REQUEST SELECT
   wire [     RRM_REQ_W-1:0] req_data;
   wire [     RRM_CTX_W-1:0] req_ctx;
   wire [RRM_REQ_KIND_W-1:0] req_kind;
   wire                      req_in_range;
+  wire                      req_pending;
   wire                      req_live;
   wire [     RRM_GEN_W-1:0] req_gen;
 
@@ -128,8 +141,12 @@ module rrm_intake #(
   // A member request must name a reserved context, never a host tag.
   assign req_in_range = !member_sel ||
       ((mreq_ctx >= MEMBER_FIRST) && ({1'b0, mreq_ctx} < CTX_LIMIT));
-  assign req_live = req_in_range && live_padded[req_ctx];
-  assign req_gen = gen_padded[req_ctx*RRM_GEN_W+:RRM_GEN_W];
+
+  // The context table is written a cycle after the tag check, so the allocation
+  // still in the broadcast registers counts as live, with its new generation.
+  assign req_pending = desc_valid_reg && (desc_ctx_reg == req_ctx);
+  assign req_live = req_in_range && (live_padded[req_ctx] || req_pending);
+  assign req_gen = req_pending ? alloc_gen : gen_padded[req_ctx*RRM_GEN_W+:RRM_GEN_W];
 
   // REQUEST CLASSES
   // A read for a die the build does not have is refused like a reserved kind,
@@ -137,6 +154,7 @@ module rrm_intake #(
   wire die_ok;
   wire is_read;
   wire is_abort;
+  wire alloc_take;
   wire dup_read;
   wire abort_live;
   wire bad_request;
@@ -144,7 +162,7 @@ module rrm_intake #(
   assign die_ok = ({1'b0, req_data[RRM_REQ_DIE_LSB+:RRM_DIE_W]} < DIE_LIMIT);
   assign is_read = (req_kind == RRM_KIND_READ) && die_ok;
   assign is_abort = (req_kind == RRM_KIND_ABORT);
-  assign alloc_valid = take && req_in_range && is_read && !req_live;
+  assign alloc_take = take && req_in_range && is_read && !req_live;
   assign dup_read = take && req_in_range && is_read && req_live;
   assign abort_live = take && is_abort && req_live;
   assign bad_request = take && !(is_read && req_in_range) && !abort_live;
@@ -180,41 +198,38 @@ module rrm_intake #(
   assign descriptor[RRM_DSC_DEADLINE_LSB+:RRM_USEC_W] = deadline;
   assign descriptor[RRM_DSC_BUF_LSB+:RRM_BUF_W] = req_data[RRM_REQ_BUF_LSB+:RRM_BUF_W];
 
-  // CONTEXT TABLE WRITE
-  assign alloc_ctx = req_ctx;
-  assign alloc_gen = req_gen + 1'b1;
-  assign alloc_deadline = deadline;
-
   // BROADCAST REGISTERS
-  reg                 desc_valid_reg;
-  reg [RRM_CTX_W-1:0] desc_ctx_reg;
-  reg [RRM_GEN_W-1:0] desc_gen_reg;
-  reg [RRM_DSC_W-1:0] desc_data_reg;
-  reg                 cnt_requests_reg;
-  reg                 cnt_dup_tag_reg;
-  reg                 cnt_bad_req_reg;
-
+  // The fields load in every cycle, so the port reaches no enable tree. Only the
+  // valid bits follow the tag check.
   always @(posedge clk) begin
     if (!rst_n) begin
       desc_valid_reg   <= 1'b0;
+      abt_push_reg     <= 1'b0;
       cnt_requests_reg <= 1'b0;
       cnt_dup_tag_reg  <= 1'b0;
       cnt_bad_req_reg  <= 1'b0;
     end else begin
-      desc_valid_reg   <= alloc_valid;
-      cnt_requests_reg <= alloc_valid && host_take;
+      desc_valid_reg   <= alloc_take;
+      abt_push_reg     <= abort_live;
+      cnt_requests_reg <= alloc_take && host_take;
       cnt_dup_tag_reg  <= dup_read;
       cnt_bad_req_reg  <= bad_request;
     end
   end
 
   always @(posedge clk) begin
-    if (alloc_valid) begin
-      desc_ctx_reg  <= alloc_ctx;
-      desc_gen_reg  <= alloc_gen;
-      desc_data_reg <= descriptor;
-    end
+    desc_ctx_reg  <= req_ctx;
+    desc_gen_reg  <= req_gen;
+    desc_data_reg <= descriptor;
   end
+
+  // CONTEXT TABLE WRITE
+  // The table is written from the broadcast registers, so the decode to every
+  // context starts at a register and not at the port.
+  assign alloc_valid = desc_valid_reg;
+  assign alloc_ctx = desc_ctx_reg;
+  assign alloc_gen = desc_gen_reg + 1'b1;
+  assign alloc_deadline = desc_data_reg[RRM_DSC_DEADLINE_LSB+:RRM_USEC_W];
 
   assign desc_wr_valid = desc_valid_reg;
   assign desc_wr_ctx = desc_ctx_reg;
@@ -222,7 +237,7 @@ module rrm_intake #(
 
   assign lookup_valid = desc_valid_reg;
   assign lookup_ctx = desc_ctx_reg;
-  assign lookup_gen = desc_gen_reg;
+  assign lookup_gen = alloc_gen;
   assign lookup_die = desc_data_reg[RRM_DSC_DIE_LSB+:RRM_DIE_W];
   assign lookup_block = desc_data_reg[RRM_DSC_BLOCK_LSB+:RRM_BLOCK_W];
   assign lookup_zone = desc_data_reg[RRM_DSC_ZONE_LSB+:RRM_ZONE_W];
@@ -239,12 +254,14 @@ module rrm_intake #(
 
   // ABORT QUEUE
   // Sized for one abort per context. Repeated aborts of one tag can still fill it, and intake
-  // then stops accepting requests until the policy drains it, so no abort is dropped.
+  // then stops accepting requests until the policy drains it, so no abort is dropped. An
+  // abort enters the queue a cycle after its tag check, so intake admits a request only
+  // while two entries are free.
   wire                   abt_in_ready;
   wire [      ABT_W-1:0] abt_data;
   wire [ABT_LEVEL_W-1:0] abt_level;
 
-  assign abt_room = abt_in_ready;
+  assign abt_room = (abt_level < ABT_ADMIT_LEVEL);
 
   rrm_fifo #(
       .WIDTH(ABT_W),
@@ -252,9 +269,9 @@ module rrm_intake #(
   ) u_abt_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (abort_live),
+      .in_valid (abt_push_reg),
       .in_ready (abt_in_ready),
-      .in_data  ({req_gen, req_ctx}),
+      .in_data  ({desc_gen_reg, desc_ctx_reg}),
       .out_valid(abt_valid),
       .out_ready(abt_ready),
       .out_data (abt_data),
@@ -264,6 +281,6 @@ module rrm_intake #(
   assign abt_ctx = abt_data[0+:RRM_CTX_W];
   assign abt_gen = abt_data[RRM_CTX_W+:RRM_GEN_W];
 
-  wire unused_ok = ^abt_level;
+  wire unused_ok = abt_in_ready;
 
 endmodule

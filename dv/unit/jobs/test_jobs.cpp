@@ -326,6 +326,7 @@ class Bench {
   void model_reset() {
     for (auto& c : ctx_) c = Context();
     abt_queue_.clear();
+    abt_staged_.clear();
     cpl_queue_.clear();
     upd_queue_.clear();
     completions_wanted_.clear();
@@ -367,7 +368,8 @@ class Bench {
     if (top_->tev_valid && (!tev_was_valid_ || tev_taken_last_)) judge_timer_event();
 
     // ADMISSION
-    bool expect_base = cache_ready_ && first_room_ && abt_queue_.size() < static_cast<size_t>(total_);
+    // An abort taken now enters the queue a cycle later, so intake keeps two entries free.
+    bool expect_base = cache_ready_ && first_room_ && abt_queue_.size() + 1 < static_cast<size_t>(total_);
     bool expect_member_ready = expect_base && !options_.lean;
     bool expect_host_ready = expect_base && !(member_.valid && !options_.lean);
     if (top_->s_req_tready != expect_host_ready)
@@ -390,6 +392,9 @@ class Bench {
     }
 
     // REQUEST
+    // Judged against the state at the handshake, before this cycle's frees. An abort
+    // enters the queue a cycle later.
+    std::vector<std::pair<int, int>> abt_taken;
     if (host_take || member_take) {
       const Request& req = member_take ? member_.req : host_.req;
       int ctx = member_take ? member_.member_ctx : req.tag;
@@ -403,7 +408,7 @@ class Bench {
         next.dup = true;
         dup_seen_++;
       } else if (req.kind == kKindAbort && live) {
-        abt_queue_.push_back({ctx, ctx_[ctx].gen});
+        abt_taken.push_back({ctx, ctx_[ctx].gen});
         aborts_seen_++;
       } else {
         next.bad = true;
@@ -532,6 +537,8 @@ class Bench {
       }
     }
 
+    for (const auto& abort : abt_staged_) abt_queue_.push_back(abort);
+    abt_staged_ = abt_taken;
     expect_ = next;
   }
 
@@ -575,7 +582,7 @@ class Bench {
     c.deadline_fired = false;
     c.armed = false;
     c.completing = false;
-    c.alloc_cycle = cycle_;
+    c.alloc_cycle = cycle_ + 1;  // the context table is written a cycle after the handshake
     c.deadline_wait = 0;
     c.decode_wait = 0;
     allocs_++;
@@ -863,8 +870,8 @@ class Bench {
       drive_readies(60, 70, 80, 80);
       drive_policy(60, 0);
       step();
-      bool busy = !cpl_queue_.empty() || !abt_queue_.empty() || !upd_queue_.empty() ||
-                  host_.valid || member_.valid;
+      bool busy = !cpl_queue_.empty() || !abt_queue_.empty() || !abt_staged_.empty() ||
+                  !upd_queue_.empty() || host_.valid || member_.valid;
       for (const auto& c : ctx_) busy = busy || c.live;
       if (!busy && !cmp_.has) break;
     }
@@ -894,6 +901,7 @@ class Bench {
   }
 
   void complete(int ctx, int update) {
+    while (cycle_ <= ctx_[ctx].alloc_cycle) step();
     cmp_.has = true;
     cmp_.record = make_completion(ctx, 0);
     cmp_.record.update = update;
@@ -1334,6 +1342,7 @@ class Bench {
 
   Expect expect_;
   std::deque<std::pair<int, int>> abt_queue_;
+  std::vector<std::pair<int, int>> abt_staged_;
   std::deque<Completion> cpl_queue_;
   std::deque<Update> upd_queue_;
   std::deque<std::pair<int, int>> abort_events_;
