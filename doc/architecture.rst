@@ -70,9 +70,9 @@ A read that hits the history cache on an idle die reaches ``m_op`` along this pa
    * - cycle
      - stage
    * - 0
-     - request registered, tag checked against the live vector
+     - tag checked against the live vector and the allocation still in the broadcast registers, request registered
    * - 1
-     - descriptor broadcast, set index hashed, tag, data and generation copy A read
+     - context table written, descriptor broadcast, set index hashed, tag, data and generation copy A read
    * - 2
      - way compare, parity and page-type check
    * - 3
@@ -89,6 +89,8 @@ A read that hits the history cache on an idle die reaches ``m_op`` along this pa
      - ``m_op`` beat registered
 
 Two cycles are left for ops of other dies that the command builder has already taken. The top-level test ``latency`` measures the path under background traffic.
+
+The ``s_req`` port feeds only the tag check and the registers of cycle 0. The writes that fan out to every context or queue entry (the live bits, generations and timers of the context table, and the abort queue) are made in cycle 1 from those registers, so the input delay of the port does not reach them. A request for the tag allocated in the cycle before sees that allocation in the broadcast registers and is refused as a duplicate.
 
 Per-job state
 -------------
@@ -157,7 +159,7 @@ Decode timer arm ``arm_`` (policy to jobs)
    ``arm_valid``, ``arm_ctx``, ``arm_step``, ``arm_on``, ``arm_deadline``. ``arm_on`` set arms the timer for that step against ``arm_deadline``, the ``sev_deadline`` of the step's die event. Clear disarms it. The policy arms only after a die event with ``sev_data_out`` set and codewords still undecoded. A die step without a DATA_OUT ends with its die event. A soft step's die event that comes before READOUT arms the timer with ``arm_step`` one above the step number, which no later step of the job uses. READOUT re-arms it with the step number and its own deadline, and the policy ignores a timeout whose step does not match the arming it expects.
 
 Abort event ``abt_`` (jobs to policy)
-   ``abt_valid``, ``abt_ready``, ``abt_ctx``, ``abt_gen``. Raised for an abort request whose tag is live.
+   ``abt_valid``, ``abt_ready``, ``abt_ctx``, ``abt_gen``. Raised for an abort request whose tag is live. The abort enters the queue in the cycle after its handshake and is shown on ``abt_valid`` a cycle later.
 
 Completion ``cmp_`` (policy to jobs)
    ``cmp_valid``, ``cmp_ctx``, ``cmp_gen``, ``cmp_status``, ``cmp_pass``, ``cmp_method``, ``cmp_hit``, ``cmp_clamp``, ``cmp_untrusted``, ``cmp_reads``, ``cmp_step``, ``cmp_update``, ``cmp_upd_levels`` (15-bit mask of the levels to merge), ``cmp_upd_offsets``, ``cmp_upd_blkgen``. ``cmp_reads`` counts the job's die step events with ``sev_issued`` set. No ready: the completion queue has room for every context.

@@ -149,7 +149,7 @@ A read is accepted when its tag is not live and its die is below ``DIE_COUNT``. 
 
 A tag is live from the handshake of its read until the handshake of its completion on ``m_cpl``. A read whose tag is live is dropped. The live job is untouched, ``DUP_TAG`` counts and its interrupt is raised. An abort names a tag. It acts on a live job and is otherwise dropped and counted in ``BAD_REQ``, as is a request of a reserved kind.
 
-``s_req_tready`` is low during reset, during the history cache's reset sweep (about 2,100 cycles after reset at full size), while the first-step buffer of the scheduler is full, while an XOR member read is being taken in, and while the abort queue is full. The abort queue holds one abort per context, so it fills only when aborts of live tags are repeated. Otherwise one request is accepted every cycle.
+``s_req_tready`` is low during reset, during the history cache's reset sweep (about 2,100 cycles after reset at full size), while the first-step buffer of the scheduler is full, while an XOR member read is being taken in, and while the abort queue has fewer than two free entries. The abort queue holds one abort per context, so it fills only when aborts of live tags are repeated. Otherwise one request is accepted every cycle.
 
 A job's deadline has passed once the microsecond count is strictly later than the request's microsecond plus its budget, compared modulo 2^20.
 
