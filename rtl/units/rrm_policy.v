@@ -142,6 +142,7 @@ module rrm_policy #(
     output wire [     `RRM_STEP_W-1:0] vrec_step,
     output wire [       `RRM_PT_W-1:0] vrec_pt,
     output wire                        vrec_bank,
+    output wire                        vrec_table,
     output wire [   `RRM_METRIC_W-1:0] vrec_metric,
     output wire [ `RRM_FAILBITS_W-1:0] vrec_failbits,
     output wire [`RRM_DISPARITY_W-1:0] vrec_disparity,
@@ -1251,6 +1252,7 @@ module rrm_policy #(
   reg  [          DISP_W-1:0] vrec_disparity_reg;
   reg  [  RRM_CW_COUNT_W-1:0] vrec_codewords_reg;
   reg  [   RRM_OFFSETS_W-1:0] vrec_offsets_reg;
+  reg                         vrec_table_reg;  // a table step was read, this one included
   reg                         sreq_valid_reg;
   reg  [ RRM_SREQ_KIND_W-1:0] sreq_kind_reg;
   reg  [       RRM_CTX_W-1:0] sreq_ctx_reg;
@@ -1366,6 +1368,7 @@ module rrm_policy #(
     vrec_disparity_reg <= s3_disparity_reg;
     vrec_codewords_reg <= s3_codewords_reg;
     vrec_offsets_reg   <= s3_ended_offsets_reg;
+    vrec_table_reg     <= (s3_tbl_step_reg != {RRM_STEP_W{1'b0}});
     if (s3_vrec_start_reg) begin
       vrec_kind_reg <= RRM_VREC_START;
     end else if (s3_vrec_probe_reg) begin
@@ -1435,6 +1438,7 @@ module rrm_policy #(
   assign vrec_disparity  = vrec_disparity_reg;
   assign vrec_codewords  = vrec_codewords_reg;
   assign vrec_offsets    = vrec_offsets_reg;
+  assign vrec_table      = vrec_table_reg;
   assign sreq_valid      = sreq_valid_reg;
   assign sreq_kind       = sreq_kind_reg;
   assign sreq_ctx        = sreq_ctx_reg;
