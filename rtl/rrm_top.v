@@ -354,6 +354,7 @@ module rrm_top #(
   wire [           RRM_VREC_KIND_W-1:0] vrec_kind;
   wire [                  RRM_PT_W-1:0] vrec_pt;
   wire                                  vrec_bank;
+  wire                                  vrec_table;
   wire [           `RRM_FAILBITS_W-1:0] vrec_failbits;
   wire [          `RRM_DISPARITY_W-1:0] vrec_disparity;
   wire [           `RRM_CW_COUNT_W-1:0] vrec_codewords;
@@ -1059,6 +1060,7 @@ module rrm_top #(
       .vrec_step        (vrec_step),
       .vrec_pt          (vrec_pt),
       .vrec_bank        (vrec_bank),
+      .vrec_table       (vrec_table),
       .vrec_metric      (vrec_metric),
       .vrec_failbits    (vrec_failbits),
       .vrec_disparity   (vrec_disparity),
@@ -1129,6 +1131,7 @@ module rrm_top #(
       .vrec_step            (vrec_step),
       .vrec_pt              (vrec_pt),
       .vrec_bank            (vrec_bank),
+      .vrec_table           (vrec_table),
       .vrec_metric          (vrec_metric),
       .vrec_failbits        (vrec_failbits),
       .vrec_disparity       (vrec_disparity),

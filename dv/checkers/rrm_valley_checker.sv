@@ -32,6 +32,16 @@ module rrm_valley_checker #(
     input wire                             steer_reads_out,
     input wire                             steer_narrow,
     input wire                             steer_start,
+    // Start of a search
+    input wire                             start_record,
+    input wire                             start_table,
+    input wire        [ `RRM_METRIC_W-1:0] start_metric,
+    input wire        [`RRM_OFFSETS_W-1:0] start_offsets,
+    input wire                             start_last,
+    input wire                             start_earlier,
+    input wire        [ `RRM_METRIC_W-1:0] base_metric,
+    input wire        [`RRM_OFFSETS_W-1:0] base_offsets,
+    input wire        [              18:0] start_threshold,
     // Steering in the fit engine
     input wire                             divide_load,
     input wire                             load_guard,
@@ -59,6 +69,7 @@ module rrm_valley_checker #(
   localparam [1:0] VREC_PROBE = 2'd2;
   localparam [1:0] VPROP_PROBE = 2'd0;
   localparam [1:0] VPROP_NONE = 2'd2;
+  localparam [`RRM_METRIC_W-1:0] NO_METRIC = {`RRM_METRIC_W{1'b1}};
 
   // PROPOSAL HANDSHAKE
   a_vprop_held :
@@ -165,6 +176,21 @@ module rrm_valley_checker #(
       steer_result && steer_end |->
       steer_no_metric || steer_unsaturated || steer_balanced || steer_reads_out || steer_narrow);
 
+  // START OF A SEARCH
+  // A start at the last step takes it as the base of everything that follows.
+  a_start_last_base :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_record && start_last |->
+      (base_metric == start_metric) && (base_offsets == start_offsets) && start_table &&
+      (start_metric != NO_METRIC));
+
+  // A start that keeps an earlier step is never a saturated ladder ending in a
+  // measured table step.
+  a_start_earlier_unsaturated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_record && start_earlier |->
+      !start_table || (start_metric == NO_METRIC) || ({3'd0, base_metric} < start_threshold));
+
   // STEERING COVERAGE
   c_steer_start :
   cover property (@(posedge clk) disable iff (!rst_n) steer_start);
@@ -220,12 +246,21 @@ bind rrm_valley rrm_valley_checker #(
     .vrec_ctx(vrec_ctx),
     .steer_result(s2_valid_reg && steer_rec),
     .steer_end(steer_end),
-    .steer_no_metric(!measured),
-    .steer_unsaturated(!steer_saturated),
-    .steer_balanced(disp_zero),
-    .steer_reads_out(e_reads == e_steer_limit),
-    .steer_narrow(bracket_narrow),
-    .steer_start(s2_valid_reg && (s2_kind_reg == RRM_VREC_START) && n_steer),
+    .steer_no_metric(!u_steer.measured),
+    .steer_unsaturated(!u_steer.steer_saturated),
+    .steer_balanced(u_steer.disp_zero),
+    .steer_reads_out(u_steer.reads_out),
+    .steer_narrow(u_steer.bracket_narrow),
+    .steer_start(s2_valid_reg && start_rec && n_steer),
+    .start_record(s2_valid_reg && start_rec),
+    .start_table(s2_table_reg),
+    .start_metric(s2_metric_reg),
+    .start_offsets(s2_offsets_reg),
+    .start_last(start_last),
+    .start_earlier(!take_min),
+    .base_metric(min_metric),
+    .base_offsets(min_ofs),
+    .start_threshold(sat_total),
     .divide_load(u_fit.f2_take && u_fit.fc_valid_reg),
     .load_guard(u_fit.guard_jump),
     .load_secant(u_fit.secant),

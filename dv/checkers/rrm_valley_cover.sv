@@ -4,7 +4,10 @@ module rrm_valley_cover (
     input wire       rst_n,
     input wire       fallback,
     input wire       probe_next,
-    input wire [3:0] next_pos
+    input wire [3:0] next_pos,
+    input wire       start_last,
+    input wire       start_restart,
+    input wire       start_steer
 );
 
   wire signed [3:0] position;
@@ -19,12 +22,27 @@ module rrm_valley_cover (
   cover property (@(posedge clk) disable iff (!rst_n)
       probe_next && ((position >= 2) || (position <= -2)));
 
+
+  // A saturated ladder starts at its last table step.
+  valley_start_last :
+  cover property (@(posedge clk) disable iff (!rst_n) start_last);
+
+  // The same, where an earlier step held the running minimum and gives it up.
+  valley_start_restart :
+  cover property (@(posedge clk) disable iff (!rst_n) start_restart);
+
+  valley_start_last_steer :
+  cover property (@(posedge clk) disable iff (!rst_n) start_last && start_steer);
+
 endmodule
 
 bind rrm_valley rrm_valley_cover u_rrm_valley_cover (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .fallback  (vprop_valid && vprop_ready && vprop_fallback),
-    .probe_next(s2_valid_reg && probe_ok && (need_low || need_high) && probes_left),
-    .next_pos  (next_pos)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .fallback     (vprop_valid && vprop_ready && vprop_fallback),
+    .probe_next   (s2_valid_reg && probe_ok && (need_low || need_high) && probes_left),
+    .next_pos     (next_pos),
+    .start_last   (s2_valid_reg && start_last),
+    .start_restart(s2_valid_reg && start_last && !new_job && (e_min_metric <= s2_metric_reg)),
+    .start_steer  (start_steer)
 );

@@ -16,6 +16,7 @@ module rrm_valley #(
     input wire [     `RRM_STEP_W-1:0] vrec_step,
     input wire [       `RRM_PT_W-1:0] vrec_pt,
     input wire                        vrec_bank,
+    input wire                        vrec_table,
     input wire [   `RRM_METRIC_W-1:0] vrec_metric,
     input wire [ `RRM_FAILBITS_W-1:0] vrec_failbits,
     input wire [`RRM_DISPARITY_W-1:0] vrec_disparity,
@@ -184,6 +185,7 @@ module rrm_valley #(
   reg [               1:0] s1_kind_reg;
   reg [      RRM_PT_W-1:0] s1_pt_reg;
   reg                      s1_bank_reg;
+  reg                      s1_table_reg;
   reg [  RRM_METRIC_W-1:0] s1_metric_reg;
   reg [    FAILBITS_W-1:0] s1_failbits_reg;
   reg [   DISPARITY_W-1:0] s1_disparity_reg;
@@ -204,6 +206,7 @@ module rrm_valley #(
     s1_kind_reg      <= vrec_kind;
     s1_pt_reg        <= vrec_pt;
     s1_bank_reg      <= vrec_bank;
+    s1_table_reg     <= vrec_table;
     s1_metric_reg    <= vrec_metric;
     s1_failbits_reg  <= vrec_failbits;
     s1_disparity_reg <= vrec_disparity;
@@ -246,6 +249,7 @@ module rrm_valley #(
   reg [               1:0] s2_kind_reg;
   reg [      RRM_PT_W-1:0] s2_pt_reg;
   reg                      s2_bank_reg;
+  reg                      s2_table_reg;
   reg [  RRM_METRIC_W-1:0] s2_metric_reg;
   reg [    FAILBITS_W-1:0] s2_failbits_reg;
   reg [   DISPARITY_W-1:0] s2_disparity_reg;
@@ -271,6 +275,7 @@ module rrm_valley #(
     s2_kind_reg                                    <= s1_kind_reg;
     s2_pt_reg                                      <= s1_pt_reg;
     s2_bank_reg                                    <= s1_bank_reg;
+    s2_table_reg                                   <= s1_table_reg;
     s2_metric_reg                                  <= s1_metric_reg;
     s2_failbits_reg                                <= s1_failbits_reg;
     s2_disparity_reg                               <= s1_disparity_reg;
@@ -361,47 +366,51 @@ module rrm_valley #(
   assign e_point_v     = s2_entry_reg[E_POINT_V+:POINTS];
 
   // Configuration taken at START
-  wire [       2:0] cfg_limit;
-  wire [       3:0] cfg_spacing;
-  wire [JUMP_W-1:0] cfg_first;
-  wire [ SAT_W-1:0] cfg_sat_total;
-  wire [       7:0] first_move;
+  wire [2:0] cfg_limit;
+  wire [3:0] cfg_spacing;
 
   assign cfg_limit = (cfg_valley_probes < 3'd3) ? 3'd3 :
                      (cfg_valley_probes > 3'd5) ? 3'd5 : cfg_valley_probes;
   assign cfg_spacing = (cfg_valley_spacing == 4'd0) ? 4'd1 : cfg_valley_spacing;
-  assign cfg_first = (cfg_valley_first_jump < cfg_valley_max_jump) ? cfg_valley_first_jump :
-      cfg_valley_max_jump;
-  assign first_move = cfg_first * cfg_spacing;
-
-  // Threshold times the codeword count, by shifts and adds
-  assign cfg_sat_total = ({SAT_W{s2_codewords_reg[0]}} & {3'b000, cfg_valley_sat}) +
-      ({SAT_W{s2_codewords_reg[1]}} & {2'b00, cfg_valley_sat, 1'b0}) +
-      ({SAT_W{s2_codewords_reg[2]}} & {1'b0, cfg_valley_sat, 2'b00});
 
   // Record classes
   wire new_job;
   wire probe_ok;
   wire steer_rec;
   wire first_rec;
-  wire measured;
+  wire start_rec;
 
   assign new_job   = !s2_entry_valid_reg || (e_gen != s2_gen_reg);
   assign probe_ok  = (s2_kind_reg == RRM_VREC_PROBE) && !new_job && e_active;
   assign steer_rec = probe_ok && e_steer && !s2_wb_probe_reg;
   assign first_rec = probe_ok && (e_first || (e_steer && s2_wb_probe_reg));
-  assign measured  = (s2_metric_reg != NO_METRIC);
+  assign start_rec = (s2_kind_reg == RRM_VREC_START);
 
-  // Running minimum, the earliest record on a tie
-  wire                     take_min;
-  wire [ RRM_METRIC_W-1:0] min_metric;
-  wire [  DISPARITY_W-1:0] min_disp;
-  wire [   FAILBITS_W-1:0] min_fail;
-  wire [RRM_OFFSETS_W-1:0] min_ofs;
-  wire [          T_W-1:0] min_t;
-  wire                     min_measured;
+  // Steering update results
+  wire                           start_last;
+  wire [              SAT_W-1:0] sat_total;
+  wire                           start_steer;
+  wire [                T_W-1:0] start_t;
+  wire [                T_W-1:0] bpos;
+  wire                           bpos_v;
+  wire [                T_W-1:0] bneg;
+  wire                           bneg_v;
+  wire                           steer_end;
+  wire [         POINTS*T_W-1:0] point_t_next;
+  wire [POINTS*RRM_METRIC_W-1:0] point_m_next;
+  wire [             POINTS-1:0] point_v_next;
 
-  assign take_min     = new_job || (s2_metric_reg < e_min_metric);
+  // Running minimum, the earliest record on a tie. A start at the job's last
+  // step restarts it there.
+  wire                           take_min;
+  wire [       RRM_METRIC_W-1:0] min_metric;
+  wire [        DISPARITY_W-1:0] min_disp;
+  wire [         FAILBITS_W-1:0] min_fail;
+  wire [      RRM_OFFSETS_W-1:0] min_ofs;
+  wire [                T_W-1:0] min_t;
+  wire                           min_measured;
+
+  assign take_min     = new_job || (s2_metric_reg < e_min_metric) || start_last;
   assign min_metric   = take_min ? s2_metric_reg : e_min_metric;
   assign min_disp     = take_min ? s2_disparity_reg : e_min_disp;
   assign min_fail     = take_min ? s2_failbits_reg : e_min_fail;
@@ -409,42 +418,51 @@ module rrm_valley #(
   assign min_t        = (take_min && steer_rec) ? s2_wb_t_reg : e_t_min;
   assign min_measured = (min_metric != NO_METRIC);
 
-  // Steering read result
-  wire                                  disp_zero;
-  wire                                  disp_plus;
-  wire        [                T_W-1:0] bpos;
-  wire                                  bpos_v;
-  wire        [                T_W-1:0] bneg;
-  wire                                  bneg_v;
-  wire signed [                  T_W:0] bracket_span;
-  wire                                  bracket_narrow;
-  wire                                  steer_saturated;
-  wire                                  steer_end;
-  wire        [         POINTS*T_W-1:0] point_t_next;
-  wire        [POINTS*RRM_METRIC_W-1:0] point_m_next;
-  wire        [             POINTS-1:0] point_v_next;
-
-  assign disp_zero = (s2_disparity_reg == {DISPARITY_W{1'b0}});
-  assign disp_plus = !s2_disparity_reg[DISPARITY_W-1] && !disp_zero;
-  assign bpos = (measured && disp_plus) ? s2_wb_t_reg : e_bpos;
-  assign bpos_v = e_bpos_v || (measured && disp_plus);
-  assign bneg = (measured && s2_disparity_reg[DISPARITY_W-1]) ? s2_wb_t_reg : e_bneg;
-  assign bneg_v = e_bneg_v || (measured && s2_disparity_reg[DISPARITY_W-1]);
-  assign bracket_span = $signed({bpos[T_W-1], bpos}) - $signed({bneg[T_W-1], bneg});
-  assign bracket_narrow = bpos_v && bneg_v && (bracket_span >= -1) && (bracket_span <= 1);
-  assign steer_saturated = ({{(SAT_W - RRM_METRIC_W) {1'b0}}, s2_metric_reg} >= e_sat);
-  assign steer_end = !measured || !steer_saturated || disp_zero || (e_reads == e_steer_limit) ||
-      bracket_narrow;
-
-  genvar g;
-  generate
-    for (g = 0; g < POINTS; g = g + 1) begin : g_point
-      assign point_t_next[g*T_W+:T_W] = (e_reads == g) ? s2_wb_t_reg : e_point_t[g*T_W+:T_W];
-      assign point_m_next[g*RRM_METRIC_W+:RRM_METRIC_W] = (e_reads == g) ? s2_metric_reg :
-          e_point_m[g*RRM_METRIC_W+:RRM_METRIC_W];
-      assign point_v_next[g] = (e_reads == g) ? measured : e_point_v[g];
-    end
-  endgenerate
+  // STEERING UPDATE
+  rrm_valley_steer #(
+      .POINTS     (POINTS),
+      .T_W        (T_W),
+      .DISPARITY_W(DISPARITY_W),
+      .SAT_W      (SAT_W)
+  ) u_steer (
+      .rec_start            (start_rec),
+      .rec_table            (s2_table_reg),
+      .rec_new_job          (new_job),
+      .rec_metric           (s2_metric_reg),
+      .rec_disparity        (s2_disparity_reg),
+      .rec_codewords        (s2_codewords_reg),
+      .rec_t                (s2_wb_t_reg),
+      .cfg_valley_steer     (cfg_valley_steer),
+      .cfg_valley_sat       (cfg_valley_sat),
+      .cfg_valley_first_jump(cfg_valley_first_jump),
+      .cfg_valley_max_jump  (cfg_valley_max_jump),
+      .spacing              (cfg_spacing),
+      .e_min_metric         (e_min_metric),
+      .e_sat                (e_sat),
+      .e_reads              (e_reads),
+      .e_steer_limit        (e_steer_limit),
+      .e_bpos               (e_bpos),
+      .e_bpos_v             (e_bpos_v),
+      .e_bneg               (e_bneg),
+      .e_bneg_v             (e_bneg_v),
+      .e_point_t            (e_point_t),
+      .e_point_m            (e_point_m),
+      .e_point_v            (e_point_v),
+      .take_min             (take_min),
+      .min_disp             (min_disp),
+      .start_last           (start_last),
+      .sat_total            (sat_total),
+      .start_steer          (start_steer),
+      .start_t              (start_t),
+      .bpos                 (bpos),
+      .bpos_v               (bpos_v),
+      .bneg                 (bneg),
+      .bneg_v               (bneg_v),
+      .steer_end            (steer_end),
+      .point_t_next         (point_t_next),
+      .point_m_next         (point_m_next),
+      .point_v_next         (point_v_next)
+  );
 
   // Probe result, the first probe starting the fit from the base
   wire [        POS_W-1:0] f_pending;
@@ -594,7 +612,7 @@ module rrm_valley #(
     act_t_prev    = e_t_last;
     act_d_prev    = e_d_last;
     act_last      = s2_offsets_reg;
-    if (s2_kind_reg == RRM_VREC_START) begin
+    if (start_rec) begin
       // The steering start is the running minimum, point 0 at shift 0
       n_active      = 1'b1;
       n_pt          = s2_pt_reg;
@@ -605,7 +623,7 @@ module rrm_valley #(
       n_base        = min_ofs;
       n_steer_limit = cfg_valley_steer;
       n_jump        = cfg_valley_max_jump;
-      n_sat         = cfg_sat_total;
+      n_sat         = sat_total;
       n_t_min       = T_ZERO;
       n_t_last      = T_ZERO;
       n_d_last      = min_disp;
@@ -620,15 +638,12 @@ module rrm_valley #(
       act_valid     = 1'b1;
       act_base      = min_ofs;
       act_last      = min_ofs;
-      if ((cfg_valley_steer != {STEER_W{1'b0}}) && min_measured &&
-          ({{(SAT_W - RRM_METRIC_W) {1'b0}}, min_metric} >= cfg_sat_total) &&
-          (min_disp != {DISPARITY_W{1'b0}})) begin
-        n_steer = 1'b1;
-        n_first = 1'b0;
-        act_type = RRM_VACT_STEER;
+      if (start_steer) begin
+        n_steer    = 1'b1;
+        n_first    = 1'b0;
+        act_type   = RRM_VACT_STEER;
         act_direct = 1'b1;
-        act_t      = min_disp[DISPARITY_W-1] ? -{{(T_W - 12) {1'b0}}, first_move, 4'b0000} :
-            {{(T_W - 12) {1'b0}}, first_move, 4'b0000};
+        act_t      = start_t;
       end else begin
         n_steer   = 1'b0;
         n_first   = 1'b1;
@@ -800,7 +815,7 @@ module rrm_valley #(
     end else begin
       s3_valid_reg     <= s2_valid_reg;
       s3_act_valid_reg <= s2_valid_reg && act_valid;
-      cnt_valley_reg   <= s2_valid_reg && (s2_kind_reg == RRM_VREC_START);
+      cnt_valley_reg   <= s2_valid_reg && start_rec;
     end
   end
 
