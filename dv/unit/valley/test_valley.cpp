@@ -51,6 +51,8 @@ struct Job {
   int pt = 0;
   int bank = 0;
   int table_left = 0;  // records before START, START included
+  int table_from = 0;  // records before the first table step
+  int sent = 0;        // records before START sent so far
   bool waiting = false;
   bool done = false;
   bool has_probe = false;
@@ -89,6 +91,8 @@ struct Coverage {
   int no_metric_steer = 0;
   int no_metric_probe = 0;
   int starts = 0;
+  int start_last = 0;
+  int restarted = 0;
   int probes = 0;
   int finals = 0;
   int nones = 0;
@@ -219,6 +223,7 @@ class Bench {
     job.pt = uniform(0, 3);
     job.bank = uniform(0, 1);
     job.table_left = uniform(1, 6);
+    job.table_from = uniform(0, job.table_left);
     job.next_cycle = cycle_ + allocs_.size() + uniform(0, 3);
     const int pick = uniform(0, 9);
     job.shape = pick < 5 ? Shape::kParabola
@@ -281,6 +286,7 @@ class Bench {
     r->bank = job.bank;
     r->failbits = uniform(0, 16383);
     r->codewords = job.codewords;
+    r->table = job.sent >= job.table_from;
     if (job.has_probe) {
       r->kind = valley::kRecProbe;
       if (job.read_index < job.reads.size()) {
@@ -317,6 +323,7 @@ class Bench {
     // probe records it still owes
     if (job.table_left == 1 && openCount() + owedProbes() >= kContexts) return false;
     last_metric_ = r->metric;
+    job.sent++;
     job.table_left--;
     r->kind = job.table_left == 0 ? valley::kRecStart : valley::kRecStep;
     if (job.table_left == 0) job.waiting = true;
@@ -333,6 +340,8 @@ class Bench {
       expect_[r.ctx].push_back(p);
       if (r.kind == valley::kRecStart) {
         cov.starts++;
+        if (p.start_last) cov.start_last++;
+        if (p.restarted) cov.restarted++;
         pulses_.push_back(cycle_ + 3);
         probe_count_[r.ctx] = 0;
         if (!p.steer && p.probe_pos > 0) cov.first_plus++;
@@ -410,6 +419,7 @@ class Bench {
     top_->vrec_step = rec_.step;
     top_->vrec_pt = rec_.pt;
     top_->vrec_bank = rec_.bank;
+    top_->vrec_table = rec_.table;
     top_->vrec_metric = rec_.metric;
     top_->vrec_failbits = rec_.failbits;
     top_->vrec_disparity = uint32_t(rec_.disparity) & 0x3ffff;
@@ -985,6 +995,100 @@ void testClampedSteering(Bench& b) {
              "clamped steering: moves that changed no level ended steering at both ends");
 }
 
+// Where a search starts. A ladder whose every measured step is saturated starts at its
+// last step when that is a table step with a metric, and the running minimum restarts
+// there. Every other ladder starts at its best step.
+void testStartRule(Bench& b) {
+  struct Step {
+    int metric;
+    int disparity;
+    int offset;  // every level of the step reads here
+    bool table;
+  };
+  struct Case {
+    const char* name;
+    int steer;
+    int codewords;
+    std::vector<Step> ladder;
+    std::vector<std::pair<int, int>> reads;
+    bool start_last;
+    bool restarted;
+    bool steers;
+  };
+  const int none = valley::kNoMetric;
+  const Case cases[] = {
+      {"defaults lowest, a steering read times out", 7, 1,
+       {{58000, 3000, 0, false}, {61000, -9000, 10, true}}, {{60000, -5000}, {none, 0}}, true,
+       true, true},
+      {"defaults lowest, no steering reads", 0, 1,
+       {{58000, 3000, 0, false}, {61000, -9000, 10, true}}, {}, true, true, false},
+      {"last table step without a metric", 7, 1,
+       {{60000, 5000, 0, false}, {62000, 4000, 5, true}, {none, 0, 10, true}}, {{1000, 10}},
+       false, false, true},
+      {"budget 0 after a hit", 7, 1, {{59000, -4000, 0, false}, {61000, 4000, 7, false}},
+       {{1000, 10}}, false, false, true},
+      {"budget 0 after a miss", 7, 1, {{60000, 5000, 3, false}}, {{1000, 10}}, false, false, true},
+      {"unsaturated best step", 7, 1, {{30000, 2000, 0, false}, {60000, -9000, 10, true}}, {},
+       false, false, false},
+      {"unsaturated with two codewords", 7, 2,
+       {{58000, 3000, 0, false}, {62000, -9000, 10, true}}, {}, false, false, false},
+      {"equal saturated metrics", 7, 1, {{61000, 3000, 0, true}, {61000, -3000, 10, true}},
+       {{1000, 10}}, true, true, true},
+      {"earlier steps without a metric", 7, 1,
+       {{none, 0, 0, false}, {none, 0, 4, true}, {60000, 5000, 10, true}}, {{1000, 10}}, true,
+       false, true},
+  };
+  loadSteerMap(b);
+  const int sat = 50000;
+  for (const Case& c : cases) {
+    b.setConfig(3, 2);
+    b.setSteer(c.steer, 1, 3, c.codewords == 1 ? sat : 30000);
+    std::vector<Proposal> answers;
+    b.on_answer = [&](Job& j, const Proposal& p) {
+      if (j.ctx == 140) answers.push_back(p);
+    };
+    Job& j = steerJob(b, 140, 0, 0, c.codewords);
+    j.table_left = int(c.ladder.size());
+    j.table_from = int(c.ladder.size());
+    j.table_metrics.clear();
+    j.table_disparity.clear();
+    j.table_offsets.clear();
+    for (size_t i = 0; i < c.ladder.size(); i++) {
+      const Step& step = c.ladder[i];
+      if (step.table && j.table_from == int(c.ladder.size())) j.table_from = int(i);
+      Offsets o;
+      o.fill(step.offset);
+      j.table_metrics.push_back(step.metric);
+      j.table_disparity.push_back(step.disparity);
+      j.table_offsets.push_back(o);
+    }
+    j.reads = c.reads;
+    j.shape = Shape::kFlat;
+    j.floor = 64000;
+    j.cap = 64000;
+    runJob(b, 140, c.name);
+    b.on_answer = nullptr;
+    const std::string name = std::string("start rule, ") + c.name;
+    if (!b.tc.check(answers.size() >= 2, name + ": answered")) continue;
+    b.tc.check(answers[0].start_last == c.start_last, name + ": start at the last step");
+    b.tc.check(answers[0].restarted == c.restarted, name + ": running minimum restarted");
+    b.tc.check(answers[0].steer == c.steers, name + ": steering ran");
+    // Flat probes around the base put the vertex on it, so the search ends on the
+    // base's offsets: the first steering read here, the table step without steering.
+    const Proposal& last = answers.back();
+    if (c.start_last && c.steers && c.reads.size() == 2) {
+      b.tc.check(last.kind == valley::kPropNone && last.offsets == answers[0].offsets,
+                 name + ": the search ends at the steering read, not at the lower defaults read");
+    }
+    if (c.start_last && !c.steers) {
+      Offsets table;
+      table.fill(c.ladder.back().offset);
+      b.tc.check(last.kind == valley::kPropNone && last.offsets == table,
+                 name + ": the search ends at the table step, not at the lower defaults read");
+    }
+  }
+}
+
 // RANDOM TRAFFIC
 struct RandomSettings {
   int cycles = 20000;
@@ -1070,6 +1174,7 @@ int main(int argc, char** argv) {
   testScriptedSteering(b);
   testCodewordCount(b);
   testClampedSteering(b);
+  testStartRule(b);
   b.setSteer(0, 1, 1, 0xffff);
   b.quiesce();
   b.loadRandomMap(false);
@@ -1138,6 +1243,8 @@ int main(int argc, char** argv) {
   std::printf("coverage: searches ending after 1..5 probes %d %d %d %d %d\n",
               c.searches_by_probes[1], c.searches_by_probes[2], c.searches_by_probes[3],
               c.searches_by_probes[4], c.searches_by_probes[5]);
+  std::printf("coverage: starts at the last step %d, with the minimum restarted %d\n",
+              c.start_last, c.restarted);
   std::printf("coverage: steering starts %d reads %d first jumps %d guards %d secants %d "
               "midpoints %d inside %d\n",
               c.steer_starts, c.steer_reads, c.first_jumps, c.guards, c.secants, c.midpoints,
@@ -1153,6 +1260,8 @@ int main(int argc, char** argv) {
     b.tc.check(c.ended[e] > 0, "coverage: steering ended by reason " + std::to_string(e));
   }
   b.tc.check(c.no_metric_steer > 20 && c.no_metric_probe > 20, "coverage: reads without metric");
+  b.tc.check(c.start_last > 500 && c.restarted > 100,
+             "coverage: starts at the last step, with the minimum restarted");
   b.tc.check(c.fits > 100, "coverage: fits");
   b.tc.check(c.fallbacks > 100, "coverage: fallbacks");
   b.tc.check(c.finals > 50 && c.nones > 50, "coverage: FINAL and NONE");

@@ -35,6 +35,7 @@ struct Record {
   int step = 0;
   int pt = 0;
   int bank = 0;
+  bool table = false;  // a table step of the job was read, this one included
   int metric = 0;
   int failbits = 0;
   int disparity = 0;
@@ -69,6 +70,8 @@ struct Proposal {
   bool secant = false;
   bool midpoint = false;
   bool bracket = false;
+  bool start_last = false;  // the search starts at the job's last step
+  bool restarted = false;   // and the running minimum moved there from an earlier step
   SteerEnd ended = SteerEnd::kNone;  // steering ended before this proposal
 };
 
@@ -138,6 +141,7 @@ class Model {
       job.gen = r.gen;
     }
     const bool steer_rec = !fresh && r.kind == kRecProbe && job.active && job.steering;
+    const bool took = fresh || r.metric < job.min.metric;
     if (fresh) {
       job.min = r;
       job.t_min = 0;
@@ -162,6 +166,13 @@ class Model {
       job.max_jump = cfg_max_jump == 0 ? 1 : cfg_max_jump;
       const int first = std::min(cfg_first_jump == 0 ? 1 : cfg_first_jump, job.max_jump);
       job.sat = int64_t(cfg_sat) * r.codewords;
+      // A ladder whose every measured step is saturated starts at its last step when
+      // that is a table step with a metric, and the running minimum restarts there.
+      if (r.table && r.metric != kNoMetric && job.min.metric >= job.sat) {
+        out->start_last = true;
+        out->restarted = !took;
+        job.min = r;
+      }
       job.origin = job.min.offsets;
       job.t_min = 0;
       job.points.clear();
