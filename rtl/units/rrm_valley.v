@@ -214,6 +214,14 @@ module rrm_valley #(
     s1_codewords_reg <= vrec_codewords;
   end
 
+  // VALLEY_SAT is registered at the port, a cycle ahead of the other fields, so
+  // that the threshold's adder does not follow the port's input delay.
+  reg [RRM_VALLEY_SAT_W-1:0] cfg_sat_reg;
+
+  always @(posedge clk) begin
+    cfg_sat_reg <= cfg_valley_sat;
+  end
+
   // ENTRY VALID BITS
   // Padded to the whole address range with zeros, so that no read passes the end.
   localparam integer ADDR_SPAN = 1 << ADDR_W;
@@ -433,7 +441,7 @@ module rrm_valley #(
       .rec_codewords        (s2_codewords_reg),
       .rec_t                (s2_wb_t_reg),
       .cfg_valley_steer     (cfg_valley_steer),
-      .cfg_valley_sat       (cfg_valley_sat),
+      .cfg_valley_sat       (cfg_sat_reg),
       .cfg_valley_first_jump(cfg_valley_first_jump),
       .cfg_valley_max_jump  (cfg_valley_max_jump),
       .spacing              (cfg_spacing),
