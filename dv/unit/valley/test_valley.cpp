@@ -157,8 +157,8 @@ class Bench {
   bool chance(double p) { return std::bernoulli_distribution(p)(rng_); }
 
   // CONFIGURATION AND TABLES
-  // The tracker samples the configuration two cycles after a record arrives, so the
-  // ports follow the model two cycles late.
+  // The tracker samples the configuration two cycles after a record arrives, and the
+  // saturation threshold one cycle after, so the ports follow the model that late.
   void setConfig(int probes, int spacing) {
     model.cfg_probes = probes;
     model.cfg_spacing = spacing;
@@ -459,7 +459,7 @@ class Bench {
     top_->cfg_valley_steer = cfg_pipe_[2].steer;
     top_->cfg_valley_first_jump = cfg_pipe_[2].first_jump;
     top_->cfg_valley_max_jump = cfg_pipe_[2].max_jump;
-    top_->cfg_valley_sat = cfg_pipe_[2].sat;
+    top_->cfg_valley_sat = cfg_pipe_[1].sat;
   }
 
   Offsets outputOffsets() const {
@@ -1033,6 +1033,10 @@ void testStartRule(Bench& b) {
       {"unsaturated with two codewords", 7, 2,
        {{58000, 3000, 0, false}, {62000, -9000, 10, true}}, {}, false, false, false},
       {"equal saturated metrics", 7, 1, {{61000, 3000, 0, true}, {61000, -3000, 10, true}},
+       {{1000, 10}}, true, true, true},
+      {"last step at the threshold", 7, 1, {{52000, 3000, 0, false}, {50000, -9000, 10, true}},
+       {{1000, 10}}, true, false, true},
+      {"earlier step at the threshold", 7, 1, {{50000, 3000, 0, false}, {52000, -9000, 10, true}},
        {{1000, 10}}, true, true, true},
       {"earlier steps without a metric", 7, 1,
        {{none, 0, 0, false}, {none, 0, 4, true}, {60000, 5000, 10, true}}, {{1000, 10}}, true,
