@@ -417,7 +417,7 @@ Metric, disparity and saturation
 
 The metric of a step is the sum of initial syndrome weights over the job's fixed codeword set (every codeword of the mask that failed its first read, including those that passed since, which are decoded syndrome-only). A codeword that passed at the job's first read is not decoded again. The disparity of a step is the sum over the fixed set of the ones count minus ``CW_BITS / 2``. Firmware signs the valley weights so that a positive ``t`` lowers the ones count, so a positive disparity (too many ones) calls for a larger ``t``.
 
-A step in which a codeword of the fixed set has not reported when its decode timer fires has no metric and no disparity. It is never the running minimum, the base of a fit, a bracket end, a secant point or a flanking point, and a steering read without a metric ends steering. The lowest metric so far is taken over the steps that have one, the earliest on a tie. Only when no step of the job has a metric is the job's first recorded step the base, with its disparity taken as zero.
+A step in which a codeword of the fixed set has not reported when its decode timer fires has no metric and no disparity. It is never the running minimum, the base of a fit, a bracket end, a secant point or a flanking point, and a steering read without a metric ends steering. The lowest metric so far is taken over the steps that have one, the earliest on a tie, and it can restart at the start of the search (see Steering). Only when no step of the job has a metric is the job's first recorded step the base, with its disparity taken as zero.
 
 A step is saturated when its metric is at least ``VALLEY_SAT.threshold * n``, where ``n`` is the number of codewords in the job's fixed set (1 to 4).
 
@@ -431,7 +431,14 @@ The probe spacing ``s`` is ``VALLEY_CFG.spacing`` (0 taken as 1) in units of ``t
 Steering
 ^^^^^^^^
 
-Steering starts at the step ``S`` with the lowest metric so far, which is the point ``t = 0`` with origin ``S``. It runs when ``VALLEY_CFG.steer`` is not zero, ``S`` has a metric, ``S`` is saturated and the disparity of ``S`` is not zero. Otherwise the search goes straight to the fit. Steering reads are numbered from 1, and read ``k`` is at the point ``t_k`` with origin ``S``. The point ``t_0 = 0`` is ``S`` itself.
+Steering starts at a step ``S``, the point ``t = 0`` with origin ``S``, which is chosen once when the search starts:
+
+* When the last step of the job before the search is a table step with a metric, and every step of the job that has a metric is saturated, ``S`` is that last table step. The lowest metric so far then restarts at ``S``: from the start of the search on it is taken over ``S`` and the later steps only. The steps before ``S`` therefore take no part in the base of the fit, the fallback estimate or the comparison that skips the read at the estimate.
+* Otherwise ``S`` is the step with the lowest metric so far, taken over every step of the job. This is the case when no table step was read (``STEP_BUDGET`` is 0 or the page type's table is empty), when the last table step has no metric, and when a step with a metric is below the threshold.
+
+The first rule relies on the order of the retry tables (see Table banks). A ladder that is saturated at every step has left the valley beyond its last table step, while the lowest of several saturated metrics says little about where the valley lies. The choice of ``S`` does not depend on ``VALLEY_CFG.steer`` or on the disparity of ``S``.
+
+Steering runs when ``VALLEY_CFG.steer`` is not zero, ``S`` has a metric, ``S`` is saturated and the disparity of ``S`` is not zero. Otherwise the search goes straight to the fit. Steering reads are numbered from 1, and read ``k`` is at the point ``t_k`` with origin ``S``. The point ``t_0 = 0`` is ``S`` itself.
 
 The first move goes to ``t_1 = min(J1, JM) * s`` when the disparity of ``S`` is positive and to ``-min(J1, JM) * s`` when it is negative. After read ``k`` has reported, steering ends when any of these holds:
 
@@ -452,13 +459,13 @@ The next point's offsets are formed from ``S`` as above. When they equal, on eve
 Fit
 ^^^
 
-The base ``B`` of the fit is the step with the lowest metric of the whole job when steering ends (table steps, ``S`` and steering reads included). It is ``S`` or a steering read, at shift ``t_B`` of the steering line (0 when steering did not run). The lower flanking point is the measured steering point (``S`` included) with the largest shift below ``t_B``, and the upper flanking point the one with the smallest shift above ``t_B``. Of several such points at one shift, the earliest measured is the flank. Points at ``t_B`` itself flank neither side. Probes sit at whole multiples of the spacing around the base, the probe at position ``p`` reading at the point ``p * s`` with origin ``B``. The position ``p = 0`` is ``B`` itself, whose metric is known.
+The base ``B`` of the fit is the step with the lowest metric so far when steering ends (table steps, ``S`` and steering reads included, from ``S`` on where the lowest metric restarted at ``S``). It is ``S`` or a steering read, at shift ``t_B`` of the steering line (0 when steering did not run). The lower flanking point is the measured steering point (``S`` included) with the largest shift below ``t_B``, and the upper flanking point the one with the smallest shift above ``t_B``. Of several such points at one shift, the earliest measured is the flank. Points at ``t_B`` itself flank neither side. Probes sit at whole multiples of the spacing around the base, the probe at position ``p`` reading at the point ``p * s`` with origin ``B``. The position ``p = 0`` is ``B`` itself, whose metric is known.
 
 The first probe goes to the side of the flanking point with the lower metric: to ``p = -1`` for the lower flank and ``p = +1`` for the upper. With only one flanking point it goes to that side. With none, or with equal flanking metrics, it goes to ``p = +1`` when the disparity of ``B`` is positive and to ``p = -1`` otherwise.
 
 After each probe, the measured position with the lowest metric (the earlier one on a tie, the base before any probe) is the centre ``c``. A probe without a metric is read, so its position is never probed again, but it has no metric and is never the centre. While the centre lacks a read neighbour at ``c - 1`` or ``c + 1`` and probes remain (``VALLEY_CFG.probes``, clamped to 3 to 5), the next probe goes to the missing neighbour. Only one neighbour can be missing, because the first probe is a neighbour of the base and each new centre is a probe next to a read position. The search ends when the centre has both neighbours or the probes run out.
 
-With metrics ``m-``, ``m0`` and ``m+`` at the centre and its two neighbours, the curvature is ``m- - 2 m0 + m+``. When both neighbours have a metric and the curvature is positive, the estimate is the shift ``t* = c s + s (m- - m+) / (2 (m- - 2 m0 + m+))``, computed with 4 fraction bits and rounded to the nearest 1/16 (halves away from zero), and it reads at the point ``t*`` with origin ``B``. Otherwise (a missing neighbour, a neighbour without a metric, or a curvature of zero or less) the fit is degenerate and the estimate is the offsets of the step with the lowest metric of the whole job so far, table steps, steering reads and probes included (the earliest on a tie), clamped to the legal range.
+With metrics ``m-``, ``m0`` and ``m+`` at the centre and its two neighbours, the curvature is ``m- - 2 m0 + m+``. When both neighbours have a metric and the curvature is positive, the estimate is the shift ``t* = c s + s (m- - m+) / (2 (m- - 2 m0 + m+))``, computed with 4 fraction bits and rounded to the nearest 1/16 (halves away from zero), and it reads at the point ``t*`` with origin ``B``. Otherwise (a missing neighbour, a neighbour without a metric, or a curvature of zero or less) the fit is degenerate and the estimate is the offsets of the step with the lowest metric so far, table steps, steering reads and probes included (the earliest on a tie, and from ``S`` on where the lowest metric restarted at ``S``), clamped to the legal range.
 
 End of the search
 ^^^^^^^^^^^^^^^^^
@@ -987,6 +994,8 @@ Every unit that reads a table keeps its own copy of both banks and takes each wr
    * - 0x5C00
      - health thresholds
      - [7:0] read-count depth (0 disables), [11:8] confidence
+
+Firmware orders each page type's retry steps by growing shift, so that every step lies further along the page type's retention shift from the defaults than the step before it. This is a rule for firmware, because the valley search takes the last table step that a job read as its furthest (see Valley search).
 
 Templates 0 to 3 are SET_OFFSETS for page types 0 to 3, and templates 4, 5, 6 and 7 are READ, SENSE, DATA_OUT and RESTORE. A RESTORE template names all 15 levels, which the block fills with zero. A RESTORE belongs to no job and expands the template of the bank that is active when it issues.
 
