@@ -627,14 +627,14 @@ void RefModel::valleyOffsets(Ladder& ladder, const JobModel& j, const LevelOffse
 
 namespace {
 
-// Lowest metric of the job, the earliest on a tie, or the first record when none has one
-size_t lowestRecord(const std::vector<Ladder::StepRecord>& records) {
+// Lowest metric from record first on, the earliest on a tie, or record first when none has one
+size_t lowestRecord(const std::vector<Ladder::StepRecord>& records, size_t first) {
   size_t best = records.size();
-  for (size_t n = 0; n < records.size(); ++n) {
+  for (size_t n = first; n < records.size(); ++n) {
     if (!records[n].complete) continue;
     if (best == records.size() || records[n].metric < records[best].metric) best = n;
   }
-  return best == records.size() ? 0 : best;
+  return best == records.size() ? first : best;
 }
 
 bool samePageLevels(const std::vector<unsigned>& levels, const LevelOffsets& a, const LevelOffsets& b) {
@@ -658,7 +658,22 @@ bool RefModel::startValley(Ladder& ladder, const JobModel& j, bool count) {
   ladder.saturated_at = uint64_t(config.valley_sat & 0xffffu) * unsigned(__builtin_popcount(ladder.fixed));
   if (count) ++valley.searches;
 
-  const size_t origin = lowestRecord(ladder.records);
+  // A ladder saturated at every step with a metric starts at its last table step, and the
+  // running minimum restarts there
+  const size_t lowest = lowestRecord(ladder.records, 0);
+  const Ladder::StepRecord& last = ladder.records.back();
+  const bool all_saturated = ladder.records[lowest].complete && ladder.records[lowest].metric >= ladder.saturated_at;
+  size_t origin = lowest;
+  ladder.minimum_from = 0;
+  if (last.table && last.complete && all_saturated) {
+    origin = ladder.records.size() - 1;
+    ladder.minimum_from = origin;
+    if (count) {
+      ++valley.start_last;
+      ++valley.start_last_page[j.request.page_type & 3];
+      valley.start_last_moved += lowest != origin ? 1 : 0;
+    }
+  }
   const Ladder::StepRecord& start = ladder.records[origin];
   ladder.steer_origin = start.offsets;
   ladder.line.assign(1, {0, origin});
@@ -762,7 +777,7 @@ bool RefModel::nextSteeringRead(Ladder& ladder, const JobModel& j, bool count) {
 // the side of the lower flanking point of the steering line
 bool RefModel::startFit(Ladder& ladder, const JobModel& j, bool count) {
   ladder.steering = false;
-  const size_t base = lowestRecord(ladder.records);
+  const size_t base = lowestRecord(ladder.records, ladder.minimum_from);
   const Ladder::StepRecord& b = ladder.records[base];
   ladder.base_offsets = b.offsets;
   ladder.samples.assign(1, {0, b.complete, b.metric, b.offsets});
@@ -858,7 +873,7 @@ bool RefModel::nextProbe(Ladder& ladder, const JobModel& j, bool count) {
       neighbours ? int64_t(minus->metric) - 2 * int64_t(samples[centre].metric) + int64_t(plus->metric) : 0;
   const TableBank& bank = banks[j.bank];
   const std::vector<unsigned> levels = bank.pageLevels(j.request.page_type);
-  const size_t best = lowestRecord(ladder.records);
+  const size_t best = lowestRecord(ladder.records, ladder.minimum_from);
   bool fallback = true;
   if (neighbours && curvature > 0) {
     const int64_t t16 = 16 * int64_t(c) * s +
@@ -909,6 +924,7 @@ void RefModel::advance(Ladder& ladder, const JobModel& j) {
     Ladder::StepRecord record;
     record.offsets = stepOffsets(ladder, j);
     record.complete = (ladder.metric_have & ladder.fixed) == ladder.fixed;
+    record.table = ladder.method == kMethodTable;
     record.decoded = ladder.metric_have;
     record.syndrome = ladder.syndrome;
     record.ones = ladder.ones;
@@ -925,6 +941,7 @@ void RefModel::advance(Ladder& ladder, const JobModel& j) {
       record.metric = kMetricMissing;
       record.disparity = 0;
     }
+    if (count && ladder.in_valley && !record.complete) ++valley.timeouts;
     ladder.records.push_back(record);
     if (ladder.in_valley && !ladder.final_read && !ladder.steering) {
       ladder.samples.push_back({ladder.probe_position, record.complete, record.metric, record.offsets});

@@ -174,11 +174,13 @@ struct Ladder {
     uint64_t metric = 0;
     int64_t disparity = 0;
     bool complete = true;
+    bool table = false;    // a table step
     unsigned decoded = 0;  // codewords of the step with metrics
     std::array<unsigned, kCodewordsPerPage> syndrome{};
     std::array<unsigned, kCodewordsPerPage> ones{};
   };
   std::vector<StepRecord> records;  // every ended step from the first failed read on
+  size_t minimum_from = 0;          // first record of the running minimum
   bool in_valley = false;
   bool final_read = false;
   // VALLEY_CFG and VALLEY_SAT as the search started
@@ -295,6 +297,10 @@ class RefModel {
     unsigned end_bracket = 0;      // bracket ends 1/16 apart
     unsigned end_no_change = 0;    // move changes no level
     unsigned end_no_metric = 0;    // steering read without a metric
+    unsigned start_last = 0;       // searches started at the last table step after a saturated ladder
+    unsigned start_last_moved = 0;  // of those, searches whose running minimum lay before it
+    std::array<unsigned, kPageTypes> start_last_page{};
+    unsigned timeouts = 0;         // valley-stage steps without a metric
     unsigned pass_steering = 0;    // a codeword passed at a steering read
     unsigned pass_steering_last = 0;  // the last failing codeword did
   } valley;

@@ -120,6 +120,11 @@ void useMeasurementChannel(TopEnv& env);
 constexpr unsigned kMeasureValleyConfig = 0x02027115;
 constexpr unsigned kMeasureValleySat = 1850;
 
+// The measurement runs tick the microsecond every 320 cycles, as the block does at
+// 320 MHz, because the decoder models answer in cycles and a shorter microsecond would
+// make decode deadlines miss that the chip never misses.
+constexpr unsigned kMeasureUsecDiv = 320;
+
 // A read decodes on its first read when it completes OK at its first step, trusted and
 // without a miscorrected pass, whether it hit or missed.
 bool firstReadSuccess(const TopEnv& env, const Completion& c) {
@@ -1595,6 +1600,47 @@ TestResult testValleySteeringTimeout(uint64_t seed) {
   return finish(env, scenario, steeringNote(env));
 }
 
+// A saturated ladder whose defaults read is lower than its table step. The search starts at
+// the table step, and the running minimum restarts there. The first steering read moves a
+// single shift and stays above the defaults read, and the second loses a decode, which ends
+// steering. The fit's base must then be the first steering read, on the steering line, and
+// not the defaults read.
+TestResult testValleyStartTimeout(uint64_t seed) {
+  TopEnv env(valleyOptions(seed));
+  if (!steeringBringUp(env, steeringTables(env), steeringConfig(7, 1, 4))) return finish(env, false, "bring-up");
+  std::vector<Landscape> landscapes = {steeringLandscape(117, 0, env.channel, -40)};
+  installLandscapes(env, &landscapes);
+  bool dropped = false;
+  bool defaults_lower = false;
+  bool base_on_line = false;
+  env.drop_decode_hook = [&](unsigned ctx, unsigned codeword) {
+    const Ladder* l = frontLadder(env, ctx);
+    if (!l || !l->in_valley || l->final_read || ctx != 0) return false;
+    if (!dropped && codeword == 1 && l->steering && l->line.size() == 2 && l->records.size() == 3) {
+      const Ladder::StepRecord& defaults = l->records[0];
+      const Ladder::StepRecord& table = l->records[1];
+      defaults_lower = defaults.complete && table.complete && table.table && defaults.metric < table.metric &&
+                       defaults.metric >= l->saturated_at && l->records[2].metric > defaults.metric;
+      dropped = true;
+      return true;
+    }
+    if (dropped && !l->steering && l->samples.size() == 1 && l->records.size() == 4) {
+      base_on_line = l->base_offsets == l->records[2].offsets;
+    }
+    return false;
+  };
+  env.send(readRequest(0, 117, 1417, 5, 0));
+  env.drain(4000000);
+  const RefModel::ValleyTally& v = env.model.valley;
+  const bool scenario = dropped && defaults_lower && base_on_line && v.start_last_moved == 1 &&
+                        v.end_no_metric == 1 && completionOf(env, 0);
+  std::ostringstream note;
+  note << (defaults_lower ? "defaults read lower than the saturated table step" : "defaults read not lower")
+       << ", steering read 2 " << (dropped ? "timed out" : "not dropped") << ", base "
+       << (base_on_line ? "the first steering read" : "not the first steering read") << "; " << steeringNote(env);
+  return finish(env, scenario, note.str());
+}
+
 // Abort, deadline and erase notify while a job steers. Steps are long and even, so that a
 // time budget taken from one job ends another in the same steering read.
 TestResult testValleySteeringInterrupts(uint64_t seed) {
@@ -1769,16 +1815,22 @@ TestResult testValleyStart(uint64_t seed) {
       near += std::abs(int(e.offsets[level]) - int(best[level])) <= 2 ? 1 : 0;
     }
   }
+  // Every page type starts a search at its saturated table step
+  const RefModel::ValleyTally& v = env.model.valley;
   bool every_page = true;
-  for (unsigned pt = 0; pt < kPageTypes; ++pt) every_page &= searched[pt] >= 1;
+  for (unsigned pt = 0; pt < kPageTypes; ++pt) every_page &= searched[pt] >= 1 && v.start_last_page[pt] >= 1;
   std::ostringstream note;
   note << "searches by page type " << searched[0] << "/" << searched[1] << "/" << searched[2] << "/" << searched[3]
-       << ", " << near << " of " << cases << " levels within 2 steps (information); " << steeringNote(env);
-  return finish(env, every_page && env.model.valley.steered >= 4, note.str());
+       << ", started at the table step " << v.start_last_page[0] << "/" << v.start_last_page[1] << "/"
+       << v.start_last_page[2] << "/" << v.start_last_page[3] << " (" << v.start_last_moved
+       << " with a lower step before it), " << near << " of " << cases << " levels within 2 steps (information); "
+       << steeringNote(env);
+  return finish(env, every_page && v.start_last_moved >= 1 && v.steered >= 4, note.str());
 }
 
 TestResult testLatency(uint64_t seed, unsigned measured_target, unsigned codeword_bits, bool background) {
   EnvOptions o = baseOptions(seed);
+  o.config.usec_div = kMeasureUsecDiv;
   o.codeword_bits = codeword_bits;
   o.op_stall = 0;
   o.cpl_stall = 0;
@@ -1896,6 +1948,7 @@ constexpr double kMeasureRetention[kSettings] = {1.0, 3.0, 5.0};
 
 EnvOptions measureOptions(uint64_t seed) {
   EnvOptions o = baseOptions(seed);
+  o.config.usec_div = kMeasureUsecDiv;
   o.codeword_bits = kFullCodewordBits;
   o.req_gap = 0;
   o.config.erased_ones = kFullCodewordBits - 64;
@@ -2081,7 +2134,8 @@ TestResult testTableRecovery(uint64_t seed) {
   TopEnv env(measureOptions(seed));
   useMeasurementChannel(env);
   if (!g_lean_build) env.error("the table recovery run needs the build without soft read and XOR recovery (--lean)");
-  if (!bringUp(env)) return finish(env, false, "bring-up");
+  if (!measurementValleyBringUp(env, false)) return finish(env, false, "bring-up");
+  if (!writeValleyConfig(env, kMeasureValleyConfig & ~0x100u)) env.error("VALLEY_CFG write refused");
   const unsigned failing_needed = 700;
   const unsigned reads_per_batch = 128;
   const unsigned reads_limit = 2048;
@@ -2144,9 +2198,14 @@ int measurementWeight(unsigned level) {
   return level == 7 ? -eighths : eighths;
 }
 
+// Every level takes the full range of the 7-bit offset field
 TableBank measurementTables(const TopEnv& env, bool single_step) {
   TableBank bank = env.defaultTables();
-  for (unsigned level = 0; level < kQlcLevels; ++level) bank.level_map[level].weight = measurementWeight(level);
+  for (unsigned level = 0; level < kQlcLevels; ++level) {
+    bank.level_map[level].weight = measurementWeight(level);
+    bank.level_map[level].minimum = -64;
+    bank.level_map[level].maximum = 63;
+  }
   if (single_step) {
     for (unsigned pt = 0; pt < kPageTypes; ++pt) {
       bank.length[pt] = 1;
@@ -2284,39 +2343,46 @@ TestResult recovery(uint64_t seed, const std::vector<double>& settings, unsigned
 
 // The valley estimate lies within 2 DAC steps of the level's minimum-error offset in at
 // least 95% of cases, over the recovery run's searches and a run with a one-step table.
+// A case is a search read to its estimate: every normal decode of the valley stage
+// reports failed, with its true syndrome weight and ones count. The first-pass mode keeps
+// the decodes, so most searches pass at a steering read or a probe and only those that
+// read an estimate give cases.
+enum class ValleyCases { kWholeSearch, kFirstPass };
+
 TestResult valleyAccuracy(uint64_t seed, unsigned recovery_reads, unsigned valley_reads, unsigned searches_needed,
-                          bool whole_search = false, unsigned usec_div = 0) {
-  EnvOptions o = measureOptions(seed);
-  if (usec_div) o.config.usec_div = usec_div;
-  TopEnv env(o);
+                          ValleyCases mode, bool judged) {
+  TopEnv env(measureOptions(seed));
   useMeasurementChannel(env);
   if (!g_lean_build) env.error("the valley accuracy run needs the build without soft read and XOR recovery (--lean)");
-  // For information, every normal decode of the valley stage can be made to fail, so that
-  // each search runs to its estimate as the search study's model does
-  if (whole_search) {
+  const bool whole = mode == ValleyCases::kWholeSearch;
+  if (whole) {
     env.fail_decode_hook = [&env](unsigned ctx) {
       const JobModel* j = env.model.job(ctx);
       return j && !j->ladders.empty() && j->ladders.front().in_valley;
     };
   }
+  const char* const run_name = whole ? "whole search" : "first pass";
   RecoveryTally total;
+  auto report = [&](const char* run, double retention, const RecoveryTally& tally) {
+    std::printf("  %s, %s r = %.0f: %u searches with an estimate, %u of %u levels within 2 steps (%.1f%%); "
+                "%u more passed at a steering read or probe, %u of %u levels within 2 steps\n",
+                run_name, run, retention, tally.searches - tally.early_searches, tally.accurate - tally.early_accurate,
+                tally.cases - tally.early_cases,
+                percentOf(tally.accurate - tally.early_accurate, tally.cases - tally.early_cases),
+                tally.early_searches, tally.early_accurate, tally.early_cases);
+    std::fflush(stdout);
+    total.cases += tally.cases;
+    total.accurate += tally.accurate;
+    total.searches += tally.searches;
+    total.early_searches += tally.early_searches;
+    total.early_cases += tally.early_cases;
+    total.early_accurate += tally.early_accurate;
+  };
   if (recovery_reads && measurementValleyBringUp(env, false)) {
     for (unsigned s = 0; s < kSettings; ++s) {
       RecoveryTally tally;
       recoveryRun(env, kMeasureRetention[s], 5000 + 1000 * s, ~0u, recovery_reads, tally);
-      std::printf("  recovery run r = %.0f: %u searches with an estimate, %u of %u levels within 2 steps (%.1f%%); "
-                  "%u more passed at a steering read or probe, %u of %u levels within 2 steps\n",
-                  kMeasureRetention[s], tally.searches - tally.early_searches, tally.accurate - tally.early_accurate,
-                  tally.cases - tally.early_cases,
-                  percentOf(tally.accurate - tally.early_accurate, tally.cases - tally.early_cases),
-                  tally.early_searches, tally.early_accurate, tally.early_cases);
-      std::fflush(stdout);
-      total.cases += tally.cases;
-      total.accurate += tally.accurate;
-      total.searches += tally.searches;
-      total.early_searches += tally.early_searches;
-      total.early_cases += tally.early_cases;
-      total.early_accurate += tally.early_accurate;
+      report("recovery run", kMeasureRetention[s], tally);
     }
   }
   if (measurementValleyBringUp(env, true)) {
@@ -2324,43 +2390,43 @@ TestResult valleyAccuracy(uint64_t seed, unsigned recovery_reads, unsigned valle
     for (unsigned s = 0; s < 2; ++s) {
       RecoveryTally tally;
       recoveryRun(env, settings[s], 20000 + 1000 * s, ~0u, valley_reads, tally);
-      std::printf("  valley run r = %.0f: %u searches with an estimate, %u of %u levels within 2 steps (%.1f%%); "
-                  "%u more passed at a steering read or probe, %u of %u levels within 2 steps\n",
-                  settings[s], tally.searches - tally.early_searches, tally.accurate - tally.early_accurate,
-                  tally.cases - tally.early_cases,
-                  percentOf(tally.accurate - tally.early_accurate, tally.cases - tally.early_cases),
-                  tally.early_searches, tally.early_accurate, tally.early_cases);
-      std::fflush(stdout);
-      total.cases += tally.cases;
-      total.accurate += tally.accurate;
-      total.searches += tally.searches;
-      total.early_searches += tally.early_searches;
-      total.early_cases += tally.early_cases;
-      total.early_accurate += tally.early_accurate;
+      report("valley run", settings[s], tally);
     }
   }
-  // Only searches that read an estimate count. Those that pass earlier are reported apart.
+  // A whole search never passes early, because every normal decode of its search fails
+  if (whole && total.early_searches) {
+    env.error(std::to_string(total.early_searches) + " searches passed before their estimate with every decode failed");
+  }
   const unsigned searches = total.searches - total.early_searches;
   const unsigned cases = total.cases - total.early_cases;
   const unsigned accurate = total.accurate - total.early_accurate;
   const bool met = searches >= searches_needed && accurate * 100 >= cases * 95;
-  char note[320];
+  const RefModel::ValleyTally& v = env.model.valley;
+  char note[480];
   std::snprintf(note, sizeof note,
-                "%u of %u levels within 2 steps (%.1f%%) over %u searches with an estimate, target 95%%; %u more "
-                "searches passed at a steering read or probe (%u of %u levels within 2 steps)",
-                accurate, cases, percentOf(accurate, cases), searches, total.early_searches, total.early_accurate,
-                total.early_cases);
-  return finish(env, met, note);
+                "%s: %u of %u levels within 2 steps (%.1f%%) over %u searches with an estimate, %s; %u more "
+                "searches passed at a steering read or probe (%u of %u levels within 2 steps); %u started at the "
+                "last table step (%u with a lower step before it), %u valley steps without a metric",
+                run_name, accurate, cases, percentOf(accurate, cases), searches,
+                judged ? "target 95%" : "for information", total.early_searches, total.early_accurate,
+                total.early_cases, v.start_last, v.start_last_moved, v.timeouts);
+  return finish(env, judged ? met : searches > 0, note);
 }
 
 TestResult testRecovery(uint64_t seed) { return recovery(seed, {1.0, 3.0, 5.0}, 700, 2048); }
 TestResult testRecoveryShort(uint64_t seed) { return recovery(seed, {5.0}, 40, 16); }
-TestResult testValleyAccuracy(uint64_t seed) { return valleyAccuracy(seed, 512, 256, 400); }
-TestResult testValleyAccuracyShort(uint64_t seed) { return valleyAccuracy(seed, 0, 12, 12); }
-TestResult testValleyWholeSearch(uint64_t seed) { return valleyAccuracy(seed, 512, 256, 400, true); }
-// The same with the microsecond at 320 cycles, as at 320 MHz, so that decode deadlines are
-// as long in cycles as on the chip
-TestResult testValleyWholeSearchClock(uint64_t seed) { return valleyAccuracy(seed, 512, 256, 400, true, 320); }
+TestResult testValleyAccuracy(uint64_t seed) {
+  return valleyAccuracy(seed, 512, 256, 400, ValleyCases::kWholeSearch, true);
+}
+TestResult testValleyAccuracyWholeShort(uint64_t seed) {
+  return valleyAccuracy(seed, 0, 16, 24, ValleyCases::kWholeSearch, true);
+}
+TestResult testValleyFirstPass(uint64_t seed) {
+  return valleyAccuracy(seed, 512, 256, 400, ValleyCases::kFirstPass, false);
+}
+TestResult testValleyAccuracyShort(uint64_t seed) {
+  return valleyAccuracy(seed, 0, 12, 12, ValleyCases::kFirstPass, true);
+}
 
 TestResult testQuiet(uint64_t seed) {
   TopEnv env(baseOptions(seed));
@@ -2419,6 +2485,7 @@ const std::vector<TestEntry>& topTests() {
       {"valley_steering_interrupts", testValleySteeringInterrupts},
       {"valley_steering_reset", testValleySteeringReset},
       {"valley_start", testValleyStart},
+      {"valley_start_timeout", testValleyStartTimeout},
       {"latency", testLatencyShort},
       {"latency_quiet", testLatencyQuiet},
       {"throughput", testThroughput},
@@ -2430,8 +2497,8 @@ const std::vector<TestEntry>& topTests() {
       {"recovery_short", testRecoveryShort},
       {"valley_accuracy", testValleyAccuracy},
       {"valley_accuracy_short", testValleyAccuracyShort},
-      {"valley_whole_search", testValleyWholeSearch},
-      {"valley_whole_search_clock", testValleyWholeSearchClock},
+      {"valley_accuracy_whole_short", testValleyAccuracyWholeShort},
+      {"valley_first_pass", testValleyFirstPass},
   };
   return tests;
 }
