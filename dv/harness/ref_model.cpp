@@ -438,6 +438,30 @@ LevelOffsets RefModel::stepOffsets(const Ladder& ladder, const JobModel& j) cons
   return offsets;
 }
 
+namespace {
+
+// Offsets as the die receives them through the page type's SET_OFFSETS template. A sign
+// and magnitude field saturates its magnitude, so a 7-bit field sends -64 as -63.
+LevelOffsets sentOffsets(const TableBank& bank, unsigned page_type, const LevelOffsets& offsets) {
+  LevelOffsets sent = offsets;
+  for (const Slot& slot : bank.templates[page_type & 3]) {
+    if (slot.kind != kSlotLevel || slot.width == 0) continue;
+    const unsigned level = slot.value & 15;
+    if (level >= kQlcLevels) continue;
+    const int value = offsets[level];
+    if (slot.sign_magnitude) {
+      const int largest = (1 << (slot.width - 1)) - 1;
+      const int magnitude = std::min(std::abs(value), largest);
+      sent[level] = int8_t(value < 0 ? -magnitude : magnitude);
+    } else {
+      sent[level] = int8_t(signExtend(uint64_t(value) & ((1u << slot.width) - 1), slot.width));
+    }
+  }
+  return sent;
+}
+
+}  // namespace
+
 std::string RefModel::onRead(unsigned tag, const LevelOffsets& die_offsets) {
   JobModel* j = job(tag);
   if (!j) return "READ for a tag that is not live";
@@ -458,7 +482,7 @@ std::string RefModel::onRead(unsigned tag, const LevelOffsets& die_offsets) {
       if (why.empty()) why = "second READ in one step";
       continue;
     }
-    const LevelOffsets expected = stepOffsets(ladder, *j);
+    const LevelOffsets expected = sentOffsets(bank, j->request.page_type, stepOffsets(ladder, *j));
     bool same = true;
     for (unsigned level : levels) same &= expected[level] == die_offsets[level];
     if (!same) {

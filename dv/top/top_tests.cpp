@@ -1575,8 +1575,10 @@ TestResult testValleySteering(uint64_t seed) {
 TestResult testValleySteeringTimeout(uint64_t seed) {
   TopEnv env(valleyOptions(seed));
   if (!steeringBringUp(env, steeringTables(env), steeringConfig(7, 2, 4))) return finish(env, false, "bring-up");
+  // The second page never decodes, so that its search reaches the probes
   std::vector<Landscape> landscapes = {steeringLandscape(127, 0, env.channel, -40),
                                        steeringLandscape(119, 0, env.channel, -40)};
+  landscapes[1].extra = {80, 80, 80, 80};
   installLandscapes(env, &landscapes);
   bool at_steering = false;
   bool at_probe = false;
@@ -1603,12 +1605,18 @@ TestResult testValleySteeringTimeout(uint64_t seed) {
 // A saturated ladder whose defaults read is lower than its table step. The search starts at
 // the table step, and the running minimum restarts there. The first steering read moves a
 // single shift and stays above the defaults read, and the second loses a decode, which ends
-// steering. The fit's base must then be the first steering read, on the steering line, and
-// not the defaults read.
+// steering. The fit's base must then be the table step or the first steering read, on the
+// steering line, and never the defaults read. The table step sits at +16 and the slope is
+// low, so that the metrics stay apart below the point where the syndrome weight levels off.
 TestResult testValleyStartTimeout(uint64_t seed) {
   TopEnv env(valleyOptions(seed));
-  if (!steeringBringUp(env, steeringTables(env), steeringConfig(7, 1, 4))) return finish(env, false, "bring-up");
-  std::vector<Landscape> landscapes = {steeringLandscape(117, 0, env.channel, -40)};
+  TableBank bank = steeringTables(env);
+  bank.retry[0][0][7] = 16;
+  if (!steeringBringUp(env, bank, steeringConfig(7, 1, 4))) return finish(env, false, "bring-up");
+  if (!writeValleySat(env, 150)) env.error("VALLEY_SAT write refused");
+  Landscape page = steeringLandscape(117, 0, env.channel, -40);
+  page.slope = 2;
+  std::vector<Landscape> landscapes = {page};
   installLandscapes(env, &landscapes);
   bool dropped = false;
   bool defaults_lower = false;
@@ -1625,7 +1633,8 @@ TestResult testValleyStartTimeout(uint64_t seed) {
       return true;
     }
     if (dropped && !l->steering && l->samples.size() == 1 && l->records.size() == 4) {
-      base_on_line = l->base_offsets == l->records[2].offsets;
+      const size_t base = l->records[2].metric < l->records[1].metric ? 2 : 1;
+      base_on_line = l->base_offsets == l->records[base].offsets && l->base_offsets != l->records[0].offsets;
     }
     return false;
   };
@@ -1637,7 +1646,7 @@ TestResult testValleyStartTimeout(uint64_t seed) {
   std::ostringstream note;
   note << (defaults_lower ? "defaults read lower than the saturated table step" : "defaults read not lower")
        << ", steering read 2 " << (dropped ? "timed out" : "not dropped") << ", base "
-       << (base_on_line ? "the first steering read" : "not the first steering read") << "; " << steeringNote(env);
+       << (base_on_line ? "on the steering line" : "off the steering line") << "; " << steeringNote(env);
   return finish(env, scenario, note.str());
 }
 
