@@ -82,6 +82,8 @@ Results
 
 Every figure below comes from ``make -j2 pnr PNR_CORES=2`` on the development machine while other jobs shared it, so the wall times are only a guide. The run was made on the RTL before the valley search with steering, the soft slot checks, the parity event keys, the member deadlines, the scheduler and job-unit timing changes and the die-release fix. ``make pnr`` has not been repeated on the RTL that holds them. The port delays of the previous section apply. The scheduler and the policy were laid out in the first run with these delays, where their reference was already a flip-flop, and the other units in a second run after the macros were left out of the reference. The scheduler's proof was run once outside make, with the same job and inputs, while the other layouts took the machine. Hold buffers before are those of the same flow with the port delays given from the ideal edge (for the history cache counted after global route, where hold repair ends). Counts marked * come from an earlier RTL (before the round-robin search module). Cells are counted after the repairs of the flow, so they exceed the counts of synthesis by the buffers and hold cells added. The decoder arbiter is built as synthesis builds it, without the soft path (``SOFT_EN=0``).
 
+The valley tracker's row is newer. It comes from ``make synth-unit-valley``, ``make pnr-unit-valley`` (router threads 3) and ``make equiv-unit-valley`` on the RTL with the steering search and its start at the last table step, run alone on the shared machine. Its hold buffers with the port delays from the ideal edge were not counted again. Its proof takes the RTL's unknown values as don't care, because synthesis finds a read past the end of a row array in the register-file wrapper (``rrm_ram_1r1w_macro``), which the RTL before this change has too. The slowest setup path is in the fit engine, from its first action register to the scaled vertex, and the smallest hold margin is on the write of a stage-4 action into the action queue's macro.
+
 .. list-table::
    :header-rows: 1
 
@@ -198,18 +200,18 @@ Every figure below comes from ``make -j2 pnr PNR_CORES=2`` on the development ma
      - 147
      - ``make pnr-unit-jobs``
    * - ``rrm_valley``
-     - 43,482
-     - 39
-     - 6,544
-     - 398
-     - 1280.1
-     - 43.4
-     - 1745.7
-     - 13.8
+     - 78,886
+     - 69
+     - not repeated
+     - 858
+     - 959.1
+     - 36.1
+     - 1582.4
+     - 14.6
      - 0
      - 0
-     - proved (RTL unknowns free, 39 s)
-     - 275
+     - proved (RTL unknowns don't care, 173 s)
+     - 315
      - ``make pnr-unit-valley``
    * - ``rrm_policy``
      - 68,691
@@ -287,7 +289,7 @@ Timing after layout
 
 Every unit meets setup and hold at both corners after route, with no DRC violation and no unrouted net, and every routed netlist was proved equal to its RTL, nine of them with the RTL's unknown values left free at the findings of the reference. ``make pnr`` passes.
 
-- With the port delays counted from the reference flip-flop, hold repair adds what the paths need. Hold buffers fell from 19,378 to 929 in the history cache, from 20,245 to 846 in the policy, from 24,901 to 50 in the scheduler, from 12,740 to 1,157 in the soft path, from 6,544 to 398 in the valley tracker, from 6,226 to 7 in XOR recovery, from 1,907 to 51 in the job unit, and to none from 1,362 in the command builder and from 437 in the health monitor (the counts before in the scheduler, the policy, the soft path and XOR recovery are from the RTL before the round-robin search module). The cells of these units fell with them (the cache from 106,039 to 89,248, the scheduler from 292,491 to 269,546).
+- With the port delays counted from the reference flip-flop, hold repair adds what the paths need. Hold buffers fell from 19,378 to 929 in the history cache, from 20,245 to 846 in the policy, from 24,901 to 50 in the scheduler, from 12,740 to 1,157 in the soft path, from 6,226 to 7 in XOR recovery, from 1,907 to 51 in the job unit, and to none from 1,362 in the command builder and from 437 in the health monitor (the counts before in the scheduler, the policy, the soft path and XOR recovery are from the RTL before the round-robin search module). The cells of these units fell with them (the cache from 106,039 to 89,248, the scheduler from 292,491 to 269,546).
 - Setup margins grew where those buffers had sat on setup paths. The smallest is now in the scheduler, 255.2 ps at the slow corner on the port-to-port path from ``usec_now`` to ``rm_ready`` (90.4 ps before, when eight hold buffers on ``usec_now[5]`` took 309 ps of it). The history cache has 386.8 ps (77.3 ps before).
 - Where hold buffers were few before, the setup margin fell a little, because every input is now launched with the reference flip-flop's insertion delay: from 799.8 to 624.4 ps in the job unit and by about 30 ps in the registers and the timebase.
 - Hold margins stay small but positive. The smallest is 7.1 ps in the soft path at the fast corner, on a write from the combiner's stage-2 data into a bank macro, as before. The macro's only timing view is typical, so its own hold and output delay do not follow the corner, and margins at macro pins are less certain than the others.
