@@ -228,7 +228,10 @@ module rrm_policy_job_checker (
     input wire timer_fired,
     input wire arm,
     input wire arm_on,
-    input wire release_slots
+    input wire release_slots,
+    input wire soft_ran_before,
+    input wire complete,
+    input wire step_ended
 );
 
   // SENSE WAIT BOUNDED BY ITS TIMER
@@ -243,6 +246,12 @@ module rrm_policy_job_checker (
   a_sense_wait_timeout_ends :
   assert property (@(posedge clk) disable iff (!rst_n)
       write && wait_before && timer_fired |-> !wait_after && release_slots);
+
+  // A slot can be on m_llr before READOUT, so a job whose soft die step has
+  // ended completes only once that step has ended too, whatever stop it met.
+  a_soft_step_drains :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write && soft_ran_before && complete |-> step_ended);
 
 endmodule
 
@@ -260,5 +269,9 @@ bind rrm_policy_job rrm_policy_job_checker u_rrm_policy_job_checker (
     .timer_fired(timer_event),
     .arm(act_arm),
     .arm_on(act_arm_on),
-    .release_slots(act_sreq && !act_sreq_ask && !act_sreq_refine)
+    .release_slots(act_sreq && !act_sreq_ask && !act_sreq_refine),
+    .soft_ran_before((cur[F_STAGE+:STAGE_W] == STAGE_SOFT) && (cur[F_PHASE+:PHASE_W] == PHASE_STEP) &&
+                     cur[F_DIE_DONE] && !cur[F_DONE]),
+    .complete(act_complete),
+    .step_ended(ended)
 );

@@ -785,14 +785,14 @@ module rrm_policy_job #(
         end_method = RRM_METHOD_XOR;
       end
     end else if (new_stop) begin
-      // Stops that need no step to end: a job waiting for a proposal, for
-      // slots or for its readout, or refining, holds nothing that must drain.
+      // Stops that need no step to end: a job waiting for a proposal or for
+      // slots, or refining, holds nothing that must drain. A soft step that
+      // still waits for READOUT is left to end as any step does, because a
+      // slot is read out once its own senses are in, and READOUT can trail the
+      // stop, so a soft decode of the job may already be under way.
       case (phase)
         PHASE_STEP: begin
-          if (soft_step && die_done && !readout) begin
-            finish        = 1'b1;
-            release_slots = 1'b1;
-          end else if (!die_done && !rm_sent) begin
+          if (!die_done && !rm_sent) begin
             rm_sent    = 1'b1;
             act_remove = 1'b1;
           end
