@@ -63,7 +63,8 @@ enum ReadoutTiming {
   kReadoutAfterDie,  // after the die result, in time
   kReadoutNever,     // the sense packets were lost
   kReadoutLate,      // after the sense wait's timeout
-  kReadoutRace       // in the same cycle as the sense wait's timeout
+  kReadoutRace,      // in the same cycle as the sense wait's timeout
+  kReadoutSplit      // after the die result, with one slot's decode reported ahead of it
 };
 enum StepResult { kDone = 0, kTimeout, kError, kTainted, kRemoved, kNotQueued };
 enum DecClass { kPass = 0, kFail, kUntrusted, kClassErased, kClassPi };
@@ -439,17 +440,16 @@ class Model {
                           j.block, j.wl, j.buf});
   }
 
-  // A stop that finds no step to drain ends the job at once.
+  // A stop that finds no step to drain ends the job at once. A soft step
+  // that waits for READOUT may already have a slot on its way to the soft
+  // decoder, so it ends as any step does.
   void stop(int ctx, int kind) {
     ModelJob& j = job[ctx];
     if (j.stop != kStopNone) return;
     j.stop = kind;
     switch (j.phase) {
       case kPhStep:
-        if (j.stage == kSoft && j.die_done && !j.readout) {
-          sreq(ctx, kRelease, 0);
-          complete(ctx, stop_status(j));
-        } else if (!j.die_done && !j.rm_sent) {
+        if (!j.die_done && !j.rm_sent) {
           j.rm_sent = true;
           removals[ctx].push_back(j.gen);
         }
@@ -1045,14 +1045,21 @@ class Bench {
     e.events.back().data_out = ok || fault == kTainted || rand_int(0, 1);
     e.events.back().deadline = rand_int(0, 0xFFFF);
     if (sc.stop_phase == kSpReadout) send_stop(ctx, when);
-    if (ok && !readout_first) readout();
-    if (!ok) return;
-    if (sc.stop_phase == kSpSoftDecodes) send_stop(ctx, when);
     std::vector<int> cws;
     for (int cw = 0; cw < 4; ++cw) {
       if (((normal & ~failed) >> cw) & 1) cws.push_back(cw);
     }
     std::shuffle(cws.begin(), cws.end(), rng);
+    // The slot that got its senses first is read out and decoded while the
+    // others still wait, so its result comes ahead of READOUT.
+    if (ok && sc.readout == kReadoutSplit && !cws.empty()) {
+      add_event(ctx, when, kEvDecode, step, 0, soft_decode_word(ctx, step, cws.front()), true);
+      e.events.back().soft = true;
+      cws.erase(cws.begin());
+    }
+    if (ok && !readout_first) readout();
+    if (!ok) return;
+    if (sc.stop_phase == kSpSoftDecodes) send_stop(ctx, when);
     if (sc.soft_lost && !cws.empty()) cws.pop_back();
     if (sc.readout == kReadoutNever) cws.clear();
     for (int cw : cws) {
@@ -2236,6 +2243,19 @@ std::vector<Case> ladder_cases(Bench& b) {
     Scenario s = base("stop_waiting_readout", 1, 1);
     s.stop_phase = kSpReadout;
     Case c{s, kAborted, kSoft, false};
+    c.needs_soft = true;
+    cases.push_back(c);
+  }
+  for (int i = 0; i < 2; ++i) {
+    // A stop between the first slot's decode and READOUT, the second time
+    // with the last slot's decode lost, so the READOUT timer ends the step.
+    Scenario s = base(i ? "stop_readout_started_lost_decode" : "stop_readout_started", 1 + i, i);
+    s.readout = kReadoutSplit;
+    s.stop_phase = kSpReadout;
+    s.stop_kind = i ? kStopDeadline : kStopAbort;
+    s.soft_pass = 0x5;
+    s.soft_lost = i == 1;
+    Case c{s, i ? kDeadline : kAborted, kSoft, false};
     c.needs_soft = true;
     cases.push_back(c);
   }
