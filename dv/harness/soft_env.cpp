@@ -113,6 +113,12 @@ void TopEnv::injectSoftReport(const DecodeReport& report) {
   soft_reports_.push_back(r);
 }
 
+// Whether the job's slots may have been released by now
+bool TopEnv::releaseOpen(const JobModel& job, const SoftTail& tail) const {
+  const bool timer = tail.data_out_deadline >= 0 && wrap16(usec_raw_ - uint64_t(tail.data_out_deadline) - 2) >= 0;
+  return job.abort_seen || job.op_fault || job.die_fault || usec_ > job.deadline_usec || timer;
+}
+
 unsigned TopEnv::slotsInUse() const {
   unsigned n = 0;
   for (int owner : slot_owner_) n += owner >= 0 ? 1 : 0;
@@ -124,9 +130,10 @@ void TopEnv::checkSoftCounters() {
   const char* names[] = {"STALE_SENSE", "BAD_SENSE", "SOFT", "XOR"};
   for (unsigned i = 0; i < 4; ++i) {
     const uint32_t value = readRegister(uint16_t(reg::kCounterBase + 4 * checked[i]));
-    if (value != extra_count[checked[i]]) {
+    const uint64_t open = checked[i] == kCntStaleSense ? stale_sense_open : 0;
+    if (value < extra_count[checked[i]] || value > extra_count[checked[i]] + open) {
       error(std::string("counter ") + names[i] + " reads " + std::to_string(value) + ", model " +
-            std::to_string(extra_count[checked[i]]));
+            std::to_string(extra_count[checked[i]]) + (open ? " plus up to " + std::to_string(open) : ""));
     }
   }
 
@@ -324,6 +331,8 @@ void TopEnv::onSoftDataOut(unsigned index, const OpDescriptor& op, JobModel* j) 
   p.index = answer.index & 7;
   p.copies = answer.copies;
   p.short_copies = answer.short_copies;
+  p.offer_cycle = answer.offer_cycle;
+  t.data_out_deadline = int(op.deadline);
   p.codeword = cw;
   p.beats = options.dut_codeword_bits / 256;
   QlcAddress a = s.address;
@@ -448,6 +457,14 @@ void TopEnv::driveSoft() {
   const unsigned harness_bits = channel.codewordBits();
 
   // s_sense
+  for (auto it = sense_later_.begin(); it != sense_later_.end();) {
+    if (it->offer_cycle > cycle_) {
+      ++it;
+      continue;
+    }
+    sense_queue_.push_back(*it);
+    it = sense_later_.erase(it);
+  }
   if (!sense_valid_ && !in_reset_ && !hold_sense && !sense_queue_.empty()) {
     sense_current_ = sense_queue_.front();
     sense_queue_.pop_front();
@@ -534,6 +551,14 @@ void TopEnv::onSenseBeat() {
     full_window_cycles += window_last - window_first + 1;
     window_first = 0;
   }
+  if (p.sent == 1 && p.tag >= 0 && p.counted) {
+    auto first = soft.find(unsigned(p.tag));
+    const JobModel* job = model.job(unsigned(p.tag));
+    p.first_held = first != soft.end() && job && job->generation == p.job_gen &&
+                   first->second.generation == p.job_gen && first->second.slot[p.codeword] == int(p.slot) &&
+                   first->second.slot_gen[p.codeword] == int(p.slot_gen);
+    p.first_release = p.first_held && releaseOpen(*job, first->second);
+  }
   if (p.sent < p.beats) return;
   sense_valid_ = false;
   if (p.has_status) {
@@ -545,14 +570,22 @@ void TopEnv::onSenseBeat() {
   if (p.tag < 0 || !p.counted) return;
 
   // A packet is taken while its slot is held by the job that the DATA_OUT named and still
-  // waits for senses. The slot is held until the job ends, because every packet of the
-  // directed tests arrives before the die step can end.
+  // waits for senses. The slot is held at least until the job is aborted, passes its
+  // deadline, has an op time out or its soft decode timer expires, and at most until its
+  // completion. The specification does not say which beat of a packet meets the release,
+  // so a packet with a beat in that window may be taken or dropped. The harness takes it,
+  // so that a readout it completes is checked, and allows for it in STALE_SENSE.
   auto it = soft.find(unsigned(p.tag));
   const JobModel* j = model.job(unsigned(p.tag));
   const unsigned cw = p.codeword;
   const bool held = it != soft.end() && j && j->generation == p.job_gen && it->second.generation == p.job_gen &&
                     it->second.slot[cw] == int(p.slot) && it->second.slot_gen[cw] == int(p.slot_gen);
-  if (!held || it->second.taken[cw] >= it->second.senses_granted) {
+  const bool waiting = held && it->second.taken[cw] < it->second.senses_granted;
+  const bool racing = p.first_held && (p.first_release || !held || releaseOpen(*j, it->second));
+  if (racing && (waiting || !held)) {
+    ++stale_sense_open;
+    if (!held) return;
+  } else if (!waiting) {
     ++extra_count[kCntStaleSense];
     if (held) ++stale_after_senses;
     return;

@@ -23,7 +23,11 @@ TOP_TESTS += soft_one_cw:1 soft_two_cw:2 soft_four_cw:3 soft_slots:4 soft_op_tim
 TOP_TESTS += soft_sense_repeat:1 soft_sense_repeat:8 soft_sense_repeat:17 soft_sense_repeat:37 soft_sense_repeat:112 \
 	soft_sense_lost_first:1 soft_sense_lost_first:30 soft_sense_order:2 soft_sense_order:5 soft_sense_index_high:3 \
 	soft_sense_index_high:5 soft_sense_index_high:10 health_die_unknown:1 xor_member_lookups:1 \
-	xor_member_lookups:6 xor_slow_member:1 xor_slow_member:6 xor_member_deadline:1 xor_member_deadline:6
+	xor_member_lookups:6 xor_slow_member:1 xor_slow_member:6 xor_member_deadline:1 xor_member_deadline:6 \
+	soft_release_race:1 soft_release_race:3 soft_release_race:4 soft_release_race:12 soft_abort_sense_race:1 \
+	soft_abort_sense_race:3 soft_abort_sense_race:12 soft_deadline_sense_race:1 soft_deadline_sense_race:3 \
+	soft_deadline_sense_race:5 soft_deadline_sense_race:8 soft_deadline_sense_race:12 soft_deadline_split_readout:1 \
+	soft_deadline_split_readout:2 soft_deadline_split_readout:3
 TOP_LEAN_TESTS += lean_ladder:51 registers_soft:52 health_die_unknown:2
 TOP_TESTS += decode_foreign_context:1
 TOP_LEAN_TESTS += decode_foreign_context:2
