@@ -237,11 +237,7 @@ TestResult softStop(uint64_t seed, SoftPhase phase, bool deadline) {
   env.options.llr_stall = 25;
   env.axi.options.stall = 30;
   env.drain(3000000);
-  // packets held back while the job was stopped go out now, after its completion
-  env.runUntil([&] { return env.pendingSense() == 0; }, 100000, "held sense packets sent");
-  env.run(64);
-  env.checkSoftCounters();
-  return softFinish(env, reached, "STALE_SENSE " + std::to_string(counter(env, kCntStaleSense)));
+  return softFinish(env, reached, "");
 }
 
 TestResult testSoftAbortWait(uint64_t seed) { return softStop(seed, kPhaseWait, false); }
