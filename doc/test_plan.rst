@@ -191,9 +191,21 @@ retry steps              ``t`` = -8, -14, -20, -27, -34, -41, -48, -56
 valley search            5 probes, spacing 1, 7 steering reads, first jump 2 and
                          largest jump 2 spacings (``VALLEY_CFG`` = 0x02027115)
 saturation threshold     1,850 per codeword of the fixed set (``VALLEY_SAT``)
+legal range              -64 to +63 steps on every level, the whole 7-bit field
 sense deltas             -12, -6, 0, +6, +12 steps (bins 0 to 5)
 step budget              8
 ======================== ==========================================================
+
+The SET_OFFSETS template of the TSB page carries each level in a 7-bit sign and
+magnitude field, so a TSB level at -64 reaches the die as -63 and the harness expects it
+there. The other page types' fields carry the whole range.
+
+The measurement firmware loaded a legal range of -60 to +60 until the valley search
+started at the last table step. With it, ``recovery`` recovered 98.63% of the failing
+codewords at ``r`` = 5, on the RTL of the steering search that started at the best step.
+In each of the jobs that lost codewords, the search clamped level 14 at -60 while its
+minimum-error offset lay between -60 and -64. The channel model has no narrower limit
+than the offset field, so the range now covers the field.
 
 Sequencer model
 ---------------
@@ -227,6 +239,32 @@ codeword from the completion's pass mask.
 
 Each figure has a long run in ``make measure`` and a short run of the same code in
 ``make test``. The short run holds its smaller sample to the same target.
+
+The decoder models answer a fixed number of cycles after their DATA_OUT, while every
+deadline and timeout of the block counts microseconds. A run therefore sees decode
+deadlines only as long in cycles as the chip does when it ticks the microsecond every
+320 cycles (``USEC_DIV``), as the block does at 320 MHz. Every run that measures a target
+does so. The fault tests keep a microsecond of 32 cycles, so that op timeouts, decode
+deadlines and time budgets fall within short runs.
+
+=================================================== ======================
+runs                                                cycles per microsecond
+=================================================== ======================
+``recovery``, ``recovery_short``                    320
+``valley_accuracy``, ``valley_accuracy_whole_short`` 320
+``valley_first_pass``, ``valley_accuracy_short``    320
+``warm_cache``, ``warm_cache_short``                320
+``table_recovery``                                  320
+``latency_full``, ``latency``, ``latency_quiet``    320
+``throughput``                                      32
+``soft_ingress_full``, ``soft_ingress``             32
+every other top-level test                          32
+=================================================== ======================
+
+``throughput`` holds every status back and counts the cycles in which ``s_req`` refuses
+a read, so no time limit of the block is reached. ``soft_ingress_full`` keeps the soft
+tests' microsecond and deadlines, which are set so that the readout under backpressure
+fits within them.
 
 Latency
 ~~~~~~~
@@ -298,33 +336,47 @@ Valley accuracy
 ~~~~~~~~~~~~~~~
 
 The valley search is one-dimensional, so it is judged level by level. Each level of the
-job's page type in each completed valley search is one case. The estimate of a level is
-the offset at which the search's final read sensed it, taken from the SET_OFFSETS that
-preceded that read. The harness tracks every level of every die from the SET_OFFSETS it
-decodes, and reads the die's levels when the READ of the final step arrives. When the
-estimate equals the offsets of a step already read, the block skips the final read, and
-the estimate is the offsets of that earlier read. A search whose last failing codeword
-passes at a steering read or a probe has no estimate and gives no case. Most searches of
-the valley run end this way since steering was added, and the runs report them apart,
-with the offsets of the read that passed taken as their end point. The case is accurate
-when the estimate
-is within 2 steps of the level's minimum-error offset (see "Minimum-error offsets" above)
-at the job's die, block and wordline. At least 95% of cases must be accurate.
+job's page type in each valley search is one case. The estimate of a level is the offset
+at which the search's final read sensed it, taken from the SET_OFFSETS that preceded that
+read. The harness tracks every level of every die from the SET_OFFSETS it decodes, and
+reads the die's levels when the READ of the final step arrives. When the estimate equals
+the offsets of a step already read, the block skips the final read, and the estimate is
+the offsets of that earlier read. The case is accurate when the estimate is within 2
+steps of the level's minimum-error offset (see "Minimum-error offsets" above) at the
+job's die, block and wordline. At least 95% of cases must be accurate, over at least 400
+searches.
+
+A case is a search read to its estimate. In the measurement, the harness's decoder models
+report every normal decode of the valley stage as failed, with the true initial syndrome
+weight and ones count of the read, so that every search runs through its steering reads
+and probes to the estimate. The target is about the estimate, and a search that stops at
+its first pass gives none. With steering, most searches pass at a steering read or a
+probe (486 of 540 in the last run that counted them). The searches left are too few for
+the 400 the target needs, and they are the hardest cases rather than a sample of the
+estimator's work. Syndrome-only decodes of codewords that passed before the search still
+report as they are. A search that passes before its estimate in this mode is a harness
+error.
 
 The cases come from every valley search of the recovery run and from a valley run, which
 loads a retry table of the single step ``t`` = -14 (step budget 1) at ``r`` = 3 and 5, so
-that most failing reads reach the search. The two runs together hold at least 400
-searches. Both run in the build without soft read and XOR recovery. The long run is
-``valley_accuracy`` (512 recovery reads and 256 valley-run reads per setting) and the
-short run ``valley_accuracy_short`` (12 valley-run reads per setting, at least 12
-searches). For information, ``make measure`` also runs ``valley_whole_search``, the long
-run with every normal decode of the valley stage made to fail, so that each search reads
-its estimate as the search study's model does, and ``valley_whole_search_clock``, the same
-with the microsecond at 320 cycles, so that decode deadlines are as long in cycles as at
-320 MHz. ``make harness-tests`` checks on the models alone that the best shift along the
-team direction, found from the exact page error rate, puts at least 95% of levels within
-2 steps of their minima at each setting, so the one-dimensional search can meet the
-target (every level did in our runs).
+that most failing reads reach the search. Both run in the build without soft read and XOR
+recovery. The long run is ``valley_accuracy`` (512 recovery reads and 256 valley-run
+reads per setting, at least 400 searches) and the short run
+``valley_accuracy_whole_short`` (16 valley-run reads per setting, at least 24 searches).
+
+For information, ``valley_first_pass`` runs the same reads with the decoders left as they
+are, so that a search ends at its first pass. It reports the searches that read an
+estimate and, apart, those that passed at a steering read or a probe, with the offsets of
+the read that passed as their end point. Its short run ``valley_accuracy_short`` (12
+valley-run reads per setting) holds its few searches with an estimate to the 95% target
+and stays in ``make test`` as a known failure. The earlier runs ``valley_whole_search``
+and ``valley_whole_search_clock`` made every decode of the valley stage fail at 32 and at
+320 cycles per microsecond. They duplicate ``valley_accuracy`` and were removed.
+
+``make harness-tests`` checks on the models alone that the best shift along the team
+direction, found from the exact page error rate, puts at least 95% of levels within 2
+steps of their minima at each setting, so the one-dimensional search can meet the target
+(every level did in our runs).
 
 Search study on the models
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -332,35 +384,59 @@ Search study on the models
 The search values of the measurement firmware were chosen on the channel and decoder
 models alone, before the tracker was changed. ``test_valley_study`` in
 ``make harness-tests`` runs a C++ model of the whole search of the architecture plan for
-24 addresses per page type at each of ``r`` = 1, 3 and 5, full-size codewords and
-channel seed 1. Each job reads all four codewords at the defaults and at the valley run's
-table step ``t`` = -14, and its fixed set is the codewords that fail at the defaults. The
-model then follows the interface section "Valley search": it steers from the step with
-the lower metric by the secant rule, with the first jump, the largest jump, the bracket
-and the saturation threshold, fits five probes around the running minimum with the first
-probe on the side of the lower flanking point, and reads the estimate. It decodes no read after the table step, so a
+24 addresses per page type at each of ``r`` = 1, 3 and 5, full-size codewords, channel
+seed 1 and the legal range -64 to +63. Each job reads all four codewords at the defaults
+and at the valley run's table step ``t`` = -14, and its fixed set is the codewords that
+fail at the defaults. The model then follows the interface section "Valley search". It
+starts at the table step when both reads are saturated, and restarts the running minimum
+there, and otherwise at the step with the lower metric. It steers by the secant rule,
+with the first jump, the largest jump, the bracket and the saturation threshold, fits
+five probes around the running minimum with the first probe on the side of the lower
+flanking point, and reads the estimate. It decodes no read after the table step, so a
 job that would pass during its search still searches to the end, and jobs that the table
 step would pass (most of them at ``r`` = 1) search as well. The test fails when a page
 type at a setting lands fewer than 95% of its levels within 2 steps of their
 minimum-error offsets. With ``sweep`` as its argument it compares other values on one
 shared set of reads.
 
+A decode of the model can miss its deadline, in which case its step has no metric and no
+disparity and is treated as the interface section says. The checked search loses no
+decode, because the harness's decoders lose none in the measurement runs. They answer 10
+to 160 cycles after their DATA_OUT, and at 320 cycles per microsecond a 60 µs decode
+deadline is 19,200 cycles, so a report misses it only behind thousands of others at the
+decoder port. For information the study also runs the same jobs with every decode after
+the first read lost at random at 0.5% and at 5%, the latter of the order that the
+measurement runs met at 32 cycles per microsecond. A lost probe decode leaves the fit
+without a neighbour and the estimate falls back to the running minimum, which is the
+main cost.
+
 ================= ======= ========== ========== ========== ========== ===============
 setting           jobs    LSB        CSB        MSB        TSB        steering reads
 ================= ======= ========== ========== ========== ========== ===============
 ``r`` = 1         81      9 of 9     48 of 48   96 of 96   192 of 192 0.00 per search
-``r`` = 3         96      24 of 24   48 of 48   96 of 96   191 of 192 1.25 per search
-``r`` = 5         96      24 of 24   48 of 48   96 of 96   190 of 192 2.26 per search
+``r`` = 3         96      24 of 24   48 of 48   96 of 96   190 of 192 1.03 per search
+``r`` = 5         96      24 of 24   48 of 48   96 of 96   188 of 192 1.85 per search
 ================= ======= ========== ========== ========== ========== ===============
 
-The cells give the levels within 2 steps. Every steering phase ended below the saturation
-threshold, none by running out of reads or by a move that changed no level, and no move
-needed the bracket. At ``r`` = 1 the table step itself is below the threshold, so the fit
-starts there. The study also scans four addresses per page type along the direction from
-the table step, a read every quarter shift. At ``r`` = 3 and 5 the disparity balances
-within 1.1 shifts of the lowest page error, where every level of the page lies within 7
-steps of its minimum, and the metric falls below the threshold up to 4.3 shifts from the
-table step (TSB at ``r`` = 5).
+The cells give the levels within 2 steps. At ``r`` = 1 the table step is below the
+threshold, so the fit starts there and nothing steers. At ``r`` = 3, 72 of 96 searches
+start at the saturated table step, and at ``r`` = 5, 95 of 96. Every steering phase ended
+below the saturation threshold, and no move needed the bracket. The mean shift at which
+steering ended, from the table step, and the shift of the lowest page error from the
+study's scan of four addresses per page type were these:
+
+================= ================ ================ ================ ================
+setting           LSB              CSB              MSB              TSB
+================= ================ ================ ================ ================
+``r`` = 3         0.08 (3.81)      -2.00 (-3.62)    -2.55 (-3.44)    -3.12 (-3.75)
+``r`` = 5         1.92 (5.12)      -3.58 (-4.69)    -4.42 (-4.94)    -4.68 (-5.50)
+================= ================ ================ ================ ================
+
+Steering stops at the first point below the threshold, short of the valley, and the
+probes cover the rest. With the start at the best step, the same jobs land 359 of 360
+levels at ``r`` = 3 and 358 of 360 at ``r`` = 5. With 0.5% of decodes lost they land
+344 of 345, 356 of 360 and 355 of 360 at ``r`` = 1, 3 and 5 (the LSB page at ``r`` = 3
+22 of 24, below 95%), and with 5% lost 87.5%, 70.6% and 63.1%.
 
 The sweep over the first jump (1 to 3), the largest jump (2 to 4), the saturation
 threshold (1,700 to 1,950 per codeword) and 3 or 5 probes gave these findings:
@@ -378,8 +454,9 @@ threshold (1,700 to 1,950 per codeword) and 3 or 5 probes gave these findings:
   of the disparity and carries these searches past the table step (254 of 256 TSB levels
   at 32 reads per page type). A largest jump of 3 lets the secant turn back and lands 227
   of 256 (88.7%). Steering from the job's last step whenever the best step is saturated
-  would remove this dependence, and lands 252 and 255 of 256 with a largest jump of 2
-  and 3.
+  removes this dependence, and landed 252 and 255 of 256 with a largest jump of 2 and 3.
+  The interface takes that start, limited to a last step that is a table step with a
+  metric.
 
 Valley search at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -402,14 +479,23 @@ test                            checks
                                 points read different offsets), a codeword that passes at a
                                 steering read and a job whose last codeword does
 ``valley_steering_timeout``     a decode that misses its deadline at the second steering
-                                read, and one at the first probe
+                                read, and one at the first probe of a page that never
+                                decodes
+``valley_start_timeout``        a saturated ladder whose defaults read is lower than its
+                                table step: the search starts at the table step, a decode
+                                of the second steering read misses its deadline, and the
+                                fit's base must lie on the steering line (a table step at
+                                +16, ``VALLEY_SAT`` = 150 and a low slope, so that the
+                                metrics stay apart)
 ``valley_steering_interrupts``  abort, deadline and an erase notify of the block while a job
                                 steers, then a read of the erased zone
 ``valley_steering_reset``       a bank commit with new weights while searches steer, then a
                                 reset while they run, an APB read in the first cycle after it
                                 and a search after the reload
 ``valley_start``                the valley run's one-step table for every page type on the
-                                channel model with the measurement direction, ``r`` = 5 and 3
+                                channel model with the measurement direction, ``r`` = 5 and 3,
+                                with a search started at the saturated table step for every
+                                page type and one whose defaults read was lower
 =============================== ============================================================
 
 Valley tracker unit test

@@ -29,11 +29,12 @@ struct SearchConfig {
   unsigned saturation = 1900;
   unsigned probes = 5;
   unsigned spacing = 1;
-  bool start_last = false;  // steer from the job's last step when the best step is saturated
+  bool start_last = true;  // start at the last table step after a saturated ladder
+  unsigned timeouts_per_million = 0;  // decodes after the first read that miss their deadline
 };
 
-constexpr int kLegalMinimum = -60;
-constexpr int kLegalMaximum = 60;
+constexpr int kLegalMinimum = -64;
+constexpr int kLegalMaximum = 63;
 constexpr int kTableStart = -14;
 
 int64_t roundDivide(int64_t numerator, int64_t denominator) {
@@ -61,6 +62,8 @@ struct Point {
   LevelOffsets offsets{};
   uint64_t metric = 0;
   int64_t disparity = 0;
+  bool complete = true;  // every decode of the fixed set reported
+  bool table = false;
 };
 
 struct Reader {
@@ -89,12 +92,17 @@ struct Job {
   unsigned fixed = 0;
   uint64_t nonce = 100;
   std::vector<Point> records;
+  std::mt19937_64 late{1};  // draws the decodes that miss their deadline
+  unsigned timeouts_per_million = 0;
 };
 
-Point readStep(Reader& reader, Job& job, const LevelOffsets& offsets, int t16) {
+// A step in which a decode of the fixed set misses its deadline has no metric and no
+// disparity, as in the block
+Point readStep(Reader& reader, Job& job, const LevelOffsets& offsets, int t16, bool table = false) {
   Point p;
   p.t16 = t16;
   p.offsets = offsets;
+  p.table = table;
   for (unsigned cw = 0; cw < kCodewordsPerPage; ++cw) {
     if (!((job.fixed >> cw) & 1)) continue;
     QlcAddress a = job.address;
@@ -102,6 +110,11 @@ Point readStep(Reader& reader, Job& job, const LevelOffsets& offsets, int t16) {
     const auto m = reader.readCodeword(a, offsets, job.nonce++);
     p.metric += m.first;
     p.disparity += int64_t(m.second) - int64_t(reader.channel.codewordBits() / 2);
+    if (job.timeouts_per_million && job.late() % 1000000 < job.timeouts_per_million) p.complete = false;
+  }
+  if (!p.complete) {
+    p.metric = 0;
+    p.disparity = 0;
   }
   job.records.push_back(p);
   return p;
@@ -117,16 +130,17 @@ LevelOffsets along(const QlcChannel& channel, const SearchConfig& config, unsign
   return offsets;
 }
 
-size_t runningMinimum(const std::vector<Point>& records) {
-  size_t best = 0;
-  for (size_t n = 1; n < records.size(); ++n) {
-    if (records[n].metric < records[best].metric) best = n;
+// Lowest metric from record first on, the earliest on a tie, or record first when none has one
+size_t runningMinimum(const std::vector<Point>& records, size_t first) {
+  size_t best = records.size();
+  for (size_t n = first; n < records.size(); ++n) {
+    if (!records[n].complete) continue;
+    if (best == records.size() || records[n].metric < records[best].metric) best = n;
   }
-  return best;
+  return best == records.size() ? first : best;
 }
 
-enum SteerEnd { kEndBelow, kEndReads, kEndNoChange, kEndCount };
-const char* const kSteerEndName[kEndCount] = {"below saturation", "reads used", "no level changed"};
+enum SteerEnd { kEndBelow, kEndReads, kEndNoChange, kEndNoMetric, kEndCount };
 
 struct SearchResult {
   LevelOffsets estimate{};
@@ -136,6 +150,7 @@ struct SearchResult {
   int first_below_t16 = 0;    // first steering point under the threshold
   bool below_seen = false;
   bool fallback = false;
+  bool started_last = false;
   unsigned secants = 0;
   unsigned guard_jumps = 0;
   unsigned bracketed = 0;
@@ -152,18 +167,29 @@ SearchResult search(Reader& reader, Job& job, const SearchConfig& config) {
   const int s16 = 16 * int(std::max(1u, config.spacing));
   SearchResult result;
 
-  // Steering along the line from the best step so far
-  Point origin = job.records[runningMinimum(job.records)];
-  if (config.start_last && origin.metric >= threshold) origin = job.records.back();
+  // Start at the best step so far, or at the last table step after a saturated ladder,
+  // where the running minimum then restarts
+  const size_t lowest = runningMinimum(job.records, 0);
+  const bool saturated = job.records[lowest].complete && job.records[lowest].metric >= threshold;
+  size_t minimum_from = 0;
+  size_t start = lowest;
+  if (config.start_last && job.records.back().table && job.records.back().complete && saturated) {
+    start = job.records.size() - 1;
+    minimum_from = start;
+    result.started_last = true;
+  }
+  const Point origin = job.records[start];
   std::vector<Point> line = {origin};
+  std::vector<size_t> line_record = {start};
   line.front().t16 = 0;
   bool below = origin.metric < threshold;
   bool balanced = origin.disparity == 0;
+  bool measured = origin.complete;
   int newest_positive = -1;  // newest points of each sign, for the bracket
   int newest_negative = -1;
   if (origin.disparity > 0) newest_positive = 0;
   if (origin.disparity < 0) newest_negative = 0;
-  while (!below && !balanced && result.steering_reads < config.steer_reads) {
+  while (measured && !below && !balanced && result.steering_reads < config.steer_reads) {
     const Point& newest = line.back();
     const int sign = newest.disparity > 0 ? 1 : -1;
     const int64_t limit = int64_t(std::max(1u, config.largest_jump)) * s16;
@@ -197,7 +223,13 @@ SearchResult search(Reader& reader, Job& job, const SearchConfig& config) {
       break;
     }
     line.push_back(readStep(reader, job, offsets, next));
+    line_record.push_back(job.records.size() - 1);
     ++result.steering_reads;
+    measured = line.back().complete;
+    if (!measured) {
+      result.end = kEndNoMetric;
+      break;
+    }
     if (line.back().disparity > 0) newest_positive = int(line.size() - 1);
     if (line.back().disparity < 0) newest_negative = int(line.size() - 1);
     balanced = line.back().disparity == 0;
@@ -207,27 +239,23 @@ SearchResult search(Reader& reader, Job& job, const SearchConfig& config) {
       result.first_below_t16 = next;
     }
   }
-  if (!below && result.end != kEndNoChange) result.end = kEndReads;
+  if (!below && result.end != kEndNoChange && result.end != kEndNoMetric) result.end = kEndReads;
   result.landing_t16 = line.back().t16;
 
-  // Fit around the running minimum
-  const size_t base_index = runningMinimum(job.records);
+  // Fit around the running minimum, which is the start or a steering read
+  const size_t base_index = runningMinimum(job.records, minimum_from);
   const Point base = job.records[base_index];
   int base_t16 = 0;
-  bool on_line = false;
-  for (const Point& p : line) {
-    if (p.offsets == base.offsets && p.metric == base.metric) {
-      base_t16 = p.t16;
-      on_line = true;
-    }
+  for (size_t n = 0; n < line.size(); ++n) {
+    if (line_record[n] == base_index) base_t16 = line[n].t16;
   }
   const Point* left = nullptr;
   const Point* right = nullptr;
-  if (on_line) {
-    for (const Point& p : line) {
-      if (p.t16 < base_t16 && (!left || p.t16 > left->t16)) left = &p;
-      if (p.t16 > base_t16 && (!right || p.t16 < right->t16)) right = &p;
-    }
+  for (size_t n = 0; n < line.size(); ++n) {
+    const Point& p = line[n];
+    if (!p.complete || line_record[n] == base_index) continue;
+    if (p.t16 < base_t16 && (!left || p.t16 > left->t16)) left = &p;
+    if (p.t16 > base_t16 && (!right || p.t16 < right->t16)) right = &p;
   }
   int first_side = base.disparity > 0 ? 1 : -1;
   if (left && right && left->metric != right->metric) {
@@ -238,44 +266,50 @@ SearchResult search(Reader& reader, Job& job, const SearchConfig& config) {
     first_side = 1;
   }
 
-  std::vector<std::pair<int, uint64_t>> samples = {{0, base.metric}};
+  struct Sample {
+    int position = 0;
+    bool complete = true;
+    uint64_t metric = 0;
+  };
+  std::vector<Sample> samples = {{0, base.complete, base.metric}};
   const unsigned probes = std::min(5u, std::max(3u, config.probes));
   unsigned done = 0;
   const int unit = int(std::max(1u, config.spacing));
   while (true) {
     size_t centre = 0;
-    for (size_t n = 1; n < samples.size(); ++n) {
-      if (samples[n].second < samples[centre].second) centre = n;
+    bool have_centre = false;
+    for (size_t n = 0; n < samples.size(); ++n) {
+      if (!samples[n].complete) continue;
+      if (!have_centre || samples[n].metric < samples[centre].metric) centre = n;
+      have_centre = true;
     }
-    const int c = samples[centre].first;
-    bool minus = false;
-    bool plus = false;
-    uint64_t m_minus = 0;
-    uint64_t m_plus = 0;
-    for (const auto& sample : samples) {
-      if (sample.first == c - unit) {
-        minus = true;
-        m_minus = sample.second;
-      }
-      if (sample.first == c + unit) {
-        plus = true;
-        m_plus = sample.second;
-      }
+    const int c = samples[centre].position;
+    const Sample* minus_sample = nullptr;
+    const Sample* plus_sample = nullptr;
+    for (const Sample& sample : samples) {
+      if (sample.position == c - unit) minus_sample = &sample;
+      if (sample.position == c + unit) plus_sample = &sample;
     }
+    const bool minus = minus_sample != nullptr;
+    const bool plus = plus_sample != nullptr;
     if ((!minus || !plus) && done < probes) {
       const int t = !minus && !plus ? c + first_side * unit : (!minus ? c - unit : c + unit);
       const LevelOffsets offsets = along(channel, config, pt, base.offsets, 16 * t);
-      samples.push_back({t, readStep(reader, job, offsets, 16 * t).metric});
+      const Point probe = readStep(reader, job, offsets, 16 * t);
+      samples.push_back({t, probe.complete, probe.metric});
       ++done;
       continue;
     }
-    const int64_t curvature = minus && plus ? int64_t(m_minus) - 2 * int64_t(samples[centre].second) + int64_t(m_plus) : 0;
+    const bool neighbours = have_centre && minus && plus && minus_sample->complete && plus_sample->complete;
+    const int64_t m_minus = neighbours ? int64_t(minus_sample->metric) : 0;
+    const int64_t m_plus = neighbours ? int64_t(plus_sample->metric) : 0;
+    const int64_t curvature = neighbours ? m_minus - 2 * int64_t(samples[centre].metric) + m_plus : 0;
     if (curvature > 0) {
-      const int64_t t16 = 16 * int64_t(c) + roundDivide(16 * int64_t(unit) * (int64_t(m_minus) - int64_t(m_plus)), 2 * curvature);
+      const int64_t t16 = 16 * int64_t(c) + roundDivide(16 * int64_t(unit) * (m_minus - m_plus), 2 * curvature);
       result.estimate = along(channel, config, pt, base.offsets, int(t16));
     } else {
       result.fallback = true;
-      result.estimate = job.records[runningMinimum(job.records)].offsets;
+      result.estimate = job.records[runningMinimum(job.records, minimum_from)].offsets;
     }
     break;
   }
@@ -295,6 +329,9 @@ struct Tally {
   unsigned levels = 0;
   unsigned near = 0;
   unsigned fallbacks = 0;
+  unsigned started_last = 0;
+  unsigned steps = 0;
+  unsigned late_steps = 0;  // steps after the first read without a metric
   unsigned steering_reads = 0;
   std::array<unsigned, kEndCount> ends{};
   unsigned secants = 0;
@@ -308,6 +345,9 @@ struct Tally {
     levels += o.levels;
     near += o.near;
     fallbacks += o.fallbacks;
+    started_last += o.started_last;
+    steps += o.steps;
+    late_steps += o.late_steps;
     steering_reads += o.steering_reads;
     for (unsigned e = 0; e < kEndCount; ++e) ends[e] += o.ends[e];
     secants += o.secants;
@@ -369,8 +409,10 @@ Tally runCases(const QlcChannel& channel, const LdpcCode& code, ThreadPool& pool
     job.address = c.address;
     job.fixed = c.fixed;
     job.nonce = 1000 + 64 * i;
+    job.late.seed(0x1a7e + i);
     readStep(reader, job, LevelOffsets{}, 0);
-    readStep(reader, job, alongDirection(kTableStart), 0);
+    job.timeouts_per_million = config.timeouts_per_million;
+    readStep(reader, job, alongDirection(kTableStart), 0, true);
     const SearchResult r = search(reader, job, config);
     if (caches) reader.cache.swap((*caches)[i]);
     if (std::getenv("RRM_STUDY_VERBOSE")) {
@@ -398,6 +440,11 @@ Tally runCases(const QlcChannel& channel, const LdpcCode& code, ThreadPool& pool
       t.near += std::abs(int(r.estimate[level]) - int(best[level])) <= 2 ? 1 : 0;
     }
     t.fallbacks = r.fallback;
+    t.started_last = r.started_last;
+    for (size_t n = 1; n < job.records.size(); ++n) {
+      ++t.steps;
+      t.late_steps += job.records[n].complete ? 0 : 1;
+    }
     t.steering_reads = r.steering_reads;
     t.ends[r.end] = 1;
     t.secants = r.secants;
@@ -509,11 +556,13 @@ void landingScan(const QlcChannel& channel, const LdpcCode& code, ThreadPool& po
 
 void printTally(const char* label, const Tally& t) {
   std::printf(
-      "  %s: %u searches, %u of %u levels within 2 steps (%.1f%%), %u fallbacks, %.2f steering reads per search, "
-      "ends %u/%u/%u (below, reads, no change), %u secants, %u guard jumps, %u bracketed, mean landing t = %.2f\n",
-      label, t.searches, t.near, t.levels, t.levels ? 100.0 * t.near / t.levels : 0.0, t.fallbacks,
+      "  %s: %u searches, %u of %u levels within 2 steps (%.1f%%), %u started at the table step, %u fallbacks, "
+      "%.2f steering reads per search, ends %u/%u/%u/%u (below, reads, no change, no metric), %u secants, "
+      "%u guard jumps, %u bracketed, mean landing t = %.2f, %u of %u steps without a metric\n",
+      label, t.searches, t.near, t.levels, t.levels ? 100.0 * t.near / t.levels : 0.0, t.started_last, t.fallbacks,
       t.searches ? double(t.steering_reads) / t.searches : 0.0, t.ends[kEndBelow], t.ends[kEndReads],
-      t.ends[kEndNoChange], t.secants, t.guard_jumps, t.bracketed, t.searches ? t.landing / t.searches : 0.0);
+      t.ends[kEndNoChange], t.ends[kEndNoMetric], t.secants, t.guard_jumps, t.bracketed,
+      t.searches ? t.landing / t.searches : 0.0, t.late_steps, t.steps);
 }
 
 }  // namespace
@@ -538,6 +587,12 @@ int main(int argc, char** argv) {
   chosen.saturation = 1850;
   chosen.probes = 5;
   chosen.spacing = 1;
+  chosen.start_last = true;
+  // The harness's decoders answer 10 to 160 cycles after their DATA_OUT, and at 320 cycles
+  // per microsecond a 60 us deadline is 19,200 cycles, so none of them times out unless
+  // thousands of reports queue at the decoder port. The checked search therefore loses no
+  // decode. Two rates of lost decodes after the first read are reported for information.
+  const unsigned timeout_rates[] = {5000, 50000};
 
   const double settings[] = {1.0, 3.0, 5.0};
   if (sweep) {
@@ -586,13 +641,14 @@ int main(int argc, char** argv) {
     return 0;
   }
 
-  std::printf("valley search from table step t = %d, %u reads per page type and setting\n", kTableStart, per_page_type);
+  std::printf("valley search from table step t = %d, %u reads per page type and setting\n", kTableStart,
+              per_page_type);
   for (unsigned s = 0; s < 3; ++s) {
     const std::vector<Case> cases = drawCases(channel, decoder, pool, settings[s], per_page_type, 0x7a11e + s);
     std::array<Tally, kPageTypes> per_page;
     const Tally total = runCases(channel, code, pool, cases, chosen, false, nullptr, per_page);
     landingScan(channel, code, pool, cases, chosen, 4, settings[s]);
-    char label[64];
+    char label[96];
     for (unsigned pt = 0; pt < kPageTypes; ++pt) {
       std::snprintf(label, sizeof label, "r = %.0f page type %u", settings[s], pt);
       printTally(label, per_page[pt]);
@@ -601,6 +657,25 @@ int main(int argc, char** argv) {
     }
     std::snprintf(label, sizeof label, "r = %.0f all page types", settings[s]);
     printTally(label, total);
+
+    // For information: the start at the best step, and a higher timeout rate
+    std::array<Tally, kPageTypes> other;
+    SearchConfig best_start = chosen;
+    best_start.start_last = false;
+    std::snprintf(label, sizeof label, "r = %.0f all page types, start at the best step", settings[s]);
+    printTally(label, runCases(channel, code, pool, cases, best_start, false, nullptr, other));
+    for (unsigned rate : timeout_rates) {
+      SearchConfig late = chosen;
+      late.timeouts_per_million = rate;
+      std::snprintf(label, sizeof label, "r = %.0f all page types, %.1f%% of decodes time out", settings[s],
+                    rate / 10000.0);
+      printTally(label, runCases(channel, code, pool, cases, late, false, nullptr, other));
+      for (unsigned pt = 0; pt < kPageTypes; ++pt) {
+        std::snprintf(label, sizeof label, "r = %.0f page type %u, %.1f%% of decodes time out", settings[s], pt,
+                      rate / 10000.0);
+        printTally(label, other[pt]);
+      }
+    }
     std::fflush(stdout);
   }
   return count.finish();
