@@ -405,8 +405,7 @@ decode, because the harness's decoders lose none in the measurement runs. They a
 to 160 cycles after their DATA_OUT, and at 320 cycles per microsecond a 60 µs decode
 deadline is 19,200 cycles, so a report misses it only behind thousands of others at the
 decoder port. For information the study also runs the same jobs with every decode after
-the first read lost at random at 0.5% and at 5%, the latter of the order that the
-measurement runs met at 32 cycles per microsecond. A lost probe decode leaves the fit
+the first read lost at random at 0.5% and at 5%. A lost probe decode leaves the fit
 without a neighbour and the estimate falls back to the running minimum, which is the
 main cost.
 
