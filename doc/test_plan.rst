@@ -247,19 +247,19 @@ deadlines only as long in cycles as the chip does when it ticks the microsecond 
 does so. The fault tests keep a microsecond of 32 cycles, so that op timeouts, decode
 deadlines and time budgets fall within short runs.
 
-=================================================== ======================
-runs                                                cycles per microsecond
-=================================================== ======================
-``recovery``, ``recovery_short``                    320
+==================================================== ======================
+runs                                                 cycles per microsecond
+==================================================== ======================
+``recovery``, ``recovery_short``                     320
 ``valley_accuracy``, ``valley_accuracy_whole_short`` 320
-``valley_first_pass``, ``valley_accuracy_short``    320
-``warm_cache``, ``warm_cache_short``                320
-``table_recovery``                                  320
-``latency_full``, ``latency``, ``latency_quiet``    320
-``throughput``                                      32
-``soft_ingress_full``, ``soft_ingress``             32
-every other top-level test                          32
-=================================================== ======================
+``valley_first_pass``, ``valley_accuracy_short``     320
+``warm_cache``, ``warm_cache_short``                 320
+``table_recovery``                                   320
+``latency_full``, ``latency``, ``latency_quiet``     320
+``throughput``                                       32
+``soft_ingress_full``, ``soft_ingress``              32
+every other top-level test                           32
+==================================================== ======================
 
 ``throughput`` holds every status back and counts the cycles in which ``s_req`` refuses
 a read, so no time limit of the block is reached. ``soft_ingress_full`` keeps the soft
