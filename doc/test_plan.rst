@@ -805,6 +805,9 @@ name                                 meaning
 ``steer_end_no_change``              steering ends at a move that changes no level
 ``steer_end_no_metric``              steering ends at a read without a metric
 ``steer_timeout``                    a decode of a steering read times out
+``valley_start_last``                a saturated ladder starts its search at its last table step
+``valley_start_restart``             the same, where an earlier step held the lowest metric
+``valley_start_last_steer``          the same, and steering runs
 ``soft_pass``                        a codeword passes in soft decoding
 ``soft_refinement``                  a trusted soft pass refines the LLR table
 ``soft_wait``                        a job waits for soft slots
