@@ -351,7 +351,7 @@ report every normal decode of the valley stage as failed, with the true initial 
 weight and ones count of the read, so that every search runs through its steering reads
 and probes to the estimate. The target is about the estimate, and a search that stops at
 its first pass gives none. With steering, most searches pass at a steering read or a
-probe (501 of 539 in ``valley_first_pass``). The searches left are too few for the 400
+probe (501 of 539 in ``make measure``, ``valley_first_pass``). The searches left are too few for the 400
 the target needs, and they are the hardest cases rather than a sample of the
 estimator's work. Syndrome-only decodes of codewords that passed before the search still
 report as they are. A search that passes before its estimate in this mode is a harness
