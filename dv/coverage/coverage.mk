@@ -55,8 +55,8 @@ override BUILD := $(COV_SAVED_BUILD)
 # fail their group.
 cov_group = $(foreach i,$(shell seq $(1) $(COV_TOP_GROUPS) $(words $(2))),$(word $(i),$(2)))
 
-$(eval $(call coverage_build,top,rrm_top,$(TOP_CPP),))
-$(eval $(call coverage_build,top-lean,rrm_top,$(TOP_CPP),$(LEAN_PARAMS)))
+$(eval $(call coverage_build,top,rrm_top,$(TOP_CPP),$(TOP_SV)))
+$(eval $(call coverage_build,top-lean,rrm_top,$(TOP_CPP),$(TOP_SV) $(LEAN_PARAMS)))
 $(foreach g,$(shell seq 1 $(COV_TOP_GROUPS)),$(eval $(call coverage_run,top-$(g),$(COV_BUILD)/top/Vrrm_top,$(call cov_group,$(g),$(TOP_TESTS)))))
 $(foreach g,$(shell seq 1 $(COV_TOP_GROUPS)),$(eval $(call coverage_run,top-lean-$(g),$(COV_BUILD)/top-lean/Vrrm_top,--lean $(call cov_group,$(g),$(filter-out --lean,$(TOP_LEAN_TESTS))))))
 

@@ -2,7 +2,15 @@
 #include <cstdio>
 
 #include "../harness/soft_bench.h"
+#include "svdpi.h"
 #include "top_tests.h"
+
+// Exported by the backdoor module bound into the RTL builds. The netlist build has no such
+// module and may link no DPI support, so these symbols are weak and a test that needs them
+// fails there.
+extern "C" int rrm_top_flip_cache_tag(int set_index, int bit_index) __attribute__((weak));
+#pragma weak svGetScopeFromName
+#pragma weak svSetScope
 
 namespace rrm_dv {
 
@@ -484,6 +492,149 @@ TestResult testHealthDieUnknown(uint64_t seed) {
   return softFinish(env, reached, "cache parity error has no port to raise it");
 }
 
+// CACHE PARITY ERROR FROM A FLIPPED TAG BIT
+// Eight keys fill one set, one bit of one way's field in the lookup tag copy is inverted
+// between clock edges, and a read of that key, which hit just before, must miss with one
+// parity event carrying its key and context. Once the failed way is cleared it misses quietly, and the next new key
+// of the set takes that way rather than the oldest one.
+constexpr unsigned kTagWayBits = 23 + 2;  // key, valid and parity of one way
+
+bool flipCacheTag(TopEnv& env, unsigned set_index, unsigned bit_index) {
+  const svScope scope =
+      svGetScopeFromName && svSetScope ? svGetScopeFromName("TOP.rrm_top.u_rrm_top_backdoor") : nullptr;
+  if (!scope || !rrm_top_flip_cache_tag) {
+    env.error("this build has no cache backdoor");
+    return false;
+  }
+  svSetScope(scope);
+  rrm_top_flip_cache_tag(int(set_index), int(bit_index));
+  return true;
+}
+
+unsigned zoneWordline(unsigned zone) { return zone * 16 + 5; }  // zone boundaries 16, 32 and 48
+
+TestResult testHealthCacheParity(uint64_t seed) {
+  TopEnv env(softOptions(seed, 2));
+  if (!softBringUp(env)) return softFinish(env, false, "bring-up");
+  const unsigned page_type = unsigned(seed % 2);
+  const unsigned target = unsigned(env.rng() % (1u << kCacheSetBits));
+  struct Key {
+    unsigned die, block, zone;
+  };
+  std::vector<Key> keys;
+  for (unsigned i = 0; i < 9; ++i) {
+    const unsigned die = (unsigned(seed) * 7 + i * 13) % 128;
+    const unsigned zone = unsigned(env.rng() % 4);
+    const unsigned start = unsigned(env.rng() % 16384);
+    for (unsigned n = 0; n < 16384; ++n) {
+      const unsigned block = (start + n) % 16384;
+      if (cacheSet(cacheKey(die, block, zone)) == target) {
+        keys.push_back({die, block, zone});
+        break;
+      }
+    }
+  }
+  if (keys.size() != 9) return softFinish(env, false, "no keys for the set");
+
+  // fill the set: each job misses, fails its first read and passes at table step 1
+  unsigned tag = 0;
+  auto read = [&](const Key& k, bool fail) {
+    if (fail) env.hard_fail_count[k.die] = 1;
+    env.send(softRead(tag, k.die, k.block, zoneWordline(k.zone), page_type));
+    env.drain(1000000);
+    return tag++;
+  };
+  // A fill whose page does not recover by the table steps sends no update, so it is read again
+  for (unsigned i = 0; i < 8; ++i) {
+    for (unsigned attempt = 0; attempt < 4; ++attempt) {
+      const Completion* fill = lastCompletion(env, read(keys[i], true));
+      if (fill && fill->status == kOk && fill->method == kMethodTable) break;
+    }
+  }
+  env.run(200);
+
+  // flip one bit of a way that is not the oldest
+  const unsigned failed = 1 + unsigned(env.rng() % 7);
+  const Key& k = keys[failed];
+  const unsigned key = cacheKey(k.die, k.block, k.zone);
+  const unsigned before_tag = read(k, false);
+  env.run(200);
+  const Completion* before = lastCompletion(env, before_tag);
+  if (!before || !before->hit) env.error("the key missed before its bit was flipped");
+  const int way = env.model.cache.failWay(key, env.cycle());
+  if (way < 0) return softFinish(env, false, "model does not place the key in one way");
+  const unsigned bit = unsigned(way) * kTagWayBits + unsigned(env.rng() % kTagWayBits);
+  popEvents(env);
+  env.apbWrite(reg::kIrqStatus, 0xfff);
+  env.apbWrite(reg::kIrqEnable, 1u << kIrqParity);
+  env.apbDrain();
+  const uint32_t misses_before = counter(env, kCntMiss);
+  const uint32_t hits_before = counter(env, kCntHit);
+  if (env.irq()) env.error("irq high before the parity error");
+  if (!flipCacheTag(env, target, bit)) return softFinish(env, false, "backdoor");
+
+  // the lookup that finds it
+  const unsigned lookup_tag = read(k, false);
+  env.run(200);
+  const Completion* c = lastCompletion(env, lookup_tag);
+  if (!c || c->hit) env.error("lookup of the failed way did not complete as a miss");
+  if (counter(env, kCntMiss) != misses_before + 1 || counter(env, kCntHit) != hits_before) {
+    env.error("HIT and MISS counters did not count one miss for the failed lookup");
+  }
+  if (!env.irq()) env.error("irq low after the parity error with its enable set");
+  const uint32_t status = env.readRegister(reg::kIrqStatus);
+  if (!((status >> kIrqParity) & 1)) env.error("IRQ_STATUS reads " + std::to_string(status) + " without the parity bit");
+  unsigned lookup_events = 0, cleanup_events = 0, other_events = 0;
+  for (const HealthEvent& e : popEvents(env)) {
+    if (e.code != kEvParity) continue;
+    const bool named = e.die == k.die && e.block == k.block && e.zone == k.zone && !e.die_unknown &&
+                       e.status == 0 && e.reads == 0 && e.spare == 0;
+    if (named && e.ctx == lookup_tag) {
+      ++lookup_events;
+    } else if (named && e.ctx == 511) {
+      ++cleanup_events;  // the clean-up of the failed way may find it too
+    } else {
+      ++other_events;
+      env.error("parity event " + eventText(e) + " zone " + std::to_string(e.zone) + ", expected die " +
+                std::to_string(k.die) + " block " + std::to_string(k.block) + " zone " + std::to_string(k.zone) +
+                " context " + std::to_string(lookup_tag) + " or 511");
+    }
+  }
+  if (lookup_events != 1 || cleanup_events > 1) {
+    env.error(std::to_string(lookup_events) + " parity events of the lookup and " + std::to_string(cleanup_events) +
+              " of the clean-up, expected one and at most one");
+  }
+  const uint32_t parity_count = counter(env, kCntParity);
+  if (parity_count != lookup_events + cleanup_events + other_events) {
+    env.error("PARITY counter reads " + std::to_string(parity_count) + " for " +
+              std::to_string(lookup_events + cleanup_events + other_events) + " events");
+  }
+  env.apbWrite(reg::kIrqStatus, 1u << kIrqParity);
+  env.apbDrain();
+  env.run(2);
+  if (env.irq()) env.error("irq high after the parity bit was cleared");
+
+  // the cleared way misses without an event, and a new key takes it instead of the oldest
+  const unsigned again_tag = read(k, false);
+  read(keys[8], true);
+  const unsigned oldest_tag = read(keys[0], false);
+  const unsigned newest_tag = read(keys[8], false);
+  env.run(200);
+  const Completion* again = lastCompletion(env, again_tag);
+  const Completion* oldest = lastCompletion(env, oldest_tag);
+  const Completion* newest = lastCompletion(env, newest_tag);
+  if (!again || again->hit) env.error("the cleared way hit");
+  if (!oldest || !oldest->hit) env.error("the oldest way was evicted instead of the failed one");
+  if (!newest || !newest->hit) env.error("the new key of the set missed");
+  for (const HealthEvent& e : popEvents(env)) {
+    if (e.code == kEvParity) env.error("parity event after the clean-up: " + eventText(e));
+  }
+  if (counter(env, kCntParity) != parity_count) env.error("PARITY counter moved after the clean-up");
+  char note[96];
+  std::snprintf(note, sizeof note, "set %u way %d bit %u, %u clean-up events", target, way, bit, cleanup_events);
+  return softFinish(env, lookup_events == 1, note);
+}
+
 TestRegistration r1("health_depth", testHealthDepth);
 TestRegistration r2("health_confidence", testHealthConfidence);
 TestRegistration r3("health_overflow", testHealthOverflow);
@@ -492,6 +643,7 @@ TestRegistration r5("health_reload", testHealthReload);
 TestRegistration r6("registers_soft", testRegistersSoft);
 TestRegistration r7("lean_ladder", testLeanLadder);
 TestRegistration r8("health_die_unknown", testHealthDieUnknown);
+TestRegistration r9("health_parity", testHealthCacheParity);
 
 }  // namespace
 
