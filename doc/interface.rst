@@ -488,6 +488,8 @@ Sense packets
 
 A packet is taken when its slot is granted, its slot generation matches and the slot still waits for senses. Any other packet is dropped and counted in ``STALE_SENSE``, including a packet for a slot that already has all its senses. A dropped packet counts only in ``STALE_SENSE``, whatever its length. The first packet that a slot takes after its grant writes the slot's bins, whatever its sense index, and every later packet adds to them. The bins therefore never hold a sense of the slot's previous owner. A slot has all its senses after ``SOFT_CFG.senses`` taken packets, bad ones included.
 
+Every job releases its slots no later than its completion on ``m_cpl``, so a packet that arrives after that completion counts in ``STALE_SENSE``. A job stopped by an abort, its deadline, an op timeout or its decode timer releases them no earlier than that stop, and a packet that arrives while the job is being stopped may be taken or dropped.
+
 A taken packet is bad when any of these holds:
 
 - Its length is wrong (TLAST early or late).

@@ -113,6 +113,12 @@ void TopEnv::injectSoftReport(const DecodeReport& report) {
   soft_reports_.push_back(r);
 }
 
+// Whether the job's slots may have been released by now
+bool TopEnv::releaseOpen(const JobModel& job, const SoftTail& tail) const {
+  const bool timer = tail.data_out_deadline >= 0 && wrap16(usec_raw_ - uint64_t(tail.data_out_deadline) - 2) >= 0;
+  return job.abort_seen || job.op_fault || job.die_fault || usec_ > job.deadline_usec || timer;
+}
+
 unsigned TopEnv::slotsInUse() const {
   unsigned n = 0;
   for (int owner : slot_owner_) n += owner >= 0 ? 1 : 0;
@@ -124,9 +130,10 @@ void TopEnv::checkSoftCounters() {
   const char* names[] = {"STALE_SENSE", "BAD_SENSE", "SOFT", "XOR"};
   for (unsigned i = 0; i < 4; ++i) {
     const uint32_t value = readRegister(uint16_t(reg::kCounterBase + 4 * checked[i]));
-    if (value != extra_count[checked[i]]) {
+    const uint64_t open = checked[i] == kCntStaleSense ? stale_sense_open : checked[i] == kCntSoft ? soft_reads_open : 0;
+    if (value < extra_count[checked[i]] || value > extra_count[checked[i]] + open) {
       error(std::string("counter ") + names[i] + " reads " + std::to_string(value) + ", model " +
-            std::to_string(extra_count[checked[i]]));
+            std::to_string(extra_count[checked[i]]) + (open ? " plus up to " + std::to_string(open) : ""));
     }
   }
 
@@ -145,8 +152,8 @@ void TopEnv::checkSoftCounters() {
   }
 }
 
-// Member lookups count in their own two counters. A member seen on m_op was looked up in
-// the cache model when its page became known, and a member aborted before its first op
+// Member lookups count in their own two counters. A member seen on m_op is judged against
+// the cache model when its page becomes known, and a member aborted before its first op
 // is not seen at all.
 void TopEnv::checkMemberLookups() {
   const uint32_t hits = readRegister(uint16_t(reg::kCounterBase + 4 * kCntMemberHit));
@@ -324,6 +331,8 @@ void TopEnv::onSoftDataOut(unsigned index, const OpDescriptor& op, JobModel* j) 
   p.index = answer.index & 7;
   p.copies = answer.copies;
   p.short_copies = answer.short_copies;
+  p.offer_cycle = answer.offer_cycle;
+  t.data_out_deadline = int(op.deadline);
   p.codeword = cw;
   p.beats = options.dut_codeword_bits / 256;
   QlcAddress a = s.address;
@@ -407,11 +416,15 @@ void TopEnv::onMemberOp(unsigned die_index, const OpDescriptor& op) {
     if (fit.size() == 1 || h.type == kOpRead) {
       m.owned = true;
       m.owner = fit.front();
+      // The member was looked up at its intake, which the ports do not show. It lies between
+      // the owner's intake and this first op, so a change of the set in that span leaves the
+      // outcome open.
       const Request& r = m.job.request;
-      const std::vector<CacheLookup> outcomes =
-          model.cache.lookup(cacheKey(r.die, r.block, model.zoneOf(r.wordline)), r.page_type, cycle_);
+      const unsigned key = cacheKey(r.die, r.block, model.zoneOf(r.wordline));
+      const std::vector<CacheLookup> outcomes = model.cache.lookup(key, r.page_type, cycle_);
       bool hit = false, miss = false;
       for (const CacheLookup& outcome : outcomes) (outcome.hit ? hit : miss) = true;
+      if (model.cache.changedSince(cacheSet(key), j->accept_cycle)) hit = miss = true;
       if (hit && miss) ++member_lookups_open;
       if (hit && !miss) ++member_hits;
       ++member_lookups_judged;
@@ -448,6 +461,14 @@ void TopEnv::driveSoft() {
   const unsigned harness_bits = channel.codewordBits();
 
   // s_sense
+  for (auto it = sense_later_.begin(); it != sense_later_.end();) {
+    if (it->offer_cycle > cycle_) {
+      ++it;
+      continue;
+    }
+    sense_queue_.push_back(*it);
+    it = sense_later_.erase(it);
+  }
   if (!sense_valid_ && !in_reset_ && !hold_sense && !sense_queue_.empty()) {
     sense_current_ = sense_queue_.front();
     sense_queue_.pop_front();
@@ -534,6 +555,14 @@ void TopEnv::onSenseBeat() {
     full_window_cycles += window_last - window_first + 1;
     window_first = 0;
   }
+  if (p.sent == 1 && p.tag >= 0 && p.counted) {
+    auto first = soft.find(unsigned(p.tag));
+    const JobModel* job = model.job(unsigned(p.tag));
+    p.first_held = first != soft.end() && job && job->generation == p.job_gen &&
+                   first->second.generation == p.job_gen && first->second.slot[p.codeword] == int(p.slot) &&
+                   first->second.slot_gen[p.codeword] == int(p.slot_gen);
+    p.first_release = p.first_held && releaseOpen(*job, first->second);
+  }
   if (p.sent < p.beats) return;
   sense_valid_ = false;
   if (p.has_status) {
@@ -545,14 +574,22 @@ void TopEnv::onSenseBeat() {
   if (p.tag < 0 || !p.counted) return;
 
   // A packet is taken while its slot is held by the job that the DATA_OUT named and still
-  // waits for senses. The slot is held until the job ends, because every packet of the
-  // directed tests arrives before the die step can end.
+  // waits for senses. The slot is held at least until the job is aborted, passes its
+  // deadline, has an op time out or its soft decode timer expires, and at most until its
+  // completion. The specification does not say which beat of a packet meets the release,
+  // so a packet with a beat in that window may be taken or dropped. The harness takes it,
+  // so that a readout it completes is checked, and allows for it in STALE_SENSE.
   auto it = soft.find(unsigned(p.tag));
   const JobModel* j = model.job(unsigned(p.tag));
   const unsigned cw = p.codeword;
   const bool held = it != soft.end() && j && j->generation == p.job_gen && it->second.generation == p.job_gen &&
                     it->second.slot[cw] == int(p.slot) && it->second.slot_gen[cw] == int(p.slot_gen);
-  if (!held || it->second.taken[cw] >= it->second.senses_granted) {
+  const bool waiting = held && it->second.taken[cw] < it->second.senses_granted;
+  const bool racing = p.first_held && (p.first_release || !held || releaseOpen(*j, it->second));
+  if (racing && (waiting || !held)) {
+    ++stale_sense_open;
+    if (!held) return;
+  } else if (!waiting) {
     ++extra_count[kCntStaleSense];
     if (held) ++stale_after_senses;
     return;
@@ -852,6 +889,9 @@ bool TopEnv::checkSoftCompletion(const Completion& c, JobModel* j) {
   const bool tail = it != soft.end() && it->second.started && it->second.generation == j->generation;
   if (!tail) {
     if (it != soft.end()) soft.erase(it);
+    // The specification does not say when a soft read counts, so a job stopped after its
+    // hard ladder ended and before its first SENSE may be counted or not
+    if (soft_built && (c.status == kAborted || c.status == kDeadline) && endedLadder(*j)) ++soft_reads_open;
     if (soft_built && c.status == kUncorrectable && !j->op_fault && !j->op_error) {
       error("tag " + std::to_string(c.tag) + " completed UNCORRECTABLE without a soft read");
     }

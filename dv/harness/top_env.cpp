@@ -846,7 +846,11 @@ void TopEnv::finishOp(unsigned index) {
       push(cycle_, false);
       break;
     default:
-      if (die_packet_.count(index)) {
+      if (die_packet_.count(index) && die_packet_[index].offer_cycle > cycle_) {
+        push(cycle_, false);
+        sense_later_.push_back(die_packet_[index]);
+        die_packet_.erase(index);
+      } else if (die_packet_.count(index)) {
         // the status follows the last beat of the op's sense data
         SensePacket& packet = die_packet_[index];
         packet.status.beat = status.encode(false);
@@ -1049,6 +1053,7 @@ void TopEnv::clearOutsideModels() {
   first_op_cycle.clear();
   for (DieSense& s : die_sense_) s.valid = false;
   sense_queue_.clear();
+  sense_later_.clear();
   die_packet_.clear();
   sense_valid_ = false;
   sense_shown_ = false;
@@ -1063,6 +1068,8 @@ void TopEnv::clearOutsideModels() {
   axi.reset();
   soft_fw.reset();
   extra_count.fill(0);
+  stale_sense_open = 0;
+  soft_reads_open = 0;
   member_allocations = 0;
   member_hits = 0;
   member_lookups_open = 0;

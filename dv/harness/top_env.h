@@ -84,6 +84,7 @@ struct SoftTail {
   std::array<unsigned, 4> indices{};           // sense indices taken per codeword, one bit each
   std::array<std::vector<uint8_t>, 4> bins;    // per harness cell, senses that read one
   std::array<unsigned, 4> last_sense_usec{};   // usec_count when the last packet ended
+  int data_out_deadline = -1;  // decode deadline of the last soft DATA_OUT, in usec_count units
   unsigned bad_length = 0;   // codewords whose slot got a bad packet
   unsigned senses_granted = 0;  // SOFT_CFG.senses when the slots were granted
   unsigned read_out = 0;     // codewords seen on m_llr
@@ -109,6 +110,7 @@ struct SenseAnswer {
   bool lost = false;
   std::vector<unsigned> copies;
   bool short_copies = false;  // the copies end one beat early
+  uint64_t offer_cycle = 0;   // when later than the status, the packet is offered from this cycle on
 };
 
 struct MemberJob {
@@ -258,10 +260,12 @@ class TopEnv {
   std::function<void(unsigned, unsigned, unsigned, SenseAnswer&)> sense_answer;
   uint64_t bad_index_packets = 0;         // taken packets with a repeated or out-of-range index
   uint64_t stale_after_senses = 0;        // packets of a live slot that already had its senses
+  uint64_t stale_sense_open = 0;          // packets that met their slot's release, taken or dropped
+  uint64_t soft_reads_open = 0;  // jobs stopped between their hard ladder and their first SENSE
   uint64_t lost_sense_packets = 0;
   std::map<unsigned, uint64_t> status_cycle;  // context -> cycle of its last op status taken
   uint64_t member_allocations = 0;
-  // member lookups as the cache model sees them at the member's first op
+  // member lookups judged against the cache model between the owner's intake and the member's first op
   uint64_t member_hits = 0;
   uint64_t member_lookups_open = 0;
   uint64_t member_lookups_judged = 0;
@@ -281,6 +285,7 @@ class TopEnv {
   void writeLlrTable(unsigned page_type, const std::array<int, kLlrBins>& table);
   void writeStripe(unsigned group, const std::vector<unsigned>& dies);
   unsigned slotsInUse() const;
+  size_t pendingSense() const { return sense_later_.size() + sense_queue_.size() + (sense_valid_ ? 1 : 0); }
   void checkSoftCounters();
   void checkMemberLookups();
 
@@ -373,6 +378,9 @@ class TopEnv {
     bool has_status = false;
     Pending status;
     unsigned sent = 0;
+    uint64_t offer_cycle = 0;
+    bool first_held = false;     // the job held the slot at the first beat
+    bool first_release = false;  // and its slots could already have been released
   };
   struct DieSense {
     bool valid = false;
@@ -402,6 +410,8 @@ class TopEnv {
 
   std::vector<DieSense> die_sense_;
   std::deque<SensePacket> sense_queue_;
+  std::deque<SensePacket> sense_later_;  // packets the channel sends after their status
+  bool releaseOpen(const JobModel& job, const SoftTail& tail) const;
   std::map<unsigned, SensePacket> die_packet_;  // die -> data of its soft DATA_OUT in progress
   bool sense_valid_ = false;
   bool sense_shown_ = false;

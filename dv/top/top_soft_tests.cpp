@@ -236,7 +236,11 @@ TestResult softStop(uint64_t seed, SoftPhase phase, bool deadline) {
   env.options.llr_stall = 25;
   env.axi.options.stall = 30;
   env.drain(3000000);
-  return softFinish(env, reached, "");
+  // packets held back while the job was stopped go out now, after its completion
+  env.runUntil([&] { return env.pendingSense() == 0; }, 100000, "held sense packets sent");
+  env.run(64);
+  env.checkSoftCounters();
+  return softFinish(env, reached, "STALE_SENSE " + std::to_string(counter(env, kCntStaleSense)));
 }
 
 TestResult testSoftAbortWait(uint64_t seed) { return softStop(seed, kPhaseWait, false); }
@@ -911,6 +915,84 @@ TestResult testSenseLostFirst(uint64_t seed) { return senseCase(seed, kSenseLost
 TestResult testSenseOrder(uint64_t seed) { return senseCase(seed, kSenseOrder); }
 TestResult testSenseIndexHigh(uint64_t seed) { return senseCase(seed, kSenseIndexHigh); }
 
+// A SENSE PACKET THAT MEETS ITS SLOT'S RELEASE
+// The channel returns the status of the job's last soft DATA_OUT at once and sends its
+// packet later, close to the release of the slot: the decode timer's expiry, an abort sent
+// around the packet, or the job's deadline. A die without a stripe group ends a failed soft
+// read UNCORRECTABLE with method 5. A packet the slot takes before the release
+// completes its senses, and one that arrives after it counts in STALE_SENSE. Close to the
+// release either may happen, and the harness allows both.
+enum SenseRaceStop { kRaceTimer, kRaceAbort, kRaceDeadline };
+
+TestResult senseRace(uint64_t seed, SenseRaceStop stop) {
+  EnvOptions o = softOptions(seed);
+  if (stop == kRaceTimer) o.config.dec_deadline = 60;
+  o.llr_stall = 0;
+  TopEnv env(o);
+  if (!softBringUp(env)) return softFinish(env, false, "bring-up");
+  const unsigned tag = 12, die = 33 + unsigned(seed % 8);
+  const unsigned budget = stop == kRaceDeadline ? 200 : 0;
+  const uint64_t usec = env.model.config.usec_div;
+  const int64_t offset = int64_t(env.rng() % 1000) - 400;  // cycles from the expected release
+  int64_t offset_applied = offset;
+  uint64_t offer = 0;
+  env.sense_answer = [&](unsigned ctx, unsigned, unsigned sense, SenseAnswer& answer) {
+    if (ctx != tag || sense + 1 != env.soft_fw.senses()) return;
+    uint64_t release = env.cycle() + 600;
+    if (stop == kRaceAbort) offset_applied = 0;
+    if (stop == kRaceTimer) release = env.cycle() + (env.model.config.dec_deadline + 2) * usec;
+    if (stop == kRaceDeadline) release = env.accept_cycle[tag] + (budget + 1) * usec;
+    offer = uint64_t(std::max<int64_t>(int64_t(env.cycle()) + 1, int64_t(release) + offset_applied));
+    answer.offer_cycle = offer;
+    if (g_verbose) {
+      std::printf("  last soft DATA_OUT at %llu, release expected at %llu, packet offered at %llu\n",
+                  static_cast<unsigned long long>(env.cycle()), static_cast<unsigned long long>(release),
+                  static_cast<unsigned long long>(offer));
+    }
+  };
+  env.hard_fail_die[die] = 0x1;
+  env.send(softRead(tag, die, 40, 9, unsigned(seed % 4), 0x1, true, budget));
+  bool reached = env.runUntil([&] { return offer != 0; }, 1000000, "last soft DATA_OUT");
+  // the abort goes out around the packet, whose offer time is fixed
+  if (stop == kRaceAbort) {
+    const uint64_t abort_cycle = uint64_t(std::max<int64_t>(int64_t(env.cycle()), int64_t(offer) + offset));
+    env.runUntil([&] { return env.cycle() >= abort_cycle; }, 100000, "abort time");
+    env.send(softAbort(tag));
+  }
+  env.drain(3000000);
+  // a packet offered after the completion still goes out
+  env.runUntil([&] { return env.cycle() > offer + 400 && env.pendingSense() == 0; }, 100000, "packet sent");
+  const unsigned expected = stop == kRaceAbort ? kAborted : stop == kRaceDeadline ? kDeadline : kUncorrectable;
+  const Completion* c = lastCompletion(env, tag);
+  const uint32_t stale = counter(env, kCntStaleSense);
+  const bool open = env.stale_sense_open != 0;
+  const bool dropped = env.extra_count[kCntStaleSense] != 0;
+  if (!c) {
+    env.error("tag " + std::to_string(tag) + " never completed");
+    reached = false;
+  } else if (stop == kRaceTimer) {
+    // Taken before the release, the packet completes the senses and the readout recovers the
+    // codeword. Dropped, the codeword fails. Taken in the race, the timer may still win.
+    const bool soft_ok = c->status == kOk && c->method == kMethodSoft;
+    const bool failed = c->status == kUncorrectable && (c->method == kMethodSoft || c->method == kMethodXor);
+    if ((!open && !dropped && !soft_ok) || ((dropped || stale != 0) && !failed) || (!soft_ok && !failed)) {
+      env.error("tag " + std::to_string(tag) + " completed " + statusName(c->status) + " method " +
+                std::to_string(c->method) + " with STALE_SENSE " + std::to_string(stale) + ", packet " +
+                (open ? "in the race" : dropped ? "after the release" : "before the release"));
+    }
+  } else {
+    reached &= expectCompletion(env, tag, expected);
+  }
+  env.checkSoftCounters();
+  const std::string when = open ? "in the race" : dropped ? "after the release" : "before the release";
+  return softFinish(env, reached, "packet " + when + " (" + std::to_string(offset) + " cycles), STALE_SENSE " +
+                                      std::to_string(stale));
+}
+
+TestResult testSenseRaceTimer(uint64_t seed) { return senseRace(seed, kRaceTimer); }
+TestResult testSenseRaceAbort(uint64_t seed) { return senseRace(seed, kRaceAbort); }
+TestResult testSenseRaceDeadline(uint64_t seed) { return senseRace(seed, kRaceDeadline); }
+
 TestRegistration r1("soft_one_cw", testSoftOne);
 TestRegistration r2("soft_two_cw", testSoftTwo);
 TestRegistration r3("soft_four_cw", testSoftFour);
@@ -940,6 +1022,9 @@ TestRegistration r26("soft_sense_repeat", testSenseRepeat);
 TestRegistration r27("soft_sense_lost_first", testSenseLostFirst);
 TestRegistration r28("soft_sense_order", testSenseOrder);
 TestRegistration r29("soft_sense_index_high", testSenseIndexHigh);
+TestRegistration r30("soft_release_race", testSenseRaceTimer);
+TestRegistration r31("soft_abort_sense_race", testSenseRaceAbort);
+TestRegistration r32("soft_deadline_sense_race", testSenseRaceDeadline);
 
 }  // namespace
 
