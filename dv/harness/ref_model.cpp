@@ -126,6 +126,7 @@ CacheSet CacheModel::freshSet() {
 void CacheModel::reset() {
   sets_.clear();
   slot_erases_.clear();
+  changed_.clear();
   drops = 0;
   drops_open = 0;
   evictions = 0;
@@ -301,6 +302,7 @@ std::vector<CacheLookup> CacheModel::lookup(unsigned key, unsigned page_type, ui
 
 void CacheModel::update(const CacheOp& op, uint64_t now) {
   const unsigned set = cacheSet(op.key);
+  changed_[set] = now;
   log(set).ops.push_back(op);
   collapse(set, now);
 }
@@ -318,6 +320,7 @@ void CacheModel::erase(unsigned die, unsigned block, uint64_t now) {
     op.erase = true;
     op.die = die;
     op.block = block;
+    changed_[set] = now;
     log(set).ops.push_back(op);
     collapse(set, now);
   }
@@ -325,6 +328,29 @@ void CacheModel::erase(unsigned die, unsigned block, uint64_t now) {
 
 void CacheModel::settle() {
   for (auto& entry : sets_) collapse(entry.first, kNever);
+}
+
+bool CacheModel::changedSince(unsigned set, uint64_t since) const {
+  auto it = changed_.find(set);
+  return it != changed_.end() && it->second + landing_window >= since;
+}
+
+int CacheModel::failWay(unsigned key, uint64_t now) {
+  const unsigned set = cacheSet(key);
+  collapse(set, now);
+  SetLog& set_log = log(set);
+  if (!set_log.ops.empty()) return -1;
+  int way = -1;
+  for (const CacheSet& state : set_log.base) {
+    int found = -1;
+    for (unsigned w = 0; w < kCacheWays; ++w) {
+      if (state[w].valid && state[w].key == key) found = int(w);
+    }
+    if (found < 0 || (way >= 0 && found != way)) return -1;
+    way = found;
+  }
+  for (CacheSet& state : set_log.base) state[unsigned(way)].valid = false;
+  return way;
 }
 
 RefModel::RefModel() { reset(); }

@@ -118,6 +118,12 @@ class CacheModel {
   void erase(unsigned die, unsigned block, uint64_t now);
   // Lands every logged operation, for counter checks at the end of a run
   void settle();
+  // Clears the way that holds a key, as a parity error and its clean-up do, once every
+  // operation on its set has landed. Returns the way, or -1 when the set is still open or
+  // its contents do not agree on one way.
+  int failWay(unsigned key, uint64_t now);
+  // Whether an update or erase of the set may have landed at or after `since`
+  bool changedSince(unsigned set, uint64_t since) const;
 
   uint64_t drops = 0;          // updates dropped for a moved generation
   uint64_t drops_open = 0;     // updates that the landing order may or may not drop
@@ -144,6 +150,7 @@ class CacheModel {
 
   std::unordered_map<unsigned, SetLog> sets_;
   std::unordered_map<unsigned, std::vector<uint64_t>> slot_erases_;
+  std::unordered_map<unsigned, uint64_t> changed_;  // set -> handshake of its last update or erase
 };
 
 // One way the job may be running. A job keeps several only while an outcome that the

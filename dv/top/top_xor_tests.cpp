@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cstdio>
+#include <map>
 
 #include "../harness/soft_bench.h"
 #include "top_tests.h"
@@ -329,6 +330,124 @@ TestResult testXorMemberLookups(uint64_t seed) {
                         std::to_string(member_hits) + "/" + std::to_string(member_misses));
 }
 
+// MEMBERS SENT AFTER THE JOB'S DEADLINE
+// A stripe of sixteen dies holds fifteen of the sixteen member contexts while its member
+// statuses are held, so the stripe under test reads its members one at a time through the
+// last context. Its first member is held too and let go close to the job's deadline, so
+// that the next member is sent around the time the deadline passes. A member sent after the
+// deadline is accepted and ends at the deadline sweep, the job completes DEADLINE with
+// method 5 once every member has ended, and no XOR burst starts once the stop has gone
+// through. The window between the deadline and the stop is a few dozen cycles wide, so the
+// test runs the case again with the release moved until a member falls into it.
+TestResult lateMemberRound(uint64_t seed, int64_t offset, unsigned& late) {
+  EnvOptions o = softOptions(seed);
+  o.config.op_timeout = 3000;
+  TopEnv env(o);
+  if (!softBringUp(env)) return softFinish(env, false, "bring-up");
+  std::vector<unsigned> wide;
+  for (unsigned d = 64; d < 80; ++d) wide.push_back(d);
+  const bool stripes = softCommit(env, [&env, &wide] {
+    for (unsigned g = 0; g < kStripes.size(); ++g) env.writeStripe(g, kStripes[g]);
+    env.writeStripe(5, wide);
+  });
+  if (!stripes) return softFinish(env, false, "commit");
+
+  // the wide stripe holds fifteen member contexts
+  const unsigned wide_tag = 1;
+  failEverywhere(env, wide[0], 0x1);
+  for (unsigned i = 1; i < wide.size(); ++i) env.hold_die_status.insert(wide[i]);
+  env.send(softRead(wide_tag, wide[0], 300, 12, 1));
+  bool reached = env.runUntil([&] { return env.member_allocations >= 15; }, 2000000, "wide stripe's members");
+
+  // the job under test reads its first member, which is held
+  const std::vector<unsigned>& stripe = kStripes[unsigned(seed % 4)];
+  const unsigned tag = 2;
+  const unsigned budget = 400;
+  failEverywhere(env, stripe[0], 0x1u << (seed % 4));
+  for (unsigned i = 1; i < stripe.size(); ++i) env.hold_die_status.insert(stripe[i]);
+  env.send(softRead(tag, stripe[0], 310, 14, unsigned(seed % 4), 0xf, true, budget));
+  reached &= env.runUntil([&] { return env.member_allocations >= 16; }, 2000000, "first member of the job under test");
+  const JobModel* job = env.model.job(tag);
+  if (!reached || !job) return softFinish(env, false, "job under test not in XOR recovery");
+  const uint64_t deadline = job->deadline_usec;
+  const uint64_t usec = env.model.config.usec_div;
+  const uint64_t expected_pass = env.cycle() + (deadline + 1 - env.usec()) * usec;
+  const uint64_t release = uint64_t(std::max<int64_t>(int64_t(env.cycle()), int64_t(expected_pass) + offset));
+  uint64_t passed = 0;  // first cycle with the deadline passed
+  auto watch = [&] {
+    if (!passed && env.usec() > deadline) passed = env.cycle();
+  };
+  env.runUntil([&] { watch(); return env.cycle() >= release; }, 1000000, "release time");
+  if (lastCompletion(env, tag)) env.error("job completed while its first member held its die");
+  for (unsigned i = 1; i < stripe.size(); ++i) env.hold_die_status.erase(stripe[i]);
+  env.runUntil([&] { watch(); return passed != 0 && !env.model.job(tag); }, 3000000, "job under test completes");
+  env.send(softAbort(wide_tag));
+  env.hold_die_status.clear();
+  env.drain(3000000);
+
+  reached &= expectCompletion(env, wide_tag, kAborted, kAfterSoft);
+  reached &= expectCompletion(env, tag, kDeadline, kMethodXor);
+
+  // members of the job under test, by their first op
+  std::map<unsigned, uint64_t> first_op;
+  std::map<unsigned, uint64_t> last_read;
+  for (const OpRecord& op : env.ops) {
+    const unsigned d = op.header.die;
+    if (op.header.ctx < kMemberBase || d == stripe[0] || std::find(stripe.begin(), stripe.end(), d) == stripe.end()) {
+      continue;
+    }
+    if (!first_op.count(d)) first_op[d] = op.cycle;
+    if (op.header.type == kOpRead) last_read[d] = op.cycle;
+  }
+  // The member's first op follows its intake within the first-op bound. A member sent after
+  // the deadline starts no step once the sweep, one context per cycle, has visited it.
+  const uint64_t first_op_bound = 16;
+  const uint64_t sweep = 272 + 64;
+  late = 0;
+  for (const auto& entry : first_op) {
+    if (entry.second <= passed + first_op_bound) continue;
+    ++late;
+    if (last_read[entry.first] > entry.second + sweep) {
+      env.error("member on die " + std::to_string(entry.first) + " sent after the deadline at cycle " +
+                std::to_string(entry.second) + " made a READ at cycle " + std::to_string(last_read[entry.first]));
+    }
+  }
+  const uint64_t stop_slack = 600;
+  for (const AxiMemory::Burst& b : env.axi.history) {
+    if (((b.id >> 3) & 1) && b.cycle > passed + stop_slack && b.cycle < completionCycle(env, tag)) {
+      env.error(std::string("XOR ") + (b.write ? "write" : "read") + " burst at cycle " + std::to_string(b.cycle) +
+                ", the deadline passed at cycle " + std::to_string(passed));
+      break;
+    }
+  }
+  env.checkSoftCounters();
+  char text[160];
+  std::snprintf(text, sizeof text, "first member let go %lld cycles from the deadline, %zu members sent, %u after it",
+                static_cast<long long>(int64_t(release) - int64_t(passed)), first_op.size(), late);
+  return softFinish(env, reached, text);
+}
+
+// A member context is free again about 300 cycles after its member's statuses go
+TestResult testXorLateMember(uint64_t seed) {
+  TestResult total;
+  total.pass = true;
+  unsigned late = 0;
+  const int64_t start = -290 + int64_t(seed % 4) * 10;
+  for (unsigned round = 0; round < 8 && late == 0 && total.pass; ++round) {
+    const int64_t step = int64_t((round + 1) / 2) * 20;
+    const int64_t offset = start + (round % 2 ? step : -step);
+    const TestResult r = lateMemberRound(seed + round, offset, late);
+    total.pass = r.pass;
+    total.cycles += r.cycles;
+    total.note = "round " + std::to_string(round + 1) + ": " + r.note;
+  }
+  if (late == 0) {
+    total.pass = false;
+    total.note += ", no member was sent after the deadline";
+  }
+  return total;
+}
+
 TestRegistration r1("xor_rebuild", testXorRebuild);
 TestRegistration r2("xor_slverr", testXorSlvErr);
 TestRegistration r3("xor_decerr", testXorDecErr);
@@ -341,6 +460,7 @@ TestRegistration r9("xor_reset", testXorReset);
 TestRegistration r10("xor_slow_member", testXorSlowMember);
 TestRegistration r11("xor_member_deadline", testXorMemberDeadline);
 TestRegistration r12("xor_member_lookups", testXorMemberLookups);
+TestRegistration r13("xor_late_member", testXorLateMember);
 
 }  // namespace
 
