@@ -546,7 +546,14 @@ The harness codeword (4,608 bits in the fast tests) is shorter than the block's,
   delta that the preceding SENSE carried, with the nonce shared by every SENSE of the soft
   step. The DATA_OUT's status follows the packet's last beat. The model idles ``s_sense``
   at random between beats, and on request sends a copy of a packet with an old slot
-  generation or a packet that ends early or late.
+  generation or a packet that ends early or late. On request it also returns the status
+  first and sends the packet at a chosen later cycle.
+* A packet is taken while its slot is held and still waits for senses. The slots of a job
+  are held at least until it is aborted, passes its deadline, has an op time out or
+  reaches the decode deadline of its last soft DATA_OUT plus 2 µs, and at most until its
+  completion. A packet with a beat in that window may be taken or dropped, so
+  ``STALE_SENSE`` is checked against a range. The harness takes such a packet, so that a
+  readout it completes is checked in full.
 * The harness counts the bin of every cell from the packets the block accepted. Every
   LLR on ``m_llr`` must equal the table entry of its bin, and every packet must carry the
   job's context, generation and soft step, a codeword of the failing set, the codeword's
@@ -604,8 +611,15 @@ test                      checks
                           access to the buffer before the deadline plus 2 µs, then an XOR
                           rebuild checked byte for byte
 ``soft_abort_*``          abort while the job waits for slots, senses, is read out and
-                          refines (``wait``, ``sense``, ``readout``, ``refine``)
+                          refines (``wait``, ``sense``, ``readout``, ``refine``), with
+                          ``STALE_SENSE`` checked
 ``soft_deadline_*``       the same four phases ended by the time budget
+``soft_release_race``     the last sense packet arrives before, around or after the
+                          release of its slot by the decode timer: taken, it completes
+                          the senses and the job recovers by soft read, dropped, it
+                          counts in ``STALE_SENSE`` and the job ends UNCORRECTABLE
+``soft_abort_sense_race`` the same packet around an abort (``soft_deadline_sense_race``:
+                          around the job's deadline)
 ``soft_backpressure``     random gaps on ``s_sense`` and ``s_sdec``, ``m_llr`` ready 30% of
                           cycles
 ``soft_reset``            reset during LLR readout, an APB access in the first cycle
@@ -665,6 +679,11 @@ test                checks
                     member reads, a failing member ends the job UNCORRECTABLE
 ``xor_reset``       reset during XOR writes, an APB access in the first cycle after it,
                     then a rebuild
+``xor_late_member`` a member read sent after the job's deadline has passed, while a
+                    stripe of sixteen dies holds the other member contexts: the job
+                    completes DEADLINE with method 5 after its members, the late member
+                    starts no step after the deadline sweep, and no XOR burst starts
+                    after the stop
 =================== ===================================================================
 
 Health and registers
@@ -672,8 +691,9 @@ Health and registers
 
 Events are read back through ``EVENT_STATUS``, ``EVENT_LO`` and ``EVENT_HI`` and
 compared with the completions and injected faults that caused them. A cache parity error
-cannot be raised from the ports, so its interrupt and event are covered by the unit
-tests only.
+cannot be raised from the ports. The RTL builds of the top-level testbench bind a small
+module into ``rrm_top`` that inverts a stored bit of the cache's lookup tag copy through a
+function exported to the harness, without a switch or port in the RTL.
 
 ===================== =================================================================
 test                  checks
@@ -686,6 +706,11 @@ test                  checks
                       counter, the order of the popped events, clear on write
 ``health_irq``        every interrupt source but the parity error set with its enable
                       clear, then enabled and cleared one at a time
+``health_parity``     a tag bit of one way of a full set inverted: the key hit before
+                      and misses after it, with one parity event carrying its die,
+                      block, zone and context, the interrupt and ``COUNTER 10``, then
+                      misses without an event, and a new key takes the failed way
+                      rather than the oldest
 ``health_reload``     a bank commit while retries run leaves running jobs on their
                       thresholds, a reset while retries run clears queue, interrupts and
                       counters

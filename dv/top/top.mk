@@ -1,4 +1,5 @@
 TOP_CPP := $(sort $(wildcard dv/top/*.cpp dv/harness/*.cpp))
+TOP_SV := dv/top/rrm_top_backdoor.sv
 TOP_DEPS := $(wildcard dv/top/*.h dv/harness/*.h)
 
 TOP_TESTS := quiet:1 main_path:1 four_page_types:2 four_page_types:7 back_to_back_hits:3 hit_worse:4 \
@@ -23,8 +24,12 @@ TOP_TESTS += soft_one_cw:1 soft_two_cw:2 soft_four_cw:3 soft_slots:4 soft_op_tim
 TOP_TESTS += soft_sense_repeat:1 soft_sense_repeat:8 soft_sense_repeat:17 soft_sense_repeat:37 soft_sense_repeat:112 \
 	soft_sense_lost_first:1 soft_sense_lost_first:30 soft_sense_order:2 soft_sense_order:5 soft_sense_index_high:3 \
 	soft_sense_index_high:5 soft_sense_index_high:10 health_die_unknown:1 xor_member_lookups:1 \
-	xor_member_lookups:6 xor_slow_member:1 xor_slow_member:6 xor_member_deadline:1 xor_member_deadline:6
-TOP_LEAN_TESTS += lean_ladder:51 registers_soft:52 health_die_unknown:2
+	xor_member_lookups:6 xor_slow_member:1 xor_slow_member:6 xor_member_deadline:1 xor_member_deadline:6 \
+	health_parity:1 health_parity:2 soft_release_race:1 soft_release_race:3 \
+	soft_release_race:4 soft_release_race:12 soft_abort_sense_race:1 soft_abort_sense_race:3 \
+	soft_abort_sense_race:12 soft_deadline_sense_race:1 soft_deadline_sense_race:3 soft_deadline_sense_race:12 \
+	known:soft_deadline_sense_race:5 xor_late_member:1 xor_late_member:2
+TOP_LEAN_TESTS += lean_ladder:51 registers_soft:52 health_die_unknown:2 health_parity:3
 TOP_TESTS += decode_foreign_context:1
 TOP_LEAN_TESTS += decode_foreign_context:2
 TOP_MEASURE_TESTS += soft_ingress_full:1
@@ -32,8 +37,8 @@ TOP_MEASURE_TESTS += soft_ingress_full:1
 # recovery, which the lean build leaves out.
 TOP_MEASURE_LEAN_TESTS := --lean recovery:1 valley_accuracy:1 valley_whole_search:1 valley_whole_search_clock:1 warm_cache:1 table_recovery:1
 
-$(eval $(call sim_test,top,rrm_top,$(TOP_CPP),,$(TOP_TESTS)))
-$(eval $(call sim_test,top-lean,rrm_top,$(TOP_CPP),$(LEAN_PARAMS),$(TOP_LEAN_TESTS)))
+$(eval $(call sim_test,top,rrm_top,$(TOP_CPP),$(TOP_SV),$(TOP_TESTS)))
+$(eval $(call sim_test,top-lean,rrm_top,$(TOP_CPP),$(TOP_SV) $(LEAN_PARAMS),$(TOP_LEAN_TESTS)))
 
 $(BUILD)/top/Vrrm_top $(BUILD)/top-lean/Vrrm_top: $(TOP_DEPS)
 
