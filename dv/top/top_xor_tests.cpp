@@ -337,11 +337,20 @@ TestResult testXorMemberLookups(uint64_t seed) {
 // that the next member is sent around the time the deadline passes. A member sent after the
 // deadline is accepted and ends at the deadline sweep, the job completes DEADLINE with
 // method 5 once every member has ended, and no XOR burst starts once the stop has gone
-// through. The window between the deadline and the stop is a few dozen cycles wide, so the
-// test runs the case again with the release moved until a member falls into it.
-TestResult lateMemberRound(uint64_t seed, int64_t offset, unsigned& late) {
+// through. The window between the deadline and the stop depends on where the deadline sweep
+// stands when the deadline passes, and can be a few cycles wide. The test runs the case
+// again with the release and the budget moved until a member falls into it.
+TestResult lateMemberRound(uint64_t seed, int64_t offset, unsigned budget, unsigned& late) {
   EnvOptions o = softOptions(seed);
   o.config.op_timeout = 3000;
+  // fixed op, decode and memory timing, so that a member context frees at a steady time
+  o.set_min = o.set_max = 10;
+  o.read_min = o.read_max = 40;
+  o.data_out_min = o.data_out_max = 20;
+  o.decode_min = o.decode_max = 40;
+  o.opst_gap = 0;
+  o.hdec_gap = 0;
+  o.axi_stall = 0;
   TopEnv env(o);
   if (!softBringUp(env)) return softFinish(env, false, "bring-up");
   std::vector<unsigned> wide;
@@ -362,7 +371,6 @@ TestResult lateMemberRound(uint64_t seed, int64_t offset, unsigned& late) {
   // the job under test reads its first member, which is held
   const std::vector<unsigned>& stripe = kStripes[unsigned(seed % 4)];
   const unsigned tag = 2;
-  const unsigned budget = 400;
   failEverywhere(env, stripe[0], 0x1u << (seed % 4));
   for (unsigned i = 1; i < stripe.size(); ++i) env.hold_die_status.insert(stripe[i]);
   env.send(softRead(tag, stripe[0], 310, 14, unsigned(seed % 4), 0xf, true, budget));
@@ -427,16 +435,16 @@ TestResult lateMemberRound(uint64_t seed, int64_t offset, unsigned& late) {
   return softFinish(env, reached, text);
 }
 
-// A member context is free again about 300 cycles after its member's statuses go
+// A member context is free again about 300 cycles after its member's statuses go. A budget
+// one microsecond longer moves the deadline 32 cycles against the 272-cycle sweep.
 TestResult testXorLateMember(uint64_t seed) {
   TestResult total;
   total.pass = true;
   unsigned late = 0;
-  const int64_t start = -290 + int64_t(seed % 4) * 10;
-  for (unsigned round = 0; round < 8 && late == 0 && total.pass; ++round) {
-    const int64_t step = int64_t((round + 1) / 2) * 20;
-    const int64_t offset = start + (round % 2 ? step : -step);
-    const TestResult r = lateMemberRound(seed + round, offset, late);
+  for (unsigned round = 0; round < 18 && late == 0 && total.pass; ++round) {
+    const int64_t offset = -300 + int64_t(seed % 4) * 10 + int64_t(round / 9) * 40;
+    const unsigned budget = 150 + unsigned(seed + round) % 9;
+    const TestResult r = lateMemberRound(seed + round, offset, budget, late);
     total.pass = r.pass;
     total.cycles += r.cycles;
     total.note = "round " + std::to_string(round + 1) + ": " + r.note;
