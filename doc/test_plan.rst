@@ -692,8 +692,8 @@ Health and registers
 Events are read back through ``EVENT_STATUS``, ``EVENT_LO`` and ``EVENT_HI`` and
 compared with the completions and injected faults that caused them. A cache parity error
 cannot be raised from the ports. The RTL builds of the top-level testbench bind a small
-module into ``rrm_top`` that inverts a stored bit of the cache's lookup tag copy through a
-function exported to the harness, without a switch or port in the RTL.
+module into ``rrm_top`` that inverts a stored bit of either tag copy of the cache through
+functions exported to the harness, without a switch or port in the RTL.
 
 ===================== =================================================================
 test                  checks
@@ -710,7 +710,8 @@ test                  checks
                       and misses after it, with one parity event carrying its die,
                       block, zone and context, the interrupt and ``COUNTER 10``, then
                       misses without an event, and a new key takes the failed way
-                      rather than the oldest
+                      rather than the oldest. A bit of the update copy inverted: the
+                      next update raises the event with its own key and context 511
 ``health_reload``     a bank commit while retries run leaves running jobs on their
                       thresholds, a reset while retries run clears queue, interrupts and
                       counters

@@ -2,14 +2,20 @@
 module rrm_top_backdoor;
 
   export "DPI-C" function rrm_top_flip_cache_tag;
+  export "DPI-C" function rrm_top_flip_cache_update_tag;
 
   // LOOKUP TAG COPY
-  // Inverts one stored bit of a set's line in copy A, as a soft error would. The
-  // function returns the new line bit, so the harness can see that the write landed.
-  function automatic int rrm_top_flip_cache_tag(input int set_index, input int bit_index);
+  // Inverts one stored bit of a set's line in copy A, as a soft error would.
+  function automatic void rrm_top_flip_cache_tag(input int set_index, input int bit_index);
     rrm_top.u_hcache.u_tag_a.u_flops.mem_reg[set_index][bit_index] =
         ~rrm_top.u_hcache.u_tag_a.u_flops.mem_reg[set_index][bit_index];
-    return int'(rrm_top.u_hcache.u_tag_a.u_flops.mem_reg[set_index][bit_index]);
+  endfunction
+
+  // UPDATE TAG COPY
+  // The same in copy B, which only the update pipeline reads.
+  function automatic void rrm_top_flip_cache_update_tag(input int set_index, input int bit_index);
+    rrm_top.u_hcache.u_tag_b.u_flops.mem_reg[set_index][bit_index] =
+        ~rrm_top.u_hcache.u_tag_b.u_flops.mem_reg[set_index][bit_index];
   endfunction
 
 endmodule

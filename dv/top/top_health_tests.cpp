@@ -8,7 +8,8 @@
 // Exported by the backdoor module bound into the RTL builds. The netlist build has no such
 // module and may link no DPI support, so these symbols are weak and a test that needs them
 // fails there.
-extern "C" int rrm_top_flip_cache_tag(int set_index, int bit_index) __attribute__((weak));
+extern "C" void rrm_top_flip_cache_tag(int set_index, int bit_index) __attribute__((weak));
+extern "C" void rrm_top_flip_cache_update_tag(int set_index, int bit_index) __attribute__((weak));
 #pragma weak svGetScopeFromName
 #pragma weak svSetScope
 
@@ -495,19 +496,20 @@ TestResult testHealthDieUnknown(uint64_t seed) {
 // CACHE PARITY ERROR FROM A FLIPPED TAG BIT
 // Eight keys fill one set, one bit of one way's field in the lookup tag copy is inverted
 // between clock edges, and a read of that key, which hit just before, must miss with one
-// parity event carrying its key and context. Once the failed way is cleared it misses quietly, and the next new key
-// of the set takes that way rather than the oldest one.
+// parity event carrying its key and context. Once the failed way is cleared it misses
+// quietly, and the next new key of the set takes that way rather than the oldest one.
+// A flip in the update copy is then found by the next update of the set.
 constexpr unsigned kTagWayBits = 23 + 2;  // key, valid and parity of one way
 
-bool flipCacheTag(TopEnv& env, unsigned set_index, unsigned bit_index) {
+bool flipCacheTag(TopEnv& env, bool update_copy, unsigned set_index, unsigned bit_index) {
   const svScope scope =
       svGetScopeFromName && svSetScope ? svGetScopeFromName("TOP.rrm_top.u_rrm_top_backdoor") : nullptr;
-  if (!scope || !rrm_top_flip_cache_tag) {
+  if (!scope || !rrm_top_flip_cache_tag || !rrm_top_flip_cache_update_tag) {
     env.error("this build has no cache backdoor");
     return false;
   }
   svSetScope(scope);
-  rrm_top_flip_cache_tag(int(set_index), int(bit_index));
+  (update_copy ? rrm_top_flip_cache_update_tag : rrm_top_flip_cache_tag)(int(set_index), int(bit_index));
   return true;
 }
 
@@ -522,7 +524,7 @@ TestResult testHealthCacheParity(uint64_t seed) {
     unsigned die, block, zone;
   };
   std::vector<Key> keys;
-  for (unsigned i = 0; i < 9; ++i) {
+  for (unsigned i = 0; i < 10; ++i) {
     const unsigned die = (unsigned(seed) * 7 + i * 13) % 128;
     const unsigned zone = unsigned(env.rng() % 4);
     const unsigned start = unsigned(env.rng() % 16384);
@@ -534,7 +536,7 @@ TestResult testHealthCacheParity(uint64_t seed) {
       }
     }
   }
-  if (keys.size() != 9) return softFinish(env, false, "no keys for the set");
+  if (keys.size() != 10) return softFinish(env, false, "no keys for the set");
 
   // fill the set: each job misses, fails its first read and passes at table step 1
   unsigned tag = 0;
@@ -545,12 +547,13 @@ TestResult testHealthCacheParity(uint64_t seed) {
     return tag++;
   };
   // A fill whose page does not recover by the table steps sends no update, so it is read again
-  for (unsigned i = 0; i < 8; ++i) {
+  auto fill = [&](const Key& k) {
     for (unsigned attempt = 0; attempt < 4; ++attempt) {
-      const Completion* fill = lastCompletion(env, read(keys[i], true));
-      if (fill && fill->status == kOk && fill->method == kMethodTable) break;
+      const Completion* c = lastCompletion(env, read(k, true));
+      if (c && c->status == kOk && c->method == kMethodTable) break;
     }
-  }
+  };
+  for (unsigned i = 0; i < 8; ++i) fill(keys[i]);
   env.run(200);
 
   // flip one bit of a way that is not the oldest
@@ -571,7 +574,7 @@ TestResult testHealthCacheParity(uint64_t seed) {
   const uint32_t misses_before = counter(env, kCntMiss);
   const uint32_t hits_before = counter(env, kCntHit);
   if (env.irq()) env.error("irq high before the parity error");
-  if (!flipCacheTag(env, target, bit)) return softFinish(env, false, "backdoor");
+  if (!flipCacheTag(env, false, target, bit)) return softFinish(env, false, "backdoor");
 
   // the lookup that finds it
   const unsigned lookup_tag = read(k, false);
@@ -616,7 +619,7 @@ TestResult testHealthCacheParity(uint64_t seed) {
 
   // the cleared way misses without an event, and a new key takes it instead of the oldest
   const unsigned again_tag = read(k, false);
-  read(keys[8], true);
+  fill(keys[8]);
   const unsigned oldest_tag = read(keys[0], false);
   const unsigned newest_tag = read(keys[8], false);
   env.run(200);
@@ -630,9 +633,43 @@ TestResult testHealthCacheParity(uint64_t seed) {
     if (e.code == kEvParity) env.error("parity event after the clean-up: " + eventText(e));
   }
   if (counter(env, kCntParity) != parity_count) env.error("PARITY counter moved after the clean-up");
-  char note[96];
-  std::snprintf(note, sizeof note, "set %u way %d bit %u, %u clean-up events", target, way, bit, cleanup_events);
-  return softFinish(env, lookup_events == 1, note);
+
+  // A bit of another way flipped in the update copy, which lookups do not read. The next
+  // update of the set finds it, raises the event with its own key and context 511, and
+  // takes that way. The model clears the way at once, so no lookup of its key comes between.
+  unsigned other = failed;
+  while (other == failed) other = 1 + unsigned(env.rng() % 7);
+  const Key& g = keys[other];
+  const int update_way = env.model.cache.failWay(cacheKey(g.die, g.block, g.zone), env.cycle());
+  if (update_way < 0) return softFinish(env, false, "model does not place the second key in one way");
+  const unsigned update_bit = unsigned(update_way) * kTagWayBits + unsigned(env.rng() % kTagWayBits);
+  if (!flipCacheTag(env, true, target, update_bit)) return softFinish(env, false, "backdoor");
+  fill(keys[9]);
+  env.run(200);
+  unsigned update_events = 0;
+  for (const HealthEvent& e : popEvents(env)) {
+    if (e.code != kEvParity) continue;
+    const Key& n = keys[9];
+    if (e.die == n.die && e.block == n.block && e.zone == n.zone && e.ctx == 511 && !e.die_unknown &&
+        e.status == 0 && e.reads == 0 && e.spare == 0) {
+      ++update_events;
+    } else {
+      env.error("parity event " + eventText(e) + " zone " + std::to_string(e.zone) + ", expected die " +
+                std::to_string(n.die) + " block " + std::to_string(n.block) + " zone " + std::to_string(n.zone) +
+                " context 511");
+    }
+  }
+  if (update_events != 1) env.error(std::to_string(update_events) + " parity events of the update, expected one");
+  if (counter(env, kCntParity) != parity_count + update_events) env.error("PARITY counter differs after the update");
+  if (!((env.readRegister(reg::kIrqStatus) >> kIrqParity) & 1)) env.error("no parity interrupt after the update");
+  for (const Key& each : keys) read(each, false);  // the model judges every hit bit
+  env.run(200);
+  const Completion* lost = lastCompletion(env, tag - 10 + other);
+  if (!lost || lost->hit) env.error("the way failed in the update copy still hit");
+  char note[128];
+  std::snprintf(note, sizeof note, "set %u ways %d and %d, bits %u and %u, %u clean-up events", target, way,
+                update_way, bit, update_bit, cleanup_events);
+  return softFinish(env, lookup_events == 1 && update_events == 1, note);
 }
 
 TestRegistration r1("health_depth", testHealthDepth);
