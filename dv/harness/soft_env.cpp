@@ -130,7 +130,7 @@ void TopEnv::checkSoftCounters() {
   const char* names[] = {"STALE_SENSE", "BAD_SENSE", "SOFT", "XOR"};
   for (unsigned i = 0; i < 4; ++i) {
     const uint32_t value = readRegister(uint16_t(reg::kCounterBase + 4 * checked[i]));
-    const uint64_t open = checked[i] == kCntStaleSense ? stale_sense_open : 0;
+    const uint64_t open = checked[i] == kCntStaleSense ? stale_sense_open : checked[i] == kCntSoft ? soft_reads_open : 0;
     if (value < extra_count[checked[i]] || value > extra_count[checked[i]] + open) {
       error(std::string("counter ") + names[i] + " reads " + std::to_string(value) + ", model " +
             std::to_string(extra_count[checked[i]]) + (open ? " plus up to " + std::to_string(open) : ""));
@@ -152,8 +152,8 @@ void TopEnv::checkSoftCounters() {
   }
 }
 
-// Member lookups count in their own two counters. A member seen on m_op was looked up in
-// the cache model when its page became known, and a member aborted before its first op
+// Member lookups count in their own two counters. A member seen on m_op is judged against
+// the cache model when its page becomes known, and a member aborted before its first op
 // is not seen at all.
 void TopEnv::checkMemberLookups() {
   const uint32_t hits = readRegister(uint16_t(reg::kCounterBase + 4 * kCntMemberHit));
@@ -416,11 +416,15 @@ void TopEnv::onMemberOp(unsigned die_index, const OpDescriptor& op) {
     if (fit.size() == 1 || h.type == kOpRead) {
       m.owned = true;
       m.owner = fit.front();
+      // The member was looked up at its intake, which the ports do not show. It lies between
+      // the owner's intake and this first op, so a change of the set in that span leaves the
+      // outcome open.
       const Request& r = m.job.request;
-      const std::vector<CacheLookup> outcomes =
-          model.cache.lookup(cacheKey(r.die, r.block, model.zoneOf(r.wordline)), r.page_type, cycle_);
+      const unsigned key = cacheKey(r.die, r.block, model.zoneOf(r.wordline));
+      const std::vector<CacheLookup> outcomes = model.cache.lookup(key, r.page_type, cycle_);
       bool hit = false, miss = false;
       for (const CacheLookup& outcome : outcomes) (outcome.hit ? hit : miss) = true;
+      if (model.cache.changedSince(cacheSet(key), j->accept_cycle)) hit = miss = true;
       if (hit && miss) ++member_lookups_open;
       if (hit && !miss) ++member_hits;
       ++member_lookups_judged;
@@ -885,6 +889,9 @@ bool TopEnv::checkSoftCompletion(const Completion& c, JobModel* j) {
   const bool tail = it != soft.end() && it->second.started && it->second.generation == j->generation;
   if (!tail) {
     if (it != soft.end()) soft.erase(it);
+    // The specification does not say when a soft read counts, so a job stopped after its
+    // hard ladder ended and before its first SENSE may be counted or not
+    if (soft_built && (c.status == kAborted || c.status == kDeadline) && endedLadder(*j)) ++soft_reads_open;
     if (soft_built && c.status == kUncorrectable && !j->op_fault && !j->op_error) {
       error("tag " + std::to_string(c.tag) + " completed UNCORRECTABLE without a soft read");
     }

@@ -1069,6 +1069,7 @@ void TopEnv::clearOutsideModels() {
   soft_fw.reset();
   extra_count.fill(0);
   stale_sense_open = 0;
+  soft_reads_open = 0;
   member_allocations = 0;
   member_hits = 0;
   member_lookups_open = 0;

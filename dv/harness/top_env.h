@@ -261,10 +261,11 @@ class TopEnv {
   uint64_t bad_index_packets = 0;         // taken packets with a repeated or out-of-range index
   uint64_t stale_after_senses = 0;        // packets of a live slot that already had its senses
   uint64_t stale_sense_open = 0;          // packets that met their slot's release, taken or dropped
+  uint64_t soft_reads_open = 0;  // jobs stopped between their hard ladder and their first SENSE
   uint64_t lost_sense_packets = 0;
   std::map<unsigned, uint64_t> status_cycle;  // context -> cycle of its last op status taken
   uint64_t member_allocations = 0;
-  // member lookups as the cache model sees them at the member's first op
+  // member lookups judged against the cache model between the owner's intake and the member's first op
   uint64_t member_hits = 0;
   uint64_t member_lookups_open = 0;
   uint64_t member_lookups_judged = 0;
