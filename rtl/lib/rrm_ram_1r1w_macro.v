@@ -19,10 +19,11 @@ module rrm_ram_1r1w_macro #(
   localparam integer ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
   localparam integer COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
   localparam integer ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam integer ROW_SPAN = 1 << ROW_W;
   localparam integer PAD_WIDTH = COLS * TILE_WIDTH;
 
   wire [PAD_WIDTH-1:0] wr_data_pad;
-  wire [PAD_WIDTH-1:0] row_data[0:ROWS-1];
+  wire [PAD_WIDTH-1:0] row_data[0:ROW_SPAN-1];
   wire [ROW_W-1:0] rd_row;
   wire [ROW_W-1:0] wr_row;
   reg [ROW_W-1:0] rd_row_reg;
@@ -62,6 +63,15 @@ module rrm_ram_1r1w_macro #(
             .wmask_in ({TILE_WIDTH{1'b1}})
         );
       end
+    end
+  endgenerate
+
+  // ZERO ROWS
+  // The registered row select spans a power of two, so the rows above the
+  // last tile read zero and no value of the select passes the end.
+  generate
+    for (row = ROWS; row < ROW_SPAN; row = row + 1) begin : g_zero_row
+      assign row_data[row] = {PAD_WIDTH{1'b0}};
     end
   endgenerate
 

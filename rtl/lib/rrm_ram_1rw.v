@@ -12,6 +12,8 @@ module rrm_ram_1rw #(
     output wire [ WIDTH-1:0] rd_data
 );
 
+  localparam [ADDR_W:0] DEPTH_LIMIT = DEPTH[ADDR_W:0];
+
   reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
   reg [WIDTH-1:0] rd_data_reg;
 
@@ -20,7 +22,7 @@ module rrm_ram_1rw #(
       mem_reg[addr] <= wr_data;
     end
     if (en && !wr) begin
-      rd_data_reg <= mem_reg[addr];
+      rd_data_reg <= ({1'b0, addr} < DEPTH_LIMIT) ? mem_reg[addr] : {WIDTH{1'b0}};
     end
   end
 

@@ -35,6 +35,7 @@ module rrm_soft_wait #(
   // build has so that no request can find it full.
   localparam integer CTX_TOTAL = CTX_COUNT + ((XOR_EN != 0) ? RRM_MEMBER_CTX : 0);
   localparam integer IDX_W = (CTX_TOTAL > 1) ? $clog2(CTX_TOTAL) : 1;
+  localparam integer INDEX_SPAN = 1 << IDX_W;
   localparam integer JOB_W = RRM_GEN_W + RRM_CW_COUNT + RRM_PT_W + 1 + RRM_BUF_W;
   localparam integer JOB_BUF_LSB = 0;
   localparam integer JOB_BANK_BIT = JOB_BUF_LSB + RRM_BUF_W;
@@ -86,11 +87,36 @@ module rrm_soft_wait #(
     end
   endgenerate
 
+  // PADDED READS
+  // The list is read through copies padded with zero entries up to the whole
+  // index range, so that no index passes the end.
+  wire [INDEX_SPAN-1:0] waiting_padded;
+  wire [     IDX_W-1:0] next_padded    [0:INDEX_SPAN-1];
+  wire [     IDX_W-1:0] prev_padded    [0:INDEX_SPAN-1];
+  wire [ RRM_GEN_W-1:0] wait_gen_padded[0:INDEX_SPAN-1];
+
+  genvar index;
+  generate
+    for (index = 0; index < INDEX_SPAN; index = index + 1) begin : g_padded
+      if (index < CTX_TOTAL) begin : g_entry
+        assign waiting_padded[index]  = waiting_reg[index];
+        assign next_padded[index]     = next_reg[index];
+        assign prev_padded[index]     = prev_reg[index];
+        assign wait_gen_padded[index] = wait_gen_reg[index];
+      end else begin : g_zero
+        assign waiting_padded[index]  = 1'b0;
+        assign next_padded[index]     = {IDX_W{1'b0}};
+        assign prev_padded[index]     = {IDX_W{1'b0}};
+        assign wait_gen_padded[index] = {RRM_GEN_W{1'b0}};
+      end
+    end
+  endgenerate
+
   // LIST OPERATIONS
   // A request and a pop never share a cycle, so at most one link changes.
-  assign ask = req_valid && (req_kind == RRM_SREQ_ASK) && !waiting_reg[req_index];
-  assign drop = req_valid && (req_kind == RRM_SREQ_RELEASE) && waiting_reg[req_index] &&
-      (wait_gen_reg[req_index] == req_gen);
+  assign ask = req_valid && (req_kind == RRM_SREQ_ASK) && !waiting_padded[req_index];
+  assign drop = req_valid && (req_kind == RRM_SREQ_RELEASE) && waiting_padded[req_index] &&
+      (wait_gen_padded[req_index] == req_gen);
   assign pop = offer_valid && offer_take;
   assign unlink = drop || pop;
 
@@ -99,8 +125,8 @@ module rrm_soft_wait #(
   // picks the context whose links are read, and the drop decision, which
   // needs its own list lookup, only enables the update.
   assign unlink_ctx = req_valid ? req_index : head_reg;
-  assign unlink_prev = prev_reg[unlink_ctx];
-  assign unlink_next = next_reg[unlink_ctx];
+  assign unlink_prev = prev_padded[unlink_ctx];
+  assign unlink_next = next_padded[unlink_ctx];
   assign unlink_head = (unlink_ctx == head_reg);
   assign unlink_tail = (unlink_ctx == tail_reg);
 
