@@ -1,10 +1,12 @@
 # The rules below must not become the default goal of the including Makefile.
 EQUIV_OUTER_GOAL := $(.DEFAULT_GOAL)
 
-# EQUIVALENCE OF THE ROUTED NETLISTS
+# EQUIVALENCE OF THE ROUTED AND SYNTHESIZED NETLISTS
 # eqcheck proves each unit's routed netlist (6_final.v of pnr-unit-<unit>)
-# equal to the RTL. gatesyn writes the RTL as the reference, a flat module of
-# word-level cells, and the register-file macros are compared at their pins.
+# equal to the RTL, and equiv-synth-<unit> does the same for the netlist of
+# synth-unit-<unit> without layout. gatesyn writes the RTL as the reference, a
+# flat module of word-level cells, and the register-file macros are compared
+# at their pins.
 EQUIV ?= eqcheck
 EQUIV_REF ?= gatesyn ref
 EQUIV_DIR := $(BUILD)/equiv
@@ -29,6 +31,7 @@ verilog_design1_top: 'rrm_$(1)'
 verilog_design2_top: 'rrm_$(1)'
 liberty_files: [$(call equiv_quote,$(EQUIV_LIBS))]
 mode: replace
+golden_x: free
 coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
@@ -38,50 +41,59 @@ threads: $(EQUIV_THREADS)
 budget_wall_s: $(EQUIV_BUDGET_S)
 endef
 
-# An unknown value of the RTL must be matched whatever it holds, unless the
-# reference's findings name one (an array read past its end, an undriven net
-# or a case without a default). Those let any value of the netlist pass there,
-# as eqcheck asks, and the result names the findings.
+# An unknown value of the RTL must be matched whatever it holds
+# (golden_x: free). The reference's findings of unknown values (a read past
+# the end of an array, an undriven net, a case without a default) are listed
+# in the result, and the proof shows that none of them reaches an output or a
+# register.
 EQUIV_X_FINDINGS := ^(x|undriven|full_case|parallel_case) 
 
 # The result file records the verdict whatever it is, so that the sign-off
 # check lists every unit. Exit 0 alone is a proof, 1 a difference, 2 no
 # answer, and 3 to 5 a refused input or a tool that could not run.
-define equiv_unit_rule
-$(EQUIV_DIR)/unit/$(1)/in:
+# $(1) unit, $(2) folder below $(EQUIV_DIR), $(3) netlist, $(4) the summary it
+# comes with.
+define equiv_rule
+$(EQUIV_DIR)/$(2)/$(1)/in:
 	mkdir -p $$@
 
-$(EQUIV_DIR)/unit/$(1)/job.yaml: tools/equiv.mk | $(EQUIV_DIR)/unit/$(1)/in
+$(EQUIV_DIR)/$(2)/$(1)/job.yaml: tools/equiv.mk | $(EQUIV_DIR)/$(2)/$(1)/in
 	$$(file >$$@,$$(call equiv_job,$(1)))
 
-$(EQUIV_DIR)/unit/$(1)/result.txt: $(PNR_DIR)/unit/$(1)/summary.txt $(SYNTH_SOURCES) \
-		$(EQUIV_DIR)/unit/$(1)/job.yaml
-	cd $(EQUIV_DIR)/unit/$(1) && rm -rf in/ref.v in/ref.v.boxes in/net.v in/stages result.txt exit.txt \
+$(EQUIV_DIR)/$(2)/$(1)/result.txt: $(4) $(SYNTH_SOURCES) $(EQUIV_DIR)/$(2)/$(1)/job.yaml
+	cd $(EQUIV_DIR)/$(2)/$(1) && rm -rf in/ref.v in/ref.v.boxes in/net.v in/stages result.txt exit.txt \
 		run.yaml eqcheck.log eqcheck_run.log report.json
-	@date +%s > $(EQUIV_DIR)/unit/$(1)/start
+	@date +%s > $(EQUIV_DIR)/$(2)/$(1)/start
 	$(EQUIV_REF) --top rrm_$(1) $(addprefix --lib ,$(EQUIV_LIBS)) -D RRM_USE_MACROS \
-		$(EQUIV_UNIT_OPTIONS_$(1)) -f $(SYNTH_FILE_LIST) -o $(EQUIV_DIR)/unit/$(1)/in/ref.v \
-		--findings $(EQUIV_DIR)/unit/$(1)/findings.txt > $(EQUIV_DIR)/unit/$(1)/ref.log 2>&1 || \
-		{ tail -n 20 $(EQUIV_DIR)/unit/$(1)/ref.log; exit 1; }
-	cp $(call pnr_results,$(1))/6_final.v $(EQUIV_DIR)/unit/$(1)/in/net.v
-	cp -r $(SYNTH_DIR)/unit/$(1)/stages $(EQUIV_DIR)/unit/$(1)/in/stages
-	cd $(EQUIV_DIR)/unit/$(1) && cp job.yaml run.yaml && \
-		if grep -qE '$(EQUIV_X_FINDINGS)' findings.txt; then x=dont_care; else x=free; fi && \
-		echo "golden_x: $$$$x" >> run.yaml && \
+		$(EQUIV_UNIT_OPTIONS_$(1)) -f $(SYNTH_FILE_LIST) -o $(EQUIV_DIR)/$(2)/$(1)/in/ref.v \
+		--findings $(EQUIV_DIR)/$(2)/$(1)/findings.txt > $(EQUIV_DIR)/$(2)/$(1)/ref.log 2>&1 || \
+		{ tail -n 20 $(EQUIV_DIR)/$(2)/$(1)/ref.log; exit 1; }
+	cp $(3) $(EQUIV_DIR)/$(2)/$(1)/in/net.v
+	cp -r $(SYNTH_DIR)/unit/$(1)/stages $(EQUIV_DIR)/$(2)/$(1)/in/stages
+	cd $(EQUIV_DIR)/$(2)/$(1) && cp job.yaml run.yaml && \
 		{ $(EQUIV) --config run.yaml > eqcheck.log 2>&1; echo $$$$? > exit.txt; }
-	@cd $(EQUIV_DIR)/unit/$(1) && { \
+	@cd $(EQUIV_DIR)/$(2)/$(1) && { \
 		awk 'BEGIN { split("equivalent not_equivalent no_answer netlist_refused job_refused tool_failed", word, " ") } \
 			{ code = $$$$1; print "tool eqcheck"; print "exit", code; \
 			  print "verdict", (code >= 0 && code <= 5) ? word[code + 1] : "failed" }' exit.txt; \
 		grep '^golden_x' run.yaml | tr -d :; \
 		grep -E '$(EQUIV_X_FINDINGS)' findings.txt | sed 's/^/finding /'; \
 		} > result.txt
-	@echo "wall_time_s $$$$(( $$$$(date +%s) - $$$$(cat $(EQUIV_DIR)/unit/$(1)/start) ))" \
-		>> $(EQUIV_DIR)/unit/$(1)/result.txt
-	@grep -h 'Verdict' $(EQUIV_DIR)/unit/$(1)/eqcheck.log || tail -n 5 $(EQUIV_DIR)/unit/$(1)/eqcheck.log
+	@echo "wall_time_s $$$$(( $$$$(date +%s) - $$$$(cat $(EQUIV_DIR)/$(2)/$(1)/start) ))" \
+		>> $(EQUIV_DIR)/$(2)/$(1)/result.txt
+	@grep -h 'Verdict' $(EQUIV_DIR)/$(2)/$(1)/eqcheck.log || tail -n 5 $(EQUIV_DIR)/$(2)/$(1)/eqcheck.log
+endef
 
-.PHONY: equiv-unit-$(1)
+define equiv_unit_rule
+$(call equiv_rule,$(1),unit,$(call pnr_results,$(1))/6_final.v,$(PNR_DIR)/unit/$(1)/summary.txt)
+$(call equiv_rule,$(1),synth,$(SYNTH_DIR)/unit/$(1)/rrm_$(1).v,$(SYNTH_DIR)/unit/$(1)/summary.txt)
+
+.PHONY: equiv-unit-$(1) equiv-synth-$(1)
 equiv-unit-$(1): $(EQUIV_DIR)/unit/$(1)/result.txt
+	@cat $$<
+	@grep -qx 'verdict equivalent' $$<
+
+equiv-synth-$(1): $(EQUIV_DIR)/synth/$(1)/result.txt
 	@cat $$<
 	@grep -qx 'verdict equivalent' $$<
 endef
