@@ -156,12 +156,26 @@ module rrm_xor_wait #(
   assign pick_open = rst_n && pick_room && !pipe_valid_reg;
   assign pick = pick_open && pick_any;
 
+  // WAITING BITS PADDED
+  // Padded with zeros to the whole index range, so that no look passes the end.
+  localparam integer INDEX_SPAN = 1 << CTX_AW;
+
+  wire [INDEX_SPAN-1:0] waiting_padded;
+
+  generate
+    if (INDEX_SPAN > CTX_COUNT) begin : g_pad
+      assign waiting_padded = {{(INDEX_SPAN - CTX_COUNT) {1'b0}}, waiting_reg};
+    end else begin : g_no_pad
+      assign waiting_padded = waiting_reg;
+    end
+  endgenerate
+
   // The picked context is always waiting, so a match with it needs no look at its bit.
   assign req_hot = {{(CTX_COUNT - 1) {1'b0}}, 1'b1} << req_index;
-  assign abort_waiting = abort_take && waiting_reg[req_index];
+  assign abort_waiting = abort_take && waiting_padded[req_index];
   assign abort_picked = abort_take && pick && (pick_index == req_index);
   assign abort_pipe = abort_take && pipe_valid_reg && (pipe_index_reg == req_index);
-  assign abort_missed = abort_take && !waiting_reg[req_index] && !abort_pipe && !engine_abort_hit;
+  assign abort_missed = abort_take && !waiting_padded[req_index] && !abort_pipe && !engine_abort_hit;
 
   // An abort clears its bit without a look at it either.
   assign start_hot = start_take ? req_hot : {CTX_COUNT{1'b0}};
