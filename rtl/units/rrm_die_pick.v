@@ -543,15 +543,31 @@ module rrm_die_pick #(
     end
   endgenerate
 
+  // Padded with zeros to the die index range, so that no index passes the end.
+  localparam integer DIE_SPAN = 1 << DIE_IDX_W;
+
+  wire [DIE_SPAN-1:0] taint_padded;
+  wire [DIE_SPAN-1:0] phase_padded;
+
+  generate
+    if (DIE_SPAN > DIE_COUNT) begin : g_pad
+      assign taint_padded = {{(DIE_SPAN - DIE_COUNT) {1'b0}}, taint_state};
+      assign phase_padded = {{(DIE_SPAN - DIE_COUNT) {1'b0}}, phase_state};
+    end else begin : g_no_pad
+      assign taint_padded = taint_state;
+      assign phase_padded = phase_state;
+    end
+  endgenerate
+
   assign issue_valid = issue_valid_reg;
   assign issue_die = issue_die_reg;
   assign issue_ctx = issue_ctx_reg;
   assign issue_restore = (issue_kind_reg == KIND_RESTORE);
   assign issue_is_job = (issue_kind_reg == KIND_NEW) || (issue_kind_reg == KIND_CONT);
-  assign issue_tainted = issue_is_job && taint_state[issue_die_reg];
+  assign issue_tainted = issue_is_job && taint_padded[issue_die_reg];
   assign issue_is_op = issue_restore || (issue_is_job && !issue_tainted);
   assign issue_type = issue_restore ? RRM_OP_RESTORE :
-      phase_state[issue_die_reg] ? RRM_OP_DATA_OUT :
+      phase_padded[issue_die_reg] ? RRM_OP_DATA_OUT :
       !issue_match ? RRM_OP_SET_OFFSETS : issue_soft ? RRM_OP_SENSE : RRM_OP_READ;
   assign issue_is_set = (issue_type == RRM_OP_SET_OFFSETS) || (issue_type == RRM_OP_RESTORE);
   assign issue_data_out = (issue_type == RRM_OP_DATA_OUT);

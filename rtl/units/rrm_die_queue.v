@@ -90,16 +90,41 @@ module rrm_die_queue #(
   assign accept_index = accept_ctx[CTX_IDX_W-1:0];
   assign look_index = look_ctx[CTX_IDX_W-1:0];
 
+  // QUEUE READS
+  // Reads at a queue index go through copies padded with zero rows to the
+  // index range, so that no index passes the end when the die count is not a
+  // power of two.
+  localparam integer QUEUE_SPAN = 1 << QUEUE_IDX_W;
+
+  wire [QUEUE_SPAN-1:0] valid_padded;
+  wire [ RRM_CTX_W-1:0] head_padded  [0:QUEUE_SPAN-1];
+  wire [ RRM_CTX_W-1:0] tail_padded  [0:QUEUE_SPAN-1];
+
+  genvar queue_row;
+  generate
+    for (queue_row = 0; queue_row < QUEUE_SPAN; queue_row = queue_row + 1) begin : g_queue_padded
+      if (queue_row < QUEUES) begin : g_entry
+        assign valid_padded[queue_row] = valid_reg[queue_row];
+        assign head_padded[queue_row]  = head_reg[queue_row];
+        assign tail_padded[queue_row]  = tail_reg[queue_row];
+      end else begin : g_zero
+        assign valid_padded[queue_row] = 1'b0;
+        assign head_padded[queue_row]  = {RRM_CTX_W{1'b0}};
+        assign tail_padded[queue_row]  = {RRM_CTX_W{1'b0}};
+      end
+    end
+  endgenerate
+
   assign enq_queue = {enq_die, enq_bg};
   assign unlink_queue   = ({1'b0, unlink_index} < CTX_LIMIT) ? queue_reg[unlink_index] : {QUEUE_IDX_W{1'b0}};
 
-  assign enq_tail = tail_reg[enq_queue];
-  assign enq_empty = !valid_reg[enq_queue];
+  assign enq_tail = tail_padded[enq_queue];
+  assign enq_empty = !valid_padded[enq_queue];
   assign pop_next = ({1'b0, pop_index} < CTX_LIMIT) ? next_reg[pop_index] : {RRM_CTX_W{1'b0}};
   assign unlink_prev    = ({1'b0, unlink_index} < CTX_LIMIT) ? prev_reg[unlink_index] : {RRM_CTX_W{1'b0}};
   assign unlink_next    = ({1'b0, unlink_index} < CTX_LIMIT) ? next_reg[unlink_index] : {RRM_CTX_W{1'b0}};
-  assign unlink_is_head = (head_reg[unlink_queue] == unlink_ctx);
-  assign unlink_is_tail = (tail_reg[unlink_queue] == unlink_ctx);
+  assign unlink_is_head = (head_padded[unlink_queue] == unlink_ctx);
+  assign unlink_is_tail = (tail_padded[unlink_queue] == unlink_ctx);
 
   // POP SELECTION
   // Each die names its queue ahead of the grant, so the picker selects the

@@ -219,6 +219,96 @@ module rrm_die_state #(
     end
   endgenerate
 
+  // PADDED READS
+  // Every read at a die index goes through a copy padded with zero rows to
+  // the whole index range, so that no index passes the end when the die
+  // count is not a power of two.
+  localparam integer DIE_SPAN = 1 << DIE_IDX_W;
+
+  wire [       DIE_SPAN-1:0] own_padded;
+  wire [       DIE_SPAN-1:0] own_restore_padded;
+  wire [       DIE_SPAN-1:0] record_valid_padded;
+  wire [       DIE_SPAN-1:0] out_of_service_padded;
+  wire [       DIE_SPAN-1:0] taint_padded;
+  wire [       DIE_SPAN-1:0] phase_padded;
+  wire [       DIE_SPAN-1:0] own_issued_padded;
+  wire [       DIE_SPAN-1:0] own_data_out_padded;
+  wire [       DIE_SPAN-1:0] own_soft_padded;
+  wire [       DIE_SPAN-1:0] timer_run_padded;
+  wire [       DIE_SPAN-1:0] wait_padded;
+  wire [    RRM_SENSE_W-1:0] sense_padded          [0:DIE_SPAN-1];
+  wire [   RRM_CW_IDX_W-1:0] codeword_padded       [0:DIE_SPAN-1];
+  wire [      RRM_SEQ_W-1:0] seq_padded            [0:DIE_SPAN-1];
+  wire [RRM_USEC_PORT_W-1:0] own_deadline_padded   [0:DIE_SPAN-1];
+  wire [      RRM_CTX_W-1:0] own_ctx_padded        [0:DIE_SPAN-1];
+  wire [      RRM_GEN_W-1:0] own_gen_padded        [0:DIE_SPAN-1];
+  wire [     RRM_STEP_W-1:0] own_step_padded       [0:DIE_SPAN-1];
+  wire [   RRM_CW_COUNT-1:0] own_mask_padded       [0:DIE_SPAN-1];
+  wire [    RRM_SENSE_W-1:0] own_senses_padded     [0:DIE_SPAN-1];
+  wire [      RRM_CTX_W-1:0] record_ctx_padded     [0:DIE_SPAN-1];
+  wire [      RRM_GEN_W-1:0] record_gen_padded     [0:DIE_SPAN-1];
+  wire [  RRM_OP_TYPE_W-1:0] record_type_padded    [0:DIE_SPAN-1];
+  wire [     RRM_LEVELS-1:0] set_mask_padded       [0:DIE_SPAN-1];
+  wire [     RRM_USEC_W-1:0] stamp_padded          [0:DIE_SPAN-1];
+
+  generate
+    for (die = 0; die < DIE_SPAN; die = die + 1) begin : g_padded
+      if (die < DIE_COUNT) begin : g_entry
+        assign own_padded[die] = own_reg[die];
+        assign own_restore_padded[die] = own_restore_reg[die];
+        assign record_valid_padded[die] = record_valid_reg[die];
+        assign out_of_service_padded[die] = out_of_service_reg[die];
+        assign taint_padded[die] = taint_reg[die];
+        assign phase_padded[die] = phase_reg[die];
+        assign own_issued_padded[die] = own_issued_reg[die];
+        assign own_data_out_padded[die] = own_data_out_reg[die];
+        assign own_soft_padded[die] = own_soft_reg[die];
+        assign timer_run_padded[die] = timer_run_reg[die];
+        assign wait_padded[die] = wait_reg[die];
+        assign sense_padded[die] = sense_reg[die];
+        assign codeword_padded[die] = codeword_reg[die];
+        assign seq_padded[die] = seq_reg[die];
+        assign own_deadline_padded[die] = own_deadline_reg[die];
+        assign own_ctx_padded[die] = own_ctx_reg[die];
+        assign own_gen_padded[die] = own_gen_reg[die];
+        assign own_step_padded[die] = own_step_reg[die];
+        assign own_mask_padded[die] = own_mask_reg[die];
+        assign own_senses_padded[die] = own_senses_reg[die];
+        assign record_ctx_padded[die] = record_ctx_reg[die];
+        assign record_gen_padded[die] = record_gen_reg[die];
+        assign record_type_padded[die] = record_type_reg[die];
+        assign set_mask_padded[die] = set_mask_reg[die];
+        assign stamp_padded[die] = stamp_reg[die];
+      end else begin : g_zero
+        assign own_padded[die] = 1'b0;
+        assign own_restore_padded[die] = 1'b0;
+        assign record_valid_padded[die] = 1'b0;
+        assign out_of_service_padded[die] = 1'b0;
+        assign taint_padded[die] = 1'b0;
+        assign phase_padded[die] = 1'b0;
+        assign own_issued_padded[die] = 1'b0;
+        assign own_data_out_padded[die] = 1'b0;
+        assign own_soft_padded[die] = 1'b0;
+        assign timer_run_padded[die] = 1'b0;
+        assign wait_padded[die] = 1'b0;
+        assign sense_padded[die] = {RRM_SENSE_W{1'b0}};
+        assign codeword_padded[die] = {RRM_CW_IDX_W{1'b0}};
+        assign seq_padded[die] = {RRM_SEQ_W{1'b0}};
+        assign own_deadline_padded[die] = {RRM_USEC_PORT_W{1'b0}};
+        assign own_ctx_padded[die] = {RRM_CTX_W{1'b0}};
+        assign own_gen_padded[die] = {RRM_GEN_W{1'b0}};
+        assign own_step_padded[die] = {RRM_STEP_W{1'b0}};
+        assign own_mask_padded[die] = {RRM_CW_COUNT{1'b0}};
+        assign own_senses_padded[die] = {RRM_SENSE_W{1'b0}};
+        assign record_ctx_padded[die] = {RRM_CTX_W{1'b0}};
+        assign record_gen_padded[die] = {RRM_GEN_W{1'b0}};
+        assign record_type_padded[die] = {RRM_OP_TYPE_W{1'b0}};
+        assign set_mask_padded[die] = {RRM_LEVELS{1'b0}};
+        assign stamp_padded[die] = {RRM_USEC_W{1'b0}};
+      end
+    end
+  endgenerate
+
   // RECORD READS
   generate
     for (die = 0; die < DIE_COUNT; die = die + 1) begin : g_own_ctx
@@ -226,16 +316,16 @@ module rrm_die_state #(
     end
   endgenerate
 
-  assign issue_die_sense = sense_reg[issue_die];
-  assign issue_die_codeword = codeword_reg[issue_die];
-  assign issue_die_seq = seq_reg[issue_die];
-  assign issue_die_deadline = own_deadline_reg[issue_die];
-  assign issue_die_data_out = own_data_out_reg[issue_die];
-  assign issue_die_issued = own_issued_reg[issue_die];
+  assign issue_die_sense = sense_padded[issue_die];
+  assign issue_die_codeword = codeword_padded[issue_die];
+  assign issue_die_seq = seq_padded[issue_die];
+  assign issue_die_deadline = own_deadline_padded[issue_die];
+  assign issue_die_data_out = own_data_out_padded[issue_die];
+  assign issue_die_issued = own_issued_padded[issue_die];
 
-  assign look_own = own_reg[look_die];
-  assign look_own_restore = own_restore_reg[look_die];
-  assign look_own_ctx = own_ctx_reg[look_die];
+  assign look_own = own_padded[look_die];
+  assign look_own_restore = own_restore_padded[look_die];
+  assign look_own_ctx = own_ctx_padded[look_die];
 
   // STATUS INTAKE
 
@@ -288,24 +378,24 @@ module rrm_die_state #(
   assign status_type = status_data_reg[RRM_OPST_TYPE_LSB+:RRM_OP_TYPE_W];
   assign status_crc_ok = status_crc_ok_reg;
   assign status_match = status_valid_reg && status_crc_ok && status_die_ok &&
-      record_valid_reg[status_die] &&
-      (record_ctx_reg[status_die] == status_data_reg[RRM_OPST_CTX_LSB+:RRM_CTX_W]) &&
-      (record_gen_reg[status_die] == status_data_reg[RRM_OPST_GEN_LSB+:RRM_GEN_W]) &&
-      (seq_reg[status_die] == status_data_reg[RRM_OPST_SEQ_LSB+:RRM_SEQ_W]) &&
-      (record_type_reg[status_die] == status_type);
-  assign status_live = status_match && !out_of_service_reg[status_die];
+      record_valid_padded[status_die] &&
+      (record_ctx_padded[status_die] == status_data_reg[RRM_OPST_CTX_LSB+:RRM_CTX_W]) &&
+      (record_gen_padded[status_die] == status_data_reg[RRM_OPST_GEN_LSB+:RRM_GEN_W]) &&
+      (seq_padded[status_die] == status_data_reg[RRM_OPST_SEQ_LSB+:RRM_SEQ_W]) &&
+      (record_type_padded[status_die] == status_type);
+  assign status_live = status_match && !out_of_service_padded[status_die];
   assign status_ok = (status_data_reg[RRM_OPST_RESULT_LSB+:RRM_OPST_RESULT_W] == RRM_OPST_OK);
-  assign status_restore = own_restore_reg[status_die];
-  assign status_tainted = taint_reg[status_die];
-  assign status_set_mask = set_mask_reg[status_die];
+  assign status_restore = own_restore_padded[status_die];
+  assign status_tainted = taint_padded[status_die];
+  assign status_set_mask = set_mask_padded[status_die];
 
   // Next position of a soft step
-  assign status_first_cw = next_codeword(own_mask_reg[status_die], {(RRM_CW_IDX_W + 1) {1'b0}});
+  assign status_first_cw = next_codeword(own_mask_padded[status_die], {(RRM_CW_IDX_W + 1) {1'b0}});
   assign status_next_cw = next_codeword(
-      own_mask_reg[status_die], {1'b0, codeword_reg[status_die]} + 1'b1
+      own_mask_padded[status_die], {1'b0, codeword_padded[status_die]} + 1'b1
   );
-  assign status_more_senses = ({1'b0, sense_reg[status_die]} + 1'b1) <
-      {1'b0, own_senses_reg[status_die]};
+  assign status_more_senses = ({1'b0, sense_padded[status_die]} + 1'b1) <
+      {1'b0, own_senses_padded[status_die]};
 
   // Step ends here unless another op of the step follows
   reg status_continue;
@@ -314,9 +404,9 @@ module rrm_die_state #(
   reg [RRM_CW_IDX_W-1:0] status_codeword_value;
   always @(*) begin
     status_continue       = 1'b0;
-    status_phase_value    = phase_reg[status_die];
-    status_sense_value    = sense_reg[status_die];
-    status_codeword_value = codeword_reg[status_die];
+    status_phase_value    = phase_padded[status_die];
+    status_sense_value    = sense_padded[status_die];
+    status_codeword_value = codeword_padded[status_die];
     case (status_type)
       RRM_OP_SET_OFFSETS: begin
         status_continue = 1'b1;
@@ -332,17 +422,17 @@ module rrm_die_state #(
           status_codeword_value = status_first_cw[RRM_CW_IDX_W-1:0];
         end else if (status_more_senses) begin
           status_continue    = 1'b1;
-          status_sense_value = sense_reg[status_die] + 1'b1;
+          status_sense_value = sense_padded[status_die] + 1'b1;
         end
       end
       RRM_OP_DATA_OUT: begin
-        if (own_soft_reg[status_die] && status_next_cw[RRM_CW_COUNT]) begin
+        if (own_soft_padded[status_die] && status_next_cw[RRM_CW_COUNT]) begin
           status_continue       = 1'b1;
           status_codeword_value = status_next_cw[RRM_CW_IDX_W-1:0];
-        end else if (own_soft_reg[status_die] && status_more_senses) begin
+        end else if (own_soft_padded[status_die] && status_more_senses) begin
           status_continue    = 1'b1;
           status_phase_value = PHASE_ACCESS;
-          status_sense_value = sense_reg[status_die] + 1'b1;
+          status_sense_value = sense_padded[status_die] + 1'b1;
         end
       end
       default: begin
@@ -389,12 +479,12 @@ module rrm_die_state #(
   wire                  sweep_hold;
 
   assign sweep_die = sweep_reg;
-  assign sweep_age = usec_now - stamp_reg[sweep_reg];
-  assign sweep_expired = wait_reg[sweep_reg] && timer_run_reg[sweep_reg] &&
+  assign sweep_age = usec_now - stamp_padded[sweep_reg];
+  assign sweep_expired = wait_padded[sweep_reg] && timer_run_padded[sweep_reg] &&
       (sweep_age > {{(RRM_USEC_W - 16) {1'b0}}, cfg_op_timeout});
 
   // A status for the swept die in the same cycle wins, and the sweep comes back to it.
-  assign sweep_ev_valid = sweep_expired && !own_restore_reg[sweep_reg] &&
+  assign sweep_ev_valid = sweep_expired && !own_restore_padded[sweep_reg] &&
       !(status_valid_reg && (status_die == sweep_reg));
   assign sweep_ev_grant = ev_room && !status_ev_valid;
   assign sweep_hold = sweep_expired &&
@@ -415,12 +505,12 @@ module rrm_die_state #(
 
   assign die_ev_valid = status_ev_valid || (sweep_ev_valid && sweep_ev_grant);
   assign event_die = status_ev_valid ? status_die : sweep_reg;
-  assign die_ev_ctx = own_ctx_reg[event_die];
-  assign die_ev_gen = own_gen_reg[event_die];
-  assign die_ev_step = own_step_reg[event_die];
-  assign die_ev_deadline = own_deadline_reg[event_die];
-  assign die_ev_data_out = own_data_out_reg[event_die];
-  assign die_ev_issued = own_issued_reg[event_die];
+  assign die_ev_ctx = own_ctx_padded[event_die];
+  assign die_ev_gen = own_gen_padded[event_die];
+  assign die_ev_step = own_step_padded[event_die];
+  assign die_ev_deadline = own_deadline_padded[event_die];
+  assign die_ev_data_out = own_data_out_padded[event_die];
+  assign die_ev_issued = own_issued_padded[event_die];
   assign die_ev_result = status_ev_valid ? status_result : RRM_STEP_OP_TIMEOUT;
 
   // DIE COMMANDS

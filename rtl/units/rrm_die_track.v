@@ -47,6 +47,23 @@ module rrm_die_track #(
   genvar die;
   genvar level;
 
+  // Reads at the compare die go through copies padded with zeros to the die
+  // index range, so that no index passes the end.
+  localparam integer DIE_SPAN = 1 << DIE_IDX_W;
+
+  wire [DIE_SPAN-1:0] status_clear_padded;
+  wire [DIE_SPAN-1:0] ok_hit_padded;
+
+  generate
+    if (DIE_SPAN > DIE_COUNT) begin : g_pad
+      assign status_clear_padded = {{(DIE_SPAN - DIE_COUNT) {1'b0}}, status_clear_hit};
+      assign ok_hit_padded = {{(DIE_SPAN - DIE_COUNT) {1'b0}}, ok_hit};
+    end else begin : g_no_pad
+      assign status_clear_padded = status_clear_hit;
+      assign ok_hit_padded = ok_hit;
+    end
+  endgenerate
+
   // DIE DECODE
   generate
     for (die = 0; die < DIE_COUNT; die = die + 1) begin : g_die_hit
@@ -73,11 +90,13 @@ module rrm_die_track #(
   // status OK only sets the known bits, so the status path keeps no offsets.
   generate
     for (level = 0; level < RRM_LEVELS; level = level + 1) begin : g_level
-      reg  [RRM_OFS_W-1:0] value_reg  [0:DIE_COUNT-1];
+      reg  [RRM_OFS_W-1:0] value_reg    [0:DIE_COUNT-1];
       reg  [DIE_COUNT-1:0] known_reg;
       wire [DIE_COUNT-1:0] known_next;
       wire                 cmp_clear;
       wire                 cmp_known;
+      wire [RRM_OFS_W-1:0] value_padded [ 0:DIE_SPAN-1];
+      wire [ DIE_SPAN-1:0] known_padded;
 
       for (die = 0; die < DIE_COUNT; die = die + 1) begin : g_entry
         always @(posedge clk) begin
@@ -102,13 +121,24 @@ module rrm_die_track #(
             (value_reg[die] != {RRM_OFS_W{1'b0}});
       end
 
+      for (die = 0; die < DIE_SPAN; die = die + 1) begin : g_padded
+        if (die < DIE_COUNT) begin : g_entry
+          assign value_padded[die] = value_reg[die];
+          assign known_padded[die] = known_reg[die];
+        end else begin : g_zero
+          assign value_padded[die] = {RRM_OFS_W{1'b0}};
+          assign known_padded[die] = 1'b0;
+        end
+      end
+
       // A clear or confirm in the compare cycle is seen by the compare. A die in
       // the issue stage never waits for an op, so the timeout clear never meets
       // the compare, in this cycle or delayed, and is left out of it.
-      assign cmp_clear = status_clear_hit[cmp_die];
-      assign cmp_known = !cmp_clear && (known_reg[cmp_die] || (ok_hit[cmp_die] && ok_mask[level]));
+      assign cmp_clear = status_clear_padded[cmp_die];
+      assign cmp_known = !cmp_clear &&
+          (known_padded[cmp_die] || (ok_hit_padded[cmp_die] && ok_mask[level]));
       assign level_match[level] = !cmp_mask[level] || (cmp_known &&
-          (value_reg[cmp_die] == cmp_offsets[level*RRM_OFS_W+:RRM_OFS_W]));
+          (value_padded[cmp_die] == cmp_offsets[level*RRM_OFS_W+:RRM_OFS_W]));
     end
   endgenerate
 
