@@ -1039,6 +1039,58 @@ void testReleasePhases(Bench& bench, TestCount& count) {
   bench.run(10);
 }
 
+// REPEATED ASK
+// The wait list holds one entry per context, so a job that asks again while it
+// waits keeps its place: it is granted once, and the job that asked after it is
+// granted next.
+void testRepeatedAsk(Bench& bench, TestCount& count) {
+  Job x;
+  x.ctx = 70;
+  x.gen = 3;
+  x.mask = 0xF;
+  x.buf = 0x1600000;
+  Job y = x;
+  y.ctx = 71;
+  y.buf = 0x1700000;
+  Job z = x;
+  z.ctx = 72;
+  z.mask = 0x1;
+  z.buf = 0x1800000;
+  Job v = z;
+  v.ctx = 73;
+  v.buf = 0x1900000;
+  size_t from = bench.events.size();
+  bench.request(kAsk, x);
+  bench.request(kAsk, y);
+  const Event* gx = bench.waitEvent(kGrant, x, from, 2000);
+  const Event* gy = bench.waitEvent(kGrant, y, from, 2000);
+  count.check(gx != nullptr && gy != nullptr, "repeated ask: two four-slot jobs granted");
+  if (gx != nullptr) bench.takeGrant(x, *gx);
+  if (gy != nullptr) bench.takeGrant(y, *gy);
+  bench.request(kAsk, z);
+  bench.request(kAsk, v);
+  bench.run(10);
+  bench.request(kAsk, z);
+  bench.run(50);
+  count.check(bench.countEvents(kGrant, z, from) == 0 && bench.countEvents(kGrant, v, from) == 0,
+              "repeated ask: both jobs wait with every slot taken");
+
+  releaseJob(bench, x);
+  const Event* gz = bench.waitEvent(kGrant, z, from, 2000);
+  const Event* gv = bench.waitEvent(kGrant, v, from, 2000);
+  count.check(gz != nullptr, "repeated ask: job granted after the slots are freed");
+  count.check(gv != nullptr, "repeated ask: job behind it granted");
+  bench.run(200);
+  count.check(bench.countEvents(kGrant, z, from) == 1, "repeated ask: job granted exactly once");
+  count.check(bench.countEvents(kGrant, v, from) == 1, "repeated ask: job behind it granted exactly once");
+  if (gz != nullptr) bench.takeGrant(z, *gz);
+  if (gv != nullptr) bench.takeGrant(v, *gv);
+  releaseJob(bench, z);
+  releaseJob(bench, v);
+  releaseJob(bench, y);
+  bench.run(10);
+}
+
 // RELEASE AGAINST A SENSE BEAT
 // The release of a collecting slot is swept from before the packet's first beat to
 // past its end, so that in one run the beat in the combiner's checks meets the
@@ -2099,6 +2151,7 @@ int main(int argc, char** argv) {
   testExtraSense(bench, count);
   testSenseIndices(bench, count);
   testReleasePhases(bench, count);
+  testRepeatedAsk(bench, count);
   testReleaseAgainstBeat(bench, count);
   testRefine(bench, count);
   testRefineTimeoutAndError(bench, count);
