@@ -73,7 +73,29 @@ Two things follow. The reference register is one leaf of the unit's tree, so a p
 Equivalence
 -----------
 
-Each unit's routed netlist (``6_final.v``, with every buffer, hold cell and resized gate of the flow) is proved equal to its RTL, with the register-file macros compared at their pins and registers free to be merged or copied. The reference is written from the RTL by synthesis, and the inner stages of the unit's synthesis guide the search. An unknown value of the RTL must be matched whatever it holds, except where the reference names a read past the end of an array, an undriven net or a case without a default. There any value of the netlist passes, and the result file names the findings. Several units read past the end of an array (the register-file wrapper's row select when the number of rows is not a power of two, and the soft path's wait list of 272 entries). Without that allowance the proof of the job unit ended without an answer after 1,057 s. The equivalence tool and its settings are described in ``tools/README.rst``.
+Each unit's routed netlist (``6_final.v``, with every buffer, hold cell and resized gate of the flow) is proved equal to its RTL, with the register-file macros compared at their pins and registers free to be merged or copied. The reference is written from the RTL by synthesis, and the inner stages of the unit's synthesis guide the search. An unknown value of the RTL must be matched whatever it holds, so the netlist may not take a value of its own where the RTL is unknown. ``make equiv-synth-<unit>`` runs the same proof on the unit's synthesized netlist without layout, which takes seconds to minutes. The equivalence tool and its settings are described in ``tools/README.rst``.
+
+No read of the RTL passes the end of its array. The reference names none at the shipped sizes, at the reduced size of the gate-level run, or at 48 dies with 192 contexts. Where an array has fewer rows than its index can address, the read goes through a copy padded with zero rows up to the index range, or compares the index with the number of rows in place and reads zero above it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - array
+     - read
+   * - rows of the register-file wrapper, when their number is not a power of two (3 rows of 128 words for 272 contexts)
+     - padded
+   * - soft wait list of 272 entries (waiting bits, links, generations)
+     - padded
+   * - XOR wait list's waiting bits, when the context count is not a power of two
+     - padded
+   * - scheduler's per-die state, die tracker and queue heads and tails, when the die count is not a power of two
+     - padded
+   * - context table, intake, scheduler's pending bits and the valley tracker's valid bits (272 entries)
+     - padded
+   * - flop RAM and FIFO, unused single-port RAM, scheduler's context queues and bank bits, decoder arbiter's open bits, the policy's valid bits
+     - index compared in place
+
+The reference still marks unknown values at the compared reads and at the default arms of multiplexers that their register's enable never selects. The proof shows that none of them reaches a register or an output. Before the reads were padded, the nine units with such reads were proved only with these unknowns left free. With them checked, the proof of the command builder's synthesized netlist on that RTL ended without an answer after 1,110 s, and that of the job unit's routed netlist after 1,057 s.
 
 A planted difference (one AND gate of a copy of the timebase's routed netlist changed to an OR) was reported as a difference, so the check can fail.
 
@@ -124,7 +146,7 @@ Every figure below comes from ``make -j2 pnr PNR_CORES=2`` on the development ma
      - 41.4
      - 0
      - 0
-     - proved (RTL unknowns free, 7 s)
+     - proved with RTL unknowns free (7 s), on the RTL of this run. Proved again below
      - 64
      - ``make pnr-unit-regs``
    * - ``rrm_axi``
@@ -152,7 +174,7 @@ Every figure below comes from ``make -j2 pnr PNR_CORES=2`` on the development ma
      - 33.8
      - 0
      - 0
-     - proved (RTL unknowns free, 7 s)
+     - proved with RTL unknowns free (7 s), on the RTL of this run. Proved again below
      - 72
      - ``make pnr-unit-dec_arb``
    * - ``rrm_health``
@@ -180,7 +202,7 @@ Every figure below comes from ``make -j2 pnr PNR_CORES=2`` on the development ma
      - 34.0
      - 0
      - 0
-     - proved (RTL unknowns free, 15 s)
+     - proved with RTL unknowns free (15 s), on the RTL of this run. Proved again below
      - 112
      - ``make pnr-unit-cmd_build``
    * - ``rrm_jobs``
@@ -194,7 +216,7 @@ Every figure below comes from ``make -j2 pnr PNR_CORES=2`` on the development ma
      - 20.9
      - 0
      - 0
-     - proved (RTL unknowns free, 29 s)
+     - proved with RTL unknowns free (29 s), on the RTL of this run. Proved again below
      - 147
      - ``make pnr-unit-jobs``
    * - ``rrm_valley``
@@ -208,7 +230,7 @@ Every figure below comes from ``make -j2 pnr PNR_CORES=2`` on the development ma
      - 13.8
      - 0
      - 0
-     - proved (RTL unknowns free, 39 s)
+     - proved with RTL unknowns free (39 s), on the RTL of this run. Proved again below
      - 275
      - ``make pnr-unit-valley``
    * - ``rrm_policy``
@@ -222,7 +244,7 @@ Every figure below comes from ``make -j2 pnr PNR_CORES=2`` on the development ma
      - 17.5
      - 0
      - 0
-     - proved (RTL unknowns free, 155 s)
+     - proved with RTL unknowns free (155 s), on the RTL of this run. Proved again below
      - 458
      - ``make pnr-unit-policy``
    * - ``rrm_xor``
@@ -236,7 +258,7 @@ Every figure below comes from ``make -j2 pnr PNR_CORES=2`` on the development ma
      - 15.5
      - 0
      - 0
-     - proved (RTL unknowns free, 84 s)
+     - proved with RTL unknowns free (84 s), on the RTL of this run. Proved again below
      - 456
      - ``make pnr-unit-xor``
    * - ``rrm_soft``
@@ -250,7 +272,7 @@ Every figure below comes from ``make -j2 pnr PNR_CORES=2`` on the development ma
      - 7.1
      - 0
      - 0
-     - proved (RTL unknowns free, 178 s)
+     - proved with RTL unknowns free (178 s), on the RTL of this run. Proved again below
      - 882
      - ``make pnr-unit-soft``
    * - ``rrm_die_sched``
@@ -264,7 +286,7 @@ Every figure below comes from ``make -j2 pnr PNR_CORES=2`` on the development ma
      - 34.0
      - 0
      - 0
-     - proved (RTL unknowns free, 1,159 s)
+     - proved with RTL unknowns free (1,159 s), on the RTL of this run. Proved again below
      - 1,845
      - ``make pnr-unit-die_sched``
    * - ``rrm_hcache``
@@ -282,10 +304,109 @@ Every figure below comes from ``make -j2 pnr PNR_CORES=2`` on the development ma
      - 1,711
      - ``make pnr-unit-hcache``
 
+Proofs on the padded RTL
+------------------------
+
+The nine proofs that left the RTL's unknowns free were run again on the RTL whose reads are padded or compared in place (see Equivalence), with the unknowns checked, on each unit's synthesized netlist (``make equiv-synth-<unit>``). Five of these units were also laid out again from that netlist and their routed netlists proved (``make pnr-unit-<unit> PNR_CORES=2``, then ``make equiv-unit-<unit>``), one at a time while other jobs shared the machine. The job unit, the valley tracker and the policy were not laid out again, because their RTL is being changed, and the scheduler's layout did not fit the time. Every proof below closed (exit 0). The new layouts met setup and hold at both corners with no DRC violation and no unrouted net.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - synthesized netlist
+     - routed netlist
+     - cells after layout
+     - setup WC (ps)
+     - hold WC (ps)
+     - setup BC (ps)
+     - hold BC (ps)
+     - layout wall time (s)
+   * - ``rrm_regs``
+     - proved (9 s)
+     - proved (6 s)
+     - 6,973
+     - 639.7
+     - 89.3
+     - 959.6
+     - 41.4
+     - 96
+   * - ``rrm_dec_arb``
+     - proved (9 s)
+     - proved (9 s)
+     - 13,349
+     - 1153.6
+     - 74.3
+     - 1202.0
+     - 33.8
+     - 85
+   * - ``rrm_cmd_build``
+     - proved (17 s)
+     - proved (16 s)
+     - 26,871
+     - 1139.5
+     - 75.0
+     - 1195.0
+     - 34.0
+     - 171
+   * - ``rrm_jobs``
+     - proved (29 s)
+     - not laid out again
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``rrm_valley``
+     - proved (156 s)
+     - not laid out again
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``rrm_policy``
+     - proved (72 s)
+     - not laid out again
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``rrm_xor``
+     - proved (48 s)
+     - proved (37 s)
+     - 114,945
+     - 925.9
+     - 72.4
+     - 1105.8
+     - 22.2
+     - 301
+   * - ``rrm_soft``
+     - proved (160 s)
+     - proved (174 s)
+     - 116,112
+     - 907.1
+     - 59.4
+     - 1575.1
+     - 8.1
+     - 778
+   * - ``rrm_die_sched``
+     - proved (561 s)
+     - not laid out again
+     -
+     -
+     -
+     -
+     -
+     -
+
 Timing after layout
 -------------------
 
-Every unit meets setup and hold at both corners after route, with no DRC violation and no unrouted net, and every routed netlist was proved equal to its RTL, nine of them with the RTL's unknown values left free at the findings of the reference. ``make pnr`` passes.
+Every unit meets setup and hold at both corners after route, with no DRC violation and no unrouted net, and every routed netlist was proved equal to its RTL. On the RTL of that run nine of the proofs left the RTL's unknown values free at the findings of the reference. The proofs on the padded RTL in the previous section check them. ``make pnr`` passed on the RTL of that run and has not been repeated as a whole.
 
 - With the port delays counted from the reference flip-flop, hold repair adds what the paths need. Hold buffers fell from 19,378 to 929 in the history cache, from 20,245 to 846 in the policy, from 24,901 to 50 in the scheduler, from 12,740 to 1,157 in the soft path, from 6,544 to 398 in the valley tracker, from 6,226 to 7 in XOR recovery, from 1,907 to 51 in the job unit, and to none from 1,362 in the command builder and from 437 in the health monitor (the counts before in the scheduler, the policy, the soft path and XOR recovery are from the RTL before the round-robin search module). The cells of these units fell with them (the cache from 106,039 to 89,248, the scheduler from 292,491 to 269,546).
 - Setup margins grew where those buffers had sat on setup paths. The smallest is now in the scheduler, 255.2 ps at the slow corner on the port-to-port path from ``usec_now`` to ``rm_ready`` (90.4 ps before, when eight hold buffers on ``usec_now[5]`` took 309 ps of it). The history cache has 386.8 ps (77.3 ps before).
