@@ -484,7 +484,9 @@ responses in mid-stream. Its sense index cases first fill every slot with all-on
 so that the next owners find bins at the sense count, and then send senses in other
 orders (also back to back into one slot), a repeated index right behind the first packet
 and later, a lost index 0 followed by a repeat, indices at and above the sense count, an
-out-of-range first packet and a repeat in a packet of the wrong length. Its random traffic
+out-of-range first packet and a repeat in a packet of the wrong length. A job that asks
+again while it waits for slots must be granted once, and the job that asked after it
+next, because the wait list holds one entry per context. Its random traffic
 sends every codeword's senses in an order of its own. The soft checker keeps its own
 record of the indices and packets each slot has taken, and asserts that a repeated or
 out-of-range index raises exactly one sense error and ends the packet bad, that the first
