@@ -307,7 +307,7 @@ Every figure below comes from ``make -j2 pnr PNR_CORES=2`` on the development ma
 Proofs on the padded RTL
 ------------------------
 
-The nine proofs that left the RTL's unknowns free were run again on the RTL whose reads are padded or compared in place (see Equivalence), with the unknowns checked, on each unit's synthesized netlist (``make equiv-synth-<unit>``). Five of these units were also laid out again from that netlist and their routed netlists proved (``make pnr-unit-<unit> PNR_CORES=2``, then ``make equiv-unit-<unit>``), one at a time while other jobs shared the machine. The job unit, the valley tracker and the policy were not laid out again, because their RTL is being changed, and the scheduler's layout did not fit the time. Every proof below closed (exit 0). The new layouts met setup and hold at both corners with no DRC violation and no unrouted net.
+The nine proofs that left the RTL's unknowns free were run again on the RTL whose reads are padded or compared in place (see Equivalence), with the unknowns checked, on each unit's synthesized netlist (``make equiv-synth-<unit>``). Six of these units were also laid out again from that netlist and their routed netlists proved (``make pnr-unit-<unit> PNR_CORES=2``, then ``make equiv-unit-<unit>``), one at a time while other jobs shared the machine. The job unit, the valley tracker and the policy were not laid out again on this RTL. Every proof below closed (exit 0). The new layouts met setup and hold at both corners with no DRC violation and no unrouted net.
 
 .. list-table::
    :header-rows: 1
@@ -395,13 +395,13 @@ The nine proofs that left the RTL's unknowns free were run again on the RTL whos
      - 778
    * - ``rrm_die_sched``
      - proved (561 s)
-     - not laid out again
-     -
-     -
-     -
-     -
-     -
-     -
+     - proved (257 s)
+     - 268,672
+     - 301.5
+     - 73.5
+     - 782.4
+     - 25.0
+     - 681
 
 Timing after layout
 -------------------
