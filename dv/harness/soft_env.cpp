@@ -427,6 +427,7 @@ void TopEnv::onMemberOp(unsigned die_index, const OpDescriptor& op) {
       if (owner.members.empty()) {
         owner.xor_cycle = cycle_;
         ++extra_count[kCntXor];
+        checkSoftQuiet(fit.front(), j->generation, "started XOR recovery");
       }
       owner.members.push_back({h.ctx, m.generation});
     }
@@ -862,25 +863,29 @@ void TopEnv::closeRefinement(SoftTail& t, const JobModel& j, unsigned status) {
 }
 
 // COMPLETION OF A JOB THAT REACHED SOFT READ OR XOR RECOVERY
-bool TopEnv::checkSoftCompletion(const Completion& c, JobModel* j) {
-  if (!j) return false;
+// A job may complete, and XOR recovery may start on its buffer, only when no soft decode
+// of the job can still write that buffer.
+void TopEnv::checkSoftQuiet(unsigned tag, int generation, const std::string& what) {
   for (const Report& r : soft_reports_) {
-    if (r.report.ctx == c.tag && int(r.report.gen) == j->generation && wrap16(uint64_t(r.deadline) - usec_raw_) > 0) {
-      error("tag " + std::to_string(c.tag) + " completed while a soft decode of codeword " +
+    if (r.report.ctx == tag && int(r.report.gen) == generation && wrap16(uint64_t(r.deadline) - usec_raw_) > 0) {
+      error("tag " + std::to_string(tag) + " " + what + " while a soft decode of codeword " +
             std::to_string(r.report.codeword) + " can still report before its deadline");
       break;
     }
   }
-  if (sdec_valid_ && sdec_current_.report.ctx == c.tag && int(sdec_current_.report.gen) == j->generation) {
-    error("tag " + std::to_string(c.tag) + " completed while its soft result is on s_sdec");
+  if (sdec_valid_ && sdec_current_.report.ctx == tag && int(sdec_current_.report.gen) == generation) {
+    error("tag " + std::to_string(tag) + " " + what + " while its soft result is on s_sdec");
   }
-  if (llr_open_ && llr_tag_ == int(c.tag)) {
-    // harmless once the decoder can no longer report on these LLRs
-    if (wrap16(llr_user_.get(21, 16) + 2 - usec_raw_) > 0) {
-      error("tag " + std::to_string(c.tag) + " completed while LLRs on m_llr can still be decoded in time");
-    }
-    llr_tag_ = -1;
+  // harmless once the decoder can no longer report on these LLRs
+  if (llr_open_ && llr_tag_ == int(tag) && wrap16(llr_user_.get(21, 16) + 2 - usec_raw_) > 0) {
+    error("tag " + std::to_string(tag) + " " + what + " while LLRs on m_llr can still be decoded in time");
   }
+}
+
+bool TopEnv::checkSoftCompletion(const Completion& c, JobModel* j) {
+  if (!j) return false;
+  checkSoftQuiet(c.tag, j->generation, "completed");
+  if (llr_open_ && llr_tag_ == int(c.tag)) llr_tag_ = -1;
   auto it = soft.find(c.tag);
   const bool tail = it != soft.end() && it->second.started && it->second.generation == j->generation;
   if (!tail) {

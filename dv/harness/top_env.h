@@ -399,6 +399,7 @@ class TopEnv {
   bool refineMayHaveTimedOut(const SoftTail& t) const;
   bool refineReadError(const RefineRecord& record) const;
   void closeRefinement(SoftTail& t, const JobModel& j, unsigned status);
+  void checkSoftQuiet(unsigned tag, int generation, const std::string& what);
   bool checkSoftCompletion(const Completion& c, JobModel* job);
   void driveSoft();
   void sampleSoft();

@@ -28,7 +28,8 @@ TOP_TESTS += soft_sense_repeat:1 soft_sense_repeat:8 soft_sense_repeat:17 soft_s
 	soft_release_race:1 soft_release_race:3 soft_release_race:4 soft_release_race:12 soft_abort_sense_race:1 \
 	soft_abort_sense_race:3 soft_abort_sense_race:12 soft_deadline_sense_race:1 soft_deadline_sense_race:3 \
 	soft_deadline_sense_race:5 soft_deadline_sense_race:8 soft_deadline_sense_race:12 soft_deadline_split_readout:1 \
-	soft_deadline_split_readout:2 soft_deadline_split_readout:3
+	soft_deadline_split_readout:2 soft_deadline_split_readout:3 \
+	soft_lost_second_slot:1 soft_lost_second_slot:2
 TOP_LEAN_TESTS += lean_ladder:51 registers_soft:52 health_die_unknown:2
 TOP_TESTS += decode_foreign_context:1
 TOP_LEAN_TESTS += decode_foreign_context:2

@@ -1020,6 +1020,55 @@ TestResult testSenseSplitDeadline(uint64_t seed) {
                                       std::to_string(counter(env, kCntStaleSense)));
 }
 
+// A LOST SLOT WHILE AN EARLIER SLOT IS DECODED
+// Two failing codewords whose op statuses return at once. The last packet of codeword 0
+// comes well after its status, so slot 0 is read out with a decode deadline later than the
+// timer armed at the die event, and its decoder reports just before that deadline. Every
+// packet of codeword 1 is lost, so READOUT never comes and the timer fires first. The job
+// must not complete or start XOR recovery while slot 0's decode can still write the buffer.
+// Odd seeds give the die a stripe group.
+TestResult testSoftLostSecondSlot(uint64_t seed) {
+  EnvOptions o = softOptions(seed);
+  o.config.dec_deadline = 60;
+  o.llr_stall = 0;
+  TopEnv env(o);
+  if (!softBringUp(env)) return softFinish(env, false, "bring-up");
+  const unsigned tag = 12, die = 33 + unsigned(seed % 8);
+  const bool stripe = (seed & 1) != 0;
+  if (stripe && !softCommit(env, [&] { env.writeStripe(6, {die, 49, 65}); })) {
+    return softFinish(env, false, "stripe commit");
+  }
+  const uint64_t usec = env.model.config.usec_div;
+  uint64_t offer = 0;
+  unsigned lost = 0;
+  env.sense_answer = [&](unsigned ctx, unsigned cw, unsigned sense, SenseAnswer& answer) {
+    if (ctx != tag) return;
+    if (cw == 1) {
+      answer.lost = true;
+      ++lost;
+      return;
+    }
+    if (cw != 0 || sense + 1 != env.soft_fw.senses()) return;
+    // half the decode window after the status, so slot 0's deadline lies past the timer
+    offer = env.cycle() + (env.model.config.dec_deadline / 2 + env.rng() % 8) * usec;
+    answer.offer_cycle = offer;
+  };
+  env.slow_soft = 1;
+  env.hard_fail_die[die] = 0x3;
+  env.send(softRead(tag, die, 40, 9, unsigned(seed % 4), 0x3));
+  bool reached = env.runUntil([&] { return offer != 0; }, 1000000, "last soft DATA_OUT of codeword 0");
+  env.drain(3000000);
+  reached &= env.late_soft_tag == tag && env.late_soft_deadline != 0 && lost == env.soft_fw.senses();
+  reached &= expectCompletion(env, tag, stripe ? kOk : kUncorrectable, stripe ? kMethodXor : kAfterSoft);
+  const uint64_t guard = env.late_soft_deadline + 2;
+  const uint64_t done = completionCycle(env, tag);
+  const uint64_t guard_cycle = env.cycle() - (env.usec() - guard) * usec;
+  if (done < guard_cycle) env.error("job completed before slot 0's soft decode deadline plus 2 us");
+  env.checkSoftCounters();
+  return softFinish(env, reached, std::string(stripe ? "stripe" : "no stripe") + ", packet of codeword 0 at " +
+                                      std::to_string(offer) + ", completion at " + std::to_string(done));
+}
+
 TestResult testSenseRaceTimer(uint64_t seed) { return senseRace(seed, kRaceTimer); }
 TestResult testSenseRaceAbort(uint64_t seed) { return senseRace(seed, kRaceAbort); }
 TestResult testSenseRaceDeadline(uint64_t seed) { return senseRace(seed, kRaceDeadline); }
@@ -1057,6 +1106,7 @@ TestRegistration r30("soft_release_race", testSenseRaceTimer);
 TestRegistration r31("soft_abort_sense_race", testSenseRaceAbort);
 TestRegistration r32("soft_deadline_sense_race", testSenseRaceDeadline);
 TestRegistration r33("soft_deadline_split_readout", testSenseSplitDeadline);
+TestRegistration r34("soft_lost_second_slot", testSoftLostSecondSlot);
 
 }  // namespace
 
