@@ -231,7 +231,11 @@ module rrm_policy_job_checker (
     input wire release_slots,
     input wire soft_ran_before,
     input wire complete,
-    input wire step_ended
+    input wire step_ended,
+    input wire drain_before,
+    input wire drain_after,
+    input wire drain_fired,
+    input wire xor_request
 );
 
   // SENSE WAIT BOUNDED BY ITS TIMER
@@ -253,6 +257,20 @@ module rrm_policy_job_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       write && soft_ran_before && complete |-> step_ended);
 
+  // DRAIN AFTER A SENSE WAIT TIMEOUT
+  a_sense_wait_timeout_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write && wait_before && timer_fired |-> drain_after && arm && arm_on && !complete && !xor_request);
+
+  a_drain_holds_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write && drain_before && (complete || xor_request) |-> drain_fired);
+
+  // The top level takes a RELEASE that leaves with an arm as the drain.
+  a_release_arm_only_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write && release_slots && arm && arm_on |-> wait_before && timer_fired);
+
 endmodule
 
 bind rrm_policy_job rrm_policy_job_checker u_rrm_policy_job_checker (
@@ -273,5 +291,9 @@ bind rrm_policy_job rrm_policy_job_checker u_rrm_policy_job_checker (
     .soft_ran_before((cur[F_STAGE+:STAGE_W] == STAGE_SOFT) && (cur[F_PHASE+:PHASE_W] == PHASE_STEP) &&
                      cur[F_DIE_DONE] && !cur[F_DONE]),
     .complete(act_complete),
-    .step_ended(ended)
+    .step_ended(ended),
+    .drain_before((cur[F_PHASE+:PHASE_W] == PHASE_DRAIN) && !cur[F_DONE]),
+    .drain_after((state_wr[F_PHASE+:PHASE_W] == PHASE_DRAIN) && !state_wr[F_DONE]),
+    .drain_fired(drain_event),
+    .xor_request(act_xreq)
 );

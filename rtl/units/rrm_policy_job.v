@@ -157,6 +157,7 @@ module rrm_policy_job #(
   localparam [PHASE_W-1:0] PHASE_SLOTS = 3'd2;
   localparam [PHASE_W-1:0] PHASE_REFINE = 3'd3;
   localparam [PHASE_W-1:0] PHASE_XOR = 3'd4;
+  localparam [PHASE_W-1:0] PHASE_DRAIN = 3'd5;
 
   // DIE STEP FAILURES
   localparam [1:0] FAIL_NONE = 2'd0;
@@ -460,6 +461,8 @@ module rrm_policy_job #(
   reg                    decode_event;
   reg                    timer_event;
   reg                    readout_event;
+  reg                    drain_start;
+  reg                    drain_event;
   reg                    sense_wait;
   reg                    timer_match;
   reg                    new_stop;
@@ -516,6 +519,8 @@ module rrm_policy_job #(
     decode_event     = 1'b0;
     timer_event      = 1'b0;
     readout_event    = 1'b0;
+    drain_start      = 1'b0;
+    drain_event      = 1'b0;
     new_stop         = 1'b0;
     removed          = 1'b0;
     no_decodes       = 1'b0;
@@ -626,6 +631,9 @@ module rrm_policy_job #(
         if ((phase == PHASE_STEP) && timer_match && armed && !fired) begin
           fired       = 1'b1;
           timer_event = 1'b1;
+        end else if ((phase == PHASE_DRAIN) && (ev_step_before == step_num) && armed && !fired) begin
+          fired       = 1'b1;
+          drain_event = 1'b1;
         end
       end else if (stop == STOP_NONE) begin
         stop     = STOP_DEADLINE;
@@ -663,7 +671,20 @@ module rrm_policy_job #(
         act_arm    = 1'b1;
         act_arm_on = 1'b1;
       end
-      ended = timer_event || (die_event && !readout && ((fail != FAIL_NONE) || no_decodes)) ||
+
+      // A slot is read out once its own senses are in, so a slot of the job
+      // can be with the soft decoder when the sense wait times out. The slots
+      // are released at once and the timer is armed again under the same tag
+      // as a drain, which the top level runs against the release time.
+      if (timer_event && sense_wait) begin
+        drain_start  = 1'b1;
+        fired        = 1'b0;
+        act_arm      = 1'b1;
+        act_arm_on   = 1'b1;
+        act_arm_step = step_num + 1'b1;
+      end
+      ended = (timer_event && !sense_wait) ||
+          (die_event && !readout && ((fail != FAIL_NONE) || no_decodes)) ||
           ((die_event || readout_event || decode_event) && die_done && readout && all_received);
     end else begin
       // A die step that never sent its DATA_OUT started no decode, so it
@@ -680,7 +701,7 @@ module rrm_policy_job #(
     end
 
     // Results of a die step that failed or was tainted are never merged.
-    if (ended && (fail == FAIL_NONE)) begin
+    if ((ended || drain_start) && (fail == FAIL_NONE)) begin
       passed    = passed | step_pass;
       untrusted = untrusted | step_untrusted;
       if (first_step) begin
@@ -712,6 +733,15 @@ module rrm_policy_job #(
     if (removed) begin
       finish        = 1'b1;
       release_slots = soft_step;
+    end else if (drain_start) begin
+      release_slots = 1'b1;
+      phase         = PHASE_DRAIN;
+    end else if (drain_event) begin
+      if (stop != STOP_NONE) begin
+        finish = 1'b1;
+      end else begin
+        after_soft = 1'b1;
+      end
     end else if (ended) begin
       release_slots = soft_step;
       if (stop != STOP_NONE) begin
