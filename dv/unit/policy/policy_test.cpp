@@ -38,7 +38,7 @@ enum Status {
   kBusError
 };
 enum Method { kFirst = 0, kDefault = 1, kTable = 2, kValley = 3, kSoft = 4, kXor = 5 };
-enum Phase { kPhStep = 0, kPhProposal, kPhSlots, kPhRefine, kPhXor };
+enum Phase { kPhStep = 0, kPhProposal, kPhSlots, kPhRefine, kPhXor, kPhDrain };
 enum RecordKind { kRecStep = 0, kRecStart, kRecProbe };
 enum ProposalKind { kPropProbe = 0, kPropFinal, kPropNone };
 enum SoftKind { kGrant = 0, kReadout, kReleased };
@@ -64,7 +64,8 @@ enum ReadoutTiming {
   kReadoutNever,     // the sense packets were lost
   kReadoutLate,      // after the sense wait's timeout
   kReadoutRace,      // in the same cycle as the sense wait's timeout
-  kReadoutSplit      // after the die result, with one slot's decode reported ahead of it
+  kReadoutSplit,     // after the die result, with one slot's decode reported ahead of it
+  kReadoutSplitLost  // never, with one slot's decode reported before the sense wait's timeout
 };
 enum StepResult { kDone = 0, kTimeout, kError, kTainted, kRemoved, kNotQueued };
 enum DecClass { kPass = 0, kFail, kUntrusted, kClassErased, kClassPi };
@@ -155,7 +156,7 @@ struct ExpCmp {
 struct ExpArm {
   int step;
   bool on;
-  int deadline;
+  int deadline;  // -1 for a drain, whose deadline the top level sets
 };
 struct ExpVrec {
   int gen, step, metric;
@@ -230,6 +231,7 @@ class Model {
   std::deque<ExpXreq> xreqs[kCtxTotal];
   long clamps = 0, stale = 0, untrusted_count = 0, soft_reads = 0;
   long sense_timeouts = 0;
+  long drains = 0;
   long records_missing = 0;  // valley-ladder records of a step with a lost decode
 
   void start(int ctx, int gen, bool hit, const Offsets& start, int blkgen, int die, int host, int pt,
@@ -357,9 +359,17 @@ class Model {
       bool sense_wait = j.stage == kSoft && !j.readout;
       int want = sense_wait ? sense_tag(j) : j.step;
       if (j.phase == kPhStep && step == want && j.armed && !j.fired) {
-        if (sense_wait) ++sense_timeouts;
+        if (sense_wait) {
+          ++sense_timeouts;
+          return drain(ctx);
+        }
         j.fired = true;
         end_step(ctx);
+      } else if (j.phase == kPhDrain && step == sense_tag(j) && j.armed && !j.fired) {
+        j.fired = true;
+        ++drains;
+        if (j.stop != kStopNone) return complete(ctx, stop_status(j));
+        after_soft(ctx);
       }
     } else {
       stop(ctx, kStopDeadline);
@@ -440,6 +450,18 @@ class Model {
                           j.block, j.wl, j.buf});
   }
 
+  // A sense wait that times out may leave an earlier slot with the soft
+  // decoder. The slots are freed at once, the codewords not yet received
+  // count as failed, and the job moves on only when the drain timer fires.
+  void drain(int ctx) {
+    ModelJob& j = job[ctx];
+    j.passed |= j.step_pass;
+    j.untrusted = j.untrusted || j.step_untrusted;
+    sreq(ctx, kRelease, 0);
+    j.phase = kPhDrain;
+    arms[ctx].push_back({sense_tag(j), true, -1});
+  }
+
   // A stop that finds no step to drain ends the job at once. A soft step
   // that waits for READOUT may already have a slot on its way to the soft
   // decoder, so it ends as any step does.
@@ -455,6 +477,7 @@ class Model {
         }
         break;
       case kPhProposal: complete(ctx, stop_status(j)); break;
+      case kPhDrain: break;
       case kPhSlots:
       case kPhRefine:
         sreq(ctx, kRelease, 0);
@@ -1033,7 +1056,7 @@ class Bench {
       r.deadline = rand_int(0, 0xFFFF);
       if (held) {
         e.held.push_back(r);
-      } else if (sc.readout != kReadoutNever) {
+      } else if (sc.readout != kReadoutNever && sc.readout != kReadoutSplitLost) {
         add_event(ctx, when, kEvSoft, step, kReadout, 0, true);
         e.events.back().failed = r.failed;
         e.events.back().deadline = r.deadline;
@@ -1052,7 +1075,8 @@ class Bench {
     std::shuffle(cws.begin(), cws.end(), rng);
     // The slot that got its senses first is read out and decoded while the
     // others still wait, so its result comes ahead of READOUT.
-    if (ok && sc.readout == kReadoutSplit && !cws.empty()) {
+    bool split = sc.readout == kReadoutSplit || sc.readout == kReadoutSplitLost;
+    if (ok && split && !cws.empty()) {
       add_event(ctx, when, kEvDecode, step, 0, soft_decode_word(ctx, step, cws.front()), true);
       e.events.back().soft = true;
       cws.erase(cws.begin());
@@ -1061,7 +1085,7 @@ class Bench {
     if (!ok) return;
     if (sc.stop_phase == kSpSoftDecodes) send_stop(ctx, when);
     if (sc.soft_lost && !cws.empty()) cws.pop_back();
-    if (sc.readout == kReadoutNever) cws.clear();
+    if (sc.readout == kReadoutNever || sc.readout == kReadoutSplitLost) cws.clear();
     for (int cw : cws) {
       Event d{when, kEvDecode, e.gen, step, 0, soft_decode_word(ctx, step, cw), true, true};
       if (held) {
@@ -1280,7 +1304,7 @@ class Bench {
         ExpArm x = model.arms[ctx].front();
         model.arms[ctx].pop_front();
         check(static_cast<int>(top->arm_step) == x.step && top->arm_on == x.on, "arm fields");
-        if (x.on) {
+        if (x.on && x.deadline >= 0) {
           check(static_cast<int>(top->arm_deadline) == x.deadline,
                 "arm deadline " + std::to_string(top->arm_deadline) + " want " +
                     std::to_string(x.deadline));
@@ -2375,6 +2399,24 @@ std::vector<Case> ladder_cases(Bench& b) {
     c.soft_only_method = kSoft;
     cases.push_back(c);
   }
+  for (int i = 0; i < 2; ++i) {
+    // One slot is decoded and every other slot's packets are lost, so the
+    // sense wait times out and the job drains before it moves on, the second
+    // time with a deadline in the sense wait.
+    Scenario s = base(i ? "deadline_second_slot_lost" : "soft_second_slot_lost", 2 - i, i);
+    s.readout = kReadoutSplitLost;
+    s.soft_pass = 0x3;
+    s.xor_status = kOk;
+    if (i == 1) {
+      s.stop_phase = kSpReadout;
+      s.stop_kind = kStopDeadline;
+    }
+    Case c{s, i ? kDeadline : kOk, i ? kSoft : kXor, false, -1, kUncorrectable, kTable};
+    c.needs_soft = i == 1;
+    c.soft_only_status = i ? kDeadline : kUncorrectable;
+    c.soft_only_method = kSoft;
+    cases.push_back(c);
+  }
   {
     Scenario s = base("deadline_senses_lost", 0, 1);
     s.readout = kReadoutNever;
@@ -2631,12 +2673,13 @@ int main(int argc, char** argv) {
       "untrusted %ld, copies %d\n",
       b.jobs_done, b.updates, b.removed_answers, b.not_queued_answers, b.waiting_removals, b.clamp_pulses,
       b.stale_pulses, b.untrusted_pulses, b.burst_copies);
-  std::printf("sense wait timeouts %ld, races won by READOUT %d, by the timeout %d\n",
-              b.model.sense_timeouts, b.races_readout_first, b.races_timer_first);
+  std::printf("sense wait timeouts %ld, drains %ld, races won by READOUT %d, by the timeout %d\n",
+              b.model.sense_timeouts, b.model.drains, b.races_readout_first, b.races_timer_first);
   std::printf("valley records of a step with a lost decode %ld\n", b.model.records_missing);
   b.check(b.model.records_missing > 0, "a valley record came from a step with a lost decode");
   if (soft_enabled) {
     b.check(b.model.sense_timeouts > 0, "a soft step ended at its sense wait timeout");
+    b.check(b.model.drains > 0, "a job moved on from a drain after its sense wait timeout");
     b.check(b.races_readout_first > 0 && b.races_timer_first > 0,
             "READOUT and its timeout each went first in a race");
   }
