@@ -757,6 +757,15 @@ void TopEnv::onSoftReport(const Report& r) {
                 r.report.step, unsigned(r.report.pass), r.report.corrected, r.decode_class,
                 static_cast<unsigned long long>(cycle_));
   }
+  // Without every slot's senses there is no READOUT, so once the sense wait may have
+  // timed out the slots may be released and the result may be dropped. It is not counted
+  // as a pass, and a codeword that it passed may or may not be rebuilt by XOR recovery.
+  bool senses_missing = false;
+  for (unsigned cw = 0; cw < 4; ++cw) {
+    if (((t.failing >> cw) & 1) && t.taken[cw] < t.senses_granted) senses_missing = true;
+  }
+  const bool timer = t.data_out_deadline >= 0 && wrap16(usec_raw_ - uint64_t(t.data_out_deadline) - 2) >= 0;
+  if (senses_missing && timer) return;
   t.soft_reported |= bit;
   if (r.decode_class == kClassPass) t.soft_pass |= bit;
   if (r.decode_class == kClassUntrusted) t.soft_untrusted = true;

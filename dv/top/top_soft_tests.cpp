@@ -447,22 +447,25 @@ TestResult testSoftLostSenses(uint64_t seed) {
   reached &= expectCompletion(env, stripe_tag, kOk, kMethodXor);
   reached &= expectCompletion(env, later_tag, kOk, kMethodSoft);
 
-  // The timer is armed when the last status is taken and runs in whole microseconds
+  // The timer is armed when the last status is taken and runs in whole microseconds. When
+  // it expires, the slots are released and the drain runs for DEC_DEADLINE plus 4 us more.
   const uint64_t usec = env.model.config.usec_div;
   const uint64_t deadline = env.model.config.dec_deadline;
   const uint64_t slack = 4;  // us for the release and the completion to leave the block
-  // the timer fires when the context sweep, one context per cycle, next reaches the job
+  // each timer fires when the context sweep, one context per cycle, next reaches the job
   const uint64_t sweep = 272;
+  const uint64_t earliest = 2 * deadline + 2;
+  const uint64_t latest = 2 * deadline + 6 + slack;
   auto window = [&](unsigned tag, uint64_t seen, const std::string& what) {
     const uint64_t last_status = env.status_cycle.count(tag) ? env.status_cycle[tag] : 0;
     if (last_status == 0 || seen == 0) {
       env.error("tag " + std::to_string(tag) + ": no last status or no " + what);
       return;
     }
-    if (seen < last_status + (deadline - 1) * usec || seen > last_status + (deadline + 2 + slack) * usec + sweep) {
+    if (seen < last_status + earliest * usec || seen > last_status + latest * usec + 2 * sweep) {
       env.error("tag " + std::to_string(tag) + ": " + what + " " + std::to_string(seen - last_status) +
-                " cycles after its last op status, expected DEC_DEADLINE from 1 us before to " +
-                std::to_string(2 + slack) + " us and one context sweep after");
+                " cycles after its last op status, expected " + std::to_string(earliest) + " to " +
+                std::to_string(latest) + " us and two context sweeps after");
     }
   };
   if (g_verbose) {
