@@ -226,7 +226,7 @@ Completions (``m_cpl``)
 
 The method field gives the ladder stage of the last step that ran, whatever the status. Table step ``k`` (1 to N) reads retry table entry ``k - 1``, and the table step field reports the last ``k`` reached. When the job completes OK, its cache update carries the offsets of the step in which its last failing codeword passed. A job recovered by soft read or XOR recovery sends no cache update, because its offsets alone did not decode.
 
-Every accepted read gets exactly one completion. A job completes within its time budget plus one ``OP_TIMEOUT``, one decode timeout (the ``DEC_DEADLINE`` in force at its last DATA_OUT, plus 2 µs) and 1 µs. A job stopped in its soft step can take one more decode timeout and 1 µs when the channel sends sense packets after the status of their DATA_OUT, because a slot's decode deadline counts from its last sense (see Readout). Deadlines and decode timeouts are found by a sweep that visits the 272 contexts one per cycle, so a timer fires at most about 272 cycles after it expires. The 1 µs covers that sweep at ``USEC_DIV`` of 272 or more (320 at 320 MHz). A testbench that runs the microsecond faster must allow the sweep on top.
+Every accepted read gets exactly one completion. A job completes within its time budget plus one ``OP_TIMEOUT``, one decode timeout (the ``DEC_DEADLINE`` in force at its last DATA_OUT, plus 2 µs) and 1 µs. A job whose soft step reaches its decode timeout before READOUT can take one more decode timeout and 3 µs for the drain, and a job stopped in its soft step can take as much when the channel sends sense packets after the status of their DATA_OUT, because a slot's decode deadline counts from its last sense (see Readout). Deadlines and decode timeouts are found by a sweep that visits the 272 contexts one per cycle, so a timer fires at most about 272 cycles after it expires. The 1 µs covers that sweep at ``USEC_DIV`` of 272 or more (320 at 320 MHz). A testbench that runs the microsecond faster must allow the sweep on top.
 
 Op descriptors (``m_op``)
 -------------------------
@@ -508,9 +508,9 @@ Readout
 
 The READOUT event is raised when the last slot of the job has all its senses. Its deadline is that slot's decode deadline, and ``sfev_failed`` marks the codewords whose slot got a bad packet. Slots that did not fail are read out one codeword after another, round robin among the slots that are ready, at one beat per cycle while ``m_llr`` is ready. A codeword's LLRs come from the table as it stood when its readout started, so a refinement that writes the table while a packet is on its way shows only in later packets. The LLR table entries of bins 6 and 7 are never used.
 
-The soft step's decode timer is armed when its die step ends with every SENSE and DATA_OUT status OK and READOUT has not yet arrived, against the decode deadline of the step's last DATA_OUT. READOUT then re-arms it against READOUT's deadline, and a timeout of the earlier arming is ignored from then on. If the timer expires before READOUT, every codeword not yet received counts as failed, as if its soft decode had failed. The slots are released, and the job goes on to XOR recovery, or completes UNCORRECTABLE where XOR recovery is not built. A later READOUT is ignored. A channel that drops the sense packets while its op status returns OK therefore costs one decode timeout and not the job's time budget.
+The soft step's decode timer is armed when its die step ends with every SENSE and DATA_OUT status OK and READOUT has not yet arrived, against the decode deadline of the step's last DATA_OUT. READOUT then re-arms it against READOUT's deadline, and a timeout of the earlier arming is ignored from then on. If the timer expires before READOUT, every codeword not yet received counts as failed, as if its soft decode had failed, and the slots are released at once. A slot that had all its senses before the release may still be on ``m_llr`` or with the soft decoder, and its decode deadline is at most the release time plus ``DEC_DEADLINE``. The timer is therefore armed once more as a drain, against ``usec_count`` at the release plus ``DEC_DEADLINE`` plus 2 µs, and it expires 2 µs after that, as any decode timer does. The 2 µs added to the deadline cover the cycles between the arming and the release at any ``USEC_DIV``. A soft result or READOUT that arrives during the drain is ignored and not counted in ``STALE_DECODE``. When the drain expires, the job goes on to XOR recovery, or completes UNCORRECTABLE where XOR recovery is not built. A channel that drops the sense packets while its op status returns OK therefore costs two decode timeouts and 2 µs, and not the job's time budget.
 
-An abort or deadline that meets a soft step after its die step has ended does not end the step. A slot is read out as soon as its own senses are in, and READOUT can reach the policy after the stop, so a soft decode of the job may already be under way when the stop arrives. The step ends as it would without the stop: at READOUT or a soft result once every codeword has reported or failed, at the timer armed by READOUT, or at the timer armed by the die step when READOUT does not come before it. The slots are then released and the job completes ABORTED or DEADLINE. Sense packets that arrive before the step ends are taken as usual. A READOUT after the stop re-arms the timer against its own deadline, which counts from the last sense, so the job can complete up to one more decode timeout after the die step's timer would have expired.
+An abort or deadline that meets a soft step after its die step has ended does not end the step. A slot is read out as soon as its own senses are in, and READOUT can reach the policy after the stop, so a soft decode of the job may already be under way when the stop arrives. The step ends as it would without the stop: at READOUT or a soft result once every codeword has reported or failed, at the timer armed by READOUT, or at the end of the drain that follows the timer armed by the die step when READOUT does not come before it. The job then completes ABORTED or DEADLINE, and its slots are released if the drain has not already released them. Sense packets that arrive before the step ends are taken as usual. A READOUT after the stop re-arms the timer against its own deadline, which counts from the last sense, so the job can complete up to one more decode timeout after the die step's timer would have expired.
 
 A RELEASE frees the job's slots and steps their generations at once. A codeword whose readout has started still leaves complete with its TLAST, because beats on ``m_llr`` cannot be withdrawn, and its slot is free again once its last line is read. The decoder result of such a packet carries the old generation and is dropped as stale.
 
@@ -1049,6 +1049,8 @@ Ordering and races
      - the job completes ABORTED when its step ends, that is when its op status returns or times out and every decode it started has reported or timed out
    * - an abort of a job whose soft step waits for READOUT
      - the job completes ABORTED when the soft step ends (see Readout), because a slot can be on ``m_llr`` before READOUT. Sense packets are taken until then
+   * - a soft step's decode timeout before READOUT while a slot of the job is on ``m_llr`` or with the soft decoder
+     - the slots are released at once, and the job starts XOR recovery or completes only when the drain has expired (see Readout)
    * - a deadline in any phase
      - as an abort, with status DEADLINE
    * - a commit and running jobs
