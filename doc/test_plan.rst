@@ -616,10 +616,10 @@ test                      checks
 ``llr_bound``             the quantization bound for a table computed at a reference
                           address, and the refined entries seen by a second soft read
 ``soft_lost_senses``      two jobs whose sense packets are lost while every status returns
-                          OK end their soft step from 1 µs before to 6 µs and one
-                          context sweep after ``DEC_DEADLINE`` past the last status, one UNCORRECTABLE without
-                          a stripe and one rebuilt by XOR, and a later job of four
-                          codewords gets their slots
+                          OK end their soft step, drain included, from 2 to 10 µs and two
+                          context sweeps after twice ``DEC_DEADLINE`` past the last status,
+                          one UNCORRECTABLE without a stripe and one rebuilt by XOR, and a
+                          later job of four codewords gets their slots
 ``soft_refine_timeout``   refinements against a held memory time out once each, raise the
                           interrupt and complete OK with method 4, with the slots free and
                           the table unchanged, then a short timeout on a running memory
