@@ -451,22 +451,25 @@ TestResult testSoftLostSenses(uint64_t seed) {
   reached &= expectCompletion(env, stripe_tag, kOk, kMethodXor);
   reached &= expectCompletion(env, later_tag, kOk, kMethodSoft);
 
-  // The timer is armed when the last status is taken and runs in whole microseconds
+  // The timer is armed when the last status is taken and runs in whole microseconds. When
+  // it expires, the slots are released and the drain runs for DEC_DEADLINE plus 4 us more.
   const uint64_t usec = env.model.config.usec_div;
   const uint64_t deadline = env.model.config.dec_deadline;
   const uint64_t slack = 4;  // us for the release and the completion to leave the block
-  // the timer fires when the context sweep, one context per cycle, next reaches the job
+  // each timer fires when the context sweep, one context per cycle, next reaches the job
   const uint64_t sweep = 272;
+  const uint64_t earliest = 2 * deadline + 2;
+  const uint64_t latest = 2 * deadline + 6 + slack;
   auto window = [&](unsigned tag, uint64_t seen, const std::string& what) {
     const uint64_t last_status = env.status_cycle.count(tag) ? env.status_cycle[tag] : 0;
     if (last_status == 0 || seen == 0) {
       env.error("tag " + std::to_string(tag) + ": no last status or no " + what);
       return;
     }
-    if (seen < last_status + (deadline - 1) * usec || seen > last_status + (deadline + 2 + slack) * usec + sweep) {
+    if (seen < last_status + earliest * usec || seen > last_status + latest * usec + 2 * sweep) {
       env.error("tag " + std::to_string(tag) + ": " + what + " " + std::to_string(seen - last_status) +
-                " cycles after its last op status, expected DEC_DEADLINE from 1 us before to " +
-                std::to_string(2 + slack) + " us and one context sweep after");
+                " cycles after its last op status, expected " + std::to_string(earliest) + " to " +
+                std::to_string(latest) + " us and two context sweeps after");
     }
   };
   if (g_verbose) {
@@ -1024,6 +1027,55 @@ TestResult testSenseSplitDeadline(uint64_t seed) {
                                       std::to_string(counter(env, kCntStaleSense)));
 }
 
+// A LOST SLOT WHILE AN EARLIER SLOT IS DECODED
+// Two failing codewords whose op statuses return at once. The last packet of codeword 0
+// comes well after its status, so slot 0 is read out with a decode deadline later than the
+// timer armed at the die event, and its decoder reports just before that deadline. Every
+// packet of codeword 1 is lost, so READOUT never comes and the timer fires first. The job
+// must not complete or start XOR recovery while slot 0's decode can still write the buffer.
+// Odd seeds give the die a stripe group.
+TestResult testSoftLostSecondSlot(uint64_t seed) {
+  EnvOptions o = softOptions(seed);
+  o.config.dec_deadline = 60;
+  o.llr_stall = 0;
+  TopEnv env(o);
+  if (!softBringUp(env)) return softFinish(env, false, "bring-up");
+  const unsigned tag = 12, die = 33 + unsigned(seed % 8);
+  const bool stripe = (seed & 1) != 0;
+  if (stripe && !softCommit(env, [&] { env.writeStripe(6, {die, 49, 65}); })) {
+    return softFinish(env, false, "stripe commit");
+  }
+  const uint64_t usec = env.model.config.usec_div;
+  uint64_t offer = 0;
+  unsigned lost = 0;
+  env.sense_answer = [&](unsigned ctx, unsigned cw, unsigned sense, SenseAnswer& answer) {
+    if (ctx != tag) return;
+    if (cw == 1) {
+      answer.lost = true;
+      ++lost;
+      return;
+    }
+    if (cw != 0 || sense + 1 != env.soft_fw.senses()) return;
+    // half the decode window after the status, so slot 0's deadline lies past the timer
+    offer = env.cycle() + (env.model.config.dec_deadline / 2 + env.rng() % 8) * usec;
+    answer.offer_cycle = offer;
+  };
+  env.slow_soft = 1;
+  env.hard_fail_die[die] = 0x3;
+  env.send(softRead(tag, die, 40, 9, unsigned(seed % 4), 0x3));
+  bool reached = env.runUntil([&] { return offer != 0; }, 1000000, "last soft DATA_OUT of codeword 0");
+  env.drain(3000000);
+  reached &= env.late_soft_tag == tag && env.late_soft_deadline != 0 && lost == env.soft_fw.senses();
+  reached &= expectCompletion(env, tag, stripe ? kOk : kUncorrectable, stripe ? kMethodXor : kAfterSoft);
+  const uint64_t guard = env.late_soft_deadline + 2;
+  const uint64_t done = completionCycle(env, tag);
+  const uint64_t guard_cycle = env.cycle() - (env.usec() - guard) * usec;
+  if (done < guard_cycle) env.error("job completed before slot 0's soft decode deadline plus 2 us");
+  env.checkSoftCounters();
+  return softFinish(env, reached, std::string(stripe ? "stripe" : "no stripe") + ", packet of codeword 0 at " +
+                                      std::to_string(offer) + ", completion at " + std::to_string(done));
+}
+
 TestResult testSenseRaceTimer(uint64_t seed) { return senseRace(seed, kRaceTimer); }
 TestResult testSenseRaceAbort(uint64_t seed) { return senseRace(seed, kRaceAbort); }
 TestResult testSenseRaceDeadline(uint64_t seed) { return senseRace(seed, kRaceDeadline); }
@@ -1061,6 +1113,7 @@ TestRegistration r30("soft_release_race", testSenseRaceTimer);
 TestRegistration r31("soft_abort_sense_race", testSenseRaceAbort);
 TestRegistration r32("soft_deadline_sense_race", testSenseRaceDeadline);
 TestRegistration r33("soft_deadline_split_readout", testSenseSplitDeadline);
+TestRegistration r34("soft_lost_second_slot", testSoftLostSecondSlot);
 
 }  // namespace
 
