@@ -790,6 +790,14 @@ We count points as Verilator places them:
 * A continuous assignment has no line point of its own. A ``case`` item is a line point
   only, and a ``case`` without ``default`` has no point for the missing default.
 * Points of every instance and of both builds are added up by source position.
+* Counts start when a model's first reset ends. Every counter is zeroed as ``rst_n``
+  rises after a clock edge in reset, so nothing reached from the random state before
+  reset is counted, and a reset arm counts only from a second reset of the same model. A
+  run whose models were not all zeroed this way fails.
+* A point whose counter Verilator increments only in the model's initial evaluation (a
+  combinational block that it splits, a guard that it folds away) counts once at time zero
+  whatever the stimulus. A point that no build counts after time zero is left out of the
+  figures and listed on its own in the report.
 
 A line counts as covered when every point that lists it was reached. Code that no build
 elaborates (a generate branch that neither build takes) carries no point and is not
@@ -797,7 +805,8 @@ counted. The target fails when lines or branches of the design are below 90%, wh
 file or report section is missing, when a line of the data cannot be parsed, or when a
 ``cover property`` in ``dv/checkers``, or a cover point of the table above, was not hit.
 
-Points that no stimulus can reach are listed, each with its reason, in
-``dv/coverage/exclusions.tsv``. An exclusion names the file, line, point kind (such as
-``else`` or ``cond_else``) and source text, so it fails once the line moves, and it fails
-when its point is reached.
+Points that no run after reset can reach are listed, each with its reason, in
+``dv/coverage/exclusions.tsv``. An exclusion names the file, the point kind (such as
+``else`` or ``cond_else``) and the source text of the point's line, which must match
+exactly one line of the file. It fails when that line changes or goes, and when its point
+is reached.

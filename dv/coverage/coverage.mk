@@ -9,6 +9,7 @@ COV_SUPPORT := dv/coverage/rrm_coverage_dump.sv dv/coverage/coverage_collect.cpp
 COV_HEADERS := $(wildcard dv/harness/*.h dv/top/*.h dv/unit/*/*.h)
 COV_TOP_GROUPS ?= 8
 COV_RUNS :=
+COV_TIME_ZERO :=
 
 # COVERAGE BUILD AND RUN OF ONE TEST
 # Same arguments as sim_test. The binary is built by Verilator itself with line, branch and
@@ -16,10 +17,16 @@ COV_RUNS :=
 define coverage_build
 $(COV_BUILD)/$(1)/V$(2): $(RTL_SOURCES) $(CHECKERS) $(COV_SUPPORT) $(COV_HEADERS) $(3) $(filter %.v %.sv,$(4))
 	@mkdir -p $(COV_BUILD)/$(1)
-	echo 'bind $(2) rrm_coverage_dump u_rrm_coverage_dump ();' > $(COV_BUILD)/$(1)/coverage_bind.sv
+	echo 'bind $(2) rrm_coverage_dump u_rrm_coverage_dump (.clk(clk), .rst_n(rst_n));' > $(COV_BUILD)/$(1)/coverage_bind.sv
 	$$(COV_VERILATE) $$(COV_VERILATE_FLAGS) -j $(JOBS) -Mdir $(COV_BUILD)/$(1) --top-module $(2) \
 		-o V$(2) -f $(RTL_F) $(CHECKERS) $(COV_SUPPORT) $(COV_BUILD)/$(1)/coverage_bind.sv $(4) $(3) \
 		> $(COV_BUILD)/$(1)/build.log 2>&1 || { tail -40 $(COV_BUILD)/$(1)/build.log; exit 1; }
+
+# Points that the model counts at time zero only, read from its generated code
+$(COV_BUILD)/$(1)/time_zero.tsv: $(COV_BUILD)/$(1)/V$(2) dv/coverage/time_zero.py
+	python3 dv/coverage/time_zero.py $(COV_BUILD)/$(1) --out $$@
+
+COV_TIME_ZERO += $(COV_BUILD)/$(1)/time_zero.tsv
 endef
 
 # $(1) data name, $(2) binary, $(3) run arguments
@@ -68,10 +75,10 @@ COV_TOP_RUNS := $(filter $(COV_DATA)/top-%,$(COV_RUNS))
 COV_ORDERED_RUNS := $(COV_TOP_RUNS) $(filter-out $(COV_TOP_RUNS),$(COV_RUNS))
 
 .PHONY: coverage-report
-coverage-report: $(COV_ORDERED_RUNS)
+coverage-report: $(COV_ORDERED_RUNS) $(COV_TIME_ZERO)
 	$(COV_MERGE) --write $(COV_MERGED) $(COV_RUNS)
 	$(COV_MERGE) --annotate $(COV_BUILD)/annotated --annotate-min 1 $(COV_MERGED) > /dev/null
-	python3 dv/coverage/report.py --data $(COV_MERGED) --runs $(words $(COV_RUNS)) \
+	python3 dv/coverage/report.py --data $(COV_MERGED) --runs $(COV_RUNS) --time-zero $(COV_TIME_ZERO) \
 		--exclusions dv/coverage/exclusions.tsv --checkers dv/checkers --test-plan doc/test_plan.rst \
 		--units $(sort $(wildcard rtl/units/*.f)) --sources $(sort $(filter %.v,$(RTL_SOURCES))) \
 		--out $(COV_BUILD)/report.txt

@@ -25,12 +25,34 @@ std::string& outputFile() {
   return name;
 }
 
+// Models alive per context, models whose counts were kept, models that ended in reset
+std::map<const VerilatedContext*, int>& liveModels() {
+  static std::map<const VerilatedContext*, int> table;
+  return table;
+}
+
+uint64_t g_models_released = 0;
+uint64_t g_models_unreleased = 0;
+
+// The report requires this point in every run's data and takes its count as the number
+// of models whose counts start at the end of their first reset.
+const char kReleaseKey[] =
+    "\001t\002reset_release\001f\002dv/coverage/rrm_coverage_dump.sv\001l\0020\001o\002models";
+
 void writeAll() {
   const std::string& name = outputFile();
+  if (g_models_unreleased > 0 || g_models_released == 0) {
+    std::fprintf(stderr, "coverage: %llu models ended before their first reset was released, %llu after, no data written\n",
+                 static_cast<unsigned long long>(g_models_unreleased),
+                 static_cast<unsigned long long>(g_models_released));
+    std::remove(name.c_str());
+    std::_Exit(2);
+  }
   const std::string partial = name + ".part";
   std::ofstream out(partial);
   out << "# SystemC::Coverage-3\n";
   for (const auto& item : counts()) out << "C '" << item.first << "' " << item.second << "\n";
+  out << "C '" << kReleaseKey << "' " << g_models_released << "\n";
   out.close();
   if (!out || std::rename(partial.c_str(), name.c_str()) != 0) {
     std::fprintf(stderr, "coverage: cannot write %s\n", name.c_str());
@@ -53,29 +75,59 @@ void addFile(const std::string& name) {
   }
 }
 
+const VerilatedScope* callerScope() { return static_cast<const VerilatedScope*>(svGetScope()); }
+
+void openOutput() {
+  if (!outputFile().empty()) return;
+  const char* name = std::getenv("RRM_COVERAGE_FILE");
+  if (!name || !*name) {
+    std::fprintf(stderr, "coverage: RRM_COVERAGE_FILE is not set\n");
+    std::exit(2);
+  }
+  outputFile() = name;
+
+  // The tables must be built before the handler is registered, so they are destroyed after it runs.
+  counts();
+  liveModels();
+  std::atexit(writeAll);
+}
+
 }  // namespace
+
+extern "C" void rrm_coverage_start() {
+  openOutput();
+  ++liveModels()[callerScope()->contextp()];
+}
+
+// Zeroing works on the whole context, so it must hold this model alone.
+extern "C" void rrm_coverage_release() {
+  const VerilatedScope* scope = callerScope();
+  if (liveModels()[scope->contextp()] != 1) {
+    std::fprintf(stderr, "coverage: %s shares its context with another model, so its counts cannot be cleared alone\n",
+                 scope->name());
+    ++g_models_unreleased;
+    std::exit(2);
+  }
+  scope->contextp()->coveragep()->zero();
+}
 
 // The counters live in the model, so they are read at its final blocks, before the
 // harness deletes it, and the context's list is cleared because a later model of the
 // same context would otherwise be written together with dangling counters.
-extern "C" void rrm_coverage_collect() {
-  if (outputFile().empty()) {
-    const char* name = std::getenv("RRM_COVERAGE_FILE");
-    if (!name || !*name) {
-      std::fprintf(stderr, "coverage: RRM_COVERAGE_FILE is not set\n");
-      std::exit(2);
-    }
-    outputFile() = name;
-
-    // The table must be built before the handler is registered, so it is destroyed after the handler runs.
-    counts();
-    std::atexit(writeAll);
-  }
-  const VerilatedScope* scope = static_cast<const VerilatedScope*>(svGetScope());
+extern "C" void rrm_coverage_collect(svBit released) {
+  openOutput();
+  const VerilatedScope* scope = callerScope();
   VerilatedCovContext* coverage = scope->contextp()->coveragep();
-  const std::string snapshot = outputFile() + "." + std::to_string(getpid()) + ".tmp";
-  coverage->write(snapshot);
-  addFile(snapshot);
-  std::remove(snapshot.c_str());
+  if (released) {
+    const std::string snapshot = outputFile() + "." + std::to_string(getpid()) + ".tmp";
+    coverage->write(snapshot);
+    addFile(snapshot);
+    std::remove(snapshot.c_str());
+    ++g_models_released;
+  } else {
+    std::fprintf(stderr, "coverage: %s ended before its first reset was released\n", scope->name());
+    ++g_models_unreleased;
+  }
   coverage->clear();
+  --liveModels()[scope->contextp()];
 }

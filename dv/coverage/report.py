@@ -8,7 +8,8 @@ LINE_FIGURE = 90.0
 BRANCH_FIGURE = 90.0
 
 COVER_RE = re.compile(r"(?:\b(\w+)\s*:\s*)?\b(?P<keyword>cover)\s+property\b")
-POINT_KINDS = ("block", "case", "if", "else", "cond_then", "cond_else")
+POINT_KINDS = ("block", "case", "if", "elsif", "else", "cond_then", "cond_else")
+RELEASE_TYPE = "reset_release"
 TABLE_NAME_RE = re.compile(r"^``(\w+)(?:\[(\d+):(\d+)\])?``\s")
 
 
@@ -78,6 +79,62 @@ def merge_rtl_points(points):
     return merged
 
 
+# RESET RELEASE
+# The collector clears a model's counts when its first reset ends and writes this point
+# with the number of models so cleared. A run without it counted from the random state
+# before reset, so its data is refused.
+def released_models(points):
+    return sum(count for fields, count in points if fields["t"] == RELEASE_TYPE)
+
+
+def check_release(run_files, merged_points):
+    total = 0
+    for path in run_files:
+        models = released_models(read_data(path))
+        if models == 0:
+            raise Failure(f"{path}: no model whose counts start at the end of its first reset")
+        total += models
+    merged = released_models(merged_points)
+    if merged != total:
+        raise Failure(f"merged data holds {merged} models cleared at reset, the run files {total}")
+    return total
+
+
+# TIME ZERO
+# Verilator moves the counter of some points into the model's initial evaluation (a
+# combinational block that it splits, a guard that it folds into the read it protects),
+# so they count once at time zero and never after reset. A point that no build counts
+# after time zero cannot be measured and is left out of the figures, and a point that the
+# generated code does not list at all stops the report.
+def read_time_zero(paths):
+    state = {}
+    for path in paths:
+        if not os.path.isfile(path):
+            raise Failure(f"no time-zero list {path}")
+        with open(path, encoding="utf-8") as table:
+            for number, text in enumerate(table, 1):
+                columns = text.rstrip("\n").split("\t")
+                if len(columns) != 6 or columns[5] not in ("runs", "time_zero", "never"):
+                    raise Failure(f"{path}:{number}: cannot parse line {text.strip()!r}")
+                key = (columns[0], int(columns[1]), columns[2], columns[3], columns[4])
+                if columns[5] == "runs" or state.get(key) == "runs":
+                    state[key] = "runs"
+                elif columns[5] == "time_zero" or key not in state:
+                    state[key] = columns[5]
+    return state
+
+
+def apply_time_zero(merged, state):
+    for key, entry in merged.items():
+        if key not in state:
+            raise Failure(f"point {key[0]}:{key[1]} {key[4]} is in no model's generated code")
+        if state[key] != "time_zero":
+            continue
+        if entry["count"] > 0:
+            raise Failure(f"point {key[0]}:{key[1]} {key[4]} counted at time zero only was reached after reset")
+        entry["time_zero"] = True
+
+
 # EXCLUSIONS
 def read_exclusions(path):
     exclusions = []
@@ -87,39 +144,40 @@ def read_exclusions(path):
             if not text.strip() or text.startswith("#"):
                 continue
             columns = text.split("\t")
-            if len(columns) != 5 or not columns[1].isdigit() or columns[2] not in POINT_KINDS:
-                raise Failure(f"{path}:{number}: expected file, line, point kind, source text and reason")
-            if not columns[4].strip():
+            if len(columns) != 4 or columns[1] not in POINT_KINDS or not columns[2].strip():
+                raise Failure(f"{path}:{number}: expected file, point kind, source text and reason")
+            if not columns[3].strip():
                 raise Failure(f"{path}:{number}: exclusion without a reason")
             exclusions.append(
                 {
                     "where": f"{path}:{number}",
                     "file": columns[0],
-                    "line": int(columns[1]),
-                    "kind": columns[2],
-                    "text": columns[3].strip(),
-                    "reason": columns[4],
+                    "kind": columns[1],
+                    "text": columns[2].strip(),
+                    "reason": columns[3],
                 }
             )
     return exclusions
 
 
+# An exclusion is found by its source text, which must name exactly one line of its file,
+# so it follows the line when code above it moves and fails when the line changes.
 def apply_exclusions(merged, exclusions):
     for exclusion in exclusions:
         try:
             with open(exclusion["file"], encoding="utf-8") as source:
-                text = source.read().splitlines()[exclusion["line"] - 1].strip()
-        except (OSError, IndexError):
-            raise Failure(f"{exclusion['where']}: no line {exclusion['line']} in {exclusion['file']}")
-        if text != exclusion["text"]:
-            raise Failure(f"{exclusion['where']}: {exclusion['file']}:{exclusion['line']} now reads {text!r}")
+                text = source.read().splitlines()
+        except OSError:
+            raise Failure(f"{exclusion['where']}: cannot read {exclusion['file']}")
+        lines = [number for number, line in enumerate(text, 1) if line.strip() == exclusion["text"]]
+        if len(lines) != 1:
+            raise Failure(f"{exclusion['where']}: {len(lines)} lines of {exclusion['file']} read {exclusion['text']!r}")
+        line = lines[0]
         keys = [
-            key
-            for key in merged
-            if key[0] == exclusion["file"] and key[1] == exclusion["line"] and key[4] == exclusion["kind"]
+            key for key in merged if key[0] == exclusion["file"] and key[1] == line and key[4] == exclusion["kind"]
         ]
         if not keys:
-            raise Failure(f"{exclusion['where']}: no {exclusion['kind']} point at {exclusion['file']}:{exclusion['line']}")
+            raise Failure(f"{exclusion['where']}: no {exclusion['kind']} point at {exclusion['file']}:{line}")
         for key in keys:
             if merged[key]["count"] > 0:
                 raise Failure(f"{exclusion['where']}: excluded point {key[0]}:{key[1]} {key[4]} was reached")
@@ -151,7 +209,7 @@ def figures(merged, units):
     line_state = {}
     branches = {}
     for key, entry in merged.items():
-        if "excluded" in entry:
+        if "excluded" in entry or "time_zero" in entry:
             continue
         unit = unit_of(key[0], units)
         hit = entry["count"] > 0
@@ -248,7 +306,8 @@ def cover_hits(points, covers):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--data", required=True)
-    parser.add_argument("--runs", type=int, required=True)
+    parser.add_argument("--runs", nargs="+", required=True)
+    parser.add_argument("--time-zero", nargs="+", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--checkers", required=True)
     parser.add_argument("--test-plan", required=True)
@@ -258,9 +317,11 @@ def main():
     options = parser.parse_args()
 
     points = read_data(options.data)
+    models = check_release(options.runs, points)
     merged = merge_rtl_points(points)
     if not merged:
         raise Failure("no RTL line or branch points in the coverage data")
+    apply_time_zero(merged, read_time_zero(options.time_zero))
     exclusions = read_exclusions(options.exclusions)
     apply_exclusions(merged, exclusions)
     units = unit_map(options.units)
@@ -268,7 +329,8 @@ def main():
 
     errors = []
     out = []
-    out.append(f"Coverage of rtl/ over {options.runs} runs, both builds merged")
+    out.append(f"Coverage of rtl/ over {len(options.runs)} runs, both builds merged")
+    out.append(f"Counts start at the end of the first reset of each of {models} models")
     out.append("")
     out.append(f"{'unit':<14}{'lines':>18}{'':>9}{'branches':>18}{'':>9}")
     names = sorted(set(lines) | set(branches))
@@ -286,6 +348,7 @@ def main():
         f"{branch_total[1]:>8} of {branch_total[0]:<6}{percent(branch_total):>8.2f}%"
     )
     out.append(f"excluded points: {sum(1 for entry in merged.values() if 'excluded' in entry)}")
+    out.append(f"points counted at time zero only: {sum(1 for entry in merged.values() if 'time_zero' in entry)}")
     pointless = sorted(set(options.sources) - {key[0] for key in merged})
     out.append(f"sources without line or branch points: {' '.join(pointless) if pointless else 'none'}")
     if percent(line_total) < LINE_FIGURE:
@@ -310,11 +373,18 @@ def main():
     # Missed points for the reader
     out.append("")
     out.append("Branches not reached")
-    for key in sorted(k for k, e in merged.items() if k[3] == "branch" and e["count"] == 0 and "excluded" not in e):
+    for key in sorted(k for k, e in merged.items() if k[3] == "branch" and e["count"] == 0 and not ({"excluded", "time_zero"} & set(e))):
         out.append(f"  {key[0]}:{key[1]} {key[4]}")
     out.append("Lines not reached")
     for path, line in sorted(p for p, hit in line_state.items() if not hit):
         out.append(f"  {path}:{line}")
+
+    out.append("Points counted at time zero only, left out of the figures")
+    for key in sorted(k for k, e in merged.items() if "time_zero" in e):
+        out.append(f"  {key[0]}:{key[1]} {key[3]} {key[4]}")
+    out.append("Excluded points")
+    for key in sorted(k for k, e in merged.items() if "excluded" in e):
+        out.append(f"  {key[0]}:{key[1]} {key[3]} {key[4]}  {merged[key]['excluded']}")
 
     with open(options.out, "w", encoding="utf-8") as report:
         report.write("\n".join(out) + "\n")
