@@ -2491,6 +2491,31 @@ int main(int argc, char** argv) {
     b.check(b.records_seen[k] > 0, "valley record kind covered " + std::to_string(k));
   }
 
+  // LENGTH ABOVE THE TABLE
+  // Firmware can store a length up to 63, and the table holds 48 steps.
+  b.model.budget = 63;
+  b.top->cfg_step_budget = 63;
+  {
+    const int saved = b.tables.length[0][2];
+    b.tables.length[0][2] = 60;
+    b.table_write(0, 0x5000 + 4 * 2, 60);
+    Scenario s;
+    s.name = "length_above_table";
+    s.pt = 2;
+    s.bank = 0;
+    s.target = b.table_offsets(0, 2, kSteps);
+    for (int& t : s.tolerance) t = 0;
+    b.backpressure = 0;
+    int ctx = b.free_ctx(0);
+    b.start_job(ctx, s);
+    b.run_until_idle(400000);
+    b.check(b.model.last[ctx].status == kOk && b.model.last[ctx].step == kSteps,
+            "case length_above_table passes at the last table step");
+    b.tables.length[0][2] = saved;
+    b.table_write(0, 0x5000 + 4 * 2, saved);
+  }
+  b.settle_checks("length above table");
+
   // BUDGET BELOW TABLE LENGTH
   b.model.budget = 3;
   b.top->cfg_step_budget = 3;
