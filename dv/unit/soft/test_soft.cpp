@@ -664,6 +664,27 @@ void testBackToBack(Bench& bench, TestCount& count) {
   bench.sense_idle = idle;
 }
 
+// SENSE COUNT OUT OF RANGE
+// The register block clamps the sense count before this port, so only a unit test can
+// present 0 or 7. The slots use 1 and 5 senses.
+void testSenseCountClamp(Bench& bench, TestCount& count) {
+  const unsigned senses_saved = bench.senses;
+  for (unsigned senses : {0u, 7u}) {
+    bench.senses = senses;
+    Job j;
+    j.ctx = 40 + senses;
+    j.gen = senses;
+    j.mask = 0x5;
+    j.pt = 1;
+    j.bank = 0;
+    j.buf = 0x2400000ull + 0x10000ull * senses;
+    std::string name = "sense count " + std::to_string(senses);
+    if (runJob(bench, count, j, name)) checkJobLlrs(bench, count, j, name);
+    releaseJob(bench, j);
+  }
+  bench.senses = senses_saved;
+}
+
 // STALE AND WRONG-LENGTH PACKETS
 void testBadPackets(Bench& bench, TestCount& count) {
   Job j;
@@ -2095,6 +2116,7 @@ int main(int argc, char** argv) {
 
   testBasic(bench, count);
   testBackToBack(bench, count);
+  testSenseCountClamp(bench, count);
   testBadPackets(bench, count);
   testExtraSense(bench, count);
   testSenseIndices(bench, count);
