@@ -25,9 +25,14 @@ std::string& outputFile() {
   return name;
 }
 
-// Models alive per context, models whose counts were kept, models that ended in reset
-std::map<const VerilatedContext*, int>& liveModels() {
-  static std::map<const VerilatedContext*, int> table;
+// Models alive per context, and whether the context was zeroed since its model started
+struct ContextState {
+  int live = 0;
+  bool released = false;
+};
+
+std::map<const VerilatedContext*, ContextState>& contexts() {
+  static std::map<const VerilatedContext*, ContextState> table;
   return table;
 }
 
@@ -88,7 +93,7 @@ void openOutput() {
 
   // The tables must be built before the handler is registered, so they are destroyed after it runs.
   counts();
-  liveModels();
+  contexts();
   std::atexit(writeAll);
 }
 
@@ -96,19 +101,23 @@ void openOutput() {
 
 extern "C" void rrm_coverage_start() {
   openOutput();
-  ++liveModels()[callerScope()->contextp()];
+  ContextState& state = contexts()[callerScope()->contextp()];
+  ++state.live;
+  state.released = false;
 }
 
 // Zeroing works on the whole context, so it must hold this model alone.
 extern "C" void rrm_coverage_release() {
   const VerilatedScope* scope = callerScope();
-  if (liveModels()[scope->contextp()] != 1) {
+  ContextState& state = contexts()[scope->contextp()];
+  if (state.live != 1) {
     std::fprintf(stderr, "coverage: %s shares its context with another model, so its counts cannot be cleared alone\n",
                  scope->name());
     ++g_models_unreleased;
     std::exit(2);
   }
   scope->contextp()->coveragep()->zero();
+  state.released = true;
 }
 
 // The counters live in the model, so they are read at its final blocks, before the
@@ -118,7 +127,8 @@ extern "C" void rrm_coverage_collect(svBit released) {
   openOutput();
   const VerilatedScope* scope = callerScope();
   VerilatedCovContext* coverage = scope->contextp()->coveragep();
-  if (released) {
+  ContextState& state = contexts()[scope->contextp()];
+  if (released && state.released) {
     const std::string snapshot = outputFile() + "." + std::to_string(getpid()) + ".tmp";
     coverage->write(snapshot);
     addFile(snapshot);
@@ -129,5 +139,6 @@ extern "C" void rrm_coverage_collect(svBit released) {
     ++g_models_unreleased;
   }
   coverage->clear();
-  --liveModels()[scope->contextp()];
+  --state.live;
+  state.released = false;
 }
