@@ -62,8 +62,12 @@ override BUILD := $(COV_SAVED_BUILD)
 # fail their group.
 cov_group = $(foreach i,$(shell seq $(1) $(COV_TOP_GROUPS) $(words $(2))),$(word $(i),$(2)))
 
-$(eval $(call coverage_build,top,rrm_top,$(TOP_CPP),$(TOP_SV)))
-$(eval $(call coverage_build,top-lean,rrm_top,$(TOP_CPP),$(TOP_SV) $(LEAN_PARAMS)))
+# The harness refers weakly to the backdoor's DPI exports, because the netlist build has none.
+# A weak reference pulls nothing out of the model's library, so the link asks for them.
+COV_TOP_LINK := $(foreach f,rrm_top_flip_cache_tag rrm_top_flip_cache_update_tag,-LDFLAGS -Xlinker -LDFLAGS --undefined=$(f))
+
+$(eval $(call coverage_build,top,rrm_top,$(TOP_CPP),$(TOP_SV) $(COV_TOP_LINK)))
+$(eval $(call coverage_build,top-lean,rrm_top,$(TOP_CPP),$(TOP_SV) $(COV_TOP_LINK) $(LEAN_PARAMS)))
 $(foreach g,$(shell seq 1 $(COV_TOP_GROUPS)),$(eval $(call coverage_run,top-$(g),$(COV_BUILD)/top/Vrrm_top,$(call cov_group,$(g),$(TOP_TESTS)))))
 $(foreach g,$(shell seq 1 $(COV_TOP_GROUPS)),$(eval $(call coverage_run,top-lean-$(g),$(COV_BUILD)/top-lean/Vrrm_top,--lean $(call cov_group,$(g),$(filter-out --lean,$(TOP_LEAN_TESTS))))))
 
