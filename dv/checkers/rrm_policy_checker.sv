@@ -8,25 +8,6 @@ module rrm_policy_checker #(
 ) (
     input wire                         clk,
     input wire                         rst_n,
-    input wire                         grant_valid,
-    input wire [       `RRM_CTX_W-1:0] pick_ctx,
-    input wire                         p_valid,
-    input wire [       `RRM_CTX_W-1:0] p_ctx,
-    input wire                         s1_valid,
-    input wire [       `RRM_CTX_W-1:0] s1_ctx,
-    input wire                         s2_valid,
-    input wire [       `RRM_CTX_W-1:0] s2_ctx,
-    input wire                         s3_valid,
-    input wire [       `RRM_CTX_W-1:0] s3_ctx,
-    input wire                         s3_dispatch,
-    input wire                         s3_remove,
-    input wire                         s3_complete,
-    input wire                         s3_sreq,
-    input wire                         s3_xreq,
-    input wire                         stepq_in_ready,
-    input wire                         rmq_in_ready,
-    input wire                         first_push,
-    input wire                         firstq_in_ready,
     input wire                         step_valid,
     input wire                         step_ready,
     input wire [       `RRM_CTX_W-1:0] step_ctx,
@@ -54,32 +35,6 @@ module rrm_policy_checker #(
 
   `include "rrm_defs.vh"
 
-  // ONE EVENT PER JOB IN FLIGHT
-  a_no_overlap_read :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_valid && p_valid |-> pick_ctx != p_ctx);
-
-  a_no_overlap_s1 :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      grant_valid && s1_valid |-> pick_ctx != s1_ctx);
-
-  a_no_overlap_s2 :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      grant_valid && s2_valid |-> pick_ctx != s2_ctx);
-
-  a_no_overlap_s3 :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      grant_valid && s3_valid |-> pick_ctx != s3_ctx);
-
-  // ONE MAIN ACTION PER EVENT
-  a_one_action :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {s3_dispatch, s3_remove, s3_complete, s3_xreq}
-  ));
-
-  // A soft request never travels with a step or a removal
-  a_soft_request_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) s3_sreq |-> !s3_dispatch && !s3_remove);
-
   // LATER STAGES ONLY WHERE BUILT
   a_no_soft_step :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -96,16 +51,6 @@ module rrm_policy_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       xreq_valid && (xreq_kind == RRM_XREQ_ABORT) |->
       (xreq_status == RRM_ST_ABORTED) || (xreq_status == RRM_ST_DEADLINE));
-
-  // OUTPUT QUEUES NEVER FULL
-  a_step_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) s3_dispatch |-> stepq_in_ready);
-
-  a_rm_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) s3_remove |-> rmq_in_ready);
-
-  a_first_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) first_push |-> firstq_in_ready);
 
   // HANDSHAKES
   a_step_held :
@@ -170,18 +115,122 @@ bind rrm_policy rrm_policy_checker #(
     .SOFT_EN  (SOFT_EN),
     .XOR_EN   (XOR_EN)
 ) u_rrm_policy_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .step_valid  (step_valid),
+    .step_ready  (step_ready),
+    .step_ctx    (step_ctx),
+    .step_num    (step_num),
+    .step_soft   (step_soft),
+    .rm_valid    (rm_valid),
+    .rm_ready    (rm_ready),
+    .rm_ctx      (rm_ctx),
+    .rm_gen      (rm_gen),
+    .result_valid(result_valid),
+    .result_ctx  (result_ctx),
+    .cmp_valid   (cmp_valid),
+    .cmp_ctx     (cmp_ctx),
+    .cmp_gen     (cmp_gen),
+    .cmp_status  (cmp_status),
+    .cmp_method  (cmp_method),
+    .cmp_update  (cmp_update),
+    .sreq_valid  (sreq_valid),
+    .sreq_kind   (sreq_kind),
+    .xreq_valid  (xreq_valid),
+    .xreq_kind   (xreq_kind),
+    .xreq_status (xreq_status),
+    .cnt_soft    (cnt_soft)
+);
+
+// Hold-back of the event intake: one event per job in flight.
+module rrm_policy_intake_checker (
+    input wire                  clk,
+    input wire                  rst_n,
+    input wire                  grant_valid,
+    input wire [`RRM_CTX_W-1:0] pick_ctx,
+    input wire                  p_valid,
+    input wire [`RRM_CTX_W-1:0] p_ctx,
+    input wire                  s1_valid,
+    input wire [`RRM_CTX_W-1:0] s1_ctx,
+    input wire                  s2_valid,
+    input wire [`RRM_CTX_W-1:0] s2_ctx,
+    input wire                  s3_valid,
+    input wire [`RRM_CTX_W-1:0] s3_ctx
+);
+
+  // ONE EVENT PER JOB IN FLIGHT
+  a_no_overlap_read :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid && p_valid |-> pick_ctx != p_ctx);
+
+  a_no_overlap_s1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_valid && s1_valid |-> pick_ctx != s1_ctx);
+
+  a_no_overlap_s2 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_valid && s2_valid |-> pick_ctx != s2_ctx);
+
+  a_no_overlap_s3 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_valid && s3_valid |-> pick_ctx != s3_ctx);
+
+endmodule
+
+bind rrm_policy_intake rrm_policy_intake_checker u_rrm_policy_intake_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .grant_valid(grant_valid),
+    .pick_ctx   (pick_ctx),
+    .p_valid    (p_valid_reg),
+    .p_ctx      (p_ctx_reg),
+    .s1_valid   (s1_valid_reg),
+    .s1_ctx     (s1_ctx_reg),
+    .s2_valid   (s2_valid),
+    .s2_ctx     (s2_ctx),
+    .s3_valid   (s3_valid),
+    .s3_ctx     (s3_ctx)
+);
+
+// Actions of stage 3 and room in the output queues.
+module rrm_policy_output_checker (
+    input wire clk,
+    input wire rst_n,
+    input wire s3_dispatch,
+    input wire s3_remove,
+    input wire s3_complete,
+    input wire s3_sreq,
+    input wire s3_xreq,
+    input wire stepq_in_ready,
+    input wire rmq_in_ready,
+    input wire first_push,
+    input wire firstq_in_ready
+);
+
+  // ONE MAIN ACTION PER EVENT
+  a_one_action :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {s3_dispatch, s3_remove, s3_complete, s3_xreq}
+  ));
+
+  // A soft request never travels with a step or a removal
+  a_soft_request_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_sreq |-> !s3_dispatch && !s3_remove);
+
+  // OUTPUT QUEUES NEVER FULL
+  a_step_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_dispatch |-> stepq_in_ready);
+
+  a_rm_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_remove |-> rmq_in_ready);
+
+  a_first_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) first_push |-> firstq_in_ready);
+
+endmodule
+
+bind rrm_policy_output rrm_policy_output_checker u_rrm_policy_output_checker (
     .clk            (clk),
     .rst_n          (rst_n),
-    .grant_valid    (grant_valid),
-    .pick_ctx       (pick_ctx),
-    .p_valid        (p_valid_reg),
-    .p_ctx          (p_ctx_reg),
-    .s1_valid       (s1_valid_reg),
-    .s1_ctx         (s1_ctx_reg),
-    .s2_valid       (s2_valid_reg),
-    .s2_ctx         (s2_ctx_reg),
-    .s3_valid       (s3_valid_reg),
-    .s3_ctx         (s3_ctx_reg),
     .s3_dispatch    (s3_dispatch_reg),
     .s3_remove      (s3_remove_reg),
     .s3_complete    (s3_complete_reg),
@@ -190,30 +239,7 @@ bind rrm_policy rrm_policy_checker #(
     .stepq_in_ready (stepq_in_ready),
     .rmq_in_ready   (rmq_in_ready),
     .first_push     (result_valid && first_in_range),
-    .firstq_in_ready(firstq_in_ready),
-    .step_valid     (step_valid),
-    .step_ready     (step_ready),
-    .step_ctx       (step_ctx),
-    .step_num       (step_num),
-    .step_soft      (step_soft),
-    .rm_valid       (rm_valid),
-    .rm_ready       (rm_ready),
-    .rm_ctx         (rm_ctx),
-    .rm_gen         (rm_gen),
-    .result_valid   (result_valid),
-    .result_ctx     (result_ctx),
-    .cmp_valid      (cmp_valid),
-    .cmp_ctx        (cmp_ctx),
-    .cmp_gen        (cmp_gen),
-    .cmp_status     (cmp_status),
-    .cmp_method     (cmp_method),
-    .cmp_update     (cmp_update),
-    .sreq_valid     (sreq_valid),
-    .sreq_kind      (sreq_kind),
-    .xreq_valid     (xreq_valid),
-    .xreq_kind      (xreq_kind),
-    .xreq_status    (xreq_status),
-    .cnt_soft       (cnt_soft)
+    .firstq_in_ready(firstq_in_ready)
 );
 
 // Job decision checks of a soft step between its die event and READOUT.

@@ -1,4 +1,6 @@
 rtl/units/rrm_policy_tables.v
 rtl/units/rrm_policy_job.v
+rtl/units/rrm_policy_intake.v
+rtl/units/rrm_policy_output.v
 rtl/units/rrm_policy.v
 rtl/units/rrm_dec_arb.v

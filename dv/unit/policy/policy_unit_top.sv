@@ -404,7 +404,7 @@ module policy_unit_top #(
 
   // The policy takes a decode event from its queue. The bench holds the job's
   // other events until then, so that the model sees them in the policy's order.
-  assign dev_taken     = u_policy.head_pop[1];
-  assign dev_taken_ctx = u_policy.head_ctx[1];
+  assign dev_taken     = u_policy.u_intake.head_pop[1];
+  assign dev_taken_ctx = u_policy.u_intake.head_ctx[1];
 
 endmodule
