@@ -4,8 +4,9 @@
 An edit above a drawn line moves it. The newest commit on which every row's line holds the
 row's old text is the tree the rows were drawn or last moved on, so a line that the diff from
 that tree to the work tree leaves unchanged is the same line, and its row follows it with its
-fault unchanged. A row whose line was changed or removed is left as it is, and run.sh reports
-it as line gone.
+fault unchanged. A line that left its file, as when a module is split, is followed to the one
+line of the RTL that holds exactly its text, where no other line of the RTL does. A row whose
+line was changed or removed is left as it is, and run.sh reports it as line gone.
 """
 import difflib
 import subprocess
@@ -29,6 +30,18 @@ def line_map(base, path):
             for k in range(i2 - i1):
                 moves[i1 + k + 1] = j1 + k + 1
     return moves, new
+
+
+def moved_to_other_file(path, old):
+    """The one line of another RTL file that holds the text, where the RTL has no other copy."""
+    hits = []
+    for other in sorted(Path("rtl").rglob("*.v")):
+        for number, text in enumerate(other.read_text().splitlines(), 1):
+            if text == old:
+                hits.append((str(other), number))
+    if len(hits) == 1 and hits[0][0] != path:
+        return hits[0]
+    return None
 
 
 def rows_hold(commit, rows):
@@ -70,6 +83,9 @@ def main():
             if target != line:
                 print(f"{ident} {path}: line {line} -> {target}", file=sys.stderr)
             fields[2] = str(target)
+        elif moved := moved_to_other_file(path, old):
+            print(f"{ident} {path}: line {line} -> {moved[0]} line {moved[1]}", file=sys.stderr)
+            fields[1], fields[2] = moved[0], str(moved[1])
         else:
             print(f"{ident} {path}: line {line} changed, left as it is", file=sys.stderr)
         out.append("\t".join(fields))
