@@ -2622,5 +2622,45 @@ int main(int argc, char** argv) {
   }
   for (auto& s : b.status_seen) std::printf("status %d: %d\n", s.first, s.second);
   for (auto& m : b.method_seen) std::printf("method %d: %d\n", m.first, m.second);
+
+  // RESET BETWEEN TWO JOBS OF ONE CONTEXT AND ONE GENERATION
+  // The first job's last event is the last one the policy takes before the
+  // reset. The second job reuses its context and generation, so a job state
+  // word left from before the reset would be read as the second job's own.
+  b.set_ladder(false, false);
+  b.backpressure = 0;
+  {
+    Scenario s;
+    s.name = "reset_between_jobs";
+    s.pt = 1;
+    s.bank = 1;
+    s.target = b.table_offsets(1, 1, 2);
+    for (int& t : s.tolerance) t = 0;
+    int ctx = b.free_ctx(0);
+    int gen = (b.env[ctx].gen + 1) & 0xF;
+    int done_before = b.jobs_done;
+    b.start_job(ctx, s);
+    b.run_until_idle(100000);
+    ExpCmp first = b.model.last[ctx];
+    b.check(b.jobs_done == done_before + 1, "case reset_between_jobs: first job completed");
+    b.settle_checks("before reset");
+
+    b.reset();
+    b.load_tables();
+    s.target = b.table_offsets(1, 1, 2);
+    b.env[ctx].gen = (gen + 15) & 0xF;
+    b.start_job(ctx, s);
+    b.check(b.env[ctx].gen == gen, "case reset_between_jobs: second job has the first one's generation");
+    b.run_until_idle(100000);
+    const ExpCmp& second = b.model.last[ctx];
+    bool ok = b.check(b.jobs_done == done_before + 2, "case reset_between_jobs: second job completed");
+    ok = b.check(first.status == kOk && second.status == kOk && second.method == first.method &&
+                     second.step == first.step,
+                 "case reset_between_jobs: both jobs end alike (method " +
+                     std::to_string(second.method) + " step " + std::to_string(second.step) + ")") &&
+         ok;
+    b.settle_checks("after reset");
+    std::printf("case %-34s %s\n", s.name.c_str(), ok ? "ok" : "FAILED");
+  }
   return b.finish();
 }
