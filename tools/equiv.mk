@@ -91,4 +91,58 @@ $(foreach unit,$(SYNTH_UNITS),$(eval $(call equiv_unit_rule,$(unit))))
 .PHONY: equiv-units
 equiv-units: $(addprefix equiv-unit-,$(EQUIV_UNITS))
 
+# EQUIVALENCE WITH AN EARLIER REVISION
+# A change that must leave a unit's behaviour as it was (a split into modules,
+# a renamed register) is proved by comparing the unit's synthesized netlist
+# with a reference written from the RTL of revision EQUIV_BASE. The revision's
+# rtl/ is taken from git into the job's folder, so the work tree is not
+# touched. The settings are those of the routed netlists' jobs above.
+EQUIV_BASE ?= HEAD
+
+define equiv_base_rule
+$(EQUIV_DIR)/base/$(1)/in:
+	mkdir -p $$@
+
+$(EQUIV_DIR)/base/$(1)/job.yaml: tools/equiv.mk | $(EQUIV_DIR)/base/$(1)/in
+	$$(file >$$@,$$(call equiv_job,$(1)))
+
+$(EQUIV_DIR)/base/$(1)/result.txt: $(SYNTH_DIR)/unit/$(1)/summary.txt $(EQUIV_DIR)/base/$(1)/job.yaml FORCE
+	cd $(EQUIV_DIR)/base/$(1) && rm -rf tree in/ref.v in/ref.v.boxes in/net.v in/stages result.txt \
+		exit.txt run.yaml eqcheck.log eqcheck_run.log report.json findings.txt
+	mkdir -p $(EQUIV_DIR)/base/$(1)/tree
+	@date +%s > $(EQUIV_DIR)/base/$(1)/start
+	git rev-parse --verify '$(EQUIV_BASE)^{commit}' > $(EQUIV_DIR)/base/$(1)/base.txt
+	git archive $$$$(cat $(EQUIV_DIR)/base/$(1)/base.txt) rtl | tar -x -C $(EQUIV_DIR)/base/$(1)/tree
+	cd $(EQUIV_DIR)/base/$(1)/tree && $(EQUIV_REF) --top rrm_$(1) $(addprefix --lib ,$(EQUIV_LIBS)) \
+		-D RRM_USE_MACROS $(EQUIV_UNIT_OPTIONS_$(1)) -f $(SYNTH_FILE_LIST) -o ../in/ref.v \
+		--findings ../findings.txt > ../ref.log 2>&1 || { tail -n 20 ../ref.log; exit 1; }
+	cp $(SYNTH_DIR)/unit/$(1)/rrm_$(1).v $(EQUIV_DIR)/base/$(1)/in/net.v
+	cp -r $(SYNTH_DIR)/unit/$(1)/stages $(EQUIV_DIR)/base/$(1)/in/stages
+	cd $(EQUIV_DIR)/base/$(1) && cp job.yaml run.yaml && \
+		if grep -qE '$(EQUIV_X_FINDINGS)' findings.txt; then x=dont_care; else x=free; fi && \
+		echo "golden_x: $$$$x" >> run.yaml && \
+		{ $(EQUIV) --config run.yaml > eqcheck.log 2>&1; echo $$$$? > exit.txt; }
+	@cd $(EQUIV_DIR)/base/$(1) && { \
+		echo "base $$$$(cat base.txt)"; \
+		awk 'BEGIN { split("equivalent not_equivalent no_answer netlist_refused job_refused tool_failed", word, " ") } \
+			{ code = $$$$1; print "tool eqcheck"; print "exit", code; \
+			  print "verdict", (code >= 0 && code <= 5) ? word[code + 1] : "failed" }' exit.txt; \
+		grep '^golden_x' run.yaml | tr -d :; \
+		grep -E '$(EQUIV_X_FINDINGS)' findings.txt | sed 's/^/finding /'; \
+		} > result.txt
+	@echo "wall_time_s $$$$(( $$$$(date +%s) - $$$$(cat $(EQUIV_DIR)/base/$(1)/start) ))" \
+		>> $(EQUIV_DIR)/base/$(1)/result.txt
+	@grep -h 'Verdict' $(EQUIV_DIR)/base/$(1)/eqcheck.log || tail -n 5 $(EQUIV_DIR)/base/$(1)/eqcheck.log
+
+.PHONY: equiv-base-unit-$(1)
+equiv-base-unit-$(1): $(EQUIV_DIR)/base/$(1)/result.txt
+	@cat $$<
+	@grep -qx 'verdict equivalent' $$<
+endef
+
+.PHONY: FORCE
+FORCE:
+
+$(foreach unit,$(SYNTH_UNITS),$(eval $(call equiv_base_rule,$(unit))))
+
 .DEFAULT_GOAL := $(EQUIV_OUTER_GOAL)
