@@ -27,7 +27,7 @@ Units
      - ``rrm_die_sched``, ``rrm_die_pick``, ``rrm_die_state``, ``rrm_die_queue``, ``rrm_die_enqueue``
      - per-die host and background queues, die ownership, op sequencing, op timers, status intake
    * - retry policy engine
-     - ``rrm_policy``
+     - ``rrm_policy``, ``rrm_policy_intake``, ``rrm_policy_job``, ``rrm_policy_tables``, ``rrm_policy_output``
      - per-job recovery state, the event pipeline, budgets, retry tables
    * - command builder
      - ``rrm_cmd_build``
@@ -50,6 +50,32 @@ Units
    * - health monitor
      - ``rrm_health``
      - per-context block and lookup copies, refresh filter, event queue
+
+Policy engine
+-------------
+
+The policy's event pipeline is split over four modules below ``rrm_policy``, which holds the stage 2 registers, the current-offset and stripe-word arrays and the wiring between the parts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - stages
+     - contains
+   * - ``rrm_policy_intake``
+     - 0, read, 1
+     - the seven input queues, the hold-back of a context with an event in flight, the round-robin grant, and the read-stage and stage 1 registers of the granted event
+   * - ``rrm_policy_job``
+     - read, 1
+     - start record, descriptor and job-state arrays, and the decision of stage 1
+   * - ``rrm_policy_tables``
+     - 2, 3
+     - retry steps, step counts and the level map, read in stage 2 and clamped for stage 3
+   * - ``rrm_policy_output``
+     - 3
+     - stage 3 registers, the step offsets, the step, removal and first-step queues, and the registers of the side outputs
+
+The hold-back reads the valid bit and context of stages 2 and 3 from ``rrm_policy`` and ``rrm_policy_output``. Stage 3 writes the current offsets back into ``rrm_policy``.
 
 Shared pieces
 -------------
