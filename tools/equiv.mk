@@ -97,7 +97,18 @@ equiv-units: $(addprefix equiv-unit-,$(EQUIV_UNITS))
 # with a reference written from the RTL of revision EQUIV_BASE. The revision's
 # rtl/ is taken from git into the job's folder, so the work tree is not
 # touched. The settings are those of the routed netlists' jobs above.
+#
+# A split into modules renames every register it moves, because the flat
+# netlist names a register by its instance path, and the search then pairs
+# thousands of registers by their function alone. EQUIV_BASE_DROP lists the
+# instances whose prefix is taken off the netlist's names (for u_a, \u_a.x
+# becomes \x), which gives the registers the names they had in the revision.
+# The netlist is otherwise unchanged, and two names that would meet make the
+# netlist illegal, so the checker refuses it. A proof of the netlist against
+# the RTL of the work tree (EQUIV_BASE=HEAD, nothing dropped) closes the chain.
 EQUIV_BASE ?= HEAD
+EQUIV_BASE_DROP ?=
+equiv_drop_sed = $(if $(strip $(EQUIV_BASE_DROP)),-E 's/\\($(subst $(eval) ,|,$(strip $(EQUIV_BASE_DROP))))\./\\/g',-e '')
 
 define equiv_base_rule
 $(EQUIV_DIR)/base/$(1)/in:
@@ -116,7 +127,7 @@ $(EQUIV_DIR)/base/$(1)/result.txt: $(SYNTH_DIR)/unit/$(1)/summary.txt $(EQUIV_DI
 	cd $(EQUIV_DIR)/base/$(1)/tree && $(EQUIV_REF) --top rrm_$(1) $(addprefix --lib ,$(EQUIV_LIBS)) \
 		-D RRM_USE_MACROS $(EQUIV_UNIT_OPTIONS_$(1)) -f $(SYNTH_FILE_LIST) -o ../in/ref.v \
 		--findings ../findings.txt > ../ref.log 2>&1 || { tail -n 20 ../ref.log; exit 1; }
-	cp $(SYNTH_DIR)/unit/$(1)/rrm_$(1).v $(EQUIV_DIR)/base/$(1)/in/net.v
+	sed $$(equiv_drop_sed) $(SYNTH_DIR)/unit/$(1)/rrm_$(1).v > $(EQUIV_DIR)/base/$(1)/in/net.v
 	cp -r $(SYNTH_DIR)/unit/$(1)/stages $(EQUIV_DIR)/base/$(1)/in/stages
 	cd $(EQUIV_DIR)/base/$(1) && cp job.yaml run.yaml && \
 		if grep -qE '$(EQUIV_X_FINDINGS)' findings.txt; then x=dont_care; else x=free; fi && \
@@ -124,6 +135,7 @@ $(EQUIV_DIR)/base/$(1)/result.txt: $(SYNTH_DIR)/unit/$(1)/summary.txt $(EQUIV_DI
 		{ $(EQUIV) --config run.yaml > eqcheck.log 2>&1; echo $$$$? > exit.txt; }
 	@cd $(EQUIV_DIR)/base/$(1) && { \
 		echo "base $$$$(cat base.txt)"; \
+		echo "dropped $(if $(strip $(EQUIV_BASE_DROP)),$(strip $(EQUIV_BASE_DROP)),none)"; \
 		awk 'BEGIN { split("equivalent not_equivalent no_answer netlist_refused job_refused tool_failed", word, " ") } \
 			{ code = $$$$1; print "tool eqcheck"; print "exit", code; \
 			  print "verdict", (code >= 0 && code <= 5) ? word[code + 1] : "failed" }' exit.txt; \
