@@ -152,6 +152,74 @@ equiv-base-unit-$(1): $(EQUIV_DIR)/base/$(1)/result.txt
 	@grep -qx 'verdict equivalent' $$<
 endef
 
+# NETLIST AGAINST NETLIST
+# The unit is synthesized a second time from rtl/ and syn/ of EQUIV_BASE, and
+# eqcheck compares that netlist with the work tree's, once in each direction,
+# so that each design's power-ups act as some power-up of the other. Neither
+# side holds unknowns, and registers keep their names once EQUIV_BASE_DROP is
+# applied, so no hints are needed.
+define equiv_net_job
+input_paths: ['in/$(2).v', 'in/$(3).v']
+verilog_design1_top: 'rrm_$(1)'
+verilog_design2_top: 'rrm_$(1)'
+liberty_files: [$(call equiv_quote,$(EQUIV_LIBS))]
+mode: replace
+clock: ['clk']
+report_json: 'report_$(2).json'
+log_file: 'eqcheck_run_$(2).log'
+threads: $(EQUIV_THREADS)
+budget_wall_s: $(EQUIV_BUDGET_S)
+endef
+
+define equiv_base_net_rule
+$(EQUIV_DIR)/base-net/$(1)/in:
+	mkdir -p $$@
+
+$(EQUIV_DIR)/base-net/$(1)/job_base.yaml: tools/equiv.mk | $(EQUIV_DIR)/base-net/$(1)/in
+	$$(file >$$@,$$(call equiv_net_job,$(1),base,work))
+
+$(EQUIV_DIR)/base-net/$(1)/job_work.yaml: tools/equiv.mk | $(EQUIV_DIR)/base-net/$(1)/in
+	$$(file >$$@,$$(call equiv_net_job,$(1),work,base))
+
+$(EQUIV_DIR)/base-net/$(1)/result.txt: $(SYNTH_DIR)/unit/$(1)/summary.txt $(SYNTH_DIR)/synth.tcl \
+		$(EQUIV_DIR)/base-net/$(1)/job_base.yaml $(EQUIV_DIR)/base-net/$(1)/job_work.yaml FORCE
+	cd $(EQUIV_DIR)/base-net/$(1) && rm -rf tree synth in/base.v in/work.v result.txt exit_*.txt \
+		eqcheck_*.log report_*.json
+	mkdir -p $(EQUIV_DIR)/base-net/$(1)/tree $(EQUIV_DIR)/base-net/$(1)/synth
+	@date +%s > $(EQUIV_DIR)/base-net/$(1)/start
+	git rev-parse --verify '$(EQUIV_BASE)^{commit}' > $(EQUIV_DIR)/base-net/$(1)/base.txt
+	git archive $$$$(cat $(EQUIV_DIR)/base-net/$(1)/base.txt) rtl syn | tar -x -C $(EQUIV_DIR)/base-net/$(1)/tree
+	cd $(EQUIV_DIR)/base-net/$(1)/tree && $(SYNTH_ENV) $(SYNTH) $(abspath $(SYNTH_DIR)/synth.tcl) rrm_$(1) \
+		$(SYNTH_SDC) $(abspath $(EQUIV_DIR)/base-net/$(1)/synth) $(SYNTH_FILE_LIST) $(SYNTH_RTL_OPTIONS) \
+		$(SYNTH_UNIT_OPTIONS_$(1)) > ../synth.log 2>&1 || { tail -n 30 ../synth.log; exit 1; }
+	cp $(EQUIV_DIR)/base-net/$(1)/synth/rrm_$(1).v $(EQUIV_DIR)/base-net/$(1)/in/base.v
+	sed $$(equiv_drop_sed) $(SYNTH_DIR)/unit/$(1)/rrm_$(1).v > $(EQUIV_DIR)/base-net/$(1)/in/work.v
+	cd $(EQUIV_DIR)/base-net/$(1) && for golden in base work; do \
+		$(EQUIV) --config job_$$$$golden.yaml > eqcheck_$$$$golden.log 2>&1; echo $$$$? > exit_$$$$golden.txt; done
+	@cd $(EQUIV_DIR)/base-net/$(1) && { \
+		echo "base $$$$(cat base.txt)"; \
+		echo "dropped $(if $(strip $(EQUIV_BASE_DROP)),$(strip $(EQUIV_BASE_DROP)),none)"; \
+		echo "tool eqcheck"; \
+		for golden in base work; do \
+			awk -v golden=$$$$golden 'BEGIN { split("equivalent not_equivalent no_answer netlist_refused job_refused tool_failed", word, " ") } \
+				{ code = $$$$1; print "exit_golden_" golden, code; \
+				  print "verdict_golden_" golden, (code >= 0 && code <= 5) ? word[code + 1] : "failed" }' exit_$$$$golden.txt; \
+		done; \
+		if grep -qx 0 exit_base.txt && grep -qx 0 exit_work.txt; then echo "verdict equivalent"; \
+		else echo "verdict not_proved"; fi; \
+		} > result.txt
+	@echo "wall_time_s $$$$(( $$$$(date +%s) - $$$$(cat $(EQUIV_DIR)/base-net/$(1)/start) ))" \
+		>> $(EQUIV_DIR)/base-net/$(1)/result.txt
+	@grep -h 'Verdict' $(EQUIV_DIR)/base-net/$(1)/eqcheck_base.log $(EQUIV_DIR)/base-net/$(1)/eqcheck_work.log || true
+
+.PHONY: equiv-base-net-unit-$(1)
+equiv-base-net-unit-$(1): $(EQUIV_DIR)/base-net/$(1)/result.txt
+	@cat $$<
+	@grep -qx 'verdict equivalent' $$<
+endef
+
+$(foreach unit,$(SYNTH_UNITS),$(eval $(call equiv_base_net_rule,$(unit))))
+
 .PHONY: FORCE
 FORCE:
 
