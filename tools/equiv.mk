@@ -101,14 +101,15 @@ equiv-units: $(addprefix equiv-unit-,$(EQUIV_UNITS))
 # A split into modules renames every register it moves, because the flat
 # netlist names a register by its instance path, and the search then pairs
 # thousands of registers by their function alone. EQUIV_BASE_DROP lists the
-# instances whose prefix is taken off the netlist's names (for u_a, \u_a.x
-# becomes \x), which gives the registers the names they had in the revision.
-# The netlist is otherwise unchanged, and two names that would meet make the
-# netlist illegal, so the checker refuses it. A proof of the netlist against
-# the RTL of the work tree (EQUIV_BASE=HEAD, nothing dropped) closes the chain.
+# instances whose prefix is taken off the names of the netlist and of the
+# stages given as hints (for u_a, \u_a.x becomes \x and q$u_a.x becomes q$x),
+# which gives the registers the names they had in the revision. Nothing else
+# changes, and two names that would meet make the netlist illegal, so the
+# checker refuses it. A proof of the netlist against the RTL of the work tree
+# (EQUIV_BASE=HEAD, nothing dropped) closes the chain.
 EQUIV_BASE ?= HEAD
 EQUIV_BASE_DROP ?=
-equiv_drop_sed = $(if $(strip $(EQUIV_BASE_DROP)),-E 's/\\($(subst $(eval) ,|,$(strip $(EQUIV_BASE_DROP))))\./\\/g',-e '')
+equiv_drop_sed = $(if $(strip $(EQUIV_BASE_DROP)),-E 's/([\\$$])($(subst $(eval) ,|,$(strip $(EQUIV_BASE_DROP))))\./\1/g',-e '')
 
 define equiv_base_rule
 $(EQUIV_DIR)/base/$(1)/in:
@@ -129,6 +130,7 @@ $(EQUIV_DIR)/base/$(1)/result.txt: $(SYNTH_DIR)/unit/$(1)/summary.txt $(EQUIV_DI
 		--findings ../findings.txt > ../ref.log 2>&1 || { tail -n 20 ../ref.log; exit 1; }
 	sed $$(equiv_drop_sed) $(SYNTH_DIR)/unit/$(1)/rrm_$(1).v > $(EQUIV_DIR)/base/$(1)/in/net.v
 	cp -r $(SYNTH_DIR)/unit/$(1)/stages $(EQUIV_DIR)/base/$(1)/in/stages
+	for stage in $(EQUIV_DIR)/base/$(1)/in/stages/*.v; do sed -i $$(equiv_drop_sed) $$$$stage; done
 	cd $(EQUIV_DIR)/base/$(1) && cp job.yaml run.yaml && \
 		if grep -qE '$(EQUIV_X_FINDINGS)' findings.txt; then x=dont_care; else x=free; fi && \
 		echo "golden_x: $$$$x" >> run.yaml && \
