@@ -144,8 +144,6 @@ $(EQUIV_DIR)/base/$(1)/result.txt: $(SYNTH_DIR)/unit/$(1)/summary.txt $(EQUIV_DI
 	cp -r $(SYNTH_DIR)/unit/$(1)/stages $(EQUIV_DIR)/base/$(1)/in/stages
 	for stage in $(EQUIV_DIR)/base/$(1)/in/stages/*.v; do sed -i $$(equiv_drop_sed) $$$$stage; done
 	cd $(EQUIV_DIR)/base/$(1) && cp job.yaml run.yaml && \
-		if grep -qE '$(EQUIV_X_FINDINGS)' findings.txt; then x=dont_care; else x=free; fi && \
-		echo "golden_x: $$$$x" >> run.yaml && \
 		{ $(EQUIV) --config run.yaml > eqcheck.log 2>&1; echo $$$$? > exit.txt; }
 	@cd $(EQUIV_DIR)/base/$(1) && { \
 		echo "base $$$$(cat base.txt)"; \
