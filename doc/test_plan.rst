@@ -256,15 +256,15 @@ runs                                                 cycles per microsecond
 ``warm_cache``, ``warm_cache_short``                 320
 ``table_recovery``                                   320
 ``latency_full``, ``latency``, ``latency_quiet``     320
+``soft_ingress_full``, ``soft_ingress``              320
 ``throughput``                                       32
-``soft_ingress_full``, ``soft_ingress``              32
 every other top-level test                           32
 ==================================================== ======================
 
 ``throughput`` holds every status back and counts the cycles in which ``s_req`` refuses
-a read, so no time limit of the block is reached. ``soft_ingress_full`` keeps the soft
-tests' microsecond and deadlines, which are set so that the readout under backpressure
-fits within them.
+a read, so no time limit of the block is reached. ``soft_ingress_full`` and ``soft_ingress``
+keep the soft tests' deadlines in microseconds at the block's own microsecond, so they are
+ten times longer in cycles than in the other soft tests and no readout reaches them.
 
 Latency
 ~~~~~~~

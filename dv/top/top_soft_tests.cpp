@@ -318,6 +318,8 @@ TestResult testSoftReset(uint64_t seed) {
 // INGRESS RATE WITH EIGHT SOFT JOBS IN FLIGHT
 TestResult softIngress(uint64_t seed, unsigned jobs) {
   EnvOptions o = softOptions(seed);
+  // a target measurement, so the block's own microsecond
+  o.config.usec_div = 320;
   o.sense_gap = 0;
   o.llr_stall = 0;
   o.sdec_gap = 0;
