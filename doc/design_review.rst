@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and who worked concrete cases through it. A second review of the plan added cases 18 to 22. A code review of the landed RTL and harness added cases 23 to 26, and a review of the valley tracker and the soft path added cases 27 to 30. A code review of the landed soft path, health events and XOR member reads added cases 35, 36, 46 and 47, a review of the valley search with steering added cases 37 to 42, the sign-off flow added case 43, and the formal proofs found cases 44 and 45. Each finding below was fixed in the plan or in the specification, and the last column names the test or run that covers it. A row whose test does not exist yet says so.
+The plan was reviewed before design work by reviewers who had no part in it and who worked concrete cases through it. A second review of the plan added cases 18 to 22. A code review of the landed RTL and harness added cases 23 to 26, and a review of the valley tracker and the soft path added cases 27 to 30. A code review of the landed soft path, health events and XOR member reads added cases 35, 36, 46 and 47, a review of the valley search with steering added cases 37 to 42, the sign-off flow added case 43, and the formal proofs found cases 44 and 45. A review of the change of the steering start added cases 48 to 50. A code review of the RTL before tape-out added cases 51 to 56, the tests written for it found case 57, and case 58 was found by working case 57 through the other ways a soft step ends. Each finding below was fixed in the plan or in the specification, and the last column names the test or run that covers it. A row whose test does not exist yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -247,7 +247,62 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - A cache parity error or a corrupt status raised a health event naming die 0 and block 0. Die 0 is a real die, so firmware would refresh the wrong block.
      - moderate
      - A parity event carries the die, block and zone of the lookup or update that found it. A corrupt-status event sets a die-unknown bit.
-     - cache unit tests ``parity_*`` (every event's key against the model), health unit tests, top-level ``health_die_unknown``. No top-level test can raise a parity error
+     - cache unit tests ``parity_*`` (every event's key against the model), health unit tests, top-level ``health_die_unknown`` and ``health_parity``
+   * - 48
+     - The valley run at the highest retention setting: the defaults read and the table step are both saturated and the defaults read is lower. Steering starts at the table step and its second read times out, which ends steering. The fit's base is then the running minimum, the defaults read, which lies off the steering line, so its shift and flanks are undefined and the probes cannot reach the valley.
+     - serious
+     - When every step so far is saturated and the last step is a table step with a metric, steering starts there and the running minimum restarts there, so the base is always the start or a steering read.
+     - top-level ``valley_start_timeout`` (lean build), valley unit test of the start rule (case ``defaults lowest, a steering read times out``), checker ``a_start_last_base``
+   * - 49
+     - The last table step timed out, so it has no metric. Starting from the step before it would need that step's offsets, metric and disparity, some 140 bits more per context.
+     - minor
+     - The search starts at the last step only when it is a table step with a metric, and otherwise at the best step. The policy's records carry a flag that a table step has been read.
+     - valley unit test of the start rule (case ``last table step without a metric``)
+   * - 50
+     - With a step budget of 0 or an empty table, the last step is the defaults read, and a table whose steps do not grow in shift has a last step that is not the furthest.
+     - minor
+     - Only a table step can be the start. The interface states that firmware orders each page type's steps by growing shift.
+     - valley unit test of the start rule (cases ``budget 0 after a hit``, ``budget 0 after a miss`` and ``defaults lowest, no steering reads``), top-level ``valley_start`` for every page type
+   * - 51
+     - The policy engine's file held about 770 lines of logic, past the team's split size, in the unit that reviewers read most closely.
+     - minor
+     - Split into event intake with its queues and arbiter, the decision and table stages, and the output stage with its step, removal and first-step queues, with no change of behaviour.
+     - netlists of the single module and of the split proved equal in both directions (``make equiv-base-net-unit-policy``), policy unit tests, both top-level suites
+   * - 52
+     - Arrays whose size is not a power of two were read past their end: the register-file wrapper's row select, the soft wait list of 272 entries, and per-die state at other die counts. Simulation gave an unknown value there and the netlist any value, and nine equivalence proofs let the netlist take any value at those reads.
+     - serious
+     - Every such read goes through a copy padded with zero rows, or compares its index in place. The equivalence proofs always check the RTL's unknowns.
+     - ``make equiv-synth-<unit>`` of the nine units and ``make pnr`` (routed netlists), soft unit test ``repeated ask``
+   * - 53
+     - ``s_req_tdata`` drove the request decode that fans out to every context in the cycle in which it arrived, so the block's timing depended on the integrator's input delay.
+     - moderate
+     - The tag is checked at the port, and the context table, the descriptor broadcast and the abort queue are written from registers in the next cycle. Intake admits while two abort-queue entries are free.
+     - jobs unit tests, checker ``a_live_tag_refused``, top-level ``latency``, ``throughput`` and ``first_cycle``, ``latency_full`` in ``make measure``, ``make synth``
+   * - 54
+     - Line and branch coverage counted points reached only from the random state before the first reset, so index guards that nothing after reset reaches showed as covered.
+     - moderate
+     - Coverage counts are cleared when each model's first reset ends, and a run whose models were not all cleared is refused.
+     - ``make coverage``, policy unit case ``length_above_table``, soft unit case of sense counts 0 and 7
+   * - 55
+     - The reset value of the policy's job-state write enable was waived as a planted fault that no test could see.
+     - minor
+     - A policy unit case resets the unit between two jobs of one context and one generation.
+     - policy unit test ``reset_between_jobs``, planted fault ``m63`` killed
+   * - 56
+     - No top-level test raised a cache parity error, raced a sense packet against its slot's release, or sent a member read after its job's deadline.
+     - moderate
+     - Tests added. A parity error is planted by a deposit from the testbench into the simulation model's tag array, with no switch in the RTL.
+     - top-level ``health_parity`` (both builds), ``soft_release_race``, ``soft_abort_sense_race``, ``soft_deadline_sense_race``, ``STALE_SENSE`` checked in the soft abort and deadline tests, ``xor_late_member``
+   * - 57
+     - An abort or deadline meets a soft step after its die step and before READOUT. The job completed at once, but a slot is read out as soon as its own senses are in and READOUT can reach the policy after the stop, so a soft decode of the job could still write its buffer after the completion.
+     - serious
+     - A stop that meets a soft step lets the step end as it would without the stop.
+     - top-level ``soft_deadline_sense_race`` (seeds 5 and 8 failed before the fix), ``soft_deadline_split_readout``, policy unit tests ``stop_readout_started`` and ``stop_readout_started_lost_decode``, checker ``a_soft_step_drains``
+   * - 58
+     - A soft step's sense-wait timer fires before READOUT while an earlier slot of the job is on ``m_llr`` or with the soft decoder. That slot's deadline counts from its last sense, so the job went on to XOR recovery or completed while the decode could still write its buffer.
+     - serious
+     - The timeout releases the slots at once and arms the timer again as a drain, against the release time plus ``DEC_DEADLINE`` plus 2 µs. The job moves on when the drain expires.
+     - top-level ``soft_lost_second_slot`` (failed before the fix), ``soft_lost_senses``, policy unit tests ``soft_second_slot_lost`` and ``deadline_second_slot_lost``, policy checker assertions of the drain
 
 Notes that changed no part of the plan:
 
