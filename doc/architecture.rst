@@ -182,7 +182,7 @@ Timer event ``tev_`` (jobs to policy)
    ``tev_valid``, ``tev_ready``, ``tev_ctx``, ``tev_gen``, ``tev_kind`` (``RRM_TIMER_*``), ``tev_step``. The sweep visits one context per cycle. A deadline event is raised once per allocation. A decode-timeout event is raised once per arming, when the low 16 bits of ``usec_now`` are at or past the armed deadline plus ``RRM_DECODE_GUARD_US``, compared modulo 2^16.
 
 Decode timer arm ``arm_`` (policy to jobs)
-   ``arm_valid``, ``arm_ctx``, ``arm_step``, ``arm_on``, ``arm_deadline``. ``arm_on`` set arms the timer for that step against ``arm_deadline``, the ``sev_deadline`` of the step's die event. Clear disarms it. The policy arms only after a die event with ``sev_data_out`` set and codewords still undecoded. A die step without a DATA_OUT ends with its die event. A soft step's die event that comes before READOUT arms the timer with ``arm_step`` one above the step number, which no later step of the job uses. READOUT re-arms it with the step number and its own deadline, and the policy ignores a timeout whose step does not match the arming it expects. When that timer expires before READOUT, the policy sends the RELEASE and re-arms the timer under the same tag in one decision. The top level takes such an arm as the drain and gives the context table ``usec_count`` plus ``DEC_DEADLINE`` plus 2 in place of ``arm_deadline``, from a register loaded every cycle.
+   ``arm_valid``, ``arm_ctx``, ``arm_step``, ``arm_on``, ``arm_deadline``, ``arm_drain``. ``arm_on`` set arms the timer for that step against ``arm_deadline``, the ``sev_deadline`` of the step's die event. Clear disarms it. The policy arms only after a die event with ``sev_data_out`` set and codewords still undecoded. A die step without a DATA_OUT ends with its die event. A soft step's die event that comes before READOUT arms the timer with ``arm_step`` one above the step number, which no later step of the job uses. READOUT re-arms it with the step number and its own deadline, and the policy ignores a timeout whose step does not match the arming it expects. When that timer expires before READOUT, the policy sends the RELEASE and re-arms the timer under the same tag in one decision, with ``arm_drain`` set. ``arm_drain`` is set on no other arm and is meaningful only with ``arm_valid``. For an arm with ``arm_drain`` set, the top level gives the context table ``usec_count`` plus ``DEC_DEADLINE`` plus 2 in place of ``arm_deadline``, from a register loaded every cycle, so the sum stays off the policy's decision path.
 
 Abort event ``abt_`` (jobs to policy)
    ``abt_valid``, ``abt_ready``, ``abt_ctx``, ``abt_gen``. Raised for an abort request whose tag is live. The abort enters the queue in the cycle after its handshake and is shown on ``abt_valid`` a cycle later.

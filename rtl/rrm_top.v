@@ -625,19 +625,17 @@ module rrm_top #(
   );
 
   // SOFT DRAIN DEADLINE
-  // A RELEASE that leaves the policy with an arm of the timer is the drain
-  // after a sense-wait timeout. The policy has no deadline to give it, so the
-  // drain runs against the release time plus DEC_DEADLINE, which bounds the
-  // deadline of every readout that started before the slots were freed. The
-  // sum is registered a cycle ahead, and the 2 us margin covers the cycles
-  // from this register to the release in the slot table at any divider.
+  // The policy has no deadline to give the drain after a sense-wait timeout,
+  // so a drain arm runs against the release time plus DEC_DEADLINE, which
+  // bounds the deadline of every readout that started before the slots were
+  // freed. The sum is registered a cycle ahead, and the 2 us margin covers the
+  // cycles from this register to the release in the slot table at any divider.
   localparam [RRM_USEC_PORT_W-1:0] DRAIN_MARGIN_US = 2;
 
   always @(posedge clk) begin
     drain_deadline_reg <= usec_now[RRM_USEC_PORT_W-1:0] + cfg_dec_deadline + DRAIN_MARGIN_US;
   end
 
-  assign arm_drain = arm_valid && arm_on && sreq_valid && (sreq_kind == RRM_SREQ_RELEASE);
   assign ctx_arm_deadline = arm_drain ? drain_deadline_reg : arm_deadline;
 
   // JOB INTAKE, CONTEXTS AND COMPLETION
@@ -1044,6 +1042,7 @@ module rrm_top #(
       .arm_step         (arm_step),
       .arm_on           (arm_on),
       .arm_deadline     (arm_deadline),
+      .arm_drain        (arm_drain),
       .abt_valid        (abt_valid),
       .abt_ready        (abt_ready),
       .abt_ctx          (abt_ctx),

@@ -254,6 +254,7 @@ module rrm_policy_job_checker (
     input wire timer_fired,
     input wire arm,
     input wire arm_on,
+    input wire arm_drain,
     input wire release_slots,
     input wire soft_ran_before,
     input wire complete,
@@ -286,16 +287,17 @@ module rrm_policy_job_checker (
   // DRAIN AFTER A SENSE WAIT TIMEOUT
   a_sense_wait_timeout_drain :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write && wait_before && timer_fired |-> drain_after && arm && arm_on && !complete && !xor_request);
+      write && wait_before && timer_fired |->
+      drain_after && arm && arm_on && arm_drain && release_slots && !complete && !xor_request);
 
   a_drain_holds_job :
   assert property (@(posedge clk) disable iff (!rst_n)
       write && drain_before && (complete || xor_request) |-> drain_fired);
 
-  // The top level takes a RELEASE that leaves with an arm as the drain.
-  a_release_arm_only_drain :
+  // The top level runs an arm flagged as a drain against the release time.
+  a_drain_flag_only_drain :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write && release_slots && arm && arm_on |-> wait_before && timer_fired);
+      write && arm && arm_drain |-> arm_on && release_slots && wait_before && timer_fired);
 
 endmodule
 
@@ -313,6 +315,7 @@ bind rrm_policy_job rrm_policy_job_checker u_rrm_policy_job_checker (
     .timer_fired(timer_event),
     .arm(act_arm),
     .arm_on(act_arm_on),
+    .arm_drain(act_arm_drain),
     .release_slots(act_sreq && !act_sreq_ask && !act_sreq_refine),
     .soft_ran_before((cur[F_STAGE+:STAGE_W] == STAGE_SOFT) && (cur[F_PHASE+:PHASE_W] == PHASE_STEP) &&
                      cur[F_DIE_DONE] && !cur[F_DONE]),

@@ -97,6 +97,7 @@ module rrm_policy #(
     output wire [     `RRM_STEP_W-1:0] arm_step,
     output wire                        arm_on,
     output wire [`RRM_USEC_PORT_W-1:0] arm_deadline,
+    output wire                        arm_drain,
 
     // ABORTS
     input  wire                  abt_valid,
@@ -412,6 +413,7 @@ module rrm_policy #(
   wire                        act_arm;
   wire                        act_arm_on;
   wire [      RRM_STEP_W-1:0] act_arm_step;
+  wire                        act_arm_drain;
   wire                        act_vrec;
   wire                        act_vrec_start;
   wire                        act_vrec_probe;
@@ -514,6 +516,7 @@ module rrm_policy #(
       .act_arm          (act_arm),
       .act_arm_on       (act_arm_on),
       .act_arm_step     (act_arm_step),
+      .act_arm_drain    (act_arm_drain),
       .act_vrec         (act_vrec),
       .act_vrec_start   (act_vrec_start),
       .act_vrec_probe   (act_vrec_probe),
@@ -564,6 +567,7 @@ module rrm_policy #(
   reg                        s2_exp_open_reg;
   reg                        s2_arm_reg;
   reg                        s2_arm_on_reg;
+  reg                        s2_arm_drain_reg;
   reg [ RRM_USEC_PORT_W-1:0] s2_deadline_reg;
   reg                        s2_vrec_reg;
   reg                        s2_vrec_start_reg;
@@ -638,6 +642,7 @@ module rrm_policy #(
     s2_blkgen_reg        <= act_blkgen;
     s2_exp_open_reg      <= act_exp_open;
     s2_arm_on_reg        <= act_arm_on;
+    s2_arm_drain_reg     <= act_arm_drain;
     s2_deadline_reg      <= s1_deadline;
     s2_vrec_start_reg    <= act_vrec_start;
     s2_vrec_probe_reg    <= act_vrec_probe;
@@ -757,6 +762,7 @@ module rrm_policy #(
       .s2_arm(s2_arm_reg),
       .s2_arm_on(s2_arm_on_reg),
       .s2_arm_step(s2_arm_step_reg),
+      .s2_arm_drain(s2_arm_drain_reg),
       .s2_deadline(s2_deadline_reg),
       .s2_vrec(s2_vrec_reg),
       .s2_vrec_start(s2_vrec_start_reg),
@@ -821,6 +827,7 @@ module rrm_policy #(
       .arm_step(arm_step),
       .arm_on(arm_on),
       .arm_deadline(arm_deadline),
+      .arm_drain(arm_drain),
       .cmp_valid(cmp_valid),
       .cmp_ctx(cmp_ctx),
       .cmp_gen(cmp_gen),

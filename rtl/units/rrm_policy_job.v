@@ -106,6 +106,7 @@ module rrm_policy_job #(
     output reg                   act_arm,
     output reg                   act_arm_on,
     output reg [`RRM_STEP_W-1:0] act_arm_step,
+    output reg                   act_arm_drain,
 
     // VALLEY RECORD
     output reg                        act_vrec,
@@ -559,6 +560,7 @@ module rrm_policy_job #(
     act_arm          = 1'b0;
     act_arm_on       = 1'b0;
     act_arm_step     = step_num;
+    act_arm_drain    = 1'b0;
     act_vrec         = 1'b0;
     act_vrec_start   = 1'b0;
     act_vrec_probe   = 1'b0;
@@ -674,14 +676,15 @@ module rrm_policy_job #(
 
       // A slot is read out once its own senses are in, so a slot of the job
       // can be with the soft decoder when the sense wait times out. The slots
-      // are released at once and the timer is armed again under the same tag
-      // as a drain, which the top level runs against the release time.
+      // are released at once and the timer is armed again under the same tag,
+      // flagged as a drain, which the top level runs against the release time.
       if (timer_event && sense_wait) begin
-        drain_start  = 1'b1;
-        fired        = 1'b0;
-        act_arm      = 1'b1;
-        act_arm_on   = 1'b1;
-        act_arm_step = step_num + 1'b1;
+        drain_start   = 1'b1;
+        fired         = 1'b0;
+        act_arm       = 1'b1;
+        act_arm_on    = 1'b1;
+        act_arm_step  = step_num + 1'b1;
+        act_arm_drain = 1'b1;
       end
       ended = (timer_event && !sense_wait) ||
           (die_event && !readout && ((fail != FAIL_NONE) || no_decodes)) ||

@@ -44,6 +44,7 @@ module rrm_policy_output #(
     input wire                         s2_arm,
     input wire                         s2_arm_on,
     input wire [      `RRM_STEP_W-1:0] s2_arm_step,
+    input wire                         s2_arm_drain,
     input wire [ `RRM_USEC_PORT_W-1:0] s2_deadline,
     input wire                         s2_vrec,
     input wire                         s2_vrec_start,
@@ -120,6 +121,7 @@ module rrm_policy_output #(
     output wire [     `RRM_STEP_W-1:0] arm_step,
     output wire                        arm_on,
     output wire [`RRM_USEC_PORT_W-1:0] arm_deadline,
+    output wire                        arm_drain,
 
     // COMPLETIONS
     output wire                         cmp_valid,
@@ -246,6 +248,7 @@ module rrm_policy_output #(
   reg                            s3_exp_open_reg;
   reg                            s3_arm_reg;
   reg                            s3_arm_on_reg;
+  reg                            s3_arm_drain_reg;
   reg     [ RRM_USEC_PORT_W-1:0] s3_deadline_reg;
   reg                            s3_vrec_reg;
   reg                            s3_vrec_start_reg;
@@ -333,6 +336,7 @@ module rrm_policy_output #(
     s3_blkgen_reg        <= s2_blkgen;
     s3_exp_open_reg      <= s2_exp_open;
     s3_arm_on_reg        <= s2_arm_on;
+    s3_arm_drain_reg     <= s2_arm_drain;
     s3_deadline_reg      <= s2_deadline;
     s3_vrec_start_reg    <= s2_vrec_start;
     s3_vrec_probe_reg    <= s2_vrec_probe;
@@ -468,6 +472,7 @@ module rrm_policy_output #(
   reg  [      RRM_STEP_W-1:0] arm_step_reg;
   reg                         arm_on_reg;
   reg  [ RRM_USEC_PORT_W-1:0] arm_deadline_reg;
+  reg                         arm_drain_reg;
   reg                         vrec_valid_reg;
   reg  [ RRM_VREC_KIND_W-1:0] vrec_kind_reg;
   reg  [       RRM_CTX_W-1:0] vrec_ctx_reg;
@@ -586,6 +591,7 @@ module rrm_policy_output #(
     arm_step_reg       <= s3_arm_step_reg;
     arm_on_reg         <= s3_arm_on_reg;
     arm_deadline_reg   <= s3_deadline_reg;
+    arm_drain_reg      <= s3_arm_drain_reg;
     vrec_ctx_reg       <= s3_ctx_reg;
     vrec_gen_reg       <= s3_gen_reg;
     vrec_step_reg      <= s3_ev_step_reg;
@@ -657,6 +663,7 @@ module rrm_policy_output #(
   assign arm_step        = arm_step_reg;
   assign arm_on          = arm_on_reg;
   assign arm_deadline    = arm_deadline_reg;
+  assign arm_drain       = arm_drain_reg;
   assign vrec_valid      = vrec_valid_reg;
   assign vrec_kind       = vrec_kind_reg;
   assign vrec_ctx        = vrec_ctx_reg;

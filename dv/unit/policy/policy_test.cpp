@@ -157,6 +157,7 @@ struct ExpArm {
   int step;
   bool on;
   int deadline;  // -1 for a drain, whose deadline the top level sets
+  bool drain = false;
 };
 struct ExpVrec {
   int gen, step, metric;
@@ -459,7 +460,7 @@ class Model {
     j.untrusted = j.untrusted || j.step_untrusted;
     sreq(ctx, kRelease, 0);
     j.phase = kPhDrain;
-    arms[ctx].push_back({sense_tag(j), true, -1});
+    arms[ctx].push_back({sense_tag(j), true, -1, true});
   }
 
   // A stop that finds no step to drain ends the job at once. A soft step
@@ -1304,7 +1305,10 @@ class Bench {
         ExpArm x = model.arms[ctx].front();
         model.arms[ctx].pop_front();
         check(static_cast<int>(top->arm_step) == x.step && top->arm_on == x.on, "arm fields");
-        if (x.on && x.deadline >= 0) {
+        check(static_cast<bool>(top->arm_drain) == x.drain,
+              "arm drain flag " + std::to_string(top->arm_drain) + " want " +
+                  std::to_string(x.drain));
+        if (x.on && !x.drain) {
           check(static_cast<int>(top->arm_deadline) == x.deadline,
                 "arm deadline " + std::to_string(top->arm_deadline) + " want " +
                     std::to_string(x.deadline));
@@ -1727,7 +1731,8 @@ class Bench {
       return false;
     }
     if (arm && (m.arms[c].front().on != static_cast<bool>(top->arm_on) ||
-                m.arms[c].front().step != static_cast<int>(top->arm_step))) {
+                m.arms[c].front().step != static_cast<int>(top->arm_step) ||
+                m.arms[c].front().drain != static_cast<bool>(top->arm_drain))) {
       return false;
     }
     if (sreq && m.sreqs[c].front().kind != static_cast<int>(top->sreq_kind)) return false;

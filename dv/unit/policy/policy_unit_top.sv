@@ -83,6 +83,7 @@ module policy_unit_top #(
     output wire [     `RRM_STEP_W-1:0] arm_step,
     output wire                        arm_on,
     output wire [`RRM_USEC_PORT_W-1:0] arm_deadline,
+    output wire                        arm_drain,
 
     input  wire                  abt_valid,
     output wire                  abt_ready,
@@ -313,6 +314,7 @@ module policy_unit_top #(
       .arm_step         (arm_step),
       .arm_on           (arm_on),
       .arm_deadline     (arm_deadline),
+      .arm_drain        (arm_drain),
       .abt_valid        (abt_valid),
       .abt_ready        (abt_ready),
       .abt_ctx          (abt_ctx),
