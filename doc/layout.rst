@@ -309,7 +309,7 @@ The valley tracker's row is newer. It comes from ``make synth-unit-valley``, ``m
 Proofs on the padded RTL
 ------------------------
 
-The nine proofs that left the RTL's unknowns free were run again on the RTL whose reads are padded or compared in place (see Equivalence), with the unknowns checked, on each unit's synthesized netlist (``make equiv-synth-<unit>``). Six of these units were also laid out again from that netlist and their routed netlists proved (``make pnr-unit-<unit> PNR_CORES=2``, then ``make equiv-unit-<unit>``), one at a time while other jobs shared the machine. The job unit, the valley tracker and the policy were not laid out again on this RTL. Every proof below closed (exit 0). The new layouts met setup and hold at both corners with no DRC violation and no unrouted net.
+The nine proofs that left the RTL's unknowns free were run again on the RTL whose reads are padded or compared in place (see Equivalence), with the unknowns checked, on each unit's synthesized netlist (``make equiv-synth-<unit>``). Six of these units were also laid out again from that netlist and their routed netlists proved (``make pnr-unit-<unit> PNR_CORES=2``, then ``make equiv-unit-<unit>``), one at a time while other jobs shared the machine. The job unit, the valley tracker and the policy were not laid out again on this RTL. They changed again before the end of this landing (the request registers of intake, the steering start, the policy's split and its soft-step drain), and their synthesized netlists were proved once more on the final RTL with the unknowns checked, in 11 s, 65 s and 23 s (``make equiv-synth-jobs``, ``equiv-synth-valley``, ``equiv-synth-policy``). Every proof below closed (exit 0). The new layouts met setup and hold at both corners with no DRC violation and no unrouted net.
 
 .. list-table::
    :header-rows: 1

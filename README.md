@@ -50,8 +50,8 @@ Meldorf-RRM is a NAND read-recovery and read-retry manager for a 16-channel ente
 - Die offset tracker and die scheduler: host and background queues per die, first-op priority with an aging bound, one op per die at a time, SET_OFFSETS only when the die does not hold the step's offsets, op timers, out-of-service handling of a stuck die, and die-invalidate taint.
 - Command builder that expands firmware templates into one- and two-beat `m_op` descriptors.
 - Retry ladder: cached offsets, defaults after a failed hit, the page type's table steps up to the step budget, valley search, soft read, XOR recovery, then UNCORRECTABLE, with clamping, syndrome-only decodes of passed codewords, abort and deadline handling in every phase and cache updates only from successful, unaborted jobs of the current block generation.
-- Valley tracker: per-job running minimum of the syndrome-weight metric along a per-page-type direction with fractional valley weights. While the metric is saturated (`VALLEY_SAT`), up to seven steering reads move toward a balanced ones count, first by a set jump and then by secant steps kept inside the bracket and limited to a largest jump before any division. Then three to five probes around the running minimum, on the side of the lower flanking metric, and a fixed-point parabola fit on a shared iterative divider, with fallback and clamping. Steps without a metric take no part in steering or the fit.
-- Soft path (`SOFT_EN`): 8 codeword slots granted all or none from a wait list, a read-modify-write combiner that takes one 256-bit sense beat per cycle, 3-bit bins, LLR readout through 4-bit tables of the job's bank and page type, and table refinement from read-back data after a trusted soft pass, one read beat per cycle, jobs in the order of their refinement requests. A soft step whose sense packets never arrive ends after one decode timeout. The first packet of a grant writes the slot's bins, each sense index is taken once per grant, and a repeated or out-of-range index fails the codeword's slot.
+- Valley tracker: per-job running minimum of the syndrome-weight metric along a per-page-type direction with fractional valley weights. While the metric is saturated (`VALLEY_SAT`), up to seven steering reads move toward a balanced ones count, first by a set jump and then by secant steps kept inside the bracket and limited to a largest jump before any division. After a ladder saturated at every step, steering starts at the last table step, where the running minimum restarts. Then three to five probes around the running minimum, on the side of the lower flanking metric, and a fixed-point parabola fit on a shared iterative divider, with fallback and clamping. Steps without a metric take no part in steering or the fit.
+- Soft path (`SOFT_EN`): 8 codeword slots granted all or none from a wait list, a read-modify-write combiner that takes one 256-bit sense beat per cycle, 3-bit bins, LLR readout through 4-bit tables of the job's bank and page type, and table refinement from read-back data after a trusted soft pass, one read beat per cycle, jobs in the order of their refinement requests. A soft step whose sense packets never arrive ends after one decode timeout and a drain that outlasts every readout already started, and an abort or deadline lets a soft step end in the same way, so no soft decode can write a buffer after its job has moved on. The first packet of a grant writes the slot's bins, each sense index is taken once per grant, and a repeated or out-of-range index fails the codeword's slot.
 - XOR recovery (`XOR_EN`): two stripe engines, member reads in reserved contexts that run to their job's own deadline, accumulation over AXI4 with 4 KiB-safe bursts and read-after-write ordering, and error, abort and deadline draining.
 - Decoder arbiter for hard and soft results, with erased and program-interrupted detection, the trust threshold and stale-result drops.
 - Health monitor with refresh flags at read-count and confidence thresholds, a repeat filter and a 64-entry event queue read over APB. A cache parity event names the die, block and zone that found it, and a corrupt-status event sets a die-unknown bit.
@@ -81,6 +81,7 @@ Both builds are linted, elaborated and run through their own top-level suites in
 | `make pnr` | sign-off of every unit: synthesis, layout at the slow and fast corners, equivalence of the routed netlist with its RTL, and a check of the flow's reports (outside CI, see `doc/layout.rst`) |
 | `make gls` | the synthesized top at a reduced size runs top-level tests of the harness, and a four-state run from unknown values checks that every control output is known after reset (outside CI) |
 | `make synth-unit-<unit>`, `make pnr-unit-<unit>`, `make pnr-units` | synthesis and layout of one unit, or layout of every unit, on ASAP7 (outside CI, see `doc/layout.rst`) |
+| `make equiv-synth-<unit>` | equivalence of one unit's synthesized netlist with its RTL, with the RTL's unknown values checked (outside CI) |
 | `make model` | Murphi models of the die-op protocol (outside CI, needs the Debian package `rumur`) |
 
 CI runs `.ci/run`, which installs its packages and then runs `make lint test elab`, `make mutants`, `make formal` and `make coverage`. Tests that the known-issues list names run in CI and report `KNOWN FAIL` without failing the run.
@@ -101,20 +102,20 @@ The commands of the team's simulator, synthesis and equivalence tools are kept i
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| request to first op on a history hit, idle die, background ops on other dies | 10 cycles or fewer | at most 9 cycles over 150 hits | `make test` (test `latency`) |
+| request to first op on a history hit, idle die, background ops on other dies | 10 cycles or fewer | at most 9 cycles, mean 8.53, over 150 reads | `make test` (test `latency`) |
 | the same, full-size codewords | 10 cycles or fewer | at most 9 cycles, mean 8.46, over 1,008 hits | `make measure` (`latency_full`) |
 | requests accepted while all 128 dies are busy | one per cycle | 128 reads in 128 cycles, no refused cycle | `make test` (test `throughput`) |
-| codewords failing at default offsets recovered within 8 table steps plus valley search | 99.5% or more | 100%, 100% and 98.63% at the test plan's retention settings 1, 3 and 5 (840, 1,024 and 1,024 codewords), miscorrections counted as failures: missed at setting 5, where level 14's minimum-error offset lies below the legal range, see `doc/known_issues.rst` | `make measure` (`recovery`, lean build) |
-| valley estimate within 2 DAC steps of the minimum-error offset | 95% of cases | 285 of 377 levels (75.6%) over the 54 searches that read an estimate: missed. With steering, 486 of 540 searches pass at a steering read or a probe and read no estimate, and 15 of the 23 valley-run searches that end uncorrectable lose a step to a decode timeout at the measurement's compressed microsecond, see `doc/known_issues.rst` | `make measure` (`valley_accuracy`, lean build) |
-| first-read decode rate on already-recovered zones (warm cache), every read to every recovered zone, all page types, four-codeword reads included | 90% or more | 99.3%, 97.4% and 93.1% at settings 1, 3 and 5, 1,024 reads each | `make measure` (`warm_cache`, lean build) |
+| codewords failing at default offsets recovered within 8 table steps plus valley search | 99.5% or more | 100%, 100% and 99.71% at the test plan's retention settings 1, 3 and 5 (840, 1,024 and 1,024 codewords), miscorrections counted as failures, at 320 cycles per microsecond with the full legal range of -64 to +63 | `make measure` (`recovery`, lean build) |
+| valley estimate within 2 DAC steps of the minimum-error offset | 95% of cases | 2,179 of 2,181 levels (99.9%) over 542 searches read to their estimate, the test plan's case. For information, the run that stops at the first pass (`valley_first_pass`) lands 302 of 304 levels over the 38 searches that read an estimate, while 501 searches pass at a steering read or a probe | `make measure` (`valley_accuracy`, lean build) |
+| first-read decode rate on already-recovered zones (warm cache), every read to every recovered zone, all page types, four-codeword reads included | 90% or more | 99.3%, 96.1% and 92.8% at settings 1, 3 and 5, 1,024 reads each | `make measure` (`warm_cache`, lean build) |
 | soft sense ingress with 8 soft jobs in flight, `m_llr` drained at full rate | 95% of the 256-bit rate | 99.96% over 257,842 beats | `make measure` (`soft_ingress_full`) |
-| synthesis of the full design, ASAP7 slow corner, 3.125 ns | setup met | 692,465 cells with 844 register-file macros, met by 9.9 ps by the tool's layout estimate. With the wide nets left unbuffered the worst path misses by 155.7 ps in the job unit, and that figure moves by more than 200 ps between runs of one RTL (see `doc/known_issues.rst`) | `make synth` |
-| sign-off of each unit on its own: layout at the slow and fast corners, routed netlist equal to its RTL | setup and hold met, no DRC fault or unrouted net, every proof closed | all 13 units met and proved, smallest setup margin 255.2 ps (scheduler), smallest hold margin 7.1 ps (soft path, fast corner), on the RTL before this landing's changes. The whole block is not laid out | `make pnr` |
-| gate-level simulation of the synthesized top at a reduced size (16 dies, 128 contexts, 128 cache sets) | passes a top-level test, every control output known after reset from unknown values | `main_path` and `quiet` pass, and 17 of 17 control outputs are known after reset, on the RTL before this landing's changes | `make gls` |
-| line and branch coverage of `rtl/`, both builds merged, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.76% of lines (3,765 of 3,774) and 99.06% of branches (1,363 of 1,376), nothing excluded, every unit above 90%, and 71 of 71 cover properties hit. The test plan's point `steer_pass` is counted by the reference model and required by `valley_steering` | `make coverage` |
+| synthesis of the full design, ASAP7 slow corner, 3.125 ns | setup met | 691,715 cells with 844 register-file macros, met by 18.2 ps by the tool's layout estimate. With the wide nets left unbuffered the worst path misses by 374.7 ps in the scheduler, a figure that moves by hundreds of picoseconds between runs (see `doc/known_issues.rst`) | `make synth` |
+| sign-off of each unit on its own: layout at the slow and fast corners, routed netlist equal to its RTL | setup and hold met, no DRC fault or unrouted net, every proof closed | all 13 units met and proved, smallest setup margin 255.2 ps (scheduler), smallest hold margin 7.1 ps (soft path, fast corner), on the RTL before this landing's changes, nine of the proofs with the RTL's unknown values left free. Eight units laid out again during this landing met and were proved with the unknowns checked (below). The whole block is not laid out | `make pnr` |
+| gate-level simulation of the synthesized top at a reduced size (16 dies, 128 contexts, 128 cache sets) | passes a top-level test, every control output known after reset from unknown values | `main_path` and `quiet` pass, and 17 of 17 control outputs are known after reset | `make gls` |
+| line and branch coverage of `rtl/`, both builds merged, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.89% of lines (3,688 of 3,692) and 99.35% of branches (1,372 of 1,381), counted from the end of each model's first reset, with 3 points excluded for their reasons and 44 points that Verilator counts only at time zero left out, every unit above 90%, and 74 of 74 cover properties hit. The test plan's point `steer_pass` is counted by the reference model and required by `valley_steering` | `make coverage` |
 | formal proofs at reduced sizes | every proof closed | 14 proofs pass, 8 of them full and 6 bounded at the depth stated for each, and 3 cover runs reach their situations. No known failure (see `doc/formal.rst`) | `make formal` |
-| planted faults (deliberate test bugs on copies of the RTL) | every fault killed, proved equivalent or waived, at most two waived | 54 rows: 49 killed, 3 proved equivalent, 2 waived with their reasons | `make mutants` |
+| planted faults (deliberate test bugs on copies of the RTL) | every fault killed, proved equivalent or waived, at most two waived | 72 rows: 65 killed, 6 proved equivalent, 1 waived with its reason | `make mutants` |
 | die-op protocol model | no error | 3,706,276 states, no error, every cover point hit | `make model` |
 | die-op issue pipeline model | no error | 2,316,798 states, no error | `make model` |
 
-The `make test`, `make measure`, `make synth`, `make formal`, `make coverage` and `make mutants` figures were measured on this landing's final RTL. `make pnr` and `make gls` ran on the RTL before the valley search with steering, the soft slot checks, the parity event keys, the member deadlines, the timing changes and the die-release fix, and were not repeated. The model figures are from an earlier landing, and the protocol models have not changed since. `make measure` also holds two runs for information that make every normal decode of the valley stage fail, so that each search reads its estimate (`valley_whole_search`, and `valley_whole_search_clock` at 320 cycles per microsecond). They ran on the merged steering RTL before the last changes of this landing and gave 90.5% and 98.6% of levels within 2 steps.
+The `make test`, `make measure`, `make synth`, `make gls`, `make formal`, `make coverage` and `make mutants` figures were measured on this landing's final RTL. Target measurements run at 320 cycles per microsecond, the block's own clock, and the fault tests at 32 (see `doc/test_plan.rst`). `make pnr` as a whole ran on the RTL before this landing's changes. During this landing six units were laid out again on the RTL with padded reads, and the valley tracker and the policy on the RTL of their own changes, each meeting setup and hold with its routed netlist proved equal to its RTL (see `doc/layout.rst`). On the final RTL the job unit, the valley tracker and the policy were proved equal at their synthesized netlists (`make equiv-synth-<unit>`). The model figures are from an earlier landing, and the protocol models have not changed since.
