@@ -679,58 +679,64 @@ test. They run the microsecond at 32 cycles, so the readout of four codewords un
 ``m_llr`` backpressure takes about 100 µs, and ``DEC_DEADLINE`` is set to 250 µs (900 µs
 where a test holds a job in one phase until its budget runs out).
 
-========================= ===========================================================
-test                      checks
-========================= ===========================================================
-``soft_one_cw``           recovery with 1, 2 and 4 failing codewords (also
-``soft_two_cw``           ``soft_two_cw`` and ``soft_four_cw``), OK with method 4, and a
-                          read-back of every decoded codeword for refinement
-``soft_slots``            10 jobs asking for more than 8 slots while ``m_cpl`` is held not
-                          ready, no completion passes the held port
-``soft_op_timeout``       a SENSE or soft DATA_OUT that times out ends the job OP_TIMEOUT,
-                          and the next soft job gets slots
-``soft_bad_packets``      stale packets are dropped and counted, a packet of the wrong
-                          length fails its codeword, raises the sense-error interrupt
-                          and event
-``soft_late_decode``      a soft decode that reports in the last microsecond before its
-                          deadline
-``soft_missed_deadline``  a soft decode that never reports: no completion and no XOR
-                          access to the buffer before the deadline plus 2 µs, then an XOR
-                          rebuild checked byte for byte
-``soft_abort_*``          abort while the job waits for slots, senses, is read out and
-                          refines (``wait``, ``sense``, ``readout``, ``refine``), with
-                          ``STALE_SENSE`` checked
-``soft_deadline_*``       the same four phases ended by the time budget
-``soft_release_race``     the last sense packet arrives before, around or after the
-                          release of its slot by the decode timer: taken, it completes
-                          the senses and the job recovers by soft read, dropped, it
-                          counts in ``STALE_SENSE`` and the job ends UNCORRECTABLE
-``soft_abort_sense_race`` the same packet around an abort (``soft_deadline_sense_race``:
-                          around the job's deadline)
-``soft_backpressure``     random gaps on ``s_sense`` and ``s_sdec``, ``m_llr`` ready 30% of
-                          cycles
-``soft_reset``            reset during LLR readout, an APB access in the first cycle
-                          after it, then a soft recovery
-``soft_ingress``          the ingress rate target with 8 single-codeword jobs in flight and
-                          refinement off, 40 jobs in ``make test`` and 400 in
-                          ``make measure`` (``soft_ingress_full``)
-``llr_bound``             the quantization bound for a table computed at a reference
-                          address, and the refined entries seen by a second soft read
-``soft_lost_senses``      two jobs whose sense packets are lost while every status returns
-                          OK end their soft step, drain included, from 2 to 10 µs and two
-                          context sweeps after twice ``DEC_DEADLINE`` past the last status,
-                          one UNCORRECTABLE without a stripe and one rebuilt by XOR, and a
-                          later job of four codewords gets their slots
-``soft_refine_timeout``   refinements against a held memory time out once each, raise the
-                          interrupt and complete OK with method 4, with the slots free and
-                          the table unchanged, then a short timeout on a running memory
-``soft_refine_order``     five jobs queue for refinement behind a held memory and are read
-                          back one at a time in the order of their trusted passes, one of
-                          them holding a lower slot than the job before it
-``soft_xor_axi``          refinement and XOR recovery of two stripes share ``m_axi`` under
-                          backpressure and reordering, with the rebuilt buffers compared
-                          and the refined tables read through a second soft read
-========================= ===========================================================
+================================== ===========================================================
+test                               checks
+================================== ===========================================================
+``soft_one_cw``                    recovery with 1, 2 and 4 failing codewords (also
+``soft_two_cw``                    ``soft_two_cw`` and ``soft_four_cw``), OK with method 4, and a
+                                   read-back of every decoded codeword for refinement
+``soft_slots``                     10 jobs asking for more than 8 slots while ``m_cpl`` is held not
+                                   ready, no completion passes the held port
+``soft_op_timeout``                a SENSE or soft DATA_OUT that times out ends the job OP_TIMEOUT,
+                                   and the next soft job gets slots
+``soft_bad_packets``               stale packets are dropped and counted, a packet of the wrong
+                                   length fails its codeword, raises the sense-error interrupt
+                                   and event
+``soft_late_decode``               a soft decode that reports in the last microsecond before its
+                                   deadline
+``soft_missed_deadline``           a soft decode that never reports: no completion and no XOR
+                                   access to the buffer before the deadline plus 2 µs, then an XOR
+                                   rebuild checked byte for byte
+``soft_abort_*``                   abort while the job waits for slots, senses, is read out and
+                                   refines (``wait``, ``sense``, ``readout``, ``refine``), with
+                                   ``STALE_SENSE`` checked
+``soft_deadline_*``                the same four phases ended by the time budget
+``soft_release_race``              the last sense packet arrives before, around or after the
+                                   release of its slot by the decode timer: taken, it completes
+                                   the senses and the job recovers by soft read, dropped, it
+                                   counts in ``STALE_SENSE`` and the job ends UNCORRECTABLE
+``soft_abort_sense_race``          the same packet around an abort (``soft_deadline_sense_race``:
+                                   around the job's deadline)
+``soft_backpressure``              random gaps on ``s_sense`` and ``s_sdec``, ``m_llr`` ready 30% of
+                                   cycles
+``soft_reset``                     reset during LLR readout, an APB access in the first cycle
+                                   after it, then a soft recovery
+``soft_ingress``                   the ingress rate target with 8 single-codeword jobs in flight and
+                                   refinement off, 40 jobs in ``make test`` and 400 in
+                                   ``make measure`` (``soft_ingress_full``)
+``llr_bound``                      the quantization bound for a table computed at a reference
+                                   address, and the refined entries seen by a second soft read
+``soft_lost_senses``               two jobs whose sense packets are lost while every status returns
+                                   OK end their soft step, drain included, from 2 to 10 µs and two
+                                   context sweeps after twice ``DEC_DEADLINE`` past the last status,
+                                   one UNCORRECTABLE without a stripe and one rebuilt by XOR, and a
+                                   later job of four codewords gets their slots
+``soft_refine_timeout``            refinements against a held memory time out once each, raise the
+                                   interrupt and complete OK with method 4, with the slots free and
+                                   the table unchanged, then a short timeout on a running memory
+``soft_refine_order``              five jobs queue for refinement behind a held memory and are read
+                                   back one at a time in the order of their trusted passes, one of
+                                   them holding a lower slot than the job before it
+``soft_xor_axi``                   refinement and XOR recovery of two stripes share ``m_axi`` under
+                                   backpressure and reordering, with the rebuilt buffers compared
+                                   and the refined tables read through a second soft read
+``soft_deadline_split_readout``    the deadline meets a two-codeword soft step while slot 0 is read
+                                   out and slot 1 still waits for senses: the job completes
+                                   DEADLINE only once the step has ended
+``soft_lost_second_slot``          slot 0's senses arrive after their status and are read out,
+                                   slot 1's are lost: no completion and no XOR start while slot
+                                   0's soft decode can still report, then the drain ends the step
+================================== ===========================================================
 
 XOR recovery
 ------------
