@@ -413,7 +413,7 @@ Valley search
 A job whose codewords still fail after its table steps (or as many as ``STEP_BUDGET`` allows) enters valley search, with ``VALLEY_CFG.enable`` set. The search moves one scalar shift ``t`` along the direction of the job's page type, first in a steering phase on the ones-count disparity and then in a fit on the metric. ``VALLEY_CFG`` and ``VALLEY_SAT`` are read once per search, when it starts.
 
 Metric, disparity and saturation
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The metric of a step is the sum of initial syndrome weights over the job's fixed codeword set (every codeword of the mask that failed its first read, including those that passed since, which are decoded syndrome-only). A codeword that passed at the job's first read is not decoded again. The disparity of a step is the sum over the fixed set of the ones count minus ``CW_BITS / 2``. Firmware signs the valley weights so that a positive ``t`` lowers the ones count, so a positive disparity (too many ones) calls for a larger ``t``.
 
@@ -422,14 +422,14 @@ A step in which a codeword of the fixed set has not reported when its decode tim
 A step is saturated when its metric is at least ``VALLEY_SAT.threshold * n``, where ``n`` is the number of codewords in the job's fixed set (1 to 4).
 
 Search line and rounding
-^^^^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~~~~
 
 A point of the search line is a shift ``t``, a signed number in units of the valley shift with 4 fraction bits (steps of 1/16). Every shift that the search produces lies within -2048 to +2047.9375. The valley weight ``w_L`` of level ``L`` is a signed 7-bit field of the level map with 3 fraction bits (1/8 DAC step per unit of ``t``, -8 to +7.875). A point measured from an origin ``O`` reads level ``L`` of the page type at ``O_L + round(t * w_L)``. The product is formed at full precision (7 fraction bits) and rounded once, to the nearest DAC step with halves away from zero. The result is clamped to the level's legal range, and a read made with a clamped level sets the completion's clamp bit, as a clamped table value does. Levels of other page types are not read and keep the origin's values.
 
 The probe spacing ``s`` is ``VALLEY_CFG.spacing`` (0 taken as 1) in units of ``t``. The first jump ``J1`` and the largest jump ``JM`` are ``VALLEY_CFG`` fields in spacings (0 taken as 1). A move of steering never exceeds ``JM * s``, and the first move is ``min(J1, JM) * s``.
 
 Steering
-^^^^^^^^
+~~~~~~~~
 
 Steering starts at a step ``S``, the point ``t = 0`` with origin ``S``, which is chosen once when the search starts:
 
@@ -468,7 +468,7 @@ After each probe, the measured position with the lowest metric (the earlier one 
 With metrics ``m-``, ``m0`` and ``m+`` at the centre and its two neighbours, the curvature is ``m- - 2 m0 + m+``. When both neighbours have a metric and the curvature is positive, the estimate is the shift ``t* = c s + s (m- - m+) / (2 (m- - 2 m0 + m+))``, computed with 4 fraction bits and rounded to the nearest 1/16 (halves away from zero), and it reads at the point ``t*`` with origin ``B``. Otherwise (a missing neighbour, a neighbour without a metric, or a curvature of zero or less) the fit is degenerate and the estimate is the offsets of the step with the lowest metric so far, table steps, steering reads and probes included (the earliest on a tie, and from ``S`` on where the lowest metric restarted at ``S``), clamped to the legal range.
 
 End of the search
-^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~
 
 The block then reads at the estimate, unless the estimate equals, on the page type's levels, the offsets of ``B``, of a probe or of the step with the lowest metric so far, in which case the valley stage ends without that read. (A table step or steering read that is none of these is not compared, because the tracker keeps only the fit's own points.) A pass at the estimate completes OK with method 3 (valley) and updates the cache with the estimate's offsets. A codeword that passes at a steering read or a probe is decoded syndrome-only from then on, and a job whose last failing codeword passes at a steering read or a probe completes OK with method 3 and that read's offsets. Otherwise the job goes on to soft read where built, then to XOR recovery where built, and else completes UNCORRECTABLE.
 
