@@ -23,7 +23,7 @@ Targets
    * - target
      - state
    * - 320 MHz on ASAP7
-     - met by the synthesis tool's layout estimate and missed with the wide nets left unbuffered. On the final RTL of this landing ``make synth`` gives 691,715 cells with 844 register-file macros, met by 18.2 ps on the estimate. Unbuffered, the worst path misses by 374.7 ps in the scheduler (9,659 failing endpoints), from the die sweep pointer through the op-timeout compare and a queue unlink into a queue head register, and the same start misses by 308.0 ps at the policy's removal queue (7 endpoints). The valley tracker misses by 3.8 ps (1 endpoint), and every other unit meets. The scheduler's RTL is the one whose unit layout met setup with 301.5 ps at the slow corner (``make pnr-unit-die_sched``, in the layout notes), so the unbuffered figure is a guide and not a sign-off figure. In a run of the intake change alone, before the scheduler's reads were padded (at 128 dies the padded copies are the arrays themselves), the scheduler met the unbuffered figure by 7.9 ps and the whole design by 3.9 ps. We have not separated the padding from the run-to-run variation of this figure, which earlier moved by more than 200 ps between runs of one RTL. The job unit's request decode no longer starts at ``s_req_tdata``, and the job unit meets the unbuffered figure by 273.2 ps. This was the third attempt at the clock. The first left -414.0 ps in XOR recovery, and the second -86.7 ps in the scheduler, -52.1 ps in the soft path and -43.9 ps in the job unit. Paths between units are not laid out, so the block-level figure is not confirmed.
+     - met by the synthesis tool's layout estimate and missed with the wide nets left unbuffered. On the final RTL of this landing ``make synth`` gives 691,715 cells with 844 register-file macros, met by 18.2 ps on the estimate. Unbuffered, the worst path misses by 374.7 ps in the scheduler (9,659 failing endpoints), from the die sweep pointer through the op-timeout compare and a queue unlink into a queue head register, and the same start misses by 308.0 ps at the policy's removal queue (7 endpoints). The valley tracker misses by 3.8 ps (1 endpoint), and every other unit meets. On the same RTL the scheduler's unit layout meets setup with 301.5 ps at the slow corner and the policy's with 1325.4 ps (``make pnr``), so the unbuffered figure is a guide and not a sign-off figure. In a run of the intake change alone, before the scheduler's reads were padded (at 128 dies the padded copies are the arrays themselves), the scheduler met the unbuffered figure by 7.9 ps and the whole design by 3.9 ps. We have not separated the padding from the run-to-run variation of this figure, which earlier moved by more than 200 ps between runs of one RTL. The job unit's request decode no longer starts at ``s_req_tdata``, and the job unit meets the unbuffered figure by 273.2 ps. This was the third attempt at the clock. The first left -414.0 ps in XOR recovery, and the second -86.7 ps in the scheduler, -52.1 ps in the soft path and -43.9 ps in the job unit. Paths between units are not laid out, so the block-level figure is not confirmed.
 
 Tests that fail
 ---------------
@@ -48,7 +48,7 @@ Weaknesses
 - The unit testbenches use C++ models written by the designer of the same unit, except the soft path, which has a second unit testbench written from the specification alone. The top-level reference model and its tests were written from the specification alone.
 - The protocol models answer every removal. The scheduler's pending-removal bit, for a removal that overtakes its step or arrives after the step ended, is covered by the scheduler's unit tests but not by the models.
 - The unit layouts count port delays from the clock's arrival at one flip-flop of the unit, which stands for the register outside. This holds only if the top-level clock tree reaches the registers on both sides of a unit's ports within the skew of the unit's own tree, which the top-level floorplan must confirm. A port path to a register clocked much later than the reference flip-flop still gets hold buffers.
-- The register-file macro has a single typical timing view, which both corners read, so margins at macro pins are less certain than the others. The smallest hold margin after layout, 7.1 ps at the fast corner, is on a write into a soft-path bank macro.
+- The register-file macro has a single typical timing view, which both corners read, so margins at macro pins are less certain than the others. The smallest hold margin after layout, 8.1 ps at the fast corner (``make pnr`` on the final RTL), is on a write into a soft-path bank macro.
 - The history cache needs a core of 742 µm at 26% utilization to fit its 480 macros, which the top-level floorplan must allow for.
 - A steering read without a metric ends steering, and the fit takes its base from the start or an earlier steering read (after a saturated ladder) or from the best step of the job. Lost decodes cost accuracy: the search study (``make harness-tests``, ``test_valley_study``) lands 87.5%, 70.6% and 63.1% of levels within 2 steps when 5% of the decodes of a search time out, against 99% to 100% with none lost. At the block's own microsecond the measurement runs lose none.
 - With one flanking point, the first probe goes towards it although the base has the lower metric. The search study sees 8 of 24 LSB searches at ``r`` = 5 fall back to the running minimum this way, all still within 2 steps.

@@ -102,6 +102,172 @@ A planted difference (one AND gate of a copy of the timebase's routed netlist ch
 Results
 -------
 
+Final RTL of this landing
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make -j2 pnr PNR_CORES=3`` ran on the final RTL of this landing, while other runs shared the machine, and passed its check (``sign-off passed``). Every unit met setup and hold at both corners with no DRC violation and no unrouted net, and every routed netlist was proved equal to its RTL with the RTL's unknown values checked. The smallest setup margin is 254.6 ps in the history cache at the slow corner, and the smallest hold margin 8.1 ps in the soft path at the fast corner. The table is the check's own (``<folder>/pnr/signoff.txt``). The units whose RTL did not change since the proofs on the padded RTL below gave the same figures again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - hold buffers
+     - setup WC (ps)
+     - hold WC (ps)
+     - setup BC (ps)
+     - hold BC (ps)
+     - DRC
+     - unrouted nets
+     - equivalence
+     - layout wall time (s)
+   * - ``rrm_timebase``
+     - 199
+     - 0
+     - 1005.0
+     - 91.4
+     - 1619.5
+     - 40.4
+     - 0
+     - 0
+     - proved
+     - 36
+   * - ``rrm_regs``
+     - 6,973
+     - 0
+     - 639.7
+     - 89.3
+     - 959.6
+     - 41.4
+     - 0
+     - 0
+     - proved
+     - 48
+   * - ``rrm_jobs``
+     - 31,202
+     - 84
+     - 885.2
+     - 70.9
+     - 1107.8
+     - 15.2
+     - 0
+     - 0
+     - proved
+     - 87
+   * - ``rrm_hcache``
+     - 96,369
+     - 4,189
+     - 254.6
+     - 30.1
+     - 1234.0
+     - 23.1
+     - 0
+     - 0
+     - proved
+     - 732
+   * - ``rrm_die_sched``
+     - 268,672
+     - 9
+     - 301.5
+     - 73.5
+     - 782.4
+     - 25.0
+     - 0
+     - 0
+     - proved
+     - 474
+   * - ``rrm_cmd_build``
+     - 26,871
+     - 0
+     - 1139.5
+     - 75.0
+     - 1195.0
+     - 34.0
+     - 0
+     - 0
+     - proved
+     - 61
+   * - ``rrm_dec_arb``
+     - 13,349
+     - 0
+     - 1153.6
+     - 74.3
+     - 1202.0
+     - 33.8
+     - 0
+     - 0
+     - proved
+     - 44
+   * - ``rrm_policy``
+     - 68,364
+     - 205
+     - 1325.4
+     - 45.4
+     - 1780.0
+     - 15.3
+     - 0
+     - 0
+     - proved
+     - 212
+   * - ``rrm_valley``
+     - 79,221
+     - 704
+     - 921.7
+     - 40.6
+     - 1596.0
+     - 15.4
+     - 0
+     - 0
+     - proved
+     - 303
+   * - ``rrm_soft``
+     - 116,112
+     - 1,502
+     - 907.1
+     - 59.4
+     - 1575.1
+     - 8.1
+     - 0
+     - 0
+     - proved
+     - 287
+   * - ``rrm_xor``
+     - 114,945
+     - 222
+     - 925.9
+     - 72.4
+     - 1105.8
+     - 22.2
+     - 0
+     - 0
+     - proved
+     - 120
+   * - ``rrm_axi``
+     - 6,501
+     - 0
+     - 1047.0
+     - 81.3
+     - 1147.1
+     - 35.9
+     - 0
+     - 0
+     - proved
+     - 37
+   * - ``rrm_health``
+     - 26,312
+     - 0
+     - 1073.4
+     - 75.6
+     - 1164.7
+     - 14.9
+     - 0
+     - 0
+     - proved
+     - 61
+
+Earlier runs
+~~~~~~~~~~~~
+
 Every figure below comes from ``make -j2 pnr PNR_CORES=2`` on the development machine while other jobs shared it, so the wall times are only a guide. The run was made on the RTL before the valley search with steering, the soft slot checks, the parity event keys, the member deadlines, the scheduler and job-unit timing changes and the die-release fix. ``make pnr`` has not been repeated on the RTL that holds them. The port delays of the previous section apply. The scheduler and the policy were laid out in the first run with these delays, where their reference was already a flip-flop, and the other units in a second run after the macros were left out of the reference. The scheduler's proof was run once outside make, with the same job and inputs, while the other layouts took the machine. Hold buffers before are those of the same flow with the port delays given from the ideal edge (for the history cache counted after global route, where hold repair ends). Counts marked * come from an earlier RTL (before the round-robin search module). Cells are counted after the repairs of the flow, so they exceed the counts of synthesis by the buffers and hold cells added. The decoder arbiter is built as synthesis builds it, without the soft path (``SOFT_EN=0``).
 
 The valley tracker's row is newer. It comes from ``make synth-unit-valley``, ``make pnr-unit-valley`` (router threads 3) and ``make equiv-unit-valley`` on the RTL with the steering search and its start at the last table step, run alone on the shared machine. Its hold buffers with the port delays from the ideal edge were not counted again. Its proof takes the RTL's unknown values as don't care, because synthesis finds a read past the end of a row array in the register-file wrapper (``rrm_ram_1r1w_macro``), which the RTL before this change has too. The slowest setup path is in the fit engine, from its first action register to the scaled vertex, and the smallest hold margin is on the write of a stage-4 action into the action queue's macro.
@@ -408,7 +574,7 @@ The nine proofs that left the RTL's unknowns free were run again on the RTL whos
 Timing after layout
 -------------------
 
-Every unit meets setup and hold at both corners after route, with no DRC violation and no unrouted net, and every routed netlist was proved equal to its RTL. On the RTL of that run nine of the proofs left the RTL's unknown values free at the findings of the reference. The proofs on the padded RTL in the previous section check them. ``make pnr`` passed on the RTL of that run and has not been repeated as a whole.
+Every unit meets setup and hold at both corners after route, with no DRC violation and no unrouted net, and every routed netlist was proved equal to its RTL, on the final RTL of this landing with the RTL's unknown values checked. The notes below come from the earlier runs. The final run differs from them most in the history cache, whose setup margin at the slow corner is 254.6 ps against 386.8 ps and whose hold buffers are 4,189 against 929, although its own files did not change in this landing and the register-file wrapper changed only for row counts that are not a power of two, which the cache does not use. We have not looked for the cause.
 
 - With the port delays counted from the reference flip-flop, hold repair adds what the paths need. Hold buffers fell from 19,378 to 929 in the history cache, from 20,245 to 846 in the policy, from 24,901 to 50 in the scheduler, from 12,740 to 1,157 in the soft path, from 6,226 to 7 in XOR recovery, from 1,907 to 51 in the job unit, and to none from 1,362 in the command builder and from 437 in the health monitor (the counts before in the scheduler, the policy, the soft path and XOR recovery are from the RTL before the round-robin search module). The cells of these units fell with them (the cache from 106,039 to 89,248, the scheduler from 292,491 to 269,546).
 - Setup margins grew where those buffers had sat on setup paths. The smallest is now in the scheduler, 255.2 ps at the slow corner on the port-to-port path from ``usec_now`` to ``rm_ready`` (90.4 ps before, when eight hold buffers on ``usec_now[5]`` took 309 ps of it). The history cache has 386.8 ps (77.3 ps before).
@@ -434,13 +600,13 @@ Results of ``make JOBS=2 gls`` on the development machine, at 16 dies, 128 conte
      - result
      - wall time
    * - synthesis of the top (``make gls-synth``)
-     - 446,563 cells with 366 register-file macros
+     - 504,911 cells with 384 register-file macros, on the final RTL of this landing
      - 2.5 minutes (11 minutes on a busier machine)
    * - build of the harness on the netlist
      - built
      - 22 s to 75 s
    * - ``make gls-test``
-     - ``main_path`` passed (14,762 cycles, 23 completions, 8 of 8 warm reads hit, 4 table recoveries) and ``quiet`` passed (5,008 cycles), the same as the RTL at the same size
+     - ``main_path`` passed (14,766 cycles, 23 completions, 8 of 8 warm reads hit, 4 table recoveries) and ``quiet`` passed (5,008 cycles), on the final RTL of this landing
      - 14 s to 50 s
    * - ``make gls-reset``
      - passed. All 17 control outputs were known from the first clock edge in reset and for 256 cycles after it

@@ -110,7 +110,7 @@ The commands of the team's simulator, synthesis and equivalence tools are kept i
 | first-read decode rate on already-recovered zones (warm cache), every read to every recovered zone, all page types, four-codeword reads included | 90% or more | 99.3%, 96.1% and 92.8% at settings 1, 3 and 5, 1,024 reads each | `make measure` (`warm_cache`, lean build) |
 | soft sense ingress with 8 soft jobs in flight, `m_llr` drained at full rate | 95% of the 256-bit rate | 99.96% over 257,842 beats | `make measure` (`soft_ingress_full`) |
 | synthesis of the full design, ASAP7 slow corner, 3.125 ns | setup met | 691,715 cells with 844 register-file macros, met by 18.2 ps by the tool's layout estimate. With the wide nets left unbuffered the worst path misses by 374.7 ps in the scheduler, a figure that moves by hundreds of picoseconds between runs (see `doc/known_issues.rst`) | `make synth` |
-| sign-off of each unit on its own: layout at the slow and fast corners, routed netlist equal to its RTL | setup and hold met, no DRC fault or unrouted net, every proof closed | all 13 units met and proved, smallest setup margin 255.2 ps (scheduler), smallest hold margin 7.1 ps (soft path, fast corner), on the RTL before this landing's changes, nine of the proofs with the RTL's unknown values left free. Of the units laid out again during this landing, six on the RTL with padded reads met and were proved with the unknowns checked, and the valley tracker and the policy, on the RTL of their own changes, met and were proved with the unknowns left free (below). The whole block is not laid out | `make pnr` |
+| sign-off of each unit on its own: layout at the slow and fast corners, routed netlist equal to its RTL | setup and hold met, no DRC fault or unrouted net, every proof closed | all 13 units met and proved, with the RTL's unknown values checked, smallest setup margin 254.6 ps (history cache, slow corner), smallest hold margin 8.1 ps (soft path, fast corner). The whole block is not laid out | `make pnr` |
 | gate-level simulation of the synthesized top at a reduced size (16 dies, 128 contexts, 128 cache sets) | passes a top-level test, every control output known after reset from unknown values | `main_path` and `quiet` pass, and 17 of 17 control outputs are known after reset | `make gls` |
 | line and branch coverage of `rtl/`, both builds merged, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.89% of lines (3,688 of 3,692) and 99.35% of branches (1,372 of 1,381), counted from the end of each model's first reset, with 3 points excluded for their reasons and 44 points that Verilator counts only at time zero left out, every unit above 90%, and 74 of 74 cover properties hit. The test plan's point `steer_pass` is counted by the reference model and required by `valley_steering` | `make coverage` |
 | formal proofs at reduced sizes | every proof closed | 14 proofs pass, 8 of them full and 6 bounded at the depth stated for each, and 3 cover runs reach their situations. No known failure (see `doc/formal.rst`) | `make formal` |
@@ -118,4 +118,4 @@ The commands of the team's simulator, synthesis and equivalence tools are kept i
 | die-op protocol model | no error | 3,706,276 states, no error, every cover point hit | `make model` |
 | die-op issue pipeline model | no error | 2,316,798 states, no error | `make model` |
 
-The `make test`, `make measure`, `make synth`, `make gls`, `make formal`, `make coverage` and `make mutants` figures were measured on this landing's final RTL. Target measurements run at 320 cycles per microsecond, the block's own clock, and the fault tests at 32 (see `doc/test_plan.rst`). `make pnr` as a whole ran on the RTL before this landing's changes. During this landing six units were laid out again on the RTL with padded reads, and the valley tracker and the policy on the RTL of their own changes, each meeting setup and hold with its routed netlist proved equal to its RTL (see `doc/layout.rst`). On the final RTL the job unit, the valley tracker and the policy were proved equal at their synthesized netlists (`make equiv-synth-<unit>`). The model figures are from an earlier landing, and the protocol models have not changed since.
+The `make test`, `make measure`, `make synth`, `make pnr`, `make gls`, `make formal`, `make coverage` and `make mutants` figures were measured on this landing's final RTL. Target measurements run at 320 cycles per microsecond, the block's own clock, and the fault tests at 32 (see `doc/test_plan.rst`). The model figures are from an earlier landing, and the protocol models have not changed since.
