@@ -118,4 +118,4 @@ The commands of the team's simulator, synthesis and equivalence tools are kept i
 | die-op protocol model | no error | 3,706,276 states, no error, every cover point hit | `make model` |
 | die-op issue pipeline model | no error | 2,316,798 states, no error | `make model` |
 
-The `make test`, `make measure`, `make synth`, `make pnr`, `make gls`, `make formal`, `make coverage` and `make mutants` figures were measured on this landing's final RTL. Target measurements run at 320 cycles per microsecond, the block's own clock, and the fault tests at 32 (see `doc/test_plan.rst`). The model figures are from an earlier landing, and the protocol models have not changed since.
+The `make test`, `make measure`, `make synth`, `make pnr`, `make gls`, `make formal`, `make coverage` and `make mutants` figures were measured on this landing's final RTL. `make measure` ran as the command lines of its target, each in a process of its own. Target measurements run at 320 cycles per microsecond, the block's own clock, and the fault tests at 32 (see `doc/test_plan.rst`). `make model` ran again on this landing's tree, where the protocol models are unchanged, and gave the same state counts.
