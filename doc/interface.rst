@@ -145,7 +145,7 @@ Read and abort requests (``s_req``)
      - buffer address
      - byte address of codeword 0, codeword ``i`` at ``+ i * CW_BITS / 8``
 
-A read is accepted when its tag is not live and its die is below ``DIE_COUNT``. A read whose die is at or above ``DIE_COUNT`` is dropped, counted in ``BAD_REQ`` and raises the bad-request interrupt, whether or not its tag is live. The block then allocates the context, steps its generation, binds it to the active table bank and sets its deadline to the current microsecond plus the time budget. The wordline zone comes from the three boundary registers: zone 3 if the wordline is at or above ``ZONE2``, else 2 at or above ``ZONE1``, else 1 at or above ``ZONE0``, else 0.
+A read is accepted when its tag is below ``CTX_COUNT`` and not live and its die is below ``DIE_COUNT``. A read whose die is at or above ``DIE_COUNT``, or whose tag is at or above ``CTX_COUNT`` in a build with fewer than 256 contexts, is dropped, counted in ``BAD_REQ`` and raises the bad-request interrupt, whether or not its tag is live. The block then allocates the context, steps its generation, binds it to the active table bank and sets its deadline to the current microsecond plus the time budget. The wordline zone comes from the three boundary registers: zone 3 if the wordline is at or above ``ZONE2``, else 2 at or above ``ZONE1``, else 1 at or above ``ZONE0``, else 0.
 
 A tag is live from the handshake of its read until the handshake of its completion on ``m_cpl``. A read whose tag is live is dropped. The live job is untouched, ``DUP_TAG`` counts and its interrupt is raised. An abort names a tag. It acts on a live job and is otherwise dropped and counted in ``BAD_REQ``, as is a request of a reserved kind.
 
@@ -226,7 +226,7 @@ Completions (``m_cpl``)
 
 The method field gives the ladder stage of the last step that ran, whatever the status. Table step ``k`` (1 to N) reads retry table entry ``k - 1``, and the table step field reports the last ``k`` reached. When the job completes OK, its cache update carries the offsets of the step in which its last failing codeword passed. A job recovered by soft read or XOR recovery sends no cache update, because its offsets alone did not decode.
 
-Every accepted read gets exactly one completion. A job completes within its time budget plus one ``OP_TIMEOUT``, one decode timeout (the ``DEC_DEADLINE`` in force at its last DATA_OUT, plus 2 µs) and 1 µs. A job whose soft step reaches its decode timeout before READOUT can take one more decode timeout and 3 µs for the drain, and a job stopped in its soft step can take as much when the channel sends sense packets after the status of their DATA_OUT, because a slot's decode deadline counts from its last sense (see Readout). Deadlines and decode timeouts are found by a sweep that visits the 272 contexts one per cycle, so a timer fires at most about 272 cycles after it expires. The 1 µs covers that sweep at ``USEC_DIV`` of 272 or more (320 at 320 MHz). A testbench that runs the microsecond faster must allow the sweep on top.
+Every accepted read gets exactly one completion. A job completes within its time budget plus one ``OP_TIMEOUT``, one decode timeout (the ``DEC_DEADLINE`` in force at its last DATA_OUT, plus 2 µs) and 1 µs. A job whose soft step reaches its decode timeout before READOUT can take one more drain span (see ``DEC_DEADLINE`` under Registers) and 3 µs for the drain, and a job stopped in its soft step can take as much when the channel sends sense packets after the status of their DATA_OUT, because a slot's decode deadline counts from its last sense (see Readout). Deadlines and decode timeouts are found by a sweep that visits the 272 contexts one per cycle, so a timer fires at most about 272 cycles after it expires. The 1 µs covers that sweep at ``USEC_DIV`` of 272 or more (320 at 320 MHz). A testbench that runs the microsecond faster must allow the sweep on top.
 
 Op descriptors (``m_op``)
 -------------------------
@@ -510,7 +510,7 @@ Readout
 
 The READOUT event is raised when the last slot of the job has all its senses. Its deadline is that slot's decode deadline, and ``sfev_failed`` marks the codewords whose slot got a bad packet. Slots that did not fail are read out one codeword after another, round robin among the slots that are ready, at one beat per cycle while ``m_llr`` is ready. A codeword's LLRs come from the table as it stood when its readout started, so a refinement that writes the table while a packet is on its way shows only in later packets. The LLR table entries of bins 6 and 7 are never used.
 
-The soft step's decode timer is armed when its die step ends with every SENSE and DATA_OUT status OK and READOUT has not yet arrived, against the decode deadline of the step's last DATA_OUT. READOUT then re-arms it against READOUT's deadline, and a timeout of the earlier arming is ignored from then on. If the timer expires before READOUT, every codeword not yet received counts as failed, as if its soft decode had failed, and the slots are released at once. A slot that had all its senses before the release may still be on ``m_llr`` or with the soft decoder, and its decode deadline is at most the release time plus ``DEC_DEADLINE``. The timer is therefore armed once more as a drain, against ``usec_count`` at the release plus ``DEC_DEADLINE`` plus 2 µs, and it expires 2 µs after that, as any decode timer does. The 2 µs added to the deadline cover the cycles between the arming and the release at any ``USEC_DIV``. A soft result or READOUT that arrives during the drain is ignored and not counted in ``STALE_DECODE``. When the drain expires, the job goes on to XOR recovery, or completes UNCORRECTABLE where XOR recovery is not built. A channel that drops the sense packets while its op status returns OK therefore costs two decode timeouts and 2 µs, and not the job's time budget.
+The soft step's decode timer is armed when its die step ends with every SENSE and DATA_OUT status OK and READOUT has not yet arrived, against the decode deadline of the step's last DATA_OUT. READOUT then re-arms it against READOUT's deadline, and a timeout of the earlier arming is ignored from then on. If the timer expires before READOUT, every codeword not yet received counts as failed, as if its soft decode had failed, and the slots are released at once. A slot that had all its senses before the release may still be on ``m_llr`` or with the soft decoder, and its decode deadline is at most the release time plus the drain span (see ``DEC_DEADLINE`` under Registers). The timer is therefore armed once more as a drain, against ``usec_count`` at the release plus the drain span plus 2 µs, and it expires 2 µs after that, as any decode timer does. The 2 µs added to the deadline cover the cycles between the arming and the release at any ``USEC_DIV``. A soft result or READOUT that arrives during the drain is ignored and not counted in ``STALE_DECODE``. When the drain expires, the job goes on to XOR recovery, or completes UNCORRECTABLE where XOR recovery is not built. A channel that drops the sense packets while its op status returns OK therefore costs two decode timeouts and 2 µs, and not the job's time budget.
 
 An abort or deadline that meets a soft step after its die step has ended does not end the step. A slot is read out as soon as its own senses are in, and READOUT can reach the policy after the stop, so a soft decode of the job may already be under way when the stop arrives. The step ends as it would without the stop: at READOUT or a soft result once every codeword has reported or failed, at the timer armed by READOUT, or at the end of the drain that follows the timer armed by the die step when READOUT does not come before it. The job then completes ABORTED or DEADLINE, and its slots are released if the drain has not already released them. Sense packets that arrive before the step ends are taken as usual. A READOUT after the stop re-arms the timer against its own deadline, which counts from the last sense, so the job can complete up to one more decode timeout after the die step's timer would have expired.
 
@@ -830,6 +830,11 @@ All registers are 32 bits wide at the byte offsets below. Accesses take no wait 
      - RW
      - 0x0000FFFF
      - [15:0] saturation threshold of the valley search per codeword of the fixed set, in syndrome-weight units
+   * - 0x064
+     - VERSION
+     - RO
+     - 0x00000100
+     - [15:8] major release, [7:0] minor release. This release is 1.0
    * - 0x070
      - EVENT_STATUS
      - RO, W1C on [16]
@@ -945,6 +950,8 @@ All registers are 32 bits wide at the byte offsets below. Accesses take no wait 
 
 Counters 12 and 13 count the lookups of host and background reads only, so they judge the cache as the FTL's reads see it. The lookups of XOR member reads count in 24 and 25 instead, which stay zero in builds without XOR recovery.
 
+A soft step's drain (see Readout) must outlast the decode deadline of every slot that had all its senses, and that deadline was formed with the ``DEC_DEADLINE`` in force at the slot's last sense. The drain therefore runs for the drain span, which is ``DEC_DEADLINE`` except after a write that lowers it. Such a write holds the span at its value just before the write (the larger of the old ``DEC_DEADLINE`` and any span already held) until ``usec_count`` reaches the write's microsecond plus that held value plus 1, modulo 2^16. A later write that lowers ``DEC_DEADLINE`` again while the span is held takes the held value as its old value and sets a new end. A write that raises ``DEC_DEADLINE`` takes effect at once, and the span is the larger of the held value and ``DEC_DEADLINE`` while the hold lasts. The span is not readable. A reset ends the hold.
+
 A write gets PSLVERR and has no effect in these cases:
 
 * an unmapped or unaligned offset, or a read-only register;
@@ -953,7 +960,7 @@ A write gets PSLVERR and has no effect in these cases:
 * a commit while the shadow bank still has bound jobs;
 * a ``DIE_CMD`` with command 0 or a die at or above ``DIE_COUNT``.
 
-A read of an unmapped or unaligned offset gets PSLVERR and reads 0. The offsets 0x064 to 0x06C, 0x07C and 0x0E8 to 0x3FFC are unmapped. The table window takes writes at every aligned offset from 0x4000 to 0x5FFF, and a write to an offset that no table uses is accepted and has no effect. Reads of the table window and of ``DIE_CMD`` return 0 without an error. An event that arrives in the same cycle as a write that clears its interrupt bit or its counter is kept.
+A read of an unmapped or unaligned offset gets PSLVERR and reads 0. The offsets 0x068, 0x06C, 0x07C and 0x0E8 to 0x3FFC are unmapped. The table window takes writes at every aligned offset from 0x4000 to 0x5FFF, and a write to an offset that no table uses is accepted and has no effect. Reads of the table window and of ``DIE_CMD`` return 0 without an error. An event that arrives in the same cycle as a write that clears its interrupt bit or its counter is kept.
 
 Table banks
 -----------
