@@ -1,7 +1,7 @@
 Layout
 ======
 
-We lay the block out unit by unit on ASAP7. After synthesis the block has 643,280 cells with 812 register-file macros. The largest unit alone, the scheduler, has some 270,000 cells after layout and takes half an hour of the shared development machine, so the whole block in one run is out of reach there. Each unit's netlist from synthesis goes through the OpenROAD flow scripts, with the router standing in for ``openroad``: floorplan, macro placement, tap cells and power grid, placement, clock tree, global route, detailed route, fill and a final extraction of parasitics. The units have not yet been put together into a floorplan of the top level.
+We lay the block out unit by unit on ASAP7. After synthesis of the whole design (``make synth``) the block has 691,715 cells with 844 register-file macros. The largest unit alone, the scheduler, has some 270,000 cells after layout and takes half an hour of the shared development machine, so the whole block in one run is out of reach there. Each unit's netlist from synthesis goes through the OpenROAD flow scripts, with the router standing in for ``openroad``: floorplan, macro placement, tap cells and power grid, placement, clock tree, global route, detailed route, fill and a final extraction of parasitics. The units have not yet been put together into a floorplan of the top level.
 
 Sign-off run
 ------------
@@ -102,10 +102,10 @@ A planted difference (one AND gate of a copy of the timebase's routed netlist ch
 Results
 -------
 
-Final RTL of this landing
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Final RTL
+~~~~~~~~~
 
-``make -j2 pnr PNR_CORES=3`` ran on the final RTL of this landing, while other runs shared the machine, and passed its check (``sign-off passed``). Every unit met setup and hold at both corners with no DRC violation and no unrouted net, and every routed netlist was proved equal to its RTL with the RTL's unknown values checked. The smallest setup margin is 254.6 ps in the history cache at the slow corner, and the smallest hold margin 8.1 ps in the soft path at the fast corner. The table is the check's own (``<folder>/pnr/signoff.txt``). The units whose RTL did not change since the proofs on the padded RTL below gave the same figures again.
+``make -j2 pnr PNR_CORES=3`` ran on the release's final RTL, while other runs shared the machine, and passed its check (``sign-off passed``). Every unit met setup and hold at both corners with no DRC violation and no unrouted net, and every routed netlist was proved equal to its RTL with the RTL's unknown values checked. The smallest setup margin is 254.6 ps in the history cache at the slow corner, and the smallest hold margin 8.1 ps in the soft path at the fast corner. The table is the check's own (``<folder>/pnr/signoff.txt``). The units whose RTL did not change since the proofs on the padded RTL below gave the same figures again.
 
 .. list-table::
    :header-rows: 1
@@ -268,7 +268,7 @@ Final RTL of this landing
 Earlier runs
 ~~~~~~~~~~~~
 
-Every figure below comes from ``make -j2 pnr PNR_CORES=2`` on the development machine while other jobs shared it, so the wall times are only a guide. The run was made on the RTL before the valley search with steering, the soft slot checks, the parity event keys, the member deadlines, the scheduler and job-unit timing changes and the die-release fix. ``make pnr`` has not been repeated on the RTL that holds them. The port delays of the previous section apply. The scheduler and the policy were laid out in the first run with these delays, where their reference was already a flip-flop, and the other units in a second run after the macros were left out of the reference. The scheduler's proof was run once outside make, with the same job and inputs, while the other layouts took the machine. Hold buffers before are those of the same flow with the port delays given from the ideal edge (for the history cache counted after global route, where hold repair ends). Counts marked * come from an earlier RTL (before the round-robin search module). Cells are counted after the repairs of the flow, so they exceed the counts of synthesis by the buffers and hold cells added. The decoder arbiter is built as synthesis builds it, without the soft path (``SOFT_EN=0``).
+Every figure below comes from ``make -j2 pnr PNR_CORES=2`` on the development machine while other jobs shared it, so the wall times are only a guide. The run was made on the RTL before the valley search with steering, the soft slot checks, the parity event keys, the member deadlines, the scheduler and job-unit timing changes and the die-release fix. The sign-off run above repeats ``make pnr`` on the final RTL, which holds them. The port delays of the previous section apply. The scheduler and the policy were laid out in the first run with these delays, where their reference was already a flip-flop, and the other units in a second run after the macros were left out of the reference. The scheduler's proof was run once outside make, with the same job and inputs, while the other layouts took the machine. Hold buffers before are those of the same flow with the port delays given from the ideal edge (for the history cache counted after global route, where hold repair ends). Counts marked * come from an earlier RTL (before the round-robin search module). Cells are counted after the repairs of the flow, so they exceed the counts of synthesis by the buffers and hold cells added. The decoder arbiter is built as synthesis builds it, without the soft path (``SOFT_EN=0``).
 
 The valley tracker's row is newer. It comes from ``make synth-unit-valley``, ``make pnr-unit-valley`` (router threads 3) and ``make equiv-unit-valley`` on the RTL with the steering search and its start at the last table step, run alone on the shared machine. Its hold buffers with the port delays from the ideal edge were not counted again. Its proof takes the RTL's unknown values as don't care, because synthesis finds a read past the end of a row array in the register-file wrapper (``rrm_ram_1r1w_macro``), which the RTL before this change has too. The slowest setup path is in the fit engine, from its first action register to the scaled vertex, and the smallest hold margin is on the write of a stage-4 action into the action queue's macro.
 
@@ -475,7 +475,7 @@ The valley tracker's row is newer. It comes from ``make synth-unit-valley``, ``m
 Proofs on the padded RTL
 ------------------------
 
-The nine proofs that left the RTL's unknowns free were run again on the RTL whose reads are padded or compared in place (see Equivalence), with the unknowns checked, on each unit's synthesized netlist (``make equiv-synth-<unit>``). Six of these units were also laid out again from that netlist and their routed netlists proved (``make pnr-unit-<unit> PNR_CORES=2``, then ``make equiv-unit-<unit>``), one at a time while other jobs shared the machine. The job unit, the valley tracker and the policy were not laid out again on this RTL. They changed again before the end of this landing (the request registers of intake, the steering start, the policy's split and its soft-step drain), and their synthesized netlists were proved once more on the final RTL with the unknowns checked, in 11 s, 65 s and 23 s (``make equiv-synth-jobs``, ``equiv-synth-valley``, ``equiv-synth-policy``). Every proof below closed (exit 0). The new layouts met setup and hold at both corners with no DRC violation and no unrouted net.
+The nine proofs that left the RTL's unknowns free were run again on the RTL whose reads are padded or compared in place (see Equivalence), with the unknowns checked, on each unit's synthesized netlist (``make equiv-synth-<unit>``). Six of these units were also laid out again from that netlist and their routed netlists proved (``make pnr-unit-<unit> PNR_CORES=2``, then ``make equiv-unit-<unit>``), one at a time while other jobs shared the machine. The job unit, the valley tracker and the policy were not laid out again on this RTL. They changed again before the final RTL (the request registers of intake, the steering start, the policy's split and its soft-step drain), and their synthesized netlists were proved once more on the final RTL with the unknowns checked, in 11 s, 65 s and 23 s (``make equiv-synth-jobs``, ``equiv-synth-valley``, ``equiv-synth-policy``). Every proof below closed (exit 0). The new layouts met setup and hold at both corners with no DRC violation and no unrouted net.
 
 .. list-table::
    :header-rows: 1
@@ -574,12 +574,12 @@ The nine proofs that left the RTL's unknowns free were run again on the RTL whos
 Timing after layout
 -------------------
 
-Every unit meets setup and hold at both corners after route, with no DRC violation and no unrouted net, and every routed netlist was proved equal to its RTL, on the final RTL of this landing with the RTL's unknown values checked. The notes below come from the earlier runs. The final run differs from them most in the history cache, whose setup margin at the slow corner is 254.6 ps against 386.8 ps and whose hold buffers are 4,189 against 929, although its own files did not change in this landing and the register-file wrapper changed only for row counts that are not a power of two, which the cache does not use. We have not looked for the cause.
+Every unit meets setup and hold at both corners after route, with no DRC violation and no unrouted net, and every routed netlist was proved equal to its RTL, on the release's final RTL with the RTL's unknown values checked. The notes below come from the earlier runs. The final run differs from them most in the history cache, whose setup margin at the slow corner is 254.6 ps against 386.8 ps and whose hold buffers are 4,189 against 929, although its own files changed since those runs only for the keys of its parity events, and the register-file wrapper only for row counts that are not a power of two, which the cache does not use. We have not looked for the cause.
 
 - With the port delays counted from the reference flip-flop, hold repair adds what the paths need. Hold buffers fell from 19,378 to 929 in the history cache, from 20,245 to 846 in the policy, from 24,901 to 50 in the scheduler, from 12,740 to 1,157 in the soft path, from 6,226 to 7 in XOR recovery, from 1,907 to 51 in the job unit, and to none from 1,362 in the command builder and from 437 in the health monitor (the counts before in the scheduler, the policy, the soft path and XOR recovery are from the RTL before the round-robin search module). The cells of these units fell with them (the cache from 106,039 to 89,248, the scheduler from 292,491 to 269,546).
-- Setup margins grew where those buffers had sat on setup paths. The smallest is now in the scheduler, 255.2 ps at the slow corner on the port-to-port path from ``usec_now`` to ``rm_ready`` (90.4 ps before, when eight hold buffers on ``usec_now[5]`` took 309 ps of it). The history cache has 386.8 ps (77.3 ps before).
+- Setup margins grew where those buffers had sat on setup paths. In these runs the smallest was in the scheduler, 255.2 ps at the slow corner on the port-to-port path from ``usec_now`` to ``rm_ready`` (90.4 ps before, when eight hold buffers on ``usec_now[5]`` took 309 ps of it). The history cache has 386.8 ps (77.3 ps before).
 - Where hold buffers were few before, the setup margin fell a little, because every input is now launched with the reference flip-flop's insertion delay: from 799.8 to 624.4 ps in the job unit and by about 30 ps in the registers and the timebase.
-- Hold margins stay small but positive. The smallest is 7.1 ps in the soft path at the fast corner, on a write from the combiner's stage-2 data into a bank macro, as before. The macro's only timing view is typical, so its own hold and output delay do not follow the corner, and margins at macro pins are less certain than the others.
+- Hold margins stay small but positive. In these runs the smallest was 7.1 ps in the soft path at the fast corner, on a write from the combiner's stage-2 data into a bank macro, as before. The macro's only timing view is typical, so its own hold and output delay do not follow the corner, and margins at macro pins are less certain than the others.
 - The history cache took two attempts. In the first, the reference was a macro's clock pin, some 500 ps ahead of the cache's flip-flops. Hold repair still inserted 14,366 buffers, and the input path from ``upd_block[9]`` into the update queue missed hold by 4.5 ps at the slow corner after route (setup 369.7 ps, DRC 0). The second attempt, with a flip-flop as the reference, gave the figures above. The soft path also had a macro as the reference in the first run, which was stopped before route and run again.
 - These runs time each unit against port budgets, not against its neighbours, so paths between units at the top level are still unconfirmed.
 
@@ -600,19 +600,19 @@ Results of ``make JOBS=2 gls`` on the development machine, at 16 dies, 128 conte
      - result
      - wall time
    * - synthesis of the top (``make gls-synth``)
-     - 504,911 cells with 384 register-file macros, on the final RTL of this landing
+     - 504,911 cells with 384 register-file macros, on the release's final RTL
      - 2.5 minutes (11 minutes on a busier machine)
    * - build of the harness on the netlist
      - built
      - 22 s to 75 s
    * - ``make gls-test``
-     - ``main_path`` passed (14,766 cycles, 23 completions, 8 of 8 warm reads hit, 4 table recoveries) and ``quiet`` passed (5,008 cycles), on the final RTL of this landing
+     - ``main_path`` passed (14,766 cycles, 23 completions, 8 of 8 warm reads hit, 4 table recoveries) and ``quiet`` passed (5,008 cycles), on the release's final RTL
      - 14 s to 50 s
    * - ``make gls-reset``
      - passed. All 17 control outputs were known from the first clock edge in reset and for 256 cycles after it
      - 3 s to 9 s
 
-The full size was not simulated, because its synthesis belongs to the synthesis run of the whole block (``make synth``), which was not repeated here. At these run times it would very likely fit the simulator as well.
+The full size was not simulated. ``make gls`` synthesizes only the reduced size, and the netlist of the whole block at full size (``make synth``) has not been run through the harness.
 
 Not laid out
 ------------
