@@ -19,7 +19,7 @@ The scheduler and tracker follow the design:
 * SET_OFFSETS marks the level unknown at issue and known with its value on OK status. An op error, an op timeout, reset and die-invalidate mark it unknown.
 * After an op timeout the die is out of service. The step fails OP_TIMEOUT, queued jobs fail OP_TIMEOUT without an op, and nothing more is issued until the late status of exactly that op arrives (consumed, the level stays unknown) or firmware writes die-release.
 * A die-invalidate while a job or RESTORE holds the die sets the taint bit. The step then ends TAINTED at its next op boundary and the level stays unknown. The policy re-issues the same offsets under a new step number.
-* An abort or deadline sends a removal request. The scheduler answers REMOVED if the job is queued, and ALREADY_PICKED otherwise.
+* An abort or deadline sends a removal request. The scheduler answers REMOVED if the job is queued, and ALREADY_PICKED otherwise. ALREADY_PICKED is the model's name for the scheduler's NOT_QUEUED.
 * RESTORE is a SET_OFFSETS of value 0 that takes the die like a step, issued on a firmware request or, when the die is idle with its queue empty, on a known non-zero level.
 * Reset clears the block and the channel together and leaves the die's value as it was.
 
@@ -141,7 +141,7 @@ Findings
 --------
 
 * The design passes both models, with the three same-cycle priorities above added to the scheduler.
-* With decision 1 the op sequence number is never needed to tell statuses apart in die_op. It still matters in the cycle model, where a status already on ``s_opst`` when the release is taken arrives after it and is dropped as stale, and it guards against a firmware that breaks the release order.
+* With the die kept out of service after a timeout, the op sequence number is never needed to tell statuses apart in die_op. It still matters in the cycle model, where a status already on ``s_opst`` when the release is taken arrives after it and is dropped as stale, and it guards against a firmware that breaks the release order.
 * The compare bypass is not needed for safety. Without it the compare can still issue a READ in the cycle of a die-invalidate, and the taint then ends the step as TAINTED. With it, the step issues a SET_OFFSETS instead and saves the round trip.
 * The taint must cover the pick-to-accept window (cycles 5 to 8 and the ``m_op`` hold), not only the time an op is outstanding. A die reset during that window can leave the compare's decision stale.
 * A die reset between a READ and its DATA_OUT empties the page register. Taint covers this case as well as the offsets.
@@ -157,10 +157,10 @@ Motivating cases
    * - switch set false
      - error found
      - sequence
-   * - die_op ``MODEL_OUT_OF_SERVICE`` (decision 1)
+   * - die_op ``MODEL_OUT_OF_SERVICE`` (out of service after a timeout)
      - an op runs while another owner holds the die (7 steps)
      - J0 and J1 queued at value 0. J0 picked, SET_OFFSETS issued, the sequencer stalls, op timeout. The die is back in service, so J1 is picked, and J0's stuck SET_OFFSETS now runs on the die that J1 owns. If J1's first op is issued before that, the channel's one descriptor buffer is still full and ``m_op`` would be held for every die of the channel.
-   * - die_op ``MODEL_TAINT`` (decision 2)
+   * - die_op ``MODEL_TAINT`` (taint)
      - tracker agrees with the die (7 steps)
      - J0 at value 0. SET_OFFSETS issued and run. Firmware resets the die to 1 and writes die-invalidate. The SET_OFFSETS status OK then marks the level known at 0. With the tracker check removed, the next READ issues at 0 and runs at 1 (9 steps). In another trace, a die reset and die-invalidate between READ and DATA_OUT let the DATA_OUT run on an empty page register.
    * - die_op ``MODEL_INVALIDATE_ORDER`` (firmware rule)
