@@ -18,7 +18,7 @@ Units
      - ``rrm_intake``, ``rrm_ctx``, ``rrm_cpl``, wrapped by ``rrm_jobs``
      - live bit and generation per context, static descriptors, bank binding, deadline and decode-timeout sweep, completion queue
    * - history cache
-     - ``rrm_hcache``
+     - ``rrm_hcache``, ``rrm_hcache_hash``, ``rrm_hcache_lookup``, ``rrm_hcache_update``
      - tag, data, LRU and block-generation arrays, lookup and update pipelines
    * - die offset tracker
      - ``rrm_die_track``
@@ -30,7 +30,7 @@ Units
      - ``rrm_policy``, ``rrm_policy_intake``, ``rrm_policy_job``, ``rrm_policy_tables``, ``rrm_policy_output``
      - per-job recovery state, the event pipeline, budgets, retry tables
    * - command builder
-     - ``rrm_cmd_build``
+     - ``rrm_cmd_build``, ``rrm_cmd_slot``
      - templates, expansion into ``m_op`` descriptors
    * - decoder arbiter
      - ``rrm_dec_arb``
@@ -42,10 +42,10 @@ Units
      - ``rrm_valley``, ``rrm_valley_steer``, ``rrm_valley_fit``, ``rrm_valley_flank``, ``rrm_valley_lmap``
      - per-job running minimum, steering points and search state, the start of a search and the result of each steering read (``rrm_valley_steer``), the side of the first probe from the flanking steering points, the divider shared by secant and vertex, its copy of the level map
    * - soft-sense combiner and LLR builder (``SOFT_EN``)
-     - ``rrm_soft``, ``rrm_soft_wait``, ``rrm_soft_slots``, ``rrm_soft_combine``, ``rrm_soft_readout``, ``rrm_soft_refine``
+     - ``rrm_soft``, ``rrm_soft_wait``, ``rrm_soft_slots``, ``rrm_soft_combine``, ``rrm_soft_readout``, ``rrm_soft_count``, ``rrm_soft_refine``
      - slot wait list, 8 slots with their bin banks, LLR tables of both banks, readout queue, refinement
    * - XOR stripe recovery (``XOR_EN``)
-     - ``rrm_xor`` and its engines, ``rrm_axi``
+     - ``rrm_xor``, ``rrm_xor_wait``, ``rrm_xor_engine``, ``rrm_xor_tables``, ``rrm_xor_bus``, ``rrm_axi``
      - stripe wait list, two engines, member contexts, stripe tables, the AXI4 master shared with refinement
    * - health monitor
      - ``rrm_health``
@@ -80,7 +80,7 @@ The hold-back reads the valid bit and context of stages 2 and 3 from ``rrm_polic
 Shared pieces
 -------------
 
-* ``rrm_ram_1r1w`` and ``rrm_ram_1rw`` are the only places RAMs are inferred. Reads are registered (data in the cycle after the read), and a read of the address written in the same cycle returns the old word. Arrays above 4,096 bits map to 128 x 64 register-file macros when ``RRM_USE_MACROS`` is defined.
+* ``rrm_ram_1r1w`` and ``rrm_ram_1rw`` are the only places RAMs are inferred. Reads are registered (data in the cycle after the read), and a read of the address written in the same cycle returns the old word. ``rrm_ram_1r1w`` builds an array from flops (``rrm_ram_1r1w_flops``), except that arrays above 4,096 bits map to 128 x 64 register-file macros (``rrm_ram_1r1w_macro``) when ``RRM_USE_MACROS`` is defined. No unit instantiates ``rrm_ram_1rw`` at present.
 * ``rrm_fifo`` is first-word-fall-through. Up to 4,096 bits it is built from flops and a pushed word is visible in the next cycle. Larger FIFOs sit in a RAM with a two-word prefetch stage, and a pushed word into an empty FIFO is visible three cycles later. Both sustain one push and one pop per cycle.
 * ``rrm_skid`` is a two-entry skid buffer that registers valid and ready.
 * ``rrm_rr_arb`` is a round-robin arbiter with a one-hot grant, built on ``rrm_rr_search``, the combinational search from a pointer mask that the scheduler's picker and the XOR wait list also use with pointers of their own.
