@@ -3,8 +3,8 @@ Test plan
 
 The harness drives the block through its ports and compares every completion with a
 transaction-level reference model. Behind the ports it carries models of the NAND channel,
-the LDPC decoders and the channel sequencers. This plan fixes those models, and the way
-each target of the requirements is measured, before the RTL is written. The models live
+the LDPC decoders and the channel sequencers. This plan fixes those models and the way
+each target of the requirements is measured. The models live
 in ``dv/harness`` (``qlc_channel.h``, ``ldpc.h``) and their own tests run with
 ``make harness-tests``.
 
@@ -383,7 +383,7 @@ Search study on the models
 
 The search values of the measurement firmware were chosen on the channel and decoder
 models alone, before the tracker was changed. ``test_valley_study`` in
-``make harness-tests`` runs a C++ model of the whole search of the architecture plan for
+``make harness-tests`` runs a C++ model of the whole search for
 24 addresses per page type at each of ``r`` = 1, 3 and 5, full-size codewords, channel
 seed 1 and the legal range -64 to +63. Each job reads all four codewords at the defaults
 and at the valley run's table step ``t`` = -14, and its fixed set is the codewords that
@@ -595,10 +595,10 @@ divided by the cycles from the first to the last beat of a window in which all 8
 are in use. It must be at least 95%.
 
 The soft decoder model obeys the same deadline rule as the hard one, with the deadline it
-receives in ``m_llr`` TUSER compared with ``usec_count``. A directed test makes one soft
+receives in ``m_llr`` TUSER compared with ``usec_count``. The directed test ``soft_late_decode`` makes one soft
 decode slow, so that it reports and writes the buffer in the last microsecond before its
 deadline. The test checks that the job neither completes nor starts XOR recovery on that
-buffer before the deadline plus 2 µs. This test waits for the soft path.
+buffer before the deadline plus 2 µs.
 
 LLR quantization bound
 ~~~~~~~~~~~~~~~~~~~~~~
