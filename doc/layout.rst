@@ -73,7 +73,7 @@ Two things follow. The reference register is one leaf of the unit's tree, so a p
 Equivalence
 -----------
 
-Each unit's routed netlist (``6_final.v``, with every buffer, hold cell and resized gate of the flow) is proved equal to its RTL, with the register-file macros compared at their pins and registers free to be merged or copied. The reference is written from the RTL by synthesis, and the inner stages of the unit's synthesis guide the search. An unknown value of the RTL must be matched whatever it holds, so the netlist may not take a value of its own where the RTL is unknown. ``make equiv-synth-<unit>`` runs the same proof on the unit's synthesized netlist without layout, which takes seconds to minutes. The equivalence tool and its settings are described in ``tools/README.rst``.
+Each unit's routed netlist (``6_final.v``, with every buffer, hold cell and resized gate of the flow) is proved equal to its RTL, with the register-file macros compared at their pins and registers free to be merged or copied. The reference is written from the RTL by synthesis, and the inner stages of the unit's synthesis guide the search. An unknown value of the RTL must be matched whatever it holds, so the netlist may not take a value of its own where the RTL is unknown. ``make equiv-synth-<unit>`` runs the same proof on the unit's synthesized netlist without layout, which takes seconds to minutes. The equivalence checker and its settings are described in Tool settings, section Equivalence.
 
 No read of the RTL passes the end of its array. The reference names none at the shipped sizes, at the reduced size of the gate-level run, or at 48 dies with 192 contexts. Where an array has fewer rows than its index can address, the read goes through a copy padded with zero rows up to the index range, or compares the index with the number of rows in place and reads zero above it.
 
