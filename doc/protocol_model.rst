@@ -37,6 +37,8 @@ The cycle model keeps one die, one level, two jobs and two values, and the same 
 * The only bypass is the stated one, by which a tracker write in the compare cycle is seen by the compare.
 * The policy's requests reach the scheduler in order, one per cycle.
 
+These cycle numbers are those of the issue pipeline when the models were written. The scheduler now picks in cycle 4, compares in cycle 5 and registers the op request in cycle 6 before the beat in cycle 8 (Microarchitecture, section First-op path), so the RTL has one stage more between the compare and the ``m_op`` beat than the cycle model. The cycle model has not been brought to that pipeline.
+
 The model asked for three same-cycle priorities, which are part of the design and are switched on in the model:
 
 * A timeout write yields to a status for the same op in the intake stage, and writes only if the op is still outstanding.
