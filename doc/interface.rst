@@ -147,11 +147,11 @@ Read and abort requests (``s_req``)
 
 A read is accepted when its tag is below ``CTX_COUNT`` and not live and its die is below ``DIE_COUNT``. A read whose die is at or above ``DIE_COUNT``, or whose tag is at or above ``CTX_COUNT`` in a build with fewer than 256 contexts, is dropped, counted in ``BAD_REQ`` and raises the bad-request interrupt, whether or not its tag is live. The block then allocates the context, steps its generation, binds it to the active table bank and sets its deadline to the current microsecond plus the time budget. The wordline zone comes from the three boundary registers: zone 3 if the wordline is at or above ``ZONE2``, else 2 at or above ``ZONE1``, else 1 at or above ``ZONE0``, else 0.
 
-A tag is live from the handshake of its read until the handshake of its completion on ``m_cpl``. A read whose tag is live is dropped. The live job is untouched, ``DUP_TAG`` counts and its interrupt is raised. An abort names a tag. It acts on a live job and is otherwise dropped and counted in ``BAD_REQ``, as is a request of a reserved kind.
+A tag is live from the handshake of its read until the handshake of its completion on ``m_cpl``. A read whose tag is live is dropped. The live job is untouched, ``DUP_TAG`` counts and its interrupt is raised. An abort names a tag. It acts on a live job and is otherwise dropped, counted in ``BAD_REQ`` and raises the bad-request interrupt, as is a request of a reserved kind.
 
 ``s_req_tready`` is low during reset, during the history cache's reset sweep (about 2,100 cycles after reset at full size), while the first-step buffer of the scheduler is full, while an XOR member read is being taken in, and while the abort queue has fewer than two free entries. The abort queue holds one abort per context, so it fills only when aborts of live tags are repeated. Otherwise one request is accepted every cycle.
 
-A job's deadline has passed once the microsecond count is strictly later than the request's microsecond plus its budget, compared modulo 2^20.
+A job's deadline has passed once the microsecond count is strictly later than the request's microsecond plus its budget, compared modulo 2^20. This count is the block's 20-bit microsecond count, whose low 16 bits are ``usec_count``.
 
 Completions (``m_cpl``)
 -----------------------
@@ -300,7 +300,7 @@ Op status (``s_opst``)
    * - [26:20]
      - die
    * - [28:27]
-     - result: 0 OK, 1 failure
+     - result: 0 OK, any other value failure
    * - [39:32]
      - check byte
 
@@ -356,6 +356,8 @@ Decoder results (``s_hdec`` and ``s_sdec``)
 The decoder takes its data straight from the channel and writes corrected data to the buffer address of the DATA_OUT. A syndrome-only decode writes nothing. A result is classified in this order: ERASED when the ones count is at or above ``ERASED_ONES``, PROGRAM_INTERRUPTED when it is at or below ``PI_ONES``, UNTRUSTED when it passed with more corrected bits than ``TRUST``, then PASS or FAIL. Erased and program-interrupted pages are checked first because an all-zero page is a valid codeword. An untrusted pass counts as a failure and sets the completion's untrusted bit. A result whose context, generation or step is not the job's current step is dropped and counted in ``STALE_DECODE``.
 
 The soft decoder receives the id, buffer address and deadline in ``m_llr`` TUSER, so both decoders see the same deadline rule.
+
+The two result ports share one input, which takes at most one result per cycle. When both are valid they are served round robin. Neither ready is raised while the 4-entry queue behind the input has no room, and a ready may depend on its valid.
 
 Soft-sense data and LLRs
 ------------------------
@@ -457,7 +459,7 @@ Otherwise the next point is found from the newest point ``(t, D) = (t_k, D_k)`` 
 The next point's offsets are formed from ``S`` as above. When they equal, on every level of the page type, the offsets of read ``k`` (of ``S`` for the first move), the move changes no level and steering ends without that read. Otherwise read ``k + 1`` is made there.
 
 Fit
-^^^
+~~~
 
 The base ``B`` of the fit is the step with the lowest metric so far when steering ends (table steps, ``S`` and steering reads included, from ``S`` on where the lowest metric restarted at ``S``). It is ``S`` or a steering read, at shift ``t_B`` of the steering line (0 when steering did not run). The lower flanking point is the measured steering point (``S`` included) with the largest shift below ``t_B``, and the upper flanking point the one with the smallest shift above ``t_B``. Of several such points at one shift, the earliest measured is the flank. Points at ``t_B`` itself flank neither side. Probes sit at whole multiples of the spacing around the base, the probe at position ``p`` reading at the point ``p * s`` with origin ``B``. The position ``p = 0`` is ``B`` itself, whose metric is known.
 
@@ -1082,4 +1084,4 @@ Ordering and races
 Reset
 -----
 
-Every ready output is low from the first cycle in which ``rst_n`` is low, so no transfer is taken by logic that is being reset. A reset clears every job without a completion, marks every level of every die unknown, clears the queues, counters, interrupt status and registers to their reset values, and starts the history cache sweep. No port accepts a transfer during reset. ``s_req`` and ``s_erase`` stay not ready until the sweep ends. ``s_opst``, ``s_hdec`` and APB accept in the first cycle after reset. Table contents are undefined after reset and must be loaded again, which firmware does because it is reset with the block.
+Every ready output is low from the first cycle in which ``rst_n`` is low, so no transfer is taken by logic that is being reset. A reset clears every job without a completion, marks every level of every die unknown, clears the queues, counters, interrupt status and registers to their reset values, and starts the history cache sweep. No port accepts a transfer during reset. ``s_req`` and ``s_erase`` stay not ready until the sweep ends. ``s_opst``, ``s_hdec``, ``s_sdec`` (where the soft path is built) and APB accept in the first cycle after reset. Table contents other than the health thresholds, which read as 0, are undefined after reset and must be loaded again, which firmware does because it is reset with the block.
