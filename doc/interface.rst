@@ -3,7 +3,7 @@ Meldorf-RRM interface specification
 
 Meldorf-RRM sits between the FTL read dispatcher, the 16 channel sequencers and the LDPC decoders. The dispatcher sends a read with a tag. The block looks up the history cache for the read's die, block and wordline zone, drives the die through op descriptors, collects hard-decoder results and steps through its recovery ladder until every codeword of the read has decoded or the ladder ends. It then returns exactly one completion for the tag.
 
-Everything here is seen at the ports of ``rrm_top`` and in its registers. Field positions are also given as ``localparam`` names in ``rtl/include/rrm_defs.vh``, and software sees the same values in ``sw/include/rrm_regs.h``.
+Everything here is seen at the ports of ``rrm_top`` and in its registers. The soft read and XOR recovery sections also name events between the policy and those units (such as READOUT, RELEASE and DONE) where the outcome of a race depends on their order. They are not ports, and the reference model keeps them as its own events. Field positions are also given as ``localparam`` names in ``rtl/include/rrm_defs.vh``, and software sees the same values in ``sw/include/rrm_regs.h``.
 
 Clock, reset and build parameters
 ---------------------------------
