@@ -5,9 +5,9 @@ Meldorf-RRM is a NAND read-recovery and read-retry manager for a 16-channel ente
 ## Block diagram
 
 ```
-              s_req                                               m_cpl
-                |                                                   ^
-                v                                                   |
+              s_req                  s_erase                      m_cpl
+                |                       |                           ^
+                v                       v                           |
         +---------------+  lookup   +---------------+        +-------------+
         | intake, ctx   |---------->| history cache |<-------| completion  |--> health monitor
         | deadline sweep|           | (tags, data,  | update |   queue     |    (refresh flags,
@@ -39,7 +39,8 @@ Meldorf-RRM is a NAND read-recovery and read-retry manager for a 16-channel ente
            v
         +---------------+
         | registers,    |<--> APB4, irq
-        | table banks   |
+        | table banks,  |<--- health event queue reads, counters
+        | time base     |---> usec_count, table copies to every unit
         +---------------+
 ```
 
@@ -74,29 +75,32 @@ Both builds are linted, elaborated and run through their own top-level suites in
 | `make test` | unit tests, harness tests and the top-level suites of both builds, self-checking |
 | `make elab` | elaboration check of both builds: no latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | planted faults from `dv/mutants/table.tsv`, each applied to a copy of `rtl/` and run against its test |
-| `make formal` | SymbiYosys proofs at reduced sizes of the FIFO and skid wrappers, the context table, the tracker and scheduler, the soft slots and XOR recovery (see `doc/formal.rst`). It needs sby, Yosys with its slang front end, yosys-abc, yosys-smtbmc and yices-smt2 |
+| `make formal` | SymbiYosys proofs at reduced sizes of the FIFO and skid wrappers, the context table, the tracker and scheduler, the soft slots and XOR recovery (see Formal proofs). It needs sby, Yosys with its slang front end, yosys-abc, yosys-smtbmc and yices-smt2 |
 | `make coverage` | line, branch and cover-point coverage of `rtl/` over the unit tests and both top-level suites, with Verilator's own build of the same harness (see `dv/coverage/README.rst`) |
 | `make measure` | full-size latency, throughput, soft ingress, recovery, valley accuracy and warm-cache runs (outside CI) |
 | `make synth` | synthesis of the full design on ASAP7 at 3.125 ns (outside CI) |
-| `make pnr` | sign-off of every unit: synthesis, layout at the slow and fast corners, equivalence of the routed netlist with its RTL, and a check of the flow's reports (outside CI, see `doc/layout.rst`) |
+| `make pnr` | sign-off of every unit: synthesis, layout at the slow and fast corners, equivalence of the routed netlist with its RTL, and a check of the flow's reports (outside CI, see Layout) |
 | `make gls` | the synthesized top at a reduced size runs top-level tests of the harness, and a four-state run from unknown values checks that every control output is known after reset (outside CI) |
-| `make synth-unit-<unit>`, `make pnr-unit-<unit>`, `make pnr-units` | synthesis and layout of one unit, or layout of every unit, on ASAP7 (outside CI, see `doc/layout.rst`) |
+| `make synth-unit-<unit>`, `make pnr-unit-<unit>`, `make pnr-units` | synthesis and layout of one unit, or layout of every unit, on ASAP7 (outside CI, see Layout) |
 | `make equiv-synth-<unit>` | equivalence of one unit's synthesized netlist with its RTL, with the RTL's unknown values checked (outside CI) |
 | `make model` | Murphi models of the die-op protocol (outside CI, needs the Debian package `rumur`) |
 
-CI runs `.ci/run`, which installs its packages and then runs `make lint test elab`, `make mutants`, `make formal` and `make coverage`. Tests that the known-issues list names run in CI and report `KNOWN FAIL` without failing the run.
+CI runs `.ci/run`, which installs g++, make, Python, Yosys and Verilator from Debian's packages where they are missing, stops with a message where slang, SymbiYosys, yosys-smtbmc, yices-smt2 or eqy is missing (none of them has a Debian package, so the machine must provide them, as it must the team's tools), and then runs `make lint test elab`, `make mutants`, `make formal` and `make coverage`. Tests that the known-issues list names run in CI and report `KNOWN FAIL` without failing the run.
 
-The commands of the team's simulator, synthesis and equivalence tools are kept in `tools/` (see `tools/README.rst`).
+The commands of the team's simulator, synthesis, router and equivalence tools are kept in `tools/`, whose `README.rst` gives their versions and the step each one runs.
 
 ## Documents
 
-- `doc/interface.rst`: ports, registers, tables, ordering and reset, the specification that the tests are written from
-- `doc/architecture.rst`: units and the channels between them
-- `doc/test_plan.rst`: harness models, target measurements and cover points
-- `doc/design_review.rst`: review findings and the tests that cover them
-- `doc/layout.rst`: the sign-off flow and the figures of each unit
-- `doc/formal.rst`: the formal proofs, their sizes and depths
-- `doc/known_issues.rst`: targets missed, tests failing and weaknesses
+| document | file | contents |
+|---|---|---|
+| Interface specification | `doc/interface.rst` | ports, registers, tables, ordering and reset, the specification that the tests are written from |
+| Microarchitecture | `doc/architecture.rst` | units and the channels between them |
+| Test plan | `doc/test_plan.rst` | harness models, target measurements and cover points |
+| Design review | `doc/design_review.rst` | review findings and the tests that cover them |
+| Protocol model | `doc/protocol_model.rst` | the Murphi models of the die-op protocol and what they leave out |
+| Layout | `doc/layout.rst` | the sign-off flow and the figures of each unit |
+| Formal proofs | `doc/formal.rst` | the formal proofs, their sizes and depths |
+| Known issues | `doc/known_issues.rst` | targets missed, tests failing and weaknesses |
 
 ## Measured results
 
@@ -109,11 +113,11 @@ The commands of the team's simulator, synthesis and equivalence tools are kept i
 | valley estimate within 2 DAC steps of the minimum-error offset | 95% of cases | 2,179 of 2,181 levels (99.9%) over 542 searches read to their estimate, the test plan's case. For information, the run that stops at the first pass (`valley_first_pass`) lands 302 of 304 levels over the 38 searches that read an estimate, while 501 searches pass at a steering read or a probe | `make measure` (`valley_accuracy`, lean build) |
 | first-read decode rate on already-recovered zones (warm cache), every read to every recovered zone, all page types, four-codeword reads included | 90% or more | 99.3%, 96.1% and 92.8% at settings 1, 3 and 5, 1,024 reads each | `make measure` (`warm_cache`, lean build) |
 | soft sense ingress with 8 soft jobs in flight, `m_llr` drained at full rate | 95% of the 256-bit rate | 99.96% over 257,842 beats | `make measure` (`soft_ingress_full`) |
-| synthesis of the full design, ASAP7 slow corner, 3.125 ns | setup met | 691,715 cells with 844 register-file macros, met by 18.2 ps by the tool's layout estimate. With the wide nets left unbuffered the worst path misses by 374.7 ps in the scheduler, a figure that moves by hundreds of picoseconds between runs (see `doc/known_issues.rst`) | `make synth` |
+| synthesis of the full design, ASAP7 slow corner, 3.125 ns | setup met | 691,715 cells with 844 register-file macros, met by 18.2 ps by the tool's layout estimate. With the wide nets left unbuffered the worst path misses by 374.7 ps in the scheduler, a figure that moves by hundreds of picoseconds between runs (see Known issues) | `make synth` |
 | sign-off of each unit on its own: layout at the slow and fast corners, routed netlist equal to its RTL | setup and hold met, no DRC fault or unrouted net, every proof closed | all 13 units met and proved, with the RTL's unknown values checked, smallest setup margin 254.6 ps (history cache, slow corner), smallest hold margin 8.1 ps (soft path, fast corner). The whole block is not laid out | `make pnr` |
 | gate-level simulation of the synthesized top at a reduced size (16 dies, 128 contexts, 128 cache sets) | passes a top-level test, every control output known after reset from unknown values | `main_path` and `quiet` pass, and 17 of 17 control outputs are known after reset | `make gls` |
 | line and branch coverage of `rtl/`, both builds merged, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.89% of lines (3,688 of 3,692) and 99.35% of branches (1,372 of 1,381), counted from the end of each model's first reset, with 3 points excluded for their reasons and 44 points that Verilator counts only at time zero left out, every unit above 90%, and 74 of 74 cover properties hit. The test plan's point `steer_pass` is counted by the reference model and required by `valley_steering` | `make coverage` |
-| formal proofs at reduced sizes | every proof closed | 14 proofs pass, 8 of them full and 6 bounded at the depth stated for each, and 3 cover runs reach their situations. No known failure (see `doc/formal.rst`) | `make formal` |
+| formal proofs at reduced sizes | every proof closed | 14 proofs pass, 8 of them full and 6 bounded at the depth stated for each, and 3 cover runs reach their situations. No known failure (see Formal proofs) | `make formal` |
 | planted faults (deliberate test bugs on copies of the RTL) | every fault killed, proved equivalent or waived, at most two waived | 72 rows: 65 killed, 6 proved equivalent, 1 waived with its reason | `make mutants` |
 | die-op protocol model | no error | 3,706,276 states, no error, every cover point hit | `make model` |
 | die-op issue pipeline model | no error | 2,316,798 states, no error | `make model` |
