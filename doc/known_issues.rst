@@ -48,10 +48,10 @@ Weaknesses
 - A steering read without a metric ends steering, and the fit takes its base from the start or an earlier steering read (after a saturated ladder) or from the best step of the job. Lost decodes cost accuracy: the search study (``make harness-tests``, ``test_valley_study``) lands 87.5%, 70.6% and 63.1% of levels within 2 steps when 5% of the decodes of a search time out, against 99% to 100% with none lost. At the block's own microsecond the measurement runs lose none.
 - With one flanking point, the first probe goes towards it although the base has the lower metric. The search study sees 8 of 24 LSB searches at ``r`` = 5 fall back to the running minimum this way, all still within 2 steps.
 - A valley probe without a metric is left out of the fit, so a fit whose centre has such a neighbour is degenerate and the estimate falls back to the running minimum, even when the other probes have a slope.
-- The valley tracker's job entry grew from 484 to 863 bits per context with the steering points, and its action queue from 292 to 508 bits per entry. Its layout (``make pnr-unit-valley`` on the RTL with the new start) has 78,886 cells and 69 macros.
+- The valley tracker's job entry grew from 484 to 863 bits per context with the steering points, and its action queue from 292 to 508 bits per entry. Its layout has 79,221 cells and 69 macros (``make pnr``, see Layout).
 - The scheduler's formal harness treats every ``DIE_CMD`` release as discarding the op, which is more lenient than the specification, and ``sched_one_op`` has no cover that shows a release bringing a die back within its depth. The scheduler unit tests ``release_against_sweep`` and ``release_in_service`` check both cases.
 - The harness cannot see a member's intake, so it counts a member lookup as open when the member's set changed between the owner's intake and the member's first op. The interface does not say when counter 22 (soft reads) counts, and the harness allows either for a job stopped before its first SENSE.
-- The formal proofs run at reduced sizes (``doc/formal.rst``). The scheduler, the member build of the job unit and XOR recovery are checked to a bounded depth only, so longer runs (a wrapped sequence number, a full completion queue, a sweep of 128 dies) are not covered by them. The XOR harness does not reach, within its depth, a buffer read that follows the write of the same piece, so the rule that such a read waits for the write response is checked in simulation only (``a_read_after_response``).
+- The formal proofs run at reduced sizes (see Formal proofs). The scheduler, the member build of the job unit and XOR recovery are checked to a bounded depth only, so longer runs (a wrapped sequence number, a full completion queue, a sweep of 128 dies) are not covered by them. The XOR harness does not reach, within its depth, a buffer read that follows the write of the same piece, so the rule that such a read waits for the write response is checked in simulation only (``a_read_after_response``).
 - The scheduler's ownership property is checked only while no op has timed out, and its harness treats a job as ending its step after a removal or a die-invalidate that could have reached it. A RESTORE that times out raises no step event, so the progress property covers job ops only.
 - The job unit accepts a host tag at or above ``CTX_COUNT`` in a build with fewer than 256 contexts. The harness assumes the FTL's tags stay below ``CTX_COUNT``, as the interface specification defines them.
 - Coverage counts from the end of each model's first reset. It leaves 9 branches unreached and excludes 3 points, each with its reason in ``dv/coverage/exclusions.tsv``: the flop FIFO's read guard, and both arms of the sense-count test of a SENSE status whose step has no codeword. Long waits would reach the saturation of the scheduler's first-step age and host burst count, and of the XOR AXI error and stripe start counts. A refinement done that waits for its handshake, the stripe engine waiting for its group read, a refine request for a slot already refining and a readout end on a free slot are not reached either. A history cache set with no oldest way (a corrupted age order) may be unreachable.
@@ -63,4 +63,4 @@ Weaknesses
 - Intake still reads the live vector and generation of the request's tag (a 256-to-1 read) and forms the deadline in the cycle of the handshake. The decode that writes every context starts at a register.
 - ``rtl/rrm_top.v`` has 957 lines of logic when the port connections of its instances are counted and 161 without them. It is structural and is not split.
 - The XOR wait list leaves bits undriven when the context count is not a multiple of 16, and the equivalence reference still marks unknown values at reads that compare their index in place and at multiplexer arms that are never selected. The proofs show that none of them reaches a register or an output.
-- Planted faults that no test can see and that the proof script could not prove equivalent are waived in ``dv/mutants/waivers.tsv``, with their reasons. One row is waived. Rows follow their lines when an edit moves them, also into another file when a module is split. The draw script limits a draw to files, not lines, so several rows drawn for the changes of this landing (``m65`` to ``m82``) lie on unchanged lines of the changed files.
+- Planted faults that no test can see and that the proof script could not prove equivalent are waived in ``dv/mutants/waivers.tsv``, with their reasons. One row is waived. Rows follow their lines when an edit moves them, also into another file when a module is split. The draw script limits a draw to files, not lines, so several rows drawn for the changes of this landing (``m65`` to ``m82``) lie on unchanged lines of the files that the last changes touched.
