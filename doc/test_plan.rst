@@ -707,6 +707,10 @@ test                               checks
                                    counts in ``STALE_SENSE`` and the job ends UNCORRECTABLE
 ``soft_abort_sense_race``          the same packet around an abort (``soft_deadline_sense_race``:
                                    around the job's deadline)
+``soft_stale_wrong_length``        a packet of the wrong length for a slot that the decode timer
+                                   released and the next job holds: it counts only in
+                                   ``STALE_SENSE``, with no sense error, and the next job
+                                   recovers by soft read
 ``soft_backpressure``              random gaps on ``s_sense`` and ``s_sdec``, ``m_llr`` ready 30% of
                                    cycles
 ``soft_reset``                     reset during LLR readout, an APB access in the first cycle
