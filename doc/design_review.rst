@@ -36,7 +36,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Both stripe engines are busy, a third job asks for XOR, and the policy stalls so that the members cannot report. Soft slots and full queues did the same.
      - serious
      - The policy never blocks. Every path out of it and every return FIFO has room for every context. Grants come from wait lists.
-     - policy and scheduler bound checkers (output FIFOs never full), top tests ``soft_slots`` and ``xor_engines`` (more soft and XOR jobs than slots and engines while ``m_cpl`` is held not ready)
+     - policy and scheduler bound checkers (``a_step_queue_room``, ``a_rm_queue_room``, ``a_first_queue_room``, ``a_first_buffer_room`` and ``a_event_room``: output queues never full), top tests ``soft_slots`` and ``xor_engines`` (more soft and XOR jobs than slots and engines while ``m_cpl`` is held not ready)
    * - 6
      - A SET_OFFSETS times out and the next one goes out with the same id, so the late OK of the first is taken for the second.
      - serious
@@ -46,7 +46,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - A decode outlives the decode timeout, the job completes, and the late decode writes the freed buffer.
      - serious
      - A decode deadline in every DATA_OUT, an integration rule on decoders, and a block decode timeout later than the deadline.
-     - top test ``late_decodes`` (the decoder model enforces the deadline), context unit test ``decode_timeout_sent_deadline``
+     - top test ``late_decodes`` (the decoder model enforces the deadline), job unit test ``decode_timeout_sent_deadline``
    * - 8
      - One channel stops accepting and its beat on ``m_op`` holds every other channel.
      - serious
@@ -61,17 +61,17 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - XOR accumulates onto stale buffer contents, and a read of the accumulator passes the previous write.
      - serious
      - The first member is copied. A range is not read before the write response of its last write.
-     - top test ``xor_rebuild`` (buffer pre-filled with garbage, memory model that serves reads ahead of earlier writes), XOR unit tests, AXI checker assertion on reads of a range with a write outstanding
+     - top test ``xor_rebuild`` (buffer pre-filled with garbage, memory model that serves reads ahead of earlier writes), XOR unit tests (``stripes`` checks that reads went ahead of earlier writes), AXI checker assertion ``a_read_after_write`` on reads of a range with a write outstanding
    * - 11
      - An AXI error completes an XOR job while members and bursts are live, and orphans count toward the next stripe.
      - serious
      - Complete only after every response and member has returned. A member context stays with its stripe until its completion has returned.
-     - top tests ``xor_slverr`` and ``xor_decerr`` (an error response in mid-stripe, then the next stripe on that engine), XOR unit tests of read and write errors followed by the next stripe
+     - top tests ``xor_slverr`` and ``xor_decerr`` (an error response in mid-stripe, then the next stripe on that engine), XOR unit tests ``read SLVERR then the next stripe``, ``read DECERR then the next stripe`` and ``write SLVERR then the next stripe``
    * - 12
      - The tracker was compared before the pick, so a READ could go out at another job's offsets.
      - serious
      - SET_OFFSETS or READ is decided at issue from the tracker's current state.
-     - scheduler unit test ``back_to_back_hits``, top test ``back_to_back_hits``, tracker assertion in the scheduler's bound checker
+     - scheduler unit test ``back_to_back_hits``, top test ``back_to_back_hits``, tracker assertion ``a_access_levels_known`` in the scheduler's bound checker
    * - 13
      - A hit to an idle die is picked behind other dies' two-beat ops and misses the 10-cycle bound.
      - serious
@@ -86,7 +86,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Passing codewords left the mask, so later probes summed fewer syndrome weights and the fit saw a false slope.
      - serious
      - Passed codewords are decoded syndrome-only from the first failed read on.
-     - policy unit test ``one_cw_mid_ladder``, top tests ``valley_paths`` (a codeword that passes mid-search) and ``random_valley``. The valley accuracy measurement misses its target (see the known issues)
+     - policy unit test ``one_cw_mid_ladder``, top tests ``valley_paths`` (a codeword that passes mid-search) and ``random_valley``
    * - 16
      - After a reset the FTL waits for completions of jobs that no longer exist.
      - minor
@@ -157,12 +157,12 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - The soft path and the policy each read ``SOFT_CFG.senses``, so a write between the grant and the die step leaves a slot waiting for senses that never come.
      - serious
      - The GRANT event carries the sense count of its slots, and the policy builds the die step from it.
-     - soft unit test check on every GRANT, policy unit tests (the die step takes the GRANT's count)
+     - soft unit test check on every GRANT (the configured count, clamped, with 0, 1, 3, 5 and 7 configured across the cases), policy unit tests (every soft die step takes the GRANT's count, which is 3 in every case). Each side of the fix is checked in its own unit. No test writes ``SOFT_CFG.senses`` between a grant and its die step, because the top-level harness takes the sense count of a job from the register and cannot follow such a write
    * - 30
      - A release or refinement timeout in the first cycles of the estimate stage still writes the LLR table, and a wrong-length packet of a released slot raises a sense error naming the slot's next owner.
      - minor
      - The table write starts only if the job still holds its slots, and a length error needs the slot's current generation.
-     - soft unit tests ``release in every phase`` and ``refine timeout and error`` for the table write. The length-error case has no directed test yet
+     - soft unit tests ``refine timeout`` and ``release in refinement`` (the table keeps its entries after a timeout and a release while the read data is held back), and the top-level ``soft_stale_wrong_length`` for the length error. No test places the release or the timeout in the first cycles of the estimate stage. Both cases above meet the read-back, and the independent soft unit check and the top-level harness accept either table outcome when a timeout can meet the end of the read-back
    * - 31
      - The refinement engine reads back one beat every five cycles, so four codewords take longer than the default refinement timeout at the test clock, and every refinement holds its job's slots five times as long as its reads need.
      - serious
@@ -177,7 +177,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - A soft step whose sense packets never arrive while the op status returns OK waits for the job's deadline.
      - serious
      - The policy arms the decode timer at the soft step's die event, and READOUT re-arms it.
-     - policy unit tests (senses lost, READOUT and timeout in one cycle), top test ``soft_lost_senses``
+     - policy unit tests ``soft_senses_lost_xor_ok`` and ``soft_senses_lost_no_stripe`` (senses lost) and ``soft_readout_timeout_race`` (READOUT and timeout in one cycle), top test ``soft_lost_senses``
    * - 34
      - With wide nets unbuffered, the XOR wait list's two arbiters in series and the scheduler's drain limit ahead of its round robin miss 3.125 ns.
      - serious
@@ -187,7 +187,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Only a packet with sense index 0 cleared a slot's bins, and a slot completed after its number of packets whatever their indices. A lost index-0 packet followed by a repeat, or a repeated or out-of-range index, completed the slot with bins that still held the previous owner's senses, and its LLRs and the refinement were built from them.
      - serious
      - The first packet a slot takes in its grant writes the bins, whatever its index. Each index is taken once per grant and must lie below the grant's sense count. A packet that breaks either rule fails the slot with one sense error, like a packet of the wrong length.
-     - soft unit tests ``other index orders``, ``one slot from index 2``, ``repeated sense``, ``missing sense 0``, ``index above the sense count``, ``repeat of the wrong length``, ``first packet out of range`` and shuffled sense orders in ``random``, soft checker rules on sense indices and bin writes, the independent soft unit check (``test-soft_check``, ``test-soft_check_full``), and the top-level ``soft_sense_repeat``, ``soft_sense_lost_first``, ``soft_sense_order`` and ``soft_sense_index_high``
+     - soft unit tests ``other index orders``, ``one slot from index 2``, ``repeated sense``, ``missing sense 0``, ``index above the sense count``, ``repeat of the wrong length``, ``first packet out of range`` and shuffled sense orders in ``random``, soft checker rules on sense indices and bin writes (``a_bad_index_error``, ``a_first_packet_writes``, ``a_bins_within_taken``), the independent soft unit check (``test-soft_check``, ``test-soft_check_full``), and the top-level ``soft_sense_repeat``, ``soft_sense_lost_first``, ``soft_sense_order`` and ``soft_sense_index_high``
    * - 36
      - With wide nets unbuffered, the soft wait list read a context's links through a context that the drop decision chose, so two lookups of the 272-entry list ran in series and the soft path missed 3.125 ns.
      - serious
@@ -197,7 +197,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Integer valley weights round 5.47 to 5 and 6.56 to 7. From t = -14 to a valley near t = -56, two levels of one weight stay 2 steps apart while their valleys are 7 apart.
      - serious
      - Valley weights carry three fraction bits, and each level is rounded once after the full-precision multiply.
-     - valley unit test (every proposal against the model on random fractional maps, ``exact halves``), the search study of the models (``make harness-tests``, ``test_valley_study``), and ``make measure`` (``valley_accuracy``, missed, and ``valley_whole_search_clock`` for information, see the known-issues list)
+     - valley unit test (every proposal against the model on random fractional maps, ``exact halves``), the search study of the models (``make harness-tests``, ``test_valley_study``), and ``valley_accuracy`` in ``make measure`` with its short run ``valley_accuracy_whole_short`` in ``make test``
    * - 38
      - A two-level page balances its ones past the error minimum, so a fit based at the balance point probes into saturation half the time.
      - serious
@@ -207,7 +207,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - A flat stretch gives a secant quotient of 1,200 spacings, and equal disparities divide by zero.
      - serious
      - The largest jump is compared with the secant before any division and taken without dividing when the quotient would reach it or the disparities are equal.
-     - valley unit test ``equal disparities``, ``largest jump up`` and ``largest jump down``, checker assertions that a guard jump divides nothing and that no move exceeds the largest jump
+     - valley unit test ``equal disparities``, ``largest jump up`` and ``largest jump down``, checker assertions that a guard jump divides nothing (``a_guard_no_divide``) and that no move exceeds the largest jump (``a_move_bounded``)
    * - 40
      - Three of four decodes of a steering read time out, its disparity counts one codeword, and the read became the fit base.
      - serious
@@ -242,12 +242,12 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Member reads of XOR recovery took ``TIME_BUDGET`` and not the time left to their job, so a member slower than that ended the stripe UNCORRECTABLE although the job's own deadline was later, and a job whose deadline came first completed DEADLINE with members still live.
      - serious
      - Each member read runs to its job's own deadline, and a member that completes DEADLINE stops the stripe with DEADLINE.
-     - XOR and job unit tests (random member deadlines, some already past, and two member-DEADLINE cases), top-level ``xor_slow_member`` and ``xor_member_deadline``
+     - XOR unit tests (member reads checked against their job's random deadline, some already past, and the cases ``member deadline`` and ``member deadline before the job's abort``), job unit test ``member_jobs``, top-level ``xor_slow_member`` and ``xor_member_deadline``
    * - 47
      - A cache parity error or a corrupt status raised a health event naming die 0 and block 0. Die 0 is a real die, so firmware would refresh the wrong block.
      - moderate
      - A parity event carries the die, block and zone of the lookup or update that found it. A corrupt-status event sets a die-unknown bit.
-     - cache unit tests ``parity_*`` (every event's key against the model), health unit tests, top-level ``health_die_unknown`` and ``health_parity``
+     - cache unit tests ``parity_*`` (every event's key against the model), health unit tests (corrupt-status events carry the die-unknown bit), top-level ``health_die_unknown`` and ``health_parity``
    * - 48
      - The valley run at the highest retention setting: the defaults read and the table step are both saturated and the defaults read is lower. Steering starts at the table step and its second read times out, which ends steering. The fit's base is then the running minimum, the defaults read, which lies off the steering line, so its shift and flanks are undefined and the probes cannot reach the valley.
      - serious
@@ -277,12 +277,12 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - ``s_req_tdata`` drove the request decode that fans out to every context in the cycle in which it arrived, so the block's timing depended on the integrator's input delay.
      - moderate
      - The tag is checked at the port, and the context table, the descriptor broadcast and the abort queue are written from registers in the next cycle. Intake admits while two abort-queue entries are free.
-     - jobs unit tests, checker ``a_live_tag_refused``, top-level ``latency``, ``throughput`` and ``first_cycle``, ``latency_full`` in ``make measure``, ``make synth``
+     - job unit tests, checker ``a_live_tag_refused``, top-level ``latency``, ``throughput`` and ``first_cycle``, ``latency_full`` in ``make measure``, ``make synth``
    * - 54
      - Line and branch coverage counted points reached only from the random state before the first reset, so index guards that nothing after reset reaches showed as covered.
      - moderate
      - Coverage counts are cleared when each model's first reset ends, and a run whose models were not all cleared is refused.
-     - ``make coverage``, policy unit case ``length_above_table``, soft unit case of sense counts 0 and 7
+     - ``make coverage``, policy unit case ``length_above_table``, soft unit cases ``sense count 0`` and ``sense count 7``
    * - 55
      - The reset value of the policy's job-state write enable was waived as a planted fault that no test could see.
      - minor
@@ -302,7 +302,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - A soft step's sense-wait timer fires before READOUT while an earlier slot of the job is on ``m_llr`` or with the soft decoder. That slot's deadline counts from its last sense, so the job went on to XOR recovery or completed while the decode could still write its buffer.
      - serious
      - The timeout releases the slots at once and arms the timer again as a drain, against the release time plus ``DEC_DEADLINE`` plus 2 µs. The job moves on when the drain expires.
-     - top-level ``soft_lost_second_slot`` (failed before the fix), ``soft_lost_senses``, policy unit tests ``soft_second_slot_lost`` and ``deadline_second_slot_lost``, policy checker assertions of the drain
+     - top-level ``soft_lost_second_slot`` (failed before the fix), ``soft_lost_senses``, policy unit tests ``soft_second_slot_lost`` and ``deadline_second_slot_lost``, policy checker assertions of the drain (``a_sense_wait_timeout_drain``, ``a_drain_holds_job``)
 
 Notes that changed no part of the plan:
 
