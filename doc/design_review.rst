@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and who worked concrete cases through it. A second review of the plan added cases 18 to 22. A code review of the landed RTL and harness added cases 23 to 26, and a review of the valley tracker and the soft path added cases 27 to 30. A code review of the landed soft path, health events and XOR member reads added cases 35, 36, 46 and 47, a review of the valley search with steering added cases 37 to 42, the sign-off flow added case 43, and the formal proofs found cases 44 and 45. A review of the change of the steering start added cases 48 to 50. A code review of the RTL before tape-out added cases 51 to 56, the tests written for it found case 57, and case 58 was found by working case 57 through the other ways a soft step ends. Each finding below was fixed in the plan or in the specification, and the last column names the test or run that covers it. A row whose test does not exist yet says so.
+The plan was reviewed before design work by reviewers who had no part in it and who worked concrete cases through it. A second review of the plan added cases 18 to 22. A code review of the first RTL and harness added cases 23 to 26, and a review of the valley tracker and the soft path added cases 27 to 30. A code review of the landed soft path, health events and XOR member reads added cases 35, 36, 46 and 47, a review of the valley search with steering added cases 37 to 42, the sign-off flow added case 43, and the formal proofs found cases 44 and 45. A review of the change of the steering start added cases 48 to 50. A code review of the RTL before tape-out added cases 51 to 56, the tests written for it found case 57, and case 58 was found by working case 57 through the other ways a soft step ends. Each finding below was fixed in the plan or in the specification, and the last column names the test or run that covers it. A row whose test does not exist yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -264,7 +264,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Only a table step can be the start. The interface states that firmware orders each page type's steps by growing shift.
      - valley unit test of the start rule (cases ``budget 0 after a hit``, ``budget 0 after a miss`` and ``defaults lowest, no steering reads``), top-level ``valley_start`` for every page type
    * - 51
-     - The policy engine's file held about 770 lines of logic, past the team's split size, in the unit that reviewers read most closely.
+     - The policy engine's file held about 770 lines of logic, past the team's split size, in the unit that is read most closely in a review.
      - minor
      - Split into event intake with its queues and arbiter, the decision and table stages, and the output stage with its step, removal and first-step queues, with no change of behaviour.
      - netlists of the single module and of the split proved equal in both directions (``make equiv-base-net-unit-policy``), policy unit tests, both top-level suites
@@ -306,5 +306,5 @@ The plan was reviewed before design work by reviewers who had no part in it and 
 
 Notes that changed no part of the plan:
 
-- At full size the RAMs tile into several hundred register-file macros. Synthesis and timing run at full size and the layout at reduced sizes.
+- At full size the RAMs tile into several hundred register-file macros. Synthesis and timing run at full size, the layout runs unit by unit at full size, and gate-level simulation runs at a reduced size.
 - Measuring the recovery figure needs thousands of full-size decodes, so the harness spreads decodes over the machine's cores.
