@@ -281,11 +281,13 @@ localparam [15:0] RRM_REG_IRQ_STATUS = 16'h0040;
 localparam [15:0] RRM_REG_IRQ_ENABLE = 16'h0044;
 localparam [15:0] RRM_REG_DIE_CMD = 16'h0048;
 localparam [15:0] RRM_REG_STATUS = 16'h004C;
+localparam [15:0] RRM_REG_VERSION = 16'h0064;
 localparam [15:0] RRM_REG_COUNTER_BASE = 16'h0080;
 localparam [15:0] RRM_REG_TABLE_BASE = 16'h4000;
 localparam [15:0] RRM_REG_TABLE_END = 16'h5FFF;
 
 localparam [31:0] RRM_ID_VALUE = 32'h52524D01;
+localparam [31:0] RRM_VERSION_VALUE = 32'h00000100;  // release 1.0
 
 // TABLE WINDOW (BYTE OFFSETS IN THE SHADOW BANK)
 localparam [15:0] RRM_TBL_RETRY = 16'h4000;

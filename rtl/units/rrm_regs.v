@@ -238,7 +238,8 @@ module rrm_regs #(
     register_hit  = 1'b1;
     read_only_hit = 1'b0;
     case (s_apb_paddr)
-      RRM_REG_ID, RRM_REG_BUILD, RRM_REG_STATUS, RRM_REG_EVENT_LO, RRM_REG_EVENT_HI:
+      RRM_REG_ID, RRM_REG_BUILD, RRM_REG_STATUS, RRM_REG_VERSION, RRM_REG_EVENT_LO,
+      RRM_REG_EVENT_HI:
       read_only_hit = 1'b1;
       RRM_REG_CTRL, RRM_REG_BANK, RRM_REG_STEP_BUDGET, RRM_REG_TIME_BUDGET, RRM_REG_OP_TIMEOUT,
       RRM_REG_DEC_DEADLINE, RRM_REG_TRUST, RRM_REG_ERASED_ONES, RRM_REG_PI_ONES, RRM_REG_SCHED,
@@ -291,6 +292,7 @@ module rrm_regs #(
     end else begin
       case (s_apb_paddr)
         RRM_REG_ID: read_data = RRM_ID_VALUE;
+        RRM_REG_VERSION: read_data = RRM_VERSION_VALUE;
         RRM_REG_BUILD: begin
           read_data[BUILD_COUNT_W-1:0] = DIE_COUNT[BUILD_COUNT_W-1:0];
           read_data[BUILD_SOFT_BIT] = (SOFT_EN != 0);

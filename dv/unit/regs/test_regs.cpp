@@ -151,12 +151,13 @@ class Model {
     const unsigned a = in.paddr;
     const bool event_register =
         a == RRM_REG_EVENT_STATUS || a == RRM_REG_EVENT_LO || a == RRM_REG_EVENT_HI;
-    const bool mapped = (a & 3) == 0 && (a <= RRM_REG_VALLEY_SAT || event_register ||
-                                         isCounter(a) || isTable(a));
+    const bool mapped = (a & 3) == 0 && (a <= RRM_REG_VALLEY_SAT || a == RRM_REG_VERSION ||
+                                         event_register || isCounter(a) || isTable(a));
     if (!mapped) return true;
     if (!in.pwrite) return false;
     if (in.pstrb != 0xF) return true;
-    if (a == RRM_REG_ID || a == RRM_REG_BUILD || a == RRM_REG_STATUS) return true;
+    if (a == RRM_REG_ID || a == RRM_REG_BUILD || a == RRM_REG_STATUS || a == RRM_REG_VERSION)
+      return true;
     if (a == RRM_REG_EVENT_LO || a == RRM_REG_EVENT_HI) return true;
     if (a == RRM_REG_BANK && (in.pwdata & RRM_BANK_COMMIT) && shadowBusy(in)) return true;
     if (isTable(a) && shadowBusy(in)) return true;
@@ -175,6 +176,7 @@ class Model {
     if (index >= 0) return scalar_[index];
     switch (a) {
       case RRM_REG_ID: return RRM_ID_VALUE;
+      case RRM_REG_VERSION: return RRM_VERSION_VALUE;
       case RRM_REG_BUILD:
         return (die_count_ & RRM_BUILD_DIE_COUNT_MASK) | (soft_en_ ? RRM_BUILD_SOFT_EN : 0) |
                (xor_en_ ? RRM_BUILD_XOR_EN : 0);
@@ -688,6 +690,14 @@ int main(int argc, char** argv) {
   // RESET, FIRST ACCESS IN THE FIRST CYCLE AFTER RESET
   bench.reset(5, 0);
   count.check(bench.read(RRM_REG_ID) == RRM_ID_VALUE, "ID in the first access after reset");
+  bench.reset(2, 0);
+  {
+    const uint32_t version = bench.read(RRM_REG_VERSION);
+    count.check(version == RRM_VERSION_VALUE, "VERSION in the first access after reset");
+    count.check(((version >> RRM_VERSION_MAJOR_SHIFT) & RRM_VERSION_MAJOR_MASK) == 1 &&
+                    ((version >> RRM_VERSION_MINOR_SHIFT) & RRM_VERSION_MINOR_MASK) == 0,
+                "VERSION reads release 1.0");
+  }
 
   // RESET VALUES
   {
@@ -747,8 +757,10 @@ int main(int argc, char** argv) {
   count.check(!bench.write(RRM_REG_ID, 0), "write to ID refused");
   count.check(!bench.write(RRM_REG_BUILD, 0), "write to BUILD refused");
   count.check(!bench.write(RRM_REG_STATUS, 0), "write to STATUS refused");
+  count.check(!bench.write(RRM_REG_VERSION, 0), "write to VERSION refused");
+  count.check(!bench.write(RRM_REG_VERSION, ~RRM_VERSION_VALUE), "second write to VERSION refused");
   count.check(bench.read(RRM_REG_ID) == RRM_ID_VALUE, "ID unchanged");
-  bench.read(0x0064, true);
+  count.check(bench.read(RRM_REG_VERSION) == RRM_VERSION_VALUE, "VERSION unchanged");
   bench.read(0x0068, true);
   bench.read(0x006C, true);
   bench.read(0x007C, true);
@@ -758,7 +770,8 @@ int main(int argc, char** argv) {
   bench.read(0x6000, true);
   bench.read(0xFFFC, true);
   bench.read(RRM_REG_TRUST + 2, true);
-  count.check(!bench.write(0x0064, 1), "write to unmapped refused");
+  count.check(!bench.write(0x0068, 1), "write to unmapped refused");
+  count.check(!bench.write(0x006C, 1), "write to unmapped 0x06C refused");
   count.check(!bench.write(RRM_REG_EVENT_LO, 1), "write to EVENT_LO refused");
   count.check(!bench.write(RRM_REG_EVENT_HI, 1), "write to EVENT_HI refused");
   count.check(!bench.write(0x6000, 1), "write past the table window refused");
