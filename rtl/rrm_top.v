@@ -122,6 +122,7 @@ module rrm_top #(
   wire [              RRM_BUDGET_W-1:0] cfg_time_budget;
   wire [              RRM_BUDGET_W-1:0] cfg_op_timeout;
   wire [              RRM_BUDGET_W-1:0] cfg_dec_deadline;
+  wire [              RRM_BUDGET_W-1:0] cfg_drain_span;
   wire [                RRM_CORR_W-1:0] cfg_trust;
   wire [                RRM_ONES_W-1:0] cfg_erased_ones;
   wire [                RRM_ONES_W-1:0] cfg_pi_ones;
@@ -544,6 +545,7 @@ module rrm_top #(
       .cfg_time_budget      (cfg_time_budget),
       .cfg_op_timeout       (cfg_op_timeout),
       .cfg_dec_deadline     (cfg_dec_deadline),
+      .cfg_drain_span       (cfg_drain_span),
       .cfg_trust            (cfg_trust),
       .cfg_erased_ones      (cfg_erased_ones),
       .cfg_pi_ones          (cfg_pi_ones),
@@ -581,6 +583,8 @@ module rrm_top #(
       .event_level          (event_level),
       .event_push           (event_push),
       .event_pop            (event_pop),
+      .usec_tick            (usec_tick),
+      .usec_count           (usec_count),
       .cnt_event            (cnt_event),
       .irq                  (irq)
   );
@@ -626,14 +630,14 @@ module rrm_top #(
 
   // SOFT DRAIN DEADLINE
   // The policy has no deadline to give the drain after a sense-wait timeout,
-  // so a drain arm runs against the release time plus DEC_DEADLINE, which
+  // so a drain arm runs against the release time plus the drain span, which
   // bounds the deadline of every readout that started before the slots were
   // freed. The sum is registered a cycle ahead, and the 2 us margin covers the
   // cycles from this register to the release in the slot table at any divider.
   localparam [RRM_USEC_PORT_W-1:0] DRAIN_MARGIN_US = 2;
 
   always @(posedge clk) begin
-    drain_deadline_reg <= usec_now[RRM_USEC_PORT_W-1:0] + cfg_dec_deadline + DRAIN_MARGIN_US;
+    drain_deadline_reg <= usec_now[RRM_USEC_PORT_W-1:0] + cfg_drain_span + DRAIN_MARGIN_US;
   end
 
   assign ctx_arm_deadline = arm_drain ? drain_deadline_reg : arm_deadline;

@@ -24,10 +24,15 @@ module rrm_regs_checker #(
     input wire        release_bank,
     input wire        event_valid,
     input wire        event_pop,
-    input wire        irq
+    input wire        irq,
+    input wire [`RRM_DEC_DEADLINE_W-1:0] cfg_dec_deadline,
+    input wire [`RRM_DEC_DEADLINE_W-1:0] cfg_drain_span,
+    input wire        usec_tick,
+    input wire [`RRM_USEC_PORT_W-1:0] usec_count
 );
 
   localparam [`RRM_APB_ADDR_W-1:0] EVENT_HI = 16'h0078;
+  localparam [`RRM_APB_ADDR_W-1:0] DEC_DEADLINE = 16'h001C;
   localparam [2:0] TABLE_WINDOW = 3'b010;
 
   reg  [BOUND_W-1:0] bound_reg   [0:1];
@@ -132,6 +137,53 @@ module rrm_regs_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       tbl_wr_valid || die_cmd_valid |=> !tbl_wr_valid && !die_cmd_valid);
 
+  // DRAIN SPAN
+  // Only the newest lowering write is followed, because its held value and
+  // its end are never below those of an earlier one.
+  reg  [`RRM_DEC_DEADLINE_W-1:0] floor_reg;
+  reg  [   `RRM_USEC_PORT_W-1:0] floor_end_reg;
+  reg                            floor_valid_reg;
+  wire                           deadline_write;
+  wire                           deadline_lowered;
+  wire                           floor_ends;
+  wire [`RRM_DEC_DEADLINE_W-1:0] span_expected;
+
+  assign deadline_write = access && s_apb_pwrite && s_apb_pready && !s_apb_pslverr &&
+                          (s_apb_paddr == DEC_DEADLINE);
+  assign deadline_lowered = deadline_write &&
+                            (s_apb_pwdata[`RRM_DEC_DEADLINE_W-1:0] < cfg_dec_deadline);
+  assign floor_ends = floor_valid_reg && usec_tick && (usec_count == floor_end_reg);
+  assign span_expected = (floor_valid_reg && !floor_ends && (floor_reg > cfg_dec_deadline)) ?
+      floor_reg : cfg_dec_deadline;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      floor_valid_reg <= 1'b0;
+    end else if (deadline_lowered) begin
+      floor_valid_reg <= 1'b1;
+    end else if (floor_ends) begin
+      floor_valid_reg <= 1'b0;
+    end
+    if (deadline_lowered) begin
+      floor_reg     <= cfg_drain_span;
+      floor_end_reg <= usec_count + cfg_drain_span + 1'b1;
+    end
+  end
+
+  a_span_not_below_deadline :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_drain_span >= cfg_dec_deadline);
+
+  a_span_held_until_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      floor_valid_reg && !floor_ends |-> cfg_drain_span >= floor_reg);
+
+  a_span_is_larger_of_held_and_deadline :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_drain_span == span_expected);
+
+  a_span_drops_on_tick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && (cfg_drain_span < $past(cfg_drain_span)) |-> usec_tick);
+
 endmodule
 
 bind rrm_regs rrm_regs_checker #(
@@ -157,5 +209,9 @@ bind rrm_regs rrm_regs_checker #(
     .release_bank (release_bank),
     .event_valid  (event_valid),
     .event_pop    (event_pop),
-    .irq          (irq)
+    .irq          (irq),
+    .cfg_dec_deadline(cfg_dec_deadline),
+    .cfg_drain_span(cfg_drain_span),
+    .usec_tick    (usec_tick),
+    .usec_count   (usec_count)
 );

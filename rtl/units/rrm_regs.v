@@ -28,6 +28,7 @@ module rrm_regs #(
     output wire [         `RRM_BUDGET_W-1:0] cfg_time_budget,
     output wire [     `RRM_OP_TIMEOUT_W-1:0] cfg_op_timeout,
     output wire [   `RRM_DEC_DEADLINE_W-1:0] cfg_dec_deadline,
+    output wire [   `RRM_DEC_DEADLINE_W-1:0] cfg_drain_span,
     output wire [           `RRM_CORR_W-1:0] cfg_trust,
     output wire [           `RRM_ONES_W-1:0] cfg_erased_ones,
     output wire [           `RRM_ONES_W-1:0] cfg_pi_ones,
@@ -74,6 +75,10 @@ module rrm_regs #(
     input  wire                           event_push,
     output wire                           event_pop,
 
+    // TIME
+    input wire                        usec_tick,
+    input wire [`RRM_USEC_PORT_W-1:0] usec_count,
+
     // EVENTS AND INTERRUPT
     input  wire [`RRM_CNT_COUNT-1:0] cnt_event,
     output wire                      irq
@@ -107,6 +112,7 @@ module rrm_regs #(
   localparam integer EVENT_W = `RRM_HEALTH_EVENT_W;
   localparam integer EVENT_LEVEL_W = `RRM_EVENT_LEVEL_W;
   localparam integer EVENT_OVERFLOW_BIT = 16;
+  localparam integer DEADLINE_W = `RRM_DEC_DEADLINE_W;
   localparam [`RRM_APB_STRB_W-1:0] FULL_STROBE = {`RRM_APB_STRB_W{1'b1}};
   localparam [RRM_DIE_W:0] DIE_LIMIT = DIE_COUNT[RRM_DIE_W:0];
   localparam [`RRM_APB_ADDR_W-1:0] COUNTER_END = RRM_REG_COUNTER_BASE +
@@ -177,6 +183,17 @@ module rrm_regs #(
   reg  [            RRM_IRQ_W-1:0] irq_status_reg;
   reg  [            RRM_IRQ_W-1:0] irq_enable_reg;
   reg                              event_overflow_reg;
+
+  // DRAIN SPAN HOLD
+  reg                              hold_reg;
+  reg                              hold_last_seen_reg;  // usec_count was at the last held microsecond
+  reg  [           DEADLINE_W-1:0] hold_span_reg;
+  reg  [      RRM_USEC_PORT_W-1:0] hold_last_reg;
+  wire                             deadline_write;
+  wire [           DEADLINE_W-1:0] deadline_data;
+  wire                             deadline_lowered;
+  wire                             hold_live;
+  wire [           DEADLINE_W-1:0] drain_span;
 
   // BANKS
   reg                              active_bank_reg;
@@ -425,6 +442,36 @@ module rrm_regs #(
     end
   end
 
+  // DRAIN SPAN
+  // A write that lowers DEC_DEADLINE holds the span at its old value until
+  // usec_count steps onto the write's microsecond plus that value plus 1. The
+  // last held microsecond is matched a cycle ahead, so the tick alone ends the
+  // hold, and a held span of 0xFFFF, whose end is the write's own microsecond,
+  // still runs its full length.
+  assign deadline_write = wr_ok && (s_apb_paddr == RRM_REG_DEC_DEADLINE);
+  assign deadline_data = s_apb_pwdata[DEADLINE_W-1:0];
+  assign deadline_lowered = deadline_write && (deadline_data < dec_deadline_reg);
+  assign hold_live = hold_reg && !(usec_tick && hold_last_seen_reg);
+  assign drain_span = hold_live ? hold_span_reg : dec_deadline_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_reg           <= 1'b0;
+      hold_last_seen_reg <= 1'b0;
+      hold_span_reg      <= DEC_DEADLINE_RESET;
+      hold_last_reg      <= {RRM_USEC_PORT_W{1'b0}};
+    end else begin
+      hold_reg           <= hold_live || deadline_lowered;
+      hold_last_seen_reg <= !deadline_lowered && (usec_count == hold_last_reg);
+      if (deadline_lowered) begin
+        hold_span_reg <= drain_span;
+        hold_last_reg <= usec_count + drain_span;
+      end else if (deadline_write && (deadline_data > hold_span_reg)) begin
+        hold_span_reg <= deadline_data;
+      end
+    end
+  end
+
   // INTERRUPT STATUS
   assign irq_set[RRM_IRQ_DUP_TAG] = cnt_event[RRM_CNT_DUP_TAG];
   assign irq_set[RRM_IRQ_OP_TIMEOUT] = cnt_event[RRM_CNT_OP_TIMEOUT];
@@ -565,6 +612,7 @@ module rrm_regs #(
   assign cfg_time_budget = time_budget_reg;
   assign cfg_op_timeout = op_timeout_reg;
   assign cfg_dec_deadline = dec_deadline_reg;
+  assign cfg_drain_span = drain_span;
   assign cfg_trust = trust_reg;
   assign cfg_erased_ones = erased_ones_reg;
   assign cfg_pi_ones = pi_ones_reg;

@@ -24,6 +24,7 @@ module rrm_regs_tb #(
     output wire [`RRM_BUDGET_W-1:0] cfg_time_budget,
     output wire [`RRM_OP_TIMEOUT_W-1:0] cfg_op_timeout,
     output wire [`RRM_DEC_DEADLINE_W-1:0] cfg_dec_deadline,
+    output wire [`RRM_DEC_DEADLINE_W-1:0] cfg_drain_span,
     output wire [`RRM_CORR_W-1:0] cfg_trust,
     output wire [`RRM_ONES_W-1:0] cfg_erased_ones,
     output wire [`RRM_ONES_W-1:0] cfg_pi_ones,
@@ -93,6 +94,7 @@ module rrm_regs_tb #(
       .cfg_time_budget (cfg_time_budget),
       .cfg_op_timeout  (cfg_op_timeout),
       .cfg_dec_deadline(cfg_dec_deadline),
+      .cfg_drain_span  (cfg_drain_span),
       .cfg_trust       (cfg_trust),
       .cfg_erased_ones (cfg_erased_ones),
       .cfg_pi_ones     (cfg_pi_ones),
@@ -130,6 +132,8 @@ module rrm_regs_tb #(
       .event_level     (event_level),
       .event_push      (event_push),
       .event_pop       (event_pop),
+      .usec_tick       (usec_tick),
+      .usec_count      (usec_now[`RRM_USEC_PORT_W-1:0]),
       .cnt_event       (cnt_event),
       .irq             (irq)
   );

@@ -46,6 +46,7 @@ const Scalar kScalars[] = {
     {RRM_REG_XOR_SCRATCH_HI, 0x0000FFFFu, 0},
     {RRM_REG_VALLEY_SAT, RRM_VALLEY_SAT_THRESHOLD_MASK, RRM_VALLEY_SAT_RESET},
 };
+constexpr unsigned kDecDeadline = 4;
 constexpr unsigned kSoftCfg = 14;
 constexpr unsigned kValleyCfg = 15;
 constexpr unsigned kScratchLo = 16;
@@ -102,6 +103,7 @@ struct Outputs {
   bool usec_tick = false;
   unsigned usec_now = 0;
   bool event_pop = false;
+  unsigned drain_span = 0;
   uint32_t scalar[kScalarCount] = {};
 };
 
@@ -125,6 +127,9 @@ class Model {
     div_count_ = 0;
     usec_now_ = 0;
     tick_ = false;
+    hold_ = false;
+    held_ = 0;
+    hold_end_ = 0;
   }
 
   unsigned bound(unsigned bank) const { return bound_[bank]; }
@@ -211,8 +216,16 @@ class Model {
     out.usec_now = usec_now_;
     out.event_pop = access && !in.pwrite && !out.pslverr && in.paddr == RRM_REG_EVENT_HI &&
                     in.event_valid;
+    out.drain_span = drainSpan();
     for (unsigned i = 0; i < kScalarCount; ++i) out.scalar[i] = scalar_[i];
     return out;
+  }
+
+  // The span is DEC_DEADLINE, or the larger of the held value and DEC_DEADLINE
+  // while a hold lasts.
+  unsigned drainSpan() const {
+    const unsigned deadline = scalar_[kDecDeadline];
+    return hold_ && held_ > deadline ? held_ : deadline;
   }
 
   void step(const Inputs& in) {
@@ -223,6 +236,16 @@ class Model {
     const bool access = in.psel && in.penable;
     const bool write_ok = access && in.pwrite && !error(in);
     const unsigned a = in.paddr;
+    const unsigned usec_count = usec_now_ & 0xFFFFu;
+
+    // A lowering write holds the span at its value just before the write until
+    // usec_count reaches the write's microsecond plus that value plus 1.
+    if (write_ok && a == RRM_REG_DEC_DEADLINE &&
+        (in.pwdata & RRM_DEC_DEADLINE_MASK) < scalar_[kDecDeadline]) {
+      held_ = drainSpan();
+      hold_end_ = (usec_count + held_ + 1) & 0xFFFFu;
+      hold_ = true;
+    }
 
     // TIME BASE
     const unsigned div = scalar_[scalarIndex(RRM_REG_USEC_DIV)];
@@ -234,6 +257,8 @@ class Model {
     } else {
       ++div_count_;
     }
+    const unsigned usec_next = usec_now_ & 0xFFFFu;
+    if (hold_ && usec_next != usec_count && usec_next == hold_end_) hold_ = false;
 
     // BROADCASTS
     tbl_valid_ = write_ok && isTable(a);
@@ -300,6 +325,9 @@ class Model {
   unsigned div_count_;
   unsigned usec_now_;
   bool tick_;
+  bool hold_;
+  unsigned held_;
+  unsigned hold_end_;
 };
 
 struct Transfer {
@@ -311,6 +339,7 @@ struct Transfer {
   bool done = false;
   uint32_t read_data = 0;
   bool error = false;
+  unsigned usec_count = 0;  // microsecond of the access phase
   uint64_t setup_cycle = 0;
   uint64_t done_cycle = 0;
 };
@@ -352,6 +381,7 @@ class Bench {
 
   Model& model() { return model_; }
   Vrrm_regs_tb& dut() { return *top_; }
+  unsigned usecCount() const { return top_->usec_now & 0xFFFFu; }
 
   unsigned random(unsigned limit) { return unsigned(rng() % limit); }
 
@@ -369,6 +399,7 @@ class Bench {
       current_->done = true;
       current_->read_data = top_->s_apb_prdata;
       current_->error = top_->s_apb_pslverr;
+      current_->usec_count = top_->usec_now & 0xFFFFu;
       current_->done_cycle = cycle;
       errors_seen += current_->error;
       ++transfers;
@@ -576,6 +607,7 @@ class Bench {
     expect(d.cfg_time_budget == s[2], "cfg_time_budget");
     expect(d.cfg_op_timeout == s[3], "cfg_op_timeout");
     expect(d.cfg_dec_deadline == s[4], "cfg_dec_deadline");
+    expect(d.cfg_drain_span == want.drain_span, "cfg_drain_span");
     expect(d.cfg_trust == s[5], "cfg_trust");
     expect(d.cfg_erased_ones == s[6], "cfg_erased_ones");
     expect(d.cfg_pi_ones == s[7], "cfg_pi_ones");
@@ -643,6 +675,143 @@ class Bench {
   unsigned mismatches_ = 0;
   bool initialized_ = false;
 };
+
+// DRAIN SPAN
+// Expected values follow the Registers section: a write that lowers
+// DEC_DEADLINE holds the span at its value just before the write until
+// usec_count reaches the write's microsecond plus that value plus 1.
+Transfer writeDeadline(Bench& bench, unsigned value) {
+  Transfer t;
+  t.write = true;
+  t.address = RRM_REG_DEC_DEADLINE;
+  t.data = value;
+  const Transfer r = bench.run(t);
+  bench.count.check(!r.error, "DEC_DEADLINE write " + std::to_string(value));
+  return r;
+}
+
+unsigned holdEnd(const Transfer& write, unsigned held) {
+  return (write.usec_count + held + 1) & 0xFFFFu;
+}
+
+// Runs from the cycle after a write until usec_count steps onto the end. The
+// span must read before the end and after from that cycle on.
+void watchHold(Bench& bench, unsigned from, unsigned end, unsigned before, unsigned after,
+               const std::string& what) {
+  unsigned previous = from;
+  bool held = true;
+  bool ended = false;
+  const uint64_t limit = bench.cycle + 0x10002ull * 4;
+  while (bench.cycle < limit) {
+    const unsigned now = bench.usecCount();
+    if (now != previous && now == end) {
+      ended = true;
+      break;
+    }
+    held = held && bench.dut().cfg_drain_span == before;
+    previous = now;
+    bench.idle(1);
+  }
+  bench.count.check(ended, what + ": usec_count reaches the end");
+  bench.count.check(held, what + ": span held until the end");
+  bench.count.check(bench.dut().cfg_drain_span == after, what + ": span at the end");
+  bench.idle(1);
+  bench.count.check(bench.dut().cfg_drain_span == after, what + ": span after the end");
+}
+
+void testDrainSpan(Bench& bench) {
+  TestCount& count = bench.count;
+  bench.reset(3, 0);
+  count.check(bench.write(RRM_REG_USEC_DIV, 4), "USEC_DIV 4");
+  count.check(bench.dut().cfg_drain_span == RRM_DEC_DEADLINE_RESET, "span at reset");
+
+  // Lower once.
+  {
+    const Transfer w = writeDeadline(bench, 40);
+    count.check(bench.dut().cfg_dec_deadline == 40, "lowered DEC_DEADLINE applies at once");
+    watchHold(bench, w.usec_count, holdEnd(w, RRM_DEC_DEADLINE_RESET), RRM_DEC_DEADLINE_RESET, 40,
+              "lower once");
+  }
+
+  // A write of the same value starts no hold and leaves a hold's end alone.
+  {
+    writeDeadline(bench, 40);
+    bench.idle(1);
+    count.check(bench.dut().cfg_drain_span == 40, "same value without a hold");
+    const Transfer w = writeDeadline(bench, 25);
+    bench.idle(4 * 9);
+    writeDeadline(bench, 25);
+    watchHold(bench, w.usec_count, holdEnd(w, 40), 40, 25, "same value during a hold");
+  }
+
+  // Lower twice: the second write takes the held value as its old value.
+  {
+    writeDeadline(bench, 100);
+    const Transfer first = writeDeadline(bench, 60);
+    bench.idle(4 * 30);
+    const Transfer second = writeDeadline(bench, 20);
+    const unsigned first_end = holdEnd(first, 100);
+    const unsigned second_end = holdEnd(second, 100);
+    count.check(first_end != second_end, "second lowering moves the end");
+    watchHold(bench, second.usec_count, second_end, 100, 20, "lower twice");
+  }
+
+  // Raise during a hold, first below the held value and then above it.
+  {
+    writeDeadline(bench, 100);
+    const Transfer w = writeDeadline(bench, 40);
+    bench.idle(4 * 10);
+    writeDeadline(bench, 70);
+    bench.idle(1);
+    count.check(bench.dut().cfg_drain_span == 100, "raise below the held value keeps it");
+    watchHold(bench, w.usec_count, holdEnd(w, 100), 100, 70, "raise below the held value");
+
+    const Transfer lower = writeDeadline(bench, 30);
+    bench.idle(4 * 5);
+    writeDeadline(bench, 90);
+    bench.idle(1);
+    count.check(bench.dut().cfg_drain_span == 90, "raise above the held value applies at once");
+    watchHold(bench, lower.usec_count, holdEnd(lower, 70), 90, 90, "raise above the held value");
+
+    // A lowering write after a raise holds the larger of the two.
+    writeDeadline(bench, 10);
+    bench.idle(4 * 5);
+    writeDeadline(bench, 150);
+    const Transfer last = writeDeadline(bench, 5);
+    watchHold(bench, last.usec_count, holdEnd(last, 150), 150, 5, "lower after a raise");
+  }
+
+  // Reset during a hold.
+  {
+    writeDeadline(bench, 300);
+    writeDeadline(bench, 50);
+    bench.idle(4 * 20);
+    count.check(bench.dut().cfg_drain_span == 300, "hold before reset");
+    bench.reset(2, 0);
+    bench.idle(1);
+    count.check(bench.dut().cfg_drain_span == RRM_DEC_DEADLINE_RESET, "reset ends the hold");
+  }
+
+  // Wrap of usec_count, with a tick in every cycle.
+  {
+    count.check(bench.write(RRM_REG_USEC_DIV, 1), "USEC_DIV 1");
+    while (bench.usecCount() != 0xFFC0u) bench.idle(1);
+    const Transfer w = writeDeadline(bench, 12);
+    const unsigned end = holdEnd(w, RRM_DEC_DEADLINE_RESET);
+    count.check(end < w.usec_count, "hold end wraps");
+    watchHold(bench, w.usec_count, end, RRM_DEC_DEADLINE_RESET, 12, "wrap");
+
+    // A held value of 0xFFFF ends at the write's own microsecond, 2^16 us later.
+    writeDeadline(bench, 0xFFFF);
+    const Transfer full = writeDeadline(bench, 7);
+    const uint64_t start = bench.cycle;
+    watchHold(bench, full.usec_count, holdEnd(full, 0xFFFF), 0xFFFF, 7, "full-range hold");
+    count.check(bench.cycle - start >= 0xFFFFu, "full-range hold lasts 2^16 us");
+  }
+
+  count.check(bench.write(RRM_REG_USEC_DIV, RRM_USEC_DIV_RESET), "USEC_DIV restore");
+  writeDeadline(bench, RRM_DEC_DEADLINE_RESET);
+}
 
 unsigned randomAddress(Bench& bench) {
   const unsigned pick = bench.random(100);
@@ -1035,6 +1204,8 @@ int main(int argc, char** argv) {
     }
     count.check(bench.write(RRM_REG_USEC_DIV, 320), "USEC_DIV back to 320");
   }
+
+  testDrainSpan(bench);
 
   // RANDOM TRAFFIC WITH RESETS
   bench.event_rate = 20;
