@@ -324,8 +324,6 @@ module rrm_top #(
   wire                                  arm_on;
   wire [           RRM_USEC_PORT_W-1:0] arm_deadline;
   wire                                  arm_drain;
-  wire [           RRM_USEC_PORT_W-1:0] ctx_arm_deadline;
-  reg  [           RRM_USEC_PORT_W-1:0] drain_deadline_reg;
   wire                                  abt_valid;
   wire                                  abt_ready;
   wire [                 RRM_CTX_W-1:0] abt_ctx;
@@ -628,20 +626,6 @@ module rrm_top #(
       .cnt_refresh        (cnt_refresh)
   );
 
-  // SOFT DRAIN DEADLINE
-  // The policy has no deadline to give the drain after a sense-wait timeout,
-  // so a drain arm runs against the release time plus the drain span, which
-  // bounds the deadline of every readout that started before the slots were
-  // freed. The sum is registered a cycle ahead, and the 2 us margin covers the
-  // cycles from this register to the release in the slot table at any divider.
-  localparam [RRM_USEC_PORT_W-1:0] DRAIN_MARGIN_US = 2;
-
-  always @(posedge clk) begin
-    drain_deadline_reg <= usec_now[RRM_USEC_PORT_W-1:0] + cfg_drain_span + DRAIN_MARGIN_US;
-  end
-
-  assign ctx_arm_deadline = arm_drain ? drain_deadline_reg : arm_deadline;
-
   // JOB INTAKE, CONTEXTS AND COMPLETION
   rrm_jobs #(
       .DIE_COUNT(DIE_COUNT),
@@ -684,7 +668,8 @@ module rrm_top #(
       .arm_ctx        (arm_ctx),
       .arm_step       (arm_step),
       .arm_on         (arm_on),
-      .arm_deadline   (ctx_arm_deadline),
+      .arm_drain      (arm_drain),
+      .arm_deadline   (arm_deadline),
       .abt_valid      (abt_valid),
       .abt_ready      (abt_ready),
       .abt_ctx        (abt_ctx),
@@ -719,6 +704,7 @@ module rrm_top #(
       .cfg_time_budget(cfg_time_budget),
       .active_bank    (active_bank),
       .usec_now       (usec_now),
+      .cfg_drain_span (cfg_drain_span),
       .cnt_requests   (cnt_requests),
       .cnt_completions(cnt_completions),
       .cnt_dup_tag    (cnt_dup_tag),

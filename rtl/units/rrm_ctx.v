@@ -24,6 +24,7 @@ module rrm_ctx #(
     input wire [      `RRM_CTX_W-1:0] arm_ctx,
     input wire [     `RRM_STEP_W-1:0] arm_step,
     input wire                        arm_on,
+    input wire                        arm_drain,
     input wire [`RRM_USEC_PORT_W-1:0] arm_deadline,
 
     // TIMER EVENTS
@@ -34,8 +35,9 @@ module rrm_ctx #(
     output wire                   tev_kind,
     output wire [`RRM_STEP_W-1:0] tev_step,
 
-    // TIME
-    input wire [`RRM_USEC_W-1:0] usec_now
+    // TIME AND DRAIN SPAN
+    input wire [        `RRM_USEC_W-1:0] usec_now,
+    input wire [`RRM_DEC_DEADLINE_W-1:0] cfg_drain_span
 );
 
   `include "rrm_defs.vh"
@@ -48,6 +50,7 @@ module rrm_ctx #(
   localparam integer LAST_INDEX = CTX_TOTAL - 1;
   localparam [RRM_CTX_W-1:0] LAST_CTX = LAST_INDEX[RRM_CTX_W-1:0];
   localparam [CTX_TOTAL-1:0] ONE_HOT_BASE = {{(CTX_TOTAL - 1) {1'b0}}, 1'b1};
+  localparam [EXPIRY_W-1:0] DRAIN_MARGIN_US = 2;
 
   // CONTEXT STATE REGISTERS
   reg [CTX_TOTAL-1:0] live_reg;
@@ -114,6 +117,8 @@ module rrm_ctx #(
   wire [    ADDR_W-1:0] read_ctx;
   wire [RRM_USEC_W-1:0] deadline_rd;
   wire [   STAMP_W-1:0] stamp_rd;
+  reg  [  EXPIRY_W-1:0] drain_deadline_reg;
+  wire [  EXPIRY_W-1:0] timer_deadline;
   wire [  EXPIRY_W-1:0] arm_expiry;
 
   // Hold re-reads the context in stage 1, so the sweep never depends on a RAM keeping its output.
@@ -132,9 +137,21 @@ module rrm_ctx #(
       .wr_data(alloc_deadline)
   );
 
+  // SOFT DRAIN DEADLINE
+  // The policy has no deadline to give the drain after a sense-wait timeout,
+  // so a drain arm runs against the release time plus the drain span, which
+  // bounds the deadline of every readout that started before the slots were
+  // freed. The sum is registered a cycle ahead, and the 2 us margin covers the
+  // cycles from this register to the release in the slot table at any divider.
+  always @(posedge clk) begin
+    drain_deadline_reg <= usec_now[EXPIRY_W-1:0] + cfg_drain_span + DRAIN_MARGIN_US;
+  end
+
+  assign timer_deadline = arm_drain ? drain_deadline_reg : arm_deadline;
+
   // The decoder may write its buffer until the deadline sent in the DATA_OUT,
   // so the timer runs against that deadline and not against the register.
-  assign arm_expiry = arm_deadline + RRM_DECODE_GUARD_US[EXPIRY_W-1:0];
+  assign arm_expiry = timer_deadline + RRM_DECODE_GUARD_US[EXPIRY_W-1:0];
 
   rrm_ram_1r1w #(
       .WIDTH(STAMP_W),

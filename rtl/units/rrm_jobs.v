@@ -58,6 +58,7 @@ module rrm_jobs #(
     input wire [      `RRM_CTX_W-1:0] arm_ctx,
     input wire [     `RRM_STEP_W-1:0] arm_step,
     input wire                        arm_on,
+    input wire                        arm_drain,
     input wire [`RRM_USEC_PORT_W-1:0] arm_deadline,
 
     // ABORT EVENTS
@@ -95,12 +96,13 @@ module rrm_jobs #(
     output wire [ `RRM_BLKGEN_W-1:0] upd_blkgen,
 
     // CONFIGURATION AND TIME
-    input wire [`RRM_ZONE_REG_W-1:0] cfg_zone0,
-    input wire [`RRM_ZONE_REG_W-1:0] cfg_zone1,
-    input wire [`RRM_ZONE_REG_W-1:0] cfg_zone2,
-    input wire [  `RRM_BUDGET_W-1:0] cfg_time_budget,
-    input wire                       active_bank,
-    input wire [    `RRM_USEC_W-1:0] usec_now,
+    input wire [    `RRM_ZONE_REG_W-1:0] cfg_zone0,
+    input wire [    `RRM_ZONE_REG_W-1:0] cfg_zone1,
+    input wire [    `RRM_ZONE_REG_W-1:0] cfg_zone2,
+    input wire [      `RRM_BUDGET_W-1:0] cfg_time_budget,
+    input wire                           active_bank,
+    input wire [        `RRM_USEC_W-1:0] usec_now,
+    input wire [`RRM_DEC_DEADLINE_W-1:0] cfg_drain_span,
 
     // EVENT COUNTS
     output wire cnt_requests,
@@ -208,6 +210,7 @@ module rrm_jobs #(
       .arm_ctx       (arm_ctx),
       .arm_step      (arm_step),
       .arm_on        (arm_on),
+      .arm_drain     (arm_drain),
       .arm_deadline  (arm_deadline),
       .tev_valid     (tev_valid),
       .tev_ready     (tev_ready),
@@ -215,7 +218,8 @@ module rrm_jobs #(
       .tev_gen       (tev_gen),
       .tev_kind      (tev_kind),
       .tev_step      (tev_step),
-      .usec_now      (usec_now)
+      .usec_now      (usec_now),
+      .cfg_drain_span(cfg_drain_span)
   );
 
   // COMPLETION

@@ -23,6 +23,7 @@ constexpr int kMemberContexts = 16;
 constexpr int kUsecBits = 20;
 constexpr uint32_t kUsecMask = (1u << kUsecBits) - 1;
 constexpr int kDecodeGuard = 2;
+constexpr int kDrainMargin = 2;
 constexpr uint32_t kPortMask = 0xFFFF;
 constexpr int kKindRead = 0;
 constexpr int kKindAbort = 1;
@@ -107,6 +108,7 @@ struct Config {
   int zone2 = 800;
   int time_budget = 200;
   int dec_deadline = 20;
+  int drain_span = 20;
   int bank = 0;
 };
 
@@ -192,6 +194,8 @@ class Bench {
     phase("deadline_events", [&] { test_deadlines(); });
     phase("decode_timeout_arm_disarm", [&] { test_decode_timeout(); });
     phase("decode_timeout_sent_deadline", [&] { test_decode_sent_deadline(); });
+    phase("drain_arm_deadline", [&] { test_drain_deadline(); });
+    phase("drain_arm_random", [&] { test_drain_random(); });
     phase("die_out_of_range", [&] { test_die_range(); });
     phase("usec_wrap", [&] { test_usec_wrap(); });
     if (!options_.lean)
@@ -264,6 +268,7 @@ class Bench {
     top_->cfg_time_budget = cfg_.time_budget;
     top_->active_bank = cfg_.bank;
     top_->usec_now = usec_;
+    top_->cfg_drain_span = cfg_.drain_span;
 
     top_->s_req_tvalid = host_.valid;
     to_wide(top_->s_req_tdata, host_.req.encode(), 4);
@@ -293,6 +298,7 @@ class Bench {
     top_->arm_ctx = arm_.ctx;
     top_->arm_step = arm_.step;
     top_->arm_on = arm_.on;
+    top_->arm_drain = arm_.drain;
     top_->arm_deadline = arm_.deadline;
   }
 
@@ -309,9 +315,11 @@ class Bench {
     top_->clk = 1;
     top_->eval();
     cycle_++;
+    drain_base_ = (usec_ + static_cast<uint32_t>(cfg_.drain_span + kDrainMargin)) & kPortMask;
     if (usec_period_ > 0 && (cycle_ % usec_period_) == 0) usec_ = (usec_ + 1) & kUsecMask;
     cmp_.has = false;
     arm_.has = false;
+    arm_.drain = false;
   }
 
   void reset(int cycles) {
@@ -508,7 +516,9 @@ class Bench {
       c.decode_wait = 0;
       c.deadline_wait = 0;
       if (arm_.on) {
-        c.expiry = (arm_.deadline + kDecodeGuard) & kPortMask;
+        // A drain arm runs against the time and drain span of the cycle before it.
+        const uint32_t deadline = arm_.drain ? drain_base_ : arm_.deadline;
+        c.expiry = (deadline + kDecodeGuard) & kPortMask;
         c.step = arm_.step;
       }
     }
@@ -682,6 +692,7 @@ class Bench {
     int ctx = 0;
     int step = 0;
     bool on = false;
+    bool drain = false;
     uint32_t deadline = 0;
   };
 
@@ -751,6 +762,7 @@ class Bench {
         arm_.step = rng_() & 0x3F;
         arm_.on = (rng_() % 4) != 0;
         arm_.deadline = random_deadline();
+        arm_.drain = drain_percent_ > 0 && static_cast<int>(rng_() % 100) < drain_percent_;
       }
     }
   }
@@ -1189,6 +1201,85 @@ class Bench {
     drain();
   }
 
+  // A drain arm ignores the deadline it comes with and runs against the time
+  // plus the drain span of the cycle before the arm, plus the 2 us margin. The
+  // arms go out in the first cycle of a microsecond, so the cycle before is in
+  // the previous one, and a span change in the arm cycle itself is not seen.
+  // The longest span runs across the wrap of the 16-bit time.
+  void test_drain_deadline() {
+    drive_readies(100, 100, 100, 100);
+    usec_period_ = 400;
+    usec_ = (usec_ & ~kPortMask) | 0xFF80;
+    budget_min_ = 5000;
+    budget_span_ = 100;
+    const int ctxs[3] = {60, 61, 62};
+    const int spans[3] = {100, 3, 300};
+    uint32_t expiry[3];
+    uint32_t fired[3] = {0, 0, 0};
+    bool seen[3] = {false, false, false};
+    for (int i = 0; i < 3; i++) send(random_request(ctxs[i]));
+    for (int i = 0; i < 3; i++) {
+      cfg_.drain_span = spans[i];
+      while (cycle_ % usec_period_ != 0) step();
+      const uint32_t before = (usec_ - 1) & kPortMask;
+      arm_.has = true;
+      arm_.ctx = ctxs[i];
+      arm_.step = 20 + i;
+      arm_.on = true;
+      arm_.drain = true;
+      arm_.deadline = (usec_ + 5) & kPortMask;
+      cfg_.drain_span = 7;
+      expiry[i] = (before + static_cast<uint32_t>(spans[i] + kDrainMargin + kDecodeGuard)) & kPortMask;
+      step();
+      cfg_.drain_span = spans[i];
+    }
+    cfg_.drain_span = 20;
+    uint64_t limit = cycle_ + 400ull * 400;
+    while (cycle_ < limit && !(seen[0] && seen[1] && seen[2])) {
+      if (top_->tev_valid && top_->tev_ready && top_->tev_kind == kTimerDecode) {
+        for (int i = 0; i < 3; i++) {
+          if (top_->tev_ctx == ctxs[i] && !seen[i]) {
+            seen[i] = true;
+            fired[i] = usec_ & kPortMask;
+          }
+        }
+      }
+      step();
+    }
+    for (int i = 0; i < 3; i++) {
+      if (!seen[i]) {
+        error("no drain timeout for ctx %d", ctxs[i]);
+      } else if (fired[i] != expiry[i]) {
+        error("drain timeout for ctx %d at %u, expected %u", ctxs[i], fired[i], expiry[i]);
+      }
+    }
+    std::printf("  drain timeouts at %u %u %u, expiries %u %u %u\n", fired[0], fired[1], fired[2],
+                expiry[0], expiry[1], expiry[2]);
+    budget_min_ = 100;
+    budget_span_ = 400;
+    usec_period_ = 4;
+    drain();
+  }
+
+  // Random traffic with a quarter of the arms as drains and a drain span that
+  // changes under them.
+  void test_drain_random() {
+    rng_.seed(options_.seed + 13);
+    usec_period_ = 2;
+    react_to_deadline_ = true;
+    drain_percent_ = 25;
+    for (int i = 0; i < options_.cycles / 2; i++) {
+      drive_readies(80, 90, 80, 80);
+      drive_host(60);
+      drive_policy(30, 15);
+      if (rng_() % 50 == 0) cfg_.drain_span = static_cast<int>(rng_() % 60);
+      step();
+    }
+    drain_percent_ = 0;
+    cfg_.drain_span = 20;
+    drain();
+  }
+
   // A read for a die the build does not have is a bad request and allocates nothing.
   void test_die_range() {
     drive_readies(100, 100, 100, 100);
@@ -1325,6 +1416,8 @@ class Bench {
   int budget_min_ = 100;
   int budget_span_ = 400;
   bool react_to_deadline_ = true;
+  int drain_percent_ = 0;
+  uint32_t drain_base_ = 0;  // drain deadline formed in the cycle before
 
   int rst_n_ = 0;
   int cache_ready_ = 1;
