@@ -952,7 +952,7 @@ Counters 12 and 13 count the lookups of host and background reads only, so they 
 
 Counter 22 counts each job that enters its soft step, once, when its request for slots goes to the soft path. A job that is stopped while it waits for slots, or before its first SENSE, has therefore been counted. It stays zero in builds without the soft path.
 
-A soft step's drain (see Readout) must outlast the decode deadline of every slot that had all its senses, and that deadline was formed with the ``DEC_DEADLINE`` in force at the slot's last sense. The drain therefore runs for the drain span, which is ``DEC_DEADLINE`` except after a write that lowers it. Such a write holds the span at its value just before the write (the larger of the old ``DEC_DEADLINE`` and any span already held) until ``usec_count`` reaches the write's microsecond plus that held value plus 1, modulo 2^16. A later write that lowers ``DEC_DEADLINE`` again while the span is held takes the held value as its old value and sets a new end. A write that raises ``DEC_DEADLINE`` takes effect at once, and the span is the larger of the held value and ``DEC_DEADLINE`` while the hold lasts. The span is not readable. A reset ends the hold.
+A soft step's drain (see Readout) must outlast the decode deadline of every slot that had all its senses, and that deadline was formed with the ``DEC_DEADLINE`` in force at the slot's last sense. The drain therefore runs for the drain span, which is ``DEC_DEADLINE`` except after a write that lowers it. Such a write holds the span at its value just before the write (the larger of the old ``DEC_DEADLINE`` and any span already held) until ``usec_count`` reaches the write's microsecond plus that held value plus 1, modulo 2^16. ``usec_count`` reaches the end when it steps onto it after the write, so a held value of 0xFFFF, whose end is the write's own microsecond, holds the span for 2^16 µs. A later write that lowers ``DEC_DEADLINE`` again while the span is held takes the held value as its old value and sets a new end. A write that raises ``DEC_DEADLINE`` takes effect at once, and the span is the larger of the held value and ``DEC_DEADLINE`` while the hold lasts. The span is not readable. A reset ends the hold.
 
 A write gets PSLVERR and has no effect in these cases:
 
