@@ -182,7 +182,7 @@ Timer event ``tev_`` (jobs to policy)
    ``tev_valid``, ``tev_ready``, ``tev_ctx``, ``tev_gen``, ``tev_kind`` (``RRM_TIMER_*``), ``tev_step``. The sweep visits one context per cycle. A deadline event is raised once per allocation. A decode-timeout event is raised once per arming, when the low 16 bits of ``usec_now`` are at or past the armed deadline plus ``RRM_DECODE_GUARD_US``, compared modulo 2^16.
 
 Decode timer arm ``arm_`` (policy to jobs)
-   ``arm_valid``, ``arm_ctx``, ``arm_step``, ``arm_on``, ``arm_deadline``, ``arm_drain``. ``arm_on`` set arms the timer for that step against ``arm_deadline``, the ``sev_deadline`` of the step's die event. Clear disarms it. The policy arms only after a die event with ``sev_data_out`` set and codewords still undecoded. A die step without a DATA_OUT ends with its die event. A soft step's die event that comes before READOUT arms the timer with ``arm_step`` one above the step number, which no later step of the job uses. READOUT re-arms it with the step number and its own deadline, and the policy ignores a timeout whose step does not match the arming it expects. When that timer expires before READOUT, the policy sends the RELEASE and re-arms the timer under the same tag in one decision, with ``arm_drain`` set. ``arm_drain`` is set on no other arm and is meaningful only with ``arm_valid``. For an arm with ``arm_drain`` set, the top level gives the context table ``usec_count`` plus ``DEC_DEADLINE`` plus 2 in place of ``arm_deadline``, from a register loaded every cycle, so the sum stays off the policy's decision path.
+   ``arm_valid``, ``arm_ctx``, ``arm_step``, ``arm_on``, ``arm_deadline``, ``arm_drain``. ``arm_on`` set arms the timer for that step against ``arm_deadline``, the ``sev_deadline`` of the step's die event. Clear disarms it. The policy arms only after a die event with ``sev_data_out`` set and codewords still undecoded. A die step without a DATA_OUT ends with its die event. A soft step's die event that comes before READOUT arms the timer with ``arm_step`` one above the step number, which no later step of the job uses. READOUT re-arms it with the step number and its own deadline, and the policy ignores a timeout whose step does not match the arming it expects. When that timer expires before READOUT, the policy sends the RELEASE and re-arms the timer under the same tag in one decision, with ``arm_drain`` set. ``arm_drain`` is set on no other arm and is meaningful only with ``arm_valid``. For an arm with ``arm_drain`` set, the context table takes ``usec_count`` plus ``cfg_drain_span`` plus 2 in place of ``arm_deadline``, from a register it loads every cycle, so the sum stays off the policy's decision path.
 
 Abort event ``abt_`` (jobs to policy)
    ``abt_valid``, ``abt_ready``, ``abt_ctx``, ``abt_gen``. Raised for an abort request whose tag is live. The abort enters the queue in the cycle after its handshake and is shown on ``abt_valid`` a cycle later.
@@ -203,10 +203,10 @@ Die commands ``die_cmd_`` (registers to scheduler)
    ``die_cmd_valid``, ``die_cmd_die``, ``die_cmd_op`` (``RRM_DIE_CMD_*``).
 
 Configuration ``cfg_`` (registers to units)
-   ``cfg_auto_restore``, ``cfg_step_budget``, ``cfg_time_budget``, ``cfg_op_timeout``, ``cfg_dec_deadline``, ``cfg_trust``, ``cfg_erased_ones``, ``cfg_pi_ones``, ``cfg_host_burst``, ``cfg_first_age``, ``cfg_zone0``, ``cfg_zone1``, ``cfg_zone2``, ``cfg_usec_div``, ``active_bank`` (to the jobs unit and the scheduler).
+   ``cfg_auto_restore``, ``cfg_step_budget``, ``cfg_time_budget``, ``cfg_op_timeout``, ``cfg_dec_deadline``, ``cfg_drain_span`` (``DEC_DEADLINE``, or the larger value held after a write that lowers it, to the jobs unit), ``cfg_trust``, ``cfg_erased_ones``, ``cfg_pi_ones``, ``cfg_host_burst``, ``cfg_first_age``, ``cfg_zone0``, ``cfg_zone1``, ``cfg_zone2``, ``cfg_usec_div``, ``active_bank`` (to the jobs unit and the scheduler).
 
 Time base (time base to units)
-   ``usec_tick`` (one cycle per microsecond) and ``usec_now`` (``RRM_USEC_W`` bits, wrapping). Times are compared modulo the counter width.
+   ``usec_tick`` (one cycle per microsecond) and ``usec_now`` (``RRM_USEC_W`` bits, wrapping). Times are compared modulo the counter width. The register file takes ``usec_tick`` and the low 16 bits of ``usec_now`` to end the hold of the drain span.
 
 Event counts ``cnt_`` (units to registers)
    One pulse per event, one bit per counter of the register map (``RRM_CNT_*``).
