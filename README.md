@@ -2,6 +2,8 @@
 
 Meldorf-RRM is a NAND read-recovery and read-retry manager for a 16-channel enterprise QLC SSD controller. It sits between the FTL read dispatcher, the channel sequencers and the LDPC decoders, gives every read its first offsets from an 8,192-entry history cache, and keeps every read that fails decode until its data is recovered or reported uncorrectable. The RTL is Verilog-2005, the checkers are SystemVerilog, and the testbench is a C++ harness with a transaction-level reference model.
 
+This is release 1.0. Software reads the release in the `VERSION` register at offset 0x064, which returns 0x00000100 (major 1, minor 0), and the register header `sw/include/rrm_regs.h` carries the same value.
+
 ## Block diagram
 
 ```
@@ -56,7 +58,7 @@ Meldorf-RRM is a NAND read-recovery and read-retry manager for a 16-channel ente
 - XOR recovery (`XOR_EN`): two stripe engines, member reads in reserved contexts that run to their job's own deadline, accumulation over AXI4 with 4 KiB-safe bursts and read-after-write ordering, and error, abort and deadline draining.
 - Decoder arbiter for hard and soft results, with erased and program-interrupted detection, the trust threshold and stale-result drops.
 - Health monitor with refresh flags at read-count and confidence thresholds, a repeat filter and a 64-entry event queue read over APB. A cache parity event names the die, block and zone that found it, and a corrupt-status event sets a die-unknown bit.
-- APB4 registers with shadowed table banks, bank commit, 26 counters (member lookups counted apart from host hits and misses), 12 interrupt sources and a level interrupt, and a C register header in `sw/include/rrm_regs.h`.
+- APB4 registers with ID and `VERSION` registers, shadowed table banks, bank commit, 26 counters (member lookups counted apart from host hits and misses), 12 interrupt sources and a level interrupt, and a C register header in `sw/include/rrm_regs.h`.
 
 ## Builds
 
