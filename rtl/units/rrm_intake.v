@@ -82,6 +82,7 @@ module rrm_intake #(
   localparam [RRM_CTX_W:0] CTX_LIMIT = CTX_TOTAL[RRM_CTX_W:0];
   localparam [RRM_DIE_W:0] DIE_LIMIT = DIE_COUNT[RRM_DIE_W:0];
   localparam integer INDEX_SPAN = 1 << RRM_CTX_W;
+  localparam integer TAG_SPAN = 1 << RRM_TAG_W;
   localparam integer PAD_W = INDEX_SPAN - CTX_TOTAL;
   localparam integer ABT_ADMIT_COUNT = CTX_TOTAL - 1;
   localparam [ABT_LEVEL_W-1:0] ABT_ADMIT_LEVEL = ABT_ADMIT_COUNT[ABT_LEVEL_W-1:0];
@@ -120,15 +121,18 @@ module rrm_intake #(
   // REQUEST SELECT
   wire [     RRM_REQ_W-1:0] req_data;
   wire [     RRM_CTX_W-1:0] req_ctx;
+  wire [     RRM_TAG_W-1:0] host_tag;
   wire [RRM_REQ_KIND_W-1:0] req_kind;
+  wire                      host_tag_ok;
+  wire                      member_ctx_ok;
   wire                      req_in_range;
   wire                      req_pending;
   wire                      req_live;
   wire [     RRM_GEN_W-1:0] req_gen;
 
   assign req_data = member_sel ? mreq_data : s_req_tdata;
-  assign req_ctx = member_sel ? mreq_ctx :
-      {{(RRM_CTX_W - RRM_TAG_W) {1'b0}}, s_req_tdata[RRM_REQ_TAG_LSB+:RRM_TAG_W]};
+  assign host_tag = s_req_tdata[RRM_REQ_TAG_LSB+:RRM_TAG_W];
+  assign req_ctx  = member_sel ? mreq_ctx : {{(RRM_CTX_W - RRM_TAG_W) {1'b0}}, host_tag};
   assign req_kind = req_data[RRM_REQ_KIND_LSB+:RRM_REQ_KIND_W];
 
   // Padded copies let a 9-bit context index every vector without running off its end.
@@ -139,8 +143,22 @@ module rrm_intake #(
   assign gen_padded = {{(RRM_GEN_W * PAD_W) {1'b0}}, gen_vector};
 
   // A member request must name a reserved context, never a host tag.
-  assign req_in_range = !member_sel ||
-      ((mreq_ctx >= MEMBER_FIRST) && ({1'b0, mreq_ctx} < CTX_LIMIT));
+  assign member_ctx_ok = (mreq_ctx >= MEMBER_FIRST) && ({1'b0, mreq_ctx} < CTX_LIMIT);
+
+  // HOST TAG RANGE
+  // A host tag at or above CTX_COUNT would land on a member context or past the
+  // table. Only a build with fewer contexts than tags has the compare, so the
+  // full-size port keeps its timing.
+  generate
+    if (CTX_COUNT < TAG_SPAN) begin : g_tag_check
+      localparam [RRM_TAG_W-1:0] TAG_LIMIT = CTX_COUNT[RRM_TAG_W-1:0];
+      assign host_tag_ok = (host_tag < TAG_LIMIT);
+    end else begin : g_tag_all
+      assign host_tag_ok = 1'b1;
+    end
+  endgenerate
+
+  assign req_in_range = member_sel ? member_ctx_ok : host_tag_ok;
 
   // The context table is written a cycle after the tag check, so the allocation
   // still in the broadcast registers counts as live, with its new generation.
