@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdarg>
 #include <cstdint>
 #include <cstdio>
@@ -18,7 +19,7 @@
 namespace {
 
 // ENCODINGS FROM THE SPECIFICATION
-constexpr int kHostContexts = 256;
+constexpr int kTagSpan = 256;
 constexpr int kMemberContexts = 16;
 constexpr int kUsecBits = 20;
 constexpr uint32_t kUsecMask = (1u << kUsecBits) - 1;
@@ -167,6 +168,7 @@ struct Options {
   int cycles = 20000;
   bool lean = false;  // build without XOR member contexts
   int die_count = 128;
+  int ctx_count = kTagSpan;  // host contexts the build was made with
   std::string coverage_file = "coverage.dat";
 };
 
@@ -175,7 +177,8 @@ class Bench {
   explicit Bench(const Options& options)
       : options_(options),
         top_(new Vrrm_jobs),
-        total_(kHostContexts + (options.lean ? 0 : kMemberContexts)) {
+        hosts_(options.ctx_count),
+        total_(options.ctx_count + (options.lean ? 0 : kMemberContexts)) {
     ctx_.resize(total_);
   }
 
@@ -193,6 +196,7 @@ class Bench {
     phase("decode_timeout_arm_disarm", [&] { test_decode_timeout(); });
     phase("decode_timeout_sent_deadline", [&] { test_decode_sent_deadline(); });
     phase("die_out_of_range", [&] { test_die_range(); });
+    phase("tag_out_of_range", [&] { test_tag_range(); });
     phase("usec_wrap", [&] { test_usec_wrap(); });
     if (!options_.lean)
       phase("member_jobs", [&] { test_random(options_.seed + 7, options_.cycles / 2, true); });
@@ -398,7 +402,7 @@ class Bench {
     if (host_take || member_take) {
       const Request& req = member_take ? member_.req : host_.req;
       int ctx = member_take ? member_.member_ctx : req.tag;
-      bool in_range = !member_take || (ctx >= kHostContexts && ctx < total_);
+      bool in_range = member_take ? (ctx >= hosts_ && ctx < total_) : (ctx < hosts_);
       bool live = in_range && ctx_[ctx].live;
       bool read = req.kind == kKindRead && req.die < options_.die_count;
       if (read && in_range && !live) {
@@ -420,7 +424,7 @@ class Bench {
 
     // HOST COMPLETION
     if (top_->m_cpl_tvalid) {
-      if (cpl_queue_.empty() || cpl_queue_.front().ctx >= kHostContexts) {
+      if (cpl_queue_.empty() || cpl_queue_.front().ctx >= hosts_) {
         error("m_cpl_tvalid with no host completion at the model queue head");
       } else {
         const Completion& head = cpl_queue_.front();
@@ -447,7 +451,7 @@ class Bench {
 
     // MEMBER COMPLETION
     if (top_->xcpl_valid) {
-      if (cpl_queue_.empty() || cpl_queue_.front().ctx < kHostContexts) {
+      if (cpl_queue_.empty() || cpl_queue_.front().ctx < hosts_) {
         error("xcpl_valid with no member completion at the model queue head");
       } else {
         const Completion& head = cpl_queue_.front();
@@ -698,7 +702,7 @@ class Bench {
     r.untrusted = rng_() & 1;
     r.reads = rng_() & 0xFF;
     r.step = rng_() & 0x3F;
-    r.update = (ctx < kHostContexts) && (rng_() % 3 == 0);
+    r.update = (ctx < hosts_) && (rng_() % 3 == 0);
     r.levels = rng_() & 0x7FFF;
     for (int i = 0; i < 4; i++) r.offsets.w[i] = rng_();
     r.offsets.w[3] &= 0x1FF;
@@ -799,9 +803,9 @@ class Bench {
   }
 
   int random_free_tag() {
-    int start = rng_() % kHostContexts;
-    for (int i = 0; i < kHostContexts; i++) {
-      int tag = (start + i) % kHostContexts;
+    int start = rng_() % hosts_;
+    for (int i = 0; i < hosts_; i++) {
+      int tag = (start + i) % hosts_;
       if (!ctx_[tag].live) return tag;
     }
     return -1;
@@ -819,18 +823,21 @@ class Bench {
     } else if (roll < 78) {
       r = random_request(last_tag_);  // back to back with the previous tag
     } else if (roll < 84) {
-      r = random_request(rng_() % kHostContexts);
+      r = random_request(rng_() % hosts_);
     } else if (roll < 94) {
-      r = random_request(rng_() % kHostContexts);
+      r = random_request(rng_() % hosts_);
       r.kind = kKindAbort;
-    } else if (roll < 97 && !cpl_queue_.empty() && cpl_queue_.front().ctx < kHostContexts) {
+    } else if (roll < 97 && !cpl_queue_.empty() && cpl_queue_.front().ctx < hosts_) {
       r = random_request(cpl_queue_.front().ctx);  // the tag about to be freed
     } else {
-      r = random_request(rng_() % kHostContexts);
+      r = random_request(rng_() % hosts_);
       r.kind = 2 + (rng_() & 1);
     }
     // Any die the request field can name, including those the build lacks
     if (rng_() % 16 == 0) r.die = rng_() % 128;
+    // Any tag too, where the build has fewer contexts than tags
+    if (hosts_ < kTagSpan && rng_() % 16 == 0)
+      r.tag = hosts_ + static_cast<int>(rng_() % (kTagSpan - hosts_));
     host_.valid = true;
     host_.req = r;
     last_tag_ = r.tag;
@@ -845,7 +852,7 @@ class Bench {
   void drive_member(int request_percent) {
     if (member_.valid || options_.lean) return;
     if (static_cast<int>(rng_() % 100) >= request_percent) return;
-    int ctx = kHostContexts + static_cast<int>(rng_() % kMemberContexts);
+    int ctx = hosts_ + static_cast<int>(rng_() % kMemberContexts);
     if (rng_() % 20 == 0) ctx = rng_() % 512;  // out of the member range
     member_.valid = true;
     member_.member_ctx = ctx;
@@ -933,7 +940,7 @@ class Bench {
     // One request per cycle with no bubble.
     for (int i = 0; i < 64; i++) {
       host_.valid = true;
-      host_.req = random_request(64 + i);
+      host_.req = random_request((64 + i) % hosts_);
       step();
       if (host_.valid) error("burst request %d not accepted in its cycle", i);
     }
@@ -1093,11 +1100,12 @@ class Bench {
     budget_min_ = 5000;
     budget_span_ = 100;
     uint64_t before = decode_events_;
-    for (int i = 0; i < 64; i++) send(random_request(100 + i));
+    const int base = std::min(100, hosts_ - 64);
+    for (int i = 0; i < 64; i++) send(random_request(base + i));
     // Arm everything, disarm a third, rearm some late so they stay quiet for a while.
     for (int i = 0; i < 64; i++) {
       arm_.has = true;
-      arm_.ctx = 100 + i;
+      arm_.ctx = base + i;
       arm_.step = i & 0x3F;
       arm_.on = true;
       arm_.deadline = (usec_ + cfg_.dec_deadline) & kPortMask;
@@ -1105,7 +1113,7 @@ class Bench {
     }
     for (int i = 0; i < 64; i += 3) {
       arm_.has = true;
-      arm_.ctx = 100 + i;
+      arm_.ctx = base + i;
       arm_.on = false;
       step();
     }
@@ -1113,7 +1121,7 @@ class Bench {
       drive_readies(100, 100, 50, 100);
       if (i % 97 == 0 && i < 2400) {
         arm_.has = true;
-        arm_.ctx = 100 + static_cast<int>(rng_() % 64);
+        arm_.ctx = base + static_cast<int>(rng_() % 64);
         arm_.step = rng_() & 0x3F;
         arm_.on = true;
         arm_.deadline = random_deadline();
@@ -1226,6 +1234,82 @@ class Bench {
     drain();
   }
 
+  // A tag at or above CTX_COUNT is a bad request, read or abort, and reaches no context:
+  // not the member context of the same number, not a live host job, and not a context
+  // still in the broadcast registers.
+  void test_tag_range() {
+    drive_readies(100, 100, 100, 100);
+    uint64_t bad_before = bad_seen_;
+    uint64_t dup_before = dup_seen_;
+    uint64_t abort_before = aborts_seen_;
+    uint64_t allocs_before = allocs_;
+    int refused = 0;
+    int allocated = 0;
+    std::vector<int> tags;
+    for (int tag : {hosts_, hosts_ + 1, hosts_ + kMemberContexts, kTagSpan - 1})
+      if (tag >= hosts_ && tag < kTagSpan && (tags.empty() || tags.back() != tag)) tags.push_back(tag);
+
+    for (int tag : tags) {
+      // Nothing live
+      Request read = random_request(tag);
+      Request abort = random_request(tag);
+      abort.kind = kKindAbort;
+      send(read);
+      send(abort);
+      refused += 2;
+
+      // A live host job, and a live member job on the context of the same number
+      int host_tag = tag % hosts_;
+      bool member = !options_.lean && tag < total_;
+      send(random_request(host_tag));
+      allocated++;
+      if (member) {
+        // The read waits behind the member request, so its tag check meets the
+        // member allocation still in the broadcast registers.
+        member_.valid = true;
+        member_.member_ctx = tag;
+        member_.req = random_request(0);
+        member_.deadline = (usec_ + 1000) & kUsecMask;
+        host_.valid = true;
+        host_.req = random_request(tag);
+        step();
+        if (member_.valid || !host_.valid) error("member request for ctx %d did not go first", tag);
+        step();
+        if (host_.valid) error("read for tag %d not taken after the member request", tag);
+        allocated++;
+        refused++;
+      }
+      send(abort);
+      send(read);
+      refused += 2;
+      idle(2);
+
+      // The live jobs keep their contexts and complete at the generation they were given.
+      if (!ctx_[host_tag].live) error("host job at tag %d lost", host_tag);
+      if (member && !ctx_[tag].live) error("member job at ctx %d lost", tag);
+      complete(host_tag, 0);
+      wait_free(host_tag);
+      if (member) {
+        complete(tag, 0);
+        wait_free(tag);
+      }
+    }
+    idle(4);
+    if (bad_seen_ - bad_before != static_cast<uint64_t>(refused))
+      error("%llu bad requests for %d requests out of range",
+            static_cast<unsigned long long>(bad_seen_ - bad_before), refused);
+    if (dup_seen_ != dup_before) error("a request out of range counted as a duplicate");
+    if (aborts_seen_ != abort_before) error("an abort out of range raised an abort event");
+    if (allocs_ - allocs_before != static_cast<uint64_t>(allocated))
+      error("a request out of range allocated a context");
+    if (!tags.empty()) {
+      std::printf("  %d requests for tags %d to %d refused\n", refused, hosts_, kTagSpan - 1);
+    } else {
+      std::printf("  every tag the request field names has a context in this build\n");
+    }
+    drain();
+  }
+
   void test_usec_wrap() {
     usec_ = kUsecMask - 300;
     rng_.seed(options_.seed + 11);
@@ -1268,7 +1352,7 @@ class Bench {
     host_.valid = true;
     host_.req = random_request(31);
     member_.valid = true;
-    member_.member_ctx = kHostContexts + 3;
+    member_.member_ctx = hosts_ + 3;
     member_.req = random_request(0);
     member_.deadline = random_member_deadline();
     step();
@@ -1289,7 +1373,7 @@ class Bench {
       step();
     }
     int live_tag = -1;
-    for (int i = 0; i < kHostContexts; i++)
+    for (int i = 0; i < hosts_; i++)
       if (ctx_[i].live) live_tag = i;
     if (live_tag < 0) error("no live job before reset");
     reset(3);
@@ -1315,6 +1399,7 @@ class Bench {
   // STATE
   Options options_;
   std::unique_ptr<Vrrm_jobs> top_;
+  int hosts_;
   int total_;
   std::vector<Context> ctx_;
   std::mt19937 rng_{1};
@@ -1381,6 +1466,7 @@ int main(int argc, char** argv) {
     if (arg == "--cycles" && i + 1 < argc) options.cycles = std::atoi(argv[++i]);
     if (arg == "--lean") options.lean = true;
     if (arg == "--die-count" && i + 1 < argc) options.die_count = std::atoi(argv[++i]);
+    if (arg == "--ctx-count" && i + 1 < argc) options.ctx_count = std::atoi(argv[++i]);
     if (arg == "--coverage-file" && i + 1 < argc) options.coverage_file = argv[++i];
   }
   int failed = 0;
