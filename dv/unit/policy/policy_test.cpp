@@ -1348,12 +1348,14 @@ class Bench {
         records_seen[x.kind]++;
       }
     }
+    bool ask_shown = false;
     if (top->sreq_valid) {
       int ctx = top->sreq_ctx;
       std::string tag = "ctx " + std::to_string(ctx);
       if (check(ctx < kCtxTotal && !model.sreqs[ctx].empty(), "unexpected sreq " + tag)) {
         ExpSreq x = model.sreqs[ctx].front();
         model.sreqs[ctx].pop_front();
+        ask_shown = x.kind == kAsk;
         check(static_cast<int>(top->sreq_kind) == x.kind && static_cast<int>(top->sreq_gen) == x.gen,
               "sreq kind " + tag + " got " + std::to_string(top->sreq_kind) + " want " +
                   std::to_string(x.kind));
@@ -1388,6 +1390,10 @@ class Bench {
         xreq_seen[x.kind]++;
       }
     }
+    // The soft read count pulses with the request for slots, never with a release or a refinement.
+    check(static_cast<bool>(top->cnt_soft) == ask_shown,
+          "soft read count " + std::to_string(top->cnt_soft) + " with sreq valid " +
+              std::to_string(top->sreq_valid) + " kind " + std::to_string(top->sreq_kind));
     soft_pulses += top->cnt_soft;
     clamp_pulses += top->cnt_clamp;
     stale_pulses += top->cnt_stale_decode;
@@ -1949,6 +1955,7 @@ struct Case {
   int soft_only_method = -1;
   int race_status = -1;  // the intent when a racing timeout went through ahead of READOUT
   int race_method = -1;
+  int want_soft_reads = -1;  // soft read count of the job where soft read is built, when pinned
 };
 
 std::vector<Case> directed_cases(Bench& b) {
@@ -2207,7 +2214,9 @@ std::vector<Case> ladder_cases(Bench& b) {
     Scenario s = base("valley_none_soft_pass", 0, 0);
     s.valley_on = true;
     s.soft_pass = 0xF;
-    cases.push_back({s, kOk, kSoft, false, -1, kUncorrectable, kTable});
+    Case c{s, kOk, kSoft, false, -1, kUncorrectable, kTable};
+    c.want_soft_reads = 1;
+    cases.push_back(c);
   }
   {
     Scenario s = base("valley_final_fail_refine", 3, 1);
@@ -2251,7 +2260,9 @@ std::vector<Case> ladder_cases(Bench& b) {
     Scenario s = base("stop_waiting_proposal", 2, 1);
     s.valley_on = true;
     s.stop_phase = kSpProposal;
-    cases.push_back({s, kAborted, kTable, false});
+    Case c{s, kAborted, kTable, false};
+    c.want_soft_reads = 0;
+    cases.push_back(c);
   }
   {
     Scenario s = base("stop_waiting_slots", 0, 0);
@@ -2259,6 +2270,7 @@ std::vector<Case> ladder_cases(Bench& b) {
     s.stop_kind = kStopDeadline;
     Case c{s, kDeadline, kTable, false};
     c.needs_soft = true;
+    c.want_soft_reads = 1;
     cases.push_back(c);
   }
   {
@@ -2266,6 +2278,7 @@ std::vector<Case> ladder_cases(Bench& b) {
     s.stop_phase = kSpSoftQueued;
     Case c{s, kAborted, kSoft, false};
     c.needs_soft = true;
+    c.want_soft_reads = 1;
     cases.push_back(c);
   }
   {
@@ -2329,6 +2342,7 @@ std::vector<Case> ladder_cases(Bench& b) {
     s.member = 1;
     Case c{s, kUncorrectable, kTable, false};
     c.needs_soft = true;
+    c.want_soft_reads = 0;
     cases.push_back(c);
   }
   {
@@ -2471,6 +2485,7 @@ void run_cases(Bench& b, const std::vector<Case>& cases) {
     int before = b.jobs_done;
     int timer_first = b.races_timer_first;
     int races = b.races_timer_first + b.races_readout_first;
+    long soft_before = b.soft_pulses;
     b.start_job(ctx, c.sc);
     b.run_until_idle(200000);
     if (c.sc.readout == kReadoutRace && soft_enabled) {
@@ -2498,6 +2513,13 @@ void run_cases(Bench& b, const std::vector<Case>& cases) {
       ok = b.check(got.reads == c.want_reads, "case " + c.sc.name + " read count " +
                                                   std::to_string(got.reads) + ", intended " +
                                                   std::to_string(c.want_reads)) && ok;
+    }
+    if (c.want_soft_reads >= 0) {
+      long want = soft_enabled ? c.want_soft_reads : 0;
+      long got_soft = b.soft_pulses - soft_before;
+      ok = b.check(got_soft == want, "case " + c.sc.name + " soft read count " +
+                                         std::to_string(got_soft) + ", intended " +
+                                         std::to_string(want)) && ok;
     }
     std::printf("case %-34s %s\n", c.sc.name.c_str(), ok ? "ok" : "FAILED");
   }
