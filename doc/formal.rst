@@ -30,8 +30,8 @@ Properties and results
 ----------------------
 
 The sizes below are the ones proved. The times come from one ``make formal`` run with
-three proofs at a time on the shared 8-core machine, where the whole target took 2 min
-56 s. CI runs eight at a time, so the target lasts about as long as its slowest proof.
+three proofs at a time on the shared 8-core machine, where the whole target took 1 min
+35 s. CI runs eight at a time, so the target lasts about as long as its slowest proof.
 
 .. list-table::
    :header-rows: 1
@@ -50,13 +50,13 @@ three proofs at a time on the shared 8-core machine, where the whole target took
        the head holds until taken
      - full
      - pass
-     - 2 s, 5 s
+     - 1 s, 4 s
    * - ``fifo_ram4``, ``fifo_ram5``
      - ``rrm_fifo`` in RAM with its prefetch stage, depth 4 and 5
      - the same, and a word in the queue is shown within two cycles
      - full
      - pass
-     - 3 s, 4 s
+     - 1 s, 2 s
    * - ``skid_prove``
      - ``rrm_skid``, 4 bits
      - a tracked word leaves once, in order and unchanged. Valid is high exactly while a
@@ -68,76 +68,79 @@ three proofs at a time on the shared 8-core machine, where the whole target took
      - ``rrm_jobs``, 4 contexts, no XOR
      - a descriptor is broadcast only for a context that is not live, a completion leaves
        only for a live context whose policy completion has arrived (so once per
-       allocation), and a queued completion leaves within 8 cycles of host, cache and
-       member readiness
+       allocation), a queued completion leaves within 8 cycles of host, cache and
+       member readiness, and a host request with a tag at or above ``CTX_COUNT`` is
+       counted as a bad request and allocates nothing
      - full
      - pass
-     - 110 s
+     - 62 s
    * - ``jobs_member``
      - ``rrm_jobs``, 2 host and 16 member contexts
-     - the first two properties, with member completions on ``xcpl``. The delivery bound,
-       22 cycles at this size, lies beyond the depth
+     - the first two properties and the tag check, with member completions on ``xcpl``
+       and host tags that name member contexts. The delivery bound, 22 cycles at this
+       size, lies beyond the depth
      - bounded, 12
      - pass
-     - 21 s
+     - 11 s
    * - ``sched_levels``
      - ``rrm_die_sched``, 2 dies, 2 contexts, no XOR
      - a READ or SENSE goes out only when its die holds exactly the step's offset on every
        level of the page type, for a tracked die and level
      - bounded, 14
      - pass
-     - 66 s
+     - 32 s
    * - ``sched_one_op_kept``
      - the same, firmware that never releases a die
      - one op per die until its status, and a job that set or read the die owns it for its
        next op, against a RESTORE too
      - bounded, 14
      - pass
-     - 27 s
+     - 16 s
    * - ``sched_one_op``
      - the same, with die releases
      - one op per die until its status or a release of the die
      - bounded, 14
      - pass
-     - 25 s
+     - 14 s
    * - ``sched_progress``
      - the same, policy always ready, no releases
      - a job op without a status past the op timeout ends with an OP_TIMEOUT event within
        one sweep of the dies plus two cycles
      - bounded, 14
      - pass
-     - 22 s
+     - 11 s
    * - ``slots_prove``
      - ``rrm_soft_slots``, 4 slots
      - a slot shows one owner per generation, a grant takes one free slot per codeword of
        the mask or none, and no slot starts collecting without a grant
      - full
      - pass
-     - 16 s
+     - 15 s
    * - ``combine_prove``
      - ``rrm_soft_combine``, 8 slots, 512-bit codeword
      - a bin write lands only in the slot and generation its packet named
      - full
      - pass
-     - 2 s
+     - 3 s
    * - ``xor_bmc``
      - ``rrm_xor``, 32 contexts, 4 dies, 4,096-bit codeword
      - a member context is asked for again only after its completion returned, and a read
        never covers a beat whose last write has no response yet
      - bounded, 24
      - pass
-     - 87 s
+     - 45 s
 
-The cover runs ``sched_cover``, ``jobs_member_cover`` and ``xor_cover`` took 20 s, 8 s
-and 47 s. We also ran the proofs by hand against copies of the RTL with one planted fault
+The cover runs ``sched_cover``, ``jobs_member_cover`` and ``xor_cover`` took 12 s, 9 s
+and 29 s. We also ran the proofs by hand against copies of the RTL with one planted fault
 each, and every fault was caught by the property aimed at it: a flop FIFO that reads its
 output at the write pointer (``fifo_flop4``), a RAM FIFO whose output stage fills the wrong
 register (``fifo_ram4``), a skid buffer that drops its held word (``skid_prove``), a
-completion queue that never pops host records (``jobs_prove``), a grant that takes a slot
-in use and a release that keeps the slot generation (``slots_prove``), a tracker compare
-that ignores the offset (``sched_levels``), a sweep that never visits die 0
-(``sched_progress``) and a member context freed while its read is in flight
-(``xor_bmc``). These runs are not part of the target.
+completion queue that never pops host records and an intake without the host tag check
+(``jobs_prove``), a grant that takes a slot in use and a release that keeps the slot
+generation (``slots_prove``), a tracker compare that ignores the offset
+(``sched_levels``), a sweep that never visits die 0 (``sched_progress``) and a member
+context freed while its read is in flight (``xor_bmc``). These runs are not part of the
+target.
 
 Depths
 ------
@@ -168,9 +171,9 @@ Environment rules
 The harnesses assume only what the interface specification asks of the neighbours:
 
 * every harness starts in reset and may reset again at any cycle;
-* the job unit sees host tags below ``CTX_COUNT``, and policy completions only for a live
-  context of its current generation, once (the job checker asserts this of the policy in
-  simulation);
+* the job unit sees policy completions only for a live context of its current
+  generation, once (the job checker asserts this of the policy in simulation). Its host
+  tags take every 8-bit value;
 * the scheduler sees a descriptor only for a context without a step, its first step as a
   lookup result two cycles later, one step per job with at least one codeword and one to
   five senses, steps and removals that hold until taken, an op sent only after its
@@ -207,7 +210,8 @@ a change to one is made in the other in the same commit.
        ``a_tracked_inside``
    * - ``jobs_formal.sv``
      - ``rrm_jobs_checker.sv``
-     - ``a_alloc_port_free``, ``a_cpl_port_once``, ``a_cpl_delivered``
+     - ``a_alloc_port_free``, ``a_cpl_port_once``, ``a_cpl_delivered``,
+       ``a_tag_over_refused``
    * - ``sched_formal.sv``
      - ``rrm_die_sched_checker.sv``
      - ``a_port_levels``, ``a_port_one_op``, ``a_port_owner_keeps_die``,

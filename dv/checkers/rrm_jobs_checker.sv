@@ -251,6 +251,11 @@ module rrm_jobs_checker #(
   a_live_tag_refused :
   assert property (@(posedge clk) disable iff (!rst_n) host_take && tag_live |=> !desc_wr_valid);
 
+  // A host tag without a context is a bad request, whatever the context it would name holds.
+  a_tag_over_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_take && (req_tag >= CTX_COUNT) |-> bad_request && !alloc_take && !abort_live);
+
   a_alloc_port_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       desc_wr_valid |-> !port_live_reg[desc_wr_ctx]);

@@ -76,6 +76,8 @@ module jobs_formal #(
   wire                  xcpl_valid;
   wire [`RRM_CTX_W-1:0] xcpl_ctx;
   wire                  mreq_ready;
+  wire                  cnt_dup_tag;
+  wire                  cnt_bad_req;
 
   rrm_jobs #(
       .DIE_COUNT(DIE_COUNT),
@@ -155,8 +157,8 @@ module jobs_formal #(
       .usec_now       (usec_now),
       .cnt_requests   (),
       .cnt_completions(),
-      .cnt_dup_tag    (),
-      .cnt_bad_req    (),
+      .cnt_dup_tag    (cnt_dup_tag),
+      .cnt_bad_req    (cnt_bad_req),
       .mreq_valid     (mreq_valid),
       .mreq_ready     (mreq_ready),
       .mreq_ctx       (mreq_ctx),
@@ -214,9 +216,14 @@ module jobs_formal #(
     if (rst_n && started_reg && cmp_valid) assume (cmp_known);
   end
 
-  // The FTL's tags are the host contexts.
-  always @* begin
-    assume (s_req_tdata[RRM_REQ_TAG_LSB+:RRM_TAG_W] < CTX_COUNT);
+  // HOST TAG RANGE
+  // A host request whose tag has no context is judged in the cycle after its handshake.
+  wire [RRM_CTX_W-1:0] req_tag = {1'b0, s_req_tdata[RRM_REQ_TAG_LSB+:RRM_TAG_W]};
+  wire                 host_take = s_req_tvalid && s_req_tready;
+  reg                  tag_over_reg;
+
+  always @(posedge clk) begin
+    tag_over_reg <= rst_n && host_take && (req_tag >= CTX_COUNT);
   end
 
   // TRACKED CONTEXT
@@ -247,6 +254,8 @@ module jobs_formal #(
       a_xcpl_once :
       assert (!xcpl_take || (xcpl_ctx >= CTX_COUNT && xcpl_ctx < CTX_TOTAL && done_reg[xcpl_ctx]));
       a_cpl_delivered : assert (wait_reg <= WAIT_LIMIT);
+      a_tag_over_refused :
+      assert (!tag_over_reg || (cnt_bad_req && !cnt_dup_tag && !desc_wr_valid));
     end
   end
 
