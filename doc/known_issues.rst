@@ -53,7 +53,7 @@ Weaknesses
 - The harness cannot see a member's intake, so it counts a member lookup as open when the member's set changed between the owner's intake and the member's first op. The interface does not say when counter 22 (soft reads) counts, and the harness allows either for a job stopped before its first SENSE.
 - The formal proofs run at reduced sizes (see Formal proofs). The scheduler, the member build of the job unit and XOR recovery are checked to a bounded depth only, so longer runs (a wrapped sequence number, a full completion queue, a sweep of 128 dies) are not covered by them. The XOR harness does not reach, within its depth, a buffer read that follows the write of the same piece, so the rule that such a read waits for the write response is checked in simulation only (``a_read_after_response``).
 - The scheduler's ownership property is checked only while no op has timed out, and its harness treats a job as ending its step after a removal or a die-invalidate that could have reached it. A RESTORE that times out raises no step event, so the progress property covers job ops only.
-- The job unit accepts a host tag at or above ``CTX_COUNT`` in a build with fewer than 256 contexts. The harness assumes the FTL's tags stay below ``CTX_COUNT``, as the interface specification defines them.
+- A request whose tag is at or above ``CTX_COUNT``, in a build with fewer than 256 contexts, is dropped as a bad request. Only the job unit tests (``jobs_small`` and ``jobs_small_lean``, phase ``tag_out_of_range``) and the job unit's proof (``a_tag_over_refused``) check this. The top-level harness assumes 256 contexts, so the gate-level run at 128 contexts sends no such tag.
 - Coverage counts from the end of each model's first reset. It leaves 9 branches unreached and excludes 3 points, each with its reason in ``dv/coverage/exclusions.tsv``: the flop FIFO's read guard, and both arms of the sense-count test of a SENSE status whose step has no codeword. Long waits would reach the saturation of the scheduler's first-step age and host burst count, and of the XOR AXI error and stripe start counts. A refinement done that waits for its handshake, the stripe engine waiting for its group read, a refine request for a slot already refining and a readout end on a free slot are not reached either. A history cache set with no oldest way (a corrupted age order) may be unreachable.
 - ``rtl/lib/rrm_ram_1rw.v`` is in the file list but no module instantiates it, and ``rtl/lib/rrm_ram_1r1w_macro.v`` is built only for synthesis (``RRM_USE_MACROS``), so neither is measured by coverage.
 - Verilator counts 44 line points of split combinational blocks only at time zero, so after the counts are cleared at reset coverage cannot measure them. ``dv/coverage/time_zero.py`` finds them in each build's generated code, and the report leaves them out of the figures and lists them.
