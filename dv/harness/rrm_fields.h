@@ -280,6 +280,7 @@ constexpr uint16_t kIrqStatus = 0x040;
 constexpr uint16_t kIrqEnable = 0x044;
 constexpr uint16_t kDieCmd = 0x048;
 constexpr uint16_t kStatus = 0x04c;
+constexpr uint16_t kVersion = 0x064;
 constexpr uint16_t kCounterBase = 0x080;
 
 constexpr uint16_t kRetry = 0x4000;
@@ -289,6 +290,7 @@ constexpr uint16_t kTemplate = 0x5200;
 constexpr uint16_t kTemplateLength = 0x5400;
 
 constexpr uint32_t kIdValue = 0x52524d01;
+constexpr uint32_t kVersionValue = 0x00000100;  // release 1.0
 }  // namespace reg
 
 enum Counter : unsigned {

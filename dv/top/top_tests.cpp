@@ -882,6 +882,7 @@ TestResult testRegisters(uint64_t seed) {
       {reg::kUsecDiv, 320, "USEC_DIV"},     {reg::kIrqStatus, 0, "IRQ_STATUS"},
       {reg::kIrqEnable, 0, "IRQ_ENABLE"},   {reg::kStatus, 0, "STATUS"},
       {reg::kValleyCfg, 0x123, "VALLEY_CFG"},  {reg::kValleySat, 0xffff, "VALLEY_SAT"},
+      {reg::kVersion, reg::kVersionValue, "VERSION"},
   };
   for (const Reset& r : resets) {
     bool slverr = false;
@@ -907,12 +908,23 @@ TestResult testRegisters(uint64_t seed) {
   };
   refused(reg::kId, 0, 0xf, "write to ID");
   refused(reg::kBuild, 0, 0xf, "write to BUILD");
+  refused(reg::kVersion, 0x0200, 0xf, "write to VERSION");
+  refused(0x0068, 1, 0xf, "write to unmapped offset 0x068");
+  refused(0x006c, 1, 0xf, "write to unmapped offset 0x06C");
   refused(0x0100, 1, 0xf, "write to an unmapped offset");
   refused(reg::kTrust, 7, 0x3, "partial-strobe write");
   refused(uint16_t(reg::kTrust + 2), 7, 0xf, "unaligned write");
   refused(reg::kDieCmd, 5, 0xf, "DIE_CMD with command 0");
   if (env.readRegister(reg::kTrust) != 400) env.error("partial-strobe write changed TRUST");
   bool slverr = false;
+  const uint32_t version = env.readRegister(reg::kVersion, &slverr);
+  if (version != reg::kVersionValue || slverr) env.error("VERSION reads " + std::to_string(version) + " after a write");
+  for (uint16_t address : {uint16_t(0x0068), uint16_t(0x006c)}) {
+    const uint32_t value = env.readRegister(address, &slverr);
+    if (!slverr || value != 0) {
+      env.error("read of unmapped offset " + std::to_string(address) + " gave no PSLVERR or non-zero data");
+    }
+  }
   const uint32_t unmapped = env.readRegister(0x0104, &slverr);
   if (!slverr || unmapped != 0) env.error("unmapped read gave no PSLVERR or non-zero data");
   if (env.readRegister(reg::kLevelMap, &slverr) != 0 || slverr) env.error("table window read not 0 without error");
@@ -1039,7 +1051,25 @@ TestResult testFirstCycle(uint64_t seed) {
   if (stale_status != 1) env.error("STALE_STATUS reads " + std::to_string(stale_status) + ", expected 1");
   if (stale_decode != 1) env.error("STALE_DECODE reads " + std::to_string(stale_decode) + ", expected 1");
   const Completion* c = completionOf(env, 9);
-  return finish(env, c && c->status == kOk, "");
+  const bool completed = c && c->status == kOk;
+
+  // VERSION in the first cycle after a second reset
+  env.resetDut(6);
+  uint32_t version = 0;
+  bool version_error = true;
+  env.apbRead(reg::kVersion, [&](uint32_t data, bool slverr) {
+    version = data;
+    version_error = slverr;
+  });
+  env.first_cycle_probe = true;
+  env.tick();
+  env.tick();
+  if (env.apbBusy()) env.error("VERSION read not completed in the first two cycles after reset");
+  if (version != reg::kVersionValue || version_error) {
+    env.error("VERSION read in the first cycle after reset gave " + std::to_string(version) +
+              (version_error ? " with PSLVERR" : ""));
+  }
+  return finish(env, completed, "");
 }
 
 TestResult testRestore(uint64_t seed, bool both_banks) {
