@@ -357,6 +357,7 @@ RefModel::RefModel() { reset(); }
 
 void RefModel::reset() {
   jobs_.clear();
+  drain = DrainSpan();
   cache.reset();
   generation_known_.fill(false);
   count.fill(0);

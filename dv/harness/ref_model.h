@@ -54,6 +54,26 @@ struct ScalarConfig {
   int valleyLargestJump() const { return (valley_cfg >> 24) & 15u ? int((valley_cfg >> 24) & 15u) : 1; }
 };
 
+// DRAIN SPAN
+// A write that lowers DEC_DEADLINE holds the drain span at its value before the write
+// until the write's microsecond plus that value plus 1. Times are whole microseconds since
+// reset, so the modulo 2^16 of usec_count does not apply here.
+struct DrainSpan {
+  bool held = false;
+  unsigned held_value = 0;
+  uint64_t end_usec = 0;
+
+  unsigned at(unsigned dec_deadline, uint64_t usec) const {
+    return held && usec < end_usec ? std::max(held_value, dec_deadline) : dec_deadline;
+  }
+  void write(unsigned old_dec_deadline, unsigned new_dec_deadline, uint64_t usec) {
+    if (new_dec_deadline >= old_dec_deadline) return;
+    held_value = at(old_dec_deadline, usec);
+    end_usec = usec + held_value + 1;
+    held = true;
+  }
+};
+
 enum DecodeClass : unsigned {
   kClassPass = 0,
   kClassFail = 1,
@@ -247,6 +267,8 @@ struct JobModel {
   bool op_fault = false;   // an op of this job timed out or was not answered in time
   bool op_error = false;   // a sequencer reported failure for an op of this job
   bool die_fault = false;  // its die was out of service while it lived
+  int data_out_dec = -1;   // DEC_DEADLINE at its last DATA_OUT
+  uint64_t ladder_end_cycle = 0;  // when a ladder of the job first ended UNCORRECTABLE
   unsigned cache_key = 0;
   bool lookup_open = false;  // the lookup may have hit or missed
 };
@@ -257,6 +279,8 @@ class RefModel {
 
   // Firmware state, written by the harness as its APB writes complete
   ScalarConfig config;
+  DrainSpan drain;
+  unsigned drainSpan(uint64_t usec) const { return drain.at(config.dec_deadline, usec); }
   std::array<TableBank, 2> banks;
   unsigned active_bank = 0;
 

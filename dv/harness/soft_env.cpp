@@ -119,6 +119,17 @@ bool TopEnv::releaseOpen(const JobModel& job, const SoftTail& tail) const {
   return job.abort_seen || job.op_fault || job.die_fault || usec_ > job.deadline_usec || timer;
 }
 
+// Live jobs past their hard ladder with no SENSE yet, which may have asked for slots
+unsigned TopEnv::softWaiting() const {
+  unsigned n = 0;
+  for (const auto& entry : model.jobs()) {
+    auto it = soft.find(entry.first);
+    const bool started = it != soft.end() && it->second.started && it->second.generation == entry.second.generation;
+    n += !started && endedLadder(entry.second) ? 1 : 0;
+  }
+  return n;
+}
+
 unsigned TopEnv::slotsInUse() const {
   unsigned n = 0;
   for (int owner : slot_owner_) n += owner >= 0 ? 1 : 0;
@@ -130,7 +141,7 @@ void TopEnv::checkSoftCounters() {
   const char* names[] = {"STALE_SENSE", "BAD_SENSE", "SOFT", "XOR"};
   for (unsigned i = 0; i < 4; ++i) {
     const uint32_t value = readRegister(uint16_t(reg::kCounterBase + 4 * checked[i]));
-    const uint64_t open = checked[i] == kCntStaleSense ? stale_sense_open : checked[i] == kCntSoft ? soft_reads_open : 0;
+    const uint64_t open = checked[i] == kCntStaleSense ? stale_sense_open : checked[i] == kCntSoft ? soft_reads_open + softWaiting() : 0;
     if (value < extra_count[checked[i]] || value > extra_count[checked[i]] + open) {
       error(std::string("counter ") + names[i] + " reads " + std::to_string(value) + ", model " +
             std::to_string(extra_count[checked[i]]) + (open ? " plus up to " + std::to_string(open) : ""));
@@ -217,6 +228,7 @@ void TopEnv::onSense(unsigned index, const OpDescriptor& op, JobModel* j) {
     t.offsets = last_read_.count(h.ctx) ? last_read_[h.ctx] : dies_[index].offsets;
     t.nonce = nonce_++;
     t.senses_granted = soft_fw.senses();
+    t.drain_span_max = model.drainSpan(usec_);
     ++extra_count[kCntSoft];
   } else if (t.senses >= soft_fw.senses()) {
     // a repeated soft step after a die-invalidate
@@ -494,20 +506,27 @@ void TopEnv::driveSoft() {
   llr_ready_ = !in_reset_ && percent() >= options.llr_stall;
   d.m_llr_tready = llr_ready_;
 
-  // s_sdec, never presented at or after the decode deadline
+  // s_sdec, presented before the decode deadline, or in the last cycles of the deadline's
+  // own microsecond for a decode that writes as late as the deadline rule allows
   for (auto it = soft_reports_.begin(); it != soft_reports_.end();) {
-    if (wrap16(uint64_t(it->deadline) - usec_raw_) <= 0) {
+    const int16_t left = wrap16(uint64_t(it->deadline) - usec_raw_);
+    if (left < 0 || (left == 0 && !it->at_deadline)) {
       it = soft_reports_.erase(it);
     } else {
       ++it;
     }
   }
-  if (!sdec_valid_ && !in_reset_ && (first_cycle_probe || percent() >= options.sdec_gap)) {
+  const bool deadline_end = cycle_ + 8 >= usec_change_cycle_ + model.config.usec_div;
+  if (!sdec_valid_ && !in_reset_) {
+    const bool gap = first_cycle_probe || percent() >= options.sdec_gap;
     for (size_t i = 0; i < soft_reports_.size(); ++i) {
-      if (soft_reports_[i].due > cycle_) continue;
-      sdec_current_ = soft_reports_[i];
+      const Report& r = soft_reports_[i];
+      const bool in_deadline = wrap16(uint64_t(r.deadline) - usec_raw_) == 0 && deadline_end;
+      if (r.at_deadline ? !in_deadline : (r.due > cycle_ || !gap)) continue;
+      sdec_current_ = r;
       soft_reports_.erase(soft_reports_.begin() + long(i));
       sdec_valid_ = true;
+      if (sdec_current_.at_deadline) late_soft_write_cycle = cycle_;
       if (sdec_current_.write_buffer && sdec_current_.report.pass) {
         writeDecoded(sdec_current_.address, sdec_current_.buffer);
       }
@@ -613,6 +632,7 @@ void TopEnv::onSenseBeat() {
   for (unsigned cell = 0; cell < bins.size(); ++cell) bins[cell] += uint8_t((p.bits[cell / 64] >> (cell % 64)) & 1);
   ++t.packets[cw];
   t.last_sense_usec[cw] = usec_raw_;
+  t.last_sense_dec[cw] = model.config.dec_deadline;
 }
 
 void TopEnv::onLlrBeat() {
@@ -658,7 +678,7 @@ void TopEnv::onLlrBeat() {
       if (int(step) != t.step) error(who + "step " + std::to_string(step) + ", soft step " + std::to_string(t.step));
       const uint64_t expected_buffer = (j->request.buffer + uint64_t(cw) * dutBytes()) & ((1ULL << 48) - 1);
       if (buffer != expected_buffer) error(who + "buffer " + hex(buffer) + ", expected " + hex(expected_buffer));
-      const int16_t slack = wrap16(uint64_t(deadline) - t.last_sense_usec[cw] - model.config.dec_deadline);
+      const int16_t slack = wrap16(uint64_t(deadline) - t.last_sense_usec[cw] - t.last_sense_dec[cw]);
       if (slack < 0 || slack > 2) {
         error(who + "deadline " + std::to_string(deadline) + ", last sense at " + std::to_string(t.last_sense_usec[cw]) +
               " us");
@@ -741,6 +761,12 @@ void TopEnv::finishLlrPacket() {
     if (deadline_usec > usec_ + 1) r.due = cycle_ + usecCycles(deadline_usec - usec_ - 1) + 1;
     late_soft_deadline = deadline_usec;
     late_soft_tag = unsigned(llr_tag_);
+  } else if (latest_soft > 0) {
+    --latest_soft;
+    r.at_deadline = true;
+    late_soft_deadline = deadline_usec;
+    late_soft_tag = unsigned(llr_tag_);
+    late_soft_write_cycle = 0;
   }
   soft_reports_.push_back(r);
   ++soft_decodes;
@@ -880,7 +906,7 @@ void TopEnv::closeRefinement(SoftTail& t, const JobModel& j, unsigned status) {
 // of the job can still write that buffer.
 void TopEnv::checkSoftQuiet(unsigned tag, int generation, const std::string& what) {
   for (const Report& r : soft_reports_) {
-    if (r.report.ctx == tag && int(r.report.gen) == generation && wrap16(uint64_t(r.deadline) - usec_raw_) > 0) {
+    if (r.report.ctx == tag && int(r.report.gen) == generation && wrap16(uint64_t(r.deadline) - usec_raw_) >= 0) {
       error("tag " + std::to_string(tag) + " " + what + " while a soft decode of codeword " +
             std::to_string(r.report.codeword) + " can still report before its deadline");
       break;
@@ -895,6 +921,43 @@ void TopEnv::checkSoftQuiet(unsigned tag, int generation, const std::string& wha
   }
 }
 
+void TopEnv::noteLadderEnd(unsigned ctx) {
+  JobModel* j = ctx < 256 ? model.job(ctx) : nullptr;
+  if (j && j->ladder_end_cycle == 0 && endedLadder(*j)) j->ladder_end_cycle = cycle_;
+}
+
+// SOFT READS COUNTER
+// A job counts in SOFT once its request for slots goes to the soft path, which follows the
+// end of the step that ended its hard ladder, at its last decode result and op status. A
+// job stopped without a SENSE therefore counts when the stop came after that step ended,
+// and not when it came while the step still ran. The block sees the step end after the
+// harness does, by up to a decode timeout's 2 us and a sweep where a decode missed its
+// deadline, and a deadline stop waits for the sweep, so a stop close to the end may go
+// either way.
+void TopEnv::judgeSoftCount(const Completion& c, const JobModel& j) {
+  const uint64_t usec_div = model.config.usec_div;
+  const uint64_t sweep = 272;
+  const uint64_t margin = 64;
+  uint64_t step_end = j.ladder_end_cycle;
+  if (status_cycle.count(c.tag) && status_cycle[c.tag] > j.accept_cycle) {
+    step_end = std::max(step_end, status_cycle[c.tag]);
+  }
+  uint64_t stop_first = j.abort_cycle;
+  uint64_t stop_last = j.abort_cycle;
+  if (c.status == kDeadline) {
+    const uint64_t deadline_cycle = cycle_ - std::min(cycle_, (usec_ - std::min(usec_, j.deadline_usec)) * usec_div);
+    stop_first = deadline_cycle - std::min(deadline_cycle, usec_div);
+    stop_last = deadline_cycle + usec_div + sweep;
+  }
+  const bool faulted = j.op_fault || j.die_fault || j.ladder_end_cycle == 0;
+  if (!faulted && stop_last + margin < step_end) return;
+  if (!faulted && stop_first > step_end + usecCycles(2) + sweep + margin) {
+    ++extra_count[kCntSoft];
+    return;
+  }
+  ++soft_reads_open;
+}
+
 bool TopEnv::checkSoftCompletion(const Completion& c, JobModel* j) {
   if (!j) return false;
   checkSoftQuiet(c.tag, j->generation, "completed");
@@ -903,9 +966,7 @@ bool TopEnv::checkSoftCompletion(const Completion& c, JobModel* j) {
   const bool tail = it != soft.end() && it->second.started && it->second.generation == j->generation;
   if (!tail) {
     if (it != soft.end()) soft.erase(it);
-    // The specification does not say when a soft read counts, so a job stopped after its
-    // hard ladder ended and before its first SENSE may be counted or not
-    if (soft_built && (c.status == kAborted || c.status == kDeadline) && endedLadder(*j)) ++soft_reads_open;
+    if (soft_built && (c.status == kAborted || c.status == kDeadline) && endedLadder(*j)) judgeSoftCount(c, *j);
     if (soft_built && c.status == kUncorrectable && !j->op_fault && !j->op_error) {
       error("tag " + std::to_string(c.tag) + " completed UNCORRECTABLE without a soft read");
     }

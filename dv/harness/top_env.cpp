@@ -252,6 +252,7 @@ void TopEnv::tick() {
   }
 
   const unsigned raw = d.usec_count;
+  if (raw != usec_raw_) usec_change_cycle_ = cycle_;
   if (in_reset_) {
     usec_raw_ = raw;
   } else {
@@ -367,6 +368,7 @@ void TopEnv::sample() {
     if (j && j->generation == int(r.gen)) {
       model.onDecodeMetrics(r.ctx, r.codeword, r.syndrome, r.ones);
       model.onDecode(r.ctx, r.codeword, hdec_current_.decode_class);
+      noteLadderEnd(r.ctx);
     } else if (r.ctx < 256) {
       ++model.count[kCntStaleDecode];
     }
@@ -541,6 +543,7 @@ void TopEnv::acceptOp(OpDescriptor& op) {
             std::to_string(expected & 0xffff));
     }
     JobModel* j = h.ctx < 256 ? model.job(h.ctx) : nullptr;
+    if (j) j->data_out_dec = int(model.config.dec_deadline);
     const unsigned masks = op.decode_mask | op.syndrome_mask;
     if (member && masks) {
       unsigned first = 0;
@@ -982,6 +985,7 @@ void TopEnv::advanceModels() {
       JobModel* j = it->report.ctx < 256 ? model.job(it->report.ctx) : nullptr;
       if (j && j->generation == int(it->report.gen)) {
         model.onDecode(it->report.ctx, it->report.codeword, kClassFail);
+        noteLadderEnd(it->report.ctx);
       }
       auto key = std::make_pair(it->report.ctx, it->report.gen);
       if (open_decodes_[key] > 0) --open_decodes_[key];
@@ -1004,7 +1008,14 @@ void TopEnv::checkBounds() {
   const ScalarConfig& c = model.config;
   for (const auto& entry : model.jobs()) {
     const JobModel& j = entry.second;
-    uint64_t bound = j.deadline_usec + c.op_timeout + c.dec_deadline + 2 + 1 + 4;
+    // one decode timeout at the DEC_DEADLINE of the job's last DATA_OUT, and one drain
+    // span and 3 us more for a soft step that may drain
+    uint64_t extra = (j.data_out_dec >= 0 ? unsigned(j.data_out_dec) : c.dec_deadline) + 2 + 1;
+    auto tail = soft.find(entry.first);
+    if (tail != soft.end() && tail->second.started && tail->second.generation == j.generation) {
+      extra += tail->second.drain_span_max + 3;
+    }
+    uint64_t bound = j.deadline_usec + c.op_timeout + extra + 4;
     if (j.die_fault || j.op_fault) bound += 2 * c.op_timeout + 64;  // a die back from a timeout
     if (usec_ > bound && !bound_reported_[entry.first]) {
       bound_reported_[entry.first] = true;
@@ -1012,7 +1023,7 @@ void TopEnv::checkBounds() {
             std::to_string(j.accept_usec) + " us, now " + std::to_string(usec_) + " us)");
     }
     if (j.abort_seen && !bound_reported_[entry.first]) {
-      const uint64_t abort_bound = usecCycles(c.op_timeout + c.dec_deadline + 2 + 1 + 4);
+      const uint64_t abort_bound = usecCycles(c.op_timeout + extra + 4);
       if (cycle_ > j.abort_cycle + abort_bound + (j.die_fault ? usecCycles(2 * c.op_timeout) : 0)) {
         bound_reported_[entry.first] = true;
         error("tag " + std::to_string(entry.first) + " not completed within the abort bound");
@@ -1108,7 +1119,14 @@ void TopEnv::apbWrite(uint16_t address, uint32_t data, std::function<void(bool)>
         case reg::kStepBudget: c.step_budget = data & 0x3f; break;
         case reg::kTimeBudget: c.time_budget = data & 0xffff; break;
         case reg::kOpTimeout: c.op_timeout = data & 0xffff; break;
-        case reg::kDecDeadline: c.dec_deadline = data & 0xffff; break;
+        case reg::kDecDeadline:
+          model.drain.write(c.dec_deadline, data & 0xffff, usec_);
+          c.dec_deadline = data & 0xffff;
+          for (auto& entry : soft) {
+            SoftTail& t = entry.second;
+            t.drain_span_max = std::max(t.drain_span_max, model.drainSpan(usec_));
+          }
+          break;
         case reg::kTrust: c.trust = data & 0xfff; break;
         case reg::kErasedOnes: c.erased_ones = data & 0xffff; break;
         case reg::kPiOnes: c.pi_ones = data & 0xffff; break;

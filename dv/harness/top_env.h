@@ -84,6 +84,8 @@ struct SoftTail {
   std::array<unsigned, 4> indices{};           // sense indices taken per codeword, one bit each
   std::array<std::vector<uint8_t>, 4> bins;    // per harness cell, senses that read one
   std::array<unsigned, 4> last_sense_usec{};   // usec_count when the last packet ended
+  std::array<unsigned, 4> last_sense_dec{};    // DEC_DEADLINE then
+  unsigned drain_span_max = 0;  // largest drain span since the step's first SENSE
   int data_out_deadline = -1;  // decode deadline of the last soft DATA_OUT, in usec_count units
   unsigned bad_length = 0;   // codewords whose slot got a bad packet
   unsigned senses_granted = 0;  // SOFT_CFG.senses when the slots were granted
@@ -148,6 +150,7 @@ class TopEnv {
   bool waitReady(uint64_t max_cycles = 20000);
   uint64_t cycle() const { return cycle_; }
   uint64_t usec() const { return usec_; }
+  unsigned usecRaw() const { return usec_raw_; }
 
   // FIRMWARE
   void apbWrite(uint16_t address, uint32_t data, std::function<void(bool)> done = nullptr,
@@ -244,6 +247,7 @@ class TopEnv {
   unsigned inject_stale_sense = 0;   // extra packets for a free slot or an old generation
   unsigned inject_bad_length = 0;    // next packets end early or late
   unsigned slow_soft = 0;            // next soft decodes report in the last microsecond
+  unsigned latest_soft = 0;          // next soft decodes write and report late in the deadline's own microsecond
   unsigned drop_soft = 0;            // next soft decodes miss their deadline and never report
   std::map<unsigned, SoftTail> soft;  // tag -> soft and XOR stage
   std::map<unsigned, MemberJob> members;
@@ -261,7 +265,7 @@ class TopEnv {
   uint64_t bad_index_packets = 0;         // taken packets with a repeated or out-of-range index
   uint64_t stale_after_senses = 0;        // packets of a live slot that already had its senses
   uint64_t stale_sense_open = 0;          // packets that met their slot's release, taken or dropped
-  uint64_t soft_reads_open = 0;  // jobs stopped between their hard ladder and their first SENSE
+  uint64_t soft_reads_open = 0;  // jobs stopped about when their hard ladder ended, counted or not
   uint64_t lost_sense_packets = 0;
   std::map<unsigned, uint64_t> status_cycle;  // context -> cycle of its last op status taken
   uint64_t member_allocations = 0;
@@ -278,6 +282,7 @@ class TopEnv {
   uint64_t window_beats = 0;
   uint64_t late_soft_deadline = 0;   // deadline of the last slowed soft decode, in usec
   unsigned late_soft_tag = 0;
+  uint64_t late_soft_write_cycle = 0;  // when the last decode of latest_soft went out on s_sdec
 
   void loadSoftFirmware();
   void injectSensePacket(unsigned slot, unsigned slot_gen, unsigned step, unsigned sense);
@@ -285,6 +290,7 @@ class TopEnv {
   void writeLlrTable(unsigned page_type, const std::array<int, kLlrBins>& table);
   void writeStripe(unsigned group, const std::vector<unsigned>& dies);
   unsigned slotsInUse() const;
+  unsigned softWaiting() const;
   size_t pendingSense() const { return sense_later_.size() + sense_queue_.size() + (sense_valid_ ? 1 : 0); }
   void checkSoftCounters();
   void checkMemberLookups();
@@ -302,6 +308,7 @@ class TopEnv {
     unsigned decode_class = 0;
     unsigned deadline = 0;
     bool write_buffer = false;  // a pass writes the codeword's data here before it reports
+    bool at_deadline = false;   // offered only in the last cycles of the deadline's microsecond
     uint64_t buffer = 0;
     QlcAddress address;
   };
@@ -402,6 +409,8 @@ class TopEnv {
   void closeRefinement(SoftTail& t, const JobModel& j, unsigned status);
   void checkSoftQuiet(unsigned tag, int generation, const std::string& what);
   bool checkSoftCompletion(const Completion& c, JobModel* job);
+  void noteLadderEnd(unsigned ctx);
+  void judgeSoftCount(const Completion& c, const JobModel& job);
   void driveSoft();
   void sampleSoft();
   bool forcedFault(unsigned die_index, unsigned type, unsigned& fault);
@@ -444,6 +453,7 @@ class TopEnv {
   uint64_t cycle_ = 0;
   uint64_t usec_ = 0;
   unsigned usec_raw_ = 0;
+  uint64_t usec_change_cycle_ = 0;
   bool in_reset_ = true;
   unsigned errors_ = 0;
   uint64_t nonce_ = 1;
