@@ -31,7 +31,9 @@ TOP_TESTS += soft_sense_repeat:1 soft_sense_repeat:8 soft_sense_repeat:17 soft_s
 	soft_abort_sense_race:12 soft_deadline_sense_race:1 soft_deadline_sense_race:3 soft_deadline_sense_race:5 \
 	soft_deadline_sense_race:8 soft_deadline_sense_race:12 soft_deadline_split_readout:1 \
 	soft_deadline_split_readout:2 soft_deadline_split_readout:3 xor_late_member:1 xor_late_member:2 \
-	soft_lost_second_slot:1 soft_lost_second_slot:2
+	soft_lost_second_slot:1 soft_lost_second_slot:2 soft_drain_span:1 soft_drain_span:2 soft_drain_span_twice:3 \
+	soft_drain_span_twice:4 soft_drain_span_raise:4 soft_drain_span_raise:7 soft_drain_span_after:6 \
+	soft_drain_span_after:9 soft_abort_hard_end:1 soft_abort_hard_end:2
 TOP_LEAN_TESTS += lean_ladder:51 registers_soft:52 health_die_unknown:2 health_parity:3
 TOP_TESTS += decode_foreign_context:1
 TOP_LEAN_TESTS += decode_foreign_context:2

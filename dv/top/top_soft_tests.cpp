@@ -228,7 +228,12 @@ TestResult softStop(uint64_t seed, SoftPhase phase, bool deadline) {
     }
     return false;
   };
-  const bool reached_phase = env.runUntil(in_phase, 2000000, "phase reached");
+  bool reached_phase = env.runUntil(in_phase, 2000000, "phase reached");
+  if (phase == kPhaseWait && reached_phase) {
+    // past the step end as the block sees it, so the job has asked for slots and counts in SOFT
+    env.run(2 * env.model.config.usec_div + 272 + 200);
+    reached_phase = in_phase();
+  }
   if (reached_phase && lastCompletion(env, tag)) env.error("job completed before the phase");
   if (!deadline) env.send(softAbort(tag));
   env.runUntil([&] { return lastCompletion(env, tag) != nullptr; }, 2000000, "completion");
@@ -719,6 +724,47 @@ TestResult testSoftXorAxi(uint64_t seed) {
                         " refinements in the first wave");
 }
 
+// A STOP BEFORE THE HARD LADDER ENDS
+// The status of the job's only hard DATA_OUT is held, the abort arrives, and the decodes
+// report and fail. The step ends when the status returns, and the job completes ABORTED
+// without a soft step, so it sends no SENSE and does not count in SOFT.
+TestResult testSoftAbortHardEnd(uint64_t seed) {
+  TopEnv env(softOptions(seed));
+  if (!softBringUp(env)) return softFinish(env, false, "bring-up");
+  const unsigned tag = 17, die = 40 + unsigned(seed % 16);
+  env.hard_fail_die[die] = 0xf;
+  env.send(softRead(tag, die, 60, 9, unsigned(seed % 4)));
+  bool reached = env.runUntil(
+      [&] {
+        for (const OpRecord& op : env.ops) {
+          if (op.header.ctx == tag && op.header.type == kOpDataOut) return true;
+        }
+        return false;
+      },
+      1000000, "hard DATA_OUT");
+  env.hold_die_status.insert(die);
+  env.run(20);
+  env.send(softAbort(tag));
+  reached &= env.runUntil(
+      [&] {
+        const JobModel* j = env.model.job(tag);
+        return j && j->ladder_end_cycle != 0;
+      },
+      1000000, "hard ladder ended");
+  env.run(4 * env.model.config.usec_div);
+  reached &= lastCompletion(env, tag) == nullptr;
+  env.hold_die_status.clear();
+  env.drain(1000000);
+  reached &= expectCompletion(env, tag, kAborted);
+  for (const OpRecord& op : env.ops) {
+    if (op.header.ctx == tag && op.header.type == kOpSense) env.error("SENSE of an aborted job");
+  }
+  const uint32_t soft_reads = counter(env, kCntSoft);
+  if (soft_reads != 0) env.error("SOFT reads " + std::to_string(soft_reads) + ", expected 0");
+  env.checkSoftCounters();
+  return softFinish(env, reached, "");
+}
+
 // SLOT INTEGRITY
 // A first job of four codewords takes slots 0 to 3 and recovers by soft read, so its bins
 // stay behind in them. The job under test fails two codewords, which take the lowest of
@@ -1078,6 +1124,192 @@ TestResult testSoftLostSecondSlot(uint64_t seed) {
                                       std::to_string(offer) + ", completion at " + std::to_string(done));
 }
 
+// DRAIN SPAN AFTER DEC_DEADLINE IS LOWERED
+// Two failing codewords. Every packet of codeword 0 comes well after its status, so slot 0
+// gets its senses late in the die step's decode window and its decode deadline, formed with
+// the high DEC_DEADLINE, lies past the timer. The soft decoder writes that codeword's buffer
+// in the last cycles of the deadline's microsecond. Every packet of codeword 1 is lost, so
+// the timer fires before READOUT and the drain starts. Firmware changes DEC_DEADLINE after
+// slot 0's last sense and before the release, and the drain must run for the span the model
+// holds: the job may not complete or start XOR recovery before the late write, and moves on
+// within that span plus the sweeps. Odd seeds give the die a stripe group. The last case
+// sends a second job once the hold has ended, whose drain runs for the lowered value.
+enum DrainCase { kDrainLower, kDrainLowerTwice, kDrainRaise, kDrainAfter };
+
+int16_t usecDelta(uint64_t later, uint64_t earlier) { return int16_t(uint16_t(later - earlier)); }
+
+TestResult drainSpan(uint64_t seed, DrainCase drain_case) {
+  EnvOptions o = softOptions(seed);
+  o.llr_stall = 0;
+  TopEnv env(o);
+  if (!softBringUp(env)) return softFinish(env, false, "bring-up");
+  const unsigned tag = 12, die = 33 + unsigned(seed % 8);
+  const bool stripe = (seed & 1) != 0;
+  if (stripe && !softCommit(env, [&] { env.writeStripe(6, {die, 49, 65}); })) {
+    return softFinish(env, false, "stripe commit");
+  }
+  const uint64_t usec = env.model.config.usec_div;
+  const unsigned high = env.model.config.dec_deadline;
+  const unsigned low = 20;
+  const unsigned raised = seed & 2 ? high + 70 : high - 100;
+  const uint64_t sweep_usec = (272 + usec - 1) / usec;
+  const unsigned second_tag = 13, second_die = 20;
+  uint64_t offer = 0;
+  unsigned lost = 0;
+  env.sense_answer = [&](unsigned ctx, unsigned cw, unsigned, SenseAnswer& answer) {
+    if (ctx == second_tag) {
+      answer.lost = true;
+      ++lost;
+    }
+    if (ctx != tag) return;
+    if (cw == 1) {
+      answer.lost = true;
+      ++lost;
+      return;
+    }
+    // every packet of codeword 0 at once, late in the die step's decode window
+    if (offer == 0) offer = env.cycle() + (high * 4 / 5 + env.rng() % 8) * usec;
+    answer.offer_cycle = offer;
+  };
+  env.latest_soft = 1;
+  env.hard_fail_die[die] = 0x3;
+  env.send(softRead(tag, die, 40, 9, unsigned(seed % 4), 0x3));
+  bool reached = env.runUntil(
+      [&] {
+        auto it = env.soft.find(tag);
+        return it != env.soft.end() && it->second.packets[0] == env.soft_fw.senses();
+      },
+      1000000, "last sense of codeword 0");
+  if (!reached) return softFinish(env, false, "no late senses");
+  const uint64_t timer = env.usec() + usecDelta(unsigned(env.soft[tag].data_out_deadline), env.usecRaw());
+
+  // firmware changes DEC_DEADLINE before the timer fires
+  auto write = [&](unsigned value) {
+    env.apbWrite(reg::kDecDeadline, value);
+    env.apbDrain();
+  };
+  switch (drain_case) {
+    case kDrainLower:
+    case kDrainAfter:
+      write(low);
+      break;
+    case kDrainLowerTwice:
+      write(high - 130);
+      env.run(20 * usec);
+      write(low);
+      break;
+    case kDrainRaise:
+      write(low);
+      env.run(20 * usec);
+      write(raised);
+      break;
+  }
+  reached &= env.usec() + 1 < timer + 2;
+  const unsigned span = env.model.drainSpan(timer + 2);
+  reached &= span == env.model.drainSpan(timer + 2 + sweep_usec + 1);
+  const uint64_t accept_usec = env.usec() - (env.cycle() - env.accept_cycle[tag]) / usec;
+  env.drain(3000000);
+
+  // the usec_count of a past cycle, to within one microsecond
+  auto usecAt = [&](uint64_t cycle) { return env.usec() - (env.cycle() - cycle) / usec; };
+  // Released once the timer expires, at its deadline plus 2 us and within a sweep. The drain
+  // is armed at the release plus the span plus 2 us and expires 2 us later, within a sweep.
+  auto window = [&](unsigned job, uint64_t job_timer, unsigned job_span, bool to_xor) {
+    uint64_t moved = completionCycle(env, job);
+    if (to_xor) {
+      moved = 0;
+      for (const OpRecord& op : env.ops) {
+        if (op.header.ctx >= kMemberBase && env.status_cycle.count(job) && op.cycle > env.status_cycle[job]) {
+          moved = op.cycle;
+          break;
+        }
+      }
+    }
+    if (moved == 0) {
+      env.error("tag " + std::to_string(job) + " never moved on from its soft step");
+      return uint64_t(0);
+    }
+    const uint64_t seen = usecAt(moved);
+    const uint64_t earliest = job_timer + job_span + 6;
+    const uint64_t latest = earliest + 2 * sweep_usec + 4;
+    if (seen + 1 < earliest || seen > latest) {
+      env.error("tag " + std::to_string(job) + " moved on at " + std::to_string(seen) + " us, drain span " +
+                std::to_string(job_span) + " us after a timer due at " + std::to_string(job_timer) +
+                " us gives " + std::to_string(earliest) + " to " + std::to_string(latest) + " us");
+    }
+    return moved;
+  };
+
+  reached &= env.late_soft_tag == tag && env.late_soft_deadline != 0 && lost == env.soft_fw.senses();
+  reached &= expectCompletion(env, tag, stripe ? kOk : kUncorrectable, stripe ? kMethodXor : kAfterSoft);
+  const uint64_t moved = window(tag, timer, span, stripe);
+  // a job that ended too early leaves the late write still to come
+  env.runUntil([&] { return env.usec() > env.late_soft_deadline + 1; }, 100000, "slot 0's decode deadline");
+  if (env.late_soft_write_cycle == 0) {
+    env.error("the late soft decode of codeword 0 never went out");
+    reached = false;
+  } else if (moved != 0 && moved <= env.late_soft_write_cycle) {
+    env.error("tag " + std::to_string(tag) + (stripe ? " started XOR recovery" : " completed") + " at cycle " +
+              std::to_string(moved) + ", before slot 0's decode wrote its buffer at cycle " +
+              std::to_string(env.late_soft_write_cycle) + " in its deadline's microsecond " +
+              std::to_string(env.late_soft_deadline));
+  }
+
+  // completion bound: time budget, OP_TIMEOUT, a decode timeout at the DEC_DEADLINE of the
+  // last DATA_OUT, 1 us, then one drain span and 3 us, with two sweeps on top at this clock
+  const uint64_t bound = accept_usec + env.options.config.time_budget + env.options.config.op_timeout + high + 2 + 1 +
+                         span + 3 + 2 * sweep_usec;
+  const uint64_t done = completionCycle(env, tag);
+  if (done != 0 && usecAt(done) > bound) {
+    env.error("tag " + std::to_string(tag) + " completed at " + std::to_string(usecAt(done)) + " us, bound " +
+              std::to_string(bound) + " us");
+  }
+
+  // a second job once the hold has ended drains for the lowered DEC_DEADLINE
+  unsigned second_span = 0;
+  if (drain_case == kDrainAfter) {
+    env.runUntil([&] { return env.model.drainSpan(env.usec()) == low; }, 1000000, "end of the hold");
+    const unsigned before = lost;
+    env.hard_fail_die[second_die] = 0x1;
+    env.send(softRead(second_tag, second_die, 41, 9, unsigned(seed % 4), 0x1));
+    reached &= env.runUntil([&] { return lost == before + env.soft_fw.senses(); }, 1000000, "second job's DATA_OUTs");
+    const uint64_t second_timer =
+        env.usec() + usecDelta(unsigned(env.soft[second_tag].data_out_deadline), env.usecRaw());
+    second_span = env.model.drainSpan(second_timer + 2);
+    reached &= second_span == low;
+    env.drain(1000000);
+    reached &= expectCompletion(env, second_tag, kUncorrectable, kAfterSoft);
+    window(second_tag, second_timer, second_span, false);
+  }
+
+  // counters of this path: one soft read per job, XOR only with a stripe, no stale or bad
+  // sense packet, and a soft result that arrives during the drain is not stale
+  const unsigned jobs = drain_case == kDrainAfter ? 2 : 1;
+  const uint32_t soft_reads = counter(env, kCntSoft);
+  const uint32_t recoveries = counter(env, kCntXor);
+  const uint32_t stale_decode = counter(env, kCntStaleDecode);
+  const uint32_t stale_sense = counter(env, kCntStaleSense);
+  const uint32_t bad_sense = counter(env, kCntBadSense);
+  if (soft_reads != jobs || recoveries != (stripe ? 1u : 0u) || stale_decode != 0 || stale_sense != 0 ||
+      bad_sense != 0) {
+    env.error("counters SOFT " + std::to_string(soft_reads) + " XOR " + std::to_string(recoveries) +
+              " STALE_DECODE " + std::to_string(stale_decode) + " STALE_SENSE " + std::to_string(stale_sense) +
+              " BAD_SENSE " + std::to_string(bad_sense) + ", expected " + std::to_string(jobs) + ", " +
+              std::to_string(stripe ? 1 : 0) + ", 0, 0 and 0");
+  }
+  env.checkSoftCounters();
+  std::string note = std::string(stripe ? "stripe" : "no stripe") + ", span " + std::to_string(span) +
+                     " us, slot 0 deadline " + std::to_string(env.late_soft_deadline) + " us, timer " +
+                     std::to_string(timer) + " us, moved on at " + std::to_string(moved ? usecAt(moved) : 0) + " us";
+  if (drain_case == kDrainAfter) note += ", second span " + std::to_string(second_span) + " us";
+  return softFinish(env, reached, note);
+}
+
+TestResult testDrainSpan(uint64_t seed) { return drainSpan(seed, kDrainLower); }
+TestResult testDrainSpanTwice(uint64_t seed) { return drainSpan(seed, kDrainLowerTwice); }
+TestResult testDrainSpanRaise(uint64_t seed) { return drainSpan(seed, kDrainRaise); }
+TestResult testDrainSpanAfter(uint64_t seed) { return drainSpan(seed, kDrainAfter); }
+
 TestResult testSenseRaceTimer(uint64_t seed) { return senseRace(seed, kRaceTimer); }
 TestResult testSenseRaceAbort(uint64_t seed) { return senseRace(seed, kRaceAbort); }
 TestResult testSenseRaceDeadline(uint64_t seed) { return senseRace(seed, kRaceDeadline); }
@@ -1116,6 +1348,11 @@ TestRegistration r31("soft_abort_sense_race", testSenseRaceAbort);
 TestRegistration r32("soft_deadline_sense_race", testSenseRaceDeadline);
 TestRegistration r33("soft_deadline_split_readout", testSenseSplitDeadline);
 TestRegistration r34("soft_lost_second_slot", testSoftLostSecondSlot);
+TestRegistration r35("soft_drain_span", testDrainSpan);
+TestRegistration r36("soft_drain_span_twice", testDrainSpanTwice);
+TestRegistration r37("soft_drain_span_raise", testDrainSpanRaise);
+TestRegistration r38("soft_drain_span_after", testDrainSpanAfter);
+TestRegistration r39("soft_abort_hard_end", testSoftAbortHardEnd);
 
 }  // namespace
 
