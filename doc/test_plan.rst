@@ -644,11 +644,22 @@ The harness codeword (4,608 bits in the fast tests) is shorter than the block's,
 * The harness counts the bin of every cell from the packets the block accepted. Every
   LLR on ``m_llr`` must equal the table entry of its bin, and every packet must carry the
   job's context, generation and soft step, a codeword of the failing set, the codeword's
-  buffer address, and a deadline 0 to 2 µs after the slot's last packet plus
-  ``DEC_DEADLINE``.
+  buffer address, and a deadline 0 to 2 µs after the slot's last packet plus the
+  ``DEC_DEADLINE`` in force when that packet ended.
 * The soft decoder model decodes the first 4,608 LLRs with the harness code, writes the
   codeword's data to the buffer model when it passes, and reports on ``s_sdec`` before the
-  deadline of the packet, never after it.
+  deadline of the packet, never after it. On request it writes and reports in the last 8
+  cycles of the deadline's own microsecond, the latest that the deadline rule allows. No
+  job may complete or start XOR recovery while a decode of it can still report.
+* The reference model keeps the drain span as the writes of ``DEC_DEADLINE`` set it. The
+  completion bound of a job uses the ``DEC_DEADLINE`` of its last DATA_OUT, and a job
+  that reached its soft step adds the largest drain span seen since its first SENSE and
+  3 µs.
+* A job counts in ``SOFT`` at its first SENSE, or, when it is stopped without one, if the
+  stop came after the step that ended its hard ladder. A stop while that step still ran
+  leaves it out. The block sees the step end up to 2 µs and a sweep after the harness
+  does, and a stop in that window, or a job still waiting for slots, is allowed either
+  way.
 * A job enters the soft read only after the reference model's hard ladder has ended
   UNCORRECTABLE. Its SENSEs must read at the offsets of its last hard READ with the sense
   deltas of its bank, in order, and each failing codeword must hold one slot that no other
@@ -736,6 +747,19 @@ test                               checks
 ``soft_lost_second_slot``          slot 0's senses arrive after their status and are read out,
                                    slot 1's are lost: no completion and no XOR start while slot
                                    0's soft decode can still report, then the drain ends the step
+``soft_drain_span``                the case of ``soft_lost_second_slot`` with slot 0's senses
+                                   late in a 250 µs decode window and its decode writing the
+                                   buffer at its deadline, and ``DEC_DEADLINE`` lowered to 20 µs
+                                   after slot 0's last sense and before the release: no
+                                   completion or XOR start before that write, the drain span of
+                                   the model from 6 µs to 6 µs and two sweeps and 4 µs after the
+                                   timer's deadline, the completion bound, and ``SOFT``, ``XOR``,
+                                   ``STALE_DECODE``, ``STALE_SENSE`` and ``BAD_SENSE``
+``soft_drain_span_twice``          the same with two lowering writes during the hold
+``soft_drain_span_raise``          the same with a raising write during the hold, to 150 µs
+                                   (below the held span) or 320 µs (above it)
+``soft_drain_span_after``          the same, then a second job whose senses are lost once the
+                                   hold has ended, whose drain runs for the lowered value
 ================================== ===========================================================
 
 XOR recovery
@@ -808,6 +832,13 @@ test                  checks
 ``health_reload``     a bank commit while retries run leaves running jobs on their
                       thresholds, a reset while retries run clears queue, interrupts and
                       counters
+``registers``         both builds: reset values, ``VERSION`` 0x00000100, PSLVERR on
+                      writes to ``ID``, ``BUILD`` and ``VERSION`` and on any access to
+                      0x068 and 0x06C, partial and unaligned accesses, read-back of the
+                      scalar fields, an interrupt cleared by W1C, counters cleared on
+                      write
+``first_cycle``       both builds: every port in the first cycle after reset, ``ID`` read
+                      then, and ``VERSION`` read in the first cycle after a second reset
 ``registers_soft``    reset value and read-back of every field of every register,
                       read-only offsets, table reads, counters 0 to 23
 ``lean_ladder``       lean build: soft and XOR ports idle and not ready, the ladder ends
