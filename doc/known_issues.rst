@@ -55,7 +55,7 @@ Weaknesses
 - A valley probe without a metric is left out of the fit, so a fit whose centre has such a neighbour is degenerate and the estimate falls back to the running minimum, even when the other probes have a slope.
 - The valley tracker's job entry grew from 484 to 863 bits per context with the steering points, and its action queue from 292 to 508 bits per entry. Its layout (``make pnr-unit-valley`` on the RTL with the new start) has 78,886 cells and 69 macros.
 - The scheduler's formal harness treats every ``DIE_CMD`` release as discarding the op, which is more lenient than the specification, and ``sched_one_op`` has no cover that shows a release bringing a die back within its depth. The scheduler unit tests ``release_against_sweep`` and ``release_in_service`` check both cases.
-- The harness cannot see a member's intake, so it counts a member lookup as open when the member's set changed between the owner's intake and the member's first op. The interface does not say when counter 22 (soft reads) counts, and the harness allows either for a job stopped before its first SENSE.
+- The harness cannot see a member's intake, so it counts a member lookup as open when the member's set changed between the owner's intake and the member's first op. A job stopped without a SENSE within 2 µs and a context sweep of the end of its last hard step may count in counter 22 (soft reads) or not, because the ports do not show when the block sees that end.
 - The formal proofs run at reduced sizes (``doc/formal.rst``). The scheduler, the member build of the job unit and XOR recovery are checked to a bounded depth only, so longer runs (a wrapped sequence number, a full completion queue, a sweep of 128 dies) are not covered by them. The XOR harness does not reach, within its depth, a buffer read that follows the write of the same piece, so the rule that such a read waits for the write response is checked in simulation only (``a_read_after_response``).
 - The scheduler's ownership property is checked only while no op has timed out, and its harness treats a job as ending its step after a removal or a die-invalidate that could have reached it. A RESTORE that times out raises no step event, so the progress property covers job ops only.
 - The job unit accepts a host tag at or above ``CTX_COUNT`` in a build with fewer than 256 contexts. The harness assumes the FTL's tags stay below ``CTX_COUNT``, as the interface specification defines them.
@@ -64,7 +64,8 @@ Weaknesses
 - Verilator counts 44 line points of split combinational blocks only at time zero, so after the counts are cleared at reset coverage cannot measure them. ``dv/coverage/time_zero.py`` finds them in each build's generated code, and the report leaves them out of the figures and lists them.
 - A search after a saturated ladder starts at the job's last table step. This relies on firmware ordering each page type's retry steps by growing shift, as the interface requires, and the block does not check it. On the channel model alone, with no decode lost, the new start is not better than the old one: the search study (``test_valley_study``) lands 358 and 356 of 360 levels within 2 steps at retention settings 3 and 5 with it, and 359 and 358 with the old start. The rule was made for the case of the design review in which a decode timeout left the old start's fit base off the steering line.
 - The measurement firmware's TSB SET_OFFSETS template carries a level in 7-bit sign and magnitude, so a level at -64, inside the legal range of -64 to +63, reaches the die as -63. This is the cause of the ``recovery_short`` failure above.
-- Every sense-wait timeout of a soft step now drains for ``DEC_DEADLINE`` plus 2 µs after the release, also when no slot was read out, and the drain uses the ``DEC_DEADLINE`` in force at the release. Firmware that lowers ``DEC_DEADLINE`` while a soft step waits can shorten the drain below a readout's deadline. A job stopped in its soft step, or whose soft step drains, can take one more decode timeout beyond the completion bound, as the interface states.
+- Every sense-wait timeout of a soft step now drains for the drain span plus 2 µs after the release, also when no slot was read out. A job stopped in its soft step, or whose soft step drains, can take one more drain span and 3 µs beyond the completion bound, as the interface states.
+- The hard decoder models report before the deadline's own microsecond, and the soft decoder model reports in it only on request (``soft_drain_span``), in its last 8 cycles rather than its last cycle.
 - Intake still reads the live vector and generation of the request's tag (a 256-to-1 read) and forms the deadline in the cycle of the handshake. The decode that writes every context starts at a register.
 - ``rtl/rrm_top.v`` has 957 lines of logic when the port connections of its instances are counted and 161 without them. It is structural and is not split.
 - The XOR wait list leaves bits undriven when the context count is not a multiple of 16, and the equivalence reference still marks unknown values at reads that compare their index in place and at multiplexer arms that are never selected. The proofs show that none of them reaches a register or an output.
