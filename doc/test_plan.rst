@@ -751,15 +751,20 @@ test                               checks
                                    late in a 250 µs decode window and its decode writing the
                                    buffer at its deadline, and ``DEC_DEADLINE`` lowered to 20 µs
                                    after slot 0's last sense and before the release: no
-                                   completion or XOR start before that write, the drain span of
-                                   the model from 6 µs to 6 µs and two sweeps and 4 µs after the
-                                   timer's deadline, the completion bound, and ``SOFT``, ``XOR``,
-                                   ``STALE_DECODE``, ``STALE_SENSE`` and ``BAD_SENSE``
+                                   completion or XOR start before that write, the job moving on
+                                   between the timer's deadline plus the model's drain span plus
+                                   6 µs and that time plus two sweeps and 4 µs, the completion
+                                   bound, and ``SOFT``, ``XOR``, ``STALE_DECODE``,
+                                   ``STALE_SENSE`` and ``BAD_SENSE``
 ``soft_drain_span_twice``          the same with two lowering writes during the hold
 ``soft_drain_span_raise``          the same with a raising write during the hold, to 150 µs
                                    (below the held span) or 320 µs (above it)
 ``soft_drain_span_after``          the same, then a second job whose senses are lost once the
                                    hold has ended, whose drain runs for the lowered value
+``soft_abort_hard_end``            an abort while the status of the job's last hard step is held:
+                                   the job completes ABORTED with no SENSE and ``SOFT`` stays 0.
+                                   ``soft_abort_wait`` aborts well after that step has ended, and
+                                   the job counts in ``SOFT``
 ================================== ===========================================================
 
 XOR recovery

@@ -124,7 +124,8 @@ unsigned TopEnv::softWaiting() const {
   unsigned n = 0;
   for (const auto& entry : model.jobs()) {
     auto it = soft.find(entry.first);
-    const bool started = it != soft.end() && it->second.started && it->second.generation == entry.second.generation;
+    const bool started =
+        it != soft.end() && it->second.started && it->second.generation == entry.second.generation;
     n += !started && endedLadder(entry.second) ? 1 : 0;
   }
   return n;
@@ -141,7 +142,9 @@ void TopEnv::checkSoftCounters() {
   const char* names[] = {"STALE_SENSE", "BAD_SENSE", "SOFT", "XOR"};
   for (unsigned i = 0; i < 4; ++i) {
     const uint32_t value = readRegister(uint16_t(reg::kCounterBase + 4 * checked[i]));
-    const uint64_t open = checked[i] == kCntStaleSense ? stale_sense_open : checked[i] == kCntSoft ? soft_reads_open + softWaiting() : 0;
+    uint64_t open = 0;
+    if (checked[i] == kCntStaleSense) open = stale_sense_open;
+    if (checked[i] == kCntSoft) open = soft_reads_open + softWaiting();
     if (value < extra_count[checked[i]] || value > extra_count[checked[i]] + open) {
       error(std::string("counter ") + names[i] + " reads " + std::to_string(value) + ", model " +
             std::to_string(extra_count[checked[i]]) + (open ? " plus up to " + std::to_string(open) : ""));
