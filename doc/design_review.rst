@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and who worked concrete cases through it. A second review of the plan added cases 18 to 22. A code review of the first RTL and harness added cases 23 to 26, and a review of the valley tracker and the soft path added cases 27 to 30. A code review of the landed soft path, health events and XOR member reads added cases 35, 36, 46 and 47, a review of the valley search with steering added cases 37 to 42, the sign-off flow added case 43, and the formal proofs found cases 44 and 45. A review of the change of the steering start added cases 48 to 50. A code review of the RTL before tape-out added cases 51 to 56, the tests written for it found case 57, and case 58 was found by working case 57 through the other ways a soft step ends. Each finding below was fixed in the plan or in the specification, and the last column names the test or run that covers it. A row whose test does not exist yet says so.
+The plan was reviewed before design work by reviewers who had no part in it and who worked concrete cases through it. A second review of the plan added cases 18 to 22. A code review of the first RTL and harness added cases 23 to 26, and a review of the valley tracker and the soft path added cases 27 to 30. A code review of the landed soft path, health events and XOR member reads added cases 35, 36, 46 and 47, a review of the valley search with steering added cases 37 to 42, the sign-off flow added case 43, and the formal proofs found cases 44 and 45. A review of the change of the steering start added cases 48 to 50. A code review of the RTL before tape-out added cases 51 to 56, the tests written for it found case 57, and case 58 was found by working case 57 through the other ways a soft step ends. A read of the known weaknesses before release added cases 59 and 60. Each finding below was fixed in the plan or in the specification, and the last column names the test or run that covers it. A row whose test does not exist yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -301,8 +301,18 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - 58
      - A soft step's sense-wait timer fires before READOUT while an earlier slot of the job is on ``m_llr`` or with the soft decoder. That slot's deadline counts from its last sense, so the job went on to XOR recovery or completed while the decode could still write its buffer.
      - serious
-     - The timeout releases the slots at once and arms the timer again as a drain, against the release time plus ``DEC_DEADLINE`` plus 2 µs. The job moves on when the drain expires.
+     - The timeout releases the slots at once and arms the timer again as a drain, against the release time plus ``DEC_DEADLINE`` plus 2 µs. The job moves on when the drain expires. Case 59 put the drain span in place of ``DEC_DEADLINE``.
      - top-level ``soft_lost_second_slot`` (failed before the fix), ``soft_lost_senses``, policy unit tests ``soft_second_slot_lost`` and ``deadline_second_slot_lost``, policy checker assertions of the drain (``a_sense_wait_timeout_drain``, ``a_drain_holds_job``)
+   * - 59
+     - Firmware lowers ``DEC_DEADLINE`` while a soft step waits for sense packets. A slot whose last sense came before the write carries a decode deadline formed with the old value, but the drain after the sense-wait timeout ran for the new, shorter value, so the job could complete while the soft decoder could still write its buffer.
+     - serious
+     - The drain runs for the drain span, which holds the value before a lowering write for as long as a decode deadline formed with it can last.
+     - top-level ``soft_drain_span``, ``soft_drain_span_twice``, ``soft_drain_span_raise`` and ``soft_drain_span_after`` (seven of their eight entries failed before the fix), register unit test cases of the hold, register checker assertions of the span (``a_span_held_until_end``)
+   * - 60
+     - In a build with fewer than 256 contexts, a read or abort whose tag is at or above ``CTX_COUNT`` was accepted and indexed a context that does not exist, or a member context.
+     - moderate
+     - Such a request is dropped as a bad request. In the shipped builds the tag cannot exceed the context count, and the compare is not built.
+     - job unit builds ``jobs_small`` and ``jobs_small_lean``, phase ``tag_out_of_range``, and the job unit's proof (``a_tag_over_refused``). No top-level test runs at a reduced context count
 
 Notes that changed no part of the plan:
 
