@@ -216,7 +216,6 @@ class Model {
   int budget = 8;
   bool valley_enable = false;
   bool refine = false;
-  int senses = 3;
   ModelJob job[kCtxTotal];
   // The arbiter's expectation record follows the design's checked exp_
   // writes at the cycle they happen, so that results racing a write are
@@ -391,11 +390,13 @@ class Model {
     j.final_read = kind == kPropFinal;
   }
 
-  void soft_event(int ctx, int gen, int kind, int slots, int gens, int failed, int deadline) {
+  // A GRANT carries the sense count of its slots, which the soft die step must take.
+  void soft_event(int ctx, int gen, int kind, int slots, int gens, int failed, int deadline,
+                  int senses = 0) {
     ModelJob& j = job[ctx];
     if (!live(j, gen)) return;
     if (kind == kGrant && j.phase == kPhSlots) {
-      dispatch(ctx, j.current, kSoft, j.table_step, slots, gens);
+      dispatch(ctx, j.current, kSoft, j.table_step, slots, gens, senses);
     } else if (kind == kReadout && j.phase == kPhStep && j.stage == kSoft && !j.readout) {
       j.readout = true;
       int set = step_set(j);
@@ -603,7 +604,8 @@ class Model {
     dispatch(ctx, o, kTable, next);
   }
 
-  void dispatch(int ctx, const Offsets& o, int stage, int table_step, int slots = 0, int gens = 0) {
+  void dispatch(int ctx, const Offsets& o, int stage, int table_step, int slots = 0, int gens = 0,
+                int senses = 0) {
     ModelJob& j = job[ctx];
     j.step = (j.step + 1) & 0x3F;
     j.stage = stage;
@@ -711,6 +713,8 @@ struct Scenario {
   int stop_phase = kSpNone;
   bool late_answer = true;  // a stopped job still gets the answer it was waiting for
   bool abort_at_start = false;
+  int grant_senses = 3;     // the sense count that the GRANT carries
+  bool grant_pair = false;  // the GRANT waits for that of a second such job
 };
 
 enum EventKind { kEvStep, kEvDecode, kEvTimer, kEvAbort, kEvProposal, kEvSoft, kEvXor };
@@ -730,6 +734,7 @@ struct Event {
   bool clamp = false;
   int slots = 0, gens = 0, failed = 0, status = 0, pass = 0;
   int timer_step = -1;  // a decode timeout sent in the same cycle as this READOUT
+  int senses = 0;       // the sense count of a GRANT
 };
 
 struct EnvJob {
@@ -755,11 +760,16 @@ struct EnvJob {
   bool soft_step = false;
   // READOUT and soft decodes held until the sense wait is armed
   std::vector<Event> held;
+  // GRANTs taken by the policy and soft die steps sent by it
+  std::vector<int> grant_senses;
+  std::vector<int> step_senses;
+  uint64_t grant_cycle = 0;
+  uint64_t soft_step_cycle = 0;
 };
 
 class Bench {
  public:
-  explicit Bench(uint32_t seed) : rng(seed) {
+  explicit Bench(uint32_t seed) : rng(seed), aux_rng(seed * 7919u + 1u) {
     ctxp = std::make_unique<VerilatedContext>();
     top = std::make_unique<Vpolicy_unit_top>(ctxp.get());
     model.tables = &tables;
@@ -828,7 +838,7 @@ class Bench {
     top->sfev_valid = 0;
     top->xev_valid = 0;
     top->cfg_valley_enable = model.valley_enable;
-    top->sfev_senses = model.senses;  // the count every GRANT carries
+    top->sfev_senses = 0;
     top->cfg_refine = model.refine;
   }
 
@@ -1252,6 +1262,10 @@ class Bench {
                 "soft step fields " + tag);
         }
         if (x.mask & x.syn) check(false, "mask overlap " + tag);
+        if (top->step_soft) {
+          env[ctx].step_senses.push_back(static_cast<int>(top->step_senses));
+          env[ctx].soft_step_cycle = now;
+        }
         pending_steps.push_back({ctx, x.num, x.offsets, x.mask, x.syn, x.soft != 0});
       }
     }
@@ -1468,9 +1482,25 @@ class Bench {
           send_stop(r.ctx, now + kGap);
           if (!e.sc.late_answer) continue;
         }
+        if (e.sc.grant_pair) {
+          // Both GRANTs go out together, and the die steps are held back until
+          // the policy has taken both.
+          parked_grants.push_back(r.ctx);
+          if (parked_grants.size() < 2) continue;
+          step_hold_until = now + 400;
+          for (int c : parked_grants) {
+            Event& ev = add_answer(c, kEvSoft, kGrant);
+            ev.slots = rand_int(0, 0xFFF);
+            ev.gens = rand_int(0, 0xFFFF);
+            ev.senses = env[c].sc.grant_senses;
+          }
+          parked_grants.clear();
+          continue;
+        }
         Event& ev = add_answer(r.ctx, kEvSoft, kGrant);
         ev.slots = rand_int(0, 0xFFF);
         ev.gens = rand_int(0, 0xFFFF);
+        ev.senses = e.sc.grant_senses;
       } else if (r.kind == kRefine) {
         if (e.sc.stop_phase == kSpRefine) {
           send_stop(r.ctx, now + kGap);
@@ -1579,6 +1609,8 @@ class Bench {
 
   void drive() {
     paired = false;
+    // The count is read only with a GRANT, so it carries noise at other times.
+    top->sfev_senses = aux_rng() & 7;
     top->sev_valid = 0;
     top->s_hdec_valid = 0;
     top->s_sdec_valid = 0;
@@ -1670,6 +1702,7 @@ class Bench {
         top->sfev_ctx = busy_ctx;
         top->sfev_gen = busy.gen;
         top->sfev_kind = busy.code;
+        if (busy.code == kGrant) top->sfev_senses = busy.senses;
         top->sfev_slots = busy.slots;
         top->sfev_slot_gens = busy.gens;
         top->sfev_failed = busy.failed;
@@ -1693,6 +1726,8 @@ class Bench {
 
   int forced_abort_ctx = -1;
   int forced_abort_gen = 0;
+  std::vector<int> parked_grants;
+  uint64_t step_hold_until = 0;
   bool paired = false;
   int decodes_on_way[kCtxTotal] = {};
 
@@ -1821,7 +1856,11 @@ class Bench {
         break;
       case kEvSoft:
         model.soft_event(busy_ctx, busy.gen, busy.code, busy.slots, busy.gens, busy.failed,
-                         busy.deadline);
+                         busy.deadline, busy.senses);
+        if (busy.code == kGrant) {
+          env[busy_ctx].grant_cycle = now;
+          env[busy_ctx].grant_senses.push_back(busy.senses);
+        }
         break;
       case kEvXor: model.xor_event(busy_ctx, busy.gen, busy.code, busy.status, busy.pass); break;
       default: model.abort(busy_ctx, busy.gen); break;
@@ -1843,6 +1882,7 @@ class Bench {
     drive();
     top->step_ready = rand_int(0, 99) >= backpressure_percent;
     top->rm_ready = rand_int(0, 99) >= backpressure_percent;
+    if (now < step_hold_until) top->step_ready = 0;
     top->clk = 0;
     top->eval();
     observe_exp();
@@ -1918,6 +1958,8 @@ class Bench {
   }
 
   std::mt19937 rng;
+  // Draws of their own, so that the stream of the main generator stays as it was.
+  std::mt19937 aux_rng;
   std::unique_ptr<VerilatedContext> ctxp;
   std::unique_ptr<Vpolicy_unit_top> top;
   Tables tables{};
@@ -2504,6 +2546,125 @@ void run_cases(Bench& b, const std::vector<Case>& cases) {
   b.set_ladder(false, false);
 }
 
+// GRANT SENSE COUNTS
+// Each group of jobs starts together, and every job of a group reaches soft
+// read, where all its codewords pass. A group that reuses its context takes the
+// context of the group before it.
+struct SenseGroup {
+  std::vector<Scenario> jobs;
+  bool reuse_ctx = false;
+};
+
+void run_sense_cases(Bench& b) {
+  if (!soft_enabled) return;
+  auto base = [&](const std::string& name, int pt, int bank, int senses) {
+    Scenario s;
+    s.name = name;
+    s.pt = pt;
+    s.bank = bank;
+    s.die = b.rand_int(0, 127);
+    s.blkgen = b.rand_int(0, 255);
+    s.mask = 0xF;
+    s.member = 0;
+    s.target = b.random_offsets(pt);
+    for (int& t : s.tolerance) t = 0;
+    s.soft_pass = 0xF;
+    s.grant_senses = senses;
+    return s;
+  };
+  std::vector<SenseGroup> groups;
+  {
+    Scenario s = base("grant_senses_1_refine", 1, 0, 1);
+    s.refine = true;
+    groups.push_back({{s}});
+  }
+  {
+    Scenario s = base("grant_senses_4_readout_late", 2, 1, 4);
+    s.readout = kReadoutAfterDie;
+    groups.push_back({{s}});
+  }
+  {
+    Scenario s = base("grant_senses_2_two_codewords", 3, 0, 2);
+    s.mask = 0x6;
+    s.soft_pass = 0x6;
+    groups.push_back({{s}});
+  }
+  {
+    Scenario s = base("grant_senses_5", 0, 1, 5);
+    s.soft_port = true;
+    groups.push_back({{s}});
+  }
+  {
+    Scenario s = base("grant_senses_1_same_context", 1, 1, 1);
+    groups.push_back({{s}, true});
+  }
+  {
+    Scenario s = base("grant_senses_4_same_context", 2, 0, 4);
+    groups.push_back({{s}, true});
+  }
+  for (const auto& counts : {std::pair<int, int>{2, 5}, std::pair<int, int>{4, 1}}) {
+    std::string name = "grant_pair_" + std::to_string(counts.first) + "_" + std::to_string(counts.second);
+    Scenario first = base(name, 0, 0, counts.first);
+    Scenario second = base(name, 3, 1, counts.second);
+    first.grant_pair = true;
+    second.grant_pair = true;
+    groups.push_back({{first, second}});
+  }
+
+  b.set_ladder(false, false);
+  int last_ctx = -1;
+  for (const SenseGroup& g : groups) {
+    std::vector<int> ctxs;
+    int before = b.jobs_done;
+    int failed_before = b.failed;
+    for (size_t i = 0; i < g.jobs.size(); ++i) {
+      int ctx = i == 0 && g.reuse_ctx ? last_ctx : b.free_ctx(0);
+      if (!b.check(ctx >= 0 && !b.env[ctx].active, "case " + g.jobs[i].name + " has a free context")) {
+        return;
+      }
+      b.set_ladder(false, g.jobs[i].refine);
+      b.start_job(ctx, g.jobs[i]);
+      ctxs.push_back(ctx);
+    }
+    b.run_until_idle(200000);
+    bool ok = b.check(b.jobs_done == before + static_cast<int>(ctxs.size()),
+                      "case " + g.jobs[0].name + " completed");
+    uint64_t last_grant = 0;
+    uint64_t first_step = UINT64_MAX;
+    for (int ctx : ctxs) {
+      const EnvJob& e = b.env[ctx];
+      const ExpCmp& got = b.model.last[ctx];
+      const std::string tag = "case " + e.sc.name + " ctx " + std::to_string(ctx);
+      ok = b.check(got.status == kOk && got.method == kSoft && !got.update,
+                   tag + " ends OK in soft read (status " + std::to_string(got.status) + " method " +
+                       std::to_string(got.method) + ")") &&
+           ok;
+      ok = b.check(e.grant_senses.size() == 1 && e.step_senses.size() == 1,
+                   tag + " one GRANT and one soft die step (" + std::to_string(e.grant_senses.size()) +
+                       ", " + std::to_string(e.step_senses.size()) + ")") &&
+           ok;
+      if (e.grant_senses.size() == 1 && e.step_senses.size() == 1) {
+        ok = b.check(e.grant_senses[0] == e.sc.grant_senses && e.step_senses[0] == e.grant_senses[0],
+                     tag + " soft die step takes the GRANT's " + std::to_string(e.grant_senses[0]) +
+                         " senses (step " + std::to_string(e.step_senses[0]) + ")") &&
+             ok;
+      }
+      last_grant = std::max(last_grant, e.grant_cycle);
+      first_step = std::min(first_step, e.soft_step_cycle);
+    }
+    if (ctxs.size() > 1) {
+      ok = b.check(last_grant < first_step,
+                   "case " + g.jobs[0].name + " takes both GRANTs before either soft die step") &&
+           ok;
+    }
+    // The model's check of every die step counts as part of the case.
+    ok = ok && b.failed == failed_before;
+    last_ctx = ctxs.back();
+    std::printf("case %-34s %s\n", g.jobs[0].name.c_str(), ok ? "ok" : "FAILED");
+  }
+  b.set_ladder(false, false);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -2671,6 +2832,7 @@ int main(int argc, char** argv) {
           s.valley.push_back({b.rand_int(0, 2), o, b.rand_int(0, 4) == 0});
         }
         s.soft_pass = b.rand_int(0, 15);
+        s.grant_senses = 1 + static_cast<int>(b.aux_rng() % 5);
         s.soft_failed = b.rand_int(0, 3) == 0 ? b.rand_int(0, 15) : 0;
         s.soft_fault = b.rand_int(0, 9) == 0 ? b.rand_int(kTimeout, kTainted) : kDone;
         s.soft_lost = b.rand_int(0, 5) == 0;
@@ -2715,6 +2877,11 @@ int main(int argc, char** argv) {
   }
   for (auto& s : b.status_seen) std::printf("status %d: %d\n", s.first, s.second);
   for (auto& m : b.method_seen) std::printf("method %d: %d\n", m.first, m.second);
+
+  // GRANT SENSE COUNTS
+  b.backpressure = 20;
+  run_sense_cases(b);
+  b.settle_checks("grant sense counts");
 
   // RESET BETWEEN TWO JOBS OF ONE CONTEXT AND ONE GENERATION
   // The first job's last event is the last one the policy takes before the
