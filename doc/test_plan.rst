@@ -576,7 +576,10 @@ sends every codeword's senses in an order of its own. The soft checker keeps its
 record of the indices and packets each slot has taken, and asserts that a repeated or
 out-of-range index raises exactly one sense error and ends the packet bad, that the first
 packet of a grant writes its own bits and nothing else, and that no bin of a slot without
-a packet of the wrong length exceeds the number of packets taken. The second (``test-soft_check`` and ``test-soft_check_full``) was
+a packet of the wrong length exceeds the number of packets taken. A release, and
+separately a refinement timeout, frees the slots of a refining job in each cycle from the
+last read-back beat to two cycles past the first table write, and a probe readout must
+show the table unchanged up to the first write and fully blended after it. The second (``test-soft_check`` and ``test-soft_check_full``) was
 written from the interface sections alone, with a model of its own. It compares every
 GRANT, READOUT and RELEASED event, every ``m_llr`` beat with its TUSER, the read-back
 bursts and the counters with that model, and sees refined entries through later

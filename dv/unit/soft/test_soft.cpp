@@ -169,6 +169,9 @@ class Bench {
   uint32_t usec = 0;
   unsigned usec_phase = 0;
   std::vector<uint32_t> usec_at;
+  // With manual ticks, the microsecond ticks only in the cycle given.
+  bool manual_ticks = false;
+  uint64_t manual_tick_at = 0;
 
   // OBSERVATIONS
   std::vector<Event> events;
@@ -262,7 +265,7 @@ class Bench {
     // time
     ++usec_phase;
     bool usec_tick = false;
-    if (usec_phase >= usec_div) {
+    if (manual_ticks ? cycle == manual_tick_at : usec_phase >= usec_div) {
       usec_phase = 0;
       usec = (usec + 1) & 0xFFFFF;
       usec_tick = true;
@@ -1930,6 +1933,141 @@ unsigned testRefineOrderTimeout(Bench& bench, TestCount& count) {
   return bench.timeouts - timeouts_start;
 }
 
+// STOP IN THE FIRST CYCLES OF THE ESTIMATE STAGE
+// The engine registers the last read-back beat, taken in cycle T, for two
+// cycles and counts it in three more, so the estimate stage starts at T + 6.
+// Bin b leaves the four-stage estimate pipeline at T + 10 + b, and the table
+// write starts with the first bin that holds cells. A release driven in cycle
+// Q frees the job's slots from Q + 2, and so does a timeout at a microsecond
+// tick in cycle Q.
+constexpr uint64_t kBinOut = 10;
+constexpr uint64_t kStopDelay = 2;
+
+enum class Stop { kNone, kRelease, kTimeout };
+
+int firstCountedBin(const Job& job, unsigned pass) {
+  int first = 8;
+  for (int cw = 0; cw < 4; ++cw) {
+    if (!(job.mask & pass & (1u << cw)) || (job.bad_mask & (1u << cw))) continue;
+    for (int b : soft_model::bins(job.data[cw], kCwBits)) first = std::min(first, b);
+  }
+  return first;
+}
+
+// Refines a one-codeword job whose slots are freed `offset` cycles after the
+// last read-back beat. The model writes the table only if the job still holds
+// its slots when the write starts. Returns that start as an offset from the
+// last beat, or -1 when the job did not reach its refinement.
+int refineStopped(Bench& bench, TestCount& count, Stop stop, uint64_t offset, unsigned ctx,
+                  const std::string& name, bool* wrote) {
+  Job j;
+  j.ctx = ctx;
+  j.gen = ctx & 15;
+  j.mask = 0x1;
+  j.pt = 3;
+  j.bank = ctx & 1;
+  j.buf = 0x9000000 + 0x10000ull * (ctx & 0xFF);
+  if (!runJob(bench, count, j, name)) return -1;
+  writeDecoded(bench, j);
+
+  // Table entries before and after a write. A write must change an entry that
+  // the probe reads, so that a write where none belongs shows.
+  const int probe_bins = static_cast<int>(std::clamp(bench.senses, 1u, 5u)) + 1;
+  std::array<int, 8> before{};
+  std::array<int, 8> after{};
+  bool visible = false;
+  for (int attempt = 0; attempt < 8 && !visible; ++attempt) {
+    reloadTable(bench, j.bank, j.pt);
+    for (int b = 0; b < 8; ++b) before[b] = bench.table[j.bank][j.pt][b];
+    modelRefine(bench, j, 0x1);
+    for (int b = 0; b < 8; ++b) {
+      after[b] = bench.table[j.bank][j.pt][b];
+      bench.table[j.bank][j.pt][b] = before[b];
+      if (b < probe_bins && after[b] != before[b]) visible = true;
+    }
+  }
+  count.check(visible, name + ": a table write would change an entry that the probe reads");
+
+  const int first_write = static_cast<int>(kBinOut) + firstCountedBin(j, 0x1);
+  const unsigned beats = passBeats(j, 0x1);
+  const size_t from = bench.events.size();
+  const unsigned timeouts0 = bench.timeouts;
+  const uint64_t hold = bench.cycle + 40;
+  const uint64_t last_beat = hold + beats - 1;
+  const uint64_t freed = last_beat + offset;
+  const unsigned timeout_saved = bench.refine_timeout;
+  bench.r_hold_until = hold;
+  if (stop == Stop::kTimeout) {
+    // No tick between the REFINE and the chosen one, which expires the job.
+    bench.refine_timeout = 0;
+    bench.manual_ticks = true;
+    bench.manual_tick_at = freed - kStopDelay;
+  }
+  bench.request(kRefine, j, 0x1);
+  if (stop == Stop::kRelease) {
+    while (bench.cycle < freed - kStopDelay) bench.tick();
+    bench.request(kRelease, j);
+  }
+  while (bench.cycle < last_beat + kBinOut + 40) bench.tick();
+  bench.manual_ticks = false;
+  bench.refine_timeout = timeout_saved;
+  bench.r_hold_until = 0;
+
+  count.check(!bench.r_cycles.empty() && bench.r_cycles.back() == last_beat && beatsFrom(bench, hold) == beats,
+              name + ": last read-back beat in the planned cycle");
+  const size_t released = bench.countEvents(kReleased, j, from);
+  if (stop == Stop::kTimeout) {
+    count.check(bench.timeouts == timeouts0 + 1 && bench.timeout_cycle == freed,
+                name + ": timeout counted once, in the cycle that frees the slots");
+    count.check(released == 1, name + ": one RELEASED");
+  } else if (stop == Stop::kRelease) {
+    count.check(bench.timeouts == timeouts0 && released == 0, name + ": no timeout and no RELEASED");
+  } else {
+    count.check(bench.timeouts == timeouts0 && released == 1, name + ": RELEASED without a timeout");
+  }
+
+  const bool holds_slots = stop == Stop::kNone || freed > last_beat + static_cast<uint64_t>(first_write);
+  if (holds_slots) {
+    for (int b = 0; b < 8; ++b) bench.table[j.bank][j.pt][b] = after[b];
+  }
+  *wrote = holds_slots;
+  probeTable(bench, count, j.bank, j.pt, ctx + 40, name + (holds_slots ? ": table written" : ": table kept"));
+  return first_write;
+}
+
+// Sweeps a release and then a timeout over every cycle from the last
+// read-back beat to two cycles past the first table write, and ends with a
+// refinement that is not stopped.
+unsigned testEstimateStop(Bench& bench, TestCount& count) {
+  const unsigned timeouts_start = bench.timeouts;
+  bench.r_latency = 0;
+  bench.r_valid = 1.0;
+  bench.ar_ready = 1.0;
+  bench.event_ready = 1.0;
+  unsigned ctx = 160;
+  for (Stop stop : {Stop::kRelease, Stop::kTimeout}) {
+    const std::string kind = stop == Stop::kRelease ? "release in the estimate stage" : "timeout in the estimate stage";
+    unsigned kept = 0;
+    unsigned written = 0;
+    int last_offset = -1;
+    for (uint64_t offset = 0;; ++offset) {
+      bool wrote = false;
+      std::string name = kind + ", T + " + std::to_string(offset);
+      int first_write = refineStopped(bench, count, stop, offset, ctx++, name, &wrote);
+      if (first_write < 0) break;
+      (wrote ? written : kept) += 1;
+      last_offset = static_cast<int>(offset);
+      if (offset >= static_cast<uint64_t>(first_write) + 2) break;
+    }
+    std::printf("soft: %s, offsets 0 to %d, table kept %u times and written %u times\n", kind.c_str(), last_offset,
+                kept, written);
+    count.check(kept >= kBinOut + 1 && written == 2, kind + ": sweep reached both sides of the write");
+  }
+  bool wrote = false;
+  refineStopped(bench, count, Stop::kNone, 0, ctx++, "estimate stage not stopped", &wrote);
+  return bench.timeouts - timeouts_start;
+}
+
 // RESET IN MID-TRAFFIC AND THE FIRST CYCLE AFTER IT
 void testReset(Bench& bench, TestCount& count) {
   Job j;
@@ -2185,12 +2323,13 @@ int main(int argc, char** argv) {
   testRefineErrorDuringIssue(bench, count);
   testRefineOrderRelease(bench, count);
   const unsigned order_timeouts = testRefineOrderTimeout(bench, count);
+  const unsigned estimate_timeouts = testEstimateStop(bench, count);
   testReset(bench, count);
   bench.randomTables();
   testRandom(bench, count, random_jobs);
   double rate = measureRate(bench, count, rate_rounds);
 
-  count.check(bench.timeouts == 1 + stream_timeouts + order_timeouts,
+  count.check(bench.timeouts == 1 + stream_timeouts + order_timeouts + estimate_timeouts,
               "refinement timed out only where the test holds the read data or sets a short timeout");
   count.check(bench.r_stalls == 0, "read data never waited for rready");
   count.check(bench.rready_idle == 0, "rready never high while no burst is outstanding");
