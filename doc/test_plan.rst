@@ -852,6 +852,7 @@ name                                 meaning
 ``soft_pass``                        a codeword passes in soft decoding
 ``soft_refinement``                  a trusted soft pass refines the LLR table
 ``soft_wait``                        a job waits for soft slots
+``soft_refine_estimate_stop``        a release or timeout frees the slots in the estimate stage before the table write
 ``xor_pass``                         a codeword is recovered by XOR
 ``xor_wait``                         a job waits for a stripe engine
 ``uncorrectable``                    a job ends uncorrectable
