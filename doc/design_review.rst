@@ -157,12 +157,12 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - The soft path and the policy each read ``SOFT_CFG.senses``, so a write between the grant and the die step leaves a slot waiting for senses that never come.
      - serious
      - The GRANT event carries the sense count of its slots, and the policy builds the die step from it.
-     - soft unit test check on every GRANT (the configured count, clamped, with 0, 1, 3, 5 and 7 configured across the cases), policy unit tests (every soft die step takes the GRANT's count, which is 3 in every case). Each side of the fix is checked in its own unit. No test writes ``SOFT_CFG.senses`` between a grant and its die step, because the top-level harness takes the sense count of a job from the register and cannot follow such a write
+     - soft unit test check on every GRANT (the configured count, clamped, with 0, 1, 3, 5 and 7 configured across the cases), policy unit tests ``grant_senses_1_refine``, ``grant_senses_4_readout_late``, ``grant_senses_2_two_codewords``, ``grant_senses_5``, ``grant_senses_1_same_context`` and ``grant_senses_4_same_context`` (consecutive jobs with different counts, the last two on one context), ``grant_pair_2_5`` and ``grant_pair_4_1`` (two jobs whose GRANTs are both taken before either die step leaves), and the policy unit test's random jobs, whose GRANTs carry 1 to 5. In every policy unit case the soft die step must carry the sense count of its own GRANT, and the count input carries noise outside GRANTs. Each side of the fix is checked in its own unit. No test writes ``SOFT_CFG.senses`` between a grant and its die step, because the top-level harness takes the sense count of a job from the register and cannot follow such a write
    * - 30
      - A release or refinement timeout in the first cycles of the estimate stage still writes the LLR table, and a wrong-length packet of a released slot raises a sense error naming the slot's next owner.
      - minor
      - The table write starts only if the job still holds its slots, and a length error needs the slot's current generation.
-     - soft unit tests ``refine timeout`` and ``release in refinement`` (the table keeps its entries after a timeout and a release while the read data is held back), and the top-level ``soft_stale_wrong_length`` for the length error. No test places the release or the timeout in the first cycles of the estimate stage. Both cases above meet the read-back, and the independent soft unit check and the top-level harness accept either table outcome when a timeout can meet the end of the read-back
+     - soft unit tests ``refine timeout`` and ``release in refinement`` (the table keeps its entries after a timeout and a release while the read data is held back), ``release in the estimate stage`` and ``timeout in the estimate stage`` (the slots are freed in each cycle from the last read-back beat to the first table write, and the table keeps its entries, while a stop in either of the two cycles after the first write lets the write complete), ``estimate stage not stopped`` (the same refinement writes the table), cover point ``soft_refine_estimate_stop``, and the top-level ``soft_stale_wrong_length`` for the length error. The stop in the estimate stage is placed only in the unit test. The independent soft unit check and the top-level harness accept either table outcome when a timeout can meet the end of the read-back
    * - 31
      - The refinement engine reads back one beat every five cycles, so four codewords take longer than the default refinement timeout at the test clock, and every refinement holds its job's slots five times as long as its reads need.
      - serious
