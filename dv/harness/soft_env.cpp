@@ -38,6 +38,20 @@ unsigned bitCount(unsigned mask) {
   return n;
 }
 
+unsigned highestBit(unsigned mask) {
+  unsigned bit = 0;
+  while (mask >> (bit + 1)) ++bit;
+  return bit;
+}
+
+std::string countText(unsigned mask) {
+  std::string text;
+  for (unsigned n = 0; n < 8; ++n) {
+    if ((mask >> n) & 1) text += (text.empty() ? "" : " ") + std::to_string(n);
+  }
+  return text.empty() ? "none" : text;
+}
+
 const Ladder* endedLadder(const JobModel& job) {
   for (const Ladder& l : job.ladders) {
     if (l.terminal && l.status == kUncorrectable) return &l;
@@ -117,6 +131,26 @@ void TopEnv::injectSoftReport(const DecodeReport& report) {
 bool TopEnv::releaseOpen(const JobModel& job, const SoftTail& tail) const {
   const bool timer = tail.data_out_deadline >= 0 && wrap16(usec_raw_ - uint64_t(tail.data_out_deadline) - 2) >= 0;
   return job.abort_seen || job.op_fault || job.die_fault || usec_ > job.deadline_usec || timer;
+}
+
+// A write is logged at its APB access and acts a cycle later, so the value that a write
+// at `from` replaces still counts.
+unsigned TopEnv::sensesInForce(uint64_t from, uint64_t to) const {
+  unsigned mask = 0;
+  for (size_t i = 0; i < senses_log.size() && senses_log[i].first <= to; ++i) {
+    const bool replaced = i + 1 < senses_log.size() && senses_log[i + 1].first < from;
+    if (!replaced) mask |= 1u << senses_log[i].second;
+  }
+  return mask;
+}
+
+// A slot is read out after its last sense, so by then the step has issued every SENSE
+void TopEnv::fixStepSenses(SoftTail& t, const std::string& who) {
+  if (!t.senses_granted) t.senses_granted = t.senses;
+  if (t.senses != t.senses_granted || !((t.senses_allowed >> t.senses) & 1)) {
+    error(who + "soft step of " + std::to_string(t.senses) + " SENSEs, grant of " + std::to_string(t.senses_granted) +
+          ", SOFT_CFG.senses from the ladder end to the first SENSE " + countText(t.senses_allowed));
+  }
 }
 
 // Live jobs past their hard ladder with no SENSE yet, which may have asked for slots
@@ -230,17 +264,26 @@ void TopEnv::onSense(unsigned index, const OpDescriptor& op, JobModel* j) {
     t.failing = ended ? ended->failing : j->request.mask;
     t.offsets = last_read_.count(h.ctx) ? last_read_[h.ctx] : dies_[index].offsets;
     t.nonce = nonce_++;
-    t.senses_granted = soft_fw.senses();
+    t.window_start = j->ladder_end_cycle ? j->ladder_end_cycle : j->accept_cycle;
+    t.window_end = sense_issue_cycle_.count(h.ctx) ? sense_issue_cycle_[h.ctx] : cycle_;
+    t.senses_allowed = sensesInForce(t.window_start, t.window_end);
+    t.senses_granted = bitCount(t.senses_allowed) == 1 ? lowestBit(t.senses_allowed) : 0;
     t.drain_span_max = model.drainSpan(usec_);
     ++extra_count[kCntSoft];
-  } else if (t.senses >= soft_fw.senses()) {
-    // a repeated soft step after a die-invalidate
-    t.senses = 0;
-    t.packets.fill(0);
-    t.taken.fill(0);
-    t.indices.fill(0);
-    for (auto& b : t.bins) b.clear();
-    t.nonce = nonce_++;
+  } else if (t.senses >= (t.senses_granted ? t.senses_granted : highestBit(t.senses_allowed))) {
+    if (t.read_out) {
+      error("tag " + std::to_string(h.ctx) + ": SENSE " + std::to_string(t.senses) + " after a readout of its step");
+    } else {
+      // a repeated soft step after a die-invalidate
+      t.senses = 0;
+      t.packets.fill(0);
+      t.taken.fill(0);
+      t.indices.fill(0);
+      t.data_outs.fill(0);
+      t.data_out_indices.fill(0);
+      for (auto& b : t.bins) b.clear();
+      t.nonce = nonce_++;
+    }
   }
   // the soft step reads at the last hard READ, or at a valley estimate that matched an earlier step
   const Ladder* ended = endedLadder(*j);
@@ -262,7 +305,6 @@ void TopEnv::onSense(unsigned index, const OpDescriptor& op, JobModel* j) {
     error("tag " + std::to_string(h.ctx) + ": SENSE " + std::to_string(t.senses) + " at delta " +
           std::to_string(delta) + ", table holds " + std::to_string(expected));
   }
-  if (t.senses >= soft_fw.senses()) error("tag " + std::to_string(h.ctx) + ": more SENSEs than SOFT_CFG.senses");
   DieSense& s = die_sense_[index];
   s.valid = true;
   s.address = jobAddress(*j, 0);
@@ -300,6 +342,8 @@ void TopEnv::onSoftDataOut(unsigned index, const OpDescriptor& op, JobModel* j) 
   if (int(op.step) <= j->last_step_number) error(who + "step " + std::to_string(op.step) + " does not advance");
   if (t.step >= 0 && int(op.step) != t.step && sense != 0) error(who + "step number changes within the step");
   t.step = int(op.step);
+  ++t.data_outs[cw];
+  t.data_out_indices[cw] |= 1u << sense;
 
   // slots: one per failing codeword, held by one job, a new generation on reuse
   if (t.slot[cw] < 0) {
@@ -607,7 +651,18 @@ void TopEnv::onSenseBeat() {
   const unsigned cw = p.codeword;
   const bool held = it != soft.end() && j && j->generation == p.job_gen && it->second.generation == p.job_gen &&
                     it->second.slot[cw] == int(p.slot) && it->second.slot_gen[cw] == int(p.slot_gen);
-  const bool waiting = held && it->second.taken[cw] < it->second.senses_granted;
+  // While the grant's count is open, the step's SENSEs so far are a lower bound of it
+  unsigned wait_for = 0;
+  if (held) {
+    const SoftTail& t = it->second;
+    wait_for = t.senses_granted;
+    if (!wait_for && t.taken[cw] < t.senses) wait_for = t.senses;
+    if (!wait_for) {
+      error("tag " + std::to_string(p.tag) + ": sense packet past the " + std::to_string(t.senses) +
+            " SENSEs of its step while the grant's count is open");
+    }
+  }
+  const bool waiting = held && it->second.taken[cw] < wait_for;
   const bool racing = p.first_held && (p.first_release || !held || releaseOpen(*j, it->second));
   if (racing && (waiting || !held)) {
     ++stale_sense_open;
@@ -619,7 +674,12 @@ void TopEnv::onSenseBeat() {
   }
   SoftTail& t = it->second;
   const unsigned bit = 1u << cw;
-  const bool index_bad = p.index >= t.senses_granted || ((t.indices[cw] >> p.index) & 1);
+  const bool index_high = p.index >= stepSenses(t);
+  if (index_high && !t.senses_granted && p.index < highestBit(t.senses_allowed)) {
+    error("tag " + std::to_string(p.tag) + ": sense index " + std::to_string(p.index) +
+          " may be in range, the grant's count is open");
+  }
+  const bool index_bad = index_high || ((t.indices[cw] >> p.index) & 1);
   ++t.taken[cw];
   t.indices[cw] |= 1u << p.index;
   if (p.bad || index_bad) {
@@ -674,8 +734,9 @@ void TopEnv::onLlrBeat() {
       if (!((t.failing >> cw) & 1)) error(who + "codeword not in the failing set");
       if ((t.bad_length >> cw) & 1) error(who + "read out after a sense packet of the wrong length");
       if ((t.read_out >> cw) & 1) error(who + "read out twice");
-      if (t.packets[cw] != soft_fw.senses()) {
-        error(who + "read out after " + std::to_string(t.packets[cw]) + " of " + std::to_string(soft_fw.senses()) +
+      fixStepSenses(t, who);
+      if (t.packets[cw] != t.senses_granted) {
+        error(who + "read out after " + std::to_string(t.packets[cw]) + " of " + std::to_string(t.senses_granted) +
               " senses");
       }
       if (int(step) != t.step) error(who + "step " + std::to_string(step) + ", soft step " + std::to_string(t.step));
@@ -795,7 +856,7 @@ void TopEnv::onSoftReport(const Report& r) {
   // as a pass, and a codeword that it passed may or may not be rebuilt by XOR recovery.
   bool senses_missing = false;
   for (unsigned cw = 0; cw < 4; ++cw) {
-    if (((t.failing >> cw) & 1) && t.taken[cw] < t.senses_granted) senses_missing = true;
+    if (((t.failing >> cw) & 1) && t.taken[cw] < stepSenses(t)) senses_missing = true;
   }
   const bool timer = t.data_out_deadline >= 0 && wrap16(usec_raw_ - uint64_t(t.data_out_deadline) - 2) >= 0;
   if (senses_missing && timer) return;
@@ -808,7 +869,7 @@ void TopEnv::onSoftReport(const Report& r) {
   // is dropped. Until the completion tells them apart, both are allowed.
   const unsigned pt = j->request.page_type;
   std::vector<int> deltas;
-  for (unsigned s = 0; s < soft_fw.senses(); ++s) deltas.push_back(soft_fw.delta[t.bank][s]);
+  for (unsigned s = 0; s < stepSenses(t); ++s) deltas.push_back(soft_fw.delta[t.bank][s]);
   const std::vector<double> exact = channel.exactBinLlr(jobAddress(*j, 0), t.offsets, deltas);
   std::array<uint64_t, kLlrBins> zeros{}, ones{};
   for (unsigned cw = 0; cw < 4; ++cw) {
@@ -1122,6 +1183,12 @@ bool TopEnv::checkSoftCompletion(const Completion& c, JobModel* j) {
     const std::string w = model.onCompletion(hard, cycle_, usec_);
     if (!w.empty()) error("completion mismatch in the hard ladder: " + w);
   }
+  SoftStepRecord record;
+  record.completion = c;
+  record.cycle = cycle_;
+  record.tail = t;
+  for (auto& b : record.tail.bins) b = std::vector<uint8_t>();
+  soft_steps.push_back(record);
   soft.erase(it);
   return true;
 }

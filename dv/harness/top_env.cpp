@@ -453,6 +453,7 @@ void TopEnv::onOpBeat(const Beat128& data, uint32_t user, unsigned dest, bool la
       if (op_building_.bytes[i] != 0) op_building_.reserved_clear = false;
     }
     if (h.ctx < 256) first_op_cycle.emplace(h.ctx, cycle_);
+    if (h.ctx < 256 && h.type == kOpSense) sense_issue_cycle_[h.ctx] = cycle_;
     ops.push_back({cycle_, h});
   } else {
     if (h.ctx != op_building_.header.ctx || h.gen != op_building_.header.gen ||
@@ -1078,6 +1079,8 @@ void TopEnv::clearOutsideModels() {
   members.clear();
   axi.reset();
   soft_fw.reset();
+  senses_log.assign(1, {cycle_, soft_fw.senses()});
+  sense_issue_cycle_.clear();
   extra_count.fill(0);
   stale_sense_open = 0;
   soft_reads_open = 0;
@@ -1142,6 +1145,7 @@ void TopEnv::apbWrite(uint16_t address, uint32_t data, std::function<void(bool)>
         default:
           if (soft_fw.write(address, data, model.active_bank ^ 1)) {
             if (address == soft_reg::kValleyCfg) c.valley_cfg = data & kValleyCfgFields;
+            if (address == soft_reg::kSoftCfg) senses_log.push_back({cycle_, soft_fw.senses()});
           } else if (address >= reg::kRetry && address < reg::kRetryLength) {
             const unsigned offset = address - reg::kRetry;
             const unsigned pt = offset / 0x400;

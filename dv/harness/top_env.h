@@ -88,7 +88,15 @@ struct SoftTail {
   unsigned drain_span_max = 0;  // largest drain span since the step's first SENSE
   int data_out_deadline = -1;  // decode deadline of the last soft DATA_OUT, in usec_count units
   unsigned bad_length = 0;   // codewords whose slot got a bad packet
-  unsigned senses_granted = 0;  // SOFT_CFG.senses when the slots were granted
+  // The grant is not seen at the ports, so its sense count is known at the first SENSE only
+  // when one value of SOFT_CFG.senses was in force from the ladder's end to that SENSE.
+  // Otherwise it is fixed by the step's SENSEs at the first readout.
+  unsigned senses_allowed = 0;  // clamped counts in force in that span, one bit each
+  unsigned senses_granted = 0;  // the grant's count, 0 while open
+  uint64_t window_start = 0;    // ladder end
+  uint64_t window_end = 0;      // first SENSE on m_op
+  std::array<unsigned, 4> data_outs{};         // soft DATA_OUTs per codeword
+  std::array<unsigned, 4> data_out_indices{};  // sense indices they named, one bit each
   unsigned read_out = 0;     // codewords seen on m_llr
   unsigned soft_pass = 0;    // trusted soft passes
   unsigned soft_reported = 0;
@@ -130,6 +138,13 @@ struct RefineRecord {
   uint64_t pass_cycle = 0;
   bool may_time_out = false;
   bool written = false;  // the job completed OK before the timer could fire, with no read error
+};
+
+// A job's soft step as the harness saw it when the job completed
+struct SoftStepRecord {
+  Completion completion;
+  uint64_t cycle = 0;
+  SoftTail tail;  // without the bins
 };
 
 struct OpRecord {
@@ -284,6 +299,11 @@ class TopEnv {
   unsigned late_soft_tag = 0;
   uint64_t late_soft_write_cycle = 0;  // when the last decode of latest_soft went out on s_sdec
 
+  // Clamped SOFT_CFG.senses from reset on, with the cycle of each accepted write
+  std::vector<std::pair<uint64_t, unsigned>> senses_log{{0, 5}};
+  std::vector<SoftStepRecord> soft_steps;
+  unsigned sensesInForce(uint64_t from, uint64_t to) const;
+
   void loadSoftFirmware();
   void injectSensePacket(unsigned slot, unsigned slot_gen, unsigned step, unsigned sense);
   void injectSoftReport(const DecodeReport& report);
@@ -422,6 +442,9 @@ class TopEnv {
   std::deque<SensePacket> sense_queue_;
   std::deque<SensePacket> sense_later_;  // packets the channel sends after their status
   bool releaseOpen(const JobModel& job, const SoftTail& tail) const;
+  unsigned stepSenses(const SoftTail& tail) const { return tail.senses_granted ? tail.senses_granted : tail.senses; }
+  void fixStepSenses(SoftTail& tail, const std::string& who);
+  std::map<unsigned, uint64_t> sense_issue_cycle_;  // context -> its last SENSE on m_op
   std::map<unsigned, SensePacket> die_packet_;  // die -> data of its soft DATA_OUT in progress
   bool sense_valid_ = false;
   bool sense_shown_ = false;

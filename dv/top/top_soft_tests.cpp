@@ -1314,6 +1314,171 @@ TestResult testSenseRaceTimer(uint64_t seed) { return senseRace(seed, kRaceTimer
 TestResult testSenseRaceAbort(uint64_t seed) { return senseRace(seed, kRaceAbort); }
 TestResult testSenseRaceDeadline(uint64_t seed) { return senseRace(seed, kRaceDeadline); }
 
+// SOFT_CFG.SENSES REWRITTEN WHILE SOFT JOBS WAIT AND START
+// Sixteen jobs ask for more than the 8 slots while firmware rewrites SOFT_CFG.senses, in
+// bursts of back-to-back writes between quiet spans. Every sense delta is 0, so all senses
+// of a cell read alike and its bin is 0 or the job's count, and the LLR table gives every
+// count an entry of its own. The harness fixes each job's count from its SENSEs and checks
+// it against the values in force from the end of its hard ladder to its first SENSE.
+TestResult testSoftSensesWrite(uint64_t seed) {
+  TopEnv env(softOptions(seed));
+  if (!softBringUp(env)) return softFinish(env, false, "bring-up");
+  const uint32_t soft_cfg = 0x00320000u;  // refinement off
+  if (!softCommit(env, [&] {
+        for (unsigned k = 0; k < kSenseDeltas; ++k) env.apbWrite(uint16_t(soft_reg::kSenseDelta + 4 * k), 0);
+        for (unsigned page_type = 0; page_type < kPageTypes; ++page_type) {
+          env.writeLlrTable(page_type, {{4, -3, -4, -5, -6, -7, 0, 0}});
+        }
+        env.apbWrite(soft_reg::kSoftCfg, soft_cfg | 3);
+      })) {
+    return softFinish(env, false, "firmware");
+  }
+
+  // ten jobs at once, six more within 30,000 cycles
+  const unsigned jobs = 16, first_tag = 20;
+  std::vector<uint64_t> send_cycle(jobs);
+  std::vector<unsigned> masks(jobs);
+  unsigned demand = 0;
+  for (unsigned i = 0; i < jobs; ++i) {
+    send_cycle[i] = i < 10 ? 0 : env.cycle() + env.rng() % 30000;
+    masks[i] = 1u + unsigned(env.rng() % 15);
+    demand += maskCount(masks[i]);
+    env.hard_fail_die[2 + 7 * i] = 0xf;
+  }
+
+  // Writer: bursts of 4 to 40 writes between quiet spans of 200 to 2,500 cycles. Half of
+  // the hard ladder ends, soft readouts and completions start a burst, so that writes meet
+  // the grants that follow them and the first SENSEs after those, while other jobs keep
+  // one count in force from their ladder end to their first SENSE.
+  const unsigned cycle_values[] = {0, 1, 3, 5, 7};
+  unsigned written_values = 0, next_value = 0, burst_left = 0, writes = 0;
+  uint64_t next_write = env.cycle();
+  unsigned sent = 0;
+  std::vector<bool> ladder_ended(jobs, false);
+  size_t completions_seen = env.completions.size();
+  uint64_t decodes_seen = env.soft_decodes;
+  const uint64_t limit = env.cycle() + 2500000;
+  while (env.cycle() < limit && (sent < jobs || env.liveJobs() > 0 || env.pendingRequests() > 0)) {
+    for (unsigned i = 0; i < jobs; ++i) {
+      if (send_cycle[i] == ~0ULL || env.cycle() < send_cycle[i]) continue;
+      env.send(softRead(first_tag + i, 2 + 7 * i, 200 + i, 6, unsigned(env.rng() % 4), masks[i], true, 30000));
+      send_cycle[i] = ~0ULL;
+      ++sent;
+    }
+    bool event = env.completions.size() > completions_seen || env.soft_decodes > decodes_seen;
+    for (unsigned i = 0; i < jobs; ++i) {
+      const JobModel* j = env.model.job(first_tag + i);
+      if (ladder_ended[i] || !j || j->ladder_end_cycle == 0) continue;
+      ladder_ended[i] = true;
+      event = true;
+    }
+    if (event && env.rng() % 2 == 0) {
+      burst_left = std::max(burst_left, 20u + unsigned(env.rng() % 21));
+      next_write = std::min(next_write, env.cycle());
+    }
+    completions_seen = env.completions.size();
+    decodes_seen = env.soft_decodes;
+    if (env.apbIdle() && env.cycle() >= next_write) {
+      const unsigned value = env.rng() % 3 == 0 ? unsigned(env.rng() % 8) : cycle_values[next_value++ % 5];
+      env.apbWrite(soft_reg::kSoftCfg, soft_cfg | value, [&env](bool slverr) {
+        if (slverr) env.error("SOFT_CFG write refused");
+      });
+      written_values |= 1u << value;
+      ++writes;
+      if (burst_left == 0 && env.rng() % 2 == 0) burst_left = 4 + unsigned(env.rng() % 37);
+      if (burst_left > 0) {
+        --burst_left;
+        next_write = env.cycle() + env.rng() % 4;
+      } else {
+        next_write = env.cycle() + 200 + env.rng() % 2301;
+      }
+    }
+    env.tick();
+  }
+  env.drain(1000000);
+
+  // each job: one completion, one count in every slot, every codeword read out
+  unsigned ok = 0, counts = 0, open_windows = 0, waited = 0, waited_written = 0, written_late = 0;
+  const uint64_t wait_span = 2000;
+  const uint64_t late_span = 8;
+  for (unsigned i = 0; i < jobs; ++i) {
+    const unsigned tag = first_tag + i;
+    const std::string who = "tag " + std::to_string(tag) + ": ";
+    unsigned seen = 0;
+    for (const Completion& c : env.completions) seen += c.tag == tag ? 1 : 0;
+    if (seen != 1) env.error(who + std::to_string(seen) + " completions");
+    const SoftStepRecord* record = nullptr;
+    for (const SoftStepRecord& r : env.soft_steps) {
+      if (r.completion.tag == tag) record = &r;
+    }
+    if (!record) {
+      env.error(who + "completed without a soft step");
+      continue;
+    }
+    const SoftTail& t = record->tail;
+    const unsigned n = t.senses;
+    if (t.senses_granted == 0 || n != t.senses_granted || !((t.senses_allowed >> n) & 1)) {
+      env.error(who + std::to_string(n) + " SENSEs, grant of " + std::to_string(t.senses_granted) + ", allowed mask " +
+                std::to_string(t.senses_allowed));
+    }
+    counts |= 1u << n;
+    for (unsigned cw = 0; cw < 4; ++cw) {
+      if (!((t.failing >> cw) & 1)) continue;
+      const std::string slot = who + "codeword " + std::to_string(cw) + " ";
+      if (t.data_outs[cw] != n || t.data_out_indices[cw] != (1u << n) - 1) {
+        env.error(slot + std::to_string(t.data_outs[cw]) + " soft DATA_OUTs with indices mask " +
+                  std::to_string(t.data_out_indices[cw]) + " in a step of " + std::to_string(n) + " SENSEs");
+      }
+      if (t.taken[cw] != n || t.packets[cw] != n) {
+        env.error(slot + "took " + std::to_string(t.packets[cw]) + " good of " + std::to_string(t.taken[cw]) +
+                  " packets, " + std::to_string(n) + " senses");
+      }
+      if (!((t.read_out >> cw) & 1) || !((t.soft_reported >> cw) & 1)) env.error(slot + "not read out and decoded");
+    }
+    if (t.bad_length) env.error(who + "bad sense packets for codewords " + std::to_string(t.bad_length));
+    const bool passed = (t.soft_pass & t.failing) == t.failing;
+    if (expectCompletion(env, tag, passed ? kOk : kUncorrectable, passed ? kMethodSoft : kAfterSoft) && passed) ++ok;
+
+    // where the writes landed
+    unsigned inside = 0;
+    bool late = false;
+    for (const auto& entry : env.senses_log) {
+      inside += entry.first > t.window_start && entry.first < t.window_end ? 1 : 0;
+      late |= entry.first < t.window_end && entry.first + late_span >= t.window_end;
+    }
+    open_windows += maskCount(t.senses_allowed) > 1 ? 1 : 0;
+    if (t.window_end > t.window_start + wait_span) {
+      ++waited;
+      waited_written += inside ? 1 : 0;
+    }
+    written_late += late ? 1 : 0;
+  }
+
+  // no packet was lost, stale or bad
+  if (env.lost_sense_packets || env.stale_sense_open || env.extra_count[kCntStaleSense] ||
+      env.extra_count[kCntBadSense]) {
+    env.error("harness saw lost, racing, stale or bad sense packets");
+  }
+  const uint32_t stale = counter(env, kCntStaleSense), bad = counter(env, kCntBadSense);
+  if (stale || bad) env.error("STALE_SENSE " + std::to_string(stale) + ", BAD_SENSE " + std::to_string(bad));
+  env.checkSoftCounters();
+  if (env.slotsInUse() != 0) env.error(std::to_string(env.slotsInUse()) + " slots still held at the end");
+
+  const unsigned required = (1u << 0) | (1u << 1) | (1u << 3) | (1u << 5) | (1u << 7);
+  const bool reached = sent == jobs && demand > kSoftSlots && (written_values & required) == required &&
+                       waited_written > 0 && written_late > 0;
+  std::string used;
+  for (unsigned k = 1; k <= 5; ++k) used += (counts >> k) & 1 ? " " + std::to_string(k) : "";
+  return softFinish(env, reached,
+                    std::to_string(writes) + " writes, " + std::to_string(demand) + " slots asked, " +
+                        std::to_string(ok) + " of " + std::to_string(jobs) + " OK, counts" + used + ", " +
+                        std::to_string(open_windows) + " jobs with more than one count allowed, " +
+                        std::to_string(waited_written) + " of " + std::to_string(waited) +
+                        " jobs over 2,000 cycles from ladder end to first SENSE written during it, " +
+                        std::to_string(written_late) + " jobs written to in the last " +
+                        std::to_string(late_span) + " cycles before a first SENSE");
+}
+
 TestRegistration r1("soft_one_cw", testSoftOne);
 TestRegistration r2("soft_two_cw", testSoftTwo);
 TestRegistration r3("soft_four_cw", testSoftFour);
@@ -1353,6 +1518,7 @@ TestRegistration r36("soft_drain_span_twice", testDrainSpanTwice);
 TestRegistration r37("soft_drain_span_raise", testDrainSpanRaise);
 TestRegistration r38("soft_drain_span_after", testDrainSpanAfter);
 TestRegistration r39("soft_abort_hard_end", testSoftAbortHardEnd);
+TestRegistration r40("soft_senses_write", testSoftSensesWrite);
 
 }  // namespace
 
