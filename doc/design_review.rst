@@ -157,7 +157,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - The soft path and the policy each read ``SOFT_CFG.senses``, so a write between the grant and the die step leaves a slot waiting for senses that never come.
      - serious
      - The GRANT event carries the sense count of its slots, and the policy builds the die step from it.
-     - soft unit test check on every GRANT (the configured count, clamped, with 0, 1, 3, 5 and 7 configured across the cases), policy unit tests (every soft die step takes the GRANT's count, which is 3 in every case). Each side of the fix is checked in its own unit. No test writes ``SOFT_CFG.senses`` between a grant and its die step, because the top-level harness takes the sense count of a job from the register and cannot follow such a write
+     - soft unit test check on every GRANT (the configured count, clamped, with 0, 1, 3, 5 and 7 configured across the cases), policy unit tests (every soft die step takes the GRANT's count, which is 3 in every case). Each side of the fix is checked in its own unit. The top-level ``soft_senses_write`` rewrites ``SOFT_CFG.senses`` (0, 1, 3, 5, 7 and random values) while 16 jobs wait for slots and start their die steps, and checks that every job's SENSE count is a clamped value in force from its ladder end to its first SENSE, that every slot takes that many packets and is read out, and that no packet is stale or bad. The grant is not seen at the ports, so a write between a grant and its die step is placed by timing only. In each of the three seeds of ``make test``, 11 to 13 of the 16 jobs see a write in the 8 cycles before their first SENSE, which follows the grant unless the block turns a grant into a SENSE in fewer cycles. Most jobs see more than one value in their span and are checked against all of them, so that test alone does not show which of them the grant took
    * - 30
      - A release or refinement timeout in the first cycles of the estimate stage still writes the LLR table, and a wrong-length packet of a released slot raises a sense error naming the slot's next owner.
      - minor

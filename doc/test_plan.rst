@@ -651,6 +651,15 @@ The harness codeword (4,608 bits in the fast tests) is shorter than the block's,
   deadline of the packet, never after it. On request it writes and reports in the last 8
   cycles of the deadline's own microsecond, the latest that the deadline rule allows. No
   job may complete or start XOR recovery while a decode of it can still report.
+* The grant of slots is not seen at the ports, so the harness takes a job's sense count
+  from its SENSEs. The count must be a clamped value of ``SOFT_CFG.senses`` in force at
+  some cycle from the end of the job's hard ladder, as the ports show it, to its first
+  SENSE on ``m_op``. That span starts no later than the job's request for slots and so
+  holds the grant. When one value was in force throughout, the count is known at the
+  first SENSE. Otherwise it is fixed at the job's first readout, by which time the step
+  has issued every SENSE. A SENSE after a readout of its step, a soft DATA_OUT whose sense
+  index is not that of the SENSE before it, and a readout after another number of packets
+  are errors.
 * The reference model keeps the drain span as the writes of ``DEC_DEADLINE`` set it. The
   completion bound of a job uses the ``DEC_DEADLINE`` of its last DATA_OUT, and a job
   that reached its soft step adds the largest drain span seen since its first SENSE and
@@ -769,6 +778,15 @@ test                               checks
                                    the job completes ABORTED with no SENSE and ``SOFT`` stays 0.
                                    ``soft_abort_wait`` aborts well after that step has ended, and
                                    the job counts in ``SOFT``
+``soft_senses_write``              16 jobs ask for more than 8 slots while firmware rewrites
+                                   ``SOFT_CFG.senses`` (0, 1, 3, 5, 7 and random values) in
+                                   bursts, half of them started by a ladder end, a soft readout
+                                   or a completion. Every sense delta is 0 and each count has its
+                                   own LLR entry. Each job's SENSE count is a value in force from
+                                   its ladder end to its first SENSE, and each slot names that
+                                   count in its DATA_OUTs, takes that many packets and is read
+                                   out. No packet is lost, stale or bad, and every job completes
+                                   once, OK with method 4 where its soft decodes pass
 ================================== ===========================================================
 
 XOR recovery
