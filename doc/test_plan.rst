@@ -780,8 +780,8 @@ test                               checks
                                    the job counts in ``SOFT``
 ``soft_senses_write``              16 jobs ask for more than 8 slots while firmware rewrites
                                    ``SOFT_CFG.senses`` (0, 1, 3, 5, 7 and random values) in
-                                   bursts, half of them started by a ladder end, a soft readout
-                                   or a completion. Every sense delta is 0 and each count has its
+                                   bursts, which half of the ladder ends, soft readouts and
+                                   completions start. Every sense delta is 0 and each count has its
                                    own LLR entry. Each job's SENSE count is a value in force from
                                    its ladder end to its first SENSE, and each slot names that
                                    count in its DATA_OUTs, takes that many packets and is read
