@@ -224,7 +224,7 @@ Completions (``m_cpl``)
      - 8
      - an AXI4 error response (XOR recovery only)
 
-The method field gives the ladder stage of the last step that ran, whatever the status. Table step ``k`` (1 to N) reads retry table entry ``k - 1``, and the table step field reports the last ``k`` reached. When the job completes OK, its cache update carries the offsets of the step in which its last failing codeword passed. A job recovered by soft read or XOR recovery sends no cache update, because its offsets alone did not decode.
+The method field gives the ladder stage of the last step that ran, whatever the status. A step has run once it is handed to the scheduler for its die, even when the job completes before any op of the step is sent, as when the step waits behind an op that times out. The read count counts only die steps that sent an op. Table step ``k`` (1 to N) reads retry table entry ``k - 1``, and the table step field reports the last ``k`` reached. When the job completes OK, its cache update carries the offsets of the step in which its last failing codeword passed. A job recovered by soft read or XOR recovery sends no cache update, because its offsets alone did not decode.
 
 Every accepted read gets exactly one completion. A job completes within its time budget plus one ``OP_TIMEOUT``, one decode timeout (the ``DEC_DEADLINE`` in force at its last DATA_OUT, plus 2 µs) and 1 µs. A job whose soft step reaches its decode timeout before READOUT can take one more drain span (see ``DEC_DEADLINE`` under Registers) and 5 µs for the drain, and a job stopped in its soft step can take as much when the channel sends sense packets after the status of their DATA_OUT, because a slot's decode deadline counts from its last sense (see Readout). Deadlines and decode timeouts are found by a sweep that visits the 272 contexts one per cycle, so a timer fires at most about 272 cycles after it expires. The 1 µs covers that sweep at ``USEC_DIV`` of 272 or more (320 at 320 MHz). A testbench that runs the microsecond faster must allow the sweep on top.
 
