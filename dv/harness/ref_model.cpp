@@ -927,8 +927,9 @@ bool RefModel::nextProbe(Ladder& ladder, const JobModel& j, bool count) {
   const size_t best = lowestRecord(ladder.records, ladder.minimum_from);
   bool fallback = true;
   if (neighbours && curvature > 0) {
-    const int64_t t16 = 16 * int64_t(c) * s +
-                        roundDivide(16 * int64_t(s) * (int64_t(minus->metric) - int64_t(plus->metric)), 2 * curvature);
+    // Round the whole of t* once, not just the correction term
+    const int64_t t16 = roundDivide(
+        16 * int64_t(s) * (2 * int64_t(c) * curvature + int64_t(minus->metric) - int64_t(plus->metric)), 2 * curvature);
     if (count && std::getenv("RRM_VALLEY_DEBUG")) std::fprintf(stderr, "tag %u estimate t16 %lld\n", j.request.tag, (long long)t16);
     valleyOffsets(ladder, j, ladder.base_offsets, int(t16));
     fallback = false;

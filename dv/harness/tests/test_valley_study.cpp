@@ -305,7 +305,7 @@ SearchResult search(Reader& reader, Job& job, const SearchConfig& config) {
     const int64_t m_plus = neighbours ? int64_t(plus_sample->metric) : 0;
     const int64_t curvature = neighbours ? m_minus - 2 * int64_t(samples[centre].metric) + m_plus : 0;
     if (curvature > 0) {
-      const int64_t t16 = 16 * int64_t(c) + roundDivide(16 * int64_t(unit) * (m_minus - m_plus), 2 * curvature);
+      const int64_t t16 = roundDivide(16 * (2 * int64_t(c) * curvature + int64_t(unit) * (m_minus - m_plus)), 2 * curvature);
       result.estimate = along(channel, config, pt, base.offsets, int(t16));
     } else {
       result.fallback = true;
