@@ -1022,6 +1022,48 @@ void TopEnv::judgeSoftCount(const Completion& c, const JobModel& j) {
   ++soft_reads_open;
 }
 
+// A soft step that was dispatched but sent no SENSE counts as run, as a hard step whose
+// READ never issued does. Only a stop can end it there: an op timeout on its die, an abort
+// or the deadline. The job entered its soft step, so counter 22 has counted it.
+bool TopEnv::checkUnsentSoftStep(const Completion& c, const JobModel& j) {
+  const Ladder& ended = *endedLadder(j);
+  std::string why;
+  switch (c.status) {
+    case kOpTimeout:
+      if (!j.op_fault && !j.die_fault) why = "OP_TIMEOUT with no fault on its ops or die";
+      break;
+    case kAborted:
+      if (!j.abort_seen) why = "ABORTED without an abort";
+      break;
+    case kDeadline:
+      if (usec_ + 2 < j.deadline_usec) {
+        why = "DEADLINE at " + std::to_string(usec_) + " us, deadline " + std::to_string(j.deadline_usec) + " us";
+      }
+      break;
+    default:
+      why = std::string("method 4 without a SENSE");
+      break;
+  }
+  if (why.empty() && c.reads != ended.reads) {
+    why = "read count " + std::to_string(c.reads) + ", expected " + std::to_string(ended.reads);
+  } else if (why.empty() && c.table_step != ended.table_step) {
+    why = "table step " + std::to_string(c.table_step) + ", expected " + std::to_string(ended.table_step);
+  }
+  if (!why.empty()) {
+    error("completion mismatch: tag " + std::to_string(c.tag) + " " + statusName(c.status) + ": " + why +
+          " (soft step without a SENSE)");
+  }
+  ++extra_count[kCntSoft];
+
+  // Hard ladder up to its end
+  Completion hard = c;
+  hard.method = ended.ran_method;
+  hard.table_step = ended.ran_table_step;
+  const std::string w = model.onCompletion(hard, cycle_, usec_);
+  if (!w.empty()) error("completion mismatch in the hard ladder: " + w);
+  return true;
+}
+
 bool TopEnv::checkSoftCompletion(const Completion& c, JobModel* j) {
   if (!j) return false;
   checkSoftQuiet(c.tag, j->generation, "completed");
@@ -1030,6 +1072,7 @@ bool TopEnv::checkSoftCompletion(const Completion& c, JobModel* j) {
   const bool tail = it != soft.end() && it->second.started && it->second.generation == j->generation;
   if (!tail) {
     if (it != soft.end()) soft.erase(it);
+    if (soft_built && c.method == kMethodSoft && endedLadder(*j)) return checkUnsentSoftStep(c, *j);
     if (soft_built && (c.status == kAborted || c.status == kDeadline) && endedLadder(*j)) judgeSoftCount(c, *j);
     if (soft_built && c.status == kUncorrectable && !j->op_fault && !j->op_error) {
       error("tag " + std::to_string(c.tag) + " completed UNCORRECTABLE without a soft read");

@@ -313,6 +313,7 @@ class TopEnv {
   unsigned softWaiting() const;
   size_t pendingSense() const { return sense_later_.size() + sense_queue_.size() + (sense_valid_ ? 1 : 0); }
   void checkSoftCounters();
+  bool checkUnsentSoftStep(const Completion& c, const JobModel& j);
   void checkMemberLookups();
 
  private:
