@@ -39,6 +39,8 @@ TOP_TESTS += decode_foreign_context:1
 TOP_LEAN_TESTS += decode_foreign_context:2
 TOP_TESTS += soft_stale_wrong_length:1 soft_stale_wrong_length:2 soft_stale_wrong_length:5
 TOP_TESTS += soft_senses_write:1 soft_senses_write:2 soft_senses_write:3
+TOP_TESTS += faults_plan:1011
+TOP_LEAN_TESTS += random_valley:1026
 TOP_MEASURE_TESTS += soft_ingress_full:1
 # The recovery, valley and warm-cache figures count passes before soft read and XOR
 # recovery, which the lean build leaves out.
