@@ -462,7 +462,10 @@ Valley search at the top level
 
 The reference model predicts every steering read, probe and estimate of a search from
 the interface section "Valley search", and the harness compares each READ's offsets and
-each completion with it. The directed cases use synthetic pages in the build without soft
+each completion with it. The model forms the fitted estimate ``t*`` as one quotient and
+rounds it once to the nearest 1/16, halves away from zero, as the rule defines it.
+Rounding only the correction term and then adding ``c s`` gives a different point when the
+quotient ends in exactly a half. The directed cases use synthetic pages in the build without soft
 read and XOR recovery: the error weight of a codeword grows with the distance of the
 page's levels from a target, and the ones count moves with their distance from a second
 target, capped if the case asks for it. They load ``VALLEY_SAT`` = 200 against the 512
@@ -672,6 +675,12 @@ The harness codeword (4,608 bits in the fast tests) is shorter than the block's,
   leaves it out. The block sees the step end up to 2 µs and a sweep after the harness
   does, and a stop in that window, or a job still waiting for slots, is allowed either
   way.
+* A job whose soft step has been dispatched but has sent no SENSE can still be stopped by
+  an op timeout on its die, an abort or its deadline. Its completion may then give
+  method 4 with the read count and table step of its hard ladder, because a dispatched
+  step may count as run, as for a hard step whose READ never issued. The rest of the
+  completion is checked by the reference model against the hard ladder, and the job
+  counts in ``SOFT``, since it reached its soft step.
 * A job enters the soft read only after the reference model's hard ladder has ended
   UNCORRECTABLE. Its SENSEs must read at the offsets of its last hard READ with the sense
   deltas of its bank, in order, and each failing codeword must hold one slot that no other
