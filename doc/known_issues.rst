@@ -62,6 +62,7 @@ Weaknesses
 - Every sense-wait timeout of a soft step now drains for the drain span plus 2 µs after the release, also when no slot was read out. A job stopped in its soft step, or whose soft step drains, can take one more drain span and 5 µs beyond the completion bound, as the interface states.
 - The grant of soft slots is not seen at the ports, so the top-level harness checks a job's sense count against every value of ``SOFT_CFG.senses`` in force from the end of its hard ladder to its first SENSE. In ``soft_senses_write`` most jobs see more than one value in that span, and a write between a grant and its die step is placed by timing only. The soft unit tests and the policy unit tests check the grant's count exactly, each on its own side.
 - The harness's cache model replays the possible contents of a set, and stops with an error past 1,024 of them. A soak of new seeds met that limit once in 1,500 runs (``random:1017``, build without soft read and XOR), where no lookup or completion had disagreed with the model. The suite's seeds stay below it.
+- The harness cannot see a slot grant. For a job stopped after its hard ladder ended and before any SENSE, it accepts the soft method (4) as well as the method of the last hard step, although the interface gives method 4 only once the soft step has been handed to the scheduler, after its grant.
 - The hard decoder models report before the deadline's own microsecond, and the soft decoder model reports in it only on request (``soft_drain_span``), in its last 8 cycles rather than its last cycle.
 - Intake still reads the live vector and generation of the request's tag (a 256-to-1 read) and forms the deadline in the cycle of the handshake. The decode that writes every context starts at a register.
 - ``rtl/rrm_top.v`` has 957 lines of logic when the port connections of its instances are counted and 161 without them. It is structural and is not split.
