@@ -17,7 +17,7 @@ Targets
    * - target
      - state
    * - 320 MHz on ASAP7
-     - met by the synthesis tool's layout estimate and missed with the wide nets left unbuffered. On the final RTL of this landing ``make synth`` gives 691,715 cells with 844 register-file macros, met by 18.2 ps on the estimate. Unbuffered, the worst path misses by 374.7 ps in the scheduler (9,659 failing endpoints), from the die sweep pointer through the op-timeout compare and a queue unlink into a queue head register, and the same start misses by 308.0 ps at the policy's removal queue (7 endpoints). The valley tracker misses by 3.8 ps (1 endpoint), and every other unit meets. On the same RTL the scheduler's unit layout meets setup with 301.5 ps at the slow corner and the policy's with 1325.4 ps (``make pnr``), so the unbuffered figure is a guide and not a sign-off figure. In a run of the intake change alone, before the scheduler's reads were padded (at 128 dies the padded copies are the arrays themselves), the scheduler met the unbuffered figure by 7.9 ps and the whole design by 3.9 ps. We have not separated the padding from the run-to-run variation of this figure, which earlier moved by more than 200 ps between runs of one RTL. The job unit's request decode no longer starts at ``s_req_tdata``, and the job unit meets the unbuffered figure by 273.2 ps. This was the third attempt at the clock. The first left -414.0 ps in XOR recovery, and the second -86.7 ps in the scheduler, -52.1 ps in the soft path and -43.9 ps in the job unit. Paths between units are not laid out, so the block-level figure is not confirmed.
+     - met by the synthesis tool's layout estimate and missed with the wide nets left unbuffered. On the release's final RTL ``make synth`` gives 691,098 cells with 844 register-file macros, met by 0.8 ps on the estimate. Unbuffered, the worst path misses by 137.3 ps in the scheduler (304 failing endpoints), from the die state's status register through the status check into the write data of the scheduler's event FIFO macro, and the policy's removal queue misses by 3.7 ps from the scheduler's sweep pointer (1 endpoint). Every other unit meets. Every unit's own layout meets setup at the slow corner (``make pnr``, see Layout), so the unbuffered figure is a guide and not a sign-off figure. It moves by more than 200 ps between runs of nearly the same RTL: the run before the release's last changes gave -374.7 ps on another scheduler path, and the best run, on an earlier RTL, met by 3.9 ps. Three attempts were made at the clock, and the miss stays listed with these figures. Paths between units are not laid out, so the block-level figure is not confirmed.
 
 Tests that fail
 ---------------
@@ -54,7 +54,7 @@ Weaknesses
 - The formal proofs run at reduced sizes (see Formal proofs). The scheduler, the member build of the job unit and XOR recovery are checked to a bounded depth only, so longer runs (a wrapped sequence number, a full completion queue, a sweep of 128 dies) are not covered by them. The XOR harness does not reach, within its depth, a buffer read that follows the write of the same piece, so the rule that such a read waits for the write response is checked in simulation only (``a_read_after_response``).
 - The scheduler's ownership property is checked only while no op has timed out, and its harness treats a job as ending its step after a removal or a die-invalidate that could have reached it. A RESTORE that times out raises no step event, so the progress property covers job ops only.
 - A request whose tag is at or above ``CTX_COUNT``, in a build with fewer than 256 contexts, is dropped as a bad request. Only the job unit tests (``jobs_small`` and ``jobs_small_lean``, phase ``tag_out_of_range``) and the job unit's proof (``a_tag_over_refused``) check this. The top-level harness assumes 256 contexts, so the gate-level run at 128 contexts sends no such tag.
-- Coverage counts from the end of each model's first reset. It leaves 9 branches unreached and excludes 3 points, each with its reason in ``dv/coverage/exclusions.tsv``: the flop FIFO's read guard, and both arms of the sense-count test of a SENSE status whose step has no codeword. Long waits would reach the saturation of the scheduler's first-step age and host burst count, and of the XOR AXI error and stripe start counts. A refinement done that waits for its handshake, the stripe engine waiting for its group read, a refine request for a slot already refining and a readout end on a free slot are not reached either. A history cache set with no oldest way (a corrupted age order) may be unreachable.
+- Coverage counts from the end of each model's first reset. It leaves 4 lines and 9 branches unreached and excludes 3 points, each with its reason in ``dv/coverage/exclusions.tsv``: the flop FIFO's read guard, and both arms of the sense-count test of a SENSE status whose step has no codeword. Long waits would reach the saturation of the scheduler's first-step age and host burst count, and of the XOR AXI error and stripe start counts. A refinement done that waits for its handshake, the stripe engine waiting for its group read, a refine request for a slot already refining and a readout end on a free slot are not reached either. A history cache set with no oldest way (a corrupted age order) may be unreachable.
 - ``rtl/lib/rrm_ram_1rw.v`` is in the file list but no module instantiates it, and ``rtl/lib/rrm_ram_1r1w_macro.v`` is built only for synthesis (``RRM_USE_MACROS``), so neither is measured by coverage.
 - Verilator counts 44 line points of split combinational blocks only at time zero, so after the counts are cleared at reset coverage cannot measure them. ``dv/coverage/time_zero.py`` finds them in each build's generated code, and the report leaves them out of the figures and lists them.
 - A search after a saturated ladder starts at the job's last table step. This relies on firmware ordering each page type's retry steps by growing shift, as the interface requires, and the block does not check it. On the channel model alone, with no decode lost, the new start is not better than the old one: the search study (``test_valley_study``) lands 358 and 356 of 360 levels within 2 steps at retention settings 3 and 5 with it, and 359 and 358 with the old start. The rule was made for the case of the design review in which a decode timeout left the old start's fit base off the steering line.
@@ -67,4 +67,4 @@ Weaknesses
 - Intake still reads the live vector and generation of the request's tag (a 256-to-1 read) and forms the deadline in the cycle of the handshake. The decode that writes every context starts at a register.
 - ``rtl/rrm_top.v`` has 957 lines of logic when the port connections of its instances are counted and 161 without them. It is structural and is not split.
 - The XOR wait list leaves bits undriven when the context count is not a multiple of 16, and the equivalence reference still marks unknown values at reads that compare their index in place and at multiplexer arms that are never selected. The proofs show that none of them reaches a register or an output.
-- Planted faults that no test can see and that the proof script could not prove equivalent are waived in ``dv/mutants/waivers.tsv``, with their reasons. One row is waived. Rows follow their lines when an edit moves them, also into another file when a module is split. The draw script limits a draw to files, not lines, so several rows drawn for the changes of this landing (``m65`` to ``m82``) lie on unchanged lines of the files that the last changes touched.
+- Planted faults that no test can see and that the proof script could not prove equivalent are waived in ``dv/mutants/waivers.tsv``, with their reasons. One row is waived. Rows follow their lines when an edit moves them, also into another file when a module is split. The draw script limits a draw to files, not lines, so several rows drawn for later changes (``m65`` to ``m82``) lie on unchanged lines of the files that the last changes touched.

@@ -1,7 +1,7 @@
 Layout
 ======
 
-We lay the block out unit by unit on ASAP7. After synthesis of the whole design (``make synth``) the block has 691,715 cells with 844 register-file macros. The largest unit alone, the scheduler, has some 270,000 cells after layout and takes half an hour of the shared development machine, so the whole block in one run is out of reach there. Each unit's netlist from synthesis goes through the OpenROAD flow scripts, with the router standing in for ``openroad``: floorplan, macro placement, tap cells and power grid, placement, clock tree, global route, detailed route, fill and a final extraction of parasitics. The units have not yet been put together into a floorplan of the top level.
+We lay the block out unit by unit on ASAP7. After synthesis of the whole design (``make synth``) the block has 691,098 cells with 844 register-file macros. The largest unit alone, the scheduler, has some 270,000 cells after layout and takes half an hour of the shared development machine, so the whole block in one run is out of reach there. Each unit's netlist from synthesis goes through the OpenROAD flow scripts, with the router standing in for ``openroad``: floorplan, macro placement, tap cells and power grid, placement, clock tree, global route, detailed route, fill and a final extraction of parasitics. The units have not yet been put together into a floorplan of the top level.
 
 Sign-off run
 ------------
@@ -105,7 +105,7 @@ Results
 Final RTL
 ~~~~~~~~~
 
-``make -j2 pnr PNR_CORES=3`` ran on the release's final RTL, while other runs shared the machine, and passed its check (``sign-off passed``). Every unit met setup and hold at both corners with no DRC violation and no unrouted net, and every routed netlist was proved equal to its RTL with the RTL's unknown values checked. The smallest setup margin is 254.6 ps in the history cache at the slow corner, and the smallest hold margin 8.1 ps in the soft path at the fast corner. The table is the check's own (``<folder>/pnr/signoff.txt``). The units whose RTL did not change since the proofs on the padded RTL below gave the same figures again.
+``make -j4 pnr`` ran on the release's final RTL, while the other release runs shared the machine, and passed its check (``sign-off passed``). Every unit met setup and hold at both corners with no DRC violation and no unrouted net, and every routed netlist was proved equal to its RTL with the RTL's unknown values checked. The smallest setup margin is 254.6 ps in the history cache at the slow corner, and the smallest hold margin 8.1 ps in the soft path at the fast corner. The table is the check's own (``<folder>/pnr/signoff.txt``). The register file and the job unit changed for the release (the ``VERSION`` register, the drain span and the tag range). The other units gave the same figures as the run before those changes, apart from the wall times.
 
 .. list-table::
    :header-rows: 1
@@ -131,29 +131,29 @@ Final RTL
      - 0
      - 0
      - proved
-     - 36
+     - 67
    * - ``rrm_regs``
-     - 6,973
+     - 7,229
      - 0
-     - 639.7
-     - 89.3
-     - 959.6
-     - 41.4
+     - 640.0
+     - 81.4
+     - 961.5
+     - 37.0
      - 0
      - 0
      - proved
-     - 48
+     - 85
    * - ``rrm_jobs``
-     - 31,202
-     - 84
-     - 885.2
-     - 70.9
-     - 1107.8
-     - 15.2
+     - 31,205
+     - 56
+     - 889.4
+     - 71.5
+     - 1108.4
+     - 16.7
      - 0
      - 0
      - proved
-     - 87
+     - 281
    * - ``rrm_hcache``
      - 96,369
      - 4,189
@@ -164,7 +164,7 @@ Final RTL
      - 0
      - 0
      - proved
-     - 732
+     - 1549
    * - ``rrm_die_sched``
      - 268,672
      - 9
@@ -175,7 +175,7 @@ Final RTL
      - 0
      - 0
      - proved
-     - 474
+     - 1217
    * - ``rrm_cmd_build``
      - 26,871
      - 0
@@ -186,7 +186,7 @@ Final RTL
      - 0
      - 0
      - proved
-     - 61
+     - 281
    * - ``rrm_dec_arb``
      - 13,349
      - 0
@@ -197,7 +197,7 @@ Final RTL
      - 0
      - 0
      - proved
-     - 44
+     - 151
    * - ``rrm_policy``
      - 68,364
      - 205
@@ -208,7 +208,7 @@ Final RTL
      - 0
      - 0
      - proved
-     - 212
+     - 311
    * - ``rrm_valley``
      - 79,221
      - 704
@@ -219,7 +219,7 @@ Final RTL
      - 0
      - 0
      - proved
-     - 303
+     - 518
    * - ``rrm_soft``
      - 116,112
      - 1,502
@@ -230,7 +230,7 @@ Final RTL
      - 0
      - 0
      - proved
-     - 287
+     - 735
    * - ``rrm_xor``
      - 114,945
      - 222
@@ -241,7 +241,7 @@ Final RTL
      - 0
      - 0
      - proved
-     - 120
+     - 316
    * - ``rrm_axi``
      - 6,501
      - 0
@@ -252,7 +252,7 @@ Final RTL
      - 0
      - 0
      - proved
-     - 37
+     - 75
    * - ``rrm_health``
      - 26,312
      - 0
@@ -263,7 +263,7 @@ Final RTL
      - 0
      - 0
      - proved
-     - 61
+     - 114
 
 Earlier runs
 ~~~~~~~~~~~~
@@ -600,7 +600,7 @@ Results of ``make JOBS=2 gls`` on the development machine, at 16 dies, 128 conte
      - result
      - wall time
    * - synthesis of the top (``make gls-synth``)
-     - 504,911 cells with 384 register-file macros, on the release's final RTL
+     - 504,108 cells with 384 register-file macros, on the release's final RTL
      - 2.5 minutes (11 minutes on a busier machine)
    * - build of the harness on the netlist
      - built

@@ -115,13 +115,13 @@ The commands of the team's simulator, synthesis, router and equivalence tools ar
 | valley estimate within 2 DAC steps of the minimum-error offset | 95% of cases | 2,179 of 2,181 levels (99.9%) over 542 searches read to their estimate, the test plan's case. For information, the run that stops at the first pass (`valley_first_pass`) lands 302 of 304 levels over the 38 searches that read an estimate, while 501 searches pass at a steering read or a probe | `make measure` (`valley_accuracy`, lean build) |
 | first-read decode rate on already-recovered zones (warm cache), every read to every recovered zone, all page types, four-codeword reads included | 90% or more | 99.3%, 96.1% and 92.8% at settings 1, 3 and 5, 1,024 reads each | `make measure` (`warm_cache`, lean build) |
 | soft sense ingress with 8 soft jobs in flight, `m_llr` drained at full rate | 95% of the 256-bit rate | 99.96% over 257,842 beats | `make measure` (`soft_ingress_full`) |
-| synthesis of the full design, ASAP7 slow corner, 3.125 ns | setup met | 691,715 cells with 844 register-file macros, met by 18.2 ps by the tool's layout estimate. With the wide nets left unbuffered the worst path misses by 374.7 ps in the scheduler, a figure that moves by hundreds of picoseconds between runs (see Known issues) | `make synth` |
+| synthesis of the full design, ASAP7 slow corner, 3.125 ns | setup met | 691,098 cells with 844 register-file macros, met by 0.8 ps by the tool's layout estimate. With the wide nets left unbuffered the worst path misses by 137.3 ps in the scheduler, a figure that moves by hundreds of picoseconds between runs (see Known issues) | `make synth` |
 | sign-off of each unit on its own: layout at the slow and fast corners, routed netlist equal to its RTL | setup and hold met, no DRC fault or unrouted net, every proof closed | all 13 units met and proved, with the RTL's unknown values checked, smallest setup margin 254.6 ps (history cache, slow corner), smallest hold margin 8.1 ps (soft path, fast corner). The whole block is not laid out | `make pnr` |
-| gate-level simulation of the synthesized top at a reduced size (16 dies, 128 contexts, 128 cache sets) | passes a top-level test, every control output known after reset from unknown values | `main_path` and `quiet` pass, and 17 of 17 control outputs are known after reset | `make gls` |
-| line and branch coverage of `rtl/`, both builds merged, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.89% of lines (3,688 of 3,692) and 99.35% of branches (1,372 of 1,381), counted from the end of each model's first reset, with 3 points excluded for their reasons and 44 points that Verilator counts only at time zero left out, every unit above 90%, and 74 of 74 cover properties hit. The test plan's point `steer_pass` is counted by the reference model and required by `valley_steering` | `make coverage` |
+| gate-level simulation of the synthesized top at a reduced size (16 dies, 128 contexts, 128 cache sets) | passes a top-level test, every control output known after reset from unknown values | 504,108 cells with 384 macros at that size. `main_path` and `quiet` pass, and 17 of 17 control outputs are known after reset | `make gls` |
+| line and branch coverage of `rtl/`, both builds merged, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.89% of lines (3,704 of 3,708) and 99.35% of branches (1,380 of 1,389), counted from the end of each model's first reset, with 3 points excluded for their reasons and 44 points that Verilator counts only at time zero left out, every unit above 90%, and 75 of 75 cover properties hit. The test plan's point `steer_pass` is counted by the reference model and required by `valley_steering` | `make coverage` |
 | formal proofs at reduced sizes | every proof closed | 14 proofs pass, 8 of them full and 6 bounded at the depth stated for each, and 3 cover runs reach their situations. No known failure (see Formal proofs) | `make formal` |
 | planted faults (deliberate test bugs on copies of the RTL) | every fault killed, proved equivalent or waived, at most two waived | 72 rows: 65 killed, 6 proved equivalent, 1 waived with its reason | `make mutants` |
 | die-op protocol model | no error | 3,706,276 states, no error, every cover point hit | `make model` |
 | die-op issue pipeline model | no error | 2,316,798 states, no error | `make model` |
 
-The `make test`, `make measure`, `make synth`, `make pnr`, `make gls`, `make formal`, `make coverage` and `make mutants` figures were measured on this landing's final RTL. `make measure` ran as the command lines of its target, each in a process of its own. Target measurements run at 320 cycles per microsecond, the block's own clock, and the fault tests at 32 (see `doc/test_plan.rst`). `make model` ran again on this landing's tree, where the protocol models are unchanged, and gave the same state counts.
+Every figure above was measured on the release's final tree: `.ci/run` from a clean clone with an empty HOME (`make lint test elab`, `make mutants`, `make formal` and `make coverage`), `make measure` (the command lines of its target, each in a process of its own), `make synth`, `make pnr`, `make gls` and `make model`, all at once on one machine. The commits after those runs change only documents. Target measurements run at 320 cycles per microsecond, the block's own clock, except `throughput`, which reaches no time limit and runs at 32 like the fault tests (see Test plan). `make model-variants`, which checks that the models catch the planted protocol faults, was not run for the release, because the models did not change.
