@@ -80,7 +80,7 @@ The hold-back reads the valid bit and context of stages 2 and 3 from ``rrm_polic
 Shared pieces
 -------------
 
-* ``rrm_ram_1r1w`` and ``rrm_ram_1rw`` are the only places RAMs are inferred. Reads are registered (data in the cycle after the read), and a read of the address written in the same cycle returns the old word. ``rrm_ram_1r1w`` builds an array from flops (``rrm_ram_1r1w_flops``), except that arrays above 4,096 bits map to 128 x 64 register-file macros (``rrm_ram_1r1w_macro``) when ``RRM_USE_MACROS`` is defined. No unit instantiates ``rrm_ram_1rw`` at present.
+* ``rrm_ram_1r1w`` is the only place RAMs are inferred. Reads are registered (data in the cycle after the read), and a read of the address written in the same cycle returns the old word. ``rrm_ram_1r1w`` builds an array from flops (``rrm_ram_1r1w_flops``), except that arrays above 4,096 bits map to 128 x 64 register-file macros (``rrm_ram_1r1w_macro``) when ``RRM_USE_MACROS`` is defined.
 * ``rrm_fifo`` is first-word-fall-through. Up to 4,096 bits it is built from flops and a pushed word is visible in the next cycle. Larger FIFOs sit in a RAM with a two-word prefetch stage, and a pushed word into an empty FIFO is visible three cycles later. Both sustain one push and one pop per cycle.
 * ``rrm_skid`` is a two-entry skid buffer that registers valid and ready.
 * ``rrm_rr_arb`` is a round-robin arbiter with a one-hot grant, built on ``rrm_rr_search``, the combinational search from a pointer mask that the scheduler's picker and the XOR wait list also use with pointers of their own.

@@ -224,7 +224,7 @@ Completions (``m_cpl``)
      - 8
      - an AXI4 error response (XOR recovery only)
 
-The method field gives the ladder stage of the last step that ran, whatever the status. A step has run once it is handed to the scheduler for its die, even when the job completes before any op of the step is sent, as when the step waits behind an op that times out. The read count counts only die steps that sent an op. Table step ``k`` (1 to N) reads retry table entry ``k - 1``, and the table step field reports the last ``k`` reached. When the job completes OK, its cache update carries the offsets of the step in which its last failing codeword passed. A job recovered by soft read or XOR recovery sends no cache update, because its offsets alone did not decode.
+The method field gives the ladder stage of the last step that ran, whatever the status. A step has run once it is handed to the scheduler for its die, even when the job completes before any op of the step is sent, as when the step waits behind an op that times out. The read count counts only die steps that sent an op. Table step ``k`` (1 to N) reads retry table entry ``k - 1``, and the table step field reports the last ``k`` reached. When the job completes OK, its cache update carries the offsets of the step in which its last failing codeword passed, except that a pass on an interpolated first read sends the zone entry's own levels (see Wordline interpolation). A job recovered by soft read or XOR recovery sends no cache update, because its offsets alone did not decode.
 
 Every accepted read gets exactly one completion. A job completes within its time budget plus one ``OP_TIMEOUT``, one decode timeout (the ``DEC_DEADLINE`` in force at its last DATA_OUT, plus 2 µs) and 1 µs. A job whose soft step reaches its decode timeout before READOUT can take one more drain span (see ``DEC_DEADLINE`` under Registers) and 5 µs for the drain, and a job stopped in its soft step can take as much when the channel sends sense packets after the status of their DATA_OUT, because a slot's decode deadline counts from its last sense (see Readout). Deadlines and decode timeouts are found by a sweep that visits the 272 contexts one per cycle, so a timer fires at most about 272 cycles after it expires. The 1 µs covers that sweep at ``USEC_DIV`` of 272 or more (320 at 320 MHz). A testbench that runs the microsecond faster must allow the sweep on top.
 
@@ -405,9 +405,38 @@ The cache holds 8,192 entries in ``CACHE_SETS`` sets of 8 ways. An entry's key i
 
 An entry holds 15 offsets, a valid bit per page type and a 4-bit confidence. A lookup hits when a valid way of the set has the key, its parity is good and the entry is valid for the job's page type. It then returns the entry's offsets for that page type's levels (the other levels of the result are the entry's own and are not used) and its confidence. Lookups do not change the ages.
 
-A job sends a cache update when it completes OK and it either hit at lookup or needed more than its first read. A job that missed and passed at the defaults on its first read sends nothing. The update carries the offsets of the page type's levels from the step in which the last failing codeword passed, and is dropped when the block's generation moved since the lookup. An update of a key that is present merges the page type's levels into the entry and keeps the other page types' levels. If the page type was valid with exactly these levels, the confidence counts up, saturating at 15. Otherwise it restarts at 1. An update of a key that is absent takes a victim way, which is the lowest-numbered invalid or parity-failed way, else the oldest way, and starts from zero offsets with only this page type valid. Every update makes its way the youngest (true LRU over the eight ways, ages 0 to 7, way ``w`` at age ``w`` after reset).
+A job sends a cache update when it completes OK and it either hit at lookup or needed more than its first read. A job that missed and passed at the defaults on its first read sends nothing. The update carries the offsets of the page type's levels from the step in which the last failing codeword passed (for a pass on the first read after a hit, the zone entry's levels as the lookup returned them), and is dropped when the block's generation moved since the lookup. An update of a key that is present merges the page type's levels into the entry and keeps the other page types' levels. If the page type was valid with exactly these levels, the confidence counts up, saturating at 15. Otherwise it restarts at 1. An update of a key that is absent takes a victim way, which is the lowest-numbered invalid or parity-failed way, else the oldest way, and starts from zero offsets with only this page type valid. Every update makes its way the youngest (true LRU over the eight ways, ages 0 to 7, way ``w`` at age ``w`` after reset).
 
 An erase invalidates the ways of that block in its four zone sets and then steps the block's generation.
+
+Wordline interpolation
+~~~~~~~~~~~~~~~~~~~~~~
+
+The retention shift of a block changes along its wordlines, so a zone's entry fits best near the wordline that taught it. With ``INTERP_CFG.enable`` set, we take each entry as the offsets at its zone's centre wordline and move the first read of a hit part of the way toward the entry of the adjacent zone on the read's side. Only the first read changes. Every later step of the ladder is as before.
+
+Zones and centres are formed from the boundary registers with signed arithmetic:
+
+* zone ``z`` starts at ``F_z``, with ``F_0 = 0``, ``F_1 = ZONE0``, ``F_2 = ZONE1`` and ``F_3 = ZONE2``;
+* it ends at ``last_z = F_(z+1) - 1`` for zones 0 to 2, and at ``last_3 = WL_LAST``;
+* a zone with ``last_z < F_z`` is empty;
+* the centre is ``c_z = floor((F_z + last_z) / 2)``.
+
+A read at wordline ``w`` in zone ``z`` (the zone rule under Read and abort requests is unchanged) looks for a neighbour ``n``. It is ``z - 1`` when ``w < c_z`` and ``z + 1`` when ``w > c_z``. There is none when ``w = c_z``, when ``n`` would be -1 or 4, when zone ``z`` or zone ``n`` is empty, when ``D = |c_n - c_z|`` is 0, or when ``INTERP_CFG.enable`` is clear. A read at a wordline past ``WL_LAST`` lies in zone 3 above its centre and has no neighbour. With a neighbour, ``d = |w - c_z|`` and the weight is ``t = min(15, floor(16 d / D))`` sixteenths.
+
+The lookup reads the zone's set and, when there is a neighbour, the neighbour's set in the same cycle. The neighbour qualifies when all of these hold:
+
+* the zone's entry hits as above;
+* a valid way of the neighbour's set holds the key ``{die, block, n}`` with good tag parity, and its data has good parity;
+* the neighbour's entry is valid for the job's page type;
+* both entries have a confidence of at least ``INTERP_CFG.min_conf``.
+
+The first read then uses ``z_L + r_L`` for every level ``L`` of the job's page type, where ``z_L`` and ``n_L`` are the two entries' offsets and ``r_L = round((n_L - z_L) * t / 16)``, halves rounded away from zero. Otherwise ``r_L = 0`` and the first read uses the zone's entry as it stands. The result always lies between ``z_L`` and ``n_L``, so it is within the 7-bit offset range. It is not clamped, as no cached first read is. A miss is not changed by the neighbour. The hit flag, the confidence reported for health and the hit counters are those of the zone's entry alone.
+
+A job whose last failing codeword passed on its first read after a hit sends the zone entry's own levels in its cache update, that is the first read's offsets less ``r``. The entry is then confirmed and its confidence counts up by the rule above. Every other successful job sends the offsets of the step that recovered it, uncorrected. The update never looks at the neighbour, so a neighbour that changes, is evicted or raises its confidence between a job's lookup and its update changes nothing in that update.
+
+A parity error in the neighbour's set is found as in the zone's set: in the tag of any way, and in the data of the way that holds the neighbour's key. It sets ``r = 0`` and does not turn the zone's hit into a miss. It raises a cache parity event with the neighbour's key (die, block and zone ``n``) and the lookup's context, sets the parity interrupt and counts in ``COUNTER 10``. When one lookup finds errors in both sets, it raises two events and counts once. The two events wait in staging buffers of their own (see Health monitor), so they may enter the event queue in either order. The lookup asks the update pipeline to clean up the failed ways of the zone's set, or of the neighbour's set when the zone's set has none. A clean-up that meets another one still waiting is dropped, and the failed way stays the preferred victim until a later lookup or update cleans it.
+
+A request sees the boundaries, ``WL_LAST`` and ``INTERP_CFG`` of one register state. A write to any of them is seen by requests taken at ``s_req`` from the fourth cycle after the write's APB access cycle on, and every earlier request sees the values before the write. This holds for the zone rule as well as for the interpolation.
 
 Valley search
 -------------
@@ -664,7 +693,7 @@ A corrupt status has no field that can be trusted, so its event sets the die-unk
 
 A parity error belongs to the key of the operation that found it, and its event carries that key's die, block and zone:
 
-* a lookup gives its own key and context;
+* a lookup gives its own key and context, and for an error in the neighbour's set the neighbour's key and the lookup's context;
 * a cache update gives its key and context 511;
 * an erase gives its die and block, the zone of the set being cleared and context 511;
 * the clean-up of the ways that a lookup found failed gives that lookup's key and context 511.
@@ -675,7 +704,7 @@ A completion with status BUS_ERROR raises no event of its own, because its bus e
 
 Events of one completion enter in code order. A push to a full queue is dropped, ``EVENT_STATUS.overflow`` is set and stays set until written, and the overflow interrupt is raised.
 
-The queue takes one event per cycle. Events wait for it in staging buffers: completion records in a buffer with one entry per context, up to 32 parity errors found by lookups, 32 found by the update pipeline, 63 corrupt-status events, and 8 sense and 8 bus errors. An event lost because its staging buffer is full is treated as an overflow. Sources are served round-robin, so events of different sources may enter in another order than they were raised. ``COUNTER 19`` counts each cycle in which an event was lost, and ``COUNTER 20`` counts every flag that passed the filter, whether or not its event found room.
+The queue takes one event per cycle. Events wait for it in staging buffers: completion records in a buffer with one entry per context, up to 32 parity errors found by lookups in the zone's set, 32 found by lookups in the neighbour's set, 32 found by the update pipeline, 63 corrupt-status events, and 8 sense and 8 bus errors. An event lost because its staging buffer is full is treated as an overflow. Sources are served round-robin, so events of different sources may enter in another order than they were raised. ``COUNTER 19`` counts each cycle in which an event was lost, and ``COUNTER 20`` counts every flag that passed the filter, whether or not its event found room.
 
 Erase notify (``s_erase``)
 --------------------------
@@ -838,6 +867,16 @@ All registers are 32 bits wide at the byte offsets below. Accesses take no wait 
      - RO
      - 0x00000100
      - [15:8] major release, [7:0] minor release. This release is 1.0
+   * - 0x068
+     - WL_LAST
+     - RW
+     - 1023
+     - [9:0] last wordline of zone 3
+   * - 0x06C
+     - INTERP_CFG
+     - RW
+     - 0x00000200
+     - [0] enable wordline interpolation, [11:8] minimum confidence of both entries
    * - 0x070
      - EVENT_STATUS
      - RO, W1C on [16]
@@ -861,7 +900,7 @@ All registers are 32 bits wide at the byte offsets below. Accesses take no wait 
 
 ``irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set.
 
-``SOFT_CFG``, ``VALLEY_CFG`` and ``VALLEY_SAT`` read back their fields as written and other bits as zero. The units see the senses and the probes clamped to their ranges, and a spacing or a steering jump of 0 as 1. The reset values leave steering off. These registers and ``XOR_SCRATCH`` stay readable and writable in builds without the soft path or XOR. A write to ``EVENT_STATUS`` is accepted, and a one in bit 16 clears the overflow flag unless an event is lost in the same cycle. Firmware reads ``EVENT_LO`` before ``EVENT_HI``, because the read of ``EVENT_HI`` removes the event. A read of ``EVENT_HI`` with the queue empty returns 0 and removes nothing.
+``SOFT_CFG``, ``VALLEY_CFG``, ``VALLEY_SAT``, ``WL_LAST`` and ``INTERP_CFG`` read back their fields as written and other bits as zero. ``ZONE0`` to ``ZONE2``, ``WL_LAST`` and ``INTERP_CFG`` take effect for requests as Wordline interpolation states. The units see the senses and the probes clamped to their ranges, and a spacing or a steering jump of 0 as 1. The reset values leave steering off. These registers and ``XOR_SCRATCH`` stay readable and writable in builds without the soft path or XOR. A write to ``EVENT_STATUS`` is accepted, and a one in bit 16 clears the overflow flag unless an event is lost in the same cycle. Firmware reads ``EVENT_LO`` before ``EVENT_HI``, because the read of ``EVENT_HI`` removes the event. A read of ``EVENT_HI`` with the queue empty returns 0 and removes nothing.
 
 .. list-table::
    :header-rows: 1
@@ -965,7 +1004,7 @@ A write gets PSLVERR and has no effect in these cases:
 * a commit while the shadow bank still has bound jobs;
 * a ``DIE_CMD`` with command 0 or a die at or above ``DIE_COUNT``.
 
-A read of an unmapped or unaligned offset gets PSLVERR and reads 0. The offsets 0x068, 0x06C, 0x07C and 0x0E8 to 0x3FFC are unmapped. The table window takes writes at every aligned offset from 0x4000 to 0x5FFF, and a write to an offset that no table uses is accepted and has no effect. Reads of the table window and of ``DIE_CMD`` return 0 without an error. An event that arrives in the same cycle as a write that clears its interrupt bit or its counter is kept.
+A read of an unmapped or unaligned offset gets PSLVERR and reads 0. The offsets 0x07C and 0x0E8 to 0x3FFC are unmapped. The table window takes writes at every aligned offset from 0x4000 to 0x5FFF, and a write to an offset that no table uses is accepted and has no effect. Reads of the table window and of ``DIE_CMD`` return 0 without an error. An event that arrives in the same cycle as a write that clears its interrupt bit or its counter is kept.
 
 Table banks
 -----------
@@ -1047,6 +1086,12 @@ Ordering and races
      - they run one after the other, host before background, in queue order within a queue. Each READ sees its own step's offsets
    * - a cache lookup and an update of one set in one cycle
      - the lookup sees the old or the new entry, both are correct
+   * - a write to ``ZONE0`` to ``ZONE2``, ``WL_LAST`` or ``INTERP_CFG`` and a request
+     - a request taken at ``s_req`` from the fourth cycle after the write's APB access cycle sees the new value, an earlier one the old. A request never mixes values from before and after a write
+   * - a lookup that reads the neighbour's set and an update of that set in one cycle
+     - the lookup sees the old or the new neighbour entry, both are correct
+   * - a change of the neighbour's entry between a job's lookup and its cache update
+     - the update is as it would be without the change (see Wordline interpolation)
    * - an erase and a lookup of that block
      - the lookup may hit the old entry for up to 8 cycles after the erase handshake (more while updates are queued). Such a job's cache update is dropped
    * - an erase and a later update of a job that looked up the block before it

@@ -82,6 +82,26 @@ minima do not lie exactly on one line. Every programmed sigma grows by the facto
 A block has 64 wordlines in four zones of 16 (zone boundaries 16, 32 and 48), which
 firmware loads into the zone boundary registers.
 
+Wordline profile
+~~~~~~~~~~~~~~~~
+
+The model can add a within-zone wordline profile, which is off unless a run names it. With
+the profile on, ``F`` of wordline ``w`` is multiplied by
+
+``p(w) = 1 + 0.30 * (2 * w / 63 - 1)``
+
+so the shift grows linearly from 0.70 times its value at wordline 0 to 1.30 times at
+wordline 63. We chose a straight line because the interpolation is linear, and a slope of
+0.30 because it moves the shift by about 14% from the first to the last wordline of a zone
+of 16, which is about the spread that the per-zone variation (``1 +- 0.06``) already gives
+between zones. Flat zone offsets then lose about as much inside a zone as the cache already
+absorbs between zones. The shape and size were fixed before the interpolation RTL was
+written and are not tuned from results.
+
+Only the ``warm_cache_profile`` runs, the interpolation tests that name it, and the model
+check of the profile under Warm cache use the profile. Every other run keeps it off and
+keeps its settings and figures.
+
 Higher states lose more charge, so every level of a page moves down, roughly in
 proportion to ``L + 0.5``. The minimum-error offsets at the measurement settings, with all
 variation factors at 1, are these:
@@ -251,6 +271,7 @@ deadlines and time budgets fall within short runs.
 runs                                                 cycles per microsecond
 ==================================================== ======================
 ``recovery``, ``recovery_short``                     320
+``warm_cache_profile``, ``warm_cache_profile_short`` 320
 ``valley_accuracy``, ``valley_accuracy_whole_short`` 320
 ``valley_first_pass``, ``valley_accuracy_short``     320
 ``warm_cache``, ``warm_cache_short``                 320
@@ -327,6 +348,15 @@ The run loads the measurement firmware with the valley search on and uses the bu
 without soft read and XOR recovery, which never take part in a first read. The long run
 ``warm_cache`` recovers 64 zones per setting and reads each 16 times. The short run
 ``warm_cache_short`` uses 6 zones and 12 reads per zone.
+
+With the wordline profile on and interpolation enabled, the same measurement is run as
+``warm_cache_profile`` (long) and ``warm_cache_profile_short`` (short), with the same
+zones, reads and target. Every zone of a warmed block is warmed, so that each read has a
+neighbour entry, and each zone is read once more at its centre wordline after its warming
+reads, so that a first-read pass confirms the entry and its confidence reaches 2, the reset
+value of ``INTERP_CFG.min_conf``. These confirming reads are not measured. The harness
+reports beside it, for information, the same run with ``INTERP_CFG.enable`` clear
+(``warm_cache_profile_flat``).
 
 The per-wordline variation means that offsets learned on one wordline do not always fit
 its neighbours. ``make harness-tests`` checks on the models alone that the offsets which
@@ -928,6 +958,16 @@ name                                 meaning
 ``parity_miss``                      a cache parity error counts as a miss
 ``lru_eviction``                     an update evicts the oldest valid way
 ``four_page_types_one_zone``         four page types of one zone recover at the same time
+``interp_lower``                     a first read interpolates toward the zone below
+``interp_upper``                     a first read interpolates toward the zone above
+``interp_none``                      a hit has no neighbour (centre, edge half, empty zone or disabled)
+``interp_nbr_miss``                  a neighbour exists but its key is not in its set
+``interp_nbr_pt``                    the neighbour's entry is not valid for the job's page type
+``interp_nbr_conf``                  the neighbour's confidence is below ``INTERP_CFG.min_conf``
+``interp_zone_conf``                 the zone entry's confidence is below ``INTERP_CFG.min_conf``
+``interp_nbr_parity``                a parity error in the neighbour's set sets the correction to zero
+``interp_double_parity``             one lookup finds parity errors in both sets
+``interp_confirm``                   a first-read pass with a correction other than zero confirms the entry
 ``op_timeout``                       an op times out and the die's offsets become unknown
 ``op_timeout_in_soft``               an op times out in the middle of a soft read
 ``corrupt_status``                   a status with a bad check byte is dropped

@@ -2,7 +2,6 @@
 rtl/lib/rrm_ram_1r1w.v
 rtl/lib/rrm_ram_1r1w_flops.v
 rtl/lib/rrm_ram_1r1w_macro.v
-rtl/lib/rrm_ram_1rw.v
 rtl/lib/rrm_fifo.v
 rtl/lib/rrm_skid.v
 rtl/lib/rrm_rr_search.v

@@ -76,6 +76,7 @@
 
 // REGISTER FIELDS
 `define RRM_ZONE_REG_W 10
+`define RRM_INTERP_T_W 4
 `define RRM_USEC_DIV_W 10
 `define RRM_IRQ_W 12
 `define RRM_HEALTH_EVENT_W 64
