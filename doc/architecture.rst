@@ -96,15 +96,15 @@ A read that hits the history cache on an idle die reaches ``m_op`` along this pa
    * - cycle
      - stage
    * - 0
-     - tag checked against the live vector and the allocation still in the broadcast registers, request registered
+     - tag checked against the live vector and the allocation still in the broadcast registers, zone and neighbour formed from the committed boundaries, request registered
    * - 1
-     - context table written, descriptor broadcast, set index hashed, tag, data and generation copy A read
+     - context table written, descriptor broadcast, weight formed, set index hashed, the zone's and the neighbour's sets of tag and data copy A and the generation read
    * - 2
-     - way compare, parity and page-type check
+     - way compares of both keys, parity and page-type checks, neighbour qualified
    * - 3
-     - lookup result registered, first step written and linked in the die queue
+     - lookup result registered, first step written and linked in the die queue, interpolation
    * - 4
-     - die eligible, pick among dies with first-step priority, step store read
+     - interpolated first offsets written, die eligible, pick among dies with first-step priority, step store read
    * - 5
      - tracker compare, SET_OFFSETS or READ decided
    * - 6
@@ -124,7 +124,7 @@ Per-job state
 Each unit keeps its own array indexed by context, so that no unit waits on another's RAM port:
 
 * the job unit holds the live vector, generations, deadlines, decode-timer stamps, the abort queue and the completion queue, which has room for every context;
-* the cache holds tags (valid, key and parity per way) and ages in copies A and B, eight data banks in two copies and the block generation table in two copies;
+* the cache holds tags (valid, key and parity per way) and ages in copies A and B, eight data banks in two copies and the block generation table in two copies, with copy A of the tags and data split into an even and an odd half by set index bit 0, so that one lookup reads a zone's set and its neighbour's set;
 * the scheduler holds per-context queue links, the step store and the per-die state, with the tracker's 15 level arrays in flops;
 * the policy holds the start record, the job state, the retry tables and its input queues;
 * the command builder holds its descriptor copy and the templates of both banks;
@@ -149,10 +149,13 @@ Descriptor broadcast ``desc_wr_`` (jobs to scheduler, policy, command builder)
    ``desc_wr_valid``, ``desc_wr_ctx``, ``desc_wr_data`` (``RRM_DSC_W`` bits, fields ``RRM_DSC_*``). Written once per allocation, in the cycle after the ``s_req`` handshake. Each reader keeps its own copy.
 
 Lookup request ``lookup_`` (jobs to cache)
-   ``lookup_valid``, ``lookup_ctx``, ``lookup_gen``, ``lookup_die``, ``lookup_block``, ``lookup_zone``, ``lookup_pt``, ``lookup_host``, ``lookup_cwmask``. Registered, valid in the cycle after the ``s_req`` handshake. No ready: ``s_req_tready`` is held low unless the cache has finished its sweep (``cache_ready``) and the scheduler has room for first steps (``first_room``).
+   ``lookup_valid``, ``lookup_ctx``, ``lookup_gen``, ``lookup_die``, ``lookup_block``, ``lookup_zone``, ``lookup_pt``, ``lookup_host``, ``lookup_cwmask``, ``lookup_nbr_valid``, ``lookup_nbr_zone``, ``lookup_weight`` (the weight ``t`` in sixteenths) and ``lookup_min_conf``. Valid in the cycle after the ``s_req`` handshake. The neighbour and weight come from the committed register state of intake, which trails the register file by three register stages so that a request sees the boundaries, ``WL_LAST`` and ``INTERP_CFG`` of one register state. No ready: ``s_req_tready`` is held low unless the cache has finished its sweep (``cache_ready``) and the scheduler has room for first steps (``first_room``).
 
 Lookup result ``result_`` (cache to scheduler and policy)
-   ``result_valid``, ``result_ctx``, ``result_gen``, ``result_die``, ``result_host``, ``result_pt``, ``result_cwmask``, ``result_hit``, ``result_offsets`` (105 bits, level L at ``[7L+6:7L]``), ``result_conf``, ``result_blkgen``. Valid two cycles after the lookup request. On a miss the offsets are zero. No ready. The scheduler takes the job as its first step (step 0, decode mask ``result_cwmask``, no syndrome-only mask). The policy stores the record as the job's start state.
+   ``result_valid``, ``result_ctx``, ``result_gen``, ``result_die``, ``result_host``, ``result_pt``, ``result_cwmask``, ``result_hit``, ``result_offsets`` (105 bits, level L at ``[7L+6:7L]``), ``result_conf``, ``result_blkgen``. Valid two cycles after the lookup request. On a miss the offsets are zero. No ready. The scheduler takes the job as its first step (step 0, decode mask ``result_cwmask``, no syndrome-only mask). The policy stores the record as the job's start state. ``result_offsets`` are the zone entry's own offsets, which a first-read pass sends back in its cache update.
+
+First offsets ``first_`` (cache to scheduler and policy)
+   ``first_valid``, ``first_ctx``, ``first_offsets``. Valid exactly one cycle after every ``result_valid``, for the same context. The offsets are the zone entry's offsets plus the interpolation correction, every level corrected, and zero on a miss. The scheduler keeps them as the first step's offsets, whose first reader is the tracker compare at issue. The policy keeps them as the offsets that the first read used, for the first step's metric record.
 
 Step enqueue ``step_`` (policy to scheduler)
    ``step_valid``, ``step_ready``, ``step_ctx``, ``step_gen``, ``step_num``, ``step_die``, ``step_host``, ``step_pt``, ``step_offsets``, ``step_mask`` (codewords decoded normally), ``step_syn_mask`` (codewords decoded syndrome-only), ``step_soft``, ``step_senses`` (number of senses, soft only), ``step_slots`` (slot of codeword i at ``[3i+2:3i]``), ``step_slot_gens`` (``[4i+3:4i]``).
