@@ -412,7 +412,7 @@ An erase invalidates the ways of that block in its four zone sets and then steps
 Wordline interpolation
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The retention shift of a block changes along its wordlines, so a zone's entry fits best near the wordline that taught it. With ``INTERP_CFG.enable`` set, we take each entry as the offsets at its zone's centre wordline and move the first read of a hit part of the way toward the entry of the adjacent zone on the read's side. Only the first read changes. Every later step of the ladder is as before.
+The retention shift of a block changes along its wordlines, so a zone's entry fits best near the wordline that taught it. With ``INTERP_CFG.enable`` set, we take each entry as the offsets at its zone's centre wordline and move the first read of a hit part of the way toward the entry of the adjacent zone on the read's side. Only the first read changes, and a first read that a die-invalidate makes the block repeat (see Ordering and races) is repeated at the same interpolated offsets. Every later step of the ladder is as before.
 
 Zones and centres are formed from the boundary registers with signed arithmetic:
 
