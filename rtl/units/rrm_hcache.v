@@ -9,15 +9,19 @@ module rrm_hcache #(
     input wire rst_n,
 
     // LOOKUP REQUEST
-    input wire                     lookup_valid,
-    input wire [   `RRM_CTX_W-1:0] lookup_ctx,
-    input wire [   `RRM_GEN_W-1:0] lookup_gen,
-    input wire [   `RRM_DIE_W-1:0] lookup_die,
-    input wire [ `RRM_BLOCK_W-1:0] lookup_block,
-    input wire [  `RRM_ZONE_W-1:0] lookup_zone,
-    input wire [    `RRM_PT_W-1:0] lookup_pt,
-    input wire                     lookup_host,
-    input wire [`RRM_CW_COUNT-1:0] lookup_cwmask,
+    input wire                       lookup_valid,
+    input wire [     `RRM_CTX_W-1:0] lookup_ctx,
+    input wire [     `RRM_GEN_W-1:0] lookup_gen,
+    input wire [     `RRM_DIE_W-1:0] lookup_die,
+    input wire [   `RRM_BLOCK_W-1:0] lookup_block,
+    input wire [    `RRM_ZONE_W-1:0] lookup_zone,
+    input wire [      `RRM_PT_W-1:0] lookup_pt,
+    input wire                       lookup_host,
+    input wire [  `RRM_CW_COUNT-1:0] lookup_cwmask,
+    input wire                       lookup_nbr_valid,
+    input wire [    `RRM_ZONE_W-1:0] lookup_nbr_zone,
+    input wire [`RRM_INTERP_T_W-1:0] lookup_weight,
+    input wire [    `RRM_CONF_W-1:0] lookup_min_conf,
 
     // LOOKUP RESULT
     output wire                      result_valid,
@@ -31,6 +35,11 @@ module rrm_hcache #(
     output wire [`RRM_OFFSETS_W-1:0] result_offsets,
     output wire [   `RRM_CONF_W-1:0] result_conf,
     output wire [ `RRM_BLKGEN_W-1:0] result_blkgen,
+
+    // FIRST READ OFFSETS
+    output wire                      first_valid,
+    output wire [    `RRM_CTX_W-1:0] first_ctx,
+    output wire [`RRM_OFFSETS_W-1:0] first_offsets,
 
     // CACHE UPDATE
     input  wire                      upd_valid,
@@ -59,6 +68,9 @@ module rrm_hcache #(
     output wire                     lookup_parity_valid,
     output wire [`RRM_HC_KEY_W-1:0] lookup_parity_key,
     output wire [   `RRM_CTX_W-1:0] lookup_parity_ctx,
+    output wire                     nbr_parity_valid,
+    output wire [`RRM_HC_KEY_W-1:0] nbr_parity_key,
+    output wire [   `RRM_CTX_W-1:0] nbr_parity_ctx,
     output wire                     update_parity_valid,
     output wire [`RRM_HC_KEY_W-1:0] update_parity_key
 );
@@ -69,6 +81,8 @@ module rrm_hcache #(
   localparam integer WAYS = `RRM_HC_WAYS;
   localparam integer AGE_W = `RRM_HC_AGE_W;
   localparam integer SET_W = $clog2(CACHE_SETS);
+  localparam integer HALF_SETS = CACHE_SETS / 2;
+  localparam integer ROW_W = SET_W - 1;
   localparam integer GEN_ENTRIES = `RRM_HC_GEN_ENTRIES;
   localparam integer GEN_INDEX_W = `RRM_HC_GEN_INDEX_W;
   localparam integer TAG_WAY_W = RRM_KEY_W + 2;
@@ -120,16 +134,21 @@ module rrm_hcache #(
   assign cache_ready = !sweeping_reg;
 
   // LOOKUP
-  wire                    tag_a_rd_en;
-  wire [       SET_W-1:0] tag_a_rd_addr;
-  wire [  TAG_LINE_W-1:0] tag_a_rd_data;
-  wire                    data_a_rd_en;
-  wire [       SET_W-1:0] data_a_rd_addr;
-  wire [ WAYS*DATA_W-1:0] data_a_rd_data;
+  // Copy A is split by set index bit 0, so that a lookup reads the zone's set
+  // and the neighbour's set, which always lies in the other half, in one cycle.
+  wire                    even_rd_en;
+  wire [       ROW_W-1:0] even_rd_addr;
+  wire [  TAG_LINE_W-1:0] even_tag_rd_data;
+  wire [ WAYS*DATA_W-1:0] even_data_rd_data;
+  wire                    odd_rd_en;
+  wire [       ROW_W-1:0] odd_rd_addr;
+  wire [  TAG_LINE_W-1:0] odd_tag_rd_data;
+  wire [ WAYS*DATA_W-1:0] odd_data_rd_data;
   wire                    gen_a_rd_en;
   wire [ GEN_INDEX_W-1:0] gen_a_rd_addr;
   wire [RRM_BLKGEN_W-1:0] gen_a_rd_data;
   wire                    lookup_parity;
+  wire                    nbr_parity;
   wire                    scrub_valid;
   wire [       SET_W-1:0] scrub_set;
   wire [        WAYS-1:0] scrub_mask;
@@ -140,47 +159,59 @@ module rrm_hcache #(
       .SET_W      (SET_W),
       .GEN_INDEX_W(GEN_INDEX_W)
   ) u_lookup (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .lookup_valid   (lookup_valid),
-      .lookup_ctx     (lookup_ctx),
-      .lookup_gen     (lookup_gen),
-      .lookup_die     (lookup_die),
-      .lookup_block   (lookup_block),
-      .lookup_zone    (lookup_zone),
-      .lookup_pt      (lookup_pt),
-      .lookup_host    (lookup_host),
-      .lookup_cwmask  (lookup_cwmask),
-      .tag_rd_en      (tag_a_rd_en),
-      .tag_rd_addr    (tag_a_rd_addr),
-      .tag_rd_data    (tag_a_rd_data),
-      .data_rd_en     (data_a_rd_en),
-      .data_rd_addr   (data_a_rd_addr),
-      .data_rd_data   (data_a_rd_data),
-      .gen_rd_en      (gen_a_rd_en),
-      .gen_rd_addr    (gen_a_rd_addr),
-      .gen_rd_data    (gen_a_rd_data),
-      .result_valid   (result_valid),
-      .result_ctx     (result_ctx),
-      .result_gen     (result_gen),
-      .result_die     (result_die),
-      .result_host    (result_host),
-      .result_pt      (result_pt),
-      .result_cwmask  (result_cwmask),
-      .result_hit     (result_hit),
-      .result_offsets (result_offsets),
-      .result_conf    (result_conf),
-      .result_blkgen  (result_blkgen),
-      .cnt_hit        (cnt_hit),
-      .cnt_miss       (cnt_miss),
-      .cnt_member_hit (cnt_member_hit),
-      .cnt_member_miss(cnt_member_miss),
-      .parity_error   (lookup_parity),
-      .error_key      (scrub_key),
-      .error_ctx      (lookup_parity_ctx),
-      .scrub_valid    (scrub_valid),
-      .scrub_set      (scrub_set),
-      .scrub_mask     (scrub_mask)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .lookup_valid     (lookup_valid),
+      .lookup_ctx       (lookup_ctx),
+      .lookup_gen       (lookup_gen),
+      .lookup_die       (lookup_die),
+      .lookup_block     (lookup_block),
+      .lookup_zone      (lookup_zone),
+      .lookup_pt        (lookup_pt),
+      .lookup_host      (lookup_host),
+      .lookup_cwmask    (lookup_cwmask),
+      .lookup_nbr_valid (lookup_nbr_valid),
+      .lookup_nbr_zone  (lookup_nbr_zone),
+      .lookup_weight    (lookup_weight),
+      .lookup_min_conf  (lookup_min_conf),
+      .even_rd_en       (even_rd_en),
+      .even_rd_addr     (even_rd_addr),
+      .even_tag_rd_data (even_tag_rd_data),
+      .even_data_rd_data(even_data_rd_data),
+      .odd_rd_en        (odd_rd_en),
+      .odd_rd_addr      (odd_rd_addr),
+      .odd_tag_rd_data  (odd_tag_rd_data),
+      .odd_data_rd_data (odd_data_rd_data),
+      .gen_rd_en        (gen_a_rd_en),
+      .gen_rd_addr      (gen_a_rd_addr),
+      .gen_rd_data      (gen_a_rd_data),
+      .result_valid     (result_valid),
+      .result_ctx       (result_ctx),
+      .result_gen       (result_gen),
+      .result_die       (result_die),
+      .result_host      (result_host),
+      .result_pt        (result_pt),
+      .result_cwmask    (result_cwmask),
+      .result_hit       (result_hit),
+      .result_offsets   (result_offsets),
+      .result_conf      (result_conf),
+      .result_blkgen    (result_blkgen),
+      .first_valid      (first_valid),
+      .first_ctx        (first_ctx),
+      .first_offsets    (first_offsets),
+      .cnt_hit          (cnt_hit),
+      .cnt_miss         (cnt_miss),
+      .cnt_member_hit   (cnt_member_hit),
+      .cnt_member_miss  (cnt_member_miss),
+      .parity_error     (lookup_parity),
+      .error_key        (lookup_parity_key),
+      .error_ctx        (lookup_parity_ctx),
+      .nbr_parity_error (nbr_parity),
+      .nbr_error_key    (nbr_parity_key),
+      .scrub_valid      (scrub_valid),
+      .scrub_set        (scrub_set),
+      .scrub_mask       (scrub_mask),
+      .scrub_key        (scrub_key)
   );
 
   // UPDATE PIPELINE
@@ -251,11 +282,12 @@ module rrm_hcache #(
       .parity_key   (update_key)
   );
 
-  // Both sources can fire in one cycle. The pair then counts once but raises
-  // an event each, because their keys differ.
-  assign cnt_parity = lookup_parity || update_parity;
+  // Several sources can fire in one cycle. They count once but raise an
+  // event each, because their keys differ.
+  assign cnt_parity = lookup_parity || nbr_parity || update_parity;
   assign lookup_parity_valid = lookup_parity;
-  assign lookup_parity_key = scrub_key;
+  assign nbr_parity_valid = nbr_parity;
+  assign nbr_parity_ctx = lookup_parity_ctx;
   assign update_parity_valid = update_parity;
   assign update_parity_key = update_key;
 
@@ -274,17 +306,41 @@ module rrm_hcache #(
   assign gen_wr_addr = sweeping_reg ? sweep_addr_reg[GEN_INDEX_W-1:0] : pipe_gen_wr_addr;
   assign gen_wr_data = sweeping_reg ? {RRM_BLKGEN_W{1'b0}} : pipe_gen_wr_data;
 
+  // HALF WRITE ENABLES
+  wire            tag_even_wr_en;
+  wire            tag_odd_wr_en;
+  wire [WAYS-1:0] data_even_wr_en;
+  wire [WAYS-1:0] data_odd_wr_en;
+
+  assign tag_even_wr_en  = tag_wr_en && !tag_wr_addr[0];
+  assign tag_odd_wr_en   = tag_wr_en && tag_wr_addr[0];
+  assign data_even_wr_en = pipe_data_wr_en & {WAYS{!pipe_data_wr_addr[0]}};
+  assign data_odd_wr_en  = pipe_data_wr_en & {WAYS{pipe_data_wr_addr[0]}};
+
   // TAG ARRAYS
   rrm_ram_1r1w #(
       .WIDTH(TAG_LINE_W),
-      .DEPTH(CACHE_SETS)
-  ) u_tag_a (
+      .DEPTH(HALF_SETS)
+  ) u_tag_a_even (
       .clk    (clk),
-      .rd_en  (tag_a_rd_en),
-      .rd_addr(tag_a_rd_addr),
-      .rd_data(tag_a_rd_data),
-      .wr_en  (tag_wr_en),
-      .wr_addr(tag_wr_addr),
+      .rd_en  (even_rd_en),
+      .rd_addr(even_rd_addr),
+      .rd_data(even_tag_rd_data),
+      .wr_en  (tag_even_wr_en),
+      .wr_addr(tag_wr_addr[SET_W-1:1]),
+      .wr_data(tag_wr_data[TAG_LINE_W-1:0])
+  );
+
+  rrm_ram_1r1w #(
+      .WIDTH(TAG_LINE_W),
+      .DEPTH(HALF_SETS)
+  ) u_tag_a_odd (
+      .clk    (clk),
+      .rd_en  (odd_rd_en),
+      .rd_addr(odd_rd_addr),
+      .rd_data(odd_tag_rd_data),
+      .wr_en  (tag_odd_wr_en),
+      .wr_addr(tag_wr_addr[SET_W-1:1]),
       .wr_data(tag_wr_data[TAG_LINE_W-1:0])
   );
 
@@ -307,14 +363,27 @@ module rrm_hcache #(
     for (way = 0; way < WAYS; way = way + 1) begin : g_bank
       rrm_ram_1r1w #(
           .WIDTH(DATA_W),
-          .DEPTH(CACHE_SETS)
-      ) u_data_a (
+          .DEPTH(HALF_SETS)
+      ) u_data_a_even (
           .clk    (clk),
-          .rd_en  (data_a_rd_en),
-          .rd_addr(data_a_rd_addr),
-          .rd_data(data_a_rd_data[way*DATA_W+:DATA_W]),
-          .wr_en  (pipe_data_wr_en[way]),
-          .wr_addr(pipe_data_wr_addr),
+          .rd_en  (even_rd_en),
+          .rd_addr(even_rd_addr),
+          .rd_data(even_data_rd_data[way*DATA_W+:DATA_W]),
+          .wr_en  (data_even_wr_en[way]),
+          .wr_addr(pipe_data_wr_addr[SET_W-1:1]),
+          .wr_data(pipe_data_wr_data)
+      );
+
+      rrm_ram_1r1w #(
+          .WIDTH(DATA_W),
+          .DEPTH(HALF_SETS)
+      ) u_data_a_odd (
+          .clk    (clk),
+          .rd_en  (odd_rd_en),
+          .rd_addr(odd_rd_addr),
+          .rd_data(odd_data_rd_data[way*DATA_W+:DATA_W]),
+          .wr_en  (data_odd_wr_en[way]),
+          .wr_addr(pipe_data_wr_addr[SET_W-1:1]),
           .wr_data(pipe_data_wr_data)
       );
 

@@ -1,4 +1,4 @@
-// History cache lookup: reads tag and data copy A and returns the entry two cycles after the request.
+// History cache lookup: reads the zone's and the neighbour's set in copy A and interpolates the first read.
 `include "rrm_widths.vh"
 
 module rrm_hcache_lookup #(
@@ -10,23 +10,29 @@ module rrm_hcache_lookup #(
     input wire rst_n,
 
     // LOOKUP REQUEST
-    input wire                     lookup_valid,
-    input wire [   `RRM_CTX_W-1:0] lookup_ctx,
-    input wire [   `RRM_GEN_W-1:0] lookup_gen,
-    input wire [   `RRM_DIE_W-1:0] lookup_die,
-    input wire [ `RRM_BLOCK_W-1:0] lookup_block,
-    input wire [  `RRM_ZONE_W-1:0] lookup_zone,
-    input wire [    `RRM_PT_W-1:0] lookup_pt,
-    input wire                     lookup_host,
-    input wire [`RRM_CW_COUNT-1:0] lookup_cwmask,
+    input wire                       lookup_valid,
+    input wire [     `RRM_CTX_W-1:0] lookup_ctx,
+    input wire [     `RRM_GEN_W-1:0] lookup_gen,
+    input wire [     `RRM_DIE_W-1:0] lookup_die,
+    input wire [   `RRM_BLOCK_W-1:0] lookup_block,
+    input wire [    `RRM_ZONE_W-1:0] lookup_zone,
+    input wire [      `RRM_PT_W-1:0] lookup_pt,
+    input wire                       lookup_host,
+    input wire [  `RRM_CW_COUNT-1:0] lookup_cwmask,
+    input wire                       lookup_nbr_valid,
+    input wire [    `RRM_ZONE_W-1:0] lookup_nbr_zone,
+    input wire [`RRM_INTERP_T_W-1:0] lookup_weight,
+    input wire [    `RRM_CONF_W-1:0] lookup_min_conf,
 
-    // COPY A READ PORTS
-    output wire                                   tag_rd_en,
-    output wire [                      SET_W-1:0] tag_rd_addr,
-    input  wire [         `RRM_HC_TAG_LINE_W-1:0] tag_rd_data,
-    output wire                                   data_rd_en,
-    output wire [                      SET_W-1:0] data_rd_addr,
-    input  wire [`RRM_HC_WAYS*`RRM_HC_DATA_W-1:0] data_rd_data,
+    // COPY A READ PORTS, EVEN AND ODD SETS
+    output wire                                   even_rd_en,
+    output wire [                      SET_W-2:0] even_rd_addr,
+    input  wire [         `RRM_HC_TAG_LINE_W-1:0] even_tag_rd_data,
+    input  wire [`RRM_HC_WAYS*`RRM_HC_DATA_W-1:0] even_data_rd_data,
+    output wire                                   odd_rd_en,
+    output wire [                      SET_W-2:0] odd_rd_addr,
+    input  wire [         `RRM_HC_TAG_LINE_W-1:0] odd_tag_rd_data,
+    input  wire [`RRM_HC_WAYS*`RRM_HC_DATA_W-1:0] odd_data_rd_data,
     output wire                                   gen_rd_en,
     output wire [                GEN_INDEX_W-1:0] gen_rd_addr,
     input  wire [              `RRM_BLKGEN_W-1:0] gen_rd_data,
@@ -44,19 +50,27 @@ module rrm_hcache_lookup #(
     output reg [   `RRM_CONF_W-1:0] result_conf,
     output reg [ `RRM_BLKGEN_W-1:0] result_blkgen,
 
+    // FIRST READ OFFSETS
+    output reg                      first_valid,
+    output reg [    `RRM_CTX_W-1:0] first_ctx,
+    output reg [`RRM_OFFSETS_W-1:0] first_offsets,
+
     // EVENTS
-    output reg                     cnt_hit,
-    output reg                     cnt_miss,
-    output reg                     cnt_member_hit,
-    output reg                     cnt_member_miss,
-    output reg                     parity_error,
-    output reg [`RRM_HC_KEY_W-1:0] error_key,
-    output reg [   `RRM_CTX_W-1:0] error_ctx,
+    output reg                      cnt_hit,
+    output reg                      cnt_miss,
+    output reg                      cnt_member_hit,
+    output reg                      cnt_member_miss,
+    output reg                      parity_error,
+    output wire [`RRM_HC_KEY_W-1:0] error_key,
+    output reg  [   `RRM_CTX_W-1:0] error_ctx,
+    output reg                      nbr_parity_error,
+    output wire [`RRM_HC_KEY_W-1:0] nbr_error_key,
 
     // SCRUB OF FAILED WAYS
-    output reg                    scrub_valid,
-    output reg [       SET_W-1:0] scrub_set,
-    output reg [`RRM_HC_WAYS-1:0] scrub_mask
+    output reg                      scrub_valid,
+    output reg  [        SET_W-1:0] scrub_set,
+    output reg  [ `RRM_HC_WAYS-1:0] scrub_mask,
+    output wire [`RRM_HC_KEY_W-1:0] scrub_key
 );
 
   `include "rrm_defs.vh"
@@ -67,26 +81,41 @@ module rrm_hcache_lookup #(
   localparam integer TAG_KEY_LSB = 1;
   localparam integer TAG_PARITY_BIT = TAG_KEY_LSB + RRM_KEY_W;
   localparam integer TAG_WAY_W = TAG_PARITY_BIT + 1;
+  localparam integer TAG_LINE_W = WAYS * TAG_WAY_W;
   localparam integer DATA_PT_LSB = RRM_OFFSETS_W;
   localparam integer DATA_CONF_LSB = DATA_PT_LSB + RRM_PT_COUNT;
   localparam integer DATA_PARITY_LSB = DATA_CONF_LSB + RRM_CONF_W;
   localparam integer DATA_FIELDS = RRM_LEVELS + 2;
   localparam integer DATA_W = DATA_PARITY_LSB + DATA_FIELDS;
+  localparam integer BLOCK_KEY_W = RRM_KEY_W - RRM_ZONE_W;
+
+  // INTERPOLATION WIDTHS
+  localparam integer DIFF_W = RRM_OFS_W + 1;
+  localparam integer PRODUCT_W = DIFF_W + RRM_INTERP_T_W;
+  localparam integer FRACTION_W = 4;
 
   // REQUEST STAGE
-  wire [       SET_W-1:0] set_index;
-  wire [ GEN_INDEX_W-1:0] gen_index;
+  wire [         SET_W-1:0] set_index;
+  wire [   GEN_INDEX_W-1:0] gen_index;
+  wire [         SET_W-1:0] nbr_set_index;
+  wire [    RRM_ZONE_W-1:0] zone_flip;
+  wire                      zone_odd;
 
-  reg                     req_valid_reg;
-  reg  [   RRM_CTX_W-1:0] req_ctx_reg;
-  reg  [   RRM_GEN_W-1:0] req_gen_reg;
-  reg  [   RRM_DIE_W-1:0] req_die_reg;
-  reg  [ RRM_BLOCK_W-1:0] req_block_reg;
-  reg  [  RRM_ZONE_W-1:0] req_zone_reg;
-  reg  [    RRM_PT_W-1:0] req_pt_reg;
-  reg                     req_host_reg;
-  reg  [RRM_CW_COUNT-1:0] req_cwmask_reg;
-  reg  [       SET_W-1:0] req_set_reg;
+  reg                       req_valid_reg;
+  reg  [     RRM_CTX_W-1:0] req_ctx_reg;
+  reg  [     RRM_GEN_W-1:0] req_gen_reg;
+  reg  [     RRM_DIE_W-1:0] req_die_reg;
+  reg  [   RRM_BLOCK_W-1:0] req_block_reg;
+  reg  [    RRM_ZONE_W-1:0] req_zone_reg;
+  reg  [      RRM_PT_W-1:0] req_pt_reg;
+  reg                       req_host_reg;
+  reg  [  RRM_CW_COUNT-1:0] req_cwmask_reg;
+  reg  [         SET_W-1:0] req_set_reg;
+  reg                       req_nbr_valid_reg;
+  reg  [    RRM_ZONE_W-1:0] req_nbr_zone_reg;
+  reg  [         SET_W-1:0] req_nbr_set_reg;
+  reg  [RRM_INTERP_T_W-1:0] req_weight_reg;
+  reg  [    RRM_CONF_W-1:0] req_min_conf_reg;
 
   rrm_hcache_hash #(
       .SET_W      (SET_W),
@@ -99,93 +128,167 @@ module rrm_hcache_lookup #(
       .gen_index(gen_index)
   );
 
-  assign tag_rd_en    = lookup_valid;
-  assign tag_rd_addr  = set_index;
-  assign data_rd_en   = lookup_valid;
-  assign data_rd_addr = set_index;
+  // The zone sits in the lowest key bits and the fold moves no other bit, so
+  // the neighbour's set differs from the zone's only in its low two bits. An
+  // adjacent zone always flips bit 0, which puts the neighbour in the other half.
+  assign zone_flip = lookup_zone ^ lookup_nbr_zone;
+  assign nbr_set_index = {set_index[SET_W-1:RRM_ZONE_W], set_index[RRM_ZONE_W-1:0] ^ zone_flip};
+  assign zone_odd = set_index[0];
+
+  assign even_rd_en   = lookup_valid && (!zone_odd || lookup_nbr_valid);
+  assign even_rd_addr = zone_odd ? nbr_set_index[SET_W-1:1] : set_index[SET_W-1:1];
+  assign odd_rd_en    = lookup_valid && (zone_odd || lookup_nbr_valid);
+  assign odd_rd_addr  = zone_odd ? set_index[SET_W-1:1] : nbr_set_index[SET_W-1:1];
   assign gen_rd_en    = lookup_valid;
   assign gen_rd_addr  = gen_index;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      req_valid_reg <= 1'b0;
+      req_valid_reg     <= 1'b0;
+      req_nbr_valid_reg <= 1'b0;
     end else begin
-      req_valid_reg <= lookup_valid;
+      req_valid_reg     <= lookup_valid;
+      req_nbr_valid_reg <= lookup_valid && lookup_nbr_valid;
     end
   end
 
   always @(posedge clk) begin
     if (lookup_valid) begin
-      req_ctx_reg    <= lookup_ctx;
-      req_gen_reg    <= lookup_gen;
-      req_die_reg    <= lookup_die;
-      req_block_reg  <= lookup_block;
-      req_zone_reg   <= lookup_zone;
-      req_pt_reg     <= lookup_pt;
-      req_host_reg   <= lookup_host;
-      req_cwmask_reg <= lookup_cwmask;
-      req_set_reg    <= set_index;
+      req_ctx_reg      <= lookup_ctx;
+      req_gen_reg      <= lookup_gen;
+      req_die_reg      <= lookup_die;
+      req_block_reg    <= lookup_block;
+      req_zone_reg     <= lookup_zone;
+      req_pt_reg       <= lookup_pt;
+      req_host_reg     <= lookup_host;
+      req_cwmask_reg   <= lookup_cwmask;
+      req_set_reg      <= set_index;
+      req_nbr_zone_reg <= lookup_nbr_zone;
+      req_nbr_set_reg  <= nbr_set_index;
+      req_weight_reg   <= lookup_weight;
+      req_min_conf_reg <= lookup_min_conf;
     end
   end
 
+  // HALF SELECT
+  wire [ TAG_LINE_W-1:0] zone_line;
+  wire [WAYS*DATA_W-1:0] zone_words;
+  wire [ TAG_LINE_W-1:0] nbr_line;
+  wire [WAYS*DATA_W-1:0] nbr_words;
+
+  assign zone_line  = req_set_reg[0] ? odd_tag_rd_data : even_tag_rd_data;
+  assign zone_words = req_set_reg[0] ? odd_data_rd_data : even_data_rd_data;
+  assign nbr_line   = req_set_reg[0] ? even_tag_rd_data : odd_tag_rd_data;
+  assign nbr_words  = req_set_reg[0] ? even_data_rd_data : odd_data_rd_data;
+
   // WAY COMPARE
   wire    [RRM_KEY_W-1:0] req_key;
+  wire    [RRM_KEY_W-1:0] nbr_key;
   reg     [     WAYS-1:0] tag_ok;
   reg     [     WAYS-1:0] way_match;
   reg     [     WAYS-1:0] hit_way;
   reg     [   DATA_W-1:0] hit_word;
+  reg     [     WAYS-1:0] nbr_tag_ok;
+  reg     [     WAYS-1:0] nbr_way_match;
+  reg     [     WAYS-1:0] nbr_hit_way;
+  reg     [   DATA_W-1:0] nbr_word;
   reg     [TAG_WAY_W-1:0] tag_way;
+  reg     [TAG_WAY_W-1:0] nbr_tag_way;
   integer                 w;
 
   assign req_key = {req_die_reg, req_block_reg, req_zone_reg};
+  assign nbr_key = {req_die_reg, req_block_reg, req_nbr_zone_reg};
 
   always @* begin
     for (w = 0; w < WAYS; w = w + 1) begin
-      tag_way = tag_rd_data[w*TAG_WAY_W+:TAG_WAY_W];
+      tag_way = zone_line[w*TAG_WAY_W+:TAG_WAY_W];
       tag_ok[w] = ~^tag_way;
       way_match[w] = tag_ok[w] && tag_way[TAG_VALID_BIT] &&
           (tag_way[TAG_KEY_LSB+:RRM_KEY_W] == req_key);
+      nbr_tag_way = nbr_line[w*TAG_WAY_W+:TAG_WAY_W];
+      nbr_tag_ok[w] = ~^nbr_tag_way;
+      nbr_way_match[w] = nbr_tag_ok[w] && nbr_tag_way[TAG_VALID_BIT] &&
+          (nbr_tag_way[TAG_KEY_LSB+:RRM_KEY_W] == nbr_key);
     end
   end
 
   // Only one way can hold a key, so the lowest match is the match.
   always @* begin
-    hit_way = way_match & ~(way_match - 1'b1);
+    hit_way     = way_match & ~(way_match - 1'b1);
+    nbr_hit_way = nbr_way_match & ~(nbr_way_match - 1'b1);
   end
 
   always @* begin
     hit_word = {DATA_W{1'b0}};
+    nbr_word = {DATA_W{1'b0}};
     for (w = 0; w < WAYS; w = w + 1) begin
-      hit_word = hit_word | (data_rd_data[w*DATA_W+:DATA_W] & {DATA_W{hit_way[w]}});
+      hit_word = hit_word | (zone_words[w*DATA_W+:DATA_W] & {DATA_W{hit_way[w]}});
+      nbr_word = nbr_word | (nbr_words[w*DATA_W+:DATA_W] & {DATA_W{nbr_hit_way[w]}});
     end
   end
 
-  // FIELD PARITY OF THE MATCHING WAY
-  reg     [ DATA_FIELDS-1:0] field_ok;
-  wire                       data_ok;
-  wire    [RRM_PT_COUNT-1:0] hit_pt_valid;
-  wire                       pt_valid;
-  wire                       hit;
-  wire                       any_error;
-  wire    [        WAYS-1:0] failed_ways;
-  integer                    level;
+  // FIELD PARITY OF THE MATCHING WAYS
+  reg     [DATA_FIELDS-1:0] field_ok;
+  reg     [DATA_FIELDS-1:0] nbr_field_ok;
+  integer                   level;
 
   always @* begin
     for (level = 0; level < RRM_LEVELS; level = level + 1) begin
       field_ok[level] = ~^{hit_word[DATA_PARITY_LSB+level], hit_word[level*RRM_OFS_W+:RRM_OFS_W]};
+      nbr_field_ok[level] = ~^{nbr_word[DATA_PARITY_LSB+level],
+                               nbr_word[level*RRM_OFS_W+:RRM_OFS_W]};
     end
     field_ok[RRM_LEVELS] = ~^{hit_word[DATA_PARITY_LSB+RRM_LEVELS],
                               hit_word[DATA_PT_LSB+:RRM_PT_COUNT]};
     field_ok[RRM_LEVELS+1] = ~^{hit_word[DATA_PARITY_LSB+RRM_LEVELS+1],
                                 hit_word[DATA_CONF_LSB+:RRM_CONF_W]};
+    nbr_field_ok[RRM_LEVELS] = ~^{nbr_word[DATA_PARITY_LSB+RRM_LEVELS],
+                                  nbr_word[DATA_PT_LSB+:RRM_PT_COUNT]};
+    nbr_field_ok[RRM_LEVELS+1] = ~^{nbr_word[DATA_PARITY_LSB+RRM_LEVELS+1],
+                                    nbr_word[DATA_CONF_LSB+:RRM_CONF_W]};
   end
+
+  // ZONE ENTRY
+  wire                    data_ok;
+  wire [RRM_PT_COUNT-1:0] hit_pt_valid;
+  wire                    pt_valid;
+  wire                    hit;
+  wire [  RRM_CONF_W-1:0] hit_conf;
+  wire                    any_error;
+  wire [        WAYS-1:0] failed_ways;
 
   assign data_ok = &field_ok;
   assign hit_pt_valid = hit_word[DATA_PT_LSB+:RRM_PT_COUNT];
   assign pt_valid = hit_pt_valid[req_pt_reg];
   assign hit = (|way_match) && data_ok && pt_valid;
+  assign hit_conf = hit_word[DATA_CONF_LSB+:RRM_CONF_W];
   assign failed_ways = ~tag_ok | (hit_way & {WAYS{!data_ok}});
   assign any_error = |failed_ways;
+
+  // NEIGHBOUR ENTRY
+  wire                    nbr_data_ok;
+  wire [RRM_PT_COUNT-1:0] nbr_pt_valid;
+  wire                    nbr_found;
+  wire                    nbr_pt_ok;
+  wire [  RRM_CONF_W-1:0] nbr_conf;
+  wire                    nbr_conf_ok;
+  wire                    zone_conf_ok;
+  wire [        WAYS-1:0] nbr_failed_ways;
+  wire                    nbr_error;
+  wire                    interp;
+
+  assign nbr_data_ok = &nbr_field_ok;
+  assign nbr_pt_valid = nbr_word[DATA_PT_LSB+:RRM_PT_COUNT];
+  assign nbr_found = (|nbr_way_match) && nbr_data_ok;
+  assign nbr_pt_ok = nbr_pt_valid[req_pt_reg];
+  assign nbr_conf = nbr_word[DATA_CONF_LSB+:RRM_CONF_W];
+  assign nbr_conf_ok = (nbr_conf >= req_min_conf_reg);
+  assign zone_conf_ok = (hit_conf >= req_min_conf_reg);
+  assign nbr_failed_ways = (~nbr_tag_ok | (nbr_hit_way & {WAYS{!nbr_data_ok}})) &
+      {WAYS{req_nbr_valid_reg}};
+  assign nbr_error = |nbr_failed_ways;
+  assign interp = req_nbr_valid_reg && hit && nbr_found && nbr_pt_ok && !nbr_error &&
+      nbr_conf_ok && zone_conf_ok;
 
   // Lookups of XOR member reads count apart from those of the FTL's reads.
   wire member_lookup;
@@ -193,42 +296,104 @@ module rrm_hcache_lookup #(
   assign member_lookup = (req_ctx_reg >= CTX_COUNT[RRM_CTX_W-1:0]);
 
   // RESULT REGISTER
+  reg [   BLOCK_KEY_W-1:0] error_block_key_reg;
+  reg [    RRM_ZONE_W-1:0] error_zone_reg;
+  reg [    RRM_ZONE_W-1:0] nbr_error_zone_reg;
+  reg [    RRM_ZONE_W-1:0] scrub_zone_reg;
+  reg [RRM_INTERP_T_W-1:0] interp_weight_reg;
+  reg [ RRM_OFFSETS_W-1:0] nbr_offsets_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      result_valid    <= 1'b0;
-      cnt_hit         <= 1'b0;
-      cnt_miss        <= 1'b0;
-      cnt_member_hit  <= 1'b0;
-      cnt_member_miss <= 1'b0;
-      parity_error    <= 1'b0;
-      scrub_valid     <= 1'b0;
+      result_valid     <= 1'b0;
+      cnt_hit          <= 1'b0;
+      cnt_miss         <= 1'b0;
+      cnt_member_hit   <= 1'b0;
+      cnt_member_miss  <= 1'b0;
+      parity_error     <= 1'b0;
+      nbr_parity_error <= 1'b0;
+      scrub_valid      <= 1'b0;
     end else begin
-      result_valid    <= req_valid_reg;
-      cnt_hit         <= req_valid_reg && !member_lookup && hit;
-      cnt_miss        <= req_valid_reg && !member_lookup && !hit;
-      cnt_member_hit  <= req_valid_reg && member_lookup && hit;
-      cnt_member_miss <= req_valid_reg && member_lookup && !hit;
-      parity_error    <= req_valid_reg && any_error;
-      scrub_valid     <= req_valid_reg && any_error;
+      result_valid     <= req_valid_reg;
+      cnt_hit          <= req_valid_reg && !member_lookup && hit;
+      cnt_miss         <= req_valid_reg && !member_lookup && !hit;
+      cnt_member_hit   <= req_valid_reg && member_lookup && hit;
+      cnt_member_miss  <= req_valid_reg && member_lookup && !hit;
+      parity_error     <= req_valid_reg && any_error;
+      nbr_parity_error <= nbr_error;
+      scrub_valid      <= req_valid_reg && (any_error || nbr_error);
+    end
+  end
+
+  // The zone set's failed ways are cleaned up first. The neighbour's set is
+  // cleaned up only when the zone's set has none.
+  always @(posedge clk) begin
+    if (req_valid_reg) begin
+      result_ctx          <= req_ctx_reg;
+      result_gen          <= req_gen_reg;
+      result_die          <= req_die_reg;
+      result_host         <= req_host_reg;
+      result_pt           <= req_pt_reg;
+      result_cwmask       <= req_cwmask_reg;
+      result_hit          <= hit;
+      result_offsets      <= hit ? hit_word[RRM_OFFSETS_W-1:0] : {RRM_OFFSETS_W{1'b0}};
+      result_conf         <= hit ? hit_conf : {RRM_CONF_W{1'b0}};
+      result_blkgen       <= gen_rd_data;
+      scrub_set           <= any_error ? req_set_reg : req_nbr_set_reg;
+      scrub_mask          <= any_error ? failed_ways : nbr_failed_ways;
+      scrub_zone_reg      <= any_error ? req_zone_reg : req_nbr_zone_reg;
+      error_block_key_reg <= {req_die_reg, req_block_reg};
+      error_zone_reg      <= req_zone_reg;
+      nbr_error_zone_reg  <= req_nbr_zone_reg;
+      error_ctx           <= req_ctx_reg;
+      interp_weight_reg   <= interp ? req_weight_reg : {RRM_INTERP_T_W{1'b0}};
+      nbr_offsets_reg     <= nbr_word[RRM_OFFSETS_W-1:0];
+    end
+  end
+
+  assign error_key = {error_block_key_reg, error_zone_reg};
+  assign nbr_error_key = {error_block_key_reg, nbr_error_zone_reg};
+  assign scrub_key = {error_block_key_reg, scrub_zone_reg};
+
+  // INTERPOLATION
+  // Each level moves by round((n - z) * t / 16), halves away from zero. The
+  // product's fraction gives a carry into the sum when it is at least one
+  // half, or more than one half for a negative product. The sum needs no
+  // clamp, because it lies between the two entries' offsets.
+  reg        [    RRM_OFS_W-1:0] zone_offset;
+  reg        [    RRM_OFS_W-1:0] nbr_offset;
+  reg signed [       DIFF_W-1:0] difference;
+  reg signed [    PRODUCT_W-1:0] product;
+  reg                            negative;
+  reg                            round_up;
+  reg        [RRM_OFFSETS_W-1:0] interp_offsets;
+
+  always @* begin
+    for (level = 0; level < RRM_LEVELS; level = level + 1) begin
+      zone_offset = result_offsets[level*RRM_OFS_W+:RRM_OFS_W];
+      nbr_offset = nbr_offsets_reg[level*RRM_OFS_W+:RRM_OFS_W];
+      difference = {nbr_offset[RRM_OFS_W-1], nbr_offset} - {zone_offset[RRM_OFS_W-1], zone_offset};
+      product = difference * $signed({1'b0, interp_weight_reg});
+      negative = product[PRODUCT_W-1];
+      round_up = product[FRACTION_W-1] && (!negative || (|product[FRACTION_W-2:0]));
+      interp_offsets[level*RRM_OFS_W+:RRM_OFS_W] =
+          zone_offset + product[FRACTION_W+:RRM_OFS_W] + {{(RRM_OFS_W - 1) {1'b0}}, round_up};
+    end
+  end
+
+  // FIRST READ REGISTER
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      first_valid <= 1'b0;
+    end else begin
+      first_valid <= result_valid;
     end
   end
 
   always @(posedge clk) begin
-    if (req_valid_reg) begin
-      result_ctx     <= req_ctx_reg;
-      result_gen     <= req_gen_reg;
-      result_die     <= req_die_reg;
-      result_host    <= req_host_reg;
-      result_pt      <= req_pt_reg;
-      result_cwmask  <= req_cwmask_reg;
-      result_hit     <= hit;
-      result_offsets <= hit ? hit_word[RRM_OFFSETS_W-1:0] : {RRM_OFFSETS_W{1'b0}};
-      result_conf    <= hit ? hit_word[DATA_CONF_LSB+:RRM_CONF_W] : {RRM_CONF_W{1'b0}};
-      result_blkgen  <= gen_rd_data;
-      scrub_set      <= req_set_reg;
-      scrub_mask     <= failed_ways;
-      error_key      <= req_key;
-      error_ctx      <= req_ctx_reg;
+    if (result_valid) begin
+      first_ctx     <= result_ctx;
+      first_offsets <= interp_offsets;
     end
   end
 
