@@ -13,6 +13,9 @@ module rrm_hcache_checker #(
     input wire [`RRM_PT_W-1:0] lookup_pt,
     input wire lookup_host,
     input wire [`RRM_CW_COUNT-1:0] lookup_cwmask,
+    input wire [`RRM_ZONE_W-1:0] lookup_zone,
+    input wire lookup_nbr_valid,
+    input wire [`RRM_ZONE_W-1:0] lookup_nbr_zone,
     input wire result_valid,
     input wire [`RRM_CTX_W-1:0] result_ctx,
     input wire [`RRM_GEN_W-1:0] result_gen,
@@ -23,6 +26,11 @@ module rrm_hcache_checker #(
     input wire result_hit,
     input wire [`RRM_OFFSETS_W-1:0] result_offsets,
     input wire [`RRM_CONF_W-1:0] result_conf,
+    input wire first_valid,
+    input wire [`RRM_CTX_W-1:0] first_ctx,
+    input wire [`RRM_OFFSETS_W-1:0] first_offsets,
+    input wire [`RRM_INTERP_T_W-1:0] interp_weight,
+    input wire [`RRM_OFFSETS_W-1:0] nbr_offsets,
     input wire upd_valid,
     input wire upd_ready,
     input wire [`RRM_DIE_W+`RRM_BLOCK_W+`RRM_ZONE_W+`RRM_PT_W+`RRM_LEVELS+`RRM_OFFSETS_W+`RRM_BLKGEN_W-1:0] upd_payload,
@@ -50,10 +58,29 @@ module rrm_hcache_checker #(
     input wire lookup_parity_valid,
     input wire [`RRM_HC_KEY_W-1:0] lookup_parity_key,
     input wire [`RRM_CTX_W-1:0] lookup_parity_ctx,
+    input wire nbr_parity_valid,
+    input wire [`RRM_HC_KEY_W-1:0] nbr_parity_key,
+    input wire [`RRM_CTX_W-1:0] nbr_parity_ctx,
     input wire update_parity_valid
 );
 
   wire member_result = (result_ctx >= CTX_COUNT);
+
+  // Every level of a lies between the same levels of low and high, in either order.
+  function automatic bit levels_between(input [`RRM_OFFSETS_W-1:0] a,
+                                        input [`RRM_OFFSETS_W-1:0] low,
+                                        input [`RRM_OFFSETS_W-1:0] high);
+    levels_between = 1'b1;
+    for (int level = 0; level < `RRM_LEVELS; level++) begin
+      int value = $signed(a[level*`RRM_OFS_W+:`RRM_OFS_W]);
+      int bound_a = $signed(low[level*`RRM_OFS_W+:`RRM_OFS_W]);
+      int bound_b = $signed(high[level*`RRM_OFS_W+:`RRM_OFS_W]);
+      if (value < ((bound_a < bound_b) ? bound_a : bound_b) ||
+          value > ((bound_a > bound_b) ? bound_a : bound_b)) begin
+        levels_between = 1'b0;
+      end
+    end
+  endfunction
 
   // LOOKUP LATENCY
   a_result_after_lookup :
@@ -100,13 +127,71 @@ module rrm_hcache_checker #(
 
   a_parity_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cnt_parity == (lookup_parity_valid || update_parity_valid));
+      cnt_parity == (lookup_parity_valid || nbr_parity_valid || update_parity_valid));
 
   // A lookup's parity event names that lookup, which left two cycles earlier.
   a_lookup_parity_key :
   assert property (@(posedge clk) disable iff (!rst_n)
       lookup_parity_valid |-> result_valid && lookup_parity_ctx == result_ctx &&
       lookup_parity_key[`RRM_HC_KEY_W-1-:`RRM_DIE_W] == result_die);
+
+  // A neighbour's parity event carries the neighbour's zone and the lookup's context.
+  a_nbr_parity_key :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      nbr_parity_valid |-> result_valid && $past(
+      lookup_nbr_valid, 2
+  ) && nbr_parity_ctx == result_ctx &&
+      nbr_parity_key[`RRM_HC_KEY_W-1-:`RRM_DIE_W] == result_die &&
+      nbr_parity_key[`RRM_ZONE_W-1:0] == $past(
+      lookup_nbr_zone, 2
+  ));
+
+  c_nbr_and_zone_parity :
+  cover property (@(posedge clk) disable iff (!rst_n) lookup_parity_valid && nbr_parity_valid);
+
+  // NEIGHBOUR ZONE
+  a_nbr_adjacent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_valid && lookup_nbr_valid |->
+      ({1'b0, lookup_nbr_zone} == {1'b0, lookup_zone} + 3'd1) ||
+      ({1'b0, lookup_zone} == {1'b0, lookup_nbr_zone} + 3'd1));
+
+  // FIRST READ OFFSETS
+  a_first_after_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid |=> first_valid && first_ctx == $past(
+      result_ctx
+  ));
+
+  a_first_has_result :
+  assert property (@(posedge clk) disable iff (!rst_n) first_valid |-> $past(result_valid));
+
+  a_first_no_neighbour :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_valid && !$past(
+      lookup_nbr_valid, 3
+  ) |-> first_offsets == $past(
+      result_offsets
+  ));
+
+  a_first_unqualified :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_valid && $past(
+      interp_weight
+  ) == 0 |-> first_offsets == $past(
+      result_offsets
+  ));
+
+  a_first_miss_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_valid && !$past(
+      result_hit
+  ) |-> first_offsets == 105'd0);
+
+  a_first_between :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_valid |-> levels_between(first_offsets, $past(result_offsets), $past(nbr_offsets)) ||
+      $past(interp_weight) == 0);
 
   c_member_lookup :
   cover property (@(posedge clk) disable iff (!rst_n) result_valid && member_result);
@@ -201,6 +286,9 @@ bind rrm_hcache rrm_hcache_checker #(
     .lookup_pt(lookup_pt),
     .lookup_host(lookup_host),
     .lookup_cwmask(lookup_cwmask),
+    .lookup_zone(lookup_zone),
+    .lookup_nbr_valid(lookup_nbr_valid),
+    .lookup_nbr_zone(lookup_nbr_zone),
     .result_valid(result_valid),
     .result_ctx(result_ctx),
     .result_gen(result_gen),
@@ -211,6 +299,11 @@ bind rrm_hcache rrm_hcache_checker #(
     .result_hit(result_hit),
     .result_offsets(result_offsets),
     .result_conf(result_conf),
+    .first_valid(first_valid),
+    .first_ctx(first_ctx),
+    .first_offsets(first_offsets),
+    .interp_weight(u_lookup.interp_weight_reg),
+    .nbr_offsets(u_lookup.nbr_offsets_reg),
     .upd_valid(upd_valid),
     .upd_ready(upd_ready),
     .upd_payload({upd_die, upd_block, upd_zone, upd_pt, upd_levels, upd_offsets, upd_blkgen}),
@@ -238,5 +331,8 @@ bind rrm_hcache rrm_hcache_checker #(
     .lookup_parity_valid(lookup_parity_valid),
     .lookup_parity_key(lookup_parity_key),
     .lookup_parity_ctx(lookup_parity_ctx),
+    .nbr_parity_valid(nbr_parity_valid),
+    .nbr_parity_key(nbr_parity_key),
+    .nbr_parity_ctx(nbr_parity_ctx),
     .update_parity_valid(update_parity_valid)
 );

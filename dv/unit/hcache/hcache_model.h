@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <array>
+#include <cmath>
 #include <cstdint>
 #include <vector>
 
@@ -101,6 +102,47 @@ inline LookupResult lookup_in(const Set& set, uint8_t gen, const Key& key, int p
     r.hit = true;
     r.offsets = set.way[match].offsets;
     r.conf = set.way[match].conf;
+  }
+  return r;
+}
+
+// WORDLINE INTERPOLATION
+// A lookup with a neighbour reads the neighbour's set as well, and moves each
+// level of a hit toward the neighbour's entry by round((n - z) * t / 16).
+struct Neighbour {
+  bool valid = false;
+  int zone = 0;
+  int weight = 0;    // sixteenths, 0 to 15
+  int min_conf = 0;
+};
+
+struct FullResult {
+  LookupResult zone;
+  LookupResult nbr;  // only meaningful with a neighbour
+  bool qualified = false;
+  std::array<uint8_t, kLevels> first{};
+};
+
+inline int offset_value(uint8_t field) { return (field & 0x40) ? int(field) - 128 : int(field); }
+
+// Halves are rounded away from zero, which std::round does.
+inline int interp_correction(int zone_offset, int nbr_offset, int weight) {
+  return int(std::round(double(nbr_offset - zone_offset) * double(weight) / 16.0));
+}
+
+inline FullResult combine(const LookupResult& zone, const LookupResult& nbr, const Neighbour& n) {
+  FullResult r;
+  r.zone = zone;
+  r.first = zone.offsets;
+  if (!n.valid) return r;
+  r.nbr = nbr;
+  r.qualified = zone.hit && nbr.hit && !nbr.parity_error && zone.conf >= n.min_conf &&
+                nbr.conf >= n.min_conf;
+  if (!r.qualified) return r;
+  for (int l = 0; l < kLevels; ++l) {
+    int z = offset_value(zone.offsets[l]);
+    int v = z + interp_correction(z, offset_value(nbr.offsets[l]), n.weight);
+    r.first[l] = uint8_t(v & 0x7f);
   }
   return r;
 }

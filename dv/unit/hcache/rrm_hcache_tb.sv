@@ -14,6 +14,10 @@ module rrm_hcache_tb #(
     input wire [ 1:0] lookup_pt,
     input wire        lookup_host,
     input wire [ 3:0] lookup_cwmask,
+    input wire        lookup_nbr_valid,
+    input wire [ 1:0] lookup_nbr_zone,
+    input wire [ 3:0] lookup_weight,
+    input wire [ 3:0] lookup_min_conf,
 
     output wire         result_valid,
     output wire [  8:0] result_ctx,
@@ -26,6 +30,10 @@ module rrm_hcache_tb #(
     output wire [104:0] result_offsets,
     output wire [  3:0] result_conf,
     output wire [  7:0] result_blkgen,
+
+    output wire         first_valid,
+    output wire [  8:0] first_ctx,
+    output wire [104:0] first_offsets,
 
     input  wire         upd_valid,
     output wire         upd_ready,
@@ -51,6 +59,9 @@ module rrm_hcache_tb #(
     output wire        lookup_parity_valid,
     output wire [22:0] lookup_parity_key,
     output wire [ 8:0] lookup_parity_ctx,
+    output wire        nbr_parity_valid,
+    output wire [22:0] nbr_parity_key,
+    output wire [ 8:0] nbr_parity_ctx,
     output wire        update_parity_valid,
     output wire [22:0] update_parity_key
 );
@@ -69,6 +80,10 @@ module rrm_hcache_tb #(
       .lookup_pt          (lookup_pt),
       .lookup_host        (lookup_host),
       .lookup_cwmask      (lookup_cwmask),
+      .lookup_nbr_valid   (lookup_nbr_valid),
+      .lookup_nbr_zone    (lookup_nbr_zone),
+      .lookup_weight      (lookup_weight),
+      .lookup_min_conf    (lookup_min_conf),
       .result_valid       (result_valid),
       .result_ctx         (result_ctx),
       .result_gen         (result_gen),
@@ -80,6 +95,9 @@ module rrm_hcache_tb #(
       .result_offsets     (result_offsets),
       .result_conf        (result_conf),
       .result_blkgen      (result_blkgen),
+      .first_valid        (first_valid),
+      .first_ctx          (first_ctx),
+      .first_offsets      (first_offsets),
       .upd_valid          (upd_valid),
       .upd_ready          (upd_ready),
       .upd_die            (upd_die),
@@ -102,36 +120,54 @@ module rrm_hcache_tb #(
       .lookup_parity_valid(lookup_parity_valid),
       .lookup_parity_key  (lookup_parity_key),
       .lookup_parity_ctx  (lookup_parity_ctx),
+      .nbr_parity_valid   (nbr_parity_valid),
+      .nbr_parity_key     (nbr_parity_key),
+      .nbr_parity_ctx     (nbr_parity_ctx),
       .update_parity_valid(update_parity_valid),
       .update_parity_key  (update_parity_key)
   );
 
   // BACKDOOR
   // Array 0 is tag copy A, 1 tag copy B, 2 data copy A and 3 data copy B
-  // (bank given by way).
+  // (bank given by way). Copy A keeps even and odd sets in halves of their
+  // own, so its row is the set index without bit 0.
   export "DPI-C" task hcache_flip;
 
   task automatic hcache_flip(input int array_id, input int way, input int address,
                              input int bit_index);
-    case (array_id * 8 + ((array_id >= 2) ? way : 0))
-      0: u_dut.u_tag_a.u_flops.backdoor_flip(address, bit_index);
-      8: u_dut.u_tag_b.u_flops.backdoor_flip(address, bit_index);
-      16: u_dut.g_bank[0].u_data_a.u_flops.backdoor_flip(address, bit_index);
-      17: u_dut.g_bank[1].u_data_a.u_flops.backdoor_flip(address, bit_index);
-      18: u_dut.g_bank[2].u_data_a.u_flops.backdoor_flip(address, bit_index);
-      19: u_dut.g_bank[3].u_data_a.u_flops.backdoor_flip(address, bit_index);
-      20: u_dut.g_bank[4].u_data_a.u_flops.backdoor_flip(address, bit_index);
-      21: u_dut.g_bank[5].u_data_a.u_flops.backdoor_flip(address, bit_index);
-      22: u_dut.g_bank[6].u_data_a.u_flops.backdoor_flip(address, bit_index);
-      23: u_dut.g_bank[7].u_data_a.u_flops.backdoor_flip(address, bit_index);
-      24: u_dut.g_bank[0].u_data_b.u_flops.backdoor_flip(address, bit_index);
-      25: u_dut.g_bank[1].u_data_b.u_flops.backdoor_flip(address, bit_index);
-      26: u_dut.g_bank[2].u_data_b.u_flops.backdoor_flip(address, bit_index);
-      27: u_dut.g_bank[3].u_data_b.u_flops.backdoor_flip(address, bit_index);
-      28: u_dut.g_bank[4].u_data_b.u_flops.backdoor_flip(address, bit_index);
-      29: u_dut.g_bank[5].u_data_b.u_flops.backdoor_flip(address, bit_index);
-      30: u_dut.g_bank[6].u_data_b.u_flops.backdoor_flip(address, bit_index);
-      31: u_dut.g_bank[7].u_data_b.u_flops.backdoor_flip(address, bit_index);
+    int half;
+    int row;
+    half = (array_id == 0 || array_id == 2) ? (address & 1) : 0;
+    row  = (array_id == 0 || array_id == 2) ? (address >> 1) : address;
+    if (array_id >= 2 && (way < 0 || way > 7)) array_id = -1;
+    case (array_id * 16 + ((array_id >= 2) ? way : 0) * 2 + half)
+      0: u_dut.u_tag_a_even.u_flops.backdoor_flip(row, bit_index);
+      1: u_dut.u_tag_a_odd.u_flops.backdoor_flip(row, bit_index);
+      16: u_dut.u_tag_b.u_flops.backdoor_flip(row, bit_index);
+      32: u_dut.g_bank[0].u_data_a_even.u_flops.backdoor_flip(row, bit_index);
+      33: u_dut.g_bank[0].u_data_a_odd.u_flops.backdoor_flip(row, bit_index);
+      34: u_dut.g_bank[1].u_data_a_even.u_flops.backdoor_flip(row, bit_index);
+      35: u_dut.g_bank[1].u_data_a_odd.u_flops.backdoor_flip(row, bit_index);
+      36: u_dut.g_bank[2].u_data_a_even.u_flops.backdoor_flip(row, bit_index);
+      37: u_dut.g_bank[2].u_data_a_odd.u_flops.backdoor_flip(row, bit_index);
+      38: u_dut.g_bank[3].u_data_a_even.u_flops.backdoor_flip(row, bit_index);
+      39: u_dut.g_bank[3].u_data_a_odd.u_flops.backdoor_flip(row, bit_index);
+      40: u_dut.g_bank[4].u_data_a_even.u_flops.backdoor_flip(row, bit_index);
+      41: u_dut.g_bank[4].u_data_a_odd.u_flops.backdoor_flip(row, bit_index);
+      42: u_dut.g_bank[5].u_data_a_even.u_flops.backdoor_flip(row, bit_index);
+      43: u_dut.g_bank[5].u_data_a_odd.u_flops.backdoor_flip(row, bit_index);
+      44: u_dut.g_bank[6].u_data_a_even.u_flops.backdoor_flip(row, bit_index);
+      45: u_dut.g_bank[6].u_data_a_odd.u_flops.backdoor_flip(row, bit_index);
+      46: u_dut.g_bank[7].u_data_a_even.u_flops.backdoor_flip(row, bit_index);
+      47: u_dut.g_bank[7].u_data_a_odd.u_flops.backdoor_flip(row, bit_index);
+      48: u_dut.g_bank[0].u_data_b.u_flops.backdoor_flip(row, bit_index);
+      50: u_dut.g_bank[1].u_data_b.u_flops.backdoor_flip(row, bit_index);
+      52: u_dut.g_bank[2].u_data_b.u_flops.backdoor_flip(row, bit_index);
+      54: u_dut.g_bank[3].u_data_b.u_flops.backdoor_flip(row, bit_index);
+      56: u_dut.g_bank[4].u_data_b.u_flops.backdoor_flip(row, bit_index);
+      58: u_dut.g_bank[5].u_data_b.u_flops.backdoor_flip(row, bit_index);
+      60: u_dut.g_bank[6].u_data_b.u_flops.backdoor_flip(row, bit_index);
+      62: u_dut.g_bank[7].u_data_b.u_flops.backdoor_flip(row, bit_index);
       default: $error("hcache_flip: no array %0d way %0d", array_id, way);
     endcase
   endtask

@@ -1,5 +1,6 @@
 #include <cinttypes>
 #include <algorithm>
+#include <cmath>
 #include <cstdarg>
 #include <cstdio>
 #include <cstdlib>
@@ -18,10 +19,12 @@
 #include "verilated.h"
 
 using hcache::CacheModel;
+using hcache::FullResult;
 using hcache::Key;
 using hcache::kLevels;
 using hcache::kWays;
 using hcache::LookupResult;
+using hcache::Neighbour;
 using hcache::Set;
 using hcache::Update;
 
@@ -61,6 +64,7 @@ struct Step {
 struct PendingLookup {
   uint64_t cycle = 0;
   Key key;
+  Neighbour nbr;
   int pt = 0;
   int ctx = 0;
   int gen = 0;
@@ -71,6 +75,16 @@ struct PendingLookup {
 struct LookupDrive {
   Key key;
   int pt = 0;
+  Neighbour nbr;
+};
+
+// First-read offsets that a result allows, checked in the next cycle.
+struct PendingFirst {
+  uint64_t cycle = 0;
+  int ctx = 0;
+  std::vector<std::array<uint8_t, kLevels>> allowed;
+  size_t seen_index = 0;
+  uint64_t seen_epoch = 0;
 };
 
 // Update blkgen taken from the model when the update is first offered.
@@ -89,6 +103,7 @@ class Bench {
   // Each test starts with its own seed and a clean error count.
   void begin_test(uint32_t seed) {
     rng_.seed(seed);
+    noise_rng_.seed(seed ^ 0x5bd1e995u);
     errors_ = 0;
     gap_percent_ = 0;
   }
@@ -121,6 +136,7 @@ class Bench {
     steps_.clear();
     floor_seq_ = step_seq_;
     lookups_.clear();
+    firsts_.clear();
     updates_.clear();
     erases_.clear();
     upd_offered_ = false;
@@ -229,14 +245,21 @@ class Bench {
   struct SeenLookup {
     uint64_t cycle;
     LookupResult result;
+    bool nbr_parity = false;
+    bool qualified = false;  // of the model state that the result matched
+    bool first_seen = false;
+    std::array<uint8_t, kLevels> first{};
   };
   const std::vector<SeenLookup>& seen_lookups() const { return seen_lookups_; }
-  void clear_seen_lookups() { seen_lookups_.clear(); }
+  void clear_seen_lookups() {
+    seen_lookups_.clear();
+    ++seen_epoch_;
+  }
 
   // Runs idle cycles until the queues are empty and the pipeline has drained.
   bool drain(uint64_t limit = 4000) {
     uint64_t start = cycle_;
-    while (queued() > 0 || !lookups_.empty()) {
+    while (queued() > 0 || !lookups_.empty() || !firsts_.empty()) {
       step();
       if (cycle_ - start > limit) {
         error("drain watchdog");
@@ -249,6 +272,7 @@ class Bench {
 
   // Model result that the last checked lookup matched.
   LookupResult last_result() const { return last_result_; }
+  FullResult last_full() const { return last_full_; }
 
   struct Counts {
     uint64_t lookups = 0;
@@ -262,6 +286,11 @@ class Bench {
     uint64_t update_parity_seen = 0;
     uint64_t member_lookups = 0;
     uint64_t both_parity_seen = 0;
+    uint64_t nbr_lookups = 0;
+    uint64_t nbr_parity_seen = 0;
+    uint64_t zone_and_nbr_parity_seen = 0;
+    uint64_t interpolated = 0;  // first offsets that differ from the zone's
+    uint64_t firsts_checked = 0;
   };
   const Counts& counts() const { return counts_; }
 
@@ -286,6 +315,10 @@ class Bench {
     top_->lookup_pt = 0;
     top_->lookup_host = 0;
     top_->lookup_cwmask = 0;
+    top_->lookup_nbr_valid = 0;
+    top_->lookup_nbr_zone = 0;
+    top_->lookup_weight = 0;
+    top_->lookup_min_conf = 0;
   }
 
   void idle_inputs() {
@@ -308,6 +341,7 @@ class Bench {
     p.cycle = cycle_;
     p.key = l.key;
     p.pt = l.pt;
+    p.nbr = l.nbr;
     p.ctx = int(rng_() % 272);
     p.gen = int(rng_() % 16);
     p.host = rng_() & 1;
@@ -321,6 +355,12 @@ class Bench {
     top_->lookup_pt = p.pt;
     top_->lookup_host = p.host;
     top_->lookup_cwmask = p.cwmask;
+    // Without a neighbour the other fields carry noise, which must not matter.
+    top_->lookup_nbr_valid = p.nbr.valid;
+    top_->lookup_nbr_zone = p.nbr.valid ? p.nbr.zone : int(noise_rng_() % 4);
+    top_->lookup_weight = p.nbr.valid ? p.nbr.weight : int(noise_rng_() % 16);
+    top_->lookup_min_conf = p.nbr.valid ? p.nbr.min_conf : int(noise_rng_() % 16);
+    if (p.nbr.valid) ++counts_.nbr_lookups;
     lookups_.push_back(p);
     ++counts_.lookups;
   }
@@ -457,32 +497,92 @@ class Bench {
   struct Candidate {
     uint64_t seq;
     LookupResult result;
+    FullResult full;
   };
+
+  static Key nbr_key(const PendingLookup& p) { return Key{p.key.die, p.key.block, p.nbr.zone}; }
+
+  Candidate evaluate(uint64_t seq, const PendingLookup& p, const Set& zone_set, const Set& nbr_set,
+                     uint8_t gen) const {
+    Candidate c;
+    c.seq = seq;
+    c.result = hcache::lookup_in(zone_set, gen, p.key, p.pt);
+    LookupResult nbr;
+    if (p.nbr.valid) nbr = hcache::lookup_in(nbr_set, gen, nbr_key(p), p.pt);
+    c.full = hcache::combine(c.result, nbr, p.nbr);
+    return c;
+  }
 
   std::vector<Candidate> candidates(const PendingLookup& p) {
     std::vector<Candidate> out;
     uint64_t seq = step_seq_;
     uint32_t si = model_.set_index(p.key);
+    uint32_t ni = p.nbr.valid ? model_.set_index(nbr_key(p)) : si;
     uint32_t gi = model_.gen_index(p.key);
     Set cur_set = model_.set(si);
+    Set cur_nbr_set = model_.set(ni);
     uint8_t cur_gen = model_.gen(gi);
     for (auto it = steps_.rbegin(); it != steps_.rend(); ++it) {
       bool eligible = it->visible_cycle <= p.cycle;
       if (eligible && it->accept_cycle + kMaxVisible < p.cycle) break;
-      if (eligible) out.push_back({seq, hcache::lookup_in(cur_set, cur_gen, p.key, p.pt)});
+      if (eligible) out.push_back(evaluate(seq, p, cur_set, cur_nbr_set, cur_gen));
       if (it->set_index == int(si)) cur_set = it->set_before;
+      if (it->set_index == int(ni)) cur_nbr_set = it->set_before;
       if (it->gen_index == int(gi)) cur_gen = it->gen_before;
       seq = it->seq - 1;
     }
-    out.push_back({seq, hcache::lookup_in(cur_set, cur_gen, p.key, p.pt)});
+    out.push_back(evaluate(seq, p, cur_set, cur_nbr_set, cur_gen));
     return out;
+  }
+
+  // The first-read offsets are due one cycle after their result.
+  void observe_first() {
+    bool expect = !firsts_.empty() && firsts_.front().cycle == cycle_;
+    if (!top_->first_valid) {
+      if (expect) error("no first-read offsets one cycle after the result");
+      return;
+    }
+    if (!expect) {
+      error("first-read offsets without a result one cycle earlier");
+      return;
+    }
+    PendingFirst f = firsts_.front();
+    firsts_.pop_front();
+    std::array<uint8_t, kLevels> seen{};
+    for (int l = 0; l < kLevels; ++l) {
+      uint8_t v = 0;
+      for (int b = 0; b < 7; ++b) {
+        int bit = l * 7 + b;
+        if ((top_->first_offsets[bit / 32] >> (bit % 32)) & 1u) v |= uint8_t(1u << b);
+      }
+      seen[l] = v;
+    }
+    ++counts_.firsts_checked;
+    if (top_->first_ctx != uint32_t(f.ctx)) {
+      error("first-read context %u, the result's %d", top_->first_ctx, f.ctx);
+    }
+    if (std::find(f.allowed.begin(), f.allowed.end(), seen) == f.allowed.end()) {
+      const auto& e = f.allowed.front();
+      error("first-read offsets of context %d differ from the model: level 0..3 seen %d %d %d %d, "
+            "expected %d %d %d %d (%zu states allowed)",
+            f.ctx, hcache::offset_value(seen[0]), hcache::offset_value(seen[1]),
+            hcache::offset_value(seen[2]), hcache::offset_value(seen[3]), hcache::offset_value(e[0]),
+            hcache::offset_value(e[1]), hcache::offset_value(e[2]), hcache::offset_value(e[3]),
+            f.allowed.size());
+    }
+    if (f.seen_epoch == seen_epoch_ && f.seen_index < seen_lookups_.size()) {
+      seen_lookups_[f.seen_index].first = seen;
+      seen_lookups_[f.seen_index].first_seen = true;
+    }
   }
 
   void observe_outputs() {
     if (top_->cnt_update_drop) ++counts_.drops_seen;
-    if (top_->cnt_parity != (top_->lookup_parity_valid || top_->update_parity_valid)) {
-      error("parity count pulse differs from the two event sources");
+    if (top_->cnt_parity !=
+        (top_->lookup_parity_valid || top_->nbr_parity_valid || top_->update_parity_valid)) {
+      error("parity count pulse differs from the three event sources");
     }
+    observe_first();
     // Member contexts (256 and up) count apart from host and background reads.
     bool member = top_->result_ctx >= kHostContexts;
     bool valid = top_->result_valid;
@@ -496,6 +596,8 @@ class Bench {
     }
     if (valid && member) ++counts_.member_lookups;
     if (top_->lookup_parity_valid && !valid) error("lookup parity event without a result");
+    if (top_->nbr_parity_valid && !valid) error("neighbour parity event without a result");
+    if (top_->lookup_parity_valid && top_->nbr_parity_valid) ++counts_.zone_and_nbr_parity_seen;
     if (top_->lookup_parity_valid && top_->update_parity_valid) ++counts_.both_parity_seen;
     observe_update_parity();
     if (counts_.drops_seen > counts_.drops_expected) error("more update drops than the model allows");
@@ -531,6 +633,19 @@ class Bench {
               p.ctx);
       }
     }
+    const bool nbr_parity = top_->nbr_parity_valid;
+    if (nbr_parity) {
+      ++counts_.parity_seen;
+      ++counts_.nbr_parity_seen;
+      Key k = unpack_key(top_->nbr_parity_key);
+      if (!p.nbr.valid || k.die != p.key.die || k.block != p.key.block || k.zone != p.nbr.zone ||
+          top_->nbr_parity_ctx != uint32_t(p.ctx)) {
+        error("neighbour parity event names die %d block %d zone %d context %u, the lookup die %d "
+              "block %d neighbour %s%d context %d",
+              k.die, k.block, k.zone, top_->nbr_parity_ctx, p.key.die, p.key.block,
+              p.nbr.valid ? "zone " : "none ", p.nbr.zone, p.ctx);
+      }
+    }
     for (int l = 0; l < kLevels; ++l) {
       uint8_t v = 0;
       for (int b = 0; b < 7; ++b) {
@@ -540,14 +655,14 @@ class Bench {
       seen.offsets[l] = v;
     }
     if (seen.hit) ++counts_.hits;
-    seen_lookups_.push_back({p.cycle, seen});
+    seen_lookups_.push_back({p.cycle, seen, nbr_parity});
     auto cands = candidates(p);
     // Ops are written in order, so the arrays only move forward: a lookup
     // may not match a state older than one an earlier lookup has proven.
     const Candidate* match = nullptr;
     bool older_match = false;
     for (auto it = cands.rbegin(); it != cands.rend(); ++it) {
-      if (!(it->result == seen)) continue;
+      if (!(it->result == seen) || it->full.nbr.parity_error != nbr_parity) continue;
       if (it->seq < floor_seq_) {
         older_match = true;
         continue;
@@ -562,23 +677,45 @@ class Bench {
     }
     if (!match) {
       const LookupResult& e = cands.front().result;
-      error("lookup die %d block %d zone %d pt %d: hit %d conf %d blkgen %d, model hit %d conf %d "
-            "blkgen %d (%zu candidates)",
-            p.key.die, p.key.block, p.key.zone, p.pt, seen.hit, seen.conf, seen.blkgen, e.hit, e.conf,
-            e.blkgen, cands.size());
+      error("lookup die %d block %d zone %d pt %d: hit %d conf %d blkgen %d neighbour parity %d, "
+            "model hit %d conf %d blkgen %d neighbour parity %d (%zu candidates)",
+            p.key.die, p.key.block, p.key.zone, p.pt, seen.hit, seen.conf, seen.blkgen, nbr_parity,
+            e.hit, e.conf, e.blkgen, cands.front().full.nbr.parity_error, cands.size());
       return;
     }
+
+    // Every state that gives this result may have given the first read too.
+    PendingFirst f;
+    f.cycle = cycle_ + 1;
+    f.ctx = p.ctx;
+    f.seen_index = seen_lookups_.size() - 1;
+    f.seen_epoch = seen_epoch_;
+    for (const Candidate& c : cands) {
+      if (c.seq < match->seq || !(c.result == seen) || c.full.nbr.parity_error != nbr_parity) continue;
+      f.allowed.push_back(c.full.first);
+    }
+    firsts_.push_back(f);
+    if (match->full.first != match->result.offsets) ++counts_.interpolated;
+
     floor_seq_ = std::max(floor_seq_, match->seq);
     last_result_ = match->result;
+    last_full_ = match->full;
+    seen_lookups_.back().qualified = match->full.qualified;
+    if (match->result.parity_error) ++counts_.parity_expected;
+    if (match->full.nbr.parity_error) ++counts_.parity_expected;
+
+    // The zone set's failed ways are cleaned up ahead of the neighbour set's.
     if (match->result.parity_error) {
-      ++counts_.parity_expected;
       apply_scrub(p.key, match->result.failed_mask);
+    } else if (match->full.nbr.parity_error) {
+      apply_scrub(nbr_key(p), match->full.nbr.failed_mask);
     }
   }
 
   std::unique_ptr<Vrrm_hcache_tb> top_;
   CacheModel model_;
   std::mt19937 rng_;
+  std::mt19937 noise_rng_;
   uint64_t cycle_ = 0;
   int errors_ = 0;
   int gap_percent_ = 0;
@@ -595,6 +732,9 @@ class Bench {
   Key offered_erase_;
   uint32_t erase_noise_ = 0;
   LookupResult last_result_;
+  FullResult last_full_;
+  std::deque<PendingFirst> firsts_;
+  uint64_t seen_epoch_ = 0;
   Counts counts_;
   bool probe_readies_ = false;
   ReadyChanges ready_changes_;
@@ -1327,6 +1467,283 @@ bool test_ready_independent_of_valid(Bench& b) {
   return ok && b.errors() == 0;
 }
 
+// WORDLINE INTERPOLATION
+Update make_offsets_update(const Key& key, int pt, const std::array<int, kLevels>& values) {
+  Update u;
+  u.key = key;
+  u.pt = pt;
+  u.levels = 0x7fff;
+  for (int l = 0; l < kLevels; ++l) u.offsets[l] = uint8_t(values[l] & 0x7f);
+  u.blkgen = kGenCurrent;
+  return u;
+}
+
+// A lookup followed by the cycles up to its first-read offsets.
+const Bench::SeenLookup& lookup_first_now(Bench& b, const Key& key, int pt, const Neighbour& nbr) {
+  b.step(LookupDrive{key, pt, nbr});
+  for (int i = 0; i < 3; ++i) b.step();
+  const Bench::SeenLookup& seen = b.seen_lookups().back();
+  b.check(seen.first_seen, "first-read offsets of the last lookup not seen");
+  return seen;
+}
+
+// Rounded (d * t / 16), halves away from zero, worked in doubles apart from the model.
+int expected_correction(int difference, int weight) {
+  const double exact = double(difference) * double(weight) / 16.0;
+  const double magnitude = std::floor(std::fabs(exact) + 0.5);
+  return exact < 0 ? -int(magnitude) : int(magnitude);
+}
+
+// Every difference from -127 to +127 at every weight from 0 to 15, fifteen
+// differences to a pair of entries, toward the zone below and the zone above.
+bool test_interp_arithmetic(Bench& b) {
+  std::vector<int> differences;
+  for (int d = -127; d <= 127; ++d) differences.push_back(d);
+  std::shuffle(differences.begin(), differences.end(), b.rng());
+  std::vector<std::array<bool, 255>> covered(16);
+  for (auto& row : covered) row.fill(false);
+  int pair = 0;
+  for (size_t start = 0; start < differences.size(); start += kLevels, ++pair) {
+    const int zone = 1 + (pair & 1);
+    const int nbr_zone = (pair & 1) ? zone + 1 : zone - 1;
+    const Key key{20 + pair % 3, 500 + pair, zone};
+    const Key nbr_key{key.die, key.block, nbr_zone};
+    std::array<int, kLevels> z{};
+    std::array<int, kLevels> n{};
+    for (int l = 0; l < kLevels; ++l) {
+      const int d = (start + l < differences.size()) ? differences[start + l] : int(b.rng()() % 255) - 127;
+      const int low = std::max(-64, -64 - d);
+      const int high = std::min(63, 63 - d);
+      z[l] = low + int(b.rng()() % uint32_t(high - low + 1));
+      n[l] = z[l] + d;
+    }
+    b.push_update(make_offsets_update(key, 0, z));
+    b.push_update(make_offsets_update(nbr_key, 0, n));
+    b.drain();
+    for (int t = 0; t < 16; ++t) {
+      const auto& seen = lookup_first_now(b, key, 0, Neighbour{true, nbr_zone, t, 1});
+      b.check(seen.result.hit && seen.qualified, "interpolation pair did not qualify");
+      for (int l = 0; l < kLevels; ++l) {
+        const int d = n[l] - z[l];
+        const int want = z[l] + expected_correction(d, t);
+        const int got = hcache::offset_value(seen.first[l]);
+        if (got != want) {
+          b.error("zone %d toward %d, weight %d, level %d: z %d n %d, first read %d, expected %d", zone,
+                  nbr_zone, t, l, z[l], n[l], got, want);
+        } else {
+          covered[t][d + 127] = true;
+        }
+      }
+    }
+  }
+  int missing = 0;
+  for (const auto& row : covered) missing += int(std::count(row.begin(), row.end(), false));
+  if (missing != 0) b.error("%d of 4080 weight and difference pairs not checked", missing);
+  std::printf("  %d entry pairs, 4080 weight and difference pairs checked\n", pair);
+  return finish(b, true);
+}
+
+// Each rule that keeps the correction at zero, one at a time, next to a
+// lookup that does interpolate.
+bool test_interp_qualification(Bench& b) {
+  const Key z1{30, 4321, 1};
+  const Key z2{30, 4321, 2};
+  std::array<int, kLevels> low{};
+  std::array<int, kLevels> high{};
+  for (int l = 0; l < kLevels; ++l) {
+    low[l] = -20 + l;
+    high[l] = 30 - 2 * l;
+  }
+  // Zone 1 holds page types 0 and 1 at confidence 5, zone 2 page type 0 at 3.
+  b.push_update(make_offsets_update(z1, 0, low));
+  for (int i = 0; i < 5; ++i) b.push_update(make_offsets_update(z1, 1, low));
+  for (int i = 0; i < 3; ++i) b.push_update(make_offsets_update(z2, 0, high));
+  b.drain();
+  b.check(lookup_now(b, z1, 0).conf == 5 && lookup_now(b, z2, 0).conf == 3, "set-up confidences wrong");
+
+  struct Case {
+    const char* name;
+    Key key;
+    int pt;
+    Neighbour nbr;
+    bool qualifies;
+  };
+  const Case cases[] = {
+      {"toward the zone above", z1, 0, {true, 2, 8, 3}, true},
+      {"toward the zone below", z2, 0, {true, 1, 8, 3}, true},
+      {"no neighbour", z1, 0, {false, 2, 8, 0}, false},
+      {"neighbour key missing", z1, 0, {true, 0, 8, 0}, false},
+      {"neighbour without the page type", z1, 1, {true, 2, 8, 0}, false},
+      {"neighbour below min_conf", z1, 0, {true, 2, 8, 4}, false},
+      {"zone below min_conf", z2, 0, {true, 1, 8, 4}, false},
+      {"both at min_conf", z2, 0, {true, 1, 8, 3}, true},
+      {"weight zero", z1, 0, {true, 2, 0, 0}, true},
+      {"zone miss", Key{30, 4321, 3}, 0, {true, 2, 8, 0}, false},
+  };
+  for (const Case& c : cases) {
+    const auto& seen = lookup_first_now(b, c.key, c.pt, c.nbr);
+    const bool zone_hit = c.key.zone != 3;
+    if (seen.result.hit != zone_hit || seen.qualified != c.qualifies) {
+      b.error("%s: hit %d qualified %d", c.name, seen.result.hit, seen.qualified);
+    }
+    const bool moved = seen.first != seen.result.offsets;
+    const bool should_move = c.qualifies && c.nbr.weight != 0;
+    if (moved != should_move) b.error("%s: first read %s the zone's offsets", c.name, moved ? "differs from" : "equals");
+    if (!zone_hit && seen.first != std::array<uint8_t, kLevels>{}) b.error("%s: first read not zero", c.name);
+  }
+  return finish(b, true);
+}
+
+// Parity errors in the neighbour's set alone, and in both sets in one lookup.
+bool test_interp_parity(Bench& b) {
+  const Key zone{31, 777, 1};
+  const Key nbr{31, 777, 2};
+  std::array<int, kLevels> values{};
+  for (int l = 0; l < kLevels; ++l) values[l] = 10 + l;
+  b.push_update(make_offsets_update(zone, 0, values));
+  for (int l = 0; l < kLevels; ++l) values[l] = -10 - 3 * l;
+  b.push_update(make_offsets_update(nbr, 0, values));
+  b.drain();
+  const Neighbour toward{true, 2, 12, 1};
+  CacheModel& m = b.model();
+  const uint32_t zone_set = m.set_index(zone);
+  const uint32_t nbr_set = m.set_index(nbr);
+  b.check((zone_set ^ nbr_set) & 1u, "neighbour set in the zone's half");
+  const int spare_way = kWays - 1;
+  b.check(m.way_of(zone) != spare_way && m.way_of(nbr) != spare_way, "spare way in use");
+
+  b.check(lookup_first_now(b, zone, 0, toward).qualified, "clean pair did not qualify");
+
+  // Tag of an unused way in the neighbour's set.
+  uint64_t parity_before = b.counts().nbr_parity_seen;
+  b.flip(kArrayTagA, 0, nbr_set, spare_way * kTagWayBits + 4);
+  const auto& tag_seen = lookup_first_now(b, zone, 0, toward);
+  b.check(tag_seen.result.hit && !tag_seen.result.parity_error && tag_seen.nbr_parity,
+          "neighbour tag error not a neighbour parity event beside a zone hit");
+  b.check(!tag_seen.qualified && tag_seen.first == tag_seen.result.offsets,
+          "neighbour tag error did not zero the correction");
+  b.check(b.counts().nbr_parity_seen == parity_before + 1, "neighbour parity events not one");
+  b.drain();
+  b.check(lookup_first_now(b, zone, 0, toward).qualified, "neighbour set not cleaned up");
+
+  // Data of the neighbour's own way.
+  b.flip(kArrayDataA, m.way_of(nbr), nbr_set, 40);
+  const auto& data_seen = lookup_first_now(b, zone, 0, toward);
+  b.check(data_seen.result.hit && data_seen.nbr_parity && !data_seen.qualified,
+          "neighbour data error not a neighbour parity event beside a zone hit");
+  b.drain();
+  b.check(!lookup_now(b, nbr, 0).hit, "failed neighbour way not cleaned up");
+  b.push_update(make_offsets_update(nbr, 0, values));
+  b.drain();
+  b.check(lookup_first_now(b, zone, 0, toward).qualified, "rewritten neighbour did not qualify");
+
+  // Both sets in one lookup: two events, one count, the zone's set cleaned up.
+  b.flip(kArrayTagA, 0, zone_set, spare_way * kTagWayBits + 9);
+  b.flip(kArrayTagA, 0, nbr_set, spare_way * kTagWayBits + 11);
+  const uint64_t both_before = b.counts().zone_and_nbr_parity_seen;
+  const auto& both_seen = lookup_first_now(b, zone, 0, toward);
+  b.check(both_seen.result.hit && both_seen.result.parity_error && both_seen.nbr_parity,
+          "errors in both sets not two parity events");
+  b.check(b.counts().zone_and_nbr_parity_seen == both_before + 1, "the two events not in one cycle");
+  b.check(!both_seen.qualified, "correction not zero with errors in both sets");
+  b.drain();
+  const auto& after_seen = lookup_first_now(b, zone, 0, toward);
+  b.check(!after_seen.result.parity_error && after_seen.nbr_parity,
+          "clean-up did not take the zone's set ahead of the neighbour's");
+  b.drain();
+  const auto& clean_seen = lookup_first_now(b, zone, 0, toward);
+  b.check(!clean_seen.result.parity_error && !clean_seen.nbr_parity && clean_seen.qualified,
+          "sets not clean after two clean-ups");
+  return finish(b, true);
+}
+
+// The neighbour is rewritten between lookups, and again while lookups run
+// every cycle, so the first read follows whichever entry the lookup read.
+bool test_interp_nbr_change(Bench& b) {
+  const Key zone{32, 9000, 2};
+  const Key nbr{32, 9000, 1};
+  std::array<int, kLevels> z{};
+  std::array<int, kLevels> n{};
+  for (int l = 0; l < kLevels; ++l) {
+    z[l] = 5 * l - 30;
+    n[l] = 40 - 3 * l;
+  }
+  b.push_update(make_offsets_update(zone, 3, z));
+  b.push_update(make_offsets_update(nbr, 3, n));
+  b.drain();
+  const Neighbour toward{true, 1, 7, 1};
+  std::array<uint8_t, kLevels> first_before = lookup_first_now(b, zone, 3, toward).first;
+  for (int l = 0; l < kLevels; ++l) {
+    b.check(hcache::offset_value(first_before[l]) == z[l] + expected_correction(n[l] - z[l], 7),
+            "first read before the change");
+  }
+  for (int l = 0; l < kLevels; ++l) n[l] = -n[l];
+  b.push_update(make_offsets_update(nbr, 3, n));
+  b.drain();
+  std::array<uint8_t, kLevels> first_after = lookup_first_now(b, zone, 3, toward).first;
+  for (int l = 0; l < kLevels; ++l) {
+    b.check(hcache::offset_value(first_after[l]) == z[l] + expected_correction(n[l] - z[l], 7),
+            "first read after the change");
+  }
+  // Changes in flight: rewrite, evict by erase and rewrite again under
+  // lookups in every cycle. The bench accepts old or new neighbour entries.
+  for (int round = 0; round < 6; ++round) {
+    for (int l = 0; l < kLevels; ++l) n[l] = int(b.rng()() % 128) - 64;
+    b.push_update(make_offsets_update(nbr, 3, n));
+    if (round == 3) {
+      b.push_erase(Key{nbr.die, nbr.block, 0});
+      b.push_update(make_offsets_update(zone, 3, z));
+      b.push_update(make_offsets_update(nbr, 3, n));
+    }
+    for (int i = 0; i < 16; ++i) b.step(LookupDrive{zone, 3, Neighbour{true, 1, i % 16, 1}});
+  }
+  return finish(b, true);
+}
+
+// Lookups in every cycle, most with a neighbour, with updates, erases and
+// copy A bit faults mixed in.
+bool test_interp_random(Bench& b) {
+  std::vector<Key> blocks;
+  for (int i = 0; i < 40; ++i) blocks.push_back({int(b.rng()() % 4), int(b.rng()() % 16384), 0});
+  b.set_gap_rate(10);
+  for (int i = 0; i < 20000; ++i) {
+    if (b.queued() < 2 && b.rng()() % 100 < 60) {
+      Key k = blocks[b.rng()() % blocks.size()];
+      k.zone = int(b.rng()() % 4);
+      int pt = int(b.rng()() % 4);
+      int gen = (b.rng()() % 20 == 0) ? kGenStale : kGenCurrent;
+      b.push_update(make_update(k, pt, kPtLevels[pt], int(b.rng()() % 3) + (k.zone << 2), gen));
+    }
+    if (b.rng()() % 1000 < 5) b.push_erase(blocks[b.rng()() % blocks.size()]);
+    if (i % 1500 == 700) {
+      Key k = blocks[b.rng()() % blocks.size()];
+      k.zone = int(b.rng()() % 4);
+      const int array_id = (b.rng()() & 1) ? kArrayTagA : kArrayDataA;
+      const int way = int(b.rng()() % kWays);
+      const int bit = array_id == kArrayTagA ? way * kTagWayBits + int(b.rng()() % kTagWayBits)
+                                             : int(b.rng()() % 130);
+      b.flip(array_id, way, b.model().set_index(k), bit);
+    }
+    Key k = blocks[b.rng()() % blocks.size()];
+    k.zone = int(b.rng()() % 4);
+    Neighbour nbr;
+    if (b.rng()() % 10 < 8) {
+      const bool below = (k.zone == 3) || (k.zone != 0 && (b.rng()() & 1));
+      nbr = Neighbour{true, below ? k.zone - 1 : k.zone + 1, int(b.rng()() % 16), int(b.rng()() % 3)};
+    }
+    b.step(LookupDrive{k, int(b.rng()() % 4), nbr});
+  }
+  b.set_gap_rate(0);
+  bool ok = finish(b, true);
+  const auto& c = b.counts();
+  std::printf("  %" PRIu64 " lookups (%" PRIu64 " with a neighbour, %" PRIu64 " hits), %" PRIu64
+              " first reads interpolated, %" PRIu64 " neighbour parity events\n",
+              c.lookups, c.nbr_lookups, c.hits, c.interpolated, c.nbr_parity_seen);
+  b.check(c.firsts_checked == c.lookups, "not every lookup's first read was checked");
+  b.check(c.interpolated > 500 && c.nbr_parity_seen > 0, "too few interpolations or neighbour errors to judge");
+  return ok && b.errors() == 0;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1357,6 +1774,11 @@ int main(int argc, char** argv) {
       {"ready_independent_of_valid", test_ready_independent_of_valid},
       {"unrelated_erases_keep_entries", test_unrelated_erases_keep_entries},
       {"erase_zone_order", test_erase_zone_order},
+      {"interp_arithmetic", test_interp_arithmetic},
+      {"interp_qualification", test_interp_qualification},
+      {"interp_parity", test_interp_parity},
+      {"interp_nbr_change", test_interp_nbr_change},
+      {"interp_random", test_interp_random},
   };
   const char* only = std::getenv("HCACHE_TEST");
   std::string coverage_file = "coverage.dat";
