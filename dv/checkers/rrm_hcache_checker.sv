@@ -137,11 +137,9 @@ module rrm_hcache_checker #(
 
   // A neighbour's parity event carries the neighbour's zone and the lookup's context.
   a_nbr_parity_key :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      nbr_parity_valid |-> result_valid && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) nbr_parity_valid |-> result_valid && $past(
       lookup_nbr_valid, 2
-  ) && nbr_parity_ctx == result_ctx &&
-      nbr_parity_key[`RRM_HC_KEY_W-1-:`RRM_DIE_W] == result_die &&
+  ) && nbr_parity_ctx == result_ctx && nbr_parity_key[`RRM_HC_KEY_W-1-:`RRM_DIE_W] == result_die &&
       nbr_parity_key[`RRM_ZONE_W-1:0] == $past(
       lookup_nbr_zone, 2
   ));
@@ -167,31 +165,30 @@ module rrm_hcache_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) first_valid |-> $past(result_valid));
 
   a_first_no_neighbour :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      first_valid && !$past(
+  assert property (@(posedge clk) disable iff (!rst_n) first_valid && !$past(
       lookup_nbr_valid, 3
   ) |-> first_offsets == $past(
       result_offsets
   ));
 
   a_first_unqualified :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      first_valid && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) first_valid && $past(
       interp_weight
   ) == 0 |-> first_offsets == $past(
       result_offsets
   ));
 
   a_first_miss_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      first_valid && !$past(
+  assert property (@(posedge clk) disable iff (!rst_n) first_valid && !$past(
       result_hit
   ) |-> first_offsets == 105'd0);
 
   a_first_between :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      first_valid |-> levels_between(first_offsets, $past(result_offsets), $past(nbr_offsets)) ||
-      $past(interp_weight) == 0);
+  assert property (@(posedge clk) disable iff (!rst_n) first_valid && $past(
+      interp_weight
+  ) != 0 |-> levels_between(
+      first_offsets, $past(result_offsets), $past(nbr_offsets)
+  ));
 
   c_member_lookup :
   cover property (@(posedge clk) disable iff (!rst_n) result_valid && member_result);
