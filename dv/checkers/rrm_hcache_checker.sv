@@ -299,7 +299,7 @@ bind rrm_hcache rrm_hcache_checker #(
     .first_valid(first_valid),
     .first_ctx(first_ctx),
     .first_offsets(first_offsets),
-    .interp_weight(u_lookup.interp_weight_reg),
+    .interp_weight(u_lookup.interp_weight),
     .nbr_offsets(u_lookup.nbr_offsets_reg),
     .upd_valid(upd_valid),
     .upd_ready(upd_ready),

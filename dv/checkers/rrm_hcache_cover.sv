@@ -28,7 +28,6 @@ module rrm_hcache_lookup_cover (
     input wire zone_conf_ok,
     input wire zone_error,
     input wire nbr_error,
-    input wire interp,
     input wire weight_zero
 );
 
@@ -38,6 +37,7 @@ module rrm_hcache_lookup_cover (
   // WORDLINE INTERPOLATION
   // Each reason for a zero correction is covered with the others ruled out.
   wire nbr_usable = nbr_lookup && hit && nbr_found && nbr_pt_ok && !nbr_error;
+  wire interp = nbr_usable && nbr_conf_ok && zone_conf_ok;
 
   interp_lower :
   cover property (@(posedge clk) disable iff (!rst_n) interp && !weight_zero && nbr_below);
@@ -77,19 +77,18 @@ bind rrm_hcache_update rrm_hcache_cover u_rrm_hcache_cover (
 );
 
 bind rrm_hcache_lookup rrm_hcache_lookup_cover u_rrm_hcache_lookup_cover (
-    .clk             (clk),
-    .rst_n           (rst_n),
+    .clk(clk),
+    .rst_n(rst_n),
     .parity_miss_seen(parity_error && cnt_miss),
-    .lookup          (req_valid_reg),
-    .hit             (req_valid_reg && hit),
-    .nbr_lookup      (req_nbr_valid_reg),
-    .nbr_below       (req_nbr_zone_reg < req_zone_reg),
-    .nbr_found       (nbr_found),
-    .nbr_pt_ok       (nbr_pt_ok),
-    .nbr_conf_ok     (nbr_conf_ok),
-    .zone_conf_ok    (zone_conf_ok),
-    .zone_error      (any_error),
-    .nbr_error       (nbr_error),
-    .interp          (req_valid_reg && interp),
-    .weight_zero     (req_weight_reg == 0)
+    .lookup(req_valid_reg),
+    .hit(req_valid_reg && hit),
+    .nbr_lookup(req_nbr_valid_reg),
+    .nbr_below(req_nbr_zone_reg < req_zone_reg),
+    .nbr_found((|nbr_way_match) && nbr_data_ok),
+    .nbr_pt_ok(nbr_pt_ok),
+    .nbr_conf_ok(nbr_conf_ok),
+    .zone_conf_ok(zone_conf_ok),
+    .zone_error(any_error),
+    .nbr_error(nbr_error),
+    .weight_zero(req_weight_reg == 0)
 );

@@ -67,9 +67,9 @@ module rrm_hcache_lookup #(
     output wire [`RRM_HC_KEY_W-1:0] nbr_error_key,
 
     // SCRUB OF FAILED WAYS
-    output reg                      scrub_valid,
-    output reg  [        SET_W-1:0] scrub_set,
-    output reg  [ `RRM_HC_WAYS-1:0] scrub_mask,
+    output wire                     scrub_valid,
+    output wire [        SET_W-1:0] scrub_set,
+    output wire [ `RRM_HC_WAYS-1:0] scrub_mask,
     output wire [`RRM_HC_KEY_W-1:0] scrub_key
 );
 
@@ -97,8 +97,8 @@ module rrm_hcache_lookup #(
   // REQUEST STAGE
   wire [         SET_W-1:0] set_index;
   wire [   GEN_INDEX_W-1:0] gen_index;
-  wire [         SET_W-1:0] nbr_set_index;
-  wire [    RRM_ZONE_W-1:0] zone_flip;
+  wire [         SET_W-2:0] zone_row;
+  wire [         SET_W-2:0] nbr_row;
   wire                      zone_odd;
 
   reg                       req_valid_reg;
@@ -113,7 +113,6 @@ module rrm_hcache_lookup #(
   reg  [         SET_W-1:0] req_set_reg;
   reg                       req_nbr_valid_reg;
   reg  [    RRM_ZONE_W-1:0] req_nbr_zone_reg;
-  reg  [         SET_W-1:0] req_nbr_set_reg;
   reg  [RRM_INTERP_T_W-1:0] req_weight_reg;
   reg  [    RRM_CONF_W-1:0] req_min_conf_reg;
 
@@ -130,15 +129,16 @@ module rrm_hcache_lookup #(
 
   // The zone sits in the lowest key bits and the fold moves no other bit, so
   // the neighbour's set differs from the zone's only in its low two bits. An
-  // adjacent zone always flips bit 0, which puts the neighbour in the other half.
-  assign zone_flip = lookup_zone ^ lookup_nbr_zone;
-  assign nbr_set_index = {set_index[SET_W-1:RRM_ZONE_W], set_index[RRM_ZONE_W-1:0] ^ zone_flip};
+  // adjacent zone always flips bit 0, which puts the neighbour in the other
+  // half, and only bit 1 of the zones can move its row.
   assign zone_odd = set_index[0];
+  assign zone_row = set_index[SET_W-1:1];
+  assign nbr_row = {set_index[SET_W-1:2], set_index[1] ^ lookup_zone[1] ^ lookup_nbr_zone[1]};
 
   assign even_rd_en   = lookup_valid && (!zone_odd || lookup_nbr_valid);
-  assign even_rd_addr = zone_odd ? nbr_set_index[SET_W-1:1] : set_index[SET_W-1:1];
+  assign even_rd_addr = zone_odd ? nbr_row : zone_row;
   assign odd_rd_en    = lookup_valid && (zone_odd || lookup_nbr_valid);
-  assign odd_rd_addr  = zone_odd ? set_index[SET_W-1:1] : nbr_set_index[SET_W-1:1];
+  assign odd_rd_addr  = zone_odd ? zone_row : nbr_row;
   assign gen_rd_en    = lookup_valid;
   assign gen_rd_addr  = gen_index;
 
@@ -164,7 +164,6 @@ module rrm_hcache_lookup #(
       req_cwmask_reg   <= lookup_cwmask;
       req_set_reg      <= set_index;
       req_nbr_zone_reg <= lookup_nbr_zone;
-      req_nbr_set_reg  <= nbr_set_index;
       req_weight_reg   <= lookup_weight;
       req_min_conf_reg <= lookup_min_conf;
     end
@@ -268,18 +267,15 @@ module rrm_hcache_lookup #(
   // NEIGHBOUR ENTRY
   wire                    nbr_data_ok;
   wire [RRM_PT_COUNT-1:0] nbr_pt_valid;
-  wire                    nbr_found;
   wire                    nbr_pt_ok;
   wire [  RRM_CONF_W-1:0] nbr_conf;
   wire                    nbr_conf_ok;
   wire                    zone_conf_ok;
   wire [        WAYS-1:0] nbr_failed_ways;
   wire                    nbr_error;
-  wire                    interp;
 
   assign nbr_data_ok = &nbr_field_ok;
   assign nbr_pt_valid = nbr_word[DATA_PT_LSB+:RRM_PT_COUNT];
-  assign nbr_found = (|nbr_way_match) && nbr_data_ok;
   assign nbr_pt_ok = nbr_pt_valid[req_pt_reg];
   assign nbr_conf = nbr_word[DATA_CONF_LSB+:RRM_CONF_W];
   assign nbr_conf_ok = (nbr_conf >= req_min_conf_reg);
@@ -287,8 +283,6 @@ module rrm_hcache_lookup #(
   assign nbr_failed_ways = (~nbr_tag_ok | (nbr_hit_way & {WAYS{!nbr_data_ok}})) &
       {WAYS{req_nbr_valid_reg}};
   assign nbr_error = |nbr_failed_ways;
-  assign interp = req_nbr_valid_reg && hit && nbr_found && nbr_pt_ok && !nbr_error &&
-      nbr_conf_ok && zone_conf_ok;
 
   // Lookups of XOR member reads count apart from those of the FTL's reads.
   wire member_lookup;
@@ -299,7 +293,12 @@ module rrm_hcache_lookup #(
   reg [   BLOCK_KEY_W-1:0] error_block_key_reg;
   reg [    RRM_ZONE_W-1:0] error_zone_reg;
   reg [    RRM_ZONE_W-1:0] nbr_error_zone_reg;
-  reg [    RRM_ZONE_W-1:0] scrub_zone_reg;
+  reg [         SET_W-1:0] error_set_reg;
+  reg [          WAYS-1:0] failed_ways_reg;
+  reg [          WAYS-1:0] nbr_failed_ways_reg;
+  reg                      nbr_usable_reg;
+  reg                      nbr_data_ok_reg;
+  reg                      zone_conf_ok_reg;
   reg [RRM_INTERP_T_W-1:0] interp_weight_reg;
   reg [ RRM_OFFSETS_W-1:0] nbr_offsets_reg;
 
@@ -312,7 +311,6 @@ module rrm_hcache_lookup #(
       cnt_member_miss  <= 1'b0;
       parity_error     <= 1'b0;
       nbr_parity_error <= 1'b0;
-      scrub_valid      <= 1'b0;
     end else begin
       result_valid     <= req_valid_reg;
       cnt_hit          <= req_valid_reg && !member_lookup && hit;
@@ -321,12 +319,9 @@ module rrm_hcache_lookup #(
       cnt_member_miss  <= req_valid_reg && member_lookup && !hit;
       parity_error     <= req_valid_reg && any_error;
       nbr_parity_error <= nbr_error;
-      scrub_valid      <= req_valid_reg && (any_error || nbr_error);
     end
   end
 
-  // The zone set's failed ways are cleaned up first. The neighbour's set is
-  // cleaned up only when the zone's set has none.
   always @(posedge clk) begin
     if (req_valid_reg) begin
       result_ctx          <= req_ctx_reg;
@@ -339,41 +334,65 @@ module rrm_hcache_lookup #(
       result_offsets      <= hit ? hit_word[RRM_OFFSETS_W-1:0] : {RRM_OFFSETS_W{1'b0}};
       result_conf         <= hit ? hit_conf : {RRM_CONF_W{1'b0}};
       result_blkgen       <= gen_rd_data;
-      scrub_set           <= any_error ? req_set_reg : req_nbr_set_reg;
-      scrub_mask          <= any_error ? failed_ways : nbr_failed_ways;
-      scrub_zone_reg      <= any_error ? req_zone_reg : req_nbr_zone_reg;
+      error_set_reg       <= req_set_reg;
+      failed_ways_reg     <= failed_ways;
+      nbr_failed_ways_reg <= nbr_failed_ways;
       error_block_key_reg <= {req_die_reg, req_block_reg};
       error_zone_reg      <= req_zone_reg;
       nbr_error_zone_reg  <= req_nbr_zone_reg;
       error_ctx           <= req_ctx_reg;
-      interp_weight_reg   <= interp ? req_weight_reg : {RRM_INTERP_T_W{1'b0}};
+      nbr_usable_reg      <= req_nbr_valid_reg && (|nbr_way_match) && nbr_pt_ok && nbr_conf_ok;
+      nbr_data_ok_reg     <= nbr_data_ok;
+      zone_conf_ok_reg    <= zone_conf_ok;
+      interp_weight_reg   <= req_weight_reg;
       nbr_offsets_reg     <= nbr_word[RRM_OFFSETS_W-1:0];
     end
   end
 
   assign error_key = {error_block_key_reg, error_zone_reg};
   assign nbr_error_key = {error_block_key_reg, nbr_error_zone_reg};
-  assign scrub_key = {error_block_key_reg, scrub_zone_reg};
+
+  // SCRUB REQUEST
+  // The zone set's failed ways are cleaned up first, and the neighbour's set
+  // only when the zone's set has none. The choice is made after the result
+  // register, because the parity check already ends the compare cycle.
+  wire [RRM_ZONE_W-1:0] scrub_zone;
+
+  assign scrub_valid = parity_error || nbr_parity_error;
+  assign scrub_zone = parity_error ? error_zone_reg : nbr_error_zone_reg;
+  assign scrub_set = {
+    error_set_reg[SET_W-1:RRM_ZONE_W], error_set_reg[RRM_ZONE_W-1:0] ^ error_zone_reg ^ scrub_zone
+  };
+  assign scrub_mask = parity_error ? failed_ways_reg : nbr_failed_ways_reg;
+  assign scrub_key = {error_block_key_reg, scrub_zone};
 
   // INTERPOLATION
   // Each level moves by round((n - z) * t / 16), halves away from zero. The
   // product's fraction gives a carry into the sum when it is at least one
   // half, or more than one half for a negative product. The sum needs no
   // clamp, because it lies between the two entries' offsets.
-  reg        [    RRM_OFS_W-1:0] zone_offset;
-  reg        [    RRM_OFS_W-1:0] nbr_offset;
-  reg signed [       DIFF_W-1:0] difference;
-  reg signed [    PRODUCT_W-1:0] product;
-  reg                            negative;
-  reg                            round_up;
-  reg        [RRM_OFFSETS_W-1:0] interp_offsets;
+  reg        [     RRM_OFS_W-1:0] zone_offset;
+  reg        [     RRM_OFS_W-1:0] nbr_offset;
+  reg signed [        DIFF_W-1:0] difference;
+  reg signed [     PRODUCT_W-1:0] product;
+  reg                             negative;
+  reg                             round_up;
+  reg        [ RRM_OFFSETS_W-1:0] interp_offsets;
+  wire                            interp;
+  wire       [RRM_INTERP_T_W-1:0] interp_weight;
+
+  // The neighbour's checks are joined here rather than in the compare cycle,
+  // which the parity checks already fill.
+  assign interp = result_hit && nbr_usable_reg && nbr_data_ok_reg && !nbr_parity_error &&
+      zone_conf_ok_reg;
+  assign interp_weight = interp ? interp_weight_reg : {RRM_INTERP_T_W{1'b0}};
 
   always @* begin
     for (level = 0; level < RRM_LEVELS; level = level + 1) begin
       zone_offset = result_offsets[level*RRM_OFS_W+:RRM_OFS_W];
       nbr_offset = nbr_offsets_reg[level*RRM_OFS_W+:RRM_OFS_W];
       difference = {nbr_offset[RRM_OFS_W-1], nbr_offset} - {zone_offset[RRM_OFS_W-1], zone_offset};
-      product = difference * $signed({1'b0, interp_weight_reg});
+      product = difference * $signed({1'b0, interp_weight});
       negative = product[PRODUCT_W-1];
       round_up = product[FRACTION_W-1] && (!negative || (|product[FRACTION_W-2:0]));
       interp_offsets[level*RRM_OFS_W+:RRM_OFS_W] =
