@@ -297,7 +297,6 @@ module rrm_hcache_lookup #(
   reg [          WAYS-1:0] failed_ways_reg;
   reg [          WAYS-1:0] nbr_failed_ways_reg;
   reg                      nbr_usable_reg;
-  reg                      nbr_data_ok_reg;
   reg                      zone_conf_ok_reg;
   reg [RRM_INTERP_T_W-1:0] interp_weight_reg;
   reg [ RRM_OFFSETS_W-1:0] nbr_offsets_reg;
@@ -342,7 +341,6 @@ module rrm_hcache_lookup #(
       nbr_error_zone_reg  <= req_nbr_zone_reg;
       error_ctx           <= req_ctx_reg;
       nbr_usable_reg      <= req_nbr_valid_reg && (|nbr_way_match) && nbr_pt_ok && nbr_conf_ok;
-      nbr_data_ok_reg     <= nbr_data_ok;
       zone_conf_ok_reg    <= zone_conf_ok;
       interp_weight_reg   <= req_weight_reg;
       nbr_offsets_reg     <= nbr_word[RRM_OFFSETS_W-1:0];
@@ -382,9 +380,9 @@ module rrm_hcache_lookup #(
   wire       [RRM_INTERP_T_W-1:0] interp_weight;
 
   // The neighbour's checks are joined here rather than in the compare cycle,
-  // which the parity checks already fill.
-  assign interp = result_hit && nbr_usable_reg && nbr_data_ok_reg && !nbr_parity_error &&
-      zone_conf_ok_reg;
+  // which the parity checks already fill. A data error in the neighbour's way
+  // is one of its set's parity errors, so it needs no term of its own.
+  assign interp = result_hit && nbr_usable_reg && !nbr_parity_error && zone_conf_ok_reg;
   assign interp_weight = interp ? interp_weight_reg : {RRM_INTERP_T_W{1'b0}};
 
   always @* begin
