@@ -76,6 +76,7 @@ struct LookupDrive {
   Key key;
   int pt = 0;
   Neighbour nbr;
+  bool nbr_noise = true;  // without a neighbour, drive its fields with noise
 };
 
 // First-read offsets that a result allows, checked in the next cycle.
@@ -356,10 +357,11 @@ class Bench {
     top_->lookup_host = p.host;
     top_->lookup_cwmask = p.cwmask;
     // Without a neighbour the other fields carry noise, which must not matter.
+    const bool given = p.nbr.valid || !l.nbr_noise;
     top_->lookup_nbr_valid = p.nbr.valid;
-    top_->lookup_nbr_zone = p.nbr.valid ? p.nbr.zone : int(noise_rng_() % 4);
-    top_->lookup_weight = p.nbr.valid ? p.nbr.weight : int(noise_rng_() % 16);
-    top_->lookup_min_conf = p.nbr.valid ? p.nbr.min_conf : int(noise_rng_() % 16);
+    top_->lookup_nbr_zone = given ? p.nbr.zone : int(noise_rng_() % 4);
+    top_->lookup_weight = given ? p.nbr.weight : int(noise_rng_() % 16);
+    top_->lookup_min_conf = given ? p.nbr.min_conf : int(noise_rng_() % 16);
     if (p.nbr.valid) ++counts_.nbr_lookups;
     lookups_.push_back(p);
     ++counts_.lookups;
@@ -563,12 +565,11 @@ class Bench {
     }
     if (std::find(f.allowed.begin(), f.allowed.end(), seen) == f.allowed.end()) {
       const auto& e = f.allowed.front();
-      error("first-read offsets of context %d differ from the model: level 0..3 seen %d %d %d %d, "
-            "expected %d %d %d %d (%zu states allowed)",
-            f.ctx, hcache::offset_value(seen[0]), hcache::offset_value(seen[1]),
-            hcache::offset_value(seen[2]), hcache::offset_value(seen[3]), hcache::offset_value(e[0]),
-            hcache::offset_value(e[1]), hcache::offset_value(e[2]), hcache::offset_value(e[3]),
-            f.allowed.size());
+      int l = 0;
+      while (l < kLevels - 1 && seen[l] == e[l]) ++l;
+      error("first-read offsets of context %d differ from the model: level %d is %d, expected %d "
+            "(%zu states allowed)",
+            f.ctx, l, hcache::offset_value(seen[l]), hcache::offset_value(e[l]), f.allowed.size());
     }
     if (f.seen_epoch == seen_epoch_ && f.seen_index < seen_lookups_.size()) {
       seen_lookups_[f.seen_index].first = seen;
@@ -1479,8 +1480,9 @@ Update make_offsets_update(const Key& key, int pt, const std::array<int, kLevels
 }
 
 // A lookup followed by the cycles up to its first-read offsets.
-const Bench::SeenLookup& lookup_first_now(Bench& b, const Key& key, int pt, const Neighbour& nbr) {
-  b.step(LookupDrive{key, pt, nbr});
+const Bench::SeenLookup& lookup_first_now(Bench& b, const Key& key, int pt, const Neighbour& nbr,
+                                          bool nbr_noise = true) {
+  b.step(LookupDrive{key, pt, nbr, nbr_noise});
   for (int i = 0; i < 3; ++i) b.step();
   const Bench::SeenLookup& seen = b.seen_lookups().back();
   b.check(seen.first_seen, "first-read offsets of the last lookup not seen");
@@ -1580,8 +1582,10 @@ bool test_interp_qualification(Bench& b) {
       {"weight zero", z1, 0, {true, 2, 0, 0}, true},
       {"zone miss", Key{30, 4321, 3}, 0, {true, 2, 8, 0}, false},
   };
+  // Without a neighbour, the other fields name a neighbour that would
+  // qualify, and the other half still holds zone 2's set from the case before.
   for (const Case& c : cases) {
-    const auto& seen = lookup_first_now(b, c.key, c.pt, c.nbr);
+    const auto& seen = lookup_first_now(b, c.key, c.pt, c.nbr, false);
     const bool zone_hit = c.key.zone != 3;
     if (seen.result.hit != zone_hit || seen.qualified != c.qualifies) {
       b.error("%s: hit %d qualified %d", c.name, seen.result.hit, seen.qualified);
