@@ -23,6 +23,11 @@ module rrm_policy #(
     input wire [   `RRM_CONF_W-1:0] result_conf,
     input wire [ `RRM_BLKGEN_W-1:0] result_blkgen,
 
+    // FIRST READ OFFSETS
+    input wire                      first_valid,
+    input wire [    `RRM_CTX_W-1:0] first_ctx,
+    input wire [`RRM_OFFSETS_W-1:0] first_offsets,
+
     // DESCRIPTOR BROADCAST
     input wire                  desc_wr_valid,
     input wire [`RRM_CTX_W-1:0] desc_wr_ctx,
@@ -388,6 +393,7 @@ module rrm_policy #(
   wire [        RRM_PT_W-1:0] job_pt;
   wire                        job_bank;
   wire [   RRM_OFFSETS_W-1:0] start_offsets;
+  wire [   RRM_OFFSETS_W-1:0] first_offsets_rd;
   wire [    RRM_CW_COUNT-1:0] job_mask;
   wire                        ended_first;
   wire                        act_dispatch;
@@ -445,6 +451,9 @@ module rrm_policy #(
       .result_hit       (result_hit),
       .result_offsets   (result_offsets),
       .result_blkgen    (result_blkgen),
+      .first_valid      (first_valid),
+      .first_ctx        (first_ctx),
+      .first_offsets    (first_offsets),
       .desc_wr_valid    (desc_wr_valid),
       .desc_wr_ctx      (desc_wr_ctx),
       .desc_wr_data     (desc_wr_data),
@@ -491,6 +500,7 @@ module rrm_policy #(
       .job_pt           (job_pt),
       .job_bank         (job_bank),
       .start_offsets    (start_offsets),
+      .first_offsets_rd (first_offsets_rd),
       .job_mask         (job_mask),
       .ended_first      (ended_first),
       .act_dispatch     (act_dispatch),
@@ -577,6 +587,7 @@ module rrm_policy #(
   reg [          DISP_W-1:0] s2_disparity_reg;
   reg [    RRM_CW_COUNT-1:0] s2_fixed_reg;
   reg [   RRM_OFFSETS_W-1:0] s2_ended_offsets_reg;
+  reg [   RRM_OFFSETS_W-1:0] s2_start_offsets_reg;
   reg                        s2_clamp_old_reg;
   reg [   RRM_OFFSETS_W-1:0] s2_prop_offsets_reg;
   reg                        s2_prop_clamp_reg;
@@ -650,7 +661,8 @@ module rrm_policy #(
     s2_failbits_reg      <= act_failbits;
     s2_disparity_reg     <= act_disparity;
     s2_fixed_reg         <= act_fixed;
-    s2_ended_offsets_reg <= ended_first ? start_offsets : cur_rd[RRM_OFFSETS_W-1:0];
+    s2_ended_offsets_reg <= ended_first ? first_offsets_rd : cur_rd[RRM_OFFSETS_W-1:0];
+    s2_start_offsets_reg <= start_offsets;
     s2_clamp_old_reg     <= !ended_first && cur_rd[RRM_OFFSETS_W];
     s2_prop_offsets_reg  <= s1_prop_offsets;
     s2_prop_clamp_reg    <= s1_prop_clamp;
@@ -772,6 +784,7 @@ module rrm_policy #(
       .s2_disparity(s2_disparity_reg),
       .s2_fixed(s2_fixed_reg),
       .s2_ended_offsets(s2_ended_offsets_reg),
+      .s2_start_offsets(s2_start_offsets_reg),
       .s2_clamp_old(s2_clamp_old_reg),
       .s2_prop_offsets(s2_prop_offsets_reg),
       .s2_prop_clamp(s2_prop_clamp_reg),

@@ -18,6 +18,11 @@ module rrm_policy_job #(
     input wire [`RRM_OFFSETS_W-1:0] result_offsets,
     input wire [ `RRM_BLKGEN_W-1:0] result_blkgen,
 
+    // FIRST READ OFFSETS
+    input wire                      first_valid,
+    input wire [    `RRM_CTX_W-1:0] first_ctx,
+    input wire [`RRM_OFFSETS_W-1:0] first_offsets,
+
     // DESCRIPTOR COPY
     input wire                  desc_wr_valid,
     input wire [`RRM_CTX_W-1:0] desc_wr_ctx,
@@ -73,6 +78,7 @@ module rrm_policy_job #(
     output wire [     `RRM_PT_W-1:0] job_pt,
     output wire                      job_bank,
     output wire [`RRM_OFFSETS_W-1:0] start_offsets,
+    output wire [`RRM_OFFSETS_W-1:0] first_offsets_rd,
     output wire [ `RRM_CW_COUNT-1:0] job_mask,
     output wire                      ended_first,
 
@@ -211,17 +217,21 @@ module rrm_policy_job #(
   wire [CTX_AW-1:0] rd_addr;
   wire [CTX_AW-1:0] ev_addr;
   wire [CTX_AW-1:0] result_addr;
+  wire [CTX_AW-1:0] first_addr;
   wire [CTX_AW-1:0] desc_addr;
   wire              rd_in_range;
   wire              result_in_range;
+  wire              first_in_range;
   wire              desc_in_range;
 
   assign rd_addr = rd_ctx[CTX_AW-1:0];
   assign ev_addr = ev_ctx[CTX_AW-1:0];
   assign result_addr = result_ctx[CTX_AW-1:0];
+  assign first_addr = first_ctx[CTX_AW-1:0];
   assign desc_addr = desc_wr_ctx[CTX_AW-1:0];
   assign rd_in_range = ({1'b0, rd_ctx} < CTX_LIMIT);
   assign result_in_range = ({1'b0, result_ctx} < CTX_LIMIT);
+  assign first_in_range = ({1'b0, first_ctx} < CTX_LIMIT);
   assign desc_in_range = ({1'b0, desc_wr_ctx} < CTX_LIMIT);
 
   // START RECORD ARRAY
@@ -240,6 +250,22 @@ module rrm_policy_job #(
       .wr_en  (result_valid && result_in_range),
       .wr_addr(result_addr),
       .wr_data({result_blkgen, result_offsets, result_hit, result_gen})
+  );
+
+  // FIRST READ OFFSET ARRAY
+  wire [RRM_OFFSETS_W-1:0] first_ram_rd;
+
+  rrm_ram_1r1w #(
+      .WIDTH(RRM_OFFSETS_W),
+      .DEPTH(CTX_TOTAL)
+  ) u_first_ram (
+      .clk    (clk),
+      .rd_en  (rd_en),
+      .rd_addr(rd_addr),
+      .rd_data(first_ram_rd),
+      .wr_en  (first_valid && first_in_range),
+      .wr_addr(first_addr),
+      .wr_data(first_offsets)
   );
 
   // DESCRIPTOR ARRAY
@@ -323,6 +349,25 @@ module rrm_policy_job #(
   end
 
   assign start_rd = start_fwd_reg ? start_fwd_data_reg : start_ram_rd;
+
+  // The first read's offsets come a cycle after the start record. A read in
+  // the cycle of their write takes the forwarded word. A read in the cycle of
+  // the start record is in stage 1 when they arrive, so it takes them from the
+  // port, which carries that context then.
+  reg                     first_fwd_reg;
+  reg [RRM_OFFSETS_W-1:0] first_fwd_data_reg;
+
+  always @(posedge clk) begin
+    if (rd_en) begin
+      first_fwd_reg <= first_valid && first_in_range && (first_ctx == rd_ctx);
+    end
+    if (first_valid) begin
+      first_fwd_data_reg <= first_offsets;
+    end
+  end
+
+  assign first_offsets_rd = start_fwd_reg ? first_offsets :
+      (first_fwd_reg ? first_fwd_data_reg : first_ram_rd);
 
   always @(posedge clk) begin
     if (!rst_n) begin

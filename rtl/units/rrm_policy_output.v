@@ -54,6 +54,7 @@ module rrm_policy_output #(
     input wire [ `RRM_DISPARITY_W-1:0] s2_disparity,
     input wire [    `RRM_CW_COUNT-1:0] s2_fixed,
     input wire [   `RRM_OFFSETS_W-1:0] s2_ended_offsets,
+    input wire [   `RRM_OFFSETS_W-1:0] s2_start_offsets,
     input wire                         s2_clamp_old,
     input wire [   `RRM_OFFSETS_W-1:0] s2_prop_offsets,
     input wire                         s2_prop_clamp,
@@ -206,6 +207,7 @@ module rrm_policy_output #(
   // for it.
   wire [RRM_CW_COUNT-1:0] s2_syn_mask;
   wire                    s2_update;
+  wire                    s2_first_update;
   wire                    s2_exp;
 
   assign s2_syn_mask = s2_soft_step ? {RRM_CW_COUNT{1'b0}} : (s2_job_mask & ~s2_mask);
@@ -213,6 +215,11 @@ module rrm_policy_output #(
       (s2_method != RRM_METHOD_XOR) && (s2_method != RRM_METHOD_SOFT) &&
       (s2_hit || (s2_method != RRM_METHOD_FIRST));
   assign s2_exp = s2_dispatch || s2_complete;
+
+  // A first-read pass after a hit sends the start record's offsets, the zone
+  // entry's own, in place of the offsets that the read used. Such an event
+  // dispatches nothing and sends no valley record, so they share a register.
+  assign s2_first_update = s2_update && (s2_method == RRM_METHOD_FIRST);
 
   // STAGE 3: OUTPUTS
   reg                            s3_valid_reg;
@@ -344,7 +351,7 @@ module rrm_policy_output #(
     s3_failbits_reg      <= s2_failbits;
     s3_disparity_reg     <= s2_disparity;
     s3_codewords_reg     <= s2_codewords;
-    s3_ended_offsets_reg <= s2_ended_offsets;
+    s3_ended_offsets_reg <= s2_first_update ? s2_start_offsets : s2_ended_offsets;
     s3_clamp_old_reg     <= s2_clamp_old;
     s3_prop_offsets_reg  <= s2_prop_offsets;
     s3_prop_clamp_reg    <= s2_prop_clamp;
@@ -378,8 +385,8 @@ module rrm_policy_output #(
   assign clamp_now      = s3_dispatch_reg && s3_sel_table_reg && tbl_clamp;
   assign prop_clamp_now = s3_dispatch_reg && s3_sel_proposal_reg && s3_prop_clamp_reg;
 
-  // A tainted first step re-issues the start record offsets, so the array
-  // keeps no word for it and a later read falls back to the start record.
+  // A tainted first step re-issues the first read's offsets, so the array
+  // keeps no word for it and a later read falls back to the first read's.
   assign cur_wr_en      = s3_dispatch_reg && !s3_new_first_reg;
   assign cur_wr_addr    = s3_ctx_reg[CTX_AW-1:0];
   assign cur_wr_data    = {s3_clamp_old_reg || clamp_now || prop_clamp_now, step_offsets_next};

@@ -185,7 +185,8 @@ struct ModelJob {
   uint64_t buf = 0;
   bool member = false;
   bool hit = false;
-  Offsets start{};
+  Offsets start{};  // the zone entry's own offsets
+  Offsets first{};  // the offsets that the first read used
   bool done = false;
   int stage = kFirst, phase = kPhStep, step = 0, table_step = 0, reads = 0, passed = 0;
   bool untrusted = false;
@@ -233,15 +234,17 @@ class Model {
   long sense_timeouts = 0;
   long drains = 0;
   long records_missing = 0;  // valley-ladder records of a step with a lost decode
+  long confirms_moved = 0;   // first-read passes whose read was corrected toward the neighbour
 
-  void start(int ctx, int gen, bool hit, const Offsets& start, int blkgen, int die, int host, int pt,
-             int mask, int bank) {
+  void start(int ctx, int gen, bool hit, const Offsets& start, const Offsets& first, int blkgen,
+             int die, int host, int pt, int mask, int bank) {
     ModelJob j;
     j.allocated = true;
     j.gen = gen;
     j.hit = hit;
     j.start = hit ? start : zero_offsets();
-    j.current = j.start;
+    j.first = hit ? first : zero_offsets();
+    j.current = j.first;
     j.blkgen = blkgen;
     j.die = die;
     j.host = host;
@@ -653,7 +656,10 @@ class Model {
     c.update = status == kOk && c.method != kSoft && c.method != kXor &&
                !(!j.hit && j.stage == kFirst);
     c.levels = level_mask(j.bank, j.pt);
-    c.offsets = j.current;
+    // A pass on the first read after a hit confirms the zone entry as it
+    // stands, without the correction toward the neighbouring zone.
+    c.offsets = j.stage == kFirst ? j.start : j.current;
+    if (c.update && j.stage == kFirst && j.first != j.start) ++confirms_moved;
     c.blkgen = j.blkgen;
     completions[ctx].push_back(c);
     last[ctx] = c;
@@ -713,11 +719,17 @@ struct Scenario {
   int stop_phase = kSpNone;
   bool late_answer = true;  // a stopped job still gets the answer it was waiting for
   bool abort_at_start = false;
+  Offsets shift{};  // correction of the first read after a hit, toward the neighbouring zone
+  int first_event = -1;  // a die result or abort read early, see FirstEvent
   int grant_senses = 3;     // the sense count that the GRANT carries
   bool grant_pair = false;  // the GRANT waits for that of a second such job
 };
 
 enum EventKind { kEvStep, kEvDecode, kEvTimer, kEvAbort, kEvProposal, kEvSoft, kEvXor };
+
+// Events of a new job that the policy reads before or as the first read's
+// offsets are written. A tainted first step here sent no op.
+enum FirstEvent { kFeAbortWithFirst = 0, kFeTaintWithFirst, kFeTaintWithStart };
 
 struct Event {
   uint64_t time;
@@ -798,6 +810,7 @@ class Bench {
 
   // CLOCK
   void tick() {
+    drive_first();
     top->clk = 0;
     top->eval();
     observe_exp();
@@ -821,6 +834,8 @@ class Bench {
 
   void clear_inputs() {
     top->result_valid = 0;
+    top->first_valid = 0;
+    first_pending = false;
     top->desc_wr_valid = 0;
     top->sev_valid = 0;
     top->s_hdec_valid = 0;
@@ -910,6 +925,17 @@ class Bench {
     return o;
   }
 
+  // A correction of the first read that moves at least one level of the page type.
+  // It takes its own draws, so the main stream stays as it was.
+  Offsets random_shift(int pt) {
+    Offsets o = zero_offsets();
+    for (int l = 0; l < kLevels; ++l) {
+      if (l % 4 == pt) o[l] = static_cast<int>(aux_rng() % 13) - 6;
+    }
+    if (o[pt] == 0) o[pt] = aux_rng() % 2 ? 3 : -3;
+    return o;
+  }
+
   // JOB START
   int free_ctx(int member = -1) {
     std::vector<int> free;
@@ -944,36 +970,76 @@ class Bench {
     top->desc_wr_data[3] &= 0x7FFF;
     std::array<uint32_t, 4> desc_words;
     for (int i = 0; i < 4; ++i) desc_words[i] = top->desc_wr_data[i];
-    cycle(backpressure);
-    top->desc_wr_valid = 0;
+    Offsets start = sc.hit ? sc.start : zero_offsets();
+    Offsets first = start;
+    if (sc.hit) {
+      for (int l = 0; l < kLevels; ++l) first[l] += sc.shift[l];
+    }
+    bool started = false;
     auto model_start = [&]() {
-      model.start(ctx, gen, sc.hit, sc.start, sc.blkgen, sc.die, sc.host, sc.pt, sc.mask, sc.bank);
+      model.start(ctx, gen, sc.hit, start, first, sc.blkgen, sc.die, sc.host, sc.pt, sc.mask,
+                  sc.bank);
       ModelJob& mj = model.job[ctx];
       mj.plane = static_cast<int>(get_bits(desc_words, 7, 2));
       mj.block = static_cast<int>(get_bits(desc_words, 9, 14));
       mj.wl = static_cast<int>(get_bits(desc_words, 23, 10));
       mj.buf = get_bits(desc_words, 63, 48);
+      started = true;
     };
-    // An abort pushed now reaches the head of its queue in the cycle the start
-    // record is written, which the design must see as the new job's.
-    if (sc.abort_at_start) {
+    // An event sent now is read by the policy in the cycle of the start record's write.
+    if (sc.first_event == kFeTaintWithStart) {
       model_start();
-      forced_abort_ctx = ctx;
-      forced_abort_gen = gen;
+      force(ctx, gen, kEvStep);
+    }
+    cycle(backpressure);
+    top->desc_wr_valid = 0;
+    // An event sent now reaches the head of its queue in the cycle the start
+    // record is written, which the design must see as the new job's. It is
+    // read in the next cycle, as the first read's offsets are written.
+    if (sc.abort_at_start || sc.first_event == kFeAbortWithFirst ||
+        sc.first_event == kFeTaintWithFirst) {
+      model_start();
+      force(ctx, gen, sc.first_event == kFeTaintWithFirst ? kEvStep : kEvAbort);
     }
     cycle(backpressure);
     top->result_valid = 1;
     top->result_ctx = ctx;
     top->result_gen = gen;
     top->result_hit = sc.hit;
-    Offsets start = sc.hit ? sc.start : zero_offsets();
     put_offsets(top->result_offsets, start);
     top->result_blkgen = sc.blkgen;
-    if (!sc.abort_at_start) model_start();
+    if (!started) model_start();
     cycle(backpressure);
     top->result_valid = 0;
+    // The cache gives the first read's offsets one cycle after the result.
+    first_pending = true;
+    first_pending_ctx = ctx;
+    first_pending_offsets = first;
     ++jobs_started;
-    begin_step(ctx, 0, start, sc.mask, 0, false);
+    if (sc.first_event == kFeTaintWithFirst || sc.first_event == kFeTaintWithStart) {
+      // The first step ended with the forced die result, and its repeat comes from the policy.
+      e.step = 0;
+      e.step_known = true;
+      e.step_offsets[0] = first;
+      e.die_event_sent = true;
+      ++e.started_seq;
+      return;
+    }
+    begin_step(ctx, 0, first, sc.mask, 0, false);
+  }
+
+  // FIRST READ OFFSETS
+  bool first_pending = false;
+  int first_pending_ctx = 0;
+  Offsets first_pending_offsets{};
+
+  void drive_first() {
+    top->first_valid = first_pending;
+    if (first_pending) {
+      top->first_ctx = first_pending_ctx;
+      put_offsets(top->first_offsets, first_pending_offsets);
+    }
+    first_pending = false;
   }
 
   // STEP BEHAVIOUR OF THE SCHEDULER AND DECODERS
@@ -1409,6 +1475,8 @@ class Bench {
           "soft read count " + std::to_string(top->cnt_soft) + " with sreq valid " +
               std::to_string(top->sreq_valid) + " kind " + std::to_string(top->sreq_kind));
     soft_pulses += top->cnt_soft;
+    first_same_reads += top->first_read_same;
+    first_early_reads += top->first_read_early;
     clamp_pulses += top->cnt_clamp;
     stale_pulses += top->cnt_stale_decode;
     untrusted_pulses += top->cnt_untrusted;
@@ -1625,10 +1693,21 @@ class Bench {
     top->vprop_valid = 0;
     top->sfev_valid = 0;
     top->xev_valid = 0;
-    if (forced_abort_ctx >= 0) {
+    if (forced_ctx >= 0 && forced_kind == kEvAbort) {
       top->abt_valid = 1;
-      top->abt_ctx = forced_abort_ctx;
-      top->abt_gen = forced_abort_gen;
+      top->abt_ctx = forced_ctx;
+      top->abt_gen = forced_gen;
+      return;
+    }
+    if (forced_ctx >= 0) {
+      top->sev_valid = 1;
+      top->sev_ctx = forced_ctx;
+      top->sev_gen = forced_gen;
+      top->sev_step = 0;
+      top->sev_result = kTainted;
+      top->sev_issued = 0;
+      top->sev_data_out = 0;
+      top->sev_deadline = 0;
       return;
     }
     if (busy_ctx < 0 && rand_int(0, 1) == 0) {
@@ -1730,8 +1809,17 @@ class Bench {
     }
   }
 
-  int forced_abort_ctx = -1;
-  int forced_abort_gen = 0;
+  // An abort or a die result of step 0 sent at a set cycle of the job's start
+  int forced_ctx = -1;
+  int forced_gen = 0;
+  int forced_kind = kEvAbort;
+
+  void force(int ctx, int gen, int kind) {
+    forced_ctx = ctx;
+    forced_gen = gen;
+    forced_kind = kind;
+  }
+
   std::vector<int> parked_grants;
   uint64_t step_hold_until = 0;
   bool paired = false;
@@ -1814,11 +1902,17 @@ class Bench {
 
   // Called after eval with clk low, before the edge: was the event taken?
   void accept() {
-    if (forced_abort_ctx >= 0) {
+    if (forced_ctx >= 0 && forced_kind == kEvAbort) {
       check(top->abt_ready, "abort queue takes the abort at job start");
-      model.abort(forced_abort_ctx, forced_abort_gen);
-      env[forced_abort_ctx].stop_sent = true;
-      forced_abort_ctx = -1;
+      model.abort(forced_ctx, forced_gen);
+      env[forced_ctx].stop_sent = true;
+      forced_ctx = -1;
+      return;
+    }
+    if (forced_ctx >= 0) {
+      check(top->sev_ready, "step event queue takes the die result at job start");
+      model.step_event(forced_ctx, forced_gen, 0, kTainted, false, false, 0);
+      forced_ctx = -1;
       return;
     }
     if (busy_ctx < 0) return;
@@ -1885,6 +1979,7 @@ class Bench {
   }
 
   void cycle(int backpressure_percent) {
+    drive_first();
     drive();
     top->step_ready = rand_int(0, 99) >= backpressure_percent;
     top->rm_ready = rand_int(0, 99) >= backpressure_percent;
@@ -1980,6 +2075,7 @@ class Bench {
   int backpressure = 20;
   int burst_copies = 0;
   int soft_ready_seen = 0;
+  long first_same_reads = 0, first_early_reads = 0;
   std::map<int, int> status_seen, method_seen;
 };
 
@@ -1998,6 +2094,7 @@ struct Case {
   int race_status = -1;  // the intent when a racing timeout went through ahead of READOUT
   int race_method = -1;
   int want_soft_reads = -1;  // soft read count of the job where soft read is built, when pinned
+  int first_read = -1;  // a FirstEvent whose early read of the first read's offsets must happen
 };
 
 std::vector<Case> directed_cases(Bench& b) {
@@ -2394,6 +2491,50 @@ std::vector<Case> ladder_cases(Bench& b) {
     s.abort_at_start = true;
     cases.push_back({s, kAborted, kFirst, false, 0});
   }
+  // FIRST READ MOVED TOWARD THE NEIGHBOURING ZONE
+  {
+    Scenario s = base("interp_first_pass", 2, 0);
+    s.hit = true;
+    s.start = b.random_offsets(2);
+    s.shift = b.random_shift(2);
+    for (int l = 0; l < kLevels; ++l) s.target[l] = s.start[l] + s.shift[l];
+    for (int& t : s.tolerance) t = 0;
+    cases.push_back({s, kOk, kFirst, true, 1});
+  }
+  {
+    Scenario s = base("interp_first_fail_defaults", 3, 1);
+    s.hit = true;
+    s.start = b.random_offsets(3);
+    s.start[3] = 40;
+    s.shift = b.random_shift(3);
+    s.target = zero_offsets();
+    for (int& t : s.tolerance) t = 0;
+    cases.push_back({s, kOk, kDefault, true, 2});
+  }
+  {
+    Scenario s = base("interp_abort_with_first", 0, 0);
+    s.hit = true;
+    s.start = b.random_offsets(0);
+    s.shift = b.random_shift(0);
+    s.first_event = kFeAbortWithFirst;
+    Case c{s, kAborted, kFirst, false, 0};
+    c.first_read = kFeAbortWithFirst;
+    cases.push_back(c);
+  }
+  for (int when : {kFeTaintWithFirst, kFeTaintWithStart}) {
+    Scenario s = base(when == kFeTaintWithFirst ? "interp_taint_with_first"
+                                                : "interp_taint_with_start",
+                      1, 1);
+    s.hit = true;
+    s.start = b.random_offsets(1);
+    s.shift = b.random_shift(1);
+    for (int l = 0; l < kLevels; ++l) s.target[l] = s.start[l] + s.shift[l];
+    for (int& t : s.tolerance) t = 0;
+    s.first_event = when;
+    Case c{s, kOk, kFirst, true, 1};
+    c.first_read = when;
+    cases.push_back(c);
+  }
   {
     Scenario s = base("soft_senses_lost_xor_ok", 2, 1);
     s.readout = kReadoutNever;
@@ -2528,6 +2669,8 @@ void run_cases(Bench& b, const std::vector<Case>& cases) {
     int timer_first = b.races_timer_first;
     int races = b.races_timer_first + b.races_readout_first;
     long soft_before = b.soft_pulses;
+    long same_before = b.first_same_reads;
+    long early_before = b.first_early_reads;
     b.start_job(ctx, c.sc);
     b.run_until_idle(200000);
     if (c.sc.readout == kReadoutRace && soft_enabled) {
@@ -2562,6 +2705,13 @@ void run_cases(Bench& b, const std::vector<Case>& cases) {
       ok = b.check(got_soft == want, "case " + c.sc.name + " soft read count " +
                                          std::to_string(got_soft) + ", intended " +
                                          std::to_string(want)) && ok;
+    }
+    if (c.first_read == kFeTaintWithStart) {
+      ok = b.check(b.first_early_reads > early_before,
+                   "case " + c.sc.name + " read in the cycle of the start record") && ok;
+    } else if (c.first_read >= 0) {
+      ok = b.check(b.first_same_reads > same_before,
+                   "case " + c.sc.name + " read in the cycle of the first read's offsets") && ok;
     }
     std::printf("case %-34s %s\n", c.sc.name.c_str(), ok ? "ok" : "FAILED");
   }
@@ -2809,6 +2959,7 @@ int main(int argc, char** argv) {
   b.set_ladder(true, true);
   int total = 600;
   int started = 0;
+  const long confirms_before = b.model.confirms_moved;
   uint64_t end = b.now + 1500000;
   while ((started < total || !b.idle()) && b.now < end) {
     if (started < total && b.rand_int(0, 19) == 0) {
@@ -2825,7 +2976,10 @@ int main(int argc, char** argv) {
         s.hit = b.rand_int(0, 1);
         s.start = b.random_offsets(s.pt);
         int pick = b.rand_int(0, 9);
-        if (pick < 2) {
+        if (s.hit && b.aux_rng() % 3 == 0) s.shift = b.random_shift(s.pt);
+        if (pick == 0) {
+          for (int l = 0; l < kLevels; ++l) s.target[l] = s.start[l] + s.shift[l];
+        } else if (pick < 2) {
           s.target = s.start;
         } else if (pick < 4) {
           s.target = zero_offsets();
@@ -2891,6 +3045,9 @@ int main(int argc, char** argv) {
               b.model.sense_timeouts, b.model.drains, b.races_readout_first, b.races_timer_first);
   std::printf("valley records of a step with a lost decode %ld\n", b.model.records_missing);
   b.check(b.model.records_missing > 0, "a valley record came from a step with a lost decode");
+  const long confirms = b.model.confirms_moved - confirms_before;
+  std::printf("first-read passes after a corrected read %ld\n", confirms);
+  b.check(confirms > 0, "a corrected first read passed and confirmed its entry");
   if (soft_enabled) {
     b.check(b.model.sense_timeouts > 0, "a soft step ended at its sense wait timeout");
     b.check(b.model.drains > 0, "a job moved on from a drain after its sense wait timeout");

@@ -17,6 +17,13 @@ module policy_unit_top #(
     input wire [`RRM_OFFSETS_W-1:0] result_offsets,
     input wire [ `RRM_BLKGEN_W-1:0] result_blkgen,
 
+    input wire                      first_valid,
+    input wire [    `RRM_CTX_W-1:0] first_ctx,
+    input wire [`RRM_OFFSETS_W-1:0] first_offsets,
+
+    output wire first_read_same,
+    output wire first_read_early,
+
     input wire                  desc_wr_valid,
     input wire [`RRM_CTX_W-1:0] desc_wr_ctx,
     input wire [`RRM_DSC_W-1:0] desc_wr_data,
@@ -255,6 +262,9 @@ module policy_unit_top #(
       .result_offsets   (result_offsets),
       .result_conf      (4'd0),
       .result_blkgen    (result_blkgen),
+      .first_valid      (first_valid),
+      .first_ctx        (first_ctx),
+      .first_offsets    (first_offsets),
       .desc_wr_valid    (desc_wr_valid),
       .desc_wr_ctx      (desc_wr_ctx),
       .desc_wr_data     (desc_wr_data),
@@ -406,7 +416,14 @@ module policy_unit_top #(
 
   // The policy takes a decode event from its queue. The bench holds the job's
   // other events until then, so that the model sees them in the policy's order.
-  assign dev_taken     = u_policy.u_intake.head_pop[1];
+  assign dev_taken = u_policy.u_intake.head_pop[1];
   assign dev_taken_ctx = u_policy.u_intake.head_ctx[1];
+
+  // The bench confirms that its cases reach both early reads of the first
+  // read's offsets: one in the cycle of their write, and one in the cycle of
+  // the start record's write, which takes them from the port in stage 1.
+  assign first_read_same = u_policy.u_job.rd_en && first_valid &&
+      (first_ctx == u_policy.u_job.rd_ctx);
+  assign first_read_early = u_policy.u_job.ev_valid && u_policy.u_job.start_fwd_reg;
 
 endmodule
