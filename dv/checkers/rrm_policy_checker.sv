@@ -19,12 +19,21 @@ module rrm_policy_checker #(
     input wire [       `RRM_GEN_W-1:0] rm_gen,
     input wire                         result_valid,
     input wire [       `RRM_CTX_W-1:0] result_ctx,
+    input wire [   `RRM_OFFSETS_W-1:0] result_offsets,
+    input wire                         first_valid,
+    input wire [       `RRM_CTX_W-1:0] first_ctx,
+    input wire [   `RRM_OFFSETS_W-1:0] first_offsets,
     input wire                         cmp_valid,
     input wire [       `RRM_CTX_W-1:0] cmp_ctx,
     input wire [       `RRM_GEN_W-1:0] cmp_gen,
     input wire [`RRM_CPL_STATUS_W-1:0] cmp_status,
     input wire [`RRM_CPL_METHOD_W-1:0] cmp_method,
     input wire                         cmp_update,
+    input wire [      `RRM_LEVELS-1:0] cmp_upd_levels,
+    input wire [   `RRM_OFFSETS_W-1:0] cmp_upd_offsets,
+    input wire                         vrec_valid,
+    input wire [       `RRM_CTX_W-1:0] vrec_ctx,
+    input wire [   `RRM_OFFSETS_W-1:0] vrec_offsets,
     input wire                         sreq_valid,
     input wire [ `RRM_SREQ_KIND_W-1:0] sreq_kind,
     input wire                         xreq_valid,
@@ -108,6 +117,61 @@ module rrm_policy_checker #(
   a_once_per_allocation :
   assert property (@(posedge clk) disable iff (!rst_n) !repeat_reg);
 
+  // FIRST READ OFFSETS
+  a_first_follows_result :
+  assert property (@(posedge clk) disable iff (!rst_n) first_valid == $past(result_valid));
+
+  a_first_context :
+  assert property (@(posedge clk) disable iff (!rst_n) first_valid |-> first_ctx == $past(
+      result_ctx
+  ));
+
+  // Copies per context of the zone entry and of the first read. The first
+  // record of an allocation is that of its first read, since a first step that
+  // ends without a record either completes the job or is repeated as it was.
+  reg [RRM_OFFSETS_W-1:0] zone_copy_reg        [0:CTX_TOTAL-1];
+  reg [RRM_OFFSETS_W-1:0] first_copy_reg       [0:CTX_TOTAL-1];
+  reg [    CTX_TOTAL-1:0] first_record_due_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      first_record_due_reg <= {CTX_TOTAL{1'b0}};
+    end else begin
+      if (vrec_valid && (vrec_ctx < CTX_TOTAL)) begin
+        first_record_due_reg[vrec_ctx[CTX_AW-1:0]] <= 1'b0;
+      end
+      if (result_valid && (result_ctx < CTX_TOTAL)) begin
+        first_record_due_reg[result_ctx[CTX_AW-1:0]] <= 1'b1;
+      end
+    end
+    if (result_valid && (result_ctx < CTX_TOTAL)) begin
+      zone_copy_reg[result_ctx[CTX_AW-1:0]] <= result_offsets;
+    end
+    if (first_valid && (first_ctx < CTX_TOTAL)) begin
+      first_copy_reg[first_ctx[CTX_AW-1:0]] <= first_offsets;
+    end
+  end
+
+  wire [RRM_OFFSETS_W-1:0] upd_level_mask;
+
+  genvar level;
+  generate
+    for (level = 0; level < RRM_LEVELS; level = level + 1) begin : g_upd_mask
+      assign upd_level_mask[level*RRM_OFS_W+:RRM_OFS_W] = {RRM_OFS_W{cmp_upd_levels[level]}};
+    end
+  endgenerate
+
+  // A first-read pass sends the zone entry's own levels, never the corrected ones
+  a_first_pass_sends_zone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmp_valid && cmp_update && (cmp_method == RRM_METHOD_FIRST) && (cmp_ctx < CTX_TOTAL) |->
+      ((cmp_upd_offsets ^ zone_copy_reg[cmp_ctx[CTX_AW-1:0]]) & upd_level_mask) == 0);
+
+  a_first_record_read_offsets :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vrec_valid && (vrec_ctx < CTX_TOTAL) && first_record_due_reg[vrec_ctx[CTX_AW-1:0]] |->
+      vrec_offsets == first_copy_reg[vrec_ctx[CTX_AW-1:0]]);
+
 endmodule
 
 bind rrm_policy rrm_policy_checker #(
@@ -115,31 +179,40 @@ bind rrm_policy rrm_policy_checker #(
     .SOFT_EN  (SOFT_EN),
     .XOR_EN   (XOR_EN)
 ) u_rrm_policy_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .step_valid  (step_valid),
-    .step_ready  (step_ready),
-    .step_ctx    (step_ctx),
-    .step_num    (step_num),
-    .step_soft   (step_soft),
-    .rm_valid    (rm_valid),
-    .rm_ready    (rm_ready),
-    .rm_ctx      (rm_ctx),
-    .rm_gen      (rm_gen),
-    .result_valid(result_valid),
-    .result_ctx  (result_ctx),
-    .cmp_valid   (cmp_valid),
-    .cmp_ctx     (cmp_ctx),
-    .cmp_gen     (cmp_gen),
-    .cmp_status  (cmp_status),
-    .cmp_method  (cmp_method),
-    .cmp_update  (cmp_update),
-    .sreq_valid  (sreq_valid),
-    .sreq_kind   (sreq_kind),
-    .xreq_valid  (xreq_valid),
-    .xreq_kind   (xreq_kind),
-    .xreq_status (xreq_status),
-    .cnt_soft    (cnt_soft)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .step_valid     (step_valid),
+    .step_ready     (step_ready),
+    .step_ctx       (step_ctx),
+    .step_num       (step_num),
+    .step_soft      (step_soft),
+    .rm_valid       (rm_valid),
+    .rm_ready       (rm_ready),
+    .rm_ctx         (rm_ctx),
+    .rm_gen         (rm_gen),
+    .result_valid   (result_valid),
+    .result_ctx     (result_ctx),
+    .result_offsets (result_offsets),
+    .first_valid    (first_valid),
+    .first_ctx      (first_ctx),
+    .first_offsets  (first_offsets),
+    .cmp_valid      (cmp_valid),
+    .cmp_ctx        (cmp_ctx),
+    .cmp_gen        (cmp_gen),
+    .cmp_status     (cmp_status),
+    .cmp_method     (cmp_method),
+    .cmp_update     (cmp_update),
+    .cmp_upd_levels (cmp_upd_levels),
+    .cmp_upd_offsets(cmp_upd_offsets),
+    .vrec_valid     (vrec_valid),
+    .vrec_ctx       (vrec_ctx),
+    .vrec_offsets   (vrec_offsets),
+    .sreq_valid     (sreq_valid),
+    .sreq_kind      (sreq_kind),
+    .xreq_valid     (xreq_valid),
+    .xreq_kind      (xreq_kind),
+    .xreq_status    (xreq_status),
+    .cnt_soft       (cnt_soft)
 );
 
 // Hold-back of the event intake: one event per job in flight.
@@ -200,6 +273,9 @@ module rrm_policy_output_checker (
     input wire s3_complete,
     input wire s3_sreq,
     input wire s3_xreq,
+    input wire first_update,
+    input wire s2_dispatch,
+    input wire s2_vrec,
     input wire stepq_in_ready,
     input wire rmq_in_ready,
     input wire first_push,
@@ -215,6 +291,10 @@ module rrm_policy_output_checker (
   // A soft request never travels with a step or a removal
   a_soft_request_alone :
   assert property (@(posedge clk) disable iff (!rst_n) s3_sreq |-> !s3_dispatch && !s3_remove);
+
+  // The start record's offsets take the place of the ended step's in stage 3
+  a_first_update_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) first_update |-> !s2_dispatch && !s2_vrec);
 
   // OUTPUT QUEUES NEVER FULL
   a_step_queue_room :
@@ -236,6 +316,9 @@ bind rrm_policy_output rrm_policy_output_checker u_rrm_policy_output_checker (
     .s3_complete    (s3_complete_reg),
     .s3_sreq        (s3_sreq_reg),
     .s3_xreq        (s3_xreq_reg),
+    .first_update   (s2_first_update),
+    .s2_dispatch    (s2_dispatch),
+    .s2_vrec        (s2_vrec),
     .stepq_in_ready (stepq_in_ready),
     .rmq_in_ready   (rmq_in_ready),
     .first_push     (result_valid && first_in_range),
