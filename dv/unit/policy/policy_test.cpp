@@ -728,8 +728,14 @@ struct Scenario {
 enum EventKind { kEvStep, kEvDecode, kEvTimer, kEvAbort, kEvProposal, kEvSoft, kEvXor };
 
 // Events of a new job that the policy reads before or as the first read's
-// offsets are written. A tainted first step here sent no op.
-enum FirstEvent { kFeAbortWithFirst = 0, kFeTaintWithFirst, kFeTaintWithStart };
+// offsets are written, and an abort sent with them. A tainted first step here
+// sent no op.
+enum FirstEvent {
+  kFeAbortWithFirst = 0,
+  kFeTaintWithFirst,
+  kFeTaintWithStart,
+  kFeAbortSentWithFirst
+};
 
 struct Event {
   uint64_t time;
@@ -1015,6 +1021,7 @@ class Bench {
     first_pending = true;
     first_pending_ctx = ctx;
     first_pending_offsets = first;
+    if (sc.first_event == kFeAbortSentWithFirst) force(ctx, gen, kEvAbort);
     ++jobs_started;
     if (sc.first_event == kFeTaintWithFirst || sc.first_event == kFeTaintWithStart) {
       // The first step ended with the forced die result, and its repeat comes from the policy.
@@ -2520,6 +2527,14 @@ std::vector<Case> ladder_cases(Bench& b) {
     Case c{s, kAborted, kFirst, false, 0};
     c.first_read = kFeAbortWithFirst;
     cases.push_back(c);
+  }
+  {
+    Scenario s = base("interp_abort_sent_with_first", 3, 0);
+    s.hit = true;
+    s.start = b.random_offsets(3);
+    s.shift = b.random_shift(3);
+    s.first_event = kFeAbortSentWithFirst;
+    cases.push_back({s, kAborted, kFirst, false});
   }
   for (int when : {kFeTaintWithFirst, kFeTaintWithStart}) {
     Scenario s = base(when == kFeTaintWithFirst ? "interp_taint_with_first"
