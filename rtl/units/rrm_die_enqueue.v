@@ -11,15 +11,14 @@ module rrm_die_enqueue #(
     input wire rst_n,
 
     // FIRST STEPS FROM THE LOOKUP
-    input  wire                      result_valid,
-    input  wire [    `RRM_CTX_W-1:0] result_ctx,
-    input  wire [    `RRM_GEN_W-1:0] result_gen,
-    input  wire [    `RRM_DIE_W-1:0] result_die,
-    input  wire                      result_host,
-    input  wire [     `RRM_PT_W-1:0] result_pt,
-    input  wire [ `RRM_CW_COUNT-1:0] result_cwmask,
-    input  wire [`RRM_OFFSETS_W-1:0] result_offsets,
-    output wire                      first_room,
+    input  wire                     result_valid,
+    input  wire [   `RRM_CTX_W-1:0] result_ctx,
+    input  wire [   `RRM_GEN_W-1:0] result_gen,
+    input  wire [   `RRM_DIE_W-1:0] result_die,
+    input  wire                     result_host,
+    input  wire [    `RRM_PT_W-1:0] result_pt,
+    input  wire [`RRM_CW_COUNT-1:0] result_cwmask,
+    output wire                     first_room,
 
     // POLICY STEPS
     input  wire                        step_valid,
@@ -78,8 +77,7 @@ module rrm_die_enqueue #(
   `include "rrm_defs.vh"
 
   // FIRST-STEP BUFFER WORD
-  localparam integer FB_OFFSETS_LSB = 0;
-  localparam integer FB_CTX_LSB = FB_OFFSETS_LSB + RRM_OFFSETS_W;
+  localparam integer FB_CTX_LSB = 0;
   localparam integer FB_GEN_LSB = FB_CTX_LSB + RRM_CTX_W;
   localparam integer FB_DIE_LSB = FB_GEN_LSB + RRM_GEN_W;
   localparam integer FB_HOST_BIT = FB_DIE_LSB + RRM_DIE_W;
@@ -97,12 +95,12 @@ module rrm_die_enqueue #(
   wire [            FB_W-1:0] fb_data;
   wire [      FB_LEVEL_W-1:0] fb_level;
   wire [            FB_W-1:0] result_word;
-  wire [            FB_W-1:0] first_word;
-  wire [       RRM_CTX_W-1:0] first_ctx;
-  wire [       RRM_GEN_W-1:0] first_gen;
+  wire [            FB_W-1:0] front_word;
+  wire [       RRM_CTX_W-1:0] front_ctx;
+  wire [       RRM_GEN_W-1:0] front_gen;
   wire                        fb_push;
   wire                        fb_pop;
-  wire                        first_valid;
+  wire                        front_valid;
   wire                        first_drop;
   wire                        first_blocked;
   wire                        step_drop;
@@ -115,15 +113,13 @@ module rrm_die_enqueue #(
   wire                        take_drop;
   reg  [`RRM_FIRST_AGE_W-1:0] step_age_reg;
 
-  assign result_word = {
-    result_cwmask, result_pt, result_host, result_die, result_gen, result_ctx, result_offsets
-  };
+  assign result_word = {result_cwmask, result_pt, result_host, result_die, result_gen, result_ctx};
 
   // First steps keep their order, so a result waits behind the buffer.
-  assign first_word = fb_valid ? fb_data : result_word;
-  assign first_valid = fb_valid || result_valid;
-  assign first_ctx = first_word[FB_CTX_LSB+:RRM_CTX_W];
-  assign first_gen = first_word[FB_GEN_LSB+:RRM_GEN_W];
+  assign front_word  = fb_valid ? fb_data : result_word;
+  assign front_valid = fb_valid || result_valid;
+  assign front_ctx   = front_word[FB_CTX_LSB+:RRM_CTX_W];
+  assign front_gen   = front_word[FB_GEN_LSB+:RRM_GEN_W];
 
   // PENDING REMOVALS
   // A removal that found no step of its job leaves a bit here, and the job's
@@ -150,18 +146,18 @@ module rrm_die_enqueue #(
 
   assign step_drop = pend_padded[step_ctx] &&
       (pend_gen_padded[step_ctx*RRM_GEN_W+:RRM_GEN_W] == step_gen);
-  assign first_drop = pend_padded[first_ctx] &&
-      (pend_gen_padded[first_ctx*RRM_GEN_W+:RRM_GEN_W] == first_gen);
+  assign first_drop = pend_padded[front_ctx] &&
+      (pend_gen_padded[front_ctx*RRM_GEN_W+:RRM_GEN_W] == front_gen);
 
   // SLOT CHOICE
   // The removal stage holds off steps of its die and of its context, and a
   // step to be dropped waits while the previous drop answer is still out.
-  assign first_blocked = (block_valid && ((first_word[FB_DIE_LSB+:DIE_IDX_W] == block_die) ||
-      (first_ctx == block_ctx))) || (first_drop && !drop_ready);
+  assign first_blocked = (block_valid && ((front_word[FB_DIE_LSB+:DIE_IDX_W] == block_die) ||
+      (front_ctx == block_ctx))) || (first_drop && !drop_ready);
   assign step_blocked = (block_valid && ((step_die[DIE_IDX_W-1:0] == block_die) ||
       (step_ctx == block_ctx))) || (step_drop && !drop_ready);
 
-  assign first_candidate = first_valid && !first_blocked;
+  assign first_candidate = front_valid && !first_blocked;
   assign step_aged = (step_age_reg >= cfg_first_age);
   assign step_ready = !step_blocked && (step_aged || !first_candidate);
   assign take_step = step_valid && step_ready;
@@ -180,7 +176,7 @@ module rrm_die_enqueue #(
         pend_reg[step_ctx[CTX_IDX_W-1:0]] <= 1'b0;
       end
       if (take_first) begin
-        pend_reg[first_ctx[CTX_IDX_W-1:0]] <= 1'b0;
+        pend_reg[front_ctx[CTX_IDX_W-1:0]] <= 1'b0;
       end
       if (pend_set_valid) begin
         pend_reg[pend_set_ctx[CTX_IDX_W-1:0]] <= 1'b1;
@@ -222,16 +218,18 @@ module rrm_die_enqueue #(
   );
 
   // ENQUEUE RECORD
+  // A first step reads its offsets from the first-read array at issue, so its
+  // offsets field in the step store is left as the policy port drives it.
   assign enq_valid = (take_step || take_first) && !take_drop;
   assign enq_first = take_first && !take_drop;
-  assign enq_ctx = take_step ? step_ctx : first_ctx;
-  assign enq_die = take_step ? step_die[DIE_IDX_W-1:0] : first_word[FB_DIE_LSB+:DIE_IDX_W];
-  assign enq_bg = take_step ? !step_host : !first_word[FB_HOST_BIT];
-  assign enq_gen = take_step ? step_gen : first_gen;
+  assign enq_ctx = take_step ? step_ctx : front_ctx;
+  assign enq_die = take_step ? step_die[DIE_IDX_W-1:0] : front_word[FB_DIE_LSB+:DIE_IDX_W];
+  assign enq_bg = take_step ? !step_host : !front_word[FB_HOST_BIT];
+  assign enq_gen = take_step ? step_gen : front_gen;
   assign enq_step = take_step ? step_num : {RRM_STEP_W{1'b0}};
-  assign enq_pt = take_step ? step_pt : first_word[FB_PT_LSB+:RRM_PT_W];
-  assign enq_offsets = take_step ? step_offsets : first_word[FB_OFFSETS_LSB+:RRM_OFFSETS_W];
-  assign enq_mask = take_step ? step_mask : first_word[FB_MASK_LSB+:RRM_CW_COUNT];
+  assign enq_pt = take_step ? step_pt : front_word[FB_PT_LSB+:RRM_PT_W];
+  assign enq_offsets = step_offsets;
+  assign enq_mask = take_step ? step_mask : front_word[FB_MASK_LSB+:RRM_CW_COUNT];
   assign enq_syn_mask = take_step ? step_syn_mask : {RRM_CW_COUNT{1'b0}};
   assign enq_soft = take_step && step_soft;
   assign enq_senses = take_step ? step_senses : {RRM_SENSE_W{1'b0}};

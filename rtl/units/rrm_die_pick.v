@@ -23,6 +23,7 @@ module rrm_die_pick #(
 
     // ENQUEUE RECORD
     input wire                        enq_valid,
+    input wire                        enq_first,
     input wire [      `RRM_CTX_W-1:0] enq_ctx,
     input wire [      `RRM_GEN_W-1:0] enq_gen,
     input wire [     `RRM_STEP_W-1:0] enq_step,
@@ -34,6 +35,11 @@ module rrm_die_pick #(
     input wire [    `RRM_SENSE_W-1:0] enq_senses,
     input wire [    `RRM_SLOTS_W-1:0] enq_slots,
     input wire [`RRM_SLOT_GENS_W-1:0] enq_slot_gens,
+
+    // FIRST-READ OFFSETS, A CYCLE AFTER THE LOOKUP RESULT
+    input wire                      first_valid,
+    input wire [    `RRM_CTX_W-1:0] first_ctx,
+    input wire [`RRM_OFFSETS_W-1:0] first_offsets,
 
     // DIE STATE
     input wire [DIE_COUNT-1:0] own_state,
@@ -150,7 +156,8 @@ module rrm_die_pick #(
   localparam integer ST_SLOTGENS_LSB = ST_SLOTS_LSB + RRM_CW_COUNT * RRM_SLOT_W;
   localparam integer ST_PT_LSB = ST_SLOTGENS_LSB + RRM_CW_COUNT * RRM_SLOTGEN_W;
   localparam integer ST_GEN_LSB = ST_PT_LSB + RRM_PT_W;
-  localparam integer ST_W = ST_GEN_LSB + RRM_GEN_W;
+  localparam integer ST_FIRST_BIT = ST_GEN_LSB + RRM_GEN_W;
+  localparam integer ST_W = ST_FIRST_BIT + 1;
   localparam [CTX_IDX_W:0] CTX_LIMIT = CTX_TOTAL[CTX_IDX_W:0];
 
   // ISSUE KINDS
@@ -221,6 +228,7 @@ module rrm_die_pick #(
   wire [     ST_W-1:0] store_rd_data;
 
   assign enq_word = {
+    enq_first,
     enq_gen,
     enq_pt,
     enq_slot_gens,
@@ -246,6 +254,47 @@ module rrm_die_pick #(
       .wr_addr(enq_ctx[CTX_IDX_W-1:0]),
       .wr_data(enq_word)
   );
+
+  // FIRST-READ OFFSETS
+  // The offsets of a first step arrive a cycle after its enqueue, in the cycle
+  // of its earliest pick, and are written here by first_valid alone. A read in
+  // the write cycle returns the old word, so the write of that cycle is kept
+  // beside the read and replaces the word when the contexts match.
+  wire [RRM_OFFSETS_W-1:0] first_rd_data;
+  reg                      bypass_valid_reg;
+  reg  [    RRM_CTX_W-1:0] bypass_ctx_reg;
+  reg  [RRM_OFFSETS_W-1:0] bypass_offsets_reg;
+  wire                     bypass_hit;
+  wire [RRM_OFFSETS_W-1:0] issue_first_offsets;
+
+  rrm_ram_1r1w #(
+      .WIDTH (RRM_OFFSETS_W),
+      .DEPTH (CTX_TOTAL),
+      .ADDR_W(CTX_IDX_W)
+  ) u_first_store (
+      .clk    (clk),
+      .rd_en  (store_rd_en),
+      .rd_addr(store_rd_ctx[CTX_IDX_W-1:0]),
+      .rd_data(first_rd_data),
+      .wr_en  (first_valid),
+      .wr_addr(first_ctx[CTX_IDX_W-1:0]),
+      .wr_data(first_offsets)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bypass_valid_reg <= 1'b0;
+    end else if (store_rd_en) begin
+      bypass_valid_reg <= first_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (store_rd_en) begin
+      bypass_ctx_reg     <= first_ctx;
+      bypass_offsets_reg <= first_offsets;
+    end
+  end
 
   // STAGE REGISTERS
 
@@ -512,6 +561,7 @@ module rrm_die_pick #(
 
   // ISSUE
 
+  wire                                  issue_first;
   wire [              RRM_CW_COUNT-1:0] issue_syn_mask;
   wire [   RRM_CW_COUNT*RRM_SLOT_W-1:0] issue_slots;
   wire [RRM_CW_COUNT*RRM_SLOTGEN_W-1:0] issue_slot_gens;
@@ -523,7 +573,11 @@ module rrm_die_pick #(
   wire                                  issue_data_out;
   wire                                  opq_load_ok;
 
-  assign issue_offsets = store_rd_data[ST_OFFSETS_LSB+:RRM_OFFSETS_W];
+  assign issue_first = store_rd_data[ST_FIRST_BIT];
+  assign bypass_hit = bypass_valid_reg && (bypass_ctx_reg == issue_ctx_reg);
+  assign issue_first_offsets = bypass_hit ? bypass_offsets_reg : first_rd_data;
+  assign issue_offsets = issue_first ? issue_first_offsets :
+      store_rd_data[ST_OFFSETS_LSB+:RRM_OFFSETS_W];
   assign issue_mask = store_rd_data[ST_MASK_LSB+:RRM_CW_COUNT];
   assign issue_syn_mask = store_rd_data[ST_SYN_LSB+:RRM_CW_COUNT];
   assign issue_step = store_rd_data[ST_STEP_LSB+:RRM_STEP_W];

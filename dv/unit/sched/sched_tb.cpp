@@ -181,6 +181,12 @@ struct Stats {
 
 Stats g_stats;
 
+Offsets flat_offsets(int value) {
+  Offsets offsets;
+  for (int i = 0; i < kLevels; ++i) offsets.level[i] = value;
+  return offsets;
+}
+
 // TEST ENVIRONMENT
 class Env {
  public:
@@ -331,6 +337,32 @@ class Env {
     return mask;
   }
 
+  // The cache's first read carries a pattern of its own on the levels that
+  // the page type does not use, unique to the job, so that a first op read
+  // from the policy's offsets or from another job's first read is caught. Its
+  // page type's levels are the ones the test asks for.
+  Offsets first_read_offsets(const Offsets& base, bool bank, int pt) {
+    Offsets offsets = base;
+    int serial = ++first_serial_;
+    int unused = 0;
+    for (int i = 0; i < kLevels; ++i) {
+      if (level_pt_[bank][i] == pt) continue;
+      int chunk = (unused < 3) ? (serial >> (5 * unused)) : (serial * 7 + unused);
+      offsets.level[i] = 32 + (chunk & 31);
+      ++unused;
+    }
+    return offsets;
+  }
+
+  // Policy steps keep their page type's levels and fill the others from the
+  // policy's range, so they never carry a first read's pattern.
+  Offsets policy_offsets(const Offsets& base, bool bank, int pt) const {
+    Offsets offsets = base;
+    for (int i = 0; i < kLevels; ++i)
+      if (level_pt_[bank][i] != pt) offsets.level[i] = ((i * 11 + 7) % 41) - 20;
+    return offsets;
+  }
+
   Offsets random_offsets(int variant_limit) {
     Offsets offsets;
     int variant = rand_range(0, variant_limit - 1);
@@ -355,9 +387,9 @@ class Env {
     request.die = die;
     request.host = host;
     request.pt = pt;
-    request.offsets = offsets;
     request.mask = mask;
     request.bank = (force_bank >= 0) ? (force_bank != 0) : chance(50);
+    request.offsets = first_read_offsets(offsets, request.bank, pt);
     request.measure = measure;
     Job& job = jobs_[request.ctx];
     job = Job();
@@ -369,7 +401,7 @@ class Env {
     job.step.die = die;
     job.step.host = host;
     job.step.pt = pt;
-    job.step.offsets = offsets;
+    job.step.offsets = request.offsets;
     job.step.mask = mask;
     job.measure = measure;
     requests_.push_back(request);
@@ -380,6 +412,7 @@ class Env {
   void submit_step(int ctx, const Step& step) {
     Job& job = jobs_[ctx];
     job.step = step;
+    job.step.offsets = policy_offsets(step.offsets, job.bank, step.pt);
     job.step_open = true;
     job.step_submitted = false;
     job.phase = 0;
@@ -549,11 +582,13 @@ class Env {
   uint64_t usec_ = 0;
   bool opq_held_ = false;
   uint64_t opq_first_usec_ = 0;
+  int first_serial_ = 0;
 
   void clear_inputs() {
     Vrrm_die_sched* d = dut_;
     d->desc_wr_valid = 0;
     d->result_valid = 0;
+    d->first_valid = 0;
     d->step_valid = 0;
     d->rm_valid = 0;
     d->opq_ready = 0;
@@ -605,9 +640,15 @@ class Env {
 
 void Env::drive_request_side() {
   Vrrm_die_sched* d = dut_;
-  // Cache result three cycles after the request handshake
+  // Cache result three cycles after the request handshake, first read one cycle later
   d->desc_wr_valid = 0;
   d->result_valid = 0;
+  d->first_valid = 0;
+  // Between first reads the port carries a value no job uses.
+  d->first_ctx = static_cast<uint32_t>(cycle % kContexts);
+  uint32_t idle_words[4] = {};
+  pack_offsets(idle_words, flat_offsets(-64 + static_cast<int>(cycle & 15)));
+  for (int i = 0; i < 4; ++i) d->first_offsets[i] = idle_words[i];
   for (auto& flight : inflight_) {
     const Request& r = flight.request;
     if (flight.cycle + 1 == cycle) {
@@ -629,9 +670,6 @@ void Env::drive_request_side() {
       d->result_hit = 1;
       d->result_conf = 0;
       d->result_blkgen = 0;
-      uint32_t words[4] = {};
-      pack_offsets(words, r.offsets);
-      for (int i = 0; i < 4; ++i) d->result_offsets[i] = words[i];
       jobs_[r.ctx].result_cycle = cycle;
       jobs_[r.ctx].fresh = true;
       for (int other = 0; other < kContexts; ++other)
@@ -639,8 +677,15 @@ void Env::drive_request_side() {
           jobs_[r.ctx].fresh = false;
       jobs_[r.ctx].step_submitted = true;
     }
+    if (flight.cycle + 4 == cycle) {
+      d->first_valid = 1;
+      d->first_ctx = r.ctx;
+      uint32_t words[4] = {};
+      pack_offsets(words, r.offsets);
+      for (int i = 0; i < 4; ++i) d->first_offsets[i] = words[i];
+    }
   }
-  while (!inflight_.empty() && inflight_.front().cycle + 3 <= cycle) inflight_.pop_front();
+  while (!inflight_.empty() && inflight_.front().cycle + 4 <= cycle) inflight_.pop_front();
 }
 
 void Env::drive_policy_side() {
@@ -1253,12 +1298,6 @@ std::string trace_text(const std::vector<int>& types) {
     text += op_name(type);
   }
   return text;
-}
-
-Offsets flat_offsets(int value) {
-  Offsets offsets;
-  for (int i = 0; i < kLevels; ++i) offsets.level[i] = value;
-  return offsets;
 }
 
 // TESTS
@@ -3096,6 +3135,7 @@ void test_removal_in_pick_cycle_upper_contexts() {
   }
   report("removal_in_pick_cycle_upper_contexts", errors, true, note);
 }
+
 
 }  // namespace
 
