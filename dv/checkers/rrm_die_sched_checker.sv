@@ -41,6 +41,14 @@ module rrm_die_sched_checker #(
 
     input wire                         desc_wr_valid,
     input wire [       `RRM_CTX_W-1:0] desc_wr_ctx,
+    input wire                         result_valid,
+    input wire [       `RRM_CTX_W-1:0] result_ctx,
+    input wire                         first_valid,
+    input wire [       `RRM_CTX_W-1:0] first_ctx,
+    input wire [   `RRM_OFFSETS_W-1:0] first_offsets,
+    input wire                         enq_valid,
+    input wire                         enq_first,
+    input wire [       `RRM_CTX_W-1:0] enq_ctx,
     input wire                         rm_valid,
     input wire                         rm_ready,
     input wire [       `RRM_CTX_W-1:0] rm_ctx,
@@ -61,6 +69,9 @@ module rrm_die_sched_checker #(
 
     input wire                             issue_valid,
     input wire                             issue_op_fire,
+    input wire                             issue_is_job,
+    input wire [           `RRM_CTX_W-1:0] issue_ctx,
+    input wire [       `RRM_OFFSETS_W-1:0] issue_offsets,
     input wire [            DIE_IDX_W-1:0] issue_die,
     input wire [            DIE_COUNT-1:0] wait_state,
     input wire [            DIE_COUNT-1:0] own_state,
@@ -152,6 +163,50 @@ module rrm_die_sched_checker #(
   a_restore_identity :
   assert property (@(posedge clk) disable iff (!rst_n)
       opq_valid && (opq_type == RRM_OP_RESTORE) |-> (opq_ctx == RRM_CTX_NONE) && (opq_offsets == '0));
+
+  // FIRST-READ OFFSETS
+  // The cache gives every result's first read in the next cycle, with its
+  // context. A first step in the issue stage compares the offsets that its
+  // context's first read wrote, and that first read must already have come.
+  localparam integer CTX_SPAN = 1 << RRM_CTX_W;
+
+  reg                     result_last_reg;
+  reg [    RRM_CTX_W-1:0] result_ctx_last_reg;
+  reg [     CTX_SPAN-1:0] first_step_reg;
+  reg [     CTX_SPAN-1:0] first_written_reg;
+  reg [RRM_OFFSETS_W-1:0] first_shadow_reg    [0:CTX_SPAN-1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      result_last_reg   <= 1'b0;
+      first_step_reg    <= {CTX_SPAN{1'b0}};
+      first_written_reg <= {CTX_SPAN{1'b0}};
+    end else begin
+      result_last_reg <= result_valid;
+      if (result_valid) begin
+        first_written_reg[result_ctx] <= 1'b0;
+      end
+      if (first_valid) begin
+        first_written_reg[first_ctx] <= 1'b1;
+      end
+      if (enq_valid) begin
+        first_step_reg[enq_ctx] <= enq_first;
+      end
+    end
+    result_ctx_last_reg <= result_ctx;
+    if (first_valid) begin
+      first_shadow_reg[first_ctx] <= first_offsets;
+    end
+  end
+
+  a_first_after_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (first_valid == result_last_reg) && (!first_valid || (first_ctx == result_ctx_last_reg)));
+
+  a_first_offsets_at_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && issue_is_job && first_step_reg[issue_ctx] |->
+      first_written_reg[issue_ctx] && (issue_offsets == first_shadow_reg[issue_ctx]));
 
   // PICKER
   a_grant_one_hot :
@@ -493,6 +548,14 @@ bind rrm_die_sched rrm_die_sched_checker #(
     .s_opst_tready  (s_opst_tready),
     .desc_wr_valid  (desc_wr_valid),
     .desc_wr_ctx    (desc_wr_ctx),
+    .result_valid   (result_valid),
+    .result_ctx     (result_ctx),
+    .first_valid    (first_valid),
+    .first_ctx      (first_ctx),
+    .first_offsets  (first_offsets),
+    .enq_valid      (enq_valid),
+    .enq_first      (enq_first),
+    .enq_ctx        (enq_ctx),
     .rm_valid       (rm_valid),
     .rm_ready       (rm_ready),
     .rm_ctx         (rm_ctx),
@@ -512,6 +575,9 @@ bind rrm_die_sched rrm_die_sched_checker #(
     .cnt_op_timeout (cnt_op_timeout),
     .issue_valid    (issue_valid),
     .issue_op_fire  (issue_op_fire),
+    .issue_is_job   (issue_is_job),
+    .issue_ctx      (issue_ctx),
+    .issue_offsets  (issue_offsets),
     .issue_die      (issue_die),
     .wait_state     (wait_state),
     .own_state      (own_state),

@@ -21,11 +21,19 @@ endmodule
 module rrm_die_pick_cover (
     input wire clk,
     input wire rst_n,
-    input wire aged
+    input wire aged,
+    input wire first_forward,
+    input wire first_stored
 );
 
   background_aged :
   cover property (@(posedge clk) disable iff (!rst_n) aged);
+
+  first_read_forwarded :
+  cover property (@(posedge clk) disable iff (!rst_n) first_forward);
+
+  first_read_from_array :
+  cover property (@(posedge clk) disable iff (!rst_n) first_stored);
 
 endmodule
 
@@ -54,10 +62,14 @@ bind rrm_die_sched rrm_sched_cover u_rrm_sched_cover (
 );
 
 // A background pick while the die's host queue waits is the host burst bound at work.
+// A first step issued from the pick in the cycle its first read was written
+// takes the forwarded word, and a later one reads the array.
 bind rrm_die_pick rrm_die_pick_cover u_rrm_die_pick_cover (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .aged (pick_fire && !use_first && ((grant & use_bg & host_valid) != 0))
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .aged         (pick_fire && !use_first && ((grant & use_bg & host_valid) != 0)),
+    .first_forward(issue_valid && issue_is_job && issue_first && bypass_hit),
+    .first_stored (issue_valid && issue_is_job && issue_first && !bypass_hit)
 );
 
 bind rrm_die_state rrm_die_state_cover u_rrm_die_state_cover (

@@ -3136,6 +3136,195 @@ void test_removal_in_pick_cycle_upper_contexts() {
   report("removal_in_pick_cycle_upper_contexts", errors, true, note);
 }
 
+// FIRST-READ OFFSETS
+// The cache gives a first step's offsets on first_* one cycle after its result.
+// Each case below compares the first op of a first step with the first read
+// the test drove for that job, on all 15 levels.
+const Op* first_op_since(const Env& env, int ctx, size_t start) {
+  for (size_t i = start; i < env.op_log.size(); ++i)
+    if (env.op_log[i].ctx == ctx) return &env.op_log[i];
+  return nullptr;
+}
+
+bool steps_closed(const Env& env, const std::vector<int>& ctxs) {
+  for (int ctx : ctxs)
+    if (env.job(ctx).step_open) return false;
+  return true;
+}
+
+// Checks one first step and returns its latency from the result to the op, or -1.
+int expect_first_read(Env& env, std::vector<std::string>& errors, int ctx, size_t start, int first_type = -1) {
+  const Op* op = first_op_since(env, ctx, start);
+  if (!op) {
+    expect(errors, false, format("ctx %d sent no op", ctx));
+    return -1;
+  }
+  expect(errors, op->step == 0 && op->offsets == env.job(ctx).step.offsets,
+         format("ctx %d first op %s step %d carries other offsets than its first read", ctx, op_name(op->type), op->step));
+  expect(errors, first_type < 0 || op->type == first_type,
+         format("ctx %d first op %s, expected %s", ctx, op_name(op->type), op_name(first_type)));
+  expect(errors, env.job(ctx).last_result == SR_DONE,
+         format("ctx %d ended %s, expected DONE", ctx, result_name(env.job(ctx).last_result)));
+  return static_cast<int>(op->cycle - env.job(ctx).result_cycle);
+}
+
+// A hit on an idle die is picked in the cycle its first read arrives, which is
+// the cycle the first-read array is written. The context is reused, so a read
+// of the array without the forward returns the previous job's first read.
+void test_first_read_earliest_pick() {
+  Env env(51);
+  env.policy_auto = false;
+  env.force_bank = 0;
+  env.reset();
+  std::vector<std::string> errors;
+  const int die = 5;
+  const int reused = 7;
+  const Offsets asked[3] = {flat_offsets(6), flat_offsets(6), flat_offsets(-13)};
+  const int first_type[3] = {OP_SET, OP_READ, OP_SET};
+  std::string note;
+  for (int round = 0; round < 3; ++round) {
+    size_t start = env.op_log.size();
+    int ctx = env.start_job(die, true, 2, asked[round], 0x1, false, reused);
+    env.run_until([&] { return ctx >= 0 && !env.job(ctx).step_open; }, 400);
+    expect(errors, ctx == reused, format("round %d took context %d", round, ctx));
+    if (ctx != reused) break;
+    int latency = expect_first_read(env, errors, ctx, start, first_type[round]);
+    expect(errors, latency == 3, format("round %d: result to op %d cycles, expected 3", round, latency));
+    note += format("%s%s in %d", round ? ", " : "", op_name(first_type[round]), latency);
+    env.finish_job(ctx);
+  }
+  merge_errors(errors, env.errors, "");
+  report("first_read_earliest_pick", errors, true, note);
+}
+
+// With cfg_first_age at zero a waiting policy step always takes the enqueue
+// slot, so a result that meets k policy steps waits k cycles in the first-step
+// buffer. With k = 1 the first step is enqueued in the cycle its first read is
+// written and can be picked in the next.
+void test_first_read_buffered() {
+  Env env(52);
+  env.policy_auto = false;
+  env.force_bank = 0;
+  env.cfg_first_age = 0;
+  env.reset();
+  std::vector<std::string> errors;
+  std::vector<int> senders;
+  for (int i = 0; i < 4; ++i) senders.push_back(env.start_job(8 + i, true, 0, flat_offsets(2), 0x1));
+  env.run_until([&] { return steps_closed(env, senders); }, 600);
+  std::string note;
+  for (int waiting = 1; waiting <= 4; ++waiting) {
+    env.hold_steps = true;
+    for (int i = 0; i < waiting; ++i) {
+      Step step = env.job(senders[i]).step;
+      step.num = (step.num + 1) & 63;
+      step.offsets = flat_offsets(-(waiting + i));
+      env.submit_step(senders[i], step);
+    }
+    size_t start = env.op_log.size();
+    int ctx = env.start_job(3, true, 1, flat_offsets(10 + waiting), 0x1);
+    // Request taken, descriptor, lookup; the steps then meet the result in its cycle.
+    env.run(3);
+    env.hold_steps = false;
+    std::vector<int> all(senders.begin(), senders.begin() + waiting);
+    all.push_back(ctx);
+    env.run_until([&] { return steps_closed(env, all); }, 800);
+    int latency = expect_first_read(env, errors, ctx, start);
+    expect(errors, latency >= 3 + waiting,
+           format("behind %d steps: result to op %d cycles, expected %d or more", waiting, latency, 3 + waiting));
+    for (int i = 0; i < waiting; ++i)
+      expect(errors, env.job(senders[i]).last_result == SR_DONE, format("policy step of ctx %d did not finish", senders[i]));
+    note += format("%sbehind %d: %d", waiting > 1 ? ", " : "", waiting, latency);
+    env.finish_job(ctx);
+  }
+  merge_errors(errors, env.errors, "");
+  report("first_read_buffered", errors, true, note);
+}
+
+// Hits in consecutive cycles. To one idle die the later ones wait in its queue.
+// To separate idle dies each is picked in the cycle of its own first read, and
+// the contexts of the first group are reused.
+void test_first_read_back_to_back() {
+  Env env(53);
+  env.policy_auto = false;
+  env.force_bank = 0;
+  env.reset();
+  std::vector<std::string> errors;
+  std::vector<int> same;
+  size_t start = env.op_log.size();
+  for (int i = 0; i < 3; ++i) same.push_back(env.start_job(4, true, i, flat_offsets(3 * i - 4), 0x1));
+  env.run_until([&] { return steps_closed(env, same); }, 800);
+  std::string note = "one die:";
+  for (size_t i = 0; i < same.size(); ++i) {
+    int latency = expect_first_read(env, errors, same[i], start);
+    expect(errors, i > 0 || latency == 3, format("first hit: result to op %d cycles, expected 3", latency));
+    expect(errors, i == 0 || env.job(same[i]).result_cycle == env.job(same[i - 1]).result_cycle + 1,
+           "results not in consecutive cycles");
+    note += format(" %d", latency);
+    env.finish_job(same[i]);
+  }
+  env.run(5);
+  std::vector<int> spread;
+  start = env.op_log.size();
+  for (int i = 0; i < 4; ++i)
+    spread.push_back(env.start_job(9 + i, true, 1, flat_offsets(i + 1), 0x1, false, i < 3 ? same[i] : -1));
+  env.run_until([&] { return steps_closed(env, spread); }, 800);
+  note += ", separate dies:";
+  for (size_t i = 0; i < spread.size(); ++i) {
+    int latency = expect_first_read(env, errors, spread[i], start);
+    expect(errors, latency == 3, format("hit %zu: result to op %d cycles, expected 3", i, latency));
+    expect(errors, i == 0 || env.job(spread[i]).result_cycle == env.job(spread[i - 1]).result_cycle + 1,
+           "results not in consecutive cycles");
+    note += format(" %d", latency);
+  }
+  merge_errors(errors, env.errors, "");
+  report("first_read_back_to_back", errors, true, note);
+}
+
+// Policy steps that have waited cfg_first_age cycles take the enqueue slot from
+// a stream of hits, which then wait in the first-step buffer, and the new ops of
+// those steps take picks from first ops that have aged.
+void test_first_read_behind_aged_steps() {
+  Env env(54);
+  env.policy_auto = false;
+  env.force_bank = 0;
+  env.cfg_first_age = 2;
+  env.reset();
+  std::vector<std::string> errors;
+  const int senders_count = 4;
+  const int hits = kDies - senders_count;
+  std::vector<int> senders;
+  for (int i = 0; i < senders_count; ++i) senders.push_back(env.start_job(i, true, 3, flat_offsets(-1), 0x1));
+  env.run_until([&] { return steps_closed(env, senders); }, 600);
+  env.hold_steps = true;
+  for (int ctx : senders) {
+    Step step = env.job(ctx).step;
+    step.num = 1;
+    step.offsets = flat_offsets(8);
+    env.submit_step(ctx, step);
+  }
+  size_t start = env.op_log.size();
+  std::vector<int> hit;
+  for (int i = 0; i < hits; ++i) hit.push_back(env.start_job(senders_count + i, true, i % 4, flat_offsets(i % 24 - 12), 0x1));
+  env.run(3);
+  env.hold_steps = false;
+  std::vector<int> all = hit;
+  all.insert(all.end(), senders.begin(), senders.end());
+  env.run_until([&] { return steps_closed(env, all); }, 2000);
+  int waited = 0;
+  int worst = 0;
+  for (int ctx : hit) {
+    int latency = expect_first_read(env, errors, ctx, start);
+    waited += latency > 3;
+    worst = std::max(worst, latency);
+  }
+  for (int ctx : senders)
+    expect(errors, env.job(ctx).last_result == SR_DONE && env.job(ctx).step.num == 1,
+           format("policy step of ctx %d did not finish", ctx));
+  expect(errors, waited > 0, "no hit waited behind a policy step");
+  merge_errors(errors, env.errors, "");
+  report("first_read_behind_aged_steps", errors, true,
+         format("%d hits, %d waited, worst %d cycles from result to op", hits, waited, worst));
+}
 
 }  // namespace
 
@@ -3182,6 +3371,10 @@ int main(int argc, char** argv) {
   test_reset_mid_step();
   test_removal_of_owners();
   test_removal_in_pick_cycle_upper_contexts();
+  test_first_read_earliest_pick();
+  test_first_read_buffered();
+  test_first_read_back_to_back();
+  test_first_read_behind_aged_steps();
   test_random(101);
   test_random(202);
   std::printf("%d passed, %d failed\n", g_stats.passed, g_stats.failed);
