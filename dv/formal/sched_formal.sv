@@ -15,9 +15,9 @@ module sched_formal #(
     input wire [       `RRM_CTX_W-1:0] desc_wr_ctx,
     input wire [       `RRM_DSC_W-1:0] desc_wr_data,
     input wire                         result_hit,
-    input wire [   `RRM_OFFSETS_W-1:0] result_offsets,
     input wire [      `RRM_CONF_W-1:0] result_conf,
     input wire [    `RRM_BLKGEN_W-1:0] result_blkgen,
+    input wire [   `RRM_OFFSETS_W-1:0] first_offsets,
     input wire                         step_valid,
     input wire [       `RRM_CTX_W-1:0] step_ctx,
     input wire [      `RRM_STEP_W-1:0] step_num,
@@ -135,8 +135,9 @@ module sched_formal #(
 
   // JOB MODEL
   // A context is allocated by a descriptor while it has no step, and its first step
-  // arrives as a lookup result two cycles later. A job has one step in the scheduler,
-  // from its descriptor or step handshake to the step's closing event.
+  // arrives as a lookup result two cycles later, its first read one cycle after that.
+  // A job has one step in the scheduler, from its descriptor or step handshake to the
+  // step's closing event.
   reg [CTX_TOTAL-1:0] busy_reg;
   reg [CTX_TOTAL-1:0] alive_reg;
   reg [RRM_GEN_W-1:0] gen_reg[0:CTX_TOTAL-1];
@@ -146,10 +147,16 @@ module sched_formal #(
   reg [CTX_TOTAL-1:0] removed_reg;
   reg [1:0] result_pipe_reg;
   reg [RRM_CTX_W-1:0] result_ctx_pipe_reg[0:1];
+  reg first_valid_reg;
+  reg [RRM_CTX_W-1:0] first_ctx_reg;
+  reg [1:0] first_pipe_reg;
+  reg [RRM_CTX_W-1:0] first_ctx_pipe_reg[0:1];
   reg [2:0] room_pipe_reg;
 
   wire [RRM_CTX_W-1:0] result_ctx = result_ctx_pipe_reg[1];
   wire result_valid = result_pipe_reg[1];
+  wire [RRM_CTX_W-1:0] first_ctx = first_ctx_reg;
+  wire first_valid = first_valid_reg;
   wire first_room;
   wire step_ready;
   wire rm_ready;
@@ -173,11 +180,18 @@ module sched_formal #(
       alive_reg       <= {CTX_TOTAL{1'b0}};
       removed_reg     <= {CTX_TOTAL{1'b0}};
       result_pipe_reg <= 2'b00;
+      first_valid_reg <= 1'b0;
+      first_pipe_reg  <= 2'b00;
       room_pipe_reg   <= 3'b000;
     end else begin
       result_pipe_reg        <= {result_pipe_reg[0], desc_wr_valid};
       result_ctx_pipe_reg[0] <= desc_wr_ctx;
       result_ctx_pipe_reg[1] <= result_ctx_pipe_reg[0];
+      first_valid_reg        <= result_valid;
+      first_ctx_reg          <= result_ctx;
+      first_pipe_reg         <= {first_pipe_reg[0], first_valid};
+      first_ctx_pipe_reg[0]  <= first_ctx;
+      first_ctx_pipe_reg[1]  <= first_ctx_pipe_reg[0];
       room_pipe_reg          <= {room_pipe_reg[1:0], first_room};
       for (index = 0; index < CTX_TOTAL; index = index + 1) begin
         if (sev_ends && sev_ctx == index && sev_gen == gen_reg[index]) begin
@@ -392,6 +406,35 @@ module sched_formal #(
     end
   end
 
+  // FIRST READS
+  // The tracked level of each context's first read, and whether the context's step
+  // is still its first step. A policy step of the context replaces it.
+  reg [CTX_TOTAL-1:0] first_open_reg;
+  reg [RRM_OFS_W-1:0] first_level_reg[0:CTX_TOTAL-1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      first_open_reg <= {CTX_TOTAL{1'b0}};
+    end else begin
+      for (index = 0; index < CTX_TOTAL; index = index + 1) begin
+        if (step_take && step_ctx == index) begin
+          first_open_reg[index] <= 1'b0;
+        end
+        if (desc_wr_valid && desc_wr_ctx == index) begin
+          first_open_reg[index] <= 1'b1;
+        end
+      end
+    end
+    for (index = 0; index < CTX_TOTAL; index = index + 1) begin
+      if (first_valid && first_ctx == index) begin
+        first_level_reg[index] <= first_offsets >> (track_level_reg * RRM_OFS_W);
+      end
+    end
+  end
+
+  wire opq_first_step = (opq_ctx < CTX_TOTAL) && first_open_reg[opq_ctx] &&
+      (opq_gen == gen_reg[opq_ctx]) && (opq_type != RRM_OP_RESTORE);
+
   // ENVIRONMENT RULES
   always @* begin
     if (live) begin
@@ -463,10 +506,12 @@ module sched_formal #(
       .result_pt         (pt_reg[result_ctx]),
       .result_cwmask     (4'b0001),
       .result_hit        (result_hit),
-      .result_offsets    (result_offsets),
       .result_conf       (result_conf),
       .result_blkgen     (result_blkgen),
       .first_room        (first_room),
+      .first_valid       (first_valid),
+      .first_ctx         (first_ctx),
+      .first_offsets     (first_offsets),
       .step_valid        (step_valid),
       .step_ready        (step_ready),
       .step_ctx          (step_ctx),
@@ -562,6 +607,14 @@ module sched_formal #(
     end
   end
 
+  // Every op of a first step carries its context's first read, on every die.
+  always @* begin
+    if (live && opq_first && (CHECKS & 1)) begin
+      a_first_read_offsets :
+      assert (!opq_first_step || opq_level_value == first_level_reg[opq_ctx]);
+    end
+  end
+
   // Firmware that never releases a die.
   always @* begin
     if (RELEASES == 0) assume (!(die_cmd_valid && die_cmd_op == RRM_DIE_CMD_RELEASE));
@@ -623,6 +676,10 @@ module sched_formal #(
     if (live && opq_first && opq_on_die) begin
       c_access_known : cover (opq_access && opq_uses_level && known_reg);
       c_owner_next_op : cover (held_reg && opq_type == RRM_OP_DATA_OUT);
+    end
+    if (live && opq_first) begin
+      c_first_op_earliest :
+      cover (opq_first_step && first_pipe_reg[1] && first_ctx_pipe_reg[1] == opq_ctx);
     end
     if (live) begin
       c_timeout_told : cover (timeout_event);
