@@ -27,12 +27,18 @@ module rrm_regs_checker #(
     input wire        irq,
     input wire [`RRM_DEC_DEADLINE_W-1:0] cfg_dec_deadline,
     input wire [`RRM_DEC_DEADLINE_W-1:0] cfg_drain_span,
+    input wire [`RRM_ZONE_REG_W-1:0] cfg_wl_last,
+    input wire        cfg_interp_enable,
+    input wire [`RRM_CONF_W-1:0] cfg_interp_min_conf,
     input wire        usec_tick,
     input wire [`RRM_USEC_PORT_W-1:0] usec_count
 );
 
   localparam [`RRM_APB_ADDR_W-1:0] EVENT_HI = 16'h0078;
   localparam [`RRM_APB_ADDR_W-1:0] DEC_DEADLINE = 16'h001C;
+  localparam [`RRM_APB_ADDR_W-1:0] WL_LAST = 16'h0068;
+  localparam [`RRM_APB_ADDR_W-1:0] INTERP_CFG = 16'h006C;
+  localparam integer MIN_CONF_LSB = 8;
   localparam [2:0] TABLE_WINDOW = 3'b010;
 
   reg  [BOUND_W-1:0] bound_reg   [0:1];
@@ -180,6 +186,38 @@ module rrm_regs_checker #(
   a_span_is_larger_of_held_and_deadline :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_drain_span == span_expected);
 
+  // INTERPOLATION SETTINGS
+  wire write_done;
+  wire wl_last_write;
+  wire interp_write;
+
+  assign write_done = access && s_apb_pwrite && s_apb_pready && !s_apb_pslverr;
+  assign wl_last_write = write_done && (s_apb_paddr == WL_LAST);
+  assign interp_write = write_done && (s_apb_paddr == INTERP_CFG);
+
+  a_interp_regs_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access && ((s_apb_paddr == WL_LAST) || (s_apb_paddr == INTERP_CFG)) &&
+      !s_apb_pwrite |-> !s_apb_pslverr);
+
+  a_wl_last_takes_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wl_last_write |=> cfg_wl_last == $past(s_apb_pwdata[`RRM_ZONE_REG_W-1:0]));
+
+  a_wl_last_only_by_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && !$past(wl_last_write) |-> $stable(cfg_wl_last));
+
+  a_interp_takes_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      interp_write |=> (cfg_interp_enable == $past(s_apb_pwdata[0])) &&
+                       (cfg_interp_min_conf == $past(s_apb_pwdata[MIN_CONF_LSB+:`RRM_CONF_W])));
+
+  a_interp_only_by_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && !$past(interp_write) |->
+      $stable(cfg_interp_enable) && $stable(cfg_interp_min_conf));
+
   a_span_drops_on_tick :
   assert property (@(posedge clk) disable iff (!rst_n)
       $past(rst_n) && (cfg_drain_span < $past(cfg_drain_span)) |-> usec_tick);
@@ -212,6 +250,9 @@ bind rrm_regs rrm_regs_checker #(
     .irq          (irq),
     .cfg_dec_deadline(cfg_dec_deadline),
     .cfg_drain_span(cfg_drain_span),
+    .cfg_wl_last  (cfg_wl_last),
+    .cfg_interp_enable(cfg_interp_enable),
+    .cfg_interp_min_conf(cfg_interp_min_conf),
     .usec_tick    (usec_tick),
     .usec_count   (usec_count)
 );

@@ -11,45 +11,48 @@ module rrm_regs #(
     input wire rst_n,
 
     // APB4 SLAVE
-    input  wire                        s_apb_psel,
-    input  wire                        s_apb_penable,
-    input  wire                        s_apb_pwrite,
-    input  wire [ `RRM_APB_ADDR_W-1:0] s_apb_paddr,
-    input  wire [ `RRM_APB_DATA_W-1:0] s_apb_pwdata,
-    input  wire [ `RRM_APB_STRB_W-1:0] s_apb_pstrb,
-    input  wire [ `RRM_APB_PROT_W-1:0] s_apb_pprot,
-    output wire                        s_apb_pready,
-    output wire [ `RRM_APB_DATA_W-1:0] s_apb_prdata,
-    output wire                        s_apb_pslverr,
+    input  wire                       s_apb_psel,
+    input  wire                       s_apb_penable,
+    input  wire                       s_apb_pwrite,
+    input  wire [`RRM_APB_ADDR_W-1:0] s_apb_paddr,
+    input  wire [`RRM_APB_DATA_W-1:0] s_apb_pwdata,
+    input  wire [`RRM_APB_STRB_W-1:0] s_apb_pstrb,
+    input  wire [`RRM_APB_PROT_W-1:0] s_apb_pprot,
+    output wire                       s_apb_pready,
+    output wire [`RRM_APB_DATA_W-1:0] s_apb_prdata,
+    output wire                       s_apb_pslverr,
 
     // CONFIGURATION
-    output wire                              cfg_auto_restore,
-    output wire [           `RRM_STEP_W-1:0] cfg_step_budget,
-    output wire [         `RRM_BUDGET_W-1:0] cfg_time_budget,
-    output wire [     `RRM_OP_TIMEOUT_W-1:0] cfg_op_timeout,
-    output wire [   `RRM_DEC_DEADLINE_W-1:0] cfg_dec_deadline,
-    output wire [   `RRM_DEC_DEADLINE_W-1:0] cfg_drain_span,
-    output wire [           `RRM_CORR_W-1:0] cfg_trust,
-    output wire [           `RRM_ONES_W-1:0] cfg_erased_ones,
-    output wire [           `RRM_ONES_W-1:0] cfg_pi_ones,
-    output wire [     `RRM_HOST_BURST_W-1:0] cfg_host_burst,
-    output wire [      `RRM_FIRST_AGE_W-1:0] cfg_first_age,
-    output wire [       `RRM_ZONE_REG_W-1:0] cfg_zone0,
-    output wire [       `RRM_ZONE_REG_W-1:0] cfg_zone1,
-    output wire [       `RRM_ZONE_REG_W-1:0] cfg_zone2,
-    output wire [       `RRM_USEC_DIV_W-1:0] cfg_usec_div,
-    output wire [    `RRM_SOFT_SENSES_W-1:0] cfg_soft_senses,
-    output wire                              cfg_refine,
-    output wire [ `RRM_REFINE_TIMEOUT_W-1:0] cfg_refine_timeout,
-    output wire                              cfg_valley_enable,
-    output wire [  `RRM_VALLEY_PROBES_W-1:0] cfg_valley_probes,
-    output wire [ `RRM_VALLEY_SPACING_W-1:0] cfg_valley_spacing,
-    output wire [   `RRM_VALLEY_STEER_W-1:0] cfg_valley_steer,
-    output wire [    `RRM_VALLEY_JUMP_W-1:0] cfg_valley_first_jump,
-    output wire [    `RRM_VALLEY_JUMP_W-1:0] cfg_valley_max_jump,
-    output wire [     `RRM_VALLEY_SAT_W-1:0] cfg_valley_sat,
-    output wire [            `RRM_BUF_W-1:0] cfg_scratch,
-    output wire                              active_bank,
+    output wire                             cfg_auto_restore,
+    output wire [          `RRM_STEP_W-1:0] cfg_step_budget,
+    output wire [        `RRM_BUDGET_W-1:0] cfg_time_budget,
+    output wire [    `RRM_OP_TIMEOUT_W-1:0] cfg_op_timeout,
+    output wire [  `RRM_DEC_DEADLINE_W-1:0] cfg_dec_deadline,
+    output wire [  `RRM_DEC_DEADLINE_W-1:0] cfg_drain_span,
+    output wire [          `RRM_CORR_W-1:0] cfg_trust,
+    output wire [          `RRM_ONES_W-1:0] cfg_erased_ones,
+    output wire [          `RRM_ONES_W-1:0] cfg_pi_ones,
+    output wire [    `RRM_HOST_BURST_W-1:0] cfg_host_burst,
+    output wire [     `RRM_FIRST_AGE_W-1:0] cfg_first_age,
+    output wire [      `RRM_ZONE_REG_W-1:0] cfg_zone0,
+    output wire [      `RRM_ZONE_REG_W-1:0] cfg_zone1,
+    output wire [      `RRM_ZONE_REG_W-1:0] cfg_zone2,
+    output wire [      `RRM_ZONE_REG_W-1:0] cfg_wl_last,
+    output wire                             cfg_interp_enable,
+    output wire [          `RRM_CONF_W-1:0] cfg_interp_min_conf,
+    output wire [      `RRM_USEC_DIV_W-1:0] cfg_usec_div,
+    output wire [   `RRM_SOFT_SENSES_W-1:0] cfg_soft_senses,
+    output wire                             cfg_refine,
+    output wire [`RRM_REFINE_TIMEOUT_W-1:0] cfg_refine_timeout,
+    output wire                             cfg_valley_enable,
+    output wire [ `RRM_VALLEY_PROBES_W-1:0] cfg_valley_probes,
+    output wire [`RRM_VALLEY_SPACING_W-1:0] cfg_valley_spacing,
+    output wire [  `RRM_VALLEY_STEER_W-1:0] cfg_valley_steer,
+    output wire [   `RRM_VALLEY_JUMP_W-1:0] cfg_valley_first_jump,
+    output wire [   `RRM_VALLEY_JUMP_W-1:0] cfg_valley_max_jump,
+    output wire [    `RRM_VALLEY_SAT_W-1:0] cfg_valley_sat,
+    output wire [           `RRM_BUF_W-1:0] cfg_scratch,
+    output wire                             active_bank,
 
     // TABLE WRITES
     output wire                       tbl_wr_valid,
@@ -71,7 +74,7 @@ module rrm_regs #(
     // EVENT QUEUE
     input  wire                           event_valid,
     input  wire [`RRM_HEALTH_EVENT_W-1:0] event_head,
-    input  wire [  `RRM_EVENT_LEVEL_W-1:0] event_level,
+    input  wire [ `RRM_EVENT_LEVEL_W-1:0] event_level,
     input  wire                           event_push,
     output wire                           event_pop,
 
@@ -145,6 +148,10 @@ module rrm_regs #(
       RRM_VALLEY_CFG_RESET[RRM_VALLEY_FIRST_JUMP_LSB+:JUMP_W];
   localparam [JUMP_W-1:0] MAX_JUMP_RESET = RRM_VALLEY_CFG_RESET[RRM_VALLEY_MAX_JUMP_LSB+:JUMP_W];
   localparam [SAT_W-1:0] SAT_RESET = RRM_VALLEY_SAT_RESET[SAT_W-1:0];
+  localparam [`RRM_ZONE_REG_W-1:0] WL_LAST_RESET = RRM_WL_LAST_RESET[`RRM_ZONE_REG_W-1:0];
+  localparam INTERP_ENABLE_RESET = RRM_INTERP_CFG_RESET[RRM_INTERP_ENABLE_BIT];
+  localparam [RRM_CONF_W-1:0] MIN_CONF_RESET =
+      RRM_INTERP_CFG_RESET[RRM_INTERP_MIN_CONF_LSB+:RRM_CONF_W];
 
   // LEGAL RANGES
   localparam [SENSES_W-1:0] SENSES_MIN = 1;
@@ -154,90 +161,93 @@ module rrm_regs #(
   localparam [SPACING_W-1:0] SPACING_MIN = 1;
 
   // SCALAR REGISTERS
-  reg                              auto_restore_reg;
-  reg  [           RRM_STEP_W-1:0] step_budget_reg;
-  reg  [         RRM_BUDGET_W-1:0] time_budget_reg;
-  reg  [    `RRM_OP_TIMEOUT_W-1:0] op_timeout_reg;
-  reg  [  `RRM_DEC_DEADLINE_W-1:0] dec_deadline_reg;
-  reg  [           RRM_CORR_W-1:0] trust_reg;
-  reg  [           RRM_ONES_W-1:0] erased_ones_reg;
-  reg  [           RRM_ONES_W-1:0] pi_ones_reg;
-  reg  [    `RRM_HOST_BURST_W-1:0] host_burst_reg;
-  reg  [     `RRM_FIRST_AGE_W-1:0] first_age_reg;
-  reg  [      `RRM_ZONE_REG_W-1:0] zone0_reg;
-  reg  [      `RRM_ZONE_REG_W-1:0] zone1_reg;
-  reg  [      `RRM_ZONE_REG_W-1:0] zone2_reg;
-  reg  [      `RRM_USEC_DIV_W-1:0] usec_div_reg;
-  reg  [             SENSES_W-1:0] senses_reg;
-  reg                              refine_reg;
-  reg  [     REFINE_TIMEOUT_W-1:0] refine_timeout_reg;
-  reg  [             PROBES_W-1:0] probes_reg;
-  reg  [            SPACING_W-1:0] spacing_reg;
-  reg  [              STEER_W-1:0] steer_reg;
-  reg  [               JUMP_W-1:0] first_jump_reg;
-  reg  [               JUMP_W-1:0] max_jump_reg;
-  reg  [                SAT_W-1:0] sat_reg;
-  reg                              valley_enable_reg;
-  reg  [         SCRATCH_LO_W-1:0] scratch_lo_reg;
-  reg  [         SCRATCH_HI_W-1:0] scratch_hi_reg;
-  reg  [            RRM_IRQ_W-1:0] irq_status_reg;
-  reg  [            RRM_IRQ_W-1:0] irq_enable_reg;
-  reg                              event_overflow_reg;
+  reg auto_restore_reg;
+  reg [RRM_STEP_W-1:0] step_budget_reg;
+  reg [RRM_BUDGET_W-1:0] time_budget_reg;
+  reg [`RRM_OP_TIMEOUT_W-1:0] op_timeout_reg;
+  reg [`RRM_DEC_DEADLINE_W-1:0] dec_deadline_reg;
+  reg [RRM_CORR_W-1:0] trust_reg;
+  reg [RRM_ONES_W-1:0] erased_ones_reg;
+  reg [RRM_ONES_W-1:0] pi_ones_reg;
+  reg [`RRM_HOST_BURST_W-1:0] host_burst_reg;
+  reg [`RRM_FIRST_AGE_W-1:0] first_age_reg;
+  reg [`RRM_ZONE_REG_W-1:0] zone0_reg;
+  reg [`RRM_ZONE_REG_W-1:0] zone1_reg;
+  reg [`RRM_ZONE_REG_W-1:0] zone2_reg;
+  reg [`RRM_ZONE_REG_W-1:0] wl_last_reg;
+  reg interp_enable_reg;
+  reg [RRM_CONF_W-1:0] min_conf_reg;
+  reg [`RRM_USEC_DIV_W-1:0] usec_div_reg;
+  reg [SENSES_W-1:0] senses_reg;
+  reg refine_reg;
+  reg [REFINE_TIMEOUT_W-1:0] refine_timeout_reg;
+  reg [PROBES_W-1:0] probes_reg;
+  reg [SPACING_W-1:0] spacing_reg;
+  reg [STEER_W-1:0] steer_reg;
+  reg [JUMP_W-1:0] first_jump_reg;
+  reg [JUMP_W-1:0] max_jump_reg;
+  reg [SAT_W-1:0] sat_reg;
+  reg valley_enable_reg;
+  reg [SCRATCH_LO_W-1:0] scratch_lo_reg;
+  reg [SCRATCH_HI_W-1:0] scratch_hi_reg;
+  reg [RRM_IRQ_W-1:0] irq_status_reg;
+  reg [RRM_IRQ_W-1:0] irq_enable_reg;
+  reg event_overflow_reg;
 
   // DRAIN SPAN HOLD
-  reg                              hold_reg;
-  reg                              hold_last_seen_reg;  // usec_count was at the last held microsecond
-  reg  [           DEADLINE_W-1:0] hold_span_reg;
-  reg  [      RRM_USEC_PORT_W-1:0] hold_last_reg;
-  wire                             deadline_write;
-  wire [           DEADLINE_W-1:0] deadline_data;
-  wire                             deadline_lowered;
-  wire                             hold_live;
-  wire [           DEADLINE_W-1:0] drain_span;
+  reg hold_reg;
+  reg hold_last_seen_reg;  // usec_count was at the last held microsecond
+  reg [DEADLINE_W-1:0] hold_span_reg;
+  reg [RRM_USEC_PORT_W-1:0] hold_last_reg;
+  wire deadline_write;
+  wire [DEADLINE_W-1:0] deadline_data;
+  wire deadline_lowered;
+  wire hold_live;
+  wire [DEADLINE_W-1:0] drain_span;
 
   // BANKS
-  reg                              active_bank_reg;
-  reg  [              BOUND_W-1:0] bound_count_reg    [            0:1];
-  wire                             shadow_bank;
-  wire                             shadow_busy;
+  reg active_bank_reg;
+  reg [BOUND_W-1:0] bound_count_reg[0:1];
+  wire shadow_bank;
+  wire shadow_busy;
 
   // OUTPUT PULSES
-  reg                              tbl_wr_valid_reg;
-  reg                              tbl_wr_bank_reg;
-  reg  [       RRM_APB_ADDR_W-1:0] tbl_wr_addr_reg;
-  reg  [               DATA_W-1:0] tbl_wr_data_reg;
-  reg                              die_cmd_valid_reg;
-  reg  [            RRM_DIE_W-1:0] die_cmd_die_reg;
-  reg  [            DIE_CMD_W-1:0] die_cmd_op_reg;
+  reg tbl_wr_valid_reg;
+  reg tbl_wr_bank_reg;
+  reg [RRM_APB_ADDR_W-1:0] tbl_wr_addr_reg;
+  reg [DATA_W-1:0] tbl_wr_data_reg;
+  reg die_cmd_valid_reg;
+  reg [RRM_DIE_W-1:0] die_cmd_die_reg;
+  reg [DIE_CMD_W-1:0] die_cmd_op_reg;
 
   // COUNTERS
-  reg  [                CNT_W-1:0] counter_reg        [0:RRM_CNT_COUNT-1];
+  reg [CNT_W-1:0] counter_reg[0:RRM_CNT_COUNT-1];
 
   // ACCESS DECODE
-  wire                             access;
-  wire                             wr_access;
-  wire                             rd_access;
-  wire                             aligned;
-  reg                              register_hit;
-  reg                              read_only_hit;
-  wire                             counter_hit;
-  wire                             table_hit;
-  wire                             bank_refused;
-  wire                             table_refused;
-  wire                             die_cmd_refused;
-  wire                             access_error;
-  wire                             wr_ok;
-  wire                             rd_ok;
-  wire [            CNT_IDX_W-1:0] counter_index;
-  wire [            RRM_DIE_W-1:0] wr_die;
-  wire [            DIE_CMD_W-1:0] wr_die_op;
-  reg  [               DATA_W-1:0] read_data;
-  wire [  RRM_CNT_COUNT*CNT_W-1:0] counter_terms;
-  reg  [                CNT_W-1:0] counter_read;
-  wire [            RRM_IRQ_W-1:0] irq_set;
-  wire [             SENSES_W-1:0] senses_legal;
-  wire [             PROBES_W-1:0] probes_legal;
-  wire [            SPACING_W-1:0] spacing_legal;
+  wire access;
+  wire wr_access;
+  wire rd_access;
+  wire aligned;
+  reg register_hit;
+  reg read_only_hit;
+  wire counter_hit;
+  wire table_hit;
+  wire bank_refused;
+  wire table_refused;
+  wire die_cmd_refused;
+  wire access_error;
+  wire wr_ok;
+  wire rd_ok;
+  wire [CNT_IDX_W-1:0] counter_index;
+  wire [RRM_DIE_W-1:0] wr_die;
+  wire [DIE_CMD_W-1:0] wr_die_op;
+  reg [DATA_W-1:0] read_data;
+  wire [RRM_CNT_COUNT*CNT_W-1:0] counter_terms;
+  reg [CNT_W-1:0] counter_read;
+  wire [RRM_IRQ_W-1:0] irq_set;
+  wire [SENSES_W-1:0] senses_legal;
+  wire [PROBES_W-1:0] probes_legal;
+  wire [SPACING_W-1:0] spacing_legal;
 
   assign access = rst_n && s_apb_psel && s_apb_penable;
   assign wr_access = access && s_apb_pwrite;
@@ -262,7 +272,8 @@ module rrm_regs #(
       RRM_REG_DEC_DEADLINE, RRM_REG_TRUST, RRM_REG_ERASED_ONES, RRM_REG_PI_ONES, RRM_REG_SCHED,
       RRM_REG_ZONE0, RRM_REG_ZONE1, RRM_REG_ZONE2, RRM_REG_USEC_DIV, RRM_REG_IRQ_STATUS,
       RRM_REG_IRQ_ENABLE, RRM_REG_DIE_CMD, RRM_REG_SOFT_CFG, RRM_REG_VALLEY_CFG, RRM_REG_VALLEY_SAT,
-      RRM_REG_XOR_SCRATCH_LO, RRM_REG_XOR_SCRATCH_HI, RRM_REG_EVENT_STATUS:
+      RRM_REG_XOR_SCRATCH_LO, RRM_REG_XOR_SCRATCH_HI, RRM_REG_EVENT_STATUS, RRM_REG_WL_LAST,
+      RRM_REG_INTERP_CFG:
       register_hit = 1'b1;
       default: register_hit = 1'b0;
     endcase
@@ -351,10 +362,15 @@ module rrm_regs #(
           read_data[RRM_VALLEY_MAX_JUMP_LSB+:JUMP_W] = max_jump_reg;
         end
         RRM_REG_VALLEY_SAT: read_data[SAT_W-1:0] = sat_reg;
+        RRM_REG_WL_LAST: read_data[`RRM_ZONE_REG_W-1:0] = wl_last_reg;
+        RRM_REG_INTERP_CFG: begin
+          read_data[RRM_INTERP_ENABLE_BIT] = interp_enable_reg;
+          read_data[RRM_INTERP_MIN_CONF_LSB+:RRM_CONF_W] = min_conf_reg;
+        end
         RRM_REG_XOR_SCRATCH_LO: read_data[DATA_W-1:SCRATCH_ALIGN] = scratch_lo_reg;
         RRM_REG_XOR_SCRATCH_HI: read_data[SCRATCH_HI_W-1:0] = scratch_hi_reg;
         RRM_REG_EVENT_STATUS: begin
-          read_data[EVENT_LEVEL_W-1:0] = event_level;
+          read_data[EVENT_LEVEL_W-1:0]  = event_level;
           read_data[EVENT_OVERFLOW_BIT] = event_overflow_reg;
         end
         RRM_REG_EVENT_LO: begin
@@ -399,28 +415,31 @@ module rrm_regs #(
       first_jump_reg     <= FIRST_JUMP_RESET;
       max_jump_reg       <= MAX_JUMP_RESET;
       sat_reg            <= SAT_RESET;
+      wl_last_reg        <= WL_LAST_RESET;
+      interp_enable_reg  <= INTERP_ENABLE_RESET;
+      min_conf_reg       <= MIN_CONF_RESET;
       scratch_lo_reg     <= {SCRATCH_LO_W{1'b0}};
       scratch_hi_reg     <= {SCRATCH_HI_W{1'b0}};
       irq_enable_reg     <= {RRM_IRQ_W{1'b0}};
     end else if (wr_ok) begin
       case (s_apb_paddr)
-        RRM_REG_CTRL: auto_restore_reg <= s_apb_pwdata[0];
-        RRM_REG_STEP_BUDGET: step_budget_reg <= s_apb_pwdata[RRM_STEP_W-1:0];
-        RRM_REG_TIME_BUDGET: time_budget_reg <= s_apb_pwdata[RRM_BUDGET_W-1:0];
-        RRM_REG_OP_TIMEOUT: op_timeout_reg <= s_apb_pwdata[`RRM_OP_TIMEOUT_W-1:0];
-        RRM_REG_DEC_DEADLINE: dec_deadline_reg <= s_apb_pwdata[`RRM_DEC_DEADLINE_W-1:0];
-        RRM_REG_TRUST: trust_reg <= s_apb_pwdata[RRM_CORR_W-1:0];
-        RRM_REG_ERASED_ONES: erased_ones_reg <= s_apb_pwdata[RRM_ONES_W-1:0];
-        RRM_REG_PI_ONES: pi_ones_reg <= s_apb_pwdata[RRM_ONES_W-1:0];
+        RRM_REG_CTRL:           auto_restore_reg <= s_apb_pwdata[0];
+        RRM_REG_STEP_BUDGET:    step_budget_reg <= s_apb_pwdata[RRM_STEP_W-1:0];
+        RRM_REG_TIME_BUDGET:    time_budget_reg <= s_apb_pwdata[RRM_BUDGET_W-1:0];
+        RRM_REG_OP_TIMEOUT:     op_timeout_reg <= s_apb_pwdata[`RRM_OP_TIMEOUT_W-1:0];
+        RRM_REG_DEC_DEADLINE:   dec_deadline_reg <= s_apb_pwdata[`RRM_DEC_DEADLINE_W-1:0];
+        RRM_REG_TRUST:          trust_reg <= s_apb_pwdata[RRM_CORR_W-1:0];
+        RRM_REG_ERASED_ONES:    erased_ones_reg <= s_apb_pwdata[RRM_ONES_W-1:0];
+        RRM_REG_PI_ONES:        pi_ones_reg <= s_apb_pwdata[RRM_ONES_W-1:0];
         RRM_REG_SCHED: begin
           host_burst_reg <= s_apb_pwdata[`RRM_HOST_BURST_W-1:0];
           first_age_reg  <= s_apb_pwdata[AGE_LSB+:`RRM_FIRST_AGE_W];
         end
-        RRM_REG_ZONE0: zone0_reg <= s_apb_pwdata[`RRM_ZONE_REG_W-1:0];
-        RRM_REG_ZONE1: zone1_reg <= s_apb_pwdata[`RRM_ZONE_REG_W-1:0];
-        RRM_REG_ZONE2: zone2_reg <= s_apb_pwdata[`RRM_ZONE_REG_W-1:0];
-        RRM_REG_USEC_DIV: usec_div_reg <= s_apb_pwdata[`RRM_USEC_DIV_W-1:0];
-        RRM_REG_IRQ_ENABLE: irq_enable_reg <= s_apb_pwdata[RRM_IRQ_W-1:0];
+        RRM_REG_ZONE0:          zone0_reg <= s_apb_pwdata[`RRM_ZONE_REG_W-1:0];
+        RRM_REG_ZONE1:          zone1_reg <= s_apb_pwdata[`RRM_ZONE_REG_W-1:0];
+        RRM_REG_ZONE2:          zone2_reg <= s_apb_pwdata[`RRM_ZONE_REG_W-1:0];
+        RRM_REG_USEC_DIV:       usec_div_reg <= s_apb_pwdata[`RRM_USEC_DIV_W-1:0];
+        RRM_REG_IRQ_ENABLE:     irq_enable_reg <= s_apb_pwdata[RRM_IRQ_W-1:0];
         RRM_REG_SOFT_CFG: begin
           senses_reg         <= s_apb_pwdata[RRM_SOFT_SENSES_LSB+:SENSES_W];
           refine_reg         <= s_apb_pwdata[RRM_SOFT_REFINE_BIT];
@@ -434,10 +453,15 @@ module rrm_regs #(
           first_jump_reg    <= s_apb_pwdata[RRM_VALLEY_FIRST_JUMP_LSB+:JUMP_W];
           max_jump_reg      <= s_apb_pwdata[RRM_VALLEY_MAX_JUMP_LSB+:JUMP_W];
         end
-        RRM_REG_VALLEY_SAT: sat_reg <= s_apb_pwdata[SAT_W-1:0];
+        RRM_REG_VALLEY_SAT:     sat_reg <= s_apb_pwdata[SAT_W-1:0];
+        RRM_REG_WL_LAST:        wl_last_reg <= s_apb_pwdata[`RRM_ZONE_REG_W-1:0];
+        RRM_REG_INTERP_CFG: begin
+          interp_enable_reg <= s_apb_pwdata[RRM_INTERP_ENABLE_BIT];
+          min_conf_reg      <= s_apb_pwdata[RRM_INTERP_MIN_CONF_LSB+:RRM_CONF_W];
+        end
         RRM_REG_XOR_SCRATCH_LO: scratch_lo_reg <= s_apb_pwdata[DATA_W-1:SCRATCH_ALIGN];
         RRM_REG_XOR_SCRATCH_HI: scratch_hi_reg <= s_apb_pwdata[SCRATCH_HI_W-1:0];
-        default: ;
+        default:                ;
       endcase
     end
   end
@@ -621,6 +645,9 @@ module rrm_regs #(
   assign cfg_zone0 = zone0_reg;
   assign cfg_zone1 = zone1_reg;
   assign cfg_zone2 = zone2_reg;
+  assign cfg_wl_last = wl_last_reg;
+  assign cfg_interp_enable = interp_enable_reg;
+  assign cfg_interp_min_conf = min_conf_reg;
   assign cfg_usec_div = usec_div_reg;
   assign cfg_soft_senses = senses_legal;
   assign cfg_refine = refine_reg;

@@ -45,6 +45,10 @@ const Scalar kScalars[] = {
     {RRM_REG_XOR_SCRATCH_LO, 0xFFFFFFE0u, 0},
     {RRM_REG_XOR_SCRATCH_HI, 0x0000FFFFu, 0},
     {RRM_REG_VALLEY_SAT, RRM_VALLEY_SAT_THRESHOLD_MASK, RRM_VALLEY_SAT_RESET},
+    {RRM_REG_WL_LAST, RRM_WL_LAST_MASK, RRM_WL_LAST_RESET},
+    {RRM_REG_INTERP_CFG,
+     RRM_INTERP_CFG_ENABLE | (RRM_INTERP_CFG_MIN_CONF_MASK << RRM_INTERP_CFG_MIN_CONF_SHIFT),
+     RRM_INTERP_CFG_RESET},
 };
 constexpr unsigned kDecDeadline = 4;
 constexpr unsigned kSoftCfg = 14;
@@ -52,6 +56,8 @@ constexpr unsigned kValleyCfg = 15;
 constexpr unsigned kScratchLo = 16;
 constexpr unsigned kScratchHi = 17;
 constexpr unsigned kValleySat = 18;
+constexpr unsigned kWlLast = 19;
+constexpr unsigned kInterpCfg = 20;
 constexpr unsigned kScalarCount = sizeof kScalars / sizeof kScalars[0];
 
 // Interrupt bit raised by each counter event, or none.
@@ -157,6 +163,7 @@ class Model {
     const bool event_register =
         a == RRM_REG_EVENT_STATUS || a == RRM_REG_EVENT_LO || a == RRM_REG_EVENT_HI;
     const bool mapped = (a & 3) == 0 && (a <= RRM_REG_VALLEY_SAT || a == RRM_REG_VERSION ||
+                                         a == RRM_REG_WL_LAST || a == RRM_REG_INTERP_CFG ||
                                          event_register || isCounter(a) || isTable(a));
     if (!mapped) return true;
     if (!in.pwrite) return false;
@@ -619,6 +626,12 @@ class Bench {
     expect(d.cfg_zone1 == s[10], "cfg_zone1");
     expect(d.cfg_zone2 == s[11], "cfg_zone2");
     expect(d.cfg_usec_div == s[12], "cfg_usec_div");
+    expect(d.cfg_wl_last == s[kWlLast], "cfg_wl_last");
+    expect(bool(d.cfg_interp_enable) == bool(s[kInterpCfg] & RRM_INTERP_CFG_ENABLE),
+           "cfg_interp_enable");
+    expect(d.cfg_interp_min_conf ==
+               ((s[kInterpCfg] >> RRM_INTERP_CFG_MIN_CONF_SHIFT) & RRM_INTERP_CFG_MIN_CONF_MASK),
+           "cfg_interp_min_conf");
 
     // Settings of the new stages: out-of-range values reach the units clamped.
     const unsigned senses = (s[kSoftCfg] >> RRM_SOFT_CFG_SENSES_SHIFT) & RRM_SOFT_CFG_SENSES_MASK;
@@ -896,6 +909,11 @@ int main(int argc, char** argv) {
     count.check(bench.read(RRM_REG_VALLEY_CFG) == 0x00000123u, "VALLEY_CFG reset");
     count.check(bench.read(RRM_REG_XOR_SCRATCH_LO) == 0, "XOR_SCRATCH_LO reset");
     count.check(bench.read(RRM_REG_XOR_SCRATCH_HI) == 0, "XOR_SCRATCH_HI reset");
+    count.check(bench.read(RRM_REG_WL_LAST) == 1023, "WL_LAST reset");
+    count.check(bench.read(RRM_REG_INTERP_CFG) == 0x00000200u, "INTERP_CFG reset");
+    count.check(bench.dut().cfg_wl_last == 1023 && !bench.dut().cfg_interp_enable &&
+                    bench.dut().cfg_interp_min_conf == 2,
+                "interpolation settings at reset: last wordline 1023, disabled, confidence 2");
     count.check(bench.read(RRM_REG_EVENT_STATUS) == 0, "EVENT_STATUS reset");
     count.check(bench.read(RRM_REG_EVENT_LO) == 0, "EVENT_LO reset");
     count.check(bench.read(RRM_REG_EVENT_HI) == 0, "EVENT_HI reset");
@@ -930,8 +948,6 @@ int main(int argc, char** argv) {
   count.check(!bench.write(RRM_REG_VERSION, ~RRM_VERSION_VALUE), "second write to VERSION refused");
   count.check(bench.read(RRM_REG_ID) == RRM_ID_VALUE, "ID unchanged");
   count.check(bench.read(RRM_REG_VERSION) == RRM_VERSION_VALUE, "VERSION unchanged");
-  bench.read(0x0068, true);
-  bench.read(0x006C, true);
   bench.read(0x007C, true);
   bench.read(RRM_REG_EVENT_STATUS + 1, true);
   bench.read(RRM_REG_COUNTER(RRM_CNT_COUNT), true);
@@ -939,8 +955,34 @@ int main(int argc, char** argv) {
   bench.read(0x6000, true);
   bench.read(0xFFFC, true);
   bench.read(RRM_REG_TRUST + 2, true);
-  count.check(!bench.write(0x0068, 1), "write to unmapped refused");
-  count.check(!bench.write(0x006C, 1), "write to unmapped 0x06C refused");
+  count.check(!bench.write(0x007C, 1), "write to unmapped 0x07C refused");
+  count.check(!bench.write(RRM_REG_WL_LAST + 2, 1), "unaligned write to WL_LAST refused");
+  count.check(!bench.write(RRM_REG_INTERP_CFG, 0x101, 0x1), "partial strobe to INTERP_CFG refused");
+
+  // WL_LAST AND INTERP_CFG
+  // Both were unmapped in release 1.0 and now answer without an error.
+  bench.read(RRM_REG_WL_LAST, false);
+  bench.read(RRM_REG_INTERP_CFG, false);
+  count.check(bench.write(RRM_REG_WL_LAST, 0xFFFFFC00u), "WL_LAST write of the bits above the field");
+  count.check(bench.read(RRM_REG_WL_LAST) == 0 && bench.dut().cfg_wl_last == 0,
+              "WL_LAST drops the bits above [9:0]");
+  count.check(bench.write(RRM_REG_WL_LAST, 517), "WL_LAST write");
+  count.check(bench.read(RRM_REG_WL_LAST) == 517 && bench.dut().cfg_wl_last == 517,
+              "WL_LAST reads back and drives its output");
+  count.check(bench.write(RRM_REG_INTERP_CFG, 0xFFFFF0FEu), "INTERP_CFG write outside the fields");
+  count.check(bench.read(RRM_REG_INTERP_CFG) == 0 && !bench.dut().cfg_interp_enable &&
+                  bench.dut().cfg_interp_min_conf == 0,
+              "INTERP_CFG drops the bits outside [0] and [11:8]");
+  count.check(bench.write(RRM_REG_INTERP_CFG, 0x00000D01u), "INTERP_CFG write");
+  count.check(bench.read(RRM_REG_INTERP_CFG) == 0x00000D01u && bench.dut().cfg_interp_enable &&
+                  bench.dut().cfg_interp_min_conf == 13,
+              "INTERP_CFG reads back and drives its outputs");
+  count.check(bench.write(RRM_REG_INTERP_CFG, 0x00000F00u), "INTERP_CFG write, enable clear");
+  count.check(!bench.dut().cfg_interp_enable && bench.dut().cfg_interp_min_conf == 15,
+              "INTERP_CFG enable clear keeps the confidence field");
+  count.check(bench.write(RRM_REG_WL_LAST, RRM_WL_LAST_RESET), "WL_LAST restore");
+  count.check(bench.write(RRM_REG_INTERP_CFG, RRM_INTERP_CFG_RESET), "INTERP_CFG restore");
+  count.check(bench.read(RRM_REG_VERSION) == 0x00000100u, "VERSION stays at release 1.0");
   count.check(!bench.write(RRM_REG_EVENT_LO, 1), "write to EVENT_LO refused");
   count.check(!bench.write(RRM_REG_EVENT_HI, 1), "write to EVENT_HI refused");
   count.check(!bench.write(0x6000, 1), "write past the table window refused");
