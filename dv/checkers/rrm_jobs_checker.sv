@@ -51,7 +51,19 @@ module rrm_jobs_checker #(
     input wire                    bad_request,
     input wire                    abort_live,
     input wire                    abort_push,
-    input wire                    abort_room
+    input wire                    abort_room,
+    input wire [ `RRM_ZONE_W-1:0] lookup_zone,
+    input wire                    lookup_nbr_valid,
+    input wire [ `RRM_ZONE_W-1:0] lookup_nbr_zone,
+    input wire [`RRM_INTERP_T_W-1:0] lookup_weight,
+    input wire [`RRM_ZONE_REG_W-1:0] cfg_zone0,
+    input wire [`RRM_ZONE_REG_W-1:0] cfg_zone1,
+    input wire [`RRM_ZONE_REG_W-1:0] cfg_zone2,
+    input wire                    cfg_interp_enable,
+    input wire [ `RRM_CONF_W-1:0] cfg_interp_min_conf,
+    input wire [3*`RRM_ZONE_REG_W-1:0] committed_bounds,
+    input wire                    committed_enable,
+    input wire [ `RRM_CONF_W-1:0] committed_min_conf
 );
 
   `include "rrm_defs.vh"
@@ -267,6 +279,27 @@ module rrm_jobs_checker #(
   a_cpl_delivered :
   assert property (@(posedge clk) disable iff (!rst_n) track_wait_reg <= CTX_TOTAL + 4);
 
+  // WORDLINE NEIGHBOUR
+  a_nbr_with_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_nbr_valid |-> lookup_valid);
+
+  a_nbr_adjacent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_nbr_valid |-> ((lookup_zone != 2'd3) && (lookup_nbr_zone == lookup_zone + 2'd1)) ||
+                           ((lookup_zone != 2'd0) && (lookup_nbr_zone == lookup_zone - 2'd1)));
+
+  a_weight_needs_nbr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !lookup_nbr_valid |-> lookup_weight == {`RRM_INTERP_T_W{1'b0}});
+
+  // Requests see the register outputs of three cycles before.
+  a_committed_three_cycles :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n, 1) && $past(rst_n, 2) && $past(rst_n, 3) |->
+      (committed_bounds == $past({cfg_zone2, cfg_zone1, cfg_zone0}, 3)) &&
+      (committed_enable == $past(cfg_interp_enable, 3)) &&
+      (committed_min_conf == $past(cfg_interp_min_conf, 3)));
+
 endmodule
 
 bind rrm_jobs rrm_jobs_checker #(
@@ -319,5 +352,17 @@ bind rrm_jobs rrm_jobs_checker #(
     .bad_request  (u_intake.bad_request),
     .abort_live   (u_intake.abort_live),
     .abort_push   (u_intake.abt_push_reg),
-    .abort_room   (u_intake.abt_in_ready)
+    .abort_room   (u_intake.abt_in_ready),
+    .lookup_zone  (lookup_zone),
+    .lookup_nbr_valid(lookup_nbr_valid),
+    .lookup_nbr_zone(lookup_nbr_zone),
+    .lookup_weight(lookup_weight),
+    .cfg_zone0    (cfg_zone0),
+    .cfg_zone1    (cfg_zone1),
+    .cfg_zone2    (cfg_zone2),
+    .cfg_interp_enable(cfg_interp_enable),
+    .cfg_interp_min_conf(cfg_interp_min_conf),
+    .committed_bounds(u_intake.bounds_reg),
+    .committed_enable(u_intake.enable_reg),
+    .committed_min_conf(u_intake.min_conf_reg)
 );

@@ -41,6 +41,9 @@ module jobs_formal #(
     input wire [  `RRM_ZONE_REG_W-1:0] cfg_zone0,
     input wire [  `RRM_ZONE_REG_W-1:0] cfg_zone1,
     input wire [  `RRM_ZONE_REG_W-1:0] cfg_zone2,
+    input wire [  `RRM_ZONE_REG_W-1:0] cfg_wl_last,
+    input wire                         cfg_interp_enable,
+    input wire [      `RRM_CONF_W-1:0] cfg_interp_min_conf,
     input wire [    `RRM_BUDGET_W-1:0] cfg_time_budget,
     input wire                         active_bank,
     input wire [      `RRM_USEC_W-1:0] usec_now,
@@ -74,6 +77,10 @@ module jobs_formal #(
   wire                  lookup_valid;
   wire [`RRM_CTX_W-1:0] lookup_ctx;
   wire [`RRM_GEN_W-1:0] lookup_gen;
+  wire [`RRM_ZONE_W-1:0] lookup_zone;
+  wire                  lookup_nbr_valid;
+  wire [`RRM_ZONE_W-1:0] lookup_nbr_zone;
+  wire [`RRM_INTERP_T_W-1:0] lookup_weight;
   wire                  upd_valid;
   wire                  xcpl_valid;
   wire [`RRM_CTX_W-1:0] xcpl_ctx;
@@ -104,10 +111,14 @@ module jobs_formal #(
       .lookup_gen     (lookup_gen),
       .lookup_die     (),
       .lookup_block   (),
-      .lookup_zone    (),
+      .lookup_zone    (lookup_zone),
       .lookup_pt      (),
       .lookup_host    (),
       .lookup_cwmask  (),
+      .lookup_nbr_valid(lookup_nbr_valid),
+      .lookup_nbr_zone(lookup_nbr_zone),
+      .lookup_weight  (lookup_weight),
+      .lookup_min_conf(),
       .bind_valid     (),
       .bind_bank      (),
       .release_valid  (),
@@ -155,6 +166,9 @@ module jobs_formal #(
       .cfg_zone0      (cfg_zone0),
       .cfg_zone1      (cfg_zone1),
       .cfg_zone2      (cfg_zone2),
+      .cfg_wl_last    (cfg_wl_last),
+      .cfg_interp_enable(cfg_interp_enable),
+      .cfg_interp_min_conf(cfg_interp_min_conf),
       .cfg_time_budget(cfg_time_budget),
       .active_bank    (active_bank),
       .usec_now       (usec_now),
@@ -260,6 +274,12 @@ module jobs_formal #(
       a_cpl_delivered : assert (wait_reg <= WAIT_LIMIT);
       a_tag_over_refused :
       assert (!tag_over_reg || (cnt_bad_req && !cnt_dup_tag && !desc_wr_valid));
+      a_nbr_with_lookup : assert (!lookup_nbr_valid || lookup_valid);
+      a_nbr_adjacent :
+      assert (!lookup_nbr_valid ||
+              ((lookup_zone != 2'd3) && (lookup_nbr_zone == lookup_zone + 2'd1)) ||
+              ((lookup_zone != 2'd0) && (lookup_nbr_zone == lookup_zone - 2'd1)));
+      a_weight_needs_nbr : assert (lookup_nbr_valid || (lookup_weight == 0));
     end
   end
 

@@ -30,6 +30,9 @@ module rrm_intake #(
     input wire [`RRM_ZONE_REG_W-1:0] cfg_zone0,
     input wire [`RRM_ZONE_REG_W-1:0] cfg_zone1,
     input wire [`RRM_ZONE_REG_W-1:0] cfg_zone2,
+    input wire [`RRM_ZONE_REG_W-1:0] cfg_wl_last,
+    input wire                       cfg_interp_enable,
+    input wire [    `RRM_CONF_W-1:0] cfg_interp_min_conf,
     input wire [  `RRM_BUDGET_W-1:0] cfg_time_budget,
     input wire                       active_bank,
     input wire [    `RRM_USEC_W-1:0] usec_now,
@@ -48,15 +51,19 @@ module rrm_intake #(
     output wire [`RRM_DSC_W-1:0] desc_wr_data,
 
     // LOOKUP REQUEST
-    output wire                     lookup_valid,
-    output wire [   `RRM_CTX_W-1:0] lookup_ctx,
-    output wire [   `RRM_GEN_W-1:0] lookup_gen,
-    output wire [   `RRM_DIE_W-1:0] lookup_die,
-    output wire [ `RRM_BLOCK_W-1:0] lookup_block,
-    output wire [  `RRM_ZONE_W-1:0] lookup_zone,
-    output wire [    `RRM_PT_W-1:0] lookup_pt,
-    output wire                     lookup_host,
-    output wire [`RRM_CW_COUNT-1:0] lookup_cwmask,
+    output wire                       lookup_valid,
+    output wire [     `RRM_CTX_W-1:0] lookup_ctx,
+    output wire [     `RRM_GEN_W-1:0] lookup_gen,
+    output wire [     `RRM_DIE_W-1:0] lookup_die,
+    output wire [   `RRM_BLOCK_W-1:0] lookup_block,
+    output wire [    `RRM_ZONE_W-1:0] lookup_zone,
+    output wire [      `RRM_PT_W-1:0] lookup_pt,
+    output wire                       lookup_host,
+    output wire [  `RRM_CW_COUNT-1:0] lookup_cwmask,
+    output wire                       lookup_nbr_valid,
+    output wire [    `RRM_ZONE_W-1:0] lookup_nbr_zone,
+    output wire [`RRM_INTERP_T_W-1:0] lookup_weight,
+    output wire [    `RRM_CONF_W-1:0] lookup_min_conf,
 
     // BANK BINDING
     output wire bind_valid,
@@ -86,6 +93,64 @@ module rrm_intake #(
   localparam integer PAD_W = INDEX_SPAN - CTX_TOTAL;
   localparam integer ABT_ADMIT_COUNT = CTX_TOTAL - 1;
   localparam [ABT_LEVEL_W-1:0] ABT_ADMIT_LEVEL = ABT_ADMIT_COUNT[ABT_LEVEL_W-1:0];
+
+  // ZONE GEOMETRY
+  localparam integer BOUND_W = `RRM_ZONE_REG_W;
+  localparam integer SUM_W = BOUND_W + 2;  // first plus last wordline, signed
+  localparam integer CENTRE_W = SUM_W - 1;  // signed
+  localparam integer DIST_W = BOUND_W + 1;
+  localparam integer T_W = RRM_INTERP_T_W;
+  localparam integer SCALED_W = DIST_W + T_W;
+  localparam integer STEP_COUNT = (1 << T_W) - 1;
+  localparam integer ODD_COUNT = (STEP_COUNT + 1) / 2;
+  localparam integer ZONE_COUNT = 4;
+  localparam integer PAIR_COUNT = ZONE_COUNT - 1;
+  localparam integer ODD_BITS = ODD_COUNT * SCALED_W;
+
+  // The committed state resets to the register file's reset values, so it is
+  // valid in the first cycle after a reset of any length. Keep these in step with
+  // the register file.
+  localparam integer ZONE0_RESET = 192;
+  localparam integer ZONE1_RESET = 384;
+  localparam integer ZONE2_RESET = 576;
+  localparam integer WL_LAST_RESET = RRM_WL_LAST_RESET;
+  localparam ENABLE_RESET = RRM_INTERP_CFG_RESET[RRM_INTERP_ENABLE_BIT];
+  localparam [RRM_CONF_W-1:0] MIN_CONF_RESET =
+      RRM_INTERP_CFG_RESET[RRM_INTERP_MIN_CONF_LSB+:RRM_CONF_W];
+  localparam integer SUM0_RESET = ZONE0_RESET - 1;
+  localparam integer SUM1_RESET = ZONE0_RESET + ZONE1_RESET - 1;
+  localparam integer SUM2_RESET = ZONE1_RESET + ZONE2_RESET - 1;
+  localparam integer SUM3_RESET = ZONE2_RESET + WL_LAST_RESET;
+  localparam integer CENTRE0_RESET = SUM0_RESET >>> 1;
+  localparam integer CENTRE1_RESET = SUM1_RESET >>> 1;
+  localparam integer CENTRE2_RESET = SUM2_RESET >>> 1;
+  localparam integer CENTRE3_RESET = SUM3_RESET >>> 1;
+  localparam integer DIST0_RESET = CENTRE1_RESET - CENTRE0_RESET;
+  localparam integer DIST1_RESET = CENTRE2_RESET - CENTRE1_RESET;
+  localparam integer DIST2_RESET = CENTRE3_RESET - CENTRE2_RESET;
+  localparam [3*BOUND_W-1:0] BOUNDS_RESET = {
+    ZONE2_RESET[BOUND_W-1:0], ZONE1_RESET[BOUND_W-1:0], ZONE0_RESET[BOUND_W-1:0]
+  };
+  localparam [ZONE_COUNT-1:0] EMPTY_RESET = {
+    WL_LAST_RESET < ZONE2_RESET,
+    ZONE2_RESET <= ZONE1_RESET,
+    ZONE1_RESET <= ZONE0_RESET,
+    ZONE0_RESET == 0
+  };
+  localparam [ZONE_COUNT*CENTRE_W-1:0] CENTRES_RESET = {
+    CENTRE3_RESET[CENTRE_W-1:0],
+    CENTRE2_RESET[CENTRE_W-1:0],
+    CENTRE1_RESET[CENTRE_W-1:0],
+    CENTRE0_RESET[CENTRE_W-1:0]
+  };
+  localparam [PAIR_COUNT*DIST_W-1:0] DISTS_RESET = {
+    DIST2_RESET[DIST_W-1:0], DIST1_RESET[DIST_W-1:0], DIST0_RESET[DIST_W-1:0]
+  };
+  localparam [PAIR_COUNT-1:0] PAIR_OK_RESET = {
+    !EMPTY_RESET[2] && !EMPTY_RESET[3] && (DIST2_RESET > 0),
+    !EMPTY_RESET[1] && !EMPTY_RESET[2] && (DIST1_RESET > 0),
+    !EMPTY_RESET[0] && !EMPTY_RESET[1] && (DIST0_RESET > 0)
+  };
 
   // ADMISSION
   wire abt_room;
@@ -117,6 +182,12 @@ module rrm_intake #(
   reg                       cnt_requests_reg;
   reg                       cnt_dup_tag_reg;
   reg                       cnt_bad_req_reg;
+  reg                       nbr_valid_reg;
+  reg  [    RRM_ZONE_W-1:0] nbr_zone_reg;
+  reg                       nbr_above_reg;
+  reg  [      CENTRE_W-1:0] centre_reg;
+  reg  [      ODD_BITS-1:0] odds_sent_reg;
+  reg  [    RRM_CONF_W-1:0] min_conf_sent_reg;
 
   // REQUEST SELECT
   wire [     RRM_REQ_W-1:0] req_data;
@@ -185,6 +256,169 @@ module rrm_intake #(
   assign abort_live = take && is_abort && req_live;
   assign bad_request = take && !(is_read && req_in_range) && !abort_live;
 
+  // COMMITTED REGISTER STATE
+  // The boundaries, WL_LAST and INTERP_CFG pass three register stages, and every
+  // field takes all three, so a request sees one register state from the fourth
+  // cycle after the write on. Stage 1 forms the centres and empty zones, stage 2
+  // the pair distances, stage 3 the odd multiples of each distance.
+  reg  [          3*BOUND_W-1:0] bounds_s1_reg;
+  reg                            enable_s1_reg;
+  reg  [         RRM_CONF_W-1:0] min_conf_s1_reg;
+  reg  [ZONE_COUNT*CENTRE_W-1:0] centres_s1_reg;
+  reg  [         ZONE_COUNT-1:0] empty_s1_reg;
+
+  reg  [          3*BOUND_W-1:0] bounds_s2_reg;
+  reg                            enable_s2_reg;
+  reg  [         RRM_CONF_W-1:0] min_conf_s2_reg;
+  reg  [ZONE_COUNT*CENTRE_W-1:0] centres_s2_reg;
+  reg  [  PAIR_COUNT*DIST_W-1:0] dists_s2_reg;
+  reg  [         PAIR_COUNT-1:0] pair_ok_s2_reg;
+
+  reg  [          3*BOUND_W-1:0] bounds_reg;
+  reg                            enable_reg;
+  reg  [         RRM_CONF_W-1:0] min_conf_reg;
+  reg  [ZONE_COUNT*CENTRE_W-1:0] centres_reg;
+  reg  [         PAIR_COUNT-1:0] pair_ok_reg;
+  reg  [PAIR_COUNT*ODD_BITS-1:0] odds_reg;  // distance times 1, 3, 5 to 15
+
+  // Stage 1
+  wire [          3*BOUND_W-1:0] cfg_bounds;
+  wire [ZONE_COUNT*CENTRE_W-1:0] centres;
+  wire [         ZONE_COUNT-1:0] empty;
+
+  assign cfg_bounds = {cfg_zone2, cfg_zone1, cfg_zone0};
+
+  genvar zone_index;
+  generate
+    for (zone_index = 0; zone_index < ZONE_COUNT; zone_index = zone_index + 1) begin : g_zone
+      wire [SUM_W-1:0] first;
+      wire [SUM_W-1:0] last;
+      wire [SUM_W-1:0] sum;
+
+      if (zone_index == 0) begin : g_first_zero
+        assign first = {SUM_W{1'b0}};
+      end else begin : g_first_bound
+        assign first = {2'b00, cfg_bounds[(zone_index-1)*BOUND_W+:BOUND_W]};
+      end
+
+      if (zone_index == ZONE_COUNT - 1) begin : g_last_wl
+        assign last = {2'b00, cfg_wl_last};
+      end else begin : g_last_bound
+        assign last = {2'b00, cfg_bounds[zone_index*BOUND_W+:BOUND_W]} - 1'b1;
+      end
+
+      // Halving toward minus infinity drops the lowest bit of the signed sum.
+      assign sum = first + last;
+      assign centres[zone_index*CENTRE_W+:CENTRE_W] = sum[SUM_W-1:1];
+      wire unused_half = sum[0];
+      assign empty[zone_index] = ($signed(last) < $signed(first));
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bounds_s1_reg   <= BOUNDS_RESET;
+      enable_s1_reg   <= ENABLE_RESET;
+      min_conf_s1_reg <= MIN_CONF_RESET;
+      centres_s1_reg  <= CENTRES_RESET;
+      empty_s1_reg    <= EMPTY_RESET;
+    end else begin
+      bounds_s1_reg   <= cfg_bounds;
+      enable_s1_reg   <= cfg_interp_enable;
+      min_conf_s1_reg <= cfg_interp_min_conf;
+      centres_s1_reg  <= centres;
+      empty_s1_reg    <= empty;
+    end
+  end
+
+  // Stage 2
+  // Both zones of a pair non-empty place the upper centre above the lower, so the
+  // positive difference is the distance.
+  wire [PAIR_COUNT*DIST_W-1:0] dists;
+  wire [PAIR_COUNT-1:0] pair_ok;
+
+  genvar pair_index;
+  generate
+    for (pair_index = 0; pair_index < PAIR_COUNT; pair_index = pair_index + 1) begin : g_pair
+      wire [CENTRE_W:0] lower;
+      wire [CENTRE_W:0] upper;
+      wire [CENTRE_W:0] difference;
+
+      assign lower = {
+        centres_s1_reg[(pair_index+1)*CENTRE_W-1], centres_s1_reg[pair_index*CENTRE_W+:CENTRE_W]
+      };
+      assign upper = {
+        centres_s1_reg[(pair_index+2)*CENTRE_W-1], centres_s1_reg[(pair_index+1)*CENTRE_W+:CENTRE_W]
+      };
+      assign difference = upper - lower;
+      assign dists[pair_index*DIST_W+:DIST_W] = difference[DIST_W-1:0];
+      assign pair_ok[pair_index] = !empty_s1_reg[pair_index] && !empty_s1_reg[pair_index+1] &&
+                                   !difference[CENTRE_W] && (difference != {(CENTRE_W + 1) {1'b0}});
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bounds_s2_reg   <= BOUNDS_RESET;
+      enable_s2_reg   <= ENABLE_RESET;
+      min_conf_s2_reg <= MIN_CONF_RESET;
+      centres_s2_reg  <= CENTRES_RESET;
+      dists_s2_reg    <= DISTS_RESET;
+      pair_ok_s2_reg  <= PAIR_OK_RESET;
+    end else begin
+      bounds_s2_reg   <= bounds_s1_reg;
+      enable_s2_reg   <= enable_s1_reg;
+      min_conf_s2_reg <= min_conf_s1_reg;
+      centres_s2_reg  <= centres_s1_reg;
+      dists_s2_reg    <= dists;
+      pair_ok_s2_reg  <= pair_ok;
+    end
+  end
+
+  // Stage 3
+  // Only the odd multiples are kept. An even multiple is an odd one shifted.
+  wire [PAIR_COUNT*ODD_BITS-1:0] odds;
+  wire [PAIR_COUNT*ODD_BITS-1:0] odds_reset;
+
+  genvar odd_index;
+  generate
+    for (pair_index = 0; pair_index < PAIR_COUNT; pair_index = pair_index + 1) begin : g_multiples
+      localparam integer DISTANCE_RESET = (pair_index == 0) ? DIST0_RESET :
+                                          (pair_index == 1) ? DIST1_RESET : DIST2_RESET;
+      wire [SCALED_W-1:0] distance;
+
+      assign distance = {{T_W{1'b0}}, dists_s2_reg[pair_index*DIST_W+:DIST_W]};
+
+      for (odd_index = 0; odd_index < ODD_COUNT; odd_index = odd_index + 1) begin : g_odd
+        localparam integer FACTOR = 2 * odd_index + 1;
+        localparam integer PRODUCT_RESET = FACTOR * DISTANCE_RESET;
+        localparam [SCALED_W-1:0] FACTOR_VALUE = FACTOR[SCALED_W-1:0];
+        localparam integer LSB = pair_index * ODD_BITS + odd_index * SCALED_W;
+
+        assign odds[LSB+:SCALED_W] = distance * FACTOR_VALUE;
+        assign odds_reset[LSB+:SCALED_W] = PRODUCT_RESET[SCALED_W-1:0];
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bounds_reg   <= BOUNDS_RESET;
+      enable_reg   <= ENABLE_RESET;
+      min_conf_reg <= MIN_CONF_RESET;
+      centres_reg  <= CENTRES_RESET;
+      pair_ok_reg  <= PAIR_OK_RESET;
+      odds_reg     <= odds_reset;
+    end else begin
+      bounds_reg   <= bounds_s2_reg;
+      enable_reg   <= enable_s2_reg;
+      min_conf_reg <= min_conf_s2_reg;
+      centres_reg  <= centres_s2_reg;
+      pair_ok_reg  <= pair_ok_s2_reg;
+      odds_reg     <= odds;
+    end
+  end
+
   // DESCRIPTOR FIELDS
   wire [   RRM_WL_W-1:0] req_wl;
   wire [ RRM_ZONE_W-1:0] req_zone;
@@ -195,9 +429,9 @@ module rrm_intake #(
   wire [  RRM_DSC_W-1:0] descriptor;
 
   assign req_wl = req_data[RRM_REQ_WL_LSB+:RRM_WL_W];
-  assign req_zone = (req_wl >= cfg_zone2) ? 2'd3 :
-                    (req_wl >= cfg_zone1) ? 2'd2 :
-                    (req_wl >= cfg_zone0) ? 2'd1 : 2'd0;
+  assign req_zone = (req_wl >= bounds_reg[2*BOUND_W+:BOUND_W]) ? 2'd3 :
+                    (req_wl >= bounds_reg[BOUND_W+:BOUND_W]) ? 2'd2 :
+                    (req_wl >= bounds_reg[0+:BOUND_W]) ? 2'd1 : 2'd0;
   // A member read runs to the deadline of the job it serves.
   assign host_budget = s_req_tdata[RRM_REQ_BUDGET_LSB+:RRM_BUDGET_W];
   assign budget = (host_budget != {RRM_BUDGET_W{1'b0}}) ? host_budget : cfg_time_budget;
@@ -216,6 +450,64 @@ module rrm_intake #(
   assign descriptor[RRM_DSC_DEADLINE_LSB+:RRM_USEC_W] = deadline;
   assign descriptor[RRM_DSC_BUF_LSB+:RRM_BUF_W] = req_data[RRM_REQ_BUF_LSB+:RRM_BUF_W];
 
+  // NEIGHBOUR DECISION
+  // The wordline meets all four centres at once and the zone only selects the
+  // results, so the port path holds one compare and a multiplexer.
+  wire [ZONE_COUNT-1:0] below_centre;
+  wire [ZONE_COUNT-1:0] above_centre;
+  wire [ZONE_COUNT-1:0] lower_ok;
+  wire [ZONE_COUNT-1:0] upper_ok;
+  wire                  side_below;
+  wire                  side_above;
+  wire                  nbr_found;
+  wire [RRM_ZONE_W-1:0] nbr_zone;
+  wire [PAIR_COUNT-1:0] pair_select;
+  reg  [  CENTRE_W-1:0] zone_centre;
+  reg  [  ODD_BITS-1:0] pair_odds;
+
+  generate
+    for (zone_index = 0; zone_index < ZONE_COUNT; zone_index = zone_index + 1) begin : g_side
+      wire [CENTRE_W-1:0] centre;
+      wire [CENTRE_W-1:0] wordline;
+
+      assign centre = centres_reg[zone_index*CENTRE_W+:CENTRE_W];
+      assign wordline = {{(CENTRE_W - RRM_WL_W) {1'b0}}, req_wl};
+      assign below_centre[zone_index] = ($signed(wordline) < $signed(centre));
+      assign above_centre[zone_index] = ($signed(wordline) > $signed(centre));
+    end
+
+    for (pair_index = 0; pair_index < PAIR_COUNT; pair_index = pair_index + 1) begin : g_select
+      assign pair_select[pair_index] = side_above ? (req_zone == pair_index) :
+                                                    (req_zone == pair_index + 1);
+    end
+  endgenerate
+
+  assign lower_ok = {pair_ok_reg, 1'b0};
+  assign upper_ok = {1'b0, pair_ok_reg};
+  assign side_below = below_centre[req_zone];
+  assign side_above = above_centre[req_zone];
+  assign nbr_found = enable_reg && ((side_below && lower_ok[req_zone]) ||
+                                    (side_above && upper_ok[req_zone]));
+  assign nbr_zone = side_above ? req_zone + 1'b1 : req_zone - 1'b1;
+
+  always @(*) begin
+    case (req_zone)
+      2'd0: zone_centre = centres_reg[0+:CENTRE_W];
+      2'd1: zone_centre = centres_reg[CENTRE_W+:CENTRE_W];
+      2'd2: zone_centre = centres_reg[2*CENTRE_W+:CENTRE_W];
+      default: zone_centre = centres_reg[3*CENTRE_W+:CENTRE_W];
+    endcase
+  end
+
+  integer pair_term;
+  always @(*) begin
+    pair_odds = {ODD_BITS{1'b0}};
+    for (pair_term = 0; pair_term < PAIR_COUNT; pair_term = pair_term + 1) begin
+      pair_odds = pair_odds | ({ODD_BITS{pair_select[pair_term]}} &
+                               odds_reg[pair_term*ODD_BITS+:ODD_BITS]);
+    end
+  end
+
   // BROADCAST REGISTERS
   // The fields load in every cycle, so the port reaches no enable tree. Only the
   // valid bits follow the tag check.
@@ -226,19 +518,76 @@ module rrm_intake #(
       cnt_requests_reg <= 1'b0;
       cnt_dup_tag_reg  <= 1'b0;
       cnt_bad_req_reg  <= 1'b0;
+      nbr_valid_reg    <= 1'b0;
     end else begin
       desc_valid_reg   <= alloc_take;
       abt_push_reg     <= abort_live;
       cnt_requests_reg <= alloc_take && host_take;
       cnt_dup_tag_reg  <= dup_read;
       cnt_bad_req_reg  <= bad_request;
+      nbr_valid_reg    <= nbr_found;
     end
   end
 
   always @(posedge clk) begin
-    desc_ctx_reg  <= req_ctx;
-    desc_gen_reg  <= req_gen;
-    desc_data_reg <= descriptor;
+    desc_ctx_reg      <= req_ctx;
+    desc_gen_reg      <= req_gen;
+    desc_data_reg     <= descriptor;
+    nbr_zone_reg      <= nbr_zone;
+    nbr_above_reg     <= side_above;
+    centre_reg        <= zone_centre;
+    odds_sent_reg     <= pair_odds;
+    min_conf_sent_reg <= min_conf_reg;
+  end
+
+  // INTERPOLATION WEIGHT
+  // The weight is the number of multiples k * D, k from 1 to 15, at or below
+  // 16 d. The multiples rise with k, so the compares form a thermometer code and
+  // its top edge gives the count.
+  wire [RRM_WL_W-1:0] sent_wl;
+  wire [CENTRE_W-1:0] sent_wl_ext;
+  wire [  DIST_W-1:0] rise;
+  wire [  DIST_W-1:0] fall;
+  wire [  DIST_W-1:0] offset;
+  wire [SCALED_W-1:0] scaled;
+  wire [STEP_COUNT:0] reached;
+  reg  [     T_W-1:0] weight;
+
+  assign sent_wl = desc_data_reg[RRM_DSC_WL_LSB+:RRM_WL_W];
+  assign sent_wl_ext = {{(CENTRE_W - RRM_WL_W) {1'b0}}, sent_wl};
+  assign rise = sent_wl_ext - centre_reg;
+  assign fall = centre_reg - sent_wl_ext;
+  assign offset = nbr_above_reg ? rise : fall;
+  assign scaled = {offset, {T_W{1'b0}}};
+
+  genvar step_index;
+  generate
+    for (step_index = 1; step_index <= STEP_COUNT; step_index = step_index + 1) begin : g_step
+      localparam integer SHIFT = (step_index % 2 == 1) ? 0 : (step_index % 4 == 2) ? 1 :
+                                 (step_index % 8 == 4) ? 2 : 3;
+      localparam integer ODD = (step_index >> SHIFT) / 2;
+      wire [SCALED_W-1:0] odd_multiple;
+      wire [SCALED_W-1:0] multiple;
+
+      assign odd_multiple = odds_sent_reg[ODD*SCALED_W+:SCALED_W];
+      assign multiple = odd_multiple << SHIFT;
+      assign reached[step_index] = (multiple <= scaled);
+    end
+  endgenerate
+
+  assign reached[0] = 1'b1;
+
+  integer step_term;
+  always @(*) begin
+    weight = {T_W{1'b0}};
+    for (step_term = 1; step_term < STEP_COUNT; step_term = step_term + 1) begin
+      if (reached[step_term] && !reached[step_term+1]) begin
+        weight = weight | step_term[T_W-1:0];
+      end
+    end
+    if (reached[STEP_COUNT]) begin
+      weight = STEP_COUNT[T_W-1:0];
+    end
   end
 
   // CONTEXT TABLE WRITE
@@ -262,6 +611,10 @@ module rrm_intake #(
   assign lookup_pt = desc_data_reg[RRM_DSC_PT_LSB+:RRM_PT_W];
   assign lookup_host = desc_data_reg[RRM_DSC_HOST_BIT];
   assign lookup_cwmask = desc_data_reg[RRM_DSC_CWMASK_LSB+:RRM_CW_COUNT];
+  assign lookup_nbr_valid = desc_valid_reg && nbr_valid_reg;
+  assign lookup_nbr_zone = nbr_zone_reg;
+  assign lookup_weight = lookup_nbr_valid ? weight : {T_W{1'b0}};
+  assign lookup_min_conf = min_conf_sent_reg;
 
   assign bind_valid = desc_valid_reg;
   assign bind_bank = desc_data_reg[RRM_DSC_BANK_BIT];

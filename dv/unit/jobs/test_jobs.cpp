@@ -107,6 +107,9 @@ struct Config {
   int zone0 = 100;
   int zone1 = 400;
   int zone2 = 800;
+  int wl_last = 1000;
+  int interp_enable = 1;
+  int min_conf = 5;
   int time_budget = 200;
   int dec_deadline = 20;
   int drain_span = 20;
@@ -118,6 +121,75 @@ int zone_of(int wl, const Config& cfg) {
   if (wl >= cfg.zone1) return 2;
   if (wl >= cfg.zone0) return 1;
   return 0;
+}
+
+// Register values after reset, from the register table.
+Config reset_config() {
+  Config cfg;
+  cfg.zone0 = 192;
+  cfg.zone1 = 384;
+  cfg.zone2 = 576;
+  cfg.wl_last = 1023;
+  cfg.interp_enable = 0;
+  cfg.min_conf = 2;
+  return cfg;
+}
+
+// WORDLINE INTERPOLATION REFERENCE
+// Zones, centres and the neighbour as the interface specification defines them
+// under Wordline interpolation, in plain integer arithmetic.
+struct Neighbour {
+  bool valid = false;
+  int zone = 0;
+  int weight = 0;
+  bool operator==(const Neighbour& other) const {
+    return valid == other.valid && (!valid || (zone == other.zone && weight == other.weight));
+  }
+};
+
+int floor_half(int value) { return value >= 0 ? value / 2 : -((1 - value) / 2); }
+
+Neighbour neighbour_of(int wl, const Config& cfg) {
+  const int first[4] = {0, cfg.zone0, cfg.zone1, cfg.zone2};
+  const int last[4] = {cfg.zone0 - 1, cfg.zone1 - 1, cfg.zone2 - 1, cfg.wl_last};
+  int centre[4];
+  bool empty[4];
+  for (int z = 0; z < 4; z++) {
+    empty[z] = last[z] < first[z];
+    centre[z] = floor_half(first[z] + last[z]);
+  }
+  Neighbour n;
+  if (!cfg.interp_enable) return n;
+  const int z = zone_of(wl, cfg);
+  if (wl == centre[z]) return n;
+  const int other = wl < centre[z] ? z - 1 : z + 1;
+  if (other < 0 || other > 3) return n;
+  if (empty[z] || empty[other]) return n;
+  const int distance = std::abs(centre[other] - centre[z]);
+  if (distance == 0) return n;
+  const int offset = std::abs(wl - centre[z]);
+  n.valid = true;
+  n.zone = other;
+  n.weight = std::min(15, 16 * offset / distance);
+  return n;
+}
+
+// Everything a request takes from the register state.
+struct Lookup {
+  int zone = 0;
+  Neighbour nbr;
+  int min_conf = 0;
+  bool operator==(const Lookup& other) const {
+    return zone == other.zone && nbr == other.nbr && min_conf == other.min_conf;
+  }
+};
+
+Lookup lookup_of(int wl, const Config& cfg) {
+  Lookup l;
+  l.zone = zone_of(wl, cfg);
+  l.nbr = neighbour_of(wl, cfg);
+  l.min_conf = cfg.min_conf;
+  return l;
 }
 
 struct Completion {
@@ -206,6 +278,10 @@ class Bench {
       phase("member_jobs", [&] { test_random(options_.seed + 7, options_.cycles / 2, true); });
     phase("admission_gating", [&] { test_admission(); });
     phase("reset_mid_traffic", [&] { test_reset_mid_traffic(); });
+    phase("interp_register_writes", [&] { test_interp_writes(); });
+    phase("interp_empty_zones", [&] { test_interp_empty_zones(); });
+    phase("interp_weight_edges", [&] { test_interp_weight_edges(); });
+    std::printf("%llu lookups with a neighbour\n", static_cast<unsigned long long>(neighbours_seen_));
     std::printf("%d passed, %d failed\n", passed_, failed_);
   }
 
@@ -269,6 +345,9 @@ class Bench {
     top_->cfg_zone0 = cfg_.zone0;
     top_->cfg_zone1 = cfg_.zone1;
     top_->cfg_zone2 = cfg_.zone2;
+    top_->cfg_wl_last = cfg_.wl_last;
+    top_->cfg_interp_enable = cfg_.interp_enable;
+    top_->cfg_interp_min_conf = cfg_.min_conf;
     top_->cfg_time_budget = cfg_.time_budget;
     top_->active_bank = cfg_.bank;
     top_->usec_now = usec_;
@@ -319,6 +398,8 @@ class Bench {
     top_->clk = 1;
     top_->eval();
     cycle_++;
+    history_.push_back({cfg_, !rst_n_});
+    history_.pop_front();
     drain_base_ = (usec_ + static_cast<uint32_t>(cfg_.drain_span + kDrainMargin)) & kPortMask;
     if (usec_period_ > 0 && (cycle_ % usec_period_) == 0) usec_ = (usec_ + 1) & kUsecMask;
     cmp_.has = false;
@@ -362,6 +443,7 @@ class Bench {
     bool release = false;
     int release_bank = 0;
     bool completions = false;
+    Lookup lookup;
   };
 
   void observe_reset() {
@@ -556,8 +638,17 @@ class Bench {
     expect_ = next;
   }
 
+  // A request sees the register outputs of three cycles before, or the reset
+  // values while any of those cycles was in reset.
+  Config committed() const {
+    for (const auto& entry : history_)
+      if (entry.in_reset) return reset_config();
+    return history_.front().cfg;
+  }
+
   void check_registered_outputs() {
     const Expect& e = expect_;
+    if (!e.desc && top_->lookup_nbr_valid) error("lookup_nbr_valid without lookup_valid");
     if (top_->desc_wr_valid != e.desc) error("desc_wr_valid %d, model %d", top_->desc_wr_valid, e.desc);
     if (top_->lookup_valid != e.desc) error("lookup_valid %d, model %d", top_->lookup_valid, e.desc);
     if (top_->bind_valid != e.desc) error("bind_valid %d, model %d", top_->bind_valid, e.desc);
@@ -572,6 +663,18 @@ class Bench {
           top_->lookup_cwmask != c.req.cwmask)
         error("lookup fields differ for ctx %d", e.ctx);
       if (top_->bind_bank != c.bank) error("bind_bank %d, model %d", top_->bind_bank, c.bank);
+      const Neighbour& want = e.lookup.nbr;
+      if (bool(top_->lookup_nbr_valid) != want.valid ||
+          (want.valid && (top_->lookup_nbr_zone != want.zone || top_->lookup_weight != want.weight)))
+        error("wl %d zone %d: neighbour %d zone %d weight %d, model %d zone %d weight %d",
+              c.req.wl, c.zone, top_->lookup_nbr_valid, top_->lookup_nbr_zone,
+              top_->lookup_weight, want.valid, want.zone, want.weight);
+      if (top_->lookup_min_conf != e.lookup.min_conf)
+        error("lookup_min_conf %d, model %d", top_->lookup_min_conf, e.lookup.min_conf);
+      if (want.valid) {
+        weights_seen_[want.zone > c.zone][want.weight]++;
+        neighbours_seen_++;
+      }
     }
     if (top_->cnt_requests != e.requests) error("cnt_requests %d, model %d", top_->cnt_requests, e.requests);
     if (top_->cnt_dup_tag != e.dup) error("cnt_dup_tag %d, model %d", top_->cnt_dup_tag, e.dup);
@@ -589,7 +692,8 @@ class Bench {
     c.live = true;
     c.gen = (c.gen + 1) & 0xF;
     c.req = req;
-    c.zone = zone_of(req.wl, cfg_);
+    const Lookup lookup = lookup_of(req.wl, committed());
+    c.zone = lookup.zone;
     c.bank = cfg_.bank;
     uint32_t budget = req.budget != 0 ? req.budget : cfg_.time_budget;
     c.deadline = member ? member_deadline : (usec_ + budget) & kUsecMask;
@@ -605,6 +709,7 @@ class Bench {
     next.desc = true;
     next.ctx = ctx;
     next.gen = c.gen;
+    next.lookup = lookup;
     Bits d;
     d.set(0, 7, req.die);
     d.set(7, 2, req.plane);
@@ -1487,6 +1592,225 @@ class Bench {
     drain();
   }
 
+  // WORDLINE INTERPOLATION
+  // One read at the wordline on a free tag, with jobs completed until a tag is free.
+  void send_wordline(int wl) {
+    uint64_t limit = cycle_ + 2000;
+    int tag = random_free_tag();
+    while (tag < 0 && cycle_ < limit) {
+      drive_policy(100, 0);
+      step();
+      tag = random_free_tag();
+    }
+    if (tag < 0) {
+      error("watchdog: no free tag");
+      return;
+    }
+    host_.valid = true;
+    host_.req = random_request(tag);
+    host_.req.wl = wl;
+    while (host_.valid && cycle_ < limit) {
+      drive_policy(60, 0);
+      step();
+    }
+    if (host_.valid) error("watchdog: request not accepted");
+  }
+
+  void sweep_wordlines(const Config& cfg) {
+    cfg_ = cfg;
+    for (int wl = 0; wl < 1024; wl++) send_wordline(wl);
+  }
+
+  // A wordline whose lookup under state 'seen' differs from that under every other state,
+  // or failing that from the states next to it, or -1.
+  int telling_wordline(const std::vector<Config>& states, size_t seen) {
+    for (int reach : {static_cast<int>(states.size()), 1}) {
+      std::vector<int> found;
+      for (int wl = 0; wl < 1024; wl++) {
+        const Lookup want = lookup_of(wl, states[seen]);
+        bool tells = true;
+        for (size_t j = 0; j < states.size(); j++) {
+          if (j == seen || std::abs(static_cast<int>(j) - static_cast<int>(seen)) > reach) continue;
+          if (lookup_of(wl, states[j]) == want) tells = false;
+        }
+        if (tells) found.push_back(wl);
+      }
+      if (!found.empty()) return found[rng_() % found.size()];
+    }
+    return -1;
+  }
+
+  struct Write {
+    int access;  // APB access cycle, counted from the first request
+    Config after;
+  };
+
+  // A request in every cycle around the writes. A write reaches the register outputs in
+  // the cycle after its access cycle A, and requests from A + 4 on see it. Each request
+  // takes a wordline on which its own state differs from the others, so a request that
+  // saw another state, or fields of two, gives another lookup.
+  void run_writes(const char* what, const std::vector<Write>& writes) {
+    drain();
+    drive_readies(100, 100, 100, 100);
+    const Config before = cfg_;
+    std::vector<Config> states{before};
+    for (const Write& w : writes) states.push_back(w.after);
+    idle(4);
+    const uint64_t base = cycle_;
+    const int span = writes.back().access + 8;
+    for (int rel = 0; rel < span; rel++) {
+      for (const Write& w : writes)
+        if (rel == w.access + 1) cfg_ = w.after;
+      size_t seen = 0;
+      for (size_t k = 0; k < writes.size(); k++)
+        if (rel >= writes[k].access + 4) seen = k + 1;
+      int wl = telling_wordline(states, seen);
+      if (wl < 0) {
+        error("%s: no wordline tells state %zu from the others", what, seen);
+        wl = rng_() & 0x3FF;
+      }
+      const int tag = random_free_tag();
+      if (tag < 0) {
+        error("%s: no free tag", what);
+        break;
+      }
+      host_.valid = true;
+      host_.req = random_request(tag);
+      host_.req.wl = wl;
+      step();
+      if (host_.valid) {
+        error("%s: request %d cycles after the start not accepted", what, rel);
+        break;
+      }
+      const Lookup want = lookup_of(wl, states[seen]);
+      const bool nbr_ok = bool(top_->lookup_nbr_valid) == want.nbr.valid &&
+                          (!want.nbr.valid || (top_->lookup_nbr_zone == want.nbr.zone &&
+                                               top_->lookup_weight == want.nbr.weight));
+      if (!top_->lookup_valid || top_->lookup_zone != want.zone || !nbr_ok ||
+          top_->lookup_min_conf != want.min_conf)
+        error("%s: request %d cycles after the start, wl %d, should see state %zu: zone %d "
+              "nbr %d/%d/%d conf %d, got zone %d nbr %d/%d/%d conf %d",
+              what, rel, wl, seen, want.zone, want.nbr.valid, want.nbr.zone, want.nbr.weight,
+              want.min_conf, top_->lookup_zone, top_->lookup_nbr_valid, top_->lookup_nbr_zone,
+              top_->lookup_weight, top_->lookup_min_conf);
+    }
+    if (cycle_ - base < static_cast<uint64_t>(span)) error("%s: ended early", what);
+    drain();
+  }
+
+  void test_interp_writes() {
+    rng_.seed(options_.seed + 17);
+    usec_period_ = 4;
+    const Config base;
+    cfg_ = base;
+    Config zone1 = base;
+    zone1.zone1 = 300;
+    run_writes("ZONE1", {{2, zone1}});
+    cfg_ = base;
+    Config zone0 = base;
+    zone0.zone0 = 0;
+    run_writes("ZONE0 to 0", {{3, zone0}});
+    cfg_ = base;
+    Config zone2 = base;
+    zone2.zone2 = 700;
+    run_writes("ZONE2", {{2, zone2}});
+    cfg_ = base;
+    Config wl_last = base;
+    wl_last.wl_last = 850;
+    run_writes("WL_LAST", {{2, wl_last}});
+    cfg_ = base;
+    Config disabled = base;
+    disabled.interp_enable = 0;
+    Config enabled = base;
+    enabled.min_conf = 9;
+    run_writes("INTERP_CFG clear then set", {{2, disabled}, {6, enabled}});
+    // Accesses two cycles apart, the closest APB allows.
+    cfg_ = base;
+    std::vector<Write> chain;
+    Config step_cfg = base;
+    step_cfg.zone2 = 650;
+    chain.push_back({2, step_cfg});
+    step_cfg.wl_last = 700;
+    chain.push_back({4, step_cfg});
+    step_cfg.min_conf = 12;
+    chain.push_back({6, step_cfg});
+    step_cfg.zone0 = 250;
+    chain.push_back({8, step_cfg});
+    step_cfg.zone1 = 200;
+    chain.push_back({10, step_cfg});
+    run_writes("back-to-back writes", chain);
+    cfg_ = base;
+    idle(4);
+  }
+
+  void test_interp_empty_zones() {
+    rng_.seed(options_.seed + 19);
+    drive_readies(100, 100, 100, 100);
+    usec_period_ = 4;
+    struct Layout {
+      int zone0, zone1, zone2, wl_last;
+    };
+    // ZONE0 of 0, ZONE1 below ZONE0, ZONE2 below ZONE1, WL_LAST below ZONE2 and below
+    // ZONE1, WL_LAST inside zone 3 with wordlines past it, and collapsed zones.
+    const Layout layouts[] = {
+        {0, 400, 800, 1000},  {500, 300, 800, 1000}, {100, 600, 400, 1023},
+        {100, 400, 800, 600}, {100, 400, 800, 300},  {100, 400, 800, 850},
+        {300, 300, 300, 1023}, {0, 0, 0, 0},         {1023, 1023, 1023, 1023},
+        {0, 1, 2, 2},
+    };
+    for (const Layout& l : layouts) {
+      Config cfg;
+      cfg.zone0 = l.zone0;
+      cfg.zone1 = l.zone1;
+      cfg.zone2 = l.zone2;
+      cfg.wl_last = l.wl_last;
+      sweep_wordlines(cfg);
+    }
+    for (int i = 0; i < 8; i++) {
+      Config cfg;
+      cfg.zone0 = rng_() & 0x3FF;
+      cfg.zone1 = rng_() & 0x3FF;
+      cfg.zone2 = rng_() & 0x3FF;
+      cfg.wl_last = rng_() & 0x3FF;
+      cfg.min_conf = rng_() & 0xF;
+      cfg_ = cfg;
+      for (int j = 0; j < 200; j++) send_wordline(rng_() & 0x3FF);
+    }
+    cfg_ = Config();
+    drain();
+  }
+
+  // Full sweeps over layouts with distances from 2 to several hundred, so that every
+  // weight is entered and left on both sides of a centre.
+  void test_interp_weight_edges() {
+    rng_.seed(options_.seed + 23);
+    drive_readies(100, 100, 100, 100);
+    usec_period_ = 4;
+    for (auto& side : weights_seen_)
+      for (auto& count : side) count = 0;
+    struct Layout {
+      int zone0, zone1, zone2, wl_last;
+    };
+    const Layout layouts[] = {
+        {100, 400, 800, 1000}, {2, 4, 6, 7},    {16, 48, 80, 111},
+        {1, 18, 35, 1023},     {300, 317, 700, 1023}, {33, 66, 99, 132},
+    };
+    for (const Layout& l : layouts) {
+      Config cfg;
+      cfg.zone0 = l.zone0;
+      cfg.zone1 = l.zone1;
+      cfg.zone2 = l.zone2;
+      cfg.wl_last = l.wl_last;
+      sweep_wordlines(cfg);
+    }
+    cfg_ = Config();
+    drain();
+    for (int side = 0; side < 2; side++)
+      for (int t = 0; t < 16; t++)
+        if (weights_seen_[side][t] == 0)
+          error("weight %d toward the zone %s never seen", t, side ? "above" : "below");
+  }
+
   // STATE
   Options options_;
   std::unique_ptr<Vrrm_jobs> top_;
@@ -1495,6 +1819,13 @@ class Bench {
   std::vector<Context> ctx_;
   std::mt19937 rng_{1};
   Config cfg_;
+  struct Applied {
+    Config cfg;
+    bool in_reset;
+  };
+  std::deque<Applied> history_{3, Applied{Config(), true}};  // last three cycles, oldest first
+  uint64_t weights_seen_[2][16] = {};                       // by side, upper = 1
+  uint64_t neighbours_seen_ = 0;
   uint64_t cycle_ = 0;
   uint32_t usec_ = 1000;
   int usec_period_ = 4;
