@@ -8,7 +8,10 @@ module rrm_health_checker #(
     parameter integer QUEUE_DEPTH = 64,
     parameter integer PULSE_COUNT_W = 6,
     parameter integer PULSE_DEPTH = 63,
-    parameter integer EVENT_W = 64
+    parameter integer EVENT_W = 64,
+    parameter integer PARITY_DEPTH = 32,
+    parameter integer PARITY_LEVEL_W = 6,
+    parameter integer SOURCES = 6
 ) (
     input wire                            clk,
     input wire                            rst_n,
@@ -22,7 +25,13 @@ module rrm_health_checker #(
     input wire [FILTER_DEPTH*PLACE_W-1:0] filter_places,
     input wire [       PULSE_COUNT_W-1:0] corrupt_pending_reg,
     input wire                            queue_push,
-    input wire [             EVENT_W-1:0] queue_in
+    input wire [             EVENT_W-1:0] queue_in,
+    input wire                            nbr_parity_valid,
+    input wire                            nbr_parity_ready,
+    input wire [      PARITY_LEVEL_W-1:0] nbr_parity_level,
+    input wire [             SOURCES-1:0] grant,
+    input wire                            grant_valid,
+    input wire                            cnt_event_overflow
 );
 
   localparam [3:0] CODE_CORRUPT = 4'd4;
@@ -92,6 +101,18 @@ module rrm_health_checker #(
   a_corrupt_bound :
   assert property (@(posedge clk) disable iff (!rst_n) corrupt_pending_reg <= PULSE_DEPTH);
 
+  a_nbr_parity_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      nbr_parity_valid && (nbr_parity_level < PARITY_DEPTH) |-> nbr_parity_ready);
+
+  a_nbr_parity_loss_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      nbr_parity_valid && !nbr_parity_ready |-> cnt_event_overflow);
+
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0(grant) && (grant_valid == (grant != {SOURCES{1'b0}})));
+
 endmodule
 
 bind rrm_health rrm_health_checker #(
@@ -101,7 +122,10 @@ bind rrm_health rrm_health_checker #(
     .QUEUE_DEPTH  (RRM_EVENT_DEPTH),
     .PULSE_COUNT_W(PULSE_COUNT_W),
     .PULSE_DEPTH  (PULSE_DEPTH),
-    .EVENT_W      (EVENT_W)
+    .EVENT_W      (EVENT_W),
+    .PARITY_DEPTH (PARITY_DEPTH),
+    .PARITY_LEVEL_W($clog2(PARITY_DEPTH + 1)),
+    .SOURCES      (SOURCES)
 ) u_rrm_health_checker (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -115,5 +139,11 @@ bind rrm_health rrm_health_checker #(
     .filter_places      (filter_places_reg),
     .corrupt_pending_reg(corrupt_pending_reg),
     .queue_push         (queue_push),
-    .queue_in           (queue_in)
+    .queue_in           (queue_in),
+    .nbr_parity_valid   (nbr_parity_valid),
+    .nbr_parity_ready   (nbr_parity_ready),
+    .nbr_parity_level   (nbr_parity_level),
+    .grant              (grant),
+    .grant_valid        (grant_valid),
+    .cnt_event_overflow (cnt_event_overflow)
 );

@@ -27,6 +27,9 @@ module rrm_health #(
     input wire                     lookup_parity_valid,
     input wire [`RRM_HC_KEY_W-1:0] lookup_parity_key,
     input wire [   `RRM_CTX_W-1:0] lookup_parity_ctx,
+    input wire                     nbr_parity_valid,
+    input wire [`RRM_HC_KEY_W-1:0] nbr_parity_key,
+    input wire [   `RRM_CTX_W-1:0] nbr_parity_ctx,
     input wire                     update_parity_valid,
     input wire [`RRM_HC_KEY_W-1:0] update_parity_key,
 
@@ -70,7 +73,7 @@ module rrm_health #(
   localparam integer PULSE_COUNT_W = $clog2(PULSE_DEPTH + 1);
   localparam integer ERROR_DEPTH = 8;
   localparam integer PARITY_DEPTH = 32;
-  localparam integer SOURCES = 5;
+  localparam integer SOURCES = 6;
 
   // Completion events in code order.
   localparam integer CPL_KINDS = 6;
@@ -87,6 +90,7 @@ module rrm_health #(
   localparam integer SRC_UPDATE_PARITY = 2;
   localparam integer SRC_CORRUPT = 3;
   localparam integer SRC_ERROR = 4;
+  localparam integer SRC_NBR_PARITY = 5;
 
   localparam integer DESC_W = 1 + 1 + RRM_BLOCK_W + RRM_DIE_W;
   localparam integer PLACE_W = RRM_BLOCK_W + RRM_DIE_W;
@@ -98,107 +102,114 @@ module rrm_health #(
   localparam [RRM_CTX_W-1:0] CTX_LIMIT = CTX_COUNT[RRM_CTX_W-1:0];
 
   // TABLE COPY
-  reg  [       DEPTH_W-1:0] depth_reg             [          0:1];
-  reg  [    RRM_CONF_W-1:0] conf_limit_reg        [          0:1];
+  reg  [               DEPTH_W-1:0] depth_reg               [0:1];
+  reg  [            RRM_CONF_W-1:0] conf_limit_reg          [0:1];
 
   // COMPLETION PIPELINE
-  wire                      cpl_fire;
-  reg                       cpl_valid_reg;
-  reg  [     RRM_TAG_W-1:0] cpl_tag_reg;
-  reg  [RRM_CPL_STATUS_W-1:0] cpl_status_reg;
-  reg  [ RRM_CPL_READS_W-1:0] cpl_reads_reg;
-  reg                       cpl_hit_reg;
-  reg                       cpl_clamp_reg;
-  reg                       cpl_untrusted_reg;
-  wire [        DESC_W-1:0] cpl_desc;
-  wire [    RRM_CONF_W-1:0] cpl_conf;
-  wire                      cpl_host;
-  wire                      cpl_bank;
-  wire [   RRM_BLOCK_W-1:0] cpl_block;
-  wire [     RRM_DIE_W-1:0] cpl_die;
-  wire [       DEPTH_W-1:0] cpl_depth;
-  wire [    RRM_CONF_W-1:0] cpl_conf_limit;
-  wire                      deep_read;
-  wire                      weak_hit;
-  wire                      refresh_wanted;
-  wire                      filter_match;
-  wire                      refresh;
-  wire [     CPL_KINDS-1:0] cpl_kinds;
-  wire [      RECORD_W-1:0] record_in;
+  wire                              cpl_fire;
+  reg                               cpl_valid_reg;
+  reg  [             RRM_TAG_W-1:0] cpl_tag_reg;
+  reg  [      RRM_CPL_STATUS_W-1:0] cpl_status_reg;
+  reg  [       RRM_CPL_READS_W-1:0] cpl_reads_reg;
+  reg                               cpl_hit_reg;
+  reg                               cpl_clamp_reg;
+  reg                               cpl_untrusted_reg;
+  wire [                DESC_W-1:0] cpl_desc;
+  wire [            RRM_CONF_W-1:0] cpl_conf;
+  wire                              cpl_host;
+  wire                              cpl_bank;
+  wire [           RRM_BLOCK_W-1:0] cpl_block;
+  wire [             RRM_DIE_W-1:0] cpl_die;
+  wire [               DEPTH_W-1:0] cpl_depth;
+  wire [            RRM_CONF_W-1:0] cpl_conf_limit;
+  wire                              deep_read;
+  wire                              weak_hit;
+  wire                              refresh_wanted;
+  wire                              filter_match;
+  wire                              refresh;
+  wire [             CPL_KINDS-1:0] cpl_kinds;
+  wire [              RECORD_W-1:0] record_in;
 
   // REFRESH FILTER
-  reg  [  FILTER_DEPTH-1:0] filter_valid_reg;
-  reg  [FILTER_DEPTH*PLACE_W-1:0] filter_places_reg;
-  wire [  FILTER_DEPTH-1:0] filter_hits;
+  reg  [          FILTER_DEPTH-1:0] filter_valid_reg;
+  reg  [  FILTER_DEPTH*PLACE_W-1:0] filter_places_reg;
+  wire [          FILTER_DEPTH-1:0] filter_hits;
 
   // COMPLETION RECORDS
-  wire                      record_in_valid;
-  wire                      record_in_ready;
-  wire                      record_valid;
-  wire                      record_pop;
-  wire [      RECORD_W-1:0] record;
+  wire                              record_in_valid;
+  wire                              record_in_ready;
+  wire                              record_valid;
+  wire                              record_pop;
+  wire [              RECORD_W-1:0] record;
   // The staging levels are read only by the bound checker.
   // verilator lint_off UNUSEDSIGNAL
-  wire [ $clog2(RECORD_DEPTH+1)-1:0] record_level;
-  reg  [     CPL_KINDS-1:0] record_done_reg;
-  wire [     CPL_KINDS-1:0] record_left;
-  reg  [     CPL_KINDS-1:0] record_first;
-  wire [     CPL_KINDS-1:0] record_after;
-  reg  [        CODE_W-1:0] record_code;
-  wire [       EVENT_W-1:0] record_event;
+  wire [$clog2(RECORD_DEPTH+1)-1:0] record_level;
+  reg  [             CPL_KINDS-1:0] record_done_reg;
+  wire [             CPL_KINDS-1:0] record_left;
+  reg  [             CPL_KINDS-1:0] record_first;
+  wire [             CPL_KINDS-1:0] record_after;
+  reg  [                CODE_W-1:0] record_code;
+  wire [               EVENT_W-1:0] record_event;
 
   // PARITY ERRORS
-  wire                      lookup_parity_ready;
-  wire                      lookup_parity_out_valid;
-  wire [LOOKUP_ERROR_W-1:0] lookup_parity_out;
-  wire [     RRM_KEY_W-1:0] lookup_parity_out_key;
-  wire [     RRM_CTX_W-1:0] lookup_parity_out_ctx;
-  wire                      update_parity_ready;
-  wire                      update_parity_out_valid;
-  wire [     RRM_KEY_W-1:0] update_parity_out_key;
+  wire                              lookup_parity_ready;
+  wire                              lookup_parity_out_valid;
+  wire [        LOOKUP_ERROR_W-1:0] lookup_parity_out;
+  wire [             RRM_KEY_W-1:0] lookup_parity_out_key;
+  wire [             RRM_CTX_W-1:0] lookup_parity_out_ctx;
+  wire                              update_parity_ready;
+  wire                              update_parity_out_valid;
+  wire [             RRM_KEY_W-1:0] update_parity_out_key;
   wire [$clog2(PARITY_DEPTH+1)-1:0] lookup_parity_level;
   wire [$clog2(PARITY_DEPTH+1)-1:0] update_parity_level;
-  wire [       EVENT_W-1:0] lookup_parity_event;
-  wire [       EVENT_W-1:0] update_parity_event;
+  wire [               EVENT_W-1:0] lookup_parity_event;
+  wire [               EVENT_W-1:0] update_parity_event;
+  wire                              nbr_parity_ready;
+  wire                              nbr_parity_out_valid;
+  wire [        LOOKUP_ERROR_W-1:0] nbr_parity_out;
+  wire [             RRM_KEY_W-1:0] nbr_parity_out_key;
+  wire [             RRM_CTX_W-1:0] nbr_parity_out_ctx;
+  wire [$clog2(PARITY_DEPTH+1)-1:0] nbr_parity_level;
+  wire [               EVENT_W-1:0] nbr_parity_event;
 
   // CORRUPT STATUS
-  reg  [ PULSE_COUNT_W-1:0] corrupt_pending_reg;
-  wire                      corrupt_drop;
-  wire [       EVENT_W-1:0] corrupt_event;
+  reg  [         PULSE_COUNT_W-1:0] corrupt_pending_reg;
+  wire                              corrupt_drop;
+  wire [               EVENT_W-1:0] corrupt_event;
 
   // CONTEXT ERRORS
-  wire                      sense_in_ready;
-  wire                      sense_out_valid;
-  wire [       ERROR_W-1:0] sense_out;
-  wire                      bus_in_ready;
-  wire                      bus_out_valid;
-  wire [       ERROR_W-1:0] bus_out;
-  wire [$clog2(ERROR_DEPTH+1)-1:0] sense_level;
-  wire [$clog2(ERROR_DEPTH+1)-1:0] bus_level;
+  wire                              sense_in_ready;
+  wire                              sense_out_valid;
+  wire [               ERROR_W-1:0] sense_out;
+  wire                              bus_in_ready;
+  wire                              bus_out_valid;
+  wire [               ERROR_W-1:0] bus_out;
+  wire [ $clog2(ERROR_DEPTH+1)-1:0] sense_level;
+  wire [ $clog2(ERROR_DEPTH+1)-1:0] bus_level;
   // verilator lint_on UNUSEDSIGNAL
-  wire                      sense_take;
-  wire                      bus_take;
-  reg                       lookup_valid_reg;
-  reg  [       ERROR_W-1:0] lookup_error_reg;
-  reg                       error_valid_reg;
-  reg  [       ERROR_W-1:0] error_reg;
-  reg  [       PLACE_W-1:0] error_place_reg;
-  wire [       PLACE_W-1:0] lookup_place;
-  wire                      lookup_in_range;
-  wire                      error_free;
-  wire                      lookup_free;
-  wire                      lookup_move;
-  wire [       EVENT_W-1:0] error_event;
+  wire                              sense_take;
+  wire                              bus_take;
+  reg                               lookup_valid_reg;
+  reg  [               ERROR_W-1:0] lookup_error_reg;
+  reg                               error_valid_reg;
+  reg  [               ERROR_W-1:0] error_reg;
+  reg  [               PLACE_W-1:0] error_place_reg;
+  wire [               PLACE_W-1:0] lookup_place;
+  wire                              lookup_in_range;
+  wire                              error_free;
+  wire                              lookup_free;
+  wire                              lookup_move;
+  wire [               EVENT_W-1:0] error_event;
 
   // EVENT QUEUE INPUT
-  wire [       SOURCES-1:0] request;
-  wire [       SOURCES-1:0] grant;
-  wire                      grant_valid;
-  reg  [       EVENT_W-1:0] queue_in;
-  wire                      queue_in_ready;
-  wire                      queue_push;
-  wire                      queue_drop;
-  wire                      staging_drop;
+  wire [               SOURCES-1:0] request;
+  wire [               SOURCES-1:0] grant;
+  wire                              grant_valid;
+  reg  [               EVENT_W-1:0] queue_in;
+  wire                              queue_in_ready;
+  wire                              queue_push;
+  wire                              queue_drop;
+  wire                              staging_drop;
 
   genvar i;
 
@@ -385,8 +396,7 @@ module rrm_health #(
   end
 
   assign record_after = record_left & ~record_first;
-  assign record_pop = grant_valid && grant[SRC_COMPLETION] &&
-                      (record_after == {CPL_KINDS{1'b0}});
+  assign record_pop   = grant_valid && grant[SRC_COMPLETION] && (record_after == {CPL_KINDS{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -400,13 +410,14 @@ module rrm_health #(
 
   assign record_event = {
     {(EVENT_W - RRM_EV_READS_LSB - RRM_CPL_READS_W) {1'b0}},
-    record[RECORD_W-CPL_KINDS-1-:RRM_CPL_READS_W + RRM_CPL_STATUS_W + RRM_CTX_W + PLACE_W],
+    record[RECORD_W-CPL_KINDS-1-:RRM_CPL_READS_W+RRM_CPL_STATUS_W+RRM_CTX_W+PLACE_W],
     record_code
   };
 
   // PARITY ERRORS
-  // Keys are {die, block, zone}, and events put the block above the die. A lookup and the update pipeline can both
-  // report in one cycle, so each has its own staging buffer.
+  // Keys are {die, block, zone}, and events put the block above the die. A lookup can
+  // report its own set and the neighbour's set in the cycle in which the update
+  // pipeline reports too, so each of the three has its own staging buffer.
   rrm_fifo #(
       .WIDTH(LOOKUP_ERROR_W),
       .DEPTH(PARITY_DEPTH)
@@ -437,6 +448,21 @@ module rrm_health #(
       .level    (update_parity_level)
   );
 
+  rrm_fifo #(
+      .WIDTH(LOOKUP_ERROR_W),
+      .DEPTH(PARITY_DEPTH)
+  ) u_nbr_parity (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (nbr_parity_valid),
+      .in_ready (nbr_parity_ready),
+      .in_data  ({nbr_parity_ctx, nbr_parity_key}),
+      .out_valid(nbr_parity_out_valid),
+      .out_ready(grant_valid && grant[SRC_NBR_PARITY]),
+      .out_data (nbr_parity_out),
+      .level    (nbr_parity_level)
+  );
+
   assign lookup_parity_out_key = lookup_parity_out[RRM_KEY_W-1:0];
   assign lookup_parity_out_ctx = lookup_parity_out[RRM_KEY_W+:RRM_CTX_W];
 
@@ -448,6 +474,19 @@ module rrm_health #(
     lookup_parity_out_ctx,
     lookup_parity_out_key[RRM_ZONE_W+:RRM_BLOCK_W],
     lookup_parity_out_key[RRM_KEY_W-1-:RRM_DIE_W],
+    RRM_EV_PARITY
+  };
+  assign nbr_parity_out_key = nbr_parity_out[RRM_KEY_W-1:0];
+  assign nbr_parity_out_ctx = nbr_parity_out[RRM_KEY_W+:RRM_CTX_W];
+
+  assign nbr_parity_event = {
+    {(EVENT_W - RRM_EV_ZONE_LSB - RRM_ZONE_W) {1'b0}},
+    nbr_parity_out_key[RRM_ZONE_W-1:0],
+    1'b0,
+    {(RRM_CPL_READS_W + RRM_CPL_STATUS_W) {1'b0}},
+    nbr_parity_out_ctx,
+    nbr_parity_out_key[RRM_ZONE_W+:RRM_BLOCK_W],
+    nbr_parity_out_key[RRM_KEY_W-1-:RRM_DIE_W],
     RRM_EV_PARITY
   };
   assign update_parity_event = {
@@ -464,8 +503,7 @@ module rrm_health #(
   // CORRUPT STATUS
   // A corrupt status names no die that can be trusted, so only the number of
   // such events is kept and each goes out with the die-unknown bit.
-  assign corrupt_drop = corrupt_valid &&
-                        (corrupt_pending_reg == PULSE_DEPTH[PULSE_COUNT_W-1:0]);
+  assign corrupt_drop = corrupt_valid && (corrupt_pending_reg == PULSE_DEPTH[PULSE_COUNT_W-1:0]);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -563,6 +601,7 @@ module rrm_health #(
   assign request[SRC_UPDATE_PARITY] = update_parity_out_valid;
   assign request[SRC_CORRUPT] = (corrupt_pending_reg != {PULSE_COUNT_W{1'b0}});
   assign request[SRC_ERROR] = error_valid_reg;
+  assign request[SRC_NBR_PARITY] = nbr_parity_out_valid;
 
   rrm_rr_arb #(
       .N(SOURCES)
@@ -578,6 +617,8 @@ module rrm_health #(
   always @(*) begin
     if (grant[SRC_LOOKUP_PARITY]) begin
       queue_in = lookup_parity_event;
+    end else if (grant[SRC_NBR_PARITY]) begin
+      queue_in = nbr_parity_event;
     end else if (grant[SRC_UPDATE_PARITY]) begin
       queue_in = update_parity_event;
     end else if (grant[SRC_CORRUPT]) begin
@@ -611,6 +652,7 @@ module rrm_health #(
   assign queue_drop = grant_valid && !queue_in_ready;
   assign staging_drop = (record_in_valid && !record_in_ready) ||
                         (lookup_parity_valid && !lookup_parity_ready) ||
+                        (nbr_parity_valid && !nbr_parity_ready) ||
                         (update_parity_valid && !update_parity_ready) || corrupt_drop ||
                         (sense_error_valid && !sense_in_ready) ||
                         (bus_error_valid && !bus_in_ready);

@@ -93,6 +93,7 @@ class Model {
     filter_.clear();
     completion_events.clear();
     parity_events.clear();
+    nbr_events.clear();
     corrupt = 0;
     sense_events.clear();
     bus_events.clear();
@@ -145,15 +146,16 @@ class Model {
     if (c.status == kUncorrectable) add(kEvUncorrectable);
   }
 
-  // A lookup names its context, the update pipeline none.
-  void parityError(const CacheKey& key, unsigned ctx) {
+  // A lookup names its context, the update pipeline none. An error in the
+  // neighbour's set carries the neighbour's key and the lookup's context.
+  void parityError(const CacheKey& key, unsigned ctx, bool neighbour = false) {
     Event e;
     e.code = kEvParity;
     e.die = key.die;
     e.block = key.block;
     e.zone = key.zone;
     e.ctx = ctx;
-    parity_events.push_back(e);
+    (neighbour ? nbr_events : parity_events).push_back(e);
   }
 
   void contextError(unsigned code, unsigned ctx) {
@@ -171,6 +173,7 @@ class Model {
   std::vector<Event> sense_events;
   std::vector<Event> bus_events;
   std::vector<Event> parity_events;  // in the order they were raised
+  std::vector<Event> nbr_events;     // neighbour's set, in the order they were raised
   unsigned corrupt = 0;
   unsigned flagged = 0;
 
@@ -244,6 +247,15 @@ class Bench {
   }
   CacheKey randomKey() { return CacheKey{random(128), random(16384), random(4)}; }
   void pulseTogether() { pending_.push_back({Kind::kAllPulses, false, 0, 0}); }
+  // A parity error in a lookup's neighbour set, with a corrupt status in the same cycle
+  // when asked.
+  void pulseNeighbour(const CacheKey& key, unsigned ctx, bool with_corrupt = false) {
+    Pending p{Kind::kNeighbour, with_corrupt, 0, ctx};
+    p.key = key;
+    pending_.push_back(p);
+  }
+  // Both sets of one lookup and the update pipeline in one cycle.
+  void pulseAllParity() { pending_.push_back({Kind::kAllParity, false, 0, 0}); }
 
   bool idle() const { return pending_.empty() && completions_.empty(); }
 
@@ -286,7 +298,13 @@ class Bench {
       (e.ctx == kCtxNone ? want_update : want_lookup).push_back(e);
     }
     count.check(fields_ok, what + ": corrupt events carry the die-unknown bit and no place");
-    compareStream(lookup_parity, want_lookup, what + ": parity events of lookups");
+    // The two lookup sources have buffers of their own, so their events may interleave,
+    // each source in its own order.
+    count.check(interleaves(lookup_parity, want_lookup, model.nbr_events),
+                what + ": parity events of lookups, zone and neighbour sets (" +
+                    std::to_string(lookup_parity.size()) + " of " +
+                    std::to_string(want_lookup.size()) + " and " +
+                    std::to_string(model.nbr_events.size()) + ")");
     compareStream(update_parity, want_update, what + ": parity events of the update pipeline");
     count.check(corrupt == model.corrupt, what + ": corrupt-status events " +
                                               std::to_string(corrupt) + " of " +
@@ -300,7 +318,7 @@ class Bench {
   }
 
  private:
-  enum class Kind { kTable, kDesc, kResult, kPulse, kAllPulses };
+  enum class Kind { kTable, kDesc, kResult, kPulse, kAllPulses, kNeighbour, kAllParity };
   struct Pending {
     Kind kind;
     bool flag;
@@ -309,6 +327,26 @@ class Bench {
     Job job;
     CacheKey key;
   };
+
+  static bool interleaves(const std::vector<Event>& got, const std::vector<Event>& first,
+                          const std::vector<Event>& second) {
+    if (got.size() != first.size() + second.size()) return false;
+    // reach[j]: got[0, i + j) is formed by first[0, i) and second[0, j)
+    std::vector<char> reach(second.size() + 1, 0);
+    for (size_t i = 0; i <= first.size(); ++i) {
+      for (size_t j = 0; j <= second.size(); ++j) {
+        if (i == 0 && j == 0) {
+          reach[0] = 1;
+          continue;
+        }
+        const uint64_t word = got[i + j - 1].word();
+        const bool from_first = i > 0 && reach[j] && first[i - 1].word() == word;
+        const bool from_second = j > 0 && reach[j - 1] && second[j - 1].word() == word;
+        reach[j] = from_first || from_second;
+      }
+    }
+    return reach[second.size()];
+  }
 
   void compareStream(const std::vector<Event>& got, const std::vector<Event>& want,
                      const std::string& what) {
@@ -332,6 +370,7 @@ class Bench {
     top_->m_cpl_tvalid = 0;
     top_->m_cpl_tready = 0;
     top_->lookup_parity_valid = 0;
+    top_->nbr_parity_valid = 0;
     top_->update_parity_valid = 0;
     top_->corrupt_valid = 0;
     top_->sense_error_valid = 0;
@@ -412,7 +451,30 @@ class Bench {
         model.contextError(kEvSense, 3);
         model.contextError(kEvBus, 4);
         break;
+      case Kind::kNeighbour:
+        driveNeighbour(p.key, p.extra);
+        if (p.flag) {
+          top_->corrupt_valid = 1;
+          ++model.corrupt;
+        }
+        break;
+      case Kind::kAllParity: {
+        const unsigned ctx = random(g_contexts + 16);
+        CacheKey key = randomKey();
+        driveParity(true, key, ctx);
+        key.zone = key.zone == 3 ? 2 : key.zone + 1;
+        driveNeighbour(key, ctx);
+        driveParity(false, randomKey(), 0);
+        break;
+      }
     }
+  }
+
+  void driveNeighbour(const CacheKey& key, unsigned ctx) {
+    top_->nbr_parity_valid = 1;
+    top_->nbr_parity_key = key.packed();
+    top_->nbr_parity_ctx = ctx;
+    model.parityError(key, ctx, true);
   }
 
   void driveParity(bool lookup, const CacheKey& key, unsigned ctx) {
@@ -727,6 +789,73 @@ int main(int argc, char** argv) {
     bench.compare("burst without pops keeps the oldest");
   }
 
+  // NEIGHBOUR PARITY ALONE
+  bench.reset();
+  bench.pop_rate = 1000;
+  bench.pulseNeighbour(CacheKey{77, 12345, 2}, 19);
+  bench.drain();
+  count.check(bench.popped.size() == 1 && bench.popped[0].code == kEvParity &&
+                  bench.popped[0].die == 77 && bench.popped[0].block == 12345 &&
+                  bench.popped[0].zone == 2 && bench.popped[0].ctx == 19 &&
+                  bench.popped[0].status == 0 && bench.popped[0].reads == 0 &&
+                  bench.popped[0].die_unknown == 0 && bench.popped[0].upper == 0,
+              "neighbour parity event carries the neighbour's key and the lookup's context");
+  bench.compare("neighbour parity alone");
+  count.check(bench.overflow_pulses == 0, "no overflow from one neighbour event");
+
+  // BOTH LOOKUP SETS AND THE UPDATE PIPELINE IN ONE CYCLE
+  bench.reset();
+  for (unsigned i = 0; i < 20; ++i) {
+    bench.pulseAllParity();
+    bench.run(1 + bench.random(4));
+  }
+  for (unsigned i = 0; i < 10; ++i) bench.pulseAllParity();  // in consecutive cycles
+  bench.drain();
+  count.check(bench.model.nbr_events.size() == 30 && bench.model.parity_events.size() == 60,
+              "model: 30 cycles of three parity events");
+  count.check(bench.pushes == 90, "every event of the three sources enters the queue, got " +
+                                      std::to_string(bench.pushes));
+  count.check(bench.overflow_pulses == 0, "no overflow with three parity sources at once");
+  bench.compare("three parity sources in one cycle");
+
+  // NEIGHBOUR STAGING BUFFER FULL
+  // A neighbour event and a corrupt status in every cycle: the queue serves the
+  // neighbour buffer at most every other cycle, so its 32 entries fill and later
+  // events are lost and counted. The corrupt count stays below its 63 and loses nothing.
+  bench.reset();
+  bench.pop_rate = 1000;
+  {
+    const unsigned raised = 100;
+    for (unsigned i = 0; i < raised; ++i) bench.pulseNeighbour(CacheKey{100, i, 1}, 5, true);
+    bench.drain();
+    std::vector<unsigned> kept;
+    unsigned corrupt = 0;
+    bool other = false;
+    for (const Event& e : bench.popped) {
+      if (e.code == kEvParity && e.die == 100) {
+        kept.push_back(e.block);
+      } else if (e.code == kEvCorrupt) {
+        ++corrupt;
+      } else {
+        other = true;
+      }
+    }
+    bool in_order = true;
+    for (size_t k = 1; k < kept.size(); ++k) in_order = in_order && kept[k] > kept[k - 1];
+    bool first_kept = kept.size() >= 32;
+    for (unsigned k = 0; first_kept && k < 32; ++k) first_kept = kept[k] == k;
+    const unsigned lost = raised - unsigned(kept.size());
+    count.check(!other, "only neighbour and corrupt events");
+    count.check(in_order, "kept neighbour events in the order raised");
+    count.check(first_kept, "the first 32 neighbour events fit the buffer");
+    count.check(lost > 0, "a full neighbour buffer loses events, lost " + std::to_string(lost));
+    count.check(bench.overflow_pulses == lost,
+                "each lost neighbour event counts as an overflow, " +
+                    std::to_string(bench.overflow_pulses) + " for " + std::to_string(lost));
+    count.check(corrupt == raised, "corrupt events all kept");
+    std::printf("  neighbour buffer: %u raised, %zu kept, %u lost\n", raised, kept.size(), lost);
+  }
+
   // RANDOM TRAFFIC WITH RESETS
   bench.reset();
   bench.pop_rate = 900;
@@ -754,6 +883,8 @@ int main(int argc, char** argv) {
       c.untrusted = bench.random(10) == 0;
       bench.complete(c);
       if (bench.random(40) == 0) bench.pulse(kEvParity);
+      if (bench.random(60) == 0) bench.pulseNeighbour(bench.randomKey(), bench.random(g_contexts + 16));
+      if (bench.random(120) == 0) bench.pulseAllParity();
       if (bench.random(40) == 0) bench.pulse(kEvCorrupt);
       if (bench.random(60) == 0) bench.pulse(kEvSense, bench.random(g_contexts + 16));
       if (bench.random(60) == 0) bench.pulse(kEvBus, bench.random(g_contexts + 16));
@@ -778,6 +909,7 @@ int main(int argc, char** argv) {
       bench.model.sense_events.clear();
       bench.model.bus_events.clear();
       bench.model.parity_events.clear();
+      bench.model.nbr_events.clear();
       bench.model.corrupt = 0;
       bench.model.flagged = 0;
       bench.refresh_pulses = 0;
