@@ -550,7 +550,7 @@ module rrm_intake #(
   wire [  DIST_W-1:0] fall;
   wire [  DIST_W-1:0] offset;
   wire [SCALED_W-1:0] scaled;
-  wire [STEP_COUNT:0] reached;
+  wire [STEP_COUNT:1] reached;
   reg  [     T_W-1:0] weight;
 
   assign sent_wl = desc_data_reg[RRM_DSC_WL_LSB+:RRM_WL_W];
@@ -574,8 +574,6 @@ module rrm_intake #(
       assign reached[step_index] = (multiple <= scaled);
     end
   endgenerate
-
-  assign reached[0] = 1'b1;
 
   integer step_term;
   always @(*) begin
