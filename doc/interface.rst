@@ -421,7 +421,7 @@ Zones and centres are formed from the boundary registers with signed arithmetic:
 * a zone with ``last_z < F_z`` is empty;
 * the centre is ``c_z = floor((F_z + last_z) / 2)``.
 
-A read at wordline ``w`` in zone ``z`` (the zone rule under Read and abort requests is unchanged) looks for a neighbour ``n``. It is ``z - 1`` when ``w < c_z`` and ``z + 1`` when ``w > c_z``. There is none when ``w = c_z``, when ``n`` would be -1 or 4, when zone ``z`` or zone ``n`` is empty, when ``D = |c_n - c_z|`` is 0, or when ``INTERP_CFG.enable`` is clear. A read at a wordline past ``WL_LAST`` lies in zone 3 above its centre and has no neighbour. With a neighbour, ``d = |w - c_z|`` and the weight is ``t = min(15, floor(16 d / D))`` sixteenths.
+A read at wordline ``w`` in zone ``z`` (the zone rule under Read and abort requests is unchanged) looks for a neighbour ``n``. It is ``z - 1`` when ``w < c_z`` and ``z + 1`` when ``w > c_z``. There is none when ``w = c_z``, when ``n`` would be -1 or 4, when zone ``z`` or zone ``n`` is empty, when ``D = |c_n - c_z|`` is 0, or when ``INTERP_CFG.enable`` is clear. A read in zone 3 at a wordline past ``WL_LAST`` has no neighbour, because it lies above the zone's centre or the zone is empty. A wordline past ``WL_LAST`` that the zone rule puts in another zone follows the rules above. With a neighbour, ``d = |w - c_z|`` and the weight is ``t = min(15, floor(16 d / D))`` sixteenths.
 
 The lookup reads the zone's set and, when there is a neighbour, the neighbour's set in the same cycle. The neighbour qualifies when all of these hold:
 
