@@ -18,7 +18,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_hcache_update.v" -match "*'s_e
 // History cache: the registered grants keep a free entry in the op queue, so its ready is read only by the bound checker.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_hcache_update.v" -match "*'queue_in_ready'*"
 
-// rrm_die_sched: lookup quality fields go to the policy, the scheduler only needs the offsets
+// rrm_die_sched: lookup quality fields go to the policy, and the scheduler takes its first offsets from first_*
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_sched.v" -match "*result_hit*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_sched.v" -match "*result_conf*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_sched.v" -match "*result_blkgen*"
