@@ -16,16 +16,16 @@ Units
      - owns
    * - job intake, context table, completion
      - ``rrm_intake``, ``rrm_ctx``, ``rrm_cpl``, wrapped by ``rrm_jobs``
-     - live bit and generation per context, static descriptors, bank binding, deadline and decode-timeout sweep, completion queue
+     - live bit and generation per context, static descriptors, bank binding, the committed zone and interpolation state, deadline and decode-timeout sweep, completion queue
    * - history cache
      - ``rrm_hcache``, ``rrm_hcache_hash``, ``rrm_hcache_lookup``, ``rrm_hcache_update``
-     - tag, data, LRU and block-generation arrays, lookup and update pipelines
+     - tag, data, LRU and block-generation arrays, lookup, interpolation and update pipelines
    * - die offset tracker
      - ``rrm_die_track``
      - per die, an offset and a known bit for each of the 15 levels
    * - die scheduler
      - ``rrm_die_sched``, ``rrm_die_pick``, ``rrm_die_state``, ``rrm_die_queue``, ``rrm_die_enqueue``
-     - per-die host and background queues, die ownership, op sequencing, op timers, status intake
+     - per-die host and background queues, die ownership, op sequencing, op timers, status intake, the first-read offsets of each context
    * - retry policy engine
      - ``rrm_policy``, ``rrm_policy_intake``, ``rrm_policy_job``, ``rrm_policy_tables``, ``rrm_policy_output``
      - per-job recovery state, the event pipeline, budgets, retry tables
@@ -67,7 +67,7 @@ The policy's event pipeline is split over four modules below ``rrm_policy``, whi
      - the seven input queues, the hold-back of a context with an event in flight, the round-robin grant, and the read-stage and stage 1 registers of the granted event
    * - ``rrm_policy_job``
      - read, 1
-     - start record, descriptor and job-state arrays, and the decision of stage 1
+     - start record, first-read offset, descriptor and job-state arrays, and the decision of stage 1
    * - ``rrm_policy_tables``
      - 2, 3
      - retry steps, step counts and the level map, read in stage 2 and clamped for stage 3
@@ -104,7 +104,7 @@ A read that hits the history cache on an idle die reaches ``m_op`` along this pa
    * - 3
      - lookup result registered, first step written and linked in the die queue, interpolation
    * - 4
-     - interpolated first offsets written, die eligible, pick among dies with first-step priority, step store read
+     - interpolated first offsets registered and written into the scheduler's first-read array, die eligible, pick among dies with first-step priority, step store and first-read array read, with a first read picked in this cycle taken from a forward register
    * - 5
      - tracker compare, SET_OFFSETS or READ decided
    * - 6
@@ -125,8 +125,8 @@ Each unit keeps its own array indexed by context, so that no unit waits on anoth
 
 * the job unit holds the live vector, generations, deadlines, decode-timer stamps, the abort queue and the completion queue, which has room for every context;
 * the cache holds tags (valid, key and parity per way) and ages in copies A and B, eight data banks in two copies and the block generation table in two copies, with copy A of the tags and data split into an even and an odd half by set index bit 0, so that one lookup reads a zone's set and its neighbour's set;
-* the scheduler holds per-context queue links, the step store and the per-die state, with the tracker's 15 level arrays in flops;
-* the policy holds the start record, the job state, the retry tables and its input queues;
+* the scheduler holds per-context queue links, the step store, the first-read offsets and the per-die state, with the tracker's 15 level arrays in flops;
+* the policy holds the start record, the offsets of each job's first read, the job state, the retry tables and its input queues;
 * the command builder holds its descriptor copy and the templates of both banks;
 * the decoder arbiter holds one expectation record per context.
 
@@ -152,10 +152,10 @@ Lookup request ``lookup_`` (jobs to cache)
    ``lookup_valid``, ``lookup_ctx``, ``lookup_gen``, ``lookup_die``, ``lookup_block``, ``lookup_zone``, ``lookup_pt``, ``lookup_host``, ``lookup_cwmask``, ``lookup_nbr_valid``, ``lookup_nbr_zone``, ``lookup_weight`` (the weight ``t`` in sixteenths) and ``lookup_min_conf``. Valid in the cycle after the ``s_req`` handshake. The neighbour and weight come from the committed register state of intake, which trails the register file by three register stages so that a request sees the boundaries, ``WL_LAST`` and ``INTERP_CFG`` of one register state. No ready: ``s_req_tready`` is held low unless the cache has finished its sweep (``cache_ready``) and the scheduler has room for first steps (``first_room``).
 
 Lookup result ``result_`` (cache to scheduler and policy)
-   ``result_valid``, ``result_ctx``, ``result_gen``, ``result_die``, ``result_host``, ``result_pt``, ``result_cwmask``, ``result_hit``, ``result_offsets`` (105 bits, level L at ``[7L+6:7L]``), ``result_conf``, ``result_blkgen``. Valid two cycles after the lookup request. On a miss the offsets are zero. No ready. The scheduler takes the job as its first step (step 0, decode mask ``result_cwmask``, no syndrome-only mask). The policy stores the record as the job's start state. ``result_offsets`` are the zone entry's own offsets, which a first-read pass sends back in its cache update.
+   ``result_valid``, ``result_ctx``, ``result_gen``, ``result_die``, ``result_host``, ``result_pt``, ``result_cwmask``, ``result_hit``, ``result_offsets`` (105 bits, level L at ``[7L+6:7L]``), ``result_conf``, ``result_blkgen``. Valid two cycles after the lookup request. On a miss the offsets are zero. No ready. The scheduler takes the job as its first step (step 0, decode mask ``result_cwmask``, no syndrome-only mask) and does not read ``result_offsets``. The policy stores the record as the job's start state. ``result_offsets`` are the zone entry's own offsets, which a first-read pass sends back in its cache update.
 
 First offsets ``first_`` (cache to scheduler and policy)
-   ``first_valid``, ``first_ctx``, ``first_offsets``. Valid exactly one cycle after every ``result_valid``, for the same context. The offsets are the zone entry's offsets plus the interpolation correction, every level corrected, and zero on a miss. The scheduler keeps them as the first step's offsets, whose first reader is the tracker compare at issue. The policy keeps them as the offsets that the first read used, for the first step's metric record.
+   ``first_valid``, ``first_ctx``, ``first_offsets``. Valid exactly one cycle after every ``result_valid``, for the same context. No ready. The offsets (105 bits, level L at ``[7L+6:7L]``) are the zone entry's offsets plus the rounded correction toward the neighbour on every level, equal to ``result_offsets`` when no neighbour qualifies and zero on a miss. The scheduler writes them into its first-read array by context, and every op of the first step carries them. A first step picked in the cycle of that write takes them from a forward register, so the first op keeps its latency. The policy keeps them beside the start record for the first step's valley record and for the repeat of a tainted first step. The cache update of a first-read pass after a hit still carries ``result_offsets``.
 
 Step enqueue ``step_`` (policy to scheduler)
    ``step_valid``, ``step_ready``, ``step_ctx``, ``step_gen``, ``step_num``, ``step_die``, ``step_host``, ``step_pt``, ``step_offsets``, ``step_mask`` (codewords decoded normally), ``step_syn_mask`` (codewords decoded syndrome-only), ``step_soft``, ``step_senses`` (number of senses, soft only), ``step_slots`` (slot of codeword i at ``[3i+2:3i]``), ``step_slot_gens`` (``[4i+3:4i]``).
@@ -242,7 +242,7 @@ AXI clients ``axc<n>_`` (soft path and XOR recovery to the AXI master)
    Each client has the five AXI4 channels without ID and without the fixed fields (``awsize``, ``awburst``, ``arsize``, ``arburst``). The master takes client 0 (refinement read-back) and client 1 (XOR), puts the client number in the top ID bit, arbitrates AR and AW round-robin, sends W beats in AW grant order and routes R and B by ID.
 
 Health inputs (job unit, cache, scheduler, soft path and XOR recovery to the health monitor)
-   The monitor keeps its own per-context copy of die, block and bank from the descriptor broadcast and of hit and confidence from the lookup result, and reads each completion at its ``m_cpl`` handshake. Error pulses: ``lookup_parity_valid`` and ``update_parity_valid`` with their keys (cache), ``corrupt_valid`` (scheduler), ``sense_error_valid`` with ``sense_error_ctx`` (soft path) and ``bus_error_valid`` with ``bus_error_ctx`` (XOR recovery). A parity pulse comes with the die, block and zone of the lookup or update that found the error, and the lookup's context (511 from the update pipeline). The scheduler gives no die it can trust with a corrupt status, so that event sets the die-unknown bit and carries die 0, block 0 and context 511.
+   The monitor keeps its own per-context copy of die, block and bank from the descriptor broadcast and of hit and confidence from the lookup result, and reads each completion at its ``m_cpl`` handshake. Error pulses: ``lookup_parity_valid``, ``nbr_parity_valid`` and ``update_parity_valid`` with their keys (cache), ``corrupt_valid`` (scheduler), ``sense_error_valid`` with ``sense_error_ctx`` (soft path) and ``bus_error_valid`` with ``bus_error_ctx`` (XOR recovery). A parity pulse comes with the die, block and zone of the lookup, of the lookup's neighbour or of the update that found the error, and the lookup's context (511 from the update pipeline). The scheduler gives no die it can trust with a corrupt status, so that event sets the die-unknown bit and carries die 0, block 0 and context 511.
 
 Event queue ``event_`` (health monitor to registers)
    ``event_valid``, ``event_head`` (the oldest entry), ``event_level``, ``event_push`` (an entry went in, for the interrupt) and ``event_pop`` (a read of ``EVENT_HI``).
