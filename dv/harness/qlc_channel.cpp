@@ -134,6 +134,12 @@ unsigned QlcChannel::zoneOf(unsigned wordline) const {
   return zone;
 }
 
+double QlcChannel::profileFactor(unsigned wordline) const {
+  if (!settings_.wordline_profile) return 1.0;
+  const double last = double(settings_.wordlines_per_block - 1);
+  return 1.0 + kProfileSlope * (2.0 * double(wordline) / last - 1.0);
+}
+
 // BLOCK STATE
 uint64_t QlcChannel::blockKey(unsigned die, unsigned block) const {
   return (uint64_t(die) << 32) | block;
@@ -203,7 +209,7 @@ double QlcChannel::stateMean(const QlcAddress& address, unsigned state) const {
   const double wordline_factor =
       1.0 + s.wordline_variation *
                 signedUniform(hashOf({s.seed, kTagWordline, die, blk, address.wordline}));
-  const double factor = block_factor * zone_factor * wordline_factor;
+  const double factor = block_factor * zone_factor * wordline_factor * profileFactor(address.wordline);
   const double jitter =
       s.level_jitter * signedUniform(hashOf({s.seed, kTagJitter, die, blk, state}));
   if (state == 0) return s.state_mean[0] + s.erased_shift * age * factor;

@@ -14,6 +14,7 @@ constexpr unsigned kPageTypes = 4;  // 0 LSB, 1 CSB, 2 MSB, 3 TSB
 constexpr unsigned kCodewordsPerPage = 4;
 constexpr int kOffsetMin = -64;
 constexpr int kOffsetMax = 63;
+constexpr double kProfileSlope = 0.30;
 
 using LevelOffsets = std::array<int8_t, kQlcLevels>;
 
@@ -50,6 +51,9 @@ struct QlcSettings {
   double block_variation = 0.15;     // +-fraction, per die and block
   double zone_variation = 0.06;      // +-fraction, per die, block and zone
   double wordline_variation = 0.02;  // +-fraction, per wordline
+  // Within-zone profile: the shift factor of wordline w is multiplied by
+  // 1 + kProfileSlope * (2 * w / (wordlines_per_block - 1) - 1)
+  bool wordline_profile = false;
   double level_jitter = 1.0;         // +-DAC steps per die, block and state
 
   double read_noise_sigma = 1.5;  // per read, DAC steps
@@ -95,6 +99,7 @@ class QlcChannel {
   unsigned codewordBits() const { return settings_.codeword_bits; }
   unsigned codewordWords() const { return (settings_.codeword_bits + 63) / 64; }
   unsigned zoneOf(unsigned wordline) const;
+  double profileFactor(unsigned wordline) const;
 
   // LEVEL MAP
   unsigned levelPageType(unsigned level) const { return level_page_[level]; }

@@ -76,10 +76,15 @@ unsigned writeUpdate(CacheSet& set, const CacheOp& op) {
     if (set[w].valid && set[w].key == op.key) way = w;
   }
   unsigned effect = 0;
+  bool confirms = false;
   if (way < kCacheWays) {
     bool other = false;
     for (unsigned pt = 0; pt < kPageTypes; ++pt) other |= pt != op.page_type && set[way].page_valid[pt];
     effect = other && !set[way].page_valid[op.page_type] ? 2 : 0;
+    confirms = set[way].page_valid[op.page_type];
+    for (unsigned level = 0; level < kQlcLevels; ++level) {
+      if ((op.levels >> level) & 1) confirms &= set[way].offsets[level] == op.offsets[level];
+    }
   } else {
     for (unsigned w = 0; w < kCacheWays && way == kCacheWays; ++w) {
       if (!set[w].valid) way = w;
@@ -99,6 +104,7 @@ unsigned writeUpdate(CacheSet& set, const CacheOp& op) {
     if ((op.levels >> level) & 1) set[way].offsets[level] = op.offsets[level];
   }
   set[way].page_valid[op.page_type] = true;
+  set[way].confidence = confirms ? std::min(15u, set[way].confidence + 1) : 1;
   makeYoungest(set, way);
   return effect;
 }
@@ -292,6 +298,7 @@ std::vector<CacheLookup> CacheModel::lookup(unsigned key, unsigned page_type, ui
         if (way.valid && way.key == key && way.page_valid[page_type]) {
           result.hit = true;
           result.offsets = way.offsets;
+          result.confidence = way.confidence;
         }
       }
       if (std::find(outcomes.begin(), outcomes.end(), result) == outcomes.end()) outcomes.push_back(result);
@@ -362,13 +369,85 @@ void RefModel::reset() {
   generation_known_.fill(false);
   count.fill(0);
   hit_or_miss_open = 0;
+  intake_ = IntakeRegisters();
+  intake_pending_.clear();
+  interp = InterpTally();
+}
+
+// WORDLINE INTERPOLATION
+unsigned IntakeRegisters::zoneOf(unsigned wordline) const {
+  if (wordline >= zone[2]) return 3;
+  if (wordline >= zone[1]) return 2;
+  if (wordline >= zone[0]) return 1;
+  return 0;
+}
+
+namespace {
+
+int64_t floorDivide(int64_t numerator, int64_t denominator) {
+  const int64_t quotient = numerator / denominator;
+  return quotient * denominator > numerator ? quotient - 1 : quotient;
+}
+
+}  // namespace
+
+Interpolation interpolationOf(const IntakeRegisters& registers, unsigned wordline) {
+  Interpolation result;
+  const int64_t first[4] = {0, registers.zone[0], registers.zone[1], registers.zone[2]};
+  int64_t last[4];
+  int64_t centre[4];
+  bool empty[4];
+  for (unsigned z = 0; z < 4; ++z) {
+    last[z] = z < 3 ? first[z + 1] - 1 : int64_t(registers.wl_last);
+    empty[z] = last[z] < first[z];
+    centre[z] = floorDivide(first[z] + last[z], 2);
+  }
+  const unsigned z = registers.zoneOf(wordline);
+  const int64_t w = wordline;
+  result.zone = z;
+  if (!registers.interpEnabled() || w == centre[z] || empty[z]) return result;
+  const int n = w < centre[z] ? int(z) - 1 : int(z) + 1;
+  if (n < 0 || n > 3 || empty[n]) return result;
+  const int64_t span = centre[n] > centre[z] ? centre[n] - centre[z] : centre[z] - centre[n];
+  if (span == 0) return result;
+  const int64_t distance = w > centre[z] ? w - centre[z] : centre[z] - w;
+  result.neighbour = true;
+  result.other = unsigned(n);
+  result.weight = unsigned(std::min<int64_t>(15, 16 * distance / span));
+  result.either = w > int64_t(registers.wl_last);
+  return result;
+}
+
+LevelOffsets interpolate(const LevelOffsets& zone, const LevelOffsets& neighbour, unsigned weight, unsigned levels) {
+  LevelOffsets result = zone;
+  for (unsigned level = 0; level < kQlcLevels; ++level) {
+    if (!((levels >> level) & 1)) continue;
+    const int64_t product = int64_t(int(neighbour[level]) - int(zone[level])) * int64_t(weight);
+    const int64_t magnitude = ((product < 0 ? -product : product) + 8) / 16;
+    result[level] = int8_t(int(zone[level]) + int(product < 0 ? -magnitude : magnitude));
+  }
+  return result;
 }
 
 unsigned RefModel::zoneOf(unsigned wordline) const {
-  if (wordline >= config.zone[2]) return 3;
-  if (wordline >= config.zone[1]) return 2;
-  if (wordline >= config.zone[0]) return 1;
-  return 0;
+  IntakeRegisters registers;
+  registers.zone = config.zone;
+  return registers.zoneOf(wordline);
+}
+
+void RefModel::intakeWrite(uint64_t access_cycle) {
+  IntakeRegisters registers;
+  registers.zone = config.zone;
+  registers.wl_last = config.wl_last;
+  registers.interp_cfg = config.interp_cfg;
+  intake_pending_.push_back({access_cycle + 4, registers});
+}
+
+IntakeRegisters RefModel::intakeRegisters(uint64_t cycle) {
+  size_t due = 0;
+  while (due < intake_pending_.size() && intake_pending_[due].first <= cycle) intake_ = intake_pending_[due++].second;
+  intake_pending_.erase(intake_pending_.begin(), intake_pending_.begin() + long(due));
+  return intake_;
 }
 
 JobModel* RefModel::job(unsigned tag) {
@@ -400,9 +479,11 @@ RefModel::Intake RefModel::request(const Request& request, uint64_t cycle, uint6
   }
   ++count[kCntRequests];
 
+  const IntakeRegisters registers = intakeRegisters(cycle);
   JobModel j;
   j.request = request;
-  j.zone = zoneOf(request.wordline);
+  j.zone = registers.zoneOf(request.wordline);
+  j.interpolation = interpolationOf(registers, request.wordline);
   j.bank = active_bank;
   j.accept_cycle = cycle;
   j.accept_usec = usec;
@@ -410,17 +491,73 @@ RefModel::Intake RefModel::request(const Request& request, uint64_t cycle, uint6
   j.cache_key = cacheKey(request.die, request.block, j.zone);
 
   const std::vector<CacheLookup> outcomes = cache.lookup(j.cache_key, request.page_type, cycle);
+  // The neighbour's set is read in the same cycle. Its open contents pair with every
+  // outcome of the zone's set, which only widens what is accepted.
+  const Interpolation& interpolation = j.interpolation;
+  std::vector<CacheLookup> neighbours;
+  if (interpolation.neighbour) {
+    neighbours = cache.lookup(cacheKey(request.die, request.block, interpolation.other), request.page_type, cycle);
+  }
+  unsigned levels = 0;
+  for (unsigned level : banks[active_bank].pageLevels(request.page_type)) levels |= 1u << level;
+  const unsigned min_confidence = registers.minConfidence();
+
   bool any_hit = false;
   bool any_miss = false;
+  bool any_applied = false;
+  bool any_flat = false;
+  bool all_moved = true;
+  auto addLadder = [&j](const Ladder& ladder) {
+    for (const Ladder& l : j.ladders) {
+      if (l.hit == ladder.hit && (!l.hit || (l.hit_offsets == ladder.hit_offsets && l.correction == ladder.correction)))
+        return;
+    }
+    j.ladders.push_back(ladder);
+  };
   for (const CacheLookup& outcome : outcomes) {
     Ladder ladder;
     ladder.hit = outcome.hit;
     ladder.hit_offsets = outcome.offsets;
     ladder.failing = request.mask;
     ladder.method = kMethodFirst;
-    j.ladders.push_back(ladder);
     any_hit |= outcome.hit;
     any_miss |= !outcome.hit;
+    bool flat = !outcome.hit || neighbours.empty() || interpolation.either;
+    for (const CacheLookup& neighbour : neighbours) {
+      const bool qualifies = outcome.hit && neighbour.hit && outcome.confidence >= min_confidence &&
+                             neighbour.confidence >= min_confidence;
+      if (!qualifies) {
+        flat = true;
+        continue;
+      }
+      Ladder moved = ladder;
+      moved.interpolated = true;
+      const LevelOffsets target =
+          interpolate(outcome.offsets, neighbour.offsets, interpolation.weight, levels);
+      bool changed = false;
+      for (unsigned level = 0; level < kQlcLevels; ++level) {
+        moved.correction[level] = int8_t(target[level] - outcome.offsets[level]);
+        changed |= moved.correction[level] != 0;
+      }
+      all_moved &= changed;
+      any_applied = true;
+      addLadder(moved);
+    }
+    if (flat) {
+      any_flat |= outcome.hit;
+      addLadder(ladder);
+    }
+  }
+  if (any_hit) {
+    ++interp.hits;
+    interp.neighbour += interpolation.neighbour ? 1 : 0;
+    if (any_applied && !any_flat && !any_miss) {
+      ++interp.applied;
+      interp.moved += all_moved ? 1 : 0;
+      ++(interpolation.other < j.zone ? interp.lower : interp.upper);
+    } else if (any_applied) {
+      ++interp.open;
+    }
   }
   j.lookup_open = any_hit && any_miss;
   if (any_hit && any_miss) {
@@ -451,7 +588,11 @@ unsigned RefModel::classify(bool pass, unsigned corrected, unsigned ones,
 LevelOffsets RefModel::stepOffsets(const Ladder& ladder, const JobModel& j) const {
   LevelOffsets offsets{};
   if (ladder.method == kMethodFirst) {
-    if (ladder.hit) offsets = ladder.hit_offsets;
+    if (ladder.hit) {
+      for (unsigned level = 0; level < kQlcLevels; ++level) {
+        offsets[level] = int8_t(ladder.hit_offsets[level] + ladder.correction[level]);
+      }
+    }
   } else if (ladder.method == kMethodValley) {
     offsets = ladder.valley_offsets;
   } else if (ladder.method == kMethodTable) {
@@ -1086,7 +1227,9 @@ void RefModel::applyUpdate(const JobModel& j, const Ladder& l, uint64_t cycle) {
   op.key = j.cache_key;
   op.page_type = j.request.page_type;
   for (unsigned level : banks[j.bank].pageLevels(j.request.page_type)) op.levels |= 1u << level;
-  op.offsets = l.pass_offsets;
+  // A first-read pass after a hit confirms the zone's entry as the lookup returned it
+  op.offsets = l.method == kMethodFirst ? l.hit_offsets : l.pass_offsets;
+  if (l.method == kMethodFirst && l.interpolated) ++interp.confirmed;
   op.lookup_time = j.accept_cycle;
   cache.update(op, cycle);
 }

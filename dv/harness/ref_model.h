@@ -45,6 +45,8 @@ struct ScalarConfig {
   unsigned usec_div = 320;
   unsigned valley_cfg = 0x123;
   unsigned valley_sat = 0xffff;
+  unsigned wl_last = 1023;
+  unsigned interp_cfg = 0x200;
 
   unsigned valleyProbes() const { return std::min(5u, std::max(3u, valley_cfg & 7u)); }
   int valleySpacing() const { return (valley_cfg >> 4) & 15u ? int((valley_cfg >> 4) & 15u) : 1; }
@@ -53,6 +55,33 @@ struct ScalarConfig {
   int valleyFirstJump() const { return (valley_cfg >> 16) & 15u ? int((valley_cfg >> 16) & 15u) : 1; }
   int valleyLargestJump() const { return (valley_cfg >> 24) & 15u ? int((valley_cfg >> 24) & 15u) : 1; }
 };
+
+// ZONE0 to ZONE2, WL_LAST and INTERP_CFG as a request sees them. A write reaches requests
+// taken from the fourth cycle after its APB access cycle.
+struct IntakeRegisters {
+  std::array<unsigned, 3> zone = {192, 384, 576};
+  unsigned wl_last = 1023;
+  unsigned interp_cfg = 0x200;
+
+  bool interpEnabled() const { return interp_cfg & 1u; }
+  unsigned minConfidence() const { return (interp_cfg >> 8) & 15u; }
+  unsigned zoneOf(unsigned wordline) const;
+};
+
+// Neighbour and weight of a read at one wordline
+struct Interpolation {
+  bool neighbour = false;
+  unsigned zone = 0;
+  unsigned other = 0;  // the neighbour's zone
+  unsigned weight = 0;  // t, sixteenths
+  // The read lies past WL_LAST outside zone 3, where the specification does not settle
+  // whether it may have a neighbour. Both outcomes are accepted.
+  bool either = false;
+};
+
+Interpolation interpolationOf(const IntakeRegisters& registers, unsigned wordline);
+// z + round((n - z) * t / 16) on the levels of the mask, halves away from zero
+LevelOffsets interpolate(const LevelOffsets& zone, const LevelOffsets& neighbour, unsigned weight, unsigned levels);
 
 // DRAIN SPAN
 // A write that lowers DEC_DEADLINE holds the drain span at its value before the write
@@ -96,10 +125,11 @@ struct CacheWay {
   unsigned key = 0;
   std::array<bool, kPageTypes> page_valid{};
   LevelOffsets offsets{};
+  unsigned confidence = 0;
   unsigned age = 0;
   bool operator==(const CacheWay& o) const {
     return valid == o.valid && key == o.key && page_valid == o.page_valid && offsets == o.offsets &&
-           age == o.age;
+           confidence == o.confidence && age == o.age;
   }
 };
 
@@ -121,7 +151,10 @@ struct CacheOp {
 struct CacheLookup {
   bool hit = false;
   LevelOffsets offsets{};
-  bool operator==(const CacheLookup& o) const { return hit == o.hit && (!hit || offsets == o.offsets); }
+  unsigned confidence = 0;
+  bool operator==(const CacheLookup& o) const {
+    return hit == o.hit && (!hit || (offsets == o.offsets && confidence == o.confidence));
+  }
 };
 
 // The cache of one build, kept as the set of contents that the specification allows.
@@ -178,6 +211,8 @@ class CacheModel {
 struct Ladder {
   bool hit = false;
   LevelOffsets hit_offsets{};
+  LevelOffsets correction{};  // r, added to the entry on the first read only
+  bool interpolated = false;  // the neighbour qualified
   bool generation_valid = true;
   unsigned method = kMethodFirst;
   unsigned table_step = 0;
@@ -271,6 +306,7 @@ struct JobModel {
   uint64_t ladder_end_cycle = 0;  // when a ladder of the job first ended UNCORRECTABLE
   unsigned cache_key = 0;
   bool lookup_open = false;  // the lookup may have hit or missed
+  Interpolation interpolation;
 };
 
 class RefModel {
@@ -336,7 +372,25 @@ class RefModel {
     unsigned pass_steering_last = 0;  // the last failing codeword did
   } valley;
 
+  // Zone of a wordline under the latest register writes
   unsigned zoneOf(unsigned wordline) const;
+  // Registers of requests taken at a cycle, and a write of ZONE0 to ZONE2, WL_LAST or
+  // INTERP_CFG into config whose APB access cycle was access_cycle
+  IntakeRegisters intakeRegisters(uint64_t cycle);
+  void intakeWrite(uint64_t access_cycle);
+
+  // Interpolation tallies over accepted reads that hit
+  struct InterpTally {
+    uint64_t hits = 0;
+    uint64_t neighbour = 0;     // hits with a neighbour zone
+    uint64_t applied = 0;       // the neighbour qualified on every outcome
+    uint64_t open = 0;          // it qualified on some outcomes only
+    uint64_t moved = 0;         // a level moved on every outcome
+    uint64_t lower = 0;         // toward the zone below
+    uint64_t upper = 0;
+    uint64_t confirmed = 0;     // first-read passes after an interpolated first read
+  } interp;
+
   bool live(unsigned tag) const { return jobs_.count(tag) != 0; }
   JobModel* job(unsigned tag);
   const std::map<unsigned, JobModel>& jobs() const { return jobs_; }
@@ -382,6 +436,8 @@ class RefModel {
   void applyUpdate(const JobModel& job, const Ladder& ladder, uint64_t cycle);
 
   std::map<unsigned, JobModel> jobs_;
+  IntakeRegisters intake_;
+  std::vector<std::pair<uint64_t, IntakeRegisters>> intake_pending_;
   std::array<unsigned, 256> ctx_generation_{};
   std::array<bool, 256> generation_known_{};
 };

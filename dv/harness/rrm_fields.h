@@ -281,6 +281,8 @@ constexpr uint16_t kIrqEnable = 0x044;
 constexpr uint16_t kDieCmd = 0x048;
 constexpr uint16_t kStatus = 0x04c;
 constexpr uint16_t kVersion = 0x064;
+constexpr uint16_t kWlLast = 0x068;
+constexpr uint16_t kInterpCfg = 0x06c;
 constexpr uint16_t kCounterBase = 0x080;
 
 constexpr uint16_t kRetry = 0x4000;
@@ -291,6 +293,11 @@ constexpr uint16_t kTemplateLength = 0x5400;
 
 constexpr uint32_t kIdValue = 0x52524d01;
 constexpr uint32_t kVersionValue = 0x00000100;  // release 1.0
+constexpr uint32_t kWlLastReset = 1023;
+constexpr uint32_t kInterpCfgReset = 0x200;
+constexpr uint32_t kInterpCfgFields = 0xf01;
+constexpr uint32_t kInterpEnable = 1u << 0;
+constexpr unsigned kInterpMinConfShift = 8;
 }  // namespace reg
 
 enum Counter : unsigned {

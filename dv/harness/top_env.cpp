@@ -1134,9 +1134,20 @@ void TopEnv::apbWrite(uint16_t address, uint32_t data, std::function<void(bool)>
         case reg::kErasedOnes: c.erased_ones = data & 0xffff; break;
         case reg::kPiOnes: c.pi_ones = data & 0xffff; break;
         case reg::kSched: c.sched = data & 0xffff; break;
-        case reg::kZone0: c.zone[0] = data & 0x3ff; break;
-        case reg::kZone1: c.zone[1] = data & 0x3ff; break;
-        case reg::kZone2: c.zone[2] = data & 0x3ff; break;
+        case reg::kZone0:
+        case reg::kZone1:
+        case reg::kZone2:
+          c.zone[(address - reg::kZone0) / 4] = data & 0x3ff;
+          model.intakeWrite(cycle_);
+          break;
+        case reg::kWlLast:
+          c.wl_last = data & 0x3ff;
+          model.intakeWrite(cycle_);
+          break;
+        case reg::kInterpCfg:
+          c.interp_cfg = data & reg::kInterpCfgFields;
+          model.intakeWrite(cycle_);
+          break;
         case reg::kUsecDiv: c.usec_div = data & 0x3ff; break;
         case reg::kValleySat: c.valley_sat = data & 0xffff; break;
         case reg::kBank:
@@ -1243,6 +1254,9 @@ void TopEnv::writeScalars(const ScalarConfig& c) {
   apbWrite(reg::kZone0, c.zone[0]);
   apbWrite(reg::kZone1, c.zone[1]);
   apbWrite(reg::kZone2, c.zone[2]);
+  // Left at their reset values unless a run names them, so that bring-up keeps its timing
+  if (c.wl_last != reg::kWlLastReset) apbWrite(reg::kWlLast, c.wl_last);
+  if (c.interp_cfg != reg::kInterpCfgReset) apbWrite(reg::kInterpCfg, c.interp_cfg);
 }
 
 void TopEnv::loadTables(const TableBank& bank) {

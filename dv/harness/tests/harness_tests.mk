@@ -1,11 +1,11 @@
 HARNESS_DIR := dv/harness
-HARNESS_BUILD := build/harness_tests
+HARNESS_BUILD := $(BUILD)/harness_tests
 HARNESS_CXX ?= g++
 HARNESS_CXXFLAGS := -O2 -std=c++17 -pthread -Wall -Wextra
 HARNESS_MODELS := $(HARNESS_DIR)/ldpc.cpp $(HARNESS_DIR)/qlc_channel.cpp
 HARNESS_HEADERS := $(HARNESS_DIR)/ldpc.h $(HARNESS_DIR)/qlc_channel.h \
   $(HARNESS_DIR)/tests/test_check.h
-HARNESS_TESTS := test_ldpc test_channel test_retention_setting test_valley_study
+HARNESS_TESTS := test_ldpc test_channel test_retention_setting test_valley_study test_wordline_profile
 HARNESS_BINARIES := $(addprefix $(HARNESS_BUILD)/,$(HARNESS_TESTS))
 
 .PHONY: harness-tests
