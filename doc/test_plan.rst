@@ -358,9 +358,32 @@ value of ``INTERP_CFG.min_conf``. These confirming reads are not measured. The h
 reports beside it, for information, the same run with ``INTERP_CFG.enable`` clear
 (``warm_cache_profile_flat``).
 
+The profile runs set ``WL_LAST`` to 63, so the zone centres are wordlines 7, 23, 39 and
+55. We warm whole blocks and send every warming read and every confirming read to the
+zone's centre wordline. The confirming read takes all four codewords and a page type
+whose warming read wrote the entry. Blocks are warmed, up to eight at a time, until the
+setting has as many zones with an entry as ``warm_cache`` measures (64, or 6 in the short
+run), and only those zones are measured. Their measured reads go to the other 15
+wordlines of the zone at random, with page types and codeword masks chosen as in
+``warm_cache``. The short run needs 60 measured reads per setting. The flat run differs
+from ``warm_cache_profile`` only in ``INTERP_CFG.enable``. A profile run in which no
+measured read interpolates fails.
+
 The per-wordline variation means that offsets learned on one wordline do not always fit
 its neighbours. ``make harness-tests`` checks on the models alone that the offsets which
 recovered one wordline decode another wordline of the zone in at least 90% of cases.
+
+The model check of the profile (``test_wordline_profile``) takes 24 blocks at each of
+``r`` = 1, 3 and 5 on the channel with and without the profile. At the first and the
+last wordline of every zone, the sum of the minimum-error offsets over the 15 levels must
+move by the profile's factor ``p(w)``, within a bound made of half a step of rounding per
+level on each channel, one step of state jitter per level times ``|1 - p(w)|`` and a
+tenth of a step per level for the unequal loss of a level's two states. Every zone must
+also move further down at its last wordline than at its first. For every wordline with a
+neighbour, we then compare the interpolation of the minimum-error offsets at the two zone
+centres, rounded as the block rounds it, with the flat offsets of the zone's centre. The
+interpolation must lie nearer the wordline's own minimum-error offsets, summed over the
+levels, on more than half of these wordlines, and its summed error must be lower.
 
 Valley accuracy
 ~~~~~~~~~~~~~~~

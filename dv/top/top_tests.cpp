@@ -883,6 +883,7 @@ TestResult testRegisters(uint64_t seed) {
       {reg::kIrqEnable, 0, "IRQ_ENABLE"},   {reg::kStatus, 0, "STATUS"},
       {reg::kValleyCfg, 0x123, "VALLEY_CFG"},  {reg::kValleySat, 0xffff, "VALLEY_SAT"},
       {reg::kVersion, reg::kVersionValue, "VERSION"},
+      {reg::kWlLast, reg::kWlLastReset, "WL_LAST"}, {reg::kInterpCfg, reg::kInterpCfgReset, "INTERP_CFG"},
   };
   for (const Reset& r : resets) {
     bool slverr = false;
@@ -909,8 +910,7 @@ TestResult testRegisters(uint64_t seed) {
   refused(reg::kId, 0, 0xf, "write to ID");
   refused(reg::kBuild, 0, 0xf, "write to BUILD");
   refused(reg::kVersion, 0x0200, 0xf, "write to VERSION");
-  refused(0x0068, 1, 0xf, "write to unmapped offset 0x068");
-  refused(0x006c, 1, 0xf, "write to unmapped offset 0x06C");
+  refused(0x007c, 1, 0xf, "write to unmapped offset 0x07C");
   refused(0x0100, 1, 0xf, "write to an unmapped offset");
   refused(reg::kTrust, 7, 0x3, "partial-strobe write");
   refused(uint16_t(reg::kTrust + 2), 7, 0xf, "unaligned write");
@@ -919,7 +919,7 @@ TestResult testRegisters(uint64_t seed) {
   bool slverr = false;
   const uint32_t version = env.readRegister(reg::kVersion, &slverr);
   if (version != reg::kVersionValue || slverr) env.error("VERSION reads " + std::to_string(version) + " after a write");
-  for (uint16_t address : {uint16_t(0x0068), uint16_t(0x006c)}) {
+  for (uint16_t address : {uint16_t(0x007c), uint16_t(0x00e8)}) {
     const uint32_t value = env.readRegister(address, &slverr);
     if (!slverr || value != 0) {
       env.error("read of unmapped offset " + std::to_string(address) + " gave no PSLVERR or non-zero data");
@@ -942,7 +942,7 @@ TestResult testRegisters(uint64_t seed) {
                           {reg::kErasedOnes, 0xffff}, {reg::kPiOnes, 0xffff},   {reg::kSched, 0xffff},
                           {reg::kZone0, 0x3ff},       {reg::kZone1, 0x3ff},     {reg::kZone2, 0x3ff},
                           {reg::kIrqEnable, 0xfff},   {reg::kValleyCfg, kValleyCfgFields},
-                          {reg::kValleySat, 0xffff}};
+                          {reg::kValleySat, 0xffff},  {reg::kWlLast, 0x3ff},    {reg::kInterpCfg, reg::kInterpCfgFields}};
   for (const Field& f : fields) {
     const uint32_t pattern = 0xa5a5a5a5u & f.mask;
     env.apbWrite(f.address, pattern | ~f.mask);
@@ -2046,6 +2046,9 @@ struct WarmTally {
   unsigned page_first = 0;
   unsigned hits = 0;
   unsigned miscorrected = 0;
+  unsigned blocks = 0;
+  unsigned confirm_reads = 0;
+  unsigned confirm_first = 0;
 };
 
 
@@ -2167,6 +2170,152 @@ TestResult warmCache(uint64_t seed, unsigned zones_per_setting, unsigned reads_p
 
 TestResult testWarmCache(uint64_t seed) { return warmCache(seed, 64, 16, 500); }
 TestResult testWarmCacheShort(uint64_t seed) { return warmCache(seed, 6, 12, 60); }
+
+// WARM CACHE WITH THE WORDLINE PROFILE
+constexpr unsigned kBlockLastWordline = 63;
+constexpr unsigned kZonesPerBlock = 4;
+constexpr unsigned kProfileBlocksPerBatch = 8;
+
+unsigned centreWordline(unsigned zone) { return zone * kZoneWordlines + (kZoneWordlines - 1) / 2; }
+
+void useProfileChannel(TopEnv& env) {
+  QlcSettings settings = env.channel.settings();
+  settings.seed = 1;
+  settings.wordline_profile = true;
+  env.channel = QlcChannel(settings);
+}
+
+bool writeChecked(TopEnv& env, uint16_t address, uint32_t value) {
+  bool refused = true;
+  env.apbWrite(address, value, [&refused](bool slverr) { refused = slverr; });
+  env.apbDrain();
+  return !refused;
+}
+
+// Warms every zone of fresh blocks aged to the setting, with one read of each page type at
+// the zone's centre wordline, until enough zones have an entry. Each zone with an entry is
+// then read once more at its centre, all four codewords, with a page type that it recovered.
+// A first-read pass there confirms the entry and raises its confidence to 2.
+std::vector<WarmZone> warmBlocks(TopEnv& env, double retention, unsigned first_block, unsigned wanted,
+                                 WarmTally& tally) {
+  std::vector<WarmZone> warmed;
+  while (warmed.size() < wanted && tally.tried < 4 * wanted && env.errors() == 0) {
+    const unsigned missing = unsigned(wanted - warmed.size());
+    const unsigned blocks = std::min(kProfileBlocksPerBatch, (missing + kZonesPerBlock - 1) / kZonesPerBlock);
+    std::vector<WarmZone> batch;
+    for (unsigned b = 0; b < blocks; ++b) {
+      const unsigned die = unsigned(env.rng() % 128);
+      const unsigned block = first_block + tally.blocks++;
+      env.channel.setRetention(die, block, retention);
+      for (unsigned zone = 0; zone < kZonesPerBlock; ++zone) {
+        WarmZone z;
+        z.die = die;
+        z.block = block;
+        z.zone = zone;
+        z.wordline = centreWordline(zone);
+        const unsigned tag = unsigned(batch.size()) * kPageTypes;
+        for (unsigned pt = 0; pt < kPageTypes; ++pt) env.send(readRequest(tag + pt, die, block, z.wordline, pt));
+        batch.push_back(z);
+        ++tally.tried;
+      }
+    }
+    env.miscorrected_passes.clear();
+    size_t seen = env.completions.size();
+    settle(env, nullptr);
+
+    std::vector<int> recovered(batch.size(), -1);  // a page type that wrote the entry
+    for (size_t n = seen; n < env.completions.size(); ++n) {
+      const Completion& c = env.completions[n];
+      const bool good = c.status == kOk && !c.untrusted && c.method != kMethodFirst && wrongPasses(env, c) == 0;
+      const size_t index = c.tag / kPageTypes;
+      if (good && index < batch.size() && recovered[index] < 0) recovered[index] = int(c.tag % kPageTypes);
+      tally.warming_failed += c.status != kOk ? 1 : 0;
+    }
+
+    // confirming reads, not measured
+    std::map<unsigned, size_t> confirm;
+    for (size_t i = 0; i < batch.size(); ++i) {
+      if (recovered[i] < 0) continue;
+      const unsigned tag = unsigned(confirm.size());
+      env.send(readRequest(tag, batch[i].die, batch[i].block, batch[i].wordline, unsigned(recovered[i])));
+      confirm[tag] = i;
+    }
+    env.miscorrected_passes.clear();
+    seen = env.completions.size();
+    settle(env, nullptr);
+    for (size_t n = seen; n < env.completions.size(); ++n) {
+      const Completion& c = env.completions[n];
+      if (!confirm.count(c.tag)) continue;
+      ++tally.confirm_reads;
+      tally.confirm_first += firstReadSuccess(env, c) ? 1 : 0;
+    }
+    for (size_t i = 0; i < batch.size(); ++i) {
+      if (recovered[i] >= 0 && warmed.size() < wanted) warmed.push_back(batch[i]);
+    }
+  }
+  tally.warmed = unsigned(warmed.size());
+  return warmed;
+}
+
+// The warm-cache measurement on the channel with the wordline profile, with interpolation
+// enabled or, for information, with INTERP_CFG.enable clear.
+TestResult warmCacheProfile(uint64_t seed, unsigned zones_per_setting, unsigned reads_per_zone, unsigned reads_needed,
+                            bool interpolation) {
+  TopEnv env(measureOptions(seed));
+  useProfileChannel(env);
+  if (!g_lean_build) env.error("the warm-cache run uses the build without soft read and XOR recovery (--lean)");
+  if (!measurementValleyBringUp(env, false)) return finish(env, false, "bring-up");
+  const uint32_t interp_cfg = reg::kInterpCfgReset | (interpolation ? reg::kInterpEnable : 0);
+  if (!writeChecked(env, reg::kWlLast, kBlockLastWordline)) env.error("WL_LAST write refused");
+  if (!writeChecked(env, reg::kInterpCfg, interp_cfg)) env.error("INTERP_CFG write refused");
+  if (env.errors()) return finish(env, false, "bring-up");
+  env.run(16);
+
+  const char* label = interpolation ? "warm cache profile" : "warm cache profile flat";
+  bool met = true;
+  unsigned zones_total = 0;
+  std::ostringstream rates;
+  for (unsigned s = 0; s < kSettings; ++s) {
+    const double retention = kMeasureRetention[s];
+    WarmTally tally;
+    const std::vector<WarmZone> warmed = warmBlocks(env, retention, 1000 * (s + 1), zones_per_setting, tally);
+    const RefModel::InterpTally before = env.model.interp;
+    measureWarmZones(env, warmed, reads_per_zone, tally);
+    const RefModel::InterpTally& after = env.model.interp;
+    zones_total += tally.warmed;
+
+    const double rate = percentOf(tally.first, tally.reads);
+    met &= tally.reads >= reads_needed && (!interpolation || tally.first * 10 >= tally.reads * 9);
+    std::printf("  %s r = %.0f: %u of %u reads decode on the first read (%.1f%%), one-codeword %u of %u, "
+                "four-codeword %u of %u, %u hits, %u miscorrected passes counted as failures\n",
+                label, retention, tally.first, tally.reads, rate, tally.single_first, tally.single_reads,
+                tally.page_first, tally.page_reads, tally.hits, tally.miscorrected);
+    std::printf("  %s r = %.0f: %u zones with a recovered read of %u tried in %u blocks, %u warming reads not OK, "
+                "%u of %u confirming reads decode on the first read\n",
+                label, retention, tally.warmed, tally.tried, tally.blocks, tally.warming_failed, tally.confirm_first,
+                tally.confirm_reads);
+    std::printf("  %s r = %.0f: of %llu measured hits %llu have a neighbour zone, %llu interpolate (%llu toward the "
+                "zone below, %llu above, %llu moving a level), %llu open\n",
+                label, retention, (unsigned long long)(after.hits - before.hits),
+                (unsigned long long)(after.neighbour - before.neighbour),
+                (unsigned long long)(after.applied - before.applied), (unsigned long long)(after.lower - before.lower),
+                (unsigned long long)(after.upper - before.upper), (unsigned long long)(after.moved - before.moved),
+                (unsigned long long)(after.open - before.open));
+    std::fflush(stdout);
+    if (interpolation && after.applied == before.applied) env.error("no measured read interpolated");
+    char rate_text[16];
+    std::snprintf(rate_text, sizeof rate_text, "%.1f%%", rate);
+    rates << (s == 0 ? "" : ", ") << rate_text << " of " << tally.reads;
+  }
+  met &= zones_total < kCacheEntries;
+  return finish(env, met,
+                "first-read rate " + rates.str() + " reads at r = 1, 3, 5" +
+                    (interpolation ? ", target 90%" : ", interpolation disabled, for information"));
+}
+
+TestResult testWarmCacheProfile(uint64_t seed) { return warmCacheProfile(seed, 64, 16, 500, true); }
+TestResult testWarmCacheProfileShort(uint64_t seed) { return warmCacheProfile(seed, 6, 12, 60, true); }
+TestResult testWarmCacheProfileFlat(uint64_t seed) { return warmCacheProfile(seed, 64, 16, 500, false); }
 
 // Each zone is read once with all four codewords, so every first read uses the defaults.
 TestResult testTableRecovery(uint64_t seed) {
@@ -2531,6 +2680,9 @@ const std::vector<TestEntry>& topTests() {
       {"latency_full", testLatencyFull},
       {"warm_cache", testWarmCache},
       {"warm_cache_short", testWarmCacheShort},
+      {"warm_cache_profile", testWarmCacheProfile},
+      {"warm_cache_profile_short", testWarmCacheProfileShort},
+      {"warm_cache_profile_flat", testWarmCacheProfileFlat},
       {"table_recovery", testTableRecovery},
       {"recovery", testRecovery},
       {"recovery_short", testRecoveryShort},
