@@ -52,6 +52,7 @@ namespace {
 
 constexpr size_t kCandidateLimit = 1024;
 constexpr uint64_t kNever = ~0ULL >> 2;
+constexpr uint64_t kParityHeld = ~0ULL;
 constexpr uint64_t kMetricMissing = 0xffff;  // all ones in the 16-bit record field
 
 void addUnique(std::vector<CacheSet>& states, const CacheSet& set) {
@@ -133,6 +134,7 @@ void CacheModel::reset() {
   sets_.clear();
   slot_erases_.clear();
   changed_.clear();
+  parity_.clear();
   drops = 0;
   drops_open = 0;
   evictions = 0;
@@ -309,6 +311,7 @@ std::vector<CacheLookup> CacheModel::lookup(unsigned key, unsigned page_type, ui
 
 void CacheModel::update(const CacheOp& op, uint64_t now) {
   const unsigned set = cacheSet(op.key);
+  cleanParity(set, now);  // the update pipeline finds the error itself
   changed_[set] = now;
   log(set).ops.push_back(op);
   collapse(set, now);
@@ -360,6 +363,24 @@ int CacheModel::failWay(unsigned key, uint64_t now) {
   return way;
 }
 
+int CacheModel::poisonWay(unsigned key, uint64_t now) {
+  const int way = failWay(key, now);
+  if (way >= 0) parity_[cacheSet(key)] = kParityHeld;
+  return way;
+}
+
+int CacheModel::parityState(unsigned set, uint64_t now) const {
+  auto it = parity_.find(set);
+  if (it == parity_.end()) return 0;
+  if (it->second == kParityHeld) return 1;
+  return now <= it->second + landing_window ? 2 : 0;
+}
+
+void CacheModel::cleanParity(unsigned set, uint64_t now) {
+  auto it = parity_.find(set);
+  if (it != parity_.end() && it->second == kParityHeld) it->second = now;
+}
+
 RefModel::RefModel() { reset(); }
 
 void RefModel::reset() {
@@ -369,6 +390,8 @@ void RefModel::reset() {
   generation_known_.fill(false);
   count.fill(0);
   hit_or_miss_open = 0;
+  parity_events.clear();
+  parity_open = 0;
   intake_ = IntakeRegisters();
   intake_pending_.clear();
   interp = InterpTally();
@@ -495,8 +518,31 @@ RefModel::Intake RefModel::request(const Request& request, uint64_t cycle, uint6
   // outcome of the zone's set, which only widens what is accepted.
   const Interpolation& interpolation = j.interpolation;
   std::vector<CacheLookup> neighbours;
-  if (interpolation.neighbour) {
+  const unsigned zone_set = cacheSet(j.cache_key);
+  const unsigned neighbour_set = cacheSet(cacheKey(request.die, request.block, interpolation.other));
+  const int zone_parity = cache.parityState(zone_set, cycle);
+  const int neighbour_parity = interpolation.neighbour ? cache.parityState(neighbour_set, cycle) : 0;
+  if (interpolation.neighbour && neighbour_parity != 1) {
     neighbours = cache.lookup(cacheKey(request.die, request.block, interpolation.other), request.page_type, cycle);
+  }
+
+  // Parity events of both sets, one count, and the clean-up of one set
+  if (zone_parity) {
+    parity_events.push_back({request.die, request.block, j.zone, request.tag, false, zone_parity == 1, cycle});
+  }
+  if (neighbour_parity) {
+    parity_events.push_back(
+        {request.die, request.block, interpolation.other, request.tag, true, neighbour_parity == 1, cycle});
+  }
+  if (zone_parity == 1 || neighbour_parity == 1) {
+    ++count[kCntParity];
+  } else if (zone_parity || neighbour_parity) {
+    ++parity_open;
+  }
+  if (zone_parity) {
+    cache.cleanParity(zone_set, cycle);
+  } else if (neighbour_parity) {
+    cache.cleanParity(neighbour_set, cycle);
   }
   unsigned levels = 0;
   for (unsigned level : banks[active_bank].pageLevels(request.page_type)) levels |= 1u << level;
@@ -522,7 +568,7 @@ RefModel::Intake RefModel::request(const Request& request, uint64_t cycle, uint6
     ladder.method = kMethodFirst;
     any_hit |= outcome.hit;
     any_miss |= !outcome.hit;
-    bool flat = !outcome.hit || neighbours.empty() || interpolation.either;
+    bool flat = !outcome.hit || neighbours.empty() || interpolation.either || neighbour_parity == 2;
     for (const CacheLookup& neighbour : neighbours) {
       const bool qualifies = outcome.hit && neighbour.hit && outcome.confidence >= min_confidence &&
                              neighbour.confidence >= min_confidence;

@@ -175,6 +175,12 @@ class CacheModel {
   // operation on its set has landed. Returns the way, or -1 when the set is still open or
   // its contents do not agree on one way.
   int failWay(unsigned key, uint64_t now);
+  // As failWay, and the set then holds a tag parity error that every lookup reading it
+  // finds, until a clean-up or an update of the set removes it
+  int poisonWay(unsigned key, uint64_t now);
+  // 0 clean, 1 failed, 2 either (a clean-up may or may not have landed)
+  int parityState(unsigned set, uint64_t now) const;
+  void cleanParity(unsigned set, uint64_t now);
   // Whether an update or erase of the set may have landed at or after `since`
   bool changedSince(unsigned set, uint64_t since) const;
 
@@ -204,6 +210,7 @@ class CacheModel {
   std::unordered_map<unsigned, SetLog> sets_;
   std::unordered_map<unsigned, std::vector<uint64_t>> slot_erases_;
   std::unordered_map<unsigned, uint64_t> changed_;  // set -> handshake of its last update or erase
+  std::unordered_map<unsigned, uint64_t> parity_;   // set -> cycle of its clean-up, kParityHeld while failed
 };
 
 // One way the job may be running. A job keeps several only while an outcome that the
@@ -378,6 +385,19 @@ class RefModel {
   // INTERP_CFG into config whose APB access cycle was access_cycle
   IntakeRegisters intakeRegisters(uint64_t cycle);
   void intakeWrite(uint64_t access_cycle);
+
+  // Cache parity events that lookups raise, in intake order
+  struct ParityEvent {
+    unsigned die = 0;
+    unsigned block = 0;
+    unsigned zone = 0;
+    unsigned context = 0;
+    bool neighbour = false;  // found in the neighbour's set
+    bool certain = true;     // false when a clean-up of the set may have landed first
+    uint64_t cycle = 0;
+  };
+  std::vector<ParityEvent> parity_events;
+  uint64_t parity_open = 0;  // lookups whose count in COUNTER 10 is open
 
   // Interpolation tallies over accepted reads that hit
   struct InterpTally {
