@@ -937,6 +937,82 @@ test                  checks
                       UNCORRECTABLE after the valley search
 ===================== =================================================================
 
+Wordline interpolation at the top level
+---------------------------------------
+
+These tests check the first read of every cache hit against offsets that the test works
+out itself from the interface section "Wordline interpolation", apart from the reference
+model, which checks the same reads on its own. Each job reads one codeword. The test names
+the offsets at which an address decodes, and every other address decodes wherever it is
+read, so the test knows which step of a job passes and what each cache update carries. It
+keeps its own copy of the entries it taught, with their confidence, by the update rules of
+the history cache. For each job it compares the levels of the page type at its first READ,
+as the die received them from the SET_OFFSETS template, and the completion's hit bit.
+
+An entry is taught by a read at the zone's centre that misses or fails its first read and
+passes at a retry step holding the wanted offsets, with interpolation disabled. Further
+reads there pass at their first read and confirm it. The level map allows -64 to 63.
+Unless a test says otherwise, the zone boundaries are 16, 32 and 48 with ``WL_LAST`` 63,
+so the centres are 7, 23, 39 and 55 and ``t`` is the distance from the centre. The
+sequencer and decoder models answer within tens of cycles. ``interp_latency`` runs at 320
+cycles per microsecond, like the other latency runs, and the rest at 32. Every test runs in
+both builds.
+
+==================== ===================================================================
+test                 checks
+==================== ===================================================================
+``interp_offsets``   reads below, at and above a zone's centre, in the outer halves of
+                     zones 0 and 3 and past ``WL_LAST``, with the neighbour missing,
+                     erased and not relearned, valid only for another page type or below
+                     ``min_conf``, with the zone below ``min_conf``, and with entries 127
+                     apart in both directions (an exact half rounds away from zero), then
+                     at ``min_conf`` 1 and 0 and with interpolation disabled
+``interp_zones``     entries taught in zones of 16 read under other boundaries: a zone of
+                     one wordline beside a zone of 32 (``t`` = 15, 14 and 0, entries 127
+                     apart), zone 0 empty, boundaries out of order with zone 1 empty, and
+                     ``WL_LAST`` below ``ZONE2`` with zone 3 empty
+``interp_writes``    ``ZONE0``, ``ZONE1``, ``ZONE2``, ``WL_LAST``, ``INTERP_CFG.enable``
+                     and ``INTERP_CFG.min_conf`` written and written back while reads run,
+                     and two of them back to back. Twelve reads on twelve dies are taken
+                     on consecutive cycles from at least two cycles before to five after
+                     each write's access cycle. A read taken from the fourth cycle after
+                     it must see the new value and an earlier one the old value, and the
+                     reads in the third and fourth cycle must differ
+``interp_review``    zone 1 at 10 and zone 2 at 26: a read at ``t`` = 12 passes at 22
+                     while its decode is held, zone 2 fails at 26 and recovers at 30
+                     before the held job completes, and the update confirms zone 1 at 10.
+                     In the mirror case zone 2 is below ``min_conf`` at the lookup and
+                     confirmed before the update. Zone 1's confidence is then read back
+                     through ``min_conf`` at and one above its expected value
+``interp_two_zones`` zones 1 and 2 of one block fail their interpolated first reads toward
+                     each other while both are live, and each update carries its own
+                     table step. Two reads toward each other then pass together and
+                     confirm both entries
+``interp_stale``     the page decodes at 0, zone 1 holds 20 and zone 2 holds 30. The
+                     interpolated hit fails, passes at the defaults (method 1) and
+                     replaces the entry with 0, which then stays while reads toward the
+                     stale neighbour keep failing their first reads
+``interp_reset``     reset while interpolated reads run, ``ZONE0`` to ``ZONE2``,
+                     ``WL_LAST`` and ``INTERP_CFG`` read in the first cycles after it, a
+                     read offered from the first cycle with interpolation enabled during
+                     the sweep, taken in the first cycle ``s_req`` is ready and missing
+                     at the defaults, and interpolation off after a second reset until
+                     ``INTERP_CFG`` is written
+``interp_latency``   request to first op of 100 interpolated hits on idle dies under
+                     background misses on dies 64 to 127, each within 10 cycles
+``interp_parity``    a flipped tag bit in the neighbour's way, in another way of the
+                     neighbour's set, in another way of the zone's set, and in both sets
+                     at once: the zone's hit and offsets, ``r`` = 0 for the neighbour's
+                     set only, the events with their keys and the lookup's context, one
+                     count in ``COUNTER 10`` per lookup, the interrupt, and the clean-up
+                     of the zone's set before the neighbour's
+==================== ===================================================================
+
+Together they reach the ``interp_`` cover points: ``interp_lower``, ``interp_upper``,
+``interp_none``, ``interp_nbr_miss``, ``interp_nbr_pt``, ``interp_nbr_conf`` and
+``interp_zone_conf`` in ``interp_offsets``, ``interp_nbr_parity`` and
+``interp_double_parity`` in ``interp_parity``, and ``interp_confirm`` in ``interp_review``.
+
 Cover points
 ------------
 
