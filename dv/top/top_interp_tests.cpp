@@ -2,7 +2,6 @@
 #include <cstdio>
 #include <map>
 #include <set>
-#include <sstream>
 #include <tuple>
 
 #include "../harness/soft_bench.h"
