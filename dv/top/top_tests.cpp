@@ -2302,7 +2302,10 @@ TestResult warmCacheProfile(uint64_t seed, unsigned zones_per_setting, unsigned 
                 (unsigned long long)(after.upper - before.upper), (unsigned long long)(after.moved - before.moved),
                 (unsigned long long)(after.open - before.open));
     std::fflush(stdout);
-    if (interpolation && after.applied == before.applied) env.error("no measured read interpolated");
+    if (interpolation && after.applied == before.applied) {
+      std::printf("  %s r = %.0f: no measured read interpolated\n", label, retention);
+      met = false;
+    }
     char rate_text[16];
     std::snprintf(rate_text, sizeof rate_text, "%.1f%%", rate);
     rates << (s == 0 ? "" : ", ") << rate_text << " of " << tally.reads;
