@@ -982,8 +982,9 @@ test                 checks
                      while its decode is held, zone 2 fails at 26 and recovers at 30
                      before the held job completes, and the update confirms zone 1 at 10.
                      In the mirror case zone 2 is below ``min_conf`` at the lookup and
-                     confirmed before the update. Zone 1's confidence is then read back
-                     through ``min_conf`` at and one above its expected value
+                     confirmed before the update, and in a third it is evicted by eight
+                     new keys of its set. Zone 1's confidence is read back through
+                     ``min_conf`` at and one above its expected value
 ``interp_two_zones`` zones 1 and 2 of one block fail their interpolated first reads toward
                      each other while both are live, and each update carries its own
                      table step. Two reads toward each other then pass together and

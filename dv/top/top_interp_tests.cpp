@@ -491,14 +491,19 @@ class Bench {
     update({r.die, r.block, e.zone}, r.page_type, values);
   }
 
+  // An absent key takes a free or failed way, else the way least recently updated
   void update(const Key& k, unsigned pt, const LevelOffsets& values) {
+    std::vector<Key>& order = ages_[foldSet(k)];
+    order.erase(std::remove(order.begin(), order.end(), k), order.end());
     auto it = cache.find(k);
     if (it == cache.end()) {
-      unsigned in_set = 0;
-      for (const auto& other : cache) in_set += foldSet(other.first) == foldSet(k) ? 1 : 0;
-      if (in_set >= kCacheWays) env.error("test bug: more keys in one set than ways");
+      if (order.size() >= kCacheWays) {
+        cache.erase(order.back());
+        order.pop_back();
+      }
       it = cache.emplace(k, Entry()).first;
     }
+    order.insert(order.begin(), k);
     Entry& entry = it->second;
     bool same = entry.valid[pt];
     for (unsigned level : levels(pt)) same &= entry.offsets[level] == values[level];
@@ -507,8 +512,15 @@ class Bench {
     entry.conf = same ? std::min(15u, entry.conf + 1) : 1;
   }
 
+  // A way that an erase or a parity error takes out of its set
+  void forget(const Key& k) {
+    cache.erase(k);
+    std::vector<Key>& order = ages_[foldSet(k)];
+    order.erase(std::remove(order.begin(), order.end(), k), order.end());
+  }
+
   void eraseBlock(unsigned die, unsigned block) {
-    for (unsigned z = 0; z < 4; ++z) cache.erase({die, block, z});
+    for (unsigned z = 0; z < 4; ++z) forget({die, block, z});
     env.sendErase(die, block);
   }
 
@@ -531,6 +543,7 @@ class Bench {
     jobs_.clear();
     reads_.clear();
     cache.clear();
+    ages_.clear();
     seen_ = env.completions.size();
     geometry = resetGeometry();
     bank_.assign(2, {});
@@ -623,6 +636,7 @@ class Bench {
   }
 
   std::map<unsigned, Job> jobs_;
+  std::map<unsigned, std::vector<Key>> ages_;  // set -> valid keys, youngest first
   std::map<Address, std::vector<std::pair<uint64_t, LevelOffsets>>> reads_;
   size_t seen_ = 0;
   unsigned next_tag_ = 0;
@@ -936,13 +950,29 @@ LevelOffsets onWire(const Bench& b, unsigned pt, const LevelOffsets& value) {
   return wire;
 }
 
+// Keys of other dies whose set is the given key's set
+std::vector<Key> sameSetKeys(const Key& of, unsigned count) {
+  std::vector<Key> found;
+  for (unsigned d = of.die + 1; d < of.die + 64 && found.size() < count; ++d) {
+    for (unsigned k = 0; k < 16384; ++k) {
+      const Key candidate{d % 128, (of.block + 7 * k) % 16384, k % 4};
+      if (foldSet(candidate) == foldSet(of)) {
+        found.push_back(candidate);
+        break;
+      }
+    }
+  }
+  return found;
+}
+
 // AN UPDATE AFTER AN INTERPOLATED PASS
 // Zone 1 runs from 16 to 47 (centre 31) and zone 2 from 48 to 55 (centre 51), so wordline 47
 // reads zone 1 at t = 12. With zone 1 at 10 and zone 2 at 26 the read passes at 22. Its decode
 // is held back while zone 2 fails at 26 and recovers at 30, which restarts zone 2's confidence,
 // and only then does the first job complete. Its update must confirm zone 1 at 10. In the mirror
-// case zone 2 is below min_conf at the lookup and reaches it before the update. Reads afterwards
-// show both entries and, through min_conf, zone 1's confidence.
+// case zone 2 is below min_conf at the lookup and reaches it before the update, and in a third
+// it is evicted before the update. Reads afterwards show the entries and, through min_conf,
+// zone 1's confidence.
 TestResult testInterpReview(uint64_t seed) {
   TopEnv env(interpOptions(seed));
   Bench b(env);
@@ -1011,6 +1041,40 @@ TestResult testInterpReview(uint64_t seed) {
   built &= b.plan(b.send(die, block, 31, pt, "zone 1 at its centre"), "none");
   built &= b.plan(b.send(die, block, 47, pt, "zone 1 toward the recovered zone 2"), "upper", true);
   built &= b.plan(b.send(die, block, 51, pt, "zone 2 at its centre"), "none");
+  ok &= b.drain();
+
+  // the neighbour evicted by eight new keys of its set while the job that read it waits
+  const std::vector<Key> fills = sameSetKeys({die, block, 2}, kCacheWays);
+  b.slow[edge] = hold;
+  const size_t reads_evicted = b.decodes(edge);
+  const unsigned evicted = b.send(die, block, 47, pt, "pass while the neighbour is evicted");
+  built &= b.plan(evicted, "upper", true) && fills.size() == kCacheWays;
+  b.exact[edge] = onWire(b, pt, b.planned(evicted).first);
+  ok &= env.runUntil([&] { return b.decodes(edge) > reads_evicted; }, 20000, "first read of the third held job");
+  std::vector<unsigned> fill_tags;
+  for (const Key& k : fills) {
+    const unsigned w = unsigned(centreOf(b.geometry, k.zone));
+    b.exact[{k.die, k.block, w, pt}] = onWire(b, pt, moved);
+    fill_tags.push_back(b.send(k.die, k.block, w, pt, "fill of the neighbour's set"));
+  }
+  ok &= env.runUntil(
+      [&] {
+        for (unsigned tag : fill_tags) {
+          if (!lastCompletion(env, tag)) return false;
+        }
+        return true;
+      },
+      20000, "fills of the neighbour's set");
+  if (lastCompletion(env, evicted)) {
+    env.error("the third held job completed before its neighbour was evicted");
+    built = false;
+  }
+  ok &= b.drain();
+  ok &= expectCompletion(env, evicted, kOk, kMethodFirst);
+  b.slow.clear();
+  b.exact.clear();
+  built &= b.plan(b.send(die, block, 47, pt, "toward the evicted neighbour"), "neighbour missing");
+  built &= b.plan(b.send(die, block, 31, pt, "zone 1 at its centre after the eviction"), "none");
   ok &= b.drain();
   return interpFinish(b, ok && built, "zone 1 confidence " + std::to_string(confidence) + " after both updates");
 }
@@ -1355,20 +1419,6 @@ ParityTally parityEvents(TopEnv& env, unsigned ctx, const std::vector<Key>& look
   return tally;
 }
 
-// A key of another die whose set is the given key's set
-bool sameSetKey(const Key& of, Key& found) {
-  for (unsigned d = of.die + 1; d < of.die + 40; ++d) {
-    for (unsigned k = 0; k < 16384; ++k) {
-      const Key candidate{d % 128, (of.block + 7 * k) % 16384, k % 4};
-      if (foldSet(candidate) == foldSet(of)) {
-        found = candidate;
-        return true;
-      }
-    }
-  }
-  return false;
-}
-
 TestResult testInterpParity(uint64_t seed) {
   TopEnv env(interpOptions(seed));
   Bench b(env);
@@ -1378,10 +1428,9 @@ TestResult testInterpParity(uint64_t seed) {
   const unsigned die = 10 + unsigned(seed % 50), block = 8000 + unsigned(seed % 300);
   const Key zone{die, block, 1}, neighbour{die, block, 2};
   const LevelOffsets zone_value = ramp(levels, -12, 2), neighbour_value = ramp(levels, 30, -1);
-  Key crowd_zone{}, crowd_neighbour{};
-  if (!sameSetKey(zone, crowd_zone) || !sameSetKey(neighbour, crowd_neighbour)) {
-    return interpFinish(b, false, "no second key for a set");
-  }
+  const std::vector<Key> zone_set = sameSetKeys(zone, 1), neighbour_set = sameSetKeys(neighbour, 1);
+  if (zone_set.empty() || neighbour_set.empty()) return interpFinish(b, false, "no second key for a set");
+  const Key crowd_zone = zone_set.front(), crowd_neighbour = neighbour_set.front();
   auto lesson = [&](const Key& k, const LevelOffsets& value, unsigned confirms) {
     return Lesson{k.die, k.block, k.zone, pt, value, confirms};
   };
@@ -1405,7 +1454,7 @@ TestResult testInterpParity(uint64_t seed) {
                 " zone " + std::to_string(k.zone) + " in way " + std::to_string(model_way) + ", not " +
                 std::to_string(way));
     }
-    b.cache.erase(k);
+    b.forget(k);
     b.poisoned.insert(foldSet(k));
   };
   // One read toward the neighbour, its events, COUNTER 10 and the interrupt
