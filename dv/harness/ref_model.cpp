@@ -437,7 +437,6 @@ Interpolation interpolationOf(const IntakeRegisters& registers, unsigned wordlin
   result.neighbour = true;
   result.other = unsigned(n);
   result.weight = unsigned(std::min<int64_t>(15, 16 * distance / span));
-  result.either = w > int64_t(registers.wl_last);
   return result;
 }
 
@@ -568,7 +567,7 @@ RefModel::Intake RefModel::request(const Request& request, uint64_t cycle, uint6
     ladder.method = kMethodFirst;
     any_hit |= outcome.hit;
     any_miss |= !outcome.hit;
-    bool flat = !outcome.hit || neighbours.empty() || interpolation.either || neighbour_parity == 2;
+    bool flat = !outcome.hit || neighbours.empty() || neighbour_parity == 2;
     for (const CacheLookup& neighbour : neighbours) {
       const bool qualifies = outcome.hit && neighbour.hit && outcome.confidence >= min_confidence &&
                              neighbour.confidence >= min_confidence;

@@ -74,9 +74,6 @@ struct Interpolation {
   unsigned zone = 0;
   unsigned other = 0;  // the neighbour's zone
   unsigned weight = 0;  // t, sixteenths
-  // The read lies past WL_LAST outside zone 3, where the specification does not settle
-  // whether it may have a neighbour. Both outcomes are accepted.
-  bool either = false;
 };
 
 Interpolation interpolationOf(const IntakeRegisters& registers, unsigned wordline);

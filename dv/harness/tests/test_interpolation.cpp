@@ -63,10 +63,9 @@ int main() {
   expect(count, single, 0, false, 0, 0, "one-wordline zone");
   expect(count, registersOf(4, 5, 48, 63), 4, false, 0, 0, "centre of a one-wordline zone");
 
-  // past WL_LAST below zone 3, where both outcomes are accepted
-  const Interpolation past = interpolationOf(registersOf(16, 32, 200, 63), 100);
-  count.check(past.neighbour && past.other == 1 && past.weight == 2 && past.either, "past WL_LAST in zone 2");
-  count.check(!interpolationOf(even, 40).either, "inside WL_LAST");
+  // past WL_LAST in zone 2, under the rules of zone 2
+  expect(count, registersOf(16, 32, 200, 63), 100, true, 1, 2, "past WL_LAST below zone 3");
+  expect(count, registersOf(16, 32, 200, 63), 150, false, 0, 0, "past WL_LAST toward an empty zone 3");
 
   // rounding of r, halves away from zero
   LevelOffsets zone{};
