@@ -970,7 +970,8 @@ test                 checks
 ``interp_zones``     entries taught in zones of 16 read under other boundaries: a zone of
                      one wordline beside a zone of 32 (``t`` = 15, 14 and 0, entries 127
                      apart), zone 0 empty, boundaries out of order with zone 1 empty, and
-                     ``WL_LAST`` below ``ZONE2`` with zone 3 empty
+                     ``WL_LAST`` below ``ZONE2`` with zone 3 empty, once inside zone 2 so
+                     that reads past it in zone 2 keep their neighbour below
 ``interp_writes``    ``ZONE0``, ``ZONE1``, ``ZONE2``, ``WL_LAST``, ``INTERP_CFG.enable``
                      and ``INTERP_CFG.min_conf`` written and written back while reads run,
                      and two of them back to back. Twelve reads on twelve dies are taken

@@ -758,7 +758,7 @@ TestResult testInterpOffsets(uint64_t seed) {
 // ZONE SHAPES
 // Entries learned in zones of 16 are read under other boundaries: a zone of one wordline
 // beside a zone of 32 (t up to 15, with entries 127 apart), an empty zone 0, boundaries out
-// of order (zone 1 empty), and WL_LAST below ZONE2 (zone 3 empty).
+// of order (zone 1 empty), and WL_LAST below ZONE2 (zone 3 empty), once inside zone 2.
 TestResult testInterpZones(uint64_t seed) {
   TopEnv env(interpOptions(seed));
   Bench b(env);
@@ -819,6 +819,14 @@ TestResult testInterpZones(uint64_t seed) {
   built &= b.plan(b.send(die_b, block, pick(env, 40, 47), pt, "toward an empty zone 3"), "none");
   built &= b.plan(b.send(die_b, block, pick(env, 48, 63), pt, "empty zone 3 past WL_LAST"), "none");
   built &= b.plan(b.send(die_b, block, pick(env, 32, 38), pt, "zone 2 beside an empty zone 3"), "lower", true);
+  ok &= b.drain();
+
+  // WL_LAST inside zone 2: the zone rule keeps reads past it in zone 2
+  Geometry low_last;
+  low_last.wl_last = 34;
+  ok &= b.writeGeometry(low_last);
+  built &= b.plan(b.send(die_b, block, pick(env, 35, 38), pt, "zone 2 past WL_LAST"), "lower", true);
+  built &= b.plan(b.send(die_b, block, pick(env, 40, 47), pt, "zone 2 past WL_LAST toward an empty zone 3"), "none");
   ok &= b.drain();
   return interpFinish(b, ok && built, "page type " + std::to_string(pt));
 }
