@@ -45,6 +45,8 @@ struct ScalarConfig {
   unsigned usec_div = 320;
   unsigned valley_cfg = 0x123;
   unsigned valley_sat = 0xffff;
+  unsigned wl_last = 1023;
+  unsigned interp_cfg = 0x200;
 
   unsigned valleyProbes() const { return std::min(5u, std::max(3u, valley_cfg & 7u)); }
   int valleySpacing() const { return (valley_cfg >> 4) & 15u ? int((valley_cfg >> 4) & 15u) : 1; }
@@ -53,6 +55,30 @@ struct ScalarConfig {
   int valleyFirstJump() const { return (valley_cfg >> 16) & 15u ? int((valley_cfg >> 16) & 15u) : 1; }
   int valleyLargestJump() const { return (valley_cfg >> 24) & 15u ? int((valley_cfg >> 24) & 15u) : 1; }
 };
+
+// ZONE0 to ZONE2, WL_LAST and INTERP_CFG as a request sees them. A write reaches requests
+// taken from the fourth cycle after its APB access cycle.
+struct IntakeRegisters {
+  std::array<unsigned, 3> zone = {192, 384, 576};
+  unsigned wl_last = 1023;
+  unsigned interp_cfg = 0x200;
+
+  bool interpEnabled() const { return interp_cfg & 1u; }
+  unsigned minConfidence() const { return (interp_cfg >> 8) & 15u; }
+  unsigned zoneOf(unsigned wordline) const;
+};
+
+// Neighbour and weight of a read at one wordline
+struct Interpolation {
+  bool neighbour = false;
+  unsigned zone = 0;
+  unsigned other = 0;  // the neighbour's zone
+  unsigned weight = 0;  // t, sixteenths
+};
+
+Interpolation interpolationOf(const IntakeRegisters& registers, unsigned wordline);
+// z + round((n - z) * t / 16) on the levels of the mask, halves away from zero
+LevelOffsets interpolate(const LevelOffsets& zone, const LevelOffsets& neighbour, unsigned weight, unsigned levels);
 
 // DRAIN SPAN
 // A write that lowers DEC_DEADLINE holds the drain span at its value before the write
@@ -96,10 +122,11 @@ struct CacheWay {
   unsigned key = 0;
   std::array<bool, kPageTypes> page_valid{};
   LevelOffsets offsets{};
+  unsigned confidence = 0;
   unsigned age = 0;
   bool operator==(const CacheWay& o) const {
     return valid == o.valid && key == o.key && page_valid == o.page_valid && offsets == o.offsets &&
-           age == o.age;
+           confidence == o.confidence && age == o.age;
   }
 };
 
@@ -121,7 +148,10 @@ struct CacheOp {
 struct CacheLookup {
   bool hit = false;
   LevelOffsets offsets{};
-  bool operator==(const CacheLookup& o) const { return hit == o.hit && (!hit || offsets == o.offsets); }
+  unsigned confidence = 0;
+  bool operator==(const CacheLookup& o) const {
+    return hit == o.hit && (!hit || (offsets == o.offsets && confidence == o.confidence));
+  }
 };
 
 // The cache of one build, kept as the set of contents that the specification allows.
@@ -142,6 +172,12 @@ class CacheModel {
   // operation on its set has landed. Returns the way, or -1 when the set is still open or
   // its contents do not agree on one way.
   int failWay(unsigned key, uint64_t now);
+  // As failWay, and the set then holds a tag parity error that every lookup reading it
+  // finds, until a clean-up or an update of the set removes it
+  int poisonWay(unsigned key, uint64_t now);
+  // 0 clean, 1 failed, 2 either (a clean-up may or may not have landed)
+  int parityState(unsigned set, uint64_t now) const;
+  void cleanParity(unsigned set, uint64_t now);
   // Whether an update or erase of the set may have landed at or after `since`
   bool changedSince(unsigned set, uint64_t since) const;
 
@@ -171,6 +207,7 @@ class CacheModel {
   std::unordered_map<unsigned, SetLog> sets_;
   std::unordered_map<unsigned, std::vector<uint64_t>> slot_erases_;
   std::unordered_map<unsigned, uint64_t> changed_;  // set -> handshake of its last update or erase
+  std::unordered_map<unsigned, uint64_t> parity_;   // set -> cycle of its clean-up, kParityHeld while failed
 };
 
 // One way the job may be running. A job keeps several only while an outcome that the
@@ -178,6 +215,8 @@ class CacheModel {
 struct Ladder {
   bool hit = false;
   LevelOffsets hit_offsets{};
+  LevelOffsets correction{};  // r, added to the entry on the first read only
+  bool interpolated = false;  // the neighbour qualified
   bool generation_valid = true;
   unsigned method = kMethodFirst;
   unsigned table_step = 0;
@@ -271,6 +310,7 @@ struct JobModel {
   uint64_t ladder_end_cycle = 0;  // when a ladder of the job first ended UNCORRECTABLE
   unsigned cache_key = 0;
   bool lookup_open = false;  // the lookup may have hit or missed
+  Interpolation interpolation;
 };
 
 class RefModel {
@@ -336,7 +376,38 @@ class RefModel {
     unsigned pass_steering_last = 0;  // the last failing codeword did
   } valley;
 
+  // Zone of a wordline under the latest register writes
   unsigned zoneOf(unsigned wordline) const;
+  // Registers of requests taken at a cycle, and a write of ZONE0 to ZONE2, WL_LAST or
+  // INTERP_CFG into config whose APB access cycle was access_cycle
+  IntakeRegisters intakeRegisters(uint64_t cycle);
+  void intakeWrite(uint64_t access_cycle);
+
+  // Cache parity events that lookups raise, in intake order
+  struct ParityEvent {
+    unsigned die = 0;
+    unsigned block = 0;
+    unsigned zone = 0;
+    unsigned context = 0;
+    bool neighbour = false;  // found in the neighbour's set
+    bool certain = true;     // false when a clean-up of the set may have landed first
+    uint64_t cycle = 0;
+  };
+  std::vector<ParityEvent> parity_events;
+  uint64_t parity_open = 0;  // lookups whose count in COUNTER 10 is open
+
+  // Interpolation tallies over accepted reads that hit
+  struct InterpTally {
+    uint64_t hits = 0;
+    uint64_t neighbour = 0;     // hits with a neighbour zone
+    uint64_t applied = 0;       // the neighbour qualified on every outcome
+    uint64_t open = 0;          // it qualified on some outcomes only
+    uint64_t moved = 0;         // a level moved on every outcome
+    uint64_t lower = 0;         // toward the zone below
+    uint64_t upper = 0;
+    uint64_t confirmed = 0;     // first-read passes after an interpolated first read
+  } interp;
+
   bool live(unsigned tag) const { return jobs_.count(tag) != 0; }
   JobModel* job(unsigned tag);
   const std::map<unsigned, JobModel>& jobs() const { return jobs_; }
@@ -382,6 +453,8 @@ class RefModel {
   void applyUpdate(const JobModel& job, const Ladder& ladder, uint64_t cycle);
 
   std::map<unsigned, JobModel> jobs_;
+  IntakeRegisters intake_;
+  std::vector<std::pair<uint64_t, IntakeRegisters>> intake_pending_;
   std::array<unsigned, 256> ctx_generation_{};
   std::array<bool, 256> generation_known_{};
 };
