@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and who worked concrete cases through it. A second review of the plan added cases 18 to 22. A code review of the first RTL and harness added cases 23 to 26, and a review of the valley tracker and the soft path added cases 27 to 30. A code review of the landed soft path, health events and XOR member reads added cases 35, 36, 46 and 47, a review of the valley search with steering added cases 37 to 42, the sign-off flow added case 43, and the formal proofs found cases 44 and 45. A review of the change of the steering start added cases 48 to 50. A code review of the RTL before tape-out added cases 51 to 56, the tests written for it found case 57, and case 58 was found by working case 57 through the other ways a soft step ends. A read of the known weaknesses before release added cases 59 and 60. Each finding below was fixed in the plan or in the specification, and the last column names the test or run that covers it. A row whose test does not exist yet says so.
+The plan was reviewed before design work by reviewers who had no part in it and who worked concrete cases through it. A second review of the plan added cases 18 to 22. A code review of the first RTL and harness added cases 23 to 26, and a review of the valley tracker and the soft path added cases 27 to 30. A code review of the landed soft path, health events and XOR member reads added cases 35, 36, 46 and 47, a review of the valley search with steering added cases 37 to 42, the sign-off flow added case 43, and the formal proofs found cases 44 and 45. A review of the change of the steering start added cases 48 to 50. A code review of the RTL before tape-out added cases 51 to 56, the tests written for it found case 57, and case 58 was found by working case 57 through the other ways a soft step ends. A read of the known weaknesses before release added cases 59 and 60. A review of the plan for wordline interpolation added cases 61 to 68, and its design added cases 69 to 71. Each finding below was fixed in the plan or in the specification, and the last column names the test or run that covers it. A row whose test does not exist yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -313,6 +313,62 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - moderate
      - Such a request is dropped as a bad request. In the shipped builds the tag cannot exceed the context count, and the compare is not built.
      - job unit builds ``jobs_small`` and ``jobs_small_lean``, phase ``tag_out_of_range``, and the job unit's proof (``a_tag_over_refused``). No top-level test runs at a reduced context count
+
+   * - 61
+     - The aging bound is 16 and hits to dies 0 to 19 arrive one per cycle while die 100 waits. The aged pick delays the first step of one request, and with an interpolation stage on the path its first op reaches ``m_op`` 11 cycles after the request. The spare cycle that absorbed such a slip was spent.
+     - serious
+     - The first step is enqueued from the way compare as before, and the interpolated offsets follow a cycle later into arrays of their own in the scheduler and the policy. The tracker compare is their first reader, and a first step picked in the cycle of their write takes them from a forward register.
+     - top-level ``latency``, ``latency_quiet`` and ``interp_latency`` (both builds), ``latency_full`` in ``make measure``, scheduler unit tests ``first_read_earliest_pick`` and ``first_read_behind_aged_steps``, scheduler checker ``a_first_offsets_at_issue`` and the scheduler proof's ``a_first_read_offsets``
+   * - 62
+     - A job reads zone 1 at ``t = 12`` with ``z = 10`` and ``n = 26`` and passes at 22. Before its update, zone 2 recovers at 30 and its confidence restarts, so an update that judged the neighbour again stored 22 as zone 1's centre. In the mirror case the neighbour qualified only at the update, which stored -2.
+     - serious
+     - The lookup result carries the zone entry's own offsets and the first read's offsets apart, the policy keeps both, and a first-read pass after a hit sends the zone entry's offsets. The update never looks at the neighbour.
+     - top-level ``interp_review`` (both builds), policy unit test ``interp_first_pass``, cache unit test ``interp_nbr_change``, policy checker ``a_first_pass_sends_zone``
+   * - 63
+     - With the set index formed from die and block only, a set holds two whole blocks, and for random blocks at half the cache the hits fall far below the warm-cache target.
+     - serious
+     - The index keeps the zone. Copy A of the tags and data is split into an even and an odd half by index bit 0, where adjacent zones always differ, so one lookup reads both sets. The erase still clears four sets.
+     - ``warm_cache`` and ``warm_cache_profile`` in ``make measure``, ``warm_cache_short`` and ``warm_cache_profile_short`` in ``make test``, cache unit tests ``interp_random`` and ``interp_qualification``
+   * - 64
+     - The update subtracted the interpolation from recovered offsets, with the neighbour as a slope reference. With true offsets 0, a zone entry of 20 and a stale neighbour of 30, each failed read pushed the zone further down, and a hit that decoded worse than the defaults no longer settled.
+     - serious
+     - A recovery stores its offsets uncorrected. Interpolation needs both entries at ``INTERP_CFG.min_conf``, so a relearned entry stays flat until its own zone confirms it.
+     - top-level ``interp_stale`` (both builds)
+   * - 65
+     - The centres and the products ``k D`` lag a write to a boundary or to ``WL_LAST`` by a cycle, so a request could pair the new zone with old weights.
+     - minor
+     - Intake commits the boundaries, ``WL_LAST``, ``INTERP_CFG`` and everything formed from them together, three register stages after the register file. A request from the fourth cycle after the write sees the new state, and an earlier one the old.
+     - job unit test ``interp_register_writes``, top-level ``interp_writes`` (both builds), job checker ``a_committed_three_cycles``
+   * - 66
+     - ``last_z = F_(z+1) - 1`` in unsigned arithmetic gives 1,023 for an empty zone 0 with ``ZONE0 = 0``, which then looks non-empty with its centre at 511.
+     - minor
+     - Signed arithmetic, and an empty zone takes part in no interpolation.
+     - job unit test ``interp_empty_zones``, top-level ``interp_zones`` (both builds)
+   * - 67
+     - One lookup can find parity errors in the zone's set and in the neighbour's set in one cycle, which the one-event rule of the lookup did not allow for.
+     - minor
+     - Each set raises its own event with its own key, staged in a buffer of its own, and the pair counts once. The zone's set is cleaned up first.
+     - cache unit test ``interp_parity``, health unit test cases of the neighbour source, top-level ``interp_parity`` (both builds)
+   * - 68
+     - A cached first read is not clamped, so a commit that narrows a legal range leaves cached and interpolated values outside it.
+     - minor
+     - None. An interpolated value lies between two cached values and is clamped no more than they are. The interface says so.
+     - none
+   * - 69
+     - The interface said that a read past ``WL_LAST`` lies in zone 3 above its centre. With ``ZONE0 = 100``, ``ZONE1 = 400``, ``ZONE2 = 800`` and ``WL_LAST = 500``, wordline 550 lies in zone 2 below its centre and has zone 1 as its neighbour.
+     - minor
+     - The interface now says that only a read in zone 3 past ``WL_LAST`` has no neighbour, and that other zones follow the general rules.
+     - job unit test ``interp_empty_zones``, top-level ``interp_zones`` (both builds)
+   * - 70
+     - A die-invalidate repeats a tainted first read, and the interface did not say whether the repeat used the interpolated offsets or the zone entry's.
+     - minor
+     - The repeat keeps the interpolated offsets, and a pass on it is a first-read pass that sends the zone entry's offsets.
+     - policy unit tests ``interp_taint_with_first`` and ``interp_taint_with_start``
+   * - 71
+     - A first step taken at once is picked in cycle 4, the cycle in which its interpolated offsets are written. The register-file array returns the old word for a read of the address being written, so the first op went out at the offsets of the context's previous job.
+     - serious
+     - A forward register holds the offsets written in the cycle of the read and is selected when its context matches.
+     - scheduler unit test ``first_read_earliest_pick``, scheduler checker ``a_first_offsets_at_issue`` and the scheduler proof's ``a_first_read_offsets``
 
 Notes that changed no part of the plan:
 
