@@ -696,7 +696,7 @@ A parity error belongs to the key of the operation that found it, and its event 
 * a lookup gives its own key and context, and for an error in the neighbour's set the neighbour's key and the lookup's context;
 * a cache update gives its key and context 511;
 * an erase gives its die and block, the zone of the set being cleared and context 511;
-* the clean-up of the ways that a lookup found failed gives that lookup's key and context 511.
+* the clean-up of the ways that a lookup found failed gives the key whose set it cleans (the lookup's own key, or its neighbour's key when it cleans the neighbour's set) and context 511.
 
 The failed way itself may hold another key, because its tag cannot be trusted. A lookup and the update pipeline that both find a parity error in one cycle raise two events and count once in ``COUNTER 10``.
 

@@ -277,6 +277,7 @@ runs                                                 cycles per microsecond
 ``warm_cache``, ``warm_cache_short``                 320
 ``table_recovery``                                   320
 ``latency_full``, ``latency``, ``latency_quiet``     320
+``interp_latency``                                   320
 ``soft_ingress_full``, ``soft_ingress``              320
 ``throughput``                                       32
 every other top-level test                           32
