@@ -966,7 +966,9 @@ test                 checks
                      erased and not relearned, valid only for another page type or below
                      ``min_conf``, with the zone below ``min_conf``, and with entries 127
                      apart in both directions (an exact half rounds away from zero), then
-                     at ``min_conf`` 1 and 0 and with interpolation disabled
+                     at ``min_conf`` 1 and 0, a first step repeated at the same offsets
+                     after a die-invalidate met its SET_OFFSETS or its READ, and reads
+                     with interpolation disabled
 ``interp_zones``     entries taught in zones of 16 read under other boundaries: a zone of
                      one wordline beside a zone of 32 (``t`` = 15, 14 and 0, entries 127
                      apart), zone 0 empty, boundaries out of order with zone 1 empty, and

@@ -538,6 +538,17 @@ class Bench {
     return log == reads_.end() ? 0 : log->second.size();
   }
 
+  // Offsets of every decode of an address from a cycle on
+  std::vector<LevelOffsets> readsSince(const Address& a, uint64_t cycle) const {
+    std::vector<LevelOffsets> found;
+    auto log = reads_.find(a);
+    if (log == reads_.end()) return found;
+    for (const auto& entry : log->second) {
+      if (entry.first > cycle) found.push_back(entry.second);
+    }
+    return found;
+  }
+
   void reset(unsigned cycles) {
     env.resetDut(cycles);
     jobs_.clear();
@@ -670,6 +681,12 @@ TestResult interpFinish(Bench& b, bool scenario, const std::string& note) {
 }
 
 
+LevelOffsets onWire(const Bench& b, unsigned pt, const LevelOffsets& value) {
+  LevelOffsets wire{};
+  for (unsigned level : b.levels(pt)) wire[level] = int8_t(b.onWire(level, value[level]));
+  return wire;
+}
+
 unsigned pick(TopEnv& env, unsigned low, unsigned high) { return low + unsigned(env.rng() % (high - low + 1)); }
 
 // FIRST READS AROUND A ZONE
@@ -746,6 +763,52 @@ TestResult testInterpOffsets(uint64_t seed) {
   built &= b.plan(b.send(die(2), block(2), pick(env, 24, 31), pt, "no entry at min_conf 0"), "neighbour missing");
   b.send(die(0), block(0), above, pt, "above the centre at min_conf 0");
   ok &= b.drain();
+
+  // A die-invalidate while the first SET_OFFSETS or READ is outstanding repeats the step at
+  // the same interpolated offsets. The die is invalidated first so that a SET_OFFSETS is sent.
+  for (unsigned type : {unsigned(kOpSetOffsets), unsigned(kOpRead)}) {
+    auto invalidate = [&](int tag) {
+      bool refused = true;
+      env.apbWrite(reg::kDieCmd, die(0) | (kDieInvalidate << 8), [&](bool slverr) {
+        refused = slverr;
+        env.forgetLevels(die(0));
+        if (tag >= 0 && env.model.live(unsigned(tag))) env.model.onTaint(unsigned(tag), true);
+      });
+      env.apbDrain();
+      if (refused) env.error("DIE_CMD invalidate refused");
+    };
+    invalidate(-1);
+    const size_t from = env.ops.size();
+    const unsigned tag = b.send(die(0), block(0), above, pt, type == kOpRead ? "READ repeated" : "SET_OFFSETS repeated");
+    built &= b.plan(tag, "upper", true);
+    const bool seen = env.runUntil(
+        [&] {
+          for (size_t i = from; i < env.ops.size(); ++i) {
+            if (env.ops[i].header.ctx == tag && env.ops[i].header.type == type) return true;
+          }
+          return false;
+        },
+        20000, "first-step op to invalidate");
+    env.hold_status = true;
+    invalidate(int(tag));
+    env.run(100);
+    env.hold_status = false;
+    const uint64_t accepted = env.accept_cycle[tag];
+    const LevelOffsets expected = onWire(b, pt, b.planned(tag).first);
+    ok &= seen && b.drain();
+    const std::vector<LevelOffsets> reads = b.readsSince({die(0), block(0), above, pt}, accepted);
+    unsigned repeated = 0;
+    for (size_t i = from; i < env.ops.size(); ++i) repeated += env.ops[i].header.ctx == tag && env.ops[i].header.type == kOpRead;
+    if (repeated < 2 && type == kOpRead) built = false;
+    for (const LevelOffsets& read : reads) {
+      for (unsigned level : levels) {
+        if (read[level] != expected[level]) {
+          env.error("a read of the repeated first step at level " + std::to_string(level) + " is at " +
+                    std::to_string(int(read[level])) + ", expected " + std::to_string(int(expected[level])));
+        }
+      }
+    }
+  }
 
   // interpolation off
   b.writeInterp(false, 2);
@@ -950,12 +1013,6 @@ TestResult testInterpWrites(uint64_t seed) {
     }
   }
   return interpFinish(b, ok && built, std::to_string(tight) + " writes met on both sides");
-}
-
-LevelOffsets onWire(const Bench& b, unsigned pt, const LevelOffsets& value) {
-  LevelOffsets wire{};
-  for (unsigned level : b.levels(pt)) wire[level] = int8_t(b.onWire(level, value[level]));
-  return wire;
 }
 
 // Keys of other dies whose set is the given key's set
