@@ -622,6 +622,8 @@ class Bench {
  private:
   void onDecode(const QlcAddress& a, const LevelOffsets& offsets, std::vector<uint64_t>& input, unsigned&) {
     const Address address{a.die, a.block, a.wordline, a.page_type};
+    // The harness draws this codeword's decode latency right after the hook returns, so a
+    // held decode is set up here.
     auto latency = slow.find(address);
     if (latency != slow.end()) {
       env.options.decode_min = env.options.decode_max = latency->second;
@@ -679,7 +681,6 @@ TestResult interpFinish(Bench& b, bool scenario, const std::string& note) {
   if (!note.empty()) full += ", " + note;
   return softFinish(b.env, scenario, full);
 }
-
 
 LevelOffsets onWire(const Bench& b, unsigned pt, const LevelOffsets& value) {
   LevelOffsets wire{};
