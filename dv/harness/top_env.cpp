@@ -1380,7 +1380,7 @@ void TopEnv::scrambleDie(unsigned die) {
   dies_[die].known_mask = 0;
 }
 
-unsigned TopEnv::decodeLevels(const OpDescriptor& op, LevelOffsets& values) const {
+unsigned TopEnv::decodeLevels(const OpDescriptor& op, LevelOffsets& values, unsigned* saturated) const {
   unsigned index = 7;
   if (op.header.type == kOpSetOffsets) {
     if (op.bytes[1] < 0x80 || op.bytes[1] >= 0x84) return 0;
@@ -1397,6 +1397,7 @@ unsigned TopEnv::decodeLevels(const OpDescriptor& op, LevelOffsets& values) cons
     if (slot.sign_magnitude) {
       const unsigned magnitude = value_field & (width_mask >> 1);
       value = (value_field >> (slot.width - 1)) ? -int(magnitude) : int(magnitude);
+      if (saturated && magnitude == (width_mask >> 1)) *saturated |= 1u << (slot.value & 15);
     } else {
       value = signExtend(value_field, slot.width);
     }
@@ -1413,8 +1414,11 @@ void TopEnv::trackIssue(Die& die, const OpDescriptor& op, const JobModel* job) {
   die.issue_faulted = false;
   if (op.header.type == kOpSetOffsets || op.header.type == kOpRestore) {
     LevelOffsets values{};
-    const unsigned mask = decodeLevels(op, values);
-    if (op.header.type == kOpSetOffsets && mask != 0 && (die.known_mask & mask) == mask) {
+    unsigned saturated = 0;
+    const unsigned mask = decodeLevels(op, values, &saturated);
+    // A saturated field hides the value the block meant (-64 and -63 both arrive as -63), so
+    // the block may rightly rewrite a level that the port shows unchanged.
+    if (op.header.type == kOpSetOffsets && mask != 0 && (die.known_mask & mask) == mask && !(saturated & mask)) {
       bool same = true;
       for (unsigned l = 0; l < kQlcLevels; ++l) {
         if ((mask >> l) & 1) same &= die.known[l] == values[l];

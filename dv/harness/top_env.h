@@ -378,7 +378,9 @@ class TopEnv {
   void checkSlots(const OpDescriptor& op, const JobModel* job, LevelOffsets* levels,
                   unsigned* level_mask);
   void startDecodes(unsigned die_index, const OpDescriptor& op);
-  unsigned decodeLevels(const OpDescriptor& op, LevelOffsets& values) const;
+  // Levels of the op and their values. Saturated gets the levels whose sign and magnitude
+  // field holds its largest magnitude, which several intended values reach.
+  unsigned decodeLevels(const OpDescriptor& op, LevelOffsets& values, unsigned* saturated = nullptr) const;
   void trackIssue(Die& die, const OpDescriptor& op, const JobModel* job);
   void advanceModels();
   unsigned pick(unsigned min, unsigned max);
