@@ -2010,9 +2010,19 @@ double percentOf(unsigned part, unsigned whole) { return whole ? 100.0 * part / 
 
 // Runs until every read sent has completed. With first_failing given, it notes for each
 // tag the codewords that failed the job's first step.
-bool settle(TopEnv& env, std::map<unsigned, unsigned>* first_failing) {
+// With moved given, it notes for each tag whether its first read moved a level off the
+// zone's entry on every outcome.
+bool settle(TopEnv& env, std::map<unsigned, unsigned>* first_failing, std::map<unsigned, bool>* moved = nullptr) {
   const bool done = env.runUntil(
       [&] {
+        if (moved) {
+          for (const auto& entry : env.model.jobs()) {
+            if (entry.second.ladders.empty() || moved->count(entry.first)) continue;
+            bool all = true;
+            for (const Ladder& ladder : entry.second.ladders) all &= ladder.correction != LevelOffsets{};
+            (*moved)[entry.first] = all;
+          }
+        }
         if (first_failing) {
           for (const auto& entry : env.model.jobs()) {
             if (entry.second.ladders.empty() || first_failing->count(entry.first)) continue;
@@ -2049,6 +2059,8 @@ struct WarmTally {
   unsigned blocks = 0;
   unsigned confirm_reads = 0;
   unsigned confirm_first = 0;
+  unsigned moved_reads = 0;  // first read moved off the zone's entry
+  unsigned moved_first = 0;
 };
 
 
@@ -2113,11 +2125,16 @@ void measureWarmZones(TopEnv& env, const std::vector<WarmZone>& zones, unsigned 
     }
     env.miscorrected_passes.clear();
     const size_t seen = env.completions.size();
-    settle(env, nullptr);
+    std::map<unsigned, bool> moved;
+    settle(env, nullptr, &moved);
 
     for (size_t n = seen; n < env.completions.size(); ++n) {
       const Completion& c = env.completions[n];
       const bool success = firstReadSuccess(env, c);
+      if (moved[c.tag]) {
+        ++tally.moved_reads;
+        tally.moved_first += success ? 1 : 0;
+      }
       tally.miscorrected += bitCount(wrongPasses(env, c));
       tally.hits += c.hit ? 1 : 0;
       ++tally.reads;
@@ -2294,6 +2311,8 @@ TestResult warmCacheProfile(uint64_t seed, unsigned zones_per_setting, unsigned 
                 "%u of %u confirming reads decode on the first read\n",
                 label, retention, tally.warmed, tally.tried, tally.blocks, tally.warming_failed, tally.confirm_first,
                 tally.confirm_reads);
+    std::printf("  %s r = %.0f: %u of %u reads whose first read moved off the zone's entry decode on the first read\n",
+                label, retention, tally.moved_first, tally.moved_reads);
     std::printf("  %s r = %.0f: of %llu measured hits %llu have a neighbour zone, %llu interpolate (%llu toward the "
                 "zone below, %llu above, %llu moving a level), %llu open\n",
                 label, retention, (unsigned long long)(after.hits - before.hits),
