@@ -695,7 +695,8 @@ std::string RefModel::onRead(unsigned tag, const LevelOffsets& die_offsets) {
       if (why.empty()) why = "second READ in one step";
       continue;
     }
-    const LevelOffsets expected = sentOffsets(bank, j->request.page_type, stepOffsets(ladder, *j));
+    const LevelOffsets step = stepOffsets(ladder, *j);
+    const LevelOffsets expected = sentOffsets(bank, j->request.page_type, step);
     bool same = true;
     for (unsigned level : levels) same &= expected[level] == die_offsets[level];
     if (!same) {
@@ -715,7 +716,8 @@ std::string RefModel::onRead(unsigned tag, const LevelOffsets& die_offsets) {
     if (ladder.method == kMethodValley) ladder.clamp |= ladder.step_clamp;
     if (ladder.method == kMethodTable) {
       const LevelOffsets& row = bank.retry[j->request.page_type][ladder.table_step - 1];
-      for (unsigned level : levels) ladder.clamp |= row[level] != expected[level];
+      // the legal range clamps, not the template's field
+      for (unsigned level : levels) ladder.clamp |= row[level] != step[level];
     }
     kept.push_back(ladder);
   }
