@@ -45,7 +45,7 @@ TOP_TESTS += soft_stale_wrong_length:1 soft_stale_wrong_length:2 soft_stale_wron
 TOP_TESTS += soft_senses_write:1 soft_senses_write:2 soft_senses_write:3
 TOP_TESTS += faults_plan:1011
 TOP_LEAN_TESTS += random_valley:1026
-TOP_LEAN_TESTS += warm_cache_profile_short:1
+TOP_LEAN_TESTS += known:warm_cache_profile_short:1
 TOP_MEASURE_TESTS += soft_ingress_full:1
 # The recovery, valley and warm-cache figures count passes before soft read and XOR
 # recovery, which the lean build leaves out.
