@@ -19,6 +19,9 @@ Targets
    * - 320 MHz on ASAP7
      - met by the synthesis tool's layout estimate and missed with the wide nets left unbuffered. On the release's final RTL ``make synth`` gives 691,098 cells with 844 register-file macros, met by 0.8 ps on the estimate. Unbuffered, the worst path misses by 137.3 ps in the scheduler (304 failing endpoints), from the die state's status register through the status check into the write data of the scheduler's event FIFO macro, and the policy's removal queue misses by 3.7 ps from the scheduler's sweep pointer (1 endpoint). Every other unit meets. Every unit's own layout meets setup at the slow corner (``make pnr``, see Layout), so the unbuffered figure is a guide and not a sign-off figure. It moves by more than 200 ps between runs of nearly the same RTL: the run before the release's last changes gave -374.7 ps on another scheduler path, and the best run, on an earlier RTL, met by 3.9 ps. Three attempts were made at the clock, and the miss stays listed with these figures. Paths between units are not laid out, so the block-level figure is not confirmed.
 
+   * - first-read decode rate on recovered zones with the wordline profile and interpolation enabled, 90% or more
+     - missed at the highest retention setting. ``warm_cache_profile`` (``make measure``) gives 96.3%, 95.0% and 87.4% at ``r`` = 1, 3 and 5 (1,024 reads each), against 93.0%, 87.4% and 75.8% with interpolation off (``warm_cache_profile_flat``). At ``r`` = 5 the reads whose first read was interpolated passed 541 of 566 times, and the misses are mostly reads that kept the zone entry as it stands: reads near a centre, reads in the lower half of zone 0 and the upper half of zone 3, which have no neighbour by the interface's rule, and cache misses. The rule of the microarchitecture gives those reads no correction, so the figure cannot be reached without a change to it (an extrapolation toward the block's edges, for example), which needs its own review. One attempt was made, and the miss stays listed with this figure. The ``warm_cache`` figures without the profile are unchanged
+
 Tests that fail
 ---------------
 
@@ -31,6 +34,8 @@ These run in CI and report ``KNOWN FAIL`` without failing the run.
      - case
    * - ``valley_accuracy_short:1`` (build without soft read and XOR)
      - the short run of the search that stops at the first pass, kept as it was. Of 24 valley-run jobs only one reads an estimate (8 of 8 levels within 2 steps), short of the 12 searches the run needs, because the others pass at a steering read or a probe. The accuracy target is measured on searches read to their estimate (``valley_accuracy`` and its short run ``valley_accuracy_whole_short``, both met)
+   * - ``warm_cache_profile_short:1`` (build without soft read and XOR)
+     - 87.5% (63 of 72 reads) at ``r`` = 5 against 90%, the short run of the missed target above. It reaches 100.0% and 95.8% at ``r`` = 1 and 3
    * - ``recovery_short:1`` (build without soft read and XOR)
      - 98.44% (63 of 64 codewords) against 99.5%. The lost codeword is on a TSB page whose estimate puts level 14 at -64, and the measurement firmware's TSB SET_OFFSETS template carries 7-bit sign and magnitude, so the level reaches the die as -63 (see the weaknesses). On the channel model alone that codeword decodes in 4 of 20 reads at -63 and in 12 of 20 at -64. The test passed before the search with steering, and the long run ``recovery`` meets the target
 
@@ -68,3 +73,11 @@ Weaknesses
 - ``rtl/rrm_top.v`` has 957 lines of logic when the port connections of its instances are counted and 161 without them. It is structural and is not split.
 - The XOR wait list leaves bits undriven when the context count is not a multiple of 16, and the equivalence reference still marks unknown values at reads that compare their index in place and at multiplexer arms that are never selected. The proofs show that none of them reaches a register or an output.
 - Planted faults that no test can see and that the proof script could not prove equivalent are waived in ``dv/mutants/waivers.tsv``, with their reasons. One row is waived. Rows follow their lines when an edit moves them, also into another file when a module is split. The draw script limits a draw to files, not lines, so several rows drawn for later changes (``m65`` to ``m82``) lie on unchanged lines of the files that the last changes touched.
+- ``rrm_regs.v`` has grown to about 680 lines and ``rrm_policy_job.v`` to about 1,000, past the split guideline of about 600 lines of logic. Neither is split yet.
+- Intake keeps committed copies of ``ZONE0`` to ``ZONE2`` that reset to the register file's reset values, and it repeats those three values in its own constants, because the include file has no shared definition of them.
+- The three-cycle commit of intake's register state is asserted in simulation (``a_committed_three_cycles``) and not in the job unit's proof.
+- The scheduler's proof of the first-read offsets compares one freely chosen level per run, at 2 dies and 2 contexts. The scheduler checker compares all 15 levels in simulation.
+- The harness does not model the rule that a clean-up meeting another one still waiting is dropped, and it replays the zone's and the neighbour's sets of a lookup apart, which may accept slightly more than the ports allow. It does not check ``COUNTER 10``, because it does not predict the update pipeline's parity events.
+- A lookup that races an update of the neighbour's set, and a parity error in the neighbour's set on a zone miss, are checked by the cache unit test and the harness's random traffic, not by a directed top-level test.
+- XOR member reads interpolate like any read, but the harness does not check the offsets of their reads, as it did not before.
+- The health unit's test of a full neighbour staging buffer checks the order, the first 32 kept and the loss count, not exactly which events are lost.
