@@ -2,7 +2,7 @@
 
 Meldorf-RRM is a NAND read-recovery and read-retry manager for a 16-channel enterprise QLC SSD controller. It sits between the FTL read dispatcher, the channel sequencers and the LDPC decoders, gives every read its first offsets from an 8,192-entry history cache, and keeps every read that fails decode until its data is recovered or reported uncorrectable. The RTL is Verilog-2005, the checkers are SystemVerilog, and the testbench is a C++ harness with a transaction-level reference model.
 
-This is release 1.0. Software reads the release in the `VERSION` register at offset 0x064, which returns 0x00000100 (major 1, minor 0), and the register header `sw/include/rrm_regs.h` carries the same value.
+This is release 1.1, which adds wordline interpolation of a history hit's first offsets. Software reads the release in the `VERSION` register at offset 0x064, which returns 0x00000101 (major 1, minor 1), and the register header `sw/include/rrm_regs.h` carries the same value.
 
 ## Block diagram
 
@@ -50,6 +50,7 @@ This is release 1.0. Software reads the release in the `VERSION` register at off
 
 - Job intake of one request per cycle, with duplicate-tag and bad-request drops, 256 read contexts (plus 16 for XOR member reads), per-job deadlines and exactly one completion per accepted read.
 - History cache of 8,192 entries (1,024 sets of 8 ways) keyed on die, block and wordline zone, with one lookup and one update per cycle, per-page-type merges, true LRU, parity and erase invalidation.
+- Wordline interpolation (`INTERP_CFG`, `WL_LAST`): each lookup also reads the entry of the adjacent zone on the read's side, and when both entries are confident enough, the first read moves from the zone's offsets toward the neighbour's by the read's distance from the zone centre, in sixteenths. A pass on that read confirms the zone's own offsets, so the neighbour never drifts into the entry. The request-to-first-op path keeps its length.
 - Die offset tracker and die scheduler: host and background queues per die, first-op priority with an aging bound, one op per die at a time, SET_OFFSETS only when the die does not hold the step's offsets, op timers, out-of-service handling of a stuck die, and die-invalidate taint.
 - Command builder that expands firmware templates into one- and two-beat `m_op` descriptors.
 - Retry ladder: cached offsets, defaults after a failed hit, the page type's table steps up to the step budget, valley search, soft read, XOR recovery, then UNCORRECTABLE, with clamping, syndrome-only decodes of passed codewords, abort and deadline handling in every phase and cache updates only from successful, unaborted jobs of the current block generation.
@@ -58,7 +59,7 @@ This is release 1.0. Software reads the release in the `VERSION` register at off
 - XOR recovery (`XOR_EN`): two stripe engines, member reads in reserved contexts that run to their job's own deadline, accumulation over AXI4 with 4 KiB-safe bursts and read-after-write ordering, and error, abort and deadline draining.
 - Decoder arbiter for hard and soft results, with erased and program-interrupted detection, the trust threshold and stale-result drops.
 - Health monitor with refresh flags at read-count and confidence thresholds, a repeat filter and a 64-entry event queue read over APB. A cache parity event names the die, block and zone that found it, and a corrupt-status event sets a die-unknown bit.
-- APB4 registers with ID and `VERSION` registers, shadowed table banks, bank commit, 26 counters (member lookups counted apart from host hits and misses), 12 interrupt sources and a level interrupt, and a C register header in `sw/include/rrm_regs.h`.
+- APB4 registers with ID and `VERSION` registers, the zone boundaries with `WL_LAST` and `INTERP_CFG`, shadowed table banks, bank commit, 26 counters (member lookups counted apart from host hits and misses), 12 interrupt sources and a level interrupt, and a C register header in `sw/include/rrm_regs.h`.
 
 ## Builds
 
