@@ -1072,6 +1072,8 @@ name                                 meaning
 ``interp_nbr_parity``                a parity error in the neighbour's set sets the correction to zero
 ``interp_double_parity``             one lookup finds parity errors in both sets
 ``interp_confirm``                   a first-read pass with a correction other than zero confirms the entry
+``first_read_forwarded``             a first step picked in the cycle of its offsets' write takes them from the forward register
+``first_read_from_array``            a first step takes its offsets from the scheduler's first-read array
 ``op_timeout``                       an op times out and the die's offsets become unknown
 ``op_timeout_in_soft``               an op times out in the middle of a soft read
 ``corrupt_status``                   a status with a bad check byte is dropped
