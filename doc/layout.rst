@@ -102,10 +102,98 @@ A planted difference (one AND gate of a copy of the timebase's routed netlist ch
 Results
 -------
 
-Final RTL
-~~~~~~~~~
+Wordline interpolation
+~~~~~~~~~~~~~~~~~~~~~~
 
-``make -j4 pnr`` ran on the release's final RTL, while the other release runs shared the machine, and passed its check (``sign-off passed``). Every unit met setup and hold at both corners with no DRC violation and no unrouted net, and every routed netlist was proved equal to its RTL with the RTL's unknown values checked. The smallest setup margin is 254.6 ps in the history cache at the slow corner, and the smallest hold margin 8.1 ps in the soft path at the fast corner. The table is the check's own (``<folder>/pnr/signoff.txt``). The register file and the job unit changed for the release (the ``VERSION`` register, the drain span and the tag range). The other units gave the same figures as the run before those changes, apart from the wall times.
+Release 1.1 changed six units: the register file, the job unit, the history cache, the scheduler, the policy and the health monitor. ``make -j6 pnr`` with ``SIGNOFF_UNITS`` naming these six and ``PNR_CORES=2`` ran on the RTL with wordline interpolation, while the top-level suites and the measurements shared the machine, and passed its check (``sign-off passed``). The register file was laid out and proved once more after the ``VERSION`` register moved to 1.1 (``make equiv-unit-regs``), and the check then read all six units again. The other five units' RTL did not change after their run. Every unit met setup and hold at both corners with no DRC violation and no unrouted net, and every routed netlist was proved equal to its RTL with the RTL's unknown values checked. The seven units that the change left alone keep their figures from the release 1.0 run below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - hold buffers
+     - setup WC (ps)
+     - hold WC (ps)
+     - setup BC (ps)
+     - hold BC (ps)
+     - DRC
+     - unrouted nets
+     - equivalence
+     - layout wall time (s)
+   * - ``rrm_regs``
+     - 7,304
+     - 0
+     - 604.0
+     - 82.4
+     - 944.4
+     - 37.3
+     - 0
+     - 0
+     - proved
+     - 156
+   * - ``rrm_health``
+     - 30,218
+     - 3
+     - 965.7
+     - 77.9
+     - 1109.9
+     - 21.0
+     - 0
+     - 0
+     - proved
+     - 364
+   * - ``rrm_jobs``
+     - 33,533
+     - 64
+     - 945.4
+     - 57.7
+     - 1130.8
+     - 21.6
+     - 0
+     - 0
+     - proved
+     - 458
+   * - ``rrm_policy``
+     - 70,765
+     - 1,170
+     - 1332.5
+     - 41.8
+     - 1772.6
+     - 20.7
+     - 0
+     - 0
+     - proved
+     - 884
+   * - ``rrm_die_sched``
+     - 268,170
+     - 9
+     - 245.9
+     - 74.8
+     - 751.3
+     - 9.9
+     - 0
+     - 0
+     - proved
+     - 1,747
+   * - ``rrm_hcache``
+     - 96,271
+     - 3,124
+     - 357.7
+     - 46.0
+     - 1376.5
+     - 21.2
+     - 0
+     - 0
+     - proved
+     - 2,105
+
+The smallest setup margin of the six is 245.9 ps in the scheduler at the slow corner, and the smallest hold margin 9.9 ps in the scheduler at the fast corner. The history cache keeps its 480 macros, because splitting copy A into halves of 512 sets tiles into as many 128-row macros as before. The scheduler gains 6 macros for its first-read offsets, and the policy's first-read offsets map to macros as well. The flow's results were removed once these reports had been read.
+
+Final RTL of release 1.0
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make -j4 pnr`` ran on the final RTL of release 1.0, while the other release runs shared the machine, and passed its check (``sign-off passed``). Every unit met setup and hold at both corners with no DRC violation and no unrouted net, and every routed netlist was proved equal to its RTL with the RTL's unknown values checked. The smallest setup margin is 254.6 ps in the history cache at the slow corner, and the smallest hold margin 8.1 ps in the soft path at the fast corner. The table is the check's own (``<folder>/pnr/signoff.txt``). The register file and the job unit changed for the release (the ``VERSION`` register, the drain span and the tag range). The other units gave the same figures as the run before those changes, apart from the wall times.
 
 .. list-table::
    :header-rows: 1
