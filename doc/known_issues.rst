@@ -17,7 +17,7 @@ Targets
    * - target
      - state
    * - 320 MHz on ASAP7
-     - met by the synthesis tool's layout estimate and missed with the wide nets left unbuffered. On the release's final RTL ``make synth`` gives 691,098 cells with 844 register-file macros, met by 0.8 ps on the estimate. Unbuffered, the worst path misses by 137.3 ps in the scheduler (304 failing endpoints), from the die state's status register through the status check into the write data of the scheduler's event FIFO macro, and the policy's removal queue misses by 3.7 ps from the scheduler's sweep pointer (1 endpoint). Every other unit meets. Every unit's own layout meets setup at the slow corner (``make pnr``, see Layout), so the unbuffered figure is a guide and not a sign-off figure. It moves by more than 200 ps between runs of nearly the same RTL: the run before the release's last changes gave -374.7 ps on another scheduler path, and the best run, on an earlier RTL, met by 3.9 ps. Three attempts were made at the clock, and the miss stays listed with these figures. Paths between units are not laid out, so the block-level figure is not confirmed.
+     - met by the synthesis tool's layout estimate and missed with the wide nets left unbuffered. On the RTL of release 1.1 ``make synth`` gives 707,013 cells with 856 register-file macros, met by 3.0 ps on the estimate. Unbuffered, the worst path misses by 268.3 ps in the scheduler (530 failing endpoints), from a die's out-of-service register through the pick into the read enables of the step store's and the first-read store's macros, whose shared net now drives both arrays. Outside the scheduler, the soft path's slot buffer misses by 59.4 ps and the policy's job-state write by 34.9 ps, both unbuffered. Every unit's own layout meets setup at the slow corner (``make pnr``, see Layout), the scheduler by 245.9 ps, so the unbuffered figure is a guide and not a sign-off figure. On the final RTL of release 1.0 the same run gave 691,098 cells, met by 0.8 ps on the estimate and missed by 137.3 ps unbuffered in the scheduler. The figure moves by more than 200 ps between runs of nearly the same RTL. Three attempts were made at the clock before release 1.0, and the miss stays listed with these figures. Paths between units are not laid out, so the block-level figure is not confirmed.
 
    * - first-read decode rate on recovered zones with the wordline profile and interpolation enabled, 90% or more
      - missed at the highest retention setting. ``warm_cache_profile`` (``make measure``) gives 96.3%, 95.0% and 87.4% at ``r`` = 1, 3 and 5 (1,024 reads each), against 93.0%, 87.4% and 75.8% with interpolation off (``warm_cache_profile_flat``). At ``r`` = 5 the reads whose first read was interpolated passed 541 of 566 times, and the misses are mostly reads that kept the zone entry as it stands: reads near a centre, reads in the lower half of zone 0 and the upper half of zone 3, which have no neighbour by the interface's rule, and cache misses. The rule of the microarchitecture gives those reads no correction, so the figure cannot be reached without a change to it (an extrapolation toward the block's edges, for example), which needs its own review. One attempt was made, and the miss stays listed with this figure. The ``warm_cache`` figures without the profile are unchanged

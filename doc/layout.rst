@@ -1,7 +1,7 @@
 Layout
 ======
 
-We lay the block out unit by unit on ASAP7. After synthesis of the whole design (``make synth``) the block has 691,098 cells with 844 register-file macros. The largest unit alone, the scheduler, has some 270,000 cells after layout and takes half an hour of the shared development machine, so the whole block in one run is out of reach there. Each unit's netlist from synthesis goes through the OpenROAD flow scripts, with the router standing in for ``openroad``: floorplan, macro placement, tap cells and power grid, placement, clock tree, global route, detailed route, fill and a final extraction of parasitics. The units have not yet been put together into a floorplan of the top level.
+We lay the block out unit by unit on ASAP7. After synthesis of the whole design (``make synth``) the block has 707,013 cells with 856 register-file macros. The largest unit alone, the scheduler, has some 270,000 cells after layout and takes half an hour of the shared development machine, so the whole block in one run is out of reach there. Each unit's netlist from synthesis goes through the OpenROAD flow scripts, with the router standing in for ``openroad``: floorplan, macro placement, tap cells and power grid, placement, clock tree, global route, detailed route, fill and a final extraction of parasitics. The units have not yet been put together into a floorplan of the top level.
 
 Sign-off run
 ------------
@@ -679,7 +679,7 @@ Gate-level simulation
 - ``make gls-test`` builds the C++ harness on the netlist, without the bound checkers, and runs the top-level tests ``main_path`` and ``quiet``. Every register starts at a random value.
 - ``make gls-reset`` runs the netlist in four states from unknown values, holds reset for 8 cycles with the inputs idle, and checks that every valid and ready, ``s_apb_pready``, ``s_apb_pslverr`` and ``irq`` are known at the end of reset and for 256 cycles after it. The same bench without reset fails, as it should.
 
-Results of ``make JOBS=2 gls`` on the development machine, at 16 dies, 128 contexts and 128 cache sets:
+Results of ``make JOBS=3 gls`` on the development machine, at 16 dies, 128 contexts and 128 cache sets, on the RTL of release 1.1 while other runs shared the machine (12.8 minutes in all):
 
 .. list-table::
    :header-rows: 1
@@ -688,13 +688,13 @@ Results of ``make JOBS=2 gls`` on the development machine, at 16 dies, 128 conte
      - result
      - wall time
    * - synthesis of the top (``make gls-synth``)
-     - 504,108 cells with 384 register-file macros, on the release's final RTL
+     - 515,968 cells with 420 register-file macros (504,108 and 384 on the final RTL of release 1.0)
      - 2.5 minutes (11 minutes on a busier machine)
    * - build of the harness on the netlist
      - built
      - 22 s to 75 s
    * - ``make gls-test``
-     - ``main_path`` passed (14,766 cycles, 23 completions, 8 of 8 warm reads hit, 4 table recoveries) and ``quiet`` passed (5,008 cycles), on the release's final RTL
+     - ``main_path`` passed (14,766 cycles, 23 completions, 8 of 8 warm reads hit, 4 table recoveries) and ``quiet`` passed (5,008 cycles)
      - 14 s to 50 s
    * - ``make gls-reset``
      - passed. All 17 control outputs were known from the first clock edge in reset and for 256 cycles after it
