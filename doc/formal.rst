@@ -29,9 +29,13 @@ properties lie.
 Properties and results
 ----------------------
 
-The sizes below are the ones proved. The times come from one ``make formal`` run with
-three proofs at a time on the shared 8-core machine, where the whole target took 1 min
-35 s. CI runs eight at a time, so the target lasts about as long as its slowest proof.
+The sizes below are the ones proved. The times of ``jobs_prove`` and ``sched_levels``
+come from ``make formal`` in ``.ci/run`` on the RTL of release 1.1, with eight proofs at a
+time on an 8-core machine. The other times come from one earlier run with three proofs at
+a time on the shared 8-core machine, where the whole target took 1 min 35 s. CI runs eight
+at a time, so the target lasts about as long as its slowest proof, now ``jobs_prove``.
+Wordline interpolation added the committed register state of intake to the job unit and
+made its proof take about two and a half times as long as before (62 s).
 
 .. list-table::
    :header-rows: 1
@@ -70,10 +74,11 @@ three proofs at a time on the shared 8-core machine, where the whole target took
        only for a live context whose policy completion has arrived (so once per
        allocation), a queued completion leaves within 8 cycles of host, cache and
        member readiness, and a host request with a tag at or above ``CTX_COUNT`` is
-       counted as a bad request and allocates nothing
+       counted as a bad request and allocates nothing. A lookup names a neighbour only with
+       a lookup, the neighbour is an adjacent zone, and the weight is zero without one
      - full
      - pass
-     - 62 s
+     - 149 s
    * - ``jobs_member``
      - ``rrm_jobs``, 2 host and 16 member contexts
      - the first two properties and the tag check, with member completions on ``xcpl``
@@ -85,10 +90,11 @@ three proofs at a time on the shared 8-core machine, where the whole target took
    * - ``sched_levels``
      - ``rrm_die_sched``, 2 dies, 2 contexts, no XOR
      - a READ or SENSE goes out only when its die holds exactly the step's offset on every
-       level of the page type, for a tracked die and level
+       level of the page type, for a tracked die and level, and a first step goes out at
+       the offsets of its context's first read (``a_first_read_offsets``)
      - bounded, 14
      - pass
-     - 32 s
+     - 97 s
    * - ``sched_one_op_kept``
      - the same, firmware that never releases a die
      - one op per die until its status, and a job that set or read the die owns it for its

@@ -122,7 +122,7 @@ The commands of the team's simulator, synthesis, router and equivalence tools ar
 | sign-off of each unit on its own: layout at the slow and fast corners, routed netlist equal to its RTL | setup and hold met, no DRC fault or unrouted net, every proof closed | all 13 units met and proved, with the RTL's unknown values checked. The six units that wordline interpolation changed (register file, job unit, history cache, scheduler, policy, health monitor) were laid out and proved again on the RTL of release 1.1, and the other seven keep their release 1.0 run. Smallest setup margin 245.9 ps (scheduler, slow corner), smallest hold margin 8.1 ps (soft path, fast corner). The whole block is not laid out | `make pnr` |
 | gate-level simulation of the synthesized top at a reduced size (16 dies, 128 contexts, 128 cache sets) | passes a top-level test, every control output known after reset from unknown values | 515,968 cells with 420 macros at that size. `main_path` and `quiet` pass, and 17 of 17 control outputs are known after reset | `make gls` |
 | line and branch coverage of `rtl/`, both builds merged, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.90% of lines (3,835 of 3,839) and 99.38% of branches (1,436 of 1,445), counted from the end of each model's first reset, with 3 points excluded for their reasons and 48 points that Verilator counts only at time zero left out, every unit above 90%, and 88 of 88 cover properties hit. The test plan's point `steer_pass` is counted by the reference model and required by `valley_steering` | `make coverage` |
-| formal proofs at reduced sizes | every proof closed | 14 proofs pass, 8 of them full and 6 bounded at the depth stated for each, and 3 cover runs reach their situations. No known failure (see Formal proofs) | `make formal` |
+| formal proofs at reduced sizes | every proof closed | 14 proofs pass, 8 of them full and 6 bounded at the depth stated for each, and 3 cover runs reach their situations. No known failure. The slowest, `jobs_prove`, took 149 s of its 300 s limit (see Formal proofs) | `make formal` |
 | planted faults (deliberate test bugs on copies of the RTL) | every fault killed, proved equivalent or waived, at most two waived | 84 rows, 12 of them drawn in the units that wordline interpolation changed: 76 killed, 6 proved equivalent, 2 waived with their reasons | `make mutants` |
 | die-op protocol model | no error | 3,706,276 states, no error, every cover point hit | `make model` |
 | die-op issue pipeline model | no error | 2,316,798 states, no error | `make model` |
