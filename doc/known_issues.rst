@@ -76,6 +76,7 @@ Weaknesses
 - ``rrm_regs.v`` has grown to about 680 lines and ``rrm_policy_job.v`` to about 1,000, past the split guideline of about 600 lines of logic. Neither is split yet.
 - Intake keeps committed copies of ``ZONE0`` to ``ZONE2`` that reset to the register file's reset values, and it repeats those three values in its own constants, because the include file has no shared definition of them.
 - The three-cycle commit of intake's register state is asserted in simulation (``a_committed_three_cycles``) and not in the job unit's proof.
+- ``.ci/run`` took 53 minutes on the 8-core development machine with nothing else running, past the half-hour aim. The longest single piece is the planted fault ``m36``, whose test runs the whole top-level suite of the default build in one process for about 20 minutes, and the suites grew with the interpolation tests and the profile runs.
 - The job unit's proof (``jobs_prove``) grew with intake's committed register state and took 149 s of its 300 s limit in ``.ci/run``. While the planted-fault runs shared the machine it ran past the limit once, so a CI machine that is much slower or much busier could see it time out.
 - The scheduler's proof of the first-read offsets compares one freely chosen level per run, at 2 dies and 2 contexts. The scheduler checker compares all 15 levels in simulation.
 - The harness does not model the rule that a clean-up meeting another one still waiting is dropped, and it replays the zone's and the neighbour's sets of a lookup apart, which may accept slightly more than the ports allow. It does not check ``COUNTER 10``, because it does not predict the update pipeline's parity events.

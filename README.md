@@ -127,4 +127,4 @@ The commands of the team's simulator, synthesis, router and equivalence tools ar
 | die-op protocol model | no error | 3,706,276 states, no error, every cover point hit | `make model` |
 | die-op issue pipeline model | no error | 2,316,798 states, no error | `make model` |
 
-The figures of release 1.1 were measured on its RTL, with several runs sharing one machine: `make measure` (the command lines of its target, each in a process of its own), `make coverage`, `make mutants`, `make synth`, `make gls`, `make model` and `make pnr` for the six units that the release changed. The other seven units keep their layouts and proofs of release 1.0, whose RTL they still hold. Five of the six layouts, and the first run of `make test`, came before the `VERSION` register moved to 1.1, a change of the register file alone, which was then laid out and proved again. `.ci/run` then ran from a clean clone with an empty HOME. The commits after those runs change only documents. Target measurements run at 320 cycles per microsecond, the block's own clock, except `throughput`, which reaches no time limit and runs at 32 like the fault tests (see Test plan). `make model-variants`, which checks that the models catch the planted protocol faults, was not run for the release, because the models did not change.
+The figures of release 1.1 were measured on its RTL, with several runs sharing one machine: `make measure` (the command lines of its target, each in a process of its own), `make coverage`, `make mutants`, `make synth`, `make gls`, `make model` and `make pnr` for the six units that the release changed. The other seven units keep their layouts and proofs of release 1.0, whose RTL they still hold. Five of the six layouts, and the first run of `make test`, came before the `VERSION` register moved to 1.1, a change of the register file alone, which was then laid out and proved again. `.ci/run` then ran from a clean clone with an empty HOME and passed in 53 minutes, past the half-hour aim, with nothing else on the machine. The commits after those runs change only documents. Target measurements run at 320 cycles per microsecond, the block's own clock, except `throughput`, which reaches no time limit and runs at 32 like the fault tests (see Test plan). `make model-variants`, which checks that the models catch the planted protocol faults, was not run for the release, because the models did not change.
