@@ -179,7 +179,7 @@ Completions (``m_cpl``)
      - the history cache hit at intake
    * - [20]
      - clamp
-     - a table value was clamped to its level's legal range
+     - a table value or a valley read was clamped to its level's legal range. A prediction clamp does not set it (see Clamp of predicted reads)
    * - [21]
      - untrusted
      - a decode passed with more corrected bits than ``TRUST``
@@ -224,7 +224,7 @@ Completions (``m_cpl``)
      - 8
      - an AXI4 error response (XOR recovery only)
 
-The method field gives the ladder stage of the last step that ran, whatever the status. A step has run once it is handed to the scheduler for its die, even when the job completes before any op of the step is sent, as when the step waits behind an op that times out. The read count counts only die steps that sent an op. Table step ``k`` (1 to N) reads retry table entry ``k - 1``, and the table step field reports the last ``k`` reached. When the job completes OK, its cache update carries the offsets of the step in which its last failing codeword passed, except that a pass on an interpolated first read sends the zone entry's own levels (see Wordline interpolation). A job recovered by soft read or XOR recovery sends no cache update, because its offsets alone did not decode.
+The method field gives the ladder stage of the last step that ran, whatever the status. A step has run once it is handed to the scheduler for its die, even when the job completes before any op of the step is sent, as when the step waits behind an op that times out. The read count counts only die steps that sent an op. Table step ``k`` (1 to N) reads retry table entry ``k - 1``, and the table step field reports the last ``k`` reached. When the job completes OK, its cache update carries the offsets of the step in which its last failing codeword passed, except that a pass on the first read after a hit sends the zone entry's own levels (see Wordline interpolation). A job recovered by soft read or XOR recovery sends no cache update, because its offsets alone did not decode.
 
 Every accepted read gets exactly one completion. A job completes within its time budget plus one ``OP_TIMEOUT``, one decode timeout (the ``DEC_DEADLINE`` in force at its last DATA_OUT, plus 2 µs) and 1 µs. A job whose soft step reaches its decode timeout before READOUT can take one more drain span (see ``DEC_DEADLINE`` under Registers) and 5 µs for the drain, and a job stopped in its soft step can take as much when the channel sends sense packets after the status of their DATA_OUT, because a slot's decode deadline counts from its last sense (see Readout). Deadlines and decode timeouts are found by a sweep that visits the 272 contexts one per cycle, so a timer fires at most about 272 cycles after it expires. The 1 µs covers that sweep at ``USEC_DIV`` of 272 or more (320 at 320 MHz). A testbench that runs the microsecond faster must allow the sweep on top.
 
@@ -412,7 +412,7 @@ An erase invalidates the ways of that block in its four zone sets and then steps
 Wordline interpolation
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The retention shift of a block changes along its wordlines, so a zone's entry fits best near the wordline that taught it. With ``INTERP_CFG.enable`` set, we take each entry as the offsets at its zone's centre wordline and move the first read of a hit part of the way toward the entry of the adjacent zone on the read's side. Only the first read changes, and a first read that a die-invalidate makes the block repeat (see Ordering and races) is repeated at the same interpolated offsets. Every later step of the ladder is as before.
+The retention shift of a block changes along its wordlines, so a zone's entry fits best near the wordline that taught it. With ``INTERP_CFG.enable`` set, we take each entry as the offsets at its zone's centre wordline and move the first read of a hit part of the way toward the entry of the adjacent zone on the read's side. With ``INTERP_CFG.edge`` also set, a read that has no usable zone on its side extrapolates away from the zone on its other side. Only the first read changes, and a first read that a die-invalidate makes the block repeat (see Ordering and races) is repeated at the same offsets. Every later step of the ladder is as before.
 
 Zones and centres are formed from the boundary registers with signed arithmetic:
 
@@ -421,7 +421,14 @@ Zones and centres are formed from the boundary registers with signed arithmetic:
 * a zone with ``last_z < F_z`` is empty;
 * the centre is ``c_z = floor((F_z + last_z) / 2)``.
 
-A read at wordline ``w`` in zone ``z`` (the zone rule under Read and abort requests is unchanged) looks for a neighbour ``n``. It is ``z - 1`` when ``w < c_z`` and ``z + 1`` when ``w > c_z``. There is none when ``w = c_z``, when ``n`` would be -1 or 4, when zone ``z`` or zone ``n`` is empty, when ``D = |c_n - c_z|`` is 0, or when ``INTERP_CFG.enable`` is clear. A read in zone 3 at a wordline past ``WL_LAST`` has no neighbour, because it lies above the zone's centre or the zone is empty. A wordline past ``WL_LAST`` that the zone rule puts in another zone follows the rules above. With a neighbour, ``d = |w - c_z|`` and the weight is ``t = min(15, floor(16 d / D))`` sixteenths.
+A read at wordline ``w`` in zone ``z`` (the zone rule under Read and abort requests is unchanged) first looks at the zone on its own side, ``s = z - 1`` when ``w < c_z`` and ``s = z + 1`` when ``w > c_z``. A zone ``m`` pairs with ``z`` when ``m`` is 0 to 3, neither ``z`` nor ``m`` is empty, and ``D = |c_m - c_z|`` is not 0. The read's neighbour ``n`` and its sign are chosen as follows:
+
+* with ``INTERP_CFG.enable`` clear, or ``w = c_z``, or zone ``z`` empty, there is no neighbour;
+* otherwise, when ``s`` pairs with ``z``, the read interpolates with ``n = s``;
+* otherwise, with ``INTERP_CFG.edge`` set, the read looks at the zone on its other side, ``o = z + 1`` when ``w < c_z`` and ``o = z - 1`` when ``w > c_z``, and when ``o`` pairs with ``z`` the read extrapolates with ``n = o``;
+* otherwise there is no neighbour.
+
+The reads that extrapolate are therefore those in the lower half of zone 0, those in the upper half of zone 3, and those whose own side holds an empty zone or a zone at the same centre, when the zone on the other side pairs. A read in zone 3 at a wordline past ``WL_LAST`` lies above the zone's centre, so it extrapolates from zone 2 when the edge bit is set and zone 3 is not empty, and has no neighbour otherwise. A wordline past ``WL_LAST`` that the zone rule puts in another zone follows the rules above. With a neighbour, ``d = |w - c_z|``, ``D = |c_n - c_z|`` and the weight is ``t = min(15, floor(16 d / D))`` sixteenths.
 
 The lookup reads the zone's set and, when there is a neighbour, the neighbour's set in the same cycle. The neighbour qualifies when all of these hold:
 
@@ -430,13 +437,22 @@ The lookup reads the zone's set and, when there is a neighbour, the neighbour's 
 * the neighbour's entry is valid for the job's page type;
 * both entries have a confidence of at least ``INTERP_CFG.min_conf``.
 
-The first read then uses ``z_L + r_L`` for every level ``L`` of the job's page type, where ``z_L`` and ``n_L`` are the two entries' offsets and ``r_L = round((n_L - z_L) * t / 16)``, halves rounded away from zero. Otherwise ``r_L = 0`` and the first read uses the zone's entry as it stands. The result always lies between ``z_L`` and ``n_L``, so it is within the 7-bit offset range. It is not clamped, as no cached first read is. A miss is not changed by the neighbour. The hit flag, the confidence reported for health and the hit counters are those of the zone's entry alone.
+With ``z_L`` and ``n_L`` the two entries' offsets of level ``L`` and ``r_L = round((n_L - z_L) * t / 16)``, halves rounded away from zero, the first read's predicted value of every level ``L`` of the job's page type is ``z_L + r_L`` when the read interpolates and ``z_L - r_L`` when it extrapolates. When the neighbour does not qualify, ``r_L = 0`` and the predicted value is ``z_L``. An interpolated value lies between ``z_L`` and ``n_L``. An extrapolated value can lie outside both entries and outside the 7-bit offset range, so the value is formed at full width and then clamped as Clamp of predicted reads states. A miss is not changed by the neighbour. The hit flag, the confidence reported for health and the hit counters are those of the zone's entry alone.
 
-A job whose last failing codeword passed on its first read after a hit sends the zone entry's own levels in its cache update, that is the first read's offsets less ``r``. The entry is then confirmed and its confidence counts up by the rule above. Every other successful job sends the offsets of the step that recovered it, uncorrected. The update never looks at the neighbour, so a neighbour that changes, is evicted or raises its confidence between a job's lookup and its update changes nothing in that update.
+A job whose last failing codeword passed on its first read after a hit sends the zone entry's own levels ``z_L`` in its cache update, as the lookup read them, whether its first read was interpolated, extrapolated, clamped or none of these. The entry is then confirmed and its confidence counts up by the rule above. Every other successful job sends the offsets that the step which recovered it read, uncorrected. The update never looks at the neighbour, so a neighbour that changes, is evicted or raises its confidence between a job's lookup and its update changes nothing in that update.
 
-A parity error in the neighbour's set is found as in the zone's set: in the tag of any way, and in the data of the way that holds the neighbour's key. It sets ``r = 0`` and does not turn the zone's hit into a miss. It raises a cache parity event with the neighbour's key (die, block and zone ``n``) and the lookup's context, sets the parity interrupt and counts in ``COUNTER 10``. When one lookup finds errors in both sets, it raises two events and counts once. The two events wait in staging buffers of their own (see Health monitor), so they may enter the event queue in either order. The lookup asks the update pipeline to clean up the failed ways of the zone's set, or of the neighbour's set when the zone's set has none. A clean-up that meets another one still waiting is dropped, and the failed way stays the preferred victim until a later lookup or update cleans it.
+A parity error in the neighbour's set is found as in the zone's set: in the tag of any way, and in the data of the way that holds the neighbour's key. This holds for a neighbour that the read extrapolates from as well. It sets ``r = 0`` and does not turn the zone's hit into a miss. It raises a cache parity event with the neighbour's key (die, block and zone ``n``) and the lookup's context, sets the parity interrupt and counts in ``COUNTER 10``. When one lookup finds errors in both sets, it raises two events and counts once. The two events wait in staging buffers of their own (see Health monitor), so they may enter the event queue in either order. The lookup asks the update pipeline to clean up the failed ways of the zone's set, or of the neighbour's set when the zone's set has none. A clean-up that meets another one still waiting is dropped, and the failed way stays the preferred victim until a later lookup or update cleans it.
 
-A request sees the boundaries, ``WL_LAST`` and ``INTERP_CFG`` of one register state. A write to any of them is seen by requests taken at ``s_req`` from the fourth cycle after the write's APB access cycle on, and every earlier request sees the values before the write. This holds for the zone rule as well as for the interpolation.
+A request sees the boundaries, ``WL_LAST`` and every field of ``INTERP_CFG`` (``edge`` included) of one register state. A write to any of them is seen by requests taken at ``s_req`` from the fourth cycle after the write's APB access cycle on, and every earlier request sees the values before the write. This holds for the zone rule as well as for the interpolation and the extrapolation.
+
+Clamp of predicted reads
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every first read, of a hit or of a miss, and the read at the defaults after a failed hit are clamped level by level to the legal range in the job's table bank, for every level of the job's page type. A predicted value below the level's legal minimum reads the minimum, and otherwise a value above the legal maximum reads the maximum, as for a table value. The first read of a miss and the read at the defaults start from zero, so they differ from zero only where zero lies outside a legal range. The range is that of the level map of the bank the job is bound to. That bank cannot be written while the job is live, so the range does not change under a job.
+
+A read with at least one clamped level is a prediction clamp. ``COUNTER 26`` counts one for each first read that is a prediction clamp, when the lookup forms it, and one for each read at the defaults that is a prediction clamp, when the job's step at the defaults is handed to the scheduler. A first read that a die-invalidate makes the block repeat is not counted again. The counter adds two when both kinds are counted in one cycle, and it saturates like the other counters. A prediction clamp raises no health event and no interrupt, does not count in ``COUNTER 11`` and does not set the completion's clamp bit, because on a hot or cold die, or for a zone learned under a wider range, it is routine. A table value that is clamped, and a valley read whose level is clamped, keep their clamp bit, event and count in ``COUNTER 11``.
+
+A pass on a clamped first read confirms the zone's entry as any first-read pass after a hit does (see Wordline interpolation). A pass at the clamped defaults sends the offsets that read, as a pass at the defaults always has.
 
 Valley search
 -------------
@@ -638,6 +654,7 @@ The rules are applied as follows.
 * The thresholds are those of the health table in the bank the job bound to at intake. Both thresholds read as 0 after reset until firmware loads the table.
 * "Needed more than its first read" means a read count above 1. The confidence is the one read at lookup, and a miss never meets the confidence rule.
 * The filter is keyed on die and block. A flag enters the filter and pushes the oldest entry out. A repeat raises no event and is not counted.
+* The clamp event (code 6) follows the completion's clamp bit, so a prediction clamp raises none (see Clamp of predicted reads).
 
 .. list-table::
    :header-rows: 1
@@ -876,7 +893,7 @@ All registers are 32 bits wide at the byte offsets below. Accesses take no wait 
      - INTERP_CFG
      - RW
      - 0x00000200
-     - [0] enable wordline interpolation, [11:8] minimum confidence of both entries
+     - [0] enable wordline interpolation, [1] edge: extrapolate where the read's own side has no zone that pairs, [11:8] minimum confidence of both entries
    * - 0x070
      - EVENT_STATUS
      - RO, W1C on [16]
@@ -896,7 +913,7 @@ All registers are 32 bits wide at the byte offsets below. Accesses take no wait 
      - COUNTER n
      - RO, write clears
      - 0
-     - 32-bit saturating event counters, n 0 to 25
+     - 32-bit saturating event counters, n 0 to 26
 
 ``irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set.
 
@@ -989,6 +1006,8 @@ All registers are 32 bits wide at the byte offsets below. Accesses take no wait 
      - cache hits of XOR member reads
    * - 25
      - cache misses of XOR member reads
+   * - 26
+     - prediction clamps (see Clamp of predicted reads)
 
 Counters 12 and 13 count the lookups of host and background reads only, so they judge the cache as the FTL's reads see it. The lookups of XOR member reads count in 24 and 25 instead, which stay zero in builds without XOR recovery.
 
@@ -1004,7 +1023,7 @@ A write gets PSLVERR and has no effect in these cases:
 * a commit while the shadow bank still has bound jobs;
 * a ``DIE_CMD`` with command 0 or a die at or above ``DIE_COUNT``.
 
-A read of an unmapped or unaligned offset gets PSLVERR and reads 0. The offsets 0x07C and 0x0E8 to 0x3FFC are unmapped. The table window takes writes at every aligned offset from 0x4000 to 0x5FFF, and a write to an offset that no table uses is accepted and has no effect. Reads of the table window and of ``DIE_CMD`` return 0 without an error. An event that arrives in the same cycle as a write that clears its interrupt bit or its counter is kept.
+A read of an unmapped or unaligned offset gets PSLVERR and reads 0. The offsets 0x07C and 0x0EC to 0x3FFC are unmapped. The table window takes writes at every aligned offset from 0x4000 to 0x5FFF, and a write to an offset that no table uses is accepted and has no effect. Reads of the table window and of ``DIE_CMD`` return 0 without an error. An event that arrives in the same cycle as a write that clears its interrupt bit or its counter is kept.
 
 Table banks
 -----------
@@ -1087,7 +1106,11 @@ Ordering and races
    * - a cache lookup and an update of one set in one cycle
      - the lookup sees the old or the new entry, both are correct
    * - a write to ``ZONE0`` to ``ZONE2``, ``WL_LAST`` or ``INTERP_CFG`` and a request
-     - a request taken at ``s_req`` from the fourth cycle after the write's APB access cycle sees the new value, an earlier one the old. A request never mixes values from before and after a write
+     - a request taken at ``s_req`` from the fourth cycle after the write's APB access cycle sees the new value, an earlier one the old. A request never mixes values from before and after a write. This holds for ``INTERP_CFG.edge`` as for the other fields
+   * - a commit and a job's clamp of its first read or its read at the defaults
+     - the job clamps to the legal ranges of the bank it bound to at intake, whichever bank is active when its lookup runs
+   * - a die-invalidate and a clamped or extrapolated first read
+     - the first read is repeated at the same clamped offsets and is not counted again in ``COUNTER 26``
    * - a lookup that reads the neighbour's set and an update of that set in one cycle
      - the lookup sees the old or the new neighbour entry, both are correct
    * - a change of the neighbour's entry between a job's lookup and its cache update

@@ -426,6 +426,7 @@ localparam [31:0] RRM_VALLEY_SAT_RESET = 32'h0000FFFF;
 localparam [31:0] RRM_WL_LAST_RESET = 32'h000003FF;
 localparam [31:0] RRM_INTERP_CFG_RESET = 32'h00000200;
 localparam integer RRM_INTERP_ENABLE_BIT = 0;
+localparam integer RRM_INTERP_EDGE_BIT = 1;
 localparam integer RRM_INTERP_MIN_CONF_LSB = 8;
 localparam integer RRM_INTERP_T_W = `RRM_INTERP_T_W;
 localparam integer RRM_SOFT_SENSES_LSB = 0;
@@ -463,6 +464,7 @@ localparam integer RRM_CNT_SOFT = 22;
 localparam integer RRM_CNT_XOR = 23;
 localparam integer RRM_CNT_MEMBER_HIT = 24;
 localparam integer RRM_CNT_MEMBER_MISS = 25;
+localparam integer RRM_CNT_PRED_CLAMP = 26;
 
 localparam integer RRM_IRQ_EVENT_OVERFLOW = 8;
 localparam integer RRM_IRQ_SENSE_ERROR = 9;
