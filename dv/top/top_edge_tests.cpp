@@ -1,0 +1,1711 @@
+#include <algorithm>
+#include <cstdio>
+#include <map>
+#include <set>
+#include <tuple>
+
+#include "../harness/soft_bench.h"
+#include "top_tests.h"
+
+namespace rrm_dv {
+
+namespace {
+
+constexpr unsigned kPredictionClampCounter = 26;
+constexpr uint32_t kInterpEdge = 1u << 1;
+constexpr uint32_t kEventIrq = 1u << 7;
+
+// REGISTER VIEW OF A REQUEST
+struct Geometry {
+  std::array<int, 3> zone = {16, 32, 48};
+  int wl_last = 63;
+  bool enable = true;
+  bool edge = true;
+  unsigned min_conf = 2;
+
+  uint32_t interpCfg() const { return (enable ? 1u : 0u) | (edge ? kInterpEdge : 0u) | ((min_conf & 15u) << 8); }
+};
+
+Geometry resetGeometry() {
+  Geometry g;
+  g.zone = {192, 384, 576};
+  g.wl_last = 1023;
+  g.enable = false;
+  g.edge = false;
+  g.min_conf = 2;
+  return g;
+}
+
+Geometry shaped(std::array<int, 3> zone, int wl_last) {
+  Geometry g;
+  g.zone = zone;
+  g.wl_last = wl_last;
+  return g;
+}
+
+void applyWrite(Geometry& g, uint16_t address, uint32_t data) {
+  if (address == reg::kZone0) g.zone[0] = int(data & 0x3ff);
+  if (address == reg::kZone1) g.zone[1] = int(data & 0x3ff);
+  if (address == reg::kZone2) g.zone[2] = int(data & 0x3ff);
+  if (address == reg::kWlLast) g.wl_last = int(data & 0x3ff);
+  if (address == reg::kInterpCfg) {
+    g.enable = data & 1u;
+    g.edge = data & kInterpEdge;
+    g.min_conf = (data >> 8) & 15u;
+  }
+}
+
+unsigned zoneOf(const Geometry& g, int wordline) {
+  if (wordline >= g.zone[2]) return 3;
+  if (wordline >= g.zone[1]) return 2;
+  if (wordline >= g.zone[0]) return 1;
+  return 0;
+}
+
+int zoneFirst(const Geometry& g, unsigned z) { return z == 0 ? 0 : g.zone[z - 1]; }
+int zoneLast(const Geometry& g, unsigned z) { return z < 3 ? g.zone[z] - 1 : g.wl_last; }
+bool zoneEmpty(const Geometry& g, unsigned z) { return zoneLast(g, z) < zoneFirst(g, z); }
+
+int floorHalf(int value) { return value >= 0 ? value / 2 : -((-value + 1) / 2); }
+int centreOf(const Geometry& g, unsigned z) { return floorHalf(zoneFirst(g, z) + zoneLast(g, z)); }
+
+struct Weight {
+  unsigned zone = 0;
+  int neighbour = -1;
+  bool extrapolate = false;
+  int t = 0;
+};
+
+// The zone on the read's own side first, then with the edge bit the zone on its other side
+Weight weightOf(const Geometry& g, int w) {
+  Weight result;
+  result.zone = zoneOf(g, w);
+  const unsigned z = result.zone;
+  if (!g.enable || zoneEmpty(g, z)) return result;
+  const int c = centreOf(g, z);
+  if (w == c) return result;
+  auto pairs = [&](int m) { return m >= 0 && m <= 3 && !zoneEmpty(g, unsigned(m)) && centreOf(g, unsigned(m)) != c; };
+  const int own = w < c ? int(z) - 1 : int(z) + 1;
+  const int other = w < c ? int(z) + 1 : int(z) - 1;
+  if (pairs(own)) {
+    result.neighbour = own;
+  } else if (g.edge && pairs(other)) {
+    result.neighbour = other;
+    result.extrapolate = true;
+  } else {
+    return result;
+  }
+  const int span = std::abs(centreOf(g, unsigned(result.neighbour)) - c);
+  result.t = std::min(15, 16 * std::abs(w - c) / span);
+  return result;
+}
+
+// Sixteenths rounded to whole steps, halves away from zero
+int roundSixteenths(int value) { return value >= 0 ? (value + 8) / 16 : -((-value + 8) / 16); }
+
+// LEGAL RANGES
+struct Range {
+  int minimum = -64;
+  int maximum = 63;
+};
+using Ranges = std::array<Range, kQlcLevels>;
+
+Ranges wideRanges() { return Ranges(); }
+
+Ranges uniformRanges(int minimum, int maximum) {
+  Ranges r;
+  for (Range& range : r) range = {minimum, maximum};
+  return r;
+}
+
+// Below the minimum reads the minimum, otherwise above the maximum reads the maximum
+int clampTo(const Range& range, int value) {
+  if (value < range.minimum) return range.minimum;
+  if (value > range.maximum) return range.maximum;
+  return value;
+}
+
+// EXPECTED CACHE
+struct Key {
+  unsigned die = 0, block = 0, zone = 0;
+  bool operator<(const Key& o) const { return std::tie(die, block, zone) < std::tie(o.die, o.block, o.zone); }
+  bool operator==(const Key& o) const { return die == o.die && block == o.block && zone == o.zone; }
+};
+
+unsigned foldSet(const Key& k) {
+  const unsigned key = ((k.die & 0x7fu) << 16) | ((k.block & 0x3fffu) << 2) | (k.zone & 3u);
+  unsigned set = 0;
+  for (unsigned bit = 0; bit < 23; ++bit) set ^= ((key >> bit) & 1u) << (bit % 10);
+  return set;
+}
+
+struct Entry {
+  std::array<bool, kPageTypes> valid{};
+  LevelOffsets offsets{};
+  unsigned conf = 0;
+};
+
+struct Address {
+  unsigned die = 0, block = 0, wordline = 0, page_type = 0;
+  bool operator<(const Address& o) const {
+    return std::tie(die, block, wordline, page_type) < std::tie(o.die, o.block, o.wordline, o.page_type);
+  }
+};
+
+using Wide = std::array<int, kQlcLevels>;
+
+// What one request must see at its lookup, before the clamp of its bank
+struct Expectation {
+  unsigned zone = 0;
+  bool hit = false;
+  LevelOffsets zone_levels{};
+  Wide predicted{};
+  int neighbour = -1;
+  int t = 0;
+  bool extrapolate = false;
+  bool qualified = false;
+  bool corrected = false;
+  std::string reason;
+};
+
+struct Job {
+  Request request;
+  std::string label;
+  std::vector<std::pair<uint64_t, Expectation>> expected;
+  unsigned bank = 0;
+  // A commit met by the request: from the cycle after it the job binds to the other bank,
+  // and in its own cycle to either
+  uint64_t commit_cycle = ~0ULL;
+};
+
+struct Lesson {
+  unsigned die = 0, block = 0, zone = 0, page_type = 0;
+  LevelOffsets value{};
+  unsigned confirms = 1;
+};
+
+LevelOffsets ramp(const std::vector<unsigned>& levels, int base, int step) {
+  LevelOffsets v{};
+  for (size_t i = 0; i < levels.size(); ++i) v[levels[i]] = int8_t(std::max(-64, std::min(63, base + step * int(i))));
+  return v;
+}
+
+// A vector whose page levels take the listed values in turn, starting at `first`
+LevelOffsets cycled(const std::vector<unsigned>& levels, const std::vector<int>& values, size_t first) {
+  LevelOffsets v{};
+  for (size_t i = 0; i < levels.size(); ++i) v[levels[i]] = int8_t(values[(first + i) % values.size()]);
+  return v;
+}
+
+// Even levels take one value and odd levels the other
+LevelOffsets alternating(const std::vector<unsigned>& levels, int even, int odd) {
+  LevelOffsets v{};
+  for (unsigned level : levels) v[level] = int8_t(level % 2 ? odd : even);
+  return v;
+}
+
+LevelOffsets plus(const std::vector<unsigned>& levels, const LevelOffsets& a, const LevelOffsets& b) {
+  LevelOffsets v{};
+  for (unsigned level : levels) v[level] = int8_t(std::max(-64, std::min(63, int(a[level]) + int(b[level]))));
+  return v;
+}
+
+// BENCH
+// Every job reads one codeword. The hard input of an address listed in `exact` is clean only
+// when the page's levels reach the die at exactly the listed values, and every other address
+// decodes wherever it is read. The bench keeps the entries it taught, the legal ranges and
+// retry tables of both banks, and the count of prediction clamps that COUNTER 26 must show.
+class Bench {
+ public:
+  explicit Bench(TopEnv& e) : env(e) {
+    env.read_hook = [this](const QlcAddress& a, const LevelOffsets& offsets, std::vector<uint64_t>& input,
+                           unsigned& ones) { onDecode(a, offsets, input, ones); };
+  }
+
+  TopEnv& env;
+  Geometry geometry;
+  std::map<Key, Entry> cache;
+  std::map<Address, LevelOffsets> exact;
+  std::set<unsigned> managed_dies;
+  unsigned tag_first = 0, tag_end = 256;
+  std::map<std::string, unsigned> tally;
+  std::map<std::string, std::set<int>> weights;  // reason -> weights seen with a qualified neighbour
+  unsigned checked = 0;
+  uint64_t prediction_clamps = 0;  // expected COUNTER 26
+  uint64_t table_clamps = 0;       // completions with the clamp bit, expected COUNTER 11
+  std::vector<Completion> clamp_completions;
+  std::array<Ranges, 2> ranges{};
+  Ranges teach_ranges = wideRanges();
+
+  const std::vector<unsigned>& levels(unsigned pt) const { return env.channel.pageLevels(pt); }
+  unsigned shadow() const { return env.model.active_bank ^ 1; }
+
+  // BRING-UP
+  bool bringUp(const Geometry& g, const Ranges& r = wideRanges()) {
+    env.strict_soft_tables = true;
+    env.resetDut(8);
+    env.writeScalars(env.options.config);
+    bool ok = commit(r) && commit(r);
+    ok &= env.waitReady();
+    return ok && writeGeometry(g);
+  }
+
+  // The whole firmware into the shadow bank with these legal ranges and retry tables
+  void queue(const Ranges& r, const std::map<unsigned, std::vector<LevelOffsets>>& steps = {}) {
+    TableBank bank = env.defaultTables();
+    for (unsigned l = 0; l < kQlcLevels; ++l) {
+      bank.level_map[l].minimum = r[l].minimum;
+      bank.level_map[l].maximum = r[l].maximum;
+    }
+    std::array<std::vector<LevelOffsets>, kPageTypes> held;
+    for (unsigned pt = 0; pt < kPageTypes; ++pt) bank.length[pt] = 0;
+    for (const auto& entry : steps) {
+      for (size_t s = 0; s < entry.second.size(); ++s) bank.retry[entry.first][s] = entry.second[s];
+      bank.length[entry.first] = unsigned(entry.second.size());
+      held[entry.first] = entry.second;
+    }
+    templates_ = bank.templates;
+    env.loadTables(bank);
+    env.loadSoftFirmware();
+    env.apbWrite(soft_reg::kValleyCfg, 0x023);
+    ranges[shadow()] = r;
+    tables_[shadow()] = held;
+  }
+
+  bool commit(const Ranges& r, const std::map<unsigned, std::vector<LevelOffsets>>& steps = {}) {
+    queue(r, steps);
+    env.apbDrain(200000);
+    const unsigned next = shadow();
+    if (!env.commitBank()) {
+      env.error("bank commit refused");
+      return false;
+    }
+    return env.model.active_bank == next;
+  }
+
+  std::function<void(bool)> refusal(const std::string& what) {
+    return [this, what](bool slverr) {
+      if (slverr) env.error(what + " refused");
+    };
+  }
+
+  bool writeGeometry(const Geometry& g) {
+    env.apbWrite(reg::kZone0, uint32_t(g.zone[0]), refusal("ZONE0 write"));
+    env.apbWrite(reg::kZone1, uint32_t(g.zone[1]), refusal("ZONE1 write"));
+    env.apbWrite(reg::kZone2, uint32_t(g.zone[2]), refusal("ZONE2 write"));
+    env.apbWrite(reg::kWlLast, uint32_t(g.wl_last), refusal("WL_LAST write"));
+    env.apbWrite(reg::kInterpCfg, g.interpCfg(), refusal("INTERP_CFG write"));
+    const bool done = env.apbDrain();
+    env.run(8);
+    geometry = g;
+    return done;
+  }
+
+  bool writeInterp(bool enable, bool edge, unsigned min_conf) {
+    Geometry g = geometry;
+    g.enable = enable;
+    g.edge = edge;
+    g.min_conf = min_conf;
+    env.apbWrite(reg::kInterpCfg, g.interpCfg(), refusal("INTERP_CFG write"));
+    const bool done = env.apbDrain();
+    env.run(8);
+    geometry = g;
+    return done;
+  }
+
+  // EXPECTATION
+  Expectation predict(const Request& r, const Geometry& g) const {
+    Expectation e;
+    const Weight w = weightOf(g, int(r.wordline));
+    e.zone = w.zone;
+    e.reason = "miss";
+    auto zone = cache.find({r.die, r.block, e.zone});
+    e.hit = zone != cache.end() && zone->second.valid[r.page_type];
+    if (!e.hit) return e;
+    e.zone_levels = zone->second.offsets;
+    for (unsigned level = 0; level < kQlcLevels; ++level) e.predicted[level] = e.zone_levels[level];
+    e.neighbour = w.neighbour;
+    e.t = w.t;
+    e.extrapolate = w.extrapolate;
+    e.reason = "none";
+    if (w.neighbour < 0) return e;
+    auto other = cache.find({r.die, r.block, unsigned(w.neighbour)});
+    if (other == cache.end()) {
+      e.reason = "neighbour missing";
+    } else if (!other->second.valid[r.page_type]) {
+      e.reason = "neighbour page type";
+    } else if (other->second.conf < g.min_conf) {
+      e.reason = "neighbour confidence";
+    } else if (zone->second.conf < g.min_conf) {
+      e.reason = "zone confidence";
+    } else {
+      e.qualified = true;
+      const bool below = w.neighbour < int(e.zone);
+      e.reason = w.extrapolate ? (below ? "extrapolated from below" : "extrapolated from above")
+                               : (below ? "lower" : "upper");
+    }
+    if (!e.qualified) return e;
+    for (unsigned level : levels(r.page_type)) {
+      const int shift = roundSixteenths((int(other->second.offsets[level]) - int(e.zone_levels[level])) * w.t);
+      e.predicted[level] = int(e.zone_levels[level]) + (w.extrapolate ? -shift : shift);
+      e.corrected |= shift != 0;
+    }
+    return e;
+  }
+
+  // The first read of a request: a miss starts from zero, and every level is clamped
+  LevelOffsets firstOffsets(const Expectation& e, unsigned pt, unsigned bank, bool* clamped = nullptr) const {
+    Wide value{};
+    if (e.hit) value = e.predicted;
+    return clampWide(value, pt, bank, clamped);
+  }
+
+  LevelOffsets clampWide(const Wide& value, unsigned pt, unsigned bank, bool* clamped = nullptr) const {
+    LevelOffsets out{};
+    bool any = false;
+    for (unsigned level : levels(pt)) {
+      const int c = clampTo(ranges[bank][level], value[level]);
+      any |= c != value[level];
+      out[level] = int8_t(c);
+    }
+    if (clamped) *clamped = any;
+    return out;
+  }
+
+  LevelOffsets clampSmall(const LevelOffsets& value, unsigned pt, unsigned bank, bool* clamped = nullptr) const {
+    Wide wide{};
+    for (unsigned level = 0; level < kQlcLevels; ++level) wide[level] = value[level];
+    return clampWide(wide, pt, bank, clamped);
+  }
+
+  // The offset a level reaches the die with, after the SET_OFFSETS template's encoding
+  int onWire(unsigned level, int value) const {
+    for (unsigned t = 0; t < 4; ++t) {
+      for (const Slot& s : templates_[t]) {
+        if (s.kind != kSlotLevel || (s.value & 15) != level) continue;
+        if (s.sign_magnitude) {
+          const int largest = (1 << (s.width - 1)) - 1;
+          return value < 0 ? -std::min(-value, largest) : std::min(value, largest);
+        }
+        return signExtend(unsigned(value) & ((1u << s.width) - 1), s.width);
+      }
+    }
+    return value;
+  }
+
+  LevelOffsets wire(unsigned pt, const LevelOffsets& value) const {
+    LevelOffsets out{};
+    for (unsigned level : levels(pt)) out[level] = int8_t(onWire(level, value[level]));
+    return out;
+  }
+
+  // TRAFFIC
+  unsigned freeTag() {
+    for (unsigned i = 0; i < tag_end - tag_first; ++i) {
+      const unsigned tag = tag_first + (next_tag_ + i) % (tag_end - tag_first);
+      if (!jobs_.count(tag) && !env.model.live(tag) && !env.tagQueued(tag)) {
+        next_tag_ = (tag - tag_first + 1) % (tag_end - tag_first);
+        return tag;
+      }
+    }
+    env.error("no free tag");
+    return tag_first;
+  }
+
+  unsigned send(unsigned die, unsigned block, unsigned wordline, unsigned pt, const std::string& label,
+                bool host = true) {
+    return sendWith(die, block, wordline, pt, label, {{0, geometry}}, host);
+  }
+
+  // A request whose lookup may see any of the given register states, each from its cycle on
+  unsigned sendWith(unsigned die, unsigned block, unsigned wordline, unsigned pt, const std::string& label,
+                    const std::vector<std::pair<uint64_t, Geometry>>& states, bool host = true) {
+    const unsigned tag = freeTag();
+    Job j;
+    j.request = softRead(tag, die, block, wordline, pt, 0x1, host);
+    j.label = label;
+    j.bank = env.model.active_bank;
+    for (const auto& s : states) j.expected.push_back({s.first, predict(j.request, s.second)});
+    for (const auto& other : jobs_) {
+      const Request& o = other.second.request;
+      if (o.die == die && o.block == block && o.wordline == wordline && o.page_type == pt) {
+        env.error(label + ": two live jobs read one address");
+      }
+    }
+    jobs_[tag] = j;
+    managed_dies.insert(die);
+    env.send(j.request);
+    return tag;
+  }
+
+  // The bank a job binds to when it is taken later than the bench can foresee
+  void rebind(unsigned tag, unsigned bank) {
+    Job* j = job(tag);
+    if (j) j->bank = bank;
+  }
+
+  // A commit whose APB access cycle falls among the given requests
+  void meetCommit(unsigned tag, uint64_t access_cycle) {
+    Job* j = job(tag);
+    if (j) j->commit_cycle = access_cycle;
+  }
+
+  Job* job(unsigned tag) {
+    auto it = jobs_.find(tag);
+    return it == jobs_.end() ? nullptr : &it->second;
+  }
+
+  const Expectation& planned(unsigned tag) {
+    static const Expectation none;
+    Job* j = job(tag);
+    return j ? j->expected.front().second : none;
+  }
+
+  bool plan(unsigned tag, const std::string& reason, bool corrected = false) {
+    const Expectation& e = planned(tag);
+    if (e.reason == reason && (!corrected || e.corrected)) return true;
+    env.error("test bug: tag " + std::to_string(tag) + " was built as " + reason + " but is " + e.reason);
+    return false;
+  }
+
+  void retime(unsigned tag, size_t state, uint64_t cycle) {
+    Job* j = job(tag);
+    if (j && state < j->expected.size()) j->expected[state].first = cycle;
+  }
+
+  const Expectation& chosen(const Job& j) const {
+    auto accepted = env.accept_cycle.find(j.request.tag);
+    const uint64_t cycle = accepted == env.accept_cycle.end() ? 0 : accepted->second;
+    size_t pick = 0;
+    for (size_t i = 0; i < j.expected.size(); ++i) {
+      if (j.expected[i].first <= cycle) pick = i;
+    }
+    return j.expected[pick].second;
+  }
+
+  std::vector<unsigned> banksOf(const Job& j) const {
+    auto accepted = env.accept_cycle.find(j.request.tag);
+    if (j.commit_cycle == ~0ULL || accepted == env.accept_cycle.end()) return {j.bank};
+    if (accepted->second < j.commit_cycle) return {j.bank};
+    if (accepted->second > j.commit_cycle) return {j.bank ^ 1};
+    return {j.bank, j.bank ^ 1};
+  }
+
+  // Decodes of the job's address after its handshake, one per step
+  std::vector<LevelOffsets> jobReads(const Job& j) const {
+    const Request& r = j.request;
+    std::vector<LevelOffsets> found;
+    auto log = reads_.find({r.die, r.block, r.wordline, r.page_type});
+    auto accepted = env.accept_cycle.find(r.tag);
+    if (log == reads_.end() || accepted == env.accept_cycle.end()) return found;
+    for (const auto& entry : log->second) {
+      if (entry.first > accepted->second) found.push_back(entry.second);
+    }
+    return found;
+  }
+
+  std::string text(const LevelOffsets& v, unsigned pt) const {
+    std::string s;
+    for (unsigned level : levels(pt)) s += (s.empty() ? "" : " ") + std::to_string(int(v[level]));
+    return s;
+  }
+
+  std::string text(const Wide& v, unsigned pt) const {
+    std::string s;
+    for (unsigned level : levels(pt)) s += (s.empty() ? "" : " ") + std::to_string(v[level]);
+    return s;
+  }
+
+  void settle() {
+    for (; seen_ < env.completions.size(); ++seen_) {
+      const Completion& c = env.completions[seen_];
+      auto it = jobs_.find(c.tag);
+      if (it == jobs_.end()) continue;
+      check(it->second, c);
+      jobs_.erase(it);
+    }
+  }
+
+  bool same(const LevelOffsets& a, const LevelOffsets& b, unsigned pt) const {
+    for (unsigned level : levels(pt)) {
+      if (a[level] != b[level]) return false;
+    }
+    return true;
+  }
+
+  void check(const Job& j, const Completion& c) {
+    const Request& r = j.request;
+    const unsigned pt = r.page_type;
+    const Expectation& e = chosen(j);
+    const std::string who = j.label + " (tag " + std::to_string(r.tag) + ", die " + std::to_string(r.die) +
+                            " block " + std::to_string(r.block) + " wordline " + std::to_string(r.wordline) +
+                            " page type " + std::to_string(pt) + ")";
+    ++checked;
+    if (c.hit != e.hit) env.error(who + ": hit " + std::to_string(c.hit) + ", expected " + std::to_string(e.hit));
+
+    // first read, under the bound bank
+    const std::vector<unsigned> banks = banksOf(j);
+    unsigned bank = banks.front();
+    const std::vector<LevelOffsets> reads = jobReads(j);
+    if (reads.empty()) {
+      env.error(who + ": no first read seen");
+    } else {
+      bool matched = false;
+      for (unsigned candidate : banks) {
+        if (!matched && same(reads[0], wire(pt, firstOffsets(e, pt, candidate)), pt)) {
+          matched = true;
+          bank = candidate;
+        }
+      }
+      if (!matched) {
+        std::string detail = e.hit ? " (zone " + std::to_string(e.zone) + " entry " + text(e.zone_levels, pt) +
+                                         ", neighbour " + std::to_string(e.neighbour) + ", t " + std::to_string(e.t) +
+                                         (e.extrapolate ? ", extrapolated" : "") +
+                                         (e.qualified ? ", qualified" : ", not qualified") + ", predicted " +
+                                         text(e.predicted, pt) + ", bank " + std::to_string(bank) + ")"
+                                   : " (miss, bank " + std::to_string(bank) + ")";
+        env.error(who + ": first read at " + text(reads[0], pt) + ", expected " +
+                  text(wire(pt, firstOffsets(e, pt, bank)), pt) + detail);
+      }
+    }
+    bool first_clamped = false;
+    firstOffsets(e, pt, bank, &first_clamped);
+    prediction_clamps += first_clamped ? 1 : 0;
+    tally[first_clamped ? "first read clamped" : "first read in range"]++;
+
+    // the read at the defaults after a failed hit
+    const bool defaults_ran = c.status == kOk && e.hit && c.method != kMethodFirst;
+    if (defaults_ran) {
+      bool clamped = false;
+      const LevelOffsets defaults = clampSmall(LevelOffsets{}, pt, bank, &clamped);
+      prediction_clamps += clamped ? 1 : 0;
+      tally[clamped ? "defaults clamped" : "defaults in range"]++;
+      if (reads.size() < 2) {
+        env.error(who + ": no read at the defaults seen");
+      } else if (!same(reads[1], wire(pt, defaults), pt)) {
+        env.error(who + ": read at the defaults at " + text(reads[1], pt) + ", expected " +
+                  text(wire(pt, defaults), pt));
+      }
+    }
+
+    // clamp bit from table values only
+    bool table_clamp = false;
+    if (c.method == kMethodTable) {
+      const std::vector<LevelOffsets>& steps = tables_[bank][pt];
+      for (unsigned s = 0; s < c.table_step && s < steps.size(); ++s) {
+        bool clamped = false;
+        clampSmall(steps[s], pt, bank, &clamped);
+        table_clamp |= clamped;
+      }
+    }
+    if (c.clamp != table_clamp) {
+      env.error(who + ": completion clamp bit " + std::to_string(c.clamp) + ", expected " +
+                std::to_string(table_clamp) + " (method " + std::to_string(c.method) + ")");
+    }
+    if (c.clamp) {
+      ++table_clamps;
+      clamp_completions.push_back(c);
+    }
+    ++tally[e.reason];
+    if (e.qualified) weights[e.reason].insert(e.t);
+    if (c.status == kOk && c.method == kMethodFirst && e.hit && (e.corrected || first_clamped)) ++tally["confirmed"];
+    applyUpdate(j, e, c, bank);
+  }
+
+  void applyUpdate(const Job& j, const Expectation& e, const Completion& c, unsigned bank) {
+    const Request& r = j.request;
+    if (c.status != kOk) return;
+    if (!e.hit && c.method == kMethodFirst) return;
+    LevelOffsets values{};
+    if (c.method == kMethodFirst) {
+      values = e.zone_levels;
+    } else if (c.method == kMethodDefault) {
+      values = clampSmall(LevelOffsets{}, r.page_type, bank);
+    } else if (c.method == kMethodTable) {
+      const std::vector<LevelOffsets>& steps = tables_[bank][r.page_type];
+      if (c.table_step == 0 || c.table_step > steps.size()) {
+        env.error(j.label + ": passed at table step " + std::to_string(c.table_step) + " of a table of " +
+                  std::to_string(steps.size()));
+        return;
+      }
+      values = clampSmall(steps[c.table_step - 1], r.page_type, bank);
+    } else {
+      env.error(j.label + ": completed at method " + std::to_string(c.method));
+      return;
+    }
+    update({r.die, r.block, e.zone}, r.page_type, values);
+  }
+
+  void update(const Key& k, unsigned pt, const LevelOffsets& values) {
+    std::vector<Key>& order = ages_[foldSet(k)];
+    order.erase(std::remove(order.begin(), order.end(), k), order.end());
+    auto it = cache.find(k);
+    if (it == cache.end()) {
+      if (order.size() >= kCacheWays) {
+        cache.erase(order.back());
+        order.pop_back();
+      }
+      it = cache.emplace(k, Entry()).first;
+    }
+    order.insert(order.begin(), k);
+    Entry& entry = it->second;
+    bool unchanged = entry.valid[pt];
+    for (unsigned level : levels(pt)) unchanged &= entry.offsets[level] == values[level];
+    for (unsigned level : levels(pt)) entry.offsets[level] = values[level];
+    entry.valid[pt] = true;
+    entry.conf = unchanged ? std::min(15u, entry.conf + 1) : 1;
+  }
+
+  bool drain(uint64_t cycles = 1000000) {
+    const bool done = env.drain(cycles);
+    settle();
+    return done;
+  }
+
+  size_t pending() const { return jobs_.size(); }
+
+  size_t decodes(const Address& a) const {
+    auto log = reads_.find(a);
+    return log == reads_.end() ? 0 : log->second.size();
+  }
+
+  std::vector<LevelOffsets> readsSince(const Address& a, uint64_t cycle) const {
+    std::vector<LevelOffsets> found;
+    auto log = reads_.find(a);
+    if (log == reads_.end()) return found;
+    for (const auto& entry : log->second) {
+      if (entry.first > cycle) found.push_back(entry.second);
+    }
+    return found;
+  }
+
+  void reset(unsigned cycles) {
+    env.resetDut(cycles);
+    jobs_.clear();
+    reads_.clear();
+    cache.clear();
+    ages_.clear();
+    seen_ = env.completions.size();
+    geometry = resetGeometry();
+    prediction_clamps = 0;
+    table_clamps = 0;
+    clamp_completions.clear();
+  }
+
+  // COUNTERS AND EVENTS
+  bool checkPredictionClamps(const std::string& label) {
+    const uint32_t value = counter(env, kPredictionClampCounter);
+    if (value == prediction_clamps) return true;
+    env.error(label + ": COUNTER 26 reads " + std::to_string(value) + ", expected " + std::to_string(prediction_clamps));
+    return false;
+  }
+
+  // The event queue holds exactly one clamp event for each completion with the clamp bit
+  bool checkEvents(const std::string& label) {
+    std::vector<Completion> left = clamp_completions;
+    clamp_completions.clear();
+    bool good = true;
+    for (const HealthEvent& ev : popEvents(env)) {
+      auto match = std::find_if(left.begin(), left.end(), [&](const Completion& c) { return c.tag == ev.ctx; });
+      if (ev.code != kEvClamp || match == left.end()) {
+        env.error(label + ": event of code " + std::to_string(ev.code) + " for context " + std::to_string(ev.ctx) +
+                  " die " + std::to_string(ev.die));
+        good = false;
+        continue;
+      }
+      left.erase(match);
+    }
+    for (const Completion& c : left) {
+      env.error(label + ": no clamp event for tag " + std::to_string(c.tag));
+      good = false;
+    }
+    return good;
+  }
+
+  // TEACHING
+  // Each lesson's job misses or fails its first read and passes at a table step holding the
+  // lesson's offsets, with interpolation off. Every confirming read raises the confidence by one.
+  bool teach(const std::vector<Lesson>& lessons) {
+    std::vector<std::vector<Lesson>> batches;
+    std::vector<std::map<unsigned, std::set<LevelOffsets>>> values;
+    for (const Lesson& l : lessons) {
+      size_t i = 0;
+      for (; i < batches.size(); ++i) {
+        std::set<LevelOffsets>& held = values[i][l.page_type];
+        if (held.count(l.value) || held.size() < env.options.config.step_budget) break;
+      }
+      if (i == batches.size()) {
+        batches.emplace_back();
+        values.emplace_back();
+      }
+      batches[i].push_back(l);
+      values[i][l.page_type].insert(l.value);
+    }
+    bool ok = true;
+    for (const std::vector<Lesson>& batch : batches) ok &= teachBatch(batch);
+    return ok;
+  }
+
+  bool teachBatch(const std::vector<Lesson>& lessons) {
+    const Geometry keep = geometry;
+    if (geometry.enable) writeInterp(false, geometry.edge, geometry.min_conf);
+    std::map<unsigned, std::vector<LevelOffsets>> steps;
+    for (const Lesson& l : lessons) {
+      std::vector<LevelOffsets>& list = steps[l.page_type];
+      if (std::find(list.begin(), list.end(), l.value) == list.end()) list.push_back(l.value);
+    }
+    for (const auto& s : steps) {
+      if (s.second.size() > env.options.config.step_budget) env.error("test bug: more lesson values than table steps");
+    }
+    bool ok = commit(teach_ranges, steps);
+    const unsigned bank = env.model.active_bank;
+    unsigned most = 0;
+    for (const Lesson& l : lessons) most = std::max(most, l.confirms);
+    for (unsigned round = 0; round <= most && ok; ++round) {
+      std::vector<std::pair<unsigned, const Lesson*>> sent;
+      for (const Lesson& l : lessons) {
+        if (round > l.confirms) continue;
+        const int c = centreOf(geometry, l.zone);
+        exact[{l.die, l.block, unsigned(c), l.page_type}] = wire(l.page_type, clampSmall(l.value, l.page_type, bank));
+        sent.push_back({send(l.die, l.block, unsigned(c), l.page_type, round ? "confirming read" : "lesson"), &l});
+      }
+      ok &= drain();
+      for (const auto& s : sent) {
+        const Completion* c = lastCompletion(env, s.first);
+        if (!c || c->status != kOk) {
+          env.error("lesson on die " + std::to_string(s.second->die) + " zone " + std::to_string(s.second->zone) +
+                    " did not complete OK");
+          ok = false;
+        }
+      }
+    }
+    for (const Lesson& l : lessons) exact.erase({l.die, l.block, unsigned(centreOf(geometry, l.zone)), l.page_type});
+    if (keep.enable) writeInterp(true, keep.edge, keep.min_conf);
+    return ok;
+  }
+
+ private:
+  void onDecode(const QlcAddress& a, const LevelOffsets& offsets, std::vector<uint64_t>& input, unsigned&) {
+    const Address address{a.die, a.block, a.wordline, a.page_type};
+    if (!managed_dies.count(a.die)) return;
+    reads_[address].push_back({env.cycle(), offsets});
+    bool clean = true;
+    auto target = exact.find(address);
+    if (target != exact.end()) {
+      for (unsigned level : levels(a.page_type)) clean &= offsets[level] == target->second[level];
+    }
+    std::fill(input.begin(), input.end(), 0);
+    if (clean) return;
+    const unsigned bits = env.code().codewordBits();
+    std::mt19937_64 draw((uint64_t(a.die) << 40) ^ (uint64_t(a.block) << 20) ^ (uint64_t(a.wordline) << 4) ^ a.page_type);
+    for (unsigned k = 0; k < bits / 8; ++k) {
+      const unsigned bit = unsigned(draw() % bits);
+      input[bit / 64] |= 1ULL << (bit % 64);
+    }
+  }
+
+  std::map<unsigned, Job> jobs_;
+  std::map<unsigned, std::vector<Key>> ages_;
+  std::map<Address, std::vector<std::pair<uint64_t, LevelOffsets>>> reads_;
+  size_t seen_ = 0;
+  unsigned next_tag_ = 0;
+  std::array<std::array<std::vector<LevelOffsets>, kPageTypes>, 2> tables_;
+  std::array<std::vector<Slot>, 8> templates_;
+};
+
+EnvOptions edgeOptions(uint64_t seed) {
+  EnvOptions o = softOptions(seed, 8);
+  o.config.zone = {16, 32, 48};
+  o.set_min = 2;
+  o.set_max = 8;
+  o.read_min = 6;
+  o.read_max = 20;
+  o.data_out_min = 4;
+  o.data_out_max = 12;
+  o.decode_min = 6;
+  o.decode_max = 30;
+  return o;
+}
+
+TestResult edgeFinish(Bench& b, bool scenario, const std::string& note) {
+  b.drain(2000000);
+  if (b.pending()) b.env.error(std::to_string(b.pending()) + " jobs never completed");
+  std::string full = std::to_string(b.checked) + " first reads checked";
+  for (const auto& t : b.tally) full += ", " + t.first + " " + std::to_string(t.second);
+  if (!note.empty()) full += ", " + note;
+  return softFinish(b.env, scenario, full);
+}
+
+unsigned pick(TopEnv& env, unsigned low, unsigned high) { return low + unsigned(env.rng() % (high - low + 1)); }
+
+// A wordline of zone 0's lower half for each weight that the geometry reaches there
+std::map<int, unsigned> lowerEdgeWordlines(const Geometry& g) {
+  std::map<int, unsigned> found;
+  for (int w = centreOf(g, 0) - 1; w >= 0; --w) {
+    const Weight weight = weightOf(g, w);
+    if (weight.extrapolate && weight.neighbour == 1 && !found.count(weight.t)) found[weight.t] = unsigned(w);
+  }
+  return found;
+}
+
+// Steps whose differences n - z round a half at some weight: +-8 at odd t, +-4 at t of 2
+// modulo 4, +-2 at t of 4 modulo 8 and +-1 at t = 8
+const std::vector<int> kHalfSteps = {8, -8, 4, -4, 2, -2, 1, -1};
+
+// EXTRAPOLATED FIRST READS
+// Zones of 16 wordlines (centres 7, 23, 39 and 55) give weights 1 to 7 in the lower half of
+// zone 0, 1 to 8 in the upper half of zone 3 and 9 to 15 past WL_LAST. A zone 0 of 64
+// wordlines beside a zone 1 of one wordline gives 1 to 15 in the lower half of zone 0. Eight
+// dies on each side carry entry pairs whose differences round a half of each sign at every
+// weight. Then an empty zone beside the read, the nearest pair of centres (D = 1), neighbours
+// that do not qualify, and the same reads with the edge bit clear and with interpolation off.
+TestResult testEdgeOffsets(uint64_t seed) {
+  TopEnv env(edgeOptions(seed));
+  Bench b(env);
+  if (!b.bringUp(Geometry())) return edgeFinish(b, false, "bring-up");
+  const unsigned pt = unsigned(seed % 4);
+  const std::vector<unsigned>& levels = b.levels(pt);
+  const unsigned first_die = 4 * unsigned(seed % 20);
+  auto die = [&](unsigned i) { return (first_die + i) % 128; };
+  auto block = [&](unsigned i) { return 1200 + 41 * i + unsigned(seed % 60); };
+
+  // entries: dies 0 to 7 in zones 0 and 1, dies 8 to 15 in zones 2 and 3, die 16 in every zone
+  std::vector<Lesson> lessons;
+  for (unsigned i = 0; i < 8; ++i) {
+    const LevelOffsets edge_zone = ramp(levels, -20 + 5 * int(i), 3);
+    const LevelOffsets step = cycled(levels, kHalfSteps, i);
+    lessons.push_back({die(i), block(i), 0, pt, edge_zone, 1});
+    lessons.push_back({die(i), block(i), 1, pt, plus(levels, edge_zone, step), 1});
+    lessons.push_back({die(8 + i), block(8 + i), 3, pt, edge_zone, 1});
+    lessons.push_back({die(8 + i), block(8 + i), 2, pt, plus(levels, edge_zone, step), 1});
+  }
+  for (unsigned z = 0; z < 4; ++z) lessons.push_back({die(16), block(16), z, pt, ramp(levels, -30 + 17 * int(z), 2), 1});
+  lessons.push_back({die(17), block(17), 0, pt, ramp(levels, 12, -1), 1});
+  lessons.push_back({die(18), block(18), 0, pt, ramp(levels, 12, -1), 1});
+  lessons.push_back({die(18), block(18), 1, pt, ramp(levels, 30, 1), 0});
+  lessons.push_back({die(19), block(19), 3, pt, ramp(levels, -12, 1), 0});
+  lessons.push_back({die(19), block(19), 2, pt, ramp(levels, 22, 1), 1});
+  lessons.push_back({die(20), block(20), 0, pt, ramp(levels, 5, 2), 1});
+  lessons.push_back({die(20), block(20), 1, (pt + 1) % 4, ramp(b.levels((pt + 1) % 4), 30, -2), 1});
+  bool ok = b.teach(lessons);
+  bool built = ok;
+
+  // weights 1 to 15 on both sides
+  for (unsigned i = 0; i < 8 && ok; ++i) {
+    for (unsigned w = 0; w < 7; ++w) {
+      built &= b.plan(b.send(die(i), block(i), w, pt, "lower half of zone 0"), "extrapolated from above");
+    }
+    for (unsigned w = 56; w <= 70; ++w) {
+      built &= b.plan(b.send(die(8 + i), block(8 + i), w, pt, w > 63 ? "past WL_LAST" : "upper half of zone 3"),
+                      "extrapolated from below");
+    }
+    built &= b.plan(b.send(die(8 + i), block(8 + i), pick(env, 71, 1023), pt, "far past WL_LAST"),
+                    "extrapolated from below");
+  }
+  built &= b.plan(b.send(die(16), block(16), 7, pt, "centre of zone 0"), "none");
+  built &= b.plan(b.send(die(16), block(16), 55, pt, "centre of zone 3"), "none");
+  built &= b.plan(b.send(die(16), block(16), pick(env, 8, 15), pt, "upper half of zone 0"), "upper", true);
+  built &= b.plan(b.send(die(16), block(16), pick(env, 48, 54), pt, "lower half of zone 3"), "lower", true);
+  built &= b.plan(b.send(die(17), block(17), pick(env, 0, 6), pt, "no entry above"), "neighbour missing");
+  built &= b.plan(b.send(die(18), block(18), pick(env, 0, 6), pt, "entry above below min_conf"), "neighbour confidence");
+  built &= b.plan(b.send(die(19), block(19), pick(env, 56, 63), pt, "zone below min_conf"), "zone confidence");
+  built &= b.plan(b.send(die(20), block(20), pick(env, 0, 6), pt, "entry above of another page type"),
+                  "neighbour page type");
+  ok &= b.drain();
+
+  // zone 0 of 64 wordlines beside zone 1 of one: weights up to 15 below
+  const Geometry long_zone = shaped({64, 65, 80}, 127);
+  ok &= b.writeGeometry(long_zone);
+  const std::map<int, unsigned> lower = lowerEdgeWordlines(long_zone);
+  for (unsigned i = 0; i < 8 && ok; ++i) {
+    for (const auto& entry : lower) {
+      if (entry.first == 0) continue;
+      built &= b.plan(b.send(die(i), block(i), entry.second, pt, "long zone 0"), "extrapolated from above");
+    }
+  }
+  ok &= b.drain();
+
+  // an empty zone on the read's side: zone 0, zone 1, zone 3
+  ok &= b.writeGeometry(shaped({0, 32, 48}, 63));
+  built &= b.plan(b.send(die(16), block(16), pick(env, 0, 14), pt, "toward an empty zone 0"), "extrapolated from above",
+                  true);
+  built &= b.plan(b.send(die(16), block(16), pick(env, 16, 31), pt, "away from an empty zone 0"), "upper", true);
+  ok &= b.drain();
+  ok &= b.writeGeometry(shaped({32, 32, 48}, 63));
+  built &= b.plan(b.send(die(16), block(16), pick(env, 32, 38), pt, "toward an empty zone 1"), "extrapolated from above",
+                  true);
+  built &= b.plan(b.send(die(16), block(16), pick(env, 16, 31), pt, "zone 0 toward an empty zone 1"), "none");
+  ok &= b.drain();
+  ok &= b.writeGeometry(shaped({16, 32, 48}, 40));
+  built &= b.plan(b.send(die(16), block(16), pick(env, 40, 47), pt, "toward an empty zone 3"), "extrapolated from below",
+                  true);
+  built &= b.plan(b.send(die(16), block(16), pick(env, 48, 63), pt, "in an empty zone 3"), "none");
+  ok &= b.drain();
+
+  // the nearest centres: zone 2 is wordline 48 and zone 3 is 49 and 50, so D = 1 and t = 15
+  ok &= b.writeGeometry(shaped({16, 48, 49}, 50));
+  const unsigned nearest = b.send(die(16), block(16), 50, pt, "D of 1");
+  built &= b.plan(nearest, "extrapolated from below", true) && b.planned(nearest).t == 15;
+  built &= b.plan(b.send(die(16), block(16), pick(env, 51, 200), pt, "D of 1 past WL_LAST"), "extrapolated from below",
+                  true);
+  built &= b.plan(b.send(die(16), block(16), 49, pt, "centre of a zone of two"), "none");
+  ok &= b.drain();
+
+  // edge clear: the outer halves are flat and interpolation is kept
+  ok &= b.writeGeometry(Geometry());
+  b.writeInterp(true, false, 2);
+  for (unsigned i = 0; i < 8 && ok; i += 3) {
+    built &= b.plan(b.send(die(i), block(i), pick(env, 0, 6), pt, "lower half of zone 0, edge clear"), "none");
+    built &= b.plan(b.send(die(8 + i), block(8 + i), pick(env, 56, 300), pt, "upper half of zone 3, edge clear"),
+                    "none");
+  }
+  built &= b.plan(b.send(die(16), block(16), pick(env, 8, 15), pt, "upper half of zone 0, edge clear"), "upper", true);
+  built &= b.plan(b.send(die(16), block(16), pick(env, 48, 54), pt, "lower half of zone 3, edge clear"), "lower", true);
+  ok &= b.drain();
+  b.writeInterp(false, true, 2);
+  built &= b.plan(b.send(die(1), block(1), pick(env, 0, 6), pt, "edge without enable"), "none");
+  built &= b.plan(b.send(die(9), block(9), pick(env, 56, 300), pt, "edge without enable"), "none");
+  built &= b.plan(b.send(die(16), block(16), pick(env, 8, 15), pt, "edge without enable"), "none");
+  ok &= b.drain();
+
+  // every weight on both sides
+  for (const char* reason : {"extrapolated from above", "extrapolated from below"}) {
+    for (int t = 1; t <= 15; ++t) {
+      if (!b.weights[reason].count(t)) {
+        env.error(std::string("test bug: no read ") + reason + " at t = " + std::to_string(t));
+        built = false;
+      }
+    }
+  }
+  ok &= b.checkPredictionClamps("edge offsets");
+  return edgeFinish(b, ok && built, "page type " + std::to_string(pt));
+}
+
+// CLAMP OF PREDICTED READS
+// Entries are taught under the full range. Flat, interpolated and extrapolated hits are then
+// read under that range (an extrapolation past the 7-bit range), under a narrowed range after
+// a commit, and under a range that excludes zero, where a miss and the read at the defaults
+// after a failed hit are clamped too. Every section checks COUNTER 26, COUNTER 11, the event
+// queue and the event interrupt. A table value outside the range in the same test still sets
+// the completion's clamp bit, raises its event and counts in COUNTER 11.
+TestResult testEdgeClamp(uint64_t seed) {
+  EnvOptions o = edgeOptions(seed);
+  o.req_gap = 0;
+  TopEnv env(o);
+  Bench b(env);
+  if (!b.bringUp(Geometry())) return edgeFinish(b, false, "bring-up");
+  env.apbWrite(reg::kIrqEnable, kEventIrq);
+  const unsigned pt = unsigned(seed % 4);
+  const unsigned wide_pt = 3;
+  const std::vector<unsigned>& levels = b.levels(pt);
+  const std::vector<unsigned>& wide_levels = b.levels(wide_pt);
+  const unsigned first_die = 3 * unsigned(seed % 30);
+  auto die = [&](unsigned i) { return (first_die + i) % 128; };
+  auto block = [&](unsigned i) { return 2100 + 13 * i + unsigned(seed % 90); };
+
+  const LevelOffsets high = ramp(levels, 45, 2), low = ramp(levels, -50, -1);
+  const LevelOffsets spread = ramp(wide_levels, -50, 14);  // -50 to 48 over eight levels
+  const LevelOffsets inside = alternating(levels, 20, -20);  // inside the ranges that exclude zero
+  std::vector<Lesson> lessons = {{die(0), block(0), 1, pt, high, 1},
+                                 {die(1), block(1), 1, pt, low, 1},
+                                 {die(2), block(2), 2, pt, ramp(levels, 25, 1), 1},
+                                 {die(2), block(2), 3, pt, ramp(levels, 45, 2), 1},
+                                 {die(3), block(3), 0, pt, ramp(levels, -55, -1), 1},
+                                 {die(3), block(3), 1, pt, ramp(levels, 0, 1), 1},
+                                 {die(4), block(4), 1, wide_pt, spread, 1},
+                                 {die(5), block(5), 1, pt, inside, 1},
+                                 {die(6), block(6), 0, pt, ramp(levels, -64, 0), 1},
+                                 {die(6), block(6), 1, pt, ramp(levels, 63, 0), 1}};
+  for (unsigned i = 1; i < 24; i += 2) lessons.push_back({die(20 + i), block(20), 1, pt, inside, 0});
+  for (unsigned i = 0; i < 12; ++i) lessons.push_back({die(50 + i), block(50), 2, pt, high, 0});
+  bool ok = b.teach(lessons);
+  bool built = ok;
+  uint32_t clamp_count = counter(env, kCntClamp);
+  auto section = [&](const std::string& label, bool table_clamps_expected) {
+    ok &= b.drain();
+    ok &= b.checkPredictionClamps(label);
+    const uint32_t count = counter(env, kCntClamp);
+    if (count - clamp_count != b.table_clamps) {
+      env.error(label + ": COUNTER 11 moved by " + std::to_string(count - clamp_count) + ", expected " +
+                std::to_string(b.table_clamps));
+    }
+    if ((b.table_clamps != 0) != table_clamps_expected) built = false;
+    clamp_count = count;
+    b.table_clamps = 0;
+    const uint32_t status = env.readRegister(reg::kIrqStatus);
+    if (((status & kEventIrq) != 0) != table_clamps_expected || env.irq() != table_clamps_expected) {
+      env.error(label + ": event interrupt " + ((status & kEventIrq) ? "set" : "clear"));
+    }
+    ok &= b.checkEvents(label);
+    env.apbWrite(reg::kIrqStatus, kEventIrq);
+    env.apbDrain();
+  };
+
+  // full range: extrapolations past the 7-bit range, entries 127 apart
+  built &= b.plan(b.send(die(2), block(2), pick(env, 70, 90), pt, "past +63 above zone 3"), "extrapolated from below",
+                  true);
+  built &= b.plan(b.send(die(3), block(3), pick(env, 0, 2), pt, "past -64 below zone 0"), "extrapolated from above",
+                  true);
+  built &= b.plan(b.send(die(6), block(6), pick(env, 0, 3), pt, "127 apart below zone 0"), "extrapolated from above",
+                  true);
+  built &= b.plan(b.send(die(6), block(6), pick(env, 8, 15), pt, "127 apart above zone 0"), "upper", true);
+  section("full range", false);
+  const uint64_t full_range_clamps = b.prediction_clamps;
+
+  // narrowed to -20 to 30 by a commit: flat, interpolated and extrapolated hits at both ends
+  ok &= b.commit(uniformRanges(-20, 30));
+  built &= b.plan(b.send(die(0), block(0), 23, pt, "flat hit above the range"), "none");
+  built &= b.plan(b.send(die(1), block(1), 23, pt, "flat hit below the range"), "none");
+  built &= b.plan(b.send(die(4), block(4), 23, wide_pt, "flat hit past both ends"), "none");
+  built &= b.plan(b.send(die(2), block(2), pick(env, 44, 47), pt, "interpolated above the range"), "upper", true);
+  built &= b.plan(b.send(die(2), block(2), pick(env, 56, 63), pt, "extrapolated above the range"),
+                  "extrapolated from below", true);
+  built &= b.plan(b.send(die(3), block(3), pick(env, 0, 6), pt, "extrapolated below the range"),
+                  "extrapolated from above", true);
+  section("narrowed range", false);
+
+  // zero outside the range: a miss, and a hit that passes at the clamped defaults
+  Ranges off_zero;
+  for (size_t i = 0; i < kQlcLevels; ++i) off_zero[i] = i % 2 ? Range{-40, -5} : Range{5, 40};
+  ok &= b.commit(off_zero);
+  const unsigned off_zero_bank = env.model.active_bank;
+  b.send(die(7), block(7), pick(env, 0, 63), pt, "miss");
+  b.exact[{die(5), block(5), 23, pt}] = b.wire(pt, b.clampSmall(LevelOffsets{}, pt, off_zero_bank));
+  const unsigned defaults = b.send(die(5), block(5), 23, pt, "hit failing to the defaults");
+  ok &= b.drain();
+  ok &= expectCompletion(env, defaults, kOk, kMethodDefault);
+  b.exact.clear();
+  section("zero outside the range", false);
+
+  // a table value outside the range next to prediction clamps
+  // one level out of range, so that the job clamps one table value at one step
+  LevelOffsets out_of_range = alternating(levels, 20, -20);
+  out_of_range[levels.front()] = int8_t(levels.front() % 2 ? -60 : 60);
+  ok &= b.commit(off_zero, {{pt, {alternating(levels, 30, -30), out_of_range}}});
+  const unsigned table_bank = env.model.active_bank;
+  b.exact[{die(8), block(8), 30, pt}] = b.wire(pt, b.clampSmall(out_of_range, pt, table_bank));
+  const unsigned table_tag = b.send(die(8), block(8), 30, pt, "table value clamped", seed % 2 == 0);
+  b.send(die(0), block(0), 23, pt, "flat hit beside the table clamp");
+  ok &= b.drain();
+  ok &= expectCompletion(env, table_tag, kOk, kMethodTable);
+  b.exact.clear();
+  section("table clamp", true);
+
+  // COUNTER 26 clears on write
+  env.apbWrite(uint16_t(reg::kCounterBase + 4 * kPredictionClampCounter), 0, b.refusal("COUNTER 26 write"));
+  env.apbDrain();
+  b.prediction_clamps = 0;
+  ok &= b.checkPredictionClamps("after the clear");
+
+  // many reads at once so that first reads and reads at the defaults meet in one cycle
+  for (unsigned i = 0; i < 24 && ok; ++i) {
+    const unsigned d = die(20 + i);
+    if (i % 2) {
+      b.exact[{d, block(20), 30, pt}] = b.wire(pt, b.clampSmall(LevelOffsets{}, pt, table_bank));
+      b.send(d, block(20), 30, pt, "hit to the defaults");
+    } else {
+      b.send(d, block(20), 30, pt, "miss among hits");
+    }
+  }
+  ok &= b.drain();
+  b.exact.clear();
+  section("crowd", false);
+
+  // a commit among requests taken on consecutive cycles: a job clamps to the bank it bound
+  // to, although its lookup runs after the commit
+  ok &= b.commit(uniformRanges(-20, 30));
+  b.queue(uniformRanges(-30, 10));
+  ok &= env.apbDrain(200000);
+  std::vector<unsigned> racing;
+  for (unsigned i = 0; i < 12; ++i) racing.push_back(b.send(die(50 + i), block(50), 39, pt, "flat hit around a commit"));
+  env.run(3);
+  uint64_t access = 0;
+  env.apbWrite(reg::kBank, 1, [&](bool slverr) {
+    access = env.cycle();
+    if (slverr) env.error("commit among requests refused");
+  });
+  ok &= env.runUntil([&] { return env.pendingRequests() == 0 && env.apbIdle(); }, 20000, "requests and commit taken");
+  std::set<int64_t> offsets;
+  for (unsigned tag : racing) {
+    b.meetCommit(tag, access);
+    offsets.insert(int64_t(env.accept_cycle[tag]) - int64_t(access));
+  }
+  for (int64_t k = -3; k <= 3; ++k) {
+    if (!offsets.count(k)) {
+      env.error("no read taken " + std::to_string(k) + " cycles after the commit");
+      built = false;
+    }
+  }
+  section("commit among requests", false);
+
+  // a die-invalidate repeats an extrapolated, clamped first read at the same offsets, and
+  // COUNTER 26 counts it once
+  for (unsigned type : {unsigned(kOpSetOffsets), unsigned(kOpRead)}) {
+    auto invalidate = [&](int tag) {
+      bool refused = true;
+      env.apbWrite(reg::kDieCmd, die(3) | (kDieInvalidate << 8), [&](bool slverr) {
+        refused = slverr;
+        env.forgetLevels(die(3));
+        if (tag >= 0 && env.model.live(unsigned(tag))) env.model.onTaint(unsigned(tag), true);
+      });
+      env.apbDrain();
+      if (refused) env.error("DIE_CMD invalidate refused");
+    };
+    invalidate(-1);
+    const size_t from = env.ops.size();
+    const unsigned w = pick(env, 0, 6);
+    const unsigned tag = b.send(die(3), block(3), w, pt, type == kOpRead ? "READ repeated" : "SET_OFFSETS repeated");
+    built &= b.plan(tag, "extrapolated from above", true);
+    const bool seen = env.runUntil(
+        [&] {
+          for (size_t i = from; i < env.ops.size(); ++i) {
+            if (env.ops[i].header.ctx == tag && env.ops[i].header.type == type) return true;
+          }
+          return false;
+        },
+        20000, "first-step op to invalidate");
+    env.hold_status = true;
+    invalidate(int(tag));
+    env.run(100);
+    env.hold_status = false;
+    const uint64_t accepted = env.accept_cycle[tag];
+    bool clamped = false;
+    const LevelOffsets expected =
+        b.wire(pt, b.firstOffsets(b.planned(tag), pt, env.model.active_bank, &clamped));
+    built &= clamped;
+    ok &= seen && b.drain();
+    unsigned repeated = 0;
+    for (size_t i = from; i < env.ops.size(); ++i) repeated += env.ops[i].header.ctx == tag && env.ops[i].header.type == kOpRead;
+    if (repeated < 2 && type == kOpRead) built = false;
+    for (const LevelOffsets& read : b.readsSince({die(3), block(3), w, pt}, accepted)) {
+      if (!b.same(read, expected, pt)) {
+        env.error("a read of the repeated first step is at " + b.text(read, pt) + ", expected " + b.text(expected, pt));
+      }
+    }
+  }
+  section("repeated first reads", false);
+  return edgeFinish(b, ok && built && full_range_clamps >= 3,
+                    "page type " + std::to_string(pt) + ", " + std::to_string(b.prediction_clamps) +
+                        " prediction clamps in the crowd");
+}
+
+
+// CONFIRMS AFTER A MOVED FIRST READ
+// A pass on a clamped, an extrapolated, and an extrapolated and clamped first read each
+// confirm the zone's entry as the lookup read it. A read at the zone's centre under the full
+// range then shows the entry's own offsets, and two reads through INTERP_CFG.min_conf, at the
+// expected confidence and one above it, show that the confidence counted up. A pass at the
+// clamped defaults stores the clamped defaults.
+TestResult testEdgeConfirm(uint64_t seed) {
+  TopEnv env(edgeOptions(seed));
+  Bench b(env);
+  if (!b.bringUp(Geometry())) return edgeFinish(b, false, "bring-up");
+  const unsigned pt = unsigned((seed + 1) % 4);
+  const std::vector<unsigned>& levels = b.levels(pt);
+  const unsigned die = 30 + unsigned(seed % 50), block = 3300 + unsigned(seed % 200);
+  const unsigned other_die = die + 1;
+  bool ok = b.teach({{die, block, 0, pt, ramp(levels, -10, 2), 1},
+                     {die, block, 1, pt, ramp(levels, 20, 1), 14},
+                     {die, block, 2, pt, ramp(levels, 50, 1), 5},
+                     {die, block, 3, pt, ramp(levels, 35, 2), 1},
+                     {other_die, block, 1, pt, alternating(levels, 20, -20), 1}});
+  bool built = ok;
+  const Ranges narrow = uniformRanges(-30, 40);
+
+  // A move of the first read, passed at exactly that read
+  auto passAt = [&](unsigned wordline, const std::string& label, const std::string& reason, bool moved) {
+    const unsigned tag = b.send(die, block, wordline, pt, label);
+    built &= b.plan(tag, reason);
+    bool clamped = false;
+    const LevelOffsets first = b.firstOffsets(b.planned(tag), pt, env.model.active_bank, &clamped);
+    if (moved && !clamped && !b.planned(tag).corrected) built = false;
+    b.exact[{die, block, wordline, pt}] = b.wire(pt, first);
+    ok &= b.drain();
+    ok &= expectCompletion(env, tag, kOk, kMethodFirst);
+    b.exact.erase({die, block, wordline, pt});
+  };
+  // The entry at its centre, then its confidence through min_conf toward a confident neighbour
+  auto probe = [&](unsigned zone, unsigned centre, unsigned toward, const std::string& reason) {
+    ok &= b.commit(wideRanges());
+    built &= b.plan(b.send(die, block, centre, pt, "centre of zone " + std::to_string(zone)), "none");
+    ok &= b.drain();
+    const unsigned confidence = b.cache[{die, block, zone}].conf;
+    b.writeInterp(true, true, confidence);
+    built &= b.plan(b.send(die, block, toward, pt, "at the zone's confidence"), reason, true);
+    ok &= b.drain();
+    b.writeInterp(true, true, b.cache[{die, block, zone}].conf + 1);
+    built &= b.plan(b.send(die, block, toward, pt, "one above the zone's confidence"), "zone confidence");
+    ok &= b.drain();
+    b.writeInterp(true, true, 2);
+  };
+
+  // clamped: zone 2 sits above the narrowed range
+  ok &= b.commit(narrow);
+  passAt(39, "clamped flat pass", "none", true);
+  const unsigned zone2 = b.cache[{die, block, 2}].conf;
+  probe(2, 39, pick(env, 32, 38), "lower");
+
+  // extrapolated: the lower half of zone 0 from zone 1
+  passAt(pick(env, 0, 4), "extrapolated pass", "extrapolated from above", true);
+  const unsigned zone0 = b.cache[{die, block, 0}].conf;
+  probe(0, 7, pick(env, 0, 4), "extrapolated from above");
+
+  // extrapolated and clamped: past WL_LAST in zone 3, from zone 2
+  ok &= b.commit(narrow);
+  passAt(pick(env, 70, 200), "extrapolated and clamped pass", "extrapolated from below", true);
+  const unsigned zone3 = b.cache[{die, block, 3}].conf;
+  probe(3, 55, pick(env, 48, 54), "lower");
+
+  // the clamped defaults are stored as read
+  Ranges off_zero;
+  for (size_t i = 0; i < kQlcLevels; ++i) off_zero[i] = i % 2 ? Range{-40, -5} : Range{5, 40};
+  ok &= b.commit(off_zero);
+  b.exact[{other_die, block, 23, pt}] = b.wire(pt, b.clampSmall(LevelOffsets{}, pt, env.model.active_bank));
+  const unsigned defaults = b.send(other_die, block, 23, pt, "pass at the clamped defaults");
+  ok &= b.drain();
+  ok &= expectCompletion(env, defaults, kOk, kMethodDefault);
+  b.exact.clear();
+  ok &= b.commit(wideRanges());
+  built &= b.plan(b.send(other_die, block, 23, pt, "entry of the clamped defaults"), "none");
+  ok &= b.drain();
+  ok &= b.checkPredictionClamps("confirms");
+  return edgeFinish(b, ok && built,
+                    "confidences after the confirms: zone 2 " + std::to_string(zone2) + ", zone 0 " +
+                        std::to_string(zone0) + ", zone 3 " + std::to_string(zone3));
+}
+
+// A FIRST STEP PICKED AS ITS OFFSETS ARE WRITTEN
+// Hits on four dies with extrapolation on and a narrowed range, through six contexts only, so
+// that each context's previous job read other offsets. Each hit meets a background read of its
+// die at a spread of timings: on an idle die, sent a few cycles before or after the hit, and on
+// a busy die whose held status is released from two cycles before to ten after the hit is
+// taken, with a second background read queued behind. Every READ must carry its job's offsets,
+// which the bench checks for each first read and the reference model for every READ.
+TestResult testEdgeEligibleDie(uint64_t seed) {
+  EnvOptions o = edgeOptions(seed);
+  o.req_gap = 0;
+  o.op_stall = 0;
+  o.opst_gap = 0;
+  TopEnv env(o);
+  Bench b(env);
+  Geometry g;
+  g.min_conf = 1;
+  if (!b.bringUp(g)) return edgeFinish(b, false, "bring-up");
+  const unsigned pt = unsigned(seed % 4);
+  const std::vector<unsigned>& levels = b.levels(pt);
+  const unsigned first_die = 4 * unsigned(seed % 28);
+  const unsigned block = 4400 + unsigned(seed % 100), background_block = 4500 + unsigned(seed % 100);
+  std::vector<Lesson> lessons;
+  for (unsigned i = 0; i < 4; ++i) {
+    const unsigned d = first_die + i;
+    lessons.push_back({d, block, 0, pt, ramp(levels, -30 + 7 * int(i), 3), 0});
+    lessons.push_back({d, block, 1, pt, ramp(levels, 25 - 5 * int(i), -2), 0});
+    lessons.push_back({d, block, 2, pt, ramp(levels, -15 + 4 * int(i), 1), 0});
+    lessons.push_back({d, block, 3, pt, ramp(levels, 40 - 6 * int(i), 2), 0});
+  }
+  bool ok = b.teach(lessons);
+  ok &= b.commit(uniformRanges(-36, 36));
+  bool built = ok;
+  b.tag_first = 0;
+  b.tag_end = 6;
+
+  const unsigned rounds = 240;
+  std::map<uint64_t, unsigned> latency;
+  std::map<std::string, unsigned> cases;
+  unsigned background_wordline = 0;
+  for (unsigned k = 0; k < rounds && ok && env.errors() < 10; ++k) {
+    const unsigned d = first_die + k % 4;
+    const unsigned variant = (k / 4) % 2;
+    const int gap = variant == 0 ? int((k / 8) % 7) - 3 : int((k / 8) % 13) - 2;
+    const unsigned choice = unsigned(env.rng() % 4);
+    const unsigned w = choice == 0 ? pick(env, 0, 6) : choice == 1 ? pick(env, 56, 120) : choice == 2 ? pick(env, 24, 38) : 7;
+    auto background = [&] {
+      b.send(d, background_block, background_wordline++ % 64, pt, "background read", false);
+    };
+    unsigned hit = 0;
+    if (variant == 0) {
+      if (gap < 0) {
+        background();
+        env.run(unsigned(-gap));
+      }
+      hit = b.send(d, block, w, pt, "hit on an idle die");
+      if (gap >= 0) {
+        env.run(unsigned(gap));
+        background();
+      }
+    } else {
+      env.hold_die_status.insert(d);
+      const size_t from = env.ops.size();
+      background();
+      ok &= env.runUntil(
+          [&] {
+            for (size_t i = from; i < env.ops.size(); ++i) {
+              if (env.ops[i].header.die == d) return true;
+            }
+            return false;
+          },
+          20000, "background op on the die");
+      background();
+      hit = b.send(d, block, w, pt, "hit on a busy die");
+      ok &= env.runUntil([&] { return env.accept_cycle.count(hit) != 0 && env.pendingRequests() == 0; }, 20000,
+                         "hit taken");
+      if (gap > 0) env.run(unsigned(gap));
+      env.hold_die_status.erase(d);
+    }
+    const Expectation& e = b.planned(hit);
+    if (!e.hit) built = false;
+    ++cases[e.reason];
+    ok &= env.runUntil([&] { return env.first_op_cycle.count(hit) != 0 || !env.model.live(hit); }, 20000,
+                       "first op of the hit");
+    if (variant == 0 && env.first_op_cycle.count(hit) && env.accept_cycle.count(hit)) {
+      ++latency[env.first_op_cycle[hit] - env.accept_cycle[hit]];
+    }
+    ok &= b.drain();
+  }
+  ok &= b.drain();
+  ok &= b.checkPredictionClamps("eligible die");
+  for (const char* reason : {"extrapolated from above", "extrapolated from below", "upper", "lower", "none"}) {
+    if (!cases[reason]) built = false;
+  }
+  std::string text;
+  for (const auto& bin : latency) text += " " + std::to_string(bin.first) + ":" + std::to_string(bin.second);
+  return edgeFinish(b, ok && built, std::to_string(rounds) + " hits, idle-die latency cycles:hits" + text);
+}
+
+// EDGE BIT WRITES AMONG REQUESTS
+// Twelve dies hold entries in all four zones. In each round one read per die is taken on
+// consecutive cycles around one or two APB writes, at a wordline whose first read differs
+// before and after each write. A read taken from the fourth cycle after a write's access
+// cycle on must see the new value, and an earlier one the old value.
+struct WriteRound {
+  const char* name;
+  unsigned wordline;
+  std::vector<std::pair<uint16_t, uint32_t>> writes;
+};
+
+bool differs(const Bench& b, const Expectation& one, const Expectation& other, unsigned pt, unsigned bank) {
+  if (one.hit != other.hit || one.zone != other.zone) return true;
+  return !b.same(b.wire(pt, b.firstOffsets(one, pt, bank)), b.wire(pt, b.firstOffsets(other, pt, bank)), pt);
+}
+
+TestResult testEdgeWrites(uint64_t seed) {
+  EnvOptions o = edgeOptions(seed);
+  o.req_gap = 0;
+  TopEnv env(o);
+  Bench b(env);
+  Geometry start;
+  start.edge = false;
+  if (!b.bringUp(start)) return edgeFinish(b, false, "bring-up");
+  const unsigned pt = unsigned(seed % 4);
+  const std::vector<unsigned>& levels = b.levels(pt);
+  const LevelOffsets zone_value[4] = {ramp(levels, -40, 1), ramp(levels, -5, 2), ramp(levels, 35, -1),
+                                      ramp(levels, 10, 3)};
+  std::vector<unsigned> dies;
+  const unsigned first_die = 64 + unsigned(seed % 40);
+  for (unsigned i = 0; i < 12; ++i) dies.push_back(first_die + 2 * i);
+  auto block = [](unsigned die) { return 3000 + die; };
+  std::vector<Lesson> lessons;
+  for (unsigned d : dies) {
+    for (unsigned z = 0; z < 4; ++z) lessons.push_back({d, block(d), z, pt, zone_value[z], 1});
+  }
+  bool ok = b.teach(lessons);
+  ok &= b.commit(uniformRanges(-50, 50));
+  bool built = ok;
+
+  const std::vector<WriteRound> rounds = {
+      {"edge set", 3, {{reg::kInterpCfg, 0x203}}},
+      {"edge cleared", 60, {{reg::kInterpCfg, 0x201}}},
+      {"edge set again", 60, {{reg::kInterpCfg, 0x203}}},
+      {"enable cleared, edge kept", 3, {{reg::kInterpCfg, 0x202}}},
+      {"enable set, edge kept", 3, {{reg::kInterpCfg, 0x203}}},
+      {"min_conf raised", 3, {{reg::kInterpCfg, 0xc03}}},
+      {"min_conf lowered", 3, {{reg::kInterpCfg, 0x203}}},
+      {"ZONE0 lowered to 0", 5, {{reg::kZone0, 0}}},
+      {"ZONE0 raised", 5, {{reg::kZone0, 16}}},
+      {"edge cleared, then WL_LAST raised", 60, {{reg::kInterpCfg, 0x201}, {reg::kWlLast, 127}}},
+      {"WL_LAST lowered, then edge set", 60, {{reg::kWlLast, 63}, {reg::kInterpCfg, 0x203}}},
+      {"edge and enable cleared, then set", 2, {{reg::kInterpCfg, 0x200}, {reg::kInterpCfg, 0x203}}},
+  };
+  unsigned tight = 0;
+  for (const WriteRound& round : rounds) {
+    if (!ok) break;
+    std::vector<std::pair<uint64_t, Geometry>> states = {{0, b.geometry}};
+    for (const auto& w : round.writes) {
+      Geometry g = states.back().second;
+      applyWrite(g, w.first, w.second);
+      states.push_back({~0ULL, g});
+    }
+    std::vector<unsigned> tags;
+    for (unsigned d : dies) tags.push_back(b.sendWith(d, block(d), round.wordline, pt, round.name, states));
+    env.run(3);
+    std::vector<uint64_t> access(round.writes.size(), 0);
+    for (size_t i = 0; i < round.writes.size(); ++i) {
+      env.apbWrite(round.writes[i].first, round.writes[i].second, [&env, &access, i](bool slverr) {
+        access[i] = env.cycle();
+        if (slverr) env.error("register write refused");
+      });
+    }
+    ok &= env.runUntil([&] { return env.pendingRequests() == 0 && env.apbIdle(); }, 20000, "requests and writes taken");
+    b.geometry = states.back().second;
+    std::map<unsigned, std::vector<Expectation>> views;
+    for (unsigned tag : tags) {
+      for (size_t i = 0; i < access.size(); ++i) b.retime(tag, i + 1, access[i] + 4);
+      for (const auto& e : b.job(tag)->expected) views[tag].push_back(e.second);
+    }
+    for (size_t i = 0; i < access.size(); ++i) {
+      std::set<int64_t> offsets;
+      bool apart_before = false, apart_after = false;
+      for (unsigned tag : tags) {
+        const int64_t offset = int64_t(env.accept_cycle[tag]) - int64_t(access[i]);
+        offsets.insert(offset);
+        const bool apart = differs(b, views[tag][i], views[tag][i + 1], pt, env.model.active_bank);
+        apart_before |= offset == 3 && apart;
+        apart_after |= offset == 4 && apart;
+      }
+      for (int64_t k = -2; k <= 5; ++k) {
+        if (!offsets.count(k)) {
+          env.error(std::string(round.name) + ": no read taken " + std::to_string(k) + " cycles after write " +
+                    std::to_string(i));
+          built = false;
+        }
+      }
+      if (!apart_before || !apart_after) {
+        env.error(std::string(round.name) + ": the reads beside the switch of write " + std::to_string(i) +
+                  " do not tell the values apart");
+        built = false;
+      }
+      tight += apart_before && apart_after ? 1 : 0;
+    }
+    ok &= b.drain();
+  }
+  ok &= b.checkPredictionClamps("edge writes");
+  return edgeFinish(b, ok && built, std::to_string(tight) + " writes met on both sides");
+}
+
+// RESET WITH EXTRAPOLATION ON
+// A reset lands while extrapolated, clamped reads run. In the first cycle after it, COUNTER 26
+// and INTERP_CFG are read, and firmware writes INTERP_CFG with the edge bit and a bank whose
+// ranges exclude zero during the cache sweep. A read offered from the first cycle misses, is
+// taken in the first cycle s_req is ready, and its first read is clamped. After a second reset
+// the edge bit stays clear until written.
+TestResult testEdgeReset(uint64_t seed) {
+  EnvOptions o = edgeOptions(seed);
+  o.req_gap = 0;
+  TopEnv env(o);
+  Bench b(env);
+  const Geometry g;
+  if (!b.bringUp(g)) return edgeFinish(b, false, "bring-up");
+  const unsigned pt = unsigned(seed % 4);
+  const std::vector<unsigned>& levels = b.levels(pt);
+  const unsigned first_die = 4 * unsigned(seed % 24), block = 7700 + unsigned(seed % 100);
+  std::vector<Lesson> lessons;
+  for (unsigned i = 0; i < 4; ++i) {
+    lessons.push_back({first_die + i, block, 0, pt, ramp(levels, -45, -1), 1});
+    lessons.push_back({first_die + i, block, 1, pt, ramp(levels, 10, 2), 1});
+  }
+  bool ok = b.teach(lessons);
+  ok &= b.commit(uniformRanges(-40, 40));
+  bool built = ok;
+
+  // extrapolated reads, reset among them
+  for (unsigned i = 0; i < 4; ++i) {
+    b.send(first_die + i, block, pick(env, 0, 6), pt, "before the reset");
+    b.send(first_die + i, block, pick(env, 1, 6) + 56, pt, "before the reset");
+  }
+  env.run(pick(env, 8, 40));
+  const unsigned live = env.liveJobs();
+  b.reset(pick(env, 2, 13));
+
+  // the first cycle after it
+  uint32_t clamps_after = ~0u, interp_after = ~0u;
+  bool clamps_error = true, interp_error = true;
+  env.apbRead(uint16_t(reg::kCounterBase + 4 * kPredictionClampCounter), [&](uint32_t data, bool slverr) {
+    clamps_after = data;
+    clamps_error = slverr;
+  });
+  env.apbRead(reg::kInterpCfg, [&](uint32_t data, bool slverr) {
+    interp_after = data;
+    interp_error = slverr;
+  });
+  const uint64_t reset_end = env.cycle();
+  uint64_t first_access = 0;
+  env.apbWrite(reg::kInterpCfg, g.interpCfg(), [&](bool slverr) {
+    first_access = env.cycle();
+    if (slverr) env.error("INTERP_CFG write refused after reset");
+  });
+  Ranges off_zero;
+  for (size_t i = 0; i < kQlcLevels; ++i) off_zero[i] = i % 2 ? Range{-40, -5} : Range{5, 40};
+  b.geometry = g;
+  const unsigned first = b.send(first_die, block, pick(env, 0, 6), pt, "first cycle after the sweep");
+  env.writeScalars(o.config);
+  env.apbWrite(reg::kZone0, uint32_t(g.zone[0]));
+  env.apbWrite(reg::kWlLast, uint32_t(g.wl_last));
+  b.queue(off_zero);
+  env.apbWrite(reg::kBank, 1, b.refusal("bank commit"));
+  b.rebind(first, env.model.active_bank ^ 1);
+  uint64_t first_ready = 0;
+  uint64_t firmware_done = 0;
+  for (uint64_t i = 0; i < 20000 && !env.accept_cycle.count(first); ++i) {
+    if (!first_ready && env.sReqReady()) first_ready = env.cycle();
+    if (!firmware_done && env.apbIdle()) firmware_done = env.cycle();
+    env.tick();
+  }
+  if (clamps_after != 0 || clamps_error) {
+    env.error("COUNTER 26 reads " + std::to_string(clamps_after) + (clamps_error ? " with PSLVERR" : "") +
+              " in the first cycle after reset");
+  }
+  if (interp_after != reg::kInterpCfgReset || interp_error) {
+    env.error("INTERP_CFG reads " + std::to_string(interp_after) + (interp_error ? " with PSLVERR" : "") +
+              " in the first cycle after reset");
+  }
+  if (first_access == 0 || first_access > reset_end + 8) built = false;
+  if (!env.accept_cycle.count(first)) {
+    env.error("the read offered from the first cycle after reset was never taken");
+    ok = false;
+  } else if (env.accept_cycle[first] != first_ready) {
+    env.error("the read offered from the first cycle was taken in cycle " + std::to_string(env.accept_cycle[first]) +
+              ", s_req was first ready in cycle " + std::to_string(first_ready));
+  }
+  if (!firmware_done || firmware_done > first_ready) built = false;
+  built &= b.plan(first, "miss");
+  ok &= b.drain();
+  ok &= expectCompletion(env, first, kOk, kMethodFirst);
+  ok &= b.checkPredictionClamps("first read after reset");
+  const bool counted = b.prediction_clamps == 1;
+
+  // extrapolation from the new entries
+  ok &= b.commit(off_zero);
+  b.teach_ranges = off_zero;
+  ok &= b.teach({{first_die, block, 0, pt, alternating(levels, 30, -30), 1},
+                 {first_die, block, 1, pt, alternating(levels, 10, -10), 1}});
+  built &= b.plan(b.send(first_die, block, pick(env, 0, 6), pt, "after the reset"), "extrapolated from above", true);
+  ok &= b.drain();
+
+  // second reset: the edge bit clear until written
+  b.reset(pick(env, 2, 13));
+  b.teach_ranges = wideRanges();
+  if (env.readRegister(reg::kInterpCfg) != reg::kInterpCfgReset) env.error("INTERP_CFG not at reset after a second reset");
+  env.writeScalars(o.config);
+  ok &= b.commit(wideRanges()) && b.commit(wideRanges());
+  env.apbWrite(reg::kWlLast, uint32_t(g.wl_last));
+  ok &= env.apbDrain() && env.waitReady();
+  env.run(8);
+  b.geometry.zone = g.zone;
+  b.geometry.wl_last = g.wl_last;
+  ok &= b.teach({{first_die, block, 0, pt, ramp(levels, -15, 2), 1}, {first_die, block, 1, pt, ramp(levels, 30, -1), 1}});
+  b.writeInterp(true, false, 2);
+  built &= b.plan(b.send(first_die, block, pick(env, 0, 6), pt, "after reset, edge not written"), "none");
+  ok &= b.drain();
+  b.writeInterp(true, true, 2);
+  built &= b.plan(b.send(first_die, block, pick(env, 0, 6), pt, "after reset, edge written"), "extrapolated from above",
+                  true);
+  ok &= b.drain();
+  ok &= b.checkPredictionClamps("after the second reset");
+  return edgeFinish(b, ok && built && live > 0 && counted, std::to_string(live) + " jobs live at the first reset");
+}
+
+// LATENCY OF EXTRAPOLATED HITS
+// Cycles from the s_req handshake of a read to its first m_op beat, for reads in the lower
+// half of zone 0 and the upper half of zone 3 whose first read is extrapolated, many of them
+// clamped, each sent while its die is idle, under background misses on dies 64 to 127.
+TestResult testEdgeLatency(uint64_t seed) {
+  EnvOptions o = edgeOptions(seed);
+  o.config.usec_div = 320;
+  o.op_stall = 0;
+  o.cpl_stall = 0;
+  o.req_gap = 0;
+  TopEnv env(o);
+  Bench b(env);
+  Geometry g;
+  g.min_conf = 1;
+  if (!b.bringUp(g)) return edgeFinish(b, false, "bring-up");
+  const unsigned pt = unsigned(seed % 4);
+  const std::vector<unsigned>& levels = b.levels(pt);
+  const unsigned dies = 32, block = 610;
+  std::vector<Lesson> lessons;
+  for (unsigned d = 0; d < dies; ++d) {
+    lessons.push_back({d, block, 0, pt, ramp(levels, -25, 2), 0});
+    lessons.push_back({d, block, 1, pt, ramp(levels, 25, -1), 0});
+    lessons.push_back({d, block, 2, pt, ramp(levels, -20, 1), 0});
+    lessons.push_back({d, block, 3, pt, ramp(levels, 28, 2), 0});
+  }
+  bool ok = b.teach(lessons);
+  ok &= b.commit(uniformRanges(-30, 30));
+  bool built = ok;
+  b.tag_end = 64;
+
+  const unsigned wanted = 100;
+  std::vector<uint64_t> latency;
+  std::map<unsigned, uint64_t> open;
+  uint64_t last_send = 0;
+  unsigned next = 0;
+  unsigned clamped = 0;
+  const uint64_t limit = env.cycle() + 2000000;
+  while (latency.size() < wanted && env.errors() < 10 && ok) {
+    if (env.cycle() > limit) {
+      env.error("watchdog: " + std::to_string(latency.size()) + " extrapolated hits measured");
+      break;
+    }
+    if (env.pendingRequests() == 0 && env.liveJobs() < 100 && env.rng() % 3 == 0) {
+      const unsigned tag = 64 + unsigned(env.rng() % 192);
+      if (!env.model.live(tag) && !env.tagQueued(tag)) {
+        env.send(softRead(tag, 64 + unsigned(env.rng() % 64), 611, unsigned(env.rng() % 64), unsigned(env.rng() % 4), 0x1));
+      }
+    }
+    if (env.pendingRequests() == 0 && env.cycle() > last_send + 20) {
+      const unsigned die = next++ % dies;
+      if (env.dieIdle(die) && b.pending() < 48) {
+        const bool upper = env.rng() % 2;
+        const unsigned w = upper ? pick(env, 56, 90) : pick(env, 0, 6);
+        const unsigned tag = b.send(die, block, w, pt, "latency");
+        built &= b.plan(tag, upper ? "extrapolated from below" : "extrapolated from above");
+        bool clamp = false;
+        b.firstOffsets(b.planned(tag), pt, env.model.active_bank, &clamp);
+        clamped += clamp ? 1 : 0;
+        open[tag] = 0;
+        last_send = env.cycle();
+      }
+    }
+    env.tick();
+    for (auto it = open.begin(); it != open.end();) {
+      auto first_op = env.first_op_cycle.find(it->first);
+      auto accept = env.accept_cycle.find(it->first);
+      if (first_op != env.first_op_cycle.end() && accept != env.accept_cycle.end() && env.model.live(it->first)) {
+        latency.push_back(first_op->second - accept->second);
+        it = open.erase(it);
+      } else {
+        ++it;
+      }
+    }
+    b.settle();
+  }
+  ok &= b.drain(2000000);
+  const uint64_t worst = latency.empty() ? 0 : *std::max_element(latency.begin(), latency.end());
+  if (worst > 10) {
+    std::map<uint64_t, unsigned> histogram;
+    for (uint64_t l : latency) ++histogram[l];
+    std::string text;
+    for (const auto& bin : histogram) text += " " + std::to_string(bin.first) + ":" + std::to_string(bin.second);
+    env.error("request to first op took " + std::to_string(worst) + " cycles on an extrapolated hit (cycles:reads" +
+              text + ")");
+  }
+  double mean = 0;
+  for (uint64_t l : latency) mean += double(l);
+  if (!latency.empty()) mean /= double(latency.size());
+  char note[160];
+  std::snprintf(note, sizeof note, "latency over %zu extrapolated hits (%u clamped): max %llu, mean %.2f cycles",
+                latency.size(), clamped, static_cast<unsigned long long>(worst), mean);
+  return edgeFinish(b, ok && built && latency.size() >= wanted && clamped > 0, note);
+}
+
+}  // namespace
+
+TestRegistration edge_offsets_registration("edge_offsets", testEdgeOffsets);
+TestRegistration edge_clamp_registration("edge_clamp", testEdgeClamp);
+TestRegistration edge_confirm_registration("edge_confirm", testEdgeConfirm);
+TestRegistration edge_eligible_die_registration("edge_eligible_die", testEdgeEligibleDie);
+TestRegistration edge_writes_registration("edge_writes", testEdgeWrites);
+TestRegistration edge_reset_registration("edge_reset", testEdgeReset);
+TestRegistration edge_latency_registration("edge_latency", testEdgeLatency);
+
+}  // namespace rrm_dv
