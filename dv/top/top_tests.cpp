@@ -896,8 +896,13 @@ TestResult testRegisters(uint64_t seed) {
   const uint32_t build = env.readRegister(reg::kBuild);
   const uint32_t expected_build = 128 | (g_lean_build ? 0 : (3u << 24));
   if (build != expected_build) env.error("BUILD reads " + std::to_string(build));
-  for (unsigned n = 0; n < kCounters; ++n) {
-    if (env.readRegister(uint16_t(reg::kCounterBase + 4 * n)) != 0) env.error("counter not zero after reset");
+  // COUNTER 0 to 26, the last at 0x0E8
+  const unsigned counters = 27;
+  for (unsigned n = 0; n < counters; ++n) {
+    bool slverr = false;
+    if (env.readRegister(uint16_t(reg::kCounterBase + 4 * n), &slverr) != 0 || slverr) {
+      env.error("counter " + std::to_string(n) + " not zero or refused after reset");
+    }
   }
 
   // refused accesses
@@ -912,6 +917,7 @@ TestResult testRegisters(uint64_t seed) {
   refused(reg::kVersion, 0x0200, 0xf, "write to VERSION");
   refused(0x007c, 1, 0xf, "write to unmapped offset 0x07C");
   refused(0x0100, 1, 0xf, "write to an unmapped offset");
+  refused(0x00ec, 1, 0xf, "write to unmapped offset 0x0EC");
   refused(reg::kTrust, 7, 0x3, "partial-strobe write");
   refused(uint16_t(reg::kTrust + 2), 7, 0xf, "unaligned write");
   refused(reg::kDieCmd, 5, 0xf, "DIE_CMD with command 0");
@@ -919,7 +925,7 @@ TestResult testRegisters(uint64_t seed) {
   bool slverr = false;
   const uint32_t version = env.readRegister(reg::kVersion, &slverr);
   if (version != reg::kVersionValue || slverr) env.error("VERSION reads " + std::to_string(version) + " after a write");
-  for (uint16_t address : {uint16_t(0x007c), uint16_t(0x00e8)}) {
+  for (uint16_t address : {uint16_t(0x007c), uint16_t(0x00ec), uint16_t(0x00fc)}) {
     const uint32_t value = env.readRegister(address, &slverr);
     if (!slverr || value != 0) {
       env.error("read of unmapped offset " + std::to_string(address) + " gave no PSLVERR or non-zero data");
@@ -942,7 +948,7 @@ TestResult testRegisters(uint64_t seed) {
                           {reg::kErasedOnes, 0xffff}, {reg::kPiOnes, 0xffff},   {reg::kSched, 0xffff},
                           {reg::kZone0, 0x3ff},       {reg::kZone1, 0x3ff},     {reg::kZone2, 0x3ff},
                           {reg::kIrqEnable, 0xfff},   {reg::kValleyCfg, kValleyCfgFields},
-                          {reg::kValleySat, 0xffff},  {reg::kWlLast, 0x3ff},    {reg::kInterpCfg, reg::kInterpCfgFields}};
+                          {reg::kValleySat, 0xffff},  {reg::kWlLast, 0x3ff},    {reg::kInterpCfg, 0xf03}};
   for (const Field& f : fields) {
     const uint32_t pattern = 0xa5a5a5a5u & f.mask;
     env.apbWrite(f.address, pattern | ~f.mask);
@@ -953,6 +959,14 @@ TestResult testRegisters(uint64_t seed) {
                 " after writing " + std::to_string(pattern | ~f.mask));
     }
   }
+
+  // every field of INTERP_CFG, the edge bit included, and nothing else
+  env.apbWrite(reg::kInterpCfg, 0xffffffffu);
+  env.apbDrain();
+  const uint32_t interp = env.readRegister(reg::kInterpCfg);
+  if (interp != 0xf03) env.error("INTERP_CFG reads " + std::to_string(interp) + " after writing all ones");
+  env.apbWrite(reg::kInterpCfg, reg::kInterpCfgReset);
+  env.apbDrain();
 
   // interrupt from a duplicate tag, cleared by W1C
   env.waitReady();
