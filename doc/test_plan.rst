@@ -98,8 +98,8 @@ between zones. Flat zone offsets then lose about as much inside a zone as the ca
 absorbs between zones. The shape and size were fixed before the interpolation RTL was
 written and are not tuned from results.
 
-Only the ``warm_cache_profile`` runs, the interpolation tests that name it, and the model
-check of the profile under Warm cache use the profile. Every other run keeps it off and
+Only the ``warm_cache_profile`` runs (the spread runs among them), the interpolation tests
+that name it, and the model check of the profile under Warm cache use the profile. Every other run keeps it off and
 keeps its settings and figures.
 
 Higher states lose more charge, so every level of a page moves down, roughly in
@@ -272,6 +272,9 @@ runs                                                 cycles per microsecond
 ==================================================== ======================
 ``recovery``, ``recovery_short``                     320
 ``warm_cache_profile``, ``warm_cache_profile_short`` 320
+``warm_cache_profile_flat``                          320
+``warm_cache_profile_spread``                        320
+``warm_cache_profile_spread_flat``                   320
 ``valley_accuracy``, ``valley_accuracy_whole_short`` 320
 ``valley_first_pass``, ``valley_accuracy_short``     320
 ``warm_cache``, ``warm_cache_short``                 320
@@ -350,14 +353,15 @@ without soft read and XOR recovery, which never take part in a first read. The l
 ``warm_cache`` recovers 64 zones per setting and reads each 16 times. The short run
 ``warm_cache_short`` uses 6 zones and 12 reads per zone.
 
-With the wordline profile on and interpolation enabled, the same measurement is run as
-``warm_cache_profile`` (long) and ``warm_cache_profile_short`` (short), with the same
-zones, reads and target. Every zone of a warmed block is warmed, so that each read has a
+With the wordline profile on, the same measurement is run as ``warm_cache_profile``
+(long) and ``warm_cache_profile_short`` (short), with the same zones, reads and target and
+with ``INTERP_CFG`` at 0x203: ``enable`` and ``edge`` both set and ``min_conf`` at its reset
+value of 2. Reads in the outer halves of zones 0 and 3 then extrapolate, and every other read
+off a centre interpolates. Every zone of a warmed block is warmed, so that each read has a
 neighbour entry, and each zone is read once more at its centre wordline after its warming
-reads, so that a first-read pass confirms the entry and its confidence reaches 2, the reset
-value of ``INTERP_CFG.min_conf``. These confirming reads are not measured. The harness
-reports beside it, for information, the same run with ``INTERP_CFG.enable`` clear
-(``warm_cache_profile_flat``).
+reads, so that a first-read pass confirms the entry and its confidence reaches 2. These
+confirming reads are not measured. The harness reports beside it, for information, the same
+run with both bits clear (``warm_cache_profile_flat``, ``INTERP_CFG`` at 0x200).
 
 The profile runs set ``WL_LAST`` to 63, so the zone centres are wordlines 7, 23, 39 and
 55. We warm whole blocks and send every warming read and every confirming read to the
@@ -367,8 +371,42 @@ setting has as many zones with an entry as ``warm_cache`` measures (64, or 6 in 
 run), and only those zones are measured. Their measured reads go to the other 15
 wordlines of the zone at random, with page types and codeword masks chosen as in
 ``warm_cache``. The short run needs 60 measured reads per setting. The flat run differs
-from ``warm_cache_profile`` only in ``INTERP_CFG.enable``. A profile run in which no
-measured read interpolates fails.
+from ``warm_cache_profile`` only in ``INTERP_CFG``.
+
+A profile run with ``enable`` set fails at a setting at which no measured read
+interpolates, and one with both bits set fails at a setting at which no measured read
+extrapolates, because the figure would then not measure the feature. At each setting the
+harness reports, from the reference model, how many measured hits interpolate toward the
+zone below and above, how many extrapolate from the zone below and above, how many first
+reads are prediction clamps, and the first-read rate of the reads whose first read moved off
+the zone's entry. The measurement firmware's legal range is the whole 7-bit field, so only
+an extrapolated read can be clamped in these runs.
+
+We do not repeat the run with ``enable`` set and ``edge`` clear. It takes as long as the
+target run, and neither the clamp nor the edge bit changes its reads: an interpolated value
+lies between two entries and so within the measurement firmware's legal range. The figure
+of release 1.1 stands for it.
+
+The spread runs answer the design review's concern about edge extrapolation. Each entry is
+taken as the offsets at its zone's centre, but an entry taught on one side of the centre
+holds offsets of that side, and extrapolation then carries the error further in the wrong
+direction. ``warm_cache_profile_spread`` (both bits set) and
+``warm_cache_profile_spread_flat`` (both clear) differ from ``warm_cache_profile`` in one
+respect only: every warming read and the confirming read of a zone go to one wordline drawn
+uniformly from the zone's 16 wordlines. The draws come from a generator of their own with
+seed 1, in the order in which the zones are warmed, so they do not depend on the test seed
+or on the traffic, and both spread runs use the same wordlines. The measured reads go to the
+other 15 wordlines of the zone. The entries of a block are all at confidence 1 when its
+confirming reads are looked up, so those reads are neither interpolated nor extrapolated, and
+they teach and confirm the entry at the drawn wordline as the centre runs do at the centre.
+Both spread runs are long runs, reported for information with no target. They fail only when
+a measured read count falls short of 500 per setting or, with both bits set, when no measured
+read interpolates or extrapolates.
+
+Every value of these runs (the register settings, the wordlines, the seed of the draws and
+the counts) was fixed before any result of edge extrapolation was seen and is not tuned from
+results. The released runs ``warm_cache``, ``warm_cache_short`` and the recovery and valley
+runs keep their settings.
 
 The per-wordline variation means that offsets learned on one wordline do not always fit
 its neighbours. ``make harness-tests`` checks on the models alone that the offsets which
@@ -385,6 +423,17 @@ neighbour, we then compare the interpolation of the minimum-error offsets at the
 centres, rounded as the block rounds it, with the flat offsets of the zone's centre. The
 interpolation must lie nearer the wordline's own minimum-error offsets, summed over the
 levels, on more than half of these wordlines, and its summed error must be lower.
+
+The reference model's first read is checked on its own by ``test_interpolation``. For
+several thousand zone configurations (random boundaries and ``WL_LAST`` in a small range, so
+that empty zones, zones of one wordline, equal centres and ``WL_LAST`` below ``ZONE2`` come up
+often) and every wordline up to past ``WL_LAST``, with each combination of the two bits, the
+model's neighbour, direction and weight must equal a brute-force search that finds the zones
+by scanning the wordlines one by one and forms ``t`` by repeated subtraction. The
+arithmetic is checked at its extremes: entries 127 apart at ``t`` of 15 in both directions
+and both signs, exact halves, values past the 7-bit range before the clamp, legal ranges of
+one value and ranges that exclude zero, levels of other page types left alone, and the count
+of prediction clamps on a hit, a miss and a read at the defaults.
 
 Valley accuracy
 ~~~~~~~~~~~~~~~
