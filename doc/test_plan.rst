@@ -426,10 +426,13 @@ levels, on more than half of these wordlines, and its summed error must be lower
 
 The reference model's first read is checked on its own by ``test_interpolation``. For
 several thousand zone configurations (random boundaries and ``WL_LAST`` in a small range, so
-that empty zones, zones of one wordline, equal centres and ``WL_LAST`` below ``ZONE2`` come up
-often) and every wordline up to past ``WL_LAST``, with each combination of the two bits, the
-model's neighbour, direction and weight must equal a brute-force search that finds the zones
-by scanning the wordlines one by one and forms ``t`` by repeated subtraction. The
+that empty zones, zones of one wordline, boundaries out of order and ``WL_LAST`` below
+``ZONE2`` come up often) and every wordline up to past ``WL_LAST``, with each combination of
+the two bits, the model's neighbour, direction and weight must equal a brute-force search
+that finds the zones by scanning the wordlines one by one and forms ``t`` by repeated
+subtraction. Two adjacent zones that are not empty never share a centre, because a centre
+lies at or below its zone's last wordline, so the rule on equal centres never decides a
+pair and no configuration can test it. The
 arithmetic is checked at its extremes: entries 127 apart at ``t`` of 15 in both directions
 and both signs, exact halves, values past the 7-bit range before the clamp, legal ranges of
 one value and ranges that exclude zero, levels of other page types left alone, and the count

@@ -395,6 +395,8 @@ void RefModel::reset() {
   intake_ = IntakeRegisters();
   intake_pending_.clear();
   interp = InterpTally();
+  prediction_clamps = 0;
+  prediction_clamps_open = 0;
 }
 
 // WORDLINE INTERPOLATION
@@ -429,10 +431,18 @@ Interpolation interpolationOf(const IntakeRegisters& registers, unsigned wordlin
   const int64_t w = wordline;
   result.zone = z;
   if (!registers.interpEnabled() || w == centre[z] || empty[z]) return result;
-  const int n = w < centre[z] ? int(z) - 1 : int(z) + 1;
-  if (n < 0 || n > 3 || empty[n]) return result;
+  auto pairs = [&](int m) { return m >= 0 && m <= 3 && !empty[m] && centre[m] != centre[z]; };
+
+  // own side first, then the other side with the edge bit
+  const int own = w < centre[z] ? int(z) - 1 : int(z) + 1;
+  const int across = w < centre[z] ? int(z) + 1 : int(z) - 1;
+  int n = own;
+  if (!pairs(own)) {
+    if (!registers.edgeEnabled() || !pairs(across)) return result;
+    n = across;
+    result.extrapolate = true;
+  }
   const int64_t span = centre[n] > centre[z] ? centre[n] - centre[z] : centre[z] - centre[n];
-  if (span == 0) return result;
   const int64_t distance = w > centre[z] ? w - centre[z] : centre[z] - w;
   result.neighbour = true;
   result.other = unsigned(n);
@@ -447,6 +457,42 @@ LevelOffsets interpolate(const LevelOffsets& zone, const LevelOffsets& neighbour
     const int64_t product = int64_t(int(neighbour[level]) - int(zone[level])) * int64_t(weight);
     const int64_t magnitude = ((product < 0 ? -product : product) + 8) / 16;
     result[level] = int8_t(int(zone[level]) + int(product < 0 ? -magnitude : magnitude));
+  }
+  return result;
+}
+
+// PREDICTED READS
+WideLevels predictLevels(const LevelOffsets& zone, const LevelOffsets& neighbour, unsigned weight, bool extrapolate,
+                         unsigned levels) {
+  WideLevels result{};
+  for (unsigned level = 0; level < kQlcLevels; ++level) {
+    result[level] = zone[level];
+    if (!((levels >> level) & 1)) continue;
+    const int product = (int(neighbour[level]) - int(zone[level])) * int(weight);
+    const int magnitude = ((product < 0 ? -product : product) + 8) / 16;
+    const int r = product < 0 ? -magnitude : magnitude;
+    result[level] = extrapolate ? int(zone[level]) - r : int(zone[level]) + r;
+  }
+  return result;
+}
+
+LevelOffsets clampToRange(const WideLevels& values, const std::array<LevelMapEntry, kQlcLevels>& level_map,
+                          unsigned levels, bool& clamped) {
+  LevelOffsets result{};
+  clamped = false;
+  for (unsigned level = 0; level < kQlcLevels; ++level) {
+    int value = values[level];
+    if ((levels >> level) & 1) {
+      const LevelMapEntry& map = level_map[level];
+      if (value < map.minimum) {
+        value = map.minimum;
+        clamped = true;
+      } else if (value > map.maximum) {
+        value = map.maximum;
+        clamped = true;
+      }
+    }
+    result[level] = int8_t(value);
   }
   return result;
 }
@@ -554,11 +600,16 @@ RefModel::Intake RefModel::request(const Request& request, uint64_t cycle, uint6
   bool all_moved = true;
   auto addLadder = [&j](const Ladder& ladder) {
     for (const Ladder& l : j.ladders) {
-      if (l.hit == ladder.hit && (!l.hit || (l.hit_offsets == ladder.hit_offsets && l.correction == ladder.correction)))
+      if (l.hit == ladder.hit && l.first_offsets == ladder.first_offsets &&
+          (!l.hit || (l.hit_offsets == ladder.hit_offsets && l.first_clamp == ladder.first_clamp)))
         return;
     }
     j.ladders.push_back(ladder);
   };
+  const std::array<LevelMapEntry, kQlcLevels>& level_map = banks[active_bank].level_map;
+  bool any_clamp = false;
+  bool all_clamp = true;
+  bool all_hits_clamp = true;
   for (const CacheLookup& outcome : outcomes) {
     Ladder ladder;
     ladder.hit = outcome.hit;
@@ -567,6 +618,12 @@ RefModel::Intake RefModel::request(const Request& request, uint64_t cycle, uint6
     ladder.method = kMethodFirst;
     any_hit |= outcome.hit;
     any_miss |= !outcome.hit;
+
+    // flat first read: the entry, or zero on a miss
+    WideLevels flat_values{};
+    for (unsigned level = 0; level < kQlcLevels; ++level) flat_values[level] = outcome.hit ? outcome.offsets[level] : 0;
+    ladder.first_offsets = clampToRange(flat_values, level_map, levels, ladder.first_clamp);
+
     bool flat = !outcome.hit || neighbours.empty() || neighbour_parity == 2;
     for (const CacheLookup& neighbour : neighbours) {
       const bool qualifies = outcome.hit && neighbour.hit && outcome.confidence >= min_confidence &&
@@ -577,29 +634,45 @@ RefModel::Intake RefModel::request(const Request& request, uint64_t cycle, uint6
       }
       Ladder moved = ladder;
       moved.interpolated = true;
-      const LevelOffsets target =
-          interpolate(outcome.offsets, neighbour.offsets, interpolation.weight, levels);
+      moved.extrapolated = interpolation.extrapolate;
+      const WideLevels target = predictLevels(outcome.offsets, neighbour.offsets, interpolation.weight,
+                                              interpolation.extrapolate, levels);
+      moved.first_offsets = clampToRange(target, level_map, levels, moved.first_clamp);
       bool changed = false;
-      for (unsigned level = 0; level < kQlcLevels; ++level) {
-        moved.correction[level] = int8_t(target[level] - outcome.offsets[level]);
-        changed |= moved.correction[level] != 0;
-      }
+      for (unsigned level = 0; level < kQlcLevels; ++level) changed |= target[level] != outcome.offsets[level];
       all_moved &= changed;
       any_applied = true;
+      any_clamp |= moved.first_clamp;
+      all_clamp &= moved.first_clamp;
+      all_hits_clamp &= moved.first_clamp;
       addLadder(moved);
     }
     if (flat) {
       any_flat |= outcome.hit;
+      any_clamp |= ladder.first_clamp;
+      all_clamp &= ladder.first_clamp;
+      if (outcome.hit) all_hits_clamp &= ladder.first_clamp;
       addLadder(ladder);
     }
+  }
+  if (all_clamp) {
+    ++prediction_clamps;
+  } else if (any_clamp) {
+    ++prediction_clamps_open;
   }
   if (any_hit) {
     ++interp.hits;
     interp.neighbour += interpolation.neighbour ? 1 : 0;
+    interp.clamped += all_hits_clamp && !any_miss ? 1 : 0;
     if (any_applied && !any_flat && !any_miss) {
-      ++interp.applied;
       interp.moved += all_moved ? 1 : 0;
-      ++(interpolation.other < j.zone ? interp.lower : interp.upper);
+      if (interpolation.extrapolate) {
+        ++interp.extrapolated;
+        ++(interpolation.other < j.zone ? interp.extrapolated_lower : interp.extrapolated_upper);
+      } else {
+        ++interp.applied;
+        ++(interpolation.other < j.zone ? interp.lower : interp.upper);
+      }
     } else if (any_applied) {
       ++interp.open;
     }
@@ -633,11 +706,13 @@ unsigned RefModel::classify(bool pass, unsigned corrected, unsigned ones,
 LevelOffsets RefModel::stepOffsets(const Ladder& ladder, const JobModel& j) const {
   LevelOffsets offsets{};
   if (ladder.method == kMethodFirst) {
-    if (ladder.hit) {
-      for (unsigned level = 0; level < kQlcLevels; ++level) {
-        offsets[level] = int8_t(ladder.hit_offsets[level] + ladder.correction[level]);
-      }
-    }
+    offsets = ladder.first_offsets;
+  } else if (ladder.method == kMethodDefault) {
+    // zero, clamped as a predicted read
+    bool clamped = false;
+    unsigned levels = 0;
+    for (unsigned level : banks[j.bank].pageLevels(j.request.page_type)) levels |= 1u << level;
+    offsets = clampToRange(WideLevels{}, banks[j.bank].level_map, levels, clamped);
   } else if (ladder.method == kMethodValley) {
     offsets = ladder.valley_offsets;
   } else if (ladder.method == kMethodTable) {
@@ -649,6 +724,14 @@ LevelOffsets RefModel::stepOffsets(const Ladder& ladder, const JobModel& j) cons
     }
   }
   return offsets;
+}
+
+bool RefModel::defaultsClamp(const JobModel& j) const {
+  unsigned levels = 0;
+  for (unsigned level : banks[j.bank].pageLevels(j.request.page_type)) levels |= 1u << level;
+  bool clamped = false;
+  clampToRange(WideLevels{}, banks[j.bank].level_map, levels, clamped);
+  return clamped;
 }
 
 namespace {
@@ -1360,6 +1443,9 @@ std::string RefModel::onCompletion(const Completion& c, uint64_t cycle, uint64_t
   if (accepted && !c.reserved_clear) accepted = false;
   if (accepted && matched && c.status == kOk) applyUpdate(*j, *matched, cycle);
   ++count[kCntCompletions];
+
+  // A hit whose method is past the first read handed its step at the defaults to the scheduler
+  if (c.hit && c.method != kMethodFirst && c.method != kMethodNone && defaultsClamp(*j)) ++prediction_clamps;
   if (!accepted) {
     std::ostringstream text;
     text << "tag " << c.tag << " " << statusName(c.status) << ": " << why;

@@ -64,6 +64,7 @@ struct IntakeRegisters {
   unsigned interp_cfg = 0x200;
 
   bool interpEnabled() const { return interp_cfg & 1u; }
+  bool edgeEnabled() const { return (interp_cfg >> 1) & 1u; }
   unsigned minConfidence() const { return (interp_cfg >> 8) & 15u; }
   unsigned zoneOf(unsigned wordline) const;
 };
@@ -71,6 +72,7 @@ struct IntakeRegisters {
 // Neighbour and weight of a read at one wordline
 struct Interpolation {
   bool neighbour = false;
+  bool extrapolate = false;  // the neighbour lies on the read's other side
   unsigned zone = 0;
   unsigned other = 0;  // the neighbour's zone
   unsigned weight = 0;  // t, sixteenths
@@ -79,6 +81,17 @@ struct Interpolation {
 Interpolation interpolationOf(const IntakeRegisters& registers, unsigned wordline);
 // z + round((n - z) * t / 16) on the levels of the mask, halves away from zero
 LevelOffsets interpolate(const LevelOffsets& zone, const LevelOffsets& neighbour, unsigned weight, unsigned levels);
+
+// PREDICTED READS
+using WideLevels = std::array<int, kQlcLevels>;
+
+// z + r or, extrapolating, z - r, at full width on the levels of the mask. Other levels keep z.
+WideLevels predictLevels(const LevelOffsets& zone, const LevelOffsets& neighbour, unsigned weight, bool extrapolate,
+                         unsigned levels);
+// Below the legal minimum reads the minimum, otherwise above the maximum reads the maximum.
+// Sets clamped when any level of the mask moved.
+LevelOffsets clampToRange(const WideLevels& values, const std::array<LevelMapEntry, kQlcLevels>& level_map,
+                          unsigned levels, bool& clamped);
 
 // DRAIN SPAN
 // A write that lowers DEC_DEADLINE holds the drain span at its value before the write
@@ -215,8 +228,10 @@ class CacheModel {
 struct Ladder {
   bool hit = false;
   LevelOffsets hit_offsets{};
-  LevelOffsets correction{};  // r, added to the entry on the first read only
-  bool interpolated = false;  // the neighbour qualified
+  LevelOffsets first_offsets{};  // the first read after its clamp, hit or miss
+  bool first_clamp = false;      // a prediction clamp of the first read
+  bool interpolated = false;     // the neighbour qualified
+  bool extrapolated = false;     // and lies on the read's other side
   bool generation_valid = true;
   unsigned method = kMethodFirst;
   unsigned table_step = 0;
@@ -400,13 +415,22 @@ class RefModel {
   struct InterpTally {
     uint64_t hits = 0;
     uint64_t neighbour = 0;     // hits with a neighbour zone
-    uint64_t applied = 0;       // the neighbour qualified on every outcome
+    uint64_t applied = 0;       // an interpolating neighbour qualified on every outcome
+    uint64_t extrapolated = 0;  // an extrapolating neighbour did
     uint64_t open = 0;          // it qualified on some outcomes only
     uint64_t moved = 0;         // a level moved on every outcome
     uint64_t lower = 0;         // toward the zone below
     uint64_t upper = 0;
-    uint64_t confirmed = 0;     // first-read passes after an interpolated first read
+    uint64_t extrapolated_lower = 0;  // away from the zone below
+    uint64_t extrapolated_upper = 0;
+    uint64_t clamped = 0;       // hits whose first read is a prediction clamp on every outcome
+    uint64_t confirmed = 0;     // first-read passes after an interpolated or extrapolated first read
   } interp;
+
+  // COUNTER 26, prediction clamps. A first read counts at its lookup and a read at the
+  // defaults when its step is handed to the scheduler, which the completion's method shows.
+  uint64_t prediction_clamps = 0;
+  uint64_t prediction_clamps_open = 0;  // lookups whose outcomes disagree on the clamp
 
   bool live(unsigned tag) const { return jobs_.count(tag) != 0; }
   JobModel* job(unsigned tag);
@@ -440,6 +464,8 @@ class RefModel {
 
   unsigned classify(bool pass, unsigned corrected, unsigned ones, bool syndrome_only) const;
   LevelOffsets stepOffsets(const Ladder& ladder, const JobModel& job) const;
+  // Whether the job's read at the defaults is a prediction clamp
+  bool defaultsClamp(const JobModel& job) const;
 
  private:
   void advance(Ladder& ladder, const JobModel& job);

@@ -295,8 +295,9 @@ constexpr uint32_t kIdValue = 0x52524d01;
 constexpr uint32_t kVersionValue = 0x00000101;  // release 1.1
 constexpr uint32_t kWlLastReset = 1023;
 constexpr uint32_t kInterpCfgReset = 0x200;
-constexpr uint32_t kInterpCfgFields = 0xf01;
+constexpr uint32_t kInterpCfgFields = 0xf03;
 constexpr uint32_t kInterpEnable = 1u << 0;
+constexpr uint32_t kInterpEdge = 1u << 1;
 constexpr unsigned kInterpMinConfShift = 8;
 }  // namespace reg
 
@@ -319,6 +320,8 @@ enum Counter : unsigned {
   kCntStaleSense = 15,
   kCounters = 16,
 };
+
+constexpr unsigned kCntPredClamp = 26;  // prediction clamps, checked apart from the model's count array
 
 enum IrqBit : unsigned {
   kIrqDupTag = 0,

@@ -47,7 +47,7 @@ enum SoftCounter : unsigned {
   kCntXor = 23,
   kCntMemberHit = 24,
   kCntMemberMiss = 25,
-  kAllCounters = 26,
+  kAllCounters = 27,
 };
 
 enum SoftIrq : unsigned {

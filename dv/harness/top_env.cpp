@@ -1485,6 +1485,17 @@ bool TopEnv::checkCounters() {
           std::to_string(model.count[kCntMiss]) + " open " + std::to_string(model.hit_or_miss_open));
   }
   checkMemberLookups();
+
+  // Member reads are looked up where the ports do not show it, so each may add a first
+  // read and a read at the defaults.
+  const uint32_t clamps = readRegister(uint16_t(reg::kCounterBase + 4 * kCntPredClamp));
+  const uint64_t member_slack = 2 * (member_allocations + 16 * extra_count[kCntXor]);
+  if (clamps < model.prediction_clamps ||
+      clamps > model.prediction_clamps + model.prediction_clamps_open + member_slack) {
+    error("counter PRED_CLAMP reads " + std::to_string(clamps) + ", model " +
+          std::to_string(model.prediction_clamps) + " plus up to " +
+          std::to_string(model.prediction_clamps_open + member_slack));
+  }
   return errors_ == before;
 }
 

@@ -50,7 +50,7 @@ TOP_MEASURE_TESTS += soft_ingress_full:1
 # The recovery, valley and warm-cache figures count passes before soft read and XOR
 # recovery, which the lean build leaves out.
 TOP_MEASURE_LEAN_TESTS := --lean recovery:1 valley_accuracy:1 valley_first_pass:1 warm_cache:1 table_recovery:1 \
-	warm_cache_profile:1 warm_cache_profile_flat:1
+	warm_cache_profile:1 warm_cache_profile_flat:1 warm_cache_profile_spread:1 warm_cache_profile_spread_flat:1
 
 $(eval $(call sim_test,top,rrm_top,$(TOP_CPP),$(TOP_SV),$(TOP_TESTS)))
 $(eval $(call sim_test,top-lean,rrm_top,$(TOP_CPP),$(TOP_SV) $(LEAN_PARAMS),$(TOP_LEAN_TESTS)))

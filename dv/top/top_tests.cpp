@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <map>
+#include <random>
 #include <sstream>
 
 #include "../harness/top_env.h"
@@ -919,7 +920,7 @@ TestResult testRegisters(uint64_t seed) {
   bool slverr = false;
   const uint32_t version = env.readRegister(reg::kVersion, &slverr);
   if (version != reg::kVersionValue || slverr) env.error("VERSION reads " + std::to_string(version) + " after a write");
-  for (uint16_t address : {uint16_t(0x007c), uint16_t(0x00e8)}) {
+  for (uint16_t address : {uint16_t(0x007c), uint16_t(0x00ec)}) {
     const uint32_t value = env.readRegister(address, &slverr);
     if (!slverr || value != 0) {
       env.error("read of unmapped offset " + std::to_string(address) + " gave no PSLVERR or non-zero data");
@@ -2019,7 +2020,7 @@ bool settle(TopEnv& env, std::map<unsigned, unsigned>* first_failing, std::map<u
           for (const auto& entry : env.model.jobs()) {
             if (entry.second.ladders.empty() || moved->count(entry.first)) continue;
             bool all = true;
-            for (const Ladder& ladder : entry.second.ladders) all &= ladder.correction != LevelOffsets{};
+            for (const Ladder& ladder : entry.second.ladders) all &= ladder.hit && ladder.first_offsets != ladder.hit_offsets;
             (*moved)[entry.first] = all;
           }
         }
@@ -2211,10 +2212,11 @@ bool writeChecked(TopEnv& env, uint16_t address, uint32_t value) {
 
 // Warms every zone of fresh blocks aged to the setting, with one read of each page type at
 // the zone's centre wordline, until enough zones have an entry. Each zone with an entry is
-// then read once more at its centre, all four codewords, with a page type that it recovered.
-// A first-read pass there confirms the entry and raises its confidence to 2.
+// then read once more there, all four codewords, with a page type that it recovered. A
+// first-read pass confirms the entry and raises its confidence to 2. With spread given, each
+// zone is taught at a wordline drawn from it instead of its centre.
 std::vector<WarmZone> warmBlocks(TopEnv& env, double retention, unsigned first_block, unsigned wanted,
-                                 WarmTally& tally) {
+                                 WarmTally& tally, std::mt19937* spread) {
   std::vector<WarmZone> warmed;
   while (warmed.size() < wanted && tally.tried < 4 * wanted && env.errors() == 0) {
     const unsigned missing = unsigned(wanted - warmed.size());
@@ -2229,7 +2231,7 @@ std::vector<WarmZone> warmBlocks(TopEnv& env, double retention, unsigned first_b
         z.die = die;
         z.block = block;
         z.zone = zone;
-        z.wordline = centreWordline(zone);
+        z.wordline = spread ? zone * kZoneWordlines + unsigned((*spread)() % kZoneWordlines) : centreWordline(zone);
         const unsigned tag = unsigned(batch.size()) * kPageTypes;
         for (unsigned pt = 0; pt < kPageTypes; ++pt) env.send(readRequest(tag + pt, die, block, z.wordline, pt));
         batch.push_back(z);
@@ -2274,35 +2276,49 @@ std::vector<WarmZone> warmBlocks(TopEnv& env, double retention, unsigned first_b
   return warmed;
 }
 
-// The warm-cache measurement on the channel with the wordline profile, with interpolation
-// enabled or, for information, with INTERP_CFG.enable clear.
+// The warm-cache measurement on the channel with the wordline profile. The target runs set
+// INTERP_CFG.enable and INTERP_CFG.edge, and the runs for information set both or neither.
+// The spread runs teach each zone at a wordline drawn from it rather than its centre.
+struct ProfileRun {
+  const char* label = "";
+  bool enable = false;
+  bool edge = false;
+  bool spread = false;
+  bool target = false;
+};
+
+constexpr unsigned kSpreadSeed = 1;
+
 TestResult warmCacheProfile(uint64_t seed, unsigned zones_per_setting, unsigned reads_per_zone, unsigned reads_needed,
-                            bool interpolation) {
+                            const ProfileRun& run) {
   TopEnv env(measureOptions(seed));
   useProfileChannel(env);
   if (!g_lean_build) env.error("the warm-cache run uses the build without soft read and XOR recovery (--lean)");
   if (!measurementValleyBringUp(env, false)) return finish(env, false, "bring-up");
-  const uint32_t interp_cfg = reg::kInterpCfgReset | (interpolation ? reg::kInterpEnable : 0);
+  const uint32_t interp_cfg =
+      reg::kInterpCfgReset | (run.enable ? reg::kInterpEnable : 0) | (run.edge ? reg::kInterpEdge : 0);
   if (!writeChecked(env, reg::kWlLast, kBlockLastWordline)) env.error("WL_LAST write refused");
   if (!writeChecked(env, reg::kInterpCfg, interp_cfg)) env.error("INTERP_CFG write refused");
   if (env.errors()) return finish(env, false, "bring-up");
   env.run(16);
 
-  const char* label = interpolation ? "warm cache profile" : "warm cache profile flat";
+  std::mt19937 spread(kSpreadSeed);
+  const char* label = run.label;
   bool met = true;
   unsigned zones_total = 0;
   std::ostringstream rates;
   for (unsigned s = 0; s < kSettings; ++s) {
     const double retention = kMeasureRetention[s];
     WarmTally tally;
-    const std::vector<WarmZone> warmed = warmBlocks(env, retention, 1000 * (s + 1), zones_per_setting, tally);
+    const std::vector<WarmZone> warmed =
+        warmBlocks(env, retention, 1000 * (s + 1), zones_per_setting, tally, run.spread ? &spread : nullptr);
     const RefModel::InterpTally before = env.model.interp;
     measureWarmZones(env, warmed, reads_per_zone, tally);
     const RefModel::InterpTally& after = env.model.interp;
     zones_total += tally.warmed;
 
     const double rate = percentOf(tally.first, tally.reads);
-    met &= tally.reads >= reads_needed && (!interpolation || tally.first * 10 >= tally.reads * 9);
+    met &= tally.reads >= reads_needed && (!run.target || tally.first * 10 >= tally.reads * 9);
     std::printf("  %s r = %.0f: %u of %u reads decode on the first read (%.1f%%), one-codeword %u of %u, "
                 "four-codeword %u of %u, %u hits, %u miscorrected passes counted as failures\n",
                 label, retention, tally.first, tally.reads, rate, tally.single_first, tally.single_reads,
@@ -2313,16 +2329,23 @@ TestResult warmCacheProfile(uint64_t seed, unsigned zones_per_setting, unsigned 
                 tally.confirm_reads);
     std::printf("  %s r = %.0f: %u of %u reads whose first read moved off the zone's entry decode on the first read\n",
                 label, retention, tally.moved_first, tally.moved_reads);
+    auto delta = [](uint64_t later, uint64_t earlier) { return (unsigned long long)(later - earlier); };
     std::printf("  %s r = %.0f: of %llu measured hits %llu have a neighbour zone, %llu interpolate (%llu toward the "
-                "zone below, %llu above, %llu moving a level), %llu open\n",
-                label, retention, (unsigned long long)(after.hits - before.hits),
-                (unsigned long long)(after.neighbour - before.neighbour),
-                (unsigned long long)(after.applied - before.applied), (unsigned long long)(after.lower - before.lower),
-                (unsigned long long)(after.upper - before.upper), (unsigned long long)(after.moved - before.moved),
-                (unsigned long long)(after.open - before.open));
+                "zone below, %llu above), %llu extrapolate (%llu from the zone below, %llu above), %llu moving a "
+                "level, %llu open, %llu prediction clamps\n",
+                label, retention, delta(after.hits, before.hits), delta(after.neighbour, before.neighbour),
+                delta(after.applied, before.applied), delta(after.lower, before.lower),
+                delta(after.upper, before.upper), delta(after.extrapolated, before.extrapolated),
+                delta(after.extrapolated_lower, before.extrapolated_lower),
+                delta(after.extrapolated_upper, before.extrapolated_upper), delta(after.moved, before.moved),
+                delta(after.open, before.open), delta(after.clamped, before.clamped));
     std::fflush(stdout);
-    if (interpolation && after.applied == before.applied) {
+    if (run.enable && after.applied == before.applied) {
       std::printf("  %s r = %.0f: no measured read interpolated\n", label, retention);
+      met = false;
+    }
+    if (run.enable && run.edge && after.extrapolated == before.extrapolated) {
+      std::printf("  %s r = %.0f: no measured read extrapolated\n", label, retention);
       met = false;
     }
     char rate_text[16];
@@ -2330,14 +2353,25 @@ TestResult warmCacheProfile(uint64_t seed, unsigned zones_per_setting, unsigned 
     rates << (s == 0 ? "" : ", ") << rate_text << " of " << tally.reads;
   }
   met &= zones_total < kCacheEntries;
+  char bits[64];
+  std::snprintf(bits, sizeof bits, ", INTERP_CFG 0x%03x", unsigned(interp_cfg));
   return finish(env, met,
-                "first-read rate " + rates.str() + " reads at r = 1, 3, 5" +
-                    (interpolation ? ", target 90%" : ", interpolation disabled, for information"));
+                "first-read rate " + rates.str() + " reads at r = 1, 3, 5" + bits +
+                    (run.target ? ", target 90%" : ", for information"));
 }
 
-TestResult testWarmCacheProfile(uint64_t seed) { return warmCacheProfile(seed, 64, 16, 500, true); }
-TestResult testWarmCacheProfileShort(uint64_t seed) { return warmCacheProfile(seed, 6, 12, 60, true); }
-TestResult testWarmCacheProfileFlat(uint64_t seed) { return warmCacheProfile(seed, 64, 16, 500, false); }
+const ProfileRun kProfileTarget = {"warm cache profile", true, true, false, true};
+const ProfileRun kProfileFlat = {"warm cache profile flat", false, false, false, false};
+const ProfileRun kProfileSpread = {"warm cache profile spread", true, true, true, false};
+const ProfileRun kProfileSpreadFlat = {"warm cache profile spread flat", false, false, true, false};
+
+TestResult testWarmCacheProfile(uint64_t seed) { return warmCacheProfile(seed, 64, 16, 500, kProfileTarget); }
+TestResult testWarmCacheProfileShort(uint64_t seed) { return warmCacheProfile(seed, 6, 12, 60, kProfileTarget); }
+TestResult testWarmCacheProfileFlat(uint64_t seed) { return warmCacheProfile(seed, 64, 16, 500, kProfileFlat); }
+TestResult testWarmCacheProfileSpread(uint64_t seed) { return warmCacheProfile(seed, 64, 16, 500, kProfileSpread); }
+TestResult testWarmCacheProfileSpreadFlat(uint64_t seed) {
+  return warmCacheProfile(seed, 64, 16, 500, kProfileSpreadFlat);
+}
 
 // Each zone is read once with all four codewords, so every first read uses the defaults.
 TestResult testTableRecovery(uint64_t seed) {
@@ -2705,6 +2739,8 @@ const std::vector<TestEntry>& topTests() {
       {"warm_cache_profile", testWarmCacheProfile},
       {"warm_cache_profile_short", testWarmCacheProfileShort},
       {"warm_cache_profile_flat", testWarmCacheProfileFlat},
+      {"warm_cache_profile_spread", testWarmCacheProfileSpread},
+      {"warm_cache_profile_spread_flat", testWarmCacheProfileSpreadFlat},
       {"table_recovery", testTableRecovery},
       {"recovery", testRecovery},
       {"recovery_short", testRecoveryShort},
