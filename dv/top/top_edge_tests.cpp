@@ -11,8 +11,6 @@ namespace rrm_dv {
 
 namespace {
 
-constexpr unsigned kPredictionClampCounter = 26;
-constexpr uint32_t kInterpEdge = 1u << 1;
 constexpr uint32_t kEventIrq = 1u << 7;
 
 // REGISTER VIEW OF A REQUEST
@@ -23,7 +21,7 @@ struct Geometry {
   bool edge = true;
   unsigned min_conf = 2;
 
-  uint32_t interpCfg() const { return (enable ? 1u : 0u) | (edge ? kInterpEdge : 0u) | ((min_conf & 15u) << 8); }
+  uint32_t interpCfg() const { return (enable ? 1u : 0u) | (edge ? reg::kInterpEdge : 0u) | ((min_conf & 15u) << 8); }
 };
 
 Geometry resetGeometry() {
@@ -50,7 +48,7 @@ void applyWrite(Geometry& g, uint16_t address, uint32_t data) {
   if (address == reg::kWlLast) g.wl_last = int(data & 0x3ff);
   if (address == reg::kInterpCfg) {
     g.enable = data & 1u;
-    g.edge = data & kInterpEdge;
+    g.edge = data & reg::kInterpEdge;
     g.min_conf = (data >> 8) & 15u;
   }
 }
@@ -694,7 +692,7 @@ class Bench {
 
   // COUNTERS AND EVENTS
   bool checkPredictionClamps(const std::string& label) {
-    const uint32_t value = counter(env, kPredictionClampCounter);
+    const uint32_t value = counter(env, kCntPredClamp);
     if (value == prediction_clamps) return true;
     env.error(label + ": COUNTER 26 reads " + std::to_string(value) + ", expected " + std::to_string(prediction_clamps));
     return false;
@@ -1092,7 +1090,7 @@ TestResult testEdgeClamp(uint64_t seed) {
   section("table clamp", true);
 
   // COUNTER 26 clears on write
-  env.apbWrite(uint16_t(reg::kCounterBase + 4 * kPredictionClampCounter), 0, b.refusal("COUNTER 26 write"));
+  env.apbWrite(uint16_t(reg::kCounterBase + 4 * kCntPredClamp), 0, b.refusal("COUNTER 26 write"));
   env.apbDrain();
   b.prediction_clamps = 0;
   ok &= b.checkPredictionClamps("after the clear");
@@ -1519,7 +1517,7 @@ TestResult testEdgeReset(uint64_t seed) {
   // the first cycle after it
   uint32_t clamps_after = ~0u, interp_after = ~0u;
   bool clamps_error = true, interp_error = true;
-  env.apbRead(uint16_t(reg::kCounterBase + 4 * kPredictionClampCounter), [&](uint32_t data, bool slverr) {
+  env.apbRead(uint16_t(reg::kCounterBase + 4 * kCntPredClamp), [&](uint32_t data, bool slverr) {
     clamps_after = data;
     clamps_error = slverr;
   });
