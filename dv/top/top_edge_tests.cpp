@@ -1276,8 +1276,8 @@ TestResult testEdgeConfirm(uint64_t seed) {
 // Hits on four dies with extrapolation on and a narrowed range, through six contexts only, so
 // that each context's previous job read other offsets. Each hit meets a background read of its
 // die at a spread of timings: on an idle die, sent a few cycles before or after the hit, and on
-// a busy die whose held status is released from two cycles before to ten after the hit is
-// taken, with a second background read queued behind. Every READ must carry its job's offsets,
+// a die whose DATA_OUT status is held and released from two cycles before to ten after the
+// hit is taken, with a second background read waiting for the die. Every READ must carry its job's offsets,
 // which the bench checks for each first read and the reference model for every READ.
 TestResult testEdgeEligibleDie(uint64_t seed) {
   EnvOptions o = edgeOptions(seed);
@@ -1332,23 +1332,32 @@ TestResult testEdgeEligibleDie(uint64_t seed) {
         background();
       }
     } else {
-      env.hold_die_status.insert(d);
+      // the die's status is held from the background step's DATA_OUT on, so that the die
+      // becomes free at a chosen cycle with a second background read waiting
       const size_t from = env.ops.size();
       background();
       ok &= env.runUntil(
           [&] {
             for (size_t i = from; i < env.ops.size(); ++i) {
-              if (env.ops[i].header.die == d) return true;
+              if (env.ops[i].header.die == d && env.ops[i].header.type == kOpDataOut) return true;
             }
             return false;
           },
-          20000, "background op on the die");
+          20000, "background DATA_OUT on the die");
+      env.hold_die_status.insert(d);
       background();
-      hit = b.send(d, block, w, pt, "hit on a busy die");
-      ok &= env.runUntil([&] { return env.accept_cycle.count(hit) != 0 && env.pendingRequests() == 0; }, 20000,
-                         "hit taken");
-      if (gap > 0) env.run(unsigned(gap));
-      env.hold_die_status.erase(d);
+      env.run(8);
+      if (gap < 0) {
+        env.hold_die_status.erase(d);
+        env.run(unsigned(-gap));
+        hit = b.send(d, block, w, pt, "hit on a die freed before it");
+      } else {
+        hit = b.send(d, block, w, pt, "hit on a die freed after it");
+        ok &= env.runUntil([&] { return env.accept_cycle.count(hit) != 0 && env.pendingRequests() == 0; }, 20000,
+                           "hit taken");
+        env.run(unsigned(gap));
+        env.hold_die_status.erase(d);
+      }
     }
     const Expectation& e = b.planned(hit);
     if (!e.hit) built = false;
