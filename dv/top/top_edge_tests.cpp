@@ -1205,18 +1205,19 @@ TestResult testEdgeConfirm(uint64_t seed) {
   bool ok = b.teach({{die, block, 0, pt, ramp(levels, -10, 2), 1},
                      {die, block, 1, pt, ramp(levels, 20, 1), 14},
                      {die, block, 2, pt, ramp(levels, 50, 1), 5},
-                     {die, block, 3, pt, ramp(levels, 35, 2), 1},
+                     {die, block, 3, pt, ramp(levels, -25, -2), 1},
                      {other_die, block, 1, pt, alternating(levels, 20, -20), 1}});
   bool built = ok;
   const Ranges narrow = uniformRanges(-30, 40);
 
   // A move of the first read, passed at exactly that read
-  auto passAt = [&](unsigned wordline, const std::string& label, const std::string& reason, bool moved) {
+  auto passAt = [&](unsigned wordline, const std::string& label, const std::string& reason, bool corrected,
+                    bool clamp) {
     const unsigned tag = b.send(die, block, wordline, pt, label);
-    built &= b.plan(tag, reason);
+    built &= b.plan(tag, reason, corrected);
     bool clamped = false;
     const LevelOffsets first = b.firstOffsets(b.planned(tag), pt, env.model.active_bank, &clamped);
-    if (moved && !clamped && !b.planned(tag).corrected) built = false;
+    if (clamped != clamp) built = false;
     b.exact[{die, block, wordline, pt}] = b.wire(pt, first);
     ok &= b.drain();
     ok &= expectCompletion(env, tag, kOk, kMethodFirst);
@@ -1239,18 +1240,18 @@ TestResult testEdgeConfirm(uint64_t seed) {
 
   // clamped: zone 2 sits above the narrowed range
   ok &= b.commit(narrow);
-  passAt(39, "clamped flat pass", "none", true);
+  passAt(39, "clamped flat pass", "none", false, true);
   const unsigned zone2 = b.cache[{die, block, 2}].conf;
   probe(2, 39, pick(env, 32, 38), "lower");
 
   // extrapolated: the lower half of zone 0 from zone 1
-  passAt(pick(env, 0, 4), "extrapolated pass", "extrapolated from above", true);
+  passAt(pick(env, 0, 4), "extrapolated pass", "extrapolated from above", true, false);
   const unsigned zone0 = b.cache[{die, block, 0}].conf;
   probe(0, 7, pick(env, 0, 4), "extrapolated from above");
 
   // extrapolated and clamped: past WL_LAST in zone 3, from zone 2
   ok &= b.commit(narrow);
-  passAt(pick(env, 70, 200), "extrapolated and clamped pass", "extrapolated from below", true);
+  passAt(pick(env, 70, 200), "extrapolated and clamped pass", "extrapolated from below", true, true);
   const unsigned zone3 = b.cache[{die, block, 3}].conf;
   probe(3, 55, pick(env, 48, 54), "lower");
 
