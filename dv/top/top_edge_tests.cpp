@@ -1093,6 +1093,8 @@ TestResult testEdgeClamp(uint64_t seed) {
   env.apbWrite(uint16_t(reg::kCounterBase + 4 * kCntPredClamp), 0, b.refusal("COUNTER 26 write"));
   env.apbDrain();
   b.prediction_clamps = 0;
+  env.model.prediction_clamps = 0;
+  env.model.prediction_clamps_open = 0;
   ok &= b.checkPredictionClamps("after the clear");
 
   // many reads at once so that first reads and reads at the defaults meet in one cycle
