@@ -438,6 +438,13 @@ and both signs, exact halves, values past the 7-bit range before the clamp, lega
 one value and ranges that exclude zero, levels of other page types left alone, and the count
 of prediction clamps on a hit, a miss and a read at the defaults.
 
+The reference model clamps every first read and the read at the defaults after a failed hit
+to the job's bank, and counts a prediction clamp of a first read at its lookup and one of a
+read at the defaults from the completion, whose method shows that the step at the defaults
+was handed to the scheduler. Every run that checks its counters at the end compares
+``COUNTER 26`` with that count. It allows one more for each lookup whose outcomes disagree
+on the clamp, and two more for each XOR member read, whose lookup the ports do not show.
+
 Valley accuracy
 ~~~~~~~~~~~~~~~
 
