@@ -1311,6 +1311,7 @@ TestResult testEdgeEligibleDie(uint64_t seed) {
   b.tag_end = 6;
 
   const unsigned rounds = 240;
+  unsigned done = 0;
   std::map<uint64_t, unsigned> latency;
   std::map<std::string, unsigned> cases;
   unsigned background_wordline = 0;
@@ -1371,6 +1372,7 @@ TestResult testEdgeEligibleDie(uint64_t seed) {
       ++latency[env.first_op_cycle[hit] - env.accept_cycle[hit]];
     }
     ok &= b.drain();
+    ++done;
   }
   ok &= b.drain();
   ok &= b.checkPredictionClamps("eligible die");
@@ -1379,7 +1381,7 @@ TestResult testEdgeEligibleDie(uint64_t seed) {
   }
   std::string text;
   for (const auto& bin : latency) text += " " + std::to_string(bin.first) + ":" + std::to_string(bin.second);
-  return edgeFinish(b, ok && built, std::to_string(rounds) + " hits, idle-die latency cycles:hits" + text);
+  return edgeFinish(b, ok && built && done == rounds, std::to_string(done) + " hits, idle-die latency cycles:hits" + text);
 }
 
 // EDGE BIT WRITES AMONG REQUESTS
