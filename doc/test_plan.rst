@@ -387,10 +387,9 @@ target run, and neither the clamp nor the edge bit changes its reads: an interpo
 lies between two entries and so within the measurement firmware's legal range. The figure
 of release 1.1 stands for it.
 
-The spread runs answer the design review's concern about edge extrapolation. Each entry is
-taken as the offsets at its zone's centre, but an entry taught on one side of the centre
-holds offsets of that side, and extrapolation then carries the error further in the wrong
-direction. ``warm_cache_profile_spread`` (both bits set) and
+The spread runs measure a hazard of edge extrapolation. Each entry is taken as the offsets
+at its zone's centre, but an entry taught on one side of the centre holds offsets of that
+side, and extrapolation then carries the error further in the wrong direction. ``warm_cache_profile_spread`` (both bits set) and
 ``warm_cache_profile_spread_flat`` (both clear) differ from ``warm_cache_profile`` in one
 respect only: every warming read and the confirming read of a zone go to one wordline drawn
 uniformly from the zone's 16 wordlines. The draws come from a generator of their own with
