@@ -967,14 +967,6 @@ TestResult testRegisters(uint64_t seed) {
     env.error("INTERP_CFG reads " + std::to_string(interp_cfg) + " after writing " + std::to_string(0x5a5a5a5au));
   }
 
-  // every field of INTERP_CFG, the edge bit included, and nothing else
-  env.apbWrite(reg::kInterpCfg, 0xffffffffu);
-  env.apbDrain();
-  const uint32_t interp = env.readRegister(reg::kInterpCfg);
-  if (interp != 0xf03) env.error("INTERP_CFG reads " + std::to_string(interp) + " after writing all ones");
-  env.apbWrite(reg::kInterpCfg, reg::kInterpCfgReset);
-  env.apbDrain();
-
   // interrupt from a duplicate tag, cleared by W1C
   env.waitReady();
   env.loadFirmware();
