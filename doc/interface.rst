@@ -428,7 +428,7 @@ A read at wordline ``w`` in zone ``z`` (the zone rule under Read and abort reque
 * otherwise, with ``INTERP_CFG.edge`` set, the read looks at the zone on its other side, ``o = z + 1`` when ``w < c_z`` and ``o = z - 1`` when ``w > c_z``, and when ``o`` pairs with ``z`` the read extrapolates with ``n = o``;
 * otherwise there is no neighbour.
 
-The reads that extrapolate are therefore those in the lower half of zone 0, those in the upper half of zone 3, and those whose own side holds an empty zone or a zone at the same centre, when the zone on the other side pairs. A read in zone 3 at a wordline past ``WL_LAST`` lies above the zone's centre, so it extrapolates from zone 2 when the edge bit is set and zone 3 is not empty, and has no neighbour otherwise. A wordline past ``WL_LAST`` that the zone rule puts in another zone follows the rules above. With a neighbour, ``d = |w - c_z|``, ``D = |c_n - c_z|`` and the weight is ``t = min(15, floor(16 d / D))`` sixteenths.
+The reads that extrapolate are therefore those in the lower half of zone 0, those in the upper half of zone 3, and those whose own side holds an empty zone, when the zone on the other side pairs. Two adjacent zones that are both non-empty always have different centres, because ``c_z <= last_z < F_(z+1) <= c_(z+1)``, so the rule on ``D`` never refuses such a pair. A read in zone 3 at a wordline past ``WL_LAST`` lies above the zone's centre, so with the edge bit set it extrapolates from zone 2 when zones 2 and 3 pair, and it has no neighbour otherwise. A wordline past ``WL_LAST`` that the zone rule puts in another zone follows the rules above. With a neighbour, ``d = |w - c_z|``, ``D = |c_n - c_z|`` and the weight is ``t = min(15, floor(16 d / D))`` sixteenths.
 
 The lookup reads the zone's set and, when there is a neighbour, the neighbour's set in the same cycle. The neighbour qualifies when all of these hold:
 
