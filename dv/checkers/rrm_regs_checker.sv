@@ -29,7 +29,11 @@ module rrm_regs_checker #(
     input wire [`RRM_DEC_DEADLINE_W-1:0] cfg_drain_span,
     input wire [`RRM_ZONE_REG_W-1:0] cfg_wl_last,
     input wire        cfg_interp_enable,
+    input wire        cfg_interp_edge,
     input wire [`RRM_CONF_W-1:0] cfg_interp_min_conf,
+    input wire        pred_clamp_first,
+    input wire        pred_clamp_defaults,
+    input wire [`RRM_CNT_VALUE_W-1:0] pred_clamp_count,
     input wire        usec_tick,
     input wire [`RRM_USEC_PORT_W-1:0] usec_count
 );
@@ -39,6 +43,8 @@ module rrm_regs_checker #(
   localparam [`RRM_APB_ADDR_W-1:0] WL_LAST = 16'h0068;
   localparam [`RRM_APB_ADDR_W-1:0] INTERP_CFG = 16'h006C;
   localparam integer MIN_CONF_LSB = 8;
+  localparam integer EDGE_BIT = 1;
+  localparam [`RRM_APB_ADDR_W-1:0] PRED_CLAMP_COUNTER = 16'h00E8;
   localparam [2:0] TABLE_WINDOW = 3'b010;
 
   reg  [BOUND_W-1:0] bound_reg   [0:1];
@@ -211,12 +217,38 @@ module rrm_regs_checker #(
   a_interp_takes_write :
   assert property (@(posedge clk) disable iff (!rst_n)
       interp_write |=> (cfg_interp_enable == $past(s_apb_pwdata[0])) &&
+                       (cfg_interp_edge == $past(s_apb_pwdata[EDGE_BIT])) &&
                        (cfg_interp_min_conf == $past(s_apb_pwdata[MIN_CONF_LSB+:`RRM_CONF_W])));
 
   a_interp_only_by_write :
   assert property (@(posedge clk) disable iff (!rst_n)
       $past(rst_n) && !$past(interp_write) |->
-      $stable(cfg_interp_enable) && $stable(cfg_interp_min_conf));
+      $stable(cfg_interp_enable) && $stable(cfg_interp_edge) && $stable(cfg_interp_min_conf));
+
+  // PREDICTION CLAMP COUNTER
+  // The checker keeps its own count. The unit testbench loads it together with
+  // the counter when it preloads the counter for the saturation test.
+  reg  [`RRM_CNT_VALUE_W-1:0] pred_clamp_model_reg;
+  wire                        pred_clamp_clear;
+  wire [`RRM_CNT_VALUE_W+1:0] pred_clamp_sum;
+
+  assign pred_clamp_clear = write_done && (s_apb_paddr == PRED_CLAMP_COUNTER);
+  assign pred_clamp_sum = pred_clamp_model_reg + pred_clamp_first + pred_clamp_defaults;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pred_clamp_model_reg <= {`RRM_CNT_VALUE_W{1'b0}};
+    end else if (pred_clamp_clear) begin
+      pred_clamp_model_reg <= pred_clamp_first + pred_clamp_defaults;
+    end else if (pred_clamp_sum > {`RRM_CNT_VALUE_W{1'b1}}) begin
+      pred_clamp_model_reg <= {`RRM_CNT_VALUE_W{1'b1}};
+    end else begin
+      pred_clamp_model_reg <= pred_clamp_sum[`RRM_CNT_VALUE_W-1:0];
+    end
+  end
+
+  a_pred_clamp_counts :
+  assert property (@(posedge clk) disable iff (!rst_n) pred_clamp_count == pred_clamp_model_reg);
 
   a_span_drops_on_tick :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -252,7 +284,11 @@ bind rrm_regs rrm_regs_checker #(
     .cfg_drain_span(cfg_drain_span),
     .cfg_wl_last  (cfg_wl_last),
     .cfg_interp_enable(cfg_interp_enable),
+    .cfg_interp_edge(cfg_interp_edge),
     .cfg_interp_min_conf(cfg_interp_min_conf),
+    .pred_clamp_first(cnt_event[RRM_CNT_PRED_CLAMP]),
+    .pred_clamp_defaults(cnt_pred_clamp_defaults),
+    .pred_clamp_count(counter_reg[RRM_CNT_PRED_CLAMP]),
     .usec_tick    (usec_tick),
     .usec_count   (usec_count)
 );

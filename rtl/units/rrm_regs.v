@@ -39,6 +39,7 @@ module rrm_regs #(
     output wire [      `RRM_ZONE_REG_W-1:0] cfg_zone2,
     output wire [      `RRM_ZONE_REG_W-1:0] cfg_wl_last,
     output wire                             cfg_interp_enable,
+    output wire                             cfg_interp_edge,
     output wire [          `RRM_CONF_W-1:0] cfg_interp_min_conf,
     output wire [      `RRM_USEC_DIV_W-1:0] cfg_usec_div,
     output wire [   `RRM_SOFT_SENSES_W-1:0] cfg_soft_senses,
@@ -84,6 +85,7 @@ module rrm_regs #(
 
     // EVENTS AND INTERRUPT
     input  wire [`RRM_CNT_COUNT-1:0] cnt_event,
+    input  wire                      cnt_pred_clamp_defaults,
     output wire                      irq
 );
 
@@ -150,6 +152,7 @@ module rrm_regs #(
   localparam [SAT_W-1:0] SAT_RESET = RRM_VALLEY_SAT_RESET[SAT_W-1:0];
   localparam [`RRM_ZONE_REG_W-1:0] WL_LAST_RESET = RRM_WL_LAST_RESET[`RRM_ZONE_REG_W-1:0];
   localparam INTERP_ENABLE_RESET = RRM_INTERP_CFG_RESET[RRM_INTERP_ENABLE_BIT];
+  localparam INTERP_EDGE_RESET = RRM_INTERP_CFG_RESET[RRM_INTERP_EDGE_BIT];
   localparam [RRM_CONF_W-1:0] MIN_CONF_RESET =
       RRM_INTERP_CFG_RESET[RRM_INTERP_MIN_CONF_LSB+:RRM_CONF_W];
 
@@ -176,6 +179,7 @@ module rrm_regs #(
   reg [`RRM_ZONE_REG_W-1:0] zone2_reg;
   reg [`RRM_ZONE_REG_W-1:0] wl_last_reg;
   reg interp_enable_reg;
+  reg interp_edge_reg;
   reg [RRM_CONF_W-1:0] min_conf_reg;
   reg [`RRM_USEC_DIV_W-1:0] usec_div_reg;
   reg [SENSES_W-1:0] senses_reg;
@@ -365,6 +369,7 @@ module rrm_regs #(
         RRM_REG_WL_LAST: read_data[`RRM_ZONE_REG_W-1:0] = wl_last_reg;
         RRM_REG_INTERP_CFG: begin
           read_data[RRM_INTERP_ENABLE_BIT] = interp_enable_reg;
+          read_data[RRM_INTERP_EDGE_BIT] = interp_edge_reg;
           read_data[RRM_INTERP_MIN_CONF_LSB+:RRM_CONF_W] = min_conf_reg;
         end
         RRM_REG_XOR_SCRATCH_LO: read_data[DATA_W-1:SCRATCH_ALIGN] = scratch_lo_reg;
@@ -417,6 +422,7 @@ module rrm_regs #(
       sat_reg            <= SAT_RESET;
       wl_last_reg        <= WL_LAST_RESET;
       interp_enable_reg  <= INTERP_ENABLE_RESET;
+      interp_edge_reg    <= INTERP_EDGE_RESET;
       min_conf_reg       <= MIN_CONF_RESET;
       scratch_lo_reg     <= {SCRATCH_LO_W{1'b0}};
       scratch_hi_reg     <= {SCRATCH_HI_W{1'b0}};
@@ -457,6 +463,7 @@ module rrm_regs #(
         RRM_REG_WL_LAST:        wl_last_reg <= s_apb_pwdata[`RRM_ZONE_REG_W-1:0];
         RRM_REG_INTERP_CFG: begin
           interp_enable_reg <= s_apb_pwdata[RRM_INTERP_ENABLE_BIT];
+          interp_edge_reg   <= s_apb_pwdata[RRM_INTERP_EDGE_BIT];
           min_conf_reg      <= s_apb_pwdata[RRM_INTERP_MIN_CONF_LSB+:RRM_CONF_W];
         end
         RRM_REG_XOR_SCRATCH_LO: scratch_lo_reg <= s_apb_pwdata[DATA_W-1:SCRATCH_ALIGN];
@@ -538,25 +545,30 @@ module rrm_regs #(
   assign event_pop = rd_ok && (s_apb_paddr == RRM_REG_EVENT_HI) && event_valid;
 
   // EVENT COUNTERS
+  // The prediction-clamp counter alone takes a second event, so it can add two.
   genvar counter;
   generate
     for (counter = 0; counter < RRM_CNT_COUNT; counter = counter + 1) begin : g_counter
       wire clear;
-      wire saturated;
+      wire second;
+      wire [1:0] events;
+      wire [CNT_W:0] sum;
 
       assign clear = wr_ok && counter_hit && (counter_index == counter);
-      assign saturated = &counter_reg[counter];
+      assign second = (counter == RRM_CNT_PRED_CLAMP) && cnt_pred_clamp_defaults;
+      assign events = {1'b0, cnt_event[counter]} + {1'b0, second};
+      assign sum = {1'b0, counter_reg[counter]} + {{(CNT_W - 1) {1'b0}}, events};
       assign counter_terms[counter*CNT_W+:CNT_W] =
           (counter_index == counter) ? counter_reg[counter] : {CNT_W{1'b0}};
 
-      // A clearing write keeps an event of the same cycle.
+      // A clearing write keeps the events of the same cycle.
       always @(posedge clk) begin
         if (!rst_n) begin
           counter_reg[counter] <= {CNT_W{1'b0}};
         end else if (clear) begin
-          counter_reg[counter] <= {{(CNT_W - 1) {1'b0}}, cnt_event[counter]};
-        end else if (cnt_event[counter] && !saturated) begin
-          counter_reg[counter] <= counter_reg[counter] + 1'b1;
+          counter_reg[counter] <= {{(CNT_W - 2) {1'b0}}, events};
+        end else if (events != 2'd0) begin
+          counter_reg[counter] <= sum[CNT_W] ? {CNT_W{1'b1}} : sum[CNT_W-1:0];
         end
       end
     end
@@ -647,6 +659,7 @@ module rrm_regs #(
   assign cfg_zone2 = zone2_reg;
   assign cfg_wl_last = wl_last_reg;
   assign cfg_interp_enable = interp_enable_reg;
+  assign cfg_interp_edge = interp_edge_reg;
   assign cfg_interp_min_conf = min_conf_reg;
   assign cfg_usec_div = usec_div_reg;
   assign cfg_soft_senses = senses_legal;

@@ -35,6 +35,7 @@ module rrm_regs_tb #(
     output wire [`RRM_ZONE_REG_W-1:0] cfg_zone2,
     output wire [`RRM_ZONE_REG_W-1:0] cfg_wl_last,
     output wire        cfg_interp_enable,
+    output wire        cfg_interp_edge,
     output wire [`RRM_CONF_W-1:0] cfg_interp_min_conf,
     output wire [`RRM_USEC_DIV_W-1:0] cfg_usec_div,
     output wire [`RRM_SOFT_SENSES_W-1:0] cfg_soft_senses,
@@ -66,6 +67,7 @@ module rrm_regs_tb #(
     input  wire        event_push,
     output wire        event_pop,
     input wire [`RRM_CNT_COUNT-1:0] cnt_event,
+    input  wire        cnt_pred_clamp_defaults,
     output wire        irq,
     output wire        usec_tick,
     output wire [`RRM_USEC_W-1:0] usec_now,
@@ -73,6 +75,8 @@ module rrm_regs_tb #(
     input wire [$clog2(`RRM_CNT_COUNT)-1:0] preload_index,
     input wire [`RRM_CNT_VALUE_W-1:0] preload_value
 );
+
+  `include "rrm_defs.vh"
 
   rrm_regs #(
       .DIE_COUNT(DIE_COUNT),
@@ -108,6 +112,7 @@ module rrm_regs_tb #(
       .cfg_zone2       (cfg_zone2),
       .cfg_wl_last     (cfg_wl_last),
       .cfg_interp_enable(cfg_interp_enable),
+      .cfg_interp_edge (cfg_interp_edge),
       .cfg_interp_min_conf(cfg_interp_min_conf),
       .cfg_usec_div    (cfg_usec_div),
       .cfg_soft_senses (cfg_soft_senses),
@@ -141,6 +146,7 @@ module rrm_regs_tb #(
       .usec_tick       (usec_tick),
       .usec_count      (usec_now[`RRM_USEC_PORT_W-1:0]),
       .cnt_event       (cnt_event),
+      .cnt_pred_clamp_defaults(cnt_pred_clamp_defaults),
       .irq             (irq)
   );
 
@@ -158,6 +164,9 @@ module rrm_regs_tb #(
   always @(negedge clk) begin
     if (preload_valid) begin
       u_regs.counter_reg[preload_index] = preload_value;
+      if (preload_index == RRM_CNT_PRED_CLAMP) begin
+        u_regs.u_rrm_regs_checker.pred_clamp_model_reg = preload_value;
+      end
     end
   end
 

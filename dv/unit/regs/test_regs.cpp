@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -47,7 +48,8 @@ const Scalar kScalars[] = {
     {RRM_REG_VALLEY_SAT, RRM_VALLEY_SAT_THRESHOLD_MASK, RRM_VALLEY_SAT_RESET},
     {RRM_REG_WL_LAST, RRM_WL_LAST_MASK, RRM_WL_LAST_RESET},
     {RRM_REG_INTERP_CFG,
-     RRM_INTERP_CFG_ENABLE | (RRM_INTERP_CFG_MIN_CONF_MASK << RRM_INTERP_CFG_MIN_CONF_SHIFT),
+     RRM_INTERP_CFG_ENABLE | RRM_INTERP_CFG_EDGE |
+         (RRM_INTERP_CFG_MIN_CONF_MASK << RRM_INTERP_CFG_MIN_CONF_SHIFT),
      RRM_INTERP_CFG_RESET},
 };
 constexpr unsigned kDecDeadline = 4;
@@ -86,6 +88,7 @@ struct Inputs {
   unsigned pstrb = 0xF;
   bool bind_valid = false, bind_bank = false, release_valid = false, release_bank = false;
   uint32_t cnt_event = 0;
+  bool pred_clamp_defaults = false;  // second event of the prediction-clamp counter
   bool event_push = false;
   bool event_valid = false;
   uint64_t event_head = 0;
@@ -288,12 +291,15 @@ class Model {
     irq_status_ = (irq_status_ | set) & RRM_IRQ_ALL;
 
     // COUNTERS
+    // The prediction-clamp counter counts first reads and reads at the defaults, so
+    // it can add two in a cycle.
     for (unsigned n = 0; n < RRM_CNT_COUNT; ++n) {
-      const bool event = (in.cnt_event >> n) & 1;
+      uint64_t events = (in.cnt_event >> n) & 1;
+      if (n == RRM_CNT_PRED_CLAMP && in.pred_clamp_defaults) ++events;
       if (write_ok && a == RRM_REG_COUNTER(n)) {
-        counter_[n] = event ? 1 : 0;
-      } else if (event && counter_[n] != 0xFFFFFFFFu) {
-        ++counter_[n];
+        counter_[n] = uint32_t(events);
+      } else {
+        counter_[n] = uint32_t(std::min<uint64_t>(counter_[n] + events, 0xFFFFFFFFull));
       }
     }
     if (in.preload_valid) counter_[in.preload_index] = in.preload_value;
@@ -377,6 +383,7 @@ class Bench {
 
   // Inputs forced by a directed step.
   uint32_t force_events = 0;
+  bool force_defaults = false;
   bool force_push = false;
   std::deque<uint64_t> events;  // the event queue as the health monitor shows it
   uint64_t pops = 0;
@@ -520,6 +527,7 @@ class Bench {
     in.event_push = force_push;
     for (unsigned n = 0; n < RRM_CNT_COUNT; ++n)
       if (event_rate && random(1000) < event_rate) in.cnt_event |= 1u << n;
+    in.pred_clamp_defaults = force_defaults || (event_rate && random(1000) < event_rate);
     if (event_rate && random(1000) < event_rate) in.event_push = true;
     in.event_valid = !events.empty();
     in.event_head = events.empty() ? (uint64_t(rng()) << 32 | rng()) : events.front();
@@ -560,6 +568,7 @@ class Bench {
     top_->release_valid = in.release_valid;
     top_->release_bank = in.release_bank;
     top_->cnt_event = in.cnt_event;
+    top_->cnt_pred_clamp_defaults = in.pred_clamp_defaults;
     top_->event_push = in.event_push;
     top_->event_valid = in.event_valid;
     top_->event_head = in.event_head;
@@ -629,6 +638,7 @@ class Bench {
     expect(d.cfg_wl_last == s[kWlLast], "cfg_wl_last");
     expect(bool(d.cfg_interp_enable) == bool(s[kInterpCfg] & RRM_INTERP_CFG_ENABLE),
            "cfg_interp_enable");
+    expect(bool(d.cfg_interp_edge) == bool(s[kInterpCfg] & RRM_INTERP_CFG_EDGE), "cfg_interp_edge");
     expect(d.cfg_interp_min_conf ==
                ((s[kInterpCfg] >> RRM_INTERP_CFG_MIN_CONF_SHIFT) & RRM_INTERP_CFG_MIN_CONF_MASK),
            "cfg_interp_min_conf");
@@ -826,6 +836,84 @@ void testDrainSpan(Bench& bench) {
   writeDeadline(bench, RRM_DEC_DEADLINE_RESET);
 }
 
+// PREDICTION CLAMPS
+// COUNTER 26 at 0x0E8 counts first reads and reads at the defaults, two at once
+// when both come in one cycle, saturates and is cleared by a write that keeps the
+// events of its own cycle.
+void pulseClamps(Bench& bench, bool first, bool defaults, unsigned cycles = 1) {
+  bench.force_events = first ? 1u << RRM_CNT_PRED_CLAMP : 0;
+  bench.force_defaults = defaults;
+  bench.idle(cycles);
+  bench.force_events = 0;
+  bench.force_defaults = false;
+}
+
+void clearClampsWith(Bench& bench, bool first, bool defaults) {
+  Transfer t;
+  t.write = true;
+  t.address = 0x0E8;
+  bench.queue(t);
+  bench.force_events = first ? 1u << RRM_CNT_PRED_CLAMP : 0;
+  bench.force_defaults = defaults;
+  while (bench.busy()) bench.idle(1);
+  bench.force_events = 0;
+  bench.force_defaults = false;
+}
+
+void preloadClamps(Bench& bench, uint32_t value) {
+  bench.preload_index = RRM_CNT_PRED_CLAMP;
+  bench.preload_value = value;
+  bench.force_preload = true;
+  bench.idle(1);
+  bench.force_preload = false;
+}
+
+void testPredictionClamps(Bench& bench) {
+  TestCount& count = bench.count;
+  count.check(RRM_REG_COUNTER(RRM_CNT_PRED_CLAMP) == 0x0E8u, "COUNTER 26 sits at 0x0E8");
+  count.check(bench.write(0x0E8, 0), "COUNTER 26 cleared");
+  count.check(bench.read(0x0E8) == 0, "COUNTER 26 reads zero after the clear");
+  bench.read(0x0EC, true);
+  count.check(!bench.write(0x0EC, 0), "write to 0x0EC refused");
+
+  count.check(bench.write(RRM_REG_IRQ_STATUS, RRM_IRQ_ALL), "interrupts cleared");
+  const uint32_t table_clamps = bench.read(RRM_REG_COUNTER(RRM_CNT_CLAMP));
+  pulseClamps(bench, true, false, 3);
+  count.check(bench.read(0x0E8) == 3, "first reads count one each");
+  pulseClamps(bench, false, true, 4);
+  count.check(bench.read(0x0E8) == 7, "reads at the defaults count one each");
+  pulseClamps(bench, true, true, 5);
+  count.check(bench.read(0x0E8) == 17, "both in one cycle add two");
+  count.check(bench.read(RRM_REG_COUNTER(RRM_CNT_CLAMP)) == table_clamps &&
+                  bench.read(RRM_REG_IRQ_STATUS) == 0,
+              "prediction clamps leave COUNTER 11 and the interrupts alone");
+
+  clearClampsWith(bench, true, true);
+  count.check(bench.read(0x0E8) == 2, "both events in the clearing cycle are kept");
+  clearClampsWith(bench, false, true);
+  count.check(bench.read(0x0E8) == 1, "a read at the defaults in the clearing cycle is kept");
+  clearClampsWith(bench, true, false);
+  count.check(bench.read(0x0E8) == 1, "a first read in the clearing cycle is kept");
+  clearClampsWith(bench, false, false);
+  count.check(bench.read(0x0E8) == 0, "a quiet clear reads zero");
+
+  preloadClamps(bench, 0xFFFFFFFDu);
+  pulseClamps(bench, true, true);
+  count.check(bench.read(0x0E8) == 0xFFFFFFFFu, "two from 2^32 - 3 reach the top");
+  preloadClamps(bench, 0xFFFFFFFEu);
+  pulseClamps(bench, true, true);
+  count.check(bench.read(0x0E8) == 0xFFFFFFFFu, "two from 2^32 - 2 saturate");
+  pulseClamps(bench, true, true, 3);
+  pulseClamps(bench, false, true, 2);
+  count.check(bench.read(0x0E8) == 0xFFFFFFFFu, "a saturated counter stays");
+  preloadClamps(bench, 0xFFFFFFFEu);
+  pulseClamps(bench, false, true);
+  count.check(bench.read(0x0E8) == 0xFFFFFFFFu, "one from 2^32 - 2 reaches the top");
+  clearClampsWith(bench, true, true);
+  count.check(bench.read(0x0E8) == 2, "a saturated counter clears and keeps both events");
+  count.check(bench.write(0x0E8, 0), "COUNTER 26 cleared again");
+}
+
 unsigned randomAddress(Bench& bench) {
   const unsigned pick = bench.random(100);
   if (pick < 35) return bench.random(20) * 4;
@@ -912,8 +1000,9 @@ int main(int argc, char** argv) {
     count.check(bench.read(RRM_REG_WL_LAST) == 1023, "WL_LAST reset");
     count.check(bench.read(RRM_REG_INTERP_CFG) == 0x00000200u, "INTERP_CFG reset");
     count.check(bench.dut().cfg_wl_last == 1023 && !bench.dut().cfg_interp_enable &&
-                    bench.dut().cfg_interp_min_conf == 2,
-                "interpolation settings at reset: last wordline 1023, disabled, confidence 2");
+                    !bench.dut().cfg_interp_edge && bench.dut().cfg_interp_min_conf == 2,
+                "interpolation settings at reset: last wordline 1023, disabled, no edge, "
+                "confidence 2");
     count.check(bench.read(RRM_REG_EVENT_STATUS) == 0, "EVENT_STATUS reset");
     count.check(bench.read(RRM_REG_EVENT_LO) == 0, "EVENT_LO reset");
     count.check(bench.read(RRM_REG_EVENT_HI) == 0, "EVENT_HI reset");
@@ -969,16 +1058,27 @@ int main(int argc, char** argv) {
   count.check(bench.write(RRM_REG_WL_LAST, 517), "WL_LAST write");
   count.check(bench.read(RRM_REG_WL_LAST) == 517 && bench.dut().cfg_wl_last == 517,
               "WL_LAST reads back and drives its output");
-  count.check(bench.write(RRM_REG_INTERP_CFG, 0xFFFFF0FEu), "INTERP_CFG write outside the fields");
+  count.check(bench.write(RRM_REG_INTERP_CFG, 0xFFFFF0FCu), "INTERP_CFG write outside the fields");
   count.check(bench.read(RRM_REG_INTERP_CFG) == 0 && !bench.dut().cfg_interp_enable &&
-                  bench.dut().cfg_interp_min_conf == 0,
-              "INTERP_CFG drops the bits outside [0] and [11:8]");
+                  !bench.dut().cfg_interp_edge && bench.dut().cfg_interp_min_conf == 0,
+              "INTERP_CFG drops the bits outside [1:0] and [11:8]");
+  count.check(bench.write(RRM_REG_INTERP_CFG, RRM_INTERP_CFG_EDGE), "INTERP_CFG edge alone");
+  count.check(bench.read(RRM_REG_INTERP_CFG) == RRM_INTERP_CFG_EDGE &&
+                  bench.dut().cfg_interp_edge && !bench.dut().cfg_interp_enable,
+              "INTERP_CFG edge reads back and drives its output alone");
+  count.check(bench.write(RRM_REG_INTERP_CFG, 0x00000503u), "INTERP_CFG enable and edge");
+  count.check(bench.read(RRM_REG_INTERP_CFG) == 0x00000503u && bench.dut().cfg_interp_edge &&
+                  bench.dut().cfg_interp_enable && bench.dut().cfg_interp_min_conf == 5,
+              "INTERP_CFG enable, edge and confidence read back");
+  count.check(!bench.write(RRM_REG_INTERP_CFG, 0x0, 0x7), "partial strobe to INTERP_CFG refused");
+  count.check(bench.dut().cfg_interp_edge, "refused INTERP_CFG write keeps the edge bit");
   count.check(bench.write(RRM_REG_INTERP_CFG, 0x00000D01u), "INTERP_CFG write");
   count.check(bench.read(RRM_REG_INTERP_CFG) == 0x00000D01u && bench.dut().cfg_interp_enable &&
                   bench.dut().cfg_interp_min_conf == 13,
               "INTERP_CFG reads back and drives its outputs");
   count.check(bench.write(RRM_REG_INTERP_CFG, 0x00000F00u), "INTERP_CFG write, enable clear");
-  count.check(!bench.dut().cfg_interp_enable && bench.dut().cfg_interp_min_conf == 15,
+  count.check(!bench.dut().cfg_interp_enable && !bench.dut().cfg_interp_edge &&
+                  bench.dut().cfg_interp_min_conf == 15,
               "INTERP_CFG enable clear keeps the confidence field");
   count.check(bench.write(RRM_REG_WL_LAST, RRM_WL_LAST_RESET), "WL_LAST restore");
   count.check(bench.write(RRM_REG_INTERP_CFG, RRM_INTERP_CFG_RESET), "INTERP_CFG restore");
@@ -1031,6 +1131,7 @@ int main(int argc, char** argv) {
     bench.force_events = 0;
     count.check(bench.read(RRM_REG_COUNTER(6)) == 1, "event during clear counted");
   }
+  testPredictionClamps(bench);
 
   // INTERRUPTS
   count.check(bench.write(RRM_REG_IRQ_STATUS, RRM_IRQ_ALL), "clear all interrupts");
