@@ -133,6 +133,7 @@ module rrm_top #(
   wire [           `RRM_ZONE_REG_W-1:0] cfg_zone2;
   wire [           `RRM_ZONE_REG_W-1:0] cfg_wl_last;
   wire                                  cfg_interp_enable;
+  wire                                  cfg_interp_edge;
   wire [                RRM_CONF_W-1:0] cfg_interp_min_conf;
   wire [           `RRM_USEC_DIV_W-1:0] cfg_usec_div;
   wire                                  active_bank;
@@ -166,6 +167,7 @@ module rrm_top #(
   wire                                  release_valid;
   wire                                  release_bank;
   wire [             RRM_CNT_COUNT-1:0] cnt_event;
+  wire                                  cnt_pred_clamp_defaults;
   wire                                  cnt_requests;
   wire                                  cnt_completions;
   wire                                  cnt_dup_tag;
@@ -215,9 +217,11 @@ module rrm_top #(
   wire                                  lookup_host;
   wire [              RRM_CW_COUNT-1:0] lookup_cwmask;
   wire                                  lookup_nbr_valid;
+  wire                                  lookup_extrap;
   wire [                RRM_ZONE_W-1:0] lookup_nbr_zone;
   wire [            RRM_INTERP_T_W-1:0] lookup_weight;
   wire [                RRM_CONF_W-1:0] lookup_min_conf;
+  wire                                  lookup_bank;
   wire                                  result_valid;
   wire [                 RRM_CTX_W-1:0] result_ctx;
   wire [                 RRM_GEN_W-1:0] result_gen;
@@ -539,68 +543,70 @@ module rrm_top #(
       .SOFT_EN  (SOFT_EN),
       .XOR_EN   (XOR_EN)
   ) u_regs (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .s_apb_psel           (s_apb_psel),
-      .s_apb_penable        (s_apb_penable),
-      .s_apb_pwrite         (s_apb_pwrite),
-      .s_apb_paddr          (s_apb_paddr),
-      .s_apb_pwdata         (s_apb_pwdata),
-      .s_apb_pstrb          (s_apb_pstrb),
-      .s_apb_pprot          (s_apb_pprot),
-      .s_apb_pready         (s_apb_pready),
-      .s_apb_prdata         (s_apb_prdata),
-      .s_apb_pslverr        (s_apb_pslverr),
-      .cfg_auto_restore     (cfg_auto_restore),
-      .cfg_step_budget      (cfg_step_budget),
-      .cfg_time_budget      (cfg_time_budget),
-      .cfg_op_timeout       (cfg_op_timeout),
-      .cfg_dec_deadline     (cfg_dec_deadline),
-      .cfg_drain_span       (cfg_drain_span),
-      .cfg_trust            (cfg_trust),
-      .cfg_erased_ones      (cfg_erased_ones),
-      .cfg_pi_ones          (cfg_pi_ones),
-      .cfg_host_burst       (cfg_host_burst),
-      .cfg_first_age        (cfg_first_age),
-      .cfg_zone0            (cfg_zone0),
-      .cfg_zone1            (cfg_zone1),
-      .cfg_zone2            (cfg_zone2),
-      .cfg_wl_last          (cfg_wl_last),
-      .cfg_interp_enable    (cfg_interp_enable),
-      .cfg_interp_min_conf  (cfg_interp_min_conf),
-      .cfg_usec_div         (cfg_usec_div),
-      .cfg_soft_senses      (cfg_soft_senses),
-      .cfg_refine           (cfg_refine),
-      .cfg_refine_timeout   (cfg_refine_timeout),
-      .cfg_valley_enable    (cfg_valley_enable),
-      .cfg_valley_probes    (cfg_valley_probes),
-      .cfg_valley_spacing   (cfg_valley_spacing),
-      .cfg_valley_steer     (cfg_valley_steer),
-      .cfg_valley_first_jump(cfg_valley_first_jump),
-      .cfg_valley_max_jump  (cfg_valley_max_jump),
-      .cfg_valley_sat       (cfg_valley_sat),
-      .cfg_scratch          (cfg_scratch),
-      .active_bank          (active_bank),
-      .tbl_wr_valid         (tbl_wr_valid),
-      .tbl_wr_bank          (tbl_wr_bank),
-      .tbl_wr_addr          (tbl_wr_addr),
-      .tbl_wr_data          (tbl_wr_data),
-      .die_cmd_valid        (die_cmd_valid),
-      .die_cmd_die          (die_cmd_die),
-      .die_cmd_op           (die_cmd_op),
-      .bind_valid           (bind_valid),
-      .bind_bank            (bind_bank),
-      .release_valid        (release_valid),
-      .release_bank         (release_bank),
-      .event_valid          (event_valid),
-      .event_head           (event_head),
-      .event_level          (event_level),
-      .event_push           (event_push),
-      .event_pop            (event_pop),
-      .usec_tick            (usec_tick),
-      .usec_count           (usec_count),
-      .cnt_event            (cnt_event),
-      .irq                  (irq)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .s_apb_psel             (s_apb_psel),
+      .s_apb_penable          (s_apb_penable),
+      .s_apb_pwrite           (s_apb_pwrite),
+      .s_apb_paddr            (s_apb_paddr),
+      .s_apb_pwdata           (s_apb_pwdata),
+      .s_apb_pstrb            (s_apb_pstrb),
+      .s_apb_pprot            (s_apb_pprot),
+      .s_apb_pready           (s_apb_pready),
+      .s_apb_prdata           (s_apb_prdata),
+      .s_apb_pslverr          (s_apb_pslverr),
+      .cfg_auto_restore       (cfg_auto_restore),
+      .cfg_step_budget        (cfg_step_budget),
+      .cfg_time_budget        (cfg_time_budget),
+      .cfg_op_timeout         (cfg_op_timeout),
+      .cfg_dec_deadline       (cfg_dec_deadline),
+      .cfg_drain_span         (cfg_drain_span),
+      .cfg_trust              (cfg_trust),
+      .cfg_erased_ones        (cfg_erased_ones),
+      .cfg_pi_ones            (cfg_pi_ones),
+      .cfg_host_burst         (cfg_host_burst),
+      .cfg_first_age          (cfg_first_age),
+      .cfg_zone0              (cfg_zone0),
+      .cfg_zone1              (cfg_zone1),
+      .cfg_zone2              (cfg_zone2),
+      .cfg_wl_last            (cfg_wl_last),
+      .cfg_interp_enable      (cfg_interp_enable),
+      .cfg_interp_edge        (cfg_interp_edge),
+      .cfg_interp_min_conf    (cfg_interp_min_conf),
+      .cfg_usec_div           (cfg_usec_div),
+      .cfg_soft_senses        (cfg_soft_senses),
+      .cfg_refine             (cfg_refine),
+      .cfg_refine_timeout     (cfg_refine_timeout),
+      .cfg_valley_enable      (cfg_valley_enable),
+      .cfg_valley_probes      (cfg_valley_probes),
+      .cfg_valley_spacing     (cfg_valley_spacing),
+      .cfg_valley_steer       (cfg_valley_steer),
+      .cfg_valley_first_jump  (cfg_valley_first_jump),
+      .cfg_valley_max_jump    (cfg_valley_max_jump),
+      .cfg_valley_sat         (cfg_valley_sat),
+      .cfg_scratch            (cfg_scratch),
+      .active_bank            (active_bank),
+      .tbl_wr_valid           (tbl_wr_valid),
+      .tbl_wr_bank            (tbl_wr_bank),
+      .tbl_wr_addr            (tbl_wr_addr),
+      .tbl_wr_data            (tbl_wr_data),
+      .die_cmd_valid          (die_cmd_valid),
+      .die_cmd_die            (die_cmd_die),
+      .die_cmd_op             (die_cmd_op),
+      .bind_valid             (bind_valid),
+      .bind_bank              (bind_bank),
+      .release_valid          (release_valid),
+      .release_bank           (release_bank),
+      .event_valid            (event_valid),
+      .event_head             (event_head),
+      .event_level            (event_level),
+      .event_push             (event_push),
+      .event_pop              (event_pop),
+      .usec_tick              (usec_tick),
+      .usec_count             (usec_count),
+      .cnt_event              (cnt_event),
+      .cnt_pred_clamp_defaults(cnt_pred_clamp_defaults),
+      .irq                    (irq)
   );
 
   // HEALTH MONITOR
@@ -674,9 +680,11 @@ module rrm_top #(
       .lookup_host        (lookup_host),
       .lookup_cwmask      (lookup_cwmask),
       .lookup_nbr_valid   (lookup_nbr_valid),
+      .lookup_extrap      (lookup_extrap),
       .lookup_nbr_zone    (lookup_nbr_zone),
       .lookup_weight      (lookup_weight),
       .lookup_min_conf    (lookup_min_conf),
+      .lookup_bank        (lookup_bank),
       .bind_valid         (bind_valid),
       .bind_bank          (bind_bank),
       .release_valid      (release_valid),
@@ -726,6 +734,7 @@ module rrm_top #(
       .cfg_zone2          (cfg_zone2),
       .cfg_wl_last        (cfg_wl_last),
       .cfg_interp_enable  (cfg_interp_enable),
+      .cfg_interp_edge    (cfg_interp_edge),
       .cfg_interp_min_conf(cfg_interp_min_conf),
       .cfg_time_budget    (cfg_time_budget),
       .active_bank        (active_bank),

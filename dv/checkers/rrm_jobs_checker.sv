@@ -54,15 +54,18 @@ module rrm_jobs_checker #(
     input wire                    abort_room,
     input wire [ `RRM_ZONE_W-1:0] lookup_zone,
     input wire                    lookup_nbr_valid,
+    input wire                    lookup_extrap,
     input wire [ `RRM_ZONE_W-1:0] lookup_nbr_zone,
     input wire [`RRM_INTERP_T_W-1:0] lookup_weight,
     input wire [`RRM_ZONE_REG_W-1:0] cfg_zone0,
     input wire [`RRM_ZONE_REG_W-1:0] cfg_zone1,
     input wire [`RRM_ZONE_REG_W-1:0] cfg_zone2,
     input wire                    cfg_interp_enable,
+    input wire                    cfg_interp_edge,
     input wire [ `RRM_CONF_W-1:0] cfg_interp_min_conf,
     input wire [3*`RRM_ZONE_REG_W-1:0] committed_bounds,
     input wire                    committed_enable,
+    input wire                    committed_edge,
     input wire [ `RRM_CONF_W-1:0] committed_min_conf
 );
 
@@ -292,13 +295,43 @@ module rrm_jobs_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !lookup_nbr_valid |-> lookup_weight == {`RRM_INTERP_T_W{1'b0}});
 
+  a_extrap_needs_nbr :
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_extrap |-> lookup_nbr_valid);
+
+  // The request was judged a cycle before its lookup, under that cycle's state.
+  a_extrap_needs_edge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && lookup_extrap |-> $past(committed_edge));
+
   // Requests see the register outputs of three cycles before.
   a_committed_three_cycles :
   assert property (@(posedge clk) disable iff (!rst_n)
       $past(rst_n, 1) && $past(rst_n, 2) && $past(rst_n, 3) |->
       (committed_bounds == $past({cfg_zone2, cfg_zone1, cfg_zone0}, 3)) &&
       (committed_enable == $past(cfg_interp_enable, 3)) &&
+      (committed_edge == $past(cfg_interp_edge, 3)) &&
       (committed_min_conf == $past(cfg_interp_min_conf, 3)));
+
+  // EXTRAPOLATION COVER POINTS
+  wire inner_zone = (lookup_zone == 2'd1) || (lookup_zone == 2'd2);
+
+  extrap_zone0_lower :
+  cover property (@(posedge clk) disable iff (!rst_n) lookup_extrap && (lookup_zone == 2'd0));
+
+  extrap_zone3_upper :
+  cover property (@(posedge clk) disable iff (!rst_n) lookup_extrap && (lookup_zone == 2'd3));
+
+  extrap_inner_from_above :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      lookup_extrap && inner_zone && (lookup_nbr_zone == lookup_zone + 2'd1));
+
+  extrap_inner_from_below :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      lookup_extrap && inner_zone && (lookup_nbr_zone == lookup_zone - 2'd1));
+
+  extrap_weight_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      lookup_extrap && (lookup_weight == {`RRM_INTERP_T_W{1'b1}}));
 
 endmodule
 
@@ -355,14 +388,17 @@ bind rrm_jobs rrm_jobs_checker #(
     .abort_room   (u_intake.abt_in_ready),
     .lookup_zone  (lookup_zone),
     .lookup_nbr_valid(lookup_nbr_valid),
+    .lookup_extrap(lookup_extrap),
     .lookup_nbr_zone(lookup_nbr_zone),
     .lookup_weight(lookup_weight),
     .cfg_zone0    (cfg_zone0),
     .cfg_zone1    (cfg_zone1),
     .cfg_zone2    (cfg_zone2),
     .cfg_interp_enable(cfg_interp_enable),
+    .cfg_interp_edge(cfg_interp_edge),
     .cfg_interp_min_conf(cfg_interp_min_conf),
     .committed_bounds(u_intake.bounds_reg),
     .committed_enable(u_intake.enable_reg),
+    .committed_edge(u_intake.edge_reg),
     .committed_min_conf(u_intake.min_conf_reg)
 );

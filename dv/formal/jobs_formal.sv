@@ -43,6 +43,7 @@ module jobs_formal #(
     input wire [  `RRM_ZONE_REG_W-1:0] cfg_zone2,
     input wire [  `RRM_ZONE_REG_W-1:0] cfg_wl_last,
     input wire                         cfg_interp_enable,
+    input wire                         cfg_interp_edge,
     input wire [      `RRM_CONF_W-1:0] cfg_interp_min_conf,
     input wire [    `RRM_BUDGET_W-1:0] cfg_time_budget,
     input wire                         active_bank,
@@ -79,6 +80,7 @@ module jobs_formal #(
   wire [`RRM_GEN_W-1:0] lookup_gen;
   wire [`RRM_ZONE_W-1:0] lookup_zone;
   wire                  lookup_nbr_valid;
+  wire                  lookup_extrap;
   wire [`RRM_ZONE_W-1:0] lookup_nbr_zone;
   wire [`RRM_INTERP_T_W-1:0] lookup_weight;
   wire                  upd_valid;
@@ -116,9 +118,11 @@ module jobs_formal #(
       .lookup_host    (),
       .lookup_cwmask  (),
       .lookup_nbr_valid(lookup_nbr_valid),
+      .lookup_extrap  (lookup_extrap),
       .lookup_nbr_zone(lookup_nbr_zone),
       .lookup_weight  (lookup_weight),
       .lookup_min_conf(),
+      .lookup_bank    (),
       .bind_valid     (),
       .bind_bank      (),
       .release_valid  (),
@@ -168,6 +172,7 @@ module jobs_formal #(
       .cfg_zone2      (cfg_zone2),
       .cfg_wl_last    (cfg_wl_last),
       .cfg_interp_enable(cfg_interp_enable),
+      .cfg_interp_edge(cfg_interp_edge),
       .cfg_interp_min_conf(cfg_interp_min_conf),
       .cfg_time_budget(cfg_time_budget),
       .active_bank    (active_bank),
@@ -280,6 +285,7 @@ module jobs_formal #(
               ((lookup_zone != 2'd3) && (lookup_nbr_zone == lookup_zone + 2'd1)) ||
               ((lookup_zone != 2'd0) && (lookup_nbr_zone == lookup_zone - 2'd1)));
       a_weight_needs_nbr : assert (lookup_nbr_valid || (lookup_weight == 0));
+      a_extrap_needs_nbr : assert (!lookup_extrap || lookup_nbr_valid);
     end
   end
 

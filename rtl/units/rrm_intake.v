@@ -32,6 +32,7 @@ module rrm_intake #(
     input wire [`RRM_ZONE_REG_W-1:0] cfg_zone2,
     input wire [`RRM_ZONE_REG_W-1:0] cfg_wl_last,
     input wire                       cfg_interp_enable,
+    input wire                       cfg_interp_edge,
     input wire [    `RRM_CONF_W-1:0] cfg_interp_min_conf,
     input wire [  `RRM_BUDGET_W-1:0] cfg_time_budget,
     input wire                       active_bank,
@@ -61,9 +62,11 @@ module rrm_intake #(
     output wire                       lookup_host,
     output wire [  `RRM_CW_COUNT-1:0] lookup_cwmask,
     output wire                       lookup_nbr_valid,
+    output wire                       lookup_extrap,
     output wire [    `RRM_ZONE_W-1:0] lookup_nbr_zone,
     output wire [`RRM_INTERP_T_W-1:0] lookup_weight,
     output wire [    `RRM_CONF_W-1:0] lookup_min_conf,
+    output wire                       lookup_bank,
 
     // BANK BINDING
     output wire bind_valid,
@@ -115,6 +118,7 @@ module rrm_intake #(
   localparam integer ZONE2_RESET = 576;
   localparam integer WL_LAST_RESET = RRM_WL_LAST_RESET;
   localparam ENABLE_RESET = RRM_INTERP_CFG_RESET[RRM_INTERP_ENABLE_BIT];
+  localparam EDGE_RESET = RRM_INTERP_CFG_RESET[RRM_INTERP_EDGE_BIT];
   localparam [RRM_CONF_W-1:0] MIN_CONF_RESET =
       RRM_INTERP_CFG_RESET[RRM_INTERP_MIN_CONF_LSB+:RRM_CONF_W];
   localparam integer SUM0_RESET = ZONE0_RESET - 1;
@@ -184,7 +188,8 @@ module rrm_intake #(
   reg                       cnt_bad_req_reg;
   reg                       nbr_valid_reg;
   reg  [    RRM_ZONE_W-1:0] nbr_zone_reg;
-  reg                       nbr_above_reg;
+  reg                       extrap_reg;
+  reg                       side_above_reg;
   reg  [      CENTRE_W-1:0] centre_reg;
   reg  [      ODD_BITS-1:0] odds_sent_reg;
   reg  [    RRM_CONF_W-1:0] min_conf_sent_reg;
@@ -263,12 +268,14 @@ module rrm_intake #(
   // the pair distances, stage 3 the odd multiples of each distance.
   reg  [          3*BOUND_W-1:0] bounds_s1_reg;
   reg                            enable_s1_reg;
+  reg                            edge_s1_reg;
   reg  [         RRM_CONF_W-1:0] min_conf_s1_reg;
   reg  [ZONE_COUNT*CENTRE_W-1:0] centres_s1_reg;
   reg  [         ZONE_COUNT-1:0] empty_s1_reg;
 
   reg  [          3*BOUND_W-1:0] bounds_s2_reg;
   reg                            enable_s2_reg;
+  reg                            edge_s2_reg;
   reg  [         RRM_CONF_W-1:0] min_conf_s2_reg;
   reg  [ZONE_COUNT*CENTRE_W-1:0] centres_s2_reg;
   reg  [  PAIR_COUNT*DIST_W-1:0] dists_s2_reg;
@@ -276,6 +283,7 @@ module rrm_intake #(
 
   reg  [          3*BOUND_W-1:0] bounds_reg;
   reg                            enable_reg;
+  reg                            edge_reg;
   reg  [         RRM_CONF_W-1:0] min_conf_reg;
   reg  [ZONE_COUNT*CENTRE_W-1:0] centres_reg;
   reg  [         PAIR_COUNT-1:0] pair_ok_reg;
@@ -319,12 +327,14 @@ module rrm_intake #(
     if (!rst_n) begin
       bounds_s1_reg   <= BOUNDS_RESET;
       enable_s1_reg   <= ENABLE_RESET;
+      edge_s1_reg     <= EDGE_RESET;
       min_conf_s1_reg <= MIN_CONF_RESET;
       centres_s1_reg  <= CENTRES_RESET;
       empty_s1_reg    <= EMPTY_RESET;
     end else begin
       bounds_s1_reg   <= cfg_bounds;
       enable_s1_reg   <= cfg_interp_enable;
+      edge_s1_reg     <= cfg_interp_edge;
       min_conf_s1_reg <= cfg_interp_min_conf;
       centres_s1_reg  <= centres;
       empty_s1_reg    <= empty;
@@ -361,6 +371,7 @@ module rrm_intake #(
     if (!rst_n) begin
       bounds_s2_reg   <= BOUNDS_RESET;
       enable_s2_reg   <= ENABLE_RESET;
+      edge_s2_reg     <= EDGE_RESET;
       min_conf_s2_reg <= MIN_CONF_RESET;
       centres_s2_reg  <= CENTRES_RESET;
       dists_s2_reg    <= DISTS_RESET;
@@ -368,6 +379,7 @@ module rrm_intake #(
     end else begin
       bounds_s2_reg   <= bounds_s1_reg;
       enable_s2_reg   <= enable_s1_reg;
+      edge_s2_reg     <= edge_s1_reg;
       min_conf_s2_reg <= min_conf_s1_reg;
       centres_s2_reg  <= centres_s1_reg;
       dists_s2_reg    <= dists;
@@ -405,6 +417,7 @@ module rrm_intake #(
     if (!rst_n) begin
       bounds_reg   <= BOUNDS_RESET;
       enable_reg   <= ENABLE_RESET;
+      edge_reg     <= EDGE_RESET;
       min_conf_reg <= MIN_CONF_RESET;
       centres_reg  <= CENTRES_RESET;
       pair_ok_reg  <= PAIR_OK_RESET;
@@ -412,6 +425,7 @@ module rrm_intake #(
     end else begin
       bounds_reg   <= bounds_s2_reg;
       enable_reg   <= enable_s2_reg;
+      edge_reg     <= edge_s2_reg;
       min_conf_reg <= min_conf_s2_reg;
       centres_reg  <= centres_s2_reg;
       pair_ok_reg  <= pair_ok_s2_reg;
@@ -452,14 +466,20 @@ module rrm_intake #(
 
   // NEIGHBOUR DECISION
   // The wordline meets all four centres at once and the zone only selects the
-  // results, so the port path holds one compare and a multiplexer.
+  // results, so the port path holds one compare and a multiplexer. A read takes
+  // the zone on its own side when that pairs, else with the edge bit the zone on
+  // its other side, from which it extrapolates.
   wire [ZONE_COUNT-1:0] below_centre;
   wire [ZONE_COUNT-1:0] above_centre;
   wire [ZONE_COUNT-1:0] lower_ok;
   wire [ZONE_COUNT-1:0] upper_ok;
-  wire                  side_below;
+  wire [ZONE_COUNT-1:0] zone_found;
+  wire [ZONE_COUNT-1:0] zone_up;  // neighbour above the zone
+  wire [ZONE_COUNT-1:0] zone_extrap;
   wire                  side_above;
   wire                  nbr_found;
+  wire                  nbr_up;
+  wire                  nbr_extrap;
   wire [RRM_ZONE_W-1:0] nbr_zone;
   wire [PAIR_COUNT-1:0] pair_select;
   reg  [  CENTRE_W-1:0] zone_centre;
@@ -474,21 +494,31 @@ module rrm_intake #(
       assign wordline = {{(CENTRE_W - RRM_WL_W) {1'b0}}, req_wl};
       assign below_centre[zone_index] = ($signed(wordline) < $signed(centre));
       assign above_centre[zone_index] = ($signed(wordline) > $signed(centre));
+
+      assign zone_found[zone_index] =
+          (below_centre[zone_index] && (lower_ok[zone_index] ||
+                                        (edge_reg && upper_ok[zone_index]))) ||
+          (above_centre[zone_index] && (upper_ok[zone_index] ||
+                                        (edge_reg && lower_ok[zone_index])));
+      assign zone_up[zone_index] = above_centre[zone_index] ? upper_ok[zone_index] :
+                                                              !lower_ok[zone_index];
+      assign zone_extrap[zone_index] = above_centre[zone_index] ? !upper_ok[zone_index] :
+                                                                  !lower_ok[zone_index];
     end
 
     for (pair_index = 0; pair_index < PAIR_COUNT; pair_index = pair_index + 1) begin : g_select
-      assign pair_select[pair_index] = side_above ? (req_zone == pair_index) :
-                                                    (req_zone == pair_index + 1);
+      assign pair_select[pair_index] = nbr_up ? (req_zone == pair_index) :
+                                                (req_zone == pair_index + 1);
     end
   endgenerate
 
   assign lower_ok = {pair_ok_reg, 1'b0};
   assign upper_ok = {1'b0, pair_ok_reg};
-  assign side_below = below_centre[req_zone];
   assign side_above = above_centre[req_zone];
-  assign nbr_found = enable_reg && ((side_below && lower_ok[req_zone]) ||
-                                    (side_above && upper_ok[req_zone]));
-  assign nbr_zone = side_above ? req_zone + 1'b1 : req_zone - 1'b1;
+  assign nbr_found = enable_reg && zone_found[req_zone];
+  assign nbr_up = zone_up[req_zone];
+  assign nbr_extrap = zone_extrap[req_zone];
+  assign nbr_zone = nbr_up ? req_zone + 1'b1 : req_zone - 1'b1;
 
   always @(*) begin
     case (req_zone)
@@ -534,7 +564,8 @@ module rrm_intake #(
     desc_gen_reg      <= req_gen;
     desc_data_reg     <= descriptor;
     nbr_zone_reg      <= nbr_zone;
-    nbr_above_reg     <= side_above;
+    extrap_reg        <= nbr_extrap;
+    side_above_reg    <= side_above;
     centre_reg        <= zone_centre;
     odds_sent_reg     <= pair_odds;
     min_conf_sent_reg <= min_conf_reg;
@@ -542,8 +573,9 @@ module rrm_intake #(
 
   // INTERPOLATION WEIGHT
   // The weight is the number of multiples k * D, k from 1 to 15, at or below
-  // 16 d. The multiples rise with k, so the compares form a thermometer code and
-  // its top edge gives the count.
+  // 16 d, with D of the chosen pair and d on the read's own side. The multiples
+  // rise with k, so the compares form a thermometer code and its top edge gives
+  // the count.
   wire [RRM_WL_W-1:0] sent_wl;
   wire [CENTRE_W-1:0] sent_wl_ext;
   wire [  DIST_W-1:0] rise;
@@ -557,7 +589,7 @@ module rrm_intake #(
   assign sent_wl_ext = {{(CENTRE_W - RRM_WL_W) {1'b0}}, sent_wl};
   assign rise = sent_wl_ext - centre_reg;
   assign fall = centre_reg - sent_wl_ext;
-  assign offset = nbr_above_reg ? rise : fall;
+  assign offset = side_above_reg ? rise : fall;
   assign scaled = {offset, {T_W{1'b0}}};
 
   genvar step_index;
@@ -610,9 +642,11 @@ module rrm_intake #(
   assign lookup_host = desc_data_reg[RRM_DSC_HOST_BIT];
   assign lookup_cwmask = desc_data_reg[RRM_DSC_CWMASK_LSB+:RRM_CW_COUNT];
   assign lookup_nbr_valid = desc_valid_reg && nbr_valid_reg;
+  assign lookup_extrap = lookup_nbr_valid && extrap_reg;
   assign lookup_nbr_zone = nbr_zone_reg;
   assign lookup_weight = lookup_nbr_valid ? weight : {T_W{1'b0}};
   assign lookup_min_conf = min_conf_sent_reg;
+  assign lookup_bank = desc_data_reg[RRM_DSC_BANK_BIT];
 
   assign bind_valid = desc_valid_reg;
   assign bind_bank = desc_data_reg[RRM_DSC_BANK_BIT];

@@ -109,6 +109,7 @@ struct Config {
   int zone2 = 800;
   int wl_last = 1000;
   int interp_enable = 1;
+  int interp_edge = 0;
   int min_conf = 5;
   int time_budget = 200;
   int dec_deadline = 20;
@@ -131,45 +132,73 @@ Config reset_config() {
   cfg.zone2 = 576;
   cfg.wl_last = 1023;
   cfg.interp_enable = 0;
+  cfg.interp_edge = 0;
   cfg.min_conf = 2;
   return cfg;
 }
 
 // WORDLINE INTERPOLATION REFERENCE
 // Zones, centres and the neighbour as the interface specification defines them
-// under Wordline interpolation, in plain integer arithmetic.
+// under Wordline interpolation, in plain integer arithmetic: the zone on the
+// read's own side when it pairs, else with the edge bit the zone on its other
+// side, from which the read extrapolates.
 struct Neighbour {
   bool valid = false;
   int zone = 0;
   int weight = 0;
+  bool extrap = false;
   bool operator==(const Neighbour& other) const {
-    return valid == other.valid && (!valid || (zone == other.zone && weight == other.weight));
+    return valid == other.valid &&
+           (!valid || (zone == other.zone && weight == other.weight && extrap == other.extrap));
   }
 };
 
 int floor_half(int value) { return value >= 0 ? value / 2 : -((1 - value) / 2); }
 
-Neighbour neighbour_of(int wl, const Config& cfg) {
-  const int first[4] = {0, cfg.zone0, cfg.zone1, cfg.zone2};
-  const int last[4] = {cfg.zone0 - 1, cfg.zone1 - 1, cfg.zone2 - 1, cfg.wl_last};
+struct Zones {
+  int first[4];
+  int last[4];
   int centre[4];
   bool empty[4];
+};
+
+Zones zones_of(const Config& cfg) {
+  Zones g;
+  const int first[4] = {0, cfg.zone0, cfg.zone1, cfg.zone2};
+  const int last[4] = {cfg.zone0 - 1, cfg.zone1 - 1, cfg.zone2 - 1, cfg.wl_last};
   for (int z = 0; z < 4; z++) {
-    empty[z] = last[z] < first[z];
-    centre[z] = floor_half(first[z] + last[z]);
+    g.first[z] = first[z];
+    g.last[z] = last[z];
+    g.empty[z] = last[z] < first[z];
+    g.centre[z] = floor_half(first[z] + last[z]);
   }
+  return g;
+}
+
+bool pairs_with(const Zones& g, int z, int m) {
+  if (m < 0 || m > 3) return false;
+  if (g.empty[z] || g.empty[m]) return false;
+  return std::abs(g.centre[m] - g.centre[z]) != 0;
+}
+
+Neighbour neighbour_of(int wl, const Config& cfg) {
+  const Zones g = zones_of(cfg);
   Neighbour n;
-  if (!cfg.interp_enable) return n;
   const int z = zone_of(wl, cfg);
-  if (wl == centre[z]) return n;
-  const int other = wl < centre[z] ? z - 1 : z + 1;
-  if (other < 0 || other > 3) return n;
-  if (empty[z] || empty[other]) return n;
-  const int distance = std::abs(centre[other] - centre[z]);
-  if (distance == 0) return n;
-  const int offset = std::abs(wl - centre[z]);
+  if (!cfg.interp_enable || wl == g.centre[z] || g.empty[z]) return n;
+  const int own = wl < g.centre[z] ? z - 1 : z + 1;
+  const int other = wl < g.centre[z] ? z + 1 : z - 1;
+  if (pairs_with(g, z, own)) {
+    n.zone = own;
+  } else if (cfg.interp_edge && pairs_with(g, z, other)) {
+    n.zone = other;
+    n.extrap = true;
+  } else {
+    return n;
+  }
+  const int distance = std::abs(g.centre[n.zone] - g.centre[z]);
+  const int offset = std::abs(wl - g.centre[z]);
   n.valid = true;
-  n.zone = other;
   n.weight = std::min(15, 16 * offset / distance);
   return n;
 }
@@ -281,6 +310,9 @@ class Bench {
     phase("interp_register_writes", [&] { test_interp_writes(); });
     phase("interp_empty_zones", [&] { test_interp_empty_zones(); });
     phase("interp_weight_edges", [&] { test_interp_weight_edges(); });
+    phase("extrap_register_writes", [&] { test_extrap_writes(); });
+    phase("extrap_pair_choice", [&] { test_extrap_choice(); });
+    phase("extrap_weight_edges", [&] { test_extrap_weight_edges(); });
     std::printf("%llu lookups with a neighbour\n", static_cast<unsigned long long>(neighbours_seen_));
     std::printf("%d passed, %d failed\n", passed_, failed_);
   }
@@ -347,6 +379,7 @@ class Bench {
     top_->cfg_zone2 = cfg_.zone2;
     top_->cfg_wl_last = cfg_.wl_last;
     top_->cfg_interp_enable = cfg_.interp_enable;
+    top_->cfg_interp_edge = cfg_.interp_edge;
     top_->cfg_interp_min_conf = cfg_.min_conf;
     top_->cfg_time_budget = cfg_.time_budget;
     top_->active_bank = cfg_.bank;
@@ -649,6 +682,7 @@ class Bench {
   void check_registered_outputs() {
     const Expect& e = expect_;
     if (!e.desc && top_->lookup_nbr_valid) error("lookup_nbr_valid without lookup_valid");
+    if (!e.desc && top_->lookup_extrap) error("lookup_extrap without lookup_valid");
     if (top_->desc_wr_valid != e.desc) error("desc_wr_valid %d, model %d", top_->desc_wr_valid, e.desc);
     if (top_->lookup_valid != e.desc) error("lookup_valid %d, model %d", top_->lookup_valid, e.desc);
     if (top_->bind_valid != e.desc) error("bind_valid %d, model %d", top_->bind_valid, e.desc);
@@ -663,18 +697,21 @@ class Bench {
           top_->lookup_cwmask != c.req.cwmask)
         error("lookup fields differ for ctx %d", e.ctx);
       if (top_->bind_bank != c.bank) error("bind_bank %d, model %d", top_->bind_bank, c.bank);
+      if (top_->lookup_bank != c.bank) error("lookup_bank %d, model %d", top_->lookup_bank, c.bank);
       const Neighbour& want = e.lookup.nbr;
-      if (bool(top_->lookup_nbr_valid) != want.valid ||
-          (want.valid && (top_->lookup_nbr_zone != want.zone || top_->lookup_weight != want.weight)))
-        error("wl %d zone %d: neighbour %d zone %d weight %d, model %d zone %d weight %d",
+      if (!neighbour_matches(want))
+        error("wl %d zone %d: neighbour %d zone %d weight %d extrap %d, model %d zone %d "
+              "weight %d extrap %d",
               c.req.wl, c.zone, top_->lookup_nbr_valid, top_->lookup_nbr_zone,
-              top_->lookup_weight, want.valid, want.zone, want.weight);
+              top_->lookup_weight, top_->lookup_extrap, want.valid, want.zone, want.weight,
+              want.extrap);
       if (top_->lookup_min_conf != e.lookup.min_conf)
         error("lookup_min_conf %d, model %d", top_->lookup_min_conf, e.lookup.min_conf);
       if (want.valid) {
-        weights_seen_[want.zone > c.zone][want.weight]++;
+        weights_seen_[want.extrap][want.zone > c.zone][want.weight]++;
         neighbours_seen_++;
       }
+      if (want.extrap) extrap_seen_[c.zone][want.zone > c.zone]++;
     }
     if (top_->cnt_requests != e.requests) error("cnt_requests %d, model %d", top_->cnt_requests, e.requests);
     if (top_->cnt_dup_tag != e.dup) error("cnt_dup_tag %d, model %d", top_->cnt_dup_tag, e.dup);
@@ -684,6 +721,14 @@ class Bench {
     if (top_->release_valid != e.release) error("release_valid %d, model %d", top_->release_valid, e.release);
     if (e.release && top_->release_bank != e.release_bank)
       error("release_bank %d, model %d", top_->release_bank, e.release_bank);
+  }
+
+  // The outputs carry no neighbour fields without a neighbour.
+  bool neighbour_matches(const Neighbour& want) const {
+    if (bool(top_->lookup_nbr_valid) != want.valid) return false;
+    if (!want.valid) return top_->lookup_weight == 0 && !top_->lookup_extrap;
+    return top_->lookup_nbr_zone == want.zone && top_->lookup_weight == want.weight &&
+           bool(top_->lookup_extrap) == want.extrap;
   }
 
   // MODEL ACTIONS
@@ -1158,6 +1203,7 @@ class Bench {
     for (int i = 0; i < cycles; i++) {
       drive_readies(60, 85, 75, 70);
       if (rng_() % 200 == 0) cfg_.bank ^= 1;
+      if (rng_() % 150 == 0) cfg_.interp_edge ^= 1;
       drive_host(70);
       if (members) drive_member(15);
       drive_policy(35, 10);
@@ -1683,16 +1729,14 @@ class Bench {
         break;
       }
       const Lookup want = lookup_of(wl, states[seen]);
-      const bool nbr_ok = bool(top_->lookup_nbr_valid) == want.nbr.valid &&
-                          (!want.nbr.valid || (top_->lookup_nbr_zone == want.nbr.zone &&
-                                               top_->lookup_weight == want.nbr.weight));
-      if (!top_->lookup_valid || top_->lookup_zone != want.zone || !nbr_ok ||
+      if (!top_->lookup_valid || top_->lookup_zone != want.zone || !neighbour_matches(want.nbr) ||
           top_->lookup_min_conf != want.min_conf)
         error("%s: request %d cycles after the start, wl %d, should see state %zu: zone %d "
-              "nbr %d/%d/%d conf %d, got zone %d nbr %d/%d/%d conf %d",
+              "nbr %d/%d/%d/%d conf %d, got zone %d nbr %d/%d/%d/%d conf %d",
               what, rel, wl, seen, want.zone, want.nbr.valid, want.nbr.zone, want.nbr.weight,
-              want.min_conf, top_->lookup_zone, top_->lookup_nbr_valid, top_->lookup_nbr_zone,
-              top_->lookup_weight, top_->lookup_min_conf);
+              want.nbr.extrap, want.min_conf, top_->lookup_zone, top_->lookup_nbr_valid,
+              top_->lookup_nbr_zone, top_->lookup_weight, top_->lookup_extrap,
+              top_->lookup_min_conf);
     }
     if (cycle_ - base < static_cast<uint64_t>(span)) error("%s: ended early", what);
     drain();
@@ -1786,7 +1830,7 @@ class Bench {
     rng_.seed(options_.seed + 23);
     drive_readies(100, 100, 100, 100);
     usec_period_ = 4;
-    for (auto& side : weights_seen_)
+    for (auto& side : weights_seen_[0])
       for (auto& count : side) count = 0;
     struct Layout {
       int zone0, zone1, zone2, wl_last;
@@ -1807,8 +1851,187 @@ class Bench {
     drain();
     for (int side = 0; side < 2; side++)
       for (int t = 0; t < 16; t++)
-        if (weights_seen_[side][t] == 0)
+        if (weights_seen_[0][side][t] == 0)
           error("weight %d toward the zone %s never seen", t, side ? "above" : "below");
+  }
+
+  // EDGE EXTRAPOLATION
+  // Writes of INTERP_CFG.edge alone, with the enable bit and next to boundary writes,
+  // with a request in every cycle around them.
+  void test_extrap_writes() {
+    rng_.seed(options_.seed + 29);
+    usec_period_ = 4;
+    Config base;
+    cfg_ = base;
+    Config edge_on = base;
+    edge_on.interp_edge = 1;
+    run_writes("INTERP_CFG.edge set", {{2, edge_on}});
+    cfg_ = edge_on;
+    run_writes("INTERP_CFG.edge clear", {{3, base}});
+    cfg_ = edge_on;
+    Config disabled = edge_on;
+    disabled.interp_enable = 0;
+    run_writes("INTERP_CFG.enable clear with edge set", {{2, disabled}, {5, edge_on}});
+    cfg_ = base;
+    Config both = base;
+    both.interp_edge = 1;
+    both.min_conf = 7;
+    run_writes("INTERP_CFG.edge and min_conf together", {{2, both}});
+    // An empty zone 1 makes zone 2 extrapolate from zone 3 below its centre, and the
+    // lower WL_LAST moves the centre of zone 3 below wordlines that interpolated.
+    cfg_ = edge_on;
+    std::vector<Write> chain;
+    Config step_cfg = edge_on;
+    step_cfg.zone1 = 50;
+    chain.push_back({2, step_cfg});
+    step_cfg.wl_last = 850;
+    chain.push_back({4, step_cfg});
+    step_cfg.interp_edge = 0;
+    chain.push_back({6, step_cfg});
+    step_cfg.zone2 = 1000;
+    chain.push_back({8, step_cfg});
+    step_cfg.interp_edge = 1;
+    step_cfg.min_conf = 11;
+    chain.push_back({10, step_cfg});
+    run_writes("edge between boundary writes", chain);
+    cfg_ = Config();
+    idle(4);
+  }
+
+  struct Layout {
+    int zone0, zone1, zone2, wl_last;
+  };
+
+  Config layout_config(const Layout& l, int enable, int edge) {
+    Config cfg;
+    cfg.zone0 = l.zone0;
+    cfg.zone1 = l.zone1;
+    cfg.zone2 = l.zone2;
+    cfg.wl_last = l.wl_last;
+    cfg.interp_enable = enable;
+    cfg.interp_edge = edge;
+    return cfg;
+  }
+
+  // Full sweeps of every wordline under layouts with empty zones, zones of one
+  // wordline, wordlines past WL_LAST and centres that meet, each with the edge bit
+  // set and clear and with the enable bit clear. The cases below are counted from the
+  // reference, so a sweep that misses one fails.
+  void test_extrap_choice() {
+    rng_.seed(options_.seed + 31);
+    drive_readies(100, 100, 100, 100);
+    usec_period_ = 4;
+    for (auto& zone : extrap_seen_)
+      for (auto& count : zone) count = 0;
+    uint64_t past_last_extrap = 0;
+    uint64_t past_last_none = 0;
+    uint64_t blocked_by_edge = 0;
+    uint64_t blocked_by_enable = 0;
+    uint64_t no_pair_either_side = 0;
+    uint64_t interp_with_edge = 0;
+    uint64_t equal_centres = 0;
+    const Layout layouts[] = {
+        {100, 400, 800, 1000}, {0, 400, 800, 1000},   {500, 300, 800, 1000},
+        {100, 600, 400, 1023}, {100, 400, 800, 600},  {100, 400, 800, 300},
+        {100, 400, 800, 850},  {300, 300, 300, 1023}, {0, 0, 0, 0},
+        {1023, 1023, 1023, 1023}, {0, 1, 2, 2},       {1, 1, 2, 5},
+        {100, 100, 500, 700},  {100, 500, 500, 700},  {0, 0, 500, 700},
+        {200, 600, 1023, 1023}, {500, 520, 540, 560}, {2, 4, 6, 7},
+    };
+    auto tally = [&](const Config& cfg) {
+      const Zones g = zones_of(cfg);
+      for (int z = 0; z + 1 < 4; z++)
+        if (g.centre[z] == g.centre[z + 1]) equal_centres++;
+      for (int wl = 0; wl < 1024; wl++) {
+        const Neighbour n = neighbour_of(wl, cfg);
+        const int z = zone_of(wl, cfg);
+        Config flipped = cfg;
+        flipped.interp_edge = 1;
+        const Neighbour with_edge = neighbour_of(wl, flipped);
+        flipped.interp_enable = 1;
+        const Neighbour enabled = neighbour_of(wl, flipped);
+        if (z == 3 && wl > cfg.wl_last) (n.extrap ? past_last_extrap : past_last_none)++;
+        if (!cfg.interp_edge && with_edge.extrap) blocked_by_edge++;
+        if (!cfg.interp_enable && enabled.valid) blocked_by_enable++;
+        if (cfg.interp_enable && cfg.interp_edge && !n.valid && wl != g.centre[z] && !g.empty[z])
+          no_pair_either_side++;
+        if (cfg.interp_edge && n.valid && !n.extrap) interp_with_edge++;
+      }
+    };
+    for (const Layout& l : layouts) {
+      for (int mode = 0; mode < 3; mode++) {
+        const Config cfg = layout_config(l, mode != 2, mode != 1);
+        tally(cfg);
+        sweep_wordlines(cfg);
+      }
+    }
+    for (int i = 0; i < 12; i++) {
+      Config cfg;
+      cfg.zone0 = rng_() & 0x3FF;
+      cfg.zone1 = rng_() & 0x3FF;
+      cfg.zone2 = rng_() & 0x3FF;
+      cfg.wl_last = rng_() & 0x3FF;
+      cfg.min_conf = rng_() & 0xF;
+      cfg.interp_edge = 1;
+      cfg.interp_enable = (i % 4) != 3;
+      tally(cfg);
+      cfg_ = cfg;
+      for (int j = 0; j < 200; j++) send_wordline(rng_() & 0x3FF);
+    }
+    cfg_ = Config();
+    drain();
+    const char* names[4][2] = {{"zone 0 from zone 1", "zone 0 from zone 1"},
+                               {"zone 1 from zone 0", "zone 1 from zone 2"},
+                               {"zone 2 from zone 1", "zone 2 from zone 3"},
+                               {"zone 3 from zone 2", "zone 3 from zone 2"}};
+    for (int z = 0; z < 4; z++)
+      for (int up = 0; up < 2; up++) {
+        if ((z == 0 && !up) || (z == 3 && up)) {
+          if (extrap_seen_[z][up] != 0) error("zone %d extrapolated from a zone that is not there", z);
+          continue;
+        }
+        if (extrap_seen_[z][up] == 0) error("no read extrapolated in %s", names[z][up]);
+      }
+    if (past_last_extrap == 0) error("no read past WL_LAST extrapolated");
+    if (past_last_none == 0) error("no read past WL_LAST went without a neighbour");
+    if (blocked_by_edge == 0) error("no read was held back by a clear edge bit");
+    if (blocked_by_enable == 0) error("no read was held back by a clear enable bit");
+    if (no_pair_either_side == 0) error("no read found a pair on neither side");
+    if (interp_with_edge == 0) error("no read interpolated with the edge bit set");
+    std::printf("  extrapolated reads by zone and side: %llu %llu %llu %llu %llu %llu\n",
+                static_cast<unsigned long long>(extrap_seen_[0][1]),
+                static_cast<unsigned long long>(extrap_seen_[1][0]),
+                static_cast<unsigned long long>(extrap_seen_[1][1]),
+                static_cast<unsigned long long>(extrap_seen_[2][0]),
+                static_cast<unsigned long long>(extrap_seen_[2][1]),
+                static_cast<unsigned long long>(extrap_seen_[3][0]));
+    std::printf("  past WL_LAST %llu extrapolated, %llu without; held back by edge %llu, by "
+                "enable %llu; adjacent centres equal in %llu layouts\n",
+                static_cast<unsigned long long>(past_last_extrap),
+                static_cast<unsigned long long>(past_last_none),
+                static_cast<unsigned long long>(blocked_by_edge),
+                static_cast<unsigned long long>(blocked_by_enable),
+                static_cast<unsigned long long>(equal_centres));
+  }
+
+  // Layouts whose outer halves span the weights from 0 to 15 toward both sides.
+  void test_extrap_weight_edges() {
+    rng_.seed(options_.seed + 37);
+    drive_readies(100, 100, 100, 100);
+    usec_period_ = 4;
+    for (auto& side : weights_seen_[1])
+      for (auto& count : side) count = 0;
+    const Layout layouts[] = {
+        {500, 520, 540, 560}, {100, 400, 800, 1000}, {16, 48, 80, 111},
+        {600, 100, 700, 1023}, {300, 700, 700, 1023},
+    };
+    for (const Layout& l : layouts) sweep_wordlines(layout_config(l, 1, 1));
+    cfg_ = Config();
+    drain();
+    for (int side = 0; side < 2; side++)
+      for (int t = 0; t < 16; t++)
+        if (weights_seen_[1][side][t] == 0)
+          error("extrapolated weight %d from the zone %s never seen", t, side ? "above" : "below");
   }
 
   // STATE
@@ -1824,7 +2047,8 @@ class Bench {
     bool in_reset;
   };
   std::deque<Applied> history_{3, Applied{Config(), true}};  // last three cycles, oldest first
-  uint64_t weights_seen_[2][16] = {};                       // by side, upper = 1
+  uint64_t weights_seen_[2][2][16] = {};  // by extrapolation, neighbour above, weight
+  uint64_t extrap_seen_[4][2] = {};       // by zone, neighbour above
   uint64_t neighbours_seen_ = 0;
   uint64_t cycle_ = 0;
   uint32_t usec_ = 1000;
