@@ -182,6 +182,7 @@ module rrm_top #(
   wire                                  cnt_miss;
   wire                                  cnt_member_hit;
   wire                                  cnt_member_miss;
+  wire                                  cnt_pred_clamp;
   wire                                  cnt_update_drop;
   wire                                  cnt_event_overflow;
   wire                                  cnt_refresh;
@@ -218,6 +219,8 @@ module rrm_top #(
   wire [                RRM_ZONE_W-1:0] lookup_nbr_zone;
   wire [            RRM_INTERP_T_W-1:0] lookup_weight;
   wire [                RRM_CONF_W-1:0] lookup_min_conf;
+  wire                                  lookup_extrap;
+  wire                                  lookup_bank;
   wire                                  result_valid;
   wire [                 RRM_CTX_W-1:0] result_ctx;
   wire [                 RRM_GEN_W-1:0] result_gen;
@@ -768,6 +771,12 @@ module rrm_top #(
       .lookup_nbr_zone    (lookup_nbr_zone),
       .lookup_weight      (lookup_weight),
       .lookup_min_conf    (lookup_min_conf),
+      .lookup_extrap      (lookup_extrap),
+      .lookup_bank        (lookup_bank),
+      .tbl_wr_valid       (tbl_wr_valid),
+      .tbl_wr_bank        (tbl_wr_bank),
+      .tbl_wr_addr        (tbl_wr_addr),
+      .tbl_wr_data        (tbl_wr_data),
       .result_valid       (result_valid),
       .result_ctx         (result_ctx),
       .result_gen         (result_gen),
@@ -799,6 +808,7 @@ module rrm_top #(
       .cnt_miss           (cnt_miss),
       .cnt_member_hit     (cnt_member_hit),
       .cnt_member_miss    (cnt_member_miss),
+      .cnt_pred_clamp     (cnt_pred_clamp),
       .cnt_parity         (cnt_parity),
       .cnt_update_drop    (cnt_update_drop),
       .lookup_parity_valid(lookup_parity_valid),

@@ -31,6 +31,11 @@ module rrm_hcache_checker #(
     input wire [`RRM_OFFSETS_W-1:0] first_offsets,
     input wire [`RRM_INTERP_T_W-1:0] interp_weight,
     input wire [`RRM_OFFSETS_W-1:0] nbr_offsets,
+    input wire extrap,
+    input wire [`RRM_LEVELS-1:0] pt_levels,
+    input wire [`RRM_OFFSETS_W-1:0] level_low,
+    input wire [`RRM_OFFSETS_W-1:0] level_high,
+    input wire cnt_pred_clamp,
     input wire upd_valid,
     input wire upd_ready,
     input wire [`RRM_DIE_W+`RRM_BLOCK_W+`RRM_ZONE_W+`RRM_PT_W+`RRM_LEVELS+`RRM_OFFSETS_W+`RRM_BLKGEN_W-1:0] upd_payload,
@@ -79,6 +84,61 @@ module rrm_hcache_checker #(
           value > ((bound_a > bound_b) ? bound_a : bound_b)) begin
         levels_between = 1'b0;
       end
+    end
+  endfunction
+
+  function automatic int level_value(input [`RRM_OFFSETS_W-1:0] a, input int level);
+    level_value = $signed(a[level*`RRM_OFS_W+:`RRM_OFS_W]);
+  endfunction
+
+  // The offsets with every level of the page type clamped to its legal range.
+  function automatic [`RRM_OFFSETS_W-1:0] clamp_levels(input [`RRM_OFFSETS_W-1:0] a,
+                                                       input [`RRM_LEVELS-1:0] levels,
+                                                       input [`RRM_OFFSETS_W-1:0] low,
+                                                       input [`RRM_OFFSETS_W-1:0] high);
+    clamp_levels = a;
+    for (int level = 0; level < `RRM_LEVELS; level++) begin
+      if (levels[level]) begin
+        if (level_value(a, level) < level_value(low, level)) begin
+          clamp_levels[level*`RRM_OFS_W+:`RRM_OFS_W] = low[level*`RRM_OFS_W+:`RRM_OFS_W];
+        end else if (level_value(a, level) > level_value(high, level)) begin
+          clamp_levels[level*`RRM_OFS_W+:`RRM_OFS_W] = high[level*`RRM_OFS_W+:`RRM_OFS_W];
+        end
+      end
+    end
+  endfunction
+
+  // Some level of the page type lies outside its legal range.
+  function automatic bit any_outside(input [`RRM_OFFSETS_W-1:0] a, input [`RRM_LEVELS-1:0] levels,
+                                     input [`RRM_OFFSETS_W-1:0] low,
+                                     input [`RRM_OFFSETS_W-1:0] high);
+    any_outside = 1'b0;
+    for (int level = 0; level < `RRM_LEVELS; level++) begin
+      if (levels[level] && (level_value(a, level) < level_value(low, level) ||
+                            level_value(a, level) > level_value(high, level))) begin
+        any_outside = 1'b1;
+      end
+    end
+  endfunction
+
+  // Every level of the page type either sits at one of its bounds, or lies
+  // between z and n when interpolating, or on the far side of z from n when
+  // extrapolating.
+  function automatic bit levels_predicted(input [`RRM_OFFSETS_W-1:0] a,
+                                          input [`RRM_OFFSETS_W-1:0] zone,
+                                          input [`RRM_OFFSETS_W-1:0] nbr, input bit away,
+                                          input [`RRM_LEVELS-1:0] levels,
+                                          input [`RRM_OFFSETS_W-1:0] low,
+                                          input [`RRM_OFFSETS_W-1:0] high);
+    levels_predicted = 1'b1;
+    for (int level = 0; level < `RRM_LEVELS; level++) begin
+      int value = level_value(a, level);
+      int z = level_value(zone, level);
+      int n = level_value(nbr, level);
+      bit at_bound = value == level_value(low, level) || value == level_value(high, level);
+      bit placed = away ? ((value - z) * (n - z) <= 0) :
+          (value >= ((z < n) ? z : n) && value <= ((z > n) ? z : n));
+      if (levels[level] && !at_bound && !placed) levels_predicted = 1'b0;
     end
   endfunction
 
@@ -167,27 +227,52 @@ module rrm_hcache_checker #(
   a_first_no_neighbour :
   assert property (@(posedge clk) disable iff (!rst_n) first_valid && !$past(
       lookup_nbr_valid, 3
-  ) |-> first_offsets == $past(
-      result_offsets
+  ) |-> first_offsets == clamp_levels(
+      $past(result_offsets), $past(pt_levels), $past(level_low), $past(level_high)
   ));
 
   a_first_unqualified :
   assert property (@(posedge clk) disable iff (!rst_n) first_valid && $past(
       interp_weight
-  ) == 0 |-> first_offsets == $past(
-      result_offsets
+  ) == 0 |-> first_offsets == clamp_levels(
+      $past(result_offsets), $past(pt_levels), $past(level_low), $past(level_high)
   ));
 
   a_first_miss_zero :
   assert property (@(posedge clk) disable iff (!rst_n) first_valid && !$past(
       result_hit
-  ) |-> first_offsets == 105'd0);
+  ) |-> first_offsets == clamp_levels(
+      105'd0, $past(pt_levels), $past(level_low), $past(level_high)
+  ));
 
-  a_first_between :
+  a_first_predicted :
   assert property (@(posedge clk) disable iff (!rst_n) first_valid && $past(
       interp_weight
-  ) != 0 |-> levels_between(
-      first_offsets, $past(result_offsets), $past(nbr_offsets)
+  ) != 0 |-> levels_predicted(
+      first_offsets,
+      $past(result_offsets),
+      $past(nbr_offsets),
+      $past(extrap),
+      $past(pt_levels),
+      $past(level_low),
+      $past(level_high)
+  ));
+
+  // A clamp leaves a level at a bound, and a range that holds every value
+  // of the page type means no clamp.
+  a_pred_clamp_with_first :
+  assert property (@(posedge clk) disable iff (!rst_n) cnt_pred_clamp |-> first_valid);
+
+  a_pred_clamp_unweighted :
+  assert property (@(posedge clk) disable iff (!rst_n) first_valid && $past(
+      interp_weight
+  ) == 0 |-> cnt_pred_clamp == any_outside(
+      $past(result_offsets), $past(pt_levels), $past(level_low), $past(level_high)
+  ));
+
+  a_first_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) first_valid && !cnt_pred_clamp |-> !any_outside(
+      first_offsets, $past(pt_levels), $past(level_low), $past(level_high)
   ));
 
   c_member_lookup :
@@ -301,6 +386,11 @@ bind rrm_hcache rrm_hcache_checker #(
     .first_offsets(first_offsets),
     .interp_weight(u_lookup.interp_weight),
     .nbr_offsets(u_lookup.nbr_offsets_reg),
+    .extrap(u_lookup.extrap_reg),
+    .pt_levels(u_lookup.pt_levels_reg),
+    .level_low(u_lookup.level_low_reg),
+    .level_high(u_lookup.level_high_reg),
+    .cnt_pred_clamp(cnt_pred_clamp),
     .upd_valid(upd_valid),
     .upd_ready(upd_ready),
     .upd_payload({upd_die, upd_block, upd_zone, upd_pt, upd_levels, upd_offsets, upd_blkgen}),

@@ -22,6 +22,14 @@ module rrm_hcache #(
     input wire [    `RRM_ZONE_W-1:0] lookup_nbr_zone,
     input wire [`RRM_INTERP_T_W-1:0] lookup_weight,
     input wire [    `RRM_CONF_W-1:0] lookup_min_conf,
+    input wire                       lookup_extrap,
+    input wire                       lookup_bank,
+
+    // TABLE WRITES
+    input wire                       tbl_wr_valid,
+    input wire                       tbl_wr_bank,
+    input wire [`RRM_APB_ADDR_W-1:0] tbl_wr_addr,
+    input wire [`RRM_APB_DATA_W-1:0] tbl_wr_data,
 
     // LOOKUP RESULT
     output wire                      result_valid,
@@ -63,6 +71,7 @@ module rrm_hcache #(
     output wire                     cnt_miss,
     output wire                     cnt_member_hit,
     output wire                     cnt_member_miss,
+    output wire                     cnt_pred_clamp,
     output wire                     cnt_parity,
     output wire                     cnt_update_drop,
     output wire                     lookup_parity_valid,
@@ -174,6 +183,12 @@ module rrm_hcache #(
       .lookup_nbr_zone  (lookup_nbr_zone),
       .lookup_weight    (lookup_weight),
       .lookup_min_conf  (lookup_min_conf),
+      .lookup_extrap    (lookup_extrap),
+      .lookup_bank      (lookup_bank),
+      .tbl_wr_valid     (tbl_wr_valid),
+      .tbl_wr_bank      (tbl_wr_bank),
+      .tbl_wr_addr      (tbl_wr_addr),
+      .tbl_wr_data      (tbl_wr_data),
       .even_rd_en       (even_rd_en),
       .even_rd_addr     (even_rd_addr),
       .even_tag_rd_data (even_tag_rd_data),
@@ -203,6 +218,7 @@ module rrm_hcache #(
       .cnt_miss         (cnt_miss),
       .cnt_member_hit   (cnt_member_hit),
       .cnt_member_miss  (cnt_member_miss),
+      .cnt_pred_clamp   (cnt_pred_clamp),
       .parity_error     (lookup_parity),
       .error_key        (lookup_parity_key),
       .error_ctx        (lookup_parity_ctx),

@@ -1,4 +1,4 @@
-// History cache lookup: reads the zone's and the neighbour's set in copy A and interpolates the first read.
+// History cache lookup: reads the zone's and the neighbour's set in copy A and forms the clamped first read.
 `include "rrm_widths.vh"
 
 module rrm_hcache_lookup #(
@@ -23,6 +23,14 @@ module rrm_hcache_lookup #(
     input wire [    `RRM_ZONE_W-1:0] lookup_nbr_zone,
     input wire [`RRM_INTERP_T_W-1:0] lookup_weight,
     input wire [    `RRM_CONF_W-1:0] lookup_min_conf,
+    input wire                       lookup_extrap,
+    input wire                       lookup_bank,
+
+    // TABLE WRITES
+    input wire                        tbl_wr_valid,
+    input wire                        tbl_wr_bank,
+    input wire [`RRM_APB_ADDR_W-1:0] tbl_wr_addr,
+    input wire [`RRM_APB_DATA_W-1:0] tbl_wr_data,
 
     // COPY A READ PORTS, EVEN AND ODD SETS
     output wire                                   even_rd_en,
@@ -60,6 +68,7 @@ module rrm_hcache_lookup #(
     output reg                      cnt_miss,
     output reg                      cnt_member_hit,
     output reg                      cnt_member_miss,
+    output reg                      cnt_pred_clamp,
     output reg                      parity_error,
     output wire [`RRM_HC_KEY_W-1:0] error_key,
     output reg  [   `RRM_CTX_W-1:0] error_ctx,
@@ -93,6 +102,14 @@ module rrm_hcache_lookup #(
   localparam integer DIFF_W = RRM_OFS_W + 1;
   localparam integer PRODUCT_W = DIFF_W + RRM_INTERP_T_W;
   localparam integer FRACTION_W = 4;
+  localparam integer STEP_W = DIFF_W;
+  localparam integer SUM_W = RRM_OFS_W + 2;
+
+  // LEVEL MAP FIELDS
+  localparam integer LMAP_IDX_W = RRM_LEVEL_IDX_W + 1;
+  localparam [9:0] LMAP_PAGE = RRM_TBL_LEVEL_MAP[15:6];
+  localparam [LMAP_IDX_W-1:0] LMAP_BANK1 = RRM_LEVELS[LMAP_IDX_W-1:0];
+  localparam [RRM_LEVEL_IDX_W-1:0] LMAP_LAST = RRM_LEVELS[RRM_LEVEL_IDX_W-1:0] - 1'b1;
 
   // REQUEST STAGE
   wire [         SET_W-1:0] set_index;
@@ -115,6 +132,8 @@ module rrm_hcache_lookup #(
   reg  [    RRM_ZONE_W-1:0] req_nbr_zone_reg;
   reg  [RRM_INTERP_T_W-1:0] req_weight_reg;
   reg  [    RRM_CONF_W-1:0] req_min_conf_reg;
+  reg                       req_extrap_reg;
+  reg                       req_bank_reg;
 
   rrm_hcache_hash #(
       .SET_W      (SET_W),
@@ -166,8 +185,63 @@ module rrm_hcache_lookup #(
       req_nbr_zone_reg <= lookup_nbr_zone;
       req_weight_reg   <= lookup_weight;
       req_min_conf_reg <= lookup_min_conf;
+      req_extrap_reg   <= lookup_extrap;
+      req_bank_reg     <= lookup_bank;
     end
   end
+
+  // TABLE WRITE REGISTER
+  reg                       wr_valid_reg;
+  reg                       wr_bank_reg;
+  reg [`RRM_APB_ADDR_W-1:0] wr_addr_reg;
+  reg [`RRM_APB_DATA_W-1:0] wr_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_valid_reg <= 1'b0;
+    end else begin
+      wr_valid_reg <= tbl_wr_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tbl_wr_valid) begin
+      wr_bank_reg <= tbl_wr_bank;
+      wr_addr_reg <= tbl_wr_addr;
+      wr_data_reg <= tbl_wr_data;
+    end
+  end
+
+  // LEVEL MAP COPY
+  // Page type and legal range of every level, bank 1 above bank 0.
+  wire [RRM_LEVEL_IDX_W-1:0] wr_level;
+  wire                       wr_lmap;
+  wire [     LMAP_IDX_W-1:0] lmap_wr_index;
+
+  assign wr_level = wr_addr_reg[5:2];
+  assign wr_lmap = wr_valid_reg && (wr_addr_reg[15:6] == LMAP_PAGE) && (wr_level <= LMAP_LAST);
+  assign lmap_wr_index = {1'b0, wr_level} + (wr_bank_reg ? LMAP_BANK1 : {LMAP_IDX_W{1'b0}});
+
+  reg [ RRM_PT_W-1:0] lmap_pt_reg [0:2*RRM_LEVELS-1];
+  reg [RRM_OFS_W-1:0] lmap_min_reg[0:2*RRM_LEVELS-1];
+  reg [RRM_OFS_W-1:0] lmap_max_reg[0:2*RRM_LEVELS-1];
+
+  integer i;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (i = 0; i < 2 * RRM_LEVELS; i = i + 1) begin
+        lmap_pt_reg[i]  <= {RRM_PT_W{1'b0}};
+        lmap_min_reg[i] <= {RRM_OFS_W{1'b0}};
+        lmap_max_reg[i] <= {RRM_OFS_W{1'b0}};
+      end
+    end else if (wr_lmap) begin
+      lmap_pt_reg[lmap_wr_index]  <= wr_data_reg[RRM_LMAP_PT_LSB+:RRM_PT_W];
+      lmap_min_reg[lmap_wr_index] <= wr_data_reg[RRM_LMAP_MIN_LSB+:RRM_OFS_W];
+      lmap_max_reg[lmap_wr_index] <= wr_data_reg[RRM_LMAP_MAX_LSB+:RRM_OFS_W];
+    end
+  end
+
+  wire unused_table_bits = ^{wr_addr_reg[1:0], wr_data_reg[31:23], wr_data_reg[15], wr_data_reg[7:2]};
 
   // HALF SELECT
   wire [ TAG_LINE_W-1:0] zone_line;
@@ -289,6 +363,27 @@ module rrm_hcache_lookup #(
 
   assign member_lookup = (req_ctx_reg >= CTX_COUNT[RRM_CTX_W-1:0]);
 
+  // LEGAL RANGES OF THE JOB'S BANK AND PAGE TYPE
+  // The ranges are picked here, from registers only, so that the first-read
+  // stage holds no more than the arithmetic and the compare.
+  reg     [   RRM_LEVELS-1:0] pt_levels;
+  reg     [RRM_OFFSETS_W-1:0] level_low;
+  reg     [RRM_OFFSETS_W-1:0] level_high;
+  reg     [   LMAP_IDX_W-1:0] lmap_index;
+
+  always @* begin
+    pt_levels  = {RRM_LEVELS{1'b0}};
+    level_low  = {RRM_OFFSETS_W{1'b0}};
+    level_high = {RRM_OFFSETS_W{1'b0}};
+    lmap_index = {LMAP_IDX_W{1'b0}};
+    for (level = 0; level < RRM_LEVELS; level = level + 1) begin
+      lmap_index = level[LMAP_IDX_W-1:0] + (req_bank_reg ? LMAP_BANK1 : {LMAP_IDX_W{1'b0}});
+      pt_levels[level] = (lmap_pt_reg[lmap_index] == req_pt_reg);
+      level_low[level*RRM_OFS_W+:RRM_OFS_W] = lmap_min_reg[lmap_index];
+      level_high[level*RRM_OFS_W+:RRM_OFS_W] = lmap_max_reg[lmap_index];
+    end
+  end
+
   // RESULT REGISTER
   reg [   BLOCK_KEY_W-1:0] error_block_key_reg;
   reg [    RRM_ZONE_W-1:0] error_zone_reg;
@@ -300,6 +395,10 @@ module rrm_hcache_lookup #(
   reg                      zone_conf_ok_reg;
   reg [RRM_INTERP_T_W-1:0] interp_weight_reg;
   reg [ RRM_OFFSETS_W-1:0] nbr_offsets_reg;
+  reg                      extrap_reg;
+  reg [    RRM_LEVELS-1:0] pt_levels_reg;
+  reg [ RRM_OFFSETS_W-1:0] level_low_reg;
+  reg [ RRM_OFFSETS_W-1:0] level_high_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -344,6 +443,10 @@ module rrm_hcache_lookup #(
       zone_conf_ok_reg    <= zone_conf_ok;
       interp_weight_reg   <= req_weight_reg;
       nbr_offsets_reg     <= nbr_word[RRM_OFFSETS_W-1:0];
+      extrap_reg          <= req_extrap_reg;
+      pt_levels_reg       <= pt_levels;
+      level_low_reg       <= level_low;
+      level_high_reg      <= level_high;
     end
   end
 
@@ -364,18 +467,27 @@ module rrm_hcache_lookup #(
   assign scrub_mask = parity_error ? failed_ways_reg : nbr_failed_ways_reg;
   assign scrub_key = {error_block_key_reg, scrub_zone};
 
-  // INTERPOLATION
-  // Each level moves by round((n - z) * t / 16), halves away from zero. The
+  // FIRST READ
+  // Each level moves by r = round((n - z) * t / 16), halves away from zero,
+  // toward the neighbour when interpolating and away from it when
+  // extrapolating. Rounding is odd-symmetric, so z - r is formed as
+  // z + round((z - n) * t / 16) by swapping the subtractor's operands. The
   // product's fraction gives a carry into the sum when it is at least one
-  // half, or more than one half for a negative product. The sum needs no
-  // clamp, because it lies between the two entries' offsets.
+  // half, or more than one half for a negative product. An extrapolated sum
+  // can leave the 7-bit range, so it is kept at full width until the clamp.
   reg        [     RRM_OFS_W-1:0] zone_offset;
   reg        [     RRM_OFS_W-1:0] nbr_offset;
   reg signed [        DIFF_W-1:0] difference;
   reg signed [     PRODUCT_W-1:0] product;
+  reg        [        STEP_W-1:0] step;
   reg                             negative;
   reg                             round_up;
-  reg        [ RRM_OFFSETS_W-1:0] interp_offsets;
+  reg signed [         SUM_W-1:0] sum;
+  reg signed [         SUM_W-1:0] low;
+  reg signed [         SUM_W-1:0] high;
+  reg        [ RRM_OFFSETS_W-1:0] clamped_offsets;
+  reg        [    RRM_LEVELS-1:0] clamp_low;
+  reg        [    RRM_LEVELS-1:0] clamp_high;
   wire                            interp;
   wire       [RRM_INTERP_T_W-1:0] interp_weight;
 
@@ -386,31 +498,56 @@ module rrm_hcache_lookup #(
   assign interp_weight = interp ? interp_weight_reg : {RRM_INTERP_T_W{1'b0}};
 
   always @* begin
+    clamped_offsets = {RRM_OFFSETS_W{1'b0}};
+    clamp_low = {RRM_LEVELS{1'b0}};
+    clamp_high = {RRM_LEVELS{1'b0}};
     for (level = 0; level < RRM_LEVELS; level = level + 1) begin
       zone_offset = result_offsets[level*RRM_OFS_W+:RRM_OFS_W];
       nbr_offset = nbr_offsets_reg[level*RRM_OFS_W+:RRM_OFS_W];
-      difference = {nbr_offset[RRM_OFS_W-1], nbr_offset} - {zone_offset[RRM_OFS_W-1], zone_offset};
+      if (extrap_reg) begin
+        difference = {zone_offset[RRM_OFS_W-1], zone_offset} - {nbr_offset[RRM_OFS_W-1], nbr_offset};
+      end else begin
+        difference = {nbr_offset[RRM_OFS_W-1], nbr_offset} - {zone_offset[RRM_OFS_W-1], zone_offset};
+      end
       product = difference * $signed({1'b0, interp_weight});
+      step = product[FRACTION_W+:STEP_W];
       negative = product[PRODUCT_W-1];
       round_up = product[FRACTION_W-1] && (!negative || (|product[FRACTION_W-2:0]));
-      interp_offsets[level*RRM_OFS_W+:RRM_OFS_W] =
-          zone_offset + product[FRACTION_W+:RRM_OFS_W] + {{(RRM_OFS_W - 1) {1'b0}}, round_up};
+      sum = $signed({{(SUM_W - RRM_OFS_W) {zone_offset[RRM_OFS_W-1]}}, zone_offset}) +
+          $signed({{(SUM_W - STEP_W) {step[STEP_W-1]}}, step}) +
+          $signed({{(SUM_W - 1) {1'b0}}, round_up});
+      low = $signed({{(SUM_W - RRM_OFS_W) {level_low_reg[level*RRM_OFS_W+RRM_OFS_W-1]}},
+                     level_low_reg[level*RRM_OFS_W+:RRM_OFS_W]});
+      high = $signed({{(SUM_W - RRM_OFS_W) {level_high_reg[level*RRM_OFS_W+RRM_OFS_W-1]}},
+                      level_high_reg[level*RRM_OFS_W+:RRM_OFS_W]});
+      clamped_offsets[level*RRM_OFS_W+:RRM_OFS_W] = sum[RRM_OFS_W-1:0];
+      if (pt_levels_reg[level]) begin
+        if (sum < low) begin
+          clamped_offsets[level*RRM_OFS_W+:RRM_OFS_W] = low[RRM_OFS_W-1:0];
+          clamp_low[level] = 1'b1;
+        end else if (sum > high) begin
+          clamped_offsets[level*RRM_OFS_W+:RRM_OFS_W] = high[RRM_OFS_W-1:0];
+          clamp_high[level] = 1'b1;
+        end
+      end
     end
   end
 
   // FIRST READ REGISTER
   always @(posedge clk) begin
     if (!rst_n) begin
-      first_valid <= 1'b0;
+      first_valid    <= 1'b0;
+      cnt_pred_clamp <= 1'b0;
     end else begin
-      first_valid <= result_valid;
+      first_valid    <= result_valid;
+      cnt_pred_clamp <= result_valid && (|(clamp_low | clamp_high));
     end
   end
 
   always @(posedge clk) begin
     if (result_valid) begin
       first_ctx     <= result_ctx;
-      first_offsets <= interp_offsets;
+      first_offsets <= clamped_offsets;
     end
   end
 

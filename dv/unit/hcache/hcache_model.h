@@ -108,19 +108,30 @@ inline LookupResult lookup_in(const Set& set, uint8_t gen, const Key& key, int p
 
 // WORDLINE INTERPOLATION
 // A lookup with a neighbour reads the neighbour's set as well, and moves each
-// level of a hit toward the neighbour's entry by round((n - z) * t / 16).
+// level of a hit toward the neighbour's entry by round((n - z) * t / 16), or
+// away from it by the same amount when it extrapolates.
 struct Neighbour {
   bool valid = false;
   int zone = 0;
   int weight = 0;    // sixteenths, 0 to 15
   int min_conf = 0;
+  bool extrap = false;
 };
+
+// Level map fields of one table bank that the first read's clamp uses.
+struct LevelRange {
+  int pt = 0;
+  int low = -64;
+  int high = 63;
+};
+using LevelMap = std::array<LevelRange, kLevels>;
 
 struct FullResult {
   LookupResult zone;
   LookupResult nbr;  // only meaningful with a neighbour
   bool qualified = false;
   std::array<uint8_t, kLevels> first{};
+  bool clamped = false;  // a level of the page type left its legal range
 };
 
 inline int offset_value(uint8_t field) { return (field & 0x40) ? int(field) - 128 : int(field); }
@@ -130,18 +141,37 @@ inline int interp_correction(int zone_offset, int nbr_offset, int weight) {
   return int(std::round(double(nbr_offset - zone_offset) * double(weight) / 16.0));
 }
 
-inline FullResult combine(const LookupResult& zone, const LookupResult& nbr, const Neighbour& n) {
+// The first read is predicted at full width and then clamped, level by level
+// for the page type's levels, to the legal range of the job's bank.
+inline FullResult combine(const LookupResult& zone, const LookupResult& nbr, const Neighbour& n,
+                          const LevelMap& map, int pt) {
   FullResult r;
   r.zone = zone;
-  r.first = zone.offsets;
-  if (!n.valid) return r;
-  r.nbr = nbr;
-  r.qualified = zone.hit && nbr.hit && !nbr.parity_error && zone.conf >= n.min_conf &&
-                nbr.conf >= n.min_conf;
-  if (!r.qualified) return r;
+  std::array<int, kLevels> predicted{};
+  for (int l = 0; l < kLevels; ++l) predicted[l] = offset_value(zone.offsets[l]);
+  if (n.valid) {
+    r.nbr = nbr;
+    r.qualified = zone.hit && nbr.hit && !nbr.parity_error && zone.conf >= n.min_conf &&
+                  nbr.conf >= n.min_conf;
+  }
+  if (r.qualified) {
+    for (int l = 0; l < kLevels; ++l) {
+      int z = offset_value(zone.offsets[l]);
+      int correction = interp_correction(z, offset_value(nbr.offsets[l]), n.weight);
+      predicted[l] = n.extrap ? z - correction : z + correction;
+    }
+  }
   for (int l = 0; l < kLevels; ++l) {
-    int z = offset_value(zone.offsets[l]);
-    int v = z + interp_correction(z, offset_value(nbr.offsets[l]), n.weight);
+    int v = predicted[l];
+    if (map[l].pt == pt) {
+      if (v < map[l].low) {
+        v = map[l].low;
+        r.clamped = true;
+      } else if (v > map[l].high) {
+        v = map[l].high;
+        r.clamped = true;
+      }
+    }
     r.first[l] = uint8_t(v & 0x7f);
   }
   return r;

@@ -21,6 +21,8 @@
 using hcache::CacheModel;
 using hcache::FullResult;
 using hcache::Key;
+using hcache::LevelMap;
+using hcache::LevelRange;
 using hcache::kLevels;
 using hcache::kWays;
 using hcache::LookupResult;
@@ -49,6 +51,12 @@ constexpr int kArrayTagB = 1;
 constexpr int kArrayDataA = 2;
 constexpr int kArrayDataB = 3;
 
+// Page type of each level in the bench's level maps (1, 2, 6 and 6 levels).
+constexpr int kMapPt[kLevels] = {3, 2, 3, 1, 2, 3, 2, 0, 3, 2, 2, 1, 3, 2, 3};
+constexpr uint32_t kLevelMapBase = 0x5040;
+// A table write is broadcast in one cycle and lands two cycles later.
+constexpr int kTableWriteCycles = 4;
+
 // Every set operation on the model is logged with the set and generation it
 // touched, so that a lookup can be checked against any state its timing allows.
 struct Step {
@@ -65,6 +73,8 @@ struct PendingLookup {
   uint64_t cycle = 0;
   Key key;
   Neighbour nbr;
+  int bank = 0;
+  LevelMap map{};
   int pt = 0;
   int ctx = 0;
   int gen = 0;
@@ -77,6 +87,13 @@ struct LookupDrive {
   int pt = 0;
   Neighbour nbr;
   bool nbr_noise = true;  // without a neighbour, drive its fields with noise
+  int bank = 0;
+};
+
+struct TableWrite {
+  int bank = 0;
+  uint32_t addr = 0;
+  uint32_t data = 0;
 };
 
 // First-read offsets that a result allows, checked in the next cycle.
@@ -84,6 +101,7 @@ struct PendingFirst {
   uint64_t cycle = 0;
   int ctx = 0;
   std::vector<std::array<uint8_t, kLevels>> allowed;
+  std::vector<bool> allowed_clamp;
   size_t seen_index = 0;
   uint64_t seen_epoch = 0;
 };
@@ -169,8 +187,38 @@ class Bench {
     if (waited < kSweepCycles) error("sweep took %d cycles, expected at least %d", waited, kSweepCycles);
     sweep_cycles_ = waited;
     counts_ = Counts{};
+    LevelMap full{};
+    for (int l = 0; l < kLevels; ++l) full[l] = LevelRange{kMapPt[l], -64, 63};
+    write_level_map(0, full);
+    write_level_map(1, full);
+    settle_tables();
     return true;
   }
+
+  // LEVEL MAPS
+  // Writes go out one per cycle and the bench's copy follows at once, so a
+  // test lets them settle before a lookup uses the bank.
+  void write_level(int bank, int level, const LevelRange& range) {
+    TableWrite w;
+    w.bank = bank;
+    w.addr = kLevelMapBase + uint32_t(level) * 4;
+    w.data = uint32_t(range.pt & 3) | (uint32_t(range.low & 0x7f) << 8) |
+             (uint32_t(range.high & 0x7f) << 16) | (uint32_t(rng_() & 1) << 2) |
+             (uint32_t(rng_() & 0x7f) << 24);
+    table_writes_.push_back(w);
+    maps_[bank][level] = range;
+  }
+
+  void write_level_map(int bank, const LevelMap& map) {
+    for (int l = 0; l < kLevels; ++l) write_level(bank, l, map[l]);
+  }
+
+  void settle_tables() {
+    while (!table_writes_.empty()) step();
+    for (int i = 0; i < kTableWriteCycles; ++i) step();
+  }
+
+  const LevelMap& level_map(int bank) const { return maps_[bank]; }
 
   int sweep_cycles() const { return sweep_cycles_; }
 
@@ -183,6 +231,7 @@ class Bench {
   void step(const std::optional<LookupDrive>& lookup = std::nullopt) {
     idle_lookup();
     if (lookup) drive_lookup(*lookup);
+    drive_table();
     drive_update();
     drive_erase();
 
@@ -250,6 +299,7 @@ class Bench {
     bool qualified = false;  // of the model state that the result matched
     bool first_seen = false;
     std::array<uint8_t, kLevels> first{};
+    bool pred_clamp = false;
   };
   const std::vector<SeenLookup>& seen_lookups() const { return seen_lookups_; }
   void clear_seen_lookups() {
@@ -292,6 +342,8 @@ class Bench {
     uint64_t zone_and_nbr_parity_seen = 0;
     uint64_t interpolated = 0;  // first offsets that differ from the zone's
     uint64_t firsts_checked = 0;
+    uint64_t extrapolated = 0;  // qualified lookups that extrapolate with a weight
+    uint64_t pred_clamps = 0;
   };
   const Counts& counts() const { return counts_; }
 
@@ -320,6 +372,8 @@ class Bench {
     top_->lookup_nbr_zone = 0;
     top_->lookup_weight = 0;
     top_->lookup_min_conf = 0;
+    top_->lookup_extrap = 0;
+    top_->lookup_bank = 0;
   }
 
   void idle_inputs() {
@@ -327,6 +381,21 @@ class Bench {
     top_->upd_valid = 0;
     top_->s_erase_valid = 0;
     top_->s_erase_data = 0;
+    top_->tbl_wr_valid = 0;
+  }
+
+  void drive_table() {
+    top_->tbl_wr_valid = 0;
+    top_->tbl_wr_bank = 0;
+    top_->tbl_wr_addr = 0;
+    top_->tbl_wr_data = 0;
+    if (table_writes_.empty()) return;
+    const TableWrite& w = table_writes_.front();
+    top_->tbl_wr_valid = 1;
+    top_->tbl_wr_bank = w.bank;
+    top_->tbl_wr_addr = w.addr;
+    top_->tbl_wr_data = w.data;
+    table_writes_.pop_front();
   }
 
   void tick_raw() {
@@ -343,6 +412,8 @@ class Bench {
     p.key = l.key;
     p.pt = l.pt;
     p.nbr = l.nbr;
+    p.bank = l.bank;
+    p.map = maps_[l.bank];
     p.ctx = int(rng_() % 272);
     p.gen = int(rng_() % 16);
     p.host = rng_() & 1;
@@ -362,6 +433,8 @@ class Bench {
     top_->lookup_nbr_zone = given ? p.nbr.zone : int(noise_rng_() % 4);
     top_->lookup_weight = given ? p.nbr.weight : int(noise_rng_() % 16);
     top_->lookup_min_conf = given ? p.nbr.min_conf : int(noise_rng_() % 16);
+    top_->lookup_extrap = given ? p.nbr.extrap : int(noise_rng_() % 2);
+    top_->lookup_bank = p.bank;
     if (p.nbr.valid) ++counts_.nbr_lookups;
     lookups_.push_back(p);
     ++counts_.lookups;
@@ -511,7 +584,7 @@ class Bench {
     c.result = hcache::lookup_in(zone_set, gen, p.key, p.pt);
     LookupResult nbr;
     if (p.nbr.valid) nbr = hcache::lookup_in(nbr_set, gen, nbr_key(p), p.pt);
-    c.full = hcache::combine(c.result, nbr, p.nbr);
+    c.full = hcache::combine(c.result, nbr, p.nbr, p.map, p.pt);
     return c;
   }
 
@@ -540,8 +613,11 @@ class Bench {
   // The first-read offsets are due one cycle after their result.
   void observe_first() {
     bool expect = !firsts_.empty() && firsts_.front().cycle == cycle_;
+    const bool pred_clamp = top_->cnt_pred_clamp;
+    if (pred_clamp) ++counts_.pred_clamps;
     if (!top_->first_valid) {
       if (expect) error("no first-read offsets one cycle after the result");
+      if (pred_clamp) error("prediction clamp pulse without first-read offsets");
       return;
     }
     if (!expect) {
@@ -563,7 +639,18 @@ class Bench {
     if (top_->first_ctx != uint32_t(f.ctx)) {
       error("first-read context %u, the result's %d", top_->first_ctx, f.ctx);
     }
-    if (std::find(f.allowed.begin(), f.allowed.end(), seen) == f.allowed.end()) {
+    bool matched = false;
+    bool offsets_matched = false;
+    for (size_t i = 0; i < f.allowed.size(); ++i) {
+      if (f.allowed[i] != seen) continue;
+      offsets_matched = true;
+      if (f.allowed_clamp[i] == pred_clamp) matched = true;
+    }
+    if (offsets_matched && !matched) {
+      error("prediction clamp pulse %d on the first read of context %d, the model %s", pred_clamp, f.ctx,
+            pred_clamp ? "clamps no level of the page type" : "clamps a level of the page type");
+    }
+    if (!offsets_matched) {
       const auto& e = f.allowed.front();
       int l = 0;
       while (l < kLevels - 1 && seen[l] == e[l]) ++l;
@@ -574,6 +661,7 @@ class Bench {
     if (f.seen_epoch == seen_epoch_ && f.seen_index < seen_lookups_.size()) {
       seen_lookups_[f.seen_index].first = seen;
       seen_lookups_[f.seen_index].first_seen = true;
+      seen_lookups_[f.seen_index].pred_clamp = pred_clamp;
     }
   }
 
@@ -694,9 +782,11 @@ class Bench {
     for (const Candidate& c : cands) {
       if (c.seq < match->seq || !(c.result == seen) || c.full.nbr.parity_error != nbr_parity) continue;
       f.allowed.push_back(c.full.first);
+      f.allowed_clamp.push_back(c.full.clamped);
     }
     firsts_.push_back(f);
     if (match->full.first != match->result.offsets) ++counts_.interpolated;
+    if (match->full.qualified && p.nbr.extrap && p.nbr.weight != 0) ++counts_.extrapolated;
 
     floor_seq_ = std::max(floor_seq_, match->seq);
     last_result_ = match->result;
@@ -741,6 +831,8 @@ class Bench {
   ReadyChanges ready_changes_;
   std::vector<SeenLookup> seen_lookups_;
   std::vector<Key> update_parity_keys_;
+  std::deque<TableWrite> table_writes_;
+  std::array<LevelMap, 2> maps_{};
 };
 
 // HELPERS
@@ -1748,6 +1840,329 @@ bool test_interp_random(Bench& b) {
   return ok && b.errors() == 0;
 }
 
+// EDGE EXTRAPOLATION AND CLAMP
+int expected_clamp(int value, int low, int high) {
+  if (value < low) return low;
+  if (value > high) return high;
+  return value;
+}
+
+LevelMap uniform_map(int pt, int low, int high) {
+  LevelMap map{};
+  for (int l = 0; l < kLevels; ++l) map[l] = LevelRange{pt, low, high};
+  return map;
+}
+
+LevelMap bench_map(int low, int high) {
+  LevelMap map{};
+  for (int l = 0; l < kLevels; ++l) map[l] = LevelRange{kMapPt[l], low, high};
+  return map;
+}
+
+// First read of one level worked from the specification's formulas: z plus
+// or minus the rounded correction, then the clamp when the level is the
+// page type's. Without a qualified neighbour, weight is 0.
+struct LevelExpect {
+  int value;
+  bool clamped;
+};
+
+LevelExpect expected_level(int z, int n, int weight, bool extrap, const LevelRange& range, int pt) {
+  const int correction = expected_correction(n - z, weight);
+  const int predicted = extrap ? z - correction : z + correction;
+  if (range.pt != pt) return {((predicted + 64) & 0x7f) - 64, false};
+  const int value = expected_clamp(predicted, range.low, range.high);
+  return {value, value != predicted};
+}
+
+// Checks a seen first read against the worked values, and the pulse.
+void check_first(Bench& b, const char* name, const Bench::SeenLookup& seen,
+                 const std::array<int, kLevels>& z, const std::array<int, kLevels>& n, int weight,
+                 bool extrap, const LevelMap& map, int pt) {
+  bool any_clamp = false;
+  for (int l = 0; l < kLevels; ++l) {
+    const LevelExpect e = expected_level(z[l], n[l], weight, extrap, map[l], pt);
+    any_clamp = any_clamp || e.clamped;
+    const int got = hcache::offset_value(seen.first[l]);
+    if (got != e.value) {
+      b.error("%s: level %d (page type %d, range %d to %d) z %d n %d t %d %s: first read %d, expected %d",
+              name, l, map[l].pt, map[l].low, map[l].high, z[l], n[l], weight,
+              extrap ? "away" : "toward", got, e.value);
+    }
+  }
+  if (seen.pred_clamp != any_clamp) {
+    b.error("%s: prediction clamp pulse %d, expected %d", name, seen.pred_clamp, any_clamp);
+  }
+}
+
+// Every difference from -127 to +127 at every weight from 0 to 15, read away
+// from the neighbour, with every level in the page type and the full legal
+// range of bank 1. Sums past the 7-bit range must read the range's end.
+bool test_extrap_arithmetic(Bench& b) {
+  const LevelMap map = uniform_map(0, -64, 63);
+  b.write_level_map(1, map);
+  b.write_level_map(0, uniform_map(1, 0, 0));
+  b.settle_tables();
+  std::vector<int> differences;
+  for (int d = -127; d <= 127; ++d) differences.push_back(d);
+  std::shuffle(differences.begin(), differences.end(), b.rng());
+  std::vector<std::array<bool, 255>> covered(16);
+  for (auto& row : covered) row.fill(false);
+  int pair = 0;
+  int wide = 0;
+  for (size_t start = 0; start < differences.size(); start += kLevels, ++pair) {
+    const int zone = (pair & 1) ? 0 : 3;
+    const int nbr_zone = (pair & 1) ? 1 : 2;
+    const Key key{40 + pair % 3, 700 + pair, zone};
+    const Key nbr_key{key.die, key.block, nbr_zone};
+    std::array<int, kLevels> z{};
+    std::array<int, kLevels> n{};
+    for (int l = 0; l < kLevels; ++l) {
+      const int d = (start + l < differences.size()) ? differences[start + l] : int(b.rng()() % 255) - 127;
+      const int low = std::max(-64, -64 - d);
+      const int high = std::min(63, 63 - d);
+      z[l] = low + int(b.rng()() % uint32_t(high - low + 1));
+      n[l] = z[l] + d;
+    }
+    b.push_update(make_offsets_update(key, 0, z));
+    b.push_update(make_offsets_update(nbr_key, 0, n));
+    b.drain();
+    for (int t = 0; t < 16; ++t) {
+      Neighbour nbr{true, nbr_zone, t, 1, true};
+      b.step(LookupDrive{key, 0, nbr, true, 1});
+      for (int i = 0; i < 3; ++i) b.step();
+      const auto& seen = b.seen_lookups().back();
+      b.check(seen.first_seen && seen.result.hit && seen.qualified, "extrapolation pair did not qualify");
+      check_first(b, "extrapolation", seen, z, n, t, true, map, 0);
+      for (int l = 0; l < kLevels; ++l) {
+        const int d = n[l] - z[l];
+        const int predicted = z[l] - expected_correction(d, t);
+        if (predicted < -64 || predicted > 63) ++wide;
+        if (hcache::offset_value(seen.first[l]) == expected_clamp(predicted, -64, 63)) covered[t][d + 127] = true;
+      }
+    }
+  }
+  int missing = 0;
+  for (const auto& row : covered) missing += int(std::count(row.begin(), row.end(), false));
+  if (missing != 0) b.error("%d of 4080 weight and difference pairs not checked", missing);
+  if (wide == 0) b.error("no extrapolated sum left the 7-bit range");
+  std::printf("  %d entry pairs, 4080 weight and difference pairs checked, %d sums past the 7-bit range\n",
+              pair, wide);
+  return finish(b, true);
+}
+
+// Halves of both signs, toward and away from the neighbour, with values
+// worked by hand: (n - z) * t / 16 of +-0.5, +-1.5 and +-2.5.
+bool test_round_halves(Bench& b) {
+  struct Case {
+    int z;
+    int n;
+    int t;
+    int toward;
+    int away;
+  };
+  const Case cases[] = {
+      {0, 1, 8, 1, -1},     {0, -1, 8, -1, 1},    {10, 13, 8, 12, 8},  {10, 7, 8, 8, 12},
+      {-20, -15, 8, -17, -23}, {-20, -25, 8, -23, -17}, {5, 7, 4, 6, 4},  {5, 3, 4, 4, 6},
+      {0, 8, 3, 2, -2},     {0, -8, 3, -2, 2},    {0, 8, 1, 1, -1},    {0, -8, 1, -1, 1},
+      {1, 1, 15, 1, 1},     {0, 3, 15, 3, -3},
+  };
+  const int count = int(sizeof(cases) / sizeof(cases[0]));
+  const Key zone{50, 100, 1};
+  const Key below{50, 100, 0};
+  // One pair of entries per case, every level the same, so the weight can differ.
+  for (int i = 0; i < count; ++i) {
+    const Case& c = cases[i];
+    std::array<int, kLevels> z{};
+    std::array<int, kLevels> n{};
+    z.fill(c.z);
+    n.fill(c.n);
+    const Key key{zone.die, zone.block + i, zone.zone};
+    const Key nbr_key{key.die, key.block, below.zone};
+    b.push_update(make_offsets_update(key, 2, z));
+    b.push_update(make_offsets_update(nbr_key, 2, n));
+    b.drain();
+    for (int away = 0; away < 2; ++away) {
+      const auto& seen = lookup_first_now(b, key, 2, Neighbour{true, 0, c.t, 1, away != 0});
+      const int want = away ? c.away : c.toward;
+      for (int l = 0; l < kLevels; ++l) {
+        if (hcache::offset_value(seen.first[l]) != want) {
+          b.error("z %d n %d t %d %s: level %d reads %d, expected %d", c.z, c.n, c.t, away ? "away" : "toward",
+                  l, hcache::offset_value(seen.first[l]), want);
+          break;
+        }
+      }
+      b.check(!seen.pred_clamp, "clamp pulse inside the full range");
+    }
+  }
+  return finish(b, true);
+}
+
+// The clamp at both ends on a flat hit, an interpolated hit, an extrapolated
+// hit and a miss, in bank 0 with narrow ranges and then in bank 1 with
+// narrower ones. Levels of other page types are out of range as well and
+// must be neither clamped nor counted.
+bool test_clamp_ends(Bench& b) {
+  LevelMap narrow = bench_map(-10, 10);
+  // Two levels of page type 3 whose range leaves out zero, for the miss.
+  narrow[0] = LevelRange{3, 5, 20};
+  narrow[2] = LevelRange{3, -20, -5};
+  b.write_level_map(0, narrow);
+  b.settle_tables();
+
+  const Key z1{60, 1234, 1};
+  const Key z2{60, 1234, 2};
+  std::array<int, kLevels> low{};
+  std::array<int, kLevels> high{};
+  for (int l = 0; l < kLevels; ++l) {
+    low[l] = (l % 3 == 0) ? -30 : (l % 3 == 1 ? 0 : 25);
+    high[l] = (l % 2 == 0) ? 40 : -40;
+  }
+  for (int pt = 0; pt < 4; ++pt) {
+    b.push_update(make_offsets_update(z1, pt, low));
+    b.push_update(make_offsets_update(z2, pt, high));
+  }
+  b.drain();
+  std::array<int, kLevels> zero{};
+
+  for (int pt = 0; pt < 4; ++pt) {
+    const LevelMap& map = b.level_map(0);
+    check_first(b, "flat hit", lookup_first_now(b, z1, pt, Neighbour{}), low, zero, 0, false, map, pt);
+    check_first(b, "interpolated hit", lookup_first_now(b, z1, pt, Neighbour{true, 2, 11, 1, false}), low,
+                high, 11, false, map, pt);
+    check_first(b, "extrapolated hit", lookup_first_now(b, z2, pt, Neighbour{true, 1, 9, 1, true}), high,
+                low, 9, true, map, pt);
+    check_first(b, "miss", lookup_first_now(b, Key{60, 1234, 3}, pt, Neighbour{true, 2, 9, 1, true}), zero,
+                zero, 0, false, map, pt);
+  }
+
+  // Page type 1 holds levels 3 and 11 at 0, which its range keeps, while
+  // levels of other page types sit at -30 and 25.
+  std::array<int, kLevels> mixed = low;
+  mixed[3] = 0;
+  mixed[11] = 0;
+  const Key z0{60, 1234, 0};
+  b.push_update(make_offsets_update(z0, 1, mixed));
+  b.drain();
+  const uint64_t clamps_before = b.counts().pred_clamps;
+  const auto& quiet = lookup_first_now(b, z0, 1, Neighbour{});
+  check_first(b, "other page types", quiet, mixed, zero, 0, false, b.level_map(0), 1);
+  b.check(!quiet.pred_clamp && b.counts().pred_clamps == clamps_before,
+          "levels of other page types were counted");
+
+  // A narrower range in bank 1, used by bank 1's lookups while bank 0 keeps its own.
+  b.write_level_map(1, bench_map(-3, 3));
+  b.settle_tables();
+  for (int pt = 0; pt < 4; ++pt) {
+    b.step(LookupDrive{z1, pt, Neighbour{true, 2, 11, 1, false}, true, 1});
+    for (int i = 0; i < 3; ++i) b.step();
+    check_first(b, "bank 1", b.seen_lookups().back(), low, high, 11, false, b.level_map(1), pt);
+    check_first(b, "bank 0 after bank 1's write", lookup_first_now(b, z1, pt, Neighbour{true, 2, 11, 1, false}),
+                low, high, 11, false, b.level_map(0), pt);
+  }
+  return finish(b, true);
+}
+
+// Entries at -64 and +63 read at t = 15 both ways, a range of one value and a
+// range with its minimum above its maximum.
+bool test_clamp_extremes(Bench& b) {
+  const Key lo{70, 42, 1};
+  const Key hi{70, 42, 2};
+  std::array<int, kLevels> bottom{};
+  std::array<int, kLevels> top{};
+  bottom.fill(-64);
+  top.fill(63);
+  for (int pt = 0; pt < 4; ++pt) {
+    b.push_update(make_offsets_update(lo, pt, bottom));
+    b.push_update(make_offsets_update(hi, pt, top));
+  }
+  b.drain();
+
+  struct Range {
+    const char* name;
+    int low;
+    int high;
+  };
+  const Range ranges[] = {
+      {"full range", -64, 63}, {"one value", 7, 7}, {"one value at -64", -64, -64},
+      {"minimum above maximum", 10, -10}, {"inside", -50, 50},
+  };
+  for (const Range& r : ranges) {
+    b.write_level_map(0, bench_map(r.low, r.high));
+    b.write_level_map(1, bench_map(-64, 63));
+    b.settle_tables();
+    const LevelMap& map = b.level_map(0);
+    for (int pt = 0; pt < 4; ++pt) {
+      for (int away = 0; away < 2; ++away) {
+        check_first(b, r.name, lookup_first_now(b, lo, pt, Neighbour{true, 2, 15, 1, away != 0}), bottom, top, 15,
+                    away != 0, map, pt);
+        check_first(b, r.name, lookup_first_now(b, hi, pt, Neighbour{true, 1, 15, 1, away != 0}), top, bottom, 15,
+                    away != 0, map, pt);
+      }
+      std::array<int, kLevels> zero{};
+      check_first(b, r.name, lookup_first_now(b, Key{70, 43, 0}, pt, Neighbour{}), zero, zero, 0, false, map, pt);
+    }
+  }
+  return finish(b, true);
+}
+
+// Lookups in every cycle with random ranges in both banks, random banks,
+// neighbours on either side and extrapolation mixed in, checked against the
+// model, pulse included.
+bool test_clamp_random(Bench& b) {
+  for (int bank = 0; bank < 2; ++bank) {
+    LevelMap map{};
+    for (int l = 0; l < kLevels; ++l) {
+      int a = int(b.rng()() % 128) - 64;
+      int c = int(b.rng()() % 128) - 64;
+      if (b.rng()() % 8 != 0 && a > c) std::swap(a, c);
+      if (b.rng()() % 10 == 0) c = a;
+      if (b.rng()() % 3 == 0) {
+        a = -64;
+        c = 63;
+      }
+      map[l] = LevelRange{int(b.rng()() % 4), a, c};
+    }
+    b.write_level_map(bank, map);
+  }
+  b.settle_tables();
+  std::vector<Key> blocks;
+  for (int i = 0; i < 30; ++i) blocks.push_back({int(b.rng()() % 4), int(b.rng()() % 16384), 0});
+  b.set_gap_rate(10);
+  for (int i = 0; i < 20000; ++i) {
+    if (b.queued() < 2 && b.rng()() % 100 < 60) {
+      Key k = blocks[b.rng()() % blocks.size()];
+      k.zone = int(b.rng()() % 4);
+      const int pt = int(b.rng()() % 4);
+      std::array<int, kLevels> values{};
+      for (int l = 0; l < kLevels; ++l) values[l] = int(b.rng()() % 128) - 64;
+      Update u = make_offsets_update(k, pt, values);
+      if (b.rng()() % 20 == 0) u.blkgen = kGenStale;
+      b.push_update(u);
+    }
+    if (b.rng()() % 1000 < 3) b.push_erase(blocks[b.rng()() % blocks.size()]);
+    Key k = blocks[b.rng()() % blocks.size()];
+    k.zone = int(b.rng()() % 4);
+    Neighbour nbr;
+    if (b.rng()() % 10 < 8) {
+      const bool below = (k.zone == 3) || (k.zone != 0 && (b.rng()() & 1));
+      nbr = Neighbour{true, below ? k.zone - 1 : k.zone + 1, int(b.rng()() % 16), int(b.rng()() % 3),
+                      (b.rng()() & 1) != 0};
+    }
+    b.step(LookupDrive{k, int(b.rng()() % 4), nbr, true, int(b.rng()() & 1)});
+  }
+  b.set_gap_rate(0);
+  bool ok = finish(b, true);
+  const auto& c = b.counts();
+  std::printf("  %" PRIu64 " lookups, %" PRIu64 " hits, %" PRIu64 " extrapolated, %" PRIu64
+              " prediction clamps\n",
+              c.lookups, c.hits, c.extrapolated, c.pred_clamps);
+  b.check(c.firsts_checked == c.lookups, "not every lookup's first read was checked");
+  b.check(c.extrapolated > 500 && c.pred_clamps > 500 && c.pred_clamps < c.lookups,
+          "too few extrapolations or clamps to judge");
+  return ok && b.errors() == 0;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1783,6 +2198,11 @@ int main(int argc, char** argv) {
       {"interp_parity", test_interp_parity},
       {"interp_nbr_change", test_interp_nbr_change},
       {"interp_random", test_interp_random},
+      {"extrap_arithmetic", test_extrap_arithmetic},
+      {"round_halves", test_round_halves},
+      {"clamp_ends", test_clamp_ends},
+      {"clamp_extremes", test_clamp_extremes},
+      {"clamp_random", test_clamp_random},
   };
   const char* only = std::getenv("HCACHE_TEST");
   std::string coverage_file = "coverage.dat";
