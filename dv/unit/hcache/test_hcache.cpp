@@ -197,14 +197,16 @@ class Bench {
 
   // LEVEL MAPS
   // Writes go out one per cycle and the bench's copy follows at once, so a
-  // test lets them settle before a lookup uses the bank.
+  // test lets them settle before a lookup uses the bank. Polarity and valley
+  // weight carry noise from the noise stream, which leaves each test's own
+  // stimulus as it was.
   void write_level(int bank, int level, const LevelRange& range) {
     TableWrite w;
     w.bank = bank;
     w.addr = kLevelMapBase + uint32_t(level) * 4;
     w.data = uint32_t(range.pt & 3) | (uint32_t(range.low & 0x7f) << 8) |
-             (uint32_t(range.high & 0x7f) << 16) | (uint32_t(rng_() & 1) << 2) |
-             (uint32_t(rng_() & 0x7f) << 24);
+             (uint32_t(range.high & 0x7f) << 16) | (uint32_t(noise_rng_() & 1) << 2) |
+             (uint32_t(noise_rng_() & 0x7f) << 24);
     table_writes_.push_back(w);
     maps_[bank][level] = range;
   }
