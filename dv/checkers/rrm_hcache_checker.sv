@@ -92,10 +92,9 @@ module rrm_hcache_checker #(
   endfunction
 
   // The offsets with every level of the page type clamped to its legal range.
-  function automatic [`RRM_OFFSETS_W-1:0] clamp_levels(input [`RRM_OFFSETS_W-1:0] a,
-                                                       input [`RRM_LEVELS-1:0] levels,
-                                                       input [`RRM_OFFSETS_W-1:0] low,
-                                                       input [`RRM_OFFSETS_W-1:0] high);
+  function automatic [`RRM_OFFSETS_W-1:0] clamp_levels(
+      input [`RRM_OFFSETS_W-1:0] a, input [`RRM_LEVELS-1:0] levels, input [`RRM_OFFSETS_W-1:0] low,
+      input [`RRM_OFFSETS_W-1:0] high);
     clamp_levels = a;
     for (int level = 0; level < `RRM_LEVELS; level++) begin
       if (levels[level]) begin
@@ -114,8 +113,15 @@ module rrm_hcache_checker #(
                                      input [`RRM_OFFSETS_W-1:0] high);
     any_outside = 1'b0;
     for (int level = 0; level < `RRM_LEVELS; level++) begin
-      if (levels[level] && (level_value(a, level) < level_value(low, level) ||
-                            level_value(a, level) > level_value(high, level))) begin
+      if (levels[level] && (level_value(
+              a, level
+          ) < level_value(
+              low, level
+          ) || level_value(
+              a, level
+          ) > level_value(
+              high, level
+          ))) begin
         any_outside = 1'b1;
       end
     end
@@ -124,12 +130,10 @@ module rrm_hcache_checker #(
   // Every level of the page type either sits at one of its bounds, or lies
   // between z and n when interpolating, or on the far side of z from n when
   // extrapolating.
-  function automatic bit levels_predicted(input [`RRM_OFFSETS_W-1:0] a,
-                                          input [`RRM_OFFSETS_W-1:0] zone,
-                                          input [`RRM_OFFSETS_W-1:0] nbr, input bit away,
-                                          input [`RRM_LEVELS-1:0] levels,
-                                          input [`RRM_OFFSETS_W-1:0] low,
-                                          input [`RRM_OFFSETS_W-1:0] high);
+  function automatic bit levels_predicted(
+      input [`RRM_OFFSETS_W-1:0] a, input [`RRM_OFFSETS_W-1:0] zone, input [`RRM_OFFSETS_W-1:0] nbr,
+      input bit away, input [`RRM_LEVELS-1:0] levels, input [`RRM_OFFSETS_W-1:0] low,
+      input [`RRM_OFFSETS_W-1:0] high);
     levels_predicted = 1'b1;
     for (int level = 0; level < `RRM_LEVELS; level++) begin
       int value = level_value(a, level);
@@ -250,12 +254,23 @@ module rrm_hcache_checker #(
       interp_weight
   ) != 0 |-> levels_predicted(
       first_offsets,
-      $past(result_offsets),
-      $past(nbr_offsets),
-      $past(extrap),
-      $past(pt_levels),
-      $past(level_low),
-      $past(level_high)
+      $past(
+          result_offsets
+      ),
+      $past(
+          nbr_offsets
+      ),
+      $past(
+          extrap
+      ),
+      $past(
+          pt_levels
+      ),
+      $past(
+          level_low
+      ),
+      $past(
+          level_high)
   ));
 
   // A clamp leaves a level at a bound, and a range that holds every value

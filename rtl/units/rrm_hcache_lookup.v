@@ -27,8 +27,8 @@ module rrm_hcache_lookup #(
     input wire                       lookup_bank,
 
     // TABLE WRITES
-    input wire                        tbl_wr_valid,
-    input wire                        tbl_wr_bank,
+    input wire                       tbl_wr_valid,
+    input wire                       tbl_wr_bank,
     input wire [`RRM_APB_ADDR_W-1:0] tbl_wr_addr,
     input wire [`RRM_APB_DATA_W-1:0] tbl_wr_data,
 
@@ -222,7 +222,7 @@ module rrm_hcache_lookup #(
   assign wr_lmap = wr_valid_reg && (wr_addr_reg[15:6] == LMAP_PAGE) && (wr_level <= LMAP_LAST);
   assign lmap_wr_index = {1'b0, wr_level} + (wr_bank_reg ? LMAP_BANK1 : {LMAP_IDX_W{1'b0}});
 
-  reg [ RRM_PT_W-1:0] lmap_pt_reg [0:2*RRM_LEVELS-1];
+  reg [RRM_PT_W-1:0] lmap_pt_reg[0:2*RRM_LEVELS-1];
   reg [RRM_OFS_W-1:0] lmap_min_reg[0:2*RRM_LEVELS-1];
   reg [RRM_OFS_W-1:0] lmap_max_reg[0:2*RRM_LEVELS-1];
 
@@ -244,9 +244,9 @@ module rrm_hcache_lookup #(
   wire unused_table_bits = ^{wr_addr_reg[1:0], wr_data_reg[31:23], wr_data_reg[15], wr_data_reg[7:2]};
 
   // HALF SELECT
-  wire [ TAG_LINE_W-1:0] zone_line;
+  wire [TAG_LINE_W-1:0] zone_line;
   wire [WAYS*DATA_W-1:0] zone_words;
-  wire [ TAG_LINE_W-1:0] nbr_line;
+  wire [TAG_LINE_W-1:0] nbr_line;
   wire [WAYS*DATA_W-1:0] nbr_words;
 
   assign zone_line  = req_set_reg[0] ? odd_tag_rd_data : even_tag_rd_data;
@@ -366,10 +366,10 @@ module rrm_hcache_lookup #(
   // LEGAL RANGES OF THE JOB'S BANK AND PAGE TYPE
   // The ranges are picked here, from registers only, so that the first-read
   // stage holds no more than the arithmetic and the compare.
-  reg     [   RRM_LEVELS-1:0] pt_levels;
-  reg     [RRM_OFFSETS_W-1:0] level_low;
-  reg     [RRM_OFFSETS_W-1:0] level_high;
-  reg     [   LMAP_IDX_W-1:0] lmap_index;
+  reg [   RRM_LEVELS-1:0] pt_levels;
+  reg [RRM_OFFSETS_W-1:0] level_low;
+  reg [RRM_OFFSETS_W-1:0] level_high;
+  reg [   LMAP_IDX_W-1:0] lmap_index;
 
   always @* begin
     pt_levels  = {RRM_LEVELS{1'b0}};
@@ -503,7 +503,7 @@ module rrm_hcache_lookup #(
     clamp_high = {RRM_LEVELS{1'b0}};
     for (level = 0; level < RRM_LEVELS; level = level + 1) begin
       zone_offset = result_offsets[level*RRM_OFS_W+:RRM_OFS_W];
-      nbr_offset = nbr_offsets_reg[level*RRM_OFS_W+:RRM_OFS_W];
+      nbr_offset  = nbr_offsets_reg[level*RRM_OFS_W+:RRM_OFS_W];
       if (extrap_reg) begin
         difference = {zone_offset[RRM_OFS_W-1], zone_offset} - {nbr_offset[RRM_OFS_W-1], nbr_offset};
       end else begin
@@ -513,13 +513,20 @@ module rrm_hcache_lookup #(
       step = product[FRACTION_W+:STEP_W];
       negative = product[PRODUCT_W-1];
       round_up = product[FRACTION_W-1] && (!negative || (|product[FRACTION_W-2:0]));
-      sum = $signed({{(SUM_W - RRM_OFS_W) {zone_offset[RRM_OFS_W-1]}}, zone_offset}) +
-          $signed({{(SUM_W - STEP_W) {step[STEP_W-1]}}, step}) +
-          $signed({{(SUM_W - 1) {1'b0}}, round_up});
-      low = $signed({{(SUM_W - RRM_OFS_W) {level_low_reg[level*RRM_OFS_W+RRM_OFS_W-1]}},
-                     level_low_reg[level*RRM_OFS_W+:RRM_OFS_W]});
-      high = $signed({{(SUM_W - RRM_OFS_W) {level_high_reg[level*RRM_OFS_W+RRM_OFS_W-1]}},
-                      level_high_reg[level*RRM_OFS_W+:RRM_OFS_W]});
+      sum = $signed({{(SUM_W - RRM_OFS_W) {zone_offset[RRM_OFS_W-1]}}, zone_offset}) + $signed(
+          {{(SUM_W - STEP_W) {step[STEP_W-1]}}, step}) + $signed({{(SUM_W - 1) {1'b0}}, round_up});
+      low = $signed(
+          {
+            {(SUM_W - RRM_OFS_W) {level_low_reg[level*RRM_OFS_W+RRM_OFS_W-1]}},
+            level_low_reg[level*RRM_OFS_W+:RRM_OFS_W]
+          }
+      );
+      high = $signed(
+          {
+            {(SUM_W - RRM_OFS_W) {level_high_reg[level*RRM_OFS_W+RRM_OFS_W-1]}},
+            level_high_reg[level*RRM_OFS_W+:RRM_OFS_W]
+          }
+      );
       clamped_offsets[level*RRM_OFS_W+:RRM_OFS_W] = sum[RRM_OFS_W-1:0];
       if (pt_levels_reg[level]) begin
         if (sum < low) begin
