@@ -28,6 +28,7 @@ module rrm_policy_checker #(
     input wire [       `RRM_GEN_W-1:0] cmp_gen,
     input wire [`RRM_CPL_STATUS_W-1:0] cmp_status,
     input wire [`RRM_CPL_METHOD_W-1:0] cmp_method,
+    input wire                         cmp_clamp,
     input wire                         cmp_update,
     input wire [      `RRM_LEVELS-1:0] cmp_upd_levels,
     input wire [   `RRM_OFFSETS_W-1:0] cmp_upd_offsets,
@@ -82,6 +83,12 @@ module rrm_policy_checker #(
   a_update_ok :
   assert property (@(posedge clk) disable iff (!rst_n)
       cmp_valid && cmp_update |-> cmp_status == RRM_ST_OK);
+
+  // Only a table value or a valley read sets the clamp bit, never a prediction clamp
+  a_no_clamp_before_table :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmp_valid && ((cmp_method == RRM_METHOD_FIRST) || (cmp_method == RRM_METHOD_DEFAULT)) |->
+      !cmp_clamp);
 
   // Offsets alone did not decode a soft or XOR recovery
   a_no_update_soft_xor :
@@ -201,6 +208,7 @@ bind rrm_policy rrm_policy_checker #(
     .cmp_gen        (cmp_gen),
     .cmp_status     (cmp_status),
     .cmp_method     (cmp_method),
+    .cmp_clamp      (cmp_clamp),
     .cmp_update     (cmp_update),
     .cmp_upd_levels (cmp_upd_levels),
     .cmp_upd_offsets(cmp_upd_offsets),
@@ -279,7 +287,10 @@ module rrm_policy_output_checker (
     input wire stepq_in_ready,
     input wire rmq_in_ready,
     input wire first_push,
-    input wire firstq_in_ready
+    input wire firstq_in_ready,
+    input wire defaults_dispatch,
+    input wire defaults_moved,
+    input wire pred_clamp
 );
 
   // ONE MAIN ACTION PER EVENT
@@ -306,23 +317,36 @@ module rrm_policy_output_checker (
   a_first_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) first_push |-> firstq_in_ready);
 
+  // PREDICTION CLAMP OF THE READ AT THE DEFAULTS
+  // A level moves off zero only when the clamp moves it.
+  a_pred_clamp_defaults :
+  assert property (@(posedge clk) disable iff (!rst_n) defaults_dispatch |=> pred_clamp == $past(
+      defaults_moved
+  ));
+
+  a_pred_clamp_only_defaults :
+  assert property (@(posedge clk) disable iff (!rst_n) pred_clamp |-> $past(defaults_dispatch));
+
 endmodule
 
 bind rrm_policy_output rrm_policy_output_checker u_rrm_policy_output_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .s3_dispatch    (s3_dispatch_reg),
-    .s3_remove      (s3_remove_reg),
-    .s3_complete    (s3_complete_reg),
-    .s3_sreq        (s3_sreq_reg),
-    .s3_xreq        (s3_xreq_reg),
-    .first_update   (s2_first_update),
-    .s2_dispatch    (s2_dispatch),
-    .s2_vrec        (s2_vrec),
-    .stepq_in_ready (stepq_in_ready),
-    .rmq_in_ready   (rmq_in_ready),
-    .first_push     (result_valid && first_in_range),
-    .firstq_in_ready(firstq_in_ready)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .s3_dispatch      (s3_dispatch_reg),
+    .s3_remove        (s3_remove_reg),
+    .s3_complete      (s3_complete_reg),
+    .s3_sreq          (s3_sreq_reg),
+    .s3_xreq          (s3_xreq_reg),
+    .first_update     (s2_first_update),
+    .s2_dispatch      (s2_dispatch),
+    .s2_vrec          (s2_vrec),
+    .stepq_in_ready   (stepq_in_ready),
+    .rmq_in_ready     (rmq_in_ready),
+    .first_push       (result_valid && first_in_range),
+    .firstq_in_ready  (firstq_in_ready),
+    .defaults_dispatch(s3_dispatch_reg && defaults_step),
+    .defaults_moved   (step_offsets_next != {`RRM_OFFSETS_W{1'b0}}),
+    .pred_clamp       (cnt_pred_clamp_defaults)
 );
 
 // Job decision checks of a soft step between its die event and READOUT.

@@ -93,3 +93,85 @@ bind rrm_policy rrm_policy_interp_cover #(
     .cmp_upd_levels (cmp_upd_levels),
     .cmp_upd_offsets(cmp_upd_offsets)
 );
+
+// Cover points of the prediction clamp of the read at the defaults.
+module rrm_policy_defaults_cover #(
+    parameter integer CTX_TOTAL = 272
+) (
+    input wire                         clk,
+    input wire                         rst_n,
+    input wire                         start_valid,
+    input wire [       `RRM_CTX_W-1:0] start_ctx,
+    input wire                         s3_ctx_valid,
+    input wire [       `RRM_CTX_W-1:0] s3_ctx,
+    input wire                         pred_clamp,
+    input wire                         complete,
+    input wire                         clamp_bit,
+    input wire                         cmp_valid,
+    input wire [`RRM_CPL_METHOD_W-1:0] cmp_method,
+    input wire                         cmp_update,
+    input wire [      `RRM_LEVELS-1:0] cmp_upd_levels,
+    input wire [   `RRM_OFFSETS_W-1:0] cmp_upd_offsets
+);
+
+  `include "rrm_defs.vh"
+
+  localparam integer CTX_AW = $clog2(CTX_TOTAL);
+
+  // Jobs whose read at the defaults was clamped, cleared by the next allocation
+  reg [CTX_TOTAL-1:0] clamped_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      clamped_reg <= {CTX_TOTAL{1'b0}};
+    end else begin
+      if (start_valid && (start_ctx < CTX_TOTAL)) begin
+        clamped_reg[start_ctx[CTX_AW-1:0]] <= 1'b0;
+      end
+      if (pred_clamp && s3_ctx_valid) begin
+        clamped_reg[s3_ctx[CTX_AW-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  wire [RRM_LEVELS-1:0] level_off_zero;
+
+  genvar level;
+  generate
+    for (level = 0; level < RRM_LEVELS; level = level + 1) begin : g_off_zero
+      assign level_off_zero[level] = cmp_upd_levels[level] &&
+          (cmp_upd_offsets[level*RRM_OFS_W+:RRM_OFS_W] != {RRM_OFS_W{1'b0}});
+    end
+  endgenerate
+
+  defaults_clamped :
+  cover property (@(posedge clk) disable iff (!rst_n) pred_clamp);
+
+  defaults_clamped_pass :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cmp_valid && cmp_update && (cmp_method == RRM_METHOD_DEFAULT) && (level_off_zero != 0));
+
+  defaults_clamped_table_clamp :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      complete && clamp_bit && s3_ctx_valid && clamped_reg[s3_ctx[CTX_AW-1:0]]);
+
+endmodule
+
+bind rrm_policy_output rrm_policy_defaults_cover #(
+    .CTX_TOTAL(CTX_TOTAL)
+) u_rrm_policy_defaults_cover (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .start_valid    (result_valid),
+    .start_ctx      (result_ctx),
+    .s3_ctx_valid   (s3_ctx_reg < CTX_TOTAL),
+    .s3_ctx         (s3_ctx_reg),
+    .pred_clamp     (pred_clamp_now),
+    .complete       (s3_complete_reg),
+    .clamp_bit      (s3_clamp_old_reg),
+    .cmp_valid      (cmp_valid),
+    .cmp_method     (cmp_method),
+    .cmp_update     (cmp_update),
+    .cmp_upd_levels (cmp_upd_levels),
+    .cmp_upd_offsets(cmp_upd_offsets)
+);

@@ -138,6 +138,7 @@ module rrm_policy #(
     input  wire                   cfg_valley_enable,
     input  wire                   cfg_refine,
     output wire                   cnt_clamp,
+    output wire                   cnt_pred_clamp_defaults,
     output wire                   cnt_soft,
 
     // VALLEY RECORDS
@@ -680,24 +681,28 @@ module rrm_policy #(
   wire [RRM_OFFSETS_W-1:0] tbl_offsets;
   wire                     tbl_clamp;
   wire [   RRM_LEVELS-1:0] tbl_levels;
+  wire [RRM_OFFSETS_W-1:0] defaults_offsets;
+  wire                     defaults_clamp;
 
   rrm_policy_tables u_tables (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .tbl_wr_valid(tbl_wr_valid),
-      .tbl_wr_bank (tbl_wr_bank),
-      .tbl_wr_addr (tbl_wr_addr),
-      .tbl_wr_data (tbl_wr_data),
-      .len_bank    (len_bank),
-      .len_pt      (len_pt),
-      .len_steps   (len_steps),
-      .rd_en       (s2_dispatch_reg && s2_sel_table_reg),
-      .rd_bank     (s2_bank_reg),
-      .rd_pt       (s2_pt_reg),
-      .rd_index    (s2_tbl_index_reg),
-      .rd_offsets  (tbl_offsets),
-      .rd_clamp    (tbl_clamp),
-      .rd_levels   (tbl_levels)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .tbl_wr_valid    (tbl_wr_valid),
+      .tbl_wr_bank     (tbl_wr_bank),
+      .tbl_wr_addr     (tbl_wr_addr),
+      .tbl_wr_data     (tbl_wr_data),
+      .len_bank        (len_bank),
+      .len_pt          (len_pt),
+      .len_steps       (len_steps),
+      .rd_en           (s2_dispatch_reg && s2_sel_table_reg),
+      .rd_bank         (s2_bank_reg),
+      .rd_pt           (s2_pt_reg),
+      .rd_index        (s2_tbl_index_reg),
+      .rd_offsets      (tbl_offsets),
+      .rd_clamp        (tbl_clamp),
+      .rd_levels       (tbl_levels),
+      .defaults_offsets(defaults_offsets),
+      .defaults_clamp  (defaults_clamp)
   );
 
   // STRIPE AND BUFFER FIELDS
@@ -802,6 +807,8 @@ module rrm_policy #(
       .tbl_offsets(tbl_offsets),
       .tbl_clamp(tbl_clamp),
       .tbl_levels(tbl_levels),
+      .defaults_offsets(defaults_offsets),
+      .defaults_clamp(defaults_clamp),
       .xdesc_plane(xdesc_plane),
       .xdesc_block(xdesc_block),
       .xdesc_wl(xdesc_wl),
@@ -857,6 +864,7 @@ module rrm_policy #(
       .cmp_upd_offsets(cmp_upd_offsets),
       .cmp_upd_blkgen(cmp_upd_blkgen),
       .cnt_clamp(cnt_clamp),
+      .cnt_pred_clamp_defaults(cnt_pred_clamp_defaults),
       .cnt_soft(cnt_soft),
       .vrec_valid(vrec_valid),
       .vrec_kind(vrec_kind),

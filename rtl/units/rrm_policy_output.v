@@ -74,6 +74,8 @@ module rrm_policy_output #(
     input wire [`RRM_OFFSETS_W-1:0] tbl_offsets,
     input wire                      tbl_clamp,
     input wire [   `RRM_LEVELS-1:0] tbl_levels,
+    input wire [`RRM_OFFSETS_W-1:0] defaults_offsets,
+    input wire                      defaults_clamp,
     input wire [  `RRM_PLANE_W-1:0] xdesc_plane,
     input wire [  `RRM_BLOCK_W-1:0] xdesc_block,
     input wire [     `RRM_WL_W-1:0] xdesc_wl,
@@ -143,6 +145,7 @@ module rrm_policy_output #(
 
     // COUNTS
     output wire cnt_clamp,
+    output wire cnt_pred_clamp_defaults,
     output wire cnt_soft,
 
     // VALLEY RECORDS
@@ -367,8 +370,13 @@ module rrm_policy_output #(
   end
 
   reg  [RRM_OFFSETS_W-1:0] step_offsets_next;
+  wire                     defaults_step;
   wire                     clamp_now;
   wire                     prop_clamp_now;
+  wire                     pred_clamp_now;
+
+  // A dispatch with no source selected is the read at the defaults
+  assign defaults_step = !s3_sel_table_reg && !s3_sel_proposal_reg && !s3_sel_same_reg;
 
   always @* begin
     if (s3_sel_table_reg) begin
@@ -378,12 +386,18 @@ module rrm_policy_output #(
     end else if (s3_sel_same_reg) begin
       step_offsets_next = s3_ended_offsets_reg;
     end else begin
-      step_offsets_next = {RRM_OFFSETS_W{1'b0}};
+      step_offsets_next = defaults_offsets;
     end
   end
 
   assign clamp_now      = s3_dispatch_reg && s3_sel_table_reg && tbl_clamp;
   assign prop_clamp_now = s3_dispatch_reg && s3_sel_proposal_reg && s3_prop_clamp_reg;
+
+  // A clamped read at the defaults is a prediction clamp, so it counts apart
+  // and never reaches the array's clamp flag, which becomes the completion's
+  // clamp bit. A repeat after a taint takes its offsets from the array and is
+  // not counted again.
+  assign pred_clamp_now = s3_dispatch_reg && defaults_step && defaults_clamp;
 
   // A tainted first step re-issues the first read's offsets, so the array
   // keeps no word for it and a later read falls back to the first read's.
@@ -516,6 +530,7 @@ module rrm_policy_output #(
   reg  [       RRM_BUF_W-1:0] xreq_buf_reg;
   reg                         xreq_bank_reg;
   reg                         cnt_clamp_reg;
+  reg                         pred_clamp_reg;
   reg                         cnt_soft_reg;
 
   // FIRST STEP EXPECTATIONS
@@ -556,6 +571,7 @@ module rrm_policy_output #(
       sreq_valid_reg <= 1'b0;
       xreq_valid_reg <= 1'b0;
       cnt_clamp_reg  <= 1'b0;
+      pred_clamp_reg <= 1'b0;
       cnt_soft_reg   <= 1'b0;
     end else begin
       cmp_valid_reg  <= s3_complete_reg;
@@ -565,9 +581,12 @@ module rrm_policy_output #(
       sreq_valid_reg <= s3_sreq_reg;
       xreq_valid_reg <= s3_xreq_reg;
       cnt_clamp_reg  <= clamp_now;
+      pred_clamp_reg <= pred_clamp_now;
       cnt_soft_reg   <= s3_sreq_reg && s3_sreq_ask_reg;
     end
   end
+
+  assign cnt_pred_clamp_defaults = pred_clamp_reg;
 
   always @(posedge clk) begin
     cmp_ctx_reg         <= s3_ctx_reg;

@@ -23,7 +23,11 @@ module rrm_policy_tables (
     input  wire [   `RRM_STEP_W-1:0] rd_index,
     output wire [`RRM_OFFSETS_W-1:0] rd_offsets,
     output wire                      rd_clamp,
-    output wire [   `RRM_LEVELS-1:0] rd_levels
+    output wire [   `RRM_LEVELS-1:0] rd_levels,
+
+    // READ AT THE DEFAULTS
+    output wire [`RRM_OFFSETS_W-1:0] defaults_offsets,
+    output wire                      defaults_clamp
 );
 
   `include "rrm_defs.vh"
@@ -42,6 +46,7 @@ module rrm_policy_tables (
   localparam [9:0] LMAP_PAGE = RRM_TBL_LEVEL_MAP[15:6];
   localparam [LMAP_IDX_W-1:0] LMAP_BANK1 = RRM_LEVELS[LMAP_IDX_W-1:0];
   localparam [RRM_LEVEL_IDX_W-1:0] LMAP_LAST = RRM_LEVELS[RRM_LEVEL_IDX_W-1:0] - 1'b1;
+  localparam [RRM_OFS_W-1:0] OFS_ZERO = {RRM_OFS_W{1'b0}};
 
   // WRITE REGISTER
   // Table writes come from APB and take effect a cycle later, which keeps the
@@ -168,6 +173,8 @@ module rrm_policy_tables (
   reg     [RRM_OFFSETS_W-1:0] offsets;
   reg     [   RRM_LEVELS-1:0] levels;
   reg     [   RRM_LEVELS-1:0] clamped;
+  reg     [RRM_OFFSETS_W-1:0] zero_offsets;
+  reg     [   RRM_LEVELS-1:0] zero_clamped;
   reg     [    RRM_OFS_W-1:0] raw;
   reg     [    RRM_OFS_W-1:0] low;
   reg     [    RRM_OFS_W-1:0] high;
@@ -175,13 +182,15 @@ module rrm_policy_tables (
   integer                     level;
 
   always @* begin
-    offsets    = {RRM_OFFSETS_W{1'b0}};
-    levels     = {RRM_LEVELS{1'b0}};
-    clamped    = {RRM_LEVELS{1'b0}};
-    raw        = {RRM_OFS_W{1'b0}};
-    low        = {RRM_OFS_W{1'b0}};
-    high       = {RRM_OFS_W{1'b0}};
-    lmap_index = {LMAP_IDX_W{1'b0}};
+    offsets      = {RRM_OFFSETS_W{1'b0}};
+    levels       = {RRM_LEVELS{1'b0}};
+    clamped      = {RRM_LEVELS{1'b0}};
+    zero_offsets = {RRM_OFFSETS_W{1'b0}};
+    zero_clamped = {RRM_LEVELS{1'b0}};
+    raw          = {RRM_OFS_W{1'b0}};
+    low          = {RRM_OFS_W{1'b0}};
+    high         = {RRM_OFS_W{1'b0}};
+    lmap_index   = {LMAP_IDX_W{1'b0}};
     for (level = 0; level < RRM_LEVELS; level = level + 1) begin
       lmap_index = level[LMAP_IDX_W-1:0] + (clamp_bank_reg ? LMAP_BANK1 : {LMAP_IDX_W{1'b0}});
       raw = rd_words[level*RRM_OFS_W+:RRM_OFS_W];
@@ -198,13 +207,24 @@ module rrm_policy_tables (
         end else begin
           offsets[level*RRM_OFS_W+:RRM_OFS_W] = raw;
         end
+
+        // Defaults, the same rule applied to zero
+        if ($signed(OFS_ZERO) < $signed(low)) begin
+          zero_offsets[level*RRM_OFS_W+:RRM_OFS_W] = low;
+          zero_clamped[level] = 1'b1;
+        end else if ($signed(OFS_ZERO) > $signed(high)) begin
+          zero_offsets[level*RRM_OFS_W+:RRM_OFS_W] = high;
+          zero_clamped[level] = 1'b1;
+        end
       end
     end
   end
 
-  assign rd_offsets = offsets;
-  assign rd_clamp   = |clamped;
-  assign rd_levels  = levels;
+  assign rd_offsets       = offsets;
+  assign rd_clamp         = |clamped;
+  assign rd_levels        = levels;
+  assign defaults_offsets = zero_offsets;
+  assign defaults_clamp   = |zero_clamped;
 
   wire unused_ok = ^{wr_addr_reg[1:0], wr_data_reg[31], wr_data_reg[23], wr_data_reg[15],
                      wr_data_reg[7]};

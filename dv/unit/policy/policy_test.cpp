@@ -140,6 +140,7 @@ struct Tables {
   int level_pt[2][kLevels];
   int level_min[2][kLevels];
   int level_max[2][kLevels];
+  uint32_t level_word[2][kLevels];
 };
 
 // REFERENCE MODEL
@@ -231,6 +232,7 @@ class Model {
   std::deque<ExpSreq> sreqs[kCtxTotal];
   std::deque<ExpXreq> xreqs[kCtxTotal];
   long clamps = 0, stale = 0, untrusted_count = 0, soft_reads = 0;
+  long pred_clamps = 0;  // reads at the defaults with a clamped level
   long sense_timeouts = 0;
   long drains = 0;
   long records_missing = 0;  // valley-ladder records of a step with a lost decode
@@ -243,7 +245,7 @@ class Model {
     j.gen = gen;
     j.hit = hit;
     j.start = hit ? start : zero_offsets();
-    j.first = hit ? first : zero_offsets();
+    j.first = first;
     j.current = j.first;
     j.blkgen = blkgen;
     j.die = die;
@@ -564,7 +566,7 @@ class Model {
     }
     if (j.stage == kFirst && j.hit) {
       send_record();
-      return dispatch(ctx, zero_offsets(), kDefault, 0);
+      return dispatch(ctx, defaults_read(j), kDefault, 0);
     }
     if (j.stage == kValley) {
       if (j.final_read) {
@@ -605,6 +607,26 @@ class Model {
     if (clamp_steps) ++clamps;
     clamp_steps = 0;
     dispatch(ctx, o, kTable, next);
+  }
+
+  // Zero on every level of the page type, clamped to the bank's legal range.
+  // A clamp here is a prediction clamp, so it counts apart and leaves the
+  // completion's clamp bit alone.
+  Offsets defaults_read(const ModelJob& j) {
+    Offsets o = zero_offsets();
+    bool moved = false;
+    for (int l = 0; l < kLevels; ++l) {
+      if (tables->level_pt[j.bank][l] != j.pt) continue;
+      if (tables->level_min[j.bank][l] > 0) {
+        o[l] = tables->level_min[j.bank][l];
+        moved = true;
+      } else if (tables->level_max[j.bank][l] < 0) {
+        o[l] = tables->level_max[j.bank][l];
+        moved = true;
+      }
+    }
+    if (moved) ++pred_clamps;
+    return o;
   }
 
   void dispatch(int ctx, const Offsets& o, int stage, int table_step, int slots = 0, int gens = 0,
@@ -889,6 +911,7 @@ class Bench {
         tables.level_max[b][l] = narrow ? rand_int(8, 20) : rand_int(50, 63);
         uint32_t w = (tables.level_pt[b][l] & 3) | ((tables.level_min[b][l] & 0x7F) << 8) |
                      ((tables.level_max[b][l] & 0x7F) << 16) | (rand_int(0, 15) << 24);
+        tables.level_word[b][l] = w;
         table_write(b, 0x5040 + 4 * l, w);
       }
       for (int pt = 0; pt < 4; ++pt) {
@@ -919,6 +942,15 @@ class Bench {
       if (tables.level_pt[bank][l] != pt) continue;
       o[l] = std::max(tables.level_min[bank][l],
                       std::min(tables.level_max[bank][l], tables.retry[bank][pt][step - 1][l]));
+    }
+    return o;
+  }
+
+  // The lookup clamps every first read to the legal range of the job's bank.
+  Offsets lookup_clamp(int bank, int pt, Offsets o) {
+    for (int l = 0; l < kLevels; ++l) {
+      if (tables.level_pt[bank][l] != pt) continue;
+      o[l] = std::max(tables.level_min[bank][l], std::min(tables.level_max[bank][l], o[l]));
     }
     return o;
   }
@@ -981,6 +1013,7 @@ class Bench {
     if (sc.hit) {
       for (int l = 0; l < kLevels; ++l) first[l] += sc.shift[l];
     }
+    first = lookup_clamp(sc.bank, sc.pt, first);
     bool started = false;
     auto model_start = [&]() {
       model.start(ctx, gen, sc.hit, start, first, sc.blkgen, sc.die, sc.host, sc.pt, sc.mask,
@@ -1485,6 +1518,7 @@ class Bench {
     first_same_reads += top->first_read_same;
     first_early_reads += top->first_read_early;
     clamp_pulses += top->cnt_clamp;
+    pred_clamp_pulses += top->cnt_pred_clamp_defaults;
     stale_pulses += top->cnt_stale_decode;
     untrusted_pulses += top->cnt_untrusted;
   }
@@ -2049,6 +2083,9 @@ class Bench {
     }
     check(clamp_pulses == model.clamps, phase + ": clamp count " + std::to_string(clamp_pulses) +
                                             " want " + std::to_string(model.clamps));
+    check(pred_clamp_pulses == model.pred_clamps,
+          phase + ": prediction clamp count " + std::to_string(pred_clamp_pulses) + " want " +
+              std::to_string(model.pred_clamps));
     check(stale_pulses == model.stale, phase + ": stale decode count " +
                                            std::to_string(stale_pulses) + " want " +
                                            std::to_string(model.stale));
@@ -2076,6 +2113,7 @@ class Bench {
   uint64_t now = 0;
   int passed = 0, failed = 0;
   long clamp_pulses = 0, stale_pulses = 0, untrusted_pulses = 0, soft_pulses = 0;
+  long pred_clamp_pulses = 0;
   std::map<int, int> records_seen, sreq_seen, xreq_seen;
   int jobs_started = 0, jobs_done = 0, updates = 0;
   int removed_answers = 0, not_queued_answers = 0, waiting_removals = 0;
@@ -2852,6 +2890,258 @@ void run_sense_cases(Bench& b) {
   b.set_ladder(false, false);
 }
 
+// RANDOM CONCURRENT JOBS
+// Jobs of every kind start at random while others run.
+void run_random(Bench& b, int total, uint64_t span) {
+  int started = 0;
+  uint64_t end = b.now + span;
+  while ((started < total || !b.idle()) && b.now < end) {
+    if (started < total && b.rand_int(0, 19) == 0) {
+      int ctx = b.free_ctx();
+      if (ctx >= 0) {
+        Scenario s;
+        s.name = "random";
+        s.pt = b.rand_int(0, 3);
+        s.bank = b.rand_int(0, 1);
+        s.mask = b.rand_int(1, 15);
+        s.die = b.rand_int(0, 127);
+        s.host = b.rand_int(0, 1);
+        s.blkgen = b.rand_int(0, 255);
+        s.hit = b.rand_int(0, 1);
+        s.start = b.random_offsets(s.pt);
+        int pick = b.rand_int(0, 9);
+        if (s.hit && b.aux_rng() % 3 == 0) s.shift = b.random_shift(s.pt);
+        if (pick == 0) {
+          for (int l = 0; l < kLevels; ++l) s.target[l] = s.start[l] + s.shift[l];
+        } else if (pick < 2) {
+          s.target = s.start;
+        } else if (pick < 4) {
+          s.target = zero_offsets();
+        } else {
+          s.target = b.table_offsets(s.bank, s.pt, b.rand_int(1, 12));
+        }
+        for (int& t : s.tolerance) t = b.rand_int(0, 9) < 7 ? 0 : b.rand_int(0, 60);
+        int mode = b.rand_int(0, 39);
+        s.mode = mode == 0 ? 1 : mode == 1 ? 2 : 0;
+        if (b.rand_int(0, 5) == 0) s.untrusted_step = b.rand_int(0, 3);
+        if (b.rand_int(0, 5) == 0) s.die_fault[b.rand_int(0, 4)] = b.rand_int(kTimeout, kTainted);
+        s.fault_reach_random = true;
+        if (b.rand_int(0, 4) == 0) s.lost_decode.insert(b.rand_int(0, 4));
+        if (b.rand_int(0, 6) == 0) {
+          s.stop_step = b.rand_int(0, 4);
+          s.stop_kind = b.rand_int(0, 1) ? kStopAbort : kStopDeadline;
+          s.stop_queued = b.rand_int(0, 1);
+        }
+        if (b.rand_int(0, 8) == 0) s.queue_delay_step = b.rand_int(0, 3);
+        if (b.rand_int(0, 5) == 0) s.duplicate_step = b.rand_int(0, 3);
+        if (b.rand_int(0, 5) == 0) s.late_step = b.rand_int(0, 3);
+        s.stale_gen_event = b.rand_int(0, 9) == 0;
+        s.soft_port = b.rand_int(0, 3) == 0;
+        for (int i = b.rand_int(0, 3); i > 0; --i) {
+          Offsets o = b.rand_int(0, 2) == 0 ? s.target : b.random_offsets(s.pt);
+          s.valley.push_back({b.rand_int(0, 2), o, b.rand_int(0, 4) == 0});
+        }
+        s.soft_pass = b.rand_int(0, 15);
+        s.grant_senses = 1 + static_cast<int>(b.aux_rng() % 5);
+        s.soft_failed = b.rand_int(0, 3) == 0 ? b.rand_int(0, 15) : 0;
+        s.soft_fault = b.rand_int(0, 9) == 0 ? b.rand_int(kTimeout, kTainted) : kDone;
+        s.soft_lost = b.rand_int(0, 5) == 0;
+        const int readouts[6] = {kReadoutAny, kReadoutAny, kReadoutAny, kReadoutAfterDie,
+                                 kReadoutNever, kReadoutLate};
+        s.readout = readouts[b.rand_int(0, 5)];
+        const int xor_statuses[3] = {kOk, kUncorrectable, kBusError};
+        s.xor_status = xor_statuses[b.rand_int(0, 2)];
+        s.xor_grant = b.rand_int(0, 1);
+        if (s.stop_step < 0 && b.rand_int(0, 4) == 0) {
+          s.stop_phase = b.rand_int(kSpProposal, kSpXorHeld);
+          s.stop_kind = b.rand_int(0, 1) ? kStopAbort : kStopDeadline;
+          s.late_answer = b.rand_int(0, 1);
+        }
+        b.start_job(ctx, s);
+        ++started;
+      }
+    }
+    b.cycle(b.backpressure);
+    b.release_done();
+  }
+  for (int i = 0; i < 100; ++i) b.cycle(b.backpressure);
+}
+
+// PREDICTION CLAMPS
+// Bank 1 takes legal ranges that leave zero outside some levels, so its reads
+// at the defaults move there. The expected offsets are written out by hand.
+void run_prediction_clamp_cases(Bench& b) {
+  const Tables saved = b.tables;
+  struct Range {
+    int level, min, max;
+  };
+  const Range ranges[] = {
+      {2, 5, 30},     // page type 2, zero below the range
+      {6, -40, -3},   // page type 2, zero above it
+      {10, -20, 20},  // page type 2, zero inside
+      {14, 0, 10},    // page type 2, zero at the minimum
+      {3, -30, 30},   // page type 3, zero inside every range
+      {7, -12, 25},
+      {11, -1, 0},
+      {0, 10, 40},    // page type 0, zero below
+      {1, -50, -12},  // page type 1, zero above
+  };
+  for (const Range& r : ranges) {
+    b.tables.level_min[1][r.level] = r.min;
+    b.tables.level_max[1][r.level] = r.max;
+    uint32_t w = (saved.level_word[1][r.level] & ~0x7F7F00u) | ((r.min & 0x7F) << 8) |
+                 ((r.max & 0x7F) << 16);
+    b.table_write(1, 0x5040 + 4 * r.level, w);
+  }
+  // Table step 1 of page type 2 clamps level 2 from 50 to 30
+  auto write_step_word = [&](const Tables& t) {
+    uint32_t d = 0;
+    for (int i = 0; i < 4; ++i) d |= (t.retry[1][2][0][i] & 0x7F) << (8 * i);
+    b.table_write(1, 0x4000 + 2 * 0x400, d);
+  };
+  b.tables.retry[1][2][0][2] = 50;
+  write_step_word(b.tables);
+
+  // Table steps of page type 2 in bank 1 that read a clamped value
+  auto table_clamps = [&](int step) {
+    long clamped = 0;
+    for (int l = 0; l < kLevels; ++l) {
+      if (b.tables.level_pt[1][l] != 2) continue;
+      const int v = b.tables.retry[1][2][step - 1][l];
+      if (v < b.tables.level_min[1][l] || v > b.tables.level_max[1][l]) clamped = 1;
+    }
+    return clamped;
+  };
+
+  Offsets defaults_pt2 = zero_offsets();
+  defaults_pt2[2] = 5;
+  defaults_pt2[6] = -3;
+  Offsets zone = zero_offsets();
+  zone[2] = 25;
+  zone[6] = -10;
+  zone[10] = 4;
+  zone[14] = 7;
+
+  auto base = [&](const std::string& name, int pt, int bank) {
+    Scenario s;
+    s.name = name;
+    s.pt = pt;
+    s.bank = bank;
+    s.die = b.rand_int(0, 127);
+    s.blkgen = b.rand_int(0, 255);
+    s.hit = true;
+    s.start = zone;
+    for (int& t : s.tolerance) t = 0;
+    return s;
+  };
+  // Runs one case and checks its counts, clamp bit and update
+  auto run = [&](const Case& c, long want_pred, long want_clamps, bool want_clamp_bit,
+                 const Offsets* want_update) {
+    const long pred_before = b.pred_clamp_pulses;
+    const long clamps_before = b.clamp_pulses;
+    run_cases(b, {c});
+    int ctx = -1;
+    for (int i = 0; i < kCtxTotal; ++i) {
+      if (b.env[i].active || b.env[i].sc.name != c.sc.name) continue;
+      ctx = i;
+    }
+    const ExpCmp& got = b.model.last[ctx < 0 ? 0 : ctx];
+    bool ok = b.check(ctx >= 0, "case " + c.sc.name + " found its context");
+    const long pred = b.pred_clamp_pulses - pred_before;
+    const long clamps = b.clamp_pulses - clamps_before;
+    ok = b.check(pred == want_pred, "case " + c.sc.name + " prediction clamps " +
+                                        std::to_string(pred) + ", intended " +
+                                        std::to_string(want_pred)) && ok;
+    ok = b.check(clamps == want_clamps, "case " + c.sc.name + " clamped table values " +
+                                            std::to_string(clamps) + ", intended " +
+                                            std::to_string(want_clamps)) && ok;
+    ok = b.check(got.clamp == want_clamp_bit, "case " + c.sc.name + " clamp bit") && ok;
+    if (want_update) {
+      ok = b.check(got.update && got.offsets == *want_update,
+                   "case " + c.sc.name + " update offsets " + offsets_text(got.offsets) +
+                       ", intended " + offsets_text(*want_update)) && ok;
+    }
+    std::printf("case %-34s %s\n", (c.sc.name + " counts").c_str(), ok ? "ok" : "FAILED");
+  };
+
+  b.set_ladder(false, false);
+  {
+    Scenario s = base("defaults_clamped_pass", 2, 1);
+    s.target = defaults_pt2;
+    run({s, kOk, kDefault, true, 2}, 1, 0, false, &defaults_pt2);
+  }
+  {
+    Scenario s = base("defaults_clamped_table_clamp", 2, 1);
+    s.target = b.table_offsets(1, 2, 1);
+    b.check(s.target[2] == 30, "table step 1 of page type 2 reads level 2 at its maximum");
+    b.check(table_clamps(1) == 1, "table step 1 of page type 2 is clamped");
+    run({s, kOk, kTable, true, 3}, 1, table_clamps(1), true, &s.target);
+  }
+  {
+    Scenario s = base("defaults_zero_inside", 3, 1);
+    s.start = zero_offsets();
+    s.start[3] = 20;
+    s.start[7] = -9;
+    s.target = zero_offsets();
+    run({s, kOk, kDefault, true, 2}, 0, 0, false, &s.target);
+  }
+  {
+    Scenario s = base("defaults_other_bank", 2, 0);
+    s.target = zero_offsets();
+    run({s, kOk, kDefault, true, 2}, 0, 0, false, &s.target);
+  }
+  {
+    // The first read of a miss comes clamped from the lookup, and a miss has no read at the defaults.
+    Scenario s = base("miss_clamped_first", 2, 1);
+    s.hit = false;
+    s.start = zero_offsets();
+    s.target = b.table_offsets(1, 2, 2);
+    const long clamps = table_clamps(1) + table_clamps(2);
+    run({s, kOk, kTable, true, 3}, 0, clamps, clamps > 0, &s.target);
+  }
+  {
+    // The tainted read at the defaults is repeated from the array and not counted again.
+    Scenario s = base("defaults_clamped_tainted", 2, 1);
+    s.die_fault[1] = kTainted;
+    s.target = defaults_pt2;
+    run({s, kOk, kDefault, true}, 1, 0, false, &defaults_pt2);
+  }
+  {
+    // The lookup clamped level 2 from 38 to 30, and the pass confirms the zone's own 28.
+    Scenario s = base("confirm_after_clamp", 2, 1);
+    s.start[2] = 28;
+    s.shift[2] = 10;
+    s.target = s.start;
+    s.target[2] = 30;
+    run({s, kOk, kFirst, true, 1}, 0, 0, false, &s.start);
+  }
+  {
+    // An interpolated first read inside every range passes and confirms the zone.
+    Scenario s = base("confirm_after_interp", 2, 1);
+    s.shift[6] = -5;
+    s.shift[14] = 2;
+    s.target = s.start;
+    s.target[6] = -15;
+    s.target[14] = 9;
+    run({s, kOk, kFirst, true, 1}, 0, 0, false, &s.start);
+  }
+  b.settle_checks("prediction clamp cases");
+
+  // Random jobs on these ranges, page type 2 of bank 1 clamping at every read at the defaults
+  const long pred_before = b.model.pred_clamps;
+  b.set_ladder(true, true);
+  run_random(b, 200, 600000);
+  b.check(b.idle(), "random jobs with prediction clamps all finished");
+  b.settle_checks("random with prediction clamps");
+  std::printf("prediction clamps in random jobs %ld\n", b.model.pred_clamps - pred_before);
+  b.check(b.model.pred_clamps > pred_before, "random jobs clamped reads at the defaults");
+  b.set_ladder(false, false);
+
+  for (const Range& r : ranges) b.table_write(1, 0x5040 + 4 * r.level, saved.level_word[1][r.level]);
+  write_step_word(saved);
+  b.tables = saved;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -2972,80 +3262,8 @@ int main(int argc, char** argv) {
   b.top->cfg_step_budget = 8;
   b.backpressure = 30;
   b.set_ladder(true, true);
-  int total = 600;
-  int started = 0;
   const long confirms_before = b.model.confirms_moved;
-  uint64_t end = b.now + 1500000;
-  while ((started < total || !b.idle()) && b.now < end) {
-    if (started < total && b.rand_int(0, 19) == 0) {
-      int ctx = b.free_ctx();
-      if (ctx >= 0) {
-        Scenario s;
-        s.name = "random";
-        s.pt = b.rand_int(0, 3);
-        s.bank = b.rand_int(0, 1);
-        s.mask = b.rand_int(1, 15);
-        s.die = b.rand_int(0, 127);
-        s.host = b.rand_int(0, 1);
-        s.blkgen = b.rand_int(0, 255);
-        s.hit = b.rand_int(0, 1);
-        s.start = b.random_offsets(s.pt);
-        int pick = b.rand_int(0, 9);
-        if (s.hit && b.aux_rng() % 3 == 0) s.shift = b.random_shift(s.pt);
-        if (pick == 0) {
-          for (int l = 0; l < kLevels; ++l) s.target[l] = s.start[l] + s.shift[l];
-        } else if (pick < 2) {
-          s.target = s.start;
-        } else if (pick < 4) {
-          s.target = zero_offsets();
-        } else {
-          s.target = b.table_offsets(s.bank, s.pt, b.rand_int(1, 12));
-        }
-        for (int& t : s.tolerance) t = b.rand_int(0, 9) < 7 ? 0 : b.rand_int(0, 60);
-        int mode = b.rand_int(0, 39);
-        s.mode = mode == 0 ? 1 : mode == 1 ? 2 : 0;
-        if (b.rand_int(0, 5) == 0) s.untrusted_step = b.rand_int(0, 3);
-        if (b.rand_int(0, 5) == 0) s.die_fault[b.rand_int(0, 4)] = b.rand_int(kTimeout, kTainted);
-        s.fault_reach_random = true;
-        if (b.rand_int(0, 4) == 0) s.lost_decode.insert(b.rand_int(0, 4));
-        if (b.rand_int(0, 6) == 0) {
-          s.stop_step = b.rand_int(0, 4);
-          s.stop_kind = b.rand_int(0, 1) ? kStopAbort : kStopDeadline;
-          s.stop_queued = b.rand_int(0, 1);
-        }
-        if (b.rand_int(0, 8) == 0) s.queue_delay_step = b.rand_int(0, 3);
-        if (b.rand_int(0, 5) == 0) s.duplicate_step = b.rand_int(0, 3);
-        if (b.rand_int(0, 5) == 0) s.late_step = b.rand_int(0, 3);
-        s.stale_gen_event = b.rand_int(0, 9) == 0;
-        s.soft_port = b.rand_int(0, 3) == 0;
-        for (int i = b.rand_int(0, 3); i > 0; --i) {
-          Offsets o = b.rand_int(0, 2) == 0 ? s.target : b.random_offsets(s.pt);
-          s.valley.push_back({b.rand_int(0, 2), o, b.rand_int(0, 4) == 0});
-        }
-        s.soft_pass = b.rand_int(0, 15);
-        s.grant_senses = 1 + static_cast<int>(b.aux_rng() % 5);
-        s.soft_failed = b.rand_int(0, 3) == 0 ? b.rand_int(0, 15) : 0;
-        s.soft_fault = b.rand_int(0, 9) == 0 ? b.rand_int(kTimeout, kTainted) : kDone;
-        s.soft_lost = b.rand_int(0, 5) == 0;
-        const int readouts[6] = {kReadoutAny, kReadoutAny, kReadoutAny, kReadoutAfterDie,
-                                 kReadoutNever, kReadoutLate};
-        s.readout = readouts[b.rand_int(0, 5)];
-        const int xor_statuses[3] = {kOk, kUncorrectable, kBusError};
-        s.xor_status = xor_statuses[b.rand_int(0, 2)];
-        s.xor_grant = b.rand_int(0, 1);
-        if (s.stop_step < 0 && b.rand_int(0, 4) == 0) {
-          s.stop_phase = b.rand_int(kSpProposal, kSpXorHeld);
-          s.stop_kind = b.rand_int(0, 1) ? kStopAbort : kStopDeadline;
-          s.late_answer = b.rand_int(0, 1);
-        }
-        b.start_job(ctx, s);
-        ++started;
-      }
-    }
-    b.cycle(b.backpressure);
-    b.release_done();
-  }
-  for (int i = 0; i < 100; ++i) b.cycle(b.backpressure);
+  run_random(b, 600, 1500000);
   b.check(b.idle(), "random jobs all finished");
   b.check(b.jobs_done == b.jobs_started, "one completion per started job");
   b.settle_checks("random");
@@ -3076,6 +3294,9 @@ int main(int argc, char** argv) {
   b.backpressure = 20;
   run_sense_cases(b);
   b.settle_checks("grant sense counts");
+
+  // PREDICTION CLAMPS
+  run_prediction_clamp_cases(b);
 
   // RESET BETWEEN TWO JOBS OF ONE CONTEXT AND ONE GENERATION
   // The first job's last event is the last one the policy takes before the
