@@ -2543,6 +2543,7 @@ std::vector<Case> ladder_cases(Bench& b) {
     s.start = b.random_offsets(2);
     s.shift = b.random_shift(2);
     for (int l = 0; l < kLevels; ++l) s.target[l] = s.start[l] + s.shift[l];
+    s.target = b.lookup_clamp(0, 2, s.target);
     for (int& t : s.tolerance) t = 0;
     cases.push_back({s, kOk, kFirst, true, 1});
   }
@@ -2582,6 +2583,7 @@ std::vector<Case> ladder_cases(Bench& b) {
     s.start = b.random_offsets(1);
     s.shift = b.random_shift(1);
     for (int l = 0; l < kLevels; ++l) s.target[l] = s.start[l] + s.shift[l];
+    s.target = b.lookup_clamp(1, 1, s.target);
     for (int& t : s.tolerance) t = 0;
     s.first_event = when;
     Case c{s, kOk, kFirst, true, 1};
