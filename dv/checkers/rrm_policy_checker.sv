@@ -318,14 +318,20 @@ module rrm_policy_output_checker (
   assert property (@(posedge clk) disable iff (!rst_n) first_push |-> firstq_in_ready);
 
   // PREDICTION CLAMP OF THE READ AT THE DEFAULTS
-  // A level moves off zero only when the clamp moves it.
-  a_pred_clamp_defaults :
-  assert property (@(posedge clk) disable iff (!rst_n) defaults_dispatch |=> pred_clamp == $past(
-      defaults_moved
-  ));
+  // A level moves off zero only when the clamp moves it, so the count follows
+  // the offsets that the step carries.
+  reg pred_clamp_due_reg;
 
-  a_pred_clamp_only_defaults :
-  assert property (@(posedge clk) disable iff (!rst_n) pred_clamp |-> $past(defaults_dispatch));
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pred_clamp_due_reg <= 1'b0;
+    end else begin
+      pred_clamp_due_reg <= defaults_dispatch && defaults_moved;
+    end
+  end
+
+  a_pred_clamp_defaults :
+  assert property (@(posedge clk) disable iff (!rst_n) pred_clamp == pred_clamp_due_reg);
 
 endmodule
 
