@@ -180,7 +180,6 @@ module rrm_top #(
   wire                                  cnt_untrusted;
   wire                                  cnt_parity;
   wire                                  cnt_clamp;
-  wire                                  cnt_pred_clamp_defaults;
   wire                                  cnt_hit;
   wire                                  cnt_miss;
   wire                                  cnt_member_hit;
@@ -527,6 +526,7 @@ module rrm_top #(
   assign cnt_event[RRM_CNT_XOR]            = cnt_xor;
   assign cnt_event[RRM_CNT_MEMBER_HIT]     = cnt_member_hit;
   assign cnt_event[RRM_CNT_MEMBER_MISS]    = cnt_member_miss;
+  assign cnt_event[RRM_CNT_PRED_CLAMP]     = cnt_pred_clamp;
 
   assign usec_count                        = usec_now[RRM_USEC_PORT_W-1:0];
 
