@@ -757,6 +757,12 @@ class Bench {
     }
     bool ok = commit(teach_ranges, steps);
     const unsigned bank = env.model.active_bank;
+    for (const Lesson& l : lessons) {
+      // a miss that passes at its first read sends no update
+      if (same(clampSmall(l.value, l.page_type, bank), clampSmall(LevelOffsets{}, l.page_type, bank), l.page_type)) {
+        env.error("test bug: a lesson at the first read of a miss on die " + std::to_string(l.die));
+      }
+    }
     unsigned most = 0;
     for (const Lesson& l : lessons) most = std::max(most, l.confirms);
     for (unsigned round = 0; round <= most && ok; ++round) {
@@ -870,7 +876,7 @@ TestResult testEdgeOffsets(uint64_t seed) {
   // entries: dies 0 to 7 in zones 0 and 1, dies 8 to 15 in zones 2 and 3, die 16 in every zone
   std::vector<Lesson> lessons;
   for (unsigned i = 0; i < 8; ++i) {
-    const LevelOffsets edge_zone = ramp(levels, -20 + 5 * int(i), 3);
+    const LevelOffsets edge_zone = ramp(levels, -21 + 5 * int(i), 3);
     const LevelOffsets step = cycled(levels, kHalfSteps, i);
     lessons.push_back({die(i), block(i), 0, pt, edge_zone, 1});
     lessons.push_back({die(i), block(i), 1, pt, plus(levels, edge_zone, step), 1});
@@ -925,9 +931,9 @@ TestResult testEdgeOffsets(uint64_t seed) {
 
   // an empty zone on the read's side: zone 0, zone 1, zone 3
   ok &= b.writeGeometry(shaped({0, 32, 48}, 63));
-  built &= b.plan(b.send(die(16), block(16), pick(env, 0, 14), pt, "toward an empty zone 0"), "extrapolated from above",
+  built &= b.plan(b.send(die(16), block(16), pick(env, 0, 10), pt, "toward an empty zone 0"), "extrapolated from above",
                   true);
-  built &= b.plan(b.send(die(16), block(16), pick(env, 16, 31), pt, "away from an empty zone 0"), "upper", true);
+  built &= b.plan(b.send(die(16), block(16), pick(env, 20, 31), pt, "away from an empty zone 0"), "upper", true);
   ok &= b.drain();
   ok &= b.writeGeometry(shaped({32, 32, 48}, 63));
   built &= b.plan(b.send(die(16), block(16), pick(env, 32, 38), pt, "toward an empty zone 1"), "extrapolated from above",
@@ -1009,7 +1015,7 @@ TestResult testEdgeClamp(uint64_t seed) {
                                  {die(2), block(2), 2, pt, ramp(levels, 25, 1), 1},
                                  {die(2), block(2), 3, pt, ramp(levels, 45, 2), 1},
                                  {die(3), block(3), 0, pt, ramp(levels, -55, -1), 1},
-                                 {die(3), block(3), 1, pt, ramp(levels, 0, 1), 1},
+                                 {die(3), block(3), 1, pt, ramp(levels, 2, 1), 1},
                                  {die(4), block(4), 1, wide_pt, spread, 1},
                                  {die(5), block(5), 1, pt, inside, 1},
                                  {die(6), block(6), 0, pt, ramp(levels, -64, 0), 1},
@@ -1110,6 +1116,7 @@ TestResult testEdgeClamp(uint64_t seed) {
   ok &= b.drain();
   b.exact.clear();
   section("crowd", false);
+  const uint64_t crowd_clamps = b.prediction_clamps;
 
   // a commit among requests taken on consecutive cycles: a job clamps to the bank it bound
   // to, although its lookup runs after the commit
@@ -1185,7 +1192,7 @@ TestResult testEdgeClamp(uint64_t seed) {
   }
   section("repeated first reads", false);
   return edgeFinish(b, ok && built && full_range_clamps >= 3,
-                    "page type " + std::to_string(pt) + ", " + std::to_string(b.prediction_clamps) +
+                    "page type " + std::to_string(pt) + ", " + std::to_string(crowd_clamps) +
                         " prediction clamps in the crowd");
 }
 
