@@ -1197,6 +1197,47 @@ TestResult testEdgeClamp(uint64_t seed) {
 }
 
 
+// A RANGE WHOSE MINIMUM LIES ABOVE ITS MAXIMUM
+// The clamp rule takes the minimum first: a value below the minimum reads the minimum, and
+// otherwise a value above the maximum reads the maximum. With a minimum of 10 and a maximum
+// of 5, a miss and the read at the defaults read 10, an entry of 7 reads 10, and an entry
+// of 20 and a table value of 20 read 5.
+TestResult testEdgeClampInverted(uint64_t seed) {
+  TopEnv env(edgeOptions(seed));
+  Bench b(env);
+  if (!b.bringUp(Geometry())) return edgeFinish(b, false, "bring-up");
+  const unsigned pt = unsigned(seed % 4);
+  const std::vector<unsigned>& levels = b.levels(pt);
+  const unsigned die = 90 + unsigned(seed % 30), block = 5100 + unsigned(seed % 100);
+  bool ok = b.teach({{die, block, 0, pt, ramp(levels, 20, 0), 1},
+                     {die, block, 1, pt, ramp(levels, 7, 0), 1},
+                     {die, block, 2, pt, ramp(levels, 30, 0), 1}});
+  ok &= b.commit(uniformRanges(10, 5));
+  bool built = ok;
+  built &= b.plan(b.send(die, block, 7, pt, "entry above both ends"), "none");
+  built &= b.plan(b.send(die, block, 23, pt, "entry between the ends"), "none");
+  built &= b.plan(b.send(die, block, 55, pt, "miss"), "miss");
+  b.exact[{die, block, 39, pt}] = b.wire(pt, b.clampSmall(LevelOffsets{}, pt, env.model.active_bank));
+  const unsigned defaults = b.send(die, block, 39, pt, "hit failing to the defaults");
+  built &= b.plan(defaults, "none");
+  ok &= b.drain();
+  ok &= expectCompletion(env, defaults, kOk, kMethodDefault);
+  ok &= b.checkPredictionClamps("inverted range");
+  b.exact.clear();
+
+  // a table value of 20 under the same rule reads 5
+  ok &= b.commit(uniformRanges(10, 5), {{pt, {ramp(levels, 20, 0)}}});
+  b.exact[{die, block + 1, 40, pt}] = b.wire(pt, ramp(levels, 5, 0));
+  const unsigned table = b.send(die, block + 1, 40, pt, "table value above both ends", false);
+  built &= b.plan(table, "miss");
+  ok &= b.drain();
+  ok &= expectCompletion(env, table, kOk, kMethodTable);
+  b.exact.clear();
+  popEvents(env);
+  ok &= b.checkPredictionClamps("inverted range, table step");
+  return edgeFinish(b, ok && built, "page type " + std::to_string(pt));
+}
+
 // CONFIRMS AFTER A MOVED FIRST READ
 // A pass on a clamped, an extrapolated, and an extrapolated and clamped first read each
 // confirm the zone's entry as the lookup read it. A read at the zone's centre under the full
@@ -1721,6 +1762,7 @@ TestResult testEdgeLatency(uint64_t seed) {
 
 TestRegistration edge_offsets_registration("edge_offsets", testEdgeOffsets);
 TestRegistration edge_clamp_registration("edge_clamp", testEdgeClamp);
+TestRegistration edge_clamp_inverted_registration("edge_clamp_inverted", testEdgeClampInverted);
 TestRegistration edge_confirm_registration("edge_confirm", testEdgeConfirm);
 TestRegistration edge_eligible_die_registration("edge_eligible_die", testEdgeEligibleDie);
 TestRegistration edge_writes_registration("edge_writes", testEdgeWrites);
