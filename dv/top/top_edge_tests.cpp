@@ -571,14 +571,15 @@ class Bench {
     prediction_clamps += first_clamped ? 1 : 0;
     tally[first_clamped ? "first read clamped" : "first read in range"]++;
 
-    // the read at the defaults after a failed hit
-    const bool defaults_ran = c.status == kOk && e.hit && c.method != kMethodFirst;
+    // the read at the defaults after a failed hit, counted once its step has run
+    const bool defaults_ran = e.hit && c.method != kMethodFirst && c.method != kMethodNone;
     if (defaults_ran) {
       bool clamped = false;
       const LevelOffsets defaults = clampSmall(LevelOffsets{}, pt, bank, &clamped);
       prediction_clamps += clamped ? 1 : 0;
       tally[clamped ? "defaults clamped" : "defaults in range"]++;
-      if (reads.size() < 2) {
+      if (c.status != kOk) {
+      } else if (reads.size() < 2) {
         env.error(who + ": no read at the defaults seen");
       } else if (!same(reads[1], wire(pt, defaults), pt)) {
         env.error(who + ": read at the defaults at " + text(reads[1], pt) + ", expected " +
@@ -1022,6 +1023,8 @@ TestResult testEdgeClamp(uint64_t seed) {
                                  {die(6), block(6), 1, pt, ramp(levels, 63, 0), 1}};
   for (unsigned i = 1; i < 24; i += 2) lessons.push_back({die(20 + i), block(20), 1, pt, inside, 0});
   for (unsigned i = 0; i < 12; ++i) lessons.push_back({die(50 + i), block(50), 2, pt, high, 0});
+  lessons.push_back({die(70), block(70), 1, pt, inside, 0});
+  lessons.push_back({die(71), block(71), 1, pt, inside, 0});
   bool ok = b.teach(lessons);
   bool built = ok;
   uint32_t clamp_count = counter(env, kCntClamp);
@@ -1191,6 +1194,63 @@ TestResult testEdgeClamp(uint64_t seed) {
     }
   }
   section("repeated first reads", false);
+
+  // a read at the defaults repeated by a die-invalidate counts once
+  ok &= b.commit(off_zero);
+  const LevelOffsets zero_clamped = b.clampSmall(LevelOffsets{}, pt, env.model.active_bank);
+  b.exact[{die(70), block(70), 23, pt}] = b.wire(pt, zero_clamped);
+  auto opsOf = [&](unsigned tag, unsigned type, size_t from) {
+    unsigned n = 0;
+    for (size_t i = from; i < env.ops.size(); ++i) n += env.ops[i].header.ctx == tag && env.ops[i].header.type == type;
+    return n;
+  };
+  size_t from = env.ops.size();
+  const unsigned repeat = b.send(die(70), block(70), 23, pt, "read at the defaults repeated");
+  built &= b.plan(repeat, "none");
+  const bool second_read = env.runUntil([&] { return opsOf(repeat, kOpRead, from) >= 2; }, 20000, "READ at the defaults");
+  env.hold_status = true;
+  bool refused = true;
+  env.apbWrite(reg::kDieCmd, die(70) | (kDieInvalidate << 8), [&](bool slverr) {
+    refused = slverr;
+    env.forgetLevels(die(70));
+    if (env.model.live(repeat)) env.model.onTaint(repeat, true);
+  });
+  env.apbDrain();
+  if (refused) env.error("DIE_CMD invalidate refused");
+  env.run(100);
+  env.hold_status = false;
+  const uint64_t repeat_accept = env.accept_cycle[repeat];
+  ok &= second_read && b.drain();
+  ok &= expectCompletion(env, repeat, kOk, kMethodDefault);
+  if (opsOf(repeat, kOpRead, from) < 3) built = false;
+  const std::vector<LevelOffsets> repeat_reads = b.readsSince({die(70), block(70), 23, pt}, repeat_accept);
+  for (size_t i = 1; i < repeat_reads.size(); ++i) {
+    if (!b.same(repeat_reads[i], b.wire(pt, zero_clamped), pt)) {
+      env.error("a repeated read at the defaults is at " + b.text(repeat_reads[i], pt));
+    }
+  }
+  b.exact.clear();
+
+  // a step at the defaults aborted while it waits for its die has been counted
+  b.exact[{die(71), block(71), 23, pt}] = b.wire(pt, alternating(levels, 33, -33));
+  from = env.ops.size();
+  const unsigned waiting = b.send(die(71), block(71), 23, pt, "read at the defaults aborted");
+  built &= b.plan(waiting, "none");
+  ok &= env.runUntil([&] { return opsOf(waiting, kOpDataOut, from) >= 1; }, 20000, "first DATA_OUT");
+  const size_t before_holder = env.ops.size();
+  const unsigned holder = b.send(die(71), block(71) + 1, 30, pt, "background read holding the die", false);
+  ok &= env.runUntil([&] { return opsOf(holder, kOpSetOffsets, before_holder) + opsOf(holder, kOpRead, before_holder) > 0; },
+                     20000, "op of the background read");
+  env.hold_die_status.insert(die(71));
+  env.run(80);
+  env.send(softAbort(waiting));
+  ok &= env.runUntil([&] { return lastCompletion(env, waiting) != nullptr; }, 20000, "aborted job");
+  env.hold_die_status.erase(die(71));
+  const Completion* aborted = lastCompletion(env, waiting);
+  if (!aborted || aborted->status != kAborted || aborted->method != kMethodDefault) built = false;
+  ok &= b.drain();
+  b.exact.clear();
+  section("read at the defaults repeated or aborted", false);
   return edgeFinish(b, ok && built && full_range_clamps >= 3,
                     "page type " + std::to_string(pt) + ", " + std::to_string(crowd_clamps) +
                         " prediction clamps in the crowd");
