@@ -179,6 +179,18 @@ fi | while read -r file; do
   ' "$file" "$file"
 done > "$candidates"
 
+# With DRAW_SINCE set to a commit, only lines added or changed since that commit are drawn.
+if [ -n "${DRAW_SINCE:-}" ]; then
+  changed=$work/changed.tsv
+  cut -f2 "$candidates" | sort -u | while read -r file; do
+    git diff -U0 "$DRAW_SINCE" -- "$file" |
+      awk -v file="$file" '/^@@/ { split($3, r, ","); n = (r[2] == "") ? 1 : r[2]; s = substr(r[1], 2) + 0
+        for (i = 0; i < n; i++) print file "\t" s + i }'
+  done > "$changed"
+  awk -F'\t' 'NR == FNR { keep[$1 "\t" $2] = 1; next } keep[$2 "\t" $3]' "$changed" "$candidates" > "$candidates.changed"
+  mv "$candidates.changed" "$candidates"
+fi
+
 # DRAW
 taken=$work/taken.txt
 if [ -e "$table" ]; then grep -v '^#' "$table" | tail -n +2 | cut -f2,3 > "$taken"; else : > "$taken"; fi
