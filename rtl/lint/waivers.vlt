@@ -37,9 +37,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rrm_top.v" -match "*'s_sense_t*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rrm_top.v" -match "*'m_llr_tready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rrm_top.v" -match "*'m_axi_*"
 
-// rrm_top: the register file has no counter input for the policy's clamped reads at the defaults until prediction clamps are counted there
-lint_off -rule UNUSEDSIGNAL -file "*rtl/rrm_top.v" -match "*'cnt_pred_clamp_defaults'*"
-
 // rrm_die_sched, rrm_die_pick, rrm_die_queue and rrm_die_enqueue: without XOR members there are 256 contexts, and the top context bit only travels in identities
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_sched.v" -match "*_ctx'?8?"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_pick.v" -match "*_ctx'?8?"
