@@ -102,9 +102,9 @@ A read that hits the history cache on an idle die reaches ``m_op`` along this pa
    * - 2
      - way compares of both keys, parity and page-type checks, neighbour qualified
    * - 3
-     - lookup result registered, first step written and linked in the die queue, interpolation
+     - lookup result registered, first step written and linked in the die queue, interpolation or extrapolation and the clamp to the legal ranges of the job's bank
    * - 4
-     - interpolated first offsets registered and written into the scheduler's first-read array, die eligible, pick among dies with first-step priority, step store and first-read array read, with a first read picked in this cycle taken from a forward register
+     - clamped first offsets registered and written into the scheduler's first-read array, die eligible, pick among dies with first-step priority, step store and first-read array read, with a first read picked in this cycle taken from a forward register
    * - 5
      - tracker compare, SET_OFFSETS or READ decided
    * - 6
@@ -124,7 +124,7 @@ Per-job state
 Each unit keeps its own array indexed by context, so that no unit waits on another's RAM port:
 
 * the job unit holds the live vector, generations, deadlines, decode-timer stamps, the abort queue and the completion queue, which has room for every context;
-* the cache holds tags (valid, key and parity per way) and ages in copies A and B, eight data banks in two copies and the block generation table in two copies, with copy A of the tags and data split into an even and an odd half by set index bit 0, so that one lookup reads a zone's set and its neighbour's set;
+* the cache holds its copy of both banks' level maps, tags (valid, key and parity per way) and ages in copies A and B, eight data banks in two copies and the block generation table in two copies, with copy A of the tags and data split into an even and an odd half by set index bit 0, so that one lookup reads a zone's set and its neighbour's set;
 * the scheduler holds per-context queue links, the step store, the first-read offsets and the per-die state, with the tracker's 15 level arrays in flops;
 * the policy holds the start record, the offsets of each job's first read, the job state, the retry tables and its input queues;
 * the command builder holds its descriptor copy and the templates of both banks;
@@ -149,13 +149,13 @@ Descriptor broadcast ``desc_wr_`` (jobs to scheduler, policy, command builder)
    ``desc_wr_valid``, ``desc_wr_ctx``, ``desc_wr_data`` (``RRM_DSC_W`` bits, fields ``RRM_DSC_*``). Written once per allocation, in the cycle after the ``s_req`` handshake. Each reader keeps its own copy.
 
 Lookup request ``lookup_`` (jobs to cache)
-   ``lookup_valid``, ``lookup_ctx``, ``lookup_gen``, ``lookup_die``, ``lookup_block``, ``lookup_zone``, ``lookup_pt``, ``lookup_host``, ``lookup_cwmask``, ``lookup_nbr_valid``, ``lookup_nbr_zone``, ``lookup_weight`` (the weight ``t`` in sixteenths) and ``lookup_min_conf``. Valid in the cycle after the ``s_req`` handshake. The neighbour and weight come from the committed register state of intake, which trails the register file by three register stages so that a request sees the boundaries, ``WL_LAST`` and ``INTERP_CFG`` of one register state. No ready: ``s_req_tready`` is held low unless the cache has finished its sweep (``cache_ready``) and the scheduler has room for first steps (``first_room``).
+   ``lookup_valid``, ``lookup_ctx``, ``lookup_gen``, ``lookup_die``, ``lookup_block``, ``lookup_zone``, ``lookup_pt``, ``lookup_host``, ``lookup_cwmask``, ``lookup_nbr_valid``, ``lookup_nbr_zone``, ``lookup_extrap`` (the neighbour lies on the read's other side, so the read extrapolates), ``lookup_weight`` (the weight ``t`` in sixteenths), ``lookup_min_conf`` and ``lookup_bank`` (the job's bound table bank, whose legal ranges clamp the first read). Valid in the cycle after the ``s_req`` handshake. The neighbour and weight come from the committed register state of intake, which trails the register file by three register stages so that a request sees the boundaries, ``WL_LAST`` and ``INTERP_CFG`` of one register state. Intake picks the pair on the read's own side when it pairs and, with ``INTERP_CFG.edge``, the pair on the other side otherwise, and forms ``t`` from the products of the pair it picked. No ready: ``s_req_tready`` is held low unless the cache has finished its sweep (``cache_ready``) and the scheduler has room for first steps (``first_room``).
 
 Lookup result ``result_`` (cache to scheduler and policy)
    ``result_valid``, ``result_ctx``, ``result_gen``, ``result_die``, ``result_host``, ``result_pt``, ``result_cwmask``, ``result_hit``, ``result_offsets`` (105 bits, level L at ``[7L+6:7L]``), ``result_conf``, ``result_blkgen``. Valid two cycles after the lookup request. On a miss the offsets are zero. No ready. The scheduler takes the job as its first step (step 0, decode mask ``result_cwmask``, no syndrome-only mask) and does not read ``result_offsets``. The policy stores the record as the job's start state. ``result_offsets`` are the zone entry's own offsets, which a first-read pass sends back in its cache update.
 
 First offsets ``first_`` (cache to scheduler and policy)
-   ``first_valid``, ``first_ctx``, ``first_offsets``. Valid exactly one cycle after every ``result_valid``, for the same context. No ready. The offsets (105 bits, level L at ``[7L+6:7L]``) are the zone entry's offsets plus the rounded correction toward the neighbour on every level, equal to ``result_offsets`` when no neighbour qualifies and zero on a miss. The scheduler writes them into its first-read array by context, and every op of the first step carries them. A first step picked in the cycle of that write takes them from a forward register, so the first op keeps its latency. The policy keeps them beside the start record for the first step's valley record and for the repeat of a tainted first step. The cache update of a first-read pass after a hit still carries ``result_offsets``.
+   ``first_valid``, ``first_ctx``, ``first_offsets``. Valid exactly one cycle after every ``result_valid``, for the same context. No ready. The offsets (105 bits, level L at ``[7L+6:7L]``) are the zone entry's offsets plus the rounded correction toward the neighbour (or minus it when the read extrapolates) on every level, equal to ``result_offsets`` when no neighbour qualifies and zero on a miss, and then clamped on the levels of the job's page type to the legal ranges of the job's bank. The cache keeps its own copy of both banks' level maps (page type, legal minimum and maximum of each level) from the table broadcast, and selects the bounds of the job's bank and page type in the compare cycle, so the first-read cycle holds the arithmetic and a compare beside it. The scheduler writes them into its first-read array by context, and every op of the first step carries them. A first step picked in the cycle of that write takes them from a forward register, so the first op keeps its latency. The policy keeps them beside the start record for the first step's valley record and for the repeat of a tainted first step. The cache update of a first-read pass after a hit still carries ``result_offsets``.
 
 Step enqueue ``step_`` (policy to scheduler)
    ``step_valid``, ``step_ready``, ``step_ctx``, ``step_gen``, ``step_num``, ``step_die``, ``step_host``, ``step_pt``, ``step_offsets``, ``step_mask`` (codewords decoded normally), ``step_syn_mask`` (codewords decoded syndrome-only), ``step_soft``, ``step_senses`` (number of senses, soft only), ``step_slots`` (slot of codeword i at ``[3i+2:3i]``), ``step_slot_gens`` (``[4i+3:4i]``).
@@ -212,7 +212,7 @@ Time base (time base to units)
    ``usec_tick`` (one cycle per microsecond) and ``usec_now`` (``RRM_USEC_W`` bits, wrapping). Times are compared modulo the counter width. The register file takes ``usec_tick`` and the low 16 bits of ``usec_now`` to end the hold of the drain span.
 
 Event counts ``cnt_`` (units to registers)
-   One pulse per event, one bit per counter of the register map (``RRM_CNT_*``).
+   One pulse per event, one bit per counter of the register map (``RRM_CNT_*``). The prediction-clamp counter has two: the cache's ``cnt_pred_clamp`` for a clamped first read and the policy's ``cnt_pred_clamp_defaults`` for a clamped read at the defaults, which the counter adds in one cycle.
 
 Valley record ``vrec_`` (policy to valley tracker)
    ``vrec_valid``, ``vrec_kind`` (``RRM_VREC_*``), ``vrec_ctx``, ``vrec_gen``, ``vrec_step``, ``vrec_pt``, ``vrec_bank``, ``vrec_table`` (a table step of the job has been read, this record's step included), ``vrec_metric`` (sum of initial syndrome weights over the job's fixed codeword set, all ones when a decode of the fixed set timed out), ``vrec_failbits`` (sum of corrected bits of the codewords that passed in the step), ``vrec_disparity`` (signed sum over the fixed set of the ones count minus ``CW_BITS / 2``), ``vrec_offsets`` (the step's offsets), ``vrec_codewords`` (codewords in the fixed set, which scale the saturation threshold). No ready: the tracker takes one record per cycle. One record per ended hard step of a job from its first failed read on. STEP records feed the running minimum. START is the record of the job's last table step (or of its last step before the search when the budget ends the table early) and asks for the first proposal. Because the ladder reads the first read, the defaults and then the table in that order, ``vrec_table`` on START tells the tracker whether that step is a table step, which the start of the search needs. PROBE is the record of a steering read or a probe step and asks for the next proposal. The policy does not tell the two apart, because the tracker writes back, per context, what it proposed (the shift of a steering read, or the side of a first probe) when the proposal enters its output register, and the job's next record reads it there. A record whose generation differs from the tracker's entry for the context starts a new job there.
