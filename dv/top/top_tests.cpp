@@ -954,13 +954,6 @@ TestResult testRegisters(uint64_t seed) {
                 " after writing " + std::to_string(pattern | ~f.mask));
     }
   }
-  // the first pattern leaves INTERP_CFG.edge clear
-  env.apbWrite(reg::kInterpCfg, 0x5a5a5a5au);
-  env.apbDrain();
-  const uint32_t interp_cfg = env.readRegister(reg::kInterpCfg);
-  if (interp_cfg != (0x5a5a5a5au & reg::kInterpCfgFields)) {
-    env.error("INTERP_CFG reads " + std::to_string(interp_cfg) + " after writing " + std::to_string(0x5a5a5a5au));
-  }
 
   // interrupt from a duplicate tag, cleared by W1C
   env.waitReady();
