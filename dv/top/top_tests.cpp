@@ -960,6 +960,14 @@ TestResult testRegisters(uint64_t seed) {
     }
   }
 
+  // the edge bit, which the pattern above leaves clear
+  env.apbWrite(reg::kInterpCfg, 0x5a5a5a5au);
+  env.apbDrain();
+  const uint32_t interp_cfg = env.readRegister(reg::kInterpCfg);
+  if (interp_cfg != 0xa02) env.error("INTERP_CFG reads " + std::to_string(interp_cfg) + " after writing 0x5A5A5A5A");
+  env.apbWrite(reg::kInterpCfg, reg::kInterpCfgReset);
+  env.apbDrain();
+
   // interrupt from a duplicate tag, cleared by W1C
   env.waitReady();
   env.loadFirmware();
