@@ -155,7 +155,7 @@ Lookup result ``result_`` (cache to scheduler and policy)
    ``result_valid``, ``result_ctx``, ``result_gen``, ``result_die``, ``result_host``, ``result_pt``, ``result_cwmask``, ``result_hit``, ``result_offsets`` (105 bits, level L at ``[7L+6:7L]``), ``result_conf``, ``result_blkgen``. Valid two cycles after the lookup request. On a miss the offsets are zero. No ready. The scheduler takes the job as its first step (step 0, decode mask ``result_cwmask``, no syndrome-only mask) and does not read ``result_offsets``. The policy stores the record as the job's start state. ``result_offsets`` are the zone entry's own offsets, which a first-read pass sends back in its cache update.
 
 First offsets ``first_`` (cache to scheduler and policy)
-   ``first_valid``, ``first_ctx``, ``first_offsets``. Valid exactly one cycle after every ``result_valid``, for the same context. No ready. The offsets (105 bits, level L at ``[7L+6:7L]``) are the zone entry's offsets plus the rounded correction toward the neighbour (or minus it when the read extrapolates) on every level, equal to ``result_offsets`` when no neighbour qualifies and zero on a miss, and then clamped on the levels of the job's page type to the legal ranges of the job's bank. The cache keeps its own copy of both banks' level maps (page type, legal minimum and maximum of each level) from the table broadcast, and selects the bounds of the job's bank and page type in the compare cycle, so the first-read cycle holds the arithmetic and a compare beside it. The scheduler writes them into its first-read array by context, and every op of the first step carries them. A first step picked in the cycle of that write takes them from a forward register, so the first op keeps its latency. The policy keeps them beside the start record for the first step's valley record and for the repeat of a tainted first step. The cache update of a first-read pass after a hit still carries ``result_offsets``.
+   ``first_valid``, ``first_ctx``, ``first_offsets``. Valid exactly one cycle after every ``result_valid``, for the same context. No ready. The offsets (105 bits, level L at ``[7L+6:7L]``) are the zone entry's offsets plus the rounded correction toward the neighbour (or minus it when the read extrapolates) on every level, equal to ``result_offsets`` when no neighbour qualifies and zero on a miss, and then clamped on the levels of the job's page type to the legal ranges of the job's bank. The cache keeps its own copy of both banks' level maps (page type, legal minimum and maximum of each level) from the table broadcast, and selects the bounds of the job's bank and page type in the compare cycle, so the first-read cycle holds the arithmetic and a compare beside it. The copy resets every level to page type 0 with the range 0 to 0, so until firmware loads a bank a first read is never a prediction clamp and reads zero on page type 0's levels. The scheduler writes them into its first-read array by context, and every op of the first step carries them. A first step picked in the cycle of that write takes them from a forward register, so the first op keeps its latency. The policy keeps them beside the start record for the first step's valley record and for the repeat of a tainted first step. The cache update of a first-read pass after a hit still carries ``result_offsets``.
 
 Step enqueue ``step_`` (policy to scheduler)
    ``step_valid``, ``step_ready``, ``step_ctx``, ``step_gen``, ``step_num``, ``step_die``, ``step_host``, ``step_pt``, ``step_offsets``, ``step_mask`` (codewords decoded normally), ``step_syn_mask`` (codewords decoded syndrome-only), ``step_soft``, ``step_senses`` (number of senses, soft only), ``step_slots`` (slot of codeword i at ``[3i+2:3i]``), ``step_slot_gens`` (``[4i+3:4i]``).

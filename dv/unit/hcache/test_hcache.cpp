@@ -150,7 +150,7 @@ class Bench {
   }
 
   // RESET
-  bool reset() {
+  bool reset(bool load_maps = true) {
     model_.reset();
     steps_.clear();
     floor_seq_ = step_seq_;
@@ -187,6 +187,12 @@ class Bench {
     if (waited < kSweepCycles) error("sweep took %d cycles, expected at least %d", waited, kSweepCycles);
     sweep_cycles_ = waited;
     counts_ = Counts{};
+    if (!load_maps) {
+      // The copy resets every level to page type 0 with the range 0 to 0.
+      for (int bank = 0; bank < 2; ++bank)
+        for (int l = 0; l < kLevels; ++l) maps_[bank][l] = LevelRange{0, 0, 0};
+      return true;
+    }
     LevelMap full{};
     for (int l = 0; l < kLevels; ++l) full[l] = LevelRange{kMapPt[l], -64, 63};
     write_level_map(0, full);
@@ -2065,6 +2071,24 @@ bool test_clamp_ends(Bench& b) {
   return finish(b, true);
 }
 
+// Before firmware loads a level map after reset, first reads read zero on
+// page type 0's levels and nothing counts as a prediction clamp.
+bool test_level_map_reset(Bench& b) {
+  if (!b.reset(false)) return false;
+  std::array<int, kLevels> zero{};
+  for (int bank = 0; bank < 2; ++bank) {
+    for (int pt = 0; pt < 4; ++pt) {
+      b.step(LookupDrive{Key{12, 345, pt}, pt, Neighbour{}, true, bank});
+      for (int i = 0; i < 3; ++i) b.step();
+      const auto& seen = b.seen_lookups().back();
+      check_first(b, "miss before the level map", seen, zero, zero, 0, false, b.level_map(bank), pt);
+      b.check(!seen.pred_clamp, "a miss before the level map counted as a prediction clamp");
+    }
+  }
+  b.check(b.counts().pred_clamps == 0, "prediction clamps before the level map");
+  return finish(b, true);
+}
+
 // Entries at -64 and +63 read at t = 15 both ways, a range of one value and a
 // range with its minimum above its maximum.
 bool test_clamp_extremes(Bench& b) {
@@ -2205,6 +2229,7 @@ int main(int argc, char** argv) {
       {"clamp_ends", test_clamp_ends},
       {"clamp_extremes", test_clamp_extremes},
       {"clamp_random", test_clamp_random},
+      {"level_map_reset", test_level_map_reset},
   };
   const char* only = std::getenv("HCACHE_TEST");
   std::string coverage_file = "coverage.dat";
