@@ -1076,6 +1076,59 @@ Together they reach the ``interp_`` cover points: ``interp_lower``, ``interp_upp
 ``interp_zone_conf`` in ``interp_offsets``, ``interp_nbr_parity`` and
 ``interp_double_parity`` in ``interp_parity``, and ``interp_confirm`` in ``interp_review``.
 
+Edge extrapolation and the prediction clamp
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``edge_`` tests (``dv/top/top_edge_tests.cpp``) work the same way, with a bench that
+works out each job's expected first read and read at the defaults from the interface
+specification: the pair the read picks, ``t``, the rounding, the neighbour's
+qualification, the value at full width, the clamp to the bound bank's legal ranges and the
+cache update rules. The bench keeps its own count of what ``COUNTER 26`` must read, and the
+reference model checks every READ as well. Every test runs in both builds, at 32 cycles per
+microsecond except ``edge_latency``, which runs at 320.
+
+======================= ================================================================
+test                    checks
+======================= ================================================================
+``edge_offsets``        extrapolation in the lower half of zone 0 and the upper half of
+                        zone 3 with every ``t`` from 1 to 15 on both sides, entry pairs
+                        whose halves round both ways, an empty zone on the read's side,
+                        the nearest pair of centres, reads at a centre, a neighbour
+                        missing, of another page type or below ``min_conf``, and the same
+                        reads with ``edge`` clear and with ``enable`` clear
+``edge_clamp``          clamps at both ends on flat, interpolated and extrapolated hits,
+                        extrapolation past the 7-bit range, a range narrowed by a commit,
+                        a miss and a read at the defaults under ranges that exclude zero,
+                        24 reads at once, a commit among reads on consecutive cycles, a
+                        die-invalidate repeating a clamped first read and a clamped read
+                        at the defaults, and a read at the defaults aborted in its die
+                        queue. Each part checks ``COUNTER 26``, ``COUNTER 11``, the event
+                        queue, the event interrupt and the completion's clamp bit, and a
+                        clamped table value in the same test still raises its event, bit
+                        and count
+``edge_clamp_inverted`` a legal range whose minimum lies above its maximum, for a miss,
+                        a hit, a read at the defaults and a table value
+``edge_confirm``        a pass on a clamped, an extrapolated and an extrapolated and
+                        clamped first read confirms the zone entry's own levels, seen by
+                        later reads at the centre and at ``min_conf`` just below and above
+                        the expected confidence, and a pass at the clamped defaults stores
+                        the clamped defaults
+``edge_eligible_die``   240 extrapolated, clamped hits on dies that are already eligible
+                        with a background read waiting, so that the first step is picked
+                        in the cycle in which its offsets are written, and every READ goes
+                        out at its own job's offsets
+``edge_writes``         ``INTERP_CFG`` written (``edge``, ``enable``, ``min_conf``) among
+                        reads in every cycle from two before to five after the write, with
+                        ``ZONE0`` and ``WL_LAST`` writes and two writes back to back
+``edge_reset``          reset during extrapolated and clamped traffic, ``COUNTER 26`` and
+                        ``INTERP_CFG`` read in the first cycle after it, a read offered
+                        from that cycle, and ``edge`` clear again after a second reset
+``edge_latency``        request to first op on 100 extrapolated hits, most of them
+                        clamped, on idle dies under background misses, at most 10 cycles
+======================= ================================================================
+
+They reach the cover points of the table below that name an extrapolated or clamped read.
+
 Cover points
 ------------
 
@@ -1130,6 +1183,25 @@ name                                 meaning
 ``interp_nbr_parity``                a parity error in the neighbour's set sets the correction to zero
 ``interp_double_parity``             one lookup finds parity errors in both sets
 ``interp_confirm``                   a first-read pass with a correction other than zero confirms the entry
+``extrap_zone0_lower``               a read in the lower half of zone 0 extrapolates from zone 1
+``extrap_zone3_upper``               a read in the upper half of zone 3 extrapolates from zone 2
+``extrap_inner_from_above``          a read in zone 1 or 2 extrapolates from the zone above beside an empty zone below
+``extrap_inner_from_below``          a read in zone 1 or 2 extrapolates from the zone below beside an empty zone above
+``extrap_weight_full``               an extrapolated lookup has the weight 15
+``extrap_first``                     a qualified first read extrapolates with a weight other than zero
+``extrap_wide``                      an extrapolated level lies outside -64 to 63 before the clamp
+``clamp_min``                        a first-read level is raised to its legal minimum
+``clamp_max``                        a first-read level is lowered to its legal maximum
+``clamp_both_ends``                  one first read is clamped at both ends
+``clamp_interp``                     an interpolated first read has a clamped level
+``clamp_extrap``                     an extrapolated first read has a clamped level
+``clamp_flat_hit``                   a hit with no correction has a clamped level
+``clamp_miss``                       the zero first read of a miss is clamped
+``defaults_clamped``                 a read at the defaults is dispatched with a clamped level
+``defaults_clamped_pass``            a job passes at clamped defaults and stores them
+``defaults_clamped_table_clamp``     a job with clamped defaults ends with the clamp bit of a later table step
+``pred_clamp_add_two``               ``COUNTER 26`` counts both kinds of prediction clamp in one cycle
+``pred_clamp_clear_kept``            a prediction clamp in the cycle of a write that clears ``COUNTER 26`` is kept
 ``first_read_forwarded``             a first step picked in the cycle of its offsets' write takes them from the forward register
 ``first_read_from_array``            a first step takes its offsets from the scheduler's first-read array
 ``op_timeout``                       an op times out and the die's offsets become unknown
