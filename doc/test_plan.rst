@@ -1226,7 +1226,7 @@ name                                 meaning
 ==================================== ==============================================================
 
 Each cover point is a ``cover property`` of the same name in a bound checker
-(``dv/checkers/rrm_*_cover.sv``, and ``rrm_valley_checker.sv`` for the steering points),
+(``dv/checkers/rrm_*_cover.sv``, ``rrm_valley_checker.sv`` for the steering points and ``rrm_jobs_checker.sv`` for the extrapolating choice),
 and ``table_step_pass[1:8]`` is eight of them,
 ``table_step_pass_1`` to ``table_step_pass_8``. Most are taken at ``m_cpl``, at the event
 counter strobes or at the unit's own decision. Two are approximations: a job is taken to
