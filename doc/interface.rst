@@ -1069,6 +1069,8 @@ Every unit that reads a table keeps its own copy of both banks and takes each wr
      - health thresholds
      - [7:0] read-count depth (0 disables), [11:8] confidence
 
+A value outside a level's legal range is clamped: a value below the legal minimum reads the minimum, and otherwise a value above the legal maximum reads the maximum. With the minimum above the maximum, a value below the minimum therefore reads the minimum and every other value the maximum. The rule holds for table values, valley reads and predicted reads alike.
+
 Firmware orders each page type's retry steps by growing shift, so that every step lies further along the page type's retention shift from the defaults than the step before it. This is a rule for firmware, because the valley search takes the last table step that a job read as its furthest (see Valley search).
 
 Templates 0 to 3 are SET_OFFSETS for page types 0 to 3, and templates 4, 5, 6 and 7 are READ, SENSE, DATA_OUT and RESTORE. A RESTORE template names all 15 levels, which the block fills with zero. A RESTORE belongs to no job and expands the template of the bank that is active when it issues.

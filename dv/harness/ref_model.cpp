@@ -476,6 +476,15 @@ WideLevels predictLevels(const LevelOffsets& zone, const LevelOffsets& neighbour
   return result;
 }
 
+// Below the minimum reads the minimum, otherwise above the maximum reads the
+// maximum, so with the minimum above the maximum a value at or above the
+// minimum reads the maximum.
+int clampLevel(int value, const LevelMapEntry& map) {
+  if (value < map.minimum) return map.minimum;
+  if (value > map.maximum) return map.maximum;
+  return value;
+}
+
 LevelOffsets clampToRange(const WideLevels& values, const std::array<LevelMapEntry, kQlcLevels>& level_map,
                           unsigned levels, bool& clamped) {
   LevelOffsets result{};
@@ -720,7 +729,7 @@ LevelOffsets RefModel::stepOffsets(const Ladder& ladder, const JobModel& j) cons
     const LevelOffsets& row = bank.retry[j.request.page_type][ladder.table_step - 1];
     for (unsigned level : bank.pageLevels(j.request.page_type)) {
       const LevelMapEntry& map = bank.level_map[level];
-      offsets[level] = int8_t(std::max(map.minimum, std::min(map.maximum, int(row[level]))));
+      offsets[level] = int8_t(clampLevel(int(row[level]), map));
     }
   }
   return offsets;
@@ -939,7 +948,7 @@ void RefModel::valleyOffsets(Ladder& ladder, const JobModel& j, const LevelOffse
     const LevelMapEntry& map = bank.level_map[level];
     int value = int(origin[level]) + int(roundDivide(int64_t(t16) * map.weight, 128));
     if (value < map.minimum || value > map.maximum) {
-      value = std::max(map.minimum, std::min(map.maximum, value));
+      value = clampLevel(value, map);
       ladder.step_clamp = true;
     }
     offsets[level] = int8_t(value);

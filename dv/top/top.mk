@@ -42,9 +42,9 @@ TOP_TESTS += interp_offsets:3 interp_zones:1 interp_writes:1 interp_review:1 int
 TOP_LEAN_TESTS += interp_offsets:2 interp_zones:2 interp_writes:4 interp_review:2 interp_two_zones:2 \
 	interp_stale:2 interp_reset:2 interp_latency:2 interp_parity:2
 TOP_TESTS += edge_offsets:1 edge_clamp:1 edge_confirm:1 edge_eligible_die:1 edge_writes:1 edge_reset:1 \
-	edge_latency:1 known:edge_clamp_inverted:1
+	edge_latency:1 edge_clamp_inverted:1
 TOP_LEAN_TESTS += edge_offsets:2 edge_clamp:2 edge_confirm:2 edge_eligible_die:2 edge_writes:2 edge_reset:2 \
-	edge_latency:2 known:edge_clamp_inverted:2
+	edge_latency:2 edge_clamp_inverted:2
 TOP_TESTS += soft_stale_wrong_length:1 soft_stale_wrong_length:2 soft_stale_wrong_length:5
 TOP_TESTS += soft_senses_write:1 soft_senses_write:2 soft_senses_write:3
 TOP_TESTS += faults_plan:1011
