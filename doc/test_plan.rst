@@ -983,15 +983,16 @@ test                  checks
 ``health_reload``     a bank commit while retries run leaves running jobs on their
                       thresholds, a reset while retries run clears queue, interrupts and
                       counters
-``registers``         both builds: reset values, ``VERSION`` 0x00000100, PSLVERR on
-                      writes to ``ID``, ``BUILD`` and ``VERSION`` and on any access to
-                      0x068 and 0x06C, partial and unaligned accesses, read-back of the
-                      scalar fields, an interrupt cleared by W1C, counters cleared on
-                      write
+``registers``         both builds: reset values, ``VERSION`` of the release, PSLVERR on
+                      writes to ``ID``, ``BUILD`` and ``VERSION`` and on accesses to
+                      0x07C and 0x0EC to 0x3FFC, partial and unaligned accesses,
+                      read-back of the scalar fields and of ``INTERP_CFG.edge``, an
+                      interrupt cleared by W1C, counters 0 to 26 zero after reset and
+                      cleared on write
 ``first_cycle``       both builds: every port in the first cycle after reset, ``ID`` read
                       then, and ``VERSION`` read in the first cycle after a second reset
 ``registers_soft``    reset value and read-back of every field of every register,
-                      read-only offsets, table reads, counters 0 to 23
+                      read-only offsets, table reads, counters 0 to 26
 ``lean_ladder``       lean build: soft and XOR ports idle and not ready, the ladder ends
                       UNCORRECTABLE after the valley search
 ===================== =================================================================
