@@ -985,7 +985,7 @@ test                  checks
                       counters
 ``registers``         both builds: reset values, ``VERSION`` of the release, PSLVERR on
                       writes to ``ID``, ``BUILD`` and ``VERSION`` and on accesses to
-                      0x07C and 0x0EC to 0x3FFC, partial and unaligned accesses,
+                      0x07C, 0x0EC and 0x100, partial and unaligned accesses,
                       read-back of the scalar fields and of ``INTERP_CFG.edge``, an
                       interrupt cleared by W1C, counters 0 to 26 zero after reset and
                       cleared on write
