@@ -292,7 +292,7 @@ constexpr uint16_t kTemplate = 0x5200;
 constexpr uint16_t kTemplateLength = 0x5400;
 
 constexpr uint32_t kIdValue = 0x52524d01;
-constexpr uint32_t kVersionValue = 0x00000101;  // release 1.1
+constexpr uint32_t kVersionValue = 0x00000102;  // release 1.2
 constexpr uint32_t kWlLastReset = 1023;
 constexpr uint32_t kInterpCfgReset = 0x200;
 constexpr uint32_t kInterpCfgFields = 0xf03;
