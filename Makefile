@@ -3,6 +3,15 @@ JOBS ?= $(shell nproc)
 
 include tools/tools.mk
 
+# COMPILER CACHE
+# Each planted fault compiles the same harness again. Paths are hashed relative to the
+# work tree, so the copies of the planted faults hit the objects of the main tree.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+endif
+
 RTL_F := rtl/rrm.f
 RTL_SOURCES := $(wildcard rtl/*.v rtl/*/*.v rtl/*/*.f rtl/include/*.vh) $(RTL_F)
 CHECKERS := $(wildcard dv/checkers/*.sv)
@@ -14,12 +23,16 @@ TEST_TARGETS :=
 
 all: lint test elab
 
-# SIMULATION TEST FUNCTION
+# SIMULATION BUILD AND TEST FUNCTIONS
 # $(1) name, $(2) top module, $(3) C++ sources, $(4) extra Verilog sources and options, $(5) run arguments
-define sim_test
+define sim_build
 $(BUILD)/$(1)/V$(2): $(RTL_SOURCES) $(CHECKERS) $(3) $(filter %.v %.sv,$(4))
 	$$(SIM_VERILATE) $$(SIM_VERILATE_FLAGS) -j $(JOBS) -Mdir $(BUILD)/$(1) --top-module $(2) \
 		-o V$(2) -f $(RTL_F) $(CHECKERS) $(4) $(3)
+endef
+
+define sim_test
+$(call sim_build,$(1),$(2),$(3),$(4))
 
 .PHONY: test-$(1)
 test-$(1): $(BUILD)/$(1)/V$(2)
@@ -48,7 +61,7 @@ lint-slang:
 	slang -q -f $(RTL_F) --top rrm_top $(LEAN_PARAMS)
 
 # TESTS
-test: $(filter-out test-top test-top-lean,$(TEST_TARGETS)) $(TOP_GROUP_TARGETS) harness-tests
+test: $(TEST_TARGETS) $(TOP_GROUP_TARGETS) harness-tests
 
 # PLANTED FAULTS
 # Each row of dv/mutants/table.tsv is a deliberate test bug applied to a copy of rtl/.

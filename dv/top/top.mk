@@ -52,14 +52,15 @@ TOP_MEASURE_TESTS += soft_ingress_full:1
 TOP_MEASURE_LEAN_TESTS := --lean recovery:1 valley_accuracy:1 valley_first_pass:1 warm_cache:1 table_recovery:1 \
 	warm_cache_profile:1 warm_cache_profile_flat:1
 
-$(eval $(call sim_test,top,rrm_top,$(TOP_CPP),$(TOP_SV),$(TOP_TESTS)))
-$(eval $(call sim_test,top-lean,rrm_top,$(TOP_CPP),$(TOP_SV) $(LEAN_PARAMS),$(TOP_LEAN_TESTS)))
+$(eval $(call sim_build,top,rrm_top,$(TOP_CPP),$(TOP_SV)))
+$(eval $(call sim_build,top-lean,rrm_top,$(TOP_CPP),$(TOP_SV) $(LEAN_PARAMS)))
 
 $(BUILD)/top/Vrrm_top $(BUILD)/top-lean/Vrrm_top: $(TOP_DEPS)
 
 # PARALLEL TOP-LEVEL RUNS
-# make test runs the two lists above in groups of tests, each group a process of its
-# own on the same binary, so the suites spread over the machine's cores.
+# Each list above runs in groups of tests, each group a process of its own on the same
+# binary, so the suites spread over the machine's cores. test-top and test-top-lean run
+# every group of their list, in parallel under make -j.
 TOP_GROUPS := 6
 top_group = $(foreach i,$(shell seq $(1) $(TOP_GROUPS) $(words $(2))),$(word $(i),$(2)))
 
@@ -68,8 +69,10 @@ define top_group_rule
 test-$(1)-$(2): $(BUILD)/$(1)/Vrrm_top
 	$(BUILD)/$(1)/Vrrm_top $(3) $(call top_group,$(2),$(4))
 TOP_GROUP_TARGETS += test-$(1)-$(2)
+test-$(1): test-$(1)-$(2)
 endef
 
+.PHONY: test-top test-top-lean
 $(foreach g,$(shell seq 1 $(TOP_GROUPS)),$(eval $(call top_group_rule,top,$(g),,$(TOP_TESTS))))
 $(foreach g,$(shell seq 1 $(TOP_GROUPS)),$(eval $(call top_group_rule,top-lean,$(g),--lean,$(filter-out --lean,$(TOP_LEAN_TESTS)))))
 
