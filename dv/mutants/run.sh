@@ -5,10 +5,32 @@ root=$PWD
 table=dv/mutants/table.tsv
 waivers=dv/mutants/waivers.tsv
 results=build/mutants/results.tsv
+equivalent=dv/mutants/equivalent.tsv
 export MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-1800}
 jobs=${MUTANT_JOBS:-$(nproc)}
 mkdir -p build/mutants
 : > "$results"
+
+# Every copy shares the main tree's compiler cache.
+export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$root}
+
+listed() { [ -e "$1" ] && grep -v '^#' "$1" | cut -f1 | grep -q -x -F "$2"; }
+
+# The build step takes the files that the test needs. A suite run in groups lists its
+# groups, so their own prerequisites are taken instead of running them here.
+build_targets() {
+  make -C "$1" BUILD=build -pq "$2" < /dev/null 2> /dev/null | awk -v test="$2" '
+    /^[^#\t ][^:=]*:([^=]|$)/ { name = $1; sub(/:$/, "", name); $1 = ""; if (!(name in rules)) rules[name] = $0 }
+    END {
+      count = split(rules[test], prereqs, " ")
+      for (i = 1; i <= count; i++) {
+        if (prereqs[i] !~ /^test-/) files[prereqs[i]] = 1
+        else for (j = split(rules[prereqs[i]], group, " "); j > 0; j--) files[group[j]] = 1
+      }
+      for (name in files) printf "%s ", name
+    }'
+}
 
 run_row() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
@@ -28,14 +50,14 @@ run_row() {
   else
     NEW_TEXT=$new awk -v n="$line" 'FNR == n { print ENVIRON["NEW_TEXT"]; next } { print }' \
       "$dir/$file" > "$dir/$file.mutant" && mv "$dir/$file.mutant" "$dir/$file"
-    prereqs=$(make -C "$dir" BUILD=build -pq "$test" < /dev/null 2> /dev/null |
-      awk -v t="$test:" '$1 == t { $1 = ""; print; exit }')
+    prereqs=$(build_targets "$dir" "$test")
     : > "$log"
-    if [ -n "$prereqs" ] &&
-      ! timeout "$MUTANT_TIMEOUT" make -C "$dir" BUILD=build $prereqs < /dev/null > "$log" 2>&1; then
+    # Rows run side by side, so each build takes one job. The groups of a suite run in parallel.
+    if [ -n "${prereqs// /}" ] &&
+      ! timeout "$MUTANT_TIMEOUT" make -C "$dir" BUILD=build JOBS=1 $prereqs < /dev/null > "$log" 2>&1; then
       status="build error"
     else
-      timeout "$MUTANT_TIMEOUT" make -C "$dir" BUILD=build "$test" < /dev/null >> "$log" 2>&1
+      timeout "$MUTANT_TIMEOUT" make -C "$dir" -j"$jobs" BUILD=build "$test" < /dev/null >> "$log" 2>&1
       # A failing test, assertion or cycle watchdog kills the row. A wall-clock time-out does not.
       case $? in
         0) status=survived ;;
@@ -44,32 +66,32 @@ run_row() {
       esac
     fi
   fi
+
+  # A survivor listed in equivalent.tsv counts only once the proof passes again.
+  if [ "$status" = survived ] && listed "$equivalent" "$id" &&
+    dv/mutants/prove.sh "$id" > "build/mutants/$id.prove.log" 2>&1; then
+    status=equivalent
+  fi
   printf '%s\t%s\t%s\t%s:%s\n' "$id" "$status" "$test" "$file" "$line"
 }
-export -f run_row
-export root
+export -f run_row build_targets listed
+export root equivalent jobs
 
-grep -v '^#' "$table" | tail -n +2 | while IFS=$'\t' read -r id file line old new test; do
-  [ $# -eq 0 ] || [[ " $* " == *" $id "* ]] || continue
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
-done | xargs -0 -n 6 -P "$jobs" bash -c 'run_row "$@"' _ | tee "$results"
-
-# EQUIVALENCE PROOFS
-# A survivor listed in equivalent.tsv counts only once the proof passes again.
-listed() { [ -e "$1" ] && grep -v '^#' "$1" | cut -f1 | grep -q -x -F "$2"; }
-equivalent=dv/mutants/equivalent.tsv
-if [ -e "$equivalent" ]; then
-  while IFS=$'\t' read -r id status rest; do
-    if [ "$status" = survived ] && listed "$equivalent" "$id"; then
-      if dv/mutants/prove.sh "$id" > "build/mutants/$id.prove.log" 2>&1; then
-        status=equivalent
-      fi
-    fi
-    printf '%s\t%s\t%s\n' "$id" "$status" "$rest"
-  done < "$results" > "$results.proved"
-  mv "$results.proved" "$results"
-  grep -P '\tequivalent\t' "$results" || true
-fi
+# ROWS
+# The rows that run a whole top-level suite start first, because they take far longer
+# than a unit test.
+rows() {
+  grep -v '^#' "$table" | tail -n +2 | while IFS=$'\t' read -r id file line old new test; do
+    [ $# -eq 0 ] || [[ " $* " == *" $id "* ]] || continue
+    case $test in test-top*) rank=0 ;; *) rank=1 ;; esac
+    printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$rank" "$id" "$file" "$line" "$old" "$new" "$test"
+  done | sort -s -t $'\t' -k1,1n | cut -f2- |
+    while IFS=$'\t' read -r id file line old new test; do
+      printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
+    done
+}
+rows "$@" | xargs -0 -n 6 -P "$jobs" bash -c 'run_row "$@"' _ | tee "$results"
+grep -P '\tequivalent\t' "$results" || true
 
 # SUMMARY
 # Every survivor needs a waiver with a reason, and at most two rows may be waived.
