@@ -63,6 +63,14 @@ lint-slang:
 # TESTS
 test: $(TEST_TARGETS) $(TOP_GROUP_TARGETS) harness-tests
 
+# CONTINUOUS INTEGRATION
+# Lint, tests, elaboration and coverage in one make, so that the coverage models build while
+# the tests run. The top-level builds of both simulators come first, because their suites
+# are the longest chains.
+.PHONY: ci-checks
+ci-checks: $(BUILD)/top/Vrrm_top $(BUILD)/top-lean/Vrrm_top $(COV_BUILD)/top/Vrrm_top \
+	$(COV_BUILD)/top-lean/Vrrm_top lint test elab coverage
+
 # PLANTED FAULTS
 # Each row of dv/mutants/table.tsv is a deliberate test bug applied to a copy of rtl/.
 mutants:
