@@ -78,12 +78,14 @@ export -f run_row build_targets listed
 export root equivalent jobs
 
 # ROWS
-# The rows that run a whole top-level suite start first, because they take far longer
-# than a unit test.
+# The longest rows start first: those that run a whole top-level suite, then those whose
+# survivor goes on to an equivalence proof, which can take minutes.
 rows() {
   grep -v '^#' "$table" | tail -n +2 | while IFS=$'\t' read -r id file line old new test; do
     [ $# -eq 0 ] || [[ " $* " == *" $id "* ]] || continue
-    case $test in test-top*) rank=0 ;; *) rank=1 ;; esac
+    rank=2
+    listed "$equivalent" "$id" && rank=1
+    case $test in test-top*) rank=0 ;; esac
     printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$rank" "$id" "$file" "$line" "$old" "$new" "$test"
   done | sort -s -t $'\t' -k1,1n | cut -f2- |
     while IFS=$'\t' read -r id file line old new test; do
