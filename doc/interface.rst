@@ -450,7 +450,7 @@ Clamp of predicted reads
 
 Every first read, of a hit or of a miss, and the read at the defaults after a failed hit are clamped level by level to the legal range in the job's table bank, for every level of the job's page type. A predicted value below the level's legal minimum reads the minimum, and otherwise a value above the legal maximum reads the maximum, as for a table value. The first read of a miss and the read at the defaults start from zero, so they differ from zero only where zero lies outside a legal range. The range is that of the level map of the bank the job is bound to. That bank cannot be written while the job is live, so the range does not change under a job.
 
-A read with at least one clamped level is a prediction clamp. ``COUNTER 26`` counts one for each first read that is a prediction clamp, when the lookup forms it, and one for each read at the defaults that is a prediction clamp, when the job's step at the defaults is handed to the scheduler (the point at which a step has run, see Completions). A step at the defaults that is then aborted while it waits for its die has been counted. A first read or a read at the defaults that a die-invalidate makes the block repeat is not counted again. The counter adds two when both kinds are counted in one cycle, and it saturates like the other counters. A prediction clamp raises no health event and no interrupt, does not count in ``COUNTER 11`` and does not set the completion's clamp bit, because on a hot or cold die, or for a zone learned under a wider range, it is routine. A table value that is clamped, and a valley read whose level is clamped, keep their clamp bit, event and count in ``COUNTER 11``.
+A read with at least one clamped level is a prediction clamp. ``COUNTER 26`` counts one for each first read that is a prediction clamp, when the lookup forms it, and one for each read at the defaults that is a prediction clamp, when the job's step at the defaults is handed to the scheduler (the point at which a step has run, see Completions). A step at the defaults that is then aborted while it waits for its die has been counted. A first read or a read at the defaults that a die-invalidate makes the block repeat is not counted again. The counter adds two when both kinds are counted in one cycle, and it saturates like the other counters. A prediction clamp raises no health event and no interrupt, does not count in ``COUNTER 11`` and does not set the completion's clamp bit, because on a hot or cold die, or for a zone learned under a wider range, it is routine. A table step with a clamped value keeps its clamp bit, its clamp event and its count in ``COUNTER 11``, and a valley read whose level is clamped keeps its clamp bit and event.
 
 A pass on a clamped first read confirms the zone's entry as any first-read pass after a hit does (see Wordline interpolation). A pass at the clamped defaults sends the offsets that read, as a pass at the defaults always has.
 
@@ -977,7 +977,7 @@ All registers are 32 bits wide at the byte offsets below. Accesses take no wait 
    * - 10
      - cache parity errors
    * - 11
-     - clamped table values
+     - table steps handed to the scheduler with a clamped value, one count per step
    * - 12
      - cache hits
    * - 13

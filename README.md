@@ -2,7 +2,7 @@
 
 Meldorf-RRM is a NAND read-recovery and read-retry manager for a 16-channel enterprise QLC SSD controller. It sits between the FTL read dispatcher, the channel sequencers and the LDPC decoders, gives every read its first offsets from an 8,192-entry history cache, and keeps every read that fails decode until its data is recovered or reported uncorrectable. The RTL is Verilog-2005, the checkers are SystemVerilog, and the testbench is a C++ harness with a transaction-level reference model.
 
-This is release 1.1, which adds wordline interpolation of a history hit's first offsets. Software reads the release in the `VERSION` register at offset 0x064, which returns 0x00000101 (major 1, minor 1), and the register header `sw/include/rrm_regs.h` carries the same value.
+This is release 1.2, which adds edge extrapolation of a history hit's first offsets and clamps every predicted read to its table bank's legal ranges. Release 1.1 added wordline interpolation. Software reads the release in the `VERSION` register at offset 0x064, which returns 0x00000102 (major 1, minor 2), and the register header `sw/include/rrm_regs.h` carries the same value.
 
 ## Block diagram
 
@@ -50,7 +50,8 @@ This is release 1.1, which adds wordline interpolation of a history hit's first 
 
 - Job intake of one request per cycle, with duplicate-tag and bad-request drops, 256 read contexts (plus 16 for XOR member reads), per-job deadlines and exactly one completion per accepted read.
 - History cache of 8,192 entries (1,024 sets of 8 ways) keyed on die, block and wordline zone, with one lookup and one update per cycle, per-page-type merges, true LRU, parity and erase invalidation.
-- Wordline interpolation (`INTERP_CFG`, `WL_LAST`): each lookup also reads the entry of the adjacent zone on the read's side, and when both entries are confident enough, the first read moves from the zone's offsets toward the neighbour's by the read's distance from the zone centre, in sixteenths. A pass on that read confirms the zone's own offsets, so the neighbour never drifts into the entry. The request-to-first-op path keeps its length.
+- Wordline interpolation (`INTERP_CFG`, `WL_LAST`): each lookup also reads the entry of the adjacent zone on the read's side, and when both entries are confident enough, the first read moves from the zone's offsets toward the neighbour's by the read's distance from the zone centre, in sixteenths. With `INTERP_CFG.edge`, a read with no zone to pair with on its side (the outer halves of zones 0 and 3, or beside an empty zone) extrapolates away from the zone on its other side. A pass on that read confirms the zone's own offsets, so the neighbour never drifts into the entry. The request-to-first-op path keeps its length.
+- Clamp of predicted reads: every first read, of a hit or a miss, and the read at the defaults after a failed hit are clamped to the legal ranges of the job's table bank. Such a prediction clamp counts in its own counter and raises no event, interrupt or completion clamp bit, which stay for table values.
 - Die offset tracker and die scheduler: host and background queues per die, first-op priority with an aging bound, one op per die at a time, SET_OFFSETS only when the die does not hold the step's offsets, op timers, out-of-service handling of a stuck die, and die-invalidate taint.
 - Command builder that expands firmware templates into one- and two-beat `m_op` descriptors.
 - Retry ladder: cached offsets, defaults after a failed hit, the page type's table steps up to the step budget, valley search, soft read, XOR recovery, then UNCORRECTABLE, with clamping, syndrome-only decodes of passed codewords, abort and deadline handling in every phase and cache updates only from successful, unaborted jobs of the current block generation.
@@ -59,7 +60,7 @@ This is release 1.1, which adds wordline interpolation of a history hit's first 
 - XOR recovery (`XOR_EN`): two stripe engines, member reads in reserved contexts that run to their job's own deadline, accumulation over AXI4 with 4 KiB-safe bursts and read-after-write ordering, and error, abort and deadline draining.
 - Decoder arbiter for hard and soft results, with erased and program-interrupted detection, the trust threshold and stale-result drops.
 - Health monitor with refresh flags at read-count and confidence thresholds, a repeat filter and a 64-entry event queue read over APB. A cache parity event names the die, block and zone that found it, and a corrupt-status event sets a die-unknown bit.
-- APB4 registers with ID and `VERSION` registers, the zone boundaries with `WL_LAST` and `INTERP_CFG`, shadowed table banks, bank commit, 26 counters (member lookups counted apart from host hits and misses), 12 interrupt sources and a level interrupt, and a C register header in `sw/include/rrm_regs.h`.
+- APB4 registers with ID and `VERSION` registers, the zone boundaries with `WL_LAST` and `INTERP_CFG`, shadowed table banks, bank commit, 27 counters (member lookups counted apart from host hits and misses, prediction clamps apart from table clamps), 12 interrupt sources and a level interrupt, and a C register header in `sw/include/rrm_regs.h`.
 
 ## Builds
 
@@ -88,7 +89,7 @@ Both builds are linted, elaborated and run through their own top-level suites in
 | `make equiv-synth-<unit>` | equivalence of one unit's synthesized netlist with its RTL, with the RTL's unknown values checked (outside CI) |
 | `make model` | Murphi models of the die-op protocol (outside CI, needs the Debian package `rumur`) |
 
-CI runs `.ci/run`, which installs g++, make, Python, Yosys and Verilator from Debian's packages where they are missing, stops with a message where slang, SymbiYosys, yosys-smtbmc, yices-smt2 or eqy is missing (none of them has a Debian package, so the machine must provide them, as it must the team's tools), and then runs `make lint test elab`, `make mutants`, `make formal` and `make coverage`. Tests that the known-issues list names run in CI and report `KNOWN FAIL` without failing the run.
+CI runs `.ci/run`, which installs g++, make, Python, Yosys, Verilator and ccache from Debian's packages where they are missing, and stops with a message where slang, SymbiYosys, yosys-smtbmc, yices-smt2 or eqy is missing (none of them has a Debian package, so the machine must provide them, as it must the team's tools). It then runs `make formal` in the background beside `make -k ci-checks`, which is `make lint test elab coverage` in one make so that the coverage models build while the tests run, and then `make mutants`. It fails when any of the three fails and names each one that did. The simulator's C++ builds go through ccache, which lets every planted fault reuse the objects of the unchanged harness. Tests that the known-issues list names run in CI and report `KNOWN FAIL` without failing the run.
 
 The commands of the team's simulator, synthesis, router and equivalence tools are kept in `tools/`, whose `README.rst` gives their versions and the step each one runs.
 
