@@ -17,10 +17,7 @@ Targets
    * - target
      - state
    * - 320 MHz on ASAP7
-     - met by the synthesis tool's layout estimate and missed with the wide nets left unbuffered. On the RTL of release 1.1 ``make synth`` gives 707,013 cells with 856 register-file macros, met by 3.0 ps on the estimate. Unbuffered, the worst path misses by 268.3 ps in the scheduler (530 failing endpoints), from a die's out-of-service register through the pick into the read enables of the step store's and the first-read store's macros, whose shared net now drives both arrays. Outside the scheduler, the soft path's slot buffer misses by 59.4 ps and the policy's job-state write by 34.9 ps, both unbuffered. Every unit's own layout meets setup at the slow corner (``make pnr``, see Layout), the scheduler by 245.9 ps, so the unbuffered figure is a guide and not a sign-off figure. On the final RTL of release 1.0 the same run gave 691,098 cells, met by 0.8 ps on the estimate and missed by 137.3 ps unbuffered in the scheduler. The figure moves by more than 200 ps between runs of nearly the same RTL. Three attempts were made at the clock before release 1.0, and the miss stays listed with these figures. Paths between units are not laid out, so the block-level figure is not confirmed.
-
-   * - first-read decode rate on recovered zones with the wordline profile and interpolation enabled, 90% or more
-     - missed at the highest retention setting. ``warm_cache_profile`` (``make measure``) gives 96.3%, 95.0% and 87.4% at ``r`` = 1, 3 and 5 (1,024 reads each), against 93.0%, 87.4% and 75.8% with interpolation off (``warm_cache_profile_flat``). At ``r`` = 5 the reads whose first read was interpolated passed 541 of 566 times, and the misses are mostly reads that kept the zone entry as it stands: reads near a centre, reads in the lower half of zone 0 and the upper half of zone 3, which have no neighbour by the interface's rule, and cache misses. The rule of the microarchitecture gives those reads no correction, so the figure cannot be reached without a change to it (an extrapolation toward the block's edges, for example), which needs its own review. One attempt was made, and the miss stays listed with this figure. The ``warm_cache`` figures without the profile are unchanged
+     - met by the synthesis tool's layout estimate and missed with the wide nets left unbuffered. On the RTL of release 1.2 ``make synth`` gives 708,460 cells with 856 register-file macros, met by 1.2 ps on the estimate, whose worst path is now the history cache's first-read stage: from the registered neighbour parity error through the weight's gate (a fan-out of 64), the multiply, the sum and the clamp to the prediction-clamp count. Unbuffered, that stage is not among the 1,000 worst endpoints, and the worst path misses by 217.8 ps in the scheduler, as before. On the RTL of release 1.1 the run gave 707,013 cells, met by 3.0 ps on the estimate, and unbuffered the worst path missed by 268.3 ps in the scheduler (530 failing endpoints), from a die's out-of-service register through the pick into the read enables of the step store's and the first-read store's macros, whose shared net now drives both arrays. Outside the scheduler, the soft path's slot buffer misses by 59.4 ps and the policy's job-state write by 34.9 ps, both unbuffered. Every unit's own layout meets setup at the slow corner (``make pnr``, see Layout), the scheduler by 245.9 ps, so the unbuffered figure is a guide and not a sign-off figure. On the final RTL of release 1.0 the same run gave 691,098 cells, met by 0.8 ps on the estimate and missed by 137.3 ps unbuffered in the scheduler. The figure moves by more than 200 ps between runs of nearly the same RTL. Three attempts were made at the clock before release 1.0, and the miss stays listed with these figures. Paths between units are not laid out, so the block-level figure is not confirmed.
 
 Tests that fail
 ---------------
@@ -35,7 +32,7 @@ These run in CI and report ``KNOWN FAIL`` without failing the run.
    * - ``valley_accuracy_short:1`` (build without soft read and XOR)
      - the short run of the search that stops at the first pass, kept as it was. Of 24 valley-run jobs only one reads an estimate (8 of 8 levels within 2 steps), short of the 12 searches the run needs, because the others pass at a steering read or a probe. The accuracy target is measured on searches read to their estimate (``valley_accuracy`` and its short run ``valley_accuracy_whole_short``, both met)
    * - ``warm_cache_profile_short:1`` (build without soft read and XOR)
-     - 87.5% (63 of 72 reads) at ``r`` = 5 against 90%, the short run of the missed target above. It reaches 100.0% and 95.8% at ``r`` = 1 and 3
+     - 87.5% (63 of 72 reads) at ``r`` = 5 against 90%, with interpolation and edge extrapolation enabled (``INTERP_CFG`` 0x203). It reaches 98.6% and 90.3% at ``r`` = 1 and 3. The long run ``warm_cache_profile`` (``make measure``), which measures the target over 1,024 reads per setting, meets it at every setting, and the short run gave the same 87.5% at ``r`` = 5 with interpolation alone, so two more first-read passes among the 72 reads would meet it
    * - ``recovery_short:1`` (build without soft read and XOR)
      - 98.44% (63 of 64 codewords) against 99.5%. The lost codeword is on a TSB page whose estimate puts level 14 at -64, and the measurement firmware's TSB SET_OFFSETS template carries 7-bit sign and magnitude, so the level reaches the die as -63 (see the weaknesses). On the channel model alone that codeword decodes in 4 of 20 reads at -63 and in 12 of 20 at -64. The test passed before the search with steering, and the long run ``recovery`` meets the target
 
@@ -72,8 +69,8 @@ Weaknesses
 - Intake still reads the live vector and generation of the request's tag (a 256-to-1 read) and forms the deadline in the cycle of the handshake. The decode that writes every context starts at a register.
 - ``rtl/rrm_top.v`` has 957 lines of logic when the port connections of its instances are counted and 161 without them. It is structural and is not split.
 - The XOR wait list leaves bits undriven when the context count is not a multiple of 16, and the equivalence reference still marks unknown values at reads that compare their index in place and at multiplexer arms that are never selected. The proofs show that none of them reaches a register or an output.
-- Planted faults that no test can see and that the proof script could not prove equivalent are waived in ``dv/mutants/waivers.tsv``, with their reasons. One row is waived. Rows follow their lines when an edit moves them, also into another file when a module is split. The draw script limits a draw to files, not lines, so several rows drawn for later changes (``m65`` to ``m82``) lie on unchanged lines of the files that the last changes touched.
-- ``rrm_regs.v`` has grown to about 680 lines and ``rrm_policy_job.v`` to about 1,000, past the split guideline of about 600 lines of logic. Neither is split yet.
+- Planted faults that no test can see and that the proof script could not prove equivalent are waived in ``dv/mutants/waivers.tsv``, with their reasons. Two rows are waived. Rows follow their lines when an edit moves them, also into another file when a module is split. The draw script limited a draw to files, not lines, so several rows drawn for later changes (``m65`` to ``m82``) lie on unchanged lines of the files that the last changes touched. The script now takes ``DRAW_SINCE``, a commit, and the twelve rows of edge extrapolation (``m95`` to ``m106``) were drawn only in lines changed since release 1.1.
+- ``rrm_regs.v`` has grown to about 690 lines, ``rrm_policy_output.v`` to about 740 and ``rrm_policy_job.v`` to about 1,000, past the split guideline of about 600 lines of logic. None of them is split yet.
 - Intake keeps committed copies of ``ZONE0`` to ``ZONE2`` that reset to the register file's reset values, and it repeats those three values in its own constants, because the include file has no shared definition of them.
 - The three-cycle commit of intake's register state is asserted in simulation (``a_committed_three_cycles``) and not in the job unit's proof.
 - ``.ci/run`` took 53 minutes on the 8-core development machine with nothing else running, past the half-hour aim. The longest single piece is the planted fault ``m36``, whose test runs the whole top-level suite of the default build in one process for about 20 minutes, and the suites grew with the interpolation tests and the profile runs.
@@ -83,3 +80,9 @@ Weaknesses
 - A lookup that races an update of the neighbour's set, and a parity error in the neighbour's set on a zone miss, are checked by the cache unit test and the harness's random traffic, not by a directed top-level test.
 - XOR member reads interpolate like any read, but the harness does not check the offsets of their reads, as it did not before.
 - The health unit's test of a full neighbour staging buffer checks the order, the first 32 kept and the loss count, not exactly which events are lost.
+- The history cache's first-read stage is the worst path of the full design on the synthesis estimate (1.2 ps to spare, see Targets). The weight's gate by the neighbour's checks fans out to every multiplier, and a version that gated the sum instead came out 38 ps worse in the cache's own synthesis, so it was not kept.
+- The cache keeps its own copy of both banks' level maps for the clamp, beside the policy's and the valley tracker's. The copy resets to page type 0 with the range 0 to 0, so before firmware loads the level map after a reset a first read of page type 0 reads zero and is never a prediction clamp. The interface leaves table contents undefined after reset, so only the cache unit test (``level_map_reset``) checks this.
+- The reference model checks ``COUNTER 26`` only as a total at the end of a run, and allows two counts for each XOR member read, because the ports do not show a member's lookup. The ``edge_`` tests keep their own exact count at each read of the counter, and none of them runs XOR member reads.
+- The choice of the extrapolating pair is checked in simulation (the job unit's sweeps of every wordline over 18 zone layouts and the ``edge_`` tests). The job unit's proof checks only that an extrapolating lookup has a neighbour.
+- The register unit's checker compares ``COUNTER 26`` with a count of its own, which the unit testbench sets by a backdoor when it preloads the counter near saturation.
+- Two adjacent zones that are both non-empty never share a centre, so the rule that a pair with ``D`` of 0 does not pair can never decide, and no test reaches it. ``edge_offsets`` reads the nearest pair instead, with ``D`` of 1.
