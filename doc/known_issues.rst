@@ -46,7 +46,7 @@ Weaknesses
 - The block is laid out unit by unit from one configuration and one set of constraints, as the requirements allow for a block past 40,000 cells (``make pnr``). The whole block and a top-level floorplan are not laid out, so the paths between units are timed only by synthesis of the full design (``make synth``). Gate-level simulation runs on the synthesized top at a reduced size (``make gls``), not at full size. None of these runs is in CI.
 - The unit layouts count port delays from the clock's arrival at one flip-flop of the unit, which stands for the register outside. This holds only if the top-level clock tree reaches the registers on both sides of a unit's ports within the skew of the unit's own tree, which the top-level floorplan must confirm. A port path to a register clocked much later than the reference flip-flop still gets hold buffers.
 - The register-file macro has a single typical timing view, which both corners read, so margins at macro pins are less certain than the others. The smallest hold margin after layout, 8.1 ps at the fast corner (``make pnr`` on the final RTL), is on a write into a soft-path bank macro.
-- The history cache needs a core of 742 µm at 26% utilization to fit its 480 macros, which the top-level floorplan must allow for.
+- The history cache needs a die of about 799 µm on a side at 22.7% utilization to fit its 480 macros and route over them (``make pnr``, release 1.2), which the top-level floorplan must allow for.
 - A steering read without a metric ends steering, and the fit takes its base from the start or an earlier steering read (after a saturated ladder) or from the best step of the job. Lost decodes cost accuracy: the search study (``make harness-tests``, ``test_valley_study``) lands 87.5%, 70.6% and 63.1% of levels within 2 steps when 5% of the decodes of a search time out, against 99% to 100% with none lost. At the block's own microsecond the measurement runs lose none.
 - With one flanking point, the first probe goes towards it although the base has the lower metric. The search study sees 8 of 24 LSB searches at ``r`` = 5 fall back to the running minimum this way, all still within 2 steps.
 - A valley probe without a metric is left out of the fit, so a fit whose centre has such a neighbour is degenerate and the estimate falls back to the running minimum, even when the other probes have a slope.

@@ -102,6 +102,72 @@ A planted difference (one AND gate of a copy of the timebase's routed netlist ch
 Results
 -------
 
+Edge extrapolation and the prediction clamp
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Release 1.2 changed four units: the register file, the job unit, the history cache and the policy. ``make -j2 pnr SIGNOFF_UNITS="hcache regs jobs policy" PNR_CORES=4`` ran on the RTL of release 1.2, ``VERSION`` included, while the top-level coverage run shared the machine, and passed its check (``sign-off passed``). Every unit met setup and hold at both corners with no DRC violation and no unrouted net, and every routed netlist was proved equal to its RTL with the RTL's unknown values checked.
+
+The history cache did not route at first. At the core utilization of 25% that it had used before, the router left 795 violations, most over the data macros, because the new level-map copy and the first-read clamp add cells among them. At 22% (``syn/pnr/hcache/config.mk``) it routed, with a die of 637,628 µm² (about 799 µm on a side). The cache's smallest setup margin, 189.4 ps at the slow corner, is the smallest of the four. The other nine units keep their figures from the runs below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - hold buffers
+     - setup WC (ps)
+     - hold WC (ps)
+     - setup BC (ps)
+     - hold BC (ps)
+     - DRC
+     - unrouted nets
+     - equivalence
+     - layout wall time (s)
+   * - ``rrm_hcache``
+     - 97,378
+     - 1,990
+     - 189.4
+     - 62.0
+     - 1245.3
+     - 18.9
+     - 0
+     - 0
+     - proved
+     - 725
+   * - ``rrm_regs``
+     - 7,093
+     - 0
+     - 581.7
+     - 80.2
+     - 933.9
+     - 36.5
+     - 0
+     - 0
+     - proved
+     - 36
+   * - ``rrm_jobs``
+     - 33,633
+     - 87
+     - 952.9
+     - 54.6
+     - 1127.6
+     - 19.3
+     - 0
+     - 0
+     - proved
+     - 69
+   * - ``rrm_policy``
+     - 70,519
+     - 1,049
+     - 1368.7
+     - 48.5
+     - 1777.8
+     - 19.6
+     - 0
+     - 0
+     - proved
+     - 137
+
 Wordline interpolation
 ~~~~~~~~~~~~~~~~~~~~~~
 
