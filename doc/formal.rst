@@ -30,12 +30,16 @@ Properties and results
 ----------------------
 
 The sizes below are the ones proved. The times of ``jobs_prove`` and ``sched_levels``
-come from ``make formal`` in ``.ci/run`` on the RTL of release 1.1, with eight proofs at a
-time on an 8-core machine. The other times come from one earlier run with three proofs at
+come from ``make formal`` in ``.ci/run`` on the RTL of release 1.2, with eight proofs at a
+time on an 8-core machine, beside the niced tests and coverage builds that ``.ci/run`` now
+runs at the same time. A run of ``make formal`` alone on the same RTL, with two other jobs
+sharing the machine, took 132 s for ``jobs_prove`` and 68 s for ``sched_levels``. The other times come from one earlier run with three proofs at
 a time on the shared 8-core machine, where the whole target took 1 min 35 s. CI runs eight
 at a time, so the target lasts about as long as its slowest proof, now ``jobs_prove``.
 Wordline interpolation added the committed register state of intake to the job unit and
-made its proof take about two and a half times as long as before (62 s).
+made its proof take about two and a half times as long as before (62 s). Edge
+extrapolation added the edge bit to that state, and the proof now also holds
+``a_extrap_needs_nbr``: a lookup that extrapolates has a neighbour.
 
 .. list-table::
    :header-rows: 1
@@ -75,10 +79,11 @@ made its proof take about two and a half times as long as before (62 s).
        allocation), a queued completion leaves within 8 cycles of host, cache and
        member readiness, and a host request with a tag at or above ``CTX_COUNT`` is
        counted as a bad request and allocates nothing. A lookup names a neighbour only with
-       a lookup, the neighbour is an adjacent zone, and the weight is zero without one
+       a lookup, the neighbour is an adjacent zone, the weight is zero without one, and a
+       lookup that extrapolates has a neighbour
      - full
      - pass
-     - 149 s
+     - 176 s
    * - ``jobs_member``
      - ``rrm_jobs``, 2 host and 16 member contexts
      - the first two properties and the tag check, with member completions on ``xcpl``
@@ -94,7 +99,7 @@ made its proof take about two and a half times as long as before (62 s).
        the offsets of its context's first read (``a_first_read_offsets``)
      - bounded, 14
      - pass
-     - 97 s
+     - 87 s
    * - ``sched_one_op_kept``
      - the same, firmware that never releases a die
      - one op per die until its status, and a job that set or read the die owns it for its
