@@ -352,7 +352,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - 68
      - A cached first read is not clamped, so a commit that narrows a legal range leaves cached and interpolated values outside it.
      - minor
-     - None. An interpolated value lies between two cached values and is clamped no more than they are. The interface says so.
+     - None at the time. An interpolated value lies between two cached values and is clamped no more than they are. Case 83 later made every first read clamped.
      - none
    * - 69
      - The interface said that a read past ``WL_LAST`` lies in zone 3 above its centre. With ``ZONE0 = 100``, ``ZONE1 = 400``, ``ZONE2 = 800`` and ``WL_LAST = 500``, wordline 550 lies in zone 2 below its centre and has zone 1 as its neighbour.
