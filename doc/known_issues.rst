@@ -73,8 +73,8 @@ Weaknesses
 - ``rrm_regs.v`` has grown to about 690 lines, ``rrm_policy_output.v`` to about 740 and ``rrm_policy_job.v`` to about 1,000, past the split guideline of about 600 lines of logic. None of them is split yet.
 - Intake keeps committed copies of ``ZONE0`` to ``ZONE2`` that reset to the register file's reset values, and it repeats those three values in its own constants, because the include file has no shared definition of them.
 - The three-cycle commit of intake's register state is asserted in simulation (``a_committed_three_cycles``) and not in the job unit's proof.
-- ``.ci/run`` took 53 minutes on the 8-core development machine with nothing else running, past the half-hour aim. The longest single piece is the planted fault ``m36``, whose test runs the whole top-level suite of the default build in one process for about 20 minutes, and the suites grew with the interpolation tests and the profile runs.
-- The job unit's proof (``jobs_prove``) grew with intake's committed register state and took 149 s of its 300 s limit in ``.ci/run``. While the planted-fault runs shared the machine it ran past the limit once, so a CI machine that is much slower or much busier could see it time out.
+- ``.ci/run`` takes 24.8 minutes on the 8-core development machine with nothing else running, and 76.3 minutes pinned to two of its CPUs (other runs used the other six in its first ten minutes), inside CI's limit of 120 minutes but with less than half of it to spare. A slower two-core machine could come closer to the limit. The longest single pieces are the coverage builds and the planted fault ``m36``, whose test runs the whole top-level suite of the default build, now in its six groups side by side. The simulator's C++ builds go through ccache only where ccache is installed, which ``.ci/run`` does from Debian.
+- The job unit's proof (``jobs_prove``) grew with intake's committed register state and took 176 s of its 300 s limit in ``.ci/run`` on 8 cores, where it runs beside the niced tests and coverage builds. On two CPUs it took 129 s, and ``make formal`` ended 270 s into the run. A machine that is much slower or much busier could see it time out.
 - The scheduler's proof of the first-read offsets compares one freely chosen level per run, at 2 dies and 2 contexts. The scheduler checker compares all 15 levels in simulation.
 - The harness does not model the rule that a clean-up meeting another one still waiting is dropped, and it replays the zone's and the neighbour's sets of a lookup apart, which may accept slightly more than the ports allow. It does not check ``COUNTER 10``, because it does not predict the update pipeline's parity events.
 - A lookup that races an update of the neighbour's set, and a parity error in the neighbour's set on a zone miss, are checked by the cache unit test and the harness's random traffic, not by a directed top-level test.

@@ -126,6 +126,7 @@ The commands of the team's simulator, synthesis, router and equivalence tools ar
 | line and branch coverage of `rtl/`, both builds merged, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.90% of lines (3,921 of 3,925) and 99.39% of branches (1,456 of 1,465), counted from the end of each model's first reset, with 3 points excluded for their reasons and 48 points that Verilator counts only at time zero left out, every unit above 90%, and 107 of 107 cover properties hit. The test plan's point `steer_pass` is counted by the reference model and required by `valley_steering` | `make coverage` |
 | formal proofs at reduced sizes | every proof closed | 14 proofs pass, 8 of them full and 6 bounded at the depth stated for each, and 3 cover runs reach their situations. No known failure. The slowest, `jobs_prove`, took 176 s of its 300 s limit in `.ci/run`, beside the other steps (see Formal proofs) | `make formal` |
 | planted faults (deliberate test bugs on copies of the RTL) | every fault killed, proved equivalent or waived, at most two waived | 96 rows, 12 of them drawn in the lines that edge extrapolation changed: 86 killed, 8 proved equivalent, 2 waived with their reasons | `make mutants` |
+| `.ci/run` from a clean clone with an empty HOME | 30 minutes or less on 8 cores, well inside CI's 120 minutes on 2 | 1,488 s (24.8 minutes) on the 8-core development machine with nothing else running. 4,579 s (76.3 minutes) with the whole run pinned to two CPUs (`taskset -c 6,7`, so that `nproc` reports 2), while the `make measure` runs and `make gls` used the other six CPUs in its first ten minutes: lint, tests, elaboration and coverage ended at 2,555 s, formal at 270 s and the planted faults at 4,579 s | `start=$(date +%s); env -i HOME=$(mktemp -d) PATH="$PATH" CI=true bash .ci/run; echo $(( $(date +%s) - start ))` in a fresh clone, with `taskset -c 6,7` before `env` for two CPUs |
 | die-op protocol model | no error | 3,706,276 states, no error, every cover point hit (release 1.1 run, the model has not changed) | `make model` |
 | die-op issue pipeline model | no error | 2,316,798 states, no error (release 1.1 run, the model has not changed) | `make model` |
 
