@@ -86,4 +86,4 @@ Weaknesses
 - The choice of the extrapolating pair is checked in simulation (the job unit's sweeps of every wordline over 18 zone layouts and the ``edge_`` tests). The job unit's proof checks only that an extrapolating lookup has a neighbour.
 - The register unit's checker compares ``COUNTER 26`` with a count of its own, which the unit testbench sets by a backdoor when it preloads the counter near saturation.
 - Two adjacent zones that are both non-empty never share a centre, so the rule that a pair with ``D`` of 0 does not pair can never decide, and no test reaches it. ``edge_offsets`` reads the nearest pair instead, with ``D`` of 1.
-- The history cache decodes its level-map copy from the table broadcast with the same register stage and decode as the policy's table copy, and the ``edge_`` tests' bench repeats much of the interpolation tests' bench (zones, teaching reads and the cache copy). A shared level-map module and a shared bench would serve both. They were left as they are, because the cache and the policy were just laid out and proved on this text.
+- The history cache keeps its level-map copy in code of its own (``rrm_hcache_lookup.v``), which repeats ``rrm_valley_lmap.v``, the valley tracker's copy of the same fields with the same decode and reset, apart from one more register stage on the broadcast. The cache should instantiate that module, renamed for both users. The ``edge_`` tests' bench likewise repeats much of the interpolation tests' bench (zones, teaching reads and the cache copy), and a shared bench would serve both. Both were left as they are, because the cache had just been laid out and proved on this text and its planted-fault rows lie on those lines.
