@@ -224,7 +224,7 @@ Completions (``m_cpl``)
      - 8
      - an AXI4 error response (XOR recovery only)
 
-The method field gives the ladder stage of the last step that ran, whatever the status. A step has run once it is handed to the scheduler for its die, even when the job completes before any op of the step is sent, as when the step waits behind an op that times out. The read count counts only die steps that sent an op. Table step ``k`` (1 to N) reads retry table entry ``k - 1``, and the table step field reports the last ``k`` reached. When the job completes OK, its cache update carries the offsets of the step in which its last failing codeword passed, except that a pass on the first read after a hit sends the zone entry's own levels (see Wordline interpolation). A job recovered by soft read or XOR recovery sends no cache update, because its offsets alone did not decode.
+The method field gives the ladder stage of the last step that ran, whatever the status. A step has run once it is handed to the scheduler for its die, even when the job completes before any op of the step is sent, as when the step waits behind an op that times out. The read count counts only die steps that sent an op. Table step ``k`` (1 to N) reads retry table entry ``k - 1``, and the table step field reports the last ``k`` reached. When the job completes OK, its cache update carries the offsets of the step in which its last failing codeword passed, less the job's temperature term, except that a pass on the first read after a hit sends the zone entry's own levels (see Wordline interpolation). A job recovered by soft read or XOR recovery sends no cache update, because its offsets alone did not decode.
 
 Every accepted read gets exactly one completion. A job completes within its time budget plus one ``OP_TIMEOUT``, one decode timeout (the ``DEC_DEADLINE`` in force at its last DATA_OUT, plus 2 µs) and 1 µs. A job whose soft step reaches its decode timeout before READOUT can take one more drain span (see ``DEC_DEADLINE`` under Registers) and 5 µs for the drain, and a job stopped in its soft step can take as much when the channel sends sense packets after the status of their DATA_OUT, because a slot's decode deadline counts from its last sense (see Readout). Deadlines and decode timeouts are found by a sweep that visits the 272 contexts one per cycle, so a timer fires at most about 272 cycles after it expires. The 1 µs covers that sweep at ``USEC_DIV`` of 272 or more (320 at 320 MHz). A testbench that runs the microsecond faster must allow the sweep on top.
 
@@ -403,9 +403,9 @@ History cache
 
 The cache holds 8,192 entries in ``CACHE_SETS`` sets of 8 ways. An entry's key is the die, block and zone. The set index is an XOR fold of the 23-bit key ``{die, block, zone}`` (zone in the lowest bits): key bit ``i`` is XORed into index bit ``i mod 10``. The block generation slot is the XOR fold of the 21-bit ``{die, block}`` into 11 bits the same way.
 
-An entry holds 15 offsets, a valid bit per page type and a 4-bit confidence. A lookup hits when a valid way of the set has the key, its parity is good and the entry is valid for the job's page type. It then returns the entry's offsets for that page type's levels (the other levels of the result are the entry's own and are not used) and its confidence. Lookups do not change the ages.
+An entry holds 15 offsets as signed 8-bit values (-128 to +127), a valid bit per page type and a 4-bit confidence. The offsets are those at the reference temperature (see Temperature compensation), which with compensation disabled are the offsets as read. A lookup hits when a valid way of the set has the key, its parity is good and the entry is valid for the job's page type. It then returns the entry's offsets for that page type's levels (the other levels of the result are the entry's own and are not used) and its confidence. Lookups do not change the ages.
 
-A job sends a cache update when it completes OK and it either hit at lookup or needed more than its first read. A job that missed and passed at the defaults on its first read sends nothing. The update carries the offsets of the page type's levels from the step in which the last failing codeword passed (for a pass on the first read after a hit, the zone entry's levels as the lookup returned them), and is dropped when the block's generation moved since the lookup. An update of a key that is present merges the page type's levels into the entry and keeps the other page types' levels. If the page type was valid with exactly these levels, the confidence counts up, saturating at 15. Otherwise it restarts at 1. An update of a key that is absent takes a victim way, which is the lowest-numbered invalid or parity-failed way, else the oldest way, and starts from zero offsets with only this page type valid. Every update makes its way the youngest (true LRU over the eight ways, ages 0 to 7, way ``w`` at age ``w`` after reset).
+A job sends a cache update when it completes OK and it either hit at lookup or needed more than its first read. A job that missed and passed at the defaults on its first read sends nothing. The update carries the offsets of the page type's levels from the step in which the last failing codeword passed, less the job's temperature term (for a pass on the first read after a hit, the zone entry's levels as the lookup returned them), and is dropped when the block's generation moved since the lookup. An update of a key that is present merges the page type's levels into the entry and keeps the other page types' levels. If the page type was valid with exactly these levels, the confidence counts up, saturating at 15. Otherwise it restarts at 1. An update of a key that is absent takes a victim way, which is the lowest-numbered invalid or parity-failed way, else the oldest way, and starts from zero offsets with only this page type valid. Every update makes its way the youngest (true LRU over the eight ways, ages 0 to 7, way ``w`` at age ``w`` after reset).
 
 An erase invalidates the ways of that block in its four zone sets and then steps the block's generation.
 
@@ -437,22 +437,51 @@ The lookup reads the zone's set and, when there is a neighbour, the neighbour's 
 * the neighbour's entry is valid for the job's page type;
 * both entries have a confidence of at least ``INTERP_CFG.min_conf``.
 
-With ``z_L`` and ``n_L`` the two entries' offsets of level ``L`` and ``r_L = round((n_L - z_L) * t / 16)``, halves rounded away from zero, the first read's predicted value of every level ``L`` of the job's page type is ``z_L + r_L`` when the read interpolates and ``z_L - r_L`` when it extrapolates. When the neighbour does not qualify, ``r_L = 0`` and the predicted value is ``z_L``. An interpolated value lies between ``z_L`` and ``n_L``. An extrapolated value can lie outside both entries and outside the 7-bit offset range, so the value is formed at full width and then clamped as Clamp of predicted reads states. A miss is not changed by the neighbour. The hit flag, the confidence reported for health and the hit counters are those of the zone's entry alone.
+With ``z_L`` and ``n_L`` the two entries' offsets of level ``L`` and ``r_L = round((n_L - z_L) * t / 16)``, halves rounded away from zero, the first read's predicted value of every level ``L`` of the job's page type is ``z_L + r_L`` when the read interpolates and ``z_L - r_L`` when it extrapolates. When the neighbour does not qualify, ``r_L = 0`` and the predicted value is ``z_L``. Temperature compensation adds its term to each of these values (see Temperature compensation). An interpolated value lies between ``z_L`` and ``n_L``. An extrapolated value can lie outside both entries and outside the 7-bit offset range, so the value is formed at full width and then clamped as Clamp of predicted reads states. A miss is not changed by the neighbour. The hit flag, the confidence reported for health and the hit counters are those of the zone's entry alone.
 
-A job whose last failing codeword passed on its first read after a hit sends the zone entry's own levels ``z_L`` in its cache update, as the lookup read them, whether its first read was interpolated, extrapolated, clamped or none of these. The entry is then confirmed and its confidence counts up by the rule above. Every other successful job sends the offsets that the step which recovered it read, uncorrected. The update never looks at the neighbour, so a neighbour that changes, is evicted or raises its confidence between a job's lookup and its update changes nothing in that update.
+A job whose last failing codeword passed on its first read after a hit sends the zone entry's own levels ``z_L`` in its cache update, as the lookup read them, whether its first read was interpolated, extrapolated, clamped or none of these. The entry is then confirmed and its confidence counts up by the rule above. Every other successful job sends the offsets that the step which recovered it read, with no correction for the interpolation (temperature compensation subtracts its own term, see Temperature compensation). The update never looks at the neighbour, so a neighbour that changes, is evicted or raises its confidence between a job's lookup and its update changes nothing in that update.
 
 A parity error in the neighbour's set is found as in the zone's set: in the tag of any way, and in the data of the way that holds the neighbour's key. This holds for a neighbour that the read extrapolates from as well. It sets ``r = 0`` and does not turn the zone's hit into a miss. It raises a cache parity event with the neighbour's key (die, block and zone ``n``) and the lookup's context, sets the parity interrupt and counts in ``COUNTER 10``. When one lookup finds errors in both sets, it raises two events and counts once. The two events wait in staging buffers of their own (see Health monitor), so they may enter the event queue in either order. The lookup asks the update pipeline to clean up the failed ways of the zone's set, or of the neighbour's set when the zone's set has none. A clean-up that meets another one still waiting is dropped, and the failed way stays the preferred victim until a later lookup or update cleans it.
 
 A request sees the boundaries, ``WL_LAST`` and every field of ``INTERP_CFG`` (``edge`` included) of one register state. A write to any of them is seen by requests taken at ``s_req`` from the fourth cycle after the write's APB access cycle on, and every earlier request sees the values before the write. This holds for the zone rule as well as for the interpolation and the extrapolation.
 
+Temperature compensation
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The offsets that a read needs also move with the difference between the die's temperature when it is read and when it was programmed. An entry learned while its die was cold would mislead a read while it is hot, so with ``TEMP_CFG.enable`` set the cache keeps every entry as offsets at the reference temperature ``T_ref``, and each predicted read adds a term for the die's present temperature.
+
+Firmware writes each die's temperature in degrees C into ``DIE_TEMP`` as often as it likes, and loads each bank with a signed coefficient ``k_L`` per level in 1/64 DAC step per degree, taken from the NAND's characterization (see Table banks). For a job of die ``d`` bound to bank ``b``, the term of level ``L`` is
+
+``c_L = sat(round(k_L * (DIE_TEMP[d] - T_ref) / 64))``
+
+with every value signed, halves rounded away from zero, and ``sat`` limiting the result to -64 to +63. The product is exact (``k_L`` -128 to +127 and the difference -255 to +255). With ``TEMP_CFG.enable`` clear, ``c_L = 0`` for every level. Every level has a term, and only those of the job's page type are used.
+
+The term enters every predicted read of the job:
+
+* the first read of a hit reads ``z_L + r_L + c_L`` when it interpolates or uses the entry as it stands, and ``z_L - r_L + c_L`` when it extrapolates, with ``z_L`` and ``r_L`` as in Wordline interpolation;
+* the first read of a miss reads ``c_L``;
+* the read at the defaults after a failed hit reads ``c_L``, because ``c`` is the job's default.
+
+Each value is formed at full width and then clamped as Clamp of predicted reads states. Table steps, valley steering reads, probes and estimate reads, and soft reads are absolute values as before and do not add ``c``. The valley search starts from the best step so far, so it follows the temperature by itself.
+
+A job keeps the term its lookup formed until it completes. Its read at the defaults and its cache update use that term, whatever has been written to ``DIE_TEMP``, ``TEMP_CFG`` or the other bank since. Its coefficients come from the bank it is bound to, which cannot be written while the job is live.
+
+A successful job whose cache update carries the offsets ``v_L`` that recovered it sends ``v_L - c_L`` for each level of its page type, so that the entry holds offsets at ``T_ref``. Both values lie in -64 to +63, so the difference lies in -127 to +127 and is stored without saturation. A value saturated to 7 bits would read back wrong at every later read at that temperature, and the zone would never settle. A job whose last failing codeword passed on its first read after a hit sends the zone entry's own levels ``z_L`` as before, which are already at ``T_ref``. The term comes from firmware's coefficients and the sampled temperature and never from the cache, so subtracting it feeds nothing back into the entries.
+
+A request samples its die's ``DIE_TEMP`` entry and ``TEMP_CFG`` under the register-state rule of the boundaries: a write is seen by requests taken at ``s_req`` from the fourth cycle after the write's APB access cycle on, every earlier request sees the values before the write, and a request never mixes values from before and after a write. An XOR member read samples in the cycle in which intake takes it.
+
+``T_ref``, ``TEMP_CFG.enable`` and the coefficients give every stored entry its meaning, so a change of any of them misleads the first reads of every entry learned before it until recoveries relearn the entries. Firmware sets them before read traffic starts. No command clears the whole cache, so firmware that must change them later resets the block, or accepts the relearning. A run that compares compensation disabled with enabled must warm its cache with the setting it measures.
+
+With ``CTRL.auto_restore`` set, a die that goes idle with a non-zero level is restored to zero. With compensation enabled, the first read of a miss on such a die reads at ``c`` and so needs a SET_OFFSETS first, where it would have needed none at zero. Firmware that enables compensation should weigh that cost before it keeps auto-restore on.
+
 Clamp of predicted reads
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every first read, of a hit or of a miss, and the read at the defaults after a failed hit are clamped level by level to the legal range in the job's table bank, for every level of the job's page type. A predicted value below the level's legal minimum reads the minimum, and otherwise a value above the legal maximum reads the maximum, as for a table value. The first read of a miss and the read at the defaults start from zero, so they differ from zero only where zero lies outside a legal range. The range is that of the level map of the bank the job is bound to. That bank cannot be written while the job is live, so the range does not change under a job.
+Every first read, of a hit or of a miss, and the read at the defaults after a failed hit are clamped level by level to the legal range in the job's table bank, for every level of the job's page type. A predicted value below the level's legal minimum reads the minimum, and otherwise a value above the legal maximum reads the maximum, as for a table value. The first read of a miss and the read at the defaults are the job's temperature term. With compensation disabled that is zero, so they are then clamped only where zero lies outside a legal range. The range is that of the level map of the bank the job is bound to. That bank cannot be written while the job is live, so the range does not change under a job.
 
-A read with at least one clamped level is a prediction clamp. ``COUNTER 26`` counts one for each first read that is a prediction clamp, when the lookup forms it, and one for each read at the defaults that is a prediction clamp, when the job's step at the defaults is handed to the scheduler (the point at which a step has run, see Completions). A step at the defaults that is then aborted while it waits for its die has been counted. A first read or a read at the defaults that a die-invalidate makes the block repeat is not counted again. The counter adds two when both kinds are counted in one cycle, and it saturates like the other counters. A prediction clamp raises no health event and no interrupt, does not count in ``COUNTER 11`` and does not set the completion's clamp bit, because on a hot or cold die, or for a zone learned under a wider range, it is routine. A table step with a clamped value keeps its clamp bit, its clamp event and its count in ``COUNTER 11``, and a valley read whose level is clamped keeps its clamp bit and event.
+A read with at least one clamped level is a prediction clamp. ``COUNTER 26`` counts one for each first read that is a prediction clamp, when the lookup forms it, and one for each read at the defaults that is a prediction clamp, when the job's step at the defaults is handed to the scheduler (the point at which a step has run, see Completions). A step at the defaults that is then aborted while it waits for its die has been counted. A first read or a read at the defaults that a die-invalidate makes the block repeat is not counted again. The counter adds two when both kinds are counted in one cycle, and it saturates like the other counters. A prediction clamp raises no health event and no interrupt, does not count in ``COUNTER 11`` and does not set the completion's clamp bit, because on a hot or cold die, or for a zone learned under a wider range, it is routine. On a die far from ``T_ref`` every first read can clamp, and an event for each would fill the event queue. A table step with a clamped value keeps its clamp bit, its clamp event and its count in ``COUNTER 11``, and a valley read whose level is clamped keeps its clamp bit and event.
 
-A pass on a clamped first read confirms the zone's entry as any first-read pass after a hit does (see Wordline interpolation). A pass at the clamped defaults sends the offsets that read, as a pass at the defaults always has.
+A pass on a clamped first read confirms the zone's entry as any first-read pass after a hit does (see Wordline interpolation). A pass at the clamped defaults sends the offsets that read, less the job's temperature term (see Temperature compensation).
 
 Valley search
 -------------
@@ -909,15 +938,25 @@ All registers are 32 bits wide at the byte offsets below. Accesses take no wait 
      - RO, read pops
      - 0
      - bits [63:32] of the oldest event, 0 when the queue is empty. The read removes the event
+   * - 0x07C
+     - TEMP_CFG
+     - RW
+     - 0x00001900
+     - [0] enable temperature compensation, [15:8] ``T_ref``, the reference temperature in degrees C (signed 8 bits, 25 after reset)
    * - 0x080 + 4n
      - COUNTER n
      - RO, write clears
      - 0
      - 32-bit saturating event counters, n 0 to 26
+   * - 0x100 + 4w
+     - DIE_TEMP
+     - RW
+     - 0x19191919
+     - temperatures of dies 4w to 4w+3 in degrees C, signed 8 bits each in [7:0], [15:8], [23:16] and [31:24], w 0 to 31. Every die resets to 25, the reset value of ``T_ref``
 
 ``irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set.
 
-``SOFT_CFG``, ``VALLEY_CFG``, ``VALLEY_SAT``, ``WL_LAST`` and ``INTERP_CFG`` read back their fields as written and other bits as zero. ``ZONE0`` to ``ZONE2``, ``WL_LAST`` and ``INTERP_CFG`` take effect for requests as Wordline interpolation states. The units see the senses and the probes clamped to their ranges, and a spacing or a steering jump of 0 as 1. The reset values leave steering off. These registers and ``XOR_SCRATCH`` stay readable and writable in builds without the soft path or XOR. A write to ``EVENT_STATUS`` is accepted, and a one in bit 16 clears the overflow flag unless an event is lost in the same cycle. Firmware reads ``EVENT_LO`` before ``EVENT_HI``, because the read of ``EVENT_HI`` removes the event. A read of ``EVENT_HI`` with the queue empty returns 0 and removes nothing.
+``SOFT_CFG``, ``VALLEY_CFG``, ``VALLEY_SAT``, ``WL_LAST``, ``INTERP_CFG`` and ``TEMP_CFG`` read back their fields as written and other bits as zero. ``ZONE0`` to ``ZONE2``, ``WL_LAST`` and ``INTERP_CFG`` take effect for requests as Wordline interpolation states, and ``TEMP_CFG`` and ``DIE_TEMP`` as Temperature compensation states. ``DIE_TEMP`` holds a byte for each of the ``DIE_COUNT`` dies. Writes take whole words like every other register, so firmware writes four dies' temperatures at once. A byte of a die at or above ``DIE_COUNT`` reads 0 and ignores writes, and a write to its word is accepted and writes the word's other bytes. The units see the senses and the probes clamped to their ranges, and a spacing or a steering jump of 0 as 1. The reset values leave steering off. These registers and ``XOR_SCRATCH`` stay readable and writable in builds without the soft path or XOR. A write to ``EVENT_STATUS`` is accepted, and a one in bit 16 clears the overflow flag unless an event is lost in the same cycle. Firmware reads ``EVENT_LO`` before ``EVENT_HI``, because the read of ``EVENT_HI`` removes the event. A read of ``EVENT_HI`` with the queue empty returns 0 and removes nothing.
 
 .. list-table::
    :header-rows: 1
@@ -1023,7 +1062,7 @@ A write gets PSLVERR and has no effect in these cases:
 * a commit while the shadow bank still has bound jobs;
 * a ``DIE_CMD`` with command 0 or a die at or above ``DIE_COUNT``.
 
-A read of an unmapped or unaligned offset gets PSLVERR and reads 0. The offsets 0x07C and 0x0EC to 0x3FFC are unmapped. The table window takes writes at every aligned offset from 0x4000 to 0x5FFF, and a write to an offset that no table uses is accepted and has no effect. Reads of the table window and of ``DIE_CMD`` return 0 without an error. An event that arrives in the same cycle as a write that clears its interrupt bit or its counter is kept.
+A read of an unmapped or unaligned offset gets PSLVERR and reads 0. The offsets 0x0EC to 0x0FC and 0x180 to 0x3FFC are unmapped. The table window takes writes at every aligned offset from 0x4000 to 0x5FFF, and a write to an offset that no table uses is accepted and has no effect. Reads of the table window and of ``DIE_CMD`` return 0 without an error. An event that arrives in the same cycle as a write that clears its interrupt bit or its counter is kept.
 
 Table banks
 -----------
@@ -1068,6 +1107,9 @@ Every unit that reads a table keeps its own copy of both banks and takes each wr
    * - 0x5C00
      - health thresholds
      - [7:0] read-count depth (0 disables), [11:8] confidence
+   * - 0x5D00 + L * 4
+     - temperature coefficient, level L 0 to 14
+     - [7:0] ``k_L``, signed, in 1/64 DAC step per degree (see Temperature compensation)
 
 A value outside a level's legal range is clamped: a value below the legal minimum reads the minimum, and otherwise a value above the legal maximum reads the maximum. With the minimum above the maximum, a value below the minimum therefore reads the minimum and every other value the maximum. The rule holds for table values, valley reads and predicted reads alike.
 
@@ -1109,6 +1151,12 @@ Ordering and races
      - the lookup sees the old or the new entry, both are correct
    * - a write to ``ZONE0`` to ``ZONE2``, ``WL_LAST`` or ``INTERP_CFG`` and a request
      - a request taken at ``s_req`` from the fourth cycle after the write's APB access cycle sees the new value, an earlier one the old. A request never mixes values from before and after a write. This holds for ``INTERP_CFG.edge`` as for the other fields
+   * - a write to ``DIE_TEMP`` or ``TEMP_CFG`` and a request
+     - as for ``ZONE0``: a request taken at ``s_req`` from the fourth cycle after the write's APB access cycle sees the new value, an earlier one the old, and a request never mixes values from before and after a write
+   * - a write to ``DIE_TEMP`` or ``TEMP_CFG``, or a commit of a bank with new coefficients, while a job of that die is live
+     - the job keeps the temperature term of its lookup for its first read, its read at the defaults and its cache update
+   * - a change of ``T_ref``, ``TEMP_CFG.enable`` or the coefficients and the entries in the cache
+     - the entries keep their values and are read under the new setting (see Temperature compensation)
    * - a commit and a job's clamp of its first read or its read at the defaults
      - the job clamps to the legal ranges of the bank it bound to at intake, whichever bank is active when its lookup runs
    * - a die-invalidate and a clamped or extrapolated first read, or a clamped read at the defaults
