@@ -35,6 +35,15 @@ localparam integer RRM_OFS_W = `RRM_OFS_W;
 localparam integer RRM_OFFSETS_W = `RRM_OFFSETS_W;
 localparam integer RRM_OFS_MIN = -64;
 localparam integer RRM_OFS_MAX = 63;
+localparam integer RRM_HC_OFS_W = `RRM_HC_OFS_W;  // cache levels, at the reference temperature
+localparam integer RRM_HC_OFFSETS_W = `RRM_HC_OFFSETS_W;
+
+// TEMPERATURE COMPENSATION
+localparam integer RRM_TEMP_W = `RRM_TEMP_W;
+localparam integer RRM_TEMP_DELTA_W = `RRM_TEMP_DELTA_W;
+localparam integer RRM_TEMP_COEF_W = `RRM_TEMP_COEF_W;
+localparam integer RRM_TEMP_COEF_FRAC_W = 6;  // 1/64 DAC step per degree
+localparam integer RRM_TEMP_TERMS_W = `RRM_TEMP_TERMS_W;  // a 7-bit term per level
 
 // DECODER RESULT FIELDS
 localparam integer RRM_CORR_W = `RRM_CORR_W;
@@ -420,6 +429,15 @@ localparam [15:0] RRM_REG_INTERP_CFG = 16'h006C;
 localparam [15:0] RRM_REG_EVENT_STATUS = 16'h0070;
 localparam [15:0] RRM_REG_EVENT_LO = 16'h0074;
 localparam [15:0] RRM_REG_EVENT_HI = 16'h0078;
+localparam [15:0] RRM_REG_TEMP_CFG = 16'h007C;
+localparam [15:0] RRM_REG_DIE_TEMP = 16'h0100;
+localparam [15:0] RRM_REG_DIE_TEMP_END = 16'h017F;
+localparam integer RRM_DIE_TEMP_WORDS = 32;
+localparam [31:0] RRM_TEMP_CFG_RESET = 32'h00001900;
+localparam [7:0] RRM_DIE_TEMP_RESET = 8'd25;
+localparam integer RRM_TEMP_ENABLE_BIT = 0;
+localparam integer RRM_TEMP_REF_LSB = 8;
+localparam [15:0] RRM_TBL_TEMP_COEF = 16'h5D00;
 localparam [31:0] RRM_SOFT_CFG_RESET = 32'h00320105;
 localparam [31:0] RRM_VALLEY_CFG_RESET = 32'h00000123;
 localparam [31:0] RRM_VALLEY_SAT_RESET = 32'h0000FFFF;

@@ -38,6 +38,14 @@
 `define RRM_DISPARITY_W 18
 `define RRM_CONF_W 4
 `define RRM_BLKGEN_W 8
+`define RRM_HC_OFS_W 8
+`define RRM_HC_OFFSETS_W 120
+
+// TEMPERATURE COMPENSATION
+`define RRM_TEMP_W 8
+`define RRM_TEMP_DELTA_W 9
+`define RRM_TEMP_COEF_W 8
+`define RRM_TEMP_TERMS_W 105
 
 // TIME
 `define RRM_USEC_W 20
