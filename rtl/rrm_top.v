@@ -135,6 +135,9 @@ module rrm_top #(
   wire                                  cfg_interp_enable;
   wire                                  cfg_interp_edge;
   wire [                RRM_CONF_W-1:0] cfg_interp_min_conf;
+  wire                                  cfg_temp_enable;
+  wire [                RRM_TEMP_W-1:0] cfg_temp_ref;
+  wire [      DIE_COUNT*RRM_TEMP_W-1:0] cfg_die_temp;
   wire [           `RRM_USEC_DIV_W-1:0] cfg_usec_div;
   wire                                  active_bank;
   wire [      `RRM_VALLEY_PROBES_W-1:0] cfg_valley_probes;
@@ -223,6 +226,7 @@ module rrm_top #(
   wire [            RRM_INTERP_T_W-1:0] lookup_weight;
   wire [                RRM_CONF_W-1:0] lookup_min_conf;
   wire                                  lookup_bank;
+  wire [          RRM_TEMP_DELTA_W-1:0] lookup_temp_delta;
   wire                                  result_valid;
   wire [                 RRM_CTX_W-1:0] result_ctx;
   wire [                 RRM_GEN_W-1:0] result_gen;
@@ -246,7 +250,7 @@ module rrm_top #(
   wire [                RRM_ZONE_W-1:0] upd_zone;
   wire [                  RRM_PT_W-1:0] upd_pt;
   wire [                RRM_LEVELS-1:0] upd_levels;
-  wire [             RRM_OFFSETS_W-1:0] upd_offsets;
+  wire [          RRM_HC_OFFSETS_W-1:0] upd_offsets;
   wire [              RRM_BLKGEN_W-1:0] upd_blkgen;
   wire                                  lookup_parity_valid;
   wire [             `RRM_HC_KEY_W-1:0] lookup_parity_key;
@@ -361,7 +365,7 @@ module rrm_top #(
   wire [                RRM_STEP_W-1:0] cmp_step;
   wire                                  cmp_update;
   wire [                RRM_LEVELS-1:0] cmp_upd_levels;
-  wire [             RRM_OFFSETS_W-1:0] cmp_upd_offsets;
+  wire [          RRM_HC_OFFSETS_W-1:0] cmp_upd_offsets;
   wire [              RRM_BLKGEN_W-1:0] cmp_upd_blkgen;
 
   // VALLEY RECORDS
@@ -687,6 +691,7 @@ module rrm_top #(
       .lookup_weight      (lookup_weight),
       .lookup_min_conf    (lookup_min_conf),
       .lookup_bank        (lookup_bank),
+      .lookup_temp_delta  (lookup_temp_delta),
       .bind_valid         (bind_valid),
       .bind_bank          (bind_bank),
       .release_valid      (release_valid),
@@ -738,6 +743,9 @@ module rrm_top #(
       .cfg_interp_enable  (cfg_interp_enable),
       .cfg_interp_edge    (cfg_interp_edge),
       .cfg_interp_min_conf(cfg_interp_min_conf),
+      .cfg_temp_enable    (cfg_temp_enable),
+      .cfg_temp_ref       (cfg_temp_ref),
+      .cfg_die_temp       (cfg_die_temp),
       .cfg_time_budget    (cfg_time_budget),
       .active_bank        (active_bank),
       .usec_now           (usec_now),

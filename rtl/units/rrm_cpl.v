@@ -27,7 +27,7 @@ module rrm_cpl #(
     input wire [      `RRM_STEP_W-1:0] cmp_step,
     input wire                         cmp_update,
     input wire [      `RRM_LEVELS-1:0] cmp_upd_levels,
-    input wire [   `RRM_OFFSETS_W-1:0] cmp_upd_offsets,
+    input wire [`RRM_HC_OFFSETS_W-1:0] cmp_upd_offsets,
     input wire [    `RRM_BLKGEN_W-1:0] cmp_upd_blkgen,
 
     // HOST COMPLETIONS
@@ -44,15 +44,15 @@ module rrm_cpl #(
     output wire [  `RRM_CPL_PASS_W-1:0] xcpl_pass,
 
     // CACHE UPDATE
-    output wire                      upd_valid,
-    input  wire                      upd_ready,
-    output wire [    `RRM_DIE_W-1:0] upd_die,
-    output wire [  `RRM_BLOCK_W-1:0] upd_block,
-    output wire [   `RRM_ZONE_W-1:0] upd_zone,
-    output wire [     `RRM_PT_W-1:0] upd_pt,
-    output wire [   `RRM_LEVELS-1:0] upd_levels,
-    output wire [`RRM_OFFSETS_W-1:0] upd_offsets,
-    output wire [ `RRM_BLKGEN_W-1:0] upd_blkgen,
+    output wire                         upd_valid,
+    input  wire                         upd_ready,
+    output wire [       `RRM_DIE_W-1:0] upd_die,
+    output wire [     `RRM_BLOCK_W-1:0] upd_block,
+    output wire [      `RRM_ZONE_W-1:0] upd_zone,
+    output wire [        `RRM_PT_W-1:0] upd_pt,
+    output wire [      `RRM_LEVELS-1:0] upd_levels,
+    output wire [`RRM_HC_OFFSETS_W-1:0] upd_offsets,
+    output wire [    `RRM_BLKGEN_W-1:0] upd_blkgen,
 
     // CONTEXT FREE AND BANK RELEASE
     output wire                  free_valid,
@@ -75,7 +75,7 @@ module rrm_cpl #(
   // UPDATE PAYLOAD FIELDS
   localparam integer UP_LEVELS_LSB = 0;
   localparam integer UP_OFFSETS_LSB = UP_LEVELS_LSB + RRM_LEVELS;
-  localparam integer UP_BLKGEN_LSB = UP_OFFSETS_LSB + RRM_OFFSETS_W;
+  localparam integer UP_BLKGEN_LSB = UP_OFFSETS_LSB + RRM_HC_OFFSETS_W;
   localparam integer UP_DIE_LSB = UP_BLKGEN_LSB + RRM_BLKGEN_W;
   localparam integer UP_BLOCK_LSB = UP_DIE_LSB + RRM_DIE_W;
   localparam integer UP_ZONE_LSB = UP_BLOCK_LSB + RRM_BLOCK_W;
@@ -126,15 +126,15 @@ module rrm_cpl #(
   );
 
   // COMPLETION REGISTER
-  reg                      rec_valid_reg;
-  reg                      forward_reg;
-  reg  [       COPY_W-1:0] forward_data_reg;
-  reg  [  RC_BANK_BIT-1:0] rec_fields_reg;
-  reg  [   RRM_LEVELS-1:0] rec_levels_reg;
-  reg  [RRM_OFFSETS_W-1:0] rec_offsets_reg;
-  reg  [ RRM_BLKGEN_W-1:0] rec_blkgen_reg;
-  wire [       COPY_W-1:0] rec_copy;
-  wire [     RECORD_W-1:0] rec_data;
+  reg                         rec_valid_reg;
+  reg                         forward_reg;
+  reg  [          COPY_W-1:0] forward_data_reg;
+  reg  [     RC_BANK_BIT-1:0] rec_fields_reg;
+  reg  [      RRM_LEVELS-1:0] rec_levels_reg;
+  reg  [RRM_HC_OFFSETS_W-1:0] rec_offsets_reg;
+  reg  [    RRM_BLKGEN_W-1:0] rec_blkgen_reg;
+  wire [          COPY_W-1:0] rec_copy;
+  wire [        RECORD_W-1:0] rec_data;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -272,7 +272,7 @@ module rrm_cpl #(
   assign upd_valid = pending_reg || update_now;
   assign upd_data = pending_reg ? pending_data_reg : head_upd;
   assign upd_levels = upd_data[UP_LEVELS_LSB+:RRM_LEVELS];
-  assign upd_offsets = upd_data[UP_OFFSETS_LSB+:RRM_OFFSETS_W];
+  assign upd_offsets = upd_data[UP_OFFSETS_LSB+:RRM_HC_OFFSETS_W];
   assign upd_blkgen = upd_data[UP_BLKGEN_LSB+:RRM_BLKGEN_W];
   assign upd_die = upd_data[UP_DIE_LSB+:RRM_DIE_W];
   assign upd_block = upd_data[UP_BLOCK_LSB+:RRM_BLOCK_W];

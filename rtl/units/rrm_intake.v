@@ -27,16 +27,19 @@ module rrm_intake #(
     input wire first_room,
 
     // CONFIGURATION AND TIME
-    input wire [`RRM_ZONE_REG_W-1:0] cfg_zone0,
-    input wire [`RRM_ZONE_REG_W-1:0] cfg_zone1,
-    input wire [`RRM_ZONE_REG_W-1:0] cfg_zone2,
-    input wire [`RRM_ZONE_REG_W-1:0] cfg_wl_last,
-    input wire                       cfg_interp_enable,
-    input wire                       cfg_interp_edge,
-    input wire [    `RRM_CONF_W-1:0] cfg_interp_min_conf,
-    input wire [  `RRM_BUDGET_W-1:0] cfg_time_budget,
-    input wire                       active_bank,
-    input wire [    `RRM_USEC_W-1:0] usec_now,
+    input wire [      `RRM_ZONE_REG_W-1:0] cfg_zone0,
+    input wire [      `RRM_ZONE_REG_W-1:0] cfg_zone1,
+    input wire [      `RRM_ZONE_REG_W-1:0] cfg_zone2,
+    input wire [      `RRM_ZONE_REG_W-1:0] cfg_wl_last,
+    input wire                             cfg_interp_enable,
+    input wire                             cfg_interp_edge,
+    input wire [          `RRM_CONF_W-1:0] cfg_interp_min_conf,
+    input wire                             cfg_temp_enable,
+    input wire [          `RRM_TEMP_W-1:0] cfg_temp_ref,
+    input wire [DIE_COUNT*`RRM_TEMP_W-1:0] cfg_die_temp,
+    input wire [        `RRM_BUDGET_W-1:0] cfg_time_budget,
+    input wire                             active_bank,
+    input wire [          `RRM_USEC_W-1:0] usec_now,
 
     // CONTEXT TABLE
     input  wire [           CTX_TOTAL-1:0] live_vector,
@@ -52,21 +55,22 @@ module rrm_intake #(
     output wire [`RRM_DSC_W-1:0] desc_wr_data,
 
     // LOOKUP REQUEST
-    output wire                       lookup_valid,
-    output wire [     `RRM_CTX_W-1:0] lookup_ctx,
-    output wire [     `RRM_GEN_W-1:0] lookup_gen,
-    output wire [     `RRM_DIE_W-1:0] lookup_die,
-    output wire [   `RRM_BLOCK_W-1:0] lookup_block,
-    output wire [    `RRM_ZONE_W-1:0] lookup_zone,
-    output wire [      `RRM_PT_W-1:0] lookup_pt,
-    output wire                       lookup_host,
-    output wire [  `RRM_CW_COUNT-1:0] lookup_cwmask,
-    output wire                       lookup_nbr_valid,
-    output wire                       lookup_extrap,
-    output wire [    `RRM_ZONE_W-1:0] lookup_nbr_zone,
-    output wire [`RRM_INTERP_T_W-1:0] lookup_weight,
-    output wire [    `RRM_CONF_W-1:0] lookup_min_conf,
-    output wire                       lookup_bank,
+    output wire                         lookup_valid,
+    output wire [       `RRM_CTX_W-1:0] lookup_ctx,
+    output wire [       `RRM_GEN_W-1:0] lookup_gen,
+    output wire [       `RRM_DIE_W-1:0] lookup_die,
+    output wire [     `RRM_BLOCK_W-1:0] lookup_block,
+    output wire [      `RRM_ZONE_W-1:0] lookup_zone,
+    output wire [        `RRM_PT_W-1:0] lookup_pt,
+    output wire                         lookup_host,
+    output wire [    `RRM_CW_COUNT-1:0] lookup_cwmask,
+    output wire                         lookup_nbr_valid,
+    output wire                         lookup_extrap,
+    output wire [      `RRM_ZONE_W-1:0] lookup_nbr_zone,
+    output wire [  `RRM_INTERP_T_W-1:0] lookup_weight,
+    output wire [      `RRM_CONF_W-1:0] lookup_min_conf,
+    output wire                         lookup_bank,
+    output wire [`RRM_TEMP_DELTA_W-1:0] lookup_temp_delta,
 
     // BANK BINDING
     output wire bind_valid,
@@ -99,8 +103,7 @@ module rrm_intake #(
 
   // ZONE GEOMETRY
   localparam integer BOUND_W = `RRM_ZONE_REG_W;
-  localparam integer SUM_W = BOUND_W + 2;  // first plus last wordline, signed
-  localparam integer CENTRE_W = SUM_W - 1;  // signed
+  localparam integer CENTRE_W = BOUND_W + 1;  // signed
   localparam integer DIST_W = BOUND_W + 1;
   localparam integer T_W = RRM_INTERP_T_W;
   localparam integer SCALED_W = DIST_W + T_W;
@@ -110,51 +113,10 @@ module rrm_intake #(
   localparam integer PAIR_COUNT = ZONE_COUNT - 1;
   localparam integer ODD_BITS = ODD_COUNT * SCALED_W;
 
-  // The committed state resets to the register file's reset values, so it is
-  // valid in the first cycle after a reset of any length. Keep these in step with
-  // the register file.
-  localparam integer ZONE0_RESET = 192;
-  localparam integer ZONE1_RESET = 384;
-  localparam integer ZONE2_RESET = 576;
-  localparam integer WL_LAST_RESET = RRM_WL_LAST_RESET;
-  localparam ENABLE_RESET = RRM_INTERP_CFG_RESET[RRM_INTERP_ENABLE_BIT];
-  localparam EDGE_RESET = RRM_INTERP_CFG_RESET[RRM_INTERP_EDGE_BIT];
-  localparam [RRM_CONF_W-1:0] MIN_CONF_RESET =
-      RRM_INTERP_CFG_RESET[RRM_INTERP_MIN_CONF_LSB+:RRM_CONF_W];
-  localparam integer SUM0_RESET = ZONE0_RESET - 1;
-  localparam integer SUM1_RESET = ZONE0_RESET + ZONE1_RESET - 1;
-  localparam integer SUM2_RESET = ZONE1_RESET + ZONE2_RESET - 1;
-  localparam integer SUM3_RESET = ZONE2_RESET + WL_LAST_RESET;
-  localparam integer CENTRE0_RESET = SUM0_RESET >>> 1;
-  localparam integer CENTRE1_RESET = SUM1_RESET >>> 1;
-  localparam integer CENTRE2_RESET = SUM2_RESET >>> 1;
-  localparam integer CENTRE3_RESET = SUM3_RESET >>> 1;
-  localparam integer DIST0_RESET = CENTRE1_RESET - CENTRE0_RESET;
-  localparam integer DIST1_RESET = CENTRE2_RESET - CENTRE1_RESET;
-  localparam integer DIST2_RESET = CENTRE3_RESET - CENTRE2_RESET;
-  localparam [3*BOUND_W-1:0] BOUNDS_RESET = {
-    ZONE2_RESET[BOUND_W-1:0], ZONE1_RESET[BOUND_W-1:0], ZONE0_RESET[BOUND_W-1:0]
-  };
-  localparam [ZONE_COUNT-1:0] EMPTY_RESET = {
-    WL_LAST_RESET < ZONE2_RESET,
-    ZONE2_RESET <= ZONE1_RESET,
-    ZONE1_RESET <= ZONE0_RESET,
-    ZONE0_RESET == 0
-  };
-  localparam [ZONE_COUNT*CENTRE_W-1:0] CENTRES_RESET = {
-    CENTRE3_RESET[CENTRE_W-1:0],
-    CENTRE2_RESET[CENTRE_W-1:0],
-    CENTRE1_RESET[CENTRE_W-1:0],
-    CENTRE0_RESET[CENTRE_W-1:0]
-  };
-  localparam [PAIR_COUNT*DIST_W-1:0] DISTS_RESET = {
-    DIST2_RESET[DIST_W-1:0], DIST1_RESET[DIST_W-1:0], DIST0_RESET[DIST_W-1:0]
-  };
-  localparam [PAIR_COUNT-1:0] PAIR_OK_RESET = {
-    !EMPTY_RESET[2] && !EMPTY_RESET[3] && (DIST2_RESET > 0),
-    !EMPTY_RESET[1] && !EMPTY_RESET[2] && (DIST1_RESET > 0),
-    !EMPTY_RESET[0] && !EMPTY_RESET[1] && (DIST0_RESET > 0)
-  };
+  // TEMPERATURE
+  localparam integer TEMP_W = RRM_TEMP_W;
+  localparam integer DELTA_W = RRM_TEMP_DELTA_W;
+  localparam integer DIE_SPAN = 1 << RRM_DIE_W;
 
   // ADMISSION
   wire abt_room;
@@ -193,6 +155,7 @@ module rrm_intake #(
   reg  [      CENTRE_W-1:0] centre_reg;
   reg  [      ODD_BITS-1:0] odds_sent_reg;
   reg  [    RRM_CONF_W-1:0] min_conf_sent_reg;
+  reg  [       DELTA_W-1:0] temp_delta_reg;  // signed
 
   // REQUEST SELECT
   wire [     RRM_REQ_W-1:0] req_data;
@@ -262,176 +225,41 @@ module rrm_intake #(
   assign bad_request = take && !(is_read && req_in_range) && !abort_live;
 
   // COMMITTED REGISTER STATE
-  // The boundaries, WL_LAST and INTERP_CFG pass three register stages, and every
-  // field takes all three, so a request sees one register state from the fourth
-  // cycle after the write on. Stage 1 forms the centres and empty zones, stage 2
-  // the pair distances, stage 3 the odd multiples of each distance.
-  reg  [          3*BOUND_W-1:0] bounds_s1_reg;
-  reg                            enable_s1_reg;
-  reg                            edge_s1_reg;
-  reg  [         RRM_CONF_W-1:0] min_conf_s1_reg;
-  reg  [ZONE_COUNT*CENTRE_W-1:0] centres_s1_reg;
-  reg  [         ZONE_COUNT-1:0] empty_s1_reg;
+  wire [          3*BOUND_W-1:0] committed_bounds;
+  wire                           committed_enable;
+  wire                           committed_edge;
+  wire [         RRM_CONF_W-1:0] committed_min_conf;
+  wire [ZONE_COUNT*CENTRE_W-1:0] committed_centres;
+  wire [         PAIR_COUNT-1:0] committed_pair_ok;
+  wire [PAIR_COUNT*ODD_BITS-1:0] committed_odds;
+  wire                           committed_temp_enable;
+  wire [             TEMP_W-1:0] committed_temp_ref;
 
-  reg  [          3*BOUND_W-1:0] bounds_s2_reg;
-  reg                            enable_s2_reg;
-  reg                            edge_s2_reg;
-  reg  [         RRM_CONF_W-1:0] min_conf_s2_reg;
-  reg  [ZONE_COUNT*CENTRE_W-1:0] centres_s2_reg;
-  reg  [  PAIR_COUNT*DIST_W-1:0] dists_s2_reg;
-  reg  [         PAIR_COUNT-1:0] pair_ok_s2_reg;
-
-  reg  [          3*BOUND_W-1:0] bounds_reg;
-  reg                            enable_reg;
-  reg                            edge_reg;
-  reg  [         RRM_CONF_W-1:0] min_conf_reg;
-  reg  [ZONE_COUNT*CENTRE_W-1:0] centres_reg;
-  reg  [         PAIR_COUNT-1:0] pair_ok_reg;
-  reg  [PAIR_COUNT*ODD_BITS-1:0] odds_reg;  // distance times 1, 3, 5 to 15
-
-  // Stage 1
-  wire [          3*BOUND_W-1:0] cfg_bounds;
-  wire [ZONE_COUNT*CENTRE_W-1:0] centres;
-  wire [         ZONE_COUNT-1:0] empty;
-
-  assign cfg_bounds = {cfg_zone2, cfg_zone1, cfg_zone0};
-
-  genvar zone_index;
-  generate
-    for (zone_index = 0; zone_index < ZONE_COUNT; zone_index = zone_index + 1) begin : g_zone
-      wire [SUM_W-1:0] first;
-      wire [SUM_W-1:0] last;
-      wire [SUM_W-1:0] sum;
-
-      if (zone_index == 0) begin : g_first_zero
-        assign first = {SUM_W{1'b0}};
-      end else begin : g_first_bound
-        assign first = {2'b00, cfg_bounds[(zone_index-1)*BOUND_W+:BOUND_W]};
-      end
-
-      if (zone_index == ZONE_COUNT - 1) begin : g_last_wl
-        assign last = {2'b00, cfg_wl_last};
-      end else begin : g_last_bound
-        assign last = {2'b00, cfg_bounds[zone_index*BOUND_W+:BOUND_W]} - 1'b1;
-      end
-
-      // Halving toward minus infinity drops the lowest bit of the signed sum.
-      assign sum = first + last;
-      assign centres[zone_index*CENTRE_W+:CENTRE_W] = sum[SUM_W-1:1];
-      wire unused_half = sum[0];
-      assign empty[zone_index] = ($signed(last) < $signed(first));
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      bounds_s1_reg   <= BOUNDS_RESET;
-      enable_s1_reg   <= ENABLE_RESET;
-      edge_s1_reg     <= EDGE_RESET;
-      min_conf_s1_reg <= MIN_CONF_RESET;
-      centres_s1_reg  <= CENTRES_RESET;
-      empty_s1_reg    <= EMPTY_RESET;
-    end else begin
-      bounds_s1_reg   <= cfg_bounds;
-      enable_s1_reg   <= cfg_interp_enable;
-      edge_s1_reg     <= cfg_interp_edge;
-      min_conf_s1_reg <= cfg_interp_min_conf;
-      centres_s1_reg  <= centres;
-      empty_s1_reg    <= empty;
-    end
-  end
-
-  // Stage 2
-  // Both zones of a pair non-empty place the upper centre above the lower, so the
-  // positive difference is the distance.
-  wire [PAIR_COUNT*DIST_W-1:0] dists;
-  wire [PAIR_COUNT-1:0] pair_ok;
-
-  genvar pair_index;
-  generate
-    for (pair_index = 0; pair_index < PAIR_COUNT; pair_index = pair_index + 1) begin : g_pair
-      wire [CENTRE_W:0] lower;
-      wire [CENTRE_W:0] upper;
-      wire [CENTRE_W:0] difference;
-
-      assign lower = {
-        centres_s1_reg[(pair_index+1)*CENTRE_W-1], centres_s1_reg[pair_index*CENTRE_W+:CENTRE_W]
-      };
-      assign upper = {
-        centres_s1_reg[(pair_index+2)*CENTRE_W-1], centres_s1_reg[(pair_index+1)*CENTRE_W+:CENTRE_W]
-      };
-      assign difference = upper - lower;
-      assign dists[pair_index*DIST_W+:DIST_W] = difference[DIST_W-1:0];
-      assign pair_ok[pair_index] = !empty_s1_reg[pair_index] && !empty_s1_reg[pair_index+1] &&
-                                   !difference[CENTRE_W] && (difference != {(CENTRE_W + 1) {1'b0}});
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      bounds_s2_reg   <= BOUNDS_RESET;
-      enable_s2_reg   <= ENABLE_RESET;
-      edge_s2_reg     <= EDGE_RESET;
-      min_conf_s2_reg <= MIN_CONF_RESET;
-      centres_s2_reg  <= CENTRES_RESET;
-      dists_s2_reg    <= DISTS_RESET;
-      pair_ok_s2_reg  <= PAIR_OK_RESET;
-    end else begin
-      bounds_s2_reg   <= bounds_s1_reg;
-      enable_s2_reg   <= enable_s1_reg;
-      edge_s2_reg     <= edge_s1_reg;
-      min_conf_s2_reg <= min_conf_s1_reg;
-      centres_s2_reg  <= centres_s1_reg;
-      dists_s2_reg    <= dists;
-      pair_ok_s2_reg  <= pair_ok;
-    end
-  end
-
-  // Stage 3
-  // Only the odd multiples are kept. An even multiple is an odd one shifted.
-  wire [PAIR_COUNT*ODD_BITS-1:0] odds;
-  wire [PAIR_COUNT*ODD_BITS-1:0] odds_reset;
-
-  genvar odd_index;
-  generate
-    for (pair_index = 0; pair_index < PAIR_COUNT; pair_index = pair_index + 1) begin : g_multiples
-      localparam integer DISTANCE_RESET = (pair_index == 0) ? DIST0_RESET :
-                                          (pair_index == 1) ? DIST1_RESET : DIST2_RESET;
-      wire [SCALED_W-1:0] distance;
-
-      assign distance = {{T_W{1'b0}}, dists_s2_reg[pair_index*DIST_W+:DIST_W]};
-
-      for (odd_index = 0; odd_index < ODD_COUNT; odd_index = odd_index + 1) begin : g_odd
-        localparam integer FACTOR = 2 * odd_index + 1;
-        localparam integer PRODUCT_RESET = FACTOR * DISTANCE_RESET;
-        localparam [SCALED_W-1:0] FACTOR_VALUE = FACTOR[SCALED_W-1:0];
-        localparam integer LSB = pair_index * ODD_BITS + odd_index * SCALED_W;
-
-        assign odds[LSB+:SCALED_W] = distance * FACTOR_VALUE;
-        assign odds_reset[LSB+:SCALED_W] = PRODUCT_RESET[SCALED_W-1:0];
-      end
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      bounds_reg   <= BOUNDS_RESET;
-      enable_reg   <= ENABLE_RESET;
-      edge_reg     <= EDGE_RESET;
-      min_conf_reg <= MIN_CONF_RESET;
-      centres_reg  <= CENTRES_RESET;
-      pair_ok_reg  <= PAIR_OK_RESET;
-      odds_reg     <= odds_reset;
-    end else begin
-      bounds_reg   <= bounds_s2_reg;
-      enable_reg   <= enable_s2_reg;
-      edge_reg     <= edge_s2_reg;
-      min_conf_reg <= min_conf_s2_reg;
-      centres_reg  <= centres_s2_reg;
-      pair_ok_reg  <= pair_ok_s2_reg;
-      odds_reg     <= odds;
-    end
-  end
+  rrm_intake_state #(
+      .CENTRES_W(ZONE_COUNT * CENTRE_W),
+      .ODDS_W   (PAIR_COUNT * ODD_BITS)
+  ) u_state (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cfg_zone0            (cfg_zone0),
+      .cfg_zone1            (cfg_zone1),
+      .cfg_zone2            (cfg_zone2),
+      .cfg_wl_last          (cfg_wl_last),
+      .cfg_interp_enable    (cfg_interp_enable),
+      .cfg_interp_edge      (cfg_interp_edge),
+      .cfg_interp_min_conf  (cfg_interp_min_conf),
+      .cfg_temp_enable      (cfg_temp_enable),
+      .cfg_temp_ref         (cfg_temp_ref),
+      .committed_bounds     (committed_bounds),
+      .committed_enable     (committed_enable),
+      .committed_edge       (committed_edge),
+      .committed_min_conf   (committed_min_conf),
+      .committed_centres    (committed_centres),
+      .committed_pair_ok    (committed_pair_ok),
+      .committed_odds       (committed_odds),
+      .committed_temp_enable(committed_temp_enable),
+      .committed_temp_ref   (committed_temp_ref)
+  );
 
   // DESCRIPTOR FIELDS
   wire [   RRM_WL_W-1:0] req_wl;
@@ -443,9 +271,9 @@ module rrm_intake #(
   wire [  RRM_DSC_W-1:0] descriptor;
 
   assign req_wl = req_data[RRM_REQ_WL_LSB+:RRM_WL_W];
-  assign req_zone = (req_wl >= bounds_reg[2*BOUND_W+:BOUND_W]) ? 2'd3 :
-                    (req_wl >= bounds_reg[BOUND_W+:BOUND_W]) ? 2'd2 :
-                    (req_wl >= bounds_reg[0+:BOUND_W]) ? 2'd1 : 2'd0;
+  assign req_zone = (req_wl >= committed_bounds[2*BOUND_W+:BOUND_W]) ? 2'd3 :
+                    (req_wl >= committed_bounds[BOUND_W+:BOUND_W]) ? 2'd2 :
+                    (req_wl >= committed_bounds[0+:BOUND_W]) ? 2'd1 : 2'd0;
   // A member read runs to the deadline of the job it serves.
   assign host_budget = s_req_tdata[RRM_REQ_BUDGET_LSB+:RRM_BUDGET_W];
   assign budget = (host_budget != {RRM_BUDGET_W{1'b0}}) ? host_budget : cfg_time_budget;
@@ -485,21 +313,23 @@ module rrm_intake #(
   reg  [  CENTRE_W-1:0] zone_centre;
   reg  [  ODD_BITS-1:0] pair_odds;
 
+  genvar zone_index;
+  genvar pair_index;
   generate
     for (zone_index = 0; zone_index < ZONE_COUNT; zone_index = zone_index + 1) begin : g_side
       wire [CENTRE_W-1:0] centre;
       wire [CENTRE_W-1:0] wordline;
 
-      assign centre = centres_reg[zone_index*CENTRE_W+:CENTRE_W];
+      assign centre = committed_centres[zone_index*CENTRE_W+:CENTRE_W];
       assign wordline = {{(CENTRE_W - RRM_WL_W) {1'b0}}, req_wl};
       assign below_centre[zone_index] = ($signed(wordline) < $signed(centre));
       assign above_centre[zone_index] = ($signed(wordline) > $signed(centre));
 
       assign zone_found[zone_index] =
           (below_centre[zone_index] && (lower_ok[zone_index] ||
-                                        (edge_reg && upper_ok[zone_index]))) ||
+                                        (committed_edge && upper_ok[zone_index]))) ||
           (above_centre[zone_index] && (upper_ok[zone_index] ||
-                                        (edge_reg && lower_ok[zone_index])));
+                                        (committed_edge && lower_ok[zone_index])));
       assign zone_up[zone_index] = above_centre[zone_index] ? upper_ok[zone_index] :
                                                               !lower_ok[zone_index];
       assign zone_extrap[zone_index] = above_centre[zone_index] ? !upper_ok[zone_index] :
@@ -512,20 +342,20 @@ module rrm_intake #(
     end
   endgenerate
 
-  assign lower_ok = {pair_ok_reg, 1'b0};
-  assign upper_ok = {1'b0, pair_ok_reg};
+  assign lower_ok = {committed_pair_ok, 1'b0};
+  assign upper_ok = {1'b0, committed_pair_ok};
   assign side_above = above_centre[req_zone];
-  assign nbr_found = enable_reg && zone_found[req_zone];
+  assign nbr_found = committed_enable && zone_found[req_zone];
   assign nbr_up = zone_up[req_zone];
   assign nbr_extrap = zone_extrap[req_zone];
   assign nbr_zone = nbr_up ? req_zone + 1'b1 : req_zone - 1'b1;
 
   always @(*) begin
     case (req_zone)
-      2'd0: zone_centre = centres_reg[0+:CENTRE_W];
-      2'd1: zone_centre = centres_reg[CENTRE_W+:CENTRE_W];
-      2'd2: zone_centre = centres_reg[2*CENTRE_W+:CENTRE_W];
-      default: zone_centre = centres_reg[3*CENTRE_W+:CENTRE_W];
+      2'd0: zone_centre = committed_centres[0+:CENTRE_W];
+      2'd1: zone_centre = committed_centres[CENTRE_W+:CENTRE_W];
+      2'd2: zone_centre = committed_centres[2*CENTRE_W+:CENTRE_W];
+      default: zone_centre = committed_centres[3*CENTRE_W+:CENTRE_W];
     endcase
   end
 
@@ -534,9 +364,31 @@ module rrm_intake #(
     pair_odds = {ODD_BITS{1'b0}};
     for (pair_term = 0; pair_term < PAIR_COUNT; pair_term = pair_term + 1) begin
       pair_odds = pair_odds | ({ODD_BITS{pair_select[pair_term]}} &
-                               odds_reg[pair_term*ODD_BITS+:ODD_BITS]);
+                               committed_odds[pair_term*ODD_BITS+:ODD_BITS]);
     end
   end
+
+  // DIE TEMPERATURE
+  // DIE_TEMP reaches this port already three stages late, so the request's byte is
+  // selected straight from it in the take cycle, beside the committed TEMP_CFG.
+  wire [TEMP_W*DIE_SPAN-1:0] die_temp_padded;
+  wire [      RRM_DIE_W-1:0] req_die;
+  wire [         TEMP_W-1:0] req_die_temp;
+  wire [        DELTA_W-1:0] temp_delta;
+
+  generate
+    if (DIE_COUNT < DIE_SPAN) begin : g_temp_pad
+      assign die_temp_padded = {{(TEMP_W * (DIE_SPAN - DIE_COUNT)) {1'b0}}, cfg_die_temp};
+    end else begin : g_temp_full
+      assign die_temp_padded = cfg_die_temp;
+    end
+  endgenerate
+
+  assign req_die = req_data[RRM_REQ_DIE_LSB+:RRM_DIE_W];
+  assign req_die_temp = die_temp_padded[req_die*TEMP_W+:TEMP_W];
+  assign temp_delta = committed_temp_enable ?
+      {req_die_temp[TEMP_W-1], req_die_temp} - {committed_temp_ref[TEMP_W-1], committed_temp_ref} :
+      {DELTA_W{1'b0}};
 
   // BROADCAST REGISTERS
   // The fields load in every cycle, so the port reaches no enable tree. Only the
@@ -568,7 +420,8 @@ module rrm_intake #(
     side_above_reg    <= side_above;
     centre_reg        <= zone_centre;
     odds_sent_reg     <= pair_odds;
-    min_conf_sent_reg <= min_conf_reg;
+    min_conf_sent_reg <= committed_min_conf;
+    temp_delta_reg    <= temp_delta;
   end
 
   // INTERPOLATION WEIGHT
@@ -647,6 +500,7 @@ module rrm_intake #(
   assign lookup_weight = lookup_nbr_valid ? weight : {T_W{1'b0}};
   assign lookup_min_conf = min_conf_sent_reg;
   assign lookup_bank = desc_data_reg[RRM_DSC_BANK_BIT];
+  assign lookup_temp_delta = temp_delta_reg;
 
   assign bind_valid = desc_valid_reg;
   assign bind_bank = desc_data_reg[RRM_DSC_BANK_BIT];
