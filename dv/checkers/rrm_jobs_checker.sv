@@ -2,6 +2,7 @@
 `include "rrm_widths.vh"
 
 module rrm_jobs_checker #(
+    parameter integer DIE_COUNT = 128,
     parameter integer CTX_COUNT = 256,
     parameter integer CTX_TOTAL = 272
 ) (
@@ -17,6 +18,7 @@ module rrm_jobs_checker #(
     input wire                    first_room,
     input wire                    mreq_valid,
     input wire                    mreq_ready,
+    input wire [  `RRM_REQ_W-1:0] mreq_data,
     input wire                    xcpl_valid,
     input wire                    xcpl_ready,
     input wire [  `RRM_CTX_W-1:0] xcpl_ctx,
@@ -24,6 +26,7 @@ module rrm_jobs_checker #(
     input wire                    upd_ready,
     input wire [  `RRM_DIE_W-1:0] upd_die,
     input wire [`RRM_BLOCK_W-1:0] upd_block,
+    input wire [`RRM_HC_OFFSETS_W-1:0] upd_offsets,
     input wire                    tev_valid,
     input wire                    tev_ready,
     input wire [  `RRM_CTX_W-1:0] tev_ctx,
@@ -66,7 +69,13 @@ module rrm_jobs_checker #(
     input wire [3*`RRM_ZONE_REG_W-1:0] committed_bounds,
     input wire                    committed_enable,
     input wire                    committed_edge,
-    input wire [ `RRM_CONF_W-1:0] committed_min_conf
+    input wire [ `RRM_CONF_W-1:0] committed_min_conf,
+    input wire                    cfg_temp_enable,
+    input wire [ `RRM_TEMP_W-1:0] cfg_temp_ref,
+    input wire [DIE_COUNT*`RRM_TEMP_W-1:0] cfg_die_temp,
+    input wire                    committed_temp_enable,
+    input wire [ `RRM_TEMP_W-1:0] committed_temp_ref,
+    input wire [`RRM_TEMP_DELTA_W-1:0] lookup_temp_delta
 );
 
   `include "rrm_defs.vh"
@@ -312,6 +321,110 @@ module rrm_jobs_checker #(
       (committed_edge == $past(cfg_interp_edge, 3)) &&
       (committed_min_conf == $past(cfg_interp_min_conf, 3)));
 
+  // TEMPERATURE SAMPLING
+  // A request takes its die's DIE_TEMP byte as the port shows it in the take cycle, and
+  // TEMP_CFG from the committed state, which follows the register outputs by three cycles.
+  localparam integer DIE_SPAN = 1 << RRM_DIE_W;
+  localparam integer TEMP_W = RRM_TEMP_W;
+  localparam integer DELTA_W = RRM_TEMP_DELTA_W;
+
+  a_temp_committed_three_cycles :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n, 1) && $past(rst_n, 2) && $past(rst_n, 3) |->
+      (committed_temp_enable == $past(cfg_temp_enable, 3)) &&
+      (committed_temp_ref == $past(cfg_temp_ref, 3)));
+
+  wire [TEMP_W*DIE_SPAN-1:0] die_temp_padded;
+  generate
+    if (DIE_COUNT < DIE_SPAN) begin : g_temp_pad
+      assign die_temp_padded = {{(TEMP_W * (DIE_SPAN - DIE_COUNT)) {1'b0}}, cfg_die_temp};
+    end else begin : g_temp_full
+      assign die_temp_padded = cfg_die_temp;
+    end
+  endgenerate
+
+  wire [RRM_DIE_W-1:0] take_die = member_take ? mreq_data[RRM_REQ_DIE_LSB+:RRM_DIE_W] :
+                                                s_req_tdata[RRM_REQ_DIE_LSB+:RRM_DIE_W];
+  wire [TEMP_W-1:0] take_temp = die_temp_padded[take_die*TEMP_W+:TEMP_W];
+  wire signed [DELTA_W-1:0] take_delta = committed_temp_enable ?
+      $signed({take_temp[TEMP_W-1], take_temp}) -
+      $signed({committed_temp_ref[TEMP_W-1], committed_temp_ref}) : 0;
+
+  reg                  taken_reg;
+  reg  [RRM_DIE_W-1:0] taken_die_reg;
+  reg  [   TEMP_W-1:0] taken_temp_reg;
+  reg  [     TEMP_W:0] temp_cfg_last_reg;
+
+  always @(posedge clk) begin
+    taken_reg <= rst_n && alloc_take;
+    taken_die_reg <= take_die;
+    taken_temp_reg <= take_temp;
+    temp_cfg_last_reg <= {committed_temp_enable, committed_temp_ref};
+  end
+
+  a_temp_delta :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_take |=> lookup_temp_delta == $past(take_delta));
+
+  a_temp_delta_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_take && !committed_temp_enable |=> lookup_temp_delta == {DELTA_W{1'b0}});
+
+  // TEMPERATURE COVER POINTS
+  reg [TEMP_W*DIE_SPAN-1:0] die_temp_last_reg;
+
+  always @(posedge clk) begin
+    die_temp_last_reg <= die_temp_padded;
+  end
+
+  wire die_temp_moved = take_temp != die_temp_last_reg[take_die*TEMP_W+:TEMP_W];
+  wire temp_cfg_moved = temp_cfg_last_reg != {committed_temp_enable, committed_temp_ref};
+
+  temp_die_first_new :
+  cover property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && alloc_take && die_temp_moved);
+
+  temp_die_last_old :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      taken_reg && (die_temp_padded[taken_die_reg*TEMP_W+:TEMP_W] != taken_temp_reg));
+
+  temp_cfg_first_new :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && alloc_take && temp_cfg_moved);
+
+  temp_disabled_masked :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      alloc_take && !committed_temp_enable && (take_temp != committed_temp_ref));
+
+  temp_delta_max :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      lookup_valid && (lookup_temp_delta == 9'sd255));
+
+  temp_delta_min :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      lookup_valid && (lookup_temp_delta == -9'sd255));
+
+  temp_member_sampled :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      member_take && alloc_take && (take_delta != 0));
+
+  // Update levels at both ends of the 8-bit range
+  wire [RRM_LEVELS-1:0] upd_level_min;
+  wire [RRM_LEVELS-1:0] upd_level_max;
+  genvar level_index;
+  generate
+    for (level_index = 0; level_index < RRM_LEVELS; level_index = level_index + 1) begin : g_level
+      wire [RRM_HC_OFS_W-1:0] level = upd_offsets[level_index*RRM_HC_OFS_W+:RRM_HC_OFS_W];
+      assign upd_level_min[level_index] = level == 8'h80;
+      assign upd_level_max[level_index] = level == 8'h7F;
+    end
+  endgenerate
+
+  upd_offset_min :
+  cover property (@(posedge clk) disable iff (!rst_n) upd_valid && upd_ready && |upd_level_min);
+
+  upd_offset_max :
+  cover property (@(posedge clk) disable iff (!rst_n) upd_valid && upd_ready && |upd_level_max);
+
   // EXTRAPOLATION COVER POINTS
   wire inner_zone = (lookup_zone == 2'd1) || (lookup_zone == 2'd2);
 
@@ -336,6 +449,7 @@ module rrm_jobs_checker #(
 endmodule
 
 bind rrm_jobs rrm_jobs_checker #(
+    .DIE_COUNT(DIE_COUNT),
     .CTX_COUNT(CTX_COUNT),
     .CTX_TOTAL(CTX_TOTAL)
 ) u_rrm_jobs_checker (
@@ -351,6 +465,7 @@ bind rrm_jobs rrm_jobs_checker #(
     .first_room   (first_room),
     .mreq_valid   (mreq_valid),
     .mreq_ready   (mreq_ready),
+    .mreq_data    (mreq_data),
     .xcpl_valid   (xcpl_valid),
     .xcpl_ready   (xcpl_ready),
     .xcpl_ctx     (xcpl_ctx),
@@ -358,6 +473,7 @@ bind rrm_jobs rrm_jobs_checker #(
     .upd_ready    (upd_ready),
     .upd_die      (upd_die),
     .upd_block    (upd_block),
+    .upd_offsets  (upd_offsets),
     .tev_valid    (tev_valid),
     .tev_ready    (tev_ready),
     .tev_ctx      (tev_ctx),
@@ -397,8 +513,14 @@ bind rrm_jobs rrm_jobs_checker #(
     .cfg_interp_enable(cfg_interp_enable),
     .cfg_interp_edge(cfg_interp_edge),
     .cfg_interp_min_conf(cfg_interp_min_conf),
-    .committed_bounds(u_intake.bounds_reg),
-    .committed_enable(u_intake.enable_reg),
-    .committed_edge(u_intake.edge_reg),
-    .committed_min_conf(u_intake.min_conf_reg)
+    .committed_bounds(u_intake.u_state.bounds_reg),
+    .committed_enable(u_intake.u_state.enable_reg),
+    .committed_edge(u_intake.u_state.edge_reg),
+    .committed_min_conf(u_intake.u_state.min_conf_reg),
+    .cfg_temp_enable(cfg_temp_enable),
+    .cfg_temp_ref (cfg_temp_ref),
+    .cfg_die_temp (cfg_die_temp),
+    .committed_temp_enable(u_intake.u_state.temp_enable_reg),
+    .committed_temp_ref(u_intake.u_state.temp_ref_reg),
+    .lookup_temp_delta(lookup_temp_delta)
 );

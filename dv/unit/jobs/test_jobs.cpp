@@ -111,6 +111,8 @@ struct Config {
   int interp_enable = 1;
   int interp_edge = 0;
   int min_conf = 5;
+  int temp_enable = 1;
+  int temp_ref = 40;  // signed degrees C
   int time_budget = 200;
   int dec_deadline = 20;
   int drain_span = 20;
@@ -134,6 +136,8 @@ Config reset_config() {
   cfg.interp_enable = 0;
   cfg.interp_edge = 0;
   cfg.min_conf = 2;
+  cfg.temp_enable = 0;
+  cfg.temp_ref = 25;
   return cfg;
 }
 
@@ -219,6 +223,29 @@ Lookup lookup_of(int wl, const Config& cfg) {
   l.nbr = neighbour_of(wl, cfg);
   l.min_conf = cfg.min_conf;
   return l;
+}
+
+// TEMPERATURE REFERENCE
+// The lookup carries T_die - T_ref of the request's die, both signed bytes, or 0
+// with compensation disabled.
+int signed_byte(int value) { return static_cast<int8_t>(static_cast<uint8_t>(value & 0xFF)); }
+
+int temp_delta_of(int die_temp, int enable, int ref) {
+  return enable ? signed_byte(die_temp) - signed_byte(ref) : 0;
+}
+
+int signed_delta(uint32_t port) {
+  const int value = static_cast<int>(port & 0x1FF);
+  return value >= 0x100 ? value - 0x200 : value;
+}
+
+// Cache levels of an update record, signed bytes, level L at bits 8L to 8L + 7.
+constexpr int kLevels = 15;
+
+Bits level_bits(const int (&levels)[kLevels]) {
+  Bits bits;
+  for (int level = 0; level < kLevels; level++) bits.set(8 * level, 8, static_cast<uint8_t>(levels[level]));
+  return bits;
 }
 
 struct Completion {
@@ -313,6 +340,10 @@ class Bench {
     phase("extrap_register_writes", [&] { test_extrap_writes(); });
     phase("extrap_pair_choice", [&] { test_extrap_choice(); });
     phase("extrap_weight_edges", [&] { test_extrap_weight_edges(); });
+    phase("temp_register_writes", [&] { test_temp_writes(false); });
+    if (!options_.lean) phase("temp_member_requests", [&] { test_temp_writes(true); });
+    phase("temp_extremes", [&] { test_temp_extremes(); });
+    phase("update_record_levels", [&] { test_update_levels(); });
     std::printf("%llu lookups with a neighbour\n", static_cast<unsigned long long>(neighbours_seen_));
     std::printf("%d passed, %d failed\n", passed_, failed_);
   }
@@ -381,6 +412,14 @@ class Bench {
     top_->cfg_interp_enable = cfg_.interp_enable;
     top_->cfg_interp_edge = cfg_.interp_edge;
     top_->cfg_interp_min_conf = cfg_.min_conf;
+    top_->cfg_temp_enable = cfg_.temp_enable;
+    top_->cfg_temp_ref = static_cast<uint8_t>(cfg_.temp_ref);
+    for (int word = 0; word < options_.die_count / 4; word++) {
+      uint32_t packed = 0;
+      for (int byte = 0; byte < 4; byte++)
+        packed |= static_cast<uint32_t>(static_cast<uint8_t>(die_temp_[4 * word + byte])) << (8 * byte);
+      top_->cfg_die_temp[word] = packed;
+    }
     top_->cfg_time_budget = cfg_.time_budget;
     top_->active_bank = cfg_.bank;
     top_->usec_now = usec_;
@@ -442,6 +481,7 @@ class Bench {
 
   void reset(int cycles) {
     rst_n_ = 0;
+    for (int& temp : die_temp_) temp = 25;
     host_.valid = false;
     member_.valid = false;
     for (int i = 0; i < cycles; i++) step();
@@ -477,6 +517,7 @@ class Bench {
     int release_bank = 0;
     bool completions = false;
     Lookup lookup;
+    int delta = 0;
   };
 
   void observe_reset() {
@@ -604,6 +645,7 @@ class Bench {
                 want.blkgen);
         upd_queue_.pop_front();
         updates_seen_++;
+        last_upd_offsets_ = offsets;
       }
     } else if (top_->upd_valid && upd_queue_.empty()) {
       error("upd_valid with no update due");
@@ -707,6 +749,10 @@ class Bench {
               want.extrap);
       if (top_->lookup_min_conf != e.lookup.min_conf)
         error("lookup_min_conf %d, model %d", top_->lookup_min_conf, e.lookup.min_conf);
+      if (signed_delta(top_->lookup_temp_delta) != e.delta)
+        error("die %d: lookup_temp_delta %d, model %d", c.req.die, signed_delta(top_->lookup_temp_delta),
+              e.delta);
+      deltas_seen_[e.delta + 255]++;
       if (want.valid) {
         weights_seen_[want.extrap][want.zone > c.zone][want.weight]++;
         neighbours_seen_++;
@@ -737,7 +783,8 @@ class Bench {
     c.live = true;
     c.gen = (c.gen + 1) & 0xF;
     c.req = req;
-    const Lookup lookup = lookup_of(req.wl, committed());
+    const Config state = committed();
+    const Lookup lookup = lookup_of(req.wl, state);
     c.zone = lookup.zone;
     c.bank = cfg_.bank;
     uint32_t budget = req.budget != 0 ? req.budget : cfg_.time_budget;
@@ -755,6 +802,7 @@ class Bench {
     next.ctx = ctx;
     next.gen = c.gen;
     next.lookup = lookup;
+    next.delta = temp_delta_of(die_temp_[req.die], state.temp_enable, state.temp_ref);
     Bits d;
     d.set(0, 7, req.die);
     d.set(7, 2, req.plane);
@@ -866,7 +914,7 @@ class Bench {
     r.update = (ctx < hosts_) && (rng_() % 3 == 0);
     r.levels = rng_() & 0x7FFF;
     for (int i = 0; i < 4; i++) r.offsets.w[i] = rng_();
-    r.offsets.w[3] &= 0x1FF;
+    r.offsets.w[3] &= 0xFFFFFF;  // 15 levels of 8 bits
     r.blkgen = rng_() & 0xFF;
     r.die = c.req.die;
     r.block = c.req.block;
@@ -1204,6 +1252,9 @@ class Bench {
       drive_readies(60, 85, 75, 70);
       if (rng_() % 200 == 0) cfg_.bank ^= 1;
       if (rng_() % 150 == 0) cfg_.interp_edge ^= 1;
+      if (rng_() % 90 == 0) write_die_word(rng_() % (options_.die_count / 4));
+      if (rng_() % 300 == 0) cfg_.temp_enable ^= 1;
+      if (rng_() % 200 == 0) cfg_.temp_ref = signed_byte(rng_());
       drive_host(70);
       if (members) drive_member(15);
       drive_policy(35, 10);
@@ -2034,6 +2085,245 @@ class Bench {
           error("extrapolated weight %d from the zone %s never seen", t, side ? "above" : "below");
   }
 
+  // TEMPERATURE SAMPLING
+  // A DIE_TEMP write replaces the four bytes of its word at once.
+  void write_die_word(int word) {
+    for (int byte = 0; byte < 4; byte++) die_temp_[4 * word + byte] = signed_byte(rng_());
+  }
+
+  struct TempWrite {
+    int access;  // APB access cycle, counted from the first request
+    bool cfg;    // TEMP_CFG, else the DIE_TEMP word under test
+    int enable;
+    int ref;
+    int temps[4];
+  };
+
+  struct TempState {
+    int enable;
+    int ref;
+    int temps[4];
+  };
+
+  static TempWrite cfg_write(int access, int enable, int ref) {
+    return TempWrite{access, true, enable, ref, {0, 0, 0, 0}};
+  }
+
+  static TempWrite die_write(int access, int t0, int t1, int t2, int t3) {
+    return TempWrite{access, false, 0, 0, {t0, t1, t2, t3}};
+  }
+
+  // A request in every cycle around the writes, each to the next die of the word in
+  // turn. The register file shows a TEMP_CFG write from the cycle after its access
+  // cycle A and a DIE_TEMP write from A + 4 on, and the specification has requests
+  // from A + 4 on see either. The expected difference comes from the register state
+  // that the request must see, so a request that sees another state, or part of one,
+  // gives another value wherever the states differ.
+  void run_temp_writes(const char* what, int word, const TempState& before,
+                       const std::vector<TempWrite>& writes, bool members) {
+    cfg_.temp_enable = before.enable;
+    cfg_.temp_ref = before.ref;
+    for (int byte = 0; byte < 4; byte++) die_temp_[4 * word + byte] = before.temps[byte];
+    drain();
+    drive_readies(100, 100, 100, 100);
+    idle(4);
+    int access_last = 0;
+    for (const TempWrite& w : writes) access_last = std::max(access_last, w.access);
+    const int span = access_last + 8;
+    int changes_seen = 0;
+    int previous = 0;
+    for (int rel = 0; rel < span; rel++) {
+      for (const TempWrite& w : writes) {
+        if (w.cfg && rel == w.access + 1) {
+          cfg_.temp_enable = w.enable;
+          cfg_.temp_ref = w.ref;
+        }
+        if (!w.cfg && rel == w.access + 4)
+          for (int byte = 0; byte < 4; byte++) die_temp_[4 * word + byte] = w.temps[byte];
+      }
+      TempState seen = before;
+      for (const TempWrite& w : writes) {
+        if (rel < w.access + 4) continue;
+        if (w.cfg) {
+          seen.enable = w.enable;
+          seen.ref = w.ref;
+        } else {
+          for (int byte = 0; byte < 4; byte++) seen.temps[byte] = w.temps[byte];
+        }
+      }
+      const int byte = rel % 4;
+      const int want = seen.enable ? signed_byte(seen.temps[byte]) - signed_byte(seen.ref) : 0;
+      Request r;
+      if (members) {
+        int ctx = -1;
+        for (int i = hosts_; i < total_ && ctx < 0; i++)
+          if (!ctx_[i].live) ctx = i;
+        if (ctx < 0) {
+          error("%s: no free member context", what);
+          break;
+        }
+        r = random_request(0);
+        r.die = 4 * word + byte;
+        member_.valid = true;
+        member_.member_ctx = ctx;
+        member_.req = r;
+        member_.deadline = (usec_ + 1000) & kUsecMask;
+      } else {
+        const int tag = random_free_tag();
+        if (tag < 0) {
+          error("%s: no free tag", what);
+          break;
+        }
+        r = random_request(tag);
+        r.die = 4 * word + byte;
+        host_.valid = true;
+        host_.req = r;
+      }
+      step();
+      if (host_.valid || member_.valid) {
+        error("%s: request %d cycles after the start not accepted", what, rel);
+        break;
+      }
+      const int got = signed_delta(top_->lookup_temp_delta);
+      if (!top_->lookup_valid || got != want)
+        error("%s: request %d cycles after the start, die %d: delta %d, should see %d "
+              "(enable %d, T_ref %d, T_die %d)",
+              what, rel, r.die, got, want, seen.enable, signed_byte(seen.ref),
+              signed_byte(seen.temps[byte]));
+      if (rel > 0 && want != previous) changes_seen++;
+      previous = want;
+    }
+    if (changes_seen == 0) error("%s: the expected difference never changed", what);
+    drain();
+  }
+
+  void test_temp_writes(bool members) {
+    rng_.seed(options_.seed + 41);
+    usec_period_ = 4;
+    const int word = 5;
+    const TempState warm{1, 25, {25, 30, -10, 0}};
+    run_temp_writes("DIE_TEMP word", word, warm, {die_write(2, 90, -40, 127, -128)}, members);
+    run_temp_writes("TEMP_CFG T_ref", word, warm, {cfg_write(2, 1, -60)}, members);
+    // Values where a request that took the enable bit of one state and T_ref of the
+    // other would see neither difference.
+    run_temp_writes("TEMP_CFG enable clear", word, warm, {cfg_write(3, 0, -50)}, members);
+    const TempState cold{0, 25, {60, -20, 5, 100}};
+    run_temp_writes("TEMP_CFG enable set", word, cold, {cfg_write(2, 1, -50)}, members);
+    // Accesses two cycles apart, the closest APB allows, in both orders.
+    run_temp_writes("DIE_TEMP then TEMP_CFG", word, warm,
+                    {die_write(2, 70, 71, -72, -73), cfg_write(4, 1, 10)}, members);
+    run_temp_writes("TEMP_CFG then DIE_TEMP", word, warm,
+                    {cfg_write(2, 1, 10), die_write(4, 70, 71, -72, -73)}, members);
+    run_temp_writes("DIE_TEMP twice", word, warm,
+                    {die_write(2, 50, 51, 52, 53), die_write(4, -50, -51, -52, -53)}, members);
+    run_temp_writes("TEMP_CFG clear then set", word, warm,
+                    {cfg_write(2, 0, 25), cfg_write(4, 1, 100)}, members);
+    // The last word, whose dies are the top ones of the build.
+    run_temp_writes("DIE_TEMP last word", options_.die_count / 4 - 1, warm,
+                    {die_write(2, -1, 1, -2, 2)}, members);
+    cfg_ = Config();
+  }
+
+  // Both signed bytes at their ends: -128 - 127 and 127 - (-128), and every pair of
+  // the extremes and zero with compensation enabled and disabled.
+  void test_temp_extremes() {
+    rng_.seed(options_.seed + 43);
+    usec_period_ = 4;
+    const int word = 3;
+    const TempState ends{1, 127, {-128, 127, 0, -1}};
+    run_temp_writes("extremes at T_ref 127", word, ends,
+                    {cfg_write(2, 1, -128), cfg_write(4, 0, -128), cfg_write(6, 1, 0)}, false);
+    const int values[] = {-128, -127, -1, 0, 1, 126, 127};
+    for (int enable = 0; enable < 2; enable++) {
+      for (int ref : values) {
+        cfg_.temp_enable = enable;
+        cfg_.temp_ref = ref;
+        for (int i = 0; i < 7; i++) die_temp_[4 * word + i] = values[i];
+        drain();
+        for (int i = 0; i < 7; i++) {
+          const int tag = random_free_tag();
+          Request r = random_request(tag < 0 ? 0 : tag);
+          r.die = 4 * word + i;
+          send(r);
+          const int want = enable ? values[i] - ref : 0;
+          if (signed_delta(top_->lookup_temp_delta) != want)
+            error("T_die %d, T_ref %d, enable %d: delta %d, expected %d", values[i], ref, enable,
+                  signed_delta(top_->lookup_temp_delta), want);
+        }
+      }
+    }
+    cfg_ = Config();
+    drain();
+    if (deltas_seen_[0] == 0) error("no lookup with a difference of -255");
+    if (deltas_seen_[510] == 0) error("no lookup with a difference of +255");
+    std::printf("  lookups at -255, 0 and +255: %llu %llu %llu\n",
+                static_cast<unsigned long long>(deltas_seen_[0]),
+                static_cast<unsigned long long>(deltas_seen_[255]),
+                static_cast<unsigned long long>(deltas_seen_[510]));
+  }
+
+  // UPDATE RECORD
+  // Cache levels at both ends of the signed byte, and of mixed signs, pass the
+  // completion queue unchanged, also when the cache holds off the update.
+  void test_update_levels() {
+    rng_.seed(options_.seed + 47);
+    usec_period_ = 4;
+    std::vector<std::vector<int>> patterns;
+    patterns.push_back(std::vector<int>(kLevels, -128));
+    patterns.push_back(std::vector<int>(kLevels, 127));
+    std::vector<int> alternate;
+    std::vector<int> mixed;
+    const int mixed_values[] = {-1, 1, -64, 63, -127, 0, 64, -65, 127, -128, 100, -100, 2, -2, 80};
+    for (int level = 0; level < kLevels; level++) {
+      alternate.push_back(level % 2 ? 127 : -128);
+      mixed.push_back(mixed_values[level]);
+    }
+    patterns.push_back(alternate);
+    patterns.push_back(mixed);
+    for (int held = 0; held < 2; held++) {
+      for (const auto& pattern : patterns) {
+        drain();
+        drive_readies(100, 100, 100, 100);
+        const int tag = random_free_tag();
+        send(random_request(tag));
+        idle(2);
+        int levels[kLevels];
+        for (int level = 0; level < kLevels; level++) levels[level] = pattern[level];
+        const uint64_t before = updates_seen_;
+        const uint64_t late_before = late_updates_;
+        cmp_.has = true;
+        cmp_.record = make_completion(tag, 0);
+        cmp_.record.update = 1;
+        cmp_.record.levels = 0x7FFF;
+        cmp_.record.offsets = level_bits(levels);
+        if (held) {
+          // Shown while the cache is ready, then taken in a cycle in which it is not, so
+          // the update waits in the pending register.
+          cpl_ready_ = 0;
+          idle(6);
+          cpl_ready_ = 1;
+          upd_ready_ = 0;
+          idle(3);
+          upd_ready_ = 1;
+          if (late_updates_ == late_before) error("the held record did not wait for the cache");
+        }
+        for (int i = 0; i < 40 && updates_seen_ == before; i++) step();
+        const bool seen = updates_seen_ != before;
+        if (seen) {
+          for (int level = 0; level < kLevels; level++) {
+            const int value = signed_byte(static_cast<int>(last_upd_offsets_.get(8 * level, 8)));
+            if (value != levels[level])
+              error("update level %d is %d, sent %d (%s)", level, value, levels[level],
+                    held ? "held" : "direct");
+          }
+        }
+        if (!seen) error("no update for the record sent (%s)", held ? "held" : "direct");
+      }
+    }
+    drive_readies(100, 100, 100, 100);
+    drain();
+  }
+
   // STATE
   Options options_;
   std::unique_ptr<Vrrm_jobs> top_;
@@ -2047,6 +2337,9 @@ class Bench {
     bool in_reset;
   };
   std::deque<Applied> history_{3, Applied{Config(), true}};  // last three cycles, oldest first
+  int die_temp_[128] = {};  // DIE_TEMP bytes as the register file shows them
+  uint64_t deltas_seen_[511] = {};
+  Bits last_upd_offsets_;
   uint64_t weights_seen_[2][2][16] = {};  // by extrapolation, neighbour above, weight
   uint64_t extrap_seen_[4][2] = {};       // by zone, neighbour above
   uint64_t neighbours_seen_ = 0;
