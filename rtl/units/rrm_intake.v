@@ -369,8 +369,9 @@ module rrm_intake #(
   end
 
   // DIE TEMPERATURE
-  // DIE_TEMP reaches this port already three stages late, so the request's byte is
-  // selected straight from it in the take cycle, beside the committed TEMP_CFG.
+  // DIE_TEMP reaches this port three stages late already, so the request's byte is
+  // selected straight from it in the take cycle, beside the committed TEMP_CFG. The
+  // difference is formed in the same cycle, so the cache's products start at a register.
   wire [TEMP_W*DIE_SPAN-1:0] die_temp_padded;
   wire [      RRM_DIE_W-1:0] req_die;
   wire [         TEMP_W-1:0] req_die_temp;
