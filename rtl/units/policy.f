@@ -1,4 +1,5 @@
 rtl/units/rrm_policy_tables.v
+rtl/units/rrm_policy_records.v
 rtl/units/rrm_policy_job.v
 rtl/units/rrm_policy_intake.v
 rtl/units/rrm_policy_output.v

@@ -1,4 +1,4 @@
-// Per-job recovery state of the policy engine and the decision for one event.
+// Decision of the policy engine for one event of a job.
 `include "rrm_widths.vh"
 
 module rrm_policy_job #(
@@ -138,8 +138,6 @@ module rrm_policy_job #(
   `include "rrm_defs.vh"
 
   localparam integer CTX_TOTAL = CTX_COUNT + ((XOR_EN != 0) ? RRM_MEMBER_CTX : 0);
-  localparam integer CTX_AW = $clog2(CTX_TOTAL);
-  localparam [RRM_CTX_W:0] CTX_LIMIT = CTX_TOTAL[RRM_CTX_W:0];
   localparam [RRM_CTX_W:0] MEMBER_FIRST = CTX_COUNT[RRM_CTX_W:0];
   localparam integer DISP_W = `RRM_DISPARITY_W;
   localparam integer FAILBITS_W = `RRM_FAILBITS_W;
@@ -211,211 +209,56 @@ module rrm_policy_job #(
   localparam integer F_XOR_RAN = F_FIXED + RRM_CW_COUNT;
   localparam integer STATE_W = F_XOR_RAN + 1;
 
-  localparam integer START_W = RRM_GEN_W + 1 + RRM_OFFSETS_W + RRM_BLKGEN_W;
-  localparam integer DESC_W = RRM_DIE_W + 1 + RRM_PT_W + RRM_CW_COUNT + 1;
-
-  wire [CTX_AW-1:0] rd_addr;
-  wire [CTX_AW-1:0] ev_addr;
-  wire [CTX_AW-1:0] result_addr;
-  wire [CTX_AW-1:0] first_addr;
-  wire [CTX_AW-1:0] desc_addr;
-  wire              rd_in_range;
-  wire              result_in_range;
-  wire              first_in_range;
-  wire              desc_in_range;
-
-  assign rd_addr = rd_ctx[CTX_AW-1:0];
-  assign ev_addr = ev_ctx[CTX_AW-1:0];
-  assign result_addr = result_ctx[CTX_AW-1:0];
-  assign first_addr = first_ctx[CTX_AW-1:0];
-  assign desc_addr = desc_wr_ctx[CTX_AW-1:0];
-  assign rd_in_range = ({1'b0, rd_ctx} < CTX_LIMIT);
-  assign result_in_range = ({1'b0, result_ctx} < CTX_LIMIT);
-  assign first_in_range = ({1'b0, first_ctx} < CTX_LIMIT);
-  assign desc_in_range = ({1'b0, desc_wr_ctx} < CTX_LIMIT);
-
-  // START RECORD ARRAY
-  wire [  START_W-1:0] start_ram_rd;
-  wire [  START_W-1:0] start_rd;
-  reg  [CTX_TOTAL-1:0] start_valid_reg;
-
-  rrm_ram_1r1w #(
-      .WIDTH(START_W),
-      .DEPTH(CTX_TOTAL)
-  ) u_start_ram (
-      .clk    (clk),
-      .rd_en  (rd_en),
-      .rd_addr(rd_addr),
-      .rd_data(start_ram_rd),
-      .wr_en  (result_valid && result_in_range),
-      .wr_addr(result_addr),
-      .wr_data({result_blkgen, result_offsets, result_hit, result_gen})
-  );
-
-  // FIRST READ OFFSET ARRAY
-  wire [RRM_OFFSETS_W-1:0] first_ram_rd;
-
-  rrm_ram_1r1w #(
-      .WIDTH(RRM_OFFSETS_W),
-      .DEPTH(CTX_TOTAL)
-  ) u_first_ram (
-      .clk    (clk),
-      .rd_en  (rd_en),
-      .rd_addr(rd_addr),
-      .rd_data(first_ram_rd),
-      .wr_en  (first_valid && first_in_range),
-      .wr_addr(first_addr),
-      .wr_data(first_offsets)
-  );
-
-  // DESCRIPTOR ARRAY
-  wire [DESC_W-1:0] desc_rd;
-
-  rrm_ram_1r1w #(
-      .WIDTH(DESC_W),
-      .DEPTH(CTX_TOTAL)
-  ) u_desc_ram (
-      .clk(clk),
-      .rd_en(rd_en),
-      .rd_addr(rd_addr),
-      .rd_data(desc_rd),
-      .wr_en(desc_wr_valid && desc_in_range),
-      .wr_addr(desc_addr),
-      .wr_data({
-        desc_wr_data[RRM_DSC_BANK_BIT],
-        desc_wr_data[RRM_DSC_CWMASK_LSB+:RRM_CW_COUNT],
-        desc_wr_data[RRM_DSC_PT_LSB+:RRM_PT_W],
-        desc_wr_data[RRM_DSC_HOST_BIT],
-        desc_wr_data[RRM_DSC_DIE_LSB+:RRM_DIE_W]
-      })
-  );
-
-  // JOB STATE ARRAY
-  // The decision's write is registered and lands while its event is in
-  // stage 2. The hold-back keeps the context's next event out of the read
-  // stage until stage 3 has passed, so no read sees the old word.
-  wire [  STATE_W-1:0] state_rd;
-  reg  [  STATE_W-1:0] state_wr;
-  reg                  state_wr_en;
-  reg  [  STATE_W-1:0] state_wr_reg;
-  reg                  state_wr_en_reg;
-  reg  [   CTX_AW-1:0] state_wr_addr_reg;
-  reg  [CTX_TOTAL-1:0] state_valid_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      state_wr_en_reg <= 1'b0;
-    end else begin
-      state_wr_en_reg <= state_wr_en;
-    end
-  end
-
-  always @(posedge clk) begin
-    state_wr_reg      <= state_wr;
-    state_wr_addr_reg <= ev_addr;
-  end
-
-  rrm_ram_1r1w #(
-      .WIDTH(STATE_W),
-      .DEPTH(CTX_TOTAL)
-  ) u_state_ram (
-      .clk    (clk),
-      .rd_en  (rd_en),
-      .rd_addr(rd_addr),
-      .rd_data(state_rd),
-      .wr_en  (state_wr_en_reg),
-      .wr_addr(state_wr_addr_reg),
-      .wr_data(state_wr_reg)
-  );
-
-  // VALID BITS
-  reg               rd_in_range_reg;
-  reg               start_valid_rd_reg;
-  reg               state_valid_rd_reg;
-
-  // A start record written in the cycle of its read is forwarded, because the
-  // array returns the old word then. This keeps the lookup result out of the
-  // event arbitration path.
-  reg               start_fwd_reg;
-  reg [START_W-1:0] start_fwd_data_reg;
-
-  always @(posedge clk) begin
-    if (rd_en) begin
-      start_fwd_reg <= result_valid && result_in_range && (result_ctx == rd_ctx);
-    end
-    if (result_valid) begin
-      start_fwd_data_reg <= {result_blkgen, result_offsets, result_hit, result_gen};
-    end
-  end
-
-  assign start_rd = start_fwd_reg ? start_fwd_data_reg : start_ram_rd;
-
-  // The first read's offsets come a cycle after the start record. A read in
-  // the cycle of their write takes the forwarded word. A read in the cycle of
-  // the start record is in stage 1 when they arrive, so it takes them from the
-  // port, which carries that context then.
-  reg                     first_fwd_reg;
-  reg [RRM_OFFSETS_W-1:0] first_fwd_data_reg;
-
-  always @(posedge clk) begin
-    if (rd_en) begin
-      first_fwd_reg <= first_valid && first_in_range && (first_ctx == rd_ctx);
-    end
-    if (first_valid) begin
-      first_fwd_data_reg <= first_offsets;
-    end
-  end
-
-  assign first_offsets_rd = start_fwd_reg ? first_offsets :
-      (first_fwd_reg ? first_fwd_data_reg : first_ram_rd);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      start_valid_reg <= {CTX_TOTAL{1'b0}};
-      state_valid_reg <= {CTX_TOTAL{1'b0}};
-    end else begin
-      if (result_valid && result_in_range) begin
-        start_valid_reg[result_addr] <= 1'b1;
-      end
-      if (state_wr_en_reg) begin
-        state_valid_reg[state_wr_addr_reg] <= 1'b1;
-      end
-    end
-  end
-
-  // The valid bits have fewer rows than the address reaches, so reads are guarded.
-  wire start_valid_bit;
-  wire state_valid_bit;
-
-  assign start_valid_bit = ({{(RRM_CTX_W + 1 - CTX_AW) {1'b0}}, rd_addr} < CTX_LIMIT) ? start_valid_reg[rd_addr] : 1'b0;
-  assign state_valid_bit = ({{(RRM_CTX_W + 1 - CTX_AW) {1'b0}}, rd_addr} < CTX_LIMIT) ? state_valid_reg[rd_addr] : 1'b0;
-
-  always @(posedge clk) begin
-    if (rd_en) begin
-      rd_in_range_reg <= rd_in_range;
-      start_valid_rd_reg <= rd_in_range && (start_valid_bit || (result_valid && (result_ctx == rd_ctx)));
-      state_valid_rd_reg <= rd_in_range && state_valid_bit;
-    end
-  end
-
-  // RECORD FIELDS
+  // CONTEXT ARRAYS
+  wire                    start_valid;
   wire [   RRM_GEN_W-1:0] start_gen;
   wire                    start_hit;
   wire [RRM_BLKGEN_W-1:0] start_blkgen;
+  wire                    state_valid;
+  wire [     STATE_W-1:0] state_rd;
+  reg  [     STATE_W-1:0] state_wr;
+  reg                     state_wr_en;
 
-  assign start_gen = start_rd[0+:RRM_GEN_W];
-  assign start_hit = start_rd[RRM_GEN_W];
-  assign start_offsets = start_rd[RRM_GEN_W+1+:RRM_OFFSETS_W];
-  assign start_blkgen = start_rd[RRM_GEN_W+1+RRM_OFFSETS_W+:RRM_BLKGEN_W];
-
-  assign job_die = desc_rd[0+:RRM_DIE_W];
-  assign job_host = desc_rd[RRM_DIE_W];
-  assign job_pt = desc_rd[RRM_DIE_W+1+:RRM_PT_W];
-  assign job_mask = desc_rd[RRM_DIE_W+1+RRM_PT_W+:RRM_CW_COUNT];
-  assign job_bank = desc_rd[DESC_W-1];
+  rrm_policy_records #(
+      .CTX_TOTAL(CTX_TOTAL),
+      .STATE_W  (STATE_W)
+  ) u_records (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .result_valid    (result_valid),
+      .result_ctx      (result_ctx),
+      .result_gen      (result_gen),
+      .result_hit      (result_hit),
+      .result_offsets  (result_offsets),
+      .result_blkgen   (result_blkgen),
+      .first_valid     (first_valid),
+      .first_ctx       (first_ctx),
+      .first_offsets   (first_offsets),
+      .desc_wr_valid   (desc_wr_valid),
+      .desc_wr_ctx     (desc_wr_ctx),
+      .desc_wr_data    (desc_wr_data),
+      .rd_en           (rd_en),
+      .rd_ctx          (rd_ctx),
+      .state_wr_en     (state_wr_en),
+      .state_wr_ctx    (ev_ctx),
+      .state_wr_data   (state_wr),
+      .start_valid     (start_valid),
+      .start_gen       (start_gen),
+      .start_hit       (start_hit),
+      .start_offsets   (start_offsets),
+      .start_blkgen    (start_blkgen),
+      .first_offsets_rd(first_offsets_rd),
+      .job_die         (job_die),
+      .job_host        (job_host),
+      .job_pt          (job_pt),
+      .job_bank        (job_bank),
+      .job_mask        (job_mask),
+      .state_valid     (state_valid),
+      .state_rd        (state_rd)
+  );
 
   assign len_bank = job_bank;
-  assign len_pt = job_pt;
+  assign len_pt   = job_pt;
 
   // FRESH STATE
   // A job starts clean when its valid bit is clear or the stored generation
@@ -427,8 +270,8 @@ module rrm_policy_job #(
   wire [STATE_W-1:0] init;
   wire [STATE_W-1:0] cur;
 
-  assign live = ev_valid && rd_in_range_reg && start_valid_rd_reg && (start_gen == ev_gen);
-  assign fresh = !state_valid_rd_reg || (state_rd[F_GEN+:RRM_GEN_W] != ev_gen);
+  assign live = ev_valid && start_valid && (start_gen == ev_gen);
+  assign fresh = !state_valid || (state_rd[F_GEN+:RRM_GEN_W] != ev_gen);
   assign member = ({1'b0, ev_ctx} >= MEMBER_FIRST);
 
   assign init = {
@@ -1002,8 +845,5 @@ module rrm_policy_job #(
       act_xreq     = 1'b0;
     end
   end
-
-  // Upper context bits are unused when the context count is a power of two
-  wire unused_ok = ^ev_ctx;
 
 endmodule

@@ -426,6 +426,6 @@ module policy_unit_top #(
   // the start record's write, which takes them from the port in stage 1.
   assign first_read_same = u_policy.u_job.rd_en && first_valid &&
       (first_ctx == u_policy.u_job.rd_ctx);
-  assign first_read_early = u_policy.u_job.ev_valid && u_policy.u_job.start_fwd_reg;
+  assign first_read_early = u_policy.u_job.ev_valid && u_policy.u_job.u_records.start_fwd_reg;
 
 endmodule
