@@ -231,7 +231,8 @@ module rrm_top #(
   wire [                  RRM_PT_W-1:0] result_pt;
   wire [              RRM_CW_COUNT-1:0] result_cwmask;
   wire                                  result_hit;
-  wire [             RRM_OFFSETS_W-1:0] result_offsets;
+  wire [          RRM_HC_OFFSETS_W-1:0] result_offsets;
+  wire [          RRM_TEMP_TERMS_W-1:0] result_temp;
   wire [                RRM_CONF_W-1:0] result_conf;
   wire [              RRM_BLKGEN_W-1:0] result_blkgen;
   wire                                  first_valid;
@@ -361,7 +362,7 @@ module rrm_top #(
   wire [                RRM_STEP_W-1:0] cmp_step;
   wire                                  cmp_update;
   wire [                RRM_LEVELS-1:0] cmp_upd_levels;
-  wire [             RRM_OFFSETS_W-1:0] cmp_upd_offsets;
+  wire [          RRM_HC_OFFSETS_W-1:0] cmp_upd_offsets;
   wire [              RRM_BLKGEN_W-1:0] cmp_upd_blkgen;
 
   // VALLEY RECORDS
@@ -1027,6 +1028,7 @@ module rrm_top #(
       .result_cwmask          (result_cwmask),
       .result_hit             (result_hit),
       .result_offsets         (result_offsets),
+      .result_temp            (result_temp),
       .result_conf            (result_conf),
       .result_blkgen          (result_blkgen),
       .first_valid            (first_valid),

@@ -13,13 +13,15 @@ module rrm_policy_checker #(
     input wire [       `RRM_CTX_W-1:0] step_ctx,
     input wire [      `RRM_STEP_W-1:0] step_num,
     input wire                         step_soft,
+    input wire [   `RRM_OFFSETS_W-1:0] step_offsets,
     input wire                         rm_valid,
     input wire                         rm_ready,
     input wire [       `RRM_CTX_W-1:0] rm_ctx,
     input wire [       `RRM_GEN_W-1:0] rm_gen,
     input wire                         result_valid,
     input wire [       `RRM_CTX_W-1:0] result_ctx,
-    input wire [   `RRM_OFFSETS_W-1:0] result_offsets,
+    input wire [`RRM_HC_OFFSETS_W-1:0] result_offsets,
+    input wire [`RRM_TEMP_TERMS_W-1:0] result_temp,
     input wire                         first_valid,
     input wire [       `RRM_CTX_W-1:0] first_ctx,
     input wire [   `RRM_OFFSETS_W-1:0] first_offsets,
@@ -31,7 +33,7 @@ module rrm_policy_checker #(
     input wire                         cmp_clamp,
     input wire                         cmp_update,
     input wire [      `RRM_LEVELS-1:0] cmp_upd_levels,
-    input wire [   `RRM_OFFSETS_W-1:0] cmp_upd_offsets,
+    input wire [`RRM_HC_OFFSETS_W-1:0] cmp_upd_offsets,
     input wire                         vrec_valid,
     input wire [       `RRM_CTX_W-1:0] vrec_ctx,
     input wire [   `RRM_OFFSETS_W-1:0] vrec_offsets,
@@ -136,9 +138,11 @@ module rrm_policy_checker #(
   // Copies per context of the zone entry and of the first read. The first
   // record of an allocation is that of its first read, since a first step that
   // ends without a record either completes the job or is repeated as it was.
-  reg [RRM_OFFSETS_W-1:0] zone_copy_reg        [0:CTX_TOTAL-1];
-  reg [RRM_OFFSETS_W-1:0] first_copy_reg       [0:CTX_TOTAL-1];
-  reg [    CTX_TOTAL-1:0] first_record_due_reg;
+  reg [RRM_HC_OFFSETS_W-1:0] zone_copy_reg        [0:CTX_TOTAL-1];
+  reg [RRM_TEMP_TERMS_W-1:0] term_copy_reg        [0:CTX_TOTAL-1];
+  reg [   RRM_OFFSETS_W-1:0] first_copy_reg       [0:CTX_TOTAL-1];
+  reg [   RRM_OFFSETS_W-1:0] step_copy_reg        [0:CTX_TOTAL-1];
+  reg [       CTX_TOTAL-1:0] first_record_due_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -153,18 +157,37 @@ module rrm_policy_checker #(
     end
     if (result_valid && (result_ctx < CTX_TOTAL)) begin
       zone_copy_reg[result_ctx[CTX_AW-1:0]] <= result_offsets;
+      term_copy_reg[result_ctx[CTX_AW-1:0]] <= result_temp;
+    end
+    if (step_valid && step_ready && (step_ctx < CTX_TOTAL)) begin
+      step_copy_reg[step_ctx[CTX_AW-1:0]] <= step_offsets;
     end
     if (first_valid && (first_ctx < CTX_TOTAL)) begin
       first_copy_reg[first_ctx[CTX_AW-1:0]] <= first_offsets;
     end
   end
 
-  wire [RRM_OFFSETS_W-1:0] upd_level_mask;
+  // The step that recovered a job is the last one the scheduler took for its
+  // context, because the job ends only after that step has ended.
+  localparam integer TERM_W = RRM_TEMP_TERMS_W / RRM_LEVELS;
+
+  wire [RRM_HC_OFFSETS_W-1:0] upd_level_mask;
+  wire [RRM_HC_OFFSETS_W-1:0] read_less_term;
+  wire [   RRM_OFFSETS_W-1:0] step_of_cmp;
+  wire [RRM_TEMP_TERMS_W-1:0] term_of_cmp;
+
+  assign step_of_cmp = (cmp_ctx < CTX_TOTAL) ? step_copy_reg[cmp_ctx[CTX_AW-1:0]] : {RRM_OFFSETS_W{1'b0}};
+  assign term_of_cmp = (cmp_ctx < CTX_TOTAL) ? term_copy_reg[cmp_ctx[CTX_AW-1:0]] : {RRM_TEMP_TERMS_W{1'b0}};
 
   genvar level;
   generate
     for (level = 0; level < RRM_LEVELS; level = level + 1) begin : g_upd_mask
-      assign upd_level_mask[level*RRM_OFS_W+:RRM_OFS_W] = {RRM_OFS_W{cmp_upd_levels[level]}};
+      assign upd_level_mask[level*RRM_HC_OFS_W+:RRM_HC_OFS_W] = {RRM_HC_OFS_W{cmp_upd_levels[level]}};
+      assign read_less_term[level*RRM_HC_OFS_W+:RRM_HC_OFS_W] = RRM_HC_OFS_W'($signed(
+          step_of_cmp[level*RRM_OFS_W+:RRM_OFS_W]
+      )) - RRM_HC_OFS_W'($signed(
+          term_of_cmp[level*TERM_W+:TERM_W]
+      ));
     end
   endgenerate
 
@@ -173,6 +196,12 @@ module rrm_policy_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       cmp_valid && cmp_update && (cmp_method == RRM_METHOD_FIRST) && (cmp_ctx < CTX_TOTAL) |->
       ((cmp_upd_offsets ^ zone_copy_reg[cmp_ctx[CTX_AW-1:0]]) & upd_level_mask) == 0);
+
+  // Every other update is the recovering read less the job's temperature term
+  a_update_less_term :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmp_valid && cmp_update && (cmp_method != RRM_METHOD_FIRST) && (cmp_ctx < CTX_TOTAL) |->
+      ((cmp_upd_offsets ^ read_less_term) & upd_level_mask) == 0);
 
   a_first_record_read_offsets :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -193,6 +222,7 @@ bind rrm_policy rrm_policy_checker #(
     .step_ctx       (step_ctx),
     .step_num       (step_num),
     .step_soft      (step_soft),
+    .step_offsets   (step_offsets),
     .rm_valid       (rm_valid),
     .rm_ready       (rm_ready),
     .rm_ctx         (rm_ctx),
@@ -200,6 +230,7 @@ bind rrm_policy rrm_policy_checker #(
     .result_valid   (result_valid),
     .result_ctx     (result_ctx),
     .result_offsets (result_offsets),
+    .result_temp    (result_temp),
     .first_valid    (first_valid),
     .first_ctx      (first_ctx),
     .first_offsets  (first_offsets),
@@ -287,10 +318,7 @@ module rrm_policy_output_checker (
     input wire stepq_in_ready,
     input wire rmq_in_ready,
     input wire first_push,
-    input wire firstq_in_ready,
-    input wire defaults_dispatch,
-    input wire defaults_moved,
-    input wire pred_clamp
+    input wire firstq_in_ready
 );
 
   // ONE MAIN ACTION PER EVENT
@@ -303,7 +331,7 @@ module rrm_policy_output_checker (
   a_soft_request_alone :
   assert property (@(posedge clk) disable iff (!rst_n) s3_sreq |-> !s3_dispatch && !s3_remove);
 
-  // The start record's offsets take the place of the ended step's in stage 3
+  // A first-read pass dispatches nothing and sends no record
   a_first_update_alone :
   assert property (@(posedge clk) disable iff (!rst_n) first_update |-> !s2_dispatch && !s2_vrec);
 
@@ -317,16 +345,59 @@ module rrm_policy_output_checker (
   a_first_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) first_push |-> firstq_in_ready);
 
-  // PREDICTION CLAMP OF THE READ AT THE DEFAULTS
-  // A level moves off zero only when the clamp moves it, so the count follows
-  // the offsets that the step carries.
+endmodule
+
+bind rrm_policy_output rrm_policy_output_checker u_rrm_policy_output_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s3_dispatch    (s3_dispatch_reg),
+    .s3_remove      (s3_remove_reg),
+    .s3_complete    (s3_complete_reg),
+    .s3_sreq        (s3_sreq_reg),
+    .s3_xreq        (s3_xreq_reg),
+    .first_update   (s2_first_update),
+    .s2_dispatch    (s2_dispatch),
+    .s2_vrec        (s2_vrec),
+    .stepq_in_ready (stepq_in_ready),
+    .rmq_in_ready   (rmq_in_ready),
+    .first_push     (result_valid && first_in_range),
+    .firstq_in_ready(firstq_in_ready)
+);
+
+// Prediction clamp of the read at the defaults.
+module rrm_policy_defaults_checker (
+    input wire                         clk,
+    input wire                         rst_n,
+    input wire                         defaults_dispatch,
+    input wire [   `RRM_OFFSETS_W-1:0] defaults_offsets,
+    input wire [`RRM_TEMP_TERMS_W-1:0] terms,
+    input wire [      `RRM_LEVELS-1:0] levels,
+    input wire                         pred_clamp
+);
+
+  `include "rrm_defs.vh"
+
+  localparam integer TERM_W = RRM_TEMP_TERMS_W / RRM_LEVELS;
+
+  // A level of the page type leaves the job's term only when the clamp moves
+  // it, so the count follows the offsets that the step carries.
+  wire [RRM_LEVELS-1:0] level_moved;
+
+  genvar level;
+  generate
+    for (level = 0; level < RRM_LEVELS; level = level + 1) begin : g_moved
+      assign level_moved[level] = levels[level] &&
+          (defaults_offsets[level*RRM_OFS_W+:RRM_OFS_W] != terms[level*TERM_W+:TERM_W]);
+    end
+  endgenerate
+
   reg pred_clamp_due_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       pred_clamp_due_reg <= 1'b0;
     end else begin
-      pred_clamp_due_reg <= defaults_dispatch && defaults_moved;
+      pred_clamp_due_reg <= defaults_dispatch && (level_moved != {RRM_LEVELS{1'b0}});
     end
   end
 
@@ -335,23 +406,13 @@ module rrm_policy_output_checker (
 
 endmodule
 
-bind rrm_policy_output rrm_policy_output_checker u_rrm_policy_output_checker (
+bind rrm_policy rrm_policy_defaults_checker u_rrm_policy_defaults_checker (
     .clk              (clk),
     .rst_n            (rst_n),
-    .s3_dispatch      (s3_dispatch_reg),
-    .s3_remove        (s3_remove_reg),
-    .s3_complete      (s3_complete_reg),
-    .s3_sreq          (s3_sreq_reg),
-    .s3_xreq          (s3_xreq_reg),
-    .first_update     (s2_first_update),
-    .s2_dispatch      (s2_dispatch),
-    .s2_vrec          (s2_vrec),
-    .stepq_in_ready   (stepq_in_ready),
-    .rmq_in_ready     (rmq_in_ready),
-    .first_push       (result_valid && first_in_range),
-    .firstq_in_ready  (firstq_in_ready),
-    .defaults_dispatch(s3_dispatch_reg && defaults_step),
-    .defaults_moved   (step_offsets_next != {`RRM_OFFSETS_W{1'b0}}),
+    .defaults_dispatch(u_output.s3_dispatch_reg && u_output.defaults_step),
+    .defaults_offsets (u_output.step_offsets_next),
+    .terms            (u_tables.clamp_terms_reg),
+    .levels           (u_tables.levels),
     .pred_clamp       (cnt_pred_clamp_defaults)
 );
 

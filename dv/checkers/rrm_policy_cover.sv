@@ -44,7 +44,7 @@ module rrm_policy_interp_cover #(
     input wire                         cmp_hit,
     input wire                         cmp_update,
     input wire [      `RRM_LEVELS-1:0] cmp_upd_levels,
-    input wire [   `RRM_OFFSETS_W-1:0] cmp_upd_offsets
+    input wire [`RRM_HC_OFFSETS_W-1:0] cmp_upd_offsets
 );
 
   `include "rrm_defs.vh"
@@ -66,8 +66,9 @@ module rrm_policy_interp_cover #(
   genvar level;
   generate
     for (level = 0; level < RRM_LEVELS; level = level + 1) begin : g_moved
-      assign level_moved[level] = cmp_upd_levels[level] &&
-          (first_of_cmp[level*RRM_OFS_W+:RRM_OFS_W] != cmp_upd_offsets[level*RRM_OFS_W+:RRM_OFS_W]);
+      assign level_moved[level] = cmp_upd_levels[level] && (RRM_HC_OFS_W'($signed(
+          first_of_cmp[level*RRM_OFS_W+:RRM_OFS_W]
+      )) != cmp_upd_offsets[level*RRM_HC_OFS_W+:RRM_HC_OFS_W]);
     end
   endgenerate
 
@@ -111,7 +112,7 @@ module rrm_policy_defaults_cover #(
     input wire [`RRM_CPL_METHOD_W-1:0] cmp_method,
     input wire                         cmp_update,
     input wire [      `RRM_LEVELS-1:0] cmp_upd_levels,
-    input wire [   `RRM_OFFSETS_W-1:0] cmp_upd_offsets
+    input wire [`RRM_HC_OFFSETS_W-1:0] cmp_upd_offsets
 );
 
   `include "rrm_defs.vh"
@@ -140,7 +141,7 @@ module rrm_policy_defaults_cover #(
   generate
     for (level = 0; level < RRM_LEVELS; level = level + 1) begin : g_off_zero
       assign level_off_zero[level] = cmp_upd_levels[level] &&
-          (cmp_upd_offsets[level*RRM_OFS_W+:RRM_OFS_W] != {RRM_OFS_W{1'b0}});
+          (cmp_upd_offsets[level*RRM_HC_OFS_W+:RRM_HC_OFS_W] != {RRM_HC_OFS_W{1'b0}});
     end
   endgenerate
 
@@ -169,6 +170,92 @@ bind rrm_policy_output rrm_policy_defaults_cover #(
     .pred_clamp     (pred_clamp_now),
     .complete       (s3_complete_reg),
     .clamp_bit      (s3_clamp_old_reg),
+    .cmp_valid      (cmp_valid),
+    .cmp_method     (cmp_method),
+    .cmp_update     (cmp_update),
+    .cmp_upd_levels (cmp_upd_levels),
+    .cmp_upd_offsets(cmp_upd_offsets)
+);
+
+// Cover points of the temperature term in the read at the defaults and the cache update.
+module rrm_policy_temp_cover (
+    input wire                         clk,
+    input wire                         rst_n,
+    input wire                         s2_defaults,
+    input wire [`RRM_TEMP_TERMS_W-1:0] s2_terms,
+    input wire                         s2_update,
+    input wire                         s2_first_update,
+    input wire                         s3_defaults,
+    input wire                         defaults_clamp,
+    input wire                         cmp_valid,
+    input wire [`RRM_CPL_METHOD_W-1:0] cmp_method,
+    input wire                         cmp_update,
+    input wire [      `RRM_LEVELS-1:0] cmp_upd_levels,
+    input wire [`RRM_HC_OFFSETS_W-1:0] cmp_upd_offsets
+);
+
+  `include "rrm_defs.vh"
+
+  localparam [RRM_HC_OFS_W-1:0] WIDE_MAX = 8'sd127;
+  localparam [RRM_HC_OFS_W-1:0] WIDE_MIN = -8'sd127;
+
+  // Reads at the defaults dispatched at a non-zero term, one cycle on
+  reg term_defaults_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      term_defaults_reg <= 1'b0;
+    end else begin
+      term_defaults_reg <= s2_defaults && (s2_terms != {RRM_TEMP_TERMS_W{1'b0}});
+    end
+  end
+
+  // Levels of the update outside the 7-bit offset range, and at its far ends
+  wire [RRM_LEVELS-1:0] level_wide;
+  wire [RRM_LEVELS-1:0] level_extreme;
+
+  genvar level;
+  generate
+    for (level = 0; level < RRM_LEVELS; level = level + 1) begin : g_wide
+      wire [RRM_HC_OFS_W-1:0] value = cmp_upd_offsets[level*RRM_HC_OFS_W+:RRM_HC_OFS_W];
+      assign level_wide[level] = cmp_upd_levels[level] && (value[RRM_HC_OFS_W-1] != value[RRM_HC_OFS_W-2]);
+      assign level_extreme[level] = cmp_upd_levels[level] && ((value == WIDE_MAX) || (value == WIDE_MIN));
+    end
+  endgenerate
+
+  temp_defaults_term :
+  cover property (@(posedge clk) disable iff (!rst_n) term_defaults_reg && s3_defaults && !defaults_clamp);
+
+  temp_defaults_term_clamped :
+  cover property (@(posedge clk) disable iff (!rst_n) term_defaults_reg && s3_defaults && defaults_clamp);
+
+  temp_update_term :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s2_update && !s2_first_update && (s2_terms != {RRM_TEMP_TERMS_W{1'b0}}));
+
+  temp_update_wide :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cmp_valid && cmp_update && (cmp_method != RRM_METHOD_FIRST) && (level_wide != 0));
+
+  temp_update_extreme :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cmp_valid && cmp_update && (cmp_method != RRM_METHOD_FIRST) && (level_extreme != 0));
+
+  temp_confirm_wide :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cmp_valid && cmp_update && (cmp_method == RRM_METHOD_FIRST) && (level_wide != 0));
+
+endmodule
+
+bind rrm_policy_output rrm_policy_temp_cover u_rrm_policy_temp_cover (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s2_defaults    (s2_dispatch && !s2_sel_table && !s2_sel_proposal && !s2_sel_same),
+    .s2_terms       (s2_start_temp),
+    .s2_update      (s2_update),
+    .s2_first_update(s2_first_update),
+    .s3_defaults    (s3_dispatch_reg && defaults_step),
+    .defaults_clamp (defaults_clamp),
     .cmp_valid      (cmp_valid),
     .cmp_method     (cmp_method),
     .cmp_update     (cmp_update),

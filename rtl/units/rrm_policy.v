@@ -11,17 +11,18 @@ module rrm_policy #(
     input wire rst_n,
 
     // LOOKUP RESULTS
-    input wire                      result_valid,
-    input wire [    `RRM_CTX_W-1:0] result_ctx,
-    input wire [    `RRM_GEN_W-1:0] result_gen,
-    input wire [    `RRM_DIE_W-1:0] result_die,
-    input wire                      result_host,
-    input wire [     `RRM_PT_W-1:0] result_pt,
-    input wire [ `RRM_CW_COUNT-1:0] result_cwmask,
-    input wire                      result_hit,
-    input wire [`RRM_OFFSETS_W-1:0] result_offsets,
-    input wire [   `RRM_CONF_W-1:0] result_conf,
-    input wire [ `RRM_BLKGEN_W-1:0] result_blkgen,
+    input wire                         result_valid,
+    input wire [       `RRM_CTX_W-1:0] result_ctx,
+    input wire [       `RRM_GEN_W-1:0] result_gen,
+    input wire [       `RRM_DIE_W-1:0] result_die,
+    input wire                         result_host,
+    input wire [        `RRM_PT_W-1:0] result_pt,
+    input wire [    `RRM_CW_COUNT-1:0] result_cwmask,
+    input wire                         result_hit,
+    input wire [`RRM_HC_OFFSETS_W-1:0] result_offsets,
+    input wire [`RRM_TEMP_TERMS_W-1:0] result_temp,
+    input wire [      `RRM_CONF_W-1:0] result_conf,
+    input wire [    `RRM_BLKGEN_W-1:0] result_blkgen,
 
     // FIRST READ OFFSETS
     input wire                      first_valid,
@@ -124,7 +125,7 @@ module rrm_policy #(
     output wire [      `RRM_STEP_W-1:0] cmp_step,
     output wire                         cmp_update,
     output wire [      `RRM_LEVELS-1:0] cmp_upd_levels,
-    output wire [   `RRM_OFFSETS_W-1:0] cmp_upd_offsets,
+    output wire [`RRM_HC_OFFSETS_W-1:0] cmp_upd_offsets,
     output wire [    `RRM_BLKGEN_W-1:0] cmp_upd_blkgen,
 
     // TABLE WRITES
@@ -393,7 +394,8 @@ module rrm_policy #(
   wire                        job_host;
   wire [        RRM_PT_W-1:0] job_pt;
   wire                        job_bank;
-  wire [   RRM_OFFSETS_W-1:0] start_offsets;
+  wire [RRM_HC_OFFSETS_W-1:0] start_offsets;
+  wire [RRM_TEMP_TERMS_W-1:0] start_temp;
   wire [   RRM_OFFSETS_W-1:0] first_offsets_rd;
   wire [    RRM_CW_COUNT-1:0] job_mask;
   wire                        ended_first;
@@ -451,6 +453,7 @@ module rrm_policy #(
       .result_gen       (result_gen),
       .result_hit       (result_hit),
       .result_offsets   (result_offsets),
+      .result_temp      (result_temp),
       .result_blkgen    (result_blkgen),
       .first_valid      (first_valid),
       .first_ctx        (first_ctx),
@@ -501,6 +504,7 @@ module rrm_policy #(
       .job_pt           (job_pt),
       .job_bank         (job_bank),
       .start_offsets    (start_offsets),
+      .start_temp       (start_temp),
       .first_offsets_rd (first_offsets_rd),
       .job_mask         (job_mask),
       .ended_first      (ended_first),
@@ -588,7 +592,8 @@ module rrm_policy #(
   reg [          DISP_W-1:0] s2_disparity_reg;
   reg [    RRM_CW_COUNT-1:0] s2_fixed_reg;
   reg [   RRM_OFFSETS_W-1:0] s2_ended_offsets_reg;
-  reg [   RRM_OFFSETS_W-1:0] s2_start_offsets_reg;
+  reg [RRM_HC_OFFSETS_W-1:0] s2_start_offsets_reg;
+  reg [RRM_TEMP_TERMS_W-1:0] s2_start_temp_reg;
   reg                        s2_clamp_old_reg;
   reg [   RRM_OFFSETS_W-1:0] s2_prop_offsets_reg;
   reg                        s2_prop_clamp_reg;
@@ -664,6 +669,7 @@ module rrm_policy #(
     s2_fixed_reg         <= act_fixed;
     s2_ended_offsets_reg <= ended_first ? first_offsets_rd : cur_rd[RRM_OFFSETS_W-1:0];
     s2_start_offsets_reg <= start_offsets;
+    s2_start_temp_reg    <= start_temp;
     s2_clamp_old_reg     <= !ended_first && cur_rd[RRM_OFFSETS_W];
     s2_prop_offsets_reg  <= s1_prop_offsets;
     s2_prop_clamp_reg    <= s1_prop_clamp;
@@ -701,6 +707,7 @@ module rrm_policy #(
       .rd_offsets      (tbl_offsets),
       .rd_clamp        (tbl_clamp),
       .rd_levels       (tbl_levels),
+      .defaults_terms  (s2_start_temp_reg),
       .defaults_offsets(defaults_offsets),
       .defaults_clamp  (defaults_clamp)
   );
@@ -790,6 +797,7 @@ module rrm_policy #(
       .s2_fixed(s2_fixed_reg),
       .s2_ended_offsets(s2_ended_offsets_reg),
       .s2_start_offsets(s2_start_offsets_reg),
+      .s2_start_temp(s2_start_temp_reg),
       .s2_clamp_old(s2_clamp_old_reg),
       .s2_prop_offsets(s2_prop_offsets_reg),
       .s2_prop_clamp(s2_prop_clamp_reg),

@@ -11,12 +11,13 @@ module rrm_policy_job #(
     input wire rst_n,
 
     // START RECORDS
-    input wire                      result_valid,
-    input wire [    `RRM_CTX_W-1:0] result_ctx,
-    input wire [    `RRM_GEN_W-1:0] result_gen,
-    input wire                      result_hit,
-    input wire [`RRM_OFFSETS_W-1:0] result_offsets,
-    input wire [ `RRM_BLKGEN_W-1:0] result_blkgen,
+    input wire                         result_valid,
+    input wire [       `RRM_CTX_W-1:0] result_ctx,
+    input wire [       `RRM_GEN_W-1:0] result_gen,
+    input wire                         result_hit,
+    input wire [`RRM_HC_OFFSETS_W-1:0] result_offsets,
+    input wire [`RRM_TEMP_TERMS_W-1:0] result_temp,
+    input wire [    `RRM_BLKGEN_W-1:0] result_blkgen,
 
     // FIRST READ OFFSETS
     input wire                      first_valid,
@@ -73,14 +74,15 @@ module rrm_policy_job #(
     input  wire [`RRM_STEP_W-1:0] len_steps,
 
     // JOB FIELDS
-    output wire [    `RRM_DIE_W-1:0] job_die,
-    output wire                      job_host,
-    output wire [     `RRM_PT_W-1:0] job_pt,
-    output wire                      job_bank,
-    output wire [`RRM_OFFSETS_W-1:0] start_offsets,
-    output wire [`RRM_OFFSETS_W-1:0] first_offsets_rd,
-    output wire [ `RRM_CW_COUNT-1:0] job_mask,
-    output wire                      ended_first,
+    output wire [       `RRM_DIE_W-1:0] job_die,
+    output wire                         job_host,
+    output wire [        `RRM_PT_W-1:0] job_pt,
+    output wire                         job_bank,
+    output wire [`RRM_HC_OFFSETS_W-1:0] start_offsets,
+    output wire [`RRM_TEMP_TERMS_W-1:0] start_temp,
+    output wire [   `RRM_OFFSETS_W-1:0] first_offsets_rd,
+    output wire [    `RRM_CW_COUNT-1:0] job_mask,
+    output wire                         ended_first,
 
     // STEP DISPATCH
     output reg                     act_dispatch,
@@ -230,6 +232,7 @@ module rrm_policy_job #(
       .result_gen      (result_gen),
       .result_hit      (result_hit),
       .result_offsets  (result_offsets),
+      .result_temp     (result_temp),
       .result_blkgen   (result_blkgen),
       .first_valid     (first_valid),
       .first_ctx       (first_ctx),
@@ -246,6 +249,7 @@ module rrm_policy_job #(
       .start_gen       (start_gen),
       .start_hit       (start_hit),
       .start_offsets   (start_offsets),
+      .start_temp      (start_temp),
       .start_blkgen    (start_blkgen),
       .first_offsets_rd(first_offsets_rd),
       .job_die         (job_die),

@@ -54,7 +54,8 @@ module rrm_policy_output #(
     input wire [ `RRM_DISPARITY_W-1:0] s2_disparity,
     input wire [    `RRM_CW_COUNT-1:0] s2_fixed,
     input wire [   `RRM_OFFSETS_W-1:0] s2_ended_offsets,
-    input wire [   `RRM_OFFSETS_W-1:0] s2_start_offsets,
+    input wire [`RRM_HC_OFFSETS_W-1:0] s2_start_offsets,
+    input wire [`RRM_TEMP_TERMS_W-1:0] s2_start_temp,
     input wire                         s2_clamp_old,
     input wire [   `RRM_OFFSETS_W-1:0] s2_prop_offsets,
     input wire                         s2_prop_clamp,
@@ -140,7 +141,7 @@ module rrm_policy_output #(
     output wire [      `RRM_STEP_W-1:0] cmp_step,
     output wire                         cmp_update,
     output wire [      `RRM_LEVELS-1:0] cmp_upd_levels,
-    output wire [   `RRM_OFFSETS_W-1:0] cmp_upd_offsets,
+    output wire [`RRM_HC_OFFSETS_W-1:0] cmp_upd_offsets,
     output wire [    `RRM_BLKGEN_W-1:0] cmp_upd_blkgen,
 
     // COUNTS
@@ -202,6 +203,7 @@ module rrm_policy_output #(
   localparam integer STEPQ_W = RRM_CTX_W + RRM_GEN_W + RRM_STEP_W + RRM_DIE_W + 1 + RRM_PT_W +
       RRM_OFFSETS_W + 2 * RRM_CW_COUNT + 1 + RRM_SENSE_W + SLOTS_W + SLOT_GENS_W;
   localparam integer RMQ_W = RRM_CTX_W + RRM_GEN_W;
+  localparam integer TERM_W = RRM_TEMP_TERMS_W / RRM_LEVELS;
 
   // STAGE 2 DERIVED FIELDS
   // The syndrome-only mask, the cache update flag and the expectation write
@@ -220,9 +222,37 @@ module rrm_policy_output #(
   assign s2_exp = s2_dispatch || s2_complete;
 
   // A first-read pass after a hit sends the start record's offsets, the zone
-  // entry's own, in place of the offsets that the read used. Such an event
-  // dispatches nothing and sends no valley record, so they share a register.
+  // entry's own, in place of the offsets that the read used.
   assign s2_first_update = s2_update && (s2_method == RRM_METHOD_FIRST);
+
+  // CACHE UPDATE LEVELS
+  // Every other update takes the job's temperature term off the offsets that
+  // recovered it. Both lie in the 7-bit range, so the 8-bit difference never
+  // saturates.
+  reg     [RRM_HC_OFFSETS_W-1:0] s2_upd_offsets;
+  reg     [    RRM_HC_OFS_W-1:0] upd_read;
+  reg     [    RRM_HC_OFS_W-1:0] upd_term;
+  integer                        upd_level;
+
+  always @* begin
+    s2_upd_offsets = {RRM_HC_OFFSETS_W{1'b0}};
+    upd_read       = {RRM_HC_OFS_W{1'b0}};
+    upd_term       = {RRM_HC_OFS_W{1'b0}};
+    for (upd_level = 0; upd_level < RRM_LEVELS; upd_level = upd_level + 1) begin
+      upd_read = {
+        {(RRM_HC_OFS_W - RRM_OFS_W) {s2_ended_offsets[upd_level*RRM_OFS_W+RRM_OFS_W-1]}},
+        s2_ended_offsets[upd_level*RRM_OFS_W+:RRM_OFS_W]
+      };
+      upd_term = {
+        {(RRM_HC_OFS_W - TERM_W) {s2_start_temp[upd_level*TERM_W+TERM_W-1]}},
+        s2_start_temp[upd_level*TERM_W+:TERM_W]
+      };
+      s2_upd_offsets[upd_level*RRM_HC_OFS_W+:RRM_HC_OFS_W] = upd_read - upd_term;
+    end
+    if (s2_first_update) begin
+      s2_upd_offsets = s2_start_offsets;
+    end
+  end
 
   // STAGE 3: OUTPUTS
   reg                            s3_valid_reg;
@@ -248,6 +278,7 @@ module rrm_policy_output #(
   reg     [        STATUS_W-1:0] s3_status_reg;
   reg     [    RRM_CW_COUNT-1:0] s3_pass_reg;
   reg     [RRM_CPL_METHOD_W-1:0] s3_method_reg;
+  reg     [RRM_HC_OFFSETS_W-1:0] s3_upd_offsets_reg;
   reg                            s3_hit_reg;
   reg                            s3_untrusted_reg;
   reg     [ RRM_CPL_READS_W-1:0] s3_reads_reg;
@@ -354,7 +385,8 @@ module rrm_policy_output #(
     s3_failbits_reg      <= s2_failbits;
     s3_disparity_reg     <= s2_disparity;
     s3_codewords_reg     <= s2_codewords;
-    s3_ended_offsets_reg <= s2_first_update ? s2_start_offsets : s2_ended_offsets;
+    s3_ended_offsets_reg <= s2_ended_offsets;
+    s3_upd_offsets_reg   <= s2_upd_offsets;
     s3_clamp_old_reg     <= s2_clamp_old;
     s3_prop_offsets_reg  <= s2_prop_offsets;
     s3_prop_clamp_reg    <= s2_prop_clamp;
@@ -481,7 +513,7 @@ module rrm_policy_output #(
   reg  [      RRM_STEP_W-1:0] cmp_step_reg;
   reg                         cmp_update_reg;
   reg  [      RRM_LEVELS-1:0] cmp_upd_levels_reg;
-  reg  [   RRM_OFFSETS_W-1:0] cmp_upd_offsets_reg;
+  reg  [RRM_HC_OFFSETS_W-1:0] cmp_upd_offsets_reg;
   reg  [    RRM_BLKGEN_W-1:0] cmp_upd_blkgen_reg;
   reg                         exp_valid_reg;
   reg  [       RRM_CTX_W-1:0] exp_ctx_reg;
@@ -601,7 +633,7 @@ module rrm_policy_output #(
     cmp_step_reg        <= s3_tbl_step_reg;
     cmp_update_reg      <= s3_update_reg;
     cmp_upd_levels_reg  <= tbl_levels;
-    cmp_upd_offsets_reg <= s3_ended_offsets_reg;
+    cmp_upd_offsets_reg <= s3_upd_offsets_reg;
     cmp_upd_blkgen_reg  <= s3_blkgen_reg;
     if (s3_exp_reg) begin
       exp_ctx_reg  <= s3_ctx_reg;

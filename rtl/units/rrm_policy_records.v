@@ -9,12 +9,13 @@ module rrm_policy_records #(
     input wire rst_n,
 
     // START RECORDS
-    input wire                      result_valid,
-    input wire [    `RRM_CTX_W-1:0] result_ctx,
-    input wire [    `RRM_GEN_W-1:0] result_gen,
-    input wire                      result_hit,
-    input wire [`RRM_OFFSETS_W-1:0] result_offsets,
-    input wire [ `RRM_BLKGEN_W-1:0] result_blkgen,
+    input wire                         result_valid,
+    input wire [       `RRM_CTX_W-1:0] result_ctx,
+    input wire [       `RRM_GEN_W-1:0] result_gen,
+    input wire                         result_hit,
+    input wire [`RRM_HC_OFFSETS_W-1:0] result_offsets,
+    input wire [`RRM_TEMP_TERMS_W-1:0] result_temp,
+    input wire [    `RRM_BLKGEN_W-1:0] result_blkgen,
 
     // FIRST READ OFFSETS
     input wire                      first_valid,
@@ -36,26 +37,27 @@ module rrm_policy_records #(
     input wire [   STATE_W-1:0] state_wr_data,
 
     // READ DATA
-    output wire                      start_valid,
-    output wire [    `RRM_GEN_W-1:0] start_gen,
-    output wire                      start_hit,
-    output wire [`RRM_OFFSETS_W-1:0] start_offsets,
-    output wire [ `RRM_BLKGEN_W-1:0] start_blkgen,
-    output wire [`RRM_OFFSETS_W-1:0] first_offsets_rd,
-    output wire [    `RRM_DIE_W-1:0] job_die,
-    output wire                      job_host,
-    output wire [     `RRM_PT_W-1:0] job_pt,
-    output wire                      job_bank,
-    output wire [ `RRM_CW_COUNT-1:0] job_mask,
-    output wire                      state_valid,
-    output wire [       STATE_W-1:0] state_rd
+    output wire                         start_valid,
+    output wire [       `RRM_GEN_W-1:0] start_gen,
+    output wire                         start_hit,
+    output wire [`RRM_HC_OFFSETS_W-1:0] start_offsets,
+    output wire [`RRM_TEMP_TERMS_W-1:0] start_temp,
+    output wire [    `RRM_BLKGEN_W-1:0] start_blkgen,
+    output wire [   `RRM_OFFSETS_W-1:0] first_offsets_rd,
+    output wire [       `RRM_DIE_W-1:0] job_die,
+    output wire                         job_host,
+    output wire [        `RRM_PT_W-1:0] job_pt,
+    output wire                         job_bank,
+    output wire [    `RRM_CW_COUNT-1:0] job_mask,
+    output wire                         state_valid,
+    output wire [          STATE_W-1:0] state_rd
 );
 
   `include "rrm_defs.vh"
 
   localparam integer CTX_AW = $clog2(CTX_TOTAL);
   localparam [RRM_CTX_W:0] CTX_LIMIT = CTX_TOTAL[RRM_CTX_W:0];
-  localparam integer START_W = RRM_GEN_W + 1 + RRM_OFFSETS_W + RRM_BLKGEN_W;
+  localparam integer START_W = RRM_GEN_W + 1 + RRM_TEMP_TERMS_W + RRM_HC_OFFSETS_W + RRM_BLKGEN_W;
   localparam integer DESC_W = RRM_DIE_W + 1 + RRM_PT_W + RRM_CW_COUNT + 1;
 
   wire [CTX_AW-1:0] rd_addr;
@@ -91,7 +93,7 @@ module rrm_policy_records #(
       .rd_data(start_ram_rd),
       .wr_en  (result_valid && result_in_range),
       .wr_addr(result_addr),
-      .wr_data({result_blkgen, result_offsets, result_hit, result_gen})
+      .wr_data({result_blkgen, result_offsets, result_temp, result_hit, result_gen})
   );
 
   // FIRST READ OFFSET ARRAY
@@ -183,7 +185,7 @@ module rrm_policy_records #(
       start_fwd_reg <= result_valid && result_in_range && (result_ctx == rd_ctx);
     end
     if (result_valid) begin
-      start_fwd_data_reg <= {result_blkgen, result_offsets, result_hit, result_gen};
+      start_fwd_data_reg <= {result_blkgen, result_offsets, result_temp, result_hit, result_gen};
     end
   end
 
@@ -243,8 +245,9 @@ module rrm_policy_records #(
   // RECORD FIELDS
   assign start_gen = start_rd[0+:RRM_GEN_W];
   assign start_hit = start_rd[RRM_GEN_W];
-  assign start_offsets = start_rd[RRM_GEN_W+1+:RRM_OFFSETS_W];
-  assign start_blkgen = start_rd[RRM_GEN_W+1+RRM_OFFSETS_W+:RRM_BLKGEN_W];
+  assign start_temp = start_rd[RRM_GEN_W+1+:RRM_TEMP_TERMS_W];
+  assign start_offsets = start_rd[RRM_GEN_W+1+RRM_TEMP_TERMS_W+:RRM_HC_OFFSETS_W];
+  assign start_blkgen = start_rd[RRM_GEN_W+1+RRM_TEMP_TERMS_W+RRM_HC_OFFSETS_W+:RRM_BLKGEN_W];
 
   assign job_die = desc_rd[0+:RRM_DIE_W];
   assign job_host = desc_rd[RRM_DIE_W];

@@ -26,8 +26,9 @@ module rrm_policy_tables (
     output wire [   `RRM_LEVELS-1:0] rd_levels,
 
     // READ AT THE DEFAULTS
-    output wire [`RRM_OFFSETS_W-1:0] defaults_offsets,
-    output wire                      defaults_clamp
+    input  wire [`RRM_TEMP_TERMS_W-1:0] defaults_terms,
+    output wire [   `RRM_OFFSETS_W-1:0] defaults_offsets,
+    output wire                         defaults_clamp
 );
 
   `include "rrm_defs.vh"
@@ -46,7 +47,7 @@ module rrm_policy_tables (
   localparam [9:0] LMAP_PAGE = RRM_TBL_LEVEL_MAP[15:6];
   localparam [LMAP_IDX_W-1:0] LMAP_BANK1 = RRM_LEVELS[LMAP_IDX_W-1:0];
   localparam [RRM_LEVEL_IDX_W-1:0] LMAP_LAST = RRM_LEVELS[RRM_LEVEL_IDX_W-1:0] - 1'b1;
-  localparam [RRM_OFS_W-1:0] OFS_ZERO = {RRM_OFS_W{1'b0}};
+  localparam integer TERM_W = RRM_TEMP_TERMS_W / RRM_LEVELS;
 
   // WRITE REGISTER
   // Table writes come from APB and take effect a cycle later, which keeps the
@@ -162,20 +163,23 @@ module rrm_policy_tables (
   assign len_steps = (len_raw > STEPS_MAX) ? STEPS_MAX : len_raw;
 
   // CLAMP
-  reg                clamp_bank_reg;
-  reg [RRM_PT_W-1:0] clamp_pt_reg;
+  reg                        clamp_bank_reg;
+  reg [        RRM_PT_W-1:0] clamp_pt_reg;
+  reg [RRM_TEMP_TERMS_W-1:0] clamp_terms_reg;
 
   always @(posedge clk) begin
-    clamp_bank_reg <= rd_bank;
-    clamp_pt_reg   <= rd_pt;
+    clamp_bank_reg  <= rd_bank;
+    clamp_pt_reg    <= rd_pt;
+    clamp_terms_reg <= defaults_terms;
   end
 
   reg     [RRM_OFFSETS_W-1:0] offsets;
   reg     [   RRM_LEVELS-1:0] levels;
   reg     [   RRM_LEVELS-1:0] clamped;
-  reg     [RRM_OFFSETS_W-1:0] zero_offsets;
-  reg     [   RRM_LEVELS-1:0] zero_clamped;
+  reg     [RRM_OFFSETS_W-1:0] term_offsets;
+  reg     [   RRM_LEVELS-1:0] term_clamped;
   reg     [    RRM_OFS_W-1:0] raw;
+  reg     [    RRM_OFS_W-1:0] term;
   reg     [    RRM_OFS_W-1:0] low;
   reg     [    RRM_OFS_W-1:0] high;
   reg     [   LMAP_IDX_W-1:0] lmap_index;
@@ -185,15 +189,17 @@ module rrm_policy_tables (
     offsets      = {RRM_OFFSETS_W{1'b0}};
     levels       = {RRM_LEVELS{1'b0}};
     clamped      = {RRM_LEVELS{1'b0}};
-    zero_offsets = {RRM_OFFSETS_W{1'b0}};
-    zero_clamped = {RRM_LEVELS{1'b0}};
+    term_offsets = {RRM_OFFSETS_W{1'b0}};
+    term_clamped = {RRM_LEVELS{1'b0}};
     raw          = {RRM_OFS_W{1'b0}};
+    term         = {RRM_OFS_W{1'b0}};
     low          = {RRM_OFS_W{1'b0}};
     high         = {RRM_OFS_W{1'b0}};
     lmap_index   = {LMAP_IDX_W{1'b0}};
     for (level = 0; level < RRM_LEVELS; level = level + 1) begin
       lmap_index = level[LMAP_IDX_W-1:0] + (clamp_bank_reg ? LMAP_BANK1 : {LMAP_IDX_W{1'b0}});
       raw = rd_words[level*RRM_OFS_W+:RRM_OFS_W];
+      term = clamp_terms_reg[level*TERM_W+:TERM_W];
       low = lmap_min_reg[lmap_index];
       high = lmap_max_reg[lmap_index];
       if (lmap_pt_reg[lmap_index] == clamp_pt_reg) begin
@@ -208,13 +214,15 @@ module rrm_policy_tables (
           offsets[level*RRM_OFS_W+:RRM_OFS_W] = raw;
         end
 
-        // Defaults, the same rule applied to zero
-        if ($signed(OFS_ZERO) < $signed(low)) begin
-          zero_offsets[level*RRM_OFS_W+:RRM_OFS_W] = low;
-          zero_clamped[level] = 1'b1;
-        end else if ($signed(OFS_ZERO) > $signed(high)) begin
-          zero_offsets[level*RRM_OFS_W+:RRM_OFS_W] = high;
-          zero_clamped[level] = 1'b1;
+        // Defaults, the same rule applied to the job's temperature term
+        if ($signed(term) < $signed(low)) begin
+          term_offsets[level*RRM_OFS_W+:RRM_OFS_W] = low;
+          term_clamped[level] = 1'b1;
+        end else if ($signed(term) > $signed(high)) begin
+          term_offsets[level*RRM_OFS_W+:RRM_OFS_W] = high;
+          term_clamped[level] = 1'b1;
+        end else begin
+          term_offsets[level*RRM_OFS_W+:RRM_OFS_W] = term;
         end
       end
     end
@@ -223,8 +231,8 @@ module rrm_policy_tables (
   assign rd_offsets       = offsets;
   assign rd_clamp         = |clamped;
   assign rd_levels        = levels;
-  assign defaults_offsets = zero_offsets;
-  assign defaults_clamp   = |zero_clamped;
+  assign defaults_offsets = term_offsets;
+  assign defaults_clamp   = |term_clamped;
 
   wire unused_ok = ^{wr_addr_reg[1:0], wr_data_reg[31], wr_data_reg[23], wr_data_reg[15],
                      wr_data_reg[7]};

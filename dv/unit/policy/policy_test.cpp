@@ -21,6 +21,7 @@ constexpr int kCtxTotal = 32;
 int ctx_limit = kCtxTotal;
 bool soft_enabled = true;
 bool xor_enabled = true;
+bool random_terms = false;  // random jobs draw a temperature term and wide zone levels
 constexpr int kLevels = 15;
 constexpr int kSteps = 48;
 constexpr int kGap = 10;
@@ -123,6 +124,22 @@ void put_offsets(W& w, const Offsets& o) {
   for (int l = 0; l < kLevels; ++l) put_bits(w, 7 * l, 7, static_cast<uint64_t>(o[l]) & 0x7F);
 }
 
+// Cache levels are signed 8-bit values at the reference temperature.
+template <typename W>
+void put_levels(W& w, const Offsets& o) {
+  for (int l = 0; l < kLevels; ++l) put_bits(w, 8 * l, 8, static_cast<uint64_t>(o[l]) & 0xFF);
+}
+
+template <typename W>
+Offsets get_levels(const W& w) {
+  Offsets o;
+  for (int l = 0; l < kLevels; ++l) {
+    int v = static_cast<int>(get_bits(w, 8 * l, 8));
+    o[l] = v >= 128 ? v - 256 : v;
+  }
+  return o;
+}
+
 template <typename W>
 Offsets get_offsets(const W& w) {
   Offsets o;
@@ -188,6 +205,7 @@ struct ModelJob {
   bool hit = false;
   Offsets start{};  // the zone entry's own offsets
   Offsets first{};  // the offsets that the first read used
+  Offsets term{};   // the temperature term of the lookup
   bool done = false;
   int stage = kFirst, phase = kPhStep, step = 0, table_step = 0, reads = 0, passed = 0;
   bool untrusted = false;
@@ -233,19 +251,22 @@ class Model {
   std::deque<ExpXreq> xreqs[kCtxTotal];
   long clamps = 0, stale = 0, untrusted_count = 0, soft_reads = 0;
   long pred_clamps = 0;  // reads at the defaults with a clamped level
+  long term_defaults = 0;  // reads at the defaults at a term that is not zero on the page type
+  long term_updates = 0;   // updates that took a term off, not zero on the page type
   long sense_timeouts = 0;
   long drains = 0;
   long records_missing = 0;  // valley-ladder records of a step with a lost decode
   long confirms_moved = 0;   // first-read passes whose read was corrected toward the neighbour
 
   void start(int ctx, int gen, bool hit, const Offsets& start, const Offsets& first, int blkgen,
-             int die, int host, int pt, int mask, int bank) {
+             int die, int host, int pt, int mask, int bank, const Offsets& term) {
     ModelJob j;
     j.allocated = true;
     j.gen = gen;
     j.hit = hit;
     j.start = hit ? start : zero_offsets();
     j.first = first;
+    j.term = term;
     j.current = j.first;
     j.blkgen = blkgen;
     j.die = die;
@@ -609,23 +630,30 @@ class Model {
     dispatch(ctx, o, kTable, next);
   }
 
-  // Zero on every level of the page type, clamped to the bank's legal range.
-  // A clamp here is a prediction clamp, so it counts apart and leaves the
-  // completion's clamp bit alone.
+  // The job's temperature term on every level of the page type, clamped to
+  // the bank's legal range. A clamp here is a prediction clamp, so it counts
+  // apart and leaves the completion's clamp bit alone.
   Offsets defaults_read(const ModelJob& j) {
     Offsets o = zero_offsets();
     bool moved = false;
     for (int l = 0; l < kLevels; ++l) {
       if (tables->level_pt[j.bank][l] != j.pt) continue;
-      if (tables->level_min[j.bank][l] > 0) {
+      o[l] = j.term[l];
+      if (j.term[l] < tables->level_min[j.bank][l]) {
         o[l] = tables->level_min[j.bank][l];
         moved = true;
-      } else if (tables->level_max[j.bank][l] < 0) {
+      } else if (j.term[l] > tables->level_max[j.bank][l]) {
         o[l] = tables->level_max[j.bank][l];
         moved = true;
       }
     }
     if (moved) ++pred_clamps;
+    for (int l = 0; l < kLevels; ++l) {
+      if (tables->level_pt[j.bank][l] == j.pt && j.term[l] != 0) {
+        ++term_defaults;
+        break;
+      }
+    }
     return o;
   }
 
@@ -679,8 +707,17 @@ class Model {
                !(!j.hit && j.stage == kFirst);
     c.levels = level_mask(j.bank, j.pt);
     // A pass on the first read after a hit confirms the zone entry as it
-    // stands, without the correction toward the neighbouring zone.
-    c.offsets = j.stage == kFirst ? j.start : j.current;
+    // stands, without the correction toward the neighbouring zone. Any other
+    // update is the read less the job's temperature term, on every level.
+    c.offsets = j.start;
+    if (j.stage != kFirst) {
+      bool moved = false;
+      for (int l = 0; l < kLevels; ++l) {
+        c.offsets[l] = j.current[l] - j.term[l];
+        if (j.term[l] != 0 && tables->level_pt[j.bank][l] == j.pt) moved = true;
+      }
+      if (c.update && moved) ++term_updates;
+    }
     if (c.update && j.stage == kFirst && j.first != j.start) ++confirms_moved;
     c.blkgen = j.blkgen;
     completions[ctx].push_back(c);
@@ -742,6 +779,7 @@ struct Scenario {
   bool late_answer = true;  // a stopped job still gets the answer it was waiting for
   bool abort_at_start = false;
   Offsets shift{};  // correction of the first read after a hit, toward the neighbouring zone
+  Offsets term{};   // temperature term of the lookup, -64 to +63 on every level
   int first_event = -1;  // a die result or abort read early, see FirstEvent
   int grant_senses = 3;     // the sense count that the GRANT carries
   bool grant_pair = false;  // the GRANT waits for that of a second such job
@@ -963,6 +1001,15 @@ class Bench {
     return o;
   }
 
+  // A term on every level and, on some jobs, zone levels of the page type
+  // across the whole 8-bit range. It takes its own draws, so the main stream stays as it was.
+  void random_term(Scenario& s) {
+    for (int l = 0; l < kLevels; ++l) s.term[l] = static_cast<int>(aux_rng() % 128) - 64;
+    if (aux_rng() % 4 == 0) {
+      for (int l = s.pt; l < kLevels; l += 4) s.start[l] = static_cast<int>(aux_rng() % 256) - 128;
+    }
+  }
+
   // A correction of the first read that moves at least one level of the page type.
   // It takes its own draws, so the main stream stays as it was.
   Offsets random_shift(int pt) {
@@ -1013,11 +1060,12 @@ class Bench {
     if (sc.hit) {
       for (int l = 0; l < kLevels; ++l) first[l] += sc.shift[l];
     }
+    for (int l = 0; l < kLevels; ++l) first[l] += sc.term[l];
     first = lookup_clamp(sc.bank, sc.pt, first);
     bool started = false;
     auto model_start = [&]() {
       model.start(ctx, gen, sc.hit, start, first, sc.blkgen, sc.die, sc.host, sc.pt, sc.mask,
-                  sc.bank);
+                  sc.bank, sc.term);
       ModelJob& mj = model.job[ctx];
       mj.plane = static_cast<int>(get_bits(desc_words, 7, 2));
       mj.block = static_cast<int>(get_bits(desc_words, 9, 14));
@@ -1045,7 +1093,8 @@ class Bench {
     top->result_ctx = ctx;
     top->result_gen = gen;
     top->result_hit = sc.hit;
-    put_offsets(top->result_offsets, start);
+    put_levels(top->result_offsets, start);
+    put_offsets(top->result_temp, sc.term);
     top->result_blkgen = sc.blkgen;
     if (!started) model_start();
     cycle(backpressure);
@@ -1409,7 +1458,9 @@ class Bench {
         check(top->cmp_update == x.update, "cmp update " + tag);
         if (x.update) {
           check(static_cast<int>(top->cmp_upd_levels) == x.levels, "cmp levels " + tag);
-          check(get_offsets(top->cmp_upd_offsets) == x.offsets, "cmp offsets " + tag);
+          check(get_levels(top->cmp_upd_offsets) == x.offsets,
+                "cmp offsets " + tag + " got " + offsets_text(get_levels(top->cmp_upd_offsets)) +
+                    "want " + offsets_text(x.offsets));
           check(static_cast<int>(top->cmp_upd_blkgen) == x.blkgen, "cmp blkgen " + tag);
           ++updates;
         }
@@ -2911,6 +2962,7 @@ void run_random(Bench& b, int total, uint64_t span) {
         s.blkgen = b.rand_int(0, 255);
         s.hit = b.rand_int(0, 1);
         s.start = b.random_offsets(s.pt);
+        if (random_terms) b.random_term(s);
         int pick = b.rand_int(0, 9);
         if (s.hit && b.aux_rng() % 3 == 0) s.shift = b.random_shift(s.pt);
         if (pick == 0) {
@@ -2921,6 +2973,11 @@ void run_random(Bench& b, int total, uint64_t span) {
           s.target = zero_offsets();
         } else {
           s.target = b.table_offsets(s.bank, s.pt, b.rand_int(1, 12));
+        }
+        // A wide zone level makes a target that no read reaches, and the
+        // valley answers below take their offsets from it.
+        if (random_terms) {
+          for (int& t : s.target) t = std::max(-64, std::min(63, t));
         }
         for (int& t : s.tolerance) t = b.rand_int(0, 9) < 7 ? 0 : b.rand_int(0, 60);
         int mode = b.rand_int(0, 39);
@@ -3144,6 +3201,187 @@ void run_prediction_clamp_cases(Bench& b) {
   b.tables = saved;
 }
 
+// TEMPERATURE TERM
+// Bank 0 takes the full legal range on the levels of page type 0 and narrow
+// ranges on those of page type 1. Every expected read and update is written
+// out by hand.
+void run_temperature_cases(Bench& b) {
+  const Tables saved = b.tables;
+  struct Range {
+    int level, min, max;
+  };
+  const Range ranges[] = {
+      {0, -64, 63}, {4, -64, 63}, {8, -64, 63}, {12, -64, 63},
+      {1, 5, 30},   {5, -40, -3}, {9, -20, 20}, {13, 0, 10},
+  };
+  for (const Range& r : ranges) {
+    b.tables.level_min[0][r.level] = r.min;
+    b.tables.level_max[0][r.level] = r.max;
+    uint32_t w = (saved.level_word[0][r.level] & ~0x7F7F00u) | ((r.min & 0x7F) << 8) |
+                 ((r.max & 0x7F) << 16);
+    b.table_write(0, 0x5040 + 4 * r.level, w);
+  }
+  // Table step 1 of page type 0 reads both ends of the range
+  auto write_step = [&](const Tables& t) {
+    for (int w = 0; w < 4; ++w) {
+      uint32_t d = 0;
+      for (int i = 0; i < 4; ++i) {
+        const int l = 4 * w + i;
+        if (l < kLevels) d |= (t.retry[0][0][0][l] & 0x7F) << (8 * i);
+      }
+      b.table_write(0, 0x4000 + w * 4, d);
+    }
+  };
+  b.tables.retry[0][0][0][0] = -64;
+  b.tables.retry[0][0][0][4] = 63;
+  b.tables.retry[0][0][0][8] = -64;
+  b.tables.retry[0][0][0][12] = 63;
+  write_step(b.tables);
+  Offsets step1 = zero_offsets();
+  step1[0] = -64;
+  step1[4] = 63;
+  step1[8] = -64;
+  step1[12] = 63;
+  b.check(b.table_offsets(0, 0, 1) == step1, "table step 1 of page type 0 reads both range ends");
+
+  auto levels = [](std::initializer_list<std::pair<int, int>> values) {
+    Offsets o = zero_offsets();
+    for (const auto& v : values) o[v.first] = v.second;
+    return o;
+  };
+  auto base = [&](const std::string& name, int pt) {
+    Scenario s;
+    s.name = name;
+    s.pt = pt;
+    s.bank = 0;
+    s.die = b.rand_int(0, 127);
+    s.blkgen = b.rand_int(0, 255);
+    s.hit = true;
+    for (int& t : s.tolerance) t = 0;
+    return s;
+  };
+  // Checks the counts and the update of a finished job
+  auto judge = [&](const std::string& name, int ctx, long pred, long want_pred,
+                   const Offsets& want_update) {
+    const ExpCmp& got = b.model.last[ctx];
+    bool ok = b.check(pred == want_pred, "case " + name + " prediction clamps " +
+                                             std::to_string(pred) + ", intended " +
+                                             std::to_string(want_pred));
+    ok = b.check(got.update && got.offsets == want_update,
+                 "case " + name + " update offsets " + offsets_text(got.offsets) + ", intended " +
+                     offsets_text(want_update)) && ok;
+    std::printf("case %-34s %s\n", (name + " counts").c_str(), ok ? "ok" : "FAILED");
+  };
+  auto run = [&](const Case& c, long want_pred, const Offsets& want_update) {
+    const long pred_before = b.pred_clamp_pulses;
+    run_cases(b, {c});
+    int ctx = -1;
+    for (int i = 0; i < kCtxTotal; ++i) {
+      if (!b.env[i].active && b.env[i].sc.name == c.sc.name) ctx = i;
+    }
+    b.check(ctx >= 0, "case " + c.sc.name + " found its context");
+    judge(c.sc.name, ctx < 0 ? 0 : ctx, b.pred_clamp_pulses - pred_before, want_pred, want_update);
+  };
+
+  b.set_ladder(false, false);
+  {
+    // The read at the defaults is the term itself, inside every range. The
+    // update is zero on the page type and minus the term elsewhere.
+    Scenario s = base("temp_defaults_term", 1);
+    s.start = levels({{1, 20}, {5, -10}, {9, 3}, {13, 4}});
+    s.term = levels({{1, 12}, {5, -20}, {9, -7}, {13, 3}, {0, 9}, {2, -5}, {14, 60}});
+    s.target = levels({{1, 12}, {5, -20}, {9, -7}, {13, 3}});
+    run({s, kOk, kDefault, true, 2}, 0, levels({{0, -9}, {2, 5}, {14, -60}}));
+  }
+  {
+    // Two levels clamp at their maximum and two at their minimum, counted once
+    Scenario s = base("temp_defaults_clamped", 1);
+    s.start = levels({{1, -30}, {5, 30}, {9, 10}, {13, -60}});
+    s.term = levels({{1, 45}, {5, -60}, {9, -64}, {13, 63}});
+    s.target = levels({{1, 30}, {5, -40}, {9, -20}, {13, 10}});
+    run({s, kOk, kDefault, true, 2}, 1, levels({{1, -15}, {5, 20}, {9, 44}, {13, -53}}));
+  }
+  {
+    // A table step at both range ends less a term at both ends
+    Scenario s = base("temp_update_extremes", 0);
+    s.start = levels({{0, 10}, {4, 10}, {8, 10}, {12, 10}});
+    s.term = levels({{0, 63}, {4, -64}, {8, -64}, {12, 63}});
+    s.target = step1;
+    run({s, kOk, kTable, true, 3}, 0, levels({{0, -127}, {4, 127}}));
+  }
+  {
+    // A first-read pass confirms the 8-bit zone levels, term and clamp aside
+    Scenario s = base("temp_confirm_wide", 0);
+    s.start = levels({{0, -128}, {4, 127}, {8, -100}, {12, 90}, {3, 127}, {7, -128}});
+    s.term = levels({{0, 5}, {4, -5}, {8, 20}, {12, -30}});
+    s.target = levels({{0, -64}, {4, 63}, {8, -64}, {12, 60}});
+    run({s, kOk, kFirst, true, 1}, 0, s.start);
+  }
+  {
+    // Compensation off: the update is the table step as read
+    Scenario s = base("temp_off_table", 0);
+    s.start = levels({{0, 10}, {4, 10}, {8, 10}, {12, 10}});
+    s.target = step1;
+    run({s, kOk, kTable, true, 3}, 0, step1);
+  }
+  {
+    // Compensation off on the narrow ranges: the defaults read zero clamped
+    Scenario s = base("temp_off_defaults", 1);
+    s.start = levels({{1, 20}, {5, -10}, {9, 3}, {13, 4}});
+    s.target = levels({{1, 5}, {5, -3}});
+    run({s, kOk, kDefault, true, 2}, 1, levels({{1, 5}, {5, -3}}));
+  }
+  b.settle_checks("temperature cases");
+
+  // Two jobs with different terms, started together, whose steps and
+  // decodes interleave. Each reads its own term at the defaults and takes
+  // it off the same table step.
+  {
+    b.backpressure = 10;
+    Scenario warm = base("temp_pair_warm", 0);
+    warm.start = levels({{0, 5}, {4, 5}, {8, 5}, {12, 5}});
+    warm.term = levels({{0, 20}, {4, 20}, {8, 20}, {12, 20}});
+    warm.target = step1;
+    Scenario cold = base("temp_pair_cold", 0);
+    cold.start = warm.start;
+    cold.term = levels({{0, -15}, {4, -15}, {8, -15}, {12, -15}});
+    cold.target = step1;
+    const long pred_before = b.pred_clamp_pulses;
+    const int done_before = b.jobs_done;
+    const int warm_ctx = b.free_ctx(0);
+    b.start_job(warm_ctx, warm);
+    const int cold_ctx = b.free_ctx(0);
+    b.start_job(cold_ctx, cold);
+    b.run_until_idle(200000);
+    b.check(b.jobs_done == done_before + 2, "case temp_pair both completed");
+    b.check(b.model.last[warm_ctx].method == kTable && b.model.last[cold_ctx].method == kTable,
+            "case temp_pair both passed at the table step");
+    const long pred = b.pred_clamp_pulses - pred_before;
+    judge("temp_pair_warm", warm_ctx, pred, 0, levels({{0, -84}, {4, 43}, {8, -84}, {12, 43}}));
+    judge("temp_pair_cold", cold_ctx, pred, 0, levels({{0, -49}, {4, 78}, {8, -49}, {12, 78}}));
+    b.settle_checks("temperature pair");
+  }
+
+  // Random jobs with a term of their own and wide zone levels
+  b.set_ladder(true, true);
+  const long term_defaults = b.model.term_defaults;
+  const long term_updates = b.model.term_updates;
+  random_terms = true;
+  run_random(b, 200, 600000);
+  random_terms = false;
+  b.check(b.idle(), "random jobs with temperature terms all finished");
+  b.settle_checks("random with temperature terms");
+  std::printf("random jobs with terms: reads at the defaults %ld, updates less a term %ld\n",
+              b.model.term_defaults - term_defaults, b.model.term_updates - term_updates);
+  b.check(b.model.term_defaults > term_defaults, "random jobs read at the defaults at a term");
+  b.check(b.model.term_updates > term_updates, "random jobs took a term off an update");
+  b.set_ladder(false, false);
+
+  for (const Range& r : ranges) b.table_write(0, 0x5040 + 4 * r.level, saved.level_word[0][r.level]);
+  write_step(saved);
+  b.tables = saved;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -3299,6 +3537,9 @@ int main(int argc, char** argv) {
 
   // PREDICTION CLAMPS
   run_prediction_clamp_cases(b);
+
+  // TEMPERATURE TERM
+  run_temperature_cases(b);
 
   // RESET BETWEEN TWO JOBS OF ONE CONTEXT AND ONE GENERATION
   // The first job's last event is the last one the policy takes before the
