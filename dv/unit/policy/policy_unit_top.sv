@@ -10,12 +10,13 @@ module policy_unit_top #(
     input wire clk,
     input wire rst_n,
 
-    input wire                      result_valid,
-    input wire [    `RRM_CTX_W-1:0] result_ctx,
-    input wire [    `RRM_GEN_W-1:0] result_gen,
-    input wire                      result_hit,
-    input wire [`RRM_OFFSETS_W-1:0] result_offsets,
-    input wire [ `RRM_BLKGEN_W-1:0] result_blkgen,
+    input wire                         result_valid,
+    input wire [       `RRM_CTX_W-1:0] result_ctx,
+    input wire [       `RRM_GEN_W-1:0] result_gen,
+    input wire                         result_hit,
+    input wire [`RRM_HC_OFFSETS_W-1:0] result_offsets,
+    input wire [`RRM_TEMP_TERMS_W-1:0] result_temp,
+    input wire [    `RRM_BLKGEN_W-1:0] result_blkgen,
 
     input wire                      first_valid,
     input wire [    `RRM_CTX_W-1:0] first_ctx,
@@ -110,7 +111,7 @@ module policy_unit_top #(
     output wire [      `RRM_STEP_W-1:0] cmp_step,
     output wire                         cmp_update,
     output wire [      `RRM_LEVELS-1:0] cmp_upd_levels,
-    output wire [   `RRM_OFFSETS_W-1:0] cmp_upd_offsets,
+    output wire [`RRM_HC_OFFSETS_W-1:0] cmp_upd_offsets,
     output wire [    `RRM_BLKGEN_W-1:0] cmp_upd_blkgen,
 
     input wire                       tbl_wr_valid,
@@ -261,6 +262,7 @@ module policy_unit_top #(
       .result_cwmask          (4'd0),
       .result_hit             (result_hit),
       .result_offsets         (result_offsets),
+      .result_temp            (result_temp),
       .result_conf            (4'd0),
       .result_blkgen          (result_blkgen),
       .first_valid            (first_valid),
@@ -426,6 +428,6 @@ module policy_unit_top #(
   // the start record's write, which takes them from the port in stage 1.
   assign first_read_same = u_policy.u_job.rd_en && first_valid &&
       (first_ctx == u_policy.u_job.rd_ctx);
-  assign first_read_early = u_policy.u_job.ev_valid && u_policy.u_job.start_fwd_reg;
+  assign first_read_early = u_policy.u_job.ev_valid && u_policy.u_job.u_records.start_fwd_reg;
 
 endmodule
