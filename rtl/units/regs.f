@@ -1,2 +1,3 @@
+rtl/units/rrm_regs_cfg.v
 rtl/units/rrm_regs.v
 rtl/units/rrm_timebase.v

@@ -99,115 +99,22 @@ module rrm_regs #(
   localparam integer WORD_LSB = 2;
   localparam integer DIE_CMD_W = `RRM_DIE_CMD_W;
   localparam integer DIE_OP_LSB = 8;
-  localparam integer AGE_LSB = 8;
   localparam integer BUILD_COUNT_W = 16;
   localparam integer BUILD_SOFT_BIT = 24;
   localparam integer BUILD_XOR_BIT = 25;
   localparam integer BANK_BUSY_BIT = 1;
-  localparam integer SENSES_W = `RRM_SOFT_SENSES_W;
-  localparam integer REFINE_TIMEOUT_W = `RRM_REFINE_TIMEOUT_W;
-  localparam integer PROBES_W = `RRM_VALLEY_PROBES_W;
-  localparam integer SPACING_W = `RRM_VALLEY_SPACING_W;
-  localparam integer STEER_W = `RRM_VALLEY_STEER_W;
-  localparam integer JUMP_W = `RRM_VALLEY_JUMP_W;
-  localparam integer SAT_W = `RRM_VALLEY_SAT_W;
-  localparam integer SCRATCH_ALIGN = 5;
-  localparam integer SCRATCH_LO_W = DATA_W - SCRATCH_ALIGN;
-  localparam integer SCRATCH_HI_W = RRM_BUF_W - DATA_W;
   localparam integer EVENT_W = `RRM_HEALTH_EVENT_W;
   localparam integer EVENT_LEVEL_W = `RRM_EVENT_LEVEL_W;
   localparam integer EVENT_OVERFLOW_BIT = 16;
-  localparam integer DEADLINE_W = `RRM_DEC_DEADLINE_W;
   localparam [`RRM_APB_STRB_W-1:0] FULL_STROBE = {`RRM_APB_STRB_W{1'b1}};
   localparam [RRM_DIE_W:0] DIE_LIMIT = DIE_COUNT[RRM_DIE_W:0];
   localparam [`RRM_APB_ADDR_W-1:0] COUNTER_END = RRM_REG_COUNTER_BASE +
       RRM_CNT_COUNT[`RRM_APB_ADDR_W-1:0] * 4 - 1;
 
-  // RESET VALUES
-  localparam [RRM_STEP_W-1:0] STEP_BUDGET_RESET = 8;
-  localparam [RRM_BUDGET_W-1:0] TIME_BUDGET_RESET = 10000;
-  localparam [`RRM_OP_TIMEOUT_W-1:0] OP_TIMEOUT_RESET = 200;
-  localparam [`RRM_DEC_DEADLINE_W-1:0] DEC_DEADLINE_RESET = 100;
-  localparam [RRM_CORR_W-1:0] TRUST_RESET = 400;
-  localparam [RRM_ONES_W-1:0] ERASED_ONES_RESET = 36800;
-  localparam [RRM_ONES_W-1:0] PI_ONES_RESET = 64;
-  localparam [`RRM_HOST_BURST_W-1:0] HOST_BURST_RESET = 8;
-  localparam [`RRM_FIRST_AGE_W-1:0] FIRST_AGE_RESET = 16;
-  localparam [`RRM_ZONE_REG_W-1:0] ZONE0_RESET = 192;
-  localparam [`RRM_ZONE_REG_W-1:0] ZONE1_RESET = 384;
-  localparam [`RRM_ZONE_REG_W-1:0] ZONE2_RESET = 576;
-  localparam [`RRM_USEC_DIV_W-1:0] USEC_DIV_RESET = 320;
-  localparam [SENSES_W-1:0] SENSES_RESET = RRM_SOFT_CFG_RESET[RRM_SOFT_SENSES_LSB+:SENSES_W];
-  localparam REFINE_RESET = RRM_SOFT_CFG_RESET[RRM_SOFT_REFINE_BIT];
-  localparam [REFINE_TIMEOUT_W-1:0] REFINE_TIMEOUT_RESET =
-      RRM_SOFT_CFG_RESET[RRM_SOFT_TIMEOUT_LSB+:REFINE_TIMEOUT_W];
-  localparam [PROBES_W-1:0] PROBES_RESET = RRM_VALLEY_CFG_RESET[RRM_VALLEY_PROBES_LSB+:PROBES_W];
-  localparam [SPACING_W-1:0] SPACING_RESET =
-      RRM_VALLEY_CFG_RESET[RRM_VALLEY_SPACING_LSB+:SPACING_W];
-  localparam VALLEY_ENABLE_RESET = RRM_VALLEY_CFG_RESET[RRM_VALLEY_ENABLE_BIT];
-  localparam [STEER_W-1:0] STEER_RESET = RRM_VALLEY_CFG_RESET[RRM_VALLEY_STEER_LSB+:STEER_W];
-  localparam [JUMP_W-1:0] FIRST_JUMP_RESET =
-      RRM_VALLEY_CFG_RESET[RRM_VALLEY_FIRST_JUMP_LSB+:JUMP_W];
-  localparam [JUMP_W-1:0] MAX_JUMP_RESET = RRM_VALLEY_CFG_RESET[RRM_VALLEY_MAX_JUMP_LSB+:JUMP_W];
-  localparam [SAT_W-1:0] SAT_RESET = RRM_VALLEY_SAT_RESET[SAT_W-1:0];
-  localparam [`RRM_ZONE_REG_W-1:0] WL_LAST_RESET = RRM_WL_LAST_RESET[`RRM_ZONE_REG_W-1:0];
-  localparam INTERP_ENABLE_RESET = RRM_INTERP_CFG_RESET[RRM_INTERP_ENABLE_BIT];
-  localparam INTERP_EDGE_RESET = RRM_INTERP_CFG_RESET[RRM_INTERP_EDGE_BIT];
-  localparam [RRM_CONF_W-1:0] MIN_CONF_RESET =
-      RRM_INTERP_CFG_RESET[RRM_INTERP_MIN_CONF_LSB+:RRM_CONF_W];
-
-  // LEGAL RANGES
-  localparam [SENSES_W-1:0] SENSES_MIN = 1;
-  localparam [SENSES_W-1:0] SENSES_MAX = RRM_SENSE_MAX[SENSES_W-1:0];
-  localparam [PROBES_W-1:0] PROBES_MIN = 3;
-  localparam [PROBES_W-1:0] PROBES_MAX = 5;
-  localparam [SPACING_W-1:0] SPACING_MIN = 1;
-
-  // SCALAR REGISTERS
-  reg auto_restore_reg;
-  reg [RRM_STEP_W-1:0] step_budget_reg;
-  reg [RRM_BUDGET_W-1:0] time_budget_reg;
-  reg [`RRM_OP_TIMEOUT_W-1:0] op_timeout_reg;
-  reg [`RRM_DEC_DEADLINE_W-1:0] dec_deadline_reg;
-  reg [RRM_CORR_W-1:0] trust_reg;
-  reg [RRM_ONES_W-1:0] erased_ones_reg;
-  reg [RRM_ONES_W-1:0] pi_ones_reg;
-  reg [`RRM_HOST_BURST_W-1:0] host_burst_reg;
-  reg [`RRM_FIRST_AGE_W-1:0] first_age_reg;
-  reg [`RRM_ZONE_REG_W-1:0] zone0_reg;
-  reg [`RRM_ZONE_REG_W-1:0] zone1_reg;
-  reg [`RRM_ZONE_REG_W-1:0] zone2_reg;
-  reg [`RRM_ZONE_REG_W-1:0] wl_last_reg;
-  reg interp_enable_reg;
-  reg interp_edge_reg;
-  reg [RRM_CONF_W-1:0] min_conf_reg;
-  reg [`RRM_USEC_DIV_W-1:0] usec_div_reg;
-  reg [SENSES_W-1:0] senses_reg;
-  reg refine_reg;
-  reg [REFINE_TIMEOUT_W-1:0] refine_timeout_reg;
-  reg [PROBES_W-1:0] probes_reg;
-  reg [SPACING_W-1:0] spacing_reg;
-  reg [STEER_W-1:0] steer_reg;
-  reg [JUMP_W-1:0] first_jump_reg;
-  reg [JUMP_W-1:0] max_jump_reg;
-  reg [SAT_W-1:0] sat_reg;
-  reg valley_enable_reg;
-  reg [SCRATCH_LO_W-1:0] scratch_lo_reg;
-  reg [SCRATCH_HI_W-1:0] scratch_hi_reg;
+  // STATUS REGISTERS
   reg [RRM_IRQ_W-1:0] irq_status_reg;
   reg [RRM_IRQ_W-1:0] irq_enable_reg;
   reg event_overflow_reg;
-
-  // DRAIN SPAN HOLD
-  reg hold_reg;
-  reg hold_last_seen_reg;  // usec_count was at the last held microsecond
-  reg [DEADLINE_W-1:0] hold_span_reg;
-  reg [RRM_USEC_PORT_W-1:0] hold_last_reg;
-  wire deadline_write;
-  wire [DEADLINE_W-1:0] deadline_data;
-  wire deadline_lowered;
-  wire hold_live;
-  wire [DEADLINE_W-1:0] drain_span;
 
   // BANKS
   reg active_bank_reg;
@@ -249,9 +156,7 @@ module rrm_regs #(
   wire [RRM_CNT_COUNT*CNT_W-1:0] counter_terms;
   reg [CNT_W-1:0] counter_read;
   wire [RRM_IRQ_W-1:0] irq_set;
-  wire [SENSES_W-1:0] senses_legal;
-  wire [PROBES_W-1:0] probes_legal;
-  wire [SPACING_W-1:0] spacing_legal;
+  wire [DATA_W-1:0] cfg_read_data;
 
   assign access = rst_n && s_apb_psel && s_apb_penable;
   assign wr_access = access && s_apb_pwrite;
@@ -330,50 +235,12 @@ module rrm_regs #(
           read_data[BUILD_SOFT_BIT] = (SOFT_EN != 0);
           read_data[BUILD_XOR_BIT] = (XOR_EN != 0);
         end
-        RRM_REG_CTRL: read_data[0] = auto_restore_reg;
         RRM_REG_BANK: begin
           read_data[0] = active_bank_reg;
           read_data[BANK_BUSY_BIT] = shadow_busy;
         end
-        RRM_REG_STEP_BUDGET: read_data[RRM_STEP_W-1:0] = step_budget_reg;
-        RRM_REG_TIME_BUDGET: read_data[RRM_BUDGET_W-1:0] = time_budget_reg;
-        RRM_REG_OP_TIMEOUT: read_data[`RRM_OP_TIMEOUT_W-1:0] = op_timeout_reg;
-        RRM_REG_DEC_DEADLINE: read_data[`RRM_DEC_DEADLINE_W-1:0] = dec_deadline_reg;
-        RRM_REG_TRUST: read_data[RRM_CORR_W-1:0] = trust_reg;
-        RRM_REG_ERASED_ONES: read_data[RRM_ONES_W-1:0] = erased_ones_reg;
-        RRM_REG_PI_ONES: read_data[RRM_ONES_W-1:0] = pi_ones_reg;
-        RRM_REG_SCHED: begin
-          read_data[`RRM_HOST_BURST_W-1:0] = host_burst_reg;
-          read_data[AGE_LSB+:`RRM_FIRST_AGE_W] = first_age_reg;
-        end
-        RRM_REG_ZONE0: read_data[`RRM_ZONE_REG_W-1:0] = zone0_reg;
-        RRM_REG_ZONE1: read_data[`RRM_ZONE_REG_W-1:0] = zone1_reg;
-        RRM_REG_ZONE2: read_data[`RRM_ZONE_REG_W-1:0] = zone2_reg;
-        RRM_REG_USEC_DIV: read_data[`RRM_USEC_DIV_W-1:0] = usec_div_reg;
         RRM_REG_IRQ_STATUS: read_data[RRM_IRQ_W-1:0] = irq_status_reg;
         RRM_REG_IRQ_ENABLE: read_data[RRM_IRQ_W-1:0] = irq_enable_reg;
-        RRM_REG_SOFT_CFG: begin
-          read_data[RRM_SOFT_SENSES_LSB+:SENSES_W] = senses_reg;
-          read_data[RRM_SOFT_REFINE_BIT] = refine_reg;
-          read_data[RRM_SOFT_TIMEOUT_LSB+:REFINE_TIMEOUT_W] = refine_timeout_reg;
-        end
-        RRM_REG_VALLEY_CFG: begin
-          read_data[RRM_VALLEY_PROBES_LSB+:PROBES_W] = probes_reg;
-          read_data[RRM_VALLEY_SPACING_LSB+:SPACING_W] = spacing_reg;
-          read_data[RRM_VALLEY_ENABLE_BIT] = valley_enable_reg;
-          read_data[RRM_VALLEY_STEER_LSB+:STEER_W] = steer_reg;
-          read_data[RRM_VALLEY_FIRST_JUMP_LSB+:JUMP_W] = first_jump_reg;
-          read_data[RRM_VALLEY_MAX_JUMP_LSB+:JUMP_W] = max_jump_reg;
-        end
-        RRM_REG_VALLEY_SAT: read_data[SAT_W-1:0] = sat_reg;
-        RRM_REG_WL_LAST: read_data[`RRM_ZONE_REG_W-1:0] = wl_last_reg;
-        RRM_REG_INTERP_CFG: begin
-          read_data[RRM_INTERP_ENABLE_BIT] = interp_enable_reg;
-          read_data[RRM_INTERP_EDGE_BIT] = interp_edge_reg;
-          read_data[RRM_INTERP_MIN_CONF_LSB+:RRM_CONF_W] = min_conf_reg;
-        end
-        RRM_REG_XOR_SCRATCH_LO: read_data[DATA_W-1:SCRATCH_ALIGN] = scratch_lo_reg;
-        RRM_REG_XOR_SCRATCH_HI: read_data[SCRATCH_HI_W-1:0] = scratch_hi_reg;
         RRM_REG_EVENT_STATUS: begin
           read_data[EVENT_LEVEL_W-1:0]  = event_level;
           read_data[EVENT_OVERFLOW_BIT] = event_overflow_reg;
@@ -388,120 +255,52 @@ module rrm_regs #(
             read_data = event_head[EVENT_W-1:DATA_W];
           end
         end
-        default: read_data = {DATA_W{1'b0}};
+        default: read_data = cfg_read_data;
       endcase
     end
   end
 
-  // SCALAR WRITES
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      auto_restore_reg   <= 1'b0;
-      step_budget_reg    <= STEP_BUDGET_RESET;
-      time_budget_reg    <= TIME_BUDGET_RESET;
-      op_timeout_reg     <= OP_TIMEOUT_RESET;
-      dec_deadline_reg   <= DEC_DEADLINE_RESET;
-      trust_reg          <= TRUST_RESET;
-      erased_ones_reg    <= ERASED_ONES_RESET;
-      pi_ones_reg        <= PI_ONES_RESET;
-      host_burst_reg     <= HOST_BURST_RESET;
-      first_age_reg      <= FIRST_AGE_RESET;
-      zone0_reg          <= ZONE0_RESET;
-      zone1_reg          <= ZONE1_RESET;
-      zone2_reg          <= ZONE2_RESET;
-      usec_div_reg       <= USEC_DIV_RESET;
-      senses_reg         <= SENSES_RESET;
-      refine_reg         <= REFINE_RESET;
-      refine_timeout_reg <= REFINE_TIMEOUT_RESET;
-      probes_reg         <= PROBES_RESET;
-      spacing_reg        <= SPACING_RESET;
-      valley_enable_reg  <= VALLEY_ENABLE_RESET;
-      steer_reg          <= STEER_RESET;
-      first_jump_reg     <= FIRST_JUMP_RESET;
-      max_jump_reg       <= MAX_JUMP_RESET;
-      sat_reg            <= SAT_RESET;
-      wl_last_reg        <= WL_LAST_RESET;
-      interp_enable_reg  <= INTERP_ENABLE_RESET;
-      interp_edge_reg    <= INTERP_EDGE_RESET;
-      min_conf_reg       <= MIN_CONF_RESET;
-      scratch_lo_reg     <= {SCRATCH_LO_W{1'b0}};
-      scratch_hi_reg     <= {SCRATCH_HI_W{1'b0}};
-      irq_enable_reg     <= {RRM_IRQ_W{1'b0}};
-    end else if (wr_ok) begin
-      case (s_apb_paddr)
-        RRM_REG_CTRL:           auto_restore_reg <= s_apb_pwdata[0];
-        RRM_REG_STEP_BUDGET:    step_budget_reg <= s_apb_pwdata[RRM_STEP_W-1:0];
-        RRM_REG_TIME_BUDGET:    time_budget_reg <= s_apb_pwdata[RRM_BUDGET_W-1:0];
-        RRM_REG_OP_TIMEOUT:     op_timeout_reg <= s_apb_pwdata[`RRM_OP_TIMEOUT_W-1:0];
-        RRM_REG_DEC_DEADLINE:   dec_deadline_reg <= s_apb_pwdata[`RRM_DEC_DEADLINE_W-1:0];
-        RRM_REG_TRUST:          trust_reg <= s_apb_pwdata[RRM_CORR_W-1:0];
-        RRM_REG_ERASED_ONES:    erased_ones_reg <= s_apb_pwdata[RRM_ONES_W-1:0];
-        RRM_REG_PI_ONES:        pi_ones_reg <= s_apb_pwdata[RRM_ONES_W-1:0];
-        RRM_REG_SCHED: begin
-          host_burst_reg <= s_apb_pwdata[`RRM_HOST_BURST_W-1:0];
-          first_age_reg  <= s_apb_pwdata[AGE_LSB+:`RRM_FIRST_AGE_W];
-        end
-        RRM_REG_ZONE0:          zone0_reg <= s_apb_pwdata[`RRM_ZONE_REG_W-1:0];
-        RRM_REG_ZONE1:          zone1_reg <= s_apb_pwdata[`RRM_ZONE_REG_W-1:0];
-        RRM_REG_ZONE2:          zone2_reg <= s_apb_pwdata[`RRM_ZONE_REG_W-1:0];
-        RRM_REG_USEC_DIV:       usec_div_reg <= s_apb_pwdata[`RRM_USEC_DIV_W-1:0];
-        RRM_REG_IRQ_ENABLE:     irq_enable_reg <= s_apb_pwdata[RRM_IRQ_W-1:0];
-        RRM_REG_SOFT_CFG: begin
-          senses_reg         <= s_apb_pwdata[RRM_SOFT_SENSES_LSB+:SENSES_W];
-          refine_reg         <= s_apb_pwdata[RRM_SOFT_REFINE_BIT];
-          refine_timeout_reg <= s_apb_pwdata[RRM_SOFT_TIMEOUT_LSB+:REFINE_TIMEOUT_W];
-        end
-        RRM_REG_VALLEY_CFG: begin
-          probes_reg        <= s_apb_pwdata[RRM_VALLEY_PROBES_LSB+:PROBES_W];
-          spacing_reg       <= s_apb_pwdata[RRM_VALLEY_SPACING_LSB+:SPACING_W];
-          valley_enable_reg <= s_apb_pwdata[RRM_VALLEY_ENABLE_BIT];
-          steer_reg         <= s_apb_pwdata[RRM_VALLEY_STEER_LSB+:STEER_W];
-          first_jump_reg    <= s_apb_pwdata[RRM_VALLEY_FIRST_JUMP_LSB+:JUMP_W];
-          max_jump_reg      <= s_apb_pwdata[RRM_VALLEY_MAX_JUMP_LSB+:JUMP_W];
-        end
-        RRM_REG_VALLEY_SAT:     sat_reg <= s_apb_pwdata[SAT_W-1:0];
-        RRM_REG_WL_LAST:        wl_last_reg <= s_apb_pwdata[`RRM_ZONE_REG_W-1:0];
-        RRM_REG_INTERP_CFG: begin
-          interp_enable_reg <= s_apb_pwdata[RRM_INTERP_ENABLE_BIT];
-          interp_edge_reg   <= s_apb_pwdata[RRM_INTERP_EDGE_BIT];
-          min_conf_reg      <= s_apb_pwdata[RRM_INTERP_MIN_CONF_LSB+:RRM_CONF_W];
-        end
-        RRM_REG_XOR_SCRATCH_LO: scratch_lo_reg <= s_apb_pwdata[DATA_W-1:SCRATCH_ALIGN];
-        RRM_REG_XOR_SCRATCH_HI: scratch_hi_reg <= s_apb_pwdata[SCRATCH_HI_W-1:0];
-        default:                ;
-      endcase
-    end
-  end
-
-  // DRAIN SPAN
-  // A write that lowers DEC_DEADLINE holds the span at its old value until
-  // usec_count steps onto the write's microsecond plus that value plus 1. The
-  // last held microsecond is matched a cycle ahead, so the tick alone ends the
-  // hold, and a held span of 0xFFFF, whose end is the write's own microsecond,
-  // still runs its full length.
-  assign deadline_write = wr_ok && (s_apb_paddr == RRM_REG_DEC_DEADLINE);
-  assign deadline_data = s_apb_pwdata[DEADLINE_W-1:0];
-  assign deadline_lowered = deadline_write && (deadline_data < dec_deadline_reg);
-  assign hold_live = hold_reg && !(usec_tick && hold_last_seen_reg);
-  assign drain_span = hold_live ? hold_span_reg : dec_deadline_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      hold_reg           <= 1'b0;
-      hold_last_seen_reg <= 1'b0;
-      hold_span_reg      <= DEC_DEADLINE_RESET;
-      hold_last_reg      <= {RRM_USEC_PORT_W{1'b0}};
-    end else begin
-      hold_reg           <= hold_live || deadline_lowered;
-      hold_last_seen_reg <= !deadline_lowered && (usec_count == hold_last_reg);
-      if (deadline_lowered) begin
-        hold_span_reg <= drain_span;
-        hold_last_reg <= usec_count + drain_span;
-      end else if (deadline_write && (deadline_data > hold_span_reg)) begin
-        hold_span_reg <= deadline_data;
-      end
-    end
-  end
+  // SETTINGS
+  rrm_regs_cfg u_cfg (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .write                (wr_ok),
+      .address              (s_apb_paddr),
+      .write_data           (s_apb_pwdata),
+      .read_data            (cfg_read_data),
+      .usec_tick            (usec_tick),
+      .usec_count           (usec_count),
+      .cfg_auto_restore     (cfg_auto_restore),
+      .cfg_step_budget      (cfg_step_budget),
+      .cfg_time_budget      (cfg_time_budget),
+      .cfg_op_timeout       (cfg_op_timeout),
+      .cfg_dec_deadline     (cfg_dec_deadline),
+      .cfg_drain_span       (cfg_drain_span),
+      .cfg_trust            (cfg_trust),
+      .cfg_erased_ones      (cfg_erased_ones),
+      .cfg_pi_ones          (cfg_pi_ones),
+      .cfg_host_burst       (cfg_host_burst),
+      .cfg_first_age        (cfg_first_age),
+      .cfg_zone0            (cfg_zone0),
+      .cfg_zone1            (cfg_zone1),
+      .cfg_zone2            (cfg_zone2),
+      .cfg_wl_last          (cfg_wl_last),
+      .cfg_interp_enable    (cfg_interp_enable),
+      .cfg_interp_edge      (cfg_interp_edge),
+      .cfg_interp_min_conf  (cfg_interp_min_conf),
+      .cfg_usec_div         (cfg_usec_div),
+      .cfg_soft_senses      (cfg_soft_senses),
+      .cfg_refine           (cfg_refine),
+      .cfg_refine_timeout   (cfg_refine_timeout),
+      .cfg_valley_enable    (cfg_valley_enable),
+      .cfg_valley_probes    (cfg_valley_probes),
+      .cfg_valley_spacing   (cfg_valley_spacing),
+      .cfg_valley_steer     (cfg_valley_steer),
+      .cfg_valley_first_jump(cfg_valley_first_jump),
+      .cfg_valley_max_jump  (cfg_valley_max_jump),
+      .cfg_valley_sat       (cfg_valley_sat),
+      .cfg_scratch          (cfg_scratch)
+  );
 
   // INTERRUPT STATUS
   assign irq_set[RRM_IRQ_DUP_TAG] = cnt_event[RRM_CNT_DUP_TAG];
@@ -525,6 +324,14 @@ module rrm_regs #(
       irq_status_reg <= (irq_status_reg & ~s_apb_pwdata[RRM_IRQ_W-1:0]) | irq_set;
     end else begin
       irq_status_reg <= irq_status_reg | irq_set;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      irq_enable_reg <= {RRM_IRQ_W{1'b0}};
+    end else if (wr_ok && (s_apb_paddr == RRM_REG_IRQ_ENABLE)) begin
+      irq_enable_reg <= s_apb_pwdata[RRM_IRQ_W-1:0];
     end
   end
 
@@ -627,15 +434,6 @@ module rrm_regs #(
     end
   end
 
-  // LEGAL CONFIGURATION VALUES
-  // Out-of-range fields read back as written and are clamped on the way to the
-  // units, so every consumer sees the same value.
-  assign senses_legal = (senses_reg < SENSES_MIN) ? SENSES_MIN :
-                        (senses_reg > SENSES_MAX) ? SENSES_MAX : senses_reg;
-  assign probes_legal = (probes_reg < PROBES_MIN) ? PROBES_MIN :
-                        (probes_reg > PROBES_MAX) ? PROBES_MAX : probes_reg;
-  assign spacing_legal = (spacing_reg < SPACING_MIN) ? SPACING_MIN : spacing_reg;
-
   // OUTPUTS
   // PREADY follows the reset directly, so no transfer completes in reset and
   // the first access after reset sees no wait state.
@@ -643,38 +441,6 @@ module rrm_regs #(
   assign s_apb_prdata = rd_access ? read_data : {DATA_W{1'b0}};
   assign s_apb_pslverr = access && access_error;
 
-  assign cfg_auto_restore = auto_restore_reg;
-  assign cfg_step_budget = step_budget_reg;
-  assign cfg_time_budget = time_budget_reg;
-  assign cfg_op_timeout = op_timeout_reg;
-  assign cfg_dec_deadline = dec_deadline_reg;
-  assign cfg_drain_span = drain_span;
-  assign cfg_trust = trust_reg;
-  assign cfg_erased_ones = erased_ones_reg;
-  assign cfg_pi_ones = pi_ones_reg;
-  assign cfg_host_burst = host_burst_reg;
-  assign cfg_first_age = first_age_reg;
-  assign cfg_zone0 = zone0_reg;
-  assign cfg_zone1 = zone1_reg;
-  assign cfg_zone2 = zone2_reg;
-  assign cfg_wl_last = wl_last_reg;
-  assign cfg_interp_enable = interp_enable_reg;
-  assign cfg_interp_edge = interp_edge_reg;
-  assign cfg_interp_min_conf = min_conf_reg;
-  assign cfg_usec_div = usec_div_reg;
-  assign cfg_soft_senses = senses_legal;
-  assign cfg_refine = refine_reg;
-  assign cfg_refine_timeout = refine_timeout_reg;
-  assign cfg_valley_enable = valley_enable_reg;
-  assign cfg_valley_probes = probes_legal;
-  assign cfg_valley_spacing = spacing_legal;
-  assign cfg_valley_steer = steer_reg;
-  assign cfg_valley_first_jump = (first_jump_reg == {JUMP_W{1'b0}}) ? {{(JUMP_W - 1) {1'b0}}, 1'b1} :
-      first_jump_reg;
-  assign cfg_valley_max_jump = (max_jump_reg == {JUMP_W{1'b0}}) ? {{(JUMP_W - 1) {1'b0}}, 1'b1} :
-      max_jump_reg;
-  assign cfg_valley_sat = sat_reg;
-  assign cfg_scratch = {scratch_hi_reg, scratch_lo_reg, {SCRATCH_ALIGN{1'b0}}};
   assign active_bank = active_bank_reg;
 
   assign tbl_wr_valid = tbl_wr_valid_reg;
