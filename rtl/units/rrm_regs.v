@@ -53,6 +53,9 @@ module rrm_regs #(
     output wire [   `RRM_VALLEY_JUMP_W-1:0] cfg_valley_max_jump,
     output wire [    `RRM_VALLEY_SAT_W-1:0] cfg_valley_sat,
     output wire [           `RRM_BUF_W-1:0] cfg_scratch,
+    output wire                             cfg_temp_enable,
+    output wire [          `RRM_TEMP_W-1:0] cfg_temp_ref,
+    output wire [`RRM_TEMP_W*DIE_COUNT-1:0] cfg_die_temp,
     output wire                             active_bank,
 
     // TABLE WRITES
@@ -143,6 +146,7 @@ module rrm_regs #(
   reg read_only_hit;
   wire counter_hit;
   wire table_hit;
+  wire die_temp_hit;
   wire bank_refused;
   wire table_refused;
   wire die_cmd_refused;
@@ -157,6 +161,7 @@ module rrm_regs #(
   reg [CNT_W-1:0] counter_read;
   wire [RRM_IRQ_W-1:0] irq_set;
   wire [DATA_W-1:0] cfg_read_data;
+  wire [DATA_W-1:0] temp_read_data;
 
   assign access = rst_n && s_apb_psel && s_apb_penable;
   assign wr_access = access && s_apb_pwrite;
@@ -167,6 +172,8 @@ module rrm_regs #(
                        (s_apb_paddr <= COUNTER_END);
   assign table_hit = aligned && (s_apb_paddr >= RRM_REG_TABLE_BASE) &&
                      (s_apb_paddr <= RRM_REG_TABLE_END);
+  assign die_temp_hit = aligned && (s_apb_paddr >= RRM_REG_DIE_TEMP) &&
+                        (s_apb_paddr <= RRM_REG_DIE_TEMP_END);
   assign counter_index = s_apb_paddr[CNT_IDX_W+WORD_LSB-1:WORD_LSB];
 
   // REGISTER MAP
@@ -182,7 +189,7 @@ module rrm_regs #(
       RRM_REG_ZONE0, RRM_REG_ZONE1, RRM_REG_ZONE2, RRM_REG_USEC_DIV, RRM_REG_IRQ_STATUS,
       RRM_REG_IRQ_ENABLE, RRM_REG_DIE_CMD, RRM_REG_SOFT_CFG, RRM_REG_VALLEY_CFG, RRM_REG_VALLEY_SAT,
       RRM_REG_XOR_SCRATCH_LO, RRM_REG_XOR_SCRATCH_HI, RRM_REG_EVENT_STATUS, RRM_REG_WL_LAST,
-      RRM_REG_INTERP_CFG:
+      RRM_REG_INTERP_CFG, RRM_REG_TEMP_CFG:
       register_hit = 1'b1;
       default: register_hit = 1'b0;
     endcase
@@ -204,7 +211,7 @@ module rrm_regs #(
                            ((wr_die_op == {DIE_CMD_W{1'b0}}) || ({1'b0, wr_die} >= DIE_LIMIT));
 
   // ERROR RESPONSE
-  assign access_error = !((aligned && register_hit) || counter_hit || table_hit) ||
+  assign access_error = !((aligned && register_hit) || counter_hit || die_temp_hit || table_hit) ||
                         (s_apb_pwrite && ((s_apb_pstrb != FULL_STROBE) || read_only_hit ||
                                           bank_refused || table_refused || die_cmd_refused));
 
@@ -255,7 +262,7 @@ module rrm_regs #(
             read_data = event_head[EVENT_W-1:DATA_W];
           end
         end
-        default: read_data = cfg_read_data;
+        default: read_data = cfg_read_data | temp_read_data;
       endcase
     end
   end
@@ -300,6 +307,21 @@ module rrm_regs #(
       .cfg_valley_max_jump  (cfg_valley_max_jump),
       .cfg_valley_sat       (cfg_valley_sat),
       .cfg_scratch          (cfg_scratch)
+  );
+
+  // TEMPERATURES
+  rrm_regs_temp #(
+      .DIE_COUNT(DIE_COUNT)
+  ) u_temp (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .write          (wr_ok),
+      .address        (s_apb_paddr),
+      .write_data     (s_apb_pwdata),
+      .read_data      (temp_read_data),
+      .cfg_temp_enable(cfg_temp_enable),
+      .cfg_temp_ref   (cfg_temp_ref),
+      .cfg_die_temp   (cfg_die_temp)
   );
 
   // INTERRUPT STATUS
