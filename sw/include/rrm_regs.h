@@ -33,8 +33,12 @@
 #define RRM_REG_EVENT_STATUS 0x0070u
 #define RRM_REG_EVENT_LO 0x0074u
 #define RRM_REG_EVENT_HI 0x0078u
+#define RRM_REG_TEMP_CFG 0x007Cu
 #define RRM_REG_COUNTER_BASE 0x0080u
 #define RRM_REG_COUNTER(n) (RRM_REG_COUNTER_BASE + 4u * (unsigned)(n))
+#define RRM_REG_DIE_TEMP_BASE 0x0100u
+#define RRM_REG_DIE_TEMP(w) (RRM_REG_DIE_TEMP_BASE + 4u * (unsigned)(w))
+#define RRM_REG_DIE_TEMP_END 0x017Fu
 #define RRM_REG_TABLE_BASE 0x4000u
 #define RRM_REG_TABLE_END 0x5FFFu
 
@@ -73,6 +77,19 @@
 #define RRM_INTERP_CFG_EDGE (1u << 1)
 #define RRM_INTERP_CFG_MIN_CONF_SHIFT 8
 #define RRM_INTERP_CFG_MIN_CONF_MASK 0xFu
+
+/* T_ref and every die temperature are signed degrees C. */
+#define RRM_TEMP_CFG_ENABLE (1u << 0)
+#define RRM_TEMP_CFG_REF_SHIFT 8
+#define RRM_TEMP_CFG_REF_MASK 0xFFu
+
+/* Four dies per DIE_TEMP word, die 4w + i in byte i of word w. */
+#define RRM_DIE_TEMP_WORDS 32u
+#define RRM_DIE_TEMP_DIES_PER_WORD 4u
+#define RRM_DIE_TEMP_WORD(die) ((unsigned)(die) / RRM_DIE_TEMP_DIES_PER_WORD)
+#define RRM_DIE_TEMP_SHIFT(die) (8u * ((unsigned)(die) % RRM_DIE_TEMP_DIES_PER_WORD))
+#define RRM_DIE_TEMP_MASK 0xFFu
+#define RRM_REG_DIE_TEMP_OF(die) RRM_REG_DIE_TEMP(RRM_DIE_TEMP_WORD(die))
 
 #define RRM_SCHED_HOST_BURST_SHIFT 0
 #define RRM_SCHED_HOST_BURST_MASK 0xFFu
@@ -135,6 +152,9 @@
 #define RRM_VALLEY_SAT_RESET 0x0000FFFFu
 #define RRM_WL_LAST_RESET 1023u
 #define RRM_INTERP_CFG_RESET 0x00000200u
+#define RRM_TEMP_CFG_RESET 0x00001900u
+#define RRM_TEMP_REF_RESET 25u
+#define RRM_DIE_TEMP_RESET 0x19191919u
 
 /* INTERRUPT BITS */
 #define RRM_IRQ_DUP_TAG (1u << 0)
@@ -222,6 +242,7 @@
 #define RRM_TBL_DIE_GROUP 0x5600u
 #define RRM_TBL_GROUP_MEMBER 0x5800u
 #define RRM_TBL_HEALTH 0x5C00u
+#define RRM_TBL_TEMP_COEF 0x5D00u
 
 #define RRM_RETRY_STEPS 48u
 #define RRM_LEVELS 15u
@@ -254,6 +275,12 @@
 #define RRM_TBL_DIE_GROUP_ENTRY(d) (RRM_TBL_DIE_GROUP + 4u * (unsigned)(d))
 #define RRM_TBL_GROUP_MEMBER_ENTRY(g, m) \
   (RRM_TBL_GROUP_MEMBER + 0x40u * (unsigned)(g) + 4u * (unsigned)(m))
+#define RRM_TBL_TEMP_COEF_ENTRY(level) (RRM_TBL_TEMP_COEF + 4u * (unsigned)(level))
+
+/* TEMPERATURE COEFFICIENTS */
+/* Signed k_L in [7:0], in 1/64 DAC step per degree */
+#define RRM_TEMP_COEF_MASK 0xFFu
+#define RRM_TEMP_COEF_FRAC_BITS 6
 
 /* STRIPE GROUPS */
 #define RRM_DIE_GROUP_MASK 0xFu
