@@ -2,7 +2,8 @@
 `include "rrm_widths.vh"
 
 module rrm_regs_checker #(
-    parameter integer BOUND_W = 9
+    parameter integer BOUND_W = 9,
+    parameter integer DIE_COUNT = 128
 ) (
     input wire        clk,
     input wire        rst_n,
@@ -13,6 +14,7 @@ module rrm_regs_checker #(
     input wire [`RRM_APB_DATA_W-1:0] s_apb_pwdata,
     input wire [`RRM_APB_STRB_W-1:0] s_apb_pstrb,
     input wire        s_apb_pready,
+    input wire [`RRM_APB_DATA_W-1:0] s_apb_prdata,
     input wire        s_apb_pslverr,
     input wire        active_bank,
     input wire        tbl_wr_valid,
@@ -35,7 +37,11 @@ module rrm_regs_checker #(
     input wire        pred_clamp_defaults,
     input wire [`RRM_CNT_VALUE_W-1:0] pred_clamp_count,
     input wire        usec_tick,
-    input wire [`RRM_USEC_PORT_W-1:0] usec_count
+    input wire [`RRM_USEC_PORT_W-1:0] usec_count,
+    input wire        cfg_temp_enable,
+    input wire [`RRM_TEMP_W-1:0] cfg_temp_ref,
+    input wire [`RRM_TEMP_W*DIE_COUNT-1:0] cfg_die_temp,
+    input wire        die_temp_newest_pending
 );
 
   localparam [`RRM_APB_ADDR_W-1:0] EVENT_HI = 16'h0078;
@@ -46,6 +52,14 @@ module rrm_regs_checker #(
   localparam integer EDGE_BIT = 1;
   localparam [`RRM_APB_ADDR_W-1:0] PRED_CLAMP_COUNTER = 16'h00E8;
   localparam [2:0] TABLE_WINDOW = 3'b010;
+  localparam [`RRM_APB_ADDR_W-1:0] TEMP_CFG = 16'h007C;
+  localparam [`RRM_APB_ADDR_W-1:0] DIE_TEMP = 16'h0100;
+  localparam [`RRM_APB_ADDR_W-1:0] DIE_TEMP_LAST = 16'h017C;
+  localparam integer TEMP_REF_LSB = 8;
+  localparam integer TEMP_W = `RRM_TEMP_W;
+  localparam integer DIE_TEMP_WORDS = 32;
+  localparam integer DIE_TEMP_DELAY = 4;
+  localparam [TEMP_W-1:0] DIE_TEMP_RESET = 8'd25;
 
   reg  [BOUND_W-1:0] bound_reg   [0:1];
   wire               setup;
@@ -254,10 +268,110 @@ module rrm_regs_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       $past(rst_n) && (cfg_drain_span < $past(cfg_drain_span)) |-> usec_tick);
 
+  // TEMPERATURES
+  // DIE_TEMP reads return the last write at once, while cfg_die_temp takes a
+  // write in the fourth cycle after its access and changes at no other time.
+  reg  [                31:0] die_temp_word_reg [0:DIE_TEMP_WORDS-1];
+  reg  [  DIE_TEMP_DELAY-1:0] die_temp_delay_reg;
+  reg  [                 4:0] die_temp_at_reg   [0:DIE_TEMP_DELAY-1];
+  reg  [                31:0] die_temp_data_reg [0:DIE_TEMP_DELAY-1];
+  reg  [TEMP_W*DIE_COUNT-1:0] die_temp_landing;
+  reg  [TEMP_W*DIE_COUNT-1:0] die_temp_expected;
+  wire                        temp_cfg_write;
+  wire                        die_temp_access;
+  wire                        die_temp_write;
+  wire [                 4:0] die_temp_index;
+  integer                     word;
+  integer                     die;
+
+  assign temp_cfg_write = write_done && (s_apb_paddr == TEMP_CFG);
+  assign die_temp_access = access && (s_apb_paddr >= DIE_TEMP) && (s_apb_paddr <= DIE_TEMP_LAST) &&
+                           (s_apb_paddr[1:0] == 2'b00);
+  assign die_temp_write = write_done && die_temp_access;
+  assign die_temp_index = s_apb_paddr[6:2];
+
+  // Bytes of a word that hold a die of the build
+  function automatic [31:0] present_bytes(input integer index);
+    integer slot;
+    begin
+      for (slot = 0; slot < 4; slot = slot + 1) begin
+        present_bytes[slot*TEMP_W+:TEMP_W] = (index * 4 + slot < DIE_COUNT) ? 8'hFF : 8'h00;
+      end
+    end
+  endfunction
+
+  always @(*) begin
+    die_temp_landing = {(TEMP_W * DIE_COUNT) {1'b0}};
+    die_temp_expected = cfg_die_temp;
+    for (die = 0; die < DIE_COUNT; die = die + 1) begin
+      if (die_temp_delay_reg[DIE_TEMP_DELAY-1] && (die / 4 == die_temp_at_reg[DIE_TEMP_DELAY-1])) begin
+        die_temp_landing[die*TEMP_W+:TEMP_W] = {TEMP_W{1'b1}};
+        die_temp_expected[die*TEMP_W+:TEMP_W] =
+            die_temp_data_reg[DIE_TEMP_DELAY-1][(die%4)*TEMP_W+:TEMP_W];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (word = 0; word < DIE_TEMP_WORDS; word = word + 1) begin
+        die_temp_word_reg[word] <= {4{DIE_TEMP_RESET}} & present_bytes(word);
+      end
+      die_temp_delay_reg <= {DIE_TEMP_DELAY{1'b0}};
+    end else begin
+      if (die_temp_write) begin
+        die_temp_word_reg[die_temp_index] <= s_apb_pwdata & present_bytes(die_temp_index);
+      end
+      die_temp_delay_reg <= {die_temp_delay_reg[DIE_TEMP_DELAY-2:0], die_temp_write};
+    end
+    die_temp_at_reg[0]   <= die_temp_index;
+    die_temp_data_reg[0] <= s_apb_pwdata;
+    for (word = 1; word < DIE_TEMP_DELAY; word = word + 1) begin
+      die_temp_at_reg[word]   <= die_temp_at_reg[word-1];
+      die_temp_data_reg[word] <= die_temp_data_reg[word-1];
+    end
+  end
+
+  a_temp_cfg_takes_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      temp_cfg_write |=> (cfg_temp_enable == $past(s_apb_pwdata[0])) &&
+                         (cfg_temp_ref == $past(s_apb_pwdata[TEMP_REF_LSB+:TEMP_W])));
+
+  a_temp_cfg_only_by_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && !$past(temp_cfg_write) |-> $stable(cfg_temp_enable) && $stable(cfg_temp_ref));
+
+  a_die_temp_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$past(rst_n) |-> cfg_die_temp == {DIE_COUNT{DIE_TEMP_RESET}});
+
+  a_die_temp_lands_in_fourth_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> cfg_die_temp == die_temp_expected);
+
+  a_die_temp_changes_only_on_landing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> ((cfg_die_temp ^ $past(cfg_die_temp)) & ~die_temp_landing) == 0);
+
+  a_die_temp_reads_last_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      die_temp_access && !s_apb_pwrite |-> !s_apb_pslverr &&
+      (s_apb_prdata == die_temp_word_reg[die_temp_index]));
+
+  a_die_temp_write_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      die_temp_access && s_apb_pwrite && (s_apb_pstrb == 4'hF) |-> !s_apb_pslverr);
+
+  // A read's access phase follows its own setup cycle, so the newest stage of
+  // the write delay is never read.
+  a_newest_write_not_read :
+  assert property (@(posedge clk) disable iff (!rst_n) die_temp_newest_pending |-> !access);
+
 endmodule
 
 bind rrm_regs rrm_regs_checker #(
-    .BOUND_W(BOUND_W)
+    .BOUND_W  (BOUND_W),
+    .DIE_COUNT(DIE_COUNT)
 ) u_rrm_regs_checker (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -268,6 +382,7 @@ bind rrm_regs rrm_regs_checker #(
     .s_apb_pwdata (s_apb_pwdata),
     .s_apb_pstrb  (s_apb_pstrb),
     .s_apb_pready (s_apb_pready),
+    .s_apb_prdata (s_apb_prdata),
     .s_apb_pslverr(s_apb_pslverr),
     .active_bank  (active_bank),
     .tbl_wr_valid (tbl_wr_valid),
@@ -290,5 +405,9 @@ bind rrm_regs rrm_regs_checker #(
     .pred_clamp_defaults(cnt_pred_clamp_defaults),
     .pred_clamp_count(counter_reg[RRM_CNT_PRED_CLAMP]),
     .usec_tick    (usec_tick),
-    .usec_count   (usec_count)
+    .usec_count   (usec_count),
+    .cfg_temp_enable(cfg_temp_enable),
+    .cfg_temp_ref (cfg_temp_ref),
+    .cfg_die_temp (cfg_die_temp),
+    .die_temp_newest_pending(u_temp.pending_valid_reg[0])
 );

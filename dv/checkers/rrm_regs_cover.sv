@@ -1,11 +1,17 @@
-// Cover points of the table banks and the prediction-clamp counter.
+// Cover points of the table banks, the prediction-clamp counter and the die temperatures.
 module rrm_regs_cover (
     input wire clk,
     input wire rst_n,
     input wire commit_bound,
     input wire write_refused,
     input wire both_clamps,
-    input wire clamp_clear_events
+    input wire clamp_clear_events,
+    input wire die_temp_forward_stage1,
+    input wire die_temp_forward_stage2,
+    input wire die_temp_two_words_pending,
+    input wire die_temp_one_word_twice,
+    input wire die_temp_absent_dies,
+    input wire coefficient_refused
 );
 
   table_commit_in_retry :
@@ -20,6 +26,25 @@ module rrm_regs_cover (
   pred_clamp_clear_kept :
   cover property (@(posedge clk) disable iff (!rst_n) clamp_clear_events);
 
+  // DIE TEMPERATURES
+  die_temp_read_forward_stage1 :
+  cover property (@(posedge clk) disable iff (!rst_n) die_temp_forward_stage1);
+
+  die_temp_read_forward_stage2 :
+  cover property (@(posedge clk) disable iff (!rst_n) die_temp_forward_stage2);
+
+  die_temp_two_words_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n) die_temp_two_words_pending);
+
+  die_temp_one_word_twice_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n) die_temp_one_word_twice);
+
+  die_temp_write_past_die_count :
+  cover property (@(posedge clk) disable iff (!rst_n) die_temp_absent_dies);
+
+  temp_coefficient_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) coefficient_refused);
+
 endmodule
 
 bind rrm_regs rrm_regs_cover u_rrm_regs_cover (
@@ -30,5 +55,17 @@ bind rrm_regs rrm_regs_cover u_rrm_regs_cover (
     .write_refused(wr_access && table_refused),
     .both_clamps(cnt_event[RRM_CNT_PRED_CLAMP] && cnt_pred_clamp_defaults),
     .clamp_clear_events(wr_ok && counter_hit && (counter_index == RRM_CNT_PRED_CLAMP) &&
-                        (cnt_event[RRM_CNT_PRED_CLAMP] || cnt_pred_clamp_defaults))
+                        (cnt_event[RRM_CNT_PRED_CLAMP] || cnt_pred_clamp_defaults)),
+    .die_temp_forward_stage1(rd_ok && die_temp_hit && u_temp.pending_valid_reg[1] &&
+                             (u_temp.pending_word_reg[1] == u_temp.word)),
+    .die_temp_forward_stage2(rd_ok && die_temp_hit && u_temp.pending_valid_reg[2] &&
+                             (u_temp.pending_word_reg[2] == u_temp.word)),
+    .die_temp_two_words_pending(u_temp.pending_valid_reg[0] && u_temp.pending_valid_reg[2] &&
+                                (u_temp.pending_word_reg[0] != u_temp.pending_word_reg[2])),
+    .die_temp_one_word_twice(u_temp.pending_valid_reg[0] && u_temp.pending_valid_reg[2] &&
+                             (u_temp.pending_word_reg[0] == u_temp.pending_word_reg[2])),
+    .die_temp_absent_dies(wr_ok && die_temp_hit &&
+                          ({u_temp.word, 2'b11} >= DIE_COUNT[RRM_DIE_W:0])),
+    .coefficient_refused(wr_access && table_refused && (s_apb_paddr >= RRM_TBL_TEMP_COEF) &&
+                         (s_apb_paddr < RRM_TBL_TEMP_COEF + 16'h003C))
 );

@@ -51,6 +51,8 @@ const Scalar kScalars[] = {
      RRM_INTERP_CFG_ENABLE | RRM_INTERP_CFG_EDGE |
          (RRM_INTERP_CFG_MIN_CONF_MASK << RRM_INTERP_CFG_MIN_CONF_SHIFT),
      RRM_INTERP_CFG_RESET},
+    {RRM_REG_TEMP_CFG, RRM_TEMP_CFG_ENABLE | (RRM_TEMP_CFG_REF_MASK << RRM_TEMP_CFG_REF_SHIFT),
+     RRM_TEMP_CFG_RESET},
 };
 constexpr unsigned kDecDeadline = 4;
 constexpr unsigned kSoftCfg = 14;
@@ -60,7 +62,19 @@ constexpr unsigned kScratchHi = 17;
 constexpr unsigned kValleySat = 18;
 constexpr unsigned kWlLast = 19;
 constexpr unsigned kInterpCfg = 20;
+constexpr unsigned kTempCfg = 21;
 constexpr unsigned kScalarCount = sizeof kScalars / sizeof kScalars[0];
+
+// A DIE_TEMP write reaches cfg_die_temp in the fourth cycle after its access.
+constexpr unsigned kDieTempDelay = 4;
+
+// Bytes of a DIE_TEMP word that hold a die of the build.
+uint32_t presentBytes(unsigned die_count, unsigned word) {
+  uint32_t mask = 0;
+  for (unsigned i = 0; i < RRM_DIE_TEMP_DIES_PER_WORD; ++i)
+    if (word * RRM_DIE_TEMP_DIES_PER_WORD + i < die_count) mask |= RRM_DIE_TEMP_MASK << (8 * i);
+  return mask;
+}
 
 // Interrupt bit raised by each counter event, or none.
 uint32_t irqForCounter(unsigned counter) {
@@ -114,6 +128,7 @@ struct Outputs {
   bool event_pop = false;
   unsigned drain_span = 0;
   uint32_t scalar[kScalarCount] = {};
+  uint32_t die_temp[RRM_DIE_TEMP_WORDS] = {};  // as cfg_die_temp shows it
 };
 
 // REFERENCE MODEL
@@ -139,6 +154,11 @@ class Model {
     hold_ = false;
     held_ = 0;
     hold_end_ = 0;
+    for (unsigned w = 0; w < RRM_DIE_TEMP_WORDS; ++w) {
+      die_temp_[w] = RRM_DIE_TEMP_RESET & presentBytes(die_count_, w);
+      die_temp_out_[w] = die_temp_[w];
+    }
+    pending_.clear();
   }
 
   unsigned bound(unsigned bank) const { return bound_[bank]; }
@@ -157,6 +177,9 @@ class Model {
   }
 
   static bool isTable(unsigned a) { return a >= RRM_REG_TABLE_BASE && a <= RRM_REG_TABLE_END; }
+  static bool isDieTemp(unsigned a) {
+    return a >= RRM_REG_DIE_TEMP_BASE && a <= RRM_REG_DIE_TEMP_END;
+  }
   static bool isCounter(unsigned a) {
     return a >= RRM_REG_COUNTER(0) && a < RRM_REG_COUNTER(RRM_CNT_COUNT);
   }
@@ -167,6 +190,7 @@ class Model {
         a == RRM_REG_EVENT_STATUS || a == RRM_REG_EVENT_LO || a == RRM_REG_EVENT_HI;
     const bool mapped = (a & 3) == 0 && (a <= RRM_REG_VALLEY_SAT || a == RRM_REG_VERSION ||
                                          a == RRM_REG_WL_LAST || a == RRM_REG_INTERP_CFG ||
+                                         a == RRM_REG_TEMP_CFG || isDieTemp(a) ||
                                          event_register || isCounter(a) || isTable(a));
     if (!mapped) return true;
     if (!in.pwrite) return false;
@@ -187,6 +211,7 @@ class Model {
   uint32_t readValue(const Inputs& in) const {
     const unsigned a = in.paddr;
     if (isCounter(a)) return counter_[(a - RRM_REG_COUNTER_BASE) / 4];
+    if (isDieTemp(a)) return die_temp_[(a - RRM_REG_DIE_TEMP_BASE) / 4];
     const int index = scalarIndex(a);
     if (index >= 0) return scalar_[index];
     switch (a) {
@@ -228,6 +253,7 @@ class Model {
                     in.event_valid;
     out.drain_span = drainSpan();
     for (unsigned i = 0; i < kScalarCount; ++i) out.scalar[i] = scalar_[i];
+    for (unsigned w = 0; w < RRM_DIE_TEMP_WORDS; ++w) out.die_temp[w] = die_temp_out_[w];
     return out;
   }
 
@@ -255,6 +281,18 @@ class Model {
       held_ = drainSpan();
       hold_end_ = (usec_count + held_ + 1) & 0xFFFFu;
       hold_ = true;
+    }
+
+    // DIE TEMPERATURES
+    // Reads see a write at once, the output four cycles after its access.
+    for (auto& write : pending_) {
+      if (--write.cycles_left == 0) die_temp_out_[write.word] = write.data;
+    }
+    while (!pending_.empty() && pending_.front().cycles_left == 0) pending_.pop_front();
+    if (write_ok && isDieTemp(a)) {
+      const unsigned word = (a - RRM_REG_DIE_TEMP_BASE) / 4;
+      die_temp_[word] = in.pwdata & presentBytes(die_count_, word);
+      pending_.push_back({kDieTempDelay - 1, word, die_temp_[word]});
     }
 
     // TIME BASE
@@ -341,6 +379,14 @@ class Model {
   bool hold_;
   unsigned held_;
   unsigned hold_end_;
+  struct PendingWrite {
+    unsigned cycles_left;
+    unsigned word;
+    uint32_t data;
+  };
+  uint32_t die_temp_[RRM_DIE_TEMP_WORDS];
+  uint32_t die_temp_out_[RRM_DIE_TEMP_WORDS];
+  std::deque<PendingWrite> pending_;
 };
 
 struct Transfer {
@@ -348,6 +394,7 @@ struct Transfer {
   unsigned address = 0;
   uint32_t data = 0;
   unsigned strobe = 0xF;
+  unsigned gap = 0;  // idle cycles before the setup phase, when no random gap is set
   // Results.
   bool done = false;
   uint32_t read_data = 0;
@@ -361,7 +408,10 @@ struct Transfer {
 class Bench {
  public:
   Bench(VerilatedContext* context, unsigned die_count, bool soft_en, bool xor_en, uint32_t seed)
-      : top_(new Vrrm_regs_tb{context}), model_(die_count, soft_en, xor_en), rng(seed) {
+      : top_(new Vrrm_regs_tb{context}),
+        model_(die_count, soft_en, xor_en),
+        die_count_(die_count),
+        rng(seed) {
     top_->clk = 0;
     top_->rst_n = 0;
     top_->eval();
@@ -420,6 +470,7 @@ class Bench {
       current_.reset();
       phase_ = Phase::kIdle;
       gap_ = gap_max ? random(gap_max + 1) : 0;
+      if (!gap_max && !queue_.empty()) gap_ = queue_.front()->gap;
     } else if (in.psel && !in.penable) {
       phase_ = Phase::kAccess;
     }
@@ -463,6 +514,12 @@ class Bench {
   }
 
   void queue(const Transfer& t) { queue_.push_back(std::make_shared<Transfer>(t)); }
+  std::shared_ptr<Transfer> queueShared(const Transfer& t) {
+    queue_.push_back(std::make_shared<Transfer>(t));
+    return queue_.back();
+  }
+  unsigned dieCount() const { return die_count_; }
+  uint32_t dieTempOutput(unsigned word) const { return top_->cfg_die_temp[word]; }
   bool busy() const { return current_ != nullptr || !queue_.empty(); }
 
   void idle(unsigned cycles) {
@@ -668,6 +725,11 @@ class Bench {
     expect(d.cfg_valley_sat == s[kValleySat], "cfg_valley_sat");
     expect(uint64_t(d.cfg_scratch) == ((uint64_t(s[kScratchHi]) << 32) | s[kScratchLo]),
            "cfg_scratch");
+    expect(bool(d.cfg_temp_enable) == bool(s[kTempCfg] & RRM_TEMP_CFG_ENABLE), "cfg_temp_enable");
+    expect(d.cfg_temp_ref == ((s[kTempCfg] >> RRM_TEMP_CFG_REF_SHIFT) & RRM_TEMP_CFG_REF_MASK),
+           "cfg_temp_ref");
+    for (unsigned w = 0; w * RRM_DIE_TEMP_DIES_PER_WORD < die_count_; ++w)
+      expect(d.cfg_die_temp[w] == want.die_temp[w], "cfg_die_temp");
     ++compared_;
     if (!ok) ++cycle_failures_;
   }
@@ -689,6 +751,7 @@ class Bench {
 
   std::unique_ptr<Vrrm_regs_tb> top_;
   Model model_;
+  unsigned die_count_;
   std::deque<std::shared_ptr<Transfer>> queue_;
   std::shared_ptr<Transfer> current_;
   Phase phase_ = Phase::kIdle;
@@ -914,13 +977,294 @@ void testPredictionClamps(Bench& bench) {
   count.check(bench.write(0x0E8, 0), "COUNTER 26 cleared again");
 }
 
+// TEMPERATURES
+// Expected values follow the Registers section. TEMP_CFG keeps [0] and [15:8],
+// DIE_TEMP holds a byte per die and reads 0 for dies at or above DIE_COUNT,
+// reads see a write at once and cfg_die_temp takes it in the fourth cycle after
+// its access.
+std::shared_ptr<Transfer> queueWrite(Bench& bench, unsigned address, uint32_t data,
+                                     unsigned gap = 0) {
+  Transfer t;
+  t.write = true;
+  t.address = address;
+  t.data = data;
+  t.gap = gap;
+  return bench.queueShared(t);
+}
+
+std::shared_ptr<Transfer> queueRead(Bench& bench, unsigned address, unsigned gap = 0) {
+  Transfer t;
+  t.address = address;
+  t.gap = gap;
+  return bench.queueShared(t);
+}
+
+// Runs the queued transfers and a few cycles more, keeping the output word of
+// every DIE_TEMP word as each cycle showed it.
+struct OutputTrace {
+  std::vector<uint64_t> cycles;
+  std::vector<std::vector<uint32_t>> words;
+};
+
+OutputTrace traceDieTemp(Bench& bench, unsigned extra) {
+  OutputTrace trace;
+  const unsigned words = (bench.dieCount() + 3) / 4;
+  auto sample = [&] {
+    trace.cycles.push_back(bench.cycle);
+    std::vector<uint32_t> now(words);
+    for (unsigned w = 0; w < words; ++w) now[w] = bench.dieTempOutput(w);
+    trace.words.push_back(now);
+  };
+  sample();
+  while (bench.busy()) {
+    bench.idle(1);
+    sample();
+  }
+  for (unsigned i = 0; i < extra; ++i) {
+    bench.idle(1);
+    sample();
+  }
+  return trace;
+}
+
+// The value a word must show in a cycle, from the writes to it and their access cycles.
+uint32_t expectedOutput(uint32_t before, unsigned word, unsigned die_count, uint64_t cycle,
+                        const std::vector<std::shared_ptr<Transfer>>& writes) {
+  uint32_t value = before;
+  for (const auto& w : writes)
+    if (w->done && !w->error && (w->address - RRM_REG_DIE_TEMP_BASE) / 4 == word &&
+        cycle >= w->done_cycle + kDieTempDelay)
+      value = w->data & presentBytes(die_count, word);
+  return value;
+}
+
+bool traceMatches(const OutputTrace& trace, unsigned word, uint32_t before, unsigned die_count,
+                  const std::vector<std::shared_ptr<Transfer>>& writes) {
+  bool ok = true;
+  for (size_t i = 0; i < trace.cycles.size(); ++i)
+    ok = ok && trace.words[i][word] ==
+                   expectedOutput(before, word, die_count, trace.cycles[i], writes);
+  return ok;
+}
+
+void testTemperatures(Bench& bench) {
+  TestCount& count = bench.count;
+  const unsigned die_count = bench.dieCount();
+  const unsigned last_word = (die_count - 1) / 4;
+  bench.reset(3, 0);
+
+  // Reset values
+  count.check(bench.read(RRM_REG_TEMP_CFG) == 0x00001900u, "TEMP_CFG reset");
+  count.check(!bench.dut().cfg_temp_enable && bench.dut().cfg_temp_ref == 25,
+              "temperature settings at reset: disabled, T_ref 25");
+  for (unsigned w = 0; w < RRM_DIE_TEMP_WORDS; ++w) {
+    const uint32_t want = 0x19191919u & presentBytes(die_count, w);
+    count.check(bench.read(RRM_REG_DIE_TEMP(w)) == want, "DIE_TEMP reset, word " + std::to_string(w));
+  }
+  {
+    bool all = true;
+    for (unsigned die = 0; die < die_count; ++die)
+      all = all && ((bench.dieTempOutput(die / 4) >> (8 * (die % 4))) & 0xFFu) == 25;
+    count.check(all, "every die at 25 degrees after reset");
+  }
+
+  // TEMP_CFG fields and the cycle of its outputs
+  count.check(bench.write(RRM_REG_TEMP_CFG, 0xFFFFFFFFu), "TEMP_CFG write all ones");
+  count.check(bench.read(RRM_REG_TEMP_CFG) == 0x0000FF01u, "TEMP_CFG keeps [0] and [15:8]");
+  count.check(bench.dut().cfg_temp_enable && bench.dut().cfg_temp_ref == 0xFF,
+              "TEMP_CFG drives enable and T_ref of -1");
+  count.check(bench.write(RRM_REG_TEMP_CFG, 0x00008000u), "TEMP_CFG write, T_ref -128");
+  count.check(!bench.dut().cfg_temp_enable && bench.dut().cfg_temp_ref == 0x80,
+              "TEMP_CFG clear enable, T_ref -128");
+  {
+    const auto w = queueWrite(bench, RRM_REG_TEMP_CFG, 0x00002D01u);
+    bool enable_before = false;
+    unsigned ref_before = 0;
+    while (!w->done) {
+      enable_before = bench.dut().cfg_temp_enable;
+      ref_before = bench.dut().cfg_temp_ref;
+      bench.idle(1);
+    }
+    count.check(!enable_before && ref_before == 0x80, "TEMP_CFG outputs old in the access cycle");
+    count.check(bench.dut().cfg_temp_enable && bench.dut().cfg_temp_ref == 45,
+                "TEMP_CFG outputs new in the cycle after the access");
+  }
+  count.check(bench.write(RRM_REG_TEMP_CFG, RRM_TEMP_CFG_RESET), "TEMP_CFG restore");
+
+  // DIE_TEMP readback of every word
+  for (unsigned w = 0; w < RRM_DIE_TEMP_WORDS; ++w) {
+    const uint32_t value = bench.rng();
+    count.check(bench.write(RRM_REG_DIE_TEMP(w), value), "DIE_TEMP write accepted");
+    count.check(bench.read(RRM_REG_DIE_TEMP(w)) == (value & presentBytes(die_count, w)),
+                "DIE_TEMP reads back, word " + std::to_string(w));
+  }
+  bench.idle(kDieTempDelay);
+
+  // The cycle at which cfg_die_temp changes, for the first, a middle and the last word
+  for (unsigned word : {0u, last_word / 2, last_word}) {
+    const uint32_t before = bench.dieTempOutput(word);
+    const uint32_t value = ~before;
+    std::vector<std::shared_ptr<Transfer>> writes = {
+        queueWrite(bench, RRM_REG_DIE_TEMP(word), value)};
+    const OutputTrace trace = traceDieTemp(bench, 8);
+    count.check(traceMatches(trace, word, before, die_count, writes),
+                "cfg_die_temp changes in the fourth cycle after the access, word " +
+                    std::to_string(word));
+    const uint64_t access = writes[0]->done_cycle;
+    bool exact = false;
+    for (size_t i = 0; i < trace.cycles.size(); ++i) {
+      if (trace.cycles[i] == access + 3)
+        exact = trace.words[i][word] == before;
+      if (trace.cycles[i] == access + 4)
+        exact = exact && trace.words[i][word] == (value & presentBytes(die_count, word));
+    }
+    count.check(exact, "old value in cycle N+3, new in N+4");
+    bool others = true;
+    for (size_t i = 0; i < trace.cycles.size(); ++i)
+      for (unsigned w = 0; w <= last_word; ++w)
+        if (w != word) others = others && trace.words[i][w] == trace.words[0][w];
+    count.check(others, "other words keep their values");
+  }
+
+  // Readback in every cycle after a write, each gap lands the read on a
+  // different stage of the delay or on the array
+  for (unsigned gap = 0; gap < 5; ++gap) {
+    const unsigned word = gap % (last_word + 1);
+    const uint32_t value = bench.rng();
+    const auto w = queueWrite(bench, RRM_REG_DIE_TEMP(word), value);
+    const auto r = queueRead(bench, RRM_REG_DIE_TEMP(word), gap);
+    const auto other = queueRead(bench, RRM_REG_DIE_TEMP((word + 1) % (last_word + 1)));
+    while (bench.busy()) bench.idle(1);
+    count.check(r->done_cycle == w->done_cycle + 2 + gap, "read lands where the gap puts it");
+    count.check(!r->error && r->read_data == (value & presentBytes(die_count, word)),
+                "DIE_TEMP read " + std::to_string(2 + gap) + " cycles after the write");
+    count.check(!other->error, "read of the next word");
+  }
+  bench.idle(kDieTempDelay);
+
+  // Back-to-back writes to one word, then to two words
+  {
+    const unsigned word = last_word;
+    const uint32_t before = bench.dieTempOutput(word);
+    std::vector<std::shared_ptr<Transfer>> writes = {
+        queueWrite(bench, RRM_REG_DIE_TEMP(word), 0x11223344u),
+        queueWrite(bench, RRM_REG_DIE_TEMP(word), 0x55667788u)};
+    const auto first = queueRead(bench, RRM_REG_DIE_TEMP(word));
+    const auto second = queueRead(bench, RRM_REG_DIE_TEMP(word));
+    const OutputTrace trace = traceDieTemp(bench, 8);
+    const uint32_t mask = presentBytes(die_count, word);
+    count.check(writes[1]->done_cycle == writes[0]->done_cycle + 2, "writes back to back");
+    count.check(first->read_data == (0x55667788u & mask) && second->read_data == first->read_data,
+                "reads after back-to-back writes to one word return the second");
+    count.check(traceMatches(trace, word, before, die_count, writes),
+                "back-to-back writes to one word land two cycles apart");
+  }
+  {
+    const unsigned a = 0, b = last_word;
+    const uint32_t before_a = bench.dieTempOutput(a), before_b = bench.dieTempOutput(b);
+    std::vector<std::shared_ptr<Transfer>> writes = {
+        queueWrite(bench, RRM_REG_DIE_TEMP(a), 0xE7F60019u),
+        queueWrite(bench, RRM_REG_DIE_TEMP(b), 0x807F01FFu),
+        queueWrite(bench, RRM_REG_DIE_TEMP(a), 0x0A0B0C0Du)};
+    const auto read_b = queueRead(bench, RRM_REG_DIE_TEMP(b));
+    const auto read_a = queueRead(bench, RRM_REG_DIE_TEMP(a));
+    const OutputTrace trace = traceDieTemp(bench, 8);
+    count.check(read_a->read_data == 0x0A0B0C0Du &&
+                    read_b->read_data == (0x807F01FFu & presentBytes(die_count, b)),
+                "reads after back-to-back writes to two words");
+    count.check(traceMatches(trace, a, before_a, die_count, writes) &&
+                    traceMatches(trace, b, before_b, die_count, writes),
+                "back-to-back writes to two words land in order");
+  }
+
+  // Dies at or above DIE_COUNT
+  if (die_count < RRM_DIE_TEMP_WORDS * 4) {
+    const unsigned word = die_count / 4;
+    count.check(bench.write(RRM_REG_DIE_TEMP(word), 0xA5B6C7D8u), "write to a word past the dies");
+    count.check(bench.read(RRM_REG_DIE_TEMP(word)) == (0xA5B6C7D8u & presentBytes(die_count, word)),
+                "bytes past DIE_COUNT read 0");
+    count.check(bench.write(RRM_REG_DIE_TEMP(RRM_DIE_TEMP_WORDS - 1), 0xFFFFFFFFu),
+                "write to the last word accepted");
+    count.check(bench.read(RRM_REG_DIE_TEMP(RRM_DIE_TEMP_WORDS - 1)) ==
+                    presentBytes(die_count, RRM_DIE_TEMP_WORDS - 1),
+                "the last word reads only its dies");
+    bench.idle(kDieTempDelay);
+    if (die_count % 4)
+      count.check(bench.dieTempOutput(word) == (0xA5B6C7D8u & presentBytes(die_count, word)),
+                  "present dies of a partial word take the write");
+  }
+
+  // Unmapped and unaligned offsets around the new registers
+  for (unsigned address : {0x0ECu, 0x0F0u, 0x0F4u, 0x0F8u, 0x0FCu, 0x180u, 0x184u, 0x1FCu, 0x200u,
+                           0x1000u, 0x3FF8u, 0x3FFCu, 0x101u, 0x102u, 0x17Du, 0x07Du, 0x07Eu}) {
+    count.check(bench.read(address, true) == 0, "unmapped read returns 0");
+    count.check(!bench.write(address, 0x12345678u), "unmapped write refused");
+  }
+  bench.read(RRM_REG_TEMP_CFG, false);
+  bench.read(RRM_REG_DIE_TEMP(0), false);
+  bench.read(RRM_REG_DIE_TEMP(RRM_DIE_TEMP_WORDS - 1), false);
+
+  // PSTRB other than 0xF
+  {
+    const uint32_t word_before = bench.read(RRM_REG_DIE_TEMP(1));
+    const uint32_t cfg_before = bench.read(RRM_REG_TEMP_CFG);
+    const uint32_t output_before = bench.dieTempOutput(1);
+    bool refused = true;
+    for (unsigned strobe = 0; strobe < 0xF; ++strobe) {
+      refused = refused && !bench.write(RRM_REG_DIE_TEMP(1), ~word_before, strobe);
+      refused = refused && !bench.write(RRM_REG_TEMP_CFG, ~cfg_before, strobe);
+    }
+    bench.idle(kDieTempDelay + 1);
+    count.check(refused, "partial strobes to DIE_TEMP and TEMP_CFG refused");
+    count.check(bench.read(RRM_REG_DIE_TEMP(1)) == word_before &&
+                    bench.read(RRM_REG_TEMP_CFG) == cfg_before &&
+                    bench.dieTempOutput(1) == output_before,
+                "refused writes change no temperature");
+  }
+
+  // Coefficient table: broadcast to the shadow bank, refused while it is busy
+  {
+    const bool shadow = !bench.model().active();
+    bool broadcast = true;
+    for (unsigned level = 0; level < RRM_LEVELS; ++level) {
+      const uint32_t k = uint8_t(int(level) * 17 - 128);
+      const unsigned address = RRM_TBL_TEMP_COEF_ENTRY(level);
+      broadcast = broadcast && bench.write(address, k);
+      broadcast = broadcast && bench.dut().tbl_wr_valid && bench.dut().tbl_wr_addr == address &&
+                  bench.dut().tbl_wr_data == k && bool(bench.dut().tbl_wr_bank) == shadow;
+      bench.idle(1);
+      broadcast = broadcast && !bench.dut().tbl_wr_valid;
+    }
+    count.check(RRM_TBL_TEMP_COEF_ENTRY(14) == 0x5D38u, "coefficient of level 14 at 0x5D38");
+    count.check(broadcast, "coefficient writes broadcast to the shadow bank");
+    count.check(bench.read(RRM_TBL_TEMP_COEF) == 0, "coefficients read 0");
+    count.check(!bench.write(RRM_TBL_TEMP_COEF, 0x40, 0x1), "partial coefficient write refused");
+
+    bench.force_bind = true;
+    bench.force_bind_bank = shadow;
+    bench.idle(1);
+    bench.force_bind = false;
+    count.check(!bench.write(RRM_TBL_TEMP_COEF_ENTRY(3), 0x7F), "coefficient refused, shadow busy");
+    count.check(!bench.dut().tbl_wr_valid, "refused coefficient is not broadcast");
+    bench.force_release = true;
+    bench.force_release_bank = shadow;
+    bench.idle(1);
+    bench.force_release = false;
+    count.check(bench.write(RRM_TBL_TEMP_COEF_ENTRY(3), 0x7F), "coefficient accepted after release");
+    count.check(bench.dut().tbl_wr_valid && bench.dut().tbl_wr_data == 0x7F, "and broadcast");
+  }
+
+  bench.reset(2, 0);
+}
+
 unsigned randomAddress(Bench& bench) {
   const unsigned pick = bench.random(100);
   if (pick < 35) return bench.random(20) * 4;
   if (pick < 50) return RRM_REG_COUNTER(bench.random(RRM_CNT_COUNT));
   if (pick < 80) return RRM_REG_TABLE_BASE + 4 * bench.random(0x800);
   if (pick < 85) return RRM_REG_TABLE_BASE + bench.random(0x2000);
-  if (pick < 90) return 0x50 + 4 * bench.random(12);
+  if (pick < 88) return 0x50 + 4 * bench.random(12);
+  if (pick < 92) return RRM_REG_DIE_TEMP_BASE + 4 * bench.random(36);
   if (pick < 95) return RRM_REG_COUNTER(RRM_CNT_COUNT) + 4 * bench.random(64);
   return bench.rng() & 0xFFFF;
 }
@@ -1037,14 +1381,12 @@ int main(int argc, char** argv) {
   count.check(!bench.write(RRM_REG_VERSION, ~RRM_VERSION_VALUE), "second write to VERSION refused");
   count.check(bench.read(RRM_REG_ID) == RRM_ID_VALUE, "ID unchanged");
   count.check(bench.read(RRM_REG_VERSION) == RRM_VERSION_VALUE, "VERSION unchanged");
-  bench.read(0x007C, true);
   bench.read(RRM_REG_EVENT_STATUS + 1, true);
   bench.read(RRM_REG_COUNTER(RRM_CNT_COUNT), true);
   bench.read(0x3FFC, true);
   bench.read(0x6000, true);
   bench.read(0xFFFC, true);
   bench.read(RRM_REG_TRUST + 2, true);
-  count.check(!bench.write(0x007C, 1), "write to unmapped 0x07C refused");
   count.check(!bench.write(RRM_REG_WL_LAST + 2, 1), "unaligned write to WL_LAST refused");
   count.check(!bench.write(RRM_REG_INTERP_CFG, 0x101, 0x1), "partial strobe to INTERP_CFG refused");
 
@@ -1349,6 +1691,7 @@ int main(int argc, char** argv) {
   }
 
   testDrainSpan(bench);
+  testTemperatures(bench);
 
   // RANDOM TRAFFIC WITH RESETS
   bench.event_rate = 20;
