@@ -40,8 +40,7 @@ module rrm_regs_checker #(
     input wire [`RRM_USEC_PORT_W-1:0] usec_count,
     input wire        cfg_temp_enable,
     input wire [`RRM_TEMP_W-1:0] cfg_temp_ref,
-    input wire [`RRM_TEMP_W*DIE_COUNT-1:0] cfg_die_temp,
-    input wire        die_temp_newest_pending
+    input wire [`RRM_TEMP_W*DIE_COUNT-1:0] cfg_die_temp
 );
 
   localparam [`RRM_APB_ADDR_W-1:0] EVENT_HI = 16'h0078;
@@ -362,10 +361,9 @@ module rrm_regs_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       die_temp_access && s_apb_pwrite && (s_apb_pstrb == 4'hF) |-> !s_apb_pslverr);
 
-  // A read's access phase follows its own setup cycle, so the newest stage of
-  // the write delay is never read.
-  a_newest_write_not_read :
-  assert property (@(posedge clk) disable iff (!rst_n) die_temp_newest_pending |-> !access);
+  // The register file reads a DIE_TEMP word in the cycle before the access.
+  a_die_temp_address_held :
+  assert property (@(posedge clk) disable iff (!rst_n) die_temp_access |-> $stable(s_apb_paddr));
 
 endmodule
 
@@ -408,6 +406,5 @@ bind rrm_regs rrm_regs_checker #(
     .usec_count   (usec_count),
     .cfg_temp_enable(cfg_temp_enable),
     .cfg_temp_ref (cfg_temp_ref),
-    .cfg_die_temp (cfg_die_temp),
-    .die_temp_newest_pending(u_temp.pending_valid_reg[0])
+    .cfg_die_temp (cfg_die_temp)
 );

@@ -6,8 +6,8 @@ module rrm_regs_cover (
     input wire write_refused,
     input wire both_clamps,
     input wire clamp_clear_events,
-    input wire die_temp_forward_stage1,
-    input wire die_temp_forward_stage2,
+    input wire die_temp_read_setup,
+    input wire [2:0] die_temp_match,
     input wire die_temp_two_words_pending,
     input wire die_temp_one_word_twice,
     input wire die_temp_absent_dies,
@@ -27,11 +27,17 @@ module rrm_regs_cover (
   cover property (@(posedge clk) disable iff (!rst_n) clamp_clear_events);
 
   // DIE TEMPERATURES
+  // A read takes its word in its setup cycle from the newest pending write.
+  die_temp_read_forward_stage0 :
+  cover property (@(posedge clk) disable iff (!rst_n) die_temp_read_setup && die_temp_match[0]);
+
   die_temp_read_forward_stage1 :
-  cover property (@(posedge clk) disable iff (!rst_n) die_temp_forward_stage1);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      die_temp_read_setup && die_temp_match[1] && !die_temp_match[0]);
 
   die_temp_read_forward_stage2 :
-  cover property (@(posedge clk) disable iff (!rst_n) die_temp_forward_stage2);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      die_temp_read_setup && die_temp_match[2] && !die_temp_match[1] && !die_temp_match[0]);
 
   die_temp_two_words_in_flight :
   cover property (@(posedge clk) disable iff (!rst_n) die_temp_two_words_pending);
@@ -56,10 +62,12 @@ bind rrm_regs rrm_regs_cover u_rrm_regs_cover (
     .both_clamps(cnt_event[RRM_CNT_PRED_CLAMP] && cnt_pred_clamp_defaults),
     .clamp_clear_events(wr_ok && counter_hit && (counter_index == RRM_CNT_PRED_CLAMP) &&
                         (cnt_event[RRM_CNT_PRED_CLAMP] || cnt_pred_clamp_defaults)),
-    .die_temp_forward_stage1(rd_ok && die_temp_hit && u_temp.pending_valid_reg[1] &&
-                             (u_temp.pending_word_reg[1] == u_temp.word)),
-    .die_temp_forward_stage2(rd_ok && die_temp_hit && u_temp.pending_valid_reg[2] &&
-                             (u_temp.pending_word_reg[2] == u_temp.word)),
+    .die_temp_read_setup(s_apb_psel && !s_apb_penable && !s_apb_pwrite && die_temp_hit),
+    .die_temp_match({
+      u_temp.pending_valid_reg[2] && (u_temp.pending_word_reg[2] == u_temp.word),
+      u_temp.pending_valid_reg[1] && (u_temp.pending_word_reg[1] == u_temp.word),
+      u_temp.pending_valid_reg[0] && (u_temp.pending_word_reg[0] == u_temp.word)
+    }),
     .die_temp_two_words_pending(u_temp.pending_valid_reg[0] && u_temp.pending_valid_reg[2] &&
                                 (u_temp.pending_word_reg[0] != u_temp.pending_word_reg[2])),
     .die_temp_one_word_twice(u_temp.pending_valid_reg[0] && u_temp.pending_valid_reg[2] &&

@@ -51,7 +51,10 @@ module rrm_regs_temp #(
   wire                       array_write;
   wire    [      WORD_W-1:0] array_word;
   wire    [      DATA_W-1:0] array_data;
+  reg     [      DATA_W-1:0] newest_word;
+  reg     [      DATA_W-1:0] read_word_reg;
   integer                    stage;
+  integer                    shift;
 
   assign aligned = (address[WORD_LSB-1:0] == {WORD_LSB{1'b0}});
   assign temp_cfg_hit = (address == RRM_REG_TEMP_CFG);
@@ -111,10 +114,10 @@ module rrm_regs_temp #(
       pending_word_reg[0] <= word;
       pending_data_reg[0] <= write_data & present_mask;
     end
-    for (stage = 1; stage < STAGES; stage = stage + 1) begin
-      if (pending_valid_reg[stage-1]) begin
-        pending_word_reg[stage] <= pending_word_reg[stage-1];
-        pending_data_reg[stage] <= pending_data_reg[stage-1];
+    for (shift = 1; shift < STAGES; shift = shift + 1) begin
+      if (pending_valid_reg[shift-1]) begin
+        pending_word_reg[shift] <= pending_word_reg[shift-1];
+        pending_data_reg[shift] <= pending_data_reg[shift-1];
       end
     end
   end
@@ -143,21 +146,34 @@ module rrm_regs_temp #(
   endgenerate
 
   // READBACK
-  // A read returns the newest write to its word. Its access phase follows its
-  // own setup cycle, so stage 0 never holds a write that it must see.
+  // The word is read one cycle ahead, from the address of the setup phase,
+  // so the APB read path starts at a register. The newest pending write to
+  // the word wins over older ones and over the array.
+  always @(*) begin
+    newest_word = stored_words[word*DATA_W+:DATA_W];
+    for (stage = STAGES - 1; stage >= 0; stage = stage - 1) begin
+      if (pending_valid_reg[stage] && (pending_word_reg[stage] == word)) begin
+        newest_word = pending_data_reg[stage];
+      end
+    end
+  end
+
+  // An access held through reset reads the reset value.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_word_reg <= {DIES_PER_WORD{RRM_DIE_TEMP_RESET}} & present_mask;
+    end else begin
+      read_word_reg <= newest_word;
+    end
+  end
+
   always @(*) begin
     read_data = {DATA_W{1'b0}};
     if (temp_cfg_hit) begin
       read_data[RRM_TEMP_ENABLE_BIT] = temp_enable_reg;
       read_data[RRM_TEMP_REF_LSB+:TEMP_W] = temp_ref_reg;
     end else if (die_temp_hit) begin
-      if (pending_valid_reg[1] && (pending_word_reg[1] == word)) begin
-        read_data = pending_data_reg[1];
-      end else if (pending_valid_reg[2] && (pending_word_reg[2] == word)) begin
-        read_data = pending_data_reg[2];
-      end else begin
-        read_data = stored_words[word*DATA_W+:DATA_W];
-      end
+      read_data = read_word_reg;
     end
   end
 

@@ -528,14 +528,14 @@ class Bench {
 
   // Reset with the APB master in one of three states: idle, in a setup
   // phase, or in an access phase that it holds through the reset.
-  void reset(unsigned cycles, unsigned apb_state) {
+  void reset(unsigned cycles, unsigned apb_state, unsigned held_address = RRM_REG_ID) {
     current_.reset();
     queue_.clear();
     phase_ = Phase::kIdle;
     gap_ = 0;
     if (apb_state != 0) {
       auto held = std::make_shared<Transfer>();
-      held->address = RRM_REG_ID;
+      held->address = held_address;
       current_ = held;
       phase_ = apb_state == 1 ? Phase::kSetup : Phase::kAccess;
       held_in_reset_ = held;
@@ -1175,6 +1175,21 @@ void testTemperatures(Bench& bench) {
     count.check(traceMatches(trace, a, before_a, die_count, writes) &&
                     traceMatches(trace, b, before_b, die_count, writes),
                 "back-to-back writes to two words land in order");
+  }
+
+  // Reads held through a reset return the reset value, also with a write in flight
+  for (unsigned apb_state : {1u, 2u}) {
+    const unsigned word = last_word;
+    const uint32_t reset_value = 0x19191919u & presentBytes(die_count, word);
+    count.check(bench.write(RRM_REG_DIE_TEMP(word), 0x01020304u), "write before the reset");
+    bench.idle(kDieTempDelay);
+    queueWrite(bench, RRM_REG_DIE_TEMP(word), 0x05060708u);
+    while (bench.busy()) bench.idle(1);
+    bench.reset(1, apb_state, RRM_REG_DIE_TEMP(word));
+    bench.idle(apb_state == 1 ? 2 : 1);
+    count.check(bench.held_in_reset_->done && !bench.held_in_reset_->error &&
+                    bench.held_in_reset_->read_data == reset_value,
+                "DIE_TEMP read held through reset returns the reset value");
   }
 
   // Dies at or above DIE_COUNT
