@@ -223,6 +223,7 @@ module rrm_top #(
   wire [            RRM_INTERP_T_W-1:0] lookup_weight;
   wire [                RRM_CONF_W-1:0] lookup_min_conf;
   wire                                  lookup_bank;
+  wire [          RRM_TEMP_DELTA_W-1:0] lookup_temp_delta;
   wire                                  result_valid;
   wire [                 RRM_CTX_W-1:0] result_ctx;
   wire [                 RRM_GEN_W-1:0] result_gen;
@@ -231,7 +232,8 @@ module rrm_top #(
   wire [                  RRM_PT_W-1:0] result_pt;
   wire [              RRM_CW_COUNT-1:0] result_cwmask;
   wire                                  result_hit;
-  wire [             RRM_OFFSETS_W-1:0] result_offsets;
+  wire [          RRM_HC_OFFSETS_W-1:0] result_offsets;
+  wire [          RRM_TEMP_TERMS_W-1:0] result_temp;
   wire [                RRM_CONF_W-1:0] result_conf;
   wire [              RRM_BLKGEN_W-1:0] result_blkgen;
   wire                                  first_valid;
@@ -246,7 +248,7 @@ module rrm_top #(
   wire [                RRM_ZONE_W-1:0] upd_zone;
   wire [                  RRM_PT_W-1:0] upd_pt;
   wire [                RRM_LEVELS-1:0] upd_levels;
-  wire [             RRM_OFFSETS_W-1:0] upd_offsets;
+  wire [          RRM_HC_OFFSETS_W-1:0] upd_offsets;
   wire [              RRM_BLKGEN_W-1:0] upd_blkgen;
   wire                                  lookup_parity_valid;
   wire [             `RRM_HC_KEY_W-1:0] lookup_parity_key;
@@ -781,6 +783,7 @@ module rrm_top #(
       .lookup_min_conf    (lookup_min_conf),
       .lookup_extrap      (lookup_extrap),
       .lookup_bank        (lookup_bank),
+      .lookup_temp_delta  (lookup_temp_delta),
       .tbl_wr_valid       (tbl_wr_valid),
       .tbl_wr_bank        (tbl_wr_bank),
       .tbl_wr_addr        (tbl_wr_addr),
@@ -794,6 +797,7 @@ module rrm_top #(
       .result_cwmask      (result_cwmask),
       .result_hit         (result_hit),
       .result_offsets     (result_offsets),
+      .result_temp        (result_temp),
       .result_conf        (result_conf),
       .result_blkgen      (result_blkgen),
       .first_valid        (first_valid),

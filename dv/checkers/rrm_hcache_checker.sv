@@ -16,6 +16,7 @@ module rrm_hcache_checker #(
     input wire [`RRM_ZONE_W-1:0] lookup_zone,
     input wire lookup_nbr_valid,
     input wire [`RRM_ZONE_W-1:0] lookup_nbr_zone,
+    input wire [`RRM_TEMP_DELTA_W-1:0] lookup_temp_delta,
     input wire result_valid,
     input wire [`RRM_CTX_W-1:0] result_ctx,
     input wire [`RRM_GEN_W-1:0] result_gen,
@@ -24,13 +25,14 @@ module rrm_hcache_checker #(
     input wire [`RRM_PT_W-1:0] result_pt,
     input wire [`RRM_CW_COUNT-1:0] result_cwmask,
     input wire result_hit,
-    input wire [`RRM_OFFSETS_W-1:0] result_offsets,
+    input wire [`RRM_HC_OFFSETS_W-1:0] result_offsets,
+    input wire [`RRM_TEMP_TERMS_W-1:0] result_temp,
     input wire [`RRM_CONF_W-1:0] result_conf,
     input wire first_valid,
     input wire [`RRM_CTX_W-1:0] first_ctx,
     input wire [`RRM_OFFSETS_W-1:0] first_offsets,
     input wire [`RRM_INTERP_T_W-1:0] interp_weight,
-    input wire [`RRM_OFFSETS_W-1:0] nbr_offsets,
+    input wire [`RRM_HC_OFFSETS_W-1:0] nbr_offsets,
     input wire extrap,
     input wire [`RRM_LEVELS-1:0] pt_levels,
     input wire [`RRM_OFFSETS_W-1:0] level_low,
@@ -38,7 +40,7 @@ module rrm_hcache_checker #(
     input wire cnt_pred_clamp,
     input wire upd_valid,
     input wire upd_ready,
-    input wire [`RRM_DIE_W+`RRM_BLOCK_W+`RRM_ZONE_W+`RRM_PT_W+`RRM_LEVELS+`RRM_OFFSETS_W+`RRM_BLKGEN_W-1:0] upd_payload,
+    input wire [`RRM_DIE_W+`RRM_BLOCK_W+`RRM_ZONE_W+`RRM_PT_W+`RRM_LEVELS+`RRM_HC_OFFSETS_W+`RRM_BLKGEN_W-1:0] upd_payload,
     input wire s_erase_valid,
     input wire s_erase_ready,
     input wire [`RRM_ERASE_W-1:0] s_erase_data,
@@ -71,77 +73,83 @@ module rrm_hcache_checker #(
 
   wire member_result = (result_ctx >= CTX_COUNT);
 
-  // Every level of a lies between the same levels of low and high, in either order.
-  function automatic bit levels_between(input [`RRM_OFFSETS_W-1:0] a,
-                                        input [`RRM_OFFSETS_W-1:0] low,
-                                        input [`RRM_OFFSETS_W-1:0] high);
-    levels_between = 1'b1;
-    for (int level = 0; level < `RRM_LEVELS; level++) begin
-      int value = $signed(a[level*`RRM_OFS_W+:`RRM_OFS_W]);
-      int bound_a = $signed(low[level*`RRM_OFS_W+:`RRM_OFS_W]);
-      int bound_b = $signed(high[level*`RRM_OFS_W+:`RRM_OFS_W]);
-      if (value < ((bound_a < bound_b) ? bound_a : bound_b) ||
-          value > ((bound_a > bound_b) ? bound_a : bound_b)) begin
-        levels_between = 1'b0;
-      end
-    end
-  endfunction
+  localparam integer TERM_W = `RRM_TEMP_TERMS_W / `RRM_LEVELS;
 
   function automatic int level_value(input [`RRM_OFFSETS_W-1:0] a, input int level);
     level_value = $signed(a[level*`RRM_OFS_W+:`RRM_OFS_W]);
   endfunction
 
-  // The offsets with every level of the page type clamped to its legal range.
+  function automatic int entry_value(input [`RRM_HC_OFFSETS_W-1:0] a, input int level);
+    entry_value = $signed(a[level*`RRM_HC_OFS_W+:`RRM_HC_OFS_W]);
+  endfunction
+
+  function automatic int term_value(input [`RRM_TEMP_TERMS_W-1:0] a, input int level);
+    term_value = $signed(a[level*TERM_W+:TERM_W]);
+  endfunction
+
+  // The entry plus the term, every level of the page type clamped to its
+  // legal range, and the other levels cut to 7 bits.
   function automatic [`RRM_OFFSETS_W-1:0] clamp_levels(
-      input [`RRM_OFFSETS_W-1:0] a, input [`RRM_LEVELS-1:0] levels, input [`RRM_OFFSETS_W-1:0] low,
+      input [`RRM_HC_OFFSETS_W-1:0] a, input [`RRM_TEMP_TERMS_W-1:0] terms,
+      input [`RRM_LEVELS-1:0] levels, input [`RRM_OFFSETS_W-1:0] low,
       input [`RRM_OFFSETS_W-1:0] high);
-    clamp_levels = a;
     for (int level = 0; level < `RRM_LEVELS; level++) begin
+      int value = entry_value(a, level) + term_value(terms, level);
+      clamp_levels[level*`RRM_OFS_W+:`RRM_OFS_W] = value[`RRM_OFS_W-1:0];
       if (levels[level]) begin
-        if (level_value(a, level) < level_value(low, level)) begin
+        if (value < level_value(low, level)) begin
           clamp_levels[level*`RRM_OFS_W+:`RRM_OFS_W] = low[level*`RRM_OFS_W+:`RRM_OFS_W];
-        end else if (level_value(a, level) > level_value(high, level)) begin
+        end else if (value > level_value(high, level)) begin
           clamp_levels[level*`RRM_OFS_W+:`RRM_OFS_W] = high[level*`RRM_OFS_W+:`RRM_OFS_W];
         end
       end
     end
   endfunction
 
-  // Some level of the page type lies outside its legal range.
-  function automatic bit any_outside(input [`RRM_OFFSETS_W-1:0] a, input [`RRM_LEVELS-1:0] levels,
-                                     input [`RRM_OFFSETS_W-1:0] low,
-                                     input [`RRM_OFFSETS_W-1:0] high);
+  // Some level of the page type, entry plus term, lies outside its legal range.
+  function automatic bit any_outside(
+      input [`RRM_HC_OFFSETS_W-1:0] a, input [`RRM_TEMP_TERMS_W-1:0] terms,
+      input [`RRM_LEVELS-1:0] levels, input [`RRM_OFFSETS_W-1:0] low,
+      input [`RRM_OFFSETS_W-1:0] high);
     any_outside = 1'b0;
     for (int level = 0; level < `RRM_LEVELS; level++) begin
-      if (levels[level] && (level_value(
-              a, level
-          ) < level_value(
-              low, level
-          ) || level_value(
-              a, level
-          ) > level_value(
-              high, level
-          ))) begin
+      int value = entry_value(a, level) + term_value(terms, level);
+      if (levels[level] && (value < level_value(low, level) || value > level_value(high, level))) begin
         any_outside = 1'b1;
       end
     end
   endfunction
 
-  // Every level of the page type either sits at one of its bounds, or lies
-  // between z and n when interpolating, or on the far side of z from n when
-  // extrapolating.
+  // A first read with no level of the page type outside its range.
+  function automatic bit first_inside(input [`RRM_OFFSETS_W-1:0] a, input [`RRM_LEVELS-1:0] levels,
+                                      input [`RRM_OFFSETS_W-1:0] low,
+                                      input [`RRM_OFFSETS_W-1:0] high);
+    first_inside = 1'b1;
+    for (int level = 0; level < `RRM_LEVELS; level++) begin
+      int value = level_value(a, level);
+      if (levels[level] && (value < level_value(low, level) || value > level_value(high, level))) begin
+        first_inside = 1'b0;
+      end
+    end
+  endfunction
+
+  // Every level of the page type either sits at one of its bounds, or less
+  // its term lies between z and n when interpolating, or on the far side of z
+  // from n when extrapolating.
   function automatic bit levels_predicted(
-      input [`RRM_OFFSETS_W-1:0] a, input [`RRM_OFFSETS_W-1:0] zone, input [`RRM_OFFSETS_W-1:0] nbr,
-      input bit away, input [`RRM_LEVELS-1:0] levels, input [`RRM_OFFSETS_W-1:0] low,
+      input [`RRM_OFFSETS_W-1:0] a, input [`RRM_HC_OFFSETS_W-1:0] zone,
+      input [`RRM_HC_OFFSETS_W-1:0] nbr, input [`RRM_TEMP_TERMS_W-1:0] terms, input bit away,
+      input [`RRM_LEVELS-1:0] levels, input [`RRM_OFFSETS_W-1:0] low,
       input [`RRM_OFFSETS_W-1:0] high);
     levels_predicted = 1'b1;
     for (int level = 0; level < `RRM_LEVELS; level++) begin
       int value = level_value(a, level);
-      int z = level_value(zone, level);
-      int n = level_value(nbr, level);
+      int moved = value - term_value(terms, level);
+      int z = entry_value(zone, level);
+      int n = entry_value(nbr, level);
       bit at_bound = value == level_value(low, level) || value == level_value(high, level);
-      bit placed = away ? ((value - z) * (n - z) <= 0) :
-          (value >= ((z < n) ? z : n) && value <= ((z > n) ? z : n));
+      bit placed = away ? ((moved - z) * (n - z) <= 0) :
+          (moved >= ((z < n) ? z : n) && moved <= ((z > n) ? z : n));
       if (levels[level] && !at_bound && !placed) levels_predicted = 1'b0;
     end
   endfunction
@@ -170,7 +178,7 @@ module rrm_hcache_checker #(
 
   a_miss_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      result_valid && !result_hit |-> result_offsets == 105'd0 && result_conf == 4'd0);
+      result_valid && !result_hit |-> result_offsets == 120'd0 && result_conf == 4'd0);
 
   // EVENT PULSES
   a_hit_pulse :
@@ -232,21 +240,21 @@ module rrm_hcache_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) first_valid && !$past(
       lookup_nbr_valid, 3
   ) |-> first_offsets == clamp_levels(
-      $past(result_offsets), $past(pt_levels), $past(level_low), $past(level_high)
+      $past(result_offsets), $past(result_temp), $past(pt_levels), $past(level_low), $past(level_high)
   ));
 
   a_first_unqualified :
   assert property (@(posedge clk) disable iff (!rst_n) first_valid && $past(
       interp_weight
   ) == 0 |-> first_offsets == clamp_levels(
-      $past(result_offsets), $past(pt_levels), $past(level_low), $past(level_high)
+      $past(result_offsets), $past(result_temp), $past(pt_levels), $past(level_low), $past(level_high)
   ));
 
-  a_first_miss_zero :
+  a_first_miss_term :
   assert property (@(posedge clk) disable iff (!rst_n) first_valid && !$past(
       result_hit
   ) |-> first_offsets == clamp_levels(
-      105'd0, $past(pt_levels), $past(level_low), $past(level_high)
+      120'd0, $past(result_temp), $past(pt_levels), $past(level_low), $past(level_high)
   ));
 
   a_first_predicted :
@@ -254,23 +262,13 @@ module rrm_hcache_checker #(
       interp_weight
   ) != 0 |-> levels_predicted(
       first_offsets,
-      $past(
-          result_offsets
-      ),
-      $past(
-          nbr_offsets
-      ),
-      $past(
-          extrap
-      ),
-      $past(
-          pt_levels
-      ),
-      $past(
-          level_low
-      ),
-      $past(
-          level_high)
+      $past(result_offsets),
+      $past(nbr_offsets),
+      $past(result_temp),
+      $past(extrap),
+      $past(pt_levels),
+      $past(level_low),
+      $past(level_high)
   ));
 
   // A clamp leaves a level at a bound, and a range that holds every value
@@ -282,13 +280,20 @@ module rrm_hcache_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) first_valid && $past(
       interp_weight
   ) == 0 |-> cnt_pred_clamp == any_outside(
-      $past(result_offsets), $past(pt_levels), $past(level_low), $past(level_high)
+      $past(result_offsets), $past(result_temp), $past(pt_levels), $past(level_low), $past(level_high)
   ));
 
   a_first_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) first_valid && !cnt_pred_clamp |-> !any_outside(
+  assert property (@(posedge clk) disable iff (!rst_n) first_valid && !cnt_pred_clamp |-> first_inside(
       first_offsets, $past(pt_levels), $past(level_low), $past(level_high)
   ));
+
+  // The term of every level lies in -64 to +63 by its width, and is zero for
+  // a lookup without a temperature difference.
+  a_term_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid && $past(
+      lookup_temp_delta, 2
+  ) == 0 |-> result_temp == 105'd0);
 
   c_member_lookup :
   cover property (@(posedge clk) disable iff (!rst_n) result_valid && member_result);
@@ -386,6 +391,7 @@ bind rrm_hcache rrm_hcache_checker #(
     .lookup_zone(lookup_zone),
     .lookup_nbr_valid(lookup_nbr_valid),
     .lookup_nbr_zone(lookup_nbr_zone),
+    .lookup_temp_delta(lookup_temp_delta),
     .result_valid(result_valid),
     .result_ctx(result_ctx),
     .result_gen(result_gen),
@@ -395,6 +401,7 @@ bind rrm_hcache rrm_hcache_checker #(
     .result_cwmask(result_cwmask),
     .result_hit(result_hit),
     .result_offsets(result_offsets),
+    .result_temp(result_temp),
     .result_conf(result_conf),
     .first_valid(first_valid),
     .first_ctx(first_ctx),

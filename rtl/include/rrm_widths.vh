@@ -108,7 +108,7 @@
 `define RRM_HC_TAG_WAY_W 25
 `define RRM_HC_TAG_LINE_W 200
 `define RRM_HC_LINE_W 224
-`define RRM_HC_DATA_W 130
+`define RRM_HC_DATA_W 145
 `define RRM_HC_GEN_ENTRIES 2048
 `define RRM_HC_GEN_INDEX_W 11
 `define RRM_HC_KEY_W 23

@@ -9,21 +9,22 @@ module rrm_hcache #(
     input wire rst_n,
 
     // LOOKUP REQUEST
-    input wire                       lookup_valid,
-    input wire [     `RRM_CTX_W-1:0] lookup_ctx,
-    input wire [     `RRM_GEN_W-1:0] lookup_gen,
-    input wire [     `RRM_DIE_W-1:0] lookup_die,
-    input wire [   `RRM_BLOCK_W-1:0] lookup_block,
-    input wire [    `RRM_ZONE_W-1:0] lookup_zone,
-    input wire [      `RRM_PT_W-1:0] lookup_pt,
-    input wire                       lookup_host,
-    input wire [  `RRM_CW_COUNT-1:0] lookup_cwmask,
-    input wire                       lookup_nbr_valid,
-    input wire [    `RRM_ZONE_W-1:0] lookup_nbr_zone,
-    input wire [`RRM_INTERP_T_W-1:0] lookup_weight,
-    input wire [    `RRM_CONF_W-1:0] lookup_min_conf,
-    input wire                       lookup_extrap,
-    input wire                       lookup_bank,
+    input wire                         lookup_valid,
+    input wire [       `RRM_CTX_W-1:0] lookup_ctx,
+    input wire [       `RRM_GEN_W-1:0] lookup_gen,
+    input wire [       `RRM_DIE_W-1:0] lookup_die,
+    input wire [     `RRM_BLOCK_W-1:0] lookup_block,
+    input wire [      `RRM_ZONE_W-1:0] lookup_zone,
+    input wire [        `RRM_PT_W-1:0] lookup_pt,
+    input wire                         lookup_host,
+    input wire [    `RRM_CW_COUNT-1:0] lookup_cwmask,
+    input wire                         lookup_nbr_valid,
+    input wire [      `RRM_ZONE_W-1:0] lookup_nbr_zone,
+    input wire [  `RRM_INTERP_T_W-1:0] lookup_weight,
+    input wire [      `RRM_CONF_W-1:0] lookup_min_conf,
+    input wire                         lookup_extrap,
+    input wire                         lookup_bank,
+    input wire [`RRM_TEMP_DELTA_W-1:0] lookup_temp_delta,
 
     // TABLE WRITES
     input wire                       tbl_wr_valid,
@@ -32,17 +33,18 @@ module rrm_hcache #(
     input wire [`RRM_APB_DATA_W-1:0] tbl_wr_data,
 
     // LOOKUP RESULT
-    output wire                      result_valid,
-    output wire [    `RRM_CTX_W-1:0] result_ctx,
-    output wire [    `RRM_GEN_W-1:0] result_gen,
-    output wire [    `RRM_DIE_W-1:0] result_die,
-    output wire                      result_host,
-    output wire [     `RRM_PT_W-1:0] result_pt,
-    output wire [ `RRM_CW_COUNT-1:0] result_cwmask,
-    output wire                      result_hit,
-    output wire [`RRM_OFFSETS_W-1:0] result_offsets,
-    output wire [   `RRM_CONF_W-1:0] result_conf,
-    output wire [ `RRM_BLKGEN_W-1:0] result_blkgen,
+    output wire                         result_valid,
+    output wire [       `RRM_CTX_W-1:0] result_ctx,
+    output wire [       `RRM_GEN_W-1:0] result_gen,
+    output wire [       `RRM_DIE_W-1:0] result_die,
+    output wire                         result_host,
+    output wire [        `RRM_PT_W-1:0] result_pt,
+    output wire [    `RRM_CW_COUNT-1:0] result_cwmask,
+    output wire                         result_hit,
+    output wire [`RRM_HC_OFFSETS_W-1:0] result_offsets,
+    output wire [`RRM_TEMP_TERMS_W-1:0] result_temp,
+    output wire [      `RRM_CONF_W-1:0] result_conf,
+    output wire [    `RRM_BLKGEN_W-1:0] result_blkgen,
 
     // FIRST READ OFFSETS
     output wire                      first_valid,
@@ -50,15 +52,15 @@ module rrm_hcache #(
     output wire [`RRM_OFFSETS_W-1:0] first_offsets,
 
     // CACHE UPDATE
-    input  wire                      upd_valid,
-    output wire                      upd_ready,
-    input  wire [    `RRM_DIE_W-1:0] upd_die,
-    input  wire [  `RRM_BLOCK_W-1:0] upd_block,
-    input  wire [   `RRM_ZONE_W-1:0] upd_zone,
-    input  wire [     `RRM_PT_W-1:0] upd_pt,
-    input  wire [   `RRM_LEVELS-1:0] upd_levels,
-    input  wire [`RRM_OFFSETS_W-1:0] upd_offsets,
-    input  wire [ `RRM_BLKGEN_W-1:0] upd_blkgen,
+    input  wire                         upd_valid,
+    output wire                         upd_ready,
+    input  wire [       `RRM_DIE_W-1:0] upd_die,
+    input  wire [     `RRM_BLOCK_W-1:0] upd_block,
+    input  wire [      `RRM_ZONE_W-1:0] upd_zone,
+    input  wire [        `RRM_PT_W-1:0] upd_pt,
+    input  wire [      `RRM_LEVELS-1:0] upd_levels,
+    input  wire [`RRM_HC_OFFSETS_W-1:0] upd_offsets,
+    input  wire [    `RRM_BLKGEN_W-1:0] upd_blkgen,
 
     // ERASE NOTIFY
     input  wire                    s_erase_valid,
@@ -97,7 +99,7 @@ module rrm_hcache #(
   localparam integer TAG_WAY_W = RRM_KEY_W + 2;
   localparam integer TAG_LINE_W = WAYS * TAG_WAY_W;
   localparam integer LINE_W = TAG_LINE_W + WAYS * AGE_W;
-  localparam integer DATA_W = RRM_OFFSETS_W + RRM_PT_COUNT + RRM_CONF_W + RRM_LEVELS + 2;
+  localparam integer DATA_W = RRM_HC_OFFSETS_W + RRM_PT_COUNT + RRM_CONF_W + RRM_LEVELS + 2;
   localparam integer SWEEP_COUNT = (CACHE_SETS > GEN_ENTRIES) ? CACHE_SETS : GEN_ENTRIES;
   localparam integer SWEEP_W = $clog2(SWEEP_COUNT);
   localparam integer SWEEP_LAST = SWEEP_COUNT - 1;
@@ -185,6 +187,7 @@ module rrm_hcache #(
       .lookup_min_conf  (lookup_min_conf),
       .lookup_extrap    (lookup_extrap),
       .lookup_bank      (lookup_bank),
+      .lookup_temp_delta(lookup_temp_delta),
       .tbl_wr_valid     (tbl_wr_valid),
       .tbl_wr_bank      (tbl_wr_bank),
       .tbl_wr_addr      (tbl_wr_addr),
@@ -209,6 +212,7 @@ module rrm_hcache #(
       .result_cwmask    (result_cwmask),
       .result_hit       (result_hit),
       .result_offsets   (result_offsets),
+      .result_temp      (result_temp),
       .result_conf      (result_conf),
       .result_blkgen    (result_blkgen),
       .first_valid      (first_valid),

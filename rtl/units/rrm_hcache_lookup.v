@@ -10,21 +10,22 @@ module rrm_hcache_lookup #(
     input wire rst_n,
 
     // LOOKUP REQUEST
-    input wire                       lookup_valid,
-    input wire [     `RRM_CTX_W-1:0] lookup_ctx,
-    input wire [     `RRM_GEN_W-1:0] lookup_gen,
-    input wire [     `RRM_DIE_W-1:0] lookup_die,
-    input wire [   `RRM_BLOCK_W-1:0] lookup_block,
-    input wire [    `RRM_ZONE_W-1:0] lookup_zone,
-    input wire [      `RRM_PT_W-1:0] lookup_pt,
-    input wire                       lookup_host,
-    input wire [  `RRM_CW_COUNT-1:0] lookup_cwmask,
-    input wire                       lookup_nbr_valid,
-    input wire [    `RRM_ZONE_W-1:0] lookup_nbr_zone,
-    input wire [`RRM_INTERP_T_W-1:0] lookup_weight,
-    input wire [    `RRM_CONF_W-1:0] lookup_min_conf,
-    input wire                       lookup_extrap,
-    input wire                       lookup_bank,
+    input wire                         lookup_valid,
+    input wire [       `RRM_CTX_W-1:0] lookup_ctx,
+    input wire [       `RRM_GEN_W-1:0] lookup_gen,
+    input wire [       `RRM_DIE_W-1:0] lookup_die,
+    input wire [     `RRM_BLOCK_W-1:0] lookup_block,
+    input wire [      `RRM_ZONE_W-1:0] lookup_zone,
+    input wire [        `RRM_PT_W-1:0] lookup_pt,
+    input wire                         lookup_host,
+    input wire [    `RRM_CW_COUNT-1:0] lookup_cwmask,
+    input wire                         lookup_nbr_valid,
+    input wire [      `RRM_ZONE_W-1:0] lookup_nbr_zone,
+    input wire [  `RRM_INTERP_T_W-1:0] lookup_weight,
+    input wire [      `RRM_CONF_W-1:0] lookup_min_conf,
+    input wire                         lookup_extrap,
+    input wire                         lookup_bank,
+    input wire [`RRM_TEMP_DELTA_W-1:0] lookup_temp_delta,
 
     // TABLE WRITES
     input wire                       tbl_wr_valid,
@@ -46,17 +47,18 @@ module rrm_hcache_lookup #(
     input  wire [              `RRM_BLKGEN_W-1:0] gen_rd_data,
 
     // LOOKUP RESULT
-    output reg                      result_valid,
-    output reg [    `RRM_CTX_W-1:0] result_ctx,
-    output reg [    `RRM_GEN_W-1:0] result_gen,
-    output reg [    `RRM_DIE_W-1:0] result_die,
-    output reg                      result_host,
-    output reg [     `RRM_PT_W-1:0] result_pt,
-    output reg [ `RRM_CW_COUNT-1:0] result_cwmask,
-    output reg                      result_hit,
-    output reg [`RRM_OFFSETS_W-1:0] result_offsets,
-    output reg [   `RRM_CONF_W-1:0] result_conf,
-    output reg [ `RRM_BLKGEN_W-1:0] result_blkgen,
+    output reg                         result_valid,
+    output reg [       `RRM_CTX_W-1:0] result_ctx,
+    output reg [       `RRM_GEN_W-1:0] result_gen,
+    output reg [       `RRM_DIE_W-1:0] result_die,
+    output reg                         result_host,
+    output reg [        `RRM_PT_W-1:0] result_pt,
+    output reg [    `RRM_CW_COUNT-1:0] result_cwmask,
+    output reg                         result_hit,
+    output reg [`RRM_HC_OFFSETS_W-1:0] result_offsets,
+    output reg [`RRM_TEMP_TERMS_W-1:0] result_temp,
+    output reg [      `RRM_CONF_W-1:0] result_conf,
+    output reg [    `RRM_BLKGEN_W-1:0] result_blkgen,
 
     // FIRST READ OFFSETS
     output reg                      first_valid,
@@ -91,25 +93,23 @@ module rrm_hcache_lookup #(
   localparam integer TAG_PARITY_BIT = TAG_KEY_LSB + RRM_KEY_W;
   localparam integer TAG_WAY_W = TAG_PARITY_BIT + 1;
   localparam integer TAG_LINE_W = WAYS * TAG_WAY_W;
-  localparam integer DATA_PT_LSB = RRM_OFFSETS_W;
+  localparam integer DATA_PT_LSB = RRM_HC_OFFSETS_W;
   localparam integer DATA_CONF_LSB = DATA_PT_LSB + RRM_PT_COUNT;
   localparam integer DATA_PARITY_LSB = DATA_CONF_LSB + RRM_CONF_W;
   localparam integer DATA_FIELDS = RRM_LEVELS + 2;
   localparam integer DATA_W = DATA_PARITY_LSB + DATA_FIELDS;
   localparam integer BLOCK_KEY_W = RRM_KEY_W - RRM_ZONE_W;
 
-  // INTERPOLATION WIDTHS
-  localparam integer DIFF_W = RRM_OFS_W + 1;
+  // FIRST READ WIDTHS
+  // An entry is 8 bits and the term 7, and an extrapolated sum reaches about
+  // +-430 before the clamp.
+  localparam integer ENTRY_W = RRM_HC_OFS_W;
+  localparam integer TERM_W = RRM_TEMP_TERMS_W / RRM_LEVELS;
+  localparam integer DIFF_W = ENTRY_W + 1;
   localparam integer PRODUCT_W = DIFF_W + RRM_INTERP_T_W;
   localparam integer FRACTION_W = 4;
   localparam integer STEP_W = DIFF_W;
-  localparam integer SUM_W = RRM_OFS_W + 2;
-
-  // LEVEL MAP FIELDS
-  localparam integer LMAP_IDX_W = RRM_LEVEL_IDX_W + 1;
-  localparam [9:0] LMAP_PAGE = RRM_TBL_LEVEL_MAP[15:6];
-  localparam [LMAP_IDX_W-1:0] LMAP_BANK1 = RRM_LEVELS[LMAP_IDX_W-1:0];
-  localparam [RRM_LEVEL_IDX_W-1:0] LMAP_LAST = RRM_LEVELS[RRM_LEVEL_IDX_W-1:0] - 1'b1;
+  localparam integer SUM_W = ENTRY_W + 2;
 
   // REQUEST STAGE
   wire [         SET_W-1:0] set_index;
@@ -212,41 +212,55 @@ module rrm_hcache_lookup #(
     end
   end
 
-  // LEVEL MAP COPY
-  // Page type and legal range of every level, bank 1 above bank 0.
-  wire [RRM_LEVEL_IDX_W-1:0] wr_level;
-  wire                       wr_lmap;
-  wire [     LMAP_IDX_W-1:0] lmap_wr_index;
+  // LEVEL MAP AND COEFFICIENT COPIES
+  wire [2*RRM_LEVELS*RRM_PT_W-1:0] lmap_pt;
+  wire [2*RRM_LEVELS*RRM_OFS_W-1:0] lmap_min;
+  wire [2*RRM_LEVELS*RRM_OFS_W-1:0] lmap_max;
+  wire [2*RRM_LEVELS*RRM_LMAP_WEIGHT_W-1:0] lmap_weight;
+  wire [2*RRM_LEVELS*RRM_TEMP_COEF_W-1:0] coef;
 
-  assign wr_level = wr_addr_reg[5:2];
-  assign wr_lmap = wr_valid_reg && (wr_addr_reg[15:6] == LMAP_PAGE) && (wr_level <= LMAP_LAST);
-  assign lmap_wr_index = {1'b0, wr_level} + (wr_bank_reg ? LMAP_BANK1 : {LMAP_IDX_W{1'b0}});
+  rrm_valley_lmap u_lmap (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .tbl_wr_valid(wr_valid_reg),
+      .tbl_wr_bank (wr_bank_reg),
+      .tbl_wr_addr (wr_addr_reg),
+      .tbl_wr_data (wr_data_reg),
+      .lmap_pt     (lmap_pt),
+      .lmap_min    (lmap_min),
+      .lmap_max    (lmap_max),
+      .lmap_weight (lmap_weight)
+  );
 
-  reg [RRM_PT_W-1:0] lmap_pt_reg[0:2*RRM_LEVELS-1];
-  reg [RRM_OFS_W-1:0] lmap_min_reg[0:2*RRM_LEVELS-1];
-  reg [RRM_OFS_W-1:0] lmap_max_reg[0:2*RRM_LEVELS-1];
+  rrm_hcache_coef u_coef (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .tbl_wr_valid(wr_valid_reg),
+      .tbl_wr_bank (wr_bank_reg),
+      .tbl_wr_addr (wr_addr_reg),
+      .tbl_wr_data (wr_data_reg),
+      .coef        (coef)
+  );
 
-  integer i;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      for (i = 0; i < 2 * RRM_LEVELS; i = i + 1) begin
-        lmap_pt_reg[i]  <= {RRM_PT_W{1'b0}};
-        lmap_min_reg[i] <= {RRM_OFS_W{1'b0}};
-        lmap_max_reg[i] <= {RRM_OFS_W{1'b0}};
-      end
-    end else if (wr_lmap) begin
-      lmap_pt_reg[lmap_wr_index]  <= wr_data_reg[RRM_LMAP_PT_LSB+:RRM_PT_W];
-      lmap_min_reg[lmap_wr_index] <= wr_data_reg[RRM_LMAP_MIN_LSB+:RRM_OFS_W];
-      lmap_max_reg[lmap_wr_index] <= wr_data_reg[RRM_LMAP_MAX_LSB+:RRM_OFS_W];
-    end
-  end
+  // The valley weights are read by the valley tracker only.
+  wire unused_weight = ^lmap_weight;
 
-  wire unused_table_bits = ^{wr_addr_reg[1:0], wr_data_reg[31:23], wr_data_reg[15], wr_data_reg[7:2]};
+  // TEMPERATURE TERM
+  wire [RRM_TEMP_TERMS_W-1:0] terms;
+
+  rrm_hcache_temp u_temp (
+      .clk              (clk),
+      .lookup_valid     (lookup_valid),
+      .lookup_bank      (lookup_bank),
+      .lookup_temp_delta(lookup_temp_delta),
+      .coef             (coef),
+      .terms            (terms)
+  );
 
   // HALF SELECT
-  wire [TAG_LINE_W-1:0] zone_line;
+  wire [ TAG_LINE_W-1:0] zone_line;
   wire [WAYS*DATA_W-1:0] zone_words;
-  wire [TAG_LINE_W-1:0] nbr_line;
+  wire [ TAG_LINE_W-1:0] nbr_line;
   wire [WAYS*DATA_W-1:0] nbr_words;
 
   assign zone_line  = req_set_reg[0] ? odd_tag_rd_data : even_tag_rd_data;
@@ -307,9 +321,8 @@ module rrm_hcache_lookup #(
 
   always @* begin
     for (level = 0; level < RRM_LEVELS; level = level + 1) begin
-      field_ok[level] = ~^{hit_word[DATA_PARITY_LSB+level], hit_word[level*RRM_OFS_W+:RRM_OFS_W]};
-      nbr_field_ok[level] = ~^{nbr_word[DATA_PARITY_LSB+level],
-                               nbr_word[level*RRM_OFS_W+:RRM_OFS_W]};
+      field_ok[level] = ~^{hit_word[DATA_PARITY_LSB+level], hit_word[level*ENTRY_W+:ENTRY_W]};
+      nbr_field_ok[level] = ~^{nbr_word[DATA_PARITY_LSB+level], nbr_word[level*ENTRY_W+:ENTRY_W]};
     end
     field_ok[RRM_LEVELS] = ~^{hit_word[DATA_PARITY_LSB+RRM_LEVELS],
                               hit_word[DATA_PT_LSB+:RRM_PT_COUNT]};
@@ -366,39 +379,38 @@ module rrm_hcache_lookup #(
   // LEGAL RANGES OF THE JOB'S BANK AND PAGE TYPE
   // The ranges are picked here, from registers only, so that the first-read
   // stage holds no more than the arithmetic and the compare.
-  reg [   RRM_LEVELS-1:0] pt_levels;
-  reg [RRM_OFFSETS_W-1:0] level_low;
-  reg [RRM_OFFSETS_W-1:0] level_high;
-  reg [   LMAP_IDX_W-1:0] lmap_index;
+  reg     [   RRM_LEVELS-1:0] pt_levels;
+  reg     [RRM_OFFSETS_W-1:0] level_low;
+  reg     [RRM_OFFSETS_W-1:0] level_high;
+  integer                     entry;
 
   always @* begin
     pt_levels  = {RRM_LEVELS{1'b0}};
     level_low  = {RRM_OFFSETS_W{1'b0}};
     level_high = {RRM_OFFSETS_W{1'b0}};
-    lmap_index = {LMAP_IDX_W{1'b0}};
     for (level = 0; level < RRM_LEVELS; level = level + 1) begin
-      lmap_index = level[LMAP_IDX_W-1:0] + (req_bank_reg ? LMAP_BANK1 : {LMAP_IDX_W{1'b0}});
-      pt_levels[level] = (lmap_pt_reg[lmap_index] == req_pt_reg);
-      level_low[level*RRM_OFS_W+:RRM_OFS_W] = lmap_min_reg[lmap_index];
-      level_high[level*RRM_OFS_W+:RRM_OFS_W] = lmap_max_reg[lmap_index];
+      entry = req_bank_reg ? level + RRM_LEVELS : level;
+      pt_levels[level] = (lmap_pt[entry*RRM_PT_W+:RRM_PT_W] == req_pt_reg);
+      level_low[level*RRM_OFS_W+:RRM_OFS_W] = lmap_min[entry*RRM_OFS_W+:RRM_OFS_W];
+      level_high[level*RRM_OFS_W+:RRM_OFS_W] = lmap_max[entry*RRM_OFS_W+:RRM_OFS_W];
     end
   end
 
   // RESULT REGISTER
-  reg [   BLOCK_KEY_W-1:0] error_block_key_reg;
-  reg [    RRM_ZONE_W-1:0] error_zone_reg;
-  reg [    RRM_ZONE_W-1:0] nbr_error_zone_reg;
-  reg [         SET_W-1:0] error_set_reg;
-  reg [          WAYS-1:0] failed_ways_reg;
-  reg [          WAYS-1:0] nbr_failed_ways_reg;
-  reg                      nbr_usable_reg;
-  reg                      zone_conf_ok_reg;
-  reg [RRM_INTERP_T_W-1:0] interp_weight_reg;
-  reg [ RRM_OFFSETS_W-1:0] nbr_offsets_reg;
-  reg                      extrap_reg;
-  reg [    RRM_LEVELS-1:0] pt_levels_reg;
-  reg [ RRM_OFFSETS_W-1:0] level_low_reg;
-  reg [ RRM_OFFSETS_W-1:0] level_high_reg;
+  reg [     BLOCK_KEY_W-1:0] error_block_key_reg;
+  reg [      RRM_ZONE_W-1:0] error_zone_reg;
+  reg [      RRM_ZONE_W-1:0] nbr_error_zone_reg;
+  reg [           SET_W-1:0] error_set_reg;
+  reg [            WAYS-1:0] failed_ways_reg;
+  reg [            WAYS-1:0] nbr_failed_ways_reg;
+  reg                        nbr_usable_reg;
+  reg                        zone_conf_ok_reg;
+  reg [  RRM_INTERP_T_W-1:0] interp_weight_reg;
+  reg [RRM_HC_OFFSETS_W-1:0] nbr_offsets_reg;
+  reg                        extrap_reg;
+  reg [      RRM_LEVELS-1:0] pt_levels_reg;
+  reg [   RRM_OFFSETS_W-1:0] level_low_reg;
+  reg [   RRM_OFFSETS_W-1:0] level_high_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -429,7 +441,8 @@ module rrm_hcache_lookup #(
       result_pt           <= req_pt_reg;
       result_cwmask       <= req_cwmask_reg;
       result_hit          <= hit;
-      result_offsets      <= hit ? hit_word[RRM_OFFSETS_W-1:0] : {RRM_OFFSETS_W{1'b0}};
+      result_offsets      <= hit ? hit_word[RRM_HC_OFFSETS_W-1:0] : {RRM_HC_OFFSETS_W{1'b0}};
+      result_temp         <= terms;
       result_conf         <= hit ? hit_conf : {RRM_CONF_W{1'b0}};
       result_blkgen       <= gen_rd_data;
       error_set_reg       <= req_set_reg;
@@ -442,7 +455,7 @@ module rrm_hcache_lookup #(
       nbr_usable_reg      <= req_nbr_valid_reg && (|nbr_way_match) && nbr_pt_ok && nbr_conf_ok;
       zone_conf_ok_reg    <= zone_conf_ok;
       interp_weight_reg   <= req_weight_reg;
-      nbr_offsets_reg     <= nbr_word[RRM_OFFSETS_W-1:0];
+      nbr_offsets_reg     <= nbr_word[RRM_HC_OFFSETS_W-1:0];
       extrap_reg          <= req_extrap_reg;
       pt_levels_reg       <= pt_levels;
       level_low_reg       <= level_low;
@@ -473,16 +486,21 @@ module rrm_hcache_lookup #(
   // extrapolating. Rounding is odd-symmetric, so z - r is formed as
   // z + round((z - n) * t / 16) by swapping the subtractor's operands. The
   // product's fraction gives a carry into the sum when it is at least one
-  // half, or more than one half for a negative product. An extrapolated sum
-  // can leave the 7-bit range, so it is kept at full width until the clamp.
-  reg        [     RRM_OFS_W-1:0] zone_offset;
-  reg        [     RRM_OFS_W-1:0] nbr_offset;
+  // half, or more than one half for a negative product.
+  //
+  // The term c is added beside the clamp rather than ahead of it: the moved
+  // value u = z +- r is compared with the bounds less c, which come from
+  // registers and are ready early, while u + c is formed in parallel.
+  reg        [       ENTRY_W-1:0] zone_offset;
+  reg        [       ENTRY_W-1:0] nbr_offset;
   reg signed [        DIFF_W-1:0] difference;
   reg signed [     PRODUCT_W-1:0] product;
   reg        [        STEP_W-1:0] step;
   reg                             negative;
   reg                             round_up;
-  reg signed [         SUM_W-1:0] sum;
+  reg signed [         SUM_W-1:0] moved;
+  reg signed [         SUM_W-1:0] term;
+  reg        [     RRM_OFS_W-1:0] sum;
   reg signed [         SUM_W-1:0] low;
   reg signed [         SUM_W-1:0] high;
   reg        [ RRM_OFFSETS_W-1:0] clamped_offsets;
@@ -502,19 +520,28 @@ module rrm_hcache_lookup #(
     clamp_low = {RRM_LEVELS{1'b0}};
     clamp_high = {RRM_LEVELS{1'b0}};
     for (level = 0; level < RRM_LEVELS; level = level + 1) begin
-      zone_offset = result_offsets[level*RRM_OFS_W+:RRM_OFS_W];
-      nbr_offset  = nbr_offsets_reg[level*RRM_OFS_W+:RRM_OFS_W];
+      zone_offset = result_offsets[level*ENTRY_W+:ENTRY_W];
+      nbr_offset  = nbr_offsets_reg[level*ENTRY_W+:ENTRY_W];
       if (extrap_reg) begin
-        difference = {zone_offset[RRM_OFS_W-1], zone_offset} - {nbr_offset[RRM_OFS_W-1], nbr_offset};
+        difference = {zone_offset[ENTRY_W-1], zone_offset} - {nbr_offset[ENTRY_W-1], nbr_offset};
       end else begin
-        difference = {nbr_offset[RRM_OFS_W-1], nbr_offset} - {zone_offset[RRM_OFS_W-1], zone_offset};
+        difference = {nbr_offset[ENTRY_W-1], nbr_offset} - {zone_offset[ENTRY_W-1], zone_offset};
       end
       product = difference * $signed({1'b0, interp_weight});
       step = product[FRACTION_W+:STEP_W];
       negative = product[PRODUCT_W-1];
       round_up = product[FRACTION_W-1] && (!negative || (|product[FRACTION_W-2:0]));
-      sum = $signed({{(SUM_W - RRM_OFS_W) {zone_offset[RRM_OFS_W-1]}}, zone_offset}) + $signed(
+      moved = $signed({{(SUM_W - ENTRY_W) {zone_offset[ENTRY_W-1]}}, zone_offset}) + $signed(
           {{(SUM_W - STEP_W) {step[STEP_W-1]}}, step}) + $signed({{(SUM_W - 1) {1'b0}}, round_up});
+      term = $signed(
+          {
+            {(SUM_W - TERM_W) {result_temp[level*TERM_W+TERM_W-1]}},
+            result_temp[level*TERM_W+:TERM_W]
+          }
+      );
+      // Only the low bits of a value inside its range are kept, and a level
+      // of another page type is not used.
+      sum = moved[RRM_OFS_W-1:0] + term[RRM_OFS_W-1:0];
       low = $signed(
           {
             {(SUM_W - RRM_OFS_W) {level_low_reg[level*RRM_OFS_W+RRM_OFS_W-1]}},
@@ -527,12 +554,12 @@ module rrm_hcache_lookup #(
             level_high_reg[level*RRM_OFS_W+:RRM_OFS_W]
           }
       );
-      clamped_offsets[level*RRM_OFS_W+:RRM_OFS_W] = sum[RRM_OFS_W-1:0];
+      clamped_offsets[level*RRM_OFS_W+:RRM_OFS_W] = sum;
       if (pt_levels_reg[level]) begin
-        if (sum < low) begin
+        if (moved < low - term) begin
           clamped_offsets[level*RRM_OFS_W+:RRM_OFS_W] = low[RRM_OFS_W-1:0];
           clamp_low[level] = 1'b1;
-        end else if (sum > high) begin
+        end else if (moved > high - term) begin
           clamped_offsets[level*RRM_OFS_W+:RRM_OFS_W] = high[RRM_OFS_W-1:0];
           clamp_high[level] = 1'b1;
         end

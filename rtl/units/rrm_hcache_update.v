@@ -10,15 +10,15 @@ module rrm_hcache_update #(
     input wire enable,
 
     // CACHE UPDATE
-    input  wire                      upd_valid,
-    output wire                      upd_ready,
-    input  wire [    `RRM_DIE_W-1:0] upd_die,
-    input  wire [  `RRM_BLOCK_W-1:0] upd_block,
-    input  wire [   `RRM_ZONE_W-1:0] upd_zone,
-    input  wire [     `RRM_PT_W-1:0] upd_pt,
-    input  wire [   `RRM_LEVELS-1:0] upd_levels,
-    input  wire [`RRM_OFFSETS_W-1:0] upd_offsets,
-    input  wire [ `RRM_BLKGEN_W-1:0] upd_blkgen,
+    input  wire                         upd_valid,
+    output wire                         upd_ready,
+    input  wire [       `RRM_DIE_W-1:0] upd_die,
+    input  wire [     `RRM_BLOCK_W-1:0] upd_block,
+    input  wire [      `RRM_ZONE_W-1:0] upd_zone,
+    input  wire [        `RRM_PT_W-1:0] upd_pt,
+    input  wire [      `RRM_LEVELS-1:0] upd_levels,
+    input  wire [`RRM_HC_OFFSETS_W-1:0] upd_offsets,
+    input  wire [    `RRM_BLKGEN_W-1:0] upd_blkgen,
 
     // ERASE NOTIFY
     input  wire                    s_erase_valid,
@@ -71,7 +71,7 @@ module rrm_hcache_update #(
   localparam integer TAG_WAY_W = TAG_PARITY_BIT + 1;
   localparam integer TAG_LINE_W = WAYS * TAG_WAY_W;
   localparam integer LINE_W = TAG_LINE_W + WAYS * AGE_W;
-  localparam integer DATA_PT_LSB = RRM_OFFSETS_W;
+  localparam integer DATA_PT_LSB = RRM_HC_OFFSETS_W;
   localparam integer DATA_CONF_LSB = DATA_PT_LSB + RRM_PT_COUNT;
   localparam integer DATA_PARITY_LSB = DATA_CONF_LSB + RRM_CONF_W;
   localparam integer DATA_FIELDS = RRM_LEVELS + 2;
@@ -87,7 +87,7 @@ module rrm_hcache_update #(
   localparam integer OP_PT_LSB = OP_ZONE_LSB + RRM_ZONE_W;
   localparam integer OP_LEVELS_LSB = OP_PT_LSB + RRM_PT_W;
   localparam integer OP_OFFSETS_LSB = OP_LEVELS_LSB + RRM_LEVELS;
-  localparam integer OP_BLKGEN_LSB = OP_OFFSETS_LSB + RRM_OFFSETS_W;
+  localparam integer OP_BLKGEN_LSB = OP_OFFSETS_LSB + RRM_HC_OFFSETS_W;
   localparam integer OP_W = OP_BLKGEN_LSB + RRM_BLKGEN_W;
   localparam integer OP_QUEUE_DEPTH = 4;
   localparam integer OP_LEVEL_W = 3;
@@ -275,39 +275,39 @@ module rrm_hcache_update #(
   end
 
   // COMPARE AND MERGE STAGE REGISTERS
-  reg                     c_valid_reg;
-  reg [       KIND_W-1:0] c_kind_reg;
-  reg [        SET_W-1:0] c_set_reg;
-  reg [  GEN_INDEX_W-1:0] c_gen_index_reg;
-  reg [    RRM_KEY_W-1:0] c_key_reg;
-  reg [     RRM_PT_W-1:0] c_pt_reg;
-  reg [   RRM_LEVELS-1:0] c_levels_reg;
-  reg [RRM_OFFSETS_W-1:0] c_offsets_reg;
-  reg [ RRM_BLKGEN_W-1:0] c_blkgen_reg;
-  reg [         WAYS-1:0] c_mask_reg;
-  reg                     c_near_set_reg;
-  reg                     c_far_set_reg;
-  reg                     c_near_gen_reg;
-  reg                     c_far_gen_reg;
+  reg                        c_valid_reg;
+  reg [          KIND_W-1:0] c_kind_reg;
+  reg [           SET_W-1:0] c_set_reg;
+  reg [     GEN_INDEX_W-1:0] c_gen_index_reg;
+  reg [       RRM_KEY_W-1:0] c_key_reg;
+  reg [        RRM_PT_W-1:0] c_pt_reg;
+  reg [      RRM_LEVELS-1:0] c_levels_reg;
+  reg [RRM_HC_OFFSETS_W-1:0] c_offsets_reg;
+  reg [    RRM_BLKGEN_W-1:0] c_blkgen_reg;
+  reg [            WAYS-1:0] c_mask_reg;
+  reg                        c_near_set_reg;
+  reg                        c_far_set_reg;
+  reg                        c_near_gen_reg;
+  reg                        c_far_gen_reg;
 
   // WRITE STAGE AND HOLD REGISTERS
-  reg                     w_tag_we_reg;
-  reg [        SET_W-1:0] w_set_reg;
-  reg [       LINE_W-1:0] w_line_reg;
-  reg [         WAYS-1:0] w_data_we_reg;
-  reg [       DATA_W-1:0] w_word_reg;
-  reg                     w_gen_we_reg;
-  reg [  GEN_INDEX_W-1:0] w_gen_index_reg;
-  reg [ RRM_BLKGEN_W-1:0] w_gen_reg;
-  reg                     w_drop_reg;
-  reg                     w_parity_reg;
-  reg [    RRM_KEY_W-1:0] w_key_reg;
-  reg                     h_tag_we_reg;
-  reg [       LINE_W-1:0] h_line_reg;
-  reg [         WAYS-1:0] h_data_we_reg;
-  reg [       DATA_W-1:0] h_word_reg;
-  reg                     h_gen_we_reg;
-  reg [ RRM_BLKGEN_W-1:0] h_gen_reg;
+  reg                        w_tag_we_reg;
+  reg [           SET_W-1:0] w_set_reg;
+  reg [          LINE_W-1:0] w_line_reg;
+  reg [            WAYS-1:0] w_data_we_reg;
+  reg [          DATA_W-1:0] w_word_reg;
+  reg                        w_gen_we_reg;
+  reg [     GEN_INDEX_W-1:0] w_gen_index_reg;
+  reg [    RRM_BLKGEN_W-1:0] w_gen_reg;
+  reg                        w_drop_reg;
+  reg                        w_parity_reg;
+  reg [       RRM_KEY_W-1:0] w_key_reg;
+  reg                        h_tag_we_reg;
+  reg [          LINE_W-1:0] h_line_reg;
+  reg [            WAYS-1:0] h_data_we_reg;
+  reg [          DATA_W-1:0] h_word_reg;
+  reg                        h_gen_we_reg;
+  reg [    RRM_BLKGEN_W-1:0] h_gen_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -325,7 +325,7 @@ module rrm_hcache_update #(
       c_key_reg       <= issue_scrub ? scrub_key_reg : {head_die, head_block, hash_zone};
       c_pt_reg        <= queue_out_data[OP_PT_LSB+:RRM_PT_W];
       c_levels_reg    <= queue_out_data[OP_LEVELS_LSB+:RRM_LEVELS];
-      c_offsets_reg   <= queue_out_data[OP_OFFSETS_LSB+:RRM_OFFSETS_W];
+      c_offsets_reg   <= queue_out_data[OP_OFFSETS_LSB+:RRM_HC_OFFSETS_W];
       c_blkgen_reg    <= queue_out_data[OP_BLKGEN_LSB+:RRM_BLKGEN_W];
       c_mask_reg      <= scrub_mask_reg;
       c_near_set_reg  <= (c_set_reg == issue_set);
@@ -385,7 +385,7 @@ module rrm_hcache_update #(
       tag_way = line[w*TAG_WAY_W+:TAG_WAY_W];
       word = words[w*DATA_W+:DATA_W];
       for (level = 0; level < RRM_LEVELS; level = level + 1) begin
-        field_ok[level] = ~^{word[DATA_PARITY_LSB+level], word[level*RRM_OFS_W+:RRM_OFS_W]};
+        field_ok[level] = ~^{word[DATA_PARITY_LSB+level], word[level*RRM_HC_OFS_W+:RRM_HC_OFS_W]};
       end
       field_ok[RRM_LEVELS] = ~^{word[DATA_PARITY_LSB+RRM_LEVELS], word[DATA_PT_LSB+:RRM_PT_COUNT]};
       field_ok[RRM_LEVELS+1] = ~^{word[DATA_PARITY_LSB+RRM_LEVELS+1],
@@ -437,19 +437,19 @@ module rrm_hcache_update #(
   // MERGE
   // The entry as it stands keeps the other page types' levels. A new entry
   // starts from zero offsets.
-  wire                     is_update;
-  wire                     drop;
-  wire                     apply;
-  reg  [RRM_OFFSETS_W-1:0] new_offsets;
-  reg  [   RRM_LEVELS-1:0] level_same;
-  wire [ RRM_PT_COUNT-1:0] old_pt_valid;
-  wire [ RRM_PT_COUNT-1:0] new_pt_valid;
-  wire [   RRM_CONF_W-1:0] old_conf;
-  wire                     unchanged;
-  wire [   RRM_CONF_W-1:0] new_conf;
-  reg  [  DATA_FIELDS-1:0] new_parity;
-  wire [       DATA_W-1:0] new_word;
-  wire [    TAG_WAY_W-1:0] new_tag;
+  wire                        is_update;
+  wire                        drop;
+  wire                        apply;
+  reg  [RRM_HC_OFFSETS_W-1:0] new_offsets;
+  reg  [      RRM_LEVELS-1:0] level_same;
+  wire [    RRM_PT_COUNT-1:0] old_pt_valid;
+  wire [    RRM_PT_COUNT-1:0] new_pt_valid;
+  wire [      RRM_CONF_W-1:0] old_conf;
+  wire                        unchanged;
+  wire [      RRM_CONF_W-1:0] new_conf;
+  reg  [     DATA_FIELDS-1:0] new_parity;
+  wire [          DATA_W-1:0] new_word;
+  wire [       TAG_WAY_W-1:0] new_tag;
 
   assign is_update = c_valid_reg && (c_kind_reg == KIND_UPDATE);
   assign drop = is_update && (gen_now != c_blkgen_reg);
@@ -458,13 +458,13 @@ module rrm_hcache_update #(
   always @* begin
     for (level = 0; level < RRM_LEVELS; level = level + 1) begin
       level_same[level] = !c_levels_reg[level] ||
-          (old_word[level*RRM_OFS_W+:RRM_OFS_W] == c_offsets_reg[level*RRM_OFS_W+:RRM_OFS_W]);
+          (old_word[level*RRM_HC_OFS_W+:RRM_HC_OFS_W] == c_offsets_reg[level*RRM_HC_OFS_W+:RRM_HC_OFS_W]);
       if (c_levels_reg[level]) begin
-        new_offsets[level*RRM_OFS_W+:RRM_OFS_W] = c_offsets_reg[level*RRM_OFS_W+:RRM_OFS_W];
+        new_offsets[level*RRM_HC_OFS_W+:RRM_HC_OFS_W] = c_offsets_reg[level*RRM_HC_OFS_W+:RRM_HC_OFS_W];
       end else if (fresh) begin
-        new_offsets[level*RRM_OFS_W+:RRM_OFS_W] = {RRM_OFS_W{1'b0}};
+        new_offsets[level*RRM_HC_OFS_W+:RRM_HC_OFS_W] = {RRM_HC_OFS_W{1'b0}};
       end else begin
-        new_offsets[level*RRM_OFS_W+:RRM_OFS_W] = old_word[level*RRM_OFS_W+:RRM_OFS_W];
+        new_offsets[level*RRM_HC_OFS_W+:RRM_HC_OFS_W] = old_word[level*RRM_HC_OFS_W+:RRM_HC_OFS_W];
       end
     end
   end
@@ -477,7 +477,7 @@ module rrm_hcache_update #(
 
   always @* begin
     for (level = 0; level < RRM_LEVELS; level = level + 1) begin
-      new_parity[level] = ^new_offsets[level*RRM_OFS_W+:RRM_OFS_W];
+      new_parity[level] = ^new_offsets[level*RRM_HC_OFS_W+:RRM_HC_OFS_W];
     end
     new_parity[RRM_LEVELS]   = ^new_pt_valid;
     new_parity[RRM_LEVELS+1] = ^new_conf;

@@ -35,7 +35,7 @@ struct Update {
   Key key;
   int pt = 0;
   uint16_t levels = 0;
-  std::array<uint8_t, kLevels> offsets{};  // 7-bit two's complement
+  std::array<uint8_t, kLevels> offsets{};  // 8-bit two's complement
   int blkgen = 0;
 };
 
@@ -132,9 +132,40 @@ struct FullResult {
   bool qualified = false;
   std::array<uint8_t, kLevels> first{};
   bool clamped = false;  // a level of the page type left its legal range
+  std::array<int, kLevels> sum{};  // each level before the clamp
 };
 
+// Cache entries are 8-bit and first reads 7-bit, both two's complement.
+inline int entry_value(uint8_t field) { return int(int8_t(field)); }
 inline int offset_value(uint8_t field) { return (field & 0x40) ? int(field) - 128 : int(field); }
+
+// A 7-bit first read that holds exactly an entry's 8-bit levels.
+inline bool same_levels(const std::array<uint8_t, kLevels>& first,
+                        const std::array<uint8_t, kLevels>& entry) {
+  for (int l = 0; l < kLevels; ++l) {
+    if (offset_value(first[l]) != entry_value(entry[l])) return false;
+  }
+  return true;
+}
+
+// TEMPERATURE TERM
+// c = sat(round(k * delta / 64)) with halves away from zero, limited to -64 to
+// +63. The quotient is exact in a double, so std::round gives the rounding.
+constexpr int kTermMin = -64;
+constexpr int kTermMax = 63;
+using Terms = std::array<int, kLevels>;
+using Coefs = std::array<int, kLevels>;
+
+inline int temp_term(int coef, int delta) {
+  int c = int(std::round(double(coef) * double(delta) / 64.0));
+  return std::min(kTermMax, std::max(kTermMin, c));
+}
+
+inline Terms temp_terms(const Coefs& coefs, int delta) {
+  Terms t{};
+  for (int l = 0; l < kLevels; ++l) t[l] = temp_term(coefs[l], delta);
+  return t;
+}
 
 // Halves are rounded away from zero, which std::round does.
 inline int interp_correction(int zone_offset, int nbr_offset, int weight) {
@@ -143,12 +174,13 @@ inline int interp_correction(int zone_offset, int nbr_offset, int weight) {
 
 // The first read is predicted at full width and then clamped, level by level
 // for the page type's levels, to the legal range of the job's bank.
+// The term is added to every level, of a hit or of a miss, before the clamp.
 inline FullResult combine(const LookupResult& zone, const LookupResult& nbr, const Neighbour& n,
-                          const LevelMap& map, int pt) {
+                          const LevelMap& map, int pt, const Terms& terms = Terms{}) {
   FullResult r;
   r.zone = zone;
   std::array<int, kLevels> predicted{};
-  for (int l = 0; l < kLevels; ++l) predicted[l] = offset_value(zone.offsets[l]);
+  for (int l = 0; l < kLevels; ++l) predicted[l] = entry_value(zone.offsets[l]);
   if (n.valid) {
     r.nbr = nbr;
     r.qualified = zone.hit && nbr.hit && !nbr.parity_error && zone.conf >= n.min_conf &&
@@ -156,13 +188,14 @@ inline FullResult combine(const LookupResult& zone, const LookupResult& nbr, con
   }
   if (r.qualified) {
     for (int l = 0; l < kLevels; ++l) {
-      int z = offset_value(zone.offsets[l]);
-      int correction = interp_correction(z, offset_value(nbr.offsets[l]), n.weight);
+      int z = entry_value(zone.offsets[l]);
+      int correction = interp_correction(z, entry_value(nbr.offsets[l]), n.weight);
       predicted[l] = n.extrap ? z - correction : z + correction;
     }
   }
   for (int l = 0; l < kLevels; ++l) {
-    int v = predicted[l];
+    int v = predicted[l] + terms[l];
+    r.sum[l] = v;
     if (map[l].pt == pt) {
       if (v < map[l].low) {
         v = map[l].low;

@@ -20,6 +20,7 @@ module rrm_hcache_tb #(
     input wire [ 3:0] lookup_min_conf,
     input wire        lookup_extrap,
     input wire        lookup_bank,
+    input wire [ 8:0] lookup_temp_delta,
 
     input wire        tbl_wr_valid,
     input wire        tbl_wr_bank,
@@ -34,7 +35,8 @@ module rrm_hcache_tb #(
     output wire [  1:0] result_pt,
     output wire [  3:0] result_cwmask,
     output wire         result_hit,
-    output wire [104:0] result_offsets,
+    output wire [119:0] result_offsets,
+    output wire [104:0] result_temp,
     output wire [  3:0] result_conf,
     output wire [  7:0] result_blkgen,
 
@@ -49,7 +51,7 @@ module rrm_hcache_tb #(
     input  wire [  1:0] upd_zone,
     input  wire [  1:0] upd_pt,
     input  wire [ 14:0] upd_levels,
-    input  wire [104:0] upd_offsets,
+    input  wire [119:0] upd_offsets,
     input  wire [  7:0] upd_blkgen,
 
     input  wire        s_erase_valid,
@@ -94,6 +96,7 @@ module rrm_hcache_tb #(
       .lookup_min_conf    (lookup_min_conf),
       .lookup_extrap      (lookup_extrap),
       .lookup_bank        (lookup_bank),
+      .lookup_temp_delta  (lookup_temp_delta),
       .tbl_wr_valid       (tbl_wr_valid),
       .tbl_wr_bank        (tbl_wr_bank),
       .tbl_wr_addr        (tbl_wr_addr),
@@ -107,6 +110,7 @@ module rrm_hcache_tb #(
       .result_cwmask      (result_cwmask),
       .result_hit         (result_hit),
       .result_offsets     (result_offsets),
+      .result_temp        (result_temp),
       .result_conf        (result_conf),
       .result_blkgen      (result_blkgen),
       .first_valid        (first_valid),

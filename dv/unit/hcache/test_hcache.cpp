@@ -19,6 +19,7 @@
 #include "verilated.h"
 
 using hcache::CacheModel;
+using hcache::Coefs;
 using hcache::FullResult;
 using hcache::Key;
 using hcache::LevelMap;
@@ -28,6 +29,7 @@ using hcache::kWays;
 using hcache::LookupResult;
 using hcache::Neighbour;
 using hcache::Set;
+using hcache::Terms;
 using hcache::Update;
 
 namespace {
@@ -54,6 +56,7 @@ constexpr int kArrayDataB = 3;
 // Page type of each level in the bench's level maps (1, 2, 6 and 6 levels).
 constexpr int kMapPt[kLevels] = {3, 2, 3, 1, 2, 3, 2, 0, 3, 2, 2, 1, 3, 2, 3};
 constexpr uint32_t kLevelMapBase = 0x5040;
+constexpr uint32_t kCoefBase = 0x5D00;
 // A table write is broadcast in one cycle and lands two cycles later.
 constexpr int kTableWriteCycles = 4;
 
@@ -75,6 +78,8 @@ struct PendingLookup {
   Neighbour nbr;
   int bank = 0;
   LevelMap map{};
+  int delta = 0;
+  Terms terms{};
   int pt = 0;
   int ctx = 0;
   int gen = 0;
@@ -88,6 +93,7 @@ struct LookupDrive {
   Neighbour nbr;
   bool nbr_noise = true;  // without a neighbour, drive its fields with noise
   int bank = 0;
+  int delta = 0;  // die temperature less T_ref, 0 with compensation off
 };
 
 struct TableWrite {
@@ -187,6 +193,7 @@ class Bench {
     if (waited < kSweepCycles) error("sweep took %d cycles, expected at least %d", waited, kSweepCycles);
     sweep_cycles_ = waited;
     counts_ = Counts{};
+    for (auto& bank : coefs_) bank.fill(0);
     if (!load_maps) {
       // The copy resets every level to page type 0 with the range 0 to 0.
       for (int bank = 0; bank < 2; ++bank)
@@ -220,6 +227,23 @@ class Bench {
   void write_level_map(int bank, const LevelMap& map) {
     for (int l = 0; l < kLevels; ++l) write_level(bank, l, map[l]);
   }
+
+  // TEMPERATURE COEFFICIENTS
+  // The bits above the coefficient carry noise.
+  void write_coef(int bank, int level, int coef) {
+    TableWrite w;
+    w.bank = bank;
+    w.addr = kCoefBase + uint32_t(level) * 4;
+    w.data = uint32_t(coef & 0xff) | (uint32_t(noise_rng_() & 0xffffff) << 8);
+    table_writes_.push_back(w);
+    coefs_[bank][level] = coef;
+  }
+
+  void write_coefs(int bank, const Coefs& coefs) {
+    for (int l = 0; l < kLevels; ++l) write_coef(bank, l, coefs[l]);
+  }
+
+  const Coefs& coefs(int bank) const { return coefs_[bank]; }
 
   void settle_tables() {
     while (!table_writes_.empty()) step();
@@ -308,6 +332,7 @@ class Bench {
     bool first_seen = false;
     std::array<uint8_t, kLevels> first{};
     bool pred_clamp = false;
+    Terms terms{};
   };
   const std::vector<SeenLookup>& seen_lookups() const { return seen_lookups_; }
   void clear_seen_lookups() {
@@ -352,6 +377,8 @@ class Bench {
     uint64_t firsts_checked = 0;
     uint64_t extrapolated = 0;  // qualified lookups that extrapolate with a weight
     uint64_t pred_clamps = 0;
+    uint64_t terms_checked = 0;
+    uint64_t wide_sums = 0;  // first reads with a level of the page type outside -128 to +127
   };
   const Counts& counts() const { return counts_; }
 
@@ -382,6 +409,7 @@ class Bench {
     top_->lookup_min_conf = 0;
     top_->lookup_extrap = 0;
     top_->lookup_bank = 0;
+    top_->lookup_temp_delta = 0;
   }
 
   void idle_inputs() {
@@ -422,6 +450,8 @@ class Bench {
     p.nbr = l.nbr;
     p.bank = l.bank;
     p.map = maps_[l.bank];
+    p.delta = l.delta;
+    p.terms = hcache::temp_terms(coefs_[l.bank], l.delta);
     p.ctx = int(rng_() % 272);
     p.gen = int(rng_() % 16);
     p.host = rng_() & 1;
@@ -443,6 +473,7 @@ class Bench {
     top_->lookup_min_conf = given ? p.nbr.min_conf : int(noise_rng_() % 16);
     top_->lookup_extrap = given ? p.nbr.extrap : int(noise_rng_() % 2);
     top_->lookup_bank = p.bank;
+    top_->lookup_temp_delta = uint32_t(p.delta) & 0x1ffu;
     if (p.nbr.valid) ++counts_.nbr_lookups;
     lookups_.push_back(p);
     ++counts_.lookups;
@@ -472,8 +503,8 @@ class Bench {
     top_->upd_blkgen = uint8_t(u.blkgen);
     for (int i = 0; i < 4; ++i) top_->upd_offsets[i] = 0;
     for (int l = 0; l < kLevels; ++l) {
-      for (int b = 0; b < 7; ++b) {
-        int bit = l * 7 + b;
+      for (int b = 0; b < 8; ++b) {
+        int bit = l * 8 + b;
         if ((u.offsets[l] >> b) & 1u) top_->upd_offsets[bit / 32] |= 1u << (bit % 32);
       }
     }
@@ -592,7 +623,7 @@ class Bench {
     c.result = hcache::lookup_in(zone_set, gen, p.key, p.pt);
     LookupResult nbr;
     if (p.nbr.valid) nbr = hcache::lookup_in(nbr_set, gen, nbr_key(p), p.pt);
-    c.full = hcache::combine(c.result, nbr, p.nbr, p.map, p.pt);
+    c.full = hcache::combine(c.result, nbr, p.nbr, p.map, p.pt, p.terms);
     return c;
   }
 
@@ -745,14 +776,34 @@ class Bench {
     }
     for (int l = 0; l < kLevels; ++l) {
       uint8_t v = 0;
-      for (int b = 0; b < 7; ++b) {
-        int bit = l * 7 + b;
+      for (int b = 0; b < 8; ++b) {
+        int bit = l * 8 + b;
         if ((top_->result_offsets[bit / 32] >> (bit % 32)) & 1u) v |= uint8_t(1u << b);
       }
       seen.offsets[l] = v;
     }
+    // The term goes out with every result, hit or miss.
+    Terms seen_terms{};
+    for (int l = 0; l < kLevels; ++l) {
+      int v = 0;
+      for (int b = 0; b < 7; ++b) {
+        int bit = l * 7 + b;
+        if ((top_->result_temp[bit / 32] >> (bit % 32)) & 1u) v |= 1 << b;
+      }
+      seen_terms[l] = (v & 0x40) ? v - 128 : v;
+    }
+    ++counts_.terms_checked;
+    for (int l = 0; l < kLevels; ++l) {
+      if (seen_terms[l] != p.terms[l]) {
+        error("context %d bank %d delta %d: level %d term %d, expected %d (coefficient %d)", p.ctx,
+              p.bank, p.delta, l, seen_terms[l], p.terms[l], coefs_[p.bank][l]);
+        break;
+      }
+    }
+
     if (seen.hit) ++counts_.hits;
     seen_lookups_.push_back({p.cycle, seen, nbr_parity});
+    seen_lookups_.back().terms = seen_terms;
     auto cands = candidates(p);
     // Ops are written in order, so the arrays only move forward: a lookup
     // may not match a state older than one an earlier lookup has proven.
@@ -793,7 +844,13 @@ class Bench {
       f.allowed_clamp.push_back(c.full.clamped);
     }
     firsts_.push_back(f);
-    if (match->full.first != match->result.offsets) ++counts_.interpolated;
+    if (!hcache::same_levels(match->full.first, match->result.offsets)) ++counts_.interpolated;
+    for (int l = 0; l < kLevels; ++l) {
+      if (p.map[l].pt == p.pt && (match->full.sum[l] < -128 || match->full.sum[l] > 127)) {
+        ++counts_.wide_sums;
+        break;
+      }
+    }
     if (match->full.qualified && p.nbr.extrap && p.nbr.weight != 0) ++counts_.extrapolated;
 
     floor_seq_ = std::max(floor_seq_, match->seq);
@@ -841,6 +898,7 @@ class Bench {
   std::vector<Key> update_parity_keys_;
   std::deque<TableWrite> table_writes_;
   std::array<LevelMap, 2> maps_{};
+  std::array<Coefs, 2> coefs_{};
 };
 
 // HELPERS
@@ -849,7 +907,7 @@ Update make_update(const Key& key, int pt, uint16_t levels, int seed_value, int 
   u.key = key;
   u.pt = pt;
   u.levels = levels;
-  for (int l = 0; l < kLevels; ++l) u.offsets[l] = uint8_t((seed_value * 13 + l * 5 + pt) & 0x7f);
+  for (int l = 0; l < kLevels; ++l) u.offsets[l] = uint8_t((seed_value * 13 + l * 5 + pt) & 0xff);
   u.blkgen = blkgen;
   return u;
 }
@@ -1574,7 +1632,7 @@ Update make_offsets_update(const Key& key, int pt, const std::array<int, kLevels
   u.key = key;
   u.pt = pt;
   u.levels = 0x7fff;
-  for (int l = 0; l < kLevels; ++l) u.offsets[l] = uint8_t(values[l] & 0x7f);
+  for (int l = 0; l < kLevels; ++l) u.offsets[l] = uint8_t(values[l] & 0xff);
   u.blkgen = kGenCurrent;
   return u;
 }
@@ -1690,7 +1748,7 @@ bool test_interp_qualification(Bench& b) {
     if (seen.result.hit != zone_hit || seen.qualified != c.qualifies) {
       b.error("%s: hit %d qualified %d", c.name, seen.result.hit, seen.qualified);
     }
-    const bool moved = seen.first != seen.result.offsets;
+    const bool moved = !hcache::same_levels(seen.first, seen.result.offsets);
     const bool should_move = c.qualifies && c.nbr.weight != 0;
     if (moved != should_move) b.error("%s: first read %s the zone's offsets", c.name, moved ? "differs from" : "equals");
     if (!zone_hit && seen.first != std::array<uint8_t, kLevels>{}) b.error("%s: first read not zero", c.name);
@@ -1724,7 +1782,7 @@ bool test_interp_parity(Bench& b) {
   const auto& tag_seen = lookup_first_now(b, zone, 0, toward);
   b.check(tag_seen.result.hit && !tag_seen.result.parity_error && tag_seen.nbr_parity,
           "neighbour tag error not a neighbour parity event beside a zone hit");
-  b.check(!tag_seen.qualified && tag_seen.first == tag_seen.result.offsets,
+  b.check(!tag_seen.qualified && hcache::same_levels(tag_seen.first, tag_seen.result.offsets),
           "neighbour tag error did not zero the correction");
   b.check(b.counts().nbr_parity_seen == parity_before + 1, "neighbour parity events not one");
   b.drain();
