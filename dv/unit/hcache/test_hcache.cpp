@@ -1933,9 +1933,10 @@ struct LevelExpect {
   bool clamped;
 };
 
-LevelExpect expected_level(int z, int n, int weight, bool extrap, const LevelRange& range, int pt) {
+LevelExpect expected_level(int z, int n, int weight, bool extrap, const LevelRange& range, int pt,
+                           int term = 0) {
   const int correction = expected_correction(n - z, weight);
-  const int predicted = extrap ? z - correction : z + correction;
+  const int predicted = (extrap ? z - correction : z + correction) + term;
   if (range.pt != pt) return {((predicted + 64) & 0x7f) - 64, false};
   const int value = expected_clamp(predicted, range.low, range.high);
   return {value, value != predicted};
@@ -1944,16 +1945,16 @@ LevelExpect expected_level(int z, int n, int weight, bool extrap, const LevelRan
 // Checks a seen first read against the worked values, and the pulse.
 void check_first(Bench& b, const char* name, const Bench::SeenLookup& seen,
                  const std::array<int, kLevels>& z, const std::array<int, kLevels>& n, int weight,
-                 bool extrap, const LevelMap& map, int pt) {
+                 bool extrap, const LevelMap& map, int pt, const std::array<int, kLevels>& terms = {}) {
   bool any_clamp = false;
   for (int l = 0; l < kLevels; ++l) {
-    const LevelExpect e = expected_level(z[l], n[l], weight, extrap, map[l], pt);
+    const LevelExpect e = expected_level(z[l], n[l], weight, extrap, map[l], pt, terms[l]);
     any_clamp = any_clamp || e.clamped;
     const int got = hcache::offset_value(seen.first[l]);
     if (got != e.value) {
-      b.error("%s: level %d (page type %d, range %d to %d) z %d n %d t %d %s: first read %d, expected %d",
+      b.error("%s: level %d (page type %d, range %d to %d) z %d n %d t %d %s c %d: first read %d, expected %d",
               name, l, map[l].pt, map[l].low, map[l].high, z[l], n[l], weight,
-              extrap ? "away" : "toward", got, e.value);
+              extrap ? "away" : "toward", terms[l], got, e.value);
     }
   }
   if (seen.pred_clamp != any_clamp) {
@@ -2247,6 +2248,262 @@ bool test_clamp_random(Bench& b) {
   return ok && b.errors() == 0;
 }
 
+// TEMPERATURE COMPENSATION
+// The term worked in integers, apart from the model: the magnitude of the
+// product is rounded half up and the sign put back, then saturated.
+int expected_term(int coef, int delta) {
+  const int product = coef * delta;
+  const int magnitude = (std::abs(product) + 32) / 64;
+  const int rounded = product < 0 ? -magnitude : magnitude;
+  return std::min(63, std::max(-64, rounded));
+}
+
+std::array<int, kLevels> expected_terms(const Coefs& coefs, int delta) {
+  std::array<int, kLevels> t{};
+  for (int l = 0; l < kLevels; ++l) t[l] = expected_term(coefs[l], delta);
+  return t;
+}
+
+void check_terms(Bench& b, const char* name, const Bench::SeenLookup& seen, const Coefs& coefs, int delta) {
+  for (int l = 0; l < kLevels; ++l) {
+    const int want = expected_term(coefs[l], delta);
+    if (seen.terms[l] != want) {
+      b.error("%s: coefficient %d delta %d, level %d: term %d, expected %d", name, coefs[l], delta, l,
+              seen.terms[l], want);
+    }
+  }
+}
+
+// Every coefficient from -128 to +127 at deltas that give halves of both
+// signs, both saturations and zero, fifteen to a bank with the other bank
+// loaded with different coefficients. The lookups miss, so each first read
+// is the term itself under the full range.
+bool test_temp_term_all(Bench& b) {
+  const int deltas[] = {0, 1, -1, 2, -2, 3, -3, 31, -31, 33, -33, 64, -64, 100, -100, 127, -128, 255, -255};
+  std::vector<int> coefs;
+  for (int k = -128; k <= 127; ++k) coefs.push_back(k);
+  std::shuffle(coefs.begin(), coefs.end(), b.rng());
+  std::vector<std::array<bool, 19>> covered(256);
+  for (auto& row : covered) row.fill(false);
+  int halves_positive = 0;
+  int halves_negative = 0;
+  int saturated_high = 0;
+  int saturated_low = 0;
+  const std::array<int, kLevels> zero{};
+  size_t next = 0;
+  while (next < coefs.size()) {
+    for (int bank = 0; bank < 2; ++bank) {
+      Coefs c{};
+      for (int l = 0; l < kLevels; ++l) {
+        c[l] = next < coefs.size() ? coefs[next++] : int(b.rng()() % 256) - 128;
+      }
+      b.write_coefs(bank, c);
+    }
+    b.settle_tables();
+    for (int bank = 0; bank < 2; ++bank) {
+      const Coefs& c = b.coefs(bank);
+      for (size_t d = 0; d < sizeof(deltas) / sizeof(deltas[0]); ++d) {
+        const int delta = deltas[d];
+        const int pt = int(b.rng()() % 4);
+        b.step(LookupDrive{Key{90, int(b.rng()() % 16384), int(b.rng()() % 4)}, pt, Neighbour{}, true, bank,
+                           delta});
+        for (int i = 0; i < 3; ++i) b.step();
+        const auto& seen = b.seen_lookups().back();
+        b.check(!seen.result.hit, "a lookup of an empty cache hit");
+        check_terms(b, "term", seen, c, delta);
+        check_first(b, "miss with the term", seen, zero, zero, 0, false, b.level_map(bank), pt,
+                    expected_terms(c, delta));
+        for (int l = 0; l < kLevels; ++l) {
+          const int product = c[l] * delta;
+          if (seen.terms[l] == expected_term(c[l], delta)) covered[c[l] + 128][d] = true;
+          if (product % 64 == 32) ++halves_positive;
+          if (product % 64 == -32) ++halves_negative;
+          if (product >= 64 * 63 + 32) ++saturated_high;
+          if (product <= -(64 * 64 + 32)) ++saturated_low;
+        }
+      }
+    }
+  }
+  int missing = 0;
+  for (const auto& row : covered) missing += int(std::count(row.begin(), row.end(), false));
+  if (missing != 0) b.error("%d of 4864 coefficient and delta pairs not checked", missing);
+  std::printf("  4864 coefficient and delta pairs, %d positive and %d negative halves, %d saturated high, "
+              "%d low\n",
+              halves_positive, halves_negative, saturated_high, saturated_low);
+  b.check(halves_positive > 0 && halves_negative > 0 && saturated_high > 0 && saturated_low > 0,
+          "halves or saturations of a sign not reached");
+  return finish(b, true);
+}
+
+// Levels at -128 and +127 and between go in through the update port and come
+// back exactly. Values that differ only in bit 7 are different levels, so
+// they restart the confidence where the same values count it up.
+bool test_entry_8bit(Bench& b) {
+  const Key key{100, 777, 2};
+  struct Case {
+    const char* name;
+    int value;
+    int conf;
+  };
+  const Case cases[] = {
+      {"-128", -128, 1}, {"-128 again", -128, 2}, {"0, bit 7 apart", 0, 1}, {"0 again", 0, 2},
+      {"+127", 127, 1}, {"-1, bit 7 apart", -1, 1}, {"-1 again", -1, 2}, {"-1 a third time", -1, 3},
+      {"-65", -65, 1}, {"+64", 64, 1},
+  };
+  for (const Case& c : cases) {
+    std::array<int, kLevels> values{};
+    values.fill(c.value);
+    b.push_update(make_offsets_update(key, 1, values));
+    b.drain();
+    const LookupResult r = lookup_now(b, key, 1);
+    b.drain();
+    bool exact = r.hit;
+    for (int l = 0; l < kLevels; ++l) exact = exact && hcache::entry_value(r.offsets[l]) == c.value;
+    if (!exact) b.error("%s: the entry does not read back exactly", c.name);
+    if (r.conf != c.conf) b.error("%s: confidence %d, expected %d", c.name, r.conf, c.conf);
+  }
+  // A merge of another page type keeps the 8-bit levels of the first.
+  std::array<int, kLevels> mixed{};
+  for (int l = 0; l < kLevels; ++l) mixed[l] = (l & 1) ? -128 : 127;
+  Update u = make_offsets_update(key, 2, mixed);
+  u.levels = kPtLevels[2];
+  b.push_update(u);
+  b.drain();
+  const LookupResult r = lookup_now(b, key, 2);
+  for (int l = 0; l < kLevels; ++l) {
+    const int want = ((kPtLevels[2] >> l) & 1u) ? mixed[l] : 64;
+    if (hcache::entry_value(r.offsets[l]) != want) {
+      b.error("merge: level %d reads %d, expected %d", l, hcache::entry_value(r.offsets[l]), want);
+    }
+  }
+  return finish(b, true);
+}
+
+// Entries at the ends of the 8-bit range read at t = 15 both ways with terms
+// at -64, 0 and +63, under the full range and a narrow one.
+bool test_temp_sum_extremes(Bench& b) {
+  const Key lo{71, 42, 1};
+  const Key hi{71, 42, 2};
+  std::array<int, kLevels> bottom{};
+  std::array<int, kLevels> top{};
+  for (int l = 0; l < kLevels; ++l) {
+    bottom[l] = (l % 3 == 0) ? -128 : -127;
+    top[l] = 127;
+  }
+  for (int pt = 0; pt < 4; ++pt) {
+    b.push_update(make_offsets_update(lo, pt, bottom));
+    b.push_update(make_offsets_update(hi, pt, top));
+  }
+  b.drain();
+  Coefs high_coefs{};
+  Coefs low_coefs{};
+  high_coefs.fill(127);
+  low_coefs.fill(-128);
+  b.write_coefs(0, high_coefs);
+  b.write_coefs(1, low_coefs);
+  b.settle_tables();
+  const int terms_wanted[] = {63, -64};
+  for (int target = 0; target < 2; ++target) {
+    const std::array<int, kLevels> want = expected_terms(b.coefs(target), 255);
+    for (int l = 0; l < kLevels; ++l) b.check(want[l] == terms_wanted[target], "bench term not at its end");
+  }
+  const uint64_t wide_before = b.counts().wide_sums;
+  for (int narrow = 0; narrow < 2; ++narrow) {
+    for (int bank = 0; bank < 2; ++bank) {
+      b.write_level_map(bank, narrow ? bench_map(-20, 20) : bench_map(-64, 63));
+    }
+    b.settle_tables();
+    for (int bank = 0; bank < 2; ++bank) {
+      for (int delta : {255, -255, 0}) {
+        const std::array<int, kLevels> terms = expected_terms(b.coefs(bank), delta);
+        for (int pt = 0; pt < 4; ++pt) {
+          for (int away = 0; away < 2; ++away) {
+            const char* name = narrow ? "narrow range" : "full range";
+            b.step(LookupDrive{lo, pt, Neighbour{true, 2, 15, 1, away != 0}, true, bank, delta});
+            for (int i = 0; i < 3; ++i) b.step();
+            check_first(b, name, b.seen_lookups().back(), bottom, top, 15, away != 0, b.level_map(bank), pt,
+                        terms);
+            check_terms(b, name, b.seen_lookups().back(), b.coefs(bank), delta);
+            b.step(LookupDrive{hi, pt, Neighbour{true, 1, 15, 1, away != 0}, true, bank, delta});
+            for (int i = 0; i < 3; ++i) b.step();
+            check_first(b, name, b.seen_lookups().back(), top, bottom, 15, away != 0, b.level_map(bank), pt,
+                        terms);
+          }
+          b.step(LookupDrive{lo, pt, Neighbour{}, true, bank, delta});
+          for (int i = 0; i < 3; ++i) b.step();
+          check_first(b, "no neighbour", b.seen_lookups().back(), bottom, bottom, 0, false, b.level_map(bank), pt,
+                      terms);
+        }
+      }
+    }
+  }
+  const uint64_t wide = b.counts().wide_sums - wide_before;
+  std::printf("  %" PRIu64 " first reads with a sum outside -128 to +127\n", wide);
+  b.check(wide > 0, "no first read summed outside the 8-bit range");
+  return finish(b, true);
+}
+
+// Lookups in every cycle with random coefficients in both banks, random
+// deltas with compensation off in some, 8-bit entries and random ranges,
+// checked against the model with the term.
+bool test_temp_random(Bench& b) {
+  for (int bank = 0; bank < 2; ++bank) {
+    Coefs c{};
+    for (int l = 0; l < kLevels; ++l) c[l] = int(b.rng()() % 256) - 128;
+    b.write_coefs(bank, c);
+    LevelMap map{};
+    for (int l = 0; l < kLevels; ++l) {
+      int low = int(b.rng()() % 128) - 64;
+      int high = int(b.rng()() % 128) - 64;
+      if (low > high) std::swap(low, high);
+      if (b.rng()() % 3 == 0) {
+        low = -64;
+        high = 63;
+      }
+      map[l] = LevelRange{int(b.rng()() % 4), low, high};
+    }
+    b.write_level_map(bank, map);
+  }
+  b.settle_tables();
+  std::vector<Key> blocks;
+  for (int i = 0; i < 30; ++i) blocks.push_back({int(b.rng()() % 4), int(b.rng()() % 16384), 0});
+  b.set_gap_rate(10);
+  for (int i = 0; i < 20000; ++i) {
+    if (b.queued() < 2 && b.rng()() % 100 < 60) {
+      Key k = blocks[b.rng()() % blocks.size()];
+      k.zone = int(b.rng()() % 4);
+      const int pt = int(b.rng()() % 4);
+      std::array<int, kLevels> values{};
+      for (int l = 0; l < kLevels; ++l) values[l] = int(b.rng()() % 255) - 127;
+      Update u = make_offsets_update(k, pt, values);
+      if (b.rng()() % 20 == 0) u.blkgen = kGenStale;
+      b.push_update(u);
+    }
+    if (b.rng()() % 1000 < 3) b.push_erase(blocks[b.rng()() % blocks.size()]);
+    Key k = blocks[b.rng()() % blocks.size()];
+    k.zone = int(b.rng()() % 4);
+    Neighbour nbr;
+    if (b.rng()() % 10 < 8) {
+      const bool below = (k.zone == 3) || (k.zone != 0 && (b.rng()() & 1));
+      nbr = Neighbour{true, below ? k.zone - 1 : k.zone + 1, int(b.rng()() % 16), int(b.rng()() % 3),
+                      (b.rng()() & 1) != 0};
+    }
+    const int delta = (b.rng()() % 5 == 0) ? 0 : int(b.rng()() % 511) - 255;
+    b.step(LookupDrive{k, int(b.rng()() % 4), nbr, true, int(b.rng()() & 1), delta});
+  }
+  b.set_gap_rate(0);
+  bool ok = finish(b, true);
+  const auto& c = b.counts();
+  std::printf("  %" PRIu64 " lookups, %" PRIu64 " hits, %" PRIu64 " extrapolated, %" PRIu64
+              " prediction clamps, %" PRIu64 " sums outside -128 to +127\n",
+              c.lookups, c.hits, c.extrapolated, c.pred_clamps, c.wide_sums);
+  b.check(c.firsts_checked == c.lookups && c.terms_checked == c.lookups,
+          "not every lookup's first read and term were checked");
+  b.check(c.hits > 5000 && c.extrapolated > 500 && c.pred_clamps > 500 && c.pred_clamps < c.lookups,
+          "too few hits, extrapolations or clamps to judge");
+  return ok && b.errors() == 0;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -2288,6 +2545,10 @@ int main(int argc, char** argv) {
       {"clamp_extremes", test_clamp_extremes},
       {"clamp_random", test_clamp_random},
       {"level_map_reset", test_level_map_reset},
+      {"temp_term_all", test_temp_term_all},
+      {"entry_8bit", test_entry_8bit},
+      {"temp_sum_extremes", test_temp_sum_extremes},
+      {"temp_random", test_temp_random},
   };
   const char* only = std::getenv("HCACHE_TEST");
   std::string coverage_file = "coverage.dat";
