@@ -2193,8 +2193,9 @@ bool test_clamp_extremes(Bench& b) {
 
 // Lookups in every cycle with random ranges in both banks, random banks,
 // neighbours on either side and extrapolation mixed in, checked against the
-// model, pulse included.
-bool test_clamp_random(Bench& b) {
+// model, pulse included. With the temperature on, both banks get random
+// coefficients, most lookups a random delta and the entries 8-bit levels.
+bool run_prediction_random(Bench& b, bool temperature) {
   for (int bank = 0; bank < 2; ++bank) {
     LevelMap map{};
     for (int l = 0; l < kLevels; ++l) {
@@ -2209,6 +2210,11 @@ bool test_clamp_random(Bench& b) {
       map[l] = LevelRange{int(b.rng()() % 4), a, c};
     }
     b.write_level_map(bank, map);
+    if (temperature) {
+      Coefs coefs{};
+      for (int l = 0; l < kLevels; ++l) coefs[l] = int(b.rng()() % 256) - 128;
+      b.write_coefs(bank, coefs);
+    }
   }
   b.settle_tables();
   std::vector<Key> blocks;
@@ -2220,7 +2226,9 @@ bool test_clamp_random(Bench& b) {
       k.zone = int(b.rng()() % 4);
       const int pt = int(b.rng()() % 4);
       std::array<int, kLevels> values{};
-      for (int l = 0; l < kLevels; ++l) values[l] = int(b.rng()() % 128) - 64;
+      for (int l = 0; l < kLevels; ++l) {
+        values[l] = temperature ? int(b.rng()() % 256) - 128 : int(b.rng()() % 128) - 64;
+      }
       Update u = make_offsets_update(k, pt, values);
       if (b.rng()() % 20 == 0) u.blkgen = kGenStale;
       b.push_update(u);
@@ -2234,19 +2242,28 @@ bool test_clamp_random(Bench& b) {
       nbr = Neighbour{true, below ? k.zone - 1 : k.zone + 1, int(b.rng()() % 16), int(b.rng()() % 3),
                       (b.rng()() & 1) != 0};
     }
-    b.step(LookupDrive{k, int(b.rng()() % 4), nbr, true, int(b.rng()() & 1)});
+    const int pt = int(b.rng()() % 4);
+    const int bank = int(b.rng()() & 1);
+    int delta = 0;
+    if (temperature && b.rng()() % 5 != 0) delta = int(b.rng()() % 511) - 255;
+    b.step(LookupDrive{k, pt, nbr, true, bank, delta});
   }
   b.set_gap_rate(0);
   bool ok = finish(b, true);
   const auto& c = b.counts();
   std::printf("  %" PRIu64 " lookups, %" PRIu64 " hits, %" PRIu64 " extrapolated, %" PRIu64
-              " prediction clamps\n",
-              c.lookups, c.hits, c.extrapolated, c.pred_clamps);
-  b.check(c.firsts_checked == c.lookups, "not every lookup's first read was checked");
+              " prediction clamps, %" PRIu64 " sums outside -128 to +127\n",
+              c.lookups, c.hits, c.extrapolated, c.pred_clamps, c.wide_sums);
+  b.check(c.firsts_checked == c.lookups && c.terms_checked == c.lookups,
+          "not every lookup's first read and term were checked");
   b.check(c.extrapolated > 500 && c.pred_clamps > 500 && c.pred_clamps < c.lookups,
           "too few extrapolations or clamps to judge");
+  if (temperature) b.check(c.hits > 5000 && c.wide_sums > 500, "too few hits or wide sums to judge");
   return ok && b.errors() == 0;
 }
+
+bool test_clamp_random(Bench& b) { return run_prediction_random(b, false); }
+bool test_temp_random(Bench& b) { return run_prediction_random(b, true); }
 
 // TEMPERATURE COMPENSATION
 // The term worked in integers, apart from the model: the magnitude of the
@@ -2441,67 +2458,6 @@ bool test_temp_sum_extremes(Bench& b) {
   std::printf("  %" PRIu64 " first reads with a sum outside -128 to +127\n", wide);
   b.check(wide > 0, "no first read summed outside the 8-bit range");
   return finish(b, true);
-}
-
-// Lookups in every cycle with random coefficients in both banks, random
-// deltas with compensation off in some, 8-bit entries and random ranges,
-// checked against the model with the term.
-bool test_temp_random(Bench& b) {
-  for (int bank = 0; bank < 2; ++bank) {
-    Coefs c{};
-    for (int l = 0; l < kLevels; ++l) c[l] = int(b.rng()() % 256) - 128;
-    b.write_coefs(bank, c);
-    LevelMap map{};
-    for (int l = 0; l < kLevels; ++l) {
-      int low = int(b.rng()() % 128) - 64;
-      int high = int(b.rng()() % 128) - 64;
-      if (low > high) std::swap(low, high);
-      if (b.rng()() % 3 == 0) {
-        low = -64;
-        high = 63;
-      }
-      map[l] = LevelRange{int(b.rng()() % 4), low, high};
-    }
-    b.write_level_map(bank, map);
-  }
-  b.settle_tables();
-  std::vector<Key> blocks;
-  for (int i = 0; i < 30; ++i) blocks.push_back({int(b.rng()() % 4), int(b.rng()() % 16384), 0});
-  b.set_gap_rate(10);
-  for (int i = 0; i < 20000; ++i) {
-    if (b.queued() < 2 && b.rng()() % 100 < 60) {
-      Key k = blocks[b.rng()() % blocks.size()];
-      k.zone = int(b.rng()() % 4);
-      const int pt = int(b.rng()() % 4);
-      std::array<int, kLevels> values{};
-      for (int l = 0; l < kLevels; ++l) values[l] = int(b.rng()() % 255) - 127;
-      Update u = make_offsets_update(k, pt, values);
-      if (b.rng()() % 20 == 0) u.blkgen = kGenStale;
-      b.push_update(u);
-    }
-    if (b.rng()() % 1000 < 3) b.push_erase(blocks[b.rng()() % blocks.size()]);
-    Key k = blocks[b.rng()() % blocks.size()];
-    k.zone = int(b.rng()() % 4);
-    Neighbour nbr;
-    if (b.rng()() % 10 < 8) {
-      const bool below = (k.zone == 3) || (k.zone != 0 && (b.rng()() & 1));
-      nbr = Neighbour{true, below ? k.zone - 1 : k.zone + 1, int(b.rng()() % 16), int(b.rng()() % 3),
-                      (b.rng()() & 1) != 0};
-    }
-    const int delta = (b.rng()() % 5 == 0) ? 0 : int(b.rng()() % 511) - 255;
-    b.step(LookupDrive{k, int(b.rng()() % 4), nbr, true, int(b.rng()() & 1), delta});
-  }
-  b.set_gap_rate(0);
-  bool ok = finish(b, true);
-  const auto& c = b.counts();
-  std::printf("  %" PRIu64 " lookups, %" PRIu64 " hits, %" PRIu64 " extrapolated, %" PRIu64
-              " prediction clamps, %" PRIu64 " sums outside -128 to +127\n",
-              c.lookups, c.hits, c.extrapolated, c.pred_clamps, c.wide_sums);
-  b.check(c.firsts_checked == c.lookups && c.terms_checked == c.lookups,
-          "not every lookup's first read and term were checked");
-  b.check(c.hits > 5000 && c.extrapolated > 500 && c.pred_clamps > 500 && c.pred_clamps < c.lookups,
-          "too few hits, extrapolations or clamps to judge");
-  return ok && b.errors() == 0;
 }
 
 }  // namespace
