@@ -107,14 +107,18 @@ module rrm_hcache_checker #(
   endfunction
 
   // Some level of the page type, entry plus term, lies outside its legal range.
-  function automatic bit any_outside(
-      input [`RRM_HC_OFFSETS_W-1:0] a, input [`RRM_TEMP_TERMS_W-1:0] terms,
-      input [`RRM_LEVELS-1:0] levels, input [`RRM_OFFSETS_W-1:0] low,
-      input [`RRM_OFFSETS_W-1:0] high);
+  function automatic bit any_outside(input [`RRM_HC_OFFSETS_W-1:0] a,
+                                     input [`RRM_TEMP_TERMS_W-1:0] terms,
+                                     input [`RRM_LEVELS-1:0] levels, input [`RRM_OFFSETS_W-1:0] low,
+                                     input [`RRM_OFFSETS_W-1:0] high);
     any_outside = 1'b0;
     for (int level = 0; level < `RRM_LEVELS; level++) begin
       int value = entry_value(a, level) + term_value(terms, level);
-      if (levels[level] && (value < level_value(low, level) || value > level_value(high, level))) begin
+      if (levels[level] && (value < level_value(
+              low, level
+          ) || value > level_value(
+              high, level
+          ))) begin
         any_outside = 1'b1;
       end
     end
@@ -127,7 +131,11 @@ module rrm_hcache_checker #(
     first_inside = 1'b1;
     for (int level = 0; level < `RRM_LEVELS; level++) begin
       int value = level_value(a, level);
-      if (levels[level] && (value < level_value(low, level) || value > level_value(high, level))) begin
+      if (levels[level] && (value < level_value(
+              low, level
+          ) || value > level_value(
+              high, level
+          ))) begin
         first_inside = 1'b0;
       end
     end
@@ -240,14 +248,40 @@ module rrm_hcache_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) first_valid && !$past(
       lookup_nbr_valid, 3
   ) |-> first_offsets == clamp_levels(
-      $past(result_offsets), $past(result_temp), $past(pt_levels), $past(level_low), $past(level_high)
+      $past(
+          result_offsets
+      ),
+      $past(
+          result_temp
+      ),
+      $past(
+          pt_levels
+      ),
+      $past(
+          level_low
+      ),
+      $past(
+          level_high)
   ));
 
   a_first_unqualified :
   assert property (@(posedge clk) disable iff (!rst_n) first_valid && $past(
       interp_weight
   ) == 0 |-> first_offsets == clamp_levels(
-      $past(result_offsets), $past(result_temp), $past(pt_levels), $past(level_low), $past(level_high)
+      $past(
+          result_offsets
+      ),
+      $past(
+          result_temp
+      ),
+      $past(
+          pt_levels
+      ),
+      $past(
+          level_low
+      ),
+      $past(
+          level_high)
   ));
 
   a_first_miss_term :
@@ -262,13 +296,26 @@ module rrm_hcache_checker #(
       interp_weight
   ) != 0 |-> levels_predicted(
       first_offsets,
-      $past(result_offsets),
-      $past(nbr_offsets),
-      $past(result_temp),
-      $past(extrap),
-      $past(pt_levels),
-      $past(level_low),
-      $past(level_high)
+      $past(
+          result_offsets
+      ),
+      $past(
+          nbr_offsets
+      ),
+      $past(
+          result_temp
+      ),
+      $past(
+          extrap
+      ),
+      $past(
+          pt_levels
+      ),
+      $past(
+          level_low
+      ),
+      $past(
+          level_high)
   ));
 
   // A clamp leaves a level at a bound, and a range that holds every value
@@ -280,7 +327,20 @@ module rrm_hcache_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) first_valid && $past(
       interp_weight
   ) == 0 |-> cnt_pred_clamp == any_outside(
-      $past(result_offsets), $past(result_temp), $past(pt_levels), $past(level_low), $past(level_high)
+      $past(
+          result_offsets
+      ),
+      $past(
+          result_temp
+      ),
+      $past(
+          pt_levels
+      ),
+      $past(
+          level_low
+      ),
+      $past(
+          level_high)
   ));
 
   a_first_in_range :

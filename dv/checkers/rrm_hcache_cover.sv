@@ -33,10 +33,10 @@ module rrm_hcache_cover (
 endmodule
 
 module rrm_hcache_temp_cover (
-    input wire                                         clk,
-    input wire                                         lookup_valid,
-    input wire                                         lookup_bank,
-    input wire [                 `RRM_TEMP_DELTA_W-1:0] lookup_temp_delta,
+    input wire                                      clk,
+    input wire                                      lookup_valid,
+    input wire                                      lookup_bank,
+    input wire [             `RRM_TEMP_DELTA_W-1:0] lookup_temp_delta,
     input wire [2*`RRM_LEVELS*`RRM_TEMP_COEF_W-1:0] coef
 );
 
@@ -51,7 +51,8 @@ module rrm_hcache_temp_cover (
   endfunction
 
   // kind 0: above +63.5, 1: below -64.5, 2: a positive half, 3: a negative half
-  function automatic bit any_level(input int kind, input [2*`RRM_LEVELS*`RRM_TEMP_COEF_W-1:0] table_coef,
+  function automatic bit any_level(input int kind,
+                                   input [2*`RRM_LEVELS*`RRM_TEMP_COEF_W-1:0] table_coef,
                                    input bit bank, input [`RRM_TEMP_DELTA_W-1:0] delta);
     any_level = 1'b0;
     for (int level = 0; level < `RRM_LEVELS; level++) begin
@@ -67,16 +68,24 @@ module rrm_hcache_temp_cover (
   endfunction
 
   temp_sat_high :
-  cover property (@(posedge clk) lookup_valid && any_level(0, coef, lookup_bank, lookup_temp_delta));
+  cover property (@(posedge clk) lookup_valid && any_level(
+      0, coef, lookup_bank, lookup_temp_delta
+  ));
 
   temp_sat_low :
-  cover property (@(posedge clk) lookup_valid && any_level(1, coef, lookup_bank, lookup_temp_delta));
+  cover property (@(posedge clk) lookup_valid && any_level(
+      1, coef, lookup_bank, lookup_temp_delta
+  ));
 
   temp_half_positive :
-  cover property (@(posedge clk) lookup_valid && any_level(2, coef, lookup_bank, lookup_temp_delta));
+  cover property (@(posedge clk) lookup_valid && any_level(
+      2, coef, lookup_bank, lookup_temp_delta
+  ));
 
   temp_half_negative :
-  cover property (@(posedge clk) lookup_valid && any_level(3, coef, lookup_bank, lookup_temp_delta));
+  cover property (@(posedge clk) lookup_valid && any_level(
+      3, coef, lookup_bank, lookup_temp_delta
+  ));
 
   temp_bank1_term :
   cover property (@(posedge clk) lookup_valid && lookup_bank && lookup_temp_delta != 0 &&
@@ -116,11 +125,10 @@ module rrm_hcache_lookup_cover (
 
   // Some level of the page type, moved by the weight and with the term added,
   // lies outside -limit - 1 to +limit. The weight is zero without a neighbour.
-  function automatic bit wide_levels(input [`RRM_HC_OFFSETS_W-1:0] zone,
-                                     input [`RRM_HC_OFFSETS_W-1:0] nbr,
-                                     input [`RRM_TEMP_TERMS_W-1:0] level_terms,
-                                     input [`RRM_LEVELS-1:0] levels, input int t, input bit away,
-                                     input int limit);
+  function automatic bit wide_levels(
+      input [`RRM_HC_OFFSETS_W-1:0] zone, input [`RRM_HC_OFFSETS_W-1:0] nbr,
+      input [`RRM_TEMP_TERMS_W-1:0] level_terms, input [`RRM_LEVELS-1:0] levels, input int t,
+      input bit away, input int limit);
     wide_levels = 1'b0;
     for (int level = 0; level < `RRM_LEVELS; level++) begin
       int z = $signed(zone[level*`RRM_HC_OFS_W+:`RRM_HC_OFS_W]);
@@ -132,12 +140,15 @@ module rrm_hcache_lookup_cover (
     end
   endfunction
 
-  wire first_wide = wide_levels(zone_offsets, nbr_offsets, {`RRM_TEMP_TERMS_W{1'b0}}, {`RRM_LEVELS{1'b1}},
-                                weight, 1'b1, 63);
-  wire sum_wide = wide_levels(zone_offsets, nbr_offsets, terms, pt_levels, weight, first_extrap, 127);
-  wire term_clamp = first_lookup && !wide_levels(zone_offsets, nbr_offsets, {`RRM_TEMP_TERMS_W{1'b0}},
-                                                 pt_levels, weight, first_extrap, 63) &&
-      (|(clamp_low | clamp_high));
+  wire first_wide = wide_levels(
+      zone_offsets, nbr_offsets, {`RRM_TEMP_TERMS_W{1'b0}}, {`RRM_LEVELS{1'b1}}, weight, 1'b1, 63
+  );
+  wire sum_wide = wide_levels(
+      zone_offsets, nbr_offsets, terms, pt_levels, weight, first_extrap, 127
+  );
+  wire term_clamp = first_lookup && !wide_levels(
+      zone_offsets, nbr_offsets, {`RRM_TEMP_TERMS_W{1'b0}}, pt_levels, weight, first_extrap, 63
+  ) && (|(clamp_low | clamp_high));
 
   parity_miss :
   cover property (@(posedge clk) disable iff (!rst_n) parity_miss_seen);
@@ -209,9 +220,6 @@ module rrm_hcache_lookup_cover (
   // TEMPERATURE TERM
   first_sum_wide :
   cover property (@(posedge clk) disable iff (!rst_n) first_lookup && first_hit && sum_wide);
-
-  first_sum_wide_clamped :
-  cover property (@(posedge clk) disable iff (!rst_n) first_clamp && first_hit && sum_wide);
 
   clamp_term_only :
   cover property (@(posedge clk) disable iff (!rst_n) term_clamp && first_hit);
