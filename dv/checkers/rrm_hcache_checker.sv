@@ -17,6 +17,8 @@ module rrm_hcache_checker #(
     input wire lookup_nbr_valid,
     input wire [`RRM_ZONE_W-1:0] lookup_nbr_zone,
     input wire [`RRM_TEMP_DELTA_W-1:0] lookup_temp_delta,
+    input wire lookup_bank,
+    input wire [2*`RRM_LEVELS*`RRM_TEMP_COEF_W-1:0] temp_coef,
     input wire result_valid,
     input wire [`RRM_CTX_W-1:0] result_ctx,
     input wire [`RRM_GEN_W-1:0] result_gen,
@@ -348,12 +350,27 @@ module rrm_hcache_checker #(
       first_offsets, $past(pt_levels), $past(level_low), $past(level_high)
   ));
 
-  // The term of every level lies in -64 to +63 by its width, and is zero for
-  // a lookup without a temperature difference.
-  a_term_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) result_valid && $past(
-      lookup_temp_delta, 2
-  ) == 0 |-> result_temp == 105'd0);
+  // Every term is the coefficient of the lookup's bank times its delta, over
+  // 64, rounded half away from zero and saturated, as the coefficients stood
+  // in the cycle of the lookup.
+  function automatic [`RRM_TEMP_TERMS_W-1:0] expected_terms(
+      input [2*`RRM_LEVELS*`RRM_TEMP_COEF_W-1:0] coef, input bit bank,
+      input [`RRM_TEMP_DELTA_W-1:0] delta);
+    for (int level = 0; level < `RRM_LEVELS; level++) begin
+      int entry = bank ? level + `RRM_LEVELS : level;
+      int product = $signed(coef[entry*`RRM_TEMP_COEF_W+:`RRM_TEMP_COEF_W]) * $signed(delta);
+      int magnitude = ((product < 0 ? -product : product) + 32) / 64;
+      int term = product < 0 ? -magnitude : magnitude;
+      if (term > 63) term = 63;
+      if (term < -64) term = -64;
+      expected_terms[level*TERM_W+:TERM_W] = term[TERM_W-1:0];
+    end
+  endfunction
+
+  a_term_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> result_temp == expected_terms(
+      $past(temp_coef, 2), $past(lookup_bank, 2), $past(lookup_temp_delta, 2)
+  ));
 
   c_member_lookup :
   cover property (@(posedge clk) disable iff (!rst_n) result_valid && member_result);
@@ -452,6 +469,8 @@ bind rrm_hcache rrm_hcache_checker #(
     .lookup_nbr_valid(lookup_nbr_valid),
     .lookup_nbr_zone(lookup_nbr_zone),
     .lookup_temp_delta(lookup_temp_delta),
+    .lookup_bank(lookup_bank),
+    .temp_coef(u_lookup.coef),
     .result_valid(result_valid),
     .result_ctx(result_ctx),
     .result_gen(result_gen),
