@@ -19,6 +19,7 @@
 #include "verilated.h"
 
 using hcache::CacheModel;
+using hcache::Coefs;
 using hcache::FullResult;
 using hcache::Key;
 using hcache::LevelMap;
@@ -28,6 +29,7 @@ using hcache::kWays;
 using hcache::LookupResult;
 using hcache::Neighbour;
 using hcache::Set;
+using hcache::Terms;
 using hcache::Update;
 
 namespace {
@@ -54,6 +56,7 @@ constexpr int kArrayDataB = 3;
 // Page type of each level in the bench's level maps (1, 2, 6 and 6 levels).
 constexpr int kMapPt[kLevels] = {3, 2, 3, 1, 2, 3, 2, 0, 3, 2, 2, 1, 3, 2, 3};
 constexpr uint32_t kLevelMapBase = 0x5040;
+constexpr uint32_t kCoefBase = 0x5D00;
 // A table write is broadcast in one cycle and lands two cycles later.
 constexpr int kTableWriteCycles = 4;
 
@@ -75,6 +78,8 @@ struct PendingLookup {
   Neighbour nbr;
   int bank = 0;
   LevelMap map{};
+  int delta = 0;
+  Terms terms{};
   int pt = 0;
   int ctx = 0;
   int gen = 0;
@@ -88,6 +93,7 @@ struct LookupDrive {
   Neighbour nbr;
   bool nbr_noise = true;  // without a neighbour, drive its fields with noise
   int bank = 0;
+  int delta = 0;  // die temperature less T_ref, 0 with compensation off
 };
 
 struct TableWrite {
@@ -187,6 +193,7 @@ class Bench {
     if (waited < kSweepCycles) error("sweep took %d cycles, expected at least %d", waited, kSweepCycles);
     sweep_cycles_ = waited;
     counts_ = Counts{};
+    for (auto& bank : coefs_) bank.fill(0);
     if (!load_maps) {
       // The copy resets every level to page type 0 with the range 0 to 0.
       for (int bank = 0; bank < 2; ++bank)
@@ -220,6 +227,23 @@ class Bench {
   void write_level_map(int bank, const LevelMap& map) {
     for (int l = 0; l < kLevels; ++l) write_level(bank, l, map[l]);
   }
+
+  // TEMPERATURE COEFFICIENTS
+  // The bits above the coefficient carry noise.
+  void write_coef(int bank, int level, int coef) {
+    TableWrite w;
+    w.bank = bank;
+    w.addr = kCoefBase + uint32_t(level) * 4;
+    w.data = uint32_t(coef & 0xff) | (uint32_t(noise_rng_() & 0xffffff) << 8);
+    table_writes_.push_back(w);
+    coefs_[bank][level] = coef;
+  }
+
+  void write_coefs(int bank, const Coefs& coefs) {
+    for (int l = 0; l < kLevels; ++l) write_coef(bank, l, coefs[l]);
+  }
+
+  const Coefs& coefs(int bank) const { return coefs_[bank]; }
 
   void settle_tables() {
     while (!table_writes_.empty()) step();
@@ -308,6 +332,7 @@ class Bench {
     bool first_seen = false;
     std::array<uint8_t, kLevels> first{};
     bool pred_clamp = false;
+    Terms terms{};
   };
   const std::vector<SeenLookup>& seen_lookups() const { return seen_lookups_; }
   void clear_seen_lookups() {
@@ -352,6 +377,8 @@ class Bench {
     uint64_t firsts_checked = 0;
     uint64_t extrapolated = 0;  // qualified lookups that extrapolate with a weight
     uint64_t pred_clamps = 0;
+    uint64_t terms_checked = 0;
+    uint64_t wide_sums = 0;  // first reads with a level of the page type outside -128 to +127
   };
   const Counts& counts() const { return counts_; }
 
@@ -382,6 +409,7 @@ class Bench {
     top_->lookup_min_conf = 0;
     top_->lookup_extrap = 0;
     top_->lookup_bank = 0;
+    top_->lookup_temp_delta = 0;
   }
 
   void idle_inputs() {
@@ -422,6 +450,8 @@ class Bench {
     p.nbr = l.nbr;
     p.bank = l.bank;
     p.map = maps_[l.bank];
+    p.delta = l.delta;
+    p.terms = hcache::temp_terms(coefs_[l.bank], l.delta);
     p.ctx = int(rng_() % 272);
     p.gen = int(rng_() % 16);
     p.host = rng_() & 1;
@@ -443,6 +473,7 @@ class Bench {
     top_->lookup_min_conf = given ? p.nbr.min_conf : int(noise_rng_() % 16);
     top_->lookup_extrap = given ? p.nbr.extrap : int(noise_rng_() % 2);
     top_->lookup_bank = p.bank;
+    top_->lookup_temp_delta = uint32_t(p.delta) & 0x1ffu;
     if (p.nbr.valid) ++counts_.nbr_lookups;
     lookups_.push_back(p);
     ++counts_.lookups;
@@ -472,8 +503,8 @@ class Bench {
     top_->upd_blkgen = uint8_t(u.blkgen);
     for (int i = 0; i < 4; ++i) top_->upd_offsets[i] = 0;
     for (int l = 0; l < kLevels; ++l) {
-      for (int b = 0; b < 7; ++b) {
-        int bit = l * 7 + b;
+      for (int b = 0; b < 8; ++b) {
+        int bit = l * 8 + b;
         if ((u.offsets[l] >> b) & 1u) top_->upd_offsets[bit / 32] |= 1u << (bit % 32);
       }
     }
@@ -592,7 +623,7 @@ class Bench {
     c.result = hcache::lookup_in(zone_set, gen, p.key, p.pt);
     LookupResult nbr;
     if (p.nbr.valid) nbr = hcache::lookup_in(nbr_set, gen, nbr_key(p), p.pt);
-    c.full = hcache::combine(c.result, nbr, p.nbr, p.map, p.pt);
+    c.full = hcache::combine(c.result, nbr, p.nbr, p.map, p.pt, p.terms);
     return c;
   }
 
@@ -745,14 +776,34 @@ class Bench {
     }
     for (int l = 0; l < kLevels; ++l) {
       uint8_t v = 0;
-      for (int b = 0; b < 7; ++b) {
-        int bit = l * 7 + b;
+      for (int b = 0; b < 8; ++b) {
+        int bit = l * 8 + b;
         if ((top_->result_offsets[bit / 32] >> (bit % 32)) & 1u) v |= uint8_t(1u << b);
       }
       seen.offsets[l] = v;
     }
+    // The term goes out with every result, hit or miss.
+    Terms seen_terms{};
+    for (int l = 0; l < kLevels; ++l) {
+      int v = 0;
+      for (int b = 0; b < 7; ++b) {
+        int bit = l * 7 + b;
+        if ((top_->result_temp[bit / 32] >> (bit % 32)) & 1u) v |= 1 << b;
+      }
+      seen_terms[l] = (v & 0x40) ? v - 128 : v;
+    }
+    ++counts_.terms_checked;
+    for (int l = 0; l < kLevels; ++l) {
+      if (seen_terms[l] != p.terms[l]) {
+        error("context %d bank %d delta %d: level %d term %d, expected %d (coefficient %d)", p.ctx,
+              p.bank, p.delta, l, seen_terms[l], p.terms[l], coefs_[p.bank][l]);
+        break;
+      }
+    }
+
     if (seen.hit) ++counts_.hits;
     seen_lookups_.push_back({p.cycle, seen, nbr_parity});
+    seen_lookups_.back().terms = seen_terms;
     auto cands = candidates(p);
     // Ops are written in order, so the arrays only move forward: a lookup
     // may not match a state older than one an earlier lookup has proven.
@@ -793,7 +844,13 @@ class Bench {
       f.allowed_clamp.push_back(c.full.clamped);
     }
     firsts_.push_back(f);
-    if (match->full.first != match->result.offsets) ++counts_.interpolated;
+    if (!hcache::same_levels(match->full.first, match->result.offsets)) ++counts_.interpolated;
+    for (int l = 0; l < kLevels; ++l) {
+      if (p.map[l].pt == p.pt && (match->full.sum[l] < -128 || match->full.sum[l] > 127)) {
+        ++counts_.wide_sums;
+        break;
+      }
+    }
     if (match->full.qualified && p.nbr.extrap && p.nbr.weight != 0) ++counts_.extrapolated;
 
     floor_seq_ = std::max(floor_seq_, match->seq);
@@ -841,6 +898,7 @@ class Bench {
   std::vector<Key> update_parity_keys_;
   std::deque<TableWrite> table_writes_;
   std::array<LevelMap, 2> maps_{};
+  std::array<Coefs, 2> coefs_{};
 };
 
 // HELPERS
@@ -849,7 +907,7 @@ Update make_update(const Key& key, int pt, uint16_t levels, int seed_value, int 
   u.key = key;
   u.pt = pt;
   u.levels = levels;
-  for (int l = 0; l < kLevels; ++l) u.offsets[l] = uint8_t((seed_value * 13 + l * 5 + pt) & 0x7f);
+  for (int l = 0; l < kLevels; ++l) u.offsets[l] = uint8_t((seed_value * 13 + l * 5 + pt) & 0xff);
   u.blkgen = blkgen;
   return u;
 }
@@ -1574,7 +1632,7 @@ Update make_offsets_update(const Key& key, int pt, const std::array<int, kLevels
   u.key = key;
   u.pt = pt;
   u.levels = 0x7fff;
-  for (int l = 0; l < kLevels; ++l) u.offsets[l] = uint8_t(values[l] & 0x7f);
+  for (int l = 0; l < kLevels; ++l) u.offsets[l] = uint8_t(values[l] & 0xff);
   u.blkgen = kGenCurrent;
   return u;
 }
@@ -1690,7 +1748,7 @@ bool test_interp_qualification(Bench& b) {
     if (seen.result.hit != zone_hit || seen.qualified != c.qualifies) {
       b.error("%s: hit %d qualified %d", c.name, seen.result.hit, seen.qualified);
     }
-    const bool moved = seen.first != seen.result.offsets;
+    const bool moved = !hcache::same_levels(seen.first, seen.result.offsets);
     const bool should_move = c.qualifies && c.nbr.weight != 0;
     if (moved != should_move) b.error("%s: first read %s the zone's offsets", c.name, moved ? "differs from" : "equals");
     if (!zone_hit && seen.first != std::array<uint8_t, kLevels>{}) b.error("%s: first read not zero", c.name);
@@ -1724,7 +1782,7 @@ bool test_interp_parity(Bench& b) {
   const auto& tag_seen = lookup_first_now(b, zone, 0, toward);
   b.check(tag_seen.result.hit && !tag_seen.result.parity_error && tag_seen.nbr_parity,
           "neighbour tag error not a neighbour parity event beside a zone hit");
-  b.check(!tag_seen.qualified && tag_seen.first == tag_seen.result.offsets,
+  b.check(!tag_seen.qualified && hcache::same_levels(tag_seen.first, tag_seen.result.offsets),
           "neighbour tag error did not zero the correction");
   b.check(b.counts().nbr_parity_seen == parity_before + 1, "neighbour parity events not one");
   b.drain();
@@ -1875,9 +1933,10 @@ struct LevelExpect {
   bool clamped;
 };
 
-LevelExpect expected_level(int z, int n, int weight, bool extrap, const LevelRange& range, int pt) {
+LevelExpect expected_level(int z, int n, int weight, bool extrap, const LevelRange& range, int pt,
+                           int term = 0) {
   const int correction = expected_correction(n - z, weight);
-  const int predicted = extrap ? z - correction : z + correction;
+  const int predicted = (extrap ? z - correction : z + correction) + term;
   if (range.pt != pt) return {((predicted + 64) & 0x7f) - 64, false};
   const int value = expected_clamp(predicted, range.low, range.high);
   return {value, value != predicted};
@@ -1886,16 +1945,16 @@ LevelExpect expected_level(int z, int n, int weight, bool extrap, const LevelRan
 // Checks a seen first read against the worked values, and the pulse.
 void check_first(Bench& b, const char* name, const Bench::SeenLookup& seen,
                  const std::array<int, kLevels>& z, const std::array<int, kLevels>& n, int weight,
-                 bool extrap, const LevelMap& map, int pt) {
+                 bool extrap, const LevelMap& map, int pt, const std::array<int, kLevels>& terms = {}) {
   bool any_clamp = false;
   for (int l = 0; l < kLevels; ++l) {
-    const LevelExpect e = expected_level(z[l], n[l], weight, extrap, map[l], pt);
+    const LevelExpect e = expected_level(z[l], n[l], weight, extrap, map[l], pt, terms[l]);
     any_clamp = any_clamp || e.clamped;
     const int got = hcache::offset_value(seen.first[l]);
     if (got != e.value) {
-      b.error("%s: level %d (page type %d, range %d to %d) z %d n %d t %d %s: first read %d, expected %d",
+      b.error("%s: level %d (page type %d, range %d to %d) z %d n %d t %d %s c %d: first read %d, expected %d",
               name, l, map[l].pt, map[l].low, map[l].high, z[l], n[l], weight,
-              extrap ? "away" : "toward", got, e.value);
+              extrap ? "away" : "toward", terms[l], got, e.value);
     }
   }
   if (seen.pred_clamp != any_clamp) {
@@ -2134,8 +2193,9 @@ bool test_clamp_extremes(Bench& b) {
 
 // Lookups in every cycle with random ranges in both banks, random banks,
 // neighbours on either side and extrapolation mixed in, checked against the
-// model, pulse included.
-bool test_clamp_random(Bench& b) {
+// model, pulse included. With the temperature on, both banks get random
+// coefficients, most lookups a random delta and the entries 8-bit levels.
+bool run_prediction_random(Bench& b, bool temperature) {
   for (int bank = 0; bank < 2; ++bank) {
     LevelMap map{};
     for (int l = 0; l < kLevels; ++l) {
@@ -2150,6 +2210,11 @@ bool test_clamp_random(Bench& b) {
       map[l] = LevelRange{int(b.rng()() % 4), a, c};
     }
     b.write_level_map(bank, map);
+    if (temperature) {
+      Coefs coefs{};
+      for (int l = 0; l < kLevels; ++l) coefs[l] = int(b.rng()() % 256) - 128;
+      b.write_coefs(bank, coefs);
+    }
   }
   b.settle_tables();
   std::vector<Key> blocks;
@@ -2161,7 +2226,9 @@ bool test_clamp_random(Bench& b) {
       k.zone = int(b.rng()() % 4);
       const int pt = int(b.rng()() % 4);
       std::array<int, kLevels> values{};
-      for (int l = 0; l < kLevels; ++l) values[l] = int(b.rng()() % 128) - 64;
+      for (int l = 0; l < kLevels; ++l) {
+        values[l] = temperature ? int(b.rng()() % 256) - 128 : int(b.rng()() % 128) - 64;
+      }
       Update u = make_offsets_update(k, pt, values);
       if (b.rng()() % 20 == 0) u.blkgen = kGenStale;
       b.push_update(u);
@@ -2175,18 +2242,222 @@ bool test_clamp_random(Bench& b) {
       nbr = Neighbour{true, below ? k.zone - 1 : k.zone + 1, int(b.rng()() % 16), int(b.rng()() % 3),
                       (b.rng()() & 1) != 0};
     }
-    b.step(LookupDrive{k, int(b.rng()() % 4), nbr, true, int(b.rng()() & 1)});
+    const int pt = int(b.rng()() % 4);
+    const int bank = int(b.rng()() & 1);
+    int delta = 0;
+    if (temperature && b.rng()() % 5 != 0) delta = int(b.rng()() % 511) - 255;
+    b.step(LookupDrive{k, pt, nbr, true, bank, delta});
   }
   b.set_gap_rate(0);
   bool ok = finish(b, true);
   const auto& c = b.counts();
   std::printf("  %" PRIu64 " lookups, %" PRIu64 " hits, %" PRIu64 " extrapolated, %" PRIu64
-              " prediction clamps\n",
-              c.lookups, c.hits, c.extrapolated, c.pred_clamps);
-  b.check(c.firsts_checked == c.lookups, "not every lookup's first read was checked");
+              " prediction clamps, %" PRIu64 " sums outside -128 to +127\n",
+              c.lookups, c.hits, c.extrapolated, c.pred_clamps, c.wide_sums);
+  b.check(c.firsts_checked == c.lookups && c.terms_checked == c.lookups,
+          "not every lookup's first read and term were checked");
   b.check(c.extrapolated > 500 && c.pred_clamps > 500 && c.pred_clamps < c.lookups,
           "too few extrapolations or clamps to judge");
+  if (temperature) b.check(c.hits > 5000 && c.wide_sums > 500, "too few hits or wide sums to judge");
   return ok && b.errors() == 0;
+}
+
+bool test_clamp_random(Bench& b) { return run_prediction_random(b, false); }
+bool test_temp_random(Bench& b) { return run_prediction_random(b, true); }
+
+// TEMPERATURE COMPENSATION
+// The term worked in integers, apart from the model: the magnitude of the
+// product is rounded half up and the sign put back, then saturated.
+int expected_term(int coef, int delta) {
+  const int product = coef * delta;
+  const int magnitude = (std::abs(product) + 32) / 64;
+  const int rounded = product < 0 ? -magnitude : magnitude;
+  return std::min(63, std::max(-64, rounded));
+}
+
+std::array<int, kLevels> expected_terms(const Coefs& coefs, int delta) {
+  std::array<int, kLevels> t{};
+  for (int l = 0; l < kLevels; ++l) t[l] = expected_term(coefs[l], delta);
+  return t;
+}
+
+void check_terms(Bench& b, const char* name, const Bench::SeenLookup& seen, const Coefs& coefs, int delta) {
+  for (int l = 0; l < kLevels; ++l) {
+    const int want = expected_term(coefs[l], delta);
+    if (seen.terms[l] != want) {
+      b.error("%s: coefficient %d delta %d, level %d: term %d, expected %d", name, coefs[l], delta, l,
+              seen.terms[l], want);
+    }
+  }
+}
+
+// Every coefficient from -128 to +127 at deltas that give halves of both
+// signs, both saturations and zero, fifteen to a bank with the other bank
+// loaded with different coefficients. The lookups miss, so each first read
+// is the term itself under the full range.
+bool test_temp_term_all(Bench& b) {
+  const int deltas[] = {0, 1, -1, 2, -2, 3, -3, 31, -31, 33, -33, 64, -64, 100, -100, 127, -128, 255, -255};
+  std::vector<int> coefs;
+  for (int k = -128; k <= 127; ++k) coefs.push_back(k);
+  std::shuffle(coefs.begin(), coefs.end(), b.rng());
+  std::vector<std::array<bool, 19>> covered(256);
+  for (auto& row : covered) row.fill(false);
+  int halves_positive = 0;
+  int halves_negative = 0;
+  int saturated_high = 0;
+  int saturated_low = 0;
+  const std::array<int, kLevels> zero{};
+  size_t next = 0;
+  while (next < coefs.size()) {
+    for (int bank = 0; bank < 2; ++bank) {
+      Coefs c{};
+      for (int l = 0; l < kLevels; ++l) {
+        c[l] = next < coefs.size() ? coefs[next++] : int(b.rng()() % 256) - 128;
+      }
+      b.write_coefs(bank, c);
+    }
+    b.settle_tables();
+    for (int bank = 0; bank < 2; ++bank) {
+      const Coefs& c = b.coefs(bank);
+      for (size_t d = 0; d < sizeof(deltas) / sizeof(deltas[0]); ++d) {
+        const int delta = deltas[d];
+        const int pt = int(b.rng()() % 4);
+        b.step(LookupDrive{Key{90, int(b.rng()() % 16384), int(b.rng()() % 4)}, pt, Neighbour{}, true, bank,
+                           delta});
+        for (int i = 0; i < 3; ++i) b.step();
+        const auto& seen = b.seen_lookups().back();
+        b.check(!seen.result.hit, "a lookup of an empty cache hit");
+        check_terms(b, "term", seen, c, delta);
+        check_first(b, "miss with the term", seen, zero, zero, 0, false, b.level_map(bank), pt,
+                    expected_terms(c, delta));
+        for (int l = 0; l < kLevels; ++l) {
+          const int product = c[l] * delta;
+          if (seen.terms[l] == expected_term(c[l], delta)) covered[c[l] + 128][d] = true;
+          if (product % 64 == 32) ++halves_positive;
+          if (product % 64 == -32) ++halves_negative;
+          if (product >= 64 * 63 + 32) ++saturated_high;
+          if (product <= -(64 * 64 + 32)) ++saturated_low;
+        }
+      }
+    }
+  }
+  int missing = 0;
+  for (const auto& row : covered) missing += int(std::count(row.begin(), row.end(), false));
+  if (missing != 0) b.error("%d of 4864 coefficient and delta pairs not checked", missing);
+  std::printf("  4864 coefficient and delta pairs, %d positive and %d negative halves, %d saturated high, "
+              "%d low\n",
+              halves_positive, halves_negative, saturated_high, saturated_low);
+  b.check(halves_positive > 0 && halves_negative > 0 && saturated_high > 0 && saturated_low > 0,
+          "halves or saturations of a sign not reached");
+  return finish(b, true);
+}
+
+// Levels at -128 and +127 and between go in through the update port and come
+// back exactly. Values that differ only in bit 7 are different levels, so
+// they restart the confidence where the same values count it up.
+bool test_entry_8bit(Bench& b) {
+  const Key key{100, 777, 2};
+  struct Case {
+    const char* name;
+    int value;
+    int conf;
+  };
+  const Case cases[] = {
+      {"-128", -128, 1}, {"-128 again", -128, 2}, {"0, bit 7 apart", 0, 1}, {"0 again", 0, 2},
+      {"+127", 127, 1}, {"-1, bit 7 apart", -1, 1}, {"-1 again", -1, 2}, {"-1 a third time", -1, 3},
+      {"-65", -65, 1}, {"+64", 64, 1},
+  };
+  for (const Case& c : cases) {
+    std::array<int, kLevels> values{};
+    values.fill(c.value);
+    b.push_update(make_offsets_update(key, 1, values));
+    b.drain();
+    const LookupResult r = lookup_now(b, key, 1);
+    b.drain();
+    bool exact = r.hit;
+    for (int l = 0; l < kLevels; ++l) exact = exact && hcache::entry_value(r.offsets[l]) == c.value;
+    if (!exact) b.error("%s: the entry does not read back exactly", c.name);
+    if (r.conf != c.conf) b.error("%s: confidence %d, expected %d", c.name, r.conf, c.conf);
+  }
+  // A merge of another page type keeps the 8-bit levels of the first.
+  std::array<int, kLevels> mixed{};
+  for (int l = 0; l < kLevels; ++l) mixed[l] = (l & 1) ? -128 : 127;
+  Update u = make_offsets_update(key, 2, mixed);
+  u.levels = kPtLevels[2];
+  b.push_update(u);
+  b.drain();
+  const LookupResult r = lookup_now(b, key, 2);
+  for (int l = 0; l < kLevels; ++l) {
+    const int want = ((kPtLevels[2] >> l) & 1u) ? mixed[l] : 64;
+    if (hcache::entry_value(r.offsets[l]) != want) {
+      b.error("merge: level %d reads %d, expected %d", l, hcache::entry_value(r.offsets[l]), want);
+    }
+  }
+  return finish(b, true);
+}
+
+// Entries at the ends of the 8-bit range read at t = 15 both ways with terms
+// at -64, 0 and +63, under the full range and a narrow one.
+bool test_temp_sum_extremes(Bench& b) {
+  const Key lo{71, 42, 1};
+  const Key hi{71, 42, 2};
+  std::array<int, kLevels> bottom{};
+  std::array<int, kLevels> top{};
+  for (int l = 0; l < kLevels; ++l) {
+    bottom[l] = (l % 3 == 0) ? -128 : -127;
+    top[l] = 127;
+  }
+  for (int pt = 0; pt < 4; ++pt) {
+    b.push_update(make_offsets_update(lo, pt, bottom));
+    b.push_update(make_offsets_update(hi, pt, top));
+  }
+  b.drain();
+  Coefs high_coefs{};
+  Coefs low_coefs{};
+  high_coefs.fill(127);
+  low_coefs.fill(-128);
+  b.write_coefs(0, high_coefs);
+  b.write_coefs(1, low_coefs);
+  b.settle_tables();
+  const int terms_wanted[] = {63, -64};
+  for (int target = 0; target < 2; ++target) {
+    const std::array<int, kLevels> want = expected_terms(b.coefs(target), 255);
+    for (int l = 0; l < kLevels; ++l) b.check(want[l] == terms_wanted[target], "bench term not at its end");
+  }
+  const uint64_t wide_before = b.counts().wide_sums;
+  for (int narrow = 0; narrow < 2; ++narrow) {
+    for (int bank = 0; bank < 2; ++bank) {
+      b.write_level_map(bank, narrow ? bench_map(-20, 20) : bench_map(-64, 63));
+    }
+    b.settle_tables();
+    for (int bank = 0; bank < 2; ++bank) {
+      for (int delta : {255, -255, 0}) {
+        const std::array<int, kLevels> terms = expected_terms(b.coefs(bank), delta);
+        for (int pt = 0; pt < 4; ++pt) {
+          for (int away = 0; away < 2; ++away) {
+            const char* name = narrow ? "narrow range" : "full range";
+            b.step(LookupDrive{lo, pt, Neighbour{true, 2, 15, 1, away != 0}, true, bank, delta});
+            for (int i = 0; i < 3; ++i) b.step();
+            check_first(b, name, b.seen_lookups().back(), bottom, top, 15, away != 0, b.level_map(bank), pt,
+                        terms);
+            check_terms(b, name, b.seen_lookups().back(), b.coefs(bank), delta);
+            b.step(LookupDrive{hi, pt, Neighbour{true, 1, 15, 1, away != 0}, true, bank, delta});
+            for (int i = 0; i < 3; ++i) b.step();
+            check_first(b, name, b.seen_lookups().back(), top, bottom, 15, away != 0, b.level_map(bank), pt,
+                        terms);
+          }
+          b.step(LookupDrive{lo, pt, Neighbour{}, true, bank, delta});
+          for (int i = 0; i < 3; ++i) b.step();
+          check_first(b, "no neighbour", b.seen_lookups().back(), bottom, bottom, 0, false, b.level_map(bank), pt,
+                      terms);
+        }
+      }
+    }
+  }
+  const uint64_t wide = b.counts().wide_sums - wide_before;
+  std::printf("  %" PRIu64 " first reads with a sum outside -128 to +127\n", wide);
+  b.check(wide > 0, "no first read summed outside the 8-bit range");
+  return finish(b, true);
 }
 
 }  // namespace
@@ -2230,6 +2501,10 @@ int main(int argc, char** argv) {
       {"clamp_extremes", test_clamp_extremes},
       {"clamp_random", test_clamp_random},
       {"level_map_reset", test_level_map_reset},
+      {"temp_term_all", test_temp_term_all},
+      {"entry_8bit", test_entry_8bit},
+      {"temp_sum_extremes", test_temp_sum_extremes},
+      {"temp_random", test_temp_random},
   };
   const char* only = std::getenv("HCACHE_TEST");
   std::string coverage_file = "coverage.dat";
