@@ -114,6 +114,49 @@ variation factors at 1, are these:
 5     -1, -5, -9, -13, -16, -20, -23, -27, -31, -34, -38, -41, -45, -48, -52
 ===== ========================================================================
 
+Temperature
+~~~~~~~~~~~
+
+Cell threshold voltages fall as the die warms, and a cell that stores more charge falls
+further. The model can move the mean of state ``s`` by ``a_s * (T_read - T_prog)`` steps,
+where ``T_read`` is the die's temperature at the read and ``T_prog`` the temperature at
+which the block was programmed. The sigmas do not change. Each die has a temperature that
+the harness sets together with the die's ``DIE_TEMP`` byte, and each block a program
+temperature, both 25 degrees C unless a run sets them.
+
+The coefficients are zero unless a run names the effect, so every other run reads exactly
+as before. The temperature runs use these:
+
+* ``a_0 = -0.020`` steps per degree for the erased state, which holds no stored charge and
+  moves least;
+* ``a_s = -(0.040 + 0.080 * s / 15)`` for ``s`` from 1 to 15, from -0.045 for state 1 to
+  -0.120 for state 15.
+
+We sized them against the hard decoder. A TSB page whose levels all read 3 steps off
+their minimum-error points, at a sigma of about 6 steps, already has 0.3% of its bits
+wrong, the most that the decoder corrects. Over the 60-degree swing of the runs below, level 14 moves by about 7 steps and
+level 7 by about 5, so a warm cache without compensation misses visibly. At ``r`` = 5 and
+the runs' hottest read (30 degrees above ``T_prog``), level 14 reaches about -56 steps,
+which keeps all but the most aged blocks inside the 7-bit offset field.
+
+The minimum-error point of level ``L`` lies between states ``L`` and ``L + 1``, where
+their two densities are equal. Setting the derivative of their difference to zero gives its
+movement per degree as the mean of ``a_L`` and ``a_(L+1)``, weighted by
+``(P_L - m_L) / sigma_L^2`` and ``(m_(L+1) - P_L) / sigma_(L+1)^2``, with ``P_L`` the
+level's default position, ``m`` the fresh means and ``sigma`` the fresh sigmas with the read
+noise. Firmware loads this movement, times 64 and rounded with halves away from zero, as the
+coefficient ``k_L``:
+
+===== ========================================================================
+level 0 to 14
+===== ========================================================================
+k_L   -2, -3, -3, -4, -4, -4, -5, -5, -5, -6, -6, -6, -7, -7, -8
+===== ========================================================================
+
+The weights change a little with retention, and rounding ``k_L`` to a 64th loses up to half
+a 64th of a step per degree. The model check under Temperature compensation below measures
+the movement on the channel model.
+
 Read noise
 ~~~~~~~~~~
 
@@ -214,6 +257,7 @@ saturation threshold     1,850 per codeword of the fixed set (``VALLEY_SAT``)
 legal range              -64 to +63 steps on every level, the whole 7-bit field
 sense deltas             -12, -6, 0, +6, +12 steps (bins 0 to 5)
 step budget              8
+temperature coefficients zero, except in the temperature runs (``k_L`` under Temperature)
 ======================== ==========================================================
 
 The SET_OFFSETS template of the TSB page carries each level in a 7-bit sign and
@@ -278,6 +322,8 @@ runs                                                 cycles per microsecond
 ``valley_accuracy``, ``valley_accuracy_whole_short`` 320
 ``valley_first_pass``, ``valley_accuracy_short``     320
 ``warm_cache``, ``warm_cache_short``                 320
+``warm_cache_temp``, ``warm_cache_temp_short``       320
+``warm_cache_temp_flat``                             320
 ``table_recovery``                                   320
 ``latency_full``, ``latency``, ``latency_quiet``     320
 ``interp_latency``                                   320
@@ -443,6 +489,63 @@ read at the defaults from the completion, whose method shows that the step at th
 was handed to the scheduler. Every run that checks its counters at the end compares
 ``COUNTER 26`` with that count. It allows one more for each lookup whose outcomes disagree
 on the clamp, and two more for each XOR member read, whose lookup the ports do not show.
+
+Temperature compensation
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The temperature runs measure the warm-cache figure across a change of die temperature.
+They are ``warm_cache`` with the channel's temperature effect on and these settings:
+
+* every block of the run is programmed at ``T_prog`` = 40 degrees C;
+* dies with an even number are warmed at 10 degrees C and measured at 70, dies with an odd
+  number are warmed at 70 and measured at 10;
+* ``T_ref`` keeps its reset value of 25, and both banks carry the coefficients ``k_L`` of
+  Temperature;
+* ``TEMP_CFG`` is 0x00001901 (enable set) from bring-up on.
+
+We program at 40 degrees, away from ``T_ref``, because the term knows only the present
+temperature. An entry then holds the program temperature's own shift at ``T_ref``, as it
+would in a drive. The swing of 60 degrees covers most of an enterprise drive's range, and
+going both ways on alternate dies gives terms of both signs in both phases (-15 and +45
+degrees from ``T_ref``) and two temperatures in every ``DIE_TEMP`` word. The reset value of
+``T_ref`` is as good as any other, because every entry is learned under it.
+
+Each setting warms its zones with every die at its warming temperature, waits for every
+warming read to complete, writes all 32 ``DIE_TEMP`` words and the channel's die
+temperatures, drains the APB queue and waits 8 cycles, so that every measured read samples
+its die's measuring temperature. Zones, reads, page types, codeword masks, what counts as
+a recovered zone and a first-read decode, and the target are those of ``warm_cache``: at
+least 90% of the measured reads decode on their first read at each of ``r`` = 1, 3 and 5,
+with at least 500 measured reads per setting. The long run ``warm_cache_temp`` recovers 64
+zones per setting and reads each 16 times, and ``warm_cache_temp_short`` in ``make test``
+uses 6 zones and 12 reads per zone and needs 60 measured reads per setting.
+
+``warm_cache_temp_flat`` is the long run with ``TEMP_CFG`` at its reset value
+0x00001900, warmed and measured with compensation disabled, for information. It fails
+only when a setting has fewer than 500 measured reads. Its coefficients are loaded as in
+the other runs, so the two runs differ in the enable bit alone.
+
+At each setting the runs report from the reference model how many measured reads have a
+non-zero term on a level of their page type, and how many first reads are prediction
+clamps. A run with compensation enabled fails at a setting at which no measured read has a
+non-zero term, because its figure would then not measure the feature. The values of these
+runs (the coefficients, the temperatures, ``T_ref`` and the counts) were fixed before any
+result of temperature compensation was seen and are not tuned from results. Every released
+run keeps the effect off and keeps its figures.
+
+The model check ``test_temperature`` measures the effect on the channel model alone. It
+takes 24 blocks at each of ``r`` = 1, 3 and 5, programmed at 25 degrees, and finds the
+minimum-error offsets of every level at a die temperature of -15 and of 65 degrees. For
+every level, the mean movement over the 72 blocks, in 64ths of a step per degree, must lie
+within 1 of ``k_L``. Half of that bound is the rounding of ``k_L`` and half the change of the
+weights with retention and the whole-step grid of the offsets. With the coefficients zero,
+a read of a die at 70 degrees must give the same bits as at 25. The check also runs the
+reference model's term ``c_L`` for every coefficient from -128 to +127 and every difference
+from -255 to +255 against a floating-point calculation with its own rounding and
+saturation, and against worked values at the extremes and at exact halves of both signs. It
+checks the model's first read of a hit, of an extrapolated hit and of a miss, its read at
+the defaults, the cache update ``v - c`` and the confirm of ``z``, each at values that put
+the sum past the 7-bit range, and the readback of ``TEMP_CFG`` and ``DIE_TEMP``.
 
 Valley accuracy
 ~~~~~~~~~~~~~~~
