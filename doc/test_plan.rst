@@ -535,9 +535,11 @@ run keeps the effect off and keeps its figures.
 
 The model check ``test_temperature`` measures the effect on the channel model alone. It
 takes 24 blocks at each of ``r`` = 1, 3 and 5, programmed at 25 degrees, and finds the
-minimum-error offsets of every level at a die temperature of -15 and of 65 degrees. For
-every level, the mean movement over the 72 blocks, in 64ths of a step per degree, must lie
-within 1 of ``k_L``. Half of that bound is the rounding of ``k_L`` and half the change of the
+minimum-error offsets of every level at a die temperature of -15 and of 65 degrees. An
+offset at an end of the field at either temperature was cut short and is left out, and
+at least 48 of the 72 blocks must remain for every level. For every level, the mean
+movement over those blocks, in 64ths of a step per degree, must lie within 1 of ``k_L``,
+and the offset must move down in every one of them. Half of that bound is the rounding of ``k_L`` and half the change of the
 weights with retention and the whole-step grid of the offsets. With the coefficients zero,
 a read of a die at 70 degrees must give the same bits as at 25. The check also runs the
 reference model's term ``c_L`` for every coefficient from -128 to +127 and every difference
