@@ -70,6 +70,32 @@ std::vector<int> quantizeLlr(const std::vector<double>& llr) {
   return table;
 }
 
+// TEMPERATURE RUNS
+std::array<double, kQlcStates> temperatureRunCoefficients() {
+  std::array<double, kQlcStates> coefficient{};
+  coefficient[0] = -0.020;
+  for (unsigned s = 1; s < kQlcStates; ++s) coefficient[s] = -(0.040 + 0.080 * double(s) / (kQlcStates - 1));
+  return coefficient;
+}
+
+std::array<int, kQlcLevels> temperatureLevelCoefficients(const QlcSettings& settings) {
+  const QlcChannel fresh(settings);
+  std::array<int, kQlcLevels> k{};
+  for (unsigned level = 0; level < kQlcLevels; ++level) {
+    const double position = fresh.defaultLevel(level);
+    const double sigma_low = std::hypot(settings.state_sigma[level], settings.read_noise_sigma);
+    const double sigma_high = std::hypot(settings.state_sigma[level + 1], settings.read_noise_sigma);
+    const double weight_low = (position - settings.state_mean[level]) / (sigma_low * sigma_low);
+    const double weight_high = (settings.state_mean[level + 1] - position) / (sigma_high * sigma_high);
+    const double movement = (weight_low * settings.temperature_coefficient[level] +
+                             weight_high * settings.temperature_coefficient[level + 1]) /
+                            (weight_low + weight_high);
+    const double scaled = 64.0 * movement;
+    k[level] = int(scaled < 0.0 ? -std::floor(-scaled + 0.5) : std::floor(scaled + 0.5));
+  }
+  return k;
+}
+
 // DEFAULT SETTINGS
 QlcSettings::QlcSettings() {
   state_mean[0] = -8.0;
@@ -153,6 +179,37 @@ QlcChannel::BlockState QlcChannel::blockState(unsigned die, unsigned block) cons
   return state;
 }
 
+void QlcChannel::setDieTemperature(unsigned die, int degrees) { die_temperature_[die] = degrees; }
+
+int QlcChannel::dieTemperature(unsigned die) const {
+  auto it = die_temperature_.find(die);
+  return it == die_temperature_.end() ? 25 : it->second;
+}
+
+void QlcChannel::setProgramTemperature(unsigned die, unsigned block, int degrees) {
+  BlockState state = blockState(die, block);
+  state.program_set = true;
+  state.program_temperature = degrees;
+  blocks_[blockKey(die, block)] = state;
+}
+
+int QlcChannel::programTemperature(unsigned die, unsigned block) const {
+  const BlockState state = blockState(die, block);
+  return state.program_set ? state.program_temperature : default_program_temperature_;
+}
+
+bool QlcChannel::temperatureEffect() const {
+  for (double a : settings_.temperature_coefficient) {
+    if (a != 0.0) return true;
+  }
+  return false;
+}
+
+double QlcChannel::temperatureShift(const QlcAddress& address, unsigned state) const {
+  const int difference = dieTemperature(address.die) - programTemperature(address.die, address.block);
+  return settings_.temperature_coefficient[state] * double(difference);
+}
+
 void QlcChannel::setRetention(unsigned die, unsigned block, double retention) {
   BlockState state = blockState(die, block);
   state.retention = retention;
@@ -212,9 +269,13 @@ double QlcChannel::stateMean(const QlcAddress& address, unsigned state) const {
   const double factor = block_factor * zone_factor * wordline_factor * profileFactor(address.wordline);
   const double jitter =
       s.level_jitter * signedUniform(hashOf({s.seed, kTagJitter, die, blk, state}));
-  if (state == 0) return s.state_mean[0] + s.erased_shift * age * factor;
-  const double loss = s.shift_scale * (double(state) / (kQlcStates - 1)) * age * factor;
-  return s.state_mean[state] - loss + (age > 0.0 ? jitter * std::min(age, 1.0) : 0.0);
+  double mean = s.state_mean[0] + s.erased_shift * age * factor;
+  if (state != 0) {
+    const double loss = s.shift_scale * (double(state) / (kQlcStates - 1)) * age * factor;
+    mean = s.state_mean[state] - loss + (age > 0.0 ? jitter * std::min(age, 1.0) : 0.0);
+  }
+  // Left out entirely when off, so that every run without it reads exactly as before
+  return temperatureEffect() ? mean + temperatureShift(address, state) : mean;
 }
 
 double QlcChannel::stateSigma(const QlcAddress& address, unsigned state) const {

@@ -58,6 +58,10 @@ struct QlcSettings {
 
   double read_noise_sigma = 1.5;  // per read, DAC steps
 
+  // Temperature effect: state s moves by temperature_coefficient[s] * (T_read - T_prog)
+  // steps. All zero leaves it off.
+  std::array<double, kQlcStates> temperature_coefficient{};
+
   // Page bits of each state, bit p is page type p. Default is the 1-2-4-8 Gray map.
   std::array<uint8_t, kQlcStates> state_bits;
 
@@ -91,6 +95,15 @@ constexpr int kLlrLimit = 7;
 std::vector<int> quantizeLlr(const std::vector<double>& llr);
 inline LevelOffsets retryStep(unsigned step) { return alongDirection(kRetryShift[step]); }
 
+// TEMPERATURE RUNS
+// Steps per degree of each state: the erased state moves least, and the programmed states
+// fall more the more charge they hold.
+std::array<double, kQlcStates> temperatureRunCoefficients();
+// Firmware's k_L in 1/64 step per degree: the movement of each level's minimum-error point
+// from the coefficients of its two states, weighted by the level's fresh position between
+// them, rounded with halves away from zero.
+std::array<int, kQlcLevels> temperatureLevelCoefficients(const QlcSettings& settings);
+
 class QlcChannel {
  public:
   explicit QlcChannel(const QlcSettings& settings = QlcSettings());
@@ -115,6 +128,12 @@ class QlcChannel {
   void setRetention(unsigned die, unsigned block, double retention);
   double retention(unsigned die, unsigned block) const;
   void setDefaultRetention(double retention) { default_retention_ = retention; }
+  // Degrees C. Dies read at 25 and blocks are programmed at 25 unless set.
+  void setDieTemperature(unsigned die, int degrees);
+  int dieTemperature(unsigned die) const;
+  void setProgramTemperature(unsigned die, unsigned block, int degrees);
+  void setDefaultProgramTemperature(int degrees) { default_program_temperature_ = degrees; }
+  int programTemperature(unsigned die, unsigned block) const;
   void erase(unsigned die, unsigned block);
   void markWordline(unsigned die, unsigned plane, unsigned block, unsigned wordline,
                     PageState state);
@@ -149,11 +168,15 @@ class QlcChannel {
   struct BlockState {
     double retention = 0.0;
     uint32_t erase_count = 0;
+    bool program_set = false;
+    int program_temperature = 25;
   };
 
   uint64_t blockKey(unsigned die, unsigned block) const;
   BlockState blockState(unsigned die, unsigned block) const;
   double levelPosition(unsigned level, int offset) const;
+  double temperatureShift(const QlcAddress& address, unsigned state) const;
+  bool temperatureEffect() const;
 
   QlcSettings settings_;
   std::array<unsigned, kQlcLevels> level_page_;
@@ -161,6 +184,8 @@ class QlcChannel {
   std::array<std::vector<unsigned>, kPageTypes> page_levels_;
   std::array<int, kQlcLevels> default_level_;
   double default_retention_ = 0.0;
+  int default_program_temperature_ = 25;
+  std::unordered_map<unsigned, int> die_temperature_;
   std::unordered_map<uint64_t, BlockState> blocks_;
   std::unordered_map<uint64_t, PageState> marked_;
 };
