@@ -476,6 +476,20 @@ WideLevels predictLevels(const LevelOffsets& zone, const LevelOffsets& neighbour
   return result;
 }
 
+// TEMPERATURE COMPENSATION
+int temperatureTerm(int coefficient, int delta) {
+  const int product = coefficient * delta;
+  const int magnitude = ((product < 0 ? -product : product) + 32) / 64;
+  const int term = product < 0 ? -magnitude : magnitude;
+  return std::max(-64, std::min(63, term));
+}
+
+WideLevels temperatureTerms(const std::array<int, kQlcLevels>& coefficients, int delta) {
+  WideLevels terms{};
+  for (unsigned level = 0; level < kQlcLevels; ++level) terms[level] = temperatureTerm(coefficients[level], delta);
+  return terms;
+}
+
 // Below the minimum reads the minimum, otherwise above the maximum reads the
 // maximum, so with the minimum above the maximum a value at or above the
 // minimum reads the maximum.
@@ -517,7 +531,53 @@ void RefModel::intakeWrite(uint64_t access_cycle) {
   registers.zone = config.zone;
   registers.wl_last = config.wl_last;
   registers.interp_cfg = config.interp_cfg;
+  registers.temp_cfg = config.temp_cfg;
+  registers.die_temp = config.die_temp;
   intake_pending_.push_back({access_cycle + 4, registers});
+}
+
+WideLevels RefModel::intakeTerm(unsigned die, uint64_t cycle) {
+  return temperatureTerms(banks[active_bank].temp_coef, intakeRegisters(cycle).tempDelta(die));
+}
+
+// REGISTERS
+bool RefModel::registerRead(uint16_t address, uint32_t& value, bool& slverr) const {
+  value = 0;
+  slverr = false;
+  const bool unmapped = (address >= 0x0ec && address < reg::kDieTemp) || (address >= reg::kDieTempEnd && address < reg::kRetry);
+  const bool temperature = address == reg::kTempCfg || (address >= reg::kDieTemp && address < reg::kDieTempEnd);
+  if (unmapped || (temperature && (address & 3))) {
+    slverr = true;
+    return true;
+  }
+  if (address == reg::kTempCfg) {
+    value = config.temp_cfg;
+    return true;
+  }
+  if (address >= reg::kDieTemp && address < reg::kDieTempEnd) {
+    const unsigned first = (address - reg::kDieTemp);
+    for (unsigned k = 0; k < 4; ++k) {
+      const unsigned die = first + k;
+      if (die < config.die_count) value |= uint32_t(uint8_t(config.die_temp[die])) << (8 * k);
+    }
+    return true;
+  }
+  return false;
+}
+
+bool RefModel::temperatureWrite(uint16_t address, uint32_t data) {
+  if (address == reg::kTempCfg) {
+    config.temp_cfg = data & reg::kTempCfgFields;
+    return true;
+  }
+  if (address < reg::kDieTemp || address >= reg::kDieTempEnd || (address & 3)) return false;
+  // Bytes of dies at or above DIE_COUNT keep reading 0
+  const unsigned first = (address - reg::kDieTemp);
+  for (unsigned k = 0; k < 4; ++k) {
+    const unsigned die = first + k;
+    if (die < config.die_count) config.die_temp[die] = int(int8_t(uint8_t(data >> (8 * k))));
+  }
+  return true;
 }
 
 IntakeRegisters RefModel::intakeRegisters(uint64_t cycle) {
@@ -562,6 +622,8 @@ RefModel::Intake RefModel::request(const Request& request, uint64_t cycle, uint6
   j.zone = registers.zoneOf(request.wordline);
   j.interpolation = interpolationOf(registers, request.wordline);
   j.bank = active_bank;
+  j.temp_delta = registers.tempDelta(request.die);
+  j.term = temperatureTerms(banks[active_bank].temp_coef, j.temp_delta);
   j.accept_cycle = cycle;
   j.accept_usec = usec;
   j.deadline_usec = usec + (request.budget ? request.budget : config.time_budget);
@@ -628,9 +690,12 @@ RefModel::Intake RefModel::request(const Request& request, uint64_t cycle, uint6
     any_hit |= outcome.hit;
     any_miss |= !outcome.hit;
 
-    // flat first read: the entry, or zero on a miss
+    // flat first read: the entry, or zero on a miss, plus the term on the page's levels
     WideLevels flat_values{};
-    for (unsigned level = 0; level < kQlcLevels; ++level) flat_values[level] = outcome.hit ? outcome.offsets[level] : 0;
+    for (unsigned level = 0; level < kQlcLevels; ++level) {
+      flat_values[level] = outcome.hit ? outcome.offsets[level] : 0;
+      if ((levels >> level) & 1) flat_values[level] += j.term[level];
+    }
     ladder.first_offsets = clampToRange(flat_values, level_map, levels, ladder.first_clamp);
 
     bool flat = !outcome.hit || neighbours.empty() || neighbour_parity == 2;
@@ -644,11 +709,15 @@ RefModel::Intake RefModel::request(const Request& request, uint64_t cycle, uint6
       Ladder moved = ladder;
       moved.interpolated = true;
       moved.extrapolated = interpolation.extrapolate;
-      const WideLevels target = predictLevels(outcome.offsets, neighbour.offsets, interpolation.weight,
-                                              interpolation.extrapolate, levels);
+      const WideLevels interpolated = predictLevels(outcome.offsets, neighbour.offsets, interpolation.weight,
+                                                    interpolation.extrapolate, levels);
+      WideLevels target = interpolated;
+      for (unsigned level = 0; level < kQlcLevels; ++level) {
+        if ((levels >> level) & 1) target[level] += j.term[level];
+      }
       moved.first_offsets = clampToRange(target, level_map, levels, moved.first_clamp);
       bool changed = false;
-      for (unsigned level = 0; level < kQlcLevels; ++level) changed |= target[level] != outcome.offsets[level];
+      for (unsigned level = 0; level < kQlcLevels; ++level) changed |= interpolated[level] != outcome.offsets[level];
       all_moved &= changed;
       any_applied = true;
       any_clamp |= moved.first_clamp;
@@ -717,11 +786,11 @@ LevelOffsets RefModel::stepOffsets(const Ladder& ladder, const JobModel& j) cons
   if (ladder.method == kMethodFirst) {
     offsets = ladder.first_offsets;
   } else if (ladder.method == kMethodDefault) {
-    // zero, clamped as a predicted read
+    // the job's term, clamped as a predicted read
     bool clamped = false;
     unsigned levels = 0;
     for (unsigned level : banks[j.bank].pageLevels(j.request.page_type)) levels |= 1u << level;
-    offsets = clampToRange(WideLevels{}, banks[j.bank].level_map, levels, clamped);
+    offsets = clampToRange(j.term, banks[j.bank].level_map, levels, clamped);
   } else if (ladder.method == kMethodValley) {
     offsets = ladder.valley_offsets;
   } else if (ladder.method == kMethodTable) {
@@ -739,7 +808,7 @@ bool RefModel::defaultsClamp(const JobModel& j) const {
   unsigned levels = 0;
   for (unsigned level : banks[j.bank].pageLevels(j.request.page_type)) levels |= 1u << level;
   bool clamped = false;
-  clampToRange(WideLevels{}, banks[j.bank].level_map, levels, clamped);
+  clampToRange(j.term, banks[j.bank].level_map, levels, clamped);
   return clamped;
 }
 
@@ -1366,8 +1435,16 @@ void RefModel::applyUpdate(const JobModel& j, const Ladder& l, uint64_t cycle) {
   op.key = j.cache_key;
   op.page_type = j.request.page_type;
   for (unsigned level : banks[j.bank].pageLevels(j.request.page_type)) op.levels |= 1u << level;
-  // A first-read pass after a hit confirms the zone's entry as the lookup returned it
-  op.offsets = l.method == kMethodFirst ? l.hit_offsets : l.pass_offsets;
+  // A first-read pass after a hit confirms the zone's entry as the lookup returned it.
+  // Any other pass sends its offsets less the term, which always fits 8 bits.
+  if (l.method == kMethodFirst) {
+    op.offsets = l.hit_offsets;
+  } else {
+    for (unsigned level = 0; level < kQlcLevels; ++level) {
+      const int value = (op.levels >> level) & 1 ? int(l.pass_offsets[level]) - j.term[level] : l.pass_offsets[level];
+      op.offsets[level] = int8_t(value);
+    }
+  }
   if (l.method == kMethodFirst && l.interpolated) ++interp.confirmed;
   op.lookup_time = j.accept_cycle;
   cache.update(op, cycle);

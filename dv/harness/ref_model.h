@@ -27,6 +27,7 @@ struct TableBank {
   std::array<unsigned, kPageTypes> length{};
   std::array<LevelMapEntry, kQlcLevels> level_map{};
   std::array<std::vector<Slot>, 8> templates;
+  std::array<int, kQlcLevels> temp_coef{};  // k_L, 1/64 step per degree
 
   std::vector<unsigned> pageLevels(unsigned page_type) const;
 };
@@ -47,6 +48,11 @@ struct ScalarConfig {
   unsigned valley_sat = 0xffff;
   unsigned wl_last = 1023;
   unsigned interp_cfg = 0x200;
+  unsigned temp_cfg = 0x1900;
+  unsigned die_count = 128;  // DIE_COUNT of the build
+  std::array<int, 128> die_temp;
+
+  ScalarConfig() { die_temp.fill(25); }
 
   unsigned valleyProbes() const { return std::min(5u, std::max(3u, valley_cfg & 7u)); }
   int valleySpacing() const { return (valley_cfg >> 4) & 15u ? int((valley_cfg >> 4) & 15u) : 1; }
@@ -56,12 +62,20 @@ struct ScalarConfig {
   int valleyLargestJump() const { return (valley_cfg >> 24) & 15u ? int((valley_cfg >> 24) & 15u) : 1; }
 };
 
-// ZONE0 to ZONE2, WL_LAST and INTERP_CFG as a request sees them. A write reaches requests
-// taken from the fourth cycle after its APB access cycle.
+// ZONE0 to ZONE2, WL_LAST, INTERP_CFG, TEMP_CFG and DIE_TEMP as a request sees them. A write
+// reaches requests taken from the fourth cycle after its APB access cycle.
 struct IntakeRegisters {
   std::array<unsigned, 3> zone = {192, 384, 576};
   unsigned wl_last = 1023;
   unsigned interp_cfg = 0x200;
+  unsigned temp_cfg = 0x1900;
+  std::array<int, 128> die_temp;
+
+  IntakeRegisters() { die_temp.fill(25); }
+  bool tempEnabled() const { return temp_cfg & 1u; }
+  int tempRef() const { return int(int8_t(uint8_t(temp_cfg >> 8))); }
+  // T_die - T_ref of a die, 0 with compensation disabled
+  int tempDelta(unsigned die) const { return tempEnabled() ? die_temp[die & 127] - tempRef() : 0; }
 
   bool interpEnabled() const { return interp_cfg & 1u; }
   bool edgeEnabled() const { return (interp_cfg >> 1) & 1u; }
@@ -92,6 +106,12 @@ WideLevels predictLevels(const LevelOffsets& zone, const LevelOffsets& neighbour
 // Sets clamped when any level of the mask moved.
 LevelOffsets clampToRange(const WideLevels& values, const std::array<LevelMapEntry, kQlcLevels>& level_map,
                           unsigned levels, bool& clamped);
+
+// TEMPERATURE COMPENSATION
+// sat7(round(k * delta / 64)), halves away from zero
+int temperatureTerm(int coefficient, int delta);
+// The term of every level for a bank's coefficients
+WideLevels temperatureTerms(const std::array<int, kQlcLevels>& coefficients, int delta);
 
 // DRAIN SPAN
 // A write that lowers DEC_DEADLINE holds the drain span at its value before the write
@@ -326,6 +346,8 @@ struct JobModel {
   unsigned cache_key = 0;
   bool lookup_open = false;  // the lookup may have hit or missed
   Interpolation interpolation;
+  int temp_delta = 0;  // T_die - T_ref as sampled, 0 when disabled
+  WideLevels term{};   // c_L of every level, kept until the job completes
 };
 
 class RefModel {
@@ -393,6 +415,16 @@ class RefModel {
 
   // Zone of a wordline under the latest register writes
   unsigned zoneOf(unsigned wordline) const;
+
+  // Read of a register offset that these models cover (TEMP_CFG, DIE_TEMP and the unmapped
+  // ranges 0x0EC to 0x0FC and 0x180 to 0x3FFC) under the latest writes. Returns false for
+  // any other offset.
+  bool registerRead(uint16_t address, uint32_t& value, bool& slverr) const;
+  // A write of TEMP_CFG or DIE_TEMP into config, false for any other offset. The caller
+  // passes its APB access cycle on to intakeWrite.
+  bool temperatureWrite(uint16_t address, uint32_t data);
+  // Temperature term of a request of this die taken at this cycle in the active bank
+  WideLevels intakeTerm(unsigned die, uint64_t cycle);
   // Registers of requests taken at a cycle, and a write of ZONE0 to ZONE2, WL_LAST or
   // INTERP_CFG into config whose APB access cycle was access_cycle
   IntakeRegisters intakeRegisters(uint64_t cycle);

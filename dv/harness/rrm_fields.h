@@ -283,13 +283,17 @@ constexpr uint16_t kStatus = 0x04c;
 constexpr uint16_t kVersion = 0x064;
 constexpr uint16_t kWlLast = 0x068;
 constexpr uint16_t kInterpCfg = 0x06c;
+constexpr uint16_t kTempCfg = 0x07c;
 constexpr uint16_t kCounterBase = 0x080;
+constexpr uint16_t kDieTemp = 0x100;  // four dies a word, 32 words
+constexpr uint16_t kDieTempEnd = 0x180;
 
 constexpr uint16_t kRetry = 0x4000;
 constexpr uint16_t kRetryLength = 0x5000;
 constexpr uint16_t kLevelMap = 0x5040;
 constexpr uint16_t kTemplate = 0x5200;
 constexpr uint16_t kTemplateLength = 0x5400;
+constexpr uint16_t kTempCoef = 0x5d00;  // k_L at 4 * L, signed in [7:0]
 
 constexpr uint32_t kIdValue = 0x52524d01;
 constexpr uint32_t kVersionValue = 0x00000102;  // release 1.2
@@ -298,6 +302,12 @@ constexpr uint32_t kInterpCfgReset = 0x200;
 constexpr uint32_t kInterpCfgFields = 0xf03;
 constexpr uint32_t kInterpEnable = 1u << 0;
 constexpr uint32_t kInterpEdge = 1u << 1;
+constexpr uint32_t kTempCfgReset = 0x1900;  // disabled, T_ref 25
+constexpr uint32_t kTempCfgFields = 0xff01;
+constexpr uint32_t kTempEnable = 1u << 0;
+constexpr unsigned kTempRefLsb = 8;
+constexpr int kDieTempReset = 25;
+constexpr unsigned kDieTempWords = 32;
 constexpr unsigned kInterpMinConfShift = 8;
 }  // namespace reg
 

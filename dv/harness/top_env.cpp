@@ -1148,13 +1148,19 @@ void TopEnv::apbWrite(uint16_t address, uint32_t data, std::function<void(bool)>
           c.interp_cfg = data & reg::kInterpCfgFields;
           model.intakeWrite(cycle_);
           break;
+        case reg::kTempCfg:
+          model.temperatureWrite(address, data);
+          model.intakeWrite(cycle_);
+          break;
         case reg::kUsecDiv: c.usec_div = data & 0x3ff; break;
         case reg::kValleySat: c.valley_sat = data & 0xffff; break;
         case reg::kBank:
           if (data & 1) model.active_bank ^= 1;
           break;
         default:
-          if (soft_fw.write(address, data, model.active_bank ^ 1)) {
+          if (model.temperatureWrite(address, data)) {
+            model.intakeWrite(cycle_);
+          } else if (soft_fw.write(address, data, model.active_bank ^ 1)) {
             if (address == soft_reg::kValleyCfg) c.valley_cfg = data & kValleyCfgFields;
             if (address == soft_reg::kSoftCfg) senses_log.push_back({cycle_, soft_fw.senses()});
           } else if (address >= reg::kRetry && address < reg::kRetryLength) {
@@ -1190,6 +1196,8 @@ void TopEnv::apbWrite(uint16_t address, uint32_t data, std::function<void(bool)>
             slot.shift = (data >> 15) & 7;
           } else if (address >= reg::kTemplateLength && address < reg::kTemplateLength + 32) {
             shadow.templates[(address - reg::kTemplateLength) / 4].resize(data & 0x1f);
+          } else if (address >= reg::kTempCoef && address < reg::kTempCoef + 4 * kQlcLevels) {
+            shadow.temp_coef[(address - reg::kTempCoef) / 4] = signExtend(data & 0xff, 8);
           }
           break;
       }
@@ -1257,6 +1265,19 @@ void TopEnv::writeScalars(const ScalarConfig& c) {
   // Left at their reset values unless a run names them, so that bring-up keeps its timing
   if (c.wl_last != reg::kWlLastReset) apbWrite(reg::kWlLast, c.wl_last);
   if (c.interp_cfg != reg::kInterpCfgReset) apbWrite(reg::kInterpCfg, c.interp_cfg);
+  if (c.temp_cfg != reg::kTempCfgReset) apbWrite(reg::kTempCfg, c.temp_cfg);
+}
+
+void TopEnv::setDieTemperatures(const std::array<int, 128>& degrees) {
+  auto refused = [this](bool slverr) {
+    if (slverr) error("DIE_TEMP write refused");
+  };
+  for (unsigned word = 0; word < reg::kDieTempWords; ++word) {
+    uint32_t data = 0;
+    for (unsigned k = 0; k < 4; ++k) data |= uint32_t(uint8_t(int8_t(degrees[4 * word + k]))) << (8 * k);
+    apbWrite(uint16_t(reg::kDieTemp + 4 * word), data, refused);
+  }
+  for (unsigned die = 0; die < degrees.size(); ++die) channel.setDieTemperature(die, degrees[die]);
 }
 
 void TopEnv::loadTables(const TableBank& bank) {
@@ -1288,6 +1309,12 @@ void TopEnv::loadTables(const TableBank& bank) {
       apbWrite(uint16_t(reg::kTemplate + t * 0x40 + s * 4), bank.templates[t][s].encode(), refused);
     }
     apbWrite(uint16_t(reg::kTemplateLength + t * 4), unsigned(bank.templates[t].size()), refused);
+  }
+  // Zero coefficients are left unwritten, so that runs without compensation keep their timing
+  bool coefficients = false;
+  for (int k : bank.temp_coef) coefficients |= k != 0;
+  for (unsigned l = 0; coefficients && l < kQlcLevels; ++l) {
+    apbWrite(uint16_t(reg::kTempCoef + l * 4), uint32_t(uint8_t(int8_t(bank.temp_coef[l]))), refused);
   }
 }
 

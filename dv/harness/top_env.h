@@ -176,6 +176,9 @@ class TopEnv {
   uint32_t readRegister(uint16_t address, bool* error = nullptr);
   void writeScalars(const ScalarConfig& config);
   void loadTables(const TableBank& bank);
+  // Writes every DIE_TEMP word and sets the channel's die temperatures to match. The reads
+  // of a die see its new temperature at once, so callers change it only while it is idle.
+  void setDieTemperatures(const std::array<int, 128>& degrees);
   bool commitBank();
   bool loadFirmware();
   TableBank defaultTables() const;
