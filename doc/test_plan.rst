@@ -499,8 +499,8 @@ They are ``warm_cache`` with the channel's temperature effect on and these setti
 * every block of the run is programmed at ``T_prog`` = 40 degrees C;
 * dies with an even number are warmed at 10 degrees C and measured at 70, dies with an odd
   number are warmed at 70 and measured at 10;
-* ``T_ref`` keeps its reset value of 25, and both banks carry the coefficients ``k_L`` of
-  Temperature;
+* ``T_ref`` keeps its reset value of 25, and the bank that the run loads and commits
+  carries the coefficients ``k_L`` of Temperature;
 * ``TEMP_CFG`` is 0x00001901 (enable set) from bring-up on.
 
 We program at 40 degrees, away from ``T_ref``, because the term knows only the present

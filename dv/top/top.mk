@@ -50,11 +50,13 @@ TOP_TESTS += soft_senses_write:1 soft_senses_write:2 soft_senses_write:3
 TOP_TESTS += faults_plan:1011
 TOP_LEAN_TESTS += random_valley:1026
 TOP_LEAN_TESTS += known:warm_cache_profile_short:1
+TOP_LEAN_TESTS += warm_cache_temp_short:1
 TOP_MEASURE_TESTS += soft_ingress_full:1
 # The recovery, valley and warm-cache figures count passes before soft read and XOR
 # recovery, which the lean build leaves out.
 TOP_MEASURE_LEAN_TESTS := --lean recovery:1 valley_accuracy:1 valley_first_pass:1 warm_cache:1 table_recovery:1 \
-	warm_cache_profile:1 warm_cache_profile_flat:1 warm_cache_profile_spread:1 warm_cache_profile_spread_flat:1
+	warm_cache_profile:1 warm_cache_profile_flat:1 warm_cache_profile_spread:1 warm_cache_profile_spread_flat:1 \
+	warm_cache_temp:1 warm_cache_temp_flat:1
 
 $(eval $(call sim_build,top,rrm_top,$(TOP_CPP),$(TOP_SV)))
 $(eval $(call sim_build,top-lean,rrm_top,$(TOP_CPP),$(TOP_SV) $(LEAN_PARAMS)))

@@ -2026,9 +2026,21 @@ double percentOf(unsigned part, unsigned whole) { return whole ? 100.0 * part / 
 // tag the codewords that failed the job's first step.
 // With moved given, it notes for each tag whether its first read moved a level off the
 // zone's entry on every outcome.
-bool settle(TopEnv& env, std::map<unsigned, unsigned>* first_failing, std::map<unsigned, bool>* moved = nullptr) {
+// With termed given, it notes for each tag whether its temperature term is non-zero on a
+// level of its page type.
+bool settle(TopEnv& env, std::map<unsigned, unsigned>* first_failing, std::map<unsigned, bool>* moved = nullptr,
+            std::map<unsigned, bool>* termed = nullptr) {
   const bool done = env.runUntil(
       [&] {
+        if (termed) {
+          for (const auto& entry : env.model.jobs()) {
+            if (termed->count(entry.first)) continue;
+            const JobModel& j = entry.second;
+            bool any = false;
+            for (unsigned level : env.model.banks[j.bank].pageLevels(j.request.page_type)) any |= j.term[level] != 0;
+            (*termed)[entry.first] = any;
+          }
+        }
         if (moved) {
           for (const auto& entry : env.model.jobs()) {
             if (entry.second.ladders.empty() || moved->count(entry.first)) continue;
@@ -2075,6 +2087,8 @@ struct WarmTally {
   unsigned confirm_first = 0;
   unsigned moved_reads = 0;  // first read moved off the zone's entry
   unsigned moved_first = 0;
+  unsigned termed_reads = 0;  // a non-zero temperature term on a level of the page type
+  unsigned termed_first = 0;
 };
 
 
@@ -2140,11 +2154,16 @@ void measureWarmZones(TopEnv& env, const std::vector<WarmZone>& zones, unsigned 
     env.miscorrected_passes.clear();
     const size_t seen = env.completions.size();
     std::map<unsigned, bool> moved;
-    settle(env, nullptr, &moved);
+    std::map<unsigned, bool> termed;
+    settle(env, nullptr, &moved, &termed);
 
     for (size_t n = seen; n < env.completions.size(); ++n) {
       const Completion& c = env.completions[n];
       const bool success = firstReadSuccess(env, c);
+      if (termed[c.tag]) {
+        ++tally.termed_reads;
+        tally.termed_first += success ? 1 : 0;
+      }
       if (moved[c.tag]) {
         ++tally.moved_reads;
         tally.moved_first += success ? 1 : 0;
@@ -2201,6 +2220,102 @@ TestResult warmCache(uint64_t seed, unsigned zones_per_setting, unsigned reads_p
 
 TestResult testWarmCache(uint64_t seed) { return warmCache(seed, 64, 16, 500); }
 TestResult testWarmCacheShort(uint64_t seed) { return warmCache(seed, 6, 12, 60); }
+
+// WARM CACHE ACROSS A TEMPERATURE SWING
+constexpr int kTempProgram = 40;
+constexpr int kTempCold = 10;
+constexpr int kTempHot = 70;
+constexpr uint32_t kTempCfgEnabled = 0x1901;  // T_ref at its reset value of 25
+
+// Even dies are warmed cold and measured hot, odd dies the other way round.
+std::array<int, 128> dieTemperatures(bool measuring) {
+  std::array<int, 128> degrees{};
+  for (unsigned die = 0; die < degrees.size(); ++die) degrees[die] = (die % 2 == 0) == measuring ? kTempHot : kTempCold;
+  return degrees;
+}
+
+// Every die reads at its new temperature from the fourth cycle after its DIE_TEMP write on
+void changeDieTemperatures(TopEnv& env, bool measuring) {
+  env.setDieTemperatures(dieTemperatures(measuring));
+  env.apbDrain();
+  env.run(8);
+}
+
+// The measurement firmware with the channel's coefficients in the bank it commits
+bool temperatureBringUp(TopEnv& env) {
+  env.resetDut(8);
+  if (!env.waitReady()) return false;
+  env.writeScalars(env.options.config);
+  TableBank bank = measurementTables(env, false);
+  bank.temp_coef = temperatureLevelCoefficients(env.channel.settings());
+  env.loadTables(bank);
+  env.loadSoftFirmware();
+  env.apbDrain();
+  if (!env.commitBank()) env.error("bank commit refused");
+  env.model.valley_built = true;
+  if (!writeValleyConfig(env, kMeasureValleyConfig)) env.error("VALLEY_CFG write refused");
+  if (!writeValleySat(env, kMeasureValleySat)) env.error("VALLEY_SAT write refused");
+  bool refused = false;
+  const uint32_t temp_cfg = env.readRegister(reg::kTempCfg, &refused);
+  if (refused || temp_cfg != env.options.config.temp_cfg) env.error("TEMP_CFG reads " + std::to_string(temp_cfg));
+  return env.errors() == 0;
+}
+
+// The warm-cache measurement with blocks programmed at 40 degrees, warmed at one die
+// temperature and measured at another, with compensation enabled or disabled throughout.
+TestResult warmCacheTemp(uint64_t seed, unsigned zones_per_setting, unsigned reads_per_zone, unsigned reads_needed,
+                         bool enable, bool target) {
+  EnvOptions options = measureOptions(seed);
+  options.config.temp_cfg = enable ? kTempCfgEnabled : reg::kTempCfgReset;
+  TopEnv env(options);
+  QlcSettings settings = env.channel.settings();
+  settings.seed = 1;
+  settings.temperature_coefficient = temperatureRunCoefficients();
+  env.channel = QlcChannel(settings);
+  env.channel.setDefaultProgramTemperature(kTempProgram);
+  if (!g_lean_build) env.error("the warm-cache run uses the build without soft read and XOR recovery (--lean)");
+  if (!temperatureBringUp(env)) return finish(env, false, "bring-up");
+
+  bool met = true;
+  unsigned zones_total = 0;
+  std::ostringstream rates;
+  for (unsigned s = 0; s < kSettings; ++s) {
+    const double retention = kMeasureRetention[s];
+    WarmTally tally;
+    changeDieTemperatures(env, false);
+    const std::vector<WarmZone> warmed = warmZones(env, retention, 1000 * (s + 1), zones_per_setting, tally);
+    changeDieTemperatures(env, true);
+    const uint64_t clamps_before = env.model.prediction_clamps;
+    measureWarmZones(env, warmed, reads_per_zone, tally);
+    zones_total += tally.warmed;
+
+    const double rate = percentOf(tally.first, tally.reads);
+    met &= tally.reads >= reads_needed;
+    if (target) met &= tally.first * 10 >= tally.reads * 9;
+    if (enable) met &= tally.termed_reads > 0;
+    std::printf("  warm cache temperature r = %.0f: %u of %u reads decode on the first read (%.1f%%), one-codeword %u "
+                "of %u, four-codeword %u of %u, %u hits, %u miscorrected passes counted as failures\n",
+                retention, tally.first, tally.reads, rate, tally.single_first, tally.single_reads, tally.page_first,
+                tally.page_reads, tally.hits, tally.miscorrected);
+    std::printf("  warm cache temperature r = %.0f: %u zones with a recovered read of %u tried, %u warming reads not "
+                "OK, %u measured reads with a non-zero term (%u of them decode on the first read), %llu prediction "
+                "clamps\n",
+                retention, tally.warmed, tally.tried, tally.warming_failed, tally.termed_reads, tally.termed_first,
+                static_cast<unsigned long long>(env.model.prediction_clamps - clamps_before));
+    std::fflush(stdout);
+    char rate_text[16];
+    std::snprintf(rate_text, sizeof rate_text, "%.1f%%", rate);
+    rates << (s == 0 ? "" : ", ") << rate_text << " of " << tally.reads;
+  }
+  met &= zones_total < kCacheEntries;
+  return finish(env, met,
+                std::string(enable ? "compensated" : "uncompensated") + " first-read rate " + rates.str() +
+                    " reads at r = 1, 3, 5" + (target ? ", target 90%" : ", for information"));
+}
+
+TestResult testWarmCacheTemp(uint64_t seed) { return warmCacheTemp(seed, 64, 16, 500, true, true); }
+TestResult testWarmCacheTempShort(uint64_t seed) { return warmCacheTemp(seed, 6, 12, 60, true, true); }
+TestResult testWarmCacheTempFlat(uint64_t seed) { return warmCacheTemp(seed, 64, 16, 500, false, false); }
 
 // WARM CACHE WITH THE WORDLINE PROFILE
 constexpr unsigned kBlockLastWordline = 63;
@@ -2749,6 +2864,9 @@ const std::vector<TestEntry>& topTests() {
       {"latency_full", testLatencyFull},
       {"warm_cache", testWarmCache},
       {"warm_cache_short", testWarmCacheShort},
+      {"warm_cache_temp", testWarmCacheTemp},
+      {"warm_cache_temp_short", testWarmCacheTempShort},
+      {"warm_cache_temp_flat", testWarmCacheTempFlat},
       {"warm_cache_profile", testWarmCacheProfile},
       {"warm_cache_profile_short", testWarmCacheProfileShort},
       {"warm_cache_profile_flat", testWarmCacheProfileFlat},
