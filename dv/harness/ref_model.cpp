@@ -544,7 +544,8 @@ WideLevels RefModel::intakeTerm(unsigned die, uint64_t cycle) {
 bool RefModel::registerRead(uint16_t address, uint32_t& value, bool& slverr) const {
   value = 0;
   slverr = false;
-  const bool unmapped = (address >= 0x0ec && address < reg::kDieTemp) || (address >= reg::kDieTempEnd && address < reg::kRetry);
+  const bool unmapped =
+      (address >= 0x0ec && address < reg::kDieTemp) || (address >= reg::kDieTempEnd && address < reg::kRetry);
   const bool temperature = address == reg::kTempCfg || (address >= reg::kDieTemp && address < reg::kDieTempEnd);
   if (unmapped || (temperature && (address & 3))) {
     slverr = true;
