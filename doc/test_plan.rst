@@ -134,10 +134,11 @@ as before. The temperature runs use these:
 
 We sized them against the hard decoder. A TSB page whose levels all read 3 steps off
 their minimum-error points, at a sigma of about 6 steps, already has 0.3% of its bits
-wrong, the most that the decoder corrects. Over the 60-degree swing of the runs below, level 14 moves by about 7 steps and
-level 7 by about 5, so a warm cache without compensation misses visibly. At ``r`` = 5 and
-the runs' hottest read (30 degrees above ``T_prog``), level 14 reaches about -56 steps,
-which keeps all but the most aged blocks inside the 7-bit offset field.
+wrong, the most that the decoder corrects. Over the 60-degree swing of the runs below,
+level 14 moves by about 7 steps and level 7 by about 5, so a warm cache without
+compensation misses visibly. At ``r`` = 5 and the runs' hottest read (30 degrees above
+``T_prog``), level 14 reaches about -56 steps, which keeps all but the most aged blocks
+inside the 7-bit offset field.
 
 The minimum-error point of level ``L`` lies between states ``L`` and ``L + 1``, where
 their two densities are equal. Setting the derivative of their difference to zero gives its
@@ -536,18 +537,20 @@ run keeps the effect off and keeps its figures.
 The model check ``test_temperature`` measures the effect on the channel model alone. It
 takes 24 blocks at each of ``r`` = 1, 3 and 5, programmed at 25 degrees, and finds the
 minimum-error offsets of every level at a die temperature of -15 and of 65 degrees. An
-offset at an end of the field at either temperature was cut short and is left out, and
-at least 48 of the 72 blocks must remain for every level. For every level, the mean
-movement over those blocks, in 64ths of a step per degree, must lie within 1 of ``k_L``,
-and the offset must move down in every one of them. Half of that bound is the rounding of ``k_L`` and half the change of the
-weights with retention and the whole-step grid of the offsets. With the coefficients zero,
-a read of a die at 70 degrees must give the same bits as at 25. The check also runs the
-reference model's term ``c_L`` for every coefficient from -128 to +127 and every difference
-from -255 to +255 against a floating-point calculation with its own rounding and
-saturation, and against worked values at the extremes and at exact halves of both signs. It
-checks the model's first read of a hit, of an extrapolated hit and of a miss, its read at
-the defaults, the cache update ``v - c`` and the confirm of ``z``, each at values that put
-the sum past the 7-bit range, and the readback of ``TEMP_CFG`` and ``DIE_TEMP``.
+offset at an end of the field at either temperature was cut short and is left out, and at
+least 48 of the 72 blocks must remain for every level. For every level, the mean movement
+over those blocks, in 64ths of a step per degree, must lie within 1 of ``k_L``, and the
+offset must move down in every one of them. Half of that bound is the rounding of ``k_L``
+and half the change of the weights with retention and the whole-step grid of the offsets.
+With the coefficients zero, a read of a die at 70 degrees must give the same bits as at
+25. The check also runs the reference model's term ``c_L`` for every coefficient from
+-128 to +127 and every difference from -255 to +255 against a floating-point calculation
+with its own rounding and saturation, and against worked values at the extremes and at
+exact halves of both signs. It checks the model's first read of a hit, of an extrapolated
+hit and of a miss, its read at the defaults, the cache update ``v - c`` and the confirm
+of ``z``, with a first read past the 7-bit range and an entry of -80, a live job that
+keeps its term across writes, the fourth cycle after a write, and the readback of
+``TEMP_CFG`` and ``DIE_TEMP``.
 
 Valley accuracy
 ~~~~~~~~~~~~~~~
