@@ -536,10 +536,6 @@ void RefModel::intakeWrite(uint64_t access_cycle) {
   intake_pending_.push_back({access_cycle + 4, registers});
 }
 
-WideLevels RefModel::intakeTerm(unsigned die, uint64_t cycle) {
-  return temperatureTerms(banks[active_bank].temp_coef, intakeRegisters(cycle).tempDelta(die));
-}
-
 // REGISTERS
 bool RefModel::registerRead(uint16_t address, uint32_t& value, bool& slverr) const {
   value = 0;

@@ -423,8 +423,6 @@ class RefModel {
   // A write of TEMP_CFG or DIE_TEMP into config, false for any other offset. The caller
   // passes its APB access cycle on to intakeWrite.
   bool temperatureWrite(uint16_t address, uint32_t data);
-  // Temperature term of a request of this die taken at this cycle in the active bank
-  WideLevels intakeTerm(unsigned die, uint64_t cycle);
   // Registers of requests taken at a cycle, and a write of ZONE0 to ZONE2, WL_LAST or
   // INTERP_CFG into config whose APB access cycle was access_cycle
   IntakeRegisters intakeRegisters(uint64_t cycle);
