@@ -222,6 +222,15 @@ void checkPredictions(TestCount& count) {
   count.check(completes(model, 2, kMethodFirst, true, 1, 0, time), "the hit passes at its first read");
   count.check(entryIs(model, 10, 1, -80, 70, 2, time), "the first-read pass confirms z");
 
+  // a miss that passes at its term sends nothing
+  model.request(readAt(10, 18, 23), time, 0);
+  count.check(step(model, 10, csb(20, -20), steps, true), "a second miss reads its terms");
+  count.check(completes(model, 10, kMethodFirst, false, 1, 0, time), "and passes on its first read");
+  time += 100;
+  model.cache.settle();
+  const std::vector<CacheLookup> absent = model.cache.lookup(cacheKey(2, 18, 1), 1, time);
+  count.check(absent.size() == 1 && !absent.front().hit, "a miss that passes at its term sends no update");
+
   // z + c past the field, clamped and counted
   teach(model, 11, 1, 60, -60, time);
   const uint64_t clamps = model.prediction_clamps;
