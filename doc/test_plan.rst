@@ -983,12 +983,14 @@ test                  checks
 ``health_reload``     a bank commit while retries run leaves running jobs on their
                       thresholds, a reset while retries run clears queue, interrupts and
                       counters
-``registers``         both builds: reset values, ``VERSION`` of the release, PSLVERR on
-                      writes to ``ID``, ``BUILD`` and ``VERSION`` and on accesses to
-                      0x07C, 0x0EC and 0x100, partial and unaligned accesses,
-                      read-back of the scalar fields and of ``INTERP_CFG.edge``, an
-                      interrupt cleared by W1C, counters 0 to 26 zero after reset and
-                      cleared on write
+``registers``         both builds: reset values, ``TEMP_CFG`` and every ``DIE_TEMP``
+                      word included, ``VERSION`` of the release, PSLVERR on writes to
+                      ``ID``, ``BUILD`` and ``VERSION`` and on accesses to 0x0EC to
+                      0x0FC and 0x180 to 0x3FFC, partial and unaligned accesses,
+                      read-back of the scalar fields, of ``INTERP_CFG.edge`` and of
+                      ``TEMP_CFG`` with a negative ``T_ref``, every ``DIE_TEMP`` word read
+                      in the access after its write, an interrupt cleared by W1C,
+                      counters 0 to 26 zero after reset and cleared on write
 ``first_cycle``       both builds: every port in the first cycle after reset, ``ID`` read
                       then, and ``VERSION`` read in the first cycle after a second reset
 ``registers_soft``    reset value and read-back of every field of every register,
@@ -1129,6 +1131,70 @@ test                    checks
 ======================= ================================================================
 
 They reach the cover points of the table below that name an extrapolated or clamped read.
+
+Temperature compensation at the top level
+-----------------------------------------
+
+The ``temp_`` tests (``dv/top/top_temp_tests.cpp``) run on the bench of the ``edge_`` tests,
+which the two files share. For each request the bench takes ``T_die - T_ref`` from the
+``DIE_TEMP`` and ``TEMP_CFG`` values that the request samples, by the same rule of the fourth
+cycle as the boundaries, and each level's term from the coefficients of the bank the job
+binds to. It adds the term to the first read of a hit or a miss and takes it as the read at
+the defaults, clamps the sum, and subtracts the same term from the offsets that a recovering
+step sends to the cache. A first-read pass after a hit sends the entry's own levels. The
+reference model checks every READ as well. Coefficients go into both banks at bring-up and
+with every later bank, because table contents are undefined after reset. Every test runs in
+both builds, at 32 cycles per microsecond except ``temp_latency``, which runs at 320.
+
+====================== ================================================================
+test                   checks
+====================== ================================================================
+``temp_offsets``       flat, interpolated and extrapolated hits, misses and hits that
+                       fail to the defaults on twelve dies from -15 to 75 degrees, with
+                       a coefficient per level of both signs, for entries taught with
+                       compensation off and on, then with ``T_ref`` at 40, with
+                       compensation off and with the temperatures rotated
+``temp_term_extremes`` 28 cases of coefficient, ``T_ref`` and die temperature with terms
+                       worked out by hand: products at and beside halves of both signs,
+                       +63 and -64 exact and one past, and every pairing of -128 and +127
+                       for the die temperature, ``T_ref`` and the coefficient. Misses read
+                       the term, and hits on entries of -60 and +50 show a saturated term
+                       apart from a clamped sum
+``temp_writes``        a ``DIE_TEMP`` word, ``TEMP_CFG.enable`` and ``T_ref`` written among
+                       twelve reads of that word's four dies taken from two cycles before
+                       to five after each access, two writes back to back, and a write of
+                       another word. Then four writes while a hit of the die is held in
+                       its first step, each passing at the defaults or at a table step:
+                       that read and the entry read back show the lookup's term
+``temp_bank_commit``   eight hits held in their first step while a bank with other
+                       coefficients is committed keep the old terms for the read at the
+                       defaults and the update, later hits use the new ones, and a commit
+                       among twelve hits on consecutive cycles
+``temp_relearn``       ``T_ref`` 85, coefficient -32 and the die at 25 (term +30): a zone
+                       recovering at -40 stores -70 and its next first read passes at -40,
+                       for a fresh zone and a zone that held an entry, the reverse sign
+                       (``T_ref`` -35, term -30, +40 stored as +70), and the ends of the
+                       8-bit range (-127 and +127 stored)
+``temp_hot_clamp``     96 first reads and reads at the defaults on dies 140 degrees and
+                       more above ``T_ref``, every one clamped: ``COUNTER 26`` counts them,
+                       ``COUNTER 11``, the event queue, the event interrupt and the clamp
+                       bits stay clear. A table value out of range then still raises its
+                       event, bit and count
+``temp_confirm``       a pass on a compensated, a compensated and clamped, and an
+                       extrapolated, compensated and clamped first read confirms the zone
+                       entry's own levels, seen at the centre as the entry plus the term
+                       and through ``min_conf`` at and one above the expected confidence
+``temp_mid_traffic``   an erase under held hits that would update, a flipped tag bit under
+                       a compensated hit (a miss at the term with its parity event), reset
+                       among compensated reads with ``TEMP_CFG`` and a ``DIE_TEMP`` word read
+                       in the first cycle after it, a read offered from that cycle with
+                       compensation written during the sweep, and compensation off after a
+                       second reset until written
+``temp_eligible_die``  the 240 rounds of ``edge_eligible_die`` with every hit compensated
+                       and many clamped
+``temp_latency``       request to first op on 100 flat and extrapolated hits, each with a
+                       non-zero term, at most 10 cycles
+====================== ================================================================
 
 Cover points
 ------------
