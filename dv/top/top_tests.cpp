@@ -111,6 +111,9 @@ unsigned wrongPasses(const TopEnv& env, const Completion& c) {
   return it == env.miscorrected_passes.end() ? 0 : it->second & c.pass;
 }
 
+constexpr uint16_t kTempCfgRegister = 0x07c;
+constexpr uint16_t kDieTempRegister = 0x100;
+
 bool measurementValleyBringUp(TopEnv& env, bool single_step);
 TableBank measurementTables(const TopEnv& env, bool single_step);
 void useMeasurementChannel(TopEnv& env);
@@ -885,6 +888,7 @@ TestResult testRegisters(uint64_t seed) {
       {reg::kValleyCfg, 0x123, "VALLEY_CFG"},  {reg::kValleySat, 0xffff, "VALLEY_SAT"},
       {reg::kVersion, reg::kVersionValue, "VERSION"},
       {reg::kWlLast, reg::kWlLastReset, "WL_LAST"}, {reg::kInterpCfg, reg::kInterpCfgReset, "INTERP_CFG"},
+      {kTempCfgRegister, 0x00001900, "TEMP_CFG"},
   };
   for (const Reset& r : resets) {
     bool slverr = false;
@@ -892,6 +896,13 @@ TestResult testRegisters(uint64_t seed) {
     if (value != r.value || slverr) {
       env.error(std::string(r.name) + " reads " + std::to_string(value) + " after reset, expected " +
                 std::to_string(r.value));
+    }
+  }
+  for (unsigned w = 0; w < 32; ++w) {
+    bool slverr = false;
+    const uint32_t value = env.readRegister(uint16_t(kDieTempRegister + 4 * w), &slverr);
+    if (value != 0x19191919 || slverr) {
+      env.error("DIE_TEMP word " + std::to_string(w) + " reads " + std::to_string(value) + " after reset");
     }
   }
   const uint32_t build = env.readRegister(reg::kBuild);
@@ -915,9 +926,12 @@ TestResult testRegisters(uint64_t seed) {
   refused(reg::kId, 0, 0xf, "write to ID");
   refused(reg::kBuild, 0, 0xf, "write to BUILD");
   refused(reg::kVersion, 0x0200, 0xf, "write to VERSION");
-  refused(0x007c, 1, 0xf, "write to unmapped offset 0x07C");
-  refused(0x0100, 1, 0xf, "write to an unmapped offset");
   refused(0x00ec, 1, 0xf, "write to unmapped offset 0x0EC");
+  refused(0x00fc, 1, 0xf, "write to unmapped offset 0x0FC");
+  refused(0x0180, 1, 0xf, "write to unmapped offset 0x180");
+  refused(0x3ffc, 1, 0xf, "write to unmapped offset 0x3FFC");
+  refused(uint16_t(kDieTempRegister + 1), 1, 0xf, "unaligned write into DIE_TEMP");
+  refused(uint16_t(kDieTempRegister + 4), 1, 0x1, "partial-strobe write to DIE_TEMP");
   refused(reg::kTrust, 7, 0x3, "partial-strobe write");
   refused(uint16_t(reg::kTrust + 2), 7, 0xf, "unaligned write");
   refused(reg::kDieCmd, 5, 0xf, "DIE_CMD with command 0");
@@ -925,14 +939,16 @@ TestResult testRegisters(uint64_t seed) {
   bool slverr = false;
   const uint32_t version = env.readRegister(reg::kVersion, &slverr);
   if (version != reg::kVersionValue || slverr) env.error("VERSION reads " + std::to_string(version) + " after a write");
-  for (uint16_t address : {uint16_t(0x007c), uint16_t(0x00ec), uint16_t(0x00fc)}) {
+  for (uint16_t address : {uint16_t(0x00ec), uint16_t(0x00f0), uint16_t(0x00fc), uint16_t(0x0180), uint16_t(0x0184),
+                           uint16_t(0x0200), uint16_t(0x1000), uint16_t(0x3ffc)}) {
     const uint32_t value = env.readRegister(address, &slverr);
     if (!slverr || value != 0) {
       env.error("read of unmapped offset " + std::to_string(address) + " gave no PSLVERR or non-zero data");
     }
   }
-  const uint32_t unmapped = env.readRegister(0x0104, &slverr);
-  if (!slverr || unmapped != 0) env.error("unmapped read gave no PSLVERR or non-zero data");
+  if (env.readRegister(uint16_t(kDieTempRegister + 4), &slverr) != 0x19191919 || slverr) {
+    env.error("DIE_TEMP word 1 changed by a refused write");
+  }
   if (env.readRegister(reg::kLevelMap, &slverr) != 0 || slverr) env.error("table window read not 0 without error");
   if (env.readRegister(reg::kDieCmd, &slverr) != 0 || slverr) env.error("DIE_CMD read not 0 without error");
   env.readRegister(uint16_t(reg::kTrust + 1), &slverr);
@@ -948,7 +964,8 @@ TestResult testRegisters(uint64_t seed) {
                           {reg::kErasedOnes, 0xffff}, {reg::kPiOnes, 0xffff},   {reg::kSched, 0xffff},
                           {reg::kZone0, 0x3ff},       {reg::kZone1, 0x3ff},     {reg::kZone2, 0x3ff},
                           {reg::kIrqEnable, 0xfff},   {reg::kValleyCfg, kValleyCfgFields},
-                          {reg::kValleySat, 0xffff},  {reg::kWlLast, 0x3ff},    {reg::kInterpCfg, reg::kInterpCfgFields}};
+                          {reg::kValleySat, 0xffff},  {reg::kWlLast, 0x3ff},    {reg::kInterpCfg, reg::kInterpCfgFields},
+                          {kTempCfgRegister, 0xff01}};
   for (const Field& f : fields) {
     const uint32_t pattern = 0xa5a5a5a5u & f.mask;
     env.apbWrite(f.address, pattern | ~f.mask);
@@ -966,6 +983,43 @@ TestResult testRegisters(uint64_t seed) {
   const uint32_t interp_cfg = env.readRegister(reg::kInterpCfg);
   if (interp_cfg != 0xa02) env.error("INTERP_CFG reads " + std::to_string(interp_cfg) + " after writing 0x5A5A5A5A");
   env.apbWrite(reg::kInterpCfg, reg::kInterpCfgReset);
+  env.apbDrain();
+
+  // TEMP_CFG with T_ref negative, then back to its reset value
+  env.apbWrite(kTempCfgRegister, 0x5a5a9c5bu);
+  env.apbDrain();
+  const uint32_t temp_cfg = env.readRegister(kTempCfgRegister);
+  if (temp_cfg != 0x9c01) env.error("TEMP_CFG reads " + std::to_string(temp_cfg) + " after writing 0x5A5A9C5B");
+  env.apbWrite(kTempCfgRegister, 0x00001900);
+  env.apbDrain();
+
+  // DIE_TEMP: each word read in the access right after its write, whose value reaches the
+  // units only three cycles later, then every word again
+  std::array<uint32_t, 32> temperatures{};
+  for (unsigned w = 0; w < 32; ++w) {
+    temperatures[w] = 0x80ff7f00u ^ (0x01030507u * (w + 1));
+    const uint16_t address = uint16_t(kDieTempRegister + 4 * w);
+    env.apbWrite(address, temperatures[w]);
+    env.apbRead(address, [&env, w, expected = temperatures[w]](uint32_t data, bool error) {
+      if (data != expected || error) {
+        env.error("DIE_TEMP word " + std::to_string(w) + " reads " + std::to_string(data) +
+                  " in the access after its write of " + std::to_string(expected));
+      }
+    });
+  }
+  env.apbDrain();
+  for (unsigned w = 0; w < 32; ++w) {
+    const uint32_t value = env.readRegister(uint16_t(kDieTempRegister + 4 * w));
+    if (value != temperatures[w]) env.error("DIE_TEMP word " + std::to_string(w) + " reads " + std::to_string(value));
+  }
+  // two writes of one word back to back, then the read
+  env.apbWrite(kDieTempRegister, 0x11223344u);
+  env.apbWrite(kDieTempRegister, 0xe0d0c0b0u);
+  env.apbRead(kDieTempRegister, [&env](uint32_t data, bool) {
+    if (data != 0xe0d0c0b0u) env.error("DIE_TEMP word 0 reads " + std::to_string(data) + " after two writes");
+  });
+  env.apbDrain();
+  for (unsigned w = 0; w < 32; ++w) env.apbWrite(uint16_t(kDieTempRegister + 4 * w), 0x19191919);
   env.apbDrain();
 
   // interrupt from a duplicate tag, cleared by W1C
