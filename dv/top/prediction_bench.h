@@ -22,12 +22,8 @@ namespace prediction {
 constexpr uint32_t kEventIrq = 1u << 7;
 
 // TEMPERATURE REGISTERS
-constexpr uint16_t kTempCfg = 0x07c;
-constexpr uint16_t kDieTemp = 0x100;
-constexpr uint16_t kTempCoefficient = 0x5d00;
-constexpr uint32_t kTempCfgReset = 0x00001900;
-constexpr uint32_t kDieTempReset = 0x19191919;
-constexpr unsigned kTempDies = 128;
+constexpr uint32_t kDieTempWordReset = uint32_t(reg::kDieTempReset) * 0x01010101u;
+constexpr unsigned kTempDies = 4 * reg::kDieTempWords;
 
 using Temperatures = std::array<int, kTempDies>;
 using Coefficients = std::array<int, kQlcLevels>;
@@ -97,12 +93,12 @@ inline void applyWrite(Geometry& g, uint16_t address, uint32_t data) {
     g.edge = data & reg::kInterpEdge;
     g.min_conf = (data >> 8) & 15u;
   }
-  if (address == kTempCfg) {
+  if (address == reg::kTempCfg) {
     g.temp_enable = data & 1u;
     g.temp_ref = signedByte(data >> 8);
   }
-  if (address >= kDieTemp && address < kDieTemp + kTempDies) {
-    const unsigned word = (address - kDieTemp) / 4;
+  if (address >= reg::kDieTemp && address < reg::kDieTempEnd) {
+    const unsigned word = (address - reg::kDieTemp) / 4;
     for (unsigned i = 0; i < 4; ++i) g.die_temp[4 * word + i] = signedByte(data >> (8 * i));
   }
 }
@@ -328,7 +324,7 @@ class Bench {
     env.apbWrite(soft_reg::kValleyCfg, 0x023);
     if (load_coefficient_table) {
       for (unsigned l = 0; l < kQlcLevels; ++l) {
-        env.apbWrite(uint16_t(kTempCoefficient + 4 * l), uint32_t(load_coefficients[l]) & 0xffu,
+        env.apbWrite(uint16_t(reg::kTempCoef + 4 * l), uint32_t(load_coefficients[l]) & 0xffu,
                      refusal("coefficient write"));
       }
       coefficients[shadow()] = load_coefficients;
@@ -360,10 +356,10 @@ class Bench {
     env.apbWrite(reg::kZone2, uint32_t(g.zone[2]), refusal("ZONE2 write"));
     env.apbWrite(reg::kWlLast, uint32_t(g.wl_last), refusal("WL_LAST write"));
     env.apbWrite(reg::kInterpCfg, g.interpCfg(), refusal("INTERP_CFG write"));
-    if (g.tempCfg() != geometry.tempCfg()) env.apbWrite(kTempCfg, g.tempCfg(), refusal("TEMP_CFG write"));
+    if (g.tempCfg() != geometry.tempCfg()) env.apbWrite(reg::kTempCfg, g.tempCfg(), refusal("TEMP_CFG write"));
     for (unsigned w = 0; w < kTempDies / 4; ++w) {
       if (g.dieTempWord(w) != geometry.dieTempWord(w)) {
-        env.apbWrite(uint16_t(kDieTemp + 4 * w), g.dieTempWord(w), refusal("DIE_TEMP write"));
+        env.apbWrite(uint16_t(reg::kDieTemp + 4 * w), g.dieTempWord(w), refusal("DIE_TEMP write"));
       }
     }
     const bool done = env.apbDrain();
@@ -389,9 +385,9 @@ class Bench {
     g.temp_enable = enable;
     g.temp_ref = reference;
     g.die_temp = temperatures;
-    env.apbWrite(kTempCfg, g.tempCfg(), refusal("TEMP_CFG write"));
+    env.apbWrite(reg::kTempCfg, g.tempCfg(), refusal("TEMP_CFG write"));
     for (unsigned w = 0; w < kTempDies / 4; ++w) {
-      env.apbWrite(uint16_t(kDieTemp + 4 * w), g.dieTempWord(w), refusal("DIE_TEMP write"));
+      env.apbWrite(uint16_t(reg::kDieTemp + 4 * w), g.dieTempWord(w), refusal("DIE_TEMP write"));
     }
     const bool done = env.apbDrain();
     env.run(8);

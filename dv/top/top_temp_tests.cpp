@@ -49,7 +49,7 @@ uint32_t temperatureWord(const std::array<int, 4>& degrees) {
 
 uint32_t tempCfg(bool enable, int reference) { return (enable ? 1u : 0u) | ((uint32_t(reference) & 0xffu) << 8); }
 
-uint16_t temperatureAddress(unsigned die) { return uint16_t(kDieTemp + 4 * (die / 4)); }
+uint16_t temperatureAddress(unsigned die) { return uint16_t(reg::kDieTemp + 4 * (die / 4)); }
 
 bool nonZeroTerm(const Bench& b, const Expectation& e, unsigned pt, unsigned bank) {
   const Wide c = b.term(e, bank);
@@ -241,21 +241,21 @@ TestResult testTempWrites(uint64_t seed) {
   ok &= b.writeTemperatures(true, 25, temperatures);
   bool built = ok;
 
-  const uint16_t own = uint16_t(kDieTemp + 4 * word), next = uint16_t(kDieTemp + 4 * ((word + 1) % 32));
+  const uint16_t own = uint16_t(reg::kDieTemp + 4 * word), next = uint16_t(reg::kDieTemp + 4 * ((word + 1) % 32));
   const std::vector<TempRound> rounds = {
       {"DIE_TEMP raised", {{own, temperatureWord({60, 40, 90, 0})}}, {true}},
       {"DIE_TEMP below T_ref", {{own, temperatureWord({-10, -30, 0, -50})}}, {true}},
-      {"enable cleared", {{kTempCfg, tempCfg(false, 25)}}, {true}},
-      {"enable set", {{kTempCfg, tempCfg(true, 25)}}, {true}},
-      {"T_ref raised", {{kTempCfg, tempCfg(true, 60)}}, {true}},
-      {"T_ref negative", {{kTempCfg, tempCfg(true, -40)}}, {true}},
-      {"DIE_TEMP, then TEMP_CFG", {{own, temperatureWord({20, 70, -60, 100})}, {kTempCfg, tempCfg(true, 0)}},
+      {"enable cleared", {{reg::kTempCfg, tempCfg(false, 25)}}, {true}},
+      {"enable set", {{reg::kTempCfg, tempCfg(true, 25)}}, {true}},
+      {"T_ref raised", {{reg::kTempCfg, tempCfg(true, 60)}}, {true}},
+      {"T_ref negative", {{reg::kTempCfg, tempCfg(true, -40)}}, {true}},
+      {"DIE_TEMP, then TEMP_CFG", {{own, temperatureWord({20, 70, -60, 100})}, {reg::kTempCfg, tempCfg(true, 0)}},
        {true, true}},
-      {"TEMP_CFG, then DIE_TEMP", {{kTempCfg, tempCfg(true, 25)}, {own, temperatureWord({-100, 127, -128, 50})}},
+      {"TEMP_CFG, then DIE_TEMP", {{reg::kTempCfg, tempCfg(true, 25)}, {own, temperatureWord({-100, 127, -128, 50})}},
        {true, true}},
       {"DIE_TEMP twice", {{own, temperatureWord({0, 60, 90, -40})}, {own, temperatureWord({45, 5, 70, -20})}},
        {true, true}},
-      {"enable cleared, then set", {{kTempCfg, tempCfg(false, 25)}, {kTempCfg, tempCfg(true, 25)}}, {true, true}},
+      {"enable cleared, then set", {{reg::kTempCfg, tempCfg(false, 25)}, {reg::kTempCfg, tempCfg(true, 25)}}, {true, true}},
       {"another word, then this word", {{next, temperatureWord({-60, -60, -60, -60})}, {own, temperatureWord({90, -5, 35, 10})}},
        {false, true}},
   };
@@ -285,9 +285,9 @@ TestResult testTempWrites(uint64_t seed) {
   };
   const LiveWrite live[] = {
       {"DIE_TEMP written, pass at the defaults", own, temperatureWord({-30, 80, 20, 95}), false},
-      {"T_ref written, pass at a table step", kTempCfg, tempCfg(true, -20), true},
-      {"enable cleared, pass at the defaults", kTempCfg, tempCfg(false, -20), false},
-      {"enable set, pass at a table step", kTempCfg, tempCfg(true, 70), true},
+      {"T_ref written, pass at a table step", reg::kTempCfg, tempCfg(true, -20), true},
+      {"enable cleared, pass at the defaults", reg::kTempCfg, tempCfg(false, -20), false},
+      {"enable set, pass at a table step", reg::kTempCfg, tempCfg(true, 70), true},
   };
   unsigned live_checked = 0;
   for (const LiveWrite& w : live) {
@@ -766,11 +766,11 @@ TestResult testTempMidTraffic(uint64_t seed) {
   const unsigned word = unsigned(env.rng() % 32);
   uint32_t cfg_after = ~0u, word_after = ~0u;
   bool cfg_error = true, word_error = true;
-  env.apbRead(kTempCfg, [&](uint32_t data, bool slverr) {
+  env.apbRead(reg::kTempCfg, [&](uint32_t data, bool slverr) {
     cfg_after = data;
     cfg_error = slverr;
   });
-  env.apbRead(uint16_t(kDieTemp + 4 * word), [&](uint32_t data, bool slverr) {
+  env.apbRead(uint16_t(reg::kDieTemp + 4 * word), [&](uint32_t data, bool slverr) {
     word_after = data;
     word_error = slverr;
   });
@@ -787,7 +787,7 @@ TestResult testTempMidTraffic(uint64_t seed) {
   env.apbWrite(reg::kZone2, uint32_t(warm.zone[2]));
   env.apbWrite(reg::kWlLast, uint32_t(warm.wl_last));
   env.apbWrite(reg::kInterpCfg, warm.interpCfg());
-  env.apbWrite(kTempCfg, warm.tempCfg(), b.refusal("TEMP_CFG write during the sweep"));
+  env.apbWrite(reg::kTempCfg, warm.tempCfg(), b.refusal("TEMP_CFG write during the sweep"));
   env.apbWrite(temperatureAddress(die(5)), warm.dieTempWord(die(5) / 4), b.refusal("DIE_TEMP write during the sweep"));
   b.load_coefficients = alternatingCoefficients(-50, 36);
   b.queue(wideRanges());
@@ -801,11 +801,11 @@ TestResult testTempMidTraffic(uint64_t seed) {
     if (!firmware_done && env.apbIdle()) firmware_done = env.cycle();
     env.tick();
   }
-  if (cfg_after != kTempCfgReset || cfg_error) {
+  if (cfg_after != reg::kTempCfgReset || cfg_error) {
     env.error("TEMP_CFG reads " + std::to_string(cfg_after) + (cfg_error ? " with PSLVERR" : "") +
               " in the first cycle after reset");
   }
-  if (word_after != kDieTempReset || word_error) {
+  if (word_after != kDieTempWordReset || word_error) {
     env.error("DIE_TEMP word " + std::to_string(word) + " reads " + std::to_string(word_after) +
               (word_error ? " with PSLVERR" : "") + " in the first cycle after reset");
   }
@@ -826,10 +826,10 @@ TestResult testTempMidTraffic(uint64_t seed) {
 
   // second reset: compensation off until written
   b.reset(pick(env, 2, 13));
-  if (env.readRegister(kTempCfg) != kTempCfgReset) env.error("TEMP_CFG not at reset after a second reset");
+  if (env.readRegister(reg::kTempCfg) != reg::kTempCfgReset) env.error("TEMP_CFG not at reset after a second reset");
   for (unsigned w = 0; w < 32; ++w) {
-    const uint32_t value = env.readRegister(uint16_t(kDieTemp + 4 * w));
-    if (value != kDieTempReset) env.error("DIE_TEMP word " + std::to_string(w) + " reads " + std::to_string(value) + " after a second reset");
+    const uint32_t value = env.readRegister(uint16_t(reg::kDieTemp + 4 * w));
+    if (value != kDieTempWordReset) env.error("DIE_TEMP word " + std::to_string(w) + " reads " + std::to_string(value) + " after a second reset");
   }
   env.writeScalars(o.config);
   ok &= b.commit(wideRanges()) && b.commit(wideRanges());

@@ -111,9 +111,6 @@ unsigned wrongPasses(const TopEnv& env, const Completion& c) {
   return it == env.miscorrected_passes.end() ? 0 : it->second & c.pass;
 }
 
-constexpr uint16_t kTempCfgRegister = 0x07c;
-constexpr uint16_t kDieTempRegister = 0x100;
-
 bool measurementValleyBringUp(TopEnv& env, bool single_step);
 TableBank measurementTables(const TopEnv& env, bool single_step);
 void useMeasurementChannel(TopEnv& env);
@@ -888,7 +885,7 @@ TestResult testRegisters(uint64_t seed) {
       {reg::kValleyCfg, 0x123, "VALLEY_CFG"},  {reg::kValleySat, 0xffff, "VALLEY_SAT"},
       {reg::kVersion, reg::kVersionValue, "VERSION"},
       {reg::kWlLast, reg::kWlLastReset, "WL_LAST"}, {reg::kInterpCfg, reg::kInterpCfgReset, "INTERP_CFG"},
-      {kTempCfgRegister, 0x00001900, "TEMP_CFG"},
+      {reg::kTempCfg, reg::kTempCfgReset, "TEMP_CFG"},
   };
   for (const Reset& r : resets) {
     bool slverr = false;
@@ -900,7 +897,7 @@ TestResult testRegisters(uint64_t seed) {
   }
   for (unsigned w = 0; w < 32; ++w) {
     bool slverr = false;
-    const uint32_t value = env.readRegister(uint16_t(kDieTempRegister + 4 * w), &slverr);
+    const uint32_t value = env.readRegister(uint16_t(reg::kDieTemp + 4 * w), &slverr);
     if (value != 0x19191919 || slverr) {
       env.error("DIE_TEMP word " + std::to_string(w) + " reads " + std::to_string(value) + " after reset");
     }
@@ -930,8 +927,8 @@ TestResult testRegisters(uint64_t seed) {
   refused(0x00fc, 1, 0xf, "write to unmapped offset 0x0FC");
   refused(0x0180, 1, 0xf, "write to unmapped offset 0x180");
   refused(0x3ffc, 1, 0xf, "write to unmapped offset 0x3FFC");
-  refused(uint16_t(kDieTempRegister + 1), 1, 0xf, "unaligned write into DIE_TEMP");
-  refused(uint16_t(kDieTempRegister + 4), 1, 0x1, "partial-strobe write to DIE_TEMP");
+  refused(uint16_t(reg::kDieTemp + 1), 1, 0xf, "unaligned write into DIE_TEMP");
+  refused(uint16_t(reg::kDieTemp + 4), 1, 0x1, "partial-strobe write to DIE_TEMP");
   refused(reg::kTrust, 7, 0x3, "partial-strobe write");
   refused(uint16_t(reg::kTrust + 2), 7, 0xf, "unaligned write");
   refused(reg::kDieCmd, 5, 0xf, "DIE_CMD with command 0");
@@ -946,7 +943,7 @@ TestResult testRegisters(uint64_t seed) {
       env.error("read of unmapped offset " + std::to_string(address) + " gave no PSLVERR or non-zero data");
     }
   }
-  if (env.readRegister(uint16_t(kDieTempRegister + 4), &slverr) != 0x19191919 || slverr) {
+  if (env.readRegister(uint16_t(reg::kDieTemp + 4), &slverr) != 0x19191919 || slverr) {
     env.error("DIE_TEMP word 1 changed by a refused write");
   }
   if (env.readRegister(reg::kLevelMap, &slverr) != 0 || slverr) env.error("table window read not 0 without error");
@@ -965,7 +962,7 @@ TestResult testRegisters(uint64_t seed) {
                           {reg::kZone0, 0x3ff},       {reg::kZone1, 0x3ff},     {reg::kZone2, 0x3ff},
                           {reg::kIrqEnable, 0xfff},   {reg::kValleyCfg, kValleyCfgFields},
                           {reg::kValleySat, 0xffff},  {reg::kWlLast, 0x3ff},    {reg::kInterpCfg, reg::kInterpCfgFields},
-                          {kTempCfgRegister, 0xff01}};
+                          {reg::kTempCfg, reg::kTempCfgFields}};
   for (const Field& f : fields) {
     const uint32_t pattern = 0xa5a5a5a5u & f.mask;
     env.apbWrite(f.address, pattern | ~f.mask);
@@ -986,11 +983,11 @@ TestResult testRegisters(uint64_t seed) {
   env.apbDrain();
 
   // TEMP_CFG with T_ref negative, then back to its reset value
-  env.apbWrite(kTempCfgRegister, 0x5a5a9c5bu);
+  env.apbWrite(reg::kTempCfg, 0x5a5a9c5bu);
   env.apbDrain();
-  const uint32_t temp_cfg = env.readRegister(kTempCfgRegister);
+  const uint32_t temp_cfg = env.readRegister(reg::kTempCfg);
   if (temp_cfg != 0x9c01) env.error("TEMP_CFG reads " + std::to_string(temp_cfg) + " after writing 0x5A5A9C5B");
-  env.apbWrite(kTempCfgRegister, 0x00001900);
+  env.apbWrite(reg::kTempCfg, reg::kTempCfgReset);
   env.apbDrain();
 
   // DIE_TEMP: each word read in the access right after its write, whose value reaches the
@@ -998,7 +995,7 @@ TestResult testRegisters(uint64_t seed) {
   std::array<uint32_t, 32> temperatures{};
   for (unsigned w = 0; w < 32; ++w) {
     temperatures[w] = 0x80ff7f00u ^ (0x01030507u * (w + 1));
-    const uint16_t address = uint16_t(kDieTempRegister + 4 * w);
+    const uint16_t address = uint16_t(reg::kDieTemp + 4 * w);
     env.apbWrite(address, temperatures[w]);
     env.apbRead(address, [&env, w, expected = temperatures[w]](uint32_t data, bool error) {
       if (data != expected || error) {
@@ -1009,17 +1006,17 @@ TestResult testRegisters(uint64_t seed) {
   }
   env.apbDrain();
   for (unsigned w = 0; w < 32; ++w) {
-    const uint32_t value = env.readRegister(uint16_t(kDieTempRegister + 4 * w));
+    const uint32_t value = env.readRegister(uint16_t(reg::kDieTemp + 4 * w));
     if (value != temperatures[w]) env.error("DIE_TEMP word " + std::to_string(w) + " reads " + std::to_string(value));
   }
   // two writes of one word back to back, then the read
-  env.apbWrite(kDieTempRegister, 0x11223344u);
-  env.apbWrite(kDieTempRegister, 0xe0d0c0b0u);
-  env.apbRead(kDieTempRegister, [&env](uint32_t data, bool) {
+  env.apbWrite(reg::kDieTemp, 0x11223344u);
+  env.apbWrite(reg::kDieTemp, 0xe0d0c0b0u);
+  env.apbRead(reg::kDieTemp, [&env](uint32_t data, bool) {
     if (data != 0xe0d0c0b0u) env.error("DIE_TEMP word 0 reads " + std::to_string(data) + " after two writes");
   });
   env.apbDrain();
-  for (unsigned w = 0; w < 32; ++w) env.apbWrite(uint16_t(kDieTempRegister + 4 * w), 0x19191919);
+  for (unsigned w = 0; w < 32; ++w) env.apbWrite(uint16_t(reg::kDieTemp + 4 * w), 0x19191919);
   env.apbDrain();
 
   // interrupt from a duplicate tag, cleared by W1C
