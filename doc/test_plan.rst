@@ -1283,11 +1283,12 @@ test                   checks
                        for a fresh zone and a zone that held an entry, the reverse sign
                        (``T_ref`` -35, term -30, +40 stored as +70), and the ends of the
                        8-bit range (-127 and +127 stored)
-``temp_hot_clamp``     96 first reads and reads at the defaults on dies 140 degrees and
-                       more above ``T_ref``, every one clamped: ``COUNTER 26`` counts them,
-                       ``COUNTER 11``, the event queue, the event interrupt and the clamp
-                       bits stay clear. A table value out of range then still raises its
-                       event, bit and count
+``temp_hot_clamp``     96 reads on dies 140 degrees and more above ``T_ref``, whose terms
+                       saturate beyond the legal ranges, so that every miss, interpolated
+                       and extrapolated first read and every read at the defaults clamps:
+                       ``COUNTER 26`` counts them, while ``COUNTER 11``, the event queue,
+                       the event interrupt and the clamp bits stay clear. A table value
+                       out of range then still raises its event, bit and count
 ``temp_confirm``       a pass on a compensated, a compensated and clamped, and an
                        extrapolated, compensated and clamped first read confirms the zone
                        entry's own levels, seen at the centre as the entry plus the term
