@@ -1063,6 +1063,39 @@ inline WriteRoundResult writeAmongRequests(
   return result;
 }
 
+// A read offered from the first cycle after a reset must be taken in the first cycle that
+// s_req is ready, after the cache sweep. Loaded tells whether the APB writes queued since the
+// reset were all done by then.
+inline bool takenAtFirstReady(TopEnv& env, unsigned tag, bool& loaded) {
+  uint64_t first_ready = 0, firmware_done = 0;
+  for (uint64_t i = 0; i < 20000 && !env.accept_cycle.count(tag); ++i) {
+    if (!first_ready && env.sReqReady()) first_ready = env.cycle();
+    if (!firmware_done && env.apbIdle()) firmware_done = env.cycle();
+    env.tick();
+  }
+  loaded = firmware_done && firmware_done <= first_ready;
+  if (!env.accept_cycle.count(tag)) {
+    env.error("the read offered from the first cycle after reset was never taken");
+    return false;
+  }
+  if (env.accept_cycle[tag] != first_ready) {
+    env.error("the read offered from the first cycle was taken in cycle " + std::to_string(env.accept_cycle[tag]) +
+              ", s_req was first ready in cycle " + std::to_string(first_ready));
+  }
+  return true;
+}
+
+inline bool waitFirstOps(TopEnv& env, const std::vector<unsigned>& tags, const char* what) {
+  return env.runUntil(
+      [&] {
+        for (unsigned tag : tags) {
+          if (!env.first_op_cycle.count(tag)) return false;
+        }
+        return true;
+      },
+      20000, what);
+}
+
 // HITS ON ELIGIBLE DIES
 // Each hit meets a background read of its die at a spread of timings: on an idle die, sent a
 // few cycles before or after the hit, and on a die whose DATA_OUT status is held and released

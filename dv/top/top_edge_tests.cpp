@@ -717,13 +717,8 @@ TestResult testEdgeReset(uint64_t seed) {
   b.queue(off_zero);
   env.apbWrite(reg::kBank, 1, b.refusal("bank commit"));
   b.rebind(first, env.model.active_bank ^ 1);
-  uint64_t first_ready = 0;
-  uint64_t firmware_done = 0;
-  for (uint64_t i = 0; i < 20000 && !env.accept_cycle.count(first); ++i) {
-    if (!first_ready && env.sReqReady()) first_ready = env.cycle();
-    if (!firmware_done && env.apbIdle()) firmware_done = env.cycle();
-    env.tick();
-  }
+  bool loaded = false;
+  ok &= takenAtFirstReady(env, first, loaded);
   if (clamps_after != 0 || clamps_error) {
     env.error("COUNTER 26 reads " + std::to_string(clamps_after) + (clamps_error ? " with PSLVERR" : "") +
               " in the first cycle after reset");
@@ -732,15 +727,7 @@ TestResult testEdgeReset(uint64_t seed) {
     env.error("INTERP_CFG reads " + std::to_string(interp_after) + (interp_error ? " with PSLVERR" : "") +
               " in the first cycle after reset");
   }
-  if (first_access == 0 || first_access > reset_end + 8) built = false;
-  if (!env.accept_cycle.count(first)) {
-    env.error("the read offered from the first cycle after reset was never taken");
-    ok = false;
-  } else if (env.accept_cycle[first] != first_ready) {
-    env.error("the read offered from the first cycle was taken in cycle " + std::to_string(env.accept_cycle[first]) +
-              ", s_req was first ready in cycle " + std::to_string(first_ready));
-  }
-  if (!firmware_done || firmware_done > first_ready) built = false;
+  if (first_access == 0 || first_access > reset_end + 8 || !loaded) built = false;
   built &= b.plan(first, "miss");
   ok &= b.drain();
   ok &= expectCompletion(env, first, kOk, kMethodFirst);

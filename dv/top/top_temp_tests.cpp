@@ -365,14 +365,7 @@ TestResult testTempBankCommit(uint64_t seed) {
     env.hold_die_status.insert(die(i));
     held.push_back(b.send(die(i), block, 23, pt, i % 2 ? "held, table pass" : "held, pass at the defaults"));
   }
-  ok &= env.runUntil(
-      [&] {
-        for (unsigned tag : held) {
-          if (!env.first_op_cycle.count(tag)) return false;
-        }
-        return true;
-      },
-      20000, "first ops of the held hits");
+  ok &= waitFirstOps(env, held, "first ops of the held hits");
   ok &= commitWith(b, new_k, wideRanges(), steps);
   if (env.model.active_bank == old_bank) built = false;
   env.run(10);
@@ -702,14 +695,7 @@ TestResult testTempMidTraffic(uint64_t seed) {
     env.hold_die_status.insert(die(i));
     held.push_back(b.send(die(i), erased_block, 23, pt, "held over the erase"));
   }
-  ok &= env.runUntil(
-      [&] {
-        for (unsigned tag : held) {
-          if (!env.first_op_cycle.count(tag)) return false;
-        }
-        return true;
-      },
-      20000, "first ops of the held hits");
+  ok &= waitFirstOps(env, held, "first ops of the held hits");
   for (unsigned i = 0; i < 8; ++i) env.sendErase(die(i), erased_block);
   env.run(200);
   for (unsigned i = 0; i < 8; ++i) b.erased(die(i), erased_block);
@@ -795,12 +781,8 @@ TestResult testTempMidTraffic(uint64_t seed) {
   b.geometry = warm;
   const unsigned first = b.send(die(5), block, pick(env, 0, 63), pt, "first cycle after the sweep");
   b.rebind(first, env.model.active_bank ^ 1);
-  uint64_t first_ready = 0, firmware_done = 0;
-  for (uint64_t i = 0; i < 20000 && !env.accept_cycle.count(first); ++i) {
-    if (!first_ready && env.sReqReady()) first_ready = env.cycle();
-    if (!firmware_done && env.apbIdle()) firmware_done = env.cycle();
-    env.tick();
-  }
+  bool loaded = false;
+  ok &= takenAtFirstReady(env, first, loaded);
   if (cfg_after != reg::kTempCfgReset || cfg_error) {
     env.error("TEMP_CFG reads " + std::to_string(cfg_after) + (cfg_error ? " with PSLVERR" : "") +
               " in the first cycle after reset");
@@ -809,15 +791,7 @@ TestResult testTempMidTraffic(uint64_t seed) {
     env.error("DIE_TEMP word " + std::to_string(word) + " reads " + std::to_string(word_after) +
               (word_error ? " with PSLVERR" : "") + " in the first cycle after reset");
   }
-  if (first_access == 0 || first_access > reset_end + 8) built = false;
-  if (!env.accept_cycle.count(first)) {
-    env.error("the read offered from the first cycle after reset was never taken");
-    ok = false;
-  } else if (env.accept_cycle[first] != first_ready) {
-    env.error("the read offered from the first cycle was taken in cycle " + std::to_string(env.accept_cycle[first]) +
-              ", s_req was first ready in cycle " + std::to_string(first_ready));
-  }
-  if (!firmware_done || firmware_done > first_ready) built = false;
+  if (first_access == 0 || first_access > reset_end + 8 || !loaded) built = false;
   built &= b.plan(first, "miss");
   built &= nonZeroTerm(b, b.planned(first), pt, env.model.active_bank);
   ok &= b.drain();
