@@ -1261,7 +1261,8 @@ test                   checks
                        fail to the defaults on twelve dies from -15 to 75 degrees, with
                        a coefficient per level of both signs, for entries taught with
                        compensation off and on, then with ``T_ref`` at 40, with
-                       compensation off and with the temperatures rotated
+                       compensation off, with the temperatures rotated and with other
+                       coefficients
 ``temp_term_extremes`` 28 cases of coefficient, ``T_ref`` and die temperature with terms
                        worked out by hand: products at and beside halves of both signs,
                        +63 and -64 exact and one past, and every pairing of -128 and +127

@@ -71,7 +71,7 @@ LevelOffsets flat(const std::vector<unsigned>& levels, int value) {
 // with it on, read as flat, interpolated and extrapolated hits and as misses on twelve dies
 // from -15 to 75 degrees. Four dies hold an entry whose first read fails, so that the read at
 // the defaults carries the term. The same reads run again after T_ref moves to 40, with
-// compensation off, and with the die temperatures rotated.
+// compensation off, with the die temperatures rotated and with other coefficients.
 TestResult testTempOffsets(uint64_t seed) {
   TopEnv env(edgeOptions(seed));
   Bench b(env);
@@ -138,6 +138,8 @@ TestResult testTempOffsets(uint64_t seed) {
   for (unsigned i = 0; i < 12; ++i) rotated[die(i)] = spread[(i + 5) % 12];
   ok &= b.writeTemperatures(true, 25, rotated);
   phase("rotated temperatures", false);
+  ok &= commitWith(b, spreadCoefficients(seed + 7), wideRanges());
+  phase("other coefficients", false);
   ok &= b.checkPredictionClamps("compensated reads");
   return edgeFinish(b, ok && built, std::to_string(defaults) + " passes at the compensated defaults");
 }
@@ -535,8 +537,10 @@ TestResult testTempHotClamp(uint64_t seed) {
   for (unsigned i = 0; i < 16; ++i) temperatures[die(i)] = 100 + int(i);
   ok &= b.writeTemperatures(true, -40, temperatures);
   const Ranges narrow = uniformRanges(-25, 25);
+  // The value out of range lies on the other side of the level's term, so that the miss that
+  // reads it fails its first read and the step before it, also for a page type of one level
   LevelOffsets out_of_range = alternating(levels, 20, -20);
-  out_of_range[levels.front()] = int8_t(levels.front() % 2 ? -60 : 60);
+  out_of_range[levels.front()] = int8_t(levels.front() % 2 ? 60 : -60);
   ok &= commitWith(b, alternatingCoefficients(40, -40), narrow, {{pt, {alternating(levels, 25, -25), out_of_range}}});
   const unsigned bank = env.model.active_bank;
   bool built = ok;
