@@ -59,13 +59,6 @@ bool nonZeroTerm(const Bench& b, const Expectation& e, unsigned pt, unsigned ban
   return false;
 }
 
-// A vector with every level of the page type at one value
-LevelOffsets flat(const std::vector<unsigned>& levels, int value) {
-  LevelOffsets v{};
-  for (unsigned level : levels) v[level] = int8_t(value);
-  return v;
-}
-
 // COMPENSATED FIRST READS
 // Entries of zones 0 and 1 taught with compensation off and entries of zones 2 and 3 taught
 // with it on, read as flat, interpolated and extrapolated hits and as misses on twelve dies
