@@ -147,9 +147,6 @@ module rrm_top #(
   wire [        `RRM_VALLEY_JUMP_W-1:0] cfg_valley_max_jump;
   wire [         `RRM_VALLEY_SAT_W-1:0] cfg_valley_sat;
   wire                                  cfg_valley_enable;
-  wire                                  cfg_temp_enable;
-  wire [               `RRM_TEMP_W-1:0] cfg_temp_ref;
-  wire [     `RRM_TEMP_W*DIE_COUNT-1:0] cfg_die_temp;
   // Settings read only by the soft path and XOR recovery, which a build may leave out.
   // verilator lint_off UNUSEDSIGNAL
   wire [        `RRM_SOFT_SENSES_W-1:0] cfg_soft_senses;
