@@ -437,7 +437,7 @@ The lookup reads the zone's set and, when there is a neighbour, the neighbour's 
 * the neighbour's entry is valid for the job's page type;
 * both entries have a confidence of at least ``INTERP_CFG.min_conf``.
 
-With ``z_L`` and ``n_L`` the two entries' offsets of level ``L`` and ``r_L = round((n_L - z_L) * t / 16)``, halves rounded away from zero, the first read's predicted value of every level ``L`` of the job's page type is ``z_L + r_L`` when the read interpolates and ``z_L - r_L`` when it extrapolates. When the neighbour does not qualify, ``r_L = 0`` and the predicted value is ``z_L``. Temperature compensation adds its term to each of these values (see Temperature compensation). An interpolated value lies between ``z_L`` and ``n_L``. An extrapolated value can lie outside both entries and outside the 7-bit offset range, so the value is formed at full width and then clamped as Clamp of predicted reads states. A miss is not changed by the neighbour. The hit flag, the confidence reported for health and the hit counters are those of the zone's entry alone.
+With ``z_L`` and ``n_L`` the two entries' offsets of level ``L`` and ``r_L = round((n_L - z_L) * t / 16)``, halves rounded away from zero, the first read's predicted value of every level ``L`` of the job's page type is ``z_L + r_L`` when the read interpolates and ``z_L - r_L`` when it extrapolates. When the neighbour does not qualify, ``r_L = 0`` and the predicted value is ``z_L``. Temperature compensation adds its term to each of these values (see Temperature compensation). Before the term, an interpolated value lies between ``z_L`` and ``n_L``. An extrapolated value can lie outside both entries and outside the 7-bit offset range, so the value is formed at full width and then clamped as Clamp of predicted reads states. A miss is not changed by the neighbour. The hit flag, the confidence reported for health and the hit counters are those of the zone's entry alone.
 
 A job whose last failing codeword passed on its first read after a hit sends the zone entry's own levels ``z_L`` in its cache update, as the lookup read them, whether its first read was interpolated, extrapolated, clamped or none of these. The entry is then confirmed and its confidence counts up by the rule above. Every other successful job sends the offsets that the step which recovered it read, with no correction for the interpolation (temperature compensation subtracts its own term, see Temperature compensation). The update never looks at the neighbour, so a neighbour that changes, is evicted or raises its confidence between a job's lookup and its update changes nothing in that update.
 
@@ -951,8 +951,8 @@ All registers are 32 bits wide at the byte offsets below. Accesses take no wait 
    * - 0x100 + 4w
      - DIE_TEMP
      - RW
-     - 0x19191919
-     - temperatures of dies 4w to 4w+3 in degrees C, signed 8 bits each in [7:0], [15:8], [23:16] and [31:24], w 0 to 31. Every die resets to 25, the reset value of ``T_ref``
+     - 25 per die
+     - temperatures of dies 4w to 4w+3 in degrees C, signed 8 bits each in [7:0], [15:8], [23:16] and [31:24], w 0 to 31. Every die resets to 25, the reset value of ``T_ref``, so a word of four present dies reads 0x19191919 after reset
 
 ``irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set.
 
