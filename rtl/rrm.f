@@ -6,6 +6,7 @@ rtl/lib/rrm_fifo.v
 rtl/lib/rrm_skid.v
 rtl/lib/rrm_rr_search.v
 rtl/lib/rrm_rr_arb.v
+-f rtl/units/shared.f
 -f rtl/units/jobs.f
 -f rtl/units/hcache.f
 -f rtl/units/sched.f

@@ -219,7 +219,7 @@ module rrm_hcache_lookup #(
   wire [2*RRM_LEVELS*RRM_LMAP_WEIGHT_W-1:0] lmap_weight;
   wire [2*RRM_LEVELS*RRM_TEMP_COEF_W-1:0] coef;
 
-  rrm_valley_lmap u_lmap (
+  rrm_lmap u_lmap (
       .clk         (clk),
       .rst_n       (rst_n),
       .tbl_wr_valid(wr_valid_reg),

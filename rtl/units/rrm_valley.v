@@ -122,7 +122,7 @@ module rrm_valley #(
   wire [2*RRM_LEVELS*RRM_OFS_W-1:0] lmap_max;
   wire [2*RRM_LEVELS*RRM_LMAP_WEIGHT_W-1:0] lmap_weight;
 
-  rrm_valley_lmap u_lmap (
+  rrm_lmap u_lmap (
       .clk         (clk),
       .rst_n       (rst_n),
       .tbl_wr_valid(tbl_wr_valid),

@@ -1,4 +1,3 @@
-rtl/units/rrm_valley_lmap.v
 rtl/units/rrm_valley_flank.v
 rtl/units/rrm_valley_steer.v
 rtl/units/rrm_valley_fit.v

@@ -1,7 +1,7 @@
-// Valley tracker copy of the level map of both banks.
+// Copy of the level map of both banks, taken from the table broadcast.
 `include "rrm_widths.vh"
 
-module rrm_valley_lmap (
+module rrm_lmap (
     input wire clk,
     input wire rst_n,
 

@@ -1,0 +1,1 @@
+rtl/units/rrm_lmap.v
