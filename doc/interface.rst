@@ -911,8 +911,8 @@ All registers are 32 bits wide at the byte offsets below. Accesses take no wait 
    * - 0x064
      - VERSION
      - RO
-     - 0x00000102
-     - [15:8] major release, [7:0] minor release. This release is 1.2
+     - 0x00000103
+     - [15:8] major release, [7:0] minor release. This release is 1.3
    * - 0x068
      - WL_LAST
      - RW

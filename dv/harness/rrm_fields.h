@@ -296,7 +296,7 @@ constexpr uint16_t kTemplateLength = 0x5400;
 constexpr uint16_t kTempCoef = 0x5d00;  // k_L at 4 * L, signed in [7:0]
 
 constexpr uint32_t kIdValue = 0x52524d01;
-constexpr uint32_t kVersionValue = 0x00000102;  // release 1.2
+constexpr uint32_t kVersionValue = 0x00000103;  // release 1.3
 constexpr uint32_t kWlLastReset = 1023;
 constexpr uint32_t kInterpCfgReset = 0x200;
 constexpr uint32_t kInterpCfgFields = 0xf03;

@@ -296,7 +296,7 @@ localparam [15:0] RRM_REG_TABLE_BASE = 16'h4000;
 localparam [15:0] RRM_REG_TABLE_END = 16'h5FFF;
 
 localparam [31:0] RRM_ID_VALUE = 32'h52524D01;
-localparam [31:0] RRM_VERSION_VALUE = 32'h00000102;  // release 1.2
+localparam [31:0] RRM_VERSION_VALUE = 32'h00000103;  // release 1.3
 
 // TABLE WINDOW (BYTE OFFSETS IN THE SHADOW BANK)
 localparam [15:0] RRM_TBL_RETRY = 16'h4000;

@@ -1324,8 +1324,8 @@ int main(int argc, char** argv) {
     const uint32_t version = bench.read(RRM_REG_VERSION);
     count.check(version == RRM_VERSION_VALUE, "VERSION in the first access after reset");
     count.check(((version >> RRM_VERSION_MAJOR_SHIFT) & RRM_VERSION_MAJOR_MASK) == 1 &&
-                    ((version >> RRM_VERSION_MINOR_SHIFT) & RRM_VERSION_MINOR_MASK) == 2,
-                "VERSION reads release 1.2");
+                    ((version >> RRM_VERSION_MINOR_SHIFT) & RRM_VERSION_MINOR_MASK) == 3,
+                "VERSION reads release 1.3");
   }
 
   // RESET VALUES
@@ -1439,7 +1439,7 @@ int main(int argc, char** argv) {
               "INTERP_CFG enable clear keeps the confidence field");
   count.check(bench.write(RRM_REG_WL_LAST, RRM_WL_LAST_RESET), "WL_LAST restore");
   count.check(bench.write(RRM_REG_INTERP_CFG, RRM_INTERP_CFG_RESET), "INTERP_CFG restore");
-  count.check(bench.read(RRM_REG_VERSION) == 0x00000102u, "VERSION stays at release 1.2");
+  count.check(bench.read(RRM_REG_VERSION) == 0x00000103u, "VERSION stays at release 1.3");
   count.check(!bench.write(RRM_REG_EVENT_LO, 1), "write to EVENT_LO refused");
   count.check(!bench.write(RRM_REG_EVENT_HI, 1), "write to EVENT_HI refused");
   count.check(!bench.write(0x6000, 1), "write past the table window refused");
