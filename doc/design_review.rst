@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and who worked concrete cases through it. A second review of the plan added cases 18 to 22. A code review of the first RTL and harness added cases 23 to 26, and a review of the valley tracker and the soft path added cases 27 to 30. A code review of the landed soft path, health events and XOR member reads added cases 35, 36, 46 and 47, a review of the valley search with steering added cases 37 to 42, the sign-off flow added case 43, and the formal proofs found cases 44 and 45. A review of the change of the steering start added cases 48 to 50. A code review of the RTL before tape-out added cases 51 to 56, the tests written for it found case 57, and case 58 was found by working case 57 through the other ways a soft step ends. A read of the known weaknesses before release added cases 59 and 60. A review of the plan for wordline interpolation added cases 61 to 68, and its design added cases 69 to 71. A review of the plan for edge extrapolation and temperature compensation added cases 72 to 83. Cases 73, 77 and 79 belong to temperature compensation, which is not built yet, so their tests do not exist yet. Each finding below was fixed in the plan or in the specification, and the last column names the test or run that covers it. A row whose test does not exist yet says so.
+The plan was reviewed before design work by reviewers who had no part in it and who worked concrete cases through it. A second review of the plan added cases 18 to 22. A code review of the first RTL and harness added cases 23 to 26, and a review of the valley tracker and the soft path added cases 27 to 30. A code review of the landed soft path, health events and XOR member reads added cases 35, 36, 46 and 47, a review of the valley search with steering added cases 37 to 42, the sign-off flow added case 43, and the formal proofs found cases 44 and 45. A review of the change of the steering start added cases 48 to 50. A code review of the RTL before tape-out added cases 51 to 56, the tests written for it found case 57, and case 58 was found by working case 57 through the other ways a soft step ends. A read of the known weaknesses before release added cases 59 and 60. A review of the plan for wordline interpolation added cases 61 to 68, and its design added cases 69 to 71. A review of the plan for edge extrapolation and temperature compensation added cases 72 to 83. Each finding below was fixed in the plan or in the specification, and the last column names the test or run that covers it. A row whose test does not exist yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -374,17 +374,17 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Die d is eligible with a background job waiting when a hit for d arrives. The new first step is picked in cycle 4, the cycle in which its offsets are written, and the step store returns the previous job's offsets, so the READ would go out at the wrong offsets.
      - serious
      - Already fixed by the forward register of case 71. The clamp stays in the lookup's interpolation stage, so the forwarded value is the one written.
-     - top-level ``edge_eligible_die`` (both builds, with extrapolation on), scheduler unit test ``first_read_earliest_pick``, scheduler checker ``a_first_offsets_at_issue`` and the scheduler proof's ``a_first_read_offsets``. The same case with the temperature term has no test yet
+     - top-level ``edge_eligible_die`` (both builds, with extrapolation on), scheduler unit test ``first_read_earliest_pick``, scheduler checker ``a_first_offsets_at_issue`` and the scheduler proof's ``a_first_read_offsets``, and top-level ``temp_eligible_die`` (both builds, with temperature compensation and extrapolation on)
    * - 73
      - With a reference temperature of 85, a coefficient of -32 and a die at 25 degrees, the term is +30. A zone recovered at -40 stores -70, saturated to -64, so every later read at 25 degrees starts at -34, fails and stores -64 again, and the zone never warms.
      - serious
      - Cache levels become signed 8-bit offsets at the reference temperature, so the difference needs no saturation.
-     - not built yet: temperature compensation
+     - top-level ``temp_relearn`` (both builds: the case itself and its mirror, relearned and then hit on the first read), cache unit test ``entry_8bit``, policy unit case ``temp_update_extremes``
    * - 74
      - On a die far above the reference temperature every first read from a cached value clamps. A clamp event per read floods the 64-entry event queue, which then loses refresh and error events, and the clamp bit no longer points at an illegal table.
      - serious
      - A prediction clamp counts in ``COUNTER 26`` and raises no event, interrupt or completion clamp bit. Table and valley clamps keep theirs.
-     - top-level ``edge_clamp`` (both builds: counter, empty event queue, no clamp bit, and a clamped table value that still raises its event, bit and count), policy unit cases ``defaults_clamped_table_clamp`` and ``defaults_clamped_pass``, cache unit test ``clamp_ends``, register unit cases of counter 26. The hot-die case itself comes with temperature compensation
+     - top-level ``edge_clamp`` (both builds: counter, empty event queue, no clamp bit, and a clamped table value that still raises its event, bit and count), policy unit cases ``defaults_clamped_table_clamp`` and ``defaults_clamped_pass``, cache unit test ``clamp_ends``, register unit cases of counter 26. and top-level ``temp_hot_clamp`` (both builds), the hot-die case itself
    * - 75
      - Zone 0 is taught at wordline 5 of a 256-wordline zone with a linear profile. A read at wordline 10 extrapolates to -44 against a true -35.5 and a flat -36, because an entry taught on the read's side of the centre is pushed further the wrong way.
      - serious
@@ -399,7 +399,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - With 8-bit entries and the temperature term, the sum before the clamp reaches about +-430, wider than the interpolation sum.
      - minor
      - The designers size it from the inputs the plan states.
-     - not built yet: temperature compensation. The 7-bit extremes of the extrapolated sum are in the cache unit test ``clamp_extremes``
+     - cache unit test ``temp_sum_extremes`` (entries at +127 and -128, ``t`` 15 both ways, ``c`` at -64, 0 and +63), beside ``clamp_extremes``
    * - 78
      - With ``ZONE2`` at 768 and ``WL_LAST`` at 700, zone 2 still ends at 767, so its centre and the weights near it ignore ``WL_LAST``.
      - minor
@@ -408,8 +408,8 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - 79
      - Writing the reference temperature, the enable bit or the coefficients changes the meaning of every stored entry, and a compensation-off figure taken on a cache warmed with compensation on mixes references.
      - minor
-     - Firmware sets them before traffic or invalidates the cache after, and a run that compares off with on warms with its own setting.
-     - not built yet: temperature compensation
+     - Firmware sets them before traffic. No command clears the whole cache, so the interface tells firmware that changes them later to reset the block or accept the relearning. A run that compares off with on warms with its own setting.
+     - ``warm_cache_temp`` and ``warm_cache_temp_flat`` in ``make measure``, each warmed with its own setting
    * - 80
      - After a failed hit whose first read is zero, the read at the defaults repeats the first read.
      - minor
@@ -418,7 +418,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - 81
      - With auto-restore on, a die left at a non-zero default is restored to zero when it goes idle, so the next miss needs a SET_OFFSETS.
      - minor
-     - None. Auto-restore is firmware's choice, and the interface will note the cost with temperature compensation.
+     - None. Auto-restore is firmware's choice, and the interface notes the cost under Temperature compensation.
      - none
    * - 82
      - The start record was to rebuild the zone entry's levels from the first read, which a clamped or extrapolated level cannot undo.
