@@ -15,11 +15,11 @@ Units
      - modules
      - owns
    * - job intake, context table, completion
-     - ``rrm_intake``, ``rrm_ctx``, ``rrm_cpl``, wrapped by ``rrm_jobs``
-     - live bit and generation per context, static descriptors, bank binding, the committed zone and interpolation state, deadline and decode-timeout sweep, completion queue
+     - ``rrm_intake``, ``rrm_intake_state``, ``rrm_ctx``, ``rrm_cpl``, wrapped by ``rrm_jobs``
+     - live bit and generation per context, static descriptors, bank binding, the committed zone, interpolation and temperature state (``rrm_intake_state``), the sampled die temperature, deadline and decode-timeout sweep, completion queue
    * - history cache
-     - ``rrm_hcache``, ``rrm_hcache_hash``, ``rrm_hcache_lookup``, ``rrm_hcache_update``
-     - tag, data, LRU and block-generation arrays, lookup, interpolation and update pipelines
+     - ``rrm_hcache``, ``rrm_hcache_hash``, ``rrm_hcache_lookup``, ``rrm_hcache_coef``, ``rrm_hcache_temp``, ``rrm_hcache_update``, and the shared ``rrm_lmap``
+     - tag, data, LRU and block-generation arrays, lookup, interpolation and update pipelines, the coefficient copy of both banks (``rrm_hcache_coef``) and the temperature term (``rrm_hcache_temp``)
    * - die offset tracker
      - ``rrm_die_track``
      - per die, an offset and a known bit for each of the 15 levels
@@ -27,7 +27,7 @@ Units
      - ``rrm_die_sched``, ``rrm_die_pick``, ``rrm_die_state``, ``rrm_die_queue``, ``rrm_die_enqueue``
      - per-die host and background queues, die ownership, op sequencing, op timers, status intake, the first-read offsets of each context
    * - retry policy engine
-     - ``rrm_policy``, ``rrm_policy_intake``, ``rrm_policy_job``, ``rrm_policy_tables``, ``rrm_policy_output``
+     - ``rrm_policy``, ``rrm_policy_intake``, ``rrm_policy_job``, ``rrm_policy_records``, ``rrm_policy_tables``, ``rrm_policy_output``
      - per-job recovery state, the event pipeline, budgets, retry tables
    * - command builder
      - ``rrm_cmd_build``, ``rrm_cmd_slot``
@@ -36,10 +36,10 @@ Units
      - ``rrm_dec_arb``
      - hard and soft result intake, stale-id filter, classification
    * - register file
-     - ``rrm_regs``, ``rrm_timebase``
-     - APB4 slave, scalar registers, bank commit, counters, interrupts, microsecond time base
+     - ``rrm_regs``, ``rrm_regs_cfg``, ``rrm_regs_temp``, ``rrm_timebase``
+     - APB4 slave, counters, interrupts, bank commit and the broadcasts (``rrm_regs``), the read-write settings and the drain-span hold (``rrm_regs_cfg``), ``TEMP_CFG`` and ``DIE_TEMP`` (``rrm_regs_temp``), microsecond time base
    * - valley tracker
-     - ``rrm_valley``, ``rrm_valley_steer``, ``rrm_valley_fit``, ``rrm_valley_flank``, ``rrm_valley_lmap``
+     - ``rrm_valley``, ``rrm_valley_steer``, ``rrm_valley_fit``, ``rrm_valley_flank``, and the shared ``rrm_lmap``
      - per-job running minimum, steering points and search state, the start of a search and the result of each steering read (``rrm_valley_steer``), the side of the first probe from the flanking steering points, the divider shared by secant and vertex, its copy of the level map
    * - soft-sense combiner and LLR builder (``SOFT_EN``)
      - ``rrm_soft``, ``rrm_soft_wait``, ``rrm_soft_slots``, ``rrm_soft_combine``, ``rrm_soft_readout``, ``rrm_soft_count``, ``rrm_soft_refine``
@@ -54,7 +54,7 @@ Units
 Policy engine
 -------------
 
-The policy's event pipeline is split over four modules below ``rrm_policy``, which holds the stage 2 registers, the current-offset and stripe-word arrays and the wiring between the parts.
+The policy's event pipeline is split over five modules below ``rrm_policy``, which holds the stage 2 registers, the current-offset and stripe-word arrays and the wiring between the parts.
 
 .. list-table::
    :header-rows: 1
@@ -65,9 +65,12 @@ The policy's event pipeline is split over four modules below ``rrm_policy``, whi
    * - ``rrm_policy_intake``
      - 0, read, 1
      - the seven input queues, the hold-back of a context with an event in flight, the round-robin grant, and the read-stage and stage 1 registers of the granted event
-   * - ``rrm_policy_job``
+   * - ``rrm_policy_records``
      - read, 1
-     - start record, first-read offset, descriptor and job-state arrays, and the decision of stage 1
+     - start record (with the zone entry's 8-bit levels and the job's temperature term), first-read offset, descriptor and job-state arrays, and their forwarding
+   * - ``rrm_policy_job``
+     - 1
+     - the decision of stage 1
    * - ``rrm_policy_tables``
      - 2, 3
      - retry steps, step counts and the level map, read in stage 2 and clamped for stage 3
@@ -83,6 +86,7 @@ Shared pieces
 * ``rrm_ram_1r1w`` is the only place RAMs are inferred. Reads are registered (data in the cycle after the read), and a read of the address written in the same cycle returns the old word. ``rrm_ram_1r1w`` builds an array from flops (``rrm_ram_1r1w_flops``), except that arrays above 4,096 bits map to 128 x 64 register-file macros (``rrm_ram_1r1w_macro``) when ``RRM_USE_MACROS`` is defined.
 * ``rrm_fifo`` is first-word-fall-through. Up to 4,096 bits it is built from flops and a pushed word is visible in the next cycle. Larger FIFOs sit in a RAM with a two-word prefetch stage, and a pushed word into an empty FIFO is visible three cycles later. Both sustain one push and one pop per cycle.
 * ``rrm_skid`` is a two-entry skid buffer that registers valid and ready.
+* ``rrm_lmap`` is a copy of both banks' level maps (page type, legal minimum and maximum, and valley weight of each level) taken from the table broadcast. The history cache and the valley tracker each hold one, listed in ``rtl/units/shared.f``.
 * ``rrm_rr_arb`` is a round-robin arbiter with a one-hot grant, built on ``rrm_rr_search``, the combinational search from a pointer mask that the scheduler's picker and the XOR wait list also use with pointers of their own.
 
 First-op path
@@ -96,13 +100,13 @@ A read that hits the history cache on an idle die reaches ``m_op`` along this pa
    * - cycle
      - stage
    * - 0
-     - tag checked against the live vector and the allocation still in the broadcast registers, zone and neighbour formed from the committed boundaries, request registered
+     - tag checked against the live vector and the allocation still in the broadcast registers, zone and neighbour formed from the committed boundaries, the die's ``DIE_TEMP`` byte selected and the temperature difference formed from the committed ``TEMP_CFG``, request registered
    * - 1
-     - context table written, descriptor broadcast, weight formed, set index hashed, the zone's and the neighbour's sets of tag and data copy A and the generation read
+     - context table written, descriptor broadcast, weight formed, set index hashed, the zone's and the neighbour's sets of tag and data copy A and the generation read, the fifteen coefficient products of the job's bank formed and registered
    * - 2
-     - way compares of both keys, parity and page-type checks, neighbour qualified
+     - way compares of both keys, parity and page-type checks, neighbour qualified, the temperature term rounded and saturated
    * - 3
-     - lookup result registered, first step written and linked in the die queue, interpolation or extrapolation and the clamp to the legal ranges of the job's bank
+     - lookup result registered, first step written and linked in the die queue, interpolation or extrapolation, the temperature term added, and the clamp to the legal ranges of the job's bank
    * - 4
      - clamped first offsets registered and written into the scheduler's first-read array, die eligible, pick among dies with first-step priority, step store and first-read array read, with a first read picked in this cycle taken from a forward register
    * - 5
@@ -123,10 +127,10 @@ Per-job state
 
 Each unit keeps its own array indexed by context, so that no unit waits on another's RAM port:
 
-* the job unit holds the live vector, generations, deadlines, decode-timer stamps, the abort queue and the completion queue, which has room for every context;
-* the cache holds its copy of both banks' level maps, tags (valid, key and parity per way) and ages in copies A and B, eight data banks in two copies and the block generation table in two copies, with copy A of the tags and data split into an even and an odd half by set index bit 0, so that one lookup reads a zone's set and its neighbour's set;
+* the job unit holds the live vector, the committed ``TEMP_CFG``, generations, deadlines, decode-timer stamps, the abort queue and the completion queue, which has room for every context;
+* the cache holds its copies of both banks' level maps and temperature coefficients, tags (valid, key and parity per way) and ages in copies A and B, eight data banks in two copies and the block generation table in two copies, with copy A of the tags and data split into an even and an odd half by set index bit 0, so that one lookup reads a zone's set and its neighbour's set;
 * the scheduler holds per-context queue links, the step store, the first-read offsets and the per-die state, with the tracker's 15 level arrays in flops;
-* the policy holds the start record, the offsets of each job's first read, the job state, the retry tables and its input queues;
+* the policy holds the start record with the zone entry's levels and the job's temperature term, the offsets of each job's first read, the job state, the retry tables and its input queues;
 * the command builder holds its descriptor copy and the templates of both banks;
 * the decoder arbiter holds one expectation record per context.
 
@@ -149,13 +153,13 @@ Descriptor broadcast ``desc_wr_`` (jobs to scheduler, policy, command builder)
    ``desc_wr_valid``, ``desc_wr_ctx``, ``desc_wr_data`` (``RRM_DSC_W`` bits, fields ``RRM_DSC_*``). Written once per allocation, in the cycle after the ``s_req`` handshake. Each reader keeps its own copy.
 
 Lookup request ``lookup_`` (jobs to cache)
-   ``lookup_valid``, ``lookup_ctx``, ``lookup_gen``, ``lookup_die``, ``lookup_block``, ``lookup_zone``, ``lookup_pt``, ``lookup_host``, ``lookup_cwmask``, ``lookup_nbr_valid``, ``lookup_nbr_zone``, ``lookup_extrap`` (the neighbour lies on the read's other side, so the read extrapolates), ``lookup_weight`` (the weight ``t`` in sixteenths), ``lookup_min_conf`` and ``lookup_bank`` (the job's bound table bank, whose legal ranges clamp the first read). Valid in the cycle after the ``s_req`` handshake. The neighbour and weight come from the committed register state of intake, which trails the register file by three register stages so that a request sees the boundaries, ``WL_LAST`` and ``INTERP_CFG`` of one register state. Intake picks the pair on the read's own side when it pairs and, with ``INTERP_CFG.edge``, the pair on the other side otherwise, and forms ``t`` from the products of the pair it picked. No ready: ``s_req_tready`` is held low unless the cache has finished its sweep (``cache_ready``) and the scheduler has room for first steps (``first_room``).
+   ``lookup_valid``, ``lookup_ctx``, ``lookup_gen``, ``lookup_die``, ``lookup_block``, ``lookup_zone``, ``lookup_pt``, ``lookup_host``, ``lookup_cwmask``, ``lookup_nbr_valid``, ``lookup_nbr_zone``, ``lookup_extrap`` (the neighbour lies on the read's other side, so the read extrapolates), ``lookup_weight`` (the weight ``t`` in sixteenths), ``lookup_min_conf``, ``lookup_bank`` (the job's bound table bank, whose legal ranges clamp the first read and whose coefficients form its temperature term) and ``lookup_temp_delta`` (the signed difference of the die's sampled ``DIE_TEMP`` byte and ``T_ref``, 9 bits, zero when the sampled ``TEMP_CFG.enable`` is clear). Valid in the cycle after the ``s_req`` handshake. The neighbour and weight come from the committed register state of intake, which trails the register file by three register stages so that a request sees the boundaries, ``WL_LAST``, ``INTERP_CFG`` and ``TEMP_CFG`` of one register state. The register file delays a ``DIE_TEMP`` write by three stages instead, so that its single copy changes in the fourth cycle after the APB access and intake selects the die's byte from it in the cycle of the handshake. Reads of ``DIE_TEMP`` are forwarded from those stages. Intake picks the pair on the read's own side when it pairs and, with ``INTERP_CFG.edge``, the pair on the other side otherwise, and forms ``t`` from the products of the pair it picked. No ready: ``s_req_tready`` is held low unless the cache has finished its sweep (``cache_ready``) and the scheduler has room for first steps (``first_room``).
 
 Lookup result ``result_`` (cache to scheduler and policy)
-   ``result_valid``, ``result_ctx``, ``result_gen``, ``result_die``, ``result_host``, ``result_pt``, ``result_cwmask``, ``result_hit``, ``result_offsets`` (105 bits, level L at ``[7L+6:7L]``), ``result_conf``, ``result_blkgen``. Valid two cycles after the lookup request. On a miss the offsets are zero. No ready. The scheduler takes the job as its first step (step 0, decode mask ``result_cwmask``, no syndrome-only mask) and does not read ``result_offsets``. The policy stores the record as the job's start state. ``result_offsets`` are the zone entry's own offsets, which a first-read pass sends back in its cache update.
+   ``result_valid``, ``result_ctx``, ``result_gen``, ``result_die``, ``result_host``, ``result_pt``, ``result_cwmask``, ``result_hit``, ``result_offsets`` (the zone entry's levels as signed 8-bit offsets at ``T_ref``, 120 bits, level L at ``[8L+7:8L]``), ``result_temp`` (the job's temperature term ``c``, 105 bits, level L at ``[7L+6:7L]``, on hits and misses), ``result_conf``, ``result_blkgen``. Valid two cycles after the lookup request. On a miss the offsets are zero. No ready. The scheduler takes the job as its first step (step 0, decode mask ``result_cwmask``, no syndrome-only mask) and does not read ``result_offsets``. The policy stores the record as the job's start state. ``result_offsets`` are the zone entry's own offsets, which a first-read pass sends back in its cache update.
 
 First offsets ``first_`` (cache to scheduler and policy)
-   ``first_valid``, ``first_ctx``, ``first_offsets``. Valid exactly one cycle after every ``result_valid``, for the same context. No ready. The offsets (105 bits, level L at ``[7L+6:7L]``) are the zone entry's offsets plus the rounded correction toward the neighbour (or minus it when the read extrapolates) on every level, equal to ``result_offsets`` when no neighbour qualifies and zero on a miss, and then clamped on the levels of the job's page type to the legal ranges of the job's bank. The cache keeps its own copy of both banks' level maps (page type, legal minimum and maximum of each level) from the table broadcast, and selects the bounds of the job's bank and page type in the compare cycle, so the first-read cycle holds the arithmetic and a compare beside it. The copy resets every level to page type 0 with the range 0 to 0, so until firmware loads a bank a first read is never a prediction clamp and reads zero on page type 0's levels. The scheduler writes them into its first-read array by context, and every op of the first step carries them. A first step picked in the cycle of that write takes them from a forward register, so the first op keeps its latency. The policy keeps them beside the start record for the first step's valley record and for the repeat of a tainted first step. The cache update of a first-read pass after a hit still carries ``result_offsets``.
+   ``first_valid``, ``first_ctx``, ``first_offsets``. Valid exactly one cycle after every ``result_valid``, for the same context. No ready. The offsets (105 bits, level L at ``[7L+6:7L]``) are the zone entry's offsets plus the rounded correction toward the neighbour (or minus it when the read extrapolates) plus the temperature term on every level, equal to ``result_offsets`` plus the term when no neighbour qualifies and to the term on a miss, and then clamped on the levels of the job's page type to the legal ranges of the job's bank. The cache keeps its own copy of both banks' level maps (page type, legal minimum and maximum of each level) from the table broadcast, and selects the bounds of the job's bank and page type in the compare cycle, so the first-read cycle holds the arithmetic and a compare beside it. The entry moved by the correction is compared with the bounds less the term, while the term is added beside the compare. The copy resets every level to page type 0 with the range 0 to 0, so until firmware loads a bank a first read is never a prediction clamp and reads zero on page type 0's levels. The scheduler writes them into its first-read array by context, and every op of the first step carries them. A first step picked in the cycle of that write takes them from a forward register, so the first op keeps its latency. The policy keeps them beside the start record for the first step's valley record and for the repeat of a tainted first step. The cache update of a first-read pass after a hit still carries ``result_offsets``. The cache forms the term from its own copy of both banks' coefficients: the fifteen 8-by-9-bit products in the request cycle, the rounding and the saturation in the compare cycle.
 
 Step enqueue ``step_`` (policy to scheduler)
    ``step_valid``, ``step_ready``, ``step_ctx``, ``step_gen``, ``step_num``, ``step_die``, ``step_host``, ``step_pt``, ``step_offsets``, ``step_mask`` (codewords decoded normally), ``step_syn_mask`` (codewords decoded syndrome-only), ``step_soft``, ``step_senses`` (number of senses, soft only), ``step_slots`` (slot of codeword i at ``[3i+2:3i]``), ``step_slot_gens`` (``[4i+3:4i]``).
@@ -191,7 +195,7 @@ Abort event ``abt_`` (jobs to policy)
    ``abt_valid``, ``abt_ready``, ``abt_ctx``, ``abt_gen``. Raised for an abort request whose tag is live. The abort enters the queue in the cycle after its handshake and is shown on ``abt_valid`` a cycle later.
 
 Completion ``cmp_`` (policy to jobs)
-   ``cmp_valid``, ``cmp_ctx``, ``cmp_gen``, ``cmp_status``, ``cmp_pass``, ``cmp_method``, ``cmp_hit``, ``cmp_clamp``, ``cmp_untrusted``, ``cmp_reads``, ``cmp_step``, ``cmp_update``, ``cmp_upd_levels`` (15-bit mask of the levels to merge), ``cmp_upd_offsets``, ``cmp_upd_blkgen``. ``cmp_reads`` counts the job's die step events with ``sev_issued`` set. No ready: the completion queue has room for every context.
+   ``cmp_valid``, ``cmp_ctx``, ``cmp_gen``, ``cmp_status``, ``cmp_pass``, ``cmp_method``, ``cmp_hit``, ``cmp_clamp``, ``cmp_untrusted``, ``cmp_reads``, ``cmp_step``, ``cmp_update``, ``cmp_upd_levels`` (15-bit mask of the levels to merge), ``cmp_upd_offsets`` (8-bit levels, 120 bits: the zone entry's own levels for a first-read pass after a hit, else the recovering step's offsets less the job's temperature term), ``cmp_upd_blkgen``. ``cmp_reads`` counts the job's die step events with ``sev_issued`` set. No ready: the completion queue has room for every context.
 
 Cache update ``upd_`` (jobs to cache)
    ``upd_valid``, ``upd_ready``, ``upd_die``, ``upd_block``, ``upd_zone``, ``upd_pt``, ``upd_levels``, ``upd_offsets``, ``upd_blkgen``. Sent when a completion with ``cmp_update`` set leaves on ``m_cpl``. The cache grants ``upd_ready`` and ``s_erase_ready`` from registers a cycle ahead, to one side at a time, so neither ready depends on a valid of the same cycle and ``m_cpl_tvalid`` has no combinational path from ``s_erase_valid``.
@@ -200,7 +204,7 @@ Bank accounting ``bind_`` and ``release_`` (jobs to registers)
    ``bind_valid``, ``bind_bank`` at allocation, ``release_valid``, ``release_bank`` when the context is freed.
 
 Table writes ``tbl_wr_`` (registers to every table owner)
-   ``tbl_wr_valid``, ``tbl_wr_bank``, ``tbl_wr_addr`` (the APB byte address, in ``RRM_REG_TABLE_BASE`` to ``RRM_REG_TABLE_END``), ``tbl_wr_data``. Each unit keeps a copy of the tables it reads: the policy holds retry steps, step counts and the level map, the scheduler holds the level map, the command builder holds templates, template lengths and sense deltas, the valley tracker holds the level map, the soft path holds the LLR tables (and writes its own copy when it refines them), XOR recovery holds the die groups and member lists, and the health monitor holds the thresholds.
+   ``tbl_wr_valid``, ``tbl_wr_bank``, ``tbl_wr_addr`` (the APB byte address, in ``RRM_REG_TABLE_BASE`` to ``RRM_REG_TABLE_END``), ``tbl_wr_data``. Each unit keeps a copy of the tables it reads: the policy holds retry steps, step counts and the level map, the history cache holds the level map and the temperature coefficients, the scheduler holds the level map, the command builder holds templates, template lengths and sense deltas, the valley tracker holds the level map, the soft path holds the LLR tables (and writes its own copy when it refines them), XOR recovery holds the die groups and member lists, and the health monitor holds the thresholds.
 
 Die commands ``die_cmd_`` (registers to scheduler)
    ``die_cmd_valid``, ``die_cmd_die``, ``die_cmd_op`` (``RRM_DIE_CMD_*``).
@@ -212,7 +216,7 @@ Time base (time base to units)
    ``usec_tick`` (one cycle per microsecond) and ``usec_now`` (``RRM_USEC_W`` bits, wrapping). Times are compared modulo the counter width. The register file takes ``usec_tick`` and the low 16 bits of ``usec_now`` to end the hold of the drain span.
 
 Event counts ``cnt_`` (units to registers)
-   One pulse per event, one bit per counter of the register map (``RRM_CNT_*``). The prediction-clamp counter has two: the cache's ``cnt_pred_clamp`` for a clamped first read and the policy's ``cnt_pred_clamp_defaults`` for a clamped read at the defaults, which the counter adds in one cycle.
+   One pulse per event, one bit per counter of the register map (``RRM_CNT_*``). The prediction-clamp counter has two: the cache's ``cnt_pred_clamp`` for a clamped first read and the policy's ``cnt_pred_clamp_defaults`` for a clamped read at the defaults, which the counter adds in one cycle. The read at the defaults is the job's temperature term from its start record, clamped by the policy's tables stage like a table value.
 
 Valley record ``vrec_`` (policy to valley tracker)
    ``vrec_valid``, ``vrec_kind`` (``RRM_VREC_*``), ``vrec_ctx``, ``vrec_gen``, ``vrec_step``, ``vrec_pt``, ``vrec_bank``, ``vrec_table`` (a table step of the job has been read, this record's step included), ``vrec_metric`` (sum of initial syndrome weights over the job's fixed codeword set, all ones when a decode of the fixed set timed out), ``vrec_failbits`` (sum of corrected bits of the codewords that passed in the step), ``vrec_disparity`` (signed sum over the fixed set of the ones count minus ``CW_BITS / 2``), ``vrec_offsets`` (the step's offsets), ``vrec_codewords`` (codewords in the fixed set, which scale the saturation threshold). No ready: the tracker takes one record per cycle. One record per ended hard step of a job from its first failed read on. STEP records feed the running minimum. START is the record of the job's last table step (or of its last step before the search when the budget ends the table early) and asks for the first proposal. Because the ladder reads the first read, the defaults and then the table in that order, ``vrec_table`` on START tells the tracker whether that step is a table step, which the start of the search needs. PROBE is the record of a steering read or a probe step and asks for the next proposal. The policy does not tell the two apart, because the tracker writes back, per context, what it proposed (the shift of a steering read, or the side of a first probe) when the proposal enters its output register, and the job's next record reads it there. A record whose generation differs from the tracker's entry for the context starts a new job there.
