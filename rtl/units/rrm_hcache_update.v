@@ -422,15 +422,46 @@ module rrm_hcache_update #(
   assign fresh = !(|key_match);
   assign target = fresh ? victim : hit_way;
 
+  // The old word is only read when the key is present, so it is taken from
+  // the hit way, which keeps the victim choice off the merge and the
+  // confidence paths.
   reg [DATA_W-1:0] old_word;
-  reg [ AGE_W-1:0] target_age;
 
   always @* begin
-    old_word   = {DATA_W{1'b0}};
-    target_age = {AGE_W{1'b0}};
+    old_word = {DATA_W{1'b0}};
     for (w = 0; w < WAYS; w = w + 1) begin
-      old_word   = old_word | (words[w*DATA_W+:DATA_W] & {DATA_W{target[w]}});
-      target_age = target_age | (line[TAG_LINE_W+w*AGE_W+:AGE_W] & {AGE_W{target[w]}});
+      old_word = old_word | (words[w*DATA_W+:DATA_W] & {DATA_W{hit_way[w]}});
+    end
+  end
+
+  // SAME LEVELS AND YOUNGER AGES PER WAY
+  // Both are worked out for every way beside the way choice, which then only
+  // selects. A way is the same when it holds the update's page type with
+  // exactly the update's levels. A way ages when it is younger than the way
+  // being written.
+  reg [WAYS-1:0] way_same;
+  reg [WAYS-1:0] way_ages;
+  reg [DATA_W-1:0] way_word;
+  reg [RRM_PT_COUNT-1:0] way_pt_valid;
+  integer v;
+
+  always @* begin
+    for (w = 0; w < WAYS; w = w + 1) begin
+      way_word = words[w*DATA_W+:DATA_W];
+      way_pt_valid = way_word[DATA_PT_LSB+:RRM_PT_COUNT];
+      way_same[w] = way_pt_valid[c_pt_reg];
+      for (level = 0; level < RRM_LEVELS; level = level + 1) begin
+        if (c_levels_reg[level] && (way_word[level*RRM_HC_OFS_W+:RRM_HC_OFS_W] !=
+                                    c_offsets_reg[level*RRM_HC_OFS_W+:RRM_HC_OFS_W])) begin
+          way_same[w] = 1'b0;
+        end
+      end
+      way_ages[w] = 1'b0;
+      for (v = 0; v < WAYS; v = v + 1) begin
+        if (target[v] && (line[TAG_LINE_W+w*AGE_W+:AGE_W] < line[TAG_LINE_W+v*AGE_W+:AGE_W])) begin
+          way_ages[w] = 1'b1;
+        end
+      end
     end
   end
 
@@ -441,7 +472,6 @@ module rrm_hcache_update #(
   wire                        drop;
   wire                        apply;
   reg  [RRM_HC_OFFSETS_W-1:0] new_offsets;
-  reg  [      RRM_LEVELS-1:0] level_same;
   wire [    RRM_PT_COUNT-1:0] old_pt_valid;
   wire [    RRM_PT_COUNT-1:0] new_pt_valid;
   wire [      RRM_CONF_W-1:0] old_conf;
@@ -457,8 +487,6 @@ module rrm_hcache_update #(
 
   always @* begin
     for (level = 0; level < RRM_LEVELS; level = level + 1) begin
-      level_same[level] = !c_levels_reg[level] ||
-          (old_word[level*RRM_HC_OFS_W+:RRM_HC_OFS_W] == c_offsets_reg[level*RRM_HC_OFS_W+:RRM_HC_OFS_W]);
       if (c_levels_reg[level]) begin
         new_offsets[level*RRM_HC_OFS_W+:RRM_HC_OFS_W] = c_offsets_reg[level*RRM_HC_OFS_W+:RRM_HC_OFS_W];
       end else if (fresh) begin
@@ -472,7 +500,7 @@ module rrm_hcache_update #(
   assign old_pt_valid = fresh ? {RRM_PT_COUNT{1'b0}} : old_word[DATA_PT_LSB+:RRM_PT_COUNT];
   assign new_pt_valid = old_pt_valid | ({{(RRM_PT_COUNT - 1) {1'b0}}, 1'b1} << c_pt_reg);
   assign old_conf = old_word[DATA_CONF_LSB+:RRM_CONF_W];
-  assign unchanged = old_pt_valid[c_pt_reg] && (&level_same);
+  assign unchanged = |(hit_way & way_same);
   assign new_conf = !unchanged ? CONF_FIRST : (old_conf == CONF_MAX) ? CONF_MAX : old_conf + 1'b1;
 
   always @* begin
@@ -514,7 +542,7 @@ module rrm_hcache_update #(
       if (apply) begin
         if (target[w]) begin
           new_line[TAG_LINE_W+w*AGE_W+:AGE_W] = {AGE_W{1'b0}};
-        end else if (age < target_age) begin
+        end else if (way_ages[w]) begin
           new_line[TAG_LINE_W+w*AGE_W+:AGE_W] = age + 1'b1;
         end
       end
