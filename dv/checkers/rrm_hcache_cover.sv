@@ -118,6 +118,8 @@ module rrm_hcache_lookup_cover (
     input wire [`RRM_HC_OFFSETS_W-1:0] nbr_offsets,
     input wire [`RRM_TEMP_TERMS_W-1:0] terms,
     input wire [`RRM_LEVELS-1:0] pt_levels,
+    input wire [`RRM_OFFSETS_W-1:0] level_low,
+    input wire [`RRM_OFFSETS_W-1:0] level_high,
     input wire [`RRM_INTERP_T_W-1:0] weight
 );
 
@@ -140,15 +142,33 @@ module rrm_hcache_lookup_cover (
     end
   endfunction
 
+  // Some level of the page type, moved by the weight, lies outside its legal
+  // range. The term is left out.
+  function automatic bit outside_range(
+      input [`RRM_HC_OFFSETS_W-1:0] zone, input [`RRM_HC_OFFSETS_W-1:0] nbr,
+      input [`RRM_LEVELS-1:0] levels, input int t, input bit away, input [`RRM_OFFSETS_W-1:0] low,
+      input [`RRM_OFFSETS_W-1:0] high);
+    outside_range = 1'b0;
+    for (int level = 0; level < `RRM_LEVELS; level++) begin
+      int z = $signed(zone[level*`RRM_HC_OFS_W+:`RRM_HC_OFS_W]);
+      int n = $signed(nbr[level*`RRM_HC_OFS_W+:`RRM_HC_OFS_W]);
+      int scaled = away ? (z - n) * t : (n - z) * t;
+      int value = z + ((scaled >= 0) ? (scaled + 8) / 16 : -((8 - scaled) / 16));
+      int minimum = $signed(low[level*`RRM_OFS_W+:`RRM_OFS_W]);
+      int maximum = $signed(high[level*`RRM_OFS_W+:`RRM_OFS_W]);
+      if (levels[level] && (value < minimum || value > maximum)) outside_range = 1'b1;
+    end
+  endfunction
+
   wire first_wide = wide_levels(
       zone_offsets, nbr_offsets, {`RRM_TEMP_TERMS_W{1'b0}}, {`RRM_LEVELS{1'b1}}, weight, 1'b1, 63
   );
   wire sum_wide = wide_levels(
       zone_offsets, nbr_offsets, terms, pt_levels, weight, first_extrap, 127
   );
-  wire term_clamp = first_lookup && !wide_levels(
-      zone_offsets, nbr_offsets, {`RRM_TEMP_TERMS_W{1'b0}}, pt_levels, weight, first_extrap, 63
-  ) && (|(clamp_low | clamp_high));
+  wire term_clamp = first_lookup && (|(clamp_low | clamp_high)) && !outside_range(
+      zone_offsets, nbr_offsets, pt_levels, weight, first_extrap, level_low, level_high
+  );
 
   parity_miss :
   cover property (@(posedge clk) disable iff (!rst_n) parity_miss_seen);
@@ -269,5 +289,7 @@ bind rrm_hcache_lookup rrm_hcache_lookup_cover u_rrm_hcache_lookup_cover (
     .nbr_offsets(nbr_offsets_reg),
     .terms(result_temp),
     .pt_levels(pt_levels_reg),
+    .level_low(level_low_reg),
+    .level_high(level_high_reg),
     .weight(interp_weight)
 );
