@@ -246,51 +246,30 @@ module rrm_hcache_checker #(
   a_first_has_result :
   assert property (@(posedge clk) disable iff (!rst_n) first_valid |-> $past(result_valid));
 
-  a_first_no_neighbour :
-  assert property (@(posedge clk) disable iff (!rst_n) first_valid && !$past(
-      lookup_nbr_valid, 3
-  ) |-> first_offsets == clamp_levels(
-      $past(
-          result_offsets
-      ),
-      $past(
-          result_temp
-      ),
-      $past(
-          pt_levels
-      ),
-      $past(
-          level_low
-      ),
-      $past(
-          level_high)
-  ));
+  // The first read with no move, of the result as it stands and of a miss.
+  wire [`RRM_OFFSETS_W-1:0] first_unmoved = clamp_levels(
+      result_offsets, result_temp, pt_levels, level_low, level_high
+  );
+  wire [`RRM_OFFSETS_W-1:0] first_of_miss = clamp_levels(
+      {`RRM_HC_OFFSETS_W{1'b0}}, result_temp, pt_levels, level_low, level_high
+  );
 
-  a_first_unqualified :
-  assert property (@(posedge clk) disable iff (!rst_n) first_valid && $past(
+  // Without a neighbour the weight is zero as well. Both conditions are kept
+  // so that a weight that leaks past its gate still fails.
+  a_first_unweighted :
+  assert property (@(posedge clk) disable iff (!rst_n) first_valid && (!$past(
+      lookup_nbr_valid, 3
+  ) || $past(
       interp_weight
-  ) == 0 |-> first_offsets == clamp_levels(
-      $past(
-          result_offsets
-      ),
-      $past(
-          result_temp
-      ),
-      $past(
-          pt_levels
-      ),
-      $past(
-          level_low
-      ),
-      $past(
-          level_high)
+  ) == 0) |-> first_offsets == $past(
+      first_unmoved
   ));
 
   a_first_miss_term :
   assert property (@(posedge clk) disable iff (!rst_n) first_valid && !$past(
       result_hit
-  ) |-> first_offsets == clamp_levels(
-      120'd0, $past(result_temp), $past(pt_levels), $past(level_low), $past(level_high)
+  ) |-> first_offsets == $past(
+      first_of_miss
   ));
 
   a_first_predicted :
