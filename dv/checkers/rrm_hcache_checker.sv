@@ -304,24 +304,13 @@ module rrm_hcache_checker #(
   a_pred_clamp_with_first :
   assert property (@(posedge clk) disable iff (!rst_n) cnt_pred_clamp |-> first_valid);
 
+  wire unmoved_outside = any_outside(result_offsets, result_temp, pt_levels, level_low, level_high);
+
   a_pred_clamp_unweighted :
   assert property (@(posedge clk) disable iff (!rst_n) first_valid && $past(
       interp_weight
-  ) == 0 |-> cnt_pred_clamp == any_outside(
-      $past(
-          result_offsets
-      ),
-      $past(
-          result_temp
-      ),
-      $past(
-          pt_levels
-      ),
-      $past(
-          level_low
-      ),
-      $past(
-          level_high)
+  ) == 0 |-> cnt_pred_clamp == $past(
+      unmoved_outside
   ));
 
   a_first_in_range :
