@@ -17,7 +17,7 @@ Targets
    * - target
      - state
    * - 320 MHz on ASAP7
-     - met by the synthesis tool's layout estimate and missed with the wide nets left unbuffered. On the RTL of release 1.2 ``make synth`` gives 708,460 cells with 856 register-file macros, met by 1.2 ps on the estimate, whose worst path is now the history cache's first-read stage: from the registered neighbour parity error through the weight's gate (a fan-out of 64), the multiply, the sum and the clamp to the prediction-clamp count. Unbuffered, that stage is not among the 1,000 worst endpoints, and the worst path misses by 217.8 ps in the scheduler, as before. On the RTL of release 1.1 the run gave 707,013 cells, met by 3.0 ps on the estimate, and unbuffered the worst path missed by 268.3 ps in the scheduler (530 failing endpoints), from a die's out-of-service register through the pick into the read enables of the step store's and the first-read store's macros, whose shared net now drives both arrays. Outside the scheduler, the soft path's slot buffer misses by 59.4 ps and the policy's job-state write by 34.9 ps, both unbuffered. Every unit's own layout meets setup at the slow corner (``make pnr``, see Layout), the scheduler by 245.9 ps, so the unbuffered figure is a guide and not a sign-off figure. On the final RTL of release 1.0 the same run gave 691,098 cells, met by 0.8 ps on the estimate and missed by 137.3 ps unbuffered in the scheduler. The figure moves by more than 200 ps between runs of nearly the same RTL. Three attempts were made at the clock before release 1.0, and the miss stays listed with these figures. Paths between units are not laid out, so the block-level figure is not confirmed.
+     - met by the synthesis tool's layout estimate and missed with the wide nets left unbuffered. On the RTL of release 1.3 ``make synth`` gives 719,261 cells with 862 register-file macros, met by 19.9 ps on the estimate, whose worst path is the history cache's neighbour parity check from a data macro's read register. Unbuffered, the worst path misses by 201.0 ps in the scheduler, as before, and no path of the temperature term is among the worst. On the RTL of release 1.2 the run gave 708,460 cells with 856 register-file macros, met by 1.2 ps on the estimate, whose worst path is now the history cache's first-read stage: from the registered neighbour parity error through the weight's gate (a fan-out of 64), the multiply, the sum and the clamp to the prediction-clamp count. Unbuffered, that stage is not among the 1,000 worst endpoints, and the worst path misses by 217.8 ps in the scheduler, as before. On the RTL of release 1.1 the run gave 707,013 cells, met by 3.0 ps on the estimate, and unbuffered the worst path missed by 268.3 ps in the scheduler (530 failing endpoints), from a die's out-of-service register through the pick into the read enables of the step store's and the first-read store's macros, whose shared net now drives both arrays. Outside the scheduler, the soft path's slot buffer misses by 59.4 ps and the policy's job-state write by 34.9 ps, both unbuffered. Every unit's own layout meets setup at the slow corner (``make pnr``, see Layout), the scheduler by 245.9 ps, so the unbuffered figure is a guide and not a sign-off figure. On the final RTL of release 1.0 the same run gave 691,098 cells, met by 0.8 ps on the estimate and missed by 137.3 ps unbuffered in the scheduler. The figure moves by more than 200 ps between runs of nearly the same RTL. Three attempts were made at the clock before release 1.0, and the miss stays listed with these figures. Paths between units are not laid out, so the block-level figure is not confirmed.
 
 Tests that fail
 ---------------
@@ -69,8 +69,8 @@ Weaknesses
 - Intake still reads the live vector and generation of the request's tag (a 256-to-1 read) and forms the deadline in the cycle of the handshake. The decode that writes every context starts at a register.
 - ``rtl/rrm_top.v`` has 957 lines of logic when the port connections of its instances are counted and 161 without them. It is structural and is not split.
 - The XOR wait list leaves bits undriven when the context count is not a multiple of 16, and the equivalence reference still marks unknown values at reads that compare their index in place and at multiplexer arms that are never selected. The proofs show that none of them reaches a register or an output.
-- Planted faults that no test can see and that the proof script could not prove equivalent are waived in ``dv/mutants/waivers.tsv``, with their reasons. Two rows are waived. Rows follow their lines when an edit moves them, also into another file when a module is split. The draw script limited a draw to files, not lines, so several rows drawn for later changes (``m65`` to ``m82``) lie on unchanged lines of the files that the last changes touched. The script now takes ``DRAW_SINCE``, a commit, and the twelve rows of edge extrapolation (``m95`` to ``m106``) were drawn only in lines changed since release 1.1.
-- ``rrm_regs.v`` has grown to about 690 lines, ``rrm_policy_output.v`` to about 740 and ``rrm_policy_job.v`` to about 1,000, past the split guideline of about 600 lines of logic. None of them is split yet.
+- Planted faults that no test can see and that the proof script could not prove equivalent are waived in ``dv/mutants/waivers.tsv``, with their reasons. Two rows are waived. Rows follow their lines when an edit moves them, also into another file when a module is split. The draw script limited a draw to files, not lines, so several rows drawn for later changes (``m65`` to ``m82``) lie on unchanged lines of the files that the last changes touched. The script now takes ``DRAW_SINCE``, a commit, and the twelve rows of edge extrapolation (``m95`` to ``m106``) were drawn only in lines changed since release 1.1. The fourteen rows of temperature compensation (``m107`` to ``m120``) were drawn in lines changed since release 1.2, which include every line of the modules split out in that change (``rrm_regs_cfg.v``, ``rrm_intake_state.v``, ``rrm_policy_records.v``), so eight of them lie on logic that only moved. The level-map copy that rows ``m95`` to ``m105`` were drawn in is now ``rrm_lmap.v``, and the rows whose lines left with it (``m97`` to ``m100``, ``m102``, ``m105``) were moved by hand to the same fault on the line that does that work now, still run against the cache unit test. Rows ``m64`` and ``m82`` followed their lines into the split of the policy's job stage in the same way. ``m114`` drops the top bit of a pair distance in the committed register state, which only the pair check of intake hides, so it is proved in the module that reads it (``dv/mutants/proof_tops.tsv``).
+- The register file is split into ``rrm_regs.v``, ``rrm_regs_cfg.v`` and ``rrm_regs_temp.v``, and the policy's per-context arrays moved from ``rrm_policy_job.v`` into ``rrm_policy_records.v``. ``rrm_policy_job.v`` still has 853 lines (about 590 of logic, the decision of one event), and ``rrm_policy_output.v`` has grown to about 770 lines, past the split guideline of about 600 lines of logic, and is not split yet.
 - Intake keeps committed copies of ``ZONE0`` to ``ZONE2`` that reset to the register file's reset values, and it repeats those three values in its own constants, because the include file has no shared definition of them.
 - The three-cycle commit of intake's register state is asserted in simulation (``a_committed_three_cycles``) and not in the job unit's proof.
 - ``.ci/run`` takes 24.8 minutes on the 8-core development machine with nothing else running, and 76.3 minutes pinned to two of its CPUs (other runs used the other six in its first ten minutes), inside CI's limit of 120 minutes but with less than half of it to spare. A slower two-core machine could come closer to the limit. The longest single pieces are the coverage builds and the planted fault ``m36``, whose test runs the whole top-level suite of the default build, now in its six groups side by side. The simulator's C++ builds go through ccache only where ccache is installed, which ``.ci/run`` does from Debian.
@@ -81,9 +81,20 @@ Weaknesses
 - XOR member reads interpolate like any read, but the harness does not check the offsets of their reads, as it did not before.
 - The health unit's test of a full neighbour staging buffer checks the order, the first 32 kept and the loss count, not exactly which events are lost.
 - The history cache's first-read stage is the worst path of the full design on the synthesis estimate (1.2 ps to spare, see Targets). The weight's gate by the neighbour's checks fans out to every multiplier, and a version that gated the sum instead came out 38 ps worse in the cache's own synthesis, so it was not kept.
-- The cache keeps its own copy of both banks' level maps for the clamp, beside the policy's and the valley tracker's. The copy resets to page type 0 with the range 0 to 0, so before firmware loads the level map after a reset a first read of page type 0 reads zero and is never a prediction clamp. The interface leaves table contents undefined after reset, so only the cache unit test (``level_map_reset``) checks this.
+- The cache keeps its own copy of both banks' level maps for the clamp (``rrm_lmap``, the module the valley tracker also uses), beside the policy's own copy. The copy resets to page type 0 with the range 0 to 0, so before firmware loads the level map after a reset a first read of page type 0 reads zero and is never a prediction clamp. The interface leaves table contents undefined after reset, so only the cache unit test (``level_map_reset``) checks this.
 - The reference model checks ``COUNTER 26`` only as a total at the end of a run, and allows two counts for each XOR member read, because the ports do not show a member's lookup. The ``edge_`` tests keep their own exact count at each read of the counter, and none of them runs XOR member reads.
 - The choice of the extrapolating pair is checked in simulation (the job unit's sweeps of every wordline over 18 zone layouts and the ``edge_`` tests). The job unit's proof checks only that an extrapolating lookup has a neighbour.
 - The register unit's checker compares ``COUNTER 26`` with a count of its own, which the unit testbench sets by a backdoor when it preloads the counter near saturation.
 - Two adjacent zones that are both non-empty never share a centre, so the rule that a pair with ``D`` of 0 does not pair can never decide, and no test reaches it. ``edge_offsets`` reads the nearest pair instead, with ``D`` of 1.
-- The history cache keeps its level-map copy in code of its own (``rrm_hcache_lookup.v``), which repeats ``rrm_valley_lmap.v``, the valley tracker's copy of the same fields with the same decode and reset, apart from one more register stage on the broadcast. The cache should instantiate that module, renamed for both users. The ``edge_`` tests' bench likewise repeats much of the interpolation tests' bench (zones, teaching reads and the cache copy), and a shared bench would serve both. Both were left as they are, because the cache had just been laid out and proved on this text and its planted-fault rows lie on those lines.
+- The ``edge_`` and ``temp_`` tests share a bench (``dv/top/prediction_bench.h``), but the interpolation tests' bench still repeats much of it (zones, teaching reads and the cache copy), and about 12 lines of the cache backdoor exist in both.
+- The cache's copy of the temperature coefficients (``rrm_hcache_coef.v``) decodes the table broadcast in the same shape as ``rrm_lmap.v``, and the policy keeps a level-map copy of its own. A shared table-window decode would remove the repeats.
+- The cache's coefficient copy resets to zero, while the interface leaves table contents undefined after reset. The harness's table loader writes only non-zero coefficients, so a run that enables compensation without loading coefficients relies on that reset value. The ``temp_`` tests write all 15 coefficients themselves.
+- No command clears the whole history cache. A change of ``T_ref``, ``TEMP_CFG.enable`` or the coefficients changes the meaning of every entry, so firmware that changes them after traffic has started must reset the block or accept that recoveries relearn the entries, as the interface states.
+- ``DIE_TEMP`` is 1 Kbit of flops in the register file, and all of it runs to intake as 1,024 wires for the byte select in the cycle of the handshake. The register file grew from 7,093 to 12,899 cells in its layout, and its APB read path keeps its margin only because the ``DIE_TEMP`` word is read in the setup phase, which relies on APB holding the address into the access (asserted by ``a_die_temp_address_held``).
+- Intake selects the die's byte and forms the 9-bit temperature difference in the cycle of the handshake, so that path now holds the byte select and a subtract beside the tag check. The job unit's layout meets setup by 813.0 ps at the slow corner, but the top-level path from ``s_req`` is timed only by full synthesis.
+- The history cache's coefficient products start at the ``lookup_temp_delta`` port. The cache's own synthesis estimated 25.1 ps to spare on that stage and missed by 492.6 ps unbuffered, and its layout met it by 567.6 ps. The path from intake's register into the cache is timed only by full synthesis.
+- The job unit's proof does not cover the temperature path (``lookup_temp_delta`` is not read in its harness), and the ``TEMP_CFG`` stages are asserted in simulation only (``a_temp_committed_three_cycles``).
+- The channel model moves each state's mean linearly with temperature and leaves the sigmas as they are. The coefficients ``k_L`` come from the same model, so the ``warm_cache_temp`` figure measures the design with coefficients that fit the channel to within their rounding (up to about 1 step on levels 0 and 14 over the run's 60-degree swing), not with coefficients from a real characterization. Each die sits at one temperature while it warms and at another while it is measured, so no run changes a die's temperature while its reads are in flight, apart from the ``temp_writes`` test.
+- No top-level test repeats a compensated first read after a die-invalidate, and the harness does not check the terms of XOR member reads, whose intake the ports do not show. The job unit tests check member sampling (``temp_member_requests``).
+- ``registers_soft`` does not read ``TEMP_CFG`` or ``DIE_TEMP``, though its row in the test plan speaks of every register. ``registers`` checks both.
+- An update of a job with a term carries ``v - c`` on every level, also on the levels outside the job's page type, which the cache's merge ignores. The policy's cover points ``temp_defaults_term`` and ``temp_update_term`` look for a non-zero term on any of the 15 levels, not only on the page type's.

@@ -2,7 +2,7 @@
 
 Meldorf-RRM is a NAND read-recovery and read-retry manager for a 16-channel enterprise QLC SSD controller. It sits between the FTL read dispatcher, the channel sequencers and the LDPC decoders, gives every read its first offsets from an 8,192-entry history cache, and keeps every read that fails decode until its data is recovered or reported uncorrectable. The RTL is Verilog-2005, the checkers are SystemVerilog, and the testbench is a C++ harness with a transaction-level reference model.
 
-This is release 1.2, which adds edge extrapolation of a history hit's first offsets and clamps every predicted read to its table bank's legal ranges. Release 1.1 added wordline interpolation. Software reads the release in the `VERSION` register at offset 0x064, which returns 0x00000102 (major 1, minor 2), and the register header `sw/include/rrm_regs.h` carries the same value.
+This is release 1.3, which adds temperature-compensated offset prediction: the history cache keeps its entries at a reference temperature, and every predicted read adds a term for its die's present temperature. Release 1.2 added edge extrapolation and the clamp of every predicted read, and release 1.1 wordline interpolation. Software reads the release in the `VERSION` register at offset 0x064, which returns 0x00000103 (major 1, minor 3), and the register header `sw/include/rrm_regs.h` carries the same value.
 
 ## Block diagram
 
@@ -51,6 +51,7 @@ This is release 1.2, which adds edge extrapolation of a history hit's first offs
 - Job intake of one request per cycle, with duplicate-tag and bad-request drops, 256 read contexts (plus 16 for XOR member reads), per-job deadlines and exactly one completion per accepted read.
 - History cache of 8,192 entries (1,024 sets of 8 ways) keyed on die, block and wordline zone, with one lookup and one update per cycle, per-page-type merges, true LRU, parity and erase invalidation.
 - Wordline interpolation (`INTERP_CFG`, `WL_LAST`): each lookup also reads the entry of the adjacent zone on the read's side, and when both entries are confident enough, the first read moves from the zone's offsets toward the neighbour's by the read's distance from the zone centre, in sixteenths. With `INTERP_CFG.edge`, a read with no zone to pair with on its side (the outer halves of zones 0 and 3, or beside an empty zone) extrapolates away from the zone on its other side. A pass on that read confirms the zone's own offsets, so the neighbour never drifts into the entry. The request-to-first-op path keeps its length.
+- Temperature compensation (`TEMP_CFG`, `DIE_TEMP`): firmware writes each die's temperature and loads a signed coefficient per level into each table bank. A request samples its die's temperature, and its first read (hit or miss) and its read at the defaults after a failed hit add the term `round(k * (T_die - T_ref) / 64)`, saturated to 7 bits. Cache entries are 8-bit offsets at `T_ref`, and a recovery stores its offsets less the term, so an entry learned on a cold die serves a read on a hot one. The request-to-first-op path keeps its length.
 - Clamp of predicted reads: every first read, of a hit or a miss, and the read at the defaults after a failed hit are clamped to the legal ranges of the job's table bank. Such a prediction clamp counts in its own counter and raises no event, interrupt or completion clamp bit, which stay for table values.
 - Die offset tracker and die scheduler: host and background queues per die, first-op priority with an aging bound, one op per die at a time, SET_OFFSETS only when the die does not hold the step's offsets, op timers, out-of-service handling of a stuck die, and die-invalidate taint.
 - Command builder that expands firmware templates into one- and two-beat `m_op` descriptors.
@@ -60,7 +61,7 @@ This is release 1.2, which adds edge extrapolation of a history hit's first offs
 - XOR recovery (`XOR_EN`): two stripe engines, member reads in reserved contexts that run to their job's own deadline, accumulation over AXI4 with 4 KiB-safe bursts and read-after-write ordering, and error, abort and deadline draining.
 - Decoder arbiter for hard and soft results, with erased and program-interrupted detection, the trust threshold and stale-result drops.
 - Health monitor with refresh flags at read-count and confidence thresholds, a repeat filter and a 64-entry event queue read over APB. A cache parity event names the die, block and zone that found it, and a corrupt-status event sets a die-unknown bit.
-- APB4 registers with ID and `VERSION` registers, the zone boundaries with `WL_LAST` and `INTERP_CFG`, shadowed table banks, bank commit, 27 counters (member lookups counted apart from host hits and misses, prediction clamps apart from table clamps), 12 interrupt sources and a level interrupt, and a C register header in `sw/include/rrm_regs.h`.
+- APB4 registers with ID and `VERSION` registers, the zone boundaries with `WL_LAST` and `INTERP_CFG`, `TEMP_CFG` and the 128 bytes of `DIE_TEMP`, shadowed table banks with the temperature coefficients, bank commit, 27 counters (member lookups counted apart from host hits and misses, prediction clamps apart from table clamps), 12 interrupt sources and a level interrupt, and a C register header in `sw/include/rrm_regs.h`.
 
 ## Builds
 
