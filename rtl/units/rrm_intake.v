@@ -359,11 +359,13 @@ module rrm_intake #(
     endcase
   end
 
+  // A read without a neighbour sends no multiples, so its weight is 0 and the lookup
+  // never carries the multiples of a pair that does not pair.
   integer pair_term;
   always @(*) begin
     pair_odds = {ODD_BITS{1'b0}};
     for (pair_term = 0; pair_term < PAIR_COUNT; pair_term = pair_term + 1) begin
-      pair_odds = pair_odds | ({ODD_BITS{pair_select[pair_term]}} &
+      pair_odds = pair_odds | ({ODD_BITS{nbr_found && pair_select[pair_term]}} &
                                committed_odds[pair_term*ODD_BITS+:ODD_BITS]);
     end
   end
