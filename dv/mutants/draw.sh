@@ -209,7 +209,7 @@ done
 # FAULTS
 unit_test() {
   local f
-  f=$(grep -l -x -F "$1" rtl/units/*.f rtl/*.f 2>/dev/null | grep -v '^rtl/rrm.f$' | head -n 1 || true)
+  f=$(grep -l -x -F "$1" rtl/units/*.f rtl/*.f 2>/dev/null | grep -v -e '^rtl/rrm.f$' -e '^rtl/units/shared.f$' | head -n 1 || true)
   if [ -n "$f" ]; then echo "test-$(basename "$f" .f)"; else echo "test-top"; fi
 }
 if [ ! -e "$table" ]; then
