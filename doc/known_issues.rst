@@ -91,7 +91,7 @@ Weaknesses
 - The cache's coefficient copy resets to zero, while the interface leaves table contents undefined after reset. The harness's table loader writes only non-zero coefficients, so a run that enables compensation without loading coefficients relies on that reset value. The ``temp_`` tests write all 15 coefficients themselves.
 - No command clears the whole history cache. A change of ``T_ref``, ``TEMP_CFG.enable`` or the coefficients changes the meaning of every entry, so firmware that changes them after traffic has started must reset the block or accept that recoveries relearn the entries, as the interface states.
 - ``DIE_TEMP`` is 1 Kbit of flops in the register file, and all of it runs to intake as 1,024 wires for the byte select in the cycle of the handshake. The register file grew from 7,093 to 12,899 cells in its layout, and its APB read path keeps its margin only because the ``DIE_TEMP`` word is read in the setup phase, which relies on APB holding the address into the access (asserted by ``a_die_temp_address_held``).
-- Intake selects the die's byte and forms the 9-bit temperature difference in the cycle of the handshake, so that path now holds the byte select and a subtract beside the tag check. The job unit's layout meets setup by 813.0 ps at the slow corner, but the top-level path from ``s_req`` is timed only by full synthesis.
+- Intake selects the die's byte and forms the 9-bit temperature difference in the cycle of the handshake, so that path now holds the byte select and a subtract beside the tag check. The job unit's layout meets setup by 856.8 ps at the slow corner, but the top-level path from ``s_req`` is timed only by full synthesis.
 - The history cache's coefficient products start at the ``lookup_temp_delta`` port. The cache's own synthesis estimated 25.1 ps to spare on that stage and missed by 492.6 ps unbuffered, and its layout met it by 567.6 ps. The path from intake's register into the cache is timed only by full synthesis.
 - The job unit's proof does not cover the temperature path (``lookup_temp_delta`` is not read in its harness), and the ``TEMP_CFG`` stages are asserted in simulation only (``a_temp_committed_three_cycles``).
 - The channel model moves each state's mean linearly with temperature and leaves the sigmas as they are. The coefficients ``k_L`` come from the same model, so the ``warm_cache_temp`` figure measures the design with coefficients that fit the channel to within their rounding (up to about 1 step on levels 0 and 14 over the run's 60-degree swing), not with coefficients from a real characterization. Each die sits at one temperature while it warms and at another while it is measured, so no run changes a die's temperature while its reads are in flight, apart from the ``temp_writes`` test.

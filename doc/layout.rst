@@ -105,7 +105,7 @@ Results
 Temperature compensation
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Release 1.3 changed four units: the register file, the job unit, the history cache and the policy. The valley tracker's level-map copy became the shared ``rrm_lmap``, which the cache now uses too, so the tracker's RTL changed by a module name and it was laid out again as well. ``make -j3 pnr SIGNOFF_UNITS="hcache regs jobs policy valley"`` ran on the RTL of release 1.3, ``VERSION`` included, while full synthesis and a planted-fault proof shared the machine, and passed its check (``sign-off passed``). Every unit met setup and hold at both corners with no DRC violation and no unrouted net, and every routed netlist was proved equal to its RTL with the RTL's unknown values checked.
+Release 1.3 changed four units: the register file, the job unit, the history cache and the policy. The valley tracker's level-map copy became the shared ``rrm_lmap``, which the cache now uses too, so the tracker's RTL changed by a module name and it was laid out again as well. ``make -j3 pnr SIGNOFF_UNITS="hcache regs jobs policy valley"`` ran on the RTL of release 1.3, ``VERSION`` included, while full synthesis and a planted-fault proof shared the machine, and passed its check (``sign-off passed``). Intake then changed once more, so that a read without a neighbour sends no multiples, and ``make -j2 pnr SIGNOFF_UNITS=jobs`` laid out and proved the job unit again on the final RTL, also with ``sign-off passed``. The table gives that run. Every unit met setup and hold at both corners with no DRC violation and no unrouted net, and every routed netlist was proved equal to its RTL with the RTL's unknown values checked.
 
 The history cache keeps the core utilization of 22% (``syn/pnr/hcache/config.mk``) and routed at 22.8% with a die of 642,596 µm² (about 802 µm on a side). Its 8-bit levels add 15 bits to each data way, and the wider word still fits the 480 macros. Its smallest setup margin, 268.7 ps at the slow corner, is on the first-read stage, which now adds the temperature term. A first layout of the cache by its designer missed setup by 162 ps on 29 endpoints of the update pipeline, whose same-levels check and age compare had grown with the 8-bit levels. They now run for every way beside the way choice, which the equivalence checker proved equal to the version before. The register file grew from 7,093 to 12,899 cells with the 1 Kbit of ``DIE_TEMP`` in flops. The other eight units keep their figures from the runs below.
 
@@ -146,16 +146,16 @@ The history cache keeps the core utilization of 22% (``syn/pnr/hcache/config.mk`
      - proved
      - 41
    * - ``rrm_jobs``
-     - 35,566
-     - 116
-     - 813.0
-     - 61.4
-     - 1103.9
-     - 15.7
+     - 35,489
+     - 42
+     - 856.8
+     - 53.5
+     - 1101.9
+     - 22.2
      - 0
      - 0
      - proved
-     - 80
+     - 69
    * - ``rrm_policy``
      - 74,415
      - 1,807
