@@ -17,7 +17,7 @@ Targets
    * - target
      - state
    * - 320 MHz on ASAP7
-     - met by the synthesis tool's layout estimate and missed with the wide nets left unbuffered. On the RTL of release 1.3 ``make synth`` gives 719,261 cells with 862 register-file macros, met by 19.9 ps on the estimate, whose worst path is the history cache's neighbour parity check from a data macro's read register. Unbuffered, the worst path misses by 201.0 ps in the scheduler, as before, and no path of the temperature term is among the worst. On the RTL of release 1.2 the run gave 708,460 cells with 856 register-file macros, met by 1.2 ps on the estimate, whose worst path is now the history cache's first-read stage: from the registered neighbour parity error through the weight's gate (a fan-out of 64), the multiply, the sum and the clamp to the prediction-clamp count. Unbuffered, that stage is not among the 1,000 worst endpoints, and the worst path misses by 217.8 ps in the scheduler, as before. On the RTL of release 1.1 the run gave 707,013 cells, met by 3.0 ps on the estimate, and unbuffered the worst path missed by 268.3 ps in the scheduler (530 failing endpoints), from a die's out-of-service register through the pick into the read enables of the step store's and the first-read store's macros, whose shared net now drives both arrays. Outside the scheduler, the soft path's slot buffer misses by 59.4 ps and the policy's job-state write by 34.9 ps, both unbuffered. Every unit's own layout meets setup at the slow corner (``make pnr``, see Layout), the scheduler by 245.9 ps, so the unbuffered figure is a guide and not a sign-off figure. On the final RTL of release 1.0 the same run gave 691,098 cells, met by 0.8 ps on the estimate and missed by 137.3 ps unbuffered in the scheduler. The figure moves by more than 200 ps between runs of nearly the same RTL. Three attempts were made at the clock before release 1.0, and the miss stays listed with these figures. Paths between units are not laid out, so the block-level figure is not confirmed.
+     - met by the synthesis tool's layout estimate and missed with the wide nets left unbuffered. On the final RTL of release 1.3 ``make synth`` gives 719,113 cells with 862 register-file macros, met by 2.6 ps on the estimate, whose worst path is the history cache's neighbour parity check from a data macro's read register. Unbuffered, the worst path misses by 308.4 ps in the scheduler, from the die sweep register into a queue's tail, and the cache's first-read stage, which now adds the temperature term, misses by 41.5 ps from the extrapolation flag into the first-read register. The cache's own layout meets that stage by 268.7 ps. A run on the RTL of release 1.3 before its last change of intake gave 719,261 cells, met by 19.9 ps on the estimate and missed by 201.0 ps unbuffered in the scheduler. On the RTL of release 1.2 the run gave 708,460 cells with 856 register-file macros, met by 1.2 ps on the estimate, whose worst path is now the history cache's first-read stage: from the registered neighbour parity error through the weight's gate (a fan-out of 64), the multiply, the sum and the clamp to the prediction-clamp count. Unbuffered, that stage is not among the 1,000 worst endpoints, and the worst path misses by 217.8 ps in the scheduler, as before. On the RTL of release 1.1 the run gave 707,013 cells, met by 3.0 ps on the estimate, and unbuffered the worst path missed by 268.3 ps in the scheduler (530 failing endpoints), from a die's out-of-service register through the pick into the read enables of the step store's and the first-read store's macros, whose shared net now drives both arrays. Outside the scheduler, the soft path's slot buffer misses by 59.4 ps and the policy's job-state write by 34.9 ps, both unbuffered. Every unit's own layout meets setup at the slow corner (``make pnr``, see Layout), the scheduler by 245.9 ps, so the unbuffered figure is a guide and not a sign-off figure. On the final RTL of release 1.0 the same run gave 691,098 cells, met by 0.8 ps on the estimate and missed by 137.3 ps unbuffered in the scheduler. The figure moves by more than 200 ps between runs of nearly the same RTL. Three attempts were made at the clock before release 1.0, and the miss stays listed with these figures. Paths between units are not laid out, so the block-level figure is not confirmed.
 
 Tests that fail
 ---------------
