@@ -30,16 +30,21 @@ Properties and results
 ----------------------
 
 The sizes below are the ones proved. The times of ``jobs_prove`` and ``sched_levels``
-come from ``make formal`` in ``.ci/run`` on the RTL of release 1.2, with eight proofs at a
-time on an 8-core machine, beside the niced tests and coverage builds that ``.ci/run`` now
-runs at the same time. A run of ``make formal`` alone on the same RTL, with two other jobs
-sharing the machine, took 132 s for ``jobs_prove`` and 68 s for ``sched_levels``. The other times come from one earlier run with three proofs at
+come from ``make formal`` in ``.ci/run`` on the RTL of release 1.3, with eight proofs at a
+time on an 8-core machine, beside the niced tests and coverage builds that ``.ci/run``
+runs at the same time. On the RTL of release 1.2 the same run took 176 s for ``jobs_prove``. The other times come from one earlier run with three proofs at
 a time on the shared 8-core machine, where the whole target took 1 min 35 s. CI runs eight
 at a time, so the target lasts about as long as its slowest proof, now ``jobs_prove``.
 Wordline interpolation added the committed register state of intake to the job unit and
 made its proof take about two and a half times as long as before (62 s). Edge
 extrapolation added the edge bit to that state, and the proof now also holds
-``a_extrap_needs_nbr``: a lookup that extrapolates has a neighbour.
+``a_extrap_needs_nbr``: a lookup that extrapolates has a neighbour. Temperature compensation added
+``TEMP_CFG`` to that state and widened the cache update record that the completion queue
+carries to 8-bit levels. The proof does not read the temperature difference of a lookup,
+so the temperature path is checked in simulation only. In release 1.3 ``jobs_prove`` took
+45 s, against 176 s in release 1.2. We did not look into why it became faster. Intake
+now sends no multiples for a read without a neighbour, which changes the logic that the
+proof's weight property covers.
 
 .. list-table::
    :header-rows: 1
@@ -83,7 +88,7 @@ extrapolation added the edge bit to that state, and the proof now also holds
        lookup that extrapolates has a neighbour
      - full
      - pass
-     - 176 s
+     - 45 s
    * - ``jobs_member``
      - ``rrm_jobs``, 2 host and 16 member contexts
      - the first two properties and the tag check, with member completions on ``xcpl``
@@ -99,7 +104,7 @@ extrapolation added the edge bit to that state, and the proof now also holds
        the offsets of its context's first read (``a_first_read_offsets``)
      - bounded, 14
      - pass
-     - 87 s
+     - 52 s
    * - ``sched_one_op_kept``
      - the same, firmware that never releases a die
      - one op per die until its status, and a job that set or read the die owns it for its

@@ -58,7 +58,7 @@ Weaknesses
 - A request whose tag is at or above ``CTX_COUNT``, in a build with fewer than 256 contexts, is dropped as a bad request. Only the job unit tests (``jobs_small`` and ``jobs_small_lean``, phase ``tag_out_of_range``) and the job unit's proof (``a_tag_over_refused``) check this. The top-level harness assumes 256 contexts, so the gate-level run at 128 contexts sends no such tag.
 - Coverage counts from the end of each model's first reset. It leaves 4 lines and 9 branches unreached and excludes 3 points, each with its reason in ``dv/coverage/exclusions.tsv``: the flop FIFO's read guard, and both arms of the sense-count test of a SENSE status whose step has no codeword. Long waits would reach the saturation of the scheduler's first-step age and host burst count, and of the XOR AXI error and stripe start counts. A refinement done that waits for its handshake, the stripe engine waiting for its group read, a refine request for a slot already refining and a readout end on a free slot are not reached either. A history cache set with no oldest way (a corrupted age order) may be unreachable.
 - ``rtl/lib/rrm_ram_1r1w_macro.v`` is built only for synthesis (``RRM_USE_MACROS``), so it is not measured by coverage.
-- Verilator counts 48 line points of split combinational blocks only at time zero, so after the counts are cleared at reset coverage cannot measure them. ``dv/coverage/time_zero.py`` finds them in each build's generated code, and the report leaves them out of the figures and lists them.
+- Verilator counts 46 line points of split combinational blocks only at time zero, so after the counts are cleared at reset coverage cannot measure them. ``dv/coverage/time_zero.py`` finds them in each build's generated code, and the report leaves them out of the figures and lists them.
 - A search after a saturated ladder starts at the job's last table step. This relies on firmware ordering each page type's retry steps by growing shift, as the interface requires, and the block does not check it. On the channel model alone, with no decode lost, the new start is not better than the old one: the search study (``test_valley_study``) lands 358 and 356 of 360 levels within 2 steps at retention settings 3 and 5 with it, and 359 and 358 with the old start. The rule was made for the case of the design review in which a decode timeout left the old start's fit base off the steering line.
 - The measurement firmware's TSB SET_OFFSETS template carries a level in 7-bit sign and magnitude, so a level at -64, inside the legal range of -64 to +63, reaches the die as -63. This is the cause of the ``recovery_short`` failure above.
 - Every sense-wait timeout of a soft step now drains for the drain span plus 2 µs after the release, also when no slot was read out. A job stopped in its soft step, or whose soft step drains, can take one more drain span and 5 µs beyond the completion bound, as the interface states.
@@ -74,7 +74,7 @@ Weaknesses
 - Intake keeps committed copies of ``ZONE0`` to ``ZONE2`` that reset to the register file's reset values, and it repeats those three values in its own constants, because the include file has no shared definition of them.
 - The three-cycle commit of intake's register state is asserted in simulation (``a_committed_three_cycles``) and not in the job unit's proof.
 - ``.ci/run`` takes 24.8 minutes on the 8-core development machine with nothing else running, and 76.3 minutes pinned to two of its CPUs (other runs used the other six in its first ten minutes), inside CI's limit of 120 minutes but with less than half of it to spare. A slower two-core machine could come closer to the limit. The longest single pieces are the coverage builds and the planted fault ``m36``, whose test runs the whole top-level suite of the default build, now in its six groups side by side. The simulator's C++ builds go through ccache only where ccache is installed, which ``.ci/run`` does from Debian.
-- The job unit's proof (``jobs_prove``) grew with intake's committed register state and took 176 s of its 300 s limit in ``.ci/run`` on 8 cores, where it runs beside the niced tests and coverage builds. On two CPUs it took 129 s, and ``make formal`` ended 270 s into the run. A machine that is much slower or much busier could see it time out.
+- The job unit's proof (``jobs_prove``) took 176 s of its 300 s limit in ``.ci/run`` on 8 cores in release 1.2 and 45 s in release 1.3, where it runs beside the niced tests and coverage builds. We did not find why it became faster, so a later change could make it slow again, and a machine that is much slower or much busier could see it time out.
 - The scheduler's proof of the first-read offsets compares one freely chosen level per run, at 2 dies and 2 contexts. The scheduler checker compares all 15 levels in simulation.
 - The harness does not model the rule that a clean-up meeting another one still waiting is dropped, and it replays the zone's and the neighbour's sets of a lookup apart, which may accept slightly more than the ports allow. It does not check ``COUNTER 10``, because it does not predict the update pipeline's parity events.
 - A lookup that races an update of the neighbour's set, and a parity error in the neighbour's set on a zone miss, are checked by the cache unit test and the harness's random traffic, not by a directed top-level test.
