@@ -73,7 +73,7 @@ Weaknesses
 - The register file is split into ``rrm_regs.v``, ``rrm_regs_cfg.v`` and ``rrm_regs_temp.v``, and the policy's per-context arrays moved from ``rrm_policy_job.v`` into ``rrm_policy_records.v``. ``rrm_policy_job.v`` still has 853 lines (about 590 of logic, the decision of one event), and ``rrm_policy_output.v`` has grown to about 770 lines, past the split guideline of about 600 lines of logic, and is not split yet.
 - Intake keeps committed copies of ``ZONE0`` to ``ZONE2`` that reset to the register file's reset values, and it repeats those three values in its own constants, because the include file has no shared definition of them.
 - The three-cycle commit of intake's register state is asserted in simulation (``a_committed_three_cycles``) and not in the job unit's proof.
-- ``.ci/run`` takes 24.8 minutes on the 8-core development machine with nothing else running, and 76.3 minutes pinned to two of its CPUs (other runs used the other six in its first ten minutes), inside CI's limit of 120 minutes but with less than half of it to spare. A slower two-core machine could come closer to the limit. The longest single pieces are the coverage builds and the planted fault ``m36``, whose test runs the whole top-level suite of the default build, now in its six groups side by side. The simulator's C++ builds go through ccache only where ccache is installed, which ``.ci/run`` does from Debian.
+- ``.ci/run`` takes 16.1 minutes on the 8-core development machine with nothing else running, and 55.8 minutes pinned to two of its CPUs (other runs used the other six in its first ten minutes), inside CI's limit of 120 minutes with about half of it to spare. A slower two-core machine could come closer to the limit. The longest single pieces are the coverage builds, the planted fault ``m36``, whose test runs the whole top-level suite of the default build in its six groups side by side, and the proof of ``m114`` in the module that reads it, about five minutes. The simulator's C++ builds go through ccache only where ccache is installed, which ``.ci/run`` does from Debian.
 - The job unit's proof (``jobs_prove``) took 176 s of its 300 s limit in ``.ci/run`` on 8 cores in release 1.2 and 45 s in release 1.3, where it runs beside the niced tests and coverage builds. We did not find why it became faster, so a later change could make it slow again, and a machine that is much slower or much busier could see it time out.
 - The scheduler's proof of the first-read offsets compares one freely chosen level per run, at 2 dies and 2 contexts. The scheduler checker compares all 15 levels in simulation.
 - The harness does not model the rule that a clean-up meeting another one still waiting is dropped, and it replays the zone's and the neighbour's sets of a lookup apart, which may accept slightly more than the ports allow. It does not check ``COUNTER 10``, because it does not predict the update pipeline's parity events.
