@@ -49,8 +49,8 @@ Ports
      - use
    * - ``s_req``
      - in
-     - AXI4-Stream, 128-bit TDATA
-     - read and abort requests
+     - AXI4-Stream, 128-bit TDATA, TLAST
+     - read and abort requests, TLAST closing a multi-plane packet
    * - ``m_cpl``
      - out
      - AXI4-Stream, 128-bit TDATA
@@ -151,6 +151,8 @@ A tag is live from the handshake of its read until the handshake of its completi
 
 ``s_req_tready`` is low during reset, during the history cache's reset sweep (about 2,100 cycles after reset at full size), while the first-step buffer of the scheduler is full, while an XOR member read is being taken in, and while the abort queue has fewer than two free entries. The abort queue holds one abort per context, so it fills only when aborts of live tags are repeated. Otherwise one request is accepted every cycle.
 
+``s_req_tlast`` marks the last transfer of a packet. A packet of reads of one page on several planes is a multi-plane read (see Multi-plane reads), and a single read carries ``s_req_tlast`` set. With ``PLANE_CFG.independent`` clear the block ignores it.
+
 A job's deadline has passed once the microsecond count is strictly later than the request's microsecond plus its budget, compared modulo 2^20. This count is the block's 20-bit microsecond count, whose low 16 bits are ``usec_count``.
 
 Completions (``m_cpl``)
@@ -226,7 +228,7 @@ Completions (``m_cpl``)
 
 The method field gives the ladder stage of the last step that ran, whatever the status. A step has run once it is handed to the scheduler for its die, even when the job completes before any op of the step is sent, as when the step waits behind an op that times out. The read count counts only die steps that sent an op. Table step ``k`` (1 to N) reads retry table entry ``k - 1``, and the table step field reports the last ``k`` reached. When the job completes OK, its cache update carries the offsets of the step in which its last failing codeword passed, less the job's temperature term, except that a pass on the first read after a hit sends the zone entry's own levels (see Wordline interpolation). A job recovered by soft read or XOR recovery sends no cache update, because its offsets alone did not decode.
 
-Every accepted read gets exactly one completion. A job completes within its time budget plus one ``OP_TIMEOUT``, one decode timeout (the ``DEC_DEADLINE`` in force at its last DATA_OUT, plus 2 µs) and 1 µs. A job whose soft step reaches its decode timeout before READOUT can take one more drain span (see ``DEC_DEADLINE`` under Registers) and 5 µs for the drain, and a job stopped in its soft step can take as much when the channel sends sense packets after the status of their DATA_OUT, because a slot's decode deadline counts from its last sense (see Readout). Deadlines and decode timeouts are found by a sweep that visits the 272 contexts one per cycle, so a timer fires at most about 272 cycles after it expires. The 1 µs covers that sweep at ``USEC_DIV`` of 272 or more (320 at 320 MHz). A testbench that runs the microsecond faster must allow the sweep on top.
+Every accepted read gets exactly one completion. A job completes within its time budget plus one ``OP_TIMEOUT``, one decode timeout (the ``DEC_DEADLINE`` in force at its last DATA_OUT, plus 2 µs) and 1 µs. A job whose soft step reaches its decode timeout before READOUT can take one more drain span (see ``DEC_DEADLINE`` under Registers) and 5 µs for the drain, and a job stopped in its soft step can take as much when the channel sends sense packets after the status of their DATA_OUT, because a slot's decode deadline counts from its last sense (see Readout). A member of a multi-plane read has the longer bound given under Multi-plane reads. Deadlines and decode timeouts are found by a sweep that visits the 272 contexts one per cycle, so a timer fires at most about 272 cycles after it expires. The 1 µs covers that sweep at ``USEC_DIV`` of 272 or more (320 at 320 MHz). A testbench that runs the microsecond faster must allow the sweep on top.
 
 Op descriptors (``m_op``)
 -------------------------
@@ -245,9 +247,11 @@ The header rides in TDEST and TUSER. TDEST is the channel (``die mod 16``).
    * - [16:13]
      - op sequence number of the die
    * - [19:17]
-     - op type: 0 SET_OFFSETS, 1 READ, 2 SENSE, 3 DATA_OUT, 4 RESTORE
+     - op type: 0 SET_OFFSETS, 1 READ, 2 SENSE, 3 DATA_OUT, 4 RESTORE, 5 PLANE_READ
    * - [26:20]
      - die
+   * - [28:27]
+     - plane: the plane of the job's request, or of a RESTORE with ``PLANE_CFG.independent`` set, 0 for a RESTORE of the whole die
 
 The first beat carries byte slots 0 to 11 of the expanded template in TDATA[95:0] (slot ``i`` in ``[8i+7:8i]``) and the slot count in TDATA[100:96]. A second beat follows when the count is above 12 or the op is a DATA_OUT. TLAST marks the last beat.
 
@@ -279,7 +283,7 @@ The first beat carries byte slots 0 to 11 of the expanded template in TDATA[95:0
 
 The block issues at most one op per die at a time. The next op of a die is issued only after the status of the previous one returned OK. Descriptors of other dies may wait inside the block so that the first op of a new read reaches ``m_op`` within its latency budget.
 
-A hard die step is an optional SET_OFFSETS, a READ, and one DATA_OUT. SET_OFFSETS is issued when any level of the job's page type is not known to hold exactly the step's offset on the die. A READ or SENSE is issued only when every level of the job's page type is known to hold the step's offset. The decision is taken when the op issues. RESTORE sets all 15 levels to zero. It is issued when firmware asks for it through ``DIE_CMD``, and, with ``CTRL.auto_restore`` set, when a die goes idle with both its queues empty and a known non-zero level. A write of ``CTRL.auto_restore`` reaches the scheduler one cycle after the APB access that writes it.
+A hard die step is an optional SET_OFFSETS, a READ, and one DATA_OUT. SET_OFFSETS is issued when any level of the job's page type is not known to hold exactly the step's offset on the die. A READ or SENSE is issued only when every level of the job's page type is known to hold the step's offset. The decision is taken when the op issues. RESTORE sets all 15 levels to zero. It is issued when firmware asks for it through ``DIE_CMD``, and, with ``CTRL.auto_restore`` set, when a die goes idle with both its queues empty and a known non-zero level. A write of ``CTRL.auto_restore`` reaches the scheduler one cycle after the APB access that writes it. With ``PLANE_CFG.independent`` set, levels are tracked and restored per plane, and the first step of a multi-plane read is a group step of SET_OFFSETS, PLANE_READ, READ and DATA_OUT ops (see Multi-plane reads).
 
 Op status (``s_opst``)
 ----------------------
@@ -325,6 +329,78 @@ The check byte is a CRC-8 with polynomial 0x07, initial value 0, no reflection a
 A job whose step failed or timed out before any DATA_OUT of the step went out completes at once. Otherwise it completes after the step's decodes have reported or timed out.
 
 An op timer starts when the last beat of the descriptor is accepted and is checked once every 128 cycles. A die out of service gets no further op, because its channel may still hold the stuck descriptor and a beat on ``m_op`` cannot be withdrawn. Jobs queued for it, and jobs that arrive for it, complete OP_TIMEOUT without an op. The die returns to service when the late status of exactly that op arrives (it is consumed and its levels stay unknown) or when firmware writes ``DIE_CMD`` release, which states that the channel has discarded the op. A release takes effect only on a die that is already out of service. A release of a die in service is dropped, so an op outstanding on it keeps its record and its status ends the step as usual. A status dropped for a bad check byte is never seen again, so after it the die stays out of service until firmware releases it.
+
+Multi-plane reads
+-----------------
+
+A QLC die has four planes, and a read of one page in several planes takes one array read instead of one per plane. The FTL knows its stripe layout, so it asks for such a read by sending the reads of one page on several planes as one ``s_req`` packet. Dies that keep read offsets per plane then read every plane at its own offsets. Multi-plane reads are used only with ``PLANE_CFG.independent`` set, which states that the attached dies keep offsets per plane.
+
+Blocks and keys
+~~~~~~~~~~~~~~~
+
+A block number is unique within its die, and the request's plane field names the plane that the block lies in. The cache key, the block generation and the erase key stay on die, block and zone, so each plane's block has entries of its own and learns its own offsets. An erase names a die and a block as before.
+
+Packets
+~~~~~~~
+
+Every transfer on ``s_req`` belongs to a packet. A packet ends with the transfer that carries ``s_req_tlast``, whatever its kind and whether or not it is dropped, or when ``PLANE_CFG.gap`` cycles pass with no transfer on ``s_req`` after its last transfer. With a transfer in cycle ``t`` and none in cycles ``t + 1`` to ``t + gap``, the packet ends after cycle ``t + gap``, and a transfer in cycle ``t + gap + 1`` starts a new one. A gap of 0 acts as 1. A single read is a packet of one, with ``s_req_tlast`` set.
+
+With ``PLANE_CFG.independent`` set, the reads of a packet are grouped:
+
+* The first accepted read of a packet opens a group when it does not carry ``s_req_tlast``. It takes a free group slot and becomes member 0. When no slot is free, it is taken singly and so are the other reads of its packet.
+* A later accepted read of the packet joins the open group as its next member when it has the same die, wordline, page type, host bit and bound table bank as the group's first member and a plane that no member of the group has. Otherwise it is taken singly.
+* The group closes when its packet ends or when its fourth member joins. A closed group takes no member, so later reads of its packet are taken singly.
+* Requests that are dropped (bad request, duplicate tag) and aborts are never members. An abort acts at once as always. An XOR member read that the block takes in between two transfers of a packet is not a transfer on ``s_req`` and is never a member.
+* A read taken singly runs exactly as a read does outside a packet. ``COUNTER 28`` counts each accepted read of a packet that is taken singly, except the first accepted read of its packet when it carries ``s_req_tlast``, which is an ordinary single read.
+
+With ``PLANE_CFG.independent`` clear, ``s_req_tlast`` is ignored, every read is single and ``COUNTER 28`` does not count. ``s_req_tready`` does not depend on ``s_req_tlast``, on the packet or on free group slots.
+
+The block has 128 group slots. A slot is held from the read that opens its group until the group has closed and then either the status of its last DATA_OUT has returned or no member is left in it. Members that leave before their group is picked (see Errors inside a group step) never free a slot that is still open, so a read of the packet never joins a freed slot.
+
+Plane mode and the offset tracker
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The block tracks 15 levels and a known bit for each level of each plane of each die. With ``PLANE_CFG.independent`` clear, a SET_OFFSETS or RESTORE sets its levels on every plane of its die, which is what a die that keeps one set of offsets does. With it set, a SET_OFFSETS or RESTORE sets its levels on its own plane only. An op error, an op timeout, a die-invalidate and reset make every level of every plane of the die unknown. A READ, PLANE_READ or SENSE is issued only when every level of the job's page type is known on the op's plane and equal to the step's value, checked when the op issues. The plane of a job's op is the plane of its request.
+
+A RESTORE with ``PLANE_CFG.independent`` set is one op per plane, in increasing plane order, each taking the die like a job's step:
+
+* ``CTRL.auto_restore`` restores each plane that holds a known non-zero level, while the die is idle with both queues empty;
+* ``DIE_CMD`` restore restores each plane that has a level not known to be zero, and sends no op when every level of every plane is known to be zero.
+
+With ``PLANE_CFG.independent`` clear, RESTORE is one op for the die as before.
+
+Group step
+~~~~~~~~~~
+
+A group waits in its die's host or background queue, by its members' host bit, at the place where its first member's job would have been linked, and it is eligible as soon as that member's first step is written, so the die is taken at the group's first member. From its pick until the status of its last DATA_OUT, the group holds the die. Every op of a group step carries its member's context, generation and step number (0), and its address bytes come from its member's request. The ops of the step are:
+
+#. a SET_OFFSETS for each member whose plane does not hold the member's first-read offsets, checked in the members' order of arrival, one after the other as each status returns OK. These may go out while the group is still open;
+#. once the group has closed and every member has been checked and set, a PLANE_READ for each member but the last, in order of arrival, and a READ for the last member;
+#. one DATA_OUT for each member in the same order, each with its own codeword mask, buffer address and decode deadline.
+
+No SET_OFFSETS goes out between a PLANE_READ and its READ, and no two PLANE_READs of one multi-plane operation name one plane. A group left with one member issues SET_OFFSETS if needed, READ and DATA_OUT, exactly as a single read does. While the group waits for more members or for its close, it holds the die with no op outstanding. ``COUNTER 27`` counts each READ that ends a multi-plane operation (a READ that follows at least one PLANE_READ), when it is issued.
+
+Each member's step ends at the status of its own DATA_OUT and goes to the retry ladder as the first step of a single read does, with the result that a single job in its place would get. Every later step of a member is a single-plane step. A member joins only as its first step, so a member read's repeat, table steps, valley search, soft read and XOR recovery all run as for a single read.
+
+A member whose first step reaches a group whose step has already ended (after an op error, a timeout or a die-invalidate, while the group was still open) runs that first step as a single read.
+
+Errors inside a group step
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each member's step ends as a single job's step would in its place:
+
+* An op that reports failure, or times out, ends the step of every member whose DATA_OUT status has not returned OK, with OP_ERROR or OP_TIMEOUT. Every level of every plane of the die becomes unknown, and after a timeout the die goes out of service, as for a single job. A member whose DATA_OUT went out ends after that DATA_OUT's decodes have reported or timed out.
+* A status with a wrong check byte is dropped and counted, and the op then times out.
+* A die-invalidate while the group holds the die taints the group step at its next op boundary: at the status of the op that is outstanding, or at once when the group holds the die with no op outstanding. Every member whose DATA_OUT has not gone out ends TAINTED and repeats its first read at the same offsets under a new step number as a single read. A member whose DATA_OUT is outstanding ends TAINTED at that status with its decode deadline, so it waits for that decode's deadline before it repeats, and it never completes while that decode can still write its buffer. A member whose DATA_OUT status has returned OK has already ended. The die is then released.
+* An abort or a deadline of a member before its group is picked removes the member, and the job completes at once. A group whose members have all left stays in its queue, is never eligible, and leaves the queue and frees its slot when it closes. A closed group whose members have all left frees its slot at once.
+* An abort or a deadline of a member after its group is picked leaves the member in the group step to its end, as for a single job that holds its die.
+
+A group member therefore completes within its time budget plus twelve ``OP_TIMEOUT`` periods (four SET_OFFSETS, three PLANE_READs, the READ and four DATA_OUTs), ``PLANE_CFG.gap`` cycles, one decode timeout and 1 µs.
+
+Latency
+~~~~~~~
+
+A single read keeps its budget: on a history hit with an idle die, its first op is accepted on ``m_op`` within 10 cycles of its ``s_req`` handshake. A packet is one request in several transfers, so on history hits with an idle die, the first op of its group step is accepted on ``m_op`` within 10 cycles of the handshake of the read that closes the group (its ``s_req_tlast`` read or its fourth member), whatever other dies do. A group closed by its gap, or by a transfer that is not a member, has no bound of its own beyond that gap. Because the group takes the die at its first member, a first op that is a SET_OFFSETS usually goes out sooner. One request per cycle is still accepted while packets arrive.
 
 Decoder results (``s_hdec`` and ``s_sdec``)
 -------------------------------------------
@@ -947,16 +1023,21 @@ All registers are 32 bits wide at the byte offsets below. Accesses take no wait 
      - COUNTER n
      - RO, write clears
      - 0
-     - 32-bit saturating event counters, n 0 to 26
+     - 32-bit saturating event counters, n 0 to 28
    * - 0x100 + 4w
      - DIE_TEMP
      - RW
      - 25 per die
      - temperatures of dies 4w to 4w+3 in degrees C, signed 8 bits each in [7:0], [15:8], [23:16] and [31:24], w 0 to 31. Every die resets to 25, the reset value of ``T_ref``, so a word of four present dies reads 0x19191919 after reset
+   * - 0x180
+     - PLANE_CFG
+     - RW
+     - 0x00001000
+     - [0] independent: the dies keep read offsets per plane, and ``s_req`` packets form multi-plane reads, [15:8] gap: cycles without a transfer on ``s_req`` that end a packet (0 acts as 1)
 
 ``irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set.
 
-``SOFT_CFG``, ``VALLEY_CFG``, ``VALLEY_SAT``, ``WL_LAST``, ``INTERP_CFG`` and ``TEMP_CFG`` read back their fields as written and other bits as zero. ``ZONE0`` to ``ZONE2``, ``WL_LAST`` and ``INTERP_CFG`` take effect for requests as Wordline interpolation states, and ``TEMP_CFG`` and ``DIE_TEMP`` as Temperature compensation states. ``DIE_TEMP`` holds a byte for each of the ``DIE_COUNT`` dies. Writes take whole words like every other register, so firmware writes four dies' temperatures at once. A byte of a die at or above ``DIE_COUNT`` reads 0 and ignores writes, and a write to its word is accepted and writes the word's other bytes. The units see the senses and the probes clamped to their ranges, and a spacing or a steering jump of 0 as 1. The reset values leave steering off. These registers and ``XOR_SCRATCH`` stay readable and writable in builds without the soft path or XOR. A write to ``EVENT_STATUS`` is accepted, and a one in bit 16 clears the overflow flag unless an event is lost in the same cycle. Firmware reads ``EVENT_LO`` before ``EVENT_HI``, because the read of ``EVENT_HI`` removes the event. A read of ``EVENT_HI`` with the queue empty returns 0 and removes nothing.
+``SOFT_CFG``, ``VALLEY_CFG``, ``VALLEY_SAT``, ``WL_LAST``, ``INTERP_CFG``, ``TEMP_CFG`` and ``PLANE_CFG`` read back their fields as written and other bits as zero. ``ZONE0`` to ``ZONE2``, ``WL_LAST`` and ``INTERP_CFG`` take effect for requests as Wordline interpolation states, and ``TEMP_CFG`` and ``DIE_TEMP`` as Temperature compensation states. ``DIE_TEMP`` holds a byte for each of the ``DIE_COUNT`` dies. Writes take whole words like every other register, so firmware writes four dies' temperatures at once. A byte of a die at or above ``DIE_COUNT`` reads 0 and ignores writes, and a write to its word is accepted and writes the word's other bytes. The units see the senses and the probes clamped to their ranges, and a spacing or a steering jump of 0 as 1. The reset values leave steering off. These registers and ``XOR_SCRATCH`` stay readable and writable in builds without the soft path or XOR. A write to ``EVENT_STATUS`` is accepted, and a one in bit 16 clears the overflow flag unless an event is lost in the same cycle. Firmware reads ``EVENT_LO`` before ``EVENT_HI``, because the read of ``EVENT_HI`` removes the event. A read of ``EVENT_HI`` with the queue empty returns 0 and removes nothing.
 
 .. list-table::
    :header-rows: 1
@@ -1047,6 +1128,10 @@ All registers are 32 bits wide at the byte offsets below. Accesses take no wait 
      - cache misses of XOR member reads
    * - 26
      - prediction clamps (see Clamp of predicted reads)
+   * - 27
+     - multi-plane operations, one per READ that follows a PLANE_READ (see Multi-plane reads)
+   * - 28
+     - reads of a packet taken singly (see Multi-plane reads)
 
 Counters 12 and 13 count the lookups of host and background reads only, so they judge the cache as the FTL's reads see it. The lookups of XOR member reads count in 24 and 25 instead, which stay zero in builds without XOR recovery.
 
@@ -1060,9 +1145,12 @@ A write gets PSLVERR and has no effect in these cases:
 * a PSTRB other than 0xF;
 * a table write while the shadow bank still has bound jobs, including a job that binds in the same cycle;
 * a commit while the shadow bank still has bound jobs;
-* a ``DIE_CMD`` with command 0 or a die at or above ``DIE_COUNT``.
+* a ``DIE_CMD`` with command 0 or a die at or above ``DIE_COUNT``;
+* a ``PLANE_CFG`` write while any context is live (a read accepted in the access cycle counts as live), any group slot is held, or any die has an op outstanding.
 
-A read of an unmapped or unaligned offset gets PSLVERR and reads 0. The offsets 0x0EC to 0x0FC and 0x180 to 0x3FFC are unmapped. The table window takes writes at every aligned offset from 0x4000 to 0x5FFF, and a write to an offset that no table uses is accepted and has no effect. Reads of the table window and of ``DIE_CMD`` return 0 without an error. An event that arrives in the same cycle as a write that clears its interrupt bit or its counter is kept.
+``PLANE_CFG`` describes the attached NAND, so it can change only while the block is idle. An accepted write takes effect in the cycle after its APB access, for intake and the scheduler together, so every read accepted after the access runs under the new value. A write that changes neither field is refused in the same cases.
+
+A read of an unmapped or unaligned offset gets PSLVERR and reads 0. The offsets 0x0F4 to 0x0FC and 0x184 to 0x3FFC are unmapped. The table window takes writes at every aligned offset from 0x4000 to 0x5FFF, and a write to an offset that no table uses is accepted and has no effect. Reads of the table window and of ``DIE_CMD`` return 0 without an error. An event that arrives in the same cycle as a write that clears its interrupt bit or its counter is kept.
 
 Table banks
 -----------
@@ -1110,12 +1198,18 @@ Every unit that reads a table keeps its own copy of both banks and takes each wr
    * - 0x5D00 + L * 4
      - temperature coefficient, level L 0 to 14
      - [7:0] ``k_L``, signed, in 1/64 DAC step per degree (see Temperature compensation)
+   * - 0x5E00 + s * 4
+     - PLANE_READ template, byte slot s
+     - slot word, below
+   * - 0x5E40
+     - PLANE_READ template length
+     - [4:0], 0 to 16 slots
 
 A value outside a level's legal range is clamped: a value below the legal minimum reads the minimum, and otherwise a value above the legal maximum reads the maximum. With the minimum above the maximum, a value below the minimum therefore reads the minimum and every other value the maximum. The rule holds for table values, valley reads and predicted reads alike.
 
 Firmware orders each page type's retry steps by growing shift, so that every step lies further along the page type's retention shift from the defaults than the step before it. This is a rule for firmware, because the valley search takes the last table step that a job read as its furthest (see Valley search).
 
-Templates 0 to 3 are SET_OFFSETS for page types 0 to 3, and templates 4, 5, 6 and 7 are READ, SENSE, DATA_OUT and RESTORE. A RESTORE template names all 15 levels, which the block fills with zero. A RESTORE belongs to no job and expands the template of the bank that is active when it issues.
+Templates 0 to 3 are SET_OFFSETS for page types 0 to 3, and templates 4, 5, 6 and 7 are READ, SENSE, DATA_OUT and RESTORE. The PLANE_READ template has its own offsets, because the template index range ends at 7. It is the queue command and address of one plane of a multi-plane read, so its address slots give its member's plane, block, wordline and page type. A RESTORE template names all 15 levels, which the block fills with zero. A RESTORE belongs to no job and expands the template of the bank that is active when it issues.
 
 .. list-table::
    :header-rows: 1
@@ -1133,7 +1227,7 @@ Templates 0 to 3 are SET_OFFSETS for page types 0 to 3, and templates 4, 5, 6 an
    * - [17:15]
      - left shift of the field in the byte
 
-A constant slot sends its value. An address slot sends the byte that value[2:0] selects: 0 to 3 the bytes of the 28-bit row address from the low byte up (plane in bits [27:26], block in [25:12], wordline in [11:2] and page type in [1:0]), 4 and 5 the low and high bytes of the column address (first codeword of the op times ``CW_BITS / 8``), 6 the die's index on its channel (die / 16) and 7 the plane. A level slot sends the op's offset of level value[3:0], and a sense-delta slot the op's sense delta, each encoded in the field's width and shifted left. Two's complement keeps the low bits of the value. Sign and magnitude puts the sign in the field's top bit and saturates the magnitude at the field's maximum. Slots past the template's length are sent as zero. The column address counts from the first codeword set in either mask of the op. A RESTORE has zero row and plane bytes, and the DATA_OUT fields of a second beat are zero on other ops.
+A constant slot sends its value. An address slot sends the byte that value[2:0] selects: 0 to 3 the bytes of the 28-bit row address from the low byte up (plane in bits [27:26], block in [25:12], wordline in [11:2] and page type in [1:0]), 4 and 5 the low and high bytes of the column address (first codeword of the op times ``CW_BITS / 8``), 6 the die's index on its channel (die / 16) and 7 the plane. A level slot sends the op's offset of level value[3:0], and a sense-delta slot the op's sense delta, each encoded in the field's width and shifted left. Two's complement keeps the low bits of the value. Sign and magnitude puts the sign in the field's top bit and saturates the magnitude at the field's maximum. Slots past the template's length are sent as zero. The column address counts from the first codeword set in either mask of the op. A RESTORE of the whole die has zero row and plane bytes. A RESTORE of one plane (``PLANE_CFG.independent`` set) has its plane in row address bits [27:26] and in the plane byte, and zero in the other row bits. The DATA_OUT fields of a second beat are zero on other ops.
 
 Ordering and races
 ------------------
@@ -1197,10 +1291,30 @@ Ordering and races
      - consumed, the die returns to service with every level unknown
    * - a ``DIE_CMD`` release in the cycle in which the sweep times out the die's op
      - the release is dropped, because the die is still in service when it is applied. The die goes out of service, and firmware must release it again once it has read that the die is out of service
+   * - two reads of one packet on the same plane, or on different wordlines, page types, host bits or banks
+     - the first to arrive is a member. The other is taken singly and counted in ``COUNTER 28``
+   * - a commit between two reads of one packet
+     - the reads bound to the other bank are taken singly, so no multi-plane operation mixes two banks' templates
+   * - an abort of a member, or its deadline, while its group is open and not yet picked
+     - the member completes at once. The group keeps its slot and its queue place until it closes. A later read of the packet joins it as a new member, and a group that closes with no member frees its slot
+   * - an abort of a member, or its deadline, after its group is picked
+     - the member stays in the group step and completes at its end, within the group member's bound
+   * - an abort of a tag and a read of the same tag in one packet
+     - the abort acts on the live job. The read is dropped as a duplicate while the tag is live, and it is never a member
+   * - a die-invalidate before, between or after the DATA_OUTs of a group step
+     - members whose DATA_OUT has not gone out end TAINTED and repeat as single reads. A member whose DATA_OUT is outstanding ends TAINTED with its decode deadline. Members whose DATA_OUT status returned OK have ended DONE
+   * - an op error or timeout in a group step
+     - every member whose DATA_OUT status has not returned OK ends with that error, and every plane of the die becomes unknown
+   * - a member's first step and a group step that has already ended
+     - the member runs its first step as a single read
+   * - a ``PLANE_CFG`` write and a read in the same cycle
+     - the write is refused with PSLVERR, and the read runs under the old value
+   * - an XOR member read taken between two transfers of a packet
+     - it is a single read and not a member, and it does not end the packet or count toward its gap
    * - reset and anything
      - reset wins. Every job is dropped without a completion
 
 Reset
 -----
 
-Every ready output is low from the first cycle in which ``rst_n`` is low, so no transfer is taken by logic that is being reset. A reset clears every job without a completion, marks every level of every die unknown, clears the queues, counters, interrupt status and registers to their reset values, and starts the history cache sweep. No port accepts a transfer during reset. ``s_req`` and ``s_erase`` stay not ready until the sweep ends. ``s_opst``, ``s_hdec``, ``s_sdec`` (where the soft path is built) and APB accept in the first cycle after reset. Table contents other than the health thresholds, which read as 0, are undefined after reset and must be loaded again, which firmware does because it is reset with the block.
+Every ready output is low from the first cycle in which ``rst_n`` is low, so no transfer is taken by logic that is being reset. A reset clears every job without a completion, marks every level of every plane of every die unknown, ends the packet in progress on ``s_req`` (the first transfer after reset starts a new packet), frees every group slot, clears the queues, counters, interrupt status and registers to their reset values, and starts the history cache sweep. No port accepts a transfer during reset. ``s_req`` and ``s_erase`` stay not ready until the sweep ends. ``s_opst``, ``s_hdec``, ``s_sdec`` (where the soft path is built) and APB accept in the first cycle after reset. Table contents other than the health thresholds, which read as 0, are undefined after reset and must be loaded again, which firmware does because it is reset with the block.
