@@ -153,10 +153,10 @@ Descriptor broadcast ``desc_wr_`` (jobs to scheduler, policy, command builder)
    ``desc_wr_valid``, ``desc_wr_ctx``, ``desc_wr_data`` (``RRM_DSC_W`` bits, fields ``RRM_DSC_*``). Written once per allocation, in the cycle after the ``s_req`` handshake. Each reader keeps its own copy.
 
 Lookup request ``lookup_`` (jobs to cache)
-   ``lookup_valid``, ``lookup_ctx``, ``lookup_gen``, ``lookup_die``, ``lookup_block``, ``lookup_zone``, ``lookup_pt``, ``lookup_host``, ``lookup_cwmask``, ``lookup_nbr_valid``, ``lookup_nbr_zone``, ``lookup_extrap`` (the neighbour lies on the read's other side, so the read extrapolates), ``lookup_weight`` (the weight ``t`` in sixteenths), ``lookup_min_conf``, ``lookup_bank`` (the job's bound table bank, whose legal ranges clamp the first read and whose coefficients form its temperature term) and ``lookup_temp_delta`` (the signed difference of the die's sampled ``DIE_TEMP`` byte and ``T_ref``, 9 bits, zero when the sampled ``TEMP_CFG.enable`` is clear). Valid in the cycle after the ``s_req`` handshake. The neighbour and weight come from the committed register state of intake, which trails the register file by three register stages so that a request sees the boundaries, ``WL_LAST``, ``INTERP_CFG`` and ``TEMP_CFG`` of one register state. The register file delays a ``DIE_TEMP`` write by three stages instead, so that its single copy changes in the fourth cycle after the APB access and intake selects the die's byte from it in the cycle of the handshake. Reads of ``DIE_TEMP`` are forwarded from those stages. Intake picks the pair on the read's own side when it pairs and, with ``INTERP_CFG.edge``, the pair on the other side otherwise, and forms ``t`` from the products of the pair it picked. No ready: ``s_req_tready`` is held low unless the cache has finished its sweep (``cache_ready``) and the scheduler has room for first steps (``first_room``).
+   ``lookup_valid``, ``lookup_ctx``, ``lookup_gen``, ``lookup_die``, ``lookup_block``, ``lookup_zone``, ``lookup_pt``, ``lookup_host``, ``lookup_cwmask``, ``lookup_nbr_valid``, ``lookup_nbr_zone``, ``lookup_extrap`` (the neighbour lies on the read's other side, so the read extrapolates), ``lookup_weight`` (the weight ``t`` in sixteenths), ``lookup_min_conf``, ``lookup_bank`` (the job's bound table bank, whose legal ranges clamp the first read and whose coefficients form its temperature term) ``lookup_temp_delta`` (the signed difference of the die's sampled ``DIE_TEMP`` byte and ``T_ref``, 9 bits, zero when the sampled ``TEMP_CFG.enable`` is clear), and for a member of a multi-plane group ``lookup_grp``, ``lookup_grp_slot`` (``RRM_GRP_W`` bits) and ``lookup_grp_place`` (0 to 3, the member's order of arrival). Intake alone decides membership, so the cache only carries the group fields. Valid in the cycle after the ``s_req`` handshake. The neighbour and weight come from the committed register state of intake, which trails the register file by three register stages so that a request sees the boundaries, ``WL_LAST``, ``INTERP_CFG`` and ``TEMP_CFG`` of one register state. The register file delays a ``DIE_TEMP`` write by three stages instead, so that its single copy changes in the fourth cycle after the APB access and intake selects the die's byte from it in the cycle of the handshake. Reads of ``DIE_TEMP`` are forwarded from those stages. Intake picks the pair on the read's own side when it pairs and, with ``INTERP_CFG.edge``, the pair on the other side otherwise, and forms ``t`` from the products of the pair it picked. No ready: ``s_req_tready`` is held low unless the cache has finished its sweep (``cache_ready``) and the scheduler has room for first steps (``first_room``).
 
 Lookup result ``result_`` (cache to scheduler and policy)
-   ``result_valid``, ``result_ctx``, ``result_gen``, ``result_die``, ``result_host``, ``result_pt``, ``result_cwmask``, ``result_hit``, ``result_offsets`` (the zone entry's levels as signed 8-bit offsets at ``T_ref``, 120 bits, level L at ``[8L+7:8L]``), ``result_temp`` (the job's temperature term ``c``, 105 bits, level L at ``[7L+6:7L]``, on hits and misses), ``result_conf``, ``result_blkgen``. Valid two cycles after the lookup request. On a miss the offsets are zero. No ready. The scheduler takes the job as its first step (step 0, decode mask ``result_cwmask``, no syndrome-only mask) and does not read ``result_offsets``. The policy stores the record as the job's start state. ``result_offsets`` are the zone entry's own offsets, which a first-read pass sends back in its cache update.
+   ``result_valid``, ``result_ctx``, ``result_gen``, ``result_die``, ``result_host``, ``result_pt``, ``result_cwmask``, ``result_hit``, ``result_offsets`` (the zone entry's levels as signed 8-bit offsets at ``T_ref``, 120 bits, level L at ``[8L+7:8L]``), ``result_temp`` (the job's temperature term ``c``, 105 bits, level L at ``[7L+6:7L]``, on hits and misses), ``result_conf``, ``result_blkgen``, ``result_grp``, ``result_grp_slot``, ``result_grp_place``. Valid two cycles after the lookup request. On a miss the offsets are zero. No ready. The scheduler takes the job as its first step (step 0, decode mask ``result_cwmask``, no syndrome-only mask) and does not read ``result_offsets``. The policy stores the record as the job's start state. ``result_offsets`` are the zone entry's own offsets, which a first-read pass sends back in its cache update.
 
 First offsets ``first_`` (cache to scheduler and policy)
    ``first_valid``, ``first_ctx``, ``first_offsets``. Valid exactly one cycle after every ``result_valid``, for the same context. No ready. The offsets (105 bits, level L at ``[7L+6:7L]``) are the zone entry's offsets plus the rounded correction toward the neighbour (or minus it when the read extrapolates) plus the temperature term on every level, equal to ``result_offsets`` plus the term when no neighbour qualifies and to the term on a miss, and then clamped on the levels of the job's page type to the legal ranges of the job's bank. The cache keeps its own copy of both banks' level maps (page type, legal minimum and maximum of each level) from the table broadcast, and selects the bounds of the job's bank and page type in the compare cycle, so the first-read cycle holds the arithmetic and a compare beside it. The entry moved by the correction is compared with the bounds less the term, while the term is added beside the compare. The copy resets every level to page type 0 with the range 0 to 0, so until firmware loads a bank a first read is never a prediction clamp and reads zero on page type 0's levels. The scheduler writes them into its first-read array by context, and every op of the first step carries them. A first step picked in the cycle of that write takes them from a forward register, so the first op keeps its latency. The policy keeps them beside the start record for the first step's valley record and for the repeat of a tainted first step. The cache update of a first-read pass after a hit still carries ``result_offsets``. The cache forms the term from its own copy of both banks' coefficients: the fifteen 8-by-9-bit products in the request cycle, the rounding and the saturation in the compare cycle.
@@ -170,8 +170,17 @@ Step event ``sev_`` (scheduler to policy)
 Removal request ``rm_`` (policy to scheduler)
    ``rm_valid``, ``rm_ready``, ``rm_ctx``, ``rm_gen``. The scheduler unlinks the job if it is queued and answers REMOVED. It answers NOT_QUEUED only while the job holds its die or sits in the issue stage, and the step then ends with its own event. Otherwise the job's step has not reached the die queues yet (it waits in the enqueue slot or in the policy's step queue) or has already ended. The scheduler then keeps a pending bit with the generation for the context, drops the context's next step of that generation at the enqueue slot, and answers REMOVED at that point. Any step of the context clears the bit, so a removal whose step had already ended is never answered and its bit goes with the next allocation's first step.
 
+Group close ``grp_close_`` (jobs to scheduler)
+   ``grp_close_valid``, ``grp_close_slot``. No ready. Intake closes a group at the transfer with ``s_req_tlast``, at its fourth member and when the gap runs out, and delays the pulse so that it reaches the scheduler in the cycle of the ``result_valid`` of a closing member, or later than the result of the group's last member when the close has no member of its own. The scheduler takes a member's result before a close of the same cycle.
+
+Group slot free ``grp_free_`` (scheduler to jobs)
+   ``grp_free_valid``, ``grp_free_slot``. No ready, at most one per cycle. The scheduler frees a slot once the group is closed and either the status of its last DATA_OUT has returned or no member is left in it. Intake's free list takes the slot back in the next cycle.
+
+Plane mode ``cfg_plane_`` and ``plane_busy_`` (registers, jobs and scheduler)
+   ``cfg_plane_independent`` and ``cfg_plane_gap`` go from the register file to intake and the scheduler, one cycle after the APB access that writes them. ``plane_busy_jobs`` (a context live, a read accepted in this cycle or a group slot held) and ``plane_busy_sched`` (an op outstanding or a group holding a die) go back to the register file, which refuses a ``PLANE_CFG`` write while either is set.
+
 Op request ``opq_`` (scheduler to command builder)
-   ``opq_valid``, ``opq_ready``, ``opq_ctx``, ``opq_gen``, ``opq_seq``, ``opq_type``, ``opq_die``, ``opq_pt``, ``opq_bank``, ``opq_step``, ``opq_offsets``, ``opq_mask``, ``opq_syn_mask``, ``opq_soft``, ``opq_slot``, ``opq_slot_gen``, ``opq_sense``, ``opq_deadline``. A RESTORE carries context ``RRM_CTX_NONE``, zero offsets and the bank active when it issues. ``opq_deadline`` is the DATA_OUT's decode deadline, the low 16 bits of ``usec_now`` plus ``cfg_dec_deadline`` when the scheduler loads the request, and zero on other ops. The scheduler keeps it for the step event. The command builder takes one request per cycle while ``m_op`` moves.
+   ``opq_valid``, ``opq_ready``, ``opq_ctx``, ``opq_gen``, ``opq_seq``, ``opq_type``, ``opq_die``, ``opq_plane`` (the request's plane, or a per-plane RESTORE's), ``opq_pt``, ``opq_bank``, ``opq_step``, ``opq_offsets``, ``opq_mask``, ``opq_syn_mask``, ``opq_soft``, ``opq_slot``, ``opq_slot_gen``, ``opq_sense``, ``opq_deadline``. A RESTORE carries context ``RRM_CTX_NONE``, zero offsets and the bank active when it issues. ``opq_deadline`` is the DATA_OUT's decode deadline, the low 16 bits of ``usec_now`` plus ``cfg_dec_deadline`` when the scheduler loads the request, and zero on other ops. The scheduler keeps it for the step event. The command builder takes one request per cycle while ``m_op`` moves.
 
 Drain estimate ``cmd_drain`` (command builder to scheduler)
    A registered count of the cycles ``m_op`` needs to send what the command builder holds. The picker adds the beats of the ops in its own stages and holds other picks while the total would exceed 6 cycles, so the first op of a new read never waits behind more than that. First ops are never held, and the aging bound counts dies held this way.

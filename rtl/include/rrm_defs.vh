@@ -117,6 +117,7 @@ localparam integer RRM_OPU_GEN_LSB = 9;
 localparam integer RRM_OPU_SEQ_LSB = 13;
 localparam integer RRM_OPU_TYPE_LSB = 17;
 localparam integer RRM_OPU_DIE_LSB = 20;
+localparam integer RRM_OPU_PLANE_LSB = 27;
 localparam integer RRM_OP_TYPE_W = `RRM_OP_TYPE_W;
 
 localparam [2:0] RRM_OP_SET_OFFSETS = 3'd0;
@@ -124,6 +125,7 @@ localparam [2:0] RRM_OP_READ = 3'd1;
 localparam [2:0] RRM_OP_SENSE = 3'd2;
 localparam [2:0] RRM_OP_DATA_OUT = 3'd3;
 localparam [2:0] RRM_OP_RESTORE = 3'd4;
+localparam [2:0] RRM_OP_PLANE_READ = 3'd5;
 
 // M_OP TDATA
 localparam integer RRM_OP_W = `RRM_OP_W;
@@ -483,6 +485,22 @@ localparam integer RRM_CNT_XOR = 23;
 localparam integer RRM_CNT_MEMBER_HIT = 24;
 localparam integer RRM_CNT_MEMBER_MISS = 25;
 localparam integer RRM_CNT_PRED_CLAMP = 26;
+localparam integer RRM_CNT_PLANE_OPS = 27;
+localparam integer RRM_CNT_PLANE_SINGLE = 28;
+
+// MULTI-PLANE READS
+localparam integer RRM_PLANES = `RRM_PLANES;
+localparam integer RRM_GRP_SLOTS = `RRM_GRP_SLOTS;
+localparam integer RRM_GRP_W = `RRM_GRP_W;
+localparam integer RRM_GRP_MEMBERS = `RRM_GRP_MEMBERS;
+localparam integer RRM_GRP_PLACE_W = `RRM_GRP_PLACE_W;
+localparam integer RRM_PLANE_GAP_W = `RRM_PLANE_GAP_W;
+localparam [15:0] RRM_REG_PLANE_CFG = 16'h0180;
+localparam [31:0] RRM_PLANE_CFG_RESET = 32'h00001000;
+localparam integer RRM_PLANE_INDEPENDENT_BIT = 0;
+localparam integer RRM_PLANE_GAP_LSB = 8;
+localparam [15:0] RRM_TBL_PLANE_TEMPLATE = 16'h5E00;
+localparam [15:0] RRM_TBL_PLANE_TEMPLATE_LEN = 16'h5E40;
 
 localparam integer RRM_IRQ_EVENT_OVERFLOW = 8;
 localparam integer RRM_IRQ_SENSE_ERROR = 9;

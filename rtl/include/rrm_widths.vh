@@ -25,6 +25,14 @@
 `define RRM_ZONE_W 2
 `define RRM_PT_W 2
 `define RRM_BUF_W 48
+`define RRM_PLANES 4
+
+// MULTI-PLANE GROUPS
+`define RRM_GRP_SLOTS 128
+`define RRM_GRP_W 7
+`define RRM_GRP_MEMBERS 4
+`define RRM_GRP_PLACE_W 2
+`define RRM_PLANE_GAP_W 8
 
 // OFFSETS AND DECODER FIELDS
 `define RRM_LEVELS 15
