@@ -261,9 +261,18 @@ step budget              8
 temperature coefficients zero, except in the temperature runs (``k_L`` under Temperature)
 ======================== ==========================================================
 
-The SET_OFFSETS template of the TSB page carries each level in a 7-bit sign and
-magnitude field, so a TSB level at -64 reaches the die as -63 and the harness expects it
-there. The other page types' fields carry the whole range.
+Every run, not only the measurement runs, sends its levels through the harness's own
+SET_OFFSETS templates, and each of their level fields carries the whole legal range of -64
+to +63: 8-bit two's complement for the LSB page, 8-bit sign and magnitude for the CSB and
+TSB pages, and 7-bit two's complement shifted left by one for the MSB page. The TSB field
+was 7-bit sign and magnitude, which stops at -63, so a TSB level at -64 reached the die as
+-63, an offset other than its step's. We widened that field to 8 bits rather than narrow the
+legal range of the TSB levels to -63 to +63. It is one width in one template, no run's level
+map changes, and the range in the table above holds on every level. Narrowing would have
+changed the level map of every run that loads -64, made the TSB levels the one exception to
+the table and moved where the block clamps. The block's saturation of a narrow sign and
+magnitude field is still exercised by the command builder's unit tests, which load random
+templates.
 
 The measurement firmware loaded a legal range of -60 to +60 until the valley search
 started at the last table step. With it, ``recovery`` recovered 98.63% of the failing

@@ -60,8 +60,10 @@ std::vector<Slot> makeTemplate(unsigned index, const QlcChannel& channel) {
   };
   std::vector<Slot> slots;
   if (index < 4) {
+    // Every field carries the whole legal range of -64 to +63, so that a level reaches the
+    // die at the offset of its step. A 7-bit sign and magnitude field stops at -63.
     static const bool sign_magnitude[4] = {false, true, false, true};
-    static const unsigned width[4] = {8, 8, 7, 7};
+    static const unsigned width[4] = {8, 8, 7, 8};
     static const unsigned shift[4] = {0, 0, 1, 0};
     slots.push_back(constant(0xd5));
     slots.push_back(constant(0x80 + index));
