@@ -272,7 +272,11 @@ map changes, and the range in the table above holds on every level. Narrowing wo
 changed the level map of every run that loads -64, made the TSB levels the one exception to
 the table and moved where the block clamps. The block's saturation of a narrow sign and
 magnitude field is still exercised by the command builder's unit tests, which load random
-templates.
+templates. The reference model compares each READ with the offsets that the template can
+carry, as the interface allows, so the harness's die model also fails a run when a level
+that a job's SET_OFFSETS writes differs from the offset of that job's step in the model.
+A firmware whose legal range and templates disagree then fails every run that reaches the
+offset.
 
 The measurement firmware loaded a legal range of -60 to +60 until the valley search
 started at the last table step. With it, ``recovery`` recovered 98.63% of the failing

@@ -744,6 +744,7 @@ void TopEnv::startOp(unsigned index) {
   LevelOffsets written{};
   unsigned written_mask = 0;
   checkSlots(op, slot_job, &written, &written_mask);
+  if (h.type == kOpSetOffsets && j && !member) checkSetOffsets(op, *j, written, written_mask);
   if (h.type == kOpSetOffsets || h.type == kOpRestore) {
     if (h.type == kOpRestore) {
       for (unsigned l = 0; l < kQlcLevels; ++l) {
@@ -795,6 +796,59 @@ void TopEnv::startOp(unsigned index) {
       if (die.fault != kFaultError) startDecodes(index, op);
     }
   }
+}
+
+// The die must hold exactly the offsets of the step that the op carries. The reference
+// model's READ check compares the die with the offsets that the template's field can carry,
+// as the interface allows, so a firmware whose field cannot carry a legal offset (a 7-bit
+// sign and magnitude field sends -64 as -63) would pass it unseen. This check takes the
+// offsets of the step itself. The op belongs to a step of the job that has not yet read, on
+// any of the ladders that the model keeps open. A job none of whose ladders waits for a READ
+// is left to the READ check.
+void TopEnv::checkSetOffsets(const OpDescriptor& op, const JobModel& j, const LevelOffsets& written,
+                             unsigned written_mask) {
+  unsigned page_mask = 0;
+  for (unsigned level : model.banks[j.bank].pageLevels(j.request.page_type)) page_mask |= 1u << level;
+  const unsigned mask = written_mask & page_mask;
+  if (!mask) return;
+  const Ladder* nearest = nullptr;
+  LevelOffsets nearest_step{};
+  unsigned nearest_differ = 0;
+  for (const Ladder& ladder : j.ladders) {
+    if (ladder.terminal || ladder.read_seen) continue;
+    const LevelOffsets step = model.stepOffsets(ladder, j);
+    unsigned differ = 0;
+    for (unsigned l = 0; l < kQlcLevels; ++l) {
+      if (((mask >> l) & 1) && step[l] != written[l]) differ |= 1u << l;
+    }
+    if (!differ) return;
+    if (!nearest || __builtin_popcount(differ) < __builtin_popcount(nearest_differ)) {
+      nearest = &ladder;
+      nearest_step = step;
+      nearest_differ = differ;
+    }
+  }
+  if (!nearest) return;
+  static const char* const kMethodNames[] = {"first read", "defaults", "table", "valley"};
+  const unsigned index = op.bytes[1] >= 0x80 && op.bytes[1] < 0x84 ? op.bytes[1] - 0x80u : 7u;
+  std::ostringstream text;
+  text << "tag " << op.header.ctx << ": SET_OFFSETS to die " << op.header.die << " of a "
+       << (nearest->method < 4 ? kMethodNames[nearest->method] : "other") << " step";
+  if (nearest->method == kMethodTable) text << " (table step " << nearest->table_step << ")";
+  text << " reaches the die at offsets other than the step's:";
+  for (unsigned l = 0; l < kQlcLevels; ++l) {
+    if (!((nearest_differ >> l) & 1)) continue;
+    text << " level " << l << " at " << int(written[l]) << ", step " << int(nearest_step[l]);
+    for (const Slot& slot : templates_[index]) {
+      if (slot.kind != kSlotLevel || (slot.value & 15) != l) continue;
+      text << " (template " << index << " field " << slot.width << "-bit "
+           << (slot.sign_magnitude ? "sign and magnitude" : "two's complement") << ")";
+      break;
+    }
+    text << ";";
+  }
+  text << " firmware's legal range and template must agree";
+  error(text.str());
 }
 
 void TopEnv::markDieFault(unsigned index, uint64_t until) {

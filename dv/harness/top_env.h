@@ -381,6 +381,10 @@ class TopEnv {
   void checkSlots(const OpDescriptor& op, const JobModel* job, LevelOffsets* levels,
                   unsigned* level_mask);
   void startDecodes(unsigned die_index, const OpDescriptor& op);
+  // Fails the run when a level that a job's SET_OFFSETS writes reaches the die at an offset
+  // other than that of the job's step in the reference model
+  void checkSetOffsets(const OpDescriptor& op, const JobModel& job, const LevelOffsets& written,
+                       unsigned written_mask);
   // Levels of the op and their values. Saturated gets the levels whose sign and magnitude
   // field holds its largest magnitude, which several intended values reach.
   unsigned decodeLevels(const OpDescriptor& op, LevelOffsets& values, unsigned* saturated = nullptr) const;
