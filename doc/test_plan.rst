@@ -158,6 +158,66 @@ The weights change a little with retention, and rounding ``k_L`` to a 64th loses
 a 64th of a step per degree. The model check under Temperature compensation below measures
 the movement on the channel model.
 
+Per-plane shift
+~~~~~~~~~~~~~~~
+
+A read names a block and the plane that the block lies in. Dies that keep offsets per
+plane do so because the planes of one die need different offsets, so the model can give
+each plane its own share of the retention shift. With the per-plane shift on, ``F`` of a
+read on plane ``p`` of die ``d`` is multiplied by
+
+``f_plane(d, p) = 1 + 0.10 * v``
+
+with ``v`` one of -1, -1/3, +1/3 and +1. Each die holds each of the four values once, in
+an order drawn from a hash of the seed and the die, so every die has one plane at each
+of the factors 0.90, 0.967, 1.033 and 1.10.
+
+We chose a fixed spread over an independent draw per plane because a draw would leave some
+dies with their planes close together. One set of offsets would then serve the whole die,
+and a run would measure less of the feature. The size comes from the hard decoder. A TSB
+page whose levels all read 3 steps off their minimum-error points already has as many
+errors as the decoder corrects (see Temperature). Level 14 moves by about 20, 40 and 52
+steps at ``r`` = 1, 3 and 5, so planes next to each other in the order need level-14
+offsets about 1.3, 2.6 and 3.5 steps apart, and the outer two about 4, 8 and 10 steps
+apart. A read at the offsets of another plane then fails often at ``r`` = 3 and 5, while
+the most shifted plane at ``r`` = 5 stays well inside the 7-bit offset field.
+
+The blocks of one multi-plane read lie in different planes and so have different numbers,
+and their factors ``f_block`` already differ at random. The plane factor adds a part that
+is the same on every block and wordline of a plane, as a plane that sits nearer the
+die's edge would show.
+
+The shift is off unless a run names it, so every other run reads exactly as before. The
+multi-plane warm-cache runs and the top-level tests that name it turn it on. Its size and
+spread were fixed before any result of the multi-plane RTL was seen and are not tuned from
+results.
+
+The model check ``test_plane_shift`` in ``make harness-tests`` measures the shift on the
+channel alone. With the shift off, the four planes of a block must share their state
+means. With it on, every one of the first 128 dies must hold each factor once, and every
+plane must take each factor on some die. At each of ``r`` = 1, 3 and 5 the check takes 24
+dies, with one block number on all four planes so that only the plane factor differs,
+and requires that:
+
+* the summed minimum-error offsets of each plane move by its factor, within the bound of
+  the wordline profile's check;
+* level 14 of the planes with the smallest and the largest factor needs offsets at least
+  2 steps apart at ``r`` = 1 and 5 steps apart at ``r`` = 3 and 5, on every die;
+* a TSB codeword of the most shifted plane decodes at its own minimum-error offsets on
+  every die, and at ``r`` = 3 and 5 fails on most dies at the offsets of the least
+  shifted plane.
+
+It gave these figures:
+
+========= ======================= ===================== ===================================
+setting   level 14, outer planes  level 14, next planes TSB codewords read at the other
+                                                        outer plane's offsets that decode
+========= ======================= ===================== ===================================
+``r`` = 1 4.0 steps (least 3)     1.3 steps             24 of 24
+``r`` = 3 7.9 steps (least 7)     2.6 steps             0 of 24
+``r`` = 5 10.4 steps (least 9)    3.5 steps             0 of 24
+========= ======================= ===================== ===================================
+
 Read noise
 ~~~~~~~~~~
 
@@ -306,6 +366,164 @@ A decoder model never writes the buffer or reports after the decode deadline of 
 DATA_OUT. In the random fault tests 0.5% of decodes report in the last microsecond before
 that deadline, so their results often meet a job that has moved on or been aborted.
 
+Planes and multi-plane operations
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness mirrors every value that it writes to ``PLANE_CFG`` and that the block
+accepts. With ``independent`` clear, each die of the model holds one set of 15 offsets,
+which every SET_OFFSETS and RESTORE writes and every read senses, whatever plane the
+descriptor names. With it set, each plane holds a set of its own, and a SET_OFFSETS or
+RESTORE writes the plane in its TUSER. The harness's copy of the block's tracker follows
+the same rule, so it flags a SET_OFFSETS to a plane that is known to hold its offsets and a
+READ, PLANE_READ or SENSE on a plane with a level that the block cannot know.
+
+A PLANE_READ notes its plane and its member's page. A READ senses every noted plane and
+its own, each at that plane's offsets, and clears the notes. A DATA_OUT transfers its own
+plane's page from the last READ. The die model fails the run on any of these:
+
+* an op other than a PLANE_READ or READ between a PLANE_READ and its READ, such as a
+  SET_OFFSETS;
+* a PLANE_READ of a plane already noted, or a READ of a noted plane;
+* a PLANE_READ while ``independent`` is clear;
+* a DATA_OUT of a plane that the last READ did not sense, or of another page than the one
+  sensed there;
+* one multi-plane operation whose members are bound to different table banks, and any op
+  whose template bytes differ from the template of the bank that its job is bound to;
+* a READ at which a plane that it senses holds offsets other than the step offsets of the
+  job that reads that plane.
+
+The last check is the one the harness made for every READ before, that no read happens at
+other offsets than its step's, now taken on each plane. A failed or unanswered op, a
+die-invalidate and a reset clear the notes, because the die is reset after them.
+
+Every run that sets ``independent`` loads a PLANE_READ template into each bank that it
+loads. Its slots are a constant, the four row address bytes (which carry the plane, block,
+wordline and page type), the plane byte, the die's index on its channel and a second
+constant. Other runs leave the template unwritten, so that their bring-up keeps its timing.
+A PLANE_READ takes 4 to 24 cycles, as a SET_OFFSETS does, and the READ that ends a
+multi-plane operation takes the time of one READ, because the planes are sensed together.
+
+Dispatcher model
+----------------
+
+The harness sends a single read as a packet of one, with ``s_req_tlast`` set. The
+dispatcher model can also send packets of reads of one page on several planes. Its traffic
+places block ``b`` in plane ``b mod 4``, so a stripe is the four blocks ``4s`` to
+``4s + 3`` of a die and a packet reads one block of the stripe in each plane it names.
+
+A packet of the random traffic is a single read half of the time. Otherwise it draws its
+size from 2 to 4 reads, equally likely, and its die, stripe, wordline, page type and host
+bit once. Its reads name distinct planes in a
+random order, each with its own tag and codeword mask, and follow each other back to
+back. The last read carries ``s_req_tlast``. Inside a packet the model adds these
+events, each drawn per read of the packet:
+
+===================================== ======= ==============================================
+event                                 rate    form
+===================================== ======= ==============================================
+short pause                           5%      1 to ``gap`` - 1 idle cycles before the read,
+                                              none when the gap is 1 or less
+long pause                            3%      ``gap`` (at least 1) to ``gap`` + 8 idle
+                                              cycles, which end the packet before the read
+read that does not fit                10%     another die, wordline, page type or host bit,
+                                              or a plane that an earlier read of the packet
+                                              named, one of the five equally likely
+abort                                 3%      an abort before the read, of an earlier read
+                                              of the packet or of another live tag
+duplicate tag                         2%      a read whose tag is live, an earlier read's
+                                              tag or another's
+bad request                           1%      a request of a reserved kind before the read
+===================================== ======= ==============================================
+
+One packet in 20 leaves ``s_req_tlast`` clear on its last read and is followed by a long
+pause, so that it ends at its gap. One in 50 ends with an abort that carries
+``s_req_tlast``. ``gap`` is the value that the harness wrote to ``PLANE_CFG``.
+The pauses count cycles from the previous handshake, and the reference model takes the
+packet's end from the handshakes themselves, so a low ``s_req_tready`` that stretches a
+pause is judged as the block sees it.
+
+Reference model of multi-plane reads
+------------------------------------
+
+The reference model follows every transfer on ``s_req`` at its handshake, whatever its
+kind and whether or not it is dropped, and keeps packets and groups exactly as the
+interface states them:
+
+* a packet ends at a transfer with ``s_req_tlast``, when the next transfer comes more
+  than ``gap`` cycles after the last one (a gap of 0 taken as 1), and at reset;
+* the first accepted read of a packet without ``s_req_tlast`` opens a group when a slot
+  is free, and a later accepted read joins it when the group is open and the read has the
+  first member's die, wordline, page type, host bit and bank and a plane that no member
+  has;
+* the group closes at the end of its packet and at its fourth member;
+* dropped reads, aborts and reads that do not fit are never members;
+* every accepted read of a packet that is taken singly counts in ``COUNTER 28``, except the
+  first accepted read of its packet when it carries ``s_req_tlast``;
+* with ``independent`` clear no read forms a group and ``COUNTER 28`` stays at zero.
+
+A slot is held from the read that opens its group until the group has closed and then
+either the status of its last DATA_OUT has been taken on ``s_opst`` or no member is left.
+Intake takes a freed slot back a cycle or two later, which the ports do not show, so the
+model counts a slot freed in the last 8 cycles as either held or free. A first read that
+meets 128 held slots for sure is taken singly with its packet, and one that meets fewer
+for sure opens a group. A read in between leaves its packet open. The model then accepts
+its reads grouped or single and allows ``COUNTER 28`` the difference.
+
+Each member's ladder is the ladder of a single read. Its first step is the group step, so
+the model checks the offsets of the plane that the member reads, its DATA_OUT's masks and
+step number and its completion as it does for a single read's first step, and every later
+step as a single read's. From the ops on ``m_op`` the model also checks the order of the
+group step:
+
+* SET_OFFSETS of members in their order of arrival, all before the group's first
+  PLANE_READ;
+* no PLANE_READ before the group has closed;
+* PLANE_READs for the members but the last in order of arrival, then a READ for the last,
+  each member with its own plane;
+* then one DATA_OUT per member of the operation, in the same order;
+* a group left with one member reads as a single read, with SET_OFFSETS, READ and
+  DATA_OUT.
+
+The ports do not show when the group is picked, because a group that needs no
+SET_OFFSETS holds its die with no op outstanding. A member whose abort or deadline comes
+before the group's first op on ``m_op`` may therefore have left the group or stayed in
+it. The model accepts both, and checks that a member that left sends no op of the group
+step and completes ABORTED or DEADLINE, and that one that stayed completes only after its
+DATA_OUT's decodes. A member whose abort or deadline comes after that first op must stay
+to the end of the group step, and its ops must follow.
+
+The model ends a group step as the interface says for each error:
+
+* an op error ends the step of every member in it whose DATA_OUT status has not returned
+  OK, which must complete OP_ERROR, and a timeout those members with OP_TIMEOUT;
+* a member whose DATA_OUT had gone out before the error must not complete before that
+  DATA_OUT's decodes have reported or timed out;
+* a member that joined within 8 cycles of the failed op's status may have reached the
+  scheduler after the step ended, so it may complete with the error or run its first step
+  as a single read, and a member that joined after a timed-out op went out may complete
+  OP_TIMEOUT because its die is out of service;
+* a die-invalidate, which a test reports through the harness, taints the group step. A
+  member whose DATA_OUT has not gone out repeats its first read at the same offsets as a
+  single read, a member whose DATA_OUT is outstanding repeats it after that DATA_OUT's
+  decode deadline, and a member whose DATA_OUT status returned OK goes on with its ladder.
+
+With ``independent`` set, the harness's tracker copy keeps every plane apart. A RESTORE of
+a plane is an error when every level of that plane is known to be zero, and RESTOREs of one
+die with no other op between them must name increasing planes.
+
+``COUNTER 27`` is counted from the ports, one for every READ that follows a PLANE_READ on
+its die. ``COUNTER 28`` comes from the model, with the open packets as slack. Both are read
+at the end of every run that checks its counters.
+
+Two further checks run in every test. A group member must complete within its time budget
+plus twelve ``OP_TIMEOUT`` periods, ``PLANE_CFG.gap`` cycles, one decode timeout and 1 µs,
+which replaces the bound of a single read for it, and its completion after an abort must
+come within the same twelve op timeouts, gap and decode timeout. The harness also keeps,
+for each group, the handshake of the read that closed it by ``s_req_tlast`` or as its
+fourth member, the first ``m_op`` handshake of its group step, and whether every member hit
+the cache while the die was idle, from which the latency tests take the packet latency
+(see Latency).
+
 Measuring the targets
 ---------------------
 
@@ -342,6 +560,8 @@ runs                                                 cycles per microsecond
 ``latency_full``, ``latency``, ``latency_quiet``     320
 ``interp_latency``                                   320
 ``soft_ingress_full``, ``soft_ingress``              320
+``warm_cache_planes``, ``warm_cache_planes_short``     320
+``warm_cache_planes_wide``                           320
 ``throughput``                                       32
 every other top-level test                           32
 ==================================================== ======================
@@ -358,6 +578,13 @@ Latency is the number of cycles from the ``s_req`` handshake of a read to the fi
 ``m_op`` handshake that carries its context. It is recorded for every read that hits the
 history cache while its die is idle, under background op traffic on other dies. Every
 such read must meet 10 cycles. The run holds at least 1,000 such reads.
+
+A multi-plane read is one request, so its latency runs from the handshake of the read that
+closes its group (its ``s_req_tlast`` read or its fourth member) to the first ``m_op``
+handshake of its group step, and is 0 when that op went out before the close. It is
+recorded for groups whose members all hit while their die was idle, and every such group
+must meet 10 cycles. A group closed by its gap or by a transfer that is not a member has no
+bound of its own and is not recorded.
 
 Throughput
 ~~~~~~~~~~
@@ -564,6 +791,53 @@ hit and of a miss, its read at the defaults, the cache update ``v - c`` and the 
 of ``z``, with a first read past the 7-bit range and an entry of -80, a live job that
 keeps its term across writes, the fourth cycle after a write, and the readback of
 ``TEMP_CFG`` and ``DIE_TEMP``.
+
+Warm cache on multi-plane reads
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The multi-plane runs measure the warm-cache target on four-plane group reads. They turn on
+the per-plane shift, set ``PLANE_CFG`` to 0x00001001 (``independent`` set, ``gap`` 16),
+load the measurement firmware with a PLANE_READ template in its bank and use the build
+without soft read and XOR recovery, as ``warm_cache`` does.
+
+A stripe zone is one zone of the four blocks of a stripe, all aged to the setting. It is
+warmed by four packets at one wordline of the zone, one packet per page type, each with a
+read of all four codewords on every plane. A stripe zone counts as recovered when each of
+its four planes had a warming read that completed OK, trusted, after more than its first
+read.
+
+The measured reads are four-plane packets to the other wordlines of each recovered stripe
+zone, sent only after every warming read of the stripe zone has completed, each packet
+with a random page type. In every other packet each read takes one codeword, drawn per
+read, and in the others all four. Each read of a packet is one measured read, and the
+rules of ``warm_cache`` apply to it. At least 90% of the measured reads must decode on
+their first read at each of ``r`` = 1, 3 and 5, with at least 500 measured reads per
+setting and fewer recovered plane zones than cache entries. The long run
+``warm_cache_planes`` recovers 64 stripe zones per setting and sends 4 packets to each
+(1,024 measured reads), and ``warm_cache_planes_short`` in ``make test`` recovers 6 stripe
+zones and sends 3 packets to each (72 reads), needing 60 measured reads per setting.
+
+From the reference model the runs report, at each setting, how many measured reads ran in
+a group of four, in a smaller group and singly. A run fails at a setting at which fewer
+than 90% of the measured reads ran in a group of four, because its figure would then not
+measure the group read.
+
+For information, ``warm_cache_planes_wide`` is the long run with ``PLANE_CFG`` at its
+reset value 0x00001000, so the dies keep one set of offsets, the block ignores
+``s_req_tlast`` and every read runs singly. It fails only when a setting has fewer than
+500 measured reads. The two runs differ in ``independent`` alone, and the wide run's
+channel still has the per-plane shift, because the NAND does not change with the mode.
+
+Both runs report the cost of the measured reads at each setting:
+
+* READ ops per measured read, counting the READs that carry a measured read's context,
+  so that a multi-plane operation counts once, and PLANE_READ ops per measured read;
+* die busy time per measured read, the cycles from the ``m_op`` handshake of each op that
+  carries a measured read's context to the handshake of its status, summed and divided by
+  the measured reads.
+
+The values of these runs (the shift, ``PLANE_CFG``, the zones, packets and counts) were
+fixed before any result of the multi-plane RTL was seen and are not tuned from results.
 
 Valley accuracy
 ~~~~~~~~~~~~~~~
