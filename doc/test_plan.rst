@@ -562,6 +562,8 @@ runs                                                 cycles per microsecond
 ``soft_ingress_full``, ``soft_ingress``              320
 ``warm_cache_planes``, ``warm_cache_planes_short``     320
 ``warm_cache_planes_wide``                           320
+``plane_latency_full``, ``plane_latency``            320
+``plane_member_bound``                               320
 ``throughput``                                       32
 every other top-level test                           32
 ==================================================== ======================
@@ -586,12 +588,22 @@ recorded for groups whose members all hit while their die was idle, and every su
 must meet 10 cycles. A group closed by its gap or by a transfer that is not a member has no
 bound of its own and is not recorded.
 
+The packet runs are ``plane_latency_full`` in ``make measure`` (1,000 groups, 36,864-bit
+codewords) and ``plane_latency`` in ``make test`` (100 groups). Each sends packets of four
+hits to idle dies whose planes already hold the entries' offsets, so the first op is
+usually a PLANE_READ that has to wait for the close. In four packets of five a read of
+another idle die sits inside the packet without ``s_req_tlast`` and is taken singly, and
+single reads and background misses on dies 64 to 127 arrive between packets. The single
+reads that hit are held to their own 10 cycles in the same run.
+
 Throughput
 ~~~~~~~~~~
 
 All 128 dies are kept busy with ops whose status is held back. The dispatcher then
 offers a new read on every cycle. From the end of the reset sweep until the contexts run
 out, ``s_req`` must accept on every cycle that offers a read with a free tag.
+``plane_throughput`` repeats this with ``independent`` set and the 128 free tags sent as
+packets of one to four reads back to back, so groups open, fill and close on every cycle.
 
 Recovery
 ~~~~~~~~
@@ -1593,6 +1605,137 @@ test                   checks
                        non-zero term, at most 10 cycles
 ====================== ================================================================
 
+Multi-plane reads at the top level
+----------------------------------
+
+The ``plane_`` tests (``dv/top/top_plane_tests.cpp``) drive ``s_req`` through a bench of
+their own, which records the handshake cycle of every transfer and forms the packets and
+groups again from the interface's rules, apart from the reference model. From the ops on
+``m_op`` it then checks every group step once its members have completed: SET_OFFSETS of
+members in order of arrival, a PLANE_READ for each member but the last and a READ for the
+last, none of them before the close, then a DATA_OUT per member in the same order, with no
+op of another context in between. A member that completed ABORTED or DEADLINE with no op has
+left before the pick. Every op of a read carries its request's plane, and a read taken
+singly never sends a PLANE_READ. The bench counts ``COUNTER 27`` from the group steps that
+reached their READ with two or more members and ``COUNTER 28`` from its own grouping, and
+both must match exactly at the end of each test. Tests that force faults or invalidate a
+die accept a group step that ends early.
+
+Each test states its scenario to the bench, such as the group that a packet must form or a
+read that must be taken singly and counted, and fails when the traffic did not build it.
+The tests run at 32 cycles per microsecond, except the latency runs and
+``plane_member_bound``, which run at 320. Every test runs in both builds, except
+``plane_soft_member`` and ``plane_xor_member``, which need soft read and XOR recovery.
+
+======================== ================================================================
+test                     checks
+======================== ================================================================
+``plane_groups``         groups of two, three and four on idle dies, host and background,
+                         in random plane order, some with blocks that need table steps; a
+                         member exactly ``gap`` cycles after the last transfer joins and one
+                         a cycle later starts a new packet; a fifth read and a sixth behind
+                         a group closed by its fourth member; groups of one closed by the
+                         gap and by a read of another die that carries ``s_req_tlast``; a
+                         gap of 0 acting as 1, and a gap of 255 across a pause of 200 cycles
+``plane_singles``        a read of another die, wordline, page type or host bit and a read
+                         of a plane already in the group, each between two members; a
+                         duplicate tag, an abort of a free tag and a reserved kind inside a
+                         packet; a dropped first transfer; a first accepted read with
+                         ``s_req_tlast`` that is not counted; an abort of a member and a read
+                         of its tag inside the same packet
+``plane_commit``         a commit after the first, second and third read of a packet: reads
+                         bound to the new bank are taken singly and counted, and a whole
+                         packet after the commit forms a group on the new bank
+``plane_config``         ``PLANE_CFG`` after reset, all ones written and read back as
+                         0x0000FF01; in die-wide mode three packets of four run singly
+                         with no PLANE_READ and no count; writes refused while a read waits
+                         for its decodes, while a RESTORE is outstanding with no context
+                         live, in the access cycle of a read (which runs die-wide) and while
+                         an open group has lost its only member; a write taken on an idle
+                         block, with the read in the next cycle opening a group
+``plane_open_leave``     on a held die, the first member of an open packet passes its
+                         deadline (first round) or is aborted (second round) while reads of
+                         another die and aborts of a free tag keep the packet open; the
+                         member completes before the die is released, the rest of the packet
+                         joins the group, a second packet forms a group, and four more
+                         groups wait on other held dies at once
+``plane_abort_reuse``    a group of two waits on a held die with a single read behind it;
+                         its first member is aborted and its tag is sent on another die in
+                         the cycle after the completion, as a single read and as the first
+                         member of a new group; nothing of the held die moves until it is
+                         released, and then the remaining member reads as a single read
+``plane_invalidate``     a die-invalidate while the group step's first SET_OFFSETS, a
+                         PLANE_READ, the READ, the first, third and last DATA_OUT are
+                         outstanding, and after the last DATA_OUT status; members whose
+                         DATA_OUT had not gone out repeat as single reads with SET_OFFSETS
+                         first, and a member whose DATA_OUT was outstanding, with decodes
+                         that never report, repeats only after its decode deadline
+``plane_member_bound``   ops that each take close to ``OP_TIMEOUT`` and members 200 cycles
+                         apart with a gap of 255; a member whose 3 µs budget ends just
+                         after the pick, then four such members, complete DEADLINE within
+                         the group member's bound and past a single read's
+``plane_slots``          128 groups of one waiting on eight held dies; packets on held and
+                         idle dies then find no slot and all their reads are counted; 16
+                         members aborted free their slots at once and the next packet groups;
+                         after the release, packets of four group again
+``plane_restore``        ``DIE_CMD`` restore after reset restores planes 0 to 3 in order,
+                         then nothing while every level is known zero, then only the plane
+                         that a table step left non-zero; auto-restore after a group whose
+                         members pass at table steps restores exactly their planes; in
+                         die-wide mode one RESTORE names plane 0
+``plane_two_groups``     a host group, a background group, a host single read and a second
+                         host group behind a held die run host first in queue order, and a
+                         packet on a die whose group step runs waits for it
+``plane_group_faults``   an op error at a SET_OFFSETS, a PLANE_READ, the READ and the first
+                         and third DATA_OUT, timeouts at a PLANE_READ and the last DATA_OUT
+                         and a corrupt status of the READ; members whose DATA_OUT status had
+                         not returned complete with the error, the others OK, and a later
+                         group on the die sets every member's offsets again
+``plane_reset``          reset with two reads of a packet taken, a group waiting and one in
+                         its step; ``PLANE_CFG`` and counters 27 and 28 read in the first
+                         cycle after reset; firmware and ``PLANE_CFG`` written during the
+                         sweep; a packet offered from the first cycle groups its own reads
+``plane_soft_member``    a member of a group of three whose hard decodes fail passes in the
+                         soft read, on its own plane and with no further PLANE_READ, as the
+                         middle and as the last member
+``plane_xor_member``     a member whose hard and soft decodes fail is rebuilt by XOR while a
+                         packet on a die of its stripe is held open, and the member reads
+                         taken in meanwhile never join that packet's group
+``plane_random``         random packets of one to five reads with reads that do not fit,
+                         duplicate tags, aborts of live tags, bad requests, short budgets,
+                         pauses around the gap and packets ended by the gap, with
+                         backpressure on ``m_op`` and ``m_cpl``
+``plane_random_faults``  the same with four times the plan's fault rates: stalls, timeouts,
+                         corrupt and late statuses, op errors and late decodes
+``plane_latency``        packet latency, see Latency
+``plane_throughput``     one request per cycle with packets, see Throughput
+======================== ================================================================
+
+The measurement runs ``warm_cache_planes``, ``warm_cache_planes_short`` and
+``warm_cache_planes_wide`` use the same bench and are described under Warm cache on
+multi-plane reads.
+
+Together the tests reach the ``plane_`` cover points of the table below, as follows:
+
+* ``plane_groups``: ``plane_group_two``, ``plane_group_three``, ``plane_group_four``,
+  ``plane_group_one``, ``plane_close_last``, ``plane_close_fourth``, ``plane_close_gap``,
+  ``plane_single_closed``, ``plane_set_offsets_open`` and ``plane_wait_close``;
+* ``plane_singles``: ``plane_single_die``, ``plane_single_wordline``,
+  ``plane_single_page_type``, ``plane_single_host``, ``plane_single_plane`` and
+  ``plane_member_abort_held``;
+* ``plane_commit``: ``plane_single_bank``;
+* ``plane_slots``: ``plane_slots_full``, ``plane_single_no_slot`` and
+  ``plane_group_empty_free``;
+* ``plane_open_leave``: ``plane_member_leave_open``;
+* ``plane_invalidate``: ``plane_taint_before_data_out`` and ``plane_taint_data_out``;
+* ``plane_group_faults``: ``plane_error_in_step`` and ``plane_timeout_in_step``;
+* ``plane_restore``: ``plane_restore_per_plane`` and ``plane_restore_none``;
+* ``plane_config``: ``plane_cfg_refused``, ``plane_cfg_refused_read``,
+  ``plane_packet_ignored`` and ``plane_group_empty_close``;
+* ``plane_xor_member``: ``plane_xor_in_packet``;
+* ``plane_reset``: ``plane_reset_in_packet``;
+* ``plane_throughput``: ``plane_all_dies_busy``.
+
 Cover points
 ------------
 
@@ -1717,6 +1860,40 @@ name                                     meaning
 ``die_temp_one_word_twice_in_flight``    two pending ``DIE_TEMP`` writes to one word
 ``die_temp_write_past_die_count``        a write to a word that holds a die at or above ``DIE_COUNT``
 ``temp_coefficient_refused``             a coefficient write refused while the shadow bank is busy
+``plane_group_two``                      a multi-plane operation of two members ends with its READ
+``plane_group_three``                    the same with three members
+``plane_group_four``                     the same with four members
+``plane_group_one``                      a group left with one member issues a READ with no PLANE_READ
+``plane_close_last``                     a group closes at the ``s_req_tlast`` of its packet
+``plane_close_fourth``                   a group closes when its fourth member joins
+``plane_close_gap``                      a group closes when ``PLANE_CFG.gap`` cycles pass without a transfer
+``plane_single_die``                     a read of a packet is taken singly for another die
+``plane_single_wordline``                the same for another wordline
+``plane_single_page_type``               the same for another page type
+``plane_single_host``                    the same for another host bit
+``plane_single_bank``                    the same for another bound table bank
+``plane_single_plane``                   the same for a plane that a member of the group has
+``plane_single_closed``                  the same because the group has closed at its fourth member
+``plane_single_no_slot``                 a packet's first read finds no free group slot
+``plane_slots_full``                     all 128 group slots are held
+``plane_set_offsets_open``               a SET_OFFSETS of a group step goes out while its group is open
+``plane_wait_close``                     a group holds its die with no op outstanding while it waits for its close
+``plane_member_leave_open``              a member leaves its group before the pick while the group is open
+``plane_group_empty_close``              an open group whose members have all left closes and frees its slot
+``plane_group_empty_free``               a closed group whose last member leaves frees its slot at once
+``plane_member_abort_held``              an abort of a member arrives after its group holds the die
+``plane_taint_before_data_out``          a die-invalidate taints a group step before its first DATA_OUT
+``plane_taint_data_out``                 a die-invalidate taints a group step with a DATA_OUT outstanding
+``plane_error_in_step``                  an op error ends a group step
+``plane_timeout_in_step``                an op timeout ends a group step
+``plane_restore_per_plane``              a RESTORE of one plane is issued with ``PLANE_CFG.independent`` set
+``plane_restore_none``                   a ``DIE_CMD`` restore finds every level known zero and sends no op
+``plane_cfg_refused``                    a ``PLANE_CFG`` write is refused
+``plane_cfg_refused_read``               a ``PLANE_CFG`` write is refused for a read in its access cycle
+``plane_packet_ignored``                 a transfer without ``s_req_tlast`` is taken while ``independent`` is clear
+``plane_xor_in_packet``                  an XOR member read is taken in while a packet is open
+``plane_reset_in_packet``                a reset arrives while a packet is open
+``plane_all_dies_busy``                  a packet's read is accepted while all 128 dies are busy
 ======================================== ==============================================================
 
 Each cover point is a ``cover property`` of the same name in a bound checker
