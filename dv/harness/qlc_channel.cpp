@@ -40,6 +40,7 @@ constexpr uint64_t kTagBlock = 4;
 constexpr uint64_t kTagZone = 5;
 constexpr uint64_t kTagWordline = 6;
 constexpr uint64_t kTagJitter = 7;
+constexpr uint64_t kTagPlane = 8;
 
 uint64_t wordlineKey(unsigned die, unsigned plane, unsigned block, unsigned wordline) {
   return (uint64_t(die) << 48) ^ (uint64_t(plane) << 44) ^ (uint64_t(block) << 20) ^ wordline;
@@ -166,6 +167,20 @@ double QlcChannel::profileFactor(unsigned wordline) const {
   return 1.0 + kProfileSlope * (2.0 * double(wordline) / last - 1.0);
 }
 
+// Every die has one plane at each of the four factors, so the planes of a wordline always
+// spread over the whole range.
+double QlcChannel::planeFactor(unsigned die, unsigned plane) const {
+  if (settings_.plane_variation == 0.0) return 1.0;
+  std::array<unsigned, kPlanes> rank = {0, 1, 2, 3};
+  uint64_t draw = hashOf({settings_.seed, kTagPlane, die});
+  for (unsigned n = kPlanes - 1; n > 0; --n) {
+    std::swap(rank[n], rank[draw % (n + 1)]);
+    draw /= n + 1;
+  }
+  const double position = -1.0 + 2.0 * double(rank[plane & 3]) / double(kPlanes - 1);
+  return 1.0 + settings_.plane_variation * position;
+}
+
 // BLOCK STATE
 uint64_t QlcChannel::blockKey(unsigned die, unsigned block) const {
   return (uint64_t(die) << 32) | block;
@@ -266,7 +281,8 @@ double QlcChannel::stateMean(const QlcAddress& address, unsigned state) const {
   const double wordline_factor =
       1.0 + s.wordline_variation *
                 signedUniform(hashOf({s.seed, kTagWordline, die, blk, address.wordline}));
-  const double factor = block_factor * zone_factor * wordline_factor * profileFactor(address.wordline);
+  const double factor = block_factor * zone_factor * wordline_factor * profileFactor(address.wordline) *
+                        planeFactor(address.die, address.plane);
   const double jitter =
       s.level_jitter * signedUniform(hashOf({s.seed, kTagJitter, die, blk, state}));
   double mean = s.state_mean[0] + s.erased_shift * age * factor;

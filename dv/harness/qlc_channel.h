@@ -15,6 +15,8 @@ constexpr unsigned kCodewordsPerPage = 4;
 constexpr int kOffsetMin = -64;
 constexpr int kOffsetMax = 63;
 constexpr double kProfileSlope = 0.30;
+constexpr unsigned kPlanes = 4;
+constexpr double kPlaneVariation = 0.10;  // per-plane shift of the multi-plane runs
 
 using LevelOffsets = std::array<int8_t, kQlcLevels>;
 
@@ -54,6 +56,9 @@ struct QlcSettings {
   // Within-zone profile: the shift factor of wordline w is multiplied by
   // 1 + kProfileSlope * (2 * w / (wordlines_per_block - 1) - 1)
   bool wordline_profile = false;
+  // Per-plane shift: the four planes of a die scale the shift factor by 1 + plane_variation
+  // times -1, -1/3, +1/3 and +1, in an order drawn per die. 0 leaves it off.
+  double plane_variation = 0.0;
   double level_jitter = 1.0;         // +-DAC steps per die, block and state
 
   double read_noise_sigma = 1.5;  // per read, DAC steps
@@ -113,6 +118,7 @@ class QlcChannel {
   unsigned codewordWords() const { return (settings_.codeword_bits + 63) / 64; }
   unsigned zoneOf(unsigned wordline) const;
   double profileFactor(unsigned wordline) const;
+  double planeFactor(unsigned die, unsigned plane) const;
 
   // LEVEL MAP
   unsigned levelPageType(unsigned level) const { return level_page_[level]; }

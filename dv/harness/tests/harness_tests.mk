@@ -6,7 +6,7 @@ HARNESS_MODELS := $(HARNESS_DIR)/ldpc.cpp $(HARNESS_DIR)/qlc_channel.cpp
 HARNESS_HEADERS := $(HARNESS_DIR)/ldpc.h $(HARNESS_DIR)/qlc_channel.h \
   $(HARNESS_DIR)/tests/test_check.h
 HARNESS_TESTS := test_ldpc test_channel test_retention_setting test_valley_study test_wordline_profile test_interpolation \
-  test_temperature
+  test_temperature test_plane_shift
 HARNESS_BINARIES := $(addprefix $(HARNESS_BUILD)/,$(HARNESS_TESTS))
 
 .PHONY: harness-tests
