@@ -511,6 +511,14 @@ With ``independent`` set, the harness's tracker copy keeps every plane apart. A 
 a plane is an error when every level of that plane is known to be zero, and RESTOREs of one
 die with no other op between them must name increasing planes.
 
+The model's packets and groups are checked on their own by ``test_packets`` in
+``make harness-tests``, which feeds it transfers at chosen cycles: groups of two to four,
+every kind of read that does not fit, a transfer exactly ``gap`` cycles after the last one
+and one a cycle later for gaps of 16, 3 and 0, dropped requests and aborts inside packets,
+``s_req_tlast`` on an abort, a fifth read, a read of the other bank, 128 held slots and the
+return of one, the order checks of a group step, aborts before and after its first op and
+an op error with a member that joined just before it.
+
 ``COUNTER 27`` is counted from the ports, one for every READ that follows a PLANE_READ on
 its die. ``COUNTER 28`` comes from the model, with the open packets as slack. Both are read
 at the end of every run that checks its counters.

@@ -397,6 +397,14 @@ void RefModel::reset() {
   interp = InterpTally();
   prediction_clamps = 0;
   prediction_clamps_open = 0;
+  packet_ = Packet();
+  groups_.clear();
+  plane_singles = 0;
+  plane_singles_open = 0;
+  groups_opened = 0;
+  groups_open_slot = 0;
+  group_log.clear();
+  group_errors.clear();
 }
 
 // WORDLINE INTERPOLATION
@@ -541,14 +549,19 @@ bool RefModel::registerRead(uint16_t address, uint32_t& value, bool& slverr) con
   value = 0;
   slverr = false;
   const bool unmapped =
-      (address >= 0x0ec && address < reg::kDieTemp) || (address >= reg::kDieTempEnd && address < reg::kRetry);
-  const bool temperature = address == reg::kTempCfg || (address >= reg::kDieTemp && address < reg::kDieTempEnd);
-  if (unmapped || (temperature && (address & 3))) {
+      (address >= 0x0f4 && address < reg::kDieTemp) || (address > reg::kPlaneCfg && address < reg::kRetry);
+  const bool covered = address == reg::kTempCfg || address == reg::kPlaneCfg ||
+                       (address >= reg::kDieTemp && address < reg::kDieTempEnd);
+  if (unmapped || (covered && (address & 3))) {
     slverr = true;
     return true;
   }
   if (address == reg::kTempCfg) {
     value = config.temp_cfg;
+    return true;
+  }
+  if (address == reg::kPlaneCfg) {
+    value = config.plane_cfg;
     return true;
   }
   if (address >= reg::kDieTemp && address < reg::kDieTempEnd) {
@@ -591,6 +604,19 @@ JobModel* RefModel::job(unsigned tag) {
 
 // INTAKE
 RefModel::Intake RefModel::request(const Request& request, uint64_t cycle, uint64_t usec) {
+  tick(cycle, usec);
+  packet_.open = true;
+  const Intake result = intake(request, cycle, usec);
+  const bool member = result == Intake::kAccepted && groupRead(request.tag, request.last, cycle);
+  packet_.last = cycle;
+  if (request.last) {
+    if (member && packet_.group >= 0) groups_[unsigned(packet_.group)].closing_read = cycle;
+    endPacket(cycle, GroupClose::kLast);
+  }
+  return result;
+}
+
+RefModel::Intake RefModel::intake(const Request& request, uint64_t cycle, uint64_t usec) {
   if (request.kind == kKindAbort) {
     JobModel* live_job = job(request.tag);
     if (!live_job) {
@@ -1491,7 +1517,7 @@ std::string RefModel::onCompletion(const Completion& c, uint64_t cycle, uint64_t
       if (!accepted) why = "OP_TIMEOUT with no fault on its ops or die";
       break;
     case kOpError:
-      accepted = j->op_error && hit_possible;
+      accepted = (j->op_error || j->op_error_open) && hit_possible;
       if (!accepted) why = "OP_ERROR with no failed op";
       break;
     default:
@@ -1526,6 +1552,7 @@ std::string RefModel::onCompletion(const Completion& c, uint64_t cycle, uint64_t
   if (accepted && !c.reserved_clear) accepted = false;
   if (accepted && matched && c.status == kOk) applyUpdate(*j, *matched, cycle);
   ++count[kCntCompletions];
+  groupCompletion(c, cycle);
 
   // A hit whose method is past the first read handed its step at the defaults to the scheduler
   if (c.hit && c.method != kMethodFirst && c.method != kMethodNone && defaultsClamp(*j)) ++prediction_clamps;
@@ -1538,6 +1565,370 @@ std::string RefModel::onCompletion(const Completion& c, uint64_t cycle, uint64_t
   }
   jobs_.erase(c.tag);
   return "";
+}
+
+// MULTI-PLANE READS
+void RefModel::tick(uint64_t cycle, uint64_t usec) {
+  now_usec_ = usec;
+  if ((cycle & 63) == 0) retireGroups(cycle);
+  if (packet_.open && cycle > packet_.last + config.planeGap()) {
+    endPacket(packet_.last + config.planeGap(), GroupClose::kGap);
+  }
+}
+
+PlaneGroup* RefModel::groupOf(unsigned tag) {
+  JobModel* j = job(tag);
+  if (!j || j->group < 0) return nullptr;
+  auto it = groups_.find(unsigned(j->group));
+  return it == groups_.end() ? nullptr : &it->second;
+}
+
+// Membership of an accepted read, decided at its handshake. Returns true when the read
+// opened or joined the packet's group.
+bool RefModel::groupRead(unsigned tag, bool last, uint64_t cycle) {
+  if (!config.planeIndependent()) return false;
+  JobModel& j = jobs_[tag];
+  const Request& r = j.request;
+  if (!packet_.first_read) {
+    packet_.first_read = true;
+    if (last) return false;
+    unsigned sure = 0;
+    unsigned most = 0;
+    slotsHeld(cycle, sure, most);
+    if (sure >= kGroupSlots) {
+      ++plane_singles;
+      return false;
+    }
+    PlaneGroup g;
+    g.id = next_group_++;
+    g.die = r.die;
+    g.wordline = r.wordline;
+    g.page_type = r.page_type;
+    g.bank = j.bank;
+    g.host = r.host;
+    g.certain = most < kGroupSlots;
+    g.open_cycle = cycle;
+    GroupMember m;
+    m.tag = tag;
+    m.plane = r.plane;
+    m.join_cycle = cycle;
+    m.hit = !j.lookup_open && !j.ladders.empty() && j.ladders.front().hit;
+    m.open = !g.certain;
+    m.maybe_done = m.open;
+    g.members.push_back(m);
+    if (!g.certain) {
+      ++plane_singles_open;
+      ++groups_open_slot;
+    }
+    ++groups_opened;
+    j.group = int(g.id);
+    j.grouped = true;
+    j.place = 0;
+    packet_.group = int(g.id);
+    groups_[g.id] = g;
+    return true;
+  }
+
+  auto it = packet_.group >= 0 ? groups_.find(unsigned(packet_.group)) : groups_.end();
+  if (it == groups_.end() || it->second.closed()) {
+    ++plane_singles;
+    return false;
+  }
+  PlaneGroup& g = it->second;
+  bool plane_taken = false;
+  bool plane_open = false;  // taken only by members that may have left
+  for (const GroupMember& m : g.members) {
+    if (m.plane != r.plane) continue;
+    if (m.open || m.maybe_done || m.left || m.done) {
+      plane_open = true;
+    } else {
+      plane_taken = true;
+    }
+  }
+  const bool fits = g.die == r.die && g.wordline == r.wordline && g.page_type == r.page_type && g.host == r.host &&
+                    g.bank == j.bank && !plane_taken;
+  if (!fits) {
+    ++plane_singles;
+    return false;
+  }
+  GroupMember m;
+  m.tag = tag;
+  m.plane = r.plane;
+  m.join_cycle = cycle;
+  m.hit = !j.lookup_open && !j.ladders.empty() && j.ladders.front().hit;
+  m.open = !g.certain || plane_open || g.close_open;
+  m.maybe_done = m.open;
+  if (m.open) ++plane_singles_open;
+  j.group = int(g.id);
+  j.grouped = true;
+  j.place = unsigned(g.members.size());
+  g.members.push_back(m);
+  if (g.members.size() == kPlaneGroupMembers) {
+    bool all_certain = true;
+    for (const GroupMember& member : g.members) all_certain &= !member.open;
+    if (all_certain) {
+      g.closing_read = cycle;
+      closeGroup(g, cycle, GroupClose::kFourth);
+      return true;
+    }
+    g.close_open = true;
+  }
+  return true;
+}
+
+void RefModel::endPacket(uint64_t cycle, GroupClose cause) {
+  if (packet_.group >= 0) {
+    auto it = groups_.find(unsigned(packet_.group));
+    if (it != groups_.end() && !it->second.closed()) closeGroup(it->second, cycle, cause);
+  }
+  packet_ = Packet();
+}
+
+void RefModel::closeGroup(PlaneGroup& group, uint64_t cycle, GroupClose cause) {
+  group.close = cause;
+  group.close_cycle = cycle;
+  if (cause != GroupClose::kLast && cause != GroupClose::kFourth) group.closing_read = 0;
+}
+
+// The pick is not seen at the ports, so a member whose abort or deadline came before the
+// group's first op may have left, and any later one stays.
+void RefModel::markMayLeave(PlaneGroup& group) {
+  for (GroupMember& m : group.members) {
+    const JobModel* j = job(m.tag);
+    if (!j || m.done) continue;
+    if (j->abort_seen || now_usec_ + 1 >= j->deadline_usec) {
+      m.may_leave = true;
+      m.maybe_done = true;
+    }
+  }
+}
+
+std::string RefModel::onGroupOp(unsigned tag, unsigned type, uint64_t cycle) {
+  JobModel* j = job(tag);
+  PlaneGroup* g = groupOf(tag);
+  if (j && !g && type == kOpPlaneRead) return "tag " + std::to_string(tag) + ": PLANE_READ of a read in no group";
+  if (!j || !g || type == kOpSense || type == kOpRestore) return "";
+  GroupMember& m = g->members[j->place];
+  if (m.done || m.left || g->ended || g->loose) return "";
+  // A read that may have been taken singly shows its membership only by a PLANE_READ, or by
+  // a READ or DATA_OUT that continues the group's operation
+  if (m.open) {
+    const bool grouped = type == kOpPlaneRead || (type == kOpRead && !g->operation.empty()) ||
+                         (type == kOpDataOut && m.in_operation);
+    if (!grouped) {
+      if (type == kOpRead) {
+        m.left = true;
+        m.maybe_done = true;
+      }
+      return "";
+    }
+  }
+  if (!g->first_op) {
+    g->first_op = true;
+    g->first_op_cycle = cycle;
+    markMayLeave(*g);
+  }
+  std::ostringstream text;
+  text << "tag " << tag << " (group on die " << g->die << ", member " << j->place << "): ";
+  switch (type) {
+    case kOpSetOffsets:
+      if (!g->operation.empty()) return text.str() + "SET_OFFSETS after the group's first PLANE_READ";
+      if (int(j->place) <= g->last_set_place) return text.str() + "SET_OFFSETS of members out of their order of arrival";
+      g->last_set_place = int(j->place);
+      m.set_offsets = true;
+      return "";
+    case kOpPlaneRead:
+    case kOpRead: {
+      const char* name = type == kOpRead ? "READ" : "PLANE_READ";
+      if (g->read) return text.str() + name + " after the group's READ";
+      if (!g->closed() && !g->close_open) return text.str() + name + " before the group closed";
+      if (!g->operation.empty() && j->place <= g->operation.back()) {
+        return text.str() + name + " out of the members' order of arrival";
+      }
+      g->operation.push_back(j->place);
+      m.in_operation = true;
+      if (type == kOpPlaneRead) return "";
+      g->read = true;
+      // Members certain to be in the group must be in its operation, and the others left it
+      std::string why;
+      for (GroupMember& other : g->members) {
+        if (other.in_operation || other.done) continue;
+        if (!other.open && !other.may_leave && why.empty()) {
+          why = text.str() + "READ leaves member tag " + std::to_string(other.tag) + " out of the operation";
+        }
+        other.left = true;
+        other.maybe_done = true;
+      }
+      return why;
+    }
+    case kOpDataOut:
+      if (!g->read) return text.str() + "DATA_OUT before the group's READ";
+      if (g->data_outs >= g->operation.size() || g->operation[g->data_outs] != j->place) {
+        return text.str() + "DATA_OUT out of the operation's order";
+      }
+      ++g->data_outs;
+      m.data_out = true;
+      return "";
+    default:
+      return "";
+  }
+}
+
+void RefModel::onGroupStatus(unsigned tag, unsigned type, bool ok, uint64_t cycle) {
+  JobModel* j = job(tag);
+  PlaneGroup* g = groupOf(tag);
+  if (!j || !g || g->ended) return;
+  GroupMember& self = g->members[j->place];
+  if (self.done || self.left || g->loose) return;
+  if (ok) {
+    if (type == kOpDataOut && self.data_out) {
+      self.done = true;
+      self.done_cycle = cycle;
+    }
+    return;
+  }
+  // An op error ends the step of every member whose DATA_OUT status has not returned OK
+  g->ended = true;
+  for (GroupMember& m : g->members) {
+    if (m.done || m.left) continue;
+    JobModel* member = job(m.tag);
+    if (!member) continue;
+    if (m.join_cycle + kJoinWindow < cycle) {
+      member->op_error = true;
+    } else if (m.join_cycle <= cycle + kJoinWindow) {
+      member->op_error_open = true;
+    }
+    if (m.data_out) {
+      m.maybe_done = true;
+    } else {
+      m.done = true;
+      m.done_cycle = cycle;
+    }
+  }
+}
+
+void RefModel::onGroupTimeout(unsigned tag, uint64_t cycle) {
+  PlaneGroup* g = groupOf(tag);
+  if (!g || g->ended) return;
+  g->ended = true;
+  for (GroupMember& m : g->members) {
+    if (m.done || m.left) continue;
+    JobModel* member = job(m.tag);
+    if (member && m.join_cycle <= cycle && !m.open) member->op_fault = true;
+    m.maybe_done = true;
+  }
+}
+
+std::vector<std::pair<unsigned, bool>> RefModel::taintGroups(unsigned die, uint64_t) {
+  std::vector<std::pair<unsigned, bool>> tainted;
+  for (auto& entry : groups_) {
+    PlaneGroup& g = entry.second;
+    if (g.die != die || g.ended) continue;
+    bool pending = false;
+    for (const GroupMember& m : g.members) pending |= !m.done && !m.left;
+    if (!pending) continue;
+    if (!g.first_op) {
+      // It may hold the die with no op outstanding, or still wait for it
+      g.loose = true;
+      continue;
+    }
+    g.ended = true;
+    for (GroupMember& m : g.members) {
+      if (m.done || m.left) continue;
+      tainted.push_back({m.tag, m.set_offsets || m.in_operation});
+      m.maybe_done = true;
+    }
+  }
+  return tainted;
+}
+
+void RefModel::slotsHeld(uint64_t cycle, unsigned& sure, unsigned& most) {
+  retireGroups(cycle);
+  sure = 0;
+  most = 0;
+  for (const auto& entry : groups_) {
+    const PlaneGroup& g = entry.second;
+    bool all_done = g.closed();
+    bool all_maybe = g.closed() || g.close_open;
+    for (const GroupMember& m : g.members) {
+      all_done &= m.done;
+      all_maybe &= m.done || m.maybe_done;
+    }
+    ++most;
+    if (g.certain && !all_done && !all_maybe) ++sure;
+  }
+}
+
+// A group is freed for sure once it has closed and every member is done, plus the cycles
+// that the slot takes to return
+void RefModel::retireGroups(uint64_t cycle) {
+  for (auto it = groups_.begin(); it != groups_.end();) {
+    const PlaneGroup& g = it->second;
+    bool all_done = g.closed();
+    uint64_t last = g.close_cycle;
+    for (const GroupMember& m : g.members) {
+      all_done &= m.done;
+      last = std::max(last, m.done_cycle);
+    }
+    if (!all_done || last + kSlotReturn > cycle) {
+      ++it;
+      continue;
+    }
+    GroupRecord record;
+    record.die = g.die;
+    record.members = unsigned(g.members.size());
+    record.operation = unsigned(g.operation.size());
+    record.close = g.close;
+    record.closing_read = g.closing_read;
+    record.first_op = g.first_op;
+    record.first_op_cycle = g.first_op_cycle;
+    record.die_idle = g.die_idle;
+    record.ended = g.ended || g.loose;
+    record.all_hit = true;
+    for (const GroupMember& m : g.members) {
+      record.all_hit &= m.hit;
+      JobModel* j = job(m.tag);
+      if (j && j->group == int(g.id)) j->group = -1;
+    }
+    group_log.push_back(record);
+    it = groups_.erase(it);
+  }
+}
+
+int RefModel::planeConfigRefused(uint64_t cycle) {
+  if (!jobs_.empty()) return 1;
+  unsigned sure = 0;
+  unsigned most = 0;
+  slotsHeld(cycle, sure, most);
+  if (sure > 0) return 1;
+  return most > 0 ? 2 : 0;
+}
+
+void RefModel::groupCompletion(const Completion& c, uint64_t cycle) {
+  JobModel* j = job(c.tag);
+  PlaneGroup* g = groupOf(c.tag);
+  if (!j || !g) return;
+  GroupMember& m = g->members[j->place];
+  if (!m.done && !g->ended && !g->loose && !m.open) {
+    const bool stopped = c.status == kAborted || c.status == kDeadline;
+    const bool fault = c.status == kOpTimeout || c.status == kOpError;
+    std::ostringstream text;
+    text << "tag " << c.tag << " (group on die " << g->die << ", member " << j->place << ") completed "
+         << statusName(c.status);
+    if (m.in_operation && !m.data_out && !fault) {
+      group_errors.push_back(text.str() + " inside its group step before its DATA_OUT");
+    } else if (!m.in_operation && !m.may_leave && !fault && g->first_op) {
+      group_errors.push_back(text.str() + " after its group was picked, without its ops");
+    } else if ((m.left || !g->first_op) && !stopped && !fault) {
+      group_errors.push_back(text.str() + " without the first step of its group");
+    }
+  }
+  if (!m.done) {
+    m.done = true;
+    m.done_cycle = cycle;
+  }
+  j->group = -1;
+  retireGroups(cycle);
 }
 
 }  // namespace rrm_dv

@@ -28,6 +28,7 @@ struct TableBank {
   std::array<LevelMapEntry, kQlcLevels> level_map{};
   std::array<std::vector<Slot>, 8> templates;
   std::array<int, kQlcLevels> temp_coef{};  // k_L, 1/64 step per degree
+  std::vector<Slot> plane_read;             // PLANE_READ template
 
   std::vector<unsigned> pageLevels(unsigned page_type) const;
 };
@@ -49,6 +50,7 @@ struct ScalarConfig {
   unsigned wl_last = 1023;
   unsigned interp_cfg = 0x200;
   unsigned temp_cfg = 0x1900;
+  unsigned plane_cfg = 0x1000;
   unsigned die_count = 128;  // DIE_COUNT of the build
   std::array<int, 128> die_temp;
 
@@ -60,6 +62,8 @@ struct ScalarConfig {
   unsigned valleySteerReads() const { return (valley_cfg >> 12) & 7u; }
   int valleyFirstJump() const { return (valley_cfg >> 16) & 15u ? int((valley_cfg >> 16) & 15u) : 1; }
   int valleyLargestJump() const { return (valley_cfg >> 24) & 15u ? int((valley_cfg >> 24) & 15u) : 1; }
+  bool planeIndependent() const { return plane_cfg & 1u; }
+  unsigned planeGap() const { return (plane_cfg >> 8) & 0xffu ? (plane_cfg >> 8) & 0xffu : 1u; }
 };
 
 // ZONE0 to ZONE2, WL_LAST, INTERP_CFG, TEMP_CFG and DIE_TEMP as a request sees them. A write
@@ -348,6 +352,78 @@ struct JobModel {
   Interpolation interpolation;
   int temp_delta = 0;  // T_die - T_ref as sampled, 0 when disabled
   WideLevels term{};   // c_L of every level, kept until the job completes
+  int group = -1;      // multi-plane group while the job is one of its members
+  bool grouped = false;  // it joined a group, which lengthens its completion bound
+  unsigned place = 0;  // order of arrival in the group
+  bool op_error_open = false;  // joined about when its group step failed, so OP_ERROR is allowed
+};
+
+// MULTI-PLANE READS
+constexpr unsigned kGroupSlots = 128;
+constexpr unsigned kPlaneGroupMembers = 4;
+// Cycles from a slot's release to the cycle in which intake can surely allocate it again
+constexpr uint64_t kSlotReturn = 16;
+// A read that joins this close to the status that ends its group step may reach the
+// scheduler before or after the end
+constexpr uint64_t kJoinWindow = 8;
+
+struct GroupMember {
+  unsigned tag = 0;
+  unsigned plane = 0;
+  uint64_t join_cycle = 0;
+  bool open = false;          // the read may have joined or been taken singly
+  bool hit = false;           // its lookup hit for sure
+  bool may_leave = false;     // an abort or deadline came before the group's first op
+  bool left = false;          // it left before the group's READ
+  bool set_offsets = false;   // a SET_OFFSETS of the group step carried it
+  bool in_operation = false;  // its PLANE_READ or READ went out
+  bool data_out = false;      // its DATA_OUT went out
+  bool done = false;          // no longer in the group, for sure
+  bool maybe_done = false;    // it may have left already
+  uint64_t done_cycle = 0;
+};
+
+enum class GroupClose : unsigned { kOpen, kLast, kFourth, kGap, kReset };
+
+struct PlaneGroup {
+  unsigned id = 0;
+  unsigned die = 0;
+  unsigned wordline = 0;
+  unsigned page_type = 0;
+  unsigned bank = 0;
+  bool host = true;
+  bool certain = true;  // its slot was free for sure, so the group exists
+  std::vector<GroupMember> members;
+  uint64_t open_cycle = 0;
+  GroupClose close = GroupClose::kOpen;
+  bool close_open = false;    // an open member may have been its fourth, which closes it
+  uint64_t close_cycle = 0;
+  uint64_t closing_read = 0;  // handshake of its s_req_tlast member or fourth member, 0 if none
+  bool first_op = false;
+  uint64_t first_op_cycle = 0;
+  int last_set_place = -1;
+  std::vector<unsigned> operation;  // places in PLANE_READ and READ order
+  bool read = false;
+  size_t data_outs = 0;
+  bool ended = false;  // the step ended on an error, a timeout or a die-invalidate
+  bool loose = false;  // a die-invalidate may have met it before its first op
+  bool die_idle = false;
+
+  bool closed() const { return close != GroupClose::kOpen; }
+};
+
+// A group as it was freed
+struct GroupRecord {
+  unsigned die = 0;
+  unsigned members = 0;
+  unsigned operation = 0;  // members read by its multi-plane operation
+  GroupClose close = GroupClose::kOpen;
+  uint64_t closing_read = 0;
+  bool first_op = false;
+  uint64_t first_op_cycle = 0;
+  bool all_hit = false;
+  bool die_idle = false;
+  bool ended = false;
 };
 
 class RefModel {
@@ -416,9 +492,9 @@ class RefModel {
   // Zone of a wordline under the latest register writes
   unsigned zoneOf(unsigned wordline) const;
 
-  // Read of a register offset that these models cover (TEMP_CFG, DIE_TEMP and the unmapped
-  // ranges 0x0EC to 0x0FC and 0x180 to 0x3FFC) under the latest writes. Returns false for
-  // any other offset.
+  // Read of a register offset that these models cover (TEMP_CFG, DIE_TEMP, PLANE_CFG and the
+  // unmapped ranges 0x0F4 to 0x0FC and 0x184 to 0x3FFC) under the latest writes. Returns
+  // false for any other offset.
   bool registerRead(uint16_t address, uint32_t& value, bool& slverr) const;
   // A write of TEMP_CFG or DIE_TEMP into config, false for any other offset. The caller
   // passes its APB access cycle on to intakeWrite.
@@ -461,6 +537,34 @@ class RefModel {
   // defaults when its step is handed to the scheduler, which the completion's method shows.
   uint64_t prediction_clamps = 0;
   uint64_t prediction_clamps_open = 0;  // lookups whose outcomes disagree on the clamp
+
+  // MULTI-PLANE READS
+  // Packets end and groups close by their gap as time passes
+  void tick(uint64_t cycle, uint64_t usec);
+  PlaneGroup* groupOf(unsigned tag);
+  const std::map<unsigned, PlaneGroup>& groups() const { return groups_; }
+  // An op of a live job's step on m_op. Returns an empty string or the reason for a mismatch.
+  std::string onGroupOp(unsigned tag, unsigned type, uint64_t cycle);
+  // A status taken for an op of a group member, OK or failed
+  void onGroupStatus(unsigned tag, unsigned type, bool ok, uint64_t cycle);
+  // An op of a member's group step that will time out, at its issue
+  void onGroupTimeout(unsigned tag, uint64_t cycle);
+  // A die-invalidate while a group may hold the die. Returns the members whose step it
+  // taints, each with whether an op of its step had gone out.
+  std::vector<std::pair<unsigned, bool>> taintGroups(unsigned die, uint64_t cycle);
+  // Slots held for sure, and held or about to return
+  void slotsHeld(uint64_t cycle, unsigned& sure, unsigned& most);
+  // Whether a PLANE_CFG write in this cycle is refused for the jobs and slots: 0 accepted,
+  // 1 refused, 2 either. The dies' ops are the caller's.
+  int planeConfigRefused(uint64_t cycle);
+  void planeConfigWrite(uint32_t value) { config.plane_cfg = value & reg::kPlaneCfgFields; }
+
+  uint64_t plane_singles = 0;       // COUNTER 28
+  uint64_t plane_singles_open = 0;  // reads that it may or may not count
+  uint64_t groups_opened = 0;
+  uint64_t groups_open_slot = 0;    // first reads whose slot was open
+  std::vector<GroupRecord> group_log;
+  std::vector<std::string> group_errors;  // mismatches found outside an op, for the harness to report
 
   bool live(unsigned tag) const { return jobs_.count(tag) != 0; }
   JobModel* job(unsigned tag);
@@ -507,6 +611,24 @@ class RefModel {
   void valleyOffsets(Ladder& ladder, const JobModel& job, const LevelOffsets& origin, int t16);
   bool ladderMatches(const Ladder& ladder, const Completion& c, std::string& why) const;
   void applyUpdate(const JobModel& job, const Ladder& ladder, uint64_t cycle);
+  Intake intake(const Request& request, uint64_t cycle, uint64_t usec);
+  bool groupRead(unsigned tag, bool last, uint64_t cycle);
+  void endPacket(uint64_t cycle, GroupClose cause);
+  void closeGroup(PlaneGroup& group, uint64_t cycle, GroupClose cause);
+  void groupCompletion(const Completion& completion, uint64_t cycle);
+  void retireGroups(uint64_t cycle);
+  void markMayLeave(PlaneGroup& group);
+
+  struct Packet {
+    bool open = false;
+    uint64_t last = 0;
+    bool first_read = false;  // its first accepted read has arrived
+    int group = -1;
+  };
+  Packet packet_;
+  std::map<unsigned, PlaneGroup> groups_;
+  unsigned next_group_ = 0;
+  uint64_t now_usec_ = 0;
 
   std::map<unsigned, JobModel> jobs_;
   IntakeRegisters intake_;

@@ -89,6 +89,10 @@ struct Request {
   unsigned wordline = 0;
   unsigned budget = 0;
   uint64_t buffer = 0;
+  bool last = true;  // s_req_tlast, set on a single read
+  // Idle cycles after the previous s_req handshake before the request is offered. Negative
+  // leaves the offer to the harness's random gap.
+  int pace = -1;
 
   Beat128 encode() const {
     Beat128 beat;
@@ -167,6 +171,7 @@ enum OpType : unsigned {
   kOpSense = 2,
   kOpDataOut = 3,
   kOpRestore = 4,
+  kOpPlaneRead = 5,
 };
 
 constexpr unsigned kCtxNone = 511;
@@ -177,6 +182,7 @@ struct OpHeader {
   unsigned seq = 0;
   unsigned type = 0;
   unsigned die = 0;
+  unsigned plane = 0;
 
   static OpHeader decode(uint32_t tuser) {
     OpHeader h;
@@ -185,6 +191,7 @@ struct OpHeader {
     h.seq = (tuser >> 13) & 0xf;
     h.type = (tuser >> 17) & 0x7;
     h.die = (tuser >> 20) & 0x7f;
+    h.plane = (tuser >> 27) & 0x3;
     return h;
   }
 };
@@ -287,6 +294,7 @@ constexpr uint16_t kTempCfg = 0x07c;
 constexpr uint16_t kCounterBase = 0x080;
 constexpr uint16_t kDieTemp = 0x100;  // four dies a word, 32 words
 constexpr uint16_t kDieTempEnd = 0x180;
+constexpr uint16_t kPlaneCfg = 0x180;
 
 constexpr uint16_t kRetry = 0x4000;
 constexpr uint16_t kRetryLength = 0x5000;
@@ -294,6 +302,8 @@ constexpr uint16_t kLevelMap = 0x5040;
 constexpr uint16_t kTemplate = 0x5200;
 constexpr uint16_t kTemplateLength = 0x5400;
 constexpr uint16_t kTempCoef = 0x5d00;  // k_L at 4 * L, signed in [7:0]
+constexpr uint16_t kPlaneTemplate = 0x5e00;
+constexpr uint16_t kPlaneTemplateLength = 0x5e40;
 
 constexpr uint32_t kIdValue = 0x52524d01;
 constexpr uint32_t kVersionValue = 0x00000103;  // release 1.3
@@ -309,6 +319,10 @@ constexpr unsigned kTempRefLsb = 8;
 constexpr int kDieTempReset = 25;
 constexpr unsigned kDieTempWords = 32;
 constexpr unsigned kInterpMinConfShift = 8;
+constexpr uint32_t kPlaneCfgReset = 0x1000;  // one set of offsets per die, gap 16
+constexpr uint32_t kPlaneCfgFields = 0xff01;
+constexpr uint32_t kPlaneIndependent = 1u << 0;
+constexpr unsigned kPlaneGapLsb = 8;
 }  // namespace reg
 
 enum Counter : unsigned {
@@ -332,6 +346,8 @@ enum Counter : unsigned {
 };
 
 constexpr unsigned kCntPredClamp = 26;  // prediction clamps, checked apart from the model's count array
+constexpr unsigned kCntPlaneOps = 27;     // READs that end a multi-plane operation
+constexpr unsigned kCntPlaneSingle = 28;  // reads of a packet taken singly
 
 enum IrqBit : unsigned {
   kIrqDupTag = 0,

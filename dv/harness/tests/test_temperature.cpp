@@ -313,13 +313,17 @@ void checkRegisters(TestCount& count) {
   model.registerRead(uint16_t(reg::kDieTemp + 4), value, slverr);
   count.check(value == 0x00003344, "bytes of dies at or above DIE_COUNT read 0 and ignore writes");
 
-  for (uint16_t address : {uint16_t(0x0ec), uint16_t(0x0f0), uint16_t(0x0fc), uint16_t(0x180), uint16_t(0x2000),
-                           uint16_t(0x3ffc), uint16_t(0x102), uint16_t(0x07e)}) {
+  for (uint16_t address : {uint16_t(0x0f4), uint16_t(0x0fc), uint16_t(0x184), uint16_t(0x2000), uint16_t(0x3ffc),
+                           uint16_t(0x102), uint16_t(0x182), uint16_t(0x07e)}) {
     const bool covered = model.registerRead(address, value, slverr);
     const bool refused = address == 0x07e ? !covered : covered && slverr && value == 0;
     count.check(refused, "offset " + std::to_string(address) + " is refused or left to the map");
   }
   count.check(!model.registerRead(0x0e8, value, slverr), "COUNTER 26 is not a temperature register");
+  count.check(!model.registerRead(0x0ec, value, slverr) && !model.registerRead(0x0f0, value, slverr),
+              "COUNTER 27 and 28 are left to the map");
+  count.check(model.registerRead(reg::kPlaneCfg, value, slverr) && value == reg::kPlaneCfgReset && !slverr,
+              "PLANE_CFG reads its reset value");
   count.check(!model.registerRead(reg::kRetry, value, slverr), "the table window is not a temperature register");
 }
 
