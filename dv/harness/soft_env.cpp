@@ -262,7 +262,7 @@ void TopEnv::onSense(unsigned index, const OpDescriptor& op, JobModel* j) {
     t.bank = j->bank;
     t.started = true;
     t.failing = ended ? ended->failing : j->request.mask;
-    t.offsets = last_read_.count(h.ctx) ? last_read_[h.ctx] : dies_[index].offsets;
+    t.offsets = last_read_.count(h.ctx) ? last_read_[h.ctx] : dies_[index].offsets[h.plane];
     t.nonce = nonce_++;
     t.window_start = j->ladder_end_cycle ? j->ladder_end_cycle : j->accept_cycle;
     t.window_end = sense_issue_cycle_.count(h.ctx) ? sense_issue_cycle_[h.ctx] : cycle_;
@@ -289,13 +289,13 @@ void TopEnv::onSense(unsigned index, const OpDescriptor& op, JobModel* j) {
   const Ladder* ended = endedLadder(*j);
   bool at_estimate = ended && ended->in_valley;
   for (unsigned level : channel.pageLevels(j->request.page_type)) {
-    at_estimate &= ended && dies_[index].offsets[level] == ended->valley_offsets[level];
+    at_estimate &= ended && dies_[index].offsets[h.plane][level] == ended->valley_offsets[level];
   }
-  if (at_estimate && t.senses == 0) t.offsets = dies_[index].offsets;
+  if (at_estimate && t.senses == 0) t.offsets = dies_[index].offsets[h.plane];
   for (unsigned level : channel.pageLevels(j->request.page_type)) {
-    if (dies_[index].offsets[level] != t.offsets[level]) {
+    if (dies_[index].offsets[h.plane][level] != t.offsets[level]) {
       error("tag " + std::to_string(h.ctx) + ": SENSE with level " + std::to_string(level) + " at " +
-            std::to_string(dies_[index].offsets[level]) + ", last hard READ at " + std::to_string(t.offsets[level]));
+            std::to_string(dies_[index].offsets[h.plane][level]) + ", last hard READ at " + std::to_string(t.offsets[level]));
       break;
     }
   }
@@ -308,7 +308,7 @@ void TopEnv::onSense(unsigned index, const OpDescriptor& op, JobModel* j) {
   DieSense& s = die_sense_[index];
   s.valid = true;
   s.address = jobAddress(*j, 0);
-  s.offsets = dies_[index].offsets;
+  s.offsets = dies_[index].offsets[h.plane];
   s.delta = delta;
   s.nonce = t.nonce;
   s.index = t.senses;

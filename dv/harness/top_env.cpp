@@ -88,6 +88,26 @@ std::vector<Slot> makeTemplate(unsigned index, const QlcChannel& channel) {
   return slots;
 }
 
+// Queue command and address of one plane of a multi-plane read
+std::vector<Slot> makePlaneReadTemplate() {
+  std::vector<Slot> slots;
+  auto constant = [](unsigned value) {
+    Slot s;
+    s.kind = kSlotConst;
+    s.value = value;
+    return s;
+  };
+  slots.push_back(constant(0x00));
+  for (unsigned selector : {0u, 1u, 2u, 3u, 7u, 6u}) {
+    Slot s;
+    s.kind = kSlotAddr;
+    s.value = selector;
+    slots.push_back(s);
+  }
+  slots.push_back(constant(0x32));
+  return slots;
+}
+
 QlcSettings channelSettings(const EnvOptions& options) {
   QlcSettings settings;
   settings.seed = options.seed;
@@ -113,6 +133,7 @@ TopEnv::TopEnv(const EnvOptions& opts)
   context_->errorLimit(1000000);
   dut_.reset(new Vrrm_top(context_.get(), "TOP"));
   for (unsigned t = 0; t < 8; ++t) templates_[t] = makeTemplate(t, channel);
+  plane_template_ = makePlaneReadTemplate();
   dies_.resize(options.die_count);
   die_sense_.resize(options.die_count);
   soft_built = !g_lean_build;
@@ -122,7 +143,8 @@ TopEnv::TopEnv(const EnvOptions& opts)
   slot_gen_.fill(-1);
   axi.report = [this](const std::string& what) { error("m_axi: " + what); };
   for (Die& die : dies_) {
-    for (auto& offset : die.offsets) offset = int8_t(int(rng() % 41) - 20);
+    for (auto& offset : die.offsets[0]) offset = int8_t(int(rng() % 41) - 20);
+    for (unsigned p = 1; p < kPlanes; ++p) die.offsets[p] = die.offsets[0];
   }
   dut_->clk = 0;
   dut_->rst_n = 0;
@@ -150,10 +172,15 @@ void TopEnv::drive() {
   d.rst_n = in_reset_ ? 0 : 1;
 
   // s_req
-  if (!req_valid_ && !in_reset_ && !req_queue_.empty() && (first_cycle_probe || percent() >= options.req_gap)) {
-    req_current_ = req_queue_.front();
-    req_queue_.pop_front();
-    req_valid_ = true;
+  if (!req_valid_ && !in_reset_ && !req_queue_.empty()) {
+    const int pace = req_queue_.front().pace;
+    const bool offer = pace >= 0 ? cycle_ >= req_handshake_cycle_ + 1 + uint64_t(pace)
+                                 : first_cycle_probe || percent() >= options.req_gap;
+    if (offer) {
+      req_current_ = req_queue_.front();
+      req_queue_.pop_front();
+      req_valid_ = true;
+    }
   }
   d.s_req_tvalid = req_valid_;
   toPort(d.s_req_tdata, req_valid_ ? req_current_.encode() : Beat128{});
@@ -310,12 +337,17 @@ void TopEnv::sample() {
     if (d.s_req_tready) {
       if (in_reset_) error("s_req accepted during reset");
       const Request& r = req_current_;
+      const bool idle = r.die < dies_.size() && dieIdle(r.die);
       const RefModel::Intake intake = model.request(r, cycle_, usec_);
       if (intake == RefModel::Intake::kAccepted) {
         accept_cycle[r.tag] = cycle_;
         first_op_cycle.erase(r.tag);
+        plane_reads.erase(r.tag);
         if (r.die < dies_.size() && dies_[r.die].out_of_service) model.job(r.tag)->die_fault = true;
+        PlaneGroup* group = model.groupOf(r.tag);
+        if (group && model.job(r.tag)->place == 0) group->die_idle = idle;
       }
+      req_handshake_cycle_ = cycle_;
       req_valid_ = false;
     } else if (!in_reset_) {
       ++req_stall_cycles;
@@ -338,15 +370,25 @@ void TopEnv::sample() {
                              die.issue_header.type == h.type;
         if (matches) {
           die.outstanding = false;
+          last_status_cycle_ = cycle_;
           status_cycle[h.ctx] = cycle_;
-          if (opst_current_.beat.get(27, 2) != 0) {
-            die.known_mask = 0;
-          } else if (!die.issue_faulted) {
-            for (unsigned l = 0; l < kQlcLevels; ++l) {
-              if ((die.issue_mask >> l) & 1) die.known[l] = die.issue_values[l];
-            }
-            die.known_mask |= die.issue_mask;
+          if (die.issue_record < ops.size() && ops[die.issue_record].header.ctx == h.ctx &&
+              ops[die.issue_record].header.seq == h.seq && ops[die.issue_record].status_cycle == 0) {
+            ops[die.issue_record].status_cycle = cycle_;
           }
+          const bool ok = opst_current_.beat.get(27, 2) == 0;
+          if (!ok) {
+            die.known_mask.fill(0);
+          } else if (!die.issue_faulted) {
+            for (unsigned p = 0; p < kPlanes; ++p) {
+              if (!((die.issue_planes >> p) & 1)) continue;
+              for (unsigned l = 0; l < kQlcLevels; ++l) {
+                if ((die.issue_mask >> l) & 1) die.known[p][l] = die.issue_values[l];
+              }
+              die.known_mask[p] |= die.issue_mask;
+            }
+          }
+          if (h.ctx < 256) model.onGroupStatus(h.ctx, h.type, ok, cycle_);
           if (opst_current_.beat.get(27, 2) == 1) ++model.count[kCntOpError];
         } else {
           ++model.count[kCntStaleStatus];
@@ -414,8 +456,10 @@ void TopEnv::sample() {
     }
     const std::string why = checkSoftCompletion(c, j) ? "" : model.onCompletion(c, cycle_, usec_);
     if (!why.empty()) error("completion mismatch: " + why);
+    reportGroupErrors();
     completions.push_back(c);
     completion_cycles.push_back(cycle_);
+    last_completion_cycle_ = cycle_;
     bound_reported_.erase(c.tag);
     if (options.verbose) {
       std::printf("  cpl tag %u %s pass %x method %u hit %u reads %u step %u at %llu\n", c.tag,
@@ -454,6 +498,7 @@ void TopEnv::onOpBeat(const Beat128& data, uint32_t user, unsigned dest, bool la
     for (unsigned i = std::min(op_building_.slot_count, 12u); i < 12; ++i) {
       if (op_building_.bytes[i] != 0) op_building_.reserved_clear = false;
     }
+    op_first_beat_cycle_ = cycle_;
     if (h.ctx < 256) first_op_cycle.emplace(h.ctx, cycle_);
     if (h.ctx < 256 && h.type == kOpSense) sense_issue_cycle_[h.ctx] = cycle_;
     ops.push_back({cycle_, h});
@@ -511,18 +556,23 @@ void TopEnv::acceptOp(OpDescriptor& op) {
   const bool member = xor_built && h.ctx >= kMemberBase && h.ctx < kMemberBase + kMemberContexts;
   trackIssue(die, op, h.ctx < 256 ? model.job(h.ctx) : nullptr);
   if (stuck_channel[h.die % kChannels]) {
-    die.known_mask = 0;
+    die.known_mask.fill(0);
     die.issue_faulted = true;
     JobModel* stuck_job = h.ctx < 256 ? model.job(h.ctx) : nullptr;
-    if (stuck_job) stuck_job->op_fault = true;
+    if (stuck_job) {
+      stuck_job->op_fault = true;
+      model.onGroupTimeout(h.ctx, cycle_);
+    }
     markDieFault(h.die, 0);
   }
 
   if (h.type == kOpRestore) {
     if (h.ctx != kCtxNone) error("RESTORE carries a context");
+    if (!model.config.planeIndependent() && h.plane != 0) error("RESTORE of the whole die names a plane");
   } else if (member) {
+    if (h.type == kOpPlaneRead) error("PLANE_READ for an XOR member read");
     onMemberOp(h.die, op);
-  } else if (h.type > kOpRestore) {
+  } else if (h.type > kOpPlaneRead) {
     error("m_op with reserved op type");
   } else {
     JobModel* j = h.ctx < 256 ? model.job(h.ctx) : nullptr;
@@ -531,11 +581,17 @@ void TopEnv::acceptOp(OpDescriptor& op) {
             " that is not live");
     } else {
       if (j->request.die != h.die) error("op for the wrong die");
+      if (h.plane != (j->request.plane & 3)) {
+        error("op type " + std::to_string(h.type) + " of tag " + std::to_string(h.ctx) + " names plane " +
+              std::to_string(h.plane) + ", its request plane " + std::to_string(j->request.plane & 3));
+      }
       if (j->generation < 0) {
         j->generation = int(h.gen);
       } else if (j->generation != int(h.gen)) {
         error("op generation changes within a job");
       }
+      const std::string why = model.onGroupOp(h.ctx, h.type, op_first_beat_cycle_);
+      if (!why.empty()) error(why);
     }
   }
   if (h.type == kOpDataOut) {
@@ -572,10 +628,11 @@ void TopEnv::acceptOp(OpDescriptor& op) {
   die.outstanding = true;
   die.issue_cycle = cycle_;
   die.issue_header = h;
+  die.issue_record = ops.empty() ? 0 : ops.size() - 1;
 }
 
 void TopEnv::checkSlots(const OpDescriptor& op, const JobModel* job, LevelOffsets* levels,
-                        unsigned* level_mask) {
+                        unsigned* level_mask, const std::vector<Slot>* bank_slots) {
   unsigned index = 0;
   switch (op.header.type) {
     case kOpSetOffsets:
@@ -595,7 +652,8 @@ void TopEnv::checkSlots(const OpDescriptor& op, const JobModel* job, LevelOffset
       index = 7;
       break;
   }
-  const std::vector<Slot>& slots = templates_[index];
+  const std::vector<Slot>& slots =
+      bank_slots ? *bank_slots : op.header.type == kOpPlaneRead ? plane_template_ : templates_[index];
   if (op.slot_count != slots.size()) {
     std::string bytes;
     for (unsigned i = 0; i < std::min(op.slot_count, 16u); ++i) bytes += " " + hex(op.bytes[i]);
@@ -690,6 +748,7 @@ void TopEnv::startOp(unsigned index) {
   switch (h.type) {
     case kOpSetOffsets:
     case kOpRestore:
+    case kOpPlaneRead:
       latency = pick(options.set_min, options.set_max);
       break;
     case kOpRead:
@@ -726,7 +785,7 @@ void TopEnv::startOp(unsigned index) {
   const bool faulted = die.fault != kFaultNone && die.fault != kFaultStall;
   if (faulted) {
     // the block will see an error or a timeout, after which nothing on the die is known
-    die.known_mask = 0;
+    die.known_mask.fill(0);
     die.issue_faulted = true;
   }
   if (faulted && j) {
@@ -734,6 +793,7 @@ void TopEnv::startOp(unsigned index) {
       j->op_error = true;
     } else {
       j->op_fault = true;
+      model.onGroupTimeout(h.ctx, cycle_);
       markDieFault(index, 0);
     }
   } else if (faulted && die.fault != kFaultError) {
@@ -741,9 +801,19 @@ void TopEnv::startOp(unsigned index) {
   }
 
   // Effects on the die
+  if (die.noted_count && h.type != kOpPlaneRead && h.type != kOpRead) {
+    error("op type " + std::to_string(h.type) + " on die " + std::to_string(index) +
+          " between a PLANE_READ and its READ");
+    for (PlanePage& page : die.noted) page.valid = false;
+    die.noted_count = 0;
+  }
+  // A multi-plane operation must carry the templates of the bank its members are bound to
+  const std::vector<Slot>* bank_slots = nullptr;
+  if (j && !member && h.type == kOpPlaneRead) bank_slots = &model.banks[j->bank].plane_read;
+  if (j && !member && h.type == kOpRead && die.noted_count) bank_slots = &model.banks[j->bank].templates[4];
   LevelOffsets written{};
   unsigned written_mask = 0;
-  checkSlots(op, slot_job, &written, &written_mask);
+  checkSlots(op, slot_job, &written, &written_mask, bank_slots);
   if (h.type == kOpSetOffsets && j && !member) checkSetOffsets(op, *j, written, written_mask);
   if (h.type == kOpSetOffsets || h.type == kOpRestore) {
     if (h.type == kOpRestore) {
@@ -752,37 +822,21 @@ void TopEnv::startOp(unsigned index) {
       }
       if (written_mask != 0x7fff) error("RESTORE does not name every level");
     }
+    const unsigned planes = opPlanes(h);
     for (unsigned l = 0; l < kQlcLevels; ++l) {
       if (!((written_mask >> l) & 1)) continue;
       // A failed or unanswered op leaves the die in a state nobody knows
-      die.offsets[l] = faulted ? int8_t(int(rng() % 61) - 30) : written[l];
+      const int8_t value = faulted ? int8_t(int(rng() % 61) - 30) : written[l];
+      for (unsigned p = 0; p < kPlanes; ++p) {
+        if ((planes >> p) & 1) die.offsets[p][l] = value;
+      }
     }
-  } else if (h.type == kOpRead && member) {
-    die.read_valid = true;
-    const Request& r = member_it->second.job.request;
-    die.read_address.die = index;
-    die.read_address.plane = r.plane;
-    die.read_address.block = r.block;
-    die.read_address.wordline = r.wordline;
-    die.read_address.page_type = r.page_type;
-    die.read_offsets = die.offsets;
-    die.read_nonce = nonce_++;
+  } else if (h.type == kOpPlaneRead) {
+    startPlaneRead(index, op, j);
+  } else if (h.type == kOpRead) {
+    startRead(index, op, j, member);
   } else if (h.type == kOpDataOut && member) {
     if (die.fault != kFaultError) startDecodes(index, op);
-  } else if (h.type == kOpRead) {
-    last_read_[h.ctx] = die.offsets;
-    if (j) {
-      const std::string why = model.onRead(h.ctx, die.offsets);
-      if (!why.empty()) error("tag " + std::to_string(h.ctx) + ": " + why);
-      die.read_valid = true;
-      die.read_address.die = index;
-      die.read_address.plane = j->request.plane;
-      die.read_address.block = j->request.block;
-      die.read_address.wordline = j->request.wordline;
-      die.read_address.page_type = j->request.page_type;
-      die.read_offsets = die.offsets;
-      die.read_nonce = nonce_++;
-    }
   } else if (h.type == kOpSense) {
     if (!soft_built) error("SENSE issued in a build without the soft path");
     onSense(index, op, j);
@@ -795,6 +849,100 @@ void TopEnv::startOp(unsigned index) {
       // A data transfer that the sequencer reports as failed reaches no decoder
       if (die.fault != kFaultError) startDecodes(index, op);
     }
+  }
+  if (faulted) {
+    for (PlanePage& page : die.noted) page.valid = false;
+    die.noted_count = 0;
+  }
+}
+
+// A PLANE_READ queues its plane, which the READ that ends the operation senses
+void TopEnv::startPlaneRead(unsigned index, const OpDescriptor& op, const JobModel* j) {
+  Die& die = dies_[index];
+  const OpHeader& h = op.header;
+  if (!model.config.planeIndependent()) {
+    error("PLANE_READ on die " + std::to_string(index) + " with PLANE_CFG.independent clear");
+  }
+  if (!j) return;
+  if (die.noted[h.plane].valid) {
+    error("PLANE_READ of plane " + std::to_string(h.plane) + " on die " + std::to_string(index) +
+          ", which a PLANE_READ of the same operation named");
+    return;
+  }
+  for (const PlanePage& page : die.noted) {
+    if (page.valid && page.bank != j->bank) {
+      error("multi-plane operation on die " + std::to_string(index) + " mixes members of banks " +
+            std::to_string(page.bank) + " and " + std::to_string(j->bank));
+      break;
+    }
+  }
+  PlanePage& page = die.noted[h.plane];
+  page.valid = true;
+  page.address.die = index;
+  page.address.plane = h.plane;
+  page.address.block = j->request.block;
+  page.address.wordline = j->request.wordline;
+  page.address.page_type = j->request.page_type;
+  page.ctx = h.ctx;
+  page.bank = j->bank;
+  ++die.noted_count;
+}
+
+// A READ senses its own plane and every plane that PLANE_READs noted, each at that plane's
+// offsets, which must be the step offsets of the member that reads it
+void TopEnv::startRead(unsigned index, const OpDescriptor& op, JobModel* j, bool member) {
+  Die& die = dies_[index];
+  const OpHeader& h = op.header;
+  for (PlanePage& page : die.sensed) page.valid = false;
+  const JobModel* reader = member ? &members[h.ctx].job : j;
+  const unsigned own = member ? (reader->request.plane & 3) : h.plane;
+  const unsigned noted = die.noted_count;
+  if (die.noted[own].valid) {
+    error("READ of plane " + std::to_string(own) + " on die " + std::to_string(index) + ", which a PLANE_READ named");
+    die.noted[own].valid = false;
+  }
+  for (unsigned p = 0; p < kPlanes; ++p) {
+    PlanePage page = die.noted[p];
+    if (!page.valid) continue;
+    page.offsets = die.offsets[p];
+    page.nonce = nonce_++;
+    die.sensed[p] = page;
+    last_read_[page.ctx] = die.offsets[p];
+    if (!model.job(page.ctx)) {
+      error("READ on die " + std::to_string(index) + " senses plane " + std::to_string(p) + " for tag " +
+            std::to_string(page.ctx) + ", which is not live");
+      continue;
+    }
+    if (j && page.bank != j->bank) {
+      error("multi-plane operation on die " + std::to_string(index) + " ends in a READ of bank " +
+            std::to_string(j->bank) + " after a PLANE_READ of bank " + std::to_string(page.bank));
+    }
+    const std::string why = model.onRead(page.ctx, die.offsets[p]);
+    if (!why.empty()) error("tag " + std::to_string(page.ctx) + " plane " + std::to_string(p) + ": " + why);
+    plane_reads[page.ctx] = noted + 1;
+  }
+  for (PlanePage& page : die.noted) page.valid = false;
+  die.noted_count = 0;
+  if (noted) ++plane_ops;
+
+  if (!member) last_read_[h.ctx] = die.offsets[own];
+  if (member || j) {
+    if (j && !member) {
+      const std::string why = model.onRead(h.ctx, die.offsets[own]);
+      if (!why.empty()) error("tag " + std::to_string(h.ctx) + ": " + why);
+      plane_reads[h.ctx] = noted + 1;
+    }
+    PlanePage& page = die.sensed[own];
+    page.valid = true;
+    page.address.die = index;
+    page.address.plane = reader->request.plane;
+    page.address.block = reader->request.block;
+    page.address.wordline = reader->request.wordline;
+    page.address.page_type = reader->request.page_type;
+    page.offsets = die.offsets[own];
+    page.nonce = nonce_++;
+    page.ctx = h.ctx;
+    page.bank = j ? j->bank : 0;
   }
 }
 
@@ -943,12 +1091,19 @@ void TopEnv::startDecodes(unsigned index, const OpDescriptor& op) {
   Die& die = dies_[index];
   const bool member = op.header.ctx >= kMemberBase;
   const JobModel* j = member ? &members[op.header.ctx].job : model.job(op.header.ctx);
-  if (!die.read_valid || !j) {
+  if (!j) {
     error("DATA_OUT with no READ of its page on the die");
     return;
   }
-  if (die.read_address.block != j->request.block || die.read_address.wordline != j->request.wordline ||
-      die.read_address.page_type != j->request.page_type) {
+  const unsigned plane = member ? (j->request.plane & 3) : op.header.plane;
+  const PlanePage& page = die.sensed[plane];
+  if (!page.valid) {
+    error("DATA_OUT of plane " + std::to_string(plane) + " on die " + std::to_string(index) +
+          ", which the last READ did not sense");
+    return;
+  }
+  if (page.address.block != j->request.block || page.address.wordline != j->request.wordline ||
+      page.address.page_type != j->request.page_type) {
     error("DATA_OUT for a page other than the last READ of the die");
   }
   unsigned forced_fail = hard_fail_die.count(index) ? hard_fail_die[index] : 0;
@@ -963,12 +1118,12 @@ void TopEnv::startDecodes(unsigned index, const OpDescriptor& op) {
     const bool normal = (op.decode_mask >> cw) & 1;
     const bool syndrome = (op.syndrome_mask >> cw) & 1;
     if (!normal && !syndrome) continue;
-    QlcAddress address = die.read_address;
+    QlcAddress address = page.address;
     address.codeword = cw;
-    const ReadResult read = channel.read(address, die.read_offsets, 0, die.read_nonce);
+    const ReadResult read = channel.read(address, page.offsets, 0, page.nonce);
     std::vector<uint64_t> input = read.state == PageState::kProgrammed ? read.errors : read.bits;
     unsigned ones = read.ones_count;
-    if (read_hook) read_hook(address, die.read_offsets, input, ones);
+    if (read_hook) read_hook(address, page.offsets, input, ones);
     Report r;
     r.report.ctx = op.header.ctx;
     r.report.gen = op.header.gen;
@@ -1015,6 +1170,8 @@ void TopEnv::startDecodes(unsigned index, const OpDescriptor& op) {
 
 // MODEL ADVANCE
 void TopEnv::advanceModels() {
+  model.tick(cycle_, usec_);
+  reportGroupErrors();
   for (unsigned i = 0; i < dies_.size(); ++i) {
     Die& die = dies_[i];
     if (die.busy && cycle_ >= die.finish) finishOp(i);
@@ -1072,7 +1229,10 @@ void TopEnv::checkBounds() {
     if (tail != soft.end() && tail->second.started && tail->second.generation == j.generation) {
       extra += tail->second.drain_span_max + 3;
     }
-    uint64_t bound = j.deadline_usec + c.op_timeout + extra + 4;
+    // A group member may stay for the twelve ops of its group step and the packet's gap
+    const uint64_t op_timeouts = j.grouped ? 12 : 1;
+    const uint64_t gap_usec = j.grouped ? (c.planeGap() + c.usec_div - 1) / std::max(1u, c.usec_div) : 0;
+    uint64_t bound = j.deadline_usec + op_timeouts * c.op_timeout + gap_usec + extra + 4;
     if (j.die_fault || j.op_fault) bound += 2 * c.op_timeout + 64;  // a die back from a timeout
     if (usec_ > bound && !bound_reported_[entry.first]) {
       bound_reported_[entry.first] = true;
@@ -1080,7 +1240,7 @@ void TopEnv::checkBounds() {
             std::to_string(j.accept_usec) + " us, now " + std::to_string(usec_) + " us)");
     }
     if (j.abort_seen && !bound_reported_[entry.first]) {
-      const uint64_t abort_bound = usecCycles(c.op_timeout + extra + 4);
+      const uint64_t abort_bound = usecCycles(op_timeouts * c.op_timeout + gap_usec + extra + 4);
       if (cycle_ > j.abort_cycle + abort_bound + (j.die_fault ? usecCycles(2 * c.op_timeout) : 0)) {
         bound_reported_[entry.first] = true;
         error("tag " + std::to_string(entry.first) + " not completed within the abort bound");
@@ -1114,9 +1274,14 @@ void TopEnv::clearOutsideModels() {
     die.outstanding = false;
     die.out_of_service = false;
     die.service_end = 0;
-    die.read_valid = false;
-    die.known_mask = 0;
+    for (PlanePage& page : die.sensed) page.valid = false;
+    for (PlanePage& page : die.noted) page.valid = false;
+    die.noted_count = 0;
+    die.restore_plane = -1;
+    die.known_mask.fill(0);
   }
+  plane_ops = 0;
+  plane_reads.clear();
   accept_cycle.clear();
   first_op_cycle.clear();
   for (DieSense& s : die_sense_) s.valid = false;
@@ -1209,6 +1374,7 @@ void TopEnv::apbWrite(uint16_t address, uint32_t data, std::function<void(bool)>
           model.intakeWrite(cycle_);
           break;
         case reg::kUsecDiv: c.usec_div = data & 0x3ff; break;
+        case reg::kPlaneCfg: model.planeConfigWrite(data); break;
         case reg::kValleySat: c.valley_sat = data & 0xffff; break;
         case reg::kBank:
           if (data & 1) model.active_bank ^= 1;
@@ -1254,6 +1420,17 @@ void TopEnv::apbWrite(uint16_t address, uint32_t data, std::function<void(bool)>
             shadow.templates[(address - reg::kTemplateLength) / 4].resize(data & 0x1f);
           } else if (address >= reg::kTempCoef && address < reg::kTempCoef + 4 * kQlcLevels) {
             shadow.temp_coef[(address - reg::kTempCoef) / 4] = signExtend(data & 0xff, 8);
+          } else if (address >= reg::kPlaneTemplate && address < reg::kPlaneTemplateLength) {
+            const unsigned s = (address - reg::kPlaneTemplate) / 4;
+            if (shadow.plane_read.size() <= s) shadow.plane_read.resize(s + 1);
+            Slot& slot = shadow.plane_read[s];
+            slot.value = data & 0xff;
+            slot.kind = (data >> 8) & 7;
+            slot.sign_magnitude = (data >> 11) & 1;
+            slot.width = ((data >> 12) & 7) + 1;
+            slot.shift = (data >> 15) & 7;
+          } else if (address == reg::kPlaneTemplateLength) {
+            shadow.plane_read.resize(data & 0x1f);
           }
           break;
       }
@@ -1301,6 +1478,7 @@ TableBank TopEnv::defaultTables() const {
     for (unsigned s = 0; s < kRetrySteps; ++s) bank.retry[pt][s] = retryStep(s);
   }
   for (unsigned t = 0; t < 8; ++t) bank.templates[t] = templates_[t];
+  if (options.config.planeIndependent() || options.plane_template) bank.plane_read = plane_template_;
   return bank;
 }
 
@@ -1322,6 +1500,7 @@ void TopEnv::writeScalars(const ScalarConfig& c) {
   if (c.wl_last != reg::kWlLastReset) apbWrite(reg::kWlLast, c.wl_last);
   if (c.interp_cfg != reg::kInterpCfgReset) apbWrite(reg::kInterpCfg, c.interp_cfg);
   if (c.temp_cfg != reg::kTempCfgReset) apbWrite(reg::kTempCfg, c.temp_cfg);
+  if (c.plane_cfg != reg::kPlaneCfgReset) writePlaneConfig(c.plane_cfg);
 }
 
 void TopEnv::setDieTemperatures(const std::array<int, 128>& degrees) {
@@ -1366,6 +1545,11 @@ void TopEnv::loadTables(const TableBank& bank) {
     }
     apbWrite(uint16_t(reg::kTemplateLength + t * 4), unsigned(bank.templates[t].size()), refused);
   }
+  // A bank without a PLANE_READ template leaves it unwritten, as do runs in die-wide mode
+  for (unsigned s = 0; s < bank.plane_read.size(); ++s) {
+    apbWrite(uint16_t(reg::kPlaneTemplate + s * 4), bank.plane_read[s].encode(), refused);
+  }
+  if (!bank.plane_read.empty()) apbWrite(reg::kPlaneTemplateLength, unsigned(bank.plane_read.size()), refused);
   // Zero coefficients are left unwritten, so that runs without compensation keep their timing
   bool coefficients = false;
   for (int k : bank.temp_coef) coefficients |= k != 0;
@@ -1453,14 +1637,20 @@ bool TopEnv::dieIdle(unsigned die) const {
   return true;
 }
 
+// A die-invalidate resets the die, which drops a multi-plane operation in progress
 void TopEnv::forgetLevels(unsigned die) {
-  dies_[die].known_mask = 0;
+  forgetAllLevels(dies_[die]);
   dies_[die].issue_faulted = true;
+  for (PlanePage& page : dies_[die].noted) page.valid = false;
+  dies_[die].noted_count = 0;
 }
 
+void TopEnv::forgetAllLevels(Die& die) { die.known_mask.fill(0); }
+
 void TopEnv::scrambleDie(unsigned die) {
-  for (auto& offset : dies_[die].offsets) offset = int8_t(int(rng() % 41) - 20);
-  dies_[die].known_mask = 0;
+  for (auto& offset : dies_[die].offsets[0]) offset = int8_t(int(rng() % 41) - 20);
+  for (unsigned p = 1; p < kPlanes; ++p) dies_[die].offsets[p] = dies_[die].offsets[0];
+  dies_[die].known_mask.fill(0);
 }
 
 unsigned TopEnv::decodeLevels(const OpDescriptor& op, LevelOffsets& values, unsigned* saturated) const {
@@ -1491,31 +1681,62 @@ unsigned TopEnv::decodeLevels(const OpDescriptor& op, LevelOffsets& values, unsi
 }
 
 // Tracker rules seen at the port: a SET_OFFSETS only when a level is not known to hold the
-// step's value, and a READ only when every level of the page is known.
+// step's value, and a READ only when every level of the page is known. With
+// PLANE_CFG.independent set every plane is tracked apart.
+unsigned TopEnv::opPlanes(const OpHeader& h) const {
+  return model.config.planeIndependent() ? 1u << h.plane : (1u << kPlanes) - 1;
+}
+
 void TopEnv::trackIssue(Die& die, const OpDescriptor& op, const JobModel* job) {
+  const OpHeader& h = op.header;
   die.issue_mask = 0;
+  die.issue_planes = 0;
   die.issue_faulted = false;
-  if (op.header.type == kOpSetOffsets || op.header.type == kOpRestore) {
+  const int restore_plane = die.restore_plane;
+  die.restore_plane = -1;
+  if (h.type == kOpSetOffsets || h.type == kOpRestore) {
     LevelOffsets values{};
     unsigned saturated = 0;
     const unsigned mask = decodeLevels(op, values, &saturated);
+    const unsigned planes = opPlanes(h);
     // A saturated field hides the value the block meant (-64 and -63 both arrive as -63), so
     // the block may rightly rewrite a level that the port shows unchanged.
-    if (op.header.type == kOpSetOffsets && mask != 0 && (die.known_mask & mask) == mask && !(saturated & mask)) {
+    if (h.type == kOpSetOffsets && mask != 0 && (die.known_mask[h.plane] & mask) == mask && !(saturated & mask)) {
       bool same = true;
       for (unsigned l = 0; l < kQlcLevels; ++l) {
-        if ((mask >> l) & 1) same &= die.known[l] == values[l];
+        if ((mask >> l) & 1) same &= die.known[h.plane][l] == values[l];
       }
-      if (same) error("SET_OFFSETS to die " + std::to_string(op.header.die) + " that is known to hold its offsets");
+      if (same) {
+        error("SET_OFFSETS to die " + std::to_string(h.die) + " plane " + std::to_string(h.plane) +
+              " that is known to hold its offsets");
+      }
     }
-    die.known_mask &= ~mask;
+    if (h.type == kOpRestore && model.config.planeIndependent()) {
+      // Both kinds of RESTORE take only a plane with a level not known to be zero, and the
+      // planes of one die in increasing order
+      bool zero = die.known_mask[h.plane] == (1u << kQlcLevels) - 1;
+      for (unsigned l = 0; l < kQlcLevels && zero; ++l) zero &= die.known[h.plane][l] == 0;
+      if (zero) {
+        error("RESTORE of die " + std::to_string(h.die) + " plane " + std::to_string(h.plane) +
+              ", whose levels are all known to be zero");
+      }
+      if (restore_plane >= int(h.plane)) {
+        error("RESTORE of die " + std::to_string(h.die) + " plane " + std::to_string(h.plane) + " right after plane " +
+              std::to_string(restore_plane));
+      }
+      die.restore_plane = int(h.plane);
+    }
+    for (unsigned p = 0; p < kPlanes; ++p) {
+      if ((planes >> p) & 1) die.known_mask[p] &= ~mask;
+    }
     die.issue_mask = mask;
     die.issue_values = values;
-  } else if ((op.header.type == kOpRead || op.header.type == kOpSense) && job) {
+    die.issue_planes = planes;
+  } else if ((h.type == kOpRead || h.type == kOpSense || h.type == kOpPlaneRead) && job) {
     for (unsigned level : model.banks[job->bank].pageLevels(job->request.page_type)) {
-      if (!((die.known_mask >> level) & 1)) {
-        error("READ on die " + std::to_string(op.header.die) + " with level " + std::to_string(level) +
-              " not known to the block");
+      if (!((die.known_mask[h.plane] >> level) & 1)) {
+        error("op type " + std::to_string(h.type) + " on die " + std::to_string(h.die) + " plane " +
+              std::to_string(h.plane) + " with level " + std::to_string(level) + " not known to the block");
         break;
       }
     }
@@ -1569,6 +1790,18 @@ bool TopEnv::checkCounters() {
   }
   checkMemberLookups();
 
+  // COUNTER 27 from the ports and COUNTER 28 from the model. The offsets read 0 with PSLVERR
+  // on a block without multi-plane reads, which is what a run that never groups expects.
+  const uint32_t plane_operations = readRegister(uint16_t(reg::kCounterBase + 4 * kCntPlaneOps));
+  if (plane_operations != plane_ops) {
+    error("counter PLANE_OPS reads " + std::to_string(plane_operations) + ", harness " + std::to_string(plane_ops));
+  }
+  const uint32_t singles = readRegister(uint16_t(reg::kCounterBase + 4 * kCntPlaneSingle));
+  if (singles < model.plane_singles || singles > model.plane_singles + model.plane_singles_open) {
+    error("counter PLANE_SINGLE reads " + std::to_string(singles) + ", model " + std::to_string(model.plane_singles) +
+          " plus up to " + std::to_string(model.plane_singles_open));
+  }
+
   // Member reads are looked up where the ports do not show it, so each may add a first
   // read and a read at the defaults.
   const uint32_t clamps = readRegister(uint16_t(reg::kCounterBase + 4 * kCntPredClamp));
@@ -1580,6 +1813,64 @@ bool TopEnv::checkCounters() {
           std::to_string(model.prediction_clamps_open + member_slack));
   }
   return errors_ == before;
+}
+
+// MULTI-PLANE READS
+void TopEnv::reportGroupErrors() {
+  for (const std::string& why : model.group_errors) error("group step: " + why);
+  model.group_errors.clear();
+}
+
+void TopEnv::writePlaneConfig(uint32_t value, std::function<void(bool)> done) {
+  apbWrite(reg::kPlaneCfg, value, [this, value, done](bool slverr) {
+    // Refused while a context is live, a slot is held or a die has an op outstanding
+    int refused = model.planeConfigRefused(cycle_);
+    for (const Die& die : dies_) {
+      if (!die.outstanding) continue;
+      const uint64_t timeout = usecCycles(model.config.op_timeout);
+      if (cycle_ < die.issue_cycle + timeout) {
+        refused = 1;
+      } else if (refused == 0) {
+        refused = 2;  // the block's sweep may not have timed it out yet
+      }
+    }
+    // A status or completion in the access cycle may or may not count
+    if (refused == 0 && (last_status_cycle_ == cycle_ || last_completion_cycle_ == cycle_)) refused = 2;
+    if (refused != 2 && slverr != (refused == 1)) {
+      error("PLANE_CFG write of " + hex(value) + (slverr ? " refused" : " accepted") + ", expected " +
+            (refused == 1 ? "refused" : "accepted"));
+    }
+    if (done) done(slverr);
+  });
+}
+
+void TopEnv::invalidateDie(unsigned die) {
+  apbWrite(reg::kDieCmd, (die & 0x7f) | (kDieInvalidate << 8), [this, die](bool slverr) {
+    if (slverr) error("DIE_CMD invalidate of die " + std::to_string(die) + " refused");
+    dieInvalidated(die);
+  });
+}
+
+// The block taints the step that holds the die at its next op boundary. A group step taints
+// every member whose DATA_OUT status has not returned OK. A single job is tainted only when an
+// op of it is outstanding, as the tests that invalidate a single job's die arrange.
+void TopEnv::dieInvalidated(unsigned die) {
+  forgetLevels(die);
+  const auto tainted = model.taintGroups(die, cycle_);
+  for (const auto& member : tainted) model.onTaint(member.first, member.second);
+  if (!tainted.empty()) return;
+  const Die& d = dies_[die];
+  const unsigned ctx = d.issue_header.ctx;
+  if (d.outstanding && ctx < 256 && model.live(ctx) && !model.groupOf(ctx)) model.onTaint(ctx, true);
+}
+
+std::vector<uint64_t> TopEnv::packetLatencies() const {
+  std::vector<uint64_t> latencies;
+  for (const GroupRecord& g : model.group_log) {
+    if (!g.closing_read || !g.first_op || !g.all_hit || !g.die_idle || g.ended) continue;
+    latencies.push_back(g.first_op_cycle > g.closing_read ? g.first_op_cycle - g.closing_read : 0);
+  }
+  return latencies;
 }
 
 }  // namespace rrm_dv

@@ -55,6 +55,7 @@ struct EnvOptions {
   unsigned decode_min = 10, decode_max = 160;
   FaultRates faults;
   ScalarConfig config;
+  bool plane_template = false;  // load the PLANE_READ template with PLANE_CFG.independent clear too
   uint64_t watchdog = 3000000;
   bool verbose = false;
 };
@@ -150,6 +151,7 @@ struct SoftStepRecord {
 struct OpRecord {
   uint64_t cycle = 0;
   OpHeader header;
+  uint64_t status_cycle = 0;  // handshake of its matching status, 0 while none
 };
 
 class TopEnv {
@@ -212,6 +214,21 @@ class TopEnv {
   unsigned errors() const { return errors_; }
   bool checkCounters();
   void checkBounds();
+
+  // MULTI-PLANE READS
+  // Writes PLANE_CFG and checks its PSLVERR against the jobs, group slots and ops in flight
+  void writePlaneConfig(uint32_t value, std::function<void(bool)> done = nullptr);
+  // A DIE_CMD invalidate of the die, its effects on the die model and the reference model
+  // applied when the access completes
+  void invalidateDie(unsigned die);
+  // The same effects, for a test that writes DIE_CMD itself, from its access's completion
+  void dieInvalidated(unsigned die);
+  // Cycles from the handshake of the read that closed each group (by s_req_tlast or as its
+  // fourth member) to the first m_op handshake of its group step, 0 when that op went out
+  // first, for the groups whose members all hit while their die was idle
+  std::vector<uint64_t> packetLatencies() const;
+  uint64_t plane_ops = 0;                   // READs that ended a multi-plane operation, COUNTER 27
+  std::map<unsigned, unsigned> plane_reads;  // tag -> pages its last READ sensed with its own
 
   // STATE FOR TESTS
   EnvOptions options;
@@ -336,8 +353,16 @@ class TopEnv {
     uint64_t buffer = 0;
     QlcAddress address;
   };
-  struct Die {
+  struct PlanePage {
+    bool valid = false;
+    QlcAddress address;
     LevelOffsets offsets{};
+    uint64_t nonce = 0;
+    unsigned ctx = 0;
+    unsigned bank = 0;
+  };
+  struct Die {
+    std::array<LevelOffsets, kPlanes> offsets{};  // one set for every plane with PLANE_CFG.independent clear
     bool buffer_full = false;
     OpDescriptor buffered;
     bool busy = false;
@@ -346,10 +371,11 @@ class TopEnv {
     unsigned fault = 0;
     uint64_t token = 0;
     // the block's knowledge of the die's levels, as the ports show it
-    unsigned known_mask = 0;
-    LevelOffsets known{};
+    std::array<unsigned, kPlanes> known_mask{};
+    std::array<LevelOffsets, kPlanes> known{};
     unsigned issue_mask = 0;
     LevelOffsets issue_values{};
+    unsigned issue_planes = 0;
     bool issue_faulted = false;
     // block's view of the outstanding op
     bool outstanding = false;
@@ -358,11 +384,12 @@ class TopEnv {
     // out of service window
     bool out_of_service = false;
     uint64_t service_end = 0;
-    // last READ
-    bool read_valid = false;
-    QlcAddress read_address;
-    LevelOffsets read_offsets{};
-    uint64_t read_nonce = 0;
+    size_t issue_record = 0;  // its entry in ops
+    // planes noted by PLANE_READs, and the pages that the last READ sensed
+    std::array<PlanePage, kPlanes> noted{};
+    unsigned noted_count = 0;
+    std::array<PlanePage, kPlanes> sensed{};
+    int restore_plane = -1;  // plane of the last op when it was a RESTORE of one plane
   };
   struct ApbOp {
     bool write = false;
@@ -379,7 +406,7 @@ class TopEnv {
   void startOp(unsigned die_index);
   void finishOp(unsigned die_index);
   void checkSlots(const OpDescriptor& op, const JobModel* job, LevelOffsets* levels,
-                  unsigned* level_mask);
+                  unsigned* level_mask, const std::vector<Slot>* bank_slots = nullptr);
   void startDecodes(unsigned die_index, const OpDescriptor& op);
   // Fails the run when a level that a job's SET_OFFSETS writes reaches the die at an offset
   // other than that of the job's step in the reference model
@@ -389,6 +416,13 @@ class TopEnv {
   // field holds its largest magnitude, which several intended values reach.
   unsigned decodeLevels(const OpDescriptor& op, LevelOffsets& values, unsigned* saturated = nullptr) const;
   void trackIssue(Die& die, const OpDescriptor& op, const JobModel* job);
+  unsigned opPlanes(const OpHeader& header) const;
+  void forgetAllLevels(Die& die);
+  void startPlaneRead(unsigned die_index, const OpDescriptor& op, const JobModel* job);
+  void startRead(unsigned die_index, const OpDescriptor& op, JobModel* job, bool member);
+  void checkPlaneTemplate(const OpDescriptor& op, const JobModel& job, const std::vector<Slot>& slots,
+                          const char* what);
+  void reportGroupErrors();
   void advanceModels();
   unsigned pick(unsigned min, unsigned max);
   bool chance(unsigned per_100000);
@@ -482,6 +516,7 @@ class TopEnv {
   LdpcCode code_;
   MinSumDecoder decoder_;
   std::vector<Slot> templates_[8];
+  std::vector<Slot> plane_template_;
 
   uint64_t cycle_ = 0;
   uint64_t usec_ = 0;
@@ -496,6 +531,11 @@ class TopEnv {
   std::deque<Request> req_queue_;
   bool req_valid_ = false;
   Request req_current_;
+  uint64_t req_handshake_cycle_ = 0;
+  uint64_t last_status_cycle_ = 0;
+  uint64_t last_completion_cycle_ = 0;
+  // m_op
+  uint64_t op_first_beat_cycle_ = 0;
   // s_erase
   std::deque<std::pair<unsigned, unsigned>> erase_queue_;
   bool erase_valid_ = false;
