@@ -183,6 +183,7 @@ void TopEnv::drive() {
     }
   }
   d.s_req_tvalid = req_valid_;
+  d.s_req_tlast = req_valid_ && req_current_.last;
   toPort(d.s_req_tdata, req_valid_ ? req_current_.encode() : Beat128{});
 
   // s_erase
