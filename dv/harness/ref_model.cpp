@@ -1819,7 +1819,7 @@ void RefModel::onGroupTimeout(unsigned tag, uint64_t cycle) {
   }
 }
 
-std::vector<std::pair<unsigned, bool>> RefModel::taintGroups(unsigned die, uint64_t) {
+std::vector<std::pair<unsigned, bool>> RefModel::taintGroups(unsigned die, bool idle) {
   std::vector<std::pair<unsigned, bool>> tainted;
   for (auto& entry : groups_) {
     PlaneGroup& g = entry.second;
@@ -1829,7 +1829,7 @@ std::vector<std::pair<unsigned, bool>> RefModel::taintGroups(unsigned die, uint6
     if (!pending) continue;
     if (!g.first_op) {
       // It may hold the die with no op outstanding, or still wait for it
-      g.loose = true;
+      if (idle) g.loose = true;
       continue;
     }
     g.ended = true;

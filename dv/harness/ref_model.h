@@ -549,9 +549,10 @@ class RefModel {
   void onGroupStatus(unsigned tag, unsigned type, bool ok, uint64_t cycle);
   // An op of a member's group step that will time out, at its issue
   void onGroupTimeout(unsigned tag, uint64_t cycle);
-  // A die-invalidate while a group may hold the die. Returns the members whose step it
-  // taints, each with whether an op of its step had gone out.
-  std::vector<std::pair<unsigned, bool>> taintGroups(unsigned die, uint64_t cycle);
+  // A die-invalidate of a die that a group step may hold. Returns the members whose step it
+  // taints, each with whether an op of its step had gone out. With idle set no op is
+  // outstanding, so a group that has sent no op yet may hold the die and may be tainted.
+  std::vector<std::pair<unsigned, bool>> taintGroups(unsigned die, bool idle);
   // Slots held for sure, and held or about to return
   void slotsHeld(uint64_t cycle, unsigned& sure, unsigned& most);
   // Whether a PLANE_CFG write in this cycle is refused for the jobs and slots: 0 accepted,

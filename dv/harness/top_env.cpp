@@ -1857,10 +1857,10 @@ void TopEnv::invalidateDie(unsigned die) {
 // op of it is outstanding, as the tests that invalidate a single job's die arrange.
 void TopEnv::dieInvalidated(unsigned die) {
   forgetLevels(die);
-  const auto tainted = model.taintGroups(die, cycle_);
+  const Die& d = dies_[die];
+  const auto tainted = model.taintGroups(die, !d.outstanding);
   for (const auto& member : tainted) model.onTaint(member.first, member.second);
   if (!tainted.empty()) return;
-  const Die& d = dies_[die];
   const unsigned ctx = d.issue_header.ctx;
   if (d.outstanding && ctx < 256 && model.live(ctx) && !model.groupOf(ctx)) model.onTaint(ctx, true);
 }

@@ -267,6 +267,27 @@ int main() {
     count.check(!b.op(115, kOpPlaneRead).empty(), "a PLANE_READ of a single read fails");
   }
 
+  // A die-invalidate taints the members whose DATA_OUT status has not returned OK
+  {
+    Bench b(kIndependent);
+    for (unsigned n = 0; n < 3; ++n) b.send(readOf(130 + n, n, n == 2));
+    b.op(130, kOpPlaneRead);
+    b.op(131, kOpPlaneRead);
+    b.op(132, kOpRead);
+    b.op(130, kOpDataOut);
+    b.model.onGroupStatus(130, kOpDataOut, true, ++b.cycle);
+    b.op(131, kOpDataOut);
+    const auto tainted = b.model.taintGroups(3, false);
+    count.check(tainted.size() == 2 && tainted[0].first == 131 && tainted[0].second && tainted[1].first == 132,
+                "a die-invalidate taints the members after the last DATA_OUT status that returned OK");
+    count.check(b.op(132, kOpSetOffsets).empty() && b.op(132, kOpRead).empty(),
+                "a tainted member repeats its read as a single read");
+    for (unsigned n = 0; n < 2; ++n) b.send(readOf(140 + n, n, n == 1, 9));
+    count.check(b.model.taintGroups(9, false).empty() && !b.group(140)->loose && b.model.taintGroups(9, true).empty() &&
+                    b.group(140)->loose,
+                "a group that has sent no op is met only when no op is outstanding on its die");
+  }
+
   // An op error ends the step of every member whose DATA_OUT status has not returned OK
   {
     Bench b(0xff01);
