@@ -11,6 +11,7 @@ module jobs_formal #(
     input wire [       `RRM_CTX_W-1:0] track_pick,
     input wire                         s_req_tvalid,
     input wire [       `RRM_REQ_W-1:0] s_req_tdata,
+    input wire                         s_req_tlast,
     input wire                         m_cpl_tready,
     input wire                         cache_ready,
     input wire                         first_room,
@@ -93,6 +94,8 @@ module jobs_formal #(
   wire                  cnt_dup_tag;
   wire                  cnt_bad_req;
 
+  // The proofs run in die-wide mode and return no group slot, so the packet logic stays in its
+  // reset state. Packets and slots are checked in simulation.
   rrm_jobs #(
       .DIE_COUNT(DIE_COUNT),
       .CTX_COUNT(CTX_COUNT),
@@ -103,6 +106,7 @@ module jobs_formal #(
       .s_req_tvalid   (s_req_tvalid),
       .s_req_tready   (s_req_tready),
       .s_req_tdata    (s_req_tdata),
+      .s_req_tlast    (s_req_tlast),
       .m_cpl_tvalid   (m_cpl_tvalid),
       .m_cpl_tready   (m_cpl_tready),
       .m_cpl_tdata    (m_cpl_tdata),
@@ -127,6 +131,14 @@ module jobs_formal #(
       .lookup_min_conf(),
       .lookup_bank    (),
       .lookup_temp_delta(),
+      .lookup_grp     (),
+      .lookup_grp_slot(),
+      .lookup_grp_place(),
+      .grp_free_valid (1'b0),
+      .grp_free_slot  ({`RRM_GRP_W{1'b0}}),
+      .grp_close_valid(),
+      .grp_close_slot (),
+      .plane_busy_jobs(),
       .bind_valid     (),
       .bind_bank      (),
       .release_valid  (),
@@ -185,10 +197,13 @@ module jobs_formal #(
       .active_bank    (active_bank),
       .usec_now       (usec_now),
       .cfg_drain_span (cfg_drain_span),
+      .cfg_plane_independent(1'b0),
+      .cfg_plane_gap  ({`RRM_PLANE_GAP_W{1'b0}}),
       .cnt_requests   (),
       .cnt_completions(),
       .cnt_dup_tag    (cnt_dup_tag),
       .cnt_bad_req    (cnt_bad_req),
+      .cnt_plane_single(),
       .mreq_valid     (mreq_valid),
       .mreq_ready     (mreq_ready),
       .mreq_ctx       (mreq_ctx),

@@ -1,4 +1,5 @@
 rtl/units/rrm_intake.v
+rtl/units/rrm_intake_group.v
 rtl/units/rrm_intake_state.v
 rtl/units/rrm_ctx.v
 rtl/units/rrm_cpl.v

@@ -14,6 +14,7 @@ module rrm_intake #(
     input  wire                  s_req_tvalid,
     output wire                  s_req_tready,
     input  wire [`RRM_REQ_W-1:0] s_req_tdata,
+    input  wire                  s_req_tlast,
 
     // XOR MEMBER REQUESTS
     input  wire                   mreq_valid,
@@ -40,6 +41,8 @@ module rrm_intake #(
     input wire [        `RRM_BUDGET_W-1:0] cfg_time_budget,
     input wire                             active_bank,
     input wire [          `RRM_USEC_W-1:0] usec_now,
+    input wire                             cfg_plane_independent,
+    input wire [     `RRM_PLANE_GAP_W-1:0] cfg_plane_gap,
 
     // CONTEXT TABLE
     input  wire [           CTX_TOTAL-1:0] live_vector,
@@ -71,6 +74,16 @@ module rrm_intake #(
     output wire [      `RRM_CONF_W-1:0] lookup_min_conf,
     output wire                         lookup_bank,
     output wire [`RRM_TEMP_DELTA_W-1:0] lookup_temp_delta,
+    output wire                         lookup_grp,
+    output wire [       `RRM_GRP_W-1:0] lookup_grp_slot,
+    output wire [ `RRM_GRP_PLACE_W-1:0] lookup_grp_place,
+
+    // MULTI-PLANE GROUPS
+    input  wire                  grp_free_valid,
+    input  wire [`RRM_GRP_W-1:0] grp_free_slot,
+    output wire                  grp_close_valid,
+    output wire [`RRM_GRP_W-1:0] grp_close_slot,
+    output wire                  plane_busy_jobs,
 
     // BANK BINDING
     output wire bind_valid,
@@ -85,7 +98,8 @@ module rrm_intake #(
     // EVENT COUNTS
     output wire cnt_requests,
     output wire cnt_dup_tag,
-    output wire cnt_bad_req
+    output wire cnt_bad_req,
+    output wire cnt_plane_single
 );
 
   `include "rrm_defs.vh"
@@ -223,6 +237,37 @@ module rrm_intake #(
   assign dup_read = take && req_in_range && is_read && req_live;
   assign abort_live = take && is_abort && req_live;
   assign bad_request = take && !(is_read && req_in_range) && !abort_live;
+
+  // MULTI-PLANE PACKETS
+  // A member read is not a transfer on s_req, and it blocks the host port, so
+  // only a host handshake reaches the packet.
+  wire slots_held;
+
+  rrm_intake_group u_group (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .transfer             (host_take),
+      .last                 (s_req_tlast),
+      .read_taken           (host_take && alloc_take),
+      .request              (s_req_tdata),
+      .bank                 (active_bank),
+      .cfg_plane_independent(cfg_plane_independent),
+      .cfg_plane_gap        (cfg_plane_gap),
+      .grp_free_valid       (grp_free_valid),
+      .grp_free_slot        (grp_free_slot),
+      .lookup_grp           (lookup_grp),
+      .lookup_grp_slot      (lookup_grp_slot),
+      .lookup_grp_place     (lookup_grp_place),
+      .grp_close_valid      (grp_close_valid),
+      .grp_close_slot       (grp_close_slot),
+      .slots_held           (slots_held),
+      .cnt_plane_single     (cnt_plane_single)
+  );
+
+  // A read taken now and an allocation still in the broadcast registers are not
+  // in the live vector yet. A read whose tag is live adds nothing.
+  assign plane_busy_jobs = slots_held || (|live_vector) || desc_valid_reg ||
+                           (take && is_read && req_in_range);
 
   // COMMITTED REGISTER STATE
   wire [          3*BOUND_W-1:0] committed_bounds;

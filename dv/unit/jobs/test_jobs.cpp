@@ -6,6 +6,7 @@
 #include <cstring>
 #include <deque>
 #include <memory>
+#include <numeric>
 #include <random>
 #include <string>
 #include <vector>
@@ -32,6 +33,9 @@ constexpr int kTimerDeadline = 0;
 constexpr int kTimerDecode = 1;
 constexpr int kStatusAborted = 4;
 constexpr int kStatusDeadline = 7;
+constexpr int kGroupSlots = 128;
+constexpr int kGroupMembers = 4;
+constexpr int kCloseDelay = 3;  // a member's lookup result follows its handshake by 3 cycles
 
 struct Bits {
   uint32_t w[4] = {0, 0, 0, 0};
@@ -117,6 +121,8 @@ struct Config {
   int dec_deadline = 20;
   int drain_span = 20;
   int bank = 0;
+  int plane_independent = 0;
+  int plane_gap = 16;
 };
 
 int zone_of(int wl, const Config& cfg) {
@@ -344,6 +350,19 @@ class Bench {
     if (!options_.lean) phase("temp_member_requests", [&] { test_temp_writes(true); });
     phase("temp_extremes", [&] { test_temp_extremes(); });
     phase("update_record_levels", [&] { test_update_levels(); });
+    phase("plane_packets", [&] { test_plane_packets(); });
+    phase("plane_slot_exhaustion", [&] { test_plane_slots(); });
+    phase("plane_reset_mid_packet", [&] { test_plane_reset(); });
+    phase("plane_random_gap2", [&] { test_plane_random(2, 1); });
+    phase("plane_random_gap0", [&] { test_plane_random(0, 1); });
+    phase("plane_random_gap16", [&] { test_plane_random(16, 1); });
+    phase("plane_random_die_wide", [&] { test_plane_random(2, 0); });
+    std::printf("groups of 2, 3, 4: %llu %llu %llu, singles by reason:",
+                static_cast<unsigned long long>(groups_closed_[2]),
+                static_cast<unsigned long long>(groups_closed_[3]),
+                static_cast<unsigned long long>(groups_closed_[4]));
+    for (uint64_t count : singles_) std::printf(" %llu", static_cast<unsigned long long>(count));
+    std::printf("\n");
     std::printf("%llu lookups with a neighbour\n", static_cast<unsigned long long>(neighbours_seen_));
     std::printf("%d passed, %d failed\n", passed_, failed_);
   }
@@ -385,6 +404,7 @@ class Bench {
   struct Pending {
     bool valid = false;
     Request req;
+    int last = 1;
     int member_ctx = 0;
     uint32_t deadline = 0;  // a member read runs to its job's deadline
   };
@@ -424,8 +444,13 @@ class Bench {
     top_->active_bank = cfg_.bank;
     top_->usec_now = usec_;
     top_->cfg_drain_span = cfg_.drain_span;
+    top_->cfg_plane_independent = cfg_.plane_independent;
+    top_->cfg_plane_gap = cfg_.plane_gap;
+    top_->grp_free_valid = free_drive_.valid;
+    top_->grp_free_slot = free_drive_.slot;
 
     top_->s_req_tvalid = host_.valid;
+    top_->s_req_tlast = host_.last;
     to_wide(top_->s_req_tdata, host_.req.encode(), 4);
     top_->mreq_valid = member_.valid;
     top_->mreq_ctx = member_.member_ctx;
@@ -459,6 +484,7 @@ class Bench {
 
   // One clock: settle the inputs, check and update the model, then the rising edge.
   void step() {
+    plan_free();
     apply_inputs();
     top_->clk = 0;
     top_->eval();
@@ -502,6 +528,7 @@ class Bench {
     tev_was_valid_ = false;
     tev_taken_last_ = false;
     cpl_shown_ = false;
+    plane_reset_model();
   }
 
   // Every check of one cycle, in port order. The model holds the state before this edge.
@@ -518,6 +545,11 @@ class Bench {
     bool completions = false;
     Lookup lookup;
     int delta = 0;
+    bool grp = false;
+    bool grp_new = false;  // a group opens, on a slot the design picks
+    int grp_slot = 0;
+    int grp_place = 0;
+    bool single = false;
   };
 
   void observe_reset() {
@@ -546,6 +578,7 @@ class Bench {
       error("mreq_ready %d, model %d", top_->mreq_ready, expect_member_ready);
     bool host_take = host_.valid && top_->s_req_tready;
     bool member_take = member_.valid && top_->mreq_ready;
+    check_plane_busy(host_take, member_take);
 
     // ABORT QUEUE OUTPUT
     bool abt_take = false;
@@ -563,6 +596,13 @@ class Bench {
     // Judged against the state at the handshake, before this cycle's frees. An abort
     // enters the queue a cycle later.
     std::vector<std::pair<int, int>> abt_taken;
+    bool host_read_taken = false;
+    if (host_take) {
+      const Request& req = host_.req;
+      host_read_taken = req.kind == kKindRead && req.die < options_.die_count && req.tag < hosts_ &&
+                        !ctx_[req.tag].live;
+    }
+    packet_cycle(host_take, host_read_taken, host_.req, host_.last, next);
     if (host_take || member_take) {
       const Request& req = member_take ? member_.req : host_.req;
       int ctx = member_take ? member_.member_ctx : req.tag;
@@ -710,6 +750,7 @@ class Bench {
 
     for (const auto& abort : abt_staged_) abt_queue_.push_back(abort);
     abt_staged_ = abt_taken;
+    observe_groups();
     expect_ = next;
   }
 
@@ -767,6 +808,7 @@ class Bench {
     if (top_->release_valid != e.release) error("release_valid %d, model %d", top_->release_valid, e.release);
     if (e.release && top_->release_bank != e.release_bank)
       error("release_bank %d, model %d", top_->release_bank, e.release_bank);
+    check_group_lookup(e);
   }
 
   // The outputs carry no neighbour fields without a neighbour.
@@ -1050,6 +1092,7 @@ class Bench {
       r.tag = hosts_ + static_cast<int>(rng_() % (kTagSpan - hosts_));
     host_.valid = true;
     host_.req = r;
+    host_.last = rng_() % 4 != 0;  // ignored in die-wide mode
     last_tag_ = r.tag;
   }
 
@@ -1088,7 +1131,8 @@ class Bench {
       drive_policy(60, 0);
       step();
       bool busy = !cpl_queue_.empty() || !abt_queue_.empty() || !abt_staged_.empty() ||
-                  !upd_queue_.empty() || host_.valid || member_.valid;
+                  !upd_queue_.empty() || host_.valid || member_.valid || slots_held_ > 0 ||
+                  !closes_due_.empty();
       for (const auto& c : ctx_) busy = busy || c.live;
       if (!busy && !cmp_.has) break;
     }
@@ -1102,6 +1146,222 @@ class Bench {
     if (allocs_ != completions_) error("%llu allocations but %llu completions",
                                        static_cast<unsigned long long>(allocs_),
                                        static_cast<unsigned long long>(completions_));
+  }
+
+  // MULTI-PLANE PACKET REFERENCE
+  // The packet and group rules of the interface specification under Multi-plane reads, kept
+  // per cycle beside the rest of the model. The slot of a group is the design's choice, so the
+  // model learns it from the lookup of the group's first member and checks that it was free.
+  enum SingleReason { kNoSlot, kOtherDie, kOtherWordline, kOtherPageType, kOtherHost, kOtherBank,
+                      kSamePlane, kGroupClosed, kReasons };
+  enum SlotState { kSlotFree, kSlotOpen, kSlotClosed };
+  enum CloseCause { kByLast, kByFourth, kByGap, kCauses };
+
+  struct Group {
+    bool open = false;
+    int slot = -1;
+    Request first;
+    int bank = 0;
+    unsigned planes = 0;
+    int members = 0;
+    uint64_t last_member = 0;
+  };
+
+  struct Packet {
+    bool live = false;
+    bool read_seen = false;
+    bool had_group = false;
+    int idle = 0;
+    int gap = 1;
+  };
+
+  struct CloseDue {
+    int slot = 0;
+    int members = 0;
+    uint64_t first = 0;  // earliest and latest cycle of the pulse
+    uint64_t last = 0;
+  };
+
+  struct FreeDrive {
+    bool valid = false;
+    int slot = 0;
+  };
+
+  void plane_reset_model() {
+    group_ = Group();
+    packet_ = Packet();
+    slot_state_.assign(kGroupSlots, kSlotFree);
+    slots_held_ = 0;
+    closes_due_.clear();
+    frees_planned_.clear();
+    free_drive_ = FreeDrive();
+  }
+
+  // A close with a member of its own reaches the scheduler with that member's result. Any other
+  // close comes later than the result of the group's last member, within the same delay.
+  void close_group(bool own_member, CloseCause cause) {
+    CloseDue due;
+    due.slot = group_.slot;
+    due.members = group_.members;
+    due.last = cycle_ + kCloseDelay;
+    due.first = own_member ? due.last : std::max(cycle_ + 1, group_.last_member + kCloseDelay + 1);
+    closes_due_.push_back(due);
+    closed_by_[cause]++;
+    group_.open = false;
+  }
+
+  SingleReason single_reason(const Request& req) const {
+    if (!group_.open) return packet_.had_group ? kGroupClosed : kNoSlot;
+    if (req.die != group_.first.die) return kOtherDie;
+    if (req.wl != group_.first.wl) return kOtherWordline;
+    if (req.pt != group_.first.pt) return kOtherPageType;
+    if (req.host != group_.first.host) return kOtherHost;
+    if (cfg_.bank != group_.bank) return kOtherBank;
+    if (group_.planes & (1u << req.plane)) return kSamePlane;
+    return kReasons;
+  }
+
+  void packet_cycle(bool transfer, bool read_taken, const Request& req, int last, Expect& next) {
+    if (!cfg_.plane_independent) {
+      if (group_.open) error("a group is open in die-wide mode");
+      packet_ = Packet();
+      return;
+    }
+    if (!transfer) {
+      if (packet_.live && ++packet_.idle >= packet_.gap) {
+        if (group_.open) close_group(false, kByGap);
+        packet_ = Packet();
+      }
+      return;
+    }
+    if (!packet_.live) packet_ = Packet();
+    bool joined = false;
+    if (read_taken && !packet_.read_seen) {
+      if (!last && slots_held_ < kGroupSlots) {
+        group_ = Group();
+        group_.open = true;
+        group_.first = req;
+        group_.bank = cfg_.bank;
+        group_.planes = 1u << req.plane;
+        group_.members = 1;
+        group_.last_member = cycle_;
+        packet_.had_group = true;
+        slots_held_++;
+        next.grp = true;
+        next.grp_new = true;
+        next.grp_place = 0;
+        groups_opened_++;
+      } else if (!last) {
+        next.single = true;
+        singles_[kNoSlot]++;
+      }
+    } else if (read_taken) {
+      const SingleReason reason = single_reason(req);
+      if (reason == kReasons) {
+        next.grp = true;
+        next.grp_slot = group_.slot;
+        next.grp_place = group_.members;
+        group_.members++;
+        group_.planes |= 1u << req.plane;
+        group_.last_member = cycle_;
+        joined = true;
+        if (group_.members == kGroupMembers) close_group(true, kByFourth);
+      } else {
+        next.single = true;
+        singles_[reason]++;
+      }
+    }
+    if (read_taken) packet_.read_seen = true;
+    if (last) {
+      if (group_.open) close_group(joined, kByLast);
+      packet_ = Packet();
+    } else {
+      packet_.live = true;
+      packet_.idle = 0;
+      packet_.gap = std::max(1, cfg_.plane_gap);
+    }
+  }
+
+  void check_group_lookup(const Expect& e) {
+    if (top_->cnt_plane_single != e.single)
+      error("cnt_plane_single %d, model %d", top_->cnt_plane_single, e.single);
+    if (top_->lookup_grp != e.grp) {
+      error("lookup_grp %d, model %d", top_->lookup_grp, e.grp);
+      return;
+    }
+    if (!e.grp) return;
+    if (top_->lookup_grp_place != e.grp_place)
+      error("lookup_grp_place %d, model %d", top_->lookup_grp_place, e.grp_place);
+    const int slot = top_->lookup_grp_slot;
+    if (e.grp_new) {
+      if (slot_state_[slot] != kSlotFree) error("group opened on slot %d, which is held", slot);
+      slot_state_[slot] = kSlotOpen;
+      if (group_.slot < 0) group_.slot = slot;
+    } else if (slot != e.grp_slot) {
+      error("lookup_grp_slot %d, model %d", slot, e.grp_slot);
+    }
+  }
+
+  // Closes seen this cycle, then the slot freed this cycle, which the free list takes back
+  // only in the next cycle.
+  void observe_groups() {
+    if (top_->grp_close_valid) {
+      const int slot = top_->grp_close_slot;
+      auto due = std::find_if(closes_due_.begin(), closes_due_.end(),
+                              [&](const CloseDue& d) { return d.slot == slot; });
+      if (due == closes_due_.end()) {
+        error("grp_close for slot %d with no close due", slot);
+      } else {
+        if (cycle_ < due->first || cycle_ > due->last)
+          error("grp_close for slot %d in cycle %llu, due in %llu to %llu", slot,
+                static_cast<unsigned long long>(cycle_), static_cast<unsigned long long>(due->first),
+                static_cast<unsigned long long>(due->last));
+        if (slot_state_[slot] != kSlotOpen) error("grp_close for slot %d that is not open", slot);
+        slot_state_[slot] = kSlotClosed;
+        groups_closed_[due->members]++;
+        frees_planned_.push_back({cycle_ + 1 + rng_() % free_delay_, slot});
+        closes_due_.erase(due);
+      }
+    }
+    for (auto due = closes_due_.begin(); due != closes_due_.end();) {
+      if (due->last < cycle_) {
+        error("grp_close for slot %d missing", due->slot);
+        due = closes_due_.erase(due);
+      } else {
+        ++due;
+      }
+    }
+    if (free_drive_.valid) {
+      if (slot_state_[free_drive_.slot] != kSlotClosed) error("testbench frees an open slot");
+      slot_state_[free_drive_.slot] = kSlotFree;
+      slots_held_--;
+    }
+  }
+
+  // The scheduler stand-in frees a closed slot some cycles after its close, one per cycle.
+  void plan_free() {
+    free_drive_ = FreeDrive();
+    if (!rst_n_ || !frees_enabled_) return;
+    auto pick = frees_planned_.end();
+    for (auto it = frees_planned_.begin(); it != frees_planned_.end(); ++it)
+      if (it->first <= cycle_ && (pick == frees_planned_.end() || it->first < pick->first)) pick = it;
+    if (pick == frees_planned_.end()) return;
+    free_drive_.valid = true;
+    free_drive_.slot = pick->second;
+    frees_planned_.erase(pick);
+  }
+
+  // PLANE_CFG may change only while no context is live, no read is taken and no slot is held.
+  void check_plane_busy(bool host_take, bool member_take) {
+    bool want = slots_held_ > 0;
+    for (const auto& c : ctx_) want = want || c.live;
+    if (host_take || member_take) {
+      const Request& req = member_take ? member_.req : host_.req;
+      const int ctx = member_take ? member_.member_ctx : req.tag;
+      const bool in_range = member_take ? (ctx >= hosts_ && ctx < total_) : (ctx < hosts_);
+      want = want || (in_range && req.kind == kKindRead && req.die < options_.die_count);
+    }
+    if (top_->plane_busy_jobs != want) error("plane_busy_jobs %d, model %d", top_->plane_busy_jobs, want);
   }
 
   // TESTS
@@ -1687,6 +1947,384 @@ class Bench {
       step();
     }
     drain();
+  }
+
+  // MULTI-PLANE PACKETS
+  // A transfer in this very cycle. The directed phases keep every ready high.
+  void transfer(const Request& r, int last) {
+    host_.valid = true;
+    host_.req = r;
+    host_.last = last;
+    step();
+    if (host_.valid) error("packet transfer not taken in its cycle");
+  }
+
+  int acquire_tag() {
+    uint64_t limit = cycle_ + 2000;
+    int tag = random_free_tag();
+    while (tag < 0 && cycle_ < limit) {
+      drive_policy(100, 0);
+      step();
+      tag = random_free_tag();
+    }
+    if (tag < 0) error("watchdog: no free tag");
+    return std::max(tag, 0);
+  }
+
+  Request plane_read(const Request& base, int plane) {
+    Request r = base;
+    r.tag = acquire_tag();
+    r.kind = kKindRead;
+    r.plane = plane;
+    r.cwmask = rng_() & 0xF;
+    r.buffer = (static_cast<uint64_t>(rng_()) << 12) & ((1ull << 48) - 1);
+    return r;
+  }
+
+  Request dropped_request() {
+    Request r = random_request(rng_() % hosts_);
+    r.kind = 2;
+    return r;
+  }
+
+  void expect_delta(const char* what, uint64_t before, uint64_t after, uint64_t want) {
+    if (after - before != want)
+      error("%s: %llu, expected %llu", what, static_cast<unsigned long long>(after - before),
+            static_cast<unsigned long long>(want));
+  }
+
+  Request plane_base() {
+    Request base = random_request(0);
+    base.die = static_cast<int>(rng_() % options_.die_count);
+    base.budget = 0;
+    return base;
+  }
+
+  void plane_mode(int independent, int gap) {
+    cfg_.plane_independent = independent;
+    cfg_.plane_gap = gap;
+    idle(2);
+  }
+
+  void test_plane_packets() {
+    drive_readies(100, 100, 100, 100);
+    react_to_deadline_ = true;
+    plane_mode(1, 16);
+
+    // Packets of one to four reads with TLAST on the last: groups of two and three, and a
+    // single read that is neither a group nor counted.
+    uint64_t closed2 = groups_closed_[2], closed3 = groups_closed_[3], opened = groups_opened_;
+    uint64_t single_count = std::accumulate(std::begin(singles_), std::end(singles_), uint64_t{0});
+    for (int size = 1; size <= 3; size++) {
+      Request base = plane_base();
+      for (int i = 0; i < size; i++) transfer(plane_read(base, (i + size) % 4), i == size - 1);
+      idle(5);
+    }
+    expect_delta("groups opened", opened, groups_opened_, 2);
+    expect_delta("groups of two", closed2, groups_closed_[2], 1);
+    expect_delta("groups of three", closed3, groups_closed_[3], 1);
+    expect_delta("reads taken singly", single_count,
+                 std::accumulate(std::begin(singles_), std::end(singles_), uint64_t{0}), 0);
+
+    // Four members close the group, so a fifth read of the packet is single, and a dropped
+    // request ends the packet.
+    uint64_t fourth = closed_by_[kByFourth], closed_single = singles_[kGroupClosed];
+    uint64_t closed4 = groups_closed_[4];
+    {
+      Request base = plane_base();
+      for (int i = 0; i < 4; i++) transfer(plane_read(base, 3 - i), 0);
+      transfer(plane_read(base, 0), 0);
+      transfer(dropped_request(), 1);
+    }
+    idle(5);
+    expect_delta("closes at the fourth member", fourth, closed_by_[kByFourth], 1);
+    expect_delta("groups of four", closed4, groups_closed_[4], 1);
+    expect_delta("reads after a closed group", closed_single, singles_[kGroupClosed], 1);
+    drain();
+
+    // Each field that differs from the first member, and a plane already taken, makes a read
+    // single. A matching read after it still joins.
+    const SingleReason reasons[] = {kOtherDie, kOtherWordline, kOtherPageType, kOtherHost, kOtherBank,
+                                    kSamePlane};
+    for (SingleReason reason : reasons) {
+      const uint64_t before = singles_[reason];
+      const uint64_t groups = groups_closed_[2];
+      Request base = plane_base();
+      base.die = std::min(base.die, options_.die_count - 2);
+      transfer(plane_read(base, 0), 0);
+      Request other = plane_read(base, 2);
+      if (reason == kOtherDie) other.die++;
+      if (reason == kOtherWordline) other.wl ^= 1;
+      if (reason == kOtherPageType) other.pt ^= 2;
+      if (reason == kOtherHost) other.host ^= 1;
+      if (reason == kSamePlane) other.plane = 0;
+      if (reason == kOtherBank) cfg_.bank ^= 1;
+      transfer(other, 0);
+      if (reason == kOtherBank) cfg_.bank ^= 1;
+      transfer(plane_read(base, 1), 1);
+      idle(5);
+      expect_delta("single for its reason", before, singles_[reason], 1);
+      expect_delta("group after a single read", groups, groups_closed_[2], 1);
+      drain();
+    }
+
+    // A read whose bank changed with a commit inside the packet is single, as are those after it.
+    {
+      const uint64_t before = singles_[kOtherBank];
+      Request base = plane_base();
+      transfer(plane_read(base, 0), 0);
+      transfer(plane_read(base, 1), 0);
+      cfg_.bank ^= 1;
+      transfer(plane_read(base, 2), 0);
+      transfer(plane_read(base, 3), 1);
+      idle(5);
+      expect_delta("reads after a commit", before, singles_[kOtherBank], 2);
+      drain();
+    }
+
+    // Aborts, duplicates and dropped reads are never members, and TLAST on any of them ends the
+    // packet with a close that has no member of its own.
+    {
+      const uint64_t groups = groups_closed_[2];
+      const uint64_t by_last = closed_by_[kByLast];
+      Request base = plane_base();
+      Request first = plane_read(base, 1);
+      transfer(first, 0);
+      transfer(first, 0);  // duplicate tag
+      Request abort = random_request(first.tag);
+      abort.kind = kKindAbort;
+      transfer(abort, 0);
+      Request far = plane_read(base, 2);
+      far.die = options_.die_count < 128 ? options_.die_count : 0;
+      if (options_.die_count < 128) transfer(far, 0);  // a die the build lacks
+      transfer(plane_read(base, 3), 0);
+      transfer(dropped_request(), 1);
+      idle(6);
+      expect_delta("group around dropped requests", groups, groups_closed_[2], 1);
+      expect_delta("closes at TLAST", by_last, closed_by_[kByLast], 1);
+      drain();
+    }
+
+    // The gap ends a packet after gap cycles without a transfer: a read in the last cycle of the
+    // gap joins, one a cycle later starts a new packet. A gap of 0 acts as 1.
+    for (int gap : {1, 0, 3, 16}) {
+      plane_mode(1, gap);
+      const int span = std::max(gap, 1);
+      const uint64_t groups = groups_closed_[2];
+      const uint64_t by_gap = closed_by_[kByGap];
+      const uint64_t opens = groups_opened_;
+      Request base = plane_base();
+      transfer(plane_read(base, 0), 0);
+      idle(span - 1);
+      transfer(plane_read(base, 1), 0);
+      idle(span);
+      transfer(plane_read(base, 2), 0);
+      transfer(plane_read(base, 3), 1);
+      idle(5);
+      expect_delta("groups opened across the gap", opens, groups_opened_, 2);
+      expect_delta("groups of two across the gap", groups, groups_closed_[2], 2);
+      expect_delta("closes by the gap", by_gap, closed_by_[kByGap], 1);
+      drain();
+    }
+
+    // An XOR member read between two transfers is no transfer: it is not a member and it does
+    // not restart the gap.
+    if (!options_.lean) {
+      plane_mode(1, 2);
+      const uint64_t groups = groups_closed_[2];
+      const uint64_t opens = groups_opened_;
+      Request base = plane_base();
+      transfer(plane_read(base, 0), 0);
+      member_.valid = true;
+      member_.member_ctx = hosts_ + 5;
+      member_.req = plane_read(base, 1);
+      member_.deadline = random_member_deadline();
+      step();
+      if (member_.valid) error("member read not taken in its cycle");
+      transfer(plane_read(base, 2), 0);
+      member_.valid = true;
+      member_.member_ctx = hosts_ + 6;
+      member_.req = plane_read(base, 3);
+      member_.deadline = random_member_deadline();
+      step();
+      step();
+      transfer(plane_read(base, 1), 1);
+      idle(5);
+      expect_delta("groups opened around member reads", opens, groups_opened_, 1);
+      expect_delta("group of two around a member read", groups, groups_closed_[2], 1);
+      drain();
+    }
+
+    // Die-wide mode ignores TLAST: no group and no count.
+    plane_mode(0, 16);
+    {
+      const uint64_t opens = groups_opened_;
+      Request base = plane_base();
+      for (int i = 0; i < 4; i++) transfer(plane_read(base, i), i == 3);
+      for (int i = 0; i < 3; i++) transfer(plane_read(base, i), 0);
+      idle(20);
+      expect_delta("groups in die-wide mode", opens, groups_opened_, 0);
+      drain();
+    }
+  }
+
+  // Every slot held: a packet is taken singly and counted, and the slots come back once the
+  // scheduler frees them.
+  void test_plane_slots() {
+    drive_readies(100, 100, 100, 100);
+    plane_mode(1, 4);
+    frees_enabled_ = false;
+    const uint64_t opens = groups_opened_;
+    for (int slot = 0; slot < kGroupSlots; slot++) {
+      Request base = plane_base();
+      Request first = plane_read(base, slot & 3);
+      transfer(first, 0);
+      transfer(dropped_request(), 1);
+      idle(1);
+      complete(first.tag, 0);
+    }
+    idle(6);
+    expect_delta("groups on every slot", opens, groups_opened_, kGroupSlots);
+    if (slots_held_ != kGroupSlots) error("%d slots held, expected all", slots_held_);
+    const uint64_t no_slot = singles_[kNoSlot];
+    {
+      Request base = plane_base();
+      transfer(plane_read(base, 0), 0);
+      transfer(plane_read(base, 1), 0);
+      transfer(plane_read(base, 2), 1);
+      idle(4);
+    }
+    expect_delta("reads without a slot", no_slot, singles_[kNoSlot], 3);
+    expect_delta("groups without a slot", opens + kGroupSlots, groups_opened_, 0);
+
+    // One slot back, and the next packet takes it.
+    frees_enabled_ = true;
+    while (slots_held_ == kGroupSlots) step();
+    frees_enabled_ = false;
+    idle(1);
+    {
+      Request base = plane_base();
+      transfer(plane_read(base, 3), 0);
+      transfer(plane_read(base, 2), 1);
+      idle(4);
+    }
+    expect_delta("group on a returned slot", opens + kGroupSlots, groups_opened_, 1);
+    frees_enabled_ = true;
+    drain();
+  }
+
+  // Reset in the middle of a packet ends it and frees every slot. A packet may start in the
+  // first cycle after reset.
+  void test_plane_reset() {
+    drive_readies(100, 100, 100, 100);
+    plane_mode(1, 16);
+    frees_enabled_ = false;
+    for (int i = 0; i < 5; i++) {
+      Request base = plane_base();
+      transfer(plane_read(base, 0), 0);
+      transfer(plane_read(base, 1), 1);
+      idle(4);
+    }
+    Request base = plane_base();
+    transfer(plane_read(base, 2), 0);
+    transfer(plane_read(base, 3), 0);
+    reset(3);
+    frees_enabled_ = true;
+    allocs_ = completions_ = 0;
+    const uint64_t opens = groups_opened_;
+    const uint64_t groups = groups_closed_[2];
+    base = plane_base();
+    Request first = plane_read(base, 3);
+    transfer(first, 0);
+    transfer(plane_read(base, 0), 1);
+    idle(6);
+    expect_delta("group in the first cycle after reset", opens, groups_opened_, 1);
+    expect_delta("group of two after reset", groups, groups_closed_[2], 1);
+    drain();
+  }
+
+  // RANDOM PACKETS
+  // Packets of one to four reads of one page, with fields changed, planes repeated, dropped
+  // requests, aborts, TLAST early or missing, and pauses around the gap.
+  struct PacketPlan {
+    bool active = false;
+    Request base;
+    int order[4] = {0, 1, 2, 3};
+    int count = 0;
+    int size = 0;
+  };
+
+  void drive_packets(int request_percent) {
+    if (host_.valid) return;
+    if (pause_left_ > 0) {
+      pause_left_--;
+      return;
+    }
+    if (static_cast<int>(rng_() % 100) >= request_percent) return;
+    if (!plan_.active) {
+      plan_.active = true;
+      plan_.base = random_request(0);
+      plan_.base.die = static_cast<int>(rng_() % std::min(4, options_.die_count));
+      plan_.count = 0;
+      plan_.size = 1 + static_cast<int>(rng_() % 4);
+      std::shuffle(std::begin(plan_.order), std::end(plan_.order), rng_);
+    }
+    Request r = plan_.base;
+    const int tag = random_free_tag();
+    r.tag = tag >= 0 ? tag : static_cast<int>(rng_() % hosts_);
+    r.plane = plan_.order[plan_.count % 4];
+    r.cwmask = rng_() & 0xF;
+    r.budget = (rng_() % 4 == 0) ? 0 : static_cast<int>(budget_min_ + rng_() % budget_span_);
+    const int roll = rng_() % 100;
+    if (roll < 4) {
+      r.die = (r.die + 1) % options_.die_count;
+    } else if (roll < 7) {
+      r.wl ^= 1 << (rng_() % 10);
+    } else if (roll < 10) {
+      r.pt ^= 1 + static_cast<int>(rng_() % 3);
+    } else if (roll < 12) {
+      r.host ^= 1;
+    } else if (roll < 16) {
+      r.plane = plan_.order[0];
+    } else if (roll < 20) {
+      r.kind = kKindAbort;
+      r.tag = rng_() % hosts_;
+    } else if (roll < 23) {
+      r.tag = last_tag_;
+    } else if (roll < 25) {
+      r.kind = 2 + (rng_() & 1);
+    }
+    if (rng_() % 50 == 0) cfg_.bank ^= 1;
+    plan_.count++;
+    host_.valid = true;
+    host_.req = r;
+    host_.last = plan_.count >= plan_.size || rng_() % 25 == 0;
+    last_tag_ = r.tag;
+    if (host_.last) {
+      plan_.active = false;
+    } else if (rng_() % 8 == 0) {
+      pause_left_ = static_cast<int>(rng_() % (std::max(cfg_.plane_gap, 1) + 3));
+      if (rng_() % 3 == 0) plan_.active = false;
+    }
+  }
+
+  void test_plane_random(int gap, int independent) {
+    rng_.seed(options_.seed + 31 + gap);
+    usec_period_ = 3;
+    react_to_deadline_ = true;
+    free_delay_ = 60;
+    plane_mode(independent, gap);
+    for (int i = 0; i < options_.cycles / 2; i++) {
+      drive_readies(60, 85, 75, 70);
+      drive_packets(80);
+      if (rng_() % 100 == 0) drive_member(100);
+      drive_policy(30, 10);
+      step();
+    }
+    plan_.active = false;
+    pause_left_ = 0;
+    drain();
+    free_delay_ = 40;
   }
 
   // WORDLINE INTERPOLATION
@@ -2394,6 +3032,23 @@ class Bench {
   uint64_t late_updates_ = 0;
   uint64_t deadline_events_ = 0;
   uint64_t decode_events_ = 0;
+
+  // MULTI-PLANE STATE
+  Group group_;
+  Packet packet_;
+  std::vector<int> slot_state_ = std::vector<int>(kGroupSlots, kSlotFree);
+  int slots_held_ = 0;
+  std::deque<CloseDue> closes_due_;
+  std::vector<std::pair<uint64_t, int>> frees_planned_;  // due cycle and slot
+  FreeDrive free_drive_;
+  bool frees_enabled_ = true;
+  int free_delay_ = 40;
+  PacketPlan plan_;
+  int pause_left_ = 0;
+  uint64_t groups_opened_ = 0;
+  uint64_t groups_closed_[kGroupMembers + 1] = {};  // by members at the close
+  uint64_t closed_by_[kCauses] = {};
+  uint64_t singles_[kReasons] = {};
 };
 
 }  // namespace
