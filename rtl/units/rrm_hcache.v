@@ -25,6 +25,9 @@ module rrm_hcache #(
     input wire                         lookup_extrap,
     input wire                         lookup_bank,
     input wire [`RRM_TEMP_DELTA_W-1:0] lookup_temp_delta,
+    input wire                         lookup_grp,
+    input wire [       `RRM_GRP_W-1:0] lookup_grp_slot,
+    input wire [ `RRM_GRP_PLACE_W-1:0] lookup_grp_place,
 
     // TABLE WRITES
     input wire                       tbl_wr_valid,
@@ -45,6 +48,9 @@ module rrm_hcache #(
     output wire [`RRM_TEMP_TERMS_W-1:0] result_temp,
     output wire [      `RRM_CONF_W-1:0] result_conf,
     output wire [    `RRM_BLKGEN_W-1:0] result_blkgen,
+    output wire                         result_grp,
+    output wire [       `RRM_GRP_W-1:0] result_grp_slot,
+    output wire [ `RRM_GRP_PLACE_W-1:0] result_grp_place,
 
     // FIRST READ OFFSETS
     output wire                      first_valid,
@@ -188,6 +194,9 @@ module rrm_hcache #(
       .lookup_extrap    (lookup_extrap),
       .lookup_bank      (lookup_bank),
       .lookup_temp_delta(lookup_temp_delta),
+      .lookup_grp       (lookup_grp),
+      .lookup_grp_slot  (lookup_grp_slot),
+      .lookup_grp_place (lookup_grp_place),
       .tbl_wr_valid     (tbl_wr_valid),
       .tbl_wr_bank      (tbl_wr_bank),
       .tbl_wr_addr      (tbl_wr_addr),
@@ -215,6 +224,9 @@ module rrm_hcache #(
       .result_temp      (result_temp),
       .result_conf      (result_conf),
       .result_blkgen    (result_blkgen),
+      .result_grp       (result_grp),
+      .result_grp_slot  (result_grp_slot),
+      .result_grp_place (result_grp_place),
       .first_valid      (first_valid),
       .first_ctx        (first_ctx),
       .first_offsets    (first_offsets),

@@ -26,6 +26,9 @@ module rrm_hcache_lookup #(
     input wire                         lookup_extrap,
     input wire                         lookup_bank,
     input wire [`RRM_TEMP_DELTA_W-1:0] lookup_temp_delta,
+    input wire                         lookup_grp,
+    input wire [       `RRM_GRP_W-1:0] lookup_grp_slot,
+    input wire [ `RRM_GRP_PLACE_W-1:0] lookup_grp_place,
 
     // TABLE WRITES
     input wire                       tbl_wr_valid,
@@ -59,6 +62,9 @@ module rrm_hcache_lookup #(
     output reg [`RRM_TEMP_TERMS_W-1:0] result_temp,
     output reg [      `RRM_CONF_W-1:0] result_conf,
     output reg [    `RRM_BLKGEN_W-1:0] result_blkgen,
+    output reg                         result_grp,
+    output reg [       `RRM_GRP_W-1:0] result_grp_slot,
+    output reg [ `RRM_GRP_PLACE_W-1:0] result_grp_place,
 
     // FIRST READ OFFSETS
     output reg                      first_valid,
@@ -187,6 +193,25 @@ module rrm_hcache_lookup #(
       req_min_conf_reg <= lookup_min_conf;
       req_extrap_reg   <= lookup_extrap;
       req_bank_reg     <= lookup_bank;
+    end
+  end
+
+  // GROUP FIELDS
+  // Intake alone decides membership, so the lookup only carries them.
+  reg                       req_grp_reg;
+  reg [      RRM_GRP_W-1:0] req_grp_slot_reg;
+  reg [RRM_GRP_PLACE_W-1:0] req_grp_place_reg;
+
+  always @(posedge clk) begin
+    if (lookup_valid) begin
+      req_grp_reg       <= lookup_grp;
+      req_grp_slot_reg  <= lookup_grp_slot;
+      req_grp_place_reg <= lookup_grp_place;
+    end
+    if (req_valid_reg) begin
+      result_grp       <= req_grp_reg;
+      result_grp_slot  <= req_grp_slot_reg;
+      result_grp_place <= req_grp_place_reg;
     end
   end
 

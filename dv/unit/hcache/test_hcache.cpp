@@ -85,6 +85,9 @@ struct PendingLookup {
   int gen = 0;
   bool host = false;
   int cwmask = 0;
+  bool grp = false;  // group fields, which the cache only carries
+  int grp_slot = 0;
+  int grp_place = 0;
 };
 
 struct LookupDrive {
@@ -360,6 +363,7 @@ class Bench {
 
   struct Counts {
     uint64_t lookups = 0;
+    uint64_t group_results = 0;
     uint64_t hits = 0;
     uint64_t updates_accepted = 0;
     uint64_t erases_accepted = 0;
@@ -410,6 +414,9 @@ class Bench {
     top_->lookup_extrap = 0;
     top_->lookup_bank = 0;
     top_->lookup_temp_delta = 0;
+    top_->lookup_grp = 0;
+    top_->lookup_grp_slot = 0;
+    top_->lookup_grp_place = 0;
   }
 
   void idle_inputs() {
@@ -456,6 +463,12 @@ class Bench {
     p.gen = int(rng_() % 16);
     p.host = rng_() & 1;
     p.cwmask = int(rng_() % 16);
+    p.grp = noise_rng_() & 1;
+    p.grp_slot = int(noise_rng_() % 128);
+    p.grp_place = int(noise_rng_() % 4);
+    top_->lookup_grp = p.grp;
+    top_->lookup_grp_slot = p.grp_slot;
+    top_->lookup_grp_place = p.grp_place;
     top_->lookup_valid = 1;
     top_->lookup_ctx = p.ctx;
     top_->lookup_gen = p.gen;
@@ -745,6 +758,11 @@ class Bench {
         top_->result_host != p.host || top_->result_pt != p.pt || top_->result_cwmask != p.cwmask) {
       error("result identity fields differ from the lookup");
     }
+    if (bool(top_->result_grp) != p.grp || top_->result_grp_slot != uint32_t(p.grp_slot) ||
+        top_->result_grp_place != uint32_t(p.grp_place)) {
+      error("result group fields differ from the lookup");
+    }
+    ++counts_.group_results;
     LookupResult seen;
     seen.hit = top_->result_hit;
     seen.conf = top_->result_conf;
@@ -1902,6 +1920,7 @@ bool test_interp_random(Bench& b) {
               " first reads interpolated, %" PRIu64 " neighbour parity events\n",
               c.lookups, c.nbr_lookups, c.hits, c.interpolated, c.nbr_parity_seen);
   b.check(c.firsts_checked == c.lookups, "not every lookup's first read was checked");
+  b.check(c.group_results == c.lookups, "not every lookup's group fields were checked");
   b.check(c.interpolated > 500 && c.nbr_parity_seen > 0, "too few interpolations or neighbour errors to judge");
   return ok && b.errors() == 0;
 }
