@@ -40,7 +40,11 @@ module rrm_regs_checker #(
     input wire [`RRM_USEC_PORT_W-1:0] usec_count,
     input wire        cfg_temp_enable,
     input wire [`RRM_TEMP_W-1:0] cfg_temp_ref,
-    input wire [`RRM_TEMP_W*DIE_COUNT-1:0] cfg_die_temp
+    input wire [`RRM_TEMP_W*DIE_COUNT-1:0] cfg_die_temp,
+    input wire        cfg_plane_independent,
+    input wire [`RRM_PLANE_GAP_W-1:0] cfg_plane_gap,
+    input wire        plane_busy_jobs,
+    input wire        plane_busy_sched
 );
 
   localparam [`RRM_APB_ADDR_W-1:0] EVENT_HI = 16'h0078;
@@ -365,6 +369,38 @@ module rrm_regs_checker #(
   a_die_temp_address_held :
   assert property (@(posedge clk) disable iff (!rst_n) die_temp_access |-> $stable(s_apb_paddr));
 
+  // PLANE MODE
+  // PLANE_CFG changes only by an accepted write, and a write while a job, a group or an op is in
+  // the block is refused.
+  localparam [`RRM_APB_ADDR_W-1:0] PLANE_CFG = 16'h0180;
+  localparam integer GAP_LSB = 8;
+  wire plane_write = access && s_apb_pwrite && (s_apb_paddr == PLANE_CFG);
+  wire plane_taken = plane_write && s_apb_pready && !s_apb_pslverr;
+
+  a_plane_cfg_refused_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plane_write && (plane_busy_jobs || plane_busy_sched) |-> s_apb_pslverr);
+
+  a_plane_cfg_accepted_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plane_write && (s_apb_pstrb == 4'hF) && !plane_busy_jobs && !plane_busy_sched |->
+      !s_apb_pslverr);
+
+  a_plane_cfg_takes_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plane_taken |=> (cfg_plane_independent == $past(
+      s_apb_pwdata[0]
+  )) && (cfg_plane_gap == $past(
+      s_apb_pwdata[GAP_LSB+:`RRM_PLANE_GAP_W]
+  )));
+
+  a_plane_cfg_only_by_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && !$past(plane_taken) |-> $stable(cfg_plane_independent) && $stable(cfg_plane_gap));
+
+  a_plane_cfg_reset :
+  assert property (@(posedge clk) !rst_n |=> !cfg_plane_independent && (cfg_plane_gap == 8'h10));
+
 endmodule
 
 bind rrm_regs rrm_regs_checker #(
@@ -406,5 +442,9 @@ bind rrm_regs rrm_regs_checker #(
     .usec_count   (usec_count),
     .cfg_temp_enable(cfg_temp_enable),
     .cfg_temp_ref (cfg_temp_ref),
-    .cfg_die_temp (cfg_die_temp)
+    .cfg_die_temp (cfg_die_temp),
+    .cfg_plane_independent(cfg_plane_independent),
+    .cfg_plane_gap(cfg_plane_gap),
+    .plane_busy_jobs(plane_busy_jobs),
+    .plane_busy_sched(plane_busy_sched)
 );

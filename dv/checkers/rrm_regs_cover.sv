@@ -1,4 +1,4 @@
-// Cover points of the table banks, the prediction-clamp counter and the die temperatures.
+// Cover points of the table banks, the prediction-clamp counter, the die temperatures and the plane mode.
 module rrm_regs_cover (
     input wire clk,
     input wire rst_n,
@@ -11,7 +11,12 @@ module rrm_regs_cover (
     input wire die_temp_two_words_pending,
     input wire die_temp_one_word_twice,
     input wire die_temp_absent_dies,
-    input wire coefficient_refused
+    input wire coefficient_refused,
+    input wire plane_write,
+    input wire plane_refused,
+    input wire plane_busy_jobs,
+    input wire plane_busy_sched,
+    input wire plane_changed
 );
 
   table_commit_in_retry :
@@ -51,6 +56,18 @@ module rrm_regs_cover (
   temp_coefficient_refused :
   cover property (@(posedge clk) disable iff (!rst_n) coefficient_refused);
 
+  // PLANE MODE
+  plane_cfg_refused_jobs :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      plane_write && plane_refused && plane_busy_jobs && !plane_busy_sched);
+
+  plane_cfg_refused_sched :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      plane_write && plane_refused && plane_busy_sched && !plane_busy_jobs);
+
+  plane_cfg_accepted :
+  cover property (@(posedge clk) disable iff (!rst_n) plane_write && !plane_refused && plane_changed);
+
 endmodule
 
 bind rrm_regs rrm_regs_cover u_rrm_regs_cover (
@@ -75,5 +92,10 @@ bind rrm_regs rrm_regs_cover u_rrm_regs_cover (
     .die_temp_absent_dies(wr_ok && die_temp_hit &&
                           ({u_temp.word, 2'b11} >= DIE_COUNT[RRM_DIE_W:0])),
     .coefficient_refused(wr_access && table_refused && (s_apb_paddr >= RRM_TBL_TEMP_COEF) &&
-                         (s_apb_paddr < RRM_TBL_TEMP_COEF + 16'h003C))
+                         (s_apb_paddr < RRM_TBL_TEMP_COEF + 16'h003C)),
+    .plane_write(wr_access && (s_apb_paddr == RRM_REG_PLANE_CFG) && (s_apb_pstrb == 4'hF)),
+    .plane_refused(plane_refused),
+    .plane_busy_jobs(plane_busy_jobs),
+    .plane_busy_sched(plane_busy_sched),
+    .plane_changed(s_apb_pwdata[15:0] != {cfg_plane_gap, 7'd0, cfg_plane_independent})
 );

@@ -57,6 +57,12 @@ module rrm_regs #(
     output wire [          `RRM_TEMP_W-1:0] cfg_temp_ref,
     output wire [`RRM_TEMP_W*DIE_COUNT-1:0] cfg_die_temp,
     output wire                             active_bank,
+    output wire                             cfg_plane_independent,
+    output wire [     `RRM_PLANE_GAP_W-1:0] cfg_plane_gap,
+
+    // PLANE MODE REFUSAL
+    input wire plane_busy_jobs,
+    input wire plane_busy_sched,
 
     // TABLE WRITES
     output wire                       tbl_wr_valid,
@@ -150,6 +156,7 @@ module rrm_regs #(
   wire bank_refused;
   wire table_refused;
   wire die_cmd_refused;
+  wire plane_refused;
   wire access_error;
   wire wr_ok;
   wire rd_ok;
@@ -189,7 +196,7 @@ module rrm_regs #(
       RRM_REG_ZONE0, RRM_REG_ZONE1, RRM_REG_ZONE2, RRM_REG_USEC_DIV, RRM_REG_IRQ_STATUS,
       RRM_REG_IRQ_ENABLE, RRM_REG_DIE_CMD, RRM_REG_SOFT_CFG, RRM_REG_VALLEY_CFG, RRM_REG_VALLEY_SAT,
       RRM_REG_XOR_SCRATCH_LO, RRM_REG_XOR_SCRATCH_HI, RRM_REG_EVENT_STATUS, RRM_REG_WL_LAST,
-      RRM_REG_INTERP_CFG, RRM_REG_TEMP_CFG:
+      RRM_REG_INTERP_CFG, RRM_REG_TEMP_CFG, RRM_REG_PLANE_CFG:
       register_hit = 1'b1;
       default: register_hit = 1'b0;
     endcase
@@ -210,10 +217,16 @@ module rrm_regs #(
   assign die_cmd_refused = (s_apb_paddr == RRM_REG_DIE_CMD) &&
                            ((wr_die_op == {DIE_CMD_W{1'b0}}) || ({1'b0, wr_die} >= DIE_LIMIT));
 
+  // The plane mode describes the NAND, so it changes only while no job, group or op is in
+  // the block. A read taken in the access cycle counts as a live job.
+  assign plane_refused = (s_apb_paddr == RRM_REG_PLANE_CFG) &&
+                         (plane_busy_jobs || plane_busy_sched);
+
   // ERROR RESPONSE
   assign access_error = !((aligned && register_hit) || counter_hit || die_temp_hit || table_hit) ||
                         (s_apb_pwrite && ((s_apb_pstrb != FULL_STROBE) || read_only_hit ||
-                                          bank_refused || table_refused || die_cmd_refused));
+                                          bank_refused || table_refused || die_cmd_refused ||
+                                          plane_refused));
 
   assign wr_ok = wr_access && !access_error;
   assign rd_ok = rd_access && !access_error;
@@ -306,7 +319,9 @@ module rrm_regs #(
       .cfg_valley_first_jump(cfg_valley_first_jump),
       .cfg_valley_max_jump  (cfg_valley_max_jump),
       .cfg_valley_sat       (cfg_valley_sat),
-      .cfg_scratch          (cfg_scratch)
+      .cfg_scratch          (cfg_scratch),
+      .cfg_plane_independent(cfg_plane_independent),
+      .cfg_plane_gap        (cfg_plane_gap)
   );
 
   // TEMPERATURES

@@ -45,7 +45,9 @@ module rrm_regs_cfg (
     output wire [   `RRM_VALLEY_JUMP_W-1:0] cfg_valley_first_jump,
     output wire [   `RRM_VALLEY_JUMP_W-1:0] cfg_valley_max_jump,
     output wire [    `RRM_VALLEY_SAT_W-1:0] cfg_valley_sat,
-    output wire [           `RRM_BUF_W-1:0] cfg_scratch
+    output wire [           `RRM_BUF_W-1:0] cfg_scratch,
+    output wire                             cfg_plane_independent,
+    output wire [     `RRM_PLANE_GAP_W-1:0] cfg_plane_gap
 );
 
   `include "rrm_defs.vh"
@@ -96,6 +98,9 @@ module rrm_regs_cfg (
   localparam INTERP_EDGE_RESET = RRM_INTERP_CFG_RESET[RRM_INTERP_EDGE_BIT];
   localparam [RRM_CONF_W-1:0] MIN_CONF_RESET =
       RRM_INTERP_CFG_RESET[RRM_INTERP_MIN_CONF_LSB+:RRM_CONF_W];
+  localparam INDEPENDENT_RESET = RRM_PLANE_CFG_RESET[RRM_PLANE_INDEPENDENT_BIT];
+  localparam [RRM_PLANE_GAP_W-1:0] GAP_RESET =
+      RRM_PLANE_CFG_RESET[RRM_PLANE_GAP_LSB+:RRM_PLANE_GAP_W];
 
   // LEGAL RANGES
   localparam [SENSES_W-1:0] SENSES_MIN = 1;
@@ -135,6 +140,8 @@ module rrm_regs_cfg (
   reg valley_enable_reg;
   reg [SCRATCH_LO_W-1:0] scratch_lo_reg;
   reg [SCRATCH_HI_W-1:0] scratch_hi_reg;
+  reg independent_reg;
+  reg [RRM_PLANE_GAP_W-1:0] gap_reg;
 
   // DRAIN SPAN HOLD
   reg hold_reg;
@@ -193,6 +200,10 @@ module rrm_regs_cfg (
       end
       RRM_REG_XOR_SCRATCH_LO: read_data[DATA_W-1:SCRATCH_ALIGN] = scratch_lo_reg;
       RRM_REG_XOR_SCRATCH_HI: read_data[SCRATCH_HI_W-1:0] = scratch_hi_reg;
+      RRM_REG_PLANE_CFG: begin
+        read_data[RRM_PLANE_INDEPENDENT_BIT] = independent_reg;
+        read_data[RRM_PLANE_GAP_LSB+:RRM_PLANE_GAP_W] = gap_reg;
+      end
       default: read_data = {DATA_W{1'b0}};
     endcase
   end
@@ -230,6 +241,8 @@ module rrm_regs_cfg (
       min_conf_reg       <= MIN_CONF_RESET;
       scratch_lo_reg     <= {SCRATCH_LO_W{1'b0}};
       scratch_hi_reg     <= {SCRATCH_HI_W{1'b0}};
+      independent_reg    <= INDEPENDENT_RESET;
+      gap_reg            <= GAP_RESET;
     end else if (write) begin
       case (address)
         RRM_REG_CTRL:           auto_restore_reg <= write_data[0];
@@ -270,6 +283,10 @@ module rrm_regs_cfg (
         end
         RRM_REG_XOR_SCRATCH_LO: scratch_lo_reg <= write_data[DATA_W-1:SCRATCH_ALIGN];
         RRM_REG_XOR_SCRATCH_HI: scratch_hi_reg <= write_data[SCRATCH_HI_W-1:0];
+        RRM_REG_PLANE_CFG: begin
+          independent_reg <= write_data[RRM_PLANE_INDEPENDENT_BIT];
+          gap_reg         <= write_data[RRM_PLANE_GAP_LSB+:RRM_PLANE_GAP_W];
+        end
         default:                ;
       endcase
     end
@@ -347,5 +364,7 @@ module rrm_regs_cfg (
       max_jump_reg;
   assign cfg_valley_sat = sat_reg;
   assign cfg_scratch = {scratch_hi_reg, scratch_lo_reg, {SCRATCH_ALIGN{1'b0}}};
+  assign cfg_plane_independent = independent_reg;
+  assign cfg_plane_gap = gap_reg;
 
 endmodule

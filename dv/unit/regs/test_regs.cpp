@@ -53,6 +53,9 @@ const Scalar kScalars[] = {
      RRM_INTERP_CFG_RESET},
     {RRM_REG_TEMP_CFG, RRM_TEMP_CFG_ENABLE | (RRM_TEMP_CFG_REF_MASK << RRM_TEMP_CFG_REF_SHIFT),
      RRM_TEMP_CFG_RESET},
+    {RRM_REG_PLANE_CFG,
+     RRM_PLANE_CFG_INDEPENDENT | (RRM_PLANE_CFG_GAP_MASK << RRM_PLANE_CFG_GAP_SHIFT),
+     RRM_PLANE_CFG_RESET},
 };
 constexpr unsigned kDecDeadline = 4;
 constexpr unsigned kSoftCfg = 14;
@@ -63,6 +66,7 @@ constexpr unsigned kValleySat = 18;
 constexpr unsigned kWlLast = 19;
 constexpr unsigned kInterpCfg = 20;
 constexpr unsigned kTempCfg = 21;
+constexpr unsigned kPlaneCfg = 22;
 constexpr unsigned kScalarCount = sizeof kScalars / sizeof kScalars[0];
 
 // A DIE_TEMP write reaches cfg_die_temp in the fourth cycle after its access.
@@ -110,6 +114,8 @@ struct Inputs {
   bool preload_valid = false;
   unsigned preload_index = 0;
   uint32_t preload_value = 0;
+  bool plane_busy_jobs = false;
+  bool plane_busy_sched = false;
 };
 
 struct Outputs {
@@ -190,7 +196,8 @@ class Model {
         a == RRM_REG_EVENT_STATUS || a == RRM_REG_EVENT_LO || a == RRM_REG_EVENT_HI;
     const bool mapped = (a & 3) == 0 && (a <= RRM_REG_VALLEY_SAT || a == RRM_REG_VERSION ||
                                          a == RRM_REG_WL_LAST || a == RRM_REG_INTERP_CFG ||
-                                         a == RRM_REG_TEMP_CFG || isDieTemp(a) ||
+                                         a == RRM_REG_TEMP_CFG || a == RRM_REG_PLANE_CFG ||
+                                         isDieTemp(a) ||
                                          event_register || isCounter(a) || isTable(a));
     if (!mapped) return true;
     if (!in.pwrite) return false;
@@ -200,6 +207,7 @@ class Model {
     if (a == RRM_REG_EVENT_LO || a == RRM_REG_EVENT_HI) return true;
     if (a == RRM_REG_BANK && (in.pwdata & RRM_BANK_COMMIT) && shadowBusy(in)) return true;
     if (isTable(a) && shadowBusy(in)) return true;
+    if (a == RRM_REG_PLANE_CFG && (in.plane_busy_jobs || in.plane_busy_sched)) return true;
     if (a == RRM_REG_DIE_CMD) {
       const unsigned die = (in.pwdata >> RRM_DIE_CMD_DIE_SHIFT) & RRM_DIE_CMD_DIE_MASK;
       const unsigned op = (in.pwdata >> RRM_DIE_CMD_OP_SHIFT) & RRM_DIE_CMD_OP_MASK;
@@ -442,6 +450,12 @@ class Bench {
   bool force_preload = false;
   unsigned preload_index = 0;
   uint32_t preload_value = 0;
+  // Plane busy inputs: set in every cycle, in the access phase only, in the setup phase only,
+  // or at random at the rate below.
+  enum class Busy { kNone, kAlways, kAccess, kSetup };
+  Busy busy_jobs = Busy::kNone;
+  Busy busy_sched = Busy::kNone;
+  unsigned plane_busy_rate = 0;
 
   Model& model() { return model_; }
   Vrrm_regs_tb& dut() { return *top_; }
@@ -609,6 +623,18 @@ class Bench {
     in.preload_valid = force_preload;
     in.preload_index = preload_index;
     in.preload_value = preload_value;
+    in.plane_busy_jobs = busyNow(busy_jobs);
+    in.plane_busy_sched = busyNow(busy_sched);
+  }
+
+  bool busyNow(Busy mode) {
+    if (plane_busy_rate && random(1000) < plane_busy_rate) return true;
+    switch (mode) {
+      case Busy::kAlways: return true;
+      case Busy::kAccess: return phase_ == Phase::kAccess;
+      case Busy::kSetup: return phase_ == Phase::kSetup;
+      default: return false;
+    }
   }
 
   void apply(const Inputs& in) {
@@ -633,6 +659,8 @@ class Bench {
     top_->preload_valid = in.preload_valid;
     top_->preload_index = in.preload_index;
     top_->preload_value = in.preload_value;
+    top_->plane_busy_jobs = in.plane_busy_jobs;
+    top_->plane_busy_sched = in.plane_busy_sched;
   }
 
   void compare(const Inputs& in) {
@@ -730,6 +758,10 @@ class Bench {
            "cfg_temp_ref");
     for (unsigned w = 0; w * RRM_DIE_TEMP_DIES_PER_WORD < die_count_; ++w)
       expect(d.cfg_die_temp[w] == want.die_temp[w], "cfg_die_temp");
+    expect(bool(d.cfg_plane_independent) == bool(s[kPlaneCfg] & RRM_PLANE_CFG_INDEPENDENT),
+           "cfg_plane_independent");
+    expect(d.cfg_plane_gap == ((s[kPlaneCfg] >> RRM_PLANE_CFG_GAP_SHIFT) & RRM_PLANE_CFG_GAP_MASK),
+           "cfg_plane_gap");
     ++compared_;
     if (!ok) ++cycle_failures_;
   }
@@ -936,8 +968,8 @@ void testPredictionClamps(Bench& bench) {
   count.check(RRM_REG_COUNTER(RRM_CNT_PRED_CLAMP) == 0x0E8u, "COUNTER 26 sits at 0x0E8");
   count.check(bench.write(0x0E8, 0), "COUNTER 26 cleared");
   count.check(bench.read(0x0E8) == 0, "COUNTER 26 reads zero after the clear");
-  bench.read(0x0EC, true);
-  count.check(!bench.write(0x0EC, 0), "write to 0x0EC refused");
+  bench.read(0x0F4, true);
+  count.check(!bench.write(0x0F4, 0), "write to 0x0F4 refused");
 
   count.check(bench.write(RRM_REG_IRQ_STATUS, RRM_IRQ_ALL), "interrupts cleared");
   const uint32_t table_clamps = bench.read(RRM_REG_COUNTER(RRM_CNT_CLAMP));
@@ -1210,7 +1242,7 @@ void testTemperatures(Bench& bench) {
   }
 
   // Unmapped and unaligned offsets around the new registers
-  for (unsigned address : {0x0ECu, 0x0F0u, 0x0F4u, 0x0F8u, 0x0FCu, 0x180u, 0x184u, 0x1FCu, 0x200u,
+  for (unsigned address : {0x0F4u, 0x0F8u, 0x0FCu, 0x184u, 0x188u, 0x1FCu, 0x200u,
                            0x1000u, 0x3FF8u, 0x3FFCu, 0x101u, 0x102u, 0x17Du, 0x07Du, 0x07Eu}) {
     count.check(bench.read(address, true) == 0, "unmapped read returns 0");
     count.check(!bench.write(address, 0x12345678u), "unmapped write refused");
@@ -1272,6 +1304,82 @@ void testTemperatures(Bench& bench) {
   bench.reset(2, 0);
 }
 
+// PLANE_CFG
+// The mode reads back as written and reaches intake and the scheduler one cycle after its
+// access. A write is refused while the job unit or the scheduler reports the block busy in the
+// access cycle, whatever it writes.
+void testPlaneCfg(Bench& bench) {
+  TestCount& count = bench.count;
+  using Busy = Bench::Busy;
+  count.check(bench.read(RRM_REG_PLANE_CFG) == RRM_PLANE_CFG_RESET, "PLANE_CFG reset value");
+  count.check(!bench.dut().cfg_plane_independent && bench.dut().cfg_plane_gap == 16,
+              "plane mode at reset: die-wide, gap 16");
+
+  count.check(bench.write(RRM_REG_PLANE_CFG, 0xFFFFFFFFu), "PLANE_CFG write all ones");
+  count.check(bench.read(RRM_REG_PLANE_CFG) == 0x0000FF01u, "PLANE_CFG keeps [0] and [15:8]");
+  count.check(bench.write(RRM_REG_PLANE_CFG, 0x00000001u), "PLANE_CFG gap 0");
+  count.check(bench.dut().cfg_plane_independent && bench.dut().cfg_plane_gap == 0,
+              "a gap of 0 reaches intake as written");
+
+  // The outputs follow in the cycle after the access.
+  {
+    Transfer t;
+    t.write = true;
+    t.address = RRM_REG_PLANE_CFG;
+    t.data = 0x00002A00u;
+    auto shared = bench.queueShared(t);
+    bool before = true;
+    while (!shared->done) {
+      before = before && bench.dut().cfg_plane_independent && bench.dut().cfg_plane_gap == 0;
+      bench.idle(1);
+    }
+    count.check(before, "plane mode unchanged up to the access");
+    count.check(!bench.dut().cfg_plane_independent && bench.dut().cfg_plane_gap == 0x2A,
+                "plane mode changed in the cycle after the access");
+  }
+
+  const Busy modes[] = {Busy::kAlways, Busy::kAccess};
+  for (Busy mode : modes) {
+    for (unsigned source = 0; source < 3; ++source) {
+      bench.busy_jobs = (source & 1) == 0 ? mode : Busy::kNone;
+      bench.busy_sched = source >= 1 ? mode : Busy::kNone;
+      const uint32_t before = bench.read(RRM_REG_PLANE_CFG);
+      count.check(!bench.write(RRM_REG_PLANE_CFG, 0x00000301u), "PLANE_CFG refused while busy");
+      count.check(!bench.write(RRM_REG_PLANE_CFG, before), "unchanged PLANE_CFG refused while busy");
+      count.check(bench.read(RRM_REG_PLANE_CFG) == before && !bench.dut().cfg_plane_independent,
+                  "refused PLANE_CFG changes nothing");
+    }
+  }
+  bench.busy_jobs = Busy::kSetup;
+  bench.busy_sched = Busy::kSetup;
+  count.check(bench.write(RRM_REG_PLANE_CFG, 0x00000301u), "busy in the setup phase only");
+  count.check(bench.read(RRM_REG_PLANE_CFG) == 0x00000301u, "and the write takes effect");
+  bench.busy_jobs = Busy::kAlways;
+  bench.busy_sched = Busy::kAlways;
+  count.check(bench.read(RRM_REG_PLANE_CFG) == 0x00000301u, "PLANE_CFG reads while busy");
+  count.check(bench.write(RRM_REG_CTRL, 0), "other registers write while busy");
+  bench.busy_jobs = Busy::kNone;
+  bench.busy_sched = Busy::kNone;
+  count.check(!bench.write(RRM_REG_PLANE_CFG, 0x1, 0x1), "partial strobe to PLANE_CFG refused");
+
+  // Counters 27 and 28 sit at 0x0EC and 0x0F0, and the map ends after them.
+  count.check(RRM_REG_COUNTER(RRM_CNT_PLANE_OPS) == 0x0ECu &&
+                  RRM_REG_COUNTER(RRM_CNT_PLANE_SINGLE) == 0x0F0u,
+              "counters 27 and 28 at 0x0EC and 0x0F0");
+  for (unsigned n : {RRM_CNT_PLANE_OPS, RRM_CNT_PLANE_SINGLE}) {
+    count.check(bench.write(RRM_REG_COUNTER(n), 0), "plane counter cleared");
+    for (unsigned i = 0; i < 3 + n - RRM_CNT_PLANE_OPS; ++i) {
+      bench.force_events = 1u << n;
+      bench.idle(1);
+      bench.force_events = 0;
+    }
+    count.check(bench.read(RRM_REG_COUNTER(n)) == 3 + n - RRM_CNT_PLANE_OPS, "plane counter counts");
+  }
+  bench.read(0x0F4, true);
+  bench.read(0x184, true);
+  count.check(bench.write(RRM_REG_PLANE_CFG, RRM_PLANE_CFG_RESET), "PLANE_CFG restore");
+}
+
 unsigned randomAddress(Bench& bench) {
   const unsigned pick = bench.random(100);
   if (pick < 35) return bench.random(20) * 4;
@@ -1279,7 +1387,8 @@ unsigned randomAddress(Bench& bench) {
   if (pick < 80) return RRM_REG_TABLE_BASE + 4 * bench.random(0x800);
   if (pick < 85) return RRM_REG_TABLE_BASE + bench.random(0x2000);
   if (pick < 88) return 0x50 + 4 * bench.random(12);
-  if (pick < 92) return RRM_REG_DIE_TEMP_BASE + 4 * bench.random(36);
+  if (pick < 90) return RRM_REG_DIE_TEMP_BASE + 4 * bench.random(36);
+  if (pick < 92) return RRM_REG_PLANE_CFG;
   if (pick < 95) return RRM_REG_COUNTER(RRM_CNT_COUNT) + 4 * bench.random(64);
   return bench.rng() & 0xFFFF;
 }
@@ -1707,6 +1816,7 @@ int main(int argc, char** argv) {
 
   testDrainSpan(bench);
   testTemperatures(bench);
+  testPlaneCfg(bench);
 
   // RANDOM TRAFFIC WITH RESETS
   bench.event_rate = 20;
@@ -1714,6 +1824,7 @@ int main(int argc, char** argv) {
   bench.release_rate = 300;
   bench.shadow_bind_rate = 20;
   bench.gap_max = 3;
+  bench.plane_busy_rate = 300;
   unsigned resets = 0;
   unsigned reset_access_checks = 0;
   uint64_t issued = 0;
