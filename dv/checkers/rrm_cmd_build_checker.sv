@@ -1,4 +1,4 @@
-// Stream rules on m_op and op accounting for every rrm_cmd_build instance.
+// Stream rules on m_op, op accounting and the expansion of PLANE_READ and RESTORE for every rrm_cmd_build instance.
 `include "rrm_widths.vh"
 
 module rrm_cmd_build_checker (
@@ -15,7 +15,19 @@ module rrm_cmd_build_checker (
     input wire [ `RRM_OPU_W-1:0] m_op_tuser,
     input wire                   m_op_tlast,
     input wire                   queue_push,
-    input wire                   queue_in_ready
+    input wire                   queue_in_ready,
+    input wire [`RRM_OP_TYPE_W-1:0] opq_type,
+    input wire                   opq_bank,
+    input wire [`RRM_PLANE_W-1:0] opq_plane,
+    input wire [  `RRM_CTX_W-1:0] opq_ctx,
+    input wire                   tbl_wr_valid,
+    input wire                   tbl_wr_bank,
+    input wire [`RRM_APB_ADDR_W-1:0] tbl_wr_addr,
+    input wire [`RRM_APB_DATA_W-1:0] tbl_wr_data,
+    input wire [    `RRM_OPU_W-1:0] build_header,
+    input wire [              4:0] build_count,
+    input wire [`RRM_ROW_ADDR_W-1:0] build_row,
+    input wire [`RRM_PLANE_W-1:0] build_plane_byte
 );
 
   `include "rrm_defs.vh"
@@ -103,6 +115,64 @@ module rrm_cmd_build_checker (
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> queue_in_ready);
 
+  // PLANE_READ AND RESTORE OF ONE PLANE
+  // The checker keeps the PLANE_READ template length of both banks from the table writes and
+  // takes the length an op must expand from its bank when the op is accepted, as the template
+  // read does. A RESTORE without a job carries only its plane in its address.
+  localparam integer LEN_W = RRM_OP_COUNT_W;
+  localparam integer ROW_W = `RRM_ROW_ADDR_W;
+  reg [LEN_W-1:0] plane_len_reg[0:1];
+  reg [LEN_W-1:0] expect_len_reg;
+  reg [RRM_OP_TYPE_W-1:0] expect_type_reg;
+  reg [RRM_PLANE_W-1:0] expect_plane_reg;
+  reg expect_none_reg;
+  reg expect_known_reg;
+  reg [1:0] plane_len_known_reg = 2'b00;  // table contents are undefined until written
+
+  always @(posedge clk) begin
+    if (tbl_wr_valid && (tbl_wr_addr == RRM_TBL_PLANE_TEMPLATE_LEN)) begin
+      plane_len_reg[tbl_wr_bank] <= (tbl_wr_data > 32'd16) ? 5'd16 : tbl_wr_data[LEN_W-1:0];
+      plane_len_known_reg[tbl_wr_bank] <= 1'b1;
+    end
+    if (accept) begin
+      expect_len_reg   <= plane_len_reg[opq_bank];
+      expect_type_reg  <= opq_type;
+      expect_plane_reg <= opq_plane;
+      expect_none_reg  <= (opq_ctx == RRM_CTX_NONE);
+      expect_known_reg <= plane_len_known_reg[opq_bank];
+    end
+  end
+
+  a_header_type_and_plane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_push |-> (build_header[RRM_OPU_TYPE_LSB+:RRM_OP_TYPE_W] == expect_type_reg) &&
+                     (build_header[RRM_OPU_PLANE_LSB+:RRM_PLANE_W] == expect_plane_reg) &&
+                     (build_header[RRM_OPU_W-1:RRM_OPU_PLANE_LSB+RRM_PLANE_W] == 0));
+
+  a_plane_read_template :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_push && expect_known_reg && (expect_type_reg == RRM_OP_PLANE_READ) |->
+      build_count == expect_len_reg);
+
+  a_restore_plane_address :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_push && expect_none_reg |->
+      (build_row == {expect_plane_reg, {(ROW_W - RRM_PLANE_W) {1'b0}}}) &&
+      (build_plane_byte == expect_plane_reg));
+
+  plane_read_sent :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      beat && first_beat_reg && (m_op_tuser[RRM_OPU_TYPE_LSB+:RRM_OP_TYPE_W] == RRM_OP_PLANE_READ));
+
+  plane_read_two_beats :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      queue_push && (expect_type_reg == RRM_OP_PLANE_READ) && (build_count > RRM_OP_BEAT0_SLOTS));
+
+  plane_restore_one_plane :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      queue_push && expect_none_reg && (expect_type_reg == RRM_OP_RESTORE) &&
+      (expect_plane_reg != 2'd0));
+
 endmodule
 
 bind rrm_cmd_build rrm_cmd_build_checker u_rrm_cmd_build_checker (
@@ -119,5 +189,17 @@ bind rrm_cmd_build rrm_cmd_build_checker u_rrm_cmd_build_checker (
     .m_op_tuser    (m_op_tuser),
     .m_op_tlast    (m_op_tlast),
     .queue_push    (build_valid_reg),
-    .queue_in_ready(queue_in_ready)
+    .queue_in_ready(queue_in_ready),
+    .opq_type      (opq_type),
+    .opq_bank      (opq_bank),
+    .opq_plane     (opq_plane),
+    .opq_ctx       (opq_ctx),
+    .tbl_wr_valid  (tbl_wr_valid),
+    .tbl_wr_bank   (tbl_wr_bank),
+    .tbl_wr_addr   (tbl_wr_addr),
+    .tbl_wr_data   (tbl_wr_data),
+    .build_header  (header),
+    .build_count   (tpl_len),
+    .build_row     (row_address),
+    .build_plane_byte(plane)
 );

@@ -17,6 +17,7 @@ module rrm_cmd_build #(
     input  wire [      `RRM_SEQ_W-1:0] opq_seq,
     input  wire [  `RRM_OP_TYPE_W-1:0] opq_type,
     input  wire [      `RRM_DIE_W-1:0] opq_die,
+    input  wire [    `RRM_PLANE_W-1:0] opq_plane,
     input  wire [       `RRM_PT_W-1:0] opq_pt,
     input  wire                        opq_bank,
     input  wire [     `RRM_STEP_W-1:0] opq_step,
@@ -68,7 +69,10 @@ module rrm_cmd_build #(
   localparam [COL_W-1:0] COL_CW1 = CW_BYTES[COL_W-1:0];
   localparam [COL_W-1:0] COL_CW2 = CW_BYTES_2[COL_W-1:0];
   localparam [COL_W-1:0] COL_CW3 = CW_BYTES_3[COL_W-1:0];
-  localparam integer TPL_ADDR_W = 1 + RRM_TPL_IDX_W;
+  localparam integer TPL_IDX_W = RRM_TPL_IDX_W + 1;
+  localparam integer TPL_ENTRIES = 2 * (RRM_TPL_COUNT + 1);
+  localparam integer TPL_ADDR_W = $clog2(TPL_ENTRIES);
+  localparam [TPL_IDX_W-1:0] TPL_PLANE_READ = RRM_TPL_COUNT[TPL_IDX_W-1:0];
   localparam integer DELTA_ADDR_W = 1 + RRM_SENSE_W;
   localparam integer SLOT_IDX_W = 4;
   localparam integer LEN_W = RRM_OP_COUNT_W;
@@ -101,6 +105,7 @@ module rrm_cmd_build #(
   // TABLE WINDOW DECODE
   localparam integer TPL_REGION_LSB = 9;
   localparam integer LEN_REGION_LSB = 5;
+  localparam integer PLANE_REGION_LSB = 6;
 
   // BUILD STAGE REGISTERS
   reg                        build_valid_reg;
@@ -109,6 +114,7 @@ module rrm_cmd_build #(
   reg  [      RRM_SEQ_W-1:0] build_seq_reg;
   reg  [  RRM_OP_TYPE_W-1:0] build_type_reg;
   reg  [      RRM_DIE_W-1:0] build_die_reg;
+  reg  [    RRM_PLANE_W-1:0] build_plane_reg;
   reg  [       RRM_PT_W-1:0] build_pt_reg;
   reg  [     RRM_STEP_W-1:0] build_step_reg;
   reg  [  RRM_OFFSETS_W-1:0] build_offsets_reg;
@@ -126,6 +132,8 @@ module rrm_cmd_build #(
   // TABLE COPIES
   wire                       slot_region;
   wire                       len_region;
+  wire                       plane_slot_region;
+  wire                       plane_len_region;
   wire                       delta_region;
   wire                       word_aligned;
   wire [     TPL_ADDR_W-1:0] tpl_wr_addr;
@@ -142,9 +150,15 @@ module rrm_cmd_build #(
       (tbl_wr_addr[15:LEN_REGION_LSB] == RRM_TBL_SENSE_DELTA[15:LEN_REGION_LSB]) &&
       (tbl_wr_addr[4:2] < DELTA_COUNT);
 
+  // PLANE_READ has its own window past the eight templates and takes index 8.
+  assign plane_slot_region = tbl_wr_valid && word_aligned &&
+      (tbl_wr_addr[15:PLANE_REGION_LSB] == RRM_TBL_PLANE_TEMPLATE[15:PLANE_REGION_LSB]);
+  assign plane_len_region = tbl_wr_valid && (tbl_wr_addr == RRM_TBL_PLANE_TEMPLATE_LEN);
+
   assign slot_wr_index = tbl_wr_addr[5:2];
-  assign tpl_wr_addr = slot_region ? {tbl_wr_bank, tbl_wr_addr[8:6]} :
-                                     {tbl_wr_bank, tbl_wr_addr[4:2]};
+  assign tpl_wr_addr = (plane_slot_region || plane_len_region) ? {TPL_PLANE_READ, tbl_wr_bank} :
+                       slot_region ? {1'b0, tbl_wr_addr[8:6], tbl_wr_bank} :
+                                     {1'b0, tbl_wr_addr[4:2], tbl_wr_bank};
   assign delta_wr_addr = {tbl_wr_bank, tbl_wr_addr[4:2]};
 
   // Lengths above 16 are stored as 16.
@@ -152,13 +166,13 @@ module rrm_cmd_build #(
                                                                          tbl_wr_data[LEN_W-1:0];
 
   // REQUEST STAGE
-  reg  [      Q_LEVEL_W:0] in_flight;
-  wire [    Q_LEVEL_W-1:0] queue_level;
-  wire                     accept;
-  reg  [RRM_TPL_IDX_W-1:0] tpl_index;
-  wire                     ctx_none;
-  wire                     accept_two;
-  reg  [        COL_W-1:0] column_next;
+  reg  [  Q_LEVEL_W:0] in_flight;
+  wire [Q_LEVEL_W-1:0] queue_level;
+  wire                 accept;
+  reg  [TPL_IDX_W-1:0] tpl_index;
+  wire                 ctx_none;
+  wire                 accept_two;
+  reg  [    COL_W-1:0] column_next;
 
   assign accept     = opq_valid && opq_ready;
   assign ctx_none   = (opq_ctx == RRM_CTX_NONE);
@@ -166,11 +180,12 @@ module rrm_cmd_build #(
 
   always @(*) begin
     case (opq_type)
-      RRM_OP_SET_OFFSETS: tpl_index = RRM_TPL_SET_BASE[RRM_TPL_IDX_W-1:0] + {1'b0, opq_pt};
-      RRM_OP_SENSE: tpl_index = RRM_TPL_SENSE[RRM_TPL_IDX_W-1:0];
-      RRM_OP_DATA_OUT: tpl_index = RRM_TPL_DATA_OUT[RRM_TPL_IDX_W-1:0];
-      RRM_OP_RESTORE: tpl_index = RRM_TPL_RESTORE[RRM_TPL_IDX_W-1:0];
-      default: tpl_index = RRM_TPL_READ[RRM_TPL_IDX_W-1:0];
+      RRM_OP_SET_OFFSETS: tpl_index = RRM_TPL_SET_BASE[TPL_IDX_W-1:0] + {2'b00, opq_pt};
+      RRM_OP_SENSE: tpl_index = RRM_TPL_SENSE[TPL_IDX_W-1:0];
+      RRM_OP_DATA_OUT: tpl_index = RRM_TPL_DATA_OUT[TPL_IDX_W-1:0];
+      RRM_OP_RESTORE: tpl_index = RRM_TPL_RESTORE[TPL_IDX_W-1:0];
+      RRM_OP_PLANE_READ: tpl_index = TPL_PLANE_READ;
+      default: tpl_index = RRM_TPL_READ[TPL_IDX_W-1:0];
     endcase
   end
 
@@ -205,13 +220,13 @@ module rrm_cmd_build #(
     for (slot = 0; slot < RRM_OP_SLOTS; slot = slot + 1) begin : g_slot_ram
       rrm_ram_1r1w #(
           .WIDTH(RRM_SLOT_DESC_W),
-          .DEPTH(RRM_TPL_COUNT * 2)
+          .DEPTH(TPL_ENTRIES)
       ) u_slot_ram (
           .clk    (clk),
           .rd_en  (accept),
-          .rd_addr({opq_bank, tpl_index}),
+          .rd_addr({tpl_index, opq_bank}),
           .rd_data(slot_word[slot]),
-          .wr_en  (slot_region && (slot_wr_index == slot)),
+          .wr_en  ((slot_region || plane_slot_region) && (slot_wr_index == slot)),
           .wr_addr(tpl_wr_addr),
           .wr_data(tbl_wr_data[RRM_SLOT_DESC_W-1:0])
       );
@@ -220,13 +235,13 @@ module rrm_cmd_build #(
 
   rrm_ram_1r1w #(
       .WIDTH(LEN_W),
-      .DEPTH(RRM_TPL_COUNT * 2)
+      .DEPTH(TPL_ENTRIES)
   ) u_len_ram (
       .clk    (clk),
       .rd_en  (accept),
-      .rd_addr({opq_bank, tpl_index}),
+      .rd_addr({tpl_index, opq_bank}),
       .rd_data(tpl_len),
-      .wr_en  (len_region),
+      .wr_en  (len_region || plane_len_region),
       .wr_addr(tpl_wr_addr),
       .wr_data(len_wr_data)
   );
@@ -278,6 +293,7 @@ module rrm_cmd_build #(
       build_seq_reg      <= opq_seq;
       build_type_reg     <= opq_type;
       build_die_reg      <= opq_die;
+      build_plane_reg    <= opq_plane;
       build_pt_reg       <= opq_pt;
       build_step_reg     <= opq_step;
       build_offsets_reg  <= opq_offsets;
@@ -305,9 +321,10 @@ module rrm_cmd_build #(
   reg  [       BEAT1_HIGH_W-1:0] beat1_high;
   wire [                Q_W-1:0] queue_in;
 
-  // A RESTORE has no job, so its address bytes read as zero.
-  assign plane = build_ctx_none_reg ? {RRM_PLANE_W{1'b0}} : desc_word[DC_PLANE_LSB+:RRM_PLANE_W];
-  assign row_address = build_ctx_none_reg ? {ROW_W{1'b0}} :
+  // A RESTORE has no job, so its address bytes hold only its plane, which is 0 for a
+  // RESTORE of the whole die.
+  assign plane = build_ctx_none_reg ? build_plane_reg : desc_word[DC_PLANE_LSB+:RRM_PLANE_W];
+  assign row_address = build_ctx_none_reg ? {build_plane_reg, {(ROW_W - RRM_PLANE_W) {1'b0}}} :
       {desc_word[DC_PLANE_LSB+:RRM_PLANE_W], desc_word[DC_BLOCK_LSB+:RRM_BLOCK_W],
        desc_word[DC_WL_LSB+:RRM_WL_W], build_pt_reg};
   assign buffer_address = desc_word[DC_BUF_LSB+:RRM_BUF_W] +
@@ -337,7 +354,8 @@ module rrm_cmd_build #(
   assign two_beat = data_out || (tpl_len > BEAT0_MAX);
 
   assign header = {
-    {(RRM_OPU_W - RRM_OPU_DIE_LSB - RRM_DIE_W) {1'b0}},
+    {(RRM_OPU_W - RRM_OPU_PLANE_LSB - RRM_PLANE_W) {1'b0}},
+    build_plane_reg,
     build_die_reg,
     build_type_reg,
     build_seq_reg,

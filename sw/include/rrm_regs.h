@@ -279,6 +279,7 @@
 #define RRM_TBL_TEMPLATE_SLOT(t, s) \
   (RRM_TBL_TEMPLATE + 0x40u * (unsigned)(t) + 4u * (unsigned)(s))
 #define RRM_TBL_TEMPLATE_LENGTH(t) (RRM_TBL_TEMPLATE_LEN + 4u * (unsigned)(t))
+#define RRM_TBL_PLANE_TEMPLATE_SLOT(s) (RRM_TBL_PLANE_TEMPLATE + 4u * (unsigned)(s))
 #define RRM_TBL_SENSE_DELTA_ENTRY(s) (RRM_TBL_SENSE_DELTA + 4u * (unsigned)(s))
 #define RRM_TBL_LLR_ENTRY(pt, bin) (RRM_TBL_LLR + 4u * (8u * (unsigned)(pt) + (unsigned)(bin)))
 #define RRM_TBL_DIE_GROUP_ENTRY(d) (RRM_TBL_DIE_GROUP + 4u * (unsigned)(d))

@@ -25,6 +25,9 @@ constexpr unsigned kTypeRead = 1;
 constexpr unsigned kTypeSense = 2;
 constexpr unsigned kTypeDataOut = 3;
 constexpr unsigned kTypeRestore = 4;
+constexpr unsigned kTypePlaneRead = 5;
+constexpr unsigned kTemplates = RRM_TPL_COUNT + 1;  // PLANE_READ has its own window
+constexpr unsigned kPlaneReadTemplate = RRM_TPL_COUNT;
 constexpr unsigned kCtxNone = 0x1FF;
 constexpr unsigned kBeat0Slots = 12;
 constexpr unsigned kSlots = 16;
@@ -67,7 +70,7 @@ std::string hex(const Word128& word) {
 }
 
 struct Op {
-  unsigned ctx = 0, gen = 0, seq = 0, type = 0, die = 0, pt = 0, bank = 0, step = 0;
+  unsigned ctx = 0, gen = 0, seq = 0, type = 0, die = 0, plane = 0, pt = 0, bank = 0, step = 0;
   std::array<int, 15> offsets{};
   unsigned mask = 0, syn_mask = 0, soft = 0, slot = 0, slot_gen = 0, sense = 0, deadline = 0;
 };
@@ -94,8 +97,8 @@ struct Expected {
 
 // REFERENCE MODEL
 struct Model {
-  uint32_t slot[2][8][16] = {};
-  unsigned length[2][8] = {};
+  uint32_t slot[2][kTemplates][16] = {};
+  unsigned length[2][kTemplates] = {};
   int delta[2][5] = {};
   std::vector<Descriptor> descriptors;
   unsigned cw_bytes = 4608;
@@ -107,6 +110,10 @@ struct Model {
       slot[bank][offset / 0x40][(offset % 0x40) / 4] = data & 0x3FFFF;
     } else if (address >= RRM_TBL_TEMPLATE_LEN && address < RRM_TBL_TEMPLATE_LEN + 8 * 4) {
       length[bank][(address - RRM_TBL_TEMPLATE_LEN) / 4] = data > 16 ? 16 : data;
+    } else if (address >= RRM_TBL_PLANE_TEMPLATE && address < RRM_TBL_PLANE_TEMPLATE + 0x40) {
+      slot[bank][kPlaneReadTemplate][(address - RRM_TBL_PLANE_TEMPLATE) / 4] = data & 0x3FFFF;
+    } else if (address == RRM_TBL_PLANE_TEMPLATE_LEN) {
+      length[bank][kPlaneReadTemplate] = data > 16 ? 16 : data;
     } else if (address >= RRM_TBL_SENSE_DELTA && address < RRM_TBL_SENSE_DELTA + 5 * 4) {
       const int raw = int(data & 0x7F);
       delta[bank][(address - RRM_TBL_SENSE_DELTA) / 4] = raw >= 64 ? raw - 128 : raw;
@@ -127,6 +134,7 @@ struct Model {
       case kTypeSense: return RRM_TPL_SENSE;
       case kTypeDataOut: return RRM_TPL_DATA_OUT;
       case kTypeRestore: return RRM_TPL_RESTORE;
+      case kTypePlaneRead: return kPlaneReadTemplate;
       default: return RRM_TPL_READ;
     }
   }
@@ -144,9 +152,11 @@ struct Model {
     const bool sign_magnitude = (word >> 11) & 1;
     const unsigned width = ((word >> 12) & 7) + 1;
     const unsigned shift = (word >> 15) & 7;
+    // An op without a job is a RESTORE, whose address is its plane alone: 0 for the whole die.
     const bool none = op.ctx == kCtxNone;
+    const unsigned plane = none ? op.plane : d.plane;
     const uint32_t row =
-        none ? 0 : (d.plane << 26) | (d.block << 12) | (d.wordline << 2) | op.pt;
+        none ? (op.plane << 26) : (d.plane << 26) | (d.block << 12) | (d.wordline << 2) | op.pt;
     const unsigned column = firstCodeword(op) * cw_bytes;
     switch (kind) {
       case RRM_SLOT_CONST: return uint8_t(value);
@@ -159,7 +169,7 @@ struct Model {
           case RRM_ADDR_COL0: return uint8_t(column);
           case RRM_ADDR_COL1: return uint8_t(column >> 8);
           case RRM_ADDR_LUN: return uint8_t(op.die >> 4);
-          default: return uint8_t(none ? 0 : d.plane);
+          default: return uint8_t(plane);
         }
       case RRM_SLOT_LEVEL: {
         const unsigned level = value & 15;
@@ -180,7 +190,8 @@ struct Model {
     for (unsigned s = 0; s < count; ++s) bytes[s] = slotByte(slot[op.bank][t][s], op, d);
 
     Beat first;
-    first.user = op.ctx | (op.gen << 9) | (op.seq << 13) | (op.type << 17) | (op.die << 20);
+    first.user = op.ctx | (op.gen << 9) | (op.seq << 13) | (op.type << 17) | (op.die << 20) |
+                 (op.plane << 27);
     first.dest = op.die & 15;
     for (unsigned s = 0; s < kBeat0Slots; ++s) setField(first.data, 8 * s, 8, bytes[s]);
     setField(first.data, 96, 5, count);
@@ -286,8 +297,10 @@ class Bench {
         op.type = kTypeDataOut;
       } else if (pick < 25) {
         op.type = kTypeSetOffsets;
-      } else if (pick < 45) {
+      } else if (pick < 38) {
         op.type = kTypeRead;
+      } else if (pick < 48) {
+        op.type = kTypePlaneRead;
       } else if (pick < 60) {
         op.type = kTypeSense;
       } else if (pick < 90) {
@@ -299,6 +312,7 @@ class Bench {
       op.gen = random(16);
       op.seq = random(16);
       op.die = random(128);
+      op.plane = op.type == kTypeRestore && random(3) == 0 ? 0 : random(4);
       op.pt = random(4);
       op.bank = random(2);
       op.step = random(64);
@@ -466,6 +480,7 @@ class Bench {
       top_->opq_seq = op.seq;
       top_->opq_type = op.type;
       top_->opq_die = op.die;
+      top_->opq_plane = op.plane;
       top_->opq_pt = op.pt;
       top_->opq_bank = op.bank;
       top_->opq_step = op.step;
@@ -558,6 +573,14 @@ void loadTables(Bench& bench, unsigned bank, bool short_templates) {
     if (!short_templates && rng() % 5 == 0) length = 17 + rng() % 100;
     bench.table_writes.push_back({bank, RRM_TBL_TEMPLATE_LENGTH(t), length});
   }
+  for (unsigned s = 0; s < RRM_TPL_SLOTS; ++s)
+    bench.table_writes.push_back(
+        {bank, RRM_TBL_PLANE_TEMPLATE_SLOT(s), randomSlotWord(rng) | (rng() & 0xFFFC0000u)});
+  {
+    unsigned length = short_templates ? rng() % 13 : rng() % 17;
+    if (!short_templates && rng() % 5 == 0) length = 17 + rng() % 100;
+    bench.table_writes.push_back({bank, RRM_TBL_PLANE_TEMPLATE_LEN, length});
+  }
   for (unsigned s = 0; s < RRM_SENSE_DELTAS; ++s)
     bench.table_writes.push_back({bank, RRM_TBL_SENSE_DELTA_ENTRY(s), uint32_t(rng())});
 }
@@ -575,12 +598,17 @@ void loadDescriptors(Bench& bench, unsigned contexts, unsigned number) {
 void noiseWrites(Bench& bench, unsigned number) {
   static const unsigned kOther[] = {RRM_TBL_RETRY, RRM_TBL_RETRY_LEN, RRM_TBL_LEVEL_MAP, RRM_TBL_LLR};
   for (unsigned i = 0; i < number; ++i) {
-    const unsigned pick = bench.rng_() % 3;
+    const unsigned pick = bench.rng_() % 4;
     unsigned address;
     if (pick == 0) {
       address = kOther[bench.rng_() % 4] + 4 * (bench.rng_() % 16);
     } else if (pick == 1) {
       address = RRM_TBL_SENSE_DELTA_ENTRY(5 + bench.rng_() % 3);
+    } else if (pick == 2) {
+      // Past the PLANE_READ length word, and unaligned inside the PLANE_READ window
+      address = bench.rng_() % 2 ? RRM_TBL_PLANE_TEMPLATE_LEN + 4 * (1 + bench.rng_() % 47)
+                                 : RRM_TBL_PLANE_TEMPLATE + 1 + bench.rng_() % 0x42;
+      if ((address & 3) == 0) address += 1;
     } else {
       address = RRM_TBL_TEMPLATE_SLOT(bench.rng_() % 8, bench.rng_() % 16) + 1 + bench.rng_() % 3;
     }
@@ -629,6 +657,56 @@ int main(int argc, char** argv) {
   }
   count.check(bench.drain(100), "single ops drain");
   count.check(bench.latency_two == 200, "every lone op valid two cycles after its request");
+
+  // PLANE_READ AND RESTORE OF ONE PLANE
+  // A PLANE_READ expands its own template, beside the READ template of the same bank. A
+  // RESTORE has no job, so its plane byte and row bits [27:26] hold its plane and the rest of
+  // its row is zero.
+  {
+    const uint32_t addr[] = {RRM_ADDR_ROW0, RRM_ADDR_ROW1, RRM_ADDR_ROW2, RRM_ADDR_ROW3,
+                             RRM_ADDR_PLANE, RRM_ADDR_LUN};
+    for (unsigned bank = 0; bank < 2; ++bank) {
+      bench.table_writes.push_back({bank, RRM_TBL_PLANE_TEMPLATE_SLOT(0), RRM_SLOT_CONST_BYTE(0x60 + bank)});
+      bench.table_writes.push_back({bank, RRM_TBL_TEMPLATE_SLOT(RRM_TPL_RESTORE, 0), RRM_SLOT_CONST_BYTE(0xEF)});
+      bench.table_writes.push_back({bank, RRM_TBL_TEMPLATE_SLOT(RRM_TPL_READ, 0), RRM_SLOT_CONST_BYTE(0x30)});
+      for (unsigned s = 0; s < 6; ++s) {
+        bench.table_writes.push_back({bank, RRM_TBL_PLANE_TEMPLATE_SLOT(s + 1), RRM_SLOT_ADDR_BYTE(addr[s])});
+        bench.table_writes.push_back(
+            {bank, RRM_TBL_TEMPLATE_SLOT(RRM_TPL_RESTORE, s + 1), RRM_SLOT_ADDR_BYTE(addr[s])});
+      }
+      bench.table_writes.push_back({bank, RRM_TBL_PLANE_TEMPLATE_LEN, 7 + 6 * bank});
+      bench.table_writes.push_back({bank, RRM_TBL_TEMPLATE_LENGTH(RRM_TPL_RESTORE), 7});
+      bench.table_writes.push_back({bank, RRM_TBL_TEMPLATE_LENGTH(RRM_TPL_READ), 1});
+    }
+    count.check(bench.drain(2000), "PLANE_READ and RESTORE templates load");
+    unsigned planes_seen = 0;
+    for (unsigned i = 0; i < 32; ++i) {
+      Op op = bench.randomOp();
+      op.type = i % 2 ? kTypeRestore : kTypePlaneRead;
+      op.ctx = i % 2 ? kCtxNone : op.ctx;
+      op.plane = (i / 2) % 4;
+      op.bank = (i / 8) % 2;
+      if (op.type == kTypeRestore) op.offsets.fill(0);
+      const std::vector<Beat> beats = bench.model().build(op);
+      const Word128& data = beats.front().data;
+      if (op.type == kTypeRestore) {
+        count.check(getField(data, 0, 8) == 0xEF && getField(data, 8, 24) == 0 &&
+                        getField(data, 32, 8) == (op.plane << 2) && getField(data, 40, 8) == op.plane,
+                    "RESTORE of one plane: row bits [27:26] and the plane byte hold its plane");
+        if (op.plane != 0) ++planes_seen;
+      } else {
+        count.check(getField(data, 0, 8) == 0x60 + op.bank && getField(data, 96, 5) == 7 + 6 * op.bank,
+                    "PLANE_READ takes its own template of its bank");
+        count.check(beats.size() == (op.bank ? 2u : 1u), "a PLANE_READ over 12 slots takes two beats");
+      }
+      count.check(((beats.front().user >> 27) & 3) == op.plane, "TUSER carries the op's plane");
+      bench.offer(op);
+      bench.step();
+      for (unsigned j = 0; j < 3; ++j) bench.step();
+    }
+    count.check(planes_seen == 12, "RESTOREs of planes 1 to 3");
+    count.check(bench.drain(200), "PLANE_READ and RESTORE ops drain");
+  }
 
   // SUSTAINED ONE-BEAT OPS
   bench.mix = Bench::Mix::kOneBeat;
