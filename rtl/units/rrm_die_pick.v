@@ -10,10 +10,11 @@ module rrm_die_pick #(
     input wire clk,
     input wire rst_n,
 
-    // DESCRIPTOR BANK BITS
-    input wire                  desc_wr_valid,
-    input wire [`RRM_CTX_W-1:0] desc_wr_ctx,
-    input wire                  desc_wr_bank,
+    // DESCRIPTOR BANK AND PLANE
+    input wire                    desc_wr_valid,
+    input wire [  `RRM_CTX_W-1:0] desc_wr_ctx,
+    input wire                    desc_wr_bank,
+    input wire [`RRM_PLANE_W-1:0] desc_wr_plane,
 
     // TABLE WRITES
     input wire                       tbl_wr_valid,
@@ -120,6 +121,7 @@ module rrm_die_pick #(
     output wire [      `RRM_SEQ_W-1:0] opq_seq,
     output wire [  `RRM_OP_TYPE_W-1:0] opq_type,
     output wire [      `RRM_DIE_W-1:0] opq_die,
+    output wire [    `RRM_PLANE_W-1:0] opq_plane,
     output wire [       `RRM_PT_W-1:0] opq_pt,
     output wire                        opq_bank,
     output wire [     `RRM_STEP_W-1:0] opq_step,
@@ -187,11 +189,13 @@ module rrm_die_pick #(
   // DESCRIPTOR BANK AND LEVEL MAP
 
   reg  [          CTX_TOTAL-1:0] bank_reg;
-  wire [RRM_LEVELS*RRM_PT_W-1:0] level_pt [0:1];
+  reg  [        RRM_PLANE_W-1:0] plane_reg[0:CTX_TOTAL-1];
+  wire [RRM_LEVELS*RRM_PT_W-1:0] level_pt [          0:1];
 
   always @(posedge clk) begin
     if (desc_wr_valid) begin
-      bank_reg[desc_wr_ctx[CTX_IDX_W-1:0]] <= desc_wr_bank;
+      bank_reg[desc_wr_ctx[CTX_IDX_W-1:0]]  <= desc_wr_bank;
+      plane_reg[desc_wr_ctx[CTX_IDX_W-1:0]] <= desc_wr_plane;
     end
   end
 
@@ -311,6 +315,7 @@ module rrm_die_pick #(
   reg  [       RRM_SEQ_W-1:0] opq_seq_reg;
   reg  [   RRM_OP_TYPE_W-1:0] opq_type_reg;
   reg  [       DIE_IDX_W-1:0] opq_die_reg;
+  reg  [     RRM_PLANE_W-1:0] opq_plane_reg;
   reg  [        RRM_PT_W-1:0] opq_pt_reg;
   reg                         opq_bank_reg;
   reg  [      RRM_STEP_W-1:0] opq_step_reg;
@@ -567,6 +572,7 @@ module rrm_die_pick #(
   wire [RRM_CW_COUNT*RRM_SLOTGEN_W-1:0] issue_slot_gens;
   wire [                  RRM_PT_W-1:0] issue_pt;
   wire                                  issue_bank;
+  wire [               RRM_PLANE_W-1:0] issue_plane;
   wire                                  issue_tainted;
   wire                                  issue_is_op;
   wire                                  issue_is_set;
@@ -590,6 +596,8 @@ module rrm_die_pick #(
   // The bank bits have fewer rows than the index can address, so the read is guarded.
   assign issue_bank = ({1'b0, issue_ctx_reg[CTX_IDX_W-1:0]} < CTX_LIMIT) ?
       bank_reg[issue_ctx_reg[CTX_IDX_W-1:0]] : 1'b0;
+  assign issue_plane = ({1'b0, issue_ctx_reg[CTX_IDX_W-1:0]} < CTX_LIMIT) ?
+      plane_reg[issue_ctx_reg[CTX_IDX_W-1:0]] : {RRM_PLANE_W{1'b0}};
 
   generate
     for (level = 0; level < RRM_LEVELS; level = level + 1) begin : g_issue_levels
@@ -686,6 +694,7 @@ module rrm_die_pick #(
       opq_deadline_reg <= issue_deadline;
       if (issue_restore) begin
         opq_ctx_reg      <= RRM_CTX_NONE;
+        opq_plane_reg    <= {RRM_PLANE_W{1'b0}};
         opq_gen_reg      <= {RRM_GEN_W{1'b0}};
         opq_pt_reg       <= {RRM_PT_W{1'b0}};
         opq_bank_reg     <= active_bank;
@@ -699,6 +708,7 @@ module rrm_die_pick #(
         opq_sense_reg    <= {RRM_SENSE_W{1'b0}};
       end else begin
         opq_ctx_reg      <= issue_ctx_reg;
+        opq_plane_reg    <= issue_plane;
         opq_gen_reg      <= issue_gen;
         opq_pt_reg       <= issue_pt;
         opq_bank_reg     <= issue_bank;
@@ -725,6 +735,7 @@ module rrm_die_pick #(
   assign opq_seq = opq_seq_reg;
   assign opq_type = opq_type_reg;
   assign opq_die = {{(RRM_DIE_W - DIE_IDX_W) {1'b0}}, opq_die_reg};
+  assign opq_plane = opq_plane_reg;
   assign opq_pt = opq_pt_reg;
   assign opq_bank = opq_bank_reg;
   assign opq_step = opq_step_reg;

@@ -15,17 +15,20 @@ module rrm_die_sched #(
     input wire [`RRM_DSC_W-1:0] desc_wr_data,
 
     // LOOKUP RESULT (FIRST STEPS)
-    input  wire                     result_valid,
-    input  wire [   `RRM_CTX_W-1:0] result_ctx,
-    input  wire [   `RRM_GEN_W-1:0] result_gen,
-    input  wire [   `RRM_DIE_W-1:0] result_die,
-    input  wire                     result_host,
-    input  wire [    `RRM_PT_W-1:0] result_pt,
-    input  wire [`RRM_CW_COUNT-1:0] result_cwmask,
-    input  wire                     result_hit,
-    input  wire [  `RRM_CONF_W-1:0] result_conf,
-    input  wire [`RRM_BLKGEN_W-1:0] result_blkgen,
-    output wire                     first_room,
+    input  wire                        result_valid,
+    input  wire [      `RRM_CTX_W-1:0] result_ctx,
+    input  wire [      `RRM_GEN_W-1:0] result_gen,
+    input  wire [      `RRM_DIE_W-1:0] result_die,
+    input  wire                        result_host,
+    input  wire [       `RRM_PT_W-1:0] result_pt,
+    input  wire [   `RRM_CW_COUNT-1:0] result_cwmask,
+    input  wire                        result_hit,
+    input  wire [     `RRM_CONF_W-1:0] result_conf,
+    input  wire [   `RRM_BLKGEN_W-1:0] result_blkgen,
+    input  wire                        result_grp,
+    input  wire [      `RRM_GRP_W-1:0] result_grp_slot,
+    input  wire [`RRM_GRP_PLACE_W-1:0] result_grp_place,
+    output wire                        first_room,
 
     // FIRST-READ OFFSETS
     input wire                      first_valid,
@@ -48,6 +51,12 @@ module rrm_die_sched #(
     input  wire [    `RRM_SENSE_W-1:0] step_senses,
     input  wire [    `RRM_SLOTS_W-1:0] step_slots,
     input  wire [`RRM_SLOT_GENS_W-1:0] step_slot_gens,
+
+    // GROUP CLOSE AND FREE
+    input  wire                  grp_close_valid,
+    input  wire [`RRM_GRP_W-1:0] grp_close_slot,
+    output wire                  grp_free_valid,
+    output wire [`RRM_GRP_W-1:0] grp_free_slot,
 
     // STEP EVENTS
     output wire                        sev_valid,
@@ -74,6 +83,7 @@ module rrm_die_sched #(
     output wire [      `RRM_SEQ_W-1:0] opq_seq,
     output wire [  `RRM_OP_TYPE_W-1:0] opq_type,
     output wire [      `RRM_DIE_W-1:0] opq_die,
+    output wire [    `RRM_PLANE_W-1:0] opq_plane,
     output wire [       `RRM_PT_W-1:0] opq_pt,
     output wire                        opq_bank,
     output wire [     `RRM_STEP_W-1:0] opq_step,
@@ -113,6 +123,7 @@ module rrm_die_sched #(
     input wire [`RRM_OP_TIMEOUT_W-1:0] cfg_op_timeout,
     input wire [ `RRM_USEC_PORT_W-1:0] cfg_dec_deadline,
     input wire                         cfg_auto_restore,
+    input wire                         cfg_plane_independent,
     input wire                         active_bank,
     input wire                         usec_tick,
     input wire [      `RRM_USEC_W-1:0] usec_now,
@@ -121,7 +132,11 @@ module rrm_die_sched #(
     output wire cnt_stale_status,
     output wire cnt_corrupt_status,
     output wire cnt_op_timeout,
-    output wire cnt_op_error
+    output wire cnt_op_error,
+    output wire cnt_plane_ops,
+
+    // PLANE MODE GUARD
+    output wire plane_busy_sched
 );
 
   `include "rrm_defs.vh"
@@ -381,6 +396,7 @@ module rrm_die_sched #(
       .desc_wr_valid      (desc_wr_valid),
       .desc_wr_ctx        (desc_wr_ctx),
       .desc_wr_bank       (desc_wr_data[RRM_DSC_BANK_BIT]),
+      .desc_wr_plane      (desc_wr_data[RRM_DSC_PLANE_LSB+:RRM_PLANE_W]),
       .tbl_wr_valid       (tbl_wr_valid),
       .tbl_wr_bank        (tbl_wr_bank),
       .tbl_wr_addr        (tbl_wr_addr),
@@ -467,6 +483,7 @@ module rrm_die_sched #(
       .opq_seq            (opq_seq),
       .opq_type           (opq_type),
       .opq_die            (opq_die),
+      .opq_plane          (opq_plane),
       .opq_pt             (opq_pt),
       .opq_bank           (opq_bank),
       .opq_step           (opq_step),
@@ -679,6 +696,27 @@ module rrm_die_sched #(
       end
     end
   endgenerate
+
+  // GROUP SLOTS
+  // Groups are not formed yet: no slot is ever freed and every read runs singly.
+  // verilator lint_off UNUSEDSIGNAL
+  wire group_inputs_unused;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign group_inputs_unused = ^{
+    result_grp,
+    result_grp_slot,
+    result_grp_place,
+    grp_close_valid,
+    grp_close_slot,
+    cfg_plane_independent
+  };
+  assign grp_free_valid = 1'b0;
+  assign grp_free_slot = {RRM_GRP_W{1'b0}};
+  assign cnt_plane_ops = 1'b0;
+
+  // PLANE MODE GUARD
+  assign plane_busy_sched = |(own_state | pipe_state | wait_state | out_of_service);
 
   // STEP EVENTS
   // Die events come first, then the issue stage, dropped steps and removal answers.
