@@ -15,8 +15,8 @@ Units
      - modules
      - owns
    * - job intake, context table, completion
-     - ``rrm_intake``, ``rrm_intake_state``, ``rrm_ctx``, ``rrm_cpl``, wrapped by ``rrm_jobs``
-     - live bit and generation per context, static descriptors, bank binding, the committed zone, interpolation and temperature state (``rrm_intake_state``), the sampled die temperature, deadline and decode-timeout sweep, completion queue
+     - ``rrm_intake``, ``rrm_intake_group``, ``rrm_intake_state``, ``rrm_ctx``, ``rrm_cpl``, wrapped by ``rrm_jobs``
+     - live bit and generation per context, static descriptors, bank binding, the packet register, gap counter and free list of group slots (``rrm_intake_group``), the committed zone, interpolation and temperature state (``rrm_intake_state``), the sampled die temperature, deadline and decode-timeout sweep, completion queue
    * - history cache
      - ``rrm_hcache``, ``rrm_hcache_hash``, ``rrm_hcache_lookup``, ``rrm_hcache_coef``, ``rrm_hcache_temp``, ``rrm_hcache_update``, and the shared ``rrm_lmap``
      - tag, data, LRU and block-generation arrays, lookup, interpolation and update pipelines, the coefficient copy of both banks (``rrm_hcache_coef``) and the temperature term (``rrm_hcache_temp``)
@@ -31,13 +31,13 @@ Units
      - per-job recovery state, the event pipeline, budgets, retry tables
    * - command builder
      - ``rrm_cmd_build``, ``rrm_cmd_slot``
-     - templates, expansion into ``m_op`` descriptors
+     - templates (the PLANE_READ template beside the eight others), expansion into ``m_op`` descriptors
    * - decoder arbiter
      - ``rrm_dec_arb``
      - hard and soft result intake, stale-id filter, classification
    * - register file
      - ``rrm_regs``, ``rrm_regs_cfg``, ``rrm_regs_temp``, ``rrm_timebase``
-     - APB4 slave, counters, interrupts, bank commit and the broadcasts (``rrm_regs``), the read-write settings and the drain-span hold (``rrm_regs_cfg``), ``TEMP_CFG`` and ``DIE_TEMP`` (``rrm_regs_temp``), microsecond time base
+     - APB4 slave, counters, interrupts, bank commit and the broadcasts (``rrm_regs``), the read-write settings with ``PLANE_CFG`` and the drain-span hold (``rrm_regs_cfg``), ``TEMP_CFG`` and ``DIE_TEMP`` (``rrm_regs_temp``), microsecond time base
    * - valley tracker
      - ``rrm_valley``, ``rrm_valley_steer``, ``rrm_valley_fit``, ``rrm_valley_flank``, and the shared ``rrm_lmap``
      - per-job running minimum, steering points and search state, the start of a search and the result of each steering read (``rrm_valley_steer``), the side of the first probe from the flanking steering points, the divider shared by secant and vertex, its copy of the level map
@@ -100,9 +100,9 @@ A read that hits the history cache on an idle die reaches ``m_op`` along this pa
    * - cycle
      - stage
    * - 0
-     - tag checked against the live vector and the allocation still in the broadcast registers, zone and neighbour formed from the committed boundaries, the die's ``DIE_TEMP`` byte selected and the temperature difference formed from the committed ``TEMP_CFG``, request registered
+     - tag checked against the live vector and the allocation still in the broadcast registers, zone and neighbour formed from the committed boundaries, the die's ``DIE_TEMP`` byte selected and the temperature difference formed from the committed ``TEMP_CFG``, membership of the packet's group decided, request registered
    * - 1
-     - context table written, descriptor broadcast, weight formed, set index hashed, the zone's and the neighbour's sets of tag and data copy A and the generation read, the fifteen coefficient products of the job's bank formed and registered
+     - context table written, descriptor broadcast with the group fields on the lookup, weight formed, set index hashed, the zone's and the neighbour's sets of tag and data copy A and the generation read, the fifteen coefficient products of the job's bank formed and registered
    * - 2
      - way compares of both keys, parity and page-type checks, neighbour qualified, the temperature term rounded and saturated
    * - 3
@@ -122,12 +122,14 @@ Two cycles are left for ops of other dies that the command builder has already t
 
 The ``s_req`` port feeds only the tag check and the registers of cycle 0. The writes that fan out to every context or queue entry (the live bits, generations and timers of the context table, and the abort queue) are made in cycle 1 from those registers, so the input delay of the port does not reach them. A request for the tag allocated in the cycle before sees that allocation in the broadcast registers and is refused as a duplicate.
 
+Group membership compares the request's die, wordline, page type, host bit, bank and plane with the packet register beside the tag check, and the accepted read only gates the results into the registers of cycle 0. ``s_req_tready`` does not depend on ``s_req_tlast``, the packet or the free list. One path from the port is combinational: a read handshake reaches ``PSLVERR`` through ``plane_busy_jobs`` in the same cycle, because a ``PLANE_CFG`` write in the cycle of an accepted read is refused. That path holds the kind, die and tag-range decode and an OR, and not the tag check, since a read whose tag is live finds the live vector busy anyway.
+
 Per-job state
 -------------
 
 Each unit keeps its own array indexed by context, so that no unit waits on another's RAM port:
 
-* the job unit holds the live vector, the committed ``TEMP_CFG``, generations, deadlines, decode-timer stamps, the abort queue and the completion queue, which has room for every context;
+* the job unit holds the live vector, the committed ``TEMP_CFG``, generations, deadlines, decode-timer stamps, the abort queue, the completion queue, which has room for every context, and the packet register with the free list of group slots;
 * the cache holds its copies of both banks' level maps and temperature coefficients, tags (valid, key and parity per way) and ages in copies A and B, eight data banks in two copies and the block generation table in two copies, with copy A of the tags and data split into an even and an odd half by set index bit 0, so that one lookup reads a zone's set and its neighbour's set;
 * the scheduler holds per-context queue links, the step store, the first-read offsets and the per-die state, with the tracker's 15 level arrays in flops;
 * the policy holds the start record with the zone entry's levels and the job's temperature term, the offsets of each job's first read, the job state, the retry tables and its input queues;
@@ -171,10 +173,10 @@ Removal request ``rm_`` (policy to scheduler)
    ``rm_valid``, ``rm_ready``, ``rm_ctx``, ``rm_gen``. The scheduler unlinks the job if it is queued and answers REMOVED. It answers NOT_QUEUED only while the job holds its die or sits in the issue stage, and the step then ends with its own event. Otherwise the job's step has not reached the die queues yet (it waits in the enqueue slot or in the policy's step queue) or has already ended. The scheduler then keeps a pending bit with the generation for the context, drops the context's next step of that generation at the enqueue slot, and answers REMOVED at that point. Any step of the context clears the bit, so a removal whose step had already ended is never answered and its bit goes with the next allocation's first step.
 
 Group close ``grp_close_`` (jobs to scheduler)
-   ``grp_close_valid``, ``grp_close_slot``. No ready. Intake closes a group at the transfer with ``s_req_tlast``, at its fourth member and when the gap runs out, and delays the pulse so that it reaches the scheduler in the cycle of the ``result_valid`` of a closing member, or later than the result of the group's last member when the close has no member of its own. The scheduler takes a member's result before a close of the same cycle.
+   ``grp_close_valid``, ``grp_close_slot``. No ready. Intake closes a group at the transfer with ``s_req_tlast``, at its fourth member and when the gap runs out, and delays the pulse so that it reaches the scheduler in the cycle of the ``result_valid`` of a closing member, or later than the result of the group's last member when the close has no member of its own. Every close leaves three cycles after the cycle that decides it, whatever its cause. The scheduler takes a member's result before a close of the same cycle.
 
 Group slot free ``grp_free_`` (scheduler to jobs)
-   ``grp_free_valid``, ``grp_free_slot``. No ready, at most one per cycle. The scheduler frees a slot once the group is closed and either the status of its last DATA_OUT has returned or no member is left in it. Intake's free list takes the slot back in the next cycle.
+   ``grp_free_valid``, ``grp_free_slot``. No ready, at most one per cycle. The scheduler frees a slot once the group is closed and either the status of its last DATA_OUT has returned or no member is left in it. Intake's free list takes the slot back in the next cycle. The list counts the slots not taken since reset and queues the returned ones, so reset frees every slot at once.
 
 Plane mode ``cfg_plane_`` and ``plane_busy_`` (registers, jobs and scheduler)
    ``cfg_plane_independent`` and ``cfg_plane_gap`` go from the register file to intake and the scheduler, one cycle after the APB access that writes them. ``plane_busy_jobs`` (a context live, a read accepted in this cycle or a group slot held) and ``plane_busy_sched`` (an op outstanding or a group holding a die) go back to the register file, which refuses a ``PLANE_CFG`` write while either is set.
