@@ -214,23 +214,23 @@ module rrm_intake_group_checker (
   wire plane_taken = |(plane_mask_reg & (4'b0001 << request[RRM_REQ_PLANE_LSB+:RRM_PLANE_W]));
   wire same_fields = !other_die && !other_wordline && !other_page_type && !other_host && !other_bank;
 
-  plane_group_of_two :
+  plane_closed_with_two :
   cover property (@(posedge clk) disable iff (!rst_n) closing && (members_at_close == 3'd2));
 
-  plane_group_of_three :
+  plane_closed_with_three :
   cover property (@(posedge clk) disable iff (!rst_n) closing && (members_at_close == 3'd3));
 
-  plane_group_of_four :
+  plane_closed_with_four :
   cover property (@(posedge clk) disable iff (!rst_n) closing && (members_at_close == 3'd4));
 
-  plane_close_by_last :
+  plane_close_last :
   cover property (@(posedge clk) disable iff (!rst_n) closing && transfer && last);
 
-  plane_close_by_fourth :
+  plane_close_fourth :
   cover property (@(posedge clk) disable iff (!rst_n)
       closing && joining && (members_reg == 2'd3) && !last);
 
-  plane_close_by_gap :
+  plane_close_gap :
   cover property (@(posedge clk) disable iff (!rst_n) closing && gap_end);
 
   plane_single_no_slot :
@@ -240,31 +240,41 @@ module rrm_intake_group_checker (
   cover property (@(posedge clk) disable iff (!rst_n)
       single && later_read && !open_reg && !packet_group_reg);
 
-  plane_single_after_close :
+  plane_single_closed :
   cover property (@(posedge clk) disable iff (!rst_n)
       single && later_read && !open_reg && packet_group_reg);
 
-  plane_single_same_plane :
+  plane_single_plane :
   cover property (@(posedge clk) disable iff (!rst_n)
       single && open_reg && same_fields && plane_taken);
 
-  plane_single_other_die :
+  plane_single_die :
   cover property (@(posedge clk) disable iff (!rst_n) single && open_reg && other_die);
 
-  plane_single_other_wordline :
+  plane_single_wordline :
   cover property (@(posedge clk) disable iff (!rst_n) single && open_reg && other_wordline);
 
-  plane_single_other_page_type :
+  plane_single_page_type :
   cover property (@(posedge clk) disable iff (!rst_n) single && open_reg && other_page_type);
 
-  plane_single_other_host :
+  plane_single_host :
   cover property (@(posedge clk) disable iff (!rst_n) single && open_reg && other_host);
 
-  plane_single_other_bank :
+  plane_single_bank :
   cover property (@(posedge clk) disable iff (!rst_n) single && open_reg && other_bank);
 
   plane_packet_after_reset :
   cover property (@(posedge clk) disable iff (!rst_n) $past(!rst_n) && opening);
+
+  plane_slots_full :
+  cover property (@(posedge clk) disable iff (!rst_n) held_reg == RRM_GRP_SLOTS[COUNT_W-1:0]);
+
+  plane_packet_ignored :
+  cover property (@(posedge clk) disable iff (!rst_n) transfer && !last && !cfg_plane_independent);
+
+  // Reset clears the packet at the end of its first cycle.
+  plane_reset_in_packet :
+  cover property (@(posedge clk) $past(rst_n) && !rst_n && packet_reg);
 
   plane_open_on_returned_slot :
   cover property (@(posedge clk) disable iff (!rst_n)

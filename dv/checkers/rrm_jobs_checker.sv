@@ -75,7 +75,8 @@ module rrm_jobs_checker #(
     input wire [DIE_COUNT*`RRM_TEMP_W-1:0] cfg_die_temp,
     input wire                    committed_temp_enable,
     input wire [ `RRM_TEMP_W-1:0] committed_temp_ref,
-    input wire [`RRM_TEMP_DELTA_W-1:0] lookup_temp_delta
+    input wire [`RRM_TEMP_DELTA_W-1:0] lookup_temp_delta,
+    input wire                    packet_open
 );
 
   `include "rrm_defs.vh"
@@ -446,6 +447,10 @@ module rrm_jobs_checker #(
   cover property (@(posedge clk) disable iff (!rst_n)
       lookup_extrap && (lookup_weight == {`RRM_INTERP_T_W{1'b1}}));
 
+  // MULTI-PLANE PACKETS
+  plane_xor_in_packet :
+  cover property (@(posedge clk) disable iff (!rst_n) member_take && packet_open);
+
 endmodule
 
 bind rrm_jobs rrm_jobs_checker #(
@@ -522,5 +527,6 @@ bind rrm_jobs rrm_jobs_checker #(
     .cfg_die_temp (cfg_die_temp),
     .committed_temp_enable(u_intake.u_state.temp_enable_reg),
     .committed_temp_ref(u_intake.u_state.temp_ref_reg),
-    .lookup_temp_delta(lookup_temp_delta)
+    .lookup_temp_delta(lookup_temp_delta),
+    .packet_open  (u_intake.u_group.packet_reg)
 );

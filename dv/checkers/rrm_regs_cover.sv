@@ -57,7 +57,7 @@ module rrm_regs_cover (
   cover property (@(posedge clk) disable iff (!rst_n) coefficient_refused);
 
   // PLANE MODE
-  plane_cfg_refused_jobs :
+  plane_cfg_refused :
   cover property (@(posedge clk) disable iff (!rst_n)
       plane_write && plane_refused && plane_busy_jobs && !plane_busy_sched);
 

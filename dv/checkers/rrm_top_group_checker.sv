@@ -26,7 +26,9 @@ module rrm_top_group_checker (
     input wire                        m_op_tvalid,
     input wire                        m_op_tready,
     input wire [      `RRM_OPU_W-1:0] m_op_tuser,
-    input wire                        m_op_tlast
+    input wire                        m_op_tlast,
+    input wire                        plane_cfg_write,
+    input wire                        read_taken_only
 );
 
   `include "rrm_defs.vh"
@@ -112,6 +114,11 @@ module rrm_top_group_checker (
       $past(rst_n) && ($changed(cfg_plane_independent) || $changed(cfg_plane_gap)) |->
       $past(!plane_busy_jobs && !plane_busy_sched));
 
+  // A read in the access cycle alone refuses the write.
+  plane_cfg_refused_read :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      plane_cfg_write && plane_busy_jobs && !plane_busy_sched && read_taken_only);
+
   a_no_group_die_wide :
   assert property (@(posedge clk) disable iff (!rst_n)
       !cfg_plane_independent |-> !(lookup_valid && lookup_grp));
@@ -157,5 +164,9 @@ bind rrm_top rrm_top_group_checker u_rrm_top_group_checker (
     .m_op_tvalid          (m_op_tvalid),
     .m_op_tready          (m_op_tready),
     .m_op_tuser           (m_op_tuser),
-    .m_op_tlast           (m_op_tlast)
+    .m_op_tlast           (m_op_tlast),
+    .plane_cfg_write      (u_regs.wr_access && (u_regs.s_apb_paddr == RRM_REG_PLANE_CFG)),
+    .read_taken_only      (u_jobs.u_intake.take && u_jobs.u_intake.is_read &&
+                           u_jobs.u_intake.req_in_range && !u_jobs.u_intake.slots_held &&
+                           !(|u_jobs.live_vector) && !u_jobs.u_intake.desc_valid_reg)
 );
