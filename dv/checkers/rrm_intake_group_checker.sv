@@ -29,6 +29,7 @@ module rrm_intake_group_checker (
     input wire                        gap_end,
     input wire                        open_reg,
     input wire                        packet_reg,
+    input wire                        read_seen_reg,
     input wire [      `RRM_GRP_W-1:0] new_slot,
     input wire [      `RRM_GRP_W-1:0] group_slot_reg,
     input wire [`RRM_GRP_PLACE_W-1:0] members_reg,
@@ -133,6 +134,11 @@ module rrm_intake_group_checker (
 
   a_one_outcome :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({opening, joining, single}));
+
+  // An open group lies inside a packet that has taken its first read, so a read that meets
+  // an open group can only join it.
+  a_open_in_packet :
+  assert property (@(posedge clk) disable iff (!rst_n) open_reg |-> packet_reg && read_seen_reg);
 
   a_open_first_read :
   assert property (@(posedge clk) disable iff (!rst_n) opening |-> first_read && !last && !open_reg);
@@ -310,6 +316,7 @@ bind rrm_intake_group rrm_intake_group_checker u_rrm_intake_group_checker (
     .gap_end              (gap_end),
     .open_reg             (open_reg),
     .packet_reg           (packet_reg),
+    .read_seen_reg        (read_seen_reg),
     .new_slot             (new_slot),
     .group_slot_reg       (group_slot_reg),
     .members_reg          (members_reg),

@@ -159,8 +159,10 @@ module rrm_intake_group (
     end
   end
 
+  // The fields load in every cycle without an open group, so the accepted read does not
+  // reach their enables.
   always @(posedge clk) begin
-    if (opening) begin
+    if (!open_reg) begin
       group_slot_reg <= new_slot;
       group_die_reg  <= req_die;
       group_wl_reg   <= req_wl;
@@ -186,9 +188,10 @@ module rrm_intake_group (
     end
   end
 
+  // With a group open a read can only join it, and without one it can only open one.
   always @(posedge clk) begin
-    member_slot_reg  <= joining ? group_slot_reg : new_slot;
-    member_place_reg <= joining ? members_reg : {PLACE_W{1'b0}};
+    member_slot_reg  <= open_reg ? group_slot_reg : new_slot;
+    member_place_reg <= open_reg ? members_reg : {PLACE_W{1'b0}};
   end
 
   // CLOSE DELAY
