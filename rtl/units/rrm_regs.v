@@ -217,8 +217,8 @@ module rrm_regs #(
   assign die_cmd_refused = (s_apb_paddr == RRM_REG_DIE_CMD) &&
                            ((wr_die_op == {DIE_CMD_W{1'b0}}) || ({1'b0, wr_die} >= DIE_LIMIT));
 
-  // The plane mode describes the NAND, so it changes only while no job, group or op is in
-  // the block. A read taken in the access cycle counts as a live job.
+  // PLANE MODE GUARD
+  // A read taken in the access cycle counts as a live job, so it refuses the write.
   assign plane_refused = (s_apb_paddr == RRM_REG_PLANE_CFG) &&
                          (plane_busy_jobs || plane_busy_sched);
 
