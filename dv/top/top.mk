@@ -61,6 +61,15 @@ TOP_MEASURE_TESTS += soft_ingress_full:1
 TOP_MEASURE_LEAN_TESTS := --lean recovery:1 valley_accuracy:1 valley_first_pass:1 warm_cache:1 table_recovery:1 \
 	warm_cache_profile:1 warm_cache_profile_flat:1 warm_cache_profile_spread:1 warm_cache_profile_spread_flat:1 \
 	warm_cache_temp:1 warm_cache_temp_flat:1
+TOP_TESTS += plane_groups:1 plane_groups:2 plane_singles:1 plane_commit:1 plane_config:1 plane_open_leave:1 \
+	plane_abort_reuse:1 plane_invalidate:1 plane_member_bound:1 plane_slots:1 plane_restore:1 plane_two_groups:1 \
+	plane_group_faults:1 plane_reset:1 plane_soft_member:1 plane_xor_member:1 plane_random:1 plane_random:2 \
+	plane_random:3 plane_random_faults:1 plane_random_faults:2 plane_latency:1 plane_throughput:1
+TOP_LEAN_TESTS += plane_groups:3 plane_singles:2 plane_commit:2 plane_config:2 plane_open_leave:2 plane_abort_reuse:2 \
+	plane_invalidate:2 plane_member_bound:2 plane_slots:2 plane_restore:2 plane_two_groups:2 plane_group_faults:2 \
+	plane_reset:2 plane_random:4 plane_random_faults:3 plane_latency:2 plane_throughput:2 warm_cache_planes_short:1
+TOP_MEASURE_TESTS += plane_latency_full:1
+TOP_MEASURE_LEAN_TESTS += warm_cache_planes:1 warm_cache_planes_wide:1
 
 $(eval $(call sim_build,top,rrm_top,$(TOP_CPP),$(TOP_SV)))
 $(eval $(call sim_build,top-lean,rrm_top,$(TOP_CPP),$(TOP_SV) $(LEAN_PARAMS)))
