@@ -438,6 +438,14 @@ bad request                           1%      a request of a reserved kind befor
 One packet in 20 leaves ``s_req_tlast`` clear on its last read and is followed by a long
 pause, so that it ends at its gap. One in 50 ends with an abort that carries
 ``s_req_tlast``. ``gap`` is the value that the harness wrote to ``PLANE_CFG``.
+
+The dispatcher's own runs send 400 reads of this traffic to 16 dies and 7 stripes per die,
+whose blocks are aged from 0 to 40, with the per-plane shift on. ``dispatch_random`` sets
+``independent`` and takes ``gap`` from its seed (16, 1, 0, 3 or 40), ``dispatch_wide``
+leaves ``independent`` clear, and ``dispatch_faults`` adds four times the plan's fault
+rates. Each fails unless more than 100 reads complete OK, and with ``independent`` set
+unless at least 20 multi-plane operations and 10 reads taken singly occur, or with it clear
+when any read groups.
 The pauses count cycles from the previous handshake, and the reference model takes the
 packet's end from the handshakes themselves, so a low ``s_req_tready`` that stretches a
 pause is judged as the block sees it.
