@@ -1394,14 +1394,14 @@ test                  checks
 ``health_reload``     a bank commit while retries run leaves running jobs on their
                       thresholds, a reset while retries run clears queue, interrupts and
                       counters
-``registers``         both builds: reset values, ``TEMP_CFG`` and every ``DIE_TEMP``
-                      word included, ``VERSION`` of the release, PSLVERR on writes to
-                      ``ID``, ``BUILD`` and ``VERSION`` and on accesses to 0x0EC to
-                      0x0FC and 0x180 to 0x3FFC, partial and unaligned accesses,
+``registers``         both builds: reset values, ``TEMP_CFG``, ``PLANE_CFG`` and every
+                      ``DIE_TEMP`` word included, ``VERSION`` of the release, PSLVERR on
+                      writes to ``ID``, ``BUILD`` and ``VERSION`` and on accesses to
+                      0x0F4 to 0x0FC and 0x184 to 0x3FFC, partial and unaligned accesses,
                       read-back of the scalar fields, of ``INTERP_CFG.edge`` and of
                       ``TEMP_CFG`` with a negative ``T_ref``, every ``DIE_TEMP`` word read
                       in the access after its write, an interrupt cleared by W1C,
-                      counters 0 to 26 zero after reset and cleared on write
+                      counters 0 to 28 zero after reset and cleared on write
 ``first_cycle``       both builds: every port in the first cycle after reset, ``ID`` read
                       then, and ``VERSION`` read in the first cycle after a second reset
 ``registers_soft``    reset value and read-back of every field of every register,

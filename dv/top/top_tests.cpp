@@ -885,7 +885,7 @@ TestResult testRegisters(uint64_t seed) {
       {reg::kValleyCfg, 0x123, "VALLEY_CFG"},  {reg::kValleySat, 0xffff, "VALLEY_SAT"},
       {reg::kVersion, reg::kVersionValue, "VERSION"},
       {reg::kWlLast, reg::kWlLastReset, "WL_LAST"}, {reg::kInterpCfg, reg::kInterpCfgReset, "INTERP_CFG"},
-      {reg::kTempCfg, reg::kTempCfgReset, "TEMP_CFG"},
+      {reg::kTempCfg, reg::kTempCfgReset, "TEMP_CFG"}, {reg::kPlaneCfg, reg::kPlaneCfgReset, "PLANE_CFG"},
   };
   for (const Reset& r : resets) {
     bool slverr = false;
@@ -905,8 +905,8 @@ TestResult testRegisters(uint64_t seed) {
   const uint32_t build = env.readRegister(reg::kBuild);
   const uint32_t expected_build = 128 | (g_lean_build ? 0 : (3u << 24));
   if (build != expected_build) env.error("BUILD reads " + std::to_string(build));
-  // COUNTER 0 to 26, the last at 0x0E8
-  for (unsigned n = 0; n <= kCntPredClamp; ++n) {
+  // COUNTER 0 to 28, the last at 0x0F0
+  for (unsigned n = 0; n <= kCntPlaneSingle; ++n) {
     bool slverr = false;
     if (env.readRegister(uint16_t(reg::kCounterBase + 4 * n), &slverr) != 0 || slverr) {
       env.error("counter " + std::to_string(n) + " not zero or refused after reset");
@@ -923,9 +923,9 @@ TestResult testRegisters(uint64_t seed) {
   refused(reg::kId, 0, 0xf, "write to ID");
   refused(reg::kBuild, 0, 0xf, "write to BUILD");
   refused(reg::kVersion, 0x0200, 0xf, "write to VERSION");
-  refused(0x00ec, 1, 0xf, "write to unmapped offset 0x0EC");
+  refused(0x00f4, 1, 0xf, "write to unmapped offset 0x0F4");
   refused(0x00fc, 1, 0xf, "write to unmapped offset 0x0FC");
-  refused(0x0180, 1, 0xf, "write to unmapped offset 0x180");
+  refused(0x0184, 1, 0xf, "write to unmapped offset 0x184");
   refused(0x3ffc, 1, 0xf, "write to unmapped offset 0x3FFC");
   refused(uint16_t(reg::kDieTemp + 1), 1, 0xf, "unaligned write into DIE_TEMP");
   refused(uint16_t(reg::kDieTemp + 4), 1, 0x1, "partial-strobe write to DIE_TEMP");
@@ -936,7 +936,7 @@ TestResult testRegisters(uint64_t seed) {
   bool slverr = false;
   const uint32_t version = env.readRegister(reg::kVersion, &slverr);
   if (version != reg::kVersionValue || slverr) env.error("VERSION reads " + std::to_string(version) + " after a write");
-  for (uint16_t address : {uint16_t(0x00ec), uint16_t(0x00f0), uint16_t(0x00fc), uint16_t(0x0180), uint16_t(0x0184),
+  for (uint16_t address : {uint16_t(0x00f4), uint16_t(0x00f8), uint16_t(0x00fc), uint16_t(0x0184), uint16_t(0x0188),
                            uint16_t(0x0200), uint16_t(0x1000), uint16_t(0x3ffc)}) {
     const uint32_t value = env.readRegister(address, &slverr);
     if (!slverr || value != 0) {
