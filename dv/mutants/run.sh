@@ -8,6 +8,47 @@ results=build/mutants/results.tsv
 equivalent=dv/mutants/equivalent.tsv
 export MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-1800}
 jobs=${MUTANT_JOBS:-$(nproc)}
+
+# COMMITTED ROWS
+# A change's rows are drawn and committed in a commit of their own before any of them runs,
+# so a row runs only as the commit HEAD holds it. A row that HEAD lacks or holds otherwise is
+# refused, and then no row runs and the run fails.
+if ! git rev-parse --verify -q HEAD > /dev/null 2>&1; then
+  echo "run.sh: no git repository with a commit here, so the committed table cannot be read; no row runs" >&2
+  exit 1
+fi
+if ! committed=$(git show "HEAD:./$table" 2> /dev/null) || [ -z "$committed" ]; then
+  echo "run.sh: git show HEAD:$table gives no table; rows run only once they are committed, so no row runs" >&2
+  exit 1
+fi
+committed=$(grep -v '^#' <<< "$committed")
+
+# Rows of the table selected by the ids given, all rows without ids
+selected() {
+  grep -v '^#' "$table" | tail -n +2 | while IFS= read -r row; do
+    [ -n "$row" ] || continue
+    id=${row%%$'\t'*}
+    [ $# -eq 0 ] || [[ " $* " == *" $id "* ]] || continue
+    printf '%s\n' "$row"
+  done
+}
+
+refused=0
+while IFS= read -r row; do
+  grep -q -x -F -e "$row" <<< "$committed" && continue
+  id=${row%%$'\t'*}
+  if cut -f1 <<< "$committed" | grep -q -x -F -e "$id"; then
+    echo "run.sh: row $id differs from its row in HEAD:$table, refused" >&2
+  else
+    echo "run.sh: row $id is not in HEAD:$table, refused" >&2
+  fi
+  refused=$((refused + 1))
+done < <(selected "$@")
+if [ "$refused" -gt 0 ]; then
+  echo "run.sh: $refused rows refused and none run; commit the table's rows in a commit of their own first" >&2
+  exit 1
+fi
+
 mkdir -p build/mutants
 : > "$results"
 
@@ -81,8 +122,7 @@ export root equivalent jobs
 # The longest rows start first: those that run a whole top-level suite, then those whose
 # survivor goes on to an equivalence proof, which can take minutes.
 rows() {
-  grep -v '^#' "$table" | tail -n +2 | while IFS=$'\t' read -r id file line old new test; do
-    [ $# -eq 0 ] || [[ " $* " == *" $id "* ]] || continue
+  selected "$@" | while IFS=$'\t' read -r id file line old new test; do
     rank=2
     listed "$equivalent" "$id" && rank=1
     case $test in test-top*) rank=0 ;; esac
