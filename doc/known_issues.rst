@@ -33,8 +33,6 @@ These run in CI and report ``KNOWN FAIL`` without failing the run.
      - the short run of the search that stops at the first pass, kept as it was. Of 24 valley-run jobs only one reads an estimate (8 of 8 levels within 2 steps), short of the 12 searches the run needs, because the others pass at a steering read or a probe. The accuracy target is measured on searches read to their estimate (``valley_accuracy`` and its short run ``valley_accuracy_whole_short``, both met)
    * - ``warm_cache_profile_short:1`` (build without soft read and XOR)
      - 87.5% (63 of 72 reads) at ``r`` = 5 against 90%, with interpolation and edge extrapolation enabled (``INTERP_CFG`` 0x203). It reaches 98.6% and 90.3% at ``r`` = 1 and 3. The long run ``warm_cache_profile`` (``make measure``), which measures the target over 1,024 reads per setting, meets it at every setting, and the short run gave the same 87.5% at ``r`` = 5 with interpolation alone, so two more first-read passes among the 72 reads would meet it
-   * - ``recovery_short:1`` (build without soft read and XOR)
-     - 98.44% (63 of 64 codewords) against 99.5%. The lost codeword is on a TSB page whose estimate puts level 14 at -64, and the measurement firmware's TSB SET_OFFSETS template carries 7-bit sign and magnitude, so the level reaches the die as -63 (see the weaknesses). On the channel model alone that codeword decodes in 4 of 20 reads at -63 and in 12 of 20 at -64. The test passed before the search with steering, and the long run ``recovery`` meets the target
 
 Weaknesses
 ----------
@@ -60,7 +58,6 @@ Weaknesses
 - ``rtl/lib/rrm_ram_1r1w_macro.v`` is built only for synthesis (``RRM_USE_MACROS``), so it is not measured by coverage.
 - Verilator counts 46 line points of split combinational blocks only at time zero, so after the counts are cleared at reset coverage cannot measure them. ``dv/coverage/time_zero.py`` finds them in each build's generated code, and the report leaves them out of the figures and lists them.
 - A search after a saturated ladder starts at the job's last table step. This relies on firmware ordering each page type's retry steps by growing shift, as the interface requires, and the block does not check it. On the channel model alone, with no decode lost, the new start is not better than the old one: the search study (``test_valley_study``) lands 358 and 356 of 360 levels within 2 steps at retention settings 3 and 5 with it, and 359 and 358 with the old start. The rule was made for the case of the design review in which a decode timeout left the old start's fit base off the steering line.
-- The measurement firmware's TSB SET_OFFSETS template carries a level in 7-bit sign and magnitude, so a level at -64, inside the legal range of -64 to +63, reaches the die as -63. This is the cause of the ``recovery_short`` failure above.
 - Every sense-wait timeout of a soft step now drains for the drain span plus 2 µs after the release, also when no slot was read out. A job stopped in its soft step, or whose soft step drains, can take one more drain span and 5 µs beyond the completion bound, as the interface states.
 - The grant of soft slots is not seen at the ports, so the top-level harness checks a job's sense count against every value of ``SOFT_CFG.senses`` in force from the end of its hard ladder to its first SENSE. In ``soft_senses_write`` most jobs see more than one value in that span, and a write between a grant and its die step is placed by timing only. The soft unit tests and the policy unit tests check the grant's count exactly, each on its own side.
 - The harness's cache model replays the possible contents of a set, and stops with an error past 1,024 of them. A soak of new seeds met that limit once in 1,500 runs (``random:1017``, build without soft read and XOR), where no lookup or completion had disagreed with the model. The suite's seeds stay below it.
