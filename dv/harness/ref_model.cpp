@@ -1859,6 +1859,22 @@ void RefModel::slotsHeld(uint64_t cycle, unsigned& sure, unsigned& most) {
   }
 }
 
+GroupRecord recordOf(const PlaneGroup& g) {
+  GroupRecord record;
+  record.die = g.die;
+  record.members = unsigned(g.members.size());
+  record.operation = unsigned(g.operation.size());
+  record.close = g.close;
+  record.closing_read = g.closing_read;
+  record.first_op = g.first_op;
+  record.first_op_cycle = g.first_op_cycle;
+  record.die_idle = g.die_idle;
+  record.ended = g.ended || g.loose;
+  record.all_hit = true;
+  for (const GroupMember& m : g.members) record.all_hit &= m.hit && !m.open;
+  return record;
+}
+
 // A group is freed for sure once it has closed and every member is done, plus the cycles
 // that the slot takes to return
 void RefModel::retireGroups(uint64_t cycle) {
@@ -1874,23 +1890,11 @@ void RefModel::retireGroups(uint64_t cycle) {
       ++it;
       continue;
     }
-    GroupRecord record;
-    record.die = g.die;
-    record.members = unsigned(g.members.size());
-    record.operation = unsigned(g.operation.size());
-    record.close = g.close;
-    record.closing_read = g.closing_read;
-    record.first_op = g.first_op;
-    record.first_op_cycle = g.first_op_cycle;
-    record.die_idle = g.die_idle;
-    record.ended = g.ended || g.loose;
-    record.all_hit = true;
     for (const GroupMember& m : g.members) {
-      record.all_hit &= m.hit;
       JobModel* j = job(m.tag);
       if (j && j->group == int(g.id)) j->group = -1;
     }
-    group_log.push_back(record);
+    group_log.push_back(recordOf(g));
     it = groups_.erase(it);
   }
 }

@@ -412,6 +412,9 @@ struct PlaneGroup {
   bool closed() const { return close != GroupClose::kOpen; }
 };
 
+struct GroupRecord;
+GroupRecord recordOf(const PlaneGroup& group);
+
 // A group as it was freed
 struct GroupRecord {
   unsigned die = 0;

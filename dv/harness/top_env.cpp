@@ -1865,9 +1865,12 @@ void TopEnv::dieInvalidated(unsigned die) {
   if (d.outstanding && ctx < 256 && model.live(ctx) && !model.groupOf(ctx)) model.onTaint(ctx, true);
 }
 
+// Groups still held count as well, once their group step has sent its first op
 std::vector<uint64_t> TopEnv::packetLatencies() const {
+  std::vector<GroupRecord> records = model.group_log;
+  for (const auto& entry : model.groups()) records.push_back(recordOf(entry.second));
   std::vector<uint64_t> latencies;
-  for (const GroupRecord& g : model.group_log) {
+  for (const GroupRecord& g : records) {
     if (!g.closing_read || !g.first_op || !g.all_hit || !g.die_idle || g.ended) continue;
     latencies.push_back(g.first_op_cycle > g.closing_read ? g.first_op_cycle - g.closing_read : 0);
   }

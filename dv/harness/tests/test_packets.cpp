@@ -204,6 +204,8 @@ int main() {
   {
     Bench b(kIndependent);
     for (unsigned n = 0; n < 3; ++n) b.send(readOf(60 + n, n, n == 2));
+    const uint64_t closing = b.cycle;
+    b.wait(4);
     std::string why;
     for (unsigned tag : {60u, 62u}) why += b.op(tag, kOpSetOffsets);
     why += b.op(60, kOpPlaneRead);
@@ -212,6 +214,10 @@ int main() {
     for (unsigned tag : {60u, 61u, 62u}) why += b.op(tag, kOpDataOut);
     if (!why.empty()) std::printf("  %s\n", why.c_str());
     count.check(why.empty(), "SET_OFFSETS, PLANE_READs, READ and DATA_OUTs in the order of arrival");
+    const GroupRecord record = recordOf(*b.group(60));
+    count.check(record.closing_read == closing && record.first_op && record.first_op_cycle == closing + 5 &&
+                    record.operation == 3 && !record.all_hit,
+                "the group's record holds its closing read and its first op for the packet latency");
     for (unsigned tag : {60u, 61u, 62u}) b.model.onGroupStatus(tag, kOpDataOut, true, ++b.cycle);
     b.wait(unsigned(kSlotReturn) + 1);
     unsigned sure = 0;
