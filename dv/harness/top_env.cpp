@@ -556,6 +556,8 @@ void TopEnv::acceptOp(OpDescriptor& op) {
   if (die.buffer_full) error("m_op accepted into a full die buffer");
   const bool member = xor_built && h.ctx >= kMemberBase && h.ctx < kMemberBase + kMemberContexts;
   trackIssue(die, op, h.ctx < 256 ? model.job(h.ctx) : nullptr);
+  // COUNTER 27 counts at issue, when every PLANE_READ of the operation has reached the die
+  if (h.type == kOpRead && die.noted_count) ++plane_ops;
   if (stuck_channel[h.die % kChannels]) {
     die.known_mask.fill(0);
     die.issue_faulted = true;
@@ -924,7 +926,6 @@ void TopEnv::startRead(unsigned index, const OpDescriptor& op, JobModel* j, bool
   }
   for (PlanePage& page : die.noted) page.valid = false;
   die.noted_count = 0;
-  if (noted) ++plane_ops;
 
   if (!member) last_read_[h.ctx] = die.offsets[own];
   if (member || j) {
@@ -1640,13 +1641,11 @@ bool TopEnv::dieIdle(unsigned die) const {
 
 // A die-invalidate resets the die, which drops a multi-plane operation in progress
 void TopEnv::forgetLevels(unsigned die) {
-  forgetAllLevels(dies_[die]);
+  dies_[die].known_mask.fill(0);
   dies_[die].issue_faulted = true;
   for (PlanePage& page : dies_[die].noted) page.valid = false;
   dies_[die].noted_count = 0;
 }
-
-void TopEnv::forgetAllLevels(Die& die) { die.known_mask.fill(0); }
 
 void TopEnv::scrambleDie(unsigned die) {
   for (auto& offset : dies_[die].offsets[0]) offset = int8_t(int(rng() % 41) - 20);
@@ -1791,8 +1790,7 @@ bool TopEnv::checkCounters() {
   }
   checkMemberLookups();
 
-  // COUNTER 27 from the ports and COUNTER 28 from the model. The offsets read 0 with PSLVERR
-  // on a block without multi-plane reads, which is what a run that never groups expects.
+  // COUNTER 27 from the ports and COUNTER 28 from the model
   const uint32_t plane_operations = readRegister(uint16_t(reg::kCounterBase + 4 * kCntPlaneOps));
   if (plane_operations != plane_ops) {
     error("counter PLANE_OPS reads " + std::to_string(plane_operations) + ", harness " + std::to_string(plane_ops));

@@ -417,11 +417,8 @@ class TopEnv {
   unsigned decodeLevels(const OpDescriptor& op, LevelOffsets& values, unsigned* saturated = nullptr) const;
   void trackIssue(Die& die, const OpDescriptor& op, const JobModel* job);
   unsigned opPlanes(const OpHeader& header) const;
-  void forgetAllLevels(Die& die);
   void startPlaneRead(unsigned die_index, const OpDescriptor& op, const JobModel* job);
   void startRead(unsigned die_index, const OpDescriptor& op, JobModel* job, bool member);
-  void checkPlaneTemplate(const OpDescriptor& op, const JobModel& job, const std::vector<Slot>& slots,
-                          const char* what);
   void reportGroupErrors();
   void advanceModels();
   unsigned pick(unsigned min, unsigned max);
@@ -534,14 +531,13 @@ class TopEnv {
   uint64_t req_handshake_cycle_ = 0;
   uint64_t last_status_cycle_ = 0;
   uint64_t last_completion_cycle_ = 0;
-  // m_op
-  uint64_t op_first_beat_cycle_ = 0;
   // s_erase
   std::deque<std::pair<unsigned, unsigned>> erase_queue_;
   bool erase_valid_ = false;
   std::pair<unsigned, unsigned> erase_current_;
   // m_op
   bool op_partial_ = false;
+  uint64_t op_first_beat_cycle_ = 0;
   OpDescriptor op_building_;
   bool op_ready_ = false;
   // s_opst
