@@ -438,6 +438,14 @@ bad request                           1%      a request of a reserved kind befor
 One packet in 20 leaves ``s_req_tlast`` clear on its last read and is followed by a long
 pause, so that it ends at its gap. One in 50 ends with an abort that carries
 ``s_req_tlast``. ``gap`` is the value that the harness wrote to ``PLANE_CFG``.
+
+The dispatcher's own runs send 400 reads of this traffic to 16 dies and 7 stripes per die,
+whose blocks are aged from 0 to 40, with the per-plane shift on. ``dispatch_random`` sets
+``independent`` and takes ``gap`` from its seed (16, 1, 0, 3 or 40), ``dispatch_wide``
+leaves ``independent`` clear, and ``dispatch_faults`` adds four times the plan's fault
+rates. Each fails unless more than 100 reads complete OK, and with ``independent`` set
+unless at least 20 multi-plane operations and 10 reads taken singly occur, or with it clear
+when any read groups.
 The pauses count cycles from the previous handshake, and the reference model takes the
 packet's end from the handshakes themselves, so a low ``s_req_tready`` that stretches a
 pause is judged as the block sees it.
@@ -1398,14 +1406,14 @@ test                  checks
 ``health_reload``     a bank commit while retries run leaves running jobs on their
                       thresholds, a reset while retries run clears queue, interrupts and
                       counters
-``registers``         both builds: reset values, ``TEMP_CFG`` and every ``DIE_TEMP``
-                      word included, ``VERSION`` of the release, PSLVERR on writes to
-                      ``ID``, ``BUILD`` and ``VERSION`` and on accesses to 0x0EC to
-                      0x0FC and 0x180 to 0x3FFC, partial and unaligned accesses,
+``registers``         both builds: reset values, ``TEMP_CFG``, ``PLANE_CFG`` and every
+                      ``DIE_TEMP`` word included, ``VERSION`` of the release, PSLVERR on
+                      writes to ``ID``, ``BUILD`` and ``VERSION`` and on accesses to
+                      0x0F4 to 0x0FC and 0x184 to 0x3FFC, partial and unaligned accesses,
                       read-back of the scalar fields, of ``INTERP_CFG.edge`` and of
                       ``TEMP_CFG`` with a negative ``T_ref``, every ``DIE_TEMP`` word read
                       in the access after its write, an interrupt cleared by W1C,
-                      counters 0 to 26 zero after reset and cleared on write
+                      counters 0 to 28 zero after reset and cleared on write
 ``first_cycle``       both builds: every port in the first cycle after reset, ``ID`` read
                       then, and ``VERSION`` read in the first cycle after a second reset
 ``registers_soft``    reset value and read-back of every field of every register,
