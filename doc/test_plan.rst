@@ -607,8 +607,9 @@ bound of its own and is not recorded.
 The packet runs are ``plane_latency_full`` in ``make measure`` (1,000 groups, 36,864-bit
 codewords) and ``plane_latency`` in ``make test`` (100 groups). Each sends packets of four
 hits to idle dies whose planes already hold the entries' offsets, so the first op is
-usually a PLANE_READ that has to wait for the close. In four packets of five a read of
-another idle die sits inside the packet without ``s_req_tlast`` and is taken singly, and
+usually a PLANE_READ that has to wait for the close. In three packets of four a read of
+another idle die sits inside the packet, after its first read and without
+``s_req_tlast``, and is taken singly, and
 single reads and background misses on dies 64 to 127 arrive between packets. The single
 reads that hit are held to their own 10 cycles in the same run.
 

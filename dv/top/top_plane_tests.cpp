@@ -472,9 +472,12 @@ TestResult testConfigWrites(uint64_t seed) {
   }
 
   // a held slot with no member left: a group of one whose member is aborted before the
-  // pick while its packet is still open, behind a RESTORE that holds the die
+  // pick while its packet is still open, behind a RESTORE that holds the die. The die is
+  // invalidated first, so that a restore in per-plane mode has planes to restore.
   {
     built &= b.writeConfig(true, 255, true);
+    env.invalidateDie(die);
+    b.runUntil([&] { return env.apbIdle(); }, 1000, "invalidate");
     env.hold_die_status.insert(die);
     env.apbWrite(reg::kDieCmd, die | (kDieRestore << 8));
     const size_t restore_from = env.ops.size();
@@ -1104,9 +1107,13 @@ TestResult testGroupFaults(uint64_t seed) {
     b.flush();
     built &= expectGroup(b, tags);
     if (f.after_outs > 0) {
-      // arm the fault once the DATA_OUT before it has gone out
-      b.runUntil([&] { return findOp(env, tags[f.after_outs - 1], kOpDataOut, from) < env.ops.size(); }, 200000,
-                 "DATA_OUT before the fault");
+      // arm the fault once the status of the DATA_OUT before it has returned, because a
+      // DATA_OUT of two beats reaches the sequencer only with its second
+      size_t before = env.ops.size();
+      b.runUntil([&] {
+        before = findOp(env, tags[f.after_outs - 1], kOpDataOut, from);
+        return before < env.ops.size() && env.ops[before].status_cycle != 0;
+      }, 200000, "status of the DATA_OUT before the fault");
       env.forced_faults.push_back({die, f.type, f.fault, 1});
     }
     b.runUntil([&] { return env.liveJobs() == 0; }, 2000000, "members completed");
@@ -1563,7 +1570,8 @@ TestResult planeLatency(uint64_t seed, unsigned groups_wanted, unsigned codeword
         const unsigned single_plane = unsigned(env.rng() % kPlanes);
         Request single = planeRead(single_tag, other, single_plane, stripeBlock(kLatencyStripe, single_plane),
                                    2 + unsigned(env.rng() % 14), 0, true, 0x1);
-        const unsigned where = unsigned(env.rng() % 5);
+        // inside the packet after its first read, which opens the group, or after the packet
+        const unsigned where = 1 + unsigned(env.rng() % 4);
         const size_t before = b.transfers.size();
         if (where == 4) {
           b.packet(reads);
