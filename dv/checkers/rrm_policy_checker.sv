@@ -347,21 +347,21 @@ module rrm_policy_output_checker (
 
 endmodule
 
-bind rrm_policy_output rrm_policy_output_checker u_rrm_policy_output_checker (
+bind rrm_policy rrm_policy_output_checker u_rrm_policy_output_checker (
     .clk            (clk),
     .rst_n          (rst_n),
-    .s3_dispatch    (s3_dispatch_reg),
-    .s3_remove      (s3_remove_reg),
-    .s3_complete    (s3_complete_reg),
-    .s3_sreq        (s3_sreq_reg),
-    .s3_xreq        (s3_xreq_reg),
-    .first_update   (s2_first_update),
-    .s2_dispatch    (s2_dispatch),
-    .s2_vrec        (s2_vrec),
-    .stepq_in_ready (stepq_in_ready),
-    .rmq_in_ready   (rmq_in_ready),
-    .first_push     (result_valid && first_in_range),
-    .firstq_in_ready(firstq_in_ready)
+    .s3_dispatch    (u_output.s3_dispatch_reg),
+    .s3_remove      (u_output.s3_remove_reg),
+    .s3_complete    (u_side.s3_complete_reg),
+    .s3_sreq        (u_side.s3_sreq_reg),
+    .s3_xreq        (u_side.s3_xreq_reg),
+    .first_update   (u_side.s2_first_update),
+    .s2_dispatch    (s2_dispatch_reg),
+    .s2_vrec        (s2_vrec_reg),
+    .stepq_in_ready (u_output.stepq_in_ready),
+    .rmq_in_ready   (u_output.rmq_in_ready),
+    .first_push     (result_valid && u_output.first_in_range),
+    .firstq_in_ready(u_output.firstq_in_ready)
 );
 
 // Prediction clamp of the read at the defaults.

@@ -158,18 +158,18 @@ module rrm_policy_defaults_cover #(
 
 endmodule
 
-bind rrm_policy_output rrm_policy_defaults_cover #(
+bind rrm_policy rrm_policy_defaults_cover #(
     .CTX_TOTAL(CTX_TOTAL)
 ) u_rrm_policy_defaults_cover (
     .clk            (clk),
     .rst_n          (rst_n),
     .start_valid    (result_valid),
     .start_ctx      (result_ctx),
-    .s3_ctx_valid   (s3_ctx_reg < CTX_TOTAL),
-    .s3_ctx         (s3_ctx_reg),
-    .pred_clamp     (pred_clamp_now),
-    .complete       (s3_complete_reg),
-    .clamp_bit      (s3_clamp_old_reg),
+    .s3_ctx_valid   (u_output.s3_ctx_reg < CTX_TOTAL),
+    .s3_ctx         (u_output.s3_ctx_reg),
+    .pred_clamp     (u_output.pred_clamp_now),
+    .complete       (u_side.s3_complete_reg),
+    .clamp_bit      (u_output.s3_clamp_old_reg),
     .cmp_valid      (cmp_valid),
     .cmp_method     (cmp_method),
     .cmp_update     (cmp_update),
@@ -247,18 +247,18 @@ module rrm_policy_temp_cover (
 
 endmodule
 
-bind rrm_policy_output rrm_policy_temp_cover u_rrm_policy_temp_cover (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .s2_defaults    (s2_dispatch && !s2_sel_table && !s2_sel_proposal && !s2_sel_same),
-    .s2_terms       (s2_start_temp),
-    .s2_update      (s2_update),
-    .s2_first_update(s2_first_update),
-    .s3_defaults    (s3_dispatch_reg && defaults_step),
-    .defaults_clamp (defaults_clamp),
-    .cmp_valid      (cmp_valid),
-    .cmp_method     (cmp_method),
-    .cmp_update     (cmp_update),
-    .cmp_upd_levels (cmp_upd_levels),
+bind rrm_policy rrm_policy_temp_cover u_rrm_policy_temp_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s2_defaults(s2_dispatch_reg && !s2_sel_table_reg && !s2_sel_proposal_reg && !s2_sel_same_reg),
+    .s2_terms(s2_start_temp_reg),
+    .s2_update(u_side.s2_update),
+    .s2_first_update(u_side.s2_first_update),
+    .s3_defaults(u_output.s3_dispatch_reg && u_output.defaults_step),
+    .defaults_clamp(defaults_clamp),
+    .cmp_valid(cmp_valid),
+    .cmp_method(cmp_method),
+    .cmp_update(cmp_update),
+    .cmp_upd_levels(cmp_upd_levels),
     .cmp_upd_offsets(cmp_upd_offsets)
 );
