@@ -27,7 +27,7 @@ Units
      - ``rrm_die_sched``, ``rrm_die_pick``, ``rrm_die_state``, ``rrm_die_queue``, ``rrm_die_enqueue``
      - per-die host and background queues, die ownership, op sequencing, op timers, status intake, the first-read offsets of each context
    * - retry policy engine
-     - ``rrm_policy``, ``rrm_policy_intake``, ``rrm_policy_job``, ``rrm_policy_records``, ``rrm_policy_tables``, ``rrm_policy_output``
+     - ``rrm_policy``, ``rrm_policy_intake``, ``rrm_policy_job``, ``rrm_policy_records``, ``rrm_policy_tables``, ``rrm_policy_output``, ``rrm_policy_side``
      - per-job recovery state, the event pipeline, budgets, retry tables
    * - command builder
      - ``rrm_cmd_build``, ``rrm_cmd_slot``
@@ -54,7 +54,7 @@ Units
 Policy engine
 -------------
 
-The policy's event pipeline is split over five modules below ``rrm_policy``, which holds the stage 2 registers, the current-offset and stripe-word arrays and the wiring between the parts.
+The policy's event pipeline is split over six modules below ``rrm_policy``, which holds the stage 2 registers, the current-offset and stripe-word arrays and the wiring between the parts.
 
 .. list-table::
    :header-rows: 1
@@ -76,7 +76,10 @@ The policy's event pipeline is split over five modules below ``rrm_policy``, whi
      - retry steps, step counts and the level map, read in stage 2 and clamped for stage 3
    * - ``rrm_policy_output``
      - 3
-     - stage 3 registers, the step offsets, the step, removal and first-step queues, and the registers of the side outputs
+     - stage 3 registers of the step path, the step offsets, the step, removal and first-step queues, and the decode expectation, timer arm and clamp count registers
+   * - ``rrm_policy_side``
+     - 2, 3
+     - the cache update flag and levels, the stage 3 registers of completions, valley records and soft and XOR requests, and their output registers with the soft-ask count
 
 The hold-back reads the valid bit and context of stages 2 and 3 from ``rrm_policy`` and ``rrm_policy_output``. Stage 3 writes the current offsets back into ``rrm_policy``.
 
