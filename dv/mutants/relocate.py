@@ -1,12 +1,14 @@
 #!/usr/bin/env python3
 """Moves each planted-fault row to the line its text moved to since the rows last held.
 
-An edit above a drawn line moves it. The newest commit on which every row's line holds the
-row's old text is the tree the rows were drawn or last moved on, so a line that the diff from
-that tree to the work tree leaves unchanged is the same line, and its row follows it with its
-fault unchanged. A line that left its file, as when a module is split, is followed to the one
-line of the RTL that holds exactly its text, where no other line of the RTL does. A row whose
-line was changed or removed is left as it is, and run.sh reports it as line gone.
+An edit above a drawn line moves it. The newest commit on which a row's line holds the row's
+old text is the tree the row was drawn or last moved on, so a line that the diff from that
+tree to the work tree leaves unchanged is the same line, and the row follows it with its fault
+unchanged. Each row takes its own such commit, so a row whose line is gone does not hold the
+others back. A line that left its file, as when a module is split, is followed to the one
+line of the RTL that holds exactly its text, where no other line of the RTL does and that
+file did not hold the text before. A row whose line was changed or removed is left as it is,
+and run.sh reports it as line gone.
 """
 import difflib
 import subprocess
@@ -32,41 +34,48 @@ def line_map(base, path):
     return moves, new
 
 
-def moved_to_other_file(path, old):
-    """The one line of another RTL file that holds the text, where the RTL has no other copy."""
+def moved_to_other_file(base, path, old):
+    """The one line of another RTL file that holds the text, where the RTL has no other copy.
+
+    The text must be new in that file since the row's commit, because a copy that was there
+    already is another line that happens to read the same.
+    """
     hits = []
     for other in sorted(Path("rtl").rglob("*.v")):
         for number, text in enumerate(other.read_text().splitlines(), 1):
             if text == old:
                 hits.append((str(other), number))
     if len(hits) == 1 and hits[0][0] != path:
-        return hits[0]
+        before = shown(base, hits[0][0]) or []
+        if old not in before:
+            return hits[0]
     return None
 
 
-def rows_hold(commit, rows):
-    texts = {}
-    for _, path, line, old in rows:
-        if path not in texts:
-            try:
-                texts[path] = git("show", f"{commit}:{path}").splitlines()
-            except subprocess.CalledProcessError:
-                return False
-        lines = texts[path]
-        if line > len(lines) or lines[line - 1] != old:
-            return False
-    return True
+SHOWN = {}
+
+
+def shown(commit, path):
+    key = (commit, path)
+    if key not in SHOWN:
+        try:
+            SHOWN[key] = git("show", f"{commit}:{path}").splitlines()
+        except subprocess.CalledProcessError:
+            SHOWN[key] = None
+    return SHOWN[key]
+
+
+def row_base(commits, path, line, old):
+    """The newest commit whose file holds the row's old text on the row's line."""
+    for commit in commits:
+        lines = shown(commit, path)
+        if lines is not None and line <= len(lines) and lines[line - 1] == old:
+            return commit
+    return None
 
 
 def main():
-    rows = []
-    for row in TABLE.read_text().splitlines():
-        fields = row.split("\t")
-        if not row.startswith("#") and fields[0] != "id":
-            rows.append((fields[0], fields[1], int(fields[2]), fields[3]))
-    base = next((c for c in git("rev-list", "HEAD").split() if rows_hold(c, rows)), None)
-    if base is None:
-        sys.exit("relocate.py: no commit holds every row")
+    commits = git("rev-list", "HEAD").split()
     maps = {}
     out = []
     for row in TABLE.read_text().splitlines():
@@ -75,15 +84,20 @@ def main():
             out.append(row)
             continue
         ident, path, line, old = fields[0], fields[1], int(fields[2]), fields[3]
-        if path not in maps:
-            maps[path] = line_map(base, path)
-        moves, new = maps[path]
+        base = row_base(commits, path, line, old)
+        if base is None:
+            print(f"{ident} {path}: line {line} held by no commit, left as it is", file=sys.stderr)
+            out.append(row)
+            continue
+        if (base, path) not in maps:
+            maps[(base, path)] = line_map(base, path)
+        moves, new = maps[(base, path)]
         target = moves.get(line)
         if target and new[target - 1] == old:
             if target != line:
                 print(f"{ident} {path}: line {line} -> {target}", file=sys.stderr)
             fields[2] = str(target)
-        elif moved := moved_to_other_file(path, old):
+        elif moved := moved_to_other_file(base, path, old):
             print(f"{ident} {path}: line {line} -> {moved[0]} line {moved[1]}", file=sys.stderr)
             fields[1], fields[2] = moved[0], str(moved[1])
         else:
