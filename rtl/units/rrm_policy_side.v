@@ -1,5 +1,4 @@
-// Side records of the policy engine: completions, valley records, soft and XOR requests and the
-// count of soft asks, from their stage 2 words through stage 3 to the output registers.
+// Side records of the policy engine, from stage 2 to their output registers.
 `include "rrm_widths.vh"
 
 module rrm_policy_side (
