@@ -394,6 +394,12 @@ void RefModel::reset() {
   parity_open = 0;
   intake_ = IntakeRegisters();
   intake_pending_.clear();
+  intake_history_.assign(1, {0, IntakeRegisters()});
+  active_bank = 0;
+  bank_history_.assign(1, {0, 0});
+  members_.clear();
+  member_keys_.clear();
+  member_tally = MemberTally();
   interp = InterpTally();
   prediction_clamps = 0;
   prediction_clamps_open = 0;
@@ -534,6 +540,16 @@ void RefModel::intakeWrite(uint64_t access_cycle) {
   registers.temp_cfg = config.temp_cfg;
   registers.die_temp = config.die_temp;
   intake_pending_.push_back({access_cycle + 4, registers});
+  intake_history_.push_back({access_cycle + 4, registers});
+  // A long run keeps its recent states only. A member whose span reaches before the oldest
+  // kept state is left unchecked.
+  if (intake_history_.size() > 4096) intake_history_.erase(intake_history_.begin(), intake_history_.begin() + 1024);
+}
+
+void RefModel::commitBank(uint64_t cycle) {
+  active_bank ^= 1;
+  bank_history_.push_back({cycle, active_bank});
+  if (bank_history_.size() > 4096) bank_history_.erase(bank_history_.begin(), bank_history_.begin() + 1024);
 }
 
 // REGISTERS
@@ -657,79 +673,15 @@ RefModel::Intake RefModel::request(const Request& request, uint64_t cycle, uint6
   } else if (neighbour_parity) {
     cache.cleanParity(neighbour_set, cycle);
   }
-  unsigned levels = 0;
-  for (unsigned level : banks[active_bank].pageLevels(request.page_type)) levels |= 1u << level;
-  const unsigned min_confidence = registers.minConfidence();
-
-  bool any_hit = false;
-  bool any_miss = false;
-  bool any_applied = false;
-  bool any_flat = false;
-  bool all_moved = true;
-  auto addLadder = [&j](const Ladder& ladder) {
-    for (const Ladder& l : j.ladders) {
-      if (l.hit == ladder.hit && l.first_offsets == ladder.first_offsets &&
-          (!l.hit || (l.hit_offsets == ladder.hit_offsets && l.first_clamp == ladder.first_clamp)))
-        return;
-    }
-    j.ladders.push_back(ladder);
-  };
-  const std::array<LevelMapEntry, kQlcLevels>& level_map = banks[active_bank].level_map;
-  bool any_clamp = false;
-  bool all_clamp = true;
-  bool all_hits_clamp = true;
-  for (const CacheLookup& outcome : outcomes) {
-    Ladder ladder;
-    ladder.hit = outcome.hit;
-    ladder.hit_offsets = outcome.offsets;
-    ladder.failing = request.mask;
-    ladder.method = kMethodFirst;
-    any_hit |= outcome.hit;
-    any_miss |= !outcome.hit;
-
-    // flat first read: the entry, or zero on a miss, plus the term on the page's levels
-    WideLevels flat_values{};
-    for (unsigned level = 0; level < kQlcLevels; ++level) {
-      flat_values[level] = outcome.hit ? outcome.offsets[level] : 0;
-      if ((levels >> level) & 1) flat_values[level] += j.term[level];
-    }
-    ladder.first_offsets = clampToRange(flat_values, level_map, levels, ladder.first_clamp);
-
-    bool flat = !outcome.hit || neighbours.empty() || neighbour_parity == 2;
-    for (const CacheLookup& neighbour : neighbours) {
-      const bool qualifies = outcome.hit && neighbour.hit && outcome.confidence >= min_confidence &&
-                             neighbour.confidence >= min_confidence;
-      if (!qualifies) {
-        flat = true;
-        continue;
-      }
-      Ladder moved = ladder;
-      moved.interpolated = true;
-      moved.extrapolated = interpolation.extrapolate;
-      const WideLevels interpolated = predictLevels(outcome.offsets, neighbour.offsets, interpolation.weight,
-                                                    interpolation.extrapolate, levels);
-      WideLevels target = interpolated;
-      for (unsigned level = 0; level < kQlcLevels; ++level) {
-        if ((levels >> level) & 1) target[level] += j.term[level];
-      }
-      moved.first_offsets = clampToRange(target, level_map, levels, moved.first_clamp);
-      bool changed = false;
-      for (unsigned level = 0; level < kQlcLevels; ++level) changed |= interpolated[level] != outcome.offsets[level];
-      all_moved &= changed;
-      any_applied = true;
-      any_clamp |= moved.first_clamp;
-      all_clamp &= moved.first_clamp;
-      all_hits_clamp &= moved.first_clamp;
-      addLadder(moved);
-    }
-    if (flat) {
-      any_flat |= outcome.hit;
-      any_clamp |= ladder.first_clamp;
-      all_clamp &= ladder.first_clamp;
-      if (outcome.hit) all_hits_clamp &= ladder.first_clamp;
-      addLadder(ladder);
-    }
-  }
+  const FirstReads first = addFirstReads(j, outcomes, neighbours, neighbour_parity == 2, registers.minConfidence());
+  const bool any_hit = first.any_hit;
+  const bool any_miss = first.any_miss;
+  const bool any_applied = first.any_applied;
+  const bool any_flat = first.any_flat;
+  const bool all_moved = first.all_moved;
+  const bool any_clamp = first.any_clamp;
+  const bool all_clamp = first.all_clamp;
+  const bool all_hits_clamp = first.all_hits_clamp;
   if (all_clamp) {
     ++prediction_clamps;
   } else if (any_clamp) {
@@ -764,6 +716,81 @@ RefModel::Intake RefModel::request(const Request& request, uint64_t cycle, uint6
   }
   jobs_[request.tag] = j;
   return Intake::kAccepted;
+}
+
+// The first reads of a lookup: a ladder for each outcome of the zone's set, and with a
+// neighbour one for each outcome of the neighbour's set that qualifies, under the job's bank,
+// interpolation and term
+RefModel::FirstReads RefModel::addFirstReads(JobModel& j, const std::vector<CacheLookup>& outcomes,
+                                              const std::vector<CacheLookup>& neighbours, bool neighbour_open,
+                                              unsigned min_confidence) const {
+  const Request& request = j.request;
+  const Interpolation& interpolation = j.interpolation;
+  unsigned levels = 0;
+  for (unsigned level : banks[j.bank].pageLevels(request.page_type)) levels |= 1u << level;
+  FirstReads tally;
+  auto addLadder = [&j](const Ladder& ladder) {
+    for (const Ladder& l : j.ladders) {
+      if (l.hit == ladder.hit && l.first_offsets == ladder.first_offsets &&
+          (!l.hit || (l.hit_offsets == ladder.hit_offsets && l.first_clamp == ladder.first_clamp)))
+        return;
+    }
+    j.ladders.push_back(ladder);
+  };
+  const std::array<LevelMapEntry, kQlcLevels>& level_map = banks[j.bank].level_map;
+  for (const CacheLookup& outcome : outcomes) {
+    Ladder ladder;
+    ladder.hit = outcome.hit;
+    ladder.hit_offsets = outcome.offsets;
+    ladder.failing = request.mask;
+    ladder.method = kMethodFirst;
+    tally.any_hit |= outcome.hit;
+    tally.any_miss |= !outcome.hit;
+
+    // flat first read: the entry, or zero on a miss, plus the term on the page's levels
+    WideLevels flat_values{};
+    for (unsigned level = 0; level < kQlcLevels; ++level) {
+      flat_values[level] = outcome.hit ? outcome.offsets[level] : 0;
+      if ((levels >> level) & 1) flat_values[level] += j.term[level];
+    }
+    ladder.first_offsets = clampToRange(flat_values, level_map, levels, ladder.first_clamp);
+
+    bool flat = !outcome.hit || neighbours.empty() || neighbour_open;
+    for (const CacheLookup& neighbour : neighbours) {
+      const bool qualifies = outcome.hit && neighbour.hit && outcome.confidence >= min_confidence &&
+                             neighbour.confidence >= min_confidence;
+      if (!qualifies) {
+        flat = true;
+        continue;
+      }
+      Ladder moved = ladder;
+      moved.interpolated = true;
+      moved.extrapolated = interpolation.extrapolate;
+      const WideLevels interpolated = predictLevels(outcome.offsets, neighbour.offsets, interpolation.weight,
+                                                    interpolation.extrapolate, levels);
+      WideLevels target = interpolated;
+      for (unsigned level = 0; level < kQlcLevels; ++level) {
+        if ((levels >> level) & 1) target[level] += j.term[level];
+      }
+      moved.first_offsets = clampToRange(target, level_map, levels, moved.first_clamp);
+      bool changed = false;
+      for (unsigned level = 0; level < kQlcLevels; ++level) changed |= interpolated[level] != outcome.offsets[level];
+      tally.all_moved &= changed;
+      tally.any_applied = true;
+      tally.any_clamp |= moved.first_clamp;
+      tally.all_clamp &= moved.first_clamp;
+      tally.all_hits_clamp &= moved.first_clamp;
+      addLadder(moved);
+    }
+    if (flat) {
+      tally.any_flat |= outcome.hit;
+      tally.any_clamp |= ladder.first_clamp;
+      tally.all_clamp &= ladder.first_clamp;
+      if (outcome.hit) tally.all_hits_clamp &= ladder.first_clamp;
+      addLadder(ladder);
+    }
+  }
+  return tally;
 }
 
 void RefModel::erase(unsigned die, unsigned block, uint64_t cycle) { cache.erase(die, block, cycle); }
@@ -836,6 +863,11 @@ LevelOffsets sentOffsets(const TableBank& bank, unsigned page_type, const LevelO
 std::string RefModel::onRead(unsigned tag, const LevelOffsets& die_offsets) {
   JobModel* j = job(tag);
   if (!j) return "READ for a tag that is not live";
+  return readStep(*j, die_offsets);
+}
+
+std::string RefModel::readStep(JobModel& job, const LevelOffsets& die_offsets) {
+  JobModel* j = &job;
   const TableBank& bank = banks[j->bank];
   const std::vector<unsigned> levels = bank.pageLevels(j->request.page_type);
   std::vector<Ladder> kept;
@@ -866,7 +898,7 @@ std::string RefModel::onRead(unsigned tag, const LevelOffsets& die_offsets) {
     }
     ladder.read_seen = true;
     ++ladder.reads;
-    if (first_ladder && ladder.in_valley && ladder.final_read) {
+    if (first_ladder && !j->member && ladder.in_valley && ladder.final_read) {
       valley_estimates.push_back({j->request, die_offsets, ladder.fallback, true});
     }
     ladder.ran_method = ladder.method;
@@ -888,6 +920,11 @@ std::string RefModel::onDataOut(unsigned tag, unsigned mask, unsigned syndrome_m
                                 unsigned step) {
   JobModel* j = job(tag);
   if (!j) return "DATA_OUT for a tag that is not live";
+  return dataOutStep(*j, mask, syndrome_mask, step);
+}
+
+std::string RefModel::dataOutStep(JobModel& job, unsigned mask, unsigned syndrome_mask, unsigned step) {
+  JobModel* j = &job;
   if (int(step) <= j->last_step_number) {
     std::ostringstream text;
     text << "step number " << step << " does not advance past " << j->last_step_number;
@@ -937,7 +974,11 @@ std::string RefModel::expectedDataOut(unsigned tag) const {
 
 void RefModel::onDecode(unsigned tag, unsigned codeword, unsigned decode_class) {
   JobModel* j = job(tag);
-  if (!j) return;
+  if (j) decodeStep(*j, codeword, decode_class);
+}
+
+void RefModel::decodeStep(JobModel& job, unsigned codeword, unsigned decode_class) {
+  JobModel* j = &job;
   const unsigned bit = 1u << codeword;
   for (Ladder& ladder : j->ladders) {
     if (!ladder.data_out_seen || !(ladder.step_mask & bit) || (ladder.resolved & bit)) continue;
@@ -966,7 +1007,11 @@ void RefModel::onDecode(unsigned tag, unsigned codeword, unsigned decode_class) 
 
 void RefModel::onTaint(unsigned tag, bool op_sent) {
   JobModel* j = job(tag);
-  if (!j) return;
+  if (j) taintStep(*j, op_sent);
+}
+
+void RefModel::taintStep(JobModel& job, bool op_sent) {
+  JobModel* j = &job;
   for (Ladder& ladder : j->ladders) {
     if (ladder.terminal) continue;
     if (op_sent && !ladder.read_seen) ++ladder.reads;
@@ -994,7 +1039,11 @@ int64_t roundDivide(int64_t numerator, int64_t denominator) {
 
 void RefModel::onDecodeMetrics(unsigned tag, unsigned codeword, unsigned syndrome, unsigned ones) {
   JobModel* j = job(tag);
-  if (!j) return;
+  if (j) decodeMetricsStep(*j, codeword, syndrome, ones);
+}
+
+void RefModel::decodeMetricsStep(JobModel& job, unsigned codeword, unsigned syndrome, unsigned ones) {
+  JobModel* j = &job;
   const unsigned bit = 1u << codeword;
   for (Ladder& ladder : j->ladders) {
     if (!ladder.data_out_seen || !(ladder.step_mask & bit) || (ladder.resolved & bit)) continue;
@@ -1304,7 +1353,7 @@ bool RefModel::nextProbe(Ladder& ladder, const JobModel& j, bool count) {
 }
 
 void RefModel::advance(Ladder& ladder, const JobModel& j) {
-  const bool count = !j.ladders.empty() && &ladder == &j.ladders.front();
+  const bool count = !j.member && !j.ladders.empty() && &ladder == &j.ladders.front();
   const bool first_step = !ladder.failed_once;
   const unsigned failing_before = ladder.failing;
   ladder.failing &= ~ladder.passed;
@@ -1392,6 +1441,157 @@ void RefModel::advance(Ladder& ladder, const JobModel& j) {
     ladder.terminal = true;
     ladder.status = kUncorrectable;
   }
+}
+
+// XOR MEMBER READS
+namespace {
+
+// Values of a history in force at some cycle from `from` to `to`. Empty when the history no
+// longer reaches back to `from`.
+template <typename T>
+std::vector<T> inForce(const std::vector<std::pair<uint64_t, T>>& history, uint64_t from, uint64_t to) {
+  std::vector<T> values;
+  size_t first = history.size();
+  for (size_t i = 0; i < history.size() && history[i].first <= from; ++i) first = i;
+  for (size_t i = first; i < history.size() && history[i].first <= to; ++i) values.push_back(history[i].second);
+  return values;
+}
+
+}  // namespace
+
+bool RefModel::memberRequest(unsigned context, const Request& request, uint64_t from, uint64_t to) {
+  members_.erase(context);
+  ++member_tally.members;
+  const std::vector<IntakeRegisters> states = inForce(intake_history_, from, to);
+  // A commit in the cycles about the span may have reached the member's intake
+  std::vector<unsigned> bank_list;
+  for (unsigned bank : inForce(bank_history_, from > 2 ? from - 2 : 0, to + 2)) {
+    if (std::find(bank_list.begin(), bank_list.end(), bank) == bank_list.end()) bank_list.push_back(bank);
+  }
+  MemberRead read;
+  bool open = states.empty() || bank_list.empty();
+  std::vector<unsigned> keys;
+  for (const IntakeRegisters& registers : states) {
+    for (unsigned bank : bank_list) {
+      JobModel j;
+      j.member = true;
+      j.request = request;
+      j.zone = registers.zoneOf(request.wordline);
+      j.interpolation = interpolationOf(registers, request.wordline);
+      j.bank = bank;
+      j.temp_delta = registers.tempDelta(request.die);
+      j.term = temperatureTerms(banks[bank].temp_coef, j.temp_delta);
+      j.accept_cycle = to;
+      j.cache_key = cacheKey(request.die, request.block, j.zone);
+      keys.push_back(j.cache_key);
+      open |= cache.changedSince(cacheSet(j.cache_key), from) || member_keys_.count(j.cache_key) != 0;
+      const std::vector<CacheLookup> outcomes = cache.lookup(j.cache_key, request.page_type, to);
+      std::vector<CacheLookup> neighbours;
+      int neighbour_parity = 0;
+      if (j.interpolation.neighbour) {
+        const unsigned key = cacheKey(request.die, request.block, j.interpolation.other);
+        open |= cache.changedSince(cacheSet(key), from) || member_keys_.count(key) != 0;
+        neighbour_parity = cache.parityState(cacheSet(key), to);
+        if (neighbour_parity != 1) neighbours = cache.lookup(key, request.page_type, to);
+      }
+      addFirstReads(j, outcomes, neighbours, neighbour_parity == 2, registers.minConfidence());
+      read.candidates.push_back(j);
+    }
+  }
+  member_keys_.insert(keys.begin(), keys.end());
+  if (open) return false;
+  members_[context] = read;
+  ++member_tally.modelled;
+  return true;
+}
+
+std::string RefModel::onMemberRead(unsigned context, const LevelOffsets& die_offsets) {
+  auto it = members_.find(context);
+  if (it == members_.end()) return "";
+  std::vector<JobModel> kept;
+  std::string why;
+  for (JobModel j : it->second.candidates) {
+    const std::string mismatch = readStep(j, die_offsets);
+    if (mismatch.empty()) {
+      kept.push_back(j);
+    } else if (why.empty()) {
+      std::ostringstream text;
+      text << mismatch << " (bank " << j.bank << ", zone " << j.zone << ", T_die - T_ref " << j.temp_delta
+           << ", term";
+      for (unsigned level : banks[j.bank].pageLevels(j.request.page_type)) text << " L" << level << "=" << j.term[level];
+      text << ", ladders " << j.ladders.size() << (j.ladders.empty() || !j.ladders.front().hit ? ", miss" : ", hit")
+           << ")";
+      why = text.str();
+    }
+  }
+  if (kept.empty()) {
+    members_.erase(it);
+    return why;
+  }
+  it->second.candidates = kept;
+  const JobModel& j = kept.front();
+  const Ladder& l = j.ladders.front();
+  if (l.ran_method == kMethodFirst) {
+    ++member_tally.first_reads;
+    member_tally.hits += l.hit ? 1 : 0;
+    member_tally.clamped += l.first_clamp ? 1 : 0;
+    bool term = false;
+    for (unsigned level : banks[j.bank].pageLevels(j.request.page_type)) term |= j.term[level] != 0;
+    member_tally.compensated += term ? 1 : 0;
+  } else {
+    ++member_tally.later_reads;
+  }
+  return "";
+}
+
+std::string RefModel::onMemberDataOut(unsigned context, unsigned mask, unsigned syndrome_mask, unsigned step) {
+  auto it = members_.find(context);
+  if (it == members_.end()) return "";
+  MemberRead& read = it->second;
+  // The member's codewords are its owner's failing ones, which its first DATA_OUT names
+  if (!read.mask_known && syndrome_mask == 0) {
+    for (JobModel& j : read.candidates) {
+      j.request.mask = mask;
+      for (Ladder& l : j.ladders) {
+        if (!l.failed_once) l.failing = mask;
+      }
+    }
+    read.mask_known = true;
+  }
+  std::vector<JobModel> kept;
+  std::string why;
+  for (JobModel j : read.candidates) {
+    const std::string mismatch = dataOutStep(j, mask, syndrome_mask, step);
+    if (mismatch.empty()) {
+      kept.push_back(j);
+    } else if (why.empty()) {
+      why = mismatch;
+    }
+  }
+  if (kept.empty()) {
+    members_.erase(it);
+    return why;
+  }
+  read.candidates = kept;
+  return "";
+}
+
+void RefModel::onMemberDecodeMetrics(unsigned context, unsigned codeword, unsigned syndrome, unsigned ones) {
+  auto it = members_.find(context);
+  if (it == members_.end()) return;
+  for (JobModel& j : it->second.candidates) decodeMetricsStep(j, codeword, syndrome, ones);
+}
+
+void RefModel::onMemberDecode(unsigned context, unsigned codeword, unsigned decode_class) {
+  auto it = members_.find(context);
+  if (it == members_.end()) return;
+  for (JobModel& j : it->second.candidates) decodeStep(j, codeword, decode_class);
+}
+
+void RefModel::onMemberTaint(unsigned context, bool op_sent) {
+  auto it = members_.find(context);
+  if (it == members_.end()) return;
+  for (JobModel& j : it->second.candidates) taintStep(j, op_sent);
 }
 
 // COMPLETION

@@ -4,6 +4,7 @@
 #include <array>
 #include <cstdint>
 #include <map>
+#include <set>
 #include <string>
 #include <unordered_map>
 #include <vector>
@@ -348,6 +349,7 @@ struct JobModel {
   Interpolation interpolation;
   int temp_delta = 0;  // T_die - T_ref as sampled, 0 when disabled
   WideLevels term{};   // c_L of every level, kept until the job completes
+  bool member = false;  // an XOR member read, whose ladder counts in no tally
 };
 
 class RefModel {
@@ -360,6 +362,8 @@ class RefModel {
   unsigned drainSpan(uint64_t usec) const { return drain.at(config.dec_deadline, usec); }
   std::array<TableBank, 2> banks;
   unsigned active_bank = 0;
+  // A commit whose APB access completed at a cycle makes the shadow bank active
+  void commitBank(uint64_t cycle);
 
   CacheModel cache;
 
@@ -482,6 +486,35 @@ class RefModel {
   void onTaint(unsigned tag, bool op_sent);
   std::string expectedDataOut(unsigned tag) const;
 
+  // XOR MEMBER READS
+  // A member read runs the ladder without soft read and XOR recovery, and its intake, lookup
+  // and completion do not show at the ports. The harness starts a member with the span in
+  // which its intake lay: from the end of its owner's hard ladder to the member's first op.
+  // Every register state (boundaries, WL_LAST, INTERP_CFG, TEMP_CFG and DIE_TEMP) and every
+  // bank in force in that span gives a candidate job, and every outcome of the lookup at the
+  // first op a ladder of it. A member whose zone's or neighbour's set changed in the span, or
+  // whose key an earlier member read may have updated, is left unchecked and memberRequest
+  // returns false. The member's codeword mask is taken from its first DATA_OUT.
+  bool memberRequest(unsigned context, const Request& request, uint64_t from, uint64_t to);
+  bool memberModelled(unsigned context) const { return members_.count(context) != 0; }
+  // Each returns an empty string or the reason for a mismatch. A member that mismatches is
+  // dropped, so that one fault is reported once.
+  std::string onMemberRead(unsigned context, const LevelOffsets& die_offsets);
+  std::string onMemberDataOut(unsigned context, unsigned mask, unsigned syndrome_mask, unsigned step);
+  void onMemberDecodeMetrics(unsigned context, unsigned codeword, unsigned syndrome, unsigned ones);
+  void onMemberDecode(unsigned context, unsigned codeword, unsigned decode_class);
+  void onMemberTaint(unsigned context, bool op_sent);
+  void endMember(unsigned context) { members_.erase(context); }
+  struct MemberTally {
+    uint64_t members = 0;      // member reads started
+    uint64_t modelled = 0;     // of them checked
+    uint64_t first_reads = 0;  // READs of a member's first step checked
+    uint64_t hits = 0;         // of them after a hit
+    uint64_t compensated = 0;  // of them with a non-zero term on a level of the page type
+    uint64_t clamped = 0;      // of them a prediction clamp
+    uint64_t later_reads = 0;  // READs of later steps checked
+  } member_tally;
+
   // COMPLETION
   std::string onCompletion(const Completion& completion, uint64_t cycle, uint64_t usec);
   void reset();
@@ -508,9 +541,40 @@ class RefModel {
   bool ladderMatches(const Ladder& ladder, const Completion& c, std::string& why) const;
   void applyUpdate(const JobModel& job, const Ladder& ladder, uint64_t cycle);
 
+  // First reads of a lookup, added to the job as ladders
+  struct FirstReads {
+    bool any_hit = false;
+    bool any_miss = false;
+    bool any_applied = false;  // a neighbour qualified on some outcome
+    bool any_flat = false;     // a hit read the entry as it stands on some outcome
+    bool all_moved = true;
+    bool any_clamp = false;
+    bool all_clamp = true;
+    bool all_hits_clamp = true;
+  };
+  FirstReads addFirstReads(JobModel& job, const std::vector<CacheLookup>& outcomes,
+                           const std::vector<CacheLookup>& neighbours, bool neighbour_open,
+                           unsigned min_confidence) const;
+  // Ladder events of one job, a host or background read or a member read
+  std::string readStep(JobModel& job, const LevelOffsets& die_offsets);
+  std::string dataOutStep(JobModel& job, unsigned mask, unsigned syndrome_mask, unsigned step);
+  void decodeMetricsStep(JobModel& job, unsigned codeword, unsigned syndrome, unsigned ones);
+  void decodeStep(JobModel& job, unsigned codeword, unsigned decode_class);
+  void taintStep(JobModel& job, bool op_sent);
+
   std::map<unsigned, JobModel> jobs_;
   IntakeRegisters intake_;
   std::vector<std::pair<uint64_t, IntakeRegisters>> intake_pending_;
+  // Every register state of intake from the cycle it takes effect, and every active bank
+  // from the cycle of its commit, for member reads whose intake the ports do not show
+  std::vector<std::pair<uint64_t, IntakeRegisters>> intake_history_;
+  std::vector<std::pair<uint64_t, unsigned>> bank_history_;
+  struct MemberRead {
+    std::vector<JobModel> candidates;
+    bool mask_known = false;
+  };
+  std::map<unsigned, MemberRead> members_;
+  std::set<unsigned> member_keys_;  // cache keys of member reads, which may have sent updates
   std::array<unsigned, 256> ctx_generation_{};
   std::array<bool, 256> generation_known_{};
 };

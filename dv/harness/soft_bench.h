@@ -151,6 +151,12 @@ inline TestResult softFinish(TopEnv& env, bool scenario, const std::string& note
   std::ostringstream text;
   text << env.completions.size() << " completions";
   if (!note.empty()) text << ", " << note;
+  const RefModel::MemberTally& m = env.model.member_tally;
+  if (m.members) {
+    text << ", member reads checked for " << m.modelled << " of " << m.members << " members: " << m.first_reads
+         << " first reads (" << m.hits << " hits, " << m.compensated << " with a term, " << m.clamped << " clamped), "
+         << m.later_reads << " later";
+  }
   if (!scenario) text << ", scenario not reached";
   if (env.errors()) text << ", " << env.errors() << " errors";
   result.note = text.str();

@@ -426,8 +426,10 @@ void TopEnv::onMemberOp(unsigned die_index, const OpDescriptor& op) {
   MemberJob& m = members[h.ctx];
   if (m.generation != int(h.gen)) {
     m = MemberJob();
+    model.endMember(h.ctx);
     ++member_allocations;
     m.generation = int(h.gen);
+    m.first_op = cycle_;
     m.job.generation = int(h.gen);
     m.job.request.die = die_index;
     for (auto& entry : soft) {
@@ -487,6 +489,10 @@ void TopEnv::onMemberOp(unsigned die_index, const OpDescriptor& op) {
       if (hit && miss) ++member_lookups_open;
       if (hit && !miss) ++member_hits;
       ++member_lookups_judged;
+      // The member's reads are checked against the reference model, from an intake that lies
+      // after the owner's hard ladder ended and before this first op
+      const uint64_t from = j->ladder_end_cycle ? j->ladder_end_cycle : j->accept_cycle;
+      model.memberRequest(h.ctx, m.job.request, from, m.first_op);
       if (owner.members.empty()) {
         owner.xor_cycle = cycle_;
         ++extra_count[kCntXor];

@@ -371,6 +371,12 @@ void TopEnv::sample() {
       noteLadderEnd(r.ctx);
     } else if (r.ctx < 256) {
       ++model.count[kCntStaleDecode];
+    } else {
+      auto member = members.find(r.ctx);
+      if (member != members.end() && member->second.generation == int(r.gen)) {
+        model.onMemberDecodeMetrics(r.ctx, r.codeword, r.syndrome, r.ones);
+        model.onMemberDecode(r.ctx, r.codeword, hdec_current_.decode_class);
+      }
     }
     if (wrap16(uint64_t(hdec_current_.deadline) - usec_raw_) < 0) {
       error("harness decoder reported past its deadline (s_hdec held not ready)");
@@ -764,7 +770,11 @@ void TopEnv::startOp(unsigned index) {
     die.read_address.page_type = r.page_type;
     die.read_offsets = die.offsets;
     die.read_nonce = nonce_++;
+    const std::string why = model.onMemberRead(h.ctx, die.offsets);
+    if (!why.empty()) error("member context " + std::to_string(h.ctx) + " on die " + std::to_string(index) + ": " + why);
   } else if (h.type == kOpDataOut && member) {
+    const std::string why = model.onMemberDataOut(h.ctx, op.decode_mask, op.syndrome_mask, op.step);
+    if (!why.empty()) error("member context " + std::to_string(h.ctx) + " on die " + std::to_string(index) + ": " + why);
     if (die.fault != kFaultError) startDecodes(index, op);
   } else if (h.type == kOpRead) {
     last_read_[h.ctx] = die.offsets;
@@ -988,6 +998,10 @@ void TopEnv::advanceModels() {
         model.onDecode(it->report.ctx, it->report.codeword, kClassFail);
         noteLadderEnd(it->report.ctx);
       }
+      auto member = it->report.ctx >= kMemberBase ? members.find(it->report.ctx) : members.end();
+      if (member != members.end() && member->second.generation == int(it->report.gen)) {
+        model.onMemberDecode(it->report.ctx, it->report.codeword, kClassFail);
+      }
       auto key = std::make_pair(it->report.ctx, it->report.gen);
       if (open_decodes_[key] > 0) --open_decodes_[key];
       it = reports_.erase(it);
@@ -1155,7 +1169,7 @@ void TopEnv::apbWrite(uint16_t address, uint32_t data, std::function<void(bool)>
         case reg::kUsecDiv: c.usec_div = data & 0x3ff; break;
         case reg::kValleySat: c.valley_sat = data & 0xffff; break;
         case reg::kBank:
-          if (data & 1) model.active_bank ^= 1;
+          if (data & 1) model.commitBank(cycle_);
           break;
         default:
           if (model.temperatureWrite(address, data)) {

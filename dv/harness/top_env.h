@@ -129,6 +129,7 @@ struct MemberJob {
   bool owned = false;
   std::vector<unsigned> candidates;  // jobs whose stripe holds the die, until the page tells them apart
   JobModel job;        // the member's address, for the op checks
+  uint64_t first_op = 0;  // cycle of its first op, which follows its intake
 };
 
 // One refinement as the harness saw it, from the trusted pass that opened it
