@@ -799,6 +799,40 @@ class Bench {
     return done;
   }
 
+  // DIE-INVALIDATE
+  // DIE_CMD invalidate of a die. With a live job named, an op of its step was outstanding, so
+  // the reference model repeats that step at the same offsets.
+  bool invalidate(unsigned die, int tag = -1) {
+    bool refused = true;
+    env.apbWrite(reg::kDieCmd, die | (kDieInvalidate << 8), [this, die, tag, &refused](bool slverr) {
+      refused = slverr;
+      env.forgetLevels(die);
+      if (tag >= 0 && env.model.live(unsigned(tag))) env.model.onTaint(unsigned(tag), true);
+    });
+    env.apbDrain();
+    if (refused) env.error("DIE_CMD invalidate refused");
+    return !refused;
+  }
+
+  // Ops of one type of a job on m_op from env.ops[from] on
+  unsigned opsOf(unsigned tag, unsigned type, size_t from) const {
+    unsigned n = 0;
+    for (size_t i = from; i < env.ops.size(); ++i) n += env.ops[i].header.ctx == tag && env.ops[i].header.type == type;
+    return n;
+  }
+
+  // Waits for the job's first op of `type` from env.ops[from] on, then invalidates its die while
+  // every status is held, so that the op is still outstanding. Returns whether the op came.
+  bool taintAt(unsigned tag, unsigned die, unsigned type, size_t from) {
+    const bool seen = env.runUntil([&] { return opsOf(tag, type, from) > 0; }, 20000, "op to invalidate");
+    if (!seen) return false;
+    env.hold_status = true;
+    invalidate(die, int(tag));
+    env.run(100);
+    env.hold_status = false;
+    return true;
+  }
+
   size_t pending() const { return jobs_.size(); }
 
   size_t decodes(const Address& a) const {

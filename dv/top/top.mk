@@ -49,6 +49,8 @@ TOP_TESTS += temp_offsets:1 temp_term_extremes:1 temp_writes:1 temp_bank_commit:
 	temp_hot_clamp:1 temp_confirm:1 temp_mid_traffic:1 temp_eligible_die:1 temp_latency:1
 TOP_LEAN_TESTS += temp_offsets:2 temp_term_extremes:2 temp_writes:2 temp_bank_commit:2 temp_relearn:2 \
 	temp_hot_clamp:2 temp_confirm:2 temp_mid_traffic:2 temp_eligible_die:2 temp_latency:2
+TOP_TESTS += temp_invalidate:1 temp_xor_members:1
+TOP_LEAN_TESTS += temp_invalidate:2
 TOP_TESTS += soft_stale_wrong_length:1 soft_stale_wrong_length:2 soft_stale_wrong_length:5
 TOP_TESTS += soft_senses_write:1 soft_senses_write:2 soft_senses_write:3
 TOP_TESTS += faults_plan:1011

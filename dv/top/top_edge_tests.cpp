@@ -314,33 +314,12 @@ TestResult testEdgeClamp(uint64_t seed) {
   // a die-invalidate repeats an extrapolated, clamped first read at the same offsets, and
   // COUNTER 26 counts it once
   for (unsigned type : {unsigned(kOpSetOffsets), unsigned(kOpRead)}) {
-    auto invalidate = [&](int tag) {
-      bool refused = true;
-      env.apbWrite(reg::kDieCmd, die(3) | (kDieInvalidate << 8), [&](bool slverr) {
-        refused = slverr;
-        env.forgetLevels(die(3));
-        if (tag >= 0 && env.model.live(unsigned(tag))) env.model.onTaint(unsigned(tag), true);
-      });
-      env.apbDrain();
-      if (refused) env.error("DIE_CMD invalidate refused");
-    };
-    invalidate(-1);
+    b.invalidate(die(3));
     const size_t from = env.ops.size();
     const unsigned w = pick(env, 0, 6);
     const unsigned tag = b.send(die(3), block(3), w, pt, type == kOpRead ? "READ repeated" : "SET_OFFSETS repeated");
     built &= b.plan(tag, "extrapolated from above", true);
-    const bool seen = env.runUntil(
-        [&] {
-          for (size_t i = from; i < env.ops.size(); ++i) {
-            if (env.ops[i].header.ctx == tag && env.ops[i].header.type == type) return true;
-          }
-          return false;
-        },
-        20000, "first-step op to invalidate");
-    env.hold_status = true;
-    invalidate(int(tag));
-    env.run(100);
-    env.hold_status = false;
+    const bool seen = b.taintAt(tag, die(3), type, from);
     const uint64_t accepted = env.accept_cycle[tag];
     bool clamped = false;
     const LevelOffsets expected =
@@ -362,24 +341,13 @@ TestResult testEdgeClamp(uint64_t seed) {
   ok &= b.commit(off_zero);
   const LevelOffsets zero_clamped = b.clampSmall(LevelOffsets{}, pt, env.model.active_bank);
   b.exact[{die(70), block(70), 23, pt}] = b.wire(pt, zero_clamped);
-  auto opsOf = [&](unsigned tag, unsigned type, size_t from) {
-    unsigned n = 0;
-    for (size_t i = from; i < env.ops.size(); ++i) n += env.ops[i].header.ctx == tag && env.ops[i].header.type == type;
-    return n;
-  };
+  auto opsOf = [&](unsigned tag, unsigned type, size_t from) { return b.opsOf(tag, type, from); };
   size_t from = env.ops.size();
   const unsigned repeat = b.send(die(70), block(70), 23, pt, "read at the defaults repeated");
   built &= b.plan(repeat, "none");
   const bool second_read = env.runUntil([&] { return opsOf(repeat, kOpRead, from) >= 2; }, 20000, "READ at the defaults");
   env.hold_status = true;
-  bool refused = true;
-  env.apbWrite(reg::kDieCmd, die(70) | (kDieInvalidate << 8), [&](bool slverr) {
-    refused = slverr;
-    env.forgetLevels(die(70));
-    if (env.model.live(repeat)) env.model.onTaint(repeat, true);
-  });
-  env.apbDrain();
-  if (refused) env.error("DIE_CMD invalidate refused");
+  b.invalidate(die(70), int(repeat));
   env.run(100);
   env.hold_status = false;
   const uint64_t repeat_accept = env.accept_cycle[repeat];

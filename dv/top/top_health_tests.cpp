@@ -322,7 +322,7 @@ TestResult testRegistersSoft(uint64_t seed) {
       {soft_reg::kValleyCfg, soft_reg::kValleyCfgReset, "VALLEY_CFG"},
       {soft_reg::kScratchLo, 0, "XOR_SCRATCH_LO"}, {soft_reg::kScratchHi, 0, "XOR_SCRATCH_HI"},
       {soft_reg::kEventStatus, 0, "EVENT_STATUS"}, {soft_reg::kEventLo, 0, "EVENT_LO"},
-      {soft_reg::kEventHi, 0, "EVENT_HI"},
+      {soft_reg::kEventHi, 0, "EVENT_HI"},    {reg::kTempCfg, reg::kTempCfgReset, "TEMP_CFG"},
   };
   for (const Reset& r : resets) {
     bool slverr = false;
@@ -332,8 +332,19 @@ TestResult testRegistersSoft(uint64_t seed) {
                 std::to_string(r.value) + (slverr ? " (PSLVERR)" : ""));
     }
   }
+  // every die at 25 degrees, the reset value of T_ref
+  const uint32_t die_temp_reset = uint32_t(reg::kDieTempReset) * 0x01010101u;
+  for (unsigned w = 0; w < reg::kDieTempWords; ++w) {
+    bool slverr = false;
+    const uint32_t value = env.readRegister(uint16_t(reg::kDieTemp + 4 * w), &slverr);
+    if (value != die_temp_reset || slverr) {
+      env.error("DIE_TEMP word " + std::to_string(w) + " reads " + std::to_string(value) + " after reset" +
+                (slverr ? " (PSLVERR)" : ""));
+    }
+  }
   const uint32_t build = env.readRegister(reg::kBuild);
   if (build != (128u | (g_lean_build ? 0 : 3u << 24))) env.error("BUILD reads " + std::to_string(build));
+  // COUNTER 0 to 26, the last the prediction clamps at 0x0E8
   for (unsigned n = 0; n < kAllCounters; ++n) {
     bool slverr = false;
     if (env.readRegister(uint16_t(reg::kCounterBase + 4 * n), &slverr) != 0 || slverr) {
@@ -361,7 +372,8 @@ TestResult testRegistersSoft(uint64_t seed) {
                           {reg::kZone2, 0x3ff, "ZONE2"},
                           {reg::kIrqEnable, 0xfff, "IRQ_ENABLE"},
                           {soft_reg::kScratchLo, 0xffffffe0u, "XOR_SCRATCH_LO"},
-                          {soft_reg::kScratchHi, 0xffff, "XOR_SCRATCH_HI"}};
+                          {soft_reg::kScratchHi, 0xffff, "XOR_SCRATCH_HI"},
+                          {reg::kTempCfg, reg::kTempCfgFields, "TEMP_CFG"}};
   for (const Field& f : fields) {
     for (uint32_t pattern : {0xa5a5a5a5u, 0x5a5a5a5au}) {
       env.apbWrite(f.address, pattern);
@@ -370,6 +382,27 @@ TestResult testRegistersSoft(uint64_t seed) {
       if (value != (pattern & f.mask)) {
         env.error(std::string(f.name) + " reads " + std::to_string(value) + " after writing " + std::to_string(pattern));
       }
+    }
+  }
+  // DIE_TEMP: every byte of every word, both patterns, then back to the reset value
+  for (unsigned w = 0; w < reg::kDieTempWords; ++w) {
+    const uint16_t address = uint16_t(reg::kDieTemp + 4 * w);
+    for (uint32_t pattern : {0xa5a5a5a5u ^ (0x01020304u * w), 0x5a5a5a5au ^ (0x04030201u * w)}) {
+      env.apbWrite(address, pattern);
+      env.apbDrain();
+      const uint32_t value = env.readRegister(address);
+      if (value != pattern) {
+        env.error("DIE_TEMP word " + std::to_string(w) + " reads " + std::to_string(value) + " after writing " +
+                  std::to_string(pattern));
+      }
+    }
+    env.apbWrite(address, die_temp_reset);
+  }
+  env.apbWrite(reg::kTempCfg, reg::kTempCfgReset);
+  env.apbDrain();
+  for (unsigned w = 0; w < reg::kDieTempWords; ++w) {
+    if (env.readRegister(uint16_t(reg::kDieTemp + 4 * w)) != die_temp_reset) {
+      env.error("DIE_TEMP word " + std::to_string(w) + " does not read its reset value once written back");
     }
   }
   // fields whose legal range is narrower than the field: in-range values read back
@@ -408,9 +441,33 @@ TestResult testRegistersSoft(uint64_t seed) {
   env.apbDrain();
   if (slverr) env.error("EVENT_STATUS write of the overflow bit refused");
 
-  // counters of the new units clear on write
-  if (g_lean_build) return softFinish(env, true, "");
+  // COUNTER 26 counts a miss whose first read, at the term of zero, is clamped to a legal range
+  // of 5 to 20, and a write clears it
   env.waitReady();
+  env.writeScalars(env.options.config);
+  const bool narrowed = softCommit(env, [&env] {
+    for (unsigned l = 0; l < kQlcLevels; ++l) {
+      const LevelMapEntry e = env.defaultTables().level_map[l];
+      env.apbWrite(uint16_t(reg::kLevelMap + 4 * l), (e.page_type & 3) | (uint32_t(e.polarity) << 2) | (5u << 8) |
+                                                         (20u << 16) | ((uint32_t(e.weight) & 0x7f) << 24));
+    }
+  });
+  if (!narrowed) return softFinish(env, false, "level map");
+  env.send(softRead(2, 6, 8, 10, 0, 0x1));
+  env.drain(1000000);
+  const uint32_t clamps = counter(env, kCntPredClamp);
+  if (clamps == 0 || clamps != env.model.prediction_clamps) {
+    env.error("COUNTER 26 reads " + std::to_string(clamps) + " after a clamped first read, model " +
+              std::to_string(env.model.prediction_clamps));
+  }
+  env.apbWrite(uint16_t(reg::kCounterBase + 4 * kCntPredClamp), 0x5a5a5a5au);
+  env.apbDrain();
+  if (counter(env, kCntPredClamp) != 0) env.error("COUNTER 26 not cleared by a write");
+  env.model.prediction_clamps = 0;
+  env.model.prediction_clamps_open = 0;
+
+  // counters of the new units clear on write
+  if (g_lean_build) return softFinish(env, clamps != 0, "");
   if (!softFirmware(env)) return softFinish(env, false, "firmware");
   env.inject_stale_sense = 0;
   env.hard_fail_die[3] = 0x1;

@@ -923,6 +923,317 @@ TestResult testTempLatency(uint64_t seed) {
   return edgeFinish(b, ok && built && run.latency.size() >= 100 && compensated == run.latency.size(), note);
 }
 
+// A COMPENSATED FIRST READ REPEATED AFTER A DIE-INVALIDATE
+// Dies alternately at 55 and -5 degrees with T_ref 25 and a coefficient per level of both
+// signs, none zero, so that every first read carries a term, and legal ranges of -25 to 25, so
+// that some first reads clamp. Each case runs on a die of its own, once with a die-invalidate
+// meeting its first step's SET_OFFSETS and once its READ: a flat, an interpolated and an
+// extrapolated hit that pass at their first read, hits that fail it and pass at the defaults
+// or at a table step, and misses that pass at their first read or at a table step. Every READ
+// of the repeated step carries the compensated, clamped first-read offsets (the reference
+// model checks the READ that met the invalidate too), COUNTER 26 counts the first read once,
+// and the job completes once with its status, method and read count. Later reads show its
+// single cache update: a first-read pass after a hit confirms the entry (its confidence, seen
+// through min_conf, up by one), a miss passing at its first read stores nothing, and every
+// other pass stores the offsets it read less the term.
+struct InvalidateCase {
+  const char* name;
+  unsigned zone;        // zone of the read, whose entry the follow-up reads check
+  unsigned low, high;   // wordlines of the read
+  const char* reason;   // the lookup as the bench plans it
+  unsigned method;      // where the job passes
+  bool hit;
+};
+
+const InvalidateCase kInvalidateCases[] = {
+    {"flat hit", 1, 23, 23, "none", kMethodFirst, true},
+    {"interpolated hit", 1, 26, 29, "upper", kMethodFirst, true},
+    {"extrapolated hit", 0, 0, 4, "extrapolated from above", kMethodFirst, true},
+    {"hit to the defaults", 1, 23, 23, "none", kMethodDefault, true},
+    {"hit to a table step", 1, 23, 23, "none", kMethodTable, true},
+    {"miss", 1, 20, 28, "miss", kMethodFirst, false},
+    {"miss to a table step", 1, 20, 28, "miss", kMethodTable, false},
+};
+
+TestResult testTempInvalidate(uint64_t seed) {
+  TopEnv env(edgeOptions(seed));
+  Bench b(env);
+  Coefficients k = spreadCoefficients(seed + 5);
+  for (int& value : k) value = value ? value : 29;
+  if (!bringUpWarm(b, Geometry(), k)) return edgeFinish(b, false, "bring-up");
+  const unsigned pt = unsigned(seed % 4);
+  const std::vector<unsigned>& levels = b.levels(pt);
+  const size_t cases = sizeof kInvalidateCases / sizeof kInvalidateCases[0];
+  const unsigned first_die = 2 * unsigned(seed % 40);
+  const unsigned block = 9300 + unsigned(seed % 300);
+  auto die = [&](unsigned i) { return (first_die + i) % 128; };
+  // Zone 0 far above zone 1, so that a read below zone 0's centre extrapolates past the range.
+  // The zone after the confirmed one is confident, so that min_conf shows the confirmed count.
+  std::vector<Lesson> lessons;
+  for (unsigned i = 0; i < 2 * cases; ++i) {
+    const InvalidateCase& c = kInvalidateCases[i / 2];
+    if (!c.hit) continue;
+    lessons.push_back({die(i), block, 0, pt, ramp(levels, 50, 1), 1});
+    lessons.push_back({die(i), block, 1, pt, ramp(levels, 6 + int(i % 3), -2), c.zone == 0 ? 12u : 1u});
+    lessons.push_back({die(i), block, 2, pt, ramp(levels, -14, 3), 12});
+  }
+  bool ok = b.teach(lessons);
+  Temperatures temperatures = b.geometry.die_temp;
+  for (unsigned i = 0; i < 2 * cases; ++i) temperatures[die(i)] = i % 2 ? -5 : 55;
+  ok &= b.writeTemperatures(true, 25, temperatures);
+  const LevelOffsets table_value = alternating(levels, -22, 21);
+  ok &= commitWith(b, k, uniformRanges(-25, 25), {{pt, {table_value}}});
+  const unsigned bank = env.model.active_bank;
+  bool built = ok;
+  unsigned done = 0, clamped_cases = 0, repeated_reads = 0;
+
+  for (unsigned i = 0; i < 2 * cases && ok; ++i) {
+    const InvalidateCase& c = kInvalidateCases[i / 2];
+    const unsigned type = i % 2 ? kOpRead : kOpSetOffsets;
+    const unsigned d = die(i);
+    const std::string label = std::string(c.name) + (type == kOpRead ? ", READ invalidated" : ", SET_OFFSETS invalidated");
+    const unsigned centre = unsigned(centreOf(b.geometry, c.zone));
+    const unsigned w = pick(env, c.low, c.high);
+    const Expectation e = b.predict(softRead(0, d, block, w, pt), b.geometry);
+    bool clamped = false;
+    const LevelOffsets first = b.wire(pt, b.firstOffsets(e, pt, bank, &clamped));
+    const LevelOffsets defaults = b.wire(pt, b.defaultOffsets(e, pt, bank));
+    const LevelOffsets table = b.wire(pt, b.clampSmall(table_value, pt, bank));
+    const LevelOffsets pass = c.method == kMethodFirst ? first : c.method == kMethodDefault ? defaults : table;
+    if (!nonZeroTerm(b, e, pt, bank)) built = false;
+    if (c.method != kMethodFirst && b.same(pass, first, pt)) built = false;
+    if (c.method == kMethodTable && c.hit && b.same(pass, defaults, pt)) built = false;
+    clamped_cases += clamped ? 1 : 0;
+    const Address address{d, block, w, pt};
+    b.exact[address] = pass;
+
+    // the first step meets the invalidate with its op outstanding
+    b.invalidate(d);
+    const size_t from = env.ops.size();
+    const size_t completions_before = env.completions.size();
+    const unsigned tag = b.send(d, block, w, pt, label);
+    built &= b.plan(tag, c.reason);
+    const bool seen = b.taintAt(tag, d, type, from);
+    const uint64_t accepted = env.accept_cycle[tag];
+    const size_t after = env.ops.size();
+    ok &= seen && b.drain();
+    b.exact.clear();
+
+    // repeated at the same offsets under a new step number, beginning with SET_OFFSETS
+    unsigned first_type = 99;
+    for (size_t n = after; n < env.ops.size() && first_type == 99; ++n) {
+      if (env.ops[n].header.ctx == tag) first_type = env.ops[n].header.type;
+    }
+    if (seen && first_type != kOpSetOffsets) {
+      env.error(label + ": first op after the invalidate has type " + std::to_string(first_type) +
+                ", expected SET_OFFSETS");
+    }
+    if (b.opsOf(tag, type, from) < 2) built = false;
+    const std::vector<LevelOffsets> reads = b.readsSince({d, block, w, pt}, accepted);
+    if (reads.empty() || !b.same(reads.front(), first, pt)) {
+      env.error(label + ": the repeated first read is at " + (reads.empty() ? "nothing" : b.text(reads.front(), pt)) +
+                ", expected " + b.text(first, pt));
+    } else {
+      ++repeated_reads;
+    }
+
+    // one completion with its status, method and read count
+    unsigned completions = 0;
+    for (size_t n = completions_before; n < env.completions.size(); ++n) completions += env.completions[n].tag == tag;
+    if (completions != 1) env.error(label + ": " + std::to_string(completions) + " completions");
+    ok &= expectCompletion(env, tag, kOk, int(c.method));
+    const Completion* done_c = lastCompletion(env, tag);
+    const unsigned steps = c.method == kMethodFirst ? 1 : c.method == kMethodDefault ? 2 : c.hit ? 3 : 2;
+    if (done_c && (done_c->hit != c.hit || done_c->reads != steps + 1)) {
+      env.error(label + ": completion hit " + std::to_string(done_c->hit) + " read count " +
+                std::to_string(done_c->reads) + ", expected " + std::to_string(c.hit) + " and " + std::to_string(steps + 1));
+    }
+    ok &= b.checkPredictionClamps(label);
+
+    // the cache after it: the entry at the centre, and for a confirm its confidence
+    const std::string after_label = label + ", read after it";
+    const unsigned zone_centre = b.send(d, block, centre, pt, after_label);
+    built &= b.plan(zone_centre, !c.hit && c.method == kMethodFirst ? "miss" : "none");
+    ok &= b.drain();
+    if (c.hit && c.method == kMethodFirst) {
+      b.writeInterp(true, true, b.cache[{d, block, c.zone}].conf);
+      built &= b.plan(b.send(d, block, centre + 3, pt, after_label + ", at the expected confidence"), "upper", true);
+      ok &= b.drain();
+      b.writeInterp(true, true, b.cache[{d, block, c.zone}].conf + 1);
+      built &= b.plan(b.send(d, block, centre + 3, pt, after_label + ", one above it"), "zone confidence");
+      ok &= b.drain();
+      b.writeInterp(true, true, 2);
+    }
+    ++done;
+  }
+  built &= clamped_cases >= 2;
+  ok &= b.checkPredictionClamps("invalidated first reads");
+  return edgeFinish(b, ok && built && done == 2 * cases,
+                    std::to_string(done) + " first steps invalidated, " + std::to_string(repeated_reads) +
+                        " repeated first reads at the compensated offsets, " + std::to_string(clamped_cases) + " clamped");
+}
+
+// COMPENSATED FIRST READS OF XOR MEMBERS
+// Four stripes of four dies, whose last die holds the job that fails its hard and soft reads,
+// so that its other three dies are read as members. The member dies sit at twelve
+// temperatures from -40 to 95 degrees with T_ref 25, and their entries make flat,
+// interpolated and extrapolated hits, hits whose neighbour is missing, and misses, some of
+// them clamped to the range of -30 to 30. Some members, on dies nearer T_ref so that their
+// steps read apart, fail their first read, or their first two, and pass at the defaults or
+// at the table step. The harness checks every member READ
+// against the reference model. The test works out each member's reads itself from the bench,
+// and the model must have checked every member's first read with its term.
+struct MemberCase {
+  std::vector<std::pair<unsigned, LevelOffsets>> entries;  // zone and value taught on the member's die
+  const char* reason;  // the lookup as the bench plans it
+  unsigned fails;      // DATA_OUTs whose hard decodes fail
+};
+
+struct MemberRound {
+  unsigned low, high;  // wordlines of the stripe's page
+  std::array<int, 3> degrees;
+  std::array<MemberCase, 3> members;
+};
+
+TestResult testTempXorMembers(uint64_t seed) {
+  if (g_lean_build) {
+    TestResult result;
+    result.note = "needs the build with XOR recovery";
+    return result;
+  }
+  TopEnv env(edgeOptions(seed));
+  Bench b(env);
+  Coefficients k = spreadCoefficients(seed + 2);
+  for (int& value : k) value = value ? value : -33;
+  if (!bringUpWarm(b, Geometry(), k)) return edgeFinish(b, false, "bring-up");
+  const unsigned pt = unsigned(seed % 4);
+  const std::vector<unsigned>& levels = b.levels(pt);
+  const unsigned base = unsigned(seed % 10);
+  const unsigned first_block = 7700 + 4 * unsigned(seed % 100);
+  auto stripeDie = [&](unsigned round, unsigned m) { return base + round + 16 * m; };  // m 3 holds the job
+  const std::vector<MemberRound> rounds = {
+      {23, 23, {70, -15, 45},
+       {{{{{1, ramp(levels, -10, 3)}}, "none", 0},
+         {{}, "miss", 0},
+         {{{1, ramp(levels, 12, -2)}}, "none", 1}}}},
+      {26, 29, {95, 0, -30},
+       {{{{{1, ramp(levels, -6, 2)}, {2, ramp(levels, 14, -3)}}, "upper", 0},
+         {{{1, ramp(levels, 8, -1)}}, "neighbour missing", 2},
+         {{}, "miss", 1}}}},
+      {0, 4, {60, 10, -40},
+       {{{{{0, ramp(levels, 24, 1)}, {1, ramp(levels, -4, -2)}}, "extrapolated from above", 0},
+         {{{0, ramp(levels, -22, 2)}, {1, ramp(levels, 6, 1)}}, "extrapolated from above", 1},
+         {{}, "miss", 0}}}},
+      {57, 63, {85, 30, -20},
+       {{{{{3, ramp(levels, -24, -1)}, {2, ramp(levels, 4, 2)}}, "extrapolated from below", 0},
+         {{}, "miss", 1},
+         {{{3, ramp(levels, 10, 1)}}, "neighbour missing", 0}}}},
+  };
+
+  std::vector<Lesson> lessons;
+  Temperatures temperatures = b.geometry.die_temp;
+  for (unsigned r = 0; r < rounds.size(); ++r) {
+    for (unsigned m = 0; m < 3; ++m) {
+      const unsigned d = stripeDie(r, m);
+      for (const auto& entry : rounds[r].members[m].entries) {
+        lessons.push_back({d, first_block + r, entry.first, pt, entry.second, 1});
+      }
+      temperatures[d] = rounds[r].degrees[m];
+      b.managed_dies.insert(d);
+    }
+  }
+  bool ok = b.teach(lessons);
+  ok &= b.writeTemperatures(true, 25, temperatures);
+
+  // the last bank carries the stripes
+  const LevelOffsets table_value = alternating(levels, 21, -19);
+  const Ranges ranges = uniformRanges(-30, 30);
+  b.load_coefficients = k;
+  b.queue(ranges, {{pt, {table_value}}});
+  for (unsigned r = 0; r < rounds.size(); ++r) {
+    env.writeStripe(r, {stripeDie(r, 0), stripeDie(r, 1), stripeDie(r, 2), stripeDie(r, 3)});
+  }
+  ok &= env.apbDrain(200000) && env.commitBank();
+  const unsigned bank = env.model.active_bank;
+  bool built = ok;
+  b.tag_end = 200;
+
+  unsigned checked = 0, compensated = 0, clamped = 0, later = 0;
+  for (unsigned r = 0; r < rounds.size() && ok; ++r) {
+    const MemberRound& round = rounds[r];
+    const unsigned block = first_block + r;
+    const unsigned wordline = pick(env, round.low, round.high);
+    const unsigned owner = stripeDie(r, 3);
+    const unsigned cw = unsigned(env.rng() % 4);
+    const RefModel::MemberTally before = env.model.member_tally;
+
+    // what each member must read, worked out by the bench
+    std::array<std::vector<LevelOffsets>, 3> expected;
+    for (unsigned m = 0; m < 3; ++m) {
+      const MemberCase& c = round.members[m];
+      const unsigned d = stripeDie(r, m);
+      const Expectation e = b.predict(softRead(0, d, block, wordline, pt), b.geometry);
+      if (e.reason != c.reason || !nonZeroTerm(b, e, pt, bank)) {
+        env.error("test bug: round " + std::to_string(r) + " member die " + std::to_string(d) + " was built as " +
+                  c.reason + " but is " + e.reason);
+        built = false;
+      }
+      bool first_clamped = false;
+      expected[m].push_back(b.wire(pt, b.firstOffsets(e, pt, bank, &first_clamped)));
+      clamped += first_clamped ? 1 : 0;
+      if (c.fails >= 1 && e.hit) expected[m].push_back(b.wire(pt, b.defaultOffsets(e, pt, bank)));
+      if (expected[m].size() <= c.fails) expected[m].push_back(b.wire(pt, b.clampSmall(table_value, pt, bank)));
+      if (expected[m].size() != c.fails + 1) built = false;
+      for (size_t s = 1; s < expected[m].size(); ++s) {
+        if (b.same(expected[m][s], expected[m][s - 1], pt)) built = false;
+      }
+      if (c.fails) env.hard_fail_count[d] = c.fails;
+    }
+
+    env.hard_fail_die[owner] = 1u << cw;
+    env.soft_fail_die[owner] = 1u << cw;
+    const unsigned tag = 250;
+    env.send(softRead(tag, owner, block, wordline, pt, 1u << cw));
+    ok &= env.runUntil([&] { return env.accept_cycle.count(tag) != 0; }, 20000, "the job taken");
+    const uint64_t accepted = env.accept_cycle[tag];
+    ok &= b.drain(3000000);
+    ok &= expectCompletion(env, tag, kOk, kMethodXor);
+    env.hard_fail_die.erase(owner);
+    env.soft_fail_die.erase(owner);
+
+    for (unsigned m = 0; m < 3; ++m) {
+      const unsigned d = stripeDie(r, m);
+      const std::vector<LevelOffsets> reads = b.readsSince({d, block, wordline, pt}, accepted);
+      const std::string who = "round " + std::to_string(r) + " member die " + std::to_string(d) + " (" +
+                              round.members[m].reason + ", " + std::to_string(round.degrees[m]) + " degrees)";
+      if (reads.size() != expected[m].size()) {
+        env.error(who + ": " + std::to_string(reads.size()) + " reads, expected " + std::to_string(expected[m].size()));
+        continue;
+      }
+      for (size_t s = 0; s < reads.size(); ++s) {
+        if (!b.same(reads[s], expected[m][s], pt)) {
+          env.error(who + ": read " + std::to_string(s) + " at " + b.text(reads[s], pt) + ", expected " +
+                    b.text(expected[m][s], pt));
+        }
+      }
+      later += unsigned(reads.size() - 1);
+    }
+    const RefModel::MemberTally& after = env.model.member_tally;
+    checked += unsigned(after.first_reads - before.first_reads);
+    compensated += unsigned(after.compensated - before.compensated);
+    if (after.modelled - before.modelled != 3 || after.first_reads - before.first_reads != 3) {
+      env.error("round " + std::to_string(r) + ": the reference model checked " +
+                std::to_string(after.first_reads - before.first_reads) + " member first reads of " +
+                std::to_string(after.modelled - before.modelled) + " members it modelled, expected 3 of 3");
+    }
+  }
+  built &= clamped >= 1 && later >= 5;
+  return edgeFinish(b, ok && built && checked == 3 * rounds.size() && compensated == checked,
+                    std::to_string(checked) + " member first reads checked by the model, " + std::to_string(compensated) +
+                        " with a term, " + std::to_string(clamped) + " clamped, " + std::to_string(later) +
+                        " later member reads");
+}
+
 }  // namespace
 
 TestRegistration temp_offsets_registration("temp_offsets", testTempOffsets);
@@ -935,6 +1246,8 @@ TestRegistration temp_confirm_registration("temp_confirm", testTempConfirm);
 TestRegistration temp_mid_traffic_registration("temp_mid_traffic", testTempMidTraffic);
 TestRegistration temp_eligible_die_registration("temp_eligible_die", testTempEligibleDie);
 TestRegistration temp_latency_registration("temp_latency", testTempLatency);
+TestRegistration temp_invalidate_registration("temp_invalidate", testTempInvalidate);
+TestRegistration temp_xor_members_registration("temp_xor_members", testTempXorMembers);
 
 }  // namespace prediction
 
