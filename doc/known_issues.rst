@@ -78,7 +78,7 @@ Weaknesses
 - The scheduler's proof of the first-read offsets compares one freely chosen level per run, at 2 dies and 2 contexts. The scheduler checker compares all 15 levels in simulation.
 - The harness does not model the rule that a clean-up meeting another one still waiting is dropped, and it replays the zone's and the neighbour's sets of a lookup apart, which may accept slightly more than the ports allow. It does not check ``COUNTER 10``, because it does not predict the update pipeline's parity events.
 - A lookup that races an update of the neighbour's set, and a parity error in the neighbour's set on a zone miss, are checked by the cache unit test and the harness's random traffic, not by a directed top-level test.
-- XOR member reads interpolate like any read, but the harness does not check the offsets of their reads, as it did not before.
+- The reference model checks the reads of an XOR member only when the member's zone's and neighbour's sets did not change between the end of its owner's hard ladder and the member's first op, and no earlier member read had its key, because the ports do not show a member's intake and the model does not follow the cache updates of member reads. ``temp_xor_members`` checks all 12 of its members and the other soft and XOR runs all of theirs but two of ``xor_erase``, whose block is erased during recovery. No test invalidates a member's die, and a test that did would have to tell the model (``onMemberTaint``).
 - The health unit's test of a full neighbour staging buffer checks the order, the first 32 kept and the loss count, not exactly which events are lost.
 - The history cache's first-read stage is the worst path of the full design on the synthesis estimate (1.2 ps to spare, see Targets). The weight's gate by the neighbour's checks fans out to every multiplier, and a version that gated the sum instead came out 38 ps worse in the cache's own synthesis, so it was not kept.
 - The cache keeps its own copy of both banks' level maps for the clamp (``rrm_lmap``, the module the valley tracker also uses), beside the policy's own copy. The copy resets to page type 0 with the range 0 to 0, so before firmware loads the level map after a reset a first read of page type 0 reads zero and is never a prediction clamp. The interface leaves table contents undefined after reset, so only the cache unit test (``level_map_reset``) checks this.
@@ -95,6 +95,4 @@ Weaknesses
 - The history cache's coefficient products start at the ``lookup_temp_delta`` port. The cache's own synthesis estimated 25.1 ps to spare on that stage and missed by 492.6 ps unbuffered, and its layout met it by 567.6 ps. The path from intake's register into the cache is timed only by full synthesis.
 - The job unit's proof does not cover the temperature path (``lookup_temp_delta`` is not read in its harness), and the ``TEMP_CFG`` stages are asserted in simulation only (``a_temp_committed_three_cycles``).
 - The channel model moves each state's mean linearly with temperature and leaves the sigmas as they are. The coefficients ``k_L`` come from the same model, so the ``warm_cache_temp`` figure measures the design with coefficients that fit the channel to within their rounding (up to about 1 step on levels 0 and 14 over the run's 60-degree swing), not with coefficients from a real characterization. Each die sits at one temperature while it warms and at another while it is measured, so no run changes a die's temperature while its reads are in flight, apart from the ``temp_writes`` test.
-- No top-level test repeats a compensated first read after a die-invalidate, and the harness does not check the terms of XOR member reads, whose intake the ports do not show. The job unit tests check member sampling (``temp_member_requests``).
-- ``registers_soft`` does not read ``TEMP_CFG`` or ``DIE_TEMP``, though its row in the test plan speaks of every register. ``registers`` checks both.
 - An update of a job with a term carries ``v - c`` on every level, also on the levels outside the job's page type, which the cache's merge ignores. The policy's cover points ``temp_defaults_term`` and ``temp_update_term`` look for a non-zero term on any of the 15 levels, not only on the page type's.

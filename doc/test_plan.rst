@@ -1040,6 +1040,17 @@ into the scratch region. When a job completes OK with method 5, every rebuilt co
 its buffer must equal the written data byte for byte. No job of a stripe may complete
 while a member still holds its die or has a decode open.
 
+The reference model checks the READs of member contexts as it checks a job's: the first
+read with its interpolation, term and clamp, the read at the defaults after a hit, the table
+steps and the valley search where it is enabled, advanced by the member's decode results.
+A member's intake does not show at the ports, so the harness gives the model the span from
+the end of its owner's hard ladder to the member's first op. Every register state of intake
+(``ZONE0`` to ``ZONE2``, ``WL_LAST``, ``INTERP_CFG``, ``TEMP_CFG`` and ``DIE_TEMP``) and every
+bank active in that span gives a candidate, with the outcomes of the lookup at the first op.
+The model does not follow the cache updates of member reads, so a member whose zone's or
+neighbour's set changed in the span, or whose key an earlier member read had, is left
+unchecked. The soft and XOR runs report how many members and reads were checked.
+
 =================== ===================================================================
 test                checks
 =================== ===================================================================
@@ -1102,7 +1113,10 @@ test                  checks
 ``first_cycle``       both builds: every port in the first cycle after reset, ``ID`` read
                       then, and ``VERSION`` read in the first cycle after a second reset
 ``registers_soft``    reset value and read-back of every field of every register,
-                      read-only offsets, table reads, counters 0 to 26
+                      ``TEMP_CFG`` and every ``DIE_TEMP`` word included, read-only
+                      offsets, table reads, counters 0 to 26, and ``COUNTER 26``
+                      counting a first read clamped to a range that excludes zero and
+                      cleared by a write, in both builds
 ``lean_ladder``       lean build: soft and XOR ports idle and not ready, the ladder ends
                       UNCORRECTABLE after the valley search
 ===================== =================================================================
@@ -1251,8 +1265,9 @@ binds to. It adds the term to the first read of a hit or a miss and takes it as 
 the defaults, clamps the sum, and subtracts the same term from the offsets that a recovering
 step sends to the cache. A first-read pass after a hit sends the entry's own levels. The
 reference model checks every READ as well. Coefficients go into both banks at bring-up and
-with every later bank, because table contents are undefined after reset. Every test runs in
-both builds, at 32 cycles per microsecond except ``temp_latency``, which runs at 320.
+with every later bank, because table contents are undefined after reset. Every test but
+``temp_xor_members``, which needs XOR recovery, runs in both builds, at 32 cycles per
+microsecond except ``temp_latency``, which runs at 320.
 
 ====================== ================================================================
 test                   checks
@@ -1304,6 +1319,20 @@ test                   checks
                        and many clamped
 ``temp_latency``       request to first op on 100 flat and extrapolated hits, each with a
                        non-zero term, at most 10 cycles
+``temp_invalidate``    a die-invalidate meets the SET_OFFSETS or the READ of the first
+                       step of a compensated flat, interpolated and extrapolated hit, of
+                       hits that fail to the defaults and to a table step, and of misses
+                       that pass at their first read and at a table step: every read of
+                       the repeated step is at the compensated, clamped first-read
+                       offsets, the job completes once with its status, method and read
+                       count, ``COUNTER 26`` counts the first read once, and later reads
+                       show its one cache update, a confirm through ``min_conf``
+``temp_xor_members``   build with XOR: the members of four stripes, on twelve dies from
+                       -40 to 95 degrees, read as flat, interpolated and extrapolated hits,
+                       hits whose neighbour is missing and misses, some clamped and some
+                       failing to the defaults or the table step. Every member read
+                       equals the bench's, and the reference model checks every member's
+                       first read with its term
 ====================== ================================================================
 
 Cover points
