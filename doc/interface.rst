@@ -349,7 +349,7 @@ With ``PLANE_CFG.independent`` set, the reads of a packet are grouped:
 
 * The first accepted read of a packet opens a group when it does not carry ``s_req_tlast``. It takes a free group slot and becomes member 0. When no slot is free, it is taken singly and so are the other reads of its packet.
 * A later accepted read of the packet joins the open group as its next member when it has the same die, wordline, page type, host bit and bound table bank as the group's first member and a plane that no member of the group has. Otherwise it is taken singly.
-* The group closes when its packet ends or when its fourth member joins. A closed group takes no member, so later reads of its packet are taken singly.
+* The group closes when its packet ends or when its fourth member joins. Members count as they join, so a member that has since left (see Errors inside a group step) still counts toward the four. A closed group takes no member, so later reads of its packet are taken singly.
 * Requests that are dropped (bad request, duplicate tag) and aborts are never members. An abort acts at once as always. An XOR member read that the block takes in between two transfers of a packet is not a transfer on ``s_req`` and is never a member.
 * A read taken singly runs exactly as a read does outside a packet. ``COUNTER 28`` counts each accepted read of a packet that is taken singly, except the first accepted read of its packet when it carries ``s_req_tlast``, which is an ordinary single read.
 
@@ -1310,7 +1310,7 @@ Ordering and races
    * - a ``PLANE_CFG`` write and a read in the same cycle
      - the write is refused with PSLVERR, and the read runs under the old value
    * - an XOR member read taken between two transfers of a packet
-     - it is a single read and not a member, and it does not end the packet or count toward its gap
+     - it is a single read and not a member. It is not a transfer on ``s_req``, so it does not end the packet, and the gap runs on through the cycles in which it is taken
    * - reset and anything
      - reset wins. Every job is dropped without a completion
 
