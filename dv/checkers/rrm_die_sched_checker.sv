@@ -15,6 +15,7 @@ module rrm_die_sched_checker #(
     input wire [      `RRM_SEQ_W-1:0] opq_seq,
     input wire [  `RRM_OP_TYPE_W-1:0] opq_type,
     input wire [      `RRM_DIE_W-1:0] opq_die,
+    input wire [    `RRM_PLANE_W-1:0] opq_plane,
     input wire [       `RRM_PT_W-1:0] opq_pt,
     input wire                        opq_bank,
     input wire [     `RRM_STEP_W-1:0] opq_step,
@@ -64,6 +65,7 @@ module rrm_die_sched_checker #(
     input wire [  `RRM_APB_ADDR_W-1:0] tbl_wr_addr,
     input wire [  `RRM_APB_DATA_W-1:0] tbl_wr_data,
     input wire [`RRM_OP_TIMEOUT_W-1:0] cfg_op_timeout,
+    input wire                         cfg_plane_independent,
     input wire [      `RRM_USEC_W-1:0] usec_now,
     input wire                         cnt_op_timeout,
 
@@ -76,7 +78,11 @@ module rrm_die_sched_checker #(
     input wire [            DIE_COUNT-1:0] wait_state,
     input wire [            DIE_COUNT-1:0] own_state,
     input wire [            DIE_COUNT-1:0] out_of_service,
-    input wire [            DIE_COUNT-1:0] taint_state,
+    input wire [            DIE_COUNT-1:0] taint_state,    input wire [            DIE_COUNT-1:0] group_own,
+    input wire                             issue_take,
+    input wire                             take_member_live,
+    input wire                             sweep_fire,
+    input wire [            DIE_IDX_W-1:0] sweep_die,
     input wire                             pick_fire,
     input wire [            DIE_COUNT-1:0] grant,
     input wire [            DIE_COUNT-1:0] eligible,
@@ -95,19 +101,21 @@ module rrm_die_sched_checker #(
 
   `include "rrm_defs.vh"
 
-  // TRACKER VIEW OF THE REQUESTED DIE
-  wire [RRM_LEVELS-1:0] level_known;
-  wire [RRM_LEVELS-1:0] level_equal;
-  wire [RRM_LEVELS-1:0] level_used;
-  wire [ DIE_IDX_W-1:0] opq_die_index;
+  // TRACKER VIEW OF THE REQUESTED DIE AND PLANE
+  wire [               RRM_LEVELS-1:0] level_known;
+  wire [               RRM_LEVELS-1:0] level_equal;
+  wire [               RRM_LEVELS-1:0] level_used;
+  wire [                DIE_IDX_W-1:0] opq_die_index;
+  wire [DIE_IDX_W+RRM_PLANE_W-1:0] opq_entry;
 
   assign opq_die_index = opq_die[DIE_IDX_W-1:0];
+  assign opq_entry = {opq_die_index, opq_plane};
 
   genvar level;
   generate
     for (level = 0; level < RRM_LEVELS; level = level + 1) begin : g_level
-      assign level_known[level] = u_track.g_level[level].known_reg[opq_die_index];
-      assign level_equal[level] = (u_track.g_level[level].value_reg[opq_die_index] ==
+      assign level_known[level] = u_track.g_level[level].known_reg[opq_entry];
+      assign level_equal[level] = (u_track.g_level[level].value_reg[opq_entry] ==
                                    opq_offsets[level*RRM_OFS_W+:RRM_OFS_W]);
       assign level_used[level] = (level_pt_map[level*RRM_PT_W+:RRM_PT_W] == opq_pt);
     end
@@ -116,7 +124,8 @@ module rrm_die_sched_checker #(
   wire opq_first_cycle;
   wire opq_access;
 
-  assign opq_access = (opq_type == RRM_OP_READ) || (opq_type == RRM_OP_SENSE);
+  assign opq_access = (opq_type == RRM_OP_READ) || (opq_type == RRM_OP_SENSE) ||
+      (opq_type == RRM_OP_PLANE_READ);
 
   reg opq_held_reg;
   always @(posedge clk) begin
@@ -145,7 +154,7 @@ module rrm_die_sched_checker #(
 
   // The tracker leaves the op timeout clear out of its compare, which relies on this.
   a_issue_not_waiting :
-  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> !wait_state[issue_die]);
+  assert property (@(posedge clk) disable iff (!rst_n) issue_op_fire |-> !wait_state[issue_die]);
 
   a_outstanding_owned :
   assert property (@(posedge clk) disable iff (!rst_n) (wait_state & ~own_state) == '0);
@@ -201,11 +210,11 @@ module rrm_die_sched_checker #(
 
   a_first_after_result :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (first_valid == result_last_reg) && (!first_valid || (first_ctx == result_ctx_last_reg)));
-
+      (first_valid == result_last_reg) && (!first_valid || (first_ctx == result_ctx_last_reg)));  // A take reads the member that linked its group, which may have left and
+  // whose context may already be another job's. The take then uses nothing it read.
   a_first_offsets_at_issue :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue_valid && issue_is_job && first_step_reg[issue_ctx] |->
+      issue_valid && issue_is_job && first_step_reg[issue_ctx] && !(issue_take && !take_member_live) |->
       first_written_reg[issue_ctx] && (issue_offsets == first_shadow_reg[issue_ctx]));
 
   // PICKER
@@ -299,10 +308,12 @@ module rrm_die_sched_checker #(
   reg [RRM_SEQ_W-1:0] out_seq_reg[0:DIE_COUNT-1];
   reg [RRM_OP_TYPE_W-1:0] out_type_reg[0:DIE_COUNT-1];
   reg [RRM_LEVELS-1:0] out_set_reg[0:DIE_COUNT-1];
+  reg [RRM_PLANE_W-1:0] out_plane_reg[0:DIE_COUNT-1];
+  reg [DIE_COUNT-1:0] out_all_reg;
   reg [RRM_OFFSETS_W-1:0] out_value_reg[0:DIE_COUNT-1];
   reg [RRM_USEC_W-1:0] out_stamp_reg[0:DIE_COUNT-1];
-  reg [RRM_LEVELS-1:0] known_reg[0:DIE_COUNT-1];
-  reg [RRM_OFFSETS_W-1:0] value_reg[0:DIE_COUNT-1];
+  reg [RRM_LEVELS-1:0] known_reg[0:DIE_COUNT*RRM_PLANES-1];
+  reg [RRM_OFFSETS_W-1:0] value_reg[0:DIE_COUNT*RRM_PLANES-1];
   reg [DIE_COUNT-1:0] held_reg;
   reg [DIE_COUNT-1:0] taint_reg;
   reg [RRM_CTX_W-1:0] held_ctx_reg[0:DIE_COUNT-1];
@@ -332,13 +343,15 @@ module rrm_die_sched_checker #(
   reg model_levels_ok;
   integer level_index;
   integer die_index;
+  integer plane_index;
+  integer entry_index;
 
   always @* begin
     model_levels_ok = 1'b1;
     for (level_index = 0; level_index < RRM_LEVELS; level_index = level_index + 1) begin
       opq_levels[level_index] = (map_reg[opq_bank][level_index] == opq_pt);
-      if (opq_levels[level_index] && !(known_reg[opq_die_index][level_index] &&
-          (value_reg[opq_die_index][level_index*RRM_OFS_W+:RRM_OFS_W] ==
+      if (opq_levels[level_index] && !(known_reg[opq_entry][level_index] &&
+          (value_reg[opq_entry][level_index*RRM_OFS_W+:RRM_OFS_W] ==
            opq_offsets[level_index*RRM_OFS_W+:RRM_OFS_W]))) begin
         model_levels_ok = 1'b0;
       end
@@ -367,8 +380,10 @@ module rrm_die_sched_checker #(
       timeout_seen_reg <= 1'b0;
       removed_reg      <= 512'd0;
       for (die_index = 0; die_index < DIE_COUNT; die_index = die_index + 1) begin
-        known_reg[die_index]   <= {RRM_LEVELS{1'b0}};
         overdue_reg[die_index] <= 8'd0;
+      end
+      for (entry_index = 0; entry_index < DIE_COUNT * RRM_PLANES; entry_index = entry_index + 1) begin
+        known_reg[entry_index] <= {RRM_LEVELS{1'b0}};
       end
     end else begin
       if (cnt_op_timeout) begin
@@ -378,18 +393,22 @@ module rrm_die_sched_checker #(
       // status
       if (status_matches) begin
         out_valid_reg[status_die] <= 1'b0;
-        if (status_ok) begin
-          known_reg[status_die] <= known_reg[status_die] | out_set_reg[status_die];
-          for (level_index = 0; level_index < RRM_LEVELS; level_index = level_index + 1) begin
-            if (out_set_reg[status_die][level_index]) begin
-              value_reg[status_die][level_index*RRM_OFS_W+:RRM_OFS_W] <=
-                  out_value_reg[status_die][level_index*RRM_OFS_W+:RRM_OFS_W];
+        for (plane_index = 0; plane_index < RRM_PLANES; plane_index = plane_index + 1) begin
+          entry_index = status_die * RRM_PLANES + plane_index;
+          if (!status_ok) begin
+            known_reg[entry_index] <= {RRM_LEVELS{1'b0}};
+          end else if (out_all_reg[status_die] || (out_plane_reg[status_die] == plane_index)) begin
+            known_reg[entry_index] <= known_reg[entry_index] | out_set_reg[status_die];
+            for (level_index = 0; level_index < RRM_LEVELS; level_index = level_index + 1) begin
+              if (out_set_reg[status_die][level_index]) begin
+                value_reg[entry_index][level_index*RRM_OFS_W+:RRM_OFS_W] <=
+                    out_value_reg[status_die][level_index*RRM_OFS_W+:RRM_OFS_W];
+              end
             end
           end
-        end else begin
-          known_reg[status_die] <= {RRM_LEVELS{1'b0}};
         end
-        held_reg[status_die] <= status_ok && !taint_reg[status_die] &&
+        // A group's next op may be another member's, which the group checker covers.
+        held_reg[status_die] <= status_ok && !taint_reg[status_die] && !group_own[status_die] &&
             !removed_reg[out_ctx_reg[status_die]] &&
             !(rm_take && (rm_ctx == out_ctx_reg[status_die])) &&
             (out_type_reg[status_die] != RRM_OP_DATA_OUT) &&
@@ -430,7 +449,9 @@ module rrm_die_sched_checker #(
       if (die_cmd_valid && ({1'b0, die_cmd_die} < DIE_COUNT)) begin
         held_reg[command_die] <= 1'b0;
         if (die_cmd_op == RRM_DIE_CMD_INVALIDATE) begin
-          known_reg[command_die] <= {RRM_LEVELS{1'b0}};
+          for (plane_index = 0; plane_index < RRM_PLANES; plane_index = plane_index + 1) begin
+            known_reg[command_die*RRM_PLANES+plane_index] <= {RRM_LEVELS{1'b0}};
+          end
           taint_reg[command_die] <= 1'b1;
         end
         if (die_cmd_op == RRM_DIE_CMD_RELEASE) begin
@@ -450,15 +471,22 @@ module rrm_die_sched_checker #(
         out_set_reg[opq_die_index]      <= (opq_type == RRM_OP_RESTORE) ? {RRM_LEVELS{1'b1}} :
             (opq_type == RRM_OP_SET_OFFSETS) ? opq_levels : {RRM_LEVELS{1'b0}};
         out_value_reg[opq_die_index] <= opq_offsets;
+        out_plane_reg[opq_die_index] <= opq_plane;
+        out_all_reg[opq_die_index] <= !cfg_plane_independent;
         held_reg[opq_die_index] <= 1'b0;
         taint_reg[opq_die_index] <= (die_cmd_valid && (command_die == opq_die_index) &&
             (die_cmd_op == RRM_DIE_CMD_INVALIDATE)) || (rm_take && (rm_ctx == opq_ctx)) ||
             (taint_reg[opq_die_index] && (opq_type != RRM_OP_RESTORE));
         told_reg[opq_die_index] <= 1'b0;
-        if (opq_type == RRM_OP_RESTORE) begin
-          known_reg[opq_die_index] <= {RRM_LEVELS{1'b0}};
-        end else if (opq_type == RRM_OP_SET_OFFSETS) begin
-          known_reg[opq_die_index] <= known_reg[opq_die_index] & ~opq_levels;
+        for (plane_index = 0; plane_index < RRM_PLANES; plane_index = plane_index + 1) begin
+          entry_index = opq_die_index * RRM_PLANES + plane_index;
+          if (!cfg_plane_independent || (opq_plane == plane_index)) begin
+            if (opq_type == RRM_OP_RESTORE) begin
+              known_reg[entry_index] <= {RRM_LEVELS{1'b0}};
+            end else if (opq_type == RRM_OP_SET_OFFSETS) begin
+              known_reg[entry_index] <= known_reg[entry_index] & ~opq_levels;
+            end
+          end
         end
       end
 
@@ -467,8 +495,10 @@ module rrm_die_sched_checker #(
         if ((opq_take && opq_die_index == die_index) || told_reg[die_index] ||
             !out_valid_reg[die_index] || out_released_reg[die_index]) begin
           overdue_reg[die_index] <= 8'd0;
-        end else if (sev_valid && (sev_result == RRM_STEP_OP_TIMEOUT) &&
-                     (sev_ctx == out_ctx_reg[die_index]) && (sev_gen == out_gen_reg[die_index])) begin
+        end else if ((sev_valid && (sev_result == RRM_STEP_OP_TIMEOUT) &&
+                      (sev_ctx == out_ctx_reg[die_index]) && (sev_gen == out_gen_reg[die_index])) ||
+                     (group_own[die_index] && sweep_fire && (sweep_die == die_index))) begin
+          // A group's members are told one at a time after the sweep ends its step.
           told_reg[die_index] <= 1'b1;
         end else if ((out_ctx_reg[die_index] != RRM_CTX_NONE) && sev_ready && !sev_valid &&
                      ((usec_now - out_stamp_reg[die_index]) >
@@ -525,6 +555,7 @@ bind rrm_die_sched rrm_die_sched_checker #(
     .opq_seq        (opq_seq),
     .opq_type       (opq_type),
     .opq_die        (opq_die),
+    .opq_plane      (opq_plane),
     .opq_pt         (opq_pt),
     .opq_bank       (opq_bank),
     .opq_step       (opq_step),
@@ -571,6 +602,7 @@ bind rrm_die_sched rrm_die_sched_checker #(
     .tbl_wr_addr    (tbl_wr_addr),
     .tbl_wr_data    (tbl_wr_data),
     .cfg_op_timeout (cfg_op_timeout),
+    .cfg_plane_independent(cfg_plane_independent),
     .usec_now       (usec_now),
     .cnt_op_timeout (cnt_op_timeout),
     .issue_valid    (issue_valid),
@@ -582,7 +614,11 @@ bind rrm_die_sched rrm_die_sched_checker #(
     .wait_state     (wait_state),
     .own_state      (own_state),
     .out_of_service (out_of_service),
-    .taint_state    (taint_state),
+    .taint_state    (taint_state),    .group_own      (group_own),
+    .issue_take     (issue_take),
+    .take_member_live(u_step.merge_live[0]),
+    .sweep_fire     (sweep_fire),
+    .sweep_die      (sweep_die),
     .pick_fire      (pick_fire),
     .grant          (u_pick.grant),
     .eligible       (u_pick.eligible),
@@ -596,5 +632,5 @@ bind rrm_die_sched rrm_die_sched_checker #(
     .fb_in_ready    (u_enqueue.fb_in_ready),
     .ev_push        (ev_push),
     .ev_in_ready    (ev_in_ready),
-    .level_pt_map   (u_pick.level_pt[opq_bank])
+    .level_pt_map   (u_issue.level_pt[opq_bank])
 );

@@ -21,13 +21,20 @@ endmodule
 module rrm_die_pick_cover (
     input wire clk,
     input wire rst_n,
-    input wire aged,
-    input wire first_forward,
-    input wire first_stored
+    input wire aged
 );
 
   background_aged :
   cover property (@(posedge clk) disable iff (!rst_n) aged);
+
+endmodule
+
+module rrm_die_issue_cover (
+    input wire clk,
+    input wire rst_n,
+    input wire first_forward,
+    input wire first_stored
+);
 
   first_read_forwarded :
   cover property (@(posedge clk) disable iff (!rst_n) first_forward);
@@ -65,9 +72,14 @@ bind rrm_die_sched rrm_sched_cover u_rrm_sched_cover (
 // A first step issued from the pick in the cycle its first read was written
 // takes the forwarded word, and a later one reads the array.
 bind rrm_die_pick rrm_die_pick_cover u_rrm_die_pick_cover (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .aged (pick_fire && !use_first && ((grant & use_bg & host_valid) != 0))
+);
+
+bind rrm_die_issue rrm_die_issue_cover u_rrm_die_issue_cover (
     .clk          (clk),
     .rst_n        (rst_n),
-    .aged         (pick_fire && !use_first && ((grant & use_bg & host_valid) != 0)),
     .first_forward(issue_valid && issue_is_job && issue_first && bypass_hit),
     .first_stored (issue_valid && issue_is_job && issue_first && !bypass_hit)
 );

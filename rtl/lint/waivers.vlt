@@ -26,8 +26,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_sched.v" -match "*result_b
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_sched.v" -match "*usec_tick*"
 // rrm_die_state: the status beat carries its fields and check byte in the low 40 bits
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_state.v" -match "*s_opst_tdata*"
-// rrm_die_pick: a level map word holds polarity and range beside the page type, read by the policy
-lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_pick.v" -match "*tbl_wr_data*"
+// rrm_die_issue: a level map word holds polarity and range beside the page type, read by the policy
+lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_issue.v" -match "*tbl_wr_data*"
 // rrm_die_sched and rrm_die_enqueue: buffers are sized never to fill, which the bound checker asserts
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_enqueue.v" -match "*fb_in_ready*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_sched.v" -match "*ev_level*"
@@ -37,9 +37,14 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rrm_top.v" -match "*'s_sense_t*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rrm_top.v" -match "*'m_llr_tready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rrm_top.v" -match "*'m_axi_*"
 
-// rrm_die_sched, rrm_die_pick, rrm_die_queue and rrm_die_enqueue: without XOR members there are 256 contexts, and the top context bit only travels in identities
+// rrm_die_issue and rrm_grp_step: a group node is numbered after the contexts, and its slot is the low bits of the difference
+lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_issue.v" -match "*'issue_node_reg'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_grp_step.v" -match "*'pick_node'*"
+
+// rrm_die_sched, rrm_die_pick, rrm_die_issue, rrm_die_queue and rrm_die_enqueue: without XOR members there are 256 contexts, and the top context bit only travels in identities
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_sched.v" -match "*_ctx'?8?"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_pick.v" -match "*_ctx'?8?"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_issue.v" -match "*_ctx'?8?"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_queue.v" -match "*_ctx'?8?"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_enqueue.v" -match "*_ctx'?8?"
 

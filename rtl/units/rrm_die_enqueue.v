@@ -4,21 +4,31 @@
 module rrm_die_enqueue #(
     parameter integer DIE_COUNT = 128,
     parameter integer CTX_TOTAL = 272,
+    parameter integer GRP_COUNT = 128,
     parameter integer DIE_IDX_W = (DIE_COUNT > 1) ? $clog2(DIE_COUNT) : 1,
     parameter integer CTX_IDX_W = $clog2(CTX_TOTAL)
 ) (
     input wire clk,
     input wire rst_n,
 
+    // DESCRIPTOR PLANES
+    input  wire                    desc_wr_valid,
+    input  wire [  `RRM_CTX_W-1:0] desc_wr_ctx,
+    input  wire [`RRM_PLANE_W-1:0] desc_wr_plane,
+    output wire [`RRM_PLANE_W-1:0] result_plane,
+
     // FIRST STEPS FROM THE LOOKUP
-    input  wire                     result_valid,
-    input  wire [   `RRM_CTX_W-1:0] result_ctx,
-    input  wire [   `RRM_GEN_W-1:0] result_gen,
-    input  wire [   `RRM_DIE_W-1:0] result_die,
-    input  wire                     result_host,
-    input  wire [    `RRM_PT_W-1:0] result_pt,
-    input  wire [`RRM_CW_COUNT-1:0] result_cwmask,
-    output wire                     first_room,
+    input  wire                        result_valid,
+    input  wire [      `RRM_CTX_W-1:0] result_ctx,
+    input  wire [      `RRM_GEN_W-1:0] result_gen,
+    input  wire [      `RRM_DIE_W-1:0] result_die,
+    input  wire                        result_host,
+    input  wire [       `RRM_PT_W-1:0] result_pt,
+    input  wire [   `RRM_CW_COUNT-1:0] result_cwmask,
+    input  wire                        result_grp,
+    input  wire [      `RRM_GRP_W-1:0] result_grp_slot,
+    input  wire [`RRM_GRP_PLACE_W-1:0] result_grp_place,
+    output wire                        first_room,
 
     // POLICY STEPS
     input  wire                        step_valid,
@@ -56,6 +66,17 @@ module rrm_die_enqueue #(
 
     input wire [`RRM_FIRST_AGE_W-1:0] cfg_first_age,
 
+    // GROUPS WHOSE STEP HAS ENDED
+    input wire [GRP_COUNT-1:0] slot_ended,
+
+    // LINK AND GROUP JOIN
+    output wire                        link_valid,
+    output wire [      `RRM_CTX_W-1:0] link_node,
+    output wire                        join_valid,
+    output wire                        join_live,
+    output wire [      `RRM_GRP_W-1:0] join_slot,
+    output wire [`RRM_GRP_PLACE_W-1:0] join_place,
+
     // ENQUEUE
     output wire                        enq_valid,
     output wire                        enq_first,
@@ -64,6 +85,7 @@ module rrm_die_enqueue #(
     output wire                        enq_bg,
     output wire [      `RRM_GEN_W-1:0] enq_gen,
     output wire [     `RRM_STEP_W-1:0] enq_step,
+    output wire [    `RRM_PLANE_W-1:0] enq_plane,
     output wire [       `RRM_PT_W-1:0] enq_pt,
     output wire [  `RRM_OFFSETS_W-1:0] enq_offsets,
     output wire [   `RRM_CW_COUNT-1:0] enq_mask,
@@ -83,12 +105,18 @@ module rrm_die_enqueue #(
   localparam integer FB_HOST_BIT = FB_DIE_LSB + RRM_DIE_W;
   localparam integer FB_PT_LSB = FB_HOST_BIT + 1;
   localparam integer FB_MASK_LSB = FB_PT_LSB + RRM_PT_W;
-  localparam integer FB_W = FB_MASK_LSB + RRM_CW_COUNT;
+  localparam integer FB_GRP_BIT = FB_MASK_LSB + RRM_CW_COUNT;
+  localparam integer FB_SLOT_LSB = FB_GRP_BIT + 1;
+  localparam integer FB_PLACE_LSB = FB_SLOT_LSB + RRM_GRP_W;
+  localparam integer FB_W = FB_PLACE_LSB + RRM_GRP_PLACE_W;
   localparam integer FB_DEPTH = 8;
   localparam integer FB_LEVEL_W = $clog2(FB_DEPTH + 1);
   localparam integer FB_ROOM = 4;
   localparam integer INDEX_SPAN = 1 << RRM_CTX_W;
   localparam integer PAD_W = INDEX_SPAN - CTX_TOTAL;
+  localparam integer GRP_SPAN = 1 << RRM_GRP_W;
+  localparam [RRM_CTX_W-1:0] FIRST_NODE = CTX_TOTAL[RRM_CTX_W-1:0];
+  localparam [CTX_IDX_W:0] CTX_LIMIT = CTX_TOTAL[CTX_IDX_W:0];
 
   wire                        fb_in_ready;
   wire                        fb_valid;
@@ -113,13 +141,23 @@ module rrm_die_enqueue #(
   wire                        take_drop;
   reg  [`RRM_FIRST_AGE_W-1:0] step_age_reg;
 
-  assign result_word = {result_cwmask, result_pt, result_host, result_die, result_gen, result_ctx};
+  assign result_word = {
+    result_grp_place,
+    result_grp_slot,
+    result_grp,
+    result_cwmask,
+    result_pt,
+    result_host,
+    result_die,
+    result_gen,
+    result_ctx
+  };
 
   // First steps keep their order, so a result waits behind the buffer.
-  assign front_word  = fb_valid ? fb_data : result_word;
+  assign front_word = fb_valid ? fb_data : result_word;
   assign front_valid = fb_valid || result_valid;
-  assign front_ctx   = front_word[FB_CTX_LSB+:RRM_CTX_W];
-  assign front_gen   = front_word[FB_GEN_LSB+:RRM_GEN_W];
+  assign front_ctx = front_word[FB_CTX_LSB+:RRM_CTX_W];
+  assign front_gen = front_word[FB_GEN_LSB+:RRM_GEN_W];
 
   // PENDING REMOVALS
   // A removal that found no step of its job leaves a bit here, and the job's
@@ -217,6 +255,39 @@ module rrm_die_enqueue #(
       .level    (fb_level)
   );
 
+  // PLANE OF EACH CONTEXT
+  reg [RRM_PLANE_W-1:0] plane_reg[0:CTX_TOTAL-1];
+
+  always @(posedge clk) begin
+    if (desc_wr_valid) begin
+      plane_reg[desc_wr_ctx[CTX_IDX_W-1:0]] <= desc_wr_plane;
+    end
+  end
+
+  // GROUP MEMBERS
+  // The first member links its group's node, even when its own step is
+  // dropped, so that later members have a place in the queue. A member whose
+  // group has already ended its step runs singly.
+  wire                       front_grp;
+  wire [      RRM_GRP_W-1:0] front_slot;
+  wire [RRM_GRP_PLACE_W-1:0] front_place;
+  wire [       GRP_SPAN-1:0] ended_padded;
+  wire                       front_member;
+
+  assign front_grp = take_first && front_word[FB_GRP_BIT];
+  assign front_slot = front_word[FB_SLOT_LSB+:RRM_GRP_W];
+  assign front_place = front_word[FB_PLACE_LSB+:RRM_GRP_PLACE_W];
+  assign ended_padded = {{(GRP_SPAN - GRP_COUNT) {1'b0}}, slot_ended};
+  assign front_member = front_grp && !ended_padded[front_slot];
+
+  assign join_valid = front_member;
+  assign join_live = !take_drop;
+  assign join_slot = front_slot;
+  assign join_place = front_place;
+  assign link_valid = front_member ? (front_place == {RRM_GRP_PLACE_W{1'b0}}) : enq_valid;
+  assign link_node = front_member ? FIRST_NODE + {{(RRM_CTX_W - RRM_GRP_W) {1'b0}}, front_slot} :
+      enq_ctx;
+
   // ENQUEUE RECORD
   // A first step reads its offsets from the first-read array at issue, so its
   // offsets field in the step store is left as the policy port drives it.
@@ -227,6 +298,10 @@ module rrm_die_enqueue #(
   assign enq_bg = take_step ? !step_host : !front_word[FB_HOST_BIT];
   assign enq_gen = take_step ? step_gen : front_gen;
   assign enq_step = take_step ? step_num : {RRM_STEP_W{1'b0}};
+  assign result_plane = ({1'b0, result_ctx[CTX_IDX_W-1:0]} < CTX_LIMIT) ?
+      plane_reg[result_ctx[CTX_IDX_W-1:0]] : {RRM_PLANE_W{1'b0}};
+  assign enq_plane = ({1'b0, enq_ctx[CTX_IDX_W-1:0]} < CTX_LIMIT) ?
+      plane_reg[enq_ctx[CTX_IDX_W-1:0]] : {RRM_PLANE_W{1'b0}};
   assign enq_pt = take_step ? step_pt : front_word[FB_PT_LSB+:RRM_PT_W];
   assign enq_offsets = step_offsets;
   assign enq_mask = take_step ? step_mask : front_word[FB_MASK_LSB+:RRM_CW_COUNT];

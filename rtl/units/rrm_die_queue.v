@@ -1,16 +1,17 @@
-// Host and background queues of every die as doubly linked lists through the contexts.
+// Host and background queues of every die as doubly linked lists through the contexts and group nodes.
 `include "rrm_widths.vh"
 
 module rrm_die_queue #(
     parameter integer DIE_COUNT = 128,
     parameter integer CTX_TOTAL = 272,
+    parameter integer GRP_COUNT = 128,
     parameter integer DIE_IDX_W = (DIE_COUNT > 1) ? $clog2(DIE_COUNT) : 1,
     parameter integer CTX_IDX_W = $clog2(CTX_TOTAL)
 ) (
     input wire clk,
     input wire rst_n,
 
-    // ENQUEUE AT THE TAIL
+    // RECORD OF AN ENQUEUED STEP
     input wire                   enq_valid,
     input wire [ `RRM_CTX_W-1:0] enq_ctx,
     input wire [  DIE_IDX_W-1:0] enq_die,
@@ -18,11 +19,17 @@ module rrm_die_queue #(
     input wire [ `RRM_GEN_W-1:0] enq_gen,
     input wire [`RRM_STEP_W-1:0] enq_step,
 
+    // LINK AT THE TAIL: THE CONTEXT, OR ITS GROUP'S NODE
+    input wire                  link_valid,
+    input wire [`RRM_CTX_W-1:0] link_node,
+
     // POP AT THE HEAD
     input  wire                            pop_valid,
     input  wire [           DIE_COUNT-1:0] pop_grant,
     input  wire [           DIE_COUNT-1:0] pop_bg_select,
     output wire [DIE_COUNT*`RRM_CTX_W-1:0] die_head,
+    output wire [DIE_COUNT*`RRM_CTX_W-1:0] die_head_node,
+    output wire [           DIE_COUNT-1:0] die_head_group,
     output wire [           DIE_COUNT-1:0] pop_busy,
 
     // UNLINK FROM ANYWHERE
@@ -47,20 +54,26 @@ module rrm_die_queue #(
 
   localparam integer QUEUES = 2 * DIE_COUNT;
   localparam integer QUEUE_IDX_W = DIE_IDX_W + 1;
+  localparam integer NODE_TOTAL = CTX_TOTAL + GRP_COUNT;
+  localparam integer NODE_IDX_W = $clog2(NODE_TOTAL);
   localparam [CTX_IDX_W:0] CTX_LIMIT = CTX_TOTAL[CTX_IDX_W:0];
+  localparam [RRM_CTX_W-1:0] FIRST_NODE = CTX_TOTAL[RRM_CTX_W-1:0];
+  localparam [RRM_CTX_W:0] NODE_LIMIT = NODE_TOTAL[RRM_CTX_W:0];
 
-  // PER-CONTEXT STATE
-  reg  [  CTX_TOTAL-1:0] queued_reg;
-  reg  [  RRM_CTX_W-1:0] next_reg            [0:CTX_TOTAL-1];
-  reg  [  RRM_CTX_W-1:0] prev_reg            [0:CTX_TOTAL-1];
-  reg  [QUEUE_IDX_W-1:0] queue_reg           [0:CTX_TOTAL-1];
-  reg  [  RRM_GEN_W-1:0] gen_reg             [0:CTX_TOTAL-1];
-  reg  [ RRM_STEP_W-1:0] step_reg            [0:CTX_TOTAL-1];
+  // PER-NODE STATE
+  reg  [ NODE_TOTAL-1:0] queued_reg;
+  reg  [  RRM_CTX_W-1:0] next_reg            [0:NODE_TOTAL-1];
+  reg  [  RRM_CTX_W-1:0] prev_reg            [0:NODE_TOTAL-1];
+  reg  [QUEUE_IDX_W-1:0] queue_reg           [0:NODE_TOTAL-1];
+  reg  [  RRM_GEN_W-1:0] gen_reg             [ 0:CTX_TOTAL-1];
+  reg  [ RRM_STEP_W-1:0] step_reg            [ 0:CTX_TOTAL-1];
+  reg  [  RRM_CTX_W-1:0] alias_reg           [ 0:GRP_COUNT-1];  // member read at the take
 
   // PER-QUEUE STATE
   reg  [     QUEUES-1:0] valid_reg;
-  reg  [  RRM_CTX_W-1:0] head_reg            [   0:QUEUES-1];
-  reg  [  RRM_CTX_W-1:0] tail_reg            [   0:QUEUES-1];
+  reg  [  RRM_CTX_W-1:0] head_reg            [    0:QUEUES-1];
+  reg  [  RRM_CTX_W-1:0] head_alias_reg      [    0:QUEUES-1];
+  reg  [  RRM_CTX_W-1:0] tail_reg            [    0:QUEUES-1];
 
   wire [QUEUE_IDX_W-1:0] enq_queue;
   wire [     QUEUES-1:0] pop_select;
@@ -68,27 +81,55 @@ module rrm_die_queue #(
   wire [  RRM_CTX_W-1:0] enq_tail;
   wire                   enq_empty;
   wire [  RRM_CTX_W-1:0] pop_next;
+  wire [  RRM_CTX_W-1:0] pop_next_alias;
   wire [  RRM_CTX_W-1:0] unlink_prev;
   wire [  RRM_CTX_W-1:0] unlink_next;
+  wire [  RRM_CTX_W-1:0] unlink_next_alias;
   wire                   unlink_is_head;
   wire                   unlink_is_tail;
-  wire [  CTX_IDX_W-1:0] unlink_index;
-  wire [  CTX_IDX_W-1:0] pop_index;
+  wire [  RRM_CTX_W-1:0] link_alias;
+  wire [ NODE_IDX_W-1:0] unlink_index;
+  wire [ NODE_IDX_W-1:0] pop_index;
+  wire [ NODE_IDX_W-1:0] link_index;
   reg                    pop_move_reg;
   reg  [     QUEUES-1:0] pop_move_select_reg;
   reg  [  RRM_CTX_W-1:0] pop_move_head;
   reg  [  DIE_COUNT-1:0] pop_busy_reg;
   wire [  CTX_IDX_W-1:0] accept_index;
   wire [  CTX_IDX_W-1:0] look_index;
+  wire [  CTX_IDX_W-1:0] enq_index;
 
-  // CONTEXT READS
-  // The per-context arrays have fewer rows than the index can address. Every
+  // NODE READS
+  // The per-node arrays have fewer rows than the index can address. Every
   // read compares its index in place, so an index past the last row reads
   // zero rather than an undefined value.
-  assign unlink_index = unlink_ctx[CTX_IDX_W-1:0];
-  assign pop_index = pop_move_head[CTX_IDX_W-1:0];
+  assign unlink_index = unlink_ctx[NODE_IDX_W-1:0];
+  assign pop_index = pop_move_head[NODE_IDX_W-1:0];
+  assign link_index = link_node[NODE_IDX_W-1:0];
   assign accept_index = accept_ctx[CTX_IDX_W-1:0];
   assign look_index = look_ctx[CTX_IDX_W-1:0];
+  assign enq_index = enq_ctx[CTX_IDX_W-1:0];
+
+  // GROUP NODE ALIAS
+  // A queue head names the context that its pick reads. A group node names
+  // the member whose step linked it, so the take reads that member's step.
+  function [RRM_CTX_W-1:0] node_alias;
+    input [RRM_CTX_W-1:0] node;
+    reg [RRM_CTX_W-1:0] slot;
+    integer index;
+    begin
+      node_alias = node;
+      slot = node - FIRST_NODE;
+      if ((node >= FIRST_NODE) && ({1'b0, node} < NODE_LIMIT)) begin
+        node_alias = {RRM_CTX_W{1'b0}};
+        for (index = 0; index < GRP_COUNT; index = index + 1) begin
+          if (slot == index[RRM_CTX_W-1:0]) begin
+            node_alias = alias_reg[index];
+          end
+        end
+      end
+    end
+  endfunction
 
   // QUEUE READS
   // Reads at a queue index go through copies padded with zero rows to the
@@ -116,15 +157,21 @@ module rrm_die_queue #(
   endgenerate
 
   assign enq_queue = {enq_die, enq_bg};
-  assign unlink_queue   = ({1'b0, unlink_index} < CTX_LIMIT) ? queue_reg[unlink_index] : {QUEUE_IDX_W{1'b0}};
+  assign unlink_queue = ({1'b0, unlink_ctx} < NODE_LIMIT) ? queue_reg[unlink_index] :
+      {QUEUE_IDX_W{1'b0}};
 
   assign enq_tail = tail_padded[enq_queue];
   assign enq_empty = !valid_padded[enq_queue];
-  assign pop_next = ({1'b0, pop_index} < CTX_LIMIT) ? next_reg[pop_index] : {RRM_CTX_W{1'b0}};
-  assign unlink_prev    = ({1'b0, unlink_index} < CTX_LIMIT) ? prev_reg[unlink_index] : {RRM_CTX_W{1'b0}};
-  assign unlink_next    = ({1'b0, unlink_index} < CTX_LIMIT) ? next_reg[unlink_index] : {RRM_CTX_W{1'b0}};
+  assign pop_next = ({1'b0, pop_move_head} < NODE_LIMIT) ? next_reg[pop_index] : {RRM_CTX_W{1'b0}};
+  assign unlink_prev = ({1'b0, unlink_ctx} < NODE_LIMIT) ? prev_reg[unlink_index] :
+      {RRM_CTX_W{1'b0}};
+  assign unlink_next = ({1'b0, unlink_ctx} < NODE_LIMIT) ? next_reg[unlink_index] :
+      {RRM_CTX_W{1'b0}};
   assign unlink_is_head = (head_padded[unlink_queue] == unlink_ctx);
   assign unlink_is_tail = (tail_padded[unlink_queue] == unlink_ctx);
+  assign pop_next_alias = node_alias(pop_next);
+  assign unlink_next_alias = node_alias(unlink_next);
+  assign link_alias = enq_ctx;
 
   // POP SELECTION
   // Each die names its queue ahead of the grant, so the picker selects the
@@ -134,8 +181,12 @@ module rrm_die_queue #(
     for (die = 0; die < DIE_COUNT; die = die + 1) begin : g_pop_select
       assign pop_select[2*die] = pop_grant[die] && !pop_bg_select[die];
       assign pop_select[2*die+1] = pop_grant[die] && pop_bg_select[die];
-      assign die_head[die*RRM_CTX_W+:RRM_CTX_W] = pop_bg_select[die] ? head_reg[2*die+1] :
+      assign die_head[die*RRM_CTX_W+:RRM_CTX_W] = pop_bg_select[die] ? head_alias_reg[2*die+1] :
+          head_alias_reg[2*die];
+      assign die_head_node[die*RRM_CTX_W+:RRM_CTX_W] = pop_bg_select[die] ? head_reg[2*die+1] :
           head_reg[2*die];
+      assign die_head_group[die] = (pop_bg_select[die] ? valid_reg[2*die+1] : valid_reg[2*die]) &&
+          (die_head_node[die*RRM_CTX_W+:RRM_CTX_W] >= FIRST_NODE);
     end
   endgenerate
 
@@ -179,38 +230,52 @@ module rrm_die_queue #(
   // leave them stale. The caller never unlinks on a die whose head moves or
   // that enqueues in the same cycle.
 
-  // LINKS
+  // RECORDS AND LINKS
   always @(posedge clk) begin
     if (enq_valid) begin
-      prev_reg[enq_ctx[CTX_IDX_W-1:0]]  <= enq_tail;
-      queue_reg[enq_ctx[CTX_IDX_W-1:0]] <= enq_queue;
-      gen_reg[enq_ctx[CTX_IDX_W-1:0]]   <= enq_gen;
-      step_reg[enq_ctx[CTX_IDX_W-1:0]]  <= enq_step;
+      queue_reg[enq_ctx[NODE_IDX_W-1:0]] <= enq_queue;
+      gen_reg[enq_index] <= enq_gen;
+      step_reg[enq_index] <= enq_step;
+    end
+    if (link_valid) begin
+      prev_reg[link_index]  <= enq_tail;
+      queue_reg[link_index] <= enq_queue;
       if (!enq_empty) begin
-        next_reg[enq_tail[CTX_IDX_W-1:0]] <= enq_ctx;
+        next_reg[enq_tail[NODE_IDX_W-1:0]] <= link_node;
       end
     end
     if (unlink_valid && !unlink_is_head) begin
-      next_reg[unlink_prev[CTX_IDX_W-1:0]] <= unlink_next;
+      next_reg[unlink_prev[NODE_IDX_W-1:0]] <= unlink_next;
     end
     if (unlink_valid && !unlink_is_tail) begin
-      prev_reg[unlink_next[CTX_IDX_W-1:0]] <= unlink_prev;
+      prev_reg[unlink_next[NODE_IDX_W-1:0]] <= unlink_prev;
     end
   end
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < GRP_COUNT; slot = slot + 1) begin : g_alias
+      always @(posedge clk) begin
+        if (link_valid && (link_node == FIRST_NODE + slot)) begin
+          alias_reg[slot] <= link_alias;
+        end
+      end
+    end
+  endgenerate
 
   // MEMBERSHIP
   always @(posedge clk) begin
     if (!rst_n) begin
-      queued_reg <= {CTX_TOTAL{1'b0}};
+      queued_reg <= {NODE_TOTAL{1'b0}};
     end else begin
       if (pop_move_reg) begin
-        queued_reg[pop_move_head[CTX_IDX_W-1:0]] <= 1'b0;
+        queued_reg[pop_index] <= 1'b0;
       end
       if (unlink_valid) begin
-        queued_reg[unlink_ctx[CTX_IDX_W-1:0]] <= 1'b0;
+        queued_reg[unlink_index] <= 1'b0;
       end
-      if (enq_valid) begin
-        queued_reg[enq_ctx[CTX_IDX_W-1:0]] <= 1'b1;
+      if (link_valid) begin
+        queued_reg[link_index] <= 1'b1;
       end
     end
   end
@@ -228,7 +293,7 @@ module rrm_die_queue #(
       wire unlink_tail;
       wire single;
 
-      assign enq_hit = enq_valid && (enq_queue == queue);
+      assign enq_hit = link_valid && (enq_queue == queue);
       assign pop_hit = pop_move_reg && pop_move_select_reg[queue];
       assign unlink_hit = unlink_valid && (unlink_queue == queue);
       assign unlink_head = (head_reg[queue] == unlink_ctx);
@@ -244,7 +309,8 @@ module rrm_die_queue #(
               valid_reg[queue] <= 1'b0;
             end else begin
               if (unlink_head) begin
-                head_reg[queue] <= unlink_next;
+                head_reg[queue]       <= unlink_next;
+                head_alias_reg[queue] <= unlink_next_alias;
               end
               if (unlink_tail) begin
                 tail_reg[queue] <= unlink_prev;
@@ -256,16 +322,18 @@ module rrm_die_queue #(
             if (single) begin
               valid_reg[queue] <= 1'b0;
             end else begin
-              head_reg[queue] <= pop_next;
+              head_reg[queue]       <= pop_next;
+              head_alias_reg[queue] <= pop_next_alias;
             end
           end
 
           // Enqueue last, so a pop of the only entry in the same cycle leaves the new one.
           if (enq_hit) begin
             valid_reg[queue] <= 1'b1;
-            tail_reg[queue]  <= enq_ctx;
+            tail_reg[queue]  <= link_node;
             if (!valid_reg[queue] || (pop_hit && single)) begin
-              head_reg[queue] <= enq_ctx;
+              head_reg[queue]       <= link_node;
+              head_alias_reg[queue] <= link_alias;
             end
           end
         end
@@ -274,12 +342,17 @@ module rrm_die_queue #(
   endgenerate
 
   // LOOKUP
+  // A removal looks up a context, and a group unlink its node. A member's
+  // record names its group's queue.
+  wire [NODE_IDX_W-1:0] look_node;
+
+  assign look_node = look_ctx[NODE_IDX_W-1:0];
   assign accept_die = ({1'b0, accept_index} < CTX_LIMIT) ?
-      queue_reg[accept_index][QUEUE_IDX_W-1:1] : {DIE_IDX_W{1'b0}};
-  assign look_die = ({1'b0, look_index} < CTX_LIMIT) ?
-      queue_reg[look_index][QUEUE_IDX_W-1:1] : {DIE_IDX_W{1'b0}};
-  assign look_queued = ({1'b0, look_index} < CTX_LIMIT) ?
-      (queued_reg[look_index] && !(pop_move_reg && (pop_move_head == look_ctx))) : 1'b0;
+      queue_reg[accept_ctx[NODE_IDX_W-1:0]][QUEUE_IDX_W-1:1] : {DIE_IDX_W{1'b0}};
+  assign look_die = ({1'b0, look_ctx} < NODE_LIMIT) ?
+      queue_reg[look_node][QUEUE_IDX_W-1:1] : {DIE_IDX_W{1'b0}};
+  assign look_queued = ({1'b0, look_ctx} < NODE_LIMIT) ?
+      (queued_reg[look_node] && !(pop_move_reg && (pop_move_head == look_ctx))) : 1'b0;
   assign look_gen = ({1'b0, look_index} < CTX_LIMIT) ? gen_reg[look_index] : {RRM_GEN_W{1'b0}};
   assign look_step = ({1'b0, look_index} < CTX_LIMIT) ? step_reg[look_index] : {RRM_STEP_W{1'b0}};
 

@@ -4,7 +4,8 @@
 module rrm_die_sched #(
     parameter integer DIE_COUNT = 128,
     parameter integer CTX_COUNT = 256,
-    parameter integer XOR_EN = 1
+    parameter integer XOR_EN = 1,
+    parameter integer GRP_COUNT = `RRM_GRP_SLOTS
 ) (
     input wire clk,
     input wire rst_n,
@@ -143,6 +144,7 @@ module rrm_die_sched #(
 
   localparam integer CTX_TOTAL = CTX_COUNT + ((XOR_EN != 0) ? RRM_MEMBER_CTX : 0);
   localparam integer DIE_IDX_W = (DIE_COUNT > 1) ? $clog2(DIE_COUNT) : 1;
+  localparam [RRM_CTX_W-1:0] FIRST_NODE = CTX_TOTAL[RRM_CTX_W-1:0];
 
   // STEP EVENT WORD
   localparam integer EV_RESULT_LSB = 0;
@@ -158,7 +160,7 @@ module rrm_die_sched #(
 
   // DECLARATIONS SHARED BY THE STAGES
 
-  // Enqueue record
+  // Enqueue record, link and group join
   wire                                  enq_valid;
   wire                                  enq_first;
   wire [                 RRM_CTX_W-1:0] enq_ctx;
@@ -166,6 +168,7 @@ module rrm_die_sched #(
   wire                                  enq_bg;
   wire [                 RRM_GEN_W-1:0] enq_gen;
   wire [                RRM_STEP_W-1:0] enq_step;
+  wire [               RRM_PLANE_W-1:0] enq_plane;
   wire [                  RRM_PT_W-1:0] enq_pt;
   wire [             RRM_OFFSETS_W-1:0] enq_offsets;
   wire [              RRM_CW_COUNT-1:0] enq_mask;
@@ -174,11 +177,21 @@ module rrm_die_sched #(
   wire [               RRM_SENSE_W-1:0] enq_senses;
   wire [   RRM_CW_COUNT*RRM_SLOT_W-1:0] enq_slots;
   wire [RRM_CW_COUNT*RRM_SLOTGEN_W-1:0] enq_slot_gens;
+  wire                                  link_valid;
+  wire [                 RRM_CTX_W-1:0] link_node;
+  wire                                  join_valid;
+  wire                                  join_live;
+  wire [                 RRM_GRP_W-1:0] join_slot;
+  wire [           RRM_GRP_PLACE_W-1:0] join_place;
+  wire [               RRM_PLANE_W-1:0] result_plane;
+  wire [                RRM_LEVELS-1:0] result_levels;
 
   // Queues
   wire [                 DIE_COUNT-1:0] host_valid;
   wire [                 DIE_COUNT-1:0] bg_valid;
   wire [       DIE_COUNT*RRM_CTX_W-1:0] die_head;
+  wire [       DIE_COUNT*RRM_CTX_W-1:0] die_head_node;
+  wire [                 DIE_COUNT-1:0] die_head_group;
   wire [                 DIE_IDX_W-1:0] accept_die;
   wire                                  look_queued;
   wire [                 DIE_IDX_W-1:0] look_die;
@@ -193,12 +206,16 @@ module rrm_die_sched #(
   wire [                 DIE_COUNT-1:0] taint_state;
   wire [                 DIE_COUNT-1:0] fresh_state;
   wire [                 DIE_COUNT-1:0] restore_request;
+  wire [      DIE_COUNT*RRM_PLANES-1:0] restore_planes;
   wire [                 DIE_COUNT-1:0] burst_full;
   wire [                 DIE_COUNT-1:0] phase_state;
   wire [                 DIE_COUNT-1:0] nonzero_known;
+  wire [      DIE_COUNT*RRM_PLANES-1:0] plane_nonzero;
+  wire [      DIE_COUNT*RRM_PLANES-1:0] plane_zero;
   wire [       DIE_COUNT*RRM_CTX_W-1:0] own_ctx;
   wire                                  look_own;
   wire                                  look_own_restore;
+  wire                                  look_own_group;
   wire [                 RRM_CTX_W-1:0] look_own_ctx;
 
   // Pick and issue
@@ -206,21 +223,40 @@ module rrm_die_sched #(
   wire [                 DIE_COUNT-1:0] pick_grant;
   wire [                 DIE_COUNT-1:0] pick_bg_select;
   wire [                 DIE_COUNT-1:0] pick_new_select;
+  wire [                 DIE_COUNT-1:0] pick_take_select;
   wire [                 DIE_COUNT-1:0] pick_restore_select;
   wire [                 DIE_COUNT-1:0] pick_drain_select;
   wire                                  pop_valid;
   wire [                 DIE_COUNT-1:0] pop_busy;
+  wire [                 DIE_IDX_W-1:0] pick_index;
+  wire [                 RRM_CTX_W-1:0] pick_ctx;
+  wire                                  pick_cont;
+  wire                                  pick_restore;
+  wire                                  pick_drain;
+  wire                                  pick_group;
+  wire [                 RRM_CTX_W-1:0] pick_node;
+  wire [           RRM_GRP_PLACE_W-1:0] pick_place;
+  wire                                  pick_two;
+  wire                                  issue_free;
+  wire                                  issue_two;
+  wire                                  opq_two;
   wire                                  issue_valid;
   wire [                 DIE_IDX_W-1:0] issue_die;
   wire [                 RRM_CTX_W-1:0] issue_ctx;
   wire                                  issue_restore;
   wire                                  issue_is_job;
+  wire                                  issue_group;
+  wire                                  issue_take;
+  wire [                 RRM_GRP_W-1:0] issue_slot;
+  wire [           RRM_GRP_PLACE_W-1:0] issue_place;
   wire                                  issue_done;
   wire                                  issue_op_fire;
   wire                                  issue_release;
   wire [             RRM_OP_TYPE_W-1:0] issue_type;
   wire [                 RRM_GEN_W-1:0] issue_gen;
   wire [                RRM_STEP_W-1:0] issue_step;
+  wire [               RRM_PLANE_W-1:0] issue_plane;
+  wire                                  issue_all_planes;
   wire                                  issue_soft;
   wire [              RRM_CW_COUNT-1:0] issue_mask;
   wire [               RRM_SENSE_W-1:0] issue_senses;
@@ -235,6 +271,48 @@ module rrm_die_sched #(
   wire                                  issue_die_data_out;
   wire                                  issue_die_issued;
 
+  // Group steps
+  wire [                 DIE_COUNT-1:0] group_own;
+  wire [                 DIE_COUNT-1:0] group_work;
+  wire [                 DIE_COUNT-1:0] group_first;
+  wire [                 DIE_COUNT-1:0] group_dout;
+  wire [                 DIE_COUNT-1:0] group_final;
+  wire [       DIE_COUNT*RRM_CTX_W-1:0] group_ctx;
+  wire [ DIE_COUNT*RRM_GRP_PLACE_W-1:0] group_place;
+  wire                                  group_op;
+  wire [             RRM_OP_TYPE_W-1:0] group_type;
+  wire                                  group_event;
+  wire [            RRM_STEP_RES_W-1:0] group_ev_result;
+  wire                                  group_ev_issued;
+  wire                                  group_ev_data_out;
+  wire                                  group_release;
+  wire                                  group_multi;
+  wire                                  status_done_valid;
+  wire                                  status_end_valid;
+  wire [                 DIE_IDX_W-1:0] status_group_die;
+  wire [            RRM_STEP_RES_W-1:0] status_end_result;
+  wire [                 GRP_COUNT-1:0] slot_ended;
+  wire [                 DIE_IDX_W-1:0] close_die;
+  wire                                  arrive_valid;
+  wire                                  arrive_ok;
+  wire [                 RRM_GRP_W-1:0] arrive_slot;
+  wire [           RRM_GRP_PLACE_W-1:0] arrive_place;
+  wire [           RRM_GRP_MEMBERS-1:0] load_seen;
+  wire [           RRM_GRP_MEMBERS-1:0] load_joined;
+  wire [           RRM_GRP_MEMBERS-1:0] load_live;
+  wire [           RRM_GRP_MEMBERS-1:0] load_checked;
+  wire [ RRM_GRP_MEMBERS*RRM_CTX_W-1:0] load_ctx;
+  wire                                  load_closed;
+  wire [                           2:0] end_begin_valid;
+  wire [               3*RRM_GRP_W-1:0] end_begin_slot;
+  wire [                           1:0] end_done_valid;
+  wire [               2*RRM_GRP_W-1:0] end_done_slot;
+  wire                                  unlink_want;
+  wire [                 RRM_GRP_W-1:0] unlink_slot;
+  wire [                 DIE_IDX_W-1:0] unlink_die;
+  wire                                  look_member;
+  wire                                  look_held;
+
   // Tracker
   wire                                  issue_match;
   wire                                  issue_set_valid;
@@ -243,20 +321,32 @@ module rrm_die_sched #(
   wire [                 DIE_COUNT-1:0] track_ok_hit;
   wire [                 DIE_COUNT-1:0] track_error_hit;
   wire [                RRM_LEVELS-1:0] status_set_mask;
+  wire [               RRM_PLANE_W-1:0] status_plane;
+  wire                                  status_all_planes;
   wire                                  sweep_fire;
   wire [                 DIE_IDX_W-1:0] sweep_die;
   wire                                  command_invalidate;
   wire [                 DIE_IDX_W-1:0] command_die;
+  wire [                 DIE_IDX_W-1:0] check_die;
+  wire [               RRM_PLANE_W-1:0] check_plane;
+  wire [                RRM_LEVELS-1:0] check_mask;
+  wire [             RRM_OFFSETS_W-1:0] check_offsets;
+  wire                                  check_match;
 
   // Removal stage
   reg                                   rm_stage_valid_reg;
+  reg                                   rm_stage_unlink_reg;
   reg  [                 RRM_CTX_W-1:0] rm_stage_ctx_reg;
   reg  [                 RRM_GEN_W-1:0] rm_stage_gen_reg;
   reg  [                 DIE_IDX_W-1:0] rm_stage_die_reg;
   wire                                  rm_found;
   wire                                  rm_moved;
   wire                                  rm_answer;
+  wire                                  rm_removed;
+  wire                                  rm_member_free;
   wire                                  rm_stage_done;
+  wire                                  rm_stage_free;
+  wire                                  unlink_accept;
   reg  [                 DIE_COUNT-1:0] rm_block_reg;
   wire                                  rm_stage_valid_next;
   wire [                 DIE_IDX_W-1:0] rm_stage_die_next;
@@ -271,6 +361,8 @@ module rrm_die_sched #(
   reg  [                RRM_STEP_W-1:0] drop_ev_step_reg;
 
   // Event merge
+  wire                                  ev_push;
+  wire [                      EV_W-1:0] ev_in_data;
   wire                                  ev_in_ready;
   wire                                  die_ev_valid;
   wire [                 RRM_CTX_W-1:0] die_ev_ctx;
@@ -297,131 +389,126 @@ module rrm_die_sched #(
 
   rrm_die_enqueue #(
       .DIE_COUNT(DIE_COUNT),
-      .CTX_TOTAL(CTX_TOTAL)
+      .CTX_TOTAL(CTX_TOTAL),
+      .GRP_COUNT(GRP_COUNT)
   ) u_enqueue (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .result_valid  (result_valid),
-      .result_ctx    (result_ctx),
-      .result_gen    (result_gen),
-      .result_die    (result_die),
-      .result_host   (result_host),
-      .result_pt     (result_pt),
-      .result_cwmask (result_cwmask),
-      .first_room    (first_room),
-      .step_valid    (step_valid),
-      .step_ready    (step_ready),
-      .step_ctx      (step_ctx),
-      .step_gen      (step_gen),
-      .step_num      (step_num),
-      .step_die      (step_die),
-      .step_host     (step_host),
-      .step_pt       (step_pt),
-      .step_offsets  (step_offsets),
-      .step_mask     (step_mask),
-      .step_syn_mask (step_syn_mask),
-      .step_soft     (step_soft),
-      .step_senses   (step_senses),
-      .step_slots    (step_slots),
-      .step_slot_gens(step_slot_gens),
-      .block_valid   (rm_stage_valid_reg),
-      .block_die     (rm_stage_die_reg),
-      .block_ctx     (rm_stage_ctx_reg),
-      .pend_set_valid(pend_set_valid),
-      .pend_set_ctx  (rm_stage_ctx_reg),
-      .pend_set_gen  (rm_stage_gen_reg),
-      .drop_ready    (!drop_ev_valid_reg),
-      .drop_valid    (drop_valid),
-      .drop_ctx      (drop_ctx),
-      .drop_gen      (drop_gen),
-      .drop_step     (drop_step),
-      .cfg_first_age (cfg_first_age),
-      .enq_valid     (enq_valid),
-      .enq_first     (enq_first),
-      .enq_ctx       (enq_ctx),
-      .enq_die       (enq_die),
-      .enq_bg        (enq_bg),
-      .enq_gen       (enq_gen),
-      .enq_step      (enq_step),
-      .enq_pt        (enq_pt),
-      .enq_offsets   (enq_offsets),
-      .enq_mask      (enq_mask),
-      .enq_syn_mask  (enq_syn_mask),
-      .enq_soft      (enq_soft),
-      .enq_senses    (enq_senses),
-      .enq_slots     (enq_slots),
-      .enq_slot_gens (enq_slot_gens)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .desc_wr_valid   (desc_wr_valid),
+      .desc_wr_ctx     (desc_wr_ctx),
+      .desc_wr_plane   (desc_wr_data[RRM_DSC_PLANE_LSB+:RRM_PLANE_W]),
+      .result_plane    (result_plane),
+      .result_valid    (result_valid),
+      .result_ctx      (result_ctx),
+      .result_gen      (result_gen),
+      .result_die      (result_die),
+      .result_host     (result_host),
+      .result_pt       (result_pt),
+      .result_cwmask   (result_cwmask),
+      .result_grp      (result_grp),
+      .result_grp_slot (result_grp_slot),
+      .result_grp_place(result_grp_place),
+      .first_room      (first_room),
+      .step_valid      (step_valid),
+      .step_ready      (step_ready),
+      .step_ctx        (step_ctx),
+      .step_gen        (step_gen),
+      .step_num        (step_num),
+      .step_die        (step_die),
+      .step_host       (step_host),
+      .step_pt         (step_pt),
+      .step_offsets    (step_offsets),
+      .step_mask       (step_mask),
+      .step_syn_mask   (step_syn_mask),
+      .step_soft       (step_soft),
+      .step_senses     (step_senses),
+      .step_slots      (step_slots),
+      .step_slot_gens  (step_slot_gens),
+      .block_valid     (rm_stage_valid_reg),
+      .block_die       (rm_stage_die_reg),
+      .block_ctx       (rm_stage_ctx_reg),
+      .pend_set_valid  (pend_set_valid),
+      .pend_set_ctx    (rm_stage_ctx_reg),
+      .pend_set_gen    (rm_stage_gen_reg),
+      .drop_ready      (!drop_ev_valid_reg),
+      .drop_valid      (drop_valid),
+      .drop_ctx        (drop_ctx),
+      .drop_gen        (drop_gen),
+      .drop_step       (drop_step),
+      .cfg_first_age   (cfg_first_age),
+      .slot_ended      (slot_ended),
+      .link_valid      (link_valid),
+      .link_node       (link_node),
+      .join_valid      (join_valid),
+      .join_live       (join_live),
+      .join_slot       (join_slot),
+      .join_place      (join_place),
+      .enq_valid       (enq_valid),
+      .enq_first       (enq_first),
+      .enq_ctx         (enq_ctx),
+      .enq_die         (enq_die),
+      .enq_bg          (enq_bg),
+      .enq_gen         (enq_gen),
+      .enq_step        (enq_step),
+      .enq_plane       (enq_plane),
+      .enq_pt          (enq_pt),
+      .enq_offsets     (enq_offsets),
+      .enq_mask        (enq_mask),
+      .enq_syn_mask    (enq_syn_mask),
+      .enq_soft        (enq_soft),
+      .enq_senses      (enq_senses),
+      .enq_slots       (enq_slots),
+      .enq_slot_gens   (enq_slot_gens)
   );
 
   // QUEUES
 
   rrm_die_queue #(
       .DIE_COUNT(DIE_COUNT),
-      .CTX_TOTAL(CTX_TOTAL)
+      .CTX_TOTAL(CTX_TOTAL),
+      .GRP_COUNT(GRP_COUNT)
   ) u_queue (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .enq_valid    (enq_valid),
-      .enq_ctx      (enq_ctx),
-      .enq_die      (enq_die),
-      .enq_bg       (enq_bg),
-      .enq_gen      (enq_gen),
-      .enq_step     (enq_step),
-      .pop_valid    (pop_valid),
-      .pop_grant    (pick_grant),
-      .pop_bg_select(pick_bg_select),
-      .die_head     (die_head),
-      .pop_busy     (pop_busy),
-      .unlink_valid (rm_stage_done && rm_found),
-      .unlink_ctx   (rm_stage_ctx_reg),
-      .accept_ctx   (rm_ctx),
-      .accept_die   (accept_die),
-      .look_ctx     (rm_stage_ctx_reg),
-      .look_queued  (look_queued),
-      .look_die     (look_die),
-      .look_gen     (look_gen),
-      .look_step    (look_step),
-      .host_valid   (host_valid),
-      .bg_valid     (bg_valid)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .enq_valid     (enq_valid),
+      .enq_ctx       (enq_ctx),
+      .enq_die       (enq_die),
+      .enq_bg        (enq_bg),
+      .enq_gen       (enq_gen),
+      .enq_step      (enq_step),
+      .link_valid    (link_valid),
+      .link_node     (link_node),
+      .pop_valid     (pop_valid),
+      .pop_grant     (pick_grant),
+      .pop_bg_select (pick_bg_select),
+      .die_head      (die_head),
+      .die_head_node (die_head_node),
+      .die_head_group(die_head_group),
+      .pop_busy      (pop_busy),
+      .unlink_valid  (rm_stage_done && rm_found),
+      .unlink_ctx    (rm_stage_ctx_reg),
+      .accept_ctx    (rm_ctx),
+      .accept_die    (accept_die),
+      .look_ctx      (rm_stage_ctx_reg),
+      .look_queued   (look_queued),
+      .look_die      (look_die),
+      .look_gen      (look_gen),
+      .look_step     (look_step),
+      .host_valid    (host_valid),
+      .bg_valid      (bg_valid)
   );
 
-  // PICKER, ISSUE AND OP REQUESTS
+  // PICKER
 
   rrm_die_pick #(
-      .DIE_COUNT(DIE_COUNT),
-      .CTX_TOTAL(CTX_TOTAL)
+      .DIE_COUNT(DIE_COUNT)
   ) u_pick (
       .clk                (clk),
       .rst_n              (rst_n),
-      .desc_wr_valid      (desc_wr_valid),
-      .desc_wr_ctx        (desc_wr_ctx),
-      .desc_wr_bank       (desc_wr_data[RRM_DSC_BANK_BIT]),
-      .desc_wr_plane      (desc_wr_data[RRM_DSC_PLANE_LSB+:RRM_PLANE_W]),
-      .tbl_wr_valid       (tbl_wr_valid),
-      .tbl_wr_bank        (tbl_wr_bank),
-      .tbl_wr_addr        (tbl_wr_addr),
-      .tbl_wr_data        (tbl_wr_data),
-      .enq_valid          (enq_valid),
-      .enq_first          (enq_first),
-      .enq_ctx            (enq_ctx),
-      .enq_gen            (enq_gen),
-      .enq_step           (enq_step),
-      .enq_pt             (enq_pt),
-      .enq_offsets        (enq_offsets),
-      .enq_mask           (enq_mask),
-      .enq_syn_mask       (enq_syn_mask),
-      .enq_soft           (enq_soft),
-      .enq_senses         (enq_senses),
-      .enq_slots          (enq_slots),
-      .enq_slot_gens      (enq_slot_gens),
-      .first_valid        (first_valid),
-      .first_ctx          (first_ctx),
-      .first_offsets      (first_offsets),
       .own_state          (own_state),
       .pipe_state         (pipe_state),
       .wait_state         (wait_state),
       .out_of_service     (out_of_service),
-      .taint_state        (taint_state),
       .fresh_state        (fresh_state),
       .restore_request    (restore_request),
       .burst_full         (burst_full),
@@ -430,77 +517,170 @@ module rrm_die_sched #(
       .host_valid         (host_valid),
       .bg_valid           (bg_valid),
       .rm_block           (rm_block_reg),
+      .group_own          (group_own),
+      .group_work         (group_work),
+      .group_first        (group_first),
+      .group_dout         (group_dout),
+      .group_ctx          (group_ctx),
+      .group_place        (group_place),
+      .die_head           (die_head),
+      .die_head_node      (die_head_node),
+      .die_head_group     (die_head_group),
+      .own_ctx            (own_ctx),
       .pick_fire          (pick_fire),
       .pick_grant         (pick_grant),
       .pick_bg_select     (pick_bg_select),
       .pick_new_select    (pick_new_select),
+      .pick_take_select   (pick_take_select),
       .pick_restore_select(pick_restore_select),
       .pick_drain_select  (pick_drain_select),
       .pop_valid          (pop_valid),
-      .die_head           (die_head),
-      .own_ctx            (own_ctx),
-      .issue_valid        (issue_valid),
-      .issue_die          (issue_die),
-      .issue_ctx          (issue_ctx),
-      .issue_restore      (issue_restore),
-      .issue_is_job       (issue_is_job),
-      .issue_done         (issue_done),
-      .issue_op_fire      (issue_op_fire),
-      .issue_release      (issue_release),
-      .issue_type         (issue_type),
-      .issue_gen          (issue_gen),
-      .issue_step         (issue_step),
-      .issue_soft         (issue_soft),
-      .issue_mask         (issue_mask),
-      .issue_senses       (issue_senses),
-      .issue_seq          (issue_seq),
-      .issue_deadline     (issue_deadline),
-      .issue_level_mask   (issue_level_mask),
-      .issue_offsets      (issue_offsets),
-      .issue_die_sense    (issue_die_sense),
-      .issue_die_codeword (issue_die_codeword),
-      .issue_die_seq      (issue_die_seq),
-      .issue_die_deadline (issue_die_deadline),
-      .issue_die_data_out (issue_die_data_out),
-      .issue_die_issued   (issue_die_issued),
-      .issue_match        (issue_match),
-      .issue_set_valid    (issue_set_valid),
-      .issue_set_mask     (issue_set_mask),
-      .issue_set_offsets  (issue_set_offsets),
-      .issue_ev_valid     (issue_ev_valid),
-      .issue_ev_grant     (issue_ev_grant),
-      .issue_ev_ctx       (issue_ev_ctx),
-      .issue_ev_gen       (issue_ev_gen),
-      .issue_ev_step      (issue_ev_step),
-      .issue_ev_deadline  (issue_ev_deadline),
-      .issue_ev_data_out  (issue_ev_data_out),
-      .issue_ev_issued    (issue_ev_issued),
-      .issue_ev_result    (issue_ev_result),
-      .opq_valid          (opq_valid),
-      .opq_ready          (opq_ready),
-      .opq_ctx            (opq_ctx),
-      .opq_gen            (opq_gen),
-      .opq_seq            (opq_seq),
-      .opq_type           (opq_type),
-      .opq_die            (opq_die),
-      .opq_plane          (opq_plane),
-      .opq_pt             (opq_pt),
-      .opq_bank           (opq_bank),
-      .opq_step           (opq_step),
-      .opq_offsets        (opq_offsets),
-      .opq_mask           (opq_mask),
-      .opq_syn_mask       (opq_syn_mask),
-      .opq_soft           (opq_soft),
-      .opq_slot           (opq_slot),
-      .opq_slot_gen       (opq_slot_gen),
-      .opq_sense          (opq_sense),
-      .opq_deadline       (opq_deadline),
+      .pick_index         (pick_index),
+      .pick_ctx           (pick_ctx),
+      .pick_cont          (pick_cont),
+      .pick_restore       (pick_restore),
+      .pick_drain         (pick_drain),
+      .pick_group         (pick_group),
+      .pick_node          (pick_node),
+      .pick_place         (pick_place),
+      .pick_two           (pick_two),
+      .issue_free         (issue_free),
+      .issue_two          (issue_two),
+      .issue_busy         (issue_valid),
+      .opq_busy           (opq_valid),
+      .opq_two            (opq_two),
       .cmd_drain          (cmd_drain),
-      .active_bank        (active_bank),
       .cfg_first_age      (cfg_first_age),
-      .cfg_dec_deadline   (cfg_dec_deadline),
-      .cfg_auto_restore   (cfg_auto_restore),
-      .usec_low           (usec_now[RRM_USEC_PORT_W-1:0])
+      .cfg_auto_restore   (cfg_auto_restore)
+  );
+
+  // ISSUE STAGE AND OP REQUESTS
+
+  rrm_die_issue #(
+      .DIE_COUNT(DIE_COUNT),
+      .CTX_TOTAL(CTX_TOTAL)
+  ) u_issue (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .desc_wr_valid        (desc_wr_valid),
+      .desc_wr_ctx          (desc_wr_ctx),
+      .desc_wr_bank         (desc_wr_data[RRM_DSC_BANK_BIT]),
+      .tbl_wr_valid         (tbl_wr_valid),
+      .tbl_wr_bank          (tbl_wr_bank),
+      .tbl_wr_addr          (tbl_wr_addr),
+      .tbl_wr_data          (tbl_wr_data),
+      .result_ctx           (result_ctx),
+      .result_pt            (result_pt),
+      .result_levels        (result_levels),
+      .enq_valid            (enq_valid),
+      .enq_first            (enq_first),
+      .enq_ctx              (enq_ctx),
+      .enq_gen              (enq_gen),
+      .enq_step             (enq_step),
+      .enq_plane            (enq_plane),
+      .enq_pt               (enq_pt),
+      .enq_offsets          (enq_offsets),
+      .enq_mask             (enq_mask),
+      .enq_syn_mask         (enq_syn_mask),
+      .enq_soft             (enq_soft),
+      .enq_senses           (enq_senses),
+      .enq_slots            (enq_slots),
+      .enq_slot_gens        (enq_slot_gens),
+      .first_valid          (first_valid),
+      .first_ctx            (first_ctx),
+      .first_offsets        (first_offsets),
+      .pick_fire            (pick_fire),
+      .pick_index           (pick_index),
+      .pick_ctx             (pick_ctx),
+      .pick_cont            (pick_cont),
+      .pick_restore         (pick_restore),
+      .pick_drain           (pick_drain),
+      .pick_group           (pick_group),
+      .pick_node            (pick_node),
+      .pick_place           (pick_place),
+      .pick_two             (pick_two),
+      .issue_free           (issue_free),
+      .issue_two            (issue_two),
+      .opq_two              (opq_two),
+      .taint_state          (taint_state),
+      .phase_state          (phase_state),
+      .restore_planes       (restore_planes),
+      .plane_nonzero        (plane_nonzero),
+      .issue_valid          (issue_valid),
+      .issue_die            (issue_die),
+      .issue_ctx            (issue_ctx),
+      .issue_restore        (issue_restore),
+      .issue_is_job         (issue_is_job),
+      .issue_group          (issue_group),
+      .issue_take           (issue_take),
+      .issue_slot           (issue_slot),
+      .issue_place          (issue_place),
+      .issue_done           (issue_done),
+      .issue_op_fire        (issue_op_fire),
+      .issue_release        (issue_release),
+      .issue_type           (issue_type),
+      .issue_gen            (issue_gen),
+      .issue_step           (issue_step),
+      .issue_plane          (issue_plane),
+      .issue_all_planes     (issue_all_planes),
+      .issue_soft           (issue_soft),
+      .issue_mask           (issue_mask),
+      .issue_senses         (issue_senses),
+      .issue_seq            (issue_seq),
+      .issue_deadline       (issue_deadline),
+      .issue_level_mask     (issue_level_mask),
+      .issue_offsets        (issue_offsets),
+      .issue_die_sense      (issue_die_sense),
+      .issue_die_codeword   (issue_die_codeword),
+      .issue_die_seq        (issue_die_seq),
+      .issue_die_deadline   (issue_die_deadline),
+      .issue_die_data_out   (issue_die_data_out),
+      .issue_die_issued     (issue_die_issued),
+      .group_op             (group_op),
+      .group_type           (group_type),
+      .group_event          (group_event),
+      .group_ev_result      (group_ev_result),
+      .group_ev_issued      (group_ev_issued),
+      .group_ev_data_out    (group_ev_data_out),
+      .group_release        (group_release),
+      .group_multi          (group_multi),
+      .issue_match          (issue_match),
+      .issue_set_valid      (issue_set_valid),
+      .issue_set_mask       (issue_set_mask),
+      .issue_set_offsets    (issue_set_offsets),
+      .issue_ev_valid       (issue_ev_valid),
+      .issue_ev_grant       (issue_ev_grant),
+      .issue_ev_ctx         (issue_ev_ctx),
+      .issue_ev_gen         (issue_ev_gen),
+      .issue_ev_step        (issue_ev_step),
+      .issue_ev_deadline    (issue_ev_deadline),
+      .issue_ev_data_out    (issue_ev_data_out),
+      .issue_ev_issued      (issue_ev_issued),
+      .issue_ev_result      (issue_ev_result),
+      .opq_valid            (opq_valid),
+      .opq_ready            (opq_ready),
+      .opq_ctx              (opq_ctx),
+      .opq_gen              (opq_gen),
+      .opq_seq              (opq_seq),
+      .opq_type             (opq_type),
+      .opq_die              (opq_die),
+      .opq_plane            (opq_plane),
+      .opq_pt               (opq_pt),
+      .opq_bank             (opq_bank),
+      .opq_step             (opq_step),
+      .opq_offsets          (opq_offsets),
+      .opq_mask             (opq_mask),
+      .opq_syn_mask         (opq_syn_mask),
+      .opq_soft             (opq_soft),
+      .opq_slot             (opq_slot),
+      .opq_slot_gen         (opq_slot_gen),
+      .opq_sense            (opq_sense),
+      .opq_deadline         (opq_deadline),
+      .active_bank          (active_bank),
+      .cfg_plane_independent(cfg_plane_independent),
+      .cfg_dec_deadline     (cfg_dec_deadline),
+      .usec_low             (usec_now[RRM_USEC_PORT_W-1:0]),
+      .cnt_plane_ops        (cnt_plane_ops)
   );
 
   // DIE STATE, STATUS INTAKE AND OP TIMERS
@@ -508,88 +688,103 @@ module rrm_die_sched #(
   rrm_die_state #(
       .DIE_COUNT(DIE_COUNT)
   ) u_state (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .pick_fire          (pick_fire),
-      .pick_grant         (pick_grant),
-      .pick_new_select    (pick_new_select),
-      .pick_restore_select(pick_restore_select),
-      .pick_drain_select  (pick_drain_select),
-      .pick_bg_select     (pick_bg_select),
-      .die_head           (die_head),
-      .own_ctx            (own_ctx),
-      .issue_done         (issue_done),
-      .issue_op_fire      (issue_op_fire),
-      .issue_release      (issue_release),
-      .issue_die          (issue_die),
-      .issue_ctx          (issue_ctx),
-      .issue_restore      (issue_restore),
-      .issue_is_job       (issue_is_job),
-      .issue_type         (issue_type),
-      .issue_gen          (issue_gen),
-      .issue_step         (issue_step),
-      .issue_soft         (issue_soft),
-      .issue_mask         (issue_mask),
-      .issue_senses       (issue_senses),
-      .issue_seq          (issue_seq),
-      .issue_deadline     (issue_deadline),
-      .issue_set_mask     (issue_set_mask),
-      .issue_die_sense    (issue_die_sense),
-      .issue_die_codeword (issue_die_codeword),
-      .issue_die_seq      (issue_die_seq),
-      .issue_die_deadline (issue_die_deadline),
-      .issue_die_data_out (issue_die_data_out),
-      .issue_die_issued   (issue_die_issued),
-      .opq_valid          (opq_valid),
-      .opq_ready          (opq_ready),
-      .opq_die            (opq_die),
-      .op_sent_valid      (op_sent_valid),
-      .op_sent_die        (op_sent_die),
-      .enq_first          (enq_first),
-      .enq_die            (enq_die),
-      .bg_valid           (bg_valid),
-      .s_opst_tvalid      (s_opst_tvalid),
-      .s_opst_tready      (s_opst_tready),
-      .s_opst_tdata       (s_opst_tdata),
-      .die_cmd_valid      (die_cmd_valid),
-      .die_cmd_die        (die_cmd_die),
-      .die_cmd_op         (die_cmd_op),
-      .own_state          (own_state),
-      .pipe_state         (pipe_state),
-      .wait_state         (wait_state),
-      .out_of_service     (out_of_service),
-      .taint_state        (taint_state),
-      .fresh_state        (fresh_state),
-      .restore_request    (restore_request),
-      .burst_full         (burst_full),
-      .phase_state        (phase_state),
-      .look_die           (look_die),
-      .look_own           (look_own),
-      .look_own_restore   (look_own_restore),
-      .look_own_ctx       (look_own_ctx),
-      .track_ok_hit       (track_ok_hit),
-      .track_error_hit    (track_error_hit),
-      .status_set_mask    (status_set_mask),
-      .sweep_fire         (sweep_fire),
-      .sweep_die          (sweep_die),
-      .command_invalidate (command_invalidate),
-      .command_die        (command_die),
-      .ev_room            (ev_in_ready),
-      .die_ev_valid       (die_ev_valid),
-      .die_ev_ctx         (die_ev_ctx),
-      .die_ev_gen         (die_ev_gen),
-      .die_ev_step        (die_ev_step),
-      .die_ev_deadline    (die_ev_deadline),
-      .die_ev_data_out    (die_ev_data_out),
-      .die_ev_issued      (die_ev_issued),
-      .die_ev_result      (die_ev_result),
-      .cfg_host_burst     (cfg_host_burst),
-      .cfg_op_timeout     (cfg_op_timeout),
-      .usec_now           (usec_now),
-      .cnt_stale_status   (cnt_stale_status),
-      .cnt_corrupt_status (cnt_corrupt_status),
-      .cnt_op_timeout     (cnt_op_timeout),
-      .cnt_op_error       (cnt_op_error)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .pick_fire            (pick_fire),
+      .pick_grant           (pick_grant),
+      .pick_new_select      (pick_new_select),
+      .pick_take_select     (pick_take_select),
+      .pick_restore_select  (pick_restore_select),
+      .pick_drain_select    (pick_drain_select),
+      .pick_bg_select       (pick_bg_select),
+      .die_head             (die_head),
+      .own_ctx              (own_ctx),
+      .issue_done           (issue_done),
+      .issue_op_fire        (issue_op_fire),
+      .issue_release        (issue_release),
+      .issue_die            (issue_die),
+      .issue_ctx            (issue_ctx),
+      .issue_restore        (issue_restore),
+      .issue_is_job         (issue_is_job),
+      .issue_type           (issue_type),
+      .issue_plane          (issue_plane),
+      .issue_all_planes     (issue_all_planes),
+      .issue_gen            (issue_gen),
+      .issue_step           (issue_step),
+      .issue_soft           (issue_soft),
+      .issue_mask           (issue_mask),
+      .issue_senses         (issue_senses),
+      .issue_seq            (issue_seq),
+      .issue_deadline       (issue_deadline),
+      .issue_set_mask       (issue_set_mask),
+      .issue_die_sense      (issue_die_sense),
+      .issue_die_codeword   (issue_die_codeword),
+      .issue_die_seq        (issue_die_seq),
+      .issue_die_deadline   (issue_die_deadline),
+      .issue_die_data_out   (issue_die_data_out),
+      .issue_die_issued     (issue_die_issued),
+      .opq_valid            (opq_valid),
+      .opq_ready            (opq_ready),
+      .opq_die              (opq_die),
+      .op_sent_valid        (op_sent_valid),
+      .op_sent_die          (op_sent_die),
+      .enq_first            (enq_first),
+      .enq_die              (enq_die),
+      .bg_valid             (bg_valid),
+      .s_opst_tvalid        (s_opst_tvalid),
+      .s_opst_tready        (s_opst_tready),
+      .s_opst_tdata         (s_opst_tdata),
+      .die_cmd_valid        (die_cmd_valid),
+      .die_cmd_die          (die_cmd_die),
+      .die_cmd_op           (die_cmd_op),
+      .group_own            (group_own),
+      .group_final          (group_final),
+      .status_done_valid    (status_done_valid),
+      .status_end_valid     (status_end_valid),
+      .status_group_die     (status_group_die),
+      .status_end_result    (status_end_result),
+      .cfg_plane_independent(cfg_plane_independent),
+      .plane_zero           (plane_zero),
+      .restore_planes       (restore_planes),
+      .own_state            (own_state),
+      .pipe_state           (pipe_state),
+      .wait_state           (wait_state),
+      .out_of_service       (out_of_service),
+      .taint_state          (taint_state),
+      .fresh_state          (fresh_state),
+      .restore_request      (restore_request),
+      .burst_full           (burst_full),
+      .phase_state          (phase_state),
+      .look_die             (look_die),
+      .look_own             (look_own),
+      .look_own_restore     (look_own_restore),
+      .look_own_group       (look_own_group),
+      .look_own_ctx         (look_own_ctx),
+      .track_ok_hit         (track_ok_hit),
+      .track_error_hit      (track_error_hit),
+      .status_set_mask      (status_set_mask),
+      .status_plane         (status_plane),
+      .status_all_planes    (status_all_planes),
+      .sweep_fire           (sweep_fire),
+      .sweep_die            (sweep_die),
+      .command_invalidate   (command_invalidate),
+      .command_die          (command_die),
+      .ev_room              (ev_in_ready),
+      .die_ev_valid         (die_ev_valid),
+      .die_ev_ctx           (die_ev_ctx),
+      .die_ev_gen           (die_ev_gen),
+      .die_ev_step          (die_ev_step),
+      .die_ev_deadline      (die_ev_deadline),
+      .die_ev_data_out      (die_ev_data_out),
+      .die_ev_issued        (die_ev_issued),
+      .die_ev_result        (die_ev_result),
+      .cfg_host_burst       (cfg_host_burst),
+      .cfg_op_timeout       (cfg_op_timeout),
+      .usec_now             (usec_now),
+      .cnt_stale_status     (cnt_stale_status),
+      .cnt_corrupt_status   (cnt_corrupt_status),
+      .cnt_op_timeout       (cnt_op_timeout),
+      .cnt_op_error         (cnt_op_error)
   );
 
   // TRACKER
@@ -601,9 +796,13 @@ module rrm_die_sched #(
       .rst_n              (rst_n),
       .wr_valid           (issue_set_valid),
       .wr_die             (issue_die),
+      .wr_plane           (issue_plane),
+      .wr_all_planes      (issue_all_planes),
       .wr_mask            (issue_set_mask),
       .wr_offsets         (issue_set_offsets),
       .ok_hit             (track_ok_hit),
+      .ok_plane           (status_plane),
+      .ok_all_planes      (status_all_planes),
       .ok_mask            (status_set_mask),
       .error_clear_hit    (track_error_hit),
       .timeout_clear_valid(sweep_fire),
@@ -611,10 +810,159 @@ module rrm_die_sched #(
       .command_clear_valid(command_invalidate),
       .command_clear_die  (command_die),
       .cmp_die            (issue_die),
+      .cmp_plane          (issue_plane),
       .cmp_mask           (issue_level_mask),
       .cmp_offsets        (issue_offsets),
       .cmp_match          (issue_match),
-      .nonzero_known      (nonzero_known)
+      .check_die          (check_die),
+      .check_plane        (check_plane),
+      .check_mask         (check_mask),
+      .check_offsets      (check_offsets),
+      .check_match        (check_match),
+      .nonzero_known      (nonzero_known),
+      .plane_nonzero      (plane_nonzero),
+      .plane_zero         (plane_zero)
+  );
+
+  // GROUP SLOTS
+
+  rrm_grp_slots #(
+      .DIE_COUNT(DIE_COUNT),
+      .CTX_TOTAL(CTX_TOTAL),
+      .GRP_COUNT(GRP_COUNT)
+  ) u_slots (
+      .clk(clk),
+      .rst_n(rst_n),
+      .result_valid(result_valid),
+      .result_die(result_die[DIE_IDX_W-1:0]),
+      .result_grp(result_grp),
+      .result_grp_slot(result_grp_slot),
+      .result_grp_place(result_grp_place),
+      .join_valid(join_valid),
+      .join_live(join_live),
+      .join_slot(join_slot),
+      .join_place(join_place),
+      .join_ctx(enq_ctx),
+      .link_group(link_valid && join_valid),
+      .enq_valid(enq_valid),
+      .grp_close_valid(grp_close_valid),
+      .grp_close_slot(grp_close_slot),
+      .close_die(close_die),
+      .arrive_valid(arrive_valid),
+      .arrive_ok(arrive_ok),
+      .arrive_slot(arrive_slot),
+      .arrive_place(arrive_place),
+      .take_valid(pick_fire && (|(pick_grant & pick_take_select))),
+      .take_slot(pick_node[RRM_GRP_W-1:0] - CTX_TOTAL[RRM_GRP_W-1:0]),
+      .load_slot(issue_slot),
+      .load_seen(load_seen),
+      .load_joined(load_joined),
+      .load_live(load_live),
+      .load_checked(load_checked),
+      .load_ctx(load_ctx),
+      .load_closed(load_closed),
+      .end_begin_valid(end_begin_valid),
+      .end_begin_slot(end_begin_slot),
+      .end_done_valid(end_done_valid),
+      .end_done_slot(end_done_slot),
+      .slot_ended(slot_ended),
+      .unlink_want(unlink_want),
+      .unlink_slot(unlink_slot),
+      .unlink_die(unlink_die),
+      .unlink_accept(unlink_accept),
+      .unlink_done(rm_stage_done && rm_stage_unlink_reg && rm_found),
+      .unlink_done_slot(rm_stage_ctx_reg[RRM_GRP_W-1:0] - CTX_TOTAL[RRM_GRP_W-1:0]),
+      .look_ctx(rm_stage_ctx_reg),
+      .look_member(look_member),
+      .look_held(look_held),
+      .remove_valid(rm_stage_done && rm_member_free),
+      .remove_ctx(rm_stage_ctx_reg),
+      .ev_clear_valid  (ev_push && (ev_in_data[EV_RESULT_LSB+:RRM_STEP_RES_W] != RRM_STEP_NOT_QUEUED)),
+      .ev_clear_ctx(ev_in_data[EV_CTX_LSB+:RRM_CTX_W]),
+      .grp_free_valid(grp_free_valid),
+      .grp_free_slot(grp_free_slot)
+  );
+
+  // GROUP STEPS
+
+  rrm_grp_step #(
+      .DIE_COUNT(DIE_COUNT),
+      .CTX_TOTAL(CTX_TOTAL)
+  ) u_step (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .pick_fire        (pick_fire),
+      .pick_grant       (pick_grant),
+      .pick_take_select (pick_take_select),
+      .pick_node        (pick_node),
+      .result_valid     (result_valid),
+      .result_grp       (result_grp),
+      .result_grp_slot  (result_grp_slot),
+      .result_grp_place (result_grp_place),
+      .result_die       (result_die[DIE_IDX_W-1:0]),
+      .result_plane     (result_plane),
+      .result_levels    (result_levels),
+      .join_valid       (join_valid),
+      .join_live        (join_live),
+      .join_slot        (join_slot),
+      .join_place       (join_place),
+      .join_ctx         (enq_ctx),
+      .join_die         (enq_die),
+      .grp_close_valid  (grp_close_valid),
+      .grp_close_slot   (grp_close_slot),
+      .close_die        (close_die),
+      .first_valid      (first_valid),
+      .first_offsets    (first_offsets),
+      .check_die        (check_die),
+      .check_plane      (check_plane),
+      .check_mask       (check_mask),
+      .check_offsets    (check_offsets),
+      .check_match      (check_match),
+      .arrive_valid     (arrive_valid),
+      .arrive_ok        (arrive_ok),
+      .arrive_slot      (arrive_slot),
+      .arrive_place     (arrive_place),
+      .load_seen        (load_seen),
+      .load_joined      (load_joined),
+      .load_live        (load_live),
+      .load_checked     (load_checked),
+      .load_ctx         (load_ctx),
+      .load_closed      (load_closed),
+      .wait_state       (wait_state),
+      .taint_state      (taint_state),
+      .out_of_service   (out_of_service),
+      .issue_group      (issue_group),
+      .issue_take       (issue_take),
+      .issue_done       (issue_done),
+      .issue_die        (issue_die),
+      .issue_slot       (issue_slot),
+      .issue_place      (issue_place),
+      .issue_match      (issue_match),
+      .group_op         (group_op),
+      .group_type       (group_type),
+      .group_event      (group_event),
+      .group_ev_result  (group_ev_result),
+      .group_ev_issued  (group_ev_issued),
+      .group_ev_data_out(group_ev_data_out),
+      .group_release    (group_release),
+      .group_multi      (group_multi),
+      .status_done_valid(status_done_valid),
+      .status_end_valid (status_end_valid),
+      .status_die       (status_group_die),
+      .status_end_result(status_end_result),
+      .sweep_fire       (sweep_fire),
+      .sweep_die        (sweep_die),
+      .group_own        (group_own),
+      .group_work       (group_work),
+      .group_first      (group_first),
+      .group_dout       (group_dout),
+      .group_final      (group_final),
+      .group_ctx        (group_ctx),
+      .group_place      (group_place),
+      .end_begin_valid  (end_begin_valid),
+      .end_begin_slot   (end_begin_slot),
+      .end_done_valid   (end_done_valid),
+      .end_done_slot    (end_done_slot)
   );
 
   // REMOVAL
@@ -625,25 +973,40 @@ module rrm_die_sched #(
   // on another die than the one blocked, and the stage then retries on that die.
   // A stage whose die was picked in the cycle of the accept waits one cycle for
   // the queue head to move, because an unlink must not meet that move.
+  // A member of a group is removed while its group waits in the queue, and
+  // stays in the group step once the group has taken its die. The stage also
+  // unlinks the node of a closed group whose members have all left, ahead of
+  // removals, and answers nothing for it.
   wire rm_queued;
+  wire rm_member;
   wire rm_owner;
   wire rm_in_issue;
   wire rm_hold;
 
-  assign rm_ready = !rm_stage_valid_reg || rm_stage_done;
-  assign rm_queued = look_queued && (look_gen == rm_stage_gen_reg);
+  assign rm_stage_free = !rm_stage_valid_reg || rm_stage_done;
+  assign unlink_accept = rm_stage_free && unlink_want;
+  assign rm_ready = rm_stage_free && !unlink_want;
+  assign rm_queued = look_queued && (rm_stage_unlink_reg || (look_gen == rm_stage_gen_reg));
+  assign rm_member = !rm_stage_unlink_reg && look_member && (look_gen == rm_stage_gen_reg);
   assign rm_found = rm_queued && (look_die == rm_stage_die_reg);
-  assign rm_moved = rm_queued && (look_die != rm_stage_die_reg);
-  assign rm_owner = look_own && !look_own_restore && (look_own_ctx == rm_stage_ctx_reg);
-  assign rm_in_issue = issue_valid && !issue_restore && (issue_ctx == rm_stage_ctx_reg);
-  assign rm_answer = rm_found || (!rm_moved && (rm_owner || rm_in_issue));
+  assign rm_moved = (rm_queued || rm_member) && (look_die != rm_stage_die_reg);
+  assign rm_member_free = rm_member && !look_held && !rm_moved;
+  assign rm_owner = look_own && !look_own_restore && !look_own_group &&
+      (look_own_ctx == rm_stage_ctx_reg);
+  assign rm_in_issue = issue_valid && !issue_restore && !issue_group &&
+      (issue_ctx == rm_stage_ctx_reg);
+  assign rm_removed = rm_found || rm_member_free;
+  assign rm_answer = !rm_stage_unlink_reg &&
+      (rm_removed || (!rm_moved && (rm_owner || rm_in_issue || (rm_member && look_held))));
   assign rm_hold = |(pop_busy & rm_block_reg);
   assign rm_ev_valid = rm_stage_valid_reg && !rm_hold && rm_answer;
-  assign rm_stage_done = rm_stage_valid_reg && !rm_hold && (rm_answer ? rm_ev_grant : !rm_moved);
-  assign pend_set_valid = rm_stage_valid_reg && !rm_hold && !rm_answer && !rm_moved;
+  assign rm_stage_done = rm_stage_valid_reg && !rm_hold &&
+      (rm_stage_unlink_reg || (rm_answer ? rm_ev_grant : !rm_moved));
+  assign pend_set_valid = rm_stage_valid_reg && !rm_hold && !rm_stage_unlink_reg && !rm_answer &&
+      !rm_moved;
 
-  assign rm_stage_valid_next = rm_ready ? rm_valid : rm_stage_valid_reg;
-  assign rm_stage_die_next = (rm_valid && rm_ready) ? accept_die :
+  assign rm_stage_valid_next = rm_stage_free ? (rm_valid || unlink_want) : rm_stage_valid_reg;
+  assign rm_stage_die_next = unlink_accept ? unlink_die : (rm_valid && rm_ready) ? accept_die :
       (rm_stage_valid_reg && !rm_hold && rm_moved) ? look_die : rm_stage_die_reg;
 
   always @(posedge clk) begin
@@ -655,9 +1018,14 @@ module rrm_die_sched #(
   end
 
   always @(posedge clk) begin
-    if (rm_valid && rm_ready) begin
-      rm_stage_ctx_reg <= rm_ctx;
-      rm_stage_gen_reg <= rm_gen;
+    if (unlink_accept) begin
+      rm_stage_unlink_reg <= 1'b1;
+      rm_stage_ctx_reg    <= FIRST_NODE + {{(RRM_CTX_W - RRM_GRP_W) {1'b0}}, unlink_slot};
+      rm_stage_gen_reg    <= {RRM_GEN_W{1'b0}};
+    end else if (rm_valid && rm_ready) begin
+      rm_stage_unlink_reg <= 1'b0;
+      rm_stage_ctx_reg    <= rm_ctx;
+      rm_stage_gen_reg    <= rm_gen;
     end
     rm_stage_die_reg <= rm_stage_die_next;
   end
@@ -697,32 +1065,12 @@ module rrm_die_sched #(
     end
   endgenerate
 
-  // GROUP SLOTS
-  // Groups are not formed yet: no slot is ever freed and every read runs singly.
-  // verilator lint_off UNUSEDSIGNAL
-  wire group_inputs_unused;
-  // verilator lint_on UNUSEDSIGNAL
-
-  assign group_inputs_unused = ^{
-    result_grp,
-    result_grp_slot,
-    result_grp_place,
-    grp_close_valid,
-    grp_close_slot,
-    cfg_plane_independent
-  };
-  assign grp_free_valid = 1'b0;
-  assign grp_free_slot = {RRM_GRP_W{1'b0}};
-  assign cnt_plane_ops = 1'b0;
-
   // PLANE MODE GUARD
   assign plane_busy_sched = |(own_state | pipe_state | wait_state | out_of_service);
 
   // STEP EVENTS
   // Die events come first, then the issue stage, dropped steps and removal answers.
 
-  wire                  ev_push;
-  wire [      EV_W-1:0] ev_in_data;
   wire [      EV_W-1:0] die_ev_data;
   wire [      EV_W-1:0] issue_ev_data;
   wire [      EV_W-1:0] drop_ev_data;
@@ -762,7 +1110,7 @@ module rrm_die_sched #(
     look_step,
     {RRM_USEC_PORT_W{1'b0}},
     2'b00,
-    rm_found ? RRM_STEP_REMOVED : RRM_STEP_NOT_QUEUED
+    rm_removed ? RRM_STEP_REMOVED : RRM_STEP_NOT_QUEUED
   };
 
   assign issue_ev_grant = ev_in_ready && !die_ev_valid;

@@ -12,6 +12,7 @@ module rrm_die_state #(
     input  wire                            pick_fire,
     input  wire [           DIE_COUNT-1:0] pick_grant,
     input  wire [           DIE_COUNT-1:0] pick_new_select,
+    input  wire [           DIE_COUNT-1:0] pick_take_select,
     input  wire [           DIE_COUNT-1:0] pick_restore_select,
     input  wire [           DIE_COUNT-1:0] pick_drain_select,
     input  wire [           DIE_COUNT-1:0] pick_bg_select,
@@ -27,6 +28,8 @@ module rrm_die_state #(
     input wire                        issue_restore,
     input wire                        issue_is_job,
     input wire [  `RRM_OP_TYPE_W-1:0] issue_type,
+    input wire [    `RRM_PLANE_W-1:0] issue_plane,
+    input wire                        issue_all_planes,
     input wire [      `RRM_GEN_W-1:0] issue_gen,
     input wire [     `RRM_STEP_W-1:0] issue_step,
     input wire                        issue_soft,
@@ -66,6 +69,19 @@ module rrm_die_state #(
     input wire [    `RRM_DIE_W-1:0] die_cmd_die,
     input wire [`RRM_DIE_CMD_W-1:0] die_cmd_op,
 
+    // GROUP STEPS
+    input  wire [      DIE_COUNT-1:0] group_own,
+    input  wire [      DIE_COUNT-1:0] group_final,
+    output wire                       status_done_valid,
+    output wire                       status_end_valid,
+    output wire [      DIE_IDX_W-1:0] status_group_die,
+    output wire [`RRM_STEP_RES_W-1:0] status_end_result,
+
+    // PER-PLANE RESTORE REQUESTS
+    input  wire                             cfg_plane_independent,
+    input  wire [DIE_COUNT*`RRM_PLANES-1:0] plane_zero,
+    output wire [DIE_COUNT*`RRM_PLANES-1:0] restore_planes,
+
     // DIE STATE
     output wire [DIE_COUNT-1:0] own_state,
     output wire [DIE_COUNT-1:0] pipe_state,
@@ -81,16 +97,19 @@ module rrm_die_state #(
     input  wire [ DIE_IDX_W-1:0] look_die,
     output wire                  look_own,
     output wire                  look_own_restore,
+    output wire                  look_own_group,
     output wire [`RRM_CTX_W-1:0] look_own_ctx,
 
     // TRACKER UPDATES
-    output wire [  DIE_COUNT-1:0] track_ok_hit,
-    output wire [  DIE_COUNT-1:0] track_error_hit,
-    output wire [`RRM_LEVELS-1:0] status_set_mask,
-    output wire                   sweep_fire,
-    output wire [  DIE_IDX_W-1:0] sweep_die,
-    output wire                   command_invalidate,
-    output wire [  DIE_IDX_W-1:0] command_die,
+    output wire [   DIE_COUNT-1:0] track_ok_hit,
+    output wire [   DIE_COUNT-1:0] track_error_hit,
+    output wire [ `RRM_LEVELS-1:0] status_set_mask,
+    output wire [`RRM_PLANE_W-1:0] status_plane,
+    output wire                    status_all_planes,
+    output wire                    sweep_fire,
+    output wire [   DIE_IDX_W-1:0] sweep_die,
+    output wire                    command_invalidate,
+    output wire [   DIE_IDX_W-1:0] command_die,
 
     // DIE EVENTS
     input  wire                        ev_room,
@@ -177,7 +196,9 @@ module rrm_die_state #(
   reg  [        DIE_COUNT-1:0] record_valid_reg;
   reg  [        DIE_COUNT-1:0] out_of_service_reg;
   reg  [        DIE_COUNT-1:0] taint_reg;
-  reg  [        DIE_COUNT-1:0] restore_req_reg;
+  reg  [       RRM_PLANES-1:0] restore_req_reg    [0:DIE_COUNT-1];
+  reg  [        DIE_COUNT-1:0] record_all_reg;
+  reg  [      RRM_PLANE_W-1:0] record_plane_reg   [0:DIE_COUNT-1];
   reg  [        DIE_COUNT-1:0] fresh_reg;
   reg  [        DIE_COUNT-1:0] phase_reg;
   reg  [        DIE_COUNT-1:0] own_issued_reg;
@@ -209,13 +230,14 @@ module rrm_die_state #(
   assign out_of_service = out_of_service_reg;
   assign taint_state = taint_reg;
   assign fresh_state = fresh_reg;
-  assign restore_request = restore_req_reg;
   assign phase_state = phase_reg;
 
   genvar die;
   generate
     for (die = 0; die < DIE_COUNT; die = die + 1) begin : g_burst_full
       assign burst_full[die] = (burst_reg[die] >= cfg_host_burst);
+      assign restore_request[die] = |restore_req_reg[die];
+      assign restore_planes[die*RRM_PLANES+:RRM_PLANES] = restore_req_reg[die];
     end
   endgenerate
 
@@ -227,6 +249,10 @@ module rrm_die_state #(
 
   wire [       DIE_SPAN-1:0] own_padded;
   wire [       DIE_SPAN-1:0] own_restore_padded;
+  wire [       DIE_SPAN-1:0] group_padded;
+  wire [       DIE_SPAN-1:0] final_padded;
+  wire [       DIE_SPAN-1:0] record_all_padded;
+  wire [    RRM_PLANE_W-1:0] record_plane_padded   [0:DIE_SPAN-1];
   wire [       DIE_SPAN-1:0] record_valid_padded;
   wire [       DIE_SPAN-1:0] out_of_service_padded;
   wire [       DIE_SPAN-1:0] taint_padded;
@@ -256,6 +282,10 @@ module rrm_die_state #(
       if (die < DIE_COUNT) begin : g_entry
         assign own_padded[die] = own_reg[die];
         assign own_restore_padded[die] = own_restore_reg[die];
+        assign group_padded[die] = group_own[die];
+        assign final_padded[die] = group_final[die];
+        assign record_all_padded[die] = record_all_reg[die];
+        assign record_plane_padded[die] = record_plane_reg[die];
         assign record_valid_padded[die] = record_valid_reg[die];
         assign out_of_service_padded[die] = out_of_service_reg[die];
         assign taint_padded[die] = taint_reg[die];
@@ -282,6 +312,10 @@ module rrm_die_state #(
       end else begin : g_zero
         assign own_padded[die] = 1'b0;
         assign own_restore_padded[die] = 1'b0;
+        assign group_padded[die] = 1'b0;
+        assign final_padded[die] = 1'b0;
+        assign record_all_padded[die] = 1'b0;
+        assign record_plane_padded[die] = {RRM_PLANE_W{1'b0}};
         assign record_valid_padded[die] = 1'b0;
         assign out_of_service_padded[die] = 1'b0;
         assign taint_padded[die] = 1'b0;
@@ -325,6 +359,7 @@ module rrm_die_state #(
 
   assign look_own = own_padded[look_die];
   assign look_own_restore = own_restore_padded[look_die];
+  assign look_own_group = group_padded[look_die];
   assign look_own_ctx = own_ctx_padded[look_die];
 
   // STATUS INTAKE
@@ -340,6 +375,7 @@ module rrm_die_state #(
   wire                      status_ok;
   wire [ RRM_OP_TYPE_W-1:0] status_type;
   wire                      status_restore;
+  wire                      status_group;
   wire                      status_tainted;
   wire                      status_release;
   wire                      status_advance;
@@ -388,6 +424,9 @@ module rrm_die_state #(
   assign status_restore = own_restore_padded[status_die];
   assign status_tainted = taint_padded[status_die];
   assign status_set_mask = set_mask_padded[status_die];
+  assign status_plane = record_plane_padded[status_die];
+  assign status_all_planes = record_all_padded[status_die];
+  assign status_group = group_padded[status_die];
 
   // Next position of a soft step
   assign status_first_cw = next_codeword(own_mask_padded[status_die], {(RRM_CW_IDX_W + 1) {1'b0}});
@@ -441,9 +480,19 @@ module rrm_die_state #(
     endcase
   end
 
+  // A group's step goes on until the status of its last DATA_OUT. An op
+  // error or a taint ends it through the issue stage, one member at a time,
+  // which releases the die.
   assign status_advance = status_live && status_ok && !status_tainted && !status_restore &&
-      status_continue;
-  assign status_release = status_live && !status_advance;
+      (status_group ? !((status_type == RRM_OP_DATA_OUT) && final_padded[status_die]) :
+      status_continue);
+  assign status_release = status_live && !status_advance &&
+      !(status_group && (!status_ok || status_tainted));
+  assign status_done_valid = status_live && status_group && status_ok && !status_tainted &&
+      (status_type == RRM_OP_DATA_OUT);
+  assign status_end_valid = status_live && status_group && (!status_ok || status_tainted);
+  assign status_group_die = status_die;
+  assign status_end_result = !status_ok ? RRM_STEP_OP_ERROR : RRM_STEP_TAINTED;
 
   // Tracker updates
   // Each die compares the status with its own op record, so the level bits of the
@@ -467,7 +516,7 @@ module rrm_die_state #(
 
   assign status_result = !status_ok ? RRM_STEP_OP_ERROR :
       status_tainted ? RRM_STEP_TAINTED : RRM_STEP_DONE;
-  assign status_ev_valid = status_release && !status_restore;
+  assign status_ev_valid = status_group ? status_done_valid : (status_release && !status_restore);
 
   // OP TIMERS
 
@@ -485,6 +534,7 @@ module rrm_die_state #(
 
   // A status for the swept die in the same cycle wins, and the sweep comes back to it.
   assign sweep_ev_valid = sweep_expired && !own_restore_padded[sweep_reg] &&
+      !group_padded[sweep_reg] &&
       !(status_valid_reg && (status_die == sweep_reg));
   assign sweep_ev_grant = ev_room && !status_ev_valid;
   assign sweep_hold = sweep_expired &&
@@ -505,7 +555,8 @@ module rrm_die_state #(
 
   assign die_ev_valid = status_ev_valid || (sweep_ev_valid && sweep_ev_grant);
   assign event_die = status_ev_valid ? status_die : sweep_reg;
-  assign die_ev_ctx = own_ctx_padded[event_die];
+  assign die_ev_ctx = group_padded[event_die] ? record_ctx_padded[event_die] :
+      own_ctx_padded[event_die];
   assign die_ev_gen = own_gen_padded[event_die];
   assign die_ev_step = own_step_padded[event_die];
   assign die_ev_deadline = own_deadline_padded[event_die];
@@ -547,7 +598,7 @@ module rrm_die_state #(
       assign status_hit = status_match && (status_die == die);
       assign sweep_hit = sweep_fire && (sweep_reg == die);
       assign release_hit = (issue_release && (issue_die == die)) ||
-          (status_release && (status_die == die)) || sweep_hit;
+          (status_release && (status_die == die)) || (sweep_hit && !group_own[die]);
       // A DIE_CMD release counts only for a die already out of service. One that
       // meets the timeout's sweep is dropped, because firmware cannot yet have
       // seen the die stop and the op may still sit in the channel.
@@ -569,7 +620,8 @@ module rrm_die_state #(
           record_valid_reg[die]   <= 1'b0;
           out_of_service_reg[die] <= 1'b0;
           taint_reg[die]          <= 1'b0;
-          restore_req_reg[die]    <= 1'b0;
+          restore_req_reg[die]    <= {RRM_PLANES{1'b0}};
+          record_all_reg[die]     <= 1'b0;
           fresh_reg[die]          <= 1'b0;
           own_issued_reg[die]     <= 1'b0;
           own_data_out_reg[die]   <= 1'b0;
@@ -580,7 +632,7 @@ module rrm_die_state #(
           burst_reg[die]          <= {`RRM_HOST_BURST_W{1'b0}};
         end else begin
           // Ownership
-          if (pick_hit && pick_new_select[die]) begin
+          if (pick_hit && (pick_new_select[die] || pick_take_select[die])) begin
             own_reg[die]          <= 1'b1;
             own_issued_reg[die]   <= 1'b0;
             own_data_out_reg[die] <= 1'b0;
@@ -655,11 +707,19 @@ module rrm_die_state #(
           end
 
           // Restore request
-          if (pick_hit && pick_restore_select[die]) begin
-            restore_req_reg[die] <= 1'b0;
+          // Per plane, every plane with a level not known to be zero is
+          // restored, and none when all are known zero. A die-wide RESTORE
+          // is one op. Each RESTORE clears its plane as it issues.
+          if (issue_op_hit && issue_restore) begin
+            restore_req_reg[die] <= issue_all_planes ? {RRM_PLANES{1'b0}} :
+                (restore_req_reg[die] & ~({{(RRM_PLANES - 1) {1'b0}}, 1'b1} << issue_plane));
           end
           if (command_restore && (command_die == die)) begin
-            restore_req_reg[die] <= 1'b1;
+            restore_req_reg[die] <= restore_req_reg[die] | (cfg_plane_independent ?
+                ~plane_zero[die*RRM_PLANES+:RRM_PLANES] : {{(RRM_PLANES - 1) {1'b0}}, 1'b1});
+          end
+          if (issue_op_hit) begin
+            record_all_reg[die] <= issue_all_planes;
           end
 
           // Step position
@@ -670,7 +730,8 @@ module rrm_die_state #(
           end
 
           // Host burst
-          if (pick_hit && (pick_new_select[die] || pick_drain_select[die])) begin
+          if (pick_hit && (pick_new_select[die] || pick_take_select[die] ||
+                           pick_drain_select[die])) begin
             if (pick_bg_select[die] || !bg_valid[die]) begin
               burst_reg[die] <= {`RRM_HOST_BURST_W{1'b0}};
             end else if (burst_reg[die] != {`RRM_HOST_BURST_W{1'b1}}) begin
@@ -686,15 +747,16 @@ module rrm_die_state #(
           own_ctx_reg[die] <= die_head[die*RRM_CTX_W+:RRM_CTX_W];
         end
         if (issue_op_hit) begin
-          own_gen_reg[die]     <= issue_gen;
-          own_step_reg[die]    <= issue_step;
-          own_soft_reg[die]    <= issue_soft;
-          own_mask_reg[die]    <= issue_mask;
-          own_senses_reg[die]  <= issue_senses;
-          record_ctx_reg[die]  <= issue_restore ? RRM_CTX_NONE : issue_ctx;
-          record_gen_reg[die]  <= issue_restore ? {RRM_GEN_W{1'b0}} : issue_gen;
-          record_type_reg[die] <= issue_type;
-          set_mask_reg[die]    <= issue_set_mask;
+          own_gen_reg[die]      <= issue_gen;
+          own_step_reg[die]     <= issue_step;
+          own_soft_reg[die]     <= issue_soft;
+          own_mask_reg[die]     <= issue_mask;
+          own_senses_reg[die]   <= issue_senses;
+          record_ctx_reg[die]   <= issue_restore ? RRM_CTX_NONE : issue_ctx;
+          record_gen_reg[die]   <= issue_restore ? {RRM_GEN_W{1'b0}} : issue_gen;
+          record_type_reg[die]  <= issue_type;
+          set_mask_reg[die]     <= issue_set_mask;
+          record_plane_reg[die] <= issue_plane;
         end
         if (issue_op_hit && (issue_type == RRM_OP_DATA_OUT)) begin
           own_deadline_reg[die] <= issue_deadline;

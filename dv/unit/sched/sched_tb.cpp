@@ -26,7 +26,7 @@ namespace {
 // ENCODINGS FROM THE SHARED DEFINITIONS
 constexpr int kLevels = 15;
 constexpr int kCtxNone = 0x1FF;
-enum OpType { OP_SET = 0, OP_READ = 1, OP_SENSE = 2, OP_DATA_OUT = 3, OP_RESTORE = 4 };
+enum OpType { OP_SET = 0, OP_READ = 1, OP_SENSE = 2, OP_DATA_OUT = 3, OP_RESTORE = 4, OP_PLANE_READ = 5 };
 enum StepResult { SR_DONE = 0, SR_TIMEOUT = 1, SR_ERROR = 2, SR_TAINTED = 3, SR_REMOVED = 4, SR_NOT_QUEUED = 5 };
 enum DieCmd { CMD_INVALIDATE = 1, CMD_RESTORE = 2, CMD_RELEASE = 3 };
 constexpr uint16_t kLevelMapAddr = 0x5040;
@@ -34,9 +34,12 @@ constexpr int kDies = TB_DIE_COUNT;
 constexpr int kContexts = TB_CTX_TOTAL;
 constexpr int kUsecPeriod = 4;
 constexpr int kChannels = 4;
+constexpr int kPlanes = 4;
+constexpr int kSlots = 128;
+constexpr int kMembers = 4;
 
 const char* op_name(int type) {
-  static const char* names[] = {"SET", "READ", "SENSE", "DATA_OUT", "RESTORE", "?", "?", "?"};
+  static const char* names[] = {"SET", "READ", "SENSE", "DATA_OUT", "RESTORE", "PLANE_READ", "?", "?"};
   return names[type & 7];
 }
 
@@ -132,11 +135,16 @@ struct Job {
   bool data_out = false;
   int deadline = 0;
   bool expect_removed = false;
+  int plane = 0;
+  int slot = -1;  // group slot while the first step is a group member's
+  int place = 0;
+  uint64_t first_opq_cycle = 0;
 };
 
 struct Op {
   uint64_t cycle;
-  int die, type, ctx, gen, seq, step, pt, bank, mask, syn, soft, slot, slot_gen, sense, deadline;
+  int die, type, ctx, gen, seq, step, pt, bank, mask, syn, soft, slot, slot_gen, sense, deadline, plane;
+  uint64_t decided;  // the issue cycle, a cycle before the request first showed
   Offsets offsets;
 };
 
@@ -148,7 +156,9 @@ struct PendingStatus {
 };
 
 struct Die {
-  Offsets real;
+  Offsets real[kPlanes];
+  std::vector<int> noted;  // members whose PLANE_READ the die holds for the next READ
+  uint64_t reset_cycle = 0;  // ops decided before this cycle reached the die before its reset
   bool busy = false;
   Op out{};
   int last_seq = 0;
@@ -156,7 +166,7 @@ struct Die {
   bool withheld = false;
   bool out_of_service = false;
   uint64_t service_cycle = 0;
-  bool restore_allowed = false;
+  int restore_allowed = 0;  // planes a DIE_CMD restore may still restore
   bool reset_pending = false;  // die reset, block not told yet
 };
 
@@ -172,6 +182,16 @@ struct StatusBeat {
   Op op;
   int result;
   bool corrupt;
+};
+
+// A group as intake formed it: the tb decides membership and closes it.
+struct Group {
+  bool used = false;
+  bool closed = false;
+  bool freed = false;
+  int die = 0;
+  std::vector<int> members;  // contexts in order of arrival
+  uint64_t close_cycle = 0;
 };
 
 struct Stats {
@@ -194,7 +214,9 @@ class Env {
     dut_ = new Vrrm_die_sched;
     for (int i = 0; i < kContexts; ++i) free_ctx_.push_back(i);
     for (int die = 0; die < kDies; ++die)
-      for (int i = 0; i < kLevels; ++i) dies_[die].real.level[i] = rand_range(-60, 60);
+      for (int plane = 0; plane < kPlanes; ++plane)
+        for (int i = 0; i < kLevels; ++i) dies_[die].real[plane].level[i] = rand_range(-60, 60);
+    for (int slot = kSlots - 1; slot >= 0; --slot) free_slots_.push_back(slot);
     for (int bank = 0; bank < 2; ++bank)
       for (int i = 0; i < kLevels; ++i) level_pt_[bank][i] = (i + bank) % 4;
   }
@@ -228,6 +250,10 @@ class Env {
   int force_bank = -1;
   int active_bank = 0;
   int cmd_drain = 0;
+  bool cfg_plane_independent = false;
+  int fail_type = -1;      // the next op of this type on fail_die fails
+  int withhold_type = -1;  // the next op of this type on fail_die loses its status
+  int fail_die = -1;
   std::vector<int> held_dies;
 
   // Results
@@ -250,6 +276,9 @@ class Env {
   int first_run = 0;
   int first_run_max = 0;
   uint64_t cycle = 0;
+  Group groups[kSlots];
+  std::vector<std::pair<uint64_t, int>> free_log;  // cycle, slot
+  int count_plane_ops = 0;
 
   Vrrm_die_sched* dut() { return dut_; }
 
@@ -313,10 +342,14 @@ class Env {
     opq_held_ = false;
     opq_first_usec_ = 0;
     for (int die = 0; die < kDies; ++die) {
-      Offsets real = dies_[die].real;
+      Die kept = dies_[die];
       dies_[die] = Die();
-      dies_[die].real = real;
+      for (int plane = 0; plane < kPlanes; ++plane) dies_[die].real[plane] = kept.real[plane];
     }
+    for (int slot = 0; slot < kSlots; ++slot) groups[slot] = Group();
+    free_slots_.clear();
+    for (int slot = kSlots - 1; slot >= 0; --slot) free_slots_.push_back(slot);
+    close_queue_.clear();
     Vrrm_die_sched* d = dut_;
     clear_inputs();
     d->rst_n = 0;
@@ -372,7 +405,7 @@ class Env {
 
   // Start a job: the request is accepted when first_room is high, as the jobs unit does.
   int start_job(int die, bool host, int pt, const Offsets& offsets, int mask, bool measure = false,
-                int want_ctx = -1) {
+                int want_ctx = -1, int plane = 0, int slot = -1, int place = 0, bool close = false) {
     if (free_ctx_.empty()) return -1;
     Request request;
     request.ctx = free_ctx_.front();
@@ -391,6 +424,10 @@ class Env {
     request.bank = (force_bank >= 0) ? (force_bank != 0) : chance(50);
     request.offsets = first_read_offsets(offsets, request.bank, pt);
     request.measure = measure;
+    request.plane = plane;
+    request.slot = slot;
+    request.place = place;
+    request.close = close;
     Job& job = jobs_[request.ctx];
     job = Job();
     job.live = true;
@@ -404,9 +441,60 @@ class Env {
     job.step.offsets = request.offsets;
     job.step.mask = mask;
     job.measure = measure;
+    job.plane = plane;
+    job.slot = slot;
+    job.place = place;
+    if (slot >= 0) {
+      Group& group = groups[slot];
+      group.die = die;
+      group.members.push_back(request.ctx);
+    }
     requests_.push_back(request);
     return request.ctx;
   }
+
+  // A packet of reads of one page on several planes, one request per cycle as the
+  // jobs unit takes them. Intake's part: the first read takes a free slot, each
+  // later read joins, and the last one closes the group unless the test closes it.
+  std::vector<int> start_packet(int die, bool host, int pt, const std::vector<int>& planes,
+                                const std::vector<Offsets>& offsets, int mask, bool close = true,
+                                bool measure = false) {
+    std::vector<int> ctxs;
+    if (free_slots_.empty() || free_ctx_.size() < planes.size()) return ctxs;
+    int slot = free_slots_.back();
+    free_slots_.pop_back();
+    groups[slot] = Group();
+    groups[slot].used = true;
+    int saved_bank = force_bank;
+    if (force_bank < 0) force_bank = chance(50);
+    for (size_t i = 0; i < planes.size(); ++i) {
+      bool last = i + 1 == planes.size();
+      int ctx = start_job(die, host, pt, offsets[i], mask, measure, -1, planes[i], slot, static_cast<int>(i),
+                          close && last);
+      ctxs.push_back(ctx);
+    }
+    force_bank = saved_bank;
+    return ctxs;
+  }
+  int slot_of(int ctx) const { return jobs_[ctx].slot; }
+  // A later read of an open packet joins its group, with the first member's page.
+  int join_packet(int slot, int plane, const Offsets& offsets, bool close) {
+    Group& group = groups[slot];
+    if (group.members.empty()) return -1;
+    const Job& first = jobs_[group.members.front()];
+    int saved_bank = force_bank;
+    force_bank = first.bank;
+    int ctx = start_job(group.die, first.step.host, first.step.pt, offsets, first.step.mask, false, -1, plane, slot,
+                        static_cast<int>(group.members.size()), close);
+    force_bank = saved_bank;
+    return ctx;
+  }
+  // Intake closes a group by its gap: the pulse comes after the last member's result.
+  void close_group(int slot) { close_queue_.push_back({cycle, slot}); }
+  bool slot_free(int slot) const {
+    return std::find(free_slots_.begin(), free_slots_.end(), slot) != free_slots_.end();
+  }
+  void set_plane_offsets(int die, int plane, const Offsets& offsets) { dies_[die].real[plane] = offsets; }
 
   // Policy step through step_
   void submit_step(int ctx, const Step& step) {
@@ -431,6 +519,7 @@ class Env {
     job.data_out = false;
     job.deadline = 0;
     job.expect_removed = false;
+    job.slot = -1;
     // A removal that found no step of the job waits for this one.
     if (rm_deferred_[ctx]) {
       rm_deferred_[ctx] = false;
@@ -465,11 +554,31 @@ class Env {
   }
 
   void remove_job(int ctx) { rm_queue_.push_back(ctx); }
+  // An op error or a lost status of a group step ends every member still in it.
+  void mark_group(int ctx, bool Job::*flag) {
+    const Job& owner = jobs_[ctx];
+    if (owner.slot < 0 || owner.step.num != 0) {
+      jobs_[ctx].*flag = true;
+      return;
+    }
+    for (int member : groups[owner.slot].members) {
+      Job& job = jobs_[member];
+      if (job.live && job.step_open && job.slot == owner.slot && job.step.num == 0 && job.step.die == owner.step.die)
+        job.*flag = true;
+    }
+  }
   // Firmware resets the die now and writes die-invalidate later. Until then the
   // status of every op that runs on the die is held, as the ordering rule requires.
   void die_reset(int die) {
-    for (int i = 0; i < kLevels; ++i) dies_[die].real.level[i] = rand_range(-64, 63);
+    scramble(die);
     dies_[die].reset_pending = true;
+  }
+  // Firmware reset the die: its offsets change and it forgets the PLANE_READs it noted.
+  void scramble(int die) {
+    dies_[die].noted.clear();
+    dies_[die].reset_cycle = cycle + 1;
+    for (int plane = 0; plane < kPlanes; ++plane)
+      for (int i = 0; i < kLevels; ++i) dies_[die].real[plane].level[i] = rand_range(-64, 63);
   }
   // The op's status races the timeout, so either end of the step is legal.
   void accept_timeout(int ctx) { jobs_[ctx].withheld = true; }
@@ -483,6 +592,7 @@ class Env {
     state.service_cycle = cycle;
     state.busy = false;
     state.withheld = false;
+    state.noted.clear();
     for (auto it = withheld_.begin(); it != withheld_.end();)
       if (it->op.die == die) it = withheld_.erase(it);
       else ++it;
@@ -552,6 +662,10 @@ class Env {
     int ctx, die, pt, mask;
     bool host, bank, measure;
     Offsets offsets;
+    int plane = 0;
+    int slot = -1;
+    int place = 0;
+    bool close = false;
   };
   struct Inflight {
     uint64_t cycle;
@@ -582,7 +696,12 @@ class Env {
   uint64_t usec_ = 0;
   bool opq_held_ = false;
   uint64_t opq_first_usec_ = 0;
+  uint64_t opq_first_cycle_ = 0;
   int first_serial_ = 0;
+  // A debugging aid: SCHED_TRACE_DIE names a die whose ops and statuses are printed.
+  int trace_die_ = std::getenv("SCHED_TRACE_DIE") ? std::atoi(std::getenv("SCHED_TRACE_DIE")) : -1;
+  std::vector<int> free_slots_;
+  std::deque<std::pair<uint64_t, int>> close_queue_;
 
   void clear_inputs() {
     Vrrm_die_sched* d = dut_;
@@ -598,6 +717,8 @@ class Env {
     d->die_cmd_valid = 0;
     d->tbl_wr_valid = 0;
     d->usec_tick = 0;
+    d->result_grp = 0;
+    d->grp_close_valid = 0;
   }
 
   void tick() {
@@ -620,6 +741,7 @@ class Env {
     d->cfg_auto_restore = cfg_auto_restore;
     d->active_bank = active_bank;
     d->cmd_drain = cmd_drain;
+    d->cfg_plane_independent = cfg_plane_independent;
     d->usec_tick = (cycle % kUsecPeriod) == 0;
     if (d->usec_tick) usec_ = (usec_ + 1) & 0xFFFFF;
     d->usec_now = static_cast<uint32_t>(usec_);
@@ -644,6 +766,8 @@ void Env::drive_request_side() {
   d->desc_wr_valid = 0;
   d->result_valid = 0;
   d->first_valid = 0;
+  d->result_grp = 0;
+  d->grp_close_valid = 0;
   // Between first reads the port carries a value no job uses.
   d->first_ctx = static_cast<uint32_t>(cycle % kContexts);
   uint32_t idle_words[4] = {};
@@ -656,6 +780,7 @@ void Env::drive_request_side() {
       d->desc_wr_ctx = r.ctx;
       uint32_t words[4] = {};
       put_bits(words, 0, 7, static_cast<uint64_t>(r.die));
+      put_bits(words, 7, 2, static_cast<uint64_t>(r.plane));
       put_bits(words, 42, 1, r.bank);
       for (int i = 0; i < 4; ++i) d->desc_wr_data[i] = words[i];
     }
@@ -670,6 +795,16 @@ void Env::drive_request_side() {
       d->result_hit = 1;
       d->result_conf = 0;
       d->result_blkgen = 0;
+      d->result_grp = r.slot >= 0;
+      d->result_grp_slot = r.slot >= 0 ? r.slot : 0;
+      d->result_grp_place = r.place;
+      // The close comes with the closing member's result, after its result is taken.
+      if (r.slot >= 0 && r.close) {
+        d->grp_close_valid = 1;
+        d->grp_close_slot = r.slot;
+        groups[r.slot].closed = true;
+        groups[r.slot].close_cycle = cycle;
+      }
       jobs_[r.ctx].result_cycle = cycle;
       jobs_[r.ctx].fresh = true;
       for (int other = 0; other < kContexts; ++other)
@@ -686,6 +821,20 @@ void Env::drive_request_side() {
     }
   }
   while (!inflight_.empty() && inflight_.front().cycle + 4 <= cycle) inflight_.pop_front();
+  // A close without a member of its own, never in the cycle of another close
+  if (!d->grp_close_valid && !close_queue_.empty() && close_queue_.front().first <= cycle) {
+    int slot = close_queue_.front().second;
+    bool pending = false;
+    for (const auto& flight : inflight_) pending = pending || flight.request.slot == slot;
+    for (const auto& request : requests_) pending = pending || request.slot == slot;
+    if (!pending) {
+      close_queue_.pop_front();
+      d->grp_close_valid = 1;
+      d->grp_close_slot = slot;
+      groups[slot].closed = true;
+      groups[slot].close_cycle = cycle;
+    }
+  }
 }
 
 void Env::drive_policy_side() {
@@ -759,15 +908,15 @@ void Env::drive_channel_side() {
     d->die_cmd_die = command.first;
     d->die_cmd_op = command.second;
     Die& die = dies_[command.first];
+    if (command.first == trace_die_)
+      std::printf("  trace %llu: command %d\n", static_cast<unsigned long long>(cycle), command.second);
     if (command.second == CMD_INVALIDATE) {
-      if (!die.reset_pending) {
-        for (int i = 0; i < kLevels; ++i) die.real.level[i] = rand_range(-64, 63);
-      }
+      if (!die.reset_pending) scramble(command.first);
       die.reset_pending = false;
       for (int ctx = 0; ctx < kContexts; ++ctx)
         if (jobs_[ctx].live && jobs_[ctx].step_open && jobs_[ctx].step.die == command.first) jobs_[ctx].invalidated = true;
     } else if (command.second == CMD_RESTORE) {
-      die.restore_allowed = true;
+      die.restore_allowed |= cfg_plane_independent ? 0xF : 0x1;
     } else if (command.second == CMD_RELEASE) {
       model_release(command.first);
     }
@@ -820,6 +969,9 @@ void Env::drive_channel_side() {
     uint32_t words[4] = {low, check, 0, 0};
     for (int i = 0; i < 4; ++i) d->s_opst_tdata[i] = words[i];
     status_log.push_back({cycle, status.op, status.result, status.corrupt});
+    if (status.op.die == trace_die_)
+      std::printf("  trace %llu: status %s ctx %d result %d corrupt %d\n", static_cast<unsigned long long>(cycle),
+                  op_name(status.op.type), status.op.ctx, status.result, status.corrupt);
     if (!from_raw) execute_status(status);
   }
 }
@@ -829,21 +981,27 @@ void Env::execute_status(PendingStatus& status) {
   const Op& op = status.op;
   Die& die = dies_[op.die];
   bool late = status.due == 0 ? false : die.withheld && die.out_of_service;
-  if (op.type == OP_SET && status.result == 0) {
-    int mask = level_mask(op.bank, op.pt);
-    for (int i = 0; i < kLevels; ++i)
-      if (mask & (1 << i)) die.real.level[i] = op.offsets.level[i];
-  } else if (op.type == OP_SET) {
-    for (int i = 0; i < kLevels; ++i) die.real.level[i] = rand_range(-64, 63);
-  } else if (op.type == OP_RESTORE && status.result == 0) {
-    for (int i = 0; i < kLevels; ++i) die.real.level[i] = 0;
+  // Per-plane mode writes the op's plane, die-wide mode every plane.
+  for (int plane = 0; plane < kPlanes; ++plane) {
+    if (cfg_plane_independent && plane != op.plane) continue;
+    if (op.type == OP_SET && status.result == 0) {
+      int mask = level_mask(op.bank, op.pt);
+      for (int i = 0; i < kLevels; ++i)
+        if (mask & (1 << i)) die.real[plane].level[i] = op.offsets.level[i];
+    } else if (op.type == OP_SET) {
+      for (int i = 0; i < kLevels; ++i) die.real[plane].level[i] = rand_range(-64, 63);
+    } else if (op.type == OP_RESTORE && status.result == 0) {
+      for (int i = 0; i < kLevels; ++i) die.real[plane].level[i] = 0;
+    }
   }
+  // A failed or lost op drops what the die had noted for its READ.
+  if (status.result != 0 || status.corrupt) die.noted.clear();
   if (status.corrupt) {
     // Dropped by the scheduler: the op will time out.
     die.withheld = true;
     die.out_of_service = true;
     ++expect_corrupt;
-    if (op.ctx != kCtxNone && jobs_[op.ctx].live && jobs_[op.ctx].gen == op.gen) jobs_[op.ctx].withheld = true;
+    if (op.ctx != kCtxNone && jobs_[op.ctx].live && jobs_[op.ctx].gen == op.gen) mark_group(op.ctx, &Job::withheld);
     PendingStatus again = status;
     again.corrupt = false;
     again.due = safe_late_cycle(cycle);
@@ -852,6 +1010,7 @@ void Env::execute_status(PendingStatus& status) {
   }
   if (late) {
     // Late status of a timed-out op: consumed, die back in service
+    die.noted.clear();
     die.withheld = false;
     die.out_of_service = false;
     die.busy = false;
@@ -867,7 +1026,7 @@ void Env::execute_status(PendingStatus& status) {
   if (!job.live || job.gen != op.gen) return;
   job.op_out = false;
   if (status.result != 0) {
-    job.fail_sent = true;
+    mark_group(op.ctx, &Job::fail_sent);
     ++expect_error;
     return;
   }
@@ -875,11 +1034,27 @@ void Env::execute_status(PendingStatus& status) {
   switch (op.type) {
     case OP_SET:
       break;
+    case OP_PLANE_READ:      // An op decided in the cycle of a die-invalidate or earlier belongs to the
+      // die before its reset. The interface leaves open what a reset die does
+      // with a PLANE_READ that reaches it later, and this bench drops it.
+      if (op.decided >= die.reset_cycle) die.noted.push_back(op.ctx);
+      job.phase = 2;
+      break;
     case OP_READ:
     case OP_SENSE: {
+      // The READ reads every noted plane at that plane's offsets.
+      for (int noted : die.noted) {
+        Job& member = jobs_[noted];
+        int member_mask = level_mask(member.bank, member.step.pt);
+        for (int i = 0; i < kLevels; ++i)
+          if ((member_mask & (1 << i)) && die.real[member.plane].level[i] != member.step.offsets.level[i])
+            member.bad_read = true;
+        member.phase = 1;
+      }
+      die.noted.clear();
       int mask = level_mask(job.bank, job.step.pt);
       for (int i = 0; i < kLevels; ++i)
-        if ((mask & (1 << i)) && die.real.level[i] != job.step.offsets.level[i]) job.bad_read = true;
+        if ((mask & (1 << i)) && die.real[job.plane].level[i] != job.step.offsets.level[i]) job.bad_read = true;
       job.phase = 1;
       if (op.type == OP_SENSE) {
         int first = -1;
@@ -936,8 +1111,19 @@ void Env::check_access(const Op& op, Job& job) {
     error(text);
     return;
   }
+  if (op.plane != job.plane) {
+    std::snprintf(text, sizeof(text), "op %s ctx %d names plane %d, its request plane %d", op_name(op.type), op.ctx,
+                  op.plane, job.plane);
+    error(text);
+  }
+  if (job.phase == 2) {
+    std::snprintf(text, sizeof(text), "op %s ctx %d while its PLANE_READ waits for the READ", op_name(op.type), op.ctx);
+    error(text);
+    return;
+  }
   if (job.phase == 0) {
     if (op.type == OP_SET) return;
+    if (op.type == OP_PLANE_READ && job.slot >= 0 && step.num == 0) return;
     int expected = step.soft ? OP_SENSE : OP_READ;
     if (op.type != expected || (step.soft && op.sense != job.sense)) {
       std::snprintf(text, sizeof(text), "ctx %d expected SET or %s(sense %d), got %s(sense %d)", op.ctx, op_name(expected),
@@ -978,8 +1164,10 @@ void Env::observe_opq() {
   Vrrm_die_sched* d = dut_;
   if (d->opq_valid && !opq_held_) {
     opq_first_usec_ = usec_;
+    opq_first_cycle_ = cycle;
     // First cycle of a request: latency of a measured first op
     int ctx = d->opq_ctx;
+    if (ctx < kContexts && jobs_[ctx].live && jobs_[ctx].first_opq_cycle == 0) jobs_[ctx].first_opq_cycle = cycle;
     if (ctx < kContexts && jobs_[ctx].live && jobs_[ctx].measure && !jobs_[ctx].first_op_seen && jobs_[ctx].step.num == 0) {
       jobs_[ctx].first_op_seen = true;
       latencies.push_back(static_cast<int>(cycle - jobs_[ctx].result_cycle));
@@ -1007,10 +1195,15 @@ void Env::observe_opq() {
   op.slot_gen = d->opq_slot_gen;
   op.sense = d->opq_sense;
   op.deadline = d->opq_deadline;
+  op.plane = d->opq_plane;
+  op.decided = opq_first_cycle_ - 1;
   uint32_t words[4];
   for (int i = 0; i < 4; ++i) words[i] = d->opq_offsets[i];
   op.offsets = unpack_offsets(words);
   op_log.push_back(op);
+  if (op.die == trace_die_)
+    std::printf("  trace %llu: op %s ctx %d gen %d plane %d seq %d\n", static_cast<unsigned long long>(cycle),
+                op_name(op.type), op.ctx, op.gen, op.plane, op.seq);
 
   char text[200];
   if (op.die >= kDies) {
@@ -1042,6 +1235,20 @@ void Env::observe_opq() {
     error(text);
   }
   die.last_seq = op.seq;
+  // No SET_OFFSETS between a PLANE_READ and its READ, and one PLANE_READ per plane.
+  if (!die.noted.empty() && (op.type == OP_SET || op.type == OP_RESTORE || op.type == OP_SENSE ||
+                             op.type == OP_DATA_OUT)) {
+    std::snprintf(text, sizeof(text), "die %d got %s between a PLANE_READ and its READ", op.die, op_name(op.type));
+    error(text);
+  }
+  if (op.type == OP_PLANE_READ || op.type == OP_READ) {
+    for (int noted : die.noted)
+      if (jobs_[noted].plane == op.plane) {
+        std::snprintf(text, sizeof(text), "die %d: %s on plane %d already noted", op.die, op_name(op.type), op.plane);
+        error(text);
+      }
+  }
+  if (op.type == OP_RESTORE && !cfg_plane_independent && op.plane != 0) error("die-wide RESTORE names a plane");
   die.busy = true;
   die.out = op;
   die.continue_since = 0;
@@ -1057,8 +1264,8 @@ void Env::observe_opq() {
 
   if (op.type == OP_RESTORE) {
     if (op.ctx != kCtxNone) error("RESTORE with a context");
-    if (!die.restore_allowed && !cfg_auto_restore) error("RESTORE without a request");
-    die.restore_allowed = false;
+    if (!((die.restore_allowed >> op.plane) & 1) && !cfg_auto_restore) error("RESTORE without a request");
+    die.restore_allowed &= cfg_plane_independent ? ~(1 << op.plane) : 0;
   } else {
     if (op.ctx >= kContexts || !jobs_[op.ctx].live || jobs_[op.ctx].gen != op.gen || !jobs_[op.ctx].step_open ||
         jobs_[op.ctx].step.die != op.die || jobs_[op.ctx].op_out) {
@@ -1081,16 +1288,24 @@ void Env::observe_opq() {
   op_sent_.push_back({cycle + static_cast<uint64_t>(rand_range(1, 3)), op.die});
   PendingStatus status{cycle + static_cast<uint64_t>(rand_range(status_min, status_max)), op, 0, false};
   bool stuck = (op.die % kChannels) == stuck_channel;
-  if (stuck || chance(withhold_pct)) {
+  bool withhold_now = op.type == withhold_type && op.die == fail_die;
+  if (withhold_now) withhold_type = -1;
+  if (stuck || withhold_now || chance(withhold_pct)) {
     die.withheld = true;
     die.out_of_service = true;
-    if (op.ctx != kCtxNone) jobs_[op.ctx].withheld = true;
+    if (op.ctx != kCtxNone) mark_group(op.ctx, &Job::withheld);
     status.due = stuck ? ~0ull : safe_late_cycle(cycle + 3);
     withheld_.push_back(status);
     return;
   }
-  if (chance(fail_pct)) status.result = 1;
-  else if (chance(corrupt_pct)) status.corrupt = true;
+  if (op.type == fail_type && op.die == fail_die) {
+    status.result = 1;
+    fail_type = -1;
+  } else if (chance(fail_pct)) {
+    status.result = 1;
+  } else if (chance(corrupt_pct)) {
+    status.corrupt = true;
+  }
   statuses_.push_back(status);
   if (chance(stale_pct)) {
     PendingStatus stale = status;
@@ -1113,6 +1328,9 @@ void Env::observe_sev() {
   bool data_out = d->sev_data_out;
   int deadline = d->sev_deadline;
   events.push_back({ctx, result});
+  if (ctx < kContexts && jobs_[ctx].step.die == trace_die_)
+    std::printf("  trace %llu: event %d ctx %d issued %d data_out %d\n", static_cast<unsigned long long>(cycle), result,
+                ctx, issued, data_out);
   event_log.push_back({ctx, result, step, issued, data_out, deadline, cycle});
   char text[200];
   if (result == SR_NOT_QUEUED || result == SR_REMOVED) {
@@ -1253,6 +1471,22 @@ void Env::step_cycle() {
   count_corrupt += d->cnt_corrupt_status;
   count_timeout += d->cnt_op_timeout;
   count_error += d->cnt_op_error;
+  count_plane_ops += d->cnt_plane_ops;
+  // Group slots come back once closed, and only once.
+  if (d->grp_free_valid) {
+    int slot = d->grp_free_slot;
+    Group& group = groups[slot];
+    free_log.push_back({cycle, slot});
+    char text[120];
+    if (!group.used || !group.closed || group.freed) {
+      std::snprintf(text, sizeof(text), "slot %d freed while used %d closed %d freed %d", slot, group.used, group.closed,
+                    group.freed);
+      error(text);
+    } else {
+      group.freed = true;
+      free_slots_.push_back(slot);
+    }
+  }
 
   // Steps that waited on a die out of service may end in OP_TIMEOUT
   for (int ctx = 0; ctx < kContexts; ++ctx)
@@ -3328,8 +3562,11 @@ void test_first_read_behind_aged_steps() {
 
 }  // namespace
 
+#include "sched_plane_tests.h"
+
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
+  std::setvbuf(stdout, nullptr, _IOLBF, 0);
   test_latency_idle();
   test_back_to_back_hits();
   test_host_burst();
@@ -3377,6 +3614,7 @@ int main(int argc, char** argv) {
   test_first_read_behind_aged_steps();
   test_random(101);
   test_random(202);
+  run_plane_tests();
   std::printf("%d passed, %d failed\n", g_stats.passed, g_stats.failed);
   return g_stats.failed ? 1 : 0;
 }
