@@ -33,8 +33,6 @@ These run in CI and report ``KNOWN FAIL`` without failing the run.
      - the short run of the search that stops at the first pass, kept as it was. Of 24 valley-run jobs only one reads an estimate (8 of 8 levels within 2 steps), short of the 12 searches the run needs, because the others pass at a steering read or a probe. The accuracy target is measured on searches read to their estimate (``valley_accuracy`` and its short run ``valley_accuracy_whole_short``, both met)
    * - ``warm_cache_profile_short:1`` (build without soft read and XOR)
      - 87.5% (63 of 72 reads) at ``r`` = 5 against 90%, with interpolation and edge extrapolation enabled (``INTERP_CFG`` 0x203). It reaches 98.6% and 90.3% at ``r`` = 1 and 3. The long run ``warm_cache_profile`` (``make measure``), which measures the target over 1,024 reads per setting, meets it at every setting, and the short run gave the same 87.5% at ``r`` = 5 with interpolation alone, so two more first-read passes among the 72 reads would meet it
-   * - ``recovery_short:1`` (build without soft read and XOR)
-     - 98.44% (63 of 64 codewords) against 99.5%. The lost codeword is on a TSB page whose estimate puts level 14 at -64, and the measurement firmware's TSB SET_OFFSETS template carries 7-bit sign and magnitude, so the level reaches the die as -63 (see the weaknesses). On the channel model alone that codeword decodes in 4 of 20 reads at -63 and in 12 of 20 at -64. The test passed before the search with steering, and the long run ``recovery`` meets the target
 
 Weaknesses
 ----------
@@ -60,7 +58,6 @@ Weaknesses
 - ``rtl/lib/rrm_ram_1r1w_macro.v`` is built only for synthesis (``RRM_USE_MACROS``), so it is not measured by coverage.
 - Verilator counts 46 line points of split combinational blocks only at time zero, so after the counts are cleared at reset coverage cannot measure them. ``dv/coverage/time_zero.py`` finds them in each build's generated code, and the report leaves them out of the figures and lists them.
 - A search after a saturated ladder starts at the job's last table step. This relies on firmware ordering each page type's retry steps by growing shift, as the interface requires, and the block does not check it. On the channel model alone, with no decode lost, the new start is not better than the old one: the search study (``test_valley_study``) lands 358 and 356 of 360 levels within 2 steps at retention settings 3 and 5 with it, and 359 and 358 with the old start. The rule was made for the case of the design review in which a decode timeout left the old start's fit base off the steering line.
-- The measurement firmware's TSB SET_OFFSETS template carries a level in 7-bit sign and magnitude, so a level at -64, inside the legal range of -64 to +63, reaches the die as -63. This is the cause of the ``recovery_short`` failure above.
 - Every sense-wait timeout of a soft step now drains for the drain span plus 2 µs after the release, also when no slot was read out. A job stopped in its soft step, or whose soft step drains, can take one more drain span and 5 µs beyond the completion bound, as the interface states.
 - The grant of soft slots is not seen at the ports, so the top-level harness checks a job's sense count against every value of ``SOFT_CFG.senses`` in force from the end of its hard ladder to its first SENSE. In ``soft_senses_write`` most jobs see more than one value in that span, and a write between a grant and its die step is placed by timing only. The soft unit tests and the policy unit tests check the grant's count exactly, each on its own side.
 - The harness's cache model replays the possible contents of a set, and stops with an error past 1,024 of them. A soak of new seeds met that limit once in 1,500 runs (``random:1017``, build without soft read and XOR), where no lookup or completion had disagreed with the model. The suite's seeds stay below it.
@@ -78,7 +75,7 @@ Weaknesses
 - The scheduler's proof of the first-read offsets compares one freely chosen level per run, at 2 dies and 2 contexts. The scheduler checker compares all 15 levels in simulation.
 - The harness does not model the rule that a clean-up meeting another one still waiting is dropped, and it replays the zone's and the neighbour's sets of a lookup apart, which may accept slightly more than the ports allow. It does not check ``COUNTER 10``, because it does not predict the update pipeline's parity events.
 - A lookup that races an update of the neighbour's set, and a parity error in the neighbour's set on a zone miss, are checked by the cache unit test and the harness's random traffic, not by a directed top-level test.
-- XOR member reads interpolate like any read, but the harness does not check the offsets of their reads, as it did not before.
+- The reference model checks the reads of an XOR member only when the member's zone's and neighbour's sets did not change between the end of its owner's hard ladder and the member's first op, and no earlier member read had its key, because the ports do not show a member's intake and the model does not follow the cache updates of member reads. ``temp_xor_members`` checks all 12 of its members and the other soft and XOR runs all of theirs but two of ``xor_erase``, whose block is erased during recovery. No test invalidates a member's die, and a test that did would have to tell the model (``onMemberTaint``).
 - The health unit's test of a full neighbour staging buffer checks the order, the first 32 kept and the loss count, not exactly which events are lost.
 - The history cache's first-read stage is the worst path of the full design on the synthesis estimate (1.2 ps to spare, see Targets). The weight's gate by the neighbour's checks fans out to every multiplier, and a version that gated the sum instead came out 38 ps worse in the cache's own synthesis, so it was not kept.
 - The cache keeps its own copy of both banks' level maps for the clamp (``rrm_lmap``, the module the valley tracker also uses), beside the policy's own copy. The copy resets to page type 0 with the range 0 to 0, so before firmware loads the level map after a reset a first read of page type 0 reads zero and is never a prediction clamp. The interface leaves table contents undefined after reset, so only the cache unit test (``level_map_reset``) checks this.
@@ -95,6 +92,4 @@ Weaknesses
 - The history cache's coefficient products start at the ``lookup_temp_delta`` port. The cache's own synthesis estimated 25.1 ps to spare on that stage and missed by 492.6 ps unbuffered, and its layout met it by 567.6 ps. The path from intake's register into the cache is timed only by full synthesis.
 - The job unit's proof does not cover the temperature path (``lookup_temp_delta`` is not read in its harness), and the ``TEMP_CFG`` stages are asserted in simulation only (``a_temp_committed_three_cycles``).
 - The channel model moves each state's mean linearly with temperature and leaves the sigmas as they are. The coefficients ``k_L`` come from the same model, so the ``warm_cache_temp`` figure measures the design with coefficients that fit the channel to within their rounding (up to about 1 step on levels 0 and 14 over the run's 60-degree swing), not with coefficients from a real characterization. Each die sits at one temperature while it warms and at another while it is measured, so no run changes a die's temperature while its reads are in flight, apart from the ``temp_writes`` test.
-- No top-level test repeats a compensated first read after a die-invalidate, and the harness does not check the terms of XOR member reads, whose intake the ports do not show. The job unit tests check member sampling (``temp_member_requests``).
-- ``registers_soft`` does not read ``TEMP_CFG`` or ``DIE_TEMP``, though its row in the test plan speaks of every register. ``registers`` checks both.
 - An update of a job with a term carries ``v - c`` on every level, also on the levels outside the job's page type, which the cache's merge ignores. The policy's cover points ``temp_defaults_term`` and ``temp_update_term`` look for a non-zero term on any of the 15 levels, not only on the page type's.
