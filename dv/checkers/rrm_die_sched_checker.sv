@@ -250,7 +250,7 @@ module rrm_die_sched_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       opq_valid && !opq_ready |=> opq_valid &&
       $stable(
-      {opq_ctx, opq_gen, opq_seq, opq_type, opq_die, opq_pt, opq_bank, opq_step}
+      {opq_ctx, opq_gen, opq_seq, opq_type, opq_die, opq_plane, opq_pt, opq_bank, opq_step}
   ) && $stable(
       {opq_offsets, opq_mask, opq_syn_mask, opq_soft, opq_slot, opq_slot_gen, opq_sense}
   ) && $stable(
@@ -510,9 +510,93 @@ module rrm_die_sched_checker #(
     end
   end
 
-  reg overdue_ok;
+  // MULTI-PLANE OPERATIONS
+  // Each PLANE_READ of a group step is noted with its plane, levels and offsets until
+  // the READ that ends the operation. That READ may go out only while every noted plane
+  // still holds the offsets of its own member, and nothing but PLANE_READs and the READ
+  // comes between. A released group gives up what it noted.
+  localparam integer NOTES = RRM_GRP_MEMBERS - 1;
+
+  reg [NOTES-1:0] note_valid_reg[0:DIE_COUNT-1];
+  reg [RRM_PLANE_W-1:0] note_plane_reg[0:DIE_COUNT-1][0:NOTES-1];
+  reg [RRM_LEVELS-1:0] note_levels_reg[0:DIE_COUNT-1][0:NOTES-1];
+  reg [RRM_OFFSETS_W-1:0] note_offsets_reg[0:DIE_COUNT-1][0:NOTES-1];
+  reg notes_ok;
+  reg notes_plane_free;
+  reg [DIE_IDX_W+RRM_PLANE_W-1:0] note_entry;
+  integer note_index;
 
   always @* begin
+    notes_ok = 1'b1;
+    notes_plane_free = 1'b1;
+    for (note_index = 0; note_index < NOTES; note_index = note_index + 1) begin
+      if (note_valid_reg[opq_die_index][note_index]) begin
+        note_entry = {opq_die_index, note_plane_reg[opq_die_index][note_index]};
+        if (note_plane_reg[opq_die_index][note_index] == opq_plane) begin
+          notes_plane_free = 1'b0;
+        end
+        for (level_index = 0; level_index < RRM_LEVELS; level_index = level_index + 1) begin
+          if (note_levels_reg[opq_die_index][note_index][level_index] &&
+              !(known_reg[note_entry][level_index] &&
+                (value_reg[note_entry][level_index*RRM_OFS_W+:RRM_OFS_W] ==
+                 note_offsets_reg[opq_die_index][note_index][level_index*RRM_OFS_W+:RRM_OFS_W]))) begin
+            notes_ok = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (die_index = 0; die_index < DIE_COUNT; die_index = die_index + 1) begin
+        note_valid_reg[die_index] <= {NOTES{1'b0}};
+      end
+    end else begin
+      for (die_index = 0; die_index < DIE_COUNT; die_index = die_index + 1) begin
+        if (!group_own[die_index]) begin
+          note_valid_reg[die_index] <= {NOTES{1'b0}};
+        end
+      end
+      if (opq_take && (opq_type == RRM_OP_READ)) begin
+        note_valid_reg[opq_die_index] <= {NOTES{1'b0}};
+      end
+      if (opq_take && (opq_type == RRM_OP_PLANE_READ)) begin
+        for (note_index = NOTES - 1; note_index >= 0; note_index = note_index - 1) begin
+          if (!note_valid_reg[opq_die_index][note_index] &&
+              ((note_index == 0) || note_valid_reg[opq_die_index][note_index-1])) begin
+            note_valid_reg[opq_die_index][note_index] <= 1'b1;
+            note_plane_reg[opq_die_index][note_index] <= opq_plane;
+            note_levels_reg[opq_die_index][note_index] <= opq_levels;
+            note_offsets_reg[opq_die_index][note_index] <= opq_offsets;
+          end
+        end
+      end
+    end
+  end
+
+  a_read_members_hold_offsets :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      opq_first_cycle && (opq_type == RRM_OP_READ) |-> notes_ok);
+
+  a_nothing_inside_multi_plane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      opq_first_cycle && (note_valid_reg[opq_die_index] != '0) |->
+      (opq_type == RRM_OP_PLANE_READ) || (opq_type == RRM_OP_READ))
+  else $error("die %0d op type %0d ctx %0d inside a multi-plane operation", opq_die_index, opq_type,
+              opq_ctx);
+
+  a_planes_differ :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      opq_first_cycle && ((opq_type == RRM_OP_PLANE_READ) || (opq_type == RRM_OP_READ)) |->
+      notes_plane_free);
+
+  a_no_fourth_note :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      opq_first_cycle && (opq_type == RRM_OP_PLANE_READ) |-> !(&note_valid_reg[opq_die_index]));
+
+  reg overdue_ok;
+always @* begin
     overdue_ok = 1'b1;
     for (die_index = 0; die_index < DIE_COUNT; die_index = die_index + 1) begin
       if (overdue_reg[die_index] > SWEEP_LIMIT) begin
@@ -630,7 +714,180 @@ bind rrm_die_sched rrm_die_sched_checker #(
     .track_error_hit(track_error_hit),
     .fb_push        (u_enqueue.fb_push),
     .fb_in_ready    (u_enqueue.fb_in_ready),
-    .ev_push        (ev_push),
-    .ev_in_ready    (ev_in_ready),
+    .ev_push        (u_events.ev_push),
+    .ev_in_ready    (u_events.ev_in_ready),
     .level_pt_map   (u_issue.level_pt[opq_bank])
+);
+
+// Group slots, group nodes and the dies that groups hold.
+module rrm_grp_checker #(
+    parameter integer DIE_COUNT = 128,
+    parameter integer GRP_COUNT = 128
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire                        result_valid,
+    input wire                        result_grp,
+    input wire [      `RRM_GRP_W-1:0] result_grp_slot,
+    input wire [`RRM_GRP_PLACE_W-1:0] result_grp_place,
+    input wire                        grp_close_valid,
+    input wire [      `RRM_GRP_W-1:0] grp_close_slot,
+    input wire                        grp_free_valid,
+    input wire [      `RRM_GRP_W-1:0] grp_free_slot,
+    input wire                        link_valid,
+    input wire                        link_linked,
+    input wire                        opq_valid,
+    input wire                        opq_ready,
+    input wire [      `RRM_CTX_W-1:0] opq_ctx,
+    input wire [  `RRM_OP_TYPE_W-1:0] opq_type,
+    input wire [      `RRM_DIE_W-1:0] opq_die,
+    input wire [       DIE_COUNT-1:0] group_own,
+    input wire                        cnt_plane_ops,
+    input wire                        read_multi
+);
+
+  `include "rrm_defs.vh"
+
+  localparam integer DIE_IDX_W = (DIE_COUNT > 1) ? $clog2(DIE_COUNT) : 1;
+  localparam integer SLOT_SPAN = 1 << `RRM_GRP_W;
+
+  // SLOT LIFETIME AT THE PORTS
+  // A slot opens with the result of its first member and comes back once, closed.
+  reg [SLOT_SPAN-1:0] open_reg;
+  reg [SLOT_SPAN-1:0] closed_reg;
+  wire opening = result_valid && result_grp && (result_grp_place == {`RRM_GRP_PLACE_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      open_reg   <= {SLOT_SPAN{1'b0}};
+      closed_reg <= {SLOT_SPAN{1'b0}};
+    end else begin
+      if (grp_free_valid) begin
+        open_reg[grp_free_slot]   <= 1'b0;
+        closed_reg[grp_free_slot] <= 1'b0;
+      end
+      if (opening) begin
+        open_reg[result_grp_slot] <= 1'b1;
+      end
+      if (grp_close_valid) begin
+        closed_reg[grp_close_slot] <= 1'b1;
+      end
+    end
+  end
+
+  a_slot_one_group :
+  assert property (@(posedge clk) disable iff (!rst_n) opening |-> !open_reg[result_grp_slot]);
+
+  a_member_of_open_group :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid && result_grp && !opening |->
+      open_reg[result_grp_slot] && !closed_reg[result_grp_slot]);
+
+  a_close_open_group :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grp_close_valid |-> open_reg[grp_close_slot] && !closed_reg[grp_close_slot]);
+
+  a_free_once_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grp_free_valid |-> open_reg[grp_free_slot] && closed_reg[grp_free_slot]);
+
+  a_free_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) grp_free_valid |-> (grp_free_slot < GRP_COUNT));
+
+  // DIES HELD BY GROUPS
+  // A slot holds at most one die, and its slot is not freed while it does.
+  reg                 slot_shared;
+  reg                 freed_held;
+  reg [SLOT_SPAN-1:0] holding;
+  integer die_index;
+
+  always @* begin
+    slot_shared = 1'b0;
+    freed_held  = 1'b0;
+    holding     = {SLOT_SPAN{1'b0}};
+    for (die_index = 0; die_index < DIE_COUNT; die_index = die_index + 1) begin
+      if (group_own[die_index]) begin
+        if (holding[u_step.slot_reg[die_index]]) begin
+          slot_shared = 1'b1;
+        end
+        holding[u_step.slot_reg[die_index]] = 1'b1;
+      end
+    end
+    freed_held = grp_free_valid && holding[grp_free_slot];
+  end
+
+  a_slot_one_die :
+  assert property (@(posedge clk) disable iff (!rst_n) !slot_shared);
+
+  a_free_not_holding :
+  assert property (@(posedge clk) disable iff (!rst_n) !freed_held);
+
+  // A queue node is never linked while it is linked.
+  a_node_linked_once :
+  assert property (@(posedge clk) disable iff (!rst_n) link_valid |-> !link_linked);
+
+  // An op on a die that a group holds names one of the group's members.
+  reg                 opq_held_reg;
+  reg                 member_op;
+  wire [DIE_IDX_W-1:0] opq_die_index = opq_die[DIE_IDX_W-1:0];
+  integer member;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      opq_held_reg <= 1'b0;
+    end else begin
+      opq_held_reg <= opq_valid && !opq_ready;
+    end
+  end
+
+  always @* begin
+    member_op = 1'b0;
+    for (member = 0; member < RRM_GRP_MEMBERS; member = member + 1) begin
+      if (u_step.live_reg[opq_die_index][member] &&
+          (u_step.ctx_reg[opq_die_index][member] == opq_ctx)) begin
+        member_op = 1'b1;
+      end
+    end
+  end
+
+  a_group_op_of_member :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      opq_valid && !opq_held_reg && group_own[opq_die_index] |-> member_op);
+
+  a_plane_read_in_group :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      opq_valid && (opq_type == RRM_OP_PLANE_READ) |-> group_own[opq_die_index]);
+
+  // The multi-plane count follows a READ that ends a multi-plane operation.
+  a_plane_ops_count :
+  assert property (@(posedge clk) disable iff (!rst_n) cnt_plane_ops |-> $past(read_multi));
+
+endmodule
+
+bind rrm_die_sched rrm_grp_checker #(
+    .DIE_COUNT(DIE_COUNT),
+    .GRP_COUNT(GRP_COUNT)
+) u_rrm_grp_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .result_valid    (result_valid),
+    .result_grp      (result_grp),
+    .result_grp_slot (result_grp_slot),
+    .result_grp_place(result_grp_place),
+    .grp_close_valid (grp_close_valid),
+    .grp_close_slot  (grp_close_slot),
+    .grp_free_valid  (grp_free_valid),
+    .grp_free_slot   (grp_free_slot),
+    .link_valid      (link_valid),
+    .link_linked     (u_queue.queued_reg[link_node] &&
+                      !(u_queue.pop_move_reg && (u_queue.pop_move_head == link_node))),
+    .opq_valid       (opq_valid),
+    .opq_ready       (opq_ready),
+    .opq_ctx         (opq_ctx),
+    .opq_type        (opq_type),
+    .opq_die         (opq_die),
+    .group_own       (group_own),
+    .cnt_plane_ops   (cnt_plane_ops),
+    .read_multi      (issue_op_fire && issue_group && (issue_type == RRM_OP_READ) && group_multi)
 );

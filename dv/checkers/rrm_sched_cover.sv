@@ -63,8 +63,9 @@ endmodule
 bind rrm_die_sched rrm_sched_cover u_rrm_sched_cover (
     .clk           (clk),
     .rst_n         (rst_n),
-    .abort_in_queue(rm_stage_done && rm_found),
-    .abort_owner   (rm_stage_valid_reg && !rm_hold && !rm_found && !rm_moved && rm_owner),
+    .abort_in_queue(u_events.rm_stage_done && u_events.rm_found),
+    .abort_owner   (u_events.rm_stage_valid_reg && !u_events.rm_hold && !u_events.rm_found &&
+                    !u_events.rm_moved && u_events.rm_owner),
     .all_busy      (result_valid && (DIE_COUNT == 128) && (&(own_state | pipe_state | wait_state)))
 );
 
@@ -89,4 +90,107 @@ bind rrm_die_state rrm_die_state_cover u_rrm_die_state_cover (
     .rst_n       (rst_n),
     .soft_timeout(sweep_fire && own_soft_reg[sweep_reg]),
     .late        (status_match && out_of_service_reg[status_die])
+);
+
+module rrm_grp_cover (
+    input wire clk,
+    input wire rst_n,
+    input wire read_two,
+    input wire read_three,
+    input wire read_four,
+    input wire read_alone,
+    input wire emptied_unlink,
+    input wire taint_before,
+    input wire taint_between,
+    input wire taint_after,
+    input wire taint_waiting,
+    input wire op_error,
+    input wire op_timeout,
+    input wire restore_auto,
+    input wire restore_command,
+    input wire restore_none,
+    input wire member_after_end,
+    input wire member_removed_open
+);
+
+  group_of_two :
+  cover property (@(posedge clk) disable iff (!rst_n) read_two);
+
+  group_of_three :
+  cover property (@(posedge clk) disable iff (!rst_n) read_three);
+
+  group_of_four :
+  cover property (@(posedge clk) disable iff (!rst_n) read_four);
+
+  group_left_with_one :
+  cover property (@(posedge clk) disable iff (!rst_n) read_alone);
+
+  open_group_emptied_then_closed :
+  cover property (@(posedge clk) disable iff (!rst_n) emptied_unlink);
+
+  taint_before_data_outs :
+  cover property (@(posedge clk) disable iff (!rst_n) taint_before);
+
+  taint_between_data_outs :
+  cover property (@(posedge clk) disable iff (!rst_n) taint_between);
+
+  taint_at_last_data_out :
+  cover property (@(posedge clk) disable iff (!rst_n) taint_after);
+
+  taint_with_no_op_outstanding :
+  cover property (@(posedge clk) disable iff (!rst_n) taint_waiting);
+
+  op_error_in_group_step :
+  cover property (@(posedge clk) disable iff (!rst_n) op_error);
+
+  op_timeout_in_group_step :
+  cover property (@(posedge clk) disable iff (!rst_n) op_timeout);
+
+  restore_plane_auto :
+  cover property (@(posedge clk) disable iff (!rst_n) restore_auto);
+
+  restore_plane_command :
+  cover property (@(posedge clk) disable iff (!rst_n) restore_command);
+
+  restore_command_none_needed :
+  cover property (@(posedge clk) disable iff (!rst_n) restore_none);
+
+  member_reaches_ended_group :
+  cover property (@(posedge clk) disable iff (!rst_n) member_after_end);
+
+  member_removed_from_open_group :
+  cover property (@(posedge clk) disable iff (!rst_n) member_removed_open);
+
+endmodule
+
+// The size of a group shows at its READ, as the members that sent a PLANE_READ.
+// A taint ends a group step before its DATA_OUTs, between them or at the last one.
+bind rrm_die_sched rrm_grp_cover u_rrm_grp_cover (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .read_two           (issue_op_fire && issue_group && (issue_type == RRM_OP_READ) &&
+                         ($countones(u_step.now_read_sent & u_step.now_live) == 1)),
+    .read_three         (issue_op_fire && issue_group && (issue_type == RRM_OP_READ) &&
+                         ($countones(u_step.now_read_sent & u_step.now_live) == 2)),
+    .read_four          (issue_op_fire && issue_group && (issue_type == RRM_OP_READ) &&
+                         ($countones(u_step.now_read_sent & u_step.now_live) == 3)),
+    .read_alone         (issue_op_fire && issue_group && (issue_type == RRM_OP_READ) && !group_multi),
+    .emptied_unlink     (unlink_done),
+    .taint_before       (status_end_valid && (status_end_result == RRM_STEP_TAINTED) &&
+                         (u_step.dout_sent_reg[status_group_die] == '0)),
+    .taint_between      (status_end_valid && (status_end_result == RRM_STEP_TAINTED) &&
+                         (u_step.dout_sent_reg[status_group_die] != '0) &&
+                         !u_step.final_reg[status_group_die]),
+    .taint_after        (status_end_valid && (status_end_result == RRM_STEP_TAINTED) &&
+                         u_step.final_reg[status_group_die]),
+    .taint_waiting      (u_step.issue_apply && u_step.apply_taint),
+    .op_error           (status_end_valid && (status_end_result == RRM_STEP_OP_ERROR)),
+    .op_timeout         (sweep_fire && group_own[sweep_die]),
+    .restore_auto       (issue_op_fire && issue_restore && !issue_all_planes && !restore_request[issue_die]),
+    .restore_command    (issue_op_fire && issue_restore && !issue_all_planes && restore_request[issue_die] &&
+                         (issue_plane != '0)),
+    .restore_none       (u_state.command_restore && cfg_plane_independent &&
+                         (plane_zero[command_die*RRM_PLANES+:RRM_PLANES] == '1)),
+    .member_after_end   (u_enqueue.front_grp && !u_enqueue.front_member),
+    .member_removed_open(remove_valid)
 );

@@ -491,7 +491,8 @@ module sched_formal #(
   rrm_die_sched #(
       .DIE_COUNT(DIE_COUNT),
       .CTX_COUNT(CTX_COUNT),
-      .XOR_EN   (0)
+      .XOR_EN   (0),
+      .GRP_COUNT(2)
   ) dut (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -508,6 +509,13 @@ module sched_formal #(
       .result_hit        (result_hit),
       .result_conf       (result_conf),
       .result_blkgen     (result_blkgen),
+      .result_grp        (1'b0),
+      .result_grp_slot   ({RRM_GRP_W{1'b0}}),
+      .result_grp_place  ({RRM_GRP_PLACE_W{1'b0}}),
+      .grp_close_valid   (1'b0),
+      .grp_close_slot    ({RRM_GRP_W{1'b0}}),
+      .grp_free_valid    (),
+      .grp_free_slot     (),
       .first_room        (first_room),
       .first_valid       (first_valid),
       .first_ctx         (first_ctx),
@@ -547,6 +555,7 @@ module sched_formal #(
       .opq_seq           (opq_seq),
       .opq_type          (opq_type),
       .opq_die           (opq_die),
+      .opq_plane         (),
       .opq_pt            (opq_pt),
       .opq_bank          (opq_bank),
       .opq_step          (),
@@ -576,13 +585,16 @@ module sched_formal #(
       .cfg_op_timeout    (cfg_op_timeout),
       .cfg_dec_deadline  (cfg_dec_deadline),
       .cfg_auto_restore  (cfg_auto_restore),
+      .cfg_plane_independent(1'b0),
       .active_bank       (active_bank),
       .usec_tick         (usec_tick),
       .usec_now          (usec_now),
       .cnt_stale_status  (),
       .cnt_corrupt_status(),
       .cnt_op_timeout    (cnt_op_timeout),
-      .cnt_op_error      ()
+      .cnt_op_error      (),
+      .cnt_plane_ops     (),
+      .plane_busy_sched  ()
   );
 
   // PROPERTIES

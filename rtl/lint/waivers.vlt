@@ -28,9 +28,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_sched.v" -match "*usec_tic
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_state.v" -match "*s_opst_tdata*"
 // rrm_die_issue: a level map word holds polarity and range beside the page type, read by the policy
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_issue.v" -match "*tbl_wr_data*"
-// rrm_die_sched and rrm_die_enqueue: buffers are sized never to fill, which the bound checker asserts
+// rrm_die_events and rrm_die_enqueue: buffers are sized never to fill, which the bound checker asserts
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_enqueue.v" -match "*fb_in_ready*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_sched.v" -match "*ev_level*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_events.v" -match "*ev_level*"
 
 // rrm_top: inputs of the soft path and of the AXI master, which the build without both leaves unread
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rrm_top.v" -match "*'s_sense_t*"

@@ -58,7 +58,8 @@ module rrm_die_queue #(
   localparam integer NODE_IDX_W = $clog2(NODE_TOTAL);
   localparam [CTX_IDX_W:0] CTX_LIMIT = CTX_TOTAL[CTX_IDX_W:0];
   localparam [RRM_CTX_W-1:0] FIRST_NODE = CTX_TOTAL[RRM_CTX_W-1:0];
-  localparam [RRM_CTX_W:0] NODE_LIMIT = NODE_TOTAL[RRM_CTX_W:0];
+  localparam [NODE_IDX_W:0] NODE_INDEX_LIMIT = NODE_TOTAL[NODE_IDX_W:0];
+  localparam [NODE_IDX_W:0] CTX_NODE_LIMIT = CTX_TOTAL[NODE_IDX_W:0];
 
   // PER-NODE STATE
   reg  [ NODE_TOTAL-1:0] queued_reg;
@@ -95,7 +96,6 @@ module rrm_die_queue #(
   reg  [     QUEUES-1:0] pop_move_select_reg;
   reg  [  RRM_CTX_W-1:0] pop_move_head;
   reg  [  DIE_COUNT-1:0] pop_busy_reg;
-  wire [  CTX_IDX_W-1:0] accept_index;
   wire [  CTX_IDX_W-1:0] look_index;
   wire [  CTX_IDX_W-1:0] enq_index;
 
@@ -106,30 +106,33 @@ module rrm_die_queue #(
   assign unlink_index = unlink_ctx[NODE_IDX_W-1:0];
   assign pop_index = pop_move_head[NODE_IDX_W-1:0];
   assign link_index = link_node[NODE_IDX_W-1:0];
-  assign accept_index = accept_ctx[CTX_IDX_W-1:0];
   assign look_index = look_ctx[CTX_IDX_W-1:0];
   assign enq_index = enq_ctx[CTX_IDX_W-1:0];
 
   // GROUP NODE ALIAS
   // A queue head names the context that its pick reads. A group node names
   // the member whose step linked it, so the take reads that member's step.
-  function [RRM_CTX_W-1:0] node_alias;
-    input [RRM_CTX_W-1:0] node;
-    reg [RRM_CTX_W-1:0] slot;
-    integer index;
-    begin
-      node_alias = node;
-      slot = node - FIRST_NODE;
-      if ((node >= FIRST_NODE) && ({1'b0, node} < NODE_LIMIT)) begin
-        node_alias = {RRM_CTX_W{1'b0}};
-        for (index = 0; index < GRP_COUNT; index = index + 1) begin
-          if (slot == index[RRM_CTX_W-1:0]) begin
-            node_alias = alias_reg[index];
-          end
-        end
+  localparam integer GRP_IDX_W = (GRP_COUNT > 1) ? $clog2(GRP_COUNT) : 1;
+  localparam integer GRP_SPAN = 1 << GRP_IDX_W;
+
+  wire [GRP_SPAN*RRM_CTX_W-1:0] alias_padded;
+  wire [GRP_IDX_W-1:0] pop_next_slot;
+  wire [GRP_IDX_W-1:0] unlink_next_slot;
+
+  genvar alias_row;
+  generate
+    for (alias_row = 0; alias_row < GRP_SPAN; alias_row = alias_row + 1) begin : g_alias_padded
+      if (alias_row < GRP_COUNT) begin : g_entry
+        assign alias_padded[alias_row*RRM_CTX_W+:RRM_CTX_W] = alias_reg[alias_row];
+      end else begin : g_zero
+        assign alias_padded[alias_row*RRM_CTX_W+:RRM_CTX_W] = {RRM_CTX_W{1'b0}};
       end
     end
-  endfunction
+  endgenerate
+
+  // Group nodes are numbered after the contexts, so a slot is the low bits of the difference.
+  assign pop_next_slot = pop_next[GRP_IDX_W-1:0] - FIRST_NODE[GRP_IDX_W-1:0];
+  assign unlink_next_slot = unlink_next[GRP_IDX_W-1:0] - FIRST_NODE[GRP_IDX_W-1:0];
 
   // QUEUE READS
   // Reads at a queue index go through copies padded with zero rows to the
@@ -157,20 +160,23 @@ module rrm_die_queue #(
   endgenerate
 
   assign enq_queue = {enq_die, enq_bg};
-  assign unlink_queue = ({1'b0, unlink_ctx} < NODE_LIMIT) ? queue_reg[unlink_index] :
+  assign unlink_queue = ({1'b0, unlink_index} < NODE_INDEX_LIMIT) ? queue_reg[unlink_index] :
       {QUEUE_IDX_W{1'b0}};
 
   assign enq_tail = tail_padded[enq_queue];
   assign enq_empty = !valid_padded[enq_queue];
-  assign pop_next = ({1'b0, pop_move_head} < NODE_LIMIT) ? next_reg[pop_index] : {RRM_CTX_W{1'b0}};
-  assign unlink_prev = ({1'b0, unlink_ctx} < NODE_LIMIT) ? prev_reg[unlink_index] :
+  assign pop_next = ({1'b0, pop_index} < NODE_INDEX_LIMIT) ? next_reg[pop_index] :
       {RRM_CTX_W{1'b0}};
-  assign unlink_next = ({1'b0, unlink_ctx} < NODE_LIMIT) ? next_reg[unlink_index] :
+  assign unlink_prev = ({1'b0, unlink_index} < NODE_INDEX_LIMIT) ? prev_reg[unlink_index] :
+      {RRM_CTX_W{1'b0}};
+  assign unlink_next = ({1'b0, unlink_index} < NODE_INDEX_LIMIT) ? next_reg[unlink_index] :
       {RRM_CTX_W{1'b0}};
   assign unlink_is_head = (head_padded[unlink_queue] == unlink_ctx);
   assign unlink_is_tail = (tail_padded[unlink_queue] == unlink_ctx);
-  assign pop_next_alias = node_alias(pop_next);
-  assign unlink_next_alias = node_alias(unlink_next);
+  assign pop_next_alias = (pop_next >= FIRST_NODE) ?
+      alias_padded[pop_next_slot*RRM_CTX_W+:RRM_CTX_W] : pop_next;
+  assign unlink_next_alias = (unlink_next >= FIRST_NODE) ?
+      alias_padded[unlink_next_slot*RRM_CTX_W+:RRM_CTX_W] : unlink_next;
   assign link_alias = enq_ctx;
 
   // POP SELECTION
@@ -345,13 +351,15 @@ module rrm_die_queue #(
   // A removal looks up a context, and a group unlink its node. A member's
   // record names its group's queue.
   wire [NODE_IDX_W-1:0] look_node;
+  wire [NODE_IDX_W-1:0] accept_node;
 
   assign look_node = look_ctx[NODE_IDX_W-1:0];
-  assign accept_die = ({1'b0, accept_index} < CTX_LIMIT) ?
-      queue_reg[accept_ctx[NODE_IDX_W-1:0]][QUEUE_IDX_W-1:1] : {DIE_IDX_W{1'b0}};
-  assign look_die = ({1'b0, look_ctx} < NODE_LIMIT) ?
+  assign accept_node = accept_ctx[NODE_IDX_W-1:0];
+  assign accept_die = ({1'b0, accept_node} < CTX_NODE_LIMIT) ?
+      queue_reg[accept_node][QUEUE_IDX_W-1:1] : {DIE_IDX_W{1'b0}};
+  assign look_die = ({1'b0, look_node} < NODE_INDEX_LIMIT) ?
       queue_reg[look_node][QUEUE_IDX_W-1:1] : {DIE_IDX_W{1'b0}};
-  assign look_queued = ({1'b0, look_ctx} < NODE_LIMIT) ?
+  assign look_queued = ({1'b0, look_node} < NODE_INDEX_LIMIT) ?
       (queued_reg[look_node] && !(pop_move_reg && (pop_move_head == look_ctx))) : 1'b0;
   assign look_gen = ({1'b0, look_index} < CTX_LIMIT) ? gen_reg[look_index] : {RRM_GEN_W{1'b0}};
   assign look_step = ({1'b0, look_index} < CTX_LIMIT) ? step_reg[look_index] : {RRM_STEP_W{1'b0}};

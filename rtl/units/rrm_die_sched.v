@@ -144,19 +144,7 @@ module rrm_die_sched #(
 
   localparam integer CTX_TOTAL = CTX_COUNT + ((XOR_EN != 0) ? RRM_MEMBER_CTX : 0);
   localparam integer DIE_IDX_W = (DIE_COUNT > 1) ? $clog2(DIE_COUNT) : 1;
-  localparam [RRM_CTX_W-1:0] FIRST_NODE = CTX_TOTAL[RRM_CTX_W-1:0];
 
-  // STEP EVENT WORD
-  localparam integer EV_RESULT_LSB = 0;
-  localparam integer EV_ISSUED_BIT = EV_RESULT_LSB + RRM_STEP_RES_W;
-  localparam integer EV_DATA_OUT_BIT = EV_ISSUED_BIT + 1;
-  localparam integer EV_DEADLINE_LSB = EV_DATA_OUT_BIT + 1;
-  localparam integer EV_STEP_LSB = EV_DEADLINE_LSB + RRM_USEC_PORT_W;
-  localparam integer EV_GEN_LSB = EV_STEP_LSB + RRM_STEP_W;
-  localparam integer EV_CTX_LSB = EV_GEN_LSB + RRM_GEN_W;
-  localparam integer EV_W = EV_CTX_LSB + RRM_CTX_W;
-  localparam integer EV_DEPTH = 2 * CTX_TOTAL;
-  localparam integer EV_LEVEL_W = $clog2(EV_DEPTH + 1);
 
   // DECLARATIONS SHARED BY THE STAGES
 
@@ -333,37 +321,26 @@ module rrm_die_sched #(
   wire [             RRM_OFFSETS_W-1:0] check_offsets;
   wire                                  check_match;
 
-  // Removal stage
-  reg                                   rm_stage_valid_reg;
-  reg                                   rm_stage_unlink_reg;
-  reg  [                 RRM_CTX_W-1:0] rm_stage_ctx_reg;
-  reg  [                 RRM_GEN_W-1:0] rm_stage_gen_reg;
-  reg  [                 DIE_IDX_W-1:0] rm_stage_die_reg;
-  wire                                  rm_found;
-  wire                                  rm_moved;
-  wire                                  rm_answer;
-  wire                                  rm_removed;
-  wire                                  rm_member_free;
-  wire                                  rm_stage_done;
-  wire                                  rm_stage_free;
-  wire                                  unlink_accept;
-  reg  [                 DIE_COUNT-1:0] rm_block_reg;
-  wire                                  rm_stage_valid_next;
-  wire [                 DIE_IDX_W-1:0] rm_stage_die_next;
+  // Removal stage and events
+  wire                                  rm_stage_valid;
+  wire [                 RRM_CTX_W-1:0] rm_stage_ctx;
+  wire [                 RRM_GEN_W-1:0] rm_stage_gen;
+  wire [                 DIE_IDX_W-1:0] rm_stage_die;
+  wire [                 DIE_COUNT-1:0] rm_block;
   wire                                  pend_set_valid;
+  wire                                  unlink_valid;
+  wire                                  remove_valid;
+  wire                                  unlink_accept;
+  wire                                  unlink_done;
+  wire [                 RRM_GRP_W-1:0] unlink_done_slot;
   wire                                  drop_valid;
+  wire                                  drop_ready;
   wire [                 RRM_CTX_W-1:0] drop_ctx;
   wire [                 RRM_GEN_W-1:0] drop_gen;
   wire [                RRM_STEP_W-1:0] drop_step;
-  reg                                   drop_ev_valid_reg;
-  reg  [                 RRM_CTX_W-1:0] drop_ev_ctx_reg;
-  reg  [                 RRM_GEN_W-1:0] drop_ev_gen_reg;
-  reg  [                RRM_STEP_W-1:0] drop_ev_step_reg;
-
-  // Event merge
-  wire                                  ev_push;
-  wire [                      EV_W-1:0] ev_in_data;
-  wire                                  ev_in_ready;
+  wire                                  ev_room;
+  wire                                  ev_clear_valid;
+  wire [                 RRM_CTX_W-1:0] ev_clear_ctx;
   wire                                  die_ev_valid;
   wire [                 RRM_CTX_W-1:0] die_ev_ctx;
   wire [                 RRM_GEN_W-1:0] die_ev_gen;
@@ -381,9 +358,6 @@ module rrm_die_sched #(
   wire                                  issue_ev_data_out;
   wire                                  issue_ev_issued;
   wire [            RRM_STEP_RES_W-1:0] issue_ev_result;
-  wire                                  rm_ev_valid;
-  wire                                  drop_ev_grant;
-  wire                                  rm_ev_grant;
 
   // ENQUEUE
 
@@ -424,13 +398,13 @@ module rrm_die_sched #(
       .step_senses     (step_senses),
       .step_slots      (step_slots),
       .step_slot_gens  (step_slot_gens),
-      .block_valid     (rm_stage_valid_reg),
-      .block_die       (rm_stage_die_reg),
-      .block_ctx       (rm_stage_ctx_reg),
+      .block_valid     (rm_stage_valid),
+      .block_die       (rm_stage_die),
+      .block_ctx       (rm_stage_ctx),
       .pend_set_valid  (pend_set_valid),
-      .pend_set_ctx    (rm_stage_ctx_reg),
-      .pend_set_gen    (rm_stage_gen_reg),
-      .drop_ready      (!drop_ev_valid_reg),
+      .pend_set_ctx    (rm_stage_ctx),
+      .pend_set_gen    (rm_stage_gen),
+      .drop_ready      (drop_ready),
       .drop_valid      (drop_valid),
       .drop_ctx        (drop_ctx),
       .drop_gen        (drop_gen),
@@ -485,11 +459,11 @@ module rrm_die_sched #(
       .die_head_node (die_head_node),
       .die_head_group(die_head_group),
       .pop_busy      (pop_busy),
-      .unlink_valid  (rm_stage_done && rm_found),
-      .unlink_ctx    (rm_stage_ctx_reg),
+      .unlink_valid  (unlink_valid),
+      .unlink_ctx    (rm_stage_ctx),
       .accept_ctx    (rm_ctx),
       .accept_die    (accept_die),
-      .look_ctx      (rm_stage_ctx_reg),
+      .look_ctx      (rm_stage_ctx),
       .look_queued   (look_queued),
       .look_die      (look_die),
       .look_gen      (look_gen),
@@ -516,7 +490,7 @@ module rrm_die_sched #(
       .nonzero_known      (nonzero_known),
       .host_valid         (host_valid),
       .bg_valid           (bg_valid),
-      .rm_block           (rm_block_reg),
+      .rm_block           (rm_block),
       .group_own          (group_own),
       .group_work         (group_work),
       .group_first        (group_first),
@@ -769,7 +743,7 @@ module rrm_die_sched #(
       .sweep_die            (sweep_die),
       .command_invalidate   (command_invalidate),
       .command_die          (command_die),
-      .ev_room              (ev_in_ready),
+      .ev_room              (ev_room),
       .die_ev_valid         (die_ev_valid),
       .die_ev_ctx           (die_ev_ctx),
       .die_ev_gen           (die_ev_gen),
@@ -870,15 +844,15 @@ module rrm_die_sched #(
       .unlink_slot(unlink_slot),
       .unlink_die(unlink_die),
       .unlink_accept(unlink_accept),
-      .unlink_done(rm_stage_done && rm_stage_unlink_reg && rm_found),
-      .unlink_done_slot(rm_stage_ctx_reg[RRM_GRP_W-1:0] - CTX_TOTAL[RRM_GRP_W-1:0]),
-      .look_ctx(rm_stage_ctx_reg),
+      .unlink_done(unlink_done),
+      .unlink_done_slot(unlink_done_slot),
+      .look_ctx(rm_stage_ctx),
       .look_member(look_member),
       .look_held(look_held),
-      .remove_valid(rm_stage_done && rm_member_free),
-      .remove_ctx(rm_stage_ctx_reg),
-      .ev_clear_valid  (ev_push && (ev_in_data[EV_RESULT_LSB+:RRM_STEP_RES_W] != RRM_STEP_NOT_QUEUED)),
-      .ev_clear_ctx(ev_in_data[EV_CTX_LSB+:RRM_CTX_W]),
+      .remove_valid(remove_valid),
+      .remove_ctx(rm_stage_ctx),
+      .ev_clear_valid(ev_clear_valid),
+      .ev_clear_ctx(ev_clear_ctx),
       .grp_free_valid(grp_free_valid),
       .grp_free_slot(grp_free_slot)
   );
@@ -965,183 +939,85 @@ module rrm_die_sched #(
       .end_done_slot    (end_done_slot)
   );
 
-  // REMOVAL
-  // NOT_QUEUED is answered only while the job holds its die or is in the issue
-  // stage. A job found nowhere has its step still on the way, or already ended,
-  // so the removal is left pending at the enqueue slot and answered when the
-  // step arrives. A job enqueued in the cycle its removal was accepted may sit
-  // on another die than the one blocked, and the stage then retries on that die.
-  // A stage whose die was picked in the cycle of the accept waits one cycle for
-  // the queue head to move, because an unlink must not meet that move.
-  // A member of a group is removed while its group waits in the queue, and
-  // stays in the group step once the group has taken its die. The stage also
-  // unlinks the node of a closed group whose members have all left, ahead of
-  // removals, and answers nothing for it.
-  wire rm_queued;
-  wire rm_member;
-  wire rm_owner;
-  wire rm_in_issue;
-  wire rm_hold;
+  // REMOVAL STAGE AND STEP EVENTS
 
-  assign rm_stage_free = !rm_stage_valid_reg || rm_stage_done;
-  assign unlink_accept = rm_stage_free && unlink_want;
-  assign rm_ready = rm_stage_free && !unlink_want;
-  assign rm_queued = look_queued && (rm_stage_unlink_reg || (look_gen == rm_stage_gen_reg));
-  assign rm_member = !rm_stage_unlink_reg && look_member && (look_gen == rm_stage_gen_reg);
-  assign rm_found = rm_queued && (look_die == rm_stage_die_reg);
-  assign rm_moved = (rm_queued || rm_member) && (look_die != rm_stage_die_reg);
-  assign rm_member_free = rm_member && !look_held && !rm_moved;
-  assign rm_owner = look_own && !look_own_restore && !look_own_group &&
-      (look_own_ctx == rm_stage_ctx_reg);
-  assign rm_in_issue = issue_valid && !issue_restore && !issue_group &&
-      (issue_ctx == rm_stage_ctx_reg);
-  assign rm_removed = rm_found || rm_member_free;
-  assign rm_answer = !rm_stage_unlink_reg &&
-      (rm_removed || (!rm_moved && (rm_owner || rm_in_issue || (rm_member && look_held))));
-  assign rm_hold = |(pop_busy & rm_block_reg);
-  assign rm_ev_valid = rm_stage_valid_reg && !rm_hold && rm_answer;
-  assign rm_stage_done = rm_stage_valid_reg && !rm_hold &&
-      (rm_stage_unlink_reg || (rm_answer ? rm_ev_grant : !rm_moved));
-  assign pend_set_valid = rm_stage_valid_reg && !rm_hold && !rm_stage_unlink_reg && !rm_answer &&
-      !rm_moved;
-
-  assign rm_stage_valid_next = rm_stage_free ? (rm_valid || unlink_want) : rm_stage_valid_reg;
-  assign rm_stage_die_next = unlink_accept ? unlink_die : (rm_valid && rm_ready) ? accept_die :
-      (rm_stage_valid_reg && !rm_hold && rm_moved) ? look_die : rm_stage_die_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rm_stage_valid_reg <= 1'b0;
-    end else begin
-      rm_stage_valid_reg <= rm_stage_valid_next;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (unlink_accept) begin
-      rm_stage_unlink_reg <= 1'b1;
-      rm_stage_ctx_reg    <= FIRST_NODE + {{(RRM_CTX_W - RRM_GRP_W) {1'b0}}, unlink_slot};
-      rm_stage_gen_reg    <= {RRM_GEN_W{1'b0}};
-    end else if (rm_valid && rm_ready) begin
-      rm_stage_unlink_reg <= 1'b0;
-      rm_stage_ctx_reg    <= rm_ctx;
-      rm_stage_gen_reg    <= rm_gen;
-    end
-    rm_stage_die_reg <= rm_stage_die_next;
-  end
-
-  // Answer for a step dropped at the enqueue slot
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      drop_ev_valid_reg <= 1'b0;
-    end else if (drop_valid) begin
-      drop_ev_valid_reg <= 1'b1;
-    end else if (drop_ev_grant) begin
-      drop_ev_valid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (drop_valid) begin
-      drop_ev_ctx_reg  <= drop_ctx;
-      drop_ev_gen_reg  <= drop_gen;
-      drop_ev_step_reg <= drop_step;
-    end
-  end
-
-  // The die of the removal stage is blocked at the picker. The block is decoded
-  // from the next state of the stage and registered, so the picker reads one
-  // flop per die instead of a compare on the wide die register.
-  genvar die;
-  generate
-    for (die = 0; die < DIE_COUNT; die = die + 1) begin : g_rm_block
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          rm_block_reg[die] <= 1'b0;
-        end else begin
-          rm_block_reg[die] <= rm_stage_valid_next && (rm_stage_die_next == die);
-        end
-      end
-    end
-  endgenerate
+  rrm_die_events #(
+      .DIE_COUNT(DIE_COUNT),
+      .CTX_TOTAL(CTX_TOTAL)
+  ) u_events (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rm_valid         (rm_valid),
+      .rm_ready         (rm_ready),
+      .rm_ctx           (rm_ctx),
+      .rm_gen           (rm_gen),
+      .stage_valid      (rm_stage_valid),
+      .stage_ctx        (rm_stage_ctx),
+      .stage_gen        (rm_stage_gen),
+      .stage_die        (rm_stage_die),
+      .rm_block         (rm_block),
+      .pend_set_valid   (pend_set_valid),
+      .unlink_valid     (unlink_valid),
+      .accept_die       (accept_die),
+      .look_queued      (look_queued),
+      .look_die         (look_die),
+      .look_gen         (look_gen),
+      .look_step        (look_step),
+      .pop_busy         (pop_busy),
+      .look_own         (look_own),
+      .look_own_restore (look_own_restore),
+      .look_own_group   (look_own_group),
+      .look_own_ctx     (look_own_ctx),
+      .issue_valid      (issue_valid),
+      .issue_restore    (issue_restore),
+      .issue_group      (issue_group),
+      .issue_ctx        (issue_ctx),
+      .look_member      (look_member),
+      .look_held        (look_held),
+      .remove_valid     (remove_valid),
+      .unlink_want      (unlink_want),
+      .unlink_slot      (unlink_slot),
+      .unlink_die       (unlink_die),
+      .unlink_accept    (unlink_accept),
+      .unlink_done      (unlink_done),
+      .unlink_done_slot (unlink_done_slot),
+      .drop_valid       (drop_valid),
+      .drop_ready       (drop_ready),
+      .drop_ctx         (drop_ctx),
+      .drop_gen         (drop_gen),
+      .drop_step        (drop_step),
+      .ev_room          (ev_room),
+      .die_ev_valid     (die_ev_valid),
+      .die_ev_ctx       (die_ev_ctx),
+      .die_ev_gen       (die_ev_gen),
+      .die_ev_step      (die_ev_step),
+      .die_ev_deadline  (die_ev_deadline),
+      .die_ev_data_out  (die_ev_data_out),
+      .die_ev_issued    (die_ev_issued),
+      .die_ev_result    (die_ev_result),
+      .issue_ev_valid   (issue_ev_valid),
+      .issue_ev_grant   (issue_ev_grant),
+      .issue_ev_ctx     (issue_ev_ctx),
+      .issue_ev_gen     (issue_ev_gen),
+      .issue_ev_step    (issue_ev_step),
+      .issue_ev_deadline(issue_ev_deadline),
+      .issue_ev_data_out(issue_ev_data_out),
+      .issue_ev_issued  (issue_ev_issued),
+      .issue_ev_result  (issue_ev_result),
+      .ev_clear_valid   (ev_clear_valid),
+      .ev_clear_ctx     (ev_clear_ctx),
+      .sev_valid        (sev_valid),
+      .sev_ready        (sev_ready),
+      .sev_ctx          (sev_ctx),
+      .sev_gen          (sev_gen),
+      .sev_step         (sev_step),
+      .sev_result       (sev_result),
+      .sev_issued       (sev_issued),
+      .sev_data_out     (sev_data_out),
+      .sev_deadline     (sev_deadline)
+  );
 
   // PLANE MODE GUARD
   assign plane_busy_sched = |(own_state | pipe_state | wait_state | out_of_service);
-
-  // STEP EVENTS
-  // Die events come first, then the issue stage, dropped steps and removal answers.
-
-  wire [      EV_W-1:0] die_ev_data;
-  wire [      EV_W-1:0] issue_ev_data;
-  wire [      EV_W-1:0] drop_ev_data;
-  wire [      EV_W-1:0] rm_ev_data;
-  wire [      EV_W-1:0] ev_out_data;
-  wire [EV_LEVEL_W-1:0] ev_level;
-
-  assign die_ev_data = {
-    die_ev_ctx,
-    die_ev_gen,
-    die_ev_step,
-    die_ev_deadline,
-    die_ev_data_out,
-    die_ev_issued,
-    die_ev_result
-  };
-  assign issue_ev_data = {
-    issue_ev_ctx,
-    issue_ev_gen,
-    issue_ev_step,
-    issue_ev_deadline,
-    issue_ev_data_out,
-    issue_ev_issued,
-    issue_ev_result
-  };
-  assign drop_ev_data = {
-    drop_ev_ctx_reg,
-    drop_ev_gen_reg,
-    drop_ev_step_reg,
-    {RRM_USEC_PORT_W{1'b0}},
-    2'b00,
-    RRM_STEP_REMOVED
-  };
-  assign rm_ev_data = {
-    rm_stage_ctx_reg,
-    rm_stage_gen_reg,
-    look_step,
-    {RRM_USEC_PORT_W{1'b0}},
-    2'b00,
-    rm_removed ? RRM_STEP_REMOVED : RRM_STEP_NOT_QUEUED
-  };
-
-  assign issue_ev_grant = ev_in_ready && !die_ev_valid;
-  assign drop_ev_grant = issue_ev_grant && !issue_ev_valid;
-  assign rm_ev_grant = drop_ev_grant && !drop_ev_valid_reg;
-  assign ev_push = die_ev_valid || (issue_ev_valid && issue_ev_grant) ||
-      (drop_ev_valid_reg && drop_ev_grant) || (rm_ev_valid && rm_ev_grant);
-  assign ev_in_data = die_ev_valid ? die_ev_data : issue_ev_valid ? issue_ev_data :
-      drop_ev_valid_reg ? drop_ev_data : rm_ev_data;
-
-  rrm_fifo #(
-      .WIDTH(EV_W),
-      .DEPTH(EV_DEPTH)
-  ) u_event_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (ev_push),
-      .in_ready (ev_in_ready),
-      .in_data  (ev_in_data),
-      .out_valid(sev_valid),
-      .out_ready(sev_ready),
-      .out_data (ev_out_data),
-      .level    (ev_level)
-  );
-
-  assign sev_ctx = ev_out_data[EV_CTX_LSB+:RRM_CTX_W];
-  assign sev_gen = ev_out_data[EV_GEN_LSB+:RRM_GEN_W];
-  assign sev_step = ev_out_data[EV_STEP_LSB+:RRM_STEP_W];
-  assign sev_result = ev_out_data[EV_RESULT_LSB+:RRM_STEP_RES_W];
-  assign sev_issued = ev_out_data[EV_ISSUED_BIT];
-  assign sev_data_out = ev_out_data[EV_DATA_OUT_BIT];
-  assign sev_deadline = ev_out_data[EV_DEADLINE_LSB+:RRM_USEC_PORT_W];
 
 endmodule

@@ -80,9 +80,9 @@ module rrm_grp_slots #(
 
   localparam integer MEMBERS = RRM_GRP_MEMBERS;
   localparam integer GRP_IDX_W = (GRP_COUNT > 1) ? $clog2(GRP_COUNT) : 1;
-  localparam integer GRP_SPAN = 1 << RRM_GRP_W;
+  localparam integer GRP_SPAN = 1 << RRM_GRP_W;  // padding of slot-indexed bits
   localparam integer CTX_SPAN = 1 << RRM_CTX_W;
-  localparam [RRM_CTX_W:0] CTX_LIMIT = CTX_TOTAL[RRM_CTX_W:0];
+  localparam [CTX_IDX_W:0] CTX_INDEX_LIMIT = CTX_TOTAL[CTX_IDX_W:0];
 
   // PER-SLOT STATE
   reg [GRP_COUNT-1:0] open_reg;
@@ -116,10 +116,19 @@ module rrm_grp_slots #(
   wire [RRM_GRP_PLACE_W-1:0] remove_place;
   wire remove_hit;
 
-  assign remove_hit = remove_valid && ({1'b0, remove_ctx} < CTX_LIMIT) &&
-      member_reg[remove_ctx[CTX_IDX_W-1:0]];
-  assign remove_slot = member_slot_reg[remove_ctx[CTX_IDX_W-1:0]];
-  assign remove_place = member_place_reg[remove_ctx[CTX_IDX_W-1:0]];
+  // Reads at a context index are guarded, so that no index passes the end.
+  wire [CTX_IDX_W-1:0] remove_index;
+  wire [CTX_SPAN-1:0] member_padded;
+  wire [CTX_SPAN-1:0] held_padded;
+
+  assign member_padded = {{(CTX_SPAN - CTX_TOTAL) {1'b0}}, member_reg};
+  assign held_padded = {{(CTX_SPAN - CTX_TOTAL) {1'b0}}, held_reg};
+  assign remove_index = remove_ctx[CTX_IDX_W-1:0];
+  assign remove_hit = remove_valid && member_padded[remove_ctx];
+  assign remove_slot = ({1'b0, remove_index} < CTX_INDEX_LIMIT) ? member_slot_reg[remove_index] :
+      {GRP_IDX_W{1'b0}};
+  assign remove_place = ({1'b0, remove_index} < CTX_INDEX_LIMIT) ?
+      member_place_reg[remove_index] : {RRM_GRP_PLACE_W{1'b0}};
 
   genvar slot;
   genvar place;
@@ -230,50 +239,57 @@ module rrm_grp_slots #(
   endgenerate
 
   // LOOKUPS BY SLOT
-  // Slot indexes are padded to the port width, so that no index passes the end.
-  wire [GRP_SPAN*DIE_IDX_W-1:0] die_padded;
-  wire [GRP_SPAN*MEMBERS-1:0] seen_padded;
-  wire [GRP_SPAN*MEMBERS-1:0] joined_padded;
-  wire [GRP_SPAN*MEMBERS-1:0] live_padded;
-  wire [GRP_SPAN*MEMBERS-1:0] checked_padded;
-  wire [GRP_SPAN*MEMBERS*RRM_CTX_W-1:0] ctx_padded;
-  wire [GRP_SPAN-1:0] closed_padded;
+  // Each lookup is an AND-OR over the slots, so that no index passes the end.
+  reg     [        DIE_IDX_W-1:0] close_die_value;
+  reg     [        DIE_IDX_W-1:0] unlink_die_value;
+  reg     [          MEMBERS-1:0] load_seen_value;
+  reg     [          MEMBERS-1:0] load_joined_value;
+  reg     [          MEMBERS-1:0] load_live_value;
+  reg     [          MEMBERS-1:0] load_checked_value;
+  reg     [MEMBERS*RRM_CTX_W-1:0] load_ctx_value;
+  reg                             load_closed_value;
+  reg     [        RRM_GRP_W-1:0] unlink_index;
+  integer                         row;
+  integer                         member;
 
-  generate
-    for (slot = 0; slot < GRP_SPAN; slot = slot + 1) begin : g_padded
-      if (slot < GRP_COUNT) begin : g_entry
-        assign die_padded[slot*DIE_IDX_W+:DIE_IDX_W] = die_reg[slot];
-        assign seen_padded[slot*MEMBERS+:MEMBERS] = seen_reg[slot];
-        assign joined_padded[slot*MEMBERS+:MEMBERS] = joined_reg[slot];
-        assign live_padded[slot*MEMBERS+:MEMBERS] = live_reg[slot];
-        assign checked_padded[slot*MEMBERS+:MEMBERS] = checked_reg[slot];
-        assign closed_padded[slot] = closed_reg[slot];
-        for (place = 0; place < MEMBERS; place = place + 1) begin : g_ctx
-          assign ctx_padded[(slot*MEMBERS+place)*RRM_CTX_W+:RRM_CTX_W] = ctx_reg[slot][place];
+  always @(*) begin
+    close_die_value    = {DIE_IDX_W{1'b0}};
+    unlink_die_value   = {DIE_IDX_W{1'b0}};
+    load_seen_value    = {MEMBERS{1'b0}};
+    load_joined_value  = {MEMBERS{1'b0}};
+    load_live_value    = {MEMBERS{1'b0}};
+    load_checked_value = {MEMBERS{1'b0}};
+    load_ctx_value     = {(MEMBERS * RRM_CTX_W) {1'b0}};
+    load_closed_value  = 1'b0;
+    for (row = 0; row < GRP_COUNT; row = row + 1) begin
+      close_die_value = close_die_value |
+          ({DIE_IDX_W{grp_close_slot == row[RRM_GRP_W-1:0]}} & die_reg[row]);
+      unlink_die_value = unlink_die_value |
+          ({DIE_IDX_W{unlink_index == row[RRM_GRP_W-1:0]}} & die_reg[row]);
+      if (load_slot == row[RRM_GRP_W-1:0]) begin
+        load_seen_value    = load_seen_value | seen_reg[row];
+        load_joined_value  = load_joined_value | joined_reg[row];
+        load_live_value    = load_live_value | live_reg[row];
+        load_checked_value = load_checked_value | checked_reg[row];
+        load_closed_value  = load_closed_value | closed_reg[row];
+        for (member = 0; member < MEMBERS; member = member + 1) begin
+          load_ctx_value[member*RRM_CTX_W+:RRM_CTX_W] =
+              load_ctx_value[member*RRM_CTX_W+:RRM_CTX_W] | ctx_reg[row][member];
         end
-      end else begin : g_zero
-        assign die_padded[slot*DIE_IDX_W+:DIE_IDX_W] = {DIE_IDX_W{1'b0}};
-        assign seen_padded[slot*MEMBERS+:MEMBERS] = {MEMBERS{1'b0}};
-        assign joined_padded[slot*MEMBERS+:MEMBERS] = {MEMBERS{1'b0}};
-        assign live_padded[slot*MEMBERS+:MEMBERS] = {MEMBERS{1'b0}};
-        assign checked_padded[slot*MEMBERS+:MEMBERS] = {MEMBERS{1'b0}};
-        assign closed_padded[slot] = 1'b0;
-        assign ctx_padded[slot*MEMBERS*RRM_CTX_W+:MEMBERS*RRM_CTX_W] = {(MEMBERS * RRM_CTX_W) {1'b0}};
       end
     end
-  endgenerate
+  end
 
-  assign close_die = die_padded[grp_close_slot*DIE_IDX_W+:DIE_IDX_W];
-  assign load_seen = seen_padded[load_slot*MEMBERS+:MEMBERS];
-  assign load_joined = joined_padded[load_slot*MEMBERS+:MEMBERS];
-  assign load_live = live_padded[load_slot*MEMBERS+:MEMBERS];
-  assign load_checked = checked_padded[load_slot*MEMBERS+:MEMBERS];
-  assign load_ctx = ctx_padded[load_slot*MEMBERS*RRM_CTX_W+:MEMBERS*RRM_CTX_W];
-  assign load_closed = closed_padded[load_slot];
+  assign close_die = close_die_value;
+  assign load_seen = load_seen_value;
+  assign load_joined = load_joined_value;
+  assign load_live = load_live_value;
+  assign load_checked = load_checked_value;
+  assign load_ctx = load_ctx_value;
+  assign load_closed = load_closed_value;
 
   // UNLINK REQUEST
   // One slot at a time goes to the removal stage, lowest first.
-  reg [RRM_GRP_W-1:0] unlink_index;
   reg unlink_any;
   integer search;
 
@@ -290,7 +306,7 @@ module rrm_grp_slots #(
 
   assign unlink_want = unlink_any;
   assign unlink_slot = unlink_index;
-  assign unlink_die  = die_padded[unlink_index*DIE_IDX_W+:DIE_IDX_W];
+  assign unlink_die  = unlink_die_value;
 
   // FREE
   // At most one slot is freed per cycle, lowest first. Its state clears as
@@ -335,15 +351,11 @@ module rrm_grp_slots #(
   // It is held once its group is picked to take the die, and a removal then
   // leaves it in the group step. The take may wait in the issue stage, so the
   // members are held from the pick and not from the load.
-  wire [CTX_SPAN-1:0] member_padded;
-  wire [CTX_SPAN-1:0] held_padded;
   wire [GRP_SPAN-1:0] taken_padded;
 
-  assign member_padded = {{(CTX_SPAN - CTX_TOTAL) {1'b0}}, member_reg};
-  assign held_padded   = {{(CTX_SPAN - CTX_TOTAL) {1'b0}}, held_reg};
-  assign taken_padded  = {{(GRP_SPAN - GRP_COUNT) {1'b0}}, taken_reg};
-  assign look_member   = member_padded[look_ctx];
-  assign look_held     = held_padded[look_ctx];
+  assign taken_padded = {{(GRP_SPAN - GRP_COUNT) {1'b0}}, taken_reg};
+  assign look_member  = member_padded[look_ctx];
+  assign look_held    = held_padded[look_ctx];
 
   genvar ctx;
   generate

@@ -380,10 +380,12 @@ module rrm_grp_step #(
         PHASE_CHECK: begin
           decide_op = !issue_match;
         end
+        // Every plane was checked and only a die-invalidate can change it now,
+        // which taints the step. A compare that meets the invalidate in its own
+        // cycle gives nothing, because no SET_OFFSETS may follow a PLANE_READ.
         PHASE_READ: begin
-          decide_op = 1'b1;
-          decide_type = !issue_match ? RRM_OP_SET_OFFSETS :
-              (last_live == now_place) ? RRM_OP_READ : RRM_OP_PLANE_READ;
+          decide_op   = issue_match;
+          decide_type = (last_live == now_place) ? RRM_OP_READ : RRM_OP_PLANE_READ;
         end
         PHASE_DATA_OUT: begin
           decide_op   = 1'b1;
@@ -421,14 +423,13 @@ module rrm_grp_step #(
 
   assign issue_apply = issue_group && issue_done && !now_cancel;
   assign apply_checked = issue_apply && (now_phase == PHASE_CHECK);
-  assign apply_read = issue_apply && (now_phase == PHASE_READ) && (decide_type != RRM_OP_SET_OFFSETS);
+  assign apply_read = issue_apply && (now_phase == PHASE_READ) && decide_op;
   assign apply_dout = issue_apply && (now_phase == PHASE_DATA_OUT);
   assign apply_ended = issue_apply && decide_event;
   assign apply_taint = issue_apply && (now_phase == PHASE_TAINT);
 
   // PER-DIE STATE
   genvar die;
-  genvar place;
   generate
     for (die = 0; die < DIE_SPAN; die = die + 1) begin : g_padded
       if (die < DIE_COUNT) begin : g_entry
@@ -605,13 +606,14 @@ module rrm_grp_step #(
             (status_done_hit ? done_bit : {MEMBERS{1'b0}});
       end
 
-      for (place = 0; place < MEMBERS; place = place + 1) begin : g_ctx
-        always @(posedge clk) begin
+      integer member;
+      always @(posedge clk) begin
+        for (member = 0; member < MEMBERS; member = member + 1) begin
           if (load_hit) begin
-            ctx_reg[die][place] <= (merge_join_hit && (join_place == place)) ? join_ctx :
-                load_ctx[place*RRM_CTX_W+:RRM_CTX_W];
-          end else if (join_hit && (join_place == place)) begin
-            ctx_reg[die][place] <= join_ctx;
+            ctx_reg[die][member] <= (merge_join_hit && (join_place == member[PLACE_W-1:0])) ? join_ctx :
+                load_ctx[member*RRM_CTX_W+:RRM_CTX_W];
+          end else if (join_hit && (join_place == member[PLACE_W-1:0])) begin
+            ctx_reg[die][member] <= join_ctx;
           end
         end
       end
