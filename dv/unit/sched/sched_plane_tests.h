@@ -458,9 +458,11 @@ void test_group_errors() {
   struct Case {
     int type;
     bool timeout;
+    int skip;  // ops of the type that pass before the one that fails
   };
-  for (Case item : {Case{OP_PLANE_READ, false}, Case{OP_DATA_OUT, false}, Case{OP_READ, true}}) {
-    Env env(420 + item.type + 10 * item.timeout);
+  for (Case item : {Case{OP_PLANE_READ, false, 0}, Case{OP_DATA_OUT, false, 0}, Case{OP_DATA_OUT, false, 2},
+                    Case{OP_READ, true, 0}, Case{OP_DATA_OUT, true, 2}}) {
+    Env env(420 + item.type + 10 * item.timeout + 100 * item.skip);
     env.policy_auto = false;
     env.force_bank = 0;
     env.cfg_plane_independent = true;
@@ -473,16 +475,20 @@ void test_group_errors() {
     env.run_until([&] { return all_done(env, warm); }, 3000);
     for (int ctx : warm) env.finish_job(ctx);
     env.fail_die = die;
+    env.fail_skip = item.skip;
     if (item.timeout) env.withhold_type = item.type;
     else env.fail_type = item.type;
     size_t start = env.op_log.size();
     std::vector<int> ctxs = env.start_packet(die, true, 2, planes, offsets, 0x1);
     env.run_until([&] { return all_done(env, ctxs); }, 6000);
-    int expected = item.timeout ? SR_TIMEOUT : SR_ERROR;
-    std::string line = std::string(op_name(item.type)) + (item.timeout ? " timeout:" : " error:");
-    // The first DATA_OUT failing leaves no member DONE, and a PLANE_READ or READ
-    // failing leaves none either.
-    for (int ctx : ctxs) {
+    std::string line = std::string(op_name(item.type)) + " " + std::to_string(item.skip + 1) +
+                       (item.timeout ? " timeout:" : " error:");
+    // Members whose DATA_OUT returned before the failing op ended DONE, and the
+    // others end with the failure.
+    for (size_t i = 0; i < ctxs.size(); ++i) {
+      int ctx = ctxs[i];
+      bool returned = item.type == OP_DATA_OUT && static_cast<int>(i) < item.skip;
+      int expected = returned ? SR_DONE : item.timeout ? SR_TIMEOUT : SR_ERROR;
       std::vector<EventRecord> events = events_of(env, ctx);
       bool ok = events.size() == 1 && events.back().result == expected;
       expect(errors, ok, format("%s member %d ended %s", line.c_str(), ctx,
@@ -647,7 +653,51 @@ void test_group_random(uint32_t seed) {
   report(("group_random_seed_" + std::to_string(seed)).c_str(), env, ok, note);
 }
 
+// A member whose DATA_OUT returned takes its next step on the die at once, and a
+// later DATA_OUT of its group fails. The member's step has ended DONE, its next step
+// waits for the group, and only the later members end OP_ERROR.
+void test_group_error_next_step() {
+  Env env(430);
+  env.policy_auto = false;
+  env.force_bank = 0;
+  env.cfg_plane_independent = true;
+  env.reset();
+  std::vector<std::string> errors;
+  int die = 6;
+  std::vector<int> planes = plane_list(4);
+  std::vector<Offsets> offsets = offsets_list(4, 2);
+  std::vector<int> warm = env.start_packet(die, true, 1, planes, offsets, 0x1);
+  env.run_until([&] { return all_done(env, warm); }, 3000);
+  for (int ctx : warm) env.finish_job(ctx);
+  env.fail_die = die;
+  env.fail_type = OP_DATA_OUT;
+  env.fail_skip = 2;
+  std::vector<int> ctxs = env.start_packet(die, true, 1, planes, offsets, 0x1);
+  std::vector<bool> stepped(4, false);
+  env.run_until([&] {
+    for (int i = 0; i < 2; ++i)
+      if (!stepped[i] && !env.job(ctxs[i]).step_open) {
+        stepped[i] = true;
+        env.submit_step(ctxs[i], env.next_step(ctxs[i], true));
+      }
+    return stepped[0] && stepped[1] && all_done(env, ctxs);
+  }, 6000);
+  std::string note;
+  for (size_t i = 0; i < ctxs.size(); ++i) {
+    std::vector<EventRecord> events = events_of(env, ctxs[i]);
+    int expected_first = i < 2 ? SR_DONE : SR_ERROR;
+    bool ok = !events.empty() && events.front().result == expected_first && events.front().step == 0;
+    if (i < 2) ok = ok && events.size() == 2 && events.back().step == 1;
+    else ok = ok && events.size() == 1;
+    expect(errors, ok, format("member %zu: %s", i, events_text(events).c_str()));
+    note += events_text(events) + " ";
+  }
+  merge_errors(errors, env.errors, "");
+  report("group_error_after_next_step", errors, true, note);
+}
+
 void run_plane_tests() {
+  test_group_error_next_step();
   test_plane_tracker();
   test_plane_restore();
   test_group_sizes();

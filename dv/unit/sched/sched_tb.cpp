@@ -252,6 +252,7 @@ class Env {
   int cmd_drain = 0;
   bool cfg_plane_independent = false;
   int fail_type = -1;      // the next op of this type on fail_die fails
+  int fail_skip = 0;       // after this many ops of the type have passed
   int withhold_type = -1;  // the next op of this type on fail_die loses its status
   int fail_die = -1;
   std::vector<int> held_dies;
@@ -1288,7 +1289,8 @@ void Env::observe_opq() {
   op_sent_.push_back({cycle + static_cast<uint64_t>(rand_range(1, 3)), op.die});
   PendingStatus status{cycle + static_cast<uint64_t>(rand_range(status_min, status_max)), op, 0, false};
   bool stuck = (op.die % kChannels) == stuck_channel;
-  bool withhold_now = op.type == withhold_type && op.die == fail_die;
+  bool withhold_now = op.type == withhold_type && op.die == fail_die && fail_skip == 0;
+  if (op.type == withhold_type && op.die == fail_die && fail_skip > 0) --fail_skip;
   if (withhold_now) withhold_type = -1;
   if (stuck || withhold_now || chance(withhold_pct)) {
     die.withheld = true;
@@ -1298,7 +1300,9 @@ void Env::observe_opq() {
     withheld_.push_back(status);
     return;
   }
-  if (op.type == fail_type && op.die == fail_die) {
+  if (op.type == fail_type && op.die == fail_die && fail_skip > 0) {
+    --fail_skip;
+  } else if (op.type == fail_type && op.die == fail_die) {
     status.result = 1;
     fail_type = -1;
   } else if (chance(fail_pct)) {
