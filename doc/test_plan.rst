@@ -1704,7 +1704,9 @@ test                     checks
                          another die and aborts of a free tag keep the packet open; the
                          member completes before the die is released, the rest of the packet
                          joins the group, a second packet forms a group, and four more
-                         groups wait on other held dies at once
+                         groups wait on other held dies at once; a first member that left
+                         still counts toward four, so after three more joins a read of
+                         its plane is taken singly
 ``plane_abort_reuse``    a group of two waits on a held die with a single read behind it;
                          its first member is aborted and its tag is sent on another die in
                          the cycle after the completion, as a single read and as the first

@@ -531,7 +531,8 @@ TestResult testConfigWrites(uint64_t seed) {
 // packet is still open, kept open by reads of another die and aborts of free tags. The rest
 // of the packet then joins the group, another packet forms a second group on the die, and
 // four more packets wait on other held dies at once, so that a slot freed twice would be
-// shared by two of them.
+// shared by two of them. Last, a first member leaves and three more join, which closes the
+// group at four joins.
 TestResult testOpenLeave(uint64_t seed) {
   TopEnv env(holdingOptions(seed));
   Bench b(env);
@@ -593,6 +594,22 @@ TestResult testOpenLeave(uint64_t seed) {
     for (unsigned other : others) releaseDie(b, other);
     b.drain();
   }
+
+  // a member that left still counts toward the four, so a read of its plane after three
+  // more members is taken singly
+  built &= blockDie(b, die, 202, 52);
+  b.send(planeRead(60, die, 0, 64, 7, 0, false));
+  Request abort = softAbort(60);
+  abort.last = false;
+  b.send(abort);
+  b.flush();
+  b.runUntil([&] { return !env.model.live(60); }, 2000, "abort of the first member");
+  b.packet({planeRead(61, die, 1, 65, 7, 0, false), planeRead(62, die, 2, 66, 7, 0, false),
+            planeRead(63, die, 3, 67, 7, 0, false), planeRead(64, die, 0, 64, 7, 0)});
+  b.flush();
+  built &= expectGroup(b, {60, 61, 62, 63}) && expectSingle(b, 64, true);
+  releaseDie(b, die);
+  b.drain();
   return b.finish(built && left_at_release == 2, std::to_string(filler_tag - 100) + " reads of another die inside the packets");
 }
 
