@@ -669,7 +669,8 @@ TestResult testAbortReuse(uint64_t seed) {
 // outstanding, its status held back for 100 cycles. Members whose DATA_OUT had not gone out
 // repeat as single reads with SET_OFFSETS first. A member whose DATA_OUT was outstanding has
 // decodes that never report, so it must wait for its decode deadline before it repeats. An
-// invalidate after the last DATA_OUT status taints nothing.
+// invalidate after the last DATA_OUT status taints nothing. Last, an invalidate meets an open
+// group that holds its die with no op outstanding.
 struct TaintPoint {
   const char* name;
   unsigned type;   // op that is outstanding at the invalidate
@@ -785,6 +786,44 @@ TestResult testInvalidate(uint64_t seed) {
     b.checkGroups();
     b.faults_possible = false;
   }
+  // an invalidate while the open group holds the die with no op outstanding: the first
+  // member repeats singly, and the members that join afterwards reach a group whose step
+  // has ended, so they read singly too
+  built &= b.writeConfig(true, 255, true);
+  const unsigned die = (16 + 9 * unsigned(points.size()) + unsigned(seed % 9)) % 128;
+  const size_t from = env.ops.size();
+  b.send(planeRead(100, die, 1, stripeBlock(80, 1), 30, 2, false));
+  b.flush();
+  b.runUntil([&] {
+    const size_t set = findOp(env, 100, kOpSetOffsets, from);
+    return set < env.ops.size() && env.ops[set].status_cycle != 0;
+  }, 20000, "SET_OFFSETS of the first member");
+  b.run(20);
+  bool refused = true;
+  env.apbWrite(reg::kDieCmd, die | (kDieInvalidate << 8), [&](bool slverr) {
+    refused = slverr;
+    env.dieInvalidated(die);
+  });
+  b.runUntil([&] { return env.apbIdle(); }, 1000, "invalidate");
+  if (refused) env.error("DIE_CMD invalidate refused");
+  const size_t invalidated = env.ops.size();
+  b.send(planeRead(101, die, 3, stripeBlock(80, 3), 30, 2, false));
+  b.send(planeRead(102, die, 0, stripeBlock(80, 0), 30, 2, true));
+  b.flush();
+  built &= expectGroup(b, {100, 101, 102});
+  b.runUntil([&] { return env.liveJobs() == 0; }, 400000, "members completed");
+  for (unsigned tag = 100; tag <= 102; ++tag) {
+    if (findOp(env, tag, kOpPlaneRead, from) < env.ops.size()) {
+      env.error("tag " + std::to_string(tag) + " sent a PLANE_READ in a group step ended by an invalidate");
+    }
+    if (findOp(env, tag, kOpSetOffsets, invalidated) >= env.ops.size()) {
+      env.error("tag " + std::to_string(tag) + " read after the invalidate without SET_OFFSETS");
+    }
+    built &= completedWith(b, tag, kOk);
+  }
+  b.faults_possible = true;
+  b.checkGroups();
+  b.faults_possible = false;
   return b.finish(built && waited == 3, std::to_string(waited) + " members waited for their decode deadline");
 }
 
