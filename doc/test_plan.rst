@@ -1790,7 +1790,7 @@ Together the tests reach the cover points of multi-plane reads in the table belo
   ``plane_cfg_refused_read``, ``plane_packet_ignored`` and
   ``open_group_emptied_then_closed``;
 * ``plane_xor_member``: ``plane_xor_in_packet``;
-* ``plane_reset``: ``plane_reset_in_packet`` and ``plane_packet_after_reset``;
+* ``plane_reset``: ``plane_reset_in_packet``;
 * ``plane_throughput``: ``plane_all_dies_busy``.
 
 Cover points
