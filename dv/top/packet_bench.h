@@ -97,13 +97,6 @@ struct Group {
   uint64_t first_read = 0;         // first PLANE_READ, or the READ of a group of one
 };
 
-// Ops of a die step that the check found
-struct WalkResult {
-  bool complete = false;
-  size_t matched = 0;
-  std::string why;
-};
-
 // PACKET BENCH
 // The bench offers every request through its own queue, so it knows the cycle of each
 // handshake. It forms the packets and groups from the interface's rules, independently of
