@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and who worked concrete cases through it. A second review of the plan added cases 18 to 22. A code review of the first RTL and harness added cases 23 to 26, and a review of the valley tracker and the soft path added cases 27 to 30. A code review of the landed soft path, health events and XOR member reads added cases 35, 36, 46 and 47, a review of the valley search with steering added cases 37 to 42, the sign-off flow added case 43, and the formal proofs found cases 44 and 45. A review of the change of the steering start added cases 48 to 50. A code review of the RTL before tape-out added cases 51 to 56, the tests written for it found case 57, and case 58 was found by working case 57 through the other ways a soft step ends. A read of the known weaknesses before release added cases 59 and 60. A review of the plan for wordline interpolation added cases 61 to 68, and its design added cases 69 to 71. A review of the plan for edge extrapolation and temperature compensation added cases 72 to 83. Each finding below was fixed in the plan or in the specification, and the last column names the test or run that covers it. A row whose test does not exist yet says so.
+The plan was reviewed before design work by reviewers who had no part in it and who worked concrete cases through it. A second review of the plan added cases 18 to 22. A code review of the first RTL and harness added cases 23 to 26, and a review of the valley tracker and the soft path added cases 27 to 30. A code review of the landed soft path, health events and XOR member reads added cases 35, 36, 46 and 47, a review of the valley search with steering added cases 37 to 42, the sign-off flow added case 43, and the formal proofs found cases 44 and 45. A review of the change of the steering start added cases 48 to 50. A code review of the RTL before tape-out added cases 51 to 56, the tests written for it found case 57, and case 58 was found by working case 57 through the other ways a soft step ends. A read of the known weaknesses before release added cases 59 and 60. A review of the plan for wordline interpolation added cases 61 to 68, and its design added cases 69 to 71. A review of the plan for edge extrapolation and temperature compensation added cases 72 to 83. A review of the plan for multi-plane reads added cases 84 to 90. Each finding below was fixed in the plan or in the specification, and the last column names the test or run that covers it. A row whose test does not exist yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -430,6 +430,41 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - minor
      - Every first read, of a hit or a miss, and the read at the defaults after a failed hit are clamped to the legal ranges of the job's bank. This replaces the answer to case 68.
      - top-level ``edge_clamp`` and ``edge_offsets`` (both builds), cache unit tests ``clamp_ends``, ``clamp_extremes`` and ``clamp_random``, policy unit cases ``miss_clamped_first`` and ``defaults_other_bank``
+   * - 84
+     - Read R1 (plane 0, no TLAST) opens group slot 7 and the FTL pauses. R1 passes its deadline, the scheduler frees slot 7, and R2 (plane 1, TLAST) joins the freed slot. R2 is in no queue and never issues, and slot 7 is freed twice, so two later groups share it.
+     - serious
+     - A slot and its queue entry live until the group is closed and then either its last DATA_OUT status has returned or it has no member left. An open group with no member stays linked and is never eligible. A gap of ``PLANE_CFG.gap`` cycles ends a packet.
+     - top-level ``plane_open_leave`` (both builds: a member's deadline and an abort inside an open packet, then the rest of the packet and another packet), scheduler unit cases ``group_slot_lifetime`` and ``group_emptied``, the intake checker's slot assertions and the scheduler checker's slot lifetime assertions
+   * - 85
+     - A group of tags 10 and 11 waits on die 3 with tag 10's queue node as the group's entry. An abort of tag 10 unlinks the group and tag 11 never issues. Without the unlink, tag 10 reused on die 5 splices die 3's queue into die 5's.
+     - serious
+     - Every group slot has a queue node of its own, numbered after the contexts, and a member that leaves never unlinks it.
+     - top-level ``plane_abort_reuse`` (both builds: the first member aborted while its group waits, and its tag reused on another die at once), scheduler unit case ``group_abort_reuse``
+   * - 86
+     - Four-plane group on die 5. Member 2's DATA_OUT has gone out when firmware invalidates die 5. Repeating member 2's step at once lets it pass and complete while its first decode can still write its buffer until that decode's deadline.
+     - serious
+     - A member whose DATA_OUT has gone out ends its step as a single job does, with its decode deadline. Members whose DATA_OUT has not gone out end TAINTED and repeat as single reads.
+     - top-level ``plane_invalidate`` (both builds: die-invalidates before, between and after the DATA_OUTs of a group, with decode deadlines past the repeat), scheduler unit case ``group_taint``
+   * - 87
+     - A back-to-back packet of four hits with every plane holding its offsets. Checking all four members' offsets in one cycle needs four reads of the one-port first-step store, so the first op goes out 12 cycles after the closing read.
+     - serious
+     - The group is eligible at its first member and takes the die at once. The issue stage checks one member per cycle, SET_OFFSETS may go out while the group is open, and the first PLANE_READ waits for the close. A packet's first op is due within 10 cycles of the handshake of its closing read, and a single read keeps its own budget.
+     - ``plane_latency`` in ``make test`` and ``plane_latency_full`` in ``make measure`` (packets of four hits with single reads to other dies, at most 10 cycles from the closing read), scheduler unit case ``group_latency``
+   * - 88
+     - A member whose deadline passes just after its group is picked stays for up to twelve ops of the group step, past the completion bound of one op timeout.
+     - serious
+     - Kept. A member that holds the die stays to the end of the group step, and a group member's bound is its time budget plus twelve op timeouts, ``PLANE_CFG.gap`` cycles, one decode timeout and 1 µs.
+     - top-level ``plane_member_bound`` (both builds), and the harness's completion bound of group members in every test. The scheduler's progress proof does not reach a group step (see Formal proofs)
+   * - 89
+     - A commit between the second and third reads of a packet binds the later reads to the other bank, so one multi-plane operation mixes the PLANE_READ bytes of two banks.
+     - minor
+     - A read joins a group only if it is bound to the same bank.
+     - top-level ``plane_commit`` (both builds: a commit after the first, second and third read of a packet)
+   * - 90
+     - The tracker in a one-port RAM read at the pick needs a second read to merge a SET_OFFSETS status, which changes only one page type's levels, so either the pick or ``s_opst`` stalls.
+     - minor
+     - The tracker and the group slots are flops.
+     - ``make synth`` figure of the scheduler's issue stage (see Known issues)
 
 
 Notes that changed no part of the plan:
