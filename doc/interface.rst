@@ -391,7 +391,7 @@ Each member's step ends as a single job's step would in its place:
 
 * An op that reports failure, or times out, ends the step of every member whose DATA_OUT status has not returned OK, with OP_ERROR or OP_TIMEOUT. Every level of every plane of the die becomes unknown, and after a timeout the die goes out of service, as for a single job. A member whose DATA_OUT went out ends after that DATA_OUT's decodes have reported or timed out.
 * A status with a wrong check byte is dropped and counted, and the op then times out.
-* A die-invalidate while the group holds the die taints the group step at its next op boundary: at the status of the op that is outstanding, or at once when the group holds the die with no op outstanding. Every member whose DATA_OUT has not gone out ends TAINTED and repeats its first read at the same offsets under a new step number as a single read. A member whose DATA_OUT is outstanding ends TAINTED at that status with its decode deadline, so it waits for that decode's deadline before it repeats, and it never completes while that decode can still write its buffer. A member whose DATA_OUT status has returned OK has already ended. The die is then released.
+* A die-invalidate while the group holds the die taints the group step at its next op boundary: at the status of the op that is outstanding, or at once when the group holds the die with no op outstanding. Every member whose DATA_OUT has not gone out ends TAINTED and repeats its first read at the same offsets under a new step number as a single read. A member whose DATA_OUT is outstanding ends TAINTED at that status with its decode deadline, so it waits for that decode's deadline before it repeats, and it never completes while that decode can still write its buffer. A member whose DATA_OUT status has returned OK has already ended. The die is then released. A PLANE_READ that was decided in the cycle of the die-invalidate, or was already on its way to ``m_op``, still goes out, and the group step then ends with no READ. The die-invalidate states that the die was reset or its offsets changed, and a reset die has dropped the planes that its PLANE_READs noted, so the next op of the die can be any op.
 * An abort or a deadline of a member before its group is picked removes the member, and the job completes at once. A group whose members have all left stays in its queue, is never eligible, and leaves the queue and frees its slot when it closes. A closed group whose members have all left frees its slot at once.
 * An abort or a deadline of a member after its group is picked leaves the member in the group step to its end, as for a single job that holds its die.
 
