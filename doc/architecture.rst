@@ -22,10 +22,10 @@ Units
      - tag, data, LRU and block-generation arrays, lookup, interpolation and update pipelines, the coefficient copy of both banks (``rrm_hcache_coef``) and the temperature term (``rrm_hcache_temp``)
    * - die offset tracker
      - ``rrm_die_track``
-     - per die, an offset and a known bit for each of the 15 levels
+     - per die and plane, an offset and a known bit for each of the 15 levels, in flops
    * - die scheduler
-     - ``rrm_die_sched``, ``rrm_die_pick``, ``rrm_die_state``, ``rrm_die_queue``, ``rrm_die_enqueue``
-     - per-die host and background queues, die ownership, op sequencing, op timers, status intake, the first-read offsets of each context
+     - ``rrm_die_sched``, ``rrm_die_enqueue``, ``rrm_die_queue``, ``rrm_die_pick``, ``rrm_die_issue``, ``rrm_die_state``, ``rrm_die_events``, ``rrm_grp_slots``, ``rrm_grp_step``
+     - per-die host and background queues through the contexts and the group nodes, die ownership, op sequencing, op timers, status intake, the first-read offsets of each context, the 128 group slots (``rrm_grp_slots``) and the group step of the die that a group holds (``rrm_grp_step``)
    * - retry policy engine
      - ``rrm_policy``, ``rrm_policy_intake``, ``rrm_policy_job``, ``rrm_policy_records``, ``rrm_policy_tables``, ``rrm_policy_output``, ``rrm_policy_side``
      - per-job recovery state, the event pipeline, budgets, retry tables
@@ -82,6 +82,18 @@ The policy's event pipeline is split over six modules below ``rrm_policy``, whic
      - the cache update flag and levels, the stage 3 registers of completions, valley records and soft and XOR requests, and their output registers with the soft-ask count
 
 The hold-back reads the valid bit and context of stages 2 and 3 from ``rrm_policy`` and ``rrm_policy_output``. Stage 3 writes the current offsets back into ``rrm_policy``.
+
+Die scheduler
+-------------
+
+The scheduler is split along its pipeline. ``rrm_die_enqueue`` takes first steps from the lookup result and later steps from the policy into one enqueue slot, ``rrm_die_queue`` keeps the host and background queues of every die as doubly linked lists, ``rrm_die_pick`` grants one eligible die per cycle, and ``rrm_die_issue`` reads the step store and the first-read store, compares the tracker and registers the op request. ``rrm_die_state`` holds each die's owner, op record, timer and die commands, and ``rrm_die_events`` runs the removal stage and the queue of step events to the policy. ``rrm_die_sched`` only wires them.
+
+Multi-plane reads add two modules:
+
+* ``rrm_grp_slots`` keeps the 128 group slots: the die, the queue class and, per member, the context, the arrival of its first step and a live bit. It also keeps the slot and place of every context that is a member, so a removal finds its slot in one cycle. A slot is linked into its die's queue as node ``272 + slot`` when its first member's result arrives, and it is freed once closed with its step ended or no member left.
+* ``rrm_grp_step`` holds a copy of the group of each die that a group has taken. The issue stage asks it for the next op of the group in every cycle in which the die has no op outstanding. It checks one member per cycle against the tracker through a second compare port, sends a SET_OFFSETS for a member whose plane lacks its offsets, and once the group is closed and every member is set it sends the PLANE_READs, the READ and the DATA_OUTs in the members' order of arrival. It turns the statuses, timeouts and die-invalidates of the group step into one step event per member.
+
+The tracker keeps 512 (die, plane) entries of 15 levels in flops (about 69,000 flops at full size). Every write changes part of a word and the issue stage compares an entry in every cycle, so a one-port RAM would need a second read for the merge. Each op carries its plane, and in die-wide mode a SET_OFFSETS or RESTORE writes all four planes of its die.
 
 Shared pieces
 -------------

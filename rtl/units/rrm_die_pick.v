@@ -1,4 +1,4 @@
-// Die picker, issue stage and op request register of the die scheduler.
+// Die picker of the die scheduler, with first-step priority and its aging bound.
 `include "rrm_widths.vh"
 
 module rrm_die_pick #(
