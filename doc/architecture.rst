@@ -93,7 +93,7 @@ Multi-plane reads add two modules:
 * ``rrm_grp_slots`` keeps the 128 group slots: the die, the queue class and, per member, the context, the arrival of its first step and a live bit. It also keeps the slot and place of every context that is a member, so a removal finds its slot in one cycle. A slot is linked into its die's queue as node ``272 + slot`` when its first member's result arrives, and it is freed once closed with its step ended or no member left.
 * ``rrm_grp_step`` holds a copy of the group of each die that a group has taken. The issue stage asks it for the next op of the group in every cycle in which the die has no op outstanding. It checks one member per cycle against the tracker through a second compare port, sends a SET_OFFSETS for a member whose plane lacks its offsets, and once the group is closed and every member is set it sends the PLANE_READs, the READ and the DATA_OUTs in the members' order of arrival. It turns the statuses, timeouts and die-invalidates of the group step into one step event per member.
 
-The tracker keeps 512 (die, plane) entries of 15 levels in flops (about 69,000 flops at full size). Every write changes part of a word and the issue stage compares an entry in every cycle, so a one-port RAM would need a second read for the merge. Each op carries its plane, and in die-wide mode a SET_OFFSETS or RESTORE writes all four planes of its die.
+The tracker keeps 512 (die, plane) entries of 15 levels of 7 bits and their known bits in flops (about 61,000 flops at full size). Every write changes part of a word and the issue stage compares an entry in every cycle, so a one-port RAM would need a second read for the merge. Each op carries its plane, and in die-wide mode a SET_OFFSETS or RESTORE writes all four planes of its die.
 
 Shared pieces
 -------------
