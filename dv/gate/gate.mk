@@ -9,7 +9,7 @@ GATE_PARAMETERS ?= DIE_COUNT=16 CTX_COUNT=128 CACHE_SETS=128
 GATE_NETLIST := $(GATE_DIR)/synth/rrm_top.v
 GATE_CELL_MODELS = $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)
 GATE_MODELS = $(GATE_CELL_MODELS) dv/gate/fakeregfile_128x64.v
-GATE_TESTS := main_path:1 quiet:1
+GATE_TESTS := main_path:1 quiet:1 plane_groups:1
 
 .PHONY: gls gls-synth gls-test gls-reset
 

@@ -57,10 +57,10 @@ TOP_TESTS += faults_plan:1011
 TOP_LEAN_TESTS += random_valley:1026
 TOP_LEAN_TESTS += known:warm_cache_profile_short:1
 TOP_LEAN_TESTS += warm_cache_temp_short:1
-# The dispatcher model's random packets. The runs with PLANE_CFG.independent set fail while the
-# scheduler takes the members of a group as single reads on one set of offsets per die.
-TOP_TESTS += dispatch_wide:1 known:dispatch_random:1 known:dispatch_faults:1
-TOP_LEAN_TESTS += dispatch_wide:2 known:dispatch_random:2
+# The dispatcher model's random packets. dispatch_faults asks for 100 reads that end OK, which
+# four times the plan's fault rates do not leave (see the known-issues list).
+TOP_TESTS += dispatch_wide:1 dispatch_random:1 known:dispatch_faults:1
+TOP_LEAN_TESTS += dispatch_wide:2 dispatch_random:2
 TOP_MEASURE_TESTS += soft_ingress_full:1
 # The recovery, valley and warm-cache figures count passes before soft read and XOR
 # recovery, which the lean build leaves out.
