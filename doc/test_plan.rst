@@ -1770,15 +1770,14 @@ Together the tests reach the cover points of multi-plane reads in the table belo
 * ``plane_groups``: ``group_of_two``, ``group_of_three``, ``group_of_four``,
   ``group_left_with_one``, ``plane_closed_with_two``, ``plane_closed_with_three``,
   ``plane_closed_with_four``, ``plane_close_last``, ``plane_close_fourth``,
-  ``plane_close_gap``, ``plane_single_closed``, ``plane_set_offsets_open``,
-  ``plane_wait_close`` and ``plane_cfg_accepted``;
+  ``plane_close_gap``, ``plane_single_closed``, ``plane_set_offsets_open`` and
+  ``plane_cfg_accepted``;
 * ``plane_singles``: ``plane_single_die``, ``plane_single_wordline``,
   ``plane_single_page_type``, ``plane_single_host``, ``plane_single_plane`` and
   ``plane_member_abort_held``;
 * ``plane_commit``: ``plane_single_bank``;
 * ``plane_slots``: ``plane_slots_full``, ``plane_single_no_slot``,
-  ``plane_single_no_slot_later``, ``plane_open_on_returned_slot`` and
-  ``plane_group_empty_free``;
+  ``plane_single_no_slot_later`` and ``plane_open_on_returned_slot``;
 * ``plane_open_leave``: ``member_removed_from_open_group``;
 * ``plane_invalidate``: ``taint_before_data_outs``, ``taint_between_data_outs``,
   ``taint_at_last_data_out``, ``taint_with_no_op_outstanding`` and
@@ -1939,10 +1938,8 @@ name                                     meaning
 ``plane_slots_full``                     all 128 group slots are held
 ``plane_open_on_returned_slot``          a group opens on a slot that an earlier group returned
 ``plane_set_offsets_open``               a SET_OFFSETS of a group step goes out while its group is open
-``plane_wait_close``                     a group holds its die with no op outstanding while it waits for its close
 ``member_removed_from_open_group``       a member leaves its group before the pick while the group is open
 ``open_group_emptied_then_closed``       an open group whose members have all left closes and frees its slot
-``plane_group_empty_free``               a closed group whose last member leaves frees its slot at once
 ``plane_member_abort_held``              an abort of a member arrives after its group holds the die
 ``member_reaches_ended_group``           a member's first step reaches a group whose step has ended and reads singly
 ``taint_before_data_outs``               a die-invalidate taints a group step before its first DATA_OUT
@@ -1962,165 +1959,6 @@ name                                     meaning
 ``plane_xor_in_packet``                  an XOR member read is taken in while a packet is open
 ``plane_reset_in_packet``                a reset arrives while a packet is open
 ``plane_packet_after_reset``             a group opens in the first cycle after reset
-``plane_all_dies_busy``                  a packet's read is accepted while all 128 dies are busy
-
-Cover points
-------------
-
-======================================== ==============================================================
-name                                     meaning
-======================================== ==============================================================
-``hit_first_read_pass``                  a history hit passes at its cached offsets
-``hit_worse_than_default``               a hit fails at cached offsets and passes at the defaults
-``miss_default_pass``                    a miss passes at the defaults and allocates nothing
-``table_step_pass[1:8]``                 a codeword first passes at table step n
-``valley_pass``                          a codeword first passes at the valley estimate
-``valley_fallback``                      a concave or degenerate fit falls back to the running minimum
-``valley_extension``                     the search adds an extension probe
-``pass_mid_search``                      a codeword passes during the valley search and goes syndrome-only
-``steer_first_jump``                     a saturated search makes its first steering move
-``steer_secant``                         a steering move from the secant of the last two points
-``steer_guard_jump``                     a steering move of the largest jump, with nothing divided
-``steer_bracket``                        a steering candidate outside the bracket is replaced by its midpoint
-``steer_end_below``                      steering ends at a read under the saturation threshold
-``steer_end_balanced``                   steering ends at a read with a disparity of zero
-``steer_end_reads``                      steering ends when its reads are used up
-``steer_end_bracket``                    steering ends with the bracket ends 1/16 apart
-``steer_end_no_change``                  steering ends at a move that changes no level
-``steer_end_no_metric``                  steering ends at a read without a metric
-``steer_timeout``                        a decode of a steering read times out
-``valley_start_last``                    a saturated ladder starts its search at its last table step
-``valley_start_restart``                 the same, where an earlier step held the lowest metric
-``valley_start_last_steer``              the same, and steering runs
-``soft_pass``                            a codeword passes in soft decoding
-``soft_refinement``                      a trusted soft pass refines the LLR table
-``soft_wait``                            a job waits for soft slots
-``soft_refine_estimate_stop``            a release or timeout frees the slots in the estimate stage before the table write
-``xor_pass``                             a codeword is recovered by XOR
-``xor_wait``                             a job waits for a stripe engine
-``uncorrectable``                        a job ends uncorrectable
-``erased_page``                          an all-ones page is classified as erased
-``interrupted_page``                     an all-zeros page is classified as program-interrupted
-``untrusted_pass``                       a pass above the trust threshold is treated as a failure
-``table_clamp``                          an illegal table value is clamped and flagged
-``erase_during_retry``                   an erase of the block arrives while its retry is in flight
-``stale_update_dropped``                 a cache update of an old block generation is dropped
-``parity_miss``                          a cache parity error counts as a miss
-``lru_eviction``                         an update evicts the oldest valid way
-``four_page_types_one_zone``             four page types of one zone recover at the same time
-``interp_lower``                         a first read interpolates toward the zone below
-``interp_upper``                         a first read interpolates toward the zone above
-``interp_none``                          a hit has no neighbour (centre, edge half, empty zone or disabled)
-``interp_nbr_miss``                      a neighbour exists but its key is not in its set
-``interp_nbr_pt``                        the neighbour's entry is not valid for the job's page type
-``interp_nbr_conf``                      the neighbour's confidence is below ``INTERP_CFG.min_conf``
-``interp_zone_conf``                     the zone entry's confidence is below ``INTERP_CFG.min_conf``
-``interp_nbr_parity``                    a parity error in the neighbour's set sets the correction to zero
-``interp_double_parity``                 one lookup finds parity errors in both sets
-``interp_confirm``                       a first-read pass with a correction other than zero confirms the entry
-``extrap_zone0_lower``                   a read in the lower half of zone 0 extrapolates from zone 1
-``extrap_zone3_upper``                   a read in the upper half of zone 3 extrapolates from zone 2
-``extrap_inner_from_above``              a read in zone 1 or 2 extrapolates from the zone above beside an empty zone below
-``extrap_inner_from_below``              a read in zone 1 or 2 extrapolates from the zone below beside an empty zone above
-``extrap_weight_full``                   an extrapolated lookup has the weight 15
-``extrap_first``                         a qualified first read extrapolates with a weight other than zero
-``extrap_wide``                          an extrapolated level lies outside -64 to 63 before the clamp
-``clamp_min``                            a first-read level is raised to its legal minimum
-``clamp_max``                            a first-read level is lowered to its legal maximum
-``clamp_both_ends``                      one first read is clamped at both ends
-``clamp_interp``                         an interpolated first read has a clamped level
-``clamp_extrap``                         an extrapolated first read has a clamped level
-``clamp_flat_hit``                       a hit with no correction has a clamped level
-``clamp_miss``                           the first read of a miss, its temperature term, is clamped
-``defaults_clamped``                     a read at the defaults is dispatched with a clamped level
-``defaults_clamped_pass``                a job passes at clamped defaults and stores them
-``defaults_clamped_table_clamp``         a job with clamped defaults ends with the clamp bit of a later table step
-``pred_clamp_add_two``                   ``COUNTER 26`` counts both kinds of prediction clamp in one cycle
-``pred_clamp_clear_kept``                a prediction clamp in the cycle of a write that clears ``COUNTER 26`` is kept
-``first_read_forwarded``                 a first step picked in the cycle of its offsets' write takes them from the forward register
-``first_read_from_array``                a first step takes its offsets from the scheduler's first-read array
-``op_timeout``                           an op times out and the die's offsets become unknown
-``op_timeout_in_soft``                   an op times out in the middle of a soft read
-``corrupt_status``                       a status with a bad check byte is dropped
-``late_status``                          a status after its op's timeout is dropped
-``late_decode``                          a decode result for an old step is dropped
-``stale_sense``                          a sense packet for a released slot is dropped
-``abort_queued``                         an abort removes a job from a die queue
-``abort_holding_die``                    an abort arrives while the job holds its die
-``deadline``                             a job's deadline expires
-``background_aged``                      a background job is granted by the aging bound
-``restore``                              a RESTORE is issued
-``table_commit_in_retry``                a table bank is committed while retries run
-``shadow_write_refused``                 a write to a shadow bank with bound jobs is refused
-``reset_in_retry``                       a reset arrives while retries run
-``live_tag_reuse``                       a request reuses a live tag and is dropped
-``all_dies_busy``                        a request is accepted while all 128 dies are busy
-``completion_backpressure``              ``m_cpl`` holds not ready while jobs complete
-``refresh_flag``                         a block is flagged for refresh
-``event_queue_overflow``                 the health event queue overflows
-``temp_die_first_new``                   a request in the first cycle that sees a new ``DIE_TEMP`` value for its die
-``temp_die_last_old``                    a request in the last cycle that sees the old ``DIE_TEMP`` value
-``temp_cfg_first_new``                   a request in the first cycle that sees a new committed ``TEMP_CFG``
-``temp_disabled_masked``                 compensation disabled with the die away from ``T_ref``, so the difference is 0
-``temp_delta_max``                       a lookup with a temperature difference of +255
-``temp_delta_min``                       a lookup with a temperature difference of -255
-``temp_member_sampled``                  an XOR member read samples a non-zero temperature difference
-``upd_offset_min``                       a cache update at the job unit's port carries a level of -128
-``upd_offset_max``                       a cache update at the job unit's port carries a level of +127
-``temp_sat_high``                        a lookup with a term saturated at +63
-``temp_sat_low``                         a lookup with a term saturated at -64
-``temp_half_positive``                   a coefficient product that is an exact positive half
-``temp_half_negative``                   a coefficient product that is an exact negative half
-``temp_bank1_term``                      a lookup of bank 1 with a non-zero difference and coefficients
-``first_sum_wide``                       a hit whose first read sums outside -128 to +127 before the clamp
-``clamp_term_only``                      a first read of a hit clamped only because of its term
-``update_wide_value``                    an update writes a level outside -64 to +63 into the cache
-``temp_defaults_term``                   a read at the defaults at a non-zero term, no level clamped
-``temp_defaults_term_clamped``           a read at the defaults at a non-zero term with a level clamped
-``temp_update_term``                     an update other than a confirm from a job with a non-zero term
-``temp_update_wide``                     such an update with a level outside -64 to +63
-``temp_update_extreme``                  such an update with a level at -127 or +127
-``temp_confirm_wide``                    a confirm carrying a zone level outside -64 to +63
-``die_temp_read_forward_stage0``         a ``DIE_TEMP`` read takes its word from the newest pending write
-``die_temp_read_forward_stage1``         the same from the second pending stage, with no newer match
-``die_temp_read_forward_stage2``         the same from the third pending stage, with no newer match
-``die_temp_two_words_in_flight``         two pending ``DIE_TEMP`` writes to different words
-``die_temp_one_word_twice_in_flight``    two pending ``DIE_TEMP`` writes to one word
-``die_temp_write_past_die_count``        a write to a word that holds a die at or above ``DIE_COUNT``
-``temp_coefficient_refused``             a coefficient write refused while the shadow bank is busy
-``plane_group_two``                      a multi-plane operation of two members ends with its READ
-``plane_group_three``                    the same with three members
-``plane_group_four``                     the same with four members
-``plane_group_one``                      a group left with one member issues a READ with no PLANE_READ
-``plane_close_last``                     a group closes at the ``s_req_tlast`` of its packet
-``plane_close_fourth``                   a group closes when its fourth member joins
-``plane_close_gap``                      a group closes when ``PLANE_CFG.gap`` cycles pass without a transfer
-``plane_single_die``                     a read of a packet is taken singly for another die
-``plane_single_wordline``                the same for another wordline
-``plane_single_page_type``               the same for another page type
-``plane_single_host``                    the same for another host bit
-``plane_single_bank``                    the same for another bound table bank
-``plane_single_plane``                   the same for a plane that a member of the group has
-``plane_single_closed``                  the same because the group has closed at its fourth member
-``plane_single_no_slot``                 a packet's first read finds no free group slot
-``plane_slots_full``                     all 128 group slots are held
-``plane_set_offsets_open``               a SET_OFFSETS of a group step goes out while its group is open
-``plane_wait_close``                     a group holds its die with no op outstanding while it waits for its close
-``plane_member_leave_open``              a member leaves its group before the pick while the group is open
-``plane_group_empty_close``              an open group whose members have all left closes and frees its slot
-``plane_group_empty_free``               a closed group whose last member leaves frees its slot at once
-``plane_member_abort_held``              an abort of a member arrives after its group holds the die
-``plane_taint_before_data_out``          a die-invalidate taints a group step before its first DATA_OUT
-``plane_taint_data_out``                 a die-invalidate taints a group step with a DATA_OUT outstanding
-``plane_error_in_step``                  an op error ends a group step
-``plane_timeout_in_step``                an op timeout ends a group step
-``plane_restore_per_plane``              a RESTORE of one plane is issued with ``PLANE_CFG.independent`` set
-``plane_restore_none``                   a ``DIE_CMD`` restore finds every level known zero and sends no op
-``plane_cfg_refused``                    a ``PLANE_CFG`` write is refused
-``plane_cfg_refused_read``               a ``PLANE_CFG`` write is refused for a read in its access cycle
-``plane_packet_ignored``                 a transfer without ``s_req_tlast`` is taken while ``independent`` is clear
-``plane_xor_in_packet``                  an XOR member read is taken in while a packet is open
-``plane_reset_in_packet``                a reset arrives while a packet is open
 ``plane_all_dies_busy``                  a packet's read is accepted while all 128 dies are busy
 ======================================== ==============================================================
 

@@ -110,7 +110,10 @@ module rrm_grp_cover (
     input wire restore_command,
     input wire restore_none,
     input wire member_after_end,
-    input wire member_removed_open
+    input wire member_removed_open,
+    input wire set_offsets_open,
+    input wire member_abort_held,
+    input wire member_all_busy
 );
 
   group_of_two :
@@ -161,6 +164,15 @@ module rrm_grp_cover (
   member_removed_from_open_group :
   cover property (@(posedge clk) disable iff (!rst_n) member_removed_open);
 
+  plane_set_offsets_open :
+  cover property (@(posedge clk) disable iff (!rst_n) set_offsets_open);
+
+  plane_member_abort_held :
+  cover property (@(posedge clk) disable iff (!rst_n) member_abort_held);
+
+  plane_all_dies_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) member_all_busy);
+
 endmodule
 
 // The size of a group shows at its READ, as the members that sent a PLANE_READ.
@@ -192,5 +204,10 @@ bind rrm_die_sched rrm_grp_cover u_rrm_grp_cover (
     .restore_none       (u_state.command_restore && cfg_plane_independent &&
                          (plane_zero[command_die*RRM_PLANES+:RRM_PLANES] == '1)),
     .member_after_end   (u_enqueue.front_grp && !u_enqueue.front_member),
-    .member_removed_open(remove_valid)
+    .member_removed_open(remove_valid),
+    .set_offsets_open   (issue_op_fire && issue_group && (issue_type == RRM_OP_SET_OFFSETS) &&
+                         !u_step.closed_reg[issue_die]),
+    .member_abort_held  (u_events.rm_ev_valid && u_events.rm_member && u_events.look_held),
+    .member_all_busy    (result_valid && result_grp && (DIE_COUNT == 128) &&
+                         (&(own_state | pipe_state | wait_state)))
 );
