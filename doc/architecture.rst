@@ -197,7 +197,7 @@ Plane mode ``cfg_plane_`` and ``plane_busy_`` (registers, jobs and scheduler)
    ``cfg_plane_independent`` and ``cfg_plane_gap`` go from the register file to intake and the scheduler, one cycle after the APB access that writes them. ``plane_busy_jobs`` (a context live, a read accepted in this cycle or a group slot held) and ``plane_busy_sched`` (an op outstanding or a group holding a die) go back to the register file, which refuses a ``PLANE_CFG`` write while either is set.
 
 Op request ``opq_`` (scheduler to command builder)
-   ``opq_valid``, ``opq_ready``, ``opq_ctx``, ``opq_gen``, ``opq_seq``, ``opq_type``, ``opq_die``, ``opq_plane`` (the request's plane, or a per-plane RESTORE's), ``opq_pt``, ``opq_bank``, ``opq_step``, ``opq_offsets``, ``opq_mask``, ``opq_syn_mask``, ``opq_soft``, ``opq_slot``, ``opq_slot_gen``, ``opq_sense``, ``opq_deadline``. A RESTORE carries context ``RRM_CTX_NONE``, zero offsets and the bank active when it issues. ``opq_deadline`` is the DATA_OUT's decode deadline, the low 16 bits of ``usec_now`` plus ``cfg_dec_deadline`` when the scheduler loads the request, and zero on other ops. The scheduler keeps it for the step event. The command builder takes one request per cycle while ``m_op`` moves.
+   ``opq_valid``, ``opq_ready``, ``opq_ctx``, ``opq_gen``, ``opq_seq``, ``opq_type``, ``opq_die``, ``opq_plane`` (the request's plane, or a per-plane RESTORE's), ``opq_pt``, ``opq_bank``, ``opq_step``, ``opq_offsets``, ``opq_mask``, ``opq_syn_mask``, ``opq_soft``, ``opq_slot``, ``opq_slot_gen``, ``opq_sense``, ``opq_deadline``. A RESTORE carries context ``RRM_CTX_NONE``, the bank active when it issues, and zero in every other job field: generation, page type, step, offsets, both masks, soft bit, slot, slot generation and sense index. ``opq_deadline`` is the DATA_OUT's decode deadline, the low 16 bits of ``usec_now`` plus ``cfg_dec_deadline`` when the scheduler loads the request, and zero on other ops. The scheduler keeps it for the step event. The command builder takes one request per cycle while ``m_op`` moves.
 
 Drain estimate ``cmd_drain`` (command builder to scheduler)
    A registered count of the cycles ``m_op`` needs to send what the command builder holds. The picker adds the beats of the ops in its own stages and holds other picks while the total would exceed 6 cycles, so the first op of a new read never waits behind more than that. First ops are never held, and the aging bound counts dies held this way.

@@ -1265,6 +1265,17 @@ void Env::observe_opq() {
 
   if (op.type == OP_RESTORE) {
     if (op.ctx != kCtxNone) error("RESTORE with a context");
+    // Every other job field is zero
+    bool zero_offsets = op.offsets == Offsets{};
+    if (op.gen || op.pt || op.step || !zero_offsets || op.mask || op.syn || op.soft || op.slot || op.slot_gen ||
+        op.sense) {
+      std::snprintf(text, sizeof(text),
+                    "die %d RESTORE with gen %d pt %d step %d offsets %s mask %d syndrome mask %d soft %d slot %d "
+                    "slot gen %d sense %d",
+                    op.die, op.gen, op.pt, op.step, zero_offsets ? "zero" : "set", op.mask, op.syn, op.soft, op.slot,
+                    op.slot_gen, op.sense);
+      error(text);
+    }
     if (!((die.restore_allowed >> op.plane) & 1) && !cfg_auto_restore) error("RESTORE without a request");
     die.restore_allowed &= cfg_plane_independent ? ~(1 << op.plane) : 0;
   } else {
