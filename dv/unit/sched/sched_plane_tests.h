@@ -543,6 +543,64 @@ void test_group_member_after_end() {
   report("group_member_after_end", errors, true, "late member: " + trace_text(types));
 }
 
+// An op timeout found by the timer sweep ends an open group's step, and the group
+// takes no member from then on. Ops of other dies held in front of the op request
+// register keep the group from sending its step events, so it still holds the die
+// when firmware releases the die and a late member arrives. That member runs as a
+// single read once the group has let the die go.
+void test_group_member_after_timeout() {
+  Env env(409);
+  env.policy_auto = false;
+  env.cfg_plane_independent = true;
+  env.cfg_op_timeout = 20;
+  env.reset();
+  std::vector<std::string> errors;
+  int die = 6;
+  // No status returns from the die's channel
+  env.stuck_channel = die % kChannels;
+  std::vector<int> ctxs = env.start_packet(die, true, 1, {0, 1}, offsets_list(2, 2), 0x1, false);
+  int slot = env.slot_of(ctxs[0]);
+  bool sent = env.run_until([&] { return ops_count_on(env, die) == 1; }, 200);
+  expect(errors, sent, "open group sent no SET_OFFSETS");
+  uint64_t set_cycle = env.cycle;
+
+  // Two ops of other dies fill the op request register and the issue stage
+  env.opq_ready_pct = 0;
+  std::vector<int> others = {env.start_job(3, true, 0, flat_offsets(1), 0x1),
+                             env.start_job(4, true, 0, flat_offsets(1), 0x1)};
+  // Past the timeout by two sweeps, each visiting every die once in kDies cycles
+  env.run(static_cast<int>(set_cycle + (env.cfg_op_timeout + 2) * kUsecPeriod + 2 * kDies - env.cycle));
+  std::vector<int> group_ops = ops_on_die(env, die, 0);
+  expect(errors, group_ops == std::vector<int>{OP_SET}, "open group ran " + trace_text(group_ops));
+
+  // Released while the group still holds the die
+  env.stuck_channel = -1;
+  env.die_command(die, CMD_RELEASE);
+  env.run(10);
+  int late = env.join_packet(slot, 2, flat_offsets(9), true);
+  env.run(20);
+  expect(errors, env.job(ctxs[0]).step_open && env.job(ctxs[1]).step_open,
+         "group step ended before the late member arrived, so the case misses its window");
+  env.opq_ready_pct = 100;
+  bool completed = env.run_until([&] { return all_done(env, ctxs) && all_done(env, others) && all_done(env, {late}); },
+                                 3000);
+  env.run(10);
+  expect(errors, completed, "steps not done");
+  for (int ctx : ctxs) {
+    std::vector<EventRecord> events = events_of(env, ctx);
+    expect(errors, events.size() == 1 && events.back().result == SR_TIMEOUT,
+           format("member %d ended %s", ctx, events.empty() ? "none" : result_name(events.back().result)));
+  }
+  std::vector<int> types = ops_of(env, late);
+  std::vector<EventRecord> events = events_of(env, late);
+  expect(errors, events.size() == 1 && events.back().result == SR_DONE,
+         format("late member ended %s", events.empty() ? "none" : result_name(events.back().result)));
+  expect(errors, types == std::vector<int>{OP_SET, OP_READ, OP_DATA_OUT}, "late member ran " + trace_text(types));
+  expect(errors, frees_of(env, slot) == 1, format("slot freed %d times", frees_of(env, slot)));
+  merge_errors(errors, env.errors, "");
+  report("group_member_after_timeout", errors, true, "late member: " + trace_text(types));
+}
+
 // An open group emptied by aborts before its take stays in the queue, and its
 // close takes it out and frees the slot while the die is still busy. A closed
 // group that loses its last member frees its slot at once.
@@ -707,6 +765,7 @@ void run_plane_tests() {
   test_group_latency();
   test_group_errors();
   test_group_member_after_end();
+  test_group_member_after_timeout();
   test_group_emptied();
   test_group_random(501);
   test_group_random(502);
