@@ -402,19 +402,21 @@ void test_group_taint() {
 // hold their offsets, with single reads to other dies between them. The first
 // op of each group must reach the op request register within five cycles of
 // the closing read's result, which is ten cycles from its handshake to m_op.
-void test_group_latency() {
-  Env env(406);
+// Packets of two close while the group's take is in flight, so they also show
+// a first member whose check was made as it arrived in the cycle of the take.
+void test_group_latency(const char* name, int members, int seed) {
+  Env env(seed);
   env.policy_auto = false;
   env.force_bank = 0;
   env.cfg_plane_independent = true;
   env.reset();
   std::vector<std::string> errors;
-  std::vector<int> planes = plane_list(4);
+  std::vector<int> planes = plane_list(members);
   const int groups = 6;
   std::vector<std::vector<Offsets>> offsets;
   // Warm every die's planes
   for (int g = 0; g < groups; ++g) {
-    offsets.push_back(offsets_list(4, g));
+    offsets.push_back(offsets_list(members, g));
     std::vector<int> warm = env.start_packet(g, true, g % 4, planes, offsets[g], 0x1);
     env.run_until([&] { return all_done(env, warm); }, 3000);
     for (int ctx : warm) env.finish_job(ctx);
@@ -446,7 +448,7 @@ void test_group_latency() {
   expect(errors, worst <= 5, format("worst first op %d cycles after the closing result", worst));
   env.run_until([&] { return env.idle(); }, 5000);
   merge_errors(errors, env.errors, "");
-  report("case50_group_latency", errors, true, "closing result to opq_valid: " + note);
+  report(name, errors, true, "closing result to opq_valid: " + note);
 }
 
 // Op error and op timeout inside a group step. Every member whose DATA_OUT status
@@ -762,7 +764,8 @@ void run_plane_tests() {
   test_group_slot_lifetime();
   test_group_abort_reuse();
   test_group_taint();
-  test_group_latency();
+  test_group_latency("case50_group_latency", 4, 406);
+  test_group_latency("group_latency_pairs", 2, 416);
   test_group_errors();
   test_group_member_after_end();
   test_group_member_after_timeout();
