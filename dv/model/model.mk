@@ -3,8 +3,10 @@ MODEL_DIR   := dv/model
 MODEL_BUILD := $(BUILD)/model
 MODELS      := die_op die_pipe
 
+# MODEL_THREADS of 0 runs a model on every core.
 RUMUR        ?= rumur
 RUMUR_FLAGS  := --deadlock-detection off
+MODEL_THREADS ?= 0
 MODEL_CC     ?= cc
 MODEL_CFLAGS := -O2 -mcx16
 
@@ -14,6 +16,11 @@ MODEL_FAILING_VARIANTS := \
   die_op:MODEL_OUT_OF_SERVICE \
   die_op:MODEL_TAINT \
   die_op:MODEL_INVALIDATE_ORDER \
+  die_op:MODEL_CHECK_ALL \
+  die_op:MODEL_SLOT_LIFETIME \
+  die_op:MODEL_GROUP_NODE \
+  die_op:MODEL_TAINT_DEADLINE \
+  die_op:MODEL_ABANDON \
   die_pipe:SWEEP_YIELDS \
   die_pipe:QUEUE_PORT_ORDER \
   die_pipe:INVALIDATE_WINS
@@ -24,7 +31,7 @@ MODEL_PASSING_VARIANTS := \
 
 $(MODEL_BUILD)/%.c: $(MODEL_DIR)/%.m
 	@mkdir -p $(@D)
-	$(RUMUR) $(RUMUR_FLAGS) --output $@ $<
+	$(RUMUR) $(RUMUR_FLAGS) --threads $(MODEL_THREADS) --output $@ $<
 
 $(MODEL_BUILD)/%.run: $(MODEL_BUILD)/%.c
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $< -lpthread
@@ -50,7 +57,7 @@ model-variants:
 	  m=$${v%%:*}; sw=$${v#*:}; base=$(MODEL_BUILD)/variants/$${m}_$$sw; \
 	  sed "s/^\(  $$sw: \)true;/\1false;/" $(MODEL_DIR)/$$m.m > $$base.m; \
 	  grep -q "^  $$sw: false;" $$base.m || { echo "$$sw: switch not found in $$m.m"; exit 1; }; \
-	  case " $(MODEL_PASSING_VARIANTS) " in *" $$v "*) threads=0; expect=pass;; *) threads=1; expect=fail;; esac; \
+	  case " $(MODEL_PASSING_VARIANTS) " in *" $$v "*) threads=$(MODEL_THREADS); expect=pass;; *) threads=1; expect=fail;; esac; \
 	  $(RUMUR) $(RUMUR_FLAGS) --threads $$threads --output $$base.c $$base.m || exit 1; \
 	  $(MODEL_CC) $(MODEL_CFLAGS) -o $$base.run $$base.c -lpthread || exit 1; \
 	  ./$$base.run > $$base.log 2>&1; rc=$$?; \
