@@ -23,7 +23,10 @@ MODEL_FAILING_VARIANTS := \
   die_op:MODEL_ABANDON \
   die_pipe:SWEEP_YIELDS \
   die_pipe:QUEUE_PORT_ORDER \
-  die_pipe:INVALIDATE_WINS
+  die_pipe:INVALIDATE_WINS \
+  die_pipe:JOIN_BEFORE_CLOSE \
+  die_pipe:READ_WAITS \
+  die_pipe:GROUP_TAINT
 MODEL_PASSING_VARIANTS := \
   die_pipe:COMPARE_BYPASS
 
