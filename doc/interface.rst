@@ -843,6 +843,7 @@ The block relies on its neighbours for the following. The testbench models obey 
 * The FTL dispatcher, the channel sequencers, the decoders and the buffer path are reset with the block. Every tag is void after reset, and no completion is sent for a job that was live before it.
 * Firmware that resets a die must write ``DIE_CMD`` invalidate for it before the block can receive the status of any op that ran after the die reset. The block cannot check this.
 * Firmware releases a die that is out of service in this order: it makes the channel discard the op, reads that the die is out of service, and then writes ``DIE_CMD`` release. A release for a die in service is dropped.
+* A group step that ends with an op error or timeout after a PLANE_READ went out and before its READ leaves a multi-plane operation unfinished on the die. The block sends no READ for it. The channel side ends that operation without reading before it runs the die's next op, which is then a SET_OFFSETS or RESTORE, because every level of the die is unknown. A die reset ends it as well.
 * ``DEC_DEADLINE`` should be below ``OP_TIMEOUT``. The block does not depend on it.
 * ``DEC_DEADLINE`` must be below 0x7FFC (32,764 µs). The block compares its decode timers with ``usec_count`` over half of the 2^16 range, so with a larger value, or a drain span held at one, a decode timer or drain would expire as soon as it is armed.
 
