@@ -6,7 +6,11 @@ This list holds every feature not yet built, every target not yet met or not yet
 Features not built
 ------------------
 
-Multi-plane reads are built and run at the top level in both builds, but their sign-off is not closed, so the release stays 1.3 and ``VERSION`` reads 0x00000103. What is missing is listed under Targets and Weaknesses: @MP_OPEN@
+Multi-plane reads are built and run at the top level in both builds, but their sign-off is not closed, so the release stays 1.3 and ``VERSION`` reads 0x00000103. What is missing:
+
+- The scheduler is not laid out. Its own synthesis gives 700,951 cells and misses setup by 243.7 ps even on the synthesis estimate (see Targets). Its layout was started once and stopped at clock-tree synthesis after about 50 minutes, so neither the layout nor the proof of its routed netlist exists. The other four changed units were laid out and proved (``make pnr``).
+- The scheduler's proofs are not extended to the per-plane tracker and the group slots. The existing scheduler proofs pass with the group ports tied off, so they cover single reads on the new RTL only. The properties that a slot is never held by two groups, that a queue node is never linked twice and that a READ issues only when every member's plane holds its offsets are asserted in simulation (``rrm_die_sched_checker.sv``) and not proved.
+- The routed netlists of the job unit, the history cache, the register file and the command builder were proved equal to their RTL with the RTL's unknown values left free. The run that checks the unknown values (``make equiv-synth-<unit>``) was not made for them.
 
 Targets
 -------
@@ -17,7 +21,9 @@ Targets
    * - target
      - state
    * - 320 MHz on ASAP7
-     - met by the synthesis tool's layout estimate and missed with the wide nets left unbuffered. On the final RTL of release 1.3 ``make synth`` gives 719,113 cells with 862 register-file macros, met by 2.6 ps on the estimate, whose worst path is the history cache's neighbour parity check from a data macro's read register. Unbuffered, the worst path misses by 308.4 ps in the scheduler, from the die sweep register into a queue's tail, and the cache's first-read stage, which now adds the temperature term, misses by 41.5 ps from the extrapolation flag into the first-read register. The cache's own layout meets that stage by 268.7 ps. A run on the RTL of release 1.3 before its last change of intake gave 719,261 cells, met by 19.9 ps on the estimate and missed by 201.0 ps unbuffered in the scheduler. On the RTL of release 1.2 the run gave 708,460 cells with 856 register-file macros, met by 1.2 ps on the estimate, whose worst path is now the history cache's first-read stage: from the registered neighbour parity error through the weight's gate (a fan-out of 64), the multiply, the sum and the clamp to the prediction-clamp count. Unbuffered, that stage is not among the 1,000 worst endpoints, and the worst path misses by 217.8 ps in the scheduler, as before. On the RTL of release 1.1 the run gave 707,013 cells, met by 3.0 ps on the estimate, and unbuffered the worst path missed by 268.3 ps in the scheduler (530 failing endpoints), from a die's out-of-service register through the pick into the read enables of the step store's and the first-read store's macros, whose shared net now drives both arrays. Outside the scheduler, the soft path's slot buffer misses by 59.4 ps and the policy's job-state write by 34.9 ps, both unbuffered. Every unit's own layout meets setup at the slow corner (``make pnr``, see Layout), the scheduler by 245.9 ps, so the unbuffered figure is a guide and not a sign-off figure. On the final RTL of release 1.0 the same run gave 691,098 cells, met by 0.8 ps on the estimate and missed by 137.3 ps unbuffered in the scheduler. The figure moves by more than 200 ps between runs of nearly the same RTL. Three attempts were made at the clock before release 1.0, and the miss stays listed with these figures. Paths between units are not laid out, so the block-level figure is not confirmed.
+     - met by the synthesis tool's layout estimate and missed with the wide nets left unbuffered. With multi-plane reads ``make synth`` gives 1,175,302 cells with 862 register-file macros, met by 51.3 ps on the estimate. Unbuffered, the worst path misses by 486.5 ps in the scheduler, from a group step's arrival register through the second compare port of the per-plane tracker into its non-zero flags. The scheduler alone synthesizes to 700,951 cells (``make synth-unit-die_sched``) and misses by 243.7 ps on the estimate and 509.2 ps unbuffered. The per-plane tracker (about 61,000 flops), its second 512-way compare port for the members' first reads and the per-die copies of the group step are the growth, well past the plan's estimate of the tracker at four times its size and 128 slots of about 70 bits. Before multi-plane reads, on the final RTL of release 1.3, the run gave 719,113 cells, met by 2.6 ps on the estimate, with the worst path at the history cache's neighbour parity check from a data macro's read register. Unbuffered, the worst path missed by 308.4 ps in the scheduler, from the die sweep register into a queue's tail, and the cache's first-read stage, which adds the temperature term, missed by 41.5 ps. On the RTL of release 1.2 the run gave 708,460 cells, met by 1.2 ps on the estimate. On the RTL of release 1.1 it gave 707,013 cells, met by 3.0 ps on the estimate, and unbuffered the worst path missed by 268.3 ps in the scheduler. Every unit's own layout met setup at the slow corner up to release 1.3 (``make pnr``, see Layout), so the unbuffered figure is a guide and not a sign-off figure. The figure moves by more than 200 ps between runs of nearly the same RTL. Three attempts were made at the clock before release 1.0, and the miss stays listed with these figures. Paths between units are not laid out, so the block-level figure is not confirmed.
+   * - sign-off of the scheduler with multi-plane reads
+     - not reached. Its layout was stopped at clock-tree synthesis after about 50 minutes in a first attempt, and its synthesis estimate misses by 243.7 ps, so a second attempt needs a smaller issue stage first (one compare port, the group step's per-die copies reduced).
 
 Tests that fail
 ---------------
@@ -31,6 +37,8 @@ These run in CI and report ``KNOWN FAIL`` without failing the run.
      - case
    * - ``valley_accuracy_short:1`` (build without soft read and XOR)
      - the short run of the search that stops at the first pass, kept as it was. Of 24 valley-run jobs only one reads an estimate (8 of 8 levels within 2 steps), short of the 12 searches the run needs, because the others pass at a steering read or a probe. The accuracy target is measured on searches read to their estimate (``valley_accuracy`` and its short run ``valley_accuracy_whole_short``, both met)
+   * - ``dispatch_faults:1`` (default build)
+     - the dispatcher model's random packets at four times the test plan's fault rates. No check of the harness fails, but the test asks for 100 reads that end OK and 20 multi-plane operations, and the faults leave 7 OK completions of 400 and 12 multi-plane operations, because most dies go out of service and nothing releases them. ``plane_random_faults`` runs faults at a rate that leaves the scenario reachable, and ``plane_group_faults`` places each fault in a group step directly
    * - ``warm_cache_profile_short:1`` (build without soft read and XOR)
      - 87.5% (63 of 72 reads) at ``r`` = 5 against 90%, with interpolation and edge extrapolation enabled (``INTERP_CFG`` 0x203). It reaches 98.6% and 90.3% at ``r`` = 1 and 3. The long run ``warm_cache_profile`` (``make measure``), which measures the target over 1,024 reads per setting, meets it at every setting, and the short run gave the same 87.5% at ``r`` = 5 with interpolation alone, so two more first-read passes among the 72 reads would meet it
 
@@ -93,3 +101,13 @@ Weaknesses
 - The job unit's proof does not cover the temperature path (``lookup_temp_delta`` is not read in its harness), and the ``TEMP_CFG`` stages are asserted in simulation only (``a_temp_committed_three_cycles``).
 - The channel model moves each state's mean linearly with temperature and leaves the sigmas as they are. The coefficients ``k_L`` come from the same model, so the ``warm_cache_temp`` figure measures the design with coefficients that fit the channel to within their rounding (up to about 1 step on levels 0 and 14 over the run's 60-degree swing), not with coefficients from a real characterization. Each die sits at one temperature while it warms and at another while it is measured, so no run changes a die's temperature while its reads are in flight, apart from the ``temp_writes`` test.
 - An update of a job with a term carries ``v - c`` on every level, also on the levels outside the job's page type, which the cache's merge ignores. The policy's cover points ``temp_defaults_term`` and ``temp_update_term`` look for a non-zero term on any of the 15 levels, not only on the page type's.
+- An open group whose members have all left is taken when it reaches the head of its queue and holds its die with no op outstanding until it closes, where the interface says that it is never eligible. The die is held for at most ``PLANE_CFG.gap`` cycles, as it would be behind the group, but a member that joins afterwards counts as joined after the pick, so its abort is answered at the end of the group step rather than at once. No test checks the interface's rule here.
+- A PLANE_READ decided in the cycle of a die-invalidate, or already on its way to ``m_op``, still goes out, and the group step then ends TAINTED without a READ. The interface now states this and relies on the die reset that a die-invalidate stands for, and the channel side must end a multi-plane operation whose group step ended early (see Integration rules). The harness's die model does both.
+- After a fault or a taint, the members of a group get their step events one per pick, two cycles each, so a group of four ends over about eight cycles.
+- ``PLANE_CFG`` is refused while any die is out of service, because the stuck op counts as outstanding until firmware releases the die.
+- ``rrm_die_sched.v`` has 1,023 lines (about 940 of them its port list and the wiring of its nine parts), ``rrm_die_state.v`` 797 lines (about 660 of logic) and ``rrm_grp_step.v`` 649, past the split guideline.
+- The reference model leaves some cycles open where the ports do not show the order: whether an abort came before the pick, a read that joins within 8 cycles of the status that ends its group step, a slot freed in the last 16 cycles before a read that could take it (``COUNTER 28`` gets that slack), and a read on the plane of a member that has left. Whether a member that has left still holds its plane for a later read of the packet is not stated by the interface, and the tests avoid that case.
+- The job unit's proofs run with the plane mode tied to die-wide, so they do not cover the packet and slot logic of intake, which the intake checker asserts in simulation. ``jobs_prove`` now takes 65 to 99 s.
+- The protocol models cover groups of two in a fixed arrival order, one slot and one packet per run, and the cycle model runs no single job beside the group (see Protocol model).
+- The sixteen planted faults drawn in the lines changed since release 1.3 all fell in the scheduler, because its lines are most of the change. None lies in intake, the register file or the command builder. Three survivors were killed by new scheduler unit cases (``group_member_after_timeout``, ``group_latency_pairs`` and the check of every job field of a RESTORE request), and one, a slot read one row past the end of the array, only by a new four-state run of the group slots (``test-sched-known``), because the two-state simulator reads past the end as zero.
+- Two cover points planned for multi-plane reads have no cover property yet: a group that holds its die with no op outstanding while it waits for its close, and a closed group whose last member leaves and frees its slot at once. ``plane_groups``, ``plane_slots`` and the scheduler unit cases run both situations, but coverage does not measure them.

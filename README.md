@@ -2,7 +2,7 @@
 
 Meldorf-RRM is a NAND read-recovery and read-retry manager for a 16-channel enterprise QLC SSD controller. It sits between the FTL read dispatcher, the channel sequencers and the LDPC decoders, gives every read its first offsets from an 8,192-entry history cache, and keeps every read that fails decode until its data is recovered or reported uncorrectable. The RTL is Verilog-2005, the checkers are SystemVerilog, and the testbench is a C++ harness with a transaction-level reference model.
 
-This is release 1.3, which adds temperature-compensated offset prediction: the history cache keeps its entries at a reference temperature, and every predicted read adds a term for its die's present temperature. Release 1.2 added edge extrapolation and the clamp of every predicted read, and release 1.1 wordline interpolation. Software reads the release in the `VERSION` register at offset 0x064, which returns 0x00000103 (major 1, minor 3), and the register header `sw/include/rrm_regs.h` carries the same value.
+This is release 1.3, which adds temperature-compensated offset prediction: the history cache keeps its entries at a reference temperature, and every predicted read adds a term for its die's present temperature. Release 1.2 added edge extrapolation and the clamp of every predicted read, and release 1.1 wordline interpolation. Software reads the release in the `VERSION` register at offset 0x064, which returns 0x00000103 (major 1, minor 3), and the register header `sw/include/rrm_regs.h` carries the same value. Multi-plane reads with offsets per plane are built and pass their tests and target runs in this tree, but their sign-off is not closed, so they are not yet part of a release (see Known issues).
 
 ## Block diagram
 
@@ -53,6 +53,7 @@ This is release 1.3, which adds temperature-compensated offset prediction: the h
 - Wordline interpolation (`INTERP_CFG`, `WL_LAST`): each lookup also reads the entry of the adjacent zone on the read's side, and when both entries are confident enough, the first read moves from the zone's offsets toward the neighbour's by the read's distance from the zone centre, in sixteenths. With `INTERP_CFG.edge`, a read with no zone to pair with on its side (the outer halves of zones 0 and 3, or beside an empty zone) extrapolates away from the zone on its other side. A pass on that read confirms the zone's own offsets, so the neighbour never drifts into the entry. The request-to-first-op path keeps its length.
 - Temperature compensation (`TEMP_CFG`, `DIE_TEMP`): firmware writes each die's temperature and loads a signed coefficient per level into each table bank. A request samples its die's temperature, and its first read (hit or miss) and its read at the defaults after a failed hit add the term `round(k * (T_die - T_ref) / 64)`, saturated to 7 bits. Cache entries are 8-bit offsets at `T_ref`, and a recovery stores its offsets less the term, so an entry learned on a cold die serves a read on a hot one. The request-to-first-op path keeps its length.
 - Clamp of predicted reads: every first read, of a hit or a miss, and the read at the defaults after a failed hit are clamped to the legal ranges of the job's table bank. Such a prediction clamp counts in its own counter and raises no event, interrupt or completion clamp bit, which stay for table values.
+- Multi-plane reads (`s_req_tlast`, `PLANE_CFG`): with `PLANE_CFG.independent` set, the reads of one page on up to four planes that arrive as one `s_req` packet form a group in one of 128 group slots. The group takes its die at its first member, sets each member's plane to that member's own offsets, and reads every plane in one multi-plane operation (PLANE_READ ops and a READ), followed by one DATA_OUT per member. A read that does not fit its packet's group is taken singly and counted. Offsets are tracked per die and plane, and RESTORE runs per plane. With the bit clear the block behaves as release 1.3 and ignores `s_req_tlast`.
 - Die offset tracker and die scheduler: host and background queues per die, first-op priority with an aging bound, one op per die at a time, SET_OFFSETS only when the die does not hold the step's offsets, op timers, out-of-service handling of a stuck die, and die-invalidate taint.
 - Command builder that expands firmware templates into one- and two-beat `m_op` descriptors.
 - Retry ladder: cached offsets, defaults after a failed hit, the page type's table steps up to the step budget, valley search, soft read, XOR recovery, then UNCORRECTABLE, with clamping, syndrome-only decodes of passed codewords, abort and deadline handling in every phase and cache updates only from successful, unaborted jobs of the current block generation.
@@ -61,7 +62,7 @@ This is release 1.3, which adds temperature-compensated offset prediction: the h
 - XOR recovery (`XOR_EN`): two stripe engines, member reads in reserved contexts that run to their job's own deadline, accumulation over AXI4 with 4 KiB-safe bursts and read-after-write ordering, and error, abort and deadline draining.
 - Decoder arbiter for hard and soft results, with erased and program-interrupted detection, the trust threshold and stale-result drops.
 - Health monitor with refresh flags at read-count and confidence thresholds, a repeat filter and a 64-entry event queue read over APB. A cache parity event names the die, block and zone that found it, and a corrupt-status event sets a die-unknown bit.
-- APB4 registers with ID and `VERSION` registers, the zone boundaries with `WL_LAST` and `INTERP_CFG`, `TEMP_CFG` and the 128 bytes of `DIE_TEMP`, shadowed table banks with the temperature coefficients, bank commit, 27 counters (member lookups counted apart from host hits and misses, prediction clamps apart from table clamps), 12 interrupt sources and a level interrupt, and a C register header in `sw/include/rrm_regs.h`.
+- APB4 registers with ID and `VERSION` registers, the zone boundaries with `WL_LAST` and `INTERP_CFG`, `TEMP_CFG` and the 128 bytes of `DIE_TEMP`, `PLANE_CFG`, shadowed table banks with the temperature coefficients and the PLANE_READ template, bank commit, 29 counters (member lookups counted apart from host hits and misses, prediction clamps apart from table clamps, multi-plane operations and reads of packets taken singly), 12 interrupt sources and a level interrupt, and a C register header in `sw/include/rrm_regs.h`.
 
 ## Builds
 
@@ -117,6 +118,10 @@ The commands of the team's simulator, synthesis, router and equivalence tools ar
 | the same, on hits whose first read is extrapolated, most of them clamped | 10 cycles or fewer | at most 9 cycles (mean 8.56, 95 of 100 clamped) in the default build and 10 (mean 8.58, 93 of 100 clamped) in the lean build, over 100 extrapolated hits each | `make test` (test `edge_latency`) |
 | the same, on hits whose first read carries a non-zero temperature term, most of them clamped | 10 cycles or fewer | at most 9 cycles in both builds (mean 8.61 with 64 of 100 clamped in the default build, mean 8.57 with 92 of 100 clamped in the lean build), over 100 compensated hits each | `make test` (test `temp_latency`) |
 | requests accepted while all 128 dies are busy | one per cycle | 128 reads in 128 cycles, no refused cycle | `make test` (test `throughput`) |
+| request to first op of a multi-plane read, counted from the handshake of the read that closes its group, history hits on an idle die, single reads to other dies between the packets | 10 cycles or fewer | at most 9 cycles, mean 8.76 and 8.79 over 100 groups each (two seeds), with the single reads at most 9 | `make test` (test `plane_latency`) |
+| the same, full-size codewords | 10 cycles or fewer | at most 9 cycles, mean 8.66, over 1,000 groups of four, with 1,000 single reads at most 9 | `make measure` (`plane_latency_full`) |
+| requests accepted while all 128 dies are busy, as packets of two to four reads | one per cycle | 128 reads in groups of two or more taken in 128 cycles, no refused cycle, in each of three runs | `make test` (test `plane_throughput`, two seeds) and `make measure` (`plane_throughput`) |
+| first-read decode rate on already-recovered zones with four-plane group reads, the test plan's per-plane retention shift and `PLANE_CFG.independent` set | 90% or more | 97.9%, 95.1% and 93.0% at settings 1, 3 and 5, 1,024 reads each, every one in a group of four. For information, the same reads in die-wide mode, taken singly with one set of offsets per die, give 97.5%, 96.0% and 93.3% (`warm_cache_planes_wide`). Per read, per-plane mode sends 0.31, 0.55 and 0.88 READ and 0.75 PLANE_READ ops and keeps the die busy 58.8, 81.2 and 109.8 cycles, against 1.07, 1.24 and 1.63 READ ops and 91.6, 109.6 and 145.6 cycles in die-wide mode. The short run in `make test` gives 98.6%, 95.8% and 95.8% of 72 reads | `make measure` (`warm_cache_planes`, lean build) |
 | codewords failing at default offsets recovered within 8 table steps plus valley search | 99.5% or more | 100%, 100% and 99.71% at the test plan's retention settings 1, 3 and 5 (840, 1,024 and 1,024 codewords), miscorrections counted as failures, at 320 cycles per microsecond with the full legal range of -64 to +63 | `make measure` (`recovery`, lean build) |
 | valley estimate within 2 DAC steps of the minimum-error offset | 95% of cases | 2,179 of 2,181 levels (99.9%) over 542 searches read to their estimate, the test plan's case. For information, the run that stops at the first pass (`valley_first_pass`) lands 302 of 304 levels over the 38 searches that read an estimate, while 501 searches pass at a steering read or a probe | `make measure` (`valley_accuracy`, lean build) |
 | first-read decode rate on already-recovered zones (warm cache), every read to every recovered zone, all page types, four-codeword reads included | 90% or more | 99.3%, 96.1% and 92.8% at settings 1, 3 and 5, 1,024 reads each | `make measure` (`warm_cache`, lean build) |
