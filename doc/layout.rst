@@ -102,6 +102,72 @@ A planted difference (one AND gate of a copy of the timebase's routed netlist ch
 Results
 -------
 
+Multi-plane reads
+~~~~~~~~~~~~~~~~~
+
+Multi-plane reads changed five units: the job unit (packets and group slots in intake), the history cache (the group fields carried to the result), the register file (``PLANE_CFG`` and two counters), the command builder (PLANE_READ and the RESTORE of one plane) and the scheduler. The policy was split into two modules and proved equal to its release 1.3 RTL (``make equiv-base-unit-policy``), so it keeps its release 1.3 layout. ``make -j2 pnr PNR_CORES=2 SIGNOFF_UNITS="jobs regs cmd_build hcache"`` ran on the RTL with multi-plane reads while other runs shared the machine, and passed its check (``sign-off passed``). Every one of the four met setup and hold at both corners with no DRC violation and no unrouted net, and every routed netlist was proved equal to its RTL, with the RTL's unknown values left free (the checked run, ``make equiv-synth-<unit>``, was not made).
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - hold buffers
+     - setup WC (ps)
+     - hold WC (ps)
+     - setup BC (ps)
+     - hold BC (ps)
+     - DRC
+     - unrouted nets
+     - equivalence
+     - layout wall time (s)
+   * - ``rrm_jobs``
+     - 39,437
+     - 1
+     - 860.1
+     - 62.0
+     - 1095.5
+     - 23.1
+     - 0
+     - 0
+     - proved
+     - 124
+   * - ``rrm_regs``
+     - 13,214
+     - 0
+     - 633.2
+     - 73.8
+     - 954.6
+     - 33.5
+     - 0
+     - 0
+     - proved
+     - 40
+   * - ``rrm_cmd_build``
+     - 29,075
+     - 0
+     - 1144.5
+     - 74.1
+     - 1197.7
+     - 33.7
+     - 0
+     - 0
+     - proved
+     - 102
+   * - ``rrm_hcache``
+     - 107,601
+     - 1,157
+     - 301.0
+     - 57.8
+     - 1261.5
+     - 14.5
+     - 0
+     - 0
+     - proved
+     - 963
+
+The scheduler is not signed off. Its synthesis gives 700,951 cells with 20 macros and misses setup by 243.7 ps on the synthesis estimate. Its layout (``make build/equiv/unit/die_sched/result.txt PNR_CORES=3``) was stopped at clock-tree synthesis after about 50 minutes on the shared machine, so it has no figures. The flow's results of the other four were removed once these reports had been read.
+
 Temperature compensation
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
