@@ -128,14 +128,14 @@ The commands of the team's simulator, synthesis, router and equivalence tools ar
 | the same with the test plan's within-zone wordline profile, interpolation and edge extrapolation enabled | 90% or more | 94.7%, 95.2% and 90.6% at settings 1, 3 and 5, 1,024 reads each. With both off the same run gives 93.0%, 87.4% and 75.8%, for information (`warm_cache_profile_flat`). With every teaching read at a random wordline of its zone instead of the centre, for information: 95.8%, 90.4% and 85.3% with both on (`warm_cache_profile_spread`), against 94.6%, 81.7% and 76.7% with both off (`warm_cache_profile_spread_flat`). The short run in `make test` misses at setting 5 (see Known issues) | `make measure` (`warm_cache_profile`, lean build) |
 | the same across a change of die temperature (warmed at 10 °C and measured at 70 °C, or the reverse, on alternate dies, with the test plan's temperature effect), temperature compensation enabled | 90% or more | 97.4%, 94.5% and 93.0% at settings 1, 3 and 5, 1,024 reads each. With compensation disabled and the cache warmed with it disabled, the same run gives 49.2%, 36.6% and 38.5%, for information (`warm_cache_temp_flat`). The short run in `make test` gives 100.0%, 94.4% and 93.1% of 72 reads | `make measure` (`warm_cache_temp`, lean build) |
 | soft sense ingress with 8 soft jobs in flight, `m_llr` drained at full rate | 95% of the 256-bit rate | 99.96% over 257,842 beats | `make measure` (`soft_ingress_full`) |
-| synthesis of the full design, ASAP7 slow corner, 3.125 ns | setup met | 719,113 cells with 862 register-file macros, met by 2.6 ps by the tool's layout estimate, whose worst path is the history cache's neighbour parity check. With the wide nets left unbuffered the worst path misses by 308.4 ps in the scheduler, a figure that moves by hundreds of picoseconds between runs, and the cache's first-read stage with the temperature term misses by 41.5 ps (see Known issues) | `make synth` |
-| sign-off of each unit on its own: layout at the slow and fast corners, routed netlist equal to its RTL | setup and hold met, no DRC fault or unrouted net, every proof closed | all 13 units met and proved, with the RTL's unknown values checked. The four units that temperature compensation changed (register file, job unit, history cache, policy) and the valley tracker, whose level-map copy became a shared module, were laid out and proved again on the RTL of release 1.3. The scheduler and the health monitor keep their release 1.1 run and the other six their release 1.0 run. Smallest setup margin 268.7 ps (history cache, slow corner), smallest hold margin 8.1 ps (soft path, fast corner). The whole block is not laid out | `make pnr` |
+| synthesis of the full design, ASAP7 slow corner, 3.125 ns | setup met | 1,175,302 cells with 862 register-file macros, met by 51.3 ps by the tool's layout estimate. With the wide nets left unbuffered the worst path misses by 486.5 ps, in the scheduler from a group step's arrival register through the per-plane tracker's second compare port. The scheduler alone misses by 243.7 ps even on the estimate, and it grew to 700,951 cells with the per-plane tracker and the group step (see Known issues). Before multi-plane reads the design had 719,113 cells and met the estimate by 2.6 ps | `make synth` |
+| sign-off of each unit on its own: layout at the slow and fast corners, routed netlist equal to its RTL | setup and hold met, no DRC fault or unrouted net, every proof closed | not reached for the scheduler, whose layout with multi-plane reads was stopped unfinished (see Known issues). The four other units that multi-plane reads changed (job unit, history cache, register file, command builder) met and were proved, with the RTL's unknown values left free; smallest setup margin 301.0 ps and smallest hold margin 14.5 ps, both in the history cache. The policy, split without a change of behaviour and proved equal to its release 1.3 RTL, keeps its release 1.3 layout, as the valley tracker does. The health monitor keeps its release 1.1 run and the other five their release 1.0 run. The whole block is not laid out | `make pnr` |
 | gate-level simulation of the synthesized top at a reduced size (16 dies, 128 contexts, 128 cache sets) | passes a top-level test, every control output known after reset from unknown values | 524,591 cells with 424 macros at that size. `main_path` and `quiet` pass, and 17 of 17 control outputs are known after reset | `make gls` |
 | line and branch coverage of `rtl/`, both builds merged, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.90% of lines (4,052 of 4,056) and 99.40% of branches (1,484 of 1,493), counted from the end of each model's first reset, with 3 points excluded for their reasons and 46 points that Verilator counts only at time zero left out, every unit above 90%, and 137 of 137 cover properties hit. The test plan's point `steer_pass` is counted by the reference model and required by `valley_steering` | `make coverage` |
 | formal proofs at reduced sizes | every proof closed | 14 proofs pass, 8 of them full and 6 bounded at the depth stated for each, and 3 cover runs reach their situations. No known failure. The slowest, `sched_levels`, took 52 s and `jobs_prove` 45 s of their 300 s limit in `.ci/run`, beside the other steps (see Formal proofs) | `make formal` |
 | planted faults (deliberate test bugs on copies of the RTL) | every fault killed, proved equivalent or waived, at most two waived | 110 rows, 14 of them drawn in the lines that temperature compensation changed: 91 killed, 9 proved equivalent, 2 waived with their reasons, and 8 whose lines are gone (see Known issues) | `make mutants` |
 | `.ci/run` from a clean clone with an empty HOME | 30 minutes or less on 8 cores, well inside CI's 120 minutes on 2 | 967 s (16.1 minutes) on the 8-core development machine with nothing else running: formal ended at 53 s, lint, tests, elaboration and coverage at 533 s and the planted faults at 967 s. 3,350 s (55.8 minutes) with the whole run pinned to two CPUs (`taskset -c 6,7`, so that `nproc` reports 2), while the `make measure` runs used the other six CPUs in its first ten minutes: formal ended at 165 s, lint, tests, elaboration and coverage at 1,952 s and the planted faults at 3,350 s | `start=$(date +%s); env -i HOME=$(mktemp -d) PATH="$PATH" CI=true bash .ci/run; echo $(( $(date +%s) - start ))` in a fresh clone, with `taskset -c 6,7` before `env` for two CPUs |
-| die-op protocol model | no error | 3,706,276 states, no error, every cover point hit (release 1.1 run, the model has not changed) | `make model` |
-| die-op issue pipeline model | no error | 2,316,798 states, no error (release 1.1 run, the model has not changed) | `make model` |
+| die-op protocol model, with two planes, a group of two and a single job on one die | no error | 4,904,860 states, no error, every cover point hit, 155 s on two threads. Every planted variant gives its counterexample (`make model-variants`) | `make model` |
+| die-op issue pipeline model, with the group step | no error | 5,378,192 states, no error, 137 s on two threads | `make model` |
 
 The figures of release 1.3 were measured on its final RTL. `make test`, `make coverage`, `make formal` and `make mutants` figures come from `.ci/run`, run from a clean clone with an empty HOME on the 8-core development machine with nothing else running. The command lines of `make measure` ran each in a process of its own on the same RTL, pinned to six of the eight CPUs beside the two-CPU timing run of `.ci/run` below, and every released figure came out as before: `latency_full`, `recovery`, `valley_accuracy`, `valley_first_pass`, `warm_cache`, the four `warm_cache_profile` runs, `soft_ingress_full` and `throughput`. `make synth`, `make gls` and `make pnr` for the four units that the release changed and for the valley tracker ran on the final RTL, the job unit's layout after the last change of intake. The scheduler and the health monitor keep their layouts and proofs of release 1.1, and the other six units those of release 1.0, whose RTL they still hold. The commits after those runs change only documents. Target measurements run at 320 cycles per microsecond, the block's own clock, except `throughput`, which reaches no time limit and runs at 32 like the fault tests (see Test plan). `make model` and `make model-variants` were not run for the release, because the die-op protocol and its models did not change.
