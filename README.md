@@ -125,8 +125,8 @@ The commands of the team's simulator, synthesis, router and equivalence tools ar
 | codewords failing at default offsets recovered within 8 table steps plus valley search | 99.5% or more | 100%, 100% and 99.71% at the test plan's retention settings 1, 3 and 5 (840, 1,024 and 1,024 codewords), miscorrections counted as failures, at 320 cycles per microsecond with the full legal range of -64 to +63 | `make measure` (`recovery`, lean build) |
 | valley estimate within 2 DAC steps of the minimum-error offset | 95% of cases | 2,179 of 2,181 levels (99.9%) over 542 searches read to their estimate, the test plan's case. For information, the run that stops at the first pass (`valley_first_pass`) lands 302 of 304 levels over the 38 searches that read an estimate, while 501 searches pass at a steering read or a probe | `make measure` (`valley_accuracy`, lean build) |
 | first-read decode rate on already-recovered zones (warm cache), every read to every recovered zone, all page types, four-codeword reads included | 90% or more | 99.3%, 96.1% and 92.8% at settings 1, 3 and 5, 1,024 reads each | `make measure` (`warm_cache`, lean build) |
-| the same with the test plan's within-zone wordline profile, interpolation and edge extrapolation enabled | 90% or more | 94.7%, 95.2% and 90.6% at settings 1, 3 and 5, 1,024 reads each. With both off the same run gives 93.0%, 87.4% and 75.8%, for information (`warm_cache_profile_flat`). With every teaching read at a random wordline of its zone instead of the centre, for information: 95.8%, 90.4% and 85.3% with both on (`warm_cache_profile_spread`), against 94.6%, 81.7% and 76.7% with both off (`warm_cache_profile_spread_flat`). The short run in `make test` misses at setting 5 (see Known issues) | `make measure` (`warm_cache_profile`, lean build) |
-| the same across a change of die temperature (warmed at 10 °C and measured at 70 °C, or the reverse, on alternate dies, with the test plan's temperature effect), temperature compensation enabled | 90% or more | 97.4%, 94.5% and 93.0% at settings 1, 3 and 5, 1,024 reads each. With compensation disabled and the cache warmed with it disabled, the same run gives 49.2%, 36.6% and 38.5%, for information (`warm_cache_temp_flat`). The short run in `make test` gives 100.0%, 94.4% and 93.1% of 72 reads | `make measure` (`warm_cache_temp`, lean build) |
+| the same with the test plan's within-zone wordline profile, interpolation and edge extrapolation enabled | 90% or more | 94.7%, 95.2% and 92.2% at settings 1, 3 and 5, 1,024 reads each (90.6% at setting 5 before the TSB template of the test firmware carried -64, see Test plan). With both off the same run gives 93.0%, 87.4% and 75.0%, for information (`warm_cache_profile_flat`). With every teaching read at a random wordline of its zone instead of the centre, for information: 95.8%, 90.4% and 84.1% with both on (`warm_cache_profile_spread`), against 94.6%, 81.7% and 73.5% with both off (`warm_cache_profile_spread_flat`). The short run in `make test` misses at setting 5 (see Known issues) | `make measure` (`warm_cache_profile`, lean build) |
+| the same across a change of die temperature (warmed at 10 °C and measured at 70 °C, or the reverse, on alternate dies, with the test plan's temperature effect), temperature compensation enabled | 90% or more | 97.4%, 94.5% and 93.8% at settings 1, 3 and 5, 1,024 reads each. With compensation disabled and the cache warmed with it disabled, the same run gives 49.2%, 36.6% and 38.7%, for information (`warm_cache_temp_flat`). The short run in `make test` gives 100.0%, 94.4% and 93.1% of 72 reads | `make measure` (`warm_cache_temp`, lean build) |
 | soft sense ingress with 8 soft jobs in flight, `m_llr` drained at full rate | 95% of the 256-bit rate | 99.96% over 257,842 beats | `make measure` (`soft_ingress_full`) |
 | synthesis of the full design, ASAP7 slow corner, 3.125 ns | setup met | 1,175,302 cells with 862 register-file macros, met by 51.3 ps by the tool's layout estimate. With the wide nets left unbuffered the worst path misses by 486.5 ps, in the scheduler from a group step's arrival register through the per-plane tracker's second compare port. The scheduler alone misses by 243.7 ps even on the estimate, and it grew to 700,951 cells with the per-plane tracker and the group step (see Known issues). Before multi-plane reads the design had 719,113 cells and met the estimate by 2.6 ps | `make synth` |
 | sign-off of each unit on its own: layout at the slow and fast corners, routed netlist equal to its RTL | setup and hold met, no DRC fault or unrouted net, every proof closed | not reached for the scheduler, whose layout with multi-plane reads was stopped unfinished (see Known issues). The four other units that multi-plane reads changed (job unit, history cache, register file, command builder) met and were proved, with the RTL's unknown values left free; smallest setup margin 301.0 ps and smallest hold margin 14.5 ps, both in the history cache. The policy, split without a change of behaviour and proved equal to its release 1.3 RTL, keeps its release 1.3 layout, as the valley tracker does. The health monitor keeps its release 1.1 run and the other five their release 1.0 run. The whole block is not laid out | `make pnr` |
