@@ -131,8 +131,8 @@ The commands of the team's simulator, synthesis, router and equivalence tools ar
 | synthesis of the full design, ASAP7 slow corner, 3.125 ns | setup met | 1,175,302 cells with 862 register-file macros, met by 51.3 ps by the tool's layout estimate. With the wide nets left unbuffered the worst path misses by 486.5 ps, in the scheduler from a group step's arrival register through the per-plane tracker's second compare port. The scheduler alone misses by 243.7 ps even on the estimate, and it grew to 700,951 cells with the per-plane tracker and the group step (see Known issues). Before multi-plane reads the design had 719,113 cells and met the estimate by 2.6 ps | `make synth` |
 | sign-off of each unit on its own: layout at the slow and fast corners, routed netlist equal to its RTL | setup and hold met, no DRC fault or unrouted net, every proof closed | not reached for the scheduler, whose layout with multi-plane reads was stopped unfinished (see Known issues). The four other units that multi-plane reads changed (job unit, history cache, register file, command builder) met and were proved, with the RTL's unknown values left free; smallest setup margin 301.0 ps and smallest hold margin 14.5 ps, both in the history cache. The policy, split without a change of behaviour and proved equal to its release 1.3 RTL, keeps its release 1.3 layout, as the valley tracker does. The health monitor keeps its release 1.1 run and the other five their release 1.0 run. The whole block is not laid out | `make pnr` |
 | gate-level simulation of the synthesized top at a reduced size (16 dies, 128 contexts, 128 cache sets) | passes a top-level test, every control output known after reset from unknown values | 524,591 cells with 424 macros at that size. `main_path` and `quiet` pass, and 17 of 17 control outputs are known after reset | `make gls` |
-| line and branch coverage of `rtl/`, both builds merged, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.90% of lines (4,052 of 4,056) and 99.40% of branches (1,484 of 1,493), counted from the end of each model's first reset, with 3 points excluded for their reasons and 46 points that Verilator counts only at time zero left out, every unit above 90%, and 137 of 137 cover properties hit. The test plan's point `steer_pass` is counted by the reference model and required by `valley_steering` | `make coverage` |
-| formal proofs at reduced sizes | every proof closed | 14 proofs pass, 8 of them full and 6 bounded at the depth stated for each, and 3 cover runs reach their situations. No known failure. The slowest, `sched_levels`, took 52 s and `jobs_prove` 45 s of their 300 s limit in `.ci/run`, beside the other steps (see Formal proofs) | `make formal` |
+| line and branch coverage of `rtl/`, both builds merged, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.91% of lines (4,491 of 4,495) and 99.47% of branches (1,704 of 1,713), counted from the end of each model's first reset, with 3 points excluded for their reasons and 46 points that Verilator counts only at time zero left out, every unit above 90%, and 184 of 184 cover properties hit. The test plan's point `steer_pass` is counted by the reference model and required by `valley_steering`. Two planned points of multi-plane reads have no cover property yet (see Known issues) | `make coverage` |
+| formal proofs at reduced sizes | every proof closed | 14 proofs pass, 8 of them full and 6 bounded at the depth stated for each, and 3 cover runs reach their situations. No known failure. The scheduler's proofs run on the RTL with multi-plane reads with the group ports tied off, so they cover single reads only (see Known issues). The slowest, `jobs_prove`, took 157 s and `sched_levels` 143 s of their 300 s limit in `.ci/run` on a machine loaded by other runs (see Formal proofs) | `make formal` |
 | planted faults (deliberate test bugs on copies of the RTL) | every fault killed, proved equivalent or waived, at most two waived | 110 rows, 14 of them drawn in the lines that temperature compensation changed: 91 killed, 9 proved equivalent, 2 waived with their reasons, and 8 whose lines are gone (see Known issues) | `make mutants` |
 | `.ci/run` from a clean clone with an empty HOME | 30 minutes or less on 8 cores, well inside CI's 120 minutes on 2 | 967 s (16.1 minutes) on the 8-core development machine with nothing else running: formal ended at 53 s, lint, tests, elaboration and coverage at 533 s and the planted faults at 967 s. 3,350 s (55.8 minutes) with the whole run pinned to two CPUs (`taskset -c 6,7`, so that `nproc` reports 2), while the `make measure` runs used the other six CPUs in its first ten minutes: formal ended at 165 s, lint, tests, elaboration and coverage at 1,952 s and the planted faults at 3,350 s | `start=$(date +%s); env -i HOME=$(mktemp -d) PATH="$PATH" CI=true bash .ci/run; echo $(( $(date +%s) - start ))` in a fresh clone, with `taskset -c 6,7` before `env` for two CPUs |
 | die-op protocol model, with two planes, a group of two and a single job on one die | no error | 4,904,860 states, no error, every cover point hit, 155 s on two threads. Every planted variant gives its counterexample (`make model-variants`) | `make model` |
