@@ -10,6 +10,7 @@ Multi-plane reads are built and run at the top level in both builds, but their s
 
 - The scheduler is not laid out. Its own synthesis gives 700,951 cells and misses setup by 243.7 ps even on the synthesis estimate (see Targets). Its layout was started once and stopped at clock-tree synthesis after about 50 minutes, so neither the layout nor the proof of its routed netlist exists. The other four changed units were laid out and proved (``make pnr``).
 - The scheduler's proofs are not extended to the per-plane tracker and the group slots. The existing scheduler proofs pass with the group ports tied off, so they cover single reads on the new RTL only. The properties that a slot is never held by two groups, that a queue node is never linked twice and that a READ issues only when every member's plane holds its offsets are asserted in simulation (``rrm_die_sched_checker.sv``) and not proved.
+- ``make gls`` on the RTL with multi-plane reads passed ``main_path`` and ``quiet`` on the synthesized top at the reduced size, but the packet test ``plane_groups`` had not finished after about an hour at gate level and was stopped, so neither it nor the check that every control output is known after reset from unknown values ran on this RTL.
 - The routed netlists of the job unit, the history cache, the register file and the command builder were proved equal to their RTL with the RTL's unknown values left free. The run that checks the unknown values (``make equiv-synth-<unit>``) was not made for them.
 
 Targets

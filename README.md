@@ -130,7 +130,7 @@ The commands of the team's simulator, synthesis, router and equivalence tools ar
 | soft sense ingress with 8 soft jobs in flight, `m_llr` drained at full rate | 95% of the 256-bit rate | 99.96% over 257,842 beats | `make measure` (`soft_ingress_full`) |
 | synthesis of the full design, ASAP7 slow corner, 3.125 ns | setup met | 1,175,302 cells with 862 register-file macros, met by 51.3 ps by the tool's layout estimate. With the wide nets left unbuffered the worst path misses by 486.5 ps, in the scheduler from a group step's arrival register through the per-plane tracker's second compare port. The scheduler alone misses by 243.7 ps even on the estimate, and it grew to 700,951 cells with the per-plane tracker and the group step (see Known issues). Before multi-plane reads the design had 719,113 cells and met the estimate by 2.6 ps | `make synth` |
 | sign-off of each unit on its own: layout at the slow and fast corners, routed netlist equal to its RTL | setup and hold met, no DRC fault or unrouted net, every proof closed | not reached for the scheduler, whose layout with multi-plane reads was stopped unfinished (see Known issues). The four other units that multi-plane reads changed (job unit, history cache, register file, command builder) met and were proved, with the RTL's unknown values left free; smallest setup margin 301.0 ps and smallest hold margin 14.5 ps, both in the history cache. The policy, split without a change of behaviour and proved equal to its release 1.3 RTL, keeps its release 1.3 layout, as the valley tracker does. The health monitor keeps its release 1.1 run and the other five their release 1.0 run. The whole block is not laid out | `make pnr` |
-| gate-level simulation of the synthesized top at a reduced size (16 dies, 128 contexts, 128 cache sets) | passes a top-level test, every control output known after reset from unknown values | 524,591 cells with 424 macros at that size. `main_path` and `quiet` pass, and 17 of 17 control outputs are known after reset | `make gls` |
+| gate-level simulation of the synthesized top at a reduced size (16 dies, 128 contexts, 128 cache sets) | passes a top-level test, every control output known after reset from unknown values | 649,659 cells with 424 macros at that size with multi-plane reads. `main_path` and `quiet` pass. The packet test `plane_groups`, added to the run, had not finished after about an hour on the shared machine and was stopped, and the check from unknown values was therefore not reached (see Known issues). On the RTL of release 1.3, 17 of 17 control outputs were known after reset | `make gls` |
 | line and branch coverage of `rtl/`, both builds merged, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.91% of lines (4,491 of 4,495) and 99.47% of branches (1,704 of 1,713), counted from the end of each model's first reset, with 3 points excluded for their reasons and 46 points that Verilator counts only at time zero left out, every unit above 90%, and 184 of 184 cover properties hit. The test plan's point `steer_pass` is counted by the reference model and required by `valley_steering`. Two planned points of multi-plane reads have no cover property yet (see Known issues) | `make coverage` |
 | formal proofs at reduced sizes | every proof closed | 14 proofs pass, 8 of them full and 6 bounded at the depth stated for each, and 3 cover runs reach their situations. No known failure. The scheduler's proofs run on the RTL with multi-plane reads with the group ports tied off, so they cover single reads only (see Known issues). The slowest, `jobs_prove`, took 157 s and `sched_levels` 143 s of their 300 s limit in `.ci/run` on a machine loaded by other runs (see Formal proofs) | `make formal` |
 | planted faults (deliberate test bugs on copies of the RTL) | every fault killed, proved equivalent or waived, at most two waived | 110 rows, 14 of them drawn in the lines that temperature compensation changed: 91 killed, 9 proved equivalent, 2 waived with their reasons, and 8 whose lines are gone (see Known issues) | `make mutants` |
@@ -138,4 +138,4 @@ The commands of the team's simulator, synthesis, router and equivalence tools ar
 | die-op protocol model, with two planes, a group of two and a single job on one die | no error | 4,904,860 states, no error, every cover point hit, 155 s on two threads. Every planted variant gives its counterexample (`make model-variants`) | `make model` |
 | die-op issue pipeline model, with the group step | no error | 5,378,192 states, no error, 137 s on two threads | `make model` |
 
-The figures of release 1.3 were measured on its final RTL. `make test`, `make coverage`, `make formal` and `make mutants` figures come from `.ci/run`, run from a clean clone with an empty HOME on the 8-core development machine with nothing else running. The command lines of `make measure` ran each in a process of its own on the same RTL, pinned to six of the eight CPUs beside the two-CPU timing run of `.ci/run` below, and every released figure came out as before: `latency_full`, `recovery`, `valley_accuracy`, `valley_first_pass`, `warm_cache`, the four `warm_cache_profile` runs, `soft_ingress_full` and `throughput`. `make synth`, `make gls` and `make pnr` for the four units that the release changed and for the valley tracker ran on the final RTL, the job unit's layout after the last change of intake. The scheduler and the health monitor keep their layouts and proofs of release 1.1, and the other six units those of release 1.0, whose RTL they still hold. The commits after those runs change only documents. Target measurements run at 320 cycles per microsecond, the block's own clock, except `throughput`, which reaches no time limit and runs at 32 like the fault tests (see Test plan). `make model` and `make model-variants` were not run for the release, because the die-op protocol and its models did not change.
+The figures with multi-plane reads were measured on the RTL of this tree. `make test`, `make coverage` and `make formal` figures come from one `.ci/run` from a clean clone with an empty HOME, on the 8-core development machine while the `make measure` runs, gate-level simulation and other work shared it, and the planted-fault figures from `make mutants` run on its own after the rows followed their lines (see the `.ci/run` row). Every `make measure` run ran in a process of its own on the same RTL. Of the released figures, `latency_full`, `throughput`, `recovery`, `valley_accuracy`, `valley_first_pass`, `warm_cache`, `table_recovery` and `soft_ingress_full` came out as before, and the `warm_cache_profile` and `warm_cache_temp` runs moved at setting 5 once the test firmware's TSB template carried -64 (the figures above are the new ones). `make synth` ran on this RTL, and `make pnr` on the job unit, the history cache, the register file and the command builder. The scheduler has no layout of this RTL. The policy keeps its release 1.3 layout, because its split was proved equal to that RTL, the valley tracker keeps its release 1.3 layout, the health monitor its release 1.1 run and five units their release 1.0 run, whose RTL they still hold. Target measurements run at 320 cycles per microsecond, the block's own clock, except `throughput` and `plane_throughput`, which reach no time limit and run at 32 like the fault tests (see Test plan).
