@@ -75,11 +75,11 @@ Weaknesses
 - Intake still reads the live vector and generation of the request's tag (a 256-to-1 read) and forms the deadline in the cycle of the handshake. The decode that writes every context starts at a register.
 - ``rtl/rrm_top.v`` has 957 lines of logic when the port connections of its instances are counted and 161 without them. It is structural and is not split.
 - The XOR wait list leaves bits undriven when the context count is not a multiple of 16, and the equivalence reference still marks unknown values at reads that compare their index in place and at multiplexer arms that are never selected. The proofs show that none of them reaches a register or an output.
-- Planted faults that no test can see and that the proof script could not prove equivalent are waived in ``dv/mutants/waivers.tsv``, with their reasons. Two rows are waived. Rows follow their lines when an edit moves them, also into another file when a module is split. The draw script limited a draw to files, not lines, so several rows drawn for later changes (``m65`` to ``m82``) lie on unchanged lines of the files that the last changes touched. The script now takes ``DRAW_SINCE``, a commit, and the twelve rows of edge extrapolation (``m95`` to ``m106``) were drawn only in lines changed since release 1.1. The fourteen rows of temperature compensation (``m107`` to ``m120``) were drawn in lines changed since release 1.2, which include every line of the modules split out in that change (``rrm_regs_cfg.v``, ``rrm_intake_state.v``, ``rrm_policy_records.v``), so eight of them lie on logic that only moved. The cache's own level-map copy, in which rows ``m95`` to ``m105`` were drawn, gave way to ``rrm_lmap.v``, so the rows whose lines left with it (``m97`` to ``m100``, ``m102``, ``m105``) report their line gone and no longer run, and so do ``m64`` and ``m82``, whose lines in the policy's job stage were rewritten when it was split. They stay in the table, and ``make mutants`` counts them as not run. ``m114`` drops the top bit of a pair distance in the committed register state, which only the pair check of intake hides, so it is proved in the module that reads it (``dv/mutants/proof_tops.tsv``), where its proof takes about five minutes. That proof closed only after intake stopped passing the multiples of a pair to the lookup when the read has no neighbour. The weight of such a read was already zero, so the ports do not change, and the gate was added so that the proof's partitions match, not for a fault of the design.
+- Planted faults that no test can see and that the proof script could not prove equivalent are waived in ``dv/mutants/waivers.tsv``, with their reasons. Two rows are waived. Rows follow their lines when an edit moves them, also into another file when a module is split. The draw script limited a draw to files, not lines, so several rows drawn for later changes (``m65`` to ``m82``) lie on unchanged lines of the files that the last changes touched. The script now takes ``DRAW_SINCE``, a commit, and the twelve rows of edge extrapolation (``m95`` to ``m106``) were drawn only in lines changed since release 1.1. The fourteen rows of temperature compensation (``m107`` to ``m120``) were drawn in lines changed since release 1.2, which include every line of the modules split out in that change (``rrm_regs_cfg.v``, ``rrm_intake_state.v``, ``rrm_policy_records.v``), so eight of them lie on logic that only moved. The cache's own level-map copy, in which rows ``m95`` to ``m105`` were drawn, gave way to ``rrm_lmap.v``, so the rows whose lines left with it (``m97`` to ``m100``, ``m102``, ``m105``) report their line gone and no longer run, and so do ``m64`` and ``m82``, whose lines in the policy's job stage were rewritten when it was split, and ``m22``, whose line in the picker's first-step eligibility was rewritten for group nodes. They stay in the table, and ``make mutants`` counts them as not run. ``m114`` drops the top bit of a pair distance in the committed register state, which only the pair check of intake hides, so it is proved in the module that reads it (``dv/mutants/proof_tops.tsv``), where its proof takes about five minutes. That proof closed only after intake stopped passing the multiples of a pair to the lookup when the read has no neighbour. The weight of such a read was already zero, so the ports do not change, and the gate was added so that the proof's partitions match, not for a fault of the design.
 - The register file is split into ``rrm_regs.v``, ``rrm_regs_cfg.v`` and ``rrm_regs_temp.v``, and the policy's per-context arrays moved from ``rrm_policy_job.v`` into ``rrm_policy_records.v``. The policy's stage 3 is split into ``rrm_policy_output.v`` (the step path, 402 lines) and ``rrm_policy_side.v`` (completions, valley records, soft and XOR requests, 435 lines), and the split was proved equal to the single module by the equivalence checker (``make equiv-base-unit-policy``, with ``EQUIV_BASE`` the revision before). ``rrm_policy_job.v`` still has 853 lines (about 590 of logic, the decision of one event). The planted fault ``m88`` resets only the step path's stage 3 valid bits since the split, because the records' valid bits reset in ``rrm_policy_side.v``.
 - Intake keeps committed copies of ``ZONE0`` to ``ZONE2`` that reset to the register file's reset values, and it repeats those three values in its own constants, because the include file has no shared definition of them.
 - The three-cycle commit of intake's register state is asserted in simulation (``a_committed_three_cycles``) and not in the job unit's proof.
-- ``.ci/run`` takes 16.1 minutes on the 8-core development machine with nothing else running, and 55.8 minutes pinned to two of its CPUs (other runs used the other six in its first ten minutes), inside CI's limit of 120 minutes with about half of it to spare. A slower two-core machine could come closer to the limit. The longest single pieces are the coverage builds, the planted fault ``m36``, whose test runs the whole top-level suite of the default build in its six groups side by side, and the proof of ``m114`` in the module that reads it, about five minutes. The simulator's C++ builds go through ccache only where ccache is installed, which ``.ci/run`` does from Debian.
+- ``.ci/run`` took 16.1 minutes on the idle 8-core development machine in release 1.3 and 55.8 minutes pinned to two of its CPUs. With multi-plane reads it was run once on a loaded machine (lint, tests, elaboration and coverage at 1,823 s) and its planted-fault stage was run apart, so its time on an idle machine and on two CPUs is not measured. The suites grew by 41 plane tests, the dispatcher runs and the scheduler's new cases, so the two-CPU time will be longer than before and may come closer to CI's limit of 120 minutes. The longest single pieces are the coverage builds, the planted fault ``m36``, whose test runs the whole top-level suite of the default build, and the proof of ``m114``.
 - The job unit's proof (``jobs_prove``) took 176 s of its 300 s limit in ``.ci/run`` on 8 cores in release 1.2 and 45 s in release 1.3, where it runs beside the niced tests and coverage builds. We did not find why it became faster, so a later change could make it slow again, and a machine that is much slower or much busier could see it time out.
 - The scheduler's proof of the first-read offsets compares one freely chosen level per run, at 2 dies and 2 contexts. The scheduler checker compares all 15 levels in simulation.
 - The harness does not model the rule that a clean-up meeting another one still waiting is dropped, and it replays the zone's and the neighbour's sets of a lookup apart, which may accept slightly more than the ports allow. It does not check ``COUNTER 10``, because it does not predict the update pipeline's parity events.
