@@ -9,6 +9,7 @@ Features not built
 Multi-plane reads are built and run at the top level in both builds, but their sign-off is not closed, so the release stays 1.3 and ``VERSION`` reads 0x00000103. What is missing:
 
 - The scheduler is not laid out. Its own synthesis gives 700,951 cells and misses setup by 243.7 ps even on the synthesis estimate (see Targets). Its layout was started once and stopped at clock-tree synthesis after about 50 minutes, so neither the layout nor the proof of its routed netlist exists. The other four changed units were laid out and proved (``make pnr``).
+- A fault of the group slots, found by a bounded proof written for this change and not yet fixed: when a group step ends early (an op timeout, an op error or a die-invalidate) and the group then closes, its slot is freed once its joined members have ended, while a later member whose first step still waits in the scheduler's enqueue stage is not counted. That member then joins the freed slot, or the next group that takes it, instead of running singly. Shortest case at 2 dies: a group opens on a die that goes out of service, its first member is removed, a new job of the same context joins with the close, and its result is held by the removal stage while the slot is freed two cycles before it joins. The slot must stay held until every member whose result named it has passed the enqueue stage. This can put a job's ops into another group's step or leave it unissued, so it is a possible data corruption or hang with ``PLANE_CFG.independent`` set, and multi-plane reads cannot be released with it. Die-wide mode, the reset value, never opens a group. No simulation test reaches it.
 - The scheduler's proofs are not extended to the per-plane tracker and the group slots. The existing scheduler proofs pass with the group ports tied off, so they cover single reads on the new RTL only. The properties that a slot is never held by two groups, that a queue node is never linked twice and that a READ issues only when every member's plane holds its offsets are asserted in simulation (``rrm_die_sched_checker.sv``) and not proved.
 - ``make gls`` on the RTL with multi-plane reads passed ``main_path`` and ``quiet`` on the synthesized top at the reduced size, but the packet test ``plane_groups`` had not finished after about an hour at gate level and was stopped, so neither it nor the check that every control output is known after reset from unknown values ran on this RTL.
 - The routed netlists of the job unit, the history cache, the register file and the command builder were proved equal to their RTL with the RTL's unknown values left free. The run that checks the unknown values (``make equiv-synth-<unit>``) was not made for them.
