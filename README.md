@@ -2,7 +2,7 @@
 
 Meldorf-RRM is a NAND read-recovery and read-retry manager for a 16-channel enterprise QLC SSD controller. It sits between the FTL read dispatcher, the channel sequencers and the LDPC decoders, gives every read its first offsets from an 8,192-entry history cache, and keeps every read that fails decode until its data is recovered or reported uncorrectable. The RTL is Verilog-2005, the checkers are SystemVerilog, and the testbench is a C++ harness with a transaction-level reference model.
 
-This is release 1.3, which adds temperature-compensated offset prediction: the history cache keeps its entries at a reference temperature, and every predicted read adds a term for its die's present temperature. Release 1.2 added edge extrapolation and the clamp of every predicted read, and release 1.1 wordline interpolation. Software reads the release in the `VERSION` register at offset 0x064, which returns 0x00000103 (major 1, minor 3), and the register header `sw/include/rrm_regs.h` carries the same value. Multi-plane reads with offsets per plane are built and pass their tests and target runs in this tree, but their sign-off is not closed, so they are not yet part of a release (see Known issues).
+This is release 1.3, which adds temperature-compensated offset prediction: the history cache keeps its entries at a reference temperature, and every predicted read adds a term for its die's present temperature. Release 1.2 added edge extrapolation and the clamp of every predicted read, and release 1.1 wordline interpolation. Software reads the release in the `VERSION` register at offset 0x064, which returns 0x00000103 (major 1, minor 3), and the register header `sw/include/rrm_regs.h` carries the same value. Multi-plane reads with offsets per plane are built and pass their tests and target runs in this tree, but their sign-off is not closed and a proof found a fault of the group slots that can misplace a late member after a group step ends early, so they are not yet part of a release and `PLANE_CFG.independent` should stay clear (see Known issues).
 
 ## Block diagram
 
