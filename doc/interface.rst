@@ -228,7 +228,7 @@ Completions (``m_cpl``)
 
 The method field gives the ladder stage of the last step that ran, whatever the status. A step has run once it is handed to the scheduler for its die, even when the job completes before any op of the step is sent, as when the step waits behind an op that times out. The read count counts only die steps that sent an op. Table step ``k`` (1 to N) reads retry table entry ``k - 1``, and the table step field reports the last ``k`` reached. When the job completes OK, its cache update carries the offsets of the step in which its last failing codeword passed, less the job's temperature term, except that a pass on the first read after a hit sends the zone entry's own levels (see Wordline interpolation). A job recovered by soft read or XOR recovery sends no cache update, because its offsets alone did not decode.
 
-Every accepted read gets exactly one completion. A job completes within its time budget plus one ``OP_TIMEOUT``, one decode timeout (the ``DEC_DEADLINE`` in force at its last DATA_OUT, plus 2 µs) and 1 µs. A job whose soft step reaches its decode timeout before READOUT can take one more drain span (see ``DEC_DEADLINE`` under Registers) and 5 µs for the drain, and a job stopped in its soft step can take as much when the channel sends sense packets after the status of their DATA_OUT, because a slot's decode deadline counts from its last sense (see Readout). A member of a multi-plane read has the longer bound given under Multi-plane reads. Deadlines and decode timeouts are found by a sweep that visits the 272 contexts one per cycle, so a timer fires at most about 272 cycles after it expires. The 1 µs covers that sweep at ``USEC_DIV`` of 272 or more (320 at 320 MHz). A testbench that runs the microsecond faster must allow the sweep on top.
+Every accepted read gets exactly one completion. A job completes within its time budget plus one ``OP_TIMEOUT``, one decode timeout (the ``DEC_DEADLINE`` in force at its last DATA_OUT, plus 2 µs) and 1 µs. A job whose soft step reaches its decode timeout before READOUT, or ends on an op error, an op timeout or a die-invalidate after a DATA_OUT of the step went out, can take one more drain span (see ``DEC_DEADLINE`` under Registers) and 5 µs for the drain, and a job stopped in its soft step can take as much when the channel sends sense packets after the status of their DATA_OUT, because a slot's decode deadline counts from its last sense (see Readout). A member of a multi-plane read has the longer bound given under Multi-plane reads. Deadlines and decode timeouts are found by a sweep that visits the 272 contexts one per cycle, so a timer fires at most about 272 cycles after it expires. The 1 µs covers that sweep at ``USEC_DIV`` of 272 or more (320 at 320 MHz). A testbench that runs the microsecond faster must allow the sweep on top.
 
 Op descriptors (``m_op``)
 -------------------------
@@ -663,6 +663,10 @@ Readout
 The READOUT event is raised when the last slot of the job has all its senses. Its deadline is that slot's decode deadline, and ``sfev_failed`` marks the codewords whose slot got a bad packet. Slots that did not fail are read out one codeword after another, round robin among the slots that are ready, at one beat per cycle while ``m_llr`` is ready. A codeword's LLRs come from the table as it stood when its readout started, so a refinement that writes the table while a packet is on its way shows only in later packets. The LLR table entries of bins 6 and 7 are never used.
 
 The soft step's decode timer is armed when its die step ends with every SENSE and DATA_OUT status OK and READOUT has not yet arrived, against the decode deadline of the step's last DATA_OUT. READOUT then re-arms it against READOUT's deadline, and a timeout of the earlier arming is ignored from then on. If the timer expires before READOUT, every codeword not yet received counts as failed, as if its soft decode had failed, and the slots are released at once. A slot that had all its senses before the release may still be on ``m_llr`` or with the soft decoder, and its decode deadline is at most the release time plus the drain span (see ``DEC_DEADLINE`` under Registers). The timer is therefore armed once more as a drain, against ``usec_count`` at the release plus the drain span plus 2 µs, and it expires 2 µs after that, as any decode timer does. The 2 µs added to the deadline cover the cycles between the arming and the release at any ``USEC_DIV``. A soft result or READOUT that arrives during the drain is ignored and not counted in ``STALE_DECODE``. When the drain expires, the job goes on to XOR recovery, or completes UNCORRECTABLE where XOR recovery is not built. A channel that drops the sense packets while its op status returns OK therefore costs two decode timeouts and 2 µs, and not the job's time budget.
+
+A soft step whose die step ends with an op error, an op timeout or a die-invalidate before READOUT releases its slots at once. When no DATA_OUT of the step went out, the step ends there. Otherwise a slot that had all its senses may already be on ``m_llr`` or with the soft decoder, so the timer is armed as a drain, exactly as after a decode timeout before READOUT, and the step ends when the drain expires. A soft result or READOUT that arrives before then is ignored and not counted in ``STALE_DECODE``. A soft step whose die step ends so after READOUT ends as any soft step does, once every codeword has reported or failed or at the timer armed by READOUT, and releases its slots then. Either way, after an op error or an op timeout the job completes OP_ERROR or OP_TIMEOUT, and after an abort or a deadline that arrived before the step ended it completes ABORTED or DEADLINE.
+
+After a die-invalidate the soft step is discarded and repeated at the same offsets under a new step number. The job asks for slots again and waits in the slot list behind the requests already there. At its grant the soft die step runs again, beginning with a SET_OFFSETS because every level of the die is unknown. The repeat is not counted again in ``COUNTER 22``, and it counts in the read count as any die step that sends an op.
 
 An abort or deadline that meets a soft step after its die step has ended does not end the step. A slot is read out as soon as its own senses are in, and READOUT can reach the policy after the stop, so a soft decode of the job may already be under way when the stop arrives. The step ends as it would without the stop: at READOUT or a soft result once every codeword has reported or failed, at the timer armed by READOUT, or at the end of the drain that follows the timer armed by the die step when READOUT does not come before it. The job then completes ABORTED or DEADLINE, and its slots are released if the drain has not already released them. Sense packets that arrive before the step ends are taken as usual. A READOUT after the stop re-arms the timer against its own deadline, which counts from the last sense, so the job can complete up to one more decode timeout after the die step's timer would have expired.
 
@@ -1285,7 +1289,7 @@ Ordering and races
    * - a table write to a shadow bank with bound jobs
      - PSLVERR, nothing written
    * - a die-invalidate while an op of the die is outstanding
-     - every level becomes unknown and stays unknown when the status returns. The job's step is discarded and repeated at the same offsets under a new step number
+     - every level becomes unknown and stays unknown when the status returns. The job's step is discarded and repeated at the same offsets under a new step number. A soft step first releases its slots, drains where a DATA_OUT of the step went out, and asks for slots again (see Readout)
    * - a die-invalidate in the cycle the owner's last status releases the die
      - no job is tainted. The next job on the die issues SET_OFFSETS as usual
    * - a status after its op timed out
