@@ -147,7 +147,7 @@ Read and abort requests (``s_req``)
 
 A read is accepted when its tag is below ``CTX_COUNT`` and not live and its die is below ``DIE_COUNT``. A read whose die is at or above ``DIE_COUNT``, or whose tag is at or above ``CTX_COUNT`` in a build with fewer than 256 contexts, is dropped, counted in ``BAD_REQ`` and raises the bad-request interrupt, whether or not its tag is live. The block then allocates the context, steps its generation, binds it to the active table bank and sets its deadline to the current microsecond plus the time budget. The wordline zone comes from the three boundary registers: zone 3 if the wordline is at or above ``ZONE2``, else 2 at or above ``ZONE1``, else 1 at or above ``ZONE0``, else 0.
 
-A tag is live from the handshake of its read until the handshake of its completion on ``m_cpl``. A read whose tag is live is dropped. The live job is untouched, ``DUP_TAG`` counts and its interrupt is raised. An abort names a tag. It acts on a live job and is otherwise dropped, counted in ``BAD_REQ`` and raises the bad-request interrupt, as is a request of a reserved kind.
+A tag is live from the handshake of its read until the handshake of its completion on ``m_cpl``, and a read in the cycle of that completion handshake still finds it live. A read whose tag is live is dropped. The live job is untouched, ``DUP_TAG`` counts and its interrupt is raised. An abort names a tag. It acts on a live job and is otherwise dropped, counted in ``BAD_REQ`` and raises the bad-request interrupt, as is a request of a reserved kind.
 
 ``s_req_tready`` is low during reset, during the history cache's reset sweep (about 2,100 cycles after reset at full size), while the first-step buffer of the scheduler is full, while an XOR member read is being taken in, and while the abort queue has fewer than two free entries. The abort queue holds one abort per context, so it fills only when aborts of live tags are repeated. Otherwise one request is accepted every cycle.
 
@@ -226,7 +226,7 @@ Completions (``m_cpl``)
      - 8
      - an AXI4 error response (XOR recovery only)
 
-The method field gives the ladder stage of the last step that ran, whatever the status. A step has run once it is handed to the scheduler for its die, even when the job completes before any op of the step is sent, as when the step waits behind an op that times out. The read count counts only die steps that sent an op. Table step ``k`` (1 to N) reads retry table entry ``k - 1``, and the table step field reports the last ``k`` reached. When the job completes OK, its cache update carries the offsets of the step in which its last failing codeword passed, less the job's temperature term, except that a pass on the first read after a hit sends the zone entry's own levels (see Wordline interpolation). A job recovered by soft read or XOR recovery sends no cache update, because its offsets alone did not decode.
+The method field gives the ladder stage of the last step that ran, whatever the status. A step has run once it is handed to the scheduler for its die, even when the job completes before any op of the step is sent, as when the step waits behind an op that times out. The read count counts only die steps that sent an op. The pass mask leaves out the decodes of a step that ended with an op error, an op timeout or a die-invalidate, also when the job then completes DEADLINE or ABORTED. Table step ``k`` (1 to N) reads retry table entry ``k - 1``, and the table step field reports the last ``k`` reached. When the job completes OK, its cache update carries the offsets of the step in which its last failing codeword passed, less the job's temperature term, except that a pass on the first read after a hit sends the zone entry's own levels (see Wordline interpolation). A job recovered by soft read or XOR recovery sends no cache update, because its offsets alone did not decode.
 
 Every accepted read gets exactly one completion. A job completes within its time budget plus one ``OP_TIMEOUT``, one decode timeout (the ``DEC_DEADLINE`` in force at its last DATA_OUT, plus 2 µs) and 1 µs. A job whose soft step reaches its decode timeout before READOUT, or ends on an op error, an op timeout or a die-invalidate after a DATA_OUT of the step went out, can take one more drain span (see ``DEC_DEADLINE`` under Registers) and 5 µs for the drain, and a job stopped in its soft step can take as much when the channel sends sense packets after the status of their DATA_OUT, because a slot's decode deadline counts from its last sense (see Readout). A member of a multi-plane read has the longer bound given under Multi-plane reads. Deadlines and decode timeouts are found by a sweep that visits the 272 contexts one per cycle, so a timer fires at most about 272 cycles after it expires. The 1 µs covers that sweep at ``USEC_DIV`` of 272 or more (320 at 320 MHz). A testbench that runs the microsecond faster must allow the sweep on top.
 
@@ -283,7 +283,7 @@ The first beat carries byte slots 0 to 11 of the expanded template in TDATA[95:0
 
 The block issues at most one op per die at a time. The next op of a die is issued only after the status of the previous one returned OK. Descriptors of other dies may wait inside the block so that the first op of a new read reaches ``m_op`` within its latency budget.
 
-A hard die step is an optional SET_OFFSETS, a READ, and one DATA_OUT. SET_OFFSETS is issued when any level of the job's page type is not known to hold exactly the step's offset on the die. A READ or SENSE is issued only when every level of the job's page type is known to hold the step's offset. The decision is taken when the op issues. RESTORE sets all 15 levels to zero. It is issued when firmware asks for it through ``DIE_CMD``, and, with ``CTRL.auto_restore`` set, when a die goes idle with both its queues empty and a known non-zero level. A write of ``CTRL.auto_restore`` reaches the scheduler one cycle after the APB access that writes it. With ``PLANE_CFG.independent`` set, levels are tracked and restored per plane, and the first step of a multi-plane read is a group step of SET_OFFSETS, PLANE_READ, READ and DATA_OUT ops (see Multi-plane reads).
+A hard die step is an optional SET_OFFSETS, a READ, and one DATA_OUT. SET_OFFSETS is issued when any level of the job's page type is not known to hold exactly the step's offset on the die. A READ or SENSE is issued only when every level of the job's page type is known to hold the step's offset. The decision is taken when the op issues. RESTORE sets all 15 levels to zero. It is issued when firmware asks for it through ``DIE_CMD``, and, with ``CTRL.auto_restore`` set, when a die goes idle with both its queues empty and a known non-zero level. With ``PLANE_CFG.independent`` clear, a ``DIE_CMD`` restore always sends one RESTORE, even when every level is known to be zero. A write of ``CTRL.auto_restore`` reaches the scheduler one cycle after the APB access that writes it. With ``PLANE_CFG.independent`` set, levels are tracked and restored per plane, and the first step of a multi-plane read is a group step of SET_OFFSETS, PLANE_READ, READ and DATA_OUT ops (see Multi-plane reads).
 
 Op status (``s_opst``)
 ----------------------
@@ -391,7 +391,7 @@ Each member's step ends as a single job's step would in its place:
 
 * An op that reports failure, or times out, ends the step of every member whose DATA_OUT status has not returned OK, with OP_ERROR or OP_TIMEOUT. Every level of every plane of the die becomes unknown, and after a timeout the die goes out of service, as for a single job. A member whose DATA_OUT went out ends after that DATA_OUT's decodes have reported or timed out.
 * A status with a wrong check byte is dropped and counted, and the op then times out.
-* A die-invalidate while the group holds the die taints the group step at its next op boundary: at the status of the op that is outstanding, or at once when the group holds the die with no op outstanding. Every member whose DATA_OUT has not gone out ends TAINTED and repeats its first read at the same offsets under a new step number as a single read. A member whose DATA_OUT is outstanding ends TAINTED at that status with its decode deadline, so it waits for that decode's deadline before it repeats, and it never completes while that decode can still write its buffer. A member whose DATA_OUT status has returned OK has already ended. The die is then released. A PLANE_READ that was decided in the cycle of the die-invalidate, or was already on its way to ``m_op``, still goes out, and the group step then ends with no READ. The die-invalidate states that the die was reset or its offsets changed, and a reset die has dropped the planes that its PLANE_READs noted, so the next op of the die can be any op.
+* A die-invalidate while the group holds the die taints the group step at its next op boundary: at the status of the op that is outstanding, or at once when the group holds the die with no op outstanding. Every member whose DATA_OUT has not gone out ends TAINTED and repeats its first read at the same offsets under a new step number as a single read. A member whose DATA_OUT is outstanding ends TAINTED at that status and repeats once that DATA_OUT's decodes have reported or timed out, so it never completes while that decode can still write its buffer. A member whose DATA_OUT status has returned OK has already ended. The die is then released. A PLANE_READ that was decided in the cycle of the die-invalidate, or was already on its way to ``m_op``, still goes out, and the group step then ends with no READ. The die-invalidate states that the die was reset or its offsets changed, and a reset die has dropped the planes that its PLANE_READs noted, so the next op of the die can be any op.
 * An abort or a deadline of a member before its group is picked removes the member, and the job completes at once. A group whose members have all left stays in its queue, is never eligible, and leaves the queue and frees its slot when it closes. A closed group whose members have all left frees its slot at once.
 * An abort or a deadline of a member after its group is picked leaves the member in the group step to its end, as for a single job that holds its die.
 
@@ -481,7 +481,7 @@ The cache holds 8,192 entries in ``CACHE_SETS`` sets of 8 ways. An entry's key i
 
 An entry holds 15 offsets as signed 8-bit values (-128 to +127), a valid bit per page type and a 4-bit confidence. The offsets are those at the reference temperature (see Temperature compensation), which with compensation disabled are the offsets as read. A lookup hits when a valid way of the set has the key, its parity is good and the entry is valid for the job's page type. It then returns the entry's offsets for that page type's levels (the other levels of the result are the entry's own and are not used) and its confidence. Lookups do not change the ages.
 
-A job sends a cache update when it completes OK and it either hit at lookup or needed more than its first read. A job that missed and passed at the defaults on its first read sends nothing, and so does one that passed on that first read at its temperature term, clamped or not. The update carries the offsets of the page type's levels from the step in which the last failing codeword passed, less the job's temperature term (for a pass on the first read after a hit, the zone entry's levels as the lookup returned them), and is dropped when the block's generation moved since the lookup. An update of a key that is present merges the page type's levels into the entry and keeps the other page types' levels. If the page type was valid with exactly these levels, the confidence counts up, saturating at 15. Otherwise it restarts at 1. An update of a key that is absent takes a victim way, which is the lowest-numbered invalid or parity-failed way, else the oldest way, and starts from zero offsets with only this page type valid. Every update makes its way the youngest (true LRU over the eight ways, ages 0 to 7, way ``w`` at age ``w`` after reset).
+A job sends a cache update when it completes OK and it either hit at lookup or needed more than its first read. A job that missed and passed at the defaults on its first read sends nothing, and so does one that passed on that first read at its temperature term, clamped or not. A first read that a die-invalidate makes the block repeat is still the job's first read, so a miss that passes on the repeat sends no update. The update carries the offsets of the page type's levels from the step in which the last failing codeword passed, less the job's temperature term (for a pass on the first read after a hit, the zone entry's levels as the lookup returned them), and is dropped when the block's generation moved since the lookup. An update of a key that is present merges the page type's levels into the entry and keeps the other page types' levels. If the page type was valid with exactly these levels, the confidence counts up, saturating at 15. Otherwise it restarts at 1. An update of a key that is absent takes a victim way, which is the lowest-numbered invalid or parity-failed way, else the oldest way, and starts from zero offsets with only this page type valid. Every update makes its way the youngest (true LRU over the eight ways, ages 0 to 7, way ``w`` at age ``w`` after reset).
 
 An erase invalidates the ways of that block in its four zone sets and then steps the block's generation.
 
@@ -629,13 +629,13 @@ Every steering read, probe and estimate read is a step of the valley stage with 
 Soft read
 ---------
 
-A job whose codewords still fail after valley search takes one soft slot per failing codeword, all or none, in request order. The block has 8 slots. The soft die step is an optional SET_OFFSETS to the offsets of the job's last hard step (the valley estimate where valley search ran), then for each of ``SOFT_CFG.senses`` senses a SENSE at sense delta ``s`` (sense delta table) and one DATA_OUT per failing codeword with destination soft slot, naming the slot, its generation, the step and the sense index. The channel returns each such DATA_OUT's data as one ``s_sense`` packet of ``CW_BITS / 256`` beats, beat ``j`` carrying cells ``256j`` to ``256j + 255`` (cell ``i`` in bit ``i mod 256``), a one meaning the cell read as one at that sense.
+A job whose codewords still fail after valley search takes one soft slot per failing codeword, all or none, in request order. The block has 8 slots. The soft die step is an optional SET_OFFSETS to the offsets of the job's last hard read (the last steering read or probe when valley search skipped its read at the estimate), then for each of ``SOFT_CFG.senses`` senses a SENSE at sense delta ``s`` (sense delta table) and one DATA_OUT per failing codeword with destination soft slot, naming the slot, its generation, the step and the sense index. The channel returns each such DATA_OUT's data as one ``s_sense`` packet of ``CW_BITS / 256`` beats, beat ``j`` carrying cells ``256j`` to ``256j + 255`` (cell ``i`` in bit ``i mod 256``), a one meaning the cell read as one at that sense.
 
 Bin ``b`` of a cell is the number of its senses that read one. When every sense of a slot is in, the slot is read out on ``m_llr``: ``CW_BITS / 64`` beats, cell ``i`` in bits ``[4(i mod 64)+3 : 4(i mod 64)]`` of beat ``i / 64``, each the signed 4-bit LLR table entry of the job's bank for its page type and bin. A positive LLR favours zero. TUSER carries the decode id, the decode deadline (``usec_count`` when the slot's last sense completed, plus ``DEC_DEADLINE``) and the buffer address of the codeword. The soft decoder obeys the deadline rule of the integration rules.
 
 A packet whose slot generation is not the slot's current one, or whose slot is free, is consumed and dropped, and ``STALE_SENSE`` counts. A bad packet (one of the wrong length, or one whose sense index repeats or is out of range, see Sense packets) marks the slot failed, raises a sense-error event, and the codeword counts as failed for the soft step.
 
-After a trusted soft pass of every failing codeword, and with ``SOFT_CFG.refine`` set, the block reads each decoded codeword back over ``m_axi``, counts per bin the cells ``n_b`` and the decoded ones ``k_b``, and blends an estimate into the LLR table of the job's bank as described under Refinement below. The job completes once refinement has finished, or after ``SOFT_CFG.refine_timeout`` µs, when refinement is dropped. A job whose soft step fails frees its slots at once and steps their generations, and so does a job that is aborted or passes its deadline while it waits for slots or refines. A stop during the soft step frees the slots when the step ends (see Readout).
+After a trusted soft pass of every failing codeword, and with ``SOFT_CFG.refine`` set, the block reads each decoded codeword back over ``m_axi``, counts per bin the cells ``n_b`` and the decoded ones ``k_b``, and blends an estimate into the LLR table of the job's bank as described under Refinement below. The job completes once refinement has finished, or after ``SOFT_CFG.refine_timeout`` µs, when refinement is dropped. A job that is aborted or passes its deadline while it waits for slots or refines frees its slots at once. A soft step that does not go on to refinement releases its slots when it ends, or when its drain starts where it drains (see Readout).
 
 Slots
 ~~~~~
@@ -713,7 +713,7 @@ The members of a job are the valid entries of its group in the job's bank whose 
 
 The block keeps its own copy of both banks of ``DIE_GROUP`` and of the member lists, taken from the table writes. A member read is an ``s_req`` word of kind read with tag ``m`` (bits [7:0] of the member context), the host bit clear, the job's plane, block, wordline, page type and failing codewords, and the scratch buffer of its context. Its time budget field is zero and not used. A member job takes the job's own deadline instead of one computed from a budget, so a member can run exactly as long as the job it serves. A member sent after the job's deadline has passed is accepted and completes DEADLINE at the first visit of the deadline sweep, as any job does.
 
-The 16 member contexts are shared by both engines and taken lowest free first. A context stays with its stripe until its completion has returned and, on success, until its scratch data has been read back over ``m_axi``, because the next member job of that context overwrites the same scratch buffer. A stripe that needs more contexts than are free waits for them. A member whose completion carries any status other than OK counts as failed. A member that completes DEADLINE shows that the job's own deadline has passed, because both share it.
+The 16 member contexts are shared by both engines and taken lowest free first. A context stays with its stripe until its completion has returned and, on success, until its scratch data has been read back over ``m_axi``, because the next member job of that context overwrites the same scratch buffer. When a stripe stops, a member context whose completion has returned is freed at the stop, whether or not its scratch data was read back. A stripe that needs more contexts than are free waits for them. A member whose completion carries any status other than OK counts as failed. A member that completes DEADLINE shows that the job's own deadline has passed, because both share it.
 
 Bursts
 ~~~~~~
@@ -761,7 +761,7 @@ The rules are applied as follows.
 
 * Every completion handshake on ``m_cpl`` is seen, whatever its status. Background jobs are never flagged, but their error events are queued.
 * The thresholds are those of the health table in the bank the job bound to at intake. Both thresholds read as 0 after reset until firmware loads the table.
-* "Needed more than its first read" means a read count above 1. The confidence is the one read at lookup, and a miss never meets the confidence rule.
+* "Needed more than its first read" means a read count above 1, so unlike the cache rule it counts a first read repeated after a die-invalidate. The confidence is the one read at lookup, and a miss never meets the confidence rule.
 * The filter is keyed on die and block. A flag enters the filter and pushes the oldest entry out. A repeat raises no event and is not counted.
 * The clamp event (code 6) follows the completion's clamp bit, so a prediction clamp raises none (see Clamp of predicted reads).
 
@@ -844,6 +844,7 @@ The block relies on its neighbours for the following. The testbench models obey 
 
 * The channel side buffers at least one descriptor per die. With at most one op outstanding per die, ``m_op`` is then never held by one stuck channel.
 * A decoder never writes the buffer or reports a result after the DATA_OUT's decode deadline, compared with ``usec_count`` modulo 2^16, and reports only once its buffer write is visible on the buffer path. The block's decode timeout runs against the deadline that went out in the DATA_OUT and expires once ``usec_count`` is at or past that deadline plus 2 µs, so a job never completes while a write into its buffer can still land. A change of ``DEC_DEADLINE`` affects only DATA_OUTs issued after it.
+* Every port, ``irq`` and ``usec_count`` included, is synchronous to ``clk``. ``irq`` is formed from register bits and is not a flop output, so a receiver on another clock registers it on ``clk`` first. A receiver of ``usec_count`` on another clock takes it through a crossing that keeps the count coherent, because the decode deadline rule compares against it.
 * The FTL dispatcher, the channel sequencers, the decoders and the buffer path are reset with the block. Every tag is void after reset, and no completion is sent for a job that was live before it.
 * Firmware that resets a die must write ``DIE_CMD`` invalidate for it before the block can receive the status of any op that ran after the die reset. The block cannot check this.
 * Firmware releases a die that is out of service in this order: it makes the channel discard the op, reads that the die is out of service, and then writes ``DIE_CMD`` release. A release for a die in service is dropped.
@@ -1155,7 +1156,7 @@ A write gets PSLVERR and has no effect in these cases:
 
 ``PLANE_CFG`` describes the attached NAND, so it can change only while the block is idle. An accepted write takes effect in the cycle after its APB access, for intake and the scheduler together, so every read accepted after the access runs under the new value. A write that changes neither field is refused in the same cases.
 
-A read of an unmapped or unaligned offset gets PSLVERR and reads 0. The offsets 0x0F4 to 0x0FC and 0x184 to 0x3FFC are unmapped. The table window takes writes at every aligned offset from 0x4000 to 0x5FFF, and a write to an offset that no table uses is accepted and has no effect. Reads of the table window and of ``DIE_CMD`` return 0 without an error. An event that arrives in the same cycle as a write that clears its interrupt bit or its counter is kept.
+A read of an unmapped or unaligned offset gets PSLVERR and reads 0. The offsets 0x0F4 to 0x0FC, 0x184 to 0x3FFC and 0x6000 to 0xFFFC are unmapped. The table window takes writes at every aligned offset from 0x4000 to 0x5FFF, and a write to an offset that no table uses is accepted and has no effect. Reads of the table window and of ``DIE_CMD`` return 0 without an error. An event that arrives in the same cycle as a write that clears its interrupt bit or its counter is kept.
 
 Table banks
 -----------
@@ -1232,7 +1233,7 @@ Templates 0 to 3 are SET_OFFSETS for page types 0 to 3, and templates 4, 5, 6 an
    * - [17:15]
      - left shift of the field in the byte
 
-A constant slot sends its value. An address slot sends the byte that value[2:0] selects: 0 to 3 the bytes of the 28-bit row address from the low byte up (plane in bits [27:26], block in [25:12], wordline in [11:2] and page type in [1:0]), 4 and 5 the low and high bytes of the column address (first codeword of the op times ``CW_BITS / 8``), 6 the die's index on its channel (die / 16) and 7 the plane. A level slot sends the op's offset of level value[3:0], and a sense-delta slot the op's sense delta, each encoded in the field's width and shifted left. Two's complement keeps the low bits of the value. Sign and magnitude puts the sign in the field's top bit and saturates the magnitude at the field's maximum. Slots past the template's length are sent as zero. The column address counts from the first codeword set in either mask of the op. A RESTORE of the whole die has zero row and plane bytes. A RESTORE of one plane (``PLANE_CFG.independent`` set) has its plane in row address bits [27:26] and in the plane byte, and zero in the other row bits. The DATA_OUT fields of a second beat are zero on other ops.
+A constant slot sends its value. An address slot sends the byte that value[2:0] selects: 0 to 3 the bytes of the 28-bit row address from the low byte up (plane in bits [27:26], block in [25:12], wordline in [11:2] and page type in [1:0]), 4 and 5 the low and high bytes of the column address (first codeword of the op times ``CW_BITS / 8``), 6 the die's index on its channel (die / 16) and 7 the plane. A level slot sends the op's offset of level value[3:0], and a sense-delta slot the op's sense delta, each encoded in the field's width and shifted left. Two's complement keeps the low bits of the value. Sign and magnitude puts the sign in the field's top bit and saturates the magnitude at the field's maximum. Slots past the template's length are sent as zero. The column address counts from the first codeword set in either mask of the op. An op that carries no masks counts from the first codeword of its step's masks, and a RESTORE has column address 0. A RESTORE of the whole die has zero row and plane bytes. A RESTORE of one plane (``PLANE_CFG.independent`` set) has its plane in row address bits [27:26] and in the plane byte, and zero in the other row bits. The DATA_OUT fields of a second beat are zero on other ops.
 
 Ordering and races
 ------------------
@@ -1277,7 +1278,7 @@ Ordering and races
    * - an abort of a job that waits for the valley tracker's next point
      - the job completes ABORTED at once. The point proposed later is dropped and issues no op
    * - an abort of a job that holds its die or waits for decodes
-     - the job completes ABORTED when its step ends, that is when its op status returns or times out and every decode it started has reported or timed out
+     - the step runs to its end and sends its remaining ops. The job completes ABORTED once the step's last status has returned or timed out and every decode it started has reported or timed out
    * - an abort of a job whose soft step waits for READOUT
      - the job completes ABORTED when the soft step ends (see Readout), because a slot can be on ``m_llr`` before READOUT. Sense packets are taken until then
    * - a soft step's decode timeout before READOUT while a slot of the job is on ``m_llr`` or with the soft decoder
@@ -1288,8 +1289,8 @@ Ordering and races
      - running jobs keep their bank. New jobs bind to the new one
    * - a table write to a shadow bank with bound jobs
      - PSLVERR, nothing written
-   * - a die-invalidate while an op of the die is outstanding
-     - every level becomes unknown and stays unknown when the status returns. The job's step is discarded and repeated at the same offsets under a new step number. A soft step first releases its slots, drains where a DATA_OUT of the step went out, and asks for slots again (see Readout)
+   * - a die-invalidate while a job's step holds the die
+     - every level becomes unknown and stays unknown when the status returns. The step ends TAINTED at the status of the op that is outstanding. An op of the step that was decided before the die-invalidate still goes out, and the step ends TAINTED at its status. With no op outstanding or decided, the step ends TAINTED at once and sends no further op. The step is discarded and repeated at the same offsets under a new step number. Decoder results of the discarded step are dropped without counting in ``STALE_DECODE``. A hard step whose DATA_OUT is outstanding is repeated once that DATA_OUT's decodes have reported or timed out. A soft step first releases its slots, drains where a DATA_OUT of the step went out, and asks for slots again (see Readout)
    * - a die-invalidate in the cycle the owner's last status releases the die
      - no job is tainted. The next job on the die issues SET_OFFSETS as usual
    * - a status after its op timed out
@@ -1307,7 +1308,7 @@ Ordering and races
    * - an abort of a tag and a read of the same tag in one packet
      - the abort acts on the live job. The read is dropped as a duplicate while the tag is live, and it is never a member
    * - a die-invalidate before, between or after the DATA_OUTs of a group step
-     - members whose DATA_OUT has not gone out end TAINTED and repeat as single reads. A member whose DATA_OUT is outstanding ends TAINTED with its decode deadline. Members whose DATA_OUT status returned OK have ended DONE
+     - members whose DATA_OUT has not gone out end TAINTED and repeat as single reads. A member whose DATA_OUT is outstanding ends TAINTED at its status and repeats once that DATA_OUT's decodes have reported or timed out. Members whose DATA_OUT status returned OK have ended DONE
    * - an op error or timeout in a group step
      - every member whose DATA_OUT status has not returned OK ends with that error, and every plane of the die becomes unknown
    * - a member's first step and a group step that has already ended
