@@ -367,7 +367,7 @@ A RESTORE with ``PLANE_CFG.independent`` set is one op per plane, in increasing 
 * ``CTRL.auto_restore`` restores each plane that holds a known non-zero level, while the die is idle with both queues empty;
 * ``DIE_CMD`` restore restores each plane that has a level not known to be zero, and sends no op when every level of every plane is known to be zero.
 
-With ``PLANE_CFG.independent`` clear, RESTORE is one op for the die as before.
+With ``PLANE_CFG.independent`` clear, RESTORE is one op for the die.
 
 Group step
 ~~~~~~~~~~
@@ -664,13 +664,15 @@ The READOUT event is raised when the last slot of the job has all its senses. It
 
 The soft step's decode timer is armed when its die step ends with every SENSE and DATA_OUT status OK and READOUT has not yet arrived, against the decode deadline of the step's last DATA_OUT. READOUT then re-arms it against READOUT's deadline, and a timeout of the earlier arming is ignored from then on. If the timer expires before READOUT, every codeword not yet received counts as failed, as if its soft decode had failed, and the slots are released at once. A slot that had all its senses before the release may still be on ``m_llr`` or with the soft decoder, and its decode deadline is at most the release time plus the drain span (see ``DEC_DEADLINE`` under Registers). The timer is therefore armed once more as a drain, against ``usec_count`` at the release plus the drain span plus 2 µs, and it expires 2 µs after that, as any decode timer does. The 2 µs added to the deadline cover the cycles between the arming and the release at any ``USEC_DIV``. A soft result or READOUT that arrives during the drain is ignored and not counted in ``STALE_DECODE``. When the drain expires, the job goes on to XOR recovery, or completes UNCORRECTABLE where XOR recovery is not built. A channel that drops the sense packets while its op status returns OK therefore costs two decode timeouts and 2 µs, and not the job's time budget.
 
+A soft step whose every codeword has reported or failed ends once the status of its last DATA_OUT has also returned. A soft step whose timer armed by READOUT expires ends there, whether or not that status has returned, and a status or op timeout that arrives later acts on the die alone.
+
 A soft step whose die step ends with an op error, an op timeout or a die-invalidate before READOUT releases its slots at once. When no DATA_OUT of the step went out, the step ends there. Otherwise a slot that had all its senses may already be on ``m_llr`` or with the soft decoder, so the timer is armed as a drain, exactly as after a decode timeout before READOUT, and the step ends when the drain expires. A soft result or READOUT that arrives before then is ignored and not counted in ``STALE_DECODE``. A soft step whose die step ends so after READOUT ends as any soft step does, once every codeword has reported or failed or at the timer armed by READOUT, and releases its slots then. Either way, after an op error or an op timeout the job completes OP_ERROR or OP_TIMEOUT, and after an abort or a deadline that arrived before the step ended it completes ABORTED or DEADLINE.
 
 After a die-invalidate the soft step is discarded and repeated at the same offsets under a new step number. The job asks for slots again and waits in the slot list behind the requests already there. At its grant the soft die step runs again, beginning with a SET_OFFSETS because every level of the die is unknown. The repeat is not counted again in ``COUNTER 22``, and it counts in the read count as any die step that sends an op.
 
 An abort or deadline that meets a soft step after its die step has ended does not end the step. A slot is read out as soon as its own senses are in, and READOUT can reach the policy after the stop, so a soft decode of the job may already be under way when the stop arrives. The step ends as it would without the stop: at READOUT or a soft result once every codeword has reported or failed, at the timer armed by READOUT, or at the end of the drain that follows the timer armed by the die step when READOUT does not come before it. The job then completes ABORTED or DEADLINE, and its slots are released if the drain has not already released them. Sense packets that arrive before the step ends are taken as usual. A READOUT after the stop re-arms the timer against its own deadline, which counts from the last sense, so the job can complete up to one more decode timeout after the die step's timer would have expired.
 
-A RELEASE frees the job's slots and steps their generations at once. A codeword whose readout has started still leaves complete with its TLAST, because beats on ``m_llr`` cannot be withdrawn, and its slot is free again once its last line is read. The decoder result of such a packet carries the old generation and is dropped as stale.
+A RELEASE frees the job's slots and steps their generations at once. A codeword whose readout has started still leaves complete with its TLAST, because beats on ``m_llr`` cannot be withdrawn, and its slot is free again once its last line is read. A slot released before its readout started is not read out. A soft result of a packet that went out before the release arrives while the job drains and is ignored (see above).
 
 Refinement
 ~~~~~~~~~~
@@ -828,7 +830,7 @@ The failed way itself may hold another key, because its tag cannot be trusted. A
 
 A completion with status BUS_ERROR raises no event of its own, because its bus error was queued when the response arrived. Bits [63:49] are zero.
 
-Events of one completion enter in code order. A push to a full queue is dropped, ``EVENT_STATUS.overflow`` is set and stays set until written, and the overflow interrupt is raised.
+Events of one completion enter in code order. A push to a full queue is dropped, also in the cycle in which a read of ``EVENT_HI`` removes an event, ``EVENT_STATUS.overflow`` is set and stays set until written, and the overflow interrupt is raised.
 
 The queue takes one event per cycle. Events wait for it in staging buffers: completion records in a buffer with one entry per context, up to 32 parity errors found by lookups in the zone's set, 32 found by lookups in the neighbour's set, 32 found by the update pipeline, 63 corrupt-status events, and 8 sense and 8 bus errors. An event lost because its staging buffer is full is treated as an overflow. Sources are served round-robin, so events of different sources may enter in another order than they were raised. ``COUNTER 19`` counts each cycle in which an event was lost, and ``COUNTER 20`` counts every flag that passed the filter, whether or not its event found room.
 
