@@ -13,7 +13,6 @@ EQUIV_DIR := $(BUILD)/equiv
 EQUIV_BUDGET_S ?= 1800
 EQUIV_THREADS ?= $(PNR_CORES)
 EQUIV_UNITS ?= $(PNR_UNITS)
-EQUIV_UNIT_OPTIONS_dec_arb := -G SOFT_EN=0
 
 EQUIV_LIBS = $(SYNTH_LIBS)
 equiv_quote = $(subst $(eval) ,$(comma) ,$(foreach lib,$(1),'$(lib)'))

@@ -36,9 +36,9 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_LIBS := $(call ASAP7_CORNER_LIBS,SS) $(ASAP7_MACRO_LIBS)
 
 # UNITS
-# Each unit top at the parameters the top level gives it.
+# Each unit top at the parameters the default build gives it, which are the
+# module defaults. SYNTH_UNIT_OPTIONS_<unit> can set others.
 SYNTH_UNITS := timebase regs jobs hcache die_sched cmd_build dec_arb policy valley soft xor axi health
-SYNTH_UNIT_OPTIONS_dec_arb := -parameter SOFT_EN=0
 
 # SCRIPT
 # Arguments: top, constraints, output folder, file list, then read_rtl options.
