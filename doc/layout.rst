@@ -102,6 +102,39 @@ A planted difference (one AND gate of a copy of the timebase's routed netlist ch
 Results
 -------
 
+Decoder arbiter with the soft path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Until this run the decoder arbiter was synthesized, laid out and proved with ``SOFT_EN=0``, a setting that no build of the block holds, so the soft-result port of the default build had never been timed or proved. Synthesis and the equivalence check now build every unit at its module defaults, which are the parameters the default build gives it. ``make -j2 pnr PNR_CORES=2 SIGNOFF_UNITS=dec_arb`` ran on the RTL of this tree while other jobs shared the machine, and passed its check (``sign-off passed``). ``make equiv-synth-dec_arb`` proved the synthesized netlist as well, with the RTL's unknown values checked, in 4 s. The arbiter of the lean build (``SOFT_EN=0 XOR_EN=0``) is not signed off on its own, as no other unit is at the lean parameters.
+
+On the same RTL, synthesis gives 12,937 cells with the soft port and 12,883 without it. The slowest setup path after route at the slow corner runs from ``s_sdec_valid`` to ``s_sdec_ready`` through three gates and no register, and both port budgets together leave it 1052.1 ps. Without the soft port, synthesis finds the same kind of path on the hard port (``s_hdec_valid`` to ``s_hdec_ready``) slowest.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - hold buffers
+     - setup WC (ps)
+     - hold WC (ps)
+     - setup BC (ps)
+     - hold BC (ps)
+     - DRC
+     - unrouted nets
+     - equivalence
+     - layout wall time (s)
+   * - ``rrm_dec_arb``
+     - 13,494
+     - 0
+     - 1052.1
+     - 74.5
+     - 1153.3
+     - 33.7
+     - 0
+     - 0
+     - proved (3 s)
+     - 37
+
 Multi-plane reads
 ~~~~~~~~~~~~~~~~~
 
@@ -565,7 +598,7 @@ Final RTL of release 1.0
 Earlier runs
 ~~~~~~~~~~~~
 
-Every figure below comes from ``make -j2 pnr PNR_CORES=2`` on the development machine while other jobs shared it, so the wall times are only a guide. The run was made on the RTL before the valley search with steering, the soft slot checks, the parity event keys, the member deadlines, the scheduler and job-unit timing changes and the die-release fix. The sign-off run above repeats ``make pnr`` on the final RTL, which holds them. The port delays of the previous section apply. The scheduler and the policy were laid out in the first run with these delays, where their reference was already a flip-flop, and the other units in a second run after the macros were left out of the reference. The scheduler's proof was run once outside make, with the same job and inputs, while the other layouts took the machine. Hold buffers before are those of the same flow with the port delays given from the ideal edge (for the history cache counted after global route, where hold repair ends). Counts marked * come from an earlier RTL (before the round-robin search module). Cells are counted after the repairs of the flow, so they exceed the counts of synthesis by the buffers and hold cells added. The decoder arbiter is built as synthesis builds it, without the soft path (``SOFT_EN=0``).
+Every figure below comes from ``make -j2 pnr PNR_CORES=2`` on the development machine while other jobs shared it, so the wall times are only a guide. The run was made on the RTL before the valley search with steering, the soft slot checks, the parity event keys, the member deadlines, the scheduler and job-unit timing changes and the die-release fix. The sign-off run above repeats ``make pnr`` on the final RTL, which holds them. The port delays of the previous section apply. The scheduler and the policy were laid out in the first run with these delays, where their reference was already a flip-flop, and the other units in a second run after the macros were left out of the reference. The scheduler's proof was run once outside make, with the same job and inputs, while the other layouts took the machine. Hold buffers before are those of the same flow with the port delays given from the ideal edge (for the history cache counted after global route, where hold repair ends). Counts marked * come from an earlier RTL (before the round-robin search module). Cells are counted after the repairs of the flow, so they exceed the counts of synthesis by the buffers and hold cells added. The decoder arbiter was built without the soft path (``SOFT_EN=0``) in these runs and in the release 1.0 run above. Its layout with the soft path is given under Decoder arbiter with the soft path.
 
 The valley tracker's row is newer. It comes from ``make synth-unit-valley``, ``make pnr-unit-valley`` (router threads 3) and ``make equiv-unit-valley`` on the RTL with the steering search and its start at the last table step, run alone on the shared machine. Its hold buffers with the port delays from the ideal edge were not counted again. Its proof takes the RTL's unknown values as don't care, because synthesis finds a read past the end of a row array in the register-file wrapper (``rrm_ram_1r1w_macro``), which the RTL before this change has too. The slowest setup path is in the fit engine, from its first action register to the scaled vertex, and the smallest hold margin is on the write of a stage-4 action into the action queue's macro.
 
