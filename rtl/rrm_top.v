@@ -442,6 +442,7 @@ module rrm_top #(
   wire                                  cnt_stale_sense;
   wire                                  cnt_bad_sense;
   wire                                  cnt_refine_timeout;
+  wire                                  cnt_refine_axi_error;
   wire                                  cnt_soft;
 
   // XOR REQUESTS AND EVENTS
@@ -642,6 +643,7 @@ module rrm_top #(
       .usec_count             (usec_count),
       .cnt_event              (cnt_event),
       .cnt_pred_clamp_defaults(cnt_pred_clamp_defaults),
+      .cnt_refine_axi_error   (cnt_refine_axi_error),
       .irq                    (irq)
   );
 
@@ -1358,6 +1360,7 @@ module rrm_top #(
           .cnt_stale_sense   (cnt_stale_sense),
           .cnt_bad_sense     (cnt_bad_sense),
           .cnt_refine_timeout(cnt_refine_timeout),
+          .cnt_axi_error     (cnt_refine_axi_error),
           .sense_error_valid (sense_error_valid),
           .sense_error_ctx   (sense_error_ctx)
       );
@@ -1383,6 +1386,7 @@ module rrm_top #(
       assign cnt_stale_sense    = 1'b0;
       assign cnt_bad_sense      = 1'b0;
       assign cnt_refine_timeout = 1'b0;
+      assign cnt_refine_axi_error = 1'b0;
       assign sense_error_valid  = 1'b0;
       assign sense_error_ctx    = {RRM_CTX_W{1'b0}};
     end

@@ -95,6 +95,7 @@ module rrm_regs #(
     // EVENTS AND INTERRUPT
     input  wire [`RRM_CNT_COUNT-1:0] cnt_event,
     input  wire                      cnt_pred_clamp_defaults,
+    input  wire                      cnt_refine_axi_error,
     output wire                      irq
 );
 
@@ -350,7 +351,7 @@ module rrm_regs #(
   assign irq_set[RRM_IRQ_HEALTH] = event_push;
   assign irq_set[RRM_IRQ_EVENT_OVERFLOW] = cnt_event[RRM_CNT_EVENT_OVERFLOW];
   assign irq_set[RRM_IRQ_SENSE_ERROR] = cnt_event[RRM_CNT_BAD_SENSE];
-  assign irq_set[RRM_IRQ_AXI_ERROR] = cnt_event[RRM_CNT_AXI_ERROR];
+  assign irq_set[RRM_IRQ_AXI_ERROR] = cnt_event[RRM_CNT_AXI_ERROR] || cnt_refine_axi_error;
   assign irq_set[RRM_IRQ_REFINE_TIMEOUT] = cnt_event[RRM_CNT_REFINE_TIMEOUT];
 
   // A new event wins over a clear in the same cycle, so no event is lost.
@@ -389,18 +390,21 @@ module rrm_regs #(
   assign event_pop = rd_ok && (s_apb_paddr == RRM_REG_EVENT_HI) && event_valid;
 
   // EVENT COUNTERS
-  // The prediction-clamp counter alone takes a second event, so it can add two.
+  // The prediction-clamp and AXI error counters take a second event, so they
+  // can add two. XOR recovery and the refinement read-back both report AXI errors.
   genvar counter;
   generate
     for (counter = 0; counter < RRM_CNT_COUNT; counter = counter + 1) begin : g_counter
       wire clear;
       wire second;
+      wire second_axi_error;
       wire [1:0] events;
       wire [CNT_W:0] sum;
 
       assign clear = wr_ok && counter_hit && (counter_index == counter);
       assign second = (counter == RRM_CNT_PRED_CLAMP) && cnt_pred_clamp_defaults;
-      assign events = {1'b0, cnt_event[counter]} + {1'b0, second};
+      assign second_axi_error = (counter == RRM_CNT_AXI_ERROR) && cnt_refine_axi_error;
+      assign events = {1'b0, cnt_event[counter]} + {1'b0, second || second_axi_error};
       assign sum = {1'b0, counter_reg[counter]} + {{(CNT_W - 1) {1'b0}}, events};
       assign counter_terms[counter*CNT_W+:CNT_W] =
           (counter_index == counter) ? counter_reg[counter] : {CNT_W{1'b0}};

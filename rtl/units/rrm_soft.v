@@ -75,6 +75,7 @@ module rrm_soft #(
     output wire                  cnt_stale_sense,
     output wire                  cnt_bad_sense,
     output wire                  cnt_refine_timeout,
+    output wire                  cnt_axi_error,
     output wire                  sense_error_valid,
     output wire [`RRM_CTX_W-1:0] sense_error_ctx
 );
@@ -405,7 +406,8 @@ module rrm_soft #(
       .blend_bank      (blend_bank),
       .blend_pt        (blend_pt),
       .blend_bin       (blend_bin),
-      .blend_llr       (blend_llr)
+      .blend_llr       (blend_llr),
+      .cnt_axi_error   (cnt_axi_error)
   );
 
   // SLOT BANKS

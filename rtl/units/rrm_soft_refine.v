@@ -56,7 +56,10 @@ module rrm_soft_refine #(
     output wire                    blend_bank,
     output wire [   `RRM_PT_W-1:0] blend_pt,
     output wire [`RRM_SENSE_W-1:0] blend_bin,
-    output wire [       LLR_W-1:0] blend_llr
+    output wire [       LLR_W-1:0] blend_llr,
+
+    // EVENTS
+    output wire                    cnt_axi_error
 );
 
   `include "rrm_defs.vh"
@@ -232,6 +235,8 @@ module rrm_soft_refine #(
   wire                             r_fire;
   wire                             r_take;
   wire                             r_error;
+  reg                              r_burst_failed_reg;
+  reg                              axi_error_reg;
 
   // BEAT PIPELINE
   reg                              load_reg;
@@ -387,6 +392,22 @@ module rrm_soft_refine #(
   assign rd_valid = r_take;
   assign rd_slot = r_slot_reg;
   assign rd_addr = r_line_reg;
+
+  // A failing burst counts once, at its last beat, however many of its beats
+  // carry an error.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r_burst_failed_reg <= 1'b0;
+      axi_error_reg      <= 1'b0;
+    end else begin
+      if (r_fire) begin
+        r_burst_failed_reg <= !axc0_rlast && (r_burst_failed_reg || r_error);
+      end
+      axi_error_reg <= r_fire && axc0_rlast && (r_burst_failed_reg || r_error);
+    end
+  end
+
+  assign cnt_axi_error = axi_error_reg;
 
   assign drained = !ar_valid_reg && (outstanding_reg == {OUT_W{1'b0}}) && !load_reg &&
       !beat_valid_reg && !count_busy;
@@ -625,11 +646,10 @@ module rrm_soft_refine #(
   assign blend_llr  = blend_sum[LLR_W:1];
 
   // The leading one and the bits below the fraction drop out of the shifted
-  // values, and the AXI master closes every burst at its own count.
+  // values.
   wire unused_ok = ^{zeros_shifted[ACC_W-1], zeros_shifted[ACC_W-2-FRAC_W:0], ones_shifted[ACC_W-1],
                      ones_shifted[ACC_W-2-FRAC_W:0], ratio_rounded[LOG_FRAC_W-1:0], blend_sum[0],
-                     estimate_clamped[LOG_W-LOG_FRAC_W:LLR_W],
-                     axc0_rlast};
+                     estimate_clamped[LOG_W-LOG_FRAC_W:LLR_W]};
 
   // JOB END
   assign rf_done_valid = (state_reg == ENGINE_DONE);

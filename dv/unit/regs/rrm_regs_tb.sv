@@ -75,6 +75,7 @@ module rrm_regs_tb #(
     output wire        event_pop,
     input wire [`RRM_CNT_COUNT-1:0] cnt_event,
     input  wire        cnt_pred_clamp_defaults,
+    input  wire        cnt_refine_axi_error,
     output wire        irq,
     output wire        usec_tick,
     output wire [`RRM_USEC_W-1:0] usec_now,
@@ -161,6 +162,7 @@ module rrm_regs_tb #(
       .usec_count      (usec_now[`RRM_USEC_PORT_W-1:0]),
       .cnt_event       (cnt_event),
       .cnt_pred_clamp_defaults(cnt_pred_clamp_defaults),
+      .cnt_refine_axi_error(cnt_refine_axi_error),
       .irq             (irq)
   );
 

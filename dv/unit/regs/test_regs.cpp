@@ -107,6 +107,7 @@ struct Inputs {
   bool bind_valid = false, bind_bank = false, release_valid = false, release_bank = false;
   uint32_t cnt_event = 0;
   bool pred_clamp_defaults = false;  // second event of the prediction-clamp counter
+  bool refine_axi_error = false;     // second event of the AXI error counter
   bool event_push = false;
   bool event_valid = false;
   uint64_t event_head = 0;
@@ -333,15 +334,18 @@ class Model {
     uint32_t set = in.event_push ? RRM_IRQ_HEALTH : 0;
     for (unsigned n = 0; n < RRM_CNT_COUNT; ++n)
       if ((in.cnt_event >> n) & 1) set |= irqForCounter(n);
+    if (in.refine_axi_error) set |= RRM_IRQ_AXI_ERROR;
     if (write_ok && a == RRM_REG_IRQ_STATUS) irq_status_ &= ~in.pwdata;
     irq_status_ = (irq_status_ | set) & RRM_IRQ_ALL;
 
     // COUNTERS
-    // The prediction-clamp counter counts first reads and reads at the defaults, so
-    // it can add two in a cycle.
+    // The prediction-clamp counter counts first reads and reads at the defaults,
+    // and the AXI error counter the errors of XOR recovery and of refinement, so
+    // each can add two in a cycle.
     for (unsigned n = 0; n < RRM_CNT_COUNT; ++n) {
       uint64_t events = (in.cnt_event >> n) & 1;
       if (n == RRM_CNT_PRED_CLAMP && in.pred_clamp_defaults) ++events;
+      if (n == RRM_CNT_AXI_ERROR && in.refine_axi_error) ++events;
       if (write_ok && a == RRM_REG_COUNTER(n)) {
         counter_[n] = uint32_t(events);
       } else {
@@ -442,6 +446,7 @@ class Bench {
   // Inputs forced by a directed step.
   uint32_t force_events = 0;
   bool force_defaults = false;
+  bool force_refine_axi_error = false;
   bool force_push = false;
   std::deque<uint64_t> events;  // the event queue as the health monitor shows it
   uint64_t pops = 0;
@@ -599,6 +604,7 @@ class Bench {
     for (unsigned n = 0; n < RRM_CNT_COUNT; ++n)
       if (event_rate && random(1000) < event_rate) in.cnt_event |= 1u << n;
     in.pred_clamp_defaults = force_defaults || (event_rate && random(1000) < event_rate);
+    in.refine_axi_error = force_refine_axi_error || (event_rate && random(1000) < event_rate);
     if (event_rate && random(1000) < event_rate) in.event_push = true;
     in.event_valid = !events.empty();
     in.event_head = events.empty() ? (uint64_t(rng()) << 32 | rng()) : events.front();
@@ -652,6 +658,7 @@ class Bench {
     top_->release_bank = in.release_bank;
     top_->cnt_event = in.cnt_event;
     top_->cnt_pred_clamp_defaults = in.pred_clamp_defaults;
+    top_->cnt_refine_axi_error = in.refine_axi_error;
     top_->event_push = in.event_push;
     top_->event_valid = in.event_valid;
     top_->event_head = in.event_head;
@@ -1037,6 +1044,53 @@ struct OutputTrace {
   std::vector<uint64_t> cycles;
   std::vector<std::vector<uint32_t>> words;
 };
+
+// AXI ERRORS
+// COUNTER 18 counts the failing bursts of XOR recovery and of the refinement
+// read-back, two at once when both report in one cycle, and either raises
+// interrupt bit 10.
+void pulseAxiErrors(Bench& bench, bool xor_error, bool refine_error, unsigned cycles = 1) {
+  bench.force_events = xor_error ? 1u << RRM_CNT_AXI_ERROR : 0;
+  bench.force_refine_axi_error = refine_error;
+  bench.idle(cycles);
+  bench.force_events = 0;
+  bench.force_refine_axi_error = false;
+}
+
+void testAxiErrors(Bench& bench) {
+  TestCount& count = bench.count;
+  const unsigned address = RRM_REG_COUNTER(RRM_CNT_AXI_ERROR);
+  count.check(address == 0x0C8u, "COUNTER 18 sits at 0x0C8");
+  count.check(bench.write(address, 0), "COUNTER 18 cleared");
+  count.check(bench.write(RRM_REG_IRQ_STATUS, RRM_IRQ_ALL), "interrupts cleared");
+
+  pulseAxiErrors(bench, false, true);
+  count.check(bench.read(address) == 1, "a refinement error counts");
+  count.check(bench.read(RRM_REG_IRQ_STATUS) == (1u << 10), "a refinement error sets interrupt bit 10");
+  count.check(bench.write(RRM_REG_IRQ_STATUS, 1u << 10), "interrupt bit 10 cleared");
+
+  pulseAxiErrors(bench, false, true, 3);
+  count.check(bench.read(address) == 4, "refinement errors count one each");
+  pulseAxiErrors(bench, true, false, 2);
+  count.check(bench.read(address) == 6, "XOR errors count one each");
+  pulseAxiErrors(bench, true, true, 4);
+  count.check(bench.read(address) == 14, "both in one cycle add two");
+  count.check(bench.read(RRM_REG_IRQ_STATUS) == (1u << 10), "AXI errors set interrupt bit 10 alone");
+
+  Transfer t;
+  t.write = true;
+  t.address = address;
+  bench.queue(t);
+  bench.force_events = 1u << RRM_CNT_AXI_ERROR;
+  bench.force_refine_axi_error = true;
+  while (bench.busy()) bench.idle(1);
+  bench.force_events = 0;
+  bench.force_refine_axi_error = false;
+  count.check(bench.read(address) == 2, "both errors in the clearing cycle are kept");
+
+  count.check(bench.write(address, 0), "COUNTER 18 cleared again");
+  count.check(bench.write(RRM_REG_IRQ_STATUS, RRM_IRQ_ALL), "interrupts cleared again");
+}
 
 OutputTrace traceDieTemp(Bench& bench, unsigned extra) {
   OutputTrace trace;
@@ -1598,6 +1652,7 @@ int main(int argc, char** argv) {
     count.check(bench.read(RRM_REG_COUNTER(6)) == 1, "event during clear counted");
   }
   testPredictionClamps(bench);
+  testAxiErrors(bench);
 
   // INTERRUPTS
   count.check(bench.write(RRM_REG_IRQ_STATUS, RRM_IRQ_ALL), "clear all interrupts");
