@@ -56,6 +56,9 @@ module rrm_soft_checker #(
     input wire               rf_pick_valid,
     input wire [  SLOTS-1:0] rf_pick_slots,
     input wire               r_fire,
+    input wire               r_last,
+    input wire [        1:0] r_resp,
+    input wire               axi_error,
     input wire               r_stop,
     input wire               r_line_open,
     input wire               count_valid,
@@ -308,6 +311,32 @@ module rrm_soft_checker #(
   a_beat_has_line :
   assert property (@(posedge clk) disable iff (!rst_n) r_fire && !r_stop |-> r_line_open);
 
+  // AXI ERRORS
+  // The checker keeps its own flag of a burst with an error beat. Every such
+  // burst pulses the error count once, in the cycle after its last beat, and
+  // nothing else does.
+  logic burst_failed;
+  logic burst_ends_failed;
+
+  assign burst_ends_failed = r_fire && r_last && (burst_failed || (r_resp != 2'b00));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      burst_failed <= 1'b0;
+    end else if (r_fire) begin
+      burst_failed <= !r_last && (burst_failed || (r_resp != 2'b00));
+    end
+  end
+
+  a_axi_error_once_per_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> axi_error == $past(burst_ends_failed));
+
+  c_error_beats_in_one_burst :
+  cover property (@(posedge clk) disable iff (!rst_n) r_fire && burst_failed && (r_resp != 2'b00));
+
+  c_error_bursts_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) axi_error && burst_ends_failed);
+
   // Every counted beat spreads its 256 cells over the bins.
   logic [11:0] beat_cells_sum;
   logic        beat_ones_over;
@@ -438,6 +467,9 @@ bind rrm_soft rrm_soft_checker #(
     .rf_pick_valid     (rf_pick_valid),
     .rf_pick_slots     (rf_pick_slots),
     .r_fire            (u_refine.r_fire),
+    .r_last            (axc0_rlast),
+    .r_resp            (axc0_rresp),
+    .axi_error         (cnt_axi_error),
     .r_stop            (u_refine.stop_reg),
     .r_line_open       (u_refine.r_active_reg),
     .count_valid       (u_refine.u_count.beat_valid_reg),

@@ -4,6 +4,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
+#include <functional>
 #include <map>
 #include <memory>
 #include <random>
@@ -158,6 +159,10 @@ class Bench {
   // beat, and the index (in r_beats) of a beat that returns SLVERR.
   unsigned r_latency = 0;
   int64_t r_error_beat = -1;
+  // Error beats chosen by burst (counted from the first burst of the run) and
+  // beat within it, and the response they carry.
+  std::function<bool(unsigned burst, unsigned beat, unsigned len)> r_error_at;
+  unsigned r_error_resp = 2;
 
   // CONFIGURATION AND TIME
   unsigned senses = 5;
@@ -188,10 +193,15 @@ class Bench {
   std::map<uint64_t, Words> memory;
   unsigned reset_ready_violations = 0;
   unsigned r_beats = 0;
+  unsigned r_bursts_done = 0;
   std::vector<uint64_t> r_cycles;
   std::vector<uint64_t> ar_cycles;
   uint64_t r_stalls = 0;
   uint64_t timeout_cycle = 0;
+  // Failing bursts as the bench drove them, and the pulses of cnt_axi_error.
+  unsigned failing_bursts = 0;
+  bool burst_failing = false;
+  unsigned axi_errors = 0;
 
   // MODEL STATE
   int table[2][4][8];
@@ -258,7 +268,9 @@ class Bench {
       auto it = memory.find(addr);
       if (it != memory.end()) w = it->second;
       for (int i = 0; i < 8; ++i) top->axc0_rdata[i] = w[i];
-      top->axc0_rresp = (r_error_next || static_cast<int64_t>(r_beats) == r_error_beat) ? 2 : 0;
+      const bool error = r_error_next || static_cast<int64_t>(r_beats) == r_error_beat ||
+                         (r_error_at && r_error_at(r_bursts_done, r_index, b.len));
+      top->axc0_rresp = error ? r_error_resp : 0;
       top->axc0_rlast = (r_index + 1 == b.len);
     }
 
@@ -333,14 +345,19 @@ class Bench {
       r_cycles.push_back(cycle);
       ++r_beats;
       r_error_next = false;
+      burst_failing = burst_failing || top->axc0_rresp != 0;
       ++r_index;
       if (r_index == r_pending.front().len) {
+        if (burst_failing) ++failing_bursts;
+        burst_failing = false;
         r_pending.pop_front();
         r_index = 0;
+        ++r_bursts_done;
       }
     }
     if (top->cnt_stale_sense) ++stale;
     if (top->cnt_bad_sense) ++bad;
+    if (top->cnt_axi_error) ++axi_errors;
     if (top->cnt_refine_timeout) {
       ++timeouts;
       timeout_cycle = cycle;
@@ -1806,6 +1823,63 @@ void testRefineErrorDuringIssue(Bench& bench, TestCount& count) {
   // so a late accept alone is no fault and is only printed.
 }
 
+// AXI ERROR COUNT
+// Each failing burst of the read-back pulses cnt_axi_error once, however many
+// of its beats fail, and bursts drained after the error count as well.
+void testRefineErrorCount(Bench& bench, TestCount& count) {
+  struct Case {
+    std::string name;
+    unsigned ctx;
+    uint64_t buf;
+    unsigned resp;
+    unsigned want;
+    std::function<bool(unsigned, unsigned, unsigned, unsigned)> error;
+  };
+  const Case cases[] = {
+      {"SLVERR on the first burst", 252, 0x9000000, 2, 1,
+       [](unsigned first, unsigned burst, unsigned, unsigned) { return burst == first; }},
+      {"DECERR across two bursts", 254, 0x9100000, 3, 2,
+       [](unsigned first, unsigned burst, unsigned beat, unsigned len) {
+         return (burst == first && beat + 2 >= len) || (burst == first + 1 && beat == 0);
+       }},
+  };
+  bench.r_latency = 10;
+  for (const Case& c : cases) {
+    Job j;
+    j.ctx = c.ctx;
+    j.gen = 7;
+    j.mask = 0xF;
+    j.pt = 1;
+    j.bank = 0;
+    j.buf = c.buf;
+    const std::string name = "error count, " + c.name;
+    if (!runJob(bench, count, j, name)) continue;
+    writeDecoded(bench, j);
+    const size_t from = bench.events.size();
+    const unsigned failing0 = bench.failing_bursts;
+    const unsigned pulses0 = bench.axi_errors;
+    const unsigned first = bench.r_bursts_done + static_cast<unsigned>(bench.r_pending.size());
+    bench.r_error_resp = c.resp;
+    bench.r_error_at = [&c, first](unsigned burst, unsigned beat, unsigned len) {
+      return c.error(first, burst, beat, len);
+    };
+    bench.request(kRefine, j, 0xF);
+    count.check(bench.waitEvent(kReleased, j, from, 100000) != nullptr, name + ": RELEASED");
+    bench.run(4 * kLines + 40);
+    bench.r_error_at = nullptr;
+    bench.r_error_resp = 2;
+    count.check(bench.r_pending.empty(), name + ": bursts drained");
+    const unsigned failing = bench.failing_bursts - failing0;
+    const unsigned pulses = bench.axi_errors - pulses0;
+    count.check(failing == c.want, name + ": " + std::to_string(failing) + " failing bursts driven, " +
+                                       std::to_string(c.want) + " meant");
+    count.check(pulses == failing, name + ": " + std::to_string(pulses) + " AXI error pulses for " +
+                                       std::to_string(failing) + " failing bursts");
+    probeTable(bench, count, j.bank, j.pt, c.ctx + 1, name + ": table not written");
+  }
+  bench.r_latency = 0;
+}
+
 // Runs a one-codeword job to its LLR packets and fills its buffer.
 bool readyOneCodeword(Bench& bench, TestCount& count, Job& job, const std::string& name) {
   if (!runJob(bench, count, job, name)) return false;
@@ -2321,6 +2395,7 @@ int main(int argc, char** argv) {
   unsigned stream_timeouts = testRefineTimeoutStream(bench, count);
   testRefineErrorMidBurst(bench, count);
   testRefineErrorDuringIssue(bench, count);
+  testRefineErrorCount(bench, count);
   testRefineOrderRelease(bench, count);
   const unsigned order_timeouts = testRefineOrderTimeout(bench, count);
   const unsigned estimate_timeouts = testEstimateStop(bench, count);
@@ -2331,6 +2406,9 @@ int main(int argc, char** argv) {
 
   count.check(bench.timeouts == 1 + stream_timeouts + order_timeouts + estimate_timeouts,
               "refinement timed out only where the test holds the read data or sets a short timeout");
+  count.check(bench.axi_errors == bench.failing_bursts,
+              "one AXI error pulse per failing burst over the run (" + std::to_string(bench.axi_errors) + " pulses, " +
+                  std::to_string(bench.failing_bursts) + " failing bursts)");
   count.check(bench.r_stalls == 0, "read data never waited for rready");
   count.check(bench.rready_idle == 0, "rready never high while no burst is outstanding");
   count.check(bench.grant_sense_errors == 0, "every GRANT carries the sense count of its slots");
