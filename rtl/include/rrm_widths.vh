@@ -103,6 +103,7 @@
 `define RRM_DEC_DEADLINE_W 16
 `define RRM_HOST_BURST_W 8
 `define RRM_FIRST_AGE_W 8
+`define RRM_ARRIVAL_W 3
 `define RRM_DRAIN_W 3
 `define RRM_BYTE_W 8
 `define RRM_SLOT_DESC_W 18

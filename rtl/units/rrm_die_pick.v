@@ -36,6 +36,10 @@ module rrm_die_pick #(
     input wire [           DIE_COUNT-1:0] die_head_group,
     input wire [DIE_COUNT*`RRM_CTX_W-1:0] own_ctx,
 
+    // FIRST-STEP ARRIVALS
+    input wire                 enq_first,
+    input wire [DIE_IDX_W-1:0] enq_die,
+
     // PICK
     output wire                        pick_fire,
     output wire [       DIE_COUNT-1:0] pick_grant,
@@ -186,16 +190,78 @@ module rrm_die_pick #(
   assign grant = use_first ? first_grant : normal_grant;
   assign pick_fire = (use_first || other_any) && issue_free;
 
+  // FIRST STEPS IN ARRIVAL ORDER
+  // Each die counts the cycles since the first step that made it eligible arrived,
+  // up to the top count. At most one first step arrives per cycle, so no two dies
+  // below the top share a count, and the die of the highest count found among the
+  // eligible ones is the oldest. Dies at the top are older than all others and go
+  // round robin, which also keeps them from starving one another.
+  localparam integer ARRIVAL_W = `RRM_ARRIVAL_W;
+  localparam integer ARRIVAL_SPAN = 1 << ARRIVAL_W;
+  localparam [ARRIVAL_W-1:0] ARRIVAL_TOP = {ARRIVAL_W{1'b1}};
+
+  reg  [                    ARRIVAL_W-1:0] arrival_reg   [0:DIE_COUNT-1];
+  wire [                    DIE_COUNT-1:0] arrive;
+  wire [                    DIE_COUNT-1:0] first_old;
+  wire [                    DIE_COUNT-1:0] old_grant;
+  wire                                     old_any;
+  wire [                    DIE_COUNT-1:0] young_grant;
+  wire [(ARRIVAL_SPAN-1)*DIE_COUNT-1:0] arrival_class;
+  wire [                 ARRIVAL_SPAN-1:0] class_any;
+  wire [                 ARRIVAL_SPAN-1:0] class_lead;
+  genvar age_die;
+  genvar count;
+  genvar class_die;
+
+  // A first step that arrives while another still waits on its idle die keeps the count.
+  generate
+    for (age_die = 0; age_die < DIE_COUNT; age_die = age_die + 1) begin : g_arrival
+      assign arrive[age_die] = enq_first && (enq_die == age_die) &&
+          !(fresh_state[age_die] && queue_any[age_die]);
+      assign first_old[age_die] = eligible_first[age_die] && (arrival_reg[age_die] == ARRIVAL_TOP);
+      assign young_grant[age_die] = eligible_first[age_die] && class_lead[arrival_reg[age_die]];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          arrival_reg[age_die] <= ARRIVAL_TOP;
+        end else if (arrive[age_die]) begin
+          arrival_reg[age_die] <= {ARRIVAL_W{1'b0}};
+        end else if (arrival_reg[age_die] != ARRIVAL_TOP) begin
+          arrival_reg[age_die] <= arrival_reg[age_die] + 1'b1;
+        end
+      end
+    end
+  endgenerate
+
+  // A count below the top leads when no eligible die has a higher one. The top
+  // never leads, so a young grant never names a die at the top.
+  generate
+    for (count = 0; count < ARRIVAL_SPAN - 1; count = count + 1) begin : g_class
+      for (class_die = 0; class_die < DIE_COUNT; class_die = class_die + 1) begin : g_member
+        assign arrival_class[count*DIE_COUNT+class_die] = eligible_first[class_die] &&
+            (arrival_reg[class_die] == count);
+      end
+      assign class_any[count] = |arrival_class[count*DIE_COUNT+:DIE_COUNT];
+      assign class_lead[count] = !old_any && !(|(class_any >> (count + 1)));
+    end
+  endgenerate
+
+  assign class_any[ARRIVAL_SPAN-1]  = 1'b0;
+  assign class_lead[ARRIVAL_SPAN-1] = 1'b0;
+
   rrm_rr_arb #(
       .N(DIE_COUNT)
   ) u_first_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (eligible_first),
+      .request    (first_old),
       .advance    (pick_fire && use_first),
-      .grant      (first_grant),
-      .grant_valid(first_any)
+      .grant      (old_grant),
+      .grant_valid(old_any)
   );
+
+  assign first_grant = old_grant | young_grant;
+  assign first_any = |eligible_first;
 
   // Round robin of other picks
   // Every other die, and the one-beat dies alone, are searched from one shared

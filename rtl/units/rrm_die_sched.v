@@ -501,6 +501,8 @@ module rrm_die_sched #(
       .die_head_node      (die_head_node),
       .die_head_group     (die_head_group),
       .own_ctx            (own_ctx),
+      .enq_first          (enq_first),
+      .enq_die            (enq_die),
       .pick_fire          (pick_fire),
       .pick_grant         (pick_grant),
       .pick_bg_select     (pick_bg_select),
