@@ -756,7 +756,63 @@ void test_group_error_next_step() {
   report("group_error_after_next_step", errors, true, note);
 }
 
+// A group's take is picked among the first steps of single reads, by the arrival
+// of its first member. A packet on a low die arrives between single reads on
+// higher dies while the op request is held, and its first op must go out after
+// the singles that arrived before it and ahead of those that came after. Its
+// planes hold other offsets than its first reads, so the take itself sends the
+// first member's SET_OFFSETS. The request is let go with the last result, within
+// the seven cycles of arrival order.
+void test_group_arrival_order() {
+  Env env(417);
+  env.policy_auto = false;
+  env.force_bank = 0;
+  env.cfg_plane_independent = true;
+  env.reset();
+  std::vector<std::string> errors;
+  const int top = kDies - 1;
+  const int low = 1;
+  std::vector<int> planes = plane_list(2);
+  std::vector<int> warm = env.start_packet(low, true, 1, planes, offsets_list(2, 4), 0x1);
+  env.run_until([&] { return all_done(env, warm); }, 3000);
+  for (int ctx : warm) env.finish_job(ctx);
+  env.run(50);
+
+  size_t start = env.op_log.size();
+  env.opq_ready_pct = 0;
+  std::vector<std::vector<int>> units;
+  units.push_back({env.start_job(top - 3, false, 0, flat_offsets(1), 0x1)});
+  units.push_back({env.start_job(top - 2, false, 0, flat_offsets(2), 0x1)});
+  units.push_back(env.start_packet(low, true, 1, planes, offsets_list(2, 9), 0x1));
+  units.push_back({env.start_job(top - 1, false, 0, flat_offsets(3), 0x1)});
+  units.push_back({env.start_job(top, false, 0, flat_offsets(4), 0x1)});
+  env.run_until([&] { return env.job(units.back().front()).result_cycle != 0; }, 100);
+  env.opq_ready_pct = 100;
+  std::vector<int> all;
+  for (const auto& unit : units) all.insert(all.end(), unit.begin(), unit.end());
+  env.run_until([&] { return all_done(env, all); }, 3000);
+
+  // Position of each unit's first op in the op log
+  std::vector<size_t> first(units.size(), ~size_t(0));
+  for (size_t i = start; i < env.op_log.size(); ++i)
+    for (size_t u = 0; u < units.size(); ++u)
+      if (first[u] == ~size_t(0) && std::find(units[u].begin(), units[u].end(), env.op_log[i].ctx) != units[u].end())
+        first[u] = i;
+  std::string note;
+  for (size_t u = 0; u < units.size(); ++u) {
+    expect(errors, first[u] != ~size_t(0), format("unit %zu sent no op", u));
+    expect(errors, u == 0 || first[u] > first[u - 1], format("unit %zu sent its first op before unit %zu", u, u - 1));
+    note += format("%s%d", u ? " " : "", env.job(units[u].front()).step.die);
+  }
+  const Op* lead = first_op_since(env, units[2].front(), start);
+  expect(errors, lead && lead->type == OP_SET, "first op of the group is not its first member's SET_OFFSETS");
+  expect(errors, all_done(env, all), "steps left open");
+  merge_errors(errors, env.errors, "");
+  report("group_arrival_order", errors, true, "dies in arrival order " + note);
+}
+
 void run_plane_tests() {
+  test_group_arrival_order();
   test_group_error_next_step();
   test_plane_tracker();
   test_plane_restore();

@@ -3575,6 +3575,57 @@ void test_first_read_behind_aged_steps() {
          format("%d hits, %d waited, worst %d cycles from result to op", hits, waited, worst));
 }
 
+// Order in which the first steps of ctxs sent their first op
+std::vector<int> first_op_order(const Env& env, const std::vector<int>& ctxs, size_t start) {
+  std::vector<int> order;
+  for (size_t i = start; i < env.op_log.size(); ++i) {
+    const Op& op = env.op_log[i];
+    if (op.step != 0 || std::find(ctxs.begin(), ctxs.end(), op.ctx) == ctxs.end()) continue;
+    if (std::find(order.begin(), order.end(), op.ctx) == order.end()) order.push_back(op.ctx);
+  }
+  return order;
+}
+
+std::string dies_text(const Env& env, const std::vector<int>& ctxs) {
+  std::string text;
+  for (int ctx : ctxs) text += (text.empty() ? "" : " ") + std::to_string(env.job(ctx).step.die);
+  return text;
+}
+
+// First steps on idle dies that wait together for the issue stage go out in the
+// order in which they arrived, whatever their die numbers. Background reads on
+// high dies and host hits on low ones arrive in consecutive cycles while the op
+// request is held, so all but the first two wait for the same picks. Host before
+// background holds only between the queues of one die. The request is let go
+// with the last result, so no step has waited the seven cycles after which first
+// steps go round robin.
+void test_first_arrival_order() {
+  Env env(55);
+  env.policy_auto = false;
+  env.force_bank = 0;
+  env.reset();
+  std::vector<std::string> errors;
+  const int top = kDies - 1;
+  const std::vector<int> dies = {top - 6, top - 4, 2, top - 2, top - 1, 1, top};
+  const std::vector<bool> host = {false, false, true, false, false, true, false};
+  size_t start = env.op_log.size();
+  env.opq_ready_pct = 0;
+  std::vector<int> ctxs;
+  for (size_t i = 0; i < dies.size(); ++i)
+    ctxs.push_back(env.start_job(dies[i], host[i], 1, flat_offsets(static_cast<int>(i) - 3), 0x1));
+  env.run_until([&] { return env.job(ctxs.back()).result_cycle != 0; }, 100);
+  env.opq_ready_pct = 100;
+  env.run_until([&] { return steps_closed(env, ctxs); }, 2000);
+  for (size_t i = 1; i < ctxs.size(); ++i)
+    expect(errors, env.job(ctxs[i]).result_cycle == env.job(ctxs[i - 1]).result_cycle + 1,
+           "results not in consecutive cycles");
+  for (int ctx : ctxs) expect_first_read(env, errors, ctx, start);
+  std::vector<int> order = first_op_order(env, ctxs, start);
+  expect(errors, order == ctxs, "first ops on dies " + dies_text(env, order) + ", arrival order " + dies_text(env, ctxs));
+  merge_errors(errors, env.errors, "");
+  report("first_arrival_order", errors, true, "dies in first-op order: " + dies_text(env, order));
+}
+
 }  // namespace
 
 #include "sched_plane_tests.h"
@@ -3627,6 +3678,7 @@ int main(int argc, char** argv) {
   test_first_read_buffered();
   test_first_read_back_to_back();
   test_first_read_behind_aged_steps();
+  test_first_arrival_order();
   test_random(101);
   test_random(202);
   run_plane_tests();
