@@ -90,6 +90,10 @@ module rrm_die_sched_checker #(
     input wire                             room_one,
     input wire                             room_two,
     input wire [            DIE_COUNT-1:0] two_beat,
+    input wire [            DIE_COUNT-1:0] eligible_first,
+    input wire [            DIE_COUNT-1:0] fresh_state,
+    input wire [            DIE_COUNT-1:0] queue_any,
+    input wire [            DIE_IDX_W-1:0] enq_die,
     input wire [            DIE_COUNT-1:0] track_ok_hit,
     input wire [            DIE_COUNT-1:0] track_error_hit,
     input wire                             fb_push,
@@ -228,6 +232,55 @@ module rrm_die_sched_checker #(
   a_other_pick_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       pick_fire && !use_first |-> room_two || (room_one && ((grant & two_beat) == '0)));
+
+  // FIRST STEPS IN ARRIVAL ORDER
+  // Each die is stamped with the cycle of the first step that made it eligible,
+  // which is any first step but one that finds another still waiting on its idle
+  // die. A first-op pick never passes over an older eligible first step, unless
+  // the picked one has itself waited out the window, past which the oldest go
+  // round robin. Reset leaves every die past the window.
+  localparam integer ARRIVAL_WINDOW = (1 << `RRM_ARRIVAL_W) - 1;
+
+  reg     [         31:0] now_reg;
+  reg     [         31:0] arrival_stamp_reg[0:DIE_COUNT-1];
+  reg     [         31:0] granted_stamp;
+  wire    [DIE_COUNT-1:0] passed_over;
+  integer                 stamp_die;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      now_reg <= ARRIVAL_WINDOW + 1;
+      for (stamp_die = 0; stamp_die < DIE_COUNT; stamp_die = stamp_die + 1) begin
+        arrival_stamp_reg[stamp_die] <= 32'd0;
+      end
+    end else begin
+      now_reg <= now_reg + 1;
+      if (enq_first && !(fresh_state[enq_die] && queue_any[enq_die])) begin
+        arrival_stamp_reg[enq_die] <= now_reg;
+      end
+    end
+  end
+
+  always @(*) begin
+    granted_stamp = 32'd0;
+    for (stamp_die = 0; stamp_die < DIE_COUNT; stamp_die = stamp_die + 1) begin
+      if (grant[stamp_die]) begin
+        granted_stamp = granted_stamp | arrival_stamp_reg[stamp_die];
+      end
+    end
+  end
+
+  genvar order_die;
+  generate
+    for (order_die = 0; order_die < DIE_COUNT; order_die = order_die + 1) begin : g_order
+      assign passed_over[order_die] = eligible_first[order_die] && !grant[order_die] &&
+          (arrival_stamp_reg[order_die] < granted_stamp);
+    end
+  endgenerate
+
+  a_first_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_fire && use_first && (now_reg - granted_stamp <= ARRIVAL_WINDOW) |-> passed_over == '0);
 
   // STATUS INTAKE
   a_status_one_die :
@@ -710,6 +763,10 @@ bind rrm_die_sched rrm_die_sched_checker #(
     .room_one       (u_pick.room_one),
     .room_two       (u_pick.room_two),
     .two_beat       (u_pick.two_beat),
+    .eligible_first (u_pick.eligible_first),
+    .fresh_state    (fresh_state),
+    .queue_any      (u_pick.queue_any),
+    .enq_die        (enq_die),
     .track_ok_hit   (track_ok_hit),
     .track_error_hit(track_error_hit),
     .fb_push        (u_enqueue.fb_push),

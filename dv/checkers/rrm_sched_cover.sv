@@ -21,11 +21,19 @@ endmodule
 module rrm_die_pick_cover (
     input wire clk,
     input wire rst_n,
-    input wire aged
+    input wire aged,
+    input wire first_before_lower,
+    input wire first_old_waiting
 );
 
   background_aged :
   cover property (@(posedge clk) disable iff (!rst_n) aged);
+
+  first_step_before_lower_die :
+  cover property (@(posedge clk) disable iff (!rst_n) first_before_lower);
+
+  first_steps_past_window :
+  cover property (@(posedge clk) disable iff (!rst_n) first_old_waiting);
 
 endmodule
 
@@ -70,12 +78,18 @@ bind rrm_die_sched rrm_sched_cover u_rrm_sched_cover (
 );
 
 // A background pick while the die's host queue waits is the host burst bound at work.
+// A young first step picked while an eligible one of a lower die waits shows the
+// arrival order at work, and a pick from the top count while another first step
+// waits shows the round robin of those past the window.
 // A first step issued from the pick in the cycle its first read was written
 // takes the forwarded word, and a later one reads the array.
 bind rrm_die_pick rrm_die_pick_cover u_rrm_die_pick_cover (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .aged (pick_fire && !use_first && ((grant & use_bg & host_valid) != 0))
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .aged              (pick_fire && !use_first && ((grant & use_bg & host_valid) != 0)),
+    .first_before_lower(pick_fire && use_first && ((young_grant & grant) != 0) &&
+                        ((eligible_first & ~grant & (grant - 1'b1)) != 0)),
+    .first_old_waiting (pick_fire && use_first && old_any && ((eligible_first & ~grant) != 0))
 );
 
 bind rrm_die_issue rrm_die_issue_cover u_rrm_die_issue_cover (
