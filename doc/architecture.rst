@@ -88,6 +88,8 @@ Die scheduler
 
 The scheduler is split along its pipeline. ``rrm_die_enqueue`` takes first steps from the lookup result and later steps from the policy into one enqueue slot, ``rrm_die_queue`` keeps the host and background queues of every die as doubly linked lists, ``rrm_die_pick`` grants one eligible die per cycle, and ``rrm_die_issue`` reads the step store and the first-read store, compares the tracker and registers the op request. ``rrm_die_state`` holds each die's owner, op record, timer and die commands, and ``rrm_die_events`` runs the removal stage and the queue of step events to the policy. ``rrm_die_sched`` only wires them.
 
+The picker serves first steps ahead of other picks, up to the first-step aging bound, and takes them oldest first. A die's first step dates from the arrival of the step that made it eligible, which is any first step except one that finds another still waiting on its idle die, so a group dates from its first member and, once it holds its die, from its latest member. Each die counts the cycles since that arrival up to 7. At most one first step arrives per cycle, so no two dies below 7 share a count, and the pick is the eligible die of the highest count. Dies at 7 have waited longer than any first op's budget allows and go round robin among themselves, ahead of the younger ones. Host before background applies only between the two queues of a die. Other picks go round robin over the dies that fit under the drain limit.
+
 Multi-plane reads add two modules:
 
 * ``rrm_grp_slots`` keeps the 128 group slots: the die, the queue class and, per member, the context, the arrival of its first step and a live bit. It also keeps the slot and place of every context that is a member, so a removal finds its slot in one cycle. A slot is linked into its die's queue as node ``272 + slot`` when its first member's result arrives, and it is freed once closed with its step ended or no member left.
