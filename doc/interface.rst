@@ -640,7 +640,7 @@ After a trusted soft pass of every failing codeword, and with ``SOFT_CFG.refine`
 Slots
 ~~~~~
 
-The block has 8 slots, each with a 4-bit generation that is 0 after reset. A job waits in a list with room for every context until enough slots are free, and the oldest job is served first, so a later job never overtakes a waiting one. Its codewords take the lowest-numbered free slots in codeword order. The number of senses is ``SOFT_CFG.senses`` when the slots are granted (0 taken as 1, above 5 as 5), and the policy must use the same value for the die step. A slot's generation steps whenever the slot is freed: on RELEASE, at the end of refinement and at a refinement timeout.
+The block has 8 slots, each with a 4-bit generation that is 0 after reset. A job waits in a list with room for every context until enough slots are free, and the oldest job is served first, so a later job never overtakes a waiting one. Its codewords take the lowest-numbered free slots in codeword order. The number of senses is ``SOFT_CFG.senses`` when the slots are granted (0 taken as 1, above 5 as 5), and the policy must use the same value for the die step. A slot's generation steps whenever the slot is freed: on RELEASE, at the end of refinement, at a refinement timeout, and when the job that holds it asks for slots again to repeat its soft step after a die-invalidate.
 
 Sense packets
 ~~~~~~~~~~~~~
