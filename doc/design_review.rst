@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and who worked concrete cases through it. A second review of the plan added cases 18 to 22. A code review of the first RTL and harness added cases 23 to 26, and a review of the valley tracker and the soft path added cases 27 to 30. A code review of the landed soft path, health events and XOR member reads added cases 35, 36, 46 and 47, a review of the valley search with steering added cases 37 to 42, the sign-off flow added case 43, and the formal proofs found cases 44 and 45. A review of the change of the steering start added cases 48 to 50. A code review of the RTL before tape-out added cases 51 to 56, the tests written for it found case 57, and case 58 was found by working case 57 through the other ways a soft step ends. A read of the known weaknesses before release added cases 59 and 60. A review of the plan for wordline interpolation added cases 61 to 68, and its design added cases 69 to 71. A review of the plan for edge extrapolation and temperature compensation added cases 72 to 83. A review of the plan for multi-plane reads added cases 84 to 90. Each finding below was fixed in the plan or in the specification, and the last column names the test or run that covers it. A row whose test does not exist yet says so.
+The plan was reviewed before design work by reviewers who had no part in it and who worked concrete cases through it. A second review of the plan added cases 18 to 22. A code review of the first RTL and harness added cases 23 to 26, and a review of the valley tracker and the soft path added cases 27 to 30. A code review of the landed soft path, health events and XOR member reads added cases 35, 36, 46 and 47, a review of the valley search with steering added cases 37 to 42, the sign-off flow added case 43, and the formal proofs found cases 44 and 45. A review of the change of the steering start added cases 48 to 50. A code review of the RTL before tape-out added cases 51 to 56, the tests written for it found case 57, and case 58 was found by working case 57 through the other ways a soft step ends. A read of the known weaknesses before release added cases 59 and 60. A review of the plan for wordline interpolation added cases 61 to 68, and its design added cases 69 to 71. A review of the plan for edge extrapolation and temperature compensation added cases 72 to 83. A review of the plan for multi-plane reads added cases 84 to 90. Tests at the ports of the release 1.3 tree added cases 91 and 92. Each finding below was fixed in the plan or in the specification, and the last column names the test or run that covers it. A row whose test does not exist yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -465,6 +465,16 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - minor
      - The tracker and the group slots are flops.
      - ``make synth`` figure of the scheduler's issue stage (see Known issues)
+   * - 91
+     - A soft step of a job without a stripe group meets a die-invalidate at its SENSE or its DATA_OUT. The step ended as failed and the job completed UNCORRECTABLE, although a repeat at the same offsets would have decoded.
+     - serious
+     - A soft step ended by a die-invalidate releases its slots, drains where a DATA_OUT went out, asks for slots again and is repeated at the same offsets under a new step number. The repeat is not counted again as a soft read.
+     - top-level ``soft_invalidate`` (four phases, with and without a stripe group), policy unit cases ``soft_taint_no_data_out_repeat``, ``soft_taint_drain_repeat``, ``soft_taint_after_readout_repeat`` and ``soft_taint_twice_repeat``
+   * - 92
+     - Slot 0 of a soft step is read out and with the soft decoder when the status of the step's DATA_OUT reports failure before READOUT. The job completed OP_ERROR at once, and the soft decoder could still write its buffer.
+     - serious
+     - A soft step that ends on an op error, an op timeout or a die-invalidate after a DATA_OUT went out releases its slots and drains, as after a decode timeout before READOUT, before it completes or repeats.
+     - top-level ``soft_error_drain`` (failure status, op timeout and die-invalidate, and a failed SENSE that completes at once) and the harness's check that no job completes while a soft decode of it can still report, policy unit cases ``soft_error_drain``, ``soft_timeout_drain`` and ``soft_taint_drain_abort``
 
 
 Notes that changed no part of the plan:
