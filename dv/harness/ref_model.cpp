@@ -964,8 +964,7 @@ std::string RefModel::dataOutStep(JobModel& job, unsigned mask, unsigned syndrom
       if (why.empty()) why = "DATA_OUT without its READ";
       continue;
     }
-    // every passed codeword is decoded syndrome-only from the first failed read on
-    const unsigned expected_syndrome = ladder.failed_once ? ladder.passed : 0;
+    const unsigned expected_syndrome = ladder.syndromeMask();
     if (mask != ladder.failing || syndrome_mask != expected_syndrome) {
       if (why.empty()) {
         std::ostringstream text;

@@ -329,6 +329,10 @@ struct Ladder {
   std::array<unsigned, kCodewordsPerPage> syndrome{};
   std::array<unsigned, kCodewordsPerPage> ones{};
   unsigned metric_have = 0;
+
+  // Codewords of the fixed set that passed since the first read. A codeword that passed at
+  // the first read is never decoded again.
+  unsigned syndromeMask() const { return failed_once ? passed & fixed : 0; }
 };
 
 struct JobModel {

@@ -675,7 +675,7 @@ void TopEnv::checkSlots(const OpDescriptor& op, const JobModel* job, LevelOffset
     unsigned masks = op.header.type == kOpDataOut ? (op.decode_mask | op.syndrome_mask) : 0;
     if (op.header.type == kOpRead) {
       for (const Ladder& l : job->ladders) {
-        masks = l.failing | (l.failed_once ? l.passed : 0);
+        masks = l.failing | l.syndromeMask();
         break;
       }
     }
