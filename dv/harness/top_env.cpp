@@ -524,6 +524,9 @@ void TopEnv::onOpBeat(const Beat128& data, uint32_t user, unsigned dest, bool la
     op_building_.buffer = data.get(64, 48);
     op_building_.deadline = unsigned(data.get(112, 16));
     ++op_building_.beats;
+    ops.back().decode_mask = op_building_.decode_mask;
+    ops.back().syndrome_mask = op_building_.syndrome_mask;
+    ops.back().step = op_building_.step;
     if (data.get(57, 7) != 0) op_building_.reserved_clear = false;
     if (h.type != kOpDataOut && data.get(32, 96) != 0) op_building_.reserved_clear = false;
     for (unsigned i = std::max(op_building_.slot_count, 12u); i < 16; ++i) {

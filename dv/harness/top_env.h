@@ -153,6 +153,9 @@ struct OpRecord {
   uint64_t cycle = 0;
   OpHeader header;
   uint64_t status_cycle = 0;  // handshake of its matching status, 0 while none
+  unsigned decode_mask = 0;   // DATA_OUT only
+  unsigned syndrome_mask = 0;
+  unsigned step = 0;
 };
 
 class TopEnv {
