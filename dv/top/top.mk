@@ -77,6 +77,9 @@ TOP_LEAN_TESTS += plane_groups:3 plane_singles:2 plane_commit:2 plane_config:2 p
 TOP_MEASURE_TESTS += plane_latency_full:1 plane_throughput:3
 TOP_MEASURE_LEAN_TESTS += warm_cache_planes:1 warm_cache_planes_wide:1
 
+TOP_TESTS += syndrome_first_pass:1
+TOP_LEAN_TESTS += syndrome_first_pass:2
+
 $(eval $(call sim_build,top,rrm_top,$(TOP_CPP),$(TOP_SV)))
 $(eval $(call sim_build,top-lean,rrm_top,$(TOP_CPP),$(TOP_SV) $(LEAN_PARAMS)))
 

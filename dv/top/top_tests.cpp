@@ -487,6 +487,135 @@ TestResult testUntrustedClamp(uint64_t seed) {
                 std::to_string(untrusted) + " untrusted, " + std::to_string(clamped) + " clamped");
 }
 
+// CODEWORDS THAT PASS AT THE FIRST READ
+// A codeword that passes at the job's first read is never decoded again, and a codeword
+// that fails it and passes later is decoded syndrome-only from then on. Each codeword of a
+// case gets a clean hard input from a given step on (0 the first read of a miss, k table
+// step k) and a heavy one before, and every DATA_OUT of the case is checked against masks
+// formed from that plan as well as against the model.
+struct FirstPassCase {
+  unsigned tag = 0;
+  unsigned die = 0;
+  unsigned block = 0;
+  unsigned page_type = 0;
+  unsigned mask = 0;
+  std::array<int, kCodewordsPerPage> clean_from{};  // -1 never
+};
+
+// Index of the step whose offsets the page's levels hold: 0 at zero, k at table step k after
+// the clamp, -1 otherwise
+int stepOfOffsets(const TableBank& bank, const std::vector<unsigned>& levels, unsigned page_type,
+                  const LevelOffsets& offsets) {
+  auto holds = [&](const LevelOffsets& row) {
+    for (unsigned level : levels) {
+      const LevelMapEntry& range = bank.level_map[level];
+      const int value = std::max(int(range.minimum), std::min(int(range.maximum), int(row[level])));
+      if (offsets[level] != value) return false;
+    }
+    return true;
+  };
+  if (holds(LevelOffsets{})) return 0;
+  for (unsigned k = 1; k <= bank.length[page_type]; ++k) {
+    if (holds(bank.retry[page_type][k - 1])) return int(k);
+  }
+  return -1;
+}
+
+std::string maskText(unsigned mask) {
+  char text[8];
+  std::snprintf(text, sizeof text, "0x%x", mask);
+  return text;
+}
+
+TestResult testSyndromeFirstPass(uint64_t seed) {
+  TopEnv env(baseOptions(seed));
+  if (!bringUp(env)) return finish(env, false, "bring-up");
+  const TableBank bank = env.defaultTables();
+  const unsigned page_type = unsigned(seed % 4);
+  std::vector<FirstPassCase> cases(2);
+  cases[0].tag = 3;
+  cases[0].die = 20 + unsigned(seed % 8);
+  cases[0].block = 300;
+  cases[0].page_type = page_type;
+  cases[0].mask = 0x3;
+  cases[0].clean_from = {1, 0, -1, -1};
+  cases[1].tag = 4;
+  cases[1].die = 40 + unsigned(seed % 8);
+  cases[1].block = 301;
+  cases[1].page_type = (page_type + 1) % 4;
+  cases[1].mask = 0xf;
+  cases[1].clean_from = {1, 2, 0, 0};
+
+  std::map<unsigned, unsigned> unmatched;  // die -> reads at offsets of no planned step
+  env.read_hook = [&](const QlcAddress& a, const LevelOffsets& offsets, std::vector<uint64_t>& input, unsigned&) {
+    for (const FirstPassCase& c : cases) {
+      if (a.die != c.die || a.block != c.block) continue;
+      const int step = stepOfOffsets(bank, env.channel.pageLevels(a.page_type), a.page_type, offsets);
+      if (step < 0) ++unmatched[a.die];
+      const int from = c.clean_from[a.codeword];
+      const bool clean = step >= 0 && from >= 0 && step >= from;
+      const unsigned bits = env.code().codewordBits();
+      const unsigned weight = clean ? 4 : bits / 4;
+      std::mt19937_64 draw((uint64_t(a.die) << 32) ^ (uint64_t(step + 1) << 8) ^ a.codeword);
+      std::fill(input.begin(), input.end(), 0);
+      for (unsigned k = 0; k < weight; ++k) {
+        const unsigned bit = unsigned(draw() % bits);
+        input[bit / 64] |= 1ULL << (bit % 64);
+      }
+      return;
+    }
+  };
+
+  for (const FirstPassCase& c : cases) {
+    env.send(readRequest(c.tag, c.die, c.block, 8, c.page_type, c.mask));
+    env.drain(1000000);
+  }
+
+  bool scenario = true;
+  std::ostringstream note;
+  for (const FirstPassCase& c : cases) {
+    // masks of step s from the plan
+    unsigned fixed = 0;
+    int last_step = 0;
+    for (unsigned cw = 0; cw < kCodewordsPerPage; ++cw) {
+      if (!((c.mask >> cw) & 1)) continue;
+      if (c.clean_from[cw] != 0) fixed |= 1u << cw;
+      last_step = std::max(last_step, c.clean_from[cw]);
+    }
+    auto expected = [&](int step, unsigned& normal, unsigned& syndrome) {
+      unsigned passed = 0;
+      for (unsigned cw = 0; cw < kCodewordsPerPage; ++cw) {
+        if (((c.mask >> cw) & 1) && c.clean_from[cw] >= 0 && c.clean_from[cw] < step) passed |= 1u << cw;
+      }
+      normal = c.mask & ~passed;
+      syndrome = step == 0 ? 0 : passed & fixed;
+    };
+
+    note << (c.tag == cases.front().tag ? "" : ",") << " mask " << maskText(c.mask) << ":";
+    int step = 0;
+    for (const OpRecord& op : env.ops) {
+      if (op.header.ctx != c.tag || op.header.type != kOpDataOut) continue;
+      unsigned normal = 0, syndrome = 0;
+      expected(step, normal, syndrome);
+      if (op.decode_mask != normal || op.syndrome_mask != syndrome) {
+        env.error("tag " + std::to_string(c.tag) + " step " + std::to_string(step) + ": DATA_OUT masks normal " +
+                  maskText(op.decode_mask) + " syndrome-only " + maskText(op.syndrome_mask) + ", expected " +
+                  maskText(normal) + " and " + maskText(syndrome));
+      }
+      note << " " << maskText(op.decode_mask) << "/" << maskText(op.syndrome_mask);
+      ++step;
+    }
+    const Completion* done = completionOf(env, c.tag);
+    const bool recovered = done && done->status == kOk && done->pass == c.mask && done->method == kMethodTable &&
+                           int(done->table_step) == last_step;
+    if (!recovered) {
+      env.error("tag " + std::to_string(c.tag) + " did not recover at table step " + std::to_string(last_step));
+    }
+    scenario &= recovered && step == last_step + 1 && unmatched[c.die] == 0;
+  }
+  return finish(env, scenario, "DATA_OUT masks normal/syndrome-only by step," + note.str());
+}
+
 std::string valleyNote(const TopEnv& env);
 
 std::string cacheNote(const TopEnv& env) {
@@ -2883,6 +3012,7 @@ const std::vector<TestEntry>& topTests() {
       {"hit_worse", testHitWorse},
       {"erase_race", testEraseRace},
       {"untrusted_clamp", testUntrustedClamp},
+      {"syndrome_first_pass", testSyndromeFirstPass},
       {"trust_miscorrection", testTrustMiscorrection},
       {"random", testRandom},
       {"random_valley", testRandomValley},
