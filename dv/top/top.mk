@@ -79,6 +79,10 @@ TOP_MEASURE_LEAN_TESTS += warm_cache_planes:1 warm_cache_planes_wide:1
 
 TOP_TESTS += syndrome_first_pass:1
 TOP_LEAN_TESTS += syndrome_first_pass:2
+TOP_TESTS += latency_behind_first:1 latency_behind_first:2 latency_behind_first_low:1 latency_behind_host:1 \
+	latency_behind_host_low:1
+TOP_LEAN_TESTS += latency_behind_first:3 latency_behind_first:4 latency_behind_first_low:2 latency_behind_host:2 \
+	latency_behind_host_low:2
 
 $(eval $(call sim_build,top,rrm_top,$(TOP_CPP),$(TOP_SV)))
 $(eval $(call sim_build,top-lean,rrm_top,$(TOP_CPP),$(TOP_SV) $(LEAN_PARAMS)))

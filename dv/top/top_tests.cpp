@@ -2061,6 +2061,43 @@ TestResult testValleyStart(uint64_t seed) {
   return finish(env, every_page && v.start_last_moved >= 1 && v.steered >= 4, note.str());
 }
 
+// REQUEST TO FIRST OP
+// A key of die `die` in zone 0 of block 600, taught by a table step, and a later read that hits it
+void teachKey(TopEnv& env, unsigned tag, unsigned die) {
+  env.channel.setRetention(die, 600, 3.0);
+  env.send(readRequest(tag, die, 600, 1, 0, 0x1));
+}
+
+Request hitRequest(TopEnv& env, unsigned tag, unsigned die, bool host) {
+  return readRequest(tag, die, 600, 2 + unsigned(env.rng() % 14), 0, 0x1, host);
+}
+
+// Worst and mean cycles from request to first op, with an error above 10 cycles
+struct LatencyFigures {
+  uint64_t worst = 0;
+  double mean = 0;
+  std::string spread;  // cycles:reads
+};
+
+LatencyFigures latencyFigures(TopEnv& env, const std::vector<uint64_t>& latency, const std::string& what) {
+  LatencyFigures figures;
+  std::map<uint64_t, unsigned> histogram;
+  for (uint64_t l : latency) {
+    ++histogram[l];
+    figures.mean += double(l);
+    figures.worst = std::max(figures.worst, l);
+  }
+  if (!latency.empty()) figures.mean /= double(latency.size());
+  for (const auto& bin : histogram) {
+    figures.spread += " " + std::to_string(bin.first) + ":" + std::to_string(bin.second);
+  }
+  if (figures.worst > 10) {
+    env.error("request to first op took " + std::to_string(figures.worst) + " cycles on " + what + " (cycles:reads" +
+              figures.spread + ")");
+  }
+  return figures;
+}
+
 TestResult testLatency(uint64_t seed, unsigned measured_target, unsigned codeword_bits, bool background) {
   EnvOptions o = baseOptions(seed);
   o.config.usec_div = kMeasureUsecDiv;
@@ -2072,10 +2109,7 @@ TestResult testLatency(uint64_t seed, unsigned measured_target, unsigned codewor
   TopEnv env(o);
   if (!bringUp(env)) return finish(env, false, "bring-up");
   const unsigned warm_dies = 32;
-  for (unsigned d = 0; d < warm_dies; ++d) {
-    env.channel.setRetention(d, 600, 3.0);
-    env.send(readRequest(d, d, 600, 1, 0, 0x1));
-  }
+  for (unsigned d = 0; d < warm_dies; ++d) teachKey(env, d, d);
   env.drain(2000000);
 
   std::vector<uint64_t> latency;
@@ -2102,7 +2136,7 @@ TestResult testLatency(uint64_t seed, unsigned measured_target, unsigned codewor
       const unsigned die = next_measured % warm_dies;
       const unsigned tag = die + 32;
       if (env.dieIdle(die) && !env.model.live(tag) && !measured.count(tag)) {
-        env.send(readRequest(tag, die, 600, 2 + unsigned(env.rng() % 14), 0, 0x1));
+        env.send(hitRequest(env, tag, die, true));
         measured[tag] = false;
         last_send = env.cycle();
       }
@@ -2128,23 +2162,132 @@ TestResult testLatency(uint64_t seed, unsigned measured_target, unsigned codewor
     }
   }
   env.drain(2000000);
-  const uint64_t worst = latency.empty() ? 0 : *std::max_element(latency.begin(), latency.end());
-  double mean = 0;
-  for (uint64_t l : latency) mean += double(l);
-  if (!latency.empty()) mean /= double(latency.size());
-  if (worst > 10) {
-    std::map<uint64_t, unsigned> histogram;
-    for (uint64_t l : latency) ++histogram[l];
-    std::string text;
-    for (const auto& bin : histogram) text += " " + std::to_string(bin.first) + ":" + std::to_string(bin.second);
-    env.error("request to first op took " + std::to_string(worst) + " cycles on a hit (cycles:reads" + text + ")");
-  }
+  const LatencyFigures figures = latencyFigures(env, latency, "a hit");
   const unsigned hits = countIf(env, [](const Completion& c) { return c.hit && c.tag >= 32 && c.tag < 64; });
   char note[160];
   std::snprintf(note, sizeof note, "hit latency over %zu reads: max %llu, mean %.2f cycles, %u hits", latency.size(),
-                static_cast<unsigned long long>(worst), mean, hits);
+                static_cast<unsigned long long>(figures.worst), figures.mean, hits);
   return finish(env, latency.size() >= measured_target && hits >= latency.size() * 9 / 10, note);
 }
+
+// FIRST OP OF A HIT BEHIND FIRST STEPS OF OTHER DIES
+// Keys taught by a table step on 32 dies. In each round the hit's die and six other dies
+// are idle, and six reads of those dies and then the hit are offered on seven consecutive
+// cycles, with m_op always ready. A round is sent as soon as the previous one is taken, so
+// s_req is busy on every cycle and first steps of other dies wait in the block. The other
+// dies lie above the keys' dies or below them, and their reads are background misses that
+// pass at their first read, or host reads that hit or miss.
+struct BehindForm {
+  bool host = false;  // the hit and the other reads are host reads
+  bool others_lower = false;
+};
+
+TestResult latencyBehindFirst(uint64_t seed, const BehindForm& form) {
+  EnvOptions o = baseOptions(seed);
+  o.config.usec_div = kMeasureUsecDiv;
+  o.op_stall = 0;
+  o.cpl_stall = 0;
+  o.req_gap = 0;
+  TopEnv env(o);
+  if (!bringUp(env)) return finish(env, false, "bring-up");
+  const unsigned keys = 32;
+  const unsigned others = 96;
+  const unsigned key_die = form.others_lower ? others : 0;
+  const unsigned other_die = form.others_lower ? 0 : keys;
+
+  // TEACHING
+  // Host reads of the other dies may hit, so their keys are taught too
+  const unsigned teach_count = form.host ? keys + others : keys;
+  for (unsigned i = 0; i < teach_count; ++i) teachKey(env, i, i < keys ? key_die + i : other_die + i - keys);
+  env.drain(4000000);
+  unsigned taught = 0;
+  for (unsigned i = 0; i < teach_count; ++i) {
+    const Completion* c = completionOf(env, i);
+    taught += c && c->status == kOk && c->method == kMethodTable ? 1 : 0;
+  }
+
+  // ROUNDS
+  std::vector<std::pair<unsigned, uint64_t>> sent;  // tag and handshake, seven per round
+  unsigned consecutive = 0;
+  auto free_tag = [&env](unsigned low) {
+    for (unsigned tag = low; tag < 256; ++tag) {
+      if (!env.model.live(tag) && !env.tagQueued(tag)) return tag;
+    }
+    return 256u;
+  };
+  std::vector<unsigned> dies;
+  auto idle_others = [&] {
+    dies.clear();
+    for (unsigned d = 0; d < others; ++d) {
+      if (env.dieIdle(other_die + d)) dies.push_back(other_die + d);
+    }
+    return dies.size() >= 6;
+  };
+  for (unsigned round = 0; round < keys && env.errors() < 10; ++round) {
+    const unsigned hit_die = key_die + round;
+    if (!env.runUntil([&] { return env.dieIdle(hit_die) && idle_others(); }, 200000, "six idle dies")) break;
+    std::shuffle(dies.begin(), dies.end(), env.rng);
+    std::vector<unsigned> tags;
+    for (unsigned k = 0; k < 7; ++k) {
+      const unsigned tag = free_tag(k == 6 ? 128 : 160);
+      Request r;
+      if (k == 6) {
+        r = hitRequest(env, tag, hit_die, form.host);
+      } else if (form.host && env.rng() % 2 == 0) {
+        r = hitRequest(env, tag, dies[k], true);
+      } else {
+        r = readRequest(tag, dies[k], 601 + round, unsigned(env.rng() % 64), unsigned(env.rng() % 4), 0x1, form.host);
+      }
+      r.pace = 0;
+      env.send(r);
+      tags.push_back(tag);
+    }
+    env.runUntil([&] { return env.pendingRequests() == 0; }, 100000, "the round taken");
+    bool in_a_row = true;
+    for (size_t k = 0; k < tags.size(); ++k) {
+      in_a_row &= env.accept_cycle.count(tags[k]) && env.accept_cycle[tags[k]] == env.accept_cycle[tags[0]] + k;
+      sent.push_back({tags[k], env.accept_cycle.count(tags[k]) ? env.accept_cycle[tags[k]] : 0});
+    }
+    consecutive += in_a_row ? 1 : 0;
+  }
+  env.drain(2000000);
+
+  // A tag serves several rounds, so a read takes the first op and completion of its tag after its handshake
+  std::vector<uint64_t> latency;
+  unsigned hits = 0, first_pass_others = 0, other_hits = 0;
+  for (size_t n = 0; n < sent.size(); ++n) {
+    const Completion* c = nullptr;
+    for (size_t i = 0; i < env.completions.size() && !c; ++i) {
+      if (env.completions[i].tag == sent[n].first && env.completion_cycles[i] > sent[n].second) c = &env.completions[i];
+    }
+    if (n % 7 != 6) {
+      first_pass_others += c && c->status == kOk && c->method == kMethodFirst && !c->hit ? 1 : 0;
+      other_hits += c && c->hit ? 1 : 0;
+      continue;
+    }
+    hits += c && c->hit ? 1 : 0;
+    for (const OpRecord& op : env.ops) {
+      if (op.header.ctx == sent[n].first && op.cycle > sent[n].second) {
+        latency.push_back(op.cycle - sent[n].second);
+        break;
+      }
+    }
+  }
+  const LatencyFigures figures = latencyFigures(env, latency, "a hit behind six first steps");
+  if (consecutive != keys) env.error(std::to_string(keys - consecutive) + " rounds not taken on consecutive cycles");
+  char note[320];
+  std::snprintf(note, sizeof note,
+                "hit latency over %zu reads: max %llu, mean %.2f cycles (cycles:reads%s), %u of %u keys taught by a "
+                "table step, %u other reads passed at a first read that missed, %u hit",
+                latency.size(), static_cast<unsigned long long>(figures.worst), figures.mean, figures.spread.c_str(),
+                taught, teach_count, first_pass_others, other_hits);
+  return finish(env, taught == teach_count && hits == keys && consecutive == keys, note);
+}
+
+TestResult testLatencyBehindFirst(uint64_t seed) { return latencyBehindFirst(seed, {false, false}); }
+TestResult testLatencyBehindFirstLow(uint64_t seed) { return latencyBehindFirst(seed, {false, true}); }
+TestResult testLatencyBehindHost(uint64_t seed) { return latencyBehindFirst(seed, {true, false}); }
+TestResult testLatencyBehindHostLow(uint64_t seed) { return latencyBehindFirst(seed, {true, true}); }
 
 TestResult testThroughput(uint64_t seed) {
   EnvOptions o = baseOptions(seed);
@@ -3041,6 +3184,10 @@ const std::vector<TestEntry>& topTests() {
       {"valley_start_timeout", testValleyStartTimeout},
       {"latency", testLatencyShort},
       {"latency_quiet", testLatencyQuiet},
+      {"latency_behind_first", testLatencyBehindFirst},
+      {"latency_behind_first_low", testLatencyBehindFirstLow},
+      {"latency_behind_host", testLatencyBehindHost},
+      {"latency_behind_host_low", testLatencyBehindHostLow},
       {"throughput", testThroughput},
       {"latency_full", testLatencyFull},
       {"warm_cache", testWarmCache},
