@@ -83,6 +83,7 @@ TOP_TESTS += latency_behind_first:1 latency_behind_first:2 latency_behind_first_
 	latency_behind_host_low:1
 TOP_LEAN_TESTS += latency_behind_first:3 latency_behind_first:4 latency_behind_first_low:2 latency_behind_host:2 \
 	latency_behind_host_low:2
+TOP_TESTS += soft_refine_slverr:1
 
 $(eval $(call sim_build,top,rrm_top,$(TOP_CPP),$(TOP_SV)))
 $(eval $(call sim_build,top-lean,rrm_top,$(TOP_CPP),$(TOP_SV) $(LEAN_PARAMS)))

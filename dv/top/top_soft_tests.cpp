@@ -567,6 +567,116 @@ TestResult testSoftRefineTimeout(uint64_t seed) {
                                       std::to_string(env.refinements) + " refinements");
 }
 
+// AN AXI ERROR RESPONSE DURING REFINEMENT
+// The error ends the refinement without a table write, and the job completes OK by soft
+// read with its slots free. The response still counts in COUNTER 18, once per failing burst
+// however many of its beats carry the error, and sets interrupt bit 10. Event 10 belongs to
+// XOR recovery, so none is queued. The first job fails its first read-back burst, and the
+// second two bursts, with the memory answering late so that both are out when the first
+// error returns. The table is loaded with halved entries, which a refinement would move,
+// and a last soft read of the same page type shows through its LLRs that it kept them.
+TestResult testSoftRefineSlverr(uint64_t seed) {
+  TopEnv env(softOptions(seed));
+  if (!softBringUp(env)) return softFinish(env, false, "bring-up");
+  const unsigned pt = unsigned(seed % 4);
+
+  // Halved entries still decode, and a refinement would move them toward the full ones
+  std::array<int, kLlrBins> halved{};
+  for (unsigned b = 0; b < kLlrBins; ++b) halved[b] = env.soft_fw.llr_low[env.model.active_bank][pt][b] / 2;
+  if (!softCommit(env, [&] { env.writeLlrTable(pt, halved); })) return softFinish(env, false, "commit");
+  const unsigned bank = env.model.active_bank;
+  env.apbWrite(soft_reg::kSoftCfg, (400u << 16) | 0x105);
+  env.apbWrite(reg::kIrqEnable, 1u << kIrqAxiError);
+  env.apbDrain();
+  env.axi.options.read_delay_max = 200;
+  const auto table_before = env.soft_fw.llr_set[bank][pt];
+  const uint64_t span = 4ULL * (env.options.dut_codeword_bits / 8);
+
+  bool reached = true;
+  std::string seen;
+  const unsigned failing_bursts[] = {1, 2};
+  for (unsigned round = 0; round < 2; ++round) {
+    const unsigned tag = 12 + round;
+    const unsigned die = 30 + round * 9 + unsigned(seed % 8);
+    const unsigned mask = round == 0 ? 0x1 : 0x3;
+    const Request request = softRead(tag, die, 70 + round, 6, pt, mask);
+    AxiMemory::Injection injection;
+    injection.first = request.buffer;
+    injection.last = request.buffer + span - 1;
+    injection.resp = kRespSlvErr;
+    injection.count = failing_bursts[round];
+    env.axi.injections.push_back(injection);
+    const size_t history_from = env.axi.history.size();
+    const uint32_t counted_before = counter(env, kCntAxiError);
+    env.hard_fail_die[die] = mask;
+    env.send(request);
+    env.drain(1500000);
+    reached &= expectCompletion(env, tag, kOk, kMethodSoft);
+
+    unsigned failed = 0, error_beats = 0;
+    for (size_t i = history_from; i < env.axi.history.size(); ++i) {
+      const AxiMemory::Burst& b = env.axi.history[i];
+      if (b.write || ((b.id >> 3) & 1) || b.resp == kRespOkay) continue;
+      ++failed;
+      error_beats += b.beats;
+    }
+    const bool refined = std::any_of(env.refine_log.begin(), env.refine_log.end(),
+                                     [tag](const RefineRecord& r) { return r.tag == tag; });
+    if (!refined) env.error("tag " + std::to_string(tag) + " never opened a refinement");
+    if (failed != failing_bursts[round] || error_beats <= failed) {
+      env.error("tag " + std::to_string(tag) + ": " + std::to_string(failed) + " read-back bursts failed with " +
+                std::to_string(error_beats) + " error beats, the case needs " + std::to_string(failing_bursts[round]) +
+                " bursts of more than one beat");
+      reached = false;
+    }
+
+    const uint32_t counted = counter(env, kCntAxiError) - counted_before;
+    if (counted != failed) {
+      env.error("COUNTER 18 rose by " + std::to_string(counted) + " after " + std::to_string(failed) +
+                " failing refinement bursts");
+    }
+    const uint32_t irq = env.readRegister(reg::kIrqStatus);
+    if (!((irq >> kIrqAxiError) & 1) || !env.irq()) {
+      env.error("no AXI error interrupt after a refinement read error (IRQ_STATUS " + std::to_string(irq) + ")");
+    }
+    env.apbWrite(reg::kIrqStatus, 1u << kIrqAxiError);
+    env.apbDrain();
+    for (const HealthEvent& e : popEvents(env)) {
+      if (e.code == kEvBusError) {
+        env.error("bus-error event for context " + std::to_string(e.ctx) + " during refinement");
+      }
+    }
+    if (env.slotsInUse() != 0) {
+      env.error(std::to_string(env.slotsInUse()) + " slots still held after tag " + std::to_string(tag));
+    }
+    seen += (round ? ", " : "") + std::to_string(failed) + " failing bursts (" + std::to_string(error_beats) +
+            " error beats) counted " + std::to_string(counted);
+  }
+
+  // The table as firmware loaded it. This job refines without an error, and the next one
+  // shows which entries a table write moves.
+  for (unsigned b = 0; b < kLlrBins; ++b) env.soft_fw.setEntry(bank, pt, b, table_before[b]);
+  for (unsigned i = 0; i < 2; ++i) {
+    const unsigned check_die = 60 + 9 * i + unsigned(seed % 8);
+    env.hard_fail_die[check_die] = 0x1;
+    env.send(softRead(20 + i, check_die, 80 + i, 6, pt, 0x1));
+    env.drain(1500000);
+    reached &= expectCompletion(env, 20 + i, kOk, kMethodSoft);
+  }
+  unsigned moved = 0;
+  for (unsigned b = 0; b < kLlrBins; ++b) {
+    const int low = env.soft_fw.llr_low[bank][pt][b];
+    moved += low == env.soft_fw.llr_high[bank][pt][b] && low != halved[b] ? 1 : 0;
+  }
+  if (moved == 0) {
+    env.error("no entry moved after a refinement without an error, so the check of the unwritten table shows nothing");
+    reached = false;
+  }
+  env.checkSoftCounters();
+  return softFinish(env, reached,
+                    seen + ", " + std::to_string(moved) + " entries moved by a refinement without an error");
+}
+
 // ORDER OF WAITING REFINEMENTS
 // The memory holds the first job's read-back while later jobs reach their trusted pass.
 // Once it runs again, the engine must serve the waiting jobs one at a time in the order of
@@ -1519,6 +1629,7 @@ TestRegistration r37("soft_drain_span_raise", testDrainSpanRaise);
 TestRegistration r38("soft_drain_span_after", testDrainSpanAfter);
 TestRegistration r39("soft_abort_hard_end", testSoftAbortHardEnd);
 TestRegistration r40("soft_senses_write", testSoftSensesWrite);
+TestRegistration r41("soft_refine_slverr", testSoftRefineSlverr);
 
 }  // namespace
 
