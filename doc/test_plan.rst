@@ -574,6 +574,7 @@ runs                                                 cycles per microsecond
 ``warm_cache_temp_flat``                             320
 ``table_recovery``                                   320
 ``latency_full``, ``latency``, ``latency_quiet``     320
+``latency_behind_*``                                 320
 ``interp_latency``                                   320
 ``soft_ingress_full``, ``soft_ingress``              320
 ``warm_cache_planes``, ``warm_cache_planes_short``     320
@@ -596,6 +597,15 @@ Latency is the number of cycles from the ``s_req`` handshake of a read to the fi
 ``m_op`` handshake that carries its context. It is recorded for every read that hits the
 history cache while its die is idle, under background op traffic on other dies. Every
 such read must meet 10 cycles. The run holds at least 1,000 such reads.
+
+The ``latency_behind_*`` runs in ``make test`` hold hits to the same bound while first
+steps of other dies wait in the block. Keys of 32 dies are taught by a table step. In each
+round six reads of other idle dies and then a hit on its idle die are offered on seven
+consecutive cycles, with ``m_op`` always ready, and the next round follows as soon as the
+last one is taken, so ``s_req`` is busy on every cycle. ``latency_behind_first`` sends
+background misses that pass at their first read to dies above the keys' dies, and
+``latency_behind_host`` sends host reads that hit or miss. The ``_low`` forms place the
+other dies below.
 
 A multi-plane read is one request, so its latency runs from the handshake of the read that
 closes its group (its ``s_req_tlast`` read or its fourth member) to the first ``m_op``
@@ -1034,6 +1044,12 @@ test                            checks
                                 channel model with the measurement direction, ``r`` = 5 and 3,
                                 with a search started at the saturated table step for every
                                 page type and one whose defaults read was lower
+``syndrome_first_pass``         both builds: a codeword that passes at the first read is
+                                never decoded again, and one that passes later is decoded
+                                syndrome-only, on every DATA_OUT of a mask 0x3 read (one
+                                codeword passing at the first read, one at table step 1) and
+                                a mask 0xF read (two at the first read, one at table step 1
+                                and one at table step 2)
 =============================== ============================================================
 
 Valley tracker unit test
@@ -1335,6 +1351,12 @@ test                               checks
                                    count in its DATA_OUTs, takes that many packets and is read
                                    out. No packet is lost, stale or bad, and every job completes
                                    once, OK with method 4 where its soft decodes pass
+``soft_refine_slverr``             SLVERR on the first read-back burst of one refinement and on
+                                   two bursts of another ends each without a table write, with
+                                   the job OK with method 4 and its slots free, ``COUNTER 18``
+                                   counting each failing burst once, interrupt bit 10 set and no
+                                   bus-error event. A later soft read shows the loaded entries,
+                                   which a refinement without an error moves
 ================================== ===========================================================
 
 XOR recovery
