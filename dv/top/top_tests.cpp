@@ -487,6 +487,135 @@ TestResult testUntrustedClamp(uint64_t seed) {
                 std::to_string(untrusted) + " untrusted, " + std::to_string(clamped) + " clamped");
 }
 
+// CODEWORDS THAT PASS AT THE FIRST READ
+// A codeword that passes at the job's first read is never decoded again, and a codeword
+// that fails it and passes later is decoded syndrome-only from then on. Each codeword of a
+// case gets a clean hard input from a given step on (0 the first read of a miss, k table
+// step k) and a heavy one before, and every DATA_OUT of the case is checked against masks
+// formed from that plan as well as against the model.
+struct FirstPassCase {
+  unsigned tag = 0;
+  unsigned die = 0;
+  unsigned block = 0;
+  unsigned page_type = 0;
+  unsigned mask = 0;
+  std::array<int, kCodewordsPerPage> clean_from{};  // -1 never
+};
+
+// Index of the step whose offsets the page's levels hold: 0 at zero, k at table step k after
+// the clamp, -1 otherwise
+int stepOfOffsets(const TableBank& bank, const std::vector<unsigned>& levels, unsigned page_type,
+                  const LevelOffsets& offsets) {
+  auto holds = [&](const LevelOffsets& row) {
+    for (unsigned level : levels) {
+      const LevelMapEntry& range = bank.level_map[level];
+      const int value = std::max(int(range.minimum), std::min(int(range.maximum), int(row[level])));
+      if (offsets[level] != value) return false;
+    }
+    return true;
+  };
+  if (holds(LevelOffsets{})) return 0;
+  for (unsigned k = 1; k <= bank.length[page_type]; ++k) {
+    if (holds(bank.retry[page_type][k - 1])) return int(k);
+  }
+  return -1;
+}
+
+std::string maskText(unsigned mask) {
+  char text[8];
+  std::snprintf(text, sizeof text, "0x%x", mask);
+  return text;
+}
+
+TestResult testSyndromeFirstPass(uint64_t seed) {
+  TopEnv env(baseOptions(seed));
+  if (!bringUp(env)) return finish(env, false, "bring-up");
+  const TableBank bank = env.defaultTables();
+  const unsigned page_type = unsigned(seed % 4);
+  std::vector<FirstPassCase> cases(2);
+  cases[0].tag = 3;
+  cases[0].die = 20 + unsigned(seed % 8);
+  cases[0].block = 300;
+  cases[0].page_type = page_type;
+  cases[0].mask = 0x3;
+  cases[0].clean_from = {1, 0, -1, -1};
+  cases[1].tag = 4;
+  cases[1].die = 40 + unsigned(seed % 8);
+  cases[1].block = 301;
+  cases[1].page_type = (page_type + 1) % 4;
+  cases[1].mask = 0xf;
+  cases[1].clean_from = {1, 2, 0, 0};
+
+  std::map<unsigned, unsigned> unmatched;  // die -> reads at offsets of no planned step
+  env.read_hook = [&](const QlcAddress& a, const LevelOffsets& offsets, std::vector<uint64_t>& input, unsigned&) {
+    for (const FirstPassCase& c : cases) {
+      if (a.die != c.die || a.block != c.block) continue;
+      const int step = stepOfOffsets(bank, env.channel.pageLevels(a.page_type), a.page_type, offsets);
+      if (step < 0) ++unmatched[a.die];
+      const int from = c.clean_from[a.codeword];
+      const bool clean = step >= 0 && from >= 0 && step >= from;
+      const unsigned bits = env.code().codewordBits();
+      const unsigned weight = clean ? 4 : bits / 4;
+      std::mt19937_64 draw((uint64_t(a.die) << 32) ^ (uint64_t(step + 1) << 8) ^ a.codeword);
+      std::fill(input.begin(), input.end(), 0);
+      for (unsigned k = 0; k < weight; ++k) {
+        const unsigned bit = unsigned(draw() % bits);
+        input[bit / 64] |= 1ULL << (bit % 64);
+      }
+      return;
+    }
+  };
+
+  for (const FirstPassCase& c : cases) {
+    env.send(readRequest(c.tag, c.die, c.block, 8, c.page_type, c.mask));
+    env.drain(1000000);
+  }
+
+  bool scenario = true;
+  std::ostringstream note;
+  for (const FirstPassCase& c : cases) {
+    // masks of step s from the plan
+    unsigned fixed = 0;
+    int last_step = 0;
+    for (unsigned cw = 0; cw < kCodewordsPerPage; ++cw) {
+      if (!((c.mask >> cw) & 1)) continue;
+      if (c.clean_from[cw] != 0) fixed |= 1u << cw;
+      last_step = std::max(last_step, c.clean_from[cw]);
+    }
+    auto expected = [&](int step, unsigned& normal, unsigned& syndrome) {
+      unsigned passed = 0;
+      for (unsigned cw = 0; cw < kCodewordsPerPage; ++cw) {
+        if (((c.mask >> cw) & 1) && c.clean_from[cw] >= 0 && c.clean_from[cw] < step) passed |= 1u << cw;
+      }
+      normal = c.mask & ~passed;
+      syndrome = step == 0 ? 0 : passed & fixed;
+    };
+
+    note << (c.tag == cases.front().tag ? "" : ",") << " mask " << maskText(c.mask) << ":";
+    int step = 0;
+    for (const OpRecord& op : env.ops) {
+      if (op.header.ctx != c.tag || op.header.type != kOpDataOut) continue;
+      unsigned normal = 0, syndrome = 0;
+      expected(step, normal, syndrome);
+      if (op.decode_mask != normal || op.syndrome_mask != syndrome) {
+        env.error("tag " + std::to_string(c.tag) + " step " + std::to_string(step) + ": DATA_OUT masks normal " +
+                  maskText(op.decode_mask) + " syndrome-only " + maskText(op.syndrome_mask) + ", expected " +
+                  maskText(normal) + " and " + maskText(syndrome));
+      }
+      note << " " << maskText(op.decode_mask) << "/" << maskText(op.syndrome_mask);
+      ++step;
+    }
+    const Completion* done = completionOf(env, c.tag);
+    const bool recovered = done && done->status == kOk && done->pass == c.mask && done->method == kMethodTable &&
+                           int(done->table_step) == last_step;
+    if (!recovered) {
+      env.error("tag " + std::to_string(c.tag) + " did not recover at table step " + std::to_string(last_step));
+    }
+    scenario &= recovered && step == last_step + 1 && unmatched[c.die] == 0;
+  }
+  return finish(env, scenario, "DATA_OUT masks normal/syndrome-only by step," + note.str());
+}
+
 std::string valleyNote(const TopEnv& env);
 
 std::string cacheNote(const TopEnv& env) {
@@ -1932,6 +2061,43 @@ TestResult testValleyStart(uint64_t seed) {
   return finish(env, every_page && v.start_last_moved >= 1 && v.steered >= 4, note.str());
 }
 
+// REQUEST TO FIRST OP
+// A key of die `die` in zone 0 of block 600, taught by a table step, and a later read that hits it
+void teachKey(TopEnv& env, unsigned tag, unsigned die) {
+  env.channel.setRetention(die, 600, 3.0);
+  env.send(readRequest(tag, die, 600, 1, 0, 0x1));
+}
+
+Request hitRequest(TopEnv& env, unsigned tag, unsigned die, bool host) {
+  return readRequest(tag, die, 600, 2 + unsigned(env.rng() % 14), 0, 0x1, host);
+}
+
+// Worst and mean cycles from request to first op, with an error above 10 cycles
+struct LatencyFigures {
+  uint64_t worst = 0;
+  double mean = 0;
+  std::string spread;  // cycles:reads
+};
+
+LatencyFigures latencyFigures(TopEnv& env, const std::vector<uint64_t>& latency, const std::string& what) {
+  LatencyFigures figures;
+  std::map<uint64_t, unsigned> histogram;
+  for (uint64_t l : latency) {
+    ++histogram[l];
+    figures.mean += double(l);
+    figures.worst = std::max(figures.worst, l);
+  }
+  if (!latency.empty()) figures.mean /= double(latency.size());
+  for (const auto& bin : histogram) {
+    figures.spread += " " + std::to_string(bin.first) + ":" + std::to_string(bin.second);
+  }
+  if (figures.worst > 10) {
+    env.error("request to first op took " + std::to_string(figures.worst) + " cycles on " + what + " (cycles:reads" +
+              figures.spread + ")");
+  }
+  return figures;
+}
+
 TestResult testLatency(uint64_t seed, unsigned measured_target, unsigned codeword_bits, bool background) {
   EnvOptions o = baseOptions(seed);
   o.config.usec_div = kMeasureUsecDiv;
@@ -1943,10 +2109,7 @@ TestResult testLatency(uint64_t seed, unsigned measured_target, unsigned codewor
   TopEnv env(o);
   if (!bringUp(env)) return finish(env, false, "bring-up");
   const unsigned warm_dies = 32;
-  for (unsigned d = 0; d < warm_dies; ++d) {
-    env.channel.setRetention(d, 600, 3.0);
-    env.send(readRequest(d, d, 600, 1, 0, 0x1));
-  }
+  for (unsigned d = 0; d < warm_dies; ++d) teachKey(env, d, d);
   env.drain(2000000);
 
   std::vector<uint64_t> latency;
@@ -1973,7 +2136,7 @@ TestResult testLatency(uint64_t seed, unsigned measured_target, unsigned codewor
       const unsigned die = next_measured % warm_dies;
       const unsigned tag = die + 32;
       if (env.dieIdle(die) && !env.model.live(tag) && !measured.count(tag)) {
-        env.send(readRequest(tag, die, 600, 2 + unsigned(env.rng() % 14), 0, 0x1));
+        env.send(hitRequest(env, tag, die, true));
         measured[tag] = false;
         last_send = env.cycle();
       }
@@ -1999,23 +2162,132 @@ TestResult testLatency(uint64_t seed, unsigned measured_target, unsigned codewor
     }
   }
   env.drain(2000000);
-  const uint64_t worst = latency.empty() ? 0 : *std::max_element(latency.begin(), latency.end());
-  double mean = 0;
-  for (uint64_t l : latency) mean += double(l);
-  if (!latency.empty()) mean /= double(latency.size());
-  if (worst > 10) {
-    std::map<uint64_t, unsigned> histogram;
-    for (uint64_t l : latency) ++histogram[l];
-    std::string text;
-    for (const auto& bin : histogram) text += " " + std::to_string(bin.first) + ":" + std::to_string(bin.second);
-    env.error("request to first op took " + std::to_string(worst) + " cycles on a hit (cycles:reads" + text + ")");
-  }
+  const LatencyFigures figures = latencyFigures(env, latency, "a hit");
   const unsigned hits = countIf(env, [](const Completion& c) { return c.hit && c.tag >= 32 && c.tag < 64; });
   char note[160];
   std::snprintf(note, sizeof note, "hit latency over %zu reads: max %llu, mean %.2f cycles, %u hits", latency.size(),
-                static_cast<unsigned long long>(worst), mean, hits);
+                static_cast<unsigned long long>(figures.worst), figures.mean, hits);
   return finish(env, latency.size() >= measured_target && hits >= latency.size() * 9 / 10, note);
 }
+
+// FIRST OP OF A HIT BEHIND FIRST STEPS OF OTHER DIES
+// Keys taught by a table step on 32 dies. In each round the hit's die and six other dies
+// are idle, and six reads of those dies and then the hit are offered on seven consecutive
+// cycles, with m_op always ready. A round is sent as soon as the previous one is taken, so
+// s_req is busy on every cycle and first steps of other dies wait in the block. The other
+// dies lie above the keys' dies or below them, and their reads are background misses that
+// pass at their first read, or host reads that hit or miss.
+struct BehindForm {
+  bool host = false;  // the hit and the other reads are host reads
+  bool others_lower = false;
+};
+
+TestResult latencyBehindFirst(uint64_t seed, const BehindForm& form) {
+  EnvOptions o = baseOptions(seed);
+  o.config.usec_div = kMeasureUsecDiv;
+  o.op_stall = 0;
+  o.cpl_stall = 0;
+  o.req_gap = 0;
+  TopEnv env(o);
+  if (!bringUp(env)) return finish(env, false, "bring-up");
+  const unsigned keys = 32;
+  const unsigned others = 96;
+  const unsigned key_die = form.others_lower ? others : 0;
+  const unsigned other_die = form.others_lower ? 0 : keys;
+
+  // TEACHING
+  // Host reads of the other dies may hit, so their keys are taught too
+  const unsigned teach_count = form.host ? keys + others : keys;
+  for (unsigned i = 0; i < teach_count; ++i) teachKey(env, i, i < keys ? key_die + i : other_die + i - keys);
+  env.drain(4000000);
+  unsigned taught = 0;
+  for (unsigned i = 0; i < teach_count; ++i) {
+    const Completion* c = completionOf(env, i);
+    taught += c && c->status == kOk && c->method == kMethodTable ? 1 : 0;
+  }
+
+  // ROUNDS
+  std::vector<std::pair<unsigned, uint64_t>> sent;  // tag and handshake, seven per round
+  unsigned consecutive = 0;
+  auto free_tag = [&env](unsigned low) {
+    for (unsigned tag = low; tag < 256; ++tag) {
+      if (!env.model.live(tag) && !env.tagQueued(tag)) return tag;
+    }
+    return 256u;
+  };
+  std::vector<unsigned> dies;
+  auto idle_others = [&] {
+    dies.clear();
+    for (unsigned d = 0; d < others; ++d) {
+      if (env.dieIdle(other_die + d)) dies.push_back(other_die + d);
+    }
+    return dies.size() >= 6;
+  };
+  for (unsigned round = 0; round < keys && env.errors() < 10; ++round) {
+    const unsigned hit_die = key_die + round;
+    if (!env.runUntil([&] { return env.dieIdle(hit_die) && idle_others(); }, 200000, "six idle dies")) break;
+    std::shuffle(dies.begin(), dies.end(), env.rng);
+    std::vector<unsigned> tags;
+    for (unsigned k = 0; k < 7; ++k) {
+      const unsigned tag = free_tag(k == 6 ? 128 : 160);
+      Request r;
+      if (k == 6) {
+        r = hitRequest(env, tag, hit_die, form.host);
+      } else if (form.host && env.rng() % 2 == 0) {
+        r = hitRequest(env, tag, dies[k], true);
+      } else {
+        r = readRequest(tag, dies[k], 601 + round, unsigned(env.rng() % 64), unsigned(env.rng() % 4), 0x1, form.host);
+      }
+      r.pace = 0;
+      env.send(r);
+      tags.push_back(tag);
+    }
+    env.runUntil([&] { return env.pendingRequests() == 0; }, 100000, "the round taken");
+    bool in_a_row = true;
+    for (size_t k = 0; k < tags.size(); ++k) {
+      in_a_row &= env.accept_cycle.count(tags[k]) && env.accept_cycle[tags[k]] == env.accept_cycle[tags[0]] + k;
+      sent.push_back({tags[k], env.accept_cycle.count(tags[k]) ? env.accept_cycle[tags[k]] : 0});
+    }
+    consecutive += in_a_row ? 1 : 0;
+  }
+  env.drain(2000000);
+
+  // A tag serves several rounds, so a read takes the first op and completion of its tag after its handshake
+  std::vector<uint64_t> latency;
+  unsigned hits = 0, first_pass_others = 0, other_hits = 0;
+  for (size_t n = 0; n < sent.size(); ++n) {
+    const Completion* c = nullptr;
+    for (size_t i = 0; i < env.completions.size() && !c; ++i) {
+      if (env.completions[i].tag == sent[n].first && env.completion_cycles[i] > sent[n].second) c = &env.completions[i];
+    }
+    if (n % 7 != 6) {
+      first_pass_others += c && c->status == kOk && c->method == kMethodFirst && !c->hit ? 1 : 0;
+      other_hits += c && c->hit ? 1 : 0;
+      continue;
+    }
+    hits += c && c->hit ? 1 : 0;
+    for (const OpRecord& op : env.ops) {
+      if (op.header.ctx == sent[n].first && op.cycle > sent[n].second) {
+        latency.push_back(op.cycle - sent[n].second);
+        break;
+      }
+    }
+  }
+  const LatencyFigures figures = latencyFigures(env, latency, "a hit behind six first steps");
+  if (consecutive != keys) env.error(std::to_string(keys - consecutive) + " rounds not taken on consecutive cycles");
+  char note[320];
+  std::snprintf(note, sizeof note,
+                "hit latency over %zu reads: max %llu, mean %.2f cycles (cycles:reads%s), %u of %u keys taught by a "
+                "table step, %u other reads passed at a first read that missed, %u hit",
+                latency.size(), static_cast<unsigned long long>(figures.worst), figures.mean, figures.spread.c_str(),
+                taught, teach_count, first_pass_others, other_hits);
+  return finish(env, taught == teach_count && hits == keys && consecutive == keys, note);
+}
+
+TestResult testLatencyBehindFirst(uint64_t seed) { return latencyBehindFirst(seed, {false, false}); }
+TestResult testLatencyBehindFirstLow(uint64_t seed) { return latencyBehindFirst(seed, {false, true}); }
+TestResult testLatencyBehindHost(uint64_t seed) { return latencyBehindFirst(seed, {true, false}); }
+TestResult testLatencyBehindHostLow(uint64_t seed) { return latencyBehindFirst(seed, {true, true}); }
 
 TestResult testThroughput(uint64_t seed) {
   EnvOptions o = baseOptions(seed);
@@ -2883,6 +3155,7 @@ const std::vector<TestEntry>& topTests() {
       {"hit_worse", testHitWorse},
       {"erase_race", testEraseRace},
       {"untrusted_clamp", testUntrustedClamp},
+      {"syndrome_first_pass", testSyndromeFirstPass},
       {"trust_miscorrection", testTrustMiscorrection},
       {"random", testRandom},
       {"random_valley", testRandomValley},
@@ -2911,6 +3184,10 @@ const std::vector<TestEntry>& topTests() {
       {"valley_start_timeout", testValleyStartTimeout},
       {"latency", testLatencyShort},
       {"latency_quiet", testLatencyQuiet},
+      {"latency_behind_first", testLatencyBehindFirst},
+      {"latency_behind_first_low", testLatencyBehindFirstLow},
+      {"latency_behind_host", testLatencyBehindHost},
+      {"latency_behind_host_low", testLatencyBehindHostLow},
       {"throughput", testThroughput},
       {"latency_full", testLatencyFull},
       {"warm_cache", testWarmCache},
