@@ -130,7 +130,8 @@ void TopEnv::injectSoftReport(const DecodeReport& report) {
 // Whether the job's slots may have been released by now
 bool TopEnv::releaseOpen(const JobModel& job, const SoftTail& tail) const {
   const bool timer = tail.data_out_deadline >= 0 && wrap16(usec_raw_ - uint64_t(tail.data_out_deadline) - 2) >= 0;
-  return job.abort_seen || job.op_fault || job.die_fault || usec_ > job.deadline_usec || timer;
+  return job.abort_seen || job.op_fault || job.die_fault || usec_ > job.deadline_usec || timer ||
+         tail.stop != SoftStop::kNone || tail.taint_pending;
 }
 
 // A write is logged at its APB access and acts a cycle later, so the value that a write
@@ -233,14 +234,180 @@ void TopEnv::writeDecoded(const QlcAddress& address, uint64_t buffer) {
   axi.write(buffer, bytes.data(), bytes.size());
 }
 
-bool TopEnv::forcedFault(unsigned index, unsigned type, unsigned& fault) {
+bool TopEnv::forcedFault(unsigned index, unsigned type, unsigned& fault, bool* send_data, unsigned* status_delay) {
   for (ForcedFault& f : forced_faults) {
     if (f.count == 0 || f.die != index || f.type != type) continue;
     --f.count;
     fault = f.fault;
+    if (send_data) *send_data = f.send_data;
+    if (status_delay) *status_delay = f.status_delay;
     return true;
   }
   return false;
+}
+
+// SOFT DIE STEPS, STOPS AND REPEATS
+// The tail opens at the first op of the soft step on m_op, a SET_OFFSETS or a SENSE, and
+// that op fixes the end of the span in which the grant took SOFT_CFG.senses.
+SoftTail& TopEnv::beginSoftTail(unsigned ctx, JobModel& j, unsigned index) {
+  const Ladder* ended = endedLadder(j);
+  SoftTail& t = soft[ctx];
+  t = SoftTail();
+  t.generation = j.generation;
+  t.bank = j.bank;
+  t.started = true;
+  t.failing = ended ? ended->failing : j.request.mask;
+  t.offsets = last_read_.count(ctx) ? last_read_[ctx] : dies_[index].offsets[j.request.plane & 3];
+  t.nonce = nonce_++;
+  t.window_start = j.ladder_end_cycle ? j.ladder_end_cycle : j.accept_cycle;
+  t.window_end = cycle_;
+  t.senses_allowed = sensesInForce(t.window_start, t.window_end);
+  t.senses_granted = bitCount(t.senses_allowed) == 1 ? lowestBit(t.senses_allowed) : 0;
+  t.drain_span_max = model.drainSpan(usec_);
+  t.die_steps = 1;
+  ++extra_count[kCntSoft];
+  return t;
+}
+
+void TopEnv::onSoftOp(const OpDescriptor& op, JobModel& j) {
+  const OpHeader& h = op.header;
+  const bool soft_type = h.type == kOpSetOffsets || h.type == kOpSense || (h.type == kOpDataOut && op.soft);
+  if (!soft_type || !endedLadder(j)) return;
+  auto it = soft.find(h.ctx);
+  if (it == soft.end() || !it->second.started || it->second.generation != j.generation) {
+    // while a lookup outcome is open, another ladder may still send hard SET_OFFSETS
+    for (const Ladder& ladder : j.ladders) {
+      if (!ladder.terminal && h.type == kOpSetOffsets) return;
+    }
+    beginSoftTail(h.ctx, j, h.die);
+    it = soft.find(h.ctx);
+  } else if (it->second.repeat_due) {
+    // the step discarded by a die-invalidate runs again under new slots
+    SoftTail& t = it->second;
+    const std::string who = "tag " + std::to_string(h.ctx) + " ";
+    if (h.type != kOpSetOffsets) {
+      error(who + "repeats its soft step with op type " + std::to_string(h.type) +
+            " first, expected a SET_OFFSETS because every level of the die is unknown");
+    }
+    checkDrained(h.ctx, t, "repeated its soft step");
+    checkSoftQuiet(h.ctx, j.generation, "repeated its soft step");
+    for (int slot : t.slot) {
+      if (slot >= 0 && slot_owner_[size_t(slot)] == int(h.ctx)) slot_owner_[size_t(slot)] = -1;
+    }
+    t.senses = 0;
+    t.step = -1;
+    t.packets.fill(0);
+    t.taken.fill(0);
+    t.indices.fill(0);
+    t.data_outs.fill(0);
+    t.data_out_indices.fill(0);
+    for (auto& b : t.bins) b.clear();
+    t.slot.fill(-1);
+    t.slot_gen.fill(-1);
+    t.read_out = 0;
+    t.soft_pass = 0;
+    t.soft_reported = 0;
+    t.soft_untrusted = false;
+    t.bad_length = 0;
+    t.data_out_deadline = -1;
+    t.nonce = nonce_++;
+    t.window_start = t.stop_cycle;
+    t.window_end = cycle_;
+    t.senses_allowed = sensesInForce(t.window_start, t.window_end);
+    t.senses_granted = bitCount(t.senses_allowed) == 1 ? lowestBit(t.senses_allowed) : 0;
+    t.drain_span_max = std::max(t.drain_span_max, model.drainSpan(usec_));
+    t.stop = SoftStop::kNone;
+    t.stop_drains = false;
+    t.repeat_due = false;
+    t.data_out_sent = false;
+    t.timeout_cycle = 0;
+    t.repeat_cycle = cycle_;
+    ++t.die_steps;
+    ++t.repeats;
+    if (options.verbose) {
+      std::printf("  tag %u repeats its soft step at %llu\n", h.ctx, static_cast<unsigned long long>(cycle_));
+    }
+  }
+  if (h.type == kOpDataOut) it->second.data_out_sent = true;
+}
+
+// READOUT is raised once the last slot of the job has all its senses, bad packets included
+bool TopEnv::readoutReached(const SoftTail& t) const {
+  const unsigned senses = stepSenses(t);
+  if (senses == 0 || t.failing == 0) return false;
+  for (unsigned cw = 0; cw < 4; ++cw) {
+    if (((t.failing >> cw) & 1) && t.taken[cw] < senses) return false;
+  }
+  return true;
+}
+
+// A matching status of an op of the job. A failure ends the soft die step, and so does the
+// status of the op that a die-invalidate met.
+void TopEnv::onSoftStatus(unsigned ctx, bool ok) {
+  auto it = soft.find(ctx);
+  const JobModel* j = model.job(ctx);
+  if (it == soft.end() || !j || !it->second.started || it->second.generation != j->generation) return;
+  SoftTail& t = it->second;
+  if (t.stop != SoftStop::kNone) return;
+  if (!ok) {
+    stopSoftStep(ctx, t, SoftStop::kError, usec_);
+  } else if (t.taint_pending) {
+    stopSoftStep(ctx, t, SoftStop::kTaint, usec_);
+  }
+}
+
+// Before READOUT the slots are released at once, and a drain follows where a DATA_OUT went
+// out. After READOUT the step ends as any soft step does.
+void TopEnv::stopSoftStep(unsigned ctx, SoftTail& t, SoftStop why, uint64_t usec) {
+  const bool readout = readoutReached(t);
+  t.stop = why;
+  t.stop_cycle = cycle_;
+  t.stop_usec = usec;
+  t.stop_span = model.drainSpan(usec);
+  t.stop_drains = t.data_out_sent && !readout;
+  t.taint_pending = false;
+  t.timeout_cycle = 0;
+  if (!readout) {
+    for (int slot : t.slot) {
+      if (slot >= 0 && slot_owner_[size_t(slot)] == int(ctx)) slot_owner_[size_t(slot)] = -1;
+    }
+  }
+  if (why == SoftStop::kTaint) {
+    t.repeat_due = true;
+    t.discarded_step = t.step;
+  }
+  if (options.verbose) {
+    static const char* const kNames[] = {"none", "an op error", "an op timeout", "a die-invalidate"};
+    std::printf("  tag %u soft die step ends on %s at %llu us%s%s\n", ctx, kNames[unsigned(why)],
+                static_cast<unsigned long long>(usec), readout ? ", after READOUT" : "",
+                t.stop_drains ? ", drain follows" : "");
+  }
+}
+
+// An op that will time out ends the step when the block's timer fires
+void TopEnv::tickSoft() {
+  for (auto& entry : soft) {
+    SoftTail& t = entry.second;
+    if (t.timeout_cycle != 0 && cycle_ >= t.timeout_cycle && t.stop == SoftStop::kNone) {
+      stopSoftStep(entry.first, t, SoftStop::kTimeout, t.timeout_usec);
+    }
+  }
+}
+
+// The drain is armed at the release plus the span plus 2 us and expires 2 us later
+uint64_t TopEnv::drainEnd(const SoftTail& t) const {
+  if (t.stop == SoftStop::kNone || !t.stop_drains) return 0;
+  return t.stop_usec + t.stop_span + 4;
+}
+
+void TopEnv::checkDrained(unsigned ctx, const SoftTail& t, const std::string& what) {
+  const uint64_t end = drainEnd(t);
+  // one microsecond for the edge between the harness's count and the block's
+  if (end != 0 && usec_ + 1 < end) {
+    error("tag " + std::to_string(ctx) + " " + what + " at " + std::to_string(usec_) +
+          " us, before the drain that its soft step owes ends at " + std::to_string(end) + " us (stop at " +
+          std::to_string(t.stop_usec) + " us, drain span " + std::to_string(t.stop_span) + " us)");
+  }
 }
 
 // SOFT DIE STEP
@@ -250,40 +417,18 @@ void TopEnv::onSense(unsigned index, const OpDescriptor& op, JobModel* j) {
     error("SENSE for context " + std::to_string(h.ctx) + " that is not live");
     return;
   }
-  SoftTail& t = soft[h.ctx];
-  if (!t.started || t.generation != j->generation) {
-    const Ladder* ended = endedLadder(*j);
-    if (!ended) {
+  auto found = soft.find(h.ctx);
+  if (found == soft.end() || !found->second.started || found->second.generation != j->generation) {
+    if (!endedLadder(*j)) {
       error("tag " + std::to_string(h.ctx) + ": SENSE before its hard ladder ended | model " +
             model.expectedDataOut(h.ctx));
     }
-    t = SoftTail();
-    t.generation = j->generation;
-    t.bank = j->bank;
-    t.started = true;
-    t.failing = ended ? ended->failing : j->request.mask;
-    t.offsets = last_read_.count(h.ctx) ? last_read_[h.ctx] : dies_[index].offsets[h.plane];
-    t.nonce = nonce_++;
-    t.window_start = j->ladder_end_cycle ? j->ladder_end_cycle : j->accept_cycle;
-    t.window_end = sense_issue_cycle_.count(h.ctx) ? sense_issue_cycle_[h.ctx] : cycle_;
-    t.senses_allowed = sensesInForce(t.window_start, t.window_end);
-    t.senses_granted = bitCount(t.senses_allowed) == 1 ? lowestBit(t.senses_allowed) : 0;
-    t.drain_span_max = model.drainSpan(usec_);
-    ++extra_count[kCntSoft];
-  } else if (t.senses >= (t.senses_granted ? t.senses_granted : highestBit(t.senses_allowed))) {
-    if (t.read_out) {
-      error("tag " + std::to_string(h.ctx) + ": SENSE " + std::to_string(t.senses) + " after a readout of its step");
-    } else {
-      // a repeated soft step after a die-invalidate
-      t.senses = 0;
-      t.packets.fill(0);
-      t.taken.fill(0);
-      t.indices.fill(0);
-      t.data_outs.fill(0);
-      t.data_out_indices.fill(0);
-      for (auto& b : t.bins) b.clear();
-      t.nonce = nonce_++;
-    }
+    beginSoftTail(h.ctx, *j, index);
+  }
+  SoftTail& t = soft[h.ctx];
+  if (t.senses >= (t.senses_granted ? t.senses_granted : highestBit(t.senses_allowed))) {
+    error("tag " + std::to_string(h.ctx) + ": SENSE " + std::to_string(t.senses) + " past the count of its step" +
+          (t.read_out ? ", after a readout" : ""));
   }
   // the soft step reads at the last hard READ, or at a valley estimate that matched an earlier step
   const Ladder* ended = endedLadder(*j);
@@ -341,6 +486,10 @@ void TopEnv::onSoftDataOut(unsigned index, const OpDescriptor& op, JobModel* j) 
   }
   if (int(op.step) <= j->last_step_number) error(who + "step " + std::to_string(op.step) + " does not advance");
   if (t.step >= 0 && int(op.step) != t.step && sense != 0) error(who + "step number changes within the step");
+  if (t.step < 0 && t.discarded_step >= 0 && int(op.step) <= t.discarded_step) {
+    error(who + "step " + std::to_string(op.step) + " repeats a discarded step, " + std::to_string(t.discarded_step) +
+          ", without a new step number");
+  }
   t.step = int(op.step);
   ++t.data_outs[cw];
   t.data_out_indices[cw] |= 1u << sense;
@@ -497,6 +646,11 @@ void TopEnv::onMemberOp(unsigned die_index, const OpDescriptor& op) {
         owner.xor_cycle = cycle_;
         ++extra_count[kCntXor];
         checkSoftQuiet(fit.front(), j->generation, "started XOR recovery");
+        checkDrained(fit.front(), owner, "started XOR recovery");
+        if (owner.repeat_due) {
+          error("tag " + std::to_string(fit.front()) +
+                " started XOR recovery instead of repeating the soft step that a die-invalidate discarded");
+        }
       }
       owner.members.push_back({h.ctx, m.generation});
     }
@@ -640,7 +794,7 @@ void TopEnv::onSenseBeat() {
   sense_valid_ = false;
   if (p.has_status) {
     Pending status = p.status;
-    status.due = cycle_;
+    status.due = cycle_ + p.status_delay;
     status.good = true;
     status_pending_.push_back(status);
   }
@@ -746,6 +900,10 @@ void TopEnv::onLlrBeat() {
               " senses");
       }
       if (int(step) != t.step) error(who + "step " + std::to_string(step) + ", soft step " + std::to_string(t.step));
+      // the block sees the stop a few cycles after the status that the harness took
+      if (t.stop != SoftStop::kNone && t.stop_drains && cycle_ > t.stop_cycle + 32) {
+        error(who + "readout starts after its soft die step ended and released the slots");
+      }
       const uint64_t expected_buffer = (j->request.buffer + uint64_t(cw) * dutBytes()) & ((1ULL << 48) - 1);
       if (buffer != expected_buffer) error(who + "buffer " + hex(buffer) + ", expected " + hex(expected_buffer));
       const int16_t slack = wrap16(uint64_t(deadline) - t.last_sense_usec[cw] - t.last_sense_dec[cw]);
@@ -857,6 +1015,9 @@ void TopEnv::onSoftReport(const Report& r) {
                 r.report.step, unsigned(r.report.pass), r.report.corrected, r.decode_class,
                 static_cast<unsigned long long>(cycle_));
   }
+  // A result of a step that a failure, a timeout or a die-invalidate ended before READOUT, or
+  // of a step discarded for its repeat, is ignored and not stale
+  if (int(r.report.step) != t.step || t.repeat_due || (t.stop != SoftStop::kNone && t.stop_drains)) return;
   // Without every slot's senses there is no READOUT, so once the sense wait may have
   // timed out the slots may be released and the result may be dropped. It is not counted
   // as a pass, and a codeword that it passed may or may not be rebuilt by XOR recovery.
@@ -1090,6 +1251,7 @@ bool TopEnv::checkSoftCompletion(const Completion& c, JobModel* j) {
     if (slot >= 0 && slot_owner_[size_t(slot)] == int(c.tag)) slot_owner_[size_t(slot)] = -1;
   }
   if (t.refine_open) closeRefinement(t, *j, c.status);
+  checkDrained(c.tag, t, "completed");
 
   const Ladder* ended = endedLadder(*j);
   const Ladder* any = ended ? ended : (j->ladders.empty() ? nullptr : &j->ladders.front());
@@ -1184,9 +1346,14 @@ bool TopEnv::checkSoftCompletion(const Completion& c, JobModel* j) {
       why = std::string("unexpected status ") + statusName(c.status);
       break;
   }
+  if (t.repeat_due && (c.status == kOk || c.status == kUncorrectable || c.status == kBusError) && why.empty()) {
+    why = "its soft step was discarded by a die-invalidate and never repeated";
+  }
   if (any && why.empty()) {
-    if (c.reads != any->reads + 1) {
-      why = "read count " + std::to_string(c.reads) + ", expected " + std::to_string(any->reads + 1);
+    // every soft die step that sent an op counts, a repeat after a die-invalidate included
+    if (c.reads != any->reads + t.die_steps) {
+      why = "read count " + std::to_string(c.reads) + ", expected " + std::to_string(any->reads + t.die_steps) +
+            " with " + std::to_string(t.die_steps) + " soft die step" + (t.die_steps == 1 ? "" : "s");
     } else if (c.hit != any->hit) {
       why = "hit bit differs";
     } else if (c.table_step != any->table_step) {
@@ -1229,6 +1396,9 @@ bool TopEnv::checkSoftCompletion(const Completion& c, JobModel* j) {
     hard.reads = any->reads;
     hard.hit = any->hit;
     hard.clamp = any->clamp;
+    // An op of the soft step that has not yet timed out is no fault of the hard ladder. The
+    // model retires the job here, so the flag need not be put back.
+    if (t.timeout_cycle != 0 && hard.status == kUncorrectable) j->op_fault = false;
     const std::string w = model.onCompletion(hard, cycle_, usec_);
     if (!w.empty()) error("completion mismatch in the hard ladder: " + w);
   }

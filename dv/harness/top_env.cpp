@@ -390,6 +390,7 @@ void TopEnv::sample() {
             }
           }
           if (h.ctx < 256) model.onGroupStatus(h.ctx, h.type, ok, cycle_);
+          if (h.ctx < 256 && soft_built) onSoftStatus(h.ctx, ok);
           if (opst_current_.beat.get(27, 2) == 1) ++model.count[kCntOpError];
         } else {
           ++model.count[kCntStaleStatus];
@@ -601,6 +602,7 @@ void TopEnv::acceptOp(OpDescriptor& op) {
       }
       const std::string why = model.onGroupOp(h.ctx, h.type, op_first_beat_cycle_);
       if (!why.empty()) error(why);
+      if (soft_built && j->generation == int(h.gen)) onSoftOp(op, *j);
     }
   }
   if (h.type == kOpDataOut) {
@@ -788,7 +790,9 @@ void TopEnv::startOp(unsigned index) {
     }
   }
   unsigned forced = 0;
-  if (forcedFault(index, h.type, forced)) die.fault = forced;
+  die.fault_data = false;
+  die.status_delay = 0;
+  if (forcedFault(index, h.type, forced, &die.fault_data, &die.status_delay)) die.fault = forced;
   if (die.fault == kFaultStall) latency += pick(1, 4096);
   die.finish = cycle_ + latency;
   const bool faulted = die.fault != kFaultNone && die.fault != kFaultStall;
@@ -804,6 +808,12 @@ void TopEnv::startOp(unsigned index) {
       j->op_fault = true;
       model.onGroupTimeout(h.ctx, cycle_);
       markDieFault(index, 0);
+      // an op of a soft step ends the step when the block times it out
+      auto tail = soft.find(h.ctx);
+      if (tail != soft.end() && tail->second.started && tail->second.generation == j->generation) {
+        tail->second.timeout_cycle = die.issue_cycle + usecCycles(model.config.op_timeout);
+        tail->second.timeout_usec = usec_ - (cycle_ - die.issue_cycle) / model.config.usec_div + model.config.op_timeout;
+      }
     }
   } else if (faulted && die.fault != kFaultError) {
     markDieFault(index, 0);
@@ -1033,7 +1043,7 @@ void TopEnv::finishOp(unsigned index) {
   status.die = op.header.die;
   status.result = die.fault == kFaultError ? 1 : 0;
   die.token = token_++;
-  if (die.fault != kFaultNone && die.fault != kFaultStall) die_packet_.erase(index);
+  if (die.fault != kFaultNone && die.fault != kFaultStall && !die.fault_data) die_packet_.erase(index);
   const uint64_t timeout = usecCycles(model.config.op_timeout);
   const uint64_t late_due = die.issue_cycle + timeout + 256 + (rng() % (timeout * 8 / 10 + 1));
   auto push = [&](uint64_t due, bool corrupt) {
@@ -1047,6 +1057,10 @@ void TopEnv::finishOp(unsigned index) {
   switch (die.fault) {
     case kFaultTimeout:
       ++timeouts_injected;
+      if (die_packet_.count(index)) {
+        sense_queue_.push_back(die_packet_[index]);
+        die_packet_.erase(index);
+      }
       // the channel gives the op up later, and firmware then releases the die
       die.finish = die.issue_cycle + 2 * timeout + 512;
       die.fault = kFaultDiscard;
@@ -1065,7 +1079,18 @@ void TopEnv::finishOp(unsigned index) {
       break;
     case kFaultError:
       ++errors_injected;
-      push(cycle_, false);
+      if (die_packet_.count(index)) {
+        // the failure follows the op's sense data
+        SensePacket& packet = die_packet_[index];
+        packet.status.beat = status.encode(false);
+        packet.status.token = die.token;
+        packet.has_status = true;
+        packet.status_delay = die.status_delay;
+        sense_queue_.push_back(packet);
+        die_packet_.erase(index);
+      } else {
+        push(cycle_, false);
+      }
       break;
     default:
       if (die_packet_.count(index) && die_packet_[index].offer_cycle > cycle_) {
@@ -1185,6 +1210,7 @@ void TopEnv::startDecodes(unsigned index, const OpDescriptor& op) {
 // MODEL ADVANCE
 void TopEnv::advanceModels() {
   model.tick(cycle_, usec_);
+  if (!soft.empty()) tickSoft();
   reportGroupErrors();
   for (unsigned i = 0; i < dies_.size(); ++i) {
     Die& die = dies_[i];
@@ -1876,7 +1902,17 @@ void TopEnv::dieInvalidated(unsigned die) {
   for (const auto& member : tainted) model.onTaint(member.first, member.second);
   if (!tainted.empty()) return;
   const unsigned ctx = d.issue_header.ctx;
-  if (d.outstanding && ctx < 256 && model.live(ctx) && !model.groupOf(ctx)) model.onTaint(ctx, true);
+  if (d.outstanding && ctx < 256 && model.live(ctx) && !model.groupOf(ctx)) {
+    model.onTaint(ctx, true);
+    // a soft step ends at the status of the op that the invalidate met, and runs again
+    auto tail = soft.find(ctx);
+    const JobModel* j = model.job(ctx);
+    if (tail != soft.end() && tail->second.started && tail->second.generation == j->generation &&
+        int(d.issue_header.gen) == j->generation && tail->second.stop == SoftStop::kNone) {
+      tail->second.taint_pending = true;
+      tail->second.taint_cycle = cycle_;
+    }
+  }
 }
 
 // Groups still held count as well, once their group step has sent its first op

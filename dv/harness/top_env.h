@@ -66,7 +66,12 @@ struct ForcedFault {
   unsigned type = 0;
   unsigned fault = 0;  // 2 timeout, 5 error
   unsigned count = 1;
+  bool send_data = false;     // the channel still sends the op's sense data
+  unsigned status_delay = 0;  // cycles from that data to a failure status
 };
+
+// How a soft die step ended before its last status came back OK
+enum class SoftStop : unsigned { kNone, kError, kTimeout, kTaint };
 
 // What the harness saw of one job after its hard ladder ended
 struct SoftTail {
@@ -112,6 +117,22 @@ struct SoftTail {
   // XOR recovery
   std::vector<std::pair<unsigned, int>> members;  // member contexts and generations seen for this job
   uint64_t xor_cycle = 0;         // first member op
+  // die steps, stops and repeats
+  unsigned die_steps = 0;         // soft die steps with an op on m_op, repeats included
+  unsigned repeats = 0;
+  bool data_out_sent = false;     // a soft DATA_OUT of the current die step went out
+  bool taint_pending = false;     // a die-invalidate met an op of the step, whose status ends it
+  uint64_t taint_cycle = 0;
+  uint64_t timeout_cycle = 0;     // an op of the step times out from this cycle, 0 when none
+  uint64_t timeout_usec = 0;
+  SoftStop stop = SoftStop::kNone;
+  bool stop_drains = false;       // a DATA_OUT had gone out and READOUT had not come
+  uint64_t stop_cycle = 0;
+  uint64_t stop_usec = 0;
+  unsigned stop_span = 0;         // drain span at the stop
+  bool repeat_due = false;        // discarded by a die-invalidate, so the step runs again
+  int discarded_step = -1;        // step number of the last discarded step
+  uint64_t repeat_cycle = 0;      // first op of the last repeat
 };
 
 // How the channel answers one soft DATA_OUT: the sense index it puts in TUSER, whether the
@@ -335,6 +356,9 @@ class TopEnv {
   size_t pendingSense() const { return sense_later_.size() + sense_queue_.size() + (sense_valid_ ? 1 : 0); }
   void checkSoftCounters();
   bool checkUnsentSoftStep(const Completion& c, const JobModel& j);
+  // Earliest usec_count at which a soft step that ended on a failure, a timeout or a
+  // die-invalidate may move on, 0 when no drain holds it
+  uint64_t drainEnd(const SoftTail& tail) const;
   void checkMemberLookups();
 
  private:
@@ -370,6 +394,8 @@ class TopEnv {
     OpDescriptor current;
     uint64_t finish = 0;
     unsigned fault = 0;
+    bool fault_data = false;      // a forced failure that still sends the op's sense data
+    unsigned status_delay = 0;
     uint64_t token = 0;
     // the block's knowledge of the die's levels, as the ports show it
     std::array<unsigned, kPlanes> known_mask{};
@@ -446,6 +472,7 @@ class TopEnv {
     std::vector<uint64_t> bits;
     bool has_status = false;
     Pending status;
+    unsigned status_delay = 0;   // cycles from the last beat to the status
     unsigned sent = 0;
     uint64_t offer_cycle = 0;
     bool first_held = false;     // the job held the slot at the first beat
@@ -475,7 +502,15 @@ class TopEnv {
   void judgeSoftCount(const Completion& c, const JobModel& job);
   void driveSoft();
   void sampleSoft();
-  bool forcedFault(unsigned die_index, unsigned type, unsigned& fault);
+  bool forcedFault(unsigned die_index, unsigned type, unsigned& fault, bool* send_data = nullptr,
+                   unsigned* status_delay = nullptr);
+  SoftTail& beginSoftTail(unsigned ctx, JobModel& job, unsigned die_index);
+  void onSoftOp(const OpDescriptor& op, JobModel& job);
+  void onSoftStatus(unsigned ctx, bool ok);
+  void stopSoftStep(unsigned ctx, SoftTail& tail, SoftStop why, uint64_t usec);
+  void tickSoft();
+  bool readoutReached(const SoftTail& tail) const;
+  void checkDrained(unsigned ctx, const SoftTail& tail, const std::string& what);
   unsigned dutBytes() const { return options.dut_codeword_bits / 8; }
   QlcAddress jobAddress(const JobModel& job, unsigned codeword) const;
   void writeDecoded(const QlcAddress& address, uint64_t buffer);
