@@ -53,6 +53,8 @@ TOP_TESTS += temp_invalidate:1 temp_xor_members:1
 TOP_LEAN_TESTS += temp_invalidate:2
 TOP_TESTS += soft_stale_wrong_length:1 soft_stale_wrong_length:2 soft_stale_wrong_length:5
 TOP_TESTS += soft_senses_write:1 soft_senses_write:2 soft_senses_write:3
+TOP_TESTS += soft_invalidate:1 soft_invalidate:2 soft_error_drain:1 soft_error_drain:2 \
+	soft_read_count_lost_status:1 soft_read_count_lost_status:2
 TOP_TESTS += faults_plan:1011
 TOP_LEAN_TESTS += random_valley:1026
 TOP_LEAN_TESTS += known:warm_cache_profile_short:1
