@@ -1176,10 +1176,12 @@ The harness codeword (4,608 bits in the fast tests) is shorter than the block's,
   step. The DATA_OUT's status follows the packet's last beat. The model idles ``s_sense``
   at random between beats, and on request sends a copy of a packet with an old slot
   generation or a packet that ends early or late. On request it also returns the status
-  first and sends the packet at a chosen later cycle.
+  first and sends the packet at a chosen later cycle, or sends the packet and then a
+  failure status a chosen number of cycles later, or no status at all.
 * A packet is taken while its slot is held and still waits for senses. The slots of a job
-  are held at least until it is aborted, passes its deadline, has an op time out or
-  reaches the decode deadline of its last soft DATA_OUT plus 2 µs, and at most until its
+  are held at least until it is aborted, passes its deadline, has an op fail or time out,
+  has the status of an op that a die-invalidate met, or reaches the decode deadline of its
+  last soft DATA_OUT plus 2 µs, and at most until its
   completion. A packet with a beat in that window may be taken or dropped, so
   ``STALE_SENSE`` is checked against a range. The harness takes such a packet, so that a
   readout it completes is checked in full.
@@ -1192,7 +1194,8 @@ The harness codeword (4,608 bits in the fast tests) is shorter than the block's,
   codeword's data to the buffer model when it passes, and reports on ``s_sdec`` before the
   deadline of the packet, never after it. On request it writes and reports in the last 8
   cycles of the deadline's own microsecond, the latest that the deadline rule allows. No
-  job may complete or start XOR recovery while a decode of it can still report.
+  job may complete, start XOR recovery or repeat its soft step while a decode of it can
+  still report or while LLRs of it on ``m_llr`` can still be decoded in time.
 * The grant of slots is not seen at the ports, so the harness takes a job's sense count
   from its SENSEs. The count must be a clamped value of ``SOFT_CFG.senses`` in force at
   some cycle from the end of the job's hard ladder, as the ports show it, to its first
@@ -1204,14 +1207,28 @@ The harness codeword (4,608 bits in the fast tests) is shorter than the block's,
   are errors.
 * The reference model keeps the drain span as the writes of ``DEC_DEADLINE`` set it. The
   completion bound of a job uses the ``DEC_DEADLINE`` of its last DATA_OUT, and a job
-  that reached its soft step adds the largest drain span seen since its first SENSE and
-  3 µs.
-* A job counts in ``SOFT`` at its first SENSE, or, when it is stopped without one, if the
+  that reached its soft step adds the largest drain span seen since the first op of that
+  step and 3 µs.
+* A soft die step ends early at a failure status, when the block's timer of an op that
+  will not answer fires (taken as ``OP_TIMEOUT`` µs after the op), or at the status of the
+  op that a die-invalidate met. Before READOUT (the last slot of the job with all its
+  senses) its slots are released, and where a soft DATA_OUT of the step went out, the job
+  may not complete, start XOR recovery or repeat before the stop's microsecond plus the
+  drain span then in force plus 4 µs, allowing 1 µs. Soft results of such a step, and of a
+  step that a die-invalidate discarded, are ignored and are not stale. After a
+  die-invalidate the next op of the job must be the repeat's SET_OFFSETS, the repeat must
+  carry new slot generations and a step number above the discarded one, and the job may
+  not end OK, UNCORRECTABLE or BUS_ERROR, or start XOR recovery, without it.
+* The read count of a job that reached its soft step is that of its hard ladder plus one
+  for each soft die step that sent an op, the repeats included. A soft step whose last
+  status has not yet timed out when its decodes end is no op fault of the hard ladder.
+* A job counts in ``SOFT`` at the first op of its soft step, and not again when the step
+  repeats, or, when it is stopped without such an op, if the
   stop came after the step that ended its hard ladder. A stop while that step still ran
   leaves it out. The block sees the step end up to 2 µs and a sweep after the harness
   does, and a stop in that window, or a job still waiting for slots, is allowed either
   way.
-* A job whose soft step has been dispatched but has sent no SENSE can still be stopped by
+* A job whose soft step has been dispatched but has sent no op can still be stopped by
   an op timeout on its die, an abort or its deadline. Its completion may then give
   method 4 with the read count and table step of its hard ladder, because a dispatched
   step may count as run, as for a hard step whose READ never issued. The rest of the
