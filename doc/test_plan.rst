@@ -1352,6 +1352,28 @@ test                               checks
                                    count in its DATA_OUTs, takes that many packets and is read
                                    out. No packet is lost, stale or bad, and every job completes
                                    once, OK with method 4 where its soft decodes pass
+``soft_invalidate``                DIE_CMD invalidate meets a two-sense soft step of codewords 0
+                                   and 1 at its first SENSE, the DATA_OUT of codeword 0 at sense
+                                   0, its second SENSE, or the DATA_OUT of codeword 0 at sense 1
+                                   while slot 0 is read out and decoded slowly. The step repeats
+                                   at the same offsets under a new step number, starting with a
+                                   SET_OFFSETS, from the drain span plus 4 µs after the stop to
+                                   two sweeps and 4 µs later where a DATA_OUT went out, and within
+                                   4 µs where none did. Each job completes OK with method 4,
+                                   ``SOFT`` counts it once and ``STALE_DECODE`` stays 0. Odd seeds
+                                   give the dies stripe groups, and no XOR recovery starts
+``soft_error_drain``               codewords 0 and 2 fail with one sense. Slot 0 is read out and
+                                   its soft decode answers 1,500 cycles later, while the
+                                   DATA_OUT of codeword 0 ends by a failure status about 800
+                                   cycles after it, by a 30 µs ``OP_TIMEOUT``, or by DIE_CMD
+                                   invalidate. The job completes OP_ERROR or OP_TIMEOUT with
+                                   method 4, or repeats and completes OK, only in the drain
+                                   window of ``soft_invalidate``. A failure of the SENSE
+                                   completes OP_ERROR within 4 µs. ``STALE_DECODE`` stays 0
+``soft_read_count_lost_status``    the channel sends the sense packet of the only soft DATA_OUT
+                                   and never its status (``OP_TIMEOUT`` 600 µs), and the soft
+                                   decode fails. The job completes UNCORRECTABLE with method 5
+                                   and the soft die step in its read count
 ================================== ===========================================================
 
 XOR recovery
