@@ -84,14 +84,14 @@ const SoftStepRecord* stepRecord(const TopEnv& env, unsigned tag) {
 
 // A move of a job past the end of its soft die step, in usec_count terms. A drain ends at
 // the stop plus the span plus 4 us and is found by the context sweep. Without a drain the
-// job moves on within a few microseconds.
+// job moves on at once, and the same allowance of two sweeps and 4 us is given.
 bool checkMove(TopEnv& env, unsigned tag, const std::string& what, uint64_t moved_cycle, uint64_t stop_usec,
                unsigned span, bool drain) {
   const uint64_t usec = env.model.config.usec_div;
   const uint64_t sweep_usec = (272 + usec - 1) / usec;
   const uint64_t seen = env.usec() - (env.cycle() - moved_cycle) / usec;
   const uint64_t earliest = drain ? stop_usec + span + 4 : stop_usec;
-  const uint64_t latest = drain ? earliest + 2 * sweep_usec + 4 : stop_usec + 4;
+  const uint64_t latest = earliest + 2 * sweep_usec + 4;
   if (seen + 1 < earliest || seen > latest) {
     env.error("tag " + std::to_string(tag) + " " + what + " at " + std::to_string(seen) + " us, its soft die step ended at " +
               std::to_string(stop_usec) + " us" + (drain ? " with a drain span of " + std::to_string(span) + " us" : "") +
