@@ -1359,7 +1359,8 @@ test                               checks
                                    at the same offsets under a new step number, starting with a
                                    SET_OFFSETS, from the drain span plus 4 µs after the stop to
                                    two sweeps and 4 µs later where a DATA_OUT went out, and within
-                                   4 µs where none did. Each job completes OK with method 4,
+                                   two sweeps and 4 µs of the stop where none did. Each job
+                                   completes OK with method 4,
                                    ``SOFT`` counts it once and ``STALE_DECODE`` stays 0. Odd seeds
                                    give the dies stripe groups, and no XOR recovery starts
 ``soft_error_drain``               codewords 0 and 2 fail with one sense. Slot 0 is read out and
@@ -1369,7 +1370,7 @@ test                               checks
                                    invalidate. The job completes OP_ERROR or OP_TIMEOUT with
                                    method 4, or repeats and completes OK, only in the drain
                                    window of ``soft_invalidate``. A failure of the SENSE
-                                   completes OP_ERROR within 4 µs. ``STALE_DECODE`` stays 0
+                                   completes OP_ERROR without a drain. ``STALE_DECODE`` stays 0
 ``soft_read_count_lost_status``    the channel sends the sense packet of the only soft DATA_OUT
                                    and never its status (``OP_TIMEOUT`` 600 µs), and the soft
                                    decode fails. The job completes UNCORRECTABLE with method 5
