@@ -163,6 +163,10 @@ TestResult testSoftInvalidate(uint64_t seed) {
 
     const bool ok = expectCompletion(env, tag, kOk, kMethodSoft);
     const SoftStepRecord* record = stepRecord(env, tag);
+    if (const Completion* c = lastCompletion(env, tag)) {
+      note += std::string(phase ? ", " : "") + names[phase] + " " + statusName(c->status) + " method " +
+              std::to_string(c->method) + " reads " + std::to_string(c->reads);
+    }
     if (!outstanding || !record || record->tail.repeats == 0) {
       env.error("tag " + std::to_string(tag) + ": invalidate at the " + names[phase] +
                 (outstanding ? "" : " found the op no longer outstanding") +
@@ -175,7 +179,6 @@ TestResult testSoftInvalidate(uint64_t seed) {
                         phase != kTaintFirstSense)) {
       ++moved;
     }
-    note += std::string(phase ? ", " : "") + names[phase] + " reads " + std::to_string(record->completion.reads);
   }
 
   // one soft read per job, no XOR recovery, and no result of a discarded step is stale
@@ -267,6 +270,10 @@ TestResult testSoftErrorDrain(uint64_t seed) {
 
     const bool done = expectCompletion(env, tag, expected[c], kMethodSoft);
     const SoftStepRecord* record = stepRecord(env, tag);
+    if (const Completion* completion = lastCompletion(env, tag)) {
+      note += std::string(c ? ", " : "") + names[c] + " " + statusName(completion->status) + " method " +
+              std::to_string(completion->method) + " reads " + std::to_string(completion->reads);
+    }
     if (!record) {
       env.error("tag " + std::to_string(tag) + " completed without a soft step");
       continue;
@@ -288,8 +295,6 @@ TestResult testSoftErrorDrain(uint64_t seed) {
     const uint64_t moved = c == kStopTaint ? t.repeat_cycle : record->cycle;
     const std::string what = c == kStopTaint ? "repeated its soft step" : "completed";
     if (done && checkMove(env, tag, what, moved, t.stop_usec, t.stop_span, c != kStopSense)) ++timed;
-    note += std::string(c ? ", " : "") + names[c] + " " + statusName(record->completion.status) + " reads " +
-            std::to_string(record->completion.reads);
   }
 
   const uint32_t stale_decode = counter(env, kCntStaleDecode);
