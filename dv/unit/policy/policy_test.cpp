@@ -22,6 +22,7 @@ int ctx_limit = kCtxTotal;
 bool soft_enabled = true;
 bool xor_enabled = true;
 bool random_terms = false;  // random jobs draw a temperature term and wide zone levels
+std::string case_filter;    // +case=TEXT runs only the directed cases whose name holds TEXT
 constexpr int kLevels = 15;
 constexpr int kSteps = 48;
 constexpr int kGap = 10;
@@ -1417,6 +1418,7 @@ class Bench {
                 "soft step fields " + tag);
         }
         if (x.mask & x.syn) check(false, "mask overlap " + tag);
+        if (got.syn != 0) ++syn_steps;
         if (top->step_soft) {
           env[ctx].step_senses.push_back(static_cast<int>(top->step_senses));
           env[ctx].soft_step_cycle = now;
@@ -2165,6 +2167,7 @@ class Bench {
   int passed = 0, failed = 0;
   long clamp_pulses = 0, stale_pulses = 0, untrusted_pulses = 0, soft_pulses = 0;
   long pred_clamp_pulses = 0;
+  long syn_steps = 0;  // steps with a syndrome-only codeword
   std::map<int, int> records_seen, sreq_seen, xreq_seen;
   int jobs_started = 0, jobs_done = 0, updates = 0;
   int removed_answers = 0, not_queued_answers = 0, waiting_removals = 0;
@@ -2756,6 +2759,7 @@ std::vector<Case> ladder_cases(Bench& b) {
 
 void run_cases(Bench& b, const std::vector<Case>& cases) {
   for (const Case& c : cases) {
+    if (!case_filter.empty() && c.sc.name.find(case_filter) == std::string::npos) continue;
     bool full = soft_enabled && xor_enabled;
     bool lean = !soft_enabled && !xor_enabled;
     if (c.needs_soft && !full) continue;
@@ -3392,6 +3396,7 @@ int main(int argc, char** argv) {
     if (a.rfind("+contexts=", 0) == 0) ctx_limit = std::min(kCtxTotal, std::stoi(a.substr(10)));
     if (a == "+nosoft") soft_enabled = false;
     if (a == "+noxor") xor_enabled = false;
+    if (a.rfind("+case=", 0) == 0) case_filter = a.substr(6);
   }
   Verilated::commandArgs(argc, argv);
   Bench b(seed);
@@ -3410,6 +3415,10 @@ int main(int argc, char** argv) {
   b.settle_checks("directed");
   run_cases(b, ladder_cases(b));
   b.settle_checks("ladder");
+  if (!case_filter.empty()) {
+    std::printf("steps with a syndrome-only codeword %ld\n", b.syn_steps);
+    return b.finish();
+  }
 
   // Case intents against the model, so a model fault cannot hide a design fault
   for (int s : {kOk, kUncorrectable, kErased, kProgInt, kAborted, kOpTimeout, kOpError, kDeadline}) {
@@ -3517,6 +3526,8 @@ int main(int argc, char** argv) {
   std::printf("sense wait timeouts %ld, drains %ld, races won by READOUT %d, by the timeout %d\n",
               b.model.sense_timeouts, b.model.drains, b.races_readout_first, b.races_timer_first);
   std::printf("valley records of a step with a lost decode %ld\n", b.model.records_missing);
+  std::printf("steps with a syndrome-only codeword %ld\n", b.syn_steps);
+  b.check(b.syn_steps > 0, "a step decoded a codeword syndrome-only");
   b.check(b.model.records_missing > 0, "a valley record came from a step with a lost decode");
   const long confirms = b.model.confirms_moved - confirms_before;
   std::printf("first-read passes after a corrected read %ld\n", confirms);
