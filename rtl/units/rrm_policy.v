@@ -397,7 +397,6 @@ module rrm_policy #(
   wire [RRM_HC_OFFSETS_W-1:0] start_offsets;
   wire [RRM_TEMP_TERMS_W-1:0] start_temp;
   wire [   RRM_OFFSETS_W-1:0] first_offsets_rd;
-  wire [    RRM_CW_COUNT-1:0] job_mask;
   wire                        ended_first;
   wire                        act_dispatch;
   wire                        act_sel_table;
@@ -506,7 +505,6 @@ module rrm_policy #(
       .start_offsets    (start_offsets),
       .start_temp       (start_temp),
       .first_offsets_rd (first_offsets_rd),
-      .job_mask         (job_mask),
       .ended_first      (ended_first),
       .act_dispatch     (act_dispatch),
       .act_sel_table    (act_sel_table),
@@ -568,7 +566,6 @@ module rrm_policy #(
   reg [        RRM_PT_W-1:0] s2_pt_reg;
   reg                        s2_bank_reg;
   reg [    RRM_CW_COUNT-1:0] s2_mask_reg;
-  reg [    RRM_CW_COUNT-1:0] s2_job_mask_reg;
   reg                        s2_remove_reg;
   reg                        s2_complete_reg;
   reg [        STATUS_W-1:0] s2_status_reg;
@@ -648,7 +645,6 @@ module rrm_policy #(
     s2_pt_reg            <= job_pt;
     s2_bank_reg          <= job_bank;
     s2_mask_reg          <= act_mask;
-    s2_job_mask_reg      <= job_mask;
     s2_status_reg        <= act_status;
     s2_pass_reg          <= act_pass;
     s2_method_reg        <= act_method;
@@ -776,7 +772,7 @@ module rrm_policy #(
       .s2_host(s2_host_reg),
       .s2_pt(s2_pt_reg),
       .s2_mask(s2_mask_reg),
-      .s2_job_mask(s2_job_mask_reg),
+      .s2_fixed(s2_fixed_reg),
       .s2_remove(s2_remove_reg),
       .s2_complete(s2_complete_reg),
       .s2_exp_open(s2_exp_open_reg),

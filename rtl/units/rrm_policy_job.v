@@ -81,7 +81,6 @@ module rrm_policy_job #(
     output wire [`RRM_HC_OFFSETS_W-1:0] start_offsets,
     output wire [`RRM_TEMP_TERMS_W-1:0] start_temp,
     output wire [   `RRM_OFFSETS_W-1:0] first_offsets_rd,
-    output wire [    `RRM_CW_COUNT-1:0] job_mask,
     output wire                         ended_first,
 
     // STEP DISPATCH
@@ -212,6 +211,7 @@ module rrm_policy_job #(
   localparam integer STATE_W = F_XOR_RAN + 1;
 
   // CONTEXT ARRAYS
+  wire [RRM_CW_COUNT-1:0] job_mask;
   wire                    start_valid;
   wire [   RRM_GEN_W-1:0] start_gen;
   wire                    start_hit;
@@ -406,7 +406,7 @@ module rrm_policy_job #(
     sense_wait       = soft_step && !readout;
     timer_match      = sense_wait ? (ev_step_before == step_num) : (ev_step == step_num);
     first_step       = (stage == STAGE_FIRST);
-    step_set         = soft_step ? (job_mask & ~passed) : job_mask;
+    step_set         = soft_step ? (job_mask & ~passed) : (job_mask & fixed);
     in_fixed         = 1'b0;
     die_event        = 1'b0;
     decode_event     = 1'b0;
@@ -498,9 +498,8 @@ module rrm_policy_job #(
         received[ev_cw] = 1'b1;
         decode_event    = 1'b1;
         // The metric covers the fixed set, the codewords that failed the
-        // first read. Codewords that passed there are still decoded
-        // syndrome-only but stay out of the sums.
-        in_fixed = first_step ? (ev_class != RRM_CLASS_PASS) : fixed[ev_cw];
+        // first read. A later step decodes no other codeword.
+        in_fixed = !first_step || (ev_class != RRM_CLASS_PASS);
         if (in_fixed) begin
           metric    = metric + {{(RRM_METRIC_W - RRM_SYND_W) {1'b0}}, ev_synd};
           disparity = disparity + {{(DISP_W - RRM_ONES_W) {1'b0}}, ev_ones} - DISP_HALF;

@@ -28,7 +28,7 @@ module rrm_policy_output #(
     input wire                        s2_host,
     input wire [       `RRM_PT_W-1:0] s2_pt,
     input wire [   `RRM_CW_COUNT-1:0] s2_mask,
-    input wire [   `RRM_CW_COUNT-1:0] s2_job_mask,
+    input wire [   `RRM_CW_COUNT-1:0] s2_fixed,
     input wire                        s2_remove,
     input wire                        s2_complete,
     input wire                        s2_exp_open,
@@ -117,11 +117,13 @@ module rrm_policy_output #(
 
   // STAGE 2 DERIVED FIELDS
   // The syndrome-only mask and the expectation write follow from stage 2 words,
-  // which keeps them off the state read loop.
+  // which keeps them off the state read loop. Only codewords of the fixed set
+  // that have passed since are decoded syndrome-only, and a codeword that
+  // passed at the first read is left out.
   wire [RRM_CW_COUNT-1:0] s2_syn_mask;
   wire                    s2_exp;
 
-  assign s2_syn_mask = s2_soft_step ? {RRM_CW_COUNT{1'b0}} : (s2_job_mask & ~s2_mask);
+  assign s2_syn_mask = s2_soft_step ? {RRM_CW_COUNT{1'b0}} : (s2_fixed & ~s2_mask);
   assign s2_exp = s2_dispatch || s2_complete;
 
   // STAGE 3: OUTPUTS

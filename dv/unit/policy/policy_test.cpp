@@ -463,7 +463,11 @@ class Model {
  private:
   static bool live(const ModelJob& j, int gen) { return j.allocated && j.gen == gen && !j.done; }
   static int stop_status(const ModelJob& j) { return j.stop == kStopAbort ? kAborted : kDeadline; }
-  static int step_set(const ModelJob& j) { return j.stage == kSoft ? j.mask & ~j.passed : j.mask; }
+  // A hard step decodes the fixed set, the codewords that failed the first
+  // read, and leaves out those that passed there.
+  static int step_set(const ModelJob& j) {
+    return j.stage == kSoft ? j.mask & ~j.passed : j.mask & j.fixed;
+  }
   // No step follows a soft step, so the next step number is free to mark its sense wait.
   static int sense_tag(const ModelJob& j) { return (j.step + 1) & 0x3F; }
 
@@ -679,8 +683,8 @@ class Model {
     j.readout = false;
     exps[ctx].push_back({j.gen, j.step, true});
     bool soft = stage == kSoft;
-    ExpStep s{j.gen, j.step, j.die, j.host, j.pt, j.mask & ~j.passed, soft ? 0 : j.mask & j.passed,
-              o};
+    ExpStep s{j.gen, j.step, j.die, j.host, j.pt, j.mask & ~j.passed,
+              soft ? 0 : j.mask & j.passed & j.fixed, o};
     if (soft) {
       s.soft = 1;
       s.senses = senses;
@@ -2403,6 +2407,42 @@ std::vector<Case> directed_cases(Bench& b) {
     s.die_fault[0] = kTimeout;
     s.fault_no_ops.insert(0);
     cases.push_back({s, kOpTimeout, kFirst, false, 0});
+  }
+  {
+    // Codeword 1 passes at the first read and is not decoded again.
+    Scenario s = base("first_pass_left_out", 2, 1);
+    s.mask = 0x3;
+    s.target = b.table_offsets(1, 2, 1);
+    s.tolerance[0] = 0;
+    s.tolerance[1] = 10000;
+    cases.push_back({s, kOk, kTable, true, 2});
+  }
+  {
+    // Codeword 1 fails the first read and passes at table step 1, so it is
+    // decoded syndrome-only until codeword 0 passes at a later table step.
+    // The target is the first later step that leaves codeword 1 closer at
+    // table step 1 than at the first read.
+    Scenario s = base("passed_since_syndrome_only", 3, 0);
+    s.mask = 0x3;
+    auto distance = [&](const Offsets& o, const Offsets& t) {
+      int d = 0;
+      for (int l = 3; l < kLevels; l += 4) d += std::abs(o[l] - t[l]);
+      return d;
+    };
+    const Offsets step1 = b.table_offsets(0, 3, 1);
+    int last = std::min(b.tables.length[0][3], b.model.budget);
+    int pick = last;
+    for (int k = 3; k <= last; ++k) {
+      const Offsets t = b.table_offsets(0, 3, k);
+      if (distance(step1, t) < distance(zero_offsets(), t)) {
+        pick = k;
+        break;
+      }
+    }
+    s.target = b.table_offsets(0, 3, pick);
+    s.tolerance[0] = 0;
+    s.tolerance[1] = distance(step1, s.target);
+    cases.push_back({s, kOk, kTable, true, 1 + pick});
   }
   {
     Scenario s = base("partial_mask", 1, 1);
