@@ -368,6 +368,7 @@ module rrm_policy_job #(
   reg                    next_ladder;
   reg                    after_valley;
   reg                    after_soft;
+  reg                    read_sent;
   reg                    release_slots;
   reg [  RRM_STEP_W-1:0] next_tbl;
   reg [  RRM_STEP_W-1:0] table_limit;
@@ -422,6 +423,7 @@ module rrm_policy_job #(
     next_ladder      = 1'b0;
     after_valley     = 1'b0;
     after_soft       = 1'b0;
+    read_sent        = 1'b0;
     release_slots    = 1'b0;
     end_status       = RRM_ST_OK;
     end_method       = stage;
@@ -481,9 +483,7 @@ module rrm_policy_job #(
         die_done   = 1'b1;
         die_event  = 1'b1;
         no_decodes = !ev_data_out;
-        if (ev_issued && (reads != READS_MAX)) begin
-          reads = reads + 1'b1;
-        end
+        read_sent  = ev_issued;
         case (ev_result)
           RRM_STEP_OP_TIMEOUT: fail = FAIL_TIMEOUT;
           RRM_STEP_OP_ERROR:   fail = FAIL_ERROR;
@@ -592,6 +592,14 @@ module rrm_policy_job #(
     end
     if (ended && armed && !fired) begin
       act_arm = 1'b1;
+    end
+
+    // READ COUNT
+    // The timer armed by READOUT can end a soft step ahead of its die event.
+    // READOUT proves that ops went out, so the step counts here, and its late
+    // die event finds the job gone on.
+    if ((read_sent || (ended && soft_step && !die_done)) && (reads != READS_MAX)) begin
+      reads = reads + 1'b1;
     end
 
     // Results of a die step that failed or was tainted are never merged.

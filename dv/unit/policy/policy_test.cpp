@@ -391,6 +391,9 @@ class Model {
           return drain(ctx);
         }
         j.fired = true;
+        // The timer armed by READOUT can end a soft step ahead of its die
+        // event, and READOUT shows that the step sent ops.
+        if (j.stage == kSoft && !j.die_done) j.reads = std::min(j.reads + 1, 255);
         end_step(ctx);
       } else if (j.phase == kPhDrain && step == sense_tag(j) && j.armed && !j.fired) {
         j.fired = true;
@@ -774,6 +777,7 @@ struct Scenario {
   int soft_pass = 0;      // failing codewords that pass their soft decode
   int soft_failed = 0;    // slots that got a packet of the wrong length
   int soft_fault = 0;     // die result of the soft step
+  bool soft_die_late = false;  // the soft step's die result, a timeout, comes after READOUT's timer
   bool soft_lost = false;  // one soft decode never reports
   int readout = kReadoutAny;
   bool race_after_timer = false;  // a stale decode timeout goes just ahead of the race
@@ -848,6 +852,8 @@ struct EnvJob {
   std::vector<int> step_senses;
   uint64_t grant_cycle = 0;
   uint64_t soft_step_cycle = 0;
+  // A soft die result held until the timer armed by READOUT has gone out
+  std::vector<Event> held_die;
 };
 
 class Bench {
@@ -1217,6 +1223,7 @@ class Bench {
     bool ok = fault == kDone;
     bool readout_first = sc.stop_phase != kSpReadout && sc.readout == kReadoutAny &&
                          rand_int(0, 1) == 1;
+    readout_first = readout_first || sc.soft_die_late;
     bool held = sc.readout == kReadoutLate || sc.readout == kReadoutRace;
     uint64_t when = e.step_start;
     int failed = sc.soft_failed & normal;
@@ -1234,10 +1241,19 @@ class Bench {
       }
     };
     if (ok && readout_first) readout();
-    add_event(ctx, when, kEvStep, step, fault, 0, true);
-    e.events.back().issued = true;
-    e.events.back().data_out = ok || fault == kTainted || rand_int(0, 1);
-    e.events.back().deadline = rand_int(0, 0xFFFF);
+    Event die{when, kEvStep, e.gen, step, fault, 0, e.sc.soft_port, true};
+    die.issued = true;
+    die.data_out = ok || fault == kTainted || rand_int(0, 1);
+    die.deadline = rand_int(0, 0xFFFF);
+    if (sc.soft_die_late) {
+      die.code = kTimeout;
+      e.held_die.push_back(die);
+    } else {
+      add_event(ctx, when, kEvStep, step, die.code, 0, true);
+      e.events.back().issued = die.issued;
+      e.events.back().data_out = die.data_out;
+      e.events.back().deadline = die.deadline;
+    }
     if (sc.stop_phase == kSpReadout) send_stop(ctx, when);
     std::vector<int> cws;
     for (int cw = 0; cw < 4; ++cw) {
@@ -1750,6 +1766,15 @@ class Bench {
       e.events.back().code = kDecodeTimer;
       e.events.back().step_scoped = false;
       e.events.back().data = 1;  // marks a decode timer that a disarm can cancel
+      if (!e.held_die.empty() && e.soft_step && a.step == e.step) {
+        for (const Event& h : e.held_die) {
+          add_event(a.ctx, e.last_time + kGap, kEvStep, h.step, h.code, 0, false);
+          e.events.back().issued = h.issued;
+          e.events.back().data_out = h.data_out;
+          e.events.back().deadline = h.deadline;
+        }
+        e.held_die.clear();
+      }
     }
     pending_arm.clear();
     for (auto& d : disarmed) {
@@ -2774,6 +2799,24 @@ std::vector<Case> ladder_cases(Bench& b) {
     s.stop_phase = kSpReadout;
     s.stop_kind = kStopDeadline;
     Case c{s, kDeadline, kSoft, false};
+    c.needs_soft = true;
+    cases.push_back(c);
+  }
+  // SOFT STEP READ COUNT
+  // Reads count the first read, the table steps and every soft die step.
+  auto ladder_reads = [&](const Scenario& s) {
+    return 1 + std::min(std::min(b.tables.length[s.bank][s.pt], kSteps), b.model.budget);
+  };
+  {
+    // READOUT's timer ends the soft step before its die result, which comes
+    // later as a timeout, and the step still counts as a read.
+    Scenario s = base("soft_readout_timer_before_die", 0, 1);
+    s.soft_die_late = true;
+    s.soft_pass = 0xF;
+    s.soft_lost = true;
+    s.xor_grant = false;
+    s.xor_status = kUncorrectable;
+    Case c{s, kUncorrectable, kSoft, false, ladder_reads(s) + 1};
     c.needs_soft = true;
     cases.push_back(c);
   }
