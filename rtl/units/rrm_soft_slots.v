@@ -227,7 +227,10 @@ module rrm_soft_slots #(
     end
   end
 
-  assign req_release = req_valid && (req_kind == RRM_SREQ_RELEASE);
+  // An ASK also frees what the job still holds. A soft step repeated after a
+  // die-invalidate gives up its slots and asks again, and the one request
+  // keeps the release ahead of the wait list's entry for the job.
+  assign req_release = req_valid && ((req_kind == RRM_SREQ_RELEASE) || (req_kind == RRM_SREQ_ASK));
   assign req_refine  = req_valid && (req_kind == RRM_SREQ_REFINE);
   assign release_hit = job_match & {SLOTS{req_release}};
   assign refine_hit  = job_match & {SLOTS{req_refine}};
