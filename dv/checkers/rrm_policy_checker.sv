@@ -39,6 +39,7 @@ module rrm_policy_checker #(
     input wire [   `RRM_OFFSETS_W-1:0] vrec_offsets,
     input wire                         sreq_valid,
     input wire [ `RRM_SREQ_KIND_W-1:0] sreq_kind,
+    input wire [       `RRM_CTX_W-1:0] sreq_ctx,
     input wire                         xreq_valid,
     input wire [ `RRM_XREQ_KIND_W-1:0] xreq_kind,
     input wire [`RRM_CPL_STATUS_W-1:0] xreq_status,
@@ -54,10 +55,6 @@ module rrm_policy_checker #(
 
   a_no_xor :
   assert property (@(posedge clk) disable iff (!rst_n) (XOR_EN == 0) |-> !xreq_valid);
-
-  a_soft_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cnt_soft == (sreq_valid && (sreq_kind == RRM_SREQ_ASK)));
 
   a_xor_abort_status :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -125,6 +122,31 @@ module rrm_policy_checker #(
 
   a_once_per_allocation :
   assert property (@(posedge clk) disable iff (!rst_n) !repeat_reg);
+
+  // SOFT READ COUNT
+  // A job counts at its first ask for slots. The ask of a soft step repeated
+  // after a die-invalidate does not count again.
+  reg [CTX_TOTAL-1:0] asked_reg;
+  wire                ask_seen;
+
+  assign ask_seen = sreq_valid && (sreq_kind == RRM_SREQ_ASK) && (sreq_ctx < CTX_TOTAL);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      asked_reg <= {CTX_TOTAL{1'b0}};
+    end else begin
+      if (ask_seen) begin
+        asked_reg[sreq_ctx[CTX_AW-1:0]] <= 1'b1;
+      end
+      if (result_valid && (result_ctx < CTX_TOTAL)) begin
+        asked_reg[result_ctx[CTX_AW-1:0]] <= 1'b0;
+      end
+    end
+  end
+
+  a_soft_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cnt_soft == (ask_seen && !asked_reg[sreq_ctx[CTX_AW-1:0]]));
 
   // FIRST READ OFFSETS
   a_first_follows_result :
@@ -248,6 +270,7 @@ bind rrm_policy rrm_policy_checker #(
     .vrec_offsets   (vrec_offsets),
     .sreq_valid     (sreq_valid),
     .sreq_kind      (sreq_kind),
+    .sreq_ctx       (sreq_ctx),
     .xreq_valid     (xreq_valid),
     .xreq_kind      (xreq_kind),
     .xreq_status    (xreq_status),
@@ -436,7 +459,12 @@ module rrm_policy_job_checker (
     input wire drain_before,
     input wire drain_after,
     input wire drain_fired,
-    input wire xor_request
+    input wire xor_request,
+    input wire ask,
+    input wire ask_again,
+    input wire failed_wait,
+    input wire data_out,
+    input wire soft_tainted
 );
 
   // SENSE WAIT BOUNDED BY ITS TIMER
@@ -466,12 +494,30 @@ module rrm_policy_job_checker (
 
   a_drain_holds_job :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write && drain_before && (complete || xor_request) |-> drain_fired);
+      write && drain_before && (complete || xor_request || ask) |-> drain_fired);
+
+  // DRAIN AFTER A FAILED OR TAINTED DIE STEP
+  // A slot can be with the soft decoder once a DATA_OUT has gone out, so the
+  // job frees its slots and neither completes nor asks again before the drain.
+  a_failed_soft_step_drains :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write && failed_wait && data_out |->
+      drain_after && arm && arm_on && arm_drain && release_slots && !complete && !ask && !xor_request);
+
+  a_failed_soft_step_no_data_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write && failed_wait && !data_out |-> !drain_after && !arm_drain && (complete || ask_again));
+
+  // Only a tainted soft step asks again, and the repeat is an ask like any other.
+  a_ask_again_taint :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write && ask_again |-> ask && soft_tainted && !complete && !xor_request);
 
   // The top level runs an arm flagged as a drain against the release time.
   a_drain_flag_only_drain :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write && arm && arm_drain |-> arm_on && release_slots && wait_before && timer_fired);
+      write && arm && arm_drain |->
+      arm_on && release_slots && ((wait_before && timer_fired) || (failed_wait && data_out)));
 
 endmodule
 
@@ -498,5 +544,10 @@ bind rrm_policy_job rrm_policy_job_checker u_rrm_policy_job_checker (
     .drain_before((cur[F_PHASE+:PHASE_W] == PHASE_DRAIN) && !cur[F_DONE]),
     .drain_after((state_wr[F_PHASE+:PHASE_W] == PHASE_DRAIN) && !state_wr[F_DONE]),
     .drain_fired(drain_event),
-    .xor_request(act_xreq)
+    .xor_request(act_xreq),
+    .ask(act_sreq && act_sreq_ask),
+    .ask_again(act_sreq && act_sreq_again),
+    .failed_wait(soft_step && die_event && !readout && (fail != FAIL_NONE)),
+    .data_out(ev_data_out),
+    .soft_tainted(soft_step && (fail == FAIL_TAINTED))
 );

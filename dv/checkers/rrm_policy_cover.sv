@@ -5,7 +5,10 @@ module rrm_policy_cover (
     input wire clk,
     input wire rst_n,
     input wire valley_estimate_pass,
-    input wire probe_pass
+    input wire probe_pass,
+    input wire soft_drain_failed,
+    input wire soft_drain_tainted,
+    input wire soft_repeat
 );
 
   valley_pass :
@@ -13,6 +16,17 @@ module rrm_policy_cover (
 
   pass_mid_search :
   cover property (@(posedge clk) disable iff (!rst_n) probe_pass);
+
+  // A soft die step that failed or was tainted after a DATA_OUT drains
+  soft_failure_drain :
+  cover property (@(posedge clk) disable iff (!rst_n) soft_drain_failed);
+
+  soft_taint_drain :
+  cover property (@(posedge clk) disable iff (!rst_n) soft_drain_tainted);
+
+  // A soft step repeated after a taint
+  soft_step_repeated :
+  cover property (@(posedge clk) disable iff (!rst_n) soft_repeat);
 
 endmodule
 
@@ -26,7 +40,11 @@ bind rrm_policy_job rrm_policy_cover u_rrm_policy_cover (
     .probe_pass          (accept && ended && (fail == FAIL_NONE) &&
                           (cur[F_STAGE+:STAGE_W] == STAGE_VALLEY) && !cur[F_FINAL] &&
                           ((step_pass & ~cur[F_PASSED+:`RRM_CW_COUNT] & job_mask) != 0) &&
-                          !all_passed)
+                          !all_passed),
+    .soft_drain_failed   (accept && drain_start && die_event && (fail != FAIL_TAINTED)),
+    .soft_drain_tainted  (accept && drain_start && die_event && (fail == FAIL_TAINTED)),
+    .soft_repeat         (accept && act_dispatch && act_soft_step &&
+                          (cur[F_STAGE+:STAGE_W] == STAGE_SOFT))
 );
 
 // Cover point of a first-read pass after an interpolated hit.

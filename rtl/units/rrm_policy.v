@@ -431,6 +431,7 @@ module rrm_policy #(
   wire [    RRM_CW_COUNT-1:0] act_fixed;
   wire                        act_sreq;
   wire                        act_sreq_ask;
+  wire                        act_sreq_again;
   wire                        act_sreq_refine;
   wire [    RRM_CW_COUNT-1:0] act_sreq_mask;
   wire [    RRM_CW_COUNT-1:0] act_sreq_pass;
@@ -539,6 +540,7 @@ module rrm_policy #(
       .act_fixed        (act_fixed),
       .act_sreq         (act_sreq),
       .act_sreq_ask     (act_sreq_ask),
+      .act_sreq_again   (act_sreq_again),
       .act_sreq_refine  (act_sreq_refine),
       .act_sreq_mask    (act_sreq_mask),
       .act_sreq_pass    (act_sreq_pass),
@@ -598,6 +600,7 @@ module rrm_policy #(
   reg [     SLOT_GENS_W-1:0] s2_slot_gens_reg;
   reg                        s2_sreq_reg;
   reg                        s2_sreq_ask_reg;
+  reg                        s2_sreq_again_reg;
   reg                        s2_sreq_refine_reg;
   reg [    RRM_CW_COUNT-1:0] s2_sreq_mask_reg;
   reg [    RRM_CW_COUNT-1:0] s2_sreq_pass_reg;
@@ -672,6 +675,7 @@ module rrm_policy #(
     s2_slots_reg         <= s1_slots;
     s2_slot_gens_reg     <= s1_slot_gens;
     s2_sreq_ask_reg      <= act_sreq_ask;
+    s2_sreq_again_reg    <= act_sreq_again;
     s2_sreq_refine_reg   <= act_sreq_refine;
     s2_sreq_mask_reg     <= act_sreq_mask;
     s2_sreq_pass_reg     <= act_sreq_pass;
@@ -862,6 +866,7 @@ module rrm_policy #(
       .s2_start_temp(s2_start_temp_reg),
       .s2_sreq(s2_sreq_reg),
       .s2_sreq_ask(s2_sreq_ask_reg),
+      .s2_sreq_again(s2_sreq_again_reg),
       .s2_sreq_refine(s2_sreq_refine_reg),
       .s2_sreq_mask(s2_sreq_mask_reg),
       .s2_sreq_pass(s2_sreq_pass_reg),

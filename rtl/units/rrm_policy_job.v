@@ -127,6 +127,7 @@ module rrm_policy_job #(
     // SOFT AND XOR REQUESTS
     output reg                         act_sreq,
     output reg                         act_sreq_ask,
+    output reg                         act_sreq_again,
     output reg                         act_sreq_refine,
     output reg [    `RRM_CW_COUNT-1:0] act_sreq_mask,
     output reg [    `RRM_CW_COUNT-1:0] act_sreq_pass,
@@ -368,8 +369,10 @@ module rrm_policy_job #(
   reg                    next_ladder;
   reg                    after_valley;
   reg                    after_soft;
+  reg                    ask_again;
   reg                    read_sent;
   reg                    release_slots;
+  reg [    STATUS_W-1:0] fail_status;
   reg [  RRM_STEP_W-1:0] next_tbl;
   reg [  RRM_STEP_W-1:0] table_limit;
   reg [    STATUS_W-1:0] end_status;
@@ -423,6 +426,7 @@ module rrm_policy_job #(
     next_ladder      = 1'b0;
     after_valley     = 1'b0;
     after_soft       = 1'b0;
+    ask_again        = 1'b0;
     read_sent        = 1'b0;
     release_slots    = 1'b0;
     end_status       = RRM_ST_OK;
@@ -464,6 +468,7 @@ module rrm_policy_job #(
     act_fixed        = {RRM_CW_COUNT{1'b0}};
     act_sreq         = 1'b0;
     act_sreq_ask     = 1'b0;
+    act_sreq_again   = 1'b0;
     act_sreq_refine  = 1'b0;
     act_sreq_mask    = {RRM_CW_COUNT{1'b0}};
     act_sreq_pass    = {RRM_CW_COUNT{1'b0}};
@@ -569,16 +574,19 @@ module rrm_policy_job #(
       // can be with the soft decoder when the sense wait times out. The slots
       // are released at once and the timer is armed again under the same tag,
       // flagged as a drain, which the top level runs against the release time.
-      if (timer_event && sense_wait) begin
+      // A die step that fails or is tainted before READOUT drains in the same
+      // way once a DATA_OUT has gone out, and its failure waits in the state.
+      if ((timer_event && sense_wait) ||
+          (die_event && !readout && (fail != FAIL_NONE) && !no_decodes)) begin
         drain_start   = 1'b1;
+        armed         = 1'b1;
         fired         = 1'b0;
         act_arm       = 1'b1;
         act_arm_on    = 1'b1;
         act_arm_step  = step_num + 1'b1;
         act_arm_drain = 1'b1;
       end
-      ended = (timer_event && !sense_wait) ||
-          (die_event && !readout && ((fail != FAIL_NONE) || no_decodes)) ||
+      ended = (timer_event && !sense_wait) || (die_event && !readout && no_decodes) ||
           ((die_event || readout_event || decode_event) && die_done && readout && all_received);
     end else begin
       // A die step that never sent its DATA_OUT started no decode, so it
@@ -632,6 +640,7 @@ module rrm_policy_job #(
     end
 
     // NEXT ACTION
+    fail_status = (fail == FAIL_TIMEOUT) ? RRM_ST_OP_TIMEOUT : RRM_ST_OP_ERROR;
     if (removed) begin
       finish        = 1'b1;
       release_slots = soft_step;
@@ -641,6 +650,11 @@ module rrm_policy_job #(
     end else if (drain_event) begin
       if (stop != STOP_NONE) begin
         finish = 1'b1;
+      end else if ((fail == FAIL_TIMEOUT) || (fail == FAIL_ERROR)) begin
+        finish     = 1'b1;
+        end_status = fail_status;
+      end else if (fail == FAIL_TAINTED) begin
+        ask_again = 1'b1;
       end else begin
         after_soft = 1'b1;
       end
@@ -648,14 +662,11 @@ module rrm_policy_job #(
       release_slots = soft_step;
       if (stop != STOP_NONE) begin
         finish = 1'b1;
-      end else if (fail == FAIL_TIMEOUT) begin
+      end else if ((fail == FAIL_TIMEOUT) || (fail == FAIL_ERROR)) begin
         finish     = 1'b1;
-        end_status = RRM_ST_OP_TIMEOUT;
-      end else if (fail == FAIL_ERROR) begin
-        finish     = 1'b1;
-        end_status = RRM_ST_OP_ERROR;
+        end_status = fail_status;
       end else if ((fail == FAIL_TAINTED) && soft_step) begin
-        after_soft = 1'b1;
+        ask_again = 1'b1;
       end else if (fail == FAIL_TAINTED) begin
         act_dispatch  = 1'b1;
         act_sel_same  = 1'b1;
@@ -762,10 +773,14 @@ module rrm_policy_job #(
     end
 
     // SOFT READ, THEN XOR RECOVERY
-    if (after_valley && (SOFT_EN != 0) && !member) begin
-      act_sreq     = 1'b1;
-      act_sreq_ask = 1'b1;
-      phase        = PHASE_SLOTS;
+    // A tainted soft step asks again with the same mask, since its passes were
+    // not merged. The ask also frees any slot the job still holds, and it is
+    // flagged so that the soft read count takes the job once.
+    if ((after_valley || ask_again) && (SOFT_EN != 0) && !member) begin
+      act_sreq       = 1'b1;
+      act_sreq_ask   = 1'b1;
+      act_sreq_again = ask_again;
+      phase          = PHASE_SLOTS;
     end else if ((after_valley || after_soft) && (XOR_EN != 0) && !member) begin
       act_xreq = 1'b1;
       phase    = PHASE_XOR;

@@ -29,6 +29,7 @@ module rrm_policy_side (
     input wire [`RRM_TEMP_TERMS_W-1:0] s2_start_temp,
     input wire                         s2_sreq,
     input wire                         s2_sreq_ask,
+    input wire                         s2_sreq_again,
     input wire                         s2_sreq_refine,
     input wire [    `RRM_CW_COUNT-1:0] s2_sreq_mask,
     input wire [    `RRM_CW_COUNT-1:0] s2_sreq_pass,
@@ -188,6 +189,7 @@ module rrm_policy_side (
   reg     [  RRM_CW_COUNT_W-1:0] s3_codewords_reg;
   reg                            s3_sreq_reg;
   reg                            s3_sreq_ask_reg;
+  reg                            s3_sreq_again_reg;
   reg                            s3_sreq_refine_reg;
   reg     [    RRM_CW_COUNT-1:0] s3_sreq_mask_reg;
   reg     [    RRM_CW_COUNT-1:0] s3_sreq_pass_reg;
@@ -241,6 +243,7 @@ module rrm_policy_side (
     s3_codewords_reg   <= s2_codewords;
     s3_upd_offsets_reg <= s2_upd_offsets;
     s3_sreq_ask_reg    <= s2_sreq_ask;
+    s3_sreq_again_reg  <= s2_sreq_again;
     s3_sreq_refine_reg <= s2_sreq_refine;
     s3_sreq_mask_reg   <= s2_sreq_mask;
     s3_sreq_pass_reg   <= s2_sreq_pass;
@@ -314,7 +317,7 @@ module rrm_policy_side (
       vrec_valid_reg <= s3_vrec_reg;
       sreq_valid_reg <= s3_sreq_reg;
       xreq_valid_reg <= s3_xreq_reg;
-      cnt_soft_reg   <= s3_sreq_reg && s3_sreq_ask_reg;
+      cnt_soft_reg   <= s3_sreq_reg && s3_sreq_ask_reg && !s3_sreq_again_reg;
     end
   end
 

@@ -69,6 +69,12 @@ enum ReadoutTiming {
   kReadoutSplit,     // after the die result, with one slot's decode reported ahead of it
   kReadoutSplitLost  // never, with one slot's decode reported before the sense wait's timeout
 };
+// When a failed soft die step still sees READOUT and its soft decodes
+enum SoftFaultReadout {
+  kSfrNone = 0,
+  kSfrAfter,  // after the die result, during the drain
+  kSfrBefore  // ahead of the die result
+};
 enum StepResult { kDone = 0, kTimeout, kError, kTainted, kRemoved, kNotQueued };
 enum DecClass { kPass = 0, kFail, kUntrusted, kClassErased, kClassPi };
 enum TimerKind { kDeadlineTimer = 0, kDecodeTimer = 1 };
@@ -191,6 +197,7 @@ struct ExpExp {
 struct ExpSreq {
   int kind, gen, mask, pass, pt, bank;
   uint64_t buf;
+  bool counted = false;  // an ask that the soft read count takes
 };
 struct ExpXreq {
   int kind, gen, status, mask, die, pt, bank, plane, block, wl;
@@ -256,6 +263,7 @@ class Model {
   long term_updates = 0;   // updates that took a term off, not zero on the page type
   long sense_timeouts = 0;
   long drains = 0;
+  long soft_repeats = 0;  // soft steps repeated after a taint
   long records_missing = 0;  // valley-ladder records of a step with a lost decode
   long confirms_moved = 0;   // first-read passes whose read was corrected toward the neighbour
 
@@ -303,9 +311,12 @@ class Model {
     if (j.stage == kSoft) {
       // Soft decodes start only at readout, so a step without one ends here.
       // Otherwise the timer is armed for a readout that may never come, under
-      // the sense wait's own step tag.
+      // the sense wait's own step tag. A failed or tainted step whose DATA_OUT
+      // went out may have a slot with the soft decoder, so it drains first.
       if (!j.readout) {
-        if (j.fail != kFailNone || !data_out) {
+        if (j.fail != kFailNone && data_out) {
+          drain(ctx);
+        } else if (j.fail != kFailNone || !data_out) {
           end_step(ctx);
         } else {
           j.armed = true;
@@ -399,6 +410,9 @@ class Model {
         j.fired = true;
         ++drains;
         if (j.stop != kStopNone) return complete(ctx, stop_status(j));
+        if (j.fail == kFailTimeout) return complete(ctx, kOpTimeout);
+        if (j.fail == kFailError) return complete(ctx, kOpError);
+        if (j.fail == kFailTainted) return ask_again(ctx);
         after_soft(ctx);
       }
     } else {
@@ -474,10 +488,19 @@ class Model {
   // No step follows a soft step, so the next step number is free to mark its sense wait.
   static int sense_tag(const ModelJob& j) { return (j.step + 1) & 0x3F; }
 
-  void sreq(int ctx, int kind, int pass) {
+  void sreq(int ctx, int kind, int pass, bool repeat = false) {
     ModelJob& j = job[ctx];
-    sreqs[ctx].push_back({kind, j.gen, j.mask & ~j.passed, pass, j.pt, j.bank, j.buf});
-    if (kind == kAsk) ++soft_reads;
+    bool counted = kind == kAsk && !repeat;
+    sreqs[ctx].push_back({kind, j.gen, j.mask & ~j.passed, pass, j.pt, j.bank, j.buf, counted});
+    if (counted) ++soft_reads;
+  }
+
+  // A tainted soft step is repeated with new slots. The ask frees what the
+  // job still holds, and the job counts only once as a soft read.
+  void ask_again(int ctx) {
+    sreq(ctx, kAsk, 0, true);
+    job[ctx].phase = kPhSlots;
+    ++soft_repeats;
   }
 
   void xreq(int ctx, int kind, int status) {
@@ -491,10 +514,14 @@ class Model {
   // count as failed, and the job moves on only when the drain timer fires.
   void drain(int ctx) {
     ModelJob& j = job[ctx];
-    j.passed |= j.step_pass;
-    j.untrusted = j.untrusted || j.step_untrusted;
+    if (j.fail == kFailNone) {
+      j.passed |= j.step_pass;
+      j.untrusted = j.untrusted || j.step_untrusted;
+    }
     sreq(ctx, kRelease, 0);
     j.phase = kPhDrain;
+    j.armed = true;
+    j.fired = false;
     arms[ctx].push_back({sense_tag(j), true, -1, true});
   }
 
@@ -576,10 +603,7 @@ class Model {
     if (j.stop != kStopNone) return finish(stop_status(j));
     if (j.fail == kFailTimeout) return finish(kOpTimeout);
     if (j.fail == kFailError) return finish(kOpError);
-    if (j.fail == kFailTainted && soft) {
-      sreq(ctx, kRelease, 0);
-      return after_soft(ctx);
-    }
+    if (j.fail == kFailTainted && soft) return ask_again(ctx);
     if (j.fail == kFailTainted) return dispatch(ctx, j.current, j.stage, j.table_step);
     if (j.step_end == kEndErased) return finish(kErased);
     if (j.step_end == kEndPi) return finish(kProgInt);
@@ -777,6 +801,9 @@ struct Scenario {
   int soft_pass = 0;      // failing codewords that pass their soft decode
   int soft_failed = 0;    // slots that got a packet of the wrong length
   int soft_fault = 0;     // die result of the soft step
+  int soft_fault_count = 1;     // soft die steps that take soft_fault, the later ones end OK
+  int soft_fault_data_out = -1;  // whether a failed soft step's DATA_OUT went out, -1 at random
+  int soft_fault_readout = 0;    // a SoftFaultReadout
   bool soft_die_late = false;  // the soft step's die result, a timeout, comes after READOUT's timer
   bool soft_lost = false;  // one soft decode never reports
   int readout = kReadoutAny;
@@ -852,6 +879,7 @@ struct EnvJob {
   std::vector<int> step_senses;
   uint64_t grant_cycle = 0;
   uint64_t soft_step_cycle = 0;
+  int soft_steps = 0;
   // A soft die result held until the timer armed by READOUT has gone out
   std::vector<Event> held_die;
 };
@@ -1219,11 +1247,14 @@ class Bench {
     bool queued_stop = sc.stop_phase == kSpSoftQueued;
     e.step_start = t + (queued_stop ? 3000 : static_cast<uint64_t>(rand_int(0, 30)));
     if (queued_stop) send_stop(ctx, t);
-    int fault = sc.soft_fault;
+    int fault = e.soft_steps < sc.soft_fault_count ? sc.soft_fault : kDone;
+    ++e.soft_steps;
     bool ok = fault == kDone;
+    bool early = !ok && sc.soft_fault_readout == kSfrBefore;
+    bool late = !ok && sc.soft_fault_readout == kSfrAfter;
     bool readout_first = sc.stop_phase != kSpReadout && sc.readout == kReadoutAny &&
                          rand_int(0, 1) == 1;
-    readout_first = readout_first || sc.soft_die_late;
+    readout_first = readout_first || early || sc.soft_die_late;
     bool held = sc.readout == kReadoutLate || sc.readout == kReadoutRace;
     uint64_t when = e.step_start;
     int failed = sc.soft_failed & normal;
@@ -1240,10 +1271,16 @@ class Bench {
         e.events.back().deadline = r.deadline;
       }
     };
-    if (ok && readout_first) readout();
+    if ((ok || early) && readout_first) readout();
     Event die{when, kEvStep, e.gen, step, fault, 0, e.sc.soft_port, true};
     die.issued = true;
-    die.data_out = ok || fault == kTainted || rand_int(0, 1);
+    if (ok || early || late) {
+      die.data_out = true;
+    } else if (sc.soft_fault_data_out >= 0) {
+      die.data_out = sc.soft_fault_data_out == 1;
+    } else {
+      die.data_out = fault == kTainted || rand_int(0, 1);
+    }
     die.deadline = rand_int(0, 0xFFFF);
     if (sc.soft_die_late) {
       die.code = kTimeout;
@@ -1268,8 +1305,8 @@ class Bench {
       e.events.back().soft = true;
       cws.erase(cws.begin());
     }
-    if (ok && !readout_first) readout();
-    if (!ok) return;
+    if ((ok || late) && !readout_first) readout();
+    if (!ok && !early && !late) return;
     if (sc.stop_phase == kSpSoftDecodes) send_stop(ctx, when);
     if (sc.soft_lost && !cws.empty()) cws.pop_back();
     if (sc.readout == kReadoutNever || sc.readout == kReadoutSplitLost) cws.clear();
@@ -1548,7 +1585,7 @@ class Bench {
       if (check(ctx < kCtxTotal && !model.sreqs[ctx].empty(), "unexpected sreq " + tag)) {
         ExpSreq x = model.sreqs[ctx].front();
         model.sreqs[ctx].pop_front();
-        ask_shown = x.kind == kAsk;
+        ask_shown = x.counted;
         check(static_cast<int>(top->sreq_kind) == x.kind && static_cast<int>(top->sreq_gen) == x.gen,
               "sreq kind " + tag + " got " + std::to_string(top->sreq_kind) + " want " +
                   std::to_string(x.kind));
@@ -2557,7 +2594,9 @@ std::vector<Case> ladder_cases(Bench& b) {
     Scenario s = base("soft_tainted_xor_ok", 1, 0);
     s.soft_fault = kTainted;
     s.xor_status = kOk;
-    cases.push_back({s, kOk, kXor, false, -1, kUncorrectable, kTable});
+    Case c{s, kOk, kXor, false, -1, kUncorrectable, kTable};
+    c.want_soft_reads = 1;
+    cases.push_back(c);
   }
   {
     Scenario s = base("stop_waiting_proposal", 2, 1);
@@ -2802,11 +2841,61 @@ std::vector<Case> ladder_cases(Bench& b) {
     c.needs_soft = true;
     cases.push_back(c);
   }
-  // SOFT STEP READ COUNT
-  // Reads count the first read, the table steps and every soft die step.
+  // SOFT STEP FAILURES AND REPEATS
+  // A tainted soft step is repeated at its offsets with new slots and counts
+  // once as a soft read. A failed one completes with its failure, after a
+  // drain where a DATA_OUT went out. Reads count the first read, the table
+  // steps and every soft die step.
   auto ladder_reads = [&](const Scenario& s) {
     return 1 + std::min(std::min(b.tables.length[s.bank][s.pt], kSteps), b.model.budget);
   };
+  struct SoftFault {
+    const char* name;
+    int fault, data_out, readout, count;
+  };
+  const SoftFault taints[] = {{"soft_taint_no_data_out_repeat", kTainted, 0, kSfrNone, 1},
+                              {"soft_taint_drain_repeat", kTainted, 1, kSfrAfter, 1},
+                              {"soft_taint_after_readout_repeat", kTainted, 1, kSfrBefore, 1},
+                              {"soft_taint_twice_repeat", kTainted, 1, kSfrNone, 2}};
+  for (const SoftFault& f : taints) {
+    Scenario s = base(f.name, f.count == 2 ? 0 : 1 + (f.readout & 1), f.data_out);
+    s.soft_fault = f.fault;
+    s.soft_fault_data_out = f.data_out;
+    s.soft_fault_readout = f.readout;
+    s.soft_fault_count = f.count;
+    s.soft_pass = 0xF;
+    Case c{s, kOk, kSoft, false, ladder_reads(s) + 1 + f.count};
+    c.needs_soft = true;
+    c.want_soft_reads = 1;
+    cases.push_back(c);
+  }
+  const SoftFault failures[] = {{"soft_error_drain", kError, 1, kSfrAfter, 1},
+                                {"soft_timeout_drain", kTimeout, 1, kSfrNone, 1},
+                                {"soft_error_no_data_out", kError, 0, kSfrNone, 1},
+                                {"soft_error_after_readout", kError, 1, kSfrBefore, 1}};
+  for (const SoftFault& f : failures) {
+    Scenario s = base(f.name, 3 - f.readout, f.readout & 1);
+    s.soft_fault = f.fault;
+    s.soft_fault_data_out = f.data_out;
+    s.soft_fault_readout = f.readout;
+    s.soft_pass = 0xF;
+    Case c{s, f.fault == kError ? kOpError : kOpTimeout, kSoft, false, ladder_reads(s) + 1};
+    c.needs_soft = true;
+    c.want_soft_reads = 1;
+    cases.push_back(c);
+  }
+  {
+    Scenario s = base("soft_taint_drain_abort", 2, 1);
+    s.soft_fault = kTainted;
+    s.soft_fault_data_out = 1;
+    s.soft_fault_readout = kSfrAfter;
+    s.stop_phase = kSpReadout;
+    s.soft_pass = 0xF;
+    Case c{s, kAborted, kSoft, false, ladder_reads(s) + 1};
+    c.needs_soft = true;
+    c.want_soft_reads = 1;
+    cases.push_back(c);
+  }
   {
     // READOUT's timer ends the soft step before its die result, which comes
     // later as a timeout, and the step still counts as a read.
@@ -3609,7 +3698,8 @@ int main(int argc, char** argv) {
   std::printf("sense wait timeouts %ld, drains %ld, races won by READOUT %d, by the timeout %d\n",
               b.model.sense_timeouts, b.model.drains, b.races_readout_first, b.races_timer_first);
   std::printf("valley records of a step with a lost decode %ld\n", b.model.records_missing);
-  std::printf("steps with a syndrome-only codeword %ld\n", b.syn_steps);
+  std::printf("steps with a syndrome-only codeword %ld, soft steps repeated %ld\n", b.syn_steps,
+              b.model.soft_repeats);
   b.check(b.syn_steps > 0, "a step decoded a codeword syndrome-only");
   b.check(b.model.records_missing > 0, "a valley record came from a step with a lost decode");
   const long confirms = b.model.confirms_moved - confirms_before;
@@ -3618,6 +3708,7 @@ int main(int argc, char** argv) {
   if (soft_enabled) {
     b.check(b.model.sense_timeouts > 0, "a soft step ended at its sense wait timeout");
     b.check(b.model.drains > 0, "a job moved on from a drain after its sense wait timeout");
+    b.check(b.model.soft_repeats > 0, "a tainted soft step was repeated");
     b.check(b.races_readout_first > 0 && b.races_timer_first > 0,
             "READOUT and its timeout each went first in a race");
   }
