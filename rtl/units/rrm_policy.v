@@ -397,7 +397,6 @@ module rrm_policy #(
   wire [RRM_HC_OFFSETS_W-1:0] start_offsets;
   wire [RRM_TEMP_TERMS_W-1:0] start_temp;
   wire [   RRM_OFFSETS_W-1:0] first_offsets_rd;
-  wire [    RRM_CW_COUNT-1:0] job_mask;
   wire                        ended_first;
   wire                        act_dispatch;
   wire                        act_sel_table;
@@ -432,6 +431,7 @@ module rrm_policy #(
   wire [    RRM_CW_COUNT-1:0] act_fixed;
   wire                        act_sreq;
   wire                        act_sreq_ask;
+  wire                        act_sreq_again;
   wire                        act_sreq_refine;
   wire [    RRM_CW_COUNT-1:0] act_sreq_mask;
   wire [    RRM_CW_COUNT-1:0] act_sreq_pass;
@@ -506,7 +506,6 @@ module rrm_policy #(
       .start_offsets    (start_offsets),
       .start_temp       (start_temp),
       .first_offsets_rd (first_offsets_rd),
-      .job_mask         (job_mask),
       .ended_first      (ended_first),
       .act_dispatch     (act_dispatch),
       .act_sel_table    (act_sel_table),
@@ -541,6 +540,7 @@ module rrm_policy #(
       .act_fixed        (act_fixed),
       .act_sreq         (act_sreq),
       .act_sreq_ask     (act_sreq_ask),
+      .act_sreq_again   (act_sreq_again),
       .act_sreq_refine  (act_sreq_refine),
       .act_sreq_mask    (act_sreq_mask),
       .act_sreq_pass    (act_sreq_pass),
@@ -568,7 +568,6 @@ module rrm_policy #(
   reg [        RRM_PT_W-1:0] s2_pt_reg;
   reg                        s2_bank_reg;
   reg [    RRM_CW_COUNT-1:0] s2_mask_reg;
-  reg [    RRM_CW_COUNT-1:0] s2_job_mask_reg;
   reg                        s2_remove_reg;
   reg                        s2_complete_reg;
   reg [        STATUS_W-1:0] s2_status_reg;
@@ -601,6 +600,7 @@ module rrm_policy #(
   reg [     SLOT_GENS_W-1:0] s2_slot_gens_reg;
   reg                        s2_sreq_reg;
   reg                        s2_sreq_ask_reg;
+  reg                        s2_sreq_again_reg;
   reg                        s2_sreq_refine_reg;
   reg [    RRM_CW_COUNT-1:0] s2_sreq_mask_reg;
   reg [    RRM_CW_COUNT-1:0] s2_sreq_pass_reg;
@@ -648,7 +648,6 @@ module rrm_policy #(
     s2_pt_reg            <= job_pt;
     s2_bank_reg          <= job_bank;
     s2_mask_reg          <= act_mask;
-    s2_job_mask_reg      <= job_mask;
     s2_status_reg        <= act_status;
     s2_pass_reg          <= act_pass;
     s2_method_reg        <= act_method;
@@ -676,6 +675,7 @@ module rrm_policy #(
     s2_slots_reg         <= s1_slots;
     s2_slot_gens_reg     <= s1_slot_gens;
     s2_sreq_ask_reg      <= act_sreq_ask;
+    s2_sreq_again_reg    <= act_sreq_again;
     s2_sreq_refine_reg   <= act_sreq_refine;
     s2_sreq_mask_reg     <= act_sreq_mask;
     s2_sreq_pass_reg     <= act_sreq_pass;
@@ -776,7 +776,7 @@ module rrm_policy #(
       .s2_host(s2_host_reg),
       .s2_pt(s2_pt_reg),
       .s2_mask(s2_mask_reg),
-      .s2_job_mask(s2_job_mask_reg),
+      .s2_fixed(s2_fixed_reg),
       .s2_remove(s2_remove_reg),
       .s2_complete(s2_complete_reg),
       .s2_exp_open(s2_exp_open_reg),
@@ -866,6 +866,7 @@ module rrm_policy #(
       .s2_start_temp(s2_start_temp_reg),
       .s2_sreq(s2_sreq_reg),
       .s2_sreq_ask(s2_sreq_ask_reg),
+      .s2_sreq_again(s2_sreq_again_reg),
       .s2_sreq_refine(s2_sreq_refine_reg),
       .s2_sreq_mask(s2_sreq_mask_reg),
       .s2_sreq_pass(s2_sreq_pass_reg),

@@ -81,7 +81,6 @@ module rrm_policy_job #(
     output wire [`RRM_HC_OFFSETS_W-1:0] start_offsets,
     output wire [`RRM_TEMP_TERMS_W-1:0] start_temp,
     output wire [   `RRM_OFFSETS_W-1:0] first_offsets_rd,
-    output wire [    `RRM_CW_COUNT-1:0] job_mask,
     output wire                         ended_first,
 
     // STEP DISPATCH
@@ -128,6 +127,7 @@ module rrm_policy_job #(
     // SOFT AND XOR REQUESTS
     output reg                         act_sreq,
     output reg                         act_sreq_ask,
+    output reg                         act_sreq_again,
     output reg                         act_sreq_refine,
     output reg [    `RRM_CW_COUNT-1:0] act_sreq_mask,
     output reg [    `RRM_CW_COUNT-1:0] act_sreq_pass,
@@ -212,6 +212,7 @@ module rrm_policy_job #(
   localparam integer STATE_W = F_XOR_RAN + 1;
 
   // CONTEXT ARRAYS
+  wire [RRM_CW_COUNT-1:0] job_mask;
   wire                    start_valid;
   wire [   RRM_GEN_W-1:0] start_gen;
   wire                    start_hit;
@@ -368,7 +369,10 @@ module rrm_policy_job #(
   reg                    next_ladder;
   reg                    after_valley;
   reg                    after_soft;
+  reg                    ask_again;
+  reg                    read_sent;
   reg                    release_slots;
+  reg [    STATUS_W-1:0] fail_status;
   reg [  RRM_STEP_W-1:0] next_tbl;
   reg [  RRM_STEP_W-1:0] table_limit;
   reg [    STATUS_W-1:0] end_status;
@@ -406,7 +410,7 @@ module rrm_policy_job #(
     sense_wait       = soft_step && !readout;
     timer_match      = sense_wait ? (ev_step_before == step_num) : (ev_step == step_num);
     first_step       = (stage == STAGE_FIRST);
-    step_set         = soft_step ? (job_mask & ~passed) : job_mask;
+    step_set         = soft_step ? (job_mask & ~passed) : (job_mask & fixed);
     in_fixed         = 1'b0;
     die_event        = 1'b0;
     decode_event     = 1'b0;
@@ -422,6 +426,8 @@ module rrm_policy_job #(
     next_ladder      = 1'b0;
     after_valley     = 1'b0;
     after_soft       = 1'b0;
+    ask_again        = 1'b0;
+    read_sent        = 1'b0;
     release_slots    = 1'b0;
     end_status       = RRM_ST_OK;
     end_method       = stage;
@@ -462,6 +468,7 @@ module rrm_policy_job #(
     act_fixed        = {RRM_CW_COUNT{1'b0}};
     act_sreq         = 1'b0;
     act_sreq_ask     = 1'b0;
+    act_sreq_again   = 1'b0;
     act_sreq_refine  = 1'b0;
     act_sreq_mask    = {RRM_CW_COUNT{1'b0}};
     act_sreq_pass    = {RRM_CW_COUNT{1'b0}};
@@ -481,9 +488,7 @@ module rrm_policy_job #(
         die_done   = 1'b1;
         die_event  = 1'b1;
         no_decodes = !ev_data_out;
-        if (ev_issued && (reads != READS_MAX)) begin
-          reads = reads + 1'b1;
-        end
+        read_sent  = ev_issued;
         case (ev_result)
           RRM_STEP_OP_TIMEOUT: fail = FAIL_TIMEOUT;
           RRM_STEP_OP_ERROR:   fail = FAIL_ERROR;
@@ -498,9 +503,8 @@ module rrm_policy_job #(
         received[ev_cw] = 1'b1;
         decode_event    = 1'b1;
         // The metric covers the fixed set, the codewords that failed the
-        // first read. Codewords that passed there are still decoded
-        // syndrome-only but stay out of the sums.
-        in_fixed = first_step ? (ev_class != RRM_CLASS_PASS) : fixed[ev_cw];
+        // first read. A later step decodes no other codeword.
+        in_fixed = !first_step || (ev_class != RRM_CLASS_PASS);
         if (in_fixed) begin
           metric    = metric + {{(RRM_METRIC_W - RRM_SYND_W) {1'b0}}, ev_synd};
           disparity = disparity + {{(DISP_W - RRM_ONES_W) {1'b0}}, ev_ones} - DISP_HALF;
@@ -570,16 +574,19 @@ module rrm_policy_job #(
       // can be with the soft decoder when the sense wait times out. The slots
       // are released at once and the timer is armed again under the same tag,
       // flagged as a drain, which the top level runs against the release time.
-      if (timer_event && sense_wait) begin
+      // A die step that fails or is tainted before READOUT drains in the same
+      // way once a DATA_OUT has gone out, and its failure waits in the state.
+      if ((timer_event && sense_wait) ||
+          (die_event && !readout && (fail != FAIL_NONE) && !no_decodes)) begin
         drain_start   = 1'b1;
+        armed         = 1'b1;
         fired         = 1'b0;
         act_arm       = 1'b1;
         act_arm_on    = 1'b1;
         act_arm_step  = step_num + 1'b1;
         act_arm_drain = 1'b1;
       end
-      ended = (timer_event && !sense_wait) ||
-          (die_event && !readout && ((fail != FAIL_NONE) || no_decodes)) ||
+      ended = (timer_event && !sense_wait) || (die_event && !readout && no_decodes) ||
           ((die_event || readout_event || decode_event) && die_done && readout && all_received);
     end else begin
       // A die step that never sent its DATA_OUT started no decode, so it
@@ -593,6 +600,14 @@ module rrm_policy_job #(
     end
     if (ended && armed && !fired) begin
       act_arm = 1'b1;
+    end
+
+    // READ COUNT
+    // The timer armed by READOUT can end a soft step ahead of its die event.
+    // READOUT proves that ops went out, so the step counts here, and its late
+    // die event finds the job gone on.
+    if ((read_sent || (ended && soft_step && !die_done)) && (reads != READS_MAX)) begin
+      reads = reads + 1'b1;
     end
 
     // Results of a die step that failed or was tainted are never merged.
@@ -625,6 +640,7 @@ module rrm_policy_job #(
     end
 
     // NEXT ACTION
+    fail_status = (fail == FAIL_TIMEOUT) ? RRM_ST_OP_TIMEOUT : RRM_ST_OP_ERROR;
     if (removed) begin
       finish        = 1'b1;
       release_slots = soft_step;
@@ -634,6 +650,11 @@ module rrm_policy_job #(
     end else if (drain_event) begin
       if (stop != STOP_NONE) begin
         finish = 1'b1;
+      end else if ((fail == FAIL_TIMEOUT) || (fail == FAIL_ERROR)) begin
+        finish     = 1'b1;
+        end_status = fail_status;
+      end else if (fail == FAIL_TAINTED) begin
+        ask_again = 1'b1;
       end else begin
         after_soft = 1'b1;
       end
@@ -641,14 +662,11 @@ module rrm_policy_job #(
       release_slots = soft_step;
       if (stop != STOP_NONE) begin
         finish = 1'b1;
-      end else if (fail == FAIL_TIMEOUT) begin
+      end else if ((fail == FAIL_TIMEOUT) || (fail == FAIL_ERROR)) begin
         finish     = 1'b1;
-        end_status = RRM_ST_OP_TIMEOUT;
-      end else if (fail == FAIL_ERROR) begin
-        finish     = 1'b1;
-        end_status = RRM_ST_OP_ERROR;
+        end_status = fail_status;
       end else if ((fail == FAIL_TAINTED) && soft_step) begin
-        after_soft = 1'b1;
+        ask_again = 1'b1;
       end else if (fail == FAIL_TAINTED) begin
         act_dispatch  = 1'b1;
         act_sel_same  = 1'b1;
@@ -755,10 +773,14 @@ module rrm_policy_job #(
     end
 
     // SOFT READ, THEN XOR RECOVERY
-    if (after_valley && (SOFT_EN != 0) && !member) begin
-      act_sreq     = 1'b1;
-      act_sreq_ask = 1'b1;
-      phase        = PHASE_SLOTS;
+    // A tainted soft step asks again with the same mask, since its passes were
+    // not merged. The ask also frees any slot the job still holds, and it is
+    // flagged so that the soft read count takes the job once.
+    if ((after_valley || ask_again) && (SOFT_EN != 0) && !member) begin
+      act_sreq       = 1'b1;
+      act_sreq_ask   = 1'b1;
+      act_sreq_again = ask_again;
+      phase          = PHASE_SLOTS;
     end else if ((after_valley || after_soft) && (XOR_EN != 0) && !member) begin
       act_xreq = 1'b1;
       phase    = PHASE_XOR;

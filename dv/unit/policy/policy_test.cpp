@@ -22,6 +22,7 @@ int ctx_limit = kCtxTotal;
 bool soft_enabled = true;
 bool xor_enabled = true;
 bool random_terms = false;  // random jobs draw a temperature term and wide zone levels
+std::string case_filter;    // +case=TEXT runs only the directed cases whose name holds TEXT
 constexpr int kLevels = 15;
 constexpr int kSteps = 48;
 constexpr int kGap = 10;
@@ -67,6 +68,12 @@ enum ReadoutTiming {
   kReadoutRace,      // in the same cycle as the sense wait's timeout
   kReadoutSplit,     // after the die result, with one slot's decode reported ahead of it
   kReadoutSplitLost  // never, with one slot's decode reported before the sense wait's timeout
+};
+// When a failed soft die step still sees READOUT and its soft decodes
+enum SoftFaultReadout {
+  kSfrNone = 0,
+  kSfrAfter,  // after the die result, during the drain
+  kSfrBefore  // ahead of the die result
 };
 enum StepResult { kDone = 0, kTimeout, kError, kTainted, kRemoved, kNotQueued };
 enum DecClass { kPass = 0, kFail, kUntrusted, kClassErased, kClassPi };
@@ -190,6 +197,7 @@ struct ExpExp {
 struct ExpSreq {
   int kind, gen, mask, pass, pt, bank;
   uint64_t buf;
+  bool counted = false;  // an ask that the soft read count takes
 };
 struct ExpXreq {
   int kind, gen, status, mask, die, pt, bank, plane, block, wl;
@@ -255,6 +263,7 @@ class Model {
   long term_updates = 0;   // updates that took a term off, not zero on the page type
   long sense_timeouts = 0;
   long drains = 0;
+  long soft_repeats = 0;  // soft steps repeated after a taint
   long records_missing = 0;  // valley-ladder records of a step with a lost decode
   long confirms_moved = 0;   // first-read passes whose read was corrected toward the neighbour
 
@@ -302,9 +311,12 @@ class Model {
     if (j.stage == kSoft) {
       // Soft decodes start only at readout, so a step without one ends here.
       // Otherwise the timer is armed for a readout that may never come, under
-      // the sense wait's own step tag.
+      // the sense wait's own step tag. A failed or tainted step whose DATA_OUT
+      // went out may have a slot with the soft decoder, so it drains first.
       if (!j.readout) {
-        if (j.fail != kFailNone || !data_out) {
+        if (j.fail != kFailNone && data_out) {
+          drain(ctx);
+        } else if (j.fail != kFailNone || !data_out) {
           end_step(ctx);
         } else {
           j.armed = true;
@@ -390,11 +402,17 @@ class Model {
           return drain(ctx);
         }
         j.fired = true;
+        // The timer armed by READOUT can end a soft step ahead of its die
+        // event, and READOUT shows that the step sent ops.
+        if (j.stage == kSoft && !j.die_done) j.reads = std::min(j.reads + 1, 255);
         end_step(ctx);
       } else if (j.phase == kPhDrain && step == sense_tag(j) && j.armed && !j.fired) {
         j.fired = true;
         ++drains;
         if (j.stop != kStopNone) return complete(ctx, stop_status(j));
+        if (j.fail == kFailTimeout) return complete(ctx, kOpTimeout);
+        if (j.fail == kFailError) return complete(ctx, kOpError);
+        if (j.fail == kFailTainted) return ask_again(ctx);
         after_soft(ctx);
       }
     } else {
@@ -462,14 +480,27 @@ class Model {
  private:
   static bool live(const ModelJob& j, int gen) { return j.allocated && j.gen == gen && !j.done; }
   static int stop_status(const ModelJob& j) { return j.stop == kStopAbort ? kAborted : kDeadline; }
-  static int step_set(const ModelJob& j) { return j.stage == kSoft ? j.mask & ~j.passed : j.mask; }
+  // A hard step decodes the fixed set, the codewords that failed the first
+  // read, and leaves out those that passed there.
+  static int step_set(const ModelJob& j) {
+    return j.stage == kSoft ? j.mask & ~j.passed : j.mask & j.fixed;
+  }
   // No step follows a soft step, so the next step number is free to mark its sense wait.
   static int sense_tag(const ModelJob& j) { return (j.step + 1) & 0x3F; }
 
-  void sreq(int ctx, int kind, int pass) {
+  void sreq(int ctx, int kind, int pass, bool repeat = false) {
     ModelJob& j = job[ctx];
-    sreqs[ctx].push_back({kind, j.gen, j.mask & ~j.passed, pass, j.pt, j.bank, j.buf});
-    if (kind == kAsk) ++soft_reads;
+    bool counted = kind == kAsk && !repeat;
+    sreqs[ctx].push_back({kind, j.gen, j.mask & ~j.passed, pass, j.pt, j.bank, j.buf, counted});
+    if (counted) ++soft_reads;
+  }
+
+  // A tainted soft step is repeated with new slots. The ask frees what the
+  // job still holds, and the job counts only once as a soft read.
+  void ask_again(int ctx) {
+    sreq(ctx, kAsk, 0, true);
+    job[ctx].phase = kPhSlots;
+    ++soft_repeats;
   }
 
   void xreq(int ctx, int kind, int status) {
@@ -483,10 +514,14 @@ class Model {
   // count as failed, and the job moves on only when the drain timer fires.
   void drain(int ctx) {
     ModelJob& j = job[ctx];
-    j.passed |= j.step_pass;
-    j.untrusted = j.untrusted || j.step_untrusted;
+    if (j.fail == kFailNone) {
+      j.passed |= j.step_pass;
+      j.untrusted = j.untrusted || j.step_untrusted;
+    }
     sreq(ctx, kRelease, 0);
     j.phase = kPhDrain;
+    j.armed = true;
+    j.fired = false;
     arms[ctx].push_back({sense_tag(j), true, -1, true});
   }
 
@@ -568,10 +603,7 @@ class Model {
     if (j.stop != kStopNone) return finish(stop_status(j));
     if (j.fail == kFailTimeout) return finish(kOpTimeout);
     if (j.fail == kFailError) return finish(kOpError);
-    if (j.fail == kFailTainted && soft) {
-      sreq(ctx, kRelease, 0);
-      return after_soft(ctx);
-    }
+    if (j.fail == kFailTainted && soft) return ask_again(ctx);
     if (j.fail == kFailTainted) return dispatch(ctx, j.current, j.stage, j.table_step);
     if (j.step_end == kEndErased) return finish(kErased);
     if (j.step_end == kEndPi) return finish(kProgInt);
@@ -678,8 +710,8 @@ class Model {
     j.readout = false;
     exps[ctx].push_back({j.gen, j.step, true});
     bool soft = stage == kSoft;
-    ExpStep s{j.gen, j.step, j.die, j.host, j.pt, j.mask & ~j.passed, soft ? 0 : j.mask & j.passed,
-              o};
+    ExpStep s{j.gen, j.step, j.die, j.host, j.pt, j.mask & ~j.passed,
+              soft ? 0 : j.mask & j.passed & j.fixed, o};
     if (soft) {
       s.soft = 1;
       s.senses = senses;
@@ -769,6 +801,10 @@ struct Scenario {
   int soft_pass = 0;      // failing codewords that pass their soft decode
   int soft_failed = 0;    // slots that got a packet of the wrong length
   int soft_fault = 0;     // die result of the soft step
+  int soft_fault_count = 1;     // soft die steps that take soft_fault, the later ones end OK
+  int soft_fault_data_out = -1;  // whether a failed soft step's DATA_OUT went out, -1 at random
+  int soft_fault_readout = 0;    // a SoftFaultReadout
+  bool soft_die_late = false;  // the soft step's die result, a timeout, comes after READOUT's timer
   bool soft_lost = false;  // one soft decode never reports
   int readout = kReadoutAny;
   bool race_after_timer = false;  // a stale decode timeout goes just ahead of the race
@@ -843,6 +879,9 @@ struct EnvJob {
   std::vector<int> step_senses;
   uint64_t grant_cycle = 0;
   uint64_t soft_step_cycle = 0;
+  int soft_steps = 0;
+  // A soft die result held until the timer armed by READOUT has gone out
+  std::vector<Event> held_die;
 };
 
 class Bench {
@@ -1208,10 +1247,14 @@ class Bench {
     bool queued_stop = sc.stop_phase == kSpSoftQueued;
     e.step_start = t + (queued_stop ? 3000 : static_cast<uint64_t>(rand_int(0, 30)));
     if (queued_stop) send_stop(ctx, t);
-    int fault = sc.soft_fault;
+    int fault = e.soft_steps < sc.soft_fault_count ? sc.soft_fault : kDone;
+    ++e.soft_steps;
     bool ok = fault == kDone;
+    bool early = !ok && sc.soft_fault_readout == kSfrBefore;
+    bool late = !ok && sc.soft_fault_readout == kSfrAfter;
     bool readout_first = sc.stop_phase != kSpReadout && sc.readout == kReadoutAny &&
                          rand_int(0, 1) == 1;
+    readout_first = readout_first || early || sc.soft_die_late;
     bool held = sc.readout == kReadoutLate || sc.readout == kReadoutRace;
     uint64_t when = e.step_start;
     int failed = sc.soft_failed & normal;
@@ -1228,11 +1271,26 @@ class Bench {
         e.events.back().deadline = r.deadline;
       }
     };
-    if (ok && readout_first) readout();
-    add_event(ctx, when, kEvStep, step, fault, 0, true);
-    e.events.back().issued = true;
-    e.events.back().data_out = ok || fault == kTainted || rand_int(0, 1);
-    e.events.back().deadline = rand_int(0, 0xFFFF);
+    if ((ok || early) && readout_first) readout();
+    Event die{when, kEvStep, e.gen, step, fault, 0, e.sc.soft_port, true};
+    die.issued = true;
+    if (ok || early || late) {
+      die.data_out = true;
+    } else if (sc.soft_fault_data_out >= 0) {
+      die.data_out = sc.soft_fault_data_out == 1;
+    } else {
+      die.data_out = fault == kTainted || rand_int(0, 1);
+    }
+    die.deadline = rand_int(0, 0xFFFF);
+    if (sc.soft_die_late) {
+      die.code = kTimeout;
+      e.held_die.push_back(die);
+    } else {
+      add_event(ctx, when, kEvStep, step, die.code, 0, true);
+      e.events.back().issued = die.issued;
+      e.events.back().data_out = die.data_out;
+      e.events.back().deadline = die.deadline;
+    }
     if (sc.stop_phase == kSpReadout) send_stop(ctx, when);
     std::vector<int> cws;
     for (int cw = 0; cw < 4; ++cw) {
@@ -1247,8 +1305,8 @@ class Bench {
       e.events.back().soft = true;
       cws.erase(cws.begin());
     }
-    if (ok && !readout_first) readout();
-    if (!ok) return;
+    if ((ok || late) && !readout_first) readout();
+    if (!ok && !early && !late) return;
     if (sc.stop_phase == kSpSoftDecodes) send_stop(ctx, when);
     if (sc.soft_lost && !cws.empty()) cws.pop_back();
     if (sc.readout == kReadoutNever || sc.readout == kReadoutSplitLost) cws.clear();
@@ -1417,6 +1475,7 @@ class Bench {
                 "soft step fields " + tag);
         }
         if (x.mask & x.syn) check(false, "mask overlap " + tag);
+        if (got.syn != 0) ++syn_steps;
         if (top->step_soft) {
           env[ctx].step_senses.push_back(static_cast<int>(top->step_senses));
           env[ctx].soft_step_cycle = now;
@@ -1526,7 +1585,7 @@ class Bench {
       if (check(ctx < kCtxTotal && !model.sreqs[ctx].empty(), "unexpected sreq " + tag)) {
         ExpSreq x = model.sreqs[ctx].front();
         model.sreqs[ctx].pop_front();
-        ask_shown = x.kind == kAsk;
+        ask_shown = x.counted;
         check(static_cast<int>(top->sreq_kind) == x.kind && static_cast<int>(top->sreq_gen) == x.gen,
               "sreq kind " + tag + " got " + std::to_string(top->sreq_kind) + " want " +
                   std::to_string(x.kind));
@@ -1744,6 +1803,15 @@ class Bench {
       e.events.back().code = kDecodeTimer;
       e.events.back().step_scoped = false;
       e.events.back().data = 1;  // marks a decode timer that a disarm can cancel
+      if (!e.held_die.empty() && e.soft_step && a.step == e.step) {
+        for (const Event& h : e.held_die) {
+          add_event(a.ctx, e.last_time + kGap, kEvStep, h.step, h.code, 0, false);
+          e.events.back().issued = h.issued;
+          e.events.back().data_out = h.data_out;
+          e.events.back().deadline = h.deadline;
+        }
+        e.held_die.clear();
+      }
     }
     pending_arm.clear();
     for (auto& d : disarmed) {
@@ -2165,6 +2233,7 @@ class Bench {
   int passed = 0, failed = 0;
   long clamp_pulses = 0, stale_pulses = 0, untrusted_pulses = 0, soft_pulses = 0;
   long pred_clamp_pulses = 0;
+  long syn_steps = 0;  // steps with a syndrome-only codeword
   std::map<int, int> records_seen, sreq_seen, xreq_seen;
   int jobs_started = 0, jobs_done = 0, updates = 0;
   int removed_answers = 0, not_queued_answers = 0, waiting_removals = 0;
@@ -2402,6 +2471,42 @@ std::vector<Case> directed_cases(Bench& b) {
     cases.push_back({s, kOpTimeout, kFirst, false, 0});
   }
   {
+    // Codeword 1 passes at the first read and is not decoded again.
+    Scenario s = base("first_pass_left_out", 2, 1);
+    s.mask = 0x3;
+    s.target = b.table_offsets(1, 2, 1);
+    s.tolerance[0] = 0;
+    s.tolerance[1] = 10000;
+    cases.push_back({s, kOk, kTable, true, 2});
+  }
+  {
+    // Codeword 1 fails the first read and passes at table step 1, so it is
+    // decoded syndrome-only until codeword 0 passes at a later table step.
+    // The target is the first later step that leaves codeword 1 closer at
+    // table step 1 than at the first read.
+    Scenario s = base("passed_since_syndrome_only", 3, 0);
+    s.mask = 0x3;
+    auto distance = [&](const Offsets& o, const Offsets& t) {
+      int d = 0;
+      for (int l = 3; l < kLevels; l += 4) d += std::abs(o[l] - t[l]);
+      return d;
+    };
+    const Offsets step1 = b.table_offsets(0, 3, 1);
+    int last = std::min(b.tables.length[0][3], b.model.budget);
+    int pick = last;
+    for (int k = 3; k <= last; ++k) {
+      const Offsets t = b.table_offsets(0, 3, k);
+      if (distance(step1, t) < distance(zero_offsets(), t)) {
+        pick = k;
+        break;
+      }
+    }
+    s.target = b.table_offsets(0, 3, pick);
+    s.tolerance[0] = 0;
+    s.tolerance[1] = distance(step1, s.target);
+    cases.push_back({s, kOk, kTable, true, 1 + pick});
+  }
+  {
     Scenario s = base("partial_mask", 1, 1);
     s.mask = 0x5;
     s.target = b.table_offsets(1, 1, 1);
@@ -2489,7 +2594,9 @@ std::vector<Case> ladder_cases(Bench& b) {
     Scenario s = base("soft_tainted_xor_ok", 1, 0);
     s.soft_fault = kTainted;
     s.xor_status = kOk;
-    cases.push_back({s, kOk, kXor, false, -1, kUncorrectable, kTable});
+    Case c{s, kOk, kXor, false, -1, kUncorrectable, kTable};
+    c.want_soft_reads = 1;
+    cases.push_back(c);
   }
   {
     Scenario s = base("stop_waiting_proposal", 2, 1);
@@ -2734,6 +2841,74 @@ std::vector<Case> ladder_cases(Bench& b) {
     c.needs_soft = true;
     cases.push_back(c);
   }
+  // SOFT STEP FAILURES AND REPEATS
+  // A tainted soft step is repeated at its offsets with new slots and counts
+  // once as a soft read. A failed one completes with its failure, after a
+  // drain where a DATA_OUT went out. Reads count the first read, the table
+  // steps and every soft die step.
+  auto ladder_reads = [&](const Scenario& s) {
+    return 1 + std::min(std::min(b.tables.length[s.bank][s.pt], kSteps), b.model.budget);
+  };
+  struct SoftFault {
+    const char* name;
+    int fault, data_out, readout, count;
+  };
+  const SoftFault taints[] = {{"soft_taint_no_data_out_repeat", kTainted, 0, kSfrNone, 1},
+                              {"soft_taint_drain_repeat", kTainted, 1, kSfrAfter, 1},
+                              {"soft_taint_after_readout_repeat", kTainted, 1, kSfrBefore, 1},
+                              {"soft_taint_twice_repeat", kTainted, 1, kSfrNone, 2}};
+  for (const SoftFault& f : taints) {
+    Scenario s = base(f.name, f.count == 2 ? 0 : 1 + (f.readout & 1), f.data_out);
+    s.soft_fault = f.fault;
+    s.soft_fault_data_out = f.data_out;
+    s.soft_fault_readout = f.readout;
+    s.soft_fault_count = f.count;
+    s.soft_pass = 0xF;
+    Case c{s, kOk, kSoft, false, ladder_reads(s) + 1 + f.count};
+    c.needs_soft = true;
+    c.want_soft_reads = 1;
+    cases.push_back(c);
+  }
+  const SoftFault failures[] = {{"soft_error_drain", kError, 1, kSfrAfter, 1},
+                                {"soft_timeout_drain", kTimeout, 1, kSfrNone, 1},
+                                {"soft_error_no_data_out", kError, 0, kSfrNone, 1},
+                                {"soft_error_after_readout", kError, 1, kSfrBefore, 1}};
+  for (const SoftFault& f : failures) {
+    Scenario s = base(f.name, 3 - f.readout, f.readout & 1);
+    s.soft_fault = f.fault;
+    s.soft_fault_data_out = f.data_out;
+    s.soft_fault_readout = f.readout;
+    s.soft_pass = 0xF;
+    Case c{s, f.fault == kError ? kOpError : kOpTimeout, kSoft, false, ladder_reads(s) + 1};
+    c.needs_soft = true;
+    c.want_soft_reads = 1;
+    cases.push_back(c);
+  }
+  {
+    Scenario s = base("soft_taint_drain_abort", 2, 1);
+    s.soft_fault = kTainted;
+    s.soft_fault_data_out = 1;
+    s.soft_fault_readout = kSfrAfter;
+    s.stop_phase = kSpReadout;
+    s.soft_pass = 0xF;
+    Case c{s, kAborted, kSoft, false, ladder_reads(s) + 1};
+    c.needs_soft = true;
+    c.want_soft_reads = 1;
+    cases.push_back(c);
+  }
+  {
+    // READOUT's timer ends the soft step before its die result, which comes
+    // later as a timeout, and the step still counts as a read.
+    Scenario s = base("soft_readout_timer_before_die", 0, 1);
+    s.soft_die_late = true;
+    s.soft_pass = 0xF;
+    s.soft_lost = true;
+    s.xor_grant = false;
+    s.xor_status = kUncorrectable;
+    Case c{s, kUncorrectable, kSoft, false, ladder_reads(s) + 1};
+    c.needs_soft = true;
+    cases.push_back(c);
+  }
   {
     Scenario s = base("valley_probe_partial_then_final", 0, 0);
     s.valley_on = true;
@@ -2756,6 +2931,7 @@ std::vector<Case> ladder_cases(Bench& b) {
 
 void run_cases(Bench& b, const std::vector<Case>& cases) {
   for (const Case& c : cases) {
+    if (!case_filter.empty() && c.sc.name.find(case_filter) == std::string::npos) continue;
     bool full = soft_enabled && xor_enabled;
     bool lean = !soft_enabled && !xor_enabled;
     if (c.needs_soft && !full) continue;
@@ -3392,6 +3568,7 @@ int main(int argc, char** argv) {
     if (a.rfind("+contexts=", 0) == 0) ctx_limit = std::min(kCtxTotal, std::stoi(a.substr(10)));
     if (a == "+nosoft") soft_enabled = false;
     if (a == "+noxor") xor_enabled = false;
+    if (a.rfind("+case=", 0) == 0) case_filter = a.substr(6);
   }
   Verilated::commandArgs(argc, argv);
   Bench b(seed);
@@ -3410,6 +3587,10 @@ int main(int argc, char** argv) {
   b.settle_checks("directed");
   run_cases(b, ladder_cases(b));
   b.settle_checks("ladder");
+  if (!case_filter.empty()) {
+    std::printf("steps with a syndrome-only codeword %ld\n", b.syn_steps);
+    return b.finish();
+  }
 
   // Case intents against the model, so a model fault cannot hide a design fault
   for (int s : {kOk, kUncorrectable, kErased, kProgInt, kAborted, kOpTimeout, kOpError, kDeadline}) {
@@ -3517,6 +3698,9 @@ int main(int argc, char** argv) {
   std::printf("sense wait timeouts %ld, drains %ld, races won by READOUT %d, by the timeout %d\n",
               b.model.sense_timeouts, b.model.drains, b.races_readout_first, b.races_timer_first);
   std::printf("valley records of a step with a lost decode %ld\n", b.model.records_missing);
+  std::printf("steps with a syndrome-only codeword %ld, soft steps repeated %ld\n", b.syn_steps,
+              b.model.soft_repeats);
+  b.check(b.syn_steps > 0, "a step decoded a codeword syndrome-only");
   b.check(b.model.records_missing > 0, "a valley record came from a step with a lost decode");
   const long confirms = b.model.confirms_moved - confirms_before;
   std::printf("first-read passes after a corrected read %ld\n", confirms);
@@ -3524,6 +3708,7 @@ int main(int argc, char** argv) {
   if (soft_enabled) {
     b.check(b.model.sense_timeouts > 0, "a soft step ended at its sense wait timeout");
     b.check(b.model.drains > 0, "a job moved on from a drain after its sense wait timeout");
+    b.check(b.model.soft_repeats > 0, "a tainted soft step was repeated");
     b.check(b.races_readout_first > 0 && b.races_timer_first > 0,
             "READOUT and its timeout each went first in a race");
   }
