@@ -574,6 +574,7 @@ runs                                                 cycles per microsecond
 ``warm_cache_temp_flat``                             320
 ``table_recovery``                                   320
 ``latency_full``, ``latency``, ``latency_quiet``     320
+``latency_behind_*``                                 320
 ``interp_latency``                                   320
 ``soft_ingress_full``, ``soft_ingress``              320
 ``warm_cache_planes``, ``warm_cache_planes_short``     320
@@ -596,6 +597,15 @@ Latency is the number of cycles from the ``s_req`` handshake of a read to the fi
 ``m_op`` handshake that carries its context. It is recorded for every read that hits the
 history cache while its die is idle, under background op traffic on other dies. Every
 such read must meet 10 cycles. The run holds at least 1,000 such reads.
+
+The ``latency_behind_*`` runs in ``make test`` hold hits to the same bound while first
+steps of other dies wait in the block. Keys of 32 dies are taught by a table step. In each
+round six reads of other idle dies and then a hit on its idle die are offered on seven
+consecutive cycles, with ``m_op`` always ready, and the next round follows as soon as the
+last one is taken, so ``s_req`` is busy on every cycle. ``latency_behind_first`` sends
+background misses that pass at their first read to dies above the keys' dies, and
+``latency_behind_host`` sends host reads that hit or miss. The ``_low`` forms place the
+other dies below.
 
 A multi-plane read is one request, so its latency runs from the handshake of the read that
 closes its group (its ``s_req_tlast`` read or its fourth member) to the first ``m_op``
@@ -1034,6 +1044,12 @@ test                            checks
                                 channel model with the measurement direction, ``r`` = 5 and 3,
                                 with a search started at the saturated table step for every
                                 page type and one whose defaults read was lower
+``syndrome_first_pass``         both builds: a codeword that passes at the first read is
+                                never decoded again, and one that passes later is decoded
+                                syndrome-only, on every DATA_OUT of a mask 0x3 read (one
+                                codeword passing at the first read, one at table step 1) and
+                                a mask 0xF read (two at the first read, one at table step 1
+                                and one at table step 2)
 =============================== ============================================================
 
 Valley tracker unit test
@@ -1176,10 +1192,12 @@ The harness codeword (4,608 bits in the fast tests) is shorter than the block's,
   step. The DATA_OUT's status follows the packet's last beat. The model idles ``s_sense``
   at random between beats, and on request sends a copy of a packet with an old slot
   generation or a packet that ends early or late. On request it also returns the status
-  first and sends the packet at a chosen later cycle.
+  first and sends the packet at a chosen later cycle, or sends the packet and then a
+  failure status a chosen number of cycles later, or no status at all.
 * A packet is taken while its slot is held and still waits for senses. The slots of a job
-  are held at least until it is aborted, passes its deadline, has an op time out or
-  reaches the decode deadline of its last soft DATA_OUT plus 2 µs, and at most until its
+  are held at least until it is aborted, passes its deadline, has an op fail or time out,
+  has the status of an op that a die-invalidate met, or reaches the decode deadline of its
+  last soft DATA_OUT plus 2 µs, and at most until its
   completion. A packet with a beat in that window may be taken or dropped, so
   ``STALE_SENSE`` is checked against a range. The harness takes such a packet, so that a
   readout it completes is checked in full.
@@ -1192,7 +1210,8 @@ The harness codeword (4,608 bits in the fast tests) is shorter than the block's,
   codeword's data to the buffer model when it passes, and reports on ``s_sdec`` before the
   deadline of the packet, never after it. On request it writes and reports in the last 8
   cycles of the deadline's own microsecond, the latest that the deadline rule allows. No
-  job may complete or start XOR recovery while a decode of it can still report.
+  job may complete, start XOR recovery or repeat its soft step while a decode of it can
+  still report or while LLRs of it on ``m_llr`` can still be decoded in time.
 * The grant of slots is not seen at the ports, so the harness takes a job's sense count
   from its SENSEs. The count must be a clamped value of ``SOFT_CFG.senses`` in force at
   some cycle from the end of the job's hard ladder, as the ports show it, to its first
@@ -1204,14 +1223,28 @@ The harness codeword (4,608 bits in the fast tests) is shorter than the block's,
   are errors.
 * The reference model keeps the drain span as the writes of ``DEC_DEADLINE`` set it. The
   completion bound of a job uses the ``DEC_DEADLINE`` of its last DATA_OUT, and a job
-  that reached its soft step adds the largest drain span seen since its first SENSE and
-  3 µs.
-* A job counts in ``SOFT`` at its first SENSE, or, when it is stopped without one, if the
+  that reached its soft step adds the largest drain span seen since the first op of that
+  step and 3 µs.
+* A soft die step ends early at a failure status, when the block's timer of an op that
+  will not answer fires (taken as ``OP_TIMEOUT`` µs after the op), or at the status of the
+  op that a die-invalidate met. Before READOUT (the last slot of the job with all its
+  senses) its slots are released, and where a soft DATA_OUT of the step went out, the job
+  may not complete, start XOR recovery or repeat before the stop's microsecond plus the
+  drain span then in force plus 4 µs, allowing 1 µs. Soft results of such a step, and of a
+  step that a die-invalidate discarded, are ignored and are not stale. After a
+  die-invalidate the next op of the job must be the repeat's SET_OFFSETS, the repeat must
+  carry new slot generations and a step number above the discarded one, and the job may
+  not end OK, UNCORRECTABLE or BUS_ERROR, or start XOR recovery, without it.
+* The read count of a job that reached its soft step is that of its hard ladder plus one
+  for each soft die step that sent an op, the repeats included. A soft step whose last
+  status has not yet timed out when its decodes end is no op fault of the hard ladder.
+* A job counts in ``SOFT`` at the first op of its soft step, and not again when the step
+  repeats, or, when it is stopped without such an op, if the
   stop came after the step that ended its hard ladder. A stop while that step still ran
   leaves it out. The block sees the step end up to 2 µs and a sweep after the harness
   does, and a stop in that window, or a job still waiting for slots, is allowed either
   way.
-* A job whose soft step has been dispatched but has sent no SENSE can still be stopped by
+* A job whose soft step has been dispatched but has sent no op can still be stopped by
   an op timeout on its die, an abort or its deadline. Its completion may then give
   method 4 with the read count and table step of its hard ladder, because a dispatched
   step may count as run, as for a hard step whose READ never issued. The rest of the
@@ -1335,6 +1368,35 @@ test                               checks
                                    count in its DATA_OUTs, takes that many packets and is read
                                    out. No packet is lost, stale or bad, and every job completes
                                    once, OK with method 4 where its soft decodes pass
+``soft_refine_slverr``             SLVERR on the first read-back burst of one refinement and on
+                                   two bursts of another ends each without a table write, with
+                                   the job OK with method 4 and its slots free, ``COUNTER 18``
+                                   counting each failing burst once, interrupt bit 10 set and no
+                                   bus-error event. A later soft read shows the loaded entries,
+                                   which a refinement without an error moves
+``soft_invalidate``                DIE_CMD invalidate meets a two-sense soft step of codewords 0
+                                   and 1 at its first SENSE, the DATA_OUT of codeword 0 at sense
+                                   0, its second SENSE, or the DATA_OUT of codeword 0 at sense 1
+                                   while slot 0 is read out and decoded slowly. The step repeats
+                                   at the same offsets under a new step number, starting with a
+                                   SET_OFFSETS, from the drain span plus 4 µs after the stop to
+                                   two sweeps and 4 µs later where a DATA_OUT went out, and within
+                                   two sweeps and 4 µs of the stop where none did. Each job
+                                   completes OK with method 4,
+                                   ``SOFT`` counts it once and ``STALE_DECODE`` stays 0. Odd seeds
+                                   give the dies stripe groups, and no XOR recovery starts
+``soft_error_drain``               codewords 0 and 2 fail with one sense. Slot 0 is read out and
+                                   its soft decode answers 1,500 cycles later, while the
+                                   DATA_OUT of codeword 0 ends by a failure status about 800
+                                   cycles after it, by a 30 µs ``OP_TIMEOUT``, or by DIE_CMD
+                                   invalidate. The job completes OP_ERROR or OP_TIMEOUT with
+                                   method 4, or repeats and completes OK, only in the drain
+                                   window of ``soft_invalidate``. A failure of the SENSE
+                                   completes OP_ERROR without a drain. ``STALE_DECODE`` stays 0
+``soft_read_count_lost_status``    the channel sends the sense packet of the only soft DATA_OUT
+                                   and never its status (``OP_TIMEOUT`` 600 µs), and the soft
+                                   decode fails. The job completes UNCORRECTABLE with method 5
+                                   and the soft die step in its read count
 ================================== ===========================================================
 
 XOR recovery

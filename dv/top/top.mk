@@ -53,6 +53,8 @@ TOP_TESTS += temp_invalidate:1 temp_xor_members:1
 TOP_LEAN_TESTS += temp_invalidate:2
 TOP_TESTS += soft_stale_wrong_length:1 soft_stale_wrong_length:2 soft_stale_wrong_length:5
 TOP_TESTS += soft_senses_write:1 soft_senses_write:2 soft_senses_write:3
+TOP_TESTS += soft_invalidate:1 soft_invalidate:2 soft_error_drain:1 soft_error_drain:2 \
+	soft_read_count_lost_status:1 soft_read_count_lost_status:2
 TOP_TESTS += faults_plan:1011
 TOP_LEAN_TESTS += random_valley:1026
 TOP_LEAN_TESTS += known:warm_cache_profile_short:1
@@ -76,6 +78,14 @@ TOP_LEAN_TESTS += plane_groups:3 plane_singles:2 plane_commit:2 plane_config:2 p
 	plane_reset:2 plane_random:4 plane_random_faults:3 plane_latency:2 plane_throughput:2 warm_cache_planes_short:1
 TOP_MEASURE_TESTS += plane_latency_full:1 plane_throughput:3
 TOP_MEASURE_LEAN_TESTS += warm_cache_planes:1 warm_cache_planes_wide:1
+
+TOP_TESTS += syndrome_first_pass:1
+TOP_LEAN_TESTS += syndrome_first_pass:2
+TOP_TESTS += latency_behind_first:1 latency_behind_first:2 latency_behind_first_low:1 latency_behind_host:1 \
+	latency_behind_host_low:1
+TOP_LEAN_TESTS += latency_behind_first:3 latency_behind_first:4 latency_behind_first_low:2 latency_behind_host:2 \
+	latency_behind_host_low:2
+TOP_TESTS += soft_refine_slverr:1
 
 $(eval $(call sim_build,top,rrm_top,$(TOP_CPP),$(TOP_SV)))
 $(eval $(call sim_build,top-lean,rrm_top,$(TOP_CPP),$(TOP_SV) $(LEAN_PARAMS)))
