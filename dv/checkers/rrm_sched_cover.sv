@@ -89,7 +89,8 @@ bind rrm_die_pick rrm_die_pick_cover u_rrm_die_pick_cover (
     .aged              (pick_fire && !use_first && ((grant & use_bg & host_valid) != 0)),
     .first_before_lower(pick_fire && use_first && ((young_grant & grant) != 0) &&
                         ((eligible_first & ~grant & (grant - 1'b1)) != 0)),
-    .first_old_waiting (pick_fire && use_first && old_any && ((eligible_first & ~grant) != 0))
+    .first_old_waiting (pick_fire && use_first && ((old_grant & grant) != 0) &&
+                        ((eligible_first & ~grant) != 0))
 );
 
 bind rrm_die_issue rrm_die_issue_cover u_rrm_die_issue_cover (

@@ -19,7 +19,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_hcache_update.v" -match "*'s_e
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_hcache_update.v" -match "*'queue_in_ready'*"
 
 // rrm_die_sched: lookup quality fields go to the policy, and the scheduler takes its first offsets from first_*
-lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_sched.v" -match "*result_hit*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_sched.v" -match "*result_conf*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_die_sched.v" -match "*result_blkgen*"
 // rrm_die_sched: op timers compare usec_now directly and need no tick

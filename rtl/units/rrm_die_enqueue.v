@@ -25,6 +25,7 @@ module rrm_die_enqueue #(
     input  wire                        result_host,
     input  wire [       `RRM_PT_W-1:0] result_pt,
     input  wire [   `RRM_CW_COUNT-1:0] result_cwmask,
+    input  wire                        result_hit,
     input  wire                        result_grp,
     input  wire [      `RRM_GRP_W-1:0] result_grp_slot,
     input  wire [`RRM_GRP_PLACE_W-1:0] result_grp_place,
@@ -80,6 +81,7 @@ module rrm_die_enqueue #(
     // ENQUEUE
     output wire                        enq_valid,
     output wire                        enq_first,
+    output wire                        enq_hit,
     output wire [      `RRM_CTX_W-1:0] enq_ctx,
     output wire [       DIE_IDX_W-1:0] enq_die,
     output wire                        enq_bg,
@@ -105,7 +107,8 @@ module rrm_die_enqueue #(
   localparam integer FB_HOST_BIT = FB_DIE_LSB + RRM_DIE_W;
   localparam integer FB_PT_LSB = FB_HOST_BIT + 1;
   localparam integer FB_MASK_LSB = FB_PT_LSB + RRM_PT_W;
-  localparam integer FB_GRP_BIT = FB_MASK_LSB + RRM_CW_COUNT;
+  localparam integer FB_HIT_BIT = FB_MASK_LSB + RRM_CW_COUNT;
+  localparam integer FB_GRP_BIT = FB_HIT_BIT + 1;
   localparam integer FB_SLOT_LSB = FB_GRP_BIT + 1;
   localparam integer FB_PLACE_LSB = FB_SLOT_LSB + RRM_GRP_W;
   localparam integer FB_W = FB_PLACE_LSB + RRM_GRP_PLACE_W;
@@ -145,6 +148,7 @@ module rrm_die_enqueue #(
     result_grp_place,
     result_grp_slot,
     result_grp,
+    result_hit,
     result_cwmask,
     result_pt,
     result_host,
@@ -293,6 +297,7 @@ module rrm_die_enqueue #(
   // offsets field in the step store is left as the policy port drives it.
   assign enq_valid = (take_step || take_first) && !take_drop;
   assign enq_first = take_first && !take_drop;
+  assign enq_hit = front_word[FB_HIT_BIT];
   assign enq_ctx = take_step ? step_ctx : front_ctx;
   assign enq_die = take_step ? step_die[DIE_IDX_W-1:0] : front_word[FB_DIE_LSB+:DIE_IDX_W];
   assign enq_bg = take_step ? !step_host : !front_word[FB_HOST_BIT];

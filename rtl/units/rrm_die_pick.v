@@ -38,6 +38,8 @@ module rrm_die_pick #(
 
     // FIRST-STEP ARRIVALS
     input wire                 enq_first,
+    input wire                 enq_hit,
+    input wire                 enq_member,
     input wire [DIE_IDX_W-1:0] enq_die,
 
     // PICK
@@ -196,70 +198,121 @@ module rrm_die_pick #(
   // below the top share a count, and the die of the highest count found among the
   // eligible ones is the oldest. Dies at the top are older than all others and go
   // round robin, which also keeps them from starving one another.
+  // Hits go ahead of misses, and each of the two runs the same order on its own.
+  // A miss first step arrives at up to one per cycle, which is the rate of m_op, so
+  // a hit that took its turn behind them could wait out its budget.
   localparam integer ARRIVAL_W = `RRM_ARRIVAL_W;
   localparam integer ARRIVAL_SPAN = 1 << ARRIVAL_W;
   localparam [ARRIVAL_W-1:0] ARRIVAL_TOP = {ARRIVAL_W{1'b1}};
 
   reg  [                    ARRIVAL_W-1:0] arrival_reg   [0:DIE_COUNT-1];
+  reg  [                    DIE_COUNT-1:0] hit_reg;
   wire [                    DIE_COUNT-1:0] arrive;
-  wire [                    DIE_COUNT-1:0] first_old;
+  wire [                    DIE_COUNT-1:0] join_first;
+  wire [                    DIE_COUNT-1:0] first_hit;
+  wire [                    DIE_COUNT-1:0] first_miss;
+  wire [                    DIE_COUNT-1:0] old_hit;
+  wire [                    DIE_COUNT-1:0] old_miss;
+  wire [                    DIE_COUNT-1:0] old_hit_grant;
+  wire [                    DIE_COUNT-1:0] old_miss_grant;
+  wire                                     old_hit_any;
+  wire                                     old_miss_any;
   wire [                    DIE_COUNT-1:0] old_grant;
-  wire                                     old_any;
   wire [                    DIE_COUNT-1:0] young_grant;
-  wire [(ARRIVAL_SPAN-1)*DIE_COUNT-1:0] arrival_class;
-  wire [                 ARRIVAL_SPAN-1:0] class_any;
-  wire [                 ARRIVAL_SPAN-1:0] class_lead;
+  wire [(ARRIVAL_SPAN-1)*DIE_COUNT-1:0] hit_class;
+  wire [(ARRIVAL_SPAN-1)*DIE_COUNT-1:0] miss_class;
+  wire [                 ARRIVAL_SPAN-1:0] hit_class_any;
+  wire [                 ARRIVAL_SPAN-1:0] miss_class_any;
+  wire [                 ARRIVAL_SPAN-1:0] hit_lead;
+  wire [                 ARRIVAL_SPAN-1:0] miss_lead;
+  wire                                     hit_any;
   genvar age_die;
   genvar count;
   genvar class_die;
 
-  // A first step that arrives while another still waits on its idle die keeps the count.
+  // A first step that arrives while another still waits on its idle die keeps the
+  // count, and the die then ranks as a hit when either step is one. A group ranks
+  // by its first member, so its later members never change the rank.
   generate
     for (age_die = 0; age_die < DIE_COUNT; age_die = age_die + 1) begin : g_arrival
       assign arrive[age_die] = enq_first && (enq_die == age_die) &&
           !(fresh_state[age_die] && queue_any[age_die]);
-      assign first_old[age_die] = eligible_first[age_die] && (arrival_reg[age_die] == ARRIVAL_TOP);
-      assign young_grant[age_die] = eligible_first[age_die] && class_lead[arrival_reg[age_die]];
+      assign join_first[age_die] = enq_first && (enq_die == age_die) &&
+          fresh_state[age_die] && queue_any[age_die];
+      assign first_hit[age_die] = eligible_first[age_die] && hit_reg[age_die];
+      assign first_miss[age_die] = eligible_first[age_die] && !hit_reg[age_die];
+      assign old_hit[age_die] = first_hit[age_die] && (arrival_reg[age_die] == ARRIVAL_TOP);
+      assign old_miss[age_die] = first_miss[age_die] && (arrival_reg[age_die] == ARRIVAL_TOP);
+      assign young_grant[age_die] = eligible_first[age_die] && (hit_reg[age_die] ?
+          hit_lead[arrival_reg[age_die]] : miss_lead[arrival_reg[age_die]]);
 
       always @(posedge clk) begin
         if (!rst_n) begin
           arrival_reg[age_die] <= ARRIVAL_TOP;
-        end else if (arrive[age_die]) begin
-          arrival_reg[age_die] <= {ARRIVAL_W{1'b0}};
-        end else if (arrival_reg[age_die] != ARRIVAL_TOP) begin
-          arrival_reg[age_die] <= arrival_reg[age_die] + 1'b1;
+          hit_reg[age_die] <= 1'b0;
+        end else begin
+          if (arrive[age_die]) begin
+            arrival_reg[age_die] <= {ARRIVAL_W{1'b0}};
+          end else if (arrival_reg[age_die] != ARRIVAL_TOP) begin
+            arrival_reg[age_die] <= arrival_reg[age_die] + 1'b1;
+          end
+          if (arrive[age_die] && !group_own[age_die]) begin
+            hit_reg[age_die] <= enq_hit;
+          end else if (join_first[age_die] && enq_hit && !enq_member) begin
+            hit_reg[age_die] <= 1'b1;
+          end
         end
       end
     end
   endgenerate
 
-  // A count below the top leads when no eligible die has a higher one. The top
-  // never leads, so a young grant never names a die at the top.
+  // A count below the top leads its class when no eligible die of the class has a
+  // higher one. The top never leads, so a young grant never names a die at the top.
   generate
     for (count = 0; count < ARRIVAL_SPAN - 1; count = count + 1) begin : g_class
       for (class_die = 0; class_die < DIE_COUNT; class_die = class_die + 1) begin : g_member
-        assign arrival_class[count*DIE_COUNT+class_die] = eligible_first[class_die] &&
+        assign hit_class[count*DIE_COUNT+class_die] = first_hit[class_die] &&
+            (arrival_reg[class_die] == count);
+        assign miss_class[count*DIE_COUNT+class_die] = first_miss[class_die] &&
             (arrival_reg[class_die] == count);
       end
-      assign class_any[count] = |arrival_class[count*DIE_COUNT+:DIE_COUNT];
-      assign class_lead[count] = !old_any && !(|(class_any >> (count + 1)));
+      assign hit_class_any[count] = |hit_class[count*DIE_COUNT+:DIE_COUNT];
+      assign miss_class_any[count] = |miss_class[count*DIE_COUNT+:DIE_COUNT];
+      assign hit_lead[count] = !old_hit_any && !(|(hit_class_any >> (count + 1)));
+      assign miss_lead[count] = !hit_any && !old_miss_any &&
+          !(|(miss_class_any >> (count + 1)));
     end
   endgenerate
 
-  assign class_any[ARRIVAL_SPAN-1]  = 1'b0;
-  assign class_lead[ARRIVAL_SPAN-1] = 1'b0;
+  assign hit_class_any[ARRIVAL_SPAN-1]  = 1'b0;
+  assign miss_class_any[ARRIVAL_SPAN-1] = 1'b0;
+  assign hit_lead[ARRIVAL_SPAN-1] = 1'b0;
+  assign miss_lead[ARRIVAL_SPAN-1] = 1'b0;
+  assign hit_any = old_hit_any || (|hit_class_any);
 
   rrm_rr_arb #(
       .N(DIE_COUNT)
-  ) u_first_arb (
+  ) u_hit_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (first_old),
+      .request    (old_hit),
       .advance    (pick_fire && use_first),
-      .grant      (old_grant),
-      .grant_valid(old_any)
+      .grant      (old_hit_grant),
+      .grant_valid(old_hit_any)
   );
 
+  rrm_rr_arb #(
+      .N(DIE_COUNT)
+  ) u_miss_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (old_miss),
+      .advance    (pick_fire && use_first && !hit_any),
+      .grant      (old_miss_grant),
+      .grant_valid(old_miss_any)
+  );
+
+  assign old_grant = old_hit_grant | (old_miss_grant & {DIE_COUNT{!hit_any}});
   assign first_grant = old_grant | young_grant;
   assign first_any = |eligible_first;
 

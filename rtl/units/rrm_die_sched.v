@@ -151,6 +151,7 @@ module rrm_die_sched #(
   // Enqueue record, link and group join
   wire                                  enq_valid;
   wire                                  enq_first;
+  wire                                  enq_hit;
   wire [                 RRM_CTX_W-1:0] enq_ctx;
   wire [                 DIE_IDX_W-1:0] enq_die;
   wire                                  enq_bg;
@@ -379,6 +380,7 @@ module rrm_die_sched #(
       .result_host     (result_host),
       .result_pt       (result_pt),
       .result_cwmask   (result_cwmask),
+      .result_hit      (result_hit),
       .result_grp      (result_grp),
       .result_grp_slot (result_grp_slot),
       .result_grp_place(result_grp_place),
@@ -419,6 +421,7 @@ module rrm_die_sched #(
       .join_place      (join_place),
       .enq_valid       (enq_valid),
       .enq_first       (enq_first),
+      .enq_hit         (enq_hit),
       .enq_ctx         (enq_ctx),
       .enq_die         (enq_die),
       .enq_bg          (enq_bg),
@@ -502,6 +505,8 @@ module rrm_die_sched #(
       .die_head_group     (die_head_group),
       .own_ctx            (own_ctx),
       .enq_first          (enq_first),
+      .enq_hit            (enq_hit),
+      .enq_member         (join_valid),
       .enq_die            (enq_die),
       .pick_fire          (pick_fire),
       .pick_grant         (pick_grant),
