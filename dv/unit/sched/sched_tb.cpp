@@ -248,6 +248,7 @@ class Env {
   int soft_pct = 0;
   int offset_variants = 3;
   int force_bank = -1;
+  bool lookup_hit = true;  // result_hit of the next requests
   int active_bank = 0;
   int cmd_drain = 0;
   bool cfg_plane_independent = false;
@@ -425,6 +426,7 @@ class Env {
     request.bank = (force_bank >= 0) ? (force_bank != 0) : chance(50);
     request.offsets = first_read_offsets(offsets, request.bank, pt);
     request.measure = measure;
+    request.hit = lookup_hit;
     request.plane = plane;
     request.slot = slot;
     request.place = place;
@@ -663,6 +665,7 @@ class Env {
     int ctx, die, pt, mask;
     bool host, bank, measure;
     Offsets offsets;
+    bool hit = true;
     int plane = 0;
     int slot = -1;
     int place = 0;
@@ -793,7 +796,7 @@ void Env::drive_request_side() {
       d->result_host = r.host;
       d->result_pt = r.pt;
       d->result_cwmask = r.mask;
-      d->result_hit = 1;
+      d->result_hit = r.hit;
       d->result_conf = 0;
       d->result_blkgen = 0;
       d->result_grp = r.slot >= 0;
@@ -3626,6 +3629,56 @@ void test_first_arrival_order() {
   report("first_arrival_order", errors, true, "dies in first-op order: " + dies_text(env, order));
 }
 
+// First steps of hits go out ahead of those of misses, each kind in arrival
+// order. Two hits first fill the op request and the issue stage while the request
+// is held, and the rest arrive on idle dies in consecutive cycles, younger hits
+// among older misses. The request is let go with the last result, so none has
+// waited the seven cycles after which first steps of a kind go round robin.
+void test_first_hit_before_miss() {
+  Env env(57);
+  env.policy_auto = false;
+  env.force_bank = 0;
+  env.reset();
+  std::vector<std::string> errors;
+  const int top = kDies - 1;
+  const std::vector<int> dies = {top - 6, top - 4, 2, 7, top - 2, 1, top};
+  const std::vector<bool> host = {false, false, true, false, false, true, false};
+  const std::vector<bool> hit = {false, false, false, true, false, true, false};
+  size_t start = env.op_log.size();
+  env.opq_ready_pct = 0;
+  std::vector<int> fillers;
+  for (int die : {4, 5}) fillers.push_back(env.start_job(die, true, 1, flat_offsets(2), 0x1));
+  std::vector<int> ctxs;
+  std::vector<int> expected_hits;
+  std::vector<int> expected_misses;
+  for (size_t i = 0; i < dies.size(); ++i) {
+    env.lookup_hit = hit[i];
+    int ctx = env.start_job(dies[i], host[i], 1, flat_offsets(static_cast<int>(i) - 3), 0x1);
+    ctxs.push_back(ctx);
+    (hit[i] ? expected_hits : expected_misses).push_back(ctx);
+  }
+  env.lookup_hit = true;
+  std::vector<int> expected = expected_hits;
+  expected.insert(expected.end(), expected_misses.begin(), expected_misses.end());
+  env.run_until([&] { return env.job(ctxs.back()).result_cycle != 0; }, 100);
+  env.opq_ready_pct = 100;
+  std::vector<int> all = fillers;
+  all.insert(all.end(), ctxs.begin(), ctxs.end());
+  env.run_until([&] { return steps_closed(env, all); }, 2000);
+  for (size_t i = 1; i < all.size(); ++i)
+    expect(errors, env.job(all[i]).result_cycle == env.job(all[i - 1]).result_cycle + 1,
+           "results not in consecutive cycles");
+  for (int ctx : all) expect_first_read(env, errors, ctx, start);
+  std::vector<int> filler_order = first_op_order(env, all, start);
+  filler_order.resize(std::min(filler_order.size(), fillers.size()));
+  expect(errors, filler_order == fillers, "the two fillers did not go out first");
+  std::vector<int> order = first_op_order(env, ctxs, start);
+  expect(errors, order == expected,
+         "first ops on dies " + dies_text(env, order) + ", expected " + dies_text(env, expected));
+  merge_errors(errors, env.errors, "");
+  report("first_hit_before_miss", errors, true, "dies in first-op order: " + dies_text(env, order));
+}
+
 }  // namespace
 
 #include "sched_plane_tests.h"
@@ -3679,6 +3732,7 @@ int main(int argc, char** argv) {
   test_first_read_back_to_back();
   test_first_read_behind_aged_steps();
   test_first_arrival_order();
+  test_first_hit_before_miss();
   test_random(101);
   test_random(202);
   run_plane_tests();
