@@ -44,6 +44,7 @@ module rrm_die_sched_checker #(
     input wire [       `RRM_CTX_W-1:0] desc_wr_ctx,
     input wire                         result_valid,
     input wire [       `RRM_CTX_W-1:0] result_ctx,
+    input wire                         result_hit,
     input wire                         first_valid,
     input wire [       `RRM_CTX_W-1:0] first_ctx,
     input wire [   `RRM_OFFSETS_W-1:0] first_offsets,
@@ -94,6 +95,7 @@ module rrm_die_sched_checker #(
     input wire [            DIE_COUNT-1:0] fresh_state,
     input wire [            DIE_COUNT-1:0] queue_any,
     input wire [            DIE_IDX_W-1:0] enq_die,
+    input wire                             enq_member,
     input wire [            DIE_COUNT-1:0] track_ok_hit,
     input wire [            DIE_COUNT-1:0] track_error_hit,
     input wire                             fb_push,
@@ -233,30 +235,58 @@ module rrm_die_sched_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       pick_fire && !use_first |-> room_two || (room_one && ((grant & two_beat) == '0)));
 
-  // FIRST STEPS IN ARRIVAL ORDER
+  // FIRST STEPS, HITS AHEAD OF MISSES
   // Each die is stamped with the cycle of the first step that made it eligible,
   // which is any first step but one that finds another still waiting on its idle
-  // die. A first-op pick never passes over an older eligible first step, unless
-  // the picked one has itself waited out the window, past which the oldest go
-  // round robin. Reset leaves every die past the window.
+  // die, and ranks as a hit from the lookup result of that step. A step that joins
+  // a waiting one makes the die a hit when it is one, unless it is a group member,
+  // and a member that joins a group holding its die changes nothing. A first-op
+  // pick never takes a miss while a hit waits, and never passes over an older
+  // eligible first step of its own kind, unless the picked one has itself waited
+  // out the window, past which the oldest of a kind go round robin. Reset leaves
+  // every die past the window.
   localparam integer ARRIVAL_WINDOW = (1 << `RRM_ARRIVAL_W) - 1;
 
   reg     [         31:0] now_reg;
   reg     [         31:0] arrival_stamp_reg[0:DIE_COUNT-1];
+  reg     [DIE_COUNT-1:0] die_hit_reg;
+  reg     [ CTX_SPAN-1:0] ctx_hit_reg;
   reg     [         31:0] granted_stamp;
+  wire                    granted_hit;
+  wire                    enq_join;
+  wire                    enq_hit;
   wire    [DIE_COUNT-1:0] passed_over;
+  wire    [DIE_COUNT-1:0] older_miss;
   integer                 stamp_die;
+
+  assign enq_join = fresh_state[enq_die] && queue_any[enq_die];
+
+  // A result can be taken in its own cycle, before its flag is stored.
+  assign enq_hit = (result_valid && (result_ctx == enq_ctx)) ? result_hit : ctx_hit_reg[enq_ctx];
+
+  always @(posedge clk) begin
+    if (result_valid) begin
+      ctx_hit_reg[result_ctx] <= result_hit;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       now_reg <= ARRIVAL_WINDOW + 1;
+      die_hit_reg <= {DIE_COUNT{1'b0}};
       for (stamp_die = 0; stamp_die < DIE_COUNT; stamp_die = stamp_die + 1) begin
         arrival_stamp_reg[stamp_die] <= 32'd0;
       end
     end else begin
       now_reg <= now_reg + 1;
-      if (enq_first && !(fresh_state[enq_die] && queue_any[enq_die])) begin
+      if (enq_first && !enq_join) begin
         arrival_stamp_reg[enq_die] <= now_reg;
+      end
+      if (enq_first && !enq_join && !group_own[enq_die]) begin
+        die_hit_reg[enq_die] <= enq_hit;
+      end
+      if (enq_first && enq_join && enq_hit && !enq_member) begin
+        die_hit_reg[enq_die] <= 1'b1;
       end
     end
   end
@@ -270,17 +300,30 @@ module rrm_die_sched_checker #(
     end
   end
 
+  assign granted_hit = |(grant & die_hit_reg);
+
   genvar order_die;
   generate
     for (order_die = 0; order_die < DIE_COUNT; order_die = order_die + 1) begin : g_order
       assign passed_over[order_die] = eligible_first[order_die] && !grant[order_die] &&
+          (die_hit_reg[order_die] == granted_hit) &&
+          (arrival_stamp_reg[order_die] < granted_stamp);
+      assign older_miss[order_die] = eligible_first[order_die] && !die_hit_reg[order_die] &&
           (arrival_stamp_reg[order_die] < granted_stamp);
     end
   endgenerate
 
+  a_first_hit_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_fire && use_first && !granted_hit |-> (eligible_first & die_hit_reg) == '0);
+
   a_first_oldest :
   assert property (@(posedge clk) disable iff (!rst_n)
       pick_fire && use_first && (now_reg - granted_stamp <= ARRIVAL_WINDOW) |-> passed_over == '0);
+
+  first_hit_before_older_miss :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pick_fire && use_first && granted_hit && (older_miss != '0));
 
   // STATUS INTAKE
   a_status_one_die :
@@ -718,6 +761,7 @@ bind rrm_die_sched rrm_die_sched_checker #(
     .desc_wr_ctx    (desc_wr_ctx),
     .result_valid   (result_valid),
     .result_ctx     (result_ctx),
+    .result_hit     (result_hit),
     .first_valid    (first_valid),
     .first_ctx      (first_ctx),
     .first_offsets  (first_offsets),
@@ -767,6 +811,7 @@ bind rrm_die_sched rrm_die_sched_checker #(
     .fresh_state    (fresh_state),
     .queue_any      (u_pick.queue_any),
     .enq_die        (enq_die),
+    .enq_member     (join_valid),
     .track_ok_hit   (track_ok_hit),
     .track_error_hit(track_error_hit),
     .fb_push        (u_enqueue.fb_push),
