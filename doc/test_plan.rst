@@ -1901,6 +1901,7 @@ name                                     meaning
 ``background_aged``                      a background job is granted by the aging bound
 ``first_step_before_lower_die``          a first step is picked while a later one of a lower die waits
 ``first_steps_past_window``              a first step past seven cycles is picked while another waits
+``first_hit_before_older_miss``          the first step of a hit is picked while an older one of a miss waits
 ``restore``                              a RESTORE is issued
 ``table_commit_in_retry``                a table bank is committed while retries run
 ``shadow_write_refused``                 a write to a shadow bank with bound jobs is refused
