@@ -88,7 +88,9 @@ Die scheduler
 
 The scheduler is split along its pipeline. ``rrm_die_enqueue`` takes first steps from the lookup result and later steps from the policy into one enqueue slot, ``rrm_die_queue`` keeps the host and background queues of every die as doubly linked lists, ``rrm_die_pick`` grants one eligible die per cycle, and ``rrm_die_issue`` reads the step store and the first-read store, compares the tracker and registers the op request. ``rrm_die_state`` holds each die's owner, op record, timer and die commands, and ``rrm_die_events`` runs the removal stage and the queue of step events to the policy. ``rrm_die_sched`` only wires them.
 
-The picker serves first steps ahead of other picks, up to the first-step aging bound, and takes them oldest first. A die's first step dates from the arrival of the step that made it eligible, which is any first step except one that finds another still waiting on its idle die, so a group dates from its first member and, once it holds its die, from its latest member. Each die counts the cycles since that arrival up to 7. At most one first step arrives per cycle, so no two dies below 7 share a count, and the pick is the eligible die of the highest count. Dies at 7 have waited longer than any first op's budget allows and go round robin among themselves, ahead of the younger ones. Host before background applies only between the two queues of a die. Other picks go round robin over the dies that fit under the drain limit.
+The picker serves first steps ahead of other picks, up to the first-step aging bound. Among first steps, those of history hits go first and those of misses after them, and each kind is taken oldest first. A hit never waits for the first step of a miss, whatever its age. Misses can arrive at one per cycle, which is also the rate of ``m_op``, so a hit that took its turn behind them could lose its 10-cycle budget.
+
+A die's first step dates from the arrival of the step that made it eligible, which is any first step except one that finds another still waiting on its idle die, so a group dates from its first member and, once it holds its die, from its latest member. The die ranks as a hit when that step was a hit, or when a single read that joins it on the idle die is one. A group ranks by its first member, and its later members never change the rank. Each die counts the cycles since the arrival up to 7. At most one first step arrives per cycle, so no two dies below 7 share a count, and within each kind the pick is the eligible die of the highest count. Dies at 7 have waited longer than any first op's budget allows and go round robin among themselves, ahead of the younger ones of their kind. The repeat of a tainted first step comes from the policy as a later step and has no first-step priority. Host before background applies only between the two queues of a die. Other picks go round robin over the dies that fit under the drain limit.
 
 Multi-plane reads add two modules:
 
