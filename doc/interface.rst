@@ -687,7 +687,7 @@ For each bin ``b``, ``n_b`` counts the cells of all refined codewords of the job
 
 which approximates ``round(log2(n_b - k_b + 1) - log2(k_b + 1))``, one LLR unit being one bit of ``log2(P(0) / P(1))``. The entry of the job's bank and page type for bin ``b`` becomes ``floor((old_b + est_b + 1) / 2)``, and bins with ``n_b = 0`` keep their entry. The slots are then freed and RELEASED is raised.
 
-An AXI error response ends the refinement without a table write. The bursts still in flight are drained, the slots freed and RELEASED raised.
+An AXI error response ends the refinement without a table write. The bursts still in flight are drained, the slots freed and RELEASED raised. Each failing burst counts once in ``COUNTER 18`` and raises the AXI error interrupt, however many of its beats carry the error, and no bus-error event is queued.
 
 A job is dropped at the first microsecond tick at which more than ``SOFT_CFG.refine_timeout`` µs have passed since its REFINE. Its slots are freed, ``REFINE_TIMEOUT`` counts, the refinement-timeout interrupt is raised and RELEASED follows. Bursts in flight drain (a burst already offered on the address channel stays offered until it is accepted), and the table is not written, unless its write of the eight bins had already begun, in which case that write completes. A RELEASE during refinement drops it in the same way, without RELEASED, without counting in ``REFINE_TIMEOUT`` and without the interrupt.
 
