@@ -102,12 +102,12 @@ A planted difference (one AND gate of a copy of the timebase's routed netlist ch
 Results
 -------
 
-Decoder arbiter with the soft path
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Soft-step, syndrome-mask, first-op and AXI error fixes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Until this run the decoder arbiter was synthesized, laid out and proved with ``SOFT_EN=0``, a setting that no build of the block holds, so the soft-result port of the default build had never been timed or proved. Synthesis and the equivalence check now build every unit at its module defaults, which are the parameters the default build gives it. ``make -j2 pnr PNR_CORES=2 SIGNOFF_UNITS=dec_arb`` ran on the RTL of this tree while other jobs shared the machine, and passed its check (``sign-off passed``). ``make equiv-synth-dec_arb`` proved the synthesized netlist as well, with the RTL's unknown values checked, in 4 s. The arbiter of the lean build (``SOFT_EN=0 XOR_EN=0``) is not signed off on its own, as no other unit is at the lean parameters.
+These fixes changed the policy (the soft step after an op error, an op timeout or a die-invalidate, the syndrome-only mask and the read count), the soft path (an ask that frees the asking job's slots, and the AXI error count of refinement), the register file (a second input of ``COUNTER 18``) and the scheduler (the order of first steps). The decoder arbiter did not change, but it is now synthesized, laid out and proved with its soft port (``SOFT_EN=1``), as the default build holds it. Synthesis and the equivalence check build every unit at its module defaults, which are the parameters of the default build. The arbiter of the lean build (``SOFT_EN=0``) is not signed off on its own, as no other unit is at the lean parameters.
 
-On the same RTL, synthesis gives 12,937 cells with the soft port and 12,883 without it. The slowest setup path after route at the slow corner runs from ``s_sdec_valid`` to ``s_sdec_ready`` through three gates and no register, and both port budgets together leave it 1052.1 ps. Without the soft port, synthesis finds the same kind of path on the hard port (``s_hdec_valid`` to ``s_hdec_ready``) slowest.
+``make -j2 pnr PNR_CORES=2 SIGNOFF_UNITS=<unit>`` ran on the final RTL of these units while other jobs shared the machine (``PNR_CORES=3`` for the policy and the soft path), and each run passed its check (``sign-off passed``). Every routed netlist was proved equal to its RTL with the RTL's unknown values left free. ``make equiv-synth-dec_arb``, ``make equiv-synth-regs`` and ``make equiv-synth-soft`` also proved the synthesized netlists with the unknown values checked. The checked run was not made for the policy.
 
 .. list-table::
    :header-rows: 1
@@ -123,6 +123,39 @@ On the same RTL, synthesis gives 12,937 cells with the soft port and 12,883 with
      - unrouted nets
      - equivalence
      - layout wall time (s)
+   * - ``rrm_policy``
+     - 74,168
+     - 1,758
+     - 1245.7
+     - 45.9
+     - 1775.7
+     - 14.4
+     - 0
+     - 0
+     - proved
+     - 133
+   * - ``rrm_soft``
+     - 115,778
+     - 1,230
+     - 916.8
+     - 55.6
+     - 1565.5
+     - 19.0
+     - 0
+     - 0
+     - proved
+     - 292
+   * - ``rrm_regs``
+     - 13,263
+     - 0
+     - 638.8
+     - 77.5
+     - 948.9
+     - 35.5
+     - 0
+     - 0
+     - proved
+     - 38
    * - ``rrm_dec_arb``
      - 13,494
      - 0
@@ -132,8 +165,12 @@ On the same RTL, synthesis gives 12,937 cells with the soft port and 12,883 with
      - 33.7
      - 0
      - 0
-     - proved (3 s)
+     - proved
      - 37
+
+The arbiter's slowest setup path after route at the slow corner runs from ``s_sdec_valid`` to ``s_sdec_ready`` through three gates and no register. Synthesis gives the arbiter 12,937 cells with the soft port and 12,883 without it.
+
+The scheduler is not laid out. Its synthesis with the new order of first steps (``make synth-unit-die_sched``) gives 716,759 cells on the final RTL and misses setup by 148.4 ps on the synthesis estimate, on a path into the removal stage's ready (``rm_ready``) and not in the picker. Unbuffered, the worst path misses by 667.0 ps at the queue link registers fed by ``result_ctx``. With the first steps in arrival order alone, before hits went ahead of misses, the same run gave 709,919 cells and missed by 139.7 ps on the estimate and 328.0 ps unbuffered. The flow's results of the four units above were removed once these reports had been read.
 
 Multi-plane reads
 ~~~~~~~~~~~~~~~~~
@@ -598,7 +635,7 @@ Final RTL of release 1.0
 Earlier runs
 ~~~~~~~~~~~~
 
-Every figure below comes from ``make -j2 pnr PNR_CORES=2`` on the development machine while other jobs shared it, so the wall times are only a guide. The run was made on the RTL before the valley search with steering, the soft slot checks, the parity event keys, the member deadlines, the scheduler and job-unit timing changes and the die-release fix. The sign-off run above repeats ``make pnr`` on the final RTL, which holds them. The port delays of the previous section apply. The scheduler and the policy were laid out in the first run with these delays, where their reference was already a flip-flop, and the other units in a second run after the macros were left out of the reference. The scheduler's proof was run once outside make, with the same job and inputs, while the other layouts took the machine. Hold buffers before are those of the same flow with the port delays given from the ideal edge (for the history cache counted after global route, where hold repair ends). Counts marked * come from an earlier RTL (before the round-robin search module). Cells are counted after the repairs of the flow, so they exceed the counts of synthesis by the buffers and hold cells added. The decoder arbiter was built without the soft path (``SOFT_EN=0``) in these runs and in the release 1.0 run above. Its layout with the soft path is given under Decoder arbiter with the soft path.
+Every figure below comes from ``make -j2 pnr PNR_CORES=2`` on the development machine while other jobs shared it, so the wall times are only a guide. The run was made on the RTL before the valley search with steering, the soft slot checks, the parity event keys, the member deadlines, the scheduler and job-unit timing changes and the die-release fix. The sign-off run above repeats ``make pnr`` on the final RTL, which holds them. The port delays of the previous section apply. The scheduler and the policy were laid out in the first run with these delays, where their reference was already a flip-flop, and the other units in a second run after the macros were left out of the reference. The scheduler's proof was run once outside make, with the same job and inputs, while the other layouts took the machine. Hold buffers before are those of the same flow with the port delays given from the ideal edge (for the history cache counted after global route, where hold repair ends). Counts marked * come from an earlier RTL (before the round-robin search module). Cells are counted after the repairs of the flow, so they exceed the counts of synthesis by the buffers and hold cells added. The decoder arbiter was built without the soft path (``SOFT_EN=0``) in these runs and in the release 1.0 run above. Its layout with the soft path is given under Soft-step, syndrome-mask, first-op and AXI error fixes.
 
 The valley tracker's row is newer. It comes from ``make synth-unit-valley``, ``make pnr-unit-valley`` (router threads 3) and ``make equiv-unit-valley`` on the RTL with the steering search and its start at the last table step, run alone on the shared machine. Its hold buffers with the port delays from the ideal edge were not counted again. Its proof takes the RTL's unknown values as don't care, because synthesis finds a read past the end of a row array in the register-file wrapper (``rrm_ram_1r1w_macro``), which the RTL before this change has too. The slowest setup path is in the fit engine, from its first action register to the scaled vertex, and the smallest hold margin is on the write of a stage-4 action into the action queue's macro.
 
