@@ -1931,6 +1931,11 @@ name                                     meaning
 ``first_read_from_array``                a first step takes its offsets from the scheduler's first-read array
 ``op_timeout``                           an op times out and the die's offsets become unknown
 ``op_timeout_in_soft``                   an op times out in the middle of a soft read
+``soft_failure_drain``                   a soft die step that failed after a DATA_OUT drains before its job completes
+``soft_taint_drain``                     a soft die step tainted after a DATA_OUT drains before it is repeated
+``soft_step_repeated``                   a soft step is repeated after a die-invalidate
+``c_error_beats_in_one_burst``           a refinement read-back burst carries an error on a second beat
+``c_error_bursts_back_to_back``          a failing refinement burst is counted as the next one ends failed
 ``corrupt_status``                       a status with a bad check byte is dropped
 ``late_status``                          a status after its op's timeout is dropped
 ``late_decode``                          a decode result for an old step is dropped

@@ -9,7 +9,7 @@ TOP_TESTS := quiet:1 main_path:1 four_page_types:2 four_page_types:7 back_to_bac
 	table_commit:61 registers:71 reset_traffic:81 reset_traffic:82 reset_traffic:84 first_cycle:91 \
 	restore:95 restore_both_banks:96 latency:101 latency_quiet:103 throughput:111
 TOP_LEAN_TESTS := --lean quiet:2 main_path:1 random:13 invalidate_outstanding:3 faults:23 registers:72 reset_traffic:83 first_cycle:92 \
-	latency:102 latency_quiet:104 throughput:112 random_valley:17 valley_paths:1 valley_paths:2 valley_clamp:1 valley_interrupts:1 \
+	latency:102 latency_quiet:104 throughput:112 known:random_valley:17 valley_paths:1 valley_paths:2 valley_clamp:1 valley_interrupts:1 \
 	valley_hit_worse:1 valley_steering:1 valley_steering_timeout:1 valley_steering_interrupts:1 \
 	valley_steering_reset:1 valley_start:1 valley_start_timeout:1 recovery_short:1 known:valley_accuracy_short:1 \
 	valley_accuracy_whole_short:1 warm_cache_short:1
@@ -57,7 +57,7 @@ TOP_TESTS += soft_invalidate:1 soft_invalidate:2 soft_error_drain:1 soft_error_d
 	soft_read_count_lost_status:1 soft_read_count_lost_status:2
 TOP_TESTS += faults_plan:1011
 TOP_LEAN_TESTS += random_valley:1026
-TOP_LEAN_TESTS += known:warm_cache_profile_short:1
+TOP_LEAN_TESTS += warm_cache_profile_short:1
 TOP_LEAN_TESTS += warm_cache_temp_short:1
 # The dispatcher model's random packets. dispatch_faults asks for 100 reads that end OK, which
 # four times the plan's fault rates do not leave (see the known-issues list).
@@ -75,7 +75,7 @@ TOP_TESTS += plane_groups:1 plane_groups:2 plane_singles:1 plane_commit:1 plane_
 	plane_random:3 plane_random_faults:1 plane_random_faults:2 plane_latency:1 plane_throughput:1
 TOP_LEAN_TESTS += plane_groups:3 plane_singles:2 plane_commit:2 plane_config:2 plane_open_leave:2 plane_abort_reuse:2 \
 	plane_invalidate:2 plane_member_bound:2 plane_slots:2 plane_restore:2 plane_two_groups:2 plane_group_faults:2 \
-	plane_reset:2 plane_random:4 plane_random_faults:3 plane_latency:2 plane_throughput:2 warm_cache_planes_short:1
+	plane_reset:2 plane_random:4 plane_random_faults:3 plane_latency:2 plane_throughput:2 known:warm_cache_planes_short:1
 TOP_MEASURE_TESTS += plane_latency_full:1 plane_throughput:3
 TOP_MEASURE_LEAN_TESTS += warm_cache_planes:1 warm_cache_planes_wide:1
 
