@@ -8,11 +8,11 @@ Features not built
 
 Multi-plane reads are built and run at the top level in both builds, but their sign-off is not closed, so the release stays 1.3 and ``VERSION`` reads 0x00000103. What is missing:
 
-- The scheduler is not laid out. Its own synthesis gives 700,951 cells and misses setup by 243.7 ps even on the synthesis estimate (see Targets). Its layout was started once and stopped at clock-tree synthesis after about 50 minutes, so neither the layout nor the proof of its routed netlist exists. The other four changed units were laid out and proved (``make pnr``).
+- The scheduler is not laid out. Its own synthesis gives 716,759 cells with the first-op order of hits ahead of misses and misses setup by 148.4 ps even on the synthesis estimate (see Targets). Its layout was started once and stopped at clock-tree synthesis after about 50 minutes, and it was not started again for the first-op order, so neither the layout nor the proof of its routed netlist exists. The other units that changed were laid out and proved (``make pnr``).
 - A fault of the group slots, found by a bounded proof written for this change and not yet fixed: when a group step ends early (an op timeout, an op error or a die-invalidate) and the group then closes, its slot is freed once its joined members have ended, while a later member whose first step still waits in the scheduler's enqueue stage is not counted. That member then joins the freed slot, or the next group that takes it, instead of running singly. Shortest case at 2 dies: a group opens on a die that goes out of service, its first member is removed, a new job of the same context joins with the close, and its result is held by the removal stage while the slot is freed two cycles before it joins. The slot must stay held until every member whose result named it has passed the enqueue stage. This can put a job's ops into another group's step or leave it unissued, so it is a possible data corruption or hang with ``PLANE_CFG.independent`` set, and multi-plane reads cannot be released with it. Die-wide mode, the reset value, never opens a group. No simulation test reaches it.
 - The scheduler's proofs are not extended to the per-plane tracker and the group slots. The existing scheduler proofs pass with the group ports tied off, so they cover single reads on the new RTL only. The properties that a slot is never held by two groups, that a queue node is never linked twice and that a READ issues only when every member's plane holds its offsets are asserted in simulation (``rrm_die_sched_checker.sv``) and not proved.
-- ``make gls`` on the RTL with multi-plane reads passed ``main_path`` and ``quiet`` on the synthesized top at the reduced size, but the packet test ``plane_groups`` had not finished after about an hour at gate level and was stopped, so neither it nor the check that every control output is known after reset from unknown values ran on this RTL.
-- The routed netlists of the job unit, the history cache, the register file and the command builder were proved equal to their RTL with the RTL's unknown values left free. The run that checks the unknown values (``make equiv-synth-<unit>``) was not made for them.
+- The packet test ``plane_groups`` does not run at gate level. It had not finished after about an hour on an earlier RTL and was stopped, and on the final RTL ``make gls`` was run with ``GATE_TESTS="main_path:1 quiet:1"``, which passed, as did the check from unknown values (see Layout).
+- The routed netlists of the job unit, the history cache and the command builder, and of the policy, were proved equal to their RTL with the RTL's unknown values left free. The run that checks the unknown values (``make equiv-synth-<unit>``) was not made for them. It was made for the register file, the soft path and the decoder arbiter.
 
 Targets
 -------
@@ -23,9 +23,13 @@ Targets
    * - target
      - state
    * - 320 MHz on ASAP7
-     - met by the synthesis tool's layout estimate and missed with the wide nets left unbuffered. With multi-plane reads ``make synth`` gives 1,175,302 cells with 862 register-file macros, met by 51.3 ps on the estimate. Unbuffered, the worst path misses by 486.5 ps in the scheduler, from a group step's arrival register through the second compare port of the per-plane tracker into its non-zero flags. The scheduler alone synthesizes to 700,951 cells (``make synth-unit-die_sched``) and misses by 243.7 ps on the estimate and 509.2 ps unbuffered. The per-plane tracker (about 61,000 flops), its second 512-way compare port for the members' first reads and the per-die copies of the group step are the growth, well past the plan's estimate of the tracker at four times its size and 128 slots of about 70 bits. Before multi-plane reads, on the final RTL of release 1.3, the run gave 719,113 cells, met by 2.6 ps on the estimate, with the worst path at the history cache's neighbour parity check from a data macro's read register. Unbuffered, the worst path missed by 308.4 ps in the scheduler, from the die sweep register into a queue's tail, and the cache's first-read stage, which adds the temperature term, missed by 41.5 ps. On the RTL of release 1.2 the run gave 708,460 cells, met by 1.2 ps on the estimate. On the RTL of release 1.1 it gave 707,013 cells, met by 3.0 ps on the estimate, and unbuffered the worst path missed by 268.3 ps in the scheduler. Every unit's own layout met setup at the slow corner up to release 1.3 (``make pnr``, see Layout), so the unbuffered figure is a guide and not a sign-off figure. The figure moves by more than 200 ps between runs of nearly the same RTL. Three attempts were made at the clock before release 1.0, and the miss stays listed with these figures. Paths between units are not laid out, so the block-level figure is not confirmed.
+     - met by the synthesis tool's layout estimate and missed with the wide nets left unbuffered. With multi-plane reads ``make synth`` gives 1,175,302 cells with 862 register-file macros, met by 51.3 ps on the estimate. Unbuffered, the worst path misses by 486.5 ps in the scheduler, from a group step's arrival register through the second compare port of the per-plane tracker into its non-zero flags. On the final RTL the scheduler alone synthesizes to 716,759 cells (``make synth-unit-die_sched``) and misses by 148.4 ps on the estimate and 667.0 ps unbuffered, at the queue link registers fed by the lookup's context. On the RTL with multi-plane reads before it, the scheduler alone synthesized to 700,951 cells and missed by 243.7 ps on the estimate and 509.2 ps unbuffered. The per-plane tracker (about 61,000 flops), its second 512-way compare port for the members' first reads and the per-die copies of the group step are the growth, well past the plan's estimate of the tracker at four times its size and 128 slots of about 70 bits. Before multi-plane reads, on the final RTL of release 1.3, the run gave 719,113 cells, met by 2.6 ps on the estimate, with the worst path at the history cache's neighbour parity check from a data macro's read register. Unbuffered, the worst path missed by 308.4 ps in the scheduler, from the die sweep register into a queue's tail, and the cache's first-read stage, which adds the temperature term, missed by 41.5 ps. On the RTL of release 1.2 the run gave 708,460 cells, met by 1.2 ps on the estimate. On the RTL of release 1.1 it gave 707,013 cells, met by 3.0 ps on the estimate, and unbuffered the worst path missed by 268.3 ps in the scheduler. Every unit's own layout met setup at the slow corner up to release 1.3 (``make pnr``, see Layout), so the unbuffered figure is a guide and not a sign-off figure. The figure moves by more than 200 ps between runs of nearly the same RTL. Three attempts were made at the clock before release 1.0, and the miss stays listed with these figures. Paths between units are not laid out, so the block-level figure is not confirmed. ``make synth`` of the whole design was not run again on the final RTL, so its figures above are those of the RTL with multi-plane reads before the soft-step, syndrome-mask and first-op fixes.
+   * - recovery of codewords failing at default offsets, 99.5% at every retention setting
+     - missed at setting 5 on the final RTL: 100%, 100% and 99.41% (``make measure``, ``recovery``, the test plan's seed 1), where release 1.3 gave 99.71%. The figure depends on the noise that the harness draws for each READ in turn, and any change of timing redraws it. For information, seeds 2 and 3 give 100% and 99.51% at setting 5 on the final RTL, and 99.80% and 99.61% on the RTL before the policy fixes of this change (with the scheduler's arrival order). The policy's decisions at each step are those of before, so we found no cause in the design
+   * - first-read rate of 90% on recovered zones at ``r`` = 5, with the wordline profile and with temperature compensation
+     - missed at setting 5 on the final RTL: ``warm_cache_profile`` gives 94.6%, 95.9% and 88.4%, and ``warm_cache_temp`` 97.0%, 92.5% and 88.2%, where release 1.3 gave 92.2% and 93.8% at setting 5 (``make measure``, seed 1). On the RTL before the policy fixes, seed 2 of ``warm_cache_temp`` gives 86.6% and seed 3 89.8% at setting 5, and seed 2 of ``warm_cache_profile`` 89.8%, so the released RTL misses on other seeds too. On the final RTL the same seeds give 89.1%, 89.5% and 90.9%. The target sits within the spread of the noise at setting 5
    * - sign-off of the scheduler with multi-plane reads
-     - not reached. Its layout was stopped at clock-tree synthesis after about 50 minutes in a first attempt, and its synthesis estimate misses by 243.7 ps, so a second attempt needs a smaller issue stage first (one compare port, the group step's per-die copies reduced).
+     - not reached. Its layout was stopped at clock-tree synthesis after about 50 minutes in a first attempt, and its synthesis estimate misses by 243.7 ps there and by 148.4 ps on the final RTL with the new first-op order (716,759 cells), so a second attempt needs a smaller issue stage first (one compare port, the group step's per-die copies reduced). No second attempt was made.
 
 Tests that fail
 ---------------
@@ -41,13 +45,21 @@ These run in CI and report ``KNOWN FAIL`` without failing the run.
      - the short run of the search that stops at the first pass, kept as it was. Of 24 valley-run jobs only one reads an estimate (8 of 8 levels within 2 steps), short of the 12 searches the run needs, because the others pass at a steering read or a probe. The accuracy target is measured on searches read to their estimate (``valley_accuracy`` and its short run ``valley_accuracy_whole_short``, both met)
    * - ``dispatch_faults:1`` (default build)
      - the dispatcher model's random packets at four times the test plan's fault rates. No check of the harness fails, but the test asks for 100 reads that end OK and 20 multi-plane operations, and the faults leave 7 OK completions of 400 and 12 multi-plane operations, because most dies go out of service and nothing releases them. ``plane_random_faults`` runs faults at a rate that leaves the scenario reachable, and ``plane_group_faults`` places each fault in a group step directly
-   * - ``warm_cache_profile_short:1`` (build without soft read and XOR)
-     - 87.5% (63 of 72 reads) at ``r`` = 5 against 90%, with interpolation and edge extrapolation enabled (``INTERP_CFG`` 0x203). It reaches 98.6% and 90.3% at ``r`` = 1 and 3. The long run ``warm_cache_profile`` (``make measure``), which measures the target over 1,024 reads per setting, meets it at every setting, and the short run gave the same 87.5% at ``r`` = 5 with interpolation alone, so two more first-read passes among the 72 reads would meet it
+   * - ``warm_cache_planes_short:1`` (build without soft read and XOR)
+     - 88.9% (64 of 72 reads) at ``r`` = 5 against 90%, with 98.6% at ``r`` = 1 and 3. It gave 95.8% at ``r`` = 5 before a codeword that passed at the first read stopped being decoded again. The harness draws the read noise of each READ from a running count of READs, so a change of timing draws other noise for every read of the run. We take this to be the cause, because the long runs of other seeds move by as much in either direction on the RTL before and after the change (see Targets). No check of the harness fails. The long run ``warm_cache_planes`` meets the target at every setting (see Targets)
+   * - ``random_valley:17`` (build without soft read and XOR)
+     - no check of the harness fails, but the run reaches 5 cache evictions where its scenario asks for 10. It reached them before the same change of the syndrome-only decodes, for the reason given above. The same traffic with 600 and 700 jobs gave 8 and 7 evictions, so the scenario depends on the noise that the run draws and not on its length
 
 Weaknesses
 ----------
 
-- The first-op bound of 9 cycles holds while ``m_op_tready`` stays high and the SET_OFFSETS, READ and SENSE templates fit in one beat. A first op can lose cycles after ``cfg_first_age`` first ops in a row, and when several first steps become eligible in the same cycle (they are served round-robin, not oldest first).
+- A soft step that ends without a drain (no DATA_OUT of the step went out) has no stated bound for its next move. The harness allows two context sweeps and 4 µs from the status.
+- A die-invalidate after READOUT repeats the soft step once its decodes have reported, also when they passed. The policy's unit bench runs this case (``soft_taint_after_readout_repeat``). No top-level test reaches it.
+- ``soft_op_timeout`` times out the hard DATA_OUT of its odd seeds, not a soft one. ``soft_error_drain`` times out a soft DATA_OUT.
+- An ask for slots now frees the slots that the asking job still holds, so a repeated soft step gives up its slots and asks in one request. A first ask holds none. The soft path's slot proof passes with it, and the soft and policy unit benches run the repeat.
+- The first-op bound holds while ``m_op_tready`` stays high and the SET_OFFSETS, READ and SENSE templates fit in one beat. A first op can lose a cycle to an op let through by the ``SCHED`` first-step aging bound. First steps of hits go ahead of those of misses, each kind in arrival order, so with ``s_req`` busy every cycle a hit waits only behind earlier hits. The ``latency_behind_host`` runs, where about half of the reads are hits, reach exactly 10 cycles in one seed of each build. Hits that arrive at one per cycle would fill ``m_op`` with their own first ops and miss the bound, which no order can prevent.
+- Arrival order among first steps is exact only within 7 cycles of a step's arrival. Older first steps of one kind are served round robin.
+- A miss's first step waits while any hit's first step is eligible, whatever its age. A stream of hits at one per cycle to idle dies could hold a miss back until its deadline. No test makes such a stream.
 - Block generations are kept in 2,048 slots hashed from die and block. An erase of another block in the same slot drops the cache update of a job that looked up before it. The entry then keeps its older offsets. The cache unit test ``unrelated_erases_keep_entries`` shows this case.
 - The unit testbenches use C++ models written by the designer of the same unit, except the soft path, which has a second unit testbench written from the specification alone. The top-level reference model and its tests were written from the specification alone.
 - The protocol models answer every removal. The scheduler's pending-removal bit, for a removal that overtakes its step or arrives after the step ended, is covered by the scheduler's unit tests but not by the models.

@@ -54,15 +54,15 @@ This is release 1.3, which adds temperature-compensated offset prediction: the h
 - Temperature compensation (`TEMP_CFG`, `DIE_TEMP`): firmware writes each die's temperature and loads a signed coefficient per level into each table bank. A request samples its die's temperature, and its first read (hit or miss) and its read at the defaults after a failed hit add the term `round(k * (T_die - T_ref) / 64)`, saturated to 7 bits. Cache entries are 8-bit offsets at `T_ref`, and a recovery stores its offsets less the term, so an entry learned on a cold die serves a read on a hot one. The request-to-first-op path keeps its length.
 - Clamp of predicted reads: every first read, of a hit or a miss, and the read at the defaults after a failed hit are clamped to the legal ranges of the job's table bank. Such a prediction clamp counts in its own counter and raises no event, interrupt or completion clamp bit, which stay for table values.
 - Multi-plane reads (`s_req_tlast`, `PLANE_CFG`): with `PLANE_CFG.independent` set, the reads of one page on up to four planes that arrive as one `s_req` packet form a group in one of 128 group slots. The group takes its die at its first member, sets each member's plane to that member's own offsets, and reads every plane in one multi-plane operation (PLANE_READ ops and a READ), followed by one DATA_OUT per member. A read that does not fit its packet's group is taken singly and counted. Offsets are tracked per die and plane, and RESTORE runs per plane. With the bit clear the block behaves as release 1.3 and ignores `s_req_tlast`.
-- Die offset tracker and die scheduler: host and background queues per die, first-op priority with an aging bound, one op per die at a time, SET_OFFSETS only when the die does not hold the step's offsets, op timers, out-of-service handling of a stuck die, and die-invalidate taint.
+- Die offset tracker and die scheduler: host and background queues per die, first-op priority with an aging bound (first ops of history hits ahead of those of misses, each in request order), one op per die at a time, SET_OFFSETS only when the die does not hold the step's offsets, op timers, out-of-service handling of a stuck die, and die-invalidate taint.
 - Command builder that expands firmware templates into one- and two-beat `m_op` descriptors.
-- Retry ladder: cached offsets, defaults after a failed hit, the page type's table steps up to the step budget, valley search, soft read, XOR recovery, then UNCORRECTABLE, with clamping, syndrome-only decodes of passed codewords, abort and deadline handling in every phase and cache updates only from successful, unaborted jobs of the current block generation.
+- Retry ladder: cached offsets, defaults after a failed hit, the page type's table steps up to the step budget, valley search, soft read, XOR recovery, then UNCORRECTABLE, with clamping, syndrome-only decodes of the codewords that failed the first read and passed since, abort and deadline handling in every phase and cache updates only from successful, unaborted jobs of the current block generation.
 - Valley tracker: per-job running minimum of the syndrome-weight metric along a per-page-type direction with fractional valley weights. While the metric is saturated (`VALLEY_SAT`), up to seven steering reads move toward a balanced ones count, first by a set jump and then by secant steps kept inside the bracket and limited to a largest jump before any division. After a ladder saturated at every step, steering starts at the last table step, where the running minimum restarts. Then three to five probes around the running minimum, on the side of the lower flanking metric, and a fixed-point parabola fit on a shared iterative divider, with fallback and clamping. Steps without a metric take no part in steering or the fit.
-- Soft path (`SOFT_EN`): 8 codeword slots granted all or none from a wait list, a read-modify-write combiner that takes one 256-bit sense beat per cycle, 3-bit bins, LLR readout through 4-bit tables of the job's bank and page type, and table refinement from read-back data after a trusted soft pass, one read beat per cycle, jobs in the order of their refinement requests. A soft step whose sense packets never arrive ends after one decode timeout and a drain that outlasts every readout already started, and an abort or deadline lets a soft step end in the same way, so no soft decode can write a buffer after its job has moved on. The first packet of a grant writes the slot's bins, each sense index is taken once per grant, and a repeated or out-of-range index fails the codeword's slot.
+- Soft path (`SOFT_EN`): 8 codeword slots granted all or none from a wait list, a read-modify-write combiner that takes one 256-bit sense beat per cycle, 3-bit bins, LLR readout through 4-bit tables of the job's bank and page type, and table refinement from read-back data after a trusted soft pass, one read beat per cycle, jobs in the order of their refinement requests. A soft step whose sense packets never arrive ends after one decode timeout and a drain that outlasts every readout already started, and an abort, a deadline, an op error or an op timeout lets a soft step end in the same way, so no soft decode can write a buffer after its job has moved on. A soft step met by a die-invalidate gives up its slots, drains where needed, asks for slots again and is repeated at the same offsets. The first packet of a grant writes the slot's bins, each sense index is taken once per grant, and a repeated or out-of-range index fails the codeword's slot.
 - XOR recovery (`XOR_EN`): two stripe engines, member reads in reserved contexts that run to their job's own deadline, accumulation over AXI4 with 4 KiB-safe bursts and read-after-write ordering, and error, abort and deadline draining.
 - Decoder arbiter for hard and soft results, with erased and program-interrupted detection, the trust threshold and stale-result drops.
 - Health monitor with refresh flags at read-count and confidence thresholds, a repeat filter and a 64-entry event queue read over APB. A cache parity event names the die, block and zone that found it, and a corrupt-status event sets a die-unknown bit.
-- APB4 registers with ID and `VERSION` registers, the zone boundaries with `WL_LAST` and `INTERP_CFG`, `TEMP_CFG` and the 128 bytes of `DIE_TEMP`, `PLANE_CFG`, shadowed table banks with the temperature coefficients and the PLANE_READ template, bank commit, 29 counters (member lookups counted apart from host hits and misses, prediction clamps apart from table clamps, multi-plane operations and reads of packets taken singly), 12 interrupt sources and a level interrupt, and a C register header in `sw/include/rrm_regs.h`.
+- APB4 registers with ID and `VERSION` registers, the zone boundaries with `WL_LAST` and `INTERP_CFG`, `TEMP_CFG` and the 128 bytes of `DIE_TEMP`, `PLANE_CFG`, shadowed table banks with the temperature coefficients and the PLANE_READ template, bank commit, 29 counters (AXI errors of XOR recovery and of refinement together, member lookups counted apart from host hits and misses, prediction clamps apart from table clamps, multi-plane operations and reads of packets taken singly), 12 interrupt sources and a level interrupt, and a C register header in `sw/include/rrm_regs.h`.
 
 ## Builds
 
@@ -114,23 +114,24 @@ The commands of the team's simulator, synthesis, router and equivalence tools ar
 |---|---|---|---|
 | request to first op on a history hit, idle die, background ops on other dies | 10 cycles or fewer | at most 9 cycles, mean 8.53, over 150 reads | `make test` (test `latency`) |
 | the same, full-size codewords | 10 cycles or fewer | at most 9 cycles, mean 8.46, over 1,008 hits | `make measure` (`latency_full`) |
-| the same, on hits whose first read is interpolated | 10 cycles or fewer | at most 9 cycles (mean 8.56) in the default build and 10 (mean 8.59) in the lean build, over 100 interpolated hits each | `make test` (test `interp_latency`) |
-| the same, on hits whose first read is extrapolated, most of them clamped | 10 cycles or fewer | at most 9 cycles (mean 8.56, 95 of 100 clamped) in the default build and 10 (mean 8.58, 93 of 100 clamped) in the lean build, over 100 extrapolated hits each | `make test` (test `edge_latency`) |
-| the same, on hits whose first read carries a non-zero temperature term, most of them clamped | 10 cycles or fewer | at most 9 cycles in both builds (mean 8.61 with 64 of 100 clamped in the default build, mean 8.57 with 92 of 100 clamped in the lean build), over 100 compensated hits each | `make test` (test `temp_latency`) |
+| the same, on hits whose first read is interpolated | 10 cycles or fewer | at most 9 cycles in both builds (means 8.56 and 8.60), over 100 interpolated hits each | `make test` (test `interp_latency`) |
+| the same, on hits whose first read is extrapolated, most of them clamped | 10 cycles or fewer | at most 9 cycles in both builds (mean 8.56 with 95 of 100 clamped, and 8.56 with 88 of 100 clamped), over 100 extrapolated hits each | `make test` (test `edge_latency`) |
+| the same, on hits whose first read carries a non-zero temperature term, most of them clamped | 10 cycles or fewer | at most 9 cycles in both builds (mean 8.61 with 64 of 100 clamped, and 8.60 with 90 of 100 clamped), over 100 compensated hits each | `make test` (test `temp_latency`) |
+| the same, a hit sent right after six reads to six other idle dies, `s_req` busy every cycle over 32 rounds | 10 cycles or fewer | at most 9 cycles with six background misses ahead (means 8.00 to 8.03, four seeds of each build and two with the other dies below the hit's), and at most 10 when about half of the other reads are host hits (means 8.06 to 8.22). Before hits went ahead of misses the same runs gave 13 to 17 cycles | `make test` (tests `latency_behind_first`, `latency_behind_first_low`, `latency_behind_host`, `latency_behind_host_low`) |
 | requests accepted while all 128 dies are busy | one per cycle | 128 reads in 128 cycles, no refused cycle | `make test` (test `throughput`) |
-| request to first op of a multi-plane read, counted from the handshake of the read that closes its group, history hits on an idle die, single reads to other dies between the packets | 10 cycles or fewer | at most 9 cycles, mean 8.76 and 8.79 over 100 groups each (two seeds), with the single reads at most 9 | `make test` (test `plane_latency`) |
-| the same, full-size codewords | 10 cycles or fewer | at most 9 cycles, mean 8.66, over 1,000 groups of four, with 1,000 single reads at most 9 | `make measure` (`plane_latency_full`) |
+| request to first op of a multi-plane read, counted from the handshake of the read that closes its group, history hits on an idle die, single reads to other dies between the packets | 10 cycles or fewer | at most 9 cycles, mean 8.76 and 8.74 over 100 groups each (two seeds), with the single reads at most 9 | `make test` (test `plane_latency`) |
+| the same, full-size codewords | 10 cycles or fewer | at most 9 cycles, mean 8.69, over 1,000 groups of four, with 1,000 single reads at most 9 | `make measure` (`plane_latency_full`) |
 | requests accepted while all 128 dies are busy, as packets of two to four reads | one per cycle | 128 reads in groups of two or more taken in 128 cycles, no refused cycle, in each of three runs | `make test` (test `plane_throughput`, two seeds) and `make measure` (`plane_throughput`) |
-| first-read decode rate on already-recovered zones with four-plane group reads, the test plan's per-plane retention shift and `PLANE_CFG.independent` set | 90% or more | 97.9%, 95.1% and 93.0% at settings 1, 3 and 5, 1,024 reads each, every one in a group of four. For information, the same reads in die-wide mode, taken singly with one set of offsets per die, give 97.5%, 96.0% and 93.3% (`warm_cache_planes_wide`). Per read, per-plane mode sends 0.31, 0.55 and 0.88 READ and 0.75 PLANE_READ ops and keeps the die busy 58.8, 81.2 and 109.8 cycles, against 1.07, 1.24 and 1.63 READ ops and 91.6, 109.6 and 145.6 cycles in die-wide mode. The short run in `make test` gives 98.6%, 95.8% and 95.8% of 72 reads | `make measure` (`warm_cache_planes`, lean build) |
-| codewords failing at default offsets recovered within 8 table steps plus valley search | 99.5% or more | 100%, 100% and 99.71% at the test plan's retention settings 1, 3 and 5 (840, 1,024 and 1,024 codewords), miscorrections counted as failures, at 320 cycles per microsecond with the full legal range of -64 to +63 | `make measure` (`recovery`, lean build) |
-| valley estimate within 2 DAC steps of the minimum-error offset | 95% of cases | 2,179 of 2,181 levels (99.9%) over 542 searches read to their estimate, the test plan's case. For information, the run that stops at the first pass (`valley_first_pass`) lands 302 of 304 levels over the 38 searches that read an estimate, while 501 searches pass at a steering read or a probe | `make measure` (`valley_accuracy`, lean build) |
-| first-read decode rate on already-recovered zones (warm cache), every read to every recovered zone, all page types, four-codeword reads included | 90% or more | 99.3%, 96.1% and 92.8% at settings 1, 3 and 5, 1,024 reads each | `make measure` (`warm_cache`, lean build) |
-| the same with the test plan's within-zone wordline profile, interpolation and edge extrapolation enabled | 90% or more | 94.7%, 95.2% and 92.2% at settings 1, 3 and 5, 1,024 reads each (90.6% at setting 5 before the TSB template of the test firmware carried -64, see Test plan). With both off the same run gives 93.0%, 87.4% and 75.0%, for information (`warm_cache_profile_flat`). With every teaching read at a random wordline of its zone instead of the centre, for information: 95.8%, 90.4% and 84.1% with both on (`warm_cache_profile_spread`), against 94.6%, 81.7% and 73.5% with both off (`warm_cache_profile_spread_flat`). The short run in `make test` misses at setting 5 (see Known issues) | `make measure` (`warm_cache_profile`, lean build) |
-| the same across a change of die temperature (warmed at 10 °C and measured at 70 °C, or the reverse, on alternate dies, with the test plan's temperature effect), temperature compensation enabled | 90% or more | 97.4%, 94.5% and 93.8% at settings 1, 3 and 5, 1,024 reads each. With compensation disabled and the cache warmed with it disabled, the same run gives 49.2%, 36.6% and 38.7%, for information (`warm_cache_temp_flat`). The short run in `make test` gives 100.0%, 94.4% and 93.1% of 72 reads | `make measure` (`warm_cache_temp`, lean build) |
+| first-read decode rate on already-recovered zones with four-plane group reads, the test plan's per-plane retention shift and `PLANE_CFG.independent` set | 90% or more | 97.4%, 96.5% and 91.8% at settings 1, 3 and 5, 1,024 reads each, every one in a group of four. For information, the same reads in die-wide mode, taken singly with one set of offsets per die, give 98.3%, 94.6% and 93.5% (`warm_cache_planes_wide`). Per read, per-plane mode sends 0.32, 0.48 and 1.01 READ and 0.75 PLANE_READ ops and keeps the die busy 58.0, 74.3 and 121.4 cycles, against 1.05, 1.33 and 1.60 READ ops and 90.4, 117.8 and 142.0 cycles in die-wide mode. The short run in `make test` gives 98.6%, 98.6% and 88.9% of 72 reads and misses at setting 5 (see Known issues) | `make measure` (`warm_cache_planes`, lean build) |
+| codewords failing at default offsets recovered within 8 table steps plus valley search | 99.5% or more | 100%, 100% and 99.41% at the test plan's retention settings 1, 3 and 5 (840, 1,024 and 1,024 codewords), so missed at setting 5, where release 1.3 gave 99.71% (see Known issues). Miscorrections are counted as failures, at 320 cycles per microsecond with the full legal range of -64 to +63 | `make measure` (`recovery`, lean build) |
+| valley estimate within 2 DAC steps of the minimum-error offset | 95% of cases | 2,183 of 2,187 levels (99.8%) over 545 searches read to their estimate, the test plan's case. For information, the run that stops at the first pass (`valley_first_pass`) lands 384 of 384 levels over the 48 searches that read an estimate, while 506 searches pass at a steering read or a probe | `make measure` (`valley_accuracy`, lean build) |
+| first-read decode rate on already-recovered zones (warm cache), every read to every recovered zone, all page types, four-codeword reads included | 90% or more | 96.7%, 96.5% and 91.7% at settings 1, 3 and 5, 1,024 reads each | `make measure` (`warm_cache`, lean build) |
+| the same with the test plan's within-zone wordline profile, interpolation and edge extrapolation enabled | 90% or more | 94.6%, 95.9% and 88.4% at settings 1, 3 and 5, 1,024 reads each, so missed at setting 5, where release 1.3 gave 92.2% (see Known issues). With both off the same run gives 92.7%, 85.5% and 79.2%, for information (`warm_cache_profile_flat`). With every teaching read at a random wordline of its zone instead of the centre, for information: 97.0%, 90.3% and 86.1% with both on (`warm_cache_profile_spread`), against 94.3%, 82.3% and 73.9% with both off (`warm_cache_profile_spread_flat`). The short run in `make test` gives 100.0%, 97.2% and 93.1% of 72 reads | `make measure` (`warm_cache_profile`, lean build) |
+| the same across a change of die temperature (warmed at 10 °C and measured at 70 °C, or the reverse, on alternate dies, with the test plan's temperature effect), temperature compensation enabled | 90% or more | 97.0%, 92.5% and 88.2% at settings 1, 3 and 5, 1,024 reads each, so missed at setting 5, where release 1.3 gave 93.8% (see Known issues). With compensation disabled and the cache warmed with it disabled, the same run gives 48.8%, 35.0% and 30.5%, for information (`warm_cache_temp_flat`). The short run in `make test` gives 100.0%, 94.4% and 97.2% of 72 reads | `make measure` (`warm_cache_temp`, lean build) |
 | soft sense ingress with 8 soft jobs in flight, `m_llr` drained at full rate | 95% of the 256-bit rate | 99.96% over 257,842 beats | `make measure` (`soft_ingress_full`) |
-| synthesis of the full design, ASAP7 slow corner, 3.125 ns | setup met | 1,175,302 cells with 862 register-file macros, met by 51.3 ps by the tool's layout estimate. With the wide nets left unbuffered the worst path misses by 486.5 ps, in the scheduler from a group step's arrival register through the per-plane tracker's second compare port. The scheduler alone misses by 243.7 ps even on the estimate, and it grew to 700,951 cells with the per-plane tracker and the group step (see Known issues). Before multi-plane reads the design had 719,113 cells and met the estimate by 2.6 ps | `make synth` |
-| sign-off of each unit on its own: layout at the slow and fast corners, routed netlist equal to its RTL | setup and hold met, no DRC fault or unrouted net, every proof closed | not reached for the scheduler, whose layout with multi-plane reads was stopped unfinished (see Known issues). The four other units that multi-plane reads changed (job unit, history cache, register file, command builder) met and were proved, with the RTL's unknown values left free; smallest setup margin 301.0 ps and smallest hold margin 14.5 ps, both in the history cache. The policy, split without a change of behaviour and proved equal to its release 1.3 RTL, keeps its release 1.3 layout, as the valley tracker does. The health monitor keeps its release 1.1 run and the other five their release 1.0 run. The whole block is not laid out | `make pnr` |
-| gate-level simulation of the synthesized top at a reduced size (16 dies, 128 contexts, 128 cache sets) | passes a top-level test, every control output known after reset from unknown values | 649,659 cells with 424 macros at that size with multi-plane reads. `main_path` and `quiet` pass. The packet test `plane_groups`, added to the run, had not finished after about an hour on the shared machine and was stopped, and the check from unknown values was therefore not reached (see Known issues). On the RTL of release 1.3, 17 of 17 control outputs were known after reset | `make gls` |
+| synthesis of the full design, ASAP7 slow corner, 3.125 ns | setup met | not run again on the final RTL. On the RTL with multi-plane reads before the soft-step, syndrome-mask and first-op fixes: 1,175,302 cells with 862 register-file macros, met by 51.3 ps by the tool's layout estimate, and missed by 486.5 ps with the wide nets left unbuffered, in the scheduler. On the final RTL the scheduler alone gives 716,759 cells and misses by 148.4 ps on the estimate (`make synth-unit-die_sched`, see Known issues) | `make synth` |
+| sign-off of each unit on its own: layout at the slow and fast corners, routed netlist equal to its RTL | setup and hold met, no DRC fault or unrouted net, every proof closed | not reached for the scheduler, which has no layout of its multi-plane or first-op RTL (see Known issues). The policy, the soft path, the register file and the decoder arbiter, now built with its soft port as the default build holds it, were laid out on the final RTL, met and were proved; smallest setup margin 638.8 ps (register file) and smallest hold margin 14.4 ps (policy). The job unit, the history cache and the command builder keep their layouts of the multi-plane RTL, the valley tracker its release 1.3 layout, the health monitor its release 1.1 run and the timebase, XOR recovery and AXI master their release 1.0 run, whose RTL they still hold. The whole block is not laid out | `make pnr` |
+| gate-level simulation of the synthesized top at a reduced size (16 dies, 128 contexts, 128 cache sets) | passes a top-level test, every control output known after reset from unknown values | 650,864 cells with 424 macros on the final RTL. `main_path` and `quiet` pass, and 17 of 17 control outputs are known from the first reset cycle on. The packet test `plane_groups` was left out of this run (`GATE_TESTS`), because it had not finished after about an hour at gate level on the earlier RTL (see Known issues) | `make gls` |
 | line and branch coverage of `rtl/`, both builds merged, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.91% of lines (4,491 of 4,495) and 99.47% of branches (1,704 of 1,713), counted from the end of each model's first reset, with 3 points excluded for their reasons and 46 points that Verilator counts only at time zero left out, every unit above 90%, and 184 of 184 cover properties hit. The test plan's point `steer_pass` is counted by the reference model and required by `valley_steering`. Two planned points of multi-plane reads have no cover property yet (see Known issues) | `make coverage` |
 | formal proofs at reduced sizes | every proof closed | 14 proofs pass, 8 of them full and 6 bounded at the depth stated for each, and 3 cover runs reach their situations. No known failure. The scheduler's proofs run on the RTL with multi-plane reads with the group ports tied off, so they cover single reads only (see Known issues). The slowest, `jobs_prove`, took 157 s and `sched_levels` 143 s of their 300 s limit in `.ci/run` on a machine loaded by other runs (see Formal proofs) | `make formal` |
 | planted faults (deliberate test bugs on copies of the RTL) | every fault killed, proved equivalent or waived, at most two waived | 126 rows, 16 of them drawn in the lines changed since release 1.3 and committed before any ran: 106 killed, 9 proved equivalent, 2 waived with their reasons (`m36` and `m86`), and 9 whose lines are gone (see Known issues). The 16 new rows are all killed | `make mutants` |
@@ -138,4 +139,4 @@ The commands of the team's simulator, synthesis, router and equivalence tools ar
 | die-op protocol model, with two planes, a group of two and a single job on one die | no error | 4,904,860 states, no error, every cover point hit, 155 s on two threads. Every planted variant gives its counterexample (`make model-variants`) | `make model` |
 | die-op issue pipeline model, with the group step | no error | 5,378,192 states, no error, 137 s on two threads | `make model` |
 
-The figures with multi-plane reads were measured on the RTL of this tree. `make test`, `make coverage` and `make formal` figures come from one `.ci/run` from a clean clone with an empty HOME, on the 8-core development machine while the `make measure` runs, gate-level simulation and other work shared it, and the planted-fault figures from `make mutants` run on its own after the rows followed their lines (see the `.ci/run` row). Every `make measure` run ran in a process of its own on the same RTL. Of the released figures, `latency_full`, `throughput`, `recovery`, `valley_accuracy`, `valley_first_pass`, `warm_cache`, `table_recovery` and `soft_ingress_full` came out as before, and the `warm_cache_profile` and `warm_cache_temp` runs moved at setting 5 once the test firmware's TSB template carried -64 (the figures above are the new ones). `make synth` ran on this RTL, and `make pnr` on the job unit, the history cache, the register file and the command builder. The scheduler has no layout of this RTL. The policy keeps its release 1.3 layout, because its split was proved equal to that RTL, the valley tracker keeps its release 1.3 layout, the health monitor its release 1.1 run and five units their release 1.0 run, whose RTL they still hold. Target measurements run at 320 cycles per microsecond, the block's own clock, except `throughput` and `plane_throughput`, which reach no time limit and run at 32 like the fault tests (see Test plan).
+Every figure above was measured on the final RTL of this tree unless its row says otherwise. `make test`, `make coverage`, `make formal` and `make mutants` figures come from one `.ci/run` from a clean clone with an empty HOME (see the `.ci/run` row). Every `make measure` run ran in a process of its own on the final RTL, while other work shared the machine. The soft-step, syndrome-mask and first-op fixes moved most recovery and warm-cache figures, because the harness draws the read noise of each READ from a running count of READs and every change of timing redraws it. `latency_full`, `throughput`, `plane_throughput` and `soft_ingress_full` came out as before. `table_recovery` gives 100%, 100% and 93.85% (97.07% at setting 5 before), for information. The die-op protocol models were not run again, because these fixes do not change the protocol of one die. Target measurements run at 320 cycles per microsecond, the block's own clock, except `throughput` and `plane_throughput`, which reach no time limit and run at 32 like the fault tests (see Test plan).
