@@ -3679,6 +3679,53 @@ void test_first_hit_before_miss() {
   report("first_hit_before_miss", errors, true, "dies in first-op order: " + dies_text(env, order));
 }
 
+// A hit that joins an idle die whose miss still waits goes out ahead of older
+// misses on other dies. The miss waits in the die's background queue and the hit
+// joins it in the host queue, and two jobs on one die run host before background,
+// so the hit's first op is the first of all. The misses follow in arrival order,
+// the one behind the hit last. Two fillers first take the op request and the
+// issue stage while the request is held.
+void test_first_hit_joins_miss() {
+  Env env(58);
+  env.policy_auto = false;
+  env.force_bank = 0;
+  env.reset();
+  std::vector<std::string> errors;
+  const int top = kDies - 1;
+  const std::vector<int> dies = {2, top - 4, top, top};
+  const std::vector<bool> host = {true, false, false, true};
+  const std::vector<bool> hit = {false, false, false, true};
+  size_t start = env.op_log.size();
+  env.opq_ready_pct = 0;
+  std::vector<int> fillers;
+  for (int die : {4, 5}) fillers.push_back(env.start_job(die, true, 1, flat_offsets(2), 0x1));
+  std::vector<int> ctxs;
+  for (size_t i = 0; i < dies.size(); ++i) {
+    env.lookup_hit = hit[i];
+    ctxs.push_back(env.start_job(dies[i], host[i], 1, flat_offsets(static_cast<int>(i) - 3), 0x1));
+  }
+  env.lookup_hit = true;
+  // Hit, then the misses in arrival order
+  const std::vector<int> expected = {ctxs[3], ctxs[0], ctxs[1], ctxs[2]};
+  env.run_until([&] { return env.job(ctxs.back()).result_cycle != 0; }, 100);
+  env.opq_ready_pct = 100;
+  std::vector<int> all = fillers;
+  all.insert(all.end(), ctxs.begin(), ctxs.end());
+  env.run_until([&] { return steps_closed(env, all); }, 2000);
+  for (size_t i = 1; i < all.size(); ++i)
+    expect(errors, env.job(all[i]).result_cycle == env.job(all[i - 1]).result_cycle + 1,
+           "results not in consecutive cycles");
+  for (int ctx : all) expect_first_read(env, errors, ctx, start);
+  std::vector<int> filler_order = first_op_order(env, all, start);
+  filler_order.resize(std::min(filler_order.size(), fillers.size()));
+  expect(errors, filler_order == fillers, "the two fillers did not go out first");
+  std::vector<int> order = first_op_order(env, ctxs, start);
+  expect(errors, order == expected,
+         "first ops on dies " + dies_text(env, order) + ", expected " + dies_text(env, expected));
+  merge_errors(errors, env.errors, "");
+  report("first_hit_joins_miss", errors, true, "dies in first-op order: " + dies_text(env, order));
+}
+
 }  // namespace
 
 #include "sched_plane_tests.h"
@@ -3733,6 +3780,7 @@ int main(int argc, char** argv) {
   test_first_read_behind_aged_steps();
   test_first_arrival_order();
   test_first_hit_before_miss();
+  test_first_hit_joins_miss();
   test_random(101);
   test_random(202);
   run_plane_tests();
