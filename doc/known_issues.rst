@@ -59,6 +59,7 @@ Weaknesses
 - An ask for slots now frees the slots that the asking job still holds, so a repeated soft step gives up its slots and asks in one request. A first ask holds none. The soft path's slot proof passes with it, and the soft and policy unit benches run the repeat.
 - The first-op bound holds while ``m_op_tready`` stays high and the SET_OFFSETS, READ and SENSE templates fit in one beat. A first op can lose a cycle to an op let through by the ``SCHED`` first-step aging bound. First steps of hits go ahead of those of misses, each kind in arrival order, so with ``s_req`` busy every cycle a hit waits only behind earlier hits. The ``latency_behind_host`` runs, where about half of the reads are hits, reach exactly 10 cycles in one seed of each build. Hits that arrive at one per cycle would fill ``m_op`` with their own first ops and miss the bound, which no order can prevent.
 - Arrival order among first steps is exact only within 7 cycles of a step's arrival. Older first steps of one kind are served round robin.
+- First ops are ranked by die. A hit that queues on an idle die behind a waiting miss ranks that die among the hits at the miss's arrival, so the die's miss goes out ahead of older misses, and a hit queued behind it in the background queue can go ahead of an older hit of another die. The scheduler unit case ``first_hit_joins_miss`` runs this case.
 - A miss's first step waits while any hit's first step is eligible, whatever its age. A stream of hits at one per cycle to idle dies could hold a miss back until its deadline. No test makes such a stream.
 - Block generations are kept in 2,048 slots hashed from die and block. An erase of another block in the same slot drops the cache update of a job that looked up before it. The entry then keeps its older offsets. The cache unit test ``unrelated_erases_keep_entries`` shows this case.
 - The unit testbenches use C++ models written by the designer of the same unit, except the soft path, which has a second unit testbench written from the specification alone. The top-level reference model and its tests were written from the specification alone.
