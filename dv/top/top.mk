@@ -111,6 +111,15 @@ endef
 $(foreach g,$(shell seq 1 $(TOP_GROUPS)),$(eval $(call top_group_rule,top,$(g),,$(TOP_TESTS))))
 $(foreach g,$(shell seq 1 $(TOP_GROUPS)),$(eval $(call top_group_rule,top-lean,$(g),--lean,$(filter-out --lean,$(TOP_LEAN_TESTS)))))
 
+# LEAN TIE-OFFS OF THE TOP
+# A line of the top that only the lean build elaborates shows only in the lean binary, so a
+# planted fault there needs it. test-top also runs the lean build's register tests, which
+# read every counter and IRQ_STATUS.
+.PHONY: test-top-lean-registers
+test-top-lean-registers: $(BUILD)/top-lean/Vrrm_top
+	$(BUILD)/top-lean/Vrrm_top --lean registers:72 registers_soft:52
+test-top: test-top-lean-registers
+
 .PHONY: measure
 measure: $(BUILD)/top/Vrrm_top $(BUILD)/top-lean/Vrrm_top
 	$(BUILD)/top/Vrrm_top $(TOP_MEASURE_TESTS)
