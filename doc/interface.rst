@@ -281,7 +281,7 @@ The first beat carries byte slots 0 to 11 of the expanded template in TDATA[95:0
    * - [127:112]
      - decode deadline, in ``usec_count`` units
 
-The block issues at most one op per die at a time. The next op of a die is issued only after the status of the previous one returned OK. Descriptors of other dies may wait inside the block so that the first op of a new read reaches ``m_op`` within its latency budget. First ops are ranked by die. An idle die whose waiting first steps include a hit ranks with the hits, and otherwise with the misses, and each die ranks by the handshake of the read whose first step found it idle. Dies with hits go out ahead of dies with misses, each kind in that order, and within a die its queues decide (host before background, then queue order). A die whose first step has waited 7 cycles or more in the scheduler is served round robin among the dies of its kind that have waited as long. A group step ranks by its first member. Other ops of a die wait behind first ops up to the ``SCHED`` first-step aging bound.
+The block issues at most one op per die at a time. The next op of a die is issued only after the status of the previous one returned OK. Descriptors of other dies may wait inside the block so that the first op of a new read reaches ``m_op`` within its latency budget. First ops are ranked by die. An idle die whose waiting first steps include a hit ranks with the hits, and otherwise with the misses, and each die ranks by the handshake of the read whose first step found it idle. Dies with hits go out ahead of dies with misses, each kind in that order, and within a die its queues decide (host before background, then queue order). A die whose first step has waited 7 cycles or more in the scheduler is served round robin among the dies of its kind that have waited as long. A group step ranks by its first member. Ops that are not first ops wait behind first ops for at most the ``SCHED`` first-step aging bound.
 
 A hard die step is an optional SET_OFFSETS, a READ, and one DATA_OUT. SET_OFFSETS is issued when any level of the job's page type is not known to hold exactly the step's offset on the die. A READ or SENSE is issued only when every level of the job's page type is known to hold the step's offset. The decision is taken when the op issues. RESTORE sets all 15 levels to zero. It is issued when firmware asks for it through ``DIE_CMD``, and, with ``CTRL.auto_restore`` set, when a die goes idle with both its queues empty and a known non-zero level. With ``PLANE_CFG.independent`` clear, a ``DIE_CMD`` restore always sends one RESTORE, even when every level is known to be zero. A write of ``CTRL.auto_restore`` reaches the scheduler one cycle after the APB access that writes it. With ``PLANE_CFG.independent`` set, levels are tracked and restored per plane, and the first step of a multi-plane read is a group step of SET_OFFSETS, PLANE_READ, READ and DATA_OUT ops (see Multi-plane reads).
 

@@ -125,4 +125,5 @@ Weaknesses
 - The job unit's proofs run with the plane mode tied to die-wide, so they do not cover the packet and slot logic of intake, which the intake checker asserts in simulation. ``jobs_prove`` now takes 65 to 99 s.
 - The protocol models cover groups of two in a fixed arrival order, one slot and one packet per run, and the cycle model runs no single job beside the group (see Protocol model).
 - The sixteen planted faults drawn in the lines changed since release 1.3 all fell in the scheduler, because its lines are most of the change. None lies in intake, the register file or the command builder. Three survivors were killed by new scheduler unit cases (``group_member_after_timeout``, ``group_latency_pairs`` and the check of every job field of a RESTORE request), and one, a slot read one row past the end of the array, only by a new four-state run of the group slots (``test-sched-known``), because the two-state simulator reads past the end as zero.
+- The fourteen planted faults drawn in the lines changed for the soft-step, syndrome-mask, read-count, first-op order and AXI error fixes (``m137`` to ``m150``) fell in the picker (six), the policy (five), the register file (two) and the top (one), and none in the soft path, whose changed lines are few. Twelve were killed at once. ``m141``, which keeps a die's rank when a hit joins its waiting miss, was killed by the new scheduler unit case ``first_hit_joins_miss``. ``m144`` ties the refinement's AXI error count high in the lean build, which its test ``test-top`` does not build, so ``test-top`` now also runs the lean build's two register tests, which catch it.
 - Two cover points planned for multi-plane reads have no cover property yet: a group that holds its die with no op outstanding while it waits for its close, and a closed group whose last member leaves and frees its slot at once. ``plane_groups``, ``plane_slots`` and the scheduler unit cases run both situations, but coverage does not measure them.
