@@ -3629,72 +3629,17 @@ void test_first_arrival_order() {
   report("first_arrival_order", errors, true, "dies in first-op order: " + dies_text(env, order));
 }
 
-// First steps of hits go out ahead of those of misses, each kind in arrival
-// order. Two hits first fill the op request and the issue stage while the request
-// is held, and the rest arrive on idle dies in consecutive cycles, younger hits
-// among older misses. The request is let go with the last result, so none has
-// waited the seven cycles after which first steps of a kind go round robin.
-void test_first_hit_before_miss() {
-  Env env(57);
+// Two fillers first take the op request and the issue stage while the request is
+// held, then the reads get their results in consecutive cycles. The first ops must
+// go out in the order that expected_of gives for the reads' contexts.
+void run_held_first_order(const char* name, uint64_t seed, const std::vector<int>& dies,
+                          const std::vector<bool>& host, const std::vector<bool>& hit,
+                          const std::function<std::vector<int>(const std::vector<int>&)>& expected_of) {
+  Env env(seed);
   env.policy_auto = false;
   env.force_bank = 0;
   env.reset();
   std::vector<std::string> errors;
-  const int top = kDies - 1;
-  const std::vector<int> dies = {top - 6, top - 4, 2, 7, top - 2, 1, top};
-  const std::vector<bool> host = {false, false, true, false, false, true, false};
-  const std::vector<bool> hit = {false, false, false, true, false, true, false};
-  size_t start = env.op_log.size();
-  env.opq_ready_pct = 0;
-  std::vector<int> fillers;
-  for (int die : {4, 5}) fillers.push_back(env.start_job(die, true, 1, flat_offsets(2), 0x1));
-  std::vector<int> ctxs;
-  std::vector<int> expected_hits;
-  std::vector<int> expected_misses;
-  for (size_t i = 0; i < dies.size(); ++i) {
-    env.lookup_hit = hit[i];
-    int ctx = env.start_job(dies[i], host[i], 1, flat_offsets(static_cast<int>(i) - 3), 0x1);
-    ctxs.push_back(ctx);
-    (hit[i] ? expected_hits : expected_misses).push_back(ctx);
-  }
-  env.lookup_hit = true;
-  std::vector<int> expected = expected_hits;
-  expected.insert(expected.end(), expected_misses.begin(), expected_misses.end());
-  env.run_until([&] { return env.job(ctxs.back()).result_cycle != 0; }, 100);
-  env.opq_ready_pct = 100;
-  std::vector<int> all = fillers;
-  all.insert(all.end(), ctxs.begin(), ctxs.end());
-  env.run_until([&] { return steps_closed(env, all); }, 2000);
-  for (size_t i = 1; i < all.size(); ++i)
-    expect(errors, env.job(all[i]).result_cycle == env.job(all[i - 1]).result_cycle + 1,
-           "results not in consecutive cycles");
-  for (int ctx : all) expect_first_read(env, errors, ctx, start);
-  std::vector<int> filler_order = first_op_order(env, all, start);
-  filler_order.resize(std::min(filler_order.size(), fillers.size()));
-  expect(errors, filler_order == fillers, "the two fillers did not go out first");
-  std::vector<int> order = first_op_order(env, ctxs, start);
-  expect(errors, order == expected,
-         "first ops on dies " + dies_text(env, order) + ", expected " + dies_text(env, expected));
-  merge_errors(errors, env.errors, "");
-  report("first_hit_before_miss", errors, true, "dies in first-op order: " + dies_text(env, order));
-}
-
-// A hit that joins an idle die whose miss still waits goes out ahead of older
-// misses on other dies. The miss waits in the die's background queue and the hit
-// joins it in the host queue, and two jobs on one die run host before background,
-// so the hit's first op is the first of all. The misses follow in arrival order,
-// the one behind the hit last. Two fillers first take the op request and the
-// issue stage while the request is held.
-void test_first_hit_joins_miss() {
-  Env env(58);
-  env.policy_auto = false;
-  env.force_bank = 0;
-  env.reset();
-  std::vector<std::string> errors;
-  const int top = kDies - 1;
-  const std::vector<int> dies = {2, top - 4, top, top};
-  const std::vector<bool> host = {true, false, false, true};
-  const std::vector<bool> hit = {false, false, false, true};
   size_t start = env.op_log.size();
   env.opq_ready_pct = 0;
   std::vector<int> fillers;
@@ -3705,8 +3650,7 @@ void test_first_hit_joins_miss() {
     ctxs.push_back(env.start_job(dies[i], host[i], 1, flat_offsets(static_cast<int>(i) - 3), 0x1));
   }
   env.lookup_hit = true;
-  // Hit, then the misses in arrival order
-  const std::vector<int> expected = {ctxs[3], ctxs[0], ctxs[1], ctxs[2]};
+  const std::vector<int> expected = expected_of(ctxs);
   env.run_until([&] { return env.job(ctxs.back()).result_cycle != 0; }, 100);
   env.opq_ready_pct = 100;
   std::vector<int> all = fillers;
@@ -3723,7 +3667,37 @@ void test_first_hit_joins_miss() {
   expect(errors, order == expected,
          "first ops on dies " + dies_text(env, order) + ", expected " + dies_text(env, expected));
   merge_errors(errors, env.errors, "");
-  report("first_hit_joins_miss", errors, true, "dies in first-op order: " + dies_text(env, order));
+  report(name, errors, true, "dies in first-op order: " + dies_text(env, order));
+}
+
+// First steps of hits go out ahead of those of misses, each kind in arrival
+// order. The reads arrive on idle dies in consecutive cycles, younger hits
+// among older misses. The request is let go with the last result, so none has
+// waited the seven cycles after which first steps of a kind go round robin.
+void test_first_hit_before_miss() {
+  const int top = kDies - 1;
+  const std::vector<bool> hit = {false, false, false, true, false, true, false};
+  run_held_first_order("first_hit_before_miss", 57, {top - 6, top - 4, 2, 7, top - 2, 1, top},
+                       {false, false, true, false, false, true, false}, hit,
+                       [&hit](const std::vector<int>& ctxs) {
+                         std::vector<int> hits, misses;
+                         for (size_t i = 0; i < ctxs.size(); ++i) (hit[i] ? hits : misses).push_back(ctxs[i]);
+                         hits.insert(hits.end(), misses.begin(), misses.end());
+                         return hits;
+                       });
+}
+
+// A hit that joins an idle die whose miss still waits goes out ahead of older
+// misses on other dies. The miss waits in the die's background queue and the hit
+// joins it in the host queue, and two jobs on one die run host before background,
+// so the hit's first op is the first of all. The misses follow in arrival order,
+// the one behind the hit last.
+void test_first_hit_joins_miss() {
+  const int top = kDies - 1;
+  run_held_first_order("first_hit_joins_miss", 58, {2, top - 4, top, top}, {true, false, false, true},
+                       {false, false, false, true}, [](const std::vector<int>& ctxs) {
+                         return std::vector<int>{ctxs[3], ctxs[0], ctxs[1], ctxs[2]};
+                       });
 }
 
 }  // namespace
