@@ -339,9 +339,7 @@ module rrm_policy_output_checker (
     input wire s2_dispatch,
     input wire s2_vrec,
     input wire stepq_in_ready,
-    input wire rmq_in_ready,
-    input wire first_push,
-    input wire firstq_in_ready
+    input wire rmq_in_ready
 );
 
   // ONE MAIN ACTION PER EVENT
@@ -365,9 +363,6 @@ module rrm_policy_output_checker (
   a_rm_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) s3_remove |-> rmq_in_ready);
 
-  a_first_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) first_push |-> firstq_in_ready);
-
 endmodule
 
 bind rrm_policy rrm_policy_output_checker u_rrm_policy_output_checker (
@@ -382,9 +377,7 @@ bind rrm_policy rrm_policy_output_checker u_rrm_policy_output_checker (
     .s2_dispatch    (s2_dispatch_reg),
     .s2_vrec        (s2_vrec_reg),
     .stepq_in_ready (u_output.stepq_in_ready),
-    .rmq_in_ready   (u_output.rmq_in_ready),
-    .first_push     (result_valid && u_output.first_in_range),
-    .firstq_in_ready(u_output.firstq_in_ready)
+    .rmq_in_ready   (u_output.rmq_in_ready)
 );
 
 // Prediction clamp of the read at the defaults.

@@ -19,6 +19,11 @@ module rrm_dec_arb #(
     output wire                  s_sdec_ready,
     input  wire [`RRM_DEC_W-1:0] s_sdec_data,
 
+    // LOOKUP RESULTS
+    input wire                  result_valid,
+    input wire [`RRM_CTX_W-1:0] result_ctx,
+    input wire [`RRM_GEN_W-1:0] result_gen,
+
     // EXPECTATION WRITES
     input wire                   exp_valid,
     input wire [ `RRM_CTX_W-1:0] exp_ctx,
@@ -99,13 +104,44 @@ module rrm_dec_arb #(
   );
 
   // EXPECTATION RECORDS
+  // Step 0 opens in a record of its own, one register after the lookup result,
+  // because the first step reaches the die without passing through the policy.
+  // The policy reads no event of a job before its lookup result and writes the
+  // close in the cycle its completion leaves, so a close always lands before the
+  // next open of its context and every stage-3 write of a job after its open.
+  reg                  first_valid_reg;
+  reg  [RRM_CTX_W-1:0] first_ctx_reg;
+  reg  [RRM_GEN_W-1:0] first_gen_reg;
   reg  [CTX_TOTAL-1:0] open_reg;
+  reg  [CTX_TOTAL-1:0] first_live_reg;  // step 0 record holds the live expectation
   wire [    REC_W-1:0] rec_rd_data;
+  wire [RRM_GEN_W-1:0] first_rd_data;
   wire [   CTX_AW-1:0] exp_addr;
   wire                 exp_in_range;
+  wire                 exp_write;
+  wire [   CTX_AW-1:0] first_addr;
+  wire                 first_in_range;
+  wire                 first_write;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      first_valid_reg <= 1'b0;
+    end else begin
+      first_valid_reg <= result_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    first_ctx_reg <= result_ctx;
+    first_gen_reg <= result_gen;
+  end
 
   assign exp_addr = exp_ctx[CTX_AW-1:0];
   assign exp_in_range = ({1'b0, exp_ctx} < CTX_LIMIT);
+  assign exp_write = exp_valid && exp_in_range;
+  assign first_addr = first_ctx_reg[CTX_AW-1:0];
+  assign first_in_range = ({1'b0, first_ctx_reg} < CTX_LIMIT);
+  assign first_write = first_valid_reg && first_in_range;
 
   rrm_ram_1r1w #(
       .WIDTH(REC_W),
@@ -115,34 +151,62 @@ module rrm_dec_arb #(
       .rd_en  (take),
       .rd_addr(take_addr),
       .rd_data(rec_rd_data),
-      .wr_en  (exp_valid && exp_in_range),
+      .wr_en  (exp_write),
       .wr_addr(exp_addr),
       .wr_data({exp_gen, exp_step})
   );
 
+  rrm_ram_1r1w #(
+      .WIDTH(RRM_GEN_W),
+      .DEPTH(CTX_TOTAL)
+  ) u_first_ram (
+      .clk    (clk),
+      .rd_en  (take),
+      .rd_addr(take_addr),
+      .rd_data(first_rd_data),
+      .wr_en  (first_write),
+      .wr_addr(first_addr),
+      .wr_data(first_gen_reg)
+  );
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      open_reg <= {CTX_TOTAL{1'b0}};
-    end else if (exp_valid && exp_in_range) begin
-      open_reg[exp_addr] <= exp_open;
+      open_reg       <= {CTX_TOTAL{1'b0}};
+      first_live_reg <= {CTX_TOTAL{1'b0}};
+    end else begin
+      if (first_write) begin
+        open_reg[first_addr]       <= 1'b1;
+        first_live_reg[first_addr] <= 1'b1;
+      end
+      if (exp_write) begin
+        open_reg[exp_addr]       <= exp_open;
+        first_live_reg[exp_addr] <= 1'b0;
+      end
     end
   end
 
-  // The open bits have fewer rows than the address reaches, so the read is guarded.
+  // The bit arrays have fewer rows than the address reaches, so reads are guarded.
+  wire take_row;
   wire open_bit;
+  wire first_live_bit;
 
-  assign open_bit = ({{(RRM_CTX_W + 1 - CTX_AW) {1'b0}}, take_addr} < CTX_LIMIT) ? open_reg[take_addr] : 1'b0;
+  assign take_row = ({{(RRM_CTX_W + 1 - CTX_AW) {1'b0}}, take_addr} < CTX_LIMIT);
+  assign open_bit = take_row ? open_reg[take_addr] : 1'b0;
+  assign first_live_bit = take_row ? first_live_reg[take_addr] : 1'b0;
 
   // STAGE A: RECORD READ
-  // The record RAM returns the old word when the policy writes the same
-  // context in the cycle a result is taken, so that write is forwarded.
+  // The record RAMs return the old word when either port writes the context
+  // in the cycle a result is taken, so both writes are forwarded.
   reg [RRM_DEC_W-1:0] a_data_reg;
   reg                 a_soft_reg;
   reg                 a_in_range_reg;
   reg                 a_open_reg;
+  reg                 a_first_live_reg;
   reg                 a_fwd_reg;
   reg [    REC_W-1:0] a_fwd_rec_reg;
   reg                 a_fwd_open_reg;
+  reg                 a_fwd_first_reg;
+  reg [RRM_GEN_W-1:0] a_fwd_first_gen_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -158,9 +222,12 @@ module rrm_dec_arb #(
       a_soft_reg <= grant[1];
       a_in_range_reg <= take_in_range;
       a_open_reg <= take_in_range && open_bit;
+      a_first_live_reg <= first_live_bit;
       a_fwd_reg <= exp_valid && (exp_ctx == take_ctx);
       a_fwd_rec_reg <= {exp_gen, exp_step};
       a_fwd_open_reg <= exp_open;
+      a_fwd_first_reg <= first_valid_reg && (first_ctx_reg == take_ctx);
+      a_fwd_first_gen_reg <= first_gen_reg;
     end
   end
 
@@ -174,23 +241,29 @@ module rrm_dec_arb #(
   wire [  RRM_SYND_W-1:0] a_synd;
   wire [  RRM_ONES_W-1:0] a_ones;
   wire                    a_synonly;
+  wire                    a_first;
+  wire [   RRM_GEN_W-1:0] a_first_gen;
+  wire [       REC_W-1:0] a_first_rec;
   wire [       REC_W-1:0] a_rec;
   wire                    a_open;
   wire                    a_stale;
 
-  assign a_ctx     = a_data_reg[RRM_DEC_CTX_LSB+:RRM_CTX_W];
-  assign a_gen     = a_data_reg[RRM_DEC_GEN_LSB+:RRM_GEN_W];
-  assign a_step    = a_data_reg[RRM_DEC_STEP_LSB+:RRM_STEP_W];
-  assign a_cw      = a_data_reg[RRM_DEC_CW_LSB+:RRM_CW_IDX_W];
-  assign a_pass    = a_data_reg[RRM_DEC_PASS_BIT];
-  assign a_corr    = a_data_reg[RRM_DEC_CORR_LSB+:RRM_CORR_W];
-  assign a_synd    = a_data_reg[RRM_DEC_SYND_LSB+:RRM_SYND_W];
-  assign a_ones    = a_data_reg[RRM_DEC_ONES_LSB+:RRM_ONES_W];
-  assign a_synonly = a_data_reg[RRM_DEC_SYNONLY_BIT];
+  assign a_ctx       = a_data_reg[RRM_DEC_CTX_LSB+:RRM_CTX_W];
+  assign a_gen       = a_data_reg[RRM_DEC_GEN_LSB+:RRM_GEN_W];
+  assign a_step      = a_data_reg[RRM_DEC_STEP_LSB+:RRM_STEP_W];
+  assign a_cw        = a_data_reg[RRM_DEC_CW_LSB+:RRM_CW_IDX_W];
+  assign a_pass      = a_data_reg[RRM_DEC_PASS_BIT];
+  assign a_corr      = a_data_reg[RRM_DEC_CORR_LSB+:RRM_CORR_W];
+  assign a_synd      = a_data_reg[RRM_DEC_SYND_LSB+:RRM_SYND_W];
+  assign a_ones      = a_data_reg[RRM_DEC_ONES_LSB+:RRM_ONES_W];
+  assign a_synonly   = a_data_reg[RRM_DEC_SYNONLY_BIT];
 
-  assign a_rec     = a_fwd_reg ? a_fwd_rec_reg : rec_rd_data;
-  assign a_open    = a_fwd_reg ? a_fwd_open_reg : a_open_reg;
-  assign a_stale   = !a_in_range_reg || !a_open || (a_rec != {a_gen, a_step});
+  assign a_first     = a_fwd_first_reg || a_first_live_reg;
+  assign a_first_gen = a_fwd_first_reg ? a_fwd_first_gen_reg : first_rd_data;
+  assign a_first_rec = {a_first_gen, {RRM_STEP_W{1'b0}}};
+  assign a_rec       = a_fwd_reg ? a_fwd_rec_reg : (a_first ? a_first_rec : rec_rd_data);
+  assign a_open      = a_fwd_reg ? a_fwd_open_reg : (a_fwd_first_reg || a_open_reg);
+  assign a_stale     = !a_in_range_reg || !a_open || (a_rec != {a_gen, a_step});
 
   // CLASSIFICATION
   // An all-zero page is a valid codeword and decodes as a pass, so the

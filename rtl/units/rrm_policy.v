@@ -759,9 +759,6 @@ module rrm_policy #(
   ) u_output (
       .clk(clk),
       .rst_n(rst_n),
-      .result_valid(result_valid),
-      .result_ctx(result_ctx),
-      .result_gen(result_gen),
       .s2_valid(s2_valid_reg),
       .s2_ctx(s2_ctx_reg),
       .s2_gen(s2_gen_reg),

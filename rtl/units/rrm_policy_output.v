@@ -1,5 +1,5 @@
-// Output stage of the policy engine: stage 3 of the step path, the step, removal and first-step
-// queues, decode expectations, timer arms and clamp counts.
+// Output stage of the policy engine: stage 3 of the step path, the step and removal queues,
+// decode expectations, timer arms and clamp counts.
 `include "rrm_widths.vh"
 
 module rrm_policy_output #(
@@ -7,11 +7,6 @@ module rrm_policy_output #(
 ) (
     input wire clk,
     input wire rst_n,
-
-    // LOOKUP RESULTS
-    input wire                  result_valid,
-    input wire [`RRM_CTX_W-1:0] result_ctx,
-    input wire [`RRM_GEN_W-1:0] result_gen,
 
     // STAGE 2
     input wire                        s2_valid,
@@ -299,48 +294,19 @@ module rrm_policy_output #(
   assign {rm_ctx, rm_gen} = rmq_out;
 
   // SIDE OUTPUT REGISTERS
-  reg                        exp_valid_reg;
-  reg  [      RRM_CTX_W-1:0] exp_ctx_reg;
-  reg  [      RRM_GEN_W-1:0] exp_gen_reg;
-  reg  [     RRM_STEP_W-1:0] exp_step_reg;
-  reg                        exp_open_reg;
-  reg                        arm_valid_reg;
-  reg  [      RRM_CTX_W-1:0] arm_ctx_reg;
-  reg  [     RRM_STEP_W-1:0] arm_step_reg;
-  reg                        arm_on_reg;
-  reg  [RRM_USEC_PORT_W-1:0] arm_deadline_reg;
-  reg                        arm_drain_reg;
-  reg                        cnt_clamp_reg;
-  reg                        pred_clamp_reg;
-
-  // FIRST STEP EXPECTATIONS
-  // The first step goes from the cache straight to the scheduler, so its
-  // expectation is opened here from the start record. Stage 3 writes go
-  // first, which keeps a closing write ahead of the next allocation's open.
-  wire [          RMQ_W-1:0] firstq_out;
-  wire                       firstq_valid;
-  wire                       firstq_pop;
-  wire                       firstq_in_ready;
-  wire [    OUT_LEVEL_W-1:0] firstq_level;
-  wire                       first_in_range;
-
-  assign first_in_range = ({1'b0, result_ctx} < CTX_TOTAL[RRM_CTX_W:0]);
-  assign firstq_pop = firstq_valid && !s3_exp_reg;
-
-  rrm_fifo #(
-      .WIDTH(RMQ_W),
-      .DEPTH(CTX_TOTAL)
-  ) u_first_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (result_valid && first_in_range),
-      .in_ready (firstq_in_ready),
-      .in_data  ({result_ctx, result_gen}),
-      .out_valid(firstq_valid),
-      .out_ready(firstq_pop),
-      .out_data (firstq_out),
-      .level    (firstq_level)
-  );
+  reg                       exp_valid_reg;
+  reg [      RRM_CTX_W-1:0] exp_ctx_reg;
+  reg [      RRM_GEN_W-1:0] exp_gen_reg;
+  reg [     RRM_STEP_W-1:0] exp_step_reg;
+  reg                       exp_open_reg;
+  reg                       arm_valid_reg;
+  reg [      RRM_CTX_W-1:0] arm_ctx_reg;
+  reg [     RRM_STEP_W-1:0] arm_step_reg;
+  reg                       arm_on_reg;
+  reg [RRM_USEC_PORT_W-1:0] arm_deadline_reg;
+  reg                       arm_drain_reg;
+  reg                       cnt_clamp_reg;
+  reg                       pred_clamp_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -349,7 +315,7 @@ module rrm_policy_output #(
       cnt_clamp_reg  <= 1'b0;
       pred_clamp_reg <= 1'b0;
     end else begin
-      exp_valid_reg  <= s3_exp_reg || firstq_valid;
+      exp_valid_reg  <= s3_exp_reg;
       arm_valid_reg  <= s3_arm_reg;
       cnt_clamp_reg  <= clamp_now;
       pred_clamp_reg <= pred_clamp_now;
@@ -359,16 +325,10 @@ module rrm_policy_output #(
   assign cnt_pred_clamp_defaults = pred_clamp_reg;
 
   always @(posedge clk) begin
-    if (s3_exp_reg) begin
-      exp_ctx_reg  <= s3_ctx_reg;
-      exp_gen_reg  <= s3_gen_reg;
-      exp_step_reg <= s3_step_num_reg;
-      exp_open_reg <= s3_exp_open_reg;
-    end else begin
-      {exp_ctx_reg, exp_gen_reg} <= firstq_out;
-      exp_step_reg <= {RRM_STEP_W{1'b0}};
-      exp_open_reg <= 1'b1;
-    end
+    exp_ctx_reg      <= s3_ctx_reg;
+    exp_gen_reg      <= s3_gen_reg;
+    exp_step_reg     <= s3_step_num_reg;
+    exp_open_reg     <= s3_exp_open_reg;
     arm_ctx_reg      <= s3_ctx_reg;
     arm_step_reg     <= s3_arm_step_reg;
     arm_on_reg       <= s3_arm_on_reg;
@@ -397,8 +357,6 @@ module rrm_policy_output #(
   assign s3_ended_offsets = s3_ended_offsets_reg;
 
   // Queue room is checked by assertions, and levels are not read here
-  wire unused_ok = ^{
-    stepq_in_ready, rmq_in_ready, firstq_in_ready, stepq_level, rmq_level, firstq_level
-  };
+  wire unused_ok = ^{stepq_in_ready, rmq_in_ready, stepq_level, rmq_level};
 
 endmodule

@@ -247,7 +247,8 @@ class Model {
   ModelJob job[kCtxTotal];
   // The arbiter's expectation record follows the design's checked exp_
   // writes at the cycle they happen, so that results racing a write are
-  // judged with the same timing.
+  // judged with the same timing. Step 0 opens in the cycle after the lookup
+  // result.
   DecodeRecord record[kCtxTotal];
   std::deque<ExpStep> steps[kCtxTotal];
   std::deque<int> removals[kCtxTotal];
@@ -285,7 +286,6 @@ class Model {
     j.bank = bank;
     j.member = xor_enabled && ctx >= kMemberFirst;
     job[ctx] = j;
-    exps[ctx].push_back({gen, 0, true});
   }
 
   // A die step counts as a read when one of its ops went out, and a step
@@ -931,6 +931,8 @@ class Bench {
 
   void reset() {
     clear_inputs();
+    open_pending = false;
+    for (DecodeRecord& r : model.record) r = DecodeRecord();
     top->rst_n = 0;
     for (int i = 0; i < 5; ++i) tick();
     top->rst_n = 1;
@@ -1633,8 +1635,27 @@ class Bench {
     untrusted_pulses += top->cnt_untrusted;
   }
 
+  // FIRST-STEP OPENS
+  bool open_pending = false;
+  int open_ctx = 0, open_gen = 0;
+
+  void observe_first_open() {
+    if (open_pending) {
+      check(!model.record[open_ctx].open,
+            "step 0 of ctx " + std::to_string(open_ctx) + " opens after the last job's close");
+      model.record[open_ctx] = {open_gen, 0, true};
+      open_pending = false;
+    }
+    if (top->result_valid && static_cast<int>(top->result_ctx) < kCtxTotal) {
+      open_pending = true;
+      open_ctx = top->result_ctx;
+      open_gen = top->result_gen;
+    }
+  }
+
   void observe_exp() {
     resolve_race();
+    observe_first_open();
     if (top->dev_taken) {
       int ctx = top->dev_taken_ctx;
       if (check(ctx < kCtxTotal && decodes_on_way[ctx] > 0,
