@@ -1656,6 +1656,7 @@ class Bench {
   void observe_exp() {
     resolve_race();
     observe_first_open();
+    if (top->exp_valid && record_exp_cycles) exp_cycles.push_back(now);
     if (top->dev_taken) {
       int ctx = top->dev_taken_ctx;
       if (check(ctx < kCtxTotal && decodes_on_way[ctx] > 0,
@@ -1891,6 +1892,10 @@ class Bench {
       top->sev_deadline = 0;
       return;
     }
+    if (!script.empty()) {
+      drive_script();
+      return;
+    }
     if (busy_ctx < 0 && rand_int(0, 1) == 0) {
       uint64_t best = UINT64_MAX;
       size_t best_index = 0;
@@ -1990,6 +1995,76 @@ class Bench {
     }
   }
 
+  // SCRIPTED EVENTS
+  // Die results and hard decodes driven at set cycles, one per channel and
+  // cycle, while the random sender waits.
+  struct Scripted {
+    uint64_t time;
+    int ctx;
+    Event ev;
+    bool driven = false;
+  };
+  std::vector<Scripted> script;
+  bool record_exp_cycles = false;
+  std::vector<uint64_t> exp_cycles;  // cycles with an expectation write
+  std::map<int, std::vector<uint64_t>> script_decodes;  // take cycles of scripted decodes kept
+
+  void script_event(uint64_t time, int ctx, int kind, int step, int code, uint64_t data) {
+    Event ev{time, kind, env[ctx].gen, step, code, data, false, true};
+    ev.issued = true;
+    ev.data_out = true;
+    ev.deadline = rand_int(0, 0xFFFF);
+    script.push_back({time, ctx, ev});
+  }
+
+  void drive_script() {
+    for (Scripted& x : script) {
+      x.driven = false;
+      if (x.time > now) continue;
+      // A die result waits until the job's decodes have reached the policy, as with the sender.
+      if (x.ev.kind == kEvStep && !top->sev_valid && decodes_on_way[x.ctx] == 0) {
+        top->sev_valid = 1;
+        top->sev_ctx = x.ctx;
+        top->sev_gen = x.ev.gen;
+        top->sev_step = x.ev.step;
+        top->sev_result = x.ev.code;
+        top->sev_issued = x.ev.issued;
+        top->sev_data_out = x.ev.data_out;
+        top->sev_deadline = x.ev.deadline;
+        x.driven = true;
+      } else if (x.ev.kind == kEvDecode && !top->s_hdec_valid) {
+        top->s_hdec_valid = 1;
+        top->s_hdec_data = x.ev.data;
+        x.driven = true;
+      }
+    }
+  }
+
+  void accept_script() {
+    std::vector<Scripted> keep;
+    for (const Scripted& x : script) {
+      bool taken = x.driven && (x.ev.kind == kEvStep ? top->sev_ready : top->s_hdec_ready);
+      if (!taken) {
+        keep.push_back(x);
+        continue;
+      }
+      if (x.ev.kind == kEvStep) {
+        model.step_event(x.ctx, x.ev.gen, x.ev.step, x.ev.code, x.ev.issued, x.ev.data_out,
+                         x.ev.deadline);
+        env[x.ctx].die_event_sent = true;
+      } else {
+        long stale = model.stale;
+        model.decode(x.ev.data);
+        if (model.stale == stale) {
+          ++decodes_on_way[x.ctx];
+          script_decodes[x.ctx].push_back(now);
+        }
+      }
+      env[x.ctx].last_send = now;
+    }
+    script = keep;
+  }
+
   // An abort or a die result of step 0 sent at a set cycle of the job's start
   int forced_ctx = -1;
   int forced_gen = 0;
@@ -2083,6 +2158,7 @@ class Bench {
 
   // Called after eval with clk low, before the edge: was the event taken?
   void accept() {
+    if (!script.empty()) accept_script();
     if (forced_ctx >= 0 && forced_kind == kEvAbort) {
       check(top->abt_ready, "abort queue takes the abort at job start");
       model.abort(forced_ctx, forced_gen);
@@ -2187,7 +2263,7 @@ class Bench {
       if (e.active && !e.completed) return false;
       if (e.active && !e.events.empty()) return false;
     }
-    return busy_ctx < 0;
+    return busy_ctx < 0 && script.empty();
   }
 
   void release_done() {
@@ -3140,6 +3216,104 @@ void run_sense_cases(Bench& b) {
   b.set_ladder(false, false);
 }
 
+// FIRST STEP UNDER STAGE 3 LOAD
+// Die results of other jobs end their first steps on consecutive cycles, so
+// stage 3 writes an expectation in every cycle while a hit's lookup result
+// arrives. The hit's decodes follow from the second cycle after the result,
+// ahead of its die result, as they can when the decoder reports before the
+// DATA_OUT status. Each must be taken, and the hit must pass at its first read.
+void run_first_open_cases(Bench& b) {
+  b.set_ladder(false, false);
+  b.backpressure = 0;
+  const std::string name = "first_open_under_load";
+  const int load_jobs = 14;
+  int failed_before = b.failed;
+  int done_before = b.jobs_done;
+
+  std::vector<int> load;
+  for (int i = 0; i < load_jobs; ++i) {
+    Scenario s;
+    s.name = name + "_load";
+    s.pt = b.rand_int(0, 3);
+    s.bank = b.rand_int(0, 1);
+    s.die = b.rand_int(0, 127);
+    s.target = b.table_offsets(s.bank, s.pt, 1);
+    for (int& t : s.tolerance) t = 0;
+    int ctx = b.free_ctx(0);
+    if (!b.check(ctx >= 0, "case " + name + " has a free context")) return;
+    b.start_job(ctx, s);
+    b.env[ctx].events.clear();
+    load.push_back(ctx);
+  }
+
+  // Every decode of the load jobs' first steps, then their die results back to back
+  uint64_t t = b.now + 2;
+  for (int cw = 0; cw < 4; ++cw) {
+    for (int ctx : load) {
+      b.script_event(t++, ctx, kEvDecode, 0, 0,
+                     b.decode_word(ctx, b.env[ctx].gen, 0, cw, false, b.env[ctx].step_offsets[0]));
+    }
+  }
+  auto decodes_home = [&]() {
+    for (int c : load) {
+      if (b.decodes_on_way[c] > 0) return false;
+    }
+    return b.script.empty();
+  };
+  while (!decodes_home() && b.now < t + 2000) b.cycle(0);
+  b.check(decodes_home(), "case " + name + ": the load jobs' decodes reached the policy");
+  const uint64_t burst = b.now + 1;
+  for (int i = 0; i < load_jobs; ++i) b.script_event(burst + i, load[i], kEvStep, 0, kDone, 0);
+  b.record_exp_cycles = true;
+  b.exp_cycles.clear();
+  while (b.now < burst + 6) b.cycle(0);
+
+  // The hit's result comes while stage 3 drains the die results
+  Scenario hit;
+  hit.name = name;
+  hit.hit = true;
+  hit.pt = b.rand_int(0, 3);
+  hit.bank = b.rand_int(0, 1);
+  hit.die = b.rand_int(0, 127);
+  hit.start = b.random_offsets(hit.pt);
+  hit.target = b.lookup_clamp(hit.bank, hit.pt, hit.start);
+  int ctx = b.free_ctx(0);
+  if (!b.check(ctx >= 0, "case " + name + " has a free context")) return;
+  b.start_job(ctx, hit);
+  const uint64_t result_cycle = b.now - 1;
+  b.env[ctx].events.clear();
+  for (int cw = 0; cw < 4; ++cw) {
+    b.script_event(result_cycle + 2 + cw, ctx, kEvDecode, 0, 0,
+                   b.decode_word(ctx, b.env[ctx].gen, 0, cw, false, b.env[ctx].step_offsets[0]));
+  }
+  b.script_event(burst + load_jobs + 2, ctx, kEvStep, 0, kDone, 0);
+  b.run_until_idle(200000);
+  b.record_exp_cycles = false;
+
+  // Stage 3 wrote in every cycle from the result to the last decode taken
+  const std::vector<uint64_t>& takes = b.script_decodes[ctx];
+  bool ok = b.check(takes.size() == 4, "case " + name + ": the hit's four decodes were kept");
+  uint64_t last_take = takes.empty() ? result_cycle : takes.back();
+  int busy = 0;
+  for (uint64_t c : b.exp_cycles) busy += c > result_cycle && c <= last_take;
+  ok = b.check(busy == static_cast<int>(last_take - result_cycle),
+               "case " + name + ": stage 3 wrote in each of the " +
+                   std::to_string(last_take - result_cycle) + " cycles up to the last decode (" +
+                   std::to_string(busy) + ")") &&
+       ok;
+  const ExpCmp& got = b.model.last[ctx];
+  ok = b.check(got.status == kOk && got.method == kFirst && got.reads == 1 && got.update,
+               "case " + name + ": the hit ends OK at its first read (status " +
+                   std::to_string(got.status) + " method " + std::to_string(got.method) +
+                   " reads " + std::to_string(got.reads) + ")") &&
+       ok;
+  ok = b.check(b.jobs_done == done_before + load_jobs + 1, "case " + name + ": every job completed") &&
+       ok;
+  b.settle_checks(name);
+  ok = ok && b.failed == failed_before;
+  std::printf("case %-34s %s\n", name.c_str(), ok ? "ok" : "FAILED");
+}
+
 // RANDOM CONCURRENT JOBS
 // Jobs of every kind start at random while others run.
 void run_random(Bench& b, int total, uint64_t span) {
@@ -3740,6 +3914,9 @@ int main(int argc, char** argv) {
   b.backpressure = 20;
   run_sense_cases(b);
   b.settle_checks("grant sense counts");
+
+  // FIRST STEP UNDER STAGE 3 LOAD
+  run_first_open_cases(b);
 
   // PREDICTION CLAMPS
   run_prediction_clamp_cases(b);
