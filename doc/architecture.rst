@@ -76,7 +76,7 @@ The policy's event pipeline is split over six modules below ``rrm_policy``, whic
      - retry steps, step counts and the level map, read in stage 2 and clamped for stage 3
    * - ``rrm_policy_output``
      - 3
-     - stage 3 registers of the step path, the step offsets, the step, removal and first-step queues, and the decode expectation, timer arm and clamp count registers
+     - stage 3 registers of the step path, the step offsets, the step and removal queues, and the decode expectation, timer arm and clamp count registers
    * - ``rrm_policy_side``
      - 2, 3
      - the cache update flag and levels, the stage 3 registers of completions, valley records and soft and XOR requests, and their output registers with the soft-ask count
@@ -98,6 +98,36 @@ Multi-plane reads add two modules:
 * ``rrm_grp_step`` holds a copy of the group of each die that a group has taken. The issue stage asks it for the next op of the group in every cycle in which the die has no op outstanding. It checks one member per cycle against the tracker through a second compare port, sends a SET_OFFSETS for a member whose plane lacks its offsets, and once the group is closed and every member is set it sends the PLANE_READs, the READ and the DATA_OUTs in the members' order of arrival. It turns the statuses, timeouts and die-invalidates of the group step into one step event per member.
 
 The tracker keeps 512 (die, plane) entries of 15 levels of 7 bits and their known bits in flops (about 61,000 flops at full size). Every write changes part of a word and the issue stage compares an entry in every cycle, so a one-port RAM would need a second read for the merge. Each op carries its plane, and in die-wide mode a SET_OFFSETS or RESTORE writes all four planes of its die.
+
+Decoder arbiter
+---------------
+
+The arbiter checks every result it takes against the expectation record of the result's context. Each context has two records, both in flops behind ``rrm_ram_1r1w``, and two bits in flops:
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - written from
+     - holds
+   * - stage-3 record
+     - the policy's ``exp_`` port, at every dispatch and completion
+     - generation and step number
+   * - step-0 record
+     - the lookup result, one register stage after ``result_valid``
+     - generation
+   * - open bit
+     - both
+     - set by a step-0 open, set to ``exp_open`` by a stage-3 write
+   * - live bit
+     - both
+     - set by a step-0 open, cleared by a stage-3 write. While it is set, the step-0 record is the live one
+
+The read of both records is registered, and a result taken in the cycle of a write on either port takes the written record from a forward register.
+
+The first step goes from the cache straight to the scheduler and never passes through the policy's pipeline, so step 0 opens from the lookup result. The open lands in the cycle after ``result_valid``. The first op of the step leaves on ``m_op`` five cycles after the lookup result at the earliest (see First-op path), and its DATA_OUT later still, so the record is open before any result of the step can arrive, whatever stage 3 is writing.
+
+The two ports never write one context in the same cycle. The policy reads no event of a job before the cycle of its lookup result, and stage 3 and the output register lie four cycles after that read, so every stage-3 write of a job lands at least three cycles after its step-0 open. The close of a job is written in the cycle in which its completion leaves the policy, and the context is allocated again only after that completion has left on ``m_cpl`` (or on ``xcpl_`` for a member context), so a close always lands before the next step-0 open of its context. The arbiter's checker asserts both orders.
 
 Shared pieces
 -------------
@@ -153,7 +183,7 @@ Each unit keeps its own array indexed by context, so that no unit waits on anoth
 * the scheduler holds per-context queue links, the step store, the first-read offsets and the per-die state, with the tracker's 15 level arrays in flops;
 * the policy holds the start record with the zone entry's levels and the job's temperature term, the offsets of each job's first read, the job state, the retry tables and its input queues;
 * the command builder holds its descriptor copy and the templates of both banks;
-* the decoder arbiter holds one expectation record per context.
+* the decoder arbiter holds two expectation records per context, the policy's and the one of step 0, with an open bit and a bit that selects the live record.
 
 Arrays above 4,096 bits go through ``rrm_ram_1r1w`` and map to register-file macros. Smaller ones are flops.
 
@@ -176,8 +206,8 @@ Descriptor broadcast ``desc_wr_`` (jobs to scheduler, policy, command builder)
 Lookup request ``lookup_`` (jobs to cache)
    ``lookup_valid``, ``lookup_ctx``, ``lookup_gen``, ``lookup_die``, ``lookup_block``, ``lookup_zone``, ``lookup_pt``, ``lookup_host``, ``lookup_cwmask``, ``lookup_nbr_valid``, ``lookup_nbr_zone``, ``lookup_extrap`` (the neighbour lies on the read's other side, so the read extrapolates), ``lookup_weight`` (the weight ``t`` in sixteenths), ``lookup_min_conf``, ``lookup_bank`` (the job's bound table bank, whose legal ranges clamp the first read and whose coefficients form its temperature term) ``lookup_temp_delta`` (the signed difference of the die's sampled ``DIE_TEMP`` byte and ``T_ref``, 9 bits, zero when the sampled ``TEMP_CFG.enable`` is clear), and for a member of a multi-plane group ``lookup_grp``, ``lookup_grp_slot`` (``RRM_GRP_W`` bits) and ``lookup_grp_place`` (0 to 3, the member's order of arrival). Intake alone decides membership, so the cache only carries the group fields. Valid in the cycle after the ``s_req`` handshake. The neighbour and weight come from the committed register state of intake, which trails the register file by three register stages so that a request sees the boundaries, ``WL_LAST``, ``INTERP_CFG`` and ``TEMP_CFG`` of one register state. The register file delays a ``DIE_TEMP`` write by three stages instead, so that its single copy changes in the fourth cycle after the APB access and intake selects the die's byte from it in the cycle of the handshake. Reads of ``DIE_TEMP`` are forwarded from those stages. Intake picks the pair on the read's own side when it pairs and, with ``INTERP_CFG.edge``, the pair on the other side otherwise, and forms ``t`` from the products of the pair it picked. No ready: ``s_req_tready`` is held low unless the cache has finished its sweep (``cache_ready``) and the scheduler has room for first steps (``first_room``).
 
-Lookup result ``result_`` (cache to scheduler and policy)
-   ``result_valid``, ``result_ctx``, ``result_gen``, ``result_die``, ``result_host``, ``result_pt``, ``result_cwmask``, ``result_hit``, ``result_offsets`` (the zone entry's levels as signed 8-bit offsets at ``T_ref``, 120 bits, level L at ``[8L+7:8L]``), ``result_temp`` (the job's temperature term ``c``, 105 bits, level L at ``[7L+6:7L]``, on hits and misses), ``result_conf``, ``result_blkgen``, ``result_grp``, ``result_grp_slot``, ``result_grp_place``. Valid two cycles after the lookup request. On a miss the offsets are zero. No ready. The scheduler takes the job as its first step (step 0, decode mask ``result_cwmask``, no syndrome-only mask) and does not read ``result_offsets``. The policy stores the record as the job's start state. ``result_offsets`` are the zone entry's own offsets, which a first-read pass sends back in its cache update.
+Lookup result ``result_`` (cache to scheduler, policy and decoder arbiter)
+   ``result_valid``, ``result_ctx``, ``result_gen``, ``result_die``, ``result_host``, ``result_pt``, ``result_cwmask``, ``result_hit``, ``result_offsets`` (the zone entry's levels as signed 8-bit offsets at ``T_ref``, 120 bits, level L at ``[8L+7:8L]``), ``result_temp`` (the job's temperature term ``c``, 105 bits, level L at ``[7L+6:7L]``, on hits and misses), ``result_conf``, ``result_blkgen``, ``result_grp``, ``result_grp_slot``, ``result_grp_place``. Valid two cycles after the lookup request. On a miss the offsets are zero. No ready. The scheduler takes the job as its first step (step 0, decode mask ``result_cwmask``, no syndrome-only mask) and does not read ``result_offsets``. The policy stores the record as the job's start state, and the decoder arbiter opens step 0 of the context from ``result_ctx`` and ``result_gen`` one cycle later. ``result_offsets`` are the zone entry's own offsets, which a first-read pass sends back in its cache update.
 
 First offsets ``first_`` (cache to scheduler and policy)
    ``first_valid``, ``first_ctx``, ``first_offsets``. Valid exactly one cycle after every ``result_valid``, for the same context. No ready. The offsets (105 bits, level L at ``[7L+6:7L]``) are the zone entry's offsets plus the rounded correction toward the neighbour (or minus it when the read extrapolates) plus the temperature term on every level, equal to ``result_offsets`` plus the term when no neighbour qualifies and to the term on a miss, and then clamped on the levels of the job's page type to the legal ranges of the job's bank. The cache keeps its own copy of both banks' level maps (page type, legal minimum and maximum of each level) from the table broadcast, and selects the bounds of the job's bank and page type in the compare cycle, so the first-read cycle holds the arithmetic and a compare beside it. The entry moved by the correction is compared with the bounds less the term, while the term is added beside the compare. The copy resets every level to page type 0 with the range 0 to 0, so until firmware loads a bank a first read is never a prediction clamp and reads zero on page type 0's levels. The scheduler writes them into its first-read array by context, and every op of the first step carries them. A first step picked in the cycle of that write takes them from a forward register, so the first op keeps its latency. The policy keeps them beside the start record for the first step's valley record and for the repeat of a tainted first step. The cache update of a first-read pass after a hit still carries ``result_offsets``. The cache forms the term from its own copy of both banks' coefficients: the fifteen 8-by-9-bit products in the request cycle, the rounding and the saturation in the compare cycle.
@@ -213,7 +243,7 @@ Decode event ``dev_`` (decoder arbiter to policy)
    ``dev_valid``, ``dev_ready``, ``dev_ctx``, ``dev_gen``, ``dev_step``, ``dev_cw``, ``dev_class`` (``RRM_CLASS_*``), ``dev_soft``, ``dev_corr``, ``dev_synd``, ``dev_ones``, ``dev_synonly``.
 
 Decode expectation ``exp_`` (policy to decoder arbiter)
-   ``exp_valid``, ``exp_ctx``, ``exp_gen``, ``exp_step``, ``exp_open``. Written when the policy dispatches a step (open) and when it completes a job (closed, step 0). The first step never passes through the policy's event pipeline, so the policy opens step 0 from the lookup result through a queue with room for every context. Closing writes go first, so a close always lands before the next allocation's open. A result whose context is closed, or whose generation or step differs from the record, is dropped and counted.
+   ``exp_valid``, ``exp_ctx``, ``exp_gen``, ``exp_step``, ``exp_open``. Written when the policy dispatches a step (open) and when it completes a job (closed, step 0), one cycle after stage 3. The close is written in the cycle in which the job's completion leaves on ``cmp_``. Step 0 is not written here, because the arbiter opens it from the lookup result (see Decoder arbiter). A result whose context is closed, or whose generation or step differs from the live record, is dropped and counted.
 
 Timer event ``tev_`` (jobs to policy)
    ``tev_valid``, ``tev_ready``, ``tev_ctx``, ``tev_gen``, ``tev_kind`` (``RRM_TIMER_*``), ``tev_step``. The sweep visits one context per cycle. A deadline event is raised once per allocation. A decode-timeout event is raised once per arming, when the low 16 bits of ``usec_now`` are at or past the armed deadline plus ``RRM_DECODE_GUARD_US``, compared modulo 2^16.
