@@ -412,6 +412,11 @@ void TopEnv::sample() {
     if (open_decodes_[key] > 0) --open_decodes_[key];
     JobModel* j = r.ctx < 256 ? model.job(r.ctx) : nullptr;
     if (j && j->generation == int(r.gen)) {
+      const Die* die = j->request.die < dies_.size() ? &dies_[j->request.die] : nullptr;
+      if (die && die->outstanding && die->issue_header.type == kOpDataOut && die->issue_header.ctx == r.ctx &&
+          die->issue_header.gen == r.gen) {
+        ++decodes_before_status;
+      }
       model.onDecodeMetrics(r.ctx, r.codeword, r.syndrome, r.ones);
       model.onDecode(r.ctx, r.codeword, hdec_current_.decode_class);
       noteLadderEnd(r.ctx);
@@ -1156,6 +1161,10 @@ void TopEnv::startDecodes(unsigned index, const OpDescriptor& op) {
   }
   if (fail_decode_hook && !member && fail_decode_hook(op.header.ctx)) forced_fail = 0xf;
   const uint64_t deadline_usec = usec_ + uint64_t(std::max<int>(0, wrap16(uint64_t(op.deadline) - usec_raw_)));
+  // Early answers are drawn per DATA_OUT. The draw is skipped when the option is off, so
+  // that the random stream of every other run stays as it was.
+  const bool early = options.decode_early && percent() < options.decode_early;
+  const uint64_t decode_base = options.decode_after_status ? die.finish : cycle_;
   for (unsigned cw = 0; cw < kCodewordsPerPage; ++cw) {
     const bool normal = (op.decode_mask >> cw) & 1;
     const bool syndrome = (op.syndrome_mask >> cw) & 1;
@@ -1196,7 +1205,8 @@ void TopEnv::startDecodes(unsigned index, const OpDescriptor& op) {
                  return first;
                }()) * dutBytes();
     r.address = address;
-    r.due = cycle_ + pick(options.decode_min, options.decode_max);
+    r.due = early ? cycle_ + pick(options.decode_early_min, options.decode_early_max)
+                  : decode_base + pick(options.decode_min, options.decode_max);
     if ((drop_decode_hook && !member && drop_decode_hook(op.header.ctx, cw)) || chance(options.faults.decode_drop)) {
       r.due = ~0ULL;
       ++dropped_decodes;

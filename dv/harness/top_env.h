@@ -53,6 +53,12 @@ struct EnvOptions {
   unsigned read_min = 20, read_max = 80;
   unsigned data_out_min = 8, data_out_max = 40;
   unsigned decode_min = 10, decode_max = 160;
+  // With decode_after_status set, decode_min and decode_max count from the DATA_OUT's status
+  // rather than from the DATA_OUT. A decode_early percent of DATA_OUTs report from
+  // decode_early_min to decode_early_max cycles after the DATA_OUT, mostly ahead of its status.
+  bool decode_after_status = false;
+  unsigned decode_early = 0;
+  unsigned decode_early_min = 1, decode_early_max = 8;
   FaultRates faults;
   ScalarConfig config;
   bool plane_template = false;  // load the PLANE_READ template with PLANE_CFG.independent clear too
@@ -273,6 +279,7 @@ class TopEnv {
   bool stuck_channel[16] = {};
   bool first_cycle_probe = false;
   unsigned late_decodes = 0;
+  unsigned decodes_before_status = 0;  // results of live jobs taken before their DATA_OUT's status
   unsigned dropped_decodes = 0;
   unsigned late_statuses = 0;
   unsigned timeouts_injected = 0;
