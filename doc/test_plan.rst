@@ -366,6 +366,14 @@ A decoder model never writes the buffer or reports after the decode deadline of 
 DATA_OUT. In the random fault tests 0.5% of decodes report in the last microsecond before
 that deadline, so their results often meet a job that has moved on or been aborted.
 
+``decode_before_status`` runs in both builds. It teaches a key on each of dies 1 to 120
+by a table step 1 pass and then sends background hits of those keys in bursts, whenever a
+tag is free, with up to 240 jobs live and ``m_op`` always ready. Statuses return 2 to 20
+cycles after their op. The decoder reports 1 to 30 cycles after the DATA_OUT status, and
+for a quarter of the DATA_OUTs 1 to 8 cycles after the DATA_OUT, mostly ahead of its
+status. Every hit must complete OK at its first read with read count 1, send no op
+beyond its SET_OFFSETS, READ and DATA_OUT, and leave ``STALE_DECODE`` at zero.
+
 Planes and multi-plane operations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

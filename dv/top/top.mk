@@ -37,6 +37,8 @@ TOP_TESTS += soft_sense_repeat:1 soft_sense_repeat:8 soft_sense_repeat:17 soft_s
 TOP_LEAN_TESTS += lean_ladder:51 registers_soft:52 health_die_unknown:2 health_parity:3
 TOP_TESTS += decode_foreign_context:1
 TOP_LEAN_TESTS += decode_foreign_context:2
+TOP_TESTS += decode_before_status:1 decode_before_status:2 decode_before_status:3
+TOP_LEAN_TESTS += decode_before_status:4 decode_before_status:5 decode_before_status:6
 TOP_TESTS += interp_offsets:3 interp_zones:1 interp_writes:1 interp_review:1 interp_two_zones:1 interp_stale:1 \
 	interp_reset:1 interp_latency:1 interp_parity:1
 TOP_LEAN_TESTS += interp_offsets:2 interp_zones:2 interp_writes:4 interp_review:2 interp_two_zones:2 \
