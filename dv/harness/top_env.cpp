@@ -1188,6 +1188,10 @@ void TopEnv::startDecodes(unsigned index, const OpDescriptor& op) {
     r.decode_class = model.classify(r.report.pass, std::min(r.report.corrected, 4095u),
                                     std::min(r.report.ones, 65535u), syndrome);
     if (normal && decoded_onto_other && r.decode_class == kClassPass) miscorrected_passes[op.header.ctx] |= 1u << cw;
+    if (decode_trace_hook && !member) {
+      decode_trace_hook(op.header.ctx, cw, page.offsets, page.nonce, syndrome, r.report.pass, r.report.syndrome,
+                        r.report.ones);
+    }
     r.deadline = op.deadline;
     r.write_buffer = normal && member;
     r.buffer = op.buffer + uint64_t(cw - [&] {

@@ -287,6 +287,10 @@ class TopEnv {
   // Normal hard decodes of a context for which this returns true fail, with their
   // syndrome weights and ones counts kept
   std::function<bool(unsigned ctx)> fail_decode_hook;
+  // Every hard decode of a host job as the harness forms it, for traces
+  std::function<void(unsigned ctx, unsigned codeword, const LevelOffsets& offsets, uint64_t nonce, bool syndrome_only,
+                     bool pass, unsigned syndrome, unsigned ones)>
+      decode_trace_hook;
   // Per context, codewords whose trusted hard pass decoded onto another codeword
   std::map<unsigned, unsigned> miscorrected_passes;
   const LdpcCode& code() const { return code_; }

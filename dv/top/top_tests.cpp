@@ -2386,11 +2386,170 @@ bool settle(TopEnv& env, std::map<unsigned, unsigned>* first_failing, std::map<u
   return done;
 }
 
+// RECOVERY TRACE
+// With RRM_RECOVERY_TRACE set, every job that loses a codeword (2: every job that searches)
+// is printed to stderr step by step, against the channel's minimum-error offsets, with the
+// decodes of its lost codewords at those offsets and along the team direction.
+struct TraceDecode {
+  bool syndrome_only = false;
+  bool pass = false;
+  unsigned syndrome = 0;
+  unsigned ones = 0;
+};
+
+struct TraceStep {
+  std::string kind;
+  LevelOffsets offsets{};
+  uint64_t nonce = 0;
+  std::map<unsigned, TraceDecode> decodes;
+};
+
+struct RecoveryTrace {
+  unsigned level = 0;
+  std::map<unsigned, std::vector<TraceStep>> steps;  // per tag, this batch
+};
+
+std::string traceKind(const Ladder& l) {
+  char text[64];
+  switch (l.method) {
+    case kMethodFirst:
+      return "first";
+    case kMethodDefault:
+      return "defaults";
+    case kMethodTable:
+      std::snprintf(text, sizeof text, "table %u", l.table_step);
+      return text;
+    case kMethodValley:
+      if (l.steering) {
+        std::snprintf(text, sizeof text, "steer t=%+.4f", l.steer_t16 / 16.0);
+      } else if (l.final_read) {
+        std::snprintf(text, sizeof text, "estimate%s", l.fallback ? " (fallback)" : "");
+      } else {
+        std::snprintf(text, sizeof text, "probe p=%+d", l.probe_position);
+      }
+      return text;
+    default:
+      return "other";
+  }
+}
+
+void installRecoveryTrace(TopEnv& env, RecoveryTrace& trace) {
+  const char* value = std::getenv("RRM_RECOVERY_TRACE");
+  trace.level = value ? unsigned(std::max(1, std::atoi(value))) : 0;
+  if (!trace.level) return;
+  env.decode_trace_hook = [&env, &trace](unsigned ctx, unsigned cw, const LevelOffsets& offsets, uint64_t nonce,
+                                         bool syndrome_only, bool pass, unsigned syndrome, unsigned ones) {
+    const JobModel* j = env.model.job(ctx);
+    std::vector<TraceStep>& steps = trace.steps[ctx];
+    if (steps.empty() || steps.back().nonce != nonce) {
+      steps.emplace_back();
+      steps.back().kind = j && !j->ladders.empty() ? traceKind(j->ladders.front()) : "?";
+      steps.back().offsets = offsets;
+      steps.back().nonce = nonce;
+    }
+    steps.back().decodes[cw] = {syndrome_only, pass, syndrome, ones};
+  };
+}
+
+void printRecoveryTrace(TopEnv& env, const RecoveryTrace& trace, const Request& request, double retention,
+                        unsigned failed, unsigned recovered) {
+  const auto found = trace.steps.find(request.tag);
+  if (found == trace.steps.end()) return;
+  const std::vector<TraceStep>& steps = found->second;
+  bool searched = false;
+  for (const TraceStep& step : steps) searched |= step.kind.compare(0, 5, "steer") == 0 || step.kind[0] == 'p';
+  const unsigned lost = failed & ~recovered;
+  if (!lost && !(trace.level >= 2 && searched)) return;
+  QlcAddress a;
+  a.die = request.die;
+  a.plane = request.plane;
+  a.block = request.block;
+  a.wordline = request.wordline;
+  a.page_type = request.page_type;
+  const std::vector<unsigned>& levels = env.channel.pageLevels(a.page_type);
+  const LevelOffsets best = env.channel.minErrorOffsets(a);
+  const unsigned half = env.channel.codewordBits() / 2;
+  std::fprintf(stderr, "TRACE r=%.0f die %u block %u wl %u pt %u fixed %x lost %x\n", retention, a.die, a.block,
+               a.wordline, a.page_type, failed, lost);
+  auto printOffsets = [&](const LevelOffsets& o) {
+    for (unsigned level : levels) std::fprintf(stderr, " %4d", int(o[level]));
+  };
+  std::fprintf(stderr, "  %-22s", "min-error");
+  printOffsets(best);
+  std::fprintf(stderr, "   ber %.3f%%\n", 100.0 * env.channel.pageErrorRate(a, best));
+  for (const TraceStep& step : steps) {
+    std::fprintf(stderr, "  %-22s", step.kind.c_str());
+    printOffsets(step.offsets);
+    long metric = 0;
+    long disparity = 0;
+    bool complete = true;
+    for (unsigned cw = 0; cw < kCodewordsPerPage; ++cw) {
+      if (!((failed >> cw) & 1)) continue;
+      const auto d = step.decodes.find(cw);
+      if (d == step.decodes.end()) {
+        complete = false;
+        continue;
+      }
+      metric += d->second.syndrome;
+      disparity += long(d->second.ones) - long(half);
+    }
+    std::fprintf(stderr, "   ber %.3f%% metric %ld%s disp %+ld |", 100.0 * env.channel.pageErrorRate(a, step.offsets),
+                 metric, complete ? "" : "?", disparity);
+    for (const auto& d : step.decodes) {
+      std::fprintf(stderr, " cw%u %s%u/%+ld", d.first,
+                   d.second.syndrome_only ? "s" : d.second.pass ? "P" : "F", d.second.syndrome,
+                   long(d.second.ones) - long(half));
+    }
+    std::fprintf(stderr, "\n");
+  }
+
+  for (const RefModel::ValleyEstimate& e : env.model.valley_estimates) {
+    if (e.request.tag != request.tag || e.request.block != request.block) continue;
+    std::fprintf(stderr, "  %-22s",
+                 e.passed_early ? "end (passed early)" : e.read ? "end (estimate read)" : "end (no read)");
+    printOffsets(e.offsets);
+    std::fprintf(stderr, "   ber %.3f%%%s\n", 100.0 * env.channel.pageErrorRate(a, e.offsets),
+                 e.fallback ? " fallback" : "");
+  }
+
+  // The lost codewords at their minimum-error offsets, and along the team direction
+  MinSumDecoder decoder(env.code());
+  constexpr unsigned kNonces = 8;
+  for (unsigned cw = 0; cw < kCodewordsPerPage; ++cw) {
+    if (!((lost >> cw) & 1)) continue;
+    a.codeword = cw;
+    unsigned at_best = 0;
+    unsigned syndrome_sum = 0;
+    for (unsigned n = 0; n < kNonces; ++n) {
+      const ReadResult read = env.channel.read(a, best, 0, (1ull << 40) + n);
+      const DecodeResult result = decoder.decodeHard(read.errors);
+      at_best += result.pass && !result.miscorrected ? 1 : 0;
+      syndrome_sum += result.initial_syndrome_weight;
+    }
+    std::fprintf(stderr, "  cw%u at min-error: %u of %u reads decode, mean syndrome %u; along the line:", cw, at_best,
+                 kNonces, syndrome_sum / kNonces);
+    for (int shift = -72; shift <= -20; shift += 2) {
+      const LevelOffsets o = alongDirection(shift);
+      unsigned passes = 0;
+      unsigned weight = 0;
+      for (unsigned n = 0; n < 4; ++n) {
+        const ReadResult read = env.channel.read(a, o, 0, (1ull << 41) + n);
+        const DecodeResult result = decoder.decodeHard(read.errors);
+        passes += result.pass && !result.miscorrected ? 1 : 0;
+        weight += result.initial_syndrome_weight;
+      }
+      if (passes || shift % 8 == 0) std::fprintf(stderr, " %d:%u/%u", shift, passes, weight / 4);
+    }
+    std::fprintf(stderr, "\n");
+  }
+}
+
 struct WarmZone {
   unsigned die = 0;
   unsigned block = 0;
   unsigned zone = 0;
   unsigned wordline = 0;
+  unsigned taught = 0;  // page types whose warming read wrote the entry
 };
 
 struct WarmTally {
@@ -2412,6 +2571,8 @@ struct WarmTally {
   unsigned moved_first = 0;
   unsigned termed_reads = 0;  // a non-zero temperature term on a level of the page type
   unsigned termed_first = 0;
+  unsigned untaught_reads = 0;  // the zone's warming read of the page type wrote nothing
+  unsigned untaught_first = 0;
 };
 
 
@@ -2444,7 +2605,10 @@ std::vector<WarmZone> warmZones(TopEnv& env, double retention, unsigned first_bl
     for (size_t n = seen; n < env.completions.size(); ++n) {
       const Completion& c = env.completions[n];
       const bool good = c.status == kOk && !c.untrusted && c.method != kMethodFirst && wrongPasses(env, c) == 0;
-      if (good && c.tag / kPageTypes < batch.size()) recovered[c.tag / kPageTypes] = true;
+      if (good && c.tag / kPageTypes < batch.size()) {
+        recovered[c.tag / kPageTypes] = true;
+        batch[c.tag / kPageTypes].taught |= 1u << (c.tag % kPageTypes);
+      }
       tally.warming_failed += c.status != kOk ? 1 : 0;
     }
     for (size_t i = 0; i < batch.size(); ++i) {
@@ -2461,6 +2625,7 @@ void measureWarmZones(TopEnv& env, const std::vector<WarmZone>& zones, unsigned 
   const unsigned zones_per_batch = 256 / reads_per_zone;
   for (size_t first = 0; first < zones.size() && env.errors() == 0; first += zones_per_batch) {
     std::map<unsigned, bool> single_codeword;
+    std::map<unsigned, bool> untaught;
     unsigned tag = 0;
     for (size_t k = first; k < std::min(zones.size(), first + zones_per_batch); ++k) {
       const WarmZone& z = zones[k];
@@ -2471,6 +2636,7 @@ void measureWarmZones(TopEnv& env, const std::vector<WarmZone>& zones, unsigned 
         const bool single = n % 2 == 0;
         const unsigned mask = single ? 1u << unsigned(env.rng() % kCodewordsPerPage) : 0xfu;
         env.send(readRequest(tag, z.die, z.block, wordline, page_type, mask));
+        untaught[tag] = !((z.taught >> page_type) & 1);
         single_codeword[tag++] = single;
       }
     }
@@ -2495,6 +2661,10 @@ void measureWarmZones(TopEnv& env, const std::vector<WarmZone>& zones, unsigned 
       tally.hits += c.hit ? 1 : 0;
       ++tally.reads;
       tally.first += success ? 1 : 0;
+      if (untaught[c.tag]) {
+        ++tally.untaught_reads;
+        tally.untaught_first += success ? 1 : 0;
+      }
       if (single_codeword[c.tag]) {
         ++tally.single_reads;
         tally.single_first += success ? 1 : 0;
@@ -2532,6 +2702,9 @@ TestResult warmCache(uint64_t seed, unsigned zones_per_setting, unsigned reads_p
                 tally.page_reads, tally.hits, tally.miscorrected);
     std::printf("  warm cache r = %.0f: %u zones with a recovered read of %u tried, %u warming reads not OK\n",
                 retention, tally.warmed, tally.tried, tally.warming_failed);
+    std::printf("  warm cache r = %.0f: %u measured reads of a page type whose warming read wrote nothing, %u of them "
+                "decode on the first read\n",
+                retention, tally.untaught_reads, tally.untaught_first);
     std::fflush(stdout);
     char rate_text[16];
     std::snprintf(rate_text, sizeof rate_text, "%.1f%%", rate);
@@ -2625,6 +2798,9 @@ TestResult warmCacheTemp(uint64_t seed, unsigned zones_per_setting, unsigned rea
                 "clamps\n",
                 retention, tally.warmed, tally.tried, tally.warming_failed, tally.termed_reads, tally.termed_first,
                 static_cast<unsigned long long>(env.model.prediction_clamps - clamps_before));
+    std::printf("  warm cache temperature r = %.0f: %u measured reads of a page type whose warming read wrote "
+                "nothing, %u of them decode on the first read\n",
+                retention, tally.untaught_reads, tally.untaught_first);
     std::fflush(stdout);
     char rate_text[16];
     std::snprintf(rate_text, sizeof rate_text, "%.1f%%", rate);
@@ -2669,7 +2845,10 @@ bool writeChecked(TopEnv& env, uint16_t address, uint32_t value) {
 std::vector<WarmZone> warmBlocks(TopEnv& env, double retention, unsigned first_block, unsigned wanted,
                                  WarmTally& tally, std::mt19937* spread) {
   std::vector<WarmZone> warmed;
+  RecoveryTrace trace;
+  installRecoveryTrace(env, trace);
   while (warmed.size() < wanted && tally.tried < 4 * wanted && env.errors() == 0) {
+    trace.steps.clear();
     const unsigned missing = unsigned(wanted - warmed.size());
     const unsigned blocks = std::min(kProfileBlocksPerBatch, (missing + kZonesPerBlock - 1) / kZonesPerBlock);
     std::vector<WarmZone> batch;
@@ -2691,14 +2870,22 @@ std::vector<WarmZone> warmBlocks(TopEnv& env, double retention, unsigned first_b
     }
     env.miscorrected_passes.clear();
     size_t seen = env.completions.size();
-    settle(env, nullptr);
+    std::map<unsigned, unsigned> first_failing;
+    settle(env, &first_failing);
 
     std::vector<int> recovered(batch.size(), -1);  // a page type that wrote the entry
     for (size_t n = seen; n < env.completions.size(); ++n) {
       const Completion& c = env.completions[n];
+      if (trace.level && c.tag / kPageTypes < batch.size()) {
+        const WarmZone& z = batch[c.tag / kPageTypes];
+        const unsigned failed = first_failing.count(c.tag) ? first_failing[c.tag] : 0;
+        printRecoveryTrace(env, trace, readRequest(c.tag, z.die, z.block, z.wordline, c.tag % kPageTypes), retention,
+                           failed, c.status == kOk && !c.untrusted ? failed & c.pass & ~wrongPasses(env, c) : 0);
+      }
       const bool good = c.status == kOk && !c.untrusted && c.method != kMethodFirst && wrongPasses(env, c) == 0;
       const size_t index = c.tag / kPageTypes;
       if (good && index < batch.size() && recovered[index] < 0) recovered[index] = int(c.tag % kPageTypes);
+      if (good && index < batch.size()) batch[index].taught |= 1u << (c.tag % kPageTypes);
       tally.warming_failed += c.status != kOk ? 1 : 0;
     }
 
@@ -2723,6 +2910,7 @@ std::vector<WarmZone> warmBlocks(TopEnv& env, double retention, unsigned first_b
       if (recovered[i] >= 0 && warmed.size() < wanted) warmed.push_back(batch[i]);
     }
   }
+  env.decode_trace_hook = nullptr;
   tally.warmed = unsigned(warmed.size());
   return warmed;
 }
@@ -2780,6 +2968,9 @@ TestResult warmCacheProfile(uint64_t seed, unsigned zones_per_setting, unsigned 
                 tally.confirm_reads);
     std::printf("  %s r = %.0f: %u of %u reads whose first read moved off the zone's entry decode on the first read\n",
                 label, retention, tally.moved_first, tally.moved_reads);
+    std::printf("  %s r = %.0f: %u measured reads of a page type whose warming read wrote nothing, %u of them "
+                "decode on the first read\n",
+                label, retention, tally.untaught_reads, tally.untaught_first);
     auto delta = [](uint64_t later, uint64_t earlier) { return (unsigned long long)(later - earlier); };
     std::printf("  %s r = %.0f: of %llu measured hits %llu have a neighbour zone, %llu interpolate (%llu toward the "
                 "zone below, %llu above), %llu extrapolate (%llu from the zone below, %llu above), %llu moving a "
@@ -2932,14 +3123,19 @@ void recoveryRun(TopEnv& env, double retention, unsigned first_block, unsigned f
                  RecoveryTally& tally) {
   const unsigned reads_per_batch = std::min(128u, reads_limit);
   unsigned block = first_block;
+  RecoveryTrace trace;
+  installRecoveryTrace(env, trace);
+  std::map<unsigned, Request> sent;
   while (tally.failing < failing_needed && tally.reads < reads_limit && env.errors() == 0) {
     env.miscorrected_passes.clear();
     env.model.valley_estimates.clear();
+    trace.steps.clear();
     for (unsigned tag = 0; tag < reads_per_batch; ++tag) {
       const unsigned die = unsigned(env.rng() % 128);
       const unsigned wordline = unsigned(env.rng() % 64);
       env.channel.setRetention(die, block, retention);
-      env.send(readRequest(tag, die, block, wordline, tag % kPageTypes));
+      sent[tag] = readRequest(tag, die, block, wordline, tag % kPageTypes);
+      env.send(sent[tag]);
       ++block;
     }
     tally.reads += reads_per_batch;
@@ -2955,6 +3151,9 @@ void recoveryRun(TopEnv& env, double retention, unsigned first_block, unsigned f
       const unsigned wrong = wrongPasses(env, c);
       tally.miscorrected += bitCount(wrong);
       if (!c.untrusted) tally.recovered += bitCount(failed & c.pass & ~wrong);
+      if (trace.level) {
+        printRecoveryTrace(env, trace, sent[c.tag], retention, failed, c.untrusted ? 0 : failed & c.pass & ~wrong);
+      }
     }
 
     // Each level of every completed search against the channel's minimum-error offset
@@ -2985,6 +3184,7 @@ void recoveryRun(TopEnv& env, double retention, unsigned first_block, unsigned f
       }
     }
   }
+  env.decode_trace_hook = nullptr;
 }
 
 bool measurementValleyBringUp(TopEnv& env, bool single_step) {
