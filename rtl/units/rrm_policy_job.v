@@ -209,7 +209,8 @@ module rrm_policy_job #(
   localparam integer F_READOUT = F_FINAL + 1;
   localparam integer F_FIXED = F_READOUT + 1;
   localparam integer F_XOR_RAN = F_FIXED + RRM_CW_COUNT;
-  localparam integer STATE_W = F_XOR_RAN + 1;
+  localparam integer F_REPEATED = F_XOR_RAN + 1;
+  localparam integer STATE_W = F_REPEATED + 1;
 
   // CONTEXT ARRAYS
   wire [RRM_CW_COUNT-1:0] job_mask;
@@ -280,6 +281,7 @@ module rrm_policy_job #(
   assign member = ({1'b0, ev_ctx} >= MEMBER_FIRST);
 
   assign init = {
+    1'b0,  // estimate repeated
     1'b0,  // stripe engine granted
     {RRM_CW_COUNT{1'b1}},  // fixed codeword set
     1'b0,  // readout
@@ -342,6 +344,7 @@ module rrm_policy_job #(
   reg [             1:0] stop;
   reg                    rm_sent;
   reg                    final_read;
+  reg                    repeated;
   reg                    readout;
   reg [RRM_CW_COUNT-1:0] fixed;
   reg                    first_step;
@@ -401,6 +404,7 @@ module rrm_policy_job #(
     stop             = cur[F_STOP+:2];
     rm_sent          = cur[F_RM_SENT];
     final_read       = cur[F_FINAL];
+    repeated         = cur[F_REPEATED];
     readout          = cur[F_READOUT];
     fixed            = cur[F_FIXED+:RRM_CW_COUNT];
     xor_ran          = cur[F_XOR_RAN];
@@ -695,6 +699,12 @@ module rrm_policy_job #(
       end else if (!final_read) begin
         act_vrec_probe = 1'b1;
         phase          = PHASE_PROPOSAL;
+      end else if (!repeated) begin
+        // Near the valley floor a codeword can fail one read and pass the
+        // next on read noise alone, so the estimate is read a second time.
+        act_dispatch = 1'b1;
+        act_sel_same = 1'b1;
+        repeated     = 1'b1;
       end else begin
         after_valley = 1'b1;
       end
@@ -833,6 +843,7 @@ module rrm_policy_job #(
     end
 
     state_wr = {
+      repeated,
       xor_ran,
       fixed,
       readout,

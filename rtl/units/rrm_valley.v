@@ -784,7 +784,6 @@ module rrm_valley #(
     metric_plus,
     probe_cmetric,
     metric_minus,
-    n_hi,
     n_lo,
     act_pos,
     n_spacing,
@@ -889,7 +888,6 @@ module rrm_valley #(
     end
     if (s4_action_reg[RRM_VACT_TYPE+:RRM_VACT_TYPE_W] == RRM_VACT_STEER) begin
       action_sided[RRM_VACT_LO+:POS_W] = side_pos;
-      action_sided[RRM_VACT_HI+:POS_W] = side_pos;
     end
   end
 

@@ -1,4 +1,4 @@
-// Valley fit engine: secant and vertex on one divider, offsets of a proposal, clamp and the already-read check.
+// Valley fit engine: secant and vertex on one divider, offsets of a proposal and their clamp.
 `include "rrm_widths.vh"
 
 module rrm_valley_fit #(
@@ -46,7 +46,6 @@ module rrm_valley_fit #(
   localparam integer JUMP_W = RRM_VALLEY_JUMP_W;
   localparam integer PROD_W = T_W + WEIGHT_W;  // 7 fraction bits
   localparam integer SUM_W = PROD_W - 7 + 2;
-  localparam integer CAND = 6;  // sampled positions lo to lo + 5
   localparam integer QUOT_W = 12;  // secant move below 16 * 15 * 15
   localparam integer VERTEX_STEPS = 7;  // vertex offset below 8 * spacing
   localparam integer NUM_W = 32;
@@ -414,7 +413,6 @@ module rrm_valley_fit #(
   wire                f3_bank;
   wire [         3:0] f3_spacing;
   wire [   POS_W-1:0] f3_lo;
-  wire [   POS_W-1:0] f3_hi;
   wire                f3_steer;
 
   assign f3_type    = f3_action_reg[RRM_VACT_TYPE+:TYPE_W];
@@ -422,7 +420,6 @@ module rrm_valley_fit #(
   assign f3_bank    = f3_action_reg[RRM_VACT_BANK];
   assign f3_spacing = f3_action_reg[RRM_VACT_SPACING+:RRM_VALLEY_SPACING_W];
   assign f3_lo      = f3_action_reg[RRM_VACT_LO+:POS_W];
-  assign f3_hi      = f3_action_reg[RRM_VACT_HI+:POS_W];
   assign f3_steer   = (f3_type == RRM_VACT_STEER);
 
   // Bracket: a candidate on or past an end moves to the midpoint
@@ -462,34 +459,23 @@ module rrm_valley_fit #(
     end
   end
 
-  // Products of the proposal's shift and of every sampled position, 7 fraction bits
+  // Products of the proposal's shift and of the first probe's position, 7 fraction bits
   reg signed [PROD_W-1:0] estimate_product[0:RRM_LEVELS-1];
-  reg signed [PROD_W-1:0] sampled_product[0:CAND*RRM_LEVELS-1];
-  reg [CAND-1:0] sampled_valid;
-  reg signed [POS_W:0] position;
-  reg signed [T_W-1:0] position_t16;
-  integer cand;
+  reg signed [PROD_W-1:0] probe_product[0:RRM_LEVELS-1];
+  wire signed [T_W-1:0] probe_t16;
+
+  assign probe_t16 = $signed(f3_lo) * $signed({1'b0, f3_spacing, 4'b0000});
 
   always @* begin
-    for (cand = 0; cand < CAND; cand = cand + 1) begin
-      position = $signed({f3_lo[POS_W-1], f3_lo}) + $signed({1'b0, cand[POS_W-1:0]});
-      position_t16 = position * $signed({1'b0, f3_spacing, 4'b0000});
-      sampled_valid[cand] = (f3_type == RRM_VACT_FIT || f3_type == RRM_VACT_FALLBACK) &&
-          (position <= $signed({f3_hi[POS_W-1], f3_hi})) && (position != 0);
-      for (level = 0; level < RRM_LEVELS; level = level + 1) begin
-        sampled_product[cand*RRM_LEVELS+level] = position_t16 *
-            $signed(level_weight[level*WEIGHT_W+:WEIGHT_W]);
-      end
-    end
     for (level = 0; level < RRM_LEVELS; level = level + 1) begin
       estimate_product[level] = shift_t16 * $signed(level_weight[level*WEIGHT_W+:WEIGHT_W]);
+      probe_product[level] = probe_t16 * $signed(level_weight[level*WEIGHT_W+:WEIGHT_W]);
     end
   end
 
   // STAGE F4: PRODUCTS
   reg signed [PROD_W-1:0] f4_estimate_product_reg[0:RRM_LEVELS-1];
-  reg signed [PROD_W-1:0] f4_sampled_product_reg[0:CAND*RRM_LEVELS-1];
-  reg [CAND-1:0] f4_sampled_valid_reg;
+  reg signed [PROD_W-1:0] f4_probe_product_reg[0:RRM_LEVELS-1];
   reg [RRM_LEVELS-1:0] f4_in_pt_reg;
   reg [RRM_LEVELS*RRM_OFS_W-1:0] f4_min_level_reg;
   reg [RRM_LEVELS*RRM_OFS_W-1:0] f4_max_level_reg;
@@ -513,20 +499,17 @@ module rrm_valley_fit #(
     if (move) begin
       for (p = 0; p < RRM_LEVELS; p = p + 1) begin
         f4_estimate_product_reg[p] <= estimate_product[p];
+        f4_probe_product_reg[p]    <= probe_product[p];
       end
-      for (p = 0; p < CAND * RRM_LEVELS; p = p + 1) begin
-        f4_sampled_product_reg[p] <= sampled_product[p];
-      end
-      f4_sampled_valid_reg <= sampled_valid;
-      f4_in_pt_reg         <= level_in_pt;
-      f4_min_level_reg     <= level_min;
-      f4_max_level_reg     <= level_max;
-      f4_fallback_reg      <= f3_fallback_reg;
-      f4_t16_reg           <= shift_t16;
-      f4_secant_reg        <= f3_secant_reg;
-      f4_guard_reg         <= f3_guard_reg;
-      f4_bracket_reg       <= bracket_out;
-      f4_action_reg        <= f3_action_reg;
+      f4_in_pt_reg     <= level_in_pt;
+      f4_min_level_reg <= level_min;
+      f4_max_level_reg <= level_max;
+      f4_fallback_reg  <= f3_fallback_reg;
+      f4_t16_reg       <= shift_t16;
+      f4_secant_reg    <= f3_secant_reg;
+      f4_guard_reg     <= f3_guard_reg;
+      f4_bracket_reg   <= bracket_out;
+      f4_action_reg    <= f3_action_reg;
     end
   end
 
@@ -541,7 +524,7 @@ module rrm_valley_fit #(
   // Round, add and clamp
   reg [RRM_OFFSETS_W-1:0] estimate_ofs;
   reg [RRM_LEVELS-1:0] estimate_clamped;
-  reg [CAND*RRM_OFFSETS_W-1:0] sampled_ofs;
+  reg [RRM_OFFSETS_W-1:0] probe_ofs;
   reg [RRM_LEVELS-1:0] first_clamped;
   reg [PROD_W-1:0] magnitude;
   reg signed [SUM_W-1:0] rounded;
@@ -553,7 +536,7 @@ module rrm_valley_fit #(
   always @* begin
     estimate_ofs = {RRM_OFFSETS_W{1'b0}};
     estimate_clamped = {RRM_LEVELS{1'b0}};
-    sampled_ofs = {(CAND * RRM_OFFSETS_W) {1'b0}};
+    probe_ofs = {RRM_OFFSETS_W{1'b0}};
     first_clamped = {RRM_LEVELS{1'b0}};
     for (level = 0; level < RRM_LEVELS; level = level + 1) begin
       low = {
@@ -588,30 +571,27 @@ module rrm_valley_fit #(
         estimate_ofs[level*RRM_OFS_W+:RRM_OFS_W] = sum[RRM_OFS_W-1:0];
       end
 
-      // Sampled lanes, from the fit base. A steering action uses lane 0 for the
-      // first probe that replaces a move that changes no level.
-      lane_base = f4_steer ? f4_min[level*RRM_OFS_W+:RRM_OFS_W] :
-          f4_base[level*RRM_OFS_W+:RRM_OFS_W];
-      for (cand = 0; cand < CAND; cand = cand + 1) begin
-        if (f4_sampled_product_reg[cand*RRM_LEVELS+level] < 0) begin
-          magnitude = (-f4_sampled_product_reg[cand*RRM_LEVELS+level]) + 64;
-          rounded   = -$signed({2'b00, magnitude[PROD_W-1:7]});
-        end else begin
-          magnitude = f4_sampled_product_reg[cand*RRM_LEVELS+level] + 64;
-          rounded   = $signed({2'b00, magnitude[PROD_W-1:7]});
-        end
-        sum = $signed({{(SUM_W - RRM_OFS_W) {lane_base[RRM_OFS_W-1]}}, lane_base}) + rounded;
-        if (!f4_in_pt_reg[level]) begin
-          sampled_ofs[cand*RRM_OFFSETS_W+level*RRM_OFS_W+:RRM_OFS_W] = lane_base;
-        end else if (sum < low) begin
-          sampled_ofs[cand*RRM_OFFSETS_W+level*RRM_OFS_W+:RRM_OFS_W] = low[RRM_OFS_W-1:0];
-          if (cand == 0) first_clamped[level] = 1'b1;
-        end else if (sum > high) begin
-          sampled_ofs[cand*RRM_OFFSETS_W+level*RRM_OFS_W+:RRM_OFS_W] = high[RRM_OFS_W-1:0];
-          if (cand == 0) first_clamped[level] = 1'b1;
-        end else begin
-          sampled_ofs[cand*RRM_OFFSETS_W+level*RRM_OFS_W+:RRM_OFS_W] = sum[RRM_OFS_W-1:0];
-        end
+      // Probe lane, the first probe that replaces a steering move that changes
+      // no level, from the running minimum
+      lane_base = f4_min[level*RRM_OFS_W+:RRM_OFS_W];
+      if (f4_probe_product_reg[level] < 0) begin
+        magnitude = (-f4_probe_product_reg[level]) + 64;
+        rounded   = -$signed({2'b00, magnitude[PROD_W-1:7]});
+      end else begin
+        magnitude = f4_probe_product_reg[level] + 64;
+        rounded   = $signed({2'b00, magnitude[PROD_W-1:7]});
+      end
+      sum = $signed({{(SUM_W - RRM_OFS_W) {lane_base[RRM_OFS_W-1]}}, lane_base}) + rounded;
+      if (!f4_in_pt_reg[level]) begin
+        probe_ofs[level*RRM_OFS_W+:RRM_OFS_W] = lane_base;
+      end else if (sum < low) begin
+        probe_ofs[level*RRM_OFS_W+:RRM_OFS_W] = low[RRM_OFS_W-1:0];
+        first_clamped[level] = 1'b1;
+      end else if (sum > high) begin
+        probe_ofs[level*RRM_OFS_W+:RRM_OFS_W] = high[RRM_OFS_W-1:0];
+        first_clamped[level] = 1'b1;
+      end else begin
+        probe_ofs[level*RRM_OFS_W+:RRM_OFS_W] = sum[RRM_OFS_W-1:0];
       end
     end
   end
@@ -620,8 +600,7 @@ module rrm_valley_fit #(
   reg [RRM_OFFSETS_W-1:0] f5_estimate_reg;
   reg [RRM_LEVELS-1:0] f5_clamped_reg;
   reg [RRM_LEVELS-1:0] f5_first_clamped_reg;
-  reg [CAND*RRM_OFFSETS_W-1:0] f5_sampled_reg;
-  reg [CAND-1:0] f5_sampled_valid_reg;
+  reg [RRM_OFFSETS_W-1:0] f5_probe_reg;
   reg [RRM_LEVELS-1:0] f5_in_pt_reg;
   reg f5_fallback_reg;
   reg signed [T_W-1:0] f5_t16_reg;
@@ -643,8 +622,7 @@ module rrm_valley_fit #(
       f5_estimate_reg      <= estimate_ofs;
       f5_clamped_reg       <= estimate_clamped & f4_in_pt_reg;
       f5_first_clamped_reg <= first_clamped & f4_in_pt_reg;
-      f5_sampled_reg       <= sampled_ofs;
-      f5_sampled_valid_reg <= f4_sampled_valid_reg;
+      f5_probe_reg         <= probe_ofs;
       f5_in_pt_reg         <= f4_in_pt_reg;
       f5_fallback_reg      <= f4_fallback_reg;
       f5_t16_reg           <= f4_t16_reg;
@@ -657,22 +635,15 @@ module rrm_valley_fit #(
 
   wire [       TYPE_W-1:0] f5_type;
   wire                     f5_steer;
-  wire [RRM_OFFSETS_W-1:0] f5_base;
-  wire [RRM_OFFSETS_W-1:0] f5_min;
   wire [RRM_OFFSETS_W-1:0] f5_last;
 
   assign f5_type  = f5_action_reg[RRM_VACT_TYPE+:TYPE_W];
   assign f5_steer = (f5_type == RRM_VACT_STEER);
-  assign f5_base  = f5_action_reg[RRM_VACT_BASE+:RRM_OFFSETS_W];
-  assign f5_min   = f5_action_reg[RRM_VACT_MIN+:RRM_OFFSETS_W];
   assign f5_last  = f5_action_reg[RRM_VACT_LAST+:RRM_OFFSETS_W];
 
-  // Already-read check over the levels that are read
+  // A steering move that changes no level of the page type gives way to the
+  // first probe. An estimate is read even where it equals an earlier read.
   reg [RRM_OFFSETS_W-1:0] read_mask;
-  reg [CAND-1:0] equal_sampled;
-  reg equal_base;
-  reg equal_min;
-  reg already_read;
   reg no_change;
   reg [1:0] kind;
   reg [RRM_OFFSETS_W-1:0] proposal_ofs;
@@ -682,24 +653,16 @@ module rrm_valley_fit #(
     for (level = 0; level < RRM_LEVELS; level = level + 1) begin
       read_mask[level*RRM_OFS_W+:RRM_OFS_W] = {RRM_OFS_W{f5_in_pt_reg[level]}};
     end
-    equal_base = ((f5_estimate_reg ^ f5_base) & read_mask) == {RRM_OFFSETS_W{1'b0}};
-    equal_min  = ((f5_estimate_reg ^ f5_min) & read_mask) == {RRM_OFFSETS_W{1'b0}};
-    no_change  = f5_steer && (((f5_estimate_reg ^ f5_last) & read_mask) == {RRM_OFFSETS_W{1'b0}});
-    for (cand = 0; cand < CAND; cand = cand + 1) begin
-      equal_sampled[cand] = f5_sampled_valid_reg[cand] &&
-          (((f5_estimate_reg ^ f5_sampled_reg[cand*RRM_OFFSETS_W+:RRM_OFFSETS_W]) & read_mask) ==
-           {RRM_OFFSETS_W{1'b0}});
-    end
-    already_read = equal_base || equal_min || (|equal_sampled);
+    no_change = f5_steer && (((f5_estimate_reg ^ f5_last) & read_mask) == {RRM_OFFSETS_W{1'b0}});
     if ((f5_type == RRM_VACT_PROBE) || f5_steer) begin
       kind = RRM_VPROP_PROBE;
-    end else if ((f5_type == RRM_VACT_ORPHAN) || already_read) begin
+    end else if (f5_type == RRM_VACT_ORPHAN) begin
       kind = RRM_VPROP_NONE;
     end else begin
       kind = RRM_VPROP_FINAL;
     end
     if (no_change) begin
-      proposal_ofs   = f5_sampled_reg[0+:RRM_OFFSETS_W];
+      proposal_ofs   = f5_probe_reg;
       proposal_clamp = |f5_first_clamped_reg;
     end else begin
       proposal_ofs   = f5_estimate_reg;
@@ -749,6 +712,7 @@ module rrm_valley_fit #(
   assign vprop_fallback = out_fallback_reg;
 
   // Flags read by the bound checker
-  wire unused_ok = ^{magnitude[6:0], bracket_sum[0], f5_secant_reg, f5_guard_reg, f5_bracket_reg, f3_steer};
+  wire unused_ok = ^{magnitude[6:0], bracket_sum[0], f5_secant_reg, f5_guard_reg, f5_bracket_reg, f3_steer,
+                     f4_steer};
 
 endmodule
