@@ -924,8 +924,8 @@ std::string RefModel::readStep(JobModel& job, const LevelOffsets& die_offsets) {
     }
     ladder.read_seen = true;
     ++ladder.reads;
-    if (first_ladder && !j->member && ladder.in_valley && ladder.final_read) {
-      valley_estimates.push_back({j->request, die_offsets, ladder.fallback, true});
+    if (first_ladder && !j->member && ladder.in_valley && ladder.final_read && !ladder.repeated) {
+      valley_estimates.push_back({j->request, die_offsets, ladder.fallback});
     }
     ladder.ran_method = ladder.method;
     ladder.ran_table_step = ladder.table_step;
@@ -1121,6 +1121,7 @@ bool RefModel::startValley(Ladder& ladder, const JobModel& j, bool count) {
   if (ladder.records.empty()) return false;
   ladder.in_valley = true;
   ladder.final_read = false;
+  ladder.repeated = false;
   ladder.valley_probes = config.valleyProbes();
   ladder.valley_spacing = config.valleySpacing();
   ladder.steer_reads = config.valleySteerReads();
@@ -1363,17 +1364,13 @@ bool RefModel::nextProbe(Ladder& ladder, const JobModel& j, bool count) {
   }
   ladder.final_read = true;
   ladder.fallback = fallback;
-  // The tracker compares the estimate with the base, the probes and the running minimum
+  // An estimate equal to the base, a probe or the running minimum is read all the same
   bool earlier = samePageLevels(levels, ladder.valley_offsets, ladder.records[best].offsets);
   for (const Ladder::Probe& sample : samples) earlier |= samePageLevels(levels, ladder.valley_offsets, sample.offsets);
-  if (earlier) {
-    if (count) {
-      ++valley.no_read;
-      valley_estimates.push_back({j.request, ladder.valley_offsets, fallback, false});
-    }
-    return false;
+  if (count) {
+    valley.equal_read += earlier ? 1 : 0;
+    valley.clamped += ladder.step_clamp ? 1 : 0;
   }
-  if (count) valley.clamped += ladder.step_clamp ? 1 : 0;
   return true;
 }
 
@@ -1428,15 +1425,24 @@ void RefModel::advance(Ladder& ladder, const JobModel& j) {
     ladder.status = kOk;
     ladder.pass_offsets = stepOffsets(ladder, j);
     if (count && ladder.in_valley) {
-      ++(ladder.final_read ? valley.pass_final : ladder.steering ? valley.pass_steering_last : valley.pass_probe);
-      if (!ladder.final_read) valley_estimates.push_back({j.request, ladder.pass_offsets, false, true, true});
+      ++(ladder.repeated     ? valley.pass_repeat
+         : ladder.final_read ? valley.pass_final
+         : ladder.steering   ? valley.pass_steering_last
+                             : valley.pass_probe);
+      if (!ladder.final_read) valley_estimates.push_back({j.request, ladder.pass_offsets, false, true});
     }
     return;
   }
   ladder.failed_once = true;
   const bool valley_on = valley_built && config.valleyEnabled();
   if (ladder.in_valley) {
-    const bool more = ladder.final_read ? false
+    // A codeword still failing at the estimate gets one more read at the same offsets
+    const bool repeat = ladder.final_read && !ladder.repeated;
+    if (repeat) {
+      ladder.repeated = true;
+      if (count) ++valley.repeats;
+    }
+    const bool more = ladder.final_read ? repeat
                       : ladder.steering ? nextSteeringRead(ladder, j, count)
                                         : nextProbe(ladder, j, count);
     if (!more) {

@@ -289,6 +289,7 @@ struct Ladder {
   size_t minimum_from = 0;          // first record of the running minimum
   bool in_valley = false;
   bool final_read = false;
+  bool repeated = false;  // the estimate has been read a second time
   // VALLEY_CFG and VALLEY_SAT as the search started
   unsigned valley_probes = 3;
   int valley_spacing = 1;
@@ -461,7 +462,6 @@ class RefModel {
     Request request;
     LevelOffsets offsets{};  // the offsets the die held at the final read
     bool fallback = false;
-    bool read = true;  // false when the estimate equalled a step already read
     bool passed_early = false;  // the job passed at a steering read or a probe, at these offsets
   };
   std::vector<ValleyEstimate> valley_estimates;
@@ -476,9 +476,11 @@ class RefModel {
     unsigned concave = 0;     // both neighbours, curvature zero or less
     unsigned missing = 0;     // a neighbour missing or without a metric
     unsigned clamped = 0;     // searches with a clamped read
-    unsigned no_read = 0;     // estimate equal to a step already read
+    unsigned equal_read = 0;  // estimate equal to a step already read, read all the same
+    unsigned repeats = 0;     // second reads at the estimate
     unsigned pass_probe = 0;  // last failing codeword passed at a probe
     unsigned pass_final = 0;
+    unsigned pass_repeat = 0;  // the last failing codeword passed at the second read of the estimate
     // steering
     unsigned steered = 0;          // searches whose steering ran
     unsigned steering_reads = 0;

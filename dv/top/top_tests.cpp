@@ -1456,8 +1456,9 @@ std::string valleyNote(const TopEnv& env) {
   std::ostringstream text;
   text << v.searches << " searches, " << v.probes << " probes (first up " << v.first_up << ", down " << v.first_down
        << "), " << v.fits << " estimates (" << v.concave << " flat or concave, " << v.missing
-       << " with a neighbour missing), " << v.clamped << " clamped, " << v.no_read << " ended without a read, passes "
-       << v.pass_probe << " at a probe and " << v.pass_final << " at the estimate";
+       << " with a neighbour missing), " << v.clamped << " clamped, " << v.equal_read
+       << " equal to a step already read, " << v.repeats << " repeated, passes " << v.pass_probe << " at a probe, "
+       << v.pass_final << " at the estimate and " << v.pass_repeat << " at its repeat";
   return text.str();
 }
 
@@ -1501,7 +1502,7 @@ TestResult testValleyPaths(uint64_t seed) {
   env.drain(3000000);
   const RefModel::ValleyTally& v = env.model.valley;
   const bool scenario = v.searches >= 7 && v.pass_final >= 1 && v.pass_probe >= 1 && v.first_up >= 2 &&
-                        v.first_down >= 1 && v.concave >= 1 && v.missing >= 1 && v.no_read >= 1;
+                        v.first_down >= 1 && v.concave >= 1 && v.missing >= 1 && v.equal_read >= 1;
   return finish(env, scenario, valleyNote(env));
 }
 
@@ -2505,8 +2506,7 @@ void printRecoveryTrace(TopEnv& env, const RecoveryTrace& trace, const Request& 
 
   for (const RefModel::ValleyEstimate& e : env.model.valley_estimates) {
     if (e.request.tag != request.tag || e.request.block != request.block) continue;
-    std::fprintf(stderr, "  %-22s",
-                 e.passed_early ? "end (passed early)" : e.read ? "end (estimate read)" : "end (no read)");
+    std::fprintf(stderr, "  %-22s", e.passed_early ? "end (passed early)" : "end (estimate read)");
     printOffsets(e.offsets);
     std::fprintf(stderr, "   ber %.3f%%%s\n", 100.0 * env.channel.pageErrorRate(a, e.offsets),
                  e.fallback ? " fallback" : "");
@@ -3167,8 +3167,8 @@ void recoveryRun(TopEnv& env, double retention, unsigned first_block, unsigned f
       const LevelOffsets best = env.channel.minErrorOffsets(a);
       ++tally.searches;
       if (g_verbose) {
-        std::printf("  search die %u block %u wl %u pt %u %s%s:", a.die, a.block, a.wordline, a.page_type,
-                    e.passed_early ? "passed" : e.fallback ? "fallback" : "fit", e.read ? "" : ", no read");
+        std::printf("  search die %u block %u wl %u pt %u %s:", a.die, a.block, a.wordline, a.page_type,
+                    e.passed_early ? "passed" : e.fallback ? "fallback" : "fit");
         for (unsigned level : env.channel.pageLevels(a.page_type)) {
           std::printf(" L%u %d/%d", level, int(e.offsets[level]), int(best[level]));
         }

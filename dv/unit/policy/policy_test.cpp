@@ -227,6 +227,7 @@ struct ModelJob {
   int stop = kStopNone;
   bool rm_sent = false;
   bool final_read = false, readout = false;
+  bool repeated = false;  // the estimate was read a second time
   bool xor_ran = false;
   int fixed = 0xF;  // codewords that failed the first read
   Offsets current{};
@@ -624,7 +625,9 @@ class Model {
     if (j.stage == kValley) {
       if (j.final_read) {
         send_record();
-        return after_valley(ctx);
+        if (j.repeated) return after_valley(ctx);
+        j.repeated = true;
+        return dispatch(ctx, j.current, kValley, j.table_step);
       }
       kind = kRecProbe;
       send_record();

@@ -96,6 +96,7 @@ struct Coverage {
   int probes = 0;
   int finals = 0;
   int nones = 0;
+  int equal_finals = 0;  // estimates equal to an earlier read of the search
   int fits = 0;
   int fallbacks = 0;
   int clamps = 0;
@@ -531,7 +532,10 @@ class Bench {
     // Coverage
     switch (kind) {
       case valley::kPropProbe: cov.probes++; break;
-      case valley::kPropFinal: cov.finals++; break;
+      case valley::kPropFinal:
+        cov.finals++;
+        cov.equal_finals += p.equal_read ? 1 : 0;
+        break;
       default: cov.nones++; break;
     }
     if (p.fitted) cov.fits++;
@@ -721,8 +725,7 @@ void testFallbacks(Bench& b) {
 }
 
 // The same search twice, the second time after an extra table step read at the first
-// estimate. Only the base, the probes and the running minimum are compared with the
-// estimate, so the second search still ends with FINAL.
+// estimate. The second search ends with FINAL at the offsets of that table step.
 void testEarlierTableStep(Bench& b) {
   b.setConfig(3, 2);
   const Offsets base = b.randomOffsets();
@@ -1081,13 +1084,13 @@ void testStartRule(Bench& b) {
     // base's offsets: the first steering read here, the table step without steering.
     const Proposal& last = answers.back();
     if (c.start_last && c.steers && c.reads.size() == 2) {
-      b.tc.check(last.kind == valley::kPropNone && last.offsets == answers[0].offsets,
+      b.tc.check(last.kind == valley::kPropFinal && last.offsets == answers[0].offsets,
                  name + ": the search ends at the steering read, not at the lower defaults read");
     }
     if (c.start_last && !c.steers) {
       Offsets table;
       table.fill(c.ladder.back().offset);
-      b.tc.check(last.kind == valley::kPropNone && last.offsets == table,
+      b.tc.check(last.kind == valley::kPropFinal && last.offsets == table,
                  name + ": the search ends at the table step, not at the lower defaults read");
     }
   }
@@ -1238,8 +1241,9 @@ int main(int argc, char** argv) {
 
   // Coverage of the cases the test plan asks for
   const Coverage& c = b.cov;
-  std::printf("coverage: starts %d probes %d finals %d nones %d fits %d fallbacks %d clamps %d\n",
-              c.starts, c.probes, c.finals, c.nones, c.fits, c.fallbacks, c.clamps);
+  std::printf("coverage: starts %d probes %d finals %d (%d equal to an earlier read) nones %d fits %d fallbacks %d "
+              "clamps %d\n",
+              c.starts, c.probes, c.finals, c.equal_finals, c.nones, c.fits, c.fallbacks, c.clamps);
   std::printf("coverage: first +s %d first -s %d extensions %d orphans %d stale %d stalls %d "
               "max open %d\n",
               c.first_plus, c.first_minus, c.extensions, c.orphans, c.stale, c.long_stalls,
@@ -1268,7 +1272,7 @@ int main(int argc, char** argv) {
              "coverage: starts at the last step, with the minimum restarted");
   b.tc.check(c.fits > 100, "coverage: fits");
   b.tc.check(c.fallbacks > 100, "coverage: fallbacks");
-  b.tc.check(c.finals > 50 && c.nones > 50, "coverage: FINAL and NONE");
+  b.tc.check(c.finals > 50 && c.equal_finals > 50, "coverage: FINAL, also at offsets already read");
   b.tc.check(c.clamps > 50, "coverage: clamps");
   b.tc.check(c.first_plus > 50 && c.first_minus > 50, "coverage: both first sides");
   b.tc.check(c.extensions > 50, "coverage: extension probes");

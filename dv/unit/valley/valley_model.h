@@ -56,6 +56,7 @@ struct Proposal {
   // Fit details for the bound check
   bool fitted = false;
   bool orphan = false;
+  bool equal_read = false;  // an estimate equal to the base, a probe or the running minimum
   double t_exact = 0.0;                     // vertex before rounding, in valley shifts
   std::array<double, kLevels> exact{};      // base + t_exact * w before clamping
   std::array<bool, kLevels> read{};         // level belongs to the page type
@@ -333,11 +334,12 @@ class Model {
     }
     out->offsets = estimate;
 
-    // Already read: the base, a probe or the running minimum
+    // An estimate equal to the base, a probe or the running minimum is read as well
     bool in_search = false;
     for (const Offsets& o : job.search_steps) in_search |= sameRead(o, estimate, job);
     in_search |= sameRead(job.min.offsets, estimate, job);
-    out->kind = in_search ? kPropNone : kPropFinal;
+    out->equal_read = in_search;
+    out->kind = kPropFinal;
     return true;
   }
 
