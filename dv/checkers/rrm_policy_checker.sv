@@ -551,3 +551,57 @@ bind rrm_policy_job rrm_policy_job_checker u_rrm_policy_job_checker (
     .data_out(ev_data_out),
     .soft_tainted(soft_step && (fail == FAIL_TAINTED))
 );
+
+// Valley checks of the job stage: a failed read at the estimate is read once more.
+module rrm_policy_valley_checker (
+    input wire clk,
+    input wire rst_n,
+    input wire write,
+    input wire estimate_ended,
+    input wire repeated_before,
+    input wire repeated_after,
+    input wire failing,
+    input wire dispatch,
+    input wire same_offsets,
+    input wire proposal,
+    input wire complete,
+    input wire later_stage
+);
+
+  a_repeat_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) write && repeated_before |-> repeated_after);
+
+  a_repeat_after_estimate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write && !repeated_before && repeated_after |->
+      estimate_ended && failing && dispatch && same_offsets && !proposal);
+
+  a_estimate_failed_repeats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write && estimate_ended && failing && !repeated_before |->
+      repeated_after && dispatch && same_offsets && !complete && !later_stage);
+
+  a_repeat_failed_ends_search :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write && estimate_ended && failing && repeated_before |-> !dispatch && (complete || later_stage));
+
+endmodule
+
+// The estimate has ended cleanly: no op failure, taint, stop, erased or
+// program-interrupted page.
+bind rrm_policy_job rrm_policy_valley_checker u_rrm_policy_valley_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .write(state_wr_en),
+    .estimate_ended(ended && (cur[F_STAGE+:STAGE_W] == STAGE_VALLEY) && cur[F_FINAL] &&
+                    (fail == FAIL_NONE) && (step_end == END_NONE) && (cur[F_STOP+:2] == STOP_NONE) &&
+                    !cur[F_DONE]),
+    .repeated_before(cur[F_REPEATED]),
+    .repeated_after(state_wr[F_REPEATED]),
+    .failing(!all_passed),
+    .dispatch(act_dispatch),
+    .same_offsets(act_sel_same),
+    .proposal(act_sel_proposal),
+    .complete(act_complete),
+    .later_stage(act_sreq || act_xreq)
+);

@@ -5,6 +5,8 @@ module rrm_policy_cover (
     input wire clk,
     input wire rst_n,
     input wire valley_estimate_pass,
+    input wire valley_repeat,
+    input wire repeat_pass,
     input wire probe_pass,
     input wire soft_drain_failed,
     input wire soft_drain_tainted,
@@ -13,6 +15,13 @@ module rrm_policy_cover (
 
   valley_pass :
   cover property (@(posedge clk) disable iff (!rst_n) valley_estimate_pass);
+
+  // A failed read at the estimate is read once more, and the job can pass there
+  valley_estimate_repeat :
+  cover property (@(posedge clk) disable iff (!rst_n) valley_repeat);
+
+  valley_repeat_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) repeat_pass);
 
   pass_mid_search :
   cover property (@(posedge clk) disable iff (!rst_n) probe_pass);
@@ -36,15 +45,17 @@ bind rrm_policy_job rrm_policy_cover u_rrm_policy_cover (
     .clk(clk),
     .rst_n(rst_n),
     .valley_estimate_pass(act_complete && (act_status == RRM_ST_OK) &&
-                          (act_method == RRM_METHOD_VALLEY) && cur[F_FINAL]),
+                          (act_method == RRM_METHOD_VALLEY) && cur[F_FINAL] && !cur[F_REPEATED]),
+    .valley_repeat(accept && act_dispatch && !cur[F_REPEATED] && state_wr[F_REPEATED]),
+    .repeat_pass(act_complete && (act_status == RRM_ST_OK) && (act_method == RRM_METHOD_VALLEY) &&
+                 cur[F_REPEATED]),
     .probe_pass          (accept && ended && (fail == FAIL_NONE) &&
                           (cur[F_STAGE+:STAGE_W] == STAGE_VALLEY) && !cur[F_FINAL] &&
                           ((step_pass & ~cur[F_PASSED+:`RRM_CW_COUNT] & job_mask) != 0) &&
                           !all_passed),
-    .soft_drain_failed   (accept && drain_start && die_event && (fail != FAIL_TAINTED)),
-    .soft_drain_tainted  (accept && drain_start && die_event && (fail == FAIL_TAINTED)),
-    .soft_repeat         (accept && act_dispatch && act_soft_step &&
-                          (cur[F_STAGE+:STAGE_W] == STAGE_SOFT))
+    .soft_drain_failed(accept && drain_start && die_event && (fail != FAIL_TAINTED)),
+    .soft_drain_tainted(accept && drain_start && die_event && (fail == FAIL_TAINTED)),
+    .soft_repeat(accept && act_dispatch && act_soft_step && (cur[F_STAGE+:STAGE_W] == STAGE_SOFT))
 );
 
 // Cover point of a first-read pass after an interpolated hit.

@@ -62,12 +62,16 @@ module rrm_valley_checker #(
     input wire                             wb_valid,
     input wire        [    `RRM_CTX_W-1:0] wb_ctx,
     input wire                             wb_steer,
-    input wire                             wb_no_change
+    input wire                             wb_no_change,
+    // Allocation of a context
+    input wire                             alloc_valid,
+    input wire        [    `RRM_CTX_W-1:0] alloc_ctx
 );
 
   localparam [1:0] VREC_START = 2'd1;
   localparam [1:0] VREC_PROBE = 2'd2;
   localparam [1:0] VPROP_PROBE = 2'd0;
+  localparam [1:0] VPROP_FINAL = 2'd1;
   localparam [1:0] VPROP_NONE = 2'd2;
   localparam [`RRM_METRIC_W-1:0] NO_METRIC = {`RRM_METRIC_W{1'b1}};
 
@@ -106,6 +110,43 @@ module rrm_valley_checker #(
 
   a_open_bound :
   assert property (@(posedge clk) disable iff (!rst_n) open_reg <= CTX_TOTAL);
+
+  // END OF A SEARCH
+  // A search runs from its first answer to its FINAL, which is proposed also
+  // where the estimate equals an earlier read. NONE answers only a record
+  // that found no search of its job.
+  reg  [ CTX_TOTAL-1:0] searching_reg;
+  reg  [`RRM_GEN_W-1:0] search_gen_reg[0:CTX_TOTAL-1];
+  wire                  answer;
+  wire                  in_search;
+
+  assign answer    = vprop_valid && vprop_ready;
+  assign in_search = searching_reg[vprop_ctx] && (search_gen_reg[vprop_ctx] == vprop_gen);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      searching_reg <= {CTX_TOTAL{1'b0}};
+    end else begin
+      if (answer) begin
+        searching_reg[vprop_ctx] <= (vprop_kind == VPROP_PROBE);
+      end
+      if (alloc_valid) begin
+        searching_reg[alloc_ctx] <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (answer) begin
+      search_gen_reg[vprop_ctx] <= vprop_gen;
+    end
+  end
+
+  a_search_never_none :
+  assert property (@(posedge clk) disable iff (!rst_n) answer && (vprop_kind == VPROP_NONE) |-> !in_search);
+
+  a_final_ends_search :
+  assert property (@(posedge clk) disable iff (!rst_n) answer && (vprop_kind == VPROP_FINAL) |-> in_search);
 
   // SEARCH COUNT
   a_cnt_valley :
@@ -280,5 +321,7 @@ bind rrm_valley rrm_valley_checker #(
     .wb_valid(wb_valid),
     .wb_ctx(wb_ctx),
     .wb_steer(u_fit.f5_steer),
-    .wb_no_change(u_fit.no_change)
+    .wb_no_change(u_fit.no_change),
+    .alloc_valid(desc_wr_valid),
+    .alloc_ctx(desc_wr_ctx)
 );
