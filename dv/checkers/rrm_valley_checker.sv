@@ -114,21 +114,26 @@ module rrm_valley_checker #(
   // END OF A SEARCH
   // A search runs from its first answer to its FINAL, which is proposed also
   // where the estimate equals an earlier read. NONE answers only a record
-  // that found no search of its job.
+  // that found no search of its job. An allocation ends the search of the
+  // context's old job for NONE, while an answer to that job can still be
+  // on its way, so FINAL is checked against a copy that allocations leave.
   reg  [ CTX_TOTAL-1:0] searching_reg;
+  reg  [ CTX_TOTAL-1:0] answered_reg;
   reg  [`RRM_GEN_W-1:0] search_gen_reg[0:CTX_TOTAL-1];
   wire                  answer;
-  wire                  in_search;
+  wire                  gen_match;
 
   assign answer    = vprop_valid && vprop_ready;
-  assign in_search = searching_reg[vprop_ctx] && (search_gen_reg[vprop_ctx] == vprop_gen);
+  assign gen_match = (search_gen_reg[vprop_ctx] == vprop_gen);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       searching_reg <= {CTX_TOTAL{1'b0}};
+      answered_reg  <= {CTX_TOTAL{1'b0}};
     end else begin
       if (answer) begin
         searching_reg[vprop_ctx] <= (vprop_kind == VPROP_PROBE);
+        answered_reg[vprop_ctx]  <= (vprop_kind == VPROP_PROBE);
       end
       if (alloc_valid) begin
         searching_reg[alloc_ctx] <= 1'b0;
@@ -143,10 +148,12 @@ module rrm_valley_checker #(
   end
 
   a_search_never_none :
-  assert property (@(posedge clk) disable iff (!rst_n) answer && (vprop_kind == VPROP_NONE) |-> !in_search);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      answer && (vprop_kind == VPROP_NONE) |-> !(searching_reg[vprop_ctx] && gen_match));
 
   a_final_ends_search :
-  assert property (@(posedge clk) disable iff (!rst_n) answer && (vprop_kind == VPROP_FINAL) |-> in_search);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      answer && (vprop_kind == VPROP_FINAL) |-> answered_reg[vprop_ctx] && gen_match);
 
   // SEARCH COUNT
   a_cnt_valley :
