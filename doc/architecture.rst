@@ -252,7 +252,7 @@ Valley record ``vrec_`` (policy to valley tracker)
    ``vrec_valid``, ``vrec_kind`` (``RRM_VREC_*``), ``vrec_ctx``, ``vrec_gen``, ``vrec_step``, ``vrec_pt``, ``vrec_bank``, ``vrec_table`` (a table step of the job has been read, this record's step included), ``vrec_metric`` (sum of initial syndrome weights over the job's fixed codeword set, all ones when a decode of the fixed set timed out), ``vrec_failbits`` (sum of corrected bits of the codewords that passed in the step), ``vrec_disparity`` (signed sum over the fixed set of the ones count minus ``CW_BITS / 2``), ``vrec_offsets`` (the step's offsets), ``vrec_codewords`` (codewords in the fixed set, which scale the saturation threshold). No ready: the tracker takes one record per cycle. One record per ended hard step of a job from its first failed read on. STEP records feed the running minimum. START is the record of the job's last table step (or of its last step before the search when the budget ends the table early) and asks for the first proposal. Because the ladder reads the first read, the defaults and then the table in that order, ``vrec_table`` on START tells the tracker whether that step is a table step, which the start of the search needs. PROBE is the record of a steering read or a probe step and asks for the next proposal. The policy does not tell the two apart, because the tracker writes back, per context, what it proposed (the shift of a steering read, or the side of a first probe) when the proposal enters its output register, and the job's next record reads it there. A record whose generation differs from the tracker's entry for the context starts a new job there.
 
 Valley proposal ``vprop_`` (valley tracker to policy)
-   ``vprop_valid``, ``vprop_ready``, ``vprop_ctx``, ``vprop_gen``, ``vprop_kind`` (``RRM_VPROP_*``), ``vprop_offsets``, ``vprop_clamp`` (a level of the proposal was clamped to its legal range), ``vprop_fallback`` (the fit was concave or degenerate and the estimate is the running minimum). Exactly one proposal answers each START and PROBE record. PROBE asks for a steering read or a probe step at the offsets, FINAL for the read at the estimate, NONE ends the valley stage without a read. A job has at most one proposal outstanding, so the tracker's queue of pending fits has one entry per context and the tracker holds a proposal until ready. The policy drops a proposal whose generation or stage does not match the job.
+   ``vprop_valid``, ``vprop_ready``, ``vprop_ctx``, ``vprop_gen``, ``vprop_kind`` (``RRM_VPROP_*``), ``vprop_offsets``, ``vprop_clamp`` (a level of the proposal was clamped to its legal range), ``vprop_fallback`` (the fit was concave or degenerate and the estimate is the running minimum). Exactly one proposal answers each START and PROBE record. PROBE asks for a steering read or a probe step at the offsets and FINAL for the read at the estimate, which the policy repeats once at the same offsets when a codeword still fails. NONE answers only a PROBE record that finds no search of its job, and the policy then ends the valley stage. A job has at most one proposal outstanding, so the tracker's queue of pending fits has one entry per context and the tracker holds a proposal until ready. The policy drops a proposal whose generation or stage does not match the job.
 
 Soft request ``sreq_`` (policy to soft path)
    ``sreq_valid``, ``sreq_kind`` (``RRM_SREQ_*``), ``sreq_ctx``, ``sreq_gen``, ``sreq_mask`` (failing codewords, one slot each), ``sreq_pass`` (codewords that passed a trusted soft decode, REFINE only), ``sreq_pt``, ``sreq_bank``, ``sreq_buf`` (buffer address of codeword 0). No ready: the wait list has room for every context. ASK joins the wait list. RELEASE removes the job from the wait list or frees its slots at once and bumps their generations. REFINE refines the tables from the passing slots, then frees every slot of the job and raises RELEASED.

@@ -622,14 +622,18 @@ With metrics ``m-``, ``m0`` and ``m+`` at the centre and its two neighbours, the
 End of the search
 ~~~~~~~~~~~~~~~~~
 
-The block then reads at the estimate, unless the estimate equals, on the page type's levels, the offsets of ``B``, of a probe or of the step with the lowest metric so far, in which case the valley stage ends without that read. (A table step or steering read that is none of these is not compared, because the tracker keeps only the fit's own points.) A pass at the estimate completes OK with method 3 (valley) and updates the cache with the estimate's offsets. A codeword that passes at a steering read or a probe is decoded syndrome-only from then on, and a job whose last failing codeword passes at a steering read or a probe completes OK with method 3 and that read's offsets. Otherwise the job goes on to soft read where built, then to XOR recovery where built, and else completes UNCORRECTABLE.
+The block then reads at the estimate. It does so also when the estimate equals, on the page type's levels, the offsets of a step already read, such as ``B``, a probe or the step with the lowest metric so far.
 
-Every steering read, probe and estimate read is a step of the valley stage with its own record. ``STEP_BUDGET`` limits the table steps only. The time budget covers the whole ladder, so a job whose time budget runs out completes DEADLINE in any stage. A job that waits for the tracker's next point holds no die, slot or engine, so an abort or deadline completes it at once, and the point that the tracker proposes later is dropped.
+When a codeword of the job still fails once the read at the estimate has ended, the block reads the same offsets a second time (the repeat). Near the floor of the valley the hard decoder is close to its limit, so a codeword can fail one read and pass the next on read noise alone, and a second read there recovers more codewords than any other single read. The repeat is read exactly once per job. It is taken straight from the offsets of the read at the estimate, so the job does not wait for the tracker and the tracker proposes nothing after the estimate. The repeat reads the estimate's offsets as they were clamped and adds no clamp of its own. A step at the estimate that ends with an op error or op timeout, that is aborted or that passes its deadline ends the job as any step does and is not repeated. A step at the estimate or a repeat that a die-invalidate makes the block repeat (see Ordering and races) is read again at the same offsets, and that read takes its place, so the repeat still follows the estimate once.
+
+A pass at the estimate or at the repeat completes OK with method 3 (valley) and updates the cache with the estimate's offsets. A codeword that passes at a steering read, a probe or the estimate is decoded syndrome-only from then on, and a job whose last failing codeword passes at a steering read or a probe completes OK with method 3 and that read's offsets. When a codeword still fails after the repeat, the job goes on to soft read where built, then to XOR recovery where built, and else completes UNCORRECTABLE.
+
+Every steering read, probe, read at the estimate and repeat is a step of the valley stage with its own record. ``STEP_BUDGET`` limits the table steps only. The time budget covers the whole ladder, so a job whose time budget runs out completes DEADLINE in any stage. A job that waits for the tracker's next point holds no die, slot or engine, so an abort or deadline completes it at once, and the point that the tracker proposes later is dropped.
 
 Soft read
 ---------
 
-A job whose codewords still fail after valley search takes one soft slot per failing codeword, all or none, in request order. The block has 8 slots. The soft die step is an optional SET_OFFSETS to the offsets of the job's last hard read (the last steering read or probe when valley search skipped its read at the estimate), then for each of ``SOFT_CFG.senses`` senses a SENSE at sense delta ``s`` (sense delta table) and one DATA_OUT per failing codeword with destination soft slot, naming the slot, its generation, the step and the sense index. The channel returns each such DATA_OUT's data as one ``s_sense`` packet of ``CW_BITS / 256`` beats, beat ``j`` carrying cells ``256j`` to ``256j + 255`` (cell ``i`` in bit ``i mod 256``), a one meaning the cell read as one at that sense.
+A job whose codewords still fail after valley search takes one soft slot per failing codeword, all or none, in request order. The block has 8 slots. The soft die step is an optional SET_OFFSETS to the offsets of the job's last hard read (the estimate, where valley search ran), then for each of ``SOFT_CFG.senses`` senses a SENSE at sense delta ``s`` (sense delta table) and one DATA_OUT per failing codeword with destination soft slot, naming the slot, its generation, the step and the sense index. The channel returns each such DATA_OUT's data as one ``s_sense`` packet of ``CW_BITS / 256`` beats, beat ``j`` carrying cells ``256j`` to ``256j + 255`` (cell ``i`` in bit ``i mod 256``), a one meaning the cell read as one at that sense.
 
 Bin ``b`` of a cell is the number of its senses that read one. When every sense of a slot is in, the slot is read out on ``m_llr``: ``CW_BITS / 64`` beats, cell ``i`` in bits ``[4(i mod 64)+3 : 4(i mod 64)]`` of beat ``i / 64``, each the signed 4-bit LLR table entry of the job's bank for its page type and bin. A positive LLR favours zero. TUSER carries the decode id, the decode deadline (``usec_count`` when the slot's last sense completed, plus ``DEC_DEADLINE``) and the buffer address of the codeword. The soft decoder obeys the deadline rule of the integration rules.
 

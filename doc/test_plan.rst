@@ -885,9 +885,9 @@ The valley search is one-dimensional, so it is judged level by level. Each level
 job's page type in each valley search is one case. The estimate of a level is the offset
 at which the search's final read sensed it, taken from the SET_OFFSETS that preceded that
 read. The harness tracks every level of every die from the SET_OFFSETS it decodes, and
-reads the die's levels when the READ of the final step arrives. When the estimate equals
-the offsets of a step already read, the block skips the final read, and the estimate is
-the offsets of that earlier read. The case is accurate when the estimate is within 2
+reads the die's levels when the READ of the step at the estimate arrives. The block reads
+the estimate also where it equals the offsets of a step already read, and its repeat reads
+the same offsets, so the repeat adds no case. The case is accurate when the estimate is within 2
 steps of the level's minimum-error offset (see "Minimum-error offsets" above) at the
 job's die, block and wordline. At least 95% of cases must be accurate, over at least 400
 searches.
@@ -1074,8 +1074,9 @@ level of the page type that is not clamped:
 The first term is the rounding of the level to a whole DAC step and the second the
 rounding of ``t*`` to 1/16, with ``w_L`` in DAC steps (the field over 8).
 
-The model compares the estimate only with the base, the probes and the running minimum,
-so an estimate that equals another earlier table step is answered FINAL.
+The model answers every estimate FINAL, also one that equals the base, a probe, the
+running minimum or another earlier step, and counts the estimates that equal an earlier
+read of the search for the coverage check.
 
 The stimulus covers the following cases:
 
@@ -1865,6 +1866,9 @@ name                                     meaning
 ``miss_default_pass``                    a miss passes at the defaults and allocates nothing
 ``table_step_pass[1:8]``                 a codeword first passes at table step n
 ``valley_pass``                          a codeword first passes at the valley estimate
+``valley_estimate_repeat``               a codeword still fails at the estimate, which is read once more
+``valley_repeat_pass``                   the last failing codeword passes at the repeat of the estimate
+``valley_fit_at_minimum``                a fitted estimate equal to the running minimum is proposed for a read
 ``valley_fallback``                      a concave or degenerate fit falls back to the running minimum
 ``valley_extension``                     the search adds an extension probe
 ``pass_mid_search``                      a codeword passes during the valley search and goes syndrome-only
