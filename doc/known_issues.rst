@@ -24,10 +24,8 @@ Targets
      - state
    * - 320 MHz on ASAP7
      - met by the synthesis tool's layout estimate and missed with the wide nets left unbuffered. With multi-plane reads ``make synth`` gives 1,175,302 cells with 862 register-file macros, met by 51.3 ps on the estimate. Unbuffered, the worst path misses by 486.5 ps in the scheduler, from a group step's arrival register through the second compare port of the per-plane tracker into its non-zero flags. On the final RTL the scheduler alone synthesizes to 716,759 cells (``make synth-unit-die_sched``) and misses by 148.4 ps on the estimate and 667.0 ps unbuffered, at the queue link registers fed by the lookup's context. On the RTL with multi-plane reads before it, the scheduler alone synthesized to 700,951 cells and missed by 243.7 ps on the estimate and 509.2 ps unbuffered. The per-plane tracker (about 61,000 flops), its second 512-way compare port for the members' first reads and the per-die copies of the group step are the growth, well past the plan's estimate of the tracker at four times its size and 128 slots of about 70 bits. Before multi-plane reads, on the final RTL of release 1.3, the run gave 719,113 cells, met by 2.6 ps on the estimate, with the worst path at the history cache's neighbour parity check from a data macro's read register. Unbuffered, the worst path missed by 308.4 ps in the scheduler, from the die sweep register into a queue's tail, and the cache's first-read stage, which adds the temperature term, missed by 41.5 ps. On the RTL of release 1.2 the run gave 708,460 cells, met by 1.2 ps on the estimate. On the RTL of release 1.1 it gave 707,013 cells, met by 3.0 ps on the estimate, and unbuffered the worst path missed by 268.3 ps in the scheduler. Every unit's own layout met setup at the slow corner up to release 1.3 (``make pnr``, see Layout), so the unbuffered figure is a guide and not a sign-off figure. The figure moves by more than 200 ps between runs of nearly the same RTL. Three attempts were made at the clock before release 1.0, and the miss stays listed with these figures. Paths between units are not laid out, so the block-level figure is not confirmed. ``make synth`` of the whole design was not run again on the final RTL, so its figures above are those of the RTL with multi-plane reads before the soft-step, syndrome-mask and first-op fixes.
-   * - recovery of codewords failing at default offsets, 99.5% at every retention setting
-     - missed at setting 5 on the final RTL: 100%, 100% and 99.41% (``make measure``, ``recovery``, the test plan's seed 1), where release 1.3 gave 99.71%. The figure depends on the noise that the harness draws for each READ in turn, and any change of timing redraws it. For information, seeds 2 and 3 give 100% and 99.51% at setting 5 on the final RTL, and 99.80% and 99.61% on the RTL before the policy fixes of this change (with the scheduler's arrival order). The policy's decisions at each step are those of before, so we found no cause in the design
-   * - first-read rate of 90% on recovered zones at ``r`` = 5, with the wordline profile and with temperature compensation
-     - missed at setting 5 on the final RTL: ``warm_cache_profile`` gives 94.6%, 95.9% and 88.4%, and ``warm_cache_temp`` 97.0%, 92.5% and 88.2%, where release 1.3 gave 92.2% and 93.8% at setting 5 (``make measure``, seed 1). On the RTL before the policy fixes, seed 2 of ``warm_cache_temp`` gives 86.6% and seed 3 89.8% at setting 5, and seed 2 of ``warm_cache_profile`` 89.8%, so the released RTL misses on other seeds too. On the final RTL the same seeds give 89.1%, 89.5% and 90.9%. The target sits within the spread of the noise at setting 5
+   * - first-read rate of 90% on recovered zones at ``r`` = 5, with the wordline profile
+     - missed at setting 5: ``warm_cache_profile`` gives 94.6%, 95.9% and 87.9% (seed 1) on the RTL that repeats a failed read at the valley estimate, and gave 88.4% at setting 5 before it, where release 1.3 gave 92.2%. Of the 1,024 measured reads at setting 5, 39 are of a page type whose warming read wrote no entry, and none of them decodes on its first read. 10 warming reads fail, all TSB pages at the centre wordlines of zones 2 and 3, where the profile makes the shift largest. We traced them (``RRM_RECOVERY_TRACE``). In five, most lost codewords decode in at most 2 of 8 reads at their own minimum-error offsets, where the page error rate is 0.96% to 2.13%. In four, the lost codewords are marginal there (1 to 8 of 8 reads) and failed both the estimate and its repeat. In one, level 14's minimum-error offset is -64, the end of the 7-bit field, and the search line, held on level 14 by the clamp, moves the lower levels 2 to 3 steps past their own minima, where every codeword decodes in 8 of 8 reads. None of these is in reach of a rule of the one-dimensional search. Without the 39 reads the rate would be 91.4% (900 of 985). ``warm_cache_temp`` now meets the target (97.0%, 92.5% and 92.4%), where it gave 88.2% at setting 5 before
    * - sign-off of the scheduler with multi-plane reads
      - not reached. Its layout was stopped at clock-tree synthesis after about 50 minutes in a first attempt, and its synthesis estimate misses by 243.7 ps there and by 148.4 ps on the final RTL with the new first-op order (716,759 cells), so a second attempt needs a smaller issue stage first (one compare port, the group step's per-die copies reduced). No second attempt was made.
 
@@ -46,9 +44,7 @@ These run in CI and report ``KNOWN FAIL`` without failing the run.
    * - ``dispatch_faults:1`` (default build)
      - the dispatcher model's random packets at four times the test plan's fault rates. No check of the harness fails, but the test asks for 100 reads that end OK and 20 multi-plane operations, and the faults leave 7 OK completions of 400 and 12 multi-plane operations, because most dies go out of service and nothing releases them. ``plane_random_faults`` runs faults at a rate that leaves the scenario reachable, and ``plane_group_faults`` places each fault in a group step directly
    * - ``warm_cache_planes_short:1`` (build without soft read and XOR)
-     - 88.9% (64 of 72 reads) at ``r`` = 5 against 90%, with 98.6% at ``r`` = 1 and 3. It gave 95.8% at ``r`` = 5 before a codeword that passed at the first read stopped being decoded again. The harness draws the read noise of each READ from a running count of READs, so a change of timing draws other noise for every read of the run. We take this to be the cause, because the long runs of other seeds move by as much in either direction on the RTL before and after the change (see Targets). No check of the harness fails. The long run ``warm_cache_planes`` meets the target at every setting (see Targets)
-   * - ``random_valley:17`` (build without soft read and XOR)
-     - no check of the harness fails, but the run reaches 5 cache evictions where its scenario asks for 10. It reached them before the same change of the syndrome-only decodes, for the reason given above. The same traffic with 600 and 700 jobs gave 8 and 7 evictions, so the scenario depends on the noise that the run draws and not on its length
+     - 87.5% (63 of 72 reads) at ``r`` = 5 against 90%, with 98.6% at ``r`` = 1 and 3, on the RTL that repeats a failed read at the valley estimate (88.9% before it). It gave 95.8% at ``r`` = 5 before a codeword that passed at the first read stopped being decoded again. The harness draws the read noise of each READ from a running count of READs, so a change of timing draws other noise for every read of the run. We take this to be the cause, because the long runs of other seeds move by as much in either direction on the RTL before and after the change (see Targets). No check of the harness fails. The long run ``warm_cache_planes`` meets the target at every setting (see Targets)
 
 Weaknesses
 ----------
@@ -70,8 +66,9 @@ Weaknesses
 - The history cache needs a die of about 799 µm on a side at 22.7% utilization to fit its 480 macros and route over them (``make pnr``, release 1.2), which the top-level floorplan must allow for.
 - A steering read without a metric ends steering, and the fit takes its base from the start or an earlier steering read (after a saturated ladder) or from the best step of the job. Lost decodes cost accuracy: the search study (``make harness-tests``, ``test_valley_study``) lands 87.5%, 70.6% and 63.1% of levels within 2 steps when 5% of the decodes of a search time out, against 99% to 100% with none lost. At the block's own microsecond the measurement runs lose none.
 - With one flanking point, the first probe goes towards it although the base has the lower metric. The search study sees 8 of 24 LSB searches at ``r`` = 5 fall back to the running minimum this way, all still within 2 steps.
+- A failed read at the valley estimate is read once more at the same offsets. The repeat gains only from the read noise, which the harness draws anew for every READ, so a codeword that fails for its programmed spread alone pays one more read and gains nothing, and a search that fails at its estimate costs one read more than before, also ahead of soft read in the default build. On seed 1 at setting 5 the recovery run repeats 3 of 21 searches and recovers one job at its repeat (``recovery``).
 - A valley probe without a metric is left out of the fit, so a fit whose centre has such a neighbour is degenerate and the estimate falls back to the running minimum, even when the other probes have a slope.
-- The valley tracker's job entry grew from 484 to 863 bits per context with the steering points, and its action queue from 292 to 508 bits per entry. Its layout has 79,221 cells and 69 macros (``make pnr``, see Layout).
+- The valley tracker's job entry grew from 484 to 863 bits per context with the steering points, and its action queue from 292 to 508 bits per entry, and then lost the 4 bits of the upper probe position, which only the check of an estimate already read used. Its layout has 79,221 cells and 69 macros (``make pnr``, see Layout).
 - The scheduler's formal harness treats every ``DIE_CMD`` release as discarding the op, which is more lenient than the specification, and ``sched_one_op`` has no cover that shows a release bringing a die back within its depth. The scheduler unit tests ``release_against_sweep`` and ``release_in_service`` check both cases.
 - The harness cannot see a member's intake, so it counts a member lookup as open when the member's set changed between the owner's intake and the member's first op. A job stopped without a SENSE within 2 µs and a context sweep of the end of its last hard step may count in counter 22 (soft reads) or not, because the ports do not show when the block sees that end.
 - The formal proofs run at reduced sizes (see Formal proofs). The scheduler, the member build of the job unit and XOR recovery are checked to a bounded depth only, so longer runs (a wrapped sequence number, a full completion queue, a sweep of 128 dies) are not covered by them. The XOR harness does not reach, within its depth, a buffer read that follows the write of the same piece, so the rule that such a read waits for the write response is checked in simulation only (``a_read_after_response``).
@@ -89,7 +86,7 @@ Weaknesses
 - Intake still reads the live vector and generation of the request's tag (a 256-to-1 read) and forms the deadline in the cycle of the handshake. The decode that writes every context starts at a register.
 - ``rtl/rrm_top.v`` has 957 lines of logic when the port connections of its instances are counted and 161 without them. It is structural and is not split.
 - The XOR wait list leaves bits undriven when the context count is not a multiple of 16, and the equivalence reference still marks unknown values at reads that compare their index in place and at multiplexer arms that are never selected. The proofs show that none of them reaches a register or an output.
-- Planted faults that no test can see and that the proof script could not prove equivalent are waived in ``dv/mutants/waivers.tsv``, with their reasons. Two rows are waived. Rows follow their lines when an edit moves them, also into another file when a module is split. The draw script limited a draw to files, not lines, so several rows drawn for later changes (``m65`` to ``m82``) lie on unchanged lines of the files that the last changes touched. The script now takes ``DRAW_SINCE``, a commit, and the twelve rows of edge extrapolation (``m95`` to ``m106``) were drawn only in lines changed since release 1.1. The fourteen rows of temperature compensation (``m107`` to ``m120``) were drawn in lines changed since release 1.2, which include every line of the modules split out in that change (``rrm_regs_cfg.v``, ``rrm_intake_state.v``, ``rrm_policy_records.v``), so eight of them lie on logic that only moved. The cache's own level-map copy, in which rows ``m95`` to ``m105`` were drawn, gave way to ``rrm_lmap.v``, so the rows whose lines left with it (``m97`` to ``m100``, ``m102``, ``m105``) report their line gone and no longer run, and so do ``m64`` and ``m82``, whose lines in the policy's job stage were rewritten when it was split, and ``m22``, whose line in the picker's first-step eligibility was rewritten for group nodes. They stay in the table, and ``make mutants`` counts them as not run. ``m114`` drops the top bit of a pair distance in the committed register state, which only the pair check of intake hides, so it is proved in the module that reads it (``dv/mutants/proof_tops.tsv``), where its proof takes about five minutes. That proof closed only after intake stopped passing the multiples of a pair to the lookup when the read has no neighbour. The weight of such a read was already zero, so the ports do not change, and the gate was added so that the proof's partitions match, not for a fault of the design.
+- Planted faults that no test can see and that the proof script could not prove equivalent are waived in ``dv/mutants/waivers.tsv``, with their reasons. Two rows are waived. Rows follow their lines when an edit moves them, also into another file when a module is split. The draw script limited a draw to files, not lines, so several rows drawn for later changes (``m65`` to ``m82``) lie on unchanged lines of the files that the last changes touched. The script now takes ``DRAW_SINCE``, a commit, and the twelve rows of edge extrapolation (``m95`` to ``m106``) were drawn only in lines changed since release 1.1. The fourteen rows of temperature compensation (``m107`` to ``m120``) were drawn in lines changed since release 1.2, which include every line of the modules split out in that change (``rrm_regs_cfg.v``, ``rrm_intake_state.v``, ``rrm_policy_records.v``), so eight of them lie on logic that only moved. The cache's own level-map copy, in which rows ``m95`` to ``m105`` were drawn, gave way to ``rrm_lmap.v``, so the rows whose lines left with it (``m97`` to ``m100``, ``m102``, ``m105``) report their line gone and no longer run, and so do ``m64`` and ``m82``, whose lines in the policy's job stage were rewritten when it was split, and ``m22``, whose line in the picker's first-step eligibility was rewritten for group nodes. ``m59`` lay in one of the fit engine's probe lanes for the check of an estimate already read, which left with that check, so its line is gone too. They stay in the table, and ``make mutants`` counts them as not run. ``m114`` drops the top bit of a pair distance in the committed register state, which only the pair check of intake hides, so it is proved in the module that reads it (``dv/mutants/proof_tops.tsv``), where its proof takes about five minutes. That proof closed only after intake stopped passing the multiples of a pair to the lookup when the read has no neighbour. The weight of such a read was already zero, so the ports do not change, and the gate was added so that the proof's partitions match, not for a fault of the design.
 - The register file is split into ``rrm_regs.v``, ``rrm_regs_cfg.v`` and ``rrm_regs_temp.v``, and the policy's per-context arrays moved from ``rrm_policy_job.v`` into ``rrm_policy_records.v``. The policy's stage 3 is split into ``rrm_policy_output.v`` (the step path, 402 lines) and ``rrm_policy_side.v`` (completions, valley records, soft and XOR requests, 435 lines), and the split was proved equal to the single module by the equivalence checker (``make equiv-base-unit-policy``, with ``EQUIV_BASE`` the revision before). ``rrm_policy_job.v`` still has 853 lines (about 590 of logic, the decision of one event). The planted fault ``m88`` resets only the step path's stage 3 valid bits since the split, because the records' valid bits reset in ``rrm_policy_side.v``.
 - Intake keeps committed copies of ``ZONE0`` to ``ZONE2`` that reset to the register file's reset values, and it repeats those three values in its own constants, because the include file has no shared definition of them.
 - The three-cycle commit of intake's register state is asserted in simulation (``a_committed_three_cycles``) and not in the job unit's proof.
