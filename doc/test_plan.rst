@@ -656,6 +656,13 @@ recovery run at ``r`` = 5 one codeword decoded in only 0 of 8 reads at its minim
 offsets, so the check does not show that every codeword of the run can be recovered. At ``r`` = 5
 about 4% of them pass at no table step, so the valley search is exercised.
 
+With ``RRM_RECOVERY_TRACE`` set to 1, the recovery run and the warming reads of the
+profile runs print every job that loses a codeword step by step to the standard error:
+the offsets of each step, the channel's page error rate there, the metric, disparity and
+decode of each codeword, the channel's minimum-error offsets, and for each lost codeword
+8 decodes at those offsets and 4 at every second shift of the team direction from -72 to
+-20, each with a read-noise draw of its own. Set to 2, it prints every job that searches.
+
 Warm cache
 ~~~~~~~~~~
 
