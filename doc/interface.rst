@@ -624,7 +624,7 @@ End of the search
 
 The block then reads at the estimate. It does so also when the estimate equals, on the page type's levels, the offsets of a step already read, such as ``B``, a probe or the step with the lowest metric so far.
 
-When a codeword of the job still fails once the read at the estimate has ended, the block reads the same offsets a second time (the repeat). Near the floor of the valley the hard decoder is close to its limit, so a codeword can fail one read and pass the next on read noise alone, and a second read there recovers more codewords than any other single read. The repeat is read exactly once per job. It is taken straight from the offsets of the read at the estimate, so the job does not wait for the tracker and the tracker proposes nothing after the estimate. The repeat reads the estimate's offsets as they were clamped and adds no clamp of its own. A step at the estimate that ends with an op error or op timeout, that is aborted or that passes its deadline ends the job as any step does and is not repeated. A step at the estimate or a repeat that a die-invalidate makes the block repeat (see Ordering and races) is read again at the same offsets, and that read takes its place, so the repeat still follows the estimate once.
+When a codeword of the job still fails once the read at the estimate has ended (it has not passed, also where its decode timed out), the block reads the same offsets a second time (the repeat). Near the floor of the valley the hard decoder is close to its limit, so a codeword can fail one read and pass the next on read noise alone. The repeat is read exactly once per job. It is taken straight from the offsets of the read at the estimate, so the job does not wait for the tracker and the tracker proposes nothing after the estimate. The repeat reads the estimate's offsets as they were clamped and adds no clamp of its own. A step at the estimate that ends with an op error or op timeout, that is aborted or that passes its deadline ends the job as any step does and is not repeated. A step at the estimate or a repeat that a die-invalidate makes the block repeat (see Ordering and races) is read again at the same offsets, and that read takes its place, so the repeat still follows the estimate once.
 
 A pass at the estimate or at the repeat completes OK with method 3 (valley) and updates the cache with the estimate's offsets. A codeword that passes at a steering read, a probe or the estimate is decoded syndrome-only from then on, and a job whose last failing codeword passes at a steering read or a probe completes OK with method 3 and that read's offsets. When a codeword still fails after the repeat, the job goes on to soft read where built, then to XOR recovery where built, and else completes UNCORRECTABLE.
 
