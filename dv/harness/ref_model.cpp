@@ -924,8 +924,9 @@ std::string RefModel::readStep(JobModel& job, const LevelOffsets& die_offsets) {
     }
     ladder.read_seen = true;
     ++ladder.reads;
-    if (first_ladder && !j->member && ladder.in_valley && ladder.final_read) {
-      valley_estimates.push_back({j->request, die_offsets, ladder.fallback, true});
+    if (first_ladder && !j->member && ladder.in_valley && ladder.final_read && !ladder.estimate_logged) {
+      valley_estimates.push_back({j->request, die_offsets, ladder.fallback, ladder.estimate_earlier});
+      ladder.estimate_logged = true;
     }
     ladder.ran_method = ladder.method;
     ladder.ran_table_step = ladder.table_step;
@@ -1121,6 +1122,9 @@ bool RefModel::startValley(Ladder& ladder, const JobModel& j, bool count) {
   if (ladder.records.empty()) return false;
   ladder.in_valley = true;
   ladder.final_read = false;
+  ladder.repeat = false;
+  ladder.estimate_earlier = false;
+  ladder.estimate_logged = false;
   ladder.valley_probes = config.valleyProbes();
   ladder.valley_spacing = config.valleySpacing();
   ladder.steer_reads = config.valleySteerReads();
@@ -1299,8 +1303,7 @@ bool RefModel::startFit(Ladder& ladder, const JobModel& j, bool count) {
   return nextProbe(ladder, j, count);
 }
 
-// Chooses the next probe, or the read at the estimate. Returns false when the stage ends
-// without a read.
+// Chooses the next probe, or the read at the estimate
 bool RefModel::nextProbe(Ladder& ladder, const JobModel& j, bool count) {
   const std::vector<Ladder::Probe>& samples = ladder.samples;
   size_t centre = 0;
@@ -1363,17 +1366,15 @@ bool RefModel::nextProbe(Ladder& ladder, const JobModel& j, bool count) {
   }
   ladder.final_read = true;
   ladder.fallback = fallback;
-  // The tracker compares the estimate with the base, the probes and the running minimum
+
+  // An estimate at the base, a probe or the running minimum is read all the same
   bool earlier = samePageLevels(levels, ladder.valley_offsets, ladder.records[best].offsets);
   for (const Ladder::Probe& sample : samples) earlier |= samePageLevels(levels, ladder.valley_offsets, sample.offsets);
-  if (earlier) {
-    if (count) {
-      ++valley.no_read;
-      valley_estimates.push_back({j.request, ladder.valley_offsets, fallback, false});
-    }
-    return false;
+  ladder.estimate_earlier = earlier;
+  if (count) {
+    valley.at_earlier += earlier ? 1 : 0;
+    valley.clamped += ladder.step_clamp ? 1 : 0;
   }
-  if (count) valley.clamped += ladder.step_clamp ? 1 : 0;
   return true;
 }
 
@@ -1428,13 +1429,22 @@ void RefModel::advance(Ladder& ladder, const JobModel& j) {
     ladder.status = kOk;
     ladder.pass_offsets = stepOffsets(ladder, j);
     if (count && ladder.in_valley) {
-      ++(ladder.final_read ? valley.pass_final : ladder.steering ? valley.pass_steering_last : valley.pass_probe);
-      if (!ladder.final_read) valley_estimates.push_back({j.request, ladder.pass_offsets, false, true, true});
+      ++(ladder.repeat       ? valley.pass_repeat
+         : ladder.final_read ? valley.pass_final
+         : ladder.steering   ? valley.pass_steering_last
+                             : valley.pass_probe);
+      if (!ladder.final_read) valley_estimates.push_back({j.request, ladder.pass_offsets, false, false, true});
     }
     return;
   }
   ladder.failed_once = true;
   const bool valley_on = valley_built && config.valleyEnabled();
+  if (ladder.in_valley && ladder.final_read && !ladder.repeat) {
+    // The repeat reads the estimate's offsets as they were clamped
+    ladder.repeat = true;
+    if (count) ++valley.repeats;
+    return;
+  }
   if (ladder.in_valley) {
     const bool more = ladder.final_read ? false
                       : ladder.steering ? nextSteeringRead(ladder, j, count)

@@ -289,6 +289,9 @@ struct Ladder {
   size_t minimum_from = 0;          // first record of the running minimum
   bool in_valley = false;
   bool final_read = false;
+  bool repeat = false;            // the second read at the estimate
+  bool estimate_earlier = false;  // the estimate equals the base, a probe or the running minimum
+  bool estimate_logged = false;   // in valley_estimates, also when a die-invalidate repeats its read
   // VALLEY_CFG and VALLEY_SAT as the search started
   unsigned valley_probes = 3;
   int valley_spacing = 1;
@@ -461,7 +464,7 @@ class RefModel {
     Request request;
     LevelOffsets offsets{};  // the offsets the die held at the final read
     bool fallback = false;
-    bool read = true;  // false when the estimate equalled a step already read
+    bool earlier = false;  // the estimate equalled the base, a probe or the running minimum
     bool passed_early = false;  // the job passed at a steering read or a probe, at these offsets
   };
   std::vector<ValleyEstimate> valley_estimates;
@@ -476,9 +479,11 @@ class RefModel {
     unsigned concave = 0;     // both neighbours, curvature zero or less
     unsigned missing = 0;     // a neighbour missing or without a metric
     unsigned clamped = 0;     // searches with a clamped read
-    unsigned no_read = 0;     // estimate equal to a step already read
+    unsigned at_earlier = 0;  // estimate equal to the base, a probe or the running minimum
+    unsigned repeats = 0;     // second reads at the estimate
     unsigned pass_probe = 0;  // last failing codeword passed at a probe
     unsigned pass_final = 0;
+    unsigned pass_repeat = 0;
     // steering
     unsigned steered = 0;          // searches whose steering ran
     unsigned steering_reads = 0;

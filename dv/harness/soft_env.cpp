@@ -430,13 +430,7 @@ void TopEnv::onSense(unsigned index, const OpDescriptor& op, JobModel* j) {
     error("tag " + std::to_string(h.ctx) + ": SENSE " + std::to_string(t.senses) + " past the count of its step" +
           (t.read_out ? ", after a readout" : ""));
   }
-  // the soft step reads at the last hard READ, or at a valley estimate that matched an earlier step
-  const Ladder* ended = endedLadder(*j);
-  bool at_estimate = ended && ended->in_valley;
-  for (unsigned level : channel.pageLevels(j->request.page_type)) {
-    at_estimate &= ended && dies_[index].offsets[h.plane][level] == ended->valley_offsets[level];
-  }
-  if (at_estimate && t.senses == 0) t.offsets = dies_[index].offsets[h.plane];
+  // the soft step reads at the last hard READ
   for (unsigned level : channel.pageLevels(j->request.page_type)) {
     if (dies_[index].offsets[h.plane][level] != t.offsets[level]) {
       error("tag " + std::to_string(h.ctx) + ": SENSE with level " + std::to_string(level) + " at " +
@@ -450,6 +444,7 @@ void TopEnv::onSense(unsigned index, const OpDescriptor& op, JobModel* j) {
     error("tag " + std::to_string(h.ctx) + ": SENSE " + std::to_string(t.senses) + " at delta " +
           std::to_string(delta) + ", table holds " + std::to_string(expected));
   }
+  sense_offsets[h.ctx] = dies_[index].offsets[h.plane];
   DieSense& s = die_sense_[index];
   s.valid = true;
   s.address = jobAddress(*j, 0);

@@ -310,6 +310,7 @@ class TopEnv {
   unsigned latest_soft = 0;          // next soft decodes write and report late in the deadline's own microsecond
   unsigned drop_soft = 0;            // next soft decodes miss their deadline and never report
   std::map<unsigned, SoftTail> soft;  // tag -> soft and XOR stage
+  std::map<unsigned, LevelOffsets> sense_offsets;  // tag -> offsets the die held at its last SENSE
   std::map<unsigned, MemberJob> members;
   std::array<uint64_t, kAllCounters> extra_count{};  // expected counters 15 to 23
   uint64_t sense_beats = 0;

@@ -1456,8 +1456,9 @@ std::string valleyNote(const TopEnv& env) {
   std::ostringstream text;
   text << v.searches << " searches, " << v.probes << " probes (first up " << v.first_up << ", down " << v.first_down
        << "), " << v.fits << " estimates (" << v.concave << " flat or concave, " << v.missing
-       << " with a neighbour missing), " << v.clamped << " clamped, " << v.no_read << " ended without a read, passes "
-       << v.pass_probe << " at a probe and " << v.pass_final << " at the estimate";
+       << " with a neighbour missing), " << v.clamped << " clamped, " << v.at_earlier << " at an earlier read, "
+       << v.repeats << " repeats, passes " << v.pass_probe << " at a probe, " << v.pass_final << " at the estimate and "
+       << v.pass_repeat << " at the repeat";
   return text.str();
 }
 
@@ -1501,7 +1502,7 @@ TestResult testValleyPaths(uint64_t seed) {
   env.drain(3000000);
   const RefModel::ValleyTally& v = env.model.valley;
   const bool scenario = v.searches >= 7 && v.pass_final >= 1 && v.pass_probe >= 1 && v.first_up >= 2 &&
-                        v.first_down >= 1 && v.concave >= 1 && v.missing >= 1 && v.no_read >= 1;
+                        v.first_down >= 1 && v.concave >= 1 && v.missing >= 1 && v.at_earlier >= 1;
   return finish(env, scenario, valleyNote(env));
 }
 
@@ -2969,7 +2970,7 @@ void recoveryRun(TopEnv& env, double retention, unsigned first_block, unsigned f
       ++tally.searches;
       if (g_verbose) {
         std::printf("  search die %u block %u wl %u pt %u %s%s:", a.die, a.block, a.wordline, a.page_type,
-                    e.passed_early ? "passed" : e.fallback ? "fallback" : "fit", e.read ? "" : ", no read");
+                    e.passed_early ? "passed" : e.fallback ? "fallback" : "fit", e.earlier ? ", at an earlier read" : "");
         for (unsigned level : env.channel.pageLevels(a.page_type)) {
           std::printf(" L%u %d/%d", level, int(e.offsets[level]), int(best[level]));
         }
