@@ -1044,6 +1044,17 @@ test                            checks
                                 channel model with the measurement direction, ``r`` = 5 and 3,
                                 with a search started at the saturated table step for every
                                 page type and one whose defaults read was lower
+``valley_repeat``               a flat page whose estimate is its first failed read: the
+                                estimate is read and repeated, and the job completes
+                                UNCORRECTABLE. A page whose valley decodes fail up to the
+                                repeat passes there, completes OK with method 3, and a later
+                                read of its zone hits at the estimate's offsets
+``valley_repeat_interrupts``    an abort and a deadline while the repeat's READ is out (the
+                                READ's status comes after the completion), and a
+                                die-invalidate of the READ at the estimate and of the
+                                repeat, each read again at the same offsets
+``valley_repeat_soft``          the build with soft read: after a failed repeat, every SENSE
+                                of the soft step is at the estimate's offsets
 ``syndrome_first_pass``         both builds: a codeword that passes at the first read is
                                 never decoded again, and one that passes later is decoded
                                 syndrome-only, on every DATA_OUT of a mask 0x3 read (one

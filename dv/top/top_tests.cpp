@@ -2062,6 +2062,229 @@ TestResult testValleyStart(uint64_t seed) {
   return finish(env, every_page && v.start_last_moved >= 1 && v.steered >= 4, note.str());
 }
 
+// REPEAT AT THE ESTIMATE
+// A page whose every read has the same error pattern fails everywhere. Its fit is flat, so
+// the estimate is the running minimum, the job's first failed read.
+Landscape flatPage(unsigned die) {
+  Landscape l;
+  l.die = die;
+  l.block = 1500 + die;
+  l.floor = 80;
+  l.flat = true;
+  return l;
+}
+
+bool samePageOffsets(const TopEnv& env, unsigned page_type, const LevelOffsets& a, const LevelOffsets& b) {
+  for (unsigned level : env.channel.pageLevels(page_type)) {
+    if (a[level] != b[level]) return false;
+  }
+  return true;
+}
+
+// Offsets of the job's read at the estimate, as the die held them
+bool estimateOf(const TopEnv& env, unsigned tag, LevelOffsets& offsets) {
+  bool found = false;
+  for (const RefModel::ValleyEstimate& e : env.model.valley_estimates) {
+    if (e.request.tag != tag || e.passed_early) continue;
+    offsets = e.offsets;
+    found = true;
+  }
+  return found;
+}
+
+bool repeatOutstanding(TopEnv& env, unsigned tag) {
+  const Ladder* l = frontLadder(env, tag);
+  return l && l->in_valley && l->repeat && l->read_seen;
+}
+
+// The repeat's READ is out and its status has not come back
+bool repeatReadOpen(TopEnv& env, unsigned tag) {
+  if (!repeatOutstanding(env, tag)) return false;
+  for (auto it = env.ops.rbegin(); it != env.ops.rend(); ++it) {
+    if (it->header.ctx == tag && it->header.type == kOpRead) return it->status_cycle == 0;
+  }
+  return false;
+}
+
+std::string repeatNote(const TopEnv& env) {
+  const RefModel::ValleyTally& v = env.model.valley;
+  std::ostringstream text;
+  text << v.at_earlier << " estimates at an earlier read, " << v.repeats << " repeats, " << v.pass_final
+       << " passes at the estimate and " << v.pass_repeat << " at the repeat";
+  return text.str();
+}
+
+// An estimate at the job's first failed read is read and repeated, and the job completes
+// UNCORRECTABLE. A second page fails every valley decode up to the repeat and passes
+// there, completing OK at the estimate's offsets, and a later read of its zone hits them.
+TestResult testValleyRepeat(uint64_t seed) {
+  TopEnv env(valleyOptions(seed));
+  if (!valleyBringUp(env)) return finish(env, false, "bring-up");
+  Landscape fit;
+  fit.die = 41;
+  fit.block = 1541;
+  fit.target = lsbTarget(-39);
+  fit.floor = 30;
+  fit.slope = 8;
+  std::vector<Landscape> landscapes = {flatPage(40), fit};
+  installLandscapes(env, &landscapes);
+  const auto page_hook = env.read_hook;
+  std::map<unsigned, LevelOffsets> first_read;  // wordline -> offsets of its first decoded read
+  env.read_hook = [&](const QlcAddress& a, const LevelOffsets& offsets, std::vector<uint64_t>& input,
+                      unsigned& ones) {
+    first_read.emplace(a.wordline, offsets);
+    page_hook(a, offsets, input, ones);
+  };
+  env.fail_decode_hook = [&env](unsigned ctx) {
+    const Ladder* l = frontLadder(env, ctx);
+    return ctx == 1 && l && l->in_valley && !l->repeat;
+  };
+
+  env.send(readRequest(0, 40, 1540, 3, 0));
+  env.drain(3000000);
+  const unsigned earlier = env.model.valley.at_earlier;
+  env.send(readRequest(1, 41, 1541, 4, 0));
+  env.drain(3000000);
+  LevelOffsets estimate{};
+  const bool have_estimate = estimateOf(env, 1, estimate);
+  // wordlines 4 and 9 share zone 0
+  env.send(readRequest(2, 41, 1541, 9, 0));
+  env.drain(2000000);
+
+  const Completion* flat = completionOf(env, 0);
+  const Completion* repeated = completionOf(env, 1);
+  const Completion* later = completionOf(env, 2);
+  const bool later_at_estimate =
+      have_estimate && first_read.count(9) && samePageOffsets(env, 0, first_read[9], estimate);
+  const RefModel::ValleyTally& v = env.model.valley;
+  const bool scenario = earlier >= 1 && v.repeats >= 2 && v.pass_repeat >= 1 && flat &&
+                        flat->status == kUncorrectable && flat->method == kMethodValley && repeated &&
+                        repeated->status == kOk && repeated->method == kMethodValley && later && later->hit &&
+                        later->status == kOk && later->method == kMethodFirst && later_at_estimate;
+  std::ostringstream note;
+  note << "flat page " << (flat ? statusName(flat->status) : "none") << " reads " << (flat ? flat->reads : 0)
+       << ", repeated page " << (repeated ? statusName(repeated->status) : "none") << " method "
+       << (repeated ? repeated->method : 9) << ", later read " << (later && later->hit ? "hit " : "missed ")
+       << (later_at_estimate ? "at the estimate" : "off the estimate") << "; " << repeatNote(env);
+  return finish(env, scenario, note.str());
+}
+
+// An abort and a deadline while the repeat's READ is out, and a die-invalidate of the read
+// at the estimate and of the repeat. Steps are long and even, so that a time budget taken
+// from one job ends another in the same step.
+TestResult testValleyRepeatInterrupts(uint64_t seed) {
+  EnvOptions o = valleyOptions(seed);
+  o.read_min = 400;
+  o.read_max = 420;
+  o.decode_min = 50;
+  o.decode_max = 60;
+  o.data_out_min = 10;
+  o.data_out_max = 12;
+  o.set_min = 10;
+  o.set_max = 12;
+  TopEnv env(o);
+  if (!valleyBringUp(env)) return finish(env, false, "bring-up");
+  std::vector<Landscape> landscapes;
+  for (unsigned die = 42; die < 46; ++die) landscapes.push_back(flatPage(die));
+  installLandscapes(env, &landscapes);
+
+  // abort once the repeat's READ is out, timing the ladder up to it
+  env.send(readRequest(0, 42, 1542, 1, 0));
+  waitAccepted(env, 0);
+  const uint64_t start_usec = env.usec();
+  env.runUntil([&] { return repeatOutstanding(env, 0) || !env.model.live(0); }, 3000000, "repeat of tag 0");
+  const uint64_t repeat_usec = env.usec() - start_usec;
+  const bool abort_repeat = repeatReadOpen(env, 0);
+  const unsigned abort_reads = abort_repeat ? frontLadder(env, 0)->reads : 0;
+  env.send(abortRequest(0));
+  env.drain(2000000);
+
+  // the time budget runs out 6 us into the repeat's READ, which takes about 13 us
+  bool deadline_passed = false;
+  bool deadline_repeat = false;
+  env.send(readRequest(1, 43, 1543, 1, 0, 0xf, true, unsigned(repeat_usec + 6)));
+  waitAccepted(env, 1);
+  env.runUntil(
+      [&] {
+        const JobModel* j = env.model.job(1);
+        if (j && !deadline_passed && env.usec() >= j->deadline_usec) {
+          deadline_passed = true;
+          deadline_repeat = repeatReadOpen(env, 1);
+        }
+        return !j;
+      },
+      3000000, "deadline of tag 1");
+  env.drain(2000000);
+
+  // a die-invalidate of the READ at the estimate and of the repeat's READ: each is read
+  // again at the same offsets
+  const auto invalidate_at = [&](unsigned tag, unsigned die, bool at_repeat) {
+    env.send(readRequest(tag, die, 1500 + die, 1, 0));
+    waitAccepted(env, tag);
+    env.runUntil(
+        [&] {
+          const Ladder* l = frontLadder(env, tag);
+          return !l || (l->in_valley && l->final_read && l->repeat == at_repeat && l->read_seen);
+        },
+        3000000, "READ to invalidate");
+    if (!env.model.live(tag)) return false;
+    env.hold_status = true;
+    env.invalidateDie(die);
+    env.apbDrain();
+    env.run(200);
+    env.hold_status = false;
+    env.drain(3000000);
+    return true;
+  };
+  const bool estimate_tainted = invalidate_at(2, 44, false);
+  const bool repeat_tainted = invalidate_at(3, 45, true);
+  const Completion* aborted = completionOf(env, 0);
+  const Completion* expired = completionOf(env, 1);
+  const Completion* estimate_done = completionOf(env, 2);
+  const Completion* repeat_done = completionOf(env, 3);
+
+  const bool scenario = abort_repeat && aborted && aborted->status == kAborted &&
+                        aborted->method == kMethodValley && aborted->reads == abort_reads && deadline_repeat &&
+                        expired && expired->status == kDeadline && expired->method == kMethodValley &&
+                        env.model.valley.repeats >= 4 && estimate_tainted && repeat_tainted &&
+                        estimate_done && estimate_done->status == kUncorrectable && repeat_done &&
+                        repeat_done->status == kUncorrectable;
+  std::ostringstream note;
+  note << "abort " << (abort_repeat ? "in the repeat " : "") << (aborted ? statusName(aborted->status) : "none")
+       << " reads " << (aborted ? aborted->reads : 0) << " of " << abort_reads << ", deadline "
+       << (deadline_repeat ? "in the repeat " : "") << (expired ? statusName(expired->status) : "none") << " at a "
+       << repeat_usec + 6 << " us budget, invalidate at the estimate "
+       << (estimate_done ? statusName(estimate_done->status) : "none") << " reads "
+       << (estimate_done ? estimate_done->reads : 0) << ", at the repeat "
+       << (repeat_done ? statusName(repeat_done->status) : "none") << " reads " << (repeat_done ? repeat_done->reads : 0)
+       << "; " << repeatNote(env);
+  return finish(env, scenario, note.str());
+}
+
+// The build with soft read: a page that fails at the estimate and at its repeat goes on to
+// the soft step, whose SET_OFFSETS and SENSEs are at the estimate's offsets.
+TestResult testValleyRepeatSoft(uint64_t seed) {
+  TopEnv env(valleyOptions(seed));
+  if (g_lean_build) env.error("the soft step needs the build with soft read");
+  if (!valleyBringUp(env)) return finish(env, false, "bring-up");
+  std::vector<Landscape> landscapes = {flatPage(46)};
+  installLandscapes(env, &landscapes);
+  env.send(readRequest(0, 46, 1546, 2, 0));
+  env.drain(4000000);
+  LevelOffsets estimate{};
+  const bool have_estimate = estimateOf(env, 0, estimate);
+  const bool sensed = env.sense_offsets.count(0) != 0;
+  const bool at_estimate = have_estimate && sensed && samePageOffsets(env, 0, env.sense_offsets[0], estimate);
+  const Completion* c = completionOf(env, 0);
+  const RefModel::ValleyTally& v = env.model.valley;
+  const bool scenario = v.at_earlier >= 1 && v.repeats >= 1 && at_estimate && c;
+  std::ostringstream note;
+  note << "soft step " << (sensed ? (at_estimate ? "sensed at the estimate" : "sensed off the estimate") : "not sensed")
+       << ", completion " << (c ? statusName(c->status) : "none") << " method " << (c ? c->method : 9) << "; "
+       << repeatNote(env);
+  return finish(env, scenario, note.str(), 4000000);
+}
+
 // REQUEST TO FIRST OP
 // A key of die `die` in zone 0 of block 600, taught by a table step, and a later read that hits it
 void teachKey(TopEnv& env, unsigned tag, unsigned die) {
@@ -3183,6 +3406,9 @@ const std::vector<TestEntry>& topTests() {
       {"valley_steering_reset", testValleySteeringReset},
       {"valley_start", testValleyStart},
       {"valley_start_timeout", testValleyStartTimeout},
+      {"valley_repeat", testValleyRepeat},
+      {"valley_repeat_interrupts", testValleyRepeatInterrupts},
+      {"valley_repeat_soft", testValleyRepeatSoft},
       {"latency", testLatencyShort},
       {"latency_quiet", testLatencyQuiet},
       {"latency_behind_first", testLatencyBehindFirst},
