@@ -226,7 +226,7 @@ Completions (``m_cpl``)
      - 8
      - an AXI4 error response (XOR recovery only)
 
-The method field gives the ladder stage of the last step that ran, whatever the status. A step has run once it is handed to the scheduler for its die, even when the job completes before any op of the step is sent, as when the step waits behind an op that times out. The read count counts only die steps that sent an op. The pass mask leaves out the decodes of a step that ended with an op error, an op timeout or a die-invalidate, also when the job then completes DEADLINE or ABORTED. Table step ``k`` (1 to N) reads retry table entry ``k - 1``, and the table step field reports the last ``k`` reached. When the job completes OK, its cache update carries the offsets of the step in which its last failing codeword passed, less the job's temperature term, except that a pass on the first read after a hit sends the zone entry's own levels (see Wordline interpolation). A job recovered by soft read or XOR recovery sends no cache update, because its offsets alone did not decode.
+The method field gives the ladder stage of the last step that ran, whatever the status. A step has run once it is handed to the scheduler for its die, even when the job completes before any op of the step is sent, as when the step waits behind an op that times out. The read count counts only die steps that sent an op. The pass mask leaves out the decodes of a step that ended with an op error, an op timeout or a die-invalidate, also when the job then completes DEADLINE or ABORTED. Table step ``k`` (1 to N) reads retry table entry ``k - 1``, and the table step field reports the last ``k`` reached. When the job completes OK, its cache update carries the offsets of the read at the valley estimate where the valley search ran, and otherwise those of the step in which its last failing codeword passed, less the job's temperature term in both cases. A pass on the first read after a hit sends the zone entry's own levels (see Wordline interpolation), and a job whose search ended early after its last failing codeword had passed sends none (see End of the search). A job recovered by soft read or XOR recovery sends no cache update, because its offsets alone did not decode.
 
 Every accepted read gets exactly one completion. A job completes within its time budget plus one ``OP_TIMEOUT``, one decode timeout (the ``DEC_DEADLINE`` in force at its last DATA_OUT, plus 2 µs) and 1 µs. A job whose soft step reaches its decode timeout before READOUT, or ends on an op error, an op timeout or a die-invalidate after a DATA_OUT of the step went out, can take one more drain span (see ``DEC_DEADLINE`` under Registers) and 5 µs for the drain, and a job stopped in its soft step can take as much when the channel sends sense packets after the status of their DATA_OUT, because a slot's decode deadline counts from its last sense (see Readout). A member of a multi-plane read has the longer bound given under Multi-plane reads. Deadlines and decode timeouts are found by a sweep that visits the 272 contexts one per cycle, so a timer fires at most about 272 cycles after it expires. The 1 µs covers that sweep at ``USEC_DIV`` of 272 or more (320 at 320 MHz). A testbench that runs the microsecond faster must allow the sweep on top.
 
@@ -481,7 +481,7 @@ The cache holds 8,192 entries in ``CACHE_SETS`` sets of 8 ways. An entry's key i
 
 An entry holds 15 offsets as signed 8-bit values (-128 to +127), a valid bit per page type and a 4-bit confidence. The offsets are those at the reference temperature (see Temperature compensation), which with compensation disabled are the offsets as read. A lookup hits when a valid way of the set has the key, its parity is good and the entry is valid for the job's page type. It then returns the entry's offsets for that page type's levels (the other levels of the result are the entry's own and are not used) and its confidence. Lookups do not change the ages.
 
-A job sends a cache update when it completes OK and it either hit at lookup or needed more than its first read. A job that missed and passed at the defaults on its first read sends nothing, and so does one that passed on that first read at its temperature term, clamped or not. A first read that a die-invalidate makes the block repeat is still the job's first read, so a miss that passes on the repeat sends no update. The update carries the offsets of the page type's levels from the step in which the last failing codeword passed, less the job's temperature term (for a pass on the first read after a hit, the zone entry's levels as the lookup returned them), and is dropped when the block's generation moved since the lookup. An update of a key that is present merges the page type's levels into the entry and keeps the other page types' levels. If the page type was valid with exactly these levels, the confidence counts up, saturating at 15. Otherwise it restarts at 1. An update of a key that is absent takes a victim way, which is the lowest-numbered invalid or parity-failed way, else the oldest way, and starts from zero offsets with only this page type valid. Every update makes its way the youngest (true LRU over the eight ways, ages 0 to 7, way ``w`` at age ``w`` after reset).
+A job sends a cache update when it completes OK and it either hit at lookup or needed more than its first read, except a job whose valley search ended early after its last failing codeword had passed (see End of the search). A job that missed and passed at the defaults on its first read sends nothing, and so does one that passed on that first read at its temperature term, clamped or not. A first read that a die-invalidate makes the block repeat is still the job's first read, so a miss that passes on the repeat sends no update. The update carries the offsets of the page type's levels from the read at the valley estimate where the search ran, and otherwise from the step in which the last failing codeword passed, less the job's temperature term (for a pass on the first read after a hit, the zone entry's levels as the lookup returned them), and is dropped when the block's generation moved since the lookup. An update of a key that is present merges the page type's levels into the entry and keeps the other page types' levels. If the page type was valid with exactly these levels, the confidence counts up, saturating at 15. Otherwise it restarts at 1. An update of a key that is absent takes a victim way, which is the lowest-numbered invalid or parity-failed way, else the oldest way, and starts from zero offsets with only this page type valid. Every update makes its way the youngest (true LRU over the eight ways, ages 0 to 7, way ``w`` at age ``w`` after reset).
 
 An erase invalidates the ways of that block in its four zone sets and then steps the block's generation.
 
@@ -515,7 +515,7 @@ The lookup reads the zone's set and, when there is a neighbour, the neighbour's 
 
 With ``z_L`` and ``n_L`` the two entries' offsets of level ``L`` and ``r_L = round((n_L - z_L) * t / 16)``, halves rounded away from zero, the first read's predicted value of every level ``L`` of the job's page type is ``z_L + r_L`` when the read interpolates and ``z_L - r_L`` when it extrapolates. When the neighbour does not qualify, ``r_L = 0`` and the predicted value is ``z_L``. Temperature compensation adds its term to each of these values (see Temperature compensation). Before the term, an interpolated value lies between ``z_L`` and ``n_L``. An extrapolated value can lie outside both entries and outside the 7-bit offset range, so the value is formed at full width and then clamped as Clamp of predicted reads states. A miss is not changed by the neighbour. The hit flag, the confidence reported for health and the hit counters are those of the zone's entry alone.
 
-A job whose last failing codeword passed on its first read after a hit sends the zone entry's own levels ``z_L`` in its cache update, as the lookup read them, whether its first read was interpolated, extrapolated, clamped or none of these. The entry is then confirmed and its confidence counts up by the rule above. Every other successful job sends the offsets that the step which recovered it read, with no correction for the interpolation (temperature compensation subtracts its own term, see Temperature compensation). The update never looks at the neighbour, so a neighbour that changes, is evicted or raises its confidence between a job's lookup and its update changes nothing in that update.
+A job whose last failing codeword passed on its first read after a hit sends the zone entry's own levels ``z_L`` in its cache update, as the lookup read them, whether its first read was interpolated, extrapolated, clamped or none of these. The entry is then confirmed and its confidence counts up by the rule above. Every other job that sends an update sends the offsets of the read that Completions names, with no correction for the interpolation (temperature compensation subtracts its own term, see Temperature compensation). The update never looks at the neighbour, so a neighbour that changes, is evicted or raises its confidence between a job's lookup and its update changes nothing in that update.
 
 A parity error in the neighbour's set is found as in the zone's set: in the tag of any way, and in the data of the way that holds the neighbour's key. This holds for a neighbour that the read extrapolates from as well. It sets ``r = 0`` and does not turn the zone's hit into a miss. It raises a cache parity event with the neighbour's key (die, block and zone ``n``) and the lookup's context, sets the parity interrupt and counts in ``COUNTER 10``. When one lookup finds errors in both sets, it raises two events and counts once. The two events wait in staging buffers of their own (see Health monitor), so they may enter the event queue in either order. The lookup asks the update pipeline to clean up the failed ways of the zone's set, or of the neighbour's set when the zone's set has none. A clean-up that meets another one still waiting is dropped, and the failed way stays the preferred victim until a later lookup or update cleans it.
 
@@ -542,7 +542,7 @@ Each value is formed at full width and then clamped as Clamp of predicted reads 
 
 A job keeps the term its lookup formed until it completes. Its read at the defaults and its cache update use that term, whatever has been written to ``DIE_TEMP``, ``TEMP_CFG`` or the other bank since. Its coefficients come from the bank it is bound to, which cannot be written while the job is live.
 
-A successful job whose cache update carries the offsets ``v_L`` that recovered it sends ``v_L - c_L`` for each level of its page type, so that the entry holds offsets at ``T_ref``. Both values lie in -64 to +63, so the difference lies in -127 to +127 and is stored without saturation. A value saturated to 7 bits would read back wrong at every later read at that temperature, and the zone would never settle. A job whose last failing codeword passed on its first read after a hit sends the zone entry's own levels ``z_L`` as before, which are already at ``T_ref``. The term comes from firmware's coefficients and the sampled temperature and never from the cache, so subtracting it feeds nothing back into the entries.
+A job whose cache update carries the offsets ``v_L`` of a read (see Completions) sends ``v_L - c_L`` for each level of its page type, so that the entry holds offsets at ``T_ref``. Both values lie in -64 to +63, so the difference lies in -127 to +127 and is stored without saturation. A value saturated to 7 bits would read back wrong at every later read at that temperature, and the zone would never settle. A job whose last failing codeword passed on its first read after a hit sends the zone entry's own levels ``z_L`` as before, which are already at ``T_ref``. The term comes from firmware's coefficients and the sampled temperature and never from the cache, so subtracting it feeds nothing back into the entries.
 
 A request samples its die's ``DIE_TEMP`` entry and ``TEMP_CFG`` under the register-state rule of the boundaries: a write is seen by requests taken at ``s_req`` from the fourth cycle after the write's APB access cycle on, every earlier request sees the values before the write, and a request never mixes values from before and after a write. An XOR member read samples in the cycle in which intake takes it.
 
@@ -557,12 +557,12 @@ Every first read, of a hit or of a miss, and the read at the defaults after a fa
 
 A read with at least one clamped level is a prediction clamp. ``COUNTER 26`` counts one for each first read that is a prediction clamp, when the lookup forms it, and one for each read at the defaults that is a prediction clamp, when the job's step at the defaults is handed to the scheduler (the point at which a step has run, see Completions). A step at the defaults that is then aborted while it waits for its die has been counted. A first read or a read at the defaults that a die-invalidate makes the block repeat is not counted again. The counter adds two when both kinds are counted in one cycle, and it saturates like the other counters. A prediction clamp raises no health event and no interrupt, does not count in ``COUNTER 11`` and does not set the completion's clamp bit, because on a hot or cold die, or for a zone learned under a wider range, it is routine. On a die far from ``T_ref`` every first read can clamp, and an event for each would fill the event queue. A table step with a clamped value keeps its clamp bit, its clamp event and its count in ``COUNTER 11``, and a valley read whose level is clamped keeps its clamp bit and event.
 
-A pass on a clamped first read confirms the zone's entry as any first-read pass after a hit does (see Wordline interpolation). A pass at the clamped defaults sends the offsets that read, less the job's temperature term (see Temperature compensation).
+A pass on a clamped first read confirms the zone's entry as any first-read pass after a hit does (see Wordline interpolation). A job whose last failing codeword passes at the clamped defaults goes on to valley search where it is enabled, and otherwise sends the offsets that read, less the job's temperature term (see Temperature compensation).
 
 Valley search
 -------------
 
-A job whose codewords still fail after its table steps (or as many as ``STEP_BUDGET`` allows) enters valley search, with ``VALLEY_CFG.enable`` set. The search moves one scalar shift ``t`` along the direction of the job's page type, first in a steering phase on the ones-count disparity and then in a fit on the metric. ``VALLEY_CFG`` and ``VALLEY_SAT`` are read once per search, when it starts.
+A job whose codewords still fail after its table steps (or as many as ``STEP_BUDGET`` allows) enters valley search, with ``VALLEY_CFG.enable`` set. So does a job whose last failing codeword passes at the read at the defaults or at a table step, in place of completing there. The ladder walks away from the defaults, so it stops at the near edge of the range of offsets in which the job's codewords decode, and other wordlines of the zone can fall outside that range when the entry holds the edge. The search finds the floor of the valley for the cache update (see End of the search). A pass at the first read never enters the search. The search moves one scalar shift ``t`` along the direction of the job's page type, first in a steering phase on the ones-count disparity and then in a fit on the metric. ``VALLEY_CFG`` and ``VALLEY_SAT`` are read once per search, when it starts.
 
 Metric, disparity and saturation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -585,7 +585,7 @@ Steering
 
 Steering starts at a step ``S``, the point ``t = 0`` with origin ``S``, which is chosen once when the search starts:
 
-* When the last step of the job before the search is a table step with a metric, and every step of the job that has a metric is saturated, ``S`` is that last table step. The lowest metric so far then restarts at ``S``: from the start of the search on it is taken over ``S`` and the later steps only. The steps before ``S`` therefore take no part in the base of the fit, the fallback estimate or the comparison that skips the read at the estimate.
+* When the last step of the job before the search is a table step with a metric, and every step of the job that has a metric is saturated, ``S`` is that last table step. The lowest metric so far then restarts at ``S``: from the start of the search on it is taken over ``S`` and the later steps only. The steps before ``S`` therefore take no part in the base of the fit or the fallback estimate.
 * Otherwise ``S`` is the step with the lowest metric so far, taken over every step of the job. This is the case when no table step was read (``STEP_BUDGET`` is 0 or the page type's table is empty), when the last table step has no metric, and when a step with a metric is below the threshold.
 
 The first rule relies on the order of the retry tables (see Table banks). A ladder that is saturated at every step has left the valley beyond its last table step, while the lowest of several saturated metrics says little about where the valley lies. The choice of ``S`` does not depend on ``VALLEY_CFG.steer`` or on the disparity of ``S``.
@@ -622,13 +622,22 @@ With metrics ``m-``, ``m0`` and ``m+`` at the centre and its two neighbours, the
 End of the search
 ~~~~~~~~~~~~~~~~~
 
-The block then reads at the estimate. It does so also when the estimate equals, on the page type's levels, the offsets of a step already read, such as ``B``, a probe or the step with the lowest metric so far.
+A pass before the estimate does not end the search. A codeword that passes at a steering read, a probe or the estimate is decoded syndrome-only from then on, and the search goes on to its estimate also once every codeword has passed. The block then reads at the estimate. It does so also when the estimate equals, on the page type's levels, the offsets of a step already read, such as ``B``, a probe or the step with the lowest metric so far.
 
-When a codeword of the job still fails once the read at the estimate has ended (it has not passed, also where its decode timed out), the block reads the same offsets a second time (the repeat). Near the floor of the valley the hard decoder is close to its limit, so a codeword can fail one read and pass the next on read noise alone. The repeat is read exactly once per job. It is taken straight from the offsets of the read at the estimate, so the job does not wait for the tracker and the tracker proposes nothing after the estimate. The repeat reads the estimate's offsets as they were clamped and adds no clamp of its own. A step at the estimate that ends with an op error or op timeout, that is aborted or that passes its deadline ends the job as any step does and is not repeated. A step at the estimate or a repeat that a die-invalidate makes the block repeat (see Ordering and races) is read again at the same offsets, and that read takes its place, so the repeat still follows the estimate once.
+When a codeword of the job still fails once the read at the estimate has ended (it has not passed, also where its decode timed out), the block reads the same offsets a second time (the repeat). Near the floor of the valley the hard decoder is close to its limit, so a codeword can fail one read and pass the next on read noise alone. The repeat is read exactly once per job. It is taken straight from the offsets of the read at the estimate, so the job does not wait for the tracker and the tracker proposes nothing after the estimate. The repeat reads the estimate's offsets as they were clamped and adds no clamp of its own. A step at the estimate that ends with an op error or op timeout, that is aborted or that passes its deadline ends the job as any step does and is not repeated, with the exception below for a job whose codewords have all passed. A step at the estimate or a repeat that a die-invalidate makes the block repeat (see Ordering and races) is read again at the same offsets, and that read takes its place, so the repeat still follows the estimate once.
 
-A pass at the estimate or at the repeat completes OK with method 3 (valley) and updates the cache with the estimate's offsets. A codeword that passes at a steering read, a probe or the estimate is decoded syndrome-only from then on, and a job whose last failing codeword passes at a steering read or a probe completes OK with method 3 and that read's offsets. When a codeword still fails after the repeat, the job goes on to soft read where built, then to XOR recovery where built, and else completes UNCORRECTABLE.
+A job whose codewords have all passed once the read at the estimate, or its repeat, has ended completes OK with method 3 (valley) and updates the cache with the estimate's offsets, wherever its last failing codeword passed. Its table step field gives its last table step, and its read count includes every read of the search. When a codeword still fails after the repeat, the job goes on to soft read where built, then to XOR recovery where built, and else completes UNCORRECTABLE.
 
-Every steering read, probe, read at the estimate and repeat is a step of the valley stage with its own record. ``STEP_BUDGET`` limits the table steps only. The time budget covers the whole ladder, so a job whose time budget runs out completes DEADLINE in any stage. A job that waits for the tracker's next point holds no die, slot or engine, so an abort or deadline completes it at once, and the point that the tracker proposes later is dropped.
+Once every codeword of a job has passed, the rest of its search serves the cache update alone, so the data does not wait on a fault of that search:
+
+* a step of the search that ends with an op error or an op timeout ends the search, and the job completes OK with method 3 and sends no cache update;
+* the job's deadline does the same, also while the job waits for the tracker's next point;
+* an abort completes the job ABORTED, as in any stage;
+* a die-invalidate repeats the step as in any stage, and an erased or program-interrupted page ends the job as any step does.
+
+Such a job reports every codeword in its pass mask.
+
+Every steering read, probe, read at the estimate and repeat is a step of the valley stage with its own record. ``STEP_BUDGET`` limits the table steps only. The time budget covers the whole ladder, so a job whose time budget runs out completes DEADLINE in any stage, unless its codewords have all passed (see above). A job that waits for the tracker's next point holds no die, slot or engine, so an abort or deadline completes it at once, and the point that the tracker proposes later is dropped.
 
 Soft read
 ---------
