@@ -1064,8 +1064,8 @@ test                            checks
                                 UNCORRECTABLE. A page whose valley decodes fail up to the
                                 repeat passes there, completes OK with method 3, and a later
                                 read of its zone hits at the estimate's offsets
-``valley_repeat_interrupts``    an abort and a deadline while the repeat's READ is out (the
-                                READ's status comes after the completion), and a
+``valley_repeat_interrupts``    both builds: an abort and a deadline while the repeat's READ
+                                is out (the READ's status comes after the completion), and a
                                 die-invalidate of the READ at the estimate and of the
                                 repeat, each read again at the same offsets
 ``valley_repeat_soft``          the build with soft read: after a failed repeat, every SENSE

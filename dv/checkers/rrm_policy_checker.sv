@@ -540,9 +540,9 @@ bind rrm_policy_job rrm_policy_job_checker u_rrm_policy_job_checker (
     .xor_request(act_xreq),
     .ask(act_sreq && act_sreq_ask),
     .ask_again(act_sreq && act_sreq_again),
-    .failed_wait(soft_step && die_event && !readout && (fail != FAIL_NONE)),
+    .failed_wait(soft_step && die_event && !outcome_readout && (outcome_fail != FAIL_NONE)),
     .data_out(ev_data_out),
-    .soft_tainted(soft_step && (fail == FAIL_TAINTED))
+    .soft_tainted(soft_step && (outcome_fail == FAIL_TAINTED))
 );
 
 // Valley checks of the job stage: a failed read at the estimate is read once more.
@@ -581,14 +581,16 @@ module rrm_policy_valley_checker (
 endmodule
 
 // The estimate has ended cleanly: no op failure, taint, stop, erased or
-// program-interrupted page.
+// program-interrupted page. Its failure and end class are read from the
+// outcome copies, because the re-read of a tainted step is dispatched in the
+// same decision and clears the job's own fields.
 bind rrm_policy_job rrm_policy_valley_checker u_rrm_policy_valley_checker (
     .clk(clk),
     .rst_n(rst_n),
     .write(state_wr_en),
     .estimate_ended(ended && (cur[F_STAGE+:STAGE_W] == STAGE_VALLEY) && cur[F_FINAL] &&
-                    (fail == FAIL_NONE) && (step_end == END_NONE) && (cur[F_STOP+:2] == STOP_NONE) &&
-                    !cur[F_DONE]),
+                    (outcome_fail == FAIL_NONE) && (outcome_step_end == END_NONE) &&
+                    (cur[F_STOP+:2] == STOP_NONE) && !cur[F_DONE]),
     .repeated_before(cur[F_REPEATED]),
     .repeated_after(state_wr[F_REPEATED]),
     .failing(!all_passed),

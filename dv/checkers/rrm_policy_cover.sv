@@ -49,12 +49,12 @@ bind rrm_policy_job rrm_policy_cover u_rrm_policy_cover (
     .valley_repeat(accept && act_dispatch && !cur[F_REPEATED] && state_wr[F_REPEATED]),
     .repeat_pass(act_complete && (act_status == RRM_ST_OK) && (act_method == RRM_METHOD_VALLEY) &&
                  cur[F_REPEATED]),
-    .probe_pass          (accept && ended && (fail == FAIL_NONE) &&
+    .probe_pass          (accept && ended && (outcome_fail == FAIL_NONE) &&
                           (cur[F_STAGE+:STAGE_W] == STAGE_VALLEY) && !cur[F_FINAL] &&
-                          ((step_pass & ~cur[F_PASSED+:`RRM_CW_COUNT] & job_mask) != 0) &&
+                          ((outcome_step_pass & ~cur[F_PASSED+:`RRM_CW_COUNT] & job_mask) != 0) &&
                           !all_passed),
-    .soft_drain_failed(accept && drain_start && die_event && (fail != FAIL_TAINTED)),
-    .soft_drain_tainted(accept && drain_start && die_event && (fail == FAIL_TAINTED)),
+    .soft_drain_failed(accept && drain_start && die_event && (outcome_fail != FAIL_TAINTED)),
+    .soft_drain_tainted(accept && drain_start && die_event && (outcome_fail == FAIL_TAINTED)),
     .soft_repeat(accept && act_dispatch && act_soft_step && (cur[F_STAGE+:STAGE_W] == STAGE_SOFT))
 );
 

@@ -13,6 +13,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_cmd_build.v" -match "*desc_wr_
 // The credit count keeps room in the output queue, so its ready is only checked by the bound checker.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_cmd_build.v" -match "*queue_in_ready*"
 
+// rrm_policy_job: the copies of a step's outcome are read only by the bound checkers.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_policy_job.v" -match "*'outcome_*"
+
 // History cache: the erase word carries reserved bits above the block field.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/rrm_hcache_update.v" -match "*'s_erase_data'*"
 // History cache: the registered grants keep a free entry in the op queue, so its ready is read only by the bound checker.

@@ -382,6 +382,12 @@ module rrm_policy_job #(
   reg [     STAGE_W-1:0] end_method;
   reg                    finish;
 
+  // STEP OUTCOME FOR THE BOUND CHECKERS
+  reg [             1:0] outcome_fail;
+  reg [             1:0] outcome_step_end;
+  reg                    outcome_readout;
+  reg [RRM_CW_COUNT-1:0] outcome_step_pass;
+
   always @* begin
     stage            = cur[F_STAGE+:STAGE_W];
     phase            = cur[F_PHASE+:PHASE_W];
@@ -555,6 +561,14 @@ module rrm_policy_job #(
       readout_event = 1'b1;
       received      = received | (ev_failed & step_set);
     end
+
+    // STEP OUTCOME
+    // A dispatch below clears these fields for the next step, so the checkers
+    // take the step's own outcome from these copies.
+    outcome_fail      = fail;
+    outcome_step_end  = step_end;
+    outcome_readout   = readout;
+    outcome_step_pass = step_pass;
 
     // STEP END
     all_received = ((received & step_set) == step_set);
