@@ -2,4 +2,4 @@ export DESIGN_NAME = rrm_valley
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
 
-export CORE_UTILIZATION = 45
+export CORE_UTILIZATION = 32
