@@ -1032,51 +1032,56 @@ page's levels from a target, and the ones count moves with their distance from a
 target, capped if the case asks for it. They load ``VALLEY_SAT`` = 200 against the 512
 checks of a 4,608-bit codeword.
 
-=============================== ============================================================
-test                            checks
-=============================== ============================================================
-``valley_steering``             secant and guard jumps, a disparity that gives only its sign
-                                (bracket midpoints), a balance while still saturated, reads
-                                used up, a legal range that stops the moves, a bracket
-                                closed to 1/16 (a weight of 63 eighths, so that neighbouring
-                                points read different offsets), a codeword that passes at a
-                                steering read and a job whose last codeword does
-``valley_steering_timeout``     a decode that misses its deadline at the second steering
-                                read, and one at the first probe of a page that never
-                                decodes
-``valley_start_timeout``        a saturated ladder whose defaults read is lower than its
-                                table step: the search starts at the table step, a decode
-                                of the second steering read misses its deadline, and the
-                                fit's base must lie on the steering line (a table step at
-                                +16, ``VALLEY_SAT`` = 150 and a low slope, so that the
-                                metrics stay apart)
-``valley_steering_interrupts``  abort, deadline and an erase notify of the block while a job
-                                steers, then a read of the erased zone
-``valley_steering_reset``       a bank commit with new weights while searches steer, then a
-                                reset while they run, an APB read in the first cycle after it
-                                and a search after the reload
-``valley_start``                the valley run's one-step table for every page type on the
-                                channel model with the measurement direction, ``r`` = 5 and 3,
-                                with a search started at the saturated table step for every
-                                page type and one whose defaults read was lower
-``valley_repeat``               a flat page whose estimate is its first failed read: the
-                                estimate is read and repeated, and the job completes
-                                UNCORRECTABLE. A page whose valley decodes fail up to the
-                                repeat passes there, completes OK with method 3, and a later
-                                read of its zone hits at the estimate's offsets
-``valley_repeat_interrupts``    both builds: an abort and a deadline while the repeat's READ
-                                is out (the READ's status comes after the completion), and a
-                                die-invalidate of the READ at the estimate and of the
-                                repeat, each read again at the same offsets
-``valley_repeat_soft``          the build with soft read: after a failed repeat, every SENSE
-                                of the soft step is at the estimate's offsets
-``syndrome_first_pass``         both builds: a codeword that passes at the first read is
-                                never decoded again, and one that passes later is decoded
-                                syndrome-only, on every DATA_OUT of a mask 0x3 read (one
-                                codeword passing at the first read, one at table step 1) and
-                                a mask 0xF read (two at the first read, one at table step 1
-                                and one at table step 2)
-=============================== ============================================================
+================================= ============================================================
+test                              checks
+================================= ============================================================
+``valley_steering``               secant and guard jumps, a disparity that gives only its sign
+                                  (bracket midpoints), a balance while still saturated, reads
+                                  used up, a legal range that stops the moves, a bracket
+                                  closed to 1/16 (a weight of 63 eighths, so that neighbouring
+                                  points read different offsets), a codeword that passes at a
+                                  steering read and a job whose last codeword does
+``valley_steering_timeout``       a decode that misses its deadline at the second steering
+                                  read, and one at the first probe of a page that never
+                                  decodes
+``valley_start_timeout``          a saturated ladder whose defaults read is lower than its
+                                  table step: the search starts at the table step, a decode
+                                  of the second steering read misses its deadline, and the
+                                  fit's base must lie on the steering line (a table step at
+                                  +16, ``VALLEY_SAT`` = 150 and a low slope, so that the
+                                  metrics stay apart)
+``valley_steering_interrupts``    abort, deadline and an erase notify of the block while a job
+                                  steers, then a read of the erased zone
+``valley_steering_reset``         a bank commit with new weights while searches steer, then a
+                                  reset while they run, an APB read in the first cycle after it
+                                  and a search after the reload
+``valley_start``                  the valley run's one-step table for every page type on the
+                                  channel model with the measurement direction, ``r`` = 5 and 3,
+                                  with a search started at the saturated table step for every
+                                  page type and one whose defaults read was lower
+``valley_repeat``                 a flat page whose estimate is its first failed read: the
+                                  estimate is read and repeated, and the job completes
+                                  UNCORRECTABLE. A page whose valley decodes fail up to the
+                                  repeat passes there, completes OK with method 3, and a later
+                                  read of its zone hits at the estimate's offsets
+``valley_repeat_interrupts``      both builds: an abort and a deadline while the repeat's READ
+                                  is out (the READ's status comes after the completion), and a
+                                  die-invalidate of the READ at the estimate and of the
+                                  repeat, each read again at the same offsets
+``valley_repeat_invalidate_data`` both builds: a die-invalidate while the DATA_OUT of the
+                                  read at the estimate or of the repeat is outstanding, each
+                                  read again at the same offsets under a new step number with
+                                  the repeat still once, and one after that DATA_OUT's status,
+                                  which taints nothing
+``valley_repeat_soft``            the build with soft read: after a failed repeat, every SENSE
+                                  of the soft step is at the estimate's offsets
+``syndrome_first_pass``           both builds: a codeword that passes at the first read is
+                                  never decoded again, and one that passes later is decoded
+                                  syndrome-only, on every DATA_OUT of a mask 0x3 read (one
+                                  codeword passing at the first read, one at table step 1) and
+                                  a mask 0xF read (two at the first read, one at table step 1
+                                  and one at table step 2)
+================================= ============================================================
 
 Valley tracker unit test
 ~~~~~~~~~~~~~~~~~~~~~~~~
