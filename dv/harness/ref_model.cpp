@@ -156,7 +156,7 @@ CacheModel::SetLog& CacheModel::log(unsigned set) {
 
 // An erase of the slot moves the generation between the job's lookup and the update's
 // landing for sure, maybe, or not at all.
-int CacheModel::dropState(const CacheOp& op) const {
+int CacheModel::generationDrop(const CacheOp& op) const {
   auto it = slot_erases_.find(generationSlot(op.die, op.block));
   if (it == slot_erases_.end()) return 0;
   const uint64_t w = landing_window;
@@ -166,6 +166,12 @@ int CacheModel::dropState(const CacheOp& op) const {
     maybe |= e + w >= op.lookup_time && e <= op.time + w;
   }
   return maybe ? 2 : 0;
+}
+
+int CacheModel::dropState(const CacheOp& op) const {
+  const int moved = generationDrop(op);
+  if (op.optional) return moved == 1 ? 1 : 2;
+  return moved;
 }
 
 void CacheModel::apply(std::vector<CacheSet>& states, const CacheOp& op, bool) {
@@ -274,10 +280,11 @@ void CacheModel::collapse(unsigned set, uint64_t now) {
       invalidations += writeErase(tally, op);
       continue;
     }
-    const int drop = dropState(op);
-    drops += drop == 1 ? 1 : 0;
-    drops_open += drop == 2 ? 1 : 0;
-    if (drop == 1) continue;
+    // An optional update that the block did not send counts in no drop
+    const int moved = generationDrop(op);
+    drops += moved == 1 && !op.optional ? 1 : 0;
+    drops_open += moved == 2 || (moved == 1 && op.optional) ? 1 : 0;
+    if (moved == 1) continue;
     const unsigned effect = writeUpdate(tally, op);
     evictions += effect == 1 ? 1 : 0;
     merges += effect == 2 ? 1 : 0;
@@ -924,8 +931,10 @@ std::string RefModel::readStep(JobModel& job, const LevelOffsets& die_offsets) {
     }
     ladder.read_seen = true;
     ++ladder.reads;
+    if (ladder.in_valley && ladder.final_read && !ladder.repeat) ladder.passed_before_final = ladder.failing == 0;
     if (first_ladder && !j->member && ladder.in_valley && ladder.final_read && !ladder.estimate_logged) {
-      valley_estimates.push_back({j->request, die_offsets, ladder.fallback, ladder.estimate_earlier});
+      valley_estimates.push_back({j->request, die_offsets, ladder.fallback, ladder.estimate_earlier,
+                                  ladder.passed_before_final, ladder.after_pass});
       ladder.estimate_logged = true;
     }
     ladder.ran_method = ladder.method;
@@ -1009,23 +1018,13 @@ void RefModel::decodeStep(JobModel& job, unsigned codeword, unsigned decode_clas
   for (Ladder& ladder : j->ladders) {
     if (!ladder.data_out_seen || !(ladder.step_mask & bit) || (ladder.resolved & bit)) continue;
     ladder.resolved |= bit;
+    // An erased or program-interrupted result ends the job also from a syndrome-only decode,
+    // which is the only kind left once every codeword has passed
+    if (decode_class == kClassErased) ladder.erased = true;
+    if (decode_class == kClassInterrupted) ladder.interrupted = true;
     if (ladder.failing & bit) {
-      switch (decode_class) {
-        case kClassPass:
-          ladder.passed |= bit;
-          break;
-        case kClassUntrusted:
-          ladder.untrusted = true;
-          break;
-        case kClassErased:
-          ladder.erased = true;
-          break;
-        case kClassInterrupted:
-          ladder.interrupted = true;
-          break;
-        default:
-          break;
-      }
+      if (decode_class == kClassPass) ladder.passed |= bit;
+      if (decode_class == kClassUntrusted) ladder.untrusted = true;
     }
     if (ladder.resolved == ladder.step_mask) advance(ladder, *j);
   }
@@ -1036,11 +1035,32 @@ void RefModel::onTaint(unsigned tag, bool op_sent) {
   if (j) taintStep(*j, op_sent);
 }
 
+void RefModel::onStepOp(unsigned tag) {
+  JobModel* j = job(tag);
+  if (!j) return;
+  for (Ladder& ladder : j->ladders) ladder.step_op_sent |= !ladder.terminal;
+}
+
+void RefModel::onOpFault(unsigned tag) {
+  JobModel* j = job(tag);
+  if (!j) return;
+  for (Ladder& ladder : j->ladders) {
+    if (ladder.fault_seen) continue;
+    ladder.fault_seen = true;
+    ladder.passed_at_fault = ladder.passedSearch();
+    // The faulted op went out, so its step counts as a read even when its READ did not
+    ladder.reads_at_fault = ladder.reads + (ladder.read_seen ? 0 : 1);
+    ladder.clamp_at_fault = ladder.clamp;
+    ladder.clamp_open_at_fault = !ladder.read_seen && ladder.method == kMethodValley && ladder.step_clamp;
+  }
+}
+
 void RefModel::taintStep(JobModel& job, bool op_sent) {
   JobModel* j = &job;
   for (Ladder& ladder : j->ladders) {
     if (ladder.terminal) continue;
     if (op_sent && !ladder.read_seen) ++ladder.reads;
+    ladder.step_op_sent = false;
     ladder.read_seen = false;
     ladder.data_out_seen = false;
     ladder.step_mask = 0;
@@ -1385,6 +1405,7 @@ void RefModel::advance(Ladder& ladder, const JobModel& j) {
   ladder.failing &= ~ladder.passed;
   ladder.read_seen = false;
   ladder.data_out_seen = false;
+  ladder.step_op_sent = false;
   if (ladder.erased || ladder.interrupted) {
     ladder.terminal = true;
     ladder.status = ladder.erased ? kErased : kProgramInterrupted;
@@ -1424,21 +1445,42 @@ void RefModel::advance(Ladder& ladder, const JobModel& j) {
   ladder.metric_have = 0;
 
   if (count && ladder.in_valley && ladder.steering && (failing_before & ladder.passed)) ++valley.pass_steering;
+  const bool valley_on = valley_built && config.valleyEnabled();
   if (ladder.failing == 0) {
-    ladder.terminal = true;
-    ladder.status = kOk;
-    ladder.pass_offsets = stepOffsets(ladder, j);
-    if (count && ladder.in_valley) {
+    if (failing_before) ladder.passed_usec = now_usec_;
+    if (count && ladder.in_valley && failing_before) {
       ++(ladder.repeat       ? valley.pass_repeat
          : ladder.final_read ? valley.pass_final
          : ladder.steering   ? valley.pass_steering_last
                              : valley.pass_probe);
-      if (!ladder.final_read) valley_estimates.push_back({j.request, ladder.pass_offsets, false, false, true});
     }
+    // A pass at the defaults or a table step goes on to the search, and a pass in the search
+    // goes on to its estimate
+    const bool at_defaults = ladder.method == kMethodDefault;
+    const bool enter = !ladder.in_valley && valley_on && (at_defaults || ladder.method == kMethodTable);
+    if (enter && startValley(ladder, j, count)) {
+      ladder.after_pass = true;
+      if (count) {
+        ++valley.after_pass;
+        valley.after_defaults += at_defaults ? 1 : 0;
+      }
+      return;
+    }
+    if (ladder.in_valley && !ladder.final_read) {
+      if (ladder.steering) {
+        nextSteeringRead(ladder, j, count);
+      } else {
+        nextProbe(ladder, j, count);
+      }
+      return;
+    }
+    ladder.terminal = true;
+    ladder.status = kOk;
+    ladder.pass_offsets = stepOffsets(ladder, j);
+    if (count && ladder.in_valley && ladder.passed_before_final) ++valley.passed_complete;
     return;
   }
   ladder.failed_once = true;
-  const bool valley_on = valley_built && config.valleyEnabled();
   if (ladder.in_valley && ladder.final_read && !ladder.repeat) {
     // The repeat reads the estimate's offsets as they were clamped
     ladder.repeat = true;
@@ -1658,7 +1700,84 @@ bool RefModel::ladderMatches(const Ladder& l, const Completion& c, std::string& 
   return false;
 }
 
-void RefModel::applyUpdate(const JobModel& j, const Ladder& l, uint64_t cycle) {
+// A search whose codewords have all passed ends OK, with method 3 and no update, on an op
+// fault of one of its steps, on the deadline, or when its die goes out of service
+bool RefModel::earlyEndMatches(const Ladder& l, const JobModel& j, const Completion& c, uint64_t usec,
+                               std::string& why) const {
+  std::ostringstream text;
+  const bool faulted = j.op_fault || j.op_error;
+  unsigned reads = 0;
+  bool clamp = false;
+  bool clamp_open = false;
+  bool method = c.method == kMethodValley;
+  if (faulted) {
+    if (!l.passed_at_fault) {
+      if (why.empty()) why = std::string("completed OK after an op fault of its own, before every codeword passed");
+      return false;
+    }
+    reads = l.reads_at_fault;
+    clamp = l.clamp_at_fault;
+    clamp_open = l.clamp_open_at_fault;
+  } else {
+    if (!l.passedSearch()) {
+      if (why.empty()) {
+        text << "ladder still running (method " << l.method << ", table step " << l.table_step << ", failing "
+             << l.failing << ")";
+        why = text.str();
+      }
+      return false;
+    }
+    if (usec + 2 < j.deadline_usec && !j.die_fault) {
+      if (why.empty()) why = "search ended before its estimate with no op fault, no deadline and its die in service";
+      return false;
+    }
+    reads = l.reads + (l.step_op_sent && !l.read_seen ? 1 : 0);
+    clamp = l.clamp;
+    clamp_open = !l.read_seen && l.method == kMethodValley && l.step_clamp;
+    // Before any valley step of the search has read, the last step that ran may be the one
+    // that passed
+    method |= l.ran_method != kMethodValley && c.method == l.ran_method && c.table_step == l.ran_table_step;
+  }
+  if (c.pass != j.request.mask) {
+    text << "pass mask " << c.pass << ", expected every codeword " << j.request.mask;
+  } else if (!method) {
+    text << "method " << c.method << ", expected " << kMethodValley;
+  } else if (c.hit != l.hit) {
+    text << "hit " << c.hit << ", expected " << l.hit;
+  } else if (c.clamp != clamp && !(clamp_open && c.clamp)) {
+    text << "clamp " << c.clamp << ", expected " << clamp;
+  } else if (c.untrusted != l.untrusted) {
+    text << "untrusted " << c.untrusted << ", expected " << l.untrusted;
+  } else if (c.reads != reads) {
+    text << "read count " << c.reads << ", expected " << reads;
+  } else if (c.table_step != l.table_step) {
+    text << "table step " << c.table_step << ", expected " << l.table_step;
+  } else {
+    return true;
+  }
+  if (why.empty()) why = text.str() + " (search ended early after every codeword passed)";
+  return false;
+}
+
+// Whether a job that completed with a fault or deadline status had to complete OK, because
+// its search had every codeword passed before the fault or the deadline
+bool RefModel::mustPass(const JobModel& j, unsigned status) const {
+  if (j.ladders.empty()) return false;
+  const bool faulted = j.op_fault || j.op_error;
+  for (const Ladder& l : j.ladders) {
+    if (status == kOpError || status == kOpTimeout) {
+      if (faulted ? !l.passed_at_fault : !l.passedSearch()) return false;
+    } else if (status == kDeadline) {
+      const bool passed = l.in_valley && l.failing == 0 && (!l.terminal || l.status == kOk);
+      if (faulted || !passed || l.passed_usec + 2 >= j.deadline_usec) return false;
+    } else {
+      return false;
+    }
+  }
+  return true;
+}
+
+void RefModel::applyUpdate(const JobModel& j, const Ladder& l, uint64_t cycle, bool optional) {
   if (!l.hit && l.method == kMethodFirst) return;  // healthy read, sends nothing
   CacheOp op;
   op.time = cycle;
@@ -1679,6 +1798,7 @@ void RefModel::applyUpdate(const JobModel& j, const Ladder& l, uint64_t cycle) {
   }
   if (l.method == kMethodFirst && l.interpolated) ++interp.confirmed;
   op.lookup_time = j.accept_cycle;
+  op.optional = optional;
   cache.update(op, cycle);
 }
 
@@ -1688,6 +1808,7 @@ std::string RefModel::onCompletion(const Completion& c, uint64_t cycle, uint64_t
   std::string why;
   if (!c.reserved_clear) why = "reserved completion bits set";
   bool accepted = false;
+  bool early_end = false;
   const Ladder* matched = nullptr;
   bool hit_possible = false;
   for (const Ladder& l : j->ladders) hit_possible |= l.hit == c.hit;
@@ -1699,14 +1820,27 @@ std::string RefModel::onCompletion(const Completion& c, uint64_t cycle, uint64_t
     case kProgramInterrupted:
       if (j->op_fault || j->op_error) {
         why = std::string("completed ") + statusName(c.status) + " after an op fault of its own";
-        break;
-      }
-      for (const Ladder& l : j->ladders) {
-        if (ladderMatches(l, c, why)) {
-          matched = &l;
-          accepted = true;
-          break;
+        if (c.status != kOk) break;
+        why.clear();
+      } else {
+        for (const Ladder& l : j->ladders) {
+          if (ladderMatches(l, c, why)) {
+            matched = &l;
+            accepted = true;
+            break;
+          }
         }
+      }
+      if (!accepted && c.status == kOk) {
+        std::string early;
+        for (const Ladder& l : j->ladders) {
+          if (earlyEndMatches(l, *j, c, usec, early)) {
+            accepted = true;
+            early_end = true;
+            break;
+          }
+        }
+        if (!accepted && (j->op_fault || j->op_error || why.rfind("ladder still running", 0) == 0)) why = early;
       }
       break;
     case kAborted:
@@ -1733,7 +1867,7 @@ std::string RefModel::onCompletion(const Completion& c, uint64_t cycle, uint64_t
       why = std::string("unexpected status ") + statusName(c.status);
       break;
   }
-  if (accepted && !matched) {
+  if (accepted && !matched && !early_end) {
     // The method field is the stage of the last step that ran, whatever the status
     bool consistent = false;
     bool comparable = false;
@@ -1754,12 +1888,24 @@ std::string RefModel::onCompletion(const Completion& c, uint64_t cycle, uint64_t
             " is not the last step that ran";
     }
   }
+  if (accepted && mustPass(*j, c.status)) {
+    accepted = false;
+    why = "every codeword had passed in the search, so the job completes OK";
+  }
   if (accepted && (c.pass & ~j->request.mask)) {
     accepted = false;
     why = "pass mask outside the request mask";
   }
   if (accepted && !c.reserved_clear) accepted = false;
-  if (accepted && matched && c.status == kOk) applyUpdate(*j, *matched, cycle);
+  // The deadline may meet the read at the estimate of a search whose codewords had all
+  // passed before it, and then either ends the search or lets the estimate update
+  if (accepted && matched && c.status == kOk) {
+    applyUpdate(*j, *matched, cycle, matched->in_valley && matched->passed_before_final && usec + 2 >= j->deadline_usec);
+  }
+  if (accepted && early_end) {
+    ++valley.ended_early;
+    valley.ended_fault += j->op_fault || j->op_error ? 1 : 0;
+  }
   ++count[kCntCompletions];
   groupCompletion(c, cycle);
 

@@ -181,6 +181,7 @@ struct CacheOp {
   unsigned levels = 0;  // mask of the page type's levels
   LevelOffsets offsets{};
   uint64_t lookup_time = 0;
+  bool optional = false;  // the block may or may not send it
 };
 
 struct CacheLookup {
@@ -236,7 +237,8 @@ class CacheModel {
 
   static CacheSet freshSet();
   SetLog& log(unsigned set);
-  int dropState(const CacheOp& op) const;  // 0 kept, 1 dropped, 2 either
+  int generationDrop(const CacheOp& op) const;  // 0 kept, 1 dropped, 2 either
+  int dropState(const CacheOp& op) const;       // as generationDrop, with optional updates
   void apply(std::vector<CacheSet>& states, const CacheOp& op, bool count);
   std::vector<CacheSet> replay(const SetLog& log, size_t count, std::vector<std::vector<CacheSet>>* views,
                                uint64_t view_from);
@@ -292,6 +294,9 @@ struct Ladder {
   bool repeat = false;            // the second read at the estimate
   bool estimate_earlier = false;  // the estimate equals the base, a probe or the running minimum
   bool estimate_logged = false;   // in valley_estimates, also when a die-invalidate repeats its read
+  bool after_pass = false;        // entered on a pass at the defaults or a table step
+  bool passed_before_final = false;  // every codeword had passed when the estimate was read
+  uint64_t passed_usec = 0;       // microsecond at which the last failing codeword passed
   // VALLEY_CFG and VALLEY_SAT as the search started
   unsigned valley_probes = 3;
   int valley_spacing = 1;
@@ -322,7 +327,16 @@ struct Ladder {
   unsigned probes_done = 0;
   LevelOffsets valley_offsets{};
   bool fallback = false;
+  // The search of a job whose codewords have all passed ends early on an op fault of one of
+  // its steps. The ladder is kept as it stood at the job's first op fault, because decodes of
+  // a timed-out DATA_OUT still reach the model and the block leaves them out.
+  bool fault_seen = false;
+  bool passed_at_fault = false;
+  unsigned reads_at_fault = 0;
+  bool clamp_at_fault = false;
+  bool clamp_open_at_fault = false;  // the faulted step's valley read had not gone out
   // current step
+  bool step_op_sent = false;  // an op of the step went out on m_op
   bool read_seen = false;
   bool data_out_seen = false;
   unsigned step_mask = 0;
@@ -332,6 +346,10 @@ struct Ladder {
   std::array<unsigned, kCodewordsPerPage> syndrome{};
   std::array<unsigned, kCodewordsPerPage> ones{};
   unsigned metric_have = 0;
+
+  // In the valley search with every codeword passed, so that the rest of the search serves
+  // the cache update alone
+  bool passedSearch() const { return in_valley && failing == 0 && !terminal; }
 
   // Codewords of the fixed set that passed since the first read. A codeword that passed at
   // the first read is never decoded again.
@@ -465,7 +483,8 @@ class RefModel {
     LevelOffsets offsets{};  // the offsets the die held at the final read
     bool fallback = false;
     bool earlier = false;  // the estimate equalled the base, a probe or the running minimum
-    bool passed_early = false;  // the job passed at a steering read or a probe, at these offsets
+    bool passed_before = false;  // every codeword had passed before this read
+    bool after_pass = false;     // the search began on a pass at the defaults or a table step
   };
   std::vector<ValleyEstimate> valley_estimates;
   struct ValleyTally {
@@ -484,6 +503,11 @@ class RefModel {
     unsigned pass_probe = 0;  // last failing codeword passed at a probe
     unsigned pass_final = 0;
     unsigned pass_repeat = 0;
+    unsigned after_pass = 0;      // searches begun on a pass at the defaults or a table step
+    unsigned after_defaults = 0;  // of those, at the defaults after a failed hit
+    unsigned passed_complete = 0;  // OK at the estimate with every codeword passed before it
+    unsigned ended_early = 0;     // OK with no update after an op fault or the deadline
+    unsigned ended_fault = 0;     // of those, on an op fault
     // steering
     unsigned steered = 0;          // searches whose steering ran
     unsigned steering_reads = 0;
@@ -598,6 +622,10 @@ class RefModel {
   void onDecode(unsigned tag, unsigned codeword, unsigned decode_class);
   // Initial syndrome weight and ones count of a decode, ahead of its onDecode
   void onDecodeMetrics(unsigned tag, unsigned codeword, unsigned syndrome, unsigned ones);
+  // Any op of the job's current step on m_op
+  void onStepOp(unsigned tag);
+  // An op of the job that will fail or time out, at its issue
+  void onOpFault(unsigned tag);
   // A die-invalidate met the job's step while an op of it was outstanding. The step is
   // repeated at the same offsets, and counts as a read when an op of it had gone out.
   void onTaint(unsigned tag, bool op_sent);
@@ -656,7 +684,10 @@ class RefModel {
   bool nextProbe(Ladder& ladder, const JobModel& job, bool count);
   void valleyOffsets(Ladder& ladder, const JobModel& job, const LevelOffsets& origin, int t16);
   bool ladderMatches(const Ladder& ladder, const Completion& c, std::string& why) const;
-  void applyUpdate(const JobModel& job, const Ladder& ladder, uint64_t cycle);
+  bool earlyEndMatches(const Ladder& ladder, const JobModel& job, const Completion& c, uint64_t usec,
+                       std::string& why) const;
+  bool mustPass(const JobModel& job, unsigned status) const;
+  void applyUpdate(const JobModel& job, const Ladder& ladder, uint64_t cycle, bool optional = false);
   Intake intake(const Request& request, uint64_t cycle, uint64_t usec);
   bool groupRead(unsigned tag, bool last, uint64_t cycle);
   void endPacket(uint64_t cycle, GroupClose cause);

@@ -579,6 +579,7 @@ void TopEnv::acceptOp(OpDescriptor& op) {
     JobModel* stuck_job = h.ctx < 256 ? model.job(h.ctx) : nullptr;
     if (stuck_job) {
       stuck_job->op_fault = true;
+      model.onOpFault(h.ctx);
       model.onGroupTimeout(h.ctx, cycle_);
     }
     markDieFault(h.die, 0);
@@ -610,6 +611,7 @@ void TopEnv::acceptOp(OpDescriptor& op) {
       }
       const std::string why = model.onGroupOp(h.ctx, h.type, op_first_beat_cycle_);
       if (!why.empty()) error(why);
+      model.onStepOp(h.ctx);
       if (soft_built && j->generation == int(h.gen)) onSoftOp(op, *j);
     }
   }
@@ -810,6 +812,7 @@ void TopEnv::startOp(unsigned index) {
     die.issue_faulted = true;
   }
   if (faulted && j) {
+    model.onOpFault(h.ctx);
     if (die.fault == kFaultError) {
       j->op_error = true;
     } else {

@@ -1458,7 +1458,9 @@ std::string valleyNote(const TopEnv& env) {
        << "), " << v.fits << " estimates (" << v.concave << " flat or concave, " << v.missing
        << " with a neighbour missing), " << v.clamped << " clamped, " << v.at_earlier << " at an earlier read, "
        << v.repeats << " repeats, passes " << v.pass_probe << " at a probe, " << v.pass_final << " at the estimate and "
-       << v.pass_repeat << " at the repeat";
+       << v.pass_repeat << " at the repeat, " << v.after_pass << " begun on a pass (" << v.after_defaults
+       << " at the defaults), " << v.passed_complete << " completed at an estimate after every codeword passed, "
+       << v.ended_early << " ended early (" << v.ended_fault << " on an op fault)";
   return text.str();
 }
 
@@ -2085,7 +2087,7 @@ bool samePageOffsets(const TopEnv& env, unsigned page_type, const LevelOffsets& 
 bool estimateOf(const TopEnv& env, unsigned tag, LevelOffsets& offsets) {
   bool found = false;
   for (const RefModel::ValleyEstimate& e : env.model.valley_estimates) {
-    if (e.request.tag != tag || e.passed_early) continue;
+    if (e.request.tag != tag) continue;
     offsets = e.offsets;
     found = true;
   }
@@ -2729,7 +2731,7 @@ void printRecoveryTrace(TopEnv& env, const RecoveryTrace& trace, const Request& 
 
   for (const RefModel::ValleyEstimate& e : env.model.valley_estimates) {
     if (e.request.tag != request.tag || e.request.block != request.block) continue;
-    std::fprintf(stderr, "  %-22s", e.passed_early ? "end (passed early)" : "end (estimate read)");
+    std::fprintf(stderr, "  %-22s", e.passed_before ? "end (estimate, passed)" : "end (estimate read)");
     printOffsets(e.offsets);
     std::fprintf(stderr, "   ber %.3f%%%s\n", 100.0 * env.channel.pageErrorRate(a, e.offsets),
                  e.fallback ? " fallback" : "");
@@ -3332,10 +3334,12 @@ struct RecoveryTally {
   unsigned cases = 0;
   unsigned accurate = 0;
   unsigned searches = 0;
-  // searches that ended on a pass at a steering read or a probe, included above
-  unsigned early_searches = 0;
-  unsigned early_cases = 0;
-  unsigned early_accurate = 0;
+  // searches whose codewords had all passed before the estimate, included above
+  unsigned passed_searches = 0;
+  unsigned passed_cases = 0;
+  unsigned passed_accurate = 0;
+  unsigned searches_after_pass = 0;  // begun on a pass at the defaults or a table step
+  unsigned passed_in_search = 0;     // last failing codeword passed at a steering read or a probe
 };
 
 // Reads of fresh zones aged to the setting, all four codewords. A codeword fails at default
@@ -3391,20 +3395,22 @@ void recoveryRun(TopEnv& env, double retention, unsigned first_block, unsigned f
       ++tally.searches;
       if (g_verbose) {
         std::printf("  search die %u block %u wl %u pt %u %s%s:", a.die, a.block, a.wordline, a.page_type,
-                    e.passed_early ? "passed" : e.fallback ? "fallback" : "fit", e.earlier ? ", at an earlier read" : "");
+                    e.fallback ? "fallback" : "fit", e.earlier ? ", at an earlier read" : "");
         for (unsigned level : env.channel.pageLevels(a.page_type)) {
           std::printf(" L%u %d/%d", level, int(e.offsets[level]), int(best[level]));
         }
         std::printf("\n");
       }
-      tally.early_searches += e.passed_early ? 1 : 0;
+      tally.passed_searches += e.passed_before ? 1 : 0;
+      tally.searches_after_pass += e.after_pass ? 1 : 0;
       for (unsigned level : env.channel.pageLevels(a.page_type)) {
         const unsigned near = std::abs(int(e.offsets[level]) - int(best[level])) <= 2 ? 1 : 0;
         ++tally.cases;
         tally.accurate += near;
-        tally.early_cases += e.passed_early ? 1 : 0;
-        tally.early_accurate += e.passed_early ? near : 0;
+        tally.passed_cases += e.passed_before ? 1 : 0;
+        tally.passed_accurate += e.passed_before ? near : 0;
       }
+      tally.passed_in_search += e.passed_before && !e.after_pass ? 1 : 0;
     }
   }
   env.decode_trace_hook = nullptr;
@@ -3461,10 +3467,10 @@ TestResult recovery(uint64_t seed, const std::vector<double>& settings, unsigned
 
 // The valley estimate lies within 2 DAC steps of the level's minimum-error offset in at
 // least 95% of cases, over the recovery run's searches and a run with a one-step table.
-// A case is a search read to its estimate: every normal decode of the valley stage
-// reports failed, with its true syndrome weight and ones count. The first-pass mode keeps
-// the decodes, so most searches pass at a steering read or a probe and only those that
-// read an estimate give cases.
+// A case is a search read to its estimate. In the whole-search mode every normal decode of
+// the valley stage reports failed, with its true syndrome weight and ones count. The
+// first-pass mode keeps the decodes, so codewords pass at steering reads and probes and are
+// decoded syndrome-only from then on, and the search still reads its estimate.
 enum class ValleyCases { kWholeSearch, kFirstPass };
 
 TestResult valleyAccuracy(uint64_t seed, unsigned recovery_reads, unsigned valley_reads, unsigned searches_needed,
@@ -3482,19 +3488,20 @@ TestResult valleyAccuracy(uint64_t seed, unsigned recovery_reads, unsigned valle
   const char* const run_name = whole ? "whole search" : "first pass";
   RecoveryTally total;
   auto report = [&](const char* run, double retention, const RecoveryTally& tally) {
-    std::printf("  %s, %s r = %.0f: %u searches with an estimate, %u of %u levels within 2 steps (%.1f%%); "
-                "%u more passed at a steering read or probe, %u of %u levels within 2 steps\n",
-                run_name, run, retention, tally.searches - tally.early_searches, tally.accurate - tally.early_accurate,
-                tally.cases - tally.early_cases,
-                percentOf(tally.accurate - tally.early_accurate, tally.cases - tally.early_cases),
-                tally.early_searches, tally.early_accurate, tally.early_cases);
+    std::printf("  %s, %s r = %.0f: %u searches, %u of %u levels within 2 steps (%.1f%%); %u of them with every "
+                "codeword passed before the estimate (%u begun on a pass), %u of %u levels within 2 steps\n",
+                run_name, run, retention, tally.searches, tally.accurate, tally.cases,
+                percentOf(tally.accurate, tally.cases), tally.passed_searches, tally.searches_after_pass,
+                tally.passed_accurate, tally.passed_cases);
     std::fflush(stdout);
     total.cases += tally.cases;
     total.accurate += tally.accurate;
     total.searches += tally.searches;
-    total.early_searches += tally.early_searches;
-    total.early_cases += tally.early_cases;
-    total.early_accurate += tally.early_accurate;
+    total.passed_searches += tally.passed_searches;
+    total.passed_cases += tally.passed_cases;
+    total.passed_accurate += tally.passed_accurate;
+    total.searches_after_pass += tally.searches_after_pass;
+    total.passed_in_search += tally.passed_in_search;
   };
   if (recovery_reads && measurementValleyBringUp(env, false)) {
     for (unsigned s = 0; s < kSettings; ++s) {
@@ -3511,24 +3518,23 @@ TestResult valleyAccuracy(uint64_t seed, unsigned recovery_reads, unsigned valle
       report("valley run", settings[s], tally);
     }
   }
-  // A whole search never passes early, because every normal decode of its search fails
-  if (whole && total.early_searches) {
-    env.error(std::to_string(total.early_searches) + " searches passed before their estimate with every decode failed");
+  // With every normal decode of the search failed, only a search begun on a pass has every
+  // codeword passed at its estimate
+  if (whole && total.passed_in_search) {
+    env.error(std::to_string(total.passed_in_search) +
+              " searches passed at a steering read or a probe with every valley decode failed");
   }
-  const unsigned searches = total.searches - total.early_searches;
-  const unsigned cases = total.cases - total.early_cases;
-  const unsigned accurate = total.accurate - total.early_accurate;
-  const bool met = searches >= searches_needed && accurate * 100 >= cases * 95;
+  const bool met = total.searches >= searches_needed && total.accurate * 100 >= total.cases * 95;
   const RefModel::ValleyTally& v = env.model.valley;
   char note[480];
   std::snprintf(note, sizeof note,
-                "%s: %u of %u levels within 2 steps (%.1f%%) over %u searches with an estimate, %s; %u more "
-                "searches passed at a steering read or probe (%u of %u levels within 2 steps); %u started at the "
-                "last table step (%u with a lower step before it), %u valley steps without a metric",
-                run_name, accurate, cases, percentOf(accurate, cases), searches,
-                judged ? "target 95%" : "for information", total.early_searches, total.early_accurate,
-                total.early_cases, v.start_last, v.start_last_moved, v.timeouts);
-  return finish(env, judged ? met : searches > 0, note);
+                "%s: %u of %u levels within 2 steps (%.1f%%) over %u searches, %s; %u searches with every "
+                "codeword passed before the estimate (%u of %u levels within 2 steps), %u begun on a pass; %u "
+                "started at the last table step (%u with a lower step before it), %u valley steps without a metric",
+                run_name, total.accurate, total.cases, percentOf(total.accurate, total.cases), total.searches,
+                judged ? "target 95%" : "for information", total.passed_searches, total.passed_accurate,
+                total.passed_cases, total.searches_after_pass, v.start_last, v.start_last_moved, v.timeouts);
+  return finish(env, judged ? met : total.searches > 0, note);
 }
 
 TestResult testRecovery(uint64_t seed) { return recovery(seed, {1.0, 3.0, 5.0}, 700, 2048); }
