@@ -909,14 +909,15 @@ searches.
 
 A case is a search read to its estimate. In the measurement, the harness's decoder models
 report every normal decode of the valley stage as failed, with the true initial syndrome
-weight and ones count of the read, so that every search runs through its steering reads
-and probes to the estimate. The target is about the estimate, and a search that stops at
-its first pass gives none. With steering, most searches pass at a steering read or a
-probe (501 of 539 in ``make measure``, ``valley_first_pass``). The searches left are too few for the 400
-the target needs, and they are the hardest cases rather than a sample of the
-estimator's work. Syndrome-only decodes of codewords that passed before the search still
-report as they are. A search that passes before its estimate in this mode is a harness
-error.
+weight and ones count of the read, so that no codeword passes during the search and every
+search runs through its steering reads and probes to the estimate and its repeat.
+Syndrome-only decodes of codewords that passed before the search still report as they
+are, so a search that begins on a pass at the defaults or a table step runs as it does with
+the decoders left alone. A codeword that passes at a steering read or a probe in this mode
+is a harness error. The block now reads the estimate whatever the decodes of the search,
+and a step's metric is the same sum of initial syndrome weights whether a codeword is
+decoded normally or syndrome-only, so this mode no longer changes which searches give
+cases. It still adds the repeats, which draw read noise of their own.
 
 The cases come from every valley search of the recovery run and from a valley run, which
 loads a retry table of the single step ``t`` = -14 (step budget 1) at ``r`` = 3 and 5, so
@@ -926,11 +927,13 @@ reads per setting, at least 400 searches) and the short run
 ``valley_accuracy_whole_short`` (16 valley-run reads per setting, at least 24 searches).
 
 For information, ``valley_first_pass`` runs the same reads with the decoders left as they
-are, so that a search ends at its first pass. It reports the searches that read an
-estimate and, apart, those that passed at a steering read or a probe, with the offsets of
-the read that passed as their end point. Its short run ``valley_accuracy_short`` (12
-valley-run reads per setting) holds its few searches with an estimate to the 95% target
-and stays in ``make test`` as a known failure. The earlier runs ``valley_whole_search``
+are. A codeword that passes at a steering read or a probe is decoded syndrome-only from
+then on, and the search still goes on to its estimate, so every search gives cases. The
+run reports the levels within 2 steps over all its searches and, apart, over those whose
+codewords had all passed before the estimate, at the defaults, a table step, a steering
+read or a probe. It measures the estimator on the decodes that the block sees in service.
+Its short run ``valley_accuracy_short`` (12 valley-run reads per setting) holds its
+searches to the 95% target and stays in ``make test`` as a known failure. The earlier runs ``valley_whole_search``
 and ``valley_whole_search_clock`` made every decode of the valley stage fail at 32 and at
 320 cycles per microsecond. They duplicate ``valley_accuracy`` and were removed.
 
@@ -1040,7 +1043,8 @@ test                            checks
                                 used up, a legal range that stops the moves, a bracket
                                 closed to 1/16 (a weight of 63 eighths, so that neighbouring
                                 points read different offsets), a codeword that passes at a
-                                steering read and a job whose last codeword does
+                                steering read and a job whose last codeword does and then
+                                reads its estimate
 ``valley_steering_timeout``     a decode that misses its deadline at the second steering
                                 read, and one at the first probe of a page that never
                                 decodes
@@ -1070,6 +1074,28 @@ test                            checks
                                 repeat, each read again at the same offsets
 ``valley_repeat_soft``          the build with soft read: after a failed repeat, every SENSE
                                 of the soft step is at the estimate's offsets
+``valley_after_pass``           both builds, LSB pages that pass 3 steps above their floor: a
+                                pass at each table step 1 to 8 and at the defaults after a
+                                failed hit searches to its estimate and completes OK with
+                                method 3, and a later hit of the zone reads the estimate. With
+                                ``VALLEY_CFG.enable`` clear the same pages complete at their
+                                pass, and the later hit reads the offsets of that pass
+``valley_pass_in_search``       both builds: a job whose last codeword passes at a probe, and
+                                two (four codewords and one) whose last codeword passes at a
+                                steering read, go on to the estimate, complete OK with method 3,
+                                and a later hit reads the estimate
+``valley_after_pass_faults``    both builds, searches begun on a pass at table step 2: an op
+                                error of a probe's READ and of the estimate's DATA_OUT, an op
+                                timeout of a probe's DATA_OUT, the deadline in a probe's READ
+                                and while the estimate waits for a die that another read holds
+                                complete OK with method 3, every codeword in the pass mask and
+                                no update (a later read of the zone misses). An abort completes
+                                ABORTED, a die-invalidate of a probe repeats it and the job
+                                updates at its estimate, and an erased and a program-interrupted
+                                page end the job ERASED and PROGRAM_INTERRUPTED. A batch of 32
+                                searches whose second probes end together, released a
+                                microsecond before their deadlines, counts the jobs whose
+                                deadline met them while they waited for the tracker's estimate
 ``syndrome_first_pass``         both builds: a codeword that passes at the first read is
                                 never decoded again, and one that passes later is decoded
                                 syndrome-only, on every DATA_OUT of a mask 0x3 read (one
@@ -2075,7 +2101,8 @@ One point is counted by the reference model instead, because no unit sees both t
 results and which valley step is a steering read. A codeword that passes at a steering read
 (``steer_pass``) is counted in the model's valley tally, and the top-level test
 ``valley_steering`` fails unless it counts at least two such passes, one of them the job's
-last failing codeword.
+last failing codeword. ``valley_pass_in_search`` fails unless two jobs pass their last
+failing codeword at a steering read and then read their estimate.
 
 Coverage
 --------

@@ -90,6 +90,8 @@ TOP_LEAN_TESTS += latency_behind_first:3 latency_behind_first:4 latency_behind_f
 TOP_TESTS += soft_refine_slverr:1
 TOP_LEAN_TESTS += valley_repeat:1 valley_repeat:2 known:valley_repeat_interrupts:1
 TOP_TESTS += valley_repeat_soft:1
+TOP_LEAN_TESTS += valley_after_pass:1 valley_after_pass:2 valley_pass_in_search:1 valley_after_pass_faults:1
+TOP_TESTS += valley_after_pass:3 valley_pass_in_search:2 valley_after_pass_faults:2
 
 $(eval $(call sim_build,top,rrm_top,$(TOP_CPP),$(TOP_SV)))
 $(eval $(call sim_build,top-lean,rrm_top,$(TOP_CPP),$(TOP_SV) $(LEAN_PARAMS)))

@@ -1438,6 +1438,21 @@ EnvOptions valleyOptions(uint64_t seed) {
   return o;
 }
 
+// Long steps with little jitter, so that a time budget taken from one job ends another in
+// the same step
+EnvOptions evenStepOptions(uint64_t seed) {
+  EnvOptions o = valleyOptions(seed);
+  o.read_min = 400;
+  o.read_max = 420;
+  o.decode_min = 50;
+  o.decode_max = 60;
+  o.data_out_min = 10;
+  o.data_out_max = 12;
+  o.set_min = 10;
+  o.set_max = 12;
+  return o;
+}
+
 bool valleyBringUp(TopEnv& env, const TableBank* bank = nullptr) {
   env.resetDut(8);
   if (!env.waitReady()) return false;
@@ -1464,8 +1479,8 @@ std::string valleyNote(const TopEnv& env) {
   return text.str();
 }
 
-// Recovery at the estimate and at a probe, steering to both sides, a flat landscape and a
-// monotone one that runs out of probes. Every probe and estimate is checked on m_op
+// Recovery at the estimate and a pass at a probe that goes on to the estimate, steering to
+// both sides, a flat landscape and a monotone one that runs out of probes. Every probe and estimate is checked on m_op
 // against the model, and every completion field on m_cpl.
 TestResult testValleyPaths(uint64_t seed) {
   TopEnv env(valleyOptions(seed));
@@ -1482,7 +1497,7 @@ TestResult testValleyPaths(uint64_t seed) {
     return landscapes.back();
   };
   add(80, -39, 30, 8);                      // fit lands on the target
-  add(81, -36, 20, 8);                      // passes at the first probe
+  add(81, -36, 20, 8);                      // passes at the first probe, then reads the estimate
   add(82, 0, 80, 0).flat = true;            // flat, estimate is the first failed read
   add(83, -60, 30, 2);                      // better at every probe, runs out
   Landscape& up = add(84, -24, 34, 10);     // first probe upward
@@ -1552,18 +1567,7 @@ TestResult testValleyClamp(uint64_t seed) {
 // An abort and a deadline that land while the job probes, and a table reload with a commit
 // while searches run. Running jobs keep their bank, later jobs take the new weights.
 TestResult testValleyInterrupts(uint64_t seed) {
-  EnvOptions o = valleyOptions(seed);
-  // Long steps with little jitter, so that a budget taken from one job lands inside the
-  // same probe of another
-  o.read_min = 400;
-  o.read_max = 420;
-  o.decode_min = 50;
-  o.decode_max = 60;
-  o.data_out_min = 10;
-  o.data_out_max = 12;
-  o.set_min = 10;
-  o.set_max = 12;
-  TopEnv env(o);
+  TopEnv env(evenStepOptions(seed));
   if (!valleyBringUp(env)) return finish(env, false, "bring-up");
   std::vector<Landscape> landscapes;
   for (unsigned die = 100; die < 108; ++die) {
@@ -1726,7 +1730,7 @@ bool steeringNow(TopEnv& env, unsigned tag, size_t reads_done) {
 // jumps, a capped disparity that needs the bracket, a balance above a still saturated
 // valley, steering reads running out, a legal range that stops the moves, a codeword that
 // passes at a steering read, a bracket closed to 1/16, and a job whose last codeword
-// passes at a steering read.
+// passes at a steering read and goes on to its estimate.
 TestResult testValleySteering(uint64_t seed) {
   TopEnv env(valleyOptions(seed));
   // The CSB levels move together and stop at -15
@@ -1784,7 +1788,7 @@ TestResult testValleySteering(uint64_t seed) {
   narrow.ones_bias = 10;
   narrow.floor = 130;
   search(narrow, 2, steeringConfig(7, 1, 3), 0xf);
-  // a single codeword that passes at a steering read, completing the job there
+  // a single codeword that passes at a steering read, after which the search goes on
   const Completion* single = search(steeringLandscape(126, 0, env.channel, -40), 0, steeringConfig(7, 2, 4), 0x1);
 
   const RefModel::ValleyTally& v = env.model.valley;
@@ -1880,16 +1884,7 @@ TestResult testValleyStartTimeout(uint64_t seed) {
 // Abort, deadline and erase notify while a job steers. Steps are long and even, so that a
 // time budget taken from one job ends another in the same steering read.
 TestResult testValleySteeringInterrupts(uint64_t seed) {
-  EnvOptions o = valleyOptions(seed);
-  o.read_min = 400;
-  o.read_max = 420;
-  o.decode_min = 50;
-  o.decode_max = 60;
-  o.data_out_min = 10;
-  o.data_out_max = 12;
-  o.set_min = 10;
-  o.set_max = 12;
-  TopEnv env(o);
+  TopEnv env(evenStepOptions(seed));
   if (!steeringBringUp(env, steeringTables(env), steeringConfig(7, 1, 1))) return finish(env, false, "bring-up");
   std::vector<Landscape> landscapes;
   for (unsigned die = 100; die < 105; ++die) landscapes.push_back(steeringLandscape(die, 0, env.channel, -45));
@@ -2175,16 +2170,7 @@ TestResult testValleyRepeat(uint64_t seed) {
 // at the estimate and of the repeat. Steps are long and even, so that a time budget taken
 // from one job ends another in the same step.
 TestResult testValleyRepeatInterrupts(uint64_t seed) {
-  EnvOptions o = valleyOptions(seed);
-  o.read_min = 400;
-  o.read_max = 420;
-  o.decode_min = 50;
-  o.decode_max = 60;
-  o.data_out_min = 10;
-  o.data_out_max = 12;
-  o.set_min = 10;
-  o.set_max = 12;
-  TopEnv env(o);
+  TopEnv env(evenStepOptions(seed));
   if (!valleyBringUp(env)) return finish(env, false, "bring-up");
   std::vector<Landscape> landscapes;
   for (unsigned die = 42; die < 46; ++die) landscapes.push_back(flatPage(die));
@@ -2285,6 +2271,473 @@ TestResult testValleyRepeatSoft(uint64_t seed) {
        << ", completion " << (c ? statusName(c->status) : "none") << " method " << (c ? c->method : 9) << "; "
        << repeatNote(env);
   return finish(env, scenario, note.str(), 4000000);
+}
+
+// SEARCH AFTER A PASS
+// LSB pages on the default tables. Level 7 of table step k reads at tableLevel7(k), the
+// valley weight moves it 3 steps per shift and VALLEY_CFG 0x123 probes 2 shifts apart, so
+// the probes of a search sit 6 steps either side of its base.
+int tableLevel7(unsigned step) { return step == 0 ? 0 : retryStep(step - 1)[7]; }
+
+// A page that fails the defaults and the table steps before `step` and passes at `step`
+// (31 error bits), 3 steps above its floor. The probe 6 steps below the base reads the same
+// error pattern as the base, so the fit puts the estimate on the floor, 3 steps from the
+// read that passed.
+Landscape passingPage(unsigned die, unsigned step) {
+  Landscape l;
+  l.die = die;
+  l.block = 1600 + die;
+  l.target = lsbTarget(tableLevel7(step) - 3);
+  l.floor = 4;
+  l.slope = 9;
+  return l;
+}
+
+bool inPassedSearch(TopEnv& env, unsigned tag) {
+  const Ladder* l = frontLadder(env, tag);
+  return l && l->passedSearch();
+}
+
+// In a search whose codewords have all passed, at its probe `probe` (1 for the first)
+bool atProbe(TopEnv& env, unsigned tag, size_t probe) {
+  const Ladder* l = frontLadder(env, tag);
+  return l && l->passedSearch() && !l->steering && !l->final_read && l->samples.size() == probe;
+}
+
+bool atEstimate(TopEnv& env, unsigned tag) {
+  const Ladder* l = frontLadder(env, tag);
+  return l && l->passedSearch() && l->final_read;
+}
+
+// Level 7 of the first READ of each wordline of a die, as the die held it
+using FirstReads = std::map<std::pair<unsigned, unsigned>, int>;
+
+void recordFirstReads(TopEnv& env, FirstReads& first) {
+  const auto hook = env.read_hook;
+  env.read_hook = [hook, &first](const QlcAddress& a, const LevelOffsets& offsets, std::vector<uint64_t>& input,
+                                 unsigned& ones) {
+    first.emplace(std::make_pair(a.die, a.wordline), int(offsets[7]));
+    hook(a, offsets, input, ones);
+  };
+}
+
+std::string passNote(const TopEnv& env) {
+  const RefModel::ValleyTally& v = env.model.valley;
+  std::ostringstream text;
+  text << v.after_pass << " searches begun on a pass (" << v.after_defaults << " at the defaults), "
+       << v.passed_complete << " completed at an estimate after every codeword passed, " << v.ended_early
+       << " ended early (" << v.ended_fault << " on an op fault), passes " << v.pass_steering_last
+       << " at a steering read, " << v.pass_probe << " at a probe and " << v.pass_final << " at the estimate";
+  return text.str();
+}
+
+// Passes at table steps 1 to 8 and at the defaults after a failed hit. With the search on,
+// each job searches to its estimate and completes OK with method 3, and a later hit of its
+// zone reads the estimate 3 steps below the read that passed. With the search off, each
+// completes at its pass and the later hit reads the offsets of that pass.
+TestResult testValleyAfterPass(uint64_t seed) {
+  TopEnv env(valleyOptions(seed));
+  if (!valleyBringUp(env)) return finish(env, false, "bring-up");
+  std::vector<Landscape> landscapes;
+  landscapes.reserve(32);
+  installLandscapes(env, &landscapes);
+  FirstReads first;
+  recordFirstReads(env, first);
+  std::ostringstream note;
+  unsigned checked = 0;
+  const auto expect = [&](unsigned tag, unsigned status, unsigned method, unsigned table_step, bool hit,
+                          const char* what) {
+    const Completion* c = completionOf(env, tag);
+    if (!c || c->status != status || c->method != method || c->table_step != table_step || c->hit != hit ||
+        (status == kOk && c->pass != 0xf)) {
+      std::ostringstream text;
+      text << "tag " << tag << " (" << what << "): ";
+      if (c) {
+        text << statusName(c->status) << " method " << c->method << " table step " << c->table_step << " hit "
+             << c->hit << " pass " << c->pass;
+      } else {
+        text << "no completion";
+      }
+      text << ", expected " << statusName(status) << " method " << method << " table step " << table_step
+           << " hit " << hit;
+      env.error(text.str());
+      return;
+    }
+    ++checked;
+  };
+  const auto expectFirstRead = [&](unsigned die, unsigned wordline, int level7, const char* what) {
+    const auto it = first.find({die, wordline});
+    if (it == first.end() || it->second != level7) {
+      env.error(std::string("later hit of the zone ") + what + " on die " + std::to_string(die) +
+                " reads level 7 at " + (it == first.end() ? std::string("nothing") : std::to_string(it->second)) +
+                ", expected " + std::to_string(level7));
+      return;
+    }
+    ++checked;
+  };
+
+  for (unsigned round = 0; round < 2; ++round) {
+    const bool search = round == 0;
+    if (!writeValleyConfig(env, search ? 0x123 : 0x023)) env.error("VALLEY_CFG write refused");
+    const unsigned die0 = search ? 60 : 70;
+    const unsigned tag0 = search ? 0 : 20;
+    const unsigned defaults_die = die0 + kRetrySteps;
+    const unsigned method = search ? kMethodValley : kMethodTable;
+
+    // a pass at each table step, and a zone taught at table step 2 for the defaults case
+    for (unsigned step = 1; step <= kRetrySteps; ++step) landscapes.push_back(passingPage(die0 + step - 1, step));
+    landscapes.push_back(passingPage(defaults_die, 2));
+    for (unsigned step = 1; step <= kRetrySteps + 1; ++step) {
+      const Landscape& l = landscapes[landscapes.size() - kRetrySteps - 1 + step - 1];
+      env.send(readRequest(tag0 + step - 1, l.die, l.block, 3, 0));
+    }
+    env.drain(4000000);
+    for (unsigned step = 1; step <= kRetrySteps; ++step) {
+      expect(tag0 + step - 1, kOk, method, step, false, search ? "table pass, search on" : "table pass, search off");
+    }
+    expect(tag0 + kRetrySteps, kOk, method, 2, false, "teaching read");
+
+    // the page moves so that its entry fails and the defaults pass
+    Landscape& moved = landscapes.back();
+    moved.target = lsbTarget(3);
+    env.send(readRequest(tag0 + 9, defaults_die, moved.block, 4, 0));
+    env.drain(4000000);
+    expect(tag0 + 9, kOk, search ? kMethodValley : kMethodDefault, 0, true,
+           search ? "defaults pass, search on" : "defaults pass, search off");
+
+    // later hits of every zone, at the estimate with the search on and at the pass without
+    for (unsigned step = 1; step <= kRetrySteps; ++step) {
+      const Landscape& l = landscapes[landscapes.size() - kRetrySteps - 1 + step - 1];
+      env.send(readRequest(tag0 + 9 + step, l.die, l.block, 9, 0));
+    }
+    env.send(readRequest(tag0 + 18, defaults_die, moved.block, 5, 0));
+    env.drain(4000000);
+    for (unsigned step = 1; step <= kRetrySteps; ++step) {
+      expect(tag0 + 9 + step, kOk, kMethodFirst, 0, true, "later hit");
+      expectFirstRead(die0 + step - 1, 9, tableLevel7(step) - (search ? 3 : 0), search ? "after a search" : "after a pass");
+    }
+    expect(tag0 + 18, kOk, kMethodFirst, 0, true, "later hit of the defaults case");
+    expectFirstRead(defaults_die, 5, search ? 3 : 0, search ? "after a search from the defaults" : "after a pass at the defaults");
+  }
+  const RefModel::ValleyTally& v = env.model.valley;
+  const bool scenario = checked == 2 * (3 * kRetrySteps + 4) && v.after_pass >= kRetrySteps + 2 && v.after_defaults >= 1 &&
+                        v.passed_complete >= kRetrySteps + 2;
+  note << checked << " completions and first reads as expected; " << passNote(env);
+  return finish(env, scenario, note.str());
+}
+
+// A pass at a probe and at a steering read: the search goes on to its estimate, which a later
+// hit of the zone reads. The probe case fails the one table step and passes at the probe 3
+// steps below the defaults, 3 steps above its floor. The steering cases are the
+// valley_steering pages whose codewords pass while the search steers, with all four
+// codewords and with one.
+TestResult testValleyPassInSearch(uint64_t seed) {
+  TopEnv env(valleyOptions(seed));
+  if (!steeringBringUp(env, steeringTables(env), steeringConfig(7, 2, 4))) return finish(env, false, "bring-up");
+  std::vector<Landscape> landscapes;
+  Landscape probe;
+  probe.die = 30;
+  probe.block = 1630;
+  probe.target = lsbTarget(-9);
+  probe.floor = 4;
+  probe.slope = 10;
+  landscapes.push_back(probe);
+  landscapes.push_back(steeringLandscape(31, 0, env.channel, -40));
+  landscapes.push_back(steeringLandscape(32, 0, env.channel, -40));
+  installLandscapes(env, &landscapes);
+  FirstReads first;
+  recordFirstReads(env, first);
+
+  // The probe case fits five probes one shift apart without steering
+  struct Case {
+    unsigned tag;
+    unsigned mask;
+    unsigned config;
+    const char* what;
+  };
+  const RefModel::ValleyTally& v = env.model.valley;
+  const std::vector<Case> cases = {{0, 0xf, 0x115, "probe"},
+                                   {1, 0xf, steeringConfig(7, 2, 4), "steering read"},
+                                   {2, 0x1, steeringConfig(7, 2, 4), "steering read, one codeword"}};
+  unsigned passed_probe = 0;
+  unsigned passed_steering = 0;
+  unsigned reached = 0;
+  std::ostringstream note;
+  for (size_t n = 0; n < cases.size(); ++n) {
+    const Case& k = cases[n];
+    const Landscape& l = landscapes[n];
+    const unsigned probe_before = v.pass_probe;
+    const unsigned steering_before = v.pass_steering_last;
+    if (!writeValleyConfig(env, k.config)) env.error("VALLEY_CFG write refused");
+    env.send(readRequest(k.tag, l.die, l.block, 3, 0, k.mask));
+    env.drain(3000000);
+    passed_probe += v.pass_probe - probe_before;
+    passed_steering += v.pass_steering_last - steering_before;
+    const bool at_probe = v.pass_probe > probe_before;
+    const bool at_steering = v.pass_steering_last > steering_before;
+    LevelOffsets estimate{};
+    bool passed_before = false;
+    for (const RefModel::ValleyEstimate& e : env.model.valley_estimates) {
+      if (e.request.tag != k.tag || e.request.die != l.die) continue;
+      estimate = e.offsets;
+      passed_before = e.passed_before && !e.after_pass;
+    }
+    const Completion* found = completionOf(env, k.tag);
+    const Completion c = found ? *found : Completion();
+    const bool done = found && c.status == kOk && c.method == kMethodValley && c.pass == k.mask;
+    env.send(readRequest(10 + k.tag, l.die, l.block, 9, 0, k.mask));
+    env.drain(2000000);
+    const Completion* later = completionOf(env, 10 + k.tag);
+    const auto read = first.find({l.die, 9});
+    const bool later_at_estimate =
+        later && later->hit && read != first.end() && passed_before && read->second == int(estimate[7]);
+    note << k.what << ": " << (found ? statusName(c.status) : "none") << " method " << (found ? c.method : 9)
+         << " reads " << (found ? c.reads : 0) << ", passed " << (at_probe ? "at a probe" : at_steering ? "at a steering read" : "elsewhere")
+         << (passed_before ? " before the estimate" : "") << ", later hit "
+         << (later_at_estimate ? "at the estimate" : "off the estimate") << "; ";
+    if (!done) env.error(std::string("the ") + k.what + " case did not complete OK with method 3 and its mask passed");
+    if (!later_at_estimate) env.error(std::string("the later hit of the ") + k.what + " case does not read the estimate");
+    reached += (n == 0 ? at_probe : at_steering) && passed_before && done && later_at_estimate ? 1 : 0;
+  }
+  const bool scenario = reached == cases.size() && passed_probe >= 1 && passed_steering >= 2;
+  note << steeringNote(env);
+  return finish(env, scenario, note.str());
+}
+
+// Faults in searches whose codewords have all passed at table step 2. An op error of a probe's
+// READ and of the estimate's DATA_OUT, an op timeout of a probe's DATA_OUT, the deadline in a
+// probe's READ and while the next step waits for its die complete OK with method 3, every
+// codeword passed and no cache update, so a later read of the zone misses. An abort completes
+// ABORTED, a die-invalidate of a probe repeats it and the job updates at its estimate, and an
+// erased or program-interrupted page ends the job ERASED or PROGRAM_INTERRUPTED. A batch of
+// searches whose last probes end together meets its deadlines while the jobs wait for the
+// tracker's estimate.
+TestResult testValleyAfterPassFaults(uint64_t seed) {
+  EnvOptions o = evenStepOptions(seed);
+  o.config.erased_ones = 4592;
+  TopEnv env(o);
+  if (!valleyBringUp(env)) return finish(env, false, "bring-up");
+  std::vector<Landscape> landscapes;
+  landscapes.reserve(64);
+  installLandscapes(env, &landscapes);
+  std::ostringstream note;
+  const auto start = [&](unsigned tag, unsigned die, unsigned budget = 0) {
+    landscapes.push_back(passingPage(die, 2));
+    env.send(readRequest(tag, die, 1600 + die, 3, 0, 0xf, true, budget));
+    waitAccepted(env, tag);
+  };
+  const auto reachedWhile = [&](unsigned tag, const std::function<bool()>& state, const char* what) {
+    return env.runUntil([&] { return state() || !env.model.live(tag); }, 3000000, what) && env.model.live(tag);
+  };
+
+  // timing of a whole search after a pass, for the deadlines
+  start(0, 40);
+  const uint64_t start_usec = env.usec();
+  reachedWhile(0, [&] { return atProbe(env, 0, 2) && frontLadder(env, 0)->read_seen; }, "second probe of tag 0");
+  const uint64_t second_read_usec = env.usec() - start_usec;
+  reachedWhile(0, [&] { return atEstimate(env, 0); }, "estimate of tag 0");
+  const uint64_t estimate_usec = env.usec() - start_usec;
+  env.drain(2000000);
+
+  // op error of the first probe's READ
+  start(1, 41);
+  bool error_probe = reachedWhile(1, [&] { return atProbe(env, 1, 1) && !frontLadder(env, 1)->read_seen; }, "probe of tag 1");
+  if (error_probe) env.forced_faults.push_back({41, kOpRead, 5, 1});
+
+  // op error of the estimate's DATA_OUT
+  start(2, 42);
+  bool error_estimate = reachedWhile(2, [&] { return atEstimate(env, 2) && !frontLadder(env, 2)->read_seen; }, "estimate of tag 2");
+  if (error_estimate) env.forced_faults.push_back({42, kOpDataOut, 5, 1});
+
+  // op timeout of the second probe's DATA_OUT, whose decodes still report
+  start(3, 43);
+  bool timeout_probe = reachedWhile(3, [&] { return atProbe(env, 3, 2) && !frontLadder(env, 3)->read_seen; }, "probe of tag 3");
+  if (timeout_probe) env.forced_faults.push_back({43, kOpDataOut, 2, 1});
+  env.drain(3000000);
+
+  // the deadline 6 us into the second probe's READ, which takes about 13 us
+  bool deadline_passed = false;
+  bool deadline_in_read = false;
+  start(4, 44, unsigned(second_read_usec + 6));
+  env.runUntil(
+      [&] {
+        const JobModel* j = env.model.job(4);
+        if (j && !deadline_passed && env.usec() >= j->deadline_usec) {
+          deadline_passed = true;
+          const Ladder* l = frontLadder(env, 4);
+          deadline_in_read = l && l->passedSearch() && !l->final_read && l->read_seen;
+        }
+        return !j;
+      },
+      3000000, "deadline of tag 4");
+
+  // the deadline while the estimate waits for its die: a read of another block takes the die
+  // after the second probe, and its op's status is held back until the job has completed
+  start(5, 45, unsigned(estimate_usec + 20));
+  Landscape other = flatPage(45);
+  other.block = 1700;
+  landscapes.push_back(other);
+  bool waited = reachedWhile(5, [&] { return atProbe(env, 5, 2) && frontLadder(env, 5)->data_out_seen; }, "probe of tag 5");
+  env.send(readRequest(6, 45, 1700, 3, 0));
+  bool die_taken = false;
+  bool estimate_queued = false;
+  env.runUntil(
+      [&] {
+        if (!die_taken) {
+          for (const OpRecord& op : env.ops) die_taken |= op.header.ctx == 6;
+          if (die_taken) env.hold_die_status.insert(45);
+        }
+        const Ladder* l = frontLadder(env, 5);
+        if (l && l->passedSearch() && l->final_read && !l->step_op_sent) estimate_queued = true;
+        return !env.model.live(5);
+      },
+      3000000, "deadline of tag 5");
+  env.hold_die_status.erase(45);
+  waited &= die_taken && estimate_queued;
+  env.drain(3000000);
+
+  // abort in the second probe
+  start(7, 47);
+  const bool abort_probe = reachedWhile(7, [&] { return atProbe(env, 7, 2) && frontLadder(env, 7)->read_seen; }, "probe of tag 7");
+  if (abort_probe) env.send(abortRequest(7));
+
+  // die-invalidate of the first probe's READ
+  start(8, 48);
+  bool tainted = reachedWhile(8, [&] { return atProbe(env, 8, 1) && frontLadder(env, 8)->read_seen; }, "probe of tag 8");
+  size_t taint_op = env.ops.size();
+  if (tainted) {
+    env.hold_status = true;
+    env.invalidateDie(48);
+    env.apbDrain();
+    taint_op = env.ops.size();
+    env.run(200);
+    env.hold_status = false;
+  }
+
+  // an erased and a program-interrupted page once the search has begun
+  start(9, 49);
+  const bool erased = reachedWhile(9, [&] { return inPassedSearch(env, 9); }, "search of tag 9");
+  if (erased) env.channel.markWordline(49, 0, 1649, 3, PageState::kErased);
+  start(10, 50);
+  const bool interrupted = reachedWhile(10, [&] { return inPassedSearch(env, 10); }, "search of tag 10");
+  if (interrupted) env.channel.markWordline(50, 0, 1650, 3, PageState::kInterrupted);
+  env.drain(3000000);
+
+  // A batch whose second probes end together: each die's DATA_OUT status is held until every
+  // job's is out, then all are let go a microsecond before the deadlines
+  const unsigned batch = 32;
+  std::map<unsigned, uint64_t> step_end;    // tag -> cycle at which its second probe ended
+  std::map<unsigned, uint64_t> next_op;     // tag -> cycle of the estimate's first op
+  std::set<unsigned> held;
+  for (unsigned n = 0; n < batch; ++n) {
+    landscapes.push_back(passingPage(n, 2));
+    env.send(readRequest(100 + n, n, 1600 + n, 3, 0, 0xf, true, unsigned(estimate_usec + 60)));
+  }
+  waitAccepted(env, 100 + batch - 1);
+  size_t seen_ops = env.ops.size();
+  env.runUntil(
+      [&] {
+        for (; seen_ops < env.ops.size(); ++seen_ops) {
+          const OpRecord& op = env.ops[seen_ops];
+          const unsigned tag = op.header.ctx;
+          if (tag < 100 || tag >= 100 + batch) continue;
+          if (op.header.type == kOpDataOut && atProbe(env, tag, 2)) {
+            env.hold_die_status.insert(op.header.die);
+            held.insert(tag);
+          }
+          if (step_end.count(tag) && !next_op.count(tag)) next_op[tag] = op.cycle;
+        }
+        return held.size() == batch || env.model.jobs().empty();
+      },
+      3000000, "second probes of the batch");
+  uint64_t first_deadline = ~0ULL;
+  for (unsigned n = 0; n < batch; ++n) {
+    const JobModel* j = env.model.job(100 + n);
+    if (j) first_deadline = std::min(first_deadline, j->deadline_usec);
+  }
+  if (first_deadline != ~0ULL) {
+    env.runUntil([&] { return env.usec() + 1 >= first_deadline; }, 3000000, "a microsecond before the batch's deadlines");
+  }
+  for (unsigned n = 0; n < batch; ++n) env.hold_die_status.erase(n);
+  std::map<unsigned, uint64_t> done_cycle;
+  std::map<unsigned, uint64_t> expiry;  // tag -> first cycle past its deadline
+  env.runUntil(
+      [&] {
+        for (unsigned n = 0; n < batch; ++n) {
+          const JobModel* j = env.model.job(100 + n);
+          if (j && env.usec() > j->deadline_usec) expiry.emplace(100 + n, env.cycle());
+        }
+        for (; seen_ops < env.ops.size(); ++seen_ops) {
+          const unsigned tag = env.ops[seen_ops].header.ctx;
+          if (step_end.count(tag) && !next_op.count(tag)) next_op[tag] = env.ops[seen_ops].cycle;
+        }
+        for (unsigned n = 0; n < batch; ++n) {
+          const unsigned tag = 100 + n;
+          if (!env.model.live(tag)) {
+            done_cycle.emplace(tag, env.cycle());
+            continue;
+          }
+          const Ladder* l = frontLadder(env, tag);
+          if (l && l->passedSearch() && l->final_read && !step_end.count(tag)) step_end[tag] = env.cycle();
+        }
+        return done_cycle.size() == batch;
+      },
+      3000000, "completions of the batch");
+  unsigned in_wait = 0;
+  uint64_t longest_wait = 0;
+  for (const auto& entry : step_end) {
+    const auto op = next_op.find(entry.first);
+    const uint64_t until = op != next_op.end() ? op->second : done_cycle[entry.first];
+    longest_wait = std::max(longest_wait, until - entry.second);
+    const Completion* c = completionOf(env, entry.first);
+    // The step ended before the deadline passed and no op of the next step went out
+    const auto passed = expiry.find(entry.first);
+    in_wait += op == next_op.end() && passed != expiry.end() && entry.second < passed->second && c &&
+                       c->status == kOk && c->method == kMethodValley
+                   ? 1
+                   : 0;
+  }
+  env.drain(3000000);
+
+  // later reads of the zones that must hold no entry, and of the tainted job's zone
+  const std::vector<unsigned> no_update = {1, 2, 3, 4, 5, 7};
+  for (unsigned tag : no_update) env.send(readRequest(20 + tag, 40 + tag, 1600 + 40 + tag, 9, 0));
+  env.send(readRequest(28, 48, 1648, 9, 0));
+  env.drain(3000000);
+
+  unsigned reached = 0;
+  const auto expect = [&](unsigned tag, bool state, unsigned status, const char* what) {
+    const Completion* c = completionOf(env, tag);
+    const Completion* later = completionOf(env, 20 + tag);
+    bool ok = state && c && c->status == status;
+    if (ok && status == kOk) ok = c->method == kMethodValley && c->pass == 0xf;
+    if (ok && tag != 8 && status != kErased && status != kProgramInterrupted) ok = later && !later->hit;
+    if (ok && tag == 8) ok = later && later->hit && later->method == kMethodFirst;
+    note << what << " " << (state ? "" : "(not reached) ") << (c ? statusName(c->status) : "none") << " method "
+         << (c ? c->method : 9) << " pass " << (c ? c->pass : 0) << " reads " << (c ? c->reads : 0);
+    if (later) note << ", later read " << (later->hit ? "hit" : "missed");
+    note << "; ";
+    if (state && !ok) env.error(std::string("tag ") + std::to_string(tag) + " (" + what + ") did not end as the interface states");
+    reached += ok ? 1 : 0;
+  };
+  expect(1, error_probe, kOk, "op error at a probe");
+  expect(2, error_estimate, kOk, "op error at the estimate");
+  expect(3, timeout_probe, kOk, "op timeout at a probe");
+  expect(4, deadline_in_read, kOk, "deadline in a probe's READ");
+  expect(5, waited, kOk, "deadline while the estimate waits for its die");
+  expect(7, abort_probe, kAborted, "abort in a probe");
+  expect(8, tainted, kOk, "die-invalidate of a probe");
+  expect(9, erased, kErased, "erased page");
+  expect(10, interrupted, kProgramInterrupted, "program-interrupted page");
+  unsigned first_type = 99;
+  for (size_t n = taint_op; n < env.ops.size() && first_type == 99; ++n) {
+    if (env.ops[n].header.ctx == 8) first_type = env.ops[n].header.type;
+  }
+  if (tainted && first_type != kOpSetOffsets) env.error("first op of tag 8 after the invalidate is not a SET_OFFSETS");
+  note << in_wait << " of " << batch << " batch jobs completed while waiting for the estimate (longest wait "
+       << longest_wait << " cycles); " << passNote(env);
+  const bool scenario = reached == 9 && env.model.valley.ended_fault >= 3;
+  return finish(env, scenario, note.str());
 }
 
 // REQUEST TO FIRST OP
@@ -3614,6 +4067,9 @@ const std::vector<TestEntry>& topTests() {
       {"valley_repeat", testValleyRepeat},
       {"valley_repeat_interrupts", testValleyRepeatInterrupts},
       {"valley_repeat_soft", testValleyRepeatSoft},
+      {"valley_after_pass", testValleyAfterPass},
+      {"valley_pass_in_search", testValleyPassInSearch},
+      {"valley_after_pass_faults", testValleyAfterPassFaults},
       {"latency", testLatencyShort},
       {"latency_quiet", testLatencyQuiet},
       {"latency_behind_first", testLatencyBehindFirst},
