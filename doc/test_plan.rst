@@ -1093,9 +1093,10 @@ test                            checks
                                 ABORTED, a die-invalidate of a probe repeats it and the job
                                 updates at its estimate, and an erased and a program-interrupted
                                 page end the job ERASED and PROGRAM_INTERRUPTED. A batch of 32
-                                searches whose second probes end together, released a
-                                microsecond before their deadlines, counts the jobs whose
-                                deadline met them while they waited for the tracker's estimate
+                                searches whose second probes are held and let go in four waves
+                                after their deadlines have passed reports, for information, the
+                                jobs that completed while they waited for the tracker's
+                                estimate, which the model checks as the other early ends
 ``syndrome_first_pass``         both builds: a codeword that passes at the first read is
                                 never decoded again, and one that passes later is decoded
                                 syndrome-only, on every DATA_OUT of a mask 0x3 read (one

@@ -2623,31 +2623,48 @@ TestResult testValleyAfterPassFaults(uint64_t seed) {
   if (interrupted) env.channel.markWordline(50, 0, 1650, 3, PageState::kInterrupted);
   env.drain(3000000);
 
-  // A batch whose second probes end together: each die's DATA_OUT status is held until every
-  // job's is out, then all are let go a microsecond before the deadlines
+  // A batch whose second probes end together. Each die's DATA_OUT status is held until every
+  // job's is out, and the dies are let go in four waves of eight from the first deadline on,
+  // a quarter of the deadline sweep apart, so that the estimates queue at the tracker while
+  // the sweep finds the deadlines at every phase. A step ends at the later of its status and
+  // its last decode.
   const unsigned batch = 32;
-  std::map<unsigned, uint64_t> step_end;    // tag -> cycle at which its second probe ended
-  std::map<unsigned, uint64_t> next_op;     // tag -> cycle of the estimate's first op
-  std::set<unsigned> held;
+  const unsigned waves = 4;
+  std::map<unsigned, size_t> held;        // tag -> its held DATA_OUT in env.ops
+  std::map<unsigned, uint64_t> decoded;   // tag -> cycle at which the model saw the step's last decode
+  std::map<unsigned, uint64_t> next_op;   // tag -> cycle of the estimate's first op
+  std::map<unsigned, uint64_t> done_cycle;
   for (unsigned n = 0; n < batch; ++n) {
     landscapes.push_back(passingPage(n, 2));
     env.send(readRequest(100 + n, n, 1600 + n, 3, 0, 0xf, true, unsigned(estimate_usec + 60)));
   }
   waitAccepted(env, 100 + batch - 1);
   size_t seen_ops = env.ops.size();
+  const auto watchBatch = [&] {
+    for (; seen_ops < env.ops.size(); ++seen_ops) {
+      const OpRecord& op = env.ops[seen_ops];
+      const unsigned tag = op.header.ctx;
+      if (tag < 100 || tag >= 100 + batch) continue;
+      if (held.count(tag) && !next_op.count(tag)) next_op[tag] = op.cycle;
+      if (op.header.type == kOpDataOut && atProbe(env, tag, 2) && !held.count(tag)) {
+        env.hold_die_status.insert(op.header.die);
+        held[tag] = seen_ops;
+      }
+    }
+    for (unsigned n = 0; n < batch; ++n) {
+      const unsigned tag = 100 + n;
+      const JobModel* j = env.model.job(tag);
+      if (!j) {
+        done_cycle.emplace(tag, env.cycle());
+        continue;
+      }
+      if (held.count(tag) && atEstimate(env, tag)) decoded.emplace(tag, env.cycle());
+    }
+  };
   env.runUntil(
       [&] {
-        for (; seen_ops < env.ops.size(); ++seen_ops) {
-          const OpRecord& op = env.ops[seen_ops];
-          const unsigned tag = op.header.ctx;
-          if (tag < 100 || tag >= 100 + batch) continue;
-          if (op.header.type == kOpDataOut && atProbe(env, tag, 2)) {
-            env.hold_die_status.insert(op.header.die);
-            held.insert(tag);
-          }
-          if (step_end.count(tag) && !next_op.count(tag)) next_op[tag] = op.cycle;
-        }
-        return held.size() == batch || env.model.jobs().empty();
+        watchBatch();
+        return held.size() == batch || done_cycle.size() == batch;
       },
       3000000, "second probes of the batch");
   uint64_t first_deadline = ~0ULL;
@@ -2656,46 +2673,37 @@ TestResult testValleyAfterPassFaults(uint64_t seed) {
     if (j) first_deadline = std::min(first_deadline, j->deadline_usec);
   }
   if (first_deadline != ~0ULL) {
-    env.runUntil([&] { return env.usec() + 1 >= first_deadline; }, 3000000, "a microsecond before the batch's deadlines");
+    env.runUntil([&] { return env.usec() > first_deadline; }, 3000000, "the batch's first deadline");
   }
-  for (unsigned n = 0; n < batch; ++n) env.hold_die_status.erase(n);
-  std::map<unsigned, uint64_t> done_cycle;
-  std::map<unsigned, uint64_t> expiry;  // tag -> first cycle past its deadline
+  for (unsigned wave = 0; wave < waves; ++wave) {
+    for (unsigned n = wave; n < batch; n += waves) env.hold_die_status.erase(n);
+    for (unsigned c = 0; c < 272 / waves; ++c) {
+      watchBatch();
+      env.tick();
+    }
+  }
   env.runUntil(
       [&] {
-        for (unsigned n = 0; n < batch; ++n) {
-          const JobModel* j = env.model.job(100 + n);
-          if (j && env.usec() > j->deadline_usec) expiry.emplace(100 + n, env.cycle());
-        }
-        for (; seen_ops < env.ops.size(); ++seen_ops) {
-          const unsigned tag = env.ops[seen_ops].header.ctx;
-          if (step_end.count(tag) && !next_op.count(tag)) next_op[tag] = env.ops[seen_ops].cycle;
-        }
-        for (unsigned n = 0; n < batch; ++n) {
-          const unsigned tag = 100 + n;
-          if (!env.model.live(tag)) {
-            done_cycle.emplace(tag, env.cycle());
-            continue;
-          }
-          const Ladder* l = frontLadder(env, tag);
-          if (l && l->passedSearch() && l->final_read && !step_end.count(tag)) step_end[tag] = env.cycle();
-        }
+        watchBatch();
         return done_cycle.size() == batch;
       },
       3000000, "completions of the batch");
   unsigned in_wait = 0;
+  unsigned batch_early = 0;
   uint64_t longest_wait = 0;
-  for (const auto& entry : step_end) {
-    const auto op = next_op.find(entry.first);
-    const uint64_t until = op != next_op.end() ? op->second : done_cycle[entry.first];
-    longest_wait = std::max(longest_wait, until - entry.second);
-    const Completion* c = completionOf(env, entry.first);
-    // The step ended before the deadline passed and no op of the next step went out
-    const auto passed = expiry.find(entry.first);
-    in_wait += op == next_op.end() && passed != expiry.end() && entry.second < passed->second && c &&
-                       c->status == kOk && c->method == kMethodValley
-                   ? 1
-                   : 0;
+  for (const auto& entry : held) {
+    const unsigned tag = entry.first;
+    const uint64_t status = env.ops[entry.second].status_cycle;
+    if (!status || !decoded.count(tag)) continue;
+    const uint64_t ended = std::max(status, decoded[tag]);
+    const auto op = next_op.find(tag);
+    const uint64_t until = op != next_op.end() ? op->second : done_cycle[tag];
+    longest_wait = std::max(longest_wait, until - std::min(until, ended));
+    const Completion* c = completionOf(env, tag);
+    const bool early = c && c->status == kOk && c->method == kMethodValley && op == next_op.end();
+    batch_early += early ? 1 : 0;
+    // Completed after its step had ended and before the estimate's first op
+    in_wait += early && done_cycle[tag] > ended ? 1 : 0;
   }
   env.drain(3000000);
 
@@ -2734,8 +2742,9 @@ TestResult testValleyAfterPassFaults(uint64_t seed) {
     if (env.ops[n].header.ctx == 8) first_type = env.ops[n].header.type;
   }
   if (tainted && first_type != kOpSetOffsets) env.error("first op of tag 8 after the invalidate is not a SET_OFFSETS");
-  note << in_wait << " of " << batch << " batch jobs completed while waiting for the estimate (longest wait "
-       << longest_wait << " cycles); " << passNote(env);
+  note << batch_early << " of " << batch << " batch jobs ended before their estimate, " << in_wait
+       << " of them after their step had ended (longest wait for the estimate " << longest_wait << " cycles); "
+       << passNote(env);
   const bool scenario = reached == 9 && env.model.valley.ended_fault >= 3;
   return finish(env, scenario, note.str());
 }
