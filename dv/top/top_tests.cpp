@@ -1300,12 +1300,14 @@ std::string valleyNote(const TopEnv& env) {
        << "), " << v.fits << " estimates (" << v.concave << " flat or concave, " << v.missing
        << " with a neighbour missing), " << v.clamped << " clamped, " << v.at_earlier << " at an earlier read, "
        << v.repeats << " repeats, passes " << v.pass_probe << " at a probe, " << v.pass_final << " at the estimate and "
-       << v.pass_repeat << " at the repeat";
+       << v.pass_repeat << " at the repeat, " << v.after_pass << " begun on a pass (" << v.after_defaults
+       << " at the defaults), " << v.passed_complete << " completed at an estimate after every codeword passed, "
+       << v.ended_early << " ended early (" << v.ended_fault << " on an op fault)";
   return text.str();
 }
 
-// Recovery at the estimate and at a probe, steering to both sides, a flat landscape and a
-// monotone one that runs out of probes. Every probe and estimate is checked on m_op
+// Recovery at the estimate and a pass at a probe that goes on to the estimate, steering to
+// both sides, a flat landscape and a monotone one that runs out of probes. Every probe and estimate is checked on m_op
 // against the model, and every completion field on m_cpl.
 TestResult testValleyPaths(uint64_t seed) {
   TopEnv env(valleyOptions(seed));
@@ -1322,7 +1324,7 @@ TestResult testValleyPaths(uint64_t seed) {
     return landscapes.back();
   };
   add(80, -39, 30, 8);                      // fit lands on the target
-  add(81, -36, 20, 8);                      // passes at the first probe
+  add(81, -36, 20, 8);                      // passes at the first probe, then reads the estimate
   add(82, 0, 80, 0).flat = true;            // flat, estimate is the first failed read
   add(83, -60, 30, 2);                      // better at every probe, runs out
   Landscape& up = add(84, -24, 34, 10);     // first probe upward
@@ -1392,18 +1394,7 @@ TestResult testValleyClamp(uint64_t seed) {
 // An abort and a deadline that land while the job probes, and a table reload with a commit
 // while searches run. Running jobs keep their bank, later jobs take the new weights.
 TestResult testValleyInterrupts(uint64_t seed) {
-  EnvOptions o = valleyOptions(seed);
-  // Long steps with little jitter, so that a budget taken from one job lands inside the
-  // same probe of another
-  o.read_min = 400;
-  o.read_max = 420;
-  o.decode_min = 50;
-  o.decode_max = 60;
-  o.data_out_min = 10;
-  o.data_out_max = 12;
-  o.set_min = 10;
-  o.set_max = 12;
-  TopEnv env(o);
+  TopEnv env(evenStepOptions(seed));
   if (!valleyBringUp(env)) return finish(env, false, "bring-up");
   std::vector<Landscape> landscapes;
   for (unsigned die = 100; die < 108; ++die) {
@@ -1556,7 +1547,7 @@ bool steeringNow(TopEnv& env, unsigned tag, size_t reads_done) {
 // jumps, a capped disparity that needs the bracket, a balance above a still saturated
 // valley, steering reads running out, a legal range that stops the moves, a codeword that
 // passes at a steering read, a bracket closed to 1/16, and a job whose last codeword
-// passes at a steering read.
+// passes at a steering read and goes on to its estimate.
 TestResult testValleySteering(uint64_t seed) {
   TopEnv env(valleyOptions(seed));
   // The CSB levels move together and stop at -15
@@ -1614,7 +1605,7 @@ TestResult testValleySteering(uint64_t seed) {
   narrow.ones_bias = 10;
   narrow.floor = 130;
   search(narrow, 2, steeringConfig(7, 1, 3), 0xf);
-  // a single codeword that passes at a steering read, completing the job there
+  // a single codeword that passes at a steering read, after which the search goes on
   const Completion* single = search(steeringLandscape(126, 0, env.channel, -40), 0, steeringConfig(7, 2, 4), 0x1);
 
   const RefModel::ValleyTally& v = env.model.valley;
@@ -1710,16 +1701,7 @@ TestResult testValleyStartTimeout(uint64_t seed) {
 // Abort, deadline and erase notify while a job steers. Steps are long and even, so that a
 // time budget taken from one job ends another in the same steering read.
 TestResult testValleySteeringInterrupts(uint64_t seed) {
-  EnvOptions o = valleyOptions(seed);
-  o.read_min = 400;
-  o.read_max = 420;
-  o.decode_min = 50;
-  o.decode_max = 60;
-  o.data_out_min = 10;
-  o.data_out_max = 12;
-  o.set_min = 10;
-  o.set_max = 12;
-  TopEnv env(o);
+  TopEnv env(evenStepOptions(seed));
   if (!steeringBringUp(env, steeringTables(env), steeringConfig(7, 1, 1))) return finish(env, false, "bring-up");
   std::vector<Landscape> landscapes;
   for (unsigned die = 100; die < 105; ++die) landscapes.push_back(steeringLandscape(die, 0, env.channel, -45));
@@ -1976,16 +1958,7 @@ TestResult testValleyRepeat(uint64_t seed) {
 // at the estimate and of the repeat. Steps are long and even, so that a time budget taken
 // from one job ends another in the same step.
 TestResult testValleyRepeatInterrupts(uint64_t seed) {
-  EnvOptions o = valleyOptions(seed);
-  o.read_min = 400;
-  o.read_max = 420;
-  o.decode_min = 50;
-  o.decode_max = 60;
-  o.data_out_min = 10;
-  o.data_out_max = 12;
-  o.set_min = 10;
-  o.set_max = 12;
-  TopEnv env(o);
+  TopEnv env(evenStepOptions(seed));
   if (!valleyBringUp(env)) return finish(env, false, "bring-up");
   std::vector<Landscape> landscapes;
   for (unsigned die = 42; die < 46; ++die) landscapes.push_back(flatPage(die));
@@ -2086,6 +2059,482 @@ TestResult testValleyRepeatSoft(uint64_t seed) {
        << ", completion " << (c ? statusName(c->status) : "none") << " method " << (c ? c->method : 9) << "; "
        << repeatNote(env);
   return finish(env, scenario, note.str(), 4000000);
+}
+
+// SEARCH AFTER A PASS
+// LSB pages on the default tables. Level 7 of table step k reads at tableLevel7(k), the
+// valley weight moves it 3 steps per shift and VALLEY_CFG 0x123 probes 2 shifts apart, so
+// the probes of a search sit 6 steps either side of its base.
+int tableLevel7(unsigned step) { return step == 0 ? 0 : retryStep(step - 1)[7]; }
+
+// A page that fails the defaults and the table steps before `step` and passes at `step`
+// (31 error bits), 3 steps above its floor. The probe 6 steps below the base reads the same
+// error pattern as the base, so the fit puts the estimate on the floor, 3 steps from the
+// read that passed.
+Landscape passingPage(unsigned die, unsigned step) {
+  Landscape l;
+  l.die = die;
+  l.block = 1600 + die;
+  l.target = lsbTarget(tableLevel7(step) - 3);
+  l.floor = 4;
+  l.slope = 9;
+  return l;
+}
+
+bool inPassedSearch(TopEnv& env, unsigned tag) {
+  const Ladder* l = frontLadder(env, tag);
+  return l && l->passedSearch();
+}
+
+// In a search whose codewords have all passed, at its probe `probe` (1 for the first)
+bool atProbe(TopEnv& env, unsigned tag, size_t probe) {
+  const Ladder* l = frontLadder(env, tag);
+  return l && l->passedSearch() && !l->steering && !l->final_read && l->samples.size() == probe;
+}
+
+bool atEstimate(TopEnv& env, unsigned tag) {
+  const Ladder* l = frontLadder(env, tag);
+  return l && l->passedSearch() && l->final_read;
+}
+
+// Level 7 of the first READ of each wordline of a die, as the die held it
+using FirstReads = std::map<std::pair<unsigned, unsigned>, int>;
+
+void recordFirstReads(TopEnv& env, FirstReads& first) {
+  const auto hook = env.read_hook;
+  env.read_hook = [hook, &first](const QlcAddress& a, const LevelOffsets& offsets, std::vector<uint64_t>& input,
+                                 unsigned& ones) {
+    first.emplace(std::make_pair(a.die, a.wordline), int(offsets[7]));
+    hook(a, offsets, input, ones);
+  };
+}
+
+std::string passNote(const TopEnv& env) {
+  const RefModel::ValleyTally& v = env.model.valley;
+  std::ostringstream text;
+  text << v.after_pass << " searches begun on a pass (" << v.after_defaults << " at the defaults), "
+       << v.passed_complete << " completed at an estimate after every codeword passed, " << v.ended_early
+       << " ended early (" << v.ended_fault << " on an op fault), passes " << v.pass_steering_last
+       << " at a steering read, " << v.pass_probe << " at a probe and " << v.pass_final << " at the estimate";
+  return text.str();
+}
+
+// Passes at table steps 1 to 8 and at the defaults after a failed hit. With the search on,
+// each job searches to its estimate and completes OK with method 3, and a later hit of its
+// zone reads the estimate 3 steps below the read that passed. With the search off, each
+// completes at its pass and the later hit reads the offsets of that pass.
+TestResult testValleyAfterPass(uint64_t seed) {
+  TopEnv env(valleyOptions(seed));
+  if (!valleyBringUp(env)) return finish(env, false, "bring-up");
+  std::vector<Landscape> landscapes;
+  landscapes.reserve(32);
+  installLandscapes(env, &landscapes);
+  FirstReads first;
+  recordFirstReads(env, first);
+  std::ostringstream note;
+  unsigned checked = 0;
+  const auto expect = [&](unsigned tag, unsigned status, unsigned method, unsigned table_step, bool hit,
+                          const char* what) {
+    const Completion* c = completionOf(env, tag);
+    if (!c || c->status != status || c->method != method || c->table_step != table_step || c->hit != hit ||
+        (status == kOk && c->pass != 0xf)) {
+      std::ostringstream text;
+      text << "tag " << tag << " (" << what << "): ";
+      if (c) {
+        text << statusName(c->status) << " method " << c->method << " table step " << c->table_step << " hit "
+             << c->hit << " pass " << c->pass;
+      } else {
+        text << "no completion";
+      }
+      text << ", expected " << statusName(status) << " method " << method << " table step " << table_step
+           << " hit " << hit;
+      env.error(text.str());
+      return;
+    }
+    ++checked;
+  };
+  const auto expectFirstRead = [&](unsigned die, unsigned wordline, int level7, const char* what) {
+    const auto it = first.find({die, wordline});
+    if (it == first.end() || it->second != level7) {
+      env.error(std::string("later hit of the zone ") + what + " on die " + std::to_string(die) +
+                " reads level 7 at " + (it == first.end() ? std::string("nothing") : std::to_string(it->second)) +
+                ", expected " + std::to_string(level7));
+      return;
+    }
+    ++checked;
+  };
+
+  for (unsigned round = 0; round < 2; ++round) {
+    const bool search = round == 0;
+    if (!writeValleyConfig(env, search ? 0x123 : 0x023)) env.error("VALLEY_CFG write refused");
+    const unsigned die0 = search ? 60 : 70;
+    const unsigned tag0 = search ? 0 : 20;
+    const unsigned defaults_die = die0 + kRetrySteps;
+    const unsigned method = search ? kMethodValley : kMethodTable;
+
+    // a pass at each table step, and a zone taught at table step 2 for the defaults case
+    for (unsigned step = 1; step <= kRetrySteps; ++step) landscapes.push_back(passingPage(die0 + step - 1, step));
+    landscapes.push_back(passingPage(defaults_die, 2));
+    for (unsigned step = 1; step <= kRetrySteps + 1; ++step) {
+      const Landscape& l = landscapes[landscapes.size() - kRetrySteps - 1 + step - 1];
+      env.send(readRequest(tag0 + step - 1, l.die, l.block, 3, 0));
+    }
+    env.drain(4000000);
+    for (unsigned step = 1; step <= kRetrySteps; ++step) {
+      expect(tag0 + step - 1, kOk, method, step, false, search ? "table pass, search on" : "table pass, search off");
+    }
+    expect(tag0 + kRetrySteps, kOk, method, 2, false, "teaching read");
+
+    // the page moves so that its entry fails and the defaults pass
+    Landscape& moved = landscapes.back();
+    moved.target = lsbTarget(3);
+    env.send(readRequest(tag0 + 9, defaults_die, moved.block, 4, 0));
+    env.drain(4000000);
+    expect(tag0 + 9, kOk, search ? kMethodValley : kMethodDefault, 0, true,
+           search ? "defaults pass, search on" : "defaults pass, search off");
+
+    // later hits of every zone, at the estimate with the search on and at the pass without
+    for (unsigned step = 1; step <= kRetrySteps; ++step) {
+      const Landscape& l = landscapes[landscapes.size() - kRetrySteps - 1 + step - 1];
+      env.send(readRequest(tag0 + 9 + step, l.die, l.block, 9, 0));
+    }
+    env.send(readRequest(tag0 + 18, defaults_die, moved.block, 5, 0));
+    env.drain(4000000);
+    for (unsigned step = 1; step <= kRetrySteps; ++step) {
+      expect(tag0 + 9 + step, kOk, kMethodFirst, 0, true, "later hit");
+      expectFirstRead(die0 + step - 1, 9, tableLevel7(step) - (search ? 3 : 0), search ? "after a search" : "after a pass");
+    }
+    expect(tag0 + 18, kOk, kMethodFirst, 0, true, "later hit of the defaults case");
+    expectFirstRead(defaults_die, 5, search ? 3 : 0, search ? "after a search from the defaults" : "after a pass at the defaults");
+  }
+  const RefModel::ValleyTally& v = env.model.valley;
+  const bool scenario = checked == 2 * (3 * kRetrySteps + 4) && v.after_pass >= kRetrySteps + 2 && v.after_defaults >= 1 &&
+                        v.passed_complete >= kRetrySteps + 2;
+  note << checked << " completions and first reads as expected; " << passNote(env);
+  return finish(env, scenario, note.str());
+}
+
+// A pass at a probe and at a steering read: the search goes on to its estimate, which a later
+// hit of the zone reads. The probe case fails the one table step and passes at the probe 3
+// steps below the defaults, 3 steps above its floor. The steering cases are the
+// valley_steering pages whose codewords pass while the search steers, with all four
+// codewords and with one.
+TestResult testValleyPassInSearch(uint64_t seed) {
+  TopEnv env(valleyOptions(seed));
+  if (!steeringBringUp(env, steeringTables(env), steeringConfig(7, 2, 4))) return finish(env, false, "bring-up");
+  std::vector<Landscape> landscapes;
+  Landscape probe;
+  probe.die = 30;
+  probe.block = 1630;
+  probe.target = lsbTarget(-9);
+  probe.floor = 4;
+  probe.slope = 10;
+  landscapes.push_back(probe);
+  landscapes.push_back(steeringLandscape(31, 0, env.channel, -40));
+  landscapes.push_back(steeringLandscape(32, 0, env.channel, -40));
+  installLandscapes(env, &landscapes);
+  FirstReads first;
+  recordFirstReads(env, first);
+
+  // The probe case fits five probes one shift apart without steering
+  struct Case {
+    unsigned tag;
+    unsigned mask;
+    unsigned config;
+    const char* what;
+  };
+  const RefModel::ValleyTally& v = env.model.valley;
+  const std::vector<Case> cases = {{0, 0xf, 0x115, "probe"},
+                                   {1, 0xf, steeringConfig(7, 2, 4), "steering read"},
+                                   {2, 0x1, steeringConfig(7, 2, 4), "steering read, one codeword"}};
+  unsigned passed_probe = 0;
+  unsigned passed_steering = 0;
+  unsigned reached = 0;
+  std::ostringstream note;
+  for (size_t n = 0; n < cases.size(); ++n) {
+    const Case& k = cases[n];
+    const Landscape& l = landscapes[n];
+    const unsigned probe_before = v.pass_probe;
+    const unsigned steering_before = v.pass_steering_last;
+    if (!writeValleyConfig(env, k.config)) env.error("VALLEY_CFG write refused");
+    env.send(readRequest(k.tag, l.die, l.block, 3, 0, k.mask));
+    env.drain(3000000);
+    passed_probe += v.pass_probe - probe_before;
+    passed_steering += v.pass_steering_last - steering_before;
+    const bool at_probe = v.pass_probe > probe_before;
+    const bool at_steering = v.pass_steering_last > steering_before;
+    LevelOffsets estimate{};
+    bool passed_before = false;
+    for (const RefModel::ValleyEstimate& e : env.model.valley_estimates) {
+      if (e.request.tag != k.tag || e.request.die != l.die) continue;
+      estimate = e.offsets;
+      passed_before = e.passed_before && !e.after_pass;
+    }
+    const Completion* found = completionOf(env, k.tag);
+    const Completion c = found ? *found : Completion();
+    const bool done = found && c.status == kOk && c.method == kMethodValley && c.pass == k.mask;
+    env.send(readRequest(10 + k.tag, l.die, l.block, 9, 0, k.mask));
+    env.drain(2000000);
+    const Completion* later = completionOf(env, 10 + k.tag);
+    const auto read = first.find({l.die, 9});
+    const bool later_at_estimate =
+        later && later->hit && read != first.end() && passed_before && read->second == int(estimate[7]);
+    note << k.what << ": " << (found ? statusName(c.status) : "none") << " method " << (found ? c.method : 9)
+         << " reads " << (found ? c.reads : 0) << ", passed " << (at_probe ? "at a probe" : at_steering ? "at a steering read" : "elsewhere")
+         << (passed_before ? " before the estimate" : "") << ", later hit "
+         << (later_at_estimate ? "at the estimate" : "off the estimate") << "; ";
+    if (!done) env.error(std::string("the ") + k.what + " case did not complete OK with method 3 and its mask passed");
+    if (!later_at_estimate) env.error(std::string("the later hit of the ") + k.what + " case does not read the estimate");
+    reached += (n == 0 ? at_probe : at_steering) && passed_before && done && later_at_estimate ? 1 : 0;
+  }
+  const bool scenario = reached == cases.size() && passed_probe >= 1 && passed_steering >= 2;
+  note << steeringNote(env);
+  return finish(env, scenario, note.str());
+}
+
+// Faults in searches whose codewords have all passed at table step 2. An op error of a probe's
+// READ and of the estimate's DATA_OUT, an op timeout of a probe's DATA_OUT, the deadline in a
+// probe's READ and while the next step waits for its die complete OK with method 3, every
+// codeword passed and no cache update, so a later read of the zone misses. An abort completes
+// ABORTED, a die-invalidate of a probe repeats it and the job updates at its estimate, and an
+// erased or program-interrupted page ends the job ERASED or PROGRAM_INTERRUPTED. A batch of
+// searches whose last probes end together meets its deadlines while the jobs wait for the
+// tracker's estimate.
+TestResult testValleyAfterPassFaults(uint64_t seed) {
+  EnvOptions o = evenStepOptions(seed);
+  o.config.erased_ones = 4592;
+  TopEnv env(o);
+  if (!valleyBringUp(env)) return finish(env, false, "bring-up");
+  std::vector<Landscape> landscapes;
+  landscapes.reserve(64);
+  installLandscapes(env, &landscapes);
+  std::ostringstream note;
+  const auto start = [&](unsigned tag, unsigned die, unsigned budget = 0) {
+    landscapes.push_back(passingPage(die, 2));
+    env.send(readRequest(tag, die, 1600 + die, 3, 0, 0xf, true, budget));
+    waitAccepted(env, tag);
+  };
+  const auto reachedWhile = [&](unsigned tag, const std::function<bool()>& state, const char* what) {
+    return env.runUntil([&] { return state() || !env.model.live(tag); }, 3000000, what) && env.model.live(tag);
+  };
+
+  // timing of a whole search after a pass, for the deadlines
+  start(0, 40);
+  const uint64_t start_usec = env.usec();
+  reachedWhile(0, [&] { return atProbe(env, 0, 2) && frontLadder(env, 0)->read_seen; }, "second probe of tag 0");
+  const uint64_t second_read_usec = env.usec() - start_usec;
+  reachedWhile(0, [&] { return atEstimate(env, 0); }, "estimate of tag 0");
+  const uint64_t estimate_usec = env.usec() - start_usec;
+  env.drain(2000000);
+
+  // op error of the first probe's READ
+  start(1, 41);
+  bool error_probe = reachedWhile(1, [&] { return atProbe(env, 1, 1) && !frontLadder(env, 1)->read_seen; }, "probe of tag 1");
+  if (error_probe) env.forced_faults.push_back({41, kOpRead, 5, 1});
+
+  // op error of the estimate's DATA_OUT
+  start(2, 42);
+  bool error_estimate = reachedWhile(2, [&] { return atEstimate(env, 2) && !frontLadder(env, 2)->read_seen; }, "estimate of tag 2");
+  if (error_estimate) env.forced_faults.push_back({42, kOpDataOut, 5, 1});
+
+  // op timeout of the second probe's DATA_OUT, whose decodes still report
+  start(3, 43);
+  bool timeout_probe = reachedWhile(3, [&] { return atProbe(env, 3, 2) && !frontLadder(env, 3)->read_seen; }, "probe of tag 3");
+  if (timeout_probe) env.forced_faults.push_back({43, kOpDataOut, 2, 1});
+  env.drain(3000000);
+
+  // the deadline 6 us into the second probe's READ, which takes about 13 us
+  bool deadline_passed = false;
+  bool deadline_in_read = false;
+  start(4, 44, unsigned(second_read_usec + 6));
+  env.runUntil(
+      [&] {
+        const JobModel* j = env.model.job(4);
+        if (j && !deadline_passed && env.usec() >= j->deadline_usec) {
+          deadline_passed = true;
+          const Ladder* l = frontLadder(env, 4);
+          deadline_in_read = l && l->passedSearch() && !l->final_read && l->read_seen;
+        }
+        return !j;
+      },
+      3000000, "deadline of tag 4");
+
+  // the deadline while the estimate waits for its die: a read of another block takes the die
+  // after the second probe, and its op's status is held back until the job has completed
+  start(5, 45, unsigned(estimate_usec + 20));
+  Landscape other = flatPage(45);
+  other.block = 1700;
+  landscapes.push_back(other);
+  bool waited = reachedWhile(5, [&] { return atProbe(env, 5, 2) && frontLadder(env, 5)->data_out_seen; }, "probe of tag 5");
+  env.send(readRequest(6, 45, 1700, 3, 0));
+  bool die_taken = false;
+  bool estimate_queued = false;
+  env.runUntil(
+      [&] {
+        if (!die_taken) {
+          for (const OpRecord& op : env.ops) die_taken |= op.header.ctx == 6;
+          if (die_taken) env.hold_die_status.insert(45);
+        }
+        const Ladder* l = frontLadder(env, 5);
+        if (l && l->passedSearch() && l->final_read && !l->step_op_sent) estimate_queued = true;
+        return !env.model.live(5);
+      },
+      3000000, "deadline of tag 5");
+  env.hold_die_status.erase(45);
+  waited &= die_taken && estimate_queued;
+  env.drain(3000000);
+
+  // abort in the second probe
+  start(7, 47);
+  const bool abort_probe = reachedWhile(7, [&] { return atProbe(env, 7, 2) && frontLadder(env, 7)->read_seen; }, "probe of tag 7");
+  if (abort_probe) env.send(abortRequest(7));
+
+  // die-invalidate of the first probe's READ
+  start(8, 48);
+  bool tainted = reachedWhile(8, [&] { return atProbe(env, 8, 1) && frontLadder(env, 8)->read_seen; }, "probe of tag 8");
+  size_t taint_op = env.ops.size();
+  if (tainted) {
+    env.hold_status = true;
+    env.invalidateDie(48);
+    env.apbDrain();
+    taint_op = env.ops.size();
+    env.run(200);
+    env.hold_status = false;
+  }
+
+  // an erased and a program-interrupted page once the search has begun
+  start(9, 49);
+  const bool erased = reachedWhile(9, [&] { return inPassedSearch(env, 9); }, "search of tag 9");
+  if (erased) env.channel.markWordline(49, 0, 1649, 3, PageState::kErased);
+  start(10, 50);
+  const bool interrupted = reachedWhile(10, [&] { return inPassedSearch(env, 10); }, "search of tag 10");
+  if (interrupted) env.channel.markWordline(50, 0, 1650, 3, PageState::kInterrupted);
+  env.drain(3000000);
+
+  // A batch whose second probes end together. Each die's DATA_OUT status is held until every
+  // job's is out, and the dies are let go in four waves of eight from the first deadline on,
+  // a quarter of the deadline sweep apart, so that the estimates queue at the tracker while
+  // the sweep finds the deadlines at every phase. A step ends at the later of its status and
+  // its last decode.
+  const unsigned batch = 32;
+  const unsigned waves = 4;
+  std::map<unsigned, size_t> held;        // tag -> its held DATA_OUT in env.ops
+  std::map<unsigned, uint64_t> decoded;   // tag -> cycle at which the model saw the step's last decode
+  std::map<unsigned, uint64_t> next_op;   // tag -> cycle of the estimate's first op
+  std::map<unsigned, uint64_t> done_cycle;
+  for (unsigned n = 0; n < batch; ++n) {
+    landscapes.push_back(passingPage(n, 2));
+    env.send(readRequest(100 + n, n, 1600 + n, 3, 0, 0xf, true, unsigned(estimate_usec + 60)));
+  }
+  waitAccepted(env, 100 + batch - 1);
+  size_t seen_ops = env.ops.size();
+  const auto watchBatch = [&] {
+    for (; seen_ops < env.ops.size(); ++seen_ops) {
+      const OpRecord& op = env.ops[seen_ops];
+      const unsigned tag = op.header.ctx;
+      if (tag < 100 || tag >= 100 + batch) continue;
+      if (held.count(tag) && !next_op.count(tag)) next_op[tag] = op.cycle;
+      if (op.header.type == kOpDataOut && atProbe(env, tag, 2) && !held.count(tag)) {
+        env.hold_die_status.insert(op.header.die);
+        held[tag] = seen_ops;
+      }
+    }
+    for (unsigned n = 0; n < batch; ++n) {
+      const unsigned tag = 100 + n;
+      const JobModel* j = env.model.job(tag);
+      if (!j) {
+        done_cycle.emplace(tag, env.cycle());
+        continue;
+      }
+      if (held.count(tag) && atEstimate(env, tag)) decoded.emplace(tag, env.cycle());
+    }
+  };
+  env.runUntil(
+      [&] {
+        watchBatch();
+        return held.size() == batch || done_cycle.size() == batch;
+      },
+      3000000, "second probes of the batch");
+  uint64_t first_deadline = ~0ULL;
+  for (unsigned n = 0; n < batch; ++n) {
+    const JobModel* j = env.model.job(100 + n);
+    if (j) first_deadline = std::min(first_deadline, j->deadline_usec);
+  }
+  if (first_deadline != ~0ULL) {
+    env.runUntil([&] { return env.usec() > first_deadline; }, 3000000, "the batch's first deadline");
+  }
+  for (unsigned wave = 0; wave < waves; ++wave) {
+    for (unsigned n = wave; n < batch; n += waves) env.hold_die_status.erase(n);
+    for (unsigned c = 0; c < 272 / waves; ++c) {
+      watchBatch();
+      env.tick();
+    }
+  }
+  env.runUntil(
+      [&] {
+        watchBatch();
+        return done_cycle.size() == batch;
+      },
+      3000000, "completions of the batch");
+  unsigned in_wait = 0;
+  unsigned batch_early = 0;
+  uint64_t longest_wait = 0;
+  for (const auto& entry : held) {
+    const unsigned tag = entry.first;
+    const uint64_t status = env.ops[entry.second].status_cycle;
+    if (!status || !decoded.count(tag)) continue;
+    const uint64_t ended = std::max(status, decoded[tag]);
+    const auto op = next_op.find(tag);
+    const uint64_t until = op != next_op.end() ? op->second : done_cycle[tag];
+    longest_wait = std::max(longest_wait, until - std::min(until, ended));
+    const Completion* c = completionOf(env, tag);
+    const bool early = c && c->status == kOk && c->method == kMethodValley && op == next_op.end();
+    batch_early += early ? 1 : 0;
+    // Completed after its step had ended and before the estimate's first op
+    in_wait += early && done_cycle[tag] > ended ? 1 : 0;
+  }
+  env.drain(3000000);
+
+  // later reads of the zones that must hold no entry, and of the tainted job's zone
+  const std::vector<unsigned> no_update = {1, 2, 3, 4, 5, 7};
+  for (unsigned tag : no_update) env.send(readRequest(20 + tag, 40 + tag, 1600 + 40 + tag, 9, 0));
+  env.send(readRequest(28, 48, 1648, 9, 0));
+  env.drain(3000000);
+
+  unsigned reached = 0;
+  const auto expect = [&](unsigned tag, bool state, unsigned status, const char* what) {
+    const Completion* c = completionOf(env, tag);
+    const Completion* later = completionOf(env, 20 + tag);
+    bool ok = state && c && c->status == status;
+    if (ok && status == kOk) ok = c->method == kMethodValley && c->pass == 0xf;
+    if (ok && tag != 8 && status != kErased && status != kProgramInterrupted) ok = later && !later->hit;
+    if (ok && tag == 8) ok = later && later->hit && later->method == kMethodFirst;
+    note << what << " " << (state ? "" : "(not reached) ") << (c ? statusName(c->status) : "none") << " method "
+         << (c ? c->method : 9) << " pass " << (c ? c->pass : 0) << " reads " << (c ? c->reads : 0);
+    if (later) note << ", later read " << (later->hit ? "hit" : "missed");
+    note << "; ";
+    if (state && !ok) env.error(std::string("tag ") + std::to_string(tag) + " (" + what + ") did not end as the interface states");
+    reached += ok ? 1 : 0;
+  };
+  expect(1, error_probe, kOk, "op error at a probe");
+  expect(2, error_estimate, kOk, "op error at the estimate");
+  expect(3, timeout_probe, kOk, "op timeout at a probe");
+  expect(4, deadline_in_read, kOk, "deadline in a probe's READ");
+  expect(5, waited, kOk, "deadline while the estimate waits for its die");
+  expect(7, abort_probe, kAborted, "abort in a probe");
+  expect(8, tainted, kOk, "die-invalidate of a probe");
+  expect(9, erased, kErased, "erased page");
+  expect(10, interrupted, kProgramInterrupted, "program-interrupted page");
+  unsigned first_type = 99;
+  for (size_t n = taint_op; n < env.ops.size() && first_type == 99; ++n) {
+    if (env.ops[n].header.ctx == 8) first_type = env.ops[n].header.type;
+  }
+  if (tainted && first_type != kOpSetOffsets) env.error("first op of tag 8 after the invalidate is not a SET_OFFSETS");
+  note << batch_early << " of " << batch << " batch jobs ended before their estimate, " << in_wait
+       << " of them after their step had ended (longest wait for the estimate " << longest_wait << " cycles); "
+       << passNote(env);
+  const bool scenario = reached == 9 && env.model.valley.ended_fault >= 3;
+  return finish(env, scenario, note.str());
 }
 
 // REQUEST TO FIRST OP
@@ -2532,7 +2981,7 @@ void printRecoveryTrace(TopEnv& env, const RecoveryTrace& trace, const Request& 
 
   for (const RefModel::ValleyEstimate& e : env.model.valley_estimates) {
     if (e.request.tag != request.tag || e.request.block != request.block) continue;
-    std::fprintf(stderr, "  %-22s", e.passed_early ? "end (passed early)" : "end (estimate read)");
+    std::fprintf(stderr, "  %-22s", e.passed_before ? "end (estimate, passed)" : "end (estimate read)");
     printOffsets(e.offsets);
     std::fprintf(stderr, "   ber %.3f%%%s\n", 100.0 * env.channel.pageErrorRate(a, e.offsets),
                  e.fallback ? " fallback" : "");
@@ -3135,10 +3584,12 @@ struct RecoveryTally {
   unsigned cases = 0;
   unsigned accurate = 0;
   unsigned searches = 0;
-  // searches that ended on a pass at a steering read or a probe, included above
-  unsigned early_searches = 0;
-  unsigned early_cases = 0;
-  unsigned early_accurate = 0;
+  // searches whose codewords had all passed before the estimate, included above
+  unsigned passed_searches = 0;
+  unsigned passed_cases = 0;
+  unsigned passed_accurate = 0;
+  unsigned searches_after_pass = 0;  // begun on a pass at the defaults or a table step
+  unsigned passed_in_search = 0;     // last failing codeword passed at a steering read or a probe
 };
 
 // Reads of fresh zones aged to the setting, all four codewords. A codeword fails at default
@@ -3194,20 +3645,22 @@ void recoveryRun(TopEnv& env, double retention, unsigned first_block, unsigned f
       ++tally.searches;
       if (g_verbose) {
         std::printf("  search die %u block %u wl %u pt %u %s%s:", a.die, a.block, a.wordline, a.page_type,
-                    e.passed_early ? "passed" : e.fallback ? "fallback" : "fit", e.earlier ? ", at an earlier read" : "");
+                    e.fallback ? "fallback" : "fit", e.earlier ? ", at an earlier read" : "");
         for (unsigned level : env.channel.pageLevels(a.page_type)) {
           std::printf(" L%u %d/%d", level, int(e.offsets[level]), int(best[level]));
         }
         std::printf("\n");
       }
-      tally.early_searches += e.passed_early ? 1 : 0;
+      tally.passed_searches += e.passed_before ? 1 : 0;
+      tally.searches_after_pass += e.after_pass ? 1 : 0;
       for (unsigned level : env.channel.pageLevels(a.page_type)) {
         const unsigned near = std::abs(int(e.offsets[level]) - int(best[level])) <= 2 ? 1 : 0;
         ++tally.cases;
         tally.accurate += near;
-        tally.early_cases += e.passed_early ? 1 : 0;
-        tally.early_accurate += e.passed_early ? near : 0;
+        tally.passed_cases += e.passed_before ? 1 : 0;
+        tally.passed_accurate += e.passed_before ? near : 0;
       }
+      tally.passed_in_search += e.passed_before && !e.after_pass ? 1 : 0;
     }
   }
   env.decode_trace_hook = nullptr;
@@ -3264,10 +3717,10 @@ TestResult recovery(uint64_t seed, const std::vector<double>& settings, unsigned
 
 // The valley estimate lies within 2 DAC steps of the level's minimum-error offset in at
 // least 95% of cases, over the recovery run's searches and a run with a one-step table.
-// A case is a search read to its estimate: every normal decode of the valley stage
-// reports failed, with its true syndrome weight and ones count. The first-pass mode keeps
-// the decodes, so most searches pass at a steering read or a probe and only those that
-// read an estimate give cases.
+// A case is a search read to its estimate. In the whole-search mode every normal decode of
+// the valley stage reports failed, with its true syndrome weight and ones count. The
+// first-pass mode keeps the decodes, so codewords pass at steering reads and probes and are
+// decoded syndrome-only from then on, and the search still reads its estimate.
 enum class ValleyCases { kWholeSearch, kFirstPass };
 
 TestResult valleyAccuracy(uint64_t seed, unsigned recovery_reads, unsigned valley_reads, unsigned searches_needed,
@@ -3285,19 +3738,20 @@ TestResult valleyAccuracy(uint64_t seed, unsigned recovery_reads, unsigned valle
   const char* const run_name = whole ? "whole search" : "first pass";
   RecoveryTally total;
   auto report = [&](const char* run, double retention, const RecoveryTally& tally) {
-    std::printf("  %s, %s r = %.0f: %u searches with an estimate, %u of %u levels within 2 steps (%.1f%%); "
-                "%u more passed at a steering read or probe, %u of %u levels within 2 steps\n",
-                run_name, run, retention, tally.searches - tally.early_searches, tally.accurate - tally.early_accurate,
-                tally.cases - tally.early_cases,
-                percentOf(tally.accurate - tally.early_accurate, tally.cases - tally.early_cases),
-                tally.early_searches, tally.early_accurate, tally.early_cases);
+    std::printf("  %s, %s r = %.0f: %u searches, %u of %u levels within 2 steps (%.1f%%); %u of them with every "
+                "codeword passed before the estimate (%u begun on a pass), %u of %u levels within 2 steps\n",
+                run_name, run, retention, tally.searches, tally.accurate, tally.cases,
+                percentOf(tally.accurate, tally.cases), tally.passed_searches, tally.searches_after_pass,
+                tally.passed_accurate, tally.passed_cases);
     std::fflush(stdout);
     total.cases += tally.cases;
     total.accurate += tally.accurate;
     total.searches += tally.searches;
-    total.early_searches += tally.early_searches;
-    total.early_cases += tally.early_cases;
-    total.early_accurate += tally.early_accurate;
+    total.passed_searches += tally.passed_searches;
+    total.passed_cases += tally.passed_cases;
+    total.passed_accurate += tally.passed_accurate;
+    total.searches_after_pass += tally.searches_after_pass;
+    total.passed_in_search += tally.passed_in_search;
   };
   if (recovery_reads && measurementValleyBringUp(env, false)) {
     for (unsigned s = 0; s < kSettings; ++s) {
@@ -3314,24 +3768,23 @@ TestResult valleyAccuracy(uint64_t seed, unsigned recovery_reads, unsigned valle
       report("valley run", settings[s], tally);
     }
   }
-  // A whole search never passes early, because every normal decode of its search fails
-  if (whole && total.early_searches) {
-    env.error(std::to_string(total.early_searches) + " searches passed before their estimate with every decode failed");
+  // With every normal decode of the search failed, only a search begun on a pass has every
+  // codeword passed at its estimate
+  if (whole && total.passed_in_search) {
+    env.error(std::to_string(total.passed_in_search) +
+              " searches passed at a steering read or a probe with every valley decode failed");
   }
-  const unsigned searches = total.searches - total.early_searches;
-  const unsigned cases = total.cases - total.early_cases;
-  const unsigned accurate = total.accurate - total.early_accurate;
-  const bool met = searches >= searches_needed && accurate * 100 >= cases * 95;
+  const bool met = total.searches >= searches_needed && total.accurate * 100 >= total.cases * 95;
   const RefModel::ValleyTally& v = env.model.valley;
   char note[480];
   std::snprintf(note, sizeof note,
-                "%s: %u of %u levels within 2 steps (%.1f%%) over %u searches with an estimate, %s; %u more "
-                "searches passed at a steering read or probe (%u of %u levels within 2 steps); %u started at the "
-                "last table step (%u with a lower step before it), %u valley steps without a metric",
-                run_name, accurate, cases, percentOf(accurate, cases), searches,
-                judged ? "target 95%" : "for information", total.early_searches, total.early_accurate,
-                total.early_cases, v.start_last, v.start_last_moved, v.timeouts);
-  return finish(env, judged ? met : searches > 0, note);
+                "%s: %u of %u levels within 2 steps (%.1f%%) over %u searches, %s; %u searches with every "
+                "codeword passed before the estimate (%u of %u levels within 2 steps), %u begun on a pass; %u "
+                "started at the last table step (%u with a lower step before it), %u valley steps without a metric",
+                run_name, total.accurate, total.cases, percentOf(total.accurate, total.cases), total.searches,
+                judged ? "target 95%" : "for information", total.passed_searches, total.passed_accurate,
+                total.passed_cases, total.searches_after_pass, v.start_last, v.start_last_moved, v.timeouts);
+  return finish(env, judged ? met : total.searches > 0, note);
 }
 
 TestResult testRecovery(uint64_t seed) { return recovery(seed, {1.0, 3.0, 5.0}, 700, 2048); }
@@ -3411,6 +3864,9 @@ const std::vector<TestEntry>& topTests() {
       {"valley_repeat", testValleyRepeat},
       {"valley_repeat_interrupts", testValleyRepeatInterrupts},
       {"valley_repeat_soft", testValleyRepeatSoft},
+      {"valley_after_pass", testValleyAfterPass},
+      {"valley_pass_in_search", testValleyPassInSearch},
+      {"valley_after_pass_faults", testValleyAfterPassFaults},
       {"latency", testLatencyShort},
       {"latency_quiet", testLatencyQuiet},
       {"latency_behind_first", testLatencyBehindFirst},

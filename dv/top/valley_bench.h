@@ -163,6 +163,21 @@ inline EnvOptions valleyOptions(uint64_t seed) {
   return o;
 }
 
+// Long steps with little jitter, so that a time budget taken from one job ends another in
+// the same step
+inline EnvOptions evenStepOptions(uint64_t seed) {
+  EnvOptions o = valleyOptions(seed);
+  o.read_min = 400;
+  o.read_max = 420;
+  o.decode_min = 50;
+  o.decode_max = 60;
+  o.data_out_min = 10;
+  o.data_out_max = 12;
+  o.set_min = 10;
+  o.set_max = 12;
+  return o;
+}
+
 inline bool valleyBringUp(TopEnv& env, const TableBank* bank = nullptr) {
   env.resetDut(8);
   if (!env.waitReady()) return false;
@@ -209,7 +224,7 @@ inline bool samePageOffsets(const TopEnv& env, unsigned page_type, const LevelOf
 inline bool estimateOf(const TopEnv& env, unsigned tag, LevelOffsets& offsets) {
   bool found = false;
   for (const RefModel::ValleyEstimate& e : env.model.valley_estimates) {
-    if (e.request.tag != tag || e.passed_early) continue;
+    if (e.request.tag != tag) continue;
     offsets = e.offsets;
     found = true;
   }
