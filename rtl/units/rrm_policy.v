@@ -417,6 +417,7 @@ module rrm_policy #(
   wire [ RRM_CPL_READS_W-1:0] act_reads;
   wire [      RRM_STEP_W-1:0] act_tbl_step;
   wire [    RRM_BLKGEN_W-1:0] act_blkgen;
+  wire                        act_no_update;
   wire                        act_exp_open;
   wire                        act_arm;
   wire                        act_arm_on;
@@ -526,6 +527,7 @@ module rrm_policy #(
       .act_reads        (act_reads),
       .act_tbl_step     (act_tbl_step),
       .act_blkgen       (act_blkgen),
+      .act_no_update    (act_no_update),
       .act_exp_open     (act_exp_open),
       .act_arm          (act_arm),
       .act_arm_on       (act_arm_on),
@@ -578,6 +580,7 @@ module rrm_policy #(
   reg [ RRM_CPL_READS_W-1:0] s2_reads_reg;
   reg [      RRM_STEP_W-1:0] s2_tbl_step_reg;
   reg [    RRM_BLKGEN_W-1:0] s2_blkgen_reg;
+  reg                        s2_no_update_reg;
   reg                        s2_exp_open_reg;
   reg                        s2_arm_reg;
   reg                        s2_arm_on_reg;
@@ -656,6 +659,7 @@ module rrm_policy #(
     s2_reads_reg         <= act_reads;
     s2_tbl_step_reg      <= act_tbl_step;
     s2_blkgen_reg        <= act_blkgen;
+    s2_no_update_reg     <= act_no_update;
     s2_exp_open_reg      <= act_exp_open;
     s2_arm_on_reg        <= act_arm_on;
     s2_arm_drain_reg     <= act_arm_drain;
@@ -851,6 +855,7 @@ module rrm_policy #(
       .s2_reads(s2_reads_reg),
       .s2_tbl_step(s2_tbl_step_reg),
       .s2_blkgen(s2_blkgen_reg),
+      .s2_no_update(s2_no_update_reg),
       .s2_vrec(s2_vrec_reg),
       .s2_vrec_start(s2_vrec_start_reg),
       .s2_vrec_probe(s2_vrec_probe_reg),

@@ -107,6 +107,7 @@ module rrm_policy_job #(
     output reg [ `RRM_CPL_READS_W-1:0] act_reads,
     output reg [      `RRM_STEP_W-1:0] act_tbl_step,
     output reg [    `RRM_BLKGEN_W-1:0] act_blkgen,
+    output reg                         act_no_update,
 
     // DECODE EXPECTATION AND TIMER
     output reg                   act_exp_open,
@@ -348,6 +349,7 @@ module rrm_policy_job #(
   reg                    readout;
   reg [RRM_CW_COUNT-1:0] fixed;
   reg                    first_step;
+  reg                    settled;
   reg                    in_fixed;
   reg                    xor_ran;
   reg                    done;
@@ -370,6 +372,8 @@ module rrm_policy_job #(
   reg                    all_passed;
   reg                    table_stage;
   reg                    next_ladder;
+  reg                    start_search;
+  reg                    search_cut;
   reg                    after_valley;
   reg                    after_soft;
   reg                    ask_again;
@@ -414,6 +418,8 @@ module rrm_policy_job #(
     sense_wait       = soft_step && !readout;
     timer_match      = sense_wait ? (ev_step_before == step_num) : (ev_step == step_num);
     first_step       = (stage == STAGE_FIRST);
+    settled          = ((passed & job_mask) == job_mask) &&
+        ((stage == STAGE_VALLEY) || (phase == PHASE_PROPOSAL));
     step_set         = soft_step ? (job_mask & ~passed) : (job_mask & fixed);
     in_fixed         = 1'b0;
     die_event        = 1'b0;
@@ -428,6 +434,8 @@ module rrm_policy_job #(
     ended            = 1'b0;
     finish           = 1'b0;
     next_ladder      = 1'b0;
+    start_search     = 1'b0;
+    search_cut       = 1'b0;
     after_valley     = 1'b0;
     after_soft       = 1'b0;
     ask_again        = 1'b0;
@@ -458,6 +466,7 @@ module rrm_policy_job #(
     act_reads        = reads;
     act_tbl_step     = tbl_step;
     act_blkgen       = start_blkgen;
+    act_no_update    = 1'b0;
     act_exp_open     = 1'b0;
     act_arm          = 1'b0;
     act_arm_on       = 1'b0;
@@ -669,6 +678,7 @@ module rrm_policy_job #(
       end else if ((fail == FAIL_TIMEOUT) || (fail == FAIL_ERROR)) begin
         finish     = 1'b1;
         end_status = fail_status;
+        search_cut = settled;
       end else if ((fail == FAIL_TAINTED) && soft_step) begin
         ask_again = 1'b1;
       end else if (fail == FAIL_TAINTED) begin
@@ -687,7 +697,12 @@ module rrm_policy_job #(
         act_sreq_refine = 1'b1;
         act_sreq_pass   = step_pass & step_set;
         phase           = PHASE_REFINE;
-      end else if (all_passed) begin
+      end else if (all_passed && cfg_valley_enable &&
+                   ((stage == STAGE_DEFAULT) || (stage == STAGE_TABLE))) begin
+        // The ladder stops at the near edge of the offsets that decode, so
+        // the search runs on to its estimate, which the cache update takes.
+        start_search = 1'b1;
+      end else if (all_passed && ((stage != STAGE_VALLEY) || final_read)) begin
         finish = 1'b1;
       end else if (soft_step) begin
         after_soft = 1'b1;
@@ -714,6 +729,9 @@ module rrm_policy_job #(
         act_sel_proposal = 1'b1;
         stage            = STAGE_VALLEY;
         final_read       = ev_final;
+      end else if (settled) begin
+        finish     = 1'b1;
+        search_cut = 1'b1;
       end else begin
         after_valley = 1'b1;
       end
@@ -775,11 +793,15 @@ module rrm_policy_job #(
         stage         = STAGE_TABLE;
         tbl_step      = next_tbl;
       end else if (cfg_valley_enable) begin
-        act_vrec_start = 1'b1;
-        phase          = PHASE_PROPOSAL;
+        start_search = 1'b1;
       end else begin
         after_valley = 1'b1;
       end
+    end
+
+    if (start_search) begin
+      act_vrec_start = 1'b1;
+      phase          = PHASE_PROPOSAL;
     end
 
     // SOFT READ, THEN XOR RECOVERY
@@ -830,6 +852,14 @@ module rrm_policy_job #(
     if (finish) begin
       if (stop != STOP_NONE) begin
         end_status = (stop == STOP_ABORT) ? RRM_ST_ABORTED : RRM_ST_DEADLINE;
+      end
+      // Once every codeword has passed, the rest of the search serves the
+      // cache update alone. An op fault, a NONE or the deadline ends it, and
+      // the job completes OK without an update.
+      if (search_cut || (settled && (stop == STOP_DEADLINE))) begin
+        end_status    = RRM_ST_OK;
+        end_method    = STAGE_VALLEY;
+        act_no_update = 1'b1;
       end
       done = 1'b1;
       act_complete = 1'b1;

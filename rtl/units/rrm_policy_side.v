@@ -17,6 +17,7 @@ module rrm_policy_side (
     input wire [ `RRM_CPL_READS_W-1:0] s2_reads,
     input wire [      `RRM_STEP_W-1:0] s2_tbl_step,
     input wire [    `RRM_BLKGEN_W-1:0] s2_blkgen,
+    input wire                         s2_no_update,
     input wire                         s2_vrec,
     input wire                         s2_vrec_start,
     input wire                         s2_vrec_probe,
@@ -125,11 +126,12 @@ module rrm_policy_side (
   // STAGE 2 DERIVED FIELDS
   // The cache update flag follows from stage 2 words, which keeps it off the
   // state read loop. A completing job keeps the stage of its last step, so the
-  // method stands in for it.
+  // method stands in for it. A search cut short after every codeword passed
+  // flags its completion, because its last step is not the estimate.
   wire s2_update;
   wire s2_first_update;
 
-  assign s2_update = s2_complete && (s2_status == RRM_ST_OK) &&
+  assign s2_update = s2_complete && (s2_status == RRM_ST_OK) && !s2_no_update &&
       (s2_method != RRM_METHOD_XOR) && (s2_method != RRM_METHOD_SOFT) &&
       (s2_hit || (s2_method != RRM_METHOD_FIRST));
 
