@@ -37,6 +37,13 @@ module rrm_policy_checker #(
     input wire                         vrec_valid,
     input wire [       `RRM_CTX_W-1:0] vrec_ctx,
     input wire [   `RRM_OFFSETS_W-1:0] vrec_offsets,
+    input wire [ `RRM_VREC_KIND_W-1:0] vrec_kind,
+    input wire                         vprop_valid,
+    input wire                         vprop_ready,
+    input wire [       `RRM_CTX_W-1:0] vprop_ctx,
+    input wire [       `RRM_GEN_W-1:0] vprop_gen,
+    input wire [`RRM_VPROP_KIND_W-1:0] vprop_kind,
+    input wire [   `RRM_OFFSETS_W-1:0] vprop_offsets,
     input wire                         sreq_valid,
     input wire [ `RRM_SREQ_KIND_W-1:0] sreq_kind,
     input wire [       `RRM_CTX_W-1:0] sreq_ctx,
@@ -230,6 +237,65 @@ module rrm_policy_checker #(
       vrec_valid && (vrec_ctx < CTX_TOTAL) && first_record_due_reg[vrec_ctx[CTX_AW-1:0]] |->
       vrec_offsets == first_copy_reg[vrec_ctx[CTX_AW-1:0]]);
 
+  // UPDATE AFTER A VALLEY SEARCH
+  // Per context: a START record was sent, and the FINAL proposal last taken
+  // with its generation and offsets.
+  reg [       CTX_TOTAL-1:0] searched_reg;
+  reg [       CTX_TOTAL-1:0] estimate_seen_reg;
+  reg [       RRM_GEN_W-1:0] estimate_gen_reg    [0:CTX_TOTAL-1];
+  reg [   RRM_OFFSETS_W-1:0] estimate_copy_reg   [0:CTX_TOTAL-1];
+  wire                       estimate_taken;
+
+  assign estimate_taken = vprop_valid && vprop_ready && (vprop_kind == RRM_VPROP_FINAL) &&
+      (vprop_ctx < CTX_TOTAL);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      searched_reg      <= {CTX_TOTAL{1'b0}};
+      estimate_seen_reg <= {CTX_TOTAL{1'b0}};
+    end else begin
+      if (vrec_valid && (vrec_kind == RRM_VREC_START) && (vrec_ctx < CTX_TOTAL)) begin
+        searched_reg[vrec_ctx[CTX_AW-1:0]] <= 1'b1;
+      end
+      if (estimate_taken) begin
+        estimate_seen_reg[vprop_ctx[CTX_AW-1:0]] <= 1'b1;
+      end
+      if (result_valid && (result_ctx < CTX_TOTAL)) begin
+        searched_reg[result_ctx[CTX_AW-1:0]]      <= 1'b0;
+        estimate_seen_reg[result_ctx[CTX_AW-1:0]] <= 1'b0;
+      end
+    end
+    if (estimate_taken) begin
+      estimate_gen_reg[vprop_ctx[CTX_AW-1:0]]  <= vprop_gen;
+      estimate_copy_reg[vprop_ctx[CTX_AW-1:0]] <= vprop_offsets;
+    end
+  end
+
+  wire                     cmp_searched;
+  wire                     cmp_estimate_read;
+  wire [RRM_OFFSETS_W-1:0] estimate_diff;
+  wire [   RRM_LEVELS-1:0] estimate_level_diff;
+
+  assign cmp_searched = (cmp_ctx < CTX_TOTAL) && searched_reg[cmp_ctx[CTX_AW-1:0]];
+  assign cmp_estimate_read = (cmp_ctx < CTX_TOTAL) && estimate_seen_reg[cmp_ctx[CTX_AW-1:0]] &&
+      (estimate_gen_reg[cmp_ctx[CTX_AW-1:0]] == cmp_gen);
+  assign estimate_diff = (cmp_ctx < CTX_TOTAL) ?
+      (step_of_cmp ^ estimate_copy_reg[cmp_ctx[CTX_AW-1:0]]) : {RRM_OFFSETS_W{1'b0}};
+
+  generate
+    for (level = 0; level < RRM_LEVELS; level = level + 1) begin : g_estimate_diff
+      assign estimate_level_diff[level] = cmp_upd_levels[level] &&
+          (estimate_diff[level*RRM_OFS_W+:RRM_OFS_W] != {RRM_OFS_W{1'b0}});
+    end
+  endgenerate
+
+  // A job whose search ran updates only from its estimate or the repeat of it,
+  // never from the step at which its last failing codeword passed.
+  a_search_updates_at_estimate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmp_valid && cmp_update && (cmp_searched || (cmp_method == RRM_METHOD_VALLEY)) |->
+      (cmp_method == RRM_METHOD_VALLEY) && cmp_estimate_read && (estimate_level_diff == 0));
+
 endmodule
 
 bind rrm_policy rrm_policy_checker #(
@@ -268,6 +334,13 @@ bind rrm_policy rrm_policy_checker #(
     .vrec_valid     (vrec_valid),
     .vrec_ctx       (vrec_ctx),
     .vrec_offsets   (vrec_offsets),
+    .vrec_kind      (vrec_kind),
+    .vprop_valid    (vprop_valid),
+    .vprop_ready    (vprop_ready),
+    .vprop_ctx      (vprop_ctx),
+    .vprop_gen      (vprop_gen),
+    .vprop_kind     (vprop_kind),
+    .vprop_offsets  (vprop_offsets),
     .sreq_valid     (sreq_valid),
     .sreq_kind      (sreq_kind),
     .sreq_ctx       (sreq_ctx),
@@ -596,5 +669,93 @@ bind rrm_policy_job rrm_policy_valley_checker u_rrm_policy_valley_checker (
     .same_offsets(act_sel_same),
     .proposal(act_sel_proposal),
     .complete(act_complete),
+    .later_stage(act_sreq || act_xreq)
+);
+
+// Search checks of the job stage after every codeword of the job has passed.
+module rrm_policy_search_checker (
+    input wire clk,
+    input wire rst_n,
+    input wire write,
+    input wire live_before,
+    input wire record,
+    input wire all_passed,
+    input wire stop_before,
+    input wire stage_pass,
+    input wire stage_search,
+    input wire valley_enable,
+    input wire settled_before,
+    input wire estimate_ended,
+    input wire start_record,
+    input wire probe_record,
+    input wire proposal_after,
+    input wire dispatch,
+    input wire complete,
+    input wire status_ok,
+    input wire status_stopped,
+    input wire method_valley,
+    input wire no_update,
+    input wire later_stage
+);
+
+  // A pass at the defaults or a table step starts the search
+  a_pass_starts_search :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write && live_before && record && all_passed && !stop_before && stage_pass && valley_enable |->
+      start_record && proposal_after && !complete && !dispatch);
+
+  // A pass at a steering read or a probe asks for the next point
+  a_pass_goes_on :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write && live_before && record && all_passed && !stop_before && stage_search |->
+      probe_record && proposal_after && !complete && !dispatch);
+
+  // Such a job completes OK in the valley stage, aborted, erased or interrupted.
+  a_settled_ends :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write && settled_before && complete |-> (status_ok && method_valley) || status_stopped);
+
+  a_settled_no_later_stage :
+  assert property (@(posedge clk) disable iff (!rst_n) write && settled_before |-> !later_stage);
+
+  // Only the end of the estimate or its repeat sends the update
+  a_settled_update_at_estimate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write && settled_before && complete && status_ok && !no_update |-> estimate_ended);
+
+  a_no_update_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write && complete && no_update |-> settled_before && status_ok && method_valley);
+
+endmodule
+
+// The record flag stands for a hard step that ended cleanly, since DISPATCH
+// rewrites the step's own failure fields.
+bind rrm_policy_job rrm_policy_search_checker u_rrm_policy_search_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .write(state_wr_en),
+    .live_before(!cur[F_DONE]),
+    .record(act_vrec),
+    .all_passed(all_passed),
+    .stop_before(cur[F_STOP+:2] != STOP_NONE),
+    .stage_pass((cur[F_STAGE+:STAGE_W] == STAGE_DEFAULT) || (cur[F_STAGE+:STAGE_W] == STAGE_TABLE)),
+    .stage_search((cur[F_STAGE+:STAGE_W] == STAGE_VALLEY) && !cur[F_FINAL]),
+    .valley_enable(cfg_valley_enable),
+    .settled_before(!cur[F_DONE] && ((cur[F_PASSED+:`RRM_CW_COUNT] & job_mask) == job_mask) &&
+                    ((cur[F_STAGE+:STAGE_W] == STAGE_VALLEY) ||
+                     (cur[F_PHASE+:PHASE_W] == PHASE_PROPOSAL))),
+    .estimate_ended(ended && (cur[F_STAGE+:STAGE_W] == STAGE_VALLEY) && cur[F_FINAL] &&
+                    (cur[F_STOP+:2] == STOP_NONE)),
+    .start_record(act_vrec && act_vrec_start),
+    .probe_record(act_vrec && act_vrec_probe),
+    .proposal_after(state_wr[F_PHASE+:PHASE_W] == PHASE_PROPOSAL),
+    .dispatch(act_dispatch),
+    .complete(act_complete),
+    .status_ok(act_status == RRM_ST_OK),
+    .status_stopped((act_status == RRM_ST_ABORTED) || (act_status == RRM_ST_ERASED) ||
+                    (act_status == RRM_ST_PROGRAM_INTERRUPTED)),
+    .method_valley(act_method == RRM_METHOD_VALLEY),
+    .no_update(act_no_update),
     .later_stage(act_sreq || act_xreq)
 );

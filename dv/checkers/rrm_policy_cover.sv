@@ -8,6 +8,13 @@ module rrm_policy_cover (
     input wire valley_repeat,
     input wire repeat_pass,
     input wire probe_pass,
+    input wire table_pass_search,
+    input wire defaults_pass_search,
+    input wire last_pass_mid_search,
+    input wire passed_estimate_update,
+    input wire passed_fault_end,
+    input wire passed_deadline_end,
+    input wire passed_none_end,
     input wire soft_drain_failed,
     input wire soft_drain_tainted,
     input wire soft_repeat
@@ -25,6 +32,29 @@ module rrm_policy_cover (
 
   pass_mid_search :
   cover property (@(posedge clk) disable iff (!rst_n) probe_pass);
+
+  // The last failing codeword passes before the estimate, and the search goes on
+  valley_after_table_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) table_pass_search);
+
+  valley_after_defaults_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) defaults_pass_search);
+
+  valley_last_pass_mid_search :
+  cover property (@(posedge clk) disable iff (!rst_n) last_pass_mid_search);
+
+  valley_passed_estimate_update :
+  cover property (@(posedge clk) disable iff (!rst_n) passed_estimate_update);
+
+  // A search whose codewords have all passed ends early, with no update
+  valley_passed_fault :
+  cover property (@(posedge clk) disable iff (!rst_n) passed_fault_end);
+
+  valley_passed_deadline :
+  cover property (@(posedge clk) disable iff (!rst_n) passed_deadline_end);
+
+  valley_passed_none :
+  cover property (@(posedge clk) disable iff (!rst_n) passed_none_end);
 
   // A soft die step that failed or was tainted after a DATA_OUT drains
   soft_failure_drain :
@@ -44,15 +74,26 @@ endmodule
 bind rrm_policy_job rrm_policy_cover u_rrm_policy_cover (
     .clk(clk),
     .rst_n(rst_n),
-    .valley_estimate_pass(act_complete && (act_status == RRM_ST_OK) &&
+    .valley_estimate_pass(act_complete && (act_status == RRM_ST_OK) && !act_no_update &&
                           (act_method == RRM_METHOD_VALLEY) && cur[F_FINAL] && !cur[F_REPEATED]),
     .valley_repeat(accept && act_dispatch && !cur[F_REPEATED] && state_wr[F_REPEATED]),
     .repeat_pass(act_complete && (act_status == RRM_ST_OK) && (act_method == RRM_METHOD_VALLEY) &&
-                 cur[F_REPEATED]),
+                 !act_no_update && cur[F_REPEATED]),
     .probe_pass          (accept && ended && (fail == FAIL_NONE) &&
                           (cur[F_STAGE+:STAGE_W] == STAGE_VALLEY) && !cur[F_FINAL] &&
                           ((step_pass & ~cur[F_PASSED+:`RRM_CW_COUNT] & job_mask) != 0) &&
                           !all_passed),
+    .table_pass_search(accept && act_vrec_start && all_passed &&
+                       (cur[F_STAGE+:STAGE_W] == STAGE_TABLE)),
+    .defaults_pass_search(accept && act_vrec_start && all_passed &&
+                          (cur[F_STAGE+:STAGE_W] == STAGE_DEFAULT)),
+    .last_pass_mid_search(accept && act_vrec_probe && all_passed &&
+                          ((cur[F_PASSED+:`RRM_CW_COUNT] & job_mask) != job_mask)),
+    .passed_estimate_update(accept && act_complete && settled && (act_status == RRM_ST_OK) &&
+                            !act_no_update),
+    .passed_fault_end(accept && act_complete && act_no_update && ended && (stop == STOP_NONE)),
+    .passed_deadline_end(accept && act_complete && act_no_update && (stop == STOP_DEADLINE)),
+    .passed_none_end(accept && act_complete && act_no_update && ev_is_proposal),
     .soft_drain_failed(accept && drain_start && die_event && (fail != FAIL_TAINTED)),
     .soft_drain_tainted(accept && drain_start && die_event && (fail == FAIL_TAINTED)),
     .soft_repeat(accept && act_dispatch && act_soft_step && (cur[F_STAGE+:STAGE_W] == STAGE_SOFT))
