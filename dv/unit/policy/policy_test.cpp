@@ -268,6 +268,8 @@ class Model {
   long soft_repeats = 0;  // soft steps repeated after a taint
   long records_missing = 0;  // valley-ladder records of a step with a lost decode
   long confirms_moved = 0;   // first-read passes whose read was corrected toward the neighbour
+  long pass_searches = 0;    // searches started after a pass at the defaults or a table step
+  long search_cuts = 0;      // searches ended early after every codeword had passed
 
   void start(int ctx, int gen, bool hit, const Offsets& start, const Offsets& first, int blkgen,
              int die, int host, int pt, int mask, int bank, const Offsets& term) {
@@ -297,7 +299,7 @@ class Model {
     if (result == kRemoved) {
       if (j.stop != kStopNone && j.phase == kPhStep) {
         if (j.stage == kSoft) sreq(ctx, kRelease, 0);
-        complete(ctx, stop_status(j));
+        stop_end(ctx);
       }
       return;
     }
@@ -429,7 +431,7 @@ class Model {
   void proposal(int ctx, int gen, int kind, const Offsets& o, bool clamp) {
     ModelJob& j = job[ctx];
     if (!live(j, gen) || j.phase != kPhProposal) return;
-    if (kind == kPropNone) return after_valley(ctx);
+    if (kind == kPropNone) return settled(j) ? cut_search(ctx) : after_valley(ctx);
     j.clamp = j.clamp || clamp;
     dispatch(ctx, o, kValley, j.table_step);
     j.final_read = kind == kPropFinal;
@@ -481,6 +483,20 @@ class Model {
  private:
   static bool live(const ModelJob& j, int gen) { return j.allocated && j.gen == gen && !j.done; }
   static int stop_status(const ModelJob& j) { return j.stop == kStopAbort ? kAborted : kDeadline; }
+  // Every codeword has passed and the search runs only for the cache update.
+  static bool settled(const ModelJob& j) {
+    return (j.passed & j.mask) == j.mask && (j.stage == kValley || j.phase == kPhProposal);
+  }
+  // A fault, a NONE or the deadline of such a search completes the job OK, with no update.
+  void cut_search(int ctx) {
+    ++search_cuts;
+    complete(ctx, kOk, kValley, true);
+  }
+  void stop_end(int ctx) {
+    ModelJob& j = job[ctx];
+    if (j.stop == kStopDeadline && settled(j)) return cut_search(ctx);
+    complete(ctx, stop_status(j));
+  }
   // A hard step decodes the fixed set, the codewords that failed the first
   // read, and leaves out those that passed there.
   static int step_set(const ModelJob& j) {
@@ -540,7 +556,7 @@ class Model {
           removals[ctx].push_back(j.gen);
         }
         break;
-      case kPhProposal: complete(ctx, stop_status(j)); break;
+      case kPhProposal: stop_end(ctx); break;
       case kPhDrain: break;
       case kPhSlots:
       case kPhRefine:
@@ -575,6 +591,7 @@ class Model {
     ModelJob& j = job[ctx];
     bool soft = j.stage == kSoft;
     int set = step_set(j);
+    const bool was_settled = settled(j);
     if (j.fail == kFailNone) {
       j.passed |= j.step_pass;
       j.untrusted = j.untrusted || j.step_untrusted;
@@ -601,7 +618,12 @@ class Model {
       send_record();
       complete(ctx, status);
     };
+    if (j.stop == kStopDeadline && was_settled) {
+      send_record();
+      return cut_search(ctx);
+    }
     if (j.stop != kStopNone) return finish(stop_status(j));
+    if ((j.fail == kFailTimeout || j.fail == kFailError) && was_settled) return cut_search(ctx);
     if (j.fail == kFailTimeout) return finish(kOpTimeout);
     if (j.fail == kFailError) return finish(kOpError);
     if (j.fail == kFailTainted && soft) return ask_again(ctx);
@@ -613,7 +635,16 @@ class Model {
       j.phase = kPhRefine;
       return;
     }
-    if (all) return finish(kOk);
+    // A pass at the defaults or a table step goes on to the search, and a
+    // pass in the search goes on to the estimate.
+    if (all && valley_enable && (j.stage == kDefault || j.stage == kTable)) {
+      ++pass_searches;
+      kind = kRecStart;
+      send_record();
+      j.phase = kPhProposal;
+      return;
+    }
+    if (all && !(j.stage == kValley && !j.final_read)) return finish(kOk);
     if (soft) {
       sreq(ctx, kRelease, 0);
       return after_soft(ctx);
@@ -724,7 +755,7 @@ class Model {
     steps[ctx].push_back(s);
   }
 
-  void complete(int ctx, int status, int method = -1) {
+  void complete(int ctx, int status, int method = -1, bool no_update = false) {
     ModelJob& j = job[ctx];
     j.done = true;
     exps[ctx].push_back({j.gen, 0, false});
@@ -738,7 +769,7 @@ class Model {
     c.untrusted = j.untrusted;
     c.reads = j.reads;
     c.step = j.table_step;
-    c.update = status == kOk && c.method != kSoft && c.method != kXor &&
+    c.update = status == kOk && !no_update && c.method != kSoft && c.method != kXor &&
                !(!j.hit && j.stage == kFirst);
     c.levels = level_mask(j.bank, j.pt);
     // A pass on the first read after a hit confirms the zone entry as it
@@ -1777,9 +1808,11 @@ class Bench {
         send_stop(r.ctx, e.last_time + kGap);
         continue;
       }
+      // A die without a stripe group is answered UNCORRECTABLE, with no GRANT.
+      const int status = e.sc.xor_grant ? e.sc.xor_status : kUncorrectable;
       Event& ev = add_answer(r.ctx, kEvXor, kXorDone);
-      ev.status = e.sc.xor_status;
-      ev.pass = e.sc.xor_status == kOk ? r.mask : 0;
+      ev.status = status;
+      ev.pass = status == kOk ? r.mask : 0;
     }
     pending_xreq.clear();
   }
@@ -2360,6 +2393,8 @@ struct Case {
   int race_method = -1;
   int want_soft_reads = -1;  // soft read count of the job where soft read is built, when pinned
   int first_read = -1;  // a FirstEvent whose early read of the first read's offsets must happen
+  int want_step = -1;    // table step field, when the case pins it
+  bool want_estimate = false;  // the update carries the offsets of the FINAL proposal
 };
 
 std::vector<Case> directed_cases(Bench& b) {
@@ -2639,10 +2674,25 @@ std::vector<Case> ladder_cases(Bench& b) {
     return o;
   };
   {
-    Scenario s = base("valley_probe_pass", 1, 0);
+    // The last failing codewords pass at the second probe, and the search
+    // still reads its estimate, which misses the target and is not repeated.
+    Scenario s = base("valley_probe_pass_goes_on", 1, 0);
+    s.valley_on = true;
+    s.valley = {{kPropProbe, miss(s), false},
+                {kPropProbe, s.target, false},
+                {kPropFinal, miss(s), false}};
+    Case c{s, kOk, kValley, true};
+    c.want_estimate = true;
+    cases.push_back(c);
+  }
+  {
+    // The tracker answers the record after the pass with NONE.
+    Scenario s = base("valley_probe_pass_none", 3, 0);
     s.valley_on = true;
     s.valley = {{kPropProbe, miss(s), false}, {kPropProbe, s.target, false}};
-    cases.push_back({s, kOk, kValley, true});
+    Case c{s, kOk, kValley, false};
+    c.want_soft_reads = 0;
+    cases.push_back(c);
   }
   {
     Scenario s = base("valley_final_clamped", 2, 1);
@@ -3026,6 +3076,134 @@ std::vector<Case> ladder_cases(Bench& b) {
     s.valley = {{kPropProbe, miss(s), false}, {kPropFinal, s.target, false}};
     cases.push_back({s, kOk, kValley, true});
   }
+  // SEARCH AFTER A PASS AT THE DEFAULTS OR A TABLE STEP
+  // Every codeword passes at table step 2 (step 2 of the job), so every read
+  // of the search is syndrome-only and its proposals need not decode. Reads
+  // count the first read, both table steps and every read of the search.
+  auto table_pass = [&](const std::string& name, int pt, int bank) {
+    Scenario s = base(name, pt, bank);
+    s.valley_on = true;
+    s.target = b.table_offsets(bank, pt, 2);
+    s.valley = {{kPropProbe, b.random_offsets(pt), false},
+                {kPropFinal, b.random_offsets(pt), false}};
+    return s;
+  };
+  {
+    Case c{table_pass("valley_after_table_pass", 0, 1), kOk, kValley, true, 5};
+    c.want_step = 2;
+    c.want_estimate = true;
+    cases.push_back(c);
+  }
+  {
+    Scenario s = base("valley_after_defaults_pass", 2, 1);
+    s.valley_on = true;
+    s.hit = true;
+    s.start = b.random_offsets(2);
+    s.start[2] = 40;
+    s.target = zero_offsets();
+    s.valley = {{kPropFinal, b.random_offsets(2), true}};
+    Case c{s, kOk, kValley, true, 3};
+    c.want_step = 0;
+    c.want_estimate = true;
+    cases.push_back(c);
+  }
+  {
+    Scenario s = base("valley_on_first_read_pass", 3, 0);
+    s.valley_on = true;
+    s.hit = true;
+    s.start = b.random_offsets(3);
+    s.target = s.start;
+    s.valley = {{kPropFinal, b.random_offsets(3), false}};
+    cases.push_back({s, kOk, kFirst, true, 1});
+  }
+  {
+    Scenario s = base("valley_on_miss_first_read_pass", 1, 1);
+    s.valley_on = true;
+    s.target = zero_offsets();
+    cases.push_back({s, kOk, kFirst, false, 1});
+  }
+  {
+    // Codeword 2 fails up to a steering read, where the last failing codeword
+    // passes, and the search reads one more probe and the estimate.
+    Scenario s = base("valley_steer_pass_goes_on", 2, 0);
+    s.valley_on = true;
+    s.tolerance[0] = s.tolerance[1] = s.tolerance[3] = 10000;
+    s.valley = {{kPropProbe, s.target, false},
+                {kPropProbe, miss(s), false},
+                {kPropFinal, miss(s), false}};
+    Case c{s, kOk, kValley, true, ladder_reads(s) + 3};
+    c.want_estimate = true;
+    cases.push_back(c);
+  }
+  // FAULTS AFTER EVERY CODEWORD HAS PASSED
+  {
+    Scenario s = table_pass("valley_passed_op_error", 1, 0);
+    s.die_fault[3] = kError;
+    Case c{s, kOk, kValley, false, 4};
+    c.want_step = 2;
+    cases.push_back(c);
+  }
+  {
+    Scenario s = table_pass("valley_passed_op_timeout_estimate", 2, 1);
+    s.die_fault[4] = kTimeout;
+    s.lost_decode.insert(4);
+    Case c{s, kOk, kValley, false, 5};
+    c.want_step = 2;
+    cases.push_back(c);
+  }
+  {
+    Scenario s = table_pass("valley_passed_deadline_queued", 3, 0);
+    s.stop_step = 3;
+    s.stop_kind = kStopDeadline;
+    s.stop_queued = true;
+    cases.push_back({s, kOk, kValley, false, 3});
+  }
+  {
+    Scenario s = table_pass("valley_passed_deadline_running", 0, 0);
+    s.stop_step = 4;
+    s.stop_kind = kStopDeadline;
+    s.stop_queued = false;
+    s.stop_before_die = 1;
+    cases.push_back({s, kOk, kValley, false, 5});
+  }
+  {
+    Scenario s = table_pass("valley_passed_deadline_proposal", 1, 1);
+    s.stop_phase = kSpProposal;
+    s.stop_kind = kStopDeadline;
+    Case c{s, kOk, kValley, false, 3};
+    c.want_step = 2;
+    c.want_soft_reads = 0;
+    cases.push_back(c);
+  }
+  {
+    Scenario s = table_pass("valley_passed_abort_proposal", 2, 0);
+    s.stop_phase = kSpProposal;
+    s.stop_kind = kStopAbort;
+    cases.push_back({s, kAborted, kTable, false, 3});
+  }
+  {
+    Scenario s = table_pass("valley_passed_abort_step", 3, 1);
+    s.stop_step = 3;
+    s.stop_kind = kStopAbort;
+    s.stop_queued = true;
+    cases.push_back({s, kAborted, kValley, false, 3});
+  }
+  {
+    // The die-invalidate repeats the probe, and the repeat counts as a read.
+    Scenario s = table_pass("valley_passed_taint", 0, 1);
+    s.die_fault[3] = kTainted;
+    Case c{s, kOk, kValley, true, 6};
+    c.want_estimate = true;
+    cases.push_back(c);
+  }
+  {
+    Scenario s = table_pass("valley_passed_none", 1, 1);
+    s.valley.clear();
+    Case c{s, kOk, kValley, false, 3};
+    c.want_step = 2;
+    c.want_soft_reads = 0;
+    cases.push_back(c);
+  }
   return cases;
 }
 
@@ -3080,6 +3258,23 @@ void run_cases(Bench& b, const std::vector<Case>& cases) {
       ok = b.check(got.reads == c.want_reads, "case " + c.sc.name + " read count " +
                                                   std::to_string(got.reads) + ", intended " +
                                                   std::to_string(c.want_reads)) && ok;
+    }
+    if (c.want_step >= 0) {
+      ok = b.check(got.step == c.want_step, "case " + c.sc.name + " table step " +
+                                                std::to_string(got.step) + ", intended " +
+                                                std::to_string(c.want_step)) && ok;
+    }
+    if (c.want_estimate) {
+      const Scenario::Proposal* estimate = nullptr;
+      for (const Scenario::Proposal& p : c.sc.valley) {
+        if (p.kind == kPropFinal) estimate = &p;
+      }
+      bool same = estimate != nullptr && got.update;
+      for (int l = 0; same && l < kLevels; ++l) {
+        if (b.tables.level_pt[c.sc.bank][l] != c.sc.pt) continue;
+        same = got.offsets[l] == estimate->offsets[l] - c.sc.term[l];
+      }
+      ok = b.check(same, "case " + c.sc.name + " updates with the estimate's offsets") && ok;
     }
     if (c.want_soft_reads >= 0) {
       long want = soft_enabled ? c.want_soft_reads : 0;
@@ -3900,6 +4095,10 @@ int main(int argc, char** argv) {
               b.model.soft_repeats);
   b.check(b.syn_steps > 0, "a step decoded a codeword syndrome-only");
   b.check(b.model.records_missing > 0, "a valley record came from a step with a lost decode");
+  std::printf("searches after a pass %ld, searches cut after every codeword passed %ld\n",
+              b.model.pass_searches, b.model.search_cuts);
+  b.check(b.model.pass_searches > 0, "a search started after a pass at the defaults or a table step");
+  b.check(b.model.search_cuts > 0, "a search ended early after every codeword had passed");
   const long confirms = b.model.confirms_moved - confirms_before;
   std::printf("first-read passes after a corrected read %ld\n", confirms);
   b.check(confirms > 0, "a corrected first read passed and confirmed its entry");
