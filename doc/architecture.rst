@@ -255,7 +255,7 @@ Abort event ``abt_`` (jobs to policy)
    ``abt_valid``, ``abt_ready``, ``abt_ctx``, ``abt_gen``. Raised for an abort request whose tag is live. The abort enters the queue in the cycle after its handshake and is shown on ``abt_valid`` a cycle later.
 
 Completion ``cmp_`` (policy to jobs)
-   ``cmp_valid``, ``cmp_ctx``, ``cmp_gen``, ``cmp_status``, ``cmp_pass``, ``cmp_method``, ``cmp_hit``, ``cmp_clamp``, ``cmp_untrusted``, ``cmp_reads``, ``cmp_step``, ``cmp_update``, ``cmp_upd_levels`` (15-bit mask of the levels to merge), ``cmp_upd_offsets`` (8-bit levels, 120 bits: the zone entry's own levels for a first-read pass after a hit, else the recovering step's offsets less the job's temperature term), ``cmp_upd_blkgen``. ``cmp_reads`` counts the job's die step events with ``sev_issued`` set. No ready: the completion queue has room for every context.
+   ``cmp_valid``, ``cmp_ctx``, ``cmp_gen``, ``cmp_status``, ``cmp_pass``, ``cmp_method``, ``cmp_hit``, ``cmp_clamp``, ``cmp_untrusted``, ``cmp_reads``, ``cmp_step``, ``cmp_update``, ``cmp_upd_levels`` (15-bit mask of the levels to merge), ``cmp_upd_offsets`` (8-bit levels, 120 bits: the zone entry's own levels for a first-read pass after a hit, the estimate's offsets where the valley search ran, else the recovering step's offsets, in both cases less the job's temperature term), ``cmp_upd_blkgen``. ``cmp_reads`` counts the job's die step events with ``sev_issued`` set. No ready: the completion queue has room for every context.
 
 Cache update ``upd_`` (jobs to cache)
    ``upd_valid``, ``upd_ready``, ``upd_die``, ``upd_block``, ``upd_zone``, ``upd_pt``, ``upd_levels``, ``upd_offsets``, ``upd_blkgen``. Sent when a completion with ``cmp_update`` set leaves on ``m_cpl``. The cache grants ``upd_ready`` and ``s_erase_ready`` from registers a cycle ahead, to one side at a time, so neither ready depends on a valid of the same cycle and ``m_cpl_tvalid`` has no combinational path from ``s_erase_valid``.
@@ -279,10 +279,10 @@ Event counts ``cnt_`` (units to registers)
    One pulse per event, one bit per counter of the register map (``RRM_CNT_*``). The prediction-clamp counter has two: the cache's ``cnt_pred_clamp`` for a clamped first read and the policy's ``cnt_pred_clamp_defaults`` for a clamped read at the defaults, which the counter adds in one cycle. The read at the defaults is the job's temperature term from its start record, clamped by the policy's tables stage like a table value.
 
 Valley record ``vrec_`` (policy to valley tracker)
-   ``vrec_valid``, ``vrec_kind`` (``RRM_VREC_*``), ``vrec_ctx``, ``vrec_gen``, ``vrec_step``, ``vrec_pt``, ``vrec_bank``, ``vrec_table`` (a table step of the job has been read, this record's step included), ``vrec_metric`` (sum of initial syndrome weights over the job's fixed codeword set, all ones when a decode of the fixed set timed out), ``vrec_failbits`` (sum of corrected bits of the codewords that passed in the step), ``vrec_disparity`` (signed sum over the fixed set of the ones count minus ``CW_BITS / 2``), ``vrec_offsets`` (the step's offsets), ``vrec_codewords`` (codewords in the fixed set, which scale the saturation threshold). No ready: the tracker takes one record per cycle. One record per ended hard step of a job from its first failed read on. STEP records feed the running minimum. START is the record of the job's last table step (or of its last step before the search when the budget ends the table early) and asks for the first proposal. Because the ladder reads the first read, the defaults and then the table in that order, ``vrec_table`` on START tells the tracker whether that step is a table step, which the start of the search needs. PROBE is the record of a steering read or a probe step and asks for the next proposal. The policy does not tell the two apart, because the tracker writes back, per context, what it proposed (the shift of a steering read, or the side of a first probe) when the proposal enters its output register, and the job's next record reads it there. A record whose generation differs from the tracker's entry for the context starts a new job there.
+   ``vrec_valid``, ``vrec_kind`` (``RRM_VREC_*``), ``vrec_ctx``, ``vrec_gen``, ``vrec_step``, ``vrec_pt``, ``vrec_bank``, ``vrec_table`` (a table step of the job has been read, this record's step included), ``vrec_metric`` (sum of initial syndrome weights over the job's fixed codeword set, all ones when a decode of the fixed set timed out), ``vrec_failbits`` (sum of corrected bits of the codewords that passed in the step), ``vrec_disparity`` (signed sum over the fixed set of the ones count minus ``CW_BITS / 2``), ``vrec_offsets`` (the step's offsets), ``vrec_codewords`` (codewords in the fixed set, which scale the saturation threshold). No ready: the tracker takes one record per cycle. One record per ended hard step of a job from its first failed read on. STEP records feed the running minimum. START is the record of the step after which the search begins and asks for the first proposal. That is the job's last table step (or its last step before the search when the budget ends the table early), or the read at the defaults or the table step at which the job's last failing codeword passed, because the ladder stops at the near edge of the offsets that decode and the cache update takes the estimate instead. Because the ladder reads the first read, the defaults and then the table in that order, ``vrec_table`` on START tells the tracker whether that step is a table step, which the start of the search needs. PROBE is the record of a steering read or a probe step and asks for the next proposal. The policy does not tell the two apart, because the tracker writes back, per context, what it proposed (the shift of a steering read, or the side of a first probe) when the proposal enters its output register, and the job's next record reads it there. A record whose generation differs from the tracker's entry for the context starts a new job there.
 
 Valley proposal ``vprop_`` (valley tracker to policy)
-   ``vprop_valid``, ``vprop_ready``, ``vprop_ctx``, ``vprop_gen``, ``vprop_kind`` (``RRM_VPROP_*``), ``vprop_offsets``, ``vprop_clamp`` (a level of the proposal was clamped to its legal range), ``vprop_fallback`` (the fit was concave or degenerate and the estimate is the running minimum). Exactly one proposal answers each START and PROBE record. PROBE asks for a steering read or a probe step at the offsets and FINAL for the read at the estimate, which the policy repeats once at the same offsets when a codeword still fails. NONE answers only a PROBE record that finds no search of its job, and the policy then ends the valley stage. A job has at most one proposal outstanding, so the tracker's queue of pending fits has one entry per context and the tracker holds a proposal until ready. The policy drops a proposal whose generation or stage does not match the job.
+   ``vprop_valid``, ``vprop_ready``, ``vprop_ctx``, ``vprop_gen``, ``vprop_kind`` (``RRM_VPROP_*``), ``vprop_offsets``, ``vprop_clamp`` (a level of the proposal was clamped to its legal range), ``vprop_fallback`` (the fit was concave or degenerate and the estimate is the running minimum). Exactly one proposal answers each START and PROBE record. PROBE asks for a steering read or a probe step at the offsets and FINAL for the read at the estimate, which the policy repeats once at the same offsets when a codeword still fails. A pass during the search does not end it. NONE answers only a PROBE record that finds no search of its job, and the policy then ends the valley stage. A job whose codewords have all passed then completes OK without a cache update, as it does when an op error, an op timeout or the deadline ends its search (``cmp_update`` low with method 3). A job has at most one proposal outstanding, so the tracker's queue of pending fits has one entry per context and the tracker holds a proposal until ready. The policy drops a proposal whose generation or stage does not match the job.
 
 Soft request ``sreq_`` (policy to soft path)
    ``sreq_valid``, ``sreq_kind`` (``RRM_SREQ_*``), ``sreq_ctx``, ``sreq_gen``, ``sreq_mask`` (failing codewords, one slot each), ``sreq_pass`` (codewords that passed a trusted soft decode, REFINE only), ``sreq_pt``, ``sreq_bank``, ``sreq_buf`` (buffer address of codeword 0). No ready: the wait list has room for every context. ASK joins the wait list. RELEASE removes the job from the wait list or frees its slots at once and bumps their generations. REFINE refines the tables from the passing slots, then frees every slot of the job and raises RELEASED.
