@@ -79,9 +79,9 @@ bind rrm_policy_job rrm_policy_cover u_rrm_policy_cover (
     .valley_repeat(accept && act_dispatch && !cur[F_REPEATED] && state_wr[F_REPEATED]),
     .repeat_pass(act_complete && (act_status == RRM_ST_OK) && (act_method == RRM_METHOD_VALLEY) &&
                  !act_no_update && cur[F_REPEATED]),
-    .probe_pass          (accept && ended && (fail == FAIL_NONE) &&
+    .probe_pass          (accept && ended && (outcome_fail == FAIL_NONE) &&
                           (cur[F_STAGE+:STAGE_W] == STAGE_VALLEY) && !cur[F_FINAL] &&
-                          ((step_pass & ~cur[F_PASSED+:`RRM_CW_COUNT] & job_mask) != 0) &&
+                          ((outcome_step_pass & ~cur[F_PASSED+:`RRM_CW_COUNT] & job_mask) != 0) &&
                           !all_passed),
     .table_pass_search(accept && act_vrec_start && all_passed &&
                        (cur[F_STAGE+:STAGE_W] == STAGE_TABLE)),
@@ -94,8 +94,8 @@ bind rrm_policy_job rrm_policy_cover u_rrm_policy_cover (
     .passed_fault_end(accept && act_complete && act_no_update && ended && (stop == STOP_NONE)),
     .passed_deadline_end(accept && act_complete && act_no_update && (stop == STOP_DEADLINE)),
     .passed_none_end(accept && act_complete && act_no_update && ev_is_proposal),
-    .soft_drain_failed(accept && drain_start && die_event && (fail != FAIL_TAINTED)),
-    .soft_drain_tainted(accept && drain_start && die_event && (fail == FAIL_TAINTED)),
+    .soft_drain_failed(accept && drain_start && die_event && (outcome_fail != FAIL_TAINTED)),
+    .soft_drain_tainted(accept && drain_start && die_event && (outcome_fail == FAIL_TAINTED)),
     .soft_repeat(accept && act_dispatch && act_soft_step && (cur[F_STAGE+:STAGE_W] == STAGE_SOFT))
 );
 
