@@ -531,15 +531,16 @@ module rrm_policy_job #(
         if (in_fixed && (ev_class == RRM_CLASS_PASS)) begin
           failbits = failbits + {{(FAILBITS_W - RRM_CORR_W) {1'b0}}, ev_corr};
         end
-        if (!ev_synonly) begin
-          case (ev_class)
-            RRM_CLASS_PASS: step_pass[ev_cw] = 1'b1;
-            RRM_CLASS_UNTRUSTED: step_untrusted = 1'b1;
-            RRM_CLASS_ERASED: step_end = END_ERASED;
-            RRM_CLASS_PROGRAM_INTERRUPTED: step_end = END_PI;
-            default: ;
-          endcase
-        end
+        // A syndrome-only decode passes nothing, but it still shows an erased
+        // or interrupted page, and once every codeword has passed it is the
+        // only decode a step has.
+        case (ev_class)
+          RRM_CLASS_PASS: step_pass[ev_cw] = !ev_synonly;
+          RRM_CLASS_UNTRUSTED: step_untrusted = step_untrusted || !ev_synonly;
+          RRM_CLASS_ERASED: step_end = END_ERASED;
+          RRM_CLASS_PROGRAM_INTERRUPTED: step_end = END_PI;
+          default: ;
+        endcase
       end
     end
 

@@ -380,12 +380,13 @@ class Model {
       j.disparity += static_cast<int>(ones) - kHalfCw;
       if (cls == kPass) j.failbits = (j.failbits + static_cast<int>(corr)) & 0x3FFF;
     }
+    // A syndrome-only decode passes nothing but still ends the job erased or interrupted.
     if (!synonly) {
       if (cls == kPass) j.step_pass |= 1 << cw;
       if (cls == kUntrusted) j.step_untrusted = true;
-      if (cls == kClassErased) j.step_end = kEndErased;
-      if (cls == kClassPi) j.step_end = kEndPi;
     }
+    if (cls == kClassErased) j.step_end = kEndErased;
+    if (cls == kClassPi) j.step_end = kEndPi;
     bool ready = j.stage == kSoft ? j.readout : true;
     if (j.die_done && ready && (j.received & set) == set) {
       if (j.armed && !j.fired) arms[ctx].push_back({j.step, false, 0});
@@ -807,6 +808,7 @@ struct Scenario {
   Offsets target{};
   int tolerance[4] = {4, 4, 4, 4};
   int mode = 0;  // 0 normal, 1 erased, 2 program interrupted
+  int mode_step = 0;  // first step that reads the page in that mode
   int untrusted_step = -1;
   std::map<int, int> die_fault;
   std::set<int> lost_decode;
@@ -1217,10 +1219,10 @@ class Bench {
     uint64_t corr = pass ? std::min(dist * 2, static_cast<int>(kTrust)) : rand_int(0, 4095);
     uint64_t synd = std::min(8191, 3 * dist + 7 * cw + rand_int(0, 5));
     uint64_t ones = rand_int(kPiOnes + 1, kErasedOnes - 1);
-    if (sc.mode == 1) {
+    if (sc.mode == 1 && step >= sc.mode_step) {
       ones = rand_int(kErasedOnes, 2 * kHalfCw);  // a ones count never exceeds the codeword
       pass = false;
-    } else if (sc.mode == 2) {
+    } else if (sc.mode == 2 && step >= sc.mode_step) {
       ones = rand_int(0, kPiOnes);
       pass = true;
       corr = 0;
@@ -3195,6 +3197,19 @@ std::vector<Case> ladder_cases(Bench& b) {
     Case c{s, kOk, kValley, true, 6};
     c.want_estimate = true;
     cases.push_back(c);
+  }
+  {
+    // Every decode of the search is syndrome-only, and it still ends the job.
+    Scenario s = table_pass("valley_passed_erased", 3, 0);
+    s.mode = 1;
+    s.mode_step = 3;
+    cases.push_back({s, kErased, kValley, false, 4});
+  }
+  {
+    Scenario s = table_pass("valley_passed_interrupted", 2, 1);
+    s.mode = 2;
+    s.mode_step = 4;
+    cases.push_back({s, kProgInt, kValley, false, 5});
   }
   {
     Scenario s = table_pass("valley_passed_none", 1, 1);
