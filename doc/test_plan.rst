@@ -933,7 +933,7 @@ run reports the levels within 2 steps over all its searches and, apart, over tho
 codewords had all passed before the estimate, at the defaults, a table step, a steering
 read or a probe. It measures the estimator on the decodes that the block sees in service.
 Its short run ``valley_accuracy_short`` (12 valley-run reads per setting) holds its
-searches to the 95% target and stays in ``make test`` as a known failure. The earlier runs ``valley_whole_search``
+searches to the 95% target in ``make test``. The earlier runs ``valley_whole_search``
 and ``valley_whole_search_clock`` made every decode of the valley stage fail at 32 and at
 320 cycles per microsecond. They duplicate ``valley_accuracy`` and were removed.
 

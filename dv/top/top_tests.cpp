@@ -735,7 +735,10 @@ TestResult testRandom(uint64_t seed) {
 }
 
 // The same traffic with the valley search on, in the build without soft read, so that
-// searches meet hits, evictions, erases, aborts and duplicate tags.
+// searches meet hits, evictions, erases, aborts and duplicate tags. Every read recovered at a
+// table step searches on to its estimate, so more erases fall between a lookup and its
+// update. The run takes more reads and more keys per crowded set than the random test to keep
+// its hits and evictions.
 TestResult testRandomValley(uint64_t seed) {
   TopEnv env(baseOptions(seed));
   if (!bringUp(env)) return finish(env, false, "bring-up");
@@ -743,13 +746,13 @@ TestResult testRandomValley(uint64_t seed) {
   env.model.valley_built = true;
   if (!writeValleyConfig(env, 0x123)) env.error("VALLEY_CFG write refused");
   Traffic t;
-  t.jobs = 500;
+  t.jobs = 900;
   t.dies = 32;
   t.send_percent = 8;
   t.crowd_percent = 75;
   t.erase_permil = 40;
   setRetention(env, t.dies, t.blocks);
-  addCrowd(env, t, 3, 12);
+  addCrowd(env, t, 3, 16);
   // a third of the crowded blocks aged past the table's reach
   for (size_t n = 0; n < t.crowd_keys.size(); n += 3) {
     env.channel.setRetention(keyDie(t.crowd_keys[n]), keyBlock(t.crowd_keys[n]), 9.0);
