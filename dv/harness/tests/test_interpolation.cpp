@@ -141,6 +141,9 @@ void prepareModel(RefModel& model, uint32_t interp_cfg) {
   model.config.zone = {16, 32, 48};
   model.config.wl_last = 63;
   model.config.interp_cfg = interp_cfg;
+  // The cases end a job at its pass and read its update there, so the valley search, which
+  // would follow a pass at the defaults or a table step, is off
+  model.config.valley_cfg &= ~(1u << 8);
   model.intakeWrite(0);
 }
 

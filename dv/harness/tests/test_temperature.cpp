@@ -126,6 +126,9 @@ void prepareModel(RefModel& model, unsigned temp_cfg, int die_temperature) {
   model.config.wl_last = 63;
   model.config.interp_cfg = 0x103;  // enable and edge, min_conf 1
   model.config.temp_cfg = temp_cfg;
+  // The cases end a job at its pass and read its update there, so the valley search, which
+  // would follow a pass at the defaults or a table step, is off
+  model.config.valley_cfg &= ~(1u << 8);
   model.config.die_temp[2] = die_temperature;
   model.intakeWrite(0);
 }
