@@ -429,7 +429,7 @@ Decoder results (``s_hdec`` and ``s_sdec``)
    * - [63]
      - syndrome-only decode
 
-The decoder takes its data straight from the channel and writes corrected data to the buffer address of the DATA_OUT. A syndrome-only decode writes nothing. A result is classified in this order: ERASED when the ones count is at or above ``ERASED_ONES``, PROGRAM_INTERRUPTED when it is at or below ``PI_ONES``, UNTRUSTED when it passed with more corrected bits than ``TRUST``, then PASS or FAIL. Erased and program-interrupted pages are checked first because an all-zero page is a valid codeword. An untrusted pass counts as a failure and sets the completion's untrusted bit. A result whose context, generation or step is not the job's current step is dropped and counted in ``STALE_DECODE``.
+The decoder takes its data straight from the channel and writes corrected data to the buffer address of the DATA_OUT. A syndrome-only decode writes nothing. A result is classified in this order: ERASED when the ones count is at or above ``ERASED_ONES``, PROGRAM_INTERRUPTED when it is at or below ``PI_ONES``, UNTRUSTED when it passed with more corrected bits than ``TRUST``, then PASS or FAIL. Erased and program-interrupted pages are checked first because an all-zero page is a valid codeword. An untrusted pass counts as a failure and sets the completion's untrusted bit. A syndrome-only decode is classified in the same order, but only its ERASED and PROGRAM_INTERRUPTED classes act: they end the job as for any decode, while its pass, fail or untrusted class neither passes nor fails a codeword and never sets the untrusted bit. It still gives its step's metric and disparity. A result whose context, generation or step is not the job's current step is dropped and counted in ``STALE_DECODE``.
 
 The soft decoder receives the id, buffer address and deadline in ``m_llr`` TUSER, so both decoders see the same deadline rule.
 
@@ -630,8 +630,8 @@ A job whose codewords have all passed once the read at the estimate, or its repe
 
 Once every codeword of a job has passed, the rest of its search serves the cache update alone, so the data does not wait on a fault of that search:
 
-* a step of the search that ends with an op error or an op timeout ends the search, and the job completes OK with method 3 and sends no cache update;
-* the job's deadline does the same, also while the job waits for the tracker's next point;
+* a step of the search that ends with an op error or an op timeout ends the search, and the job completes OK with method 3 and sends no cache update, also for a step that its die's going out of service ends;
+* the job's deadline does the same when it passes before the read at the estimate has ended, also while the job waits for the tracker's next point and before any step of the search has run (the method is then 3 as well);
 * an abort completes the job ABORTED, as in any stage;
 * a die-invalidate repeats the step as in any stage, and an erased or program-interrupted page ends the job as any step does.
 

@@ -102,6 +102,61 @@ A planted difference (one AND gate of a copy of the timebase's routed netlist ch
 Results
 -------
 
+Decode expectation, repeat at the estimate and search after a pass
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three changes touched three units. The decoder arbiter now opens the first step's decode expectation from the lookup result and keeps a second record for it. The policy lost its first-step queue, gained one state bit per job for the repeat at the valley estimate, and now sends a job on to the valley search after a pass at the defaults or a table step. The valley tracker lost the check of an estimate already read. We made no ECO. Each unit was synthesized, laid out at both corners and proved again from its RTL (``make -j2 pnr PNR_CORES=2 SIGNOFF_UNITS=dec_arb``, and ``PNR_CORES=3`` for ``valley`` and ``policy``), one unit per run while other jobs shared the machine, and each run passed its check (``sign-off passed``). Every routed netlist was proved equal to its RTL with the RTL's unknown values left free, and ``make equiv-synth-dec_arb``, ``make equiv-synth-valley`` and ``make equiv-synth-policy`` proved the synthesized netlists with the unknown values checked.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - hold buffers
+     - setup WC (ps)
+     - hold WC (ps)
+     - setup BC (ps)
+     - hold BC (ps)
+     - DRC
+     - unrouted nets
+     - equivalence
+     - layout wall time (s)
+   * - ``rrm_dec_arb``
+     - 19,242
+     - 0
+     - 1063.8
+     - 74.5
+     - 1156.8
+     - 33.8
+     - 0
+     - 0
+     - proved
+     - 47
+   * - ``rrm_valley``
+     - 53,929
+     - 1,649
+     - 814.2
+     - 44.3
+     - 1631.8
+     - 17.7
+     - 0
+     - 0
+     - proved
+     - 115
+   * - ``rrm_policy``
+     - 60,202
+     - 1,312
+     - 992.7
+     - 41.8
+     - 1635.4
+     - 19.7
+     - 0
+     - 0
+     - proved
+     - 123
+
+Synthesis gives the arbiter 18,464 cells (12,937 before), the second record being 4 rows of 272 in flops. The valley tracker synthesizes to 42,105 cells beside its 69 register-file macros. At the core utilization of 45% it had used before, the macros and their halos left rows for 5,662 um^2 against 6,298 um^2 of cells, so global placement stopped at 111% utilization in a first attempt. At 32% (``syn/pnr/valley/config.mk``) it placed and routed with a die of 81,882 um^2. The policy gives 60,202 cells after layout against 74,168 before, because the first-step queue left it. The flow's results of the three units were removed once these reports had been read. No ECO script or patch exists in the tree.
+
 Soft-step, syndrome-mask, first-op and AXI error fixes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -11,7 +11,7 @@ TOP_TESTS := quiet:1 main_path:1 four_page_types:2 four_page_types:7 back_to_bac
 TOP_LEAN_TESTS := --lean quiet:2 main_path:1 random:13 invalidate_outstanding:3 faults:23 registers:72 reset_traffic:83 first_cycle:92 \
 	latency:102 latency_quiet:104 throughput:112 random_valley:17 valley_paths:1 valley_paths:2 valley_clamp:1 valley_interrupts:1 \
 	valley_hit_worse:1 valley_steering:1 valley_steering_timeout:1 valley_steering_interrupts:1 \
-	valley_steering_reset:1 valley_start:1 valley_start_timeout:1 recovery_short:1 valley_accuracy_short:1 \
+	valley_steering_reset:1 valley_start:1 valley_start_timeout:1 known:recovery_short:1 valley_accuracy_short:1 \
 	valley_accuracy_whole_short:1 warm_cache_short:1
 TOP_MEASURE_TESTS := latency_full:201 throughput:202
 TOP_TESTS += soft_one_cw:1 soft_two_cw:2 soft_four_cw:3 soft_slots:4 soft_op_timeout:5 soft_op_timeout:6 \

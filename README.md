@@ -56,7 +56,7 @@ This is release 1.3, which adds temperature-compensated offset prediction: the h
 - Multi-plane reads (`s_req_tlast`, `PLANE_CFG`): with `PLANE_CFG.independent` set, the reads of one page on up to four planes that arrive as one `s_req` packet form a group in one of 128 group slots. The group takes its die at its first member, sets each member's plane to that member's own offsets, and reads every plane in one multi-plane operation (PLANE_READ ops and a READ), followed by one DATA_OUT per member. A read that does not fit its packet's group is taken singly and counted. Offsets are tracked per die and plane, and RESTORE runs per plane. With the bit clear the block behaves as release 1.3 and ignores `s_req_tlast`.
 - Die offset tracker and die scheduler: host and background queues per die, first-op priority with an aging bound (first ops of history hits ahead of those of misses, each in request order), one op per die at a time, SET_OFFSETS only when the die does not hold the step's offsets, op timers, out-of-service handling of a stuck die, and die-invalidate taint.
 - Command builder that expands firmware templates into one- and two-beat `m_op` descriptors.
-- Retry ladder: cached offsets, defaults after a failed hit, the page type's table steps up to the step budget, valley search, soft read, XOR recovery, then UNCORRECTABLE, with clamping, syndrome-only decodes of the codewords that failed the first read and passed since, abort and deadline handling in every phase and cache updates only from successful, unaborted jobs of the current block generation.
+- Retry ladder: cached offsets, defaults after a failed hit, the page type's table steps up to the step budget, valley search, soft read, XOR recovery, then UNCORRECTABLE. A pass at the defaults or at a table step, and a pass during the search, go on to the search's estimate, which the cache update stores, so an entry holds the floor of the valley and not the edge of the offsets that decode. The ladder has clamping, syndrome-only decodes of the codewords that failed the first read and passed since, abort and deadline handling in every phase and cache updates only from successful, unaborted jobs of the current block generation.
 - Valley tracker: per-job running minimum of the syndrome-weight metric along a per-page-type direction with fractional valley weights. While the metric is saturated (`VALLEY_SAT`), up to seven steering reads move toward a balanced ones count, first by a set jump and then by secant steps kept inside the bracket and limited to a largest jump before any division. After a ladder saturated at every step, steering starts at the last table step, where the running minimum restarts. Then three to five probes around the running minimum, on the side of the lower flanking metric, and a fixed-point parabola fit on a shared iterative divider, with fallback and clamping. Steps without a metric take no part in steering or the fit.
 - Soft path (`SOFT_EN`): 8 codeword slots granted all or none from a wait list, a read-modify-write combiner that takes one 256-bit sense beat per cycle, 3-bit bins, LLR readout through 4-bit tables of the job's bank and page type, and table refinement from read-back data after a trusted soft pass, one read beat per cycle, jobs in the order of their refinement requests. A soft step whose sense packets never arrive ends after one decode timeout and a drain that outlasts every readout already started, and an abort, a deadline, an op error or an op timeout lets a soft step end in the same way, so no soft decode can write a buffer after its job has moved on. A soft step met by a die-invalidate gives up its slots, drains where needed, asks for slots again and is repeated at the same offsets. The first packet of a grant writes the slot's bins, each sense index is taken once per grant, and a repeated or out-of-range index fails the codeword's slot.
 - XOR recovery (`XOR_EN`): two stripe engines, member reads in reserved contexts that run to their job's own deadline, accumulation over AXI4 with 4 KiB-safe bursts and read-after-write ordering, and error, abort and deadline draining.
