@@ -19,6 +19,7 @@ namespace {
 
 constexpr int kCtxTotal = 32;
 int ctx_limit = kCtxTotal;
+int table_contexts = kCtxTotal;  // records of the decoder arbiter in this build
 bool soft_enabled = true;
 bool xor_enabled = true;
 bool random_terms = false;  // random jobs draw a temperature term and wide zone levels
@@ -349,7 +350,7 @@ class Model {
     int synd = (data >> 34) & 0x1FFF;
     uint32_t ones = (data >> 47) & 0xFFFF;
     bool synonly = (data >> 63) & 1;
-    if (ctx >= kCtxTotal || !record[ctx].open || record[ctx].gen != gen ||
+    if (ctx >= table_contexts || !record[ctx].open || record[ctx].gen != gen ||
         record[ctx].step != step) {
       ++stale;
       return;
@@ -1682,7 +1683,7 @@ class Bench {
       model.record[open_ctx] = {open_gen, 0, true};
       open_pending = false;
     }
-    if (top->result_valid && static_cast<int>(top->result_ctx) < kCtxTotal) {
+    if (top->result_valid && static_cast<int>(top->result_ctx) < table_contexts) {
       open_pending = true;
       open_ctx = top->result_ctx;
       open_gen = top->result_gen;
@@ -3527,6 +3528,85 @@ void run_first_open_cases(Bench& b) {
   std::printf("case %-34s %s\n", name.c_str(), ok ? "ok" : "FAILED");
 }
 
+// LOOKUP RESULTS PAST THE TABLE
+// Lookup results name the first context past the record table, the one after
+// it and the last context the field holds, while a hit on context 0 waits for
+// its first decodes. Their low address bits are those of contexts 0, 1 and the
+// last record, so a range check that lets one through writes over a live or a
+// closed record. The strays take another generation than the hit, and decodes
+// of that generation on the two idle contexts must be dropped as stale.
+void run_past_table_cases(Bench& b) {
+  b.set_ladder(false, false);
+  b.backpressure = 0;
+  const std::string name = "lookup_past_table";
+  const int live = 0;
+  const int idle[] = {1, table_contexts - 1};
+  int failed_before = b.failed;
+  int done_before = b.jobs_done;
+  long stale_before = b.model.stale;
+  bool ok = b.check(!b.env[live].active, "case " + name + ": context 0 is free");
+  for (int c : idle) {
+    ok = b.check(!b.env[c].active && !b.model.record[c].open,
+                 "case " + name + ": context " + std::to_string(c) + " is free and closed") &&
+         ok;
+  }
+  if (!ok) return;
+
+  Scenario hit;
+  hit.name = name;
+  hit.hit = true;
+  hit.pt = b.rand_int(0, 3);
+  hit.bank = b.rand_int(0, 1);
+  hit.die = b.rand_int(0, 127);
+  hit.start = b.random_offsets(hit.pt);
+  hit.target = b.lookup_clamp(hit.bank, hit.pt, hit.start);
+  b.start_job(live, hit);
+  b.env[live].events.clear();
+  const int gen = b.env[live].gen;
+  const int stray_gen = (gen + 8) & 0xF;
+
+  // Strays on consecutive cycles, each followed by its first read's offsets
+  for (int ctx : {table_contexts, table_contexts + 1, 511}) {
+    b.top->result_valid = 1;
+    b.top->result_ctx = ctx;
+    b.top->result_gen = stray_gen;
+    b.cycle(0);
+    b.top->result_valid = 0;
+    b.first_pending = true;
+    b.first_pending_ctx = ctx;
+    b.first_pending_offsets = zero_offsets();
+  }
+
+  // The hit's decodes and die result, then decodes of the strays' generation
+  uint64_t t = b.now + 3;
+  for (int cw = 0; cw < 4; ++cw) {
+    b.script_event(t++, live, kEvDecode, 0, 0,
+                   b.decode_word(live, gen, 0, cw, false, b.env[live].step_offsets[0]));
+  }
+  b.script_event(t++, live, kEvStep, 0, kDone, 0);
+  for (int c : idle) {
+    for (int cw = 0; cw < 4; ++cw) {
+      b.script_event(t++, c, kEvDecode, 0, 0,
+                     b.decode_word(c, stray_gen, 0, cw, false, zero_offsets()));
+    }
+  }
+  b.run_until_idle(100000);
+
+  const ExpCmp& got = b.model.last[live];
+  ok = b.check(b.jobs_done == done_before + 1, "case " + name + ": the hit completed");
+  ok = b.check(got.status == kOk && got.method == kFirst && got.reads == 1,
+               "case " + name + ": the hit ends OK at its first read (status " +
+                   std::to_string(got.status) + " method " + std::to_string(got.method) +
+                   " reads " + std::to_string(got.reads) + ")") &&
+       ok;
+  ok = b.check(b.model.stale == stale_before + 8,
+               "case " + name + ": the model drops the eight decodes of the idle contexts") &&
+       ok;
+  b.settle_checks(name);
+  ok = ok && b.failed == failed_before;
+  std::printf("case %-34s %s\n", name.c_str(), ok ? "ok" : "FAILED");
+}
+
 // RANDOM CONCURRENT JOBS
 // Jobs of every kind start at random while others run.
 void run_random(Bench& b, int total, uint64_t span) {
@@ -3978,6 +4058,7 @@ int main(int argc, char** argv) {
     if (a == "+noxor") xor_enabled = false;
     if (a.rfind("+case=", 0) == 0) case_filter = a.substr(6);
   }
+  if (!xor_enabled) table_contexts = kMemberFirst;
   Verilated::commandArgs(argc, argv);
   Bench b(seed);
   for (int i = 1; i < argc; ++i) {
@@ -4180,5 +4261,8 @@ int main(int argc, char** argv) {
     b.settle_checks("after reset");
     std::printf("case %-34s %s\n", s.name.c_str(), ok ? "ok" : "FAILED");
   }
+
+  // LOOKUP RESULTS PAST THE TABLE
+  run_past_table_cases(b);
   return b.finish();
 }
