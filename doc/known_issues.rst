@@ -23,13 +23,9 @@ Targets
    * - target
      - state
    * - 320 MHz on ASAP7
-     - met by the synthesis tool's layout estimate and missed with the wide nets left unbuffered. With multi-plane reads ``make synth`` gives 1,175,302 cells with 862 register-file macros, met by 51.3 ps on the estimate. Unbuffered, the worst path misses by 486.5 ps in the scheduler, from a group step's arrival register through the second compare port of the per-plane tracker into its non-zero flags. On the final RTL the scheduler alone synthesizes to 716,759 cells (``make synth-unit-die_sched``) and misses by 148.4 ps on the estimate and 667.0 ps unbuffered, at the queue link registers fed by the lookup's context. On the RTL with multi-plane reads before it, the scheduler alone synthesized to 700,951 cells and missed by 243.7 ps on the estimate and 509.2 ps unbuffered. The per-plane tracker (about 61,000 flops), its second 512-way compare port for the members' first reads and the per-die copies of the group step are the growth, well past the plan's estimate of the tracker at four times its size and 128 slots of about 70 bits. Before multi-plane reads, on the final RTL of release 1.3, the run gave 719,113 cells, met by 2.6 ps on the estimate, with the worst path at the history cache's neighbour parity check from a data macro's read register. Unbuffered, the worst path missed by 308.4 ps in the scheduler, from the die sweep register into a queue's tail, and the cache's first-read stage, which adds the temperature term, missed by 41.5 ps. On the RTL of release 1.2 the run gave 708,460 cells, met by 1.2 ps on the estimate. On the RTL of release 1.1 it gave 707,013 cells, met by 3.0 ps on the estimate, and unbuffered the worst path missed by 268.3 ps in the scheduler. Every unit's own layout met setup at the slow corner up to release 1.3 (``make pnr``, see Layout), so the unbuffered figure is a guide and not a sign-off figure. The figure moves by more than 200 ps between runs of nearly the same RTL. Three attempts were made at the clock before release 1.0, and the miss stays listed with these figures. Paths between units are not laid out, so the block-level figure is not confirmed. ``make synth`` of the whole design was not run again on the final RTL, so its figures above are those of the RTL with multi-plane reads before the soft-step, syndrome-mask and first-op fixes.
-   * - first-read rate of 90% on recovered zones at ``r`` = 5, with the wordline profile
-     - missed at setting 5: ``warm_cache_profile`` gives 94.6%, 95.9% and 87.9% (seed 1) on the RTL that repeats a failed read at the valley estimate, and gave 88.4% at setting 5 before it, where release 1.3 gave 92.2%. Of the 1,024 measured reads at setting 5, 39 are of a page type whose warming read wrote no entry, and none of them decodes on its first read. 10 warming reads fail, all TSB pages at the centre wordlines of zones 2 and 3, where the profile makes the shift largest. We traced them (``RRM_RECOVERY_TRACE``). In five, most lost codewords decode in at most 2 of 8 reads at their own minimum-error offsets, where the page error rate is 0.96% to 2.13%. In four, the lost codewords are marginal there (1 to 8 of 8 reads) and failed both the estimate and its repeat. In one, level 14's minimum-error offset is -64, the end of the 7-bit field, and the search line, held on level 14 by the clamp, moves the lower levels 2 to 3 steps past their own minima, where every codeword decodes in 8 of 8 reads. None of these is in reach of a rule of the one-dimensional search. Without the 39 reads the rate would be 91.4% (900 of 985). ``warm_cache_temp`` now meets the target (97.0%, 92.5% and 92.4%), where it gave 88.2% at setting 5 before. The hits that fail have a second cause, found by tracing every failing first read of the three warm-cache runs at setting 5 (seed 1) against the channel model. The ladder stores the offsets of the step at which the last failing codeword passed, and the table walks down from the defaults, so a warming read stops at the shallow edge of its decodable window. For the LSB, CSB and MSB pages that window is wide, and their entries sit 6 to 9 steps above the minimum-error offset on the page's highest level. Other wordlines of the zone then fall outside the window. Of the failing hits, 187 of 254 over the three runs read an entry written at a table step. Re-decoding each failing read with its own read noise at an entry taken at its writing read's minimum-error offsets would lift ``warm_cache_profile`` to about 93% at setting 5. A mend would have the ladder measure the valley after a pass at a table step (continue while the metric falls, or fit around the passing step with syndrome-only decodes) and store the estimate, which delays the completion of every recovered read and was not made in this change. Storing a fixed step deeper was tried on the models and makes every run worse (78.9% for ``warm_cache_profile`` at setting 5)
+     - met by the synthesis tool's layout estimate and missed with the wide nets left unbuffered. On the final RTL ``make synth`` gives 1,148,191 cells with 862 register-file macros, met by 54.9 ps on the estimate. Unbuffered, the worst path misses by 421.6 ps in the scheduler, from the count register of the enqueue stage's first-step buffer into a held bit of the group slots. Before the soft-step, syndrome-mask and first-op fixes, with multi-plane reads, ``make synth`` gave 1,175,302 cells with 862 register-file macros, met by 51.3 ps on the estimate. Unbuffered, the worst path misses by 486.5 ps in the scheduler, from a group step's arrival register through the second compare port of the per-plane tracker into its non-zero flags. On the final RTL the scheduler alone synthesizes to 716,759 cells (``make synth-unit-die_sched``) and misses by 148.4 ps on the estimate and 667.0 ps unbuffered, at the queue link registers fed by the lookup's context. On the RTL with multi-plane reads before it, the scheduler alone synthesized to 700,951 cells and missed by 243.7 ps on the estimate and 509.2 ps unbuffered. The per-plane tracker (about 61,000 flops), its second 512-way compare port for the members' first reads and the per-die copies of the group step are the growth, well past the plan's estimate of the tracker at four times its size and 128 slots of about 70 bits. Before multi-plane reads, on the final RTL of release 1.3, the run gave 719,113 cells, met by 2.6 ps on the estimate, with the worst path at the history cache's neighbour parity check from a data macro's read register. Unbuffered, the worst path missed by 308.4 ps in the scheduler, from the die sweep register into a queue's tail, and the cache's first-read stage, which adds the temperature term, missed by 41.5 ps. On the RTL of release 1.2 the run gave 708,460 cells, met by 1.2 ps on the estimate. On the RTL of release 1.1 it gave 707,013 cells, met by 3.0 ps on the estimate, and unbuffered the worst path missed by 268.3 ps in the scheduler. Every unit's own layout met setup at the slow corner up to release 1.3 (``make pnr``, see Layout), so the unbuffered figure is a guide and not a sign-off figure. The figure moves by more than 200 ps between runs of nearly the same RTL. Three attempts were made at the clock before release 1.0, and the miss stays listed with these figures. Paths between units are not laid out, so the block-level figure is not confirmed.
    * - sign-off of the scheduler with multi-plane reads
      - not reached. Its layout was stopped at clock-tree synthesis after about 50 minutes in a first attempt, and its synthesis estimate misses by 243.7 ps there and by 148.4 ps on the final RTL with the new first-op order (716,759 cells), so a second attempt needs a smaller issue stage first (one compare port, the group step's per-die copies reduced). No second attempt was made.
-   * - sign-off of the units changed by the first-step expectation and the repeat at the valley estimate
-     - not run. The decoder arbiter (a second record port for step 0), the policy (the first-step queue removed, one state bit per job) and the valley tracker (the check of an estimate already read removed) changed after their last layouts, and none of the three was synthesized, laid out or proved equal to its RTL again. ``make synth`` of the whole design and ``make gls`` were not run on this RTL either, and no planted faults were drawn in the changed lines. The layout, synthesis and gate-level figures in the README are those of the RTL before these changes
 
 Tests that fail
 ---------------
@@ -41,14 +37,10 @@ These run in CI and report ``KNOWN FAIL`` without failing the run.
 
    * - test
      - case
-   * - ``valley_accuracy_short:1`` (build without soft read and XOR)
-     - the short run of the search that stops at the first pass, kept as it was. Of 24 valley-run jobs only one reads an estimate (8 of 8 levels within 2 steps), short of the 12 searches the run needs, because the others pass at a steering read or a probe. The accuracy target is measured on searches read to their estimate (``valley_accuracy`` and its short run ``valley_accuracy_whole_short``, both met)
+   * - ``recovery_short:1`` (build without soft read and XOR)
+     - 98.44% (63 of 64 codewords) against the 99.5% target, since the search after a pass. The lost codeword (die 29, a TSB page) fails every table step and goes through the valley search on the same path as before the change. It fails its probe, the estimate and the repeat at a page error rate of 0.917%, and it decodes in 7 of 8 reads even at its own minimum-error offsets. Only its read noise differs, because the harness draws the noise of each READ from a running count of READs and the searches after a pass add reads to the other jobs. The reference model agrees with every READ and completion. The long runs ``recovery:1`` to ``recovery:3`` give 100% at every setting (see Targets in the README)
    * - ``dispatch_faults:1`` (default build)
      - the dispatcher model's random packets at four times the test plan's fault rates. No check of the harness fails, but the test asks for 100 reads that end OK and 20 multi-plane operations, and the faults leave 7 OK completions of 400 and 12 multi-plane operations, because most dies go out of service and nothing releases them. ``plane_random_faults`` runs faults at a rate that leaves the scenario reachable, and ``plane_group_faults`` places each fault in a group step directly
-   * - ``valley_repeat_interrupts:1`` (build without soft read and XOR)
-     - the reference model's checks at the ports all pass, and the abort, the deadline and both die-invalidate cases end as the interface states, but two assertions of the policy's valley checker fire in the die-invalidate cases (``a_estimate_failed_repeats`` at the invalidate of the estimate read and ``a_repeat_failed_ends_search`` at the invalidate of its repeat). The assertions were written with the repeat and take an estimate read that ended without an op failure as the only way into the repeat. We have not yet found whether the assertions miss the re-issue of a tainted estimate or the job stage repeats once too often or too seldom in that case, so the test stays failing until one of the two is mended
-   * - ``warm_cache_planes_short:1`` (build without soft read and XOR)
-     - 87.5% (63 of 72 reads) at ``r`` = 5 against 90%, with 98.6% at ``r`` = 1 and 3, on the RTL that repeats a failed read at the valley estimate (88.9% before it). It gave 95.8% at ``r`` = 5 before a codeword that passed at the first read stopped being decoded again. The harness draws the read noise of each READ from a running count of READs, so a change of timing draws other noise for every read of the run. We take this to be the cause, because the long runs of other seeds move by as much in either direction on the RTL before and after the change (see Targets). No check of the harness fails. The long run ``warm_cache_planes`` meets the target at every setting (see Targets)
 
 Weaknesses
 ----------

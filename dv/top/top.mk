@@ -77,7 +77,7 @@ TOP_TESTS += plane_groups:1 plane_groups:2 plane_singles:1 plane_commit:1 plane_
 	plane_random:3 plane_random_faults:1 plane_random_faults:2 plane_latency:1 plane_throughput:1
 TOP_LEAN_TESTS += plane_groups:3 plane_singles:2 plane_commit:2 plane_config:2 plane_open_leave:2 plane_abort_reuse:2 \
 	plane_invalidate:2 plane_member_bound:2 plane_slots:2 plane_restore:2 plane_two_groups:2 plane_group_faults:2 \
-	plane_reset:2 plane_random:4 plane_random_faults:3 plane_latency:2 plane_throughput:2 known:warm_cache_planes_short:1
+	plane_reset:2 plane_random:4 plane_random_faults:3 plane_latency:2 plane_throughput:2 warm_cache_planes_short:1
 TOP_MEASURE_TESTS += plane_latency_full:1 plane_throughput:3
 TOP_MEASURE_LEAN_TESTS += warm_cache_planes:1 warm_cache_planes_wide:1
 

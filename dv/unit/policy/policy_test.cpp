@@ -3200,6 +3200,16 @@ std::vector<Case> ladder_cases(Bench& b) {
     cases.push_back(c);
   }
   {
+    // A syndrome-only pass above the trust threshold at the estimate leaves the job trusted.
+    Scenario s = table_pass("valley_passed_synonly_untrusted", 0, 1);
+    s.valley.back().offsets = s.target;
+    s.untrusted_step = 4;
+    Case c{s, kOk, kValley, true, 5};
+    c.want_step = 2;
+    c.want_estimate = true;
+    cases.push_back(c);
+  }
+  {
     // Every decode of the search is syndrome-only, and it still ends the job.
     Scenario s = table_pass("valley_passed_erased", 3, 0);
     s.mode = 1;
