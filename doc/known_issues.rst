@@ -12,7 +12,7 @@ Multi-plane reads are built and run at the top level in both builds, but their s
 - A fault of the group slots, found by a bounded proof written for this change and not yet fixed: when a group step ends early (an op timeout, an op error or a die-invalidate) and the group then closes, its slot is freed once its joined members have ended, while a later member whose first step still waits in the scheduler's enqueue stage is not counted. That member then joins the freed slot, or the next group that takes it, instead of running singly. Shortest case at 2 dies: a group opens on a die that goes out of service, its first member is removed, a new job of the same context joins with the close, and its result is held by the removal stage while the slot is freed two cycles before it joins. The slot must stay held until every member whose result named it has passed the enqueue stage. This can put a job's ops into another group's step or leave it unissued, so it is a possible data corruption or hang with ``PLANE_CFG.independent`` set, and multi-plane reads cannot be released with it. Die-wide mode, the reset value, never opens a group. No simulation test reaches it.
 - The scheduler's proofs are not extended to the per-plane tracker and the group slots. The existing scheduler proofs pass with the group ports tied off, so they cover single reads on the new RTL only. The properties that a slot is never held by two groups, that a queue node is never linked twice and that a READ issues only when every member's plane holds its offsets are asserted in simulation (``rrm_die_sched_checker.sv``) and not proved.
 - The packet test ``plane_groups`` does not run at gate level. It had not finished after about an hour on an earlier RTL and was stopped, and on the final RTL ``make gls`` was run with ``GATE_TESTS="main_path:1 quiet:1"``, which passed, as did the check from unknown values (see Layout).
-- The routed netlists of the job unit, the history cache and the command builder, and of the policy, were proved equal to their RTL with the RTL's unknown values left free. The run that checks the unknown values (``make equiv-synth-<unit>``) was not made for them. It was made for the register file, the soft path and the decoder arbiter.
+- The routed netlists of the job unit, the history cache and the command builder were proved equal to their RTL with the RTL's unknown values left free. The run that checks the unknown values (``make equiv-synth-<unit>``) was not made for them. It was made for the register file, the soft path, the decoder arbiter, the valley tracker and the policy.
 
 Targets
 -------
@@ -83,7 +83,7 @@ Weaknesses
 - ``rtl/rrm_top.v`` has 957 lines of logic when the port connections of its instances are counted and 161 without them. It is structural and is not split.
 - The XOR wait list leaves bits undriven when the context count is not a multiple of 16, and the equivalence reference still marks unknown values at reads that compare their index in place and at multiplexer arms that are never selected. The proofs show that none of them reaches a register or an output.
 - Planted faults that no test can see and that the proof script could not prove equivalent are waived in ``dv/mutants/waivers.tsv``, with their reasons. Two rows are waived. Rows follow their lines when an edit moves them, also into another file when a module is split. The draw script limited a draw to files, not lines, so several rows drawn for later changes (``m65`` to ``m82``) lie on unchanged lines of the files that the last changes touched. The script now takes ``DRAW_SINCE``, a commit, and the twelve rows of edge extrapolation (``m95`` to ``m106``) were drawn only in lines changed since release 1.1. The fourteen rows of temperature compensation (``m107`` to ``m120``) were drawn in lines changed since release 1.2, which include every line of the modules split out in that change (``rrm_regs_cfg.v``, ``rrm_intake_state.v``, ``rrm_policy_records.v``), so eight of them lie on logic that only moved. The cache's own level-map copy, in which rows ``m95`` to ``m105`` were drawn, gave way to ``rrm_lmap.v``, so the rows whose lines left with it (``m97`` to ``m100``, ``m102``, ``m105``) report their line gone and no longer run, and so do ``m64`` and ``m82``, whose lines in the policy's job stage were rewritten when it was split, and ``m22``, whose line in the picker's first-step eligibility was rewritten for group nodes. ``m59`` lay in one of the fit engine's probe lanes for the check of an estimate already read, which left with that check, so its line is gone too. They stay in the table, and ``make mutants`` counts them as not run. ``m114`` drops the top bit of a pair distance in the committed register state, which only the pair check of intake hides, so it is proved in the module that reads it (``dv/mutants/proof_tops.tsv``), where its proof takes about five minutes. That proof closed only after intake stopped passing the multiples of a pair to the lookup when the read has no neighbour. The weight of such a read was already zero, so the ports do not change, and the gate was added so that the proof's partitions match, not for a fault of the design.
-- The register file is split into ``rrm_regs.v``, ``rrm_regs_cfg.v`` and ``rrm_regs_temp.v``, and the policy's per-context arrays moved from ``rrm_policy_job.v`` into ``rrm_policy_records.v``. The policy's stage 3 is split into ``rrm_policy_output.v`` (the step path, 402 lines) and ``rrm_policy_side.v`` (completions, valley records, soft and XOR requests, 435 lines), and the split was proved equal to the single module by the equivalence checker (``make equiv-base-unit-policy``, with ``EQUIV_BASE`` the revision before). ``rrm_policy_job.v`` still has 853 lines (about 590 of logic, the decision of one event). The planted fault ``m88`` resets only the step path's stage 3 valid bits since the split, because the records' valid bits reset in ``rrm_policy_side.v``.
+- The register file is split into ``rrm_regs.v``, ``rrm_regs_cfg.v`` and ``rrm_regs_temp.v``, and the policy's per-context arrays moved from ``rrm_policy_job.v`` into ``rrm_policy_records.v``. The policy's stage 3 is split into ``rrm_policy_output.v`` (the step path, 362 lines) and ``rrm_policy_side.v`` (completions, valley records, soft and XOR requests, 435 lines), and the split was proved equal to the single module by the equivalence checker (``make equiv-base-unit-policy``, with ``EQUIV_BASE`` the revision before). ``rrm_policy_job.v`` has 931 lines (the decision of one event, with the search after a pass and the copies of a step's outcome that only the bound checkers read). The planted fault ``m88`` resets only the step path's stage 3 valid bits since the split, because the records' valid bits reset in ``rrm_policy_side.v``.
 - Intake keeps committed copies of ``ZONE0`` to ``ZONE2`` that reset to the register file's reset values, and it repeats those three values in its own constants, because the include file has no shared definition of them.
 - The three-cycle commit of intake's register state is asserted in simulation (``a_committed_three_cycles``) and not in the job unit's proof.
 - ``.ci/run`` took 16.1 minutes on the idle 8-core development machine in release 1.3 and 55.8 minutes pinned to two of its CPUs. With multi-plane reads it was run once on a loaded machine (lint, tests, elaboration and coverage at 1,823 s) and its planted-fault stage was run apart, so its time on an idle machine and on two CPUs is not measured. The suites grew by 41 plane tests, the dispatcher runs and the scheduler's new cases, so the two-CPU time will be longer than before and may come closer to CI's limit of 120 minutes. The longest single pieces are the coverage builds, the planted fault ``m36``, whose test runs the whole top-level suite of the default build, and the proof of ``m114``. After the soft-step, syndrome-mask and first-op fixes it passed once in 3,067 s on the 8-core machine while other runs shared it (load about 10), past the half hour that the requirements aim at, and ``test-top`` now also builds the lean binary for its two register tests, which lengthens the planted faults ``m36`` and ``m144``. On the final RTL it passed once in 3,743 s while five measurement runs shared the machine at first, and the scheduler's proof ``sched_levels`` took 271 s of its 300 s limit there (169 s in the run before), so a busier or slower machine could see that proof time out.
@@ -120,3 +120,10 @@ Weaknesses
 - The sixteen planted faults drawn in the lines changed since release 1.3 all fell in the scheduler, because its lines are most of the change. None lies in intake, the register file or the command builder. Three survivors were killed by new scheduler unit cases (``group_member_after_timeout``, ``group_latency_pairs`` and the check of every job field of a RESTORE request), and one, a slot read one row past the end of the array, only by a new four-state run of the group slots (``test-sched-known``), because the two-state simulator reads past the end as zero.
 - The fourteen planted faults drawn in the lines changed for the soft-step, syndrome-mask, read-count, first-op order and AXI error fixes (``m137`` to ``m150``) fell in the picker (six), the policy (five), the register file (two) and the top (one), and none in the soft path, whose changed lines are few. Twelve were killed at once. ``m141``, which keeps a die's rank when a hit joins its waiting miss, was killed by the new scheduler unit case ``first_hit_joins_miss``. ``m144`` ties the refinement's AXI error count high in the lean build, which its test ``test-top`` does not build, so ``test-top`` now also runs the lean build's two register tests, which catch it.
 - Two cover points planned for multi-plane reads have no cover property yet: a group that holds its die with no op outstanding while it waits for its close, and a closed group whose last member leaves and frees its slot at once. ``plane_groups``, ``plane_slots`` and the scheduler unit cases run both situations, but coverage does not measure them.
+- A pass at the defaults or at a table step now goes on to the valley search, which adds at least three reads (2.3 probes on average in ``recovery:1`` and the estimate) to every such job and delays its completion by them. Those reads count in the read count, so a health monitor depth threshold set for the ladder before this change flags blocks for refresh about four reads sooner. Firmware that wants the old meaning raises the threshold. No test measures the completion time of recovered reads.
+- The cache update of a search after a pass carries the estimate's offsets whether or not the read at the estimate decoded. A search cut short by an op fault, the deadline or a NONE after every codeword passed sends no update, so the zone keeps its older entry.
+- A deadline that arrives during the step in which the last failing codeword passes completes the job DEADLINE, because a codeword counts as passed only when its step ends, while a deadline in any later step of its search completes it OK. The reference model accepts either outcome where the two races meet at the estimate, and the method 3 of a job whose search ended before any step of it ran.
+- An XOR answer of DONE with status OK but without a grant would send a cache update, because the method keeps the last hard stage. The XOR unit never answers so.
+- The planted fault ``m159`` (the context guard of the first-step record) can only be seen in the policy unit bench, whose record table is a power of two, so an address past the limit aliases onto context 0. At the full size the address lies past the arrays and writes nothing, and tags never reach the limit at the top level.
+- ``dv/mutants/relocate.py`` moves a row again when it is run a second time before the table is committed, and can then put it on an identical line further down. It must be run once per change, and every moved row checked against its text.
+- The twelve planted faults drawn in the lines changed for the first step's expectation, the repeat at the estimate and the search after a pass (``m151`` to ``m162``, ``DRAW_SINCE``) fell in the fit engine (four), the decoder arbiter (six) and the policy's job stage (two). Nine were killed at once. ``m158``, the open bit of a row past the bit array, is proved equivalent. ``m159`` was killed by the policy bench's new case ``lookup_past_table`` and ``m160``, which drops the syndrome-only flag, by ``valley_passed_synonly_untrusted``, once the interface had stated that a syndrome-only decode never sets the untrusted bit.

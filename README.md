@@ -122,16 +122,16 @@ The commands of the team's simulator, synthesis, router and equivalence tools ar
 | request to first op of a multi-plane read, counted from the handshake of the read that closes its group, history hits on an idle die, single reads to other dies between the packets | 10 cycles or fewer | at most 9 cycles, mean 8.76 and 8.74 over 100 groups each (two seeds), with the single reads at most 9 | `make test` (test `plane_latency`) |
 | the same, full-size codewords | 10 cycles or fewer | at most 9 cycles, mean 8.69, over 1,000 groups of four, with 1,000 single reads at most 9 | `make measure` (`plane_latency_full`) |
 | requests accepted while all 128 dies are busy, as packets of two to four reads | one per cycle | 128 reads in groups of two or more taken in 128 cycles, no refused cycle, in each of three runs | `make test` (test `plane_throughput`, two seeds) and `make measure` (`plane_throughput`) |
-| first-read decode rate on already-recovered zones with four-plane group reads, the test plan's per-plane retention shift and `PLANE_CFG.independent` set | 90% or more | 97.4%, 96.5% and 91.8% at settings 1, 3 and 5, 1,024 reads each, every one in a group of four. For information, the same reads in die-wide mode, taken singly with one set of offsets per die, give 98.3%, 94.6% and 93.5% (`warm_cache_planes_wide`). Per read, per-plane mode sends 0.32, 0.48 and 1.01 READ and 0.75 PLANE_READ ops and keeps the die busy 58.0, 74.3 and 121.4 cycles, against 1.05, 1.33 and 1.60 READ ops and 90.4, 117.8 and 142.0 cycles in die-wide mode. The short run in `make test` gives 98.6%, 98.6% and 87.5% of 72 reads on the RTL with the repeat at the valley estimate (88.9% before it) and misses at setting 5 (see Known issues) | `make measure` (`warm_cache_planes`, lean build) |
-| codewords failing at default offsets recovered within 8 table steps plus valley search | 99.5% or more | 100%, 100% and 99.71% at the test plan's retention settings 1, 3 and 5 (843, 1,024 and 1,024 codewords), with a failed read at the valley estimate read once more. Seeds 2 and 3 give 100% at setting 5, for information. Before the repeat the same run gave 99.41% at setting 5 and seed 3 gave 99.51%. Miscorrections are counted as failures, at 320 cycles per microsecond with the full legal range of -64 to +63 | `make measure` (`recovery`, lean build) |
-| valley estimate within 2 DAC steps of the minimum-error offset | 95% of cases | 2,259 of 2,263 levels (99.8%) over 554 searches read to their estimate, the test plan's case. For information, the run that stops at the first pass (`valley_first_pass`), not run again since the repeat at the estimate, landed 384 of 384 levels over the 48 searches that read an estimate, while 506 searches passed at a steering read or a probe | `make measure` (`valley_accuracy`, lean build) |
-| first-read decode rate on already-recovered zones (warm cache), every read to every recovered zone, all page types, four-codeword reads included | 90% or more | 96.7%, 96.5% and 93.1% at settings 1, 3 and 5, 1,024 reads each, where setting 5 gave 91.7% before the repeat at the valley estimate | `make measure` (`warm_cache`, lean build) |
-| the same with the test plan's within-zone wordline profile, interpolation and edge extrapolation enabled | 90% or more | 94.6%, 95.9% and 87.9% at settings 1, 3 and 5, 1,024 reads each, so missed at setting 5, where release 1.3 gave 92.2% and the RTL before the repeat at the valley estimate 88.4% (see Known issues). With both off the same run gives 92.7%, 85.5% and 79.2%, for information (`warm_cache_profile_flat`). With every teaching read at a random wordline of its zone instead of the centre, for information: 97.0%, 90.3% and 86.1% with both on (`warm_cache_profile_spread`), against 94.3%, 82.3% and 73.9% with both off (`warm_cache_profile_spread_flat`). The short run in `make test` gives 100.0%, 97.2% and 93.1% of 72 reads | `make measure` (`warm_cache_profile`, lean build) |
-| the same across a change of die temperature (warmed at 10 °C and measured at 70 °C, or the reverse, on alternate dies, with the test plan's temperature effect), temperature compensation enabled | 90% or more | 97.0%, 92.5% and 92.4% at settings 1, 3 and 5, 1,024 reads each, where setting 5 gave 88.2% before the repeat at the valley estimate and 93.8% in release 1.3. With compensation disabled and the cache warmed with it disabled, the same run gives 48.8%, 35.0% and 30.5%, for information (`warm_cache_temp_flat`). The short run in `make test` gives 100.0%, 94.4% and 97.2% of 72 reads | `make measure` (`warm_cache_temp`, lean build) |
+| first-read decode rate on already-recovered zones with four-plane group reads, the test plan's per-plane retention shift and `PLANE_CFG.independent` set | 90% or more | 99.4%, 100.0% and 98.7% at settings 1, 3 and 5, 1,024 reads each, every one in a group of four. For information, the same reads in die-wide mode, taken singly with one set of offsets per die, give 99.9%, 100.0% and 98.0% (`warm_cache_planes_wide`). Per read, per-plane mode sends 0.28, 0.25 and 0.41 READ and 0.75 PLANE_READ ops and keeps the die busy 55.8, 54.1 and 67.8 cycles, against 1.01, 1.00 and 1.24 READ ops and 90.3, 93.1 and 113.2 cycles in die-wide mode. The short run in `make test` gives 100.0%, 100.0% and 98.6% of 72 reads | `make measure` (`warm_cache_planes`, lean build) |
+| codewords failing at default offsets recovered within 8 table steps plus valley search | 99.5% or more | 100%, 100% and 100% at the test plan's retention settings 1, 3 and 5 (837, 1,024 and 1,024 codewords), and 100% at every setting on seeds 2 and 3, for information. Miscorrections are counted as failures, at 320 cycles per microsecond with the full legal range of -64 to +63. Of the 726 searches of seed 1, 710 began on a pass at a table step. The short run in `make test` (`recovery_short`, 64 codewords) loses one codeword and is a known failure (see Known issues) | `make measure` (`recovery`, lean build) |
+| valley estimate within 2 DAC steps of the minimum-error offset | 95% of cases | 7,592 of 7,599 levels (99.9%) over 1,967 searches, every search read to its estimate, the test plan's case. Of these, 1,428 searches had every codeword passed before the estimate (5,449 of 5,449 levels within 2 steps). For information, the run with the decoders left as they are (`valley_first_pass`) lands 7,596 of 7,599 levels over the same 1,967 searches | `make measure` (`valley_accuracy`, lean build) |
+| first-read decode rate on already-recovered zones (warm cache), every read to every recovered zone, all page types, four-codeword reads included | 90% or more | 99.0%, 100.0% and 98.4% at settings 1, 3 and 5, 1,024 reads each. The short run in `make test` gives 100.0%, 100.0% and 95.8% of 72 reads | `make measure` (`warm_cache`, lean build) |
+| the same with the test plan's within-zone wordline profile, interpolation and edge extrapolation enabled | 90% or more | 98.8%, 100.0% and 94.7% at settings 1, 3 and 5, 1,024 reads each. At setting 5, 20 of the reads are of a page type whose warming read wrote no entry, and 827 of the 848 reads whose first read moved off the zone's entry decode on it. Seeds 2 and 3 give 96.3% and 93.6% at setting 5, for information. With both off the same run gives 97.9%, 99.9% and 90.1%, for information (`warm_cache_profile_flat`). With every teaching read at a random wordline of its zone instead of the centre, for information: 99.1%, 99.6% and 90.9% with both on (`warm_cache_profile_spread`), against 99.0%, 98.3% and 87.3% with both off (`warm_cache_profile_spread_flat`). The short run in `make test` gives 100.0%, 100.0% and 98.6% of 72 reads | `make measure` (`warm_cache_profile`, lean build) |
+| the same across a change of die temperature (warmed at 10 °C and measured at 70 °C, or the reverse, on alternate dies, with the test plan's temperature effect), temperature compensation enabled | 90% or more | 98.8%, 100.0% and 97.3% at settings 1, 3 and 5, 1,024 reads each. With compensation disabled and the cache warmed with it disabled, the same run gives 68.4%, 66.7% and 53.5%, for information (`warm_cache_temp_flat`). The short run in `make test` gives 100.0%, 100.0% and 98.6% of 72 reads | `make measure` (`warm_cache_temp`, lean build) |
 | soft sense ingress with 8 soft jobs in flight, `m_llr` drained at full rate | 95% of the 256-bit rate | 99.96% over 257,842 beats | `make measure` (`soft_ingress_full`) |
-| synthesis of the full design, ASAP7 slow corner, 3.125 ns | setup met | not run again on the final RTL. On the RTL with multi-plane reads before the soft-step, syndrome-mask and first-op fixes: 1,175,302 cells with 862 register-file macros, met by 51.3 ps by the tool's layout estimate, and missed by 486.5 ps with the wide nets left unbuffered, in the scheduler. On the final RTL the scheduler alone gives 716,759 cells and misses by 148.4 ps on the estimate (`make synth-unit-die_sched`, see Known issues) | `make synth` |
-| sign-off of each unit on its own: layout at the slow and fast corners, routed netlist equal to its RTL | setup and hold met, no DRC fault or unrouted net, every proof closed | not reached for the scheduler, which has no layout of its multi-plane or first-op RTL (see Known issues). The policy, the soft path, the register file and the decoder arbiter, now built with its soft port as the default build holds it, were laid out on the final RTL, met and were proved; smallest setup margin 638.8 ps (register file) and smallest hold margin 14.4 ps (policy). The decoder arbiter and the policy changed after their layouts for the opening of the first step's decode expectation, and the policy and the valley tracker for the repeat at the valley estimate. None of the three was laid out or proved again (see Known issues). The job unit, the history cache and the command builder keep their layouts of the multi-plane RTL, the valley tracker its release 1.3 layout, the health monitor its release 1.1 run and the timebase, XOR recovery and AXI master their release 1.0 run, whose RTL they still hold. The whole block is not laid out | `make pnr` |
-| gate-level simulation of the synthesized top at a reduced size (16 dies, 128 contexts, 128 cache sets) | passes a top-level test, every control output known after reset from unknown values | 650,864 cells with 424 macros on the final RTL. `main_path` and `quiet` pass, and 17 of 17 control outputs are known from the first reset cycle on. The packet test `plane_groups` was left out of this run (`GATE_TESTS`), because it had not finished after about an hour at gate level on the earlier RTL (see Known issues) | `make gls` |
+| synthesis of the full design, ASAP7 slow corner, 3.125 ns | setup met | 1,148,191 cells with 862 register-file macros, met by 54.9 ps by the tool's layout estimate, and missed by 421.6 ps with the wide nets left unbuffered, in the scheduler, from the enqueue stage's first-step buffer into the group slots (see Known issues) | `make synth` |
+| sign-off of each unit on its own: layout at the slow and fast corners, routed netlist equal to its RTL | setup and hold met, no DRC fault or unrouted net, every proof closed | not reached for the scheduler, which has no layout of its multi-plane or first-op RTL (see Known issues). The decoder arbiter, the valley tracker and the policy were laid out on the final RTL, met and were proved, with setup margins of 1063.8, 814.2 and 992.7 ps at the slow corner and hold margins of 33.8, 17.7 and 19.7 ps at the fast corner. The soft path and the register file keep their layouts of the soft-step fixes, the job unit, the history cache and the command builder those of the multi-plane RTL, the health monitor its release 1.1 run and the timebase, XOR recovery and AXI master their release 1.0 run, whose RTL they still hold. The whole block is not laid out | `make pnr` |
+| gate-level simulation of the synthesized top at a reduced size (16 dies, 128 contexts, 128 cache sets) | passes a top-level test, every control output known after reset from unknown values | 620,628 cells with 424 macros on the final RTL. `main_path` and `quiet` pass, and 17 of 17 control outputs are known from the first reset cycle on. The packet test `plane_groups` was left out of this run (`GATE_TESTS`), because it had not finished after about an hour at gate level on an earlier RTL (see Known issues) | `make gls` |
 | line and branch coverage of `rtl/`, both builds merged, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.93% of lines (4,533 of 4,536) and 99.48% of branches (1,716 of 1,725), counted from the end of each model's first reset, with 3 points excluded for their reasons and 44 points that Verilator counts only at time zero left out, every unit above 90%, and 195 of 195 cover properties hit. The test plan's point `steer_pass` is counted by the reference model and required by `valley_steering`. Two planned points of multi-plane reads have no cover property yet (see Known issues) | `make coverage` |
 | formal proofs at reduced sizes | every proof closed | 14 proofs pass, 8 of them full and 6 bounded at the depth stated for each, and 3 cover runs reach their situations. No known failure. The scheduler's proofs run with the group ports tied off, so they cover single reads only (see Known issues). The slowest, `sched_levels`, took 271 s and `jobs_prove` 149 s of their 300 s limit in `.ci/run` on a loaded machine (see Formal proofs and Known issues) | `make formal` |
 | planted faults (deliberate test bugs on copies of the RTL) | every fault killed, proved equivalent or waived, at most two waived | 140 rows: 119 killed, 9 proved equivalent, 2 waived with their reasons (`m36` and `m86`), and 10 whose lines are gone (`m59` left with the check of an estimate already read). No rows were drawn in the lines changed by the opening of the first step's expectation or the repeat at the valley estimate (see Known issues) | `make mutants` |
@@ -139,4 +139,4 @@ The commands of the team's simulator, synthesis, router and equivalence tools ar
 | die-op protocol model, with two planes, a group of two and a single job on one die | no error | 4,904,860 states, no error, every cover point hit, 155 s on two threads. Every planted variant gives its counterexample (`make model-variants`) | `make model` |
 | die-op issue pipeline model, with the group step | no error | 5,378,192 states, no error, 137 s on two threads | `make model` |
 
-Every figure above was measured on the final RTL of this tree unless its row says otherwise. The last two changes are the opening of the first step's decode expectation beside the lookup result and the repeat of a failed read at the valley estimate. On the final RTL with both, `recovery`, `warm_cache`, `warm_cache_profile` and `warm_cache_temp` were measured again (each as `build/top-lean/Vrrm_top --lean <test>:1` in a process of its own) and gave the figures above, and `latency_full` gave at most 9 cycles, mean 8.46, as before. `valley_accuracy` was measured on the repeat alone, before the merge with the first-step change. The runs for information beside them (`_flat`, `_spread`, `table_recovery`, `valley_first_pass`), `plane_latency_full`, the throughput runs, `soft_ingress_full` and `warm_cache_planes` were not run again. Synthesis, layout, equivalence and gate-level simulation were not run on the final RTL. `make test`, `make coverage`, `make formal` and `make mutants` figures come from one `.ci/run` from a clean clone with an empty HOME (see the `.ci/run` row). Every `make measure` run ran in a process of its own on the final RTL, while other work shared the machine. The soft-step, syndrome-mask and first-op fixes moved most recovery and warm-cache figures, because the harness draws the read noise of each READ from a running count of READs and every change of timing redraws it. `latency_full`, `throughput`, `plane_throughput` and `soft_ingress_full` came out as before. `table_recovery` gives 100%, 100% and 93.85% (97.07% at setting 5 before), for information. The die-op protocol models were not run again, because these fixes do not change the protocol of one die. Target measurements run at 320 cycles per microsecond, the block's own clock, except `throughput` and `plane_throughput`, which reach no time limit and run at 32 like the fault tests (see Test plan).
+Every figure above was measured on the final RTL of this tree unless its row says otherwise. The last changes are the opening of the first step's decode expectation beside the lookup result, the repeat of a failed read at the valley estimate and the valley search after a pass at the defaults or a table step. Every `make measure` run ran on the final RTL in a process of its own (`build/top/Vrrm_top <test>:<seed>` or `build/top-lean/Vrrm_top --lean <test>:<seed>`), up to eight at a time while other work shared the machine. `latency_full` gives at most 9 cycles, mean 8.46, `throughput` and `plane_throughput` 128 reads in 128 cycles, `plane_latency_full` at most 9 cycles, mean 8.69, `soft_ingress_full` 99.96% and `table_recovery` 100%, 100% and 93.85% (for information), all as before. `make test`, `make coverage`, `make formal` and `make mutants` figures come from one `.ci/run` from a clean clone with an empty HOME (see the `.ci/run` row). The harness draws the read noise of each READ from a running count of READs, so every change of timing redraws it. The die-op protocol models were not run again, because these changes do not touch the protocol of one die. Target measurements run at 320 cycles per microsecond, the block's own clock, except `throughput` and `plane_throughput`, which reach no time limit and run at 32 like the fault tests (see Test plan).
