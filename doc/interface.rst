@@ -658,7 +658,7 @@ The block has 8 slots, each with a 4-bit generation that is 0 after reset. A job
 Sense packets
 ~~~~~~~~~~~~~
 
-A packet is taken when its slot is granted, its slot generation matches and the slot still waits for senses. Any other packet is dropped and counted in ``STALE_SENSE``, including a packet for a slot that already has all its senses. A dropped packet counts only in ``STALE_SENSE``, whatever its length. The first packet that a slot takes after its grant writes the slot's bins, whatever its sense index, and every later packet adds to them. The bins therefore never hold a sense of the slot's previous owner. A slot has all its senses after ``SOFT_CFG.senses`` taken packets, bad ones included.
+A packet is taken when its slot is granted, its slot generation matches and the slot still waits for senses. Any other packet is dropped and counted in ``STALE_SENSE``, including a packet for a slot that already has all its senses. A dropped packet counts only in ``STALE_SENSE``, at its first beat, whatever its length. The first packet that a slot takes after its grant writes the slot's bins, whatever its sense index, and every later packet adds to them. The bins therefore never hold a sense of the slot's previous owner. A slot has all its senses after ``SOFT_CFG.senses`` taken packets, bad ones included.
 
 Every job releases its slots no later than its completion on ``m_cpl``, so a packet that arrives after that completion counts in ``STALE_SENSE``. A job stopped by an abort, its deadline, an op timeout or its decode timer releases them no earlier than that stop, and a packet that arrives while the job is being stopped may be taken or dropped.
 
@@ -668,7 +668,7 @@ A taken packet is bad when any of these holds:
 - An earlier taken packet of the same grant carried its sense index.
 - Its sense index is at or above the grant's number of senses.
 
-A bad packet counts once in ``BAD_SENSE``, even when it is bad in more than one way. It raises the sense-error interrupt and event, marks the slot failed, and still counts as one of the slot's senses. The job then goes on as for any failed slot. A failed slot is neither read out nor refined, so what its bins hold does not matter.
+A bad packet counts once in ``BAD_SENSE``, even when it is bad in more than one way. It raises the sense-error interrupt and event, with its count, at the beat that makes it bad (the first beat for a sense index, an early TLAST, or the last beat of the length without TLAST). At the packet's TLAST it marks the slot failed and counts as one of the slot's senses. The job then goes on as for any failed slot. A failed slot is neither read out nor refined, so what its bins hold does not matter.
 
 Readout
 ~~~~~~~
