@@ -1930,6 +1930,13 @@ name                                     meaning
 ``valley_fallback``                      a concave or degenerate fit falls back to the running minimum
 ``valley_extension``                     the search adds an extension probe
 ``pass_mid_search``                      a codeword passes during the valley search and goes syndrome-only
+``valley_after_table_pass``              every codeword has passed at a table step, and the search starts
+``valley_after_defaults_pass``           every codeword has passed at the defaults, and the search starts
+``valley_last_pass_mid_search``          the last failing codeword passes during the search, which goes on
+``valley_passed_estimate_update``        a search after a pass completes with the estimate's update
+``valley_passed_fault``                  a fault ends a search after a pass: OK with no update
+``valley_passed_deadline``               the deadline ends a search after a pass: OK with no update
+``valley_passed_none``                   a NONE ends a search after a pass: OK with no update
 ``steer_first_jump``                     a saturated search makes its first steering move
 ``steer_secant``                         a steering move from the secant of the last two points
 ``steer_guard_jump``                     a steering move of the largest jump, with nothing divided
