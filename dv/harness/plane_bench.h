@@ -5,6 +5,7 @@
 #include <string>
 
 #include "../top/top_tests.h"
+#include "directed_bench.h"
 #include "dispatcher.h"
 #include "top_env.h"
 
@@ -15,18 +16,7 @@ extern bool g_verbose;
 // Common set-up of the multi-plane tests, at 32 cycles per microsecond. PLANE_CFG goes in
 // with the scalars at bring-up, and every bank loaded carries the PLANE_READ template.
 inline EnvOptions planeOptions(uint64_t seed, bool independent = true, unsigned gap = 16) {
-  EnvOptions o;
-  o.seed = seed;
-  o.verbose = g_verbose;
-  o.config.usec_div = 32;
-  o.config.op_timeout = 200;
-  o.config.dec_deadline = 60;
-  o.config.time_budget = 4000;
-  o.config.trust = 400;
-  o.config.erased_ones = 4592;
-  o.config.pi_ones = 16;
-  o.config.zone = {16, 32, 48};
-  o.config.step_budget = 8;
+  EnvOptions o = baseOptions(seed);
   o.config.plane_cfg = (independent ? reg::kPlaneIndependent : 0u) | ((gap & 0xffu) << reg::kPlaneGapLsb);
   o.plane_template = true;
   return o;

@@ -7,6 +7,7 @@
 #include <vector>
 
 #include "../top/top_tests.h"
+#include "directed_bench.h"
 #include "top_env.h"
 
 namespace rrm_dv {
@@ -18,18 +19,11 @@ extern bool g_verbose;
 // With no table steps a failing job reads at the default offsets, where the firmware's LLR
 // table was computed.
 inline EnvOptions softOptions(uint64_t seed, unsigned step_budget = 0) {
-  EnvOptions o;
-  o.seed = seed;
-  o.verbose = g_verbose;
-  o.config.usec_div = 32;
+  EnvOptions o = baseOptions(seed);
   // LLR readout of four codewords under m_llr backpressure takes about 100 us at this clock
   o.config.op_timeout = 400;
   o.config.dec_deadline = 250;
   o.config.time_budget = 1500;
-  o.config.trust = 400;
-  o.config.erased_ones = 4592;
-  o.config.pi_ones = 16;
-  o.config.zone = {16, 32, 48};
   o.config.step_budget = step_budget;
   return o;
 }
@@ -68,22 +62,6 @@ inline bool softCommit(TopEnv& env, const std::function<void()>& extra, bool val
 inline bool softBringUp(TopEnv& env, bool valley = false) {
   env.resetDut(8);
   return softFirmware(env, valley);
-}
-
-inline Request softRead(unsigned tag, unsigned die, unsigned block, unsigned wordline, unsigned page_type,
-                        unsigned mask = 0xf, bool host = true, unsigned budget = 0) {
-  Request r;
-  r.tag = tag;
-  r.kind = kKindRead;
-  r.host = host;
-  r.die = die;
-  r.block = block;
-  r.wordline = wordline;
-  r.page_type = page_type;
-  r.mask = mask;
-  r.budget = budget;
-  r.buffer = 0x100000ULL * (tag + 1);
-  return r;
 }
 
 inline Request softAbort(unsigned tag) {

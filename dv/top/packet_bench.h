@@ -34,18 +34,7 @@ inline const char* opName(unsigned type) {
 
 // Time runs at 32 cycles per microsecond, as in the other directed tests
 inline EnvOptions planeOptions(uint64_t seed) {
-  EnvOptions o;
-  o.seed = seed;
-  o.verbose = g_verbose;
-  o.config.usec_div = 32;
-  o.config.op_timeout = 200;
-  o.config.dec_deadline = 60;
-  o.config.time_budget = 4000;
-  o.config.trust = 400;
-  o.config.erased_ones = 4592;
-  o.config.pi_ones = 16;
-  o.config.zone = {16, 32, 48};
-  o.config.step_budget = 8;
+  EnvOptions o = baseOptions(seed);
   o.req_gap = 0;
   o.plane_template = true;
   return o;
@@ -54,7 +43,7 @@ inline EnvOptions planeOptions(uint64_t seed) {
 inline Request planeRead(unsigned tag, unsigned die, unsigned plane, unsigned block, unsigned wordline,
                          unsigned page_type, bool last = true, unsigned mask = 0xf, bool host = true,
                          unsigned budget = 0) {
-  Request r = softRead(tag, die, (block & ~3u) | (plane & 3u), wordline, page_type, mask, host, budget);
+  Request r = readRequest(tag, die, (block & ~3u) | (plane & 3u), wordline, page_type, mask, host, budget);
   r.plane = plane;
   r.last = last;
   return r;

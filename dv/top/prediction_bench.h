@@ -526,7 +526,7 @@ class Bench {
                     const std::vector<std::pair<uint64_t, Geometry>>& states, bool host = true) {
     const unsigned tag = freeTag();
     Job j;
-    j.request = softRead(tag, die, block, wordline, pt, 0x1, host);
+    j.request = readRequest(tag, die, block, wordline, pt, 0x1, host);
     j.label = label;
     j.bank = env.model.active_bank;
     for (const auto& s : states) j.expected.push_back({s.first, predict(j.request, s.second)});
@@ -1246,7 +1246,8 @@ inline HitLatency hitLatency(Bench& b, unsigned dies, unsigned wanted, const std
     if (env.pendingRequests() == 0 && env.liveJobs() < 100 && env.rng() % 3 == 0) {
       const unsigned tag = 64 + unsigned(env.rng() % 192);
       if (!env.model.live(tag) && !env.tagQueued(tag)) {
-        env.send(softRead(tag, 64 + unsigned(env.rng() % 64), 611, unsigned(env.rng() % 64), unsigned(env.rng() % 4), 0x1));
+        env.send(readRequest(tag, 64 + unsigned(env.rng() % 64), 611, unsigned(env.rng() % 64),
+                             unsigned(env.rng() % 4), 0x1));
       }
     }
     if (env.pendingRequests() == 0 && env.cycle() > last_send + 20) {

@@ -16,7 +16,7 @@ TestResult testDecodeForeignContext(uint64_t seed) {
   const uint32_t stale_before = counter(env, kCntStaleDecode);
 
   env.hard_fail_die[12] = 0x1;
-  env.send(softRead(3, 12, 40, 7, 1));
+  env.send(readRequest(3, 12, 40, 7, 1));
   env.run(40);
   const unsigned foreign[] = {272, 300, 400, 511};
   for (unsigned ctx : foreign) {
@@ -96,7 +96,7 @@ TestResult testDecodeBeforeStatus(uint64_t seed) {
   // The first read fails, so table step 1 passes and its offsets go into the cache
   for (unsigned d = kEarlyFirstDie; d < kEarlyFirstDie + kEarlyDies; ++d) {
     env.hard_fail_count[d] = 1;
-    env.send(softRead(d, d, kEarlyBlock, 1, 0, 0x1, false));
+    env.send(readRequest(d, d, kEarlyBlock, 1, 0, 0x1, false));
   }
   env.drain(400000);
   unsigned taught = 0;
@@ -164,7 +164,7 @@ TestResult testDecodeBeforeStatus(uint64_t seed) {
       const unsigned tag = free_tag();
       if (tag < 256) {
         const unsigned die = kEarlyFirstDie + unsigned(env.rng() % kEarlyDies);
-        env.send(softRead(tag, die, kEarlyBlock, unsigned(env.rng() % 16), 0, 0x1, false));
+        env.send(readRequest(tag, die, kEarlyBlock, unsigned(env.rng() % 16), 0, 0x1, false));
         ++sent;
       }
     }

@@ -25,7 +25,7 @@ bool setHealth(TopEnv& env, unsigned depth, unsigned confidence) {
 void retryRead(TopEnv& env, unsigned tag, unsigned die, unsigned block, unsigned wordline, unsigned failures,
                bool host = true) {
   if (failures) env.hard_fail_count[die] = failures;
-  env.send(softRead(tag, die, block, wordline, tag % 4, 0xf, host));
+  env.send(readRequest(tag, die, block, wordline, tag % 4, 0xf, host));
   env.drain(1000000);
 }
 
@@ -93,11 +93,11 @@ TestResult testHealthConfidence(uint64_t seed) {
   // A misses and recovers at table step 1, so its entry starts at confidence 1
   retryRead(env, 0, 40, 50, 2, 1);
   // B hits at confidence 1, fails its cached offsets and passes at the defaults: flagged
-  env.send(softRead(1, 40, 50, 5, 0));
+  env.send(readRequest(1, 40, 50, 5, 0));
   env.hard_fail_count[40] = 1;
   env.drain(1000000);
   // C hits and passes its first read: not flagged
-  env.send(softRead(2, 40, 50, 6, 0));
+  env.send(readRequest(2, 40, 50, 6, 0));
   env.drain(1000000);
   const Completion* b = lastCompletion(env, 1);
   const Completion* c = lastCompletion(env, 2);
@@ -122,7 +122,7 @@ TestResult testHealthOverflow(uint64_t seed) {
   env.apbWrite(reg::kIrqEnable, 1u << kIrqEventOverflow);
   env.apbDrain();
   const unsigned pushes = 70;
-  for (unsigned i = 0; i < pushes; ++i) env.send(softRead(i, i, 1000 + i, 1, i % 4));
+  for (unsigned i = 0; i < pushes; ++i) env.send(readRequest(i, i, 1000 + i, 1, i % 4));
   env.drain(2000000);
   env.run(200);
   const uint32_t status = env.readRegister(soft_reg::kEventStatus);
@@ -164,8 +164,8 @@ TestResult testHealthIrq(uint64_t seed) {
   if (!stripes_ok) return softFinish(env, false, "firmware");
   // duplicate tag and bad request
   env.hold_die_status.insert(1);
-  env.send(softRead(1, 1, 1, 1, 0));
-  env.send(softRead(1, 2, 1, 1, 0));
+  env.send(readRequest(1, 1, 1, 1, 0));
+  env.send(readRequest(1, 2, 1, 1, 0));
   env.send(softAbort(77));
   env.run(3000);
   env.hold_die_status.clear();
@@ -178,14 +178,14 @@ TestResult testHealthIrq(uint64_t seed) {
   // op timeout and op error
   env.forced_faults.push_back({10, kOpRead, 2, 1});
   env.forced_faults.push_back({11, kOpRead, 5, 1});
-  env.send(softRead(2, 10, 1, 1, 0));
-  env.send(softRead(3, 11, 1, 1, 0));
+  env.send(readRequest(2, 10, 1, 1, 0));
+  env.send(readRequest(3, 11, 1, 1, 0));
   // untrusted pass: every corrected bit is above the trust threshold, and the full retry
   // table reaches offsets where the aged page decodes with a few errors
   env.apbWrite(reg::kTrust, 0);
   env.apbWrite(reg::kStepBudget, 8);
   env.channel.setRetention(12, 1, 3.0);
-  env.send(softRead(4, 12, 1, 1, 2));
+  env.send(readRequest(4, 12, 1, 1, 2));
   env.drain(3000000);
   env.apbWrite(reg::kTrust, 400);
   env.apbWrite(reg::kStepBudget, 2);
@@ -200,7 +200,7 @@ TestResult testHealthIrq(uint64_t seed) {
   // sense error
   env.inject_bad_length = 1;
   env.hard_fail_die[13] = 0x1;
-  env.send(softRead(5, 13, 1, 1, 0, 0x1));
+  env.send(readRequest(5, 13, 1, 1, 0, 0x1));
   env.drain(1000000);
   // AXI error on an XOR stripe, and a refinement that times out against a stalled memory
   env.hard_fail_die[60] = 0x1;
@@ -211,11 +211,11 @@ TestResult testHealthIrq(uint64_t seed) {
   inject.last = ~0ULL;
   inject.resp = kRespSlvErr;
   env.axi.injections.push_back(inject);
-  env.send(softRead(6, 60, 1, 1, 0, 0x1));
+  env.send(readRequest(6, 60, 1, 1, 0, 0x1));
   env.drain(2000000);
   env.hard_fail_die[14] = 0x1;
   env.axi.options.stall = 100;
-  env.send(softRead(7, 14, 1, 1, 0, 0x1));
+  env.send(readRequest(7, 14, 1, 1, 0, 0x1));
   env.drain(2000000);
   env.axi.options.stall = 30;
   env.run(5000);
@@ -250,7 +250,7 @@ TestResult testHealthReload(uint64_t seed) {
   for (unsigned i = 0; i < 4; ++i) {
     env.hard_fail_count[20 + i] = 2;
     env.hold_die_status.insert(20 + i);
-    env.send(softRead(i, 20 + i, 30 + i, 3, i));
+    env.send(readRequest(i, 20 + i, 30 + i, 3, i));
   }
   env.run(3000);
   const bool running = env.liveJobs() == 4;
@@ -274,7 +274,7 @@ TestResult testHealthReload(uint64_t seed) {
   // reset while retries run
   for (unsigned i = 0; i < 4; ++i) {
     env.hard_fail_count[50 + i] = 2;
-    env.send(softRead(20 + i, 50 + i, 60 + i, 3, i));
+    env.send(readRequest(20 + i, 50 + i, 60 + i, 3, i));
   }
   env.run(1500);
   const bool retrying = env.liveJobs() > 0;
@@ -453,7 +453,7 @@ TestResult testRegistersSoft(uint64_t seed) {
     }
   });
   if (!narrowed) return softFinish(env, false, "level map");
-  env.send(softRead(2, 6, 8, 10, 0, 0x1));
+  env.send(readRequest(2, 6, 8, 10, 0, 0x1));
   env.drain(1000000);
   const uint32_t clamps = counter(env, kCntPredClamp);
   if (clamps == 0 || clamps != env.model.prediction_clamps) {
@@ -471,7 +471,7 @@ TestResult testRegistersSoft(uint64_t seed) {
   if (!softFirmware(env)) return softFinish(env, false, "firmware");
   env.inject_stale_sense = 0;
   env.hard_fail_die[3] = 0x1;
-  env.send(softRead(1, 3, 4, 5, 0, 0x1));
+  env.send(readRequest(1, 3, 4, 5, 0, 0x1));
   env.drain(1000000);
   if (counter(env, kCntSoft) != 1) env.error("SOFT counter reads " + std::to_string(counter(env, kCntSoft)));
   env.apbWrite(uint16_t(reg::kCounterBase + 4 * kCntSoft), 0);
@@ -487,7 +487,7 @@ TestResult testLeanLadder(uint64_t seed) {
   if (!env.waitReady() || !env.loadFirmware()) return softFinish(env, false, "bring-up");
   for (unsigned i = 0; i < 3; ++i) {
     env.hard_fail_die[5 + 20 * i] = 0x1u << i;
-    env.send(softRead(i, 5 + 20 * i, 9, 9, i));
+    env.send(readRequest(i, 5 + 20 * i, 9, 9, i));
   }
   env.drain(2000000);
   unsigned ok = 0;
@@ -509,7 +509,7 @@ TestResult testHealthDieUnknown(uint64_t seed) {
   env.apbDrain();
   env.forced_faults.push_back({0, kOpRead, 5, 1});
   const unsigned block = 1 + unsigned(env.rng() % 16000);
-  env.send(softRead(3, 0, block, 2, 1));
+  env.send(readRequest(3, 0, block, 2, 1));
   env.drain(1000000);
   bool reached = expectCompletion(env, 3, kOpError);
   OpStatus corrupt;
@@ -599,7 +599,7 @@ TestResult testHealthCacheParity(uint64_t seed) {
   unsigned tag = 0;
   auto read = [&](const Key& k, bool fail) {
     if (fail) env.hard_fail_count[k.die] = 1;
-    env.send(softRead(tag, k.die, k.block, zoneWordline(k.zone), page_type));
+    env.send(readRequest(tag, k.die, k.block, zoneWordline(k.zone), page_type));
     env.drain(1000000);
     return tag++;
   };

@@ -349,7 +349,7 @@ class Bench {
                     const std::vector<std::pair<uint64_t, Geometry>>& states) {
     const unsigned tag = freeTag();
     Job j;
-    j.request = softRead(tag, die, block, wordline, pt, 0x1);
+    j.request = readRequest(tag, die, block, wordline, pt, 0x1);
     j.label = label;
     j.bank = env.model.active_bank;
     for (const auto& s : states) j.expected.push_back({s.first, predict(j.request, s.second)});
@@ -1396,7 +1396,8 @@ TestResult testInterpLatency(uint64_t seed) {
     if (env.pendingRequests() == 0 && env.liveJobs() < 100 && env.rng() % 3 == 0) {
       const unsigned tag = 64 + unsigned(env.rng() % 192);
       if (!env.model.live(tag) && !env.tagQueued(tag)) {
-        env.send(softRead(tag, 64 + unsigned(env.rng() % 64), 601, unsigned(env.rng() % 64), unsigned(env.rng() % 4), 0x1));
+        env.send(readRequest(tag, 64 + unsigned(env.rng() % 64), 601, unsigned(env.rng() % 64),
+                             unsigned(env.rng() % 4), 0x1));
       }
     }
     if (env.pendingRequests() == 0 && env.cycle() > last_send + 20) {

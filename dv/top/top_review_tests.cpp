@@ -57,7 +57,7 @@ TestResult testStaleWrongLength(uint64_t seed) {
   };
 
   env.hard_fail_die[first_die] = 0x1;
-  env.send(softRead(first_tag, first_die, 40, 9, unsigned(seed % 4), 0x1));
+  env.send(readRequest(first_tag, first_die, 40, 9, unsigned(seed % 4), 0x1));
   bool reached = env.runUntil([&] { return late_offer != 0; }, 1000000, "last soft DATA_OUT of the first job");
   reached &= env.runUntil([&] { return lastCompletion(env, first_tag) != nullptr; }, 200000,
                           "completion of the first job");
@@ -70,7 +70,7 @@ TestResult testStaleWrongLength(uint64_t seed) {
 
   env.runUntil([&] { return env.cycle() + lead >= late_offer; }, late_offer, "send time of the second job");
   env.hard_fail_die[next_die] = 0x1;
-  env.send(softRead(next_tag, next_die, 41, 9, unsigned(seed / 4 % 4), 0x1));
+  env.send(readRequest(next_tag, next_die, 41, 9, unsigned(seed / 4 % 4), 0x1));
   env.drain(3000000);
   env.runUntil([&] { return env.pendingSense() == 0; }, 100000, "sense packets sent");
 

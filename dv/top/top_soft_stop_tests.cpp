@@ -130,7 +130,7 @@ TestResult testSoftInvalidate(uint64_t seed) {
   for (unsigned phase = 0; phase < kTaintPhases; ++phase) {
     const unsigned tag = 20 + phase, die = first_die + phase;
     env.hard_fail_die[die] = 0x3;
-    env.send(softRead(tag, die, 300 + phase, 11, unsigned(env.rng() % 4)));
+    env.send(readRequest(tag, die, 300 + phase, 11, unsigned(env.rng() % 4)));
     if (!firstSense(env, tag)) {
       env.error("tag " + std::to_string(tag) + " reached no soft step");
       continue;
@@ -239,7 +239,7 @@ TestResult testSoftErrorDrain(uint64_t seed) {
       env.forced_faults.push_back(fault);
     }
     env.hard_fail_die[die] = 0x5;
-    env.send(softRead(tag, die, 400 + c, 13, unsigned(env.rng() % 4), 0x5));
+    env.send(readRequest(tag, die, 400 + c, 13, unsigned(env.rng() % 4), 0x5));
     if (!firstSense(env, tag)) {
       env.error("tag " + std::to_string(tag) + " reached no soft step");
       continue;
@@ -319,7 +319,7 @@ TestResult testSoftReadCountLostStatus(uint64_t seed) {
   const unsigned mask = 1u << (seed % 4);
   env.hard_fail_die[die] = mask;
   env.soft_fail_die[die] = mask;
-  env.send(softRead(tag, die, 500, 17, unsigned(env.rng() % 4), 0xf));
+  env.send(readRequest(tag, die, 500, 17, unsigned(env.rng() % 4), 0xf));
   bool reached = firstSense(env, tag);
   ForcedFault fault;
   fault.die = die;

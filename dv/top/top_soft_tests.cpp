@@ -24,11 +24,11 @@ TestResult softRecovery(uint64_t seed, unsigned failing_count) {
     while (maskCount(mask) < failing_count) mask |= 1u << (env.rng() % 4);
     env.hard_fail_die[die] = mask;
     const unsigned tag = 10 + round;
-    env.send(softRead(tag, die, 100 + round, 5 + round, unsigned(env.rng() % 4)));
+    env.send(readRequest(tag, die, 100 + round, 5 + round, unsigned(env.rng() % 4)));
     env.drain(400000);
     jobs_ok += expectCompletion(env, tag, kOk, kMethodSoft) ? 1 : 0;
     // refinement reads every decoded codeword back
-    const Request r = softRead(tag, die, 0, 0, 0);
+    const Request r = readRequest(tag, die, 0, 0, 0);
     for (unsigned cw = 0; cw < 4; ++cw) {
       if (!((mask >> cw) & 1)) continue;
       const uint64_t first = r.buffer + uint64_t(cw) * (env.options.dut_codeword_bits / 8);
@@ -59,7 +59,7 @@ TestResult testSoftSlots(uint64_t seed) {
     const unsigned mask = 1u + unsigned(env.rng() % 15);
     demand += maskCount(mask);
     env.hard_fail_die[die] = 0xf;
-    env.send(softRead(i, die, 40 + i, 3, unsigned(env.rng() % 4), mask));
+    env.send(readRequest(i, die, 40 + i, 3, unsigned(env.rng() % 4), mask));
   }
   // completions stay held until the soft path has had to queue jobs for slots
   env.runUntil([&] { return env.soft_decodes >= 8; }, 1500000, "eight soft decodes with m_cpl held");
@@ -88,12 +88,12 @@ TestResult testSoftOpTimeout(uint64_t seed) {
   f.count = 1;
   if (seed & 1) f.type = kOpDataOut;
   env.forced_faults.push_back(f);
-  env.send(softRead(5, die, 77, 9, 1));
+  env.send(readRequest(5, die, 77, 9, 1));
   env.drain(3000000);
   bool reached = expectCompletion(env, 5, kOpTimeout);
   // the slots came free: the next soft job on another die recovers
   env.hard_fail_die[40] = 0xf;
-  env.send(softRead(6, 40, 78, 9, 2));
+  env.send(readRequest(6, 40, 78, 9, 2));
   env.drain(1000000);
   reached &= expectCompletion(env, 6, kOk, kMethodSoft);
   return softFinish(env, reached, "");
@@ -109,7 +109,7 @@ TestResult testSoftBadPackets(uint64_t seed) {
   env.hard_fail_die[die] = 0x3;
   env.inject_stale_sense = 2;
   env.inject_bad_length = 1;
-  env.send(softRead(1, die, 12, 7, 3));
+  env.send(readRequest(1, die, 12, 7, 3));
   env.drain(1000000);
   // one codeword's slot failed and the die has no stripe, so the job ends uncorrectable
   // after an XOR engine has taken it and found no stripe (method 5)
@@ -127,7 +127,7 @@ TestResult testSoftBadPackets(uint64_t seed) {
   // a stale packet alone does nothing to a running job
   env.inject_stale_sense = 1;
   env.hard_fail_die[31] = 0x1;
-  env.send(softRead(2, 31, 13, 7, 0));
+  env.send(readRequest(2, 31, 13, 7, 0));
   env.drain(1000000);
   reached &= expectCompletion(env, 2, kOk, kMethodSoft);
   env.checkSoftCounters();
@@ -150,7 +150,7 @@ TestResult testSoftLateDecode(uint64_t seed, bool missed) {
   } else {
     env.slow_soft = 1;
   }
-  const Request r = softRead(3, 50, 200, 20, 2);
+  const Request r = readRequest(3, 50, 200, 20, 2);
   env.send(r);
   env.drain(3000000);
   bool reached = expectCompletion(env, 3, kOk, missed ? kMethodXor : kMethodSoft);
@@ -197,7 +197,7 @@ TestResult softStop(uint64_t seed, SoftPhase phase, bool deadline) {
     // two jobs of four failing codewords hold every slot
     for (unsigned i = 0; i < 2; ++i) {
       env.hard_fail_die[60 + i] = 0xf;
-      env.send(softRead(20 + i, 60 + i, 5, 5, i));
+      env.send(readRequest(20 + i, 60 + i, 5, 5, i));
     }
     env.options.llr_stall = 100;
     env.runUntil([&] { return env.slotsInUse() == kSoftSlots; }, 1000000, "slots taken");
@@ -211,7 +211,7 @@ TestResult softStop(uint64_t seed, SoftPhase phase, bool deadline) {
   const unsigned die = 70;
   const unsigned tag = 30;
   env.hard_fail_die[die] = 0x3;
-  env.send(softRead(tag, die, 9, 9, 0, 0xf, true, deadline ? 400 : 0));
+  env.send(readRequest(tag, die, 9, 9, 0, 0xf, true, deadline ? 400 : 0));
   auto in_phase = [&]() -> bool {
     const JobModel* j = env.model.job(tag);
     auto it = env.soft.find(tag);
@@ -274,7 +274,7 @@ TestResult testSoftBackpressure(uint64_t seed) {
   for (unsigned i = 0; i < jobs; ++i) {
     const unsigned die = 100 + i;
     env.hard_fail_die[die] = 1u + unsigned(env.rng() % 15);
-    env.send(softRead(40 + i, die, 3 + i, 2 * i, i % 4));
+    env.send(readRequest(40 + i, die, 3 + i, 2 * i, i % 4));
   }
   env.drain(4000000);
   unsigned ok = 0;
@@ -290,7 +290,7 @@ TestResult testSoftReset(uint64_t seed) {
   if (!softBringUp(env)) return softFinish(env, false, "bring-up");
   for (unsigned i = 0; i < 6; ++i) {
     env.hard_fail_die[i * 9 + 2] = 0xf;
-    env.send(softRead(i, i * 9 + 2, 7, 7, i % 4));
+    env.send(readRequest(i, i * 9 + 2, 7, 7, i % 4));
   }
   env.runUntil([&] { return env.llr_beats > 100; }, 2000000, "LLR readout under way");
   const bool mid = env.llr_beats > 100 && env.liveJobs() > 0;
@@ -313,7 +313,7 @@ TestResult testSoftReset(uint64_t seed) {
   if (stale_decode != 1) env.error("STALE_DECODE reads " + std::to_string(stale_decode) + " after a soft result of no job");
   if (!softFirmware(env)) return softFinish(env, false, "firmware after reset");
   env.hard_fail_die[90] = 0x5;
-  env.send(softRead(12, 90, 8, 8, 1));
+  env.send(readRequest(12, 90, 8, 8, 1));
   env.drain(1000000);
   bool reached = mid && expectCompletion(env, 12, kOk, kMethodSoft);
   env.checkSoftCounters();
@@ -352,7 +352,7 @@ TestResult softIngress(uint64_t seed, unsigned jobs) {
         }
       }
       env.hard_fail_die[die] = 0x1;
-      env.send(softRead(next_tag, die, 300 + sent, sent % 64, sent % 4, 0x1));
+      env.send(readRequest(next_tag, die, 300 + sent, sent % 64, sent % 4, 0x1));
       next_tag = (next_tag + 1) % 200;
       ++sent;
     }
@@ -410,13 +410,13 @@ TestResult testLlrBound(uint64_t seed) {
   if (!softCommit(env, [&] { env.writeLlrTable(pt, table); })) return softFinish(env, false, "commit");
 
   env.hard_fail_die[44] = 0xf;
-  env.send(softRead(1, 44, 500, 10, pt));
+  env.send(readRequest(1, 44, 500, 10, pt));
   env.drain(1000000);
   bool reached = expectCompletion(env, 1, kOk, kMethodSoft) && env.refinements == 1;
   const auto before_low = env.soft_fw.llr_low[env.model.active_bank][pt];
   const auto before_high = env.soft_fw.llr_high[env.model.active_bank][pt];
   env.hard_fail_die[45] = 0xf;
-  env.send(softRead(2, 45, 500, 11, pt));
+  env.send(readRequest(2, 45, 500, 11, pt));
   env.drain(1000000);
   reached &= expectCompletion(env, 2, kOk, kMethodSoft);
   std::string moved;
@@ -443,14 +443,14 @@ TestResult testSoftLostSenses(uint64_t seed) {
     const unsigned die = tag == alone_tag ? alone_die : stripe_die;
     env.hard_fail_die[die] = 0xf;
     env.lose_sense_tags.insert(tag);
-    env.send(softRead(tag, die, 120, 6, unsigned(env.rng() % 4)));
+    env.send(readRequest(tag, die, 120, 6, unsigned(env.rng() % 4)));
   }
   const bool held = env.runUntil([&] { return env.slotsInUse() == kSoftSlots; }, 1000000, "every slot held");
 
   // a later job of four codewords needs the slots of one of them
   const unsigned later_tag = 14;
   env.hard_fail_die[45] = 0xf;
-  env.send(softRead(later_tag, 45, 121, 7, unsigned(env.rng() % 4)));
+  env.send(readRequest(later_tag, 45, 121, 7, unsigned(env.rng() % 4)));
   env.drain(3000000);
 
   bool reached = held && env.lost_sense_packets >= 8;
@@ -524,7 +524,7 @@ TestResult testSoftRefineTimeout(uint64_t seed) {
   const uint64_t read_beats = env.axi.read_beats;
   for (unsigned i = 0; i < 2; ++i) {
     env.hard_fail_die[10 + i] = 0xf;
-    env.send(softRead(20 + i, 10 + i, 60 + i, 4, pt));
+    env.send(readRequest(20 + i, 10 + i, 60 + i, 4, pt));
   }
   env.runUntil([&] { return lastCompletion(env, 20) && lastCompletion(env, 21); }, 1500000, "both held jobs done");
   bool reached = expectCompletion(env, 20, kOk, kMethodSoft) & expectCompletion(env, 21, kOk, kMethodSoft);
@@ -548,11 +548,11 @@ TestResult testSoftRefineTimeout(uint64_t seed) {
   env.apbWrite(soft_reg::kSoftCfg, (20u << 16) | 0x105);
   env.apbDrain();
   env.hard_fail_die[12] = 0xf;
-  env.send(softRead(22, 12, 62, 4, pt));
+  env.send(readRequest(22, 12, 62, 4, pt));
   env.drain(1500000);
   reached &= expectCompletion(env, 22, kOk, kMethodSoft);
   env.hard_fail_die[13] = 0x3;
-  env.send(softRead(23, 13, 63, 4, pt, 0x3));
+  env.send(readRequest(23, 13, 63, 4, pt, 0x3));
   env.drain(1500000);
   reached &= expectCompletion(env, 23, kOk, kMethodSoft);
   const uint32_t timeouts = counter(env, kCntRefineTimeout);
@@ -599,7 +599,7 @@ TestResult testSoftRefineSlverr(uint64_t seed) {
     const unsigned tag = 12 + round;
     const unsigned die = 30 + round * 9 + unsigned(seed % 8);
     const unsigned mask = round == 0 ? 0x1 : 0x3;
-    const Request request = softRead(tag, die, 70 + round, 6, pt, mask);
+    const Request request = readRequest(tag, die, 70 + round, 6, pt, mask);
     AxiMemory::Injection injection;
     injection.first = request.buffer;
     injection.last = request.buffer + span - 1;
@@ -659,7 +659,7 @@ TestResult testSoftRefineSlverr(uint64_t seed) {
   for (unsigned i = 0; i < 2; ++i) {
     const unsigned check_die = 60 + 9 * i + unsigned(seed % 8);
     env.hard_fail_die[check_die] = 0x1;
-    env.send(softRead(20 + i, check_die, 80 + i, 6, pt, 0x1));
+    env.send(readRequest(20 + i, check_die, 80 + i, 6, pt, 0x1));
     env.drain(1500000);
     reached &= expectCompletion(env, 20 + i, kOk, kMethodSoft);
   }
@@ -696,7 +696,7 @@ TestResult testSoftRefineOrder(uint64_t seed) {
   std::map<unsigned, int> slot;
   auto start = [&](unsigned tag, unsigned die) {
     env.hard_fail_die[die] = 1u << (env.rng() % 4);
-    env.send(softRead(tag, die, 90 + die, 12, unsigned(env.rng() % 4)));
+    env.send(readRequest(tag, die, 90 + die, 12, unsigned(env.rng() % 4)));
   };
   auto refining = [&](unsigned tag) {
     const bool open = env.runUntil(
@@ -736,7 +736,7 @@ TestResult testSoftRefineOrder(uint64_t seed) {
   for (const AxiMemory::Burst& b : env.axi.history) {
     if (b.write || ((b.id >> 3) & 1)) continue;
     for (unsigned tag : tags) {
-      const uint64_t buffer = softRead(tag, 0, 0, 0, 0).buffer;
+      const uint64_t buffer = readRequest(tag, 0, 0, 0, 0).buffer;
       if (b.address < buffer || b.address >= buffer + span) continue;
       auto seen = std::find(served.begin(), served.end(), tag);
       if (seen == served.end()) {
@@ -793,13 +793,13 @@ TestResult testSoftXorAxi(uint64_t seed) {
     env.soft_fail_die[die] = mask;
     rebuilt += maskCount(mask);
     xor_tags.push_back(30 + i);
-    env.send(softRead(30 + i, die, 140 + i, 20, unsigned(env.rng() % 4)));
+    env.send(readRequest(30 + i, die, 140 + i, 20, unsigned(env.rng() % 4)));
   }
   for (unsigned i = 0; i < 6; ++i) {
     const unsigned die = 90 + i;
     env.hard_fail_die[die] = 1u + unsigned(env.rng() % 15);
     soft_tags.push_back(40 + i);
-    env.send(softRead(40 + i, die, 150 + i, 21, i % 4));
+    env.send(readRequest(40 + i, die, 150 + i, 21, i % 4));
   }
   env.drain(3000000);
   bool reached = true;
@@ -824,7 +824,7 @@ TestResult testSoftXorAxi(uint64_t seed) {
   const uint64_t refined = env.refinements;
   for (unsigned pt = 0; pt < 4; ++pt) {
     env.hard_fail_die[100 + pt] = 0xf;
-    env.send(softRead(50 + pt, 100 + pt, 160 + pt, 22, pt));
+    env.send(readRequest(50 + pt, 100 + pt, 160 + pt, 22, pt));
   }
   env.drain(3000000);
   for (unsigned pt = 0; pt < 4; ++pt) reached &= expectCompletion(env, 50 + pt, kOk, kMethodSoft);
@@ -843,7 +843,7 @@ TestResult testSoftAbortHardEnd(uint64_t seed) {
   if (!softBringUp(env)) return softFinish(env, false, "bring-up");
   const unsigned tag = 17, die = 40 + unsigned(seed % 16);
   env.hard_fail_die[die] = 0xf;
-  env.send(softRead(tag, die, 60, 9, unsigned(seed % 4)));
+  env.send(readRequest(tag, die, 60, 9, unsigned(seed % 4)));
   bool reached = env.runUntil(
       [&] {
         for (const OpRecord& op : env.ops) {
@@ -916,7 +916,7 @@ TestResult senseCase(uint64_t seed, SenseCase sense_case) {
   // previous owner of the low slots
   const unsigned first_tag = 7;
   env.hard_fail_die[20] = 0xf;
-  env.send(softRead(first_tag, 20, 310, 4, pt));
+  env.send(readRequest(first_tag, 20, 310, 4, pt));
   std::array<int, 4> first_slots{{-1, -1, -1, -1}};
   env.runUntil(
       [&] {
@@ -987,7 +987,7 @@ TestResult senseCase(uint64_t seed, SenseCase sense_case) {
   const uint64_t bad_before = env.extra_count[kCntBadSense];
   const uint64_t stale_before = env.extra_count[kCntStaleSense];
   env.hard_fail_die[die] = mask;
-  env.send(softRead(tag, die, block, 4, pt, 0xf));
+  env.send(readRequest(tag, die, block, 4, pt, 0xf));
   env.drain(1500000);
   env.sense_answer = nullptr;
 
@@ -1050,7 +1050,7 @@ TestResult senseCase(uint64_t seed, SenseCase sense_case) {
 
   // refined entries, if any, through a later soft read of the page type
   env.hard_fail_die[21] = 0xf;
-  env.send(softRead(14, 21, 312, 4, pt));
+  env.send(readRequest(14, 21, 312, 4, pt));
   env.drain(1000000);
   reached &= expectCompletion(env, 14, kOk, kMethodSoft);
   env.checkSoftCounters();
@@ -1113,7 +1113,7 @@ TestResult senseRace(uint64_t seed, SenseRaceStop stop) {
     }
   };
   env.hard_fail_die[die] = 0x1;
-  env.send(softRead(tag, die, 40, 9, unsigned(seed % 4), 0x1, true, budget));
+  env.send(readRequest(tag, die, 40, 9, unsigned(seed % 4), 0x1, true, budget));
   bool reached = env.runUntil([&] { return offer != 0; }, 1000000, "last soft DATA_OUT");
   // the abort goes out around the packet, whose offer time is fixed
   if (stop == kRaceAbort) {
@@ -1174,7 +1174,7 @@ TestResult testSenseSplitDeadline(uint64_t seed) {
     answer.offer_cycle = offer[cw];
   };
   env.hard_fail_die[die] = 0x3;
-  env.send(softRead(tag, die, 40, 9, unsigned(seed % 4), 0x3, true, budget));
+  env.send(readRequest(tag, die, 40, 9, unsigned(seed % 4), 0x3, true, budget));
   bool reached = env.runUntil([&] { return offer[0] != 0 && offer[1] != 0; }, 1000000, "last soft DATA_OUTs");
   env.drain(3000000);
   env.runUntil([&] { return env.cycle() > offer[1] + 400 && env.pendingSense() == 0; }, 100000, "packets sent");
@@ -1220,7 +1220,7 @@ TestResult testSoftLostSecondSlot(uint64_t seed) {
   };
   env.slow_soft = 1;
   env.hard_fail_die[die] = 0x3;
-  env.send(softRead(tag, die, 40, 9, unsigned(seed % 4), 0x3));
+  env.send(readRequest(tag, die, 40, 9, unsigned(seed % 4), 0x3));
   bool reached = env.runUntil([&] { return offer != 0; }, 1000000, "last soft DATA_OUT of codeword 0");
   env.drain(3000000);
   reached &= env.late_soft_tag == tag && env.late_soft_deadline != 0 && lost == env.soft_fw.senses();
@@ -1283,7 +1283,7 @@ TestResult drainSpan(uint64_t seed, DrainCase drain_case) {
   };
   env.latest_soft = 1;
   env.hard_fail_die[die] = 0x3;
-  env.send(softRead(tag, die, 40, 9, unsigned(seed % 4), 0x3));
+  env.send(readRequest(tag, die, 40, 9, unsigned(seed % 4), 0x3));
   bool reached = env.runUntil(
       [&] {
         auto it = env.soft.find(tag);
@@ -1381,7 +1381,7 @@ TestResult drainSpan(uint64_t seed, DrainCase drain_case) {
     env.runUntil([&] { return env.model.drainSpan(env.usec()) == low; }, 1000000, "end of the hold");
     const unsigned before = lost;
     env.hard_fail_die[second_die] = 0x1;
-    env.send(softRead(second_tag, second_die, 41, 9, unsigned(seed % 4), 0x1));
+    env.send(readRequest(second_tag, second_die, 41, 9, unsigned(seed % 4), 0x1));
     reached &= env.runUntil([&] { return lost == before + env.soft_fw.senses(); }, 1000000, "second job's DATA_OUTs");
     const uint64_t second_timer =
         env.usec() + usecDelta(unsigned(env.soft[second_tag].data_out_deadline), env.usecRaw());
@@ -1471,7 +1471,7 @@ TestResult testSoftSensesWrite(uint64_t seed) {
   while (env.cycle() < limit && (sent < jobs || env.liveJobs() > 0 || env.pendingRequests() > 0)) {
     for (unsigned i = 0; i < jobs; ++i) {
       if (send_cycle[i] == ~0ULL || env.cycle() < send_cycle[i]) continue;
-      env.send(softRead(first_tag + i, 2 + 7 * i, 200 + i, 6, unsigned(env.rng() % 4), masks[i], true, 30000));
+      env.send(readRequest(first_tag + i, 2 + 7 * i, 200 + i, 6, unsigned(env.rng() % 4), masks[i], true, 30000));
       send_cycle[i] = ~0ULL;
       ++sent;
     }

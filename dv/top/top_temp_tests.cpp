@@ -106,7 +106,7 @@ TestResult testTempOffsets(uint64_t seed) {
       built &= b.plan(b.send(die(i), block(i) + 1000, pick(env, 0, 63), pt, name + ", miss"), "miss");
       built &= b.plan(b.send(die(8 + i), block(8 + i) + 1000, pick(env, 0, 63), pt, name + ", miss"), "miss");
       if (defaults) {
-        Expectation e = b.predict(softRead(0, die(8 + i), block(8 + i), 23, pt), b.geometry);
+        Expectation e = b.predict(readRequest(0, die(8 + i), block(8 + i), 23, pt), b.geometry);
         b.exact[{die(8 + i), block(8 + i), 23, pt}] = b.wire(pt, b.defaultOffsets(e, pt, env.model.active_bank));
       }
       built &= b.plan(b.send(die(8 + i), block(8 + i), 23, pt, name + (defaults ? ", fails to the defaults" : ", hit")),
@@ -289,7 +289,7 @@ TestResult testTempWrites(uint64_t seed) {
     if (!ok) break;
     const unsigned d = dies[live_checked % 4];
     const Address address{d, block, 23, pt};
-    const Expectation before = b.predict(softRead(0, d, block, 23, pt), b.geometry);
+    const Expectation before = b.predict(readRequest(0, d, block, 23, pt), b.geometry);
     const bool enabled_before = live_checked != 3;
     if (!before.hit || b.geometry.temp_enable != enabled_before) built = false;
     const LevelOffsets defaults = b.wire(pt, b.defaultOffsets(before, pt, bank));
@@ -354,7 +354,7 @@ TestResult testTempBankCommit(uint64_t seed) {
   std::vector<unsigned> held;
   for (unsigned i = 0; i < 8 && ok; ++i) {
     const Address address{die(i), block, 23, pt};
-    const Expectation e = b.predict(softRead(0, die(i), block, 23, pt), b.geometry);
+    const Expectation e = b.predict(readRequest(0, die(i), block, 23, pt), b.geometry);
     b.exact[address] =
         b.wire(pt, i % 2 ? b.clampSmall(recovered, pt, old_bank) : b.defaultOffsets(e, pt, old_bank));
     env.hold_die_status.insert(die(i));
@@ -555,7 +555,7 @@ TestResult testTempHotClamp(uint64_t seed) {
       } else if (kind == 2) {
         tag = b.send(die(i), block, pick(env, 10, 14), pt, "hot interpolated hit");
       } else {
-        const Expectation e = b.predict(softRead(0, die(i), block, 23, pt), b.geometry);
+        const Expectation e = b.predict(readRequest(0, die(i), block, 23, pt), b.geometry);
         b.exact[{die(i), block, 23, pt}] = b.wire(pt, b.defaultOffsets(e, pt, bank));
         tag = b.send(die(i), block, 23, pt, "hot hit to the defaults");
       }
@@ -994,7 +994,7 @@ TestResult testTempInvalidate(uint64_t seed) {
     const std::string label = std::string(c.name) + (type == kOpRead ? ", READ invalidated" : ", SET_OFFSETS invalidated");
     const unsigned centre = unsigned(centreOf(b.geometry, c.zone));
     const unsigned w = pick(env, c.low, c.high);
-    const Expectation e = b.predict(softRead(0, d, block, w, pt), b.geometry);
+    const Expectation e = b.predict(readRequest(0, d, block, w, pt), b.geometry);
     bool clamped = false;
     const LevelOffsets first = b.wire(pt, b.firstOffsets(e, pt, bank, &clamped));
     const LevelOffsets defaults = b.wire(pt, b.defaultOffsets(e, pt, bank));
@@ -1172,7 +1172,7 @@ TestResult testTempXorMembers(uint64_t seed) {
     for (unsigned m = 0; m < 3; ++m) {
       const MemberCase& c = round.members[m];
       const unsigned d = stripeDie(r, m);
-      const Expectation e = b.predict(softRead(0, d, block, wordline, pt), b.geometry);
+      const Expectation e = b.predict(readRequest(0, d, block, wordline, pt), b.geometry);
       if (e.reason != c.reason || !nonZeroTerm(b, e, pt, bank)) {
         env.error("test bug: round " + std::to_string(r) + " member die " + std::to_string(d) + " was built as " +
                   c.reason + " but is " + e.reason);
@@ -1193,7 +1193,7 @@ TestResult testTempXorMembers(uint64_t seed) {
     env.hard_fail_die[owner] = 1u << cw;
     env.soft_fail_die[owner] = 1u << cw;
     const unsigned tag = 250;
-    env.send(softRead(tag, owner, block, wordline, pt, 1u << cw));
+    env.send(readRequest(tag, owner, block, wordline, pt, 1u << cw));
     ok &= env.runUntil([&] { return env.accept_cycle.count(tag) != 0; }, 20000, "the job taken");
     const uint64_t accepted = env.accept_cycle[tag];
     ok &= b.drain(3000000);

@@ -34,7 +34,7 @@ TestResult testXorRebuild(uint64_t seed) {
     const unsigned die = kStripes[i][i % 4];
     const unsigned mask = i == 0 ? 0xf : 1u << (env.rng() % 4);
     failEverywhere(env, die, mask);
-    env.send(softRead(i, die, 700 + i, 30 + i, i % 4));
+    env.send(readRequest(i, die, 700 + i, 30 + i, i % 4));
     env.drain(3000000);
     ok += expectCompletion(env, i, kOk, kMethodXor) ? 1 : 0;
     env.hard_fail_die.erase(die);
@@ -52,7 +52,7 @@ TestResult xorBusError(uint64_t seed, bool write) {
   env.apbDrain();
   // job 0 meets the error, jobs 1 and 2 queue behind it for the two engines
   for (unsigned i = 0; i < 3; ++i) failEverywhere(env, kStripes[i][0], 0x3);
-  const Request first = softRead(0, kStripes[0][0], 800, 12, 1);
+  const Request first = readRequest(0, kStripes[0][0], 800, 12, 1);
   AxiMemory::Injection inject;
   inject.write = write;
   inject.first = first.buffer + 4608;
@@ -60,7 +60,7 @@ TestResult xorBusError(uint64_t seed, bool write) {
   inject.resp = write ? kRespSlvErr : kRespDecErr;
   inject.count = 1;
   env.axi.injections.push_back(inject);
-  for (unsigned i = 0; i < 3; ++i) env.send(softRead(i, kStripes[i][0], 800 + i, 12, 1));
+  for (unsigned i = 0; i < 3; ++i) env.send(readRequest(i, kStripes[i][0], 800 + i, 12, 1));
   env.drain(4000000);
   bool reached = expectCompletion(env, 0, kBusError, kAfterSoft);
   reached &= expectCompletion(env, 1, kOk, kMethodXor);
@@ -87,7 +87,7 @@ TestResult testXorEngines(uint64_t seed) {
   for (unsigned i = 0; i < jobs; ++i) {
     const unsigned die = kStripes[i % 4][(i / 4) + 1];
     failEverywhere(env, die, 0x1u << ((i / 4 + i % 4) % 4));
-    env.send(softRead(i, die, 900 + i, 40 + i, i % 4));
+    env.send(readRequest(i, die, 900 + i, 40 + i, i % 4));
   }
   env.runUntil([&] { return env.extra_count[kCntXor] >= 3; }, 3000000, "three stripes started");
   env.run(30000);
@@ -114,7 +114,7 @@ TestResult xorStop(uint64_t seed, bool deadline) {
   for (unsigned d : stripe) {
     if (d != stripe[2]) env.hold_die_status.insert(d);
   }
-  env.send(softRead(4, stripe[2], 321, 17, 3, 0xf, true, deadline ? 500 : 0));
+  env.send(readRequest(4, stripe[2], 321, 17, 3, 0xf, true, deadline ? 500 : 0));
   const bool in_xor = env.runUntil([&] { return env.extra_count[kCntXor] >= 1; }, 2000000, "XOR started");
   env.run(2000);
   if (!deadline) env.send(softAbort(4));
@@ -137,7 +137,7 @@ TestResult testXorErase(uint64_t seed) {
   if (!softBringUp(env) || !loadStripes(env)) return softFinish(env, false, "bring-up");
   const std::vector<unsigned>& stripe = kStripes[2];
   failEverywhere(env, stripe[1], 0x2);
-  env.send(softRead(9, stripe[1], 444, 21, 0));
+  env.send(readRequest(9, stripe[1], 444, 21, 0));
   const bool in_xor = env.runUntil([&] { return env.extra_count[kCntXor] >= 1; }, 2000000, "XOR started");
   // the notify only: the harness keeps the data, so the rebuilt page is still checked
   env.sendErase(stripe[1], 444);
@@ -160,9 +160,9 @@ TestResult testXorNoStripe(uint64_t seed) {
   failEverywhere(env, 90, 0x1);
   failEverywhere(env, kStripes[3][0], 0x8);
   env.hard_fail_die[kStripes[3][2]] = 0x8;  // a member fails its ladder
-  env.send(softRead(1, 88, 10, 10, 0));
-  env.send(softRead(2, 90, 10, 10, 1));
-  env.send(softRead(3, kStripes[3][0], 10, 10, 2));
+  env.send(readRequest(1, 88, 10, 10, 0));
+  env.send(readRequest(2, 90, 10, 10, 1));
+  env.send(readRequest(3, kStripes[3][0], 10, 10, 2));
   env.drain(3000000);
   bool reached = expectCompletion(env, 1, kUncorrectable, kMethodXor);
   reached &= expectCompletion(env, 2, kUncorrectable, kMethodXor);
@@ -178,7 +178,7 @@ TestResult testXorReset(uint64_t seed) {
   if (!softBringUp(env) || !loadStripes(env)) return softFinish(env, false, "bring-up");
   for (unsigned i = 0; i < 2; ++i) {
     failEverywhere(env, kStripes[i][3], 0xf);
-    env.send(softRead(i, kStripes[i][3], 55, 5, i));
+    env.send(readRequest(i, kStripes[i][3], 55, 5, i));
   }
   const bool mid = env.runUntil([&] { return env.axi.write_beats > 50; }, 3000000, "XOR writes under way");
   env.resetDut(2 + unsigned(env.rng() % 10));
@@ -192,7 +192,7 @@ TestResult testXorReset(uint64_t seed) {
   env.hard_fail_die.clear();
   env.soft_fail_die.clear();
   failEverywhere(env, kStripes[0][1], 0x4);
-  env.send(softRead(7, kStripes[0][1], 56, 6, 2));
+  env.send(readRequest(7, kStripes[0][1], 56, 6, 2));
   env.drain(3000000);
   const bool reached = mid && expectCompletion(env, 7, kOk, kMethodXor);
   env.checkSoftCounters();
@@ -217,7 +217,7 @@ TestResult xorSlowMember(uint64_t seed, bool deadline_first) {
   const unsigned budget = deadline_first ? 700 : 4000;
   failEverywhere(env, die, 0x1u << (seed % 4));
   env.hold_die_status.insert(slow);
-  env.send(softRead(tag, die, 520, 9, unsigned(seed % 4), 0xf, true, budget));
+  env.send(readRequest(tag, die, 520, 9, unsigned(seed % 4), 0xf, true, budget));
 
   // the slow member holds its die
   uint64_t member_op = 0;
@@ -296,15 +296,15 @@ TestResult testXorMemberLookups(uint64_t seed) {
   const unsigned block = 610;
   const unsigned wordline = 21;
   env.hard_fail_count[stripe[1]] = 1;
-  env.send(softRead(1, stripe[1], block, wordline, pt));
+  env.send(readRequest(1, stripe[1], block, wordline, pt));
   env.drain(1000000);
   env.hard_fail_count[stripe[2]] = 1;
-  env.send(softRead(2, stripe[2], block, wordline, (pt + 1) % 4));
+  env.send(readRequest(2, stripe[2], block, wordline, (pt + 1) % 4));
   env.drain(1000000);
   bool reached = expectCompletion(env, 1, kOk, kMethodTable) & expectCompletion(env, 2, kOk, kMethodTable);
 
   failEverywhere(env, stripe[0], 0x6);
-  env.send(softRead(3, stripe[0], block, wordline, pt));
+  env.send(readRequest(3, stripe[0], block, wordline, pt));
   env.drain(3000000);
   reached &= expectCompletion(env, 3, kOk, kMethodXor);
   if (env.member_allocations != 3 || env.member_hits != 1 || env.member_lookups_open != 0) {
@@ -365,7 +365,7 @@ TestResult lateMemberRound(uint64_t seed, int64_t offset, unsigned budget, unsig
   const unsigned wide_tag = 1;
   failEverywhere(env, wide[0], 0x1);
   for (unsigned i = 1; i < wide.size(); ++i) env.hold_die_status.insert(wide[i]);
-  env.send(softRead(wide_tag, wide[0], 300, 12, 1));
+  env.send(readRequest(wide_tag, wide[0], 300, 12, 1));
   bool reached = env.runUntil([&] { return env.member_allocations >= 15; }, 2000000, "wide stripe's members");
 
   // the job under test reads its first member, which is held
@@ -373,7 +373,7 @@ TestResult lateMemberRound(uint64_t seed, int64_t offset, unsigned budget, unsig
   const unsigned tag = 2;
   failEverywhere(env, stripe[0], 0x1u << (seed % 4));
   for (unsigned i = 1; i < stripe.size(); ++i) env.hold_die_status.insert(stripe[i]);
-  env.send(softRead(tag, stripe[0], 310, 14, unsigned(seed % 4), 0xf, true, budget));
+  env.send(readRequest(tag, stripe[0], 310, 14, unsigned(seed % 4), 0xf, true, budget));
   reached &= env.runUntil([&] { return env.member_allocations >= 16; }, 2000000, "first member of the job under test");
   const JobModel* job = env.model.job(tag);
   if (!reached || !job) return softFinish(env, false, "job under test not in XOR recovery");

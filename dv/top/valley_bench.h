@@ -8,6 +8,7 @@
 #include <string>
 #include <vector>
 
+#include "../harness/directed_bench.h"
 #include "../harness/top_env.h"
 #include "top_tests.h"
 
@@ -15,23 +16,6 @@ namespace rrm_dv {
 
 extern bool g_lean_build;
 extern bool g_verbose;
-
-// COMMON SET-UP
-inline EnvOptions baseOptions(uint64_t seed) {
-  EnvOptions o;
-  o.seed = seed;
-  o.verbose = g_verbose;
-  o.config.usec_div = 32;
-  o.config.op_timeout = 200;
-  o.config.dec_deadline = 60;
-  o.config.time_budget = 4000;
-  o.config.trust = 400;
-  o.config.erased_ones = 4592;
-  o.config.pi_ones = 16;
-  o.config.zone = {16, 32, 48};
-  o.config.step_budget = 8;
-  return o;
-}
 
 // VALLEY_CFG for the run. Tests that do not check the valley stage turn it off, so that
 // their ladders end after the table steps whether or not the block carries the tracker.
@@ -43,22 +27,6 @@ inline bool writeValleyConfig(TopEnv& env, unsigned value) {
   });
   env.apbDrain();
   return !refused;
-}
-
-inline Request readRequest(unsigned tag, unsigned die, unsigned block, unsigned wordline, unsigned page_type,
-                           unsigned mask = 0xf, bool host = true, unsigned budget = 0) {
-  Request r;
-  r.tag = tag;
-  r.kind = kKindRead;
-  r.host = host;
-  r.die = die;
-  r.block = block;
-  r.wordline = wordline;
-  r.page_type = page_type;
-  r.mask = mask;
-  r.budget = budget;
-  r.buffer = 0x100000ULL * (tag + 1);
-  return r;
 }
 
 inline const Completion* completionOf(const TopEnv& env, unsigned tag) {
