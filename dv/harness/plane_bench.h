@@ -11,8 +11,6 @@
 
 namespace rrm_dv {
 
-extern bool g_verbose;
-
 // Common set-up of the multi-plane tests, at 32 cycles per microsecond. PLANE_CFG goes in
 // with the scalars at bring-up, and every bank loaded carries the PLANE_READ template.
 inline EnvOptions planeOptions(uint64_t seed, bool independent = true, unsigned gap = 16) {

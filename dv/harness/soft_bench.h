@@ -13,7 +13,6 @@
 namespace rrm_dv {
 
 extern bool g_lean_build;
-extern bool g_verbose;
 
 // Common set-up of the soft, XOR and health tests. Time runs at 32 cycles per microsecond.
 // With no table steps a failing job reads at the default offsets, where the firmware's LLR

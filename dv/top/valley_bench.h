@@ -15,7 +15,6 @@
 namespace rrm_dv {
 
 extern bool g_lean_build;
-extern bool g_verbose;
 
 // VALLEY_CFG for the run. Tests that do not check the valley stage turn it off, so that
 // their ladders end after the table steps whether or not the block carries the tracker.
