@@ -133,9 +133,9 @@ The commands of the team's simulator, synthesis, router and equivalence tools ar
 | sign-off of each unit on its own: layout at the slow and fast corners, routed netlist equal to its RTL | setup and hold met, no DRC fault or unrouted net, every proof closed | not reached for the scheduler, which has no layout of its multi-plane or first-op RTL (see Known issues). The decoder arbiter, the valley tracker and the policy were laid out on the final RTL, met and were proved, with setup margins of 1063.8, 814.2 and 992.7 ps at the slow corner and hold margins of 33.8, 17.7 and 19.7 ps at the fast corner. The soft path and the register file keep their layouts of the soft-step fixes, the job unit, the history cache and the command builder those of the multi-plane RTL, the health monitor its release 1.1 run and the timebase, XOR recovery and AXI master their release 1.0 run, whose RTL they still hold. The whole block is not laid out | `make pnr` |
 | gate-level simulation of the synthesized top at a reduced size (16 dies, 128 contexts, 128 cache sets) | passes a top-level test, every control output known after reset from unknown values | 620,628 cells with 424 macros on the final RTL. `main_path` and `quiet` pass, and 17 of 17 control outputs are known from the first reset cycle on. The packet test `plane_groups` was left out of this run (`GATE_TESTS`), because it had not finished after about an hour at gate level on an earlier RTL (see Known issues) | `make gls` |
 | line and branch coverage of `rtl/`, both builds merged, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.93% of lines (4,554 of 4,557) and 99.48% of branches (1,716 of 1,725), counted from the end of each model's first reset, with 3 points excluded for their reasons and 44 points that Verilator counts only at time zero left out, every unit above 90%, and 202 of 202 cover properties hit. The test plan's point `steer_pass` is counted by the reference model and required by `valley_steering`. Two planned points of multi-plane reads have no cover property yet (see Known issues) | `make coverage` |
-| formal proofs at reduced sizes | every proof closed | 14 proofs pass, 8 of them full and 6 bounded at the depth stated for each, and 3 cover runs reach their situations. No known failure. The scheduler's proofs run with the group ports tied off, so they cover single reads only (see Known issues). The slowest, `sched_levels`, took 132 s and `jobs_prove` 111 s of their 300 s limit in `.ci/run` (see Formal proofs and Known issues) | `make formal` |
+| formal proofs at reduced sizes | every proof closed | 14 proofs pass, 8 of them full and 6 bounded at the depth stated for each, and 3 cover runs reach their situations. No known failure. The scheduler's proofs run with the group ports tied off, so they cover single reads only (see Known issues). The slowest, `sched_levels`, took 127 s and `jobs_prove` 68 s of their 300 s limit in `.ci/run` (see Formal proofs and Known issues) | `make formal` |
 | planted faults (deliberate test bugs on copies of the RTL) | every fault killed, proved equivalent or waived, at most two waived | 152 rows: 130 killed, 10 proved equivalent, 2 waived with their reasons (`m36` and `m86`), and 10 whose lines are gone. The twelve rows drawn in the lines changed for the first step's expectation, the repeat at the valley estimate and the search after a pass (`m151` to `m162`) are all killed or proved equivalent (see Known issues) | `make mutants` |
-| `.ci/run` from a clean clone with an empty HOME | 30 minutes or less on 8 cores, well inside CI's 120 minutes on 2 | missed: passed in 2,511 s on the otherwise idle 8-core development machine, with lint, tests, elaboration and coverage done at 1,504 s and formal at 132 s. Its time on two CPUs was not measured. Release 1.3 took 967 s on the idle machine and 3,350 s pinned to two CPUs | `start=$(date +%s); env -i HOME=$(mktemp -d) PATH="$PATH" CI=true bash .ci/run; echo $(( $(date +%s) - start ))` in a fresh clone, with `taskset -c 6,7` before `env` for two CPUs |
+| `.ci/run` from a clean clone with an empty HOME | 30 minutes or less on 8 cores, well inside CI's 120 minutes on 2 | missed: passed in 2,430 s on the otherwise idle 8-core development machine, with lint, tests, elaboration and coverage done at 1,428 s and formal at 128 s. Its time on two CPUs was not measured. Release 1.3 took 967 s on the idle machine and 3,350 s pinned to two CPUs | `start=$(date +%s); env -i HOME=$(mktemp -d) PATH="$PATH" CI=true bash .ci/run; echo $(( $(date +%s) - start ))` in a fresh clone, with `taskset -c 6,7` before `env` for two CPUs |
 | die-op protocol model, with two planes, a group of two and a single job on one die | no error | 4,904,860 states, no error, every cover point hit, 155 s on two threads. Every planted variant gives its counterexample (`make model-variants`) | `make model` |
 | die-op issue pipeline model, with the group step | no error | 5,378,192 states, no error, 137 s on two threads | `make model` |
 
