@@ -3440,6 +3440,19 @@ void run_sense_cases(Bench& b) {
   b.set_ladder(false, false);
 }
 
+// A history hit on a random die and page type that passes at its cached offsets, clamped
+Scenario random_hit(Bench& b, const std::string& name) {
+  Scenario hit;
+  hit.name = name;
+  hit.hit = true;
+  hit.pt = b.rand_int(0, 3);
+  hit.bank = b.rand_int(0, 1);
+  hit.die = b.rand_int(0, 127);
+  hit.start = b.random_offsets(hit.pt);
+  hit.target = b.lookup_clamp(hit.bank, hit.pt, hit.start);
+  return hit;
+}
+
 // FIRST STEP UNDER STAGE 3 LOAD
 // Die results of other jobs end their first steps on consecutive cycles, so
 // stage 3 writes an expectation in every cycle while a hit's lookup result
@@ -3493,14 +3506,7 @@ void run_first_open_cases(Bench& b) {
   while (b.now < burst + 6) b.cycle(0);
 
   // The hit's result comes while stage 3 drains the die results
-  Scenario hit;
-  hit.name = name;
-  hit.hit = true;
-  hit.pt = b.rand_int(0, 3);
-  hit.bank = b.rand_int(0, 1);
-  hit.die = b.rand_int(0, 127);
-  hit.start = b.random_offsets(hit.pt);
-  hit.target = b.lookup_clamp(hit.bank, hit.pt, hit.start);
+  Scenario hit = random_hit(b, name);
   int ctx = b.free_ctx(0);
   if (!b.check(ctx >= 0, "case " + name + " has a free context")) return;
   b.start_job(ctx, hit);
@@ -3562,14 +3568,7 @@ void run_past_table_cases(Bench& b) {
   }
   if (!ok) return;
 
-  Scenario hit;
-  hit.name = name;
-  hit.hit = true;
-  hit.pt = b.rand_int(0, 3);
-  hit.bank = b.rand_int(0, 1);
-  hit.die = b.rand_int(0, 127);
-  hit.start = b.random_offsets(hit.pt);
-  hit.target = b.lookup_clamp(hit.bank, hit.pt, hit.start);
+  Scenario hit = random_hit(b, name);
   b.start_job(live, hit);
   b.env[live].events.clear();
   const int gen = b.env[live].gen;
