@@ -11,6 +11,9 @@ Sign-off run
 - a signal net with two or more pins has no wire,
 - the detailed route reports a DRC violation,
 - setup or hold slack is negative at the slow (WC) or the fast (BC) corner, or the final report counts a setup or hold violation,
+- the timing after route does not use exactly one clock, with a period of 3,125 ps and propagated through the clock tree,
+- an input port other than the clock lacks a minimum or a maximum input delay, or an output port lacks a minimum or a maximum output delay,
+- the timer finds an unconstrained endpoint,
 - the equivalence proof did not close (a difference, no answer within the time allowed, a refused input or a tool that could not run),
 - a report, one of its figures or a section of the final report is missing, or one of its lines cannot be read.
 
@@ -41,6 +44,12 @@ The flow's results, logs and reports go to ``<folder>/pnr/unit/<unit>/flow``, an
      - signal nets with two or more pins and no wire
    * - ``wire_length_um``
      - routed signal and clock wire
+   * - ``clocks``, ``clock_period_ps``, ``ideal_clocks``
+     - clocks of the timing after route, the shortest period among them in ps, and the clocks not propagated
+   * - ``inputs_without_min_delay``, ``inputs_without_max_delay``, ``outputs_without_min_delay``, ``outputs_without_max_delay``
+     - ports lacking a minimum or a maximum delay on the rising or the falling edge. The clock input is not counted. The constraints are read as the timer held them after route, and are kept in the flow's reports as ``6_figures.sdc``.
+   * - ``unconstrained_endpoints``
+     - endpoints that the timer's setup check reports as unconstrained
    * - ``wall_time_s``
      - wall time of the layout, synthesis not included
 

@@ -15,6 +15,18 @@ FIGURES = [
     "unrouted_nets",
 ]
 SLACKS = FIGURES[2:6]
+CONSTRAINTS = [
+    "clocks",
+    "clock_period_ps",
+    "ideal_clocks",
+    "inputs_without_min_delay",
+    "inputs_without_max_delay",
+    "outputs_without_min_delay",
+    "outputs_without_max_delay",
+    "unconstrained_endpoints",
+]
+PORT_COUNTS = CONSTRAINTS[3:]
+CLOCK_PERIOD_PS = 3125  # required clock of 320 MHz
 NUMBER = re.compile(r"^-?[0-9]+(\.[0-9]+)?$")
 
 
@@ -64,13 +76,24 @@ def check_unit(unit, args):
     faults = []
 
     # FIGURES AFTER ROUTE
-    figures = read_pairs(reports / "6_figures.txt", FIGURES)
-    row.update({key: figures[key] for key in FIGURES})
+    figures = read_pairs(reports / "6_figures.txt", FIGURES + CONSTRAINTS)
+    row.update({key: figures[key] for key in FIGURES + CONSTRAINTS})
     for key in SLACKS:
         if figures[key] < 0:
             faults.append(f"{key} {figures[key]}")
     if figures["unrouted_nets"] > 0:
         faults.append(f"{figures['unrouted_nets']:.0f} unrouted nets")
+
+    # CONSTRAINTS AS TIMED
+    if figures["clocks"] != 1:
+        faults.append(f"{figures['clocks']:.0f} clocks, not one")
+    if figures["clock_period_ps"] != CLOCK_PERIOD_PS:
+        faults.append(f"clock period {figures['clock_period_ps']:.1f} ps, not {CLOCK_PERIOD_PS} ps")
+    if figures["ideal_clocks"] > 0:
+        faults.append(f"{figures['ideal_clocks']:.0f} clocks not propagated")
+    for key in PORT_COUNTS:
+        if figures[key] > 0:
+            faults.append(f"{figures[key]:.0f} {key.replace('_', ' ')}")
 
     # ROUTER DRC
     drc_report = reports / "5_route_drc.rpt"
@@ -111,7 +134,7 @@ def main():
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
-    columns = ["unit"] + FIGURES + ["wall_time_s", "equivalence"]
+    columns = ["unit"] + FIGURES + CONSTRAINTS + ["wall_time_s", "equivalence"]
     lines = [" ".join(columns)]
     failed = []
     for unit in args.units:
@@ -121,7 +144,9 @@ def main():
             failed.append(f"{unit}: {error}")
             lines.append(f"{unit} unreadable")
             continue
-        cells = [f"{row[key]:.1f}" if key in SLACKS else f"{row[key]:.0f}" for key in FIGURES + ["wall_time_s"]]
+        numbers = FIGURES + CONSTRAINTS + ["wall_time_s"]
+        decimals = SLACKS + ["clock_period_ps"]
+        cells = [f"{row[key]:.1f}" if key in decimals else f"{row[key]:.0f}" for key in numbers]
         lines.append(" ".join([unit] + cells + [row["equivalence"].replace(" ", "_")]))
         failed.extend(f"{unit}: {fault}" for fault in faults)
 

@@ -123,4 +123,117 @@ foreach corner $::env(CORNERS) {
 puts $figures "drc_count $drc_count"
 puts $figures "unrouted_nets $unrouted_nets"
 puts $figures "wire_length_um [format %.0f [expr {$wire_length / double($dbu)}]]"
+
+# CLOCKS
+# With more than one clock the shortest period is written.
+set clock_count 0
+set ideal_clocks 0
+foreach clock [all_clocks] {
+    incr clock_count
+    set period [expr {[get_property $clock period] * $time_scale}]
+    if {$clock_count == 1 || $period < $clock_period} {
+        set clock_period $period
+    }
+    if {![get_property $clock is_propagated]} {
+        incr ideal_clocks
+    }
+}
+puts $figures "clocks $clock_count"
+if {$clock_count > 0} {
+    puts $figures "clock_period_ps [format %.1f $clock_period]"
+}
+puts $figures "ideal_clocks $ideal_clocks"
+
+# PORT DELAYS
+# The timer offers no query for the delays set on a port. The constraints it
+# holds are therefore written to 6_figures.sdc and read back in a safe
+# interpreter, where only the port delay commands record anything. A delay
+# counts for the edges and limits it names, and only when it names a clock.
+# This script is sourced inside a procedure of the flow, so the procedures
+# below take their data as arguments and use no global variable.
+set reader [interp create -safe]
+$reader eval {
+    proc get_ports {name} { return $name }
+    proc get_pins {name} { return $name }
+    proc get_clocks {name} { return $name }
+    proc unknown {args} {}
+
+    set port_delays {}
+
+    proc record_port_delay {kind args} {
+        global port_delays
+        set edges {rise fall}
+        set limits {min max}
+        set clock ""
+        for {set i 0} {$i < [llength $args] - 1} {incr i} {
+            set word [lindex $args $i]
+            switch -- $word {
+                -rise - -fall {
+                    set edges [string range $word 1 end]
+                }
+                -min - -max {
+                    set limits [string range $word 1 end]
+                }
+                -clock {
+                    set clock [lindex $args [incr i]]
+                }
+                -reference_pin {
+                    incr i
+                }
+            }
+        }
+        if {$clock eq ""} {
+            return
+        }
+        foreach edge $edges {
+            foreach limit $limits {
+                dict set port_delays $kind [lindex $args end] $limit $edge 1
+            }
+        }
+    }
+
+    proc set_input_delay {args} { record_port_delay input {*}$args }
+    proc set_output_delay {args} { record_port_delay output {*}$args }
+}
+
+set sdc_file $::env(REPORTS_DIR)/6_figures.sdc
+write_sdc -no_timestamp $sdc_file
+set chan [open $sdc_file]
+$reader eval [read $chan]
+close $chan
+set port_delays [$reader eval {set port_delays}]
+interp delete $reader
+
+proc ports_without_delay {port_delays kind ports limit} {
+    set count 0
+    foreach port $ports {
+        foreach edge {rise fall} {
+            if {![dict exists $port_delays $kind [get_name $port] $limit $edge]} {
+                incr count
+                break
+            }
+        }
+    }
+    return $count
+}
+
+set inputs [all_inputs -no_clocks]
+set outputs [all_outputs]
+puts $figures "inputs_without_min_delay [ports_without_delay $port_delays input $inputs min]"
+puts $figures "inputs_without_max_delay [ports_without_delay $port_delays input $inputs max]"
+puts $figures "outputs_without_min_delay [ports_without_delay $port_delays output $outputs min]"
+puts $figures "outputs_without_max_delay [ports_without_delay $port_delays output $outputs max]"
+
+# UNCONSTRAINED ENDPOINTS
+# The endpoints go to the log. A warning that is not read as a count fails
+# the summary.
+with_output_to_variable setup_warnings { check_setup -verbose -unconstrained_endpoints }
+puts -nonewline $setup_warnings
+if {[string trim $setup_warnings] eq ""} {
+    set unconstrained_endpoints 0
+} elseif {![regexp {There (?:is|are) ([0-9]+) unconstrained endpoint} $setup_warnings \
+            -> unconstrained_endpoints]} {
+    set unconstrained_endpoints unreadable
+}
+puts $figures "unconstrained_endpoints $unconstrained_endpoints"
 close $figures
