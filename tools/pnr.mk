@@ -16,7 +16,9 @@ PNR_SETTINGS = $(PNR_CONFIG_DIR)/common.mk $(wildcard $(PNR_CONFIG_DIR)/*.tcl) $
 # Keys of the figures file, in the order of the summary.
 PNR_FIGURES := die_area_um2 core_area_um2 utilization_pct cells macros rows_without_taps \
 	hold_buffers setup_slack_WC_ps hold_slack_WC_ps setup_slack_BC_ps hold_slack_BC_ps \
-	drc_count unrouted_nets wire_length_um
+	drc_count unrouted_nets wire_length_um clocks clock_period_ps ideal_clocks \
+	inputs_without_min_delay inputs_without_max_delay outputs_without_min_delay \
+	outputs_without_max_delay unconstrained_endpoints
 
 # $(1) unit. The flow's own make runs without the variables of this one.
 pnr_work = $(abspath $(PNR_DIR)/unit/$(1)/flow)
