@@ -94,6 +94,8 @@ TOP_LEAN_TESTS += valley_repeat_invalidate_data:1
 TOP_TESTS += valley_repeat_invalidate_data:2
 TOP_LEAN_TESTS += valley_after_pass:1 valley_after_pass:2 valley_pass_in_search:1 valley_after_pass_faults:1
 TOP_TESTS += valley_after_pass:3 valley_pass_in_search:2 valley_after_pass_faults:2
+TOP_TESTS += abort_burst:1
+TOP_LEAN_TESTS += abort_burst:2
 
 $(eval $(call sim_build,top,rrm_top,$(TOP_CPP),$(TOP_SV)))
 $(eval $(call sim_build,top-lean,rrm_top,$(TOP_CPP),$(TOP_SV) $(LEAN_PARAMS)))

@@ -874,6 +874,250 @@ TestResult testDeadlines(uint64_t seed) {
   return finish(env, deadlines >= 10 && ok >= 10, note.str());
 }
 
+// Removals back to back in the die scheduler. Reads wait behind six held dies, aborts of
+// queued jobs arrive in consecutive cycles, and queued jobs pass their deadlines meanwhile.
+TestResult testAbortBurst(uint64_t seed) {
+  EnvOptions o = baseOptions(seed);
+  o.req_gap = 0;
+  TopEnv env(o);
+  if (!bringUp(env)) return finish(env, false, "bring-up");
+  const ScalarConfig& c = env.model.config;
+
+  // QUEUES ON HELD DIES
+  const std::vector<unsigned> dies = {8, 24, 9, 41, 57, 10};
+  const std::vector<unsigned> lengths = {40, 28, 14, 8, 4, 2};
+  // The deadline tags lie 32 contexts apart, so that once their deadlines have passed the
+  // sweep finds one every 32 to 48 cycles, inside the burst.
+  const std::vector<unsigned> deadline_tags = {5, 37, 69, 101, 133, 165, 197, 229};
+  const std::vector<unsigned> free_tags = {250, 253};
+  const unsigned deadline_budget = 12;
+  for (unsigned die : dies) {
+    env.channel.setRetention(die, 100 + die, 0.0);
+    env.channel.setRetention(die, 200 + die, 1.5);
+    env.hold_die_status.insert(die);
+  }
+
+  std::map<unsigned, std::vector<unsigned>> queue_of;  // die -> tags in the order sent
+  std::map<unsigned, unsigned> die_of;
+  unsigned next_tag = 0;
+  auto takeTag = [&] {
+    while (std::find(deadline_tags.begin(), deadline_tags.end(), next_tag) != deadline_tags.end()) ++next_tag;
+    return next_tag++;
+  };
+  auto sendRead = [&](unsigned tag, unsigned die, unsigned budget) {
+    const unsigned block = env.rng() % 4 ? 100 + die : 200 + die;
+    const unsigned mask = 1 + unsigned(env.rng() % 15);
+    env.send(readRequest(tag, die, block, unsigned(env.rng() % 64), unsigned(env.rng() % 4), mask,
+                         env.rng() % 10 < 7, budget));
+    queue_of[die].push_back(tag);
+    die_of[tag] = die;
+  };
+  for (unsigned round = 0; round < lengths.front(); ++round) {
+    for (size_t d = 0; d < dies.size(); ++d) {
+      if (round < lengths[d]) sendRead(takeTag(), dies[d], 0);
+    }
+  }
+  for (size_t n = 0; n < deadline_tags.size(); ++n) sendRead(deadline_tags[n], dies[n % 4], deadline_budget);
+  env.runUntil([&] { return env.pendingRequests() == 0; }, 20000, "reads taken");
+  env.run(200);
+
+  // one job per die holds it with its first op outstanding, and every other job waits
+  std::set<unsigned> holders;
+  std::map<unsigned, bool> expected_hit;
+  for (const auto& entry : die_of) {
+    const JobModel* j = env.model.job(entry.first);
+    if (!j) {
+      env.error("tag " + std::to_string(entry.first) + " not accepted");
+      continue;
+    }
+    const bool hit = j->ladders.front().hit;
+    for (const Ladder& l : j->ladders) {
+      if (l.hit != hit) env.error("tag " + std::to_string(entry.first) + " has an open lookup");
+    }
+    expected_hit[entry.first] = hit;
+    if (env.first_op_cycle.count(entry.first)) holders.insert(entry.first);
+  }
+  for (unsigned die : dies) {
+    unsigned count = 0;
+    for (unsigned tag : queue_of[die]) count += holders.count(tag) ? 1 : 0;
+    if (count != 1) env.error("die " + std::to_string(die) + " has " + std::to_string(count) + " jobs with ops");
+  }
+  uint64_t hold_start = ~0ULL;
+  for (unsigned tag : holders) hold_start = std::min(hold_start, env.first_op_cycle[tag]);
+
+  // ABORTS TO SEND
+  // Runs of reads sent one after another on a die are aborted in the order sent and against
+  // it, so that each removal meets a link that the one before it has just rewritten.
+  std::vector<std::vector<unsigned>> runs;
+  std::set<unsigned> aborted;
+  for (unsigned die : dies) {
+    std::vector<unsigned> queued;
+    for (unsigned tag : queue_of[die]) {
+      const bool deadline = std::find(deadline_tags.begin(), deadline_tags.end(), tag) != deadline_tags.end();
+      if (!holders.count(tag) && !deadline) queued.push_back(tag);
+    }
+    const size_t n = queued.size();
+    if (n >= 12) {
+      runs.push_back({queued.begin(), queued.begin() + long(n / 5)});
+      std::vector<unsigned> middle(queued.begin() + long(2 * n / 5), queued.begin() + long(3 * n / 5));
+      std::reverse(middle.begin(), middle.end());
+      runs.push_back(middle);
+      runs.push_back({queued.end() - 3, queued.end()});
+    } else {
+      for (unsigned tag : queued) {
+        if (env.rng() % 2) runs.push_back({tag});
+      }
+    }
+  }
+  std::shuffle(runs.begin(), runs.end(), env.rng);
+  std::vector<unsigned> burst;
+  for (const auto& run : runs) {
+    for (unsigned tag : run) {
+      burst.push_back(tag);
+      aborted.insert(tag);
+    }
+  }
+  // aborts of free tags and repeats, in the second half of the burst
+  const std::vector<unsigned> repeats = {burst[1], burst[burst.size() / 3]};
+  auto insertLate = [&](unsigned tag) {
+    const size_t at = burst.size() / 2 + size_t(env.rng() % (burst.size() / 2));
+    burst.insert(burst.begin() + long(at), tag);
+  };
+  for (unsigned tag : free_tags) insertLate(tag);
+  for (unsigned tag : repeats) insertLate(tag);
+
+  // BURST AT THE DEADLINES
+  uint64_t first_deadline = ~0ULL;
+  for (unsigned tag : deadline_tags) {
+    const JobModel* j = env.model.job(tag);
+    if (j) first_deadline = std::min(first_deadline, j->deadline_usec);
+  }
+  const bool before_deadlines = env.usec() <= first_deadline;
+  env.runUntil([&] { return env.usec() > first_deadline; }, 20000, "first deadline");
+  for (unsigned tag : burst) {
+    Request r = abortRequest(tag);
+    r.pace = 0;
+    env.send(r);
+  }
+  const uint64_t burst_start = env.cycle();
+  const uint64_t stalls_before = env.req_stall_cycles;
+  unsigned run_length = 0;
+  unsigned longest_run = 0;
+  while (env.pendingRequests() > 0 && env.cycle() < burst_start + 2000) {
+    const size_t pending = env.pendingRequests();
+    env.tick();
+    run_length = env.pendingRequests() < pending ? run_length + 1 : 0;
+    longest_run = std::max(longest_run, run_length);
+  }
+  const uint64_t burst_end = env.cycle();
+  const uint64_t refused = env.req_stall_cycles - stalls_before;
+
+  auto completionsOf = [&env](unsigned tag) {
+    std::vector<size_t> found;
+    for (size_t i = 0; i < env.completions.size(); ++i) {
+      if (env.completions[i].tag == tag) found.push_back(i);
+    }
+    return found;
+  };
+  auto stopped = [&](unsigned tag) {
+    return aborted.count(tag) != 0 ||
+           std::find(deadline_tags.begin(), deadline_tags.end(), tag) != deadline_tags.end();
+  };
+  env.runUntil(
+      [&] {
+        for (const auto& entry : die_of) {
+          if (stopped(entry.first) && completionsOf(entry.first).empty()) return false;
+        }
+        return true;
+      },
+      3000, "completions of the stopped jobs");
+
+  // STOPPED JOBS, DIES STILL HELD
+  // A job stopped while its step waits for its die completes at once, with method 0 because
+  // its first step has run, no read and no pass.
+  unsigned deadlines_in_burst = 0;
+  uint64_t last_stop = 0;
+  for (const auto& entry : die_of) {
+    const unsigned tag = entry.first;
+    const std::vector<size_t> found = completionsOf(tag);
+    const std::string name = "tag " + std::to_string(tag);
+    if (!stopped(tag)) {
+      if (!found.empty()) env.error(name + " completed while its die was held");
+      continue;
+    }
+    if (found.size() != 1) {
+      env.error(name + " has " + std::to_string(found.size()) + " completions while its die is held");
+      continue;
+    }
+    const Completion& done = env.completions[found[0]];
+    const unsigned status = aborted.count(tag) ? kAborted : kDeadline;
+    if (done.status != status || done.pass != 0 || done.method != kMethodFirst || done.reads != 0 ||
+        done.table_step != 0 || done.clamp || done.untrusted || done.hit != expected_hit[tag]) {
+      std::ostringstream text;
+      text << name << " completed " << statusName(done.status) << " pass " << done.pass << " method "
+           << done.method << " reads " << done.reads << " step " << done.table_step << " clamp " << done.clamp
+           << " untrusted " << done.untrusted << " hit " << done.hit << ", expected " << statusName(status)
+           << " method " << kMethodFirst << " with no read and hit " << expected_hit[tag];
+      env.error(text.str());
+    }
+    const uint64_t at = env.completion_cycles[found[0]];
+    if (status == kAborted) last_stop = std::max(last_stop, at);
+    if (status == kDeadline && at >= burst_start && at <= burst_end + 64) ++deadlines_in_burst;
+  }
+  if (!((env.readRegister(reg::kIrqStatus) >> kIrqBadReq) & 1)) env.error("aborts of free tags raised no interrupt");
+  env.checkCounters();
+  if (env.cycle() >= hold_start + uint64_t(c.op_timeout) * c.usec_div) {
+    env.error("the held dies reached the op timeout");
+  }
+
+  // RELEASE
+  const uint64_t release = env.cycle();
+  env.hold_die_status.clear();
+  env.drain(2000000);
+  unsigned ok = 0;
+  for (const auto& entry : die_of) {
+    const unsigned tag = entry.first;
+    const std::vector<size_t> found = completionsOf(tag);
+    const std::string name = "tag " + std::to_string(tag);
+    if (found.size() != 1) {
+      env.error(name + " has " + std::to_string(found.size()) + " completions");
+      continue;
+    }
+    for (const OpRecord& op : env.ops) {
+      if (stopped(tag) && op.header.ctx == tag) {
+        env.error(name + " sent an op after it was stopped in its die queue");
+        break;
+      }
+    }
+    if (stopped(tag)) continue;
+    const Completion& done = env.completions[found[0]];
+    if (env.completion_cycles[found[0]] < release || done.status == kAborted || done.status == kDeadline ||
+        done.reads == 0) {
+      env.error(name + " completed " + std::string(statusName(done.status)) + " with " + std::to_string(done.reads) +
+                " reads, expected a normal completion after the release");
+    }
+    ok += done.status == kOk ? 1 : 0;
+  }
+
+  // abort and deadline bounds
+  const uint64_t bound = c.op_timeout + c.dec_deadline + 3;
+  if (env.abort_latency_max > bound * c.usec_div) env.error("abort-to-completion above the bound");
+  if (env.deadline_lateness_max > bound) env.error("deadline-to-completion above the bound");
+  if (env.abort_latency.size() != aborted.size()) {
+    env.error(std::to_string(env.abort_latency.size()) + " aborts measured, " + std::to_string(aborted.size()) +
+              " jobs aborted");
+  }
+
+  std::ostringstream note;
+  note << aborted.size() << " queued jobs aborted, " << burst.size() << " aborts with " << longest_run
+       << " in consecutive cycles and " << refused << " cycles refused, " << deadlines_in_burst
+       << " deadlines completed in the burst, abort-to-completion max " << env.abort_latency_max
+       << " cycles, last aborted job " << (last_stop > burst_start ? last_stop - burst_start : 0)
+       << " cycles after the first abort, " << ok << " OK after the release";
+  const bool scenario = before_deadlines && aborted.size() >= 36 && longest_run >= 32 && deadlines_in_burst >= 1;
+  return finish(env, scenario, note.str());
+}
+
 TestResult testTableCommit(uint64_t seed) {
   TopEnv env(baseOptions(seed));
   if (!bringUp(env)) return finish(env, false, "bring-up");
@@ -3847,6 +4091,7 @@ const std::vector<TestEntry>& topTests() {
       {"stuck_channel", testStuckChannel},
       {"abort_deadline", testAbortDeadline},
       {"deadlines", testDeadlines},
+      {"abort_burst", testAbortBurst},
       {"table_commit", testTableCommit},
       {"registers", testRegisters},
       {"reset_traffic", testResetTraffic},
