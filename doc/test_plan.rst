@@ -1108,6 +1108,17 @@ test                              checks
                                   codeword passing at the first read, one at table step 1) and
                                   a mask 0xF read (two at the first read, one at table step 1
                                   and one at table step 2)
+``abort_burst``                   both builds: about 100 reads queued behind six held dies,
+                                  2 to 40 on a die, and some 45 aborts of queued jobs taken
+                                  in consecutive cycles, in runs in queue order and against
+                                  it, with aborts of free tags and repeated aborts, while
+                                  eight queued jobs pass their deadlines. Every stopped job
+                                  completes once before the release of the dies, ABORTED or
+                                  DEADLINE with method 0, no read and no pass, within the
+                                  abort bound and without an op. The other jobs complete
+                                  normally after the release, and ``BAD_REQ`` and the
+                                  completion count match the model, also while the dies
+                                  are held
 ================================= ============================================================
 
 Valley tracker unit test
