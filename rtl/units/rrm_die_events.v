@@ -25,12 +25,13 @@ module rrm_die_events #(
     output wire                  unlink_valid,
 
     // QUEUE LOOKUPS
-    input wire [  DIE_IDX_W-1:0] accept_die,
-    input wire                   look_queued,
-    input wire [  DIE_IDX_W-1:0] look_die,
-    input wire [ `RRM_GEN_W-1:0] look_gen,
-    input wire [`RRM_STEP_W-1:0] look_step,
-    input wire [  DIE_COUNT-1:0] pop_busy,
+    output wire [ `RRM_CTX_W-1:0] accept_ctx,
+    input  wire [  DIE_IDX_W-1:0] accept_die,
+    input  wire                   look_queued,
+    input  wire [  DIE_IDX_W-1:0] look_die,
+    input  wire [ `RRM_GEN_W-1:0] look_gen,
+    input  wire [`RRM_STEP_W-1:0] look_step,
+    input  wire [  DIE_COUNT-1:0] pop_busy,
 
     // OWNER OF THE STAGE'S DIE AND THE ISSUE STAGE
     input wire                  look_own,
@@ -118,6 +119,12 @@ module rrm_die_events #(
   reg  [ RRM_GEN_W-1:0] rm_stage_gen_reg;
   reg  [ DIE_IDX_W-1:0] rm_stage_die_reg;
   reg  [ DIE_COUNT-1:0] rm_block_reg;
+  reg                   rm_held_valid_reg;
+  reg  [ RRM_CTX_W-1:0] rm_held_ctx_reg;
+  reg  [ RRM_GEN_W-1:0] rm_held_gen_reg;
+  wire                  rm_load;
+  wire [ RRM_CTX_W-1:0] rm_load_ctx;
+  wire [ RRM_GEN_W-1:0] rm_load_gen;
   wire                  rm_stage_valid_next;
   wire [ DIE_IDX_W-1:0] rm_stage_die_next;
   wire                  rm_stage_free;
@@ -153,6 +160,33 @@ module rrm_die_events #(
   assign ev_clear_valid = ev_push && (ev_in_data[EV_RESULT_LSB+:RRM_STEP_RES_W] != RRM_STEP_NOT_QUEUED);
   assign ev_clear_ctx = ev_in_data[EV_CTX_LSB+:RRM_CTX_W];
 
+  // REMOVAL HOLDING REGISTER
+  // rm_ready is driven by a flop, because a ready from the stage's lookups is
+  // too deep for the output port. A removal that the stage cannot take at once
+  // waits here and enters in the first cycle the stage is free of unlinks, so
+  // the stage takes every removal in the same cycle as without the register.
+  // The queue looks up the die of the removal that enters.
+  assign rm_ready = !rm_held_valid_reg;
+  assign rm_load = rm_stage_free && !unlink_want && (rm_held_valid_reg || rm_valid);
+  assign rm_load_ctx = rm_held_valid_reg ? rm_held_ctx_reg : rm_ctx;
+  assign rm_load_gen = rm_held_valid_reg ? rm_held_gen_reg : rm_gen;
+  assign accept_ctx = rm_load_ctx;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rm_held_valid_reg <= 1'b0;
+    end else begin
+      rm_held_valid_reg <= (rm_held_valid_reg || rm_valid) && !rm_load;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rm_valid && rm_ready) begin
+      rm_held_ctx_reg <= rm_ctx;
+      rm_held_gen_reg <= rm_gen;
+    end
+  end
+
   // REMOVAL STAGE
   // NOT_QUEUED is answered only while the job holds its die or is in the issue
   // stage. A job found nowhere has its step still on the way, or already ended,
@@ -173,7 +207,6 @@ module rrm_die_events #(
 
   assign rm_stage_free = !rm_stage_valid_reg || rm_stage_done;
   assign unlink_accept = rm_stage_free && unlink_want;
-  assign rm_ready = rm_stage_free && !unlink_want;
   assign rm_queued = look_queued && (rm_stage_unlink_reg || (look_gen == rm_stage_gen_reg));
   assign rm_member = !rm_stage_unlink_reg && look_member && (look_gen == rm_stage_gen_reg);
   assign rm_found = rm_queued && (look_die == rm_stage_die_reg);
@@ -193,8 +226,9 @@ module rrm_die_events #(
   assign pend_set_valid = rm_stage_valid_reg && !rm_hold && !rm_stage_unlink_reg && !rm_answer &&
       !rm_moved;
 
-  assign rm_stage_valid_next = rm_stage_free ? (rm_valid || unlink_want) : rm_stage_valid_reg;
-  assign rm_stage_die_next = unlink_accept ? unlink_die : (rm_valid && rm_ready) ? accept_die :
+  assign rm_stage_valid_next = rm_stage_free ?
+      (rm_held_valid_reg || rm_valid || unlink_want) : rm_stage_valid_reg;
+  assign rm_stage_die_next = unlink_accept ? unlink_die : rm_load ? accept_die :
       (rm_stage_valid_reg && !rm_hold && rm_moved) ? look_die : rm_stage_die_reg;
 
   always @(posedge clk) begin
@@ -206,11 +240,11 @@ module rrm_die_events #(
   end
 
   always @(posedge clk) begin
-    if (unlink_accept || (rm_valid && rm_ready)) begin
+    if (unlink_accept || rm_load) begin
       rm_stage_unlink_reg <= unlink_accept;
       rm_stage_ctx_reg <= unlink_accept ?
-          FIRST_NODE + {{(RRM_CTX_W - RRM_GRP_W) {1'b0}}, unlink_slot} : rm_ctx;
-      rm_stage_gen_reg <= unlink_accept ? {RRM_GEN_W{1'b0}} : rm_gen;
+          FIRST_NODE + {{(RRM_CTX_W - RRM_GRP_W) {1'b0}}, unlink_slot} : rm_load_ctx;
+      rm_stage_gen_reg <= unlink_accept ? {RRM_GEN_W{1'b0}} : rm_load_gen;
     end
     rm_stage_die_reg <= rm_stage_die_next;
   end

@@ -181,6 +181,7 @@ module rrm_die_sched #(
   wire [       DIE_COUNT*RRM_CTX_W-1:0] die_head;
   wire [       DIE_COUNT*RRM_CTX_W-1:0] die_head_node;
   wire [                 DIE_COUNT-1:0] die_head_group;
+  wire [                 RRM_CTX_W-1:0] accept_ctx;
   wire [                 DIE_IDX_W-1:0] accept_die;
   wire                                  look_queued;
   wire [                 DIE_IDX_W-1:0] look_die;
@@ -464,7 +465,7 @@ module rrm_die_sched #(
       .pop_busy      (pop_busy),
       .unlink_valid  (unlink_valid),
       .unlink_ctx    (rm_stage_ctx),
-      .accept_ctx    (rm_ctx),
+      .accept_ctx    (accept_ctx),
       .accept_die    (accept_die),
       .look_ctx      (rm_stage_ctx),
       .look_queued   (look_queued),
@@ -965,6 +966,7 @@ module rrm_die_sched #(
       .rm_block         (rm_block),
       .pend_set_valid   (pend_set_valid),
       .unlink_valid     (unlink_valid),
+      .accept_ctx       (accept_ctx),
       .accept_die       (accept_die),
       .look_queued      (look_queued),
       .look_die         (look_die),
