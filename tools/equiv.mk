@@ -11,7 +11,9 @@ EQUIV ?= eqcheck
 EQUIV_REF ?= gatesyn ref
 EQUIV_DIR := $(BUILD)/equiv
 EQUIV_BUDGET_S ?= 1800
-EQUIV_THREADS ?= $(PNR_CORES)
+# A plain make pnr runs one unit's check at a time, after its layout, so the
+# check takes every core.
+EQUIV_THREADS ?= $(JOBS)
 EQUIV_UNITS ?= $(PNR_UNITS)
 
 EQUIV_LIBS = $(SYNTH_LIBS)
