@@ -102,6 +102,8 @@ module rrm_die_sched_checker #(
     input wire                             fb_in_ready,
     input wire                             ev_push,
     input wire                             ev_in_ready,
+    input wire                             rm_held_valid,
+    input wire                             rm_load,
     input wire [`RRM_LEVELS*`RRM_PT_W-1:0] level_pt_map
 );
 
@@ -153,6 +155,34 @@ module rrm_die_sched_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       opq_valid && opq_access && !(&(~level_used | (level_known & level_equal)))
       |-> taint_state[opq_die_index]);
+
+  // REMOVAL HOLDING REGISTER
+  // Removals taken at the port and removals entering the stage are counted
+  // apart. The register is full exactly while one taken removal has not yet
+  // entered, and it is empty when reset ends.
+  reg [31:0] rm_taken_count_reg;
+  reg [31:0] rm_loaded_count_reg;
+  wire [31:0] rm_waiting = rm_taken_count_reg - rm_loaded_count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rm_taken_count_reg  <= 32'd0;
+      rm_loaded_count_reg <= 32'd0;
+    end else begin
+      rm_taken_count_reg  <= rm_taken_count_reg + {31'd0, rm_valid && rm_ready};
+      rm_loaded_count_reg <= rm_loaded_count_reg + {31'd0, rm_load};
+    end
+  end
+
+  a_removal_held_when_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) rm_held_valid == (rm_waiting == 32'd1));
+
+  a_removal_loaded_when_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rm_load |-> (rm_waiting == 32'd1) || (rm_valid && rm_ready));
+
+  a_removal_ready_after_reset :
+  assert property (@(posedge clk) $rose(rst_n) |-> rm_ready);
 
   // ONE OP PER DIE
   a_one_outstanding :
@@ -818,6 +848,8 @@ bind rrm_die_sched rrm_die_sched_checker #(
     .fb_in_ready    (u_enqueue.fb_in_ready),
     .ev_push        (u_events.ev_push),
     .ev_in_ready    (u_events.ev_in_ready),
+    .rm_held_valid  (u_events.rm_held_valid_reg),
+    .rm_load        (u_events.rm_load),
     .level_pt_map   (u_issue.level_pt[opq_bank])
 );
 
