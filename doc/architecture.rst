@@ -219,7 +219,7 @@ Step event ``sev_`` (scheduler to policy)
    ``sev_valid``, ``sev_ready``, ``sev_ctx``, ``sev_gen``, ``sev_step``, ``sev_result`` (``RRM_STEP_*``), ``sev_issued``, ``sev_data_out``, ``sev_deadline``. One event per die step: DONE when the last DATA_OUT status returned OK, OP_TIMEOUT, OP_ERROR, TAINTED (a die-invalidate arrived while the job held the die), and REMOVED or NOT_QUEUED as the answer to a removal request. ``sev_issued`` is set when an op of the step went out, and ``sev_data_out`` when a DATA_OUT of the step went out. ``sev_deadline`` is the decode deadline of the step's last DATA_OUT and is valid only with ``sev_data_out``. Both flags are clear on REMOVED and NOT_QUEUED.
 
 Removal request ``rm_`` (policy to scheduler)
-   ``rm_valid``, ``rm_ready``, ``rm_ctx``, ``rm_gen``. The scheduler unlinks the job if it is queued and answers REMOVED. It answers NOT_QUEUED only while the job holds its die or sits in the issue stage, and the step then ends with its own event. Otherwise the job's step has not reached the die queues yet (it waits in the enqueue slot or in the policy's step queue) or has already ended. The scheduler then keeps a pending bit with the generation for the context, drops the context's next step of that generation at the enqueue slot, and answers REMOVED at that point. Any step of the context clears the bit, so a removal whose step had already ended is never answered and its bit goes with the next allocation's first step.
+   ``rm_valid``, ``rm_ready``, ``rm_ctx``, ``rm_gen``. The scheduler unlinks the job if it is queued and answers REMOVED. It answers NOT_QUEUED only while the job holds its die or sits in the issue stage, and the step then ends with its own event. Otherwise the job's step has not reached the die queues yet (it waits in the enqueue slot or in the policy's step queue) or has already ended. The scheduler then keeps a pending bit with the generation for the context, drops the context's next step of that generation at the enqueue slot, and answers REMOVED at that point. Any step of the context clears the bit, so a removal whose step had already ended is never answered and its bit goes with the next allocation's first step. A removal that arrives while the removal stage is busy waits in a one-entry holding register, so ``rm_ready`` comes straight from a flop and is low only while that register is full. A removal enters the stage in the same cycle whether it waited there or in the policy.
 
 Group close ``grp_close_`` (jobs to scheduler)
    ``grp_close_valid``, ``grp_close_slot``. No ready. Intake closes a group at the transfer with ``s_req_tlast``, at its fourth member and when the gap runs out, and delays the pulse so that it reaches the scheduler in the cycle of the ``result_valid`` of a closing member, or later than the result of the group's last member when the close has no member of its own. Every close leaves three cycles after the cycle that decides it, whatever its cause. The scheduler takes a member's result before a close of the same cycle.
