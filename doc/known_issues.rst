@@ -8,7 +8,7 @@ Features not built
 
 Multi-plane reads are built and run at the top level in both builds, but their sign-off is not closed, so the release stays 1.3 and ``VERSION`` reads 0x00000103. What is missing:
 
-- The scheduler is not laid out. Its own synthesis gives 716,759 cells with the first-op order of hits ahead of misses and misses setup by 148.4 ps even on the synthesis estimate (see Targets). Its layout was started once and stopped at clock-tree synthesis after about 50 minutes, and it was not started again for the first-op order, so neither the layout nor the proof of its routed netlist exists. The other units that changed were laid out and proved (``make pnr``).
+- The scheduler's routed netlist is not proved equal to its RTL, so ``make pnr`` fails on this unit alone. The scheduler is laid out at full size on the final RTL and meets setup and hold at both corners (see Targets), and every other unit passes. The equivalence checker gave no answer within the 1,800 s that the sign-off allows, on the routed netlist with 8 threads (``make pnr``) and, on the RTL before the removal holding register, on the synthesized netlist with 2 threads (``make equiv-synth-die_sched``). It left some 124,000 of about 130,000 compare points undecided. Two further attempts on the synthesized netlist, with registers kept by name in synthesis and compared one to one, with and without the inner stages as hints, gave no answer either, and so did a run that let the RTL's unknown values take any value, which was made only to see whether they are the cost. The unit grew from about 270,000 to about 700,000 cells with multi-plane reads (some 128,000 registers), and the routed netlist of release 1.1, at 268,170 cells, was proved. A proof of the scheduler needs a split of the check, for example by its nine parts from a layout that keeps them as modules, which is not built.
 - A fault of the group slots, found by a bounded proof written for this change and not yet fixed: when a group step ends early (an op timeout, an op error or a die-invalidate) and the group then closes, its slot is freed once its joined members have ended, while a later member whose first step still waits in the scheduler's enqueue stage is not counted. That member then joins the freed slot, or the next group that takes it, instead of running singly. Shortest case at 2 dies: a group opens on a die that goes out of service, its first member is removed, a new job of the same context joins with the close, and its result is held by the removal stage while the slot is freed two cycles before it joins. The slot must stay held until every member whose result named it has passed the enqueue stage. This can put a job's ops into another group's step or leave it unissued, so it is a possible data corruption or hang with ``PLANE_CFG.independent`` set, and multi-plane reads cannot be released with it. Die-wide mode, the reset value, never opens a group. No simulation test reaches it.
 - The scheduler's proofs are not extended to the per-plane tracker and the group slots. The existing scheduler proofs pass with the group ports tied off, so they cover single reads on the new RTL only. The properties that a slot is never held by two groups, that a queue node is never linked twice and that a READ issues only when every member's plane holds its offsets are asserted in simulation (``rrm_die_sched_checker.sv``) and not proved.
 - The packet test ``plane_groups`` does not run at gate level. It had not finished after about an hour on an earlier RTL and was stopped, and on the final RTL ``make gls`` was run with ``GATE_TESTS="main_path:1 quiet:1"``, which passed, as did the check from unknown values (see Layout).
@@ -23,9 +23,9 @@ Targets
    * - target
      - state
    * - 320 MHz on ASAP7
-     - met by the synthesis tool's layout estimate and missed with the wide nets left unbuffered. On the final RTL ``make synth`` gives 1,148,191 cells with 862 register-file macros, met by 54.9 ps on the estimate. Unbuffered, the worst path misses by 421.6 ps in the scheduler, from the count register of the enqueue stage's first-step buffer into a held bit of the group slots. Before the soft-step, syndrome-mask and first-op fixes, with multi-plane reads, ``make synth`` gave 1,175,302 cells with 862 register-file macros, met by 51.3 ps on the estimate. Unbuffered, the worst path misses by 486.5 ps in the scheduler, from a group step's arrival register through the second compare port of the per-plane tracker into its non-zero flags. On the final RTL the scheduler alone synthesizes to 716,759 cells (``make synth-unit-die_sched``) and misses by 148.4 ps on the estimate and 667.0 ps unbuffered, at the queue link registers fed by the lookup's context. On the RTL with multi-plane reads before it, the scheduler alone synthesized to 700,951 cells and missed by 243.7 ps on the estimate and 509.2 ps unbuffered. The per-plane tracker (about 61,000 flops), its second 512-way compare port for the members' first reads and the per-die copies of the group step are the growth, well past the plan's estimate of the tracker at four times its size and 128 slots of about 70 bits. Before multi-plane reads, on the final RTL of release 1.3, the run gave 719,113 cells, met by 2.6 ps on the estimate, with the worst path at the history cache's neighbour parity check from a data macro's read register. Unbuffered, the worst path missed by 308.4 ps in the scheduler, from the die sweep register into a queue's tail, and the cache's first-read stage, which adds the temperature term, missed by 41.5 ps. On the RTL of release 1.2 the run gave 708,460 cells, met by 1.2 ps on the estimate. On the RTL of release 1.1 it gave 707,013 cells, met by 3.0 ps on the estimate, and unbuffered the worst path missed by 268.3 ps in the scheduler. Every unit's own layout met setup at the slow corner up to release 1.3 (``make pnr``, see Layout), so the unbuffered figure is a guide and not a sign-off figure. The figure moves by more than 200 ps between runs of nearly the same RTL. Three attempts were made at the clock before release 1.0, and the miss stays listed with these figures. Paths between units are not laid out, so the block-level figure is not confirmed.
-   * - sign-off of the scheduler with multi-plane reads
-     - not reached. Its layout was stopped at clock-tree synthesis after about 50 minutes in a first attempt, and its synthesis estimate misses by 243.7 ps there and by 148.4 ps on the final RTL with the new first-op order (716,759 cells), so a second attempt needs a smaller issue stage first (one compare port, the group step's per-die copies reduced). No second attempt was made.
+     - met by the synthesis tool's layout estimate and by every unit's layout, and missed with the wide nets left unbuffered. On the final RTL, with the scheduler's removal holding register, ``make synth`` gives 1,148,248 cells with 862 register-file macros, met by 101.8 ps on the estimate. Unbuffered, the worst path misses by 769.3 ps in the scheduler, from a group step's arrival register into the non-zero flags of the per-plane tracker. Before the holding register ``make synth`` gave 1,148,191 cells, met by 54.9 ps on the estimate, and missed by 421.6 ps unbuffered in the scheduler, from the count register of the enqueue stage's first-step buffer into a held bit of the group slots. Before the soft-step, syndrome-mask and first-op fixes, with multi-plane reads, ``make synth`` gave 1,175,302 cells with 862 register-file macros, met by 51.3 ps on the estimate. Unbuffered, the worst path misses by 486.5 ps in the scheduler, from a group step's arrival register through the second compare port of the per-plane tracker into its non-zero flags. On the final RTL the scheduler alone synthesizes to 716,759 cells (``make synth-unit-die_sched``) and misses by 148.4 ps on the estimate and 667.0 ps unbuffered, at the queue link registers fed by the lookup's context. On the RTL with multi-plane reads before it, the scheduler alone synthesized to 700,951 cells and missed by 243.7 ps on the estimate and 509.2 ps unbuffered. The per-plane tracker (about 61,000 flops), its second 512-way compare port for the members' first reads and the per-die copies of the group step are the growth, well past the plan's estimate of the tracker at four times its size and 128 slots of about 70 bits. Before multi-plane reads, on the final RTL of release 1.3, the run gave 719,113 cells, met by 2.6 ps on the estimate, with the worst path at the history cache's neighbour parity check from a data macro's read register. Unbuffered, the worst path missed by 308.4 ps in the scheduler, from the die sweep register into a queue's tail, and the cache's first-read stage, which adds the temperature term, missed by 41.5 ps. On the RTL of release 1.2 the run gave 708,460 cells, met by 1.2 ps on the estimate. On the RTL of release 1.1 it gave 707,013 cells, met by 3.0 ps on the estimate, and unbuffered the worst path missed by 268.3 ps in the scheduler. Every unit's own layout met setup at the slow corner up to release 1.3 (``make pnr``, see Layout), so the unbuffered figure is a guide and not a sign-off figure. The figure moves by more than 200 ps between runs of nearly the same RTL. Three attempts were made at the clock before release 1.0, and the miss stays listed with these figures. Paths between units are not laid out, so the block-level figure is not confirmed.
+   * - sign-off of the scheduler with multi-plane reads (``make pnr``)
+     - missed on the equivalence proof alone. On the final RTL the scheduler synthesizes to 697,049 cells (2.8 ps to spare on the estimate) and its layout has 803,530 cells with 20 macros, meets setup by 97.0 ps at the slow corner and hold by 22.4 ps at the fast corner, with no DRC violation and no unrouted net. The proof of its routed netlist gave no answer within 1,800 s (see Features not built). Before the removal holding register, the same layout missed setup by 112.6 ps at the slow corner on the port-to-port path from ``result_ctx`` through the removal stage's lookups to ``rm_ready``, its only violation. Two attempts were made at the proof, the second with every core.
 
 Tests that fail
 ---------------
@@ -40,7 +40,7 @@ These run in CI and report ``KNOWN FAIL`` without failing the run.
    * - ``recovery_short:1`` (build without soft read and XOR)
      - 98.44% (63 of 64 codewords) against the 99.5% target, since the search after a pass. The lost codeword (die 29, a TSB page) fails every table step and goes through the valley search on the same path as before the change. It fails its probe, the estimate and the repeat at a page error rate of 0.917%, and it decodes in 7 of 8 reads even at its own minimum-error offsets. Only its read noise differs, because the harness draws the noise of each READ from a running count of READs and the searches after a pass add reads to the other jobs. The reference model agrees with every READ and completion. The long runs ``recovery:1`` to ``recovery:3`` give 100% at every setting (see Targets in the README)
    * - ``dispatch_faults:1`` (default build)
-     - the dispatcher model's random packets at four times the test plan's fault rates. No check of the harness fails, but the test asks for 100 reads that end OK and 20 multi-plane operations, and the faults leave 7 OK completions of 400 and 12 multi-plane operations, because most dies go out of service and nothing releases them. ``plane_random_faults`` runs faults at a rate that leaves the scenario reachable, and ``plane_group_faults`` places each fault in a group step directly
+     - the dispatcher model's random packets at four times the test plan's fault rates. No check of the harness fails, but the test asks for 100 reads that end OK and 20 multi-plane operations, and the faults leave 20 OK completions of 401 and 16 multi-plane READs (7 and 12 before the scheduler's removal holding register moved the policy's removal handshakes), because most dies go out of service and nothing releases them. ``plane_random_faults`` runs faults at a rate that leaves the scenario reachable, and ``plane_group_faults`` places each fault in a group step directly
 
 Weaknesses
 ----------
@@ -126,4 +126,6 @@ Weaknesses
 - An XOR answer of DONE with status OK but without a grant would send a cache update, because the method keeps the last hard stage. The XOR unit never answers so.
 - The planted fault ``m159`` (the context guard of the first-step record) can only be seen in the policy unit bench, whose record table is a power of two, so an address past the limit aliases onto context 0. At the full size the address lies past the arrays and writes nothing, and tags never reach the limit at the top level.
 - ``dv/mutants/relocate.py`` moves a row again when it is run a second time before the table is committed, and can then put it on an identical line further down. It must be run once per change, and every moved row checked against its text.
+- The scheduler's removal holding register is full only while its removal stage is busy. ``abort_burst`` sends some 45 aborts in consecutive cycles and saw no refused cycle, so no top-level test is known to fill it, and no cover point counts it. The scheduler's unit bench and its checker (``a_removal_held_when_taken``) run it. That the stage sees every removal in the same cycle as before was checked by a bounded comparison of the old and new removal module to 30 cycles, which is not kept in the tree, and by ``abort_burst``, whose figures did not change.
+- The one planted fault drawn in the lines of the holding register (``m163``, the register reset full) survived the scheduler's unit bench and is killed by the checker's new assertions.
 - The twelve planted faults drawn in the lines changed for the first step's expectation, the repeat at the estimate and the search after a pass (``m151`` to ``m162``, ``DRAW_SINCE``) fell in the fit engine (four), the decoder arbiter (six) and the policy's job stage (two). Nine were killed at once. ``m158``, the open bit of a row past the bit array, is proved equivalent. ``m159`` was killed by the policy bench's new case ``lookup_past_table`` and ``m160``, which drops the syndrome-only flag, by ``valley_passed_synonly_untrusted``, once the interface had stated that a syndrome-only decode never sets the untrusted bit.

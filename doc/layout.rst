@@ -1,7 +1,7 @@
 Layout
 ======
 
-We lay the block out unit by unit on ASAP7. After synthesis of the whole design (``make synth``) the block has 1,148,191 cells with 862 register-file macros. The largest unit alone, the scheduler, has some 270,000 cells after layout and takes half an hour of the shared development machine, so the whole block in one run is out of reach there. Each unit's netlist from synthesis goes through the OpenROAD flow scripts, with the router standing in for ``openroad``: floorplan, macro placement, tap cells and power grid, placement, clock tree, global route, detailed route, fill and a final extraction of parasitics. The units have not yet been put together into a floorplan of the top level.
+We lay the block out unit by unit on ASAP7. After synthesis of the whole design (``make synth``) the block has 1,148,191 cells with 862 register-file macros. The largest unit alone, the scheduler, has some 800,000 cells after layout and takes about 40 minutes of the 8-core development machine, so the whole block in one run is out of reach there. Each unit's netlist from synthesis goes through the OpenROAD flow scripts, with the router standing in for ``openroad``: floorplan, macro placement, tap cells and power grid, placement, clock tree, global route, detailed route, fill and a final extraction of parasitics. The units have not yet been put together into a floorplan of the top level.
 
 Sign-off run
 ------------
@@ -17,7 +17,7 @@ Sign-off run
 - the equivalence proof did not close (a difference, no answer within the time allowed, a refused input or a tool that could not run),
 - a report, one of its figures or a section of the final report is missing, or one of its lines cannot be read.
 
-The check writes its table to ``<folder>/pnr/signoff.txt``. ``make pnr`` is not part of CI. Every step is rebuilt from what changed, so ``make pnr`` after an RTL change repeats synthesis, layout and equivalence of the units concerned and needs no attention. ``PNR_UNITS`` narrows the list, ``PNR_CORES`` sets the router's threads (3 by default), and ``make -j2 pnr`` works on two units at a time.
+The check writes its table to ``<folder>/pnr/signoff.txt``. ``make pnr`` is not part of CI. Every step is rebuilt from what changed, so ``make pnr`` after an RTL change repeats synthesis, layout and equivalence of the units concerned and needs no attention. ``PNR_UNITS`` narrows the list, ``PNR_CORES`` sets the router's threads (3 by default), the equivalence check takes every core unless ``EQUIV_THREADS`` says otherwise, and ``make -j2 pnr`` works on two units at a time.
 
 The flow's results, logs and reports go to ``<folder>/pnr/unit/<unit>/flow``, and the figures below to ``<folder>/pnr/unit/<unit>/summary.txt``, which ``make pnr-unit-<unit>`` prints.
 
@@ -110,6 +110,145 @@ A planted difference (one AND gate of a copy of the timebase's routed netlist ch
 
 Results
 -------
+
+Removal holding register and sign-off of every unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make pnr`` ran from a clean clone of the final tree on the 8-core development machine, while the top-level suites, a synthesis of the full design and one equivalence run shared it during its first hour. It laid out all 13 units at full size one after another and took 7,407 s. Every unit met setup and hold at both corners, with one clock of 3,125 ps, every port's minimum and maximum delays set, no unconstrained endpoint, no DRC violation and no unrouted net. Twelve routed netlists were proved equal to their RTL. The proof of the scheduler's routed netlist gave no answer within 1,800 s on 8 threads, so the run ends ``sign-off failed`` with that one fault (see Known issues). Every DRC count and unrouted-net count below is 0.
+
+- Before this change the scheduler's layout missed setup by 112.6 ps at the slow corner, its only violation, on the path from the input ``result_ctx`` through the removal stage's queue lookups and its done logic to the output ``rm_ready``. An input-to-output path has 40% of the period for its logic. A removal that the stage cannot take at once now waits in a one-entry holding register, so ``rm_ready`` comes from a flop, and a removal enters the stage in the same cycle as before. The scheduler now meets setup by 97.0 ps.
+- The scheduler synthesizes to 697,049 cells with 20 macros, 2.8 ps to spare on the synthesis estimate. Its layout has 803,530 cells on a die of 200,935 um^2, at 54.5% utilization.
+- The flow's results of every unit were removed once these reports had been read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - hold buffers
+     - setup WC (ps)
+     - hold WC (ps)
+     - setup BC (ps)
+     - hold BC (ps)
+     - equivalence
+     - layout wall time (s)
+   * - ``rrm_timebase``
+     - 199
+     - 0
+     - 1005.0
+     - 91.4
+     - 1619.5
+     - 40.4
+     - proved
+     - 59
+   * - ``rrm_regs``
+     - 13,263
+     - 0
+     - 638.8
+     - 77.5
+     - 948.9
+     - 35.5
+     - proved
+     - 58
+   * - ``rrm_jobs``
+     - 39,437
+     - 1
+     - 860.1
+     - 62.0
+     - 1095.5
+     - 23.1
+     - proved
+     - 127
+   * - ``rrm_hcache``
+     - 107,601
+     - 1,157
+     - 301.0
+     - 57.8
+     - 1261.5
+     - 14.5
+     - proved
+     - 911
+   * - ``rrm_die_sched``
+     - 803,530
+     - 27
+     - 97.0
+     - 74.4
+     - 761.9
+     - 22.4
+     - no answer
+     - 2,468
+   * - ``rrm_cmd_build``
+     - 29,075
+     - 0
+     - 1144.5
+     - 74.1
+     - 1197.7
+     - 33.7
+     - proved
+     - 87
+   * - ``rrm_dec_arb``
+     - 19,242
+     - 0
+     - 1063.8
+     - 74.5
+     - 1156.8
+     - 33.8
+     - proved
+     - 73
+   * - ``rrm_policy``
+     - 60,202
+     - 1,312
+     - 992.7
+     - 41.8
+     - 1635.4
+     - 19.7
+     - proved
+     - 227
+   * - ``rrm_valley``
+     - 53,929
+     - 1,649
+     - 814.2
+     - 44.3
+     - 1631.8
+     - 17.7
+     - proved
+     - 208
+   * - ``rrm_soft``
+     - 115,778
+     - 1,230
+     - 916.8
+     - 55.6
+     - 1565.5
+     - 19.0
+     - proved
+     - 531
+   * - ``rrm_xor``
+     - 114,945
+     - 222
+     - 925.9
+     - 72.4
+     - 1105.8
+     - 22.2
+     - proved
+     - 212
+   * - ``rrm_axi``
+     - 6,501
+     - 0
+     - 1047.0
+     - 81.3
+     - 1147.1
+     - 35.9
+     - proved
+     - 46
+   * - ``rrm_health``
+     - 30,218
+     - 3
+     - 965.7
+     - 77.9
+     - 1109.9
+     - 21.0
+     - proved
+     - 80
 
 Decode expectation, repeat at the estimate and search after a pass
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -129,8 +129,8 @@ The commands of the team's simulator, synthesis, router and equivalence tools ar
 | the same with the test plan's within-zone wordline profile, interpolation and edge extrapolation enabled | 90% or more | 98.8%, 100.0% and 94.7% at settings 1, 3 and 5, 1,024 reads each. At setting 5, 20 of the reads are of a page type whose warming read wrote no entry, and 827 of the 848 reads whose first read moved off the zone's entry decode on it. Seeds 2 and 3 give 96.3% and 93.6% at setting 5, for information. With both off the same run gives 97.9%, 99.9% and 90.1%, for information (`warm_cache_profile_flat`). With every teaching read at a random wordline of its zone instead of the centre, for information: 99.1%, 99.6% and 90.9% with both on (`warm_cache_profile_spread`), against 99.0%, 98.3% and 87.3% with both off (`warm_cache_profile_spread_flat`). The short run in `make test` gives 100.0%, 100.0% and 98.6% of 72 reads | `make measure` (`warm_cache_profile`, lean build) |
 | the same across a change of die temperature (warmed at 10 °C and measured at 70 °C, or the reverse, on alternate dies, with the test plan's temperature effect), temperature compensation enabled | 90% or more | 98.8%, 100.0% and 97.3% at settings 1, 3 and 5, 1,024 reads each. With compensation disabled and the cache warmed with it disabled, the same run gives 68.4%, 66.7% and 53.5%, for information (`warm_cache_temp_flat`). The short run in `make test` gives 100.0%, 100.0% and 98.6% of 72 reads | `make measure` (`warm_cache_temp`, lean build) |
 | soft sense ingress with 8 soft jobs in flight, `m_llr` drained at full rate | 95% of the 256-bit rate | 99.96% over 257,842 beats | `make measure` (`soft_ingress_full`) |
-| synthesis of the full design, ASAP7 slow corner, 3.125 ns | setup met | 1,148,191 cells with 862 register-file macros, met by 54.9 ps by the tool's layout estimate, and missed by 421.6 ps with the wide nets left unbuffered, in the scheduler, from the enqueue stage's first-step buffer into the group slots (see Known issues) | `make synth` |
-| sign-off of each unit on its own: layout at the slow and fast corners, routed netlist equal to its RTL | setup and hold met, no DRC fault or unrouted net, every proof closed | not reached for the scheduler, which has no layout of its multi-plane or first-op RTL (see Known issues). The decoder arbiter, the valley tracker and the policy were laid out on the final RTL, met and were proved, with setup margins of 1063.8, 814.2 and 992.7 ps at the slow corner and hold margins of 33.8, 17.7 and 19.7 ps at the fast corner. The soft path and the register file keep their layouts of the soft-step fixes, the job unit, the history cache and the command builder those of the multi-plane RTL, the health monitor its release 1.1 run and the timebase, XOR recovery and AXI master their release 1.0 run, whose RTL they still hold. The whole block is not laid out | `make pnr` |
+| synthesis of the full design, ASAP7 slow corner, 3.125 ns | setup met | 1,148,248 cells with 862 register-file macros, met by 101.8 ps by the tool's layout estimate, and missed by 769.3 ps with the wide nets left unbuffered, in the scheduler, from a group step's arrival register into the per-plane tracker (see Known issues) | `make synth` |
+| sign-off of each unit on its own: layout at the slow and fast corners, routed netlist equal to its RTL | setup and hold met, no DRC fault or unrouted net, every proof closed | missed for one unit. `make pnr` from a clean clone of the final tree laid out all 13 units at full size, one after another, from the one configuration and constraint file. Every unit met setup and hold at both corners at the 3,125 ps clock with every port delay set, with no DRC violation and no unrouted net, and 12 routed netlists were proved equal to their RTL. The scheduler (803,530 cells) meets setup by 97.0 ps at the slow corner, the smallest margin of the block, but the proof of its routed netlist gave no answer within its 1,800 s, so `make pnr` fails (see Known issues and Layout). The whole block is not laid out as one | `make pnr` |
 | gate-level simulation of the synthesized top at a reduced size (16 dies, 128 contexts, 128 cache sets) | passes a top-level test, every control output known after reset from unknown values | 620,628 cells with 424 macros on the final RTL. `main_path` and `quiet` pass, and 17 of 17 control outputs are known from the first reset cycle on. The packet test `plane_groups` was left out of this run (`GATE_TESTS`), because it had not finished after about an hour at gate level on an earlier RTL (see Known issues) | `make gls` |
 | line and branch coverage of `rtl/`, both builds merged, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.93% of lines (4,554 of 4,557) and 99.48% of branches (1,716 of 1,725), counted from the end of each model's first reset, with 3 points excluded for their reasons and 44 points that Verilator counts only at time zero left out, every unit above 90%, and 202 of 202 cover properties hit. The test plan's point `steer_pass` is counted by the reference model and required by `valley_steering`. Two planned points of multi-plane reads have no cover property yet (see Known issues) | `make coverage` |
 | formal proofs at reduced sizes | every proof closed | 14 proofs pass, 8 of them full and 6 bounded at the depth stated for each, and 3 cover runs reach their situations. No known failure. The scheduler's proofs run with the group ports tied off, so they cover single reads only (see Known issues). The slowest, `sched_levels`, took 127 s and `jobs_prove` 68 s of their 300 s limit in `.ci/run` (see Formal proofs and Known issues) | `make formal` |
