@@ -86,7 +86,7 @@ Weaknesses
 - The register file is split into ``rrm_regs.v``, ``rrm_regs_cfg.v`` and ``rrm_regs_temp.v``, and the policy's per-context arrays moved from ``rrm_policy_job.v`` into ``rrm_policy_records.v``. The policy's stage 3 is split into ``rrm_policy_output.v`` (the step path, 362 lines) and ``rrm_policy_side.v`` (completions, valley records, soft and XOR requests, 435 lines), and the split was proved equal to the single module by the equivalence checker (``make equiv-base-unit-policy``, with ``EQUIV_BASE`` the revision before). ``rrm_policy_job.v`` has 931 lines (the decision of one event, with the search after a pass and the copies of a step's outcome that only the bound checkers read). The planted fault ``m88`` resets only the step path's stage 3 valid bits since the split, because the records' valid bits reset in ``rrm_policy_side.v``.
 - Intake keeps committed copies of ``ZONE0`` to ``ZONE2`` that reset to the register file's reset values, and it repeats those three values in its own constants, because the include file has no shared definition of them.
 - The three-cycle commit of intake's register state is asserted in simulation (``a_committed_three_cycles``) and not in the job unit's proof.
-- ``.ci/run`` took 16.1 minutes on the idle 8-core development machine in release 1.3 and 55.8 minutes pinned to two of its CPUs. With multi-plane reads it was run once on a loaded machine (lint, tests, elaboration and coverage at 1,823 s) and its planted-fault stage was run apart, so its time on an idle machine and on two CPUs is not measured. The suites grew by 41 plane tests, the dispatcher runs and the scheduler's new cases, so the two-CPU time will be longer than before and may come closer to CI's limit of 120 minutes. The longest single pieces are the coverage builds, the planted fault ``m36``, whose test runs the whole top-level suite of the default build, and the proof of ``m114``. After the soft-step, syndrome-mask and first-op fixes it passed once in 3,067 s on the 8-core machine while other runs shared it (load about 10), past the half hour that the requirements aim at, and ``test-top`` now also builds the lean binary for its two register tests, which lengthens the planted faults ``m36`` and ``m144``. With the repeat at the valley estimate it passed once in 3,743 s while five measurement runs shared the machine at first, and the scheduler's proof ``sched_levels`` took 271 s of its 300 s limit there. On the current tree it passed in 2,430 s on the otherwise idle machine (lint, tests, elaboration and coverage at 1,428 s), with ``sched_levels`` at 127 s, still past the half hour. A busier or slower machine could see that proof time out, and the two-CPU time was not measured again.
+- ``.ci/run`` took 16.1 minutes on the idle 8-core development machine in release 1.3 and 55.8 minutes pinned to two of its CPUs. With multi-plane reads it was run once on a loaded machine (lint, tests, elaboration and coverage at 1,823 s) and its planted-fault stage was run apart, so its time on an idle machine and on two CPUs is not measured. The suites grew by 41 plane tests, the dispatcher runs and the scheduler's new cases, so the two-CPU time will be longer than before and may come closer to CI's limit of 120 minutes. The longest single pieces are the coverage builds, the planted fault ``m36``, whose test runs the whole top-level suite of the default build, and the proof of ``m114``. After the soft-step, syndrome-mask and first-op fixes it passed once in 3,067 s on the 8-core machine while other runs shared it (load about 10), past the half hour that the requirements aim at, and ``test-top`` now also builds the lean binary for its two register tests, which lengthens the planted faults ``m36`` and ``m144``. With the repeat at the valley estimate it passed once in 3,743 s while five measurement runs shared the machine at first, and the scheduler's proof ``sched_levels`` took 271 s of its 300 s limit there. On the current tree it passed in 3,316 s on the 8-core machine (lint, tests, elaboration and coverage at 1,948 s), with ``sched_levels`` at 199 s of its 300 s limit, still past the half hour. A busier or slower machine could see that proof time out, and the two-CPU time was not measured again.
 - The job unit's proof (``jobs_prove``) took 176 s of its 300 s limit in ``.ci/run`` on 8 cores in release 1.2 and 45 s in release 1.3, where it runs beside the niced tests and coverage builds. We did not find why it became faster, so a later change could make it slow again, and a machine that is much slower or much busier could see it time out.
 - The scheduler's proof of the first-read offsets compares one freely chosen level per run, at 2 dies and 2 contexts. The scheduler checker compares all 15 levels in simulation.
 - The harness does not model the rule that a clean-up meeting another one still waiting is dropped, and it replays the zone's and the neighbour's sets of a lookup apart, which may accept slightly more than the ports allow. It does not check ``COUNTER 10``, because it does not predict the update pipeline's parity events.

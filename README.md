@@ -133,9 +133,9 @@ The commands of the team's simulator, synthesis, router and equivalence tools ar
 | sign-off of each unit on its own: layout at the slow and fast corners, routed netlist equal to its RTL | setup and hold met, no DRC fault or unrouted net, every proof closed | missed for one unit. `make pnr` from a clean clone of the final tree laid out all 13 units at full size, one after another, from the one configuration and constraint file. Every unit met setup and hold at both corners at the 3,125 ps clock with every port delay set, with no DRC violation and no unrouted net, and 12 routed netlists were proved equal to their RTL. The scheduler (803,530 cells) meets setup by 97.0 ps at the slow corner, the smallest margin of the block, but the proof of its routed netlist gave no answer within its 1,800 s, so `make pnr` fails (see Known issues and Layout). The whole block is not laid out as one | `make pnr` |
 | gate-level simulation of the synthesized top at a reduced size (16 dies, 128 contexts, 128 cache sets) | passes a top-level test, every control output known after reset from unknown values | 620,628 cells with 424 macros on the final RTL. `main_path` and `quiet` pass, and 17 of 17 control outputs are known from the first reset cycle on. The packet test `plane_groups` was left out of this run (`GATE_TESTS`), because it had not finished after about an hour at gate level on an earlier RTL (see Known issues) | `make gls` |
 | line and branch coverage of `rtl/`, both builds merged, and the test plan's cover points | 90% of lines and of branches, every cover point hit | 99.93% of lines (4,566 of 4,569) and 99.48% of branches (1,724 of 1,733), counted from the end of each model's first reset, with 3 points excluded for their reasons and 44 points that Verilator counts only at time zero left out, every unit above 90%, and 202 of 202 cover properties hit. The test plan's point `steer_pass` is counted by the reference model and required by `valley_steering`. Two planned points of multi-plane reads have no cover property yet (see Known issues) | `make coverage` |
-| formal proofs at reduced sizes | every proof closed | 14 proofs pass, 8 of them full and 6 bounded at the depth stated for each, and 3 cover runs reach their situations. No known failure. The scheduler's proofs run with the group ports tied off, so they cover single reads only (see Known issues). The slowest, `sched_levels`, took 127 s and `jobs_prove` 68 s of their 300 s limit in `.ci/run` (see Formal proofs and Known issues) | `make formal` |
-| planted faults (deliberate test bugs on copies of the RTL) | every fault killed, proved equivalent or waived, at most two waived | 152 rows: 130 killed, 10 proved equivalent, 2 waived with their reasons (`m36` and `m86`), and 10 whose lines are gone. The twelve rows drawn in the lines changed for the first step's expectation, the repeat at the valley estimate and the search after a pass (`m151` to `m162`) are all killed or proved equivalent (see Known issues) | `make mutants` |
-| `.ci/run` from a clean clone with an empty HOME | 30 minutes or less on 8 cores, well inside CI's 120 minutes on 2 | missed: passed in 2,430 s on the otherwise idle 8-core development machine, with lint, tests, elaboration and coverage done at 1,428 s and formal at 128 s. Its time on two CPUs was not measured. Release 1.3 took 967 s on the idle machine and 3,350 s pinned to two CPUs | `start=$(date +%s); env -i HOME=$(mktemp -d) PATH="$PATH" CI=true bash .ci/run; echo $(( $(date +%s) - start ))` in a fresh clone, with `taskset -c 6,7` before `env` for two CPUs |
+| formal proofs at reduced sizes | every proof closed | 14 proofs pass, 8 of them full and 6 bounded at the depth stated for each, and 3 cover runs reach their situations. No known failure. The scheduler's proofs run with the group ports tied off, so they cover single reads only (see Known issues). The slowest, `sched_levels`, took 199 s and `jobs_prove` 116 s of their 300 s limit in `.ci/run` (see Formal proofs and Known issues) | `make formal` |
+| planted faults (deliberate test bugs on copies of the RTL) | every fault killed, proved equivalent or waived, at most two waived | 153 rows: 131 killed, 10 proved equivalent, 2 waived with their reasons (`m36` and `m86`), and 10 whose lines are gone. `m163`, drawn in the lines of the scheduler's removal holding register, is killed by the scheduler checker. In the last `.ci/run` `m01` still named its old line number and counted as gone, and after that run it was moved to its line, which the holding register had moved down, and killed on its own (see Known issues) | `make mutants` |
+| `.ci/run` from a clean clone with an empty HOME | 30 minutes or less on 8 cores, well inside CI's 120 minutes on 2 | missed: passed in 3,316 s on the 8-core development machine, with lint, tests, elaboration and coverage done at 1,948 s and formal at 200 s (`sched_levels` 199 s, `jobs_prove` 116 s). Its time on two CPUs was not measured. Release 1.3 took 967 s on the idle machine and 3,350 s pinned to two CPUs | `start=$(date +%s); env -i HOME=$(mktemp -d) PATH="$PATH" CI=true bash .ci/run; echo $(( $(date +%s) - start ))` in a fresh clone, with `taskset -c 6,7` before `env` for two CPUs |
 | die-op protocol model, with two planes, a group of two and a single job on one die | no error | 4,904,860 states, no error, every cover point hit, 155 s on two threads. Every planted variant gives its counterexample (`make model-variants`) | `make model` |
 | die-op issue pipeline model, with the group step | no error | 5,378,192 states, no error, 137 s on two threads | `make model` |
 
