@@ -127,5 +127,5 @@ Weaknesses
 - The planted fault ``m159`` (the context guard of the first-step record) can only be seen in the policy unit bench, whose record table is a power of two, so an address past the limit aliases onto context 0. At the full size the address lies past the arrays and writes nothing, and tags never reach the limit at the top level.
 - ``dv/mutants/relocate.py`` moves a row again when it is run a second time before the table is committed, and can then put it on an identical line further down. It must be run once per change, and every moved row checked against its text.
 - The scheduler's removal holding register is full only while its removal stage is busy. ``abort_burst`` sends some 45 aborts in consecutive cycles and saw no refused cycle, so no top-level test is known to fill it, and no cover point counts it. The scheduler's unit bench and its checker (``a_removal_held_when_taken``) run it. That the stage sees every removal in the same cycle as before was checked by a bounded comparison of the old and new removal module to 30 cycles, which is not kept in the tree, and by ``abort_burst``, whose figures did not change.
-- The one planted fault drawn in the lines of the holding register (``m163``, the register reset full) survived the scheduler's unit bench and is killed by the checker's new assertions.
+- The one planted fault drawn in the lines of the holding register (``m163``, the register reset full) survived the scheduler's unit bench and is killed by the checker's new assertions. The holding register moved the line of ``m01`` down, and the final ``.ci/run`` counted that row as gone. It was then moved to its line and killed on its own (``dv/mutants/run.sh m01``).
 - The twelve planted faults drawn in the lines changed for the first step's expectation, the repeat at the estimate and the search after a pass (``m151`` to ``m162``, ``DRAW_SINCE``) fell in the fit engine (four), the decoder arbiter (six) and the policy's job stage (two). Nine were killed at once. ``m158``, the open bit of a row past the bit array, is proved equivalent. ``m159`` was killed by the policy bench's new case ``lookup_past_table`` and ``m160``, which drops the syndrome-only flag, by ``valley_passed_synonly_untrusted``, once the interface had stated that a syndrome-only decode never sets the untrusted bit.
