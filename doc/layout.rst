@@ -1,7 +1,7 @@
 Layout
 ======
 
-We lay the block out unit by unit on ASAP7. After synthesis of the whole design (``make synth``) the block has 1,148,191 cells with 862 register-file macros. The largest unit alone, the scheduler, has some 800,000 cells after layout and takes about 40 minutes of the 8-core development machine, so the whole block in one run is out of reach there. Each unit's netlist from synthesis goes through the OpenROAD flow scripts, with the router standing in for ``openroad``: floorplan, macro placement, tap cells and power grid, placement, clock tree, global route, detailed route, fill and a final extraction of parasitics. The units have not yet been put together into a floorplan of the top level.
+We lay the block out unit by unit on ASAP7. After synthesis of the whole design (``make synth``) the block has 1,148,248 cells with 862 register-file macros. The largest unit alone, the scheduler, has some 800,000 cells after layout and takes about 40 minutes of the 8-core development machine, so the whole block in one run is out of reach there. Each unit's netlist from synthesis goes through the OpenROAD flow scripts, with the router standing in for ``openroad``: floorplan, macro placement, tap cells and power grid, placement, clock tree, global route, detailed route, fill and a final extraction of parasitics. The units have not yet been put together into a floorplan of the top level.
 
 Sign-off run
 ------------

@@ -160,6 +160,7 @@ module rrm_die_sched_checker #(
   // Removals taken at the port and removals entering the stage are counted
   // apart. The register is full exactly while one taken removal has not yet
   // entered, and it is empty when reset ends.
+  wire rm_take = rm_valid && rm_ready;
   reg [31:0] rm_taken_count_reg;
   reg [31:0] rm_loaded_count_reg;
   wire [31:0] rm_waiting = rm_taken_count_reg - rm_loaded_count_reg;
@@ -169,7 +170,7 @@ module rrm_die_sched_checker #(
       rm_taken_count_reg  <= 32'd0;
       rm_loaded_count_reg <= 32'd0;
     end else begin
-      rm_taken_count_reg  <= rm_taken_count_reg + {31'd0, rm_valid && rm_ready};
+      rm_taken_count_reg  <= rm_taken_count_reg + {31'd0, rm_take};
       rm_loaded_count_reg <= rm_loaded_count_reg + {31'd0, rm_load};
     end
   end
@@ -179,7 +180,7 @@ module rrm_die_sched_checker #(
 
   a_removal_loaded_when_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rm_load |-> (rm_waiting == 32'd1) || (rm_valid && rm_ready));
+      rm_load |-> (rm_waiting == 32'd1) || rm_take);
 
   a_removal_ready_after_reset :
   assert property (@(posedge clk) $rose(rst_n) |-> rm_ready);
@@ -463,7 +464,6 @@ module rrm_die_sched_checker #(
       (s_opst_tdata[RRM_OPST_TYPE_LSB+:RRM_OP_TYPE_W] == out_type_reg[status_die]);
   wire status_ok = (s_opst_tdata[RRM_OPST_RESULT_LSB+:2] == RRM_OPST_OK);
   wire opq_take = opq_valid && opq_ready;
-  wire rm_take = rm_valid && rm_ready;
   wire opq_sets = (opq_type == RRM_OP_SET_OFFSETS) || (opq_type == RRM_OP_RESTORE);
   reg [RRM_LEVELS-1:0] opq_levels;
   reg model_levels_ok;
