@@ -75,7 +75,7 @@ module rrm_ctx #(
   assign arm_on_hot = arm_on ? arm_hot : {CTX_TOTAL{1'b0}};
 
   // An arm in the same cycle as a decode event for the same context wins, because the
-  // sweep drops any event whose context is written in that cycle.
+  // sweep drops the decode check of any context armed in that cycle.
   assign live_next = (live_reg & ~free_hot) | alloc_hot;
   assign deadline_done_next = (deadline_done_reg | fire_deadline_hot) & ~alloc_hot;
   assign armed_next = (armed_reg & ~fire_decode_hot & ~alloc_hot & ~arm_hot) | arm_on_hot;
@@ -168,20 +168,28 @@ module rrm_ctx #(
 
   // STALE ENTRY KILL
   // A read returns the word before a same-cycle write, and a later write makes the entry
-  // stale, so any stage whose context is written or freed is dropped until the next pass.
-  wire                 kill_ptr;
-  wire                 kill_s1;
-  wire                 kill_s2;
+  // stale. An allocation rewrites the deadline, so it drops the whole visit of its context
+  // until the next pass, as a free does in stage 2. An arm rewrites only the decode stamp,
+  // so it drops only the decode check and the deadline check of the visit still goes ahead.
+  wire                 visit_kill_ptr;
+  wire                 visit_kill_s1;
+  wire                 visit_kill_s2;
+  wire                 arm_kill_ptr;
+  wire                 arm_kill_s1;
+  wire                 arm_kill_s2;
   reg                  s2_valid_reg;
+  reg                  s1_stamp_valid_reg;
+  reg                  s2_stamp_valid_reg;
   reg  [RRM_CTX_W-1:0] s2_ctx_reg;
 
-  assign kill_ptr = (alloc_valid && (alloc_ctx == sweep_ptr_reg)) ||
-                    (arm_valid && (arm_ctx == sweep_ptr_reg));
-  assign kill_s1 = (alloc_valid && (alloc_ctx == s1_ctx_reg)) ||
-                   (arm_valid && (arm_ctx == s1_ctx_reg));
-  assign kill_s2 = (alloc_valid && (alloc_ctx == s2_ctx_reg)) ||
-                   (arm_valid && (arm_ctx == s2_ctx_reg)) ||
-                   (free_valid && (free_ctx == s2_ctx_reg));
+  assign visit_kill_ptr = alloc_valid && (alloc_ctx == sweep_ptr_reg);
+  assign visit_kill_s1 = alloc_valid && (alloc_ctx == s1_ctx_reg);
+  assign visit_kill_s2 = (alloc_valid && (alloc_ctx == s2_ctx_reg)) ||
+                         (free_valid && (free_ctx == s2_ctx_reg));
+
+  assign arm_kill_ptr = arm_valid && (arm_ctx == sweep_ptr_reg);
+  assign arm_kill_s1 = arm_valid && (arm_ctx == s1_ctx_reg);
+  assign arm_kill_s2 = arm_valid && (arm_ctx == s2_ctx_reg);
 
   // STAGE 1 COMPARE
   wire [RRM_USEC_W-1:0] deadline_diff;
@@ -218,9 +226,10 @@ module rrm_ctx #(
   assign armed_padded = {{PAD_W{1'b0}}, armed_reg};
   assign gen_padded = {{(RRM_GEN_W * PAD_W) {1'b0}}, gen_vector};
 
-  assign s2_live = s2_valid_reg && !kill_s2 && live_padded[s2_ctx_reg];
+  assign s2_live = s2_valid_reg && !visit_kill_s2 && live_padded[s2_ctx_reg];
   assign deadline_due = s2_live && s2_deadline_past_reg && !done_padded[s2_ctx_reg];
-  assign decode_due = s2_live && s2_decode_late_reg && armed_padded[s2_ctx_reg];
+  assign decode_due = s2_live && s2_stamp_valid_reg && !arm_kill_s2 &&
+                      s2_decode_late_reg && armed_padded[s2_ctx_reg];
   assign event_found = deadline_due || decode_due;
   assign load_event = !hold && event_found;
 
@@ -241,18 +250,24 @@ module rrm_ctx #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      sweep_ptr_reg <= {RRM_CTX_W{1'b0}};
-      s1_valid_reg  <= 1'b0;
-      s2_valid_reg  <= 1'b0;
-      tev_valid_reg <= 1'b0;
+      sweep_ptr_reg       <= {RRM_CTX_W{1'b0}};
+      s1_valid_reg        <= 1'b0;
+      s2_valid_reg        <= 1'b0;
+      s1_stamp_valid_reg  <= 1'b0;
+      s2_stamp_valid_reg  <= 1'b0;
+      tev_valid_reg       <= 1'b0;
     end else if (hold) begin
-      s1_valid_reg <= s1_valid_reg && !kill_s1;
-      s2_valid_reg <= s2_valid_reg && !kill_s2;
+      s1_valid_reg        <= s1_valid_reg && !visit_kill_s1;
+      s2_valid_reg        <= s2_valid_reg && !visit_kill_s2;
+      s1_stamp_valid_reg  <= s1_stamp_valid_reg && !arm_kill_s1;
+      s2_stamp_valid_reg  <= s2_stamp_valid_reg && !arm_kill_s2;
     end else begin
-      sweep_ptr_reg <= (sweep_ptr_reg == LAST_CTX) ? {RRM_CTX_W{1'b0}} : sweep_ptr_reg + 1'b1;
-      s1_valid_reg  <= !kill_ptr;
-      s2_valid_reg  <= s1_valid_reg && !kill_s1;
-      tev_valid_reg <= event_found;
+      sweep_ptr_reg       <= (sweep_ptr_reg == LAST_CTX) ? {RRM_CTX_W{1'b0}} : sweep_ptr_reg + 1'b1;
+      s1_valid_reg        <= !visit_kill_ptr;
+      s2_valid_reg        <= s1_valid_reg && !visit_kill_s1;
+      s1_stamp_valid_reg  <= !arm_kill_ptr;
+      s2_stamp_valid_reg  <= s1_stamp_valid_reg && !arm_kill_s1;
+      tev_valid_reg       <= event_found;
     end
   end
 
